@@ -1,0 +1,50 @@
+# =============================================================================
+# Makefile : lint, test, elab, model, mutants and ci targets
+# =============================================================================
+
+SHELL      := /bin/bash
+JOBS       ?= $(shell nproc)
+TESTS      ?=
+RUMUR_CC   := cc -O2 -mcx16
+MODELS     := scope l2_tag
+
+.PHONY: all lint test elab model mutants ci summary clean
+
+all: lint test elab
+
+lint:
+	scripts/lint.sh
+
+test:
+	JOBS=$(JOBS) scripts/run_tests.sh $(TESTS)
+
+elab:
+	scripts/elab.sh
+
+# Protocol models, run outside CI
+model:
+	@mkdir -p build/model
+	@for m in $(MODELS); do \
+	  echo "== model $$m"; \
+	  rumur --output build/model/$$m.c model/$$m.m || exit 1; \
+	  $(RUMUR_CC) -o build/model/$$m build/model/$$m.c -lpthread || exit 1; \
+	  /usr/bin/time -f "$$m: %e s" build/model/$$m || exit 1; \
+	done
+
+mutants:
+	scripts/mutant_run.sh -j $(JOBS)
+
+# Every check of the per-landing CI, then one closing line
+ci:
+	@rm -rf build/results
+	-$(MAKE) --no-print-directory lint
+	-$(MAKE) --no-print-directory test
+	-$(MAKE) --no-print-directory elab
+	-$(MAKE) --no-print-directory mutants
+	@$(MAKE) --no-print-directory summary
+
+summary:
+	@scripts/summary.sh
+
+clean:
+	rm -rf build

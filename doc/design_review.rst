@@ -1,0 +1,190 @@
+======================
+Thornbury-L2 Plan Review
+======================
+
+.. sectnum::
+
+Findings
+========
+
+The plan of record was reviewed before design work by reviewers who had only
+the requirements and the plan. Each finding below came with a failing case,
+and the plan was fixed before any RTL was written. A second reading of the
+fixed plan found cases 15 to 20. The last column names the test, model run or
+check that covers each case today. Where that column says "planned", no test
+exists yet and the case stands in the known-issues list.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 3 25 6 25 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A miss hides dirty victim V; before V reaches memory another cluster
+       misses on V, finds nothing pending and reads the old V from memory. The
+       same holds for an acknowledged write-through still in a tracker, and a
+       flush can finish with V in transit.
+     - critical
+     - The decide stage that hides a victim or acknowledges a non-allocating
+       write allocates its write-back buffer entry with the line address. A
+       miss that matches an entry waits for the write response. Flushes and
+       barriers count the entries.
+     - ``make model`` (tag pipeline model, WBB-match fault caught); slice test
+       planned
+   * - 2
+     - L1 line X misses; the wavefront stores X (the MSHR becomes no-install)
+       and loads X again; the load merges into the old MSHR and returns the old
+       value. An atomic after a store also overtook the store.
+     - critical
+     - A no-install MSHR takes no merges, so the load gets a new MSHR sent
+       after the WCB entry. An atomic sends its line's WCB entry first.
+     - ``make model`` (scope model, merge fault caught); L1 test planned
+   * - 3
+     - A system-coherent fill is in flight over two system acquires. The
+       one-bit generation wraps back, a later load hits the line the fill
+       installs and reads a value older than the host's release.
+     - major
+     - A fill from an older-generation tracker serves its waiters but never
+       sets valid, and a flip waits until no older-generation tracker lives.
+     - ``make model`` (scope model, stale fill fault caught); slice test
+       planned
+   * - 4
+     - An atomic add then a store-release to another slice; the release
+       counted only WCB entries, so the flag was visible before the add. The
+       system barrier ignored memory atomics, and loads were not waited for.
+     - major
+     - The write counter includes atomics until acknowledged, a load counter
+       is added, the release drains both, and the barrier waits for memory
+       atomics.
+     - ``make model`` (scope model, release fault caught); litmus test planned
+   * - 5
+     - An atomic on X is in the ALU; a younger load of X hits and reads the
+       row before the ALU writes it, and the L1 installs the stale value.
+     - major
+     - Every younger access to a line with an atomic in the ALU is held or
+       given the ALU result.
+     - planned (atomic unit not built)
+   * - 6
+     - A dirty metadata line's write gets one SLVERR; it is not retried, memory
+       keeps the old codes and later fills decode the wrong mode silently.
+     - critical
+     - The write-back buffer keeps every write until an OKAY response and
+       retries it. A write that still fails quarantines its line.
+     - memory interface test (retry below and above the count); quarantine
+       planned
+   * - 7
+     - An eviction waits on its super-tile's metadata line, the metadata read
+       times out and the new code is lost. A partial store waiting on a sector
+       fill that times out was lost too.
+     - critical
+     - A failed metadata fill installs every code POISON, then applies the
+       parked operations. A failed data fill installs the sectors holding
+       acknowledged bytes as dirty and poisoned.
+     - planned (metadata cache not built)
+   * - 8
+     - Sixteen misses to one set leave every way pending; the seventeenth has
+       no victim. Holding it in decide blocks the fills that would free a way,
+       and bouncing it lets a younger request to its line overtake.
+     - critical
+     - A miss with no replaceable way parks on the tracker of the set's
+       pseudo-LRU victim, and later misses to the set park behind it.
+     - ``make model`` (tag pipeline model, hold and no-park faults caught);
+       slice test planned
+   * - 9
+     - A double-bit error in the clean line of a dirty managed pair;
+       invalidating it breaks the pair rule and refilling the pair overwrites
+       the dirty half.
+     - major
+     - The pair stays resident, the clean line is marked pending and only that
+       line is refetched from a fresh decode.
+     - planned (double-bit actions not built)
+   * - 10
+     - Age counters started at issue, so a request stuck behind a full ID pool
+       or a stalled address channel never timed out.
+     - major
+     - Age counters start when the transaction is queued for memory.
+     - memory interface test (address channel held past the timeout)
+   * - 11
+     - A vertical walk of a surface with a pitch that is a multiple of 16
+       blocks puts every block and its victim in one data bank and one tag
+       bank, halving the codec rate.
+     - major
+     - Line halves sit in banks by way parity and half, tag banks use a hash
+       of the set, and a fill merges its waiting writes.
+     - data array test (bank mapping); throughput test planned
+   * - 12
+     - A response slot carried a data beat or an acknowledgement, so a block
+       read and a block write every four cycles needed five slots in four.
+     - major
+     - Acknowledgements have their own queues and allocator.
+     - crossbar test (throughput with both channels busy)
+   * - 13
+     - A 16-bit right-half lane wraps the difference of 65535 and 0, accepts
+       one plane where the model rejects it, and decodes out of range.
+     - major
+     - Both lanes compute exact signed differences, wide enough for every
+       field.
+     - codec test (full-range D16 rows against the reference model)
+   * - 14
+     - A D16 OFS12 payload is four beats, and checking the whole block before
+       the first output beat made a compressed fill 13 cycles slower than raw.
+     - minor
+     - The first decoded beat leaves at most 12 cycles after the first
+       payload beat.
+     - codec test (latency for every mode)
+   * - 15
+     - A system acquire flips the L1 before the slices. Another wavefront of
+       the cluster misses, hits the old system-coherent line in the L2 and
+       installs it under the new generation, so the acquiring wavefront later
+       reads the stale value.
+     - major
+     - The system acquire is sent to the slices first, and the L1 generation
+       flips only after every acknowledgement.
+     - ``make model`` (scope model, flip-first fault caught); L1 test planned
+   * - 16
+     - Wavefront A's store sits in a WCB entry marked only for A. A does a
+       workgroup release, B a workgroup acquire and an agent release, then
+       sets a flag. B's release sends only B's entries, so another cluster
+       acquires and reads the old value.
+     - major
+     - An agent or system release sends every WCB entry of the cluster and
+       waits for every write and load the cluster sent before it.
+     - ``make model`` (scope model, own-entries fault caught); L1 test planned
+   * - 17
+     - Fast clear invalidates block B before writing its code. A read in the
+       window fills B with old depth as a clean block; the code then becomes
+       CLEAR and later reads hit the old depth until B is evicted. A store in
+       the window is written back over the clear.
+     - major
+     - Requests to the surface are held from the start of invalidation until
+       its codes are CLEAR, and pending fills and evictions finish first.
+     - planned (maintenance not built); rule in the interface datasheet
+   * - 18
+     - A compressed block's fill times out while it holds an acknowledged
+       store. Only the stored sector is installed; on eviction the block is
+       written raw, and its other rows are garbage that later reads return
+       without an error.
+     - major
+     - A managed block whose fill fails while it holds acknowledged bytes is
+       installed with all eight sectors dirty and poisoned.
+     - planned (error actions not built); rule in the interface datasheet
+   * - 19
+     - A dirty managed block is written back as two lines and only line 0's
+       write fails. The quarantine holds line 0 only, a miss on line 1 refills
+       the whole block and installs line 0's stale memory copy as valid.
+     - major
+     - A managed block's failed write quarantines the whole 256-byte block.
+     - planned (quarantine not built); rule in the interface datasheet
+   * - 20
+     - An uncached load and a younger store to the same address both pass the
+       tag pipeline. The load leaves no pending state, so the store goes to
+       memory at once, memory performs it first, and the load returns its own
+       later store's value.
+     - major
+     - The address of every non-allocating read stays visible until its final
+       response, and later writes and atomics to the line wait for it.
+     - ``make model`` (tag pipeline model, fault caught); slice test planned

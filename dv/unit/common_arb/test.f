@@ -1,0 +1,3 @@
+-f rtl/common.f
+-f dv/checkers/common.f
+dv/unit/common_arb/tb_common_arb.sv

@@ -1,0 +1,4 @@
+// =============================================================================
+// waivers.vlt : Verilator lint waivers, each with its reason
+// =============================================================================
+`verilator_config

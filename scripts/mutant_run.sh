@@ -1,0 +1,120 @@
+#!/usr/bin/env bash
+# -----------------------------------------------------------------------------
+# mutant_run.sh
+# Apply table mutants to copies and run their tests
+# -----------------------------------------------------------------------------
+#
+# Usage: scripts/mutant_run.sh [-j N] [ID...]
+# MUTANTS_TABLE, MUTANTS_BUILD and MUTANTS_TIMEOUT (seconds) override the
+# table, the build folder and the wall-clock limit of one run.
+
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+cd "$root"
+table=${MUTANTS_TABLE:-dv/mutants/mutants.tsv}
+out=${MUTANTS_BUILD:-build/mutants}
+limit=${MUTANTS_TIMEOUT:-300}
+jobs=1
+
+# ---------------------------------------------------------------------------
+# One row
+# ---------------------------------------------------------------------------
+
+run_one() {
+  local id=$1
+  local row unit file line kind old new test_name waiver dir result
+  row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$table")
+  IFS=$'\t' read -r _ unit file line kind old new test_name waiver <<<"$row"
+  dir="$out/$id"
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl dv "$dir/"
+
+  if ! python3 scripts/mutant_apply.py replace "$dir/$file" "$line" "$old" "$new"; then
+    result=line-gone
+  elif ! (cd "$dir" && timeout "$limit" verilator --binary --timing --assert -Wno-fatal \
+    --x-assign unique --x-initial unique +incdir+rtl -f "dv/unit/$test_name/test.f" \
+    --top-module "tb_$test_name" -Mdir obj) >"$dir/build.log" 2>&1; then
+    result=no-build
+  else
+    (cd "$dir" && timeout "$limit" "obj/Vtb_$test_name" +verilator+rand+reset+2 \
+      +verilator+seed+1) >"$dir/run.log" 2>&1
+    local status=$?
+    if [ "$status" -eq 124 ]; then
+      result=timeout
+    elif [ "$status" -eq 0 ] && grep -q '^TEST PASSED' "$dir/run.log"; then
+      result=survived
+      [ -n "$waiver" ] && result=waived
+    else
+      result=killed
+    fi
+  fi
+  echo "$result" >"$dir/result"
+  printf '%-4s %-9s %-14s %s:%s\n' "$id" "$result" "$test_name" "$file" "$line"
+}
+
+if [ "${1:-}" = "--one" ]; then
+  run_one "$2"
+  exit 0
+fi
+
+# ---------------------------------------------------------------------------
+# All selected rows
+# ---------------------------------------------------------------------------
+
+if [ "${1:-}" = "-j" ]; then
+  jobs=$2
+  shift 2
+fi
+
+if [ ! -s "$table" ]; then
+  echo "mutants: no table $table" >&2
+  exit 1
+fi
+
+if [ $# -gt 0 ]; then
+  ids=("$@")
+else
+  mapfile -t ids < <(awk -F'\t' 'NR > 1 && $1 != "" { print $1 }' "$table")
+fi
+if [ ${#ids[@]} -eq 0 ]; then
+  echo "mutants: no rows in $table" >&2
+  exit 1
+fi
+
+export MUTANTS_TABLE=$table MUTANTS_BUILD=$out MUTANTS_TIMEOUT=$limit
+printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} "$0" --one {}
+
+killed=0
+survived=0
+waived=0
+no_build=0
+timed_out=0
+gone=0
+results=build/results
+mkdir -p "$results"
+for id in "${ids[@]}"; do
+  verdict=$(cat "$out/$id/result" 2>/dev/null)
+  case $verdict in
+    killed | waived) echo "PASS mutant $id $verdict" ;;
+    *) echo "FAIL mutant $id ${verdict:-no result}" ;;
+  esac >>"$results/mutants.txt"
+  case $verdict in
+    killed) killed=$((killed + 1)) ;;
+    survived) survived=$((survived + 1)) ;;
+    waived) waived=$((waived + 1)) ;;
+    no-build) no_build=$((no_build + 1)) ;;
+    timeout) timed_out=$((timed_out + 1)) ;;
+    line-gone) gone=$((gone + 1)) ;;
+    *) timed_out=$((timed_out + 1)) ;;
+  esac
+done
+table_waivers=$(awk -F'\t' 'NR > 1 && $9 != ""' "$table" | wc -l)
+
+echo "mutants: $killed killed, $survived survived, $waived waived, $no_build no-build" \
+  "($timed_out timeout, $gone line-gone)"
+if [ "$survived" -gt 0 ] || [ "$timed_out" -gt 0 ] || [ "$table_waivers" -gt 2 ]; then
+  exit 1
+fi
+exit 0
