@@ -6,7 +6,7 @@ SHELL      := /bin/bash
 JOBS       ?= $(shell nproc)
 TESTS      ?=
 RUMUR_CC   := cc -O2 -mcx16
-MODELS     := scope l2_tag
+MODELS     := $(basename $(notdir $(wildcard model/*.m)))
 
 .PHONY: all lint test elab model mutants ci summary clean
 

@@ -45,7 +45,11 @@ run_one() {
       result=timeout
     elif [ "$status" -eq 0 ] && grep -q '^TEST PASSED' "$dir/run.log"; then
       result=survived
-      [ -n "$waiver" ] && result=waived
+      case $waiver in
+        "") ;;
+        equivalent:*) result=equivalent ;;
+        *) result=waived ;;
+      esac
     else
       result=killed
     fi
@@ -89,6 +93,7 @@ printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} "$0" --one {}
 killed=0
 survived=0
 waived=0
+equivalent=0
 no_build=0
 timed_out=0
 gone=0
@@ -97,22 +102,23 @@ mkdir -p "$results"
 for id in "${ids[@]}"; do
   verdict=$(cat "$out/$id/result" 2>/dev/null)
   case $verdict in
-    killed | waived) echo "PASS mutant $id $verdict" ;;
+    killed | waived | equivalent) echo "PASS mutant $id $verdict" ;;
     *) echo "FAIL mutant $id ${verdict:-no result}" ;;
   esac >>"$results/mutants.txt"
   case $verdict in
     killed) killed=$((killed + 1)) ;;
     survived) survived=$((survived + 1)) ;;
     waived) waived=$((waived + 1)) ;;
+    equivalent) equivalent=$((equivalent + 1)) ;;
     no-build) no_build=$((no_build + 1)) ;;
     timeout) timed_out=$((timed_out + 1)) ;;
     line-gone) gone=$((gone + 1)) ;;
     *) timed_out=$((timed_out + 1)) ;;
   esac
 done
-table_waivers=$(awk -F'\t' 'NR > 1 && $9 != ""' "$table" | wc -l)
+table_waivers=$(awk -F'\t' 'NR > 1 && $9 != "" && $9 !~ /^equivalent:/' "$table" | wc -l)
 
-echo "mutants: $killed killed, $survived survived, $waived waived, $no_build no-build" \
+echo "mutants: $killed killed, $survived survived, $waived waived, $equivalent equivalent, $no_build no-build" \
   "($timed_out timeout, $gone line-gone)"
 if [ "$survived" -gt 0 ] || [ "$timed_out" -gt 0 ] || [ "$table_waivers" -gt 2 ]; then
   exit 1

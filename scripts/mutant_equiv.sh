@@ -1,0 +1,36 @@
+#!/usr/bin/env bash
+# =============================================================================
+# mutant_equiv.sh : prove a surviving mutant equal to the original
+# =============================================================================
+# Usage: scripts/mutant_equiv.sh ID MODULE [PARAM=VALUE...]
+# Builds a miter of the original module and the mutant copy made by
+# mutant_run.sh and asks the Yosys SAT solver for a difference.
+set -euo pipefail
+cd "$(dirname "$0")/.."
+id=$1
+module=$2
+shift 2
+file=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id { print $3 }' dv/mutants/mutants.tsv)
+mutant=build/mutants/$id/$file
+[ -f "$mutant" ] || { echo "mutant_equiv: run scripts/mutant_run.sh $id first" >&2; exit 2; }
+
+params=""
+for setting in "$@"; do
+  params="$params -set ${setting%%=*} ${setting#*=}"
+done
+
+load() {
+  echo "read_verilog -Irtl $1; chparam $params $module; prep -flatten -top $module;"
+  echo "rename $module $2; design -stash $2;"
+}
+
+script="$(load "$file" gold) $(load "$mutant" gate)
+design -copy-from gold -as gold gold; design -copy-from gate -as gate gate;
+miter -equiv -flatten -make_assert gold gate miter; hierarchy -top miter;
+sat -verify -prove-asserts -set-init-zero -seq 4 miter"
+if TMPDIR=/tmp yosys -q -p "$script" >"build/mutants/$id/equiv.log" 2>&1; then
+  echo "mutant $id: proved equal to the original ($module$params)"
+else
+  echo "mutant $id: not proved equal (see build/mutants/$id/equiv.log)"
+  exit 1
+fi
