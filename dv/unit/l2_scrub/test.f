@@ -1,0 +1,5 @@
+-f rtl/l2_data.f
+-f dv/checkers/common.f
+dv/checkers/thb_l2_data_chk.sv
+dv/checkers/thb_l2_scrub_chk.sv
+dv/unit/l2_scrub/tb_l2_scrub.sv
