@@ -1,0 +1,473 @@
+=========================
+Crossbar (``thb_xbar``)
+=========================
+
+1. Structure
+============
+
+The crossbar joins the eight cluster ports to the four L2 slices. It carries
+three channels (requests, write data and response data) and an
+acknowledgement sub-channel beside the response data. Every channel has its own
+queues, arbiters and credits, so a packet never waits behind a packet of
+another channel. The whole unit runs on ``clk`` and resets synchronously on
+``rst_n``.
+
+The RTL is split into four modules, listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - Module
+     - Instances
+     - Contents
+   * - ``thb_xbar``
+     - 1
+     - Cluster edge registers, request and write-data credit registers, one
+       request end per slice, the two response channels
+   * - ``thb_xbar_req_slice``
+     - 4
+     - Request and write-data queues of one slice, request arbiter, unclaimed
+       beat counters, grant order queue, write-data output
+   * - ``thb_xbar_rsp``
+     - 2
+     - Virtual output queues, allocator, output stage per cluster and credit
+       registers of one response channel (data beats or acknowledgements)
+   * - ``thb_xbar_alloc``
+     - 2
+     - Separable slice-to-cluster allocator with packet hold
+
+The data flow is drawn below. Queues are placed at the slice end of the
+crossbar, and the response output stages at the cluster end.
+
+.. code-block:: text
+
+   cluster c                                                     slice s
+   ---------                                                     -------
+   s_req  --> edge reg --> req queue (c,s) x8 --> RR arbiter --> m_req
+   s_wd   --> edge reg --> wd queue (c,s)  x8 --> grant order -> m_wd
+   m_rsp  <-- 2-entry stage <-- allocator <-- VOQ (s,c) x8     <-- s_rsp
+   m_ack  <-- 2-entry stage <-- allocator <-- ack VOQ (s,c) x8 <-- s_ack
+
+2. Ports
+========
+
+Vectors of identical ports are flattened with the instance index outermost.
+Cluster c occupies bits ``[c*W +: W]`` and slice s occupies ``[s*W +: W]``.
+Per-pair pulses are indexed ``c*4+s`` on the cluster side and ``s*8+c`` on the
+slice side. The packet layouts are the ``THB_XREQ_*``, ``THB_XWD_*``,
+``THB_XRSP_*`` and ``THB_XACK_*`` fields of ``rtl/thb_defs.vh``.
+
+The cluster-side ports are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 22 48
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``s_req_valid``
+     - in
+     - 8
+     - Request packet from cluster c, sent only with a credit for the target
+       queue
+   * - ``s_req_slice``
+     - in
+     - 8 x 2
+     - Target slice, computed by the sender from the address hash
+   * - ``s_req_data``
+     - in
+     - 8 x ``THB_XREQ_W``
+     - Request packet
+   * - ``m_req_credit``
+     - out
+     - 8 x 4
+     - One request credit of (c, s) returned, index ``c*4+s``
+   * - ``s_wd_valid``, ``s_wd_slice``, ``s_wd_data``
+     - in
+     - 8, 8 x 2, 8 x ``THB_XWD_W``
+     - Write-data beat, sent only with a credit
+   * - ``m_wd_credit``
+     - out
+     - 8 x 4
+     - One write-data credit of (c, s) returned, index ``c*4+s``
+   * - ``m_rsp_valid``, ``m_rsp_ready``, ``m_rsp_data``
+     - out, in, out
+     - 8, 8, 8 x ``THB_XRSP_W``
+     - Response data beats, valid/ready
+   * - ``m_ack_valid``, ``m_ack_ready``, ``m_ack_data``
+     - out, in, out
+     - 8, 8, 8 x ``THB_XACK_W``
+     - Acknowledgements, valid/ready
+
+The slice-side ports are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 22 48
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``m_req_valid``, ``m_req_ready``, ``m_req_data``
+     - out, in, out
+     - 4, 4, 4 x ``THB_XREQ_W``
+     - One request stream per slice, valid/ready
+   * - ``m_req_cluster``
+     - out
+     - 4 x 3
+     - Source cluster of the presented request
+   * - ``s_req_admit``
+     - in
+     - 4 x 8
+     - Slice s can take a request of cluster c in this cycle, index ``s*8+c``
+   * - ``m_wd_valid``, ``m_wd_ready``, ``m_wd_data``
+     - out, in, out
+     - 4, 4, 4 x ``THB_XWD_W``
+     - Write-data beats in the order of the accepted requests
+   * - ``s_rsp_valid``, ``s_rsp_cluster``, ``s_rsp_data``
+     - in
+     - 4, 4 x 3, 4 x ``THB_XRSP_W``
+     - Response beat into queue (s, c), sent only with a credit
+   * - ``m_rsp_credit``
+     - out
+     - 4 x 8
+     - One response credit of (s, c) returned, index ``s*8+c``
+   * - ``s_ack_valid``, ``s_ack_cluster``, ``s_ack_data``
+     - in
+     - 4, 4 x 3, 4 x ``THB_XACK_W``
+     - Acknowledgement into queue (s, c), sent only with a credit
+   * - ``m_ack_credit``
+     - out
+     - 4 x 8
+     - One acknowledgement credit of (s, c) returned, index ``s*8+c``
+
+3. Queues and credits
+=====================
+
+Every queue has one credit counter in its sender, reset to the queue depth. A
+credit is consumed by each packet or beat sent and comes back on the matching
+``*_credit`` pulse exactly one cycle after the entry leaves its queue. The
+crossbar holds no copy of these counters. Its queues can never overflow as long
+as every sender respects its credits.
+
+The queues are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 12 12 15 36
+
+   * - Queue
+     - Count
+     - Depth
+     - Width (bits)
+     - Storage
+   * - Request, per (c, s)
+     - 32
+     - 4 packets
+     - 125
+     - ``thb_fifo`` (flops)
+   * - Write data, per (c, s)
+     - 32
+     - 8 beats
+     - 585
+     - ``thb_fifo_ram``
+   * - Response data, per (s, c)
+     - 32
+     - 8 beats
+     - 524
+     - ``thb_fifo_ram``
+   * - Acknowledgement, per (s, c)
+     - 32
+     - 4
+     - 9
+     - ``thb_fifo`` (flops)
+   * - Grant order, per slice
+     - 4
+     - 4
+     - 5
+     - ``thb_fifo`` (flops)
+   * - Output stage, per cluster and channel
+     - 16
+     - 2
+     - 524 or 9
+     - ``thb_fifo`` (flops)
+
+Request and write-data packets are registered at the cluster edge and written
+into the slice-end queue in the next cycle. The long route across the crossbar
+therefore has a whole cycle.
+
+4. Request and write-data channels
+==================================
+
+4.1 Arbitration
+---------------
+
+Each slice has a round-robin arbiter (``thb_rr_arb``) over its eight request
+queues. A cluster takes part when all of the following hold in the current
+cycle:
+
+- its request queue for this slice is not empty,
+- ``s_req_admit[s*8+c]`` is asserted,
+- every write beat of the head request is already in its write-data queue and
+  not claimed by an earlier request,
+- if the head request carries data, the grant order queue is not full.
+
+The winner is presented on ``m_req`` in the same cycle, with its cluster on
+``m_req_cluster``. The arbiter pointer moves only when the slice asserts
+``m_req_ready``. Because eligibility is evaluated every cycle, ``m_req_valid``
+can fall, or ``m_req_cluster`` can change, without a transfer when
+``s_req_admit`` changes. The slice must take ``s_req_admit`` from its own
+registers and must never make it depend on ``m_req_valid``, ``m_req_data`` or
+``m_req_cluster`` in the same cycle.
+
+The number of write beats carried by a request is given below. Requests of
+one cluster to one slice leave in the order they arrived.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Opcode and size
+     - Write beats
+   * - ``THB_XOP_WRITE``, 32 or 64 bytes
+     - 1
+   * - ``THB_XOP_WRITE``, 128 bytes
+     - 2
+   * - ``THB_XOP_WRITE``, 256 bytes
+     - 4
+   * - ``THB_XOP_ATOMIC``
+     - 1
+   * - ``THB_XOP_READ``, ``THB_XOP_SYS_BARRIER``, ``THB_XOP_SYS_ACQUIRE``
+     - 0
+
+4.2 Write data
+--------------
+
+A cluster sends its write beats to one slice in the order of its requests to
+that slice. Beats can arrive before or after their request. A 4-bit counter per
+(c, s) holds the beats that have arrived and are not yet claimed. It is
+incremented by each arriving beat and decreased by the beat count of each
+accepted request. A request is eligible only when the counter covers its beats,
+so the slice never waits for data after it has accepted a request.
+
+Each accepted request that carries data pushes its cluster and last beat index
+into the slice's grant order queue. The head of that queue selects the write
+queue that drives ``m_wd``, and it is popped with the last beat. The beats of
+one request therefore leave back to back in grant order, and the first of them
+can leave in the cycle after the request was accepted. ``THB_XWD_LAST`` is
+passed through unchanged and is not used for framing.
+
+5. Response and acknowledgement channels
+========================================
+
+5.1 Virtual output queues
+-------------------------
+
+Each slice writes a response beat into the queue of its target cluster, so
+each slice has eight response queues and eight acknowledgement queues.
+Acknowledgements use a second, identical channel with its own queues and
+allocator, so an acknowledgement never takes the slot of a data beat. A slice
+must not interleave the beats of two packets to the same cluster. It may
+interleave packets to different clusters.
+
+5.2 Allocator
+-------------
+
+The allocator is separable and runs one iteration per cycle. Each cluster with
+room in its output stage grants one of the slices whose queue for it is not
+empty, with a four-way round-robin arbiter. Each slice then accepts one of the
+clusters that granted it, with an eight-way round-robin arbiter. A cluster's
+grant pointer moves only when its grant is accepted, which spreads the pointers
+apart under load.
+
+A beat without ``THB_XRSP_LAST`` leaves its cluster held by that slice, and
+the cluster grants no other slice until the last beat of the packet has passed.
+The beats of a packet therefore reach the cluster contiguously. The slice side
+of the match is held only while the packet can move. While a held packet can
+move, the slice requests no other cluster, so no cluster wastes its grant on a
+busy slice. When the held packet cannot move (its cluster's stage is full or
+the next beat has not arrived), the slice is free to serve other clusters.
+A slow cluster therefore stops only its own queues. Acknowledgements are single
+beats and never hold a cluster.
+
+5.3 Output stage
+----------------
+
+Each cluster has a two-entry stage per channel at the cluster end. The
+allocator sees only the registered not-full flag of the stage, so
+``m_rsp_ready`` and ``m_ack_ready`` reach nothing but the stage itself. With a
+cluster that is always ready, the stage holds at most one beat and never
+blocks allocation. After a stall it costs one cycle to resume.
+
+6. Latency and throughput
+=========================
+
+The latencies of an idle crossbar are given below. A request is counted from
+the cycle of ``s_req_valid`` to the first cycle it is presented on
+``m_req_valid``, and a response from ``s_rsp_valid`` or ``s_ack_valid`` to
+``m_rsp_valid`` or ``m_ack_valid``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Path
+     - Cycles
+     - Stages
+   * - Request
+     - 2
+     - Edge register, queue
+   * - Write beat, after its request is accepted
+     - 1
+     - Grant order queue
+   * - Response beat or acknowledgement
+     - 2
+     - Virtual output queue, output stage
+   * - Credit return, after the entry leaves
+     - 1
+     - Credit register
+
+Each slice can deliver one response beat and one acknowledgement per cycle.
+Each slice end can pass one request and one write beat per cycle.
+
+7. Reset
+========
+
+All control state (queue pointers and counts, arbiter pointers, unclaimed beat
+counters, packet holds, edge and credit registers) is reset synchronously by
+``rst_n``. Every ``*_valid`` and ``*_credit`` output is forced low while
+``rst_n`` is low, including the first reset cycle from random state, and no
+input is captured while ``rst_n`` is low. The senders reset their credit
+counters to the queue depths at the same time. Packets in flight at reset are
+dropped on both sides. A packet sent in the first cycle after ``rst_n`` rises
+is accepted.
+
+8. Timing
+=========
+
+The paths that cross a port in one cycle are listed below. No synthesis or
+static timing run has been made on this unit yet, so the figures of the ASAP7
+slow corner are not yet known.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - From
+     - To
+   * - ``s_req_admit``
+     - Request arbiter, then ``m_req_valid``, ``m_req_cluster`` and the
+       125-bit ``m_req_data`` multiplexer
+   * - ``m_req_ready``
+     - Request queue pop, arbiter pointer, unclaimed beat counters, grant
+       order push
+   * - ``m_wd_ready``
+     - Write queue pop, beat counter, grant order pop
+
+The allocator path (queue head valid, four-way grant, eight-way accept, output
+stage write and queue pop) starts and ends at registers inside the unit.
+
+9. Verification
+===============
+
+9.1 Bound checker
+-----------------
+
+``thb_xbar_chk`` is bound to every ``thb_xbar``. It keeps its own model of
+every queue, built from the ports, and checks the properties below with
+concurrent assertions. The checkers of ``thb_fifo``, ``thb_fifo_ram`` and
+``thb_rr_arb`` are bound to the instances inside the unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Group
+     - Properties
+   * - Reset
+     - No valid and no credit while ``rst_n`` is low
+   * - Credits
+     - Every credit returns exactly one cycle after its entry leaves, and no
+       sender ever holds more than the queue depth or a negative count
+   * - Grants
+     - Request grants one-hot per slice and equal to ``m_req_cluster``,
+       response and acknowledgement matches one-hot per slice and per cluster
+   * - Admission
+     - A request is presented only for an admitted cluster, with all of its
+       write beats already received
+   * - Order
+     - Requests per (c, s), write beats per slice in grant order, response
+       beats and acknowledgements per cluster, all against the model
+   * - Packets
+     - A cluster holding an open packet takes beats from no other slice
+
+9.2 Unit test
+-------------
+
+The testbench ``tb_xbar`` models eight clusters and four slices with their
+credit counters and keeps a scoreboard of every queue. Expected values come
+from the scoreboard, never from the design. The run covers:
+
+- reset from random state with random valid inputs, which must all be ignored,
+- an access on every channel in the first cycle after each reset,
+- one single transfer per (c, s) pair on an idle crossbar, which must see the
+  latencies of Section 6,
+- random traffic of every opcode and size with random back-pressure on every
+  ready and admit input, a reset in the middle of it, and more traffic,
+- a drain after each phase, after which every queue must be empty and every
+  credit back with its sender,
+- a throughput window of 20,000 cycles with every slice offering a response
+  beat every cycle to a uniformly random cluster, once with whole packets of
+  1, 2 or 4 beats sent back to back and once with packets interleaved across
+  clusters.
+
+It is built and run from the repository root as follows.
+
+.. code-block:: sh
+
+   verilator --binary --timing --assert -Wno-fatal --x-assign unique \
+     --x-initial unique +incdir+rtl -f dv/unit/xbar/test.f \
+     --top-module tb_xbar -Mdir build/xbar/obj
+   build/xbar/obj/Vtb_xbar +verilator+rand+reset+2 +verilator+seed+1
+
+The seeds of the regression are listed in ``dv/unit/xbar/seeds``.
+
+9.3 Measured figures
+--------------------
+
+The figures below were printed by the unit test with the commands above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 36
+
+   * - Figure
+     - Target
+     - Measured, seeds 1, 2, 3, 11 and 4242
+   * - Request latency, idle crossbar
+     - at most 2 cycles
+     - 2 cycles
+   * - Response and acknowledgement latency, idle crossbar
+     - at most 2 cycles
+     - 2 cycles
+   * - Response beats per slice and cycle, whole packets
+     - at least 90%
+     - 99.86% to 99.92%
+   * - Response beats per slice and cycle, interleaved packets
+     - at least 90%
+     - 99.86% to 99.98%
+   * - Mean request latency under random back-pressure
+     - none
+     - 67 to 79 cycles
+   * - Mean response latency under random back-pressure
+     - none
+     - 59 to 74 cycles
+
+The mean latencies include the time spent waiting for the random ready and
+admit inputs, and are given for reference only. Each run takes about ten
+seconds. Synthesis, static timing and formal proofs have not been run on this
+unit.

@@ -1,0 +1,4 @@
+-f rtl/xbar.f
+-f dv/checkers/common.f
+dv/checkers/thb_xbar_chk.sv
+dv/unit/xbar/tb_xbar.sv

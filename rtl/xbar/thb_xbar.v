@@ -1,0 +1,211 @@
+// -----------------------------------------------------------------------------
+// thb_xbar.v
+// Eight-by-four crossbar with credited channels
+// -----------------------------------------------------------------------------
+
+`include "thb_defs.vh"
+
+module thb_xbar (
+    input  wire                                         clk,
+    input  wire                                         rst_n,
+    // Cluster side, requests
+    input  wire [                `THB_NUM_CLUSTERS-1:0] s_req_valid,
+    input  wire [   `THB_NUM_CLUSTERS*`THB_SLICE_W-1:0] s_req_slice,
+    input  wire [    `THB_NUM_CLUSTERS*`THB_XREQ_W-1:0] s_req_data,
+    output wire [`THB_NUM_CLUSTERS*`THB_NUM_SLICES-1:0] m_req_credit,
+    // Cluster side, write data
+    input  wire [                `THB_NUM_CLUSTERS-1:0] s_wd_valid,
+    input  wire [   `THB_NUM_CLUSTERS*`THB_SLICE_W-1:0] s_wd_slice,
+    input  wire [     `THB_NUM_CLUSTERS*`THB_XWD_W-1:0] s_wd_data,
+    output wire [`THB_NUM_CLUSTERS*`THB_NUM_SLICES-1:0] m_wd_credit,
+    // Cluster side, responses
+    output wire [                `THB_NUM_CLUSTERS-1:0] m_rsp_valid,
+    input  wire [                `THB_NUM_CLUSTERS-1:0] m_rsp_ready,
+    output wire [    `THB_NUM_CLUSTERS*`THB_XRSP_W-1:0] m_rsp_data,
+    output wire [                `THB_NUM_CLUSTERS-1:0] m_ack_valid,
+    input  wire [                `THB_NUM_CLUSTERS-1:0] m_ack_ready,
+    output wire [    `THB_NUM_CLUSTERS*`THB_XACK_W-1:0] m_ack_data,
+    // Slice side, requests
+    output wire [                  `THB_NUM_SLICES-1:0] m_req_valid,
+    input  wire [                  `THB_NUM_SLICES-1:0] m_req_ready,
+    output wire [      `THB_NUM_SLICES*`THB_XREQ_W-1:0] m_req_data,
+    output wire [   `THB_NUM_SLICES*`THB_CLUSTER_W-1:0] m_req_cluster,
+    input  wire [`THB_NUM_SLICES*`THB_NUM_CLUSTERS-1:0] s_req_admit,
+    // Slice side, write data
+    output wire [                  `THB_NUM_SLICES-1:0] m_wd_valid,
+    input  wire [                  `THB_NUM_SLICES-1:0] m_wd_ready,
+    output wire [       `THB_NUM_SLICES*`THB_XWD_W-1:0] m_wd_data,
+    // Slice side, responses
+    input  wire [                  `THB_NUM_SLICES-1:0] s_rsp_valid,
+    input  wire [   `THB_NUM_SLICES*`THB_CLUSTER_W-1:0] s_rsp_cluster,
+    input  wire [      `THB_NUM_SLICES*`THB_XRSP_W-1:0] s_rsp_data,
+    output wire [`THB_NUM_SLICES*`THB_NUM_CLUSTERS-1:0] m_rsp_credit,
+    input  wire [                  `THB_NUM_SLICES-1:0] s_ack_valid,
+    input  wire [   `THB_NUM_SLICES*`THB_CLUSTER_W-1:0] s_ack_cluster,
+    input  wire [      `THB_NUM_SLICES*`THB_XACK_W-1:0] s_ack_data,
+    output wire [`THB_NUM_SLICES*`THB_NUM_CLUSTERS-1:0] m_ack_credit
+);
+
+  localparam CLUSTERS = `THB_NUM_CLUSTERS;
+  localparam SLICES = `THB_NUM_SLICES;
+  localparam SLICE_W = `THB_SLICE_W;
+  localparam CLUSTER_W = `THB_CLUSTER_W;
+  localparam REQ_W = `THB_XREQ_W;
+  localparam WD_W = `THB_XWD_W;
+  localparam PAIRS = SLICES * CLUSTERS;
+
+  // ===========================================================================
+  // Cluster edge registers
+  // ===========================================================================
+
+  // Every packet is registered where it enters, and the slice-end queue is
+  // written one cycle later, so the route across the crossbar gets a whole
+  // cycle.
+  reg [        CLUSTERS-1:0] req_in_valid_reg;
+  reg [CLUSTERS*SLICE_W-1:0] req_in_slice_reg;
+  reg [  CLUSTERS*REQ_W-1:0] req_in_data_reg;
+  reg [        CLUSTERS-1:0] wd_in_valid_reg;
+  reg [CLUSTERS*SLICE_W-1:0] wd_in_slice_reg;
+  reg [   CLUSTERS*WD_W-1:0] wd_in_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_in_valid_reg <= {CLUSTERS{1'b0}};
+      wd_in_valid_reg  <= {CLUSTERS{1'b0}};
+    end else begin
+      req_in_valid_reg <= s_req_valid;
+      wd_in_valid_reg  <= s_wd_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    req_in_slice_reg <= s_req_slice;
+    req_in_data_reg  <= s_req_data;
+    wd_in_slice_reg  <= s_wd_slice;
+    wd_in_data_reg   <= s_wd_data;
+  end
+
+  // ===========================================================================
+  // Request and write-data ends, one per slice
+  // ===========================================================================
+
+  wire [PAIRS-1:0] req_pop;
+  wire [PAIRS-1:0] wd_pop;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Grants and matches are read only by the bound checker
+  wire [PAIRS-1:0] req_grant;
+  wire [PAIRS-1:0] rsp_match;
+  wire [PAIRS-1:0] ack_match;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar s;
+  genvar c;
+  generate
+    for (s = 0; s < SLICES; s = s + 1) begin : gen_slice
+      wire [CLUSTERS-1:0] req_push;
+      wire [CLUSTERS-1:0] wd_push;
+
+      for (c = 0; c < CLUSTERS; c = c + 1) begin : gen_route
+        assign req_push[c] = req_in_valid_reg[c] && (req_in_slice_reg[c*SLICE_W+:SLICE_W] == s);
+        assign wd_push[c]  = wd_in_valid_reg[c] && (wd_in_slice_reg[c*SLICE_W+:SLICE_W] == s);
+      end
+
+      thb_xbar_req_slice u_req_slice (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .s_req_valid  (req_push),
+          .s_req_data   (req_in_data_reg),
+          .req_pop      (req_pop[s*CLUSTERS+:CLUSTERS]),
+          .s_wd_valid   (wd_push),
+          .s_wd_data    (wd_in_data_reg),
+          .wd_pop       (wd_pop[s*CLUSTERS+:CLUSTERS]),
+          .s_req_admit  (s_req_admit[s*CLUSTERS+:CLUSTERS]),
+          .m_req_valid  (m_req_valid[s]),
+          .m_req_ready  (m_req_ready[s]),
+          .m_req_data   (m_req_data[s*REQ_W+:REQ_W]),
+          .m_req_cluster(m_req_cluster[s*CLUSTER_W+:CLUSTER_W]),
+          .m_wd_valid   (m_wd_valid[s]),
+          .m_wd_ready   (m_wd_ready[s]),
+          .m_wd_data    (m_wd_data[s*WD_W+:WD_W]),
+          .req_grant    (req_grant[s*CLUSTERS+:CLUSTERS])
+      );
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Request and write-data credits
+  // ===========================================================================
+
+  // Pops are indexed slice-major, credits cluster-major
+  reg  [PAIRS-1:0] req_credit_reg;
+  reg  [PAIRS-1:0] wd_credit_reg;
+  wire [PAIRS-1:0] req_credit_next;
+  wire [PAIRS-1:0] wd_credit_next;
+
+  generate
+    for (c = 0; c < CLUSTERS; c = c + 1) begin : gen_credit_cluster
+      for (s = 0; s < SLICES; s = s + 1) begin : gen_credit_slice
+        assign req_credit_next[c*SLICES+s] = req_pop[s*CLUSTERS+c];
+        assign wd_credit_next[c*SLICES+s]  = wd_pop[s*CLUSTERS+c];
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_credit_reg <= {PAIRS{1'b0}};
+      wd_credit_reg  <= {PAIRS{1'b0}};
+    end else begin
+      req_credit_reg <= req_credit_next;
+      wd_credit_reg  <= wd_credit_next;
+    end
+  end
+
+  assign m_req_credit = req_credit_reg & {PAIRS{rst_n}};
+  assign m_wd_credit  = wd_credit_reg & {PAIRS{rst_n}};
+
+  // ===========================================================================
+  // Response data and acknowledgement channels
+  // ===========================================================================
+
+  thb_xbar_rsp #(
+      .WIDTH   (`THB_XRSP_W),
+      .DEPTH   (`THB_XRSP_QDEPTH),
+      .PACKET  (1),
+      .LAST_BIT(`THB_XRSP_LAST),
+      .USE_RAM (1)
+  ) u_rsp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .s_valid  (s_rsp_valid),
+      .s_cluster(s_rsp_cluster),
+      .s_data   (s_rsp_data),
+      .m_credit (m_rsp_credit),
+      .m_valid  (m_rsp_valid),
+      .m_ready  (m_rsp_ready),
+      .m_data   (m_rsp_data),
+      .match    (rsp_match)
+  );
+
+  // Acknowledgements are single beats, so no packet is ever held open
+  thb_xbar_rsp #(
+      .WIDTH   (`THB_XACK_W),
+      .DEPTH   (`THB_XACK_QDEPTH),
+      .PACKET  (0),
+      .LAST_BIT(0),
+      .USE_RAM (0)
+  ) u_ack (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .s_valid  (s_ack_valid),
+      .s_cluster(s_ack_cluster),
+      .s_data   (s_ack_data),
+      .m_credit (m_ack_credit),
+      .m_valid  (m_ack_valid),
+      .m_ready  (m_ack_ready),
+      .m_data   (m_ack_data),
+      .match    (ack_match)
+  );
+
+endmodule

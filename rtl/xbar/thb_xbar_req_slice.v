@@ -1,0 +1,269 @@
+// -----------------------------------------------------------------------------
+// thb_xbar_req_slice.v
+// Crossbar request and write-data end of one slice
+// -----------------------------------------------------------------------------
+
+`include "thb_defs.vh"
+
+module thb_xbar_req_slice (
+    input  wire                                     clk,
+    input  wire                                     rst_n,
+    // Cluster edge, already registered
+    input  wire [            `THB_NUM_CLUSTERS-1:0] s_req_valid,
+    input  wire [`THB_NUM_CLUSTERS*`THB_XREQ_W-1:0] s_req_data,
+    output wire [            `THB_NUM_CLUSTERS-1:0] req_pop,
+    input  wire [            `THB_NUM_CLUSTERS-1:0] s_wd_valid,
+    input  wire [ `THB_NUM_CLUSTERS*`THB_XWD_W-1:0] s_wd_data,
+    output wire [            `THB_NUM_CLUSTERS-1:0] wd_pop,
+    // Slice port
+    input  wire [            `THB_NUM_CLUSTERS-1:0] s_req_admit,
+    output wire                                     m_req_valid,
+    input  wire                                     m_req_ready,
+    output reg  [                  `THB_XREQ_W-1:0] m_req_data,
+    output wire [               `THB_CLUSTER_W-1:0] m_req_cluster,
+    output wire                                     m_wd_valid,
+    input  wire                                     m_wd_ready,
+    output reg  [                   `THB_XWD_W-1:0] m_wd_data,
+    output wire [            `THB_NUM_CLUSTERS-1:0] req_grant
+);
+
+  localparam CLUSTERS = `THB_NUM_CLUSTERS;
+  localparam CLUSTER_W = `THB_CLUSTER_W;
+  localparam REQ_W = `THB_XREQ_W;
+  localparam WD_W = `THB_XWD_W;
+  localparam REQ_DEPTH = `THB_XREQ_QDEPTH;
+  localparam WD_DEPTH = `THB_XWD_QDEPTH;
+  localparam FREE_W = `THB_XWD_CREDIT_W;
+  localparam BEATS_W = 3;
+  localparam LAST_W = `THB_BEAT_INDEX_W;
+  localparam GRANT_W = CLUSTER_W + LAST_W;
+  localparam GRANT_DEPTH = 4;
+
+  // ===========================================================================
+  // Beats carried by a request
+  // ===========================================================================
+
+  function [BEATS_W-1:0] beats_of;
+    input [`THB_XOP_W-1:0] op;
+    input [`THB_SIZE_W-1:0] size;
+    begin
+      beats_of = 3'd0;
+      if (op == `THB_XOP_ATOMIC) begin
+        beats_of = 3'd1;
+      end else if (op == `THB_XOP_WRITE) begin
+        case (size)
+          `THB_SIZE_128: beats_of = 3'd2;
+          `THB_SIZE_256: beats_of = 3'd4;
+          default:       beats_of = 3'd1;
+        endcase
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Per-cluster queues
+  // ===========================================================================
+
+  wire [        CLUSTERS-1:0] req_head_valid;
+  wire [  CLUSTERS*REQ_W-1:0] req_head_data;
+  wire [        CLUSTERS-1:0] wd_head_valid;
+  wire [   CLUSTERS*WD_W-1:0] wd_head_data;
+  wire [CLUSTERS*BEATS_W-1:0] head_beats;
+  wire [        CLUSTERS-1:0] eligible;
+  wire                        grant_room;
+  wire                        req_accept;
+
+  reg  [ CLUSTERS*FREE_W-1:0] wd_free_reg;
+  reg  [ CLUSTERS*FREE_W-1:0] wd_free_next;
+
+  genvar c;
+  generate
+    for (c = 0; c < CLUSTERS; c = c + 1) begin : gen_cluster
+      wire [REQ_W-1:0] head;
+
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Credits bound the occupancy, so ready and count are not needed
+      thb_fifo #(
+          .WIDTH(REQ_W),
+          .DEPTH(REQ_DEPTH)
+      ) u_req_queue (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(s_req_valid[c]),
+          .s_ready(),
+          .s_data (s_req_data[c*REQ_W+:REQ_W]),
+          .m_valid(req_head_valid[c]),
+          .m_ready(req_pop[c]),
+          .m_data (head),
+          .count  ()
+      );
+
+      thb_fifo_ram #(
+          .WIDTH(WD_W),
+          .DEPTH(WD_DEPTH)
+      ) u_wd_queue (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(s_wd_valid[c]),
+          .s_ready(),
+          .s_data (s_wd_data[c*WD_W+:WD_W]),
+          .m_valid(wd_head_valid[c]),
+          .m_ready(wd_pop[c]),
+          .m_data (wd_head_data[c*WD_W+:WD_W]),
+          .count  ()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+
+      assign req_head_data[c*REQ_W+:REQ_W] = head;
+      assign head_beats[c*BEATS_W+:BEATS_W] = beats_of(
+          head[`THB_XREQ_OP_MSB:`THB_XREQ_OP_LSB], head[`THB_XREQ_SIZE_MSB:`THB_XREQ_SIZE_LSB]
+      );
+
+      // A request competes once its beats are all queued
+      assign eligible[c] = req_head_valid[c] && s_req_admit[c] &&
+          ({1'b0, wd_free_reg[c*FREE_W+:FREE_W]} >= {2'b00, head_beats[c*BEATS_W+:BEATS_W]}) &&
+          (grant_room || (head_beats[c*BEATS_W+:BEATS_W] == {BEATS_W{1'b0}}));
+
+      assign req_pop[c] = req_accept && req_grant[c];
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Request arbiter
+  // ===========================================================================
+
+  wire grant_valid;
+
+  thb_rr_arb #(
+      .N(CLUSTERS)
+  ) u_req_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (eligible),
+      .advance    (req_accept),
+      .grant      (req_grant),
+      .grant_index(m_req_cluster),
+      .grant_valid(grant_valid)
+  );
+
+  assign m_req_valid = rst_n && grant_valid;
+  assign req_accept  = m_req_valid && m_req_ready;
+
+  reg [BEATS_W-1:0] granted_beats;
+  integer i;
+
+  always @(*) begin
+    m_req_data    = {REQ_W{1'b0}};
+    granted_beats = {BEATS_W{1'b0}};
+    for (i = 0; i < CLUSTERS; i = i + 1) begin
+      m_req_data    = m_req_data | ({REQ_W{req_grant[i]}} & req_head_data[i*REQ_W+:REQ_W]);
+      granted_beats = granted_beats | ({BEATS_W{req_grant[i]}} & head_beats[i*BEATS_W+:BEATS_W]);
+    end
+  end
+
+  // ===========================================================================
+  // Unclaimed write beats per cluster
+  // ===========================================================================
+
+  always @(*) begin
+    for (i = 0; i < CLUSTERS; i = i + 1) begin
+      wd_free_next[i*FREE_W+:FREE_W] = wd_free_reg[i*FREE_W+:FREE_W] + {{(FREE_W - 1) {1'b0}}, s_wd_valid[i]};
+      if (req_pop[i]) begin
+        wd_free_next[i*FREE_W+:FREE_W] = wd_free_next[i*FREE_W+:FREE_W] -
+            {{(FREE_W - BEATS_W) {1'b0}}, head_beats[i*BEATS_W+:BEATS_W]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wd_free_reg <= {(CLUSTERS * FREE_W) {1'b0}};
+    end else begin
+      wd_free_reg <= wd_free_next;
+    end
+  end
+
+  // ===========================================================================
+  // Grant order for write data
+  // ===========================================================================
+
+  wire                 grant_push;
+  wire [  GRANT_W-1:0] grant_entry;
+  wire                 grant_head_valid;
+  wire [  GRANT_W-1:0] grant_head;
+  wire                 grant_pop;
+  wire [CLUSTER_W-1:0] head_cluster;
+  wire [   LAST_W-1:0] head_last;
+  wire [   LAST_W-1:0] granted_last;
+
+  // Last beat index of 1, 2 or 4 beats
+  assign granted_last = granted_beats[2] ? 2'd3 : (granted_beats[1] ? 2'd1 : 2'd0);
+  assign grant_push   = req_accept && (granted_beats != {BEATS_W{1'b0}});
+  assign grant_entry  = {m_req_cluster, granted_last};
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Only the registered full flag is used, to keep the pop out of the arbiter
+  thb_fifo #(
+      .WIDTH(GRANT_W),
+      .DEPTH(GRANT_DEPTH)
+  ) u_grant_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(grant_push),
+      .s_ready(grant_room),
+      .s_data (grant_entry),
+      .m_valid(grant_head_valid),
+      .m_ready(grant_pop),
+      .m_data (grant_head),
+      .count  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign head_cluster = grant_head[GRANT_W-1:LAST_W];
+  assign head_last    = grant_head[LAST_W-1:0];
+
+  // ===========================================================================
+  // Write-data output
+  // ===========================================================================
+
+  reg  [  LAST_W-1:0] beat_reg;
+  reg  [  LAST_W-1:0] beat_next;
+  wire [CLUSTERS-1:0] wd_select;
+  wire                wd_accept;
+  wire                beat_last;
+
+  generate
+    for (c = 0; c < CLUSTERS; c = c + 1) begin : gen_wd_select
+      assign wd_select[c] = grant_head_valid && (head_cluster == c);
+      assign wd_pop[c]    = wd_accept && wd_select[c];
+    end
+  endgenerate
+
+  assign m_wd_valid = rst_n && |(wd_select & wd_head_valid);
+  assign wd_accept  = m_wd_valid && m_wd_ready;
+  assign beat_last  = (beat_reg == head_last);
+  assign grant_pop  = wd_accept && beat_last;
+
+  always @(*) begin
+    m_wd_data = {WD_W{1'b0}};
+    for (i = 0; i < CLUSTERS; i = i + 1) begin
+      m_wd_data = m_wd_data | ({WD_W{wd_select[i]}} & wd_head_data[i*WD_W+:WD_W]);
+    end
+  end
+
+  always @(*) begin
+    beat_next = beat_reg;
+    if (wd_accept) begin
+      beat_next = beat_last ? {LAST_W{1'b0}} : beat_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_reg <= {LAST_W{1'b0}};
+    end else begin
+      beat_reg <= beat_next;
+    end
+  end
+
+endmodule
