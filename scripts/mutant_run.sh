@@ -14,7 +14,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 table=${MUTANTS_TABLE:-dv/mutants/mutants.tsv}
 out=${MUTANTS_BUILD:-build/mutants}
-limit=${MUTANTS_TIMEOUT:-300}
+limit=${MUTANTS_TIMEOUT:-900}
 jobs=1
 
 # ---------------------------------------------------------------------------
@@ -35,8 +35,10 @@ run_one() {
     result=line-gone
   elif ! (cd "$dir" && timeout "$limit" verilator --binary --timing --assert -Wno-fatal \
     --x-assign unique --x-initial unique +incdir+rtl -f "dv/unit/$test_name/test.f" \
-    --top-module "tb_$test_name" -Mdir obj) >"$dir/build.log" 2>&1; then
+    --top-module "tb_$test_name" -Mdir obj -j 2 \
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0") >"$dir/build.log" 2>&1; then
     result=no-build
+    grep -q 'Terminated' "$dir/build.log" && result=timeout
   else
     (cd "$dir" && timeout "$limit" "obj/Vtb_$test_name" +verilator+rand+reset+2 \
       +verilator+seed+1) >"$dir/run.log" 2>&1

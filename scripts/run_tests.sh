@@ -26,6 +26,8 @@ test_dir() {
 }
 
 # Build
+# The generated C++ is compiled without optimisation. The models are large and
+# the runs short, so the compiler, not the simulation, sets the suite's time.
 build_one() {
   name=$1
   dir=$(test_dir "$name")
@@ -33,7 +35,7 @@ build_one() {
   mkdir -p "$out"
   if verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
       +incdir+rtl -f "$dir/test.f" --top-module "tb_$name" -Mdir "$out/obj" \
-      -j 2 >"$out/build.log" 2>&1; then
+      -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" >"$out/build.log" 2>&1; then
     echo "built $name"
   else
     echo "BUILD FAILED $name (see $out/build.log)"
