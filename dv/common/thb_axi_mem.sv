@@ -1,0 +1,500 @@
+// -----------------------------------------------------------------------------
+// thb_axi_mem.sv
+// AXI4 memory model with poison, errors and stalls
+// -----------------------------------------------------------------------------
+
+// =============================================================================
+// Use
+// =============================================================================
+//
+// The model is an AXI4 slave with the AXI5 poison signals (one bit per 64-bit
+// granule) and a byte-addressed sparse memory. Bytes never written read back
+// as pattern_byte(address), so a testbench can compute expected data without
+// loading the memory first. Poison is stored per 64-bit granule. INCR bursts
+// of any size up to the bus width are handled, including an unaligned first
+// beat and narrow beats on their address lanes. Lanes outside a beat carry
+// 8'hEE.
+//
+// Each read is answered READ_LATENCY cycles (plus up to LATENCY_JITTER) after
+// its address is accepted, and each write WRITE_LATENCY cycles after its last
+// data beat. A write changes memory when its last beat is accepted, unless it
+// is answered with an error. Up to MAX_READS reads and MAX_WRITES writes are
+// held; past that the address channel is held off. Every counter and knob is
+// cleared by rst_n except the memory contents and the injection rules.
+//
+// Tasks and functions:
+//
+//   set_backpressure(ar, aw, w, r, b)   percent of cycles each channel offers
+//                                       ready (AR, AW, W) or valid (R, B)
+//   set_latency(read, write, jitter)    response latency in cycles
+//   set_order(reorder, interleave)      answer in any order across IDs, and
+//                                       interleave read beats of several IDs
+//   hold_channel(name, hold)            "ar", "aw", "w", "r" or "b" held off
+//   inject_error(addr, is_write, count, resp)
+//                                       the next count transactions touching
+//                                       the 128-byte line of addr answer resp
+//   inject_stall(addr, is_write, count, cycles)
+//                                       the next count transactions to the
+//                                       line answer cycles later than usual
+//   clear_injections()                  drop every error and stall rule
+//   backdoor_write(addr, value)         one byte
+//   backdoor_read(addr)                 one byte
+//   backdoor_set_poison(addr, value)    poison of the granule holding addr
+//   backdoor_get_poison(addr)
+//   pattern_byte(addr)                  contents of a byte never written
+//
+// Statistics, readable as variables: reads_in_flight, max_reads_in_flight,
+// read_beats, write_beats, reads_done, writes_done, read_errors, write_errors.
+
+module thb_axi_mem #(
+    parameter int ADDR_W         = 40,
+    parameter int DATA_W         = 512,
+    parameter int ID_W           = 8,
+    parameter int READ_LATENCY   = 192,
+    parameter int WRITE_LATENCY  = 96,
+    parameter int LATENCY_JITTER = 8,
+    parameter int MAX_READS      = 256,
+    parameter int MAX_WRITES     = 256
+) (
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic [     ID_W-1:0] s_axi_awid,
+    input  logic [   ADDR_W-1:0] s_axi_awaddr,
+    input  logic [          7:0] s_axi_awlen,
+    input  logic [          2:0] s_axi_awsize,
+    input  logic [          1:0] s_axi_awburst,
+    input  logic [          5:0] s_axi_awatop,
+    input  logic                 s_axi_awvalid,
+    output logic                 s_axi_awready,
+    input  logic [   DATA_W-1:0] s_axi_wdata,
+    input  logic [ DATA_W/8-1:0] s_axi_wstrb,
+    input  logic                 s_axi_wlast,
+    input  logic [DATA_W/64-1:0] s_axi_wpoison,
+    input  logic                 s_axi_wvalid,
+    output logic                 s_axi_wready,
+    output logic [     ID_W-1:0] s_axi_bid,
+    output logic [          1:0] s_axi_bresp,
+    output logic                 s_axi_bvalid,
+    input  logic                 s_axi_bready,
+    input  logic [     ID_W-1:0] s_axi_arid,
+    input  logic [   ADDR_W-1:0] s_axi_araddr,
+    input  logic [          7:0] s_axi_arlen,
+    input  logic [          2:0] s_axi_arsize,
+    input  logic [          1:0] s_axi_arburst,
+    input  logic                 s_axi_arvalid,
+    output logic                 s_axi_arready,
+    output logic [     ID_W-1:0] s_axi_rid,
+    output logic [   DATA_W-1:0] s_axi_rdata,
+    output logic [          1:0] s_axi_rresp,
+    output logic                 s_axi_rlast,
+    output logic [DATA_W/64-1:0] s_axi_rpoison,
+    output logic                 s_axi_rvalid,
+    input  logic                 s_axi_rready
+);
+
+  // ===========================================================================
+  // Types and state
+  // ===========================================================================
+
+  localparam int BYTES = DATA_W / 8;
+  localparam int GRANULES = DATA_W / 64;
+  localparam int LINE_LSB = 7;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+
+  typedef logic [ADDR_W-1:0] addr_t;
+
+  typedef struct {
+    logic [ID_W-1:0] id;
+    addr_t           addr;
+    int              len;
+    int              size;
+    longint          due;
+    int              beat;
+    logic [1:0]      resp;
+  } burst_t;
+
+  typedef struct {
+    logic [DATA_W-1:0]   data;
+    logic [BYTES-1:0]    strb;
+    logic [GRANULES-1:0] poison;
+    logic                last;
+  } wbeat_t;
+
+  typedef struct {
+    addr_t line;
+    bit    is_write;
+    int    count;
+    logic [1:0] resp;
+    int    cycles;
+  } rule_t;
+
+  logic   [7:0] memory                        [addr_t];
+  bit           poison_memory                 [addr_t];
+
+  burst_t       read_q                        [     $];
+  burst_t       aw_q                          [     $];
+  wbeat_t       w_q                           [     $];
+  burst_t       b_q                           [     $];
+  rule_t        error_rules                   [     $];
+  rule_t        stall_rules                   [     $];
+
+  int           ar_ready_pct = 100;
+  int           aw_ready_pct = 100;
+  int           w_ready_pct = 100;
+  int           r_valid_pct = 100;
+  int           b_valid_pct = 100;
+  int           read_latency = READ_LATENCY;
+  int           write_latency = WRITE_LATENCY;
+  int           jitter = LATENCY_JITTER;
+  bit           reorder = 1'b1;
+  bit           interleave = 1'b1;
+  bit           hold_ar = 1'b0;
+  bit           hold_aw = 1'b0;
+  bit           hold_w = 1'b0;
+  bit           hold_r = 1'b0;
+  bit           hold_b = 1'b0;
+
+  longint       cycle = 0;
+  int           current_read = -1;
+  int           reads_in_flight = 0;
+  int           max_reads_in_flight = 0;
+  longint       read_beats = 0;
+  longint       write_beats = 0;
+  longint       reads_done = 0;
+  longint       writes_done = 0;
+  longint       read_errors = 0;
+  longint       write_errors = 0;
+
+  // ===========================================================================
+  // Tasks and functions
+  // ===========================================================================
+
+  function automatic logic [7:0] pattern_byte(addr_t addr);
+    logic [31:0] mix;
+    mix = addr[31:0] * 32'h9E37_79B1 ^ {24'd0, addr[39:32]};
+    return mix[23:16] ^ mix[7:0];
+  endfunction
+
+  function automatic void backdoor_write(addr_t addr, logic [7:0] value);
+    memory[addr] = value;
+  endfunction
+
+  function automatic logic [7:0] backdoor_read(addr_t addr);
+    return memory.exists(addr) ? memory[addr] : pattern_byte(addr);
+  endfunction
+
+  function automatic void backdoor_set_poison(addr_t addr, bit value);
+    poison_memory[addr>>3] = value;
+  endfunction
+
+  function automatic bit backdoor_get_poison(addr_t addr);
+    return poison_memory.exists(addr >> 3) ? poison_memory[addr>>3] : 1'b0;
+  endfunction
+
+  task automatic set_backpressure(int ar, int aw, int w, int r, int b);
+    ar_ready_pct = ar;
+    aw_ready_pct = aw;
+    w_ready_pct  = w;
+    r_valid_pct  = r;
+    b_valid_pct  = b;
+  endtask
+
+  task automatic set_latency(int read, int write, int jitter_cycles);
+    read_latency  = read;
+    write_latency = write;
+    jitter        = jitter_cycles;
+  endtask
+
+  task automatic set_order(bit any_order, bit interleave_beats);
+    reorder    = any_order;
+    interleave = interleave_beats;
+  endtask
+
+  task automatic hold_channel(string name, bit hold);
+    case (name)
+      "ar": hold_ar = hold;
+      "aw": hold_aw = hold;
+      "w": hold_w = hold;
+      "r": hold_r = hold;
+      "b": hold_b = hold;
+      default: $fatal(1, "thb_axi_mem: unknown channel %s", name);
+    endcase
+  endtask
+
+  task automatic inject_error(addr_t addr, bit is_write, int count, logic [1:0] resp);
+    rule_t rule;
+    rule.line = addr >> LINE_LSB;
+    rule.is_write = is_write;
+    rule.count = count;
+    rule.resp = resp;
+    rule.cycles = 0;
+    error_rules.push_back(rule);
+  endtask
+
+  task automatic inject_stall(addr_t addr, bit is_write, int count, int cycles);
+    rule_t rule;
+    rule.line = addr >> LINE_LSB;
+    rule.is_write = is_write;
+    rule.count = count;
+    rule.resp = RESP_OKAY;
+    rule.cycles = cycles;
+    stall_rules.push_back(rule);
+  endtask
+
+  task automatic clear_injections();
+    error_rules.delete();
+    stall_rules.delete();
+  endtask
+
+  // ===========================================================================
+  // Internals
+  // ===========================================================================
+
+  function automatic bit chance(int percent);
+    return ($urandom_range(99) < percent);
+  endfunction
+
+  // A rule matches a burst that touches its line
+  function automatic bit touches(rule_t rule, addr_t addr, int len, int size, bit is_write);
+    addr_t first;
+    addr_t last;
+    first = addr >> LINE_LSB;
+    last  = (((addr >> size) << size) + addr_t'((len + 1) << size) - 1) >> LINE_LSB;
+    return (rule.is_write == is_write) && (rule.line >= first) && (rule.line <= last);
+  endfunction
+
+  function automatic logic [1:0] take_error(addr_t addr, int len, int size, bit is_write);
+    foreach (error_rules[i]) begin
+      if ((error_rules[i].count > 0) && touches(error_rules[i], addr, len, size, is_write)) begin
+        error_rules[i].count--;
+        return error_rules[i].resp;
+      end
+    end
+    return RESP_OKAY;
+  endfunction
+
+  function automatic int take_stall(addr_t addr, int len, int size, bit is_write);
+    foreach (stall_rules[i]) begin
+      if ((stall_rules[i].count > 0) && touches(stall_rules[i], addr, len, size, is_write)) begin
+        stall_rules[i].count--;
+        return stall_rules[i].cycles;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Address of a beat of an INCR burst
+  function automatic addr_t beat_addr(addr_t addr, int size, int beat);
+    addr_t aligned;
+    aligned = (addr >> size) << size;
+    return (beat == 0) ? addr : aligned + addr_t'(beat << size);
+  endfunction
+
+  // First and last byte lane of a beat
+  function automatic void beat_lanes(addr_t addr, int size, int beat, output int first,
+                                     output int last);
+    addr_t start;
+    start = beat_addr(addr, size, beat);
+    first = int'(start % BYTES);
+    last  = int'(((start >> size) << size) % BYTES) + (1 << size) - 1;
+  endfunction
+
+  // Any due burst that is the oldest of its ID, or only the oldest burst
+  function automatic int pick_read();
+    bit seen[1<<ID_W];
+    int candidates[$];
+    if (!reorder) begin
+      return ((read_q.size() > 0) && (read_q[0].due <= cycle)) ? 0 : -1;
+    end
+    foreach (read_q[i]) begin
+      if (!seen[read_q[i].id]) begin
+        seen[read_q[i].id] = 1'b1;
+        if (read_q[i].due <= cycle) candidates.push_back(i);
+      end
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size()-1)];
+  endfunction
+
+  function automatic int pick_write_response();
+    int candidates[$];
+    foreach (b_q[i]) begin
+      if (b_q[i].due <= cycle) begin
+        candidates.push_back(i);
+        if (!reorder) break;
+      end
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size()-1)];
+  endfunction
+
+  // Apply a complete write and queue its response
+  task automatic finish_write();
+    burst_t aw;
+    wbeat_t beat;
+    int first;
+    int last;
+    addr_t start;
+    aw = aw_q.pop_front();
+    for (int b = 0; b <= aw.len; b++) begin
+      beat = w_q.pop_front();
+      if (beat.last != (b == aw.len)) begin
+        $error("thb_axi_mem: WLAST on beat %0d of a %0d-beat write to %h", b, aw.len + 1, aw.addr);
+      end
+      if (aw.resp == RESP_OKAY) begin
+        beat_lanes(aw.addr, aw.size, b, first, last);
+        start = beat_addr(aw.addr, aw.size, b);
+        for (int lane = first; lane <= last; lane++) begin
+          if (beat.strb[lane]) begin
+            memory[((start>>6)<<6)+addr_t'(lane)] = beat.data[lane*8+:8];
+          end
+        end
+        for (int g = 0; g < GRANULES; g++) begin
+          if (|beat.strb[g*8+:8]) begin
+            poison_memory[(((start>>6)<<6)+addr_t'(g*8))>>3] = beat.poison[g];
+          end
+        end
+      end
+      write_beats++;
+    end
+    if (aw.resp != RESP_OKAY) write_errors++;
+    aw.due = cycle + write_latency + $urandom_range(jitter) + aw.beat;
+    b_q.push_back(aw);
+  endtask
+
+  // ===========================================================================
+  // Channels
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    burst_t burst;
+    wbeat_t wbeat;
+    int index;
+    int first;
+    int last;
+    addr_t start;
+    logic [DATA_W-1:0] rdata;
+    logic [GRANULES-1:0] rpoison;
+
+    if (!rst_n) begin
+      read_q.delete();
+      aw_q.delete();
+      w_q.delete();
+      b_q.delete();
+      current_read = -1;
+      reads_in_flight = 0;
+      s_axi_arready <= 1'b0;
+      s_axi_awready <= 1'b0;
+      s_axi_wready  <= 1'b0;
+      s_axi_rvalid  <= 1'b0;
+      s_axi_bvalid  <= 1'b0;
+    end else begin
+      cycle++;
+
+      // Read address
+      if (s_axi_arvalid && s_axi_arready) begin
+        if (s_axi_arburst != BURST_INCR) $error("thb_axi_mem: AR burst type %0d", s_axi_arburst);
+        if ((1 << s_axi_arsize) > BYTES) $error("thb_axi_mem: AR size %0d", s_axi_arsize);
+        burst.id = s_axi_arid;
+        burst.addr = s_axi_araddr;
+        burst.len = s_axi_arlen;
+        burst.size = s_axi_arsize;
+        burst.beat = 0;
+        burst.resp = take_error(burst.addr, burst.len, burst.size, 1'b0);
+        burst.due = cycle + read_latency + $urandom_range(jitter) +
+            take_stall(burst.addr, burst.len, burst.size, 1'b0);
+        if (burst.resp != RESP_OKAY) read_errors++;
+        read_q.push_back(burst);
+      end
+      s_axi_arready <= !hold_ar && (read_q.size() < MAX_READS - 1) && chance(ar_ready_pct);
+
+      // Read data
+      if (s_axi_rvalid && s_axi_rready) begin
+        read_beats++;
+        read_q[current_read].beat++;
+        if (read_q[current_read].beat > read_q[current_read].len) begin
+          read_q.delete(current_read);
+          reads_done++;
+          current_read = -1;
+        end
+        s_axi_rvalid <= 1'b0;
+      end
+      if (!s_axi_rvalid || s_axi_rready) begin
+        if (hold_r) begin
+          index = -1;
+        end else if (!interleave && (current_read >= 0) && (read_q[current_read].beat != 0)) begin
+          index = current_read;
+        end else begin
+          index = pick_read();
+        end
+        if ((index >= 0) && chance(r_valid_pct)) begin
+          current_read = index;
+          burst = read_q[index];
+          beat_lanes(burst.addr, burst.size, burst.beat, first, last);
+          start = (beat_addr(burst.addr, burst.size, burst.beat) >> 6) << 6;
+          for (int lane = 0; lane < BYTES; lane++) begin
+            rdata[lane*8+:8] = ((lane >= first) && (lane <= last)) ?
+                backdoor_read(start + addr_t'(lane)) : 8'hEE;
+          end
+          for (int g = 0; g < GRANULES; g++) begin
+            rpoison[g] = ((g * 8 + 7 >= first) && (g * 8 <= last)) ?
+                backdoor_get_poison(start + addr_t'(g * 8)) : 1'b0;
+          end
+          s_axi_rdata   <= rdata;
+          s_axi_rpoison <= rpoison;
+          s_axi_rid     <= burst.id;
+          s_axi_rresp   <= burst.resp;
+          s_axi_rlast   <= (burst.beat == burst.len);
+          s_axi_rvalid  <= 1'b1;
+        end
+      end
+      reads_in_flight = read_q.size();
+      if (reads_in_flight > max_reads_in_flight) max_reads_in_flight = reads_in_flight;
+
+      // Write address and data
+      if (s_axi_awvalid && s_axi_awready) begin
+        if (s_axi_awburst != BURST_INCR) $error("thb_axi_mem: AW burst type %0d", s_axi_awburst);
+        if (s_axi_awatop != 6'd0) $error("thb_axi_mem: atomic writes are not modelled");
+        burst.id   = s_axi_awid;
+        burst.addr = s_axi_awaddr;
+        burst.len  = s_axi_awlen;
+        burst.size = s_axi_awsize;
+        burst.resp = take_error(burst.addr, burst.len, burst.size, 1'b1);
+        burst.beat = take_stall(burst.addr, burst.len, burst.size, 1'b1);
+        burst.due  = 0;
+        aw_q.push_back(burst);
+      end
+      if (s_axi_wvalid && s_axi_wready) begin
+        wbeat.data   = s_axi_wdata;
+        wbeat.strb   = s_axi_wstrb;
+        wbeat.poison = s_axi_wpoison;
+        wbeat.last   = s_axi_wlast;
+        w_q.push_back(wbeat);
+      end
+      while ((aw_q.size() > 0) && (w_q.size() > aw_q[0].len)) begin
+        finish_write();
+      end
+      s_axi_awready <= !hold_aw && (aw_q.size() + b_q.size() < MAX_WRITES - 1) && chance(
+          aw_ready_pct
+      );
+      s_axi_wready <= !hold_w && (w_q.size() < 4 * MAX_WRITES) && chance(w_ready_pct);
+
+      // Write response
+      if (s_axi_bvalid && s_axi_bready) begin
+        s_axi_bvalid <= 1'b0;
+        writes_done++;
+      end
+      if (!s_axi_bvalid || s_axi_bready) begin
+        index = hold_b ? -1 : pick_write_response();
+        if ((index >= 0) && chance(b_valid_pct)) begin
+          s_axi_bid    <= b_q[index].id;
+          s_axi_bresp  <= b_q[index].resp;
+          s_axi_bvalid <= 1'b1;
+          b_q.delete(index);
+        end
+      end
+    end
+  end
+
+endmodule

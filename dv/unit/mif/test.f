@@ -1,0 +1,6 @@
++incdir+rtl
+-f rtl/mif.f
+dv/common/thb_axi_mem.sv
+-f dv/checkers/common.f
+dv/checkers/thb_mif_chk.sv
+dv/unit/mif/tb_mif.sv

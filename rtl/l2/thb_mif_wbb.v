@@ -1,0 +1,882 @@
+// -----------------------------------------------------------------------------
+// thb_mif_wbb.v
+// Write-back buffer: entries, SECDED data, ordering, W beats
+// -----------------------------------------------------------------------------
+
+`include "thb_defs.vh"
+
+module thb_mif_wbb (
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire [  `THB_CFG_RETRY_W-1:0] cfg_retry,
+    input  wire [`THB_CFG_TIMEOUT_W-1:0] cfg_timeout,
+    input  wire [`THB_CFG_TIMEOUT_W-1:0] age_now,
+    input  wire                          s_wbb_alloc_valid,
+    input  wire                          s_wbb_alloc_meta,
+    input  wire [       `THB_ADDR_W-1:0] s_wbb_alloc_addr,
+    output wire [     `THB_L2_WBB_W-1:0] m_wbb_alloc_id,
+    output wire [                   7:0] m_wbb_room_data,
+    output wire [                   2:0] m_wbb_room_meta,
+    input  wire                          s_wbb_wr_valid,
+    input  wire [     `THB_L2_WBB_W-1:0] s_wbb_wr_id,
+    input  wire                          s_wbb_wr_half,
+    input  wire [       `THB_BEAT_W-1:0] s_wbb_wr_data,
+    input  wire [       `THB_MASK_W-1:0] s_wbb_wr_mask,
+    input  wire [     `THB_POISON_W-1:0] s_wbb_wr_poison,
+    input  wire                          s_wbb_wr_last,
+    output wire                          m_wdone_valid,
+    output wire [     `THB_L2_WBB_W-1:0] m_wdone_id,
+    output wire [       `THB_ADDR_W-1:0] m_wdone_addr,
+    output wire                          m_wdone_err,
+    input  wire                          s_match_valid,
+    input  wire [                  32:0] s_match_line,
+    output wire                          m_match_hit,
+    output wire [     `THB_L2_WBB_W-1:0] m_match_id,
+    input  wire                          s_bar_valid,
+    output wire                          s_bar_ready,
+    output wire                          m_bar_done,
+    input  wire                          s_aw_can_load,
+    input  wire                          s_id_avail_data,
+    input  wire                          s_id_avail_meta,
+    output wire                          m_issue_valid,
+    output wire [     `THB_L2_WBB_W-1:0] m_issue_entry,
+    output wire [       `THB_ADDR_W-1:0] m_issue_addr,
+    output wire                          m_issue_two,
+    output wire                          m_issue_meta,
+    output wire [       `THB_BEAT_W-1:0] m_axi_wdata,
+    output wire [       `THB_MASK_W-1:0] m_axi_wstrb,
+    output wire                          m_axi_wlast,
+    output wire [     `THB_POISON_W-1:0] m_axi_wpoison,
+    output wire                          m_axi_wvalid,
+    input  wire                          m_axi_wready,
+    input  wire                          s_resp_valid,
+    output wire                          s_resp_ready,
+    input  wire [     `THB_L2_WBB_W-1:0] s_resp_entry,
+    input  wire [                   1:0] s_resp_code,
+    output wire                          m_abandon_valid,
+    output wire [     `THB_L2_WBB_W-1:0] m_abandon_entry,
+    output wire                          evt_valid,
+    output wire [        `THB_EVT_W-1:0] evt_data,
+    input  wire                          evt_ready,
+    output wire                          ecc_evt_valid,
+    output wire [        `THB_EVT_W-1:0] ecc_evt_data,
+    input  wire                          ecc_evt_room,
+    output wire                          busy
+);
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+
+  localparam ADDR_W = `THB_ADDR_W;
+  localparam LINE_LSB = `THB_ADDR_LINE_LSB;
+  localparam LINE_W = ADDR_W - LINE_LSB;
+  localparam ENTRIES = `THB_L2_WBB_ENTRIES;
+  localparam ENTRY_W = `THB_L2_WBB_W;
+  localparam META_ENTRIES = `THB_L2_WBB_META;
+  localparam DATA_ENTRIES = ENTRIES - META_ENTRIES;
+  localparam DATA_COUNT_W = $clog2(DATA_ENTRIES + 1);
+  localparam META_COUNT_W = $clog2(META_ENTRIES + 1);
+  localparam AGE_W = `THB_CFG_TIMEOUT_W;
+  localparam RETRY_W = `THB_CFG_RETRY_W;
+  localparam BEAT_W = `THB_BEAT_W;
+  localparam MASK_W = `THB_MASK_W;
+  localparam POISON_W = `THB_POISON_W;
+  localparam WORDS = BEAT_W / 64;
+  localparam CHECK_W = `THB_ECC64_CHECK_W;
+  localparam SIDE_W = MASK_W + POISON_W;
+  localparam ROW_W = BEAT_W + WORDS * CHECK_W + SIDE_W + CHECK_W;
+  localparam ROWS = ENTRIES * 2;
+  localparam ROW_ADDR_W = ENTRY_W + 1;
+  localparam QUEUES = 4;
+  localparam WCMD_W = ENTRY_W + 3;
+  localparam WCMD_DEPTH = 4;
+  localparam WCMD_COUNT_W = 3;
+  localparam WBEAT_W = BEAT_W + MASK_W + POISON_W + 1;
+  localparam WBEAT_DEPTH = 4;
+  localparam WBEAT_COUNT_W = 3;
+  localparam [WBEAT_COUNT_W-1:0] WBEAT_LIMIT = 3'd3;
+
+  localparam integer DATA_ENTRIES_VALUE = DATA_ENTRIES;
+  localparam [ENTRY_W-1:0] FIRST_META_ENTRY = DATA_ENTRIES_VALUE[ENTRY_W-1:0];
+  localparam integer META_ENTRIES_VALUE = META_ENTRIES;
+  localparam [META_COUNT_W-1:0] META_FULL = META_ENTRIES_VALUE[META_COUNT_W-1:0];
+  localparam [DATA_COUNT_W-1:0] DATA_FULL = DATA_ENTRIES_VALUE[DATA_COUNT_W-1:0];
+  localparam integer LAST_ENTRY_VALUE = ENTRIES - 1;
+  localparam [ENTRY_W-1:0] LAST_ENTRY = LAST_ENTRY_VALUE[ENTRY_W-1:0];
+
+  // Entry states
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] ENTRY_FREE = 3'd0;
+  localparam [STATE_W-1:0] ENTRY_OPEN = 3'd1;
+  localparam [STATE_W-1:0] ENTRY_READY = 3'd2;
+  localparam [STATE_W-1:0] ENTRY_ISSUED = 3'd3;
+  localparam [STATE_W-1:0] ENTRY_ZOMBIE = 3'd4;
+
+  // Ready queues, in issue priority
+  localparam Q_META_RSP = 0;
+  localparam Q_META_WR = 1;
+  localparam Q_DATA_RSP = 2;
+  localparam Q_DATA_WR = 3;
+
+  // ===========================================================================
+  // Declarations
+  // ===========================================================================
+
+  // Entry table
+  reg  [      STATE_W-1:0] state_reg            [0:ENTRIES-1];
+  reg  [       LINE_W-1:0] line_reg             [0:ENTRIES-1];
+  reg  [      ENTRY_W-1:0] next_ptr_reg         [0:ENTRIES-1];
+  reg  [        AGE_W-1:0] stamp_reg            [0:ENTRIES-1];
+  reg  [      RETRY_W-1:0] retry_reg            [0:ENTRIES-1];
+  reg  [              1:0] chunk_used_reg       [0:ENTRIES-1];
+  reg  [      ENTRIES-1:0] complete_reg;
+  reg  [      ENTRIES-1:0] blocked_reg;
+  reg  [      ENTRIES-1:0] tail_reg;
+  reg  [      ENTRIES-1:0] next_valid_reg;
+  reg  [      ENTRIES-1:0] in_queue_reg;
+  reg  [      ENTRIES-1:0] w_pending_reg;
+  wire [      ENTRIES-1:0] listed;
+  wire [      ENTRIES-1:0] alloc_match;
+  wire [      ENTRIES-1:0] query_match;
+
+  // Allocation
+  wire                     alloc_data;
+  wire                     alloc_meta;
+  wire [      ENTRY_W-1:0] data_alloc_entry;
+  wire [      ENTRY_W-1:0] meta_alloc_entry;
+  // The caller checks room before it allocates
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                     data_avail;
+  wire                     meta_avail;
+  wire [     LINE_LSB-1:0] unused_offset;
+  wire [ WCMD_COUNT_W-1:0] wcmd_count;
+  wire                     wbeat_s_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ DATA_COUNT_W-1:0] data_free_count;
+  wire [ META_COUNT_W-1:0] meta_free_count;
+  wire [       LINE_W-1:0] alloc_line;
+  wire                     alloc_blocked;
+  wire [      ENTRIES-1:0] alloc_onehot;
+
+  // Write stage
+  reg                      wr_valid_reg;
+  reg  [      ENTRY_W-1:0] wr_entry_reg;
+  reg                      wr_half_reg;
+  reg  [       BEAT_W-1:0] wr_data_reg;
+  reg  [       MASK_W-1:0] wr_mask_reg;
+  reg  [     POISON_W-1:0] wr_poison_reg;
+  reg                      wr_last_reg;
+  wire                     wr_complete;
+  wire                     wr_blocked;
+  wire                     wr_ready;
+  wire                     wr_entry_meta;
+  wire [        ROW_W-1:0] wr_row;
+  wire [WORDS*CHECK_W-1:0] wr_check;
+  wire [      CHECK_W-1:0] wr_side_check;
+
+  // Service stage
+  reg                      resp_valid_reg;
+  reg  [      ENTRY_W-1:0] resp_entry_reg;
+  reg  [              1:0] resp_code_reg;
+  wire                     resp_take;
+  wire                     resp_live;
+  wire                     resp_ok;
+  wire                     resp_retry_left;
+  wire                     resp_free;
+  wire                     resp_retry;
+  wire                     resp_event;
+  reg  [      ENTRY_W-1:0] scan_ptr_reg;
+  wire [      STATE_W-1:0] scan_state;
+  wire [        AGE_W-1:0] scan_elapsed;
+  wire                     scan_expired;
+  wire                     scan_release;
+  wire                     scan_timeout;
+  wire                     scan_act;
+  wire                     logical_free;
+  wire [      ENTRY_W-1:0] free_entry;
+  wire [      ENTRIES-1:0] free_onehot;
+  wire                     free_err;
+  wire                     physical_free;
+  wire                     physical_free_meta;
+  wire                     unblock;
+  wire [      ENTRY_W-1:0] unblock_entry;
+  wire                     unblock_ready;
+  wire                     rsp_push;
+  wire [      ENTRY_W-1:0] rsp_push_entry;
+  wire                     rsp_push_meta;
+
+  // Ready queues and issue
+  wire [       QUEUES-1:0] q_push;
+  wire [      ENTRY_W-1:0] q_push_entry         [ 0:QUEUES-1];
+  wire [       QUEUES-1:0] q_valid;
+  wire [      ENTRY_W-1:0] q_head               [ 0:QUEUES-1];
+  wire [       QUEUES-1:0] q_pop;
+  wire [       QUEUES-1:0] q_zombie;
+  wire [       QUEUES-1:0] q_issue;
+  wire [       QUEUES-1:0] q_act;
+  wire [       QUEUES-1:0] q_order_act;
+  wire [       QUEUES-1:0] q_order_grant;
+  wire [       QUEUES-1:0] q_grant;
+  reg                      data_rsp_first_reg;
+  wire                     issue_fire;
+  wire                     zombie_pop;
+  wire                     pop_any;
+  wire [      ENTRY_W-1:0] pick_entry;
+  wire [              1:0] pick_chunks;
+  wire                     wcmd_s_ready;
+
+  // W engine
+  wire                     wcmd_valid;
+  wire [       WCMD_W-1:0] wcmd_head;
+  wire [      ENTRY_W-1:0] wcmd_entry;
+  wire                     wcmd_half;
+  wire                     wcmd_two;
+  wire                     wcmd_empty;
+  reg                      w_second_reg;
+  wire                     w_read;
+  wire                     w_read_last;
+  wire [   ROW_ADDR_W-1:0] w_row_addr;
+  reg                      w_inflight_reg;
+  reg                      w_inflight_last_reg;
+  reg                      w_inflight_empty_reg;
+  reg  [       ADDR_W-1:0] w_inflight_addr_reg;
+  wire [        ROW_W-1:0] rd_row;
+  wire [WBEAT_COUNT_W-1:0] wbeat_count;
+  wire [      WBEAT_W-1:0] wbeat_push;
+  wire [      WBEAT_W-1:0] wbeat_head;
+  wire [       BEAT_W-1:0] dec_data;
+  wire [        WORDS-1:0] dec_single;
+  wire [        WORDS-1:0] dec_double;
+  wire [WORDS*CHECK_W-1:0] dec_syndrome;
+  wire [       SIDE_W-1:0] dec_side;
+  wire                     dec_side_single;
+  wire                     dec_side_double;
+  wire [      CHECK_W-1:0] dec_side_syndrome;
+  wire [       MASK_W-1:0] w_strb;
+  wire [     POISON_W-1:0] w_poison;
+  wire                     ecc_any_double;
+  reg  [      CHECK_W-1:0] ecc_syndrome;
+
+  // Barrier
+  reg                      bar_busy_reg;
+  reg  [      ENTRIES-1:0] bar_pending_reg;
+  reg                      bar_done_reg;
+
+  // Match
+  reg                      match_hit_reg;
+  reg  [      ENTRY_W-1:0] match_id_reg;
+  reg  [      ENTRY_W-1:0] query_index;
+  wire                     query_bypass;
+
+  genvar index;
+  integer word;
+  integer position;
+
+  // ===========================================================================
+  // Allocation
+  // ===========================================================================
+
+  assign alloc_data = s_wbb_alloc_valid && !s_wbb_alloc_meta;
+  assign alloc_meta = s_wbb_alloc_valid && s_wbb_alloc_meta;
+  assign m_wbb_alloc_id = s_wbb_alloc_meta ? meta_alloc_entry : data_alloc_entry;
+  assign m_wbb_room_data = {{(8 - DATA_COUNT_W) {1'b0}}, data_free_count};
+  assign m_wbb_room_meta = meta_free_count;
+  assign physical_free_meta = (free_entry >= FIRST_META_ENTRY);
+
+  thb_mif_free_list #(
+      .COUNT  (DATA_ENTRIES),
+      .BASE   (0),
+      .INDEX_W(ENTRY_W),
+      .COUNT_W(DATA_COUNT_W)
+  ) u_data_free (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc        (alloc_data),
+      .alloc_index  (data_alloc_entry),
+      .available    (data_avail),
+      .release_valid(physical_free && !physical_free_meta),
+      .release_index(free_entry),
+      .free_count   (data_free_count)
+  );
+
+  thb_mif_free_list #(
+      .COUNT  (META_ENTRIES),
+      .BASE   (DATA_ENTRIES),
+      .INDEX_W(ENTRY_W),
+      .COUNT_W(META_COUNT_W)
+  ) u_meta_free (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc        (alloc_meta),
+      .alloc_index  (meta_alloc_entry),
+      .available    (meta_avail),
+      .release_valid(physical_free && physical_free_meta),
+      .release_index(free_entry),
+      .free_count   (meta_free_count)
+  );
+
+  // Entries of one line form a chain from oldest to youngest. Only the
+  // youngest carries the tail flag, so at most one entry matches a line.
+  assign alloc_line = s_wbb_alloc_addr[ADDR_W-1:LINE_LSB];
+  assign unused_offset = s_wbb_alloc_addr[LINE_LSB-1:0];
+  assign alloc_blocked = |(alloc_match & ~free_onehot);
+
+  generate
+    for (index = 0; index < ENTRIES; index = index + 1) begin : gen_match
+      assign listed[index] = (state_reg[index] == ENTRY_OPEN) ||
+          (state_reg[index] == ENTRY_READY) || (state_reg[index] == ENTRY_ISSUED);
+      assign alloc_match[index] = listed[index] && tail_reg[index] &&
+          (line_reg[index] == alloc_line);
+      assign query_match[index] = listed[index] && tail_reg[index] && !free_onehot[index] &&
+          (line_reg[index] == s_match_line);
+      assign alloc_onehot[index] = s_wbb_alloc_valid && (m_wbb_alloc_id == index);
+      assign free_onehot[index] = logical_free && (free_entry == index);
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Data write
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_valid_reg <= 1'b0;
+    end else begin
+      wr_valid_reg <= s_wbb_wr_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_wbb_wr_valid) begin
+      wr_entry_reg  <= s_wbb_wr_id;
+      wr_half_reg   <= s_wbb_wr_half;
+      wr_data_reg   <= s_wbb_wr_data;
+      wr_mask_reg   <= s_wbb_wr_mask;
+      wr_poison_reg <= s_wbb_wr_poison;
+      wr_last_reg   <= s_wbb_wr_last;
+    end
+  end
+
+  // SECDED per 64-bit word, and one code over mask and poison
+  generate
+    for (index = 0; index < WORDS; index = index + 1) begin : gen_encode
+      thb_secded_enc #(
+          .DATA_W (64),
+          .CHECK_W(CHECK_W)
+      ) u_enc (
+          .data (wr_data_reg[index*64+:64]),
+          .check(wr_check[index*CHECK_W+:CHECK_W])
+      );
+    end
+  endgenerate
+
+  thb_secded_enc #(
+      .DATA_W (SIDE_W),
+      .CHECK_W(CHECK_W)
+  ) u_side_enc (
+      .data ({wr_poison_reg, wr_mask_reg}),
+      .check(wr_side_check)
+  );
+
+  assign wr_row = {wr_side_check, wr_poison_reg, wr_mask_reg, wr_check, wr_data_reg};
+
+  thb_ram_1r1w #(
+      .WIDTH (ROW_W),
+      .DEPTH (ROWS),
+      .ADDR_W(ROW_ADDR_W)
+  ) u_data (
+      .clk    (clk),
+      .wr_en  (wr_valid_reg),
+      .wr_addr({wr_entry_reg, wr_half_reg}),
+      .wr_data(wr_row),
+      .rd_en  (w_read),
+      .rd_addr(w_row_addr),
+      .rd_data(rd_row)
+  );
+
+  // A last write makes the entry ready unless an older entry of its line is
+  // still unanswered. The unblock of this cycle counts.
+  assign wr_complete = wr_valid_reg && wr_last_reg;
+  assign wr_blocked = blocked_reg[wr_entry_reg] && !(unblock && (unblock_entry == wr_entry_reg));
+  assign wr_ready = wr_complete && (state_reg[wr_entry_reg] == ENTRY_OPEN) && !wr_blocked;
+  assign wr_entry_meta = (wr_entry_reg >= FIRST_META_ENTRY);
+
+  // ===========================================================================
+  // Responses, timeouts and frees
+  // ===========================================================================
+
+  assign s_resp_ready = !resp_valid_reg || resp_take;
+  assign resp_take = resp_valid_reg && evt_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      resp_valid_reg <= 1'b0;
+    end else if (s_resp_ready) begin
+      resp_valid_reg <= s_resp_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_resp_ready && s_resp_valid) begin
+      resp_entry_reg <= s_resp_entry;
+      resp_code_reg  <= s_resp_code;
+    end
+  end
+
+  // A response for an entry that timed out in the same cycle is ignored
+  assign resp_live = (state_reg[resp_entry_reg] == ENTRY_ISSUED);
+  assign resp_ok = !resp_code_reg[1];
+  assign resp_retry_left = (retry_reg[resp_entry_reg] < cfg_retry);
+  assign resp_free = resp_take && resp_live && (resp_ok || !resp_retry_left);
+  assign resp_retry = resp_take && resp_live && !resp_ok && resp_retry_left;
+  assign resp_event = resp_take && resp_live && !resp_ok;
+
+  // One entry is examined per cycle. An entry blocked behind an older one of
+  // its line does not time out until it is unblocked, so no chain is spliced.
+  assign scan_state = state_reg[scan_ptr_reg];
+  assign scan_elapsed = age_now - stamp_reg[scan_ptr_reg];
+  assign scan_expired = (cfg_timeout != {AGE_W{1'b0}}) && (scan_elapsed >= cfg_timeout) &&
+      ((scan_state == ENTRY_READY) || (scan_state == ENTRY_ISSUED));
+  assign scan_release = (scan_state == ENTRY_ZOMBIE) && !in_queue_reg[scan_ptr_reg] &&
+      !w_pending_reg[scan_ptr_reg];
+  assign scan_timeout = !resp_valid_reg && scan_expired && evt_ready;
+  assign scan_act = !resp_valid_reg && (scan_release || scan_timeout);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scan_ptr_reg <= {ENTRY_W{1'b0}};
+    end else if (!(scan_expired || scan_release) || scan_act) begin
+      scan_ptr_reg <= (scan_ptr_reg == LAST_ENTRY) ? {ENTRY_W{1'b0}} : scan_ptr_reg + 1'b1;
+    end
+  end
+
+  // A timed-out entry leaves the line chain and the barrier at once, but its
+  // storage is kept until no queue or W read refers to it.
+  assign logical_free = resp_free || scan_timeout;
+  assign free_entry = resp_valid_reg ? resp_entry_reg : scan_ptr_reg;
+  assign free_err = scan_timeout || !resp_ok;
+  assign physical_free = resp_free || (scan_act && scan_release);
+
+  assign unblock = logical_free && next_valid_reg[free_entry];
+  assign unblock_entry = next_ptr_reg[free_entry];
+  assign unblock_ready = unblock && complete_reg[unblock_entry] &&
+      (state_reg[unblock_entry] == ENTRY_OPEN);
+
+  assign rsp_push = resp_retry || unblock_ready;
+  assign rsp_push_entry = resp_retry ? resp_entry_reg : unblock_entry;
+  assign rsp_push_meta = (rsp_push_entry >= FIRST_META_ENTRY);
+
+  assign m_wdone_valid = logical_free;
+  assign m_wdone_id = free_entry;
+  assign m_wdone_addr = {line_reg[free_entry], {LINE_LSB{1'b0}}};
+  assign m_wdone_err = free_err;
+
+  assign m_abandon_valid = scan_timeout && (scan_state == ENTRY_ISSUED);
+  assign m_abandon_entry = scan_ptr_reg;
+
+  assign evt_valid = resp_event || scan_timeout;
+  assign evt_data[`THB_EVT_SEV] = scan_timeout || !resp_retry_left;
+  assign evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] = scan_timeout ? `THB_EVT_TIMEOUT :
+      `THB_EVT_AXI_WRITE;
+  assign evt_data[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB] = m_wdone_addr;
+  assign evt_data[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] = scan_timeout ? 8'd0 : {6'd0, resp_code_reg};
+
+  // ===========================================================================
+  // Entry table
+  // ===========================================================================
+
+  generate
+    for (index = 0; index < ENTRIES; index = index + 1) begin : gen_entry
+      wire wr_hit;
+      wire issue_hit;
+      wire link_hit;
+      wire free_hit;
+      wire unblock_hit;
+
+      assign wr_hit = wr_valid_reg && (wr_entry_reg == index);
+      assign issue_hit = issue_fire && (pick_entry == index);
+      assign link_hit = s_wbb_alloc_valid && alloc_match[index] && !free_onehot[index];
+      assign free_hit = free_onehot[index];
+      assign unblock_hit = unblock && (unblock_entry == index);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          state_reg[index] <= ENTRY_FREE;
+        end else if (alloc_onehot[index]) begin
+          state_reg[index] <= ENTRY_OPEN;
+        end else if (wr_hit && wr_ready) begin
+          state_reg[index] <= ENTRY_READY;
+        end else if (unblock_hit && unblock_ready) begin
+          state_reg[index] <= ENTRY_READY;
+        end else if (issue_hit) begin
+          state_reg[index] <= ENTRY_ISSUED;
+        end else if (resp_retry && (resp_entry_reg == index)) begin
+          state_reg[index] <= ENTRY_READY;
+        end else if (resp_free && free_hit) begin
+          state_reg[index] <= ENTRY_FREE;
+        end else if (scan_act && (scan_ptr_reg == index)) begin
+          state_reg[index] <= scan_release ? ENTRY_FREE : ENTRY_ZOMBIE;
+        end
+      end
+
+      // Flags
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          complete_reg[index]   <= 1'b0;
+          blocked_reg[index]    <= 1'b0;
+          tail_reg[index]       <= 1'b0;
+          next_valid_reg[index] <= 1'b0;
+          in_queue_reg[index]   <= 1'b0;
+          w_pending_reg[index]  <= 1'b0;
+        end else begin
+          if (alloc_onehot[index]) begin
+            complete_reg[index] <= 1'b0;
+          end else if (wr_hit && wr_last_reg) begin
+            complete_reg[index] <= 1'b1;
+          end
+
+          if (alloc_onehot[index]) begin
+            blocked_reg[index] <= alloc_blocked;
+          end else if (unblock_hit) begin
+            blocked_reg[index] <= 1'b0;
+          end
+
+          if (alloc_onehot[index]) begin
+            tail_reg[index] <= 1'b1;
+          end else if (link_hit || free_hit) begin
+            tail_reg[index] <= 1'b0;
+          end
+
+          if (alloc_onehot[index] || free_hit) begin
+            next_valid_reg[index] <= 1'b0;
+          end else if (link_hit) begin
+            next_valid_reg[index] <= 1'b1;
+          end
+
+          if ((wr_hit && wr_ready) || (unblock_hit && unblock_ready) ||
+              (resp_retry && (resp_entry_reg == index))) begin
+            in_queue_reg[index] <= 1'b1;
+          end else if (pop_any && (pick_entry == index)) begin
+            in_queue_reg[index] <= 1'b0;
+          end
+
+          if (issue_hit) begin
+            w_pending_reg[index] <= 1'b1;
+          end else if (w_read && w_read_last && (wcmd_entry == index)) begin
+            w_pending_reg[index] <= 1'b0;
+          end
+        end
+      end
+
+      // Fields
+      always @(posedge clk) begin
+        if (alloc_onehot[index]) begin
+          line_reg[index]       <= alloc_line;
+          retry_reg[index]      <= {RETRY_W{1'b0}};
+          chunk_used_reg[index] <= 2'b00;
+        end else begin
+          if (wr_hit) begin
+            chunk_used_reg[index][wr_half_reg] <= chunk_used_reg[index][wr_half_reg] |
+                (|wr_mask_reg);
+          end
+          if (resp_retry && (resp_entry_reg == index)) begin
+            retry_reg[index] <= retry_reg[index] + 1'b1;
+          end
+        end
+        if (wr_hit && wr_last_reg) begin
+          stamp_reg[index] <= age_now;
+        end
+        if (link_hit) begin
+          next_ptr_reg[index] <= m_wbb_alloc_id;
+        end
+      end
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Ready queues and issue
+  // ===========================================================================
+
+  assign q_push[Q_META_RSP] = rsp_push && rsp_push_meta;
+  assign q_push[Q_META_WR] = wr_ready && wr_entry_meta;
+  assign q_push[Q_DATA_RSP] = rsp_push && !rsp_push_meta;
+  assign q_push[Q_DATA_WR] = wr_ready && !wr_entry_meta;
+  assign q_push_entry[Q_META_RSP] = rsp_push_entry;
+  assign q_push_entry[Q_META_WR] = wr_entry_reg;
+  assign q_push_entry[Q_DATA_RSP] = rsp_push_entry;
+  assign q_push_entry[Q_DATA_WR] = wr_entry_reg;
+
+  generate
+    for (index = 0; index < QUEUES; index = index + 1) begin : gen_queue
+      localparam QUEUE_DEPTH = (index < Q_DATA_RSP) ? META_ENTRIES : DATA_ENTRIES;
+      localparam QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+
+      // Each queue is as deep as its entry pool
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire                     push_ready;
+      wire [QUEUE_COUNT_W-1:0] count;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [      STATE_W-1:0] head_state;
+      wire                     id_avail;
+
+      thb_fifo #(
+          .WIDTH  (ENTRY_W),
+          .DEPTH  (QUEUE_DEPTH),
+          .COUNT_W(QUEUE_COUNT_W)
+      ) u_queue (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(q_push[index]),
+          .s_ready(push_ready),
+          .s_data (q_push_entry[index]),
+          .m_valid(q_valid[index]),
+          .m_ready(q_pop[index]),
+          .m_data (q_head[index]),
+          .count  (count)
+      );
+
+      assign head_state = state_reg[q_head[index]];
+      assign id_avail = (index < Q_DATA_RSP) ? s_id_avail_meta : s_id_avail_data;
+      assign q_zombie[index] = q_valid[index] && (head_state == ENTRY_ZOMBIE);
+      assign q_issue[index] = q_valid[index] && (head_state == ENTRY_READY) && id_avail &&
+          s_aw_can_load && wcmd_s_ready;
+      assign q_act[index] = q_zombie[index] || q_issue[index];
+    end
+  endgenerate
+
+  // Metadata first, then the two data queues in turn
+  assign q_order_act = data_rsp_first_reg ? q_act :
+      {q_act[Q_DATA_RSP], q_act[Q_DATA_WR], q_act[Q_META_WR], q_act[Q_META_RSP]};
+  assign q_order_grant[0] = q_order_act[0];
+  assign q_order_grant[1] = q_order_act[1] && !q_order_act[0];
+  assign q_order_grant[2] = q_order_act[2] && !(|q_order_act[1:0]);
+  assign q_order_grant[3] = q_order_act[3] && !(|q_order_act[2:0]);
+  assign q_grant = data_rsp_first_reg ? q_order_grant :
+      {q_order_grant[2], q_order_grant[3], q_order_grant[1], q_order_grant[0]};
+  assign q_pop = scan_act ? {QUEUES{1'b0}} : q_grant;
+
+  assign pop_any = |q_pop;
+  assign pick_entry = q_pop[Q_META_RSP] ? q_head[Q_META_RSP] :
+      q_pop[Q_META_WR] ? q_head[Q_META_WR] :
+      q_pop[Q_DATA_RSP] ? q_head[Q_DATA_RSP] : q_head[Q_DATA_WR];
+  assign zombie_pop = |(q_pop & q_zombie);
+  assign issue_fire = pop_any && !zombie_pop;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      data_rsp_first_reg <= 1'b1;
+    end else if (q_pop[Q_DATA_RSP] || q_pop[Q_DATA_WR]) begin
+      data_rsp_first_reg <= q_pop[Q_DATA_WR];
+    end
+  end
+
+  // Shortest burst over the chunks that hold masked bytes
+  assign pick_chunks   = chunk_used_reg[pick_entry];
+  assign m_issue_valid = issue_fire;
+  assign m_issue_entry = pick_entry;
+  assign m_issue_addr  = {line_reg[pick_entry], (pick_chunks == 2'b10), {(LINE_LSB - 1) {1'b0}}};
+  assign m_issue_two   = (pick_chunks == 2'b11);
+  assign m_issue_meta  = (pick_entry >= FIRST_META_ENTRY);
+
+  // ===========================================================================
+  // W beats
+  // ===========================================================================
+
+  thb_fifo #(
+      .WIDTH  (WCMD_W),
+      .DEPTH  (WCMD_DEPTH),
+      .COUNT_W(WCMD_COUNT_W)
+  ) u_wcmd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(issue_fire),
+      .s_ready(wcmd_s_ready),
+      .s_data({pick_entry, (pick_chunks == 2'b10), (pick_chunks == 2'b11), (pick_chunks == 2'b00)}),
+      .m_valid(wcmd_valid),
+      .m_ready(w_read && w_read_last),
+      .m_data(wcmd_head),
+      .count(wcmd_count)
+  );
+
+  assign {wcmd_entry, wcmd_half, wcmd_two, wcmd_empty} = wcmd_head;
+
+  // Rows are read only while the beat queue and the ECC event queue can take
+  // every beat in flight
+  assign w_read = wcmd_valid && ((wbeat_count + w_inflight_reg) < WBEAT_LIMIT + 1'b1) &&
+      ecc_evt_room;
+  assign w_read_last = !wcmd_two || w_second_reg;
+  assign w_row_addr = {wcmd_entry, wcmd_half || w_second_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_second_reg   <= 1'b0;
+      w_inflight_reg <= 1'b0;
+    end else begin
+      if (w_read) begin
+        w_second_reg <= !w_read_last;
+      end
+      w_inflight_reg <= w_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (w_read) begin
+      w_inflight_last_reg  <= w_read_last;
+      w_inflight_empty_reg <= wcmd_empty;
+      w_inflight_addr_reg  <= {line_reg[wcmd_entry], w_row_addr[0], {(LINE_LSB - 1) {1'b0}}};
+    end
+  end
+
+  // Correction
+  generate
+    for (index = 0; index < WORDS; index = index + 1) begin : gen_decode
+      // Check bits are not written back
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [CHECK_W-1:0] check_out;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      thb_secded_dec #(
+          .DATA_W (64),
+          .CHECK_W(CHECK_W)
+      ) u_dec (
+          .data      (rd_row[index*64+:64]),
+          .check     (rd_row[BEAT_W+index*CHECK_W+:CHECK_W]),
+          .data_out  (dec_data[index*64+:64]),
+          .check_out (check_out),
+          .syndrome  (dec_syndrome[index*CHECK_W+:CHECK_W]),
+          .err_single(dec_single[index]),
+          .err_double(dec_double[index])
+      );
+    end
+  endgenerate
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CHECK_W-1:0] side_check_out;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  thb_secded_dec #(
+      .DATA_W (SIDE_W),
+      .CHECK_W(CHECK_W)
+  ) u_side_dec (
+      .data      (rd_row[BEAT_W+WORDS*CHECK_W+:SIDE_W]),
+      .check     (rd_row[ROW_W-1-:CHECK_W]),
+      .data_out  (dec_side),
+      .check_out (side_check_out),
+      .syndrome  (dec_side_syndrome),
+      .err_single(dec_side_single),
+      .err_double(dec_side_double)
+  );
+
+  // An uncorrectable word goes out poisoned. An uncorrectable mask writes
+  // the whole beat poisoned, because the bytes to keep are unknown. An entry
+  // with no masked byte sends one beat with no strobes, and its row was never
+  // written, so the row is not checked.
+  assign w_strb = w_inflight_empty_reg ? {MASK_W{1'b0}} :
+      dec_side_double ? {MASK_W{1'b1}} : dec_side[MASK_W-1:0];
+  assign w_poison = w_inflight_empty_reg ? {POISON_W{1'b0}} :
+      dec_side_double ? {POISON_W{1'b1}} : (dec_side[SIDE_W-1:MASK_W] | dec_double);
+  assign wbeat_push = {dec_data, w_strb, w_poison, w_inflight_last_reg};
+
+  thb_fifo #(
+      .WIDTH  (WBEAT_W),
+      .DEPTH  (WBEAT_DEPTH),
+      .COUNT_W(WBEAT_COUNT_W)
+  ) u_wbeat (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(w_inflight_reg),
+      .s_ready(wbeat_s_ready),
+      .s_data (wbeat_push),
+      .m_valid(m_axi_wvalid),
+      .m_ready(m_axi_wready),
+      .m_data (wbeat_head),
+      .count  (wbeat_count)
+  );
+
+  assign {m_axi_wdata, m_axi_wstrb, m_axi_wpoison, m_axi_wlast} = wbeat_head;
+
+  // ECC record for the beat, first failing word's syndrome
+  assign ecc_any_double = (|dec_double) || dec_side_double;
+  always @(*) begin
+    ecc_syndrome = dec_side_syndrome;
+    for (word = WORDS - 1; word >= 0; word = word - 1) begin
+      if (dec_single[word] || dec_double[word]) begin
+        ecc_syndrome = dec_syndrome[word*CHECK_W+:CHECK_W];
+      end
+    end
+  end
+
+  assign ecc_evt_valid = w_inflight_reg && !w_inflight_empty_reg &&
+      ((|dec_single) || ecc_any_double || dec_side_single);
+  assign ecc_evt_data[`THB_EVT_SEV] = ecc_any_double;
+  assign ecc_evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] = `THB_EVT_WBB;
+  assign ecc_evt_data[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB] = w_inflight_addr_reg;
+  assign ecc_evt_data[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] = ecc_syndrome;
+
+  // ===========================================================================
+  // Barrier
+  // ===========================================================================
+
+  assign s_bar_ready = !bar_busy_reg;
+  assign m_bar_done = bar_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bar_busy_reg    <= 1'b0;
+      bar_pending_reg <= {ENTRIES{1'b0}};
+      bar_done_reg    <= 1'b0;
+    end else begin
+      bar_done_reg <= 1'b0;
+      if (s_bar_valid && !bar_busy_reg) begin
+        bar_busy_reg    <= 1'b1;
+        bar_pending_reg <= (listed | alloc_onehot) & ~free_onehot;
+      end else if (bar_busy_reg) begin
+        if (bar_pending_reg == {ENTRIES{1'b0}}) begin
+          bar_busy_reg <= 1'b0;
+          bar_done_reg <= 1'b1;
+        end
+        bar_pending_reg <= bar_pending_reg & ~free_onehot;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Line match
+  // ===========================================================================
+
+  // An allocation in the query's own cycle is the youngest entry of its line
+  assign query_bypass = s_wbb_alloc_valid && (alloc_line == s_match_line);
+
+  always @(*) begin
+    query_index = {ENTRY_W{1'b0}};
+    for (position = 0; position < ENTRIES; position = position + 1) begin
+      query_index = query_index | (query_match[position] ? position[ENTRY_W-1:0] : {ENTRY_W{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      match_hit_reg <= 1'b0;
+    end else begin
+      match_hit_reg <= s_match_valid && (query_bypass || (|query_match));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_match_valid) begin
+      match_id_reg <= query_bypass ? m_wbb_alloc_id : query_index;
+    end
+  end
+
+  assign m_match_hit = match_hit_reg;
+  assign m_match_id = match_id_reg;
+
+  // ===========================================================================
+  // Status
+  // ===========================================================================
+
+  assign busy = wr_valid_reg || resp_valid_reg || wcmd_valid || w_inflight_reg || m_axi_wvalid ||
+      bar_busy_reg || (data_free_count != DATA_FULL) || (meta_free_count != META_FULL);
+
+endmodule

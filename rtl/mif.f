@@ -1,0 +1,7 @@
++incdir+rtl
+-f rtl/common.f
+rtl/l2/thb_mif_free_list.v
+rtl/l2/thb_mif_rd.v
+rtl/l2/thb_mif_wbb.v
+rtl/l2/thb_mif_wr.v
+rtl/l2/thb_mif.v
