@@ -891,7 +891,8 @@ Maintenance
        (W1C)
 
 A write to ``MAINT_CMD`` with start set while a command is busy is ignored
-and sets nothing.
+and sets nothing. Command codes 0 and 7 are reserved and must not be
+started.
 
 Errors and Interrupts
 ---------------------
@@ -934,14 +935,15 @@ Errors and Interrupts
        cluster 8 to 15), bits 7:0 syndrome
    * - 0x0314
      - ``CE_COUNT``
-     - RO, W1C
+     - RW
      - 0
-     - corrected errors, saturating at 0xFFFF_FFFF; a write clears it
+     - corrected errors, saturating at 0xFFFF_FFFF; a write with any strobe
+       set clears it, whatever the data
    * - 0x0318
      - ``UE_COUNT``
-     - RO, W1C
+     - RW
      - 0
-     - uncorrected errors, saturating; a write clears it
+     - uncorrected errors, saturating; cleared as ``CE_COUNT``
    * - 0x0320
      - ``ERRQ_STATUS``
      - RO
@@ -968,12 +970,15 @@ Errors and Interrupts
      - ``ERRQ_POP``
      - WO
      - 0
-     - any write removes the head record
+     - a write with any strobe set removes the head record; a pop of an
+       empty queue clears the dropped count
 
 Every error is counted in ``CE_COUNT`` or ``UE_COUNT`` and enters the record
 queue. When the queue is full the record is dropped and counted in
 ``ERRQ_STATUS``, and ``IRQ_STATUS`` bit 2 is set. No error is dropped
-without being counted. The error sources are listed below.
+without being counted. While the queue is empty, ``ERRQ_ADDR_LO``,
+``ERRQ_ADDR_HI`` and ``ERRQ_INFO`` read zero. ``IRQ_STATUS`` bit 4 is set
+when a slice becomes quarantined whole. The error sources are listed below.
 
 .. list-table:: Error sources
    :header-rows: 1

@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/ras/thb_ras_surf.v
+rtl/ras/thb_ras_err.v
+rtl/ras/thb_ras.v
