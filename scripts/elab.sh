@@ -9,7 +9,9 @@ results=build/results
 mkdir -p "$results" build/elab
 : > "$results/elab.txt"
 
-grep -v -e '^#' -e '^$' rtl/builds.txt | while read -r filelist top; do
+grep -v -e '^#' -e '^$' rtl/builds.txt | while read -r filelists top; do
+  # Several file lists are joined by commas
+  filelist=$(echo "$filelists" | sed 's/,/ -f /g')
   log=build/elab/${top}.log
   # No latch, no combinational loop, no undriven or multiply driven net
   if yosys -q -l "$log" -p "read_slang -f $filelist --top $top; hierarchy -check -top $top; \

@@ -1,0 +1,230 @@
+=====================================
+Depth decompressor (``thb_zdecomp``)
+=====================================
+
+1. Structure
+============
+
+The decompressor rebuilds a 256-byte depth block from its code and payload,
+checks the payload, and returns four beats with the requested line first. Its
+ports, latency limit and rate are those of the depth codec specification,
+Section 10.2. The unit runs on ``clk`` and resets synchronously on ``rst_n``.
+Only the handshake and pipeline valid state is reset.
+
+A block passes through three stages. The input stage collects the payload
+beats into one 2048-bit register. The decode stage reads the whole payload in
+one cycle and stores the block in a form that every pixel can use directly:
+the reference values and differentials of up to eight tiles or subtiles, a
+plane-B bit and a correction sum for each of the 128 pixel positions, and the
+offset bounds. Then 32 pixel lanes rebuild one output beat per cycle, in
+output order, over four cycles. A block holds the decode register for exactly
+these four cycles, which sets the rate of one block every four cycles.
+
+Every check result is known when the fourth beat has been rebuilt. Beats wait
+in an 8-entry beat FIFO until the verdict of their block is written to a
+4-entry verdict FIFO, and a block starts to leave only then. A poisoned block
+has its data forced to zero at the output. A beat is issued to the lanes only
+when the beat FIFO has room for it and for every beat already in the lanes,
+so the lanes never stall.
+
+Every lane keeps its own copy of the beat select and the block mode, and the
+beat FIFO is split into 16 slices of 32 bits with their own pointers. A single
+register would otherwise drive several thousand mux selects. The synthesis
+script keeps these copies as separate instances so that they are not merged.
+
+The RTL is split into the modules listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 62
+
+   * - Module
+     - Instances
+     - Contents
+   * - ``thb_zdecomp``
+     - 1
+     - Input stage, decode register, lane controls, packing, verdict and
+       output FIFOs
+   * - ``thb_zdecomp_code``
+     - 1
+     - Code validity, sector count and beat count
+   * - ``thb_zdecomp_decode``
+     - 1
+     - Record placement, pixel grid, offset bounds, poison and padding checks
+   * - ``thb_zdecomp_tile``
+     - 2
+     - 8 by 8 record fields and tile break points
+   * - ``thb_zdecomp_subtile``
+     - 8
+     - 4 by 4 records and PX_4X4 slots, with ``thb_zbp_decode``
+   * - ``thb_zdecomp_ref``
+     - 30
+     - Reference field to value (implied ones, D16 zero bits)
+   * - ``thb_zdecomp_count``
+     - 10
+     - Correction map and the correction sums of both planes
+   * - ``thb_zdecomp_lane``
+     - 32
+     - Operands and sum of one pixel, range check
+   * - ``thb_zdecomp_lane_ctl``
+     - 32
+     - The lane's own copies of the beat select and block mode
+
+2. Reconstruction
+=================
+
+A plane pixel at (x, y) in the frame of its plane is rebuilt in closed form as
+the reference value plus x times Dx, plus y times Dy, plus the number of
+correction bits on the traversal path. The path runs down the reference
+column and then along the row, so its correction sum is a prefix count of one
+edge column and one row of the correction map. The decode stage forms both
+planes' sums for every pixel and keeps the one of the plane that holds the
+pixel. The lane adds the four terms in 34 bits, so every carry and borrow of
+the traversal is seen by the range check.
+
+A CLEAR block returns the clear value in every pixel, and for D24 this is the
+whole 32-bit value, so a clear value with a non-zero upper byte comes back
+unchanged. A RAW block returns its payload.
+
+A depth-offset pixel is rebuilt as zmin plus the distance or zmax minus the
+distance. Both checks of the offset modes reduce to one comparison per pixel,
+the distance against zmax minus zmin, which is formed in the decode stage.
+
+Each consistency check is made in the stage listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Stage
+   * - Code valid for the format
+     - Input (code table), applied in decode
+   * - Poison of the payload sectors
+     - Decode
+   * - Padding, slot pad, tile bit 25, D16 reference bits
+     - Decode
+   * - Break points
+     - Decode
+   * - Plane pixel in 0 to 2^W - 1
+     - Lane sum, every pixel
+   * - zmin not above zmax
+     - Decode
+   * - Offset distance within zmax minus zmin
+     - Lane operands, every pixel
+
+3. Pipeline and latency
+=======================
+
+The stages of a block whose last beat is accepted in cycle t1 are listed
+below, for a block that finds the decode register free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Stage
+     - Cycles
+     - Work
+   * - Input
+     - t1
+     - Beat written into the payload register
+   * - Decode
+     - t1 + 1
+     - Fields, break points, correction sums, block checks
+   * - Lane operands
+     - t1 + 2 to t1 + 5
+     - One beat per cycle: plane selection, x Dx and y Dy, offsets
+   * - Lane sum
+     - t1 + 3 to t1 + 6
+     - Sum and range check
+   * - Beat FIFO write
+     - t1 + 4 to t1 + 7
+     - Packing, verdict written with the fourth beat
+   * - Output
+     - t1 + 8 to t1 + 11
+     - Four beats on consecutive cycles
+
+The first output beat is therefore valid in cycle t1 + 8 for every code and
+format. With input beats on consecutive cycles this is t0 + 7 plus the number
+of input beats, as listed below against the limit max(t0 + 12, t1 + 9).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 12 14 14 14
+
+   * - Codes and formats
+     - Beats
+     - First beat
+     - Limit
+     - Margin
+   * - CLEAR, POISON, invalid codes, P1_8X8, P2_8X8, P1_4X4, and PX_4X4 D24
+     - 1
+     - t0 + 8
+     - t0 + 12
+     - 4
+   * - PX_4X4 D16, OFS12 D24 and D32F
+     - 2
+     - t0 + 9
+     - t0 + 12
+     - 3
+   * - OFS16
+     - 3
+     - t0 + 10
+     - t0 + 12
+     - 2
+   * - RAW, OFS12 D16
+     - 4
+     - t0 + 11
+     - t0 + 12
+     - 1
+
+4. Timing
+=========
+
+The unit was synthesized alone with Yosys and timed with OpenSTA at the slow
+corner of the ASAP7 RVT libraries, with a 2083 ps clock. The lane control
+copies and the beat FIFO slices are kept as separate instances and the rest
+is flattened. Inputs and outputs carry 400 ps of external delay and every
+output drives 2 fF. The libraries are unpacked into the build folder first,
+and ABC is given a fresh temporary folder because it caches the merged
+library there.
+
+.. code-block:: text
+
+   mkdir -p build/zdecomp/lib /tmp/zdecomp
+   for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 \
+       OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120; do
+     gunzip -c $FLOW_HOME/platforms/asap7/lib/NLDM/asap7sc7p5t_$name.lib.gz \
+       > build/zdecomp/lib/$name.lib
+   done
+   cp $FLOW_HOME/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+     build/zdecomp/lib/SEQ_RVT_SS_nldm_220123.lib
+   TMPDIR=/tmp/zdecomp yosys -q -l build/zdecomp/yosys.log syn/codec/zdecomp.ys
+   sta -no_init -exit syn/codec/zdecomp_sta.tcl
+
+The results are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Result
+     - Value
+   * - Cells
+     - 114,447
+   * - Flip-flops
+     - 14,208
+   * - Cell area
+     - 12,900 µm²
+   * - Worst slack
+     - +616.2 ps (lane beat select to the x Dx operand register)
+   * - Total negative slack
+     - 0 ps
+
+The clock is ideal and no wire parasitics are modelled, because the netlist
+is not placed. ABC buffers and sizes the nets inside each module, but it does
+not buffer a net driven by a register or by a kept instance. The replicated
+lane controls and the sliced beat FIFO keep every such net below about 300
+loads. The worst path to an output (``m_last``) has 1159.7 ps of slack and
+the worst path from an input 1291.3 ps.
