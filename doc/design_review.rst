@@ -33,7 +33,8 @@ exists yet and the case stands in the known-issues list.
        write allocates its write-back buffer entry with the line address. A
        miss that matches an entry waits for the write response. Flushes and
        barriers count the entries.
-     - ``make model`` (tag pipeline model, WBB-match fault caught); slice test
+     - ``make model``: the tag-pipeline model catches a planted missing WBB
+       match (case ``l2tag_victim_wbb_match``); slice and top-level tests
        planned
    * - 2
      - L1 line X misses; the wavefront stores X (the MSHR becomes no-install)
@@ -42,7 +43,8 @@ exists yet and the case stands in the known-issues list.
      - critical
      - A no-install MSHR takes no merges, so the load gets a new MSHR sent
        after the WCB entry. An atomic sends its line's WCB entry first.
-     - ``make model`` (scope model, merge fault caught); L1 test planned
+     - ``make model``: the scope model catches a no-install MSHR that still
+       merges (case ``scope_noinstall_merge``); L1 test planned
    * - 3
      - A system-coherent fill is in flight over two system acquires. The
        one-bit generation wraps back, a later load hits the line the fill
@@ -50,8 +52,8 @@ exists yet and the case stands in the known-issues list.
      - major
      - A fill from an older-generation tracker serves its waiters but never
        sets valid, and a flip waits until no older-generation tracker lives.
-     - ``make model`` (scope model, stale fill fault caught); slice test
-       planned
+     - ``make model``: the scope model catches an older-generation fill that
+       sets valid (case ``scope_old_generation_fill``); slice test planned
    * - 4
      - An atomic add then a store-release to another slice; the release
        counted only WCB entries, so the flag was visible before the add. The
@@ -60,7 +62,8 @@ exists yet and the case stands in the known-issues list.
      - The write counter includes atomics until acknowledged, a load counter
        is added, the release drains both, and the barrier waits for memory
        atomics.
-     - ``make model`` (scope model, release fault caught); litmus test planned
+     - ``make model``: the scope model catches a release that waits only for
+       WCB entries (case ``scope_release_atomic``); litmus test planned
    * - 5
      - An atomic on X is in the ALU; a younger load of X hits and reads the
        row before the ALU writes it, and the L1 installs the stale value.
@@ -74,8 +77,8 @@ exists yet and the case stands in the known-issues list.
      - critical
      - The write-back buffer keeps every write until an OKAY response and
        retries it. A write that still fails quarantines its line.
-     - memory interface test (retry below and above the count); quarantine
-       planned
+     - ``mif`` test (write errors on data and metadata entries below and
+       above the retry count); quarantine of the failed line planned
    * - 7
      - An eviction waits on its super-tile's metadata line, the metadata read
        times out and the new code is lost. A partial store waiting on a sector
@@ -92,8 +95,9 @@ exists yet and the case stands in the known-issues list.
      - critical
      - A miss with no replaceable way parks on the tracker of the set's
        pseudo-LRU victim, and later misses to the set park behind it.
-     - ``make model`` (tag pipeline model, hold and no-park faults caught);
-       slice test planned
+     - ``make model``: the tag-pipeline model catches a miss held in decide
+       (deadlock) and a miss that does not park behind a parked one (cases
+       ``l2tag_no_way_parks``, ``l2tag_park_behind``); slice test planned
    * - 9
      - A double-bit error in the clean line of a dirty managed pair;
        invalidating it breaks the pair rule and refilling the pair overwrites
@@ -107,7 +111,7 @@ exists yet and the case stands in the known-issues list.
        or a stalled address channel never timed out.
      - major
      - Age counters start when the transaction is queued for memory.
-     - memory interface test (address channel held past the timeout)
+     - ``mif`` test (read and write address channels held past the timeout)
    * - 11
      - A vertical walk of a surface with a pitch that is a multiple of 16
        blocks puts every block and its victim in one data bank and one tag
@@ -115,27 +119,32 @@ exists yet and the case stands in the known-issues list.
      - major
      - Line halves sit in banks by way parity and half, tag banks use a hash
        of the set, and a fill merges its waiting writes.
-     - data array test (bank mapping); throughput test planned
+     - ``l2_data`` test (bank mapping, full bandwidth on line streams);
+       ``make model`` catches a fill that does not merge its waiting writes;
+       codec throughput test at the slice planned
    * - 12
      - A response slot carried a data beat or an acknowledgement, so a block
        read and a block write every four cycles needed five slots in four.
      - major
      - Acknowledgements have their own queues and allocator.
-     - crossbar test (throughput with both channels busy)
+     - ``xbar`` test (response beats and acknowledgements busy together,
+       over 99% beat use per slice)
    * - 13
      - A 16-bit right-half lane wraps the difference of 65535 and 0, accepts
        one plane where the model rejects it, and decodes out of range.
      - major
      - Both lanes compute exact signed differences, wide enough for every
        field.
-     - codec test (full-range D16 rows against the reference model)
+     - ``zcomp`` and ``zcodec_rt`` tests (D16 tiles with full-range jumps in
+       each half, code and payload equal to the reference model)
    * - 14
      - A D16 OFS12 payload is four beats, and checking the whole block before
        the first output beat made a compressed fill 13 cycles slower than raw.
      - minor
      - The first decoded beat leaves at most 12 cycles after the first
        payload beat.
-     - codec test (latency for every mode)
+     - ``zdecomp`` test (latency for every code and format; the four-beat
+       D16 OFS12 case leaves one cycle inside the limit)
    * - 15
      - A system acquire flips the L1 before the slices. Another wavefront of
        the cluster misses, hits the old system-coherent line in the L2 and
@@ -144,7 +153,8 @@ exists yet and the case stands in the known-issues list.
      - major
      - The system acquire is sent to the slices first, and the L1 generation
        flips only after every acknowledgement.
-     - ``make model`` (scope model, flip-first fault caught); L1 test planned
+     - ``make model``: the scope model catches an L1 flip before the slices
+       acknowledge (case ``scope_acquire_flip_order``); L1 test planned
    * - 16
      - Wavefront A's store sits in a WCB entry marked only for A. A does a
        workgroup release, B a workgroup acquire and an agent release, then
@@ -153,7 +163,9 @@ exists yet and the case stands in the known-issues list.
      - major
      - An agent or system release sends every WCB entry of the cluster and
        waits for every write and load the cluster sent before it.
-     - ``make model`` (scope model, own-entries fault caught); L1 test planned
+     - ``make model``: the scope model catches a release that sends only its
+       own wavefront's entries (case ``scope_release_other_wave``); L1 test
+       planned
    * - 17
      - Fast clear invalidates block B before writing its code. A read in the
        window fills B with old depth as a clean block; the code then becomes
@@ -187,4 +199,6 @@ exists yet and the case stands in the known-issues list.
      - major
      - The address of every non-allocating read stays visible until its final
        response, and later writes and atomics to the line wait for it.
-     - ``make model`` (tag pipeline model, fault caught); slice test planned
+     - ``make model``: the tag-pipeline model catches a non-allocating read
+       whose address is not kept (case ``l2tag_uncached_read_visible``);
+       slice test planned

@@ -347,7 +347,8 @@ order. They may be sent before, with or after their request.
 A read returns ``n`` beats, each with its chunk index, in any order; the
 last one sent carries ``s_zb_rsp_last``. A sector read returns one beat
 whose other half is zero. A write is acknowledged once the L2 has ordered it
-(Section 5); the acknowledgement carries ``s_zb_rsp_write``. Tags of
+(Section 5); the acknowledgement is one beat with ``s_zb_rsp_write`` and
+``s_zb_rsp_last`` set. Tags of
 outstanding requests must be unique.
 
 AXI Memory Ports
@@ -504,7 +505,9 @@ an agent-coherent page is performed in the L2. On a system-coherent page at
 agent scope it is performed in the L2 and written through. An atomic on an
 uncached page, or at system scope on a system-coherent page, is sent to
 memory as an AXI5 atomic after the slice writes back or drops its own copy.
-Atomics on the L2 are ordered with stores to the same line.
+A system-scope atomic on an agent-coherent page is performed in the L2,
+because the L2 is that page's point of coherence. Atomics on the L2 are
+ordered with stores to the same line.
 
 Ordering and Allowed Outcomes
 =============================
@@ -522,7 +525,9 @@ L2 slice. Stores, back-end writes and atomics all take part. For an uncached
 byte the order is the order of performance in memory, and the slice
 performs uncached accesses to one line in the order it received them. Memory
 writes by the host take part in the order of system-coherent and uncached
-bytes at the moment memory performs them.
+bytes at the moment memory performs them. The stores and atomics of one
+cluster to one byte enter its coherence order in the order the cluster
+accepted them, and so do the writes of one back-end port.
 
 Rules for a Load
 ----------------
@@ -546,7 +551,14 @@ had been performed when the response left the block.
      - The value of any store to the byte by any wavefront of the same
        cluster that was accepted before the load
    * - Own read
-     - The value returned to an earlier load of the same wavefront to that byte
+     - The value returned to an earlier load of the same wavefront to that
+       byte, when that load had responded before this load was accepted
+   * - Acknowledged write
+     - The value of any write acknowledged to any client (a store-release or
+       a back-end write) before an agent or system acquire of the loading
+       wavefront was accepted, when the load was accepted after that acquire
+       responded; for a back-end read, any write acknowledged before the read
+       was accepted
    * - Message passing
      - The value of any store by cluster C1 accepted before an agent or system
        release R of C1, when the loading wavefront first read a value written
@@ -564,9 +576,15 @@ system acquire, a load of a system-coherent byte returns a value no older
 than memory held when every slice acknowledged the acquire. After a system
 release has responded, every write the cluster sent before it is in memory.
 
+A load never returns the value of a store of its own cluster that was
+accepted after it. With an agent or system fence of acquire-release
+semantics between each cluster's store and its load (store buffering), at
+least one of the two loads returns the other cluster's stored value.
+
 A load of an uncached byte, and a system-scope load of a system-coherent
-byte, are performed in memory and return its value then. A younger write or
-atomic to the same line from any source is performed in memory after them.
+byte, are performed in memory and return its value then. A write or atomic
+to the same line that the same cluster accepted after the load is performed
+in memory after it.
 
 Same-Address Cases
 ------------------

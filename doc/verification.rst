@@ -1,0 +1,365 @@
+==============================
+Thornbury-L2 Verification Plan
+==============================
+
+.. sectnum::
+
+Reference Model
+===============
+
+The package ``thb_ref_pkg`` (``dv/model/thb_ref_pkg.sv``) is the
+transaction-level reference model of the block. It was written from the
+interface datasheet alone, without the RTL, and sees the block only at its
+ports. The bus-functional models call it when a request is accepted and when
+its response is taken. It keeps, for every byte that a test touches, the list
+of writes that can take part in the byte's coherence order, and it checks
+every load, atomic and back-end read against the values that Section 5 of the
+interface datasheet allows.
+
+Writes
+------
+
+The model cannot see where a write is performed, so each write carries a
+window. It is performed no earlier than its acceptance and no later than the
+first event after which the datasheet requires it to be visible. The events
+that close the window are listed below. A write whose window has not closed
+stays open.
+
+.. table:: Events that bound a write
+
+   ========================================  ===================================
+   Event                                     Writes bounded at the point of
+                                             coherence (and in memory)
+   ========================================  ===================================
+   Agent release of cluster C responds       every store and atomic of C
+                                             accepted before the release
+   System release of cluster C responds      the same, and in memory as well
+   Store-release responds                    its own store, after the release
+   Atomic responds                           its own write (in memory for an
+                                             AXI atomic)
+   Back-end write acknowledged               the write
+   Host write                                performed at once, in memory
+   Flush all done                            every write bounded at the point
+                                             of coherence before the command
+   ========================================  ===================================
+
+Write A is known to precede write B in the coherence order when A's window
+closed before B was accepted, when both are core stores of one cluster and A
+was accepted first, when B is an atomic of the wavefront that stored A
+earlier, or through the chain of atomics: an atomic follows the write it
+read. That no other write comes between an atomic and the write it read is
+checked on the atomic itself, which may not read a write that another atomic
+has already read.
+
+Loads
+-----
+
+For each byte the model collects the lower bounds listed below. A returned
+value is allowed when it belongs to a write accepted before the response
+that is not known to precede any lower bound. The value of an atomic's write
+is computed from the old value it returned, so a read is checked only once
+every atomic accepted before its response has responded.
+
+.. table:: Lower bounds used by the model
+
+   ====================  ======================================================
+   Cover point           Lower bound
+   ====================  ======================================================
+   ``rule.own_store``    stores of the wavefront accepted before the load
+   ``rule.cluster_store``  stores of any wavefront of the cluster accepted
+                         before the load
+   ``rule.own_atomic``   atomics of the wavefront accepted before the load
+   ``rule.own_read``     the value an earlier load of the wavefront returned,
+                         if it responded before this load was accepted
+   ``rule.message_passing``  stores and atomics of cluster C1 accepted before
+                         an agent or system release R, once the wavefront read
+                         a write of R (or of C1 after R responded) and then
+                         acquired at agent or system scope
+   ``rule.acquire``      writes bounded at the point of coherence before the
+                         wavefront's last agent or system acquire was accepted
+   ``rule.system_acquire``  writes bounded in memory before the last system
+                         acquire, for a system-coherent byte
+   ``rule.memory_read``  writes bounded in memory before acceptance, for an
+                         uncached load, a system-scope load of a
+                         system-coherent byte and an AXI atomic
+   ``rule.atomic_newest``  every write bounded before the atomic was accepted
+   ``rule.back_end_read``  every write bounded before the back-end read was
+                         accepted
+   ====================  ======================================================
+
+An uncached load, and a system-scope load of a system-coherent byte, may not
+return a write of its own cluster accepted after it, nor any write known to
+follow one (``rule.uncached_upper``). Message passing is recorded only when the
+value read belongs to one write of the byte, so a repeated byte value never
+creates a bound that the block did not promise.
+
+Readings
+--------
+
+The datasheet leaves the questions below open. The model takes the reading
+given, and each one is repeated at the top of the package.
+
+.. table:: Readings of the interface datasheet
+
+   ===  =======================================================================
+   No.  Reading
+   ===  =======================================================================
+   1    Core stores of one cluster to one byte enter the coherence order in
+        the order the cluster accepted them.
+   2    The lower-bound table is completed by what the release and acquire
+        actions imply: after an agent or system acquire, and for every
+        back-end read, writes acknowledged earlier are bounds. Host writes
+        count only through the memory rules.
+   3    An acquire orders the reads of its wavefront that had responded
+        before it was accepted, and the read of a load-acquire or an atomic
+        with acquire.
+   4    "Own read" binds a later load only when the earlier load had responded
+        before the later one was accepted.
+   5    The upper bound of an uncached load covers younger writes of its own
+        cluster only.
+   6    A system-scope atomic on an agent-coherent page is checked like an L2
+        atomic.
+   ===  =======================================================================
+
+Store buffering with agent or system fences on both sides is checked by the
+function ``sb_allowed``. Each store is performed before its fence responds and
+each load reads after its fence responds, so both loads cannot return the old
+value. The window model alone cannot see this, because it needs the order of
+two unknown instants.
+
+Errors and Final Image
+----------------------
+
+A reserved atomic opcode, and a system-coherent or uncached access to a
+managed block, must complete with an error and change nothing. Any other error
+response fails the check unless the test marked the line with
+``taint_line`` for an injection. After the final flush-all command, every
+byte that a test touched must hold in memory the value of a write that no
+other write is known to follow.
+
+Bus-Functional Models
+=====================
+
+Each model is a SystemVerilog module with tasks, driven by the testbench
+through its functions. Random idle cycles and response back-pressure are set
+per instance. The models are listed below.
+
+.. table:: Bus-functional models
+
+   =====================  =====================================================
+   Module                 Behaviour
+   =====================  =====================================================
+   ``thb_core_bfm``       One cluster. Queues loads, stores, atomics and fences
+                          per wavefront, keeps program order per wavefront,
+                          holds a wavefront behind a fence, load-acquire,
+                          store-release or atomic with acquire or release
+                          until it responds, allocates 512 tags, drives
+                          ``s_core_rsp_ready`` independently of its requests
+                          and reports latency per request.
+   ``thb_zb_bfm``         One depth back end. Sector, chunk, line and block
+                          reads and writes, write beats in request order
+                          independently of the request channel, unique tags,
+                          and checks of beat indices, the last flag, the empty
+                          half of a sector read and the response kind.
+   ``thb_apb_bfm``        APB4 host with strobes and a random ``PPROT``. Fails
+                          when ``PREADY`` is low in an access phase.
+   ``thb_axi_mem``        Memory model of the memory interface, one per port,
+                          with back-pressure, latency, stalls and holds.
+   =====================  =====================================================
+
+Requests queued while reset is asserted are driven before it ends, so the
+first cycle after reset always carries an access.
+
+Tests
+=====
+
+Reference Model Test
+--------------------
+
+``tb_ref_model`` (``dv/unit/ref_model/``) feeds the model scripted histories
+with known outcomes and checks that it accepts and rejects exactly those. It
+covers the initial value, own and cluster stores, an unsynchronized reader,
+own read, message passing at each scope with the flag old and new and with
+the acquire before and after the release responded, a release fence then a
+plain flag, the release that waits for an atomic, the release that sends other
+wavefronts' stores, atomic counters with a repeated reply, a load of an
+atomic's value that arrives before the atomic responds, store then atomic of
+one wavefront, uncached load then store, host message passing at system and
+agent scope, reserved opcodes and managed blocks, back-end reads before and
+after a write acknowledgement, the final image, every atomic opcode at both
+sizes, the store-buffering rule and the slice hash.
+
+Top-Level Raw-Path Test
+-----------------------
+
+``tb_top_raw`` (``dv/top/tb_top_raw/``) drives ``thb_top`` with eight cluster
+models, eight back-end models, the APB host and four memory models. Every
+response goes through the reference model, and a mismatch prints the case and
+the byte's history and ends the run. Its phases are listed below.
+
+.. table:: Phases of the top-level test
+
+   ======================  ====================================================
+   Phase                   Stimulus and checks
+   ======================  ====================================================
+   Reset                   Reset with random initial state, a cluster load and
+                           a back-end read offered in the first cycle after
+                           reset, an APB read of ``ID`` in that cycle.
+                           ``STATUS.INIT_DONE`` within 1,024 cycles, no client
+                           port ready before it or during reset.
+   Registers               Every register's reset value, ``PSLVERR`` on
+                           unmapped addresses, read-only registers, reserved
+                           bits and byte strobes.
+   Directed operations     At every memory type: fences at each scope and
+                           semantics, loads, masked and empty-mask stores,
+                           store-release and load-acquire at each scope, every
+                           atomic opcode (reserved ones must fail) at both
+                           sizes.
+   Review cases            The top-level form of review findings 1 and 2 and
+                           of every counterexample file, listed in the next
+                           table.
+   Litmus                  Message passing, fenced store buffering and atomic
+                           counters at each scope and memory type, with random
+                           idle cycles.
+   Random                  Eight clusters and eight back ends over a small pool
+                           of lines of every memory type, host writes to
+                           system-coherent and uncached bytes, back-pressure on
+                           every client and memory channel, random memory
+                           latency.
+   Reset in traffic        Three resets at random points of random traffic,
+                           each followed by an access in the first cycle and
+                           the register reset values.
+   Targets                 The three figures of the next section.
+   Memory atomics          Every opcode as an AXI5 atomic on system-coherent
+                           and uncached pages, and an exact counter.
+   Final image             System release on every cluster, flush all, the
+                           done interrupt status, and the memory image against
+                           the model.
+   ======================  ====================================================
+
+The memory monitor also checks that every burst is INCR within 256 bytes,
+carries the fixed attributes, goes to the port of its slice, and that
+``BREADY`` is high outside reset. A watchdog ends the run at 3,000,000 cycles,
+and a hang check ends it when no response arrives for 50,000 cycles.
+
+The review cases are reached as shown below. Where a case needs an internal
+hold that the ports cannot give, the test sweeps the timing instead.
+
+.. table:: Review cases at the top level
+
+   ====================================  ======================================
+   Case                                  Task
+   ====================================  ======================================
+   Finding 1, ``l2tag_victim_wbb_match``  ``case_victim_rereads``: two dirty
+                                         lines of one set, sixteen misses
+                                         evict them with write responses held,
+                                         another cluster reads the victim
+   Finding 2, ``scope_noinstall_merge``  ``case_noinstall_merge``: delayed
+                                         fill, own store, own load, four
+                                         timings
+   ``scope_release_atomic``              ``case_release_atomic``: swap with a
+                                         delayed fill, then a store-release
+   ``scope_release_other_wave``          ``case_release_other_wave``: idle
+                                         timer at its largest value
+   ``scope_acquire_flip_order``          ``case_acquire_flip``: host writes,
+                                         system acquire with a load of another
+                                         wavefront zero to three cycles later
+   ``scope_old_generation_fill``         ``case_old_generation``: held fill
+                                         across two system acquires
+   ``l2tag_fill_merge``                  ``case_fill_merge``
+   ``l2tag_no_way_parks``                ``case_no_way`` with every way pending
+   ``l2tag_park_behind``                 ``case_no_way`` with the store behind
+                                         the parked load
+   ``l2tag_uncached_read_visible``       ``case_uncached_read_visible``
+   ``l2tag_uncached_write_wbb_match``    ``case_uncached_write_match``
+   ====================================  ======================================
+
+Two top-level cases have no model counterexample behind them and are written
+out as ``top_reset_first_cycle`` and ``top_victim_reread`` beside the other
+case files.
+
+The memory model reads its data when a read beat leaves, so the held fill of
+``scope_old_generation_fill`` returns the host's new value and that case does
+not reproduce the stale fill itself. The ``l2tag_park_behind`` case also
+checks that the parked load does not return its own cluster's later store,
+which the case file expects and Section 5 does not state.
+
+Cover Points
+------------
+
+The test counts the cover points below and fails if any of them is not hit.
+
+.. table:: Cover points
+
+   ==============================  ===========================================
+   Name                            Meaning
+   ==============================  ===========================================
+   ``opO.scopeS.mtypeM``           every operation at every scope and memory
+                                   type (fences at one type)
+   ``opO.semE``                    every operation with every semantics
+   ``amoN.sizeZ``                  every atomic opcode, reserved ones included,
+                                   at 32 and 64 bits
+   ``rule.*``                      every lower and upper bound of the model
+                                   applied at least once
+   ``error.expected``              a request the model expects to fail
+   ``error.required``              an error response the model required
+   ==============================  ===========================================
+
+The same-address cases of Section 5.3 of the interface datasheet map to the
+rules as follows: two clusters on one line to the random phase, store then
+load to ``rule.own_store``, store then atomic to ``rule.own_atomic`` and the
+store-then-atomic ordering, atomic then load to ``rule.own_atomic``, two
+atomics to ``rule.atomic_chain`` and the counters, acquire with fills in
+flight to ``rule.acquire`` and ``case_acquire_flip``, system acquire with a
+fill in flight to ``case_old_generation``, uncached load then store to
+``rule.uncached_upper``, and back-end write with a cluster load to
+``rule.back_end_read`` and the random phase. Maintenance during traffic and
+fast clear are not covered by this test.
+
+Targets
+=======
+
+The test measures the figures below on an otherwise idle block and fails when
+one is missed.
+
+.. table:: Measured targets
+
+   ========================  =================================  ===========
+   Figure                    Measurement                        Target
+   ========================  =================================  ===========
+   L1 hit latency            second load of a line by one       8 cycles
+                             cluster, acceptance to response
+   L2 hit latency            load by a cluster that never held  36 cycles
+                             the line, acceptance to response
+   L2 hit bandwidth          load bytes returned per cycle,     230.4 bytes
+                             every cluster reading 128 KB of    a cycle
+                             its own, second pass
+   ========================  =================================  ===========
+
+State
+=====
+
+The table below gives the state of each test of this plan. The codec tests
+``tb_zcomp``, ``tb_zdecomp``, ``tb_zcomp_smoke`` and ``tb_zdecomp_smoke`` are
+described in the depth codec verification plan.
+
+.. table:: Test state
+
+   ==================  =========================================================
+   Test                State
+   ==================  =========================================================
+   ``tb_ref_model``    Runs today and passes on seed 1 (101 cases).
+   ``tb_top_raw``      Waits for the top level. Its file list is kept as
+                       ``test.f.pending`` until ``rtl/top.f`` exists. It builds
+                       against a port stub, and against the stub it stops at
+                       the first check, as it must.
+   ==================  =========================================================
+
+No result of ``tb_top_raw`` against RTL exists yet. The memory atomics phase
+needs AXI5 atomics in the memory model, which does not model them yet, so it
+will fail until the memory model does.
+
+The model keeps every write of a touched byte until the next reset. A load
+check costs time in proportion to the history of each of its 64 bytes, so
+bytes written many times (the litmus counters above all) make the run slow.
+The run time of the whole test has not been measured yet.

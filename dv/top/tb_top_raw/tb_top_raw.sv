@@ -1,0 +1,632 @@
+// =============================================================================
+// tb_top_raw.sv : top-level raw-path test of thb_top
+// =============================================================================
+
+`timescale 1ns / 1ps
+`include "thb_defs.vh"
+
+module tb_top_raw;
+
+  import thb_ref_pkg::*;
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+
+  localparam int CLUSTERS = `THB_NUM_CLUSTERS;
+  localparam int PORTS = `THB_NUM_SLICES;
+  localparam int INIT_LIMIT = 1024;
+  localparam longint WATCHDOG_CYCLES = 3_000_000;
+  localparam longint HANG_CYCLES = 50_000;
+
+  localparam int L1_HIT_TARGET = 8;
+  localparam int L2_HIT_TARGET = 36;
+  localparam real BANDWIDTH_TARGET = 0.9 * 256.0;
+
+  // Pages of each memory type
+  localparam addr_t AGENT_BASE = 40'h00_1000_0000;
+  localparam addr_t SYSTEM_BASE = 40'h00_2000_0000;
+  localparam addr_t UNCACHED_BASE = 40'h00_3000_0000;
+  localparam addr_t CASE_BASE = 40'h00_4000_0000;
+  localparam addr_t LITMUS_BASE = 40'h00_5000_0000;
+  localparam addr_t STREAM_BASE = 40'h00_6000_0000;
+  localparam int POOL_LINES = 96;
+
+  // Registers
+  localparam logic [15:0] REG_ID = 16'h0000;
+  localparam logic [15:0] REG_VERSION = 16'h0004;
+  localparam logic [15:0] REG_STATUS = 16'h0008;
+  localparam logic [15:0] REG_WCB_IDLE = 16'h0100;
+  localparam logic [15:0] REG_MAINT_CMD = 16'h0200;
+  localparam logic [15:0] REG_MAINT_STATUS = 16'h0214;
+  localparam logic [15:0] REG_IRQ_STATUS = 16'h0300;
+
+  // ===========================================================================
+  // Clock, reset and watchdog
+  // ===========================================================================
+
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+  longint last_progress = 0;
+  string  phase = "reset";
+
+  always #1 clk = ~clk;
+
+  string shown_phase = "";
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (phase != shown_phase) begin
+      $display("[%0d] phase %s", cycle, phase);
+      shown_phase = phase;
+    end
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles in phase %s", cycle, phase);
+    if (cycle - last_progress > HANG_CYCLES) begin
+      $fatal(1, "hang: no response for %0d cycles in phase %s, %0d requests open", HANG_CYCLES,
+             phase, model.open_count());
+    end
+  end
+
+  // ===========================================================================
+  // Design ports
+  // ===========================================================================
+
+  logic [    CLUSTERS-1:0] s_core_valid;
+  logic [    CLUSTERS-1:0] s_core_ready;
+  logic [  CLUSTERS*2-1:0] s_core_op;
+  logic [  CLUSTERS*2-1:0] s_core_scope;
+  logic [  CLUSTERS*2-1:0] s_core_sem;
+  logic [  CLUSTERS*2-1:0] s_core_mtype;
+  logic [  CLUSTERS*6-1:0] s_core_wave;
+  logic [  CLUSTERS*9-1:0] s_core_tag;
+  logic [ CLUSTERS*40-1:0] s_core_addr;
+  logic [ CLUSTERS*64-1:0] s_core_mask;
+  logic [CLUSTERS*512-1:0] s_core_wdata;
+  logic [  CLUSTERS*4-1:0] s_core_amo_op;
+  logic [    CLUSTERS-1:0] s_core_amo_size;
+  logic [ CLUSTERS*64-1:0] s_core_amo_cmp;
+  logic [    CLUSTERS-1:0] s_core_rsp_valid;
+  logic [    CLUSTERS-1:0] s_core_rsp_ready;
+  logic [  CLUSTERS*9-1:0] s_core_rsp_tag;
+  logic [CLUSTERS*512-1:0] s_core_rsp_data;
+  logic [    CLUSTERS-1:0] s_core_rsp_err;
+
+  logic [    CLUSTERS-1:0] s_zb_valid;
+  logic [    CLUSTERS-1:0] s_zb_ready;
+  logic [    CLUSTERS-1:0] s_zb_write;
+  logic [  CLUSTERS*2-1:0] s_zb_size;
+  logic [ CLUSTERS*40-1:0] s_zb_addr;
+  logic [  CLUSTERS*6-1:0] s_zb_tag;
+  logic [    CLUSTERS-1:0] s_zb_wvalid;
+  logic [    CLUSTERS-1:0] s_zb_wready;
+  logic [CLUSTERS*512-1:0] s_zb_wdata;
+  logic [ CLUSTERS*64-1:0] s_zb_wstrb;
+  logic [    CLUSTERS-1:0] s_zb_wlast;
+  logic [    CLUSTERS-1:0] s_zb_rsp_valid;
+  logic [    CLUSTERS-1:0] s_zb_rsp_ready;
+  logic [  CLUSTERS*6-1:0] s_zb_rsp_tag;
+  logic [    CLUSTERS-1:0] s_zb_rsp_write;
+  logic [CLUSTERS*512-1:0] s_zb_rsp_data;
+  logic [  CLUSTERS*2-1:0] s_zb_rsp_beat;
+  logic [    CLUSTERS-1:0] s_zb_rsp_last;
+  logic [    CLUSTERS-1:0] s_zb_rsp_err;
+
+  logic [     PORTS*8-1:0] m_axi_awid;
+  logic [    PORTS*40-1:0] m_axi_awaddr;
+  logic [     PORTS*8-1:0] m_axi_awlen;
+  logic [     PORTS*3-1:0] m_axi_awsize;
+  logic [     PORTS*2-1:0] m_axi_awburst;
+  logic [       PORTS-1:0] m_axi_awlock;
+  logic [     PORTS*4-1:0] m_axi_awcache;
+  logic [     PORTS*3-1:0] m_axi_awprot;
+  logic [     PORTS*4-1:0] m_axi_awqos;
+  logic [     PORTS*6-1:0] m_axi_awatop;
+  logic [       PORTS-1:0] m_axi_awvalid;
+  logic [       PORTS-1:0] m_axi_awready;
+  logic [   PORTS*512-1:0] m_axi_wdata;
+  logic [    PORTS*64-1:0] m_axi_wstrb;
+  logic [       PORTS-1:0] m_axi_wlast;
+  logic [     PORTS*8-1:0] m_axi_wpoison;
+  logic [       PORTS-1:0] m_axi_wvalid;
+  logic [       PORTS-1:0] m_axi_wready;
+  logic [     PORTS*8-1:0] m_axi_bid;
+  logic [     PORTS*2-1:0] m_axi_bresp;
+  logic [       PORTS-1:0] m_axi_bvalid;
+  logic [       PORTS-1:0] m_axi_bready;
+  logic [     PORTS*8-1:0] m_axi_arid;
+  logic [    PORTS*40-1:0] m_axi_araddr;
+  logic [     PORTS*8-1:0] m_axi_arlen;
+  logic [     PORTS*3-1:0] m_axi_arsize;
+  logic [     PORTS*2-1:0] m_axi_arburst;
+  logic [       PORTS-1:0] m_axi_arlock;
+  logic [     PORTS*4-1:0] m_axi_arcache;
+  logic [     PORTS*3-1:0] m_axi_arprot;
+  logic [     PORTS*4-1:0] m_axi_arqos;
+  logic [       PORTS-1:0] m_axi_arvalid;
+  logic [       PORTS-1:0] m_axi_arready;
+  logic [     PORTS*8-1:0] m_axi_rid;
+  logic [   PORTS*512-1:0] m_axi_rdata;
+  logic [     PORTS*2-1:0] m_axi_rresp;
+  logic [       PORTS-1:0] m_axi_rlast;
+  logic [     PORTS*8-1:0] m_axi_rpoison;
+  logic [       PORTS-1:0] m_axi_rvalid;
+  logic [       PORTS-1:0] m_axi_rready;
+
+  logic                    s_apb_psel;
+  logic                    s_apb_penable;
+  logic                    s_apb_pwrite;
+  logic [            15:0] s_apb_paddr;
+  logic [            31:0] s_apb_pwdata;
+  logic [             3:0] s_apb_pstrb;
+  logic [             2:0] s_apb_pprot;
+  logic                    s_apb_pready;
+  logic [            31:0] s_apb_prdata;
+  logic                    s_apb_pslverr;
+  logic                    irq;
+
+  thb_top u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_core_valid    (s_core_valid),
+      .s_core_ready    (s_core_ready),
+      .s_core_op       (s_core_op),
+      .s_core_scope    (s_core_scope),
+      .s_core_sem      (s_core_sem),
+      .s_core_mtype    (s_core_mtype),
+      .s_core_wave     (s_core_wave),
+      .s_core_tag      (s_core_tag),
+      .s_core_addr     (s_core_addr),
+      .s_core_mask     (s_core_mask),
+      .s_core_wdata    (s_core_wdata),
+      .s_core_amo_op   (s_core_amo_op),
+      .s_core_amo_size (s_core_amo_size),
+      .s_core_amo_cmp  (s_core_amo_cmp),
+      .s_core_rsp_valid(s_core_rsp_valid),
+      .s_core_rsp_ready(s_core_rsp_ready),
+      .s_core_rsp_tag  (s_core_rsp_tag),
+      .s_core_rsp_data (s_core_rsp_data),
+      .s_core_rsp_err  (s_core_rsp_err),
+      .s_zb_valid      (s_zb_valid),
+      .s_zb_ready      (s_zb_ready),
+      .s_zb_write      (s_zb_write),
+      .s_zb_size       (s_zb_size),
+      .s_zb_addr       (s_zb_addr),
+      .s_zb_tag        (s_zb_tag),
+      .s_zb_wvalid     (s_zb_wvalid),
+      .s_zb_wready     (s_zb_wready),
+      .s_zb_wdata      (s_zb_wdata),
+      .s_zb_wstrb      (s_zb_wstrb),
+      .s_zb_wlast      (s_zb_wlast),
+      .s_zb_rsp_valid  (s_zb_rsp_valid),
+      .s_zb_rsp_ready  (s_zb_rsp_ready),
+      .s_zb_rsp_tag    (s_zb_rsp_tag),
+      .s_zb_rsp_write  (s_zb_rsp_write),
+      .s_zb_rsp_data   (s_zb_rsp_data),
+      .s_zb_rsp_beat   (s_zb_rsp_beat),
+      .s_zb_rsp_last   (s_zb_rsp_last),
+      .s_zb_rsp_err    (s_zb_rsp_err),
+      .m_axi_awid      (m_axi_awid),
+      .m_axi_awaddr    (m_axi_awaddr),
+      .m_axi_awlen     (m_axi_awlen),
+      .m_axi_awsize    (m_axi_awsize),
+      .m_axi_awburst   (m_axi_awburst),
+      .m_axi_awlock    (m_axi_awlock),
+      .m_axi_awcache   (m_axi_awcache),
+      .m_axi_awprot    (m_axi_awprot),
+      .m_axi_awqos     (m_axi_awqos),
+      .m_axi_awatop    (m_axi_awatop),
+      .m_axi_awvalid   (m_axi_awvalid),
+      .m_axi_awready   (m_axi_awready),
+      .m_axi_wdata     (m_axi_wdata),
+      .m_axi_wstrb     (m_axi_wstrb),
+      .m_axi_wlast     (m_axi_wlast),
+      .m_axi_wpoison   (m_axi_wpoison),
+      .m_axi_wvalid    (m_axi_wvalid),
+      .m_axi_wready    (m_axi_wready),
+      .m_axi_bid       (m_axi_bid),
+      .m_axi_bresp     (m_axi_bresp),
+      .m_axi_bvalid    (m_axi_bvalid),
+      .m_axi_bready    (m_axi_bready),
+      .m_axi_arid      (m_axi_arid),
+      .m_axi_araddr    (m_axi_araddr),
+      .m_axi_arlen     (m_axi_arlen),
+      .m_axi_arsize    (m_axi_arsize),
+      .m_axi_arburst   (m_axi_arburst),
+      .m_axi_arlock    (m_axi_arlock),
+      .m_axi_arcache   (m_axi_arcache),
+      .m_axi_arprot    (m_axi_arprot),
+      .m_axi_arqos     (m_axi_arqos),
+      .m_axi_arvalid   (m_axi_arvalid),
+      .m_axi_arready   (m_axi_arready),
+      .m_axi_rid       (m_axi_rid),
+      .m_axi_rdata     (m_axi_rdata),
+      .m_axi_rresp     (m_axi_rresp),
+      .m_axi_rlast     (m_axi_rlast),
+      .m_axi_rpoison   (m_axi_rpoison),
+      .m_axi_rvalid    (m_axi_rvalid),
+      .m_axi_rready    (m_axi_rready),
+      .s_apb_psel      (s_apb_psel),
+      .s_apb_penable   (s_apb_penable),
+      .s_apb_pwrite    (s_apb_pwrite),
+      .s_apb_paddr     (s_apb_paddr),
+      .s_apb_pwdata    (s_apb_pwdata),
+      .s_apb_pstrb     (s_apb_pstrb),
+      .s_apb_pprot     (s_apb_pprot),
+      .s_apb_pready    (s_apb_pready),
+      .s_apb_prdata    (s_apb_prdata),
+      .s_apb_pslverr   (s_apb_pslverr),
+      .irq             (irq)
+  );
+
+  // ===========================================================================
+  // Bus-functional models
+  // ===========================================================================
+
+  for (genvar c = 0; c < CLUSTERS; c++) begin : g_cluster
+    thb_core_bfm #(
+        .CLUSTER(c)
+    ) u_core (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .s_core_valid    (s_core_valid[c]),
+        .s_core_ready    (s_core_ready[c]),
+        .s_core_op       (s_core_op[2*c+:2]),
+        .s_core_scope    (s_core_scope[2*c+:2]),
+        .s_core_sem      (s_core_sem[2*c+:2]),
+        .s_core_mtype    (s_core_mtype[2*c+:2]),
+        .s_core_wave     (s_core_wave[6*c+:6]),
+        .s_core_tag      (s_core_tag[9*c+:9]),
+        .s_core_addr     (s_core_addr[40*c+:40]),
+        .s_core_mask     (s_core_mask[64*c+:64]),
+        .s_core_wdata    (s_core_wdata[512*c+:512]),
+        .s_core_amo_op   (s_core_amo_op[4*c+:4]),
+        .s_core_amo_size (s_core_amo_size[c]),
+        .s_core_amo_cmp  (s_core_amo_cmp[64*c+:64]),
+        .s_core_rsp_valid(s_core_rsp_valid[c]),
+        .s_core_rsp_ready(s_core_rsp_ready[c]),
+        .s_core_rsp_tag  (s_core_rsp_tag[9*c+:9]),
+        .s_core_rsp_data (s_core_rsp_data[512*c+:512]),
+        .s_core_rsp_err  (s_core_rsp_err[c])
+    );
+
+    thb_zb_bfm #(
+        .CLUSTER(c)
+    ) u_zb (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .s_zb_valid    (s_zb_valid[c]),
+        .s_zb_ready    (s_zb_ready[c]),
+        .s_zb_write    (s_zb_write[c]),
+        .s_zb_size     (s_zb_size[2*c+:2]),
+        .s_zb_addr     (s_zb_addr[40*c+:40]),
+        .s_zb_tag      (s_zb_tag[6*c+:6]),
+        .s_zb_wvalid   (s_zb_wvalid[c]),
+        .s_zb_wready   (s_zb_wready[c]),
+        .s_zb_wdata    (s_zb_wdata[512*c+:512]),
+        .s_zb_wstrb    (s_zb_wstrb[64*c+:64]),
+        .s_zb_wlast    (s_zb_wlast[c]),
+        .s_zb_rsp_valid(s_zb_rsp_valid[c]),
+        .s_zb_rsp_ready(s_zb_rsp_ready[c]),
+        .s_zb_rsp_tag  (s_zb_rsp_tag[6*c+:6]),
+        .s_zb_rsp_write(s_zb_rsp_write[c]),
+        .s_zb_rsp_data (s_zb_rsp_data[512*c+:512]),
+        .s_zb_rsp_beat (s_zb_rsp_beat[2*c+:2]),
+        .s_zb_rsp_last (s_zb_rsp_last[c]),
+        .s_zb_rsp_err  (s_zb_rsp_err[c])
+    );
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    thb_axi_mem u_mem (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .s_axi_awid   (m_axi_awid[8*p+:8]),
+        .s_axi_awaddr (m_axi_awaddr[40*p+:40]),
+        .s_axi_awlen  (m_axi_awlen[8*p+:8]),
+        .s_axi_awsize (m_axi_awsize[3*p+:3]),
+        .s_axi_awburst(m_axi_awburst[2*p+:2]),
+        .s_axi_awatop (m_axi_awatop[6*p+:6]),
+        .s_axi_awvalid(m_axi_awvalid[p]),
+        .s_axi_awready(m_axi_awready[p]),
+        .s_axi_wdata  (m_axi_wdata[512*p+:512]),
+        .s_axi_wstrb  (m_axi_wstrb[64*p+:64]),
+        .s_axi_wlast  (m_axi_wlast[p]),
+        .s_axi_wpoison(m_axi_wpoison[8*p+:8]),
+        .s_axi_wvalid (m_axi_wvalid[p]),
+        .s_axi_wready (m_axi_wready[p]),
+        .s_axi_bid    (m_axi_bid[8*p+:8]),
+        .s_axi_bresp  (m_axi_bresp[2*p+:2]),
+        .s_axi_bvalid (m_axi_bvalid[p]),
+        .s_axi_bready (m_axi_bready[p]),
+        .s_axi_arid   (m_axi_arid[8*p+:8]),
+        .s_axi_araddr (m_axi_araddr[40*p+:40]),
+        .s_axi_arlen  (m_axi_arlen[8*p+:8]),
+        .s_axi_arsize (m_axi_arsize[3*p+:3]),
+        .s_axi_arburst(m_axi_arburst[2*p+:2]),
+        .s_axi_arvalid(m_axi_arvalid[p]),
+        .s_axi_arready(m_axi_arready[p]),
+        .s_axi_rid    (m_axi_rid[8*p+:8]),
+        .s_axi_rdata  (m_axi_rdata[512*p+:512]),
+        .s_axi_rresp  (m_axi_rresp[2*p+:2]),
+        .s_axi_rlast  (m_axi_rlast[p]),
+        .s_axi_rpoison(m_axi_rpoison[8*p+:8]),
+        .s_axi_rvalid (m_axi_rvalid[p]),
+        .s_axi_rready (m_axi_rready[p])
+    );
+  end
+
+  thb_apb_bfm u_apb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_apb_psel   (s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite (s_apb_pwrite),
+      .s_apb_paddr  (s_apb_paddr),
+      .s_apb_pwdata (s_apb_pwdata),
+      .s_apb_pstrb  (s_apb_pstrb),
+      .s_apb_pprot  (s_apb_pprot),
+      .s_apb_pready (s_apb_pready),
+      .s_apb_prdata (s_apb_prdata),
+      .s_apb_pslverr(s_apb_pslverr)
+  );
+
+  // ===========================================================================
+  // Memory access through the four models
+  // ===========================================================================
+
+  function automatic logic [7:0] mem_read(addr_t addr);
+    case (slice_of(
+        addr
+    ))
+      2'd0: return g_port[0].u_mem.backdoor_read(addr);
+      2'd1: return g_port[1].u_mem.backdoor_read(addr);
+      2'd2: return g_port[2].u_mem.backdoor_read(addr);
+      default: return g_port[3].u_mem.backdoor_read(addr);
+    endcase
+  endfunction
+
+  function automatic chunk_t mem_chunk(addr_t addr);
+    chunk_t data;
+    for (int i = 0; i < 64; i++) data[8*i+:8] = mem_read(((addr >> 6) << 6) + addr_t'(i));
+    return data;
+  endfunction
+
+  // The host writes memory directly, as another agent of the system would
+  function automatic void host_write(addr_t addr, logic [7:0] value);
+    case (slice_of(
+        addr
+    ))
+      2'd0: g_port[0].u_mem.backdoor_write(addr, value);
+      2'd1: g_port[1].u_mem.backdoor_write(addr, value);
+      2'd2: g_port[2].u_mem.backdoor_write(addr, value);
+      default: g_port[3].u_mem.backdoor_write(addr, value);
+    endcase
+    model.host_write(addr, value, stamp());
+  endfunction
+
+  function automatic void host_write_word(addr_t addr, logic [31:0] value);
+    for (int i = 0; i < 4; i++) host_write(addr + addr_t'(i), value[8*i+:8]);
+  endfunction
+
+  task automatic mem_backpressure(int ar, int aw, int w, int r, int b);
+    g_port[0].u_mem.set_backpressure(ar, aw, w, r, b);
+    g_port[1].u_mem.set_backpressure(ar, aw, w, r, b);
+    g_port[2].u_mem.set_backpressure(ar, aw, w, r, b);
+    g_port[3].u_mem.set_backpressure(ar, aw, w, r, b);
+  endtask
+
+  task automatic mem_latency(int read, int write, int jitter);
+    g_port[0].u_mem.set_latency(read, write, jitter);
+    g_port[1].u_mem.set_latency(read, write, jitter);
+    g_port[2].u_mem.set_latency(read, write, jitter);
+    g_port[3].u_mem.set_latency(read, write, jitter);
+  endtask
+
+  task automatic mem_stall(addr_t addr, bit is_write, int count, int cycles);
+    case (slice_of(
+        addr
+    ))
+      2'd0: g_port[0].u_mem.inject_stall(addr, is_write, count, cycles);
+      2'd1: g_port[1].u_mem.inject_stall(addr, is_write, count, cycles);
+      2'd2: g_port[2].u_mem.inject_stall(addr, is_write, count, cycles);
+      default: g_port[3].u_mem.inject_stall(addr, is_write, count, cycles);
+    endcase
+  endtask
+
+  task automatic mem_hold(int port, string channel, bit hold);
+    case (port)
+      0: g_port[0].u_mem.hold_channel(channel, hold);
+      1: g_port[1].u_mem.hold_channel(channel, hold);
+      2: g_port[2].u_mem.hold_channel(channel, hold);
+      default: g_port[3].u_mem.hold_channel(channel, hold);
+    endcase
+  endtask
+
+  // ===========================================================================
+  // Monitors
+  // ===========================================================================
+
+  bit     init_seen;
+  longint last_not_ready_status;
+  longint first_ready;
+  longint first_handshake;
+  longint handshakes;
+
+  // First touch of a chunk reads memory for the model
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < CLUSTERS; c++) begin
+        addr_t a;
+        a = s_core_addr[40*c+:40];
+        if (s_core_valid[c] && s_core_ready[c] && (s_core_op[2*c+:2] != 2'(OP_FENCE)) &&
+            model.needs_chunk(
+                a
+            )) begin
+          model.touch_chunk(a, mem_chunk(a));
+        end
+        if (s_zb_valid[c] && s_zb_ready[c]) begin
+          a = s_zb_addr[40*c+:40];
+          for (int k = 0; k < 4; k++) begin
+            addr_t chunk;
+            chunk = ((a >> 8) << 8) + addr_t'(64 * k);
+            if (model.needs_chunk(chunk)) model.touch_chunk(chunk, mem_chunk(chunk));
+          end
+        end
+        if ((s_core_valid[c] && s_core_ready[c]) || (s_zb_valid[c] && s_zb_ready[c]) ||
+            (s_zb_wvalid[c] && s_zb_wready[c])) begin
+          handshakes++;
+          if (first_handshake < 0) first_handshake = cycle;
+        end
+        if (s_core_rsp_valid[c] || s_zb_rsp_valid[c]) last_progress = cycle;
+      end
+    end
+  end
+
+  // Reset, AXI attribute and slice checks
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if ((s_core_ready != '0) || (s_zb_ready != '0) || (s_zb_wready != '0)) begin
+        $fatal(1, "a client port is ready during reset");
+      end
+    end else begin
+      if (!init_seen && (first_ready < 0) &&
+          ((s_core_ready != '0) || (s_zb_ready != '0) || (s_zb_wready != '0))) begin
+        first_ready = cycle;
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        if (m_axi_bready[p] !== 1'b1) $fatal(1, "port %0d: BREADY low outside reset", p);
+        if (m_axi_arvalid[p] && m_axi_arready[p]) begin
+          check_burst(p, m_axi_araddr[40*p+:40], m_axi_arlen[8*p+:8], m_axi_arsize[3*p+:3],
+                      m_axi_arburst[2*p+:2], m_axi_arlock[p], m_axi_arcache[4*p+:4],
+                      m_axi_arprot[3*p+:3], m_axi_arqos[4*p+:4], "AR");
+        end
+        if (m_axi_awvalid[p] && m_axi_awready[p]) begin
+          check_burst(p, m_axi_awaddr[40*p+:40], m_axi_awlen[8*p+:8], m_axi_awsize[3*p+:3],
+                      m_axi_awburst[2*p+:2], m_axi_awlock[p], m_axi_awcache[4*p+:4],
+                      m_axi_awprot[3*p+:3], m_axi_awqos[4*p+:4], "AW");
+        end
+        if (m_axi_rvalid[p] || m_axi_bvalid[p]) last_progress = cycle;
+      end
+    end
+  end
+
+  function automatic void check_burst(int port, addr_t addr, logic [7:0] len, logic [2:0] size,
+                                      logic [1:0] burst, logic lock, logic [3:0] cache,
+                                      logic [2:0] prot, logic [3:0] qos, string channel);
+    longint bytes;
+    bytes = (longint'(len) + 1) << size;
+    if (slice_of(addr) != 2'(port)) begin
+      $fatal(1, "%s on port %0d to %010h of slice %0d", channel, port, addr, slice_of(addr));
+    end
+    if (burst != 2'b01) $fatal(1, "%s burst type %0d", channel, burst);
+    if ((longint'(addr[7:0]) + bytes) > 256) begin
+      $fatal(1, "%s burst at %010h of %0d bytes crosses 256 bytes", channel, addr, bytes);
+    end
+    if (lock || (prot != 0) || (qos != 0) || (cache != 4'b0011)) begin
+      $fatal(1, "%s attributes lock %0d cache %0h prot %0d qos %0d", channel, lock, cache, prot,
+             qos);
+    end
+  endfunction
+
+  // Every model mismatch and protocol fault ends the run with its case
+  always @(posedge clk) begin
+    if (model != null && model.error_count != 0) begin
+      foreach (model.errors[i]) $display("MISMATCH %s", model.errors[i]);
+      $fatal(1, "reference model mismatch in phase %s", phase);
+    end
+    for (int c = 0; c < CLUSTERS; c++) begin
+      if (core_bad(c)) $fatal(1, "%s", core_text(c));
+      if (zb_bad(c)) $fatal(1, "%s", zb_text(c));
+    end
+    if (u_apb.bad_access) $fatal(1, "%s", u_apb.bad_text);
+  end
+
+  // ===========================================================================
+  // Access to the generated models by index
+  // ===========================================================================
+
+  function automatic bit core_bad(int c);
+    case (c)
+      0: return g_cluster[0].u_core.bad_response;
+      1: return g_cluster[1].u_core.bad_response;
+      2: return g_cluster[2].u_core.bad_response;
+      3: return g_cluster[3].u_core.bad_response;
+      4: return g_cluster[4].u_core.bad_response;
+      5: return g_cluster[5].u_core.bad_response;
+      6: return g_cluster[6].u_core.bad_response;
+      default: return g_cluster[7].u_core.bad_response;
+    endcase
+  endfunction
+
+  function automatic string core_text(int c);
+    case (c)
+      0: return g_cluster[0].u_core.bad_text;
+      1: return g_cluster[1].u_core.bad_text;
+      2: return g_cluster[2].u_core.bad_text;
+      3: return g_cluster[3].u_core.bad_text;
+      4: return g_cluster[4].u_core.bad_text;
+      5: return g_cluster[5].u_core.bad_text;
+      6: return g_cluster[6].u_core.bad_text;
+      default: return g_cluster[7].u_core.bad_text;
+    endcase
+  endfunction
+
+  function automatic bit zb_bad(int c);
+    case (c)
+      0: return g_cluster[0].u_zb.bad_response;
+      1: return g_cluster[1].u_zb.bad_response;
+      2: return g_cluster[2].u_zb.bad_response;
+      3: return g_cluster[3].u_zb.bad_response;
+      4: return g_cluster[4].u_zb.bad_response;
+      5: return g_cluster[5].u_zb.bad_response;
+      6: return g_cluster[6].u_zb.bad_response;
+      default: return g_cluster[7].u_zb.bad_response;
+    endcase
+  endfunction
+
+  function automatic string zb_text(int c);
+    case (c)
+      0: return g_cluster[0].u_zb.bad_text;
+      1: return g_cluster[1].u_zb.bad_text;
+      2: return g_cluster[2].u_zb.bad_text;
+      3: return g_cluster[3].u_zb.bad_text;
+      4: return g_cluster[4].u_zb.bad_text;
+      5: return g_cluster[5].u_zb.bad_text;
+      6: return g_cluster[6].u_zb.bad_text;
+      default: return g_cluster[7].u_zb.bad_text;
+    endcase
+  endfunction
+
+  `include "tb_top_raw_access.svh"
+
+  // ===========================================================================
+  // Phases
+  // ===========================================================================
+
+  `include "tb_top_raw_phases.svh"
+
+  initial begin
+    model = new();
+    first_handshake = -1;
+    last_not_ready_status = -1;
+
+    reset_block(20, 1'b1);
+    check_registers();
+    directed_operations();
+    review_cases();
+    litmus();
+    random_traffic(4000, 1'b1);
+    reset_in_traffic();
+    random_traffic(3000, 1'b0);
+    measure_targets();
+    final_image();
+    report_cover();
+
+    $display("checks %0d, bytes checked %0d, accepted requests %0d", model.checks_done,
+             model.bytes_checked, handshakes);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
