@@ -2,18 +2,64 @@
 
 Thornbury-L2 is a scoped-coherence GPU cache hierarchy in Verilog-2005: eight
 32 KB L1 data caches with scope and fence units, an 8 by 4 crossbar, a 4 MB
-16-way L2 in four slices, and lossless depth compression at the memory side,
-behind four 512-bit AXI ports and an APB4 RAS port, on one 480 MHz clock.
+16-way L2 in four slices with 128 trackers each, a metadata cache and
+lossless depth compression at the memory side, behind four 512-bit AXI ports
+and an APB4 RAS port, on one 480 MHz clock (ASAP7).
 
-The block is under construction. Only what is listed under Status has been
-built and tested. `doc/known_issues.rst` lists every unit not yet built.
+The block is under construction. The units below that are marked built have
+their own tests in `make ci`. The top level does not exist yet, so no
+top-level figure has been measured. `doc/known_issues.rst` lists every unit
+and feature not yet built.
+
+```
+   cluster 0..7                                          memory port 0..3
+  s_core   s_zb                                               m_axi
+    |       |                                                   ^
+ +--v-------v--+     +-----------+     +----------------------+ |
+ | thb_l1      |     | thb_xbar  |     | thb_l2_slice x4      | |
+ |  scope unit |<===>|  8 x 4    |<===>|  tag pipe, trackers  |-+
+ |  WCB, MSHRs | req |  credited | req |  data array, scrub   |
+ +-------------+ wd  |  VOQs     | wd  |  zcomp, zdecomp      |
+      x8         rsp |  alloc    | rsp |  memory interface    |
+                 ack +-----------+ ack +----------^-----------+
+                                                  |
+                          s_apb --> thb_ras ------+--> irq
+```
 
 ## Status
 
-| Area | State | Checked by |
+| Unit | State | Checked by |
 |------|-------|------------|
-| Shared definitions (`rtl/thb_defs.vh`) and interface datasheet | written | review only |
-| Common blocks (FIFOs, arbiter, credit counter, SECDED, parity, RAM wrappers) | built | `make test` unit tests, `make lint`, `make elab` |
+| Shared definitions, interface datasheet, register header | written | review |
+| Common blocks (FIFOs, arbiter, credit counter, SECDED, parity, RAM wrappers) | built | unit tests, lint, elab, mutants |
+| Scope protocol model, L2 tag pipeline model | checked, no error; planted faults caught | `make model` |
+| Crossbar `thb_xbar` | built | unit test, lint, elab, mutants |
+| L2 data array `thb_l2_data`, scrubber `thb_l2_scrub` | built | unit tests, lint, elab, mutants |
+| Memory interface and write-back buffer `thb_mif` (retry and timeout included, AXI5 atomics not yet) | built | unit test, lint, elab, mutants |
+| Depth compressor `thb_zcomp`, decompressor `thb_zdecomp` | built | reference-codec tests, round trip, lint, elab, mutants |
+| RAS unit `thb_ras` | built | unit test, lint, elab, mutants |
+| Reference model, cluster, back-end and APB bus-functional models | written | model self-test `ref_model`; top-level test waits for the top |
+
+## Measured results
+
+Each figure below was printed by the named test, run by `make test`.
+
+| Figure | Target | Measured | Test |
+|--------|--------|----------|------|
+| Crossbar latency, request and response, idle | at most 2 cycles each way | 2 and 2 | `xbar` |
+| Response beats per slice per cycle, every queue busy | at least 90% | 99.86% to 99.92% | `xbar` |
+| L2 data array read bandwidth, hit stream | 64 bytes a cycle | 64.00 | `l2_data` |
+| L2 data array read latency | 4 cycles (plan) | 4 | `l2_data` |
+| Memory reads in flight per slice, line stream | at least 96 | 126 on average, 128 at most | `mif` |
+| Memory read bandwidth per slice | 64 bytes a cycle | 64.00 | `mif` |
+| Compressor throughput, every format, back to back | one block every 4 cycles | 0.2500 blocks a cycle | `zcomp` |
+| Decompressor throughput, every code and format | one block every 4 cycles | 0.2500 blocks a cycle | `zdecomp` |
+| Decompressor first beat after the first payload beat, worst code (RAW and D16 OFS12) | at most 12 cycles | 11 | `zdecomp` |
+| Compressed size of 18 rasterized surfaces against raw, seed 1 | none | 52.4% | `zcodec_rt` |
+
+The decompressor figure is taken at the unit. The compressed-fill target
+itself (at most 12 cycles slower than a raw fill at the cluster port) needs
+the slice and the top level and has not been measured.
 
 ## Test command
 
@@ -22,18 +68,21 @@ make ci
 ```
 
 `make ci` runs `lint` (Verilator `-Wall` and slang on each shipped build),
-`test` (every unit test, fixed seeds, assertions on), `elab` (Yosys checks for
-latches, loops, undriven and multiply driven nets) and `mutants`, and ends
-with a line `N passed, N failed`. `.ci/run` installs what it needs and runs
-`make ci`.
+`test` (every unit test, fixed seeds, assertions on, random initial state),
+`elab` (Yosys checks for latches, loops, undriven and multiply driven nets)
+and `mutants` (one-line faults from `dv/mutants/mutants.tsv`), and ends with
+a line `N passed, N failed`. `.ci/run` installs what it needs and runs
+`make ci`. `make model` runs the Murphi protocol models with rumur (Debian
+package `rumur`) outside CI.
 
 ## Layout
 
 | Folder | Contents |
 |--------|----------|
-| `rtl/` | RTL, shared definitions and file lists |
-| `dv/` | testbenches, bound checkers, models, mutant table |
-| `doc/` | datasheets in reStructuredText |
-| `include/` | C register header |
-| `model/` | Murphi protocol models (`make model`) |
+| `rtl/` | RTL, shared definitions, file lists (`*.f`), lint waivers |
+| `dv/` | testbenches, bound checkers, reference models, mutant table, test cases |
+| `doc/` | datasheets in reStructuredText: interface, design, codec, review, known issues |
+| `include/` | C register header `thb_regs.h` |
+| `model/` | Murphi protocol models |
 | `scripts/` | test, lint, elaboration and mutant scripts |
+| `syn/` | synthesis and timing scripts |
