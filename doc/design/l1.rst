@@ -1,0 +1,594 @@
+=====================================
+L1 and scope unit (``thb_l1``)
+=====================================
+
+1. Structure
+============
+
+Each cluster has one ``thb_l1``. It holds a 32 KB, 8-way, write-through L1
+with 32 sets of 128-byte lines, 64 MSHRs, a 16-entry write-combining buffer
+(WCB), eight bypass slots for uncached stores, store-releases and atomics,
+the scope and fence unit ``thb_scope``, and the cluster's crossbar port,
+which it shares with the depth back-end port. The L1 never holds dirty data.
+Everything runs on ``clk`` and resets synchronously on ``rst_n``.
+
+The RTL is split into the modules below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Contents
+   * - ``thb_l1``
+     - Unit top, answer arbiter, cluster response arbiter and output stage
+   * - ``thb_l1_pipe``
+     - Request queue with replay, issue, compare and decide stages, hazard
+       history, hit response FIFO, error events
+   * - ``thb_l1_array``
+     - Tag and data RAMs per way, valid and generation bits, valid walk after
+       reset, generation sweep, victim choice
+   * - ``thb_l1_mshr``
+     - MSHR flops and line compare, merged-request RAMs, two fill buffers,
+       install requests, answer engine
+   * - ``thb_l1_wcb``
+     - WCB entries, line compare, age matrix, idle timers, release and idle
+       sends
+   * - ``thb_l1_port``
+     - Send queue, bypass slots, request and write-data channels with credits,
+       back-end pass-through, response and acknowledgement routing
+   * - ``thb_scope``
+     - Epoch and per-wavefront counters, wavefront states, release batches,
+       system acquire rounds, generation flips, acquire data RAM, responses
+
+Internal field layouts are in ``rtl/l1/thb_l1_fields.vh``.
+
+2. Ports
+========
+
+The cluster ports ``s_core_*``, ``s_core_rsp_*``, ``s_zb_*`` and
+``s_zb_rsp_*`` are those of one cluster in the interface datasheet, not
+flattened. The other ports are listed below. The crossbar side follows the
+crossbar section of the design datasheet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 22 46
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``m_req_valid``, ``m_req_slice``, ``m_req_data``
+     - out
+     - 1, 2, ``THB_XREQ_W``
+     - Request packet, sent only with a credit of its slice
+   * - ``s_req_credit``
+     - in
+     - 4
+     - One request credit returned per slice
+   * - ``m_wd_valid``, ``m_wd_slice``, ``m_wd_data``
+     - out
+     - 1, 2, ``THB_XWD_W``
+     - Write-data beat, sent only with a credit of its slice
+   * - ``s_wd_credit``
+     - in
+     - 4
+     - One write-data credit returned per slice
+   * - ``s_rsp_valid``, ``s_rsp_ready``, ``s_rsp_data``
+     - in, out, in
+     - 1, 1, ``THB_XRSP_W``
+     - Response data beats
+   * - ``s_ack_valid``, ``s_ack_ready``, ``s_ack_data``
+     - in, out, in
+     - 1, 1, ``THB_XACK_W``
+     - Acknowledgements
+   * - ``cfg_wcb_idle``
+     - in
+     - 16
+     - Cycles a WCB entry may stay unchanged before it is sent (``WCB_IDLE``)
+   * - ``m_evt_valid``, ``m_evt_data``
+     - out
+     - 1, ``THB_EVT_W``
+     - Parity error event, corrected, source L1 tag or L1 data
+   * - ``init_done``
+     - out
+     - 1
+     - The valid walk after reset has finished
+
+``m_req_valid``, ``m_wd_valid`` and every ready are low while ``rst_n`` is
+low. ``s_core_ready``, ``s_zb_ready`` and ``s_zb_wready`` stay low until
+``init_done``. ``s_rsp_ready`` and ``s_ack_ready`` depend only on the L1's
+own response stages, never on request acceptance.
+
+3. Request Pipeline
+===================
+
+3.1 Stages
+----------
+
+Accepted requests enter a six-entry request queue and stay there until they
+pass the decide stage. The stages are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - Accept
+     - ``s_core`` handshake, request written to the queue
+   * - Issue
+     - Install operation of a complete fill first, else the oldest unissued
+       request
+   * - S1
+     - Tag and data RAM read of all eight ways (chunk of the request)
+   * - S2
+     - Tag parity and compare with valid and generation, hit way data select,
+       compare against the 64 MSHR and 16 WCB line addresses
+   * - D
+     - Data parity of the hit chunk, decide, every state update, hit data to
+       the response FIFO
+   * - Respond
+     - Response FIFO, arbiter and two-entry output stage
+
+Tags and data are read in parallel, so a data parity error is known in D
+and turns the access into a miss there.
+
+3.2 Replay
+----------
+
+The decide stage never stalls. When a request cannot proceed it replays. The
+request and every younger request in S1 and S2 are cancelled and issue starts
+again from the replayed request, which is still at the head of the queue.
+Install operations are not cancelled. A request replays in these cases:
+
+- its set had a tag or valid change in D in either of the two previous
+  cycles (install, invalidation),
+- its line has a WCB entry of the previous epoch that is not yet queued,
+- a load hit finds the hit FIFO full,
+- a load miss finds an installable MSHR of the line already filled, or an
+  open MSHR with eight merged requests, or no free MSHR,
+- a store needs a new WCB entry and none is free,
+- a bypass access finds no free slot,
+- a store-release or atomic with release waits for its release,
+- a request that queues a command finds fewer than three free places in
+  the send queue.
+
+Store-hit data written in D is forwarded to a younger request of the same
+set, chunk and way in the next two cycles, so streams of stores to one line
+do not replay. Allocations of MSHRs and WCB entries in the previous cycle are
+added to the registered compare results.
+
+3.3 Decisions
+-------------
+
+The action taken in D for each request is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Request
+     - Action
+   * - Load, hit
+     - Chunk to the hit FIFO
+   * - Load, miss
+     - Merge into the open MSHR of the line, else allocate one. An
+       allocation sends the open WCB entry of the line first
+   * - Load-acquire (agent, system), uncached load, system-scope load on a
+       system-coherent page
+     - Forced miss into a new no-install MSHR, never merged. System scope sets
+       the crossbar ``sysscope`` bit
+   * - Store (agent-coherent, system-coherent)
+     - Update the L1 on a hit, merge into the open WCB entry of the line or
+       allocate one, mark every MSHR of the line no-install. A full entry is
+       queued at once
+   * - Uncached store, store-release
+     - Bypass slot, sent after the open WCB entry of the line. An L1 copy is
+       invalidated and MSHRs of the line are marked no-install
+   * - Atomic
+     - As an uncached store, answered with data
+   * - Fence
+     - Handed to the scope unit
+   * - Store with an empty mask
+     - Retired with no effect
+
+4. Arrays
+=========
+
+Each way has a tag RAM (``thb_ram_1r1w``, 29 bits by 32, tag and even
+parity) and a data RAM (``thb_ram_1r1w``, 576 bits by 64, one 64-byte chunk
+and one parity bit per byte). The tag is address bits 39 to 12, the set bits
+11 to 7 and the chunk bit 6. Valid and generation bits are kept in flops so
+that the sweep and the compare read them without a RAM port.
+
+The valid bits are not reset. After ``rst_n`` rises a walk clears one set a
+cycle for 32 cycles and then raises ``init_done``. A generation flip starts a
+sweep that clears, one set a cycle, every valid line whose generation bit
+differs from the new current one. ``sweep_done`` is high when no walk runs.
+
+A line hits when it is valid, of the current generation, its tag parity is
+good and its tag matches. A valid current line with bad tag parity, or the
+hit way when its chunk has a data parity error, is invalidated in D, one
+corrected event is sent, and the request continues as a miss. The victim of
+an install is the lowest invalid or old-generation way, else a pointer that
+advances on every install.
+
+5. MSHRs
+========
+
+Each of the 64 MSHRs holds the fields below in flops. The merged requests are
+kept in eight ``thb_ram_1r1w`` RAMs of 18 bits by 64, one per slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Field
+     - Bits
+     - Meaning
+   * - valid
+     - 1
+     - Allocated
+   * - line
+     - 33
+     - Address bits 39 to 7
+   * - generation
+     - 1
+     - L1 generation at allocation
+   * - no-install
+     - 1
+     - Set at allocation for forced misses, or later by a store, atomic or
+       bypass store to the line
+   * - filled
+     - 1
+     - The first response beat has arrived; no further merges
+   * - mtype, sysscope
+     - 3
+     - Request attributes for the crossbar
+   * - count
+     - 4
+     - Merged requests, 1 to 8
+   * - merged request
+     - 8 x 18
+     - Tag, wavefront, chunk, epoch, acquire flag
+
+A load merges only into an MSHR of its line that is valid, installable, of
+the current generation, not filled and not full. At most one such MSHR
+exists per line. A no-install or older-generation MSHR takes no merges, so a
+later miss allocates a new MSHR, which is queued after the WCB entry of the
+line.
+
+Response beats fill one of two fill buffers. A complete buffer requests two
+install operations, issued back to back ahead of core requests. The first
+checks in D that the MSHR is valid, installable, of the current generation
+and free of errors, invalidates the victim and writes chunk 0. The second
+checks again, writes chunk 1 and the tag, and sets valid with the current
+generation. Beside the installs the answer engine reads the merged requests
+and sends one answer a cycle. An answer with the acquire flag goes to the
+scope unit instead of the cluster. The MSHR and its buffer are freed when both
+are done.
+
+6. Write-Combining Buffer
+=========================
+
+Each entry holds a line address, memory type, epoch, 128-byte data, a
+128-bit byte mask, a 64-bit wavefront mask, an idle counter and a queued
+flag. An entry is open while it is not queued, and only an open entry of the
+current epoch takes stores. Once queued it is closed, and a later store to
+the line opens a new entry. An entry is freed by its acknowledgement.
+
+The conditions that queue an entry are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Condition
+     - Queued by
+   * - Every byte written
+     - The store that fills it, in D
+   * - A store needs an entry, none is free and none is in flight
+     - The oldest open entry (age matrix), in D, while the store replays
+   * - Unchanged for ``cfg_wcb_idle`` cycles (0 queues at once)
+     - The WCB itself, one entry a cycle
+   * - A release flipped the epoch
+     - The WCB itself, ahead of idle entries, one a cycle
+   * - A load miss, uncached access, store-release or atomic on its line
+     - The decide stage, ahead of the request's own command
+
+7. Scope Unit
+=============
+
+7.1 Counters
+------------
+
+Each wavefront has a write counter (WCB entries holding its bytes,
+unacknowledged bypass stores and unanswered atomics) and a load counter
+(misses not yet answered). The cluster also counts writes and loads per
+epoch. A WCB entry, slot or merged request is counted in the epoch current
+when it is created and uncounted when it is acknowledged or answered. Hits
+are answered in D and are not counted.
+
+7.2 Operations
+--------------
+
+Each wavefront has at most one fence, acquire or release in progress. The
+actions are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Operation
+     - Action before the response
+   * - Workgroup release, acquire or fence
+     - None
+   * - Agent or system release
+     - Join the next release batch. A batch flips the epoch, which closes
+       every open WCB entry of the old epoch and queues it, whichever
+       wavefronts wrote it, and waits until both counters of the old epoch
+       are zero
+   * - System release
+     - After the drain the batch sends ``THB_XOP_SYS_BARRIER`` to the four
+       slices and waits for four acknowledgements
+   * - Agent acquire
+     - Flip the L1 generation
+   * - System acquire
+     - Join a round that sends ``THB_XOP_SYS_ACQUIRE`` to the four slices and
+       waits for four acknowledgements, then flip the L1 generation
+   * - Acquire-release fence (sem 0 or 3)
+     - Release, then acquire
+   * - Load-acquire, atomic with acquire
+     - Performed at the L2 as a no-install access. The answer data waits in
+       a 64-entry RAM indexed by wavefront while the acquire action runs
+   * - Store-release, atomic with release
+     - The request replays in D until the wavefront's release has finished,
+       then is sent through a slot. A store-release responds on its
+       acknowledgement
+
+Only one batch drains at a time. Releases that arrive during a batch join
+the next one, which flips the epoch again as soon as the current batch ends.
+A release therefore waits at most for the work of two epochs, and traffic of
+other wavefronts issued after its flip never delays it.
+
+A generation flip happens when a wavefront waits for one, the sweep of the
+previous flip is done, and no MSHR of the old generation is live. One flip
+serves every wavefront waiting at that moment.
+
+8. Crossbar Port
+================
+
+The decide stage, the WCB and the scope unit push commands (send MSHR, send
+WCB entry, send slot, barrier or acquire to a slice) into a 16-entry send
+queue, up to three a cycle, so an entry queued ahead of a request stays ahead
+of it. The head of the send queue and the back-end request FIFO are
+arbitrated round-robin by packet. A packet leaves only with a request credit
+of its slice and, if it carries data, room in the write-data order FIFO. The
+request is registered onto ``m_req_*``.
+
+Every request that carries data pushes its source, slice, index and beat
+count into the eight-entry write-data order FIFO. Beats leave in that order,
+one a cycle with a write-data credit of the slice, from the WCB entry, the
+slot, or the back-end write FIFO. Write beats of one slice thus follow the
+order of its requests.
+
+Response beats and acknowledgements enter two-entry FIFOs. Beats are routed by
+the unit bit and the index to a fill buffer, a slot answer or the back-end
+response FIFO. Acknowledgements free WCB entries and slots, count barrier and
+acquire acknowledgements, or become back-end write acknowledgements.
+
+9. Source-Index Map
+===================
+
+The crossbar source index of L1 requests is assigned as below. Back-end
+requests carry the unit bit set and their 6-bit tag as index.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Index
+     - Source
+     - Answered on
+   * - 0 to 63
+     - MSHR, 128-byte read
+     - Two response beats
+   * - 64 to 79
+     - WCB entry, 128-byte write
+     - Acknowledgement
+   * - 80 to 87
+     - Bypass slot, 64-byte write or atomic
+     - Acknowledgement (write), one response beat (atomic)
+   * - 96
+     - System barrier
+     - One acknowledgement per slice
+   * - 97
+     - System acquire
+     - One acknowledgement per slice
+
+10. Decisions From the Protocol Model
+=====================================
+
+The scope protocol model fixes the rules below. Each is implemented as stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Rule
+     - Implementation
+   * - A system acquire flips the L1 only after all four slices acknowledge
+     - Round first, then the flip, then the response (Section 7.2)
+   * - A release sends every WCB entry of the cluster and drains loads and
+       atomics as well as writes
+     - Epoch flip closes all entries, epoch counters include loads, slots
+       and atomics
+   * - A no-install MSHR takes no merges
+     - Merge only into installable, unfilled, current MSHRs (Section 5)
+   * - A fill of an older generation never sets valid
+     - Both install operations check the MSHR generation in D
+   * - A generation flips again only after the sweep and after every
+       old-generation MSHR has retired
+     - Flip condition of Section 7.2
+   * - A load-acquire is sent as a no-install MSHR
+     - Forced miss of Section 3.3
+   * - System barrier and acquire go to every slice and wait for one
+       acknowledgement per slice
+     - Four packets, four acknowledgements
+
+11. Timing
+==========
+
+The unit has not been synthesized, so no ASAP7 figures exist yet. The deepest
+paths are expected in S2 (tag RAM output, parity and 28-bit compare, then the
+576-bit way select) and in D (64-way one-hot merge count lookup and the
+replay decision, which fans out to the issue pointer and the S1 and S2 valid
+bits).
+
+12. Verification
+================
+
+12.1 Bound checkers
+-------------------
+
+``thb_l1_chk`` is bound to ``thb_l1``, ``thb_l1_mshr`` and ``thb_l1_wcb``,
+and ``thb_scope_chk`` to ``thb_scope``. Their properties are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Group
+     - Properties
+   * - Reset
+     - No ready before ``init_done``, no request, beat or response during reset
+   * - Handshakes
+     - Cluster and back-end responses held until taken, control outputs known
+   * - Credits
+     - Request and write-data credits held per slice stay between 0 and the
+       queue depth, requests go to the slice of their address
+   * - Responses
+     - Every response matches an open tag, no open tag is reused
+   * - MSHRs
+     - At most one installable current MSHR per line, merged count 1 to 8,
+       allocation only of a free entry, merge only into an open entry
+   * - WCB
+     - At most one open entry per line, acknowledgement only of a queued entry
+   * - Scope unit
+     - Epoch and wavefront counters within bounds, nothing counted into the
+       epoch being drained, flips only when allowed, responses only from
+       finished wavefronts
+
+12.2 Unit test
+--------------
+
+``tb_l1`` drives one ``thb_l1`` with a cluster model that obeys the wavefront
+rule and an L2 model with a memory image, random delays, in-order processing
+per slice and hooks that hold a line's requests or delay its answers. The
+testbench keeps the order of writes per byte at the L2 model and checks every
+byte of every load response against the lower bounds of the interface
+datasheet (initial value, own and cluster stores, own reads, values at L2 when
+an acquire was accepted, and values at reset). Every release response is
+checked to come after every earlier write of the cluster has been performed at
+the L2 model, and every atomic answer against the model's old value. A second
+agent's writes are applied to the L2 model directly.
+
+The cases are listed below, in the order run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Case
+     - Content
+   * - Hit and miss, hit latency
+     - Miss then hit of one line, latency measured; ten lines in one set
+   * - Merges up to eight
+     - Eleven loads to one line with the read held
+   * - MSHRs full
+     - 72 misses with slow reads
+   * - WCB full
+     - Stores to 20 lines with the idle timer off
+   * - WCB send conditions
+     - Full entry, idle time, idle time 0, ahead of a load miss, release
+   * - ``scope_noinstall_merge``
+     - Load, store, load of one line within one wavefront, first fill delayed
+   * - Store then atomic
+     - Store, atomics of both sizes, loads of the line
+   * - Parity errors
+     - Tag bit and data bit flipped through ``mem_reg``, refetch and events
+   * - Acquire with fills in flight, two acquires back to back
+     - Fill held across one and two generation flips
+   * - ``scope_release_atomic``
+     - Store-release held behind an atomic whose perform is held, loads in
+       flight
+   * - ``scope_release_other_wave``
+     - Agent store-release sends another wavefront's entry first
+   * - ``scope_acquire_flip_order``
+     - System acquire with a stale system-coherent line and a concurrent miss
+   * - ``scope_old_generation_fill``
+     - An old-generation fill held across two system acquires (the L1 side of
+       the slice case)
+   * - Random traffic
+     - 3,000 requests of eight wavefronts over 16 lines of every memory type,
+       random scopes and semantics, a second agent's writes, back-end reads
+       and writes beside them, random response back-pressure and idle time
+   * - Reset in mid-traffic
+     - Reset during random traffic, an access presented during the walk and
+       taken in the first cycle after ``init_done``, more random traffic
+
+The run fails if MSHRs, merged requests or WCB entries never reach their
+limits. Random initial state comes from ``--x-initial unique`` and
+``+verilator+rand+reset+2``. The test is built and run from the repository
+root as follows.
+
+.. code-block:: sh
+
+   verilator --binary --timing --assert -Wno-fatal --x-assign unique \
+     --x-initial unique +incdir+rtl -f dv/unit/l1/test.f \
+     --top-module tb_l1 -Mdir build/l1/obj
+   build/l1/obj/Vtb_l1 +verilator+rand+reset+2 +verilator+seed+1
+
+12.3 Measured figures
+---------------------
+
+The figures below were printed by the unit test with the commands above, on
+seeds 1, 2, 3, 7 and 4242.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - Requirement
+     - Measured
+   * - L1 hit latency, acceptance to response valid
+     - at most 8 cycles
+     - 6 cycles
+   * - MSHRs in use at once
+     - 64
+     - 64
+   * - Merged requests in one MSHR
+     - 8
+     - 8
+   * - WCB entries in use at once
+     - 16
+     - 16
+
+13. Limitations
+===============
+
+- A store-release or atomic with release replays in D until its release
+  finishes, so younger requests of every wavefront of the cluster wait behind
+  it for the drain.
+- The response of a 128-byte fill is answered after both beats arrive.
+- The L2 model does not keep the slices' system-coherent generation, so the
+  slice side of system acquires and barriers is checked only as four
+  acknowledgements.
+- Removing the generation check of the install operations was not detected
+  by the unit test on seeds 1 and 2. That rule has no failing check yet.
+- The testbench checks the message-passing rule through the value held at the
+  L2 model when the acquire was accepted, which is stronger than the rule for
+  the single-cluster cases run here.

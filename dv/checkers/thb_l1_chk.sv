@@ -1,0 +1,312 @@
+// -----------------------------------------------------------------------------
+// thb_l1_chk.sv
+// Bound checkers for thb_l1 and its MSHRs and WCB
+// -----------------------------------------------------------------------------
+
+`include "thb_defs.vh"
+
+// =============================================================================
+// Ports of thb_l1
+// =============================================================================
+
+module thb_l1_chk (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       init_done,
+    input logic                       s_core_valid,
+    input logic                       s_core_ready,
+    input logic [      `THB_OP_W-1:0] s_core_op,
+    input logic [     `THB_SEM_W-1:0] s_core_sem,
+    input logic [`THB_CORE_TAG_W-1:0] s_core_tag,
+    input logic                       s_core_rsp_valid,
+    input logic                       s_core_rsp_ready,
+    input logic [`THB_CORE_TAG_W-1:0] s_core_rsp_tag,
+    input logic [    `THB_BEAT_W-1:0] s_core_rsp_data,
+    input logic                       s_zb_ready,
+    input logic                       s_zb_wready,
+    input logic                       s_zb_rsp_valid,
+    input logic                       s_zb_rsp_ready,
+    input logic [  `THB_ZB_TAG_W-1:0] s_zb_rsp_tag,
+    input logic                       m_req_valid,
+    input logic [   `THB_SLICE_W-1:0] m_req_slice,
+    input logic [    `THB_XREQ_W-1:0] m_req_data,
+    input logic [`THB_NUM_SLICES-1:0] s_req_credit,
+    input logic                       m_wd_valid,
+    input logic [   `THB_SLICE_W-1:0] m_wd_slice,
+    input logic [`THB_NUM_SLICES-1:0] s_wd_credit,
+    input logic                       s_rsp_valid,
+    input logic                       s_rsp_ready,
+    input logic                       s_ack_valid,
+    input logic                       s_ack_ready
+);
+
+  `include "thb_slice_hash.vh"
+
+  localparam int SLICES = `THB_NUM_SLICES;
+  localparam int TAGS = 1 << `THB_CORE_TAG_W;
+
+  // ---------------------------------------------------------------------------
+  // Reset and initialization
+  // ---------------------------------------------------------------------------
+
+  a_no_ready_before_init :
+  assert property (@(posedge clk) (!rst_n || !init_done) |-> !(s_core_ready || s_zb_ready || s_zb_wready));
+
+  a_no_send_in_reset :
+  assert property (@(posedge clk) !rst_n |=> (!m_req_valid && !m_wd_valid) || !rst_n);
+
+  a_no_rsp_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_core_rsp_valid && !s_zb_rsp_valid);
+
+  // ---------------------------------------------------------------------------
+  // Handshakes held until taken
+  // ---------------------------------------------------------------------------
+
+  a_core_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_core_rsp_valid && !s_core_rsp_ready |=> s_core_rsp_valid && $stable(
+      s_core_rsp_tag
+  ) && $stable(
+      s_core_rsp_data
+  ));
+
+  a_zb_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_zb_rsp_valid && !s_zb_rsp_ready |=> s_zb_rsp_valid && $stable(
+      s_zb_rsp_tag
+  ));
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {s_core_ready, s_core_rsp_valid, m_req_valid, m_wd_valid, s_rsp_ready, s_ack_ready}
+  ));
+
+  // ---------------------------------------------------------------------------
+  // Credits held by the L1, per slice
+  // ---------------------------------------------------------------------------
+
+  int req_held[SLICES];
+  int wd_held [SLICES];
+
+  always @(posedge clk) begin
+    for (int s = 0; s < SLICES; s++) begin
+      if (!rst_n) begin
+        req_held[s] <= 0;
+        wd_held[s]  <= 0;
+      end else begin
+        req_held[s] <= req_held[s] + int'(m_req_valid && m_req_slice == s) - int'(s_req_credit[s]);
+        wd_held[s]  <= wd_held[s] + int'(m_wd_valid && m_wd_slice == s) - int'(s_wd_credit[s]);
+      end
+    end
+  end
+
+  for (genvar s = 0; s < SLICES; s++) begin : gen_credit
+    a_req_credit_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_held[s] >= 0 && req_held[s] <= `THB_XREQ_QDEPTH);
+
+    a_wd_credit_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wd_held[s] >= 0 && wd_held[s] <= `THB_XWD_QDEPTH);
+  end
+
+  // Requests with an address go to the slice of their address
+  a_slice_hash :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_req_valid && (m_req_data[`THB_XREQ_OP_MSB:`THB_XREQ_OP_LSB] <= `THB_XOP_ATOMIC) |->
+      m_req_slice == thb_slice_of(
+      m_req_data[`THB_XREQ_ADDR_MSB:`THB_XREQ_ADDR_LSB]
+  ));
+
+  // ---------------------------------------------------------------------------
+  // One response per request that has one
+  // ---------------------------------------------------------------------------
+
+  bit tag_open[TAGS];
+  bit rsp_unknown;
+  bit rsp_double;
+
+  always @(posedge clk) begin
+    bit responds;
+    responds = (s_core_op != `THB_OP_STORE) || s_core_sem[1];
+    if (!rst_n) begin
+      for (int t = 0; t < TAGS; t++) tag_open[t] <= 1'b0;
+      rsp_unknown <= 1'b0;
+      rsp_double  <= 1'b0;
+    end else begin
+      rsp_unknown <= s_core_rsp_valid && s_core_rsp_ready && !tag_open[s_core_rsp_tag];
+      rsp_double  <= s_core_valid && s_core_ready && responds && tag_open[s_core_tag] &&
+          !(s_core_rsp_valid && s_core_rsp_ready && s_core_rsp_tag == s_core_tag);
+      if (s_core_rsp_valid && s_core_rsp_ready) tag_open[s_core_rsp_tag] <= 1'b0;
+      if (s_core_valid && s_core_ready && responds) tag_open[s_core_tag] <= 1'b1;
+    end
+  end
+
+  a_response_for_request :
+  assert property (@(posedge clk) disable iff (!rst_n) !rsp_unknown);
+
+  a_tag_reused_open :
+  assert property (@(posedge clk) disable iff (!rst_n) !rsp_double);
+
+endmodule
+
+// =============================================================================
+// MSHR invariants
+// =============================================================================
+
+module thb_l1_mshr_chk #(
+    parameter int MSHRS  = `THB_L1_MSHRS,
+    parameter int LINE_W = 33
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              cur_gen,
+    input logic [ MSHRS-1:0] valid_reg,
+    input logic [ MSHRS-1:0] noinstall_reg,
+    input logic [ MSHRS-1:0] gen_reg,
+    input logic [LINE_W-1:0] line_reg     [MSHRS],
+    input logic [       3:0] count_reg    [MSHRS],
+    input logic              alloc_en,
+    input logic              free_found,
+    input logic              merge_en,
+    input logic [       5:0] merge_index,
+    input logic              beat_valid,
+    input logic              beat_ready
+);
+
+  bit two_installable;
+  bit count_bad;
+
+  always @(posedge clk) begin
+    bit dup;
+    bit bad;
+    dup = 1'b0;
+    bad = 1'b0;
+    for (int i = 0; i < MSHRS; i++) begin
+      if (valid_reg[i] && (count_reg[i] == 0 || count_reg[i] > `THB_L1_MERGE)) bad = 1'b1;
+      for (int j = i + 1; j < MSHRS; j++) begin
+        if (valid_reg[i] && valid_reg[j] && !noinstall_reg[i] && !noinstall_reg[j] &&
+            gen_reg[i] == cur_gen && gen_reg[j] == cur_gen && line_reg[i] == line_reg[j])
+          dup = 1'b1;
+      end
+    end
+    two_installable <= dup;
+    count_bad <= bad;
+  end
+
+  a_one_installable_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !two_installable);
+
+  a_merge_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) !count_bad);
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_en |-> free_found);
+
+  a_merge_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_en |-> valid_reg[merge_index] && !noinstall_reg[merge_index] &&
+      count_reg[merge_index] < `THB_L1_MERGE);
+
+  a_alloc_or_merge :
+  assert property (@(posedge clk) disable iff (!rst_n) !(alloc_en && merge_en));
+
+  a_beat_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({beat_valid, beat_ready}));
+
+endmodule
+
+// =============================================================================
+// WCB invariants
+// =============================================================================
+
+module thb_l1_wcb_chk #(
+    parameter int ENTRIES = `THB_L1_WCB_ENTRIES,
+    parameter int LINE_W  = 33
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               cur_epoch,
+    input logic [ENTRIES-1:0] valid_reg,
+    input logic [ENTRIES-1:0] queued_reg,
+    input logic [ENTRIES-1:0] epoch_reg,
+    input logic [ LINE_W-1:0] line_reg   [ENTRIES],
+    input logic               ack_en,
+    input logic [        3:0] ack_index,
+    input logic               push_en,
+    input logic [        3:0] push_index,
+    input logic               write_en,
+    input logic               write_alloc,
+    input logic [        3:0] write_index,
+    input logic               free_found
+);
+
+  bit two_open;
+
+  always @(posedge clk) begin
+    bit dup;
+    dup = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int j = i + 1; j < ENTRIES; j++) begin
+        if (valid_reg[i] && valid_reg[j] && !queued_reg[i] && !queued_reg[j] &&
+            epoch_reg[i] == cur_epoch && epoch_reg[j] == cur_epoch && line_reg[i] == line_reg[j])
+          dup = 1'b1;
+      end
+    end
+    two_open <= dup;
+  end
+
+  a_one_open_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !two_open);
+
+  a_ack_sent_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_en |-> valid_reg[ack_index] && queued_reg[ack_index]);
+
+  a_push_open_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) push_en |-> valid_reg[push_index] && !queued_reg[push_index]);
+
+  a_merge_open_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_en && !write_alloc |-> valid_reg[write_index] && !queued_reg[write_index]);
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) write_en && write_alloc |-> free_found);
+
+endmodule
+
+bind thb_l1 thb_l1_chk u_thb_l1_chk (.*);
+
+bind thb_l1_mshr thb_l1_mshr_chk u_thb_l1_mshr_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .cur_gen      (cur_gen),
+    .valid_reg    (valid_reg),
+    .noinstall_reg(noinstall_reg),
+    .gen_reg      (gen_reg),
+    .line_reg     (line_reg),
+    .count_reg    (count_reg),
+    .alloc_en     (alloc_en),
+    .free_found   (free_found),
+    .merge_en     (merge_en),
+    .merge_index  (merge_index),
+    .beat_valid   (beat_valid),
+    .beat_ready   (beat_ready)
+);
+
+bind thb_l1_wcb thb_l1_wcb_chk u_thb_l1_wcb_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .cur_epoch  (cur_epoch),
+    .valid_reg  (valid_reg),
+    .queued_reg (queued_reg),
+    .epoch_reg  (epoch_reg),
+    .line_reg   (line_reg),
+    .ack_en     (ack_en),
+    .ack_index  (ack_index),
+    .push_en    (push_en),
+    .push_index (push_index),
+    .write_en   (write_en),
+    .write_alloc(write_alloc),
+    .write_index(write_index),
+    .free_found (free_found)
+);

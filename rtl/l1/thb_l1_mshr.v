@@ -1,0 +1,328 @@
+// -----------------------------------------------------------------------------
+// thb_l1_mshr.v
+// L1 miss status registers, fill buffers and answers
+// -----------------------------------------------------------------------------
+
+`include "thb_defs.vh"
+`include "l1/thb_l1_fields.vh"
+
+module thb_l1_mshr (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       cur_gen,
+    // Compare, second stage
+    input  wire [ `THB_L1_LINE_W-1:0] cam_line,
+    output wire [  `THB_L1_MSHRS-1:0] cam_match,
+    // State seen by the decide stage
+    output wire [  `THB_L1_MSHRS-1:0] valid_vec,
+    output wire [  `THB_L1_MSHRS-1:0] noinstall_vec,
+    output wire [  `THB_L1_MSHRS-1:0] filled_vec,
+    output wire [  `THB_L1_MSHRS-1:0] gen_vec,
+    output wire                       old_gen_live,
+    output wire [ `THB_L1_MSHR_W-1:0] free_index,
+    output wire                       free_found,
+    input  wire [ `THB_L1_MSHR_W-1:0] count_index,
+    output wire [`THB_L1_COUNT_W-1:0] count_value,
+    // Decide stage commands
+    input  wire                       alloc_en,
+    input  wire [ `THB_L1_LINE_W-1:0] alloc_line,
+    input  wire [   `THB_MTYPE_W-1:0] alloc_mtype,
+    input  wire                       alloc_sysscope,
+    input  wire                       alloc_noinstall,
+    input  wire                       merge_en,
+    input  wire [ `THB_L1_MSHR_W-1:0] merge_index,
+    input  wire [      `THB_MR_W-1:0] entry,
+    input  wire                       mark_en,
+    input  wire [  `THB_L1_MSHRS-1:0] mark_vec,
+    // Crossbar port lookup
+    input  wire [ `THB_L1_MSHR_W-1:0] send_index,
+    output wire [ `THB_L1_LINE_W-1:0] send_line,
+    output wire [   `THB_MTYPE_W-1:0] send_mtype,
+    output wire                       send_sysscope,
+    // Response beats
+    input  wire                       beat_valid,
+    output wire                       beat_ready,
+    input  wire [ `THB_L1_MSHR_W-1:0] beat_index,
+    input  wire                       beat_chunk,
+    input  wire                       beat_last,
+    input  wire                       beat_err,
+    input  wire [    `THB_BEAT_W-1:0] beat_data,
+    // Install operations
+    output wire                       fill_req_valid,
+    output wire                       fill_req_buf,
+    input  wire                       fill_req_take,
+    input  wire                       fill_buf,
+    input  wire                       fill_chunk,
+    output wire [    `THB_BEAT_W-1:0] fill_data,
+    output wire [ `THB_L1_LINE_W-1:0] fill_line,
+    output wire                       fill_installable,
+    input  wire                       fill_done,
+    // Answers
+    output wire                       ans_valid,
+    input  wire                       ans_ready,
+    output wire [      `THB_MR_W-1:0] ans_entry,
+    output wire [    `THB_BEAT_W-1:0] ans_data,
+    output wire                       ans_err
+);
+
+  localparam MSHRS = `THB_L1_MSHRS;
+  localparam MSHR_W = `THB_L1_MSHR_W;
+  localparam LINE_W = `THB_L1_LINE_W;
+  localparam MERGE = `THB_L1_MERGE;
+  localparam COUNT_W = `THB_L1_COUNT_W;
+  localparam BUFS = `THB_L1_FILLBUFS;
+  localparam BEAT_W = `THB_BEAT_W;
+
+  localparam [1:0] BUF_FREE = 2'd0;
+  localparam [1:0] BUF_FILLING = 2'd1;
+  localparam [1:0] BUF_FULL = 2'd2;
+
+  localparam [1:0] ANS_IDLE = 2'd0;
+  localparam [1:0] ANS_READ = 2'd1;
+  localparam [1:0] ANS_EMIT = 2'd2;
+
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+
+  reg [MSHRS-1:0] valid_reg;
+  reg [MSHRS-1:0] noinstall_reg;
+  reg [MSHRS-1:0] filled_reg;
+  reg [MSHRS-1:0] gen_reg;
+  reg [LINE_W-1:0] line_reg[0:MSHRS-1];
+  reg [`THB_MTYPE_W-1:0] mtype_reg[0:MSHRS-1];
+  reg [MSHRS-1:0] sysscope_reg;
+  reg [COUNT_W-1:0] count_reg[0:MSHRS-1];
+
+  wire [MSHRS-1:0] retire_vec;
+  wire [MSHRS-1:0] first_beat_vec;
+  wire [MSHRS-1:0] alloc_onehot = {MSHRS{alloc_en}} & ({{(MSHRS - 1) {1'b0}}, 1'b1} << free_index);
+
+  assign valid_vec = valid_reg;
+  assign noinstall_vec = noinstall_reg;
+  assign filled_vec = filled_reg;
+  assign gen_vec = gen_reg;
+  assign old_gen_live = |(valid_reg & (gen_reg ^{MSHRS{cur_gen}}));
+  assign count_value = count_reg[count_index];
+  assign send_line = line_reg[send_index];
+  assign send_mtype = mtype_reg[send_index];
+  assign send_sysscope = sysscope_reg[send_index];
+
+  genvar g;
+  generate
+    for (g = 0; g < MSHRS; g = g + 1) begin : gen_cam
+      assign cam_match[g] = valid_reg[g] && (line_reg[g] == cam_line);
+    end
+  endgenerate
+
+  thb_prio_enc #(
+      .N(MSHRS)
+  ) u_free_enc (
+      .in   (~valid_reg),
+      .index(free_index),
+      .found(free_found)
+  );
+
+  // Control
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg     <= {MSHRS{1'b0}};
+      noinstall_reg <= {MSHRS{1'b0}};
+      filled_reg    <= {MSHRS{1'b0}};
+    end else begin
+      valid_reg <= (valid_reg & ~retire_vec) | alloc_onehot;
+      filled_reg <= (filled_reg | first_beat_vec) & ~alloc_onehot;
+      noinstall_reg <= ((noinstall_reg | ({MSHRS{mark_en}} & mark_vec)) & ~alloc_onehot) |
+          ({MSHRS{alloc_noinstall}} & alloc_onehot);
+    end
+  end
+
+  // Payload
+  always @(posedge clk) begin
+    if (alloc_en) begin
+      line_reg[free_index]     <= alloc_line;
+      mtype_reg[free_index]    <= alloc_mtype;
+      sysscope_reg[free_index] <= alloc_sysscope;
+      gen_reg[free_index]      <= cur_gen;
+      count_reg[free_index]    <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
+    end else if (merge_en) begin
+      count_reg[merge_index] <= count_reg[merge_index] + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Merged requests, one RAM per slot
+  // ===========================================================================
+
+  reg  [   MSHR_W-1:0] ans_mshr_reg;
+  wire [`THB_MR_W-1:0] slot_rdata                          [0:MERGE-1];
+  wire [  COUNT_W-1:0] merge_slot = count_reg[merge_index];
+  wire                 slot_rd_en;
+
+  generate
+    for (g = 0; g < MERGE; g = g + 1) begin : gen_slot
+      thb_ram_1r1w #(
+          .WIDTH (`THB_MR_W),
+          .DEPTH (MSHRS),
+          .ADDR_W(MSHR_W)
+      ) u_slot_ram (
+          .clk    (clk),
+          .wr_en  ((alloc_en && g == 0) || (merge_en && merge_slot == g)),
+          .wr_addr(alloc_en ? free_index : merge_index),
+          .wr_data(entry),
+          .rd_en  (slot_rd_en),
+          .rd_addr(ans_mshr_reg),
+          .rd_data(slot_rdata[g])
+      );
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Fill buffers
+  // ===========================================================================
+
+  reg  [         1:0] buf_state_reg                                             [0:BUFS-1];
+  reg  [  MSHR_W-1:0] buf_mshr_reg                                              [0:BUFS-1];
+  reg  [2*BEAT_W-1:0] buf_data_reg                                              [0:BUFS-1];
+  reg  [    BUFS-1:0] buf_err_reg;
+  reg  [    BUFS-1:0] buf_issued_reg;
+  reg  [    BUFS-1:0] buf_installed_reg;
+  reg  [    BUFS-1:0] buf_answered_reg;
+
+  wire [    BUFS-1:0] buf_free;
+  wire [    BUFS-1:0] buf_filling;
+  wire [    BUFS-1:0] buf_full;
+  wire [    BUFS-1:0] buf_retire;
+  wire                beat_take = beat_valid && beat_ready;
+  wire                filling_any = |buf_filling;
+  wire                fill_target = filling_any ? buf_filling[1] : !buf_free[0];
+
+  generate
+    for (g = 0; g < BUFS; g = g + 1) begin : gen_buf_state
+      assign buf_free[g] = (buf_state_reg[g] == BUF_FREE);
+      assign buf_filling[g] = (buf_state_reg[g] == BUF_FILLING);
+      assign buf_full[g] = (buf_state_reg[g] == BUF_FULL);
+      assign buf_retire[g] = buf_full[g] && buf_installed_reg[g] && buf_answered_reg[g];
+    end
+  endgenerate
+
+  assign beat_ready = filling_any || (|buf_free);
+  assign first_beat_vec = {MSHRS{beat_take && !filling_any}} & ({{(MSHRS - 1) {1'b0}}, 1'b1} << beat_index);
+  assign retire_vec = ({MSHRS{buf_retire[0]}} & ({{(MSHRS - 1) {1'b0}}, 1'b1} << buf_mshr_reg[0])) |
+      ({MSHRS{buf_retire[1]}} & ({{(MSHRS - 1) {1'b0}}, 1'b1} << buf_mshr_reg[1]));
+
+  // Install requests
+  assign fill_req_valid = (buf_full[0] && !buf_issued_reg[0]) || (buf_full[1] && !buf_issued_reg[1]);
+  assign fill_req_buf = !(buf_full[0] && !buf_issued_reg[0]);
+  assign fill_data = fill_chunk ? buf_data_reg[fill_buf][2*BEAT_W-1:BEAT_W] :
+      buf_data_reg[fill_buf][BEAT_W-1:0];
+  assign fill_line = line_reg[buf_mshr_reg[fill_buf]];
+  assign fill_installable = valid_reg[buf_mshr_reg[fill_buf]] &&
+      !noinstall_reg[buf_mshr_reg[fill_buf]] &&
+      (gen_reg[buf_mshr_reg[fill_buf]] == cur_gen) && !buf_err_reg[fill_buf];
+
+  // Answer engine
+  reg [1:0] ans_state_reg;
+  reg ans_buf_reg;
+  reg [COUNT_W-1:0] ans_count_reg;
+  reg [COUNT_W-1:0] ans_slot_reg;
+  wire              ans_pick_valid = (buf_full[0] && !buf_answered_reg[0]) ||
+      (buf_full[1] && !buf_answered_reg[1]);
+  wire ans_pick_buf = !(buf_full[0] && !buf_answered_reg[0]);
+  wire ans_take = ans_valid && ans_ready;
+  wire ans_last = (ans_slot_reg + 1'b1 == ans_count_reg);
+
+  assign slot_rd_en = (ans_state_reg == ANS_READ);
+  assign ans_valid = (ans_state_reg == ANS_EMIT);
+  assign ans_entry = slot_rdata[ans_slot_reg[`THB_L1_MERGE_W-1:0]];
+  assign ans_data = ans_entry[`THB_MR_CHUNK] ? buf_data_reg[ans_buf_reg][2*BEAT_W-1:BEAT_W] :
+      buf_data_reg[ans_buf_reg][BEAT_W-1:0];
+  assign ans_err = buf_err_reg[ans_buf_reg];
+
+  integer b;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (b = 0; b < BUFS; b = b + 1) begin
+        buf_state_reg[b] <= BUF_FREE;
+      end
+      buf_issued_reg    <= {BUFS{1'b0}};
+      buf_installed_reg <= {BUFS{1'b0}};
+      buf_answered_reg  <= {BUFS{1'b0}};
+      buf_err_reg       <= {BUFS{1'b0}};
+      ans_state_reg     <= ANS_IDLE;
+      ans_buf_reg       <= 1'b0;
+      ans_slot_reg      <= {COUNT_W{1'b0}};
+      ans_count_reg     <= {COUNT_W{1'b0}};
+      ans_mshr_reg      <= {MSHR_W{1'b0}};
+    end else begin
+      // Beats
+      if (beat_take) begin
+        if (!filling_any) begin
+          buf_state_reg[fill_target] <= beat_last ? BUF_FULL : BUF_FILLING;
+          buf_mshr_reg[fill_target]  <= beat_index;
+          buf_err_reg[fill_target]   <= beat_err;
+        end else begin
+          if (beat_last) begin
+            buf_state_reg[fill_target] <= BUF_FULL;
+          end
+          buf_err_reg[fill_target] <= buf_err_reg[fill_target] | beat_err;
+        end
+      end
+
+      // Install
+      if (fill_req_take) begin
+        buf_issued_reg[fill_req_buf] <= 1'b1;
+      end
+      if (fill_done) begin
+        buf_installed_reg[fill_buf] <= 1'b1;
+      end
+
+      // Answers
+      case (ans_state_reg)
+        ANS_IDLE: begin
+          if (ans_pick_valid) begin
+            ans_state_reg <= ANS_READ;
+            ans_buf_reg   <= ans_pick_buf;
+            ans_mshr_reg  <= buf_mshr_reg[ans_pick_buf];
+            ans_slot_reg  <= {COUNT_W{1'b0}};
+          end
+        end
+        ANS_READ: begin
+          ans_state_reg <= ANS_EMIT;
+          ans_count_reg <= count_reg[ans_mshr_reg];
+        end
+        default: begin
+          if (ans_take) begin
+            ans_slot_reg <= ans_slot_reg + 1'b1;
+            if (ans_last) begin
+              ans_state_reg <= ANS_IDLE;
+              buf_answered_reg[ans_buf_reg] <= 1'b1;
+            end
+          end
+        end
+      endcase
+
+      // Retire
+      for (b = 0; b < BUFS; b = b + 1) begin
+        if (buf_retire[b]) begin
+          buf_state_reg[b]     <= BUF_FREE;
+          buf_issued_reg[b]    <= 1'b0;
+          buf_installed_reg[b] <= 1'b0;
+          buf_answered_reg[b]  <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Beat data
+  always @(posedge clk) begin
+    if (beat_take) begin
+      if (beat_chunk) begin
+        buf_data_reg[fill_target][2*BEAT_W-1:BEAT_W] <= beat_data;
+      end else begin
+        buf_data_reg[fill_target][BEAT_W-1:0] <= beat_data;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,225 @@
+// -----------------------------------------------------------------------------
+// thb_l1_wcb.v
+// L1 write-combining buffer
+// -----------------------------------------------------------------------------
+
+`include "thb_defs.vh"
+`include "l1/thb_l1_fields.vh"
+
+module thb_l1_wcb (
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           cur_epoch,
+    input  wire [    `THB_CFG_IDLE_W-1:0] cfg_wcb_idle,
+    // Compare, second stage
+    input  wire [     `THB_L1_LINE_W-1:0] cam_line,
+    output wire [`THB_L1_WCB_ENTRIES-1:0] cam_match,
+    // State seen by the decide stage
+    output wire [`THB_L1_WCB_ENTRIES-1:0] valid_vec,
+    output wire [`THB_L1_WCB_ENTRIES-1:0] queued_vec,
+    output wire [`THB_L1_WCB_ENTRIES-1:0] epoch_vec,
+    output wire [      `THB_L1_WCB_W-1:0] free_index,
+    output wire                           free_found,
+    output wire [      `THB_L1_WCB_W-1:0] oldest_index,
+    output wire                           oldest_found,
+    // Store from the decide stage
+    input  wire                           write_en,
+    input  wire                           write_alloc,
+    input  wire [      `THB_L1_WCB_W-1:0] write_index,
+    input  wire [     `THB_L1_LINE_W-1:0] write_line,
+    input  wire [       `THB_MTYPE_W-1:0] write_mtype,
+    input  wire                           write_chunk,
+    input  wire [        `THB_MASK_W-1:0] write_mask,
+    input  wire [        `THB_BEAT_W-1:0] write_data,
+    input  wire [        `THB_WAVE_W-1:0] write_wave,
+    output wire                           write_full,
+    output wire                           write_wave_new,
+    // Send from the decide stage
+    input  wire                           push_en,
+    input  wire [      `THB_L1_WCB_W-1:0] push_index,
+    // Send on its own (release, idle time)
+    output wire                           aux_valid,
+    output wire [      `THB_L1_WCB_W-1:0] aux_index,
+    input  wire                           aux_take,
+    // Crossbar port lookup
+    input  wire [      `THB_L1_WCB_W-1:0] send_index,
+    output wire [     `THB_L1_LINE_W-1:0] send_line,
+    output wire [       `THB_MTYPE_W-1:0] send_mtype,
+    input  wire [      `THB_L1_WCB_W-1:0] beat_index,
+    input  wire                           beat_half,
+    output wire [        `THB_BEAT_W-1:0] beat_data,
+    output wire [        `THB_MASK_W-1:0] beat_mask,
+    // Acknowledgement
+    input  wire                           ack_en,
+    input  wire [      `THB_L1_WCB_W-1:0] ack_index,
+    output wire                           ack_epoch,
+    output wire [         `THB_WAVES-1:0] ack_waves
+);
+
+  localparam ENTRIES = `THB_L1_WCB_ENTRIES;
+  localparam INDEX_W = `THB_L1_WCB_W;
+  localparam LINE_W = `THB_L1_LINE_W;
+  localparam BEAT_W = `THB_BEAT_W;
+  localparam MASK_W = `THB_MASK_W;
+  localparam IDLE_W = `THB_CFG_IDLE_W;
+  localparam WAVES = `THB_WAVES;
+
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+
+  reg [ENTRIES-1:0] valid_reg;
+  reg [ENTRIES-1:0] queued_reg;
+  reg [ENTRIES-1:0] epoch_reg;
+  reg [ENTRIES-1:0] older_reg[0:ENTRIES-1];
+  reg [IDLE_W-1:0] idle_reg[0:ENTRIES-1];
+  reg [LINE_W-1:0] line_reg[0:ENTRIES-1];
+  reg [`THB_MTYPE_W-1:0] mtype_reg[0:ENTRIES-1];
+  reg [2*MASK_W-1:0] byte_mask_reg[0:ENTRIES-1];
+  reg [WAVES-1:0] waves_reg[0:ENTRIES-1];
+  reg [2*BEAT_W-1:0] data_reg[0:ENTRIES-1];
+
+  wire [INDEX_W-1:0] target = write_alloc ? free_index : write_index;
+  wire [    2*MASK_W-1:0] write_mask_line = write_chunk ? {write_mask, {MASK_W{1'b0}}} :
+      {{MASK_W{1'b0}}, write_mask};
+  wire [2*MASK_W-1:0] mask_before = write_alloc ? {2 * MASK_W{1'b0}} : byte_mask_reg[write_index];
+  wire [WAVES-1:0] waves_before = write_alloc ? {WAVES{1'b0}} : waves_reg[write_index];
+  wire [ENTRIES-1:0] open_vec = valid_reg & ~queued_reg;
+  wire [     ENTRIES-1:0] alloc_onehot = {ENTRIES{write_en && write_alloc}} &
+      ({{(ENTRIES - 1) {1'b0}}, 1'b1} << free_index);
+  wire [ENTRIES-1:0] ack_onehot = {ENTRIES{ack_en}} & ({{(ENTRIES - 1) {1'b0}}, 1'b1} << ack_index);
+  wire [     ENTRIES-1:0] push_onehot = {ENTRIES{push_en}} & ({{(ENTRIES - 1) {1'b0}}, 1'b1} << push_index);
+  wire [     ENTRIES-1:0] aux_onehot = {ENTRIES{aux_take}} & ({{(ENTRIES - 1) {1'b0}}, 1'b1} << aux_index);
+
+  assign valid_vec = valid_reg;
+  assign queued_vec = queued_reg;
+  assign epoch_vec = epoch_reg;
+  assign write_full = &(mask_before | write_mask_line);
+  assign write_wave_new = !waves_before[write_wave];
+  assign send_line = line_reg[send_index];
+  assign send_mtype = mtype_reg[send_index];
+  assign beat_data = beat_half ? data_reg[beat_index][2*BEAT_W-1:BEAT_W] :
+      data_reg[beat_index][BEAT_W-1:0];
+  assign beat_mask = beat_half ? byte_mask_reg[beat_index][2*MASK_W-1:MASK_W] :
+      byte_mask_reg[beat_index][MASK_W-1:0];
+  assign ack_epoch = epoch_reg[ack_index];
+  assign ack_waves = waves_reg[ack_index];
+
+  genvar g;
+  generate
+    for (g = 0; g < ENTRIES; g = g + 1) begin : gen_cam
+      assign cam_match[g] = valid_reg[g] && (line_reg[g] == cam_line);
+    end
+  endgenerate
+
+  thb_prio_enc #(
+      .N(ENTRIES)
+  ) u_free_enc (
+      .in   (~valid_reg),
+      .index(free_index),
+      .found(free_found)
+  );
+
+  // Oldest open entry, from the age matrix
+  wire [ENTRIES-1:0] oldest_vec;
+  generate
+    for (g = 0; g < ENTRIES; g = g + 1) begin : gen_oldest
+      assign oldest_vec[g] = open_vec[g] && !(|(older_reg[g] & open_vec));
+    end
+  endgenerate
+
+  thb_prio_enc #(
+      .N(ENTRIES)
+  ) u_oldest_enc (
+      .in   (oldest_vec),
+      .index(oldest_index),
+      .found(oldest_found)
+  );
+
+  // ===========================================================================
+  // Sends that need no request: release flip and idle time
+  // ===========================================================================
+
+  wire [ENTRIES-1:0] touch_onehot = ({ENTRIES{write_en}} & ({{(ENTRIES - 1) {1'b0}}, 1'b1} << target)) |
+      push_onehot;
+  wire [ENTRIES-1:0] forced_vec = open_vec & (epoch_reg ^ {ENTRIES{cur_epoch}}) & ~touch_onehot;
+  wire [ENTRIES-1:0] idle_vec;
+  wire [INDEX_W-1:0] forced_index;
+  wire forced_found;
+  wire [INDEX_W-1:0] idle_index;
+  wire idle_found;
+
+  generate
+    for (g = 0; g < ENTRIES; g = g + 1) begin : gen_idle
+      assign idle_vec[g] = open_vec[g] && !touch_onehot[g] && (idle_reg[g] >= cfg_wcb_idle);
+    end
+  endgenerate
+
+  thb_prio_enc #(
+      .N(ENTRIES)
+  ) u_forced_enc (
+      .in   (forced_vec),
+      .index(forced_index),
+      .found(forced_found)
+  );
+
+  thb_prio_enc #(
+      .N(ENTRIES)
+  ) u_idle_enc (
+      .in   (idle_vec),
+      .index(idle_index),
+      .found(idle_found)
+  );
+
+  assign aux_valid = forced_found || idle_found;
+  assign aux_index = forced_found ? forced_index : idle_index;
+
+  // ===========================================================================
+  // Update
+  // ===========================================================================
+
+  integer i;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg  <= {ENTRIES{1'b0}};
+      queued_reg <= {ENTRIES{1'b0}};
+    end else begin
+      valid_reg  <= (valid_reg & ~ack_onehot) | alloc_onehot;
+      queued_reg <= ((queued_reg | push_onehot | aux_onehot) & ~alloc_onehot) & ~ack_onehot;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (alloc_onehot[i]) begin
+        older_reg[i] <= valid_reg & ~ack_onehot;
+      end else begin
+        older_reg[i] <= older_reg[i] & ~alloc_onehot;
+      end
+      if (write_en && target == i[INDEX_W-1:0]) begin
+        idle_reg[i] <= {IDLE_W{1'b0}};
+      end else if (idle_reg[i] != {IDLE_W{1'b1}}) begin
+        idle_reg[i] <= idle_reg[i] + 1'b1;
+      end
+    end
+    if (write_en) begin
+      if (write_alloc) begin
+        line_reg[target]  <= write_line;
+        mtype_reg[target] <= write_mtype;
+        epoch_reg[target] <= cur_epoch;
+      end
+      byte_mask_reg[target] <= mask_before | write_mask_line;
+      waves_reg[target] <= waves_before | ({{(WAVES - 1) {1'b0}}, 1'b1} << write_wave);
+      for (i = 0; i < MASK_W; i = i + 1) begin
+        if (write_mask[i]) begin
+          if (write_chunk) begin
+            data_reg[target][BEAT_W+8*i+:8] <= write_data[8*i+:8];
+          end else begin
+            data_reg[target][8*i+:8] <= write_data[8*i+:8];
+          end
+        end
+      end
+    end
+  end
+
+endmodule
