@@ -44,7 +44,8 @@ exists yet and the case stands in the known-issues list.
      - A no-install MSHR takes no merges, so the load gets a new MSHR sent
        after the WCB entry. An atomic sends its line's WCB entry first.
      - ``make model``: the scope model catches a no-install MSHR that still
-       merges (case ``scope_noinstall_merge``); L1 test planned
+       merges (case ``scope_noinstall_merge``); ``l1`` test (the same case, and
+       store then atomic on one line)
    * - 3
      - A system-coherent fill is in flight over two system acquires. The
        one-bit generation wraps back, a later load hits the line the fill
@@ -63,7 +64,8 @@ exists yet and the case stands in the known-issues list.
        is added, the release drains both, and the barrier waits for memory
        atomics.
      - ``make model``: the scope model catches a release that waits only for
-       WCB entries (case ``scope_release_atomic``); litmus test planned
+       WCB entries (case ``scope_release_atomic``); ``l1`` test (the same case);
+       top-level litmus test planned
    * - 5
      - An atomic on X is in the ALU; a younger load of X hits and reads the
        row before the ALU writes it, and the L1 installs the stale value.
@@ -154,7 +156,8 @@ exists yet and the case stands in the known-issues list.
      - The system acquire is sent to the slices first, and the L1 generation
        flips only after every acknowledgement.
      - ``make model``: the scope model catches an L1 flip before the slices
-       acknowledge (case ``scope_acquire_flip_order``); L1 test planned
+       acknowledge (case ``scope_acquire_flip_order``); ``l1`` test (the same
+       case)
    * - 16
      - Wavefront A's store sits in a WCB entry marked only for A. A does a
        workgroup release, B a workgroup acquire and an agent release, then
@@ -164,8 +167,8 @@ exists yet and the case stands in the known-issues list.
      - An agent or system release sends every WCB entry of the cluster and
        waits for every write and load the cluster sent before it.
      - ``make model``: the scope model catches a release that sends only its
-       own wavefront's entries (case ``scope_release_other_wave``); L1 test
-       planned
+       own wavefront's entries (case ``scope_release_other_wave``); ``l1`` test
+       (the same case)
    * - 17
      - Fast clear invalidates block B before writing its code. A read in the
        window fills B with old depth as a clean block; the code then becomes

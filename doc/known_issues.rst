@@ -22,8 +22,6 @@ The units and features below are not in the shipped build yet.
 
    * - Item
      - Reason
-   * - L1 data cache and scope unit (``thb_l1``, ``thb_scope``)
-     - Not landed yet
    * - L2 tag pipeline, trackers and slice (``thb_l2_tag``, ``thb_l2_trk``,
        ``thb_l2_slice``)
      - Not landed yet
@@ -100,8 +98,21 @@ Weaknesses and Unmeasured Figures
    * - The reference model is slow on bytes with long histories, such as
        litmus counters
      - It needs pruning before the full top-level run fits the CI budget
+   * - A store-release or atomic with release holds the whole cluster's
+       request stream until its release drain ends
+     - Correct but slow under release-heavy traffic; fence releases do not
+       block other wavefronts
+   * - Removing the generation check from the L1 fill install was not caught
+       by the L1 unit test on seeds 1 and 2
+     - Found by a planted fault; no test covers that rule yet
+   * - The L1 unit test's L2 model keeps no system-coherent generation, so
+       system barriers and acquires are checked there only as four
+       acknowledgements
+     - The slice side is tested with the slice
    * - The RAM checkers' unknown-value assertions never fire under Verilator
      - Verilator simulates two states. The address range checks do run.
-   * - Test builds dominate the suite's time; the crossbar testbench alone
-       produces about 25 MB of C++
-     - The models are compiled without optimisation to keep CI short
+   * - ``make ci`` took 18 minutes on a loaded 8-core host, over the
+       ten-minute aim
+     - Test builds dominate; the crossbar testbench alone produces about
+       25 MB of C++. The models are compiled without optimisation, and every
+       mutant rebuilds its unit's testbench.

@@ -7,8 +7,8 @@ lossless depth compression at the memory side, behind four 512-bit AXI ports
 and an APB4 RAS port, on one 480 MHz clock (ASAP7).
 
 The block is under construction. The units below that are marked built have
-their own tests in `make ci`. The top level does not exist yet, so no
-top-level figure has been measured. `doc/known_issues.rst` lists every unit
+their own tests in `make ci`. The L2 tag pipeline and the top level have not
+landed yet, so no figure that crosses the L2 has been measured. `doc/known_issues.rst` lists every unit
 and feature not yet built.
 
 ```
@@ -35,6 +35,7 @@ and feature not yet built.
 | Scope protocol model, L2 tag pipeline model | checked, no error; planted faults caught | `make model` |
 | Crossbar `thb_xbar` | built | unit test, lint, elab, mutants |
 | L2 data array `thb_l2_data`, scrubber `thb_l2_scrub` | built | unit tests, lint, elab, mutants |
+| L1 data cache `thb_l1` with scope and fence unit `thb_scope` | built | unit test with the scope-model cases, lint, elab, mutants |
 | Memory interface and write-back buffer `thb_mif` (retry and timeout included, AXI5 atomics not yet) | built | unit test, lint, elab, mutants |
 | Depth compressor `thb_zcomp`, decompressor `thb_zdecomp` | built | reference-codec tests, round trip, lint, elab, mutants |
 | RAS unit `thb_ras` | built | unit test, lint, elab, mutants |
@@ -46,6 +47,7 @@ Each figure below was printed by the named test, run by `make test`.
 
 | Figure | Target | Measured | Test |
 |--------|--------|----------|------|
+| L1 hit, acceptance to response, at the cluster port of the L1 | at most 8 cycles | 6 | `l1` |
 | Crossbar latency, request and response, idle | at most 2 cycles each way | 2 and 2 | `xbar` |
 | Response beats per slice per cycle, every queue busy | at least 90% | 99.86% to 99.92% | `xbar` |
 | L2 data array read bandwidth, hit stream | 64 bytes a cycle | 64.00 | `l2_data` |
