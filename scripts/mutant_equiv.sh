@@ -19,9 +19,12 @@ for setting in "$@"; do
   params="$params -set ${setting%%=*} ${setting#*=}"
 done
 
+# The mutated file, the other files of its folder and the common blocks
+others=$(ls "$(dirname "$file")"/*.v rtl/common/*.v | sort -u | grep -v -x "$file" | tr '\n' ' ')
+
 load() {
-  echo "read_verilog -Irtl $1; chparam $params $module; prep -flatten -top $module;"
-  echo "rename $module $2; design -stash $2;"
+  echo "read_verilog -Irtl -I$(dirname "$file") $others $1; chparam $params $module;"
+  echo "prep -flatten -top $module; memory; opt_clean; rename $module $2; design -stash $2;"
 }
 
 script="$(load "$file" gold) $(load "$mutant" gate)

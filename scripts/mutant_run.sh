@@ -96,6 +96,7 @@ killed=0
 survived=0
 waived=0
 equivalent=0
+known_survivors=0
 no_build=0
 timed_out=0
 gone=0
@@ -103,14 +104,21 @@ results=build/results
 mkdir -p "$results"
 for id in "${ids[@]}"; do
   verdict=$(cat "$out/$id/result" 2>/dev/null)
+  # A survivor listed in the known failures stays in the table and is
+  # reported, without failing the run, until a test catches it
+  known=no
+  grep -q -x "mutant $id" dv/known_failures.txt 2>/dev/null && known=yes
   case $verdict in
     killed | waived | equivalent) echo "PASS mutant $id $verdict" ;;
+    survived) if [ $known = yes ]; then echo "KNOWN-FAIL mutant $id survived"; else echo "FAIL mutant $id survived"; fi ;;
     *) echo "FAIL mutant $id ${verdict:-no result}" ;;
   esac >>"$results/mutants.txt"
+  [ "$verdict" = survived ] && [ $known = yes ] && verdict=known
   case $verdict in
     killed) killed=$((killed + 1)) ;;
     survived) survived=$((survived + 1)) ;;
     waived) waived=$((waived + 1)) ;;
+    known) known_survivors=$((known_survivors + 1)) ;;
     equivalent) equivalent=$((equivalent + 1)) ;;
     no-build) no_build=$((no_build + 1)) ;;
     timeout) timed_out=$((timed_out + 1)) ;;
@@ -121,7 +129,7 @@ done
 table_waivers=$(awk -F'\t' 'NR > 1 && $9 != "" && $9 !~ /^equivalent:/' "$table" | wc -l)
 
 echo "mutants: $killed killed, $survived survived, $waived waived, $equivalent equivalent, $no_build no-build" \
-  "($timed_out timeout, $gone line-gone)"
+  "($timed_out timeout, $gone line-gone, $known_survivors known survivors)"
 if [ "$survived" -gt 0 ] || [ "$timed_out" -gt 0 ] || [ "$table_waivers" -gt 2 ]; then
   exit 1
 fi

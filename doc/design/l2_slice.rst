@@ -1,0 +1,653 @@
+============================
+L2 Slice Raw Path Datasheet
+============================
+
+.. sectnum::
+
+Structure
+=========
+
+The slice ``thb_l2_slice`` serves one quarter of the physical address space
+(Section 2 of the interface datasheet). Its raw path is built from the units
+below.
+
+.. list-table:: Units of the slice raw path
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``thb_l2_adm``
+     - Admission, response credits, input queue, write-data landing
+   * - ``thb_l2_tag``
+     - Tag pipeline: arbitrate, tag read, check, decide, tag write
+   * - ``thb_l2_tag_ram``
+     - Four tag banks of one-way RAMs and the set-word RAM
+   * - ``thb_l2_tag_decide``
+     - Decide stage: lookup, victim, actions
+   * - ``thb_l2_trk``
+     - 128 trackers, wait and park lists, memory reads, fill routing
+   * - ``thb_l2_trk_pool``
+     - 64 wait entries and their list links
+   * - ``thb_l2_dq``
+     - Data command engine and wait-data RAM
+   * - ``thb_l2_out``
+     - Response beats, acknowledgements, system barrier queue
+   * - ``thb_l2_data``
+     - Data array, four banks with SECDED
+   * - ``thb_mif``
+     - AXI master, read queues and write-back buffer (WBB)
+
+A request is admitted by ``thb_l2_adm``, which allocates its wait entries and
+lands its write beats in the wait-data RAM. It then passes the tag pipeline.
+The decide stage finishes it (a hit, a write to memory, a barrier), appends it
+to the wait list of the tracker that owns its line, parks it, or allocates a
+tracker. Every data movement the decide stage orders is queued in
+``thb_l2_dq`` in decide order, and the data array keeps the order of commands
+to one bank, so the data path observes the tag order.
+
+Tag Pipeline
+============
+
+Stages
+------
+
+The pipeline takes one operation a cycle and never stalls after arbitration.
+The stages are listed below.
+
+.. list-table:: Tag pipeline stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - A (arbitrate)
+     - Pick one source by priority, read the tag bank and the set-word RAM
+   * - R (tag read)
+     - Select the bank output, register the coded row
+   * - C (check)
+     - SECDED syndrome of the 16 entries and the set word, correction, entry
+       bypass from the three newest writes, wait-entry lookup, WBB line match
+       request (``s_match_*``)
+   * - D (decide)
+     - Entry bypass from the W stage, tag compare, victim choice, tracker and
+       list commands, data macro, WBB allocation, acknowledgement
+   * - W (tag write)
+     - Encode the changed entries and write them and the set word
+
+The sources are taken in the order below.
+
+.. list-table:: Arbitration priority, highest first
+   :header-rows: 1
+
+   * - Source
+     - Operation
+   * - Kill replay buffer
+     - Operations squashed by a tag error, in their original order
+   * - Fill completion (``FILL``)
+     - A tracker whose fill data is in the data array
+   * - Line replay (``LINE``)
+     - The head of a tracker's wait list
+   * - Park replay (``PARK``)
+     - The head of a tracker's park list, one in flight per list, granted only
+       while a tracker, a WBB entry and a table entry can be reserved
+   * - Maintenance and scrub
+     - Unused in the raw path
+   * - System sweep (``SWEEP``)
+     - One set of the generation sweep
+   * - New request (``NEW``)
+     - The head of the input queue, one line part a grant; a write waits
+       until its beats have landed
+
+System barriers and acquires travel in the request stream, so they are
+ordered after the earlier requests of their cluster.
+
+Tag banks
+---------
+
+The tag array has four single-port banks of 128 rows, and a row holds the 16
+coded entries of one set. The bank of set ``s`` is
+``s[1:0] ^ s[3:2] ^ s[5:4] ^ s[7:6] ^ {1'b0, s[8]}`` and its row is
+``s[8:2]``. Each bank is built from 16 one-way RAMs of 52 bits, so a write
+touches only the entries it changes. The set word (pseudo-LRU and park state)
+sits in a one-read one-write RAM of 512 words, so a read hit writes no tag
+bank.
+
+``FILL`` and cached ``LINE`` operations do not read the tag array. Their
+tracker keeps a copy of the pending entry's valid, dirty and poison bits, and
+no other operation changes a pending entry. Only the operation that closes
+the line writes it, once.
+
+Stall and bypass rules
+----------------------
+
+The rules below are the only stalls and bypasses of the pipeline.
+
+#. Arbitration grants nothing when the candidate reads a tag bank that the W
+   stage writes in the same cycle.
+#. Arbitration grants nothing in the cycle of a decide-stage kill, and only
+   from the kill replay buffer while it holds an operation.
+#. Arbitration grants an operation only while the data macro queue (8
+   entries) has a slot for it and for every operation between A and D or in
+   the kill replay buffer.
+#. The C stage replaces each entry read from the RAM by the newest write of
+   that entry made in the W stage in the same cycle or in the two cycles
+   before, when the set matches. The set word is bypassed the same way. A
+   value taken from a write is error free.
+#. The D stage replaces each entry and the set word by the W stage write when
+   the set matches, and compares tags only after that.
+
+A row read in cycle ``t`` misses the writes of cycles ``t`` to ``t + 3``. The
+tag banks never write the row read in cycle ``t`` (rule 1), but the set-word
+RAM can, so the C stage covers ``t`` to ``t + 2`` and the D stage ``t + 3``.
+
+SECDED check and replay
+-----------------------
+
+Every entry carries a 7-bit Hsiao code and the set word a 6-bit one. A
+nonzero syndrome in any entry or in the set word of a row read from the RAM
+marks the operation in C. In D the operation is killed: the W stage writes
+the corrected row and set word, one error event is raised (corrected for a
+single-bit error, uncorrected for a double-bit error), and the operations in
+D, C and R move to the kill replay buffer in order. They re-enter before every
+other source.
+
+Tables and Field Layouts
+========================
+
+Tag entry
+---------
+
+The tag entry is 45 bits with a 7-bit code (``THB_TE_*``).
+
+.. list-table:: Tag entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 21:0
+     - tag
+     - ``{A[39:19], A[7]}``
+   * - 25:22
+     - valid
+     - per-sector valid
+   * - 29:26
+     - dirty
+     - per-sector dirty
+   * - 33:30
+     - poison
+     - per-sector poison
+   * - 34
+     - syscoh
+     - the line belongs to a system-coherent page
+   * - 35
+     - sysgen
+     - system generation at install (of the tracker while pending)
+   * - 36
+     - managed
+     - half of a managed pair (always 0 in the raw path)
+   * - 37
+     - pending
+     - a tracker owns the line
+   * - 44:38
+     - tracker
+     - owning tracker when pending
+
+An entry is present when it is pending or has a valid sector. A
+system-coherent entry that is not pending and whose generation differs from
+the slice generation is stale: it never hits and counts as a free way.
+
+Set word
+--------
+
+The set word is 23 bits with a 6-bit code.
+
+.. list-table:: Set word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 14:0
+     - lru
+     - tree pseudo-LRU, node ``i`` has children ``2i+1`` and ``2i+2``
+   * - 15
+     - parked
+     - a request of this set is parked
+   * - 22:16
+     - holder
+     - tracker that holds the set's park list
+
+A tree bit of 0 points the victim search to its lower child. An access to way
+``w`` sets every bit on its path to point away from ``w``. Nodes 0 to 6 form
+the top three levels and choose one of eight way pairs.
+
+Wait entry
+----------
+
+A wait entry holds one line part of one request from admission until its
+work is done. A request of 256 bytes takes two entries, every other request
+one. The descriptor (66 bits, ``THB_WD_*``) is written at admission and kept
+in flops with the fields below. The write data sits in the wait-data RAM,
+two 584-bit rows per entry (data, byte mask and poison of each 64-byte half).
+
+.. list-table:: Wait entry fields
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - op, mtype, sysscope, size, address
+     - request fields of the crossbar packet, address of this part
+   * - cluster, unit, index
+     - source, returned with the response
+   * - part, primary
+     - second line of a 256-byte request, and the entry of its first part
+   * - next
+     - next entry of the list this entry sits in
+   * - ready
+     - every write beat of the part has landed
+   * - touched, full
+     - per sector, the write has a byte in it, or covers it whole
+   * - left
+     - in the primary, beats (read) or parts (write) still owed
+   * - WBB entry, deferred
+     - the WBB entry of a write to memory, or that it has none yet
+
+A read's ``last`` flag goes on the beat that brings the primary's count to
+zero, whichever part sends it. An entry is freed when its own work is done
+and, for a primary, when ``left`` is zero.
+
+Tracker
+-------
+
+A tracker owns one line while its memory read and its wait list are open.
+Its states are listed below.
+
+.. list-table:: Tracker states
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - FREE
+     - Unused
+   * - START
+     - Allocated; waits until the data engine has issued its macro
+   * - WAITW
+     - Waits for the write response of the WBB entry matched at decide
+   * - RDQ, READ
+     - Read offered to the memory interface, then issued
+   * - FILLQ, FILLED
+     - Last fill beat queued, then written; ``FILL`` offered
+   * - DRAIN
+     - Wait list replays as ``LINE`` operations
+   * - PARKING
+     - Line work over, park list replays as ``PARK`` operations
+
+Each tracker also holds its line address and way, the fetched sector span,
+the generation and page type, a fill error flag, the copy of the pending
+entry's valid, dirty and poison bits, the sectors written by its waiters, the
+head and tail of its wait and park lists, and the count of its ``FILL`` and
+``LINE`` operations between A and D.
+
+Non-allocating read table
+-------------------------
+
+Thirty-two flop entries hold the line address and tracker of every
+non-allocating read (uncached, or system scope on a system-coherent page)
+from its decide stage until its tracker's wait list is empty. The D stage
+compares the line of every new request against the table. Admission counts
+the free table entries as a slice resource.
+
+Decide Rules
+============
+
+A request is ordered at its first decide pass. A write is acknowledged there,
+also when it joins or parks, and a read returns the latest write ordered
+before it. A ``NEW``, ``PARK`` or non-allocating ``LINE`` operation is
+decided by the first matching row of the table below.
+
+.. list-table:: Decide rules for a request
+   :header-rows: 1
+
+   * - Case
+     - Action
+   * - Atomic, barrier, acquire
+     - Error response, barrier queue, acquire queue
+   * - Write with an empty byte mask
+     - Acknowledge, nothing else
+   * - ``NEW`` or ``PARK``, line in the non-allocating read table
+     - Append to that tracker's wait list
+   * - Non-allocating read replayed from its own tracker's list
+     - Reuse the tracker for a new memory read
+   * - ``NEW``, or a non-allocating tracker's replay, and the set is parked
+     - Append to the holder's park list
+   * - Non-allocating read
+     - Allocate a tracker and a table entry, read the part's sectors
+   * - Uncached write
+     - Queue the data to its WBB entry
+   * - Line pending, system-coherent tracker of an older generation
+     - Park on that tracker
+   * - Line pending
+     - Append to the tracker's wait list
+   * - Hit, every touched sector valid
+     - Read: array reads to the response. Agent-coherent write: array write,
+       set dirty. System-coherent write: write the valid sectors and the WBB
+   * - Hit with an invalid touched sector (read, or partial write)
+     - Allocate a tracker on the way, mark it pending, fetch the invalid span
+   * - Miss, system-coherent write
+     - Queue the data to its WBB entry
+   * - Miss with no replaceable way
+     - Park on the tracker of the pseudo-LRU way, which becomes the holder
+   * - Miss, agent-coherent write covering every touched sector whole
+     - Take the victim, install the sectors valid and dirty; no fill
+   * - Miss, other cacheable request
+     - Take the victim, allocate a tracker, mark pending, fetch the line
+
+The victim is the lowest free way, else the pseudo-LRU way when it is not
+pending, else the lowest way that is not pending. A victim with dirty sectors
+allocates its WBB entry with its line address in the same decide stage, and
+its array reads are queued ahead of anything later for that way. The two
+halves of an eviction are issued as a data-array pair, so their beats reach
+the WBB in order and the second one carries ``last``.
+
+A fetch reads the span from the first to the last invalid sector of the line,
+so every sector is valid after a current-generation fill. Sectors of the span
+that were valid are masked out of the fill write.
+
+A write that goes to memory (uncached, or system-coherent) takes its WBB
+entry with its line address at the decide pass where its data moves or where
+it joins a cached tracker. When it parks, or joins a non-allocating read's
+list, it takes the entry only when it replays: it is then deferred, and the
+system barrier counts it (Section 6). Taking it earlier would let a read that
+replays ahead of it in the same list wait for its write response.
+
+While a set has a parked request, every later new request to the set parks
+behind it, hits and pending lines included. A ``PARK`` operation that would
+park again keeps its place at the head, and the whole remaining list moves to
+the tracker of the new pseudo-LRU victim (or of the older-generation line),
+which becomes the holder. The list then waits for that way to stop being
+pending.
+
+Every miss compares its line with the WBB. The C stage sends the line to
+``s_match_*``, so an allocation by the operation then in D is seen, and the D
+stage takes the youngest matching entry. The tracker issues its memory read
+only after that entry's write response (``m_wdone``). Entries of one line
+complete in age order, so the youngest covers the older ones.
+
+Trackers and Lists
+==================
+
+Lists
+-----
+
+Wait lists and park lists are singly linked through the wait entries and
+keep arrival order. The D stage appends at most one entry a cycle, arbitration
+removes at most one wait-list head a cycle, and the D stage removes at most
+one park-list head a cycle. A request finds its tracker through the pending
+tag entry, the set word or the non-allocating read table, never by a search
+of the trackers.
+
+Fill
+----
+
+Fill beats of a cached tracker are queued as masked array writes behind the
+eviction of the same way. When the data engine has issued the last one, the
+tracker offers ``FILL``. The ``FILL`` operation takes the head of the wait
+list (the allocating request) and serves it in the same pass: a read queues
+its array reads behind the fill write, a write queues its array write. The
+other entries of the list follow as ``LINE`` operations on the tracker's way
+without a tag read, so a waiting write is merged into the line in the data
+array before any later reader of the line, and costs no tag access. The
+operation that leaves the list empty, with no other ``FILL`` or ``LINE`` of
+the tracker between A and D, writes the final entry from the tracker's copy
+and clears pending. A line read miss costs three tag accesses (read, pending
+write, final write) and a whole-line write miss two.
+
+A fill from an older generation serves its waiters from the array and then
+clears the entry, so it never sets valid. A fill with ``m_fill_err`` answers
+its reads with an error response and leaves the fetched sectors not valid,
+except sectors that a waiting write touched, which are installed dirty and
+poisoned.
+
+Non-allocating reads
+--------------------
+
+Fill beats of a non-allocating read go straight to the response port, and a
+failed read answers each chunk not yet sent with an error beat. When the last
+beat has left, the tracker replays its wait list one entry at a time through
+the decide rules above. A waiting non-allocating read reuses the tracker and
+issues its own memory read, and the replay stops until that read has its
+response. The table entry and the tracker are freed when the list is empty.
+
+Park
+----
+
+A tracker whose line work ends with a non-empty park list enters PARKING and
+offers its head as a ``PARK`` operation, one at a time. The operation that
+empties the list clears the set's park state, and the tracker becomes free.
+
+System Barrier, Acquire and Sweep
+=================================
+
+A system barrier decided in D enters the barrier queue. When it reaches the
+head, the slice flips its deferral epoch and waits until every write deferred
+in the old epoch has taken its WBB entry. It then hands the barrier to the
+memory interface (``s_bar_*``), which counts every WBB entry, and sends the
+acknowledgement on ``m_bar_done``. Barriers complete in order.
+
+A system acquire decided in D enters the acquire queue. The head acquire
+flips the slice generation when no sweep is running and no system-coherent
+tracker of the older generation holds a line, and it is acknowledged in the
+cycle of the flip. The flip starts a sweep of one ``SWEEP`` operation per set,
+which clears every stale entry that is not pending. A tracker records the
+generation at allocation. A request never joins the wait list of an older
+tracker: it parks on it and misses after it retires.
+
+Data Path
+=========
+
+The D stage queues at most one macro per operation. A macro holds an
+optional eviction (array reads of the dirty halves to the victim's WBB entry),
+an optional access (array reads to the response port, array writes from the
+wait-data RAM, WBB writes from the wait-data RAM) and an optional start of a
+tracker's memory read. The engine expands a macro into half-line commands,
+reads the wait-data RAM one cycle ahead, and sends each half to the data array
+and, for a write to memory, to the WBB. Fill beats enter a separate queue and
+take priority between macros. Array read data returns with a destination
+tag: a response beat (wait entry, error) or an eviction beat (WBB entry, last,
+dirty and poisoned sectors of the half).
+
+Responses carry array read beats first and fill beats of non-allocating reads
+otherwise. A sector read returns zero in the other half of its beat. A read
+beat is answered with an error only for an uncorrectable word inside the
+sectors it asked for (``m_rd_word_double``), because the other sector of the
+half may never have been written. For the same reason an eviction beat
+poisons only granules of its dirty sectors.
+Acknowledgements come from three queues, in this priority: acquires at their
+flip, barriers at ``m_bar_done``, writes at their first decide.
+
+Resource Order and Admission
+============================
+
+The slice admits a request of cluster ``c`` when all of the conditions below
+hold.
+
+* Initialization is done, and the input and landing queues have room.
+* At least two wait entries are free.
+* Free trackers, free WBB data entries (``m_wbb_room_data``) and free table
+  entries each exceed by at least two the number reserved by operations
+  between admission and decide.
+* The slice holds four data-beat credits and one acknowledgement credit of
+  cluster ``c``.
+
+At admission the request reserves its response exactly (one to four beats,
+or one acknowledgement) and one tracker, one WBB entry and one table entry per
+line part. A ``PARK`` operation reserves the same at arbitration. Reservations
+are released in the D stage. A request therefore waits only for credits and
+slice resources before admission, and the decide stage never lacks a tracker,
+a wait entry or WBB room. Responses wait for nothing, because their credits
+are held. WBB entries are freed by memory responses alone.
+
+Reset and Initialization
+========================
+
+After reset the slice writes a zero entry, whose code is zero, to every way of
+the 512 sets and a zero set word, one set a cycle, and then raises
+``init_done`` (512 cycles). Until then ``m_req_admit`` is zero and every ready
+is low. Every control register is reset. The RAM contents are not.
+
+Protocol Model Rules
+====================
+
+The tag-pipeline protocol model states eleven rules. The table below gives
+where each is met, and the two points where the slice is stricter.
+
+.. list-table:: Model rules in the slice
+   :header-rows: 1
+
+   * - Rule
+     - In the slice
+   * - 1. Ordered and acknowledged at the first decide
+     - Decide rules, acknowledgement at the first pass
+   * - 2. Read miss owns its tracker, full write miss has none
+     - Allocating request heads the wait list; no-fill write allocation
+   * - 3. Victim choice, park on the pseudo-LRU way's tracker
+     - Victim rule of Section 4
+   * - 4. Every later request to a parked set parks
+     - Set word ``parked``; non-allocating reads and uncached writes park too
+   * - 5. Two lists, park list one at a time after the line
+     - A blocked head moves its list to the victim's tracker instead of
+       waiting for any way of the set
+   * - 6. Fill serves its own read and merges waiting writes
+     - ``FILL`` serves the head, ``LINE`` writes merge in the data array
+       without a tag access
+   * - 7. Pending cleared only with an empty list and no replay in flight
+     - Replay count per tracker, same-cycle grant included
+   * - 8. Decide sees every write made after its read
+     - Stall and bypass rules 4 and 5
+   * - 9. Resources held from arbitration to decide
+     - Admission reservations, ``PARK`` reservation
+   * - 10. A miss waits for the WBB entries matched at decide
+     - Match at C, youngest entry at D, wait for its response
+   * - 11. Non-allocating read keeps its line visible
+     - Table, wait list replay, tracker reuse
+
+Later Work
+==========
+
+The ports and hooks below are in place and carry no logic yet.
+
+* Atomics are answered with one error beat and change nothing; their operand
+  beat is consumed.
+* Maintenance commands are accepted and completed at once with
+  ``m_maint_err``. The scrubber configuration is ignored.
+* Surface table writes are ignored, so every line is unmanaged.
+* Double-bit tag errors are logged as uncorrected and replayed with the
+  decoder's output. The quarantine table is not built.
+* A second error record in the same cycle as another is not counted. The
+  data array checks whole halves, so a never-written word next to a valid
+  sector can raise a data error event without any client seeing an error.
+
+The rules below apply when that work lands.
+
+* A failed fill of a managed block holding acknowledged write bytes installs
+  all eight sectors dirty and poisoned.
+* A managed block whose write fails is quarantined whole (``A[7]`` ignored).
+* Fast clear holds new requests to its surface from the start of
+  invalidation until the surface's codes are CLEAR.
+* A managed miss allocates a way pair chosen by the top three tree levels,
+  and waits for a free pair as a miss waits for a free way. A managed block
+  costs at most three tag accesses, because both lines sit in one row.
+
+Budgets and Measured Figures
+============================
+
+Every stage is one level of RAM access or one decision on registered inputs.
+The decide stage holds the longest path: a 2-to-1 entry mux, 16 tag compares,
+a 16-way priority choice and the new-row mux. The pipeline adds four cycles
+from arbitration to the data macro. No synthesis has been run.
+
+The figures below were measured with the slice testbench, built with the
+command of the repository conventions and run with
+``+verilator+rand+reset+2 +verilator+seed+N``.
+
+.. list-table:: Measured figures
+   :header-rows: 1
+
+   * - Figure
+     - Result
+     - Limit
+   * - Hit bandwidth, 8 clusters streaming 64-byte reads to resident lines
+     - 64.0 bytes a cycle (1,600 beats)
+     - 64 bytes a cycle
+   * - Tag accesses, line read miss
+     - 3
+     - 3
+   * - Tag accesses, whole-line write miss
+     - 2
+     - 3
+   * - Cycles from the end of reset to ``init_done``
+     - 513
+     - 1,024
+
+Verification
+============
+
+The slice testbench (``dv/unit/l2_slice``) drives the request, write-data,
+response and acknowledgement ports as the crossbar does, returns credits after
+random delays, and uses the shared AXI memory model with random back-pressure
+and latency. Its reference model keeps a byte image of memory updated in
+acceptance order. Every read beat is compared with the image taken when the
+read was accepted, except bytes the host wrote behind the slice afterwards,
+which may also hold the newer value. Every barrier acknowledgement checks that
+memory holds every write to memory accepted before the barrier, or a later
+one. The run ends with a read-back of every line it touched and a barrier
+from every cluster.
+
+The directed cases are listed below. Each runs in every seed, before 3,000
+random requests over four sets, all memory types, all sizes, full, partial and
+empty masks, barriers, acquires and atomics. Odd seeds reset the slice in the
+middle of the random traffic and queue a request at once, and every run starts
+from random RAM and register contents.
+
+.. list-table:: Directed cases
+   :header-rows: 1
+
+   * - Case
+     - Covers
+   * - Hits and misses
+     - Line and chunk reads, sector read, write hit
+   * - Tag accesses per line
+     - Review finding 11: accesses of a line read miss and a write miss
+   * - Sector fills and write-allocate
+     - Full-sector write without fill, partial write to an invalid sector
+   * - Merges on a pending line
+     - Reads and writes of every size waiting on one fill
+   * - Memory types
+     - System-coherent hit and miss writes, system-scope and uncached reads,
+       uncached writes, a 256-byte uncached pair, an atomic, a barrier
+   * - Dirty evictions
+     - 20 lines in one set, written and read back
+   * - Seventeen misses to one set
+     - Review finding 8, with every fill held
+   * - Dirty eviction under a full WBB
+     - Review finding 1: write addresses held, the victim read again at once
+   * - Two system acquires
+     - Review finding 3: a system-coherent fill held over two acquires, host
+       write behind the slice
+   * - ``l2tag_*`` cases
+     - Each counterexample of the protocol model, on a 16-way set
+   * - Single-bit tag error
+     - Kill, correction, replay and one corrected event
+   * - Hit bandwidth
+     - Eight clusters streaming reads of resident lines
+
+The bound checkers check tracker and wait-entry conservation, the order of
+every wait and park list against a shadow copy, that a line is owned by at
+most one cached tracker and sits in at most one way, the single port of each
+tag bank, the kill replay buffer and macro queue bounds, and the read and
+fill handshakes.
+
+Two fault variants of the decide stage were built and run on seed 1: a miss
+that does not wait for its WBB match, caught by the dirty eviction under a full
+WBB, and a new request that does not park behind a parked set, caught by
+``l2tag_park_behind``.

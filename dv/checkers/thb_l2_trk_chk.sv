@@ -1,0 +1,229 @@
+// =============================================================================
+// thb_l2_trk_chk.sv : bound checker for the L2 trackers and wait lists
+// =============================================================================
+
+`include "thb_defs.vh"
+`include "l2/thb_l2_fields.vh"
+
+module thb_l2_trk_chk (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic [`THB_L2_TRACKERS-1:0] is_free,
+    input logic [`THB_L2_TRACKERS-1:0] holds_line,
+    input logic [     `THB_L2_TRK_W:0] trk_free_count,
+    input logic [    `THB_L2_WAIT_W:0] wait_free_count,
+    input logic [  `THB_L2_WAIT_W-1:0] wait_free0,
+    input logic [  `THB_L2_WAIT_W-1:0] wait_free1,
+    input logic                        alloc0,
+    input logic                        alloc1,
+    input logic                        cmd_alloc,
+    input logic [       `THB_TA_W-1:0] cmd_alloc_info,
+    input logic [   `THB_L2_TRK_W-1:0] free_trk,
+    input logic                        cmd_join,
+    input logic                        cmd_park,
+    input logic                        cmd_park_pop,
+    input logic                        cmd_park_move,
+    input logic [   `THB_L2_TRK_W-1:0] cmd_trk,
+    input logic [   `THB_L2_TRK_W-1:0] cmd_trk2,
+    input logic [  `THB_L2_WAIT_W-1:0] cmd_entry,
+    input logic                        grant_fill,
+    input logic                        grant_line,
+    input logic [   `THB_L2_TRK_W-1:0] grant_trk,
+    input logic [  `THB_L2_WAIT_W-1:0] fill_cand_entry,
+    input logic [  `THB_L2_WAIT_W-1:0] line_cand_entry,
+    input logic [  `THB_L2_WAIT_W-1:0] park_cand_entry,
+    input logic [   `THB_L2_TRK_W-1:0] park_cand_trk,
+    input logic                        park_cand_valid,
+    input logic                        m_rd_valid,
+    input logic                        m_rd_ready,
+    input logic [     `THB_ADDR_W-1:0] m_rd_addr,
+    input logic [                 7:0] m_rd_tag,
+    input logic                        s_fill_valid,
+    input logic                        s_fill_ready,
+    input logic                        m_fw_valid,
+    input logic                        m_fw_ready,
+    input logic                        m_na_valid,
+    input logic                        m_na_ready
+);
+
+  localparam int TRKS = `THB_L2_TRACKERS;
+  localparam int WAITS = `THB_L2_WAITS;
+
+  // ===========================================================================
+  // Conservation
+  // ===========================================================================
+
+  a_tracker_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(trk_free_count) == $countones(is_free));
+
+  a_alloc_free_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_alloc |-> is_free[free_trk]);
+
+  a_wait_alloc_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (alloc0 |-> wait_free_count != '0) and (alloc1 |-> (wait_free_count > 1 && wait_free1 != wait_free0)));
+
+  // ===========================================================================
+  // Shadow lists: order, no lost entry, one cached tracker per line
+  // ===========================================================================
+
+  int unsigned        line_q          [ TRKS] [$];
+  int unsigned        park_q          [ TRKS] [$];
+  logic        [32:0] line_of         [ TRKS];
+  bit                 cached          [ TRKS];
+  bit                 pop_order_ok;
+  bit                 park_order_ok;
+  bit                 line_unique_ok;
+  bit                 entry_unique_ok;
+  int unsigned        listed          [WAITS];
+
+  always @(posedge clk) begin
+    pop_order_ok    <= 1'b1;
+    park_order_ok   <= 1'b1;
+    line_unique_ok  <= 1'b1;
+    entry_unique_ok <= 1'b1;
+    if (!rst_n) begin
+      for (int t = 0; t < TRKS; t++) begin
+        line_q[t].delete();
+        park_q[t].delete();
+        cached[t] = 1'b0;
+      end
+      for (int e = 0; e < WAITS; e++) listed[e] = 0;
+    end else begin
+      // Pops at arbitration
+      if (grant_fill || grant_line) begin
+        if (line_q[grant_trk].size() == 0 ||
+            line_q[grant_trk][0] != (grant_fill ? fill_cand_entry : line_cand_entry)) begin
+          pop_order_ok <= 1'b0;
+        end else begin
+          listed[line_q[grant_trk][0]]--;
+          void'(line_q[grant_trk].pop_front());
+        end
+      end
+      // Park list changes at decide
+      if (cmd_park_pop) begin
+        if (park_q[cmd_trk].size() == 0) begin
+          park_order_ok <= 1'b0;
+        end else begin
+          listed[park_q[cmd_trk][0]]--;
+          void'(park_q[cmd_trk].pop_front());
+        end
+      end
+      if (cmd_park_move) begin
+        park_q[cmd_trk2] = park_q[cmd_trk];
+        park_q[cmd_trk].delete();
+      end
+      if (cmd_park) begin
+        if (listed[cmd_entry] != 0) entry_unique_ok <= 1'b0;
+        listed[cmd_entry]++;
+        park_q[cmd_trk2].push_back(cmd_entry);
+      end
+      if (cmd_join) begin
+        if (listed[cmd_entry] != 0) entry_unique_ok <= 1'b0;
+        listed[cmd_entry]++;
+        line_q[cmd_trk2].push_back(cmd_entry);
+      end
+      // Allocation: a cached tracker owns its line alone
+      if (cmd_alloc) begin
+        if (!cmd_alloc_info[`THB_TA_NA]) begin
+          for (int t = 0; t < TRKS; t++) begin
+            if (cached[t] && holds_line[t] &&
+                line_of[t] == cmd_alloc_info[`THB_TA_LINE_MSB:`THB_TA_LINE_LSB]) begin
+              line_unique_ok <= 1'b0;
+            end
+          end
+          line_q[free_trk].delete();
+          line_q[free_trk].push_back(cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB]);
+          listed[cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB]]++;
+        end
+        cached[free_trk]  = !cmd_alloc_info[`THB_TA_NA];
+        line_of[free_trk] = cmd_alloc_info[`THB_TA_LINE_MSB:`THB_TA_LINE_LSB];
+      end
+      // A free tracker holds no list
+      for (int t = 0; t < TRKS; t++) begin
+        if (is_free[t] && !(cmd_alloc && free_trk == t)) begin
+          if (line_q[t].size() != 0 || park_q[t].size() != 0) pop_order_ok <= 1'b0;
+          cached[t] = 1'b0;
+        end
+      end
+      if (park_cand_valid && (park_q[park_cand_trk].size() == 0 ||
+                              park_q[park_cand_trk][0] != park_cand_entry)) begin
+        park_order_ok <= 1'b0;
+      end
+    end
+  end
+
+  a_wait_list_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_order_ok);
+
+  a_park_list_order :
+  assert property (@(posedge clk) disable iff (!rst_n) park_order_ok);
+
+  a_line_in_one_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n) line_unique_ok);
+
+  a_entry_in_one_list :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_unique_ok);
+
+  // ===========================================================================
+  // Handshakes
+  // ===========================================================================
+
+  a_read_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_rd_valid && !m_rd_ready) |=> (m_rd_valid && $stable(
+      m_rd_addr
+  ) && $stable(
+      m_rd_tag
+  )));
+
+  a_fill_route :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_fill_valid && s_fill_ready && m_fw_valid) |-> m_fw_ready);
+
+  a_na_route :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_fill_valid && s_fill_ready && m_na_valid) |-> m_na_ready);
+
+endmodule
+
+bind thb_l2_trk thb_l2_trk_chk u_thb_l2_trk_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .is_free        (is_free),
+    .holds_line     (holds_line),
+    .trk_free_count (trk_free_count),
+    .wait_free_count(wait_free_count),
+    .wait_free0     (wait_free0),
+    .wait_free1     (wait_free1),
+    .alloc0         (alloc0),
+    .alloc1         (alloc1),
+    .cmd_alloc      (cmd_alloc),
+    .cmd_alloc_info (cmd_alloc_info),
+    .free_trk       (free_trk),
+    .cmd_join       (cmd_join),
+    .cmd_park       (cmd_park),
+    .cmd_park_pop   (cmd_park_pop),
+    .cmd_park_move  (cmd_park_move),
+    .cmd_trk        (cmd_trk),
+    .cmd_trk2       (cmd_trk2),
+    .cmd_entry      (cmd_entry),
+    .grant_fill     (grant_fill),
+    .grant_line     (grant_line),
+    .grant_trk      (grant_trk),
+    .fill_cand_entry(fill_cand_entry),
+    .line_cand_entry(line_cand_entry),
+    .park_cand_entry(park_cand_entry),
+    .park_cand_trk  (park_cand_trk),
+    .park_cand_valid(park_cand_valid),
+    .m_rd_valid     (m_rd_valid),
+    .m_rd_ready     (m_rd_ready),
+    .m_rd_addr      (m_rd_addr),
+    .m_rd_tag       (m_rd_tag),
+    .s_fill_valid   (s_fill_valid),
+    .s_fill_ready   (s_fill_ready),
+    .m_fw_valid     (m_fw_valid),
+    .m_fw_ready     (m_fw_ready),
+    .m_na_valid     (m_na_valid),
+    .m_na_ready     (m_na_ready)
+);

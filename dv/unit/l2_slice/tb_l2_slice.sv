@@ -1,0 +1,1331 @@
+// =============================================================================
+// tb_l2_slice.sv : L2 slice raw-path testbench and reference model
+// =============================================================================
+
+`timescale 1ns / 1ps
+`include "thb_defs.vh"
+
+module tb_l2_slice;
+
+  // ===========================================================================
+  // Parameters, clock and reset
+  // ===========================================================================
+
+  localparam int SLICE_ID = 2;
+  localparam int CLUSTERS = `THB_NUM_CLUSTERS;
+  localparam int STALL_LIMIT = 30000;
+  localparam int INIT_LIMIT = 1024;
+  localparam int RSP_DEPTH = `THB_XRSP_QDEPTH;
+  localparam int ACK_DEPTH = `THB_XACK_QDEPTH;
+
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+  longint last_progress = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  logic                      s_req_valid;
+  logic                      s_req_ready;
+  logic [   `THB_XREQ_W-1:0] s_req_data;
+  logic [`THB_CLUSTER_W-1:0] s_req_cluster;
+  logic [      CLUSTERS-1:0] m_req_admit;
+  logic                      s_wd_valid;
+  logic                      s_wd_ready;
+  logic [    `THB_XWD_W-1:0] s_wd_data;
+  logic                      m_rsp_valid;
+  logic [`THB_CLUSTER_W-1:0] m_rsp_cluster;
+  logic [   `THB_XRSP_W-1:0] m_rsp_data;
+  logic [      CLUSTERS-1:0] s_rsp_credit;
+  logic                      m_ack_valid;
+  logic [`THB_CLUSTER_W-1:0] m_ack_cluster;
+  logic [   `THB_XACK_W-1:0] m_ack_data;
+  logic [      CLUSTERS-1:0] s_ack_credit;
+  logic                      m_maint_done;
+  logic                      m_maint_err;
+  logic                      s_maint_ready;
+  logic                      m_evt_valid;
+  logic [    `THB_EVT_W-1:0] m_evt_data;
+  logic                      init_done;
+
+  logic [               7:0] awid;
+  logic [              39:0] awaddr;
+  logic [               7:0] awlen;
+  logic [               2:0] awsize;
+  logic [               1:0] awburst;
+  logic                      awlock;
+  logic [               3:0] awcache;
+  logic [               2:0] awprot;
+  logic [               3:0] awqos;
+  logic [               5:0] awatop;
+  logic                      awvalid;
+  logic                      awready;
+  logic [             511:0] wdata;
+  logic [              63:0] wstrb;
+  logic                      wlast;
+  logic [               7:0] wpoison;
+  logic                      wvalid;
+  logic                      wready;
+  logic [               7:0] bid;
+  logic [               1:0] bresp;
+  logic                      bvalid;
+  logic                      bready;
+  logic [               7:0] arid;
+  logic [              39:0] araddr;
+  logic [               7:0] arlen;
+  logic [               2:0] arsize;
+  logic [               1:0] arburst;
+  logic                      arlock;
+  logic [               3:0] arcache;
+  logic [               2:0] arprot;
+  logic [               3:0] arqos;
+  logic                      arvalid;
+  logic                      arready;
+  logic [               7:0] rid;
+  logic [             511:0] rdata;
+  logic [               1:0] rresp;
+  logic                      rlast;
+  logic [               7:0] rpoison;
+  logic                      rvalid;
+  logic                      rready;
+
+  thb_l2_slice #(
+      .SLICE_ID(SLICE_ID)
+  ) u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_req_valid       (s_req_valid),
+      .s_req_ready       (s_req_ready),
+      .s_req_data        (s_req_data),
+      .s_req_cluster     (s_req_cluster),
+      .m_req_admit       (m_req_admit),
+      .s_wd_valid        (s_wd_valid),
+      .s_wd_ready        (s_wd_ready),
+      .s_wd_data         (s_wd_data),
+      .m_rsp_valid       (m_rsp_valid),
+      .m_rsp_cluster     (m_rsp_cluster),
+      .m_rsp_data        (m_rsp_data),
+      .s_rsp_credit      (s_rsp_credit),
+      .m_ack_valid       (m_ack_valid),
+      .m_ack_cluster     (m_ack_cluster),
+      .m_ack_data        (m_ack_data),
+      .s_ack_credit      (s_ack_credit),
+      .m_axi_awid        (awid),
+      .m_axi_awaddr      (awaddr),
+      .m_axi_awlen       (awlen),
+      .m_axi_awsize      (awsize),
+      .m_axi_awburst     (awburst),
+      .m_axi_awlock      (awlock),
+      .m_axi_awcache     (awcache),
+      .m_axi_awprot      (awprot),
+      .m_axi_awqos       (awqos),
+      .m_axi_awatop      (awatop),
+      .m_axi_awvalid     (awvalid),
+      .m_axi_awready     (awready),
+      .m_axi_wdata       (wdata),
+      .m_axi_wstrb       (wstrb),
+      .m_axi_wlast       (wlast),
+      .m_axi_wpoison     (wpoison),
+      .m_axi_wvalid      (wvalid),
+      .m_axi_wready      (wready),
+      .m_axi_bid         (bid),
+      .m_axi_bresp       (bresp),
+      .m_axi_bvalid      (bvalid),
+      .m_axi_bready      (bready),
+      .m_axi_arid        (arid),
+      .m_axi_araddr      (araddr),
+      .m_axi_arlen       (arlen),
+      .m_axi_arsize      (arsize),
+      .m_axi_arburst     (arburst),
+      .m_axi_arlock      (arlock),
+      .m_axi_arcache     (arcache),
+      .m_axi_arprot      (arprot),
+      .m_axi_arqos       (arqos),
+      .m_axi_arvalid     (arvalid),
+      .m_axi_arready     (arready),
+      .m_axi_rid         (rid),
+      .m_axi_rdata       (rdata),
+      .m_axi_rresp       (rresp),
+      .m_axi_rlast       (rlast),
+      .m_axi_rpoison     (rpoison),
+      .m_axi_rvalid      (rvalid),
+      .m_axi_rready      (rready),
+      .cfg_retry         (4'd2),
+      .cfg_timeout       (16'd0),
+      .cfg_scrub_enable  (1'b0),
+      .cfg_scrub_interval(24'd0),
+      .s_surf_wr_valid   (1'b0),
+      .s_surf_wr_index   (4'd0),
+      .s_surf_wr_data    ({`THB_SURF_W{1'b0}}),
+      .s_maint_valid     (1'b0),
+      .s_maint_ready     (s_maint_ready),
+      .s_maint_op        (3'd0),
+      .s_maint_start     (40'd0),
+      .s_maint_end       (40'd0),
+      .s_maint_surface   (4'd0),
+      .m_maint_done      (m_maint_done),
+      .m_maint_err       (m_maint_err),
+      .m_evt_valid       (m_evt_valid),
+      .m_evt_data        (m_evt_data),
+      .init_done         (init_done)
+  );
+
+  thb_axi_mem #(
+      .READ_LATENCY  (60),
+      .WRITE_LATENCY (30),
+      .LATENCY_JITTER(20)
+  ) u_mem (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axi_awid   (awid),
+      .s_axi_awaddr (awaddr),
+      .s_axi_awlen  (awlen),
+      .s_axi_awsize (awsize),
+      .s_axi_awburst(awburst),
+      .s_axi_awatop (awatop),
+      .s_axi_awvalid(awvalid),
+      .s_axi_awready(awready),
+      .s_axi_wdata  (wdata),
+      .s_axi_wstrb  (wstrb),
+      .s_axi_wlast  (wlast),
+      .s_axi_wpoison(wpoison),
+      .s_axi_wvalid (wvalid),
+      .s_axi_wready (wready),
+      .s_axi_bid    (bid),
+      .s_axi_bresp  (bresp),
+      .s_axi_bvalid (bvalid),
+      .s_axi_bready (bready),
+      .s_axi_arid   (arid),
+      .s_axi_araddr (araddr),
+      .s_axi_arlen  (arlen),
+      .s_axi_arsize (arsize),
+      .s_axi_arburst(arburst),
+      .s_axi_arvalid(arvalid),
+      .s_axi_arready(arready),
+      .s_axi_rid    (rid),
+      .s_axi_rdata  (rdata),
+      .s_axi_rresp  (rresp),
+      .s_axi_rlast  (rlast),
+      .s_axi_rpoison(rpoison),
+      .s_axi_rvalid (rvalid),
+      .s_axi_rready (rready)
+  );
+
+  // ===========================================================================
+  // Request records
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [2:0]  op;
+    logic [1:0]  mtype;
+    logic        sysscope;
+    logic [1:0]  size;
+    logic [39:0] addr;
+    logic        unit;
+    logic [6:0]  index;
+    logic [2:0]  cluster;
+  } req_t;
+
+  typedef struct packed {
+    req_t          req;
+    logic [2047:0] data;
+    logic [255:0]  mask;
+    logic [2:0]    beats;
+  } item_t;
+
+  typedef struct packed {
+    logic          is_read;
+    logic          is_atomic;
+    logic [1:0]    size;
+    logic [39:0]   addr;
+    logic [3:0]    chunks_left;
+    logic [2:0]    beats_left;
+    logic [2047:0] data;
+    longint        seq;
+    logic [2:0]    op;
+  } expect_t;
+
+  typedef struct packed {
+    longint     seq;
+    logic [7:0] value;
+  } wt_t;
+
+  item_t          send_q               [CLUSTERS]          [$];
+  item_t          wd_q                 [       $];
+  expect_t        expect_table         [int];
+  logic    [ 7:0] image                [logic      [39:0]];
+  wt_t            wt_history           [logic      [39:0]] [$];
+  bit             host_written         [logic      [39:0]];
+  bit             index_busy           [CLUSTERS]          [2] [128];
+  longint         rsp_credit_q         [CLUSTERS]          [$];
+  longint         ack_credit_q         [CLUSTERS]          [$];
+  int             rsp_held             [CLUSTERS];
+  int             ack_held             [CLUSTERS];
+  longint         accept_seq = 0;
+  logic    [39:0] trace_line = 0;
+  int             credit_delay_max = 4;
+  int             wd_gap_pct = 10;
+  longint         rsp_beats = 0;
+  longint         first_rsp_cycle = 0;
+  longint         last_rsp_cycle = 0;
+  longint         accepted = 0;
+  int             errors_seen = 0;
+
+  // ===========================================================================
+  // Address helpers
+  // ===========================================================================
+
+  function automatic logic [1:0] fold2(logic [39:0] a);
+    logic [1:0] f;
+    f = 2'b00;
+    for (int pair = 10; pair < 40; pair += 2) f ^= a[pair+:2];
+    return f;
+  endfunction
+
+  function automatic logic [39:0] make_addr(logic [20:0] tag_hi, logic [8:0] set, logic a7,
+                                            logic [6:0] offset);
+    logic [39:0] a;
+    a = {tag_hi, set, 2'b00, a7, offset};
+    a[9:8] = 2'(SLICE_ID) ^ fold2(a);
+    return a;
+  endfunction
+
+  // Memory type of a 256-byte block, fixed for the whole run
+  function automatic logic [1:0] mtype_of(logic [39:0] a);
+    logic [31:0] h;
+    h = a[39:8] * 32'h2545_F491;
+    if (h[31:27] < 5'd19) return `THB_MTYPE_AGENT;
+    if (h[31:27] < 5'd26) return `THB_MTYPE_SYSTEM;
+    return `THB_MTYPE_UNCACHED;
+  endfunction
+
+  function automatic logic [7:0] image_read(logic [39:0] a);
+    return image.exists(a) ? image[a] : u_mem.pattern_byte(a);
+  endfunction
+
+  function automatic int beats_of(logic [2:0] op, logic [1:0] size);
+    if (op == `THB_XOP_ATOMIC) return 1;
+    if (op == `THB_XOP_WRITE) return (size == `THB_SIZE_256) ? 4 : (size == `THB_SIZE_128) ? 2 : 1;
+    return 0;
+  endfunction
+
+  function automatic int rsp_beats_of(logic [1:0] size);
+    return (size == `THB_SIZE_256) ? 4 : (size == `THB_SIZE_128) ? 2 : 1;
+  endfunction
+
+  // First byte of write beat b
+  function automatic logic [39:0] beat_base(logic [39:0] a, int b);
+    return {a[39:6], 6'd0} + 40'(64 * b);
+  endfunction
+
+  function automatic int key_of(logic [2:0] cluster, logic unit, logic [6:0] index);
+    return int'(cluster) * 256 + int'(unit) * 128 + int'(index);
+  endfunction
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+
+  task automatic model_accept(item_t it);
+    expect_t e;
+    req_t r;
+    int first_chunk;
+    int chunks;
+    logic [39:0] a;
+    int lo;
+    int hi;
+    r = it.req;
+    if (trace_line != 0 && (r.addr[39:8] == trace_line[39:8])) begin
+      $display("%0t trace seq %0d cluster %0d op %0d mtype %0d sys %0d size %0d addr %h mask %h",
+               $time, accept_seq, r.cluster, r.op, r.mtype, r.sysscope, r.size, r.addr, it.mask);
+    end
+    e = '0;
+    e.size = r.size;
+    e.addr = r.addr;
+    e.op = r.op;
+    e.seq = accept_seq;
+    accept_seq++;
+    case (r.op)
+      `THB_XOP_READ: begin
+        e.is_read = 1'b1;
+        chunks = rsp_beats_of(r.size);
+        first_chunk = int'(r.addr[7:6]);
+        e.beats_left = 3'(chunks);
+        for (int c = 0; c < chunks; c++) begin
+          e.chunks_left[first_chunk+c] = 1'b1;
+          lo = 0;
+          hi = 63;
+          if (r.size == `THB_SIZE_32) begin
+            lo = r.addr[5] ? 32 : 0;
+            hi = lo + 31;
+          end
+          for (int byte_index = 0; byte_index < 64; byte_index++) begin
+            a = {r.addr[39:8], 8'd0} + 40'((first_chunk + c) * 64 + byte_index);
+            e.data[(first_chunk+c)*512+byte_index*8+:8] =
+                (byte_index >= lo && byte_index <= hi) ? image_read(a) : 8'h00;
+          end
+        end
+      end
+      `THB_XOP_WRITE: begin
+        for (int b = 0; b < int'(it.beats); b++) begin
+          for (int byte_index = 0; byte_index < 64; byte_index++) begin
+            if (it.mask[b*64+byte_index]) begin
+              a = beat_base(r.addr, b) + 40'(byte_index);
+              image[a] = it.data[b*512+byte_index*8+:8];
+              if (r.mtype != `THB_MTYPE_AGENT) begin
+                wt_history[a].push_back('{e.seq, it.data[b*512+byte_index*8+:8]});
+              end
+            end
+          end
+        end
+      end
+      `THB_XOP_ATOMIC: begin
+        e.is_read = 1'b1;
+        e.is_atomic = 1'b1;
+        e.beats_left = 3'd1;
+        e.chunks_left[r.addr[7:6]] = 1'b1;
+      end
+      default: ;
+    endcase
+    expect_table[key_of(r.cluster, r.unit, r.index)] = e;
+  endtask
+
+  // A write to memory accepted before the barrier is in memory, or a later one
+  task automatic check_barrier(longint bar_seq);
+    logic [7:0] now_value;
+    bit ok;
+    bit have_old;
+    logic [7:0] old_value;
+    foreach (wt_history[a]) begin
+      have_old = 1'b0;
+      ok = 1'b0;
+      foreach (wt_history[a][i]) begin
+        if (wt_history[a][i].seq < bar_seq) begin
+          have_old  = 1'b1;
+          old_value = wt_history[a][i].value;
+        end
+      end
+      if (!have_old) continue;
+      now_value = u_mem.backdoor_read(a);
+      if (now_value == old_value) ok = 1'b1;
+      foreach (wt_history[a][i]) begin
+        if ((wt_history[a][i].seq > bar_seq) && (wt_history[a][i].value == now_value)) ok = 1'b1;
+      end
+      if (!ok) begin
+        $fatal(1, "MISMATCH barrier: memory %h holds %h, expected %h or later", a, now_value,
+               old_value);
+      end
+    end
+  endtask
+
+  // After a reset the memory image is the truth
+  task automatic model_reset();
+    image.delete();
+    wt_history.delete();
+    host_written.delete();
+    expect_table.delete();
+    for (int c = 0; c < CLUSTERS; c++) begin
+      send_q[c].delete();
+      rsp_credit_q[c].delete();
+      ack_credit_q[c].delete();
+      rsp_held[c] = 0;
+      ack_held[c] = 0;
+      for (int u = 0; u < 2; u++) for (int i = 0; i < 128; i++) index_busy[c][u][i] = 1'b0;
+    end
+    wd_q.delete();
+    foreach (u_mem.memory[a]) image[a] = u_mem.memory[a];
+  endtask
+
+  // ===========================================================================
+  // Crossbar side: requests and write data
+  // ===========================================================================
+
+  logic  [CLUSTERS-1:0] head_valid;
+  item_t                head_item      [CLUSTERS];
+  int                   rr_next;
+  logic                 select_valid;
+  int                   select_cluster;
+  item_t                wd_head;
+  logic                 wd_valid_reg;
+
+  function automatic logic [`THB_XREQ_W-1:0] pack_req(req_t r);
+    logic [`THB_XREQ_W-1:0] p;
+    p = '0;
+    p[`THB_XREQ_OP_MSB:`THB_XREQ_OP_LSB] = r.op;
+    p[`THB_XREQ_MTYPE_MSB:`THB_XREQ_MTYPE_LSB] = r.mtype;
+    p[`THB_XREQ_SYSSCOPE] = r.sysscope;
+    p[`THB_XREQ_SIZE_MSB:`THB_XREQ_SIZE_LSB] = r.size;
+    p[`THB_XREQ_ADDR_MSB:`THB_XREQ_ADDR_LSB] = r.addr;
+    p[`THB_XREQ_UNIT] = r.unit;
+    p[`THB_XREQ_INDEX_MSB:`THB_XREQ_INDEX_LSB] = r.index;
+    return p;
+  endfunction
+
+  // The crossbar offers a cluster's head only while the slice admits it
+  always_comb begin
+    select_valid   = 1'b0;
+    select_cluster = 0;
+    for (int k = 0; k < CLUSTERS; k++) begin
+      int c;
+      c = (rr_next + k) % CLUSTERS;
+      if (!select_valid && head_valid[c] && m_req_admit[c]) begin
+        select_valid   = 1'b1;
+        select_cluster = c;
+      end
+    end
+  end
+
+  assign s_req_valid   = rst_n && select_valid;
+  assign s_req_data    = pack_req(head_item[select_cluster].req);
+  assign s_req_cluster = 3'(select_cluster);
+  assign s_wd_valid    = wd_valid_reg;
+  assign s_wd_data     = {(wd_head.beats == 3'd1), 8'd0, wd_head.mask[63:0], wd_head.data[511:0]};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rr_next      <= 0;
+      wd_valid_reg <= 1'b0;
+      head_valid   <= '0;
+    end else begin
+      if (s_req_valid && s_req_ready) begin
+        item_t it;
+        it = send_q[select_cluster].pop_front();
+        if (!init_done) $fatal(1, "MISMATCH request accepted before init_done");
+        model_accept(it);
+        accepted++;
+        last_progress = cycle;
+        for (int b = 0; b < int'(it.beats); b++) begin
+          item_t beat;
+          beat = '0;
+          beat.data[511:0] = it.data[b*512+:512];
+          beat.mask[63:0] = it.mask[b*64+:64];
+          beat.beats = 3'((b == int'(it.beats) - 1) ? 1 : 2);
+          wd_q.push_back(beat);
+        end
+        rr_next <= (select_cluster + 1) % CLUSTERS;
+      end
+      if (s_wd_valid && s_wd_ready) begin
+        void'(wd_q.pop_front());
+      end
+      wd_valid_reg <= (wd_q.size() > 0) && ($urandom_range(99) >= wd_gap_pct);
+      if (wd_q.size() > 0) wd_head <= wd_q[0];
+      for (int c = 0; c < CLUSTERS; c++) begin
+        head_valid[c] <= (send_q[c].size() > 0);
+        if (send_q[c].size() > 0) head_item[c] <= send_q[c][0];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Crossbar side: responses, acknowledgements and credits
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s_rsp_credit <= '0;
+      s_ack_credit <= '0;
+    end else begin
+      if (m_rsp_valid) check_response();
+      if (m_ack_valid) check_ack();
+      for (int c = 0; c < CLUSTERS; c++) begin
+        s_rsp_credit[c] <= 1'b0;
+        s_ack_credit[c] <= 1'b0;
+        if ((rsp_credit_q[c].size() > 0) && (rsp_credit_q[c][0] <= cycle)) begin
+          void'(rsp_credit_q[c].pop_front());
+          s_rsp_credit[c] <= 1'b1;
+          rsp_held[c]--;
+        end
+        if ((ack_credit_q[c].size() > 0) && (ack_credit_q[c][0] <= cycle)) begin
+          void'(ack_credit_q[c].pop_front());
+          s_ack_credit[c] <= 1'b1;
+          ack_held[c]--;
+        end
+      end
+    end
+  end
+
+  task automatic check_response();
+    int c;
+    int key;
+    int chunk;
+    logic err;
+    logic last;
+    logic [511:0] data;
+    expect_t e;
+    c = int'(m_rsp_cluster);
+    key = key_of(
+        m_rsp_cluster,
+        m_rsp_data[`THB_XRSP_UNIT],
+        m_rsp_data[`THB_XRSP_INDEX_MSB:`THB_XRSP_INDEX_LSB]
+    );
+    chunk = int'(m_rsp_data[`THB_XRSP_BEAT_MSB:`THB_XRSP_BEAT_LSB]);
+    err = m_rsp_data[`THB_XRSP_ERR];
+    last = m_rsp_data[`THB_XRSP_LAST];
+    data = m_rsp_data[`THB_XRSP_DATA_MSB:`THB_XRSP_DATA_LSB];
+    last_progress = cycle;
+    rsp_beats++;
+    if (first_rsp_cycle == 0) first_rsp_cycle = cycle;
+    last_rsp_cycle = cycle;
+    rsp_held[c]++;
+    if (rsp_held[c] > RSP_DEPTH) $fatal(1, "MISMATCH cluster %0d response credit overrun", c);
+    rsp_credit_q[c].push_back(cycle + longint'($urandom_range(credit_delay_max)));
+    if (!expect_table.exists(key) || !expect_table[key].is_read) begin
+      $fatal(1, "MISMATCH unexpected response beat cluster %0d key %0d chunk %0d", c, key, chunk);
+    end
+    e = expect_table[key];
+    if (!e.chunks_left[chunk]) begin
+      $fatal(1, "MISMATCH response chunk %0d of %h sent twice or not asked", chunk, e.addr);
+    end
+    if (e.is_atomic) begin
+      if (!err) $fatal(1, "MISMATCH atomic to %h answered without error", e.addr);
+    end else begin
+      if (err) $fatal(1, "MISMATCH read of %h chunk %0d answered with error", e.addr, chunk);
+      if (data !== e.data[chunk*512+:512] && !host_window_ok(e, chunk, data)) begin
+        $display("case: read size %0d addr %h chunk %0d seq %0d", e.size, e.addr, chunk, e.seq);
+        for (int w = 7; w >= 0; w--) begin
+          $display("  word %0d got %h expected %h", w, data[w*64+:64], e.data[chunk*512+w*64+:64]);
+        end
+        $fatal(1, "MISMATCH read data");
+      end
+    end
+    if (last != (e.beats_left == 3'd1)) begin
+      $fatal(1, "MISMATCH last flag on chunk %0d of %h", chunk, e.addr);
+    end
+    e.chunks_left[chunk] = 1'b0;
+    e.beats_left--;
+    if (e.beats_left == 0) begin
+      expect_table.delete(key);
+      index_busy[c][m_rsp_data[`THB_XRSP_UNIT]][m_rsp_data[`THB_XRSP_INDEX_MSB:`THB_XRSP_INDEX_LSB]] = 0;
+    end else begin
+      expect_table[key] = e;
+    end
+  endtask
+
+  // A byte the host wrote after the read was accepted may hold either value
+  function automatic bit host_window_ok(expect_t e, int chunk, logic [511:0] data);
+    logic [39:0] a;
+    for (int b = 0; b < 64; b++) begin
+      a = {e.addr[39:8], 8'd0} + 40'(chunk * 64 + b);
+      if (data[b*8+:8] !== e.data[chunk*512+b*8+:8]) begin
+        if (!host_written.exists(a) || data[b*8+:8] !== image_read(a)) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic check_ack();
+    int c;
+    int key;
+    expect_t e;
+    c = int'(m_ack_cluster);
+    key = key_of(
+        m_ack_cluster,
+        m_ack_data[`THB_XACK_UNIT],
+        m_ack_data[`THB_XACK_INDEX_MSB:`THB_XACK_INDEX_LSB]
+    );
+    last_progress = cycle;
+    ack_held[c]++;
+    if (ack_held[c] > ACK_DEPTH)
+      $fatal(1, "MISMATCH cluster %0d acknowledgement credit overrun", c);
+    ack_credit_q[c].push_back(cycle + longint'($urandom_range(credit_delay_max)));
+    if (!expect_table.exists(key) || expect_table[key].is_read) begin
+      $fatal(1, "MISMATCH unexpected acknowledgement cluster %0d key %0d", c, key);
+    end
+    e = expect_table[key];
+    if (m_ack_data[`THB_XACK_ERR]) $fatal(1, "MISMATCH acknowledgement with error for %h", e.addr);
+    if (e.op == `THB_XOP_SYS_BARRIER) check_barrier(e.seq);
+    expect_table.delete(key);
+    index_busy[c][m_ack_data[`THB_XACK_UNIT]][m_ack_data[`THB_XACK_INDEX_MSB:`THB_XACK_INDEX_LSB]] = 0;
+  endtask
+
+  // ===========================================================================
+  // Initialization and watchdog checks
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n && !init_done) begin
+      if (m_req_admit != '0) $fatal(1, "MISMATCH admit before init_done");
+      if (s_wd_ready) $fatal(1, "MISMATCH write data taken before init_done");
+    end
+    if (rst_n && (expect_table.size() > 0 || head_valid != '0) &&
+        (cycle - last_progress > STALL_LIMIT)) begin
+      foreach (expect_table[k]) begin
+        $display("outstanding key %0d op %0d addr %h seq %0d", k, expect_table[k].op,
+                 expect_table[k].addr, expect_table[k].seq);
+      end
+      dump_state();
+      $fatal(1, "WATCHDOG: no progress for %0d cycles", STALL_LIMIT);
+    end
+  end
+
+  // Decide-stage trace of one block, for the log
+  always @(posedge clk) begin
+    if (rst_n && trace_line != 0 && u_dut.u_tag.d_valid_reg &&
+        (u_dut.u_tag.d_desc_reg[47:16] == trace_line[39:8] ||
+         u_dut.u_tag.d_set == trace_line[18:10])) begin
+      $display(
+          "%0t D kind %0d kill %0d entry %0d trk %0d set %0d addr %h decision %0d hit %0d way %0d victim %0d touched %b full %b mac %0d",
+          $time, u_dut.u_tag.d_op_reg[2:0], u_dut.u_tag.kill, u_dut.u_tag.d_op_reg[10:5],
+          u_dut.u_tag.d_op_reg[17:11], u_dut.u_tag.d_set, u_dut.u_tag.d_desc_reg[47:8],
+          u_dut.u_tag.u_decide.decision, u_dut.u_tag.u_decide.hit, u_dut.u_tag.u_decide.hit_way,
+          u_dut.u_tag.u_decide.victim, u_dut.u_tag.d_touched_reg, u_dut.u_tag.d_full_reg,
+          u_dut.u_tag.m_mac_valid);
+    end
+  end
+
+  // Slice state at a hang, for the log
+  task automatic dump_state();
+    for (int t = 0; t < `THB_L2_TRACKERS; t++) begin
+      if (u_dut.u_trk.state_reg[t] != 0) begin
+        $display("tracker %0d state %0d line %h na %0d lne %0d pne %0d infl %0d wwait %0d wbb %0d",
+                 t, u_dut.u_trk.state_reg[t], u_dut.u_trk.line_reg[t], u_dut.u_trk.na_reg[t],
+                 u_dut.u_trk.lne_reg[t], u_dut.u_trk.pne_reg[t], u_dut.u_trk.infl_reg[t],
+                 u_dut.u_trk.wwait_reg[t], u_dut.u_trk.wbb_reg[t]);
+      end
+    end
+    for (int e = 0; e < 64; e++) begin
+      if (u_dut.u_trk.u_pool.busy_reg[e]) begin
+        $display("entry %0d op %0d addr %h part %0d own_done %0d left %0d part_left %0d ready %0d",
+                 e, u_dut.u_trk.u_pool.desc_reg[e][2:0], u_dut.u_trk.u_pool.desc_reg[e][47:8],
+                 u_dut.u_trk.u_pool.desc_reg[e][59], u_dut.u_trk.u_pool.own_done_reg[e],
+                 u_dut.u_trk.u_pool.left_reg[e], u_dut.u_trk.u_pool.part_left_reg[e],
+                 u_dut.u_trk.u_pool.ready_reg[e]);
+      end
+    end
+    $display("wait entries free %0d, input valid %0d, kill buffer %0d", u_dut.wait_free_count,
+             u_dut.in_valid, u_dut.u_tag.kb_count_reg);
+  endtask
+
+  // ===========================================================================
+  // Stimulus tasks
+  // ===========================================================================
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  function automatic int free_index(int c, int unit);
+    int start;
+    start = $urandom_range(127);
+    for (int k = 0; k < 128; k++) begin
+      if (!index_busy[c][unit][(start+k)%128]) return (start + k) % 128;
+    end
+    return -1;
+  endfunction
+
+  // Queue one request; waits while the cluster has no free index
+  task automatic issue(int c, logic [2:0] op, logic [1:0] mtype, logic sysscope, logic [1:0] size,
+                       logic [39:0] addr, logic [2047:0] data, logic [255:0] mask);
+    item_t it;
+    int unit;
+    int index;
+    unit  = $urandom_range(1);
+    index = free_index(c, unit);
+    while ((index < 0) || (send_q[c].size() >= 6)) begin
+      @(posedge clk);
+      index = free_index(c, unit);
+    end
+    index_busy[c][unit][index] = 1'b1;
+    it = '0;
+    it.req.op = op;
+    it.req.mtype = mtype;
+    it.req.sysscope = sysscope;
+    it.req.size = size;
+    it.req.addr = addr;
+    it.req.unit = 1'(unit);
+    it.req.index = 7'(index);
+    it.req.cluster = 3'(c);
+    it.data = data;
+    it.mask = mask;
+    it.beats = 3'(beats_of(op, size));
+    send_q[c].push_back(it);
+  endtask
+
+  function automatic logic [2047:0] random_data();
+    logic [2047:0] d;
+    for (int w = 0; w < 64; w++) d[w*32+:32] = $urandom();
+    return d;
+  endfunction
+
+  // Byte mask of a write, sector by sector full, partial or empty
+  function automatic logic [255:0] random_mask(logic [1:0] size, logic [39:0] addr, int full_pct);
+    logic [255:0] m;
+    int sectors;
+    int first;
+    m = '0;
+    sectors = (size == `THB_SIZE_256) ? 8 : (size == `THB_SIZE_128) ? 4 :
+        (size == `THB_SIZE_64) ? 2 : 1;
+    first = (size == `THB_SIZE_32) ? int'(addr[5]) : 0;
+    for (int s = 0; s < sectors; s++) begin
+      int r;
+      r = $urandom_range(99);
+      if (r < full_pct) m[(first+s)*32+:32] = '1;
+      else if (r < 97) m[(first+s)*32+:32] = {$urandom(), $urandom()} & {$urandom(), $urandom()};
+    end
+    return m;
+  endfunction
+
+  task automatic write_full(int c, logic [1:0] mtype, logic [1:0] size, logic [39:0] addr);
+    issue(c, `THB_XOP_WRITE, mtype, 1'b0, size, addr, random_data(), random_mask(size, addr, 100));
+  endtask
+
+  task automatic write_partial(int c, logic [1:0] mtype, logic [1:0] size, logic [39:0] addr);
+    issue(c, `THB_XOP_WRITE, mtype, 1'b0, size, addr, random_data(), random_mask(size, addr, 0));
+  endtask
+
+  task automatic read(int c, logic [1:0] mtype, logic sysscope, logic [1:0] size,
+                      logic [39:0] addr);
+    issue(c, `THB_XOP_READ, mtype, sysscope, size, addr, '0, '0);
+  endtask
+
+  task automatic fence(int c, logic [2:0] op);
+    issue(c, op, `THB_MTYPE_AGENT, 1'b1, `THB_SIZE_64, 40'd0, '0, '0);
+  endtask
+
+  task automatic wait_idle();
+    int quiet;
+    quiet = 0;
+    while (quiet < 20) begin
+      @(posedge clk);
+      quiet++;
+      if (expect_table.size() > 0 || wd_q.size() > 0) quiet = 0;
+      for (int c = 0; c < CLUSTERS; c++) if (send_q[c].size() > 0) quiet = 0;
+    end
+  endtask
+
+  task automatic do_reset(int cycles);
+    rst_n <= 1'b0;
+    wait_cycles(cycles);
+    model_reset();
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic wait_init();
+    int n;
+    n = 0;
+    while (!init_done) begin
+      @(posedge clk);
+      n++;
+      if (n > INIT_LIMIT) $fatal(1, "MISMATCH init_done later than %0d cycles", INIT_LIMIT);
+    end
+    $display("init_done %0d cycles after reset", n);
+  endtask
+
+  // ===========================================================================
+  // Directed cases
+  // ===========================================================================
+
+  logic [8:0] set_a;
+  logic [8:0] set_b;
+
+  // Tag accesses of one set, counted at the RAM ports
+  int tag_reads;
+  int tag_writes;
+  logic [8:0] count_set;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_tag.ram_read_fire && (u_dut.u_tag.ram_read_set == count_set)) tag_reads++;
+    if (rst_n && u_dut.u_tag.ram_write_fire && (u_dut.u_tag.ram_write_set == count_set))
+      tag_writes++;
+  end
+
+  task automatic case_basic();
+    logic [39:0] a;
+    $display("case: hits and misses");
+    a = make_addr(21'h1234, set_a, 1'b0, 7'd0);
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    wait_idle();
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a);
+    write_full(2, `THB_MTYPE_AGENT, `THB_SIZE_64, a + 64);
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a + 64);
+    read(4, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_32, a + 32);
+    wait_idle();
+  endtask
+
+  task automatic case_tag_accesses();
+    logic [39:0] a;
+    int read_miss;
+    int write_miss;
+    $display("case: tag accesses per line (finding 11)");
+    a = make_addr(21'h0777, set_b, 1'b1, 7'd0);
+    count_set = set_b;
+    tag_reads = 0;
+    tag_writes = 0;
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a);
+    wait_idle();
+    read_miss = tag_reads + tag_writes;
+    a = make_addr(21'h0778, set_b, 1'b1, 7'd0);
+    tag_reads = 0;
+    tag_writes = 0;
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    wait_idle();
+    write_miss = tag_reads + tag_writes;
+    $display("tag accesses: line read miss %0d, whole-line write miss %0d (limit 3)", read_miss,
+             write_miss);
+    if (read_miss > 3 || write_miss > 3) $fatal(1, "MISMATCH more than three tag accesses");
+    count_set = 9'h1ff;
+  endtask
+
+  task automatic case_sectors();
+    logic [39:0] a;
+    $display("case: sector fills and write-allocate");
+    a = make_addr(21'h0abc, set_a, 1'b1, 7'd32);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_32, a);
+    wait_idle();
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a - 32);
+    wait_idle();
+    a = make_addr(21'h0abd, set_a, 1'b0, 7'd64);
+    write_partial(2, `THB_MTYPE_AGENT, `THB_SIZE_32, a);
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a - 64);
+    wait_idle();
+  endtask
+
+  task automatic case_merge();
+    logic [39:0] a;
+    $display("case: merges on a pending line");
+    a = make_addr(21'h0bcd, set_b, 1'b0, 7'd0);
+    u_mem.hold_channel("r", 1'b1);
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    write_partial(1, `THB_MTYPE_AGENT, `THB_SIZE_64, a);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a);
+    write_full(3, `THB_MTYPE_AGENT, `THB_SIZE_32, a + 96);
+    read(4, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a + 64);
+    issue(5, `THB_XOP_WRITE, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, {a[39:8], 8'd0}, random_data(),
+          random_mask(`THB_SIZE_256, a, 50));
+    read(6, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, {a[39:8], 8'd0});
+    wait_cycles(300);
+    u_mem.hold_channel("r", 1'b0);
+    wait_idle();
+  endtask
+
+  task automatic case_memory_types();
+    logic [39:0] a;
+    $display("case: writes and reads at every memory type");
+    a = make_addr(21'h0c01, set_a, 1'b0, 7'd0);
+    read(0, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_128, a);
+    wait_idle();
+    write_partial(1, `THB_MTYPE_SYSTEM, `THB_SIZE_64, a);
+    read(2, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_64, a);
+    read(3, `THB_MTYPE_SYSTEM, 1'b1, `THB_SIZE_64, a);
+    a = make_addr(21'h0c02, set_a, 1'b1, 7'd0);
+    write_partial(4, `THB_MTYPE_SYSTEM, `THB_SIZE_128, a);
+    read(5, `THB_MTYPE_SYSTEM, 1'b1, `THB_SIZE_32, a + 32);
+    a = make_addr(21'h0c03, set_a, 1'b0, 7'd0);
+    read(6, `THB_MTYPE_UNCACHED, 1'b0, `THB_SIZE_64, a);
+    write_partial(7, `THB_MTYPE_UNCACHED, `THB_SIZE_64, a);
+    read(0, `THB_MTYPE_UNCACHED, 1'b0, `THB_SIZE_64, a);
+    write_full(1, `THB_MTYPE_UNCACHED, `THB_SIZE_256, {a[39:8], 8'd0});
+    read(2, `THB_MTYPE_UNCACHED, 1'b0, `THB_SIZE_256, {a[39:8], 8'd0});
+    issue(3, `THB_XOP_ATOMIC, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a, '0, '0);
+    fence(4, `THB_XOP_SYS_BARRIER);
+    wait_idle();
+  endtask
+
+  task automatic case_evictions();
+    logic [39:0] a;
+    $display("case: dirty evictions");
+    for (int t = 0; t < 20; t++) begin
+      a = make_addr(21'h1000 + 21'(t), set_b, t[0], 7'd0);
+      if (t % 3 == 0) write_partial(t % 8, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+      else write_full(t % 8, `THB_MTYPE_AGENT, `THB_SIZE_64, a);
+    end
+    wait_idle();
+    for (int t = 0; t < 20; t++) begin
+      a = make_addr(21'h1000 + 21'(t), set_b, t[0], 7'd0);
+      read((t + 3) % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a);
+    end
+    wait_idle();
+  endtask
+
+  // Finding 1: a dirty victim under a nearly full WBB, read again at once
+  // while the write-back cannot reach memory
+  task automatic case_wbb_full();
+    logic [39:0] v;
+    logic [39:0] a;
+    int room;
+    $display("case: dirty eviction under a full write-back buffer (finding 1)");
+    v = make_addr(21'h1500, 9'd77, 1'b0, 7'd0);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, v);
+    wait_idle();
+    for (int t = 1; t < 16; t++) begin
+      write_full(t % 8, `THB_MTYPE_AGENT, `THB_SIZE_128, make_addr(
+                 21'h1500 + 21'(t), 9'd77, 1'b0, 7'd0));
+    end
+    wait_idle();
+    u_mem.hold_channel("aw", 1'b1);
+    room = int'(u_dut.u_mif.m_wbb_room_data);
+    for (int i = 0; i < room - 6; i++) begin
+      a = make_addr(21'h1600 + 21'(i), 9'(i), 1'b0, 7'd0);
+      if (mtype_of(a) == `THB_MTYPE_UNCACHED)
+        write_full(i % 8, `THB_MTYPE_UNCACHED, `THB_SIZE_64, a);
+      else write_full(i % 8, `THB_MTYPE_SYSTEM, `THB_SIZE_64, a);
+    end
+    wait_cycles(200);
+    write_full(3, `THB_MTYPE_AGENT, `THB_SIZE_128, make_addr(21'h1510, 9'd77, 1'b0, 7'd0));
+    read(4, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, v);
+    read(5, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, v);
+    wait_cycles(400);
+    u_mem.hold_channel("aw", 1'b0);
+    wait_idle();
+  endtask
+
+  // Finding 8: seventeen misses to one set while every fill is held
+  task automatic case_seventeen();
+    logic [39:0] a;
+    $display("case: seventeen misses to one set (finding 8)");
+    u_mem.hold_channel("r", 1'b1);
+    for (int t = 0; t < 17; t++) begin
+      a = make_addr(21'h2000 + 21'(t), set_a, 1'b1, 7'd0);
+      read(t % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    end
+    a = make_addr(21'h2000 + 21'd16, set_a, 1'b1, 7'd0);
+    write_partial(1, `THB_MTYPE_AGENT, `THB_SIZE_64, a);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a);
+    a = make_addr(21'h2000 + 21'd3, set_a, 1'b1, 7'd0);
+    write_partial(3, `THB_MTYPE_AGENT, `THB_SIZE_64, a);
+    a = make_addr(21'h2100, set_a, 1'b0, 7'd0);
+    write_full(4, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    read(5, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    wait_cycles(400);
+    u_mem.hold_channel("r", 1'b0);
+    wait_idle();
+  endtask
+
+  // Finding 3: two system acquires with a system-coherent fill in flight
+  task automatic case_two_acquires();
+    logic [39:0] a;
+    longint done;
+    $display("case: two system acquires with a held system-coherent fill (finding 3)");
+    a = make_addr(21'h3000, set_b, 1'b0, 7'd0);
+    u_mem.inject_stall(a, 1'b0, 1, 600);
+    read(0, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_64, a);
+    wait_cycles(50);
+    fence(1, `THB_XOP_SYS_ACQUIRE);
+    wait_cycles(30);
+    fence(2, `THB_XOP_SYS_ACQUIRE);
+    wait_cycles(30);
+    read(3, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_64, a);
+    done = u_mem.reads_done;
+    while (u_mem.reads_done == done) @(posedge clk);
+    for (int i = 0; i < 64; i++) begin
+      logic [7:0] value;
+      value = 8'($urandom());
+      u_mem.backdoor_write(a + 40'(i), value);
+      image[a+40'(i)] = value;
+      host_written[a+40'(i)] = 1'b1;
+    end
+    while (expect_table.size() > 0) @(posedge clk);
+    read(4, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_64, a);
+    wait_idle();
+  endtask
+
+  // Single-bit tag error: the operation is killed, the entry corrected and
+  // replayed, and one corrected event is reported
+  int tag_events;
+  always @(posedge clk) begin
+    if (rst_n && m_evt_valid && m_evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] == `THB_EVT_L2_TAG &&
+        m_evt_data[`THB_EVT_SEV] == `THB_EVT_SEV_CORRECTED) begin
+      tag_events++;
+    end
+  end
+
+  task automatic case_tag_ecc();
+    logic [39:0] a;
+    int events_before;
+    $display("case: single-bit tag error, correction and replay");
+    // Set 240 sits in bank 0, row 60, and a fresh set fills way 0 first
+    a = make_addr(21'h6000, 9'd240, 1'b0, 7'd0);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    wait_idle();
+    events_before = tag_events;
+    u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[60][5] =
+        !u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[60][5];
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a + 64);
+    wait_idle();
+    if (tag_events != events_before + 1) begin
+      $fatal(1, "MISMATCH %0d corrected tag events, expected 1", tag_events - events_before);
+    end
+  endtask
+
+  // ===========================================================================
+  // Random traffic
+  // ===========================================================================
+
+  logic [ 8:0] pool_set[ 4];
+  logic [20:0] pool_tag[24];
+
+  task automatic random_traffic(int count, int reset_at);
+    logic [39:0] a;
+    logic [1:0] size;
+    logic [1:0] mtype;
+    int r;
+    int c;
+    for (int n = 0; n < count; n++) begin
+      if (n == reset_at) begin
+        wait_cycles($urandom_range(40));
+        $display("reset in mid-traffic after %0d requests", n);
+        do_reset(3 + $urandom_range(5));
+        read(c, mtype_of(a), 1'b0, `THB_SIZE_64, {a[39:6], 6'd0});
+        wait_init();
+      end
+      c = $urandom_range(CLUSTERS - 1);
+      r = $urandom_range(3);
+      size = (r == 0) ? `THB_SIZE_32 : (r == 1) ? `THB_SIZE_64 : (r == 2) ? `THB_SIZE_128 :
+          `THB_SIZE_256;
+      if ($urandom_range(99) < 50) size = `THB_SIZE_64;
+      a = make_addr(pool_tag[$urandom_range(23)], pool_set[$urandom_range(3)], 1'($urandom()),
+                    7'($urandom()));
+      case (size)
+        `THB_SIZE_32: a[4:0] = 5'd0;
+        `THB_SIZE_64: a[5:0] = 6'd0;
+        `THB_SIZE_128: a[6:0] = 7'd0;
+        default: a[7:0] = 8'd0;
+      endcase
+      mtype = mtype_of(a);
+      r = $urandom_range(99);
+      if (r < 1) issue(c, `THB_XOP_ATOMIC, mtype, 1'b0, `THB_SIZE_64, {a[39:6], 6'd0}, '0, '0);
+      else if (r < 3) fence(c, `THB_XOP_SYS_BARRIER);
+      else if (r < 4) fence(c, `THB_XOP_SYS_ACQUIRE);
+      else if (r < 52)
+        read(c, mtype, (mtype == `THB_MTYPE_SYSTEM) && ($urandom_range(1) == 1), size, a);
+      else begin
+        issue(c, `THB_XOP_WRITE, mtype, 1'b0, size, a, random_data(), random_mask(size, a, 60));
+      end
+      if ($urandom_range(99) < 3) wait_cycles($urandom_range(60));
+    end
+    wait_idle();
+  endtask
+
+  // Every agent-coherent line of the pool read back, memory checked by a barrier
+  task automatic final_check();
+    logic [39:0] a;
+    $display("case: final read-back");
+    for (int s = 0; s < 4; s++) begin
+      for (int t = 0; t < 24; t++) begin
+        for (int h = 0; h < 2; h++) begin
+          a = make_addr(pool_tag[t], pool_set[s], 1'(h), 7'd0);
+          read((s + t) % 8, mtype_of(a), 1'b0, `THB_SIZE_128, a);
+        end
+      end
+    end
+    for (int c = 0; c < CLUSTERS; c++) fence(c, `THB_XOP_SYS_BARRIER);
+    wait_idle();
+  endtask
+
+  // ===========================================================================
+  // Hit bandwidth
+  // ===========================================================================
+
+  task automatic hit_bandwidth();
+    logic [39:0] lines[32];
+    longint beats0;
+    real bandwidth;
+    $display("case: hit bandwidth");
+    for (int i = 0; i < 32; i++) begin
+      lines[i] = make_addr(21'h5000 + 21'(i), 9'(100 + i), 1'($urandom()), 7'd0);
+      read(i % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, lines[i]);
+    end
+    wait_idle();
+    credit_delay_max = 1;
+    wd_gap_pct = 0;
+    beats0 = rsp_beats;
+    first_rsp_cycle = 0;
+    fork
+      for (int c = 0; c < CLUSTERS; c++) begin
+        automatic int cc = c;
+        fork
+          for (int n = 0; n < 200; n++) begin
+            read(cc, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, lines[$urandom_range(31
+                 )] + 40'(64 * $urandom_range(1)));
+          end
+        join_none
+      end
+    join
+    wait fork;
+    wait_idle();
+    bandwidth = 64.0 * real'(rsp_beats - beats0) / real'(last_rsp_cycle - first_rsp_cycle + 1);
+    $display("hit bandwidth: %0.1f bytes a cycle over %0d beats (target 64)", bandwidth,
+             rsp_beats - beats0);
+    credit_delay_max = 4;
+    wd_gap_pct = 10;
+  endtask
+
+  // ===========================================================================
+  // Main sequence
+  // ===========================================================================
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("trace=%h", trace_line));
+    void'($urandom(seed));
+    count_set = 9'h1ff;
+    for (int s = 0; s < 4; s++) pool_set[s] = 9'($urandom());
+    for (int t = 0; t < 24; t++) pool_tag[t] = 21'($urandom());
+    set_a = 9'd17;
+    set_b = 9'd300;
+    u_mem.set_backpressure(90, 90, 90, 90, 90);
+    for (int c = 0; c < CLUSTERS; c++) begin
+      rsp_held[c] = 0;
+      ack_held[c] = 0;
+    end
+
+    // Reset with a request waiting for the first admitted cycle
+    do_reset(5);
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, make_addr(21'h42, 9'd5, 1'b0, 7'd0));
+    wait_init();
+    wait_idle();
+
+    case_basic();
+    case_tag_accesses();
+    case_sectors();
+    case_merge();
+    case_memory_types();
+    case_evictions();
+    case_seventeen();
+    case_wbb_full();
+    case_two_acquires();
+    case_cases_from_model();
+    case_tag_ecc();
+
+    $display("case: random traffic with reset");
+    random_traffic(1500, (seed % 2 == 1) ? 700 : -1);
+    random_traffic(1500, -1);
+    final_check();
+    hit_bandwidth();
+
+    $display("requests accepted %0d, response beats %0d", accepted, rsp_beats);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #4000000;
+    $fatal(1, "WATCHDOG: run exceeded its cycle budget");
+  end
+
+  // ===========================================================================
+  // Counterexamples of the tag-pipeline model, on a 16-way set
+  // ===========================================================================
+
+  function automatic logic [39:0] case_line(int n, logic [8:0] set);
+    return make_addr(21'h4000 + 21'(n), set, 1'b0, 7'd0);
+  endfunction
+
+  // Fills the set with lines whose reads stay in memory for a while
+  task automatic hold_ways(int count, logic [8:0] set, int first, int cycles);
+    for (int n = 0; n < count; n++) begin
+      u_mem.inject_stall(case_line(first + n, set), 1'b0, 1, cycles);
+      read(3 + n % 5, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, case_line(first + n, set));
+    end
+  endtask
+
+  task automatic wait_read_done();
+    longint done;
+    done = u_mem.reads_done;
+    while (u_mem.reads_done == done) @(posedge clk);
+  endtask
+
+  task automatic case_cases_from_model();
+    logic [39:0] a;
+    logic [39:0] b;
+    logic [39:0] c;
+    logic [ 8:0] set;
+
+    $display("case: l2tag_fill_merge");
+    set = 9'd40;
+    a   = case_line(0, set);
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    wait_read_done();
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a);
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a);
+    wait_idle();
+
+    $display("case: l2tag_no_way_parks");
+    set = 9'd41;
+    hold_ways(14, set, 10, 400);
+    a = case_line(0, set);
+    b = case_line(1, set);
+    c = case_line(2, set);
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a);
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, b);
+    wait_cycles(2);
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, c);
+    wait_idle();
+
+    // The store must reach decide between the fill of A and the replay of
+    // the parked load, so the case runs over a range of delays
+    $display("case: l2tag_park_behind");
+    for (int delay = 0; delay < 24; delay += 2) begin
+      set = 9'(200 + delay);
+      hold_ways(14, set, 30, 300);
+      a = case_line(0, set);
+      b = case_line(1, set);
+      c = case_line(2, set);
+      u_mem.inject_stall(a, 1'b0, 1, 20);
+      u_mem.inject_stall(b, 1'b0, 1, 24);
+      wait_cycles(40);
+      read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a);
+      wait_cycles(4);
+      read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, b);
+      wait_cycles(4);
+      read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, c);
+      wait_read_done();
+      wait_cycles(delay);
+      write_full(2, `THB_MTYPE_AGENT, `THB_SIZE_128, c);
+      wait_idle();
+    end
+
+    $display("case: l2tag_uncached_read_visible");
+    set = 9'd43;
+    for (int same = 0; same < 2; same++) begin
+      a = make_addr(21'h4100 + 21'(same), set, 1'b0, 7'd0);
+      u_mem.inject_stall(a, 1'b0, 1, 200);
+      read(0, `THB_MTYPE_UNCACHED, 1'b0, `THB_SIZE_64, a);
+      wait_cycles(2);
+      write_full(same == 1 ? 0 : 1, `THB_MTYPE_UNCACHED, `THB_SIZE_64, a);
+      wait_idle();
+      fence(2, `THB_XOP_SYS_BARRIER);
+      wait_idle();
+    end
+
+    $display("case: l2tag_uncached_write_wbb_match");
+    set = 9'd45;
+    a   = make_addr(21'h4200, set, 1'b0, 7'd0);
+    u_mem.hold_channel("aw", 1'b1);
+    write_full(0, `THB_MTYPE_UNCACHED, `THB_SIZE_64, a);
+    wait_cycles(1);
+    read(0, `THB_MTYPE_UNCACHED, 1'b0, `THB_SIZE_64, a);
+    wait_cycles(300);
+    u_mem.hold_channel("aw", 1'b0);
+    wait_idle();
+
+    $display("case: l2tag_victim_wbb_match");
+    set = 9'd44;
+    a   = case_line(0, set);
+    b   = case_line(1, set);
+    c   = case_line(2, set);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, c);
+    wait_idle();
+    for (int n = 0; n < 14; n++) begin
+      read(n % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, case_line(50 + n, set));
+      wait_idle();
+    end
+    write_full(1, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    wait_idle();
+    u_mem.hold_channel("aw", 1'b1);
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, b);
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, c);
+    wait_cycles(400);
+    u_mem.hold_channel("aw", 1'b0);
+    wait_idle();
+  endtask
+
+endmodule

@@ -1,0 +1,6 @@
+-f rtl/l2_slice.f
+-f dv/checkers/common.f
+dv/checkers/thb_l2_tag_chk.sv
+dv/checkers/thb_l2_trk_chk.sv
+dv/common/thb_axi_mem.sv
+dv/unit/l2_slice/tb_l2_slice.sv

@@ -1,0 +1,385 @@
+// =============================================================================
+// thb_l2_dq.v : L2 slice data command engine
+// =============================================================================
+
+`include "thb_defs.vh"
+`include "l2/thb_l2_fields.vh"
+
+module thb_l2_dq #(
+    parameter DEST_W    = `THB_L2_DEST_W,
+    parameter MAC_DEPTH = 8
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    // Macros from the decide stage
+    input  wire                       s_mac_valid,
+    input  wire [     `THB_MAC_W-1:0] s_mac_data,
+    output wire [                3:0] mac_count,
+    // Fill writes
+    input  wire                       s_fill_valid,
+    output wire                       s_fill_ready,
+    input  wire [      `THB_FW_W-1:0] s_fill_data,
+    // Wait-data RAM write port
+    input  wire                       land_valid,
+    input  wire [ `THB_L2_WAIT_W-1:0] land_entry,
+    input  wire                       land_slot,
+    input  wire [`THB_L2_WDATA_W-1:0] land_data,
+    // Data array command
+    output wire                       m_cmd_valid,
+    input  wire                       m_cmd_ready,
+    output wire                       m_cmd_write,
+    output wire [  `THB_L2_SET_W-1:0] m_cmd_set,
+    output wire [  `THB_L2_WAY_W-1:0] m_cmd_way,
+    output wire                       m_cmd_half,
+    output wire [    `THB_MASK_W-1:0] m_cmd_mask,
+    output wire [    `THB_BEAT_W-1:0] m_cmd_data,
+    output wire [         DEST_W-1:0] m_cmd_dest,
+    output wire                       m_cmd_pair,
+    // Array read data, eviction beats only
+    input  wire                       s_rd_valid,
+    input  wire [    `THB_BEAT_W-1:0] s_rd_data,
+    input  wire [         DEST_W-1:0] s_rd_dest,
+    input  wire                       s_rd_half,
+    input  wire [  `THB_POISON_W-1:0] s_rd_word_double,
+    // Write-back buffer data
+    output wire                       m_wbb_valid,
+    output wire [  `THB_L2_WBB_W-1:0] m_wbb_id,
+    output wire                       m_wbb_half,
+    output wire [    `THB_BEAT_W-1:0] m_wbb_data,
+    output wire [    `THB_MASK_W-1:0] m_wbb_mask,
+    output wire [  `THB_POISON_W-1:0] m_wbb_poison,
+    output wire                       m_wbb_last,
+    // Completions
+    output wire                       start_valid,
+    output wire [  `THB_L2_TRK_W-1:0] start_trk,
+    output wire                       fill_done_valid,
+    output wire [  `THB_L2_TRK_W-1:0] fill_done_trk,
+    output wire                       wdone_valid,
+    output wire [ `THB_L2_WAIT_W-1:0] wdone_entry
+);
+
+  localparam MAC_W = `THB_MAC_W;
+  localparam FW_W = `THB_FW_W;
+  localparam WAIT_W = `THB_L2_WAIT_W;
+  localparam WDATA_W = `THB_L2_WDATA_W;
+  localparam BEAT_W = `THB_BEAT_W;
+  localparam MASK_W = `THB_MASK_W;
+  localparam WBB_W = `THB_L2_WBB_W;
+  localparam POISON_W = `THB_POISON_W;
+  localparam SECTOR_BYTES = `THB_SECTOR_BYTES;
+
+  // Micro-command steps of one macro
+  localparam STEP_EV0 = 0;
+  localparam STEP_EV1 = 1;
+  localparam STEP_ACC0 = 2;
+  localparam STEP_ACC1 = 3;
+
+  // ===========================================================================
+  // Queues
+  // ===========================================================================
+
+  wire             mac_valid;
+  wire [MAC_W-1:0] mac;
+  wire             mac_pop;
+  wire             fill_valid;
+  wire [ FW_W-1:0] fill;
+  wire             fill_pop;
+  wire             mac_push_ready;
+
+  thb_fifo #(
+      .WIDTH(MAC_W),
+      .DEPTH(MAC_DEPTH)
+  ) u_mac_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_mac_valid),
+      .s_ready(mac_push_ready),
+      .s_data (s_mac_data),
+      .m_valid(mac_valid),
+      .m_ready(mac_pop),
+      .m_data (mac),
+      .count  (mac_count)
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  thb_fifo #(
+      .WIDTH(FW_W),
+      .DEPTH(2)
+  ) u_fill_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_fill_valid),
+      .s_ready(s_fill_ready),
+      .s_data (s_fill_data),
+      .m_valid(fill_valid),
+      .m_ready(fill_pop),
+      .m_data (fill),
+      .count  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ===========================================================================
+  // Wait-data RAM
+  // ===========================================================================
+
+  wire               ram_rd_en;
+  wire [   WAIT_W:0] ram_rd_addr;
+  wire [WDATA_W-1:0] ram_rd_data;
+
+  thb_ram_1r1w #(
+      .WIDTH(WDATA_W),
+      .DEPTH(2 * `THB_L2_WAITS)
+  ) u_wait_data (
+      .clk    (clk),
+      .wr_en  (land_valid),
+      .wr_addr({land_entry, land_slot}),
+      .wr_data(land_data),
+      .rd_en  (ram_rd_en),
+      .rd_addr(ram_rd_addr),
+      .rd_data(ram_rd_data)
+  );
+
+  // ===========================================================================
+  // E1: macro expansion
+  // ===========================================================================
+
+  reg  [3:0] steps_reg;
+  reg        steps_loaded_reg;
+  wire [3:0] steps_init;
+  wire [3:0] steps;
+  wire       advance;
+  wire       e1_from_fill;
+  wire       e1_from_mac;
+  wire       e1_valid;
+  reg  [1:0] step;
+  wire [3:0] steps_left;
+  wire       mac_ev;
+  wire       mac_rd;
+  wire       mac_wr;
+  wire [1:0] mac_ev_half;
+  wire [1:0] mac_half;
+
+  assign mac_ev = mac[`THB_MAC_EV];
+  assign mac_rd = mac[`THB_MAC_RD];
+  assign mac_wr = mac[`THB_MAC_WR];
+  assign mac_ev_half = mac[`THB_MAC_EV_HALF_MSB:`THB_MAC_EV_HALF_LSB];
+  assign mac_half = mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB];
+  assign steps_init = {(mac_rd || mac_wr) ? mac_half : 2'b00, mac_ev ? mac_ev_half : 2'b00};
+  assign steps = steps_loaded_reg ? steps_reg : steps_init;
+
+  always @(*) begin
+    step = 2'd0;
+    if (steps[STEP_EV0]) step = STEP_EV0[1:0];
+    else if (steps[STEP_EV1]) step = STEP_EV1[1:0];
+    else if (steps[STEP_ACC0]) step = STEP_ACC0[1:0];
+    else step = STEP_ACC1[1:0];
+  end
+
+  assign steps_left = steps & ~(4'b0001 << step);
+
+  // Fill beats first, except inside a macro, so the two halves of an
+  // eviction stay adjacent as the data array requires of a pair. A macro with
+  // nothing left to issue retires at once.
+  wire mac_first;
+
+  assign mac_first = steps_loaded_reg || !fill_valid;
+  assign e1_from_fill = fill_valid && !steps_loaded_reg;
+  assign e1_from_mac = mac_first && mac_valid && (steps != 4'd0);
+  assign e1_valid = e1_from_fill || e1_from_mac;
+  assign fill_pop = e1_from_fill && advance;
+  assign mac_pop = mac_valid && mac_first && ((steps == 4'd0) || (advance && (steps_left == 4'd0)));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      steps_reg        <= 4'd0;
+      steps_loaded_reg <= 1'b0;
+    end else if (mac_pop) begin
+      steps_loaded_reg <= 1'b0;
+    end else if (e1_from_mac && advance) begin
+      steps_reg        <= steps_left;
+      steps_loaded_reg <= 1'b1;
+    end
+  end
+
+  // Macro retire notifications
+  assign start_valid = mac_pop && mac[`THB_MAC_START];
+  assign start_trk   = mac[`THB_MAC_TRK_MSB:`THB_MAC_TRK_LSB];
+  assign wdone_valid = mac_pop && mac_wr;
+  assign wdone_entry = mac[`THB_MAC_ENTRY_MSB:`THB_MAC_ENTRY_LSB];
+
+  // Micro-command fields
+  wire                step_ev;
+  wire                step_half;
+  wire                step_last_half;
+  wire [         3:0] sect;
+  wire [  MASK_W-1:0] sect_mask;
+  wire [  MASK_W-1:0] ev_mask;
+  wire [POISON_W-1:0] ev_poison;
+  wire [  DEST_W-1:0] ev_dest;
+  wire [  DEST_W-1:0] rd_dest;
+  wire [         1:0] ev_dirty_half;
+  wire [         1:0] ev_pois_half;
+
+  assign step_ev = (step == STEP_EV0[1:0]) || (step == STEP_EV1[1:0]);
+  assign step_half = step[0];
+  assign step_last_half = step_ev ? !(step == STEP_EV0[1:0] && mac_ev_half[1]) :
+      !(step == STEP_ACC0[1:0] && mac_half[1]);
+  assign sect = mac[`THB_MAC_SECT_MSB:`THB_MAC_SECT_LSB];
+  assign sect_mask = step_half ? {{SECTOR_BYTES{sect[3]}}, {SECTOR_BYTES{sect[2]}}} :
+      {{SECTOR_BYTES{sect[1]}}, {SECTOR_BYTES{sect[0]}}};
+  assign ev_dirty_half = step_half ? mac[`THB_MAC_EV_DIRTY_LSB+3:`THB_MAC_EV_DIRTY_LSB+2] :
+      mac[`THB_MAC_EV_DIRTY_LSB+1:`THB_MAC_EV_DIRTY_LSB];
+  assign ev_pois_half = step_half ? mac[`THB_MAC_EV_POIS_LSB+3:`THB_MAC_EV_POIS_LSB+2] :
+      mac[`THB_MAC_EV_POIS_LSB+1:`THB_MAC_EV_POIS_LSB];
+
+  generate
+    if (1) begin : gen_dest
+      reg [DEST_W-1:0] evd;
+      reg [DEST_W-1:0] rdd;
+      always @(*) begin
+        evd = {DEST_W{1'b0}};
+        evd[`THB_DEST_EVICT] = 1'b1;
+        evd[`THB_DEST_WBB_MSB:`THB_DEST_WBB_LSB] = mac[`THB_MAC_EV_WBB_MSB:`THB_MAC_EV_WBB_LSB];
+        evd[`THB_DEST_LAST] = step_last_half;
+        evd[`THB_DEST_DIRTY_MSB:`THB_DEST_DIRTY_LSB] = ev_dirty_half;
+        evd[`THB_DEST_POIS_MSB:`THB_DEST_POIS_LSB] = ev_pois_half;
+        rdd = {DEST_W{1'b0}};
+        rdd[`THB_DEST_ENTRY_MSB:`THB_DEST_ENTRY_LSB] = mac[`THB_MAC_ENTRY_MSB:`THB_MAC_ENTRY_LSB];
+        rdd[`THB_DEST_ERR] = mac[`THB_MAC_ERR];
+      end
+      assign ev_dest = evd;
+      assign rd_dest = rdd;
+    end
+  endgenerate
+
+  assign ev_mask   = sect_mask;
+  assign ev_poison = {POISON_W{1'b0}};
+
+  // ===========================================================================
+  // E2: issue to the data array and the WBB
+  // ===========================================================================
+
+  reg                      e2_valid_reg;
+  reg                      e2_arr_reg;
+  reg                      e2_wbb_reg;
+  reg                      e2_write_reg;
+  reg                      e2_from_ram_reg;
+  reg  [`THB_L2_SET_W-1:0] e2_set_reg;
+  reg  [`THB_L2_WAY_W-1:0] e2_way_reg;
+  reg                      e2_half_reg;
+  reg  [       MASK_W-1:0] e2_filter_reg;
+  reg  [       BEAT_W-1:0] e2_data_reg;
+  reg  [       MASK_W-1:0] e2_mask_reg;
+  reg  [       DEST_W-1:0] e2_dest_reg;
+  reg  [        WBB_W-1:0] e2_wbb_id_reg;
+  reg                      e2_wbb_last_reg;
+  reg                      e2_fill_last_reg;
+  reg                      e2_pair_reg;
+  reg  [`THB_L2_TRK_W-1:0] e2_trk_reg;
+  wire                     evict_beat;
+  wire                     arr_done;
+  wire                     wbb_done;
+  wire                     e2_done;
+  wire [       BEAT_W-1:0] e2_data;
+  wire [       MASK_W-1:0] e2_mask;
+  wire [     POISON_W-1:0] e2_poison;
+
+  assign evict_beat = s_rd_valid && s_rd_dest[`THB_DEST_EVICT];
+  assign arr_done = !e2_arr_reg || m_cmd_ready;
+  assign wbb_done = !e2_wbb_reg || !evict_beat;
+  assign e2_done = e2_valid_reg && arr_done && wbb_done;
+  assign advance = e1_valid && (!e2_valid_reg || e2_done);
+
+  // The RAM row is read as the command moves into E2
+  assign ram_rd_en = advance && e1_from_mac && !step_ev && mac_wr;
+  assign ram_rd_addr = {mac[`THB_MAC_ENTRY_MSB:`THB_MAC_ENTRY_LSB], step_half};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      e2_valid_reg <= 1'b0;
+      e2_arr_reg   <= 1'b0;
+      e2_wbb_reg   <= 1'b0;
+    end else if (advance) begin
+      e2_valid_reg <= 1'b1;
+      e2_arr_reg   <= e1_from_fill || step_ev || mac_rd || mac[`THB_MAC_ARRAY];
+      e2_wbb_reg   <= e1_from_mac && !step_ev && mac_wr && mac[`THB_MAC_WBB];
+    end else begin
+      if (e2_done) begin
+        e2_valid_reg <= 1'b0;
+      end
+      if (m_cmd_ready) begin
+        e2_arr_reg <= 1'b0;
+      end
+      if (!evict_beat) begin
+        e2_wbb_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      e2_write_reg <= e1_from_fill || (!step_ev && mac_wr);
+      e2_from_ram_reg <= !e1_from_fill && !step_ev && mac_wr;
+      e2_set_reg       <= e1_from_fill ? fill[`THB_FW_SET_MSB:`THB_FW_SET_LSB] :
+          mac[`THB_MAC_SET_MSB:`THB_MAC_SET_LSB];
+      e2_way_reg       <= e1_from_fill ? fill[`THB_FW_WAY_MSB:`THB_FW_WAY_LSB] :
+          (step_ev ? mac[`THB_MAC_EV_WAY_MSB:`THB_MAC_EV_WAY_LSB] :
+           mac[`THB_MAC_WAY_MSB:`THB_MAC_WAY_LSB]);
+      e2_half_reg <= e1_from_fill ? fill[`THB_FW_HALF] : step_half;
+      e2_filter_reg <= step_ev ? ev_mask : sect_mask;
+      e2_data_reg <= fill[`THB_FW_DATA_MSB:`THB_FW_DATA_LSB];
+      e2_mask_reg <= fill[`THB_FW_MASK_MSB:`THB_FW_MASK_LSB];
+      e2_dest_reg <= step_ev ? ev_dest : rd_dest;
+      e2_wbb_id_reg <= mac[`THB_MAC_WBB_MSB:`THB_MAC_WBB_LSB];
+      e2_wbb_last_reg <= step_last_half;
+      e2_fill_last_reg <= e1_from_fill && fill[`THB_FW_LAST];
+      e2_pair_reg <= e1_from_mac && (step == STEP_EV0[1:0]) && mac_ev_half[1];
+      e2_trk_reg <= fill[`THB_FW_TRK_MSB:`THB_FW_TRK_LSB];
+    end
+  end
+
+  assign e2_data = e2_from_ram_reg ? ram_rd_data[BEAT_W-1:0] : e2_data_reg;
+  assign e2_mask = e2_from_ram_reg ? ram_rd_data[BEAT_W+MASK_W-1:BEAT_W] : e2_mask_reg;
+  assign e2_poison = ram_rd_data[WDATA_W-1:BEAT_W+MASK_W];
+
+  assign m_cmd_valid = e2_valid_reg && e2_arr_reg;
+  assign m_cmd_write = e2_write_reg;
+  assign m_cmd_set = e2_set_reg;
+  assign m_cmd_way = e2_way_reg;
+  assign m_cmd_half = e2_half_reg;
+  assign m_cmd_mask = e2_from_ram_reg ? (e2_mask & e2_filter_reg) : e2_mask;
+  assign m_cmd_data = e2_data;
+  assign m_cmd_dest = e2_dest_reg;
+  assign m_cmd_pair = e2_pair_reg;
+
+  // A fill's last beat is reported once it is in the data array's queue
+  assign fill_done_valid = e2_done && e2_fill_last_reg;
+  assign fill_done_trk = e2_trk_reg;
+
+  // ===========================================================================
+  // Write-back buffer data
+  // ===========================================================================
+
+  wire [  MASK_W-1:0] evict_mask;
+  wire [POISON_W-1:0] evict_poison;
+  wire [         1:0] evict_dirty;
+  wire [         1:0] evict_pois;
+
+  assign evict_dirty = s_rd_dest[`THB_DEST_DIRTY_MSB:`THB_DEST_DIRTY_LSB];
+  assign evict_pois = s_rd_dest[`THB_DEST_POIS_MSB:`THB_DEST_POIS_LSB];
+  assign evict_mask = {{SECTOR_BYTES{evict_dirty[1]}}, {SECTOR_BYTES{evict_dirty[0]}}};
+  assign evict_poison = ({{4{evict_pois[1]}}, {4{evict_pois[0]}}} | s_rd_word_double) &
+      {{4{evict_dirty[1]}}, {4{evict_dirty[0]}}};
+
+  assign m_wbb_valid = evict_beat || (e2_valid_reg && e2_wbb_reg);
+  assign m_wbb_id = evict_beat ? s_rd_dest[`THB_DEST_WBB_MSB:`THB_DEST_WBB_LSB] : e2_wbb_id_reg;
+  assign m_wbb_half = evict_beat ? s_rd_half : e2_half_reg;
+  assign m_wbb_data = evict_beat ? s_rd_data : e2_data;
+  assign m_wbb_mask = evict_beat ? evict_mask : e2_mask;
+  assign m_wbb_poison = evict_beat ? evict_poison : e2_poison;
+  assign m_wbb_last = evict_beat ? s_rd_dest[`THB_DEST_LAST] : e2_wbb_last_reg;
+
+  wire unused_ok;
+  assign unused_ok = &{1'b0, mac_push_ready, ev_poison, s_rd_dest};
+
+endmodule

@@ -1,0 +1,173 @@
+// =============================================================================
+// thb_l2_fields.vh : L2 slice internal field layouts
+// =============================================================================
+
+`ifndef THB_L2_FIELDS_VH
+`define THB_L2_FIELDS_VH
+
+// =============================================================================
+// Sizes
+// =============================================================================
+
+`define THB_L2_WAITS          64
+`define THB_L2_WAIT_W         6
+`define THB_L2_NA_ENTRIES     16
+`define THB_L2_DEST_W         16
+`define THB_L2_SETWORD_W      23
+`define THB_L2_SETWORD_CHECK  6
+`define THB_L2_LRU_W          15
+`define THB_L2_WDATA_W        584
+
+// =============================================================================
+// Wait entry descriptor, written at admission
+// =============================================================================
+
+`define THB_WD_OP_LSB         0
+`define THB_WD_OP_MSB         2
+`define THB_WD_MTYPE_LSB      3
+`define THB_WD_MTYPE_MSB      4
+`define THB_WD_SYSSCOPE       5
+`define THB_WD_SIZE_LSB       6
+`define THB_WD_SIZE_MSB       7
+`define THB_WD_ADDR_LSB       8
+`define THB_WD_ADDR_MSB       47
+`define THB_WD_UNIT           48
+`define THB_WD_INDEX_LSB      49
+`define THB_WD_INDEX_MSB      55
+`define THB_WD_CLUSTER_LSB    56
+`define THB_WD_CLUSTER_MSB    58
+`define THB_WD_PART           59
+`define THB_WD_PRIMARY_LSB    60
+`define THB_WD_PRIMARY_MSB    65
+`define THB_WD_W              66
+
+// =============================================================================
+// Data macro, decide stage to data engine
+// =============================================================================
+
+`define THB_MAC_SET_LSB       0
+`define THB_MAC_SET_MSB       8
+`define THB_MAC_EV            9
+`define THB_MAC_EV_WAY_LSB    10
+`define THB_MAC_EV_WAY_MSB    13
+`define THB_MAC_EV_HALF_LSB   14
+`define THB_MAC_EV_HALF_MSB   15
+`define THB_MAC_EV_WBB_LSB    16
+`define THB_MAC_EV_WBB_MSB    22
+`define THB_MAC_EV_DIRTY_LSB  23
+`define THB_MAC_EV_DIRTY_MSB  26
+`define THB_MAC_EV_POIS_LSB   27
+`define THB_MAC_EV_POIS_MSB   30
+`define THB_MAC_RD            31
+`define THB_MAC_WR            32
+`define THB_MAC_WAY_LSB       33
+`define THB_MAC_WAY_MSB       36
+`define THB_MAC_HALF_LSB      37
+`define THB_MAC_HALF_MSB      38
+`define THB_MAC_ENTRY_LSB     39
+`define THB_MAC_ENTRY_MSB     44
+`define THB_MAC_ERR           45
+`define THB_MAC_ARRAY         46
+`define THB_MAC_WBB           47
+`define THB_MAC_WBB_LSB       48
+`define THB_MAC_WBB_MSB       54
+`define THB_MAC_SECT_LSB      55
+`define THB_MAC_SECT_MSB      58
+`define THB_MAC_START         59
+`define THB_MAC_TRK_LSB       60
+`define THB_MAC_TRK_MSB       66
+`define THB_MAC_W             67
+
+// =============================================================================
+// Data array destination tag
+// =============================================================================
+
+`define THB_DEST_EVICT        15
+`define THB_DEST_ENTRY_LSB    0
+`define THB_DEST_ENTRY_MSB    5
+`define THB_DEST_CHUNK_LSB    6
+`define THB_DEST_CHUNK_MSB    7
+`define THB_DEST_ERR          8
+`define THB_DEST_WBB_LSB      0
+`define THB_DEST_WBB_MSB      6
+`define THB_DEST_LAST         7
+`define THB_DEST_DIRTY_LSB    8
+`define THB_DEST_DIRTY_MSB    9
+`define THB_DEST_POIS_LSB     10
+`define THB_DEST_POIS_MSB     11
+
+// =============================================================================
+// Fill write, trackers to data engine
+// =============================================================================
+
+`define THB_FW_DATA_LSB       0
+`define THB_FW_DATA_MSB       511
+`define THB_FW_MASK_LSB       512
+`define THB_FW_MASK_MSB       575
+`define THB_FW_SET_LSB        576
+`define THB_FW_SET_MSB        584
+`define THB_FW_WAY_LSB        585
+`define THB_FW_WAY_MSB        588
+`define THB_FW_HALF           589
+`define THB_FW_TRK_LSB        590
+`define THB_FW_TRK_MSB        596
+`define THB_FW_LAST           597
+`define THB_FW_W              598
+
+// =============================================================================
+// Tracker information seen by the decide stage
+// =============================================================================
+
+`define THB_TI_WAY_LSB        0
+`define THB_TI_WAY_MSB        3
+`define THB_TI_TAG_LSB        4
+`define THB_TI_TAG_MSB        25
+`define THB_TI_VALID_LSB      26
+`define THB_TI_VALID_MSB      29
+`define THB_TI_DIRTY_LSB      30
+`define THB_TI_DIRTY_MSB      33
+`define THB_TI_POISON_LSB     34
+`define THB_TI_POISON_MSB     37
+`define THB_TI_WRITTEN_LSB    38
+`define THB_TI_WRITTEN_MSB    41
+`define THB_TI_FETCH_LSB      42
+`define THB_TI_FETCH_MSB      45
+`define THB_TI_GEN            46
+`define THB_TI_SYSCOH         47
+`define THB_TI_ERR            48
+`define THB_TI_NA             49
+`define THB_TI_LNE            50
+`define THB_TI_INFL_LSB       51
+`define THB_TI_INFL_MSB       53
+`define THB_TI_PARK_LAST      54
+`define THB_TI_W              55
+
+// =============================================================================
+// Tracker allocation, decide stage to trackers
+// =============================================================================
+
+`define THB_TA_NA             0
+`define THB_TA_LINE_LSB       1
+`define THB_TA_LINE_MSB       33
+`define THB_TA_WAY_LSB        34
+`define THB_TA_WAY_MSB        37
+`define THB_TA_FIRST_LSB      38
+`define THB_TA_FIRST_MSB      39
+`define THB_TA_COUNT_LSB      40
+`define THB_TA_COUNT_MSB      42
+`define THB_TA_GEN            43
+`define THB_TA_SYSCOH         44
+`define THB_TA_VALID_LSB      45
+`define THB_TA_VALID_MSB      48
+`define THB_TA_DIRTY_LSB      49
+`define THB_TA_DIRTY_MSB      52
+`define THB_TA_POISON_LSB     53
+`define THB_TA_POISON_MSB     56
+`define THB_TA_ENTRY_LSB      57
+`define THB_TA_ENTRY_MSB      62
+`define THB_TA_WAIT           63
+`define THB_TA_WBB_LSB        64
+`define THB_TA_WBB_MSB        70
+`define THB_TA_W              71
+
+`endif

@@ -1,0 +1,262 @@
+// =============================================================================
+// thb_l2_out.v : L2 slice response beats and acknowledgements
+// =============================================================================
+
+`include "thb_defs.vh"
+`include "l2/thb_l2_fields.vh"
+
+module thb_l2_out #(
+    parameter DEST_W = `THB_L2_DEST_W
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    // Array read data
+    input  wire                      s_rd_valid,
+    input  wire [   `THB_BEAT_W-1:0] s_rd_data,
+    input  wire [        DEST_W-1:0] s_rd_dest,
+    input  wire                      s_rd_half,
+    input  wire [ `THB_POISON_W-1:0] s_rd_word_double,
+    // Fill beats of non-allocating reads
+    input  wire                      s_na_valid,
+    output wire                      s_na_ready,
+    input  wire [`THB_L2_WAIT_W-1:0] s_na_entry,
+    input  wire [               1:0] s_na_chunk,
+    input  wire [   `THB_BEAT_W-1:0] s_na_data,
+    input  wire                      s_na_err,
+    // Wait entry lookup
+    output wire [`THB_L2_WAIT_W-1:0] rsp_entry,
+    input  wire [     `THB_WD_W-1:0] rsp_desc,
+    input  wire [               2:0] rsp_left,
+    output wire                      beat_done_valid,
+    output wire [`THB_L2_WAIT_W-1:0] beat_done_entry,
+    // Acknowledgement sources
+    input  wire                      s_wack_valid,
+    input  wire [              10:0] s_wack_info,
+    input  wire                      s_bar_push,
+    input  wire [              10:0] s_bar_info,
+    input  wire                      s_acq_valid,
+    input  wire [              10:0] s_acq_info,
+    // System barrier at the memory interface
+    output wire                      m_bar_start,
+    input  wire                      s_defer_clear,
+    output wire                      m_bar_valid,
+    input  wire                      m_bar_ready,
+    input  wire                      s_bar_done,
+    output wire                      bar_idle,
+    // Crossbar
+    output wire                      m_rsp_valid,
+    output wire [`THB_CLUSTER_W-1:0] m_rsp_cluster,
+    output wire [   `THB_XRSP_W-1:0] m_rsp_data,
+    output wire                      m_ack_valid,
+    output wire [`THB_CLUSTER_W-1:0] m_ack_cluster,
+    output wire [   `THB_XACK_W-1:0] m_ack_data
+);
+
+  localparam BEAT_W = `THB_BEAT_W;
+  localparam INFO_W = 11;
+  localparam ACK_QDEPTH = `THB_NUM_CLUSTERS * `THB_XACK_QDEPTH;
+
+  // ===========================================================================
+  // Response beats
+  // ===========================================================================
+
+  wire                     rd_beat;
+  wire                     take_na;
+  wire                     beat_valid;
+  wire [       BEAT_W-1:0] beat_data;
+  wire [              1:0] beat_chunk;
+  wire                     beat_err;
+  wire [       BEAT_W-1:0] kept_data;
+  wire                     sector_read;
+  wire                     is_atomic;
+  wire [`THB_POISON_W-1:0] asked_words;
+
+  assign rd_beat = s_rd_valid && !s_rd_dest[`THB_DEST_EVICT];
+  assign s_na_ready = !rd_beat;
+  assign take_na = s_na_valid && !rd_beat;
+  assign beat_valid = rd_beat || take_na;
+  assign rsp_entry = rd_beat ? s_rd_dest[`THB_DEST_ENTRY_MSB:`THB_DEST_ENTRY_LSB] : s_na_entry;
+
+  assign is_atomic = (rsp_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_ATOMIC);
+  assign beat_data = rd_beat ? s_rd_data : s_na_data;
+  assign beat_chunk = rd_beat ? {rsp_desc[`THB_WD_ADDR_LSB+7], s_rd_half} : s_na_chunk;
+  assign beat_err = is_atomic ||
+      (rd_beat ? (s_rd_dest[`THB_DEST_ERR] || (|(s_rd_word_double & asked_words))) : s_na_err);
+
+  // A sector read returns its sector and zero in the other half
+  assign sector_read = (rsp_desc[`THB_WD_SIZE_MSB:`THB_WD_SIZE_LSB] == `THB_SIZE_32);
+  // Only the words of the asked sectors count, the rest of the half may never
+  // have been written
+  assign asked_words = !sector_read ? 8'hFF : (rsp_desc[`THB_WD_ADDR_LSB+5] ? 8'hF0 : 8'h0F);
+  assign kept_data = !sector_read ? beat_data :
+      (rsp_desc[`THB_WD_ADDR_LSB+5] ? {beat_data[BEAT_W-1:BEAT_W/2], {(BEAT_W / 2) {1'b0}}} :
+                                      {{(BEAT_W / 2) {1'b0}}, beat_data[BEAT_W/2-1:0]});
+
+  assign beat_done_valid = beat_valid;
+  assign beat_done_entry = rsp_entry;
+
+  reg                      rsp_valid_reg;
+  reg [`THB_CLUSTER_W-1:0] rsp_cluster_reg;
+  reg [   `THB_XRSP_W-1:0] rsp_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid_reg <= 1'b0;
+    end else begin
+      rsp_valid_reg <= beat_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat_valid) begin
+      rsp_cluster_reg <= rsp_desc[`THB_WD_CLUSTER_MSB:`THB_WD_CLUSTER_LSB];
+      rsp_data_reg[`THB_XRSP_DATA_MSB:`THB_XRSP_DATA_LSB] <= is_atomic ? {BEAT_W{1'b0}} : kept_data;
+      rsp_data_reg[`THB_XRSP_ERR] <= beat_err;
+      rsp_data_reg[`THB_XRSP_LAST] <= (rsp_left == 3'd1);
+      rsp_data_reg[`THB_XRSP_BEAT_MSB:`THB_XRSP_BEAT_LSB] <= beat_chunk;
+      rsp_data_reg[`THB_XRSP_UNIT] <= rsp_desc[`THB_WD_UNIT];
+      rsp_data_reg[`THB_XRSP_INDEX_MSB:`THB_XRSP_INDEX_LSB] <=
+          rsp_desc[`THB_WD_INDEX_MSB:`THB_WD_INDEX_LSB];
+    end
+  end
+
+  assign m_rsp_valid = rsp_valid_reg;
+  assign m_rsp_cluster = rsp_cluster_reg;
+  assign m_rsp_data = rsp_data_reg;
+
+  // ===========================================================================
+  // Acknowledgement queues
+  // ===========================================================================
+
+  wire              wack_head_valid;
+  wire [INFO_W-1:0] wack_head;
+  wire              wack_pop;
+  wire              bar_head_valid;
+  wire [INFO_W-1:0] bar_head;
+  wire              bar_pop;
+  wire              acq_head_valid;
+  wire [INFO_W-1:0] acq_head;
+  wire              acq_pop;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Each queue holds at most the acknowledgement credits of all clusters
+  thb_fifo #(
+      .WIDTH(INFO_W),
+      .DEPTH(ACK_QDEPTH)
+  ) u_write_acks (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_wack_valid),
+      .s_ready(),
+      .s_data (s_wack_info),
+      .m_valid(wack_head_valid),
+      .m_ready(wack_pop),
+      .m_data (wack_head),
+      .count  ()
+  );
+
+  thb_fifo #(
+      .WIDTH(INFO_W),
+      .DEPTH(ACK_QDEPTH)
+  ) u_barriers (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_bar_push),
+      .s_ready(),
+      .s_data (s_bar_info),
+      .m_valid(bar_head_valid),
+      .m_ready(bar_pop),
+      .m_data (bar_head),
+      .count  ()
+  );
+
+  thb_fifo #(
+      .WIDTH(INFO_W),
+      .DEPTH(ACK_QDEPTH)
+  ) u_acquires (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_acq_valid),
+      .s_ready(),
+      .s_data (s_acq_info),
+      .m_valid(acq_head_valid),
+      .m_ready(acq_pop),
+      .m_data (acq_head),
+      .count  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Barrier head: parked writes acknowledged before it take their WBB
+  // entries first, then the memory interface counts every entry
+  reg bar_started_reg;
+  reg bar_issued_reg;
+  reg bar_done_reg;
+
+  assign m_bar_start = bar_head_valid && !bar_started_reg;
+  assign m_bar_valid = bar_head_valid && bar_started_reg && !bar_issued_reg && s_defer_clear;
+  assign bar_idle = !bar_head_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bar_started_reg <= 1'b0;
+      bar_issued_reg  <= 1'b0;
+      bar_done_reg    <= 1'b0;
+    end else if (bar_pop) begin
+      bar_started_reg <= 1'b0;
+      bar_issued_reg  <= 1'b0;
+      bar_done_reg    <= 1'b0;
+    end else begin
+      if (m_bar_start) begin
+        bar_started_reg <= 1'b1;
+      end
+      if (m_bar_valid && m_bar_ready) begin
+        bar_issued_reg <= 1'b1;
+      end
+      if (s_bar_done && bar_issued_reg) begin
+        bar_done_reg <= 1'b1;
+      end
+    end
+  end
+
+  // One acknowledgement a cycle: acquires, then barriers, then writes
+  wire              bar_ready;
+  wire              ack_valid;
+  wire [INFO_W-1:0] ack_info;
+
+  assign bar_ready = bar_head_valid && bar_done_reg;
+  assign acq_pop   = acq_head_valid;
+  assign bar_pop   = bar_ready && !acq_head_valid;
+  assign wack_pop  = wack_head_valid && !acq_head_valid && !bar_ready;
+  assign ack_valid = acq_pop || bar_pop || wack_pop;
+  assign ack_info  = acq_head_valid ? acq_head : (bar_ready ? bar_head : wack_head);
+
+  reg                      ack_valid_reg;
+  reg [`THB_CLUSTER_W-1:0] ack_cluster_reg;
+  reg [   `THB_XACK_W-1:0] ack_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ack_valid_reg <= 1'b0;
+    end else begin
+      ack_valid_reg <= ack_valid;
+    end
+  end
+
+  // Info is {cluster, unit, index}
+  always @(posedge clk) begin
+    if (ack_valid) begin
+      ack_cluster_reg <= ack_info[10:8];
+      ack_data_reg[`THB_XACK_ERR] <= 1'b0;
+      ack_data_reg[`THB_XACK_UNIT] <= ack_info[7];
+      ack_data_reg[`THB_XACK_INDEX_MSB:`THB_XACK_INDEX_LSB] <= ack_info[6:0];
+    end
+  end
+
+  assign m_ack_valid = ack_valid_reg;
+  assign m_ack_cluster = ack_cluster_reg;
+  assign m_ack_data = ack_data_reg;
+
+  wire unused_ok;
+  assign unused_ok = &{1'b0, s_rd_dest, rsp_desc};
+
+endmodule

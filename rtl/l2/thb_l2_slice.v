@@ -1,0 +1,847 @@
+// =============================================================================
+// thb_l2_slice.v : L2 slice, raw path
+// =============================================================================
+
+`include "thb_defs.vh"
+`include "l2/thb_l2_fields.vh"
+
+module thb_l2_slice #(
+    parameter SLICE_ID = 0
+) (
+    input  wire                          clk,
+    input  wire                          rst_n,
+    // Requests
+    input  wire                          s_req_valid,
+    output wire                          s_req_ready,
+    input  wire [       `THB_XREQ_W-1:0] s_req_data,
+    input  wire [    `THB_CLUSTER_W-1:0] s_req_cluster,
+    output wire [ `THB_NUM_CLUSTERS-1:0] m_req_admit,
+    // Write data
+    input  wire                          s_wd_valid,
+    output wire                          s_wd_ready,
+    input  wire [        `THB_XWD_W-1:0] s_wd_data,
+    // Responses
+    output wire                          m_rsp_valid,
+    output wire [    `THB_CLUSTER_W-1:0] m_rsp_cluster,
+    output wire [       `THB_XRSP_W-1:0] m_rsp_data,
+    input  wire [ `THB_NUM_CLUSTERS-1:0] s_rsp_credit,
+    // Acknowledgements
+    output wire                          m_ack_valid,
+    output wire [    `THB_CLUSTER_W-1:0] m_ack_cluster,
+    output wire [       `THB_XACK_W-1:0] m_ack_data,
+    input  wire [ `THB_NUM_CLUSTERS-1:0] s_ack_credit,
+    // AXI write address
+    output wire [     `THB_AXI_ID_W-1:0] m_axi_awid,
+    output wire [       `THB_ADDR_W-1:0] m_axi_awaddr,
+    output wire [    `THB_AXI_LEN_W-1:0] m_axi_awlen,
+    output wire [                   2:0] m_axi_awsize,
+    output wire [                   1:0] m_axi_awburst,
+    output wire                          m_axi_awlock,
+    output wire [                   3:0] m_axi_awcache,
+    output wire [                   2:0] m_axi_awprot,
+    output wire [                   3:0] m_axi_awqos,
+    output wire [   `THB_AXI_ATOP_W-1:0] m_axi_awatop,
+    output wire                          m_axi_awvalid,
+    input  wire                          m_axi_awready,
+    // AXI write data
+    output wire [       `THB_BEAT_W-1:0] m_axi_wdata,
+    output wire [       `THB_MASK_W-1:0] m_axi_wstrb,
+    output wire                          m_axi_wlast,
+    output wire [     `THB_POISON_W-1:0] m_axi_wpoison,
+    output wire                          m_axi_wvalid,
+    input  wire                          m_axi_wready,
+    // AXI write response
+    input  wire [     `THB_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [                   1:0] m_axi_bresp,
+    input  wire                          m_axi_bvalid,
+    output wire                          m_axi_bready,
+    // AXI read address
+    output wire [     `THB_AXI_ID_W-1:0] m_axi_arid,
+    output wire [       `THB_ADDR_W-1:0] m_axi_araddr,
+    output wire [    `THB_AXI_LEN_W-1:0] m_axi_arlen,
+    output wire [                   2:0] m_axi_arsize,
+    output wire [                   1:0] m_axi_arburst,
+    output wire                          m_axi_arlock,
+    output wire [                   3:0] m_axi_arcache,
+    output wire [                   2:0] m_axi_arprot,
+    output wire [                   3:0] m_axi_arqos,
+    output wire                          m_axi_arvalid,
+    input  wire                          m_axi_arready,
+    // AXI read data
+    input  wire [     `THB_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [       `THB_BEAT_W-1:0] m_axi_rdata,
+    input  wire [                   1:0] m_axi_rresp,
+    input  wire                          m_axi_rlast,
+    input  wire [     `THB_POISON_W-1:0] m_axi_rpoison,
+    input  wire                          m_axi_rvalid,
+    output wire                          m_axi_rready,
+    // Configuration
+    input  wire [  `THB_CFG_RETRY_W-1:0] cfg_retry,
+    input  wire [`THB_CFG_TIMEOUT_W-1:0] cfg_timeout,
+    input  wire                          cfg_scrub_enable,
+    input  wire [  `THB_CFG_SCRUB_W-1:0] cfg_scrub_interval,
+    // Surface table
+    input  wire                          s_surf_wr_valid,
+    input  wire [ `THB_SURF_INDEX_W-1:0] s_surf_wr_index,
+    input  wire [       `THB_SURF_W-1:0] s_surf_wr_data,
+    // Maintenance
+    input  wire                          s_maint_valid,
+    output wire                          s_maint_ready,
+    input  wire [   `THB_MAINT_OP_W-1:0] s_maint_op,
+    input  wire [       `THB_ADDR_W-1:0] s_maint_start,
+    input  wire [       `THB_ADDR_W-1:0] s_maint_end,
+    input  wire [ `THB_SURF_INDEX_W-1:0] s_maint_surface,
+    output wire                          m_maint_done,
+    output wire                          m_maint_err,
+    // Error events
+    output wire                          m_evt_valid,
+    output wire [        `THB_EVT_W-1:0] m_evt_data,
+    output wire                          init_done
+);
+
+  localparam WAIT_W = `THB_L2_WAIT_W;
+  localparam TRK_W = `THB_L2_TRK_W;
+  localparam DESC_W = `THB_WD_W;
+  localparam DEST_W = `THB_L2_DEST_W;
+  localparam INFO_W = 11;
+
+  // ===========================================================================
+  // Interconnect
+  // ===========================================================================
+
+  // Admission and pool
+  wire [           WAIT_W:0] wait_free_count;
+  wire [         WAIT_W-1:0] wait_free0;
+  wire [         WAIT_W-1:0] wait_free1;
+  wire [            TRK_W:0] trk_free_count;
+  wire [                7:0] wbb_room;
+  wire [                5:0] na_room;
+  wire                       res_park;
+  wire                       res_release;
+  wire                       park_ok;
+  wire                       alloc0;
+  wire                       alloc1;
+  wire [         DESC_W-1:0] alloc_desc0;
+  wire [         DESC_W-1:0] alloc_desc1;
+  wire [                2:0] alloc_left;
+  wire                       in_valid;
+  wire                       in_ready;
+  wire [         DESC_W-1:0] in_desc;
+  wire [         WAIT_W-1:0] in_entry;
+  wire                       in_entry_ready;
+  wire                       land_valid;
+  wire [         WAIT_W-1:0] land_entry;
+  wire                       land_slot;
+  wire [`THB_L2_WDATA_W-1:0] land_data;
+  wire [                1:0] land_touched;
+  wire [                1:0] land_full;
+  wire                       land_part_last;
+
+  // Tracker candidates and grants
+  wire                       fill_cand_valid;
+  wire [          TRK_W-1:0] fill_cand_trk;
+  wire [         WAIT_W-1:0] fill_cand_entry;
+  wire [  `THB_L2_SET_W-1:0] fill_cand_set;
+  wire                       line_cand_valid;
+  wire [          TRK_W-1:0] line_cand_trk;
+  wire [         WAIT_W-1:0] line_cand_entry;
+  wire [  `THB_L2_SET_W-1:0] line_cand_set;
+  wire                       line_cand_na;
+  wire                       park_cand_valid;
+  wire [          TRK_W-1:0] park_cand_trk;
+  wire [         WAIT_W-1:0] park_cand_entry;
+  wire [  `THB_L2_SET_W-1:0] park_cand_set;
+  wire                       grant_fill;
+  wire                       grant_line;
+  wire                       grant_park;
+  wire [          TRK_W-1:0] grant_trk;
+
+  // Lookups
+  wire [         WAIT_W-1:0] c_entry;
+  wire [         DESC_W-1:0] c_desc;
+  wire [                3:0] c_touched;
+  wire [                3:0] c_full;
+  wire                       c_wbb_valid;
+  wire [  `THB_L2_WBB_W-1:0] c_wbb_id;
+  wire                       c_deferred;
+  wire                       c_deferred_epoch;
+  wire                       cmd_defer;
+  wire                       defer_epoch;
+  wire                       bar_start;
+  wire                       defer_clear;
+  wire [          TRK_W-1:0] d_trk;
+  wire [      `THB_TI_W-1:0] d_trk_info;
+  wire [         WAIT_W-1:0] d_primary;
+  wire [                2:0] d_left;
+
+  // Decide commands
+  wire                       cmd_alloc;
+  wire                       cmd_reuse;
+  wire [      `THB_TA_W-1:0] cmd_alloc_info;
+  wire                       cmd_join;
+  wire                       cmd_park;
+  wire                       cmd_park_pop;
+  wire                       cmd_park_move;
+  wire                       cmd_line_done;
+  wire                       cmd_inflight_dec;
+  wire                       cmd_written;
+  wire [          TRK_W-1:0] cmd_trk;
+  wire [          TRK_W-1:0] cmd_trk2;
+  wire [         WAIT_W-1:0] cmd_entry;
+  wire [                3:0] cmd_sectors;
+  wire                       cmd_set_wbb;
+  wire [  `THB_L2_WBB_W-1:0] cmd_wbb_id;
+  wire                       cmd_part_done;
+  wire                       cmd_own_done;
+  wire [          TRK_W-1:0] free_trk;
+  wire                       cur_gen;
+  wire [                1:0] gen_live;
+  wire                       na_done_valid;
+  wire [          TRK_W-1:0] na_done_trk;
+
+  // Data engine
+  wire                       mac_valid;
+  wire [     `THB_MAC_W-1:0] mac_data;
+  wire [                3:0] mac_count;
+  wire                       start_valid;
+  wire [          TRK_W-1:0] start_trk;
+  wire                       fill_done_valid;
+  wire [          TRK_W-1:0] fill_done_trk;
+  wire                       wdone_valid;
+  wire [         WAIT_W-1:0] wdone_entry;
+  wire                       fw_valid;
+  wire                       fw_ready;
+  wire [      `THB_FW_W-1:0] fw_data;
+
+  // Output side
+  wire                       na_valid;
+  wire                       na_ready;
+  wire [         WAIT_W-1:0] na_entry;
+  wire [                1:0] na_chunk;
+  wire [    `THB_BEAT_W-1:0] na_data;
+  wire                       na_err;
+  wire [         WAIT_W-1:0] rsp_entry;
+  wire [         DESC_W-1:0] rsp_desc;
+  wire [                2:0] rsp_left;
+  wire                       beat_done_valid;
+  wire [         WAIT_W-1:0] beat_done_entry;
+  wire                       wack_valid;
+  wire [         INFO_W-1:0] wack_info;
+  wire                       bar_push;
+  wire [         INFO_W-1:0] bar_info;
+  wire                       acq_valid;
+  wire [         INFO_W-1:0] acq_info;
+  wire                       bar_valid;
+  wire                       bar_ready;
+  wire                       bar_done;
+  wire                       bar_idle;
+
+  // Data array
+  wire                       cmd_valid;
+  wire                       cmd_ready;
+  wire                       cmd_write;
+  wire [  `THB_L2_SET_W-1:0] cmd_set;
+  wire [  `THB_L2_WAY_W-1:0] cmd_way;
+  wire                       cmd_half;
+  wire [    `THB_MASK_W-1:0] cmd_mask;
+  wire [    `THB_BEAT_W-1:0] cmd_data;
+  wire [         DEST_W-1:0] cmd_dest;
+  wire                       cmd_pair;
+  wire                       rd_valid;
+  wire [    `THB_BEAT_W-1:0] rd_data;
+  wire [         DEST_W-1:0] rd_dest;
+  wire                       rd_half;
+  wire                       rd_single;
+  wire                       rd_double;
+  wire [  `THB_POISON_W-1:0] rd_word_double;
+  wire                       data_busy;
+
+  // Memory interface
+  wire                       rd_req_valid;
+  wire                       rd_req_ready;
+  wire [    `THB_ADDR_W-1:0] rd_req_addr;
+  wire [                3:0] rd_req_sectors;
+  wire [                7:0] rd_req_tag;
+  wire                       fill_valid;
+  wire                       fill_ready;
+  wire [    `THB_BEAT_W-1:0] fill_data;
+  wire [                1:0] fill_chunk;
+  wire [                1:0] fill_sector_valid;
+  wire [  `THB_POISON_W-1:0] fill_poison;
+  wire [                7:0] fill_tag;
+  wire                       fill_meta;
+  wire                       fill_last;
+  wire                       fill_err;
+  wire                       wbb_alloc_valid;
+  wire [    `THB_ADDR_W-1:0] wbb_alloc_addr;
+  wire [  `THB_L2_WBB_W-1:0] wbb_alloc_id;
+  wire [                2:0] wbb_room_meta;
+  wire                       wbb_wr_valid;
+  wire [  `THB_L2_WBB_W-1:0] wbb_wr_id;
+  wire                       wbb_wr_half;
+  wire [    `THB_BEAT_W-1:0] wbb_wr_data;
+  wire [    `THB_MASK_W-1:0] wbb_wr_mask;
+  wire [  `THB_POISON_W-1:0] wbb_wr_poison;
+  wire                       wbb_wr_last;
+  wire                       wdone_mem_valid;
+  wire [  `THB_L2_WBB_W-1:0] wdone_mem_id;
+  wire [    `THB_ADDR_W-1:0] wdone_mem_addr;
+  wire                       wdone_mem_err;
+  wire                       match_valid;
+  wire [               32:0] match_line;
+  wire                       match_hit;
+  wire [  `THB_L2_WBB_W-1:0] match_id;
+  wire                       mif_evt_valid;
+  wire [     `THB_EVT_W-1:0] mif_evt_data;
+  wire                       mif_busy;
+  wire                       tag_evt_valid;
+  wire [     `THB_EVT_W-1:0] tag_evt_data;
+
+  // ===========================================================================
+  // Admission
+  // ===========================================================================
+
+  thb_l2_adm u_adm (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_done      (init_done),
+      .s_req_valid    (s_req_valid),
+      .s_req_ready    (s_req_ready),
+      .s_req_data     (s_req_data),
+      .s_req_cluster  (s_req_cluster),
+      .m_req_admit    (m_req_admit),
+      .s_wd_valid     (s_wd_valid),
+      .s_wd_ready     (s_wd_ready),
+      .s_wd_data      (s_wd_data),
+      .s_rsp_credit   (s_rsp_credit),
+      .s_ack_credit   (s_ack_credit),
+      .wait_free_count(wait_free_count),
+      .wait_free0     (wait_free0),
+      .wait_free1     (wait_free1),
+      .trk_free_count (trk_free_count),
+      .wbb_room       (wbb_room),
+      .na_room        (na_room),
+      .res_park       (res_park),
+      .res_release    (res_release),
+      .park_ok        (park_ok),
+      .alloc0         (alloc0),
+      .alloc1         (alloc1),
+      .alloc_desc0    (alloc_desc0),
+      .alloc_desc1    (alloc_desc1),
+      .alloc_left     (alloc_left),
+      .m_in_valid     (in_valid),
+      .m_in_ready     (in_ready),
+      .m_in_desc      (in_desc),
+      .m_in_entry     (in_entry),
+      .land_valid     (land_valid),
+      .land_entry     (land_entry),
+      .land_slot      (land_slot),
+      .land_data      (land_data),
+      .land_touched   (land_touched),
+      .land_full      (land_full),
+      .land_part_last (land_part_last)
+  );
+
+  // ===========================================================================
+  // Tag pipeline
+  // ===========================================================================
+
+  thb_l2_tag #(
+      .SLICE_ID(SLICE_ID)
+  ) u_tag (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_done        (init_done),
+      .s_in_valid       (in_valid),
+      .s_in_ready       (in_ready),
+      .s_in_desc        (in_desc),
+      .s_in_entry       (in_entry),
+      .in_entry_ready   (in_entry_ready),
+      .fill_cand_valid  (fill_cand_valid),
+      .fill_cand_trk    (fill_cand_trk),
+      .fill_cand_entry  (fill_cand_entry),
+      .fill_cand_set    (fill_cand_set),
+      .line_cand_valid  (line_cand_valid),
+      .line_cand_trk    (line_cand_trk),
+      .line_cand_entry  (line_cand_entry),
+      .line_cand_set    (line_cand_set),
+      .line_cand_na     (line_cand_na),
+      .park_cand_valid  (park_cand_valid),
+      .park_cand_trk    (park_cand_trk),
+      .park_cand_entry  (park_cand_entry),
+      .park_cand_set    (park_cand_set),
+      .park_ok          (park_ok),
+      .grant_fill       (grant_fill),
+      .grant_line       (grant_line),
+      .grant_park       (grant_park),
+      .grant_trk        (grant_trk),
+      .c_entry          (c_entry),
+      .c_desc           (c_desc),
+      .c_touched        (c_touched),
+      .c_full           (c_full),
+      .c_wbb_valid      (c_wbb_valid),
+      .c_wbb_id         (c_wbb_id),
+      .c_deferred       (c_deferred),
+      .c_deferred_epoch (c_deferred_epoch),
+      .d_trk            (d_trk),
+      .d_trk_info       (d_trk_info),
+      .d_primary        (d_primary),
+      .d_left           (d_left),
+      .cmd_alloc        (cmd_alloc),
+      .cmd_reuse        (cmd_reuse),
+      .cmd_alloc_info   (cmd_alloc_info),
+      .cmd_join         (cmd_join),
+      .cmd_park         (cmd_park),
+      .cmd_park_pop     (cmd_park_pop),
+      .cmd_park_move    (cmd_park_move),
+      .cmd_line_done    (cmd_line_done),
+      .cmd_inflight_dec (cmd_inflight_dec),
+      .cmd_written      (cmd_written),
+      .cmd_trk          (cmd_trk),
+      .cmd_trk2         (cmd_trk2),
+      .cmd_entry        (cmd_entry),
+      .cmd_sectors      (cmd_sectors),
+      .cmd_set_wbb      (cmd_set_wbb),
+      .cmd_wbb_id       (cmd_wbb_id),
+      .cmd_defer        (cmd_defer),
+      .defer_epoch      (defer_epoch),
+      .cmd_part_done    (cmd_part_done),
+      .cmd_own_done     (cmd_own_done),
+      .free_trk         (free_trk),
+      .cur_gen          (cur_gen),
+      .gen_live         (gen_live),
+      .na_done_valid    (na_done_valid),
+      .na_done_trk      (na_done_trk),
+      .na_room          (na_room),
+      .res_park         (res_park),
+      .res_release      (res_release),
+      .m_mac_valid      (mac_valid),
+      .m_mac_data       (mac_data),
+      .mac_count        (mac_count),
+      .m_wbb_alloc_valid(wbb_alloc_valid),
+      .m_wbb_alloc_addr (wbb_alloc_addr),
+      .wbb_alloc_id     (wbb_alloc_id),
+      .m_match_valid    (match_valid),
+      .m_match_line     (match_line),
+      .match_hit        (match_hit),
+      .match_id         (match_id),
+      .wdone_valid      (wdone_mem_valid),
+      .wdone_id         (wdone_mem_id),
+      .m_wack_valid     (wack_valid),
+      .m_wack_info      (wack_info),
+      .m_bar_push       (bar_push),
+      .m_bar_info       (bar_info),
+      .m_acq_valid      (acq_valid),
+      .m_acq_info       (acq_info),
+      .s_bar_start      (bar_start),
+      .m_defer_clear    (defer_clear),
+      .m_evt_valid      (tag_evt_valid),
+      .m_evt_data       (tag_evt_data)
+  );
+
+  // ===========================================================================
+  // Trackers and wait entries
+  // ===========================================================================
+
+  thb_l2_trk u_trk (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .alloc0             (alloc0),
+      .alloc1             (alloc1),
+      .alloc_desc0        (alloc_desc0),
+      .alloc_desc1        (alloc_desc1),
+      .alloc_left         (alloc_left),
+      .wait_free0         (wait_free0),
+      .wait_free1         (wait_free1),
+      .wait_free_count    (wait_free_count),
+      .land_valid         (land_valid),
+      .land_entry         (land_entry),
+      .land_slot          (land_slot),
+      .land_touched       (land_touched),
+      .land_full          (land_full),
+      .land_part_last     (land_part_last),
+      .in_entry           (in_entry),
+      .in_entry_ready     (in_entry_ready),
+      .fill_cand_valid    (fill_cand_valid),
+      .fill_cand_trk      (fill_cand_trk),
+      .fill_cand_entry    (fill_cand_entry),
+      .fill_cand_set      (fill_cand_set),
+      .line_cand_valid    (line_cand_valid),
+      .line_cand_trk      (line_cand_trk),
+      .line_cand_entry    (line_cand_entry),
+      .line_cand_set      (line_cand_set),
+      .line_cand_na       (line_cand_na),
+      .park_cand_valid    (park_cand_valid),
+      .park_cand_trk      (park_cand_trk),
+      .park_cand_entry    (park_cand_entry),
+      .park_cand_set      (park_cand_set),
+      .grant_fill         (grant_fill),
+      .grant_line         (grant_line),
+      .grant_park         (grant_park),
+      .grant_trk          (grant_trk),
+      .c_entry            (c_entry),
+      .c_desc             (c_desc),
+      .c_touched          (c_touched),
+      .c_full             (c_full),
+      .c_wbb_valid        (c_wbb_valid),
+      .c_wbb_id           (c_wbb_id),
+      .c_deferred         (c_deferred),
+      .c_deferred_epoch   (c_deferred_epoch),
+      .d_trk              (d_trk),
+      .d_trk_info         (d_trk_info),
+      .d_primary          (d_primary),
+      .d_left             (d_left),
+      .cmd_alloc          (cmd_alloc),
+      .cmd_reuse          (cmd_reuse),
+      .cmd_alloc_info     (cmd_alloc_info),
+      .cmd_join           (cmd_join),
+      .cmd_park           (cmd_park),
+      .cmd_park_pop       (cmd_park_pop),
+      .cmd_park_move      (cmd_park_move),
+      .cmd_line_done      (cmd_line_done),
+      .cmd_inflight_dec   (cmd_inflight_dec),
+      .cmd_written        (cmd_written),
+      .cmd_trk            (cmd_trk),
+      .cmd_trk2           (cmd_trk2),
+      .cmd_entry          (cmd_entry),
+      .cmd_sectors        (cmd_sectors),
+      .cmd_set_wbb        (cmd_set_wbb),
+      .cmd_wbb_id         (cmd_wbb_id),
+      .cmd_defer          (cmd_defer),
+      .defer_epoch        (defer_epoch),
+      .cmd_part_done      (cmd_part_done),
+      .cmd_own_done       (cmd_own_done),
+      .free_trk           (free_trk),
+      .trk_free_count     (trk_free_count),
+      .cur_gen            (cur_gen),
+      .gen_live           (gen_live),
+      .na_done_valid      (na_done_valid),
+      .na_done_trk        (na_done_trk),
+      .start_valid        (start_valid),
+      .start_trk          (start_trk),
+      .fill_done_valid    (fill_done_valid),
+      .fill_done_trk      (fill_done_trk),
+      .wdone_valid        (wdone_valid),
+      .wdone_entry        (wdone_entry),
+      .m_fw_valid         (fw_valid),
+      .m_fw_ready         (fw_ready),
+      .m_fw_data          (fw_data),
+      .m_rd_valid         (rd_req_valid),
+      .m_rd_ready         (rd_req_ready),
+      .m_rd_addr          (rd_req_addr),
+      .m_rd_sectors       (rd_req_sectors),
+      .m_rd_tag           (rd_req_tag),
+      .s_fill_valid       (fill_valid),
+      .s_fill_ready       (fill_ready),
+      .s_fill_data        (fill_data),
+      .s_fill_chunk       (fill_chunk),
+      .s_fill_sector_valid(fill_sector_valid),
+      .s_fill_tag         (fill_tag),
+      .s_fill_last        (fill_last),
+      .s_fill_err         (fill_err),
+      .mem_wdone_valid    (wdone_mem_valid),
+      .mem_wdone_id       (wdone_mem_id),
+      .m_na_valid         (na_valid),
+      .m_na_ready         (na_ready),
+      .m_na_entry         (na_entry),
+      .m_na_chunk         (na_chunk),
+      .m_na_data          (na_data),
+      .m_na_err           (na_err),
+      .rsp_entry          (rsp_entry),
+      .rsp_desc           (rsp_desc),
+      .rsp_left           (rsp_left),
+      .beat_done_valid    (beat_done_valid),
+      .beat_done_entry    (beat_done_entry)
+  );
+
+  // ===========================================================================
+  // Data command engine and data array
+  // ===========================================================================
+
+  thb_l2_dq #(
+      .DEST_W(DEST_W)
+  ) u_dq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_mac_valid     (mac_valid),
+      .s_mac_data      (mac_data),
+      .mac_count       (mac_count),
+      .s_fill_valid    (fw_valid),
+      .s_fill_ready    (fw_ready),
+      .s_fill_data     (fw_data),
+      .land_valid      (land_valid),
+      .land_entry      (land_entry),
+      .land_slot       (land_slot),
+      .land_data       (land_data),
+      .m_cmd_valid     (cmd_valid),
+      .m_cmd_ready     (cmd_ready),
+      .m_cmd_write     (cmd_write),
+      .m_cmd_set       (cmd_set),
+      .m_cmd_way       (cmd_way),
+      .m_cmd_half      (cmd_half),
+      .m_cmd_mask      (cmd_mask),
+      .m_cmd_data      (cmd_data),
+      .m_cmd_dest      (cmd_dest),
+      .m_cmd_pair      (cmd_pair),
+      .s_rd_valid      (rd_valid),
+      .s_rd_data       (rd_data),
+      .s_rd_dest       (rd_dest),
+      .s_rd_half       (rd_half),
+      .s_rd_word_double(rd_word_double),
+      .m_wbb_valid     (wbb_wr_valid),
+      .m_wbb_id        (wbb_wr_id),
+      .m_wbb_half      (wbb_wr_half),
+      .m_wbb_data      (wbb_wr_data),
+      .m_wbb_mask      (wbb_wr_mask),
+      .m_wbb_poison    (wbb_wr_poison),
+      .m_wbb_last      (wbb_wr_last),
+      .start_valid     (start_valid),
+      .start_trk       (start_trk),
+      .fill_done_valid (fill_done_valid),
+      .fill_done_trk   (fill_done_trk),
+      .wdone_valid     (wdone_valid),
+      .wdone_entry     (wdone_entry)
+  );
+
+  thb_l2_data #(
+      .DEST_W(DEST_W)
+  ) u_data (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_cmd_valid     (cmd_valid),
+      .s_cmd_ready     (cmd_ready),
+      .s_cmd_write     (cmd_write),
+      .s_cmd_set       (cmd_set),
+      .s_cmd_way       (cmd_way),
+      .s_cmd_half      (cmd_half),
+      .s_cmd_mask      (cmd_mask),
+      .s_cmd_data      (cmd_data),
+      .s_cmd_pair      (cmd_pair),
+      .s_cmd_dest      (cmd_dest),
+      .m_rd_valid      (rd_valid),
+      .m_rd_data       (rd_data),
+      .m_rd_dest       (rd_dest),
+      .m_rd_half       (rd_half),
+      .m_rd_single     (rd_single),
+      .m_rd_double     (rd_double),
+      .m_rd_word_double(rd_word_double),
+      .busy            (data_busy)
+  );
+
+  // ===========================================================================
+  // Responses and acknowledgements
+  // ===========================================================================
+
+  thb_l2_out #(
+      .DEST_W(DEST_W)
+  ) u_out (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_rd_valid      (rd_valid),
+      .s_rd_data       (rd_data),
+      .s_rd_dest       (rd_dest),
+      .s_rd_half       (rd_half),
+      .s_rd_word_double(rd_word_double),
+      .s_na_valid      (na_valid),
+      .s_na_ready      (na_ready),
+      .s_na_entry      (na_entry),
+      .s_na_chunk      (na_chunk),
+      .s_na_data       (na_data),
+      .s_na_err        (na_err),
+      .rsp_entry       (rsp_entry),
+      .rsp_desc        (rsp_desc),
+      .rsp_left        (rsp_left),
+      .beat_done_valid (beat_done_valid),
+      .beat_done_entry (beat_done_entry),
+      .s_wack_valid    (wack_valid),
+      .s_wack_info     (wack_info),
+      .s_bar_push      (bar_push),
+      .s_bar_info      (bar_info),
+      .s_acq_valid     (acq_valid),
+      .s_acq_info      (acq_info),
+      .m_bar_start     (bar_start),
+      .s_defer_clear   (defer_clear),
+      .m_bar_valid     (bar_valid),
+      .m_bar_ready     (bar_ready),
+      .s_bar_done      (bar_done),
+      .bar_idle        (bar_idle),
+      .m_rsp_valid     (m_rsp_valid),
+      .m_rsp_cluster   (m_rsp_cluster),
+      .m_rsp_data      (m_rsp_data),
+      .m_ack_valid     (m_ack_valid),
+      .m_ack_cluster   (m_ack_cluster),
+      .m_ack_data      (m_ack_data)
+  );
+
+  // ===========================================================================
+  // Memory interface
+  // ===========================================================================
+
+  thb_mif #(
+      .RD_TAG_W(8)
+  ) u_mif (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .m_axi_awid         (m_axi_awid),
+      .m_axi_awaddr       (m_axi_awaddr),
+      .m_axi_awlen        (m_axi_awlen),
+      .m_axi_awsize       (m_axi_awsize),
+      .m_axi_awburst      (m_axi_awburst),
+      .m_axi_awlock       (m_axi_awlock),
+      .m_axi_awcache      (m_axi_awcache),
+      .m_axi_awprot       (m_axi_awprot),
+      .m_axi_awqos        (m_axi_awqos),
+      .m_axi_awatop       (m_axi_awatop),
+      .m_axi_awvalid      (m_axi_awvalid),
+      .m_axi_awready      (m_axi_awready),
+      .m_axi_wdata        (m_axi_wdata),
+      .m_axi_wstrb        (m_axi_wstrb),
+      .m_axi_wlast        (m_axi_wlast),
+      .m_axi_wpoison      (m_axi_wpoison),
+      .m_axi_wvalid       (m_axi_wvalid),
+      .m_axi_wready       (m_axi_wready),
+      .m_axi_bid          (m_axi_bid),
+      .m_axi_bresp        (m_axi_bresp),
+      .m_axi_bvalid       (m_axi_bvalid),
+      .m_axi_bready       (m_axi_bready),
+      .m_axi_arid         (m_axi_arid),
+      .m_axi_araddr       (m_axi_araddr),
+      .m_axi_arlen        (m_axi_arlen),
+      .m_axi_arsize       (m_axi_arsize),
+      .m_axi_arburst      (m_axi_arburst),
+      .m_axi_arlock       (m_axi_arlock),
+      .m_axi_arcache      (m_axi_arcache),
+      .m_axi_arprot       (m_axi_arprot),
+      .m_axi_arqos        (m_axi_arqos),
+      .m_axi_arvalid      (m_axi_arvalid),
+      .m_axi_arready      (m_axi_arready),
+      .m_axi_rid          (m_axi_rid),
+      .m_axi_rdata        (m_axi_rdata),
+      .m_axi_rresp        (m_axi_rresp),
+      .m_axi_rlast        (m_axi_rlast),
+      .m_axi_rpoison      (m_axi_rpoison),
+      .m_axi_rvalid       (m_axi_rvalid),
+      .m_axi_rready       (m_axi_rready),
+      .s_rd_valid         (rd_req_valid),
+      .s_rd_ready         (rd_req_ready),
+      .s_rd_addr          (rd_req_addr),
+      .s_rd_sectors       (rd_req_sectors),
+      .s_rd_tag           (rd_req_tag),
+      .s_rd_meta          (1'b0),
+      .m_fill_valid       (fill_valid),
+      .m_fill_ready       (fill_ready),
+      .m_fill_data        (fill_data),
+      .m_fill_chunk       (fill_chunk),
+      .m_fill_sector_valid(fill_sector_valid),
+      .m_fill_poison      (fill_poison),
+      .m_fill_tag         (fill_tag),
+      .m_fill_meta        (fill_meta),
+      .m_fill_last        (fill_last),
+      .m_fill_err         (fill_err),
+      .s_wbb_alloc_valid  (wbb_alloc_valid),
+      .s_wbb_alloc_meta   (1'b0),
+      .s_wbb_alloc_addr   (wbb_alloc_addr),
+      .m_wbb_alloc_id     (wbb_alloc_id),
+      .m_wbb_room_data    (wbb_room),
+      .m_wbb_room_meta    (wbb_room_meta),
+      .s_wbb_wr_valid     (wbb_wr_valid),
+      .s_wbb_wr_id        (wbb_wr_id),
+      .s_wbb_wr_half      (wbb_wr_half),
+      .s_wbb_wr_data      (wbb_wr_data),
+      .s_wbb_wr_mask      (wbb_wr_mask),
+      .s_wbb_wr_poison    (wbb_wr_poison),
+      .s_wbb_wr_last      (wbb_wr_last),
+      .m_wdone_valid      (wdone_mem_valid),
+      .m_wdone_id         (wdone_mem_id),
+      .m_wdone_addr       (wdone_mem_addr),
+      .m_wdone_err        (wdone_mem_err),
+      .s_match_valid      (match_valid),
+      .s_match_line       (match_line),
+      .m_match_hit        (match_hit),
+      .m_match_id         (match_id),
+      .s_bar_valid        (bar_valid),
+      .s_bar_ready        (bar_ready),
+      .m_bar_done         (bar_done),
+      .cfg_retry          (cfg_retry),
+      .cfg_timeout        (cfg_timeout),
+      .m_evt_valid        (mif_evt_valid),
+      .m_evt_data         (mif_evt_data),
+      .busy               (mif_busy)
+  );
+
+  // ===========================================================================
+  // Error events
+  // ===========================================================================
+
+  // One record a cycle: memory interface, then tag, then data array. A second
+  // record in the same cycle is not counted yet (RAS work).
+  reg                   evt_valid_reg;
+  reg  [`THB_EVT_W-1:0] evt_data_reg;
+  wire                  data_evt_valid;
+  wire [`THB_EVT_W-1:0] data_evt_data;
+
+  assign data_evt_valid = rd_valid && (rd_single || rd_double);
+  // The array reports no address, the record carries zero
+  assign data_evt_data = {
+    {(`THB_EVT_SYN_MSB - `THB_EVT_ADDR_LSB + 1) {1'b0}},
+    `THB_EVT_L2_DATA,
+    rd_double ? `THB_EVT_SEV_UNCORRECTED : `THB_EVT_SEV_CORRECTED
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      evt_valid_reg <= 1'b0;
+    end else begin
+      evt_valid_reg <= mif_evt_valid || tag_evt_valid || data_evt_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    evt_data_reg <= mif_evt_valid ? mif_evt_data : (tag_evt_valid ? tag_evt_data : data_evt_data);
+  end
+
+  assign m_evt_valid = evt_valid_reg;
+  assign m_evt_data  = evt_data_reg;
+
+  // ===========================================================================
+  // Later work: maintenance, scrub, surfaces
+  // ===========================================================================
+
+  // Maintenance is accepted and completed at once with an error
+  reg maint_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      maint_done_reg <= 1'b0;
+    end else begin
+      maint_done_reg <= s_maint_valid && s_maint_ready;
+    end
+  end
+
+  assign s_maint_ready = init_done;
+  assign m_maint_done  = maint_done_reg;
+  assign m_maint_err   = maint_done_reg;
+
+  wire unused_ok;
+  assign unused_ok = &{
+    1'b0,
+    cfg_scrub_enable,
+    cfg_scrub_interval,
+    s_surf_wr_valid,
+    s_surf_wr_index,
+    s_surf_wr_data,
+    s_maint_op,
+    s_maint_start,
+    s_maint_end,
+    s_maint_surface,
+    fill_poison,
+    fill_meta,
+    wbb_room_meta,
+    wdone_mem_addr,
+    wdone_mem_err,
+    mif_busy,
+    data_busy,
+    bar_idle
+  };
+
+endmodule

@@ -1,0 +1,975 @@
+// =============================================================================
+// thb_l2_tag.v : L2 slice tag pipeline
+// =============================================================================
+
+`include "thb_defs.vh"
+`include "l2/thb_l2_fields.vh"
+
+module thb_l2_tag #(
+    parameter SLICE_ID = 0
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    output wire                      init_done,
+    // New requests
+    input  wire                      s_in_valid,
+    output wire                      s_in_ready,
+    input  wire [     `THB_WD_W-1:0] s_in_desc,
+    input  wire [`THB_L2_WAIT_W-1:0] s_in_entry,
+    input  wire                      in_entry_ready,
+    // Tracker sources
+    input  wire                      fill_cand_valid,
+    input  wire [ `THB_L2_TRK_W-1:0] fill_cand_trk,
+    input  wire [`THB_L2_WAIT_W-1:0] fill_cand_entry,
+    input  wire [ `THB_L2_SET_W-1:0] fill_cand_set,
+    input  wire                      line_cand_valid,
+    input  wire [ `THB_L2_TRK_W-1:0] line_cand_trk,
+    input  wire [`THB_L2_WAIT_W-1:0] line_cand_entry,
+    input  wire [ `THB_L2_SET_W-1:0] line_cand_set,
+    input  wire                      line_cand_na,
+    input  wire                      park_cand_valid,
+    input  wire [ `THB_L2_TRK_W-1:0] park_cand_trk,
+    input  wire [`THB_L2_WAIT_W-1:0] park_cand_entry,
+    input  wire [ `THB_L2_SET_W-1:0] park_cand_set,
+    input  wire                      park_ok,
+    output wire                      grant_fill,
+    output wire                      grant_line,
+    output wire                      grant_park,
+    output wire [ `THB_L2_TRK_W-1:0] grant_trk,
+    // Lookups
+    output wire [`THB_L2_WAIT_W-1:0] c_entry,
+    input  wire [     `THB_WD_W-1:0] c_desc,
+    input  wire [               3:0] c_touched,
+    input  wire [               3:0] c_full,
+    input  wire                      c_wbb_valid,
+    input  wire [ `THB_L2_WBB_W-1:0] c_wbb_id,
+    input  wire                      c_deferred,
+    input  wire                      c_deferred_epoch,
+    output wire [ `THB_L2_TRK_W-1:0] d_trk,
+    input  wire [     `THB_TI_W-1:0] d_trk_info,
+    output wire [`THB_L2_WAIT_W-1:0] d_primary,
+    input  wire [               2:0] d_left,
+    // Tracker commands
+    output wire                      cmd_alloc,
+    output wire                      cmd_reuse,
+    output wire [     `THB_TA_W-1:0] cmd_alloc_info,
+    output wire                      cmd_join,
+    output wire                      cmd_park,
+    output wire                      cmd_park_pop,
+    output wire                      cmd_park_move,
+    output wire                      cmd_line_done,
+    output wire                      cmd_inflight_dec,
+    output wire                      cmd_written,
+    output wire [ `THB_L2_TRK_W-1:0] cmd_trk,
+    output wire [ `THB_L2_TRK_W-1:0] cmd_trk2,
+    output wire [`THB_L2_WAIT_W-1:0] cmd_entry,
+    output wire [               3:0] cmd_sectors,
+    output wire                      cmd_set_wbb,
+    output wire [ `THB_L2_WBB_W-1:0] cmd_wbb_id,
+    output wire                      cmd_defer,
+    output wire                      defer_epoch,
+    output wire                      cmd_part_done,
+    output wire                      cmd_own_done,
+    input  wire [ `THB_L2_TRK_W-1:0] free_trk,
+    output wire                      cur_gen,
+    input  wire [               1:0] gen_live,
+    input  wire                      na_done_valid,
+    input  wire [ `THB_L2_TRK_W-1:0] na_done_trk,
+    output wire [               5:0] na_room,
+    output wire                      res_park,
+    output wire                      res_release,
+    // Data engine
+    output wire                      m_mac_valid,
+    output wire [    `THB_MAC_W-1:0] m_mac_data,
+    input  wire [               3:0] mac_count,
+    // Write-back buffer
+    output wire                      m_wbb_alloc_valid,
+    output wire [   `THB_ADDR_W-1:0] m_wbb_alloc_addr,
+    input  wire [ `THB_L2_WBB_W-1:0] wbb_alloc_id,
+    output wire                      m_match_valid,
+    output wire [              32:0] m_match_line,
+    input  wire                      match_hit,
+    input  wire [ `THB_L2_WBB_W-1:0] match_id,
+    input  wire                      wdone_valid,
+    input  wire [ `THB_L2_WBB_W-1:0] wdone_id,
+    // Acknowledgement queues
+    output wire                      m_wack_valid,
+    output wire [              10:0] m_wack_info,
+    output wire                      m_bar_push,
+    output wire [              10:0] m_bar_info,
+    output wire                      m_acq_valid,
+    output wire [              10:0] m_acq_info,
+    input  wire                      s_bar_start,
+    output wire                      m_defer_clear,
+    // Error events
+    output wire                      m_evt_valid,
+    output wire [    `THB_EVT_W-1:0] m_evt_data
+);
+
+  localparam WAYS = `THB_L2_WAYS;
+  localparam SETS = `THB_L2_SETS;
+  localparam SET_W = `THB_L2_SET_W;
+  localparam TE_W = `THB_TE_W;
+  localparam CHECK_W = `THB_TE_CHECK_W;
+  localparam CODED_W = `THB_TE_CODED_W;
+  localparam SW_W = `THB_L2_SETWORD_W;
+  localparam SW_CHECK_W = `THB_L2_SETWORD_CHECK;
+  localparam ROW_W = WAYS * TE_W;
+  localparam TRK_W = `THB_L2_TRK_W;
+  localparam WAIT_W = `THB_L2_WAIT_W;
+  localparam NA_ENTRIES = 32;
+  localparam NA_W = 5;
+  localparam MAC_DEPTH = 8;
+
+  localparam KIND_NEW = 3'd0;
+  localparam KIND_PARK = 3'd1;
+  localparam KIND_FILL = 3'd2;
+  localparam KIND_LINE = 3'd3;
+  localparam KIND_SWEEP = 3'd4;
+
+  // Operation word: {set, trk, entry, na, rd, kind}
+  localparam OP_KIND_LSB = 0;
+  localparam OP_RD = 3;
+  localparam OP_NA = 4;
+  localparam OP_ENTRY_LSB = 5;
+  localparam OP_TRK_LSB = OP_ENTRY_LSB + WAIT_W;
+  localparam OP_SET_LSB = OP_TRK_LSB + TRK_W;
+  localparam OP_W = OP_SET_LSB + SET_W;
+
+  function [1:0] bank_of;
+    input [SET_W-1:0] set;
+    begin
+      bank_of = set[1:0] ^ set[3:2] ^ set[5:4] ^ set[7:6] ^ {1'b0, set[8]};
+    end
+  endfunction
+
+  function [OP_W-1:0] make_op;
+    input [2:0] kind;
+    input rd;
+    input na;
+    input [WAIT_W-1:0] entry;
+    input [TRK_W-1:0] trk;
+    input [SET_W-1:0] set;
+    begin
+      make_op = {set, trk, entry, na, rd, kind};
+    end
+  endfunction
+
+  // ===========================================================================
+  // Initialization walk
+  // ===========================================================================
+
+  reg [SET_W:0] init_ptr_reg;
+  reg           init_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_ptr_reg  <= {(SET_W + 1) {1'b0}};
+      init_done_reg <= 1'b0;
+    end else if (!init_done_reg) begin
+      init_ptr_reg  <= init_ptr_reg + 1'b1;
+      init_done_reg <= (init_ptr_reg == SETS - 1);
+    end
+  end
+
+  assign init_done = init_done_reg;
+
+  // ===========================================================================
+  // Declarations of the stages
+  // ===========================================================================
+
+  reg                        r_valid_reg;
+  reg  [           OP_W-1:0] r_op_reg;
+  reg                        c_valid_reg;
+  reg  [           OP_W-1:0] c_op_reg;
+  reg  [   WAYS*CODED_W-1:0] c_row_reg;
+  reg  [SW_W+SW_CHECK_W-1:0] c_word_reg;
+  reg                        d_valid_reg;
+  reg  [           OP_W-1:0] d_op_reg;
+  reg  [          ROW_W-1:0] d_row_reg;
+  reg  [           SW_W-1:0] d_word_reg;
+  reg                        d_err_reg;
+  reg                        d_double_reg;
+  reg  [                7:0] d_syn_reg;
+  reg  [      `THB_WD_W-1:0] d_desc_reg;
+  reg  [                3:0] d_touched_reg;
+  reg  [                3:0] d_full_reg;
+  reg                        d_wbbv_reg;
+  reg  [  `THB_L2_WBB_W-1:0] d_wbb_reg;
+  reg                        d_defer_reg;
+  reg                        d_defer_epoch_reg;
+  reg                        w_valid_reg;
+  reg  [          SET_W-1:0] w_set_reg;
+  reg  [           WAYS-1:0] w_way_en_reg;
+  reg  [          ROW_W-1:0] w_row_reg;
+  reg                        w_word_en_reg;
+  reg  [           SW_W-1:0] w_word_reg;
+  reg                        h1_valid_reg;
+  reg  [          SET_W-1:0] h1_set_reg;
+  reg  [           WAYS-1:0] h1_way_en_reg;
+  reg  [          ROW_W-1:0] h1_row_reg;
+  reg                        h1_word_en_reg;
+  reg  [           SW_W-1:0] h1_word_reg;
+  reg                        h2_valid_reg;
+  reg  [          SET_W-1:0] h2_set_reg;
+  reg  [           WAYS-1:0] h2_way_en_reg;
+  reg  [          ROW_W-1:0] h2_row_reg;
+  reg                        h2_word_en_reg;
+  reg  [           SW_W-1:0] h2_word_reg;
+
+  wire                       kill;
+  wire [           OP_W-1:0] a_op;
+  wire                       a_grant;
+  reg                        cur_gen_reg;
+
+  // ===========================================================================
+  // Kill replay buffer
+  // ===========================================================================
+
+  reg  [         3*OP_W-1:0] kb_reg;
+  reg  [                1:0] kb_count_reg;
+  wire                       kb_pop;
+  reg  [         3*OP_W-1:0] kb_next;
+  reg  [                1:0] kb_count_next;
+
+  // Squashed operations keep their order ahead of anything still buffered
+  always @(*) begin
+    kb_next = kb_reg;
+    kb_count_next = kb_count_reg;
+    if (kill) begin
+      kb_next = {3 * OP_W{1'b0}};
+      kb_count_next = 2'd0;
+      kb_next[0+:OP_W] = d_op_reg;
+      kb_count_next = 2'd1;
+      if (c_valid_reg) begin
+        kb_next[kb_count_next*OP_W+:OP_W] = c_op_reg;
+        kb_count_next = kb_count_next + 2'd1;
+      end
+      if (r_valid_reg) begin
+        kb_next[kb_count_next*OP_W+:OP_W] = r_op_reg;
+        kb_count_next = kb_count_next + 2'd1;
+      end
+      if (kb_count_reg != 2'd0 && kb_count_next != 2'd3) begin
+        kb_next[kb_count_next*OP_W+:OP_W] = kb_reg[0+:OP_W];
+        kb_count_next = kb_count_next + 2'd1;
+      end
+      if (kb_count_reg == 2'd2 && kb_count_next != 2'd3) begin
+        kb_next[kb_count_next*OP_W+:OP_W] = kb_reg[OP_W+:OP_W];
+        kb_count_next = kb_count_next + 2'd1;
+      end
+    end else if (kb_pop) begin
+      kb_next = {{OP_W{1'b0}}, kb_reg[3*OP_W-1:OP_W]};
+      kb_count_next = kb_count_reg - 2'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kb_count_reg <= 2'd0;
+    end else begin
+      kb_count_reg <= kb_count_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    kb_reg <= kb_next;
+  end
+
+  // ===========================================================================
+  // Sweep and system acquire
+  // ===========================================================================
+
+  reg  [SET_W:0] sweep_ptr_reg;
+  reg            sweep_active_reg;
+  wire           sweep_in_flight;
+  wire           acq_head_valid;
+  wire [   10:0] acq_head;
+  wire           flip;
+  wire           sweep_grant;
+  wire           acq_push;
+  wire [   10:0] d_info;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Each acquire holds an acknowledgement credit, so the queue never fills
+  thb_fifo #(
+      .WIDTH(11),
+      .DEPTH(`THB_NUM_CLUSTERS * `THB_XACK_QDEPTH)
+  ) u_acquires (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(acq_push),
+      .s_ready(),
+      .s_data (d_info),
+      .m_valid(acq_head_valid),
+      .m_ready(flip),
+      .m_data (acq_head),
+      .count  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  function is_sweep;
+    input valid;
+    input [2:0] kind;
+    begin
+      is_sweep = valid && (kind == KIND_SWEEP);
+    end
+  endfunction
+
+  assign sweep_in_flight = is_sweep(
+      r_valid_reg, r_op_reg[OP_KIND_LSB+:3]
+  ) || is_sweep(
+      c_valid_reg, c_op_reg[OP_KIND_LSB+:3]
+  ) || is_sweep(
+      d_valid_reg, d_op_reg[OP_KIND_LSB+:3]
+  ) || is_sweep(
+      kb_count_reg != 2'd0, kb_reg[OP_KIND_LSB+:3]
+  ) || is_sweep(
+      kb_count_reg > 2'd1, kb_reg[OP_W+OP_KIND_LSB+:3]
+  ) || is_sweep(
+      kb_count_reg > 2'd2, kb_reg[2*OP_W+OP_KIND_LSB+:3]
+  );
+
+  // A flip waits for the sweep and for every older-generation tracker
+  assign flip = acq_head_valid && !sweep_active_reg && !gen_live[!cur_gen_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cur_gen_reg      <= 1'b0;
+      sweep_active_reg <= 1'b0;
+      sweep_ptr_reg    <= {(SET_W + 1) {1'b0}};
+    end else begin
+      if (flip) begin
+        cur_gen_reg      <= !cur_gen_reg;
+        sweep_active_reg <= 1'b1;
+        sweep_ptr_reg    <= {(SET_W + 1) {1'b0}};
+      end else begin
+        if (sweep_grant) begin
+          sweep_ptr_reg <= sweep_ptr_reg + 1'b1;
+        end
+        if (sweep_active_reg && sweep_ptr_reg[SET_W] && !sweep_in_flight) begin
+          sweep_active_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign cur_gen = cur_gen_reg;
+  assign m_acq_valid = flip;
+  assign m_acq_info = acq_head;
+
+  // ===========================================================================
+  // Deferred writes and the system barrier
+  // ===========================================================================
+
+  reg        epoch_reg;
+  reg  [6:0] defer_count0_reg;
+  reg  [6:0] defer_count1_reg;
+  wire       defer_inc;
+  wire       defer_dec;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_reg        <= 1'b0;
+      defer_count0_reg <= 7'd0;
+      defer_count1_reg <= 7'd0;
+    end else begin
+      if (s_bar_start) begin
+        epoch_reg <= !epoch_reg;
+      end
+      defer_count0_reg <= defer_count0_reg + {6'd0, defer_inc && !epoch_reg} -
+          {6'd0, defer_dec && !d_defer_epoch_reg};
+      defer_count1_reg <= defer_count1_reg + {6'd0, defer_inc && epoch_reg} -
+          {6'd0, defer_dec && d_defer_epoch_reg};
+    end
+  end
+
+  assign defer_epoch   = epoch_reg;
+  assign m_defer_clear = epoch_reg ? (defer_count0_reg == 7'd0) : (defer_count1_reg == 7'd0);
+
+  // ===========================================================================
+  // A: arbitration and tag read
+  // ===========================================================================
+
+  wire             in_line_op;
+  wire             in_needs_data;
+  wire             new_ok;
+  wire [SET_W-1:0] in_set;
+  wire             sel_kb;
+  wire             sel_fill;
+  wire             sel_line;
+  wire             sel_park;
+  wire             sel_sweep;
+  wire             sel_new;
+  wire             a_valid;
+  wire             bank_busy;
+  wire             mac_room;
+  wire [      4:0] ops_ahead;
+
+  assign in_line_op = (s_in_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_READ) ||
+      (s_in_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_WRITE);
+  assign in_needs_data = (s_in_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_WRITE) ||
+      (s_in_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_ATOMIC);
+  assign in_set = s_in_desc[`THB_WD_ADDR_LSB+`THB_L2_SET_LSB+:SET_W];
+  assign new_ok = s_in_valid && (!in_needs_data || in_entry_ready);
+
+  assign sel_kb = (kb_count_reg != 2'd0);
+  assign sel_fill = !sel_kb && fill_cand_valid;
+  assign sel_line = !sel_kb && !fill_cand_valid && line_cand_valid;
+  assign sel_park = !sel_kb && !fill_cand_valid && !line_cand_valid && park_cand_valid && park_ok;
+  assign sel_sweep = !sel_kb && !fill_cand_valid && !line_cand_valid &&
+      !(park_cand_valid && park_ok) && sweep_active_reg && !sweep_ptr_reg[SET_W];
+  assign sel_new = !sel_kb && !fill_cand_valid && !line_cand_valid &&
+      !(park_cand_valid && park_ok) && !(sweep_active_reg && !sweep_ptr_reg[SET_W]) && new_ok;
+
+  assign a_op = sel_kb ? kb_reg[0+:OP_W] : sel_fill ? make_op(
+      KIND_FILL, 1'b0, 1'b0, fill_cand_entry, fill_cand_trk, fill_cand_set
+  ) : sel_line ? make_op(
+      KIND_LINE, line_cand_na, line_cand_na, line_cand_entry, line_cand_trk, line_cand_set
+  ) : sel_park ? make_op(
+      KIND_PARK, 1'b1, 1'b0, park_cand_entry, park_cand_trk, park_cand_set
+  ) : sel_sweep ? make_op(
+      KIND_SWEEP, 1'b1, 1'b0, {WAIT_W{1'b0}}, {TRK_W{1'b0}}, sweep_ptr_reg[SET_W-1:0]
+  ) : make_op(
+      KIND_NEW, in_line_op, 1'b0, s_in_entry, {TRK_W{1'b0}}, in_set
+  );
+
+  assign a_valid = sel_kb || sel_fill || sel_line || sel_park || sel_sweep || sel_new;
+
+  // The W stage owns its tag bank this cycle
+  assign bank_busy = a_op[OP_RD] && w_valid_reg && (w_way_en_reg != {WAYS{1'b0}}) && (bank_of(
+      a_op[OP_SET_LSB+:SET_W]
+  ) == bank_of(
+      w_set_reg
+  ));
+
+  // Every operation between A and D may queue one data macro
+  assign ops_ahead = {4'd0, r_valid_reg} + {4'd0, c_valid_reg} + {4'd0, d_valid_reg} +
+      {3'd0, kb_count_reg};
+  assign mac_room = ({1'b0, mac_count} + ops_ahead) < MAC_DEPTH;
+
+  assign a_grant = init_done_reg && a_valid && !kill && !bank_busy && mac_room;
+  assign kb_pop = a_grant && sel_kb;
+
+  assign grant_fill = a_grant && sel_fill;
+  assign grant_line = a_grant && sel_line;
+  assign grant_park = a_grant && sel_park;
+  assign grant_trk = sel_fill ? fill_cand_trk : (sel_line ? line_cand_trk : park_cand_trk);
+  assign sweep_grant = a_grant && sel_sweep;
+  assign s_in_ready = a_grant && sel_new;
+  assign res_park = grant_park;
+
+  // ===========================================================================
+  // Tag RAM
+  // ===========================================================================
+
+  wire [   WAYS*CODED_W-1:0] ram_rd_row;
+  wire [SW_W+SW_CHECK_W-1:0] ram_rd_word;
+  wire [           WAYS-1:0] ram_wr_way_en;
+  wire                       ram_wr_word_en;
+  wire [          SET_W-1:0] ram_wr_set;
+  wire [   WAYS*CODED_W-1:0] ram_wr_row;
+  wire [SW_W+SW_CHECK_W-1:0] ram_wr_word;
+  wire                       ram_read_fire;
+  wire [          SET_W-1:0] ram_read_set;
+  wire                       ram_write_fire;
+  wire [          SET_W-1:0] ram_write_set;
+
+  assign ram_read_fire = a_grant && a_op[OP_RD];
+  assign ram_read_set  = a_op[OP_SET_LSB+:SET_W];
+
+  thb_l2_tag_ram u_ram (
+      .clk       (clk),
+      .rd_en     (ram_read_fire),
+      .rd_set    (ram_read_set),
+      .rd_row    (ram_rd_row),
+      .rd_word   (ram_rd_word),
+      .wr_way_en (ram_wr_way_en),
+      .wr_word_en(ram_wr_word_en),
+      .wr_set    (ram_wr_set),
+      .wr_row    (ram_wr_row),
+      .wr_word   (ram_wr_word)
+  );
+
+  // ===========================================================================
+  // R: tag read
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_valid_reg <= 1'b0;
+      c_valid_reg <= 1'b0;
+    end else begin
+      r_valid_reg <= a_grant;
+      c_valid_reg <= r_valid_reg && !kill;
+    end
+  end
+
+  always @(posedge clk) begin
+    r_op_reg   <= a_op;
+    c_op_reg   <= r_op_reg;
+    c_row_reg  <= ram_rd_row;
+    c_word_reg <= ram_rd_word;
+  end
+
+  // ===========================================================================
+  // C: check and row bypass
+  // ===========================================================================
+
+  wire    [       ROW_W-1:0] c_row_fixed;
+  wire    [        WAYS-1:0] c_err_way;
+  wire    [        WAYS-1:0] c_double_way;
+  wire    [WAYS*CHECK_W-1:0] c_syn;
+  wire    [        SW_W-1:0] c_word_fixed;
+  wire    [  SW_CHECK_W-1:0] c_word_syn;
+  wire                       c_word_err;
+  wire                       c_word_double;
+  wire    [       SET_W-1:0] c_set;
+  reg     [       ROW_W-1:0] c_row;
+  reg     [        WAYS-1:0] c_from_ram;
+  reg     [        SW_W-1:0] c_word;
+  reg                        c_word_from_ram;
+  wire                       c_err;
+  wire                       c_double;
+  reg     [             7:0] c_first_syn;
+  integer                    way;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Any nonzero syndrome kills the operation, so the single flag is not used
+  genvar g;
+  generate
+    for (g = 0; g < WAYS; g = g + 1) begin : gen_check
+      wire [CHECK_W-1:0] unused_check;
+      thb_secded_dec #(
+          .DATA_W (TE_W),
+          .CHECK_W(CHECK_W)
+      ) u_dec (
+          .data      (c_row_reg[g*CODED_W+:TE_W]),
+          .check     (c_row_reg[g*CODED_W+TE_W+:CHECK_W]),
+          .data_out  (c_row_fixed[g*TE_W+:TE_W]),
+          .check_out (unused_check),
+          .syndrome  (c_syn[g*CHECK_W+:CHECK_W]),
+          .err_single(),
+          .err_double(c_double_way[g])
+      );
+      assign c_err_way[g] = (c_syn[g*CHECK_W+:CHECK_W] != {CHECK_W{1'b0}});
+    end
+  endgenerate
+
+  thb_secded_dec #(
+      .DATA_W (SW_W),
+      .CHECK_W(SW_CHECK_W)
+  ) u_word_dec (
+      .data      (c_word_reg[SW_W-1:0]),
+      .check     (c_word_reg[SW_W+:SW_CHECK_W]),
+      .data_out  (c_word_fixed),
+      .check_out (),
+      .syndrome  (c_word_syn),
+      .err_single(),
+      .err_double(c_word_double)
+  );
+
+  assign c_word_err = (c_word_syn != {SW_CHECK_W{1'b0}});
+  assign c_set = c_op_reg[OP_SET_LSB+:SET_W];
+
+  // Newest write of each entry wins: W stage, then one and two cycles ago
+  always @(*) begin
+    for (way = 0; way < WAYS; way = way + 1) begin
+      c_from_ram[way] = 1'b0;
+      if (w_valid_reg && (w_set_reg == c_set) && w_way_en_reg[way]) begin
+        c_row[way*TE_W+:TE_W] = w_row_reg[way*TE_W+:TE_W];
+      end else if (h1_valid_reg && (h1_set_reg == c_set) && h1_way_en_reg[way]) begin
+        c_row[way*TE_W+:TE_W] = h1_row_reg[way*TE_W+:TE_W];
+      end else if (h2_valid_reg && (h2_set_reg == c_set) && h2_way_en_reg[way]) begin
+        c_row[way*TE_W+:TE_W] = h2_row_reg[way*TE_W+:TE_W];
+      end else begin
+        c_row[way*TE_W+:TE_W] = c_row_fixed[way*TE_W+:TE_W];
+        c_from_ram[way] = 1'b1;
+      end
+    end
+    c_word_from_ram = 1'b0;
+    if (w_valid_reg && (w_set_reg == c_set) && w_word_en_reg) begin
+      c_word = w_word_reg;
+    end else if (h1_valid_reg && (h1_set_reg == c_set) && h1_word_en_reg) begin
+      c_word = h1_word_reg;
+    end else if (h2_valid_reg && (h2_set_reg == c_set) && h2_word_en_reg) begin
+      c_word = h2_word_reg;
+    end else begin
+      c_word = c_word_fixed;
+      c_word_from_ram = 1'b1;
+    end
+  end
+
+  assign c_err = c_op_reg[OP_RD] && ((|(c_err_way & c_from_ram)) || (c_word_err && c_word_from_ram));
+  assign c_double = c_op_reg[OP_RD] &&
+      ((|(c_double_way & c_from_ram)) || (c_word_double && c_word_from_ram));
+
+  always @(*) begin
+    c_first_syn = {1'b0, c_word_syn, 1'b0};
+    for (way = WAYS - 1; way >= 0; way = way - 1) begin
+      if (c_err_way[way] && c_from_ram[way]) begin
+        c_first_syn = {1'b0, c_syn[way*CHECK_W+:CHECK_W]};
+      end
+    end
+  end
+
+  // Lookups of the request and the WBB match of its line
+  wire c_lookup;
+
+  assign c_entry = c_op_reg[OP_ENTRY_LSB+:WAIT_W];
+  assign c_lookup = (c_op_reg[OP_KIND_LSB+:3] == KIND_NEW) ||
+      (c_op_reg[OP_KIND_LSB+:3] == KIND_PARK) ||
+      ((c_op_reg[OP_KIND_LSB+:3] == KIND_LINE) && c_op_reg[OP_NA]);
+  assign m_match_valid = c_valid_reg && c_lookup && c_op_reg[OP_RD];
+  assign m_match_line = c_desc[`THB_WD_ADDR_MSB:`THB_WD_ADDR_LSB+7];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      d_valid_reg <= 1'b0;
+    end else begin
+      d_valid_reg <= c_valid_reg && !kill;
+    end
+  end
+
+  always @(posedge clk) begin
+    d_op_reg          <= c_op_reg;
+    d_row_reg         <= c_row;
+    d_word_reg        <= c_word;
+    d_err_reg         <= c_err;
+    d_double_reg      <= c_double;
+    d_syn_reg         <= c_first_syn;
+    d_desc_reg        <= c_desc;
+    d_touched_reg     <= c_touched;
+    d_full_reg        <= c_full;
+    d_wbbv_reg        <= c_wbb_valid;
+    d_wbb_reg         <= c_wbb_id;
+    d_defer_reg       <= c_deferred;
+    d_defer_epoch_reg <= c_deferred_epoch;
+  end
+
+  // ===========================================================================
+  // D: decide
+  // ===========================================================================
+
+  wire [SET_W-1:0] d_set;
+  reg  [ROW_W-1:0] d_row;
+  reg  [ SW_W-1:0] d_word;
+
+  assign d_set = d_op_reg[OP_SET_LSB+:SET_W];
+
+  always @(*) begin
+    for (way = 0; way < WAYS; way = way + 1) begin
+      d_row[way*TE_W+:TE_W] = (w_valid_reg && (w_set_reg == d_set) && w_way_en_reg[way]) ?
+          w_row_reg[way*TE_W+:TE_W] : d_row_reg[way*TE_W+:TE_W];
+    end
+    d_word = (w_valid_reg && (w_set_reg == d_set) && w_word_en_reg) ? w_word_reg : d_word_reg;
+  end
+
+  // Non-allocating read table
+  reg     [      NA_ENTRIES-1:0] na_valid_reg;
+  reg     [   NA_ENTRIES*33-1:0] na_line_reg;
+  reg     [NA_ENTRIES*TRK_W-1:0] na_trk_reg;
+  reg                            na_hit;
+  reg     [           TRK_W-1:0] na_hit_trk;
+  wire    [                32:0] d_line;
+  integer                        slot;
+
+  always @(*) begin
+    na_hit = 1'b0;
+    na_hit_trk = {TRK_W{1'b0}};
+    for (slot = 0; slot < NA_ENTRIES; slot = slot + 1) begin
+      if (na_valid_reg[slot] && (na_line_reg[slot*33+:33] == d_line)) begin
+        na_hit = 1'b1;
+        na_hit_trk = na_trk_reg[slot*TRK_W+:TRK_W];
+      end
+    end
+  end
+
+  wire [ WAYS-1:0] dec_row_we;
+  wire [ROW_W-1:0] dec_row_new;
+  wire             dec_word_we;
+  wire [ SW_W-1:0] dec_word_new;
+  wire             dec_mac_valid;
+  wire             dec_wbb_alloc;
+  wire             dec_cmd_alloc;
+  wire             dec_cmd_reuse;
+  wire             dec_cmd_join;
+  wire             dec_cmd_park;
+  wire             dec_cmd_park_pop;
+  wire             dec_cmd_park_move;
+  wire             dec_cmd_line_done;
+  wire             dec_cmd_inflight_dec;
+  wire             dec_cmd_written;
+  wire             dec_cmd_set_wbb;
+  wire             dec_cmd_defer;
+  wire             dec_cmd_part_done;
+  wire             dec_cmd_own_done;
+  wire             dec_defer_inc;
+  wire             dec_defer_dec;
+  wire             dec_wack;
+  wire             dec_bar_push;
+  wire             dec_acq_push;
+  wire             dec_na_insert;
+  wire             dec_na_remove;
+  wire             dec_release;
+
+  thb_l2_tag_decide #(
+      .SLICE_ID(SLICE_ID)
+  ) u_decide (
+      .kind            (d_op_reg[OP_KIND_LSB+:3]),
+      .na_line         (d_op_reg[OP_NA]),
+      .entry           (d_op_reg[OP_ENTRY_LSB+:WAIT_W]),
+      .trk             (d_op_reg[OP_TRK_LSB+:TRK_W]),
+      .set             (d_set),
+      .desc            (d_desc_reg),
+      .touched         (d_touched_reg),
+      .full            (d_full_reg),
+      .wbb_valid       (d_wbbv_reg),
+      .wbb_id          (d_wbb_reg),
+      .deferred        (d_defer_reg),
+      .deferred_epoch  (d_defer_epoch_reg),
+      .row             (d_row),
+      .setword         (d_word),
+      .cur_gen         (cur_gen_reg),
+      .epoch           (epoch_reg),
+      .na_hit          (na_hit),
+      .na_trk          (na_hit_trk),
+      .ti              (d_trk_info),
+      .free_trk        (free_trk),
+      .match_hit       (match_hit),
+      .match_id        (match_id),
+      .wdone_valid     (wdone_valid),
+      .wdone_id        (wdone_id),
+      .wbb_alloc_id    (wbb_alloc_id),
+      .left            (d_left),
+      .row_we          (dec_row_we),
+      .row_new         (dec_row_new),
+      .setword_we      (dec_word_we),
+      .setword_new     (dec_word_new),
+      .mac_valid       (dec_mac_valid),
+      .mac             (m_mac_data),
+      .wbb_alloc       (dec_wbb_alloc),
+      .wbb_addr        (m_wbb_alloc_addr),
+      .cmd_alloc       (dec_cmd_alloc),
+      .cmd_reuse       (dec_cmd_reuse),
+      .alloc_info      (cmd_alloc_info),
+      .cmd_join        (dec_cmd_join),
+      .cmd_park        (dec_cmd_park),
+      .cmd_park_pop    (dec_cmd_park_pop),
+      .cmd_park_move   (dec_cmd_park_move),
+      .cmd_line_done   (dec_cmd_line_done),
+      .cmd_inflight_dec(dec_cmd_inflight_dec),
+      .cmd_written     (dec_cmd_written),
+      .cmd_trk         (cmd_trk),
+      .cmd_trk2        (cmd_trk2),
+      .cmd_sectors     (cmd_sectors),
+      .cmd_set_wbb     (dec_cmd_set_wbb),
+      .cmd_wbb_id      (cmd_wbb_id),
+      .cmd_defer       (dec_cmd_defer),
+      .cmd_part_done   (dec_cmd_part_done),
+      .cmd_own_done    (dec_cmd_own_done),
+      .defer_inc       (dec_defer_inc),
+      .defer_dec       (dec_defer_dec),
+      .wack            (dec_wack),
+      .bar_push        (dec_bar_push),
+      .acq_push        (dec_acq_push),
+      .info            (d_info),
+      .na_insert       (dec_na_insert),
+      .na_remove       (dec_na_remove),
+      .line            (d_line),
+      .release_resv    (dec_release)
+  );
+
+  // A tag error in a row read from the RAM kills the operation
+  wire decided;
+
+  assign kill              = d_valid_reg && d_err_reg;
+  assign decided           = d_valid_reg && !d_err_reg;
+
+  assign m_mac_valid       = decided && dec_mac_valid;
+  assign m_wbb_alloc_valid = decided && dec_wbb_alloc;
+  assign cmd_alloc         = decided && dec_cmd_alloc;
+  assign cmd_reuse         = decided && dec_cmd_reuse;
+  assign cmd_join          = decided && dec_cmd_join;
+  assign cmd_park          = decided && dec_cmd_park;
+  assign cmd_park_pop      = decided && dec_cmd_park_pop;
+  assign cmd_park_move     = decided && dec_cmd_park_move;
+  assign cmd_line_done     = decided && dec_cmd_line_done;
+  assign cmd_inflight_dec  = decided && dec_cmd_inflight_dec;
+  assign cmd_written       = decided && dec_cmd_written;
+  assign cmd_set_wbb       = decided && dec_cmd_set_wbb;
+  assign cmd_defer         = decided && dec_cmd_defer;
+  assign cmd_part_done     = decided && dec_cmd_part_done;
+  assign cmd_own_done      = decided && dec_cmd_own_done;
+  assign defer_inc         = decided && dec_defer_inc;
+  assign defer_dec         = decided && dec_defer_dec;
+  assign m_wack_valid      = decided && dec_wack;
+  assign m_bar_push        = decided && dec_bar_push;
+  assign acq_push          = decided && dec_acq_push;
+  assign res_release       = decided && dec_release;
+  assign cmd_entry         = d_op_reg[OP_ENTRY_LSB+:WAIT_W];
+  assign m_wack_info       = d_info;
+  assign m_bar_info        = d_info;
+  assign d_trk             = d_op_reg[OP_TRK_LSB+:TRK_W];
+  assign d_primary         = d_desc_reg[`THB_WD_PRIMARY_MSB:`THB_WD_PRIMARY_LSB];
+
+  // Table updates
+  wire [      NA_W-1:0] na_free_slot;
+  wire                  na_any_free;
+  reg  [           5:0] na_count_reg;
+  wire                  na_insert;
+  wire [NA_ENTRIES-1:0] na_remove_hit;
+
+  thb_prio_enc #(
+      .N(NA_ENTRIES)
+  ) u_na_free (
+      .in   (~na_valid_reg),
+      .index(na_free_slot),
+      .found(na_any_free)
+  );
+
+  assign na_insert = decided && dec_na_insert;
+
+  generate
+    for (g = 0; g < NA_ENTRIES; g = g + 1) begin : gen_na_remove
+      assign na_remove_hit[g] = na_valid_reg[g] &&
+          ((decided && dec_na_remove && (na_trk_reg[g*TRK_W+:TRK_W] == d_trk)) ||
+           (na_done_valid && (na_trk_reg[g*TRK_W+:TRK_W] == na_done_trk)));
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      na_valid_reg <= {NA_ENTRIES{1'b0}};
+      na_count_reg <= 6'd0;
+    end else begin
+      na_valid_reg <= (na_valid_reg & ~na_remove_hit) |
+          ({{(NA_ENTRIES - 1) {1'b0}}, na_insert && na_any_free} << na_free_slot);
+      na_count_reg <= na_count_reg + {5'd0, na_insert && na_any_free} -
+          ({5'd0, |(na_remove_hit & ~(na_remove_hit - 1'b1))} +
+           {5'd0, (na_remove_hit & (na_remove_hit - 1'b1)) != {NA_ENTRIES{1'b0}}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (na_insert) begin
+      na_line_reg[na_free_slot*33+:33] <= d_line;
+      na_trk_reg[na_free_slot*TRK_W+:TRK_W] <= free_trk;
+    end
+  end
+
+  assign na_room = 6'd32 - na_count_reg;
+
+  // ===========================================================================
+  // W: tag write
+  // ===========================================================================
+
+  wire [ WAYS-1:0] w_way_en_next;
+  wire             w_word_en_next;
+  wire [ROW_W-1:0] w_row_next;
+  wire [ SW_W-1:0] w_word_next;
+
+  // A killed operation writes back its corrected row
+  assign w_way_en_next  = kill ? {WAYS{1'b1}} : (decided ? dec_row_we : {WAYS{1'b0}});
+  assign w_word_en_next = kill ? 1'b1 : (decided && dec_word_we);
+  assign w_row_next     = kill ? d_row : dec_row_new;
+  assign w_word_next    = kill ? d_word : dec_word_new;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_valid_reg  <= 1'b0;
+      h1_valid_reg <= 1'b0;
+      h2_valid_reg <= 1'b0;
+    end else begin
+      w_valid_reg  <= (w_way_en_next != {WAYS{1'b0}}) || w_word_en_next;
+      h1_valid_reg <= w_valid_reg;
+      h2_valid_reg <= h1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    w_set_reg      <= d_set;
+    w_way_en_reg   <= w_way_en_next;
+    w_row_reg      <= w_row_next;
+    w_word_en_reg  <= w_word_en_next;
+    w_word_reg     <= w_word_next;
+    h1_set_reg     <= w_set_reg;
+    h1_way_en_reg  <= w_way_en_reg;
+    h1_row_reg     <= w_row_reg;
+    h1_word_en_reg <= w_word_en_reg;
+    h1_word_reg    <= w_word_reg;
+    h2_set_reg     <= h1_set_reg;
+    h2_way_en_reg  <= h1_way_en_reg;
+    h2_row_reg     <= h1_row_reg;
+    h2_word_en_reg <= h1_word_en_reg;
+    h2_word_reg    <= h1_word_reg;
+  end
+
+  // Encode the written entries
+  wire [WAYS*CODED_W-1:0] w_coded;
+  wire [  SW_CHECK_W-1:0] w_word_check;
+
+  generate
+    for (g = 0; g < WAYS; g = g + 1) begin : gen_encode
+      thb_secded_enc #(
+          .DATA_W (TE_W),
+          .CHECK_W(CHECK_W)
+      ) u_enc (
+          .data (w_row_reg[g*TE_W+:TE_W]),
+          .check(w_coded[g*CODED_W+TE_W+:CHECK_W])
+      );
+      assign w_coded[g*CODED_W+:TE_W] = w_row_reg[g*TE_W+:TE_W];
+    end
+  endgenerate
+
+  thb_secded_enc #(
+      .DATA_W (SW_W),
+      .CHECK_W(SW_CHECK_W)
+  ) u_word_enc (
+      .data (w_word_reg),
+      .check(w_word_check)
+  );
+
+  // The initialization walk writes zero entries, whose code is zero
+  assign ram_wr_way_en = init_done_reg ? (w_valid_reg ? w_way_en_reg : {WAYS{1'b0}}) : {WAYS{1'b1}};
+  assign ram_wr_word_en = init_done_reg ? (w_valid_reg && w_word_en_reg) : 1'b1;
+  assign ram_wr_set = init_done_reg ? w_set_reg : init_ptr_reg[SET_W-1:0];
+  assign ram_wr_row = init_done_reg ? w_coded : {WAYS * CODED_W{1'b0}};
+  assign ram_wr_word = init_done_reg ? {w_word_check, w_word_reg} : {(SW_W + SW_CHECK_W) {1'b0}};
+  assign ram_write_fire = init_done_reg && w_valid_reg && (w_way_en_reg != {WAYS{1'b0}});
+  assign ram_write_set = w_set_reg;
+
+  // ===========================================================================
+  // Error events
+  // ===========================================================================
+
+  reg                  evt_valid_reg;
+  reg [`THB_EVT_W-1:0] evt_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      evt_valid_reg <= 1'b0;
+    end else begin
+      evt_valid_reg <= kill;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (kill) begin
+      evt_data_reg <= {
+        d_syn_reg,
+        {(`THB_ADDR_W - SET_W - `THB_L2_SET_LSB) {1'b0}},
+        d_set,
+        {`THB_L2_SET_LSB{1'b0}},
+        `THB_EVT_L2_TAG,
+        d_double_reg ? `THB_EVT_SEV_UNCORRECTED : `THB_EVT_SEV_CORRECTED
+      };
+    end
+  end
+
+  assign m_evt_valid = evt_valid_reg;
+  assign m_evt_data  = evt_data_reg;
+
+  wire unused_ok;
+  assign unused_ok = &{1'b0, ram_write_set, ram_write_fire, s_in_desc, d_desc_reg};
+
+endmodule

@@ -1,0 +1,779 @@
+// =============================================================================
+// thb_l2_tag_decide.v : L2 tag pipeline decide stage
+// =============================================================================
+
+`include "thb_defs.vh"
+`include "l2/thb_l2_fields.vh"
+
+module thb_l2_tag_decide #(
+    parameter SLICE_ID = 0
+) (
+    // Operation
+    input  wire [                       2:0] kind,
+    input  wire                              na_line,
+    input  wire [        `THB_L2_WAIT_W-1:0] entry,
+    input  wire [         `THB_L2_TRK_W-1:0] trk,
+    input  wire [         `THB_L2_SET_W-1:0] set,
+    input  wire [             `THB_WD_W-1:0] desc,
+    input  wire [                       3:0] touched,
+    input  wire [                       3:0] full,
+    input  wire                              wbb_valid,
+    input  wire [         `THB_L2_WBB_W-1:0] wbb_id,
+    input  wire                              deferred,
+    input  wire                              deferred_epoch,
+    // Set state
+    input  wire [`THB_L2_WAYS*`THB_TE_W-1:0] row,
+    input  wire [     `THB_L2_SETWORD_W-1:0] setword,
+    input  wire                              cur_gen,
+    input  wire                              epoch,
+    input  wire                              na_hit,
+    input  wire [         `THB_L2_TRK_W-1:0] na_trk,
+    input  wire [             `THB_TI_W-1:0] ti,
+    input  wire [         `THB_L2_TRK_W-1:0] free_trk,
+    input  wire                              match_hit,
+    input  wire [         `THB_L2_WBB_W-1:0] match_id,
+    input  wire                              wdone_valid,
+    input  wire [         `THB_L2_WBB_W-1:0] wdone_id,
+    input  wire [         `THB_L2_WBB_W-1:0] wbb_alloc_id,
+    input  wire [                       2:0] left,
+    // Tag and set-word writes
+    output reg  [          `THB_L2_WAYS-1:0] row_we,
+    output reg  [`THB_L2_WAYS*`THB_TE_W-1:0] row_new,
+    output reg                               setword_we,
+    output reg  [     `THB_L2_SETWORD_W-1:0] setword_new,
+    // Data macro and WBB allocation
+    output reg                               mac_valid,
+    output reg  [            `THB_MAC_W-1:0] mac,
+    output reg                               wbb_alloc,
+    output reg  [           `THB_ADDR_W-1:0] wbb_addr,
+    // Tracker commands
+    output reg                               cmd_alloc,
+    output reg                               cmd_reuse,
+    output reg  [             `THB_TA_W-1:0] alloc_info,
+    output reg                               cmd_join,
+    output reg                               cmd_park,
+    output reg                               cmd_park_pop,
+    output reg                               cmd_park_move,
+    output reg                               cmd_line_done,
+    output reg                               cmd_inflight_dec,
+    output reg                               cmd_written,
+    output reg  [         `THB_L2_TRK_W-1:0] cmd_trk,
+    output reg  [         `THB_L2_TRK_W-1:0] cmd_trk2,
+    output reg  [                       3:0] cmd_sectors,
+    output reg                               cmd_set_wbb,
+    output reg  [         `THB_L2_WBB_W-1:0] cmd_wbb_id,
+    output reg                               cmd_defer,
+    output reg                               cmd_part_done,
+    output reg                               cmd_own_done,
+    // Deferred write counts
+    output reg                               defer_inc,
+    output reg                               defer_dec,
+    // Acknowledgements and queues
+    output reg                               wack,
+    output reg                               bar_push,
+    output reg                               acq_push,
+    output wire [                      10:0] info,
+    // Non-allocating read table
+    output reg                               na_insert,
+    output reg                               na_remove,
+    output wire [                      32:0] line,
+    output reg                               release_resv
+);
+
+  `include "thb_slice_hash.vh"
+
+  localparam WAYS = `THB_L2_WAYS;
+  localparam TE_W = `THB_TE_W;
+  localparam TRK_W = `THB_L2_TRK_W;
+
+  localparam KIND_NEW = 3'd0;
+  localparam KIND_PARK = 3'd1;
+  localparam KIND_FILL = 3'd2;
+  localparam KIND_LINE = 3'd3;
+  localparam KIND_SWEEP = 3'd4;
+
+  // Decisions of a lookup
+  localparam D_NONE = 5'd0;
+  localparam D_EMPTY = 5'd1;
+  localparam D_JOIN_NA = 5'd2;
+  localparam D_ALLOC_NA = 5'd3;
+  localparam D_REUSE_NA = 5'd4;
+  localparam D_UNC_WRITE = 5'd5;
+  localparam D_PARK_SET = 5'd6;
+  localparam D_PARK_ON = 5'd7;
+  localparam D_JOIN = 5'd8;
+  localparam D_HIT_READ = 5'd9;
+  localparam D_HIT_WRITE = 5'd10;
+  localparam D_HIT_WT = 5'd11;
+  localparam D_SECTOR_MISS = 5'd12;
+  localparam D_WT_MISS = 5'd13;
+  localparam D_ALLOC_NOFILL = 5'd14;
+  localparam D_ALLOC_FILL = 5'd15;
+  localparam D_ATOMIC = 5'd16;
+  localparam D_BARRIER = 5'd17;
+  localparam D_ACQUIRE = 5'd18;
+
+  // ===========================================================================
+  // Tree pseudo-LRU
+  // ===========================================================================
+
+  function [3:0] plru_victim;
+    input [`THB_L2_LRU_W-1:0] tree;
+    integer level;
+    integer node;
+    reg step;
+    begin
+      plru_victim = 4'd0;
+      node = 0;
+      for (level = 0; level < 4; level = level + 1) begin
+        step = tree[node];
+        plru_victim = {plru_victim[2:0], step};
+        node = 2 * node + 1 + step;
+      end
+    end
+  endfunction
+
+  function [`THB_L2_LRU_W-1:0] plru_touch;
+    input [`THB_L2_LRU_W-1:0] tree;
+    input [3:0] way;
+    integer level;
+    integer node;
+    reg step;
+    begin
+      plru_touch = tree;
+      node = 0;
+      for (level = 0; level < 4; level = level + 1) begin
+        step = way[3-level];
+        plru_touch[node] = !step;
+        node = 2 * node + 1 + step;
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Request fields
+  // ===========================================================================
+
+  wire [   `THB_XOP_W-1:0] op;
+  wire [ `THB_MTYPE_W-1:0] mtype;
+  wire [  `THB_ADDR_W-1:0] req_addr;
+  wire [  `THB_SIZE_W-1:0] size;
+  wire                     is_read;
+  wire                     is_write;
+  wire                     na_read;
+  wire                     unc_write;
+  wire                     syscoh;
+  wire                     empty_write;
+  wire [`THB_L2_TAG_W-1:0] req_tag;
+  reg  [              3:0] req_sectors;
+  reg  [              1:0] req_halves;
+  wire [              1:0] write_halves;
+  wire                     first_pass;
+  wire                     nonalloc_write;
+  wire                     write_wait;
+
+  assign op = desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB];
+  assign mtype = desc[`THB_WD_MTYPE_MSB:`THB_WD_MTYPE_LSB];
+  assign req_addr = desc[`THB_WD_ADDR_MSB:`THB_WD_ADDR_LSB];
+  assign size = desc[`THB_WD_SIZE_MSB:`THB_WD_SIZE_LSB];
+  assign is_read = (op == `THB_XOP_READ);
+  assign is_write = (op == `THB_XOP_WRITE);
+  assign syscoh = (mtype == `THB_MTYPE_SYSTEM);
+  assign na_read   = is_read && ((mtype == `THB_MTYPE_UNCACHED) ||
+                                 (syscoh && desc[`THB_WD_SYSSCOPE]));
+  assign unc_write = is_write && (mtype == `THB_MTYPE_UNCACHED);
+  assign empty_write = is_write && (touched == 4'd0);
+  assign nonalloc_write = is_write && (mtype != `THB_MTYPE_AGENT);
+  assign req_tag = {req_addr[`THB_ADDR_W-1:`THB_L2_TAG_HI_LSB], req_addr[7]};
+  assign line = req_addr[`THB_ADDR_W-1:7];
+  assign first_pass = (kind == KIND_NEW);
+  assign write_halves = {|touched[3:2], |touched[1:0]};
+  assign info = {
+    desc[`THB_WD_CLUSTER_MSB:`THB_WD_CLUSTER_LSB],
+    desc[`THB_WD_UNIT],
+    desc[`THB_WD_INDEX_MSB:`THB_WD_INDEX_LSB]
+  };
+
+  always @(*) begin
+    case (size)
+      `THB_SIZE_32: req_sectors = 4'b0001 << req_addr[6:5];
+      `THB_SIZE_64: req_sectors = req_addr[6] ? 4'b1100 : 4'b0011;
+      default:      req_sectors = 4'b1111;
+    endcase
+    req_halves = (size == `THB_SIZE_32 || size == `THB_SIZE_64) ? (req_addr[6] ? 2'b10 : 2'b01) : 2'b11;
+  end
+
+  // A miss waits for the youngest WBB entry of its line, unless it completes now
+  assign write_wait = match_hit && !(wdone_valid && (wdone_id == match_id));
+
+  // ===========================================================================
+  // Lookup
+  // ===========================================================================
+
+  reg     [WAYS-1:0] present;
+  reg     [WAYS-1:0] pending;
+  reg     [WAYS-1:0] match;
+  reg     [WAYS-1:0] stale;
+  reg     [TE_W-1:0] way_entry;
+  integer            w;
+
+  always @(*) begin
+    for (w = 0; w < WAYS; w = w + 1) begin
+      way_entry = row[w*TE_W+:TE_W];
+      pending[w] = way_entry[`THB_TE_PENDING];
+      stale[w] = way_entry[`THB_TE_SYSCOH] && !way_entry[`THB_TE_PENDING] &&
+          (way_entry[`THB_TE_SYSGEN] != cur_gen);
+      present[w] = ((|way_entry[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB]) || pending[w]) && !stale[w];
+      match[w] = present[w] && (way_entry[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB] == req_tag);
+    end
+  end
+
+  wire [3:0] hit_way;
+  wire       hit;
+  wire [3:0] free_way;
+  wire       any_free;
+  wire [3:0] open_way;
+  wire       any_open;
+
+  thb_prio_enc #(
+      .N(WAYS)
+  ) u_hit_enc (
+      .in   (match),
+      .index(hit_way),
+      .found(hit)
+  );
+
+  thb_prio_enc #(
+      .N(WAYS)
+  ) u_free_enc (
+      .in   (~present),
+      .index(free_way),
+      .found(any_free)
+  );
+
+  thb_prio_enc #(
+      .N(WAYS)
+  ) u_open_enc (
+      .in   (~pending),
+      .index(open_way),
+      .found(any_open)
+  );
+
+  wire [         TE_W-1:0] hit_entry;
+  wire [              3:0] hit_valid;
+  wire [              3:0] hit_dirty;
+  wire [              3:0] hit_poison;
+  wire                     hit_pending;
+  wire                     hit_older;
+  wire [        TRK_W-1:0] hit_trk;
+  wire [              3:0] plru_way;
+  wire [        TRK_W-1:0] plru_trk;
+  reg  [              3:0] victim;
+  reg                      have_victim;
+  wire [         TE_W-1:0] victim_entry;
+  wire [              3:0] victim_dirty;
+  wire                     victim_hidden;
+  wire [  `THB_ADDR_W-1:0] victim_addr;
+  wire [`THB_L2_LRU_W-1:0] lru;
+  wire                     set_parked;
+  wire [        TRK_W-1:0] holder;
+
+  assign lru = setword[`THB_L2_LRU_W-1:0];
+  assign set_parked = setword[`THB_L2_LRU_W];
+  assign holder = setword[`THB_L2_SETWORD_W-1:`THB_L2_LRU_W+1];
+
+  assign hit_entry = row[hit_way*TE_W+:TE_W];
+  assign hit_valid = hit_entry[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB];
+  assign hit_dirty = hit_entry[`THB_TE_DIRTY_MSB:`THB_TE_DIRTY_LSB];
+  assign hit_poison = hit_entry[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB];
+  assign hit_pending = hit_entry[`THB_TE_PENDING];
+  assign hit_trk = hit_entry[`THB_TE_TRK_MSB:`THB_TE_TRK_LSB];
+  assign hit_older   = hit_pending && hit_entry[`THB_TE_SYSCOH] &&
+      (hit_entry[`THB_TE_SYSGEN] != cur_gen);
+
+  assign plru_way = plru_victim(lru);
+  assign plru_trk = row[plru_way*TE_W+`THB_TE_TRK_LSB+:TRK_W];
+
+  // An invalid way, else the pseudo-LRU way if not pending, else any open way
+  always @(*) begin
+    have_victim = 1'b1;
+    if (any_free) begin
+      victim = free_way;
+    end else if (!pending[plru_way]) begin
+      victim = plru_way;
+    end else begin
+      victim = open_way;
+      have_victim = any_open;
+    end
+  end
+
+  assign victim_entry = row[victim*TE_W+:TE_W];
+  assign victim_dirty = victim_entry[`THB_TE_DIRTY_MSB:`THB_TE_DIRTY_LSB] &
+      victim_entry[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB];
+  assign victim_hidden = present[victim] && (victim_dirty != 4'd0);
+
+  generate
+    if (1) begin : gen_victim_addr
+      reg [`THB_ADDR_W-1:0] a;
+      always @(*) begin
+        a = {
+          victim_entry[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB+1],
+          set,
+          2'b00,
+          victim_entry[`THB_TE_TAG_LSB],
+          7'd0
+        };
+        a[9:8] = thb_slice_of(a) ^ SLICE_ID[1:0];
+      end
+      assign victim_addr = a;
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Decision
+  // ===========================================================================
+
+  reg [4:0] decision;
+  reg [TRK_W-1:0] park_target;
+
+  always @(*) begin
+    decision = D_NONE;
+    park_target = plru_trk;
+    if (kind == KIND_NEW && op == `THB_XOP_ATOMIC) begin
+      decision = D_ATOMIC;
+    end else if (kind == KIND_NEW && op == `THB_XOP_SYS_BARRIER) begin
+      decision = D_BARRIER;
+    end else if (kind == KIND_NEW && op == `THB_XOP_SYS_ACQUIRE) begin
+      decision = D_ACQUIRE;
+    end else if (empty_write) begin
+      decision = D_EMPTY;
+    end else if ((kind == KIND_NEW || kind == KIND_PARK) && na_hit) begin
+      decision = D_JOIN_NA;
+    end else if (kind == KIND_LINE && na_line && na_read) begin
+      decision = D_REUSE_NA;
+    end else if (kind == KIND_NEW && set_parked) begin
+      decision = D_PARK_SET;
+    end else if (kind == KIND_LINE && na_line && set_parked) begin
+      decision = D_PARK_SET;
+    end else if (na_read) begin
+      decision = D_ALLOC_NA;
+    end else if (unc_write) begin
+      decision = D_UNC_WRITE;
+    end else if (hit && hit_older) begin
+      decision = D_PARK_ON;
+      park_target = hit_trk;
+    end else if (hit && hit_pending) begin
+      decision = D_JOIN;
+    end else if (hit) begin
+      if (is_read) begin
+        decision = ((req_sectors & ~hit_valid) == 4'd0) ? D_HIT_READ : D_SECTOR_MISS;
+      end else if (syscoh) begin
+        decision = D_HIT_WT;
+      end else begin
+        decision = (((touched & ~full) & ~hit_valid) == 4'd0) ? D_HIT_WRITE : D_SECTOR_MISS;
+      end
+    end else if (is_write && syscoh) begin
+      decision = D_WT_MISS;
+    end else if (!have_victim) begin
+      decision = D_PARK_ON;
+      park_target = plru_trk;
+    end else if (is_write && (touched == full)) begin
+      decision = D_ALLOC_NOFILL;
+    end else begin
+      decision = D_ALLOC_FILL;
+    end
+  end
+
+  // ===========================================================================
+  // Actions
+  // ===========================================================================
+
+  wire            parks;
+  wire            defers;
+  wire            lookup_kind;
+  wire [TE_W-1:0] fresh_entry;
+  wire [     3:0] span_first;
+  wire [     3:0] span_last;
+  wire            unused_span;
+  wire [     3:0] invalid_sectors;
+  reg  [     1:0] first_sector;
+  reg  [     2:0] sector_count;
+
+  assign lookup_kind = (kind == KIND_NEW) || (kind == KIND_PARK) || (kind == KIND_LINE && na_line);
+  assign parks = (decision == D_PARK_SET) || (decision == D_PARK_ON);
+
+  // A write to memory that waits behind other requests of its line takes its
+  // WBB entry when it replays, so a read reissued ahead of it never waits on it
+  assign defers = parks || (decision == D_JOIN_NA);
+  assign invalid_sectors = ~hit_valid;
+
+  // First and last invalid sector of a partly valid line
+  thb_prio_enc #(
+      .N(4)
+  ) u_first_invalid (
+      .in   (invalid_sectors),
+      .index(span_first[1:0]),
+      .found(unused_span)
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Found is the same as for the first invalid sector
+  thb_prio_enc #(
+      .N(4)
+  ) u_last_invalid (
+      .in   ({invalid_sectors[0], invalid_sectors[1], invalid_sectors[2], invalid_sectors[3]}),
+      .index(span_last[1:0]),
+      .found()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign span_first[3:2] = 2'b00;
+  assign span_last[3:2]  = 2'b00;
+
+  // Sectors a non-allocating read brings from memory
+  always @(*) begin
+    case (size)
+      `THB_SIZE_32: begin
+        first_sector = req_addr[6:5];
+        sector_count = 3'd1;
+      end
+      `THB_SIZE_64: begin
+        first_sector = {req_addr[6], 1'b0};
+        sector_count = 3'd2;
+      end
+      default: begin
+        first_sector = 2'd0;
+        sector_count = 3'd4;
+      end
+    endcase
+  end
+
+  assign fresh_entry = {{TRK_W{1'b0}}, 1'b0, 1'b0, cur_gen, syscoh, 4'd0, 4'd0, 4'd0, req_tag};
+
+  // Final entry of a tracker's line
+  wire [     3:0] written_all;
+  wire            fill_ok;
+  wire            gen_ok;
+  wire [TE_W-1:0] final_entry;
+  wire            final_op;
+  wire            serve_agent_write;
+
+  assign serve_agent_write = is_write && !syscoh;
+  assign written_all = ti[`THB_TI_WRITTEN_MSB:`THB_TI_WRITTEN_LSB] |
+      (serve_agent_write ? touched : 4'd0);
+  assign fill_ok = !ti[`THB_TI_ERR];
+  assign gen_ok = !ti[`THB_TI_SYSCOH] || (ti[`THB_TI_GEN] == cur_gen);
+  assign final_op = !ti[`THB_TI_LNE] && (ti[`THB_TI_INFL_MSB:`THB_TI_INFL_LSB] == 3'd1);
+  assign final_entry = !gen_ok ? {TE_W{1'b0}} : {
+    {TRK_W{1'b0}},
+    1'b0,
+    1'b0,
+    ti[`THB_TI_GEN],
+    ti[`THB_TI_SYSCOH],
+    ti[`THB_TI_POISON_MSB:`THB_TI_POISON_LSB] |
+        (fill_ok ? 4'd0 : (written_all & ti[`THB_TI_FETCH_MSB:`THB_TI_FETCH_LSB])),
+    ti[`THB_TI_DIRTY_MSB:`THB_TI_DIRTY_LSB] | written_all,
+    ti[`THB_TI_VALID_MSB:`THB_TI_VALID_LSB] |
+        (fill_ok ? ti[`THB_TI_FETCH_MSB:`THB_TI_FETCH_LSB] :
+                   (written_all & ti[`THB_TI_FETCH_MSB:`THB_TI_FETCH_LSB])),
+    ti[`THB_TI_TAG_MSB:`THB_TI_TAG_LSB]
+  };
+
+  // WBB entry of a write that goes to memory: taken now unless held already
+  wire use_stored_wbb;
+  wire [`THB_L2_WBB_W-1:0] write_wbb;
+
+  assign use_stored_wbb = wbb_valid;
+  assign write_wbb = use_stored_wbb ? wbb_id : wbb_alloc_id;
+
+  always @(*) begin
+    row_we = {WAYS{1'b0}};
+    row_new = row;
+    setword_we = 1'b0;
+    setword_new = setword;
+    mac_valid = 1'b0;
+    mac = {`THB_MAC_W{1'b0}};
+    mac[`THB_MAC_SET_MSB:`THB_MAC_SET_LSB] = set;
+    mac[`THB_MAC_ENTRY_MSB:`THB_MAC_ENTRY_LSB] = entry;
+    wbb_alloc = 1'b0;
+    wbb_addr = {req_addr[`THB_ADDR_W-1:7], 7'd0};
+    cmd_alloc = 1'b0;
+    cmd_reuse = 1'b0;
+    alloc_info = {`THB_TA_W{1'b0}};
+    alloc_info[`THB_TA_LINE_MSB:`THB_TA_LINE_LSB] = line;
+    alloc_info[`THB_TA_GEN] = cur_gen;
+    alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB] = entry;
+    alloc_info[`THB_TA_WAIT] = write_wait;
+    alloc_info[`THB_TA_WBB_MSB:`THB_TA_WBB_LSB] = match_id;
+    cmd_join = 1'b0;
+    cmd_park = 1'b0;
+    cmd_park_pop = 1'b0;
+    cmd_park_move = 1'b0;
+    cmd_line_done = 1'b0;
+    cmd_inflight_dec = 1'b0;
+    cmd_written = 1'b0;
+    cmd_trk = trk;
+    cmd_trk2 = park_target;
+    cmd_sectors = touched;
+    cmd_set_wbb = 1'b0;
+    cmd_wbb_id = wbb_alloc_id;
+    cmd_defer = 1'b0;
+    cmd_part_done = 1'b0;
+    cmd_own_done = 1'b0;
+    defer_inc = 1'b0;
+    defer_dec = 1'b0;
+    wack = 1'b0;
+    bar_push = 1'b0;
+    acq_push = 1'b0;
+    na_insert = 1'b0;
+    na_remove = 1'b0;
+    release_resv = (kind == KIND_NEW) || (kind == KIND_PARK);
+
+    // ---- Requests: first decide and replays that look up the set
+    if (lookup_kind) begin
+
+      // Every write is ordered and acknowledged at its first decide
+      if (first_pass && is_write) begin
+        cmd_part_done = 1'b1;
+        wack = (left == 3'd1);
+      end
+
+      // A write to memory takes its WBB entry unless it parks
+      if (nonalloc_write && !empty_write && !defers && !use_stored_wbb) begin
+        wbb_alloc = 1'b1;
+        if (decision != D_UNC_WRITE && decision != D_WT_MISS && decision != D_HIT_WT) begin
+          cmd_set_wbb = 1'b1;
+        end
+        if (deferred) begin
+          defer_dec = 1'b1;
+        end
+      end
+      if (nonalloc_write && !empty_write && defers && first_pass) begin
+        cmd_defer = 1'b1;
+        defer_inc = 1'b1;
+      end
+
+      // A parked replay that does not park again leaves its list
+      if (kind == KIND_PARK && !(decision == D_PARK_ON)) begin
+        cmd_park_pop = 1'b1;
+        if (ti[`THB_TI_PARK_LAST] && set_parked && (holder == trk)) begin
+          setword_we = 1'b1;
+          setword_new[`THB_L2_LRU_W] = 1'b0;
+        end
+      end
+
+      // A replay of a non-allocating tracker's list
+      if (kind == KIND_LINE) begin
+        cmd_inflight_dec = 1'b1;
+        if (decision != D_REUSE_NA && final_op) begin
+          cmd_line_done = 1'b1;
+          na_remove = 1'b1;
+        end
+      end
+
+      case (decision)
+        D_EMPTY: begin
+          cmd_own_done = 1'b1;
+        end
+        D_JOIN_NA: begin
+          cmd_join = 1'b1;
+          cmd_trk2 = na_trk;
+        end
+        D_ALLOC_NA, D_REUSE_NA: begin
+          cmd_alloc = (decision == D_ALLOC_NA);
+          cmd_reuse = (decision == D_REUSE_NA);
+          alloc_info[`THB_TA_NA] = 1'b1;
+          alloc_info[`THB_TA_FIRST_MSB:`THB_TA_FIRST_LSB] = first_sector;
+          alloc_info[`THB_TA_COUNT_MSB:`THB_TA_COUNT_LSB] = sector_count;
+          na_insert = (decision == D_ALLOC_NA);
+          mac_valid = 1'b1;
+          mac[`THB_MAC_START] = 1'b1;
+          mac[`THB_MAC_TRK_MSB:`THB_MAC_TRK_LSB] = cmd_alloc ? free_trk : trk;
+        end
+        D_UNC_WRITE, D_WT_MISS: begin
+          mac_valid = 1'b1;
+          mac[`THB_MAC_WR] = 1'b1;
+          mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = write_halves;
+          mac[`THB_MAC_WBB] = 1'b1;
+          mac[`THB_MAC_WBB_MSB:`THB_MAC_WBB_LSB] = write_wbb;
+        end
+        D_PARK_SET: begin
+          cmd_park = 1'b1;
+          cmd_trk2 = holder;
+        end
+        D_PARK_ON: begin
+          if (kind == KIND_PARK) begin
+            cmd_park_move = 1'b1;
+          end else begin
+            cmd_park = 1'b1;
+          end
+          setword_we = 1'b1;
+          setword_new[`THB_L2_LRU_W] = 1'b1;
+          setword_new[`THB_L2_SETWORD_W-1:`THB_L2_LRU_W+1] = park_target;
+        end
+        D_JOIN: begin
+          cmd_join = 1'b1;
+          cmd_trk2 = hit_trk;
+        end
+        D_HIT_READ: begin
+          mac_valid = 1'b1;
+          mac[`THB_MAC_RD] = 1'b1;
+          mac[`THB_MAC_WAY_MSB:`THB_MAC_WAY_LSB] = hit_way;
+          mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = req_halves;
+          mac[`THB_MAC_ERR] = |(hit_poison & req_sectors);
+          setword_we = 1'b1;
+          setword_new[`THB_L2_LRU_W-1:0] = plru_touch(lru, hit_way);
+        end
+        D_HIT_WRITE, D_HIT_WT: begin
+          mac_valid = 1'b1;
+          mac[`THB_MAC_WR] = 1'b1;
+          mac[`THB_MAC_ARRAY] = 1'b1;
+          mac[`THB_MAC_WAY_MSB:`THB_MAC_WAY_LSB] = hit_way;
+          mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = write_halves;
+          mac[`THB_MAC_SECT_MSB:`THB_MAC_SECT_LSB] = (decision == D_HIT_WT) ? hit_valid : 4'hF;
+          mac[`THB_MAC_WBB] = (decision == D_HIT_WT);
+          mac[`THB_MAC_WBB_MSB:`THB_MAC_WBB_LSB] = write_wbb;
+          setword_we = 1'b1;
+          setword_new[`THB_L2_LRU_W-1:0] = plru_touch(lru, hit_way);
+          if (decision == D_HIT_WRITE) begin
+            row_new[hit_way*TE_W+`THB_TE_DIRTY_LSB+:4] = hit_dirty | touched;
+            row_new[hit_way*TE_W+`THB_TE_VALID_LSB+:4] = hit_valid | full;
+            row_new[hit_way*TE_W+`THB_TE_POISON_LSB+:4] = hit_poison & ~full;
+            row_we[hit_way] = ((hit_dirty | touched) != hit_dirty) ||
+                ((hit_valid | full) != hit_valid) || ((hit_poison & full) != 4'd0);
+          end
+        end
+        D_SECTOR_MISS: begin
+          cmd_alloc = 1'b1;
+          alloc_info[`THB_TA_WAY_MSB:`THB_TA_WAY_LSB] = hit_way;
+          alloc_info[`THB_TA_FIRST_MSB:`THB_TA_FIRST_LSB] = span_first[1:0];
+          alloc_info[`THB_TA_COUNT_MSB:`THB_TA_COUNT_LSB] =
+              {1'b0, 2'd3 - span_last[1:0]} - {1'b0, span_first[1:0]} + 3'd1;
+          alloc_info[`THB_TA_SYSCOH] = hit_entry[`THB_TE_SYSCOH];
+          alloc_info[`THB_TA_VALID_MSB:`THB_TA_VALID_LSB] = hit_valid;
+          alloc_info[`THB_TA_DIRTY_MSB:`THB_TA_DIRTY_LSB] = hit_dirty;
+          alloc_info[`THB_TA_POISON_MSB:`THB_TA_POISON_LSB] = hit_poison;
+          row_new[hit_way*TE_W+`THB_TE_PENDING] = 1'b1;
+          row_new[hit_way*TE_W+`THB_TE_TRK_LSB+:TRK_W] = free_trk;
+          row_we[hit_way] = 1'b1;
+          setword_we = 1'b1;
+          setword_new[`THB_L2_LRU_W-1:0] = plru_touch(lru, hit_way);
+          mac_valid = 1'b1;
+          mac[`THB_MAC_START] = 1'b1;
+          mac[`THB_MAC_TRK_MSB:`THB_MAC_TRK_LSB] = free_trk;
+        end
+        D_ALLOC_NOFILL, D_ALLOC_FILL: begin
+          row_we[victim] = 1'b1;
+          row_new[victim*TE_W+:TE_W] = fresh_entry;
+          setword_we = 1'b1;
+          setword_new[`THB_L2_LRU_W-1:0] = plru_touch(lru, victim);
+          mac_valid = 1'b1;
+          if (victim_hidden) begin
+            wbb_alloc = 1'b1;
+            wbb_addr = victim_addr;
+            mac[`THB_MAC_EV] = 1'b1;
+            mac[`THB_MAC_EV_WAY_MSB:`THB_MAC_EV_WAY_LSB] = victim;
+            mac[`THB_MAC_EV_HALF_MSB:`THB_MAC_EV_HALF_LSB] = {
+              |victim_dirty[3:2], |victim_dirty[1:0]
+            };
+            mac[`THB_MAC_EV_WBB_MSB:`THB_MAC_EV_WBB_LSB] = wbb_alloc_id;
+            mac[`THB_MAC_EV_DIRTY_MSB:`THB_MAC_EV_DIRTY_LSB] = victim_dirty;
+            mac[`THB_MAC_EV_POIS_MSB:`THB_MAC_EV_POIS_LSB] =
+                victim_entry[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB];
+          end
+          if (decision == D_ALLOC_NOFILL) begin
+            row_new[victim*TE_W+`THB_TE_VALID_LSB+:4] = full;
+            row_new[victim*TE_W+`THB_TE_DIRTY_LSB+:4] = touched;
+            row_new[victim*TE_W+`THB_TE_SYSCOH] = 1'b0;
+            mac[`THB_MAC_WR] = 1'b1;
+            mac[`THB_MAC_ARRAY] = 1'b1;
+            mac[`THB_MAC_WAY_MSB:`THB_MAC_WAY_LSB] = victim;
+            mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = write_halves;
+            mac[`THB_MAC_SECT_MSB:`THB_MAC_SECT_LSB] = 4'hF;
+          end else begin
+            cmd_alloc = 1'b1;
+            alloc_info[`THB_TA_WAY_MSB:`THB_TA_WAY_LSB] = victim;
+            alloc_info[`THB_TA_FIRST_MSB:`THB_TA_FIRST_LSB] = 2'd0;
+            alloc_info[`THB_TA_COUNT_MSB:`THB_TA_COUNT_LSB] = 3'd4;
+            alloc_info[`THB_TA_SYSCOH] = syscoh;
+            row_new[victim*TE_W+`THB_TE_PENDING] = 1'b1;
+            row_new[victim*TE_W+`THB_TE_TRK_LSB+:TRK_W] = free_trk;
+            mac[`THB_MAC_START] = 1'b1;
+            mac[`THB_MAC_TRK_MSB:`THB_MAC_TRK_LSB] = free_trk;
+          end
+        end
+        D_ATOMIC: begin
+          mac_valid = 1'b1;
+          mac[`THB_MAC_RD] = 1'b1;
+          mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = req_addr[6] ? 2'b10 : 2'b01;
+          mac[`THB_MAC_ERR] = 1'b1;
+        end
+        D_BARRIER: begin
+          bar_push = 1'b1;
+          cmd_own_done = 1'b1;
+        end
+        D_ACQUIRE: begin
+          acq_push = 1'b1;
+          cmd_own_done = 1'b1;
+        end
+        default: ;
+      endcase
+    end
+
+    // ---- Fill completion and line replays of a cached tracker
+    if ((kind == KIND_FILL) || (kind == KIND_LINE && !na_line)) begin
+      release_resv = 1'b0;
+      cmd_inflight_dec = 1'b1;
+      mac_valid = 1'b1;
+      mac[`THB_MAC_WAY_MSB:`THB_MAC_WAY_LSB] = ti[`THB_TI_WAY_MSB:`THB_TI_WAY_LSB];
+      if (is_read) begin
+        mac[`THB_MAC_RD] = 1'b1;
+        mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = req_halves;
+        mac[`THB_MAC_ERR] = ti[`THB_TI_ERR] ||
+            |(ti[`THB_TI_POISON_MSB:`THB_TI_POISON_LSB] & req_sectors);
+      end else if (is_write) begin
+        mac[`THB_MAC_WR] = 1'b1;
+        mac[`THB_MAC_ARRAY] = 1'b1;
+        mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = write_halves;
+        mac[`THB_MAC_SECT_MSB:`THB_MAC_SECT_LSB] = 4'hF;
+        mac[`THB_MAC_WBB] = syscoh;
+        mac[`THB_MAC_WBB_MSB:`THB_MAC_WBB_LSB] = wbb_id;
+        cmd_written = serve_agent_write;
+      end
+      if (final_op) begin
+        cmd_line_done = 1'b1;
+        row_we[ti[`THB_TI_WAY_MSB:`THB_TI_WAY_LSB]] = 1'b1;
+        row_new[ti[`THB_TI_WAY_MSB:`THB_TI_WAY_LSB]*TE_W+:TE_W] = final_entry;
+      end
+    end
+
+    // ---- Generation sweep clears stale lines
+    if (kind == KIND_SWEEP) begin
+      release_resv = 1'b0;
+      for (w = 0; w < WAYS; w = w + 1) begin
+        if (stale[w] && (|row[w*TE_W+`THB_TE_VALID_LSB+:4])) begin
+          row_we[w] = 1'b1;
+          row_new[w*TE_W+:TE_W] = {TE_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  wire unused_ok;
+  assign unused_ok = &{
+    1'b0,
+    deferred_epoch,
+    epoch,
+    full,
+    unused_span,
+    span_first[3:2],
+    span_last[3:2],
+    desc,
+    req_addr,
+    ti,
+    way_entry,
+    victim_entry,
+    hit_entry
+  };
+
+endmodule

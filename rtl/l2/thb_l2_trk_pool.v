@@ -1,0 +1,280 @@
+// =============================================================================
+// thb_l2_trk_pool.v : L2 wait-entry pool and list links
+// =============================================================================
+
+`include "thb_defs.vh"
+`include "l2/thb_l2_fields.vh"
+
+module thb_l2_trk_pool (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    // Allocation at admission
+    output wire [`THB_L2_WAIT_W-1:0] wait_free0,
+    output wire [`THB_L2_WAIT_W-1:0] wait_free1,
+    output wire [  `THB_L2_WAIT_W:0] wait_free_count,
+    input  wire                      alloc0,
+    input  wire                      alloc1,
+    input  wire [     `THB_WD_W-1:0] alloc_desc0,
+    input  wire [     `THB_WD_W-1:0] alloc_desc1,
+    input  wire [               2:0] alloc_left,
+    // Write-data landing
+    input  wire                      land_valid,
+    input  wire [`THB_L2_WAIT_W-1:0] land_entry,
+    input  wire                      land_slot,
+    input  wire [               1:0] land_touched,
+    input  wire [               1:0] land_full,
+    input  wire                      land_part_last,
+    // Lookups
+    input  wire [`THB_L2_WAIT_W-1:0] in_entry,
+    output wire                      in_entry_ready,
+    input  wire [`THB_L2_WAIT_W-1:0] c_entry,
+    output wire [     `THB_WD_W-1:0] c_desc,
+    output wire [               3:0] c_touched,
+    output wire [               3:0] c_full,
+    output wire                      c_wbb_valid,
+    output wire [ `THB_L2_WBB_W-1:0] c_wbb_id,
+    output wire                      c_deferred,
+    output wire                      c_deferred_epoch,
+    input  wire [`THB_L2_WAIT_W-1:0] d_primary,
+    output wire [               2:0] d_left,
+    input  wire [`THB_L2_WAIT_W-1:0] rsp_entry,
+    output wire [     `THB_WD_W-1:0] rsp_desc,
+    output wire [               2:0] rsp_left,
+    // Updates
+    input  wire                      set_wbb,
+    input  wire                      defer,
+    input  wire                      defer_epoch,
+    input  wire [`THB_L2_WAIT_W-1:0] d_entry,
+    input  wire [ `THB_L2_WBB_W-1:0] set_wbb_id,
+    input  wire                      part_done,
+    input  wire                      own_done,
+    input  wire                      beat_done,
+    input  wire [`THB_L2_WAIT_W-1:0] beat_done_entry,
+    input  wire                      wdone,
+    input  wire [`THB_L2_WAIT_W-1:0] wdone_entry,
+    // List links
+    input  wire                      next_we,
+    input  wire [`THB_L2_WAIT_W-1:0] next_at,
+    input  wire [`THB_L2_WAIT_W-1:0] next_value,
+    input  wire [`THB_L2_WAIT_W-1:0] next_rd0_at,
+    output wire [`THB_L2_WAIT_W-1:0] next_rd0,
+    input  wire [`THB_L2_WAIT_W-1:0] next_rd1_at,
+    output wire [`THB_L2_WAIT_W-1:0] next_rd1
+);
+
+  localparam WAITS = `THB_L2_WAITS;
+  localparam WAIT_W = `THB_L2_WAIT_W;
+  localparam DESC_W = `THB_WD_W;
+  localparam WBB_W = `THB_L2_WBB_W;
+
+  // ===========================================================================
+  // Entry state
+  // ===========================================================================
+
+  reg  [DESC_W-1:0] desc_reg       [0:WAITS-1];
+  reg  [WAIT_W-1:0] next_reg       [0:WAITS-1];
+  reg  [ WBB_W-1:0] wbb_id_reg     [0:WAITS-1];
+  reg  [       2:0] left_reg       [0:WAITS-1];
+  reg  [       1:0] part_left_reg  [0:WAITS-1];
+  reg  [       3:0] touched_reg    [0:WAITS-1];
+  reg  [       3:0] full_reg       [0:WAITS-1];
+  reg  [ WAITS-1:0] busy_reg;
+  reg  [ WAITS-1:0] own_done_reg;
+  reg  [ WAITS-1:0] ready_reg;
+  reg  [ WAITS-1:0] wbb_valid_reg;
+  reg  [ WAITS-1:0] deferred_reg;
+  reg  [ WAITS-1:0] epoch_reg;
+
+  wire [ WAITS-1:0] free_now;
+  wire [ WAITS-1:0] idle;
+  wire [ WAITS-1:0] idle_but_first;
+  wire              found0;
+  wire              found1;
+
+  // ===========================================================================
+  // Free entries
+  // ===========================================================================
+
+  assign idle = ~busy_reg;
+
+  thb_prio_enc #(
+      .N(WAITS)
+  ) u_free0 (
+      .in   (idle),
+      .index(wait_free0),
+      .found(found0)
+  );
+
+  assign idle_but_first = idle & ~({{(WAITS - 1) {1'b0}}, 1'b1} << wait_free0);
+
+  thb_prio_enc #(
+      .N(WAITS)
+  ) u_free1 (
+      .in   (idle_but_first),
+      .index(wait_free1),
+      .found(found1)
+  );
+
+  // Population count of the idle entries
+  reg [WAIT_W:0] idle_count;
+  integer e;
+
+  always @(*) begin
+    idle_count = {(WAIT_W + 1) {1'b0}};
+    for (e = 0; e < WAITS; e = e + 1) begin
+      idle_count = idle_count + {{WAIT_W{1'b0}}, idle[e]};
+    end
+  end
+
+  assign wait_free_count = idle_count;
+
+  // An entry is done when its own work is done, and a first part also waits
+  // until the whole request is done
+  genvar g;
+  generate
+    for (g = 0; g < WAITS; g = g + 1) begin : gen_free
+      assign free_now[g] = busy_reg[g] && own_done_reg[g] &&
+          (desc_reg[g][`THB_WD_PART] || (left_reg[g] == 3'd0));
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Updates
+  // ===========================================================================
+
+  wire [WAIT_W-1:0] beat_primary;
+  wire [DESC_W-1:0] beat_desc;
+  wire              alloc0_needs_data;
+  wire              alloc1_needs_data;
+  wire [       1:0] alloc_part_beats;
+
+  assign beat_desc = desc_reg[beat_done_entry];
+  assign beat_primary = beat_desc[`THB_WD_PRIMARY_MSB:`THB_WD_PRIMARY_LSB];
+  assign alloc0_needs_data = (alloc_desc0[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_WRITE) ||
+      (alloc_desc0[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_ATOMIC);
+  assign alloc1_needs_data = (alloc_desc1[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_WRITE);
+  assign alloc_part_beats = (alloc_desc0[`THB_WD_SIZE_MSB:`THB_WD_SIZE_LSB] == `THB_SIZE_128 ||
+      alloc_desc0[`THB_WD_SIZE_MSB:`THB_WD_SIZE_LSB] == `THB_SIZE_256) ? 2'd2 : 2'd1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg      <= {WAITS{1'b0}};
+      own_done_reg  <= {WAITS{1'b0}};
+      ready_reg     <= {WAITS{1'b0}};
+      wbb_valid_reg <= {WAITS{1'b0}};
+      deferred_reg  <= {WAITS{1'b0}};
+    end else begin
+      for (e = 0; e < WAITS; e = e + 1) begin
+        if (free_now[e]) begin
+          busy_reg[e] <= 1'b0;
+        end
+
+        // Admission
+        if (alloc0 && (wait_free0 == e[WAIT_W-1:0])) begin
+          busy_reg[e]      <= 1'b1;
+          own_done_reg[e]  <= 1'b0;
+          ready_reg[e]     <= !alloc0_needs_data;
+          wbb_valid_reg[e] <= 1'b0;
+          deferred_reg[e]  <= 1'b0;
+        end
+        if (alloc1 && (wait_free1 == e[WAIT_W-1:0])) begin
+          busy_reg[e]      <= 1'b1;
+          own_done_reg[e]  <= 1'b0;
+          ready_reg[e]     <= !alloc1_needs_data;
+          wbb_valid_reg[e] <= 1'b0;
+          deferred_reg[e]  <= 1'b0;
+        end
+
+        // Landing
+        if (land_valid && land_part_last && (land_entry == e[WAIT_W-1:0])) begin
+          ready_reg[e] <= 1'b1;
+        end
+
+        // Decide stage
+        if (set_wbb && (d_entry == e[WAIT_W-1:0])) begin
+          wbb_valid_reg[e] <= 1'b1;
+          deferred_reg[e]  <= 1'b0;
+        end
+        if (defer && (d_entry == e[WAIT_W-1:0])) begin
+          deferred_reg[e] <= 1'b1;
+        end
+        if (own_done && (d_entry == e[WAIT_W-1:0])) begin
+          own_done_reg[e] <= 1'b1;
+        end
+
+        // Data moved, or the last beat of the part answered
+        if (wdone && (wdone_entry == e[WAIT_W-1:0])) begin
+          own_done_reg[e] <= 1'b1;
+        end
+        if (beat_done && (beat_done_entry == e[WAIT_W-1:0]) && (part_left_reg[e] == 2'd1)) begin
+          own_done_reg[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Fields without reset, written before use
+  always @(posedge clk) begin
+    for (e = 0; e < WAITS; e = e + 1) begin
+      if (alloc0 && (wait_free0 == e[WAIT_W-1:0])) begin
+        desc_reg[e]      <= alloc_desc0;
+        left_reg[e]      <= alloc_left;
+        part_left_reg[e] <= alloc_part_beats;
+        touched_reg[e]   <= 4'd0;
+        full_reg[e]      <= 4'd0;
+      end else if (alloc1 && (wait_free1 == e[WAIT_W-1:0])) begin
+        desc_reg[e]      <= alloc_desc1;
+        left_reg[e]      <= 3'd0;
+        part_left_reg[e] <= 2'd2;
+        touched_reg[e]   <= 4'd0;
+        full_reg[e]      <= 4'd0;
+      end else begin
+        if (land_valid && (land_entry == e[WAIT_W-1:0])) begin
+          if (land_slot) begin
+            touched_reg[e][3:2] <= land_touched;
+            full_reg[e][3:2]    <= land_full;
+          end else begin
+            touched_reg[e][1:0] <= land_touched;
+            full_reg[e][1:0]    <= land_full;
+          end
+        end
+        if (beat_done && (beat_done_entry == e[WAIT_W-1:0])) begin
+          part_left_reg[e] <= part_left_reg[e] - 2'd1;
+        end
+        left_reg[e] <= left_reg[e] - {2'd0, beat_done && (beat_primary == e[WAIT_W-1:0])} -
+            {2'd0, part_done && (d_primary == e[WAIT_W-1:0])};
+      end
+      if (set_wbb && (d_entry == e[WAIT_W-1:0])) begin
+        wbb_id_reg[e] <= set_wbb_id;
+      end
+      if (defer && (d_entry == e[WAIT_W-1:0])) begin
+        epoch_reg[e] <= defer_epoch;
+      end
+      if (next_we && (next_at == e[WAIT_W-1:0])) begin
+        next_reg[e] <= next_value;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Lookups
+  // ===========================================================================
+
+  assign in_entry_ready   = ready_reg[in_entry];
+  assign c_desc           = desc_reg[c_entry];
+  assign c_touched        = touched_reg[c_entry];
+  assign c_full           = full_reg[c_entry];
+  assign c_wbb_valid      = wbb_valid_reg[c_entry];
+  assign c_wbb_id         = wbb_id_reg[c_entry];
+  assign c_deferred       = deferred_reg[c_entry];
+  assign c_deferred_epoch = epoch_reg[c_entry];
+  assign d_left           = left_reg[d_primary];
+  assign rsp_desc         = desc_reg[rsp_entry];
+  assign rsp_left         = left_reg[rsp_desc[`THB_WD_PRIMARY_MSB:`THB_WD_PRIMARY_LSB]];
+  assign next_rd0         = next_reg[next_rd0_at];
+  assign next_rd1         = next_reg[next_rd1_at];
+
+  wire unused_ok;
+  assign unused_ok = &{1'b0, found0, found1, beat_desc};
+
+endmodule

@@ -1,0 +1,23 @@
++incdir+rtl
+-f rtl/common.f
+rtl/l2/thb_l2_data_enc.v
+rtl/l2/thb_l2_data_dec.v
+rtl/l2/thb_l2_data_bank.v
+rtl/l2/thb_l2_data_merge.v
+rtl/l2/thb_l2_data_sched.v
+rtl/l2/thb_l2_data.v
+rtl/l2/thb_l2_scrub.v
+rtl/l2/thb_mif_free_list.v
+rtl/l2/thb_mif_rd.v
+rtl/l2/thb_mif_wbb.v
+rtl/l2/thb_mif_wr.v
+rtl/l2/thb_mif.v
+rtl/l2/thb_l2_adm.v
+rtl/l2/thb_l2_dq.v
+rtl/l2/thb_l2_out.v
+rtl/l2/thb_l2_tag_ram.v
+rtl/l2/thb_l2_tag_decide.v
+rtl/l2/thb_l2_tag.v
+rtl/l2/thb_l2_trk_pool.v
+rtl/l2/thb_l2_trk.v
+rtl/l2/thb_l2_slice.v
