@@ -22,13 +22,12 @@ The units and features below are not in the shipped build yet.
 
    * - Item
      - Reason
-   * - L2 tag pipeline, trackers and slice (``thb_l2_tag``, ``thb_l2_trk``,
-       ``thb_l2_slice``)
-     - Not landed yet
-   * - Top level ``thb_top``
-     - Needs the L1 and the slice
-   * - Atomic unit, metadata cache, maintenance engine, quarantine table
-     - Not built yet
+   * - Atomic unit, metadata cache, maintenance engine, quarantine table,
+       managed way pairs and the double-bit actions in the L2 slice
+     - Not built yet. The slice answers an atomic with one error beat and
+       completes a maintenance command at once with an error.
+   * - The top level ``thb_top`` lints but has not been simulated
+     - The top-level test has not been run against it yet
    * - AXI5 atomics in the memory interface (``AWATOP`` is driven zero)
      - Come with the atomic unit
    * - AXI5 atomics in the AXI memory model of the testbench
@@ -36,7 +35,8 @@ The units and features below are not in the shipped build yet.
        serves them
    * - Top-level test ``tb_top_raw`` (its file list is kept as
        ``test.f.pending``)
-     - Needs the top level
+     - Not yet run against the top level; its build of the whole block has
+       not been timed against the CI budget
    * - Figures at the cluster ports: L1 hit latency, unloaded L2 hit latency,
        aggregate L2 hit bandwidth, compressed against raw fill, codec rate
        with all depth traffic missing
@@ -52,8 +52,9 @@ Weaknesses and Unmeasured Figures
 
    * - Item
      - Reason
-   * - The crossbar, the L2 data array, the memory interface and the RAS unit
-       have not been synthesized or timed at 2.083 ns
+   * - The L1, the crossbar, the L2 slice, the L2 data array, the memory
+       interface and the RAS unit have not been synthesized or timed at
+       2.083 ns
      - No synthesis run yet. The crossbar's longest expected paths are the
        slice admit through the arbiter to the request multiplexer and the
        response allocator.
@@ -98,6 +99,40 @@ Weaknesses and Unmeasured Figures
    * - The reference model is slow on bytes with long histories, such as
        litmus counters
      - It needs pruning before the full top-level run fits the CI budget
+   * - Mutant 22 (``thb_l1_pipe.v``, the condition that sends the oldest WCB
+       entry when the buffer is full) survives the L1 unit test
+     - Listed in the known failures; it needs a test that sees the extra
+       send, or a proof that it changes no outcome
+   * - A double-bit tag error in the L2 slice is logged and the operation
+       replays with the decoder's output, which can be wrong
+     - The double-bit actions (invalidate the way, quarantine the set) are
+       not built yet. This can return wrong data silently.
+   * - A second error event in the same cycle of one slice is dropped without
+       being counted
+     - The slice reports one event a cycle; a small event queue is needed
+   * - The slice's data array checks whole halves, so a never-written word
+       beside a valid sector can log a spurious data error event
+     - No client sees an error from it
+   * - ``thb_l2_tag.v`` (975 lines) and ``thb_l2_tag_decide.v`` (779 lines)
+       are past the 600-line split guideline
+     - To be split
+   * - The slice's 32-entry table of non-allocating reads is an admission
+       resource, so it limits uncached reads in flight
+     - Correct; a bandwidth limit for uncached traffic only
+   * - The L2 slice unit test takes over eight minutes to build on a loaded
+       host
+     - Unrolled loops over 128 trackers and 64 wait entries
+   * - The compressor misses 2.083 ns: worst slack -526 ps after a rough
+       placement and buffering (best measured -475 ps, on an earlier
+       revision)
+     - Two attempts were made (output buffers taking ``m_ready`` out of the
+       stall logic, and an earlier format select in the statistics tree).
+       The worst path is the shared stage-advance net. Splitting it into
+       registered per-stage enables is the next step.
+   * - The installed ``yosys-abc`` crashes in ``&nf``, ``stime``, ``buffer``,
+       ``upsize`` and ``amap`` with the ASAP7 libraries
+     - The codec scripts map with ``map -D 2083`` instead. The stock flow's
+       ABC script uses ``&nf``, so ``make synth`` may hit the same crash.
    * - A store-release or atomic with release holds the whole cluster's
        request stream until its release drain ends
      - Correct but slow under release-heavy traffic; fence releases do not

@@ -23,15 +23,42 @@ module thb_zcomp_stats (
   localparam GROUPS = 4;
 
   // ===========================================================================
-  // Input register
+  // Values of one beat, registered
   // ===========================================================================
 
-  reg         in_valid_reg;
-  reg         in_slot_reg;
-  reg [  1:0] in_index_reg;
-  reg [  1:0] in_format_reg;
-  reg [ 31:0] in_clear_reg;
-  reg [511:0] in_data_reg;
+  // Values and matches are taken from the port side, so the tree below starts
+  // from registers and the format select does not fan out inside it.
+  wire d16 = (beat_format == `THB_ZFMT_D16);
+  wire d24 = (beat_format == `THB_ZFMT_D24);
+  wire [31:0] beat_value[0:VALUES-1];
+  wire [15:0] half_match;
+  wire [15:0] word_match;
+  wire [15:0] upper_clear;
+
+  genvar gv;
+
+  generate
+    for (gv = 0; gv < VALUES; gv = gv + 1) begin : g_value
+      wire [31:0] word = beat_data[(gv%16)*32+:32];
+      wire [15:0] half = beat_data[gv*16+:16];
+      assign beat_value[gv] = d16 ? {16'd0, half} : (d24 ? {8'd0, word[23:0]} : word);
+    end
+    for (gv = 0; gv < 16; gv = gv + 1) begin : g_match
+      assign half_match[gv] = (beat_data[gv*32+:16] == beat_clear[15:0]) &&
+          (beat_data[gv*32+16+:16] == beat_clear[15:0]);
+      assign word_match[gv] = (beat_data[gv*32+:32] == beat_clear);
+      assign upper_clear[gv] = (beat_data[gv*32+24+:8] == 8'd0);
+    end
+  endgenerate
+
+  reg            in_valid_reg;
+  reg            in_slot_reg;
+  reg     [ 1:0] in_index_reg;
+  reg     [31:0] value        [0:VALUES-1];
+  reg            in_clear_reg;
+  reg            in_upper_reg;
+
+  integer        v;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -43,40 +70,13 @@ module thb_zcomp_stats (
 
   always @(posedge clk) begin
     if (beat_valid) begin
-      in_slot_reg   <= beat_slot;
-      in_index_reg  <= beat_index;
-      in_format_reg <= beat_format;
-      in_clear_reg  <= beat_clear;
-      in_data_reg   <= beat_data;
+      in_slot_reg  <= beat_slot;
+      in_index_reg <= beat_index;
+      for (v = 0; v < VALUES; v = v + 1) value[v] <= beat_value[v];
+      in_clear_reg <= d16 ? (&half_match) : (&word_match);
+      in_upper_reg <= &upper_clear;
     end
   end
-
-  // ===========================================================================
-  // Values of one beat, reduced to four
-  // ===========================================================================
-
-  wire        in_d16 = (in_format_reg == `THB_ZFMT_D16);
-  wire        in_d24 = (in_format_reg == `THB_ZFMT_D24);
-  wire [31:0] value                                     [0:VALUES-1];
-  wire [15:0] half_match;
-  wire [15:0] word_match;
-  wire [15:0] upper_clear;
-
-  genvar gv;
-
-  generate
-    for (gv = 0; gv < VALUES; gv = gv + 1) begin : g_value
-      wire [31:0] word = in_data_reg[(gv%16)*32+:32];
-      wire [15:0] half = in_data_reg[gv*16+:16];
-      assign value[gv] = in_d16 ? {16'd0, half} : (in_d24 ? {8'd0, word[23:0]} : word);
-    end
-    for (gv = 0; gv < 16; gv = gv + 1) begin : g_match
-      assign half_match[gv] = (in_data_reg[gv*32+:16] == in_clear_reg[15:0]) &&
-          (in_data_reg[gv*32+16+:16] == in_clear_reg[15:0]);
-      assign word_match[gv] = (in_data_reg[gv*32+:32] == in_clear_reg);
-      assign upper_clear[gv] = (in_data_reg[gv*32+24+:8] == 8'd0);
-    end
-  endgenerate
 
   // Three tree levels, 32 values to 4
   function [31:0] min2;
@@ -143,8 +143,8 @@ module thb_zcomp_stats (
         part_min_reg[g] <= group_min[g];
         part_max_reg[g] <= group_max[g];
       end
-      part_clear_reg <= in_d16 ? (&half_match) : (&word_match);
-      part_upper_reg <= &upper_clear;
+      part_clear_reg <= in_clear_reg;
+      part_upper_reg <= in_upper_reg;
     end
   end
 

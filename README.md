@@ -7,8 +7,8 @@ lossless depth compression at the memory side, behind four 512-bit AXI ports
 and an APB4 RAS port, on one 480 MHz clock (ASAP7).
 
 The block is under construction. The units below that are marked built have
-their own tests in `make ci`. The L2 tag pipeline and the top level have not
-landed yet, so no figure that crosses the L2 has been measured. `doc/known_issues.rst` lists every unit
+their own tests in `make ci`. The top level is wired but has not been
+simulated, so no figure at the block's ports has been measured. `doc/known_issues.rst` lists every unit
 and feature not yet built.
 
 ```
@@ -36,10 +36,12 @@ and feature not yet built.
 | Crossbar `thb_xbar` | built | unit test, lint, elab, mutants |
 | L2 data array `thb_l2_data`, scrubber `thb_l2_scrub` | built | unit tests, lint, elab, mutants |
 | L1 data cache `thb_l1` with scope and fence unit `thb_scope` | built | unit test with the scope-model cases, lint, elab, mutants |
+| L2 slice raw path: tag pipeline `thb_l2_tag`, trackers `thb_l2_trk`, slice `thb_l2_slice` (atomics, metadata, maintenance, managed pairs, quarantine not yet) | built | slice test with the tag-model cases, lint, elab, mutants |
 | Memory interface and write-back buffer `thb_mif` (retry and timeout included, AXI5 atomics not yet) | built | unit test, lint, elab, mutants |
 | Depth compressor `thb_zcomp`, decompressor `thb_zdecomp` | built | reference-codec tests, round trip, lint, elab, mutants |
 | RAS unit `thb_ras` | built | unit test, lint, elab, mutants |
-| Reference model, cluster, back-end and APB bus-functional models | written | model self-test `ref_model`; top-level test waits for the top |
+| Top level `thb_top` | wired | lint only; not simulated |
+| Reference model, cluster, back-end and APB bus-functional models | written | model self-test `ref_model`; top-level test not yet run |
 
 ## Measured results
 
@@ -52,6 +54,9 @@ Each figure below was printed by the named test, run by `make test`.
 | Response beats per slice per cycle, every queue busy | at least 90% | 99.86% to 99.92% | `xbar` |
 | L2 data array read bandwidth, hit stream | 64 bytes a cycle | 64.00 | `l2_data` |
 | L2 data array read latency | 4 cycles (plan) | 4 | `l2_data` |
+| L2 slice hit bandwidth, eight clusters streaming 64-byte reads | 64 bytes a cycle | 64.0 | `l2_slice` |
+| Tag accesses for a line read miss | at most 3 | 3 | `l2_slice` |
+| Reset to `init_done`, slice | within 1,024 cycles | 513 | `l2_slice` |
 | Memory reads in flight per slice, line stream | at least 96 | 126 on average, 128 at most | `mif` |
 | Memory read bandwidth per slice | 64 bytes a cycle | 64.00 | `mif` |
 | Compressor throughput, every format, back to back | one block every 4 cycles | 0.2500 blocks a cycle | `zcomp` |
