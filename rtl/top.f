@@ -1,0 +1,46 @@
++incdir+rtl
+rtl/common/thb_fifo.v
+rtl/common/thb_fifo_ram.v
+rtl/common/thb_rr_arb.v
+rtl/common/thb_prio_enc.v
+rtl/common/thb_credit_cnt.v
+rtl/common/thb_secded_enc.v
+rtl/common/thb_secded_dec.v
+rtl/common/thb_parity.v
+rtl/common/thb_ram_sp.v
+rtl/common/thb_ram_1r1w.v
+rtl/l1/thb_l1_array.v
+rtl/l1/thb_l1_mshr.v
+rtl/l1/thb_l1_wcb.v
+rtl/l1/thb_l1_port.v
+rtl/l1/thb_l1_pipe.v
+rtl/l1/thb_scope.v
+rtl/l1/thb_l1.v
+rtl/xbar/thb_xbar_alloc.v
+rtl/xbar/thb_xbar_rsp.v
+rtl/xbar/thb_xbar_req_slice.v
+rtl/xbar/thb_xbar.v
+rtl/l2/thb_l2_data_enc.v
+rtl/l2/thb_l2_data_dec.v
+rtl/l2/thb_l2_data_bank.v
+rtl/l2/thb_l2_data_merge.v
+rtl/l2/thb_l2_data_sched.v
+rtl/l2/thb_l2_data.v
+rtl/l2/thb_mif_free_list.v
+rtl/l2/thb_mif_rd.v
+rtl/l2/thb_mif_wbb.v
+rtl/l2/thb_mif_wr.v
+rtl/l2/thb_mif.v
+rtl/l2/thb_l2_adm.v
+rtl/l2/thb_l2_dq.v
+rtl/l2/thb_l2_out.v
+rtl/l2/thb_l2_tag_decide.v
+rtl/l2/thb_l2_tag_ram.v
+rtl/l2/thb_l2_tag.v
+rtl/l2/thb_l2_trk_pool.v
+rtl/l2/thb_l2_trk.v
+rtl/l2/thb_l2_slice.v
+rtl/ras/thb_ras_surf.v
+rtl/ras/thb_ras_err.v
+rtl/ras/thb_ras.v
+rtl/top/thb_top.v
