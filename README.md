@@ -40,7 +40,7 @@ and feature not yet built.
 | Memory interface and write-back buffer `thb_mif` (retry and timeout included, AXI5 atomics not yet) | built | unit test, lint, elab, mutants |
 | Depth compressor `thb_zcomp`, decompressor `thb_zdecomp` | built | reference-codec tests, round trip, lint, elab, mutants |
 | RAS unit `thb_ras` | built | unit test, lint, elab, mutants |
-| Top level `thb_top` | wired | lint only; not simulated |
+| Top level `thb_top` | wired | lint, elab; not simulated |
 | Reference model, cluster, back-end and APB bus-functional models | written | model self-test `ref_model`; top-level test not yet run |
 
 ## Measured results
