@@ -349,10 +349,11 @@ described in the depth codec verification plan.
    Test                State
    ==================  =========================================================
    ``tb_ref_model``    Runs today and passes on seed 1 (101 cases).
-   ``tb_top_raw``      Waits for the top level. Its file list is kept as
-                       ``test.f.pending`` until ``rtl/top.f`` exists. It builds
-                       against a port stub, and against the stub it stops at
-                       the first check, as it must.
+   ``tb_top_raw``      Not yet run against ``thb_top``. Its file list is
+                       kept as ``test.f.pending`` until it has been run and
+                       timed against the CI budget. It builds against a port
+                       stub, and against the stub it stops at the first
+                       check, as it must.
    ==================  =========================================================
 
 No result of ``tb_top_raw`` against RTL exists yet. The memory atomics phase
@@ -363,3 +364,55 @@ The model keeps every write of a touched byte until the next reset. A load
 check costs time in proportion to the history of each of its 64 bytes, so
 bytes written many times (the litmus counters above all) make the run slow.
 The run time of the whole test has not been measured yet.
+
+Planned Cases for Units Not Yet Built
+=====================================
+
+The review cases and required corner cases below need units that are not
+built yet (atomic unit, metadata cache, maintenance engine, quarantine table
+and the double-bit actions). Each becomes a directed top-level case when its
+unit lands. The rule each one checks is stated in the interface datasheet.
+
+.. table:: Planned cases
+
+   ==========================================  ================================
+   Case                                        Stimulus and check
+   ==========================================  ================================
+   Review 5, atomic then load in the ALU       An atomic followed at once by a
+                                               load of the same element from
+                                               the same wavefront; the load
+                                               returns the atomic's result
+   Review 6, failed metadata write             Write error responses on data
+                                               and metadata write-backs, below
+                                               and above the retry count, then
+                                               reads of every affected block;
+                                               reads past the count get errors
+   Review 7, metadata read timing out          An eviction and data trackers
+                                               parked on a metadata read that
+                                               times out; the eviction's code
+                                               lands, waiting reads get errors
+   Review 9, double-bit in a dirty pair        A double-bit error in each line
+                                               of a dirty managed block, clean
+                                               and dirty; no line is lost and
+                                               the poisoned sector reads as an
+                                               error
+   Review 17, read during fast clear           A read and a small store to a
+                                               block of the surface in the
+                                               window between invalidation and
+                                               its code write; after the
+                                               command every read returns the
+                                               clear value or the store
+   Review 18, timed-out compressed fill        A store into a P1_8X8 block
+                                               whose fill times out, then an
+                                               eviction and reads of every row;
+                                               every row reads as an error
+   Review 19, one failed half of a block       Line 0's write of a raw managed
+                                               block fails after its retries,
+                                               line 1's succeeds; reads of
+                                               both lines get errors
+   Eviction with a metadata miss and a fast    The block ends as CLEAR with
+   clear in flight                             its eviction ordered first
+   System release racing an agent atomic       The release's barrier waits for
+   on one line                                 the atomic; the litmus outcome
+                                               is one the model allows
+   ==========================================  ================================
