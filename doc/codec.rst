@@ -508,8 +508,9 @@ zero and the poison flag set on every beat.
    poisoned block.
 2. No poison bit is set on the first k payload sectors.
 3. Padding and reserved bits are zero: record padding (Section 7.1), the
-   PX_4X4 one-plane slot pad, bit 25 of a tile break-point field, and the
-   reference field bits F-1 to W when F > W (D16).
+   PX_4X4 one-plane slot pad, bit 25 of a tile break-point field, the
+   reference field bits F-1 to W when F > W (D16), and every other payload
+   bit inside the first k sectors that no layout field covers (Section 2.3).
 4. Break points are valid: a subtile index is 1 to 68 (or 127 in a PX_4X4
    slot), and a tile field meets Section 8.2. Monotone means non-increasing
    in a(j), so the boundary column falls for d = 0 and rises for d = 1.

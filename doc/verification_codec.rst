@@ -29,9 +29,9 @@ The model provides the functions listed below.
    ``layout_mask``    payload bits that a code's layout covers
    =================  =========================================================
 
-The specification leaves the questions below open. The model takes the
-reading listed, and each one has been confirmed by the integrator of the
-codec. A unit that disagrees with a reading is reported as failing.
+The model takes the reading listed for each question below, and the codec
+specification states each reading. A unit that disagrees with a reading is
+reported as failing.
 
 .. table:: Readings of the specification
 
