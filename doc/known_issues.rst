@@ -146,7 +146,7 @@ Weaknesses and Unmeasured Figures
      - The slice side is tested with the slice
    * - The RAM checkers' unknown-value assertions never fire under Verilator
      - Verilator simulates two states. The address range checks do run.
-   * - ``make ci`` took 18 minutes on a loaded 8-core host, over the
+   * - ``make ci`` took about 20 minutes on a loaded 8-core host, over the
        ten-minute aim
      - Test builds dominate; the crossbar testbench alone produces about
        25 MB of C++. The models are compiled without optimisation, and every
