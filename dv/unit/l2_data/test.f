@@ -1,3 +1,4 @@
++incdir+dv/common
 -f rtl/l2_data.f
 -f dv/checkers/common.f
 dv/checkers/thb_l2_data_chk.sv
