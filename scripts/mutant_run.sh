@@ -33,10 +33,8 @@ run_one() {
 
   if ! python3 scripts/mutant_apply.py replace "$dir/$file" "$line" "$old" "$new"; then
     result=line-gone
-  elif ! (cd "$dir" && timeout "$limit" verilator --binary --timing --assert -Wno-fatal \
-    --x-assign unique --x-initial unique +incdir+rtl -f "dv/unit/$test_name/test.f" \
-    --top-module "tb_$test_name" -Mdir obj -j 2 \
-    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0") >"$dir/build.log" 2>&1; then
+  elif ! (cd "$dir" && timeout "$limit" "$root/scripts/build_test.sh" "$test_name" obj) \
+    >"$dir/build.log" 2>&1; then
     result=no-build
     grep -q 'Terminated' "$dir/build.log" && result=timeout
   else

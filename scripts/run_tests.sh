@@ -26,29 +26,23 @@ test_dir() {
 }
 
 # Build
-# The generated C++ is compiled without optimisation. The models are large and
-# the runs short, so the compiler, not the simulation, sets the suite's time.
 build_one() {
   name=$1
-  dir=$(test_dir "$name")
   out=build/unit/$name
   mkdir -p "$out"
-  if verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-      +incdir+rtl -f "$dir/test.f" --top-module "tb_$name" -Mdir "$out/obj" \
-      -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" >"$out/build.log" 2>&1; then
+  if scripts/build_test.sh "$name" "$out/obj" >"$out/build.log" 2>&1; then
     echo "built $name"
   else
     echo "BUILD FAILED $name (see $out/build.log)"
   fi
 }
-export -f build_one test_dir
+export -f build_one
 printf '%s\n' $tests | xargs -P "$jobs" -I{} bash -c 'build_one {}'
 
 # Run
 run_one() {
   name=$1
   seed=$2
-  dir=$(test_dir "$name")
   out=build/unit/$name
   bin=$out/obj/Vtb_$name
   log=$out/seed_$seed.log
