@@ -160,6 +160,17 @@ memory and for its reserved write-back buffer entries. Responses wait only
 for the client's acceptance, and a client never makes response acceptance
 depend on its own requests.
 
+RAS Unit to Slices
+------------------
+
+The RAS unit sends each maintenance command to the four slices at once and
+reports it done when all four have finished (`RAS Unit Datasheet
+<design/ras.rst>`_). Inside a slice the command runs in ``thb_l2_maint``,
+which walks the tag array through the tag pipeline at the maintenance
+priority. Its boundary to the slice, to the metadata cache and to the
+admission hold of a fast clear is given in the `Maintenance Engine Datasheet
+<design/l2_maint.rst>`_.
+
 RAMs
 ====
 

@@ -22,10 +22,14 @@ The units and features below are not in the shipped build yet.
 
    * - Item
      - Reason
-   * - Atomic unit, metadata cache, maintenance engine, quarantine table,
-       managed way pairs and the double-bit actions in the L2 slice
-     - Not built yet. The slice answers an atomic with one error beat and
-       completes a maintenance command at once with an error.
+   * - Atomic unit, metadata cache, quarantine table, managed way pairs and
+       the double-bit actions in the L2 slice
+     - Not built yet. The slice answers an atomic with one error beat.
+   * - The maintenance engine ``thb_l2_maint`` is not connected in the L2
+       slice
+     - Its slice side (operation kinds, hold, surface idle) is specified in
+       the Maintenance Engine Datasheet and not built. Until then the slice
+       completes every maintenance command at once with an error.
    * - The top level ``thb_top`` lints but has not been simulated
      - The top-level test has not been run against it yet
    * - AXI5 atomics in the memory interface (``AWATOP`` is driven zero)
@@ -146,6 +150,31 @@ Weaknesses and Unmeasured Figures
      - The slice side is tested with the slice
    * - The RAM checkers' unknown-value assertions never fire under Verilator
      - Verilator simulates two states. The address range checks do run.
+   * - Decompress in place takes time in proportion to its range (one block
+       operation per kilobyte in each slice)
+     - A compressed block that is not cached can be found only from its
+       address, so the rule of the interface datasheet (Section 7.1) that
+       command time does not depend on the range is not met for command 6
+   * - A client eviction of a block between the block walk and the set walk
+       of a decompress writes the block raw, but the engine does not wait for
+       that write's response
+     - The command can report done before that write has its response
+   * - A fast clear sets the whole last metadata line of its surface to
+       CLEAR, including codes past the surface's last block
+     - CLEAR_LINE has no partial form; those nibbles belong to no block of
+       the surface
+   * - Metadata cache maintenance reports no error to the engine
+     - A failed metadata write-back during flush all is not in
+       ``MAINT_STATUS`` bit 2
+   * - A line that stays pending forever stops a maintenance command
+     - The engine retries the set every 32 cycles and has no timeout
+   * - ``thb_l2_maint`` is not in the shipped builds, so ``make lint`` does not
+       check it
+     - Linted by hand with Verilator ``-Wall`` and slang; it joins the slice
+       build when the slice instantiates it
+   * - The maintenance unit test models the tag pipeline with a fixed latency,
+       without kills, replays or a real decide stage
+     - The slice side is tested when the slice connects the engine
    * - ``make ci`` took about 20 minutes on a loaded 8-core host, over the
        ten-minute aim
      - Test builds dominate; the crossbar testbench alone produces about

@@ -1,0 +1,361 @@
+=============================
+Maintenance Engine Datasheet
+=============================
+
+.. sectnum::
+
+Structure
+=========
+
+``thb_l2_maint`` applies the maintenance commands of the interface datasheet
+(Section 7) inside one slice. The RAS unit hands the same command to the four
+engines, and each engine reports done, with an error flag, when its slice has
+finished it. The engine never reads the tag array itself. It walks the 512
+sets through the slice's tag pipeline as operations of the maintenance
+source, decides from the entries it gets back which lines the command takes,
+and sends one operation per line that the decide stage applies. Its other
+partners are the write responses of the memory interface, the admission hold
+of a fast clear and the metadata cache.
+
+Every control register is reset. After a reset in the middle of a command
+the engine is idle and ready, and nothing of the old command is reported.
+
+Ports
+=====
+
+Widths and fields are those of ``rtl/thb_defs.vh``. The ports are listed
+below, grouped by partner.
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``s_maint_valid``, ``s_maint_ready``
+     - in, out
+     - 1, 1
+     - Command handshake with the RAS unit, ready only while idle
+   * - ``s_maint_op``, ``s_maint_start``, ``s_maint_end``, ``s_maint_surface``
+     - in
+     - 3, 40, 40, 4
+     - Command code, line-aligned range (end exclusive) and surface
+   * - ``m_maint_done``, ``m_maint_err``
+     - out
+     - 1, 1
+     - One-cycle completion, and a failed write of the command with it
+   * - ``m_surf_index``, ``s_surf_entry``
+     - out, in
+     - 4, 116
+     - Read of the slice's surface table, sampled one cycle after the command
+   * - ``m_walk_valid``, ``m_walk_ready``
+     - out, in
+     - 1, 1
+     - Request for one slot of the tag pipeline
+   * - ``m_walk_kind``, ``m_walk_set``, ``m_walk_way``, ``m_walk_tag``,
+       ``m_walk_action``, ``m_walk_addr``
+     - out
+     - 2, 9, 4, 22, 3, 40
+     - Operation (Section 4.1)
+   * - ``s_walk_rsp_valid``, ``s_walk_rsp_kind``, ``s_walk_rsp_set``,
+       ``s_walk_rsp_addr``
+     - in
+     - 1, 2, 9, 40
+     - Result of one operation at the decide stage, with its kind, set and
+       address
+   * - ``s_walk_rsp_status``, ``s_walk_rsp_entries``
+     - in
+     - 2, 16 x 45
+     - Status (0 done, 1 skipped, 2 busy) and the 16 corrected entries of a
+       probed set
+   * - ``s_walk_rsp_write``, ``s_walk_rsp_wbb``
+     - in
+     - 1, 7
+     - The operation wrote a line back, and its WBB entry
+   * - ``s_wdone_valid``, ``s_wdone_id``, ``s_wdone_err``
+     - in
+     - 1, 7, 1
+     - Every write response of the memory interface (``m_wdone_*``)
+   * - ``m_hold_valid``, ``m_hold_surface``
+     - out
+     - 1, 4
+     - Hold of client requests to one surface during a fast clear
+   * - ``s_surface_idle``
+     - in
+     - 1
+     - No fill or eviction of the held surface is in flight
+   * - ``m_meta_valid``, ``m_meta_ready``, ``m_meta_op``, ``s_meta_done``
+     - out, in, out, in
+     - 1, 1, 2, 1
+     - Metadata cache maintenance (1 flush, 2 invalidate) and its done pulse
+   * - ``m_code_valid``, ``m_code_ready``, ``m_code_op``, ``m_code_addr``
+     - out, in, out, out
+     - 1, 1, 2, 40
+     - Code operation to the metadata cache, always CLEAR_LINE (2) with a
+       metadata line address
+   * - ``busy``
+     - out
+     - 1
+     - A command is in progress
+
+Operation
+=========
+
+Command Sequence
+----------------
+
+A command is taken only while the engine is idle. It then passes the steps
+below, in order. A step that does not apply to the command takes no cycle
+beyond the setup.
+
+#. Setup (four cycles). The surface entry is sampled, the surface size
+   ``pitch * height`` is multiplied in one registered stage, and for a fast
+   clear the range becomes the surface, from its base to base plus 256 bytes
+   per block.
+#. Block walk, decompress only (Section 3.4).
+#. Set walk (Section 3.2).
+#. Metadata maintenance, flush all and invalidate all only. One operation
+   (flush for command 3, invalidate for command 4) is sent, and the engine
+   waits for ``s_meta_done``.
+#. Codes, fast clear only (Section 3.3).
+#. Done. ``m_maint_done`` is asserted for one cycle, with ``m_maint_err``
+   when a write of the command had an error response. Codes 0 and 7 go from
+   setup straight to done with the error flag and touch nothing.
+
+The set walk selects lines and gives each selected line the action of the
+command, as the table below shows. A managed line is tested with its whole
+256-byte block, so both lines of a block in the range are taken together.
+
+.. list-table:: Selection and line action
+   :header-rows: 1
+
+   * - Command
+     - Lines selected
+     - Action
+   * - Flush range
+     - Present, line (or managed block) overlapping ``[start, end)``
+     - Write back dirty sectors, invalidate
+   * - Invalidate range
+     - As flush range
+     - Invalidate
+   * - Flush all
+     - Every present line
+     - Write back dirty sectors, invalidate
+   * - Invalidate all
+     - Every present line
+     - Invalidate
+   * - Fast clear
+     - Present, inside the surface
+     - Invalidate
+   * - Decompress in place
+     - Managed, dirty or pending, block overlapping the range
+     - Write back raw, keep the line
+
+A line is present when it is pending or has a valid sector. The write-back
+action is sent for every flushed line, not only for lines that were dirty
+when probed, because a client can write the line between the probe and the
+line operation.
+
+Set Walk
+--------
+
+The engine probes the sets from 0 to 511. A probe result that selects lines
+enters a four-entry work queue with its set, the mask of selected ways and
+their tags, and a probe is sent only while a work entry is reserved for it.
+Line operations are taken from the head entry, lowest way first, ahead of
+new probes. A selected line that is pending (a fill or a refetch owns it) is
+not acted on. Its set goes to a 16-entry retry queue and is probed again
+later, and so is the set of a line operation that comes back busy. A retry
+is sent at most once every 32 cycles, so a line held pending by a slow fill
+does not take every maintenance slot. Every operation in flight keeps one
+retry entry in reserve.
+
+The engine presents an operation in a slot register and loads the next one
+only in the cycle after a grant. The maintenance source therefore asks for
+at most every other slot, and client requests keep at least half the
+pipeline while a command runs.
+
+The walk ends when every set has been probed, the work and retry queues are
+empty, every operation has its result, and every write the command caused
+has its response. The engine keeps one bit per WBB entry, set by a line
+result with ``s_walk_rsp_write`` and cleared by the matching
+``s_wdone_valid``, so write responses of client traffic are ignored. An
+error response on an owned entry sets the command's error flag.
+
+Fast Clear
+----------
+
+``m_hold_valid`` is asserted with the surface from the cycle after the
+command is taken until the cycle of done. The walk invalidates every line of
+the surface, without write-back, and waits for the surface's pending lines.
+The engine then waits for ``s_surface_idle``, so evictions of the surface
+that began before the hold have written their codes, and sends one
+CLEAR_LINE per metadata line of the slice. Line ``k`` is at
+``meta_base + k * 256 + slice * 64`` and there are ``ceil(pitch * height /
+512)`` of them. The hold falls after the last CLEAR_LINE has been accepted,
+so the metadata cache must apply a code operation before any later lookup.
+
+Decompress in Place
+-------------------
+
+Blocks that are stored compressed may not be in the cache, so the command
+first walks the range. For every aligned kilobyte of the range the engine
+computes the one block that belongs to its slice and, when the block
+overlaps the range, sends a block operation for it. The slice brings a
+managed block with a code other than RAW into the cache and marks it dirty
+and raw, and does nothing for other blocks. The set walk then writes back
+raw every managed, dirty line of the range and keeps it. A block operation
+that finds a pending line, or no way pair, comes back busy and is retried.
+
+Slice Connection
+================
+
+Operations
+----------
+
+The slice connects the engine as the source "maintenance and scrub" of its
+tag pipeline (L2 Slice Raw Path Datasheet, Section 2.1). Arbitration between
+the engine and the scrubber is the slice's choice. Every granted operation
+must give exactly one result on ``s_walk_rsp_*``, in grant order, from the
+decide stage, after the bypasses of the decide stage. A killed operation
+gives its result when it passes again. The kinds are listed below.
+
+.. list-table:: Operation kinds
+   :header-rows: 1
+
+   * - Kind
+     - Fields used
+     - Decide stage
+   * - 0 probe
+     - set
+     - Returns the 16 corrected entries of the set, changes nothing
+   * - 1 line
+     - set, way, tag, action
+     - Skipped when the way is not present or holds another tag, busy when
+       it is pending or no WBB entry can be taken, otherwise the action is
+       applied and the result is done
+   * - 2 block
+     - address
+     - For a managed block whose code is not RAW: busy when a line of the
+       block is pending or no way pair is free, otherwise the block is fetched
+       (when absent) and marked dirty and raw. Other blocks are done at once.
+
+The action bits of a line operation are listed below. For a managed entry
+they apply to both lines of the block.
+
+.. list-table:: Action bits
+   :header-rows: 1
+
+   * - Bit
+     - Meaning
+   * - 0
+     - Write back the dirty sectors through a new WBB entry, and clear dirty
+   * - 1
+     - Invalidate the entry
+   * - 2
+     - Store the block raw and set its code to RAW, whether or not it is
+       compressible
+
+A line operation that writes back sets ``s_walk_rsp_write`` and gives the
+WBB entry. That entry's write response must reach ``s_wdone_*`` after the
+code update of the same eviction.
+
+Other Signals
+-------------
+
+The slice must also connect the signals listed below.
+
+.. list-table:: Other slice signals
+   :header-rows: 1
+
+   * - Signal
+     - Slice side
+   * - ``s_maint_*``, ``m_maint_done``, ``m_maint_err``
+     - The slice's own maintenance ports, passed through
+   * - ``m_surf_index``, ``s_surf_entry``
+     - A read port of the slice's surface table, returning the entry in the
+       next cycle or combinationally
+   * - ``m_hold_valid``, ``m_hold_surface``
+     - ``NEW`` arbitration grants no request whose surface match is the held
+       surface, so held requests stay in the input queue
+   * - ``s_surface_idle``
+     - No tracker, and no WBB entry with a pending code update, belongs to the
+       held surface (every managed one may be counted)
+   * - ``s_wdone_*``
+     - ``m_wdone_valid``, ``m_wdone_id`` and ``m_wdone_err`` of ``thb_mif``
+   * - ``m_meta_*``, ``s_meta_done``
+     - The metadata cache's ``s_maint_*`` port and its ``m_maint_done`` pulse
+   * - ``m_code_*``
+     - The metadata cache's ``s_code_*`` port, shared with the decide stage
+
+Budgets and Measured Figures
+============================
+
+Every stage is one level of logic on registered inputs. The longest paths
+are the 12 by 12 multiply of the setup and the 16 range tests of a probe
+result, each two 33-bit compares after the registered result. No synthesis
+has been run.
+
+The figures below were measured with the unit testbench on seed 1, with the
+pipeline model granting a random 30 to 100% of requests.
+
+.. list-table:: Measured figures
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - Invalidate or flush of a range with no line in the slice (512 probes)
+     - 1,084 to 1,934 cycles
+   * - Flush all, about 2,600 present lines
+     - 7,000 to 12,600 cycles
+   * - Setup cycles before the first probe
+     - 4
+
+Verification
+============
+
+The unit test ``dv/unit/l2_maint`` connects the engine to behavioural models
+of the tag pipeline (fixed four-cycle latency, random grants), the memory
+interface write responses (random latency and errors, client writes mixed
+in), the metadata cache and the client side. The cache model holds 512 sets
+of 16 ways filled with lines of one slice, some dirty, some pending, and
+managed block pairs inside four surfaces. Clients write lines and turn lines
+pending while commands run. Each seed runs 37 commands: each code once,
+including 0 and 7, then random commands, with a reset in the middle of about
+one command in six, and a fast clear of a surface of 60,300 blocks.
+
+The checks are listed below. Expected values come from the testbench's own
+address hash, range and surface rules.
+
+.. list-table:: Checks
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Walk
+     - Every set is probed in every command
+   * - Line actions
+     - A line operation touches only a selected line, with the command's
+       action bits
+   * - Result
+     - After done no selected line is left in the cache. For decompress, every
+       block of the range is visited once or more, none outside it, and every
+       compressed block of the range is RAW
+   * - Completion
+     - Done only when every write the engine caused has its response, and
+       the error flag only when one of them failed
+   * - Fast clear
+     - The hold rises the cycle after the command, invalidations and codes
+       happen under it, codes only when the surface is idle and no line of it
+       is cached, the CLEAR_LINE addresses equal the reference list, and every
+       held request is released after its code line is cleared
+   * - Metadata
+     - One flush or invalidate for the all commands, none otherwise
+   * - Reset
+     - Ready and quiet in the first cycle after a reset
+
+The bound checker ``thb_l2_maint_chk`` asserts stable payloads of the three
+handshakes, a one-cycle done, the error flag only with done, nothing driven
+while idle or after reset, a steady hold, codes only under the hold, and the
+bounds of the work, retry and in-flight counts.
