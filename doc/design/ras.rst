@@ -194,5 +194,12 @@ to saturation, and the event counters are preset close to saturation
 through the hierarchy. The bound checker ``thb_ras_chk`` asserts the APB
 rules and the maintenance handshake.
 
+Before any transfer the test compares the C header ``include/thb_regs.h``
+with its register table (every offset, the identification values and the
+field masks) and with the maintenance, error source, format and code
+encodings of ``rtl/thb_defs.vh``. The header's values reach the test through
+``dv/unit/ras/thb_regs.svh``, a copy of the header as Verilog macros kept by
+hand line for line, so a change to the header must be made in both files.
+
 The saturation of the event counters by real events (2\ :sup:`32` events) is
 not simulated.

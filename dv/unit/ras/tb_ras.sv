@@ -4,6 +4,7 @@
 // =============================================================================
 
 `include "thb_defs.vh"
+`include "thb_regs.svh"
 
 module tb_ras;
 
@@ -390,6 +391,145 @@ module tb_ras;
   task automatic fail(string text);
     $display("MISMATCH at cycle %0d: %s", cycle, text);
     $fatal(1, "tb_ras failed");
+  endtask
+
+  // ===========================================================================
+  // C header against the register table and the RTL encodings
+  // ===========================================================================
+
+  task automatic header_value(string name, longint header, longint expected);
+    if (header != expected) fail($sformatf("header %s is %h, expected %h", name, header, expected));
+  endtask
+
+  task automatic header_mask(logic [15:0] addr, string what, logic [31:0] header);
+    int k;
+    k = find_reg(addr);
+    if (k < 0) fail($sformatf("header names %h, which is not in the map", addr));
+    else if (what == "rw") header_value({regs[k].name, " RW bits"}, header, regs[k].rw_mask);
+    else if (what == "w1c") header_value({regs[k].name, " W1C bits"}, header, regs[k].w1c_mask);
+    else header_value({regs[k].name, " reset"}, header, regs[k].reset);
+  endtask
+
+  task automatic check_header();
+    // Offsets
+    header_value("ID", `THB_HDR_ID, A_ID);
+    header_value("VERSION", `THB_HDR_VERSION, A_VERSION);
+    header_value("STATUS", `THB_HDR_STATUS, A_STATUS);
+    header_value("WCB_IDLE", `THB_HDR_WCB_IDLE, A_WCB_IDLE);
+    header_value("MEM_RETRY", `THB_HDR_MEM_RETRY, A_MEM_RETRY);
+    header_value("MEM_TIMEOUT", `THB_HDR_MEM_TIMEOUT, A_MEM_TIMEOUT);
+    header_value("SCRUB_CTRL", `THB_HDR_SCRUB_CTRL, A_SCRUB_CTRL);
+    header_value("MAINT_CMD", `THB_HDR_MAINT_CMD, A_MAINT_CMD);
+    header_value("MAINT_START_LO", `THB_HDR_MAINT_START_LO, A_MAINT_START_LO);
+    header_value("MAINT_START_HI", `THB_HDR_MAINT_START_HI, A_MAINT_START_HI);
+    header_value("MAINT_END_LO", `THB_HDR_MAINT_END_LO, A_MAINT_END_LO);
+    header_value("MAINT_END_HI", `THB_HDR_MAINT_END_HI, A_MAINT_END_HI);
+    header_value("MAINT_STATUS", `THB_HDR_MAINT_STATUS, A_MAINT_STATUS);
+    header_value("IRQ_STATUS", `THB_HDR_IRQ_STATUS, A_IRQ_STATUS);
+    header_value("IRQ_ENABLE", `THB_HDR_IRQ_ENABLE, A_IRQ_ENABLE);
+    header_value("FIRST_ERR_ADDR_LO", `THB_HDR_FIRST_ERR_ADDR_LO, A_FIRST_ADDR_LO);
+    header_value("FIRST_ERR_ADDR_HI", `THB_HDR_FIRST_ERR_ADDR_HI, A_FIRST_ADDR_HI);
+    header_value("FIRST_ERR_INFO", `THB_HDR_FIRST_ERR_INFO, A_FIRST_INFO);
+    header_value("CE_COUNT", `THB_HDR_CE_COUNT, A_CE_COUNT);
+    header_value("UE_COUNT", `THB_HDR_UE_COUNT, A_UE_COUNT);
+    header_value("ERRQ_STATUS", `THB_HDR_ERRQ_STATUS, A_ERRQ_STATUS);
+    header_value("ERRQ_ADDR_LO", `THB_HDR_ERRQ_ADDR_LO, A_ERRQ_ADDR_LO);
+    header_value("ERRQ_ADDR_HI", `THB_HDR_ERRQ_ADDR_HI, A_ERRQ_ADDR_HI);
+    header_value("ERRQ_INFO", `THB_HDR_ERRQ_INFO, A_ERRQ_INFO);
+    header_value("ERRQ_POP", `THB_HDR_ERRQ_POP, A_ERRQ_POP);
+    header_value("QUAR_ENTRIES", `THB_HDR_QUAR_ENTRIES, QUAR_ENTRIES);
+    header_value("SURFACES", `THB_HDR_SURFACES, `THB_SURFACES);
+    for (int s = 0; s < SLICES; s++) begin
+      header_value("QUAR_VALID", `THB_HDR_QUAR_VALID(s), quar_addr(s, 'h00));
+      header_value("QUAR_CLEAR", `THB_HDR_QUAR_CLEAR(s), quar_addr(s, 'h04));
+      for (int i = 0; i < QUAR_ENTRIES; i++) begin
+        header_value("QUAR_ENTRY_LO", `THB_HDR_QUAR_ENTRY_LO(s, i), quar_addr(s, 'h80 + 8 * i));
+        header_value("QUAR_ENTRY_HI", `THB_HDR_QUAR_ENTRY_HI(s, i), quar_addr(s, 'h84 + 8 * i));
+      end
+    end
+    for (int n = 0; n < `THB_SURFACES; n++) begin
+      header_value("SURF_CTRL", `THB_HDR_SURF_CTRL(n), surf_addr(n, 'h00));
+      header_value("SURF_BASE_LO", `THB_HDR_SURF_BASE_LO(n), surf_addr(n, 'h04));
+      header_value("SURF_BASE_HI", `THB_HDR_SURF_BASE_HI(n), surf_addr(n, 'h08));
+      header_value("SURF_SIZE", `THB_HDR_SURF_SIZE(n), surf_addr(n, 'h0C));
+      header_value("SURF_CLEAR", `THB_HDR_SURF_CLEAR(n), surf_addr(n, 'h10));
+      header_value("SURF_META_LO", `THB_HDR_SURF_META_LO(n), surf_addr(n, 'h14));
+      header_value("SURF_META_HI", `THB_HDR_SURF_META_HI(n), surf_addr(n, 'h18));
+    end
+
+    // Reset values and field masks
+    header_mask(A_ID, "reset", `THB_HDR_ID_VALUE);
+    header_mask(A_VERSION, "reset", `THB_HDR_VERSION_VALUE);
+    header_mask(A_WCB_IDLE, "rw", `THB_HDR_WCB_IDLE_MASK);
+    header_mask(A_MEM_RETRY, "rw", `THB_HDR_MEM_RETRY_MASK);
+    header_mask(A_MEM_TIMEOUT, "rw", `THB_HDR_MEM_TIMEOUT_MASK);
+    header_mask(A_SCRUB_CTRL, "rw", `THB_HDR_SCRUB_ENABLE | `THB_HDR_SCRUB_INTERVAL_MASK);
+    header_mask(A_MAINT_CMD, "rw", `THB_HDR_MAINT_OP_MASK | `THB_HDR_MAINT_SURFACE_MASK);
+    header_mask(A_MAINT_STATUS, "w1c",
+                `THB_HDR_MAINT_STATUS_DONE | `THB_HDR_MAINT_STATUS_WRITE_ERR);
+    header_mask(A_IRQ_STATUS, "w1c",
+                `THB_HDR_IRQ_CORRECTED | `THB_HDR_IRQ_UNCORRECTED | `THB_HDR_IRQ_ERRQ_OVERFLOW |
+                    `THB_HDR_IRQ_MAINT_DONE | `THB_HDR_IRQ_QUAR_OVERFLOW);
+    header_mask(A_IRQ_ENABLE, "rw",
+                `THB_HDR_IRQ_CORRECTED | `THB_HDR_IRQ_UNCORRECTED | `THB_HDR_IRQ_ERRQ_OVERFLOW |
+                    `THB_HDR_IRQ_MAINT_DONE | `THB_HDR_IRQ_QUAR_OVERFLOW);
+    header_mask(A_FIRST_INFO, "w1c", `THB_HDR_ERR_INFO_VALID);
+    header_mask(
+        surf_addr(0, 'h00), "rw",
+        `THB_HDR_SURF_CTRL_ENABLE | `THB_HDR_SURF_CTRL_COMPRESS | `THB_HDR_SURF_CTRL_FMT_MASK);
+    header_mask(surf_addr(0, 'h0C), "rw",
+                `THB_HDR_SURF_SIZE_PITCH_MASK | `THB_HDR_SURF_SIZE_HEIGHT_MASK);
+    header_value("MAINT_START", `THB_HDR_MAINT_START, 32'h8000_0000);
+    header_value(
+        "STATUS bits",
+        `THB_HDR_STATUS_INIT_DONE | `THB_HDR_STATUS_MAINT_BUSY | `THB_HDR_STATUS_SLICE_QUAR_MASK,
+        32'h0000_00F3);
+    header_value("ERR_INFO fields",
+                 `THB_HDR_ERR_INFO_UNCORRECTED | `THB_HDR_ERR_INFO_SOURCE_MASK |
+                 `THB_HDR_ERR_INFO_UNIT_MASK | `THB_HDR_ERR_INFO_SYNDROME_MASK,
+                 32'h4F0F_00FF);
+    header_value("ERRQ_STATUS fields", `THB_HDR_ERRQ_COUNT_MASK | `THB_HDR_ERRQ_DROPPED_MASK,
+                 32'hFFFF_003F);
+    header_value("QUAR_VALID whole", `THB_HDR_QUAR_SLICE_WHOLE, 32'h8000_0000);
+    header_value("QUAR_ENTRY_ADDR_MASK", `THB_HDR_QUAR_ENTRY_ADDR_MASK, 32'hFFFF_FF80);
+    header_value("QUAR entry flags", `THB_HDR_QUAR_ENTRY_BLOCK | `THB_HDR_QUAR_ENTRY_SET, 32'h3);
+    header_value("MEM_TIMEOUT_UNIT", `THB_HDR_MEM_TIMEOUT_UNIT, `THB_TIMEOUT_PRESCALE);
+    header_value("SURF_BASE_ALIGN", `THB_HDR_SURF_BASE_ALIGN, 1 << `THB_SURF_BASE_ALIGN);
+    header_value("SURF_META_ALIGN", `THB_HDR_SURF_META_ALIGN, 1 << `THB_SURF_META_ALIGN);
+
+    // Encodings shared with the RTL
+    header_value("MAINT_OP_FLUSH_RANGE", `THB_HDR_MAINT_OP_FLUSH_RANGE, `THB_MAINT_FLUSH_RANGE);
+    header_value("MAINT_OP_INVAL_RANGE", `THB_HDR_MAINT_OP_INVAL_RANGE, `THB_MAINT_INVAL_RANGE);
+    header_value("MAINT_OP_FLUSH_ALL", `THB_HDR_MAINT_OP_FLUSH_ALL, `THB_MAINT_FLUSH_ALL);
+    header_value("MAINT_OP_INVAL_ALL", `THB_HDR_MAINT_OP_INVAL_ALL, `THB_MAINT_INVAL_ALL);
+    header_value("MAINT_OP_FAST_CLEAR", `THB_HDR_MAINT_OP_FAST_CLEAR, `THB_MAINT_FAST_CLEAR);
+    header_value("MAINT_OP_DECOMPRESS", `THB_HDR_MAINT_OP_DECOMPRESS, `THB_MAINT_DECOMPRESS);
+    header_value("ERR_SRC_L1_TAG", `THB_HDR_ERR_SRC_L1_TAG, `THB_EVT_L1_TAG);
+    header_value("ERR_SRC_L1_DATA", `THB_HDR_ERR_SRC_L1_DATA, `THB_EVT_L1_DATA);
+    header_value("ERR_SRC_L2_TAG", `THB_HDR_ERR_SRC_L2_TAG, `THB_EVT_L2_TAG);
+    header_value("ERR_SRC_L2_DATA", `THB_HDR_ERR_SRC_L2_DATA, `THB_EVT_L2_DATA);
+    header_value("ERR_SRC_META_TAG", `THB_HDR_ERR_SRC_META_TAG, `THB_EVT_META_TAG);
+    header_value("ERR_SRC_META_DATA", `THB_HDR_ERR_SRC_META_DATA, `THB_EVT_META_DATA);
+    header_value("ERR_SRC_WBB", `THB_HDR_ERR_SRC_WBB, `THB_EVT_WBB);
+    header_value("ERR_SRC_AXI_READ", `THB_HDR_ERR_SRC_AXI_READ, `THB_EVT_AXI_READ);
+    header_value("ERR_SRC_AXI_WRITE", `THB_HDR_ERR_SRC_AXI_WRITE, `THB_EVT_AXI_WRITE);
+    header_value("ERR_SRC_TIMEOUT", `THB_HDR_ERR_SRC_TIMEOUT, `THB_EVT_TIMEOUT);
+    header_value("ERR_SRC_DECOMP", `THB_HDR_ERR_SRC_DECOMP, `THB_EVT_DECOMP);
+    header_value("ERR_SRC_QUARANTINE", `THB_HDR_ERR_SRC_QUARANTINE, `THB_EVT_QUARANTINE);
+    header_value("ERR_SRC_POISON_READ", `THB_HDR_ERR_SRC_POISON_READ, `THB_EVT_POISON_READ);
+    header_value("SURF_FMT_D16", `THB_HDR_SURF_FMT_D16, `THB_ZFMT_D16);
+    header_value("SURF_FMT_D24", `THB_HDR_SURF_FMT_D24, `THB_ZFMT_D24);
+    header_value("SURF_FMT_D32F", `THB_HDR_SURF_FMT_D32F, `THB_ZFMT_D32F);
+    header_value("ZCODE_RAW", `THB_HDR_ZCODE_RAW, `THB_ZCODE_RAW);
+    header_value("ZCODE_CLEAR", `THB_HDR_ZCODE_CLEAR, `THB_ZCODE_CLEAR);
+    header_value("ZCODE_P1_8X8", `THB_HDR_ZCODE_P1_8X8, `THB_ZCODE_P1_8X8);
+    header_value("ZCODE_P2_8X8", `THB_HDR_ZCODE_P2_8X8, `THB_ZCODE_P2_8X8);
+    header_value("ZCODE_P1_4X4", `THB_HDR_ZCODE_P1_4X4, `THB_ZCODE_P1_4X4);
+    header_value("ZCODE_PX_4X4", `THB_HDR_ZCODE_PX_4X4, `THB_ZCODE_PX_4X4);
+    header_value("ZCODE_OFS12", `THB_HDR_ZCODE_OFS12, `THB_ZCODE_OFS12);
+    header_value("ZCODE_OFS16", `THB_HDR_ZCODE_OFS16, `THB_ZCODE_OFS16);
+    header_value("ZCODE_POISON", `THB_HDR_ZCODE_POISON, `THB_ZCODE_POISON);
+    $display("header: every offset, mask and code agrees");
   endtask
 
   // ===========================================================================
@@ -885,6 +1025,7 @@ module tb_ras;
     if (!$value$plusargs("seed=%d", seed)) void'($value$plusargs("verilator+seed+%d", seed));
     void'($urandom(seed));
     build_map();
+    check_header();
     model_reset();
     s_apb_pprot = '0;
     apb_idle();
