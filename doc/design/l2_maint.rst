@@ -297,18 +297,21 @@ are the 12 by 12 multiply of the setup and the 16 range tests of a probe
 result, each two 33-bit compares after the registered result. No synthesis
 has been run.
 
-The figures below were measured with the unit testbench on seed 1, with the
-pipeline model granting a random 30 to 100% of requests.
+The figures below were measured with the unit testbench on seeds 1 to 3.
+The walk figures were taken with every slot granted, and the fast clear with
+30 to 100% of slots granted at random.
 
 .. list-table:: Measured figures
    :header-rows: 1
 
    * - Figure
      - Result
-   * - Invalidate or flush of a range with no line in the slice (512 probes)
-     - 1,084 to 1,934 cycles
-   * - Flush all, about 2,600 present lines
-     - 7,000 to 12,600 cycles
+   * - Walk of a range with no line in it (512 probes)
+     - 1,038 cycles
+   * - Flush all of about 3,100 present lines, clients active
+     - 6,540 to 6,681 cycles
+   * - Fast clear of a surface of 60,300 blocks (118 CLEAR_LINE operations)
+     - 1,379 to 1,698 cycles
    * - Setup cycles before the first probe
      - 4
 
@@ -321,9 +324,10 @@ interface write responses (random latency and errors, client writes mixed
 in), the metadata cache and the client side. The cache model holds 512 sets
 of 16 ways filled with lines of one slice, some dirty, some pending, and
 managed block pairs inside four surfaces. Clients write lines and turn lines
-pending while commands run. Each seed runs 37 commands: each code once,
-including 0 and 7, then random commands, with a reset in the middle of about
-one command in six, and a fast clear of a surface of 60,300 blocks.
+pending while commands run. Each seed runs 39 commands: each code once,
+including 0 and 7, then random commands with a reset in the middle of about
+one command in six, a fast clear of a surface of 60,300 blocks, and two walks
+with every slot granted.
 
 The checks are listed below. Expected values come from the testbench's own
 address hash, range and surface rules.

@@ -369,6 +369,7 @@ module tb_l2_maint;
   int            ready_rate;
   bit            probed              [SETS];
   int            ops_granted;
+  int            busy_results;
   logic   [39:0] blocks_seen         [logic  [39:0]];
   logic   [39:0] codes_seen          [   $];
   int            meta_ops;
@@ -445,6 +446,7 @@ module tb_l2_maint;
           s_walk_rsp_status <= STATUS_SKIP;
         end else if (c_pending[s][w]) begin
           s_walk_rsp_status <= STATUS_BUSY;
+          busy_results++;
         end else begin
           logic [39:0] a;
           a = addr_of(c_tag[s][w], op.set);
@@ -457,6 +459,7 @@ module tb_l2_maint;
             id = alloc_wbb();
             if (id < 0) begin
               s_walk_rsp_status <= STATUS_BUSY;
+              busy_results++;
               return;
             end
             queue_write(id, 1'b1);
@@ -485,6 +488,7 @@ module tb_l2_maint;
         w1 = find_way(s, tag_of(b | 40'h80));
         if ((w0 >= 0 && c_pending[s][w0]) || (w1 >= 0 && c_pending[s][w1])) begin
           s_walk_rsp_status <= STATUS_BUSY;
+          busy_results++;
         end else if (surface_of(b) < 0 || !code_of.exists(b) || code_of[b] == CODE_RAW) begin
           // unmanaged or already raw
         end else if (w0 >= 0 || w1 >= 0) begin
@@ -518,6 +522,7 @@ module tb_l2_maint;
           end
           if (free_ways < 2) begin
             s_walk_rsp_status <= STATUS_BUSY;
+            busy_results++;
           end else begin
             install(b, 1'b0, 1'b1);
             install(b | 40'h80, 1'b0, 1'b1);
@@ -716,7 +721,8 @@ module tb_l2_maint;
     cmd_end = end_addr;
     cmd_surface = surface;
     for (int s = 0; s < SETS; s++) probed[s] = 1'b0;
-    ops_granted = 0;
+    ops_granted  = 0;
+    busy_results = 0;
     blocks_seen.delete();
     codes_seen.delete();
     cleared_lines.delete();
@@ -818,8 +824,8 @@ module tb_l2_maint;
     end else if (hold_seen) begin
       fail("hold outside a fast clear");
     end
-    $display("cycle %0d: op %0d done in %0d cycles, %0d operations", cycle, op,
-             cycle - begin_cycle, ops_granted);
+    $display("cycle %0d: op %0d done in %0d cycles, %0d operations, %0d busy, %0d held requests",
+             cycle, op, cycle - begin_cycle, ops_granted, busy_results, held_requests.size());
   endtask
 
   // Random range in the populated window
@@ -900,6 +906,13 @@ module tb_l2_maint;
     surf_table[5][`THB_SURF_PITCH_MSB:`THB_SURF_PITCH_LSB] = 12'd300;
     surf_table[5][`THB_SURF_HEIGHT_MSB:`THB_SURF_HEIGHT_LSB] = 12'd201;
     run_command(`THB_MAINT_FAST_CLEAR, '0, '0, 5, 0);
+
+    // Walk rate with every slot granted
+    ready_rate = 100;
+    error_rate = 0;
+    run_command(`THB_MAINT_INVAL_RANGE, 40'h0, 40'h0, 0, 0);
+    populate();
+    run_command(`THB_MAINT_FLUSH_ALL, '0, '0, 0, 0);
 
     repeat (20) @(posedge clk);
     if (errors != 0) $fatal(1, "%0d errors", errors);
