@@ -161,8 +161,8 @@ Weaknesses and Unmeasured Figures
      - The command can report done before that write has its response
    * - A fast clear sets the whole last metadata line of its surface to
        CLEAR, including codes past the surface's last block
-     - CLEAR_LINE has no partial form; those nibbles belong to no block of
-       the surface
+     - CLEAR_LINE has no partial form. Those nibbles belong to no block of
+       the surface.
    * - Metadata cache maintenance reports no error to the engine
      - A failed metadata write-back during flush all is not in
        ``MAINT_STATUS`` bit 2
@@ -170,8 +170,8 @@ Weaknesses and Unmeasured Figures
      - The engine retries the set every 32 cycles and has no timeout
    * - ``thb_l2_maint`` is not in the shipped builds, so ``make lint`` does not
        check it
-     - Linted by hand with Verilator ``-Wall`` and slang; it joins the slice
-       build when the slice instantiates it
+     - Linted by hand with Verilator ``-Wall`` and slang. It joins the slice
+       build when the slice instantiates it.
    * - The maintenance unit test models the tag pipeline with a fixed latency,
        without kills, replays or a real decide stage
      - The slice side is tested when the slice connects the engine

@@ -308,7 +308,8 @@ The walk figures were taken with every slot granted, and the fast clear with
      - Result
    * - Walk of a range with no line in it (512 probes)
      - 1,038 cycles
-   * - Flush all of about 3,100 present lines, clients active
+   * - Flush all of about 2,600 present lines (3,100 operations), clients
+       active
      - 6,540 to 6,681 cycles
    * - Fast clear of a surface of 60,300 blocks (118 CLEAR_LINE operations)
      - 1,379 to 1,698 cycles
