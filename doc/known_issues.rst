@@ -164,7 +164,7 @@ Weaknesses and Unmeasured Figures
      - CLEAR_LINE has no partial form. Those nibbles belong to no block of
        the surface.
    * - Metadata cache maintenance reports no error to the engine
-     - A failed metadata write-back during flush all is not in
+     - A failed metadata write-back during a flush or a decompress is not in
        ``MAINT_STATUS`` bit 2
    * - A line that stays pending forever stops a maintenance command
      - The engine retries the set every 32 cycles and has no timeout

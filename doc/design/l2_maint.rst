@@ -115,9 +115,11 @@ beyond the setup.
    per block.
 #. Block walk, decompress only (Section 3.4).
 #. Set walk (Section 3.2).
-#. Metadata maintenance, flush all and invalidate all only. One operation
-   (flush for command 3, invalidate for command 4) is sent, and the engine
-   waits for ``s_meta_done``.
+#. Metadata maintenance, every command but invalidate range and fast clear.
+   One operation is sent (invalidate for invalidate all, flush otherwise),
+   and the engine waits for ``s_meta_done``. A flush of a range writes back
+   every dirty metadata line, so memory holds the codes of the blocks it
+   wrote.
 #. Codes, fast clear only (Section 3.3).
 #. Done. ``m_maint_done`` is asserted for one cycle, with ``m_maint_err``
    when a write of the command had an error response. Codes 0 and 7 go from
@@ -356,7 +358,8 @@ address hash, range and surface rules.
        is cached, the CLEAR_LINE addresses equal the reference list, and every
        held request is released after its code line is cleared
    * - Metadata
-     - One flush or invalidate for the all commands, none otherwise
+     - One operation of the right kind for commands 1, 3, 4 and 6, none for
+       2 and 5, and done only after its done pulse
    * - Reset
      - Ready and quiet in the first cycle after a reset
 

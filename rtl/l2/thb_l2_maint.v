@@ -378,7 +378,7 @@ module thb_l2_maint #(
       end
       S_WALK: begin
         if (walk_idle) begin
-          state_next = op_all ? S_META : (op_clear ? S_CODES : S_FINISH);
+          state_next = (op_flush || op_all || op_decompress) ? S_META : (op_clear ? S_CODES : S_FINISH);
         end
       end
       S_META: begin
@@ -764,7 +764,7 @@ module thb_l2_maint #(
   end
 
   assign m_meta_valid = (state_reg == S_META) && !meta_sent_reg;
-  assign m_meta_op = (op_reg == `THB_MAINT_FLUSH_ALL) ? META_FLUSH : META_INVALIDATE;
+  assign m_meta_op = (op_reg == `THB_MAINT_INVAL_ALL) ? META_INVALIDATE : META_FLUSH;
   assign m_code_valid = code_valid_reg;
   assign m_code_op = CODE_CLEAR_LINE;
   assign m_code_addr = code_addr_reg;

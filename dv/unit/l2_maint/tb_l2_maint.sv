@@ -685,6 +685,7 @@ module tb_l2_maint;
         err_seen  = m_maint_err;
         if (engine_writes_owed != 0)
           fail($sformatf("done with %0d writes owed", engine_writes_owed));
+        if (meta_pending) fail("done before the metadata cache finished");
       end else if (m_maint_err) begin
         fail("error without done");
       end
@@ -807,11 +808,12 @@ module tb_l2_maint;
       foreach (blocks_seen[b])
       if (!expected_blocks.exists(b)) fail($sformatf("block %h outside", b));
     end
-    if (op == `THB_MAINT_FLUSH_ALL || op == `THB_MAINT_INVAL_ALL) begin
+    // Flushes and decompress write the metadata back, invalidate all drops it
+    if (op == `THB_MAINT_INVAL_RANGE || op == `THB_MAINT_FAST_CLEAR) begin
+      if (meta_ops != 0) fail($sformatf("metadata maintenance on op %0d", op));
+    end else begin
       if (meta_ops != 1) fail("metadata maintenance not sent once");
-      if (meta_op_seen != ((op == `THB_MAINT_FLUSH_ALL) ? 2'd1 : 2'd2)) fail("metadata op");
-    end else if (meta_ops != 0) begin
-      fail("metadata maintenance on a range command");
+      if (meta_op_seen != ((op == `THB_MAINT_INVAL_ALL) ? 2'd2 : 2'd1)) fail("metadata op");
     end
     if (op == `THB_MAINT_FAST_CLEAR) begin
       if (codes_seen.size() != expected_codes.size())
