@@ -298,7 +298,7 @@ Every stage is one level of logic on registered inputs. The longest paths
 are the 12 by 12 multiply of the setup and the 16 range tests of a probe
 result, each two 33-bit compares after the registered result. A generic
 Yosys synthesis without a cell library gives 20,701 cells, 3,335 flops
-(3,057 of them in the work and retry queues and the registered result), no
+(3,057 of them data flops without reset), no
 latches, and a longest path of 45 two-input gate levels, through the
 multiply. No ASAP7 synthesis or timing has been run.
 
