@@ -1,5 +1,3 @@
-+incdir+rtl
-rtl/common/thb_prio_enc.v
-rtl/l2/thb_l2_maint.v
+-f rtl/l2_maint.f
 dv/checkers/thb_l2_maint_chk.sv
 dv/unit/l2_maint/tb_l2_maint.sv

@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/common/thb_prio_enc.v
+rtl/l2/thb_l2_maint.v
