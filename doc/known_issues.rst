@@ -168,10 +168,6 @@ Weaknesses and Unmeasured Figures
        ``MAINT_STATUS`` bit 2
    * - A line that stays pending forever stops a maintenance command
      - The engine retries the set every 32 cycles and has no timeout
-   * - ``thb_l2_maint`` is not in the shipped builds, so ``make lint`` does not
-       check it
-     - Linted by hand with Verilator ``-Wall`` and slang. It joins the slice
-       build when the slice instantiates it.
    * - The maintenance unit test models the tag pipeline with a fixed latency,
        without kills, replays or a real decide stage
      - The slice side is tested when the slice connects the engine
