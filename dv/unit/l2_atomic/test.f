@@ -1,0 +1,7 @@
+-f rtl/common.f
+rtl/l2/thb_l2_atomic_alu.v
+rtl/l2/thb_l2_atomic.v
+-f dv/checkers/common.f
+dv/checkers/thb_l2_atomic_chk.sv
+dv/unit/l2_atomic/thb_amo_ref_pkg.sv
+dv/unit/l2_atomic/tb_l2_atomic.sv
