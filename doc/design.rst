@@ -69,6 +69,9 @@ The units, their top modules and instance counts are listed below.
      - ``thb_ras``, ``thb_l2_maint``
      - 1, 4
 
+The atomic unit, and how the slice connects it and the atomic port of the
+memory interface, are described in the L2 Atomic Unit Datasheet.
+
 Clock and Reset
 ===============
 

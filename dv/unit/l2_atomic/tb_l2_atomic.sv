@@ -560,6 +560,33 @@ module tb_l2_atomic;
   // Back-to-back atomics to one word, checked against a literal count
   task automatic phase_counter();
     logic [31:0] wrapped;
+    int          start;
+    int          saved_ready;
+    int          saved_gap;
+    int          saved_min;
+    int          saved_spread;
+
+    // Unloaded array: old word four cycles after the read, no write back-pressure
+    saved_ready = write_ready_percent;
+    saved_gap = gap_percent;
+    saved_min = read_min;
+    saved_spread = read_spread;
+    write_ready_percent = 100;
+    gap_percent = 0;
+    read_min = 3;
+    read_spread = 0;
+    for (int i = 0; i < COUNTER_ADDS; i++) begin
+      access_queue.push_back(make_atomic(5, 7, 0, 1, 0, 64'h3, 64'h0));
+    end
+    start = cycle;
+    wait_drain();
+    $display("counter: %0d adds to one word in %0d cycles, %0.1f cycles each", COUNTER_ADDS,
+             cycle - start - 4, real'(cycle - start - 4) / real'(COUNTER_ADDS));
+    write_ready_percent = saved_ready;
+    gap_percent = saved_gap;
+    read_min = saved_min;
+    read_spread = saved_spread;
+
     access_queue.push_back(make_store(1, 3, 64'h0, 8'hFF));
     access_queue.push_back(make_store(2, 9, 64'h0000_0000_FFFF_FFF0, 8'hFF));
     for (int i = 0; i < COUNTER_ADDS; i++) begin
