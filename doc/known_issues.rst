@@ -22,14 +22,19 @@ The units and features below are not in the shipped build yet.
 
    * - Item
      - Reason
-   * - Atomic unit, metadata cache, maintenance engine, quarantine table,
-       managed way pairs and the double-bit actions in the L2 slice
-     - Not built yet. The slice answers an atomic with one error beat and
-       completes a maintenance command at once with an error.
+   * - Metadata cache, maintenance engine, quarantine table, managed way
+       pairs and the double-bit actions in the L2 slice
+     - Not built yet. The slice completes a maintenance command at once with
+       an error.
+   * - Atomics in the L2 slice: ``thb_l2_atomic`` and the atomic port of
+       ``thb_mif`` are built and unit tested but not connected in the slice
+     - The slice still answers an atomic with one error beat. It instantiates
+       ``thb_mif``, which ties the atomic port off, until it connects
+       ``thb_mif_core`` and ``thb_l2_atomic`` as the L2 Atomic Unit
+       Datasheet describes. ``thb_l2_atomic`` has no file list or entry in
+       the shipped builds yet, so CI does not lint or elaborate it.
    * - The top level ``thb_top`` lints but has not been simulated
      - The top-level test has not been run against it yet
-   * - AXI5 atomics in the memory interface (``AWATOP`` is driven zero)
-     - Come with the atomic unit
    * - AXI5 atomics in the AXI memory model of the testbench
      - The top-level test's memory-atomic phase will fail until the model
        serves them
@@ -79,6 +84,28 @@ Weaknesses and Unmeasured Figures
        the write leaves would be detected, not corrected
    * - The memory interface keeps one system barrier pending at a time
      - A second barrier waits for the first
+   * - AXI5 atomics are not retried after SLVERR or DECERR, and have no
+       timeout, although the interface datasheet retries every error
+       response
+     - A retry could perform the atomic twice in memory, and a late response
+       to a timed-out atomic would arrive on an ID that may be reused. A
+       memory that never answers an atomic holds its ID and the barrier.
+   * - An AtomicCompare whose address is the upper half of its pair uses a
+       single-beat WRAP burst
+     - The AXI5 layout of compare and swap values requires it; the interface
+       datasheet says every burst is INCR
+   * - The memory interface takes one atomic per line at a time, and an
+       atomic waiting for its line holds every later atomic of the slice
+     - AXI orders nothing across IDs; a per-line queue would remove the
+       head-of-line wait
+   * - The L2 atomic unit and the atomic side of the memory interface have
+       not been synthesized or timed at 2.083 ns
+     - No synthesis run yet. The expected longest paths are given in the
+       L2 Atomic Unit Datasheet.
+   * - Mutant 33 (``thb_l2_atomic.v``, ones instead of zeros above a 32-bit
+       old word) is waived as equivalent on a bounded proof
+     - ``scripts/mutant_equiv.sh`` checks four cycles from reset; the
+       argument is that no output of a 32-bit atomic reads those bits
    * - ``thb_mif_wbb.v`` holds about 600 lines of logic
      - The write-beat path should move into its own module
    * - ``thb_prio_enc`` is written as a loop that may synthesize as a chain

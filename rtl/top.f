@@ -30,6 +30,8 @@ rtl/l2/thb_mif_free_list.v
 rtl/l2/thb_mif_rd.v
 rtl/l2/thb_mif_wbb.v
 rtl/l2/thb_mif_wr.v
+rtl/l2/thb_mif_amo.v
+rtl/l2/thb_mif_core.v
 rtl/l2/thb_mif.v
 rtl/l2/thb_l2_adm.v
 rtl/l2/thb_l2_dq.v

@@ -247,11 +247,13 @@ An atomic on an uncached page, or at system scope on a system-coherent page,
 goes to the memory interface instead. The slice first writes back or drops
 its copy of the line, waits for the write response of the youngest WBB entry
 of the line (the line match of the decide stage), and then offers the atomic
-on ``s_amo_*`` of ``thb_mif``. The result returns on ``m_amo_*`` with the
+on ``s_amo_*`` of the memory interface. The result returns on ``m_amo_*`` with the
 request's wait entry as tag and the old value at its lanes, and goes to the
 response port like ``m_result_*``. ``s_amo_store`` is zero, because every
-atomic of the interface returns the old value. Until these connections exist,
-the slice's own instance of ``thb_mif`` leaves the atomic port unconnected.
+atomic of the interface returns the old value. The slice instantiates
+``thb_mif``, which ties the atomic port off, and changes the instance to
+``thb_mif_core`` (same ports plus ``s_amo_*`` and ``m_amo_*``) when it
+connects atomics.
 
 Verification
 ============

@@ -13,7 +13,10 @@ Memory Interface
 ``thb_mif`` is the AXI4 master of one L2 slice. It takes read requests and
 write-back entries from the tag pipeline, issues them on a 512-bit AXI4 port
 with the AXI5 poison signals, and returns fill data beats and write
-completions. It contains three units under one wrapper.
+completions. It also sends AXI5 atomic transactions for the slice. The
+interface is ``thb_mif_core``, which contains four units. ``thb_mif`` is the
+same interface with the atomic port tied off, for a slice that does not
+connect atomics.
 
 - ``thb_mif_rd`` holds the read queues, 144 read slots, the read ID pools,
   the AR register, the R stage and the fill queue.
@@ -21,6 +24,8 @@ completions. It contains three units under one wrapper.
   table, the SECDED-protected data RAM, the per-line ordering chains, the
   ready queues, the W beat path, the line match and the barrier.
 - ``thb_mif_wr`` holds the write ID pools, the AW register and the B stage.
+- ``thb_mif_amo`` holds 16 atomic entries, one per atomic ID, with their
+  AW and W queues and the result register.
 
 ``thb_mif_free_list`` provides every pool (read slots, WBB entries, read and
 write IDs). Indices never used since reset come from a counter and returned
@@ -32,12 +37,15 @@ advances a 16-bit tick count. Every read and every write records the tick
 count when it is queued for memory, and its age is the difference to the
 current count.
 
-The AXI outputs and the fill beats leave from registers or FIFOs.
+The AXI outputs and the fill beats leave from registers or FIFOs, through
+the source multiplexers of the AW and W channels. ``bready`` and ``rready``
+are the exception, because they decode the incoming ID (Section 9.2).
 ``m_wbb_alloc_id`` is decoded from the free list head in the same cycle, and
 the ``m_wdone`` outputs from the registered response and the entry table. The
 longest paths are expected to be the 33-bit line compare across 128 entries
 with its one-hot reduction, and the 256-to-1 ID table read followed by the
-144-to-1 slot read in the R stage. No pool is searched by a priority encoder.
+144-to-1 slot read in the R stage. No pool is searched by a priority encoder,
+except the 16 atomic entries, whose free and complete flags are flops.
 Synthesis and timing have not been run on this unit.
 
 2. Ports
@@ -54,7 +62,7 @@ and ``rpoison`` carry one bit per 64-bit granule.
      - Values driven by the interface
    * - AW
      - ``m_axi_awid[7:0] awaddr[39:0] awlen[7:0] awsize[2:0] awburst awlock awcache awprot awqos awatop[5:0] awvalid awready``
-     - ``awsize`` 6, ``awlen`` 0 or 1, ``awcache`` 0011, ``awprot`` 000, ``awqos`` 1 for metadata and 0 for data, ``awatop`` 0
+     - ``awsize`` 6, ``awlen`` 0 or 1, ``awcache`` 0011, ``awprot`` 000, ``awqos`` 1 for metadata and 0 for data, ``awatop`` 0 except for atomics (Section 9)
    * - W
      - ``m_axi_wdata[511:0] wstrb[63:0] wlast wpoison[7:0] wvalid wready``
      - strobes from the collected masks
@@ -166,6 +174,34 @@ valid/ready unless noted.
      - out
      - 1, 7
      - answer in the next cycle, youngest matching entry
+   * - ``s_amo_valid``, ``s_amo_ready``
+     - in, out
+     - 1
+     - atomic request handshake (Section 9)
+   * - ``s_amo_addr``, ``s_amo_op``, ``s_amo_size``
+     - in
+     - 40, 4, 1
+     - address aligned to the size, opcode 0 to 9, size (0 for 32 bits, 1 for 64 bits)
+   * - ``s_amo_operand``, ``s_amo_compare``
+     - in
+     - 64, 64
+     - operand and CAS compare value, both at bit 0
+   * - ``s_amo_store``
+     - in
+     - 1
+     - send opcodes 0 to 7 as AtomicStore, with no old value returned
+   * - ``s_amo_tag``
+     - in
+     - ``RD_TAG_W``
+     - returned with the result
+   * - ``m_amo_valid``, ``m_amo_ready``
+     - out, in
+     - 1
+     - atomic result handshake
+   * - ``m_amo_tag``, ``m_amo_data``, ``m_amo_err``
+     - out
+     - ``RD_TAG_W``, 512, 1
+     - tag, old value at the lanes of the address with other bytes zero, error
    * - ``s_bar_valid``, ``s_bar_ready``, ``m_bar_done``
      - in, out, out
      - 1
@@ -385,8 +421,10 @@ next cycle names the youngest entry of the line. An entry answered in the
 query cycle does not match.
 
 A barrier is accepted when no barrier is pending. It records every entry
-allocated before or in its cycle that is not answered in its cycle. ``m_bar_done``
-pulses once every recorded entry has been answered.
+allocated before or in its cycle that is not answered in its cycle, and every
+atomic accepted before or in its cycle. ``m_bar_done`` pulses once every
+recorded entry has been answered and every recorded atomic has handed its
+result to the result register.
 
 5. Retry
 ========
@@ -467,20 +505,126 @@ reset would otherwise be taken for new requests.
 9. AXI5 atomics
 ===============
 
-``m_axi_awatop`` is tied to zero and no transaction uses IDs 240 to 255 on
-either channel. An atomic will take one of those IDs for its AW and its R
-data, enter through the metadata-priority issue point of ``thb_mif_wbb``
-with its operand in a WBB entry, and return its read data through the fill
-queue of ``thb_mif_rd``. The constant ``ATOP_NONE`` in ``thb_mif_wr`` marks
-where ``awatop`` is driven.
+9.1 Transactions
+----------------
+
+An atomic request on ``s_amo_*`` takes a free entry of ``thb_mif_amo``,
+whose index gives its ID (240 plus the index). The request is accepted while
+an entry is free and no entry holds an atomic to the same 128-byte line,
+because AXI orders nothing across IDs. The entry index is queued for the AW
+side and for the W side. The AW and W of one atomic are single beats, and
+``awlock``, ``awcache``, ``awprot`` and ``wpoison`` take the values of every
+other write. Each opcode is sent as shown below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - ``awatop`` (load form, store form)
+     - Outbound data
+   * - ADD
+     - 100000, 010000
+     - operand
+   * - AND
+     - 100001, 010001 (CLR)
+     - inverted operand
+   * - OR
+     - 100011, 010011 (SET)
+     - operand
+   * - XOR
+     - 100010, 010010 (EOR)
+     - operand
+   * - SMAX, SMIN
+     - 100100 and 100101, 010100 and 010101
+     - operand
+   * - UMAX, UMIN
+     - 100110 and 100111, 010110 and 010111
+     - operand
+   * - SWAP
+     - 110000 (AtomicSwap)
+     - operand
+   * - CAS
+     - 110001 (AtomicCompare)
+     - compare value and swap value
+
+The load form is used unless ``s_amo_store`` is set. SWAP and CAS always
+return data. The transaction shapes are given in the next table, where
+``n`` is the operand size in bytes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transaction
+     - ``awaddr``
+     - ``awsize``
+     - ``awburst``
+     - Strobes
+   * - AtomicStore, AtomicLoad, AtomicSwap
+     - request address
+     - ``n``
+     - INCR
+     - ``n`` bytes at the address
+   * - AtomicCompare, address aligned to ``2n``
+     - request address
+     - ``2n``
+     - INCR
+     - ``2n`` bytes from the address
+   * - AtomicCompare, address in the upper half of its ``2n`` pair
+     - request address
+     - ``2n``
+     - WRAP
+     - ``2n`` bytes from the pair start
+
+The compare value sits on the lanes of ``awaddr`` and the swap value on the
+other half of the pair. The W beat carries the value copied to every
+16-byte group of the bus, and the strobes select the lanes.
+
+9.2 Channel merge
+-----------------
+
+The AW register of ``thb_mif_wr`` and the atomic AW queue share the AW
+channel. When both have an address, they take turns. An address stays on the
+channel from its first cycle until it is taken, and its source is written in
+that cycle to an eight-entry W order queue. The W channel serves the source
+at the head of that queue until ``wlast``, so W beats keep the AW order
+without waiting for ``awready``. An address is not offered while the W order
+queue is full.
+
+B and R beats with IDs 240 to 255 go to ``thb_mif_amo``, which is always
+ready, and every other beat goes to ``thb_mif_wr`` or ``thb_mif_rd`` as
+before. ``bready`` and ``rready`` therefore depend on the ID.
+
+9.3 Completion
+--------------
+
+An entry is complete when its B response and, for the load forms, AtomicSwap
+and AtomicCompare, its R beat have arrived. One complete entry a cycle moves
+to the result register, and the entry and its ID are free from then on. The
+result holds the old value at the lanes of the address and zero elsewhere. An
+entry completes with ``m_amo_err`` when ``bresp`` or ``rresp`` is not OKAY,
+or when ``rpoison`` is set for the granule of the address. A failed atomic
+logs one uncorrected event (``THB_EVT_AXI_WRITE`` for a failed B, else
+``THB_EVT_AXI_READ``, with the response in the syndrome). It waits for room
+in its event queue before it completes.
+
+Atomics are not retried and do not time out. A retry could perform the
+operation twice, and a late response of a timed-out atomic would arrive on an
+ID that may be in use again.
 
 10. Verification
 ================
 
-The unit testbench ``dv/unit/mif/tb_mif.sv`` drives the client ports against
-``thb_axi_mem`` with the bound checker ``thb_mif_chk`` and compares every
+The unit testbench ``dv/unit/mif/tb_mif.sv`` drives the client ports of
+``thb_mif_core`` against ``thb_axi_mem`` with the bound checker
+``thb_mif_chk`` and compares every
 fill beat, completion, match answer, barrier and event count with its own
-reference. The cases are listed below.
+reference. Atomics are taken off the AXI port in front of the memory model by
+the testbench, which checks their shape and performs them on the model's
+memory from the AXI5 operation table, with random delays on AW, W, B and R.
+The expected result of every atomic comes from the atomic opcode table of the
+interface datasheet, applied in acceptance order. Atomics also run during the
+random traffic, so the AW and W merge is loaded from both sides. The cases
+are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -506,8 +650,16 @@ reference. The cases are listed below.
      - a metadata read is accepted while 130 data reads fill the data queue
    * - WBB ECC
      - one flipped bit corrected, two flipped bits written with poison
+   * - Atomics
+     - every opcode in load and store form, both sizes, both pair halves of a
+       compare, from edge values, then 400 random atomics over six lines
+   * - Atomic errors
+     - SLVERR on four atomics and a poisoned target on three, with events
+   * - Atomic barrier
+     - a barrier accepted behind six atomics answered 400 cycles later
    * - Reset under traffic
-     - reset during mixed traffic, access in the first cycle, then more traffic
+     - reset during mixed traffic with atomics, access in the first cycle,
+       then more traffic
    * - End of test
      - every written line in memory equals the reference, bytes and poison
 

@@ -62,6 +62,11 @@ module thb_mif_chk #(
     input logic                s_bar_valid,
     input logic                s_bar_ready,
     input logic                m_bar_done,
+    input logic                s_amo_valid,
+    input logic                s_amo_ready,
+    input logic [         3:0] s_amo_op,
+    input logic                m_amo_valid,
+    input logic                m_amo_ready,
     input logic                m_evt_valid,
     input logic [        52:0] m_evt_data,
     input logic                busy
@@ -79,6 +84,8 @@ module thb_mif_chk #(
 
   bit          [    IDS-1:0] read_id_busy;
   bit          [    IDS-1:0] write_id_busy;
+  bit          [    IDS-1:0] atomic_read_due;
+  int unsigned               atomics;
   int unsigned               tag_count       [1<<RD_TAG_W];
   bit                        fill_owned;
   bit          [ENTRIES-1:0] entry_allocated;
@@ -93,6 +100,8 @@ module thb_mif_chk #(
     if (!rst_n) begin
       read_id_busy    <= '0;
       write_id_busy   <= '0;
+      atomic_read_due <= '0;
+      atomics         <= 0;
       entry_allocated <= '0;
       entry_complete  <= '0;
       data_allocated  <= 0;
@@ -103,6 +112,12 @@ module thb_mif_chk #(
       if (m_axi_arvalid && m_axi_arready) read_id_busy[m_axi_arid] <= 1'b1;
       if (m_axi_rvalid && m_axi_rready && m_axi_rlast) read_id_busy[m_axi_rid] <= 1'b0;
       if (m_axi_awvalid && m_axi_awready) write_id_busy[m_axi_awid] <= 1'b1;
+      // AtomicLoad, AtomicSwap and AtomicCompare also answer on R
+      if (m_axi_awvalid && m_axi_awready && m_axi_awatop[5]) atomic_read_due[m_axi_awid] <= 1'b1;
+      if (m_axi_rvalid && m_axi_rready && (int'(m_axi_rid) >= ATOMIC_ID_BASE)) begin
+        atomic_read_due[m_axi_rid] <= 1'b0;
+      end
+      atomics <= atomics + (s_amo_valid && s_amo_ready) - (m_amo_valid && m_amo_ready);
       if (m_axi_bvalid && m_axi_bready) write_id_busy[m_axi_bid] <= 1'b0;
 
       if ((s_rd_valid && s_rd_ready) && !(m_fill_valid && m_fill_ready && m_fill_last &&
@@ -196,8 +211,24 @@ module thb_mif_chk #(
       }
   ));
 
-  a_no_atomic_yet :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> (m_axi_awatop == '0));
+  // Atomics use the top IDs, and only atomics do
+  a_atomic_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> ((m_axi_awatop != '0) == (int'(m_axi_awid) >= ATOMIC_ID_BASE)));
+
+  a_atomic_single_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_axi_awvalid && (m_axi_awatop != '0)) |-> (m_axi_awlen == '0));
+
+  a_amo_op_defined :
+  assert property (@(posedge clk) disable iff (!rst_n) s_amo_valid |-> (s_amo_op <= 4'd9));
+
+  a_amo_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_amo_valid && !m_amo_ready) |=> m_amo_valid);
+
+  a_amo_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) m_amo_valid |-> (atomics != 0));
 
   // ---------------------------------------------------------------------------
   // IDs in flight
@@ -211,16 +242,18 @@ module thb_mif_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (m_axi_awvalid && m_axi_awready) |-> !write_id_busy[m_axi_awid]);
 
+  // An atomic ID waits for both its B and its R data
+  a_atomic_id_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_axi_awvalid && m_axi_awready) |-> !atomic_read_due[m_axi_awid]);
+
   a_arid_not_atomic :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_arvalid |-> (int'(m_axi_arid) < ATOMIC_ID_BASE));
 
-  a_awid_not_atomic :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_awvalid |-> (int'(m_axi_awid) < ATOMIC_ID_BASE));
-
   a_rid_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> read_id_busy[m_axi_rid]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid |-> (read_id_busy[m_axi_rid] || atomic_read_due[m_axi_rid]));
 
   a_bid_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> write_id_busy[m_axi_bid]);
@@ -274,7 +307,7 @@ module thb_mif_chk #(
 
 endmodule
 
-bind thb_mif thb_mif_chk #(
+bind thb_mif_core thb_mif_chk #(
     .RD_TAG_W(RD_TAG_W)
 ) u_thb_mif_chk (
     .clk                (clk),
@@ -333,6 +366,11 @@ bind thb_mif thb_mif_chk #(
     .s_bar_valid        (s_bar_valid),
     .s_bar_ready        (s_bar_ready),
     .m_bar_done         (m_bar_done),
+    .s_amo_valid        (s_amo_valid),
+    .s_amo_ready        (s_amo_ready),
+    .s_amo_op           (s_amo_op),
+    .m_amo_valid        (m_amo_valid),
+    .m_amo_ready        (m_amo_ready),
     .m_evt_valid        (m_evt_valid),
     .m_evt_data         (m_evt_data),
     .busy               (busy)

@@ -1,6 +1,6 @@
 // -----------------------------------------------------------------------------
 // thb_mif.v
-// L2 slice memory interface, AXI4 master with write-back buffer
+// Memory interface with the atomic port tied off
 // -----------------------------------------------------------------------------
 
 `include "thb_defs.vh"
@@ -110,138 +110,36 @@ module thb_mif #(
     output wire                          busy
 );
 
-  // ===========================================================================
-  // Parameters
-  // ===========================================================================
-
-  // ID map: data reads and writes, metadata, and the top sixteen IDs kept
-  // free for AXI5 atomics, which use one ID on both channels
-  localparam DATA_IDS = 208;
-  localparam META_IDS = 32;
-  localparam DATA_SLOTS = 128;
-  localparam META_SLOTS = 16;
-
-  localparam AGE_W = `THB_CFG_TIMEOUT_W;
-  localparam PRESCALE = `THB_TIMEOUT_PRESCALE;
-  localparam PRESCALE_W = $clog2(PRESCALE);
-  localparam integer PRESCALE_LAST_VALUE = PRESCALE - 1;
-  localparam [PRESCALE_W-1:0] PRESCALE_LAST = PRESCALE_LAST_VALUE[PRESCALE_W-1:0];
-  localparam EVT_W = `THB_EVT_W;
-  localparam EVT_SOURCES = 3;
-  localparam EVT_DEPTH = 4;
-  localparam EVT_COUNT_W = 3;
-  localparam [EVT_COUNT_W-1:0] ECC_ROOM_LIMIT = 3'd2;
-
-  // ===========================================================================
-  // Declarations
-  // ===========================================================================
-
-  wire                     rd_ready;
-  wire                     r_ready;
-  wire                     bar_ready;
-  wire                     b_ready;
-  wire [              7:0] room_data;
-  wire [              2:0] room_meta;
-
-  reg  [   PRESCALE_W-1:0] prescale_reg;
-  reg  [        AGE_W-1:0] age_now_reg;
-
-  wire                     rd_busy;
-  wire                     wbb_busy;
-  wire                     wr_busy;
-
-  wire                     aw_can_load;
-  wire                     id_avail_data;
-  wire                     id_avail_meta;
-  wire                     issue_valid;
-  wire [`THB_L2_WBB_W-1:0] issue_entry;
-  wire [  `THB_ADDR_W-1:0] issue_addr;
-  wire                     issue_two;
-  wire                     issue_meta;
-  wire                     resp_valid;
-  wire                     resp_ready;
-  wire [`THB_L2_WBB_W-1:0] resp_entry;
-  wire [              1:0] resp_code;
-  wire                     abandon_valid;
-  wire [`THB_L2_WBB_W-1:0] abandon_entry;
-
-  wire [  EVT_SOURCES-1:0] evt_push;
-  // The ECC source checks room before it reads, so its ready is unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [  EVT_SOURCES-1:0] evt_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [        EVT_W-1:0] evt_push_data   [0:EVT_SOURCES-1];
-  wire [  EVT_SOURCES-1:0] evt_head_valid;
-  wire [        EVT_W-1:0] evt_head_data   [0:EVT_SOURCES-1];
-  wire [  EVT_COUNT_W-1:0] evt_count       [0:EVT_SOURCES-1];
-  wire [  EVT_SOURCES-1:0] evt_grant;
-  wire [              1:0] evt_grant_index;
-  wire                     evt_grant_valid;
-
-  genvar index;
-
-  // ===========================================================================
-  // Reset gating
-  // ===========================================================================
-
-  // Queue state is cleared by the synchronous reset, so a transfer offered
-  // during reset would be lost. Every ready and the room counts stay low.
-  assign s_rd_ready = rst_n && rd_ready;
-  assign m_axi_rready = rst_n && r_ready;
-  assign s_bar_ready = rst_n && bar_ready;
-  assign m_axi_bready = rst_n && b_ready;
-  assign m_wbb_room_data = rst_n ? room_data : 8'd0;
-  assign m_wbb_room_meta = rst_n ? room_meta : 3'd0;
-
-  // ===========================================================================
-  // Age tick
-  // ===========================================================================
-
-  // Every request stamps this count when it is queued and is aged against it
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      prescale_reg <= {PRESCALE_W{1'b0}};
-      age_now_reg  <= {AGE_W{1'b0}};
-    end else if (prescale_reg == PRESCALE_LAST) begin
-      prescale_reg <= {PRESCALE_W{1'b0}};
-      age_now_reg  <= age_now_reg + 1'b1;
-    end else begin
-      prescale_reg <= prescale_reg + 1'b1;
-    end
-  end
-
-  // ===========================================================================
-  // Read side
-  // ===========================================================================
-
-  thb_mif_rd #(
-      .RD_TAG_W  (RD_TAG_W),
-      .DATA_SLOTS(DATA_SLOTS),
-      .META_SLOTS(META_SLOTS),
-      .DATA_IDS  (DATA_IDS),
-      .META_IDS  (META_IDS)
-  ) u_rd (
+  // The slice does not connect atomics yet, so the port is tied off here. An
+  // unconnected input would simulate as a random constant.
+  /* verilator lint_off PINCONNECTEMPTY */
+  thb_mif_core #(
+      .RD_TAG_W(RD_TAG_W)
+  ) u_core (
       .clk                (clk),
       .rst_n              (rst_n),
-      .cfg_retry          (cfg_retry),
-      .cfg_timeout        (cfg_timeout),
-      .age_now            (age_now_reg),
-      .s_rd_valid         (s_rd_valid),
-      .s_rd_ready         (rd_ready),
-      .s_rd_addr          (s_rd_addr),
-      .s_rd_sectors       (s_rd_sectors),
-      .s_rd_tag           (s_rd_tag),
-      .s_rd_meta          (s_rd_meta),
-      .m_fill_valid       (m_fill_valid),
-      .m_fill_ready       (m_fill_ready),
-      .m_fill_data        (m_fill_data),
-      .m_fill_chunk       (m_fill_chunk),
-      .m_fill_sector_valid(m_fill_sector_valid),
-      .m_fill_poison      (m_fill_poison),
-      .m_fill_tag         (m_fill_tag),
-      .m_fill_meta        (m_fill_meta),
-      .m_fill_last        (m_fill_last),
-      .m_fill_err         (m_fill_err),
+      .m_axi_awid         (m_axi_awid),
+      .m_axi_awaddr       (m_axi_awaddr),
+      .m_axi_awlen        (m_axi_awlen),
+      .m_axi_awsize       (m_axi_awsize),
+      .m_axi_awburst      (m_axi_awburst),
+      .m_axi_awlock       (m_axi_awlock),
+      .m_axi_awcache      (m_axi_awcache),
+      .m_axi_awprot       (m_axi_awprot),
+      .m_axi_awqos        (m_axi_awqos),
+      .m_axi_awatop       (m_axi_awatop),
+      .m_axi_awvalid      (m_axi_awvalid),
+      .m_axi_awready      (m_axi_awready),
+      .m_axi_wdata        (m_axi_wdata),
+      .m_axi_wstrb        (m_axi_wstrb),
+      .m_axi_wlast        (m_axi_wlast),
+      .m_axi_wpoison      (m_axi_wpoison),
+      .m_axi_wvalid       (m_axi_wvalid),
+      .m_axi_wready       (m_axi_wready),
+      .m_axi_bid          (m_axi_bid),
+      .m_axi_bresp        (m_axi_bresp),
+      .m_axi_bvalid       (m_axi_bvalid),
+      .m_axi_bready       (m_axi_bready),
       .m_axi_arid         (m_axi_arid),
       .m_axi_araddr       (m_axi_araddr),
       .m_axi_arlen        (m_axi_arlen),
@@ -259,162 +157,67 @@ module thb_mif #(
       .m_axi_rlast        (m_axi_rlast),
       .m_axi_rpoison      (m_axi_rpoison),
       .m_axi_rvalid       (m_axi_rvalid),
-      .m_axi_rready       (r_ready),
-      .evt_valid          (evt_push[0]),
-      .evt_data           (evt_push_data[0]),
-      .evt_ready          (evt_push_ready[0]),
-      .busy               (rd_busy)
+      .m_axi_rready       (m_axi_rready),
+      .s_rd_valid         (s_rd_valid),
+      .s_rd_ready         (s_rd_ready),
+      .s_rd_addr          (s_rd_addr),
+      .s_rd_sectors       (s_rd_sectors),
+      .s_rd_tag           (s_rd_tag),
+      .s_rd_meta          (s_rd_meta),
+      .m_fill_valid       (m_fill_valid),
+      .m_fill_ready       (m_fill_ready),
+      .m_fill_data        (m_fill_data),
+      .m_fill_chunk       (m_fill_chunk),
+      .m_fill_sector_valid(m_fill_sector_valid),
+      .m_fill_poison      (m_fill_poison),
+      .m_fill_tag         (m_fill_tag),
+      .m_fill_meta        (m_fill_meta),
+      .m_fill_last        (m_fill_last),
+      .m_fill_err         (m_fill_err),
+      .s_wbb_alloc_valid  (s_wbb_alloc_valid),
+      .s_wbb_alloc_meta   (s_wbb_alloc_meta),
+      .s_wbb_alloc_addr   (s_wbb_alloc_addr),
+      .m_wbb_alloc_id     (m_wbb_alloc_id),
+      .m_wbb_room_data    (m_wbb_room_data),
+      .m_wbb_room_meta    (m_wbb_room_meta),
+      .s_wbb_wr_valid     (s_wbb_wr_valid),
+      .s_wbb_wr_id        (s_wbb_wr_id),
+      .s_wbb_wr_half      (s_wbb_wr_half),
+      .s_wbb_wr_data      (s_wbb_wr_data),
+      .s_wbb_wr_mask      (s_wbb_wr_mask),
+      .s_wbb_wr_poison    (s_wbb_wr_poison),
+      .s_wbb_wr_last      (s_wbb_wr_last),
+      .m_wdone_valid      (m_wdone_valid),
+      .m_wdone_id         (m_wdone_id),
+      .m_wdone_addr       (m_wdone_addr),
+      .m_wdone_err        (m_wdone_err),
+      .s_match_valid      (s_match_valid),
+      .s_match_line       (s_match_line),
+      .m_match_hit        (m_match_hit),
+      .m_match_id         (m_match_id),
+      .s_amo_valid        (1'b0),
+      .s_amo_ready        (),
+      .s_amo_addr         ({`THB_ADDR_W{1'b0}}),
+      .s_amo_op           ({`THB_AMO_OP_W{1'b0}}),
+      .s_amo_size         (1'b0),
+      .s_amo_operand      ({`THB_AMO_DATA_W{1'b0}}),
+      .s_amo_compare      ({`THB_AMO_DATA_W{1'b0}}),
+      .s_amo_store        (1'b0),
+      .s_amo_tag          ({RD_TAG_W{1'b0}}),
+      .m_amo_valid        (),
+      .m_amo_ready        (1'b1),
+      .m_amo_tag          (),
+      .m_amo_data         (),
+      .m_amo_err          (),
+      .s_bar_valid        (s_bar_valid),
+      .s_bar_ready        (s_bar_ready),
+      .m_bar_done         (m_bar_done),
+      .cfg_retry          (cfg_retry),
+      .cfg_timeout        (cfg_timeout),
+      .m_evt_valid        (m_evt_valid),
+      .m_evt_data         (m_evt_data),
+      .busy               (busy)
   );
-
-  // ===========================================================================
-  // Write-back buffer
-  // ===========================================================================
-
-  thb_mif_wbb u_wbb (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cfg_retry        (cfg_retry),
-      .cfg_timeout      (cfg_timeout),
-      .age_now          (age_now_reg),
-      .s_wbb_alloc_valid(s_wbb_alloc_valid),
-      .s_wbb_alloc_meta (s_wbb_alloc_meta),
-      .s_wbb_alloc_addr (s_wbb_alloc_addr),
-      .m_wbb_alloc_id   (m_wbb_alloc_id),
-      .m_wbb_room_data  (room_data),
-      .m_wbb_room_meta  (room_meta),
-      .s_wbb_wr_valid   (s_wbb_wr_valid),
-      .s_wbb_wr_id      (s_wbb_wr_id),
-      .s_wbb_wr_half    (s_wbb_wr_half),
-      .s_wbb_wr_data    (s_wbb_wr_data),
-      .s_wbb_wr_mask    (s_wbb_wr_mask),
-      .s_wbb_wr_poison  (s_wbb_wr_poison),
-      .s_wbb_wr_last    (s_wbb_wr_last),
-      .m_wdone_valid    (m_wdone_valid),
-      .m_wdone_id       (m_wdone_id),
-      .m_wdone_addr     (m_wdone_addr),
-      .m_wdone_err      (m_wdone_err),
-      .s_match_valid    (s_match_valid),
-      .s_match_line     (s_match_line),
-      .m_match_hit      (m_match_hit),
-      .m_match_id       (m_match_id),
-      .s_bar_valid      (s_bar_valid),
-      .s_bar_ready      (bar_ready),
-      .m_bar_done       (m_bar_done),
-      .s_aw_can_load    (aw_can_load),
-      .s_id_avail_data  (id_avail_data),
-      .s_id_avail_meta  (id_avail_meta),
-      .m_issue_valid    (issue_valid),
-      .m_issue_entry    (issue_entry),
-      .m_issue_addr     (issue_addr),
-      .m_issue_two      (issue_two),
-      .m_issue_meta     (issue_meta),
-      .m_axi_wdata      (m_axi_wdata),
-      .m_axi_wstrb      (m_axi_wstrb),
-      .m_axi_wlast      (m_axi_wlast),
-      .m_axi_wpoison    (m_axi_wpoison),
-      .m_axi_wvalid     (m_axi_wvalid),
-      .m_axi_wready     (m_axi_wready),
-      .s_resp_valid     (resp_valid),
-      .s_resp_ready     (resp_ready),
-      .s_resp_entry     (resp_entry),
-      .s_resp_code      (resp_code),
-      .m_abandon_valid  (abandon_valid),
-      .m_abandon_entry  (abandon_entry),
-      .evt_valid        (evt_push[1]),
-      .evt_data         (evt_push_data[1]),
-      .evt_ready        (evt_push_ready[1]),
-      .ecc_evt_valid    (evt_push[2]),
-      .ecc_evt_data     (evt_push_data[2]),
-      .ecc_evt_room     (evt_count[2] <= ECC_ROOM_LIMIT),
-      .busy             (wbb_busy)
-  );
-
-  // ===========================================================================
-  // Write side
-  // ===========================================================================
-
-  thb_mif_wr #(
-      .DATA_IDS(DATA_IDS),
-      .META_IDS(META_IDS)
-  ) u_wr (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .m_aw_can_load  (aw_can_load),
-      .m_id_avail_data(id_avail_data),
-      .m_id_avail_meta(id_avail_meta),
-      .s_issue_valid  (issue_valid),
-      .s_issue_entry  (issue_entry),
-      .s_issue_addr   (issue_addr),
-      .s_issue_two    (issue_two),
-      .s_issue_meta   (issue_meta),
-      .m_axi_awid     (m_axi_awid),
-      .m_axi_awaddr   (m_axi_awaddr),
-      .m_axi_awlen    (m_axi_awlen),
-      .m_axi_awsize   (m_axi_awsize),
-      .m_axi_awburst  (m_axi_awburst),
-      .m_axi_awlock   (m_axi_awlock),
-      .m_axi_awcache  (m_axi_awcache),
-      .m_axi_awprot   (m_axi_awprot),
-      .m_axi_awqos    (m_axi_awqos),
-      .m_axi_awatop   (m_axi_awatop),
-      .m_axi_awvalid  (m_axi_awvalid),
-      .m_axi_awready  (m_axi_awready),
-      .m_axi_bid      (m_axi_bid),
-      .m_axi_bresp    (m_axi_bresp),
-      .m_axi_bvalid   (m_axi_bvalid),
-      .m_axi_bready   (b_ready),
-      .m_resp_valid   (resp_valid),
-      .m_resp_ready   (resp_ready),
-      .m_resp_entry   (resp_entry),
-      .m_resp_code    (resp_code),
-      .s_abandon_valid(abandon_valid),
-      .s_abandon_entry(abandon_entry),
-      .busy           (wr_busy)
-  );
-
-  // ===========================================================================
-  // Error events
-  // ===========================================================================
-
-  generate
-    for (index = 0; index < EVT_SOURCES; index = index + 1) begin : gen_evt
-      thb_fifo #(
-          .WIDTH  (EVT_W),
-          .DEPTH  (EVT_DEPTH),
-          .COUNT_W(EVT_COUNT_W)
-      ) u_queue (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .s_valid(evt_push[index]),
-          .s_ready(evt_push_ready[index]),
-          .s_data (evt_push_data[index]),
-          .m_valid(evt_head_valid[index]),
-          .m_ready(evt_grant[index]),
-          .m_data (evt_head_data[index]),
-          .count  (evt_count[index])
-      );
-    end
-  endgenerate
-
-  thb_rr_arb #(
-      .N(EVT_SOURCES)
-  ) u_evt_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (evt_head_valid),
-      .advance    (1'b1),
-      .grant      (evt_grant),
-      .grant_index(evt_grant_index),
-      .grant_valid(evt_grant_valid)
-  );
-
-  assign m_evt_valid = evt_grant_valid;
-  assign m_evt_data = evt_head_data[evt_grant_index];
-
-  // ===========================================================================
-  // Status
-  // ===========================================================================
-
-  assign busy = rd_busy || wbb_busy || wr_busy || (|evt_head_valid);
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

@@ -8,6 +8,8 @@
 
 module tb_mif;
 
+  import thb_amo_ref_pkg::*;
+
   // ===========================================================================
   // Parameters and types
   // ===========================================================================
@@ -16,7 +18,8 @@ module tb_mif;
   localparam int TAGS = 1 << TAG_W;
   localparam int ENTRIES = `THB_L2_WBB_ENTRIES;
   localparam int META_ENTRIES = `THB_L2_WBB_META;
-  localparam longint WATCHDOG_CYCLES = 60000;
+  localparam longint WATCHDOG_CYCLES = 120000;
+  localparam int ATOMIC_ID_BASE = 240;
   localparam int PRESCALE = `THB_TIMEOUT_PRESCALE;
 
   typedef logic [`THB_ADDR_W-1:0] addr_t;
@@ -72,6 +75,45 @@ module tb_mif;
     int seq;
   } snap_t;
 
+  typedef struct {
+    addr_t       addr;
+    int          op;
+    bit          size;
+    bit          store;
+    logic [63:0] operand;
+    logic [63:0] compare;
+  } amo_req_t;
+
+  typedef struct {
+    bit           active;
+    int           seq;
+    addr_t        addr;
+    bit           exp_err;
+    logic [511:0] data;
+  } amo_expect_t;
+
+  // Atomic as seen by the memory side
+  typedef struct {
+    logic [7:0] id;
+    addr_t      addr;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic [5:0] atop;
+  } amem_aw_t;
+
+  typedef struct {
+    logic [7:0]   id;
+    longint       due;
+    logic [1:0]   resp;
+    logic [511:0] data;
+    logic [7:0]   poison;
+  } amem_rsp_t;
+
+  typedef struct {
+    addr_t addr;
+    int    seq;
+  } amo_snap_t;
+
   // ===========================================================================
   // Clock, reset and DUT
   // ===========================================================================
@@ -123,9 +165,32 @@ module tb_mif;
   logic [ 3:0] cfg_retry = 4'd2;
   logic [15:0] cfg_timeout = 16'd0;
   logic evt_valid, busy;
+
+  // Atomic request port
+  logic amo_valid = 1'b0, amo_ready, amo_size = 1'b0, amo_store = 1'b0;
+  addr_t amo_addr = '0;
+  logic [3:0] amo_op = '0;
+  logic [63:0] amo_operand = '0, amo_compare = '0;
+  logic [TAG_W-1:0] amo_tag = '0;
+  logic amo_rsp_valid, amo_rsp_ready = 1'b1, amo_rsp_err;
+  logic [TAG_W-1:0] amo_rsp_tag;
+  logic [511:0] amo_rsp_data;
+
+  // Memory side of the atomic splitter
+  logic mem_awvalid, mem_awready, mem_wvalid, mem_wready, mem_bvalid, mem_bready;
+  logic mem_rvalid, mem_rready, mem_rlast;
+  logic [7:0] mem_bid, mem_rid, mem_rpoison;
+  logic [1:0] mem_bresp, mem_rresp;
+  logic [511:0] mem_rdata;
+  logic amem_awready = 1'b0, amem_wready = 1'b0;
+  logic amem_bvalid = 1'b0, amem_rvalid = 1'b0;
+  logic [7:0] amem_bid = '0, amem_rid = '0, amem_rpoison = '0;
+  logic [1:0] amem_bresp = '0, amem_rresp = '0;
+  logic [511:0] amem_rdata = '0;
+  logic w_head_valid = 1'b0, w_head_atomic = 1'b0;
   logic [`THB_EVT_W-1:0] evt_data;
 
-  thb_mif #(
+  thb_mif_core #(
       .RD_TAG_W(TAG_W)
   ) u_dut (
       .clk                (clk),
@@ -207,6 +272,20 @@ module tb_mif;
       .s_match_line       (match_line),
       .m_match_hit        (match_hit),
       .m_match_id         (match_id),
+      .s_amo_valid        (amo_valid),
+      .s_amo_ready        (amo_ready),
+      .s_amo_addr         (amo_addr),
+      .s_amo_op           (amo_op),
+      .s_amo_size         (amo_size),
+      .s_amo_operand      (amo_operand),
+      .s_amo_compare      (amo_compare),
+      .s_amo_store        (amo_store),
+      .s_amo_tag          (amo_tag),
+      .m_amo_valid        (amo_rsp_valid),
+      .m_amo_ready        (amo_rsp_ready),
+      .m_amo_tag          (amo_rsp_tag),
+      .m_amo_data         (amo_rsp_data),
+      .m_amo_err          (amo_rsp_err),
       .s_bar_valid        (bar_valid),
       .s_bar_ready        (bar_ready),
       .m_bar_done         (bar_done),
@@ -226,18 +305,18 @@ module tb_mif;
       .s_axi_awsize (awsize),
       .s_axi_awburst(awburst),
       .s_axi_awatop (awatop),
-      .s_axi_awvalid(awvalid),
-      .s_axi_awready(awready),
+      .s_axi_awvalid(mem_awvalid),
+      .s_axi_awready(mem_awready),
       .s_axi_wdata  (wdata),
       .s_axi_wstrb  (wstrb),
       .s_axi_wlast  (wlast),
       .s_axi_wpoison(wpoison),
-      .s_axi_wvalid (wvalid),
-      .s_axi_wready (wready),
-      .s_axi_bid    (bid),
-      .s_axi_bresp  (bresp),
-      .s_axi_bvalid (bvalid),
-      .s_axi_bready (bready),
+      .s_axi_wvalid (mem_wvalid),
+      .s_axi_wready (mem_wready),
+      .s_axi_bid    (mem_bid),
+      .s_axi_bresp  (mem_bresp),
+      .s_axi_bvalid (mem_bvalid),
+      .s_axi_bready (mem_bready),
       .s_axi_arid   (arid),
       .s_axi_araddr (araddr),
       .s_axi_arlen  (arlen),
@@ -245,14 +324,38 @@ module tb_mif;
       .s_axi_arburst(arburst),
       .s_axi_arvalid(arvalid),
       .s_axi_arready(arready),
-      .s_axi_rid    (rid),
-      .s_axi_rdata  (rdata),
-      .s_axi_rresp  (rresp),
-      .s_axi_rlast  (rlast),
-      .s_axi_rpoison(rpoison),
-      .s_axi_rvalid (rvalid),
-      .s_axi_rready (rready)
+      .s_axi_rid    (mem_rid),
+      .s_axi_rdata  (mem_rdata),
+      .s_axi_rresp  (mem_rresp),
+      .s_axi_rlast  (mem_rlast),
+      .s_axi_rpoison(mem_rpoison),
+      .s_axi_rvalid (mem_rvalid),
+      .s_axi_rready (mem_rready)
   );
+
+  // ===========================================================================
+  // Atomic splitter: atomics are served here, the rest by the memory model
+  // ===========================================================================
+
+  // W beats follow their AW in handshake order. The memory model answers
+  // first on B and R, and an atomic response is offered only when it is idle,
+  // so a response once offered is taken in the same cycle (the interface
+  // is always ready for atomic IDs).
+  assign mem_awvalid = awvalid && (awatop == 6'd0);
+  assign awready = (awatop != 6'd0) ? amem_awready : mem_awready;
+  assign mem_wvalid = wvalid && w_head_valid && !w_head_atomic;
+  assign wready = w_head_valid && (w_head_atomic ? amem_wready : mem_wready);
+  assign bvalid = mem_bvalid || amem_bvalid;
+  assign bid = mem_bvalid ? mem_bid : amem_bid;
+  assign bresp = mem_bvalid ? mem_bresp : amem_bresp;
+  assign mem_bready = bready;
+  assign rvalid = mem_rvalid || amem_rvalid;
+  assign rid = mem_rvalid ? mem_rid : amem_rid;
+  assign rdata = mem_rvalid ? mem_rdata : amem_rdata;
+  assign rresp = mem_rvalid ? mem_rresp : amem_rresp;
+  assign rlast = mem_rvalid ? mem_rlast : 1'b1;
+  assign rpoison = mem_rvalid ? mem_rpoison : amem_rpoison;
+  assign mem_rready = rready;
 
   // ===========================================================================
   // Reference state
@@ -300,6 +403,42 @@ module tb_mif;
   int bars_outstanding = 0;
 
   int events[16][2];
+
+  // Atomics, requester side
+  amo_req_t amo_pending[$];
+  bit amo_presenting = 1'b0;
+  amo_req_t amo_current;
+  int amo_current_tag;
+  int amo_free_tags[$];
+  amo_expect_t amo_table[TAGS];
+  int amo_outstanding = 0;
+  int amo_seq = 0;
+  int amo_inflight_seq[addr_t];
+  amo_snap_t amo_bar_snapshots[$][$];
+  int amo_bar_waited = 0;
+  bit amem_fail_addr[addr_t];
+  int amo_gap_pct = 0;
+  int amo_rsp_ready_pct = 100;
+  longint amos_ok = 0;
+  longint amos_err = 0;
+
+  // Atomics, memory side
+  amem_aw_t amem_aw_q[$];
+  bit w_route[$];
+  amem_rsp_t amem_b_q[$];
+  amem_rsp_t amem_r_q[$];
+  addr_t amem_id_addr[256];
+  bit amem_id_b[256];
+  bit amem_id_r[256];
+  bit amem_line_busy[addr_t];
+  bit amem_b_offered = 1'b0;
+  bit amem_r_offered = 1'b0;
+  int amem_latency = 20;
+  int amem_jitter = 20;
+  int amem_aw_pct = 100;
+  int amem_w_pct = 100;
+  longint amem_served = 0;
+  int amem_wrap = 0;
 
   bit release_reset = 1'b0;
   bit first_cycle_access = 1'b0;
@@ -403,12 +542,37 @@ module tb_mif;
     alloc_pending.push_back(request);
   endtask
 
+  task automatic queue_atomic(addr_t addr, int op, bit size, bit store, logic [63:0] operand,
+                              logic [63:0] compare);
+    amo_req_t request;
+    request.addr = addr;
+    request.op = op;
+    request.size = size;
+    request.store = store;
+    request.operand = operand;
+    request.compare = compare;
+    amo_pending.push_back(request);
+  endtask
+
+  task automatic queue_random_atomic(addr_t region, int lines);
+    addr_t addr;
+    int op;
+    bit size;
+    size = $urandom_range(1);
+    op   = $urandom_range(9);
+    addr = region + addr_t'($urandom_range(lines - 1) * 128 + $urandom_range(15) * 8);
+    if (!size) addr = addr + addr_t'($urandom_range(1) * 4);
+    queue_atomic(addr, op, size, $urandom_range(3) == 0, {$urandom(), $urandom()}, ($urandom_range(1
+                 ) == 0) ? 64'($urandom_range(3)) : {$urandom(), $urandom()});
+  endtask
+
   task automatic wait_idle(int limit);
     int waited;
     waited = 0;
     while ((read_pending.size() != 0) || read_presenting || (reads_outstanding != 0) ||
            (alloc_pending.size() != 0) || (wr_pending.size() != 0) ||
-           (entries_outstanding != 0) || (bars_outstanding != 0)) begin
+           (entries_outstanding != 0) || (bars_outstanding != 0) ||
+           (amo_pending.size() != 0) || amo_presenting || (amo_outstanding != 0)) begin
       @(posedge clk);
       waited++;
       if (waited > limit) begin
@@ -442,6 +606,8 @@ module tb_mif;
     rst_n = 1'b0;
     read_presenting = 1'b0;
     rd_valid = 1'b0;
+    amo_valid = 1'b0;
+    amo_presenting = 1'b0;
     alloc_valid = 1'b0;
     wr_valid = 1'b0;
     match_valid = 1'b0;
@@ -462,6 +628,17 @@ module tb_mif;
     entries_outstanding = 0;
     aw_line_busy.delete();
     bar_snapshots.delete();
+    // An atomic cut off by the reset may or may not have reached memory
+    foreach (amo_table[tag]) begin
+      if (amo_table[tag].active) unknown_line[amo_table[tag].addr>>7] = 1'b1;
+      amo_table[tag].active = 1'b0;
+    end
+    amo_free_tags.delete();
+    for (int tag = 0; tag < TAGS; tag++) amo_free_tags.push_back(tag);
+    amo_pending.delete();
+    amo_outstanding = 0;
+    amo_inflight_seq.delete();
+    amo_bar_snapshots.delete();
     bars_outstanding   = 0;
     match_expect_valid = 1'b0;
     if (access_first_cycle) begin
@@ -490,6 +667,24 @@ module tb_mif;
     rd_sectors = 4'(read_current.sectors);
     rd_meta = read_current.meta;
     rd_tag = TAG_W'(read_current_tag);
+  endtask
+
+  task automatic drive_atomic();
+    if (amo_presenting) return;
+    amo_valid = 1'b0;
+    if ((amo_pending.size() == 0) || (amo_free_tags.size() == 0)) return;
+    if ($urandom_range(99) < amo_gap_pct) return;
+    amo_current = amo_pending.pop_front();
+    amo_current_tag = amo_free_tags.pop_front();
+    amo_presenting = 1'b1;
+    amo_valid = 1'b1;
+    amo_addr = amo_current.addr;
+    amo_op = 4'(amo_current.op);
+    amo_size = amo_current.size;
+    amo_store = amo_current.store;
+    amo_operand = amo_current.operand;
+    amo_compare = amo_current.compare;
+    amo_tag = TAG_W'(amo_current_tag);
   endtask
 
   task automatic drive_alloc();
@@ -601,10 +796,12 @@ module tb_mif;
     end
     if (rst_n) begin
       drive_reads();
+      drive_atomic();
       drive_alloc();
       drive_write_data();
       drive_side();
       fill_ready = ($urandom_range(99) < fill_ready_pct);
+      amo_rsp_ready = ($urandom_range(99) < amo_rsp_ready_pct);
     end
   end
 
@@ -720,6 +917,69 @@ module tb_mif;
     entries_outstanding--;
   endtask
 
+  // Expected result from the opcode table, applied in acceptance order
+  task automatic accept_atomic();
+    amo_expect_t expect_entry;
+    amo_result_t result;
+    logic [63:0] old_value;
+    int bytes;
+    int lane;
+    bit fails;
+    bytes = amo_current.size ? 8 : 4;
+    lane = amo_current.addr[5:0];
+    old_value = '0;
+    for (int b = 0; b < bytes; b++) old_value[8*b+:8] = ref_byte(amo_current.addr + addr_t'(b));
+    result = amo_apply(amo_current.op, bytes, old_value, amo_current.operand, amo_current.compare);
+    fails = ref_granule_poison(amo_current.addr) || amem_fail_addr.exists(amo_current.addr);
+    expect_entry.active = 1'b1;
+    expect_entry.seq = ++amo_seq;
+    expect_entry.addr = amo_current.addr;
+    expect_entry.exp_err = fails;
+    expect_entry.data = '0;
+    if (!fails && !(amo_current.store && (amo_current.op < 8))) begin
+      for (int b = 0; b < bytes; b++) expect_entry.data[8*(lane+b)+:8] = old_value[8*b+:8];
+    end
+    if (!fails && result.write) begin
+      for (int b = 0; b < bytes; b++) begin
+        ref_bytes[amo_current.addr+addr_t'(b)] = result.new_value[8*b+:8];
+      end
+    end
+    written_line[amo_current.addr>>7] = 1'b1;
+    amo_inflight_seq[amo_current.addr] = expect_entry.seq;
+    amo_table[amo_current_tag] = expect_entry;
+    amo_outstanding++;
+    amo_presenting = 1'b0;
+  endtask
+
+  task automatic check_atomic_result();
+    int tag;
+    tag = amo_rsp_tag;
+    if (!amo_table[tag].active) fail($sformatf("atomic result for idle tag %0d", tag));
+    if (amo_rsp_err !== amo_table[tag].exp_err) begin
+      fail($sformatf(
+           "atomic tag %0d at %h err %0d, expected %0d",
+           tag,
+           amo_table[tag].addr,
+           amo_rsp_err,
+           amo_table[tag].exp_err
+           ));
+    end
+    if (!amo_rsp_err && (amo_rsp_data !== amo_table[tag].data)) begin
+      fail($sformatf(
+           "atomic tag %0d at %h data %h, expected %h",
+           tag,
+           amo_table[tag].addr,
+           amo_rsp_data,
+           amo_table[tag].data
+           ));
+    end
+    if (amo_rsp_err) amos_err++;
+    else amos_ok++;
+    amo_table[tag].active = 1'b0;
+    amo_free_tags.push_back(tag);
+    amo_outstanding--;
+  endtask
+
   // Shortest burst over the masked chunks of the oldest entry of the line
   task automatic check_aw();
     addr_t line;
@@ -778,8 +1038,21 @@ module tb_mif;
         end
       end
 
+      // Atomics, accepted before a barrier of the same cycle is recorded
+      if (amo_valid && amo_ready) accept_atomic();
+      if (amo_rsp_valid && amo_rsp_ready) check_atomic_result();
+
       // Barrier snapshot, before this cycle's frees
       if (bar_valid && bar_ready) begin
+        amo_snap_t amo_snapshot[$];
+        foreach (amo_inflight_seq[addr]) begin
+          amo_snap_t item;
+          item.addr = addr;
+          item.seq  = amo_inflight_seq[addr];
+          amo_snapshot.push_back(item);
+        end
+        if (amo_snapshot.size() > amo_bar_waited) amo_bar_waited = amo_snapshot.size();
+        amo_bar_snapshots.push_back(amo_snapshot);
         snapshot.delete();
         foreach (entries[id]) begin
           if (entries[id].active && !(wdone_valid && (wdone_id == id))) begin
@@ -796,6 +1069,17 @@ module tb_mif;
       if (bar_done) begin
         if (bar_snapshots.size() == 0) fail("barrier done with none pending");
         snapshot = bar_snapshots.pop_front();
+        begin
+          amo_snap_t amo_snapshot[$];
+          amo_snapshot = amo_bar_snapshots.pop_front();
+          foreach (amo_snapshot[i]) begin
+            if (amo_inflight_seq.exists(
+                    amo_snapshot[i].addr
+                ) && (amo_inflight_seq[amo_snapshot[i].addr] == amo_snapshot[i].seq)) begin
+              fail($sformatf("barrier done before the atomic at %h", amo_snapshot[i].addr));
+            end
+          end
+        end
         foreach (snapshot[i]) begin
           if (entries[snapshot[i].id].active && (entries[snapshot[i].id].seq == snapshot[i].seq)) begin
             fail($sformatf("barrier done before entry %0d", snapshot[i].id));
@@ -824,8 +1108,8 @@ module tb_mif;
 
       if (fill_valid && fill_ready) check_fill();
       if (wdone_valid) check_wdone();
-      if (awvalid && awready) check_aw();
-      if (bvalid && bready) aw_line_busy.delete(aw_id_line[bid]);
+      if (awvalid && awready && (awatop == 6'd0)) check_aw();
+      if (bvalid && bready && (int'(bid) < ATOMIC_ID_BASE)) aw_line_busy.delete(aw_id_line[bid]);
       if (evt_valid) begin
         events[evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB]][evt_data[`THB_EVT_SEV]]++;
       end
@@ -838,6 +1122,213 @@ module tb_mif;
           measure_inflight_max = u_mem.reads_in_flight;
         end
       end
+    end
+  end
+
+  // ===========================================================================
+  // Atomic memory, served from the AXI5 operation table
+  // ===========================================================================
+
+  function automatic bit pick_due(ref amem_rsp_t queue[$], output int index);
+    foreach (queue[i]) begin
+      if (queue[i].due <= cycle) begin
+        index = i;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic amem_retire(int id);
+    amo_inflight_seq.delete(amem_id_addr[id]);
+    amem_line_busy.delete(amem_id_addr[id] >> 7);
+  endtask
+
+  task automatic amem_accept_aw();
+    amem_aw_t aw;
+    int total;
+    int bytes;
+    bit compare;
+    if (int'(awid) < ATOMIC_ID_BASE) fail($sformatf("atomic with ID %0d", awid));
+    if (amem_id_b[awid] || amem_id_r[awid]) fail($sformatf("atomic ID %0d reused in flight", awid));
+    if (amem_line_busy.exists(awaddr >> 7)) fail($sformatf("two atomics to line of %h", awaddr));
+    if (awlen != 0) fail("atomic with more than one beat");
+    compare = (awatop == 6'b110001);
+    total   = 1 << awsize;
+    bytes   = compare ? total / 2 : total;
+    if (!(bytes == 4 || bytes == 8)) fail($sformatf("atomic size %0d", awsize));
+    if ((awaddr % bytes) != 0) fail($sformatf("atomic address %h not aligned", awaddr));
+    if (awburst != ((compare && ((awaddr % total) != 0)) ? 2'b10 : 2'b01)) begin
+      fail($sformatf("atomic burst %0d at %h", awburst, awaddr));
+    end
+    if (awburst == 2'b10) amem_wrap++;
+    aw.id = awid;
+    aw.addr = awaddr;
+    aw.size = awsize;
+    aw.burst = awburst;
+    aw.atop = awatop;
+    amem_aw_q.push_back(aw);
+    amem_id_addr[awid] = awaddr;
+    amem_id_b[awid] = 1'b1;
+    amem_line_busy[awaddr>>7] = 1'b1;
+  endtask
+
+  task automatic amem_serve();
+    amem_aw_t aw;
+    amem_rsp_t rsp;
+    logic [63:0] old_value;
+    logic [63:0] operand;
+    logic [63:0] compare_value;
+    logic [63:0] swap_value;
+    logic [63:0] new_value;
+    logic [63:0] keep;
+    logic [63:0] strobes;
+    longint old_signed;
+    longint operand_signed;
+    int total;
+    int bytes;
+    int lane;
+    int base;
+    int other;
+    bit compare;
+    bit poisoned;
+    bit failed;
+    aw = amem_aw_q.pop_front();
+    compare = (aw.atop == 6'b110001);
+    total = 1 << aw.size;
+    bytes = compare ? total / 2 : total;
+    lane = aw.addr[5:0];
+    base = compare ? (lane / total) * total : lane;
+    other = (lane == base) ? base + bytes : base;
+    strobes = '0;
+    for (int b = 0; b < (compare ? total : bytes); b++) strobes[base+b] = 1'b1;
+    if (!wlast) fail("atomic W beat without wlast");
+    if (wstrb !== strobes) fail($sformatf("atomic at %h strobes %h", aw.addr, wstrb));
+
+    keep = (bytes == 8) ? '1 : 64'hFFFF_FFFF;
+    old_value = '0;
+    operand = '0;
+    swap_value = '0;
+    for (int b = 0; b < bytes; b++) begin
+      old_value[8*b+:8] = u_mem.backdoor_read(aw.addr + addr_t'(b));
+      operand[8*b+:8]   = wdata[8*(lane+b)+:8];
+      if (compare) swap_value[8*b+:8] = wdata[8*(other+b)+:8];
+    end
+    compare_value = operand;
+    old_signed = (bytes == 8) ? longint'($signed(old_value)) : longint'($signed(old_value[31:0]));
+    operand_signed = (bytes == 8) ? longint'($signed(operand)) : longint'($signed(operand[31:0]));
+    if (compare) begin
+      new_value = (old_value == compare_value) ? swap_value : old_value;
+    end else if (aw.atop == 6'b110000) begin
+      new_value = operand;
+    end else begin
+      case (aw.atop[2:0])
+        3'b000:  new_value = old_value + operand;
+        3'b001:  new_value = old_value & ~operand;
+        3'b010:  new_value = old_value ^ operand;
+        3'b011:  new_value = old_value | operand;
+        3'b100:  new_value = (old_signed > operand_signed) ? old_value : operand;
+        3'b101:  new_value = (old_signed < operand_signed) ? old_value : operand;
+        3'b110:  new_value = (old_value > operand) ? old_value : operand;
+        default: new_value = (old_value < operand) ? old_value : operand;
+      endcase
+    end
+    new_value &= keep;
+
+    poisoned = u_mem.backdoor_get_poison(aw.addr);
+    failed   = amem_fail_addr.exists(aw.addr);
+    if (!poisoned && !failed) begin
+      for (int b = 0; b < bytes; b++) u_mem.backdoor_write(aw.addr + addr_t'(b), new_value[8*b+:8]);
+    end
+    amem_served++;
+
+    rsp.id = aw.id;
+    rsp.resp = failed ? `THB_AXI_RESP_SLVERR : `THB_AXI_RESP_OKAY;
+    rsp.due = cycle + amem_latency + $urandom_range(amem_jitter);
+    rsp.data = '0;
+    rsp.poison = '0;
+    amem_b_q.push_back(rsp);
+    if (aw.atop[5]) begin
+      rsp.due = cycle + amem_latency + $urandom_range(amem_jitter);
+      for (int b = 0; b < 64; b++) rsp.data[8*b+:8] = 8'hEE;
+      for (int b = 0; b < bytes; b++) rsp.data[8*(lane+b)+:8] = old_value[8*b+:8];
+      rsp.poison[lane/8] = poisoned;
+      amem_r_q.push_back(rsp);
+      amem_id_r[aw.id] = 1'b1;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    int index;
+    if (!rst_n) begin
+      amem_aw_q.delete();
+      w_route.delete();
+      amem_b_q.delete();
+      amem_r_q.delete();
+      amem_line_busy.delete();
+      foreach (amem_id_b[id]) begin
+        amem_id_b[id] = 1'b0;
+        amem_id_r[id] = 1'b0;
+      end
+      amem_b_offered = 1'b0;
+      amem_r_offered = 1'b0;
+      amem_awready  <= 1'b0;
+      amem_wready   <= 1'b0;
+      amem_bvalid   <= 1'b0;
+      amem_rvalid   <= 1'b0;
+      w_head_valid  <= 1'b0;
+      w_head_atomic <= 1'b0;
+    end else begin
+      if (arvalid && (int'(arid) >= ATOMIC_ID_BASE))
+        fail($sformatf("read with atomic ID %0d", arid));
+      if (awvalid && awready) begin
+        if (awatop != 6'd0) begin
+          amem_accept_aw();
+        end else if (int'(awid) >= ATOMIC_ID_BASE) begin
+          fail($sformatf("write with atomic ID %0d", awid));
+        end
+        w_route.push_back(awatop != 6'd0);
+      end
+      if (wvalid && wready) begin
+        if (w_route[0]) amem_serve();
+        if (wlast) void'(w_route.pop_front());
+      end
+
+      // Responses leave only when the memory model is idle on the channel
+      if (amem_b_offered && !mem_bvalid) begin
+        if (!bready) fail("atomic B not taken");
+        amem_id_b[amem_bid] = 1'b0;
+        if (!amem_id_r[amem_bid]) amem_retire(amem_bid);
+        amem_b_offered = 1'b0;
+      end
+      if (!amem_b_offered && pick_due(amem_b_q, index)) begin
+        amem_bid   <= amem_b_q[index].id;
+        amem_bresp <= amem_b_q[index].resp;
+        amem_b_q.delete(index);
+        amem_b_offered = 1'b1;
+      end
+      amem_bvalid <= amem_b_offered;
+
+      if (amem_r_offered && !mem_rvalid) begin
+        if (!rready) fail("atomic R not taken");
+        amem_id_r[amem_rid] = 1'b0;
+        if (!amem_id_b[amem_rid]) amem_retire(amem_rid);
+        amem_r_offered = 1'b0;
+      end
+      if (!amem_r_offered && pick_due(amem_r_q, index)) begin
+        amem_rid     <= amem_r_q[index].id;
+        amem_rresp   <= amem_r_q[index].resp;
+        amem_rdata   <= amem_r_q[index].data;
+        amem_rpoison <= amem_r_q[index].poison;
+        amem_r_q.delete(index);
+        amem_r_offered = 1'b1;
+      end
+      amem_rvalid   <= amem_r_offered;
+
+      amem_awready  <= ($urandom_range(99) < amem_aw_pct);
+      amem_wready   <= ($urandom_range(99) < amem_w_pct);
+      w_head_valid  <= (w_route.size() != 0);
+      w_head_atomic <= (w_route.size() != 0) && w_route[0];
     end
   end
 
@@ -909,6 +1400,7 @@ module tb_mif;
     real inflight;
 
     for (int tag = 0; tag < TAGS; tag++) free_tags.push_back(tag);
+    for (int tag = 0; tag < TAGS; tag++) amo_free_tags.push_back(tag);
     clear_events();
 
     // Reset, then a read and a write in the first cycle after it
@@ -974,6 +1466,7 @@ module tb_mif;
         if ($urandom_range(1) == 0) begin
           queue_write(40'h300000 + addr_t'($urandom_range(47)), $urandom_range(9) == 0, 1'b0, 1'b0);
         end
+        if ($urandom_range(4) == 0) queue_random_atomic(40'h3100_0000, 24);
       end
       wait_idle(60000);
     end
@@ -1062,6 +1555,117 @@ module tb_mif;
     wait_idle(5000);
     $display("tb_mif: metadata queue passed");
 
+    // AXI5 atomics: every opcode, size and form against edge values
+    phase = "atomics";
+    begin
+      logic [63:0] edges[6];
+      int batch;
+      int done_cases;
+      edges = '{
+          64'h0,
+          64'h1,
+          64'h7FFF_FFFF,
+          64'h8000_0000,
+          64'h8000_0000_0000_0000,
+          64'hFFFF_FFFF_FFFF_FFFF
+      };
+      u_mem.set_latency(40, 30, 8);
+      u_mem.set_backpressure(80, 80, 80, 80, 80);
+      fill_ready_pct = 100;
+      read_gap_pct = 0;
+      amo_gap_pct = 10;
+      amo_rsp_ready_pct = 70;
+      amem_aw_pct = 70;
+      amem_w_pct = 70;
+      amem_latency = 20;
+      amem_jitter = 30;
+      clear_events();
+      done_cases = 0;
+      for (int op = 0; op < 10; op++) begin
+        for (int form = 0; form < 4; form++) begin
+          bit size;
+          bit store;
+          size  = form[0];
+          store = form[1];
+          if (store && (op >= 8)) continue;
+          // A swap sets each old value, then the operation runs on it. Sixteen
+          // lines take turns, so the swaps of a batch overlap.
+          for (batch = 0; batch < 36; batch += 12) begin
+            for (int k = 0; k < 12; k++) begin
+              addr_t addr;
+              int i;
+              i = (batch + k) / 6;
+              addr = 40'h3200_0000 + addr_t'(k * 128 + ((op + form + k) % 8) * 8);
+              if (!size) addr = addr + addr_t'(((batch + k) % 2) * 4);
+              queue_atomic(addr, `THB_AMO_SWAP, size, 1'b0, edges[i], '0);
+            end
+            for (int k = 0; k < 12; k++) begin
+              addr_t addr;
+              int i;
+              int j;
+              logic [63:0] compare;
+              i = (batch + k) / 6;
+              j = (batch + k) % 6;
+              addr = 40'h3200_0000 + addr_t'(k * 128 + ((op + form + k) % 8) * 8);
+              if (!size) addr = addr + addr_t'(((batch + k) % 2) * 4);
+              compare = (j % 2 == 0) ? edges[i] : edges[i] ^ 64'h1_0000_0001;
+              queue_atomic(addr, op, size, store, edges[j], compare);
+              done_cases++;
+            end
+          end
+        end
+      end
+      wait_idle(60000);
+      $display("tb_mif: atomic opcode table passed, %0d cases, %0d wrapped compares", done_cases,
+               amem_wrap);
+      if (amem_wrap == 0) fail("no compare in the upper half of its pair");
+
+      // Mixed random atomics over a few lines
+      for (int i = 0; i < 400; i++) queue_random_atomic(40'h3300_0000, 6);
+      wait_idle(60000);
+
+      // Failed atomics: error responses and a poisoned target
+      clear_events();
+      for (int i = 0; i < 4; i++) begin
+        addr_t addr;
+        addr = 40'h3400_0000 + addr_t'(i * 128 + 8);
+        amem_fail_addr[addr] = 1'b1;
+        queue_atomic(addr, i, 1'b1, i == 3, 64'h5, 64'h0);
+      end
+      for (int i = 0; i < 3; i++) begin
+        addr_t addr;
+        addr = 40'h3400_1000 + addr_t'(i * 128 + 16);
+        u_mem.backdoor_set_poison(addr, 1'b1);
+        ref_poison[addr>>3] = 1'b1;
+        queue_atomic(addr, 7 + i, i == 0, 1'b0, 64'h9, 64'h0);
+      end
+      wait_idle(20000);
+      expect_events("atomic write error", `THB_EVT_AXI_WRITE, 0, 4);
+      expect_events("atomic poison", `THB_EVT_AXI_READ, 0, 3);
+      amem_fail_addr.delete();
+
+      // A barrier waits for the atomics accepted before it
+      amem_latency = 400;
+      amem_jitter = 0;
+      amo_gap_pct = 0;
+      amo_rsp_ready_pct = 100;
+      for (int i = 0; i < 6; i++)
+      queue_atomic(40'h3500_0000 + addr_t'(i * 128), 0, 1'b1, 1'b0, 1, 0);
+      while (amo_outstanding != 6) @(posedge clk);
+      @(negedge clk);
+      bar_valid = 1'b1;
+      wait_idle(5000);
+      if (amo_bar_waited < 6) fail($sformatf("barrier saw %0d atomics in flight", amo_bar_waited));
+      amem_latency = 20;
+      amem_jitter  = 30;
+      $display("tb_mif: atomics passed, %0d answered, %0d failed, %0d served by memory", amos_ok,
+               amos_err, amem_served);
+    end
+    amo_gap_pct = 0;
+    amo_rsp_ready_pct = 100;
+    amem_aw_pct = 100;
+    amem_w_pct = 100;
+
     // Bit flips in the write-back buffer rows
     phase = "wbb ecc";
     clear_events();
@@ -1104,6 +1708,7 @@ module tb_mif;
     for (int i = 0; i < 400; i++) begin
       queue_random_read(3, 10);
       queue_write(40'h380000 + addr_t'($urandom_range(63)), $urandom_range(9) == 0, 1'b0, 1'b0);
+      if ($urandom_range(3) == 0) queue_random_atomic(40'h3600_0000, 16);
     end
     wait_cycles(300 + $urandom_range(500));
     apply_reset(3, 1'b1);
@@ -1111,6 +1716,7 @@ module tb_mif;
     for (int i = 0; i < 200; i++) begin
       queue_random_read(3, 10);
       queue_write(40'h3C0000 + addr_t'($urandom_range(63)), $urandom_range(9) == 0, 1'b0, 1'b0);
+      if ($urandom_range(3) == 0) queue_random_atomic(40'h3700_0000, 16);
     end
     wait_idle(40000);
     check_quiet(200);
@@ -1118,6 +1724,7 @@ module tb_mif;
     compare_memory();
     $display("tb_mif: %0d fills, %0d failed fills, %0d writes, %0d failed writes in %0d cycles",
              fills_ok, fills_err, wdones_ok, wdones_err, cycle);
+    $display("tb_mif: %0d atomics answered, %0d failed", amos_ok, amos_err);
     $display("TEST PASSED");
     $finish;
   end

@@ -37,7 +37,8 @@ and feature not yet built.
 | L2 data array `thb_l2_data`, scrubber `thb_l2_scrub` | built | unit tests, lint, elab, mutants |
 | L1 data cache `thb_l1` with scope and fence unit `thb_scope` | built | unit test with the scope-model cases, lint, elab, mutants |
 | L2 slice raw path: tag pipeline `thb_l2_tag`, trackers `thb_l2_trk`, slice `thb_l2_slice` (atomics, metadata, maintenance, managed pairs, quarantine not yet) | built | slice test with the tag-model cases, lint, elab, mutants |
-| Memory interface and write-back buffer `thb_mif` (retry and timeout included, AXI5 atomics not yet) | built | unit test, lint, elab, mutants |
+| Memory interface and write-back buffer `thb_mif` (retry, timeout and AXI5 atomics included) | built | unit test, lint, elab, mutants |
+| L2 atomic unit `thb_l2_atomic` (not yet connected in the slice) | built | unit test, mutants |
 | Depth compressor `thb_zcomp`, decompressor `thb_zdecomp` | built | reference-codec tests, round trip, lint, elab, mutants |
 | RAS unit `thb_ras` | built | unit test, lint, elab, mutants |
 | Top level `thb_top` | wired | lint, elab; not simulated |
@@ -57,6 +58,7 @@ Each figure below was printed by the named test, run by `make test`.
 | L2 slice hit bandwidth, eight clusters streaming 64-byte reads | 64 bytes a cycle | 64.0 | `l2_slice` |
 | Tag accesses for a line read miss | at most 3 | 3 | `l2_slice` |
 | Reset to `init_done`, slice | within 1,024 cycles | 513 | `l2_slice` |
+| L2 atomics to different lines, unloaded array | one a cycle | 1.000 | `l2_atomic` |
 | Memory reads in flight per slice, line stream | at least 96 | 126 on average, 128 at most | `mif` |
 | Memory read bandwidth per slice | 64 bytes a cycle | 64.00 | `mif` |
 | Compressor throughput, every format, back to back | one block every 4 cycles | 0.2500 blocks a cycle | `zcomp` |
