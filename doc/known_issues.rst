@@ -106,8 +106,6 @@ Weaknesses and Unmeasured Figures
        old word) is waived as equivalent on a bounded proof
      - ``scripts/mutant_equiv.sh`` checks four cycles from reset; the
        argument is that no output of a 32-bit atomic reads those bits
-   * - ``thb_mif_wbb.v`` holds about 600 lines of logic
-     - The write-beat path should move into its own module
    * - ``thb_prio_enc`` is written as a loop that may synthesize as a chain
      - Fine for the small sizes used; a tree form is needed before wide use
    * - The scope model took 260 s on a heavily loaded host, close to the

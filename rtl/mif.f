@@ -2,6 +2,7 @@
 -f rtl/common.f
 rtl/l2/thb_mif_free_list.v
 rtl/l2/thb_mif_rd.v
+rtl/l2/thb_mif_wbeat.v
 rtl/l2/thb_mif_wbb.v
 rtl/l2/thb_mif_wr.v
 rtl/l2/thb_mif_amo.v

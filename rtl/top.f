@@ -28,6 +28,7 @@ rtl/l2/thb_l2_data_sched.v
 rtl/l2/thb_l2_data.v
 rtl/l2/thb_mif_free_list.v
 rtl/l2/thb_mif_rd.v
+rtl/l2/thb_mif_wbeat.v
 rtl/l2/thb_mif_wbb.v
 rtl/l2/thb_mif_wr.v
 rtl/l2/thb_mif_amo.v

@@ -22,7 +22,8 @@ connect atomics.
   the AR register, the R stage and the fill queue.
 - ``thb_mif_wbb`` is the 16 KB write-back buffer (WBB). It holds the entry
   table, the SECDED-protected data RAM, the per-line ordering chains, the
-  ready queues, the W beat path, the line match and the barrier.
+  ready queues, the line match and the barrier. Its W beat path (command
+  queue, row reads, correction and beat queue) is ``thb_mif_wbeat``.
 - ``thb_mif_wr`` holds the write ID pools, the AW register and the B stage.
 - ``thb_mif_amo`` holds 16 atomic entries, one per atomic ID, with their
   AW and W queues and the result register.

@@ -89,13 +89,6 @@ module thb_mif_wbb (
   localparam ROWS = ENTRIES * 2;
   localparam ROW_ADDR_W = ENTRY_W + 1;
   localparam QUEUES = 4;
-  localparam WCMD_W = ENTRY_W + 3;
-  localparam WCMD_DEPTH = 4;
-  localparam WCMD_COUNT_W = 3;
-  localparam WBEAT_W = BEAT_W + MASK_W + POISON_W + 1;
-  localparam WBEAT_DEPTH = 4;
-  localparam WBEAT_COUNT_W = 3;
-  localparam [WBEAT_COUNT_W-1:0] WBEAT_LIMIT = 3'd3;
 
   localparam integer DATA_ENTRIES_VALUE = DATA_ENTRIES;
   localparam [ENTRY_W-1:0] FIRST_META_ENTRY = DATA_ENTRIES_VALUE[ENTRY_W-1:0];
@@ -124,12 +117,12 @@ module thb_mif_wbb (
   // ===========================================================================
 
   // Entry table
-  reg  [      STATE_W-1:0] state_reg            [0:ENTRIES-1];
-  reg  [       LINE_W-1:0] line_reg             [0:ENTRIES-1];
-  reg  [      ENTRY_W-1:0] next_ptr_reg         [0:ENTRIES-1];
-  reg  [        AGE_W-1:0] stamp_reg            [0:ENTRIES-1];
-  reg  [      RETRY_W-1:0] retry_reg            [0:ENTRIES-1];
-  reg  [              1:0] chunk_used_reg       [0:ENTRIES-1];
+  reg  [      STATE_W-1:0] state_reg          [0:ENTRIES-1];
+  reg  [       LINE_W-1:0] line_reg           [0:ENTRIES-1];
+  reg  [      ENTRY_W-1:0] next_ptr_reg       [0:ENTRIES-1];
+  reg  [        AGE_W-1:0] stamp_reg          [0:ENTRIES-1];
+  reg  [      RETRY_W-1:0] retry_reg          [0:ENTRIES-1];
+  reg  [              1:0] chunk_used_reg     [0:ENTRIES-1];
   reg  [      ENTRIES-1:0] complete_reg;
   reg  [      ENTRIES-1:0] blocked_reg;
   reg  [      ENTRIES-1:0] tail_reg;
@@ -150,8 +143,6 @@ module thb_mif_wbb (
   wire                     data_avail;
   wire                     meta_avail;
   wire [     LINE_LSB-1:0] unused_offset;
-  wire [ WCMD_COUNT_W-1:0] wcmd_count;
-  wire                     wbeat_s_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ DATA_COUNT_W-1:0] data_free_count;
   wire [ META_COUNT_W-1:0] meta_free_count;
@@ -208,9 +199,9 @@ module thb_mif_wbb (
 
   // Ready queues and issue
   wire [       QUEUES-1:0] q_push;
-  wire [      ENTRY_W-1:0] q_push_entry         [ 0:QUEUES-1];
+  wire [      ENTRY_W-1:0] q_push_entry       [ 0:QUEUES-1];
   wire [       QUEUES-1:0] q_valid;
-  wire [      ENTRY_W-1:0] q_head               [ 0:QUEUES-1];
+  wire [      ENTRY_W-1:0] q_head             [ 0:QUEUES-1];
   wire [       QUEUES-1:0] q_pop;
   wire [       QUEUES-1:0] q_zombie;
   wire [       QUEUES-1:0] q_issue;
@@ -227,36 +218,12 @@ module thb_mif_wbb (
   wire                     wcmd_s_ready;
 
   // W engine
-  wire                     wcmd_valid;
-  wire [       WCMD_W-1:0] wcmd_head;
-  wire [      ENTRY_W-1:0] wcmd_entry;
-  wire                     wcmd_half;
-  wire                     wcmd_two;
-  wire                     wcmd_empty;
-  reg                      w_second_reg;
   wire                     w_read;
   wire                     w_read_last;
+  wire [      ENTRY_W-1:0] wcmd_entry;
   wire [   ROW_ADDR_W-1:0] w_row_addr;
-  reg                      w_inflight_reg;
-  reg                      w_inflight_last_reg;
-  reg                      w_inflight_empty_reg;
-  reg  [       ADDR_W-1:0] w_inflight_addr_reg;
   wire [        ROW_W-1:0] rd_row;
-  wire [WBEAT_COUNT_W-1:0] wbeat_count;
-  wire [      WBEAT_W-1:0] wbeat_push;
-  wire [      WBEAT_W-1:0] wbeat_head;
-  wire [       BEAT_W-1:0] dec_data;
-  wire [        WORDS-1:0] dec_single;
-  wire [        WORDS-1:0] dec_double;
-  wire [WORDS*CHECK_W-1:0] dec_syndrome;
-  wire [       SIDE_W-1:0] dec_side;
-  wire                     dec_side_single;
-  wire                     dec_side_double;
-  wire [      CHECK_W-1:0] dec_side_syndrome;
-  wire [       MASK_W-1:0] w_strb;
-  wire [     POISON_W-1:0] w_poison;
-  wire                     ecc_any_double;
-  reg  [      CHECK_W-1:0] ecc_syndrome;
+  wire                     wbeat_busy;
 
   // Barrier
   reg                      bar_busy_reg;
@@ -270,7 +237,6 @@ module thb_mif_wbb (
   wire                     query_bypass;
 
   genvar index;
-  integer word;
   integer position;
 
   // ===========================================================================
@@ -683,143 +649,39 @@ module thb_mif_wbb (
   // W beats
   // ===========================================================================
 
-  thb_fifo #(
-      .WIDTH  (WCMD_W),
-      .DEPTH  (WCMD_DEPTH),
-      .COUNT_W(WCMD_COUNT_W)
-  ) u_wcmd (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(issue_fire),
-      .s_ready(wcmd_s_ready),
-      .s_data({pick_entry, (pick_chunks == 2'b10), (pick_chunks == 2'b11), (pick_chunks == 2'b00)}),
-      .m_valid(wcmd_valid),
-      .m_ready(w_read && w_read_last),
-      .m_data(wcmd_head),
-      .count(wcmd_count)
-  );
-
-  assign {wcmd_entry, wcmd_half, wcmd_two, wcmd_empty} = wcmd_head;
-
-  // Rows are read only while the beat queue and the ECC event queue can take
-  // every beat in flight
-  assign w_read = wcmd_valid && ((wbeat_count + w_inflight_reg) < WBEAT_LIMIT + 1'b1) &&
-      ecc_evt_room;
-  assign w_read_last = !wcmd_two || w_second_reg;
-  assign w_row_addr = {wcmd_entry, wcmd_half || w_second_reg};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      w_second_reg   <= 1'b0;
-      w_inflight_reg <= 1'b0;
-    end else begin
-      if (w_read) begin
-        w_second_reg <= !w_read_last;
-      end
-      w_inflight_reg <= w_read;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (w_read) begin
-      w_inflight_last_reg  <= w_read_last;
-      w_inflight_empty_reg <= wcmd_empty;
-      w_inflight_addr_reg  <= {line_reg[wcmd_entry], w_row_addr[0], {(LINE_LSB - 1) {1'b0}}};
-    end
-  end
-
-  // Correction
-  generate
-    for (index = 0; index < WORDS; index = index + 1) begin : gen_decode
-      // Check bits are not written back
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [CHECK_W-1:0] check_out;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      thb_secded_dec #(
-          .DATA_W (64),
-          .CHECK_W(CHECK_W)
-      ) u_dec (
-          .data      (rd_row[index*64+:64]),
-          .check     (rd_row[BEAT_W+index*CHECK_W+:CHECK_W]),
-          .data_out  (dec_data[index*64+:64]),
-          .check_out (check_out),
-          .syndrome  (dec_syndrome[index*CHECK_W+:CHECK_W]),
-          .err_single(dec_single[index]),
-          .err_double(dec_double[index])
-      );
-    end
-  endgenerate
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [CHECK_W-1:0] side_check_out;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  thb_secded_dec #(
-      .DATA_W (SIDE_W),
-      .CHECK_W(CHECK_W)
-  ) u_side_dec (
-      .data      (rd_row[BEAT_W+WORDS*CHECK_W+:SIDE_W]),
-      .check     (rd_row[ROW_W-1-:CHECK_W]),
-      .data_out  (dec_side),
-      .check_out (side_check_out),
-      .syndrome  (dec_side_syndrome),
-      .err_single(dec_side_single),
-      .err_double(dec_side_double)
-  );
-
-  // An uncorrectable word goes out poisoned. An uncorrectable mask writes
-  // the whole beat poisoned, because the bytes to keep are unknown. An entry
-  // with no masked byte sends one beat with no strobes, and its row was never
-  // written, so the row is not checked.
-  assign w_strb = w_inflight_empty_reg ? {MASK_W{1'b0}} :
-      dec_side_double ? {MASK_W{1'b1}} : dec_side[MASK_W-1:0];
-  assign w_poison = w_inflight_empty_reg ? {POISON_W{1'b0}} :
-      dec_side_double ? {POISON_W{1'b1}} : (dec_side[SIDE_W-1:MASK_W] | dec_double);
-  assign wbeat_push = {dec_data, w_strb, w_poison, w_inflight_last_reg};
-
-  thb_fifo #(
-      .WIDTH  (WBEAT_W),
-      .DEPTH  (WBEAT_DEPTH),
-      .COUNT_W(WBEAT_COUNT_W)
+  thb_mif_wbeat #(
+      .ROW_W(ROW_W)
   ) u_wbeat (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(w_inflight_reg),
-      .s_ready(wbeat_s_ready),
-      .s_data (wbeat_push),
-      .m_valid(m_axi_wvalid),
-      .m_ready(m_axi_wready),
-      .m_data (wbeat_head),
-      .count  (wbeat_count)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_cmd_valid  (issue_fire),
+      .s_cmd_ready  (wcmd_s_ready),
+      .s_cmd_entry  (pick_entry),
+      .s_cmd_chunks (pick_chunks),
+      .m_read_valid (w_read),
+      .m_read_last  (w_read_last),
+      .m_read_entry (wcmd_entry),
+      .m_read_row   (w_row_addr),
+      .s_read_line  (line_reg[wcmd_entry]),
+      .s_row        (rd_row),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wpoison(m_axi_wpoison),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .ecc_evt_valid(ecc_evt_valid),
+      .ecc_evt_data (ecc_evt_data),
+      .ecc_evt_room (ecc_evt_room),
+      .busy         (wbeat_busy)
   );
-
-  assign {m_axi_wdata, m_axi_wstrb, m_axi_wpoison, m_axi_wlast} = wbeat_head;
-
-  // ECC record for the beat, first failing word's syndrome
-  assign ecc_any_double = (|dec_double) || dec_side_double;
-  always @(*) begin
-    ecc_syndrome = dec_side_syndrome;
-    for (word = WORDS - 1; word >= 0; word = word - 1) begin
-      if (dec_single[word] || dec_double[word]) begin
-        ecc_syndrome = dec_syndrome[word*CHECK_W+:CHECK_W];
-      end
-    end
-  end
-
-  assign ecc_evt_valid = w_inflight_reg && !w_inflight_empty_reg &&
-      ((|dec_single) || ecc_any_double || dec_side_single);
-  assign ecc_evt_data[`THB_EVT_SEV] = ecc_any_double;
-  assign ecc_evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] = `THB_EVT_WBB;
-  assign ecc_evt_data[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB] = w_inflight_addr_reg;
-  assign ecc_evt_data[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] = ecc_syndrome;
 
   // ===========================================================================
   // Barrier
   // ===========================================================================
 
   assign s_bar_ready = !bar_busy_reg;
-  assign m_bar_done = bar_done_reg;
+  assign m_bar_done  = bar_done_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -876,7 +738,7 @@ module thb_mif_wbb (
   // Status
   // ===========================================================================
 
-  assign busy = wr_valid_reg || resp_valid_reg || wcmd_valid || w_inflight_reg || m_axi_wvalid ||
+  assign busy = wr_valid_reg || resp_valid_reg || wbeat_busy ||
       bar_busy_reg || (data_free_count != DATA_FULL) || (meta_free_count != META_FULL);
 
 endmodule
