@@ -196,8 +196,8 @@ Connection to the Slice
 =======================
 
 The slice answers every atomic with an error today. The connections below
-perform atomics at the L2, and the next section covers the ones that go to
-memory.
+are for atomics performed at the L2. Atomics that go to memory are covered at
+the end of this section.
 
 .. list-table:: Slice connections of ``thb_l2_atomic``
    :header-rows: 1
@@ -229,8 +229,9 @@ memory.
      - ``thb_l2_data`` read beats with the atomic destination, word
        ``A[5:3]`` of ``m_rd_data`` and bit ``A[5:3]`` of ``m_rd_word_double``
    * - ``m_result_*``
-     - ``thb_l2_out`` response beats, taking precedence over array read beats
-       for one cycle. The beat credit was reserved at admission.
+     - ``thb_l2_out`` response beats. The port has no back-pressure, so the
+       out unit needs a one-beat holding register for a result that meets an
+       array read beat. The beat credit was reserved at admission.
    * - ``m_write_*``
      - The data array command port, ahead of the engine's commands. A
        write-through result also writes the WBB entry of the line, which the
@@ -247,8 +248,8 @@ An atomic on an uncached page, or at system scope on a system-coherent page,
 goes to the memory interface instead. The slice first writes back or drops
 its copy of the line, waits for the write response of the youngest WBB entry
 of the line (the line match of the decide stage), and then offers the atomic
-on ``s_amo_*`` of the memory interface. The result returns on ``m_amo_*`` with the
-request's wait entry as tag and the old value at its lanes, and goes to the
+on ``s_amo_*`` of the memory interface. The result returns on ``m_amo_*``
+with the request's wait entry as tag and the old value at its lanes, and goes to the
 response port like ``m_result_*``. ``s_amo_store`` is zero, because every
 atomic of the interface returns the old value. The slice instantiates
 ``thb_mif``, which ties the atomic port off, and changes the instance to
