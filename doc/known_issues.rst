@@ -84,19 +84,19 @@ Weaknesses and Unmeasured Figures
        the write leaves would be detected, not corrected
    * - The memory interface keeps one system barrier pending at a time
      - A second barrier waits for the first
-   * - AXI5 atomics are not retried after SLVERR or DECERR, and have no
-       timeout, although the interface datasheet retries every error
-       response
-     - A retry could perform the atomic twice in memory, and a late response
-       to a timed-out atomic would arrive on an ID that may be reused. A
-       memory that never answers an atomic holds its ID and the barrier.
+   * - AXI5 atomics are not retried after SLVERR or DECERR, although the
+       interface datasheet retries every error response
+     - A retry could perform the atomic twice in memory
+   * - A timed-out AXI5 atomic may still be performed in memory
+     - The slice must treat its line as failed (quarantine), as for a write
+       that timed out. The quarantine is not built yet.
    * - An AtomicCompare whose address is the upper half of its pair uses a
        single-beat WRAP burst
-     - The AXI5 layout of compare and swap values requires it; the interface
-       datasheet says every burst is INCR
+     - The AXI5 layout of compare and swap values requires it, while the
+       interface datasheet says every burst is INCR
    * - The memory interface takes one atomic per line at a time, and an
        atomic waiting for its line holds every later atomic of the slice
-     - AXI orders nothing across IDs; a per-line queue would remove the
+     - AXI orders nothing across IDs. A per-line queue would remove the
        head-of-line wait
    * - The L2 atomic unit and the atomic side of the memory interface have
        not been synthesized or timed at 2.083 ns
@@ -104,8 +104,10 @@ Weaknesses and Unmeasured Figures
        L2 Atomic Unit Datasheet.
    * - Mutant 33 (``thb_l2_atomic.v``, ones instead of zeros above a 32-bit
        old word) is waived as equivalent on a bounded proof
-     - ``scripts/mutant_equiv.sh`` checks four cycles from reset; the
-       argument is that no output of a 32-bit atomic reads those bits
+     - ``scripts/mutant_equiv.sh`` checks four cycles from reset, which is
+       enough for one atomic to reach the outputs. A run with eight cycles
+       stopped at a 20-minute limit. No output of a 32-bit atomic reads those
+       bits.
    * - ``thb_prio_enc`` is written as a loop that may synthesize as a chain
      - Fine for the small sizes used; a tree form is needed before wide use
    * - The scope model took 260 s on a heavily loaded host, close to the

@@ -608,9 +608,13 @@ logs one uncorrected event (``THB_EVT_AXI_WRITE`` for a failed B, else
 ``THB_EVT_AXI_READ``, with the response in the syndrome). It waits for room
 in its event queue before it completes.
 
-Atomics are not retried and do not time out. A retry could perform the
-operation twice, and a late response of a timed-out atomic would arrive on an
-ID that may be in use again.
+Atomics are not retried, because a retry could perform the operation twice.
+A scan examines one atomic entry a cycle, and an atomic whose age reaches
+``cfg_timeout`` ticks completes at once with ``m_amo_err`` and a
+``THB_EVT_TIMEOUT`` event. Its entry keeps the ID and the line until the late
+B and R arrive, which are then taken and dropped. The barrier does not wait
+for it. The memory may still have performed the operation, so the slice must
+treat the line as failed.
 
 10. Verification
 ================
@@ -656,6 +660,9 @@ are listed below.
        compare, from edge values, then 400 random atomics over six lines
    * - Atomic errors
      - SLVERR on four atomics and a poisoned target on three, with events
+   * - Atomic timeout
+     - two atomics answered 1200 cycles late with ``cfg_timeout`` 4, the IDs
+       held until the late responses
    * - Atomic barrier
      - a barrier accepted behind six atomics answered 400 cycles later
    * - Reset under traffic

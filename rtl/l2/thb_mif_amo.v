@@ -11,53 +11,55 @@ module thb_mif_amo #(
     parameter ENTRY_W = 4,
     parameter ID_BASE = 240
 ) (
-    input  wire                       clk,
-    input  wire                       rst_n,
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire [`THB_CFG_TIMEOUT_W-1:0] cfg_timeout,
+    input  wire [`THB_CFG_TIMEOUT_W-1:0] age_now,
     // Requests
-    input  wire                       s_amo_valid,
-    output wire                       s_amo_ready,
-    input  wire [    `THB_ADDR_W-1:0] s_amo_addr,
-    input  wire [  `THB_AMO_OP_W-1:0] s_amo_op,
-    input  wire                       s_amo_size,
-    input  wire [`THB_AMO_DATA_W-1:0] s_amo_operand,
-    input  wire [`THB_AMO_DATA_W-1:0] s_amo_compare,
-    input  wire                       s_amo_store,
-    input  wire [          TAG_W-1:0] s_amo_tag,
+    input  wire                          s_amo_valid,
+    output wire                          s_amo_ready,
+    input  wire [       `THB_ADDR_W-1:0] s_amo_addr,
+    input  wire [     `THB_AMO_OP_W-1:0] s_amo_op,
+    input  wire                          s_amo_size,
+    input  wire [   `THB_AMO_DATA_W-1:0] s_amo_operand,
+    input  wire [   `THB_AMO_DATA_W-1:0] s_amo_compare,
+    input  wire                          s_amo_store,
+    input  wire [             TAG_W-1:0] s_amo_tag,
     // Results
-    output wire                       m_amo_valid,
-    input  wire                       m_amo_ready,
-    output wire [          TAG_W-1:0] m_amo_tag,
-    output wire [    `THB_BEAT_W-1:0] m_amo_data,
-    output wire                       m_amo_err,
+    output wire                          m_amo_valid,
+    input  wire                          m_amo_ready,
+    output wire [             TAG_W-1:0] m_amo_tag,
+    output wire [       `THB_BEAT_W-1:0] m_amo_data,
+    output wire                          m_amo_err,
     // Write address and data, merged with the write-back traffic
-    output wire                       m_aw_valid,
-    input  wire                       m_aw_ready,
-    output wire [  `THB_AXI_ID_W-1:0] m_aw_id,
-    output wire [    `THB_ADDR_W-1:0] m_aw_addr,
-    output wire [                2:0] m_aw_size,
-    output wire [                1:0] m_aw_burst,
-    output wire [`THB_AXI_ATOP_W-1:0] m_aw_atop,
-    output wire                       m_w_valid,
-    input  wire                       m_w_ready,
-    output wire [    `THB_BEAT_W-1:0] m_w_data,
-    output wire [    `THB_MASK_W-1:0] m_w_strb,
+    output wire                          m_aw_valid,
+    input  wire                          m_aw_ready,
+    output wire [     `THB_AXI_ID_W-1:0] m_aw_id,
+    output wire [       `THB_ADDR_W-1:0] m_aw_addr,
+    output wire [                   2:0] m_aw_size,
+    output wire [                   1:0] m_aw_burst,
+    output wire [   `THB_AXI_ATOP_W-1:0] m_aw_atop,
+    output wire                          m_w_valid,
+    input  wire                          m_w_ready,
+    output wire [       `THB_BEAT_W-1:0] m_w_data,
+    output wire [       `THB_MASK_W-1:0] m_w_strb,
     // Responses routed by ID
-    input  wire                       s_b_valid,
-    input  wire [        ENTRY_W-1:0] s_b_entry,
-    input  wire [                1:0] s_b_resp,
-    input  wire                       s_r_valid,
-    input  wire [        ENTRY_W-1:0] s_r_entry,
-    input  wire [    `THB_BEAT_W-1:0] s_r_data,
-    input  wire [                1:0] s_r_resp,
-    input  wire [  `THB_POISON_W-1:0] s_r_poison,
+    input  wire                          s_b_valid,
+    input  wire [           ENTRY_W-1:0] s_b_entry,
+    input  wire [                   1:0] s_b_resp,
+    input  wire                          s_r_valid,
+    input  wire [           ENTRY_W-1:0] s_r_entry,
+    input  wire [       `THB_BEAT_W-1:0] s_r_data,
+    input  wire [                   1:0] s_r_resp,
+    input  wire [     `THB_POISON_W-1:0] s_r_poison,
     // System barrier
-    input  wire                       s_bar_mark,
-    output wire                       m_bar_clear,
+    input  wire                          s_bar_mark,
+    output wire                          m_bar_clear,
     // Error events
-    output wire                       evt_valid,
-    output wire [     `THB_EVT_W-1:0] evt_data,
-    input  wire                       evt_ready,
-    output wire                       busy
+    output wire                          evt_valid,
+    output wire [        `THB_EVT_W-1:0] evt_data,
+    input  wire                          evt_ready,
+    output wire                          busy
 );
 
   // ===========================================================================
@@ -71,6 +73,9 @@ module thb_mif_amo #(
   localparam SLOTS = `THB_BEAT_BYTES / SLOT_BYTES;
   localparam WORDS = `THB_POISON_W;
   localparam COUNT_W = $clog2(ENTRIES + 1);
+  localparam AGE_W = `THB_CFG_TIMEOUT_W;
+  localparam integer LAST_ENTRY_VALUE = ENTRIES - 1;
+  localparam [ENTRY_W-1:0] LAST_ENTRY = LAST_ENTRY_VALUE[ENTRY_W-1:0];
 
   localparam [1:0] ATOP_STORE = 2'b01;
   localparam [1:0] ATOP_LOAD = 2'b10;
@@ -101,6 +106,8 @@ module thb_mif_amo #(
   reg  [    ENTRIES-1:0] read_err_reg;
   reg  [    ENTRIES-1:0] done_reg;
   reg  [    ENTRIES-1:0] marked_reg;
+  reg  [    ENTRIES-1:0] expired_reg;
+  reg  [    ENTRIES-1:0] released_reg;
   reg  [    ENTRIES-1:0] valid_next;
   reg  [    ENTRIES-1:0] need_read_next;
   reg  [    ENTRIES-1:0] got_write_next;
@@ -109,6 +116,8 @@ module thb_mif_amo #(
   reg  [    ENTRIES-1:0] read_err_next;
   reg  [    ENTRIES-1:0] done_next;
   reg  [    ENTRIES-1:0] marked_next;
+  reg  [    ENTRIES-1:0] expired_next;
+  reg  [    ENTRIES-1:0] released_next;
   reg  [`THB_ADDR_W-1:0] addr_reg         [0:ENTRIES-1];
   reg                    size_reg         [0:ENTRIES-1];
   reg  [      TAG_W-1:0] tag_reg          [0:ENTRIES-1];
@@ -117,6 +126,12 @@ module thb_mif_amo #(
   reg  [ SLOT_BYTES-1:0] slot_strb_reg    [0:ENTRIES-1];
   reg  [     DATA_W-1:0] old_reg          [0:ENTRIES-1];
   reg  [            1:0] resp_reg         [0:ENTRIES-1];
+  reg  [      AGE_W-1:0] stamp_reg        [0:ENTRIES-1];
+
+  // Timeout scan
+  reg  [    ENTRY_W-1:0] scan_reg;
+  wire [      AGE_W-1:0] scan_elapsed;
+  wire                   scan_expired;
 
   // Acceptance
   wire [    ENTRIES-1:0] line_match;
@@ -233,6 +248,7 @@ module thb_mif_amo #(
   always @(posedge clk) begin
     if (accept) begin
       addr_reg[free_entry]      <= s_amo_addr;
+      stamp_reg[free_entry]     <= age_now;
       size_reg[free_entry]      <= s_amo_size;
       tag_reg[free_entry]       <= s_amo_tag;
       slot_data_reg[free_entry] <= slot_data;
@@ -334,6 +350,9 @@ module thb_mif_amo #(
       wire write_arrives;
       wire read_arrives;
       wire release_entry;
+      wire answered;
+      wire times_out;
+      wire free_now;
       wire write_seen;
       wire read_seen;
 
@@ -343,9 +362,15 @@ module thb_mif_amo #(
       assign release_entry = result_load && (done_entry == INDEX);
       assign write_seen = got_write_reg[entry] || write_arrives;
       assign read_seen = got_read_reg[entry] || read_arrives || !need_read_reg[entry];
+      assign answered = write_seen && read_seen;
+      assign times_out = scan_expired && (scan_reg == INDEX) && !answered;
+
+      // A timed-out atomic gives its result at once, but keeps its ID and its
+      // line until the late responses arrive, which are then dropped
+      assign free_now = valid_reg[entry] && answered && (release_entry || released_reg[entry]);
 
       always @(*) begin
-        valid_next[entry] = (valid_reg[entry] && !release_entry) || allocate;
+        valid_next[entry] = (valid_reg[entry] && !free_now) || allocate;
         need_read_next[entry] = allocate ? returns_data : need_read_reg[entry];
         got_write_next[entry] = !allocate && write_seen;
         got_read_next[entry] = !allocate && (got_read_reg[entry] || read_arrives);
@@ -353,9 +378,11 @@ module thb_mif_amo #(
             (write_arrives && (s_b_resp != `THB_AXI_RESP_OKAY)));
         read_err_next[entry] = !allocate && (read_err_reg[entry] ||
             (read_arrives && ((s_r_resp != `THB_AXI_RESP_OKAY) || read_poison)));
-        done_next[entry] = !allocate && !release_entry && valid_reg[entry] && write_seen &&
-            read_seen;
-        marked_next[entry] = !release_entry && (marked_reg[entry] ||
+        expired_next[entry] = !allocate && (expired_reg[entry] || times_out);
+        released_next[entry] = !allocate && !free_now && (released_reg[entry] || release_entry);
+        done_next[entry] = !allocate && !release_entry && valid_reg[entry] &&
+            !released_reg[entry] && (answered || expired_reg[entry] || times_out);
+        marked_next[entry] = !release_entry && !released_reg[entry] && (marked_reg[entry] ||
             (s_bar_mark && (valid_reg[entry] || allocate)));
       end
     end
@@ -371,6 +398,8 @@ module thb_mif_amo #(
       read_err_reg  <= {ENTRIES{1'b0}};
       done_reg      <= {ENTRIES{1'b0}};
       marked_reg    <= {ENTRIES{1'b0}};
+      expired_reg   <= {ENTRIES{1'b0}};
+      released_reg  <= {ENTRIES{1'b0}};
     end else begin
       valid_reg     <= valid_next;
       need_read_reg <= need_read_next;
@@ -380,6 +409,26 @@ module thb_mif_amo #(
       read_err_reg  <= read_err_next;
       done_reg      <= done_next;
       marked_reg    <= marked_next;
+      expired_reg   <= expired_next;
+      released_reg  <= released_next;
+    end
+  end
+
+  // ===========================================================================
+  // Timeout scan
+  // ===========================================================================
+
+  // One entry is examined a cycle, so a timeout is seen at most 16 cycles late
+  assign scan_elapsed = age_now - stamp_reg[scan_reg];
+  assign scan_expired = (cfg_timeout != {AGE_W{1'b0}}) && valid_reg[scan_reg] &&
+      !released_reg[scan_reg] && !expired_reg[scan_reg] && !done_reg[scan_reg] &&
+      (scan_elapsed >= cfg_timeout);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scan_reg <= {ENTRY_W{1'b0}};
+    end else begin
+      scan_reg <= (scan_reg == LAST_ENTRY) ? {ENTRY_W{1'b0}} : scan_reg + 1'b1;
     end
   end
 
@@ -397,7 +446,8 @@ module thb_mif_amo #(
   );
 
   // A failed atomic waits for room in the event queue, so no record is lost
-  assign done_err = write_err_reg[done_entry] || read_err_reg[done_entry];
+  assign done_err = write_err_reg[done_entry] || read_err_reg[done_entry] ||
+      expired_reg[done_entry];
   assign result_load = done_found && (!result_valid_reg || m_amo_ready) && (!done_err || evt_ready);
 
   assign done_addr = addr_reg[done_entry];
@@ -446,10 +496,11 @@ module thb_mif_amo #(
 
   assign evt_valid = result_load && done_err;
   assign evt_data[`THB_EVT_SEV] = `THB_EVT_SEV_UNCORRECTED;
-  assign evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] = write_err_reg[done_entry] ?
-      `THB_EVT_AXI_WRITE : `THB_EVT_AXI_READ;
+  assign evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] = expired_reg[done_entry] ? `THB_EVT_TIMEOUT :
+      write_err_reg[done_entry] ? `THB_EVT_AXI_WRITE : `THB_EVT_AXI_READ;
   assign evt_data[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB] = done_addr;
-  assign evt_data[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] = {6'd0, resp_reg[done_entry]};
+  assign evt_data[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] = expired_reg[done_entry] ? 8'd0 :
+      {6'd0, resp_reg[done_entry]};
 
   assign m_bar_clear = !(|marked_reg);
   assign busy = (|valid_reg) || result_valid_reg;

@@ -469,6 +469,8 @@ module thb_mif_core #(
   ) u_amo (
       .clk          (clk),
       .rst_n        (rst_n),
+      .cfg_timeout  (cfg_timeout),
+      .age_now      (age_now_reg),
       .s_amo_valid  (s_amo_valid),
       .s_amo_ready  (amo_ready),
       .s_amo_addr   (s_amo_addr),

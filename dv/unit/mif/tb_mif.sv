@@ -417,6 +417,7 @@ module tb_mif;
   amo_snap_t amo_bar_snapshots[$][$];
   int amo_bar_waited = 0;
   bit amem_fail_addr[addr_t];
+  bit amo_timeout_addr[addr_t];
   int amo_gap_pct = 0;
   int amo_rsp_ready_pct = 100;
   longint amos_ok = 0;
@@ -930,7 +931,8 @@ module tb_mif;
     old_value = '0;
     for (int b = 0; b < bytes; b++) old_value[8*b+:8] = ref_byte(amo_current.addr + addr_t'(b));
     result = amo_apply(amo_current.op, bytes, old_value, amo_current.operand, amo_current.compare);
-    fails = ref_granule_poison(amo_current.addr) || amem_fail_addr.exists(amo_current.addr);
+    fails = ref_granule_poison(amo_current.addr) || amem_fail_addr.exists(amo_current.addr) ||
+        amo_timeout_addr.exists(amo_current.addr);
     expect_entry.active = 1'b1;
     expect_entry.seq = ++amo_seq;
     expect_entry.addr = amo_current.addr;
@@ -1643,6 +1645,28 @@ module tb_mif;
       expect_events("atomic write error", `THB_EVT_AXI_WRITE, 0, 4);
       expect_events("atomic poison", `THB_EVT_AXI_READ, 0, 3);
       amem_fail_addr.delete();
+
+      // An atomic answered after its timeout completes with an error, and its
+      // ID stays in use until the late responses arrive
+      clear_events();
+      cfg_timeout  = 16'd4;
+      amem_latency = 1200;
+      amem_jitter  = 0;
+      for (int i = 0; i < 2; i++) begin
+        addr_t addr;
+        addr = 40'h3400_2000 + addr_t'(i * 128 + 24);
+        amo_timeout_addr[addr] = 1'b1;
+        unknown_line[addr>>7] = 1'b1;
+        queue_atomic(addr, 0, 1'b1, 1'b0, 64'h5, 64'h0);
+      end
+      wait_idle(4 * PRESCALE + 400);
+      expect_events("atomic timeout", `THB_EVT_TIMEOUT, 0, 2);
+      if (!busy) fail("atomic IDs held for late responses not reported busy");
+      check_quiet(2000);
+      cfg_timeout = 16'd0;
+      amo_timeout_addr.delete();
+      amem_latency = 20;
+      amem_jitter = 30;
 
       // A barrier waits for the atomics accepted before it
       amem_latency = 400;
