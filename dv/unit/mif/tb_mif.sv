@@ -90,6 +90,7 @@ module tb_mif;
     addr_t        addr;
     bit           exp_err;
     logic [511:0] data;
+    longint       start;
   } amo_expect_t;
 
   // Atomic as seen by the memory side
@@ -937,6 +938,7 @@ module tb_mif;
     expect_entry.seq = ++amo_seq;
     expect_entry.addr = amo_current.addr;
     expect_entry.exp_err = fails;
+    expect_entry.start = cycle;
     expect_entry.data = '0;
     if (!fails && !(amo_current.store && (amo_current.op < 8))) begin
       for (int b = 0; b < bytes; b++) expect_entry.data[8*(lane+b)+:8] = old_value[8*b+:8];
@@ -974,6 +976,15 @@ module tb_mif;
            amo_rsp_data,
            amo_table[tag].data
            ));
+    end
+    // A timeout is reported between cfg_timeout - 1 and cfg_timeout ticks after
+    // acceptance, plus one scan of the entries and the result register
+    if (amo_timeout_addr.exists(amo_table[tag].addr)) begin
+      longint waited;
+      waited = cycle - amo_table[tag].start;
+      if ((waited < (cfg_timeout - 1) * PRESCALE) || (waited > cfg_timeout * PRESCALE + 24)) begin
+        fail($sformatf("atomic at %h timed out after %0d cycles", amo_table[tag].addr, waited));
+      end
     end
     if (amo_rsp_err) amos_err++;
     else amos_ok++;
@@ -1649,9 +1660,10 @@ module tb_mif;
       // An atomic answered after its timeout completes with an error, and its
       // ID stays in use until the late responses arrive
       clear_events();
-      cfg_timeout  = 16'd4;
+      cfg_timeout = 16'd4;
+      amo_rsp_ready_pct = 100;
       amem_latency = 1200;
-      amem_jitter  = 0;
+      amem_jitter = 0;
       for (int i = 0; i < 2; i++) begin
         addr_t addr;
         addr = 40'h3400_2000 + addr_t'(i * 128 + 24);
