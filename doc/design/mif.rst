@@ -694,5 +694,6 @@ excess reads queue at the memory.
        --top-module tb_mif -Mdir build/mif/obj
    build/mif/obj/Vtb_mif +verilator+rand+reset+2 +verilator+seed+1
 
-Not yet run for this unit: synthesis and timing, formal proofs, coverage and
-the mutant table.
+The unit's mutant rows 11, 34 and 35 are killed by this test on seed 1. Rows
+9 and 10 left the table when the W beat path moved out of ``thb_mif_wbb``.
+Not yet run for this unit: synthesis and timing, formal proofs and coverage.
