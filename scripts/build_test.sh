@@ -4,14 +4,38 @@
 # =============================================================================
 # Usage: scripts/build_test.sh NAME OBJ_DIR
 # Runs in the current folder, which holds rtl/ and dv/ (the repository or a
-# mutant's copy of it). The generated C++ is compiled without optimisation:
-# the models are large and the runs short, so the compiler, not the
-# simulation, sets the suite's time.
+# mutant's copy of it). BUILD_OPT sets the C++ optimisation (default -O0) and
+# BUILD_JOBS the compile jobs of one build (default 2).
 set -u
 name=$1
 obj=$2
+root=$(cd "$(dirname "$0")/.." && pwd)
+opt=${BUILD_OPT:--O0}
+jobs=${BUILD_JOBS:-2}
 dir=dv/unit/$name
 [ -d "$dir" ] || dir=dv/top/$name
+
+# Compiler cache
+# The cache sits in the build folder of the clone that holds this script, so
+# a mutant's copy shares it with the plain test builds. Objects are reused
+# when the preprocessed source matches, whatever folder they were built in.
+objcache=
+if command -v ccache >/dev/null; then
+  export CCACHE_DIR=$root/build/ccache
+  export CCACHE_BASEDIR=$PWD
+  export CCACHE_NOHASHDIR=1
+  export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-20G}
+  objcache=ccache
+fi
+
+# The fast and slow precompiled headers are built by the same command when
+# both use one optimisation level, and ccache then hands one out for the other,
+# so every file that includes it misses. The unused define keeps them apart.
+fast_flags="$opt -DTHB_FAST_PATH"
+
+# Output grouping is off, because a group that holds one changed file is
+# compiled again as a whole.
 exec verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
   +incdir+rtl -f "$dir/test.f" --top-module "tb_$name" -Mdir "$obj" \
-  -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+  --output-groups 0 ${BUILD_SPLIT:-} \
+  -j "$jobs" -MAKEFLAGS "OPT_FAST='$fast_flags' OPT_SLOW=$opt OPT_GLOBAL=$opt OBJCACHE=$objcache"
