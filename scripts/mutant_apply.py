@@ -4,7 +4,8 @@
 # Mutation operators and line replacement for mutants
 # -----------------------------------------------------------------------------
 """mutant_apply.py mutate        reads lines on stdin, prints the mutated line or ''
-   mutant_apply.py replace FILE LINE OLD NEW   exits 3 if the line is gone"""
+   mutant_apply.py replace FILE LINE OLD NEW   prints the line replaced, exits 3
+                                               if OLD is gone or not unique"""
 
 import re
 import sys
@@ -64,6 +65,18 @@ def mutate(line):
     return ""
 
 
+def find_line(lines, line_no, old):
+    if 1 <= line_no <= len(lines) and lines[line_no - 1] == old:
+        return line_no
+
+    # Edits above the row shift its line, so the old text is looked up
+    # instead, and taken only where it occurs exactly once in the file
+    matches = [index + 1 for index, text in enumerate(lines) if text == old]
+    if len(matches) == 1:
+        return matches[0]
+    return None
+
+
 def main():
     if len(sys.argv) >= 2 and sys.argv[1] == "mutate":
         for line in sys.stdin:
@@ -73,11 +86,13 @@ def main():
         path, line_no, old, new = sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5]
         with open(path) as handle:
             lines = handle.read().split("\n")
-        if line_no < 1 or line_no > len(lines) or lines[line_no - 1] != old:
+        found = find_line(lines, line_no, old)
+        if found is None:
             return 3
-        lines[line_no - 1] = new
+        lines[found - 1] = new
         with open(path, "w") as handle:
             handle.write("\n".join(lines))
+        print(found)
         return 0
     print(__doc__, file=sys.stderr)
     return 2

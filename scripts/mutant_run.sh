@@ -23,7 +23,7 @@ jobs=1
 
 run_one() {
   local id=$1
-  local row unit file line kind old new test_name waiver dir result
+  local row unit file line kind old new test_name waiver dir result applied
   row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$table")
   IFS=$'\t' read -r _ unit file line kind old new test_name waiver <<<"$row"
   dir="$out/$id"
@@ -31,9 +31,11 @@ run_one() {
   mkdir -p "$dir"
   cp -r rtl dv "$dir/"
 
-  if ! python3 scripts/mutant_apply.py replace "$dir/$file" "$line" "$old" "$new"; then
+  # One compile job, since the runner already builds several mutants at once
+  # and the cache leaves one or two files to compile
+  if ! applied=$(python3 scripts/mutant_apply.py replace "$dir/$file" "$line" "$old" "$new"); then
     result=line-gone
-  elif ! (cd "$dir" && timeout "$limit" "$root/scripts/build_test.sh" "$test_name" obj) \
+  elif ! (cd "$dir" && BUILD_JOBS=1 timeout "$limit" "$root/scripts/build_test.sh" "$test_name" obj) \
     >"$dir/build.log" 2>&1; then
     result=no-build
     grep -q 'Terminated' "$dir/build.log" && result=timeout
@@ -55,7 +57,7 @@ run_one() {
     fi
   fi
   echo "$result" >"$dir/result"
-  printf '%-4s %-9s %-14s %s:%s\n' "$id" "$result" "$test_name" "$file" "$line"
+  printf '%-4s %-9s %-14s %s:%s\n' "$id" "$result" "$test_name" "$file" "${applied:-$line}"
 }
 
 if [ "${1:-}" = "--one" ]; then
