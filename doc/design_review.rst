@@ -54,7 +54,9 @@ exists yet and the case stands in the known-issues list.
      - A fill from an older-generation tracker serves its waiters but never
        sets valid, and a flip waits until no older-generation tracker lives.
      - ``make model``: the scope model catches an older-generation fill that
-       sets valid (case ``scope_old_generation_fill``); slice test planned
+       sets valid (case ``scope_old_generation_fill``); ``l1`` test for the
+       same rule at the L1 (case ``l1_old_generation_install``); slice test
+       planned
    * - 4
      - An atomic add then a store-release to another slice; the release
        counted only WCB entries, so the flag was visible before the add. The

@@ -99,10 +99,6 @@ Weaknesses and Unmeasured Figures
    * - The reference model is slow on bytes with long histories, such as
        litmus counters
      - It needs pruning before the full top-level run fits the CI budget
-   * - Mutant 22 (``thb_l1_pipe.v``, the condition that sends the oldest WCB
-       entry when the buffer is full) survives the L1 unit test
-     - Listed in the known failures; it needs a test that sees the extra
-       send, or a proof that it changes no outcome
    * - A double-bit tag error in the L2 slice is logged and the operation
        replays with the decoder's output, which can be wrong
      - The double-bit actions (invalidate the way, quarantine the set) are
@@ -137,9 +133,6 @@ Weaknesses and Unmeasured Figures
        request stream until its release drain ends
      - Correct but slow under release-heavy traffic; fence releases do not
        block other wavefronts
-   * - Removing the generation check from the L1 fill install was not caught
-       by the L1 unit test on seeds 1 and 2
-     - Found by a planted fault; no test covers that rule yet
    * - The L1 unit test's L2 model keeps no system-coherent generation, so
        system barriers and acquires are checked there only as four
        acknowledgements

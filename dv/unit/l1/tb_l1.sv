@@ -516,6 +516,7 @@ module tb_l1;
   int                  read_delay_extra = 0;
   int                  rsp_lock = -1;
   longint              perform_seq          [longint];
+  int                  line_writes          [longint];
   bit     [BEAT_W-1:0] zb_expect            [   256];
 
   function automatic int beats_of(logic [REQ_W-1:0] p);
@@ -595,6 +596,7 @@ module tb_l1;
           end
           perform_seq[cbase>>7] = write_seq;
         end
+        if (!unit) line_writes[addr>>7] = line_writes.exists(addr >> 7) ? line_writes[addr>>7] + 1 : 1;
         r.ack = 1;
         r.ackd[`THB_XACK_UNIT] = unit;
         r.ackd[`THB_XACK_INDEX_MSB:`THB_XACK_INDEX_LSB] = index;
@@ -1279,6 +1281,26 @@ module tb_l1;
     cfg_wcb_idle = 16'd64;
   endtask
 
+  // Two stores inside the idle time, so one write
+  task automatic case_wcb_idle_hold();
+    longint a = line_addr(30, 60);
+    test_case = "l1_wcb_idle_hold: WCB entry held for its idle time";
+    cfg_wcb_idle = 16'd100;
+    store(0, a, 64'h00ff);
+    drain(test_case);
+    wait_cycles(30);
+    store(1, a, 64'hff00);
+    drain(test_case);
+    wait_cycles(40);
+    if (performed(a)) fail("WCB entry sent before its idle time");
+
+    wait_cycles(150);
+    if (!performed(a)) fail("idle WCB entry was not sent");
+    if (line_writes[a>>7] != 1)
+      fail($sformatf("two stores within the idle time took %0d writes, not one", line_writes[a>>7]));
+    cfg_wcb_idle = 16'd64;
+  endtask
+
   // Load, store, load of one line with the first fill delayed
   task automatic case_same_line();
     longint a = line_addr(9, 41);
@@ -1378,6 +1400,25 @@ module tb_l1;
     drain(test_case);
     line_hold.delete(a >> 7);
     wait_cycles(200);
+    load(0, a);
+    load(2, a + 64);
+    drain(test_case);
+  endtask
+
+  // The held read is performed before the acquire, so its data is stale
+  task automatic case_old_generation_install();
+    longint a = line_addr(31, 61);
+    test_case = "l1_old_generation_install: fill from before an acquire installs nothing";
+    line_hold[a>>7] = 120;
+    load(1, a);
+    wait_cycles(30);
+    for (int b = 0; b < 64; b++) ext_write(a + b, 8'hC0 + 8'(b));
+    fence(0, `THB_SCOPE_AGENT, `THB_SEM_ACQ);
+    drain(test_case);
+    line_hold.delete(a >> 7);
+    wait_cycles(20);
+    if (find_way(a) >= 0) fail("fill requested before an acquire left its line in the L1");
+
     load(0, a);
     load(2, a + 64);
     drain(test_case);
@@ -1531,10 +1572,12 @@ module tb_l1;
     case_mshr_full();
     case_wcb_full();
     case_wcb_send();
+    case_wcb_idle_hold();
     case_same_line();
     case_store_atomic();
     case_parity();
     case_acquire_fills();
+    case_old_generation_install();
     case_release_atomic();
     case_release_other_wave();
     case_acquire_flip_order();
