@@ -4,8 +4,9 @@
 # =============================================================================
 # Usage: scripts/build_test.sh NAME OBJ_DIR
 # Runs in the current folder, which holds rtl/ and dv/ (the repository or a
-# mutant's copy of it). BUILD_OPT sets the C++ optimisation (default -O0) and
-# BUILD_JOBS the compile jobs of one build (default 2).
+# mutant's copy of it). BUILD_OPT sets the C++ optimisation of the per-cycle
+# code (default -O0) and BUILD_JOBS the compile jobs of one build (default 2).
+# Construction and initial code is always compiled at -O0.
 set -u
 name=$1
 obj=$2
@@ -38,4 +39,4 @@ fast_flags="$opt -DTHB_FAST_PATH"
 exec verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
   +incdir+rtl -f "$dir/test.f" --top-module "tb_$name" -Mdir "$obj" \
   --output-groups 0 ${BUILD_SPLIT:-} \
-  -j "$jobs" -MAKEFLAGS "OPT_FAST='$fast_flags' OPT_SLOW=$opt OPT_GLOBAL=$opt OBJCACHE=$objcache"
+  -j "$jobs" -MAKEFLAGS "OPT_FAST='$fast_flags' OPT_SLOW=-O0 OPT_GLOBAL=$opt OBJCACHE=$objcache"

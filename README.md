@@ -79,7 +79,9 @@ make ci
 `elab` (Yosys checks for latches, loops, undriven and multiply driven nets)
 and `mutants` (one-line faults from `dv/mutants/mutants.tsv`), and ends with
 a line `N passed, N failed`. `.ci/run` installs what it needs and runs
-`make ci`. `make model` runs the Murphi protocol models with rumur (Debian
+`make ci`. Test and mutant builds share a compiler cache (Debian package
+`ccache`) in `build/ccache`, so a mutant build compiles only the one or two
+C++ files that its change alters. `make model` runs the Murphi protocol models with rumur (Debian
 package `rumur`) outside CI.
 
 ## Layout
