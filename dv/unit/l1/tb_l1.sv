@@ -596,7 +596,10 @@ module tb_l1;
           end
           perform_seq[cbase>>7] = write_seq;
         end
-        if (!unit) line_writes[addr>>7] = line_writes.exists(addr >> 7) ? line_writes[addr>>7] + 1 : 1;
+        if (!unit) begin
+          if (!line_writes.exists(addr >> 7)) line_writes[addr>>7] = 0;
+          line_writes[addr>>7]++;
+        end
         r.ack = 1;
         r.ackd[`THB_XACK_UNIT] = unit;
         r.ackd[`THB_XACK_INDEX_MSB:`THB_XACK_INDEX_LSB] = index;
