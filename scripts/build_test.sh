@@ -4,17 +4,25 @@
 # =============================================================================
 # Usage: scripts/build_test.sh NAME OBJ_DIR
 # Runs in the current folder, which holds rtl/ and dv/ (the repository or a
-# mutant's copy of it). BUILD_OPT sets the C++ optimisation of the per-cycle
-# code (default -O0) and BUILD_JOBS the compile jobs of one build (default 2).
+# mutant's copy of it). BUILD_OPT overrides the C++ optimisation of the
+# per-cycle code and BUILD_JOBS sets the compile jobs of one build (default 2).
 # Construction and initial code is always compiled at -O0.
 set -u
 name=$1
 obj=$2
 root=$(cd "$(dirname "$0")/.." && pwd)
-opt=${BUILD_OPT:--O0}
 jobs=${BUILD_JOBS:-2}
 dir=dv/unit/$name
 [ -d "$dir" ] || dir=dv/top/$name
+
+# Optimisation per test
+# The crossbar runs ten times faster at -O1, which repays its longer compile
+# several times over. Elsewhere -O1 costs as much compile time as it saves.
+case $name in
+  xbar) opt=-O1 ;;
+  *) opt=-O0 ;;
+esac
+opt=${BUILD_OPT:-$opt}
 
 # Compiler cache
 # The cache sits in the build folder of the clone that holds this script, so
