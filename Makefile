@@ -13,13 +13,13 @@ MODELS     := $(basename $(notdir $(wildcard model/*.m)))
 all: lint test elab
 
 lint:
-	scripts/lint.sh
+	JOBS=$(JOBS) scripts/lint.sh
 
 test:
 	JOBS=$(JOBS) scripts/run_tests.sh $(TESTS)
 
 elab:
-	scripts/elab.sh
+	JOBS=$(JOBS) scripts/elab.sh
 
 # Protocol models, run outside CI
 model:

@@ -2,14 +2,20 @@
 # =============================================================================
 # elab.sh : Yosys elaboration checks on each shipped build
 # =============================================================================
+# Usage: scripts/elab.sh   (JOBS builds at once, default nproc)
 set -u
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
+jobs=${JOBS:-$(nproc)}
 results=build/results
 mkdir -p "$results" build/elab
 : > "$results/elab.txt"
 
-grep -v -e '^#' -e '^$' rtl/builds.txt | while read -r filelists top; do
+# One build
+elab_one() {
+  local filelists=$1
+  local top=$2
+  local filelist log
   # Several file lists are joined by commas
   filelist=$(echo "$filelists" | sed 's/,/ -f /g')
   log=build/elab/${top}.log
@@ -17,10 +23,23 @@ grep -v -e '^#' -e '^$' rtl/builds.txt | while read -r filelists top; do
   if yosys -q -l "$log" -p "read_slang -f $filelist --top $top; hierarchy -check -top $top; \
       proc; opt_clean; check -assert; \
       select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr" >/dev/null 2>&1; then
-    echo "PASS elab $top" | tee -a "$results/elab.txt"
+    echo "PASS elab $top"
   else
-    echo "FAIL elab $top (see $log)" | tee -a "$results/elab.txt"
-    grep -i -e warning -e error "$log" | head -20
+    echo "FAIL elab $top (see $log)"
+    grep -i -e warning -e error "$log" | head -20 >&2
   fi
-done
+}
+export -f elab_one
+
+# Results are gathered per build and listed in the order of builds.txt
+builds=$(grep -v -e '^#' -e '^$' rtl/builds.txt)
+rm -f build/elab/*.result
+echo "$builds" | xargs -P "$jobs" -L 1 bash -c 'elab_one "$0" "$1" >"build/elab/$1.result"'
+for top in $(echo "$builds" | awk '{ print $2 }'); do
+  if [ -s "build/elab/$top.result" ]; then
+    cat "build/elab/$top.result"
+  else
+    echo "FAIL elab $top (no result)"
+  fi
+done | tee "$results/elab.txt"
 ! grep -q '^FAIL' "$results/elab.txt"

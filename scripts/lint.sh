@@ -2,31 +2,50 @@
 # =============================================================================
 # lint.sh : Verilator -Wall and slang on each shipped build
 # =============================================================================
+# Usage: scripts/lint.sh   (JOBS builds at once, default nproc)
 set -u
 cd "$(dirname "$0")/.."
+jobs=${JOBS:-$(nproc)}
 results=build/results
 mkdir -p "$results" build/lint
 : > "$results/lint.txt"
 
-grep -v -e '^#' -e '^$' rtl/builds.txt | while read -r filelists top; do
+# One build, both tools
+lint_one() {
+  local filelists=$1
+  local top=$2
+  local filelist log
   # Several file lists are joined by commas
   filelist=$(echo "$filelists" | sed 's/,/ -f /g')
   log=build/lint/${top}.verilator.log
   if verilator --lint-only -Wall rtl/lint/waivers.vlt +incdir+rtl -f $filelist \
       --top-module "$top" >"$log" 2>&1; then
-    echo "PASS lint-verilator $top" | tee -a "$results/lint.txt"
+    echo "PASS lint-verilator $top"
   else
-    echo "FAIL lint-verilator $top (see $log)" | tee -a "$results/lint.txt"
-    head -20 "$log"
+    echo "FAIL lint-verilator $top (see $log)"
+    head -20 "$log" >&2
   fi
 
   log=build/lint/${top}.slang.log
   if slang -f $filelist --top "$top" -Wextra --error-limit=50 >"$log" 2>&1 \
       && grep -q 'Build succeeded: 0 errors, 0 warnings' "$log"; then
-    echo "PASS lint-slang $top" | tee -a "$results/lint.txt"
+    echo "PASS lint-slang $top"
   else
-    echo "FAIL lint-slang $top (see $log)" | tee -a "$results/lint.txt"
-    head -20 "$log"
+    echo "FAIL lint-slang $top (see $log)"
+    head -20 "$log" >&2
   fi
-done
+}
+export -f lint_one
+
+# Results are gathered per build and listed in the order of builds.txt
+builds=$(grep -v -e '^#' -e '^$' rtl/builds.txt)
+rm -f build/lint/*.result
+echo "$builds" | xargs -P "$jobs" -L 1 bash -c 'lint_one "$0" "$1" >"build/lint/$1.result"'
+for top in $(echo "$builds" | awk '{ print $2 }'); do
+  if [ -s "build/lint/$top.result" ]; then
+    cat "build/lint/$top.result"
+  else
+    echo "FAIL lint $top (no result)"
+  fi
+done | tee "$results/lint.txt"
 ! grep -q '^FAIL' "$results/lint.txt"
