@@ -35,8 +35,10 @@ The units and features below are not in the shipped build yet.
        serves them
    * - Top-level test ``tb_top_raw`` (its file list is kept as
        ``test.f.pending``)
-     - Not yet run against the top level; its build of the whole block has
-       not been timed against the CI budget
+     - Its build was timed at 824 s on two cores of a loaded host (about
+       134 MB of C++). Against ``thb_top`` every seed stops at its first check
+       (a client port ready at cycle 53, before ``INIT_DONE`` was read), so
+       the time of a full run is not known.
    * - Figures at the cluster ports: L1 hit latency, unloaded L2 hit latency,
        aggregate L2 hit bandwidth, compressed against raw fill, codec rate
        with all depth traffic missing
@@ -139,8 +141,16 @@ Weaknesses and Unmeasured Figures
      - The slice side is tested with the slice
    * - The RAM checkers' unknown-value assertions never fire under Verilator
      - Verilator simulates two states. The address range checks do run.
-   * - ``make ci`` took about 20 minutes on a loaded 8-core host, over the
-       ten-minute aim
-     - Test builds dominate; the crossbar testbench alone produces about
-       25 MB of C++. The models are compiled without optimisation, and every
-       mutant rebuilds its unit's testbench.
+   * - ``make ci`` has not been timed whole on two cores. Its checks, timed
+       one by one on two cores of a loaded host, add up to about 54 minutes
+       without the top-level runs and the elaboration of ``thb_top``,
+       against the 90-minute limit
+     - Lint took 98 s, the unit tests 23 minutes (crossbar at -O0), the
+       top-level build 824 s, the other 19 elaborations 151 s and the
+       mutants 774 s. The elaboration of ``thb_top`` was ended by the host's
+       out-of-memory killer at 3.5 GB after 8 minutes, with most of the
+       host's memory held by other users.
+   * - Mutant rows 6, 10 and 18 change a line that occurs more than once in
+       its file
+     - Once lines above them move, these rows report ``line-gone`` and must
+       be drawn again
