@@ -43,8 +43,10 @@ The units and features below are not in the shipped build yet.
        serves them
    * - Top-level test ``tb_top_raw`` (its file list is kept as
        ``test.f.pending``)
-     - Not yet run against the top level; its build of the whole block has
-       not been timed against the CI budget
+     - Its build was timed at 824 s on two cores of a loaded host (about
+       134 MB of C++). Against ``thb_top`` every seed stops at its first check
+       (a client port ready at cycle 53, before ``INIT_DONE`` was read), so
+       the time of a full run is not known.
    * - Figures at the cluster ports: L1 hit latency, unloaded L2 hit latency,
        aggregate L2 hit bandwidth, compressed against raw fill, codec rate
        with all depth traffic missing
@@ -129,10 +131,6 @@ Weaknesses and Unmeasured Figures
    * - The reference model is slow on bytes with long histories, such as
        litmus counters
      - It needs pruning before the full top-level run fits the CI budget
-   * - Mutant 22 (``thb_l1_pipe.v``, the condition that sends the oldest WCB
-       entry when the buffer is full) survives the L1 unit test
-     - Listed in the known failures; it needs a test that sees the extra
-       send, or a proof that it changes no outcome
    * - A double-bit tag error in the L2 slice is logged and the operation
        replays with the decoder's output, which can be wrong
      - The double-bit actions (invalidate the way, quarantine the set) are
@@ -167,9 +165,6 @@ Weaknesses and Unmeasured Figures
        request stream until its release drain ends
      - Correct but slow under release-heavy traffic; fence releases do not
        block other wavefronts
-   * - Removing the generation check from the L1 fill install was not caught
-       by the L1 unit test on seeds 1 and 2
-     - Found by a planted fault; no test covers that rule yet
    * - The L1 unit test's L2 model keeps no system-coherent generation, so
        system barriers and acquires are checked there only as four
        acknowledgements
@@ -197,8 +192,16 @@ Weaknesses and Unmeasured Figures
    * - The maintenance unit test models the tag pipeline with a fixed latency,
        without kills, replays or a real decide stage
      - The slice side is tested when the slice connects the engine
-   * - ``make ci`` took about 20 minutes on a loaded 8-core host, over the
-       ten-minute aim
-     - Test builds dominate; the crossbar testbench alone produces about
-       25 MB of C++. The models are compiled without optimisation, and every
-       mutant rebuilds its unit's testbench.
+   * - ``make ci`` has not been timed whole on two cores. Its checks, timed
+       one by one on two cores of a loaded host, add up to about 54 minutes
+       without the top-level runs and the elaboration of ``thb_top``,
+       against the 90-minute limit
+     - Lint took 98 s, the unit tests 23 minutes (crossbar at -O0), the
+       top-level build 824 s, the other 19 elaborations 151 s and the
+       mutants 774 s. The elaboration of ``thb_top`` was ended by the host's
+       out-of-memory killer at 3.5 GB after 8 minutes, with most of the
+       host's memory held by other users.
+   * - Mutant rows 6, 10 and 18 change a line that occurs more than once in
+       its file
+     - Once lines above them move, these rows report ``line-gone`` and must
+       be drawn again
