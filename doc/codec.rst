@@ -637,10 +637,14 @@ lanes keep exact differences one bit wider than the value and comparisons two
 bits wider. Each lane holds one 8 by 8 region and four 4 by 4 regions, and
 every region checks all four corners in parallel.
 
-The stages are listed below. Every stage past the input slots moves on one
-shared advance signal, which drops only while the fit stage holds a block and
-both output buffers are full. The signal is decoded from registers alone, so
-``m_ready`` reaches only the output beat counter.
+The stages are listed below. Every stage past the input slots carries its own
+valid bit and moves on every cycle, so no stage ever holds a block. Back-
+pressure is taken once, where the read stage starts a block. A block starts
+only when it holds one of four output credits, and the credit comes back when
+its last beat leaves. Four output buffers, one per credit, cover the 13 cycles
+from taking a credit to returning it, so blocks still leave every four cycles
+while ``m_ready`` is high. ``m_ready`` reaches only the output beat counter
+and the credit counter.
 
 .. table:: Compressor stages
 
@@ -655,7 +659,7 @@ both output buffers are full. The signal is decoded from registers alone, so
    Class       every step compared with the anchors of its corners
    Result      row reach, greedy partition, depth-offset codes, raw rows
    Fit         one-plane and two-plane records of every region
-   Output      mode choice and payload into one of two buffers, beats sent
+   Output      mode choice and payload into one of four buffers, beats sent
    ==========  ===============================================================
 
 The first output beat is valid 10 cycles after the cycle in which the last

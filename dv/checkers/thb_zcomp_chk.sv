@@ -25,7 +25,9 @@ module thb_zcomp_chk #(
     input logic                 res_done_reg,
     input logic                 result_last,
     input logic                 f1_valid_reg,
-    input logic                 advance
+    input logic                 obuf_load,
+    input logic [          3:0] obuf_valid_reg,
+    input logic [          1:0] obuf_tail_reg
 );
 
   // Output handshake
@@ -78,33 +80,38 @@ module thb_zcomp_chk #(
   a_result_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n) result_last |-> !res_done_reg);
 
-  a_stall_only_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) !advance |-> f1_valid_reg);
+  a_f1_always_loads :
+  assert property (@(posedge clk) disable iff (!rst_n) f1_valid_reg |-> obuf_load);
+
+  a_obuf_free_on_load :
+  assert property (@(posedge clk) disable iff (!rst_n) obuf_load |-> !obuf_valid_reg[obuf_tail_reg]);
 
 endmodule
 
 bind thb_zcomp thb_zcomp_chk #(
     .TAG_WIDTH(TAG_WIDTH)
 ) u_thb_zcomp_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_valid      (s_valid),
-    .s_ready      (s_ready),
-    .m_valid      (m_valid),
-    .m_ready      (m_ready),
-    .m_code       (m_code),
-    .m_sectors    (m_sectors),
-    .m_beat       (m_beat),
-    .m_last       (m_last),
-    .m_data       (m_data),
-    .m_poison     (m_poison),
-    .m_tag        (m_tag),
-    .slot_busy_reg(slot_busy_reg),
-    .slot_full_reg(slot_full_reg),
-    .accept_first (accept_first),
-    .wr_slot_reg  (wr_slot_reg),
-    .res_done_reg (res_done_reg),
-    .result_last  (result_last),
-    .f1_valid_reg (f1_valid_reg),
-    .advance      (advance)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_valid       (s_valid),
+    .s_ready       (s_ready),
+    .m_valid       (m_valid),
+    .m_ready       (m_ready),
+    .m_code        (m_code),
+    .m_sectors     (m_sectors),
+    .m_beat        (m_beat),
+    .m_last        (m_last),
+    .m_data        (m_data),
+    .m_poison      (m_poison),
+    .m_tag         (m_tag),
+    .slot_busy_reg (slot_busy_reg),
+    .slot_full_reg (slot_full_reg),
+    .accept_first  (accept_first),
+    .wr_slot_reg   (wr_slot_reg),
+    .res_done_reg  (res_done_reg),
+    .result_last   (result_last),
+    .f1_valid_reg  (f1_valid_reg),
+    .obuf_load     (obuf_load),
+    .obuf_valid_reg(obuf_valid_reg),
+    .obuf_tail_reg (obuf_tail_reg)
 );

@@ -32,6 +32,12 @@ module thb_zcomp #(
   localparam LANE0_W = 24;
   localparam LANE1_W = 16;
 
+  // Output buffers, one per block between the read stage and the output. Four
+  // cover the 13-cycle loop from taking a credit to returning it, so blocks
+  // still leave every four cycles while m_ready is high.
+  localparam OBUF_DEPTH = 4;
+  localparam OBUF_W = 2;
+
   // Block facts that travel with the block after its slot is released
   localparam INFO_FORMAT = 0;
   localparam INFO_CLEAR_MATCH = 2;
@@ -78,8 +84,10 @@ module thb_zcomp #(
   // Read side
   reg        rd_slot_reg;
   reg  [1:0] rd_next_beat_reg;
-  wire       advance;
-  wire       rd_issue = advance & slot_full_reg[rd_slot_reg];
+  wire       credit_available;
+  wire       rd_start = (rd_next_beat_reg == 2'd0);
+  wire       rd_issue = slot_full_reg[rd_slot_reg] & (~rd_start | credit_available);
+  wire       rd_block_start = rd_issue & rd_start;
   wire       rd_release = rd_issue & (rd_next_beat_reg == 2'd3);
 
   always @(posedge clk) begin
@@ -160,8 +168,8 @@ module thb_zcomp #(
       rd_valid_reg     <= 1'b0;
       rd_slot_reg      <= 1'b0;
       rd_next_beat_reg <= 2'd0;
-    end else if (advance) begin
-      rd_valid_reg <= slot_full_reg[rd_slot_reg];
+    end else begin
+      rd_valid_reg <= rd_issue;
       if (rd_issue) begin
         rd_next_beat_reg <= rd_next_beat_reg + 2'd1;
       end
@@ -241,7 +249,7 @@ module thb_zcomp #(
     if (!rst_n) begin
       step_valid_reg  <= 1'b0;
       class_valid_reg <= 1'b0;
-    end else if (advance) begin
+    end else begin
       step_valid_reg  <= rd_valid_reg;
       class_valid_reg <= step_valid_reg;
     end
@@ -259,16 +267,15 @@ module thb_zcomp #(
     slot_format_reg[step_slot_reg]
   };
 
+  // Stage data moves every cycle and is qualified by the stage valid
   always @(posedge clk) begin
-    if (advance) begin
-      step_beat_reg  <= rd_beat_reg;
-      step_slot_reg  <= rd_src_slot_reg;
-      step_data_reg  <= rd_data_reg;
-      class_beat_reg <= step_beat_reg;
-      class_data_reg <= step_data_reg;
-      if (step_valid_reg && step_beat_reg == 2'd0) begin
-        class_info_reg <= slot_info;
-      end
+    step_beat_reg  <= rd_beat_reg;
+    step_slot_reg  <= rd_src_slot_reg;
+    step_data_reg  <= rd_data_reg;
+    class_beat_reg <= step_beat_reg;
+    class_data_reg <= step_data_reg;
+    if (step_valid_reg && step_beat_reg == 2'd0) begin
+      class_info_reg <= slot_info;
     end
   end
 
@@ -292,7 +299,7 @@ module thb_zcomp #(
       .fit16    (beat_fit16)
   );
 
-  wire               result_write = advance & class_valid_reg;
+  wire               result_write = class_valid_reg;
   wire               result_last = result_write & (class_beat_reg == 2'd3);
 
   reg                res_done_reg;
@@ -303,13 +310,13 @@ module thb_zcomp #(
   reg  [        3:0] res_fit12_reg;
   reg  [        3:0] res_fit16_reg;
 
-  wire               f1_load = advance & res_done_reg;
+  wire               f1_load = res_done_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       res_done_reg <= 1'b0;
     end else begin
-      res_done_reg <= result_last | (res_done_reg & ~f1_load);
+      res_done_reg <= result_last;
     end
   end
 
@@ -346,7 +353,6 @@ module thb_zcomp #(
   ) u_lane0 (
       .clk           (clk),
       .rst_n         (rst_n),
-      .advance       (advance),
       .rd_valid      (rd_valid_reg),
       .rd_beat       (rd_beat_reg),
       .rd_rows       (lane0_rows),
@@ -370,7 +376,6 @@ module thb_zcomp #(
   ) u_lane1 (
       .clk           (clk),
       .rst_n         (rst_n),
-      .advance       (advance),
       .rd_valid      (rd_valid_reg),
       .rd_beat       (rd_beat_reg),
       .rd_rows       (lane1_rows),
@@ -392,28 +397,23 @@ module thb_zcomp #(
   // Final stage
   // ===========================================================================
 
-  reg                f1_valid_reg;
-  reg  [ INFO_W-1:0] f1_info_reg;
-  reg  [BLOCK_W-1:0] f1_raw_reg;
-  reg  [  4*384-1:0] f1_ofs12_reg;
-  reg  [  4*256-1:0] f1_ofs16_reg;
-  reg                f1_fit12_reg;
-  reg                f1_fit16_reg;
+  reg                  f1_valid_reg;
+  reg [    INFO_W-1:0] f1_info_reg;
+  reg [   BLOCK_W-1:0] f1_raw_reg;
+  reg [     4*384-1:0] f1_ofs12_reg;
+  reg [     4*256-1:0] f1_ofs16_reg;
+  reg                  f1_fit12_reg;
+  reg                  f1_fit16_reg;
 
-  // Two output buffers, so the stall depends on registers only and never on
-  // m_ready, which would otherwise fan out to every stage register.
-  reg  [        1:0] obuf_valid_reg;
-  reg                obuf_head_reg;
-  reg                obuf_tail_reg;
-  reg  [        1:0] out_beat_reg;
-  wire               obuf_space = ~(obuf_valid_reg[0] & obuf_valid_reg[1]);
-
-  assign advance = ~f1_valid_reg | obuf_space;
+  reg [OBUF_DEPTH-1:0] obuf_valid_reg;
+  reg [    OBUF_W-1:0] obuf_head_reg;
+  reg [    OBUF_W-1:0] obuf_tail_reg;
+  reg [           1:0] out_beat_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       f1_valid_reg <= 1'b0;
-    end else if (advance) begin
+    end else begin
       f1_valid_reg <= res_done_reg;
     end
   end
@@ -462,14 +462,15 @@ module thb_zcomp #(
   // Output
   // ===========================================================================
 
-  reg [3:0] obuf_code_reg[0:1];
-  reg [3:0] obuf_sectors_reg[0:1];
-  reg [1:0] obuf_last_beat_reg[0:1];
-  reg [BLOCK_W-1:0] obuf_payload_reg[0:1];
-  reg [7:0] obuf_poison_reg[0:1];
-  reg [TAG_WIDTH-1:0] obuf_tag_reg[0:1];
+  reg [3:0] obuf_code_reg[0:OBUF_DEPTH-1];
+  reg [3:0] obuf_sectors_reg[0:OBUF_DEPTH-1];
+  reg [1:0] obuf_last_beat_reg[0:OBUF_DEPTH-1];
+  reg [BLOCK_W-1:0] obuf_payload_reg[0:OBUF_DEPTH-1];
+  reg [7:0] obuf_poison_reg[0:OBUF_DEPTH-1];
+  reg [TAG_WIDTH-1:0] obuf_tag_reg[0:OBUF_DEPTH-1];
 
-  wire obuf_load = f1_valid_reg & obuf_space;
+  // A credit taken at the read stage reserves a buffer, so a block never waits
+  wire obuf_load = f1_valid_reg;
   wire [          1:0] pack_last_beat = (pack_sectors > 4'd6) ? 2'd3 :
       (pack_sectors > 4'd4) ? 2'd2 : (pack_sectors > 4'd2) ? 2'd1 : 2'd0;
   wire out_last = (out_beat_reg == obuf_last_beat_reg[obuf_head_reg]);
@@ -477,18 +478,18 @@ module thb_zcomp #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      obuf_valid_reg <= 2'b00;
-      obuf_head_reg  <= 1'b0;
-      obuf_tail_reg  <= 1'b0;
+      obuf_valid_reg <= {OBUF_DEPTH{1'b0}};
+      obuf_head_reg  <= {OBUF_W{1'b0}};
+      obuf_tail_reg  <= {OBUF_W{1'b0}};
       out_beat_reg   <= 2'd0;
     end else begin
       if (obuf_load) begin
         obuf_valid_reg[obuf_tail_reg] <= 1'b1;
-        obuf_tail_reg <= ~obuf_tail_reg;
+        obuf_tail_reg <= obuf_tail_reg + 1'b1;
       end
       if (out_done) begin
         obuf_valid_reg[obuf_head_reg] <= 1'b0;
-        obuf_head_reg <= ~obuf_head_reg;
+        obuf_head_reg <= obuf_head_reg + 1'b1;
         out_beat_reg <= 2'd0;
       end else if (obuf_valid_reg[obuf_head_reg] && m_ready) begin
         out_beat_reg <= out_beat_reg + 2'd1;
@@ -506,6 +507,25 @@ module thb_zcomp #(
       obuf_tag_reg[obuf_tail_reg]       <= f1_info_reg[INFO_TAG+:TAG_WIDTH];
     end
   end
+
+  // ===========================================================================
+  // Output credits
+  // ===========================================================================
+
+  // Back-pressure is taken only here, at the start of a block in the read
+  // stage, so no stage after it ever holds.
+  wire [2:0] unused_credit_count;
+
+  thb_credit_cnt #(
+      .MAX(OBUF_DEPTH)
+  ) u_credit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .consume      (rd_block_start),
+      .credit_return(out_done),
+      .count        (unused_credit_count),
+      .available    (credit_available)
+  );
 
   assign m_valid   = obuf_valid_reg[obuf_head_reg];
   assign m_code    = obuf_code_reg[obuf_head_reg];

@@ -8,7 +8,6 @@ module thb_zcomp_lane #(
 ) (
     input  wire                clk,
     input  wire                rst_n,
-    input  wire                advance,
     input  wire                rd_valid,
     input  wire [         1:0] rd_beat,
     input  wire [16*VAL_W-1:0] rd_rows,
@@ -82,20 +81,18 @@ module thb_zcomp_lane #(
   always @(posedge clk) begin
     if (!rst_n) begin
       step_valid_reg <= 1'b0;
-    end else if (advance) begin
+    end else begin
       step_valid_reg <= rd_valid;
     end
   end
 
   always @(posedge clk) begin
-    if (advance) begin
-      step_beat_reg <= rd_beat;
-      step_h_reg    <= step_h_next;
-      step_v_reg    <= step_v_next;
-    end
+    step_beat_reg <= rd_beat;
+    step_h_reg    <= step_h_next;
+    step_v_reg    <= step_v_next;
   end
 
-  wire anchor_load = advance & rd_valid & (rd_beat == 2'd0);
+  wire anchor_load = rd_valid & (rd_beat == 2'd0);
 
   // ===========================================================================
   // Tile and subtiles
@@ -109,7 +106,6 @@ module thb_zcomp_lane #(
   ) u_tile (
       .clk          (clk),
       .rst_n        (rst_n),
-      .advance      (advance),
       .anchor_load  (anchor_load),
       .block_value  (block_value),
       .step_valid   (step_valid_reg),
@@ -136,7 +132,6 @@ module thb_zcomp_lane #(
       ) u_sub (
           .clk          (clk),
           .rst_n        (rst_n),
-          .advance      (advance),
           .anchor_load  (anchor_load),
           .block_value  (block_value),
           .step_valid   (step_valid_reg),

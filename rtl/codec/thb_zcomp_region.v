@@ -14,7 +14,6 @@ module thb_zcomp_region #(
 ) (
     input  wire                 clk,
     input  wire                 rst_n,
-    input  wire                 advance,
     input  wire                 anchor_load,
     input  wire [ 64*VAL_W-1:0] block_value,
     input  wire                 step_valid,
@@ -187,28 +186,26 @@ module thb_zcomp_region #(
   always @(posedge clk) begin
     if (!rst_n) begin
       class_valid_reg <= 1'b0;
-    end else if (advance) begin
+    end else begin
       class_valid_reg <= step_valid & region_beat;
     end
   end
 
   always @(posedge clk) begin
-    if (advance) begin
-      class_beat_reg <= step_beat;
-      class_neg_reg  <= class_neg_next;
-      class_pos_reg  <= class_pos_next;
-      class_tol_reg  <= class_tol_next;
-      up_neg_reg     <= up_neg_next;
-      up_pos_reg     <= up_pos_next;
-      up_tol_reg     <= up_tol_next;
-    end
+    class_beat_reg <= step_beat;
+    class_neg_reg  <= class_neg_next;
+    class_pos_reg  <= class_pos_next;
+    class_tol_reg  <= class_tol_next;
+    up_neg_reg     <= up_neg_next;
+    up_pos_reg     <= up_pos_next;
+    up_tol_reg     <= up_tol_next;
   end
 
   // ===========================================================================
   // Greedy partition and result arrays
   // ===========================================================================
 
-  wire           result_write = advance & class_valid_reg;
+  wire           result_write = class_valid_reg;
   wire           restart = (class_beat_reg == FIRST_BEAT);
   wire [    1:0] local_beat = class_beat_reg - FIRST_BEAT;
 

@@ -2,6 +2,7 @@
 -f rtl/common.f
 -f rtl/codec.f
 dv/checkers/thb_fifo_chk.sv
+dv/checkers/thb_credit_cnt_chk.sv
 dv/checkers/thb_zcomp_chk.sv
 dv/checkers/thb_zdecomp_chk.sv
 dv/model/thb_zcodec_ref_pkg.sv
