@@ -104,7 +104,45 @@ rd_en, rd_addr     1r1w         1, ADDR_W  Read port
 rd_data            1r1w         WIDTH      Read data
 =================  ===========  =========  ==================================
 
-A write to ``thb_ram_sp`` leaves ``rdata`` unchanged. A read and a write of the same address in one cycle of ``thb_ram_1r1w`` return the old data. Synthesis will map every array over 4,096 bits to the ASAP7 fakeram macros, which are single-port with no write mask.
+A write to ``thb_ram_sp`` leaves ``rdata`` unchanged. A read and a write of the same address in one cycle of ``thb_ram_1r1w`` return the old data.
+
+6.1 Macro mapping
+-----------------
+
+The behavioural model is the only simulation view. When ``THB_SYNTH_MACROS`` is defined, which only the synthesis flow does, an array of more than 4,096 bits is built from a grid of ASAP7 fake macros instead, and smaller arrays stay behavioural and become flops. ``thb_ram_sp`` uses the single-port ``fakeram7`` macros. ``thb_ram_1r1w`` uses the ``fakeregfile`` macros, which have one read and one write port, with the write mask tied high. Each grid row is one macro depth, selected by the upper address bits, and each column is one macro width, with unused data bits tied to zero.
+
+The macro is chosen from the array depth as listed in the following table.
+
+==============  ===================  ======================
+Wrapper         Depth                Macro
+==============  ===================  ======================
+thb_ram_sp      up to 128            fakeram7_128x64
+thb_ram_sp      129 to 256           fakeram7_256x32
+thb_ram_sp      over 256             fakeram7_2048x39
+thb_ram_1r1w    up to 32             fakeregfile_32x46
+thb_ram_1r1w    33 to 64             fakeregfile_64x64
+thb_ram_1r1w    over 64              fakeregfile_128x64
+==============  ===================  ======================
+
+The arrays of the block over 4,096 bits map as listed in the following table. The count is the number of wrapper instances in ``thb_top``.
+
+===========================  =========  ==============  ====================  ========  =======
+Array                        Wrapper    Words x bits    Macro                 Grid      Count
+===========================  =========  ==============  ====================  ========  =======
+L2 data bank word            sp         4096 x 72       fakeram7_2048x39      2 x 2     128
+L2 tag way                   sp         128 x 52        fakeram7_128x64       1 x 1     256
+L2 tag words                 1r1w       512 x 29        fakeregfile_128x64    4 x 1     4
+L2 wait data                 1r1w       128 x 584       fakeregfile_128x64    1 x 10    4
+Write-back buffer data       1r1w       256 x 656       fakeregfile_128x64    2 x 11    4
+L1 data way                  1r1w       64 x 576        fakeregfile_64x64     1 x 9     64
+Scope acquire data           1r1w       64 x 513        fakeregfile_64x64     1 x 9     8
+Crossbar write-data queue    1r1w       8 x 585         fakeregfile_32x46     1 x 13    32
+Crossbar response queue      1r1w       8 x 524         fakeregfile_32x46     1 x 12    32
+===========================  =========  ==============  ====================  ========  =======
+
+The L1 tag ways (32 x 29) and the MSHR slots (64 x 18) are below the limit and are built from flops.
+
+The fake macros have no defined output between reads. Each grid therefore registers the row that was read and a copy of the last read data, and returns the copy in every cycle that does not follow a read, so the hold rules above are kept. The copy costs one flop per data bit of each mapped array. Reading and writing the same address of a ``fakeregfile`` in one cycle is assumed to return the old data, as the model does.
 
 7. Checkers
 ===========
