@@ -701,40 +701,7 @@ always ready and checks that ``s_ready`` never drops, then three more times
 with input gaps and output back-pressure. It passes with the bound checker
 ``thb_zcomp_chk`` active.
 
-The unit is synthesized alone and timed at 2083 ps on the ASAP7 RVT slow
-corner by the two commands below, run from the repository root with
-``FLOW_HOME`` set. The first runs Yosys and OpenSTA on the mapped netlist. The
-second places that netlist roughly, buffers its high-fanout nets and times it
-again with the same constraints (``syn/codec/zcomp.sdc``).
-
-.. code-block:: sh
-
-   bash syn/codec/run_zcomp.sh
-   ZCOMP_OUT=build/codec/syn openroad -no_init -exit syn/codec/zcomp_repair.tcl
-
-The installed ABC crashes in its timing-driven commands (``&nf``, ``stime``,
-``buffer``, ``upsize``) with these libraries, so the Yosys script maps with
-``map -D 2083`` and leaves buffering and sizing to the second step. The
-unbuffered netlist is therefore timed only for completeness, and the buffered
-figure is the one that counts.
-
-The results are listed below.
-
-.. table:: Synthesis and timing of thb_zcomp
-
-   ============================  ==============================================
-   Item                          Result
-   ============================  ==============================================
-   Cells                         220,793 (35,882 flip-flops)
-   Cell area                     26,463 um2
-   Worst slack, unbuffered       -269,790 ps (nets of thousands of loads)
-   Worst slack, buffered         -526 ps, stage advance net
-   Total negative slack          -1,001,801 ps, buffered
-   ============================  ==============================================
-
-Timing is not met. The worst buffered path runs from the fit-stage valid
-register through the advance net, which drives every stage register, and then
-through the result write enable. The rough placement buffers each of these
-nets as a chain of about 40 buffers (1.4 ns) rather than a tree, so the figure
-is pessimistic, but the net still has to be split into registered per-stage
-enables before the unit can be taken as meeting 2.083 ns.
+The unit is synthesized and timed with the other units by ``make synth``,
+which runs the OpenROAD flow through floorplan with the settings and
+constraints shared by the whole block. Its cell count and worst slack are
+listed with the other units in the Synthesis section of the README.

@@ -182,49 +182,12 @@ of input beats, as listed below against the limit max(t0 + 12, t1 + 9).
 4. Timing
 =========
 
-The unit was synthesized alone with Yosys and timed with OpenSTA at the slow
-corner of the ASAP7 RVT libraries, with a 2083 ps clock. The lane control
-copies and the beat FIFO slices are kept as separate instances and the rest
-is flattened. Inputs and outputs carry 400 ps of external delay and every
-output drives 2 fF. The libraries are unpacked into the build folder first,
-and ABC is given a fresh temporary folder because it caches the merged
-library there.
+The unit is synthesized and timed with the other units by ``make synth``,
+which runs the OpenROAD flow through floorplan with the settings and
+constraints shared by the whole block. Its cell count and worst slack are
+listed with the other units in the Synthesis section of the README.
 
-.. code-block:: text
-
-   mkdir -p build/zdecomp/lib /tmp/zdecomp
-   for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 \
-       OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120; do
-     gunzip -c $FLOW_HOME/platforms/asap7/lib/NLDM/asap7sc7p5t_$name.lib.gz \
-       > build/zdecomp/lib/$name.lib
-   done
-   cp $FLOW_HOME/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-     build/zdecomp/lib/SEQ_RVT_SS_nldm_220123.lib
-   TMPDIR=/tmp/zdecomp yosys -q -l build/zdecomp/yosys.log syn/codec/zdecomp.ys
-   sta -no_init -exit syn/codec/zdecomp_sta.tcl
-
-The results are listed below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Result
-     - Value
-   * - Cells
-     - 114,447
-   * - Flip-flops
-     - 14,208
-   * - Cell area
-     - 12,900 µm²
-   * - Worst slack
-     - +616.2 ps (lane beat select to the x Dx operand register)
-   * - Total negative slack
-     - 0 ps
-
-The clock is ideal and no wire parasitics are modelled, because the netlist
-is not placed. ABC buffers and sizes the nets inside each module, but it does
-not buffer a net driven by a register or by a kept instance. The replicated
-lane controls and the sliced beat FIFO keep every such net below about 300
-loads. The worst path to an output (``m_last``) has 1159.7 ps of slack and
-the worst path from an input 1291.3 ps.
+The lane control copies and the beat FIFO slices each hold their own copy of
+a high-fanout register. The flow flattens the design, so these copies can be
+merged back into one register, and any path through them must be read with
+that in mind.

@@ -1,0 +1,70 @@
+# -----------------------------------------------------------------------------
+# config.mk
+# OpenROAD flow settings for every unit on ASAP7
+# -----------------------------------------------------------------------------
+
+# =============================================================================
+# Design
+# =============================================================================
+
+THB_UNIT ?= thb_top
+THB_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
+
+# File lists of the unit, as shipped in rtl/builds.txt
+comma := ,
+THB_LISTS := $(subst $(comma), ,$(word 1,$(shell grep -E ' $(THB_UNIT)$$' $(THB_ROOT)/rtl/builds.txt)))
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(THB_UNIT)
+export DESIGN_NICKNAME = $(THB_UNIT)
+
+export VERILOG_FILES = $(addprefix $(THB_ROOT)/,$(shell cd $(THB_ROOT) && \
+  awk '/^-f /{while ((getline line < $$2) > 0) if (line !~ /^[-+]/) print line; next} !/^[-+]/' \
+  $(THB_LISTS) | awk '!seen[$$0]++'))
+export VERILOG_INCLUDE_DIRS = $(THB_ROOT)/rtl
+export VERILOG_DEFINES      = -D THB_SYNTH_MACROS
+export SDC_FILE             = $(THB_ROOT)/syn/thb.sdc
+
+# =============================================================================
+# Synthesis
+# =============================================================================
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# Register arrays (the L1 write-combining buffer holds 16 lines of 1,024 bits)
+# are kept as flops instead of being inferred as memories. Yosys spends tens of
+# minutes on the many write ports of the tracker arrays otherwise, and the RAM
+# wrappers already map every array over 4,096 bits to macros.
+export SYNTH_SLANG_ARGS = --no-implicit-memories
+export TMPDIR             = /tmp
+export NUM_CORES          = 3
+
+# =============================================================================
+# Corners
+# =============================================================================
+
+export CORNER        = WC
+export CORNERS       = WC BC
+export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# =============================================================================
+# RAM macros
+# =============================================================================
+
+THB_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeram7_128x64 \
+             fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS = $(foreach m,$(THB_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(THB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# =============================================================================
+# Floorplan
+# =============================================================================
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.60
+export MACRO_PLACE_HALO = 2 2
