@@ -115,18 +115,27 @@ module thb_l2_trk_pool (
       .found(found1)
   );
 
-  // Population count of the idle entries
-  reg [WAIT_W:0] idle_count;
+  // Idle entries, counted on allocate and free
+  reg [WAIT_W:0] idle_count_reg;
+  reg [WAIT_W:0] freed_count;
   integer e;
 
   always @(*) begin
-    idle_count = {(WAIT_W + 1) {1'b0}};
+    freed_count = {(WAIT_W + 1) {1'b0}};
     for (e = 0; e < WAITS; e = e + 1) begin
-      idle_count = idle_count + {{WAIT_W{1'b0}}, idle[e]};
+      freed_count = freed_count + {{WAIT_W{1'b0}}, free_now[e]};
     end
   end
 
-  assign wait_free_count = idle_count;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_count_reg <= WAITS[WAIT_W:0];
+    end else begin
+      idle_count_reg <= idle_count_reg + freed_count - {{WAIT_W{1'b0}}, alloc0} - {{WAIT_W{1'b0}}, alloc1};
+    end
+  end
+
+  assign wait_free_count = idle_count_reg;
 
   // An entry is done when its own work is done, and a first part also waits
   // until the whole request is done
