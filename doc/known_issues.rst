@@ -81,8 +81,6 @@ Weaknesses and Unmeasured Figures
      - A second barrier waits for the first
    * - ``thb_mif_wbb.v`` holds about 600 lines of logic
      - The write-beat path should move into its own module
-   * - ``thb_prio_enc`` is written as a loop that may synthesize as a chain
-     - Fine for the small sizes used; a tree form is needed before wide use
    * - The scope model took 260 s on a heavily loaded host, close to the
        five-minute limit, plus about two minutes of C compilation
      - Not yet timed on an idle machine. The model's own section lists

@@ -10,9 +10,9 @@
 THB_UNIT ?= thb_top
 THB_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
 
-# File lists of the unit, as shipped in rtl/builds.txt
+# File lists of the unit, as shipped in rtl/builds.txt unless given
 comma := ,
-THB_LISTS := $(subst $(comma), ,$(word 1,$(shell grep -E ' $(THB_UNIT)$$' $(THB_ROOT)/rtl/builds.txt)))
+THB_LISTS ?= $(subst $(comma), ,$(word 1,$(shell grep -E ' $(THB_UNIT)$$' $(THB_ROOT)/rtl/builds.txt)))
 
 export PLATFORM        = asap7
 export DESIGN_NAME     = $(THB_UNIT)
@@ -68,3 +68,7 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# The flow's own floorplan metrics take longer than the floorplan itself on
+# the larger units, and syn/report.sh times the result instead.
+export SKIP_REPORT_METRICS = 1
