@@ -53,15 +53,33 @@ Weaknesses and Unmeasured Figures
    * - Item
      - Reason
    * - The L1, the crossbar, the L2 slice, the L2 data array, the memory
-       interface and the RAS unit have not been synthesized or timed at
-       2.083 ns
-     - No synthesis run yet. The crossbar's longest expected paths are the
-       slice admit through the arbiter to the request multiplexer and the
-       response allocator.
-   * - The decompressor meets 2.083 ns with +616 ps only before placement
-       (ideal clock, no wires), and needs duplicated select registers kept
-       apart by its synthesis script
-     - Unit-alone synthesis with ``syn/codec/zdecomp.ys``; no placement run
+       interface, the compressor, the decompressor and the full ``thb_top``
+       have no synthesis or timing result from ``make synth``
+     - Not finished on a shared host. The slice was stopped by the
+       out-of-memory killer after 46 minutes at 3 GB, the L1 after 53
+       minutes in the first Yosys step, and the crossbar and compressor runs
+       were still mapping at the deadline. Only the RAS unit (+787 ps) and
+       the slice's tracker pool (+415 ps) have results. No failing path is
+       known, and none has been looked for in the other units.
+   * - The decompressor's only timing figure (+616 ps before placement)
+       comes from a unit-alone script that has been removed
+     - Not yet run by ``make synth``. The flow flattens the design, so the
+       duplicated lane control registers may be merged back into one.
+   * - Every slack from ``make synth`` is taken before placement, with an
+       ideal clock and no wire parasitics
+     - Macro placement, placement and clock tree synthesis have not been
+       run
+   * - The depth-8 crossbar queues map to 32-word register-file macros, 800
+       macros in the crossbar with three quarters of their words unused
+     - The smallest one-read one-write macro has 32 words. Flops would be
+       smaller and are the likely choice once the crossbar is placed.
+   * - Every macro-mapped RAM holds a copy of its last read data in flops
+     - The fake macros define no output between reads, and the RAM wrappers
+       promise held read data
+   * - Register arrays, such as the 16 lines of 1,024 bits in the L1
+       write-combining buffer, are synthesized as flops
+     - The flow reads the design with memory inference turned off, so only
+       the RAM wrappers produce macros
    * - L2 data array read bandwidth on a random mix of halves, pairs and
        single beats is 62.3 to 62.5 bytes a cycle
      - A pair waits one cycle when the read two cycles earlier used its
@@ -120,17 +138,18 @@ Weaknesses and Unmeasured Figures
    * - The L2 slice unit test takes over eight minutes to build on a loaded
        host
      - Unrolled loops over 128 trackers and 64 wait entries
-   * - The compressor misses 2.083 ns: worst slack -526 ps after a rough
-       placement and buffering (best measured -475 ps, on an earlier
-       revision)
-     - Two attempts were made (output buffers taking ``m_ready`` out of the
-       stall logic, and an earlier format select in the statistics tree).
-       The worst path is the shared stage-advance net. Splitting it into
-       registered per-stage enables is the next step.
-   * - The installed ``yosys-abc`` crashes in ``&nf``, ``stime``, ``buffer``,
-       ``upsize`` and ``amap`` with the ASAP7 libraries
-     - The codec scripts map with ``map -D 2083`` instead. The stock flow's
-       ABC script uses ``&nf``, so ``make synth`` may hit the same crash.
+   * - The compressor has not been timed since its stage-advance net (the
+       earlier worst path, -526 ps after a rough placement) was replaced by
+       per-stage valid bits and output credits
+     - Its ``make synth`` run did not finish in time. The change adds two
+       output buffers of 2,048 bits each.
+   * - The installed ``yosys-abc`` crashed before in ``&nf``, ``stime``,
+       ``buffer``, ``upsize`` and ``amap`` with the ASAP7 libraries
+     - The flow's stock speed script, which uses all of them but ``amap``,
+       ran to the end on the RAS unit and the tracker pool. On the crossbar
+       it was still running after 80 minutes, so the crossbar and the
+       compressor were also started with the stock area script
+       (``ABC_AREA=1``).
    * - A store-release or atomic with release holds the whole cluster's
        request stream until its release drain ends
      - Correct but slow under release-heavy traffic; fence releases do not

@@ -68,6 +68,37 @@ The decompressor figure is taken at the unit. The compressed-fill target
 itself (at most 12 cycles slower than a raw fill at the cluster port) needs
 the slice and the top level and has not been measured.
 
+## Synthesis
+
+`make synth` runs the stock OpenROAD flow on ASAP7 for each unit in
+`SYNTH_UNITS`, through synthesis and the first floorplan step, with the
+settings in `syn/config.mk` and the constraints in `syn/thb.sdc`. It then
+prints the summary of `syn/report.sh`. Slack is the worst setup slack at the
+slow corner (RVT SS, 0.63 V, 100 C) against the 2083 ps clock. It is taken
+before placement, so the clock is ideal and wires have no parasitics. Paths
+from `rst_n` are left out, because the reset net is buffered only at
+placement.
+
+The results are listed in the following table. Every figure was printed by
+`make synth` on a shared 8-core host under heavy load, which sets the run
+times.
+
+| Unit | Cells | Macros | Slack after synthesis | Slack after floorplan | Synthesis time | Floorplan time |
+|------|------:|-------:|----------------------:|----------------------:|---------------:|---------------:|
+| `thb_ras` | 45,131 | 0 | +787 ps | +787 ps | 24.7 min | 6.8 min |
+| `thb_l2_trk_pool` | 54,360 | 0 | +415 ps | +415 ps | 11.7 min | 2.0 min |
+
+The full `thb_top` has not been synthesized. It holds 2,360 RAM macros and
+far more cells than any unit, so each unit was run on its own instead. The
+crossbar and the compressor did not finish within the time available, with
+the speed ABC script still mapping the crossbar after 80 minutes, and the
+L2 slice and the L1 were stopped (the slice by the host's out-of-memory
+killer after 46 minutes at 3 GB, the L1 after 53 minutes in the first Yosys
+step). The tracker pool of the L2 slice was therefore synthesized alone, with
+`make synth SYNTH_UNITS=thb_l2_trk_pool THB_LISTS=rtl/l2_slice.f`. Its idle
+count register, which replaced a 128-input population count, has +743 ps of
+slack when the same netlist is timed to that register alone.
+
 ## Test command
 
 ```
