@@ -280,6 +280,23 @@
 `define THB_SURF_DIM_W        12
 
 // =============================================================================
+// Metadata cache boundary
+// =============================================================================
+
+`define THB_META_OP_W         2
+`define THB_META_OP_READ      2'd0
+`define THB_META_OP_WRITE     2'd1
+`define THB_META_OP_CLEAR     2'd2
+`define THB_META_TAG_W        7
+`define THB_META_NIBBLE_W     7
+`define THB_META_TRK_W        4
+`define THB_META_TRACKERS     16
+`define THB_META_MAINT_W      2
+`define THB_META_MAINT_FLUSH  2'd1
+`define THB_META_MAINT_INVAL  2'd2
+`define THB_META_LINE_LSB     6
+
+// =============================================================================
 // Maintenance commands (RAS unit to slices)
 // =============================================================================
 

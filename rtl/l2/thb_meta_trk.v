@@ -1,0 +1,338 @@
+// =============================================================================
+// thb_meta_trk.v
+// Metadata miss trackers, wait lists and line reads
+// =============================================================================
+
+`include "thb_defs.vh"
+
+module thb_meta_trk #(
+    parameter WAIT_ENTRIES = 32,
+    parameter PENDING      = 8
+) (
+    input  wire                                            clk,
+    input  wire                                            rst_n,
+    // Tracker view for the tag pipeline
+    output wire [                  `THB_META_TRACKERS-1:0] trk_active,
+    output wire [`THB_META_TRACKERS*(`THB_ADDR_W-6)-1:0] trk_line_flat,
+    output wire [              `THB_META_TRACKERS*2-1:0] trk_way_flat,
+    output wire [                  `THB_META_TRK_W:0]     trk_free_count,
+    output wire [               $clog2(WAIT_ENTRIES):0]  wait_free_count,
+    // Allocation and append from the decide stage
+    input  wire                                            alloc_valid,
+    input  wire [                    `THB_ADDR_W-7:0]     alloc_line,
+    input  wire [                                   1:0] alloc_way,
+    input  wire                                            append_valid,
+    input  wire [                  `THB_META_TRK_W-1:0]   append_trk,
+    input  wire [                   `THB_META_OP_W-1:0]   append_op,
+    input  wire [               `THB_META_NIBBLE_W-1:0]   append_nibble,
+    input  wire [                     `THB_ZCODE_W-1:0]   append_value,
+    input  wire [                  `THB_META_TAG_W-1:0]   append_tag,
+    // Sets held by the tag pipeline
+    input  wire                                            busy_a_valid,
+    input  wire [                                   5:0] busy_a_set,
+    input  wire                                            busy_b_valid,
+    input  wire [                                   5:0] busy_b_set,
+    // Replay of a wait-list head
+    output wire                                            replay_valid,
+    output wire [                  `THB_META_TRK_W-1:0]   replay_trk,
+    output wire [                   `THB_META_OP_W-1:0]   replay_op,
+    output wire [               `THB_META_NIBBLE_W-1:0]   replay_nibble,
+    output wire [                     `THB_ZCODE_W-1:0]   replay_value,
+    output wire [                  `THB_META_TAG_W-1:0]   replay_tag,
+    input  wire                                            replay_grant,
+    // Fill progress
+    input  wire                                            fill_accept,
+    input  wire [                  `THB_META_TRK_W-1:0]   fill_accept_trk,
+    input  wire                                            fill_grant,
+    input  wire [                  `THB_META_TRK_W-1:0]   fill_grant_trk,
+    // Write-backs still in flight
+    input  wire [                           PENDING-1:0] pend_valid,
+    input  wire [           PENDING*(`THB_ADDR_W-6)-1:0] pend_line_flat,
+    // Line reads
+    output wire                                            m_rd_valid,
+    input  wire                                            m_rd_ready,
+    output wire [                      `THB_ADDR_W-1:0]   m_rd_addr,
+    output wire [                  `THB_META_TRK_W-1:0]   m_rd_tag
+);
+
+  // ===========================================================================
+  // Fields and states
+  // ===========================================================================
+
+  localparam TRACKERS = `THB_META_TRACKERS;
+  localparam TRK_W = `THB_META_TRK_W;
+  localparam LINE_W = `THB_ADDR_W - 6;
+  localparam WAIT_W = $clog2(WAIT_ENTRIES);
+  localparam OP_W = `THB_META_OP_W;
+  localparam NIBBLE_W = `THB_META_NIBBLE_W;
+  localparam CODE_W = `THB_ZCODE_W;
+  localparam TAG_W = `THB_META_TAG_W;
+  localparam ENTRY_W = OP_W + NIBBLE_W + CODE_W + TAG_W;
+
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] S_FREE = 3'd0;
+  localparam [STATE_W-1:0] S_WAITWB = 3'd1;
+  localparam [STATE_W-1:0] S_RDQ = 3'd2;
+  localparam [STATE_W-1:0] S_READ = 3'd3;
+  localparam [STATE_W-1:0] S_FILLQ = 3'd4;
+  localparam [STATE_W-1:0] S_DRAIN = 3'd5;
+
+  localparam [TRK_W:0] ALL_TRACKERS = TRACKERS;
+  localparam [WAIT_W:0] ALL_ENTRIES = WAIT_ENTRIES;
+
+  // ===========================================================================
+  // Declarations
+  // ===========================================================================
+
+  integer                  index;
+
+  reg     [   STATE_W-1:0] state_reg       [0:TRACKERS-1];
+  reg     [    LINE_W-1:0] line_reg        [0:TRACKERS-1];
+  reg     [           1:0] way_reg         [0:TRACKERS-1];
+  reg     [    WAIT_W-1:0] head_reg        [0:TRACKERS-1];
+  reg     [    WAIT_W-1:0] tail_reg        [0:TRACKERS-1];
+  reg     [      WAIT_W:0] count_reg       [0:TRACKERS-1];
+  reg     [     TRK_W:0]   trk_free_reg;
+
+  reg     [   ENTRY_W-1:0] entry_reg       [0:WAIT_ENTRIES-1];
+  reg     [    WAIT_W-1:0] next_reg        [0:WAIT_ENTRIES-1];
+  reg     [WAIT_ENTRIES-1:0] wait_used_reg;
+  reg     [      WAIT_W:0] wait_free_reg;
+
+  reg                      rd_valid_reg;
+  reg     [     TRK_W-1:0] rd_trk_reg;
+
+  wire    [  TRACKERS-1:0] tracker_free;
+  wire    [     TRK_W-1:0] free_trk;
+  wire                     free_trk_found;
+  wire    [    WAIT_W-1:0] free_entry;
+  wire                     free_entry_found;
+  wire    [  TRACKERS-1:0] wb_busy;
+  wire    [  TRACKERS-1:0] read_wanted;
+  wire    [     TRK_W-1:0] read_trk;
+  wire                     read_found;
+  wire                     read_load;
+  wire    [  TRACKERS-1:0] replay_ready;
+  wire    [     TRK_W-1:0] replay_pick;
+  wire                     replay_found;
+  wire    [     TRK_W-1:0] append_target;
+  wire    [   ENTRY_W-1:0] append_entry;
+  wire    [   ENTRY_W-1:0] head_entry;
+  wire    [  TRACKERS-1:0] retire;
+
+  // ===========================================================================
+  // Free pools
+  // ===========================================================================
+
+  thb_prio_enc #(
+      .N(TRACKERS)
+  ) u_free_trk (
+      .in   (tracker_free),
+      .index(free_trk),
+      .found(free_trk_found)
+  );
+
+  thb_prio_enc #(
+      .N(WAIT_ENTRIES)
+  ) u_free_entry (
+      .in   (~wait_used_reg),
+      .index(free_entry),
+      .found(free_entry_found)
+  );
+
+  assign append_target = alloc_valid ? free_trk : append_trk;
+  assign append_entry = {append_op, append_nibble, append_value, append_tag};
+
+  // ===========================================================================
+  // Per-tracker conditions
+  // ===========================================================================
+
+  genvar trk;
+  genvar slot;
+  generate
+    for (trk = 0; trk < TRACKERS; trk = trk + 1) begin : gen_trk
+      wire [PENDING-1:0] pend_match;
+      wire [5:0] trk_set;
+
+      for (slot = 0; slot < PENDING; slot = slot + 1) begin : gen_slot
+        assign pend_match[slot] = pend_valid[slot] &&
+            (pend_line_flat[slot*LINE_W+:LINE_W] == line_reg[trk]);
+      end
+
+      assign trk_set = line_reg[trk][7:2];
+      assign tracker_free[trk] = (state_reg[trk] == S_FREE);
+      assign wb_busy[trk] = |pend_match;
+      assign read_wanted[trk] = (state_reg[trk] == S_RDQ);
+      assign replay_ready[trk] = (state_reg[trk] == S_DRAIN) &&
+          (count_reg[trk] != {(WAIT_W + 1) {1'b0}}) &&
+          !(busy_a_valid && (busy_a_set == trk_set)) &&
+          !(busy_b_valid && (busy_b_set == trk_set));
+      assign retire[trk] = (state_reg[trk] == S_DRAIN) &&
+          (count_reg[trk] == {(WAIT_W + 1) {1'b0}}) &&
+          !(append_valid && (append_target == trk));
+
+      assign trk_active[trk] = !tracker_free[trk];
+      assign trk_line_flat[trk*LINE_W+:LINE_W] = line_reg[trk];
+      assign trk_way_flat[trk*2+:2] = way_reg[trk];
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Replay pick
+  // ===========================================================================
+
+  thb_prio_enc #(
+      .N(TRACKERS)
+  ) u_replay (
+      .in   (replay_ready),
+      .index(replay_pick),
+      .found(replay_found)
+  );
+
+  assign head_entry = entry_reg[head_reg[replay_pick]];
+  assign replay_valid = replay_found;
+  assign replay_trk = replay_pick;
+  assign {replay_op, replay_nibble, replay_value, replay_tag} = head_entry;
+
+  // ===========================================================================
+  // Tracker state
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (index = 0; index < TRACKERS; index = index + 1) begin
+        state_reg[index] <= S_FREE;
+        line_reg[index]  <= {LINE_W{1'b0}};
+        way_reg[index]   <= 2'd0;
+        head_reg[index]  <= {WAIT_W{1'b0}};
+        tail_reg[index]  <= {WAIT_W{1'b0}};
+        count_reg[index] <= {(WAIT_W + 1) {1'b0}};
+      end
+    end else begin
+      for (index = 0; index < TRACKERS; index = index + 1) begin
+        case (state_reg[index])
+          S_WAITWB: begin
+            if (!wb_busy[index]) begin
+              state_reg[index] <= S_RDQ;
+            end
+          end
+          S_RDQ: begin
+            if (read_load && (read_trk == index[TRK_W-1:0])) begin
+              state_reg[index] <= S_READ;
+            end
+          end
+          S_READ: begin
+            if (fill_accept && (fill_accept_trk == index[TRK_W-1:0])) begin
+              state_reg[index] <= S_FILLQ;
+            end
+          end
+          S_FILLQ: begin
+            if (fill_grant && (fill_grant_trk == index[TRK_W-1:0])) begin
+              state_reg[index] <= S_DRAIN;
+            end
+          end
+          S_DRAIN: begin
+            if (retire[index]) begin
+              state_reg[index] <= S_FREE;
+            end
+          end
+          default: ;
+        endcase
+      end
+
+      // Allocation
+      if (alloc_valid) begin
+        state_reg[free_trk] <= S_WAITWB;
+        line_reg[free_trk]  <= alloc_line;
+        way_reg[free_trk]   <= alloc_way;
+      end
+
+      // Pop at the replay grant
+      if (replay_grant) begin
+        head_reg[replay_pick]  <= next_reg[head_reg[replay_pick]];
+        count_reg[replay_pick] <= count_reg[replay_pick] - 1'b1;
+      end
+
+      // Append at the tail; a pop and an append never meet on one tracker,
+      // because the pipeline holds back a replay whose set is in decide
+      if (append_valid) begin
+        if (alloc_valid || (count_reg[append_target] == {(WAIT_W + 1) {1'b0}})) begin
+          head_reg[append_target] <= free_entry;
+        end
+        tail_reg[append_target]  <= free_entry;
+        count_reg[append_target] <= (alloc_valid ? {(WAIT_W + 1) {1'b0}} : count_reg[append_target]) + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Wait pool
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wait_used_reg <= {WAIT_ENTRIES{1'b0}};
+      wait_free_reg <= ALL_ENTRIES;
+      trk_free_reg  <= ALL_TRACKERS;
+      for (index = 0; index < WAIT_ENTRIES; index = index + 1) begin
+        entry_reg[index] <= {ENTRY_W{1'b0}};
+        next_reg[index]  <= {WAIT_W{1'b0}};
+      end
+    end else begin
+      if (append_valid) begin
+        wait_used_reg[free_entry] <= 1'b1;
+        entry_reg[free_entry]     <= append_entry;
+        if (!alloc_valid && (count_reg[append_target] != {(WAIT_W + 1) {1'b0}})) begin
+          next_reg[tail_reg[append_target]] <= free_entry;
+        end
+      end
+      if (replay_grant) begin
+        wait_used_reg[head_reg[replay_pick]] <= 1'b0;
+      end
+      wait_free_reg <= wait_free_reg - {{WAIT_W{1'b0}}, append_valid} +
+          {{WAIT_W{1'b0}}, replay_grant};
+      trk_free_reg <= trk_free_reg - {{TRK_W{1'b0}}, alloc_valid} +
+          {{TRK_W{1'b0}}, |retire};
+    end
+  end
+
+  assign trk_free_count = trk_free_reg;
+  assign wait_free_count = wait_free_reg;
+
+  // ===========================================================================
+  // Line reads
+  // ===========================================================================
+
+  thb_prio_enc #(
+      .N(TRACKERS)
+  ) u_read (
+      .in   (read_wanted),
+      .index(read_trk),
+      .found(read_found)
+  );
+
+  assign read_load = read_found && (!rd_valid_reg || m_rd_ready);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_valid_reg <= 1'b0;
+      rd_trk_reg   <= {TRK_W{1'b0}};
+    end else begin
+      if (read_load) begin
+        rd_valid_reg <= 1'b1;
+        rd_trk_reg   <= read_trk;
+      end else if (m_rd_ready) begin
+        rd_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign m_rd_valid = rd_valid_reg;
+  assign m_rd_addr = {line_reg[rd_trk_reg], 6'd0};
+  assign m_rd_tag = rd_trk_reg;
+
+  // The pipeline admits an allocation or an append only while the pools have room
+  wire unused_ok;
+  assign unused_ok = &{1'b0, free_trk_found, free_entry_found};
+
+endmodule

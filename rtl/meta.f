@@ -1,0 +1,8 @@
++incdir+rtl
+-f rtl/common.f
+rtl/l2/thb_meta_surf.v
+rtl/l2/thb_meta_trk.v
+rtl/l2/thb_meta_wb.v
+rtl/l2/thb_meta_pipe.v
+rtl/l2/thb_meta_data.v
+rtl/l2/thb_meta.v
