@@ -87,78 +87,78 @@ module thb_meta #(
   // ===========================================================================
 
   // Trackers
-  wire [                   TRACKERS-1:0] trk_active;
-  wire [            TRACKERS*LINE_W-1:0] trk_line_flat;
-  wire [                 TRACKERS*2-1:0] trk_way_flat;
-  wire [                        TRK_W:0] trk_free_count;
-  wire [          $clog2(WAIT_ENTRIES):0] wait_free_count;
-  wire                                   alloc_valid;
-  wire [                     LINE_W-1:0] alloc_line;
-  wire [                            1:0] alloc_way;
-  wire                                   append_valid;
-  wire [                      TRK_W-1:0] append_trk;
-  wire [            `THB_META_OP_W-1:0]  append_op;
-  wire [        `THB_META_NIBBLE_W-1:0]  append_nibble;
-  wire [              `THB_ZCODE_W-1:0]  append_value;
-  wire [           `THB_META_TAG_W-1:0]  append_tag;
-  wire                                   busy_a_valid;
-  wire [                      SET_W-1:0] busy_a_set;
-  wire                                   busy_b_valid;
-  wire [                      SET_W-1:0] busy_b_set;
-  wire                                   replay_valid;
-  wire [                      TRK_W-1:0] replay_trk;
-  wire [            `THB_META_OP_W-1:0]  replay_op;
-  wire [        `THB_META_NIBBLE_W-1:0]  replay_nibble;
-  wire [              `THB_ZCODE_W-1:0]  replay_value;
-  wire [           `THB_META_TAG_W-1:0]  replay_tag;
-  wire                                   replay_grant;
-  wire                                   fill_grant;
-  wire [                      TRK_W-1:0] fill_grant_trk;
+  wire [          TRACKERS-1:0] trk_active;
+  wire [   TRACKERS*LINE_W-1:0] trk_line_flat;
+  wire [        TRACKERS*2-1:0] trk_way_flat;
+  wire [               TRK_W:0] trk_free_count;
+  wire [$clog2(WAIT_ENTRIES):0] wait_free_count;
+  wire                          alloc_valid;
+  wire [            LINE_W-1:0] alloc_line;
+  wire [                   1:0] alloc_way;
+  wire                          append_valid;
+  wire [             TRK_W-1:0] append_trk;
+  wire [    `THB_META_OP_W-1:0] append_op;
+  wire [`THB_META_NIBBLE_W-1:0] append_nibble;
+  wire [      `THB_ZCODE_W-1:0] append_value;
+  wire [   `THB_META_TAG_W-1:0] append_tag;
+  wire                          busy_a_valid;
+  wire [             SET_W-1:0] busy_a_set;
+  wire                          busy_b_valid;
+  wire [             SET_W-1:0] busy_b_set;
+  wire                          replay_valid;
+  wire [             TRK_W-1:0] replay_trk;
+  wire [    `THB_META_OP_W-1:0] replay_op;
+  wire [`THB_META_NIBBLE_W-1:0] replay_nibble;
+  wire [      `THB_ZCODE_W-1:0] replay_value;
+  wire [   `THB_META_TAG_W-1:0] replay_tag;
+  wire                          replay_grant;
+  wire                          fill_grant;
+  wire [             TRK_W-1:0] fill_grant_trk;
 
   // Fill buffer
-  wire                                   fill_valid;
-  wire [                      TRK_W-1:0] fill_trk;
-  wire                                   fill_accept;
-  wire                                   fill_release;
+  wire                          fill_valid;
+  wire [             TRK_W-1:0] fill_trk;
+  wire                          fill_accept;
+  wire                          fill_release;
 
   // Write-backs
-  wire                                   push_valid;
-  wire [                     LINE_W-1:0] push_line;
-  wire [               `THB_BEAT_W-1:0]  push_data;
-  wire [             `THB_POISON_W-1:0]  push_poison;
-  wire                                   push_maint;
-  wire [                            2:0] queue_free;
-  wire [                            3:0] pend_free;
-  wire [                    PENDING-1:0] pend_valid;
-  wire [             PENDING*LINE_W-1:0] pend_line_flat;
-  wire                                   maint_busy;
+  wire                          push_valid;
+  wire [            LINE_W-1:0] push_line;
+  wire [       `THB_BEAT_W-1:0] push_data;
+  wire [     `THB_POISON_W-1:0] push_poison;
+  wire                          push_maint;
+  wire [                   2:0] queue_free;
+  wire [                   3:0] pend_free;
+  wire [           PENDING-1:0] pend_valid;
+  wire [    PENDING*LINE_W-1:0] pend_line_flat;
+  wire                          maint_busy;
 
   // Data stage
-  wire                                   d_valid;
-  wire [           `THB_META_ACT_W-1:0]  d_action;
-  wire                                   d_evict;
-  wire                                   d_maint;
-  wire [           `THB_META_ROW_W-1:0]  d_row;
-  wire [                     LINE_W-1:0] d_line;
-  wire [                     LINE_W-1:0] d_victim_line;
-  wire [        `THB_META_NIBBLE_W-1:0]  d_nibble;
-  wire [              `THB_ZCODE_W-1:0]  d_value;
-  wire [           `THB_META_TAG_W-1:0]  d_req_tag;
-  wire [                            2:0] resp_free;
+  wire                          d_valid;
+  wire [   `THB_META_ACT_W-1:0] d_action;
+  wire                          d_evict;
+  wire                          d_maint;
+  wire [   `THB_META_ROW_W-1:0] d_row;
+  wire [            LINE_W-1:0] d_line;
+  wire [            LINE_W-1:0] d_victim_line;
+  wire [`THB_META_NIBBLE_W-1:0] d_nibble;
+  wire [      `THB_ZCODE_W-1:0] d_value;
+  wire [   `THB_META_TAG_W-1:0] d_req_tag;
+  wire [                   2:0] resp_free;
 
   // Events
-  wire                                   tag_evt_valid;
-  wire [                      EVT_W-1:0] tag_evt_data;
-  wire                                   data_evt_valid;
-  wire [                      EVT_W-1:0] data_evt_data;
-  wire                                   tag_head_valid;
-  wire [                      EVT_W-1:0] tag_head_data;
-  wire                                   data_head_valid;
-  wire [                      EVT_W-1:0] data_head_data;
-  wire [                            2:0] tag_evt_count;
-  wire [                            2:0] data_evt_count;
-  wire                                   tag_evt_ready;
-  wire                                   data_evt_ready;
+  wire                          tag_evt_valid;
+  wire [             EVT_W-1:0] tag_evt_data;
+  wire                          data_evt_valid;
+  wire [             EVT_W-1:0] data_evt_data;
+  wire                          tag_head_valid;
+  wire [             EVT_W-1:0] tag_head_data;
+  wire                          data_head_valid;
+  wire [             EVT_W-1:0] data_head_data;
+  wire [                   2:0] tag_evt_count;
+  wire [                   2:0] data_evt_count;
+  wire                          tag_evt_ready;
+  wire                          data_evt_ready;
 
   // ===========================================================================
   // Surface table and lookup
@@ -407,7 +407,7 @@ module thb_meta #(
   );
 
   assign m_evt_valid = data_head_valid || tag_head_valid;
-  assign m_evt_data = data_head_valid ? data_head_data : tag_head_data;
+  assign m_evt_data  = data_head_valid ? data_head_data : tag_head_data;
 
   wire unused_ok;
   assign unused_ok = &{1'b0, tag_evt_ready, data_evt_ready};

@@ -7,45 +7,45 @@
 `include "l2/thb_meta_fields.vh"
 
 module thb_meta_data (
-    input  wire                            clk,
-    input  wire                            rst_n,
+    input  wire                          clk,
+    input  wire                          rst_n,
     // Command from the decide stage
-    input  wire                            d_valid,
-    input  wire [     `THB_META_ACT_W-1:0] d_action,
-    input  wire                            d_evict,
-    input  wire                            d_maint,
-    input  wire [     `THB_META_ROW_W-1:0] d_row,
-    input  wire [    `THB_META_LINE_W-1:0] d_line,
-    input  wire [    `THB_META_LINE_W-1:0] d_victim_line,
-    input  wire [  `THB_META_NIBBLE_W-1:0] d_nibble,
-    input  wire [        `THB_ZCODE_W-1:0] d_value,
-    input  wire [     `THB_META_TAG_W-1:0] d_req_tag,
+    input  wire                          d_valid,
+    input  wire [   `THB_META_ACT_W-1:0] d_action,
+    input  wire                          d_evict,
+    input  wire                          d_maint,
+    input  wire [   `THB_META_ROW_W-1:0] d_row,
+    input  wire [  `THB_META_LINE_W-1:0] d_line,
+    input  wire [  `THB_META_LINE_W-1:0] d_victim_line,
+    input  wire [`THB_META_NIBBLE_W-1:0] d_nibble,
+    input  wire [      `THB_ZCODE_W-1:0] d_value,
+    input  wire [   `THB_META_TAG_W-1:0] d_req_tag,
     // Fill from memory
-    input  wire                            s_fill_valid,
-    output wire                            s_fill_ready,
-    input  wire [         `THB_BEAT_W-1:0] s_fill_data,
-    input  wire [     `THB_META_TRK_W-1:0] s_fill_tag,
-    input  wire                            s_fill_err,
-    input  wire [       `THB_POISON_W-1:0] s_fill_poison,
-    output wire                            fill_valid,
-    output wire [     `THB_META_TRK_W-1:0] fill_trk,
-    output wire                            fill_accept,
-    output wire                            fill_release,
+    input  wire                          s_fill_valid,
+    output wire                          s_fill_ready,
+    input  wire [       `THB_BEAT_W-1:0] s_fill_data,
+    input  wire [   `THB_META_TRK_W-1:0] s_fill_tag,
+    input  wire                          s_fill_err,
+    input  wire [     `THB_POISON_W-1:0] s_fill_poison,
+    output wire                          fill_valid,
+    output wire [   `THB_META_TRK_W-1:0] fill_trk,
+    output wire                          fill_accept,
+    output wire                          fill_release,
     // READ responses
-    output wire                            m_code_valid,
-    input  wire                            m_code_ready,
-    output wire [     `THB_META_TAG_W-1:0] m_code_tag,
-    output wire [        `THB_ZCODE_W-1:0] m_code_value,
-    output wire [                     2:0] resp_free,
+    output wire                          m_code_valid,
+    input  wire                          m_code_ready,
+    output wire [   `THB_META_TAG_W-1:0] m_code_tag,
+    output wire [      `THB_ZCODE_W-1:0] m_code_value,
+    output wire [                   2:0] resp_free,
     // Write-back lines
-    output wire                            push_valid,
-    output wire [    `THB_META_LINE_W-1:0] push_line,
-    output wire [         `THB_BEAT_W-1:0] push_data,
-    output wire [       `THB_POISON_W-1:0] push_poison,
-    output wire                            push_maint,
+    output wire                          push_valid,
+    output wire [  `THB_META_LINE_W-1:0] push_line,
+    output wire [       `THB_BEAT_W-1:0] push_data,
+    output wire [     `THB_POISON_W-1:0] push_poison,
+    output wire                          push_maint,
     // Data error events
-    output wire                            data_evt_valid,
-    output wire [          `THB_EVT_W-1:0] data_evt_data
+    output wire                          data_evt_valid,
+    output wire [        `THB_EVT_W-1:0] data_evt_data
 );
 
   // ===========================================================================
@@ -75,57 +75,57 @@ module thb_meta_data (
   // Declarations
   // ===========================================================================
 
-  integer                 index;
+  integer                index;
 
   // Fill buffer
-  reg                     fill_valid_reg;
-  reg     [    TRK_W-1:0] fill_trk_reg;
-  reg     [   BEAT_W-1:0] fill_data_reg;
-  reg     [    WORDS-1:0] fill_poison_reg;
-  reg                     fill_err_reg;
+  reg                    fill_valid_reg;
+  reg     [   TRK_W-1:0] fill_trk_reg;
+  reg     [  BEAT_W-1:0] fill_data_reg;
+  reg     [   WORDS-1:0] fill_poison_reg;
+  reg                    fill_err_reg;
 
   // E stage
-  reg                     e_valid_reg;
-  reg     [    ACT_W-1:0] e_action_reg;
-  reg                     e_evict_reg;
-  reg                     e_maint_reg;
-  reg     [    ROW_W-1:0] e_row_reg;
-  reg     [   LINE_W-1:0] e_line_reg;
-  reg     [   LINE_W-1:0] e_victim_reg;
-  reg     [ NIBBLE_W-1:0] e_nibble_reg;
-  reg     [   CODE_W-1:0] e_value_reg;
-  reg     [    TAG_W-1:0] e_req_tag_reg;
+  reg                    e_valid_reg;
+  reg     [   ACT_W-1:0] e_action_reg;
+  reg                    e_evict_reg;
+  reg                    e_maint_reg;
+  reg     [   ROW_W-1:0] e_row_reg;
+  reg     [  LINE_W-1:0] e_line_reg;
+  reg     [  LINE_W-1:0] e_victim_reg;
+  reg     [NIBBLE_W-1:0] e_nibble_reg;
+  reg     [  CODE_W-1:0] e_value_reg;
+  reg     [   TAG_W-1:0] e_req_tag_reg;
 
-  wire                    rd_en;
-  wire    [  CODED_W-1:0] rd_word         [0:WORDS-1];
-  wire    [   WORD_W-1:0] word            [0:WORDS-1];
-  wire    [  CHECK_W-1:0] syndrome        [0:WORDS-1];
-  wire    [    WORDS-1:0] single;
-  wire    [    WORDS-1:0] double;
-  wire    [    WORDS-1:0] wr_en;
-  wire    [   BEAT_W-1:0] evict_data;
+  wire                   rd_en;
+  wire    [ CODED_W-1:0] rd_word         [0:WORDS-1];
+  wire    [  WORD_W-1:0] word            [0:WORDS-1];
+  wire    [ CHECK_W-1:0] syndrome        [0:WORDS-1];
+  wire    [   WORDS-1:0] single;
+  wire    [   WORDS-1:0] double;
+  wire    [   WORDS-1:0] wr_en;
+  wire    [  BEAT_W-1:0] evict_data;
 
-  wire    [          2:0] word_index;
-  wire    [          3:0] nibble_index;
-  wire    [   WORD_W-1:0] sel_word;
-  wire    [   WORD_W-1:0] new_word;
-  wire    [   CODE_W-1:0] read_value;
-  wire                    sel_error;
-  wire                    access;
-  wire    [    WORDS-1:0] check_mask;
-  wire    [    WORDS-1:0] err_words;
-  reg     [  CHECK_W-1:0] evt_syndrome;
+  wire    [         2:0] word_index;
+  wire    [         3:0] nibble_index;
+  wire    [  WORD_W-1:0] sel_word;
+  wire    [  WORD_W-1:0] new_word;
+  wire    [  CODE_W-1:0] read_value;
+  wire                   sel_error;
+  wire                   access;
+  wire    [   WORDS-1:0] check_mask;
+  wire    [   WORDS-1:0] err_words;
+  reg     [ CHECK_W-1:0] evt_syndrome;
 
-  wire                    resp_push;
-  wire                    resp_ready;
-  wire    [          2:0] resp_count;
+  wire                   resp_push;
+  wire                   resp_ready;
+  wire    [         2:0] resp_count;
 
   // ===========================================================================
   // Fill buffer
   // ===========================================================================
 
   assign s_fill_ready = !fill_valid_reg;
-  assign fill_accept = s_fill_valid && !fill_valid_reg;
+  assign fill_accept  = s_fill_valid && !fill_valid_reg;
   assign fill_release = e_valid_reg && (e_action_reg == `THB_META_ACT_FILL);
 
   always @(posedge clk) begin
@@ -214,7 +214,7 @@ module thb_meta_data (
   genvar index_word;
   generate
     for (index_word = 0; index_word < WORDS; index_word = index_word + 1) begin : gen_word
-      wire [WORD_W-1:0] wr_word;
+      wire [ WORD_W-1:0] wr_word;
       wire [CHECK_W-1:0] wr_check;
       wire               line_write;
       wire               word_write;
@@ -290,18 +290,17 @@ module thb_meta_data (
       .count  (resp_count)
   );
 
-  assign resp_free = 3'd4 - resp_count;
+  assign resp_free   = 3'd4 - resp_count;
 
-  assign push_valid = e_valid_reg && e_evict_reg;
-  assign push_line = e_victim_reg;
-  assign push_data = evict_data;
+  assign push_valid  = e_valid_reg && e_evict_reg;
+  assign push_line   = e_victim_reg;
+  assign push_data   = evict_data;
   assign push_poison = double;
-  assign push_maint = e_maint_reg;
+  assign push_maint  = e_maint_reg;
 
   // An eviction checks the whole line, an access only its own word
-  assign check_mask = e_evict_reg ? {WORDS{1'b1}} :
-      access ? (8'd1 << word_index) : {WORDS{1'b0}};
-  assign err_words = (single | double) & check_mask;
+  assign check_mask  = e_evict_reg ? {WORDS{1'b1}} : access ? (8'd1 << word_index) : {WORDS{1'b0}};
+  assign err_words   = (single | double) & check_mask;
 
   always @(*) begin
     evt_syndrome = {CHECK_W{1'b0}};
@@ -313,8 +312,13 @@ module thb_meta_data (
   end
 
   assign data_evt_valid = e_valid_reg && (err_words != {WORDS{1'b0}});
-  assign data_evt_data = {evt_syndrome, e_evict_reg ? e_victim_reg : e_line_reg, 6'd0,
-                          `THB_EVT_META_DATA, ((double & check_mask) != {WORDS{1'b0}})};
+  assign data_evt_data = {
+    evt_syndrome,
+    e_evict_reg ? e_victim_reg : e_line_reg,
+    6'd0,
+    `THB_EVT_META_DATA,
+    ((double & check_mask) != {WORDS{1'b0}})
+  };
 
   wire unused_ok;
   assign unused_ok = &{1'b0, resp_ready};

@@ -7,75 +7,75 @@
 `include "l2/thb_meta_fields.vh"
 
 module thb_meta_pipe (
-    input  wire                                          clk,
-    input  wire                                          rst_n,
+    input  wire                                           clk,
+    input  wire                                           rst_n,
     // Code operations
-    input  wire                                          s_code_valid,
-    output wire                                          s_code_ready,
-    input  wire [                   `THB_META_OP_W-1:0]  s_code_op,
-    input  wire [                      `THB_ADDR_W-1:0]  s_code_line,
-    input  wire [               `THB_META_NIBBLE_W-1:0]  s_code_nibble,
-    input  wire [                     `THB_ZCODE_W-1:0]  s_code_value,
-    input  wire [                  `THB_META_TAG_W-1:0]  s_code_tag,
+    input  wire                                           s_code_valid,
+    output wire                                           s_code_ready,
+    input  wire [                     `THB_META_OP_W-1:0] s_code_op,
+    input  wire [                        `THB_ADDR_W-1:0] s_code_line,
+    input  wire [                 `THB_META_NIBBLE_W-1:0] s_code_nibble,
+    input  wire [                       `THB_ZCODE_W-1:0] s_code_value,
+    input  wire [                    `THB_META_TAG_W-1:0] s_code_tag,
     // Maintenance
-    input  wire                                          s_maint_valid,
-    output wire                                          s_maint_ready,
-    input  wire [                 `THB_META_MAINT_W-1:0] s_maint_op,
-    output wire                                          m_maint_done,
-    output wire                                          init_done,
+    input  wire                                           s_maint_valid,
+    output wire                                           s_maint_ready,
+    input  wire [                  `THB_META_MAINT_W-1:0] s_maint_op,
+    output wire                                           m_maint_done,
+    output wire                                           init_done,
     // Trackers
-    input  wire [                  `THB_META_TRACKERS-1:0] trk_active,
-    input  wire [`THB_META_TRACKERS*`THB_META_LINE_W-1:0]  trk_line_flat,
-    input  wire [              `THB_META_TRACKERS*2-1:0]  trk_way_flat,
-    input  wire [                   `THB_META_TRK_W:0]    trk_free_count,
-    input  wire [              $clog2(`THB_META_WAIT):0]  wait_free_count,
-    output wire                                          alloc_valid,
-    output wire [                  `THB_META_LINE_W-1:0] alloc_line,
-    output wire [                                   1:0] alloc_way,
-    output wire                                          append_valid,
-    output wire [                  `THB_META_TRK_W-1:0]  append_trk,
-    output wire [                   `THB_META_OP_W-1:0]  append_op,
-    output wire [               `THB_META_NIBBLE_W-1:0]  append_nibble,
-    output wire [                     `THB_ZCODE_W-1:0]  append_value,
-    output wire [                  `THB_META_TAG_W-1:0]  append_tag,
-    output wire                                          busy_a_valid,
-    output wire [                   `THB_META_SET_W-1:0] busy_a_set,
-    output wire                                          busy_b_valid,
-    output wire [                   `THB_META_SET_W-1:0] busy_b_set,
-    input  wire                                          replay_valid,
-    input  wire [                  `THB_META_TRK_W-1:0]  replay_trk,
-    input  wire [                   `THB_META_OP_W-1:0]  replay_op,
-    input  wire [               `THB_META_NIBBLE_W-1:0]  replay_nibble,
-    input  wire [                     `THB_ZCODE_W-1:0]  replay_value,
-    input  wire [                  `THB_META_TAG_W-1:0]  replay_tag,
-    output wire                                          replay_grant,
-    output wire                                          fill_grant,
-    output wire [                  `THB_META_TRK_W-1:0]  fill_grant_trk,
+    input  wire [                 `THB_META_TRACKERS-1:0] trk_active,
+    input  wire [`THB_META_TRACKERS*`THB_META_LINE_W-1:0] trk_line_flat,
+    input  wire [               `THB_META_TRACKERS*2-1:0] trk_way_flat,
+    input  wire [                      `THB_META_TRK_W:0] trk_free_count,
+    input  wire [               $clog2(`THB_META_WAIT):0] wait_free_count,
+    output wire                                           alloc_valid,
+    output wire [                   `THB_META_LINE_W-1:0] alloc_line,
+    output wire [                                    1:0] alloc_way,
+    output wire                                           append_valid,
+    output wire [                    `THB_META_TRK_W-1:0] append_trk,
+    output wire [                     `THB_META_OP_W-1:0] append_op,
+    output wire [                 `THB_META_NIBBLE_W-1:0] append_nibble,
+    output wire [                       `THB_ZCODE_W-1:0] append_value,
+    output wire [                    `THB_META_TAG_W-1:0] append_tag,
+    output wire                                           busy_a_valid,
+    output wire [                    `THB_META_SET_W-1:0] busy_a_set,
+    output wire                                           busy_b_valid,
+    output wire [                    `THB_META_SET_W-1:0] busy_b_set,
+    input  wire                                           replay_valid,
+    input  wire [                    `THB_META_TRK_W-1:0] replay_trk,
+    input  wire [                     `THB_META_OP_W-1:0] replay_op,
+    input  wire [                 `THB_META_NIBBLE_W-1:0] replay_nibble,
+    input  wire [                       `THB_ZCODE_W-1:0] replay_value,
+    input  wire [                    `THB_META_TAG_W-1:0] replay_tag,
+    output wire                                           replay_grant,
+    output wire                                           fill_grant,
+    output wire [                    `THB_META_TRK_W-1:0] fill_grant_trk,
     // Fill buffer
-    input  wire                                          fill_valid,
-    input  wire [                  `THB_META_TRK_W-1:0]  fill_trk,
-    input  wire                                          fill_release,
+    input  wire                                           fill_valid,
+    input  wire [                    `THB_META_TRK_W-1:0] fill_trk,
+    input  wire                                           fill_release,
     // Room behind the pipeline
-    input  wire [                                   2:0] resp_free,
-    input  wire [                                   2:0] queue_free,
-    input  wire [                                   3:0] pend_free,
-    input  wire [                                   2:0] tag_evt_free,
-    input  wire [                                   2:0] data_evt_free,
-    input  wire                                          maint_busy,
+    input  wire [                                    2:0] resp_free,
+    input  wire [                                    2:0] queue_free,
+    input  wire [                                    3:0] pend_free,
+    input  wire [                                    2:0] tag_evt_free,
+    input  wire [                                    2:0] data_evt_free,
+    input  wire                                           maint_busy,
     // Data stage command
-    output wire                                          d_valid,
-    output wire [                   `THB_META_ACT_W-1:0] d_action,
-    output wire                                          d_evict,
-    output wire                                          d_maint,
-    output wire [                   `THB_META_ROW_W-1:0] d_row,
-    output wire [                  `THB_META_LINE_W-1:0] d_line,
-    output wire [                  `THB_META_LINE_W-1:0] d_victim_line,
-    output wire [               `THB_META_NIBBLE_W-1:0]  d_nibble,
-    output wire [                     `THB_ZCODE_W-1:0]  d_value,
-    output wire [                  `THB_META_TAG_W-1:0]  d_req_tag,
+    output wire                                           d_valid,
+    output wire [                    `THB_META_ACT_W-1:0] d_action,
+    output wire                                           d_evict,
+    output wire                                           d_maint,
+    output wire [                    `THB_META_ROW_W-1:0] d_row,
+    output wire [                   `THB_META_LINE_W-1:0] d_line,
+    output wire [                   `THB_META_LINE_W-1:0] d_victim_line,
+    output wire [                 `THB_META_NIBBLE_W-1:0] d_nibble,
+    output wire [                       `THB_ZCODE_W-1:0] d_value,
+    output wire [                    `THB_META_TAG_W-1:0] d_req_tag,
     // Tag error events
-    output wire                                          tag_evt_valid,
-    output wire [                       `THB_EVT_W-1:0]  tag_evt_data
+    output wire                                           tag_evt_valid,
+    output wire [                         `THB_EVT_W-1:0] tag_evt_data
 );
 
   // ===========================================================================
@@ -100,6 +100,7 @@ module thb_meta_pipe (
   localparam ACT_W = `THB_META_ACT_W;
   localparam MAINT_W = `THB_META_MAINT_W;
   localparam WALK_W = SET_W + 2;
+  localparam WAIT_W = $clog2(`THB_META_WAIT);
 
   localparam MSTATE_W = 2;
   localparam [MSTATE_W-1:0] M_IDLE = 2'd0;
@@ -115,122 +116,127 @@ module thb_meta_pipe (
   // Declarations
   // ===========================================================================
 
-  integer                 index;
+  integer                  index;
 
   // Init and maintenance
-  reg                     init_done_reg;
-  reg     [    SET_W-1:0] init_set_reg;
-  reg     [ MSTATE_W-1:0] maint_state_reg;
-  reg     [  MAINT_W-1:0] maint_op_reg;
-  reg     [   WALK_W-1:0] walk_reg;
-  reg                     maint_done_reg;
+  reg                      init_done_reg;
+  reg     [     SET_W-1:0] init_set_reg;
+  reg     [  MSTATE_W-1:0] maint_state_reg;
+  reg     [   MAINT_W-1:0] maint_op_reg;
+  reg     [    WALK_W-1:0] walk_reg;
+  reg                      maint_done_reg;
 
-  // Hold of a miss with no free way
-  reg                     hold_valid_reg;
-  reg     [     OP_W-1:0] hold_op_reg;
-  reg     [   LINE_W-1:0] hold_line_reg;
-  reg     [ NIBBLE_W-1:0] hold_nibble_reg;
-  reg     [   CODE_W-1:0] hold_value_reg;
-  reg     [    TAG_W-1:0] hold_tag_reg;
+  // Hold slots for misses with no free way
+  reg     [           1:0] hold_valid_reg;
+  reg     [      OP_W-1:0] hold_op_reg     [     0:1];
+  reg     [    LINE_W-1:0] hold_line_reg   [     0:1];
+  reg     [  NIBBLE_W-1:0] hold_nibble_reg [     0:1];
+  reg     [    CODE_W-1:0] hold_value_reg  [     0:1];
+  reg     [     TAG_W-1:0] hold_tag_reg    [     0:1];
+  reg                      t_from_hold_reg;
+  reg                      t_hold_slot_reg;
 
   // T stage
-  reg                     t_valid_reg;
-  reg     [   KIND_W-1:0] t_kind_reg;
-  reg     [     OP_W-1:0] t_op_reg;
-  reg     [   LINE_W-1:0] t_line_reg;
-  reg     [ NIBBLE_W-1:0] t_nibble_reg;
-  reg     [   CODE_W-1:0] t_value_reg;
-  reg     [    TAG_W-1:0] t_req_tag_reg;
-  reg     [    TRK_W-1:0] t_trk_reg;
-  reg     [          1:0] t_way_reg;
+  reg                      t_valid_reg;
+  reg     [    KIND_W-1:0] t_kind_reg;
+  reg     [      OP_W-1:0] t_op_reg;
+  reg     [    LINE_W-1:0] t_line_reg;
+  reg     [  NIBBLE_W-1:0] t_nibble_reg;
+  reg     [    CODE_W-1:0] t_value_reg;
+  reg     [     TAG_W-1:0] t_req_tag_reg;
+  reg     [     TRK_W-1:0] t_trk_reg;
+  reg     [           1:0] t_way_reg;
 
   // D stage
-  reg                     d_valid_reg;
-  reg     [    ACT_W-1:0] d_action_reg;
-  reg                     d_evict_reg;
-  reg                     d_maint_reg;
-  reg     [    SET_W-1:0] d_set_reg;
-  reg     [          1:0] d_way_reg;
-  reg     [   LINE_W-1:0] d_line_reg;
-  reg     [   LINE_W-1:0] d_victim_reg;
-  reg     [ NIBBLE_W-1:0] d_nibble_reg;
-  reg     [   CODE_W-1:0] d_value_reg;
-  reg     [    TAG_W-1:0] d_req_tag_reg;
-  reg     [     WAYS-1:0] d_tag_we_reg;
-  reg     [     TE_W-1:0] d_entry_reg     [0:WAYS-1];
-  reg                     d_evt_valid_reg;
+  reg                      d_valid_reg;
+  reg     [     ACT_W-1:0] d_action_reg;
+  reg                      d_evict_reg;
+  reg                      d_maint_reg;
+  reg     [     SET_W-1:0] d_set_reg;
+  reg     [           1:0] d_way_reg;
+  reg     [    LINE_W-1:0] d_line_reg;
+  reg     [    LINE_W-1:0] d_victim_reg;
+  reg     [  NIBBLE_W-1:0] d_nibble_reg;
+  reg     [    CODE_W-1:0] d_value_reg;
+  reg     [     TAG_W-1:0] d_req_tag_reg;
+  reg     [      WAYS-1:0] d_tag_we_reg;
+  reg     [      TE_W-1:0] d_entry_reg     [0:WAYS-1];
+  reg                      d_evt_valid_reg;
   reg     [`THB_EVT_W-1:0] d_evt_data_reg;
 
   // E stage occupancy
-  reg                     e_valid_reg;
-  reg                     e_maint_reg;
+  reg                      e_valid_reg;
+  reg                      e_maint_reg;
 
   // Pseudo-LRU, node 0 picks the pair, nodes 1 and 2 the way
-  reg     [          2:0] lru_reg         [0:SETS-1];
+  reg     [           2:0] lru_reg         [0:SETS-1];
 
   // Arbitration
-  wire    [    SET_W-1:0] fill_set;
-  wire    [    SET_W-1:0] new_set;
-  wire    [    SET_W-1:0] walk_set;
-  wire    [          1:0] inflight;
-  wire                    room;
-  wire                    code_room;
-  wire                    t_code;
-  wire                    fill_ok;
-  wire                    hold_ok;
-  wire                    walk_ok;
-  wire                    new_ok;
-  wire                    grant_fill;
-  wire                    grant_replay;
-  wire                    grant_hold;
-  wire                    grant_walk;
-  wire                    grant_new;
-  wire                    grant;
-  reg     [   KIND_W-1:0] a_kind;
-  reg     [     OP_W-1:0] a_op;
-  reg     [   LINE_W-1:0] a_line;
-  reg     [ NIBBLE_W-1:0] a_nibble;
-  reg     [   CODE_W-1:0] a_value;
-  reg     [    TAG_W-1:0] a_req_tag;
-  reg     [    TRK_W-1:0] a_trk;
-  reg     [          1:0] a_way;
-  reg                     fill_issued_reg;
+  wire    [     SET_W-1:0] fill_set;
+  wire    [     SET_W-1:0] new_set;
+  wire    [     SET_W-1:0] walk_set;
+  wire    [           1:0] inflight;
+  wire                     room;
+  wire                     code_room;
+  wire                     t_code;
+  wire                     fill_ok;
+  wire    [           1:0] hold_slot_ok;
+  wire                     hold_ok;
+  wire                     hold_pick;
+  wire                     hold_free_slot;
+  wire                     walk_ok;
+  wire                     new_ok;
+  wire                     grant_fill;
+  wire                     grant_replay;
+  wire                     grant_hold;
+  wire                     grant_walk;
+  wire                     grant_new;
+  wire                     grant;
+  reg     [    KIND_W-1:0] a_kind;
+  reg     [      OP_W-1:0] a_op;
+  reg     [    LINE_W-1:0] a_line;
+  reg     [  NIBBLE_W-1:0] a_nibble;
+  reg     [    CODE_W-1:0] a_value;
+  reg     [     TAG_W-1:0] a_req_tag;
+  reg     [     TRK_W-1:0] a_trk;
+  reg     [           1:0] a_way;
+  reg                      fill_issued_reg;
 
   // Tag check
-  wire    [ CODED_W-1:0]  tag_rd_data     [0:WAYS-1];
-  wire    [  CODED_W-1:0] tag_wr_data     [0:WAYS-1];
-  wire    [     TE_W-1:0] entry           [0:WAYS-1];
-  wire    [  CHECK_W-1:0] syndrome        [0:WAYS-1];
-  wire    [     WAYS-1:0] single;
-  wire    [     WAYS-1:0] double;
-  wire    [     WAYS-1:0] usable;
-  wire    [     WAYS-1:0] dirty;
-  wire    [     WAYS-1:0] hit;
-  reg     [     WAYS-1:0] pending;
-  reg                     cam_hit;
-  reg     [    TRK_W-1:0] cam_trk;
-  wire    [    SET_W-1:0] t_set;
-  wire    [ TE_TAG_W-1:0] t_tag;
-  wire    [          2:0] t_lru;
-  wire    [          1:0] lru_way;
-  wire    [          1:0] hit_way;
-  reg     [          1:0] victim_way;
-  reg                     victim_found;
+  wire    [   CODED_W-1:0] tag_rd_data     [0:WAYS-1];
+  wire    [   CODED_W-1:0] tag_wr_data     [0:WAYS-1];
+  wire    [      TE_W-1:0] entry           [0:WAYS-1];
+  wire    [   CHECK_W-1:0] syndrome        [0:WAYS-1];
+  wire    [      WAYS-1:0] single;
+  wire    [      WAYS-1:0] double;
+  wire    [      WAYS-1:0] usable;
+  wire    [      WAYS-1:0] dirty;
+  wire    [      WAYS-1:0] hit;
+  reg     [      WAYS-1:0] pending;
+  reg                      cam_hit;
+  reg     [     TRK_W-1:0] cam_trk;
+  wire    [     SET_W-1:0] t_set;
+  wire    [  TE_TAG_W-1:0] t_tag;
+  wire    [           2:0] t_lru;
+  wire    [           1:0] lru_way;
+  wire    [           1:0] hit_way;
+  reg     [           1:0] victim_way;
+  reg                      victim_found;
 
   // Decide
-  reg     [    ACT_W-1:0] action;
-  reg     [          1:0] way_sel;
-  reg                     evict;
-  reg                     own_we;
-  reg     [     TE_W-1:0] own_entry;
-  reg                     alloc;
-  reg                     append;
-  reg                     hold;
-  reg                     touch;
-  reg     [     WAYS-1:0] tag_we;
-  reg     [     TE_W-1:0] tag_entry       [0:WAYS-1];
-  reg                     evt_valid;
-  reg     [  CHECK_W-1:0] evt_syndrome;
+  reg     [     ACT_W-1:0] action;
+  reg     [           1:0] way_sel;
+  reg                      evict;
+  reg                      own_we;
+  reg     [      TE_W-1:0] own_entry;
+  reg                      alloc;
+  reg                      append;
+  reg                      hold;
+  reg                      touch;
+  reg     [      WAYS-1:0] tag_we;
+  reg     [      TE_W-1:0] tag_entry       [0:WAYS-1];
+  reg                      evt_valid;
+  reg     [   CHECK_W-1:0] evt_syndrome;
 
   // ===========================================================================
   // Arbitration
@@ -251,17 +257,19 @@ module thb_meta_pipe (
 
   assign t_code = t_valid_reg && (t_kind_reg == `THB_META_KIND_CODE);
   assign code_room = (trk_free_count > {{TRK_W{1'b0}}, t_code}) &&
-      (wait_free_count > {{($clog2(`THB_META_WAIT)) {1'b0}}, t_code});
+      (wait_free_count > {{WAIT_W{1'b0}}, t_code});
 
   function automatic set_free(input [SET_W-1:0] set);
-    set_free = !(t_valid_reg && (t_line_reg[7:2] == set)) &&
-        !(d_valid_reg && (d_set_reg == set));
+    set_free = !(t_valid_reg && (t_line_reg[7:2] == set)) && !(d_valid_reg && (d_set_reg == set));
   endfunction
 
   assign fill_ok = fill_valid && !fill_issued_reg && set_free(fill_set);
-  assign hold_ok = hold_valid_reg && code_room && set_free(hold_line_reg[7:2]);
+  assign hold_slot_ok[0] = hold_valid_reg[0] && code_room && set_free(hold_line_reg[0][7:2]);
+  assign hold_slot_ok[1] = hold_valid_reg[1] && code_room && set_free(hold_line_reg[1][7:2]);
+  assign hold_ok = |hold_slot_ok;
+  assign hold_pick = !hold_slot_ok[0];
   assign walk_ok = (maint_state_reg == M_WALK) && set_free(walk_set);
-  assign new_ok = s_code_valid && !hold_valid_reg && code_room && set_free(new_set);
+  assign new_ok = s_code_valid && (hold_valid_reg == 2'b00) && code_room && set_free(new_set);
 
   assign grant_fill = init_done_reg && room && fill_ok;
   assign grant_replay = init_done_reg && room && !fill_ok && replay_valid;
@@ -299,11 +307,11 @@ module thb_meta_pipe (
       a_value   = replay_value;
       a_req_tag = replay_tag;
     end else if (hold_ok) begin
-      a_op      = hold_op_reg;
-      a_line    = hold_line_reg;
-      a_nibble  = hold_nibble_reg;
-      a_value   = hold_value_reg;
-      a_req_tag = hold_tag_reg;
+      a_op      = hold_op_reg[hold_pick];
+      a_line    = hold_line_reg[hold_pick];
+      a_nibble  = hold_nibble_reg[hold_pick];
+      a_value   = hold_value_reg[hold_pick];
+      a_req_tag = hold_tag_reg[hold_pick];
     end else if (walk_ok) begin
       a_kind = `THB_META_KIND_MAINT;
       a_op   = maint_op_reg;
@@ -382,9 +390,9 @@ module thb_meta_pipe (
   // Tag check
   // ===========================================================================
 
-  assign t_set = t_line_reg[7:2];
-  assign t_tag = {t_line_reg[LINE_W-1:8], t_line_reg[1:0]};
-  assign t_lru = lru_reg[t_set];
+  assign t_set   = t_line_reg[7:2];
+  assign t_tag   = {t_line_reg[LINE_W-1:8], t_line_reg[1:0]};
+  assign t_lru   = lru_reg[t_set];
   assign lru_way = t_lru[0] ? {1'b1, t_lru[2]} : {1'b0, t_lru[1]};
   assign hit_way = hit[1] ? 2'd1 : hit[2] ? 2'd2 : hit[3] ? 2'd3 : 2'd0;
 
@@ -572,19 +580,28 @@ module thb_meta_pipe (
       d_tag_we_reg    <= t_valid_reg ? tag_we : {WAYS{1'b0}};
       d_evt_valid_reg <= t_valid_reg && evt_valid;
       if (t_valid_reg) begin
-        d_action_reg   <= action;
-        d_evict_reg    <= evict;
-        d_maint_reg    <= (t_kind_reg == `THB_META_KIND_MAINT);
-        d_set_reg      <= t_set;
-        d_way_reg      <= way_sel;
-        d_line_reg     <= t_line_reg;
-        d_victim_reg   <= {entry[way_sel][`THB_MTE_TAG_MSB:`THB_MTE_TAG_LSB+2], t_set,
-                           entry[way_sel][`THB_MTE_TAG_LSB+1:`THB_MTE_TAG_LSB]};
-        d_nibble_reg   <= t_nibble_reg;
-        d_value_reg    <= t_value_reg;
-        d_req_tag_reg  <= t_req_tag_reg;
-        d_evt_data_reg <= {{(`THB_EVT_SYN_MSB - `THB_EVT_SYN_LSB + 1 - CHECK_W) {1'b0}}, evt_syndrome,
-                           t_line_reg, 6'd0, `THB_EVT_META_TAG, (double != {WAYS{1'b0}})};
+        d_action_reg <= action;
+        d_evict_reg <= evict;
+        d_maint_reg <= (t_kind_reg == `THB_META_KIND_MAINT);
+        d_set_reg <= t_set;
+        d_way_reg <= way_sel;
+        d_line_reg <= t_line_reg;
+        d_victim_reg <= {
+          entry[way_sel][`THB_MTE_TAG_MSB:`THB_MTE_TAG_LSB+2],
+          t_set,
+          entry[way_sel][`THB_MTE_TAG_LSB+1:`THB_MTE_TAG_LSB]
+        };
+        d_nibble_reg <= t_nibble_reg;
+        d_value_reg <= t_value_reg;
+        d_req_tag_reg <= t_req_tag_reg;
+        d_evt_data_reg <= {
+          {(`THB_EVT_SYN_MSB - `THB_EVT_SYN_LSB + 1 - CHECK_W) {1'b0}},
+          evt_syndrome,
+          t_line_reg,
+          6'd0,
+          `THB_EVT_META_TAG,
+          (double != {WAYS{1'b0}})
+        };
         for (index = 0; index < WAYS; index = index + 1) begin
           d_entry_reg[index] <= tag_entry[index];
         end
@@ -595,25 +612,39 @@ module thb_meta_pipe (
     end
   end
 
-  // Hold
+  // Hold slots. New operations stop once a slot is taken, but the one
+  // accepted while the first miss was deciding can still hold, so two slots
+  // are needed. A held operation keeps its slot until it decides otherwise.
+  assign hold_free_slot = hold_valid_reg[0];
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      hold_valid_reg  <= 1'b0;
-      hold_op_reg     <= {OP_W{1'b0}};
-      hold_line_reg   <= {LINE_W{1'b0}};
-      hold_nibble_reg <= {NIBBLE_W{1'b0}};
-      hold_value_reg  <= {CODE_W{1'b0}};
-      hold_tag_reg    <= {TAG_W{1'b0}};
+      hold_valid_reg  <= 2'b00;
+      t_from_hold_reg <= 1'b0;
+      t_hold_slot_reg <= 1'b0;
+      for (index = 0; index < 2; index = index + 1) begin
+        hold_op_reg[index]     <= {OP_W{1'b0}};
+        hold_line_reg[index]   <= {LINE_W{1'b0}};
+        hold_nibble_reg[index] <= {NIBBLE_W{1'b0}};
+        hold_value_reg[index]  <= {CODE_W{1'b0}};
+        hold_tag_reg[index]    <= {TAG_W{1'b0}};
+      end
     end else begin
-      if (t_valid_reg && hold) begin
-        hold_valid_reg  <= 1'b1;
-        hold_op_reg     <= t_op_reg;
-        hold_line_reg   <= t_line_reg;
-        hold_nibble_reg <= t_nibble_reg;
-        hold_value_reg  <= t_value_reg;
-        hold_tag_reg    <= t_req_tag_reg;
-      end else if (grant_hold) begin
-        hold_valid_reg <= 1'b0;
+      t_from_hold_reg <= grant_hold;
+      if (grant_hold) begin
+        t_hold_slot_reg <= hold_pick;
+      end
+      if (t_valid_reg && t_from_hold_reg) begin
+        if (!hold) begin
+          hold_valid_reg[t_hold_slot_reg] <= 1'b0;
+        end
+      end else if (t_valid_reg && hold) begin
+        hold_valid_reg[hold_free_slot]  <= 1'b1;
+        hold_op_reg[hold_free_slot]     <= t_op_reg;
+        hold_line_reg[hold_free_slot]   <= t_line_reg;
+        hold_nibble_reg[hold_free_slot] <= t_nibble_reg;
+        hold_value_reg[hold_free_slot]  <= t_value_reg;
+        hold_tag_reg[hold_free_slot]    <= t_req_tag_reg;
       end
     end
   end

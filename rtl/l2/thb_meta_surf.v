@@ -12,7 +12,7 @@ module thb_meta_surf #(
     input  wire                          rst_n,
     // Surface entry broadcast
     input  wire                          s_surf_wr_valid,
-    input  wire [`THB_SURF_INDEX_W-1:0]  s_surf_wr_index,
+    input  wire [ `THB_SURF_INDEX_W-1:0] s_surf_wr_index,
     input  wire [       `THB_SURF_W-1:0] s_surf_wr_data,
     // Lookup
     input  wire                          s_look_valid,
@@ -20,8 +20,8 @@ module thb_meta_surf #(
     output wire                          m_look_valid,
     output wire                          m_look_managed,
     output wire                          m_look_compress,
-    output wire [`THB_SURF_INDEX_W-1:0]  m_look_surface,
-    output wire [      `THB_ZFMT_W-1:0]  m_look_format,
+    output wire [ `THB_SURF_INDEX_W-1:0] m_look_surface,
+    output wire [       `THB_ZFMT_W-1:0] m_look_format,
     output wire [                  31:0] m_look_clear,
     output wire [       `THB_ADDR_W-1:0] m_look_meta_line,
     output wire [`THB_META_NIBBLE_W-1:0] m_look_nibble
@@ -53,51 +53,51 @@ module thb_meta_surf #(
 
   // Write stage
   reg                    wr_valid_reg;
-  reg  [    INDEX_W-1:0] wr_index_reg;
+  reg     [ INDEX_W-1:0] wr_index_reg;
   reg                    wr_enable_reg;
   reg                    wr_compress_reg;
-  reg  [      FMT_W-1:0] wr_format_reg;
-  reg  [     BASE_W-1:0] wr_base_reg;
-  reg  [    COUNT_W-1:0] wr_count_reg;
-  reg  [    CLEAR_W-1:0] wr_clear_reg;
-  reg  [     META_W-1:0] wr_bias_reg;
+  reg     [   FMT_W-1:0] wr_format_reg;
+  reg     [  BASE_W-1:0] wr_base_reg;
+  reg     [ COUNT_W-1:0] wr_count_reg;
+  reg     [ CLEAR_W-1:0] wr_clear_reg;
+  reg     [  META_W-1:0] wr_bias_reg;
 
-  wire [     BASE_W-1:0] wr_base;
-  wire [     META_W-1:0] wr_meta;
-  wire [      DIM_W-1:0] wr_pitch;
-  wire [      DIM_W-1:0] wr_height;
-  wire [      FMT_W-1:0] wr_format;
+  wire    [  BASE_W-1:0] wr_base;
+  wire    [  META_W-1:0] wr_meta;
+  wire    [   DIM_W-1:0] wr_pitch;
+  wire    [   DIM_W-1:0] wr_height;
+  wire    [   FMT_W-1:0] wr_format;
 
   // Table
-  reg  [   SURFACES-1:0] enable_reg;
-  reg  [   SURFACES-1:0] compress_reg;
-  reg  [      FMT_W-1:0] format_reg         [0:SURFACES-1];
-  reg  [     BASE_W-1:0] base_reg           [0:SURFACES-1];
-  reg  [      END_W-1:0] end_reg            [0:SURFACES-1];
-  reg  [    CLEAR_W-1:0] clear_reg          [0:SURFACES-1];
-  reg  [     META_W-1:0] bias_odd_reg       [0:SURFACES-1];
-  reg  [     META_W-1:0] bias_even_reg      [0:SURFACES-1];
+  reg     [SURFACES-1:0] enable_reg;
+  reg     [SURFACES-1:0] compress_reg;
+  reg     [   FMT_W-1:0] format_reg        [0:SURFACES-1];
+  reg     [  BASE_W-1:0] base_reg          [0:SURFACES-1];
+  reg     [   END_W-1:0] end_reg           [0:SURFACES-1];
+  reg     [ CLEAR_W-1:0] clear_reg         [0:SURFACES-1];
+  reg     [  META_W-1:0] bias_odd_reg      [0:SURFACES-1];
+  reg     [  META_W-1:0] bias_even_reg     [0:SURFACES-1];
 
   // Lookup
-  wire [   SURFACES-1:0] match;
-  wire [   SURFACES-1:0] first;
-  wire [     META_W-1:0] meta_sum           [0:SURFACES-1];
+  wire    [SURFACES-1:0] match;
+  wire    [SURFACES-1:0] first;
+  wire    [  META_W-1:0] meta_sum          [0:SURFACES-1];
   reg                    managed;
   reg                    compress;
-  reg  [    INDEX_W-1:0] surface;
-  reg  [      FMT_W-1:0] format;
-  reg  [    CLEAR_W-1:0] clear;
-  reg  [     META_W-1:0] meta_block;
-  reg  [   NIBBLE_W-1:0] nibble;
+  reg     [ INDEX_W-1:0] surface;
+  reg     [   FMT_W-1:0] format;
+  reg     [ CLEAR_W-1:0] clear;
+  reg     [  META_W-1:0] meta_block;
+  reg     [NIBBLE_W-1:0] nibble;
 
   reg                    look_valid_reg;
   reg                    look_managed_reg;
   reg                    look_compress_reg;
-  reg  [    INDEX_W-1:0] look_surface_reg;
-  reg  [      FMT_W-1:0] look_format_reg;
-  reg  [    CLEAR_W-1:0] look_clear_reg;
-  reg  [     META_W-1:0] look_meta_reg;
-  reg  [   NIBBLE_W-1:0] look_nibble_reg;
+  reg     [ INDEX_W-1:0] look_surface_reg;
+  reg     [   FMT_W-1:0] look_format_reg;
+  reg     [ CLEAR_W-1:0] look_clear_reg;
+  reg     [  META_W-1:0] look_meta_reg;
+  reg     [NIBBLE_W-1:0] look_nibble_reg;
 
   // ===========================================================================
   // Entry write, two stages
@@ -106,9 +106,9 @@ module thb_meta_surf #(
   // The block count and the metadata bias are formed in the first stage and
   // the end address in the second, so the lookup path holds no multiply and
   // no subtract. The new entry is visible two cycles after the broadcast.
-  assign wr_base = s_surf_wr_data[`THB_SURF_BASE_MSB:`THB_SURF_BASE_LSB];
-  assign wr_meta = s_surf_wr_data[`THB_SURF_META_MSB:`THB_SURF_META_LSB];
-  assign wr_pitch = s_surf_wr_data[`THB_SURF_PITCH_MSB:`THB_SURF_PITCH_LSB];
+  assign wr_base   = s_surf_wr_data[`THB_SURF_BASE_MSB:`THB_SURF_BASE_LSB];
+  assign wr_meta   = s_surf_wr_data[`THB_SURF_META_MSB:`THB_SURF_META_LSB];
+  assign wr_pitch  = s_surf_wr_data[`THB_SURF_PITCH_MSB:`THB_SURF_PITCH_LSB];
   assign wr_height = s_surf_wr_data[`THB_SURF_HEIGHT_MSB:`THB_SURF_HEIGHT_LSB];
   assign wr_format = s_surf_wr_data[`THB_SURF_FMT_MSB:`THB_SURF_FMT_LSB];
 
@@ -155,13 +155,13 @@ module thb_meta_surf #(
         bias_even_reg[index] <= {META_W{1'b0}};
       end
     end else if (wr_valid_reg) begin
-      enable_reg[wr_index_reg]    <= wr_enable_reg;
-      compress_reg[wr_index_reg]  <= wr_compress_reg;
-      format_reg[wr_index_reg]    <= wr_format_reg;
-      base_reg[wr_index_reg]      <= wr_base_reg;
+      enable_reg[wr_index_reg] <= wr_enable_reg;
+      compress_reg[wr_index_reg] <= wr_compress_reg;
+      format_reg[wr_index_reg] <= wr_format_reg;
+      base_reg[wr_index_reg] <= wr_base_reg;
       end_reg[wr_index_reg]       <= {1'b0, wr_base_reg, 8'd0} + {{(END_W - COUNT_W) {1'b0}}, wr_count_reg};
-      clear_reg[wr_index_reg]     <= wr_clear_reg;
-      bias_odd_reg[wr_index_reg]  <= wr_bias_reg;
+      clear_reg[wr_index_reg] <= wr_clear_reg;
+      bias_odd_reg[wr_index_reg] <= wr_bias_reg;
       bias_even_reg[wr_index_reg] <= wr_bias_reg - {{(META_W - 1) {1'b0}}, wr_base_reg[0]};
     end
   end
@@ -197,10 +197,10 @@ module thb_meta_surf #(
     meta_block = {META_W{1'b0}};
     nibble     = {NIBBLE_W{1'b0}};
     for (index = 0; index < SURFACES; index = index + 1) begin
-      compress   = compress | (first[index] & compress_reg[index]);
-      surface    = surface | ({INDEX_W{first[index]}} & index[INDEX_W-1:0]);
-      format     = format | ({FMT_W{first[index]}} & format_reg[index]);
-      clear      = clear | ({CLEAR_W{first[index]}} & clear_reg[index]);
+      compress = compress | (first[index] & compress_reg[index]);
+      surface = surface | ({INDEX_W{first[index]}} & index[INDEX_W-1:0]);
+      format = format | ({FMT_W{first[index]}} & format_reg[index]);
+      clear = clear | ({CLEAR_W{first[index]}} & clear_reg[index]);
       meta_block = meta_block | ({META_W{first[index]}} & meta_sum[index]);
       nibble = nibble | ({NIBBLE_W{first[index]}} &
                          {s_look_addr[16] ^ base_reg[index][0], s_look_addr[15:10]});

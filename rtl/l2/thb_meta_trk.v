@@ -9,50 +9,50 @@ module thb_meta_trk #(
     parameter WAIT_ENTRIES = 32,
     parameter PENDING      = 8
 ) (
-    input  wire                                            clk,
-    input  wire                                            rst_n,
+    input  wire                                          clk,
+    input  wire                                          rst_n,
     // Tracker view for the tag pipeline
-    output wire [                  `THB_META_TRACKERS-1:0] trk_active,
+    output wire [                `THB_META_TRACKERS-1:0] trk_active,
     output wire [`THB_META_TRACKERS*(`THB_ADDR_W-6)-1:0] trk_line_flat,
     output wire [              `THB_META_TRACKERS*2-1:0] trk_way_flat,
-    output wire [                  `THB_META_TRK_W:0]     trk_free_count,
-    output wire [               $clog2(WAIT_ENTRIES):0]  wait_free_count,
+    output wire [                     `THB_META_TRK_W:0] trk_free_count,
+    output wire [                $clog2(WAIT_ENTRIES):0] wait_free_count,
     // Allocation and append from the decide stage
-    input  wire                                            alloc_valid,
-    input  wire [                    `THB_ADDR_W-7:0]     alloc_line,
+    input  wire                                          alloc_valid,
+    input  wire [                       `THB_ADDR_W-7:0] alloc_line,
     input  wire [                                   1:0] alloc_way,
-    input  wire                                            append_valid,
-    input  wire [                  `THB_META_TRK_W-1:0]   append_trk,
-    input  wire [                   `THB_META_OP_W-1:0]   append_op,
-    input  wire [               `THB_META_NIBBLE_W-1:0]   append_nibble,
-    input  wire [                     `THB_ZCODE_W-1:0]   append_value,
-    input  wire [                  `THB_META_TAG_W-1:0]   append_tag,
+    input  wire                                          append_valid,
+    input  wire [                   `THB_META_TRK_W-1:0] append_trk,
+    input  wire [                    `THB_META_OP_W-1:0] append_op,
+    input  wire [                `THB_META_NIBBLE_W-1:0] append_nibble,
+    input  wire [                      `THB_ZCODE_W-1:0] append_value,
+    input  wire [                   `THB_META_TAG_W-1:0] append_tag,
     // Sets held by the tag pipeline
-    input  wire                                            busy_a_valid,
+    input  wire                                          busy_a_valid,
     input  wire [                                   5:0] busy_a_set,
-    input  wire                                            busy_b_valid,
+    input  wire                                          busy_b_valid,
     input  wire [                                   5:0] busy_b_set,
     // Replay of a wait-list head
-    output wire                                            replay_valid,
-    output wire [                  `THB_META_TRK_W-1:0]   replay_trk,
-    output wire [                   `THB_META_OP_W-1:0]   replay_op,
-    output wire [               `THB_META_NIBBLE_W-1:0]   replay_nibble,
-    output wire [                     `THB_ZCODE_W-1:0]   replay_value,
-    output wire [                  `THB_META_TAG_W-1:0]   replay_tag,
-    input  wire                                            replay_grant,
+    output wire                                          replay_valid,
+    output wire [                   `THB_META_TRK_W-1:0] replay_trk,
+    output wire [                    `THB_META_OP_W-1:0] replay_op,
+    output wire [                `THB_META_NIBBLE_W-1:0] replay_nibble,
+    output wire [                      `THB_ZCODE_W-1:0] replay_value,
+    output wire [                   `THB_META_TAG_W-1:0] replay_tag,
+    input  wire                                          replay_grant,
     // Fill progress
-    input  wire                                            fill_accept,
-    input  wire [                  `THB_META_TRK_W-1:0]   fill_accept_trk,
-    input  wire                                            fill_grant,
-    input  wire [                  `THB_META_TRK_W-1:0]   fill_grant_trk,
+    input  wire                                          fill_accept,
+    input  wire [                   `THB_META_TRK_W-1:0] fill_accept_trk,
+    input  wire                                          fill_grant,
+    input  wire [                   `THB_META_TRK_W-1:0] fill_grant_trk,
     // Write-backs still in flight
     input  wire [                           PENDING-1:0] pend_valid,
     input  wire [           PENDING*(`THB_ADDR_W-6)-1:0] pend_line_flat,
     // Line reads
-    output wire                                            m_rd_valid,
-    input  wire                                            m_rd_ready,
-    output wire [                      `THB_ADDR_W-1:0]   m_rd_addr,
-    output wire [                  `THB_META_TRK_W-1:0]   m_rd_tag
+    output wire                                          m_rd_valid,
+    input  wire                                          m_rd_ready,
+    output wire [                       `THB_ADDR_W-1:0] m_rd_addr,
+    output wire [                   `THB_META_TRK_W-1:0] m_rd_tag
 );
 
   // ===========================================================================
@@ -84,41 +84,41 @@ module thb_meta_trk #(
   // Declarations
   // ===========================================================================
 
-  integer                  index;
+  integer                    index;
 
-  reg     [   STATE_W-1:0] state_reg       [0:TRACKERS-1];
-  reg     [    LINE_W-1:0] line_reg        [0:TRACKERS-1];
-  reg     [           1:0] way_reg         [0:TRACKERS-1];
-  reg     [    WAIT_W-1:0] head_reg        [0:TRACKERS-1];
-  reg     [    WAIT_W-1:0] tail_reg        [0:TRACKERS-1];
-  reg     [      WAIT_W:0] count_reg       [0:TRACKERS-1];
-  reg     [     TRK_W:0]   trk_free_reg;
+  reg     [     STATE_W-1:0] state_reg        [    0:TRACKERS-1];
+  reg     [      LINE_W-1:0] line_reg         [    0:TRACKERS-1];
+  reg     [             1:0] way_reg          [    0:TRACKERS-1];
+  reg     [      WAIT_W-1:0] head_reg         [    0:TRACKERS-1];
+  reg     [      WAIT_W-1:0] tail_reg         [    0:TRACKERS-1];
+  reg     [        WAIT_W:0] count_reg        [    0:TRACKERS-1];
+  reg     [         TRK_W:0] trk_free_reg;
 
-  reg     [   ENTRY_W-1:0] entry_reg       [0:WAIT_ENTRIES-1];
-  reg     [    WAIT_W-1:0] next_reg        [0:WAIT_ENTRIES-1];
+  reg     [     ENTRY_W-1:0] entry_reg        [0:WAIT_ENTRIES-1];
+  reg     [      WAIT_W-1:0] next_reg         [0:WAIT_ENTRIES-1];
   reg     [WAIT_ENTRIES-1:0] wait_used_reg;
-  reg     [      WAIT_W:0] wait_free_reg;
+  reg     [        WAIT_W:0] wait_free_reg;
 
-  reg                      rd_valid_reg;
-  reg     [     TRK_W-1:0] rd_trk_reg;
+  reg                        rd_valid_reg;
+  reg     [       TRK_W-1:0] rd_trk_reg;
 
-  wire    [  TRACKERS-1:0] tracker_free;
-  wire    [     TRK_W-1:0] free_trk;
-  wire                     free_trk_found;
-  wire    [    WAIT_W-1:0] free_entry;
-  wire                     free_entry_found;
-  wire    [  TRACKERS-1:0] wb_busy;
-  wire    [  TRACKERS-1:0] read_wanted;
-  wire    [     TRK_W-1:0] read_trk;
-  wire                     read_found;
-  wire                     read_load;
-  wire    [  TRACKERS-1:0] replay_ready;
-  wire    [     TRK_W-1:0] replay_pick;
-  wire                     replay_found;
-  wire    [     TRK_W-1:0] append_target;
-  wire    [   ENTRY_W-1:0] append_entry;
-  wire    [   ENTRY_W-1:0] head_entry;
-  wire    [  TRACKERS-1:0] retire;
+  wire    [    TRACKERS-1:0] tracker_free;
+  wire    [       TRK_W-1:0] free_trk;
+  wire                       free_trk_found;
+  wire    [      WAIT_W-1:0] free_entry;
+  wire                       free_entry_found;
+  wire    [    TRACKERS-1:0] wb_busy;
+  wire    [    TRACKERS-1:0] read_wanted;
+  wire    [       TRK_W-1:0] read_trk;
+  wire                       read_found;
+  wire                       read_load;
+  wire    [    TRACKERS-1:0] replay_ready;
+  wire    [       TRK_W-1:0] replay_pick;
+  wire                       replay_found;
+  wire    [       TRK_W-1:0] append_target;
+  wire    [     ENTRY_W-1:0] append_entry;
+  wire    [     ENTRY_W-1:0] head_entry;
+  wire    [    TRACKERS-1:0] retire;
 
   // ===========================================================================
   // Free pools
@@ -141,7 +141,7 @@ module thb_meta_trk #(
   );
 
   assign append_target = alloc_valid ? free_trk : append_trk;
-  assign append_entry = {append_op, append_nibble, append_value, append_tag};
+  assign append_entry  = {append_op, append_nibble, append_value, append_tag};
 
   // ===========================================================================
   // Per-tracker conditions
@@ -259,7 +259,7 @@ module thb_meta_trk #(
         if (alloc_valid || (count_reg[append_target] == {(WAIT_W + 1) {1'b0}})) begin
           head_reg[append_target] <= free_entry;
         end
-        tail_reg[append_target]  <= free_entry;
+        tail_reg[append_target] <= free_entry;
         count_reg[append_target] <= (alloc_valid ? {(WAIT_W + 1) {1'b0}} : count_reg[append_target]) + 1'b1;
       end
     end
@@ -291,12 +291,11 @@ module thb_meta_trk #(
       end
       wait_free_reg <= wait_free_reg - {{WAIT_W{1'b0}}, append_valid} +
           {{WAIT_W{1'b0}}, replay_grant};
-      trk_free_reg <= trk_free_reg - {{TRK_W{1'b0}}, alloc_valid} +
-          {{TRK_W{1'b0}}, |retire};
+      trk_free_reg <= trk_free_reg - {{TRK_W{1'b0}}, alloc_valid} + {{TRK_W{1'b0}}, |retire};
     end
   end
 
-  assign trk_free_count = trk_free_reg;
+  assign trk_free_count  = trk_free_reg;
   assign wait_free_count = wait_free_reg;
 
   // ===========================================================================
@@ -328,8 +327,8 @@ module thb_meta_trk #(
   end
 
   assign m_rd_valid = rd_valid_reg;
-  assign m_rd_addr = {line_reg[rd_trk_reg], 6'd0};
-  assign m_rd_tag = rd_trk_reg;
+  assign m_rd_addr  = {line_reg[rd_trk_reg], 6'd0};
+  assign m_rd_tag   = rd_trk_reg;
 
   // The pipeline admits an allocation or an append only while the pools have room
   wire unused_ok;

@@ -9,28 +9,28 @@ module thb_meta_wb #(
     parameter QUEUE_DEPTH = 4,
     parameter PENDING     = 8
 ) (
-    input  wire                                  clk,
-    input  wire                                  rst_n,
+    input  wire                               clk,
+    input  wire                               rst_n,
     // Lines from the data stage
-    input  wire                                  push_valid,
-    input  wire [              `THB_ADDR_W-7:0]  push_line,
-    input  wire [              `THB_BEAT_W-1:0]  push_data,
-    input  wire [            `THB_POISON_W-1:0]  push_poison,
-    input  wire                                  push_maint,
-    output wire [        $clog2(QUEUE_DEPTH):0]  queue_free,
-    output wire [            $clog2(PENDING):0]  pend_free,
+    input  wire                               push_valid,
+    input  wire [            `THB_ADDR_W-7:0] push_line,
+    input  wire [            `THB_BEAT_W-1:0] push_data,
+    input  wire [          `THB_POISON_W-1:0] push_poison,
+    input  wire                               push_maint,
+    output wire [      $clog2(QUEUE_DEPTH):0] queue_free,
+    output wire [          $clog2(PENDING):0] pend_free,
     // Lines still in flight
-    output wire [                  PENDING-1:0]  pend_valid,
-    output wire [PENDING*(`THB_ADDR_W-6)-1:0]    pend_line_flat,
-    output wire                                  maint_busy,
+    output wire [                PENDING-1:0] pend_valid,
+    output wire [PENDING*(`THB_ADDR_W-6)-1:0] pend_line_flat,
+    output wire                               maint_busy,
     // Write-back port
-    output wire                                  m_wb_valid,
-    input  wire                                  m_wb_ready,
-    output wire [              `THB_ADDR_W-1:0]  m_wb_addr,
-    output wire [              `THB_BEAT_W-1:0]  m_wb_data,
-    output wire [            `THB_POISON_W-1:0]  m_wb_poison,
-    input  wire                                  s_wb_done_valid,
-    input  wire [              `THB_ADDR_W-1:0]  s_wb_done_addr
+    output wire                               m_wb_valid,
+    input  wire                               m_wb_ready,
+    output wire [            `THB_ADDR_W-1:0] m_wb_addr,
+    output wire [            `THB_BEAT_W-1:0] m_wb_data,
+    output wire [          `THB_POISON_W-1:0] m_wb_poison,
+    input  wire                               s_wb_done_valid,
+    input  wire [            `THB_ADDR_W-1:0] s_wb_done_addr
 );
 
   // ===========================================================================
@@ -53,22 +53,22 @@ module thb_meta_wb #(
   // Declarations
   // ===========================================================================
 
-  integer                 index;
+  integer                index;
 
-  reg     [ PENDING-1:0]  pend_valid_reg;
-  reg     [ PENDING-1:0]  pend_maint_reg;
-  reg     [  LINE_W-1:0]  pend_line_reg  [0:PENDING-1];
-  reg     [    PEND_W:0]  pend_free_reg;
+  reg     [ PENDING-1:0] pend_valid_reg;
+  reg     [ PENDING-1:0] pend_maint_reg;
+  reg     [  LINE_W-1:0] pend_line_reg  [0:PENDING-1];
+  reg     [    PEND_W:0] pend_free_reg;
 
-  wire    [ PENDING-1:0]  done_match;
-  wire    [  PEND_W-1:0]  done_slot;
-  wire                    done_found;
-  wire    [  PEND_W-1:0]  free_slot;
-  wire                    free_found;
-  wire                    queue_ready;
-  wire    [QCOUNT_W-1:0]  queue_count;
-  wire    [ QUEUE_W-1:0]  queue_head;
-  wire    [  LINE_W-1:0]  head_line;
+  wire    [ PENDING-1:0] done_match;
+  wire    [  PEND_W-1:0] done_slot;
+  wire                   done_found;
+  wire    [  PEND_W-1:0] free_slot;
+  wire                   free_found;
+  wire                   queue_ready;
+  wire    [QCOUNT_W-1:0] queue_count;
+  wire    [ QUEUE_W-1:0] queue_head;
+  wire    [  LINE_W-1:0] head_line;
 
   // ===========================================================================
   // Queue
@@ -148,7 +148,7 @@ module thb_meta_wb #(
   end
 
   assign pend_valid = pend_valid_reg;
-  assign pend_free = pend_free_reg;
+  assign pend_free  = pend_free_reg;
   assign maint_busy = |pend_maint_reg;
 
   wire unused_ok;
