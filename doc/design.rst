@@ -69,6 +69,9 @@ The units, their top modules and instance counts are listed below.
      - ``thb_ras``, ``thb_l2_maint``
      - 1, 4
 
+The surface table and metadata cache are described in the
+`Metadata Cache Datasheet <design/meta.rst>`_.
+
 Clock and Reset
 ===============
 

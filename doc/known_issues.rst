@@ -22,10 +22,12 @@ The units and features below are not in the shipped build yet.
 
    * - Item
      - Reason
-   * - Atomic unit, metadata cache, maintenance engine, quarantine table,
-       managed way pairs and the double-bit actions in the L2 slice
+   * - Atomic unit, maintenance engine, quarantine table, managed way
+       pairs and the double-bit actions in the L2 slice
      - Not built yet. The slice answers an atomic with one error beat and
        completes a maintenance command at once with an error.
+   * - The metadata cache ``thb_meta`` is not instanced in the L2 slice
+     - Built and unit tested on its own; the slice wiring is separate work
    * - The top level ``thb_top`` lints but has not been simulated
      - The top-level test has not been run against it yet
    * - AXI5 atomics in the memory interface (``AWATOP`` is driven zero)
@@ -146,6 +148,35 @@ Weaknesses and Unmeasured Figures
      - The slice side is tested with the slice
    * - The RAM checkers' unknown-value assertions never fire under Verilator
      - Verilator simulates two states. The address range checks do run.
+   * - ``thb_meta`` has not been synthesized or timed at 2.083 ns
+     - No synthesis run yet. The longest expected paths are the lookup
+       (33-bit compare, 16-way select) and the E stage (SECDED decode, nibble
+       update, encode)
+   * - The metadata cache takes one operation per set every three cycles
+     - The set interlock replaces bypasses. A depth stream that needs more
+       than one code operation per block on one metadata line is slowed.
+   * - ``s_code_ready`` of ``thb_meta`` depends combinationally on
+       ``s_code_line``
+     - The set interlock compares the offered line with the two decide
+       stages. The slice must not wait for ready before raising valid.
+   * - A metadata miss that finds all four ways owned by trackers stops new
+       code operations until a way is released
+     - Rare (four lines of one set pending at once); the held miss retries
+   * - FLUSH and INVALIDATE of the metadata cache skip ways owned by a
+       tracker
+     - Such lines carry traffic accepted before or during the command; a
+       later flush writes them back
+   * - A double-bit metadata tag error on a way owned by a draining tracker
+       drops the line when the tracker finishes, with its dirty codes
+     - Logged uncorrected; the set quarantine is later work
+   * - A metadata tag event carries the address of the accessed line, not
+       the line of the failing entry
+     - The failing entry's tag may be the corrupted field
+   * - The metadata random test phase injects only single-bit flips and
+       FLUSH; fill errors, poison, double-bit flips and INVALIDATE are
+       covered by directed cases only
+     - The reference model cannot predict which lines are resident when
+       those happen
    * - ``make ci`` took about 20 minutes on a loaded 8-core host, over the
        ten-minute aim
      - Test builds dominate; the crossbar testbench alone produces about

@@ -1,0 +1,408 @@
+.. ============================================================================
+.. meta.rst
+.. Surface table and metadata cache design section
+.. ============================================================================
+
+==========================
+Metadata Cache Datasheet
+==========================
+
+.. sectnum::
+
+Structure
+=========
+
+``thb_meta`` sits in every L2 slice. It holds the slice's copy of the
+16-entry surface table, answers surface lookups, and caches the 4-bit block
+codes of the depth surfaces in a 16 KB metadata cache with its own miss
+trackers. The cache has 256 lines of 64 bytes in 64 sets of four ways. Tags
+and data carry SECDED codes. The units are listed below.
+
+.. list-table:: Units of the metadata cache
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``thb_meta_surf``
+     - Surface table and the one-stage lookup
+   * - ``thb_meta_pipe``
+     - Arbitration, tag RAMs, tag check and decide, hold slots, pseudo-LRU,
+       init walk and maintenance walk
+   * - ``thb_meta_data``
+     - Data RAMs, fill buffer, word access, code response queue
+   * - ``thb_meta_trk``
+     - 16 miss trackers, 32 wait entries, line reads
+   * - ``thb_meta_wb``
+     - Write-back queue (4 lines) and the table of lines in flight (8)
+
+Every RAM is a ``thb_ram_1r1w``. The tag array is four RAMs of 64 words of
+37 bits (one per way) and the data array is eight RAMs of 256 words of 72
+bits (one per 64-bit word of a line, row ``{set, way}``). A line is
+therefore read or written whole in one cycle, and one word can be updated
+without touching the others. Control state is reset and the RAM contents are
+not.
+
+Ports
+=====
+
+The ports are listed below. Widths without a number come from
+``thb_defs.vh``.
+
+.. list-table:: ``thb_meta`` ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - clock, synchronous active-low reset
+   * - ``s_surf_wr_valid``, ``s_surf_wr_index``, ``s_surf_wr_data``
+     - in
+     - 1, 4, ``THB_SURF_W``
+     - surface entry broadcast from ``thb_ras``
+   * - ``s_look_valid``, ``s_look_addr``
+     - in
+     - 1, 40
+     - lookup request, any cycle, no back-pressure
+   * - ``m_look_valid``, ``m_look_managed``, ``m_look_compress``
+     - out
+     - 1
+     - result one cycle after the request, managed and compress flags
+   * - ``m_look_surface``, ``m_look_format``, ``m_look_clear``
+     - out
+     - 4, 2, 32
+     - winning surface, its format and clear value
+   * - ``m_look_meta_line``, ``m_look_nibble``
+     - out
+     - 40, 7
+     - metadata line of the block and the block's nibble in it
+   * - ``s_code_valid``, ``s_code_ready``, ``s_code_op``
+     - in, out, in
+     - 1, 1, 2
+     - code operation: 0 READ, 1 WRITE, 2 CLEAR_LINE
+   * - ``s_code_line``, ``s_code_nibble``, ``s_code_value``, ``s_code_tag``
+     - in
+     - 40, 7, 4, 7
+     - metadata line, nibble, code to write, requester tag
+   * - ``m_code_valid``, ``m_code_ready``, ``m_code_tag``, ``m_code_value``
+     - out, in, out, out
+     - 1, 1, 7, 4
+     - READ response
+   * - ``m_rd_valid``, ``m_rd_ready``, ``m_rd_addr``, ``m_rd_tag``
+     - out, in, out, out
+     - 1, 1, 40, 4
+     - line read, tag is the tracker index
+   * - ``s_fill_valid``, ``s_fill_ready``, ``s_fill_data``, ``s_fill_tag``,
+       ``s_fill_err``, ``s_fill_poison``
+     - in, out, in, in, in, in
+     - 1, 1, 512, 4, 1, 8
+     - line data from memory, failed read, poison per 64 bits
+   * - ``m_wb_valid``, ``m_wb_ready``, ``m_wb_addr``, ``m_wb_data``,
+       ``m_wb_poison``
+     - out, in, out, out, out
+     - 1, 1, 40, 512, 8
+     - write-back of a dirty line
+   * - ``s_wb_done_valid``, ``s_wb_done_addr``
+     - in
+     - 1, 40
+     - memory response of a written line
+   * - ``s_maint_valid``, ``s_maint_ready``, ``s_maint_op``, ``m_maint_done``
+     - in, out, in, out
+     - 1, 1, 2, 1
+     - 1 FLUSH, 2 INVALIDATE, done pulse
+   * - ``m_evt_valid``, ``m_evt_data``
+     - out
+     - 1, ``THB_EVT_W``
+     - error event
+   * - ``init_done``
+     - out
+     - 1
+     - tag array cleared after reset
+
+``s_code_ready`` depends combinationally on ``s_code_line`` through the set
+interlock (Section 4.3), so the slice must not make ``s_code_valid`` depend
+on ``s_code_ready``.
+
+Surface Lookup
+==============
+
+An entry write takes two cycles. The first stage registers the fields, the
+block count ``pitch * height`` and the metadata bias
+``meta[39:8] - base[39:17]``. The second stage writes the entry with the end
+block ``base[39:16] * 256 + count`` and a second bias reduced by ``base[16]``.
+A lookup in the same cycle as the second stage sees the old entry. Format 3
+is stored as disabled.
+
+The lookup is one registered stage. Each entry compares ``A[39:16]`` against
+its base and ``A[39:8]`` against its end block, and adds ``A[39:17]`` to the
+bias selected by ``A[16]``. The lowest matching entry selects the outputs.
+The line address is ``{sum, SLICE_ID, 6'b0}`` and the nibble is
+``{A[16] ^ base[16], A[15:10]}``, which equal the formulas of the interface
+datasheet (Section Depth Surfaces) because the base is aligned to 64 KB. The
+lookup path holds 16 compares of 33 bits, 16 adds of 32 bits in parallel with
+them, and a 16-way one-hot select.
+
+Metadata Cache
+==============
+
+Tag Entry
+---------
+
+A metadata line is addressed by ``A[39:6]``. The set is ``A[13:8]`` and the
+tag is ``{A[39:14], A[7:6]}``. The tag entry is 30 bits with a 7-bit code,
+as listed below.
+
+.. list-table:: Tag entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - valid
+   * - 1
+     - dirty
+   * - 29:2
+     - tag
+
+The all-zero word is a codeword, so the init walk writes zero to every way
+of the 64 sets and ``init_done`` rises 64 cycles after reset. The
+pseudo-LRU bits (three per set) are flops.
+
+A way is owned while a tracker holds it. Ownership is found by comparing the
+set of every busy tracker, so it is not stored in the entry.
+
+Pipeline
+--------
+
+Every operation passes four stages, listed below.
+
+.. list-table:: Pipeline stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - A
+     - Pick one source, read the four tag RAMs of its set
+   * - T
+     - SECDED check of the four entries, tag compare, tracker match, owned
+       ways, victim choice, decide, tracker and wait-list commands
+   * - D
+     - Write the changed and corrected entries, read the data line
+   * - E
+     - SECDED check of the data words, nibble read or update, data write,
+       response, write-back and events
+
+The sources are taken in the order below.
+
+.. list-table:: Arbitration priority, highest first
+   :header-rows: 1
+
+   * - Source
+     - Operation
+   * - Fill
+     - Install the line in the fill buffer
+   * - Replay
+     - Head of the wait list of a tracker whose line is installed
+   * - Hold
+     - A miss that found every way owned, retried
+   * - Walk
+     - One way of a FLUSH or INVALIDATE
+   * - New
+     - ``s_code_*``
+
+Set Interlock and Room
+----------------------
+
+A source is granted only when no operation of its set is in T or D. A
+second operation on a set can therefore start when the first is in E, and
+it reads the data RAM two cycles after that write. One set takes an
+operation every three cycles and different sets take one a cycle. Blocks
+that follow each other in a surface share a metadata line, so a stream that
+needs more than one code operation per block every three cycles is limited
+by the interlock.
+
+A grant also needs room behind the pipeline for every operation in T, D and
+E and for the new one. The room is counted in the response queue (4), the
+write-back queue (4), the table of lines in flight (8) and the two event
+queues (4 each). A new or held code operation needs a free tracker and a
+free wait entry beyond those that the operation in T can take.
+
+Decide
+------
+
+A code operation is decided by the first matching row of the table below.
+
+.. list-table:: Decide rules for a code operation
+   :header-rows: 1
+
+   * - Case
+     - Action
+   * - A tracker holds the line
+     - Append to its wait list
+   * - Hit
+     - READ reads the word and responds. WRITE updates the nibble. CLEAR_LINE
+       writes the line. WRITE and CLEAR_LINE set dirty
+   * - Miss, every way owned
+     - Take a hold slot, stop new operations, retry
+   * - Miss, CLEAR_LINE
+     - Take the victim, write the line as CLEAR, valid and dirty, no read
+   * - Miss, READ or WRITE
+     - Take the victim, allocate a tracker, append the operation to its list
+
+The victim is the lowest way that is invalid and not owned, else the
+pseudo-LRU way if not owned, else the lowest way that is not owned. A dirty
+victim is read in D and queued for write-back in E, so its data leaves
+before the way is filled. Two hold slots are needed, because the operation
+accepted in the cycle when the first miss decides can hold as well.
+
+Trackers and Wait Lists
+-----------------------
+
+A tracker owns one line and one way from its allocation until its wait list
+is empty. Its states are listed below.
+
+.. list-table:: Tracker states
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - FREE
+     - Unused
+   * - WAITWB
+     - Waits while a write-back of its line is queued or has no response
+   * - RDQ, READ
+     - Read queued for ``m_rd``, then issued
+   * - FILLQ
+     - Fill data in the fill buffer
+   * - DRAIN
+     - Line installed, wait list replays in order
+
+The wait list is singly linked through the 32 wait entries. A fill is taken
+into the one-entry fill buffer and installed by a fill operation, which
+writes the entry valid and clean and the eight words in one pass. The list
+then replays one head at a time through the pipeline on the tracker's way.
+An operation that meets the tracker is appended behind the list, so every
+operation on a line takes effect in acceptance order, and a CLEAR_LINE that
+meets a pending fill is applied after the fill data.
+
+A tracker waits only for memory and for its write-backs. Nothing in
+``thb_meta`` waits for a data tracker of the slice.
+
+Errors
+======
+
+The error actions are listed below. Events carry the line address and the
+syndrome of the first erroneous word or entry.
+
+.. list-table:: Error actions
+   :header-rows: 1
+
+   * - Error
+     - Action
+     - Event
+   * - Failed fill (``s_fill_err``)
+     - Line installed with every code POISON, parked operations applied
+     - none (logged by the memory interface)
+   * - Poisoned fill word
+     - The 16 codes of the word installed as POISON
+     - none
+   * - Data single-bit, on an access
+     - Word corrected and written back
+     - ``THB_EVT_META_DATA``, corrected
+   * - Data double-bit, on an access
+     - The 16 codes of the word become POISON and are written back
+     - ``THB_EVT_META_DATA``, uncorrected
+   * - Data single-bit, on a write-back read
+     - Corrected in the written line
+     - ``THB_EVT_META_DATA``, corrected
+   * - Data double-bit, on a write-back read
+     - Word written as POISON codes with its ``m_wb_poison`` bit set
+     - ``THB_EVT_META_DATA``, uncorrected
+   * - Tag single-bit
+     - Entry corrected and written back
+     - ``THB_EVT_META_TAG``, corrected
+   * - Tag double-bit
+     - Way invalidated, line refetched on its next access
+     - ``THB_EVT_META_TAG``, uncorrected
+
+A tag event carries the address of the accessed line, not the one held in
+the failing entry. A replay that finds a double-bit error on its own way
+writes the entry valid and dirty, because the dirty bit is lost.
+
+Maintenance
+===========
+
+FLUSH and INVALIDATE walk the 256 ways, one way per walk operation. FLUSH
+writes back every dirty way that no tracker owns and clears its dirty bit.
+INVALIDATE clears every way that no tracker owns. Owned ways carry traffic
+in flight and are left to their tracker. ``m_maint_done`` is pulsed when the
+walk has left the pipeline and every write-back the walk caused has its
+``s_wb_done``. Other codes finish at once.
+
+Verification
+============
+
+The unit test ``meta`` drives ``thb_meta`` with its own reference model, a
+flat code image per line, and a memory model with a read latency of 192 to
+216 cycles, write responses after 160 to 200 cycles, at most four
+write-backs open, random back-pressure on every handshake and injectable
+fill errors and poison. The cases are listed below.
+
+.. list-table:: Unit test cases
+   :header-rows: 1
+
+   * - Case
+     - Check
+   * - Lookup
+     - 3,000 lookups on 16 random surfaces (edges, overlap, base bit 16
+       set, format 3, disabled entries) against the interface formulas
+   * - Hit, miss, merging
+     - One memory read for three operations, CLEAR_LINE miss reads nothing
+   * - 17 misses
+     - At most 16 reads open, the 17th accepted after the first fill
+   * - Eviction
+     - Six dirty lines per set, memory equals the model after FLUSH
+   * - CLEAR_LINE meets a fill
+     - READs behind it return CLEAR and later writes
+   * - Failed fill
+     - Parked READs return POISON, a parked WRITE is kept and written back
+   * - Poisoned fill word
+     - READs of the word return POISON
+   * - SECDED
+     - Single- and double-bit flips in data and tags by backdoor, events
+       and write-back poison checked
+   * - Flush, invalidate
+     - Memory equals the model after FLUSH, INVALIDATE drops dirty lines
+   * - Reset and first cycle
+     - Random tag words during reset, an access accepted in the first cycle
+       of ``init_done``, reset in mid-traffic
+   * - Random
+     - Two phases of 3,000 operations on 48 lines in six sets, single-bit
+       flips, FLUSH during traffic, no uncorrected event allowed
+
+``thb_meta_chk`` checks that held outputs stay stable, that every response
+answers an open READ and follows every older READ of its line, that no
+handshake happens before ``init_done`` and that the lookup answers in one
+cycle. ``thb_meta_trk_chk`` checks the tracker count, that the free wait
+entries and the list lengths add up to 32, and that a pop and an append
+never meet on one list. ``thb_meta_pipe_chk`` checks that a new hold always
+finds a slot.
+
+The measured figures are listed below.
+
+.. list-table:: Measured figures
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - READ hit, acceptance to ``m_code_valid``
+     - 4 cycles
+   * - ``init_done`` after reset
+     - 64 cycles
+   * - Unit test, three seeds, build and run with two jobs
+     - about 55 s
+
+Synthesis and timing have not been run on this unit.
