@@ -1,6 +1,6 @@
 // =============================================================================
 // thb_meta_pipe.v
-// Metadata tag pipeline: arbitrate, tag check, decide
+// Metadata tag pipeline from arbitration to decide
 // =============================================================================
 
 `include "thb_defs.vh"
@@ -412,8 +412,8 @@ module thb_meta_pipe (
     end
   end
 
-  // Victim: lowest free way, else the pseudo-LRU way, else the lowest way
-  // that no tracker owns
+  // The victim is the lowest free way, else the pseudo-LRU way, else the
+  // lowest way that no tracker owns
   always @(*) begin
     victim_found = 1'b1;
     victim_way   = 2'd0;
@@ -511,7 +511,7 @@ module thb_meta_pipe (
     endcase
   end
 
-  // Entry writes: the operation's own way, and every corrected or dropped way
+  // Own way and every corrected or dropped way
   always @(*) begin
     evt_valid    = 1'b0;
     evt_syndrome = {CHECK_W{1'b0}};

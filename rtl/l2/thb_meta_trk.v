@@ -253,8 +253,8 @@ module thb_meta_trk #(
         count_reg[replay_pick] <= count_reg[replay_pick] - 1'b1;
       end
 
-      // Append at the tail; a pop and an append never meet on one tracker,
-      // because the pipeline holds back a replay whose set is in decide
+      // Append at the tail. A pop and an append never meet on one tracker,
+      // because the pipeline holds back a replay whose set is in decide.
       if (append_valid) begin
         if (alloc_valid || (count_reg[append_target] == {(WAIT_W + 1) {1'b0}})) begin
           head_reg[append_target] <= free_entry;
