@@ -75,12 +75,12 @@ module thb_meta_surf #(
   reg     [  BASE_W-1:0] base_reg          [0:SURFACES-1];
   reg     [   END_W-1:0] end_reg           [0:SURFACES-1];
   reg     [ CLEAR_W-1:0] clear_reg         [0:SURFACES-1];
-  reg     [  META_W-1:0] bias_odd_reg      [0:SURFACES-1];
-  reg     [  META_W-1:0] bias_even_reg     [0:SURFACES-1];
+  reg     [  META_W-1:0] bias_reg          [0:SURFACES-1];
 
   // Lookup
   wire    [SURFACES-1:0] match;
   wire    [SURFACES-1:0] first;
+  wire    [SURFACES-1:0] carry;
   wire    [  META_W-1:0] meta_sum          [0:SURFACES-1];
   reg                    managed;
   reg                    compress;
@@ -147,12 +147,11 @@ module thb_meta_surf #(
       enable_reg   <= {SURFACES{1'b0}};
       compress_reg <= {SURFACES{1'b0}};
       for (index = 0; index < SURFACES; index = index + 1) begin
-        format_reg[index]    <= {FMT_W{1'b0}};
-        base_reg[index]      <= {BASE_W{1'b0}};
-        end_reg[index]       <= {END_W{1'b0}};
-        clear_reg[index]     <= {CLEAR_W{1'b0}};
-        bias_odd_reg[index]  <= {META_W{1'b0}};
-        bias_even_reg[index] <= {META_W{1'b0}};
+        format_reg[index] <= {FMT_W{1'b0}};
+        base_reg[index]   <= {BASE_W{1'b0}};
+        end_reg[index]    <= {END_W{1'b0}};
+        clear_reg[index]  <= {CLEAR_W{1'b0}};
+        bias_reg[index]   <= {META_W{1'b0}};
       end
     end else if (wr_valid_reg) begin
       enable_reg[wr_index_reg] <= wr_enable_reg;
@@ -161,8 +160,7 @@ module thb_meta_surf #(
       base_reg[wr_index_reg] <= wr_base_reg;
       end_reg[wr_index_reg]       <= {1'b0, wr_base_reg, 8'd0} + {{(END_W - COUNT_W) {1'b0}}, wr_count_reg};
       clear_reg[wr_index_reg] <= wr_clear_reg;
-      bias_odd_reg[wr_index_reg] <= wr_bias_reg;
-      bias_even_reg[wr_index_reg] <= wr_bias_reg - {{(META_W - 1) {1'b0}}, wr_base_reg[0]};
+      bias_reg[wr_index_reg] <= wr_bias_reg - {{(META_W - 1) {1'b0}}, wr_base_reg[0]};
     end
   end
 
@@ -177,8 +175,10 @@ module thb_meta_surf #(
       assign match[entry] = enable_reg[entry] &&
           (s_look_addr[`THB_ADDR_W-1:16] >= base_reg[entry]) &&
           ({1'b0, s_look_addr[`THB_ADDR_W-1:`THB_ADDR_BLOCK_LSB]} < end_reg[entry]);
+      // The bias is stored less base[16], and A[16] adds it back as carry-in
+      assign carry[entry] = s_look_addr[16] && base_reg[entry][0];
       assign meta_sum[entry] = {{(META_W - PAIR_W) {1'b0}}, s_look_addr[`THB_ADDR_W-1:17]} +
-          (s_look_addr[16] ? bias_odd_reg[entry] : bias_even_reg[entry]);
+          bias_reg[entry] + {{(META_W - 1) {1'b0}}, carry[entry]};
       if (entry == 0) begin : gen_lowest
         assign first[entry] = match[entry];
       end else begin : gen_upper

@@ -196,6 +196,8 @@ module tb_meta;
   int                      fills_open;
   longint                  first_fill_cycle;
   int                      rd_max_open;
+  int                      rd_total;
+  int                      wb_total;
 
   // Events
   logic   [`THB_EVT_W-1:0] evt_q            [     $];
@@ -309,6 +311,7 @@ module tb_meta;
       read_q.push_back('{tag: rd_tag, line: line,
                        due: cycle + longint'(READ_LATENCY) + longint'($urandom_range(24, 0))});
       reads_of[line] = reads_of.exists(line) ? reads_of[line] + 1 : 1;
+      rd_total++;
       fills_open++;
       if (fills_open > rd_max_open) rd_max_open = fills_open;
     end
@@ -367,6 +370,7 @@ module tb_meta;
         if ((write_q[i].line == line) && (write_q[i].due >= due)) due = write_q[i].due + 1;
         write_q.push_back('{line: line, data: wb_data, poison: wb_poison, due: due});
         writes_of[line] = writes_of.exists(line) ? writes_of[line] + 1 : 1;
+        wb_total++;
       end
       for (int i = 0; i < write_q.size(); i++) begin
         if (write_q[i].due <= cycle) begin
@@ -879,9 +883,13 @@ module tb_meta;
   task automatic random_phase(int ops, bit with_reset);
     line_t pool[48];
     int corrected;
+    int rd_start;
+    int wb_start;
     for (int i = 0; i < 48; i++) pool[i] = make_line(12 + (i % 6) * 7, 900 + i / 6);
     gap_max   = 2;
     corrected = 0;
+    rd_start = rd_total;
+    wb_start = wb_total;
     for (int n = 0; n < ops; n++) begin
       int kind;
       line_t line;
@@ -928,7 +936,8 @@ module tb_meta;
     end
     wait fork;
     flush_and_compare("random");
-    $display("random: %0d operations, %0d corrected events", ops, corrected);
+    $display("random: %0d operations, %0d line reads, %0d write-backs, %0d corrected events", ops,
+             rd_total - rd_start, wb_total - wb_start, corrected);
   endtask
 
   // ===========================================================================
@@ -947,6 +956,8 @@ module tb_meta;
     first_fill_cycle = -1;
     rd_max_open = 0;
     hit_latency = 1000;
+    rd_total = 0;
+    wb_total = 0;
     reset_cycle = 0;
     init_cycle = -1;
     tb_maint_busy = 1'b0;
