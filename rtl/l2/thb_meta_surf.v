@@ -42,6 +42,7 @@ module thb_meta_surf #(
   localparam BLOCK_W = `THB_ADDR_W - `THB_ADDR_BLOCK_LSB;
   localparam END_W = BLOCK_W + 1;
   localparam PAIR_W = `THB_ADDR_W - 17;
+  localparam HIGH_W = META_W - PAIR_W;
   localparam NIBBLE_W = `THB_META_NIBBLE_W;
   localparam [1:0] SLICE_BITS = SLICE_ID;
 
@@ -49,68 +50,86 @@ module thb_meta_surf #(
   // Declarations
   // ===========================================================================
 
-  integer                index;
+  integer                   index;
 
-  // Write stage
-  reg                    wr_valid_reg;
-  reg     [ INDEX_W-1:0] wr_index_reg;
-  reg                    wr_enable_reg;
-  reg                    wr_compress_reg;
-  reg     [   FMT_W-1:0] wr_format_reg;
-  reg     [  BASE_W-1:0] wr_base_reg;
-  reg     [ COUNT_W-1:0] wr_count_reg;
-  reg     [ CLEAR_W-1:0] wr_clear_reg;
-  reg     [  META_W-1:0] wr_bias_reg;
+  // Write stages
+  reg                       in_valid_reg;
+  reg     [    INDEX_W-1:0] in_index_reg;
+  reg     [`THB_SURF_W-1:0] in_data_reg;
+  reg                       wr_valid_reg;
+  reg     [    INDEX_W-1:0] wr_index_reg;
+  reg                       wr_enable_reg;
+  reg                       wr_compress_reg;
+  reg     [      FMT_W-1:0] wr_format_reg;
+  reg     [     BASE_W-1:0] wr_base_reg;
+  reg     [    COUNT_W-1:0] wr_count_reg;
+  reg     [    CLEAR_W-1:0] wr_clear_reg;
+  reg     [     META_W-1:0] wr_bias_reg;
 
-  wire    [  BASE_W-1:0] wr_base;
-  wire    [  META_W-1:0] wr_meta;
-  wire    [   DIM_W-1:0] wr_pitch;
-  wire    [   DIM_W-1:0] wr_height;
-  wire    [   FMT_W-1:0] wr_format;
+  wire    [     BASE_W-1:0] wr_base;
+  wire    [     META_W-1:0] wr_meta;
+  wire    [      DIM_W-1:0] wr_pitch;
+  wire    [      DIM_W-1:0] wr_height;
+  wire    [      FMT_W-1:0] wr_format;
 
   // Table
-  reg     [SURFACES-1:0] enable_reg;
-  reg     [SURFACES-1:0] compress_reg;
-  reg     [   FMT_W-1:0] format_reg        [0:SURFACES-1];
-  reg     [  BASE_W-1:0] base_reg          [0:SURFACES-1];
-  reg     [   END_W-1:0] end_reg           [0:SURFACES-1];
-  reg     [ CLEAR_W-1:0] clear_reg         [0:SURFACES-1];
-  reg     [  META_W-1:0] bias_reg          [0:SURFACES-1];
+  reg     [   SURFACES-1:0] enable_reg;
+  reg     [   SURFACES-1:0] compress_reg;
+  reg     [      FMT_W-1:0] format_reg        [0:SURFACES-1];
+  reg     [     BASE_W-1:0] base_reg          [0:SURFACES-1];
+  reg     [      END_W-1:0] end_reg           [0:SURFACES-1];
+  reg     [    CLEAR_W-1:0] clear_reg         [0:SURFACES-1];
+  reg     [     META_W-1:0] bias_reg          [0:SURFACES-1];
+  reg     [     HIGH_W-1:0] bias_up_reg       [0:SURFACES-1];
 
   // Lookup
-  wire    [SURFACES-1:0] match;
-  wire    [SURFACES-1:0] first;
-  wire    [SURFACES-1:0] carry;
-  wire    [  META_W-1:0] meta_sum          [0:SURFACES-1];
-  reg                    managed;
-  reg                    compress;
-  reg     [ INDEX_W-1:0] surface;
-  reg     [   FMT_W-1:0] format;
-  reg     [ CLEAR_W-1:0] clear;
-  reg     [  META_W-1:0] meta_block;
-  reg     [NIBBLE_W-1:0] nibble;
+  wire    [   SURFACES-1:0] match;
+  wire    [   SURFACES-1:0] first;
+  wire    [     META_W-1:0] meta_sum          [0:SURFACES-1];
+  reg                       managed;
+  reg                       compress;
+  reg     [    INDEX_W-1:0] surface;
+  reg     [      FMT_W-1:0] format;
+  reg     [    CLEAR_W-1:0] clear;
+  reg     [     META_W-1:0] meta_block;
+  reg     [   NIBBLE_W-1:0] nibble;
 
-  reg                    look_valid_reg;
-  reg                    look_managed_reg;
-  reg                    look_compress_reg;
-  reg     [ INDEX_W-1:0] look_surface_reg;
-  reg     [   FMT_W-1:0] look_format_reg;
-  reg     [ CLEAR_W-1:0] look_clear_reg;
-  reg     [  META_W-1:0] look_meta_reg;
-  reg     [NIBBLE_W-1:0] look_nibble_reg;
+  reg                       look_valid_reg;
+  reg                       look_managed_reg;
+  reg                       look_compress_reg;
+  reg     [    INDEX_W-1:0] look_surface_reg;
+  reg     [      FMT_W-1:0] look_format_reg;
+  reg     [    CLEAR_W-1:0] look_clear_reg;
+  reg     [     META_W-1:0] look_meta_reg;
+  reg     [   NIBBLE_W-1:0] look_nibble_reg;
 
   // ===========================================================================
-  // Entry write, two stages
+  // Entry write, three stages
   // ===========================================================================
 
-  // The block count and the metadata bias are formed in the first stage and
-  // the end address in the second, so the lookup path holds no multiply and
-  // no subtract. The new entry is visible two cycles after the broadcast.
-  assign wr_base   = s_surf_wr_data[`THB_SURF_BASE_MSB:`THB_SURF_BASE_LSB];
-  assign wr_meta   = s_surf_wr_data[`THB_SURF_META_MSB:`THB_SURF_META_LSB];
-  assign wr_pitch  = s_surf_wr_data[`THB_SURF_PITCH_MSB:`THB_SURF_PITCH_LSB];
-  assign wr_height = s_surf_wr_data[`THB_SURF_HEIGHT_MSB:`THB_SURF_HEIGHT_LSB];
-  assign wr_format = s_surf_wr_data[`THB_SURF_FMT_MSB:`THB_SURF_FMT_LSB];
+  // The broadcast is registered first. The block count and the metadata bias
+  // are formed in the second stage and the end address in the third, so the
+  // lookup path holds no multiply and no subtract. The new entry is visible
+  // three cycles after the broadcast.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_reg <= 1'b0;
+      in_index_reg <= {INDEX_W{1'b0}};
+      in_data_reg  <= {`THB_SURF_W{1'b0}};
+    end else begin
+      in_valid_reg <= s_surf_wr_valid;
+      if (s_surf_wr_valid) begin
+        in_index_reg <= s_surf_wr_index;
+        in_data_reg  <= s_surf_wr_data;
+      end
+    end
+  end
+
+  assign wr_base   = in_data_reg[`THB_SURF_BASE_MSB:`THB_SURF_BASE_LSB];
+  assign wr_meta   = in_data_reg[`THB_SURF_META_MSB:`THB_SURF_META_LSB];
+  assign wr_pitch  = in_data_reg[`THB_SURF_PITCH_MSB:`THB_SURF_PITCH_LSB];
+  assign wr_height = in_data_reg[`THB_SURF_HEIGHT_MSB:`THB_SURF_HEIGHT_LSB];
+  assign wr_format = in_data_reg[`THB_SURF_FMT_MSB:`THB_SURF_FMT_LSB];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -124,16 +143,17 @@ module thb_meta_surf #(
       wr_clear_reg    <= {CLEAR_W{1'b0}};
       wr_bias_reg     <= {META_W{1'b0}};
     end else begin
-      wr_valid_reg <= s_surf_wr_valid;
-      if (s_surf_wr_valid) begin
-        wr_index_reg    <= s_surf_wr_index;
-        wr_enable_reg   <= s_surf_wr_data[`THB_SURF_ENABLE] && (wr_format != 2'd3);
-        wr_compress_reg <= s_surf_wr_data[`THB_SURF_COMPRESS];
-        wr_format_reg   <= wr_format;
-        wr_base_reg     <= wr_base;
-        wr_count_reg    <= wr_pitch * wr_height;
-        wr_clear_reg    <= s_surf_wr_data[`THB_SURF_CLEAR_MSB:`THB_SURF_CLEAR_LSB];
-        wr_bias_reg     <= wr_meta - {{(META_W - BASE_W + 1) {1'b0}}, wr_base[BASE_W-1:1]};
+      wr_valid_reg <= in_valid_reg;
+      if (in_valid_reg) begin
+        wr_index_reg <= in_index_reg;
+        wr_enable_reg <= in_data_reg[`THB_SURF_ENABLE] && (wr_format != 2'd3);
+        wr_compress_reg <= in_data_reg[`THB_SURF_COMPRESS];
+        wr_format_reg <= wr_format;
+        wr_base_reg <= wr_base;
+        wr_count_reg <= wr_pitch * wr_height;
+        wr_clear_reg <= in_data_reg[`THB_SURF_CLEAR_MSB:`THB_SURF_CLEAR_LSB];
+        wr_bias_reg     <= wr_meta - {{(META_W - BASE_W + 1) {1'b0}}, wr_base[BASE_W-1:1]} -
+            {{(META_W - 1) {1'b0}}, wr_base[0]};
       end
     end
   end
@@ -152,6 +172,7 @@ module thb_meta_surf #(
         end_reg[index]    <= {END_W{1'b0}};
         clear_reg[index]  <= {CLEAR_W{1'b0}};
         bias_reg[index]   <= {META_W{1'b0}};
+        bias_up_reg[index] <= {HIGH_W{1'b0}};
       end
     end else if (wr_valid_reg) begin
       enable_reg[wr_index_reg] <= wr_enable_reg;
@@ -160,7 +181,8 @@ module thb_meta_surf #(
       base_reg[wr_index_reg] <= wr_base_reg;
       end_reg[wr_index_reg]       <= {1'b0, wr_base_reg, 8'd0} + {{(END_W - COUNT_W) {1'b0}}, wr_count_reg};
       clear_reg[wr_index_reg] <= wr_clear_reg;
-      bias_reg[wr_index_reg] <= wr_bias_reg - {{(META_W - 1) {1'b0}}, wr_base_reg[0]};
+      bias_reg[wr_index_reg] <= wr_bias_reg;
+      bias_up_reg[wr_index_reg] <= wr_bias_reg[META_W-1:PAIR_W] + 1'b1;
     end
   end
 
@@ -175,10 +197,17 @@ module thb_meta_surf #(
       assign match[entry] = enable_reg[entry] &&
           (s_look_addr[`THB_ADDR_W-1:16] >= base_reg[entry]) &&
           ({1'b0, s_look_addr[`THB_ADDR_W-1:`THB_ADDR_BLOCK_LSB]} < end_reg[entry]);
-      // The bias is stored less base[16], and A[16] adds it back as carry-in
-      assign carry[entry] = s_look_addr[16] && base_reg[entry][0];
-      assign meta_sum[entry] = {{(META_W - PAIR_W) {1'b0}}, s_look_addr[`THB_ADDR_W-1:17]} +
-          bias_reg[entry] + {{(META_W - 1) {1'b0}}, carry[entry]};
+      wire [PAIR_W:0] low_sum;
+
+      // The bias is stored less base[16], and A[16] adds it back as carry-in.
+      // The upper bits are chosen by the carry out of the lower 23, with the
+      // incremented copy made when the entry was written.
+      assign low_sum = {1'b0, s_look_addr[`THB_ADDR_W-1:17]} +
+          {1'b0, bias_reg[entry][PAIR_W-1:0]} +
+          {{PAIR_W{1'b0}}, s_look_addr[16] && base_reg[entry][0]};
+      assign meta_sum[entry] = {
+        low_sum[PAIR_W] ? bias_up_reg[entry] : bias_reg[entry][META_W-1:PAIR_W], low_sum[PAIR_W-1:0]
+      };
       if (entry == 0) begin : gen_lowest
         assign first[entry] = match[entry];
       end else begin : gen_upper

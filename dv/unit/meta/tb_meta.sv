@@ -642,8 +642,8 @@ module tb_meta;
       s.meta   = {8'($urandom_range(255, 0)), 24'($urandom()), 8'd0};
       write_surface(i, s);
     end
-    @(posedge clk);
-    @(posedge clk);
+    // The entry is visible three cycles after its broadcast
+    repeat (3) @(posedge clk);
     for (int n = 0; n < 3000; n++) begin
       int i;
       logic [39:0] addr;
