@@ -640,6 +640,9 @@ module tb_meta;
       s.height = $urandom_range(i == 5 ? 4095 : 200, 1);
       s.clear  = $urandom();
       s.meta   = {8'($urandom_range(255, 0)), 24'($urandom()), 8'd0};
+      // Bias with all lower 23 bits zero, with and without a borrow
+      if (i == 0) s.meta = 40'h00_8008_0000;
+      if (i == 1) s.meta = 40'h00_0008_0100;
       write_surface(i, s);
     end
     // The entry is visible three cycles after its broadcast
