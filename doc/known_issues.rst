@@ -148,10 +148,12 @@ Weaknesses and Unmeasured Figures
      - The slice side is tested with the slice
    * - The RAM checkers' unknown-value assertions never fire under Verilator
      - Verilator simulates two states. The address range checks do run.
-   * - ``thb_meta`` has not been synthesized or timed at 2.083 ns
-     - No synthesis run yet. The longest expected paths are the lookup
-       (33-bit compare, 16-way select) and the E stage (SECDED decode, nibble
-       update, encode)
+   * - ``thb_meta`` misses 2.083 ns by 63 ps before routing (lookup
+       metadata line), and by 47 ps on the wait-list append from decide
+     - Unit-alone run with the RAMs replaced by a register. Its script is
+       not in the repository. ABC maps the 23-bit lookup add as a ripple
+       chain. A carry-select split of that add, and a one-hot tracker select
+       from decide to the wait lists, are the next steps.
    * - The metadata cache takes one operation per set every three cycles
      - The set interlock replaces bypasses. A depth stream that needs more
        than one code operation per block on one metadata line is slowed.

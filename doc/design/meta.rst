@@ -129,20 +129,22 @@ on ``s_code_ready``.
 Surface Lookup
 ==============
 
-An entry write takes two cycles. The first stage registers the fields, the
-block count ``pitch * height`` and the metadata bias
-``meta[39:8] - base[39:17]``. The second stage writes the entry with the end
-block ``base[39:16] * 256 + count`` and a second bias reduced by ``base[16]``.
-A lookup in the same cycle as the second stage sees the old entry. Format 3
-is stored as disabled.
+An entry write takes three cycles. The broadcast is registered first. The
+second stage forms the block count ``pitch * height`` and the metadata bias
+``meta[39:8] - base[39:17]``. The third stage writes the entry with the end
+block ``base[39:16] * 256 + count``, the bias less ``base[16]``, and the
+upper nine bits of that bias plus one. A lookup before the third stage has
+written sees the old entry. Format 3 is stored as disabled.
 
 The lookup is one registered stage. Each entry compares ``A[39:16]`` against
 its base and ``A[39:8]`` against its end block, and adds ``A[39:17]`` to the
-bias selected by ``A[16]``. The lowest matching entry selects the outputs.
+lower 23 bits of its bias with ``A[16] & base[16]`` as the carry-in. The
+carry out selects the stored upper bits or their incremented copy. The
+lowest matching entry selects the outputs.
 The line address is ``{sum, SLICE_ID, 6'b0}`` and the nibble is
 ``{A[16] ^ base[16], A[15:10]}``, which equal the formulas of the interface
 datasheet (Section Depth Surfaces) because the base is aligned to 64 KB. The
-lookup path holds 16 compares of 33 bits, 16 adds of 32 bits in parallel with
+lookup path holds 16 compares of 33 bits, 16 adds of 23 bits in parallel with
 them, and a 16-way one-hot select.
 
 Metadata Cache
@@ -404,5 +406,13 @@ The measured figures are listed below.
      - 64 cycles
    * - Unit test, three seeds, build and run with two jobs
      - about 55 s
+   * - Worst setup slack at 2.083 ns, unit alone, before routing
+     - -63 ps (lookup metadata line), next -47 ps (wait-list append)
+   * - Cell area without the RAMs
+     - 7,384 um\ :sup:`2`
 
-Synthesis and timing have not been run on this unit.
+The timing figures come from a Yosys and ABC mapping to the ASAP7 slow-corner
+RVT libraries, a rough placement with buffering and an ideal clock, with
+400 ps of input and output delay. The RAM wrappers were replaced by a
+register on the read data, and the script is not in the repository. ABC maps
+every adder as a ripple chain, which sets the worst path.
