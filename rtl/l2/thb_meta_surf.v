@@ -43,6 +43,8 @@ module thb_meta_surf #(
   localparam END_W = BLOCK_W + 1;
   localparam PAIR_W = `THB_ADDR_W - 17;
   localparam HIGH_W = META_W - PAIR_W;
+  localparam LOW_W = 12;
+  localparam MIDDLE_W = PAIR_W - LOW_W;
   localparam NIBBLE_W = `THB_META_NIBBLE_W;
   localparam [1:0] SLICE_BITS = SLICE_ID;
 
@@ -202,14 +204,21 @@ module thb_meta_surf #(
       assign match[entry] = enable_reg[entry] &&
           (s_look_addr[`THB_ADDR_W-1:16] >= base_reg[entry]) &&
           ({1'b0, s_look_addr[`THB_ADDR_W-1:`THB_ADDR_BLOCK_LSB]} < end_reg[entry]);
-      wire [PAIR_W:0] low_sum;
+      wire [   LOW_W:0] low_part;
+      wire [MIDDLE_W:0] middle_sum;
+      wire [MIDDLE_W:0] middle_sum_carry;
+      wire [  PAIR_W:0] low_sum;
 
       // The bias is stored less base[16], and A[16] adds it back as carry-in.
-      // The upper bits are chosen by the carry out of the lower 23, with the
-      // incremented copy made when the entry was written.
-      assign low_sum = {1'b0, s_look_addr[`THB_ADDR_W-1:17]} +
-          {1'b0, bias_reg[entry][PAIR_W-1:0]} +
-          {{PAIR_W{1'b0}}, s_look_addr[16] && base_reg[entry][0]};
+      // The sum is split into carry-select parts to shorten the lookup path.
+      // The top nine bits use the incremented copy made when the entry was
+      // written.
+      assign low_part = {1'b0, s_look_addr[17+LOW_W-1:17]} + {1'b0, bias_reg[entry][LOW_W-1:0]} +
+          {{LOW_W{1'b0}}, s_look_addr[16] && base_reg[entry][0]};
+      assign middle_sum = {1'b0, s_look_addr[`THB_ADDR_W-1:17+LOW_W]} +
+          {1'b0, bias_reg[entry][PAIR_W-1:LOW_W]};
+      assign middle_sum_carry = middle_sum + 1'b1;
+      assign low_sum = {low_part[LOW_W] ? middle_sum_carry : middle_sum, low_part[LOW_W-1:0]};
       assign meta_sum[entry] = {
         low_sum[PAIR_W] ? bias_up_reg[entry] : bias_reg[entry][META_W-1:PAIR_W], low_sum[PAIR_W-1:0]
       };

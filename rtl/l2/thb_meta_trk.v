@@ -96,6 +96,9 @@ module thb_meta_trk #(
 
   reg     [     ENTRY_W-1:0] entry_reg        [0:WAIT_ENTRIES-1];
   reg     [      WAIT_W-1:0] next_reg         [0:WAIT_ENTRIES-1];
+  reg                        link_valid_reg;
+  reg     [      WAIT_W-1:0] link_from_reg;
+  reg     [      WAIT_W-1:0] link_to_reg;
   reg     [WAIT_ENTRIES-1:0] wait_used_reg;
   reg     [        WAIT_W:0] wait_free_reg;
 
@@ -269,6 +272,22 @@ module thb_meta_trk #(
   // Wait pool
   // ===========================================================================
 
+  // The link from the old tail is written one cycle after the append. The old
+  // tail cannot be popped in that cycle, because the pipeline holds back a
+  // replay while its set is in decide.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_valid_reg <= 1'b0;
+      link_from_reg  <= {WAIT_W{1'b0}};
+      link_to_reg    <= {WAIT_W{1'b0}};
+    end else begin
+      link_valid_reg <= append_valid && !alloc_valid &&
+          (count_reg[append_target] != {(WAIT_W + 1) {1'b0}});
+      link_from_reg <= tail_reg[append_target];
+      link_to_reg <= free_entry;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       wait_used_reg <= {WAIT_ENTRIES{1'b0}};
@@ -282,9 +301,9 @@ module thb_meta_trk #(
       if (append_valid) begin
         wait_used_reg[free_entry] <= 1'b1;
         entry_reg[free_entry]     <= append_entry;
-        if (!alloc_valid && (count_reg[append_target] != {(WAIT_W + 1) {1'b0}})) begin
-          next_reg[tail_reg[append_target]] <= free_entry;
-        end
+      end
+      if (link_valid_reg) begin
+        next_reg[link_from_reg] <= link_to_reg;
       end
       if (replay_grant) begin
         wait_used_reg[head_reg[replay_pick]] <= 1'b0;
