@@ -138,9 +138,10 @@ written sees the old entry. Format 3 is stored as disabled.
 
 The lookup is one registered stage. Each entry compares ``A[39:16]`` against
 its base and ``A[39:8]`` against its end block, and adds ``A[39:17]`` to the
-lower 23 bits of its bias with ``A[16] & base[16]`` as the carry-in. The
-carry out selects the stored upper bits or their incremented copy. The
-lowest matching entry selects the outputs.
+lower 23 bits of its bias with ``A[16] & base[16]`` as the carry-in. The add
+is split into carry-select parts of 12 and 11 bits, and its carry out selects
+the stored upper bits or their incremented copy. The lowest matching entry
+selects the outputs.
 The line address is ``{sum, SLICE_ID, 6'b0}`` and the nibble is
 ``{A[16] ^ base[16], A[15:10]}``, which equal the formulas of the interface
 datasheet (Section Depth Surfaces) because the base is aligned to 64 KB. The
@@ -289,6 +290,10 @@ then replays one head at a time through the pipeline on the tracker's way.
 An operation that meets the tracker is appended behind the list, so every
 operation on a line takes effect in acceptance order, and a CLEAR_LINE that
 meets a pending fill is applied after the fill data.
+
+The link from the old tail is written one cycle after an append. No replay
+of the tracker is granted while the appending operation is in D, so the old
+tail cannot be popped before its link is in place.
 
 A tracker waits only for memory and for its write-backs. Nothing in
 ``thb_meta`` waits for a data tracker of the slice.
