@@ -564,17 +564,17 @@ module thb_meta_pipe (
         d_entry_reg[index] <= {TE_W{1'b0}};
       end
     end else begin
-      t_valid_reg <= grant;
-      if (grant) begin
-        t_kind_reg    <= a_kind;
-        t_op_reg      <= a_op;
-        t_line_reg    <= a_line;
-        t_nibble_reg  <= a_nibble;
-        t_value_reg   <= a_value;
-        t_req_tag_reg <= a_req_tag;
-        t_trk_reg     <= a_trk;
-        t_way_reg     <= a_way;
-      end
+      // The T fields load every cycle and only t_valid_reg marks them. The
+      // grant then drives no enable of the stage.
+      t_valid_reg     <= grant;
+      t_kind_reg      <= a_kind;
+      t_op_reg        <= a_op;
+      t_line_reg      <= a_line;
+      t_nibble_reg    <= a_nibble;
+      t_value_reg     <= a_value;
+      t_req_tag_reg   <= a_req_tag;
+      t_trk_reg       <= a_trk;
+      t_way_reg       <= a_way;
 
       d_valid_reg     <= t_valid_reg;
       d_tag_we_reg    <= t_valid_reg ? tag_we : {WAYS{1'b0}};
