@@ -258,14 +258,12 @@ module thb_meta_trk #(
 
       // Append at the tail. A pop and an append never meet on one tracker,
       // because the pipeline holds back a replay whose set is in decide.
-      for (index = 0; index < TRACKERS; index = index + 1) begin
-        if (append_valid && (append_target == index[TRK_W-1:0])) begin
-          if (alloc_valid || (count_reg[index] == {(WAIT_W + 1) {1'b0}})) begin
-            head_reg[index] <= free_entry;
-          end
-          tail_reg[index]  <= free_entry;
-          count_reg[index] <= (alloc_valid ? {(WAIT_W + 1) {1'b0}} : count_reg[index]) + 1'b1;
+      if (append_valid) begin
+        if (alloc_valid || (count_reg[append_target] == {(WAIT_W + 1) {1'b0}})) begin
+          head_reg[append_target] <= free_entry;
         end
+        tail_reg[append_target] <= free_entry;
+        count_reg[append_target] <= (alloc_valid ? {(WAIT_W + 1) {1'b0}} : count_reg[append_target]) + 1'b1;
       end
     end
   end
