@@ -72,6 +72,9 @@ The units, their top modules and instance counts are listed below.
 The atomic unit, and how the slice connects it and the atomic port of the
 memory interface, are described in the L2 Atomic Unit Datasheet.
 
+The surface table and metadata cache are described in the Metadata Cache
+Datasheet.
+
 Clock and Reset
 ===============
 

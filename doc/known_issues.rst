@@ -22,9 +22,11 @@ The units and features below are not in the shipped build yet.
 
    * - Item
      - Reason
-   * - Metadata cache, quarantine table, managed way pairs and the
-       double-bit actions in the L2 slice
+   * - Quarantine table, managed way pairs and the double-bit actions in
+       the L2 slice
      - Not built yet
+   * - The metadata cache ``thb_meta`` is not instanced in the L2 slice
+     - Built and unit tested on its own; the slice wiring is separate work
    * - The maintenance engine ``thb_l2_maint`` is not connected in the L2
        slice
      - Its slice side (operation kinds, hold, surface idle) is specified in
@@ -224,3 +226,34 @@ Weaknesses and Unmeasured Figures
        its file
      - Once lines above them move, these rows report ``line-gone`` and must
        be drawn again
+   * - ``thb_meta`` misses 2.083 ns by 63 ps before routing (lookup
+       metadata line), and by 47 ps on the wait-list append from decide
+     - Unit-alone run with the RAMs replaced by a register. Its script is
+       not in the repository. ABC maps the 23-bit lookup add as a ripple
+       chain. A carry-select split of that add, and a one-hot tracker select
+       from decide to the wait lists, are the next steps.
+   * - The metadata cache takes one operation per set every three cycles
+     - The set interlock replaces bypasses. A depth stream that needs more
+       than one code operation per block on one metadata line is slowed.
+   * - ``s_code_ready`` of ``thb_meta`` depends combinationally on
+       ``s_code_line``
+     - The set interlock compares the offered line with the two decide
+       stages. The slice must not wait for ready before raising valid.
+   * - A metadata miss that finds all four ways owned by trackers stops new
+       code operations until a way is released
+     - Rare (four lines of one set pending at once); the held miss retries
+   * - FLUSH and INVALIDATE of the metadata cache skip ways owned by a
+       tracker
+     - Such lines carry traffic accepted before or during the command; a
+       later flush writes them back
+   * - A double-bit metadata tag error on a way owned by a draining tracker
+       drops the line when the tracker finishes, with its dirty codes
+     - Logged uncorrected; the set quarantine is later work
+   * - A metadata tag event carries the address of the accessed line, not
+       the line of the failing entry
+     - The failing entry's tag may be the corrupted field
+   * - The metadata random test phase injects only single-bit flips and
+       FLUSH; fill errors, poison, double-bit flips and INVALIDATE are
+       covered by directed cases only
+     - The reference model cannot predict which lines are resident when
+       those happen
