@@ -148,12 +148,13 @@ Weaknesses and Unmeasured Figures
      - The slice side is tested with the slice
    * - The RAM checkers' unknown-value assertions never fire under Verilator
      - Verilator simulates two states. The address range checks do run.
-   * - ``thb_meta`` misses 2.083 ns by 63 ps before routing (lookup
-       metadata line), and by 47 ps on the wait-list append from decide
-     - Unit-alone run with the RAMs replaced by a register. Its script is
-       not in the repository. ABC maps the 23-bit lookup add as a ripple
-       chain. A carry-select split of that add, and a one-hot tracker select
-       from decide to the wait lists, are the next steps.
+   * - ``thb_meta`` misses 2.083 ns by 94 ps before routing (total
+       -3.7 ns), on the decide stage's tag entry writes, the surface bias
+       subtract and the tracker counts
+     - Unit-alone run with the RAMs replaced by registers. Its script is not
+       in the repository, and placement moved the result by about 100 ps
+       between runs. Registering the decide result before the tag encoder
+       is the next step.
    * - The metadata cache takes one operation per set every three cycles
      - The set interlock replaces bypasses. A depth stream that needs more
        than one code operation per block on one metadata line is slowed.

@@ -412,12 +412,16 @@ The measured figures are listed below.
    * - Unit test, three seeds, build and run with two jobs
      - about 55 s
    * - Worst setup slack at 2.083 ns, unit alone, before routing
-     - -63 ps (lookup metadata line), next -47 ps (wait-list append)
-   * - Cell area without the RAMs
-     - 7,384 um\ :sup:`2`
+     - -94 ps (decide to the written tag entries), total -3.7 ns
+   * - Setup slack of the lookup
+     - +72 ps
+   * - Cell area without the RAMs, after buffering
+     - 7,629 um\ :sup:`2`
 
 The timing figures come from a Yosys and ABC mapping to the ASAP7 slow-corner
 RVT libraries, a rough placement with buffering and an ideal clock, with
-400 ps of input and output delay. The RAM wrappers were replaced by a
-register on the read data, and the script is not in the repository. ABC maps
-every adder as a ripple chain, which sets the worst path.
+400 ps of input and output delay. Every RAM wrapper was replaced by one
+register per pin, and the script is not in the repository. ABC maps every
+adder as a ripple chain. The other failing endpoints are the surface bias
+subtract and the tracker counts. Repeated runs of one netlist moved the
+worst slack by about 100 ps with the placement.
