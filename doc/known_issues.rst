@@ -153,8 +153,8 @@ Weaknesses and Unmeasured Figures
        subtract and the tracker counts
      - Unit-alone run with the RAMs replaced by registers. Its script is not
        in the repository, and placement moved the result by about 100 ps
-       between runs. Registering the decide result before the tag encoder
-       is the next step.
+       between runs. Computing the owned ways and the tracker match in A,
+       from the line being granted, would shorten the decide stage.
    * - The metadata cache takes one operation per set every three cycles
      - The set interlock replaces bypasses. A depth stream that needs more
        than one code operation per block on one metadata line is slowed.
