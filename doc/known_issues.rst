@@ -226,12 +226,13 @@ Weaknesses and Unmeasured Figures
        its file
      - Once lines above them move, these rows report ``line-gone`` and must
        be drawn again
-   * - ``thb_meta`` misses 2.083 ns by 63 ps before routing (lookup
-       metadata line), and by 47 ps on the wait-list append from decide
-     - Unit-alone run with the RAMs replaced by a register. Its script is
-       not in the repository. ABC maps the 23-bit lookup add as a ripple
-       chain. A carry-select split of that add, and a one-hot tracker select
-       from decide to the wait lists, are the next steps.
+   * - ``thb_meta`` misses 2.083 ns by 94 ps before routing (total
+       -3.7 ns), on the decide stage's tag entry writes, the surface bias
+       subtract and the tracker counts
+     - Unit-alone run with the RAMs replaced by registers. Its script is not
+       in the repository, and placement moved the result by about 100 ps
+       between runs. Computing the owned ways and the tracker match in A,
+       from the line being granted, would shorten the decide stage.
    * - The metadata cache takes one operation per set every three cycles
      - The set interlock replaces bypasses. A depth stream that needs more
        than one code operation per block on one metadata line is slowed.
