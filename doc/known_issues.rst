@@ -22,10 +22,18 @@ The units and features below are not in the shipped build yet.
 
    * - Item
      - Reason
-   * - Atomic unit, metadata cache, maintenance engine, quarantine table,
-       managed way pairs and the double-bit actions in the L2 slice
+   * - Atomic unit, maintenance engine, quarantine table and the double-bit
+       actions in the L2 slice
      - Not built yet. The slice answers an atomic with one error beat and
-       completes a maintenance command at once with an error.
+       completes a maintenance command with an error (the whole-cache flush
+       and invalidate reach the metadata cache only).
+   * - Depth compression in the L2 slice: a managed fill does not read its
+       code and reads the block raw, and an eviction stores every block raw
+       with code RAW
+     - The decompressor and compressor are not connected to the slice yet.
+       A block stored compressed by another agent is read back wrong.
+   * - Code READ responses of the metadata cache are dropped by the slice
+     - Nothing issues a READ until the decompressor path is built
    * - The top level ``thb_top`` lints but has not been simulated
      - The top-level test has not been run against it yet
    * - AXI5 atomics in the memory interface (``AWATOP`` is driven zero)
@@ -140,6 +148,30 @@ Weaknesses and Unmeasured Figures
    * - Removing the generation check from the L1 fill install was not caught
        by the L1 unit test on seeds 1 and 2
      - Found by a planted fault; no test covers that rule yet
+   * - A block read miss of a managed block costs four tag accesses (limit
+       three, review finding 11)
+     - The second line part looks up the set again before it joins the
+       pair tracker. A whole-block write costs three.
+   * - The respin of a pair eviction kills the operation from a decide-stage
+       decision, so the decide logic now drives arbitration in the same
+       cycle
+     - Not synthesized. The raw path's kill came from a register.
+   * - A pair eviction with two dirty lines takes two decide passes and one
+       WBB entry beyond the admission reservation
+     - Bounded by the ``wbb_spare`` condition; the operation spins through
+       the kill replay buffer while the WBB is short
+   * - The first part of a whole-block write that parks is not known as
+       whole when it replays, so it fills the block first
+     - Correct but slower; the flag comes from the input queue only
+   * - Error beats of a refused managed read carry array data of way 0 of
+       the set, as an atomic's error beat does
+     - The error flag is set on every beat; the data should be zeroed
+   * - The slice's metadata write-back path (reserved WBB entries, one half
+       per line) is exercised only by the metadata flush of the managed
+       eviction case
+     - No test evicts a dirty metadata line yet
+   * - The random traffic of the slice test does not touch managed blocks
+     - Managed blocks are covered by the directed cases only
    * - The L1 unit test's L2 model keeps no system-coherent generation, so
        system barriers and acquires are checked there only as four
        acknowledgements

@@ -15,6 +15,13 @@ rtl/l2/thb_mif.v
 rtl/l2/thb_l2_adm.v
 rtl/l2/thb_l2_dq.v
 rtl/l2/thb_l2_out.v
+rtl/l2/thb_meta_surf.v
+rtl/l2/thb_meta_trk.v
+rtl/l2/thb_meta_wb.v
+rtl/l2/thb_meta_pipe.v
+rtl/l2/thb_meta_data.v
+rtl/l2/thb_meta.v
+rtl/l2/thb_l2_code.v
 rtl/l2/thb_l2_tag_ram.v
 rtl/l2/thb_l2_tag_decide.v
 rtl/l2/thb_l2_tag.v

@@ -36,6 +36,10 @@ below.
      - Data array, four banks with SECDED
    * - ``thb_mif``
      - AXI master, read queues and write-back buffer (WBB)
+   * - ``thb_meta``
+     - Surface table, surface lookup and metadata cache
+   * - ``thb_l2_code``
+     - Code writes of evicted managed blocks
 
 A request is admitted by ``thb_l2_adm``, which allocates its wait entries and
 lands its write beats in the wait-data RAM. It then passes the tag pipeline.
@@ -531,6 +535,120 @@ where each is met, and the two points where the slice is stricter.
    * - 11. Non-allocating read keeps its line visible
      - Table, wait list replay, tracker reuse
 
+Managed Blocks
+==============
+
+Surface lookup
+--------------
+
+Every operation that looks up its set (``NEW``, ``PARK`` and the replays of a
+non-allocating tracker) sends its address to the surface lookup of
+``thb_meta`` in the C stage, and the answer reaches the decide stage with the
+operation. When the tag pipeline does not use the lookup port, the code queue
+(``thb_l2_code``) uses it for the block at its head.
+
+Way pairs
+---------
+
+A managed block is held in an aligned way pair, line 0 (``A[7]`` clear) in
+way ``2k`` and line 1 in way ``2k+1``. Both entries carry the managed bit, and
+both are pending on one tracker while the block is filled. A written managed
+block has all eight sectors dirty, so it is always written back whole. The
+bound tag checker asserts these rules after every decide.
+
+A managed request is decided by the rows below, after the rows for atomics,
+barriers and acquires, and in place of the plain miss rows.
+
+.. list-table:: Decide rules for a managed request
+   :header-rows: 1
+
+   * - Case
+     - Action
+   * - System-coherent or uncached read or write
+     - Read: error beats. Write: acknowledgement with error. Nothing else
+       changes and no WBB entry is taken.
+   * - Set parked, line pending, hit
+     - As for a plain line
+   * - Miss, no pair without a pending way
+     - Park on the tracker of the pseudo-LRU way, or of its partner when the
+       pseudo-LRU way is not pending
+   * - Miss, the victim pair holds two dirty lines
+     - Respin (below)
+   * - Miss, first part of a 256-byte write whose eight sectors are all full
+     - Install both lines valid and dirty and write the first part; no fill
+   * - Miss, other request
+     - Install both lines pending on a new tracker, which reads the whole
+       block (eight sectors)
+
+The pair is the lowest pair with no present way, else the pair chosen by the
+top three tree levels when neither of its ways is pending, else the lowest
+pair with no pending way. A plain miss whose victim is a managed line takes
+the partner way as well.
+
+The new request queue holds the first part of a 256-byte write until the
+beats of both parts have landed, so the decide stage can see a whole-block
+write. The second part then hits line 1 as a write hit and writes no entry.
+
+Pair eviction
+-------------
+
+The decide stage allocates one WBB entry and orders one eviction. When the
+two ways given up both hold dirty lines, the operation is respun: the even
+line is written back and left valid and clean, and the operation and those
+behind it in R and C are replayed through the kill replay buffer without an
+error event. The replay then evicts the odd line alone. A respin takes a WBB
+entry outside the admission reservation, so it is made only while the free
+WBB entries exceed the reservations by three (``wbb_spare``), and otherwise
+the operation is replayed unchanged.
+
+The final eviction of a dirty managed block pushes the block address into
+the code queue (8 entries), and arbitration grants an operation only while
+the queue has a slot for it and for every operation between A and D. The
+queue looks the block up and writes its code to ``thb_meta`` as a WRITE. Every
+block is written RAW with code RAW (``THB_ZCODE_RAW``).
+
+Pair fill
+---------
+
+A pair tracker first matches the WBB against the other line of its block,
+through the match port when the C stage does not use it, and waits for the
+write responses of both lines. It then reads the block from memory with one
+read of eight sectors and routes each fill beat to the way of its line
+(``A[7]`` of the chunk). The ``FILL`` and ``LINE`` operations of the block
+use the way of the request's own line, and the operation that closes the
+tracker writes both entries.
+
+A failed pair fill installs nothing when no waiting write was merged, and
+otherwise installs both lines valid, dirty and poisoned in all eight
+sectors.
+
+Metadata cache connections
+--------------------------
+
+The connections of ``thb_meta`` to the rest of the slice are listed below.
+
+.. list-table:: Metadata cache connections
+   :header-rows: 1
+
+   * - Port group
+     - Connection
+   * - Memory reads
+     - Taken ahead of tracker reads at the memory interface, with
+       ``s_rd_meta`` set and two sectors
+   * - Fills
+     - Routed by ``m_fill_meta``
+   * - Write-backs
+     - Allocated in a cycle without a decide-stage allocation, with
+       ``s_wbb_alloc_meta`` set, and written as one half when the data engine
+       does not write the WBB. A write response on entries 124 to 127 is
+       passed back with the line address kept at allocation.
+   * - Maintenance
+     - ``FLUSH_ALL`` and ``INVAL_ALL`` are passed on as FLUSH and INVALIDATE.
+       The command completes when the metadata cache is done, still with
+       ``m_maint_err``.
+   * - Code reads
+     - Not used yet. Responses are taken and dropped.
+
 Later Work
 ==========
 
@@ -538,9 +656,12 @@ The ports and hooks below are in place and carry no logic yet.
 
 * Atomics are answered with one error beat and change nothing; their operand
   beat is consumed.
-* Maintenance commands are accepted and completed at once with
-  ``m_maint_err``. The scrubber configuration is ignored.
-* Surface table writes are ignored, so every line is unmanaged.
+* Maintenance commands other than the metadata flush and invalidate are
+  accepted and completed at once with ``m_maint_err``. The scrubber
+  configuration is ignored.
+* A managed fill does not read its code and reads the block raw, and an
+  eviction always stores the block raw. The decompressor and compressor are
+  not connected.
 * Double-bit tag errors are logged as uncorrected and replayed with the
   decoder's output. The quarantine table is not built.
 * A second error record in the same cycle as another is not counted. The
@@ -549,14 +670,9 @@ The ports and hooks below are in place and carry no logic yet.
 
 The rules below apply when that work lands.
 
-* A failed fill of a managed block holding acknowledged write bytes installs
-  all eight sectors dirty and poisoned.
 * A managed block whose write fails is quarantined whole (``A[7]`` ignored).
 * Fast clear holds new requests to its surface from the start of
   invalidation until the surface's codes are CLEAR.
-* A managed miss allocates a way pair chosen by the top three tree levels,
-  and waits for a free pair as a miss waits for a free way. A managed block
-  costs at most three tag accesses, because both lines sit in one row.
 
 Budgets and Measured Figures
 ============================
@@ -584,6 +700,12 @@ command of the repository conventions and run with
      - 3
    * - Tag accesses, whole-line write miss
      - 2
+     - 3
+   * - Tag accesses, whole-block write to a missing managed block
+     - 3
+     - 3
+   * - Tag accesses, block read miss of a managed block
+     - 4
      - 3
    * - Cycles from the end of reset to ``init_done``
      - 513
@@ -640,6 +762,26 @@ from random RAM and register contents.
      - Kill, correction, replay and one corrected event
    * - Hit bandwidth
      - Eight clusters streaming reads of resident lines
+   * - Whole-block writes to managed pairs
+     - Pair allocation without a memory read, tag accesses of a whole-block
+       write and of a block read miss, a partial write that fills first,
+       system-coherent and uncached reads and writes refused
+   * - Nine managed fills to one set
+     - Review finding 8 with pairs: eight pairs pending with every read held,
+       the ninth fill parks
+   * - Managed pair evictions
+     - 22 blocks of three surfaces (D32F, D16, D24) and plain lines in one
+       set, respins, an eviction while the code line of its block is held in
+       memory, every block read again, and the code of every whole-block
+       write checked in memory after a metadata flush
+
+The managed cases run after the ``l2tag_*`` cases with three surfaces
+enabled above ``A[39]``, outside the random traffic. The testbench keeps its
+own copy of the surface table, refuses system-coherent and uncached accesses
+to managed blocks in its model, and computes each block's metadata line and
+nibble from the interface rule. It reports the number of pair fills,
+whole-block allocations, respins and code writes, and fails when any is
+zero.
 
 The bound checkers check tracker and wait-entry conservation, the order of
 every wait and park list against a shadow copy, that a line is owned by at

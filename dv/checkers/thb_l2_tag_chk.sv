@@ -62,6 +62,32 @@ module thb_l2_tag_chk (
     return 1'b1;
   endfunction
 
+  // Both lines of a managed block sit in one aligned way pair, line 0 in the
+  // even way, and are pending together on one tracker
+  function automatic bit pairs_whole(logic [WAYS*TE_W-1:0] row);
+    logic [TE_W-1:0] a;
+    logic [TE_W-1:0] b;
+    bit ma;
+    bit mb;
+    for (int k = 0; k < WAYS / 2; k++) begin
+      a  = row[2*k*TE_W+:TE_W];
+      b  = row[(2*k+1)*TE_W+:TE_W];
+      ma = a[`THB_TE_MANAGED] && (a[`THB_TE_PENDING] || (|a[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB]));
+      mb = b[`THB_TE_MANAGED] && (b[`THB_TE_PENDING] || (|b[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB]));
+      if (ma != mb) return 1'b0;
+      if (ma) begin
+        if (a[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB+1] != b[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB+1])
+          return 1'b0;
+        if (a[`THB_TE_TAG_LSB] || !b[`THB_TE_TAG_LSB]) return 1'b0;
+        if (a[`THB_TE_PENDING] != b[`THB_TE_PENDING]) return 1'b0;
+        if (a[`THB_TE_PENDING] && (a[`THB_TE_TRK_MSB:`THB_TE_TRK_LSB] !=
+                                   b[`THB_TE_TRK_MSB:`THB_TE_TRK_LSB]))
+          return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   logic [WAYS*TE_W-1:0] row_after;
 
   always_comb begin
@@ -74,6 +100,10 @@ module thb_l2_tag_chk (
   logic unique_ok;
 
   always_comb unique_ok = lines_unique(row_after, cur_gen_reg);
+
+  logic pairs_ok;
+
+  always_comb pairs_ok = pairs_whole(row_after);
 
   always @(negedge clk) begin
     if (rst_n && decided && d_read && !unique_ok) begin
@@ -111,6 +141,9 @@ module thb_l2_tag_chk (
 
   a_line_in_one_way :
   assert property (@(posedge clk) disable iff (!rst_n) (decided && d_read) |-> unique_ok);
+
+  a_managed_pairs_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) (decided && d_read) |-> pairs_ok);
 
   a_request_hold :
   assert property (@(posedge clk) disable iff (!rst_n) (s_in_valid && !s_in_ready) |=> s_in_valid);

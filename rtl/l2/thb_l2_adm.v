@@ -30,6 +30,7 @@ module thb_l2_adm (
     input  wire                         res_park,
     input  wire                         res_release,
     output wire                         park_ok,
+    output wire                         wbb_spare,
     // Wait entry allocation
     output wire                         alloc0,
     output wire                         alloc1,
@@ -41,6 +42,8 @@ module thb_l2_adm (
     input  wire                         m_in_ready,
     output wire [        `THB_WD_W-1:0] m_in_desc,
     output wire [   `THB_L2_WAIT_W-1:0] m_in_entry,
+    output wire                         m_in_pair,
+    output wire [   `THB_L2_WAIT_W-1:0] m_in_pair_entry,
     // Landing of write beats
     output wire                         land_valid,
     output wire [   `THB_L2_WAIT_W-1:0] land_entry,
@@ -195,6 +198,9 @@ module thb_l2_adm (
       ({1'b0, wbb_room} >= need) &&
       ({3'd0, na_room} >= need);
 
+  // An extra eviction at decide may take a WBB entry beyond the reserved ones
+  assign wbb_spare = ({1'b0, wbb_room} >= reserved_reg + 9'd3);
+
   // A parked replay may take one of each
   assign park_ok = ({1'b0, trk_free_count} > reserved_reg) &&
       ({1'b0, wbb_room} > reserved_reg) &&
@@ -265,6 +271,8 @@ module thb_l2_adm (
 
   assign m_in_valid = in_head_valid;
   assign m_in_entry = part_reg ? in_entry1 : in_entry0;
+  assign m_in_pair = in_two && !part_reg;
+  assign m_in_pair_entry = in_entry1;
 
   // ===========================================================================
   // Write-data landing

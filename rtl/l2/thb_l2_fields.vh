@@ -140,7 +140,10 @@
 `define THB_TI_INFL_LSB       51
 `define THB_TI_INFL_MSB       53
 `define THB_TI_PARK_LAST      54
-`define THB_TI_W              55
+`define THB_TI_PAIR           55
+`define THB_TI_WRITTEN_HI_LSB 56
+`define THB_TI_WRITTEN_HI_MSB 59
+`define THB_TI_W              60
 
 // =============================================================================
 // Tracker allocation, decide stage to trackers
@@ -168,6 +171,7 @@
 `define THB_TA_WAIT           63
 `define THB_TA_WBB_LSB        64
 `define THB_TA_WBB_MSB        70
-`define THB_TA_W              71
+`define THB_TA_PAIR           71
+`define THB_TA_W              72
 
 `endif

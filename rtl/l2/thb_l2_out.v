@@ -32,6 +32,7 @@ module thb_l2_out #(
     // Acknowledgement sources
     input  wire                      s_wack_valid,
     input  wire [              10:0] s_wack_info,
+    input  wire                      s_wack_err,
     input  wire                      s_bar_push,
     input  wire [              10:0] s_bar_info,
     input  wire                      s_acq_valid,
@@ -130,6 +131,7 @@ module thb_l2_out #(
 
   wire              wack_head_valid;
   wire [INFO_W-1:0] wack_head;
+  wire              wack_head_err;
   wire              wack_pop;
   wire              bar_head_valid;
   wire [INFO_W-1:0] bar_head;
@@ -141,17 +143,17 @@ module thb_l2_out #(
   /* verilator lint_off PINCONNECTEMPTY */
   // Each queue holds at most the acknowledgement credits of all clusters
   thb_fifo #(
-      .WIDTH(INFO_W),
+      .WIDTH(INFO_W + 1),
       .DEPTH(ACK_QDEPTH)
   ) u_write_acks (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(s_wack_valid),
       .s_ready(),
-      .s_data (s_wack_info),
+      .s_data ({s_wack_err, s_wack_info}),
       .m_valid(wack_head_valid),
       .m_ready(wack_pop),
-      .m_data (wack_head),
+      .m_data ({wack_head_err, wack_head}),
       .count  ()
   );
 
@@ -246,7 +248,7 @@ module thb_l2_out #(
   always @(posedge clk) begin
     if (ack_valid) begin
       ack_cluster_reg <= ack_info[10:8];
-      ack_data_reg[`THB_XACK_ERR] <= 1'b0;
+      ack_data_reg[`THB_XACK_ERR] <= !acq_head_valid && !bar_ready && wack_head_err;
       ack_data_reg[`THB_XACK_UNIT] <= ack_info[7];
       ack_data_reg[`THB_XACK_INDEX_MSB:`THB_XACK_INDEX_LSB] <= ack_info[6:0];
     end

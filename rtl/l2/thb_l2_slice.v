@@ -110,192 +110,413 @@ module thb_l2_slice #(
   // ===========================================================================
 
   // Admission and pool
-  wire [           WAIT_W:0] wait_free_count;
-  wire [         WAIT_W-1:0] wait_free0;
-  wire [         WAIT_W-1:0] wait_free1;
-  wire [            TRK_W:0] trk_free_count;
-  wire [                7:0] wbb_room;
-  wire [                5:0] na_room;
-  wire                       res_park;
-  wire                       res_release;
-  wire                       park_ok;
-  wire                       alloc0;
-  wire                       alloc1;
-  wire [         DESC_W-1:0] alloc_desc0;
-  wire [         DESC_W-1:0] alloc_desc1;
-  wire [                2:0] alloc_left;
-  wire                       in_valid;
-  wire                       in_ready;
-  wire [         DESC_W-1:0] in_desc;
-  wire [         WAIT_W-1:0] in_entry;
-  wire                       in_entry_ready;
-  wire                       land_valid;
-  wire [         WAIT_W-1:0] land_entry;
-  wire                       land_slot;
-  wire [`THB_L2_WDATA_W-1:0] land_data;
-  wire [                1:0] land_touched;
-  wire [                1:0] land_full;
-  wire                       land_part_last;
+  wire [              WAIT_W:0] wait_free_count;
+  wire [            WAIT_W-1:0] wait_free0;
+  wire [            WAIT_W-1:0] wait_free1;
+  wire [               TRK_W:0] trk_free_count;
+  wire [                   7:0] wbb_room;
+  wire [                   5:0] na_room;
+  wire                          res_park;
+  wire                          res_release;
+  wire                          park_ok;
+  wire                          alloc0;
+  wire                          alloc1;
+  wire [            DESC_W-1:0] alloc_desc0;
+  wire [            DESC_W-1:0] alloc_desc1;
+  wire [                   2:0] alloc_left;
+  wire                          in_valid;
+  wire                          in_ready;
+  wire [            DESC_W-1:0] in_desc;
+  wire [            WAIT_W-1:0] in_entry;
+  wire                          in_entry_ready;
+  wire                          land_valid;
+  wire [            WAIT_W-1:0] land_entry;
+  wire                          land_slot;
+  wire [   `THB_L2_WDATA_W-1:0] land_data;
+  wire [                   1:0] land_touched;
+  wire [                   1:0] land_full;
+  wire                          land_part_last;
 
   // Tracker candidates and grants
-  wire                       fill_cand_valid;
-  wire [          TRK_W-1:0] fill_cand_trk;
-  wire [         WAIT_W-1:0] fill_cand_entry;
-  wire [  `THB_L2_SET_W-1:0] fill_cand_set;
-  wire                       line_cand_valid;
-  wire [          TRK_W-1:0] line_cand_trk;
-  wire [         WAIT_W-1:0] line_cand_entry;
-  wire [  `THB_L2_SET_W-1:0] line_cand_set;
-  wire                       line_cand_na;
-  wire                       park_cand_valid;
-  wire [          TRK_W-1:0] park_cand_trk;
-  wire [         WAIT_W-1:0] park_cand_entry;
-  wire [  `THB_L2_SET_W-1:0] park_cand_set;
-  wire                       grant_fill;
-  wire                       grant_line;
-  wire                       grant_park;
-  wire [          TRK_W-1:0] grant_trk;
+  wire                          fill_cand_valid;
+  wire [             TRK_W-1:0] fill_cand_trk;
+  wire [            WAIT_W-1:0] fill_cand_entry;
+  wire [     `THB_L2_SET_W-1:0] fill_cand_set;
+  wire                          line_cand_valid;
+  wire [             TRK_W-1:0] line_cand_trk;
+  wire [            WAIT_W-1:0] line_cand_entry;
+  wire [     `THB_L2_SET_W-1:0] line_cand_set;
+  wire                          line_cand_na;
+  wire                          park_cand_valid;
+  wire [             TRK_W-1:0] park_cand_trk;
+  wire [            WAIT_W-1:0] park_cand_entry;
+  wire [     `THB_L2_SET_W-1:0] park_cand_set;
+  wire                          grant_fill;
+  wire                          grant_line;
+  wire                          grant_park;
+  wire [             TRK_W-1:0] grant_trk;
 
   // Lookups
-  wire [         WAIT_W-1:0] c_entry;
-  wire [         DESC_W-1:0] c_desc;
-  wire [                3:0] c_touched;
-  wire [                3:0] c_full;
-  wire                       c_wbb_valid;
-  wire [  `THB_L2_WBB_W-1:0] c_wbb_id;
-  wire                       c_deferred;
-  wire                       c_deferred_epoch;
-  wire                       cmd_defer;
-  wire                       defer_epoch;
-  wire                       bar_start;
-  wire                       defer_clear;
-  wire [          TRK_W-1:0] d_trk;
-  wire [      `THB_TI_W-1:0] d_trk_info;
-  wire [         WAIT_W-1:0] d_primary;
-  wire [                2:0] d_left;
+  wire [            WAIT_W-1:0] c_entry;
+  wire [            DESC_W-1:0] c_desc;
+  wire [                   3:0] c_touched;
+  wire [                   3:0] c_full;
+  wire                          c_wbb_valid;
+  wire [     `THB_L2_WBB_W-1:0] c_wbb_id;
+  wire                          c_deferred;
+  wire                          c_deferred_epoch;
+  wire                          cmd_defer;
+  wire                          defer_epoch;
+  wire                          bar_start;
+  wire                          defer_clear;
+  wire [             TRK_W-1:0] d_trk;
+  wire [         `THB_TI_W-1:0] d_trk_info;
+  wire [            WAIT_W-1:0] d_primary;
+  wire [                   2:0] d_left;
 
   // Decide commands
-  wire                       cmd_alloc;
-  wire                       cmd_reuse;
-  wire [      `THB_TA_W-1:0] cmd_alloc_info;
-  wire                       cmd_join;
-  wire                       cmd_park;
-  wire                       cmd_park_pop;
-  wire                       cmd_park_move;
-  wire                       cmd_line_done;
-  wire                       cmd_inflight_dec;
-  wire                       cmd_written;
-  wire [          TRK_W-1:0] cmd_trk;
-  wire [          TRK_W-1:0] cmd_trk2;
-  wire [         WAIT_W-1:0] cmd_entry;
-  wire [                3:0] cmd_sectors;
-  wire                       cmd_set_wbb;
-  wire [  `THB_L2_WBB_W-1:0] cmd_wbb_id;
-  wire                       cmd_part_done;
-  wire                       cmd_own_done;
-  wire [          TRK_W-1:0] free_trk;
-  wire                       cur_gen;
-  wire [                1:0] gen_live;
-  wire                       na_done_valid;
-  wire [          TRK_W-1:0] na_done_trk;
+  wire                          cmd_alloc;
+  wire                          cmd_reuse;
+  wire [         `THB_TA_W-1:0] cmd_alloc_info;
+  wire                          cmd_join;
+  wire                          cmd_park;
+  wire                          cmd_park_pop;
+  wire                          cmd_park_move;
+  wire                          cmd_line_done;
+  wire                          cmd_inflight_dec;
+  wire                          cmd_written;
+  wire [             TRK_W-1:0] cmd_trk;
+  wire [             TRK_W-1:0] cmd_trk2;
+  wire [            WAIT_W-1:0] cmd_entry;
+  wire [                   3:0] cmd_sectors;
+  wire                          cmd_set_wbb;
+  wire [     `THB_L2_WBB_W-1:0] cmd_wbb_id;
+  wire                          cmd_part_done;
+  wire                          cmd_own_done;
+  wire [             TRK_W-1:0] free_trk;
+  wire                          cur_gen;
+  wire [                   1:0] gen_live;
+  wire                          na_done_valid;
+  wire [             TRK_W-1:0] na_done_trk;
 
   // Data engine
-  wire                       mac_valid;
-  wire [     `THB_MAC_W-1:0] mac_data;
-  wire [                3:0] mac_count;
-  wire                       start_valid;
-  wire [          TRK_W-1:0] start_trk;
-  wire                       fill_done_valid;
-  wire [          TRK_W-1:0] fill_done_trk;
-  wire                       wdone_valid;
-  wire [         WAIT_W-1:0] wdone_entry;
-  wire                       fw_valid;
-  wire                       fw_ready;
-  wire [      `THB_FW_W-1:0] fw_data;
+  wire                          mac_valid;
+  wire [        `THB_MAC_W-1:0] mac_data;
+  wire [                   3:0] mac_count;
+  wire                          start_valid;
+  wire [             TRK_W-1:0] start_trk;
+  wire                          fill_done_valid;
+  wire [             TRK_W-1:0] fill_done_trk;
+  wire                          wdone_valid;
+  wire [            WAIT_W-1:0] wdone_entry;
+  wire                          fw_valid;
+  wire                          fw_ready;
+  wire [         `THB_FW_W-1:0] fw_data;
 
   // Output side
-  wire                       na_valid;
-  wire                       na_ready;
-  wire [         WAIT_W-1:0] na_entry;
-  wire [                1:0] na_chunk;
-  wire [    `THB_BEAT_W-1:0] na_data;
-  wire                       na_err;
-  wire [         WAIT_W-1:0] rsp_entry;
-  wire [         DESC_W-1:0] rsp_desc;
-  wire [                2:0] rsp_left;
-  wire                       beat_done_valid;
-  wire [         WAIT_W-1:0] beat_done_entry;
-  wire                       wack_valid;
-  wire [         INFO_W-1:0] wack_info;
-  wire                       bar_push;
-  wire [         INFO_W-1:0] bar_info;
-  wire                       acq_valid;
-  wire [         INFO_W-1:0] acq_info;
-  wire                       bar_valid;
-  wire                       bar_ready;
-  wire                       bar_done;
-  wire                       bar_idle;
+  wire                          na_valid;
+  wire                          na_ready;
+  wire [            WAIT_W-1:0] na_entry;
+  wire [                   1:0] na_chunk;
+  wire [       `THB_BEAT_W-1:0] na_data;
+  wire                          na_err;
+  wire [            WAIT_W-1:0] rsp_entry;
+  wire [            DESC_W-1:0] rsp_desc;
+  wire [                   2:0] rsp_left;
+  wire                          beat_done_valid;
+  wire [            WAIT_W-1:0] beat_done_entry;
+  wire                          wack_valid;
+  wire [            INFO_W-1:0] wack_info;
+  wire                          bar_push;
+  wire [            INFO_W-1:0] bar_info;
+  wire                          acq_valid;
+  wire [            INFO_W-1:0] acq_info;
+  wire                          bar_valid;
+  wire                          bar_ready;
+  wire                          bar_done;
+  wire                          bar_idle;
 
   // Data array
-  wire                       cmd_valid;
-  wire                       cmd_ready;
-  wire                       cmd_write;
-  wire [  `THB_L2_SET_W-1:0] cmd_set;
-  wire [  `THB_L2_WAY_W-1:0] cmd_way;
-  wire                       cmd_half;
-  wire [    `THB_MASK_W-1:0] cmd_mask;
-  wire [    `THB_BEAT_W-1:0] cmd_data;
-  wire [         DEST_W-1:0] cmd_dest;
-  wire                       cmd_pair;
-  wire                       rd_valid;
-  wire [    `THB_BEAT_W-1:0] rd_data;
-  wire [         DEST_W-1:0] rd_dest;
-  wire                       rd_half;
-  wire                       rd_single;
-  wire                       rd_double;
-  wire [  `THB_POISON_W-1:0] rd_word_double;
-  wire                       data_busy;
+  wire                          cmd_valid;
+  wire                          cmd_ready;
+  wire                          cmd_write;
+  wire [     `THB_L2_SET_W-1:0] cmd_set;
+  wire [     `THB_L2_WAY_W-1:0] cmd_way;
+  wire                          cmd_half;
+  wire [       `THB_MASK_W-1:0] cmd_mask;
+  wire [       `THB_BEAT_W-1:0] cmd_data;
+  wire [            DEST_W-1:0] cmd_dest;
+  wire                          cmd_pair;
+  wire                          rd_valid;
+  wire [       `THB_BEAT_W-1:0] rd_data;
+  wire [            DEST_W-1:0] rd_dest;
+  wire                          rd_half;
+  wire                          rd_single;
+  wire                          rd_double;
+  wire [     `THB_POISON_W-1:0] rd_word_double;
+  wire                          data_busy;
 
   // Memory interface
-  wire                       rd_req_valid;
-  wire                       rd_req_ready;
-  wire [    `THB_ADDR_W-1:0] rd_req_addr;
-  wire [                3:0] rd_req_sectors;
-  wire [                7:0] rd_req_tag;
-  wire                       fill_valid;
-  wire                       fill_ready;
-  wire [    `THB_BEAT_W-1:0] fill_data;
-  wire [                1:0] fill_chunk;
-  wire [                1:0] fill_sector_valid;
-  wire [  `THB_POISON_W-1:0] fill_poison;
-  wire [                7:0] fill_tag;
-  wire                       fill_meta;
-  wire                       fill_last;
-  wire                       fill_err;
-  wire                       wbb_alloc_valid;
-  wire [    `THB_ADDR_W-1:0] wbb_alloc_addr;
-  wire [  `THB_L2_WBB_W-1:0] wbb_alloc_id;
-  wire [                2:0] wbb_room_meta;
-  wire                       wbb_wr_valid;
-  wire [  `THB_L2_WBB_W-1:0] wbb_wr_id;
-  wire                       wbb_wr_half;
-  wire [    `THB_BEAT_W-1:0] wbb_wr_data;
-  wire [    `THB_MASK_W-1:0] wbb_wr_mask;
-  wire [  `THB_POISON_W-1:0] wbb_wr_poison;
-  wire                       wbb_wr_last;
-  wire                       wdone_mem_valid;
-  wire [  `THB_L2_WBB_W-1:0] wdone_mem_id;
-  wire [    `THB_ADDR_W-1:0] wdone_mem_addr;
-  wire                       wdone_mem_err;
-  wire                       match_valid;
-  wire [               32:0] match_line;
-  wire                       match_hit;
-  wire [  `THB_L2_WBB_W-1:0] match_id;
-  wire                       mif_evt_valid;
-  wire [     `THB_EVT_W-1:0] mif_evt_data;
-  wire                       mif_busy;
-  wire                       tag_evt_valid;
-  wire [     `THB_EVT_W-1:0] tag_evt_data;
+  wire                          rd_req_valid;
+  wire                          rd_req_ready;
+  wire [       `THB_ADDR_W-1:0] rd_req_addr;
+  wire [                   3:0] rd_req_sectors;
+  wire [                   7:0] rd_req_tag;
+  wire                          fill_valid;
+  wire                          fill_ready;
+  wire [       `THB_BEAT_W-1:0] fill_data;
+  wire [                   1:0] fill_chunk;
+  wire [                   1:0] fill_sector_valid;
+  wire [     `THB_POISON_W-1:0] fill_poison;
+  wire [                   7:0] fill_tag;
+  wire                          fill_meta;
+  wire                          fill_last;
+  wire                          fill_err;
+  wire                          wbb_alloc_valid;
+  wire [       `THB_ADDR_W-1:0] wbb_alloc_addr;
+  wire [     `THB_L2_WBB_W-1:0] wbb_alloc_id;
+  wire [                   2:0] wbb_room_meta;
+  wire                          wbb_wr_valid;
+  wire [     `THB_L2_WBB_W-1:0] wbb_wr_id;
+  wire                          wbb_wr_half;
+  wire [       `THB_BEAT_W-1:0] wbb_wr_data;
+  wire [       `THB_MASK_W-1:0] wbb_wr_mask;
+  wire [     `THB_POISON_W-1:0] wbb_wr_poison;
+  wire                          wbb_wr_last;
+  wire                          wdone_mem_valid;
+  wire [     `THB_L2_WBB_W-1:0] wdone_mem_id;
+  wire [       `THB_ADDR_W-1:0] wdone_mem_addr;
+  wire                          wdone_mem_err;
+  wire                          match_valid;
+  wire [                  32:0] match_line;
+  wire                          match_hit;
+  wire [     `THB_L2_WBB_W-1:0] match_id;
+  wire                          mif_evt_valid;
+  wire [        `THB_EVT_W-1:0] mif_evt_data;
+  wire                          mif_busy;
+  wire                          tag_evt_valid;
+  wire [        `THB_EVT_W-1:0] tag_evt_data;
+
+  // Managed blocks and metadata
+  wire                          tag_init_done;
+  wire                          meta_init_done;
+  wire                          in_pair;
+  wire [            WAIT_W-1:0] in_pair_entry;
+  wire                          in_pair_ready;
+  wire                          in_pair_full;
+  wire                          wbb_spare;
+  wire                          wack_err;
+  wire                          cmd_hi;
+  wire                          tag_match_valid;
+  wire [                  32:0] tag_match_line;
+  wire                          sib_valid;
+  wire [                  32:0] sib_line;
+  wire                          sib_grant;
+  wire                          tag_look_valid;
+  wire [       `THB_ADDR_W-1:0] tag_look_addr;
+  wire                          code_look_valid;
+  wire [       `THB_ADDR_W-1:0] code_look_addr;
+  wire                          look_valid;
+  wire                          look_valid_out;
+  wire                          look_managed;
+  wire                          look_compress;
+  wire [ `THB_SURF_INDEX_W-1:0] look_surface;
+  wire [       `THB_ZFMT_W-1:0] look_format;
+  wire [                  31:0] look_clear;
+  wire [       `THB_ADDR_W-1:0] look_meta_line;
+  wire [`THB_META_NIBBLE_W-1:0] look_nibble;
+  wire                          code_push;
+  wire [       `THB_ADDR_W-1:0] code_push_addr;
+  wire [                   3:0] code_count;
+  wire                          code_valid;
+  wire                          code_ready;
+  wire [    `THB_META_OP_W-1:0] code_op;
+  wire [       `THB_ADDR_W-1:0] code_line;
+  wire [`THB_META_NIBBLE_W-1:0] code_nibble;
+  wire [      `THB_ZCODE_W-1:0] code_value;
+  wire                          meta_code_valid;
+  wire [   `THB_META_TAG_W-1:0] meta_code_tag;
+  wire [      `THB_ZCODE_W-1:0] meta_code_value;
+  wire                          meta_rd_valid;
+  wire                          meta_rd_ready;
+  wire [       `THB_ADDR_W-1:0] meta_rd_addr;
+  wire [   `THB_META_TRK_W-1:0] meta_rd_tag;
+  wire                          meta_fill_ready;
+  wire                          meta_wb_valid;
+  wire                          meta_wb_ready;
+  wire [       `THB_ADDR_W-1:0] meta_wb_addr;
+  wire [       `THB_BEAT_W-1:0] meta_wb_data;
+  wire [     `THB_POISON_W-1:0] meta_wb_poison;
+  wire                          meta_maint_valid;
+  wire [ `THB_META_MAINT_W-1:0] meta_maint_op;
+  wire                          meta_maint_ready;
+  wire                          meta_maint_done;
+  wire                          meta_evt_valid;
+  wire [        `THB_EVT_W-1:0] meta_evt_data;
+  wire                          trk_rd_valid;
+  wire                          trk_rd_ready;
+  wire [       `THB_ADDR_W-1:0] trk_rd_addr;
+  wire [                   3:0] trk_rd_sectors;
+  wire [                   7:0] trk_rd_tag;
+  wire                          trk_fill_ready;
+  wire                          rd_req_meta;
+
+  wire                          dec_wbb_alloc_valid;
+  wire [       `THB_ADDR_W-1:0] dec_wbb_alloc_addr;
+  wire                          dq_wbb_valid;
+  wire [     `THB_L2_WBB_W-1:0] dq_wbb_id;
+  wire                          dq_wbb_half;
+  wire [       `THB_BEAT_W-1:0] dq_wbb_data;
+  wire [       `THB_MASK_W-1:0] dq_wbb_mask;
+  wire [     `THB_POISON_W-1:0] dq_wbb_poison;
+  wire                          dq_wbb_last;
+  wire                          meta_wb_take;
+  wire                          meta_wb_done;
+  reg                           meta_hold_reg;
+  reg  [     `THB_L2_WBB_W-1:0] meta_hold_id_reg;
+  reg                           meta_hold_half_reg;
+  reg  [       `THB_BEAT_W-1:0] meta_hold_data_reg;
+  reg  [     `THB_POISON_W-1:0] meta_hold_poison_reg;
+  reg  [       `THB_ADDR_W-1:0] meta_wb_line         [0:3];
+
+  assign init_done = tag_init_done && meta_init_done;
+
+  // ===========================================================================
+  // Metadata cache and surface lookup
+  // ===========================================================================
+
+  thb_meta #(
+      .SLICE_ID(SLICE_ID)
+  ) u_meta (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_surf_wr_valid (s_surf_wr_valid),
+      .s_surf_wr_index (s_surf_wr_index),
+      .s_surf_wr_data  (s_surf_wr_data),
+      .s_look_valid    (look_valid),
+      .s_look_addr     (tag_look_valid ? tag_look_addr : code_look_addr),
+      .m_look_valid    (look_valid_out),
+      .m_look_managed  (look_managed),
+      .m_look_compress (look_compress),
+      .m_look_surface  (look_surface),
+      .m_look_format   (look_format),
+      .m_look_clear    (look_clear),
+      .m_look_meta_line(look_meta_line),
+      .m_look_nibble   (look_nibble),
+      .s_code_valid    (code_valid),
+      .s_code_ready    (code_ready),
+      .s_code_op       (code_op),
+      .s_code_line     (code_line),
+      .s_code_nibble   (code_nibble),
+      .s_code_value    (code_value),
+      .s_code_tag      ({`THB_META_TAG_W{1'b0}}),
+      .m_code_valid    (meta_code_valid),
+      .m_code_ready    (1'b1),
+      .m_code_tag      (meta_code_tag),
+      .m_code_value    (meta_code_value),
+      .m_rd_valid      (meta_rd_valid),
+      .m_rd_ready      (meta_rd_ready),
+      .m_rd_addr       (meta_rd_addr),
+      .m_rd_tag        (meta_rd_tag),
+      .s_fill_valid    (fill_valid && fill_meta),
+      .s_fill_ready    (meta_fill_ready),
+      .s_fill_data     (fill_data),
+      .s_fill_tag      (fill_tag[`THB_META_TRK_W-1:0]),
+      .s_fill_err      (fill_err),
+      .s_fill_poison   (fill_poison),
+      .m_wb_valid      (meta_wb_valid),
+      .m_wb_ready      (meta_wb_ready),
+      .m_wb_addr       (meta_wb_addr),
+      .m_wb_data       (meta_wb_data),
+      .m_wb_poison     (meta_wb_poison),
+      .s_wb_done_valid (meta_wb_done),
+      .s_wb_done_addr  (meta_wb_line[wdone_mem_id[1:0]]),
+      .s_maint_valid   (meta_maint_valid),
+      .s_maint_ready   (meta_maint_ready),
+      .s_maint_op      (meta_maint_op),
+      .m_maint_done    (meta_maint_done),
+      .m_evt_valid     (meta_evt_valid),
+      .m_evt_data      (meta_evt_data),
+      .init_done       (meta_init_done)
+  );
+
+  assign look_valid = tag_look_valid || code_look_valid;
+
+  thb_l2_code u_code (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_push_valid    (code_push),
+      .s_push_addr     (code_push_addr),
+      .count           (code_count),
+      .look_busy       (tag_look_valid),
+      .m_look_valid    (code_look_valid),
+      .m_look_addr     (code_look_addr),
+      .s_look_valid    (look_valid_out),
+      .s_look_managed  (look_managed),
+      .s_look_meta_line(look_meta_line),
+      .s_look_nibble   (look_nibble),
+      .m_code_valid    (code_valid),
+      .m_code_ready    (code_ready),
+      .m_code_op       (code_op),
+      .m_code_line     (code_line),
+      .m_code_nibble   (code_nibble),
+      .m_code_value    (code_value)
+  );
+
+  // ---- Metadata write-backs into the reserved WBB entries
+  localparam META_WBB_FIRST = 124;
+
+
+  // The decide stage owns the allocation port, the data engine the write port
+  assign meta_wb_ready = !meta_hold_reg && !dec_wbb_alloc_valid && (wbb_room_meta != 3'd0);
+  assign meta_wb_take = meta_wb_valid && meta_wb_ready;
+  assign wbb_alloc_valid = dec_wbb_alloc_valid || meta_wb_take;
+  assign wbb_alloc_addr = dec_wbb_alloc_valid ? dec_wbb_alloc_addr :
+      {meta_wb_addr[`THB_ADDR_W-1:7], 7'd0};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      meta_hold_reg <= 1'b0;
+    end else if (meta_wb_take) begin
+      meta_hold_reg <= 1'b1;
+    end else if (!dq_wbb_valid) begin
+      meta_hold_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (meta_wb_take) begin
+      meta_hold_id_reg <= wbb_alloc_id;
+      meta_hold_half_reg <= meta_wb_addr[6];
+      meta_hold_data_reg <= meta_wb_data;
+      meta_hold_poison_reg <= meta_wb_poison;
+      meta_wb_line[wbb_alloc_id[1:0]] <= meta_wb_addr;
+    end
+  end
+
+  assign wbb_wr_valid = dq_wbb_valid || meta_hold_reg;
+  assign wbb_wr_id = dq_wbb_valid ? dq_wbb_id : meta_hold_id_reg;
+  assign wbb_wr_half = dq_wbb_valid ? dq_wbb_half : meta_hold_half_reg;
+  assign wbb_wr_data = dq_wbb_valid ? dq_wbb_data : meta_hold_data_reg;
+  assign wbb_wr_mask = dq_wbb_valid ? dq_wbb_mask : {`THB_MASK_W{1'b1}};
+  assign wbb_wr_poison = dq_wbb_valid ? dq_wbb_poison : meta_hold_poison_reg;
+  assign wbb_wr_last = dq_wbb_valid ? dq_wbb_last : 1'b1;
+  assign meta_wb_done = wdone_mem_valid && (wdone_mem_id >= META_WBB_FIRST[`THB_L2_WBB_W-1:0]);
+
+  // Write-back matches: the tag pipeline first, then pair trackers
+  assign match_valid = tag_match_valid || sib_valid;
+  assign match_line = tag_match_valid ? tag_match_line : sib_line;
+  assign sib_grant = sib_valid && !tag_match_valid;
+
+  // Memory reads: metadata lines first, since data trackers may wait on them
+  assign rd_req_meta = meta_rd_valid;
+  assign rd_req_valid = meta_rd_valid || trk_rd_valid;
+  assign rd_req_addr = meta_rd_valid ? meta_rd_addr : trk_rd_addr;
+  assign rd_req_sectors = meta_rd_valid ? 4'd2 : trk_rd_sectors;
+  assign rd_req_tag = meta_rd_valid ? {{(8 - `THB_META_TRK_W) {1'b0}}, meta_rd_tag} : trk_rd_tag;
+  assign meta_rd_ready = rd_req_ready;
+  assign trk_rd_ready = rd_req_ready && !meta_rd_valid;
+  assign fill_ready = fill_meta ? meta_fill_ready : trk_fill_ready;
 
   // ===========================================================================
   // Admission
@@ -324,6 +545,7 @@ module thb_l2_slice #(
       .res_park       (res_park),
       .res_release    (res_release),
       .park_ok        (park_ok),
+      .wbb_spare      (wbb_spare),
       .alloc0         (alloc0),
       .alloc1         (alloc1),
       .alloc_desc0    (alloc_desc0),
@@ -333,6 +555,8 @@ module thb_l2_slice #(
       .m_in_ready     (in_ready),
       .m_in_desc      (in_desc),
       .m_in_entry     (in_entry),
+      .m_in_pair      (in_pair),
+      .m_in_pair_entry(in_pair_entry),
       .land_valid     (land_valid),
       .land_entry     (land_entry),
       .land_slot      (land_slot),
@@ -351,12 +575,15 @@ module thb_l2_slice #(
   ) u_tag (
       .clk              (clk),
       .rst_n            (rst_n),
-      .init_done        (init_done),
+      .init_done        (tag_init_done),
       .s_in_valid       (in_valid),
       .s_in_ready       (in_ready),
       .s_in_desc        (in_desc),
       .s_in_entry       (in_entry),
       .in_entry_ready   (in_entry_ready),
+      .in_pair          (in_pair),
+      .in_pair_ready    (in_pair_ready),
+      .in_pair_full     (in_pair_full),
       .fill_cand_valid  (fill_cand_valid),
       .fill_cand_trk    (fill_cand_trk),
       .fill_cand_entry  (fill_cand_entry),
@@ -418,11 +645,11 @@ module thb_l2_slice #(
       .m_mac_valid      (mac_valid),
       .m_mac_data       (mac_data),
       .mac_count        (mac_count),
-      .m_wbb_alloc_valid(wbb_alloc_valid),
-      .m_wbb_alloc_addr (wbb_alloc_addr),
+      .m_wbb_alloc_valid(dec_wbb_alloc_valid),
+      .m_wbb_alloc_addr (dec_wbb_alloc_addr),
       .wbb_alloc_id     (wbb_alloc_id),
-      .m_match_valid    (match_valid),
-      .m_match_line     (match_line),
+      .m_match_valid    (tag_match_valid),
+      .m_match_line     (tag_match_line),
       .match_hit        (match_hit),
       .match_id         (match_id),
       .wdone_valid      (wdone_mem_valid),
@@ -435,6 +662,15 @@ module thb_l2_slice #(
       .m_acq_info       (acq_info),
       .s_bar_start      (bar_start),
       .m_defer_clear    (defer_clear),
+      .m_look_valid     (tag_look_valid),
+      .m_look_addr      (tag_look_addr),
+      .look_managed     (look_managed),
+      .wbb_spare        (wbb_spare),
+      .m_wack_err       (wack_err),
+      .cmd_hi           (cmd_hi),
+      .m_code_push      (code_push),
+      .m_code_addr      (code_push_addr),
+      .code_count       (code_count),
       .m_evt_valid      (tag_evt_valid),
       .m_evt_data       (tag_evt_data)
   );
@@ -462,6 +698,9 @@ module thb_l2_slice #(
       .land_part_last     (land_part_last),
       .in_entry           (in_entry),
       .in_entry_ready     (in_entry_ready),
+      .in_pair_entry      (in_pair_entry),
+      .in_pair_ready      (in_pair_ready),
+      .in_pair_full       (in_pair_full),
       .fill_cand_valid    (fill_cand_valid),
       .fill_cand_trk      (fill_cand_trk),
       .fill_cand_entry    (fill_cand_entry),
@@ -501,6 +740,7 @@ module thb_l2_slice #(
       .cmd_line_done      (cmd_line_done),
       .cmd_inflight_dec   (cmd_inflight_dec),
       .cmd_written        (cmd_written),
+      .cmd_hi             (cmd_hi),
       .cmd_trk            (cmd_trk),
       .cmd_trk2           (cmd_trk2),
       .cmd_entry          (cmd_entry),
@@ -526,13 +766,13 @@ module thb_l2_slice #(
       .m_fw_valid         (fw_valid),
       .m_fw_ready         (fw_ready),
       .m_fw_data          (fw_data),
-      .m_rd_valid         (rd_req_valid),
-      .m_rd_ready         (rd_req_ready),
-      .m_rd_addr          (rd_req_addr),
-      .m_rd_sectors       (rd_req_sectors),
-      .m_rd_tag           (rd_req_tag),
-      .s_fill_valid       (fill_valid),
-      .s_fill_ready       (fill_ready),
+      .m_rd_valid         (trk_rd_valid),
+      .m_rd_ready         (trk_rd_ready),
+      .m_rd_addr          (trk_rd_addr),
+      .m_rd_sectors       (trk_rd_sectors),
+      .m_rd_tag           (trk_rd_tag),
+      .s_fill_valid       (fill_valid && !fill_meta),
+      .s_fill_ready       (trk_fill_ready),
       .s_fill_data        (fill_data),
       .s_fill_chunk       (fill_chunk),
       .s_fill_sector_valid(fill_sector_valid),
@@ -541,6 +781,11 @@ module thb_l2_slice #(
       .s_fill_err         (fill_err),
       .mem_wdone_valid    (wdone_mem_valid),
       .mem_wdone_id       (wdone_mem_id),
+      .m_sib_valid        (sib_valid),
+      .m_sib_line         (sib_line),
+      .sib_grant          (sib_grant),
+      .sib_hit            (match_hit),
+      .sib_id             (match_id),
       .m_na_valid         (na_valid),
       .m_na_ready         (na_ready),
       .m_na_entry         (na_entry),
@@ -588,13 +833,13 @@ module thb_l2_slice #(
       .s_rd_dest       (rd_dest),
       .s_rd_half       (rd_half),
       .s_rd_word_double(rd_word_double),
-      .m_wbb_valid     (wbb_wr_valid),
-      .m_wbb_id        (wbb_wr_id),
-      .m_wbb_half      (wbb_wr_half),
-      .m_wbb_data      (wbb_wr_data),
-      .m_wbb_mask      (wbb_wr_mask),
-      .m_wbb_poison    (wbb_wr_poison),
-      .m_wbb_last      (wbb_wr_last),
+      .m_wbb_valid     (dq_wbb_valid),
+      .m_wbb_id        (dq_wbb_id),
+      .m_wbb_half      (dq_wbb_half),
+      .m_wbb_data      (dq_wbb_data),
+      .m_wbb_mask      (dq_wbb_mask),
+      .m_wbb_poison    (dq_wbb_poison),
+      .m_wbb_last      (dq_wbb_last),
       .start_valid     (start_valid),
       .start_trk       (start_trk),
       .fill_done_valid (fill_done_valid),
@@ -655,6 +900,7 @@ module thb_l2_slice #(
       .beat_done_entry (beat_done_entry),
       .s_wack_valid    (wack_valid),
       .s_wack_info     (wack_info),
+      .s_wack_err      (wack_err),
       .s_bar_push      (bar_push),
       .s_bar_info      (bar_info),
       .s_acq_valid     (acq_valid),
@@ -727,7 +973,7 @@ module thb_l2_slice #(
       .s_rd_addr          (rd_req_addr),
       .s_rd_sectors       (rd_req_sectors),
       .s_rd_tag           (rd_req_tag),
-      .s_rd_meta          (1'b0),
+      .s_rd_meta          (rd_req_meta),
       .m_fill_valid       (fill_valid),
       .m_fill_ready       (fill_ready),
       .m_fill_data        (fill_data),
@@ -739,7 +985,7 @@ module thb_l2_slice #(
       .m_fill_last        (fill_last),
       .m_fill_err         (fill_err),
       .s_wbb_alloc_valid  (wbb_alloc_valid),
-      .s_wbb_alloc_meta   (1'b0),
+      .s_wbb_alloc_meta   (meta_wb_take),
       .s_wbb_alloc_addr   (wbb_alloc_addr),
       .m_wbb_alloc_id     (wbb_alloc_id),
       .m_wbb_room_data    (wbb_room),
@@ -807,18 +1053,34 @@ module thb_l2_slice #(
   // Later work: maintenance, scrub, surfaces
   // ===========================================================================
 
-  // Maintenance is accepted and completed at once with an error
-  reg maint_done_reg;
+  // Whole-cache flush and invalidate reach the metadata cache. The data lines
+  // are not covered yet, so every command still completes with an error.
+  reg  maint_done_reg;
+  reg  maint_busy_reg;
+  wire maint_take;
+  wire maint_all;
+
+  assign maint_all = (s_maint_op == `THB_MAINT_FLUSH_ALL) || (s_maint_op == `THB_MAINT_INVAL_ALL);
+  assign maint_take = s_maint_valid && s_maint_ready;
+  assign meta_maint_valid = s_maint_valid && init_done && !maint_busy_reg && maint_all;
+  assign meta_maint_op = (s_maint_op == `THB_MAINT_FLUSH_ALL) ? `THB_META_MAINT_FLUSH :
+      `THB_META_MAINT_INVAL;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       maint_done_reg <= 1'b0;
+      maint_busy_reg <= 1'b0;
     end else begin
-      maint_done_reg <= s_maint_valid && s_maint_ready;
+      maint_done_reg <= (maint_take && !maint_all) || (maint_busy_reg && meta_maint_done);
+      if (maint_take && maint_all) begin
+        maint_busy_reg <= 1'b1;
+      end else if (meta_maint_done) begin
+        maint_busy_reg <= 1'b0;
+      end
     end
   end
 
-  assign s_maint_ready = init_done;
+  assign s_maint_ready = init_done && !maint_busy_reg && (!maint_all || meta_maint_ready);
   assign m_maint_done  = maint_done_reg;
   assign m_maint_err   = maint_done_reg;
 
@@ -834,9 +1096,16 @@ module thb_l2_slice #(
     s_maint_start,
     s_maint_end,
     s_maint_surface,
-    fill_poison,
-    fill_meta,
     wbb_room_meta,
+    meta_evt_valid,
+    meta_evt_data,
+    meta_code_valid,
+    meta_code_tag,
+    meta_code_value,
+    look_compress,
+    look_surface,
+    look_format,
+    look_clear,
     wdone_mem_addr,
     wdone_mem_err,
     mif_busy,

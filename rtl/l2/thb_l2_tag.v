@@ -17,6 +17,9 @@ module thb_l2_tag #(
     input  wire [     `THB_WD_W-1:0] s_in_desc,
     input  wire [`THB_L2_WAIT_W-1:0] s_in_entry,
     input  wire                      in_entry_ready,
+    input  wire                      in_pair,
+    input  wire                      in_pair_ready,
+    input  wire                      in_pair_full,
     // Tracker sources
     input  wire                      fill_cand_valid,
     input  wire [ `THB_L2_TRK_W-1:0] fill_cand_trk,
@@ -101,6 +104,16 @@ module thb_l2_tag #(
     output wire [              10:0] m_acq_info,
     input  wire                      s_bar_start,
     output wire                      m_defer_clear,
+    // Surface lookup and code writes of evicted blocks
+    output wire                      m_look_valid,
+    output wire [   `THB_ADDR_W-1:0] m_look_addr,
+    input  wire                      look_managed,
+    input  wire                      wbb_spare,
+    output wire                      m_wack_err,
+    output wire                      cmd_hi,
+    output wire                      m_code_push,
+    output wire [   `THB_ADDR_W-1:0] m_code_addr,
+    input  wire [               3:0] code_count,
     // Error events
     output wire                      m_evt_valid,
     output wire [    `THB_EVT_W-1:0] m_evt_data
@@ -134,7 +147,9 @@ module thb_l2_tag #(
   localparam OP_ENTRY_LSB = 5;
   localparam OP_TRK_LSB = OP_ENTRY_LSB + WAIT_W;
   localparam OP_SET_LSB = OP_TRK_LSB + TRK_W;
-  localparam OP_W = OP_SET_LSB + SET_W;
+  localparam OP_BLK = OP_SET_LSB + SET_W;
+  localparam OP_W = OP_BLK + 1;
+  localparam CODE_DEPTH = 8;
 
   function [1:0] bank_of;
     input [SET_W-1:0] set;
@@ -150,8 +165,9 @@ module thb_l2_tag #(
     input [WAIT_W-1:0] entry;
     input [TRK_W-1:0] trk;
     input [SET_W-1:0] set;
+    input blk;
     begin
-      make_op = {set, trk, entry, na, rd, kind};
+      make_op = {blk, set, trk, entry, na, rd, kind};
     end
   endfunction
 
@@ -403,6 +419,7 @@ module thb_l2_tag #(
   wire             a_valid;
   wire             bank_busy;
   wire             mac_room;
+  wire             code_room;
   wire [      4:0] ops_ahead;
 
   assign in_line_op = (s_in_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_READ) ||
@@ -410,7 +427,9 @@ module thb_l2_tag #(
   assign in_needs_data = (s_in_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_WRITE) ||
       (s_in_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_ATOMIC);
   assign in_set = s_in_desc[`THB_WD_ADDR_LSB+`THB_L2_SET_LSB+:SET_W];
-  assign new_ok = s_in_valid && (!in_needs_data || in_entry_ready);
+  // Both parts of a block write land before the first is decided, so the
+  // decide stage can see a whole-block write
+  assign new_ok = s_in_valid && (!in_needs_data || (in_entry_ready && (!in_pair || in_pair_ready)));
 
   assign sel_kb = (kb_count_reg != 2'd0);
   assign sel_fill = !sel_kb && fill_cand_valid;
@@ -422,15 +441,15 @@ module thb_l2_tag #(
       !(park_cand_valid && park_ok) && !(sweep_active_reg && !sweep_ptr_reg[SET_W]) && new_ok;
 
   assign a_op = sel_kb ? kb_reg[0+:OP_W] : sel_fill ? make_op(
-      KIND_FILL, 1'b0, 1'b0, fill_cand_entry, fill_cand_trk, fill_cand_set
+      KIND_FILL, 1'b0, 1'b0, fill_cand_entry, fill_cand_trk, fill_cand_set, 1'b0
   ) : sel_line ? make_op(
-      KIND_LINE, line_cand_na, line_cand_na, line_cand_entry, line_cand_trk, line_cand_set
+      KIND_LINE, line_cand_na, line_cand_na, line_cand_entry, line_cand_trk, line_cand_set, 1'b0
   ) : sel_park ? make_op(
-      KIND_PARK, 1'b1, 1'b0, park_cand_entry, park_cand_trk, park_cand_set
+      KIND_PARK, 1'b1, 1'b0, park_cand_entry, park_cand_trk, park_cand_set, 1'b0
   ) : sel_sweep ? make_op(
-      KIND_SWEEP, 1'b1, 1'b0, {WAIT_W{1'b0}}, {TRK_W{1'b0}}, sweep_ptr_reg[SET_W-1:0]
+      KIND_SWEEP, 1'b1, 1'b0, {WAIT_W{1'b0}}, {TRK_W{1'b0}}, sweep_ptr_reg[SET_W-1:0], 1'b0
   ) : make_op(
-      KIND_NEW, in_line_op, 1'b0, s_in_entry, {TRK_W{1'b0}}, in_set
+      KIND_NEW, in_line_op, 1'b0, s_in_entry, {TRK_W{1'b0}}, in_set, in_pair && in_pair_full
   );
 
   assign a_valid = sel_kb || sel_fill || sel_line || sel_park || sel_sweep || sel_new;
@@ -446,8 +465,9 @@ module thb_l2_tag #(
   assign ops_ahead = {4'd0, r_valid_reg} + {4'd0, c_valid_reg} + {4'd0, d_valid_reg} +
       {3'd0, kb_count_reg};
   assign mac_room = ({1'b0, mac_count} + ops_ahead) < MAC_DEPTH;
+  assign code_room = ({1'b0, code_count} + ops_ahead) < CODE_DEPTH;
 
-  assign a_grant = init_done_reg && a_valid && !kill && !bank_busy && mac_room;
+  assign a_grant = init_done_reg && a_valid && !kill && !bank_busy && mac_room && code_room;
   assign kb_pop = a_grant && sel_kb;
 
   assign grant_fill = a_grant && sel_fill;
@@ -622,6 +642,20 @@ module thb_l2_tag #(
   assign m_match_valid = c_valid_reg && c_lookup && c_op_reg[OP_RD];
   assign m_match_line = c_desc[`THB_WD_ADDR_MSB:`THB_WD_ADDR_LSB+7];
 
+  // The surface lookup answers in D
+  assign m_look_valid = c_valid_reg && c_lookup && c_op_reg[OP_RD];
+  assign m_look_addr = c_desc[`THB_WD_ADDR_MSB:`THB_WD_ADDR_LSB];
+
+  reg d_look_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      d_look_reg <= 1'b0;
+    end else begin
+      d_look_reg <= m_look_valid;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       d_valid_reg <= 1'b0;
@@ -711,6 +745,9 @@ module thb_l2_tag #(
   wire             dec_na_insert;
   wire             dec_na_remove;
   wire             dec_release;
+  wire             dec_respin;
+  wire             dec_wack_err;
+  wire             dec_code_push;
 
   thb_l2_tag_decide #(
       .SLICE_ID(SLICE_ID)
@@ -741,6 +778,9 @@ module thb_l2_tag #(
       .wdone_id        (wdone_id),
       .wbb_alloc_id    (wbb_alloc_id),
       .left            (d_left),
+      .managed         (d_look_reg && look_managed),
+      .blk_full        (d_op_reg[OP_BLK]),
+      .wbb_spare       (wbb_spare),
       .row_we          (dec_row_we),
       .row_new         (dec_row_new),
       .setword_we      (dec_word_we),
@@ -776,17 +816,29 @@ module thb_l2_tag #(
       .na_insert       (dec_na_insert),
       .na_remove       (dec_na_remove),
       .line            (d_line),
-      .release_resv    (dec_release)
+      .release_resv    (dec_release),
+      .respin          (dec_respin),
+      .wack_err        (dec_wack_err),
+      .cmd_hi          (cmd_hi),
+      .code_push       (dec_code_push),
+      .code_addr       (m_code_addr)
   );
 
-  // A tag error in a row read from the RAM kills the operation
+  // A tag error in a row read from the RAM kills the operation. A respin
+  // replays it the same way after its one eviction.
   wire decided;
+  wire kill_err;
+  wire respin_now;
 
-  assign kill              = d_valid_reg && d_err_reg;
-  assign decided           = d_valid_reg && !d_err_reg;
+  assign kill_err          = d_valid_reg && d_err_reg;
+  assign respin_now        = d_valid_reg && !d_err_reg && dec_respin;
+  assign kill              = kill_err || respin_now;
+  assign decided           = d_valid_reg && !d_err_reg && !dec_respin;
 
-  assign m_mac_valid       = decided && dec_mac_valid;
-  assign m_wbb_alloc_valid = decided && dec_wbb_alloc;
+  assign m_mac_valid       = (decided || respin_now) && dec_mac_valid;
+  assign m_wbb_alloc_valid = (decided || respin_now) && dec_wbb_alloc;
+  assign m_wack_err        = dec_wack_err;
+  assign m_code_push       = decided && dec_code_push;
   assign cmd_alloc         = decided && dec_cmd_alloc;
   assign cmd_reuse         = decided && dec_cmd_reuse;
   assign cmd_join          = decided && dec_cmd_join;
@@ -869,10 +921,11 @@ module thb_l2_tag #(
   wire [ SW_W-1:0] w_word_next;
 
   // A killed operation writes back its corrected row
-  assign w_way_en_next  = kill ? {WAYS{1'b1}} : (decided ? dec_row_we : {WAYS{1'b0}});
-  assign w_word_en_next = kill ? 1'b1 : (decided && dec_word_we);
-  assign w_row_next     = kill ? d_row : dec_row_new;
-  assign w_word_next    = kill ? d_word : dec_word_new;
+  assign w_way_en_next = kill_err ? {WAYS{1'b1}} :
+      ((decided || respin_now) ? dec_row_we : {WAYS{1'b0}});
+  assign w_word_en_next = kill_err ? 1'b1 : (decided && dec_word_we);
+  assign w_row_next = kill_err ? d_row : dec_row_new;
+  assign w_word_next = kill_err ? d_word : dec_word_new;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -949,12 +1002,12 @@ module thb_l2_tag #(
     if (!rst_n) begin
       evt_valid_reg <= 1'b0;
     end else begin
-      evt_valid_reg <= kill;
+      evt_valid_reg <= kill_err;
     end
   end
 
   always @(posedge clk) begin
-    if (kill) begin
+    if (kill_err) begin
       evt_data_reg <= {
         d_syn_reg,
         {(`THB_ADDR_W - SET_W - `THB_L2_SET_LSB) {1'b0}},

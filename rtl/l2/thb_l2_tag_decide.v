@@ -36,6 +36,10 @@ module thb_l2_tag_decide #(
     input  wire [         `THB_L2_WBB_W-1:0] wdone_id,
     input  wire [         `THB_L2_WBB_W-1:0] wbb_alloc_id,
     input  wire [                       2:0] left,
+    // Surface of the request
+    input  wire                              managed,
+    input  wire                              blk_full,
+    input  wire                              wbb_spare,
     // Tag and set-word writes
     output reg  [          `THB_L2_WAYS-1:0] row_we,
     output reg  [`THB_L2_WAYS*`THB_TE_W-1:0] row_new,
@@ -77,7 +81,13 @@ module thb_l2_tag_decide #(
     output reg                               na_insert,
     output reg                               na_remove,
     output wire [                      32:0] line,
-    output reg                               release_resv
+    output reg                               release_resv,
+    // Managed blocks
+    output reg                               respin,
+    output reg                               wack_err,
+    output wire                              cmd_hi,
+    output reg                               code_push,
+    output wire [           `THB_ADDR_W-1:0] code_addr
 );
 
   `include "thb_slice_hash.vh"
@@ -112,6 +122,10 @@ module thb_l2_tag_decide #(
   localparam D_ATOMIC = 5'd16;
   localparam D_BARRIER = 5'd17;
   localparam D_ACQUIRE = 5'd18;
+  localparam D_MANAGED_ERR = 5'd19;
+  localparam D_PAIR_FILL = 5'd20;
+  localparam D_PAIR_NOFILL = 5'd21;
+  localparam D_RESPIN = 5'd22;
 
   // ===========================================================================
   // Tree pseudo-LRU
@@ -186,6 +200,7 @@ module thb_l2_tag_decide #(
   assign nonalloc_write = is_write && (mtype != `THB_MTYPE_AGENT);
   assign req_tag = {req_addr[`THB_ADDR_W-1:`THB_L2_TAG_HI_LSB], req_addr[7]};
   assign line = req_addr[`THB_ADDR_W-1:7];
+  assign cmd_hi = req_addr[7];
   assign first_pass = (kind == KIND_NEW);
   assign write_halves = {|touched[3:2], |touched[1:0]};
   assign info = {
@@ -267,13 +282,14 @@ module thb_l2_tag_decide #(
   wire                     hit_older;
   wire [        TRK_W-1:0] hit_trk;
   wire [              3:0] plru_way;
+  wire [              3:0] hit_partner;
+  wire [              3:0] hit_partner_dirty;
   wire [        TRK_W-1:0] plru_trk;
   reg  [              3:0] victim;
   reg                      have_victim;
   wire [         TE_W-1:0] victim_entry;
   wire [              3:0] victim_dirty;
   wire                     victim_hidden;
-  wire [  `THB_ADDR_W-1:0] victim_addr;
   wire [`THB_L2_LRU_W-1:0] lru;
   wire                     set_parked;
   wire [        TRK_W-1:0] holder;
@@ -292,6 +308,8 @@ module thb_l2_tag_decide #(
       (hit_entry[`THB_TE_SYSGEN] != cur_gen);
 
   assign plru_way = plru_victim(lru);
+  assign hit_partner = {hit_way[3:1], !hit_way[0]};
+  assign hit_partner_dirty = row[hit_partner*TE_W+`THB_TE_DIRTY_LSB+:4];
   assign plru_trk = row[plru_way*TE_W+`THB_TE_TRK_LSB+:TRK_W];
 
   // An invalid way, else the pseudo-LRU way if not pending, else any open way
@@ -312,22 +330,138 @@ module thb_l2_tag_decide #(
       victim_entry[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB];
   assign victim_hidden = present[victim] && (victim_dirty != 4'd0);
 
-  generate
-    if (1) begin : gen_victim_addr
-      reg [`THB_ADDR_W-1:0] a;
-      always @(*) begin
-        a = {
-          victim_entry[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB+1],
-          set,
-          2'b00,
-          victim_entry[`THB_TE_TAG_LSB],
-          7'd0
-        };
-        a[9:8] = thb_slice_of(a) ^ SLICE_ID[1:0];
-      end
-      assign victim_addr = a;
+  function [`THB_ADDR_W-1:0] entry_addr;
+    input [`THB_L2_TAG_W-1:0] te_tag;
+    input [`THB_L2_SET_W-1:0] te_set;
+    reg [`THB_ADDR_W-1:0] a;
+    begin
+      a = {te_tag[`THB_L2_TAG_W-1:1], te_set, 2'b00, te_tag[0], 7'd0};
+      a[9:8] = thb_slice_of(a) ^ SLICE_ID[1:0];
+      entry_addr = a;
     end
-  endgenerate
+  endfunction
+
+
+  // ===========================================================================
+  // Way pairs
+  // ===========================================================================
+
+  localparam PAIRS = WAYS / 2;
+
+  reg     [PAIRS-1:0] pair_free;
+  reg     [PAIRS-1:0] pair_open;
+  reg     [ WAYS-1:0] way_managed;
+  integer             k;
+
+  always @(*) begin
+    for (k = 0; k < PAIRS; k = k + 1) begin
+      pair_free[k] = !present[2*k] && !present[2*k+1];
+      pair_open[k] = !pending[2*k] && !pending[2*k+1];
+    end
+    for (k = 0; k < WAYS; k = k + 1) begin
+      way_managed[k] = row[k*TE_W+`THB_TE_MANAGED] && present[k];
+    end
+  end
+
+  wire [      2:0] free_pair;
+  wire             any_free_pair;
+  wire [      2:0] open_pair;
+  wire             any_open_pair;
+  wire [      2:0] plru_pair;
+  reg  [      2:0] new_pair;
+  reg              have_pair;
+  wire [TRK_W-1:0] pair_park_trk;
+
+  thb_prio_enc #(
+      .N(PAIRS)
+  ) u_free_pair_enc (
+      .in   (pair_free),
+      .index(free_pair),
+      .found(any_free_pair)
+  );
+
+  thb_prio_enc #(
+      .N(PAIRS)
+  ) u_open_pair_enc (
+      .in   (pair_open),
+      .index(open_pair),
+      .found(any_open_pair)
+  );
+
+  // Top three tree levels pick the pair
+  assign plru_pair = plru_way[3:1];
+
+  always @(*) begin
+    have_pair = 1'b1;
+    if (any_free_pair) begin
+      new_pair = free_pair;
+    end else if (pair_open[plru_pair]) begin
+      new_pair = plru_pair;
+    end else begin
+      new_pair  = open_pair;
+      have_pair = any_open_pair;
+    end
+  end
+
+  // With no open pair every pair has a pending way, the LRU way or its partner
+  assign pair_park_trk = pending[plru_way] ? plru_trk :
+      row[{plru_way[3:1], !plru_way[0]}*TE_W+`THB_TE_TRK_LSB+:TRK_W];
+
+  // ---- Ways given up by an allocation
+  wire [            2:0] ev_pair;
+  wire                   ev_pair_mode;
+  wire [            3:0] partner_way;
+  wire [            3:0] ev_way0;
+  wire [            3:0] ev_way1;
+  wire [       TE_W-1:0] ev_entry0;
+  wire [       TE_W-1:0] ev_entry1;
+  wire                   unused_entry1;
+  wire [            3:0] ev_valid0;
+  wire [            3:0] ev_valid1;
+  wire [            3:0] ev_plain0;
+  wire [            3:0] ev_plain1;
+  wire                   block_dirty;
+  wire [            3:0] ev_dirty0;
+  wire [            3:0] ev_dirty1;
+  wire                   ev_hidden0;
+  wire                   ev_hidden1;
+  wire                   two_evictions;
+  wire                   block_evicted;
+  wire [            3:0] ev_way;
+  wire [       TE_W-1:0] ev_entry;
+  wire [            3:0] ev_dirty;
+  wire                   ev_hidden;
+  wire [`THB_ADDR_W-1:0] ev_addr;
+
+  assign ev_pair = managed ? new_pair : victim[3:1];
+  assign partner_way = {victim[3:1], !victim[0]};
+  assign ev_pair_mode = managed || way_managed[victim] || way_managed[partner_way];
+  assign ev_way0 = {ev_pair, 1'b0};
+  assign ev_way1 = {ev_pair, 1'b1};
+  assign ev_entry0 = row[ev_way0*TE_W+:TE_W];
+  assign ev_entry1 = row[ev_way1*TE_W+:TE_W];
+  assign ev_valid0 = present[ev_way0] ? ev_entry0[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB] : 4'd0;
+  assign ev_valid1 = present[ev_way1] ? ev_entry1[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB] : 4'd0;
+  assign unused_entry1 = &{1'b0, ev_entry0, ev_entry1, ev_entry};
+  assign ev_plain0 = ev_entry0[`THB_TE_DIRTY_MSB:`THB_TE_DIRTY_LSB] & ev_valid0;
+  assign ev_plain1 = ev_entry1[`THB_TE_DIRTY_MSB:`THB_TE_DIRTY_LSB] & ev_valid1;
+
+  // A written managed block is dirty in all eight sectors, so it is always
+  // written back whole
+  assign block_dirty = way_managed[ev_way0] || way_managed[ev_way1];
+  assign ev_dirty0 = ev_plain0;
+  assign ev_dirty1 = ev_plain1;
+  assign ev_hidden0 = ev_dirty0 != 4'd0;
+  assign ev_hidden1 = ev_dirty1 != 4'd0;
+  assign two_evictions = ev_pair_mode && ev_hidden0 && ev_hidden1;
+  assign block_evicted = ev_pair_mode && block_dirty && !two_evictions;
+
+  assign ev_way = !ev_pair_mode ? victim : (ev_hidden0 ? ev_way0 : ev_way1);
+  assign ev_entry = row[ev_way*TE_W+:TE_W];
+  assign ev_dirty = !ev_pair_mode ? victim_dirty : (ev_hidden0 ? ev_dirty0 : ev_dirty1);
+  assign ev_hidden = !ev_pair_mode ? victim_hidden : (ev_hidden0 || ev_hidden1);
+  assign ev_addr = entry_addr(ev_entry[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB], set);
+  assign code_addr = {ev_addr[`THB_ADDR_W-1:8], 8'd0};
 
   // ===========================================================================
   // Decision
@@ -345,6 +479,8 @@ module thb_l2_tag_decide #(
       decision = D_BARRIER;
     end else if (kind == KIND_NEW && op == `THB_XOP_SYS_ACQUIRE) begin
       decision = D_ACQUIRE;
+    end else if (managed && (mtype != `THB_MTYPE_AGENT) && (is_read || is_write)) begin
+      decision = D_MANAGED_ERR;
     end else if (empty_write) begin
       decision = D_EMPTY;
     end else if ((kind == KIND_NEW || kind == KIND_PARK) && na_hit) begin
@@ -372,11 +508,24 @@ module thb_l2_tag_decide #(
       end else begin
         decision = (((touched & ~full) & ~hit_valid) == 4'd0) ? D_HIT_WRITE : D_SECTOR_MISS;
       end
+    end else if (managed) begin
+      if (!have_pair) begin
+        decision = D_PARK_ON;
+        park_target = pair_park_trk;
+      end else if (two_evictions) begin
+        decision = D_RESPIN;
+      end else if (is_write && blk_full && (full == 4'hF) && !req_addr[7]) begin
+        decision = D_PAIR_NOFILL;
+      end else begin
+        decision = D_PAIR_FILL;
+      end
     end else if (is_write && syscoh) begin
       decision = D_WT_MISS;
     end else if (!have_victim) begin
       decision = D_PARK_ON;
       park_target = plru_trk;
+    end else if (two_evictions) begin
+      decision = D_RESPIN;
     end else if (is_write && (touched == full)) begin
       decision = D_ALLOC_NOFILL;
     end else begin
@@ -479,6 +628,79 @@ module thb_l2_tag_decide #(
     ti[`THB_TI_TAG_MSB:`THB_TI_TAG_LSB]
   };
 
+  // Final entries of a managed pair, line 0 in the even way
+  wire [     3:0] written_lo;
+  wire [     3:0] written_hi;
+  wire            pair_written;
+  wire            pair_op;
+  wire [     3:0] pair_op_way;
+  wire [TE_W-1:0] pair_final0;
+  wire [TE_W-1:0] pair_final1;
+
+  assign pair_op = ti[`THB_TI_PAIR];
+  assign pair_op_way = {ti[`THB_TI_WAY_MSB:`THB_TI_WAY_LSB+1], req_addr[7]};
+  assign written_lo = ti[`THB_TI_WRITTEN_MSB:`THB_TI_WRITTEN_LSB] |
+      ((serve_agent_write && !req_addr[7]) ? touched : 4'd0);
+  assign written_hi = ti[`THB_TI_WRITTEN_HI_MSB:`THB_TI_WRITTEN_HI_LSB] |
+      ((serve_agent_write && req_addr[7]) ? touched : 4'd0);
+  assign pair_written = (written_lo != 4'd0) || (written_hi != 4'd0);
+
+  // A failed fill under acknowledged writes keeps the block, every sector poisoned
+  function [TE_W-1:0] pair_final;
+    input half;
+    begin
+      if (fill_ok) begin
+        pair_final = {
+          {TRK_W{1'b0}},
+          1'b0,
+          1'b1,
+          2'b00,
+          4'd0,
+          pair_written ? 4'hF : 4'd0,
+          4'hF,
+          ti[`THB_TI_TAG_MSB:`THB_TI_TAG_LSB+1],
+          half
+        };
+      end else if (pair_written) begin
+        pair_final = {
+          {TRK_W{1'b0}},
+          1'b0,
+          1'b1,
+          2'b00,
+          4'hF,
+          4'hF,
+          4'hF,
+          ti[`THB_TI_TAG_MSB:`THB_TI_TAG_LSB+1],
+          half
+        };
+      end else begin
+        pair_final = {TE_W{1'b0}};
+      end
+    end
+  endfunction
+
+  assign pair_final0 = pair_final(1'b0);
+  assign pair_final1 = pair_final(1'b1);
+
+  // Fresh entries of a pair
+  function [TE_W-1:0] pair_fresh;
+    input half;
+    input fill;
+    begin
+      pair_fresh = {
+        fill ? free_trk : {TRK_W{1'b0}},
+        fill,
+        1'b1,
+        2'b00,
+        4'd0,
+        fill ? 4'd0 : 4'hF,
+        fill ? 4'd0 : 4'hF,
+        req_tag[`THB_L2_TAG_W-1:1],
+        half
+      };
+    end
+  endfunction
+
   // WBB entry of a write that goes to memory: taken now unless held already
   wire use_stored_wbb;
   wire [`THB_L2_WBB_W-1:0] write_wbb;
@@ -528,6 +750,9 @@ module thb_l2_tag_decide #(
     na_insert = 1'b0;
     na_remove = 1'b0;
     release_resv = (kind == KIND_NEW) || (kind == KIND_PARK);
+    respin = 1'b0;
+    wack_err = 1'b0;
+    code_push = 1'b0;
 
     // ---- Requests: first decide and replays that look up the set
     if (lookup_kind) begin
@@ -538,11 +763,13 @@ module thb_l2_tag_decide #(
         wack = (left == 3'd1);
       end
 
-      // A write to memory takes its WBB entry unless it parks
+      // A write to memory takes its WBB entry unless it parks or is refused
       if (nonalloc_write && !empty_write && !defers && !use_stored_wbb) begin
-        wbb_alloc = 1'b1;
-        if (decision != D_UNC_WRITE && decision != D_WT_MISS && decision != D_HIT_WT) begin
-          cmd_set_wbb = 1'b1;
+        if (decision != D_MANAGED_ERR) begin
+          wbb_alloc = 1'b1;
+          if (decision != D_UNC_WRITE && decision != D_WT_MISS && decision != D_HIT_WT) begin
+            cmd_set_wbb = 1'b1;
+          end
         end
         if (deferred) begin
           defer_dec = 1'b1;
@@ -574,6 +801,60 @@ module thb_l2_tag_decide #(
       case (decision)
         D_EMPTY: begin
           cmd_own_done = 1'b1;
+        end
+        D_MANAGED_ERR: begin
+          if (is_write) begin
+            cmd_own_done = 1'b1;
+            wack_err = 1'b1;
+          end else begin
+            mac_valid = 1'b1;
+            mac[`THB_MAC_RD] = 1'b1;
+            mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = req_halves;
+            mac[`THB_MAC_ERR] = 1'b1;
+          end
+        end
+        D_RESPIN: begin
+          // Only one eviction fits a decide, so the even line is written back
+          // now and left clean, and the operation is replayed
+          respin = 1'b1;
+          if (wbb_spare) begin
+            wbb_alloc = 1'b1;
+            wbb_addr = entry_addr(ev_entry0[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB], set);
+            row_we[ev_way0] = 1'b1;
+            row_new[ev_way0*TE_W+`THB_TE_DIRTY_LSB+:4] = 4'd0;
+            mac_valid = 1'b1;
+            mac[`THB_MAC_EV] = 1'b1;
+            mac[`THB_MAC_EV_WAY_MSB:`THB_MAC_EV_WAY_LSB] = ev_way0;
+            mac[`THB_MAC_EV_HALF_MSB:`THB_MAC_EV_HALF_LSB] = {|ev_dirty0[3:2], |ev_dirty0[1:0]};
+            mac[`THB_MAC_EV_WBB_MSB:`THB_MAC_EV_WBB_LSB] = wbb_alloc_id;
+            mac[`THB_MAC_EV_DIRTY_MSB:`THB_MAC_EV_DIRTY_LSB] = ev_dirty0;
+            mac[`THB_MAC_EV_POIS_MSB:`THB_MAC_EV_POIS_LSB] =
+                ev_entry0[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB];
+          end
+        end
+        D_PAIR_FILL, D_PAIR_NOFILL: begin
+          row_we[ev_way0] = 1'b1;
+          row_we[ev_way1] = 1'b1;
+          row_new[ev_way0*TE_W+:TE_W] = pair_fresh(1'b0, decision == D_PAIR_FILL);
+          row_new[ev_way1*TE_W+:TE_W] = pair_fresh(1'b1, decision == D_PAIR_FILL);
+          setword_we = 1'b1;
+          setword_new[`THB_L2_LRU_W-1:0] = plru_touch(lru, {new_pair, req_addr[7]});
+          mac_valid = 1'b1;
+          if (decision == D_PAIR_NOFILL) begin
+            mac[`THB_MAC_WR] = 1'b1;
+            mac[`THB_MAC_ARRAY] = 1'b1;
+            mac[`THB_MAC_WAY_MSB:`THB_MAC_WAY_LSB] = {new_pair, req_addr[7]};
+            mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = write_halves;
+            mac[`THB_MAC_SECT_MSB:`THB_MAC_SECT_LSB] = 4'hF;
+          end else begin
+            cmd_alloc = 1'b1;
+            alloc_info[`THB_TA_WAY_MSB:`THB_TA_WAY_LSB] = {new_pair, 1'b0};
+            alloc_info[`THB_TA_FIRST_MSB:`THB_TA_FIRST_LSB] = 2'd0;
+            alloc_info[`THB_TA_COUNT_MSB:`THB_TA_COUNT_LSB] = 3'd4;
+            alloc_info[`THB_TA_PAIR] = 1'b1;
+            mac[`THB_MAC_START] = 1'b1;
+            mac[`THB_MAC_TRK_MSB:`THB_MAC_TRK_LSB] = free_trk;
+          end
         end
         D_JOIN_NA: begin
           cmd_join = 1'b1;
@@ -635,7 +916,13 @@ module thb_l2_tag_decide #(
           mac[`THB_MAC_WBB_MSB:`THB_MAC_WBB_LSB] = write_wbb;
           setword_we = 1'b1;
           setword_new[`THB_L2_LRU_W-1:0] = plru_touch(lru, hit_way);
-          if (decision == D_HIT_WRITE) begin
+          if (decision == D_HIT_WRITE && way_managed[hit_way]) begin
+            row_new[hit_way*TE_W+`THB_TE_DIRTY_LSB+:4] = 4'hF;
+            row_new[hit_partner*TE_W+`THB_TE_DIRTY_LSB+:4] = 4'hF;
+            row_new[hit_way*TE_W+`THB_TE_POISON_LSB+:4] = hit_poison & ~full;
+            row_we[hit_way] = (hit_dirty != 4'hF) || ((hit_poison & full) != 4'd0);
+            row_we[hit_partner] = (hit_partner_dirty != 4'hF);
+          end else if (decision == D_HIT_WRITE) begin
             row_new[hit_way*TE_W+`THB_TE_DIRTY_LSB+:4] = hit_dirty | touched;
             row_new[hit_way*TE_W+`THB_TE_VALID_LSB+:4] = hit_valid | full;
             row_new[hit_way*TE_W+`THB_TE_POISON_LSB+:4] = hit_poison & ~full;
@@ -663,24 +950,16 @@ module thb_l2_tag_decide #(
           mac[`THB_MAC_TRK_MSB:`THB_MAC_TRK_LSB] = free_trk;
         end
         D_ALLOC_NOFILL, D_ALLOC_FILL: begin
+          // A managed victim takes its partner with it
+          if (ev_pair_mode) begin
+            row_we[partner_way] = 1'b1;
+            row_new[partner_way*TE_W+:TE_W] = {TE_W{1'b0}};
+          end
           row_we[victim] = 1'b1;
           row_new[victim*TE_W+:TE_W] = fresh_entry;
           setword_we = 1'b1;
           setword_new[`THB_L2_LRU_W-1:0] = plru_touch(lru, victim);
           mac_valid = 1'b1;
-          if (victim_hidden) begin
-            wbb_alloc = 1'b1;
-            wbb_addr = victim_addr;
-            mac[`THB_MAC_EV] = 1'b1;
-            mac[`THB_MAC_EV_WAY_MSB:`THB_MAC_EV_WAY_LSB] = victim;
-            mac[`THB_MAC_EV_HALF_MSB:`THB_MAC_EV_HALF_LSB] = {
-              |victim_dirty[3:2], |victim_dirty[1:0]
-            };
-            mac[`THB_MAC_EV_WBB_MSB:`THB_MAC_EV_WBB_LSB] = wbb_alloc_id;
-            mac[`THB_MAC_EV_DIRTY_MSB:`THB_MAC_EV_DIRTY_LSB] = victim_dirty;
-            mac[`THB_MAC_EV_POIS_MSB:`THB_MAC_EV_POIS_LSB] =
-                victim_entry[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB];
-          end
           if (decision == D_ALLOC_NOFILL) begin
             row_new[victim*TE_W+`THB_TE_VALID_LSB+:4] = full;
             row_new[victim*TE_W+`THB_TE_DIRTY_LSB+:4] = touched;
@@ -718,6 +997,21 @@ module thb_l2_tag_decide #(
         end
         default: ;
       endcase
+
+      // Eviction of the ways an allocation gives up
+      if (((decision == D_ALLOC_NOFILL) || (decision == D_ALLOC_FILL) ||
+           (decision == D_PAIR_FILL) || (decision == D_PAIR_NOFILL)) && ev_hidden) begin
+        wbb_alloc = 1'b1;
+        wbb_addr = ev_addr;
+        code_push = block_evicted;
+        mac[`THB_MAC_EV] = 1'b1;
+        mac[`THB_MAC_EV_WAY_MSB:`THB_MAC_EV_WAY_LSB] = ev_way;
+        mac[`THB_MAC_EV_HALF_MSB:`THB_MAC_EV_HALF_LSB] = {|ev_dirty[3:2], |ev_dirty[1:0]};
+        mac[`THB_MAC_EV_WBB_MSB:`THB_MAC_EV_WBB_LSB] = wbb_alloc_id;
+        mac[`THB_MAC_EV_DIRTY_MSB:`THB_MAC_EV_DIRTY_LSB] = ev_dirty;
+        mac[`THB_MAC_EV_POIS_MSB:`THB_MAC_EV_POIS_LSB] =
+            ev_entry[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB];
+      end
     end
 
     // ---- Fill completion and line replays of a cached tracker
@@ -725,7 +1019,8 @@ module thb_l2_tag_decide #(
       release_resv = 1'b0;
       cmd_inflight_dec = 1'b1;
       mac_valid = 1'b1;
-      mac[`THB_MAC_WAY_MSB:`THB_MAC_WAY_LSB] = ti[`THB_TI_WAY_MSB:`THB_TI_WAY_LSB];
+      mac[`THB_MAC_WAY_MSB:`THB_MAC_WAY_LSB] = pair_op ? pair_op_way :
+          ti[`THB_TI_WAY_MSB:`THB_TI_WAY_LSB];
       if (is_read) begin
         mac[`THB_MAC_RD] = 1'b1;
         mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = req_halves;
@@ -740,7 +1035,13 @@ module thb_l2_tag_decide #(
         mac[`THB_MAC_WBB_MSB:`THB_MAC_WBB_LSB] = wbb_id;
         cmd_written = serve_agent_write;
       end
-      if (final_op) begin
+      if (final_op && pair_op) begin
+        cmd_line_done = 1'b1;
+        row_we[{pair_op_way[3:1], 1'b0}] = 1'b1;
+        row_we[{pair_op_way[3:1], 1'b1}] = 1'b1;
+        row_new[{pair_op_way[3:1], 1'b0}*TE_W+:TE_W] = pair_final0;
+        row_new[{pair_op_way[3:1], 1'b1}*TE_W+:TE_W] = pair_final1;
+      end else if (final_op) begin
         cmd_line_done = 1'b1;
         row_we[ti[`THB_TI_WAY_MSB:`THB_TI_WAY_LSB]] = 1'b1;
         row_new[ti[`THB_TI_WAY_MSB:`THB_TI_WAY_LSB]*TE_W+:TE_W] = final_entry;

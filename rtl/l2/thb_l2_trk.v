@@ -25,6 +25,9 @@ module thb_l2_trk (
     input  wire                      land_part_last,
     input  wire [`THB_L2_WAIT_W-1:0] in_entry,
     output wire                      in_entry_ready,
+    input  wire [`THB_L2_WAIT_W-1:0] in_pair_entry,
+    output wire                      in_pair_ready,
+    output wire                      in_pair_full,
     // Sources of the tag pipeline
     output wire                      fill_cand_valid,
     output wire [ `THB_L2_TRK_W-1:0] fill_cand_trk,
@@ -67,6 +70,7 @@ module thb_l2_trk (
     input  wire                      cmd_line_done,
     input  wire                      cmd_inflight_dec,
     input  wire                      cmd_written,
+    input  wire                      cmd_hi,
     input  wire [ `THB_L2_TRK_W-1:0] cmd_trk,
     input  wire [ `THB_L2_TRK_W-1:0] cmd_trk2,
     input  wire [`THB_L2_WAIT_W-1:0] cmd_entry,
@@ -109,6 +113,12 @@ module thb_l2_trk (
     input  wire                      s_fill_err,
     input  wire                      mem_wdone_valid,
     input  wire [ `THB_L2_WBB_W-1:0] mem_wdone_id,
+    // Write-back match of the other line of a pair
+    output wire                      m_sib_valid,
+    output wire [              32:0] m_sib_line,
+    input  wire                      sib_grant,
+    input  wire                      sib_hit,
+    input  wire [ `THB_L2_WBB_W-1:0] sib_id,
     // Non-allocating read beats
     output wire                      m_na_valid,
     input  wire                      m_na_ready,
@@ -139,6 +149,8 @@ module thb_l2_trk (
   localparam ST_FILLED = 4'd6;
   localparam ST_DRAIN = 4'd7;
   localparam ST_PARKING = 4'd8;
+  localparam ST_SIB = 4'd9;
+  localparam ST_SIBR = 4'd10;
 
   // ===========================================================================
   // Tracker state
@@ -153,6 +165,8 @@ module thb_l2_trk (
   reg  [       3:0] dirty_reg     [0:TRKS-1];
   reg  [       3:0] poison_reg    [0:TRKS-1];
   reg  [       3:0] written_reg   [0:TRKS-1];
+  reg  [       3:0] written_hi_reg[0:TRKS-1];
+  reg  [ WBB_W-1:0] wbb2_reg      [0:TRKS-1];
   reg  [ WBB_W-1:0] wbb_reg       [0:TRKS-1];
   reg  [WAIT_W-1:0] own_reg       [0:TRKS-1];
   reg  [       1:0] need_reg      [0:TRKS-1];
@@ -167,6 +181,8 @@ module thb_l2_trk (
   reg  [  TRKS-1:0] syscoh_reg;
   reg  [  TRKS-1:0] err_reg;
   reg  [  TRKS-1:0] wwait_reg;
+  reg  [  TRKS-1:0] wwait2_reg;
+  reg  [  TRKS-1:0] pair_reg;
   reg  [  TRKS-1:0] lne_reg;
   reg  [  TRKS-1:0] pne_reg;
   reg  [  TRKS-1:0] pinfl_reg;
@@ -199,6 +215,9 @@ module thb_l2_trk (
       .land_part_last  (land_part_last),
       .in_entry        (in_entry),
       .in_entry_ready  (in_entry_ready),
+      .in_pair_entry   (in_pair_entry),
+      .in_pair_ready   (in_pair_ready),
+      .in_pair_full    (in_pair_full),
       .c_entry         (c_entry),
       .c_desc          (c_desc),
       .c_touched       (c_touched),
@@ -245,6 +264,7 @@ module thb_l2_trk (
   wire [TRKS-1:0] can_line;
   wire [TRKS-1:0] can_park;
   wire [TRKS-1:0] is_rdq;
+  wire [TRKS-1:0] is_sib;
   wire [TRKS-1:0] live_gen0;
   wire [TRKS-1:0] live_gen1;
   wire [TRKS-1:0] holds_line;
@@ -255,6 +275,7 @@ module thb_l2_trk (
       assign is_free[g] = (state_reg[g] == ST_FREE);
       assign is_filled[g] = (state_reg[g] == ST_FILLED);
       assign is_rdq[g] = (state_reg[g] == ST_RDQ);
+      assign is_sib[g] = (state_reg[g] == ST_SIB);
       assign can_line[g] = (state_reg[g] == ST_DRAIN) && lne_reg[g] &&
           (na_reg[g] ? (infl_reg[g] == 3'd0) : (infl_reg[g] < 3'd4));
       assign can_park[g] = (state_reg[g] == ST_PARKING) && pne_reg[g] && !pinfl_reg[g];
@@ -265,6 +286,19 @@ module thb_l2_trk (
   endgenerate
 
   assign gen_live = {|live_gen1, |live_gen0};
+
+  // Pair trackers match the other line's write-backs before reading
+  wire [TRK_W-1:0] sib_trk;
+
+  thb_prio_enc #(
+      .N(TRKS)
+  ) u_sib_pick (
+      .in   (is_sib),
+      .index(sib_trk),
+      .found(m_sib_valid)
+  );
+
+  assign m_sib_line = {line_reg[sib_trk][32:1], !line_reg[sib_trk][0]};
 
   // Free trackers
   wire free_found;
@@ -334,6 +368,8 @@ module thb_l2_trk (
   // ===========================================================================
 
   assign d_trk_info = {
+    written_hi_reg[d_trk],
+    pair_reg[d_trk],
     pne_reg[d_trk] && (phead_reg[d_trk] == ptail_reg[d_trk]),
     infl_reg[d_trk],
     lne_reg[d_trk],
@@ -382,11 +418,12 @@ module thb_l2_trk (
     rd_hold_trk_reg <= rd_trk;
   end
 
-  assign rd_trk       = rd_hold_reg ? rd_hold_trk_reg : rd_pick;
-  assign m_rd_valid   = rd_hold_reg || rd_found;
-  assign m_rd_addr    = {line_reg[rd_trk], first_reg[rd_trk], 5'd0};
-  assign m_rd_sectors = {1'b0, count_reg[rd_trk]};
-  assign m_rd_tag     = {1'b0, rd_trk};
+  assign rd_trk = rd_hold_reg ? rd_hold_trk_reg : rd_pick;
+  assign m_rd_valid = rd_hold_reg || rd_found;
+  assign m_rd_addr    = pair_reg[rd_trk] ? {line_reg[rd_trk][32:1], 8'd0} :
+      {line_reg[rd_trk], first_reg[rd_trk], 5'd0};
+  assign m_rd_sectors = pair_reg[rd_trk] ? 4'd8 : {1'b0, count_reg[rd_trk]};
+  assign m_rd_tag = {1'b0, rd_trk};
 
   // ===========================================================================
   // Fill beats
@@ -416,7 +453,7 @@ module thb_l2_trk (
     s_fill_last,
     fill_trk,
     s_fill_chunk[0],
-    way_reg[fill_trk],
+    pair_reg[fill_trk] ? {way_reg[fill_trk][3:1], s_fill_chunk[1]} : way_reg[fill_trk],
     line_reg[fill_trk][11:3],
     {{SECTOR_BYTES{fill_sectors[1]}}, {SECTOR_BYTES{fill_sectors[0]}}},
     s_fill_data
@@ -460,11 +497,12 @@ module thb_l2_trk (
         state_reg[t] <= ST_FREE;
         infl_reg[t]  <= 3'd0;
       end
-      lne_reg   <= {TRKS{1'b0}};
-      pne_reg   <= {TRKS{1'b0}};
+      lne_reg <= {TRKS{1'b0}};
+      pne_reg <= {TRKS{1'b0}};
       pinfl_reg <= {TRKS{1'b0}};
       wwait_reg <= {TRKS{1'b0}};
-      err_reg   <= {TRKS{1'b0}};
+      wwait2_reg <= {TRKS{1'b0}};
+      err_reg <= {TRKS{1'b0}};
     end else begin
       for (t = 0; t < TRKS; t = t + 1) begin : per_tracker
         reg line_pop;
@@ -560,12 +598,24 @@ module thb_l2_trk (
           case (state_reg[t])
             ST_START: begin
               if (start_valid && (start_trk == t[TRK_W-1:0])) begin
-                state_reg[t] <= (wwait_reg[t] && !(mem_wdone_valid && (mem_wdone_id == wbb_reg[t]))) ?
-                    ST_WAITW : ST_RDQ;
+                if (pair_reg[t]) begin
+                  state_reg[t] <= ST_SIB;
+                end else begin
+                  state_reg[t] <= (wwait_reg[t] && !(mem_wdone_valid && (mem_wdone_id == wbb_reg[t]))) ?
+                      ST_WAITW : ST_RDQ;
+                end
               end
             end
+            ST_SIB: begin
+              if (sib_grant && (sib_trk == t[TRK_W-1:0])) begin
+                state_reg[t] <= ST_SIBR;
+              end
+            end
+            ST_SIBR: begin
+              state_reg[t] <= ST_WAITW;
+            end
             ST_WAITW: begin
-              if (!wwait_reg[t]) begin
+              if (!wwait_reg[t] && !wwait2_reg[t]) begin
                 state_reg[t] <= ST_RDQ;
               end
             end
@@ -620,6 +670,11 @@ module thb_l2_trk (
         if (mem_wdone_valid && (mem_wdone_id == wbb_reg[t])) begin
           wwait_reg[t] <= 1'b0;
         end
+        if (state_reg[t] == ST_SIBR) begin
+          wwait2_reg[t] <= sib_hit && !(mem_wdone_valid && (mem_wdone_id == sib_id));
+        end else if (mem_wdone_valid && (mem_wdone_id == wbb2_reg[t])) begin
+          wwait2_reg[t] <= 1'b0;
+        end
         if ((cmd_alloc && (alloc_trk == t[TRK_W-1:0])) || (cmd_reuse && (cmd_trk == t[TRK_W-1:0]))) begin
           wwait_reg[t] <= cmd_alloc_info[`THB_TA_WAIT] &&
               !(mem_wdone_valid && (mem_wdone_id == cmd_alloc_info[`THB_TA_WBB_MSB:`THB_TA_WBB_LSB]));
@@ -641,20 +696,29 @@ module thb_l2_trk (
             (cmd_alloc_info[`THB_TA_FIRST_LSB+1] ? 2'b10 : 2'b01);
       end
       if (cmd_alloc && (alloc_trk == t[TRK_W-1:0])) begin
-        na_reg[t]      <= cmd_alloc_info[`THB_TA_NA];
-        line_reg[t]    <= cmd_alloc_info[`THB_TA_LINE_MSB:`THB_TA_LINE_LSB];
-        way_reg[t]     <= cmd_alloc_info[`THB_TA_WAY_MSB:`THB_TA_WAY_LSB];
-        gen_reg[t]     <= cmd_alloc_info[`THB_TA_GEN];
-        syscoh_reg[t]  <= cmd_alloc_info[`THB_TA_SYSCOH];
-        valid_reg[t]   <= alloc_valid_copy;
-        dirty_reg[t]   <= cmd_alloc_info[`THB_TA_DIRTY_MSB:`THB_TA_DIRTY_LSB];
-        poison_reg[t]  <= cmd_alloc_info[`THB_TA_POISON_MSB:`THB_TA_POISON_LSB];
-        written_reg[t] <= 4'd0;
-        lhead_reg[t]   <= cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB];
-        ltail_reg[t]   <= cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB];
+        na_reg[t]         <= cmd_alloc_info[`THB_TA_NA];
+        line_reg[t]       <= cmd_alloc_info[`THB_TA_LINE_MSB:`THB_TA_LINE_LSB];
+        way_reg[t]        <= cmd_alloc_info[`THB_TA_WAY_MSB:`THB_TA_WAY_LSB];
+        gen_reg[t]        <= cmd_alloc_info[`THB_TA_GEN];
+        syscoh_reg[t]     <= cmd_alloc_info[`THB_TA_SYSCOH];
+        valid_reg[t]      <= alloc_valid_copy;
+        dirty_reg[t]      <= cmd_alloc_info[`THB_TA_DIRTY_MSB:`THB_TA_DIRTY_LSB];
+        poison_reg[t]     <= cmd_alloc_info[`THB_TA_POISON_MSB:`THB_TA_POISON_LSB];
+        written_reg[t]    <= 4'd0;
+        written_hi_reg[t] <= 4'd0;
+        pair_reg[t]       <= cmd_alloc_info[`THB_TA_PAIR];
+        lhead_reg[t]      <= cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB];
+        ltail_reg[t]      <= cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB];
       end
       if (cmd_written && (cmd_trk == t[TRK_W-1:0])) begin
-        written_reg[t] <= written_reg[t] | cmd_sectors;
+        if (pair_reg[t] && cmd_hi) begin
+          written_hi_reg[t] <= written_hi_reg[t] | cmd_sectors;
+        end else begin
+          written_reg[t] <= written_reg[t] | cmd_sectors;
+        end
+      end
+      if (state_reg[t] == ST_SIBR) begin
+        wbb2_reg[t] <= sib_id;
       end
       if (fill_take && (fill_trk == t[TRK_W-1:0]) && fill_na) begin
         if (m_na_valid) begin
@@ -668,6 +732,6 @@ module thb_l2_trk (
   end
 
   wire unused_ok;
-  assign unused_ok = &{1'b0, cur_gen, s_fill_tag[7], s_fill_chunk[1], free_found, alloc_valid_copy};
+  assign unused_ok = &{1'b0, cur_gen, s_fill_tag[7], free_found, alloc_valid_copy};
 
 endmodule

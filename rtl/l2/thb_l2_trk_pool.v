@@ -27,6 +27,9 @@ module thb_l2_trk_pool (
     // Lookups
     input  wire [`THB_L2_WAIT_W-1:0] in_entry,
     output wire                      in_entry_ready,
+    input  wire [`THB_L2_WAIT_W-1:0] in_pair_entry,
+    output wire                      in_pair_ready,
+    output wire                      in_pair_full,
     input  wire [`THB_L2_WAIT_W-1:0] c_entry,
     output wire [     `THB_WD_W-1:0] c_desc,
     output wire [               3:0] c_touched,
@@ -261,6 +264,8 @@ module thb_l2_trk_pool (
   // ===========================================================================
 
   assign in_entry_ready   = ready_reg[in_entry];
+  assign in_pair_ready    = ready_reg[in_pair_entry];
+  assign in_pair_full     = (full_reg[in_pair_entry] == 4'hF);
   assign c_desc           = desc_reg[c_entry];
   assign c_touched        = touched_reg[c_entry];
   assign c_full           = full_reg[c_entry];

@@ -53,6 +53,11 @@ module tb_l2_slice;
   logic                      m_evt_valid;
   logic [    `THB_EVT_W-1:0] m_evt_data;
   logic                      init_done;
+  logic                      s_surf_wr_valid = 1'b0;
+  logic [               3:0] s_surf_wr_index = 4'd0;
+  logic [   `THB_SURF_W-1:0] s_surf_wr_data = '0;
+  logic                      s_maint_valid = 1'b0;
+  logic [               2:0] s_maint_op = 3'd0;
 
   logic [               7:0] awid;
   logic [              39:0] awaddr;
@@ -160,12 +165,12 @@ module tb_l2_slice;
       .cfg_timeout       (16'd0),
       .cfg_scrub_enable  (1'b0),
       .cfg_scrub_interval(24'd0),
-      .s_surf_wr_valid   (1'b0),
-      .s_surf_wr_index   (4'd0),
-      .s_surf_wr_data    ({`THB_SURF_W{1'b0}}),
-      .s_maint_valid     (1'b0),
+      .s_surf_wr_valid   (s_surf_wr_valid),
+      .s_surf_wr_index   (s_surf_wr_index),
+      .s_surf_wr_data    (s_surf_wr_data),
+      .s_maint_valid     (s_maint_valid),
       .s_maint_ready     (s_maint_ready),
-      .s_maint_op        (3'd0),
+      .s_maint_op        (s_maint_op),
       .s_maint_start     (40'd0),
       .s_maint_end       (40'd0),
       .s_maint_surface   (4'd0),
@@ -249,6 +254,7 @@ module tb_l2_slice;
     logic [2047:0] data;
     longint        seq;
     logic [2:0]    op;
+    logic          want_err;
   } expect_t;
 
   typedef struct packed {
@@ -276,6 +282,95 @@ module tb_l2_slice;
   longint         last_rsp_cycle = 0;
   longint         accepted = 0;
   int             errors_seen = 0;
+
+  // ===========================================================================
+  // Depth surfaces
+  // ===========================================================================
+
+  typedef struct {
+    bit          enable;
+    bit          compress;
+    logic [1:0]  format;
+    logic [39:0] base;
+    int          pitch;
+    int          height;
+    logic [31:0] clear;
+    logic [39:0] meta_base;
+  } surface_t;
+
+  surface_t surfaces             [16];
+  int       managed_errors = 0;
+  int       managed_accesses = 0;
+
+  function automatic int surface_of(logic [39:0] a);
+    for (int i = 0; i < 16; i++) begin
+      if (surfaces[i].enable && (surfaces[i].format != 2'd3) && (a >= surfaces[i].base) &&
+          (a < surfaces[i].base + 40'(surfaces[i].pitch) * 40'(surfaces[i].height) * 40'd256)) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Metadata line and nibble of a block, from the interface rule
+  function automatic logic [46:0] code_place(logic [39:0] a);
+    int s;
+    logic [39:0] g;
+    logic [39:0] j;
+    s = surface_of(a);
+    g = (a - surfaces[s].base) >> 8;
+    j = g >> 2;
+    return {surfaces[s].meta_base + (j >> 7) * 40'd256 + 40'(SLICE_ID) * 40'd64, 7'(j)};
+  endfunction
+
+  function automatic logic [3:0] memory_code(logic [39:0] a);
+    logic [46:0] p;
+    logic [ 7:0] b;
+    p = code_place(a);
+    b = u_mem.backdoor_read(p[46:7] + 40'(p[6:1]));
+    return p[0] ? b[7:4] : b[3:0];
+  endfunction
+
+  task automatic preset_code(logic [39:0] a, logic [3:0] code);
+    logic [46:0] p;
+    logic [ 7:0] b;
+    p = code_place(a);
+    b = u_mem.backdoor_read(p[46:7] + 40'(p[6:1]));
+    if (p[0]) b[7:4] = code;
+    else b[3:0] = code;
+    u_mem.backdoor_write(p[46:7] + 40'(p[6:1]), b);
+  endtask
+
+  task automatic write_surface(int index, bit compress, logic [1:0] format, logic [39:0] base,
+                               int pitch, int height, logic [39:0] meta_base);
+    logic [`THB_SURF_W-1:0] d;
+    d = '0;
+    d[`THB_SURF_ENABLE] = 1'b1;
+    d[`THB_SURF_COMPRESS] = compress;
+    d[`THB_SURF_FMT_MSB:`THB_SURF_FMT_LSB] = format;
+    d[`THB_SURF_BASE_MSB:`THB_SURF_BASE_LSB] = base[39:16];
+    d[`THB_SURF_PITCH_MSB:`THB_SURF_PITCH_LSB] = 12'(pitch);
+    d[`THB_SURF_HEIGHT_MSB:`THB_SURF_HEIGHT_LSB] = 12'(height);
+    d[`THB_SURF_META_MSB:`THB_SURF_META_LSB] = meta_base[39:8];
+    @(posedge clk);
+    s_surf_wr_valid <= 1'b1;
+    s_surf_wr_index <= 4'(index);
+    s_surf_wr_data  <= d;
+    @(posedge clk);
+    s_surf_wr_valid <= 1'b0;
+    surfaces[index] = '{1'b1, compress, format, base, pitch, height, 32'd0, meta_base};
+  endtask
+
+  // Flush of the metadata cache, so memory holds every code
+  task automatic flush_codes();
+    s_maint_valid <= 1'b1;
+    s_maint_op <= `THB_MAINT_FLUSH_ALL;
+    @(negedge clk);
+    while (!s_maint_ready) @(negedge clk);
+    @(posedge clk);
+    s_maint_valid <= 1'b0;
+    while (!m_maint_done) @(negedge clk);
+  endtask
 
   // ===========================================================================
   // Address helpers
@@ -351,6 +446,20 @@ module tb_l2_slice;
     e.op = r.op;
     e.seq = accept_seq;
     accept_seq++;
+    // Only agent-coherent accesses reach a surface; the others fail and change nothing
+    if (surface_of(
+            r.addr
+        ) >= 0 && r.mtype != `THB_MTYPE_AGENT &&
+            (r.op == `THB_XOP_READ || r.op == `THB_XOP_WRITE)) begin
+      e.want_err = 1'b1;
+      e.is_read = (r.op == `THB_XOP_READ);
+      e.beats_left = 3'(rsp_beats_of(r.size));
+      for (int c = 0; c < rsp_beats_of(r.size); c++) e.chunks_left[int'(r.addr[7:6])+c] = 1'b1;
+      expect_table[key_of(r.cluster, r.unit, r.index)] = e;
+      managed_errors++;
+      return;
+    end
+    if (surface_of(r.addr) >= 0) managed_accesses++;
     case (r.op)
       `THB_XOP_READ: begin
         e.is_read = 1'b1;
@@ -424,8 +533,9 @@ module tb_l2_slice;
     end
   endtask
 
-  // After a reset the memory image is the truth
+  // After a reset the memory image is the truth, and the surface table is empty
   task automatic model_reset();
+    for (int i = 0; i < 16; i++) surfaces[i].enable = 1'b0;
     image.delete();
     wt_history.delete();
     host_written.delete();
@@ -582,8 +692,8 @@ module tb_l2_slice;
     if (!e.chunks_left[chunk]) begin
       $fatal(1, "MISMATCH response chunk %0d of %h sent twice or not asked", chunk, e.addr);
     end
-    if (e.is_atomic) begin
-      if (!err) $fatal(1, "MISMATCH atomic to %h answered without error", e.addr);
+    if (e.is_atomic || e.want_err) begin
+      if (!err) $fatal(1, "MISMATCH read of %h answered without error", e.addr);
     end else begin
       if (err) $fatal(1, "MISMATCH read of %h chunk %0d answered with error", e.addr, chunk);
       if (data !== e.data[chunk*512+:512] && !host_window_ok(e, chunk, data)) begin
@@ -638,7 +748,10 @@ module tb_l2_slice;
       $fatal(1, "MISMATCH unexpected acknowledgement cluster %0d key %0d", c, key);
     end
     e = expect_table[key];
-    if (m_ack_data[`THB_XACK_ERR]) $fatal(1, "MISMATCH acknowledgement with error for %h", e.addr);
+    if (m_ack_data[`THB_XACK_ERR] != e.want_err) begin
+      $fatal(1, "MISMATCH acknowledgement error %0d for %h, expected %0d",
+             m_ack_data[`THB_XACK_ERR], e.addr, e.want_err);
+    end
     if (e.op == `THB_XOP_SYS_BARRIER) check_barrier(e.seq);
     expect_table.delete(key);
     index_busy[c][m_ack_data[`THB_XACK_UNIT]][m_ack_data[`THB_XACK_INDEX_MSB:`THB_XACK_INDEX_LSB]] = 0;
@@ -700,6 +813,14 @@ module tb_l2_slice;
     end
     $display("wait entries free %0d, input valid %0d, kill buffer %0d", u_dut.wait_free_count,
              u_dut.in_valid, u_dut.u_tag.kb_count_reg);
+    for (int e = 0; e < 128; e++) begin
+      if (u_dut.u_mif.u_wbb.state_reg[e] != 0) begin
+        $display("wbb entry %0d state %0d barrier %0d", e, u_dut.u_mif.u_wbb.state_reg[e],
+                 u_dut.u_mif.u_wbb.bar_pending_reg[e]);
+      end
+    end
+    $display("barrier busy %0d, code queue %0d, meta hold %0d", u_dut.u_mif.u_wbb.bar_busy_reg,
+             u_dut.code_count, u_dut.meta_hold_reg);
   endtask
 
   // ===========================================================================
@@ -1054,6 +1175,199 @@ module tb_l2_slice;
   endtask
 
   // ===========================================================================
+  // Managed blocks
+  // ===========================================================================
+
+  // Decide-stage outcomes of managed requests, so every case shows it ran
+  int pair_fills = 0;
+  int pair_writes = 0;
+  int respins = 0;
+  int code_writes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_tag.d_valid_reg && !u_dut.u_tag.d_err_reg) begin
+      case (u_dut.u_tag.u_decide.decision)
+        5'd20:   pair_fills++;
+        5'd21:   pair_writes++;
+        5'd22:   respins++;
+        default: ;
+      endcase
+    end
+    if (rst_n && u_dut.code_valid && u_dut.code_ready && (u_dut.code_op == `THB_META_OP_WRITE)) begin
+      code_writes++;
+    end
+  end
+
+  task automatic report_managed();
+    $display("managed decisions: pair fills %0d, whole-block allocations %0d, respins %0d",
+             pair_fills, pair_writes, respins);
+    $display("code writes %0d, refused accesses %0d", code_writes, managed_errors);
+    if (pair_fills == 0 || pair_writes == 0 || respins == 0 || code_writes == 0) begin
+      $fatal(1, "MISMATCH a managed path was never taken");
+    end
+  endtask
+
+  localparam logic [39:0] SURF_BASE = 40'h80_0000_0000;
+  localparam logic [39:0] META_BASE = 40'hc0_0000_0000;
+
+  // Blocks n of a surface share a set and differ in A[23:19]
+  function automatic logic [39:0] block_addr(int surface_index, int n, logic [8:0] set);
+    return make_addr({surfaces[surface_index].base[39:24], 5'(n)}, set, 1'b0, 7'd0);
+  endfunction
+
+  task automatic setup_surfaces();
+    // D32F with compression, D16 without, D24 with; 16 MB each
+    write_surface(0, 1'b1, `THB_ZFMT_D32F, SURF_BASE, 256, 256, META_BASE);
+    write_surface(1, 1'b0, `THB_ZFMT_D16, SURF_BASE + 40'h100_0000, 256, 256,
+                  META_BASE + 40'h10_0000);
+    write_surface(2, 1'b1, `THB_ZFMT_D24, SURF_BASE + 40'h200_0000, 256, 256,
+                  META_BASE + 40'h20_0000);
+  endtask
+
+  task automatic case_managed_pairs();
+    logic [39:0] a;
+    logic [8:0] set;
+    longint reads0;
+    int worst_write;
+    int block_read;
+    int errors0;
+    $display("case: whole-block writes to managed pairs");
+    set = 9'd60;
+    count_set = set;
+    worst_write = 0;
+    for (int n = 0; n < 4; n++) begin
+      a = block_addr(n % 3, n, set);
+      tag_reads = 0;
+      tag_writes = 0;
+      reads0 = u_mem.reads_done;
+      write_full(n, `THB_MTYPE_AGENT, `THB_SIZE_256, a);
+      wait_idle();
+      if (tag_reads + tag_writes > worst_write) worst_write = tag_reads + tag_writes;
+      if (u_mem.reads_done != reads0) $fatal(1, "MISMATCH whole-block write to %h read memory", a);
+    end
+    a = block_addr(0, 8, set);
+    preset_code(a, `THB_ZCODE_RAW);
+    tag_reads  = 0;
+    tag_writes = 0;
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a);
+    wait_idle();
+    block_read = tag_reads + tag_writes;
+    $display("tag accesses: whole-block write %0d, block read miss %0d (limit 3)", worst_write,
+             block_read);
+    if (worst_write > 3) $fatal(1, "MISMATCH whole-block write above three tag accesses");
+    count_set = 9'h1ff;
+
+    // A partial write to a missing block fills the block first
+    a = block_addr(1, 9, set);
+    preset_code(a, `THB_ZCODE_RAW);
+    write_partial(1, `THB_MTYPE_AGENT, `THB_SIZE_64, a + 128);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_32, a + 32);
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a);
+    write_full(4, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    wait_idle();
+    for (int n = 0; n < 10; n++) begin
+      if (n < 4 || n > 7) begin
+        read(n % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, block_addr(n < 8 ? n % 3 : n - 8, n, set
+             ));
+      end
+    end
+    wait_idle();
+
+    $display("case: system-coherent and uncached accesses to a managed block");
+    errors0 = managed_errors;
+    a = block_addr(0, 0, set);
+    read(0, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_64, a);
+    read(1, `THB_MTYPE_SYSTEM, 1'b1, `THB_SIZE_128, a + 128);
+    read(2, `THB_MTYPE_UNCACHED, 1'b0, `THB_SIZE_256, a);
+    write_full(3, `THB_MTYPE_SYSTEM, `THB_SIZE_64, a);
+    write_full(4, `THB_MTYPE_UNCACHED, `THB_SIZE_256, a);
+    wait_idle();
+    read(5, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a);
+    wait_idle();
+    if (managed_errors != errors0 + 5) $fatal(1, "MISMATCH managed error cases not all issued");
+  endtask
+
+  // Finding 8 with pairs: eight pairs pending, the ninth fill parks
+  task automatic case_nine_fills();
+    logic [39:0] a;
+    logic [ 8:0] set;
+    $display("case: nine managed fills to one set (finding 8)");
+    set = 9'd61;
+    for (int n = 0; n < 9; n++) preset_code(block_addr(0, 16 + n, set), `THB_ZCODE_RAW);
+    u_mem.hold_channel("r", 1'b1);
+    for (int n = 0; n < 9; n++) begin
+      a = block_addr(0, 16 + n, set);
+      if (n % 2 == 0) read(n % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a + 128 + 64);
+      else read(n % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a);
+    end
+    a = block_addr(0, 24, set);
+    write_partial(1, `THB_MTYPE_AGENT, `THB_SIZE_64, a);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a + 128);
+    a = block_addr(0, 19, set);
+    write_partial(3, `THB_MTYPE_AGENT, `THB_SIZE_32, a + 160);
+    wait_cycles(400);
+    u_mem.hold_channel("r", 1'b0);
+    wait_idle();
+    for (int n = 0; n < 9; n++) begin
+      read(n % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, block_addr(0, 16 + n, set));
+    end
+    wait_idle();
+  endtask
+
+  // Dirty pairs evicted by managed and plain misses, read again, codes checked
+  task automatic case_managed_evictions();
+    logic [39:0] a;
+    logic [39:0] written[$];
+    logic [39:0] hold_line;
+    logic [8:0] set;
+    $display("case: managed pair evictions and re-reads");
+    set = 9'd62;
+    for (int n = 0; n < 12; n++) begin
+      a = block_addr(n % 3, n, set);
+      if (n % 4 == 3) begin
+        preset_code(a, `THB_ZCODE_RAW);
+        write_partial(n % 8, `THB_MTYPE_AGENT, `THB_SIZE_64, a + 64);
+      end else begin
+        write_full(n % 8, `THB_MTYPE_AGENT, `THB_SIZE_256, a);
+        written.push_back(a);
+      end
+      if (n % 3 == 1)
+        write_full((n + 1) % 8, `THB_MTYPE_AGENT, `THB_SIZE_128, make_addr(
+                   21'h3000 + 21'(n), set, 1'(n), 7'd0));
+    end
+    wait_idle();
+
+    // An eviction while the code line of its block is still being fetched
+    a = block_addr(0, 12, set);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_256, a);
+    written.push_back(a);
+    wait_idle();
+    hold_line = code_place(a) >> 7;
+    u_mem.inject_stall(hold_line, 1'b0, 1, 300);
+    for (int n = 13; n < 22; n++) begin
+      a = block_addr(0, n, set);
+      write_full(n % 8, `THB_MTYPE_AGENT, `THB_SIZE_256, a);
+      written.push_back(a);
+    end
+    wait_idle();
+
+    for (int n = 0; n < 22; n++) begin
+      a = block_addr(n < 12 ? n % 3 : 0, n, set);
+      read(n % 8, `THB_MTYPE_AGENT, 1'b0, (n % 2 == 1) ? `THB_SIZE_128 : `THB_SIZE_256,
+           a + ((n % 2 == 1) ? 40'd128 : 40'd0));
+    end
+    wait_idle();
+    flush_codes();
+    foreach (written[i]) begin
+      if (memory_code(written[i]) !== `THB_ZCODE_RAW) begin
+        $fatal(1, "MISMATCH code of block %h in memory %h, expected RAW", written[i], memory_code(
+               written[i]));
+      end
+    end
+    $display("codes checked in memory: %0d blocks", written.size());
+  endtask
+
+  // ===========================================================================
   // Random traffic
   // ===========================================================================
 
@@ -1167,7 +1481,7 @@ module tb_l2_slice;
     void'($urandom(seed));
     count_set = 9'h1ff;
     for (int s = 0; s < 4; s++) pool_set[s] = 9'($urandom());
-    for (int t = 0; t < 24; t++) pool_tag[t] = 21'($urandom());
+    for (int t = 0; t < 24; t++) pool_tag[t] = 21'($urandom()) & 21'h0f_ffff;
     set_a = 9'd17;
     set_b = 9'd300;
     u_mem.set_backpressure(90, 90, 90, 90, 90);
@@ -1193,6 +1507,11 @@ module tb_l2_slice;
     case_two_acquires();
     case_cases_from_model();
     case_tag_ecc();
+    setup_surfaces();
+    case_managed_pairs();
+    case_nine_fills();
+    case_managed_evictions();
+    report_managed();
 
     $display("case: random traffic with reset");
     random_traffic(1500, (seed % 2 == 1) ? 700 : -1);
