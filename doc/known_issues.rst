@@ -27,13 +27,9 @@ The units and features below are not in the shipped build yet.
      - Not built yet. The slice answers an atomic with one error beat and
        completes a maintenance command with an error (the whole-cache flush
        and invalidate reach the metadata cache only).
-   * - Depth compression in the L2 slice: a managed fill does not read its
-       code and reads the block raw, and an eviction stores every block raw
+   * - Depth compression in the L2 slice: an eviction stores every block raw
        with code RAW
-     - The decompressor and compressor are not connected to the slice yet.
-       A block stored compressed by another agent is read back wrong.
-   * - Code READ responses of the metadata cache are dropped by the slice
-     - Nothing issues a READ until the decompressor path is built
+     - The compressor is not connected to the slice yet
    * - The top level ``thb_top`` lints but has not been simulated
      - The top-level test has not been run against it yet
    * - AXI5 atomics in the memory interface (``AWATOP`` is driven zero)
@@ -170,6 +166,22 @@ Weaknesses and Unmeasured Figures
        per line) is exercised only by the metadata flush of the managed
        eviction case
      - No test evicts a dirty metadata line yet
+   * - A compressed fill's first response beat is 19 cycles behind a raw
+       one (limit 12)
+     - Measured end to end, so it includes the code read from the metadata
+       cache, the match of the other line, the wait for every payload beat
+       in the staging slot and the decoder's eight cycles
+   * - The decoder rate with every depth read missing is 5.85 to 6.46 cycles
+       a block (target 4)
+     - Not analysed yet. Each block takes a pair allocation, a code read and
+       a memory read, and the test's request issue may also limit it.
+   * - Sixteen staging slots bound the compressed fills whose payload is in
+       flight in one slice
+     - A pair tracker waits for a slot before its memory read
+   * - A read of a managed block is served from the data array after the
+       decoded block is written, as a raw line fill is, not forwarded from
+       the fill data
+     - The slice has no fill forwarding on the raw path either
    * - The random traffic of the slice test does not touch managed blocks
      - Managed blocks are covered by the directed cases only
    * - The L1 unit test's L2 model keeps no system-coherent generation, so

@@ -21,7 +21,18 @@ rtl/l2/thb_meta_wb.v
 rtl/l2/thb_meta_pipe.v
 rtl/l2/thb_meta_data.v
 rtl/l2/thb_meta.v
+rtl/codec/thb_zbp_decode.v
+rtl/codec/thb_zdecomp_code.v
+rtl/codec/thb_zdecomp_ref.v
+rtl/codec/thb_zdecomp_count.v
+rtl/codec/thb_zdecomp_tile.v
+rtl/codec/thb_zdecomp_subtile.v
+rtl/codec/thb_zdecomp_decode.v
+rtl/codec/thb_zdecomp_lane.v
+rtl/codec/thb_zdecomp_lane_ctl.v
+rtl/codec/thb_zdecomp.v
 rtl/l2/thb_l2_code.v
+rtl/l2/thb_l2_zfill.v
 rtl/l2/thb_l2_tag_ram.v
 rtl/l2/thb_l2_tag_decide.v
 rtl/l2/thb_l2_tag.v

@@ -39,7 +39,9 @@ below.
    * - ``thb_meta``
      - Surface table, surface lookup and metadata cache
    * - ``thb_l2_code``
-     - Code writes of evicted managed blocks
+     - Code reads and writes of managed blocks, in decide order
+   * - ``thb_l2_zfill``
+     - Payload staging slots and the decompressor ``thb_zdecomp``
 
 A request is admitted by ``thb_l2_adm``, which allocates its wait entries and
 lands its write beats in the wait-data RAM. It then passes the tag pipeline.
@@ -602,21 +604,48 @@ WBB entries exceed the reservations by three (``wbb_spare``), and otherwise
 the operation is replayed unchanged.
 
 The final eviction of a dirty managed block pushes the block address into
-the code queue (8 entries), and arbitration grants an operation only while
-the queue has a slot for it and for every operation between A and D. The
-queue looks the block up and writes its code to ``thb_meta`` as a WRITE. Every
-block is written RAW with code RAW (``THB_ZCODE_RAW``).
+the code queue, and arbitration grants an operation only while the queue has
+a slot for it and for every operation between A and D. The queue looks the
+block up and writes its code to ``thb_meta`` as a WRITE. Every block is
+written RAW with code RAW (``THB_ZCODE_RAW``).
+
+Code queue
+----------
+
+The code queue (``thb_l2_code``, 8 entries) takes at most one entry a decide.
+An entry holds the code write of an evicted block and the code read of a pair
+fill decided in the same pass, and the write is sent first. Because reads and
+writes leave in decide order, a fill that follows the eviction of its own
+block reads the code the eviction wrote. The read carries the tracker index
+as its tag, and the response is stored in the tracker. The slice always
+accepts responses (``m_code_ready`` is tied high).
 
 Pair fill
 ---------
 
-A pair tracker first matches the WBB against the other line of its block,
-through the match port when the C stage does not use it, and waits for the
-write responses of both lines. It then reads the block from memory with one
-read of eight sectors and routes each fill beat to the way of its line
-(``A[7]`` of the chunk). The ``FILL`` and ``LINE`` operations of the block
-use the way of the request's own line, and the operation that closes the
-tracker writes both entries.
+A pair tracker takes its steps in the order below.
+
+#. It matches the WBB against the other line of its block, through the match
+   port when the C stage does not use it, and waits for the write responses
+   of both lines.
+#. It waits for its code. The payload size comes from the code and the
+   surface format (``thb_zdecomp_code``).
+#. A code with a payload takes one of the 16 staging slots and reads only the
+   payload sectors from the block base. Fill beats are written into the slot
+   by chunk, so beats of different reads may interleave. The last beat queues
+   the block for the decoder. A code without a payload (CLEAR, POISON, an
+   invalid code) queues the block at once with no memory read.
+#. The feeder reads the payload beats of the oldest queued block in order
+   into ``thb_zdecomp``, with the line of the allocating request first, and
+   frees the slot with the last beat.
+#. The decoded beats go to the data array as whole-half fill writes, ahead of
+   raw fill beats, and the fourth one completes the fill.
+
+The ``FILL`` and ``LINE`` operations of the block use the way of the
+request's own line, and the operation that closes the tracker writes both
+entries. A block that fails a consistency check, or whose code is POISON,
+comes out of the decoder poisoned. It is then installed valid and poisoned in
+all eight sectors, and every read of it is answered with an error.
 
 A failed pair fill installs nothing when no waiting write was merged, and
 otherwise installs both lines valid, dirty and poisoned in all eight
@@ -646,8 +675,6 @@ The connections of ``thb_meta`` to the rest of the slice are listed below.
      - ``FLUSH_ALL`` and ``INVAL_ALL`` are passed on as FLUSH and INVALIDATE.
        The command completes when the metadata cache is done, still with
        ``m_maint_err``.
-   * - Code reads
-     - Not used yet. Responses are taken and dropped.
 
 Later Work
 ==========
@@ -659,9 +686,8 @@ The ports and hooks below are in place and carry no logic yet.
 * Maintenance commands other than the metadata flush and invalidate are
   accepted and completed at once with ``m_maint_err``. The scrubber
   configuration is ignored.
-* A managed fill does not read its code and reads the block raw, and an
-  eviction always stores the block raw. The decompressor and compressor are
-  not connected.
+* An eviction always stores the block raw. The compressor is not
+  connected.
 * Double-bit tag errors are logged as uncorrected and replayed with the
   decoder's output. The quarantine table is not built.
 * A second error record in the same cycle as another is not counted. The
@@ -707,6 +733,13 @@ command of the repository conventions and run with
    * - Tag accesses, block read miss of a managed block
      - 4
      - 3
+   * - First response beat of a 64-byte read miss, compressed block (P1_8X8,
+       D16) against a plain line, 60-cycle memory latency
+     - 106 against 87 cycles, 19 behind
+     - 12 behind
+   * - Decoder rate with every depth read missing, seeds 1 to 3
+     - 5.85 to 6.46 cycles a block
+     - 4 cycles a block
    * - Cycles from the end of reset to ``init_done``
      - 513
      - 1,024
@@ -774,6 +807,23 @@ from random RAM and register contents.
        set, respins, an eviction while the code line of its block is held in
        memory, every block read again, and the code of every whole-block
        write checked in memory after a metadata flush
+   * - Compressed fills
+     - 72 blocks of the three formats stored in memory in the form and with
+       the code the reference codec gives (CLEAR, planes, offsets, raw), read
+       at every size with waiting writes, then read again
+   * - Compressed against raw fill latency
+     - First response beat of a 64-byte read miss to a compressed block and
+       to a plain line, with a fixed memory latency and the code line cached
+   * - Decoder rate
+     - 62 compressed blocks read with every read missing, decoded blocks a
+       cycle measured at the decoder output
+   * - Metadata read failing
+     - The code line read fails while six fills wait on its codes; every
+       read completes with an error
+   * - Failed managed fill with a waiting write
+     - The block read fails while a partial write waits; the write is
+       acknowledged, the read fails, and after memory recovers a read of the
+       block still fails because the block was installed poisoned
 
 The managed cases run after the ``l2tag_*`` cases with three surfaces
 enabled above ``A[39]``, outside the random traffic. The testbench keeps its

@@ -42,6 +42,7 @@ module thb_l2_trk_chk (
     input logic                        s_fill_ready,
     input logic                        m_fw_valid,
     input logic                        m_fw_ready,
+    input logic                        s_dec_valid,
     input logic                        m_na_valid,
     input logic                        m_na_ready
 );
@@ -179,7 +180,7 @@ module thb_l2_trk_chk (
 
   a_fill_route :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (s_fill_valid && s_fill_ready && m_fw_valid) |-> m_fw_ready);
+      (s_fill_valid && s_fill_ready && m_fw_valid && !s_dec_valid) |-> m_fw_ready);
 
   a_na_route :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -224,6 +225,7 @@ bind thb_l2_trk thb_l2_trk_chk u_thb_l2_trk_chk (
     .s_fill_ready   (s_fill_ready),
     .m_fw_valid     (m_fw_valid),
     .m_fw_ready     (m_fw_ready),
+    .s_dec_valid    (s_dec_valid),
     .m_na_valid     (m_na_valid),
     .m_na_ready     (m_na_ready)
 );

@@ -1,5 +1,5 @@
 // =============================================================================
-// thb_l2_code.v : L2 slice code writes of evicted managed blocks
+// thb_l2_code.v : L2 slice code reads and writes, in decide order
 // =============================================================================
 
 `include "thb_defs.vh"
@@ -8,9 +8,13 @@
 module thb_l2_code (
     input  wire                          clk,
     input  wire                          rst_n,
-    // Evicted blocks from the decide stage
-    input  wire                          s_push_valid,
-    input  wire [       `THB_ADDR_W-1:0] s_push_addr,
+    // Decide stage: an evicted block and a block to fill
+    input  wire                          s_wr_push,
+    input  wire [       `THB_ADDR_W-1:0] s_wr_addr,
+    input  wire                          s_rd_push,
+    input  wire [       `THB_ADDR_W-1:0] s_rd_line,
+    input  wire [`THB_META_NIBBLE_W-1:0] s_rd_nibble,
+    input  wire [   `THB_META_TAG_W-1:0] s_rd_tag,
     output wire [                   3:0] count,
     // Surface lookup, shared with the tag pipeline
     input  wire                          look_busy,
@@ -20,61 +24,80 @@ module thb_l2_code (
     input  wire                          s_look_managed,
     input  wire [       `THB_ADDR_W-1:0] s_look_meta_line,
     input  wire [`THB_META_NIBBLE_W-1:0] s_look_nibble,
-    // Code writes to the metadata cache
+    // Code operations to the metadata cache
     output wire                          m_code_valid,
     input  wire                          m_code_ready,
     output wire [    `THB_META_OP_W-1:0] m_code_op,
     output wire [       `THB_ADDR_W-1:0] m_code_line,
     output wire [`THB_META_NIBBLE_W-1:0] m_code_nibble,
-    output wire [      `THB_ZCODE_W-1:0] m_code_value
+    output wire [      `THB_ZCODE_W-1:0] m_code_value,
+    output wire [   `THB_META_TAG_W-1:0] m_code_tag
 );
 
   localparam DEPTH = 8;
+  localparam ADDR_W = `THB_ADDR_W;
+  localparam NIB_W = `THB_META_NIBBLE_W;
+  localparam TAG_W = `THB_META_TAG_W;
+  localparam ENTRY_W = 2 + 2 * ADDR_W + NIB_W + TAG_W;
 
   localparam ST_IDLE = 2'd0;
   localparam ST_LOOK = 2'd1;
-  localparam ST_SEND = 2'd2;
+  localparam ST_WRITE = 2'd2;
+  localparam ST_READ = 2'd3;
 
   // ===========================================================================
-  // Queue
+  // Queue: {write, block, read, line, nibble, tag}
   // ===========================================================================
 
-  wire                   head_valid;
-  wire [`THB_ADDR_W-1:0] head_addr;
-  wire                   pop;
-  wire [            3:0] fifo_count;
+  wire               head_valid;
+  wire [ENTRY_W-1:0] head;
+  wire               pop;
+  wire [        3:0] fifo_count;
 
   /* verilator lint_off PINCONNECTEMPTY */
   thb_fifo #(
-      .WIDTH(`THB_ADDR_W),
+      .WIDTH(ENTRY_W),
       .DEPTH(DEPTH)
   ) u_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(s_push_valid),
+      .s_valid(s_wr_push || s_rd_push),
       .s_ready(),
-      .s_data (s_push_addr),
+      .s_data ({s_wr_push, s_wr_addr, s_rd_push, s_rd_line, s_rd_nibble, s_rd_tag}),
       .m_valid(head_valid),
       .m_ready(pop),
-      .m_data (head_addr),
+      .m_data (head),
       .count  (fifo_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign count = fifo_count;
 
+  wire              head_write;
+  wire [ADDR_W-1:0] head_block;
+  wire              head_read;
+  wire [ADDR_W-1:0] head_line;
+  wire [ NIB_W-1:0] head_nibble;
+  wire [ TAG_W-1:0] head_tag;
+
+  assign {head_write, head_block, head_read, head_line, head_nibble, head_tag} = head;
+
   // ===========================================================================
-  // Head: lookup, then write
+  // Head: the write of an evicted block first, then the read
   // ===========================================================================
 
-  reg  [                   1:0] state_reg;
-  reg                           managed_reg;
-  reg  [       `THB_ADDR_W-1:0] line_reg;
-  reg  [`THB_META_NIBBLE_W-1:0] nibble_reg;
-  wire                          look_go;
+  reg  [       1:0] state_reg;
+  reg               managed_reg;
+  reg  [ADDR_W-1:0] line_reg;
+  reg  [ NIB_W-1:0] nibble_reg;
+  wire              look_go;
+  wire              write_done;
+  wire              read_done;
 
   // The tag pipeline owns the lookup port whenever it needs it
-  assign look_go = (state_reg == ST_IDLE) && head_valid && !look_busy;
+  assign look_go = (state_reg == ST_IDLE) && head_valid && head_write && !look_busy;
+  assign write_done = (state_reg == ST_WRITE) && (!managed_reg || m_code_ready);
+  assign read_done = (state_reg == ST_READ) && m_code_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -84,17 +107,23 @@ module thb_l2_code (
         ST_IDLE: begin
           if (look_go) begin
             state_reg <= ST_LOOK;
+          end else if (head_valid && !head_write) begin
+            state_reg <= ST_READ;
           end
         end
         ST_LOOK: begin
-          state_reg <= ST_SEND;
+          state_reg <= ST_WRITE;
         end
-        ST_SEND: begin
-          if (pop) begin
+        ST_WRITE: begin
+          if (write_done) begin
+            state_reg <= head_read ? ST_READ : ST_IDLE;
+          end
+        end
+        default: begin
+          if (read_done) begin
             state_reg <= ST_IDLE;
           end
         end
-        default: state_reg <= ST_IDLE;
       endcase
     end
   end
@@ -108,14 +137,15 @@ module thb_l2_code (
   end
 
   // A block whose surface was disabled meanwhile has no code to write
-  assign pop = (state_reg == ST_SEND) && (!managed_reg || m_code_ready);
+  assign pop = (write_done && !head_read) || read_done;
 
   assign m_look_valid = look_go;
-  assign m_look_addr = head_addr;
-  assign m_code_valid = (state_reg == ST_SEND) && managed_reg;
-  assign m_code_op = `THB_META_OP_WRITE;
-  assign m_code_line = line_reg;
-  assign m_code_nibble = nibble_reg;
+  assign m_look_addr = head_block;
+  assign m_code_valid = ((state_reg == ST_WRITE) && managed_reg) || (state_reg == ST_READ);
+  assign m_code_op = (state_reg == ST_READ) ? `THB_META_OP_READ : `THB_META_OP_WRITE;
+  assign m_code_line = (state_reg == ST_READ) ? head_line : line_reg;
+  assign m_code_nibble = (state_reg == ST_READ) ? head_nibble : nibble_reg;
   assign m_code_value = `THB_ZCODE_RAW;
+  assign m_code_tag = head_tag;
 
 endmodule

@@ -172,6 +172,28 @@
 `define THB_TA_WBB_LSB        64
 `define THB_TA_WBB_MSB        70
 `define THB_TA_PAIR           71
-`define THB_TA_W              72
+`define THB_TA_FMT_LSB        72
+`define THB_TA_FMT_MSB        73
+`define THB_TA_CLEAR_LSB      74
+`define THB_TA_CLEAR_MSB      105
+`define THB_TA_W              106
+
+// =============================================================================
+// Block to decode, trackers to the decompressor feeder
+// =============================================================================
+
+`define THB_ZB_TRK_LSB        0
+`define THB_ZB_TRK_MSB        6
+`define THB_ZB_SLOT_LSB       7
+`define THB_ZB_SLOT_MSB       10
+`define THB_ZB_CODE_LSB       11
+`define THB_ZB_CODE_MSB       14
+`define THB_ZB_FMT_LSB        15
+`define THB_ZB_FMT_MSB        16
+`define THB_ZB_CLEAR_LSB      17
+`define THB_ZB_CLEAR_MSB      48
+`define THB_ZB_LINE           49
+`define THB_ZB_NODATA         50
+`define THB_ZB_W              51
 
 `endif

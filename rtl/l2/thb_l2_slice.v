@@ -379,6 +379,28 @@ module thb_l2_slice #(
   reg  [     `THB_POISON_W-1:0] meta_hold_poison_reg;
   reg  [       `THB_ADDR_W-1:0] meta_wb_line         [0:3];
 
+  wire                          code_read;
+  wire [   `THB_META_TAG_W-1:0] code_tag;
+  wire                          slot_valid;
+  wire                          slot_grant;
+  wire [                   3:0] slot_id;
+  wire                          slot_free_valid;
+  wire [                   3:0] slot_free;
+  wire [                   1:0] zwr_valid;
+  wire [                   3:0] zwr_slot;
+  wire [                   1:0] zwr_beat;
+  wire [                   1:0] zwr_poison;
+  wire                          zblock_valid;
+  wire                          zblock_ready;
+  wire [         `THB_ZB_W-1:0] zblock_data;
+  wire                          dec_valid;
+  wire                          dec_ready;
+  wire [             TRK_W-1:0] dec_trk;
+  wire [                   1:0] dec_index;
+  wire [       `THB_BEAT_W-1:0] dec_data;
+  wire                          dec_poison;
+  wire                          dec_last;
+
   assign init_done = tag_init_done && meta_init_done;
 
   // ===========================================================================
@@ -409,7 +431,7 @@ module thb_l2_slice #(
       .s_code_line     (code_line),
       .s_code_nibble   (code_nibble),
       .s_code_value    (code_value),
-      .s_code_tag      ({`THB_META_TAG_W{1'b0}}),
+      .s_code_tag      (code_tag),
       .m_code_valid    (meta_code_valid),
       .m_code_ready    (1'b1),
       .m_code_tag      (meta_code_tag),
@@ -445,8 +467,12 @@ module thb_l2_slice #(
   thb_l2_code u_code (
       .clk             (clk),
       .rst_n           (rst_n),
-      .s_push_valid    (code_push),
-      .s_push_addr     (code_push_addr),
+      .s_wr_push       (code_push),
+      .s_wr_addr       (code_push_addr),
+      .s_rd_push       (code_read),
+      .s_rd_line       (look_meta_line),
+      .s_rd_nibble     (look_nibble),
+      .s_rd_tag        (free_trk),
       .count           (code_count),
       .look_busy       (tag_look_valid),
       .m_look_valid    (code_look_valid),
@@ -460,7 +486,34 @@ module thb_l2_slice #(
       .m_code_op       (code_op),
       .m_code_line     (code_line),
       .m_code_nibble   (code_nibble),
-      .m_code_value    (code_value)
+      .m_code_value    (code_value),
+      .m_code_tag      (code_tag)
+  );
+
+  // ---- Payload staging and decompressor of pair fills
+  thb_l2_zfill u_zfill (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_slot_valid (slot_valid),
+      .s_slot_grant (slot_grant),
+      .s_slot_id    (slot_id),
+      .s_free_valid (slot_free_valid),
+      .s_free_slot  (slot_free),
+      .s_wr_valid   (zwr_valid),
+      .s_wr_slot    (zwr_slot),
+      .s_wr_beat    (zwr_beat),
+      .s_wr_data    (fill_data),
+      .s_wr_poison  (zwr_poison),
+      .s_block_valid(zblock_valid),
+      .s_block_ready(zblock_ready),
+      .s_block_data (zblock_data),
+      .m_beat_valid (dec_valid),
+      .m_beat_ready (dec_ready),
+      .m_beat_trk   (dec_trk),
+      .m_beat_index (dec_index),
+      .m_beat_data  (dec_data),
+      .m_beat_poison(dec_poison),
+      .m_beat_last  (dec_last)
   );
 
   // ---- Metadata write-backs into the reserved WBB entries
@@ -665,10 +718,13 @@ module thb_l2_slice #(
       .m_look_valid     (tag_look_valid),
       .m_look_addr      (tag_look_addr),
       .look_managed     (look_managed),
+      .look_format      (look_format),
+      .look_clear       (look_clear),
       .wbb_spare        (wbb_spare),
       .m_wack_err       (wack_err),
       .cmd_hi           (cmd_hi),
       .m_code_push      (code_push),
+      .m_code_read      (code_read),
       .m_code_addr      (code_push_addr),
       .code_count       (code_count),
       .m_evt_valid      (tag_evt_valid),
@@ -779,6 +835,29 @@ module thb_l2_slice #(
       .s_fill_tag         (fill_tag),
       .s_fill_last        (fill_last),
       .s_fill_err         (fill_err),
+      .s_fill_poison      (fill_poison),
+      .s_code_valid       (meta_code_valid),
+      .s_code_tag         (meta_code_tag),
+      .s_code_value       (meta_code_value),
+      .m_slot_valid       (slot_valid),
+      .slot_grant         (slot_grant),
+      .slot_id            (slot_id),
+      .m_free_valid       (slot_free_valid),
+      .m_free_slot        (slot_free),
+      .m_zwr_valid        (zwr_valid),
+      .m_zwr_slot         (zwr_slot),
+      .m_zwr_beat         (zwr_beat),
+      .m_zwr_poison       (zwr_poison),
+      .m_block_valid      (zblock_valid),
+      .m_block_ready      (zblock_ready),
+      .m_block_data       (zblock_data),
+      .s_dec_valid        (dec_valid),
+      .s_dec_ready        (dec_ready),
+      .s_dec_trk          (dec_trk),
+      .s_dec_index        (dec_index),
+      .s_dec_data         (dec_data),
+      .s_dec_poison       (dec_poison),
+      .s_dec_last         (dec_last),
       .mem_wdone_valid    (wdone_mem_valid),
       .mem_wdone_id       (wdone_mem_id),
       .m_sib_valid        (sib_valid),
@@ -1099,13 +1178,8 @@ module thb_l2_slice #(
     wbb_room_meta,
     meta_evt_valid,
     meta_evt_data,
-    meta_code_valid,
-    meta_code_tag,
-    meta_code_value,
     look_compress,
     look_surface,
-    look_format,
-    look_clear,
     wdone_mem_addr,
     wdone_mem_err,
     mif_busy,

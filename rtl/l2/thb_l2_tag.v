@@ -108,10 +108,13 @@ module thb_l2_tag #(
     output wire                      m_look_valid,
     output wire [   `THB_ADDR_W-1:0] m_look_addr,
     input  wire                      look_managed,
+    input  wire [   `THB_ZFMT_W-1:0] look_format,
+    input  wire [              31:0] look_clear,
     input  wire                      wbb_spare,
     output wire                      m_wack_err,
     output wire                      cmd_hi,
     output wire                      m_code_push,
+    output wire                      m_code_read,
     output wire [   `THB_ADDR_W-1:0] m_code_addr,
     input  wire [               3:0] code_count,
     // Error events
@@ -748,6 +751,7 @@ module thb_l2_tag #(
   wire             dec_respin;
   wire             dec_wack_err;
   wire             dec_code_push;
+  wire             dec_code_read;
 
   thb_l2_tag_decide #(
       .SLICE_ID(SLICE_ID)
@@ -781,6 +785,8 @@ module thb_l2_tag #(
       .managed         (d_look_reg && look_managed),
       .blk_full        (d_op_reg[OP_BLK]),
       .wbb_spare       (wbb_spare),
+      .look_format     (look_format),
+      .look_clear      (look_clear),
       .row_we          (dec_row_we),
       .row_new         (dec_row_new),
       .setword_we      (dec_word_we),
@@ -821,6 +827,7 @@ module thb_l2_tag #(
       .wack_err        (dec_wack_err),
       .cmd_hi          (cmd_hi),
       .code_push       (dec_code_push),
+      .code_read       (dec_code_read),
       .code_addr       (m_code_addr)
   );
 
@@ -839,6 +846,7 @@ module thb_l2_tag #(
   assign m_wbb_alloc_valid = (decided || respin_now) && dec_wbb_alloc;
   assign m_wack_err        = dec_wack_err;
   assign m_code_push       = decided && dec_code_push;
+  assign m_code_read       = decided && dec_code_read;
   assign cmd_alloc         = decided && dec_cmd_alloc;
   assign cmd_reuse         = decided && dec_cmd_reuse;
   assign cmd_join          = decided && dec_cmd_join;

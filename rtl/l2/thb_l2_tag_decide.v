@@ -40,6 +40,8 @@ module thb_l2_tag_decide #(
     input  wire                              managed,
     input  wire                              blk_full,
     input  wire                              wbb_spare,
+    input  wire [           `THB_ZFMT_W-1:0] look_format,
+    input  wire [                      31:0] look_clear,
     // Tag and set-word writes
     output reg  [          `THB_L2_WAYS-1:0] row_we,
     output reg  [`THB_L2_WAYS*`THB_TE_W-1:0] row_new,
@@ -87,6 +89,7 @@ module thb_l2_tag_decide #(
     output reg                               wack_err,
     output wire                              cmd_hi,
     output reg                               code_push,
+    output reg                               code_read,
     output wire [           `THB_ADDR_W-1:0] code_addr
 );
 
@@ -645,7 +648,8 @@ module thb_l2_tag_decide #(
       ((serve_agent_write && req_addr[7]) ? touched : 4'd0);
   assign pair_written = (written_lo != 4'd0) || (written_hi != 4'd0);
 
-  // A failed fill under acknowledged writes keeps the block, every sector poisoned
+  // A failed fill under acknowledged writes keeps the block, every sector
+  // poisoned. A block that failed its decode comes with every sector poisoned.
   function [TE_W-1:0] pair_final;
     input half;
     begin
@@ -655,7 +659,7 @@ module thb_l2_tag_decide #(
           1'b0,
           1'b1,
           2'b00,
-          4'd0,
+          ti[`THB_TI_POISON_MSB:`THB_TI_POISON_LSB],
           pair_written ? 4'hF : 4'd0,
           4'hF,
           ti[`THB_TI_TAG_MSB:`THB_TI_TAG_LSB+1],
@@ -753,6 +757,7 @@ module thb_l2_tag_decide #(
     respin = 1'b0;
     wack_err = 1'b0;
     code_push = 1'b0;
+    code_read = 1'b0;
 
     // ---- Requests: first decide and replays that look up the set
     if (lookup_kind) begin
@@ -852,6 +857,9 @@ module thb_l2_tag_decide #(
             alloc_info[`THB_TA_FIRST_MSB:`THB_TA_FIRST_LSB] = 2'd0;
             alloc_info[`THB_TA_COUNT_MSB:`THB_TA_COUNT_LSB] = 3'd4;
             alloc_info[`THB_TA_PAIR] = 1'b1;
+            alloc_info[`THB_TA_FMT_MSB:`THB_TA_FMT_LSB] = look_format;
+            alloc_info[`THB_TA_CLEAR_MSB:`THB_TA_CLEAR_LSB] = look_clear;
+            code_read = 1'b1;
             mac[`THB_MAC_START] = 1'b1;
             mac[`THB_MAC_TRK_MSB:`THB_MAC_TRK_LSB] = free_trk;
           end

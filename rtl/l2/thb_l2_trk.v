@@ -6,132 +6,157 @@
 `include "l2/thb_l2_fields.vh"
 
 module thb_l2_trk (
-    input  wire                      clk,
-    input  wire                      rst_n,
+    input  wire                       clk,
+    input  wire                       rst_n,
     // Wait entries at admission
-    input  wire                      alloc0,
-    input  wire                      alloc1,
-    input  wire [     `THB_WD_W-1:0] alloc_desc0,
-    input  wire [     `THB_WD_W-1:0] alloc_desc1,
-    input  wire [               2:0] alloc_left,
-    output wire [`THB_L2_WAIT_W-1:0] wait_free0,
-    output wire [`THB_L2_WAIT_W-1:0] wait_free1,
-    output wire [  `THB_L2_WAIT_W:0] wait_free_count,
-    input  wire                      land_valid,
-    input  wire [`THB_L2_WAIT_W-1:0] land_entry,
-    input  wire                      land_slot,
-    input  wire [               1:0] land_touched,
-    input  wire [               1:0] land_full,
-    input  wire                      land_part_last,
-    input  wire [`THB_L2_WAIT_W-1:0] in_entry,
-    output wire                      in_entry_ready,
-    input  wire [`THB_L2_WAIT_W-1:0] in_pair_entry,
-    output wire                      in_pair_ready,
-    output wire                      in_pair_full,
+    input  wire                       alloc0,
+    input  wire                       alloc1,
+    input  wire [      `THB_WD_W-1:0] alloc_desc0,
+    input  wire [      `THB_WD_W-1:0] alloc_desc1,
+    input  wire [                2:0] alloc_left,
+    output wire [ `THB_L2_WAIT_W-1:0] wait_free0,
+    output wire [ `THB_L2_WAIT_W-1:0] wait_free1,
+    output wire [   `THB_L2_WAIT_W:0] wait_free_count,
+    input  wire                       land_valid,
+    input  wire [ `THB_L2_WAIT_W-1:0] land_entry,
+    input  wire                       land_slot,
+    input  wire [                1:0] land_touched,
+    input  wire [                1:0] land_full,
+    input  wire                       land_part_last,
+    input  wire [ `THB_L2_WAIT_W-1:0] in_entry,
+    output wire                       in_entry_ready,
+    input  wire [ `THB_L2_WAIT_W-1:0] in_pair_entry,
+    output wire                       in_pair_ready,
+    output wire                       in_pair_full,
     // Sources of the tag pipeline
-    output wire                      fill_cand_valid,
-    output wire [ `THB_L2_TRK_W-1:0] fill_cand_trk,
-    output wire [`THB_L2_WAIT_W-1:0] fill_cand_entry,
-    output wire [ `THB_L2_SET_W-1:0] fill_cand_set,
-    output wire                      line_cand_valid,
-    output wire [ `THB_L2_TRK_W-1:0] line_cand_trk,
-    output wire [`THB_L2_WAIT_W-1:0] line_cand_entry,
-    output wire [ `THB_L2_SET_W-1:0] line_cand_set,
-    output wire                      line_cand_na,
-    output wire                      park_cand_valid,
-    output wire [ `THB_L2_TRK_W-1:0] park_cand_trk,
-    output wire [`THB_L2_WAIT_W-1:0] park_cand_entry,
-    output wire [ `THB_L2_SET_W-1:0] park_cand_set,
-    input  wire                      grant_fill,
-    input  wire                      grant_line,
-    input  wire                      grant_park,
-    input  wire [ `THB_L2_TRK_W-1:0] grant_trk,
+    output wire                       fill_cand_valid,
+    output wire [  `THB_L2_TRK_W-1:0] fill_cand_trk,
+    output wire [ `THB_L2_WAIT_W-1:0] fill_cand_entry,
+    output wire [  `THB_L2_SET_W-1:0] fill_cand_set,
+    output wire                       line_cand_valid,
+    output wire [  `THB_L2_TRK_W-1:0] line_cand_trk,
+    output wire [ `THB_L2_WAIT_W-1:0] line_cand_entry,
+    output wire [  `THB_L2_SET_W-1:0] line_cand_set,
+    output wire                       line_cand_na,
+    output wire                       park_cand_valid,
+    output wire [  `THB_L2_TRK_W-1:0] park_cand_trk,
+    output wire [ `THB_L2_WAIT_W-1:0] park_cand_entry,
+    output wire [  `THB_L2_SET_W-1:0] park_cand_set,
+    input  wire                       grant_fill,
+    input  wire                       grant_line,
+    input  wire                       grant_park,
+    input  wire [  `THB_L2_TRK_W-1:0] grant_trk,
     // Lookups
-    input  wire [`THB_L2_WAIT_W-1:0] c_entry,
-    output wire [     `THB_WD_W-1:0] c_desc,
-    output wire [               3:0] c_touched,
-    output wire [               3:0] c_full,
-    output wire                      c_wbb_valid,
-    output wire [ `THB_L2_WBB_W-1:0] c_wbb_id,
-    output wire                      c_deferred,
-    output wire                      c_deferred_epoch,
-    input  wire [ `THB_L2_TRK_W-1:0] d_trk,
-    output wire [     `THB_TI_W-1:0] d_trk_info,
-    input  wire [`THB_L2_WAIT_W-1:0] d_primary,
-    output wire [               2:0] d_left,
+    input  wire [ `THB_L2_WAIT_W-1:0] c_entry,
+    output wire [      `THB_WD_W-1:0] c_desc,
+    output wire [                3:0] c_touched,
+    output wire [                3:0] c_full,
+    output wire                       c_wbb_valid,
+    output wire [  `THB_L2_WBB_W-1:0] c_wbb_id,
+    output wire                       c_deferred,
+    output wire                       c_deferred_epoch,
+    input  wire [  `THB_L2_TRK_W-1:0] d_trk,
+    output wire [      `THB_TI_W-1:0] d_trk_info,
+    input  wire [ `THB_L2_WAIT_W-1:0] d_primary,
+    output wire [                2:0] d_left,
     // Decide commands
-    input  wire                      cmd_alloc,
-    input  wire                      cmd_reuse,
-    input  wire [     `THB_TA_W-1:0] cmd_alloc_info,
-    input  wire                      cmd_join,
-    input  wire                      cmd_park,
-    input  wire                      cmd_park_pop,
-    input  wire                      cmd_park_move,
-    input  wire                      cmd_line_done,
-    input  wire                      cmd_inflight_dec,
-    input  wire                      cmd_written,
-    input  wire                      cmd_hi,
-    input  wire [ `THB_L2_TRK_W-1:0] cmd_trk,
-    input  wire [ `THB_L2_TRK_W-1:0] cmd_trk2,
-    input  wire [`THB_L2_WAIT_W-1:0] cmd_entry,
-    input  wire [               3:0] cmd_sectors,
-    input  wire                      cmd_set_wbb,
-    input  wire [ `THB_L2_WBB_W-1:0] cmd_wbb_id,
-    input  wire                      cmd_defer,
-    input  wire                      defer_epoch,
-    input  wire                      cmd_part_done,
-    input  wire                      cmd_own_done,
-    output wire [ `THB_L2_TRK_W-1:0] free_trk,
-    output wire [   `THB_L2_TRK_W:0] trk_free_count,
-    input  wire                      cur_gen,
-    output wire [               1:0] gen_live,
-    output wire                      na_done_valid,
-    output wire [ `THB_L2_TRK_W-1:0] na_done_trk,
+    input  wire                       cmd_alloc,
+    input  wire                       cmd_reuse,
+    input  wire [      `THB_TA_W-1:0] cmd_alloc_info,
+    input  wire                       cmd_join,
+    input  wire                       cmd_park,
+    input  wire                       cmd_park_pop,
+    input  wire                       cmd_park_move,
+    input  wire                       cmd_line_done,
+    input  wire                       cmd_inflight_dec,
+    input  wire                       cmd_written,
+    input  wire                       cmd_hi,
+    input  wire [  `THB_L2_TRK_W-1:0] cmd_trk,
+    input  wire [  `THB_L2_TRK_W-1:0] cmd_trk2,
+    input  wire [ `THB_L2_WAIT_W-1:0] cmd_entry,
+    input  wire [                3:0] cmd_sectors,
+    input  wire                       cmd_set_wbb,
+    input  wire [  `THB_L2_WBB_W-1:0] cmd_wbb_id,
+    input  wire                       cmd_defer,
+    input  wire                       defer_epoch,
+    input  wire                       cmd_part_done,
+    input  wire                       cmd_own_done,
+    output wire [  `THB_L2_TRK_W-1:0] free_trk,
+    output wire [    `THB_L2_TRK_W:0] trk_free_count,
+    input  wire                       cur_gen,
+    output wire [                1:0] gen_live,
+    output wire                       na_done_valid,
+    output wire [  `THB_L2_TRK_W-1:0] na_done_trk,
     // Data engine
-    input  wire                      start_valid,
-    input  wire [ `THB_L2_TRK_W-1:0] start_trk,
-    input  wire                      fill_done_valid,
-    input  wire [ `THB_L2_TRK_W-1:0] fill_done_trk,
-    input  wire                      wdone_valid,
-    input  wire [`THB_L2_WAIT_W-1:0] wdone_entry,
-    output wire                      m_fw_valid,
-    input  wire                      m_fw_ready,
-    output wire [     `THB_FW_W-1:0] m_fw_data,
+    input  wire                       start_valid,
+    input  wire [  `THB_L2_TRK_W-1:0] start_trk,
+    input  wire                       fill_done_valid,
+    input  wire [  `THB_L2_TRK_W-1:0] fill_done_trk,
+    input  wire                       wdone_valid,
+    input  wire [ `THB_L2_WAIT_W-1:0] wdone_entry,
+    output wire                       m_fw_valid,
+    input  wire                       m_fw_ready,
+    output wire [      `THB_FW_W-1:0] m_fw_data,
     // Memory reads
-    output wire                      m_rd_valid,
-    input  wire                      m_rd_ready,
-    output wire [   `THB_ADDR_W-1:0] m_rd_addr,
-    output wire [               3:0] m_rd_sectors,
-    output wire [               7:0] m_rd_tag,
-    input  wire                      s_fill_valid,
-    output wire                      s_fill_ready,
-    input  wire [   `THB_BEAT_W-1:0] s_fill_data,
-    input  wire [               1:0] s_fill_chunk,
-    input  wire [               1:0] s_fill_sector_valid,
-    input  wire [               7:0] s_fill_tag,
-    input  wire                      s_fill_last,
-    input  wire                      s_fill_err,
-    input  wire                      mem_wdone_valid,
-    input  wire [ `THB_L2_WBB_W-1:0] mem_wdone_id,
+    output wire                       m_rd_valid,
+    input  wire                       m_rd_ready,
+    output wire [    `THB_ADDR_W-1:0] m_rd_addr,
+    output wire [                3:0] m_rd_sectors,
+    output wire [                7:0] m_rd_tag,
+    input  wire                       s_fill_valid,
+    output wire                       s_fill_ready,
+    input  wire [    `THB_BEAT_W-1:0] s_fill_data,
+    input  wire [                1:0] s_fill_chunk,
+    input  wire [                1:0] s_fill_sector_valid,
+    input  wire [                7:0] s_fill_tag,
+    input  wire                       s_fill_last,
+    input  wire                       s_fill_err,
+    input  wire [  `THB_POISON_W-1:0] s_fill_poison,
+    // Code reads of pair trackers
+    input  wire                       s_code_valid,
+    input  wire [`THB_META_TAG_W-1:0] s_code_tag,
+    input  wire [   `THB_ZCODE_W-1:0] s_code_value,
+    // Payload staging and decoded beats
+    output wire                       m_slot_valid,
+    input  wire                       slot_grant,
+    input  wire [                3:0] slot_id,
+    output wire                       m_free_valid,
+    output wire [                3:0] m_free_slot,
+    output wire [                1:0] m_zwr_valid,
+    output wire [                3:0] m_zwr_slot,
+    output wire [                1:0] m_zwr_beat,
+    output wire [                1:0] m_zwr_poison,
+    output wire                       m_block_valid,
+    input  wire                       m_block_ready,
+    output wire [      `THB_ZB_W-1:0] m_block_data,
+    input  wire                       s_dec_valid,
+    output wire                       s_dec_ready,
+    input  wire [  `THB_L2_TRK_W-1:0] s_dec_trk,
+    input  wire [                1:0] s_dec_index,
+    input  wire [    `THB_BEAT_W-1:0] s_dec_data,
+    input  wire                       s_dec_poison,
+    input  wire                       s_dec_last,
+    input  wire                       mem_wdone_valid,
+    input  wire [  `THB_L2_WBB_W-1:0] mem_wdone_id,
     // Write-back match of the other line of a pair
-    output wire                      m_sib_valid,
-    output wire [              32:0] m_sib_line,
-    input  wire                      sib_grant,
-    input  wire                      sib_hit,
-    input  wire [ `THB_L2_WBB_W-1:0] sib_id,
+    output wire                       m_sib_valid,
+    output wire [               32:0] m_sib_line,
+    input  wire                       sib_grant,
+    input  wire                       sib_hit,
+    input  wire [  `THB_L2_WBB_W-1:0] sib_id,
     // Non-allocating read beats
-    output wire                      m_na_valid,
-    input  wire                      m_na_ready,
-    output wire [`THB_L2_WAIT_W-1:0] m_na_entry,
-    output wire [               1:0] m_na_chunk,
-    output wire [   `THB_BEAT_W-1:0] m_na_data,
-    output wire                      m_na_err,
+    output wire                       m_na_valid,
+    input  wire                       m_na_ready,
+    output wire [ `THB_L2_WAIT_W-1:0] m_na_entry,
+    output wire [                1:0] m_na_chunk,
+    output wire [    `THB_BEAT_W-1:0] m_na_data,
+    output wire                       m_na_err,
     // Response side of the pool
-    input  wire [`THB_L2_WAIT_W-1:0] rsp_entry,
-    output wire [     `THB_WD_W-1:0] rsp_desc,
-    output wire [               2:0] rsp_left,
-    input  wire                      beat_done_valid,
-    input  wire [`THB_L2_WAIT_W-1:0] beat_done_entry
+    input  wire [ `THB_L2_WAIT_W-1:0] rsp_entry,
+    output wire [      `THB_WD_W-1:0] rsp_desc,
+    output wire [                2:0] rsp_left,
+    input  wire                       beat_done_valid,
+    input  wire [ `THB_L2_WAIT_W-1:0] beat_done_entry
 );
 
   localparam TRKS = `THB_L2_TRACKERS;
@@ -151,6 +176,9 @@ module thb_l2_trk (
   localparam ST_PARKING = 4'd8;
   localparam ST_SIB = 4'd9;
   localparam ST_SIBR = 4'd10;
+  localparam ST_CODE = 4'd11;
+  localparam ST_SLOT = 4'd12;
+  localparam ST_NODATA = 4'd13;
 
   // ===========================================================================
   // Tracker state
@@ -167,6 +195,11 @@ module thb_l2_trk (
   reg  [       3:0] written_reg   [0:TRKS-1];
   reg  [       3:0] written_hi_reg[0:TRKS-1];
   reg  [ WBB_W-1:0] wbb2_reg      [0:TRKS-1];
+  reg  [       3:0] zcode_reg     [0:TRKS-1];
+  reg  [       3:0] zsect_reg     [0:TRKS-1];
+  reg  [       1:0] zfmt_reg      [0:TRKS-1];
+  reg  [      31:0] zclear_reg    [0:TRKS-1];
+  reg  [       3:0] slot_reg      [0:TRKS-1];
   reg  [ WBB_W-1:0] wbb_reg       [0:TRKS-1];
   reg  [WAIT_W-1:0] own_reg       [0:TRKS-1];
   reg  [       1:0] need_reg      [0:TRKS-1];
@@ -183,6 +216,7 @@ module thb_l2_trk (
   reg  [  TRKS-1:0] wwait_reg;
   reg  [  TRKS-1:0] wwait2_reg;
   reg  [  TRKS-1:0] pair_reg;
+  reg  [  TRKS-1:0] zok_reg;
   reg  [  TRKS-1:0] lne_reg;
   reg  [  TRKS-1:0] pne_reg;
   reg  [  TRKS-1:0] pinfl_reg;
@@ -265,6 +299,8 @@ module thb_l2_trk (
   wire [TRKS-1:0] can_park;
   wire [TRKS-1:0] is_rdq;
   wire [TRKS-1:0] is_sib;
+  wire [TRKS-1:0] is_slot;
+  wire [TRKS-1:0] is_nodata;
   wire [TRKS-1:0] live_gen0;
   wire [TRKS-1:0] live_gen1;
   wire [TRKS-1:0] holds_line;
@@ -276,6 +312,8 @@ module thb_l2_trk (
       assign is_filled[g] = (state_reg[g] == ST_FILLED);
       assign is_rdq[g] = (state_reg[g] == ST_RDQ);
       assign is_sib[g] = (state_reg[g] == ST_SIB);
+      assign is_slot[g] = (state_reg[g] == ST_SLOT);
+      assign is_nodata[g] = (state_reg[g] == ST_NODATA);
       assign can_line[g] = (state_reg[g] == ST_DRAIN) && lne_reg[g] &&
           (na_reg[g] ? (infl_reg[g] == 3'd0) : (infl_reg[g] < 3'd4));
       assign can_park[g] = (state_reg[g] == ST_PARKING) && pne_reg[g] && !pinfl_reg[g];
@@ -299,6 +337,42 @@ module thb_l2_trk (
   );
 
   assign m_sib_line = {line_reg[sib_trk][32:1], !line_reg[sib_trk][0]};
+
+  // Pair trackers take a staging slot, or go straight to the decoder when the
+  // code needs no payload
+  wire [TRK_W-1:0] slot_trk;
+  wire [TRK_W-1:0] nodata_trk;
+  wire             nodata_valid;
+  wire             nodata_push;
+
+  thb_prio_enc #(
+      .N(TRKS)
+  ) u_slot_pick (
+      .in   (is_slot),
+      .index(slot_trk),
+      .found(m_slot_valid)
+  );
+
+  thb_prio_enc #(
+      .N(TRKS)
+  ) u_nodata_pick (
+      .in   (is_nodata),
+      .index(nodata_trk),
+      .found(nodata_valid)
+  );
+
+  // Payload sectors of each code, taken when the code arrives
+  wire [3:0] code_sectors;
+  wire       unused_code_valid;
+  wire [1:0] unused_code_beat;
+
+  thb_zdecomp_code u_code_size (
+      .code     (s_code_value),
+      .format   (zfmt_reg[s_code_tag]),
+      .valid    (unused_code_valid),
+      .sectors  (code_sectors),
+      .last_beat(unused_code_beat)
+  );
 
   // Free trackers
   wire free_found;
@@ -422,7 +496,7 @@ module thb_l2_trk (
   assign m_rd_valid = rd_hold_reg || rd_found;
   assign m_rd_addr    = pair_reg[rd_trk] ? {line_reg[rd_trk][32:1], 8'd0} :
       {line_reg[rd_trk], first_reg[rd_trk], 5'd0};
-  assign m_rd_sectors = pair_reg[rd_trk] ? 4'd8 : {1'b0, count_reg[rd_trk]};
+  assign m_rd_sectors = pair_reg[rd_trk] ? zsect_reg[rd_trk] : {1'b0, count_reg[rd_trk]};
   assign m_rd_tag = {1'b0, rd_trk};
 
   // ===========================================================================
@@ -447,16 +521,61 @@ module thb_l2_trk (
   assign fill_half_fetch = s_fill_chunk[0] ? fill_fetch[3:2] : fill_fetch[1:0];
   assign fill_sectors = s_fill_sector_valid & fill_half_fetch;
 
-  // Cached fill: masked array write of the fetched sectors
-  assign m_fw_valid = s_fill_valid && !fill_na;
-  assign m_fw_data = {
+  // Cached fill: masked array write of the fetched sectors. Decoded beats of
+  // a pair go first.
+  wire fill_pair;
+  wire fill_push;
+  wire pair_ready;
+
+  assign fill_pair = pair_reg[fill_trk];
+  assign m_fw_valid = s_dec_valid || (s_fill_valid && !fill_na && !fill_pair);
+  assign m_fw_data = s_dec_valid ? {
+    s_dec_last,
+    s_dec_trk,
+    s_dec_index[0],
+    way_reg[s_dec_trk][3:1],
+    s_dec_index[1],
+    line_reg[s_dec_trk][11:3],
+    {`THB_MASK_W{1'b1}},
+    s_dec_data
+  } : {
     s_fill_last,
     fill_trk,
     s_fill_chunk[0],
-    pair_reg[fill_trk] ? {way_reg[fill_trk][3:1], s_fill_chunk[1]} : way_reg[fill_trk],
+    way_reg[fill_trk],
     line_reg[fill_trk][11:3],
     {{SECTOR_BYTES{fill_sectors[1]}}, {SECTOR_BYTES{fill_sectors[0]}}},
     s_fill_data
+  };
+  assign s_dec_ready = m_fw_ready;
+
+  // Payload of a pair into its staging slot; the last beat queues the block
+  assign fill_push = s_fill_valid && fill_pair && s_fill_last && !s_fill_err;
+  assign pair_ready = !fill_push || m_block_ready;
+  assign m_zwr_valid = (s_fill_valid && fill_pair && pair_ready) ? s_fill_sector_valid : 2'b00;
+  assign m_zwr_slot = slot_reg[fill_trk];
+  assign m_zwr_beat = s_fill_chunk;
+  assign m_zwr_poison = {|s_fill_poison[7:4], |s_fill_poison[3:0]};
+  assign m_free_valid = s_fill_valid && fill_pair && s_fill_last && s_fill_err;
+  assign m_free_slot = slot_reg[fill_trk];
+  assign nodata_push = nodata_valid && !fill_push && m_block_ready;
+  assign m_block_valid = fill_push || nodata_valid;
+  assign m_block_data = fill_push ? {
+    1'b0,
+    line_reg[fill_trk][0],
+    zclear_reg[fill_trk],
+    zfmt_reg[fill_trk],
+    zcode_reg[fill_trk],
+    slot_reg[fill_trk],
+    fill_trk
+  } : {
+    1'b1,
+    line_reg[nodata_trk][0],
+    zclear_reg[nodata_trk],
+    zfmt_reg[nodata_trk],
+    zcode_reg[nodata_trk],
+    4'd0,
+    nodata_trk
   };
 
   // Non-allocating fill: a beat per chunk, and error beats for chunks never sent
@@ -470,7 +589,8 @@ module thb_l2_trk (
   assign m_na_data = s_fill_data;
   assign m_na_err = na_err_beat;
 
-  assign s_fill_ready = fill_na ? (na_err_beat ? 1'b0 : (!na_data_beat || m_na_ready)) : m_fw_ready;
+  assign s_fill_ready = fill_na ? (na_err_beat ? 1'b0 : (!na_data_beat || m_na_ready)) :
+      (fill_pair ? pair_ready : (m_fw_ready && !s_dec_valid));
   assign fill_take = s_fill_valid && s_fill_ready;
   assign fill_done_here = fill_take && s_fill_last && fill_na;
 
@@ -502,6 +622,7 @@ module thb_l2_trk (
       pinfl_reg <= {TRKS{1'b0}};
       wwait_reg <= {TRKS{1'b0}};
       wwait2_reg <= {TRKS{1'b0}};
+      zok_reg <= {TRKS{1'b0}};
       err_reg <= {TRKS{1'b0}};
     end else begin
       for (t = 0; t < TRKS; t = t + 1) begin : per_tracker
@@ -616,7 +737,22 @@ module thb_l2_trk (
             end
             ST_WAITW: begin
               if (!wwait_reg[t] && !wwait2_reg[t]) begin
+                state_reg[t] <= pair_reg[t] ? ST_CODE : ST_RDQ;
+              end
+            end
+            ST_CODE: begin
+              if (zok_reg[t]) begin
+                state_reg[t] <= (zsect_reg[t] == 4'd0) ? ST_NODATA : ST_SLOT;
+              end
+            end
+            ST_SLOT: begin
+              if (slot_grant && (slot_trk == t[TRK_W-1:0])) begin
                 state_reg[t] <= ST_RDQ;
+              end
+            end
+            ST_NODATA: begin
+              if (nodata_push && (nodata_trk == t[TRK_W-1:0])) begin
+                state_reg[t] <= ST_FILLQ;
               end
             end
             ST_RDQ: begin
@@ -633,7 +769,8 @@ module thb_l2_trk (
                     line_free = 1'b1;
                   end
                 end else begin
-                  state_reg[t] <= ST_FILLQ;
+                  // A failed pair read skips the decoder
+                  state_reg[t] <= (pair_reg[t] && s_fill_err) ? ST_FILLED : ST_FILLQ;
                   err_reg[t]   <= s_fill_err;
                 end
               end
@@ -664,6 +801,13 @@ module thb_l2_trk (
               state_reg[t] <= ST_FREE;
             end
           end
+        end
+
+        // ---- Code of a pair
+        if (cmd_alloc && (alloc_trk == t[TRK_W-1:0])) begin
+          zok_reg[t] <= 1'b0;
+        end else if (s_code_valid && (s_code_tag == t[TRK_W-1:0])) begin
+          zok_reg[t] <= 1'b1;
         end
 
         // ---- Write-back wait
@@ -707,6 +851,8 @@ module thb_l2_trk (
         written_reg[t]    <= 4'd0;
         written_hi_reg[t] <= 4'd0;
         pair_reg[t]       <= cmd_alloc_info[`THB_TA_PAIR];
+        zfmt_reg[t]       <= cmd_alloc_info[`THB_TA_FMT_MSB:`THB_TA_FMT_LSB];
+        zclear_reg[t]     <= cmd_alloc_info[`THB_TA_CLEAR_MSB:`THB_TA_CLEAR_LSB];
         lhead_reg[t]      <= cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB];
         ltail_reg[t]      <= cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB];
       end
@@ -720,6 +866,17 @@ module thb_l2_trk (
       if (state_reg[t] == ST_SIBR) begin
         wbb2_reg[t] <= sib_id;
       end
+      if (s_code_valid && (s_code_tag == t[TRK_W-1:0])) begin
+        zcode_reg[t] <= s_code_value;
+        zsect_reg[t] <= code_sectors;
+      end
+      if (slot_grant && (slot_trk == t[TRK_W-1:0])) begin
+        slot_reg[t] <= slot_id;
+      end
+      // A block that fails its checks is installed poisoned
+      if (s_dec_valid && s_dec_ready && s_dec_poison && (s_dec_trk == t[TRK_W-1:0])) begin
+        poison_reg[t] <= 4'hF;
+      end
       if (fill_take && (fill_trk == t[TRK_W-1:0]) && fill_na) begin
         if (m_na_valid) begin
           sent_reg[t] <= sent_reg[t] | (na_chunk_bit ? 2'b10 : 2'b01);
@@ -732,6 +889,8 @@ module thb_l2_trk (
   end
 
   wire unused_ok;
-  assign unused_ok = &{1'b0, cur_gen, s_fill_tag[7], free_found, alloc_valid_copy};
+  assign unused_ok = &{
+    1'b0, cur_gen, s_fill_tag[7], free_found, alloc_valid_copy, unused_code_valid, unused_code_beat
+  };
 
 endmodule

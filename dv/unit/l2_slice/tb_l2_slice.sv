@@ -7,6 +7,8 @@
 
 module tb_l2_slice;
 
+  import thb_zcodec_ref_pkg::*;
+
   // ===========================================================================
   // Parameters, clock and reset
   // ===========================================================================
@@ -299,6 +301,9 @@ module tb_l2_slice;
   } surface_t;
 
   surface_t surfaces             [16];
+
+  // Blocks whose reads must fail: a lost code or a failed fill
+  bit       error_blocks         [logic [39:0]];
   int       managed_errors = 0;
   int       managed_accesses = 0;
 
@@ -331,7 +336,7 @@ module tb_l2_slice;
     return p[0] ? b[7:4] : b[3:0];
   endfunction
 
-  task automatic preset_code(logic [39:0] a, logic [3:0] code);
+  function automatic void preset_code(logic [39:0] a, logic [3:0] code);
     logic [46:0] p;
     logic [ 7:0] b;
     p = code_place(a);
@@ -339,10 +344,10 @@ module tb_l2_slice;
     if (p[0]) b[7:4] = code;
     else b[3:0] = code;
     u_mem.backdoor_write(p[46:7] + 40'(p[6:1]), b);
-  endtask
+  endfunction
 
   task automatic write_surface(int index, bit compress, logic [1:0] format, logic [39:0] base,
-                               int pitch, int height, logic [39:0] meta_base);
+                               int pitch, int height, logic [31:0] clear, logic [39:0] meta_base);
     logic [`THB_SURF_W-1:0] d;
     d = '0;
     d[`THB_SURF_ENABLE] = 1'b1;
@@ -352,13 +357,14 @@ module tb_l2_slice;
     d[`THB_SURF_PITCH_MSB:`THB_SURF_PITCH_LSB] = 12'(pitch);
     d[`THB_SURF_HEIGHT_MSB:`THB_SURF_HEIGHT_LSB] = 12'(height);
     d[`THB_SURF_META_MSB:`THB_SURF_META_LSB] = meta_base[39:8];
+    d[`THB_SURF_CLEAR_MSB:`THB_SURF_CLEAR_LSB] = clear;
     @(posedge clk);
     s_surf_wr_valid <= 1'b1;
     s_surf_wr_index <= 4'(index);
     s_surf_wr_data  <= d;
     @(posedge clk);
     s_surf_wr_valid <= 1'b0;
-    surfaces[index] = '{1'b1, compress, format, base, pitch, height, 32'd0, meta_base};
+    surfaces[index] = '{1'b1, compress, format, base, pitch, height, clear, meta_base};
   endtask
 
   // Flush of the metadata cache, so memory holds every code
@@ -460,6 +466,9 @@ module tb_l2_slice;
       return;
     end
     if (surface_of(r.addr) >= 0) managed_accesses++;
+    if (r.op == `THB_XOP_READ && error_blocks.exists({r.addr[39:8], 8'd0})) begin
+      e.want_err = 1'b1;
+    end
     case (r.op)
       `THB_XOP_READ: begin
         e.is_read = 1'b1;
@@ -1217,10 +1226,10 @@ module tb_l2_slice;
 
   task automatic setup_surfaces();
     // D32F with compression, D16 without, D24 with; 16 MB each
-    write_surface(0, 1'b1, `THB_ZFMT_D32F, SURF_BASE, 256, 256, META_BASE);
-    write_surface(1, 1'b0, `THB_ZFMT_D16, SURF_BASE + 40'h100_0000, 256, 256,
+    write_surface(0, 1'b1, `THB_ZFMT_D32F, SURF_BASE, 256, 256, 32'h3F80_0000, META_BASE);
+    write_surface(1, 1'b0, `THB_ZFMT_D16, SURF_BASE + 40'h100_0000, 256, 256, 32'h0000_FFFF,
                   META_BASE + 40'h10_0000);
-    write_surface(2, 1'b1, `THB_ZFMT_D24, SURF_BASE + 40'h200_0000, 256, 256,
+    write_surface(2, 1'b1, `THB_ZFMT_D24, SURF_BASE + 40'h200_0000, 256, 256, 32'h00FF_FFFF,
                   META_BASE + 40'h20_0000);
   endtask
 
@@ -1365,6 +1374,208 @@ module tb_l2_slice;
       end
     end
     $display("codes checked in memory: %0d blocks", written.size());
+  endtask
+
+  // Stores a block in memory in its encoded form, from the reference codec,
+  // and returns its code. The image keeps the decoded bytes.
+  function automatic logic [3:0] store_encoded(logic [39:0] a, zblock_t blk);
+    int s;
+    zenc_t enc;
+    s   = surface_of(a);
+    enc = encode(blk, surfaces[s].format, surfaces[s].clear, 8'h00);
+    for (int i = 0; i < 32 * int'(enc.sectors); i++) begin
+      u_mem.backdoor_write(a + 40'(i), enc.payload[8*i+:8]);
+    end
+    for (int i = 0; i < 256; i++) image[a+40'(i)] = blk[8*i+:8];
+    preset_code(a, enc.code);
+    return enc.code;
+  endfunction
+
+  function automatic zblock_t clear_block(int s);
+    zblock_t blk;
+    blk = '0;
+    for (int p = 0; p < pixel_count(surfaces[s].format); p++) begin
+      set_raster(blk, surfaces[s].format, p, longint'(surfaces[s].clear));
+    end
+    return blk;
+  endfunction
+
+  int code_seen[16];
+
+  // Blocks of every format stored encoded, read back through the decompressor
+  task automatic case_compressed_fills();
+    logic [39:0] a;
+    logic [3:0] code;
+    int count;
+    $display("case: compressed fills of D32F, D16 and D24 blocks");
+    for (int c = 0; c < 16; c++) code_seen[c] = 0;
+    count = 0;
+    for (int s = 0; s < 3; s++) begin
+      thb_zcodec_stim_pkg::cases.delete();
+      thb_zcodec_stim_pkg::add_constants(surfaces[s].format);
+      thb_zcodec_stim_pkg::add_planes(surfaces[s].format);
+      thb_zcodec_stim_pkg::add_two_planes(surfaces[s].format);
+      thb_zcodec_stim_pkg::add_diagonals(surfaces[s].format);
+      for (int n = 0; n < 24; n++) begin
+        a = block_addr(s, 26 + n % 6, 9'(100 + n / 6));
+        if (n == 0) code = store_encoded(a, clear_block(s));
+        else if (n == 1) code = store_encoded(a, random_data());
+        else begin
+          code = store_encoded(
+              a, thb_zcodec_stim_pkg::cases[(n*7)%thb_zcodec_stim_pkg::cases.size()].block);
+        end
+        code_seen[code]++;
+        count++;
+      end
+    end
+    for (int s = 0; s < 3; s++) begin
+      for (int n = 0; n < 24; n++) begin
+        a = block_addr(s, 26 + n % 6, 9'(100 + n / 6));
+        case (n % 4)
+          0: read(n % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a);
+          1: read(n % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a + 128);
+          2: read(n % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a + 64);
+          default: read(n % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_32, a + 160);
+        endcase
+        if (n % 5 == 0) write_partial((n + 1) % 8, `THB_MTYPE_AGENT, `THB_SIZE_64, a + 128);
+      end
+    end
+    wait_idle();
+    for (int s = 0; s < 3; s++) begin
+      for (int n = 0; n < 24; n++) begin
+        read(n % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, block_addr(s, 26 + n % 6, 9'(100 + n / 6)
+             ));
+      end
+    end
+    wait_idle();
+    $display(
+        "compressed fills: %0d blocks, codes RAW %0d CLEAR %0d P1_8X8 %0d P2_8X8 %0d P1_4X4 %0d PX_4X4 %0d OFS12 %0d OFS16 %0d",
+        count, code_seen[0], code_seen[1], code_seen[2], code_seen[3], code_seen[4], code_seen[5],
+        code_seen[6], code_seen[7]);
+    if (code_seen[`THB_ZCODE_CLEAR] == 0 || code_seen[`THB_ZCODE_P1_8X8] == 0) begin
+      $fatal(1, "MISMATCH compressed cases reached too few codes");
+    end
+  endtask
+
+  // First response beat after a read miss, compressed against raw, with the
+  // code line already cached and a fixed memory latency
+  task automatic case_fill_latency();
+    logic [39:0] a;
+    longint t0;
+    int raw_cycles;
+    int packed_cycles;
+    logic [3:0] code;
+    $display("case: compressed against raw fill latency");
+    thb_zcodec_stim_pkg::cases.delete();
+    thb_zcodec_stim_pkg::add_planes(`THB_ZFMT_D16);
+    u_mem.set_latency(60, 30, 0);
+    u_mem.set_backpressure(100, 100, 100, 100, 100);
+    a = block_addr(1, 25, 9'd111);
+    code = store_encoded(a, thb_zcodec_stim_pkg::cases[0].block);
+    a = block_addr(1, 25, 9'd110);
+    void'(store_encoded(a, clear_block(1)));
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    wait_idle();
+    a = block_addr(1, 25, 9'd111);
+    t0 = cycle;
+    first_rsp_cycle = 0;
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    wait_idle();
+    packed_cycles = int'(first_rsp_cycle - t0);
+    a = make_addr(21'h0e00, 9'd111, 1'b0, 7'd0);
+    t0 = cycle;
+    first_rsp_cycle = 0;
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    wait_idle();
+    raw_cycles = int'(first_rsp_cycle - t0);
+    $display("fill latency: compressed (%s) %0d cycles, raw %0d cycles, difference %0d (limit 12)",
+             code_name(code), packed_cycles, raw_cycles, packed_cycles - raw_cycles);
+    u_mem.set_latency(60, 30, 20);
+    u_mem.set_backpressure(90, 90, 90, 90, 90);
+  endtask
+
+  // Decoded blocks a cycle with every depth read missing
+  longint dec_blocks = 0;
+  longint dec_first = 0;
+  longint dec_last = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.dec_valid && u_dut.dec_ready && u_dut.dec_last) begin
+      dec_blocks++;
+      if (dec_first == 0) dec_first = cycle;
+      dec_last = cycle;
+    end
+  end
+
+  task automatic case_codec_rate();
+    logic [39:0] a;
+    longint blocks0;
+    real cycles_per_block;
+    $display("case: decoder rate with every depth read missing");
+    u_mem.set_backpressure(100, 100, 100, 100, 100);
+    credit_delay_max = 1;
+    for (int n = 0; n < 64; n++) begin
+      a = block_addr(1, 22 + n / 32, 9'(n % 32));
+      void'(store_encoded(
+          a, thb_zcodec_stim_pkg::cases[n%thb_zcodec_stim_pkg::cases.size()].block
+      ));
+    end
+    // Warm the code lines
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_32, block_addr(1, 22, 9'd0));
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_32, block_addr(1, 23, 9'd0));
+    wait_idle();
+    blocks0   = dec_blocks;
+    dec_first = 0;
+    for (int n = 1; n < 64; n++) begin
+      if (n != 32)
+        read(n % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_32, block_addr(1, 22 + n / 32, 9'(n % 32)));
+    end
+    wait_idle();
+    cycles_per_block = real'(dec_last - dec_first) / real'(dec_blocks - blocks0 - 1);
+    $display("decoder rate: %0.2f cycles a block over %0d blocks (target 4)", cycles_per_block,
+             dec_blocks - blocks0);
+    credit_delay_max = 4;
+    u_mem.set_backpressure(90, 90, 90, 90, 90);
+  endtask
+
+  // A metadata line read that fails while data trackers wait on its codes
+  task automatic case_code_read_fails();
+    logic [39:0] a;
+    logic [39:0] code_line;
+    $display("case: metadata read failing under waiting fills");
+    a = block_addr(2, 17, 9'd0);
+    code_line = code_place(a) >> 7;
+    u_mem.inject_error(code_line, 1'b0, 12, 2'b10);
+    u_mem.hold_channel("r", 1'b1);
+    for (int n = 0; n < 6; n++) begin
+      a = block_addr(2, 17, 9'(n));
+      error_blocks[a] = 1'b1;
+      read(n % 8, `THB_MTYPE_AGENT, 1'b0, (n % 2 == 1) ? `THB_SIZE_256 : `THB_SIZE_64, a);
+    end
+    wait_cycles(200);
+    u_mem.hold_channel("r", 1'b0);
+    wait_idle();
+    u_mem.clear_injections();
+  endtask
+
+  // A failed block fill under an acknowledged write installs the block dirty
+  // and poisoned
+  task automatic case_failed_block_fill();
+    logic [39:0] a;
+    $display("case: failed managed fill with a waiting write");
+    a = block_addr(2, 18, 9'd5);
+    void'(store_encoded(a, random_data()));
+    u_mem.inject_error(a, 1'b0, 12, 2'b10);
+    u_mem.inject_error(a + 128, 1'b0, 12, 2'b10);
+    error_blocks[a] = 1'b1;
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    write_partial(1, `THB_MTYPE_AGENT, `THB_SIZE_64, a + 128);
+    wait_idle();
+
+    // With memory healthy again, only a block installed poisoned still fails
+    u_mem.clear_injections();
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a);
+    wait_idle();
   endtask
 
   // ===========================================================================
@@ -1512,6 +1723,11 @@ module tb_l2_slice;
     case_nine_fills();
     case_managed_evictions();
     report_managed();
+    case_compressed_fills();
+    case_fill_latency();
+    case_codec_rate();
+    case_code_read_fails();
+    case_failed_block_fill();
 
     $display("case: random traffic with reset");
     random_traffic(1500, (seed % 2 == 1) ? 700 : -1);

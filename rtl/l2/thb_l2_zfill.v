@@ -1,0 +1,234 @@
+// =============================================================================
+// thb_l2_zfill.v : L2 slice payload staging and decompressor
+// =============================================================================
+
+`include "thb_defs.vh"
+`include "l2/thb_l2_fields.vh"
+
+module thb_l2_zfill (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    // Staging slots
+    input  wire                     s_slot_valid,
+    output wire                     s_slot_grant,
+    output wire [              3:0] s_slot_id,
+    input  wire                     s_free_valid,
+    input  wire [              3:0] s_free_slot,
+    // Payload beats from memory
+    input  wire [              1:0] s_wr_valid,
+    input  wire [              3:0] s_wr_slot,
+    input  wire [              1:0] s_wr_beat,
+    input  wire [  `THB_BEAT_W-1:0] s_wr_data,
+    input  wire [              1:0] s_wr_poison,
+    // Blocks ready to decode
+    input  wire                     s_block_valid,
+    output wire                     s_block_ready,
+    input  wire [    `THB_ZB_W-1:0] s_block_data,
+    // Decoded beats
+    output wire                     m_beat_valid,
+    input  wire                     m_beat_ready,
+    output wire [`THB_L2_TRK_W-1:0] m_beat_trk,
+    output wire [              1:0] m_beat_index,
+    output wire [  `THB_BEAT_W-1:0] m_beat_data,
+    output wire                     m_beat_poison,
+    output wire                     m_beat_last
+);
+
+  localparam SLOTS = 16;
+  localparam TRK_W = `THB_L2_TRK_W;
+  localparam HALF_W = `THB_BEAT_W / 2;
+
+  // ===========================================================================
+  // Slots
+  // ===========================================================================
+
+  reg  [SLOTS-1:0] busy_reg;
+  wire [      3:0] free_slot;
+  wire             any_free;
+  wire             slot_done;
+  wire [      3:0] done_slot;
+
+  thb_prio_enc #(
+      .N(SLOTS)
+  ) u_free (
+      .in   (~busy_reg),
+      .index(free_slot),
+      .found(any_free)
+  );
+
+  assign s_slot_grant = s_slot_valid && any_free;
+  assign s_slot_id = free_slot;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg <= {SLOTS{1'b0}};
+    end else begin
+      busy_reg <= (busy_reg | ({{(SLOTS - 1) {1'b0}}, s_slot_grant} << free_slot)) &
+          ~({{(SLOTS - 1) {1'b0}}, slot_done} << done_slot) &
+          ~({{(SLOTS - 1) {1'b0}}, s_free_valid} << s_free_slot);
+    end
+  end
+
+  // ===========================================================================
+  // Payload RAM, four rows a slot, one RAM per sector of a beat
+  // ===========================================================================
+
+  // A read of an odd sector count arrives in 32-byte beats, so each sector
+  // of a row is written on its own
+  wire                    rd_en;
+  wire [             5:0] rd_addr;
+  wire [2*(HALF_W+1)-1:0] rd_row;
+
+  genvar h;
+  generate
+    for (h = 0; h < 2; h = h + 1) begin : gen_half
+      thb_ram_1r1w #(
+          .WIDTH(HALF_W + 1),
+          .DEPTH(SLOTS * 4)
+      ) u_payload (
+          .clk    (clk),
+          .wr_en  (s_wr_valid[h]),
+          .wr_addr({s_wr_slot, s_wr_beat}),
+          .wr_data({s_wr_poison[h], s_wr_data[h*HALF_W+:HALF_W]}),
+          .rd_en  (rd_en),
+          .rd_addr(rd_addr),
+          .rd_data(rd_row[h*(HALF_W+1)+:HALF_W+1])
+      );
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Ready blocks
+  // ===========================================================================
+
+  wire                 head_valid;
+  wire [`THB_ZB_W-1:0] head;
+  wire                 head_pop;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  thb_fifo #(
+      .WIDTH(`THB_ZB_W),
+      .DEPTH(SLOTS)
+  ) u_blocks (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_block_valid),
+      .s_ready(s_block_ready),
+      .s_data (s_block_data),
+      .m_valid(head_valid),
+      .m_ready(head_pop),
+      .m_data (head),
+      .count  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ===========================================================================
+  // Feeder: payload beats in order into the decompressor
+  // ===========================================================================
+
+  wire [`THB_ZCODE_W-1:0] head_code;
+  wire [ `THB_ZFMT_W-1:0] head_format;
+  wire                    head_nodata;
+  wire [             3:0] head_slot;
+  wire [             1:0] head_last_beat;
+  wire                    unused_valid;
+  wire [             3:0] unused_sectors;
+
+  assign head_code   = head[`THB_ZB_CODE_MSB:`THB_ZB_CODE_LSB];
+  assign head_format = head[`THB_ZB_FMT_MSB:`THB_ZB_FMT_LSB];
+  assign head_nodata = head[`THB_ZB_NODATA];
+  assign head_slot   = head[`THB_ZB_SLOT_MSB:`THB_ZB_SLOT_LSB];
+
+  thb_zdecomp_code u_code (
+      .code     (head_code),
+      .format   (head_format),
+      .valid    (unused_valid),
+      .sectors  (unused_sectors),
+      .last_beat(head_last_beat)
+  );
+
+  reg  [          1:0] beat_reg;
+  reg                  pres_reg;
+  reg                  pres_nodata_reg;
+  reg  [`THB_ZB_W-1:0] pres_block_reg;
+  wire                 dec_ready;
+  wire                 issue;
+  wire                 issue_last;
+
+  // A beat is read when the one on show leaves, so the RAM output register
+  // doubles as the skid stage
+  assign issue = head_valid && (!pres_reg || dec_ready);
+  assign issue_last = head_nodata || (beat_reg == head_last_beat);
+  assign head_pop = issue && issue_last;
+  assign rd_en = issue && !head_nodata;
+  assign rd_addr = {head_slot, beat_reg};
+  assign slot_done = head_pop && !head_nodata;
+  assign done_slot = head_slot;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_reg <= 2'd0;
+      pres_reg <= 1'b0;
+    end else begin
+      if (issue) begin
+        beat_reg <= issue_last ? 2'd0 : beat_reg + 2'd1;
+      end
+      if (issue) begin
+        pres_reg <= 1'b1;
+      end else if (dec_ready) begin
+        pres_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      pres_nodata_reg <= head_nodata;
+      if (beat_reg == 2'd0) begin
+        pres_block_reg <= head;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Decompressor
+  // ===========================================================================
+
+  wire             dec_valid;
+  wire [      1:0] dec_beat;
+  wire [TRK_W-1:0] dec_tag;
+
+  thb_zdecomp #(
+      .TAG_WIDTH(TRK_W)
+  ) u_zdecomp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(pres_reg),
+      .s_ready(dec_ready),
+      .s_code(pres_block_reg[`THB_ZB_CODE_MSB:`THB_ZB_CODE_LSB]),
+      .s_format(pres_block_reg[`THB_ZB_FMT_MSB:`THB_ZB_FMT_LSB]),
+      .s_clear(pres_block_reg[`THB_ZB_CLEAR_MSB:`THB_ZB_CLEAR_LSB]),
+      .s_line(pres_block_reg[`THB_ZB_LINE]),
+      .s_tag(pres_block_reg[`THB_ZB_TRK_MSB:`THB_ZB_TRK_LSB]),
+      .s_data  (pres_nodata_reg ? {`THB_BEAT_W{1'b0}} :
+                {rd_row[HALF_W+1+:HALF_W], rd_row[0+:HALF_W]}),
+      .s_poison(pres_nodata_reg ? 2'b00 : {rd_row[2*HALF_W+1], rd_row[HALF_W]}),
+      .m_valid(dec_valid),
+      .m_ready(m_beat_ready),
+      .m_beat(dec_beat),
+      .m_last(m_beat_last),
+      .m_data(m_beat_data),
+      .m_poison(m_beat_poison),
+      .m_tag(dec_tag)
+  );
+
+  assign m_beat_valid = dec_valid;
+  assign m_beat_index = dec_beat;
+  assign m_beat_trk   = dec_tag;
+
+  wire unused_ok;
+  assign unused_ok = &{
+    1'b0, unused_valid, unused_sectors, pres_block_reg[`THB_ZB_NODATA], pres_block_reg[`THB_ZB_SLOT_MSB:`THB_ZB_SLOT_LSB]
+  };
+
+endmodule
