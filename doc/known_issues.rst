@@ -27,9 +27,6 @@ The units and features below are not in the shipped build yet.
      - Not built yet. The slice answers an atomic with one error beat and
        completes a maintenance command with an error (the whole-cache flush
        and invalidate reach the metadata cache only).
-   * - Depth compression in the L2 slice: an eviction stores every block raw
-       with code RAW
-     - The compressor is not connected to the slice yet
    * - The top level ``thb_top`` lints but has not been simulated
      - The top-level test has not been run against it yet
    * - AXI5 atomics in the memory interface (``AWATOP`` is driven zero)
@@ -175,6 +172,16 @@ Weaknesses and Unmeasured Figures
        a block (target 4)
      - Not analysed yet. Each block takes a pair allocation, a code read and
        a memory read, and the test's request issue may also limit it.
+   * - The eviction compressor side handles one block at a time, from its
+       first beat to its code
+     - Simple and deadlock free; the eviction rate of compressed blocks is
+       not measured
+   * - The eviction beat queue of the compressor side holds 32 beats, two
+       short of eight queued blocks plus the first line of a ninth
+     - An overflow would drop beats; the queue is to grow to 64 rows
+   * - A WBB entry that receives no payload is closed with an empty write,
+       which still issues an AXI write without strobes
+     - The WBB has no way to drop an allocated entry
    * - Sixteen staging slots bound the compressed fills whose payload is in
        flight in one slice
      - A pair tracker waits for a slot before its memory read

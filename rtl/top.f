@@ -40,6 +40,15 @@ rtl/l2/thb_meta_wb.v
 rtl/l2/thb_meta_pipe.v
 rtl/l2/thb_meta_data.v
 rtl/l2/thb_meta.v
+rtl/codec/thb_zbp_encode.v
+rtl/codec/thb_zcomp_ref_field.v
+rtl/codec/thb_zcomp_fit.v
+rtl/codec/thb_zcomp_region.v
+rtl/codec/thb_zcomp_lane.v
+rtl/codec/thb_zcomp_stats.v
+rtl/codec/thb_zcomp_ofs.v
+rtl/codec/thb_zcomp_pack.v
+rtl/codec/thb_zcomp.v
 rtl/codec/thb_zbp_decode.v
 rtl/codec/thb_zdecomp_code.v
 rtl/codec/thb_zdecomp_ref.v
@@ -52,6 +61,7 @@ rtl/codec/thb_zdecomp_lane_ctl.v
 rtl/codec/thb_zdecomp.v
 rtl/l2/thb_l2_code.v
 rtl/l2/thb_l2_zfill.v
+rtl/l2/thb_l2_zevict.v
 rtl/l2/thb_l2_tag_decide.v
 rtl/l2/thb_l2_tag_ram.v
 rtl/l2/thb_l2_tag.v

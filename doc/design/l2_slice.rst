@@ -42,6 +42,8 @@ below.
      - Code reads and writes of managed blocks, in decide order
    * - ``thb_l2_zfill``
      - Payload staging slots and the decompressor ``thb_zdecomp``
+   * - ``thb_l2_zevict``
+     - Eviction beat queue and the compressor ``thb_zcomp``
 
 A request is admitted by ``thb_l2_adm``, which allocates its wait entries and
 lands its write beats in the wait-data RAM. It then passes the tag pipeline.
@@ -603,11 +605,26 @@ entry outside the admission reservation, so it is made only while the free
 WBB entries exceed the reservations by three (``wbb_spare``), and otherwise
 the operation is replayed unchanged.
 
-The final eviction of a dirty managed block pushes the block address into
-the code queue, and arbitration grants an operation only while the queue has
-a slot for it and for every operation between A and D. The queue looks the
-block up and writes its code to ``thb_meta`` as a WRITE. Every block is
-written RAW with code RAW (``THB_ZCODE_RAW``).
+Both eviction passes of a managed block mark their macro
+(``THB_MAC_EV_MANAGED``), and the data engine carries the mark into the
+destination tag of the array reads (``THB_DEST_ZCOMP``). Those beats go to
+``thb_l2_zevict`` instead of the WBB, line 0 first. The final eviction of the
+block also pushes the block address into the code queue, and arbitration
+grants an operation only while the queue has a slot for it and for every
+operation between A and D.
+
+The code queue looks the block up and passes its format, clear value and
+compress enable to ``thb_l2_zevict``. With compression enabled, the four
+beats go through ``thb_zcomp``, which keeps the lowest-rate lossless code and
+sends RAW for a block with a poisoned sector. Payload beat ``b`` is written to
+half ``b[0]`` of the WBB entry of line ``b[1]``, with only the payload
+sectors enabled, and an entry that receives no payload is closed with an
+empty write. With compression disabled, or when the surface is gone, the
+beats are written raw. The code then returns to the code queue, which writes
+it to ``thb_meta``. The unit handles one block at a time.
+
+The WBB write port is shared in this priority: the data engine, the
+compressor, a metadata line.
 
 Code queue
 ----------
@@ -686,8 +703,6 @@ The ports and hooks below are in place and carry no logic yet.
 * Maintenance commands other than the metadata flush and invalidate are
   accepted and completed at once with ``m_maint_err``. The scrubber
   configuration is ignored.
-* An eviction always stores the block raw. The compressor is not
-  connected.
 * Double-bit tag errors are logged as uncorrected and replayed with the
   decoder's output. The quarantine table is not built.
 * A second error record in the same cycle as another is not counted. The
@@ -806,7 +821,8 @@ from random RAM and register contents.
      - 22 blocks of three surfaces (D32F, D16, D24) and plain lines in one
        set, respins, an eviction while the code line of its block is held in
        memory, every block read again, and the code of every whole-block
-       write checked in memory after a metadata flush
+       write checked in memory after a metadata flush against the reference
+       codec (clear, constant and random blocks), with the payload sectors
    * - Compressed fills
      - 72 blocks of the three formats stored in memory in the form and with
        the code the reference codec gives (CLEAR, planes, offsets, raw), read

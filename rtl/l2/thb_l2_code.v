@@ -24,6 +24,17 @@ module thb_l2_code (
     input  wire                          s_look_managed,
     input  wire [       `THB_ADDR_W-1:0] s_look_meta_line,
     input  wire [`THB_META_NIBBLE_W-1:0] s_look_nibble,
+    input  wire                          s_look_compress,
+    input  wire [       `THB_ZFMT_W-1:0] s_look_format,
+    input  wire [                  31:0] s_look_clear,
+    // Surface of each evicted block to the compressor, and its code back
+    output wire                          m_surf_valid,
+    output wire                          m_surf_compress,
+    output wire [       `THB_ZFMT_W-1:0] m_surf_format,
+    output wire [                  31:0] m_surf_clear,
+    input  wire                          s_zcode_valid,
+    output wire                          s_zcode_ready,
+    input  wire [      `THB_ZCODE_W-1:0] s_zcode_value,
     // Code operations to the metadata cache
     output wire                          m_code_valid,
     input  wire                          m_code_ready,
@@ -96,7 +107,7 @@ module thb_l2_code (
 
   // The tag pipeline owns the lookup port whenever it needs it
   assign look_go = (state_reg == ST_IDLE) && head_valid && head_write && !look_busy;
-  assign write_done = (state_reg == ST_WRITE) && (!managed_reg || m_code_ready);
+  assign write_done = (state_reg == ST_WRITE) && s_zcode_valid && (!managed_reg || m_code_ready);
   assign read_done = (state_reg == ST_READ) && m_code_ready;
 
   always @(posedge clk) begin
@@ -141,11 +152,20 @@ module thb_l2_code (
 
   assign m_look_valid = look_go;
   assign m_look_addr = head_block;
-  assign m_code_valid = ((state_reg == ST_WRITE) && managed_reg) || (state_reg == ST_READ);
+  assign m_code_valid = ((state_reg == ST_WRITE) && managed_reg && s_zcode_valid) ||
+      (state_reg == ST_READ);
   assign m_code_op = (state_reg == ST_READ) ? `THB_META_OP_READ : `THB_META_OP_WRITE;
   assign m_code_line = (state_reg == ST_READ) ? head_line : line_reg;
   assign m_code_nibble = (state_reg == ST_READ) ? head_nibble : nibble_reg;
-  assign m_code_value = `THB_ZCODE_RAW;
+  assign m_code_value = s_zcode_value;
+  assign s_zcode_ready = write_done;
+
+  // Every evicted block is passed to the compressor side, which writes it
+  // raw when its surface has compression disabled or is gone
+  assign m_surf_valid = (state_reg == ST_LOOK);
+  assign m_surf_compress = s_look_valid && s_look_managed && s_look_compress;
+  assign m_surf_format = s_look_format;
+  assign m_surf_clear = s_look_clear;
   assign m_code_tag = head_tag;
 
 endmodule

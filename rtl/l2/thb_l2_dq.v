@@ -243,6 +243,7 @@ module thb_l2_dq #(
         evd[`THB_DEST_LAST] = step_last_half;
         evd[`THB_DEST_DIRTY_MSB:`THB_DEST_DIRTY_LSB] = ev_dirty_half;
         evd[`THB_DEST_POIS_MSB:`THB_DEST_POIS_LSB] = ev_pois_half;
+        evd[`THB_DEST_ZCOMP] = mac[`THB_MAC_EV_MANAGED];
         rdd = {DEST_W{1'b0}};
         rdd[`THB_DEST_ENTRY_MSB:`THB_DEST_ENTRY_LSB] = mac[`THB_MAC_ENTRY_MSB:`THB_MAC_ENTRY_LSB];
         rdd[`THB_DEST_ERR] = mac[`THB_MAC_ERR];

@@ -76,7 +76,8 @@
 `define THB_MAC_START         59
 `define THB_MAC_TRK_LSB       60
 `define THB_MAC_TRK_MSB       66
-`define THB_MAC_W             67
+`define THB_MAC_EV_MANAGED    67
+`define THB_MAC_W             68
 
 // =============================================================================
 // Data array destination tag
@@ -95,6 +96,7 @@
 `define THB_DEST_DIRTY_MSB    9
 `define THB_DEST_POIS_LSB     10
 `define THB_DEST_POIS_MSB     11
+`define THB_DEST_ZCOMP        12
 
 // =============================================================================
 // Fill write, trackers to data engine

@@ -401,6 +401,24 @@ module thb_l2_slice #(
   wire                          dec_poison;
   wire                          dec_last;
 
+  wire                          zev_beat;
+  wire                          zev_surf_valid;
+  wire                          zev_surf_compress;
+  wire [       `THB_ZFMT_W-1:0] zev_surf_format;
+  wire [                  31:0] zev_surf_clear;
+  wire                          zev_code_valid;
+  wire                          zev_code_ready;
+  wire [      `THB_ZCODE_W-1:0] zev_code_value;
+  wire                          zev_wbb_valid;
+  wire                          zev_wbb_ready;
+  wire [     `THB_L2_WBB_W-1:0] zev_wbb_id;
+  wire                          zev_wbb_half;
+  wire [       `THB_BEAT_W-1:0] zev_wbb_data;
+  wire [       `THB_MASK_W-1:0] zev_wbb_mask;
+  wire [     `THB_POISON_W-1:0] zev_wbb_poison;
+  wire                          zev_wbb_last;
+  wire                          dq_wbb_take;
+
   assign init_done = tag_init_done && meta_init_done;
 
   // ===========================================================================
@@ -481,6 +499,16 @@ module thb_l2_slice #(
       .s_look_managed  (look_managed),
       .s_look_meta_line(look_meta_line),
       .s_look_nibble   (look_nibble),
+      .s_look_compress (look_compress),
+      .s_look_format   (look_format),
+      .s_look_clear    (look_clear),
+      .m_surf_valid    (zev_surf_valid),
+      .m_surf_compress (zev_surf_compress),
+      .m_surf_format   (zev_surf_format),
+      .m_surf_clear    (zev_surf_clear),
+      .s_zcode_valid   (zev_code_valid),
+      .s_zcode_ready   (zev_code_ready),
+      .s_zcode_value   (zev_code_value),
       .m_code_valid    (code_valid),
       .m_code_ready    (code_ready),
       .m_code_op       (code_op),
@@ -488,6 +516,34 @@ module thb_l2_slice #(
       .m_code_nibble   (code_nibble),
       .m_code_value    (code_value),
       .m_code_tag      (code_tag)
+  );
+
+  // ---- Compressor of evicted managed blocks
+  assign zev_beat = rd_valid && rd_dest[`THB_DEST_EVICT] && rd_dest[`THB_DEST_ZCOMP];
+
+  thb_l2_zevict u_zevict (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_beat_valid(zev_beat),
+      .s_beat_wbb(rd_dest[`THB_DEST_WBB_MSB:`THB_DEST_WBB_LSB]),
+      .s_beat_data(rd_data),
+      .s_beat_poison  ({{4{rd_dest[`THB_DEST_POIS_LSB+1]}}, {4{rd_dest[`THB_DEST_POIS_LSB]}}} |
+                       rd_word_double),
+      .s_surf_valid(zev_surf_valid),
+      .s_surf_compress(zev_surf_compress),
+      .s_surf_format(zev_surf_format),
+      .s_surf_clear(zev_surf_clear),
+      .m_code_valid(zev_code_valid),
+      .m_code_ready(zev_code_ready),
+      .m_code_value(zev_code_value),
+      .m_wbb_valid(zev_wbb_valid),
+      .m_wbb_ready(zev_wbb_ready),
+      .m_wbb_id(zev_wbb_id),
+      .m_wbb_half(zev_wbb_half),
+      .m_wbb_data(zev_wbb_data),
+      .m_wbb_mask(zev_wbb_mask),
+      .m_wbb_poison(zev_wbb_poison),
+      .m_wbb_last(zev_wbb_last)
   );
 
   // ---- Payload staging and decompressor of pair fills
@@ -532,7 +588,7 @@ module thb_l2_slice #(
       meta_hold_reg <= 1'b0;
     end else if (meta_wb_take) begin
       meta_hold_reg <= 1'b1;
-    end else if (!dq_wbb_valid) begin
+    end else if (!dq_wbb_take && !zev_wbb_valid) begin
       meta_hold_reg <= 1'b0;
     end
   end
@@ -547,13 +603,21 @@ module thb_l2_slice #(
     end
   end
 
-  assign wbb_wr_valid = dq_wbb_valid || meta_hold_reg;
-  assign wbb_wr_id = dq_wbb_valid ? dq_wbb_id : meta_hold_id_reg;
-  assign wbb_wr_half = dq_wbb_valid ? dq_wbb_half : meta_hold_half_reg;
-  assign wbb_wr_data = dq_wbb_valid ? dq_wbb_data : meta_hold_data_reg;
-  assign wbb_wr_mask = dq_wbb_valid ? dq_wbb_mask : {`THB_MASK_W{1'b1}};
-  assign wbb_wr_poison = dq_wbb_valid ? dq_wbb_poison : meta_hold_poison_reg;
-  assign wbb_wr_last = dq_wbb_valid ? dq_wbb_last : 1'b1;
+  // The data engine first, then the compressor, then a metadata line. A
+  // managed eviction beat goes to the compressor instead.
+  assign dq_wbb_take = dq_wbb_valid && !zev_beat;
+  assign zev_wbb_ready = !dq_wbb_take;
+  assign wbb_wr_valid = dq_wbb_take || zev_wbb_valid || meta_hold_reg;
+  assign wbb_wr_id = dq_wbb_take ? dq_wbb_id : (zev_wbb_valid ? zev_wbb_id : meta_hold_id_reg);
+  assign wbb_wr_half = dq_wbb_take ? dq_wbb_half :
+      (zev_wbb_valid ? zev_wbb_half : meta_hold_half_reg);
+  assign wbb_wr_data = dq_wbb_take ? dq_wbb_data :
+      (zev_wbb_valid ? zev_wbb_data : meta_hold_data_reg);
+  assign wbb_wr_mask = dq_wbb_take ? dq_wbb_mask :
+      (zev_wbb_valid ? zev_wbb_mask : {`THB_MASK_W{1'b1}});
+  assign wbb_wr_poison = dq_wbb_take ? dq_wbb_poison :
+      (zev_wbb_valid ? zev_wbb_poison : meta_hold_poison_reg);
+  assign wbb_wr_last = dq_wbb_take ? dq_wbb_last : (zev_wbb_valid ? zev_wbb_last : 1'b1);
   assign meta_wb_done = wdone_mem_valid && (wdone_mem_id >= META_WBB_FIRST[`THB_L2_WBB_W-1:0]);
 
   // Write-back matches: the tag pipeline first, then pair trackers
@@ -1178,7 +1242,6 @@ module thb_l2_slice #(
     wbb_room_meta,
     meta_evt_valid,
     meta_evt_data,
-    look_compress,
     look_surface,
     wdone_mem_addr,
     wdone_mem_err,

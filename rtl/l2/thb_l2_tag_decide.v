@@ -835,6 +835,7 @@ module thb_l2_tag_decide #(
             mac[`THB_MAC_EV_DIRTY_MSB:`THB_MAC_EV_DIRTY_LSB] = ev_dirty0;
             mac[`THB_MAC_EV_POIS_MSB:`THB_MAC_EV_POIS_LSB] =
                 ev_entry0[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB];
+            mac[`THB_MAC_EV_MANAGED] = way_managed[ev_way0];
           end
         end
         D_PAIR_FILL, D_PAIR_NOFILL: begin
@@ -1019,6 +1020,7 @@ module thb_l2_tag_decide #(
         mac[`THB_MAC_EV_DIRTY_MSB:`THB_MAC_EV_DIRTY_LSB] = ev_dirty;
         mac[`THB_MAC_EV_POIS_MSB:`THB_MAC_EV_POIS_LSB] =
             ev_entry[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB];
+        mac[`THB_MAC_EV_MANAGED] = way_managed[ev_way];
       end
     end
 

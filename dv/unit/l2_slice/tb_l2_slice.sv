@@ -1337,7 +1337,7 @@ module tb_l2_slice;
         preset_code(a, `THB_ZCODE_RAW);
         write_partial(n % 8, `THB_MTYPE_AGENT, `THB_SIZE_64, a + 64);
       end else begin
-        write_full(n % 8, `THB_MTYPE_AGENT, `THB_SIZE_256, a);
+        write_block(n % 8, a, n);
         written.push_back(a);
       end
       if (n % 3 == 1)
@@ -1348,14 +1348,14 @@ module tb_l2_slice;
 
     // An eviction while the code line of its block is still being fetched
     a = block_addr(0, 12, set);
-    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_256, a);
+    write_block(0, a, 12);
     written.push_back(a);
     wait_idle();
     hold_line = code_place(a) >> 7;
     u_mem.inject_stall(hold_line, 1'b0, 1, 300);
     for (int n = 13; n < 22; n++) begin
       a = block_addr(0, n, set);
-      write_full(n % 8, `THB_MTYPE_AGENT, `THB_SIZE_256, a);
+      write_block(n % 8, a, n);
       written.push_back(a);
     end
     wait_idle();
@@ -1367,14 +1367,58 @@ module tb_l2_slice;
     end
     wait_idle();
     flush_codes();
-    foreach (written[i]) begin
-      if (memory_code(written[i]) !== `THB_ZCODE_RAW) begin
-        $fatal(1, "MISMATCH code of block %h in memory %h, expected RAW", written[i], memory_code(
-               written[i]));
+    foreach (written[i]) check_stored(written[i]);
+    $display(
+        "codes and payloads checked in memory: %0d blocks, RAW %0d CLEAR %0d P1_8X8 %0d OFS12 %0d",
+        written.size(), stored_codes[0], stored_codes[1], stored_codes[2], stored_codes[6]);
+    if (stored_codes[`THB_ZCODE_CLEAR] == 0 || stored_codes[`THB_ZCODE_RAW] == 0) begin
+      $fatal(1, "MISMATCH evictions reached too few codes");
+    end
+  endtask
+
+  // Whole-block write of a clear, constant or random block
+  task automatic write_block(int c, logic [39:0] a, int kind);
+    zblock_t blk;
+    int s;
+    s = surface_of(a);
+    if (kind % 3 == 0) blk = clear_block(s);
+    else if (kind % 3 == 1) blk = constant_block(s, 64'(kind * 977));
+    else blk = random_data();
+    issue(c, `THB_XOP_WRITE, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a, blk, {256{1'b1}});
+  endtask
+
+  function automatic zblock_t constant_block(int s, longint unsigned v);
+    zblock_t blk;
+    blk = '0;
+    for (int p = 0; p < pixel_count(surfaces[s].format); p++)
+    set_raster(blk, surfaces[s].format, p, v);
+    return blk;
+  endfunction
+
+  // The code and payload memory must hold for a block evicted from the image
+  function automatic void check_stored(logic [39:0] a);
+    int s;
+    zblock_t blk;
+    zenc_t enc;
+    logic [3:0] want;
+    s = surface_of(a);
+    for (int i = 0; i < 256; i++) blk[8*i+:8] = image_read(a + 40'(i));
+    enc  = encode(blk, surfaces[s].format, surfaces[s].clear, 8'h00);
+    want = surfaces[s].compress ? enc.code : `THB_ZCODE_RAW;
+    if (memory_code(a) !== want) begin
+      $fatal(1, "MISMATCH code of block %h in memory %0d, expected %0d", a, memory_code(a), want);
+    end
+    stored_codes[want]++;
+    if (want != `THB_ZCODE_RAW) begin
+      for (int i = 0; i < 32 * int'(enc.sectors); i++) begin
+        if (u_mem.backdoor_read(a + 40'(i)) !== enc.payload[8*i+:8]) begin
+          $fatal(1, "MISMATCH payload byte %0d of block %h", i, a);
+        end
       end
     end
-    $display("codes checked in memory: %0d blocks", written.size());
-  endtask
+  endfunction
+
+  int stored_codes[16];
 
   // Stores a block in memory in its encoded form, from the reference codec,
   // and returns its code. The image keeps the decoded bytes.
