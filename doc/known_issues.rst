@@ -114,15 +114,17 @@ Weaknesses and Unmeasured Figures
    * - The slice's data array checks whole halves, so a never-written word
        beside a valid sector can log a spurious data error event
      - No client sees an error from it
-   * - ``thb_l2_tag.v`` (975 lines) and ``thb_l2_tag_decide.v`` (779 lines)
-       are past the 600-line split guideline
+   * - ``thb_l2_slice.v`` (1,253 lines), ``thb_l2_tag_decide.v`` (1,090),
+       ``thb_l2_tag.v`` (1,036) and ``thb_l2_trk.v`` (896) are past the
+       600-line split guideline
      - To be split
    * - The slice's 32-entry table of non-allocating reads is an admission
        resource, so it limits uncached reads in flight
      - Correct; a bandwidth limit for uncached traffic only
-   * - The L2 slice unit test takes over eight minutes to build on a loaded
-       host
-     - Unrolled loops over 128 trackers and 64 wait entries
+   * - The L2 slice unit test takes about ten minutes to build on a loaded
+       host (9 min 54 s measured with both codec units in it)
+     - Unrolled loops over 128 trackers and 64 wait entries, and the
+       compressor and decompressor
    * - The compressor misses 2.083 ns: worst slack -526 ps after a rough
        placement and buffering (best measured -475 ps, on an earlier
        revision)
@@ -176,9 +178,6 @@ Weaknesses and Unmeasured Figures
        first beat to its code
      - Simple and deadlock free; the eviction rate of compressed blocks is
        not measured
-   * - The eviction beat queue of the compressor side holds 32 beats, two
-       short of eight queued blocks plus the first line of a ninth
-     - An overflow would drop beats; the queue is to grow to 64 rows
    * - A WBB entry that receives no payload is closed with an empty write,
        which still issues an AXI write without strobes
      - The WBB has no way to drop an allocated entry
@@ -189,6 +188,12 @@ Weaknesses and Unmeasured Figures
        decoded block is written, as a raw line fill is, not forwarded from
        the fill data
      - The slice has no fill forwarding on the raw path either
+   * - The eviction of a block with a poisoned sector (stored raw with
+       poison, code RAW, by ``thb_zcomp``) is not exercised by the slice test
+     - The failed-fill case installs such a block but never evicts it
+   * - The old-generation rule for managed fills is not applied
+     - Managed blocks are agent-coherent only, so a pair tracker never has
+       an older generation
    * - The random traffic of the slice test does not touch managed blocks
      - Managed blocks are covered by the directed cases only
    * - The L1 unit test's L2 model keeps no system-coherent generation, so

@@ -1,6 +1,6 @@
-============================
-L2 Slice Raw Path Datasheet
-============================
+==================
+L2 Slice Datasheet
+==================
 
 .. sectnum::
 
@@ -8,10 +8,9 @@ Structure
 =========
 
 The slice ``thb_l2_slice`` serves one quarter of the physical address space
-(Section 2 of the interface datasheet). Its raw path is built from the units
-below.
+(Section 2 of the interface datasheet). It is built from the units below.
 
-.. list-table:: Units of the slice raw path
+.. list-table:: Units of the slice
    :header-rows: 1
 
    * - Module
@@ -581,8 +580,8 @@ barriers and acquires, and in place of the plain miss rows.
    * - Miss, first part of a 256-byte write whose eight sectors are all full
      - Install both lines valid and dirty and write the first part; no fill
    * - Miss, other request
-     - Install both lines pending on a new tracker, which reads the whole
-       block (eight sectors)
+     - Install both lines pending on a new tracker, which reads the code and
+       then the payload of the block (pair fill below)
 
 The pair is the lowest pair with no present way, else the pair chosen by the
 top three tree levels when neither of its ways is pending, else the lowest
@@ -685,8 +684,8 @@ The connections of ``thb_meta`` to the rest of the slice are listed below.
      - Routed by ``m_fill_meta``
    * - Write-backs
      - Allocated in a cycle without a decide-stage allocation, with
-       ``s_wbb_alloc_meta`` set, and written as one half when the data engine
-       does not write the WBB. A write response on entries 124 to 127 is
+       ``s_wbb_alloc_meta`` set, and written as one half when neither the
+       data engine nor the compressor writes the WBB. A write response on entries 124 to 127 is
        passed back with the line address kept at allocation.
    * - Maintenance
      - ``FLUSH_ALL`` and ``INVAL_ALL`` are passed on as FLUSH and INVALIDATE.

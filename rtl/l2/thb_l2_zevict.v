@@ -51,11 +51,12 @@ module thb_l2_zevict (
   // ===========================================================================
 
   // At most eight blocks sit between the decide stage and their code write,
-  // because the code queue holds eight entries
+  // because the code queue holds eight entries, and the first line of a ninth
+  // block can arrive before its entry is queued
   wire                  beat_valid;
   wire [BEAT_ROW_W-1:0] beat_row;
   wire                  beat_pop;
-  wire [           5:0] beat_count;
+  wire [           6:0] beat_count;
   wire                  surf_valid;
   wire [    SURF_W-1:0] surf_row;
   wire                  surf_pop;
@@ -65,7 +66,7 @@ module thb_l2_zevict (
   /* verilator lint_off PINCONNECTEMPTY */
   thb_fifo_ram #(
       .WIDTH(BEAT_ROW_W),
-      .DEPTH(32)
+      .DEPTH(64)
   ) u_beats (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -135,7 +136,7 @@ module thb_l2_zevict (
   wire              comp_take;
   wire [       2:0] comp_beats;
 
-  assign start = (state_reg == ST_IDLE) && surf_valid && (beat_count >= 6'd4);
+  assign start = (state_reg == ST_IDLE) && surf_valid && (beat_count >= 7'd4);
   assign beat_pop = beat_valid && (((state_reg == ST_FEED) && comp_ready) ||
       ((state_reg == ST_RAW) && m_wbb_ready));
   assign surf_pop = code_push;
