@@ -202,6 +202,37 @@ Weaknesses and Unmeasured Figures
      - The slice side is tested with the slice
    * - The RAM checkers' unknown-value assertions never fire under Verilator
      - Verilator simulates two states. The address range checks do run.
+   * - ``thb_meta`` misses 2.083 ns by 63 ps before routing (lookup
+       metadata line), and by 47 ps on the wait-list append from decide
+     - Unit-alone run with the RAMs replaced by a register. Its script is
+       not in the repository. ABC maps the 23-bit lookup add as a ripple
+       chain. A carry-select split of that add, and a one-hot tracker select
+       from decide to the wait lists, are the next steps.
+   * - The metadata cache takes one operation per set every three cycles
+     - The set interlock replaces bypasses. A depth stream that needs more
+       than one code operation per block on one metadata line is slowed.
+   * - ``s_code_ready`` of ``thb_meta`` depends combinationally on
+       ``s_code_line``
+     - The set interlock compares the offered line with the two decide
+       stages. The slice must not wait for ready before raising valid.
+   * - A metadata miss that finds all four ways owned by trackers stops new
+       code operations until a way is released
+     - Rare (four lines of one set pending at once); the held miss retries
+   * - FLUSH and INVALIDATE of the metadata cache skip ways owned by a
+       tracker
+     - Such lines carry traffic accepted before or during the command; a
+       later flush writes them back
+   * - A double-bit metadata tag error on a way owned by a draining tracker
+       drops the line when the tracker finishes, with its dirty codes
+     - Logged uncorrected; the set quarantine is later work
+   * - A metadata tag event carries the address of the accessed line, not
+       the line of the failing entry
+     - The failing entry's tag may be the corrupted field
+   * - The metadata random test phase injects only single-bit flips and
+       FLUSH; fill errors, poison, double-bit flips and INVALIDATE are
+       covered by directed cases only
+     - The reference model cannot predict which lines are resident when
+       those happen
    * - ``make ci`` took about 20 minutes on a loaded 8-core host, over the
        ten-minute aim
      - Test builds dominate; the crossbar testbench alone produces about
