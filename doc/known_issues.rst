@@ -22,11 +22,8 @@ The units and features below are not in the shipped build yet.
 
    * - Item
      - Reason
-   * - Quarantine table, managed way pairs and the double-bit actions in
-       the L2 slice
+   * - Quarantine table and the double-bit actions in the L2 slice
      - Not built yet
-   * - The metadata cache ``thb_meta`` is not instanced in the L2 slice
-     - Built and unit tested on its own; the slice wiring is separate work
    * - The maintenance engine ``thb_l2_maint`` is not connected in the L2
        slice
      - Its slice side (operation kinds, hold, surface idle) is specified in
@@ -161,31 +158,74 @@ Weaknesses and Unmeasured Figures
    * - The slice's data array checks whole halves, so a never-written word
        beside a valid sector can log a spurious data error event
      - No client sees an error from it
-   * - ``thb_l2_tag.v`` (975 lines) and ``thb_l2_tag_decide.v`` (779 lines)
-       are past the 600-line split guideline
+   * - ``thb_l2_slice.v`` (1,253 lines), ``thb_l2_tag_decide.v`` (1,090),
+       ``thb_l2_tag.v`` (1,036) and ``thb_l2_trk.v`` (896) are past the
+       600-line split guideline
      - To be split
    * - The slice's 32-entry table of non-allocating reads is an admission
        resource, so it limits uncached reads in flight
      - Correct; a bandwidth limit for uncached traffic only
-   * - The L2 slice unit test takes over eight minutes to build on a loaded
-       host
-     - Unrolled loops over 128 trackers and 64 wait entries
-   * - The compressor has not been timed since its stage-advance net (the
-       earlier worst path, -526 ps after a rough placement) was replaced by
-       per-stage valid bits and output credits
-     - Its ``make synth`` run did not finish in time. The change adds two
-       output buffers of 2,048 bits each.
-   * - The installed ``yosys-abc`` crashed before in ``&nf``, ``stime``,
-       ``buffer``, ``upsize`` and ``amap`` with the ASAP7 libraries
-     - The flow's stock speed script, which uses all of them but ``amap``,
-       ran to the end on the RAS unit and the tracker pool. On the crossbar
-       it was still running after 80 minutes, so the crossbar and the
-       compressor were also started with the stock area script
-       (``ABC_AREA=1``).
+   * - The L2 slice unit test takes about ten minutes to build on a loaded
+       host (9 min 54 s measured with both codec units in it)
+     - Unrolled loops over 128 trackers and 64 wait entries, and the
+       compressor and decompressor
    * - A store-release or atomic with release holds the whole cluster's
        request stream until its release drain ends
      - Correct but slow under release-heavy traffic; fence releases do not
        block other wavefronts
+   * - A block read miss of a managed block costs four tag accesses (limit
+       three, review finding 11)
+     - The second line part looks up the set again before it joins the
+       pair tracker. A whole-block write costs three.
+   * - The respin of a pair eviction kills the operation from a decide-stage
+       decision, so the decide logic now drives arbitration in the same
+       cycle
+     - Not synthesized. The raw path's kill came from a register.
+   * - A pair eviction with two dirty lines takes two decide passes and one
+       WBB entry beyond the admission reservation
+     - Bounded by the ``wbb_spare`` condition; the operation spins through
+       the kill replay buffer while the WBB is short
+   * - The first part of a whole-block write that parks is not known as
+       whole when it replays, so it fills the block first
+     - Correct but slower; the flag comes from the input queue only
+   * - Error beats of a refused managed read carry array data of way 0 of
+       the set, as an atomic's error beat does
+     - The error flag is set on every beat; the data should be zeroed
+   * - The slice's metadata write-back path (reserved WBB entries, one half
+       per line) is exercised only by the metadata flush of the managed
+       eviction case
+     - No test evicts a dirty metadata line yet
+   * - A compressed fill's first response beat is 19 cycles behind a raw
+       one (limit 12)
+     - Measured end to end, so it includes the code read from the metadata
+       cache, the match of the other line, the wait for every payload beat
+       in the staging slot and the decoder's eight cycles
+   * - The decoder rate with every depth read missing is 5.85 to 6.46 cycles
+       a block (target 4)
+     - Not analysed yet. Each block takes a pair allocation, a code read and
+       a memory read, and the test's request issue may also limit it.
+   * - The eviction compressor side handles one block at a time, from its
+       first beat to its code
+     - Simple and deadlock free; the eviction rate of compressed blocks is
+       not measured
+   * - A WBB entry that receives no payload is closed with an empty write,
+       which still issues an AXI write without strobes
+     - The WBB has no way to drop an allocated entry
+   * - Sixteen staging slots bound the compressed fills whose payload is in
+       flight in one slice
+     - A pair tracker waits for a slot before its memory read
+   * - A read of a managed block is served from the data array after the
+       decoded block is written, as a raw line fill is, not forwarded from
+       the fill data
+     - The slice has no fill forwarding on the raw path either
+   * - The eviction of a block with a poisoned sector (stored raw with
+       poison, code RAW, by ``thb_zcomp``) is not exercised by the slice test
+     - The failed-fill case installs such a block but never evicts it
+   * - The old-generation rule for managed fills is not applied
+     - Managed blocks are agent-coherent only, so a pair tracker never has
+       an older generation
+   * - The random traffic of the slice test does not touch managed blocks
+     - Managed blocks are covered by the directed cases only
    * - The L1 unit test's L2 model keeps no system-coherent generation, so
        system barriers and acquires are checked there only as four
        acknowledgements

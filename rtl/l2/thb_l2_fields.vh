@@ -76,7 +76,8 @@
 `define THB_MAC_START         59
 `define THB_MAC_TRK_LSB       60
 `define THB_MAC_TRK_MSB       66
-`define THB_MAC_W             67
+`define THB_MAC_EV_MANAGED    67
+`define THB_MAC_W             68
 
 // =============================================================================
 // Data array destination tag
@@ -95,6 +96,7 @@
 `define THB_DEST_DIRTY_MSB    9
 `define THB_DEST_POIS_LSB     10
 `define THB_DEST_POIS_MSB     11
+`define THB_DEST_ZCOMP        12
 
 // =============================================================================
 // Fill write, trackers to data engine
@@ -140,7 +142,10 @@
 `define THB_TI_INFL_LSB       51
 `define THB_TI_INFL_MSB       53
 `define THB_TI_PARK_LAST      54
-`define THB_TI_W              55
+`define THB_TI_PAIR           55
+`define THB_TI_WRITTEN_HI_LSB 56
+`define THB_TI_WRITTEN_HI_MSB 59
+`define THB_TI_W              60
 
 // =============================================================================
 // Tracker allocation, decide stage to trackers
@@ -168,6 +173,29 @@
 `define THB_TA_WAIT           63
 `define THB_TA_WBB_LSB        64
 `define THB_TA_WBB_MSB        70
-`define THB_TA_W              71
+`define THB_TA_PAIR           71
+`define THB_TA_FMT_LSB        72
+`define THB_TA_FMT_MSB        73
+`define THB_TA_CLEAR_LSB      74
+`define THB_TA_CLEAR_MSB      105
+`define THB_TA_W              106
+
+// =============================================================================
+// Block to decode, trackers to the decompressor feeder
+// =============================================================================
+
+`define THB_ZB_TRK_LSB        0
+`define THB_ZB_TRK_MSB        6
+`define THB_ZB_SLOT_LSB       7
+`define THB_ZB_SLOT_MSB       10
+`define THB_ZB_CODE_LSB       11
+`define THB_ZB_CODE_MSB       14
+`define THB_ZB_FMT_LSB        15
+`define THB_ZB_FMT_MSB        16
+`define THB_ZB_CLEAR_LSB      17
+`define THB_ZB_CLEAR_MSB      48
+`define THB_ZB_LINE           49
+`define THB_ZB_NODATA         50
+`define THB_ZB_W              51
 
 `endif

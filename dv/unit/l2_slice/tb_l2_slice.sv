@@ -7,6 +7,8 @@
 
 module tb_l2_slice;
 
+  import thb_zcodec_ref_pkg::*;
+
   // ===========================================================================
   // Parameters, clock and reset
   // ===========================================================================
@@ -53,6 +55,11 @@ module tb_l2_slice;
   logic                      m_evt_valid;
   logic [    `THB_EVT_W-1:0] m_evt_data;
   logic                      init_done;
+  logic                      s_surf_wr_valid = 1'b0;
+  logic [               3:0] s_surf_wr_index = 4'd0;
+  logic [   `THB_SURF_W-1:0] s_surf_wr_data = '0;
+  logic                      s_maint_valid = 1'b0;
+  logic [               2:0] s_maint_op = 3'd0;
 
   logic [               7:0] awid;
   logic [              39:0] awaddr;
@@ -160,12 +167,12 @@ module tb_l2_slice;
       .cfg_timeout       (16'd0),
       .cfg_scrub_enable  (1'b0),
       .cfg_scrub_interval(24'd0),
-      .s_surf_wr_valid   (1'b0),
-      .s_surf_wr_index   (4'd0),
-      .s_surf_wr_data    ({`THB_SURF_W{1'b0}}),
-      .s_maint_valid     (1'b0),
+      .s_surf_wr_valid   (s_surf_wr_valid),
+      .s_surf_wr_index   (s_surf_wr_index),
+      .s_surf_wr_data    (s_surf_wr_data),
+      .s_maint_valid     (s_maint_valid),
       .s_maint_ready     (s_maint_ready),
-      .s_maint_op        (3'd0),
+      .s_maint_op        (s_maint_op),
       .s_maint_start     (40'd0),
       .s_maint_end       (40'd0),
       .s_maint_surface   (4'd0),
@@ -249,6 +256,7 @@ module tb_l2_slice;
     logic [2047:0] data;
     longint        seq;
     logic [2:0]    op;
+    logic          want_err;
   } expect_t;
 
   typedef struct packed {
@@ -276,6 +284,99 @@ module tb_l2_slice;
   longint         last_rsp_cycle = 0;
   longint         accepted = 0;
   int             errors_seen = 0;
+
+  // ===========================================================================
+  // Depth surfaces
+  // ===========================================================================
+
+  typedef struct {
+    bit          enable;
+    bit          compress;
+    logic [1:0]  format;
+    logic [39:0] base;
+    int          pitch;
+    int          height;
+    logic [31:0] clear;
+    logic [39:0] meta_base;
+  } surface_t;
+
+  surface_t surfaces             [16];
+
+  // Blocks whose reads must fail: a lost code or a failed fill
+  bit       error_blocks         [logic [39:0]];
+  int       managed_errors = 0;
+  int       managed_accesses = 0;
+
+  function automatic int surface_of(logic [39:0] a);
+    for (int i = 0; i < 16; i++) begin
+      if (surfaces[i].enable && (surfaces[i].format != 2'd3) && (a >= surfaces[i].base) &&
+          (a < surfaces[i].base + 40'(surfaces[i].pitch) * 40'(surfaces[i].height) * 40'd256)) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Metadata line and nibble of a block, from the interface rule
+  function automatic logic [46:0] code_place(logic [39:0] a);
+    int s;
+    logic [39:0] g;
+    logic [39:0] j;
+    s = surface_of(a);
+    g = (a - surfaces[s].base) >> 8;
+    j = g >> 2;
+    return {surfaces[s].meta_base + (j >> 7) * 40'd256 + 40'(SLICE_ID) * 40'd64, 7'(j)};
+  endfunction
+
+  function automatic logic [3:0] memory_code(logic [39:0] a);
+    logic [46:0] p;
+    logic [ 7:0] b;
+    p = code_place(a);
+    b = u_mem.backdoor_read(p[46:7] + 40'(p[6:1]));
+    return p[0] ? b[7:4] : b[3:0];
+  endfunction
+
+  function automatic void preset_code(logic [39:0] a, logic [3:0] code);
+    logic [46:0] p;
+    logic [ 7:0] b;
+    p = code_place(a);
+    b = u_mem.backdoor_read(p[46:7] + 40'(p[6:1]));
+    if (p[0]) b[7:4] = code;
+    else b[3:0] = code;
+    u_mem.backdoor_write(p[46:7] + 40'(p[6:1]), b);
+  endfunction
+
+  task automatic write_surface(int index, bit compress, logic [1:0] format, logic [39:0] base,
+                               int pitch, int height, logic [31:0] clear, logic [39:0] meta_base);
+    logic [`THB_SURF_W-1:0] d;
+    d = '0;
+    d[`THB_SURF_ENABLE] = 1'b1;
+    d[`THB_SURF_COMPRESS] = compress;
+    d[`THB_SURF_FMT_MSB:`THB_SURF_FMT_LSB] = format;
+    d[`THB_SURF_BASE_MSB:`THB_SURF_BASE_LSB] = base[39:16];
+    d[`THB_SURF_PITCH_MSB:`THB_SURF_PITCH_LSB] = 12'(pitch);
+    d[`THB_SURF_HEIGHT_MSB:`THB_SURF_HEIGHT_LSB] = 12'(height);
+    d[`THB_SURF_META_MSB:`THB_SURF_META_LSB] = meta_base[39:8];
+    d[`THB_SURF_CLEAR_MSB:`THB_SURF_CLEAR_LSB] = clear;
+    @(posedge clk);
+    s_surf_wr_valid <= 1'b1;
+    s_surf_wr_index <= 4'(index);
+    s_surf_wr_data  <= d;
+    @(posedge clk);
+    s_surf_wr_valid <= 1'b0;
+    surfaces[index] = '{1'b1, compress, format, base, pitch, height, clear, meta_base};
+  endtask
+
+  // Flush of the metadata cache, so memory holds every code
+  task automatic flush_codes();
+    s_maint_valid <= 1'b1;
+    s_maint_op <= `THB_MAINT_FLUSH_ALL;
+    @(negedge clk);
+    while (!s_maint_ready) @(negedge clk);
+    @(posedge clk);
+    s_maint_valid <= 1'b0;
+    while (!m_maint_done) @(negedge clk);
+  endtask
 
   // ===========================================================================
   // Address helpers
@@ -351,6 +452,23 @@ module tb_l2_slice;
     e.op = r.op;
     e.seq = accept_seq;
     accept_seq++;
+    // Only agent-coherent accesses reach a surface; the others fail and change nothing
+    if (surface_of(
+            r.addr
+        ) >= 0 && r.mtype != `THB_MTYPE_AGENT &&
+            (r.op == `THB_XOP_READ || r.op == `THB_XOP_WRITE)) begin
+      e.want_err = 1'b1;
+      e.is_read = (r.op == `THB_XOP_READ);
+      e.beats_left = 3'(rsp_beats_of(r.size));
+      for (int c = 0; c < rsp_beats_of(r.size); c++) e.chunks_left[int'(r.addr[7:6])+c] = 1'b1;
+      expect_table[key_of(r.cluster, r.unit, r.index)] = e;
+      managed_errors++;
+      return;
+    end
+    if (surface_of(r.addr) >= 0) managed_accesses++;
+    if (r.op == `THB_XOP_READ && error_blocks.exists({r.addr[39:8], 8'd0})) begin
+      e.want_err = 1'b1;
+    end
     case (r.op)
       `THB_XOP_READ: begin
         e.is_read = 1'b1;
@@ -424,8 +542,9 @@ module tb_l2_slice;
     end
   endtask
 
-  // After a reset the memory image is the truth
+  // After a reset the memory image is the truth, and the surface table is empty
   task automatic model_reset();
+    for (int i = 0; i < 16; i++) surfaces[i].enable = 1'b0;
     image.delete();
     wt_history.delete();
     host_written.delete();
@@ -582,8 +701,8 @@ module tb_l2_slice;
     if (!e.chunks_left[chunk]) begin
       $fatal(1, "MISMATCH response chunk %0d of %h sent twice or not asked", chunk, e.addr);
     end
-    if (e.is_atomic) begin
-      if (!err) $fatal(1, "MISMATCH atomic to %h answered without error", e.addr);
+    if (e.is_atomic || e.want_err) begin
+      if (!err) $fatal(1, "MISMATCH read of %h answered without error", e.addr);
     end else begin
       if (err) $fatal(1, "MISMATCH read of %h chunk %0d answered with error", e.addr, chunk);
       if (data !== e.data[chunk*512+:512] && !host_window_ok(e, chunk, data)) begin
@@ -638,7 +757,10 @@ module tb_l2_slice;
       $fatal(1, "MISMATCH unexpected acknowledgement cluster %0d key %0d", c, key);
     end
     e = expect_table[key];
-    if (m_ack_data[`THB_XACK_ERR]) $fatal(1, "MISMATCH acknowledgement with error for %h", e.addr);
+    if (m_ack_data[`THB_XACK_ERR] != e.want_err) begin
+      $fatal(1, "MISMATCH acknowledgement error %0d for %h, expected %0d",
+             m_ack_data[`THB_XACK_ERR], e.addr, e.want_err);
+    end
     if (e.op == `THB_XOP_SYS_BARRIER) check_barrier(e.seq);
     expect_table.delete(key);
     index_busy[c][m_ack_data[`THB_XACK_UNIT]][m_ack_data[`THB_XACK_INDEX_MSB:`THB_XACK_INDEX_LSB]] = 0;
@@ -700,6 +822,14 @@ module tb_l2_slice;
     end
     $display("wait entries free %0d, input valid %0d, kill buffer %0d", u_dut.wait_free_count,
              u_dut.in_valid, u_dut.u_tag.kb_count_reg);
+    for (int e = 0; e < 128; e++) begin
+      if (u_dut.u_mif.u_wbb.state_reg[e] != 0) begin
+        $display("wbb entry %0d state %0d barrier %0d", e, u_dut.u_mif.u_wbb.state_reg[e],
+                 u_dut.u_mif.u_wbb.bar_pending_reg[e]);
+      end
+    end
+    $display("barrier busy %0d, code queue %0d, meta hold %0d", u_dut.u_mif.u_wbb.bar_busy_reg,
+             u_dut.code_count, u_dut.meta_hold_reg);
   endtask
 
   // ===========================================================================
@@ -1054,6 +1184,445 @@ module tb_l2_slice;
   endtask
 
   // ===========================================================================
+  // Managed blocks
+  // ===========================================================================
+
+  // Decide-stage outcomes of managed requests, so every case shows it ran
+  int pair_fills = 0;
+  int pair_writes = 0;
+  int respins = 0;
+  int code_writes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_tag.d_valid_reg && !u_dut.u_tag.d_err_reg) begin
+      case (u_dut.u_tag.u_decide.decision)
+        5'd20:   pair_fills++;
+        5'd21:   pair_writes++;
+        5'd22:   respins++;
+        default: ;
+      endcase
+    end
+    if (rst_n && u_dut.code_valid && u_dut.code_ready && (u_dut.code_op == `THB_META_OP_WRITE)) begin
+      code_writes++;
+    end
+  end
+
+  task automatic report_managed();
+    $display("managed decisions: pair fills %0d, whole-block allocations %0d, respins %0d",
+             pair_fills, pair_writes, respins);
+    $display("code writes %0d, refused accesses %0d", code_writes, managed_errors);
+    if (pair_fills == 0 || pair_writes == 0 || respins == 0 || code_writes == 0) begin
+      $fatal(1, "MISMATCH a managed path was never taken");
+    end
+  endtask
+
+  localparam logic [39:0] SURF_BASE = 40'h80_0000_0000;
+  localparam logic [39:0] META_BASE = 40'hc0_0000_0000;
+
+  // Blocks n of a surface share a set and differ in A[23:19]
+  function automatic logic [39:0] block_addr(int surface_index, int n, logic [8:0] set);
+    return make_addr({surfaces[surface_index].base[39:24], 5'(n)}, set, 1'b0, 7'd0);
+  endfunction
+
+  task automatic setup_surfaces();
+    // D32F with compression, D16 without, D24 with; 16 MB each
+    write_surface(0, 1'b1, `THB_ZFMT_D32F, SURF_BASE, 256, 256, 32'h3F80_0000, META_BASE);
+    write_surface(1, 1'b0, `THB_ZFMT_D16, SURF_BASE + 40'h100_0000, 256, 256, 32'h0000_FFFF,
+                  META_BASE + 40'h10_0000);
+    write_surface(2, 1'b1, `THB_ZFMT_D24, SURF_BASE + 40'h200_0000, 256, 256, 32'h00FF_FFFF,
+                  META_BASE + 40'h20_0000);
+  endtask
+
+  task automatic case_managed_pairs();
+    logic [39:0] a;
+    logic [8:0] set;
+    longint reads0;
+    int worst_write;
+    int block_read;
+    int errors0;
+    $display("case: whole-block writes to managed pairs");
+    set = 9'd60;
+    count_set = set;
+    worst_write = 0;
+    for (int n = 0; n < 4; n++) begin
+      a = block_addr(n % 3, n, set);
+      tag_reads = 0;
+      tag_writes = 0;
+      reads0 = u_mem.reads_done;
+      write_full(n, `THB_MTYPE_AGENT, `THB_SIZE_256, a);
+      wait_idle();
+      if (tag_reads + tag_writes > worst_write) worst_write = tag_reads + tag_writes;
+      if (u_mem.reads_done != reads0) $fatal(1, "MISMATCH whole-block write to %h read memory", a);
+    end
+    a = block_addr(0, 8, set);
+    preset_code(a, `THB_ZCODE_RAW);
+    tag_reads  = 0;
+    tag_writes = 0;
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a);
+    wait_idle();
+    block_read = tag_reads + tag_writes;
+    $display("tag accesses: whole-block write %0d, block read miss %0d (limit 3)", worst_write,
+             block_read);
+    if (worst_write > 3) $fatal(1, "MISMATCH whole-block write above three tag accesses");
+    count_set = 9'h1ff;
+
+    // A partial write to a missing block fills the block first
+    a = block_addr(1, 9, set);
+    preset_code(a, `THB_ZCODE_RAW);
+    write_partial(1, `THB_MTYPE_AGENT, `THB_SIZE_64, a + 128);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_32, a + 32);
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a);
+    write_full(4, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    wait_idle();
+    for (int n = 0; n < 10; n++) begin
+      if (n < 4 || n > 7) begin
+        read(n % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, block_addr(n < 8 ? n % 3 : n - 8, n, set
+             ));
+      end
+    end
+    wait_idle();
+
+    $display("case: system-coherent and uncached accesses to a managed block");
+    errors0 = managed_errors;
+    a = block_addr(0, 0, set);
+    read(0, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_64, a);
+    read(1, `THB_MTYPE_SYSTEM, 1'b1, `THB_SIZE_128, a + 128);
+    read(2, `THB_MTYPE_UNCACHED, 1'b0, `THB_SIZE_256, a);
+    write_full(3, `THB_MTYPE_SYSTEM, `THB_SIZE_64, a);
+    write_full(4, `THB_MTYPE_UNCACHED, `THB_SIZE_256, a);
+    wait_idle();
+    read(5, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a);
+    wait_idle();
+    if (managed_errors != errors0 + 5) $fatal(1, "MISMATCH managed error cases not all issued");
+  endtask
+
+  // Finding 8 with pairs: eight pairs pending, the ninth fill parks
+  task automatic case_nine_fills();
+    logic [39:0] a;
+    logic [ 8:0] set;
+    $display("case: nine managed fills to one set (finding 8)");
+    set = 9'd61;
+    for (int n = 0; n < 9; n++) preset_code(block_addr(0, 16 + n, set), `THB_ZCODE_RAW);
+    u_mem.hold_channel("r", 1'b1);
+    for (int n = 0; n < 9; n++) begin
+      a = block_addr(0, 16 + n, set);
+      if (n % 2 == 0) read(n % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a + 128 + 64);
+      else read(n % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a);
+    end
+    a = block_addr(0, 24, set);
+    write_partial(1, `THB_MTYPE_AGENT, `THB_SIZE_64, a);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a + 128);
+    a = block_addr(0, 19, set);
+    write_partial(3, `THB_MTYPE_AGENT, `THB_SIZE_32, a + 160);
+    wait_cycles(400);
+    u_mem.hold_channel("r", 1'b0);
+    wait_idle();
+    for (int n = 0; n < 9; n++) begin
+      read(n % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, block_addr(0, 16 + n, set));
+    end
+    wait_idle();
+  endtask
+
+  // Dirty pairs evicted by managed and plain misses, read again, codes checked
+  task automatic case_managed_evictions();
+    logic [39:0] a;
+    logic [39:0] written[$];
+    logic [39:0] hold_line;
+    logic [8:0] set;
+    $display("case: managed pair evictions and re-reads");
+    set = 9'd62;
+    for (int n = 0; n < 12; n++) begin
+      a = block_addr(n % 3, n, set);
+      if (n % 4 == 3) begin
+        preset_code(a, `THB_ZCODE_RAW);
+        write_partial(n % 8, `THB_MTYPE_AGENT, `THB_SIZE_64, a + 64);
+      end else begin
+        write_block(n % 8, a, n);
+        written.push_back(a);
+      end
+      if (n % 3 == 1)
+        write_full((n + 1) % 8, `THB_MTYPE_AGENT, `THB_SIZE_128, make_addr(
+                   21'h3000 + 21'(n), set, 1'(n), 7'd0));
+    end
+    wait_idle();
+
+    // An eviction while the code line of its block is still being fetched
+    a = block_addr(0, 12, set);
+    write_block(0, a, 12);
+    written.push_back(a);
+    wait_idle();
+    hold_line = code_place(a) >> 7;
+    u_mem.inject_stall(hold_line, 1'b0, 1, 300);
+    for (int n = 13; n < 22; n++) begin
+      a = block_addr(0, n, set);
+      write_block(n % 8, a, n);
+      written.push_back(a);
+    end
+    wait_idle();
+
+    for (int n = 0; n < 22; n++) begin
+      a = block_addr(n < 12 ? n % 3 : 0, n, set);
+      read(n % 8, `THB_MTYPE_AGENT, 1'b0, (n % 2 == 1) ? `THB_SIZE_128 : `THB_SIZE_256,
+           a + ((n % 2 == 1) ? 40'd128 : 40'd0));
+    end
+    wait_idle();
+    flush_codes();
+    foreach (written[i]) check_stored(written[i]);
+    $display(
+        "codes and payloads checked in memory: %0d blocks, RAW %0d CLEAR %0d P1_8X8 %0d OFS12 %0d",
+        written.size(), stored_codes[0], stored_codes[1], stored_codes[2], stored_codes[6]);
+    if (stored_codes[`THB_ZCODE_CLEAR] == 0 || stored_codes[`THB_ZCODE_RAW] == 0) begin
+      $fatal(1, "MISMATCH evictions reached too few codes");
+    end
+  endtask
+
+  // Whole-block write of a clear, constant or random block
+  task automatic write_block(int c, logic [39:0] a, int kind);
+    zblock_t blk;
+    int s;
+    s = surface_of(a);
+    if (kind % 3 == 0) blk = clear_block(s);
+    else if (kind % 3 == 1) blk = constant_block(s, 64'(kind * 977));
+    else blk = random_data();
+    issue(c, `THB_XOP_WRITE, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a, blk, {256{1'b1}});
+  endtask
+
+  function automatic zblock_t constant_block(int s, longint unsigned v);
+    zblock_t blk;
+    blk = '0;
+    for (int p = 0; p < pixel_count(surfaces[s].format); p++)
+    set_raster(blk, surfaces[s].format, p, v);
+    return blk;
+  endfunction
+
+  // The code and payload memory must hold for a block evicted from the image
+  function automatic void check_stored(logic [39:0] a);
+    int s;
+    zblock_t blk;
+    zenc_t enc;
+    logic [3:0] want;
+    s = surface_of(a);
+    for (int i = 0; i < 256; i++) blk[8*i+:8] = image_read(a + 40'(i));
+    enc  = encode(blk, surfaces[s].format, surfaces[s].clear, 8'h00);
+    want = surfaces[s].compress ? enc.code : `THB_ZCODE_RAW;
+    if (memory_code(a) !== want) begin
+      $fatal(1, "MISMATCH code of block %h in memory %0d, expected %0d", a, memory_code(a), want);
+    end
+    stored_codes[want]++;
+    if (want != `THB_ZCODE_RAW) begin
+      for (int i = 0; i < 32 * int'(enc.sectors); i++) begin
+        if (u_mem.backdoor_read(a + 40'(i)) !== enc.payload[8*i+:8]) begin
+          $fatal(1, "MISMATCH payload byte %0d of block %h", i, a);
+        end
+      end
+    end
+  endfunction
+
+  int stored_codes[16];
+
+  // Stores a block in memory in its encoded form, from the reference codec,
+  // and returns its code. The image keeps the decoded bytes.
+  function automatic logic [3:0] store_encoded(logic [39:0] a, zblock_t blk);
+    int s;
+    zenc_t enc;
+    s   = surface_of(a);
+    enc = encode(blk, surfaces[s].format, surfaces[s].clear, 8'h00);
+    for (int i = 0; i < 32 * int'(enc.sectors); i++) begin
+      u_mem.backdoor_write(a + 40'(i), enc.payload[8*i+:8]);
+    end
+    for (int i = 0; i < 256; i++) image[a+40'(i)] = blk[8*i+:8];
+    preset_code(a, enc.code);
+    return enc.code;
+  endfunction
+
+  function automatic zblock_t clear_block(int s);
+    zblock_t blk;
+    blk = '0;
+    for (int p = 0; p < pixel_count(surfaces[s].format); p++) begin
+      set_raster(blk, surfaces[s].format, p, longint'(surfaces[s].clear));
+    end
+    return blk;
+  endfunction
+
+  int code_seen[16];
+
+  // Blocks of every format stored encoded, read back through the decompressor
+  task automatic case_compressed_fills();
+    logic [39:0] a;
+    logic [3:0] code;
+    int count;
+    $display("case: compressed fills of D32F, D16 and D24 blocks");
+    for (int c = 0; c < 16; c++) code_seen[c] = 0;
+    count = 0;
+    for (int s = 0; s < 3; s++) begin
+      thb_zcodec_stim_pkg::cases.delete();
+      thb_zcodec_stim_pkg::add_constants(surfaces[s].format);
+      thb_zcodec_stim_pkg::add_planes(surfaces[s].format);
+      thb_zcodec_stim_pkg::add_two_planes(surfaces[s].format);
+      thb_zcodec_stim_pkg::add_diagonals(surfaces[s].format);
+      for (int n = 0; n < 24; n++) begin
+        a = block_addr(s, 26 + n % 6, 9'(100 + n / 6));
+        if (n == 0) code = store_encoded(a, clear_block(s));
+        else if (n == 1) code = store_encoded(a, random_data());
+        else begin
+          code = store_encoded(
+              a, thb_zcodec_stim_pkg::cases[(n*7)%thb_zcodec_stim_pkg::cases.size()].block);
+        end
+        code_seen[code]++;
+        count++;
+      end
+    end
+    for (int s = 0; s < 3; s++) begin
+      for (int n = 0; n < 24; n++) begin
+        a = block_addr(s, 26 + n % 6, 9'(100 + n / 6));
+        case (n % 4)
+          0: read(n % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a);
+          1: read(n % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a + 128);
+          2: read(n % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a + 64);
+          default: read(n % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_32, a + 160);
+        endcase
+        if (n % 5 == 0) write_partial((n + 1) % 8, `THB_MTYPE_AGENT, `THB_SIZE_64, a + 128);
+      end
+    end
+    wait_idle();
+    for (int s = 0; s < 3; s++) begin
+      for (int n = 0; n < 24; n++) begin
+        read(n % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, block_addr(s, 26 + n % 6, 9'(100 + n / 6)
+             ));
+      end
+    end
+    wait_idle();
+    $display(
+        "compressed fills: %0d blocks, codes RAW %0d CLEAR %0d P1_8X8 %0d P2_8X8 %0d P1_4X4 %0d PX_4X4 %0d OFS12 %0d OFS16 %0d",
+        count, code_seen[0], code_seen[1], code_seen[2], code_seen[3], code_seen[4], code_seen[5],
+        code_seen[6], code_seen[7]);
+    if (code_seen[`THB_ZCODE_CLEAR] == 0 || code_seen[`THB_ZCODE_P1_8X8] == 0) begin
+      $fatal(1, "MISMATCH compressed cases reached too few codes");
+    end
+  endtask
+
+  // First response beat after a read miss, compressed against raw, with the
+  // code line already cached and a fixed memory latency
+  task automatic case_fill_latency();
+    logic [39:0] a;
+    longint t0;
+    int raw_cycles;
+    int packed_cycles;
+    logic [3:0] code;
+    $display("case: compressed against raw fill latency");
+    thb_zcodec_stim_pkg::cases.delete();
+    thb_zcodec_stim_pkg::add_planes(`THB_ZFMT_D16);
+    u_mem.set_latency(60, 30, 0);
+    u_mem.set_backpressure(100, 100, 100, 100, 100);
+    a = block_addr(1, 25, 9'd111);
+    code = store_encoded(a, thb_zcodec_stim_pkg::cases[0].block);
+    a = block_addr(1, 25, 9'd110);
+    void'(store_encoded(a, clear_block(1)));
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    wait_idle();
+    a = block_addr(1, 25, 9'd111);
+    t0 = cycle;
+    first_rsp_cycle = 0;
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    wait_idle();
+    packed_cycles = int'(first_rsp_cycle - t0);
+    a = make_addr(21'h0e00, 9'd111, 1'b0, 7'd0);
+    t0 = cycle;
+    first_rsp_cycle = 0;
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    wait_idle();
+    raw_cycles = int'(first_rsp_cycle - t0);
+    $display("fill latency: compressed (%s) %0d cycles, raw %0d cycles, difference %0d (limit 12)",
+             code_name(code), packed_cycles, raw_cycles, packed_cycles - raw_cycles);
+    u_mem.set_latency(60, 30, 20);
+    u_mem.set_backpressure(90, 90, 90, 90, 90);
+  endtask
+
+  // Decoded blocks a cycle with every depth read missing
+  longint dec_blocks = 0;
+  longint dec_first = 0;
+  longint dec_last = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.dec_valid && u_dut.dec_ready && u_dut.dec_last) begin
+      dec_blocks++;
+      if (dec_first == 0) dec_first = cycle;
+      dec_last = cycle;
+    end
+  end
+
+  task automatic case_codec_rate();
+    logic [39:0] a;
+    longint blocks0;
+    real cycles_per_block;
+    $display("case: decoder rate with every depth read missing");
+    u_mem.set_backpressure(100, 100, 100, 100, 100);
+    credit_delay_max = 1;
+    for (int n = 0; n < 64; n++) begin
+      a = block_addr(1, 22 + n / 32, 9'(n % 32));
+      void'(store_encoded(
+          a, thb_zcodec_stim_pkg::cases[n%thb_zcodec_stim_pkg::cases.size()].block
+      ));
+    end
+    // Warm the code lines
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_32, block_addr(1, 22, 9'd0));
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_32, block_addr(1, 23, 9'd0));
+    wait_idle();
+    blocks0   = dec_blocks;
+    dec_first = 0;
+    for (int n = 1; n < 64; n++) begin
+      if (n != 32)
+        read(n % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_32, block_addr(1, 22 + n / 32, 9'(n % 32)));
+    end
+    wait_idle();
+    cycles_per_block = real'(dec_last - dec_first) / real'(dec_blocks - blocks0 - 1);
+    $display("decoder rate: %0.2f cycles a block over %0d blocks (target 4)", cycles_per_block,
+             dec_blocks - blocks0);
+    credit_delay_max = 4;
+    u_mem.set_backpressure(90, 90, 90, 90, 90);
+  endtask
+
+  // A metadata line read that fails while data trackers wait on its codes
+  task automatic case_code_read_fails();
+    logic [39:0] a;
+    logic [39:0] code_line;
+    $display("case: metadata read failing under waiting fills");
+    a = block_addr(2, 17, 9'd0);
+    code_line = code_place(a) >> 7;
+    u_mem.inject_error(code_line, 1'b0, 12, 2'b10);
+    u_mem.hold_channel("r", 1'b1);
+    for (int n = 0; n < 6; n++) begin
+      a = block_addr(2, 17, 9'(n));
+      error_blocks[a] = 1'b1;
+      read(n % 8, `THB_MTYPE_AGENT, 1'b0, (n % 2 == 1) ? `THB_SIZE_256 : `THB_SIZE_64, a);
+    end
+    wait_cycles(200);
+    u_mem.hold_channel("r", 1'b0);
+    wait_idle();
+    u_mem.clear_injections();
+  endtask
+
+  // A failed block fill under an acknowledged write installs the block dirty
+  // and poisoned
+  task automatic case_failed_block_fill();
+    logic [39:0] a;
+    $display("case: failed managed fill with a waiting write");
+    a = block_addr(2, 18, 9'd5);
+    void'(store_encoded(a, random_data()));
+    u_mem.inject_error(a, 1'b0, 12, 2'b10);
+    u_mem.inject_error(a + 128, 1'b0, 12, 2'b10);
+    error_blocks[a] = 1'b1;
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    write_partial(1, `THB_MTYPE_AGENT, `THB_SIZE_64, a + 128);
+    wait_idle();
+
+    // With memory healthy again, only a block installed poisoned still fails
+    u_mem.clear_injections();
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a);
+    wait_idle();
+  endtask
+
+  // ===========================================================================
   // Random traffic
   // ===========================================================================
 
@@ -1167,7 +1736,7 @@ module tb_l2_slice;
     void'($urandom(seed));
     count_set = 9'h1ff;
     for (int s = 0; s < 4; s++) pool_set[s] = 9'($urandom());
-    for (int t = 0; t < 24; t++) pool_tag[t] = 21'($urandom());
+    for (int t = 0; t < 24; t++) pool_tag[t] = 21'($urandom()) & 21'h0f_ffff;
     set_a = 9'd17;
     set_b = 9'd300;
     u_mem.set_backpressure(90, 90, 90, 90, 90);
@@ -1193,6 +1762,16 @@ module tb_l2_slice;
     case_two_acquires();
     case_cases_from_model();
     case_tag_ecc();
+    setup_surfaces();
+    case_managed_pairs();
+    case_nine_fills();
+    case_managed_evictions();
+    report_managed();
+    case_compressed_fills();
+    case_fill_latency();
+    case_codec_rate();
+    case_code_read_fails();
+    case_failed_block_fill();
 
     $display("case: random traffic with reset");
     random_traffic(1500, (seed % 2 == 1) ? 700 : -1);
