@@ -3,6 +3,9 @@
 # run_tests.sh : build and run the Verilator testbenches
 # =============================================================================
 # Usage: scripts/run_tests.sh [TEST...]   (default: every dv/unit/* and dv/top/*)
+#
+# A test folder may hold a runs file of lines "LABEL PLUSARGS...". The test is
+# then built once and run once per line and seed, reported as NAME.LABEL.
 set -u
 cd "$(dirname "$0")/.."
 
@@ -43,32 +46,47 @@ printf '%s\n' $tests | xargs -P "$jobs" -I{} bash -c 'build_one {}'
 run_one() {
   name=$1
   seed=$2
+  label=$3
   out=build/unit/$name
   bin=$out/obj/Vtb_$name
-  log=$out/seed_$seed.log
+  plusargs=""
+  if [ "$label" = - ]; then
+    run=$name
+    log=$out/seed_$seed.log
+  else
+    run=$name.$label
+    log=$out/${label}_seed_$seed.log
+    plusargs=$(awk -v l="$label" '$1 == l { $1 = ""; print }' "$(test_dir "$name")/runs")
+  fi
   if [ ! -x "$bin" ]; then
-    echo "FAIL $name seed $seed (no build)"
+    echo "FAIL $run seed $seed (no build)"
     return
   fi
-  timeout "${TEST_TIMEOUT:-600}" "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" >"$log" 2>&1
+  # shellcheck disable=SC2086
+  timeout "${TEST_TIMEOUT:-600}" "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" $plusargs >"$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log"; then
-    echo "PASS $name seed $seed"
+    echo "PASS $run seed $seed"
   else
-    echo "FAIL $name seed $seed (rc $rc, see $log)"
+    echo "FAIL $run seed $seed (rc $rc, see $log)"
   fi
 }
-export -f run_one
+export -f run_one test_dir
 for name in $tests; do
   dir=$(test_dir "$name")
   seeds=1
+  labels=-
   [ -f "$dir/seeds" ] && seeds=$(grep -v '^#' "$dir/seeds" | tr '\n' ' ')
-  for seed in $seeds; do echo "$name $seed"; done
-done | xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1"' > "$results/test.raw"
+  [ -f "$dir/runs" ] && labels=$(awk '!/^#/ && NF { print $1 }' "$dir/runs")
+  for label in $labels; do
+    for seed in $seeds; do echo "$name $seed $label"; done
+  done
+done | xargs -P "$jobs" -n 3 bash -c 'run_one "$0" "$1" "$2"' > "$results/test.raw"
 
-# Known failures stay in the suite and are reported, not counted against CI
+# Known failures stay in the suite and are reported, not counted against CI.
+# A line may name a test or one of its runs (NAME.LABEL).
 while read -r verdict name rest; do
-  if [ "$verdict" = FAIL ] && known_failing "$name"; then
+  if [ "$verdict" = FAIL ] && { known_failing "$name" || known_failing "${name%%.*}"; }; then
     echo "KNOWN-FAIL $name $rest"
   else
     echo "$verdict $name $rest"
