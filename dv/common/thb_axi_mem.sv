@@ -1,50 +1,16 @@
-// -----------------------------------------------------------------------------
-// thb_axi_mem.sv
-// AXI4 memory model with poison, errors and stalls
-// -----------------------------------------------------------------------------
-
 // =============================================================================
-// Use
+// thb_axi_mem.sv : AXI memory model with atomics, poison and faults
 // =============================================================================
 //
-// The model is an AXI4 slave with the AXI5 poison signals (one bit per 64-bit
-// granule) and a byte-addressed sparse memory. Bytes never written read back
-// as pattern_byte(address), so a testbench can compute expected data without
-// loading the memory first. Poison is stored per 64-bit granule. INCR bursts
-// of any size up to the bus width are handled, including an unaligned first
-// beat and narrow beats on their address lanes. Lanes outside a beat carry
-// 8'hEE.
-//
-// Each read is answered READ_LATENCY cycles (plus up to LATENCY_JITTER) after
-// its address is accepted, and each write WRITE_LATENCY cycles after its last
-// data beat. A write changes memory when its last beat is accepted, unless it
-// is answered with an error. Up to MAX_READS reads and MAX_WRITES writes are
-// held; past that the address channel is held off. Every counter and knob is
+// Bytes never written read back as pattern_byte(address). A write changes
+// memory when its last beat is accepted, unless it is answered with an error,
+// and a read takes its data when each beat leaves. Every queue and knob is
 // cleared by rst_n except the memory contents and the injection rules.
 //
-// Tasks and functions:
-//
-//   set_backpressure(ar, aw, w, r, b)   percent of cycles each channel offers
-//                                       ready (AR, AW, W) or valid (R, B)
-//   set_latency(read, write, jitter)    response latency in cycles
-//   set_order(reorder, interleave)      answer in any order across IDs, and
-//                                       interleave read beats of several IDs
-//   hold_channel(name, hold)            "ar", "aw", "w", "r" or "b" held off
-//   inject_error(addr, is_write, count, resp)
-//                                       the next count transactions touching
-//                                       the 128-byte line of addr answer resp
-//   inject_stall(addr, is_write, count, cycles)
-//                                       the next count transactions to the
-//                                       line answer cycles later than usual
-//   clear_injections()                  drop every error and stall rule
-//   backdoor_write(addr, value)         one byte
-//   backdoor_read(addr)                 one byte
-//   backdoor_set_poison(addr, value)    poison of the granule holding addr
-//   backdoor_get_poison(addr)
-//   pattern_byte(addr)                  contents of a byte never written
-//
-// Statistics, readable as variables: reads_in_flight, max_reads_in_flight,
-// read_beats, write_beats, reads_done, writes_done, read_errors, write_errors.
+// An AXI5 atomic is performed when its write beat is accepted. AtomicLoad,
+// AtomicSwap and AtomicCompare queue their old value on R under the AW ID,
+// and every atomic also gets a B response. Only little-endian single-beat
+// atomics are modelled.
 
 module thb_axi_mem #(
     parameter int ADDR_W         = 40,
@@ -102,6 +68,20 @@ module thb_axi_mem #(
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
+  // AWATOP fields
+  localparam logic [1:0] ATOP_STORE = 2'b01;
+  localparam logic [1:0] ATOP_LOAD = 2'b10;
+  localparam logic [5:0] ATOP_SWAP = 6'b110000;
+  localparam logic [5:0] ATOP_COMPARE = 6'b110001;
+  localparam logic [2:0] ATOP_ADD = 3'd0;
+  localparam logic [2:0] ATOP_CLR = 3'd1;
+  localparam logic [2:0] ATOP_EOR = 3'd2;
+  localparam logic [2:0] ATOP_SET = 3'd3;
+  localparam logic [2:0] ATOP_SMAX = 3'd4;
+  localparam logic [2:0] ATOP_SMIN = 3'd5;
+  localparam logic [2:0] ATOP_UMAX = 3'd6;
+  localparam logic [2:0] ATOP_UMIN = 3'd7;
+
   typedef logic [ADDR_W-1:0] addr_t;
 
   typedef struct {
@@ -112,6 +92,10 @@ module thb_axi_mem #(
     longint          due;
     int              beat;
     logic [1:0]      resp;
+    logic [5:0]      atop;
+    bit              preset;
+    logic [DATA_W-1:0]   data;
+    logic [GRANULES-1:0] poison;
   } burst_t;
 
   typedef struct {
@@ -165,6 +149,8 @@ module thb_axi_mem #(
   longint       writes_done = 0;
   longint       read_errors = 0;
   longint       write_errors = 0;
+  longint       atomics_done = 0;
+  int           atomic_parts                  [1<<ID_W];
 
   // ===========================================================================
   // Tasks and functions
@@ -329,6 +315,94 @@ module thb_axi_mem #(
     return candidates[$urandom_range(candidates.size()-1)];
   endfunction
 
+  // ===========================================================================
+  // Atomics
+  // ===========================================================================
+
+  function automatic logic [63:0] atomic_result(logic [5:0] atop, int bytes, logic [63:0] old,
+                                                logic [63:0] operand, logic [63:0] compare);
+    logic [63:0] keep;
+    logic [63:0] result;
+    longint signed_old;
+    longint signed_operand;
+    keep = (bytes == 8) ? '1 : 64'h0000_0000_FFFF_FFFF;
+    signed_old = (bytes == 8) ? longint'(old) : longint'(int'(old[31:0]));
+    signed_operand = (bytes == 8) ? longint'(operand) : longint'(int'(operand[31:0]));
+    if (atop == ATOP_SWAP) return operand & keep;
+    if (atop == ATOP_COMPARE) return ((old == compare) ? operand : old) & keep;
+    case (atop[2:0])
+      ATOP_ADD:  result = old + operand;
+      ATOP_CLR:  result = old & ~operand;
+      ATOP_EOR:  result = old ^ operand;
+      ATOP_SET:  result = old | operand;
+      ATOP_SMAX: result = (signed_operand > signed_old) ? operand : old;
+      ATOP_SMIN: result = (signed_operand < signed_old) ? operand : old;
+      ATOP_UMAX: result = (operand > old) ? operand : old;
+      default:   result = (operand < old) ? operand : old;
+    endcase
+    return result & keep;
+  endfunction
+
+  // The compare value sits at the lanes of AWADDR and the swap value in the
+  // other half of the outbound data
+  task automatic perform_atomic(burst_t aw, wbeat_t beat);
+    int out_bytes;
+    int bytes;
+    int lane;
+    int other;
+    int granule;
+    bit old_poison;
+    logic [63:0] old;
+    logic [63:0] operand;
+    logic [63:0] compare;
+    logic [63:0] result;
+    burst_t reply;
+    out_bytes = 1 << aw.size;
+    bytes = (aw.atop == ATOP_COMPARE) ? out_bytes / 2 : out_bytes;
+    lane = int'(aw.addr % BYTES);
+    other = (aw.atop == ATOP_COMPARE) ? (lane ^ bytes) : lane;
+    granule = lane / 8;
+    if ((aw.len != 0) || ((bytes != 4) && (bytes != 8)) || aw.atop[3] ||
+        ((aw.addr % bytes) != 0) || ((aw.atop[5:4] == 2'b11) && (aw.atop[3:1] != 3'b000))) begin
+      $error("thb_axi_mem: atomic AWATOP %06b len %0d size %0d at %h is not one the block sends",
+             aw.atop, aw.len, aw.size, aw.addr);
+    end
+    for (int i = 0; i < out_bytes; i++) begin
+      if (!beat.strb[(aw.addr % BYTES) - (aw.addr % out_bytes) + i]) begin
+        $error("thb_axi_mem: atomic at %h without strobe on byte %0d", aw.addr, i);
+      end
+    end
+    old = '0;
+    operand = '0;
+    compare = '0;
+    for (int i = 0; i < bytes; i++) begin
+      old[8*i+:8] = backdoor_read(aw.addr + addr_t'(i));
+      compare[8*i+:8] = beat.data[8*(lane+i)+:8];
+      operand[8*i+:8] = beat.data[8*(other+i)+:8];
+    end
+    old_poison = backdoor_get_poison(aw.addr);
+    result = atomic_result(aw.atop, bytes, old, operand, compare);
+    if (aw.resp == RESP_OKAY) begin
+      for (int i = 0; i < bytes; i++) memory[aw.addr+addr_t'(i)] = result[8*i+:8];
+      poison_memory[aw.addr>>3] = old_poison | beat.poison[granule];
+    end
+    atomics_done++;
+
+    // Old value on R for every form but AtomicStore
+    if (aw.atop[5:4] != ATOP_STORE) begin
+      reply = aw;
+      reply.len = 0;
+      reply.beat = 0;
+      reply.preset = 1'b1;
+      reply.due = cycle + read_latency + $urandom_range(jitter);
+      for (int i = 0; i < BYTES; i++) reply.data[8*i+:8] = 8'hEE;
+      for (int i = 0; i < bytes; i++) reply.data[8*(lane+i)+:8] = old[8*i+:8];
+      reply.poison = '0;
+      reply.poison[granule] = old_poison;
+      read_q.push_back(reply);
+    end
+  endtask
+
   // Apply a complete write and queue its response
   task automatic finish_write();
     burst_t aw;
@@ -337,6 +411,16 @@ module thb_axi_mem #(
     int last;
     addr_t start;
     aw = aw_q.pop_front();
+    if (aw.atop != 6'd0) begin
+      beat = w_q.pop_front();
+      if (!beat.last) $error("thb_axi_mem: atomic at %h without WLAST", aw.addr);
+      perform_atomic(aw, beat);
+      write_beats++;
+      if (aw.resp != RESP_OKAY) write_errors++;
+      aw.due = cycle + write_latency + $urandom_range(jitter) + aw.beat;
+      b_q.push_back(aw);
+      return;
+    end
     for (int b = 0; b <= aw.len; b++) begin
       beat = w_q.pop_front();
       if (beat.last != (b == aw.len)) begin
@@ -384,6 +468,7 @@ module thb_axi_mem #(
       b_q.delete();
       current_read = -1;
       reads_in_flight = 0;
+      foreach (atomic_parts[i]) atomic_parts[i] = 0;
       s_axi_arready <= 1'b0;
       s_axi_awready <= 1'b0;
       s_axi_wready  <= 1'b0;
@@ -396,11 +481,16 @@ module thb_axi_mem #(
       if (s_axi_arvalid && s_axi_arready) begin
         if (s_axi_arburst != BURST_INCR) $error("thb_axi_mem: AR burst type %0d", s_axi_arburst);
         if ((1 << s_axi_arsize) > BYTES) $error("thb_axi_mem: AR size %0d", s_axi_arsize);
+        if (atomic_parts[s_axi_arid] != 0) begin
+          $error("thb_axi_mem: AR ID %0h reused while an atomic on it is open", s_axi_arid);
+        end
         burst.id = s_axi_arid;
         burst.addr = s_axi_araddr;
         burst.len = s_axi_arlen;
         burst.size = s_axi_arsize;
         burst.beat = 0;
+        burst.atop = '0;
+        burst.preset = 1'b0;
         burst.resp = take_error(burst.addr, burst.len, burst.size, 1'b0);
         burst.due = cycle + read_latency + $urandom_range(jitter) +
             take_stall(burst.addr, burst.len, burst.size, 1'b0);
@@ -414,6 +504,7 @@ module thb_axi_mem #(
         read_beats++;
         read_q[current_read].beat++;
         if (read_q[current_read].beat > read_q[current_read].len) begin
+          if (read_q[current_read].preset) atomic_parts[read_q[current_read].id]--;
           read_q.delete(current_read);
           reads_done++;
           current_read = -1;
@@ -441,6 +532,10 @@ module thb_axi_mem #(
             rpoison[g] = ((g * 8 + 7 >= first) && (g * 8 <= last)) ?
                 backdoor_get_poison(start + addr_t'(g * 8)) : 1'b0;
           end
+          if (burst.preset) begin
+            rdata   = burst.data;
+            rpoison = burst.poison;
+          end
           s_axi_rdata   <= rdata;
           s_axi_rpoison <= rpoison;
           s_axi_rid     <= burst.id;
@@ -455,11 +550,16 @@ module thb_axi_mem #(
       // Write address and data
       if (s_axi_awvalid && s_axi_awready) begin
         if (s_axi_awburst != BURST_INCR) $error("thb_axi_mem: AW burst type %0d", s_axi_awburst);
-        if (s_axi_awatop != 6'd0) $error("thb_axi_mem: atomic writes are not modelled");
+        if (atomic_parts[s_axi_awid] != 0) begin
+          $error("thb_axi_mem: AW ID %0h reused while an atomic on it is open", s_axi_awid);
+        end
+        if (s_axi_awatop != 6'd0) atomic_parts[s_axi_awid] = (s_axi_awatop[5:4] == ATOP_STORE) ? 1 : 2;
         burst.id   = s_axi_awid;
         burst.addr = s_axi_awaddr;
         burst.len  = s_axi_awlen;
         burst.size = s_axi_awsize;
+        burst.atop = s_axi_awatop;
+        burst.preset = 1'b0;
         burst.resp = take_error(burst.addr, burst.len, burst.size, 1'b1);
         burst.beat = take_stall(burst.addr, burst.len, burst.size, 1'b1);
         burst.due  = 0;
@@ -488,6 +588,7 @@ module thb_axi_mem #(
       if (!s_axi_bvalid || s_axi_bready) begin
         index = hold_b ? -1 : pick_write_response();
         if ((index >= 0) && chance(b_valid_pct)) begin
+          if (b_q[index].atop != 6'd0) atomic_parts[b_q[index].id]--;
           s_axi_bid    <= b_q[index].id;
           s_axi_bresp  <= b_q[index].resp;
           s_axi_bvalid <= 1'b1;
