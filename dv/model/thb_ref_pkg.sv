@@ -43,6 +43,7 @@ package thb_ref_pkg;
   localparam int WAVE_KEYS = CLUSTERS * WAVES;
   localparam int CHAIN_DEPTH = 16;
   localparam int ACQUIRES_KEPT = 4;
+  localparam int COMPACT_EVERY = 1024;
 
   localparam int OP_LOAD = 0;
   localparam int OP_STORE = 1;
@@ -97,6 +98,7 @@ package thb_ref_pkg;
     longint      t_acc;
     longint      t_vis;
     longint      t_mem;
+    longint      t_rel_prior;
   } write_t;
 
   // One byte of one write in a byte's history
@@ -130,6 +132,7 @@ package thb_ref_pkg;
     bit          may_err;
     int          wid;
     int          amo_entry[8];
+    longint      rel_prior;
   } req_t;
 
   typedef struct {
@@ -295,7 +298,11 @@ package thb_ref_pkg;
     entry_t         hist               [   addr_t] [$];
     logic     [7:0] init_value         [   addr_t];
     bit             chunk_known        [   addr_t];
-    int             cluster_open       [ CLUSTERS] [$];
+    int             live_from          [   addr_t];
+    logic   [255:0] pruned_values      [   addr_t];
+    int             chunk_mtype        [   addr_t];
+    int             open_vis           [ CLUSTERS] [$];
+    int             open_mem           [ CLUSTERS] [$];
 
     // Requests
     req_t           open[int];
@@ -305,6 +312,7 @@ package thb_ref_pkg;
 
     // Ordering state
     release_t       releases           [ CLUSTERS] [$];
+    longint         release_floor      [ CLUSTERS];
     acquire_t       acquires           [WAVE_KEYS] [$];
     acquire_t       sys_acquires       [WAVE_KEYS] [$];
     observe_t       observed           [WAVE_KEYS] [$];
@@ -322,6 +330,9 @@ package thb_ref_pkg;
     int             bytes_checked;
     int             mp_bounds_used;
     string          last_case;
+    longint         latest;
+    int             entries_pruned;
+    bit             prune = 1'b1;
 
     function new();
       reset(0);
@@ -339,14 +350,19 @@ package thb_ref_pkg;
       hist.delete();
       init_value.delete();
       chunk_known.delete();
+      live_from.delete();
+      pruned_values.delete();
+      chunk_mtype.delete();
       open.delete();
       done_q.delete();
       atomic_open.delete();
       own_read.delete();
       tainted.delete();
       for (int c = 0; c < CLUSTERS; c++) begin
-        cluster_open[c].delete();
+        open_vis[c].delete();
+        open_mem[c].delete();
         releases[c].delete();
+        release_floor[c] = -1;
       end
       for (int k = 0; k < WAVE_KEYS; k++) begin
         acquires[k].delete();
@@ -362,6 +378,7 @@ package thb_ref_pkg;
       initial_write.t_acc = -1;
       initial_write.t_vis = -1;
       initial_write.t_mem = -1;
+      initial_write.t_rel_prior = -1;
       writes.push_back(initial_write);
     endfunction
 
@@ -428,6 +445,27 @@ package thb_ref_pkg;
       hist[addr].push_back(first);
     endfunction
 
+    function int first_live(addr_t addr);
+      return live_from.exists(addr) ? live_from[addr] : 0;
+    endfunction
+
+    // A page has one memory type. Pruning depends on it, so a chunk already
+    // pruned may not change type.
+    function void note_mtype(addr_t addr, int mtype);
+      addr_t chunk;
+      chunk = addr >> 6;
+      if (!chunk_mtype.exists(chunk)) chunk_mtype[chunk] = mtype;
+      if (chunk_mtype[chunk] == mtype) return;
+      chunk_mtype[chunk] = -1;
+      for (int i = 0; i < 64; i++) begin
+        if (first_live((chunk << 6) + addr_t'(i)) > 0) begin
+          fail(-1, $sformatf("chunk %010h was pruned as memory type %0d and is now accessed as %0d",
+                             chunk << 6, chunk_mtype[chunk], mtype));
+          return;
+        end
+      end
+    endfunction
+
     function logic [7:0] value_of(addr_t addr, int index);
       return (index == 0) ? initial_of(addr) : hist[addr][index].value;
     endfunction
@@ -443,8 +481,12 @@ package thb_ref_pkg;
       w.t_acc = t_acc;
       w.t_vis = NEVER;
       w.t_mem = NEVER;
+      w.t_rel_prior = (cluster >= 0) ? release_before(cluster, t_acc) : -1;
       writes.push_back(w);
-      if (cluster >= 0) cluster_open[cluster].push_back(writes.size() - 1);
+      if (cluster >= 0) begin
+        open_vis[cluster].push_back(writes.size() - 1);
+        open_mem[cluster].push_back(writes.size() - 1);
+      end
       return writes.size() - 1;
     endfunction
 
@@ -595,7 +637,7 @@ package thb_ref_pkg;
       memory_atomic = (r.kind == R_ATOMIC) && ((r.mtype == MTYPE_UNCACHED) ||
                                               ((r.mtype == MTYPE_SYSTEM) && (r.scope == SCOPE_SYSTEM)));
 
-      for (int i = 1; i < hist[addr].size(); i++) begin
+      for (int i = (first_live(addr) > 1) ? first_live(addr) : 1; i < hist[addr].size(); i++) begin
         write_t w;
         bit bound;
         w = writes[hist[addr][i].wid];
@@ -677,7 +719,7 @@ package thb_ref_pkg;
       upper = (r.kind == R_LOAD) && ((r.mtype == MTYPE_UNCACHED) ||
                                     ((r.mtype == MTYPE_SYSTEM) && (r.scope == SCOPE_SYSTEM)));
       if (upper) begin
-        for (int i = 1; i < hist[addr].size(); i++) begin
+        for (int i = (first_live(addr) > 1) ? first_live(addr) : 1; i < hist[addr].size(); i++) begin
           write_t w;
           w = writes[hist[addr][i].wid];
           if ((w.cluster == r.cluster) && is_cluster_write(w) && (w.t_acc > r.t_acc)) begin
@@ -688,7 +730,7 @@ package thb_ref_pkg;
       end
       allowed_any = 0;
       build_front(addr, bounds);
-      for (int i = 0; i < hist[addr].size(); i++) begin
+      for (int i = first_live(addr); i < hist[addr].size(); i++) begin
         write_t w;
         bit ok;
         w = writes[hist[addr][i].wid];
@@ -762,6 +804,7 @@ package thb_ref_pkg;
       r.wid = -1;
       r.may_err = tainted.exists(addr >> 7);
       r.expect_err = 1'b0;
+      r.rel_prior = release_before(cluster, now);
       case (op)
         OP_LOAD:   r.kind = R_LOAD;
         OP_STORE:  r.kind = R_STORE;
@@ -771,6 +814,7 @@ package thb_ref_pkg;
       if ((r.kind != R_FENCE) && (mtype != MTYPE_AGENT) && managed(addr)) r.expect_err = 1'b1;
       if ((r.kind == R_ATOMIC) && (amo_op > AMO_CAS)) r.expect_err = 1'b1;
       hit($sformatf("op%0d.scope%0d.mtype%0d", op, scope, (op == OP_FENCE) ? 0 : mtype));
+      if (op != OP_FENCE) note_mtype(addr, mtype);
       hit($sformatf("op%0d.sem%0d", op, sem));
       if (op == OP_ATOMIC) hit($sformatf("amo%0d.size%0d", amo_op, amo_size));
       if (r.expect_err) hit("error.expected");
@@ -810,6 +854,7 @@ package thb_ref_pkg;
       r.may_err = tainted.exists(addr >> 7);
       r.expect_err = 1'b0;
       r.wid = -1;
+      for (int k = 0; k < zb_bytes(size); k += 64) note_mtype(addr + addr_t'(k), MTYPE_AGENT);
       if (write) begin
         r.wid = add_write(W_ZB, -1, -1, uid, 1'b0, now);
         writes[r.wid].cluster = -1;
@@ -835,18 +880,55 @@ package thb_ref_pkg;
     // Responses
     // -------------------------------------------------------------------------
 
+    // Writes leave the open lists once bounded, so a release walks only the
+    // writes it can still bound
     function void bound_cluster(int cluster, longint before_acc, longint now, bit system);
       int keep[$];
-      foreach (cluster_open[cluster][i]) begin
+      foreach (open_vis[cluster][i]) begin
         int wid;
-        wid = cluster_open[cluster][i];
-        if (writes[wid].t_acc < before_acc) begin
-          if (writes[wid].t_vis > now) writes[wid].t_vis = now;
-          if (system && (writes[wid].t_mem > now)) writes[wid].t_mem = now;
-        end
-        if ((writes[wid].t_vis == NEVER) || (writes[wid].t_mem == NEVER)) keep.push_back(wid);
+        wid = open_vis[cluster][i];
+        if ((writes[wid].t_acc < before_acc) && (writes[wid].t_vis > now)) writes[wid].t_vis = now;
+        if (writes[wid].t_vis == NEVER) keep.push_back(wid);
       end
-      cluster_open[cluster] = keep;
+      open_vis[cluster] = keep;
+      if (!system) return;
+      keep.delete();
+      foreach (open_mem[cluster][i]) begin
+        int wid;
+        wid = open_mem[cluster][i];
+        if ((writes[wid].t_acc < before_acc) && (writes[wid].t_mem > now)) writes[wid].t_mem = now;
+        if (writes[wid].t_mem == NEVER) keep.push_back(wid);
+      end
+      open_mem[cluster] = keep;
+    endfunction
+
+    // Newest release of the cluster that had responded before the time given,
+    // which must not be in the past. Releases that responded before the newest
+    // one are folded into one floor.
+    function longint release_before(int cluster, longint t);
+      longint t_rel;
+      t_rel = release_floor[cluster];
+      foreach (releases[cluster][i]) begin
+        if ((releases[cluster][i].t_rsp < t) && (releases[cluster][i].t_acc > t_rel)) begin
+          t_rel = releases[cluster][i].t_acc;
+        end
+      end
+      return t_rel;
+    endfunction
+
+    function void add_release(release_t rel);
+      release_t keep[$];
+      foreach (releases[rel.cluster][i]) begin
+        if (releases[rel.cluster][i].t_rsp < rel.t_rsp) begin
+          if (releases[rel.cluster][i].t_acc > release_floor[rel.cluster]) begin
+            release_floor[rel.cluster] = releases[rel.cluster][i].t_acc;
+          end
+        end else begin
+          keep.push_back(releases[rel.cluster][i]);
+        end
+      end
+      keep.push_back(rel);
+      releases[rel.cluster] = keep;
     endfunction
 
     function void core_response(int uid, bit err, chunk_t data, longint now);
@@ -860,6 +942,7 @@ package thb_ref_pkg;
       r.t_rsp = now;
       r.err   = err;
       r.data  = {1536'd0, data};
+      latest  = now;
 
       // The release action comes first, then the access
       if (is_release(r) && !(err && r.kind == R_ATOMIC)) begin
@@ -868,7 +951,7 @@ package thb_ref_pkg;
         rel.t_acc   = r.t_acc;
         rel.t_rsp   = now;
         rel.scope   = r.scope;
-        releases[r.cluster].push_back(rel);
+        add_release(rel);
         bound_cluster(r.cluster, r.t_acc, now, r.scope == SCOPE_SYSTEM);
       end
       if ((r.kind == R_STORE) && (r.wid > 0)) begin
@@ -905,6 +988,7 @@ package thb_ref_pkg;
       memory_atomic = (r.mtype == MTYPE_UNCACHED) ||
           ((r.mtype == MTYPE_SYSTEM) && (r.scope == SCOPE_SYSTEM));
       r.wid = add_write(W_ATOMIC, r.cluster, r.wave, r.uid, is_release(r), r.t_acc);
+      writes[r.wid].t_rel_prior = r.rel_prior;
       writes[r.wid].t_vis = r.t_rsp;
       if (memory_atomic) writes[r.wid].t_mem = r.t_rsp;
       for (int i = 0; i < bytes; i++) begin
@@ -924,6 +1008,7 @@ package thb_ref_pkg;
       r.t_rsp = now;
       r.err   = err;
       r.data  = data;
+      latest  = now;
       if (r.kind == R_ZB_WRITE) begin
         writes[r.wid].t_vis = now;
         if (err) writes[r.wid].kind = W_CANCELLED;
@@ -952,7 +1037,154 @@ package thb_ref_pkg;
         foreach (atomic_open[u]) if (atomic_open[u] < done_q[0].t_rsp) waiting = 1'b1;
         if (waiting) return;
         check(done_q.pop_front());
+        if (prune && ((checks_done % COMPACT_EVERY) == 0)) compact();
       end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Pruning
+    // -------------------------------------------------------------------------
+
+    // A message-passing bound whose start is older than every read of its
+    // wavefront still to be checked applies to all of them, so only the one
+    // with the newest release is kept per writing cluster
+    function void compact_bounds();
+      longint oldest_read[int];
+      foreach (open[u]) begin
+        int key;
+        key = open[u].cluster * WAVES + open[u].wave;
+        if ((open[u].wave >= 0) && (!oldest_read.exists(key) || (open[u].t_acc < oldest_read[key])))
+          oldest_read[key] = open[u].t_acc;
+      end
+      foreach (done_q[i]) begin
+        int key;
+        key = done_q[i].cluster * WAVES + done_q[i].wave;
+        if ((done_q[i].wave >= 0) && (!oldest_read.exists(key) ||
+                                      (done_q[i].t_acc < oldest_read[key])))
+          oldest_read[key] = done_q[i].t_acc;
+      end
+      for (int key = 0; key < WAVE_KEYS; key++) begin
+        bound_t keep[$];
+        int newest[CLUSTERS];
+        longint limit;
+        if (mp_bounds[key].size() <= CLUSTERS) continue;
+        limit = oldest_read.exists(key) ? oldest_read[key] : NEVER;
+        foreach (newest[c]) newest[c] = -1;
+        foreach (mp_bounds[key][m]) begin
+          bound_t b;
+          b = mp_bounds[key][m];
+          if (b.from >= limit) keep.push_back(b);
+          else if ((newest[b.cluster] < 0) || (b.t_rel > mp_bounds[key][newest[b.cluster]].t_rel))
+            newest[b.cluster] = m;
+        end
+        foreach (newest[c]) if (newest[c] >= 0) keep.push_front(mp_bounds[key][newest[c]]);
+        mp_bounds[key] = keep;
+      end
+    endfunction
+
+    // Newest acquire of a wavefront that responded before t
+    function longint acquired_before(int key, longint t);
+      longint t_acq;
+      t_acq = -1;
+      foreach (acquires[key][i]) begin
+        if ((acquires[key][i].t_rsp < t) && (acquires[key][i].t_acc > t_acq)) begin
+          t_acq = acquires[key][i].t_acc;
+        end
+      end
+      return t_acq;
+    endfunction
+
+    // Entry j as an anchor: a write that is a lower bound of every read that
+    // class k can still make (k < CLUSTERS: loads of that cluster, k ==
+    // CLUSTERS: back-end reads and atomics), for reads accepted from t_old on
+    function bit anchors(write_t w, int k, int mtype, longint t_old, longint acquired);
+      if ((w.kind == W_INITIAL) || (w.kind == W_CANCELLED)) return 1'b0;
+      if (k == CLUSTERS) return (w.kind != W_HOST) && (w.t_vis < t_old);
+      if (is_store(w) && (w.cluster == k) && (w.t_acc < t_old)) return 1'b1;
+      if (mtype == MTYPE_UNCACHED) return w.t_mem < t_old;
+      return (w.kind != W_HOST) && (w.t_vis < acquired);
+    endfunction
+
+    // A prefix of a byte's history is skipped by every later check once each
+    // of its entries was visible before the acceptance of an anchor of every
+    // class of reader. Such an entry is below the front of any later read, so
+    // it can no longer be returned, and the front it would add as a bound is
+    // covered by the anchor. Entries stay in place, so chains and own reads
+    // that point at them still resolve.
+    function void compact_histories();
+      longint t_old;
+      longint acquired[CLUSTERS];
+      t_old = latest;
+      foreach (open[u]) if (open[u].t_acc < t_old) t_old = open[u].t_acc;
+      foreach (done_q[i]) if (done_q[i].t_acc < t_old) t_old = done_q[i].t_acc;
+      for (int c = 0; c < CLUSTERS; c++) begin
+        acquired[c] = NEVER;
+        for (int w = 0; w < WAVES; w++) begin
+          longint t_acq;
+          t_acq = acquired_before(c * WAVES + w, t_old);
+          if (t_acq < acquired[c]) acquired[c] = t_acq;
+        end
+      end
+
+      foreach (hist[addr]) begin
+        int start;
+        int size;
+        int mtype;
+        int p;
+        longint best[CLUSTERS+1];
+        longint limit[$];
+        start = first_live(addr);
+        size  = hist[addr].size();
+        if (size - start < 8) continue;
+        mtype = chunk_mtype.exists(addr >> 6) ? chunk_mtype[addr>>6] : MTYPE_AGENT;
+        if (mtype < 0) continue;
+
+        // Newest anchor of each class after each entry
+        foreach (best[k]) best[k] = -2;
+        limit = {};
+        for (int j = size - 1; j >= start; j--) begin
+          longint lowest;
+          write_t w;
+          lowest = NEVER;
+          foreach (best[k]) if (best[k] < lowest) lowest = best[k];
+          limit.push_front(lowest);
+          w = writes[hist[addr][j].wid];
+          for (int k = 0; k <= CLUSTERS; k++) begin
+            if (anchors(w, k, mtype, t_old, (k < CLUSTERS) ? acquired[k] : NEVER) &&
+                (w.t_acc > best[k]))
+              best[k] = w.t_acc;
+          end
+        end
+
+        // Longest prefix whose entries and their chains lie below the anchors
+        p = start;
+        while (p < size - 1) begin
+          write_t w;
+          bit chain_ok;
+          int current;
+          w = writes[hist[addr][p].wid];
+          if ((w.kind != W_CANCELLED) && !(w.t_vis < limit[p-start])) break;
+          chain_ok = 1'b1;
+          current  = hist[addr][p].pred;
+          for (int step = 0; (step < CHAIN_DEPTH) && (current >= 0); step++) begin
+            if (current >= p) chain_ok = 1'b0;
+            current = hist[addr][current].pred;
+          end
+          if (!chain_ok) break;
+          if (!pruned_values.exists(addr)) pruned_values[addr] = '0;
+          pruned_values[addr][value_of(addr, p)] = 1'b1;
+          p++;
+        end
+        if (p > start) begin
+          entries_pruned += p - start;
+          live_from[addr] = p;
+        end
+      end
+    endfunction
+
+    function void compact();
+      compact_bounds();
+      compact_histories();
     endfunction
 
     // Every remaining check, at the end of a run or before a reset
@@ -1057,16 +1289,8 @@ package thb_ref_pkg;
     // Release that a read of this write observes, as the acceptance time of
     // the release (every store of the writer accepted before it is covered)
     function longint release_seen(write_t w);
-      longint t_rel;
-      t_rel = -1;
       if (!is_cluster_write(w)) return -1;
-      if (w.releases) t_rel = w.t_acc;
-      foreach (releases[w.cluster][i]) begin
-        if ((releases[w.cluster][i].t_rsp < w.t_acc) && (releases[w.cluster][i].t_acc > t_rel)) begin
-          t_rel = releases[w.cluster][i].t_acc;
-        end
-      end
-      return t_rel;
+      return w.releases ? w.t_acc : w.t_rel_prior;
     endfunction
 
     function void note_read(req_t r, addr_t addr, int entry, bit unique_value);
@@ -1125,8 +1349,8 @@ package thb_ref_pkg;
 
     function bit value_unique(addr_t addr, logic [7:0] value);
       int n;
-      n = 0;
-      for (int i = 0; i < hist[addr].size(); i++) if (value_of(addr, i) == value) n++;
+      n = (pruned_values.exists(addr) && pruned_values[addr][value]) ? 1 : 0;
+      for (int i = first_live(addr); i < hist[addr].size(); i++) if (value_of(addr, i) == value) n++;
       return n == 1;
     endfunction
 
