@@ -26,23 +26,35 @@ The units and features below are not in the shipped build yet.
        managed way pairs and the double-bit actions in the L2 slice
      - Not built yet. The slice answers an atomic with one error beat and
        completes a maintenance command at once with an error.
-   * - The top level ``thb_top`` lints but has not been simulated
-     - The top-level test has not been run against it yet
    * - AXI5 atomics in the memory interface (``AWATOP`` is driven zero)
      - Come with the atomic unit
-   * - AXI5 atomics in the AXI memory model of the testbench
-     - The top-level test's memory-atomic phase will fail until the model
-       serves them
-   * - Top-level test ``tb_top_raw`` (its file list is kept as
-       ``test.f.pending``)
-     - Not yet run against the top level; its build of the whole block has
-       not been timed against the CI budget
    * - Figures at the cluster ports: L1 hit latency, unloaded L2 hit latency,
        aggregate L2 hit bandwidth, compressed against raw fill, codec rate
        with all depth traffic missing
      - Need the top level
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
+
+Failing Tests
+-------------
+
+The runs below are listed in ``dv/known_failures.txt``.
+
+.. list-table:: Failing runs
+   :header-rows: 1
+
+   * - Run
+     - Reason
+   * - ``top_raw.raw``
+     - Every client port is ready 32 cycles after reset, about 480 cycles
+       before ``STATUS.INIT_DONE`` reads 1, which the reset rules of the
+       interface datasheet forbid
+   * - ``top_raw.litmus``
+     - Its atomic counters need the atomic unit
+   * - ``top_raw.atomic``
+     - Needs the atomic unit and AXI5 atomics in the memory interface
+   * - ``top_raw.maint``
+     - Its final image needs the flush-all command of the maintenance engine
 
 Weaknesses and Unmeasured Figures
 ---------------------------------

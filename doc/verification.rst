@@ -137,6 +137,37 @@ response fails the check unless the test marked the line with
 byte that a test touched must hold in memory the value of a write that no
 other write is known to follow.
 
+Pruning
+-------
+
+A load check costs time in proportion to the history of each of its bytes,
+so the model prunes what no later check can use. Every 1,024 checks it
+removes the following:
+
+* Message-passing bounds of a wavefront whose start is older than every read
+  of that wavefront still to be checked. Only the newest release of each
+  writing cluster among them is kept, because it covers the others.
+* The oldest entries of a byte's history once each of them was visible before
+  the acceptance of an anchor of every class of reader. The classes are the
+  loads of each of the eight clusters and, as one class, back-end reads and
+  atomics. An anchor is a write that is a lower bound of every read of its
+  class accepted from the oldest request still open: a store of that cluster,
+  a write bounded in memory for an uncached byte, a write visible before the
+  oldest latest acquire of all 64 wavefronts of the cluster, or for the last
+  class any write visible at the point of coherence.
+
+A pruned entry is below the lower bound of every later read, so it can no
+longer be returned, and the bound it would add is covered by the anchor. The
+entries stay in memory and are only skipped, so the chains of atomics and the
+own reads that point at them still resolve, and an entry is pruned only with
+the writes its atomic chain reads. The values of pruned entries are kept, so
+a value is still taken as unique only when no pruned entry held it. Pruning
+needs the memory type of each chunk, and a pruned chunk that is later
+accessed with another memory type fails the run. The release that a write
+observes is recorded with the write when it is accepted, and a release walks
+only the writes it can still bound, so neither walks the cluster's whole
+past. The plusarg ``+no_prune`` turns pruning off for comparison.
+
 Bus-Functional Models
 =====================
 
@@ -164,11 +195,25 @@ per instance. The models are listed below.
    ``thb_apb_bfm``        APB4 host with strobes and a random ``PPROT``. Fails
                           when ``PREADY`` is low in an access phase.
    ``thb_axi_mem``        Memory model of the memory interface, one per port,
-                          with back-pressure, latency, stalls and holds.
+                          with back-pressure, latency, stalls and holds. It
+                          performs every AXI5 atomic form (store, load, swap
+                          and compare, little-endian, 32 and 64 bits) when its
+                          write beat arrives, returns the old value on R for
+                          the load, swap and compare forms, and stores poison
+                          per 64-bit granule. It fails on another transaction
+                          with the ID of an open atomic.
    =====================  =====================================================
 
 Requests queued while reset is asserted are driven before it ends, so the
 first cycle after reset always carries an access.
+
+The checkers ``thb_core_port_chk`` and ``thb_zb_port_chk`` are bound to the
+cluster and back-end models. They check that a request or write beat is held
+unchanged until it is accepted, that no tag is reused before its response,
+that a back-end address is aligned to its size, and that response ready is
+never low for more than 64 cycles while a response waits. The test also
+counts the cycles in which response ready was high while a request was held
+off (``port.rsp_ready_stalled``).
 
 Tests
 =====
@@ -189,13 +234,42 @@ agent scope, reserved opcodes and managed blocks, back-end reads before and
 after a write acknowledgement, the final image, every atomic opcode at both
 sizes, the store-buffering rule and the slice hash.
 
-Top-Level Raw-Path Test
------------------------
+Top-Level Test
+--------------
 
-``tb_top_raw`` (``dv/top/tb_top_raw/``) drives ``thb_top`` with eight cluster
+``tb_top_raw`` (``dv/top/top_raw/``) drives ``thb_top`` with eight cluster
 models, eight back-end models, the APB host and four memory models. Every
 response goes through the reference model, and a mismatch prints the case and
-the byte's history and ends the run. Its phases are listed below.
+the byte's history and ends the run. Checks that leave the model sound, such
+as register values and the ready rule at reset, print ``CHECK FAILED`` and
+fail the run at its end, so the later phases still run.
+
+The test is built once and run in groups of phases chosen with
+``+group=NAME`` (several may be given, separated by commas). Every group
+starts with the reset phase. The file ``runs`` beside the test names one run
+per group, and the test runner reports each as ``top_raw.LABEL``. The groups
+are listed below.
+
+.. table:: Phase groups of the top-level test
+
+   ===========  ================================================  ==============
+   Run          Phases                                            Needs
+   ===========  ================================================  ==============
+   ``raw``      Registers, directed operations, depth traffic,    Raw path
+                review cases, random traffic with back-pressure,
+                reset in traffic, random traffic, read-back
+                image
+   ``targets``  Targets                                           Raw path
+   ``litmus``   Litmus                                            Atomic unit
+   ``atomic``   Memory model atomics, directed atomics, release   Atomic unit,
+                after an atomic, memory atomics, random traffic   AXI5 atomics
+                with atomics, read-back image                     in the memory
+                                                                  interface
+   ``maint``    Random traffic, final image                       Maintenance
+                                                                  engine
+   ===========  ================================================  ==============
+
+The phases are listed below.
 
 .. table:: Phases of the top-level test
 
@@ -205,31 +279,52 @@ the byte's history and ends the run. Its phases are listed below.
    Reset                   Reset with random initial state, a cluster load and
                            a back-end read offered in the first cycle after
                            reset, an APB read of ``ID`` in that cycle.
-                           ``STATUS.INIT_DONE`` within 1,024 cycles, no client
-                           port ready before it or during reset.
+                           ``STATUS.INIT_DONE`` within 1,024 cycles. No client
+                           port is ready during reset, nor before the last
+                           read of ``STATUS`` that returned ``INIT_DONE`` clear
+                           (less one cycle, because ``PRDATA`` may be taken in
+                           the setup phase).
    Registers               Every register's reset value, ``PSLVERR`` on
                            unmapped addresses, read-only registers, reserved
                            bits and byte strobes.
    Directed operations     At every memory type: fences at each scope and
                            semantics, loads, masked and empty-mask stores,
-                           store-release and load-acquire at each scope, every
-                           atomic opcode (reserved ones must fail) at both
-                           sizes.
+                           store-release and load-acquire at each scope.
+   Depth traffic           Back-end sector, chunk, line and block reads and
+                           writes with random strobes on blocks outside every
+                           surface, cluster loads after an acquire, cluster
+                           stores and a store-release followed by back-end
+                           reads of every size, and back-end writes racing
+                           cluster loads of the same block.
    Review cases            The top-level form of review findings 1 and 2 and
                            of every counterexample file, listed in the next
                            table.
-   Litmus                  Message passing, fenced store buffering and atomic
-                           counters at each scope and memory type, with random
-                           idle cycles.
+   Litmus                  Message passing and fenced store buffering at each
+                           scope and memory type with random idle cycles, then
+                           atomic counters at each scope on agent-coherent
+                           and system-coherent pages.
    Random                  Eight clusters and eight back ends over a small pool
                            of lines of every memory type, host writes to
                            system-coherent and uncached bytes, back-pressure on
                            every client and memory channel, random memory
-                           latency.
+                           latency. Atomics only in the ``atomic`` group.
    Reset in traffic        Three resets at random points of random traffic,
                            each followed by an access in the first cycle and
                            the register reset values.
-   Targets                 The three figures of the next section.
+   Read-back image         Two system releases and acquires on every cluster,
+                           then a load of every touched chunk, each byte of
+                           which must hold a write that no other write is
+                           known to follow. System-coherent and uncached bytes
+                           are also compared in memory.
+   Targets                 The three figures of Section 5.
+   Memory model atomics    Every AXI5 atomic form at both sizes on a spare
+                           memory model driven by the testbench, against the
+                           reference model's atomic arithmetic, with the old
+                           value, ``RPOISON`` and the stored poison, then
+                           poisoned plain writes read back.
+   Directed atomics        Every atomic opcode at both sizes, agent and
+                           workgroup scope, on agent-coherent and
+                           system-coherent pages. Reserved opcodes must fail.
    Memory atomics          Every opcode as an AXI5 atomic on system-coherent
                            and uncached pages, and an exact counter.
    Final image             System release on every cluster, flush all, the
@@ -287,7 +382,11 @@ which the case file expects and Section 5 does not state.
 Cover Points
 ------------
 
-The test counts the cover points below and fails if any of them is not hit.
+Each group counts the cover points below that belong to it and fails if any
+of them is not hit. The ``raw`` group covers loads, stores and fences with
+the rules that need no atomic, ``litmus`` covers message passing, the acquire
+rules and the atomic chain, and ``atomic`` covers every atomic bin with the
+atomic rules and the two error points.
 
 .. table:: Cover points
 
@@ -319,22 +418,32 @@ fast clear are not covered by this test.
 Targets
 =======
 
-The test measures the figures below on an otherwise idle block and fails when
-one is missed.
+The ``targets`` run measures the figures below on an otherwise idle block.
+Each is printed on one line beginning with ``FIGURE``, with its target, and
+the run fails when any is missed. Latencies count the cycles from the first
+cycle a request is offered at the cluster port to the cycle its response
+(one beat) is taken, with response ready held high.
 
 .. table:: Measured targets
 
-   ========================  =================================  ===========
-   Figure                    Measurement                        Target
-   ========================  =================================  ===========
-   L1 hit latency            second load of a line by one       8 cycles
-                             cluster, acceptance to response
-   L2 hit latency            load by a cluster that never held  36 cycles
-                             the line, acceptance to response
-   L2 hit bandwidth          load bytes returned per cycle,     230.4 bytes
-                             every cluster reading 128 KB of    a cycle
-                             its own, second pass
-   ========================  =================================  ===========
+   ==========================  ==================================  ===========
+   Figure                      Measurement                         Target
+   ==========================  ==================================  ===========
+   ``l1_hit_cycles``           second load of a line by one        at most 8
+                               cluster                             cycles
+   ``l2_hit_cycles``           load of a line by a cluster that    at most 36
+                               never held it, after another        cycles
+                               cluster read it; worst of one line
+                               in each slice
+   ``l2_hit_bytes_per_cycle``  load bytes returned per cycle with  at least
+                               all eight clusters streaming 128    230.4
+                               KB each (1 MB over every slice)
+                               that another cluster warmed into
+                               the L2, so every load misses its
+                               L1; from the first request to the
+                               last response, at least 2,000
+                               cycles
+   ==========================  ==================================  ===========
 
 State
 =====
@@ -349,21 +458,10 @@ described in the depth codec verification plan.
    Test                State
    ==================  =========================================================
    ``tb_ref_model``    Runs today and passes on seed 1 (101 cases).
-   ``tb_top_raw``      Not yet run against ``thb_top``. Its file list is
-                       kept as ``test.f.pending`` until it has been run and
-                       timed against the CI budget. It builds against a port
-                       stub, and against the stub it stops at the first
-                       check, as it must.
+   ``tb_top_raw``      Runs against ``thb_top`` in five runs, each listed
+                       in the known failures until it passes. The results of
+                       each run are given in the known issues.
    ==================  =========================================================
-
-No result of ``tb_top_raw`` against RTL exists yet. The memory atomics phase
-needs AXI5 atomics in the memory model, which does not model them yet, so it
-will fail until the memory model does.
-
-The model keeps every write of a touched byte until the next reset. A load
-check costs time in proportion to the history of each of its 64 bytes, so
-bytes written many times (the litmus counters above all) make the run slow.
-The run time of the whole test has not been measured yet.
 
 Planned Cases for Units Not Yet Built
 =====================================

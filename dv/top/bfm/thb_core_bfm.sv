@@ -57,7 +57,6 @@ module thb_core_bfm #(
   bit        wave_blocked        [WAVES];
   bit        tag_busy            [ TAGS];
   core_req_t tag_req             [ TAGS];
-  longint    tag_issue           [ TAGS];
   int        free_tags;
 
   chunk_t    result_data         [int];
@@ -224,7 +223,6 @@ module thb_core_bfm #(
         if (has_response(driven.op, driven.sem)) begin
           tag_busy[tag]  = 1'b1;
           tag_req[tag]   = driven;
-          tag_issue[tag] = cycle;
           if (blocks_wave(driven.op, driven.sem)) wave_blocked[driven.wave] = 1'b1;
         end else begin
           free_tags++;
@@ -254,7 +252,7 @@ module thb_core_bfm #(
           if (blocks_wave(r.op, r.sem)) wave_blocked[r.wave] = 1'b0;
           result_data[r.uid] = s_core_rsp_data;
           result_err[r.uid] = s_core_rsp_err;
-          result_latency[r.uid] = cycle - tag_issue[tag];
+          result_latency[r.uid] = cycle - first_valid[r.uid] - 1;
           result_done[r.uid] = 1'b1;
           model.core_response(r.uid, s_core_rsp_err, s_core_rsp_data, stamp());
         end

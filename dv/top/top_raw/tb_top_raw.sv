@@ -30,7 +30,10 @@ module tb_top_raw;
   localparam addr_t CASE_BASE = 40'h00_4000_0000;
   localparam addr_t LITMUS_BASE = 40'h00_5000_0000;
   localparam addr_t STREAM_BASE = 40'h00_6000_0000;
+  localparam addr_t DEPTH_BASE = 40'h00_7000_0000;
   localparam int POOL_LINES = 96;
+
+  typedef string string_queue_t[$];
 
   // Registers
   localparam logic [15:0] REG_ID = 16'h0000;
@@ -356,6 +359,78 @@ module tb_top_raw;
     );
   end
 
+  bind thb_core_bfm thb_core_port_chk #(.CLUSTER(CLUSTER)) u_port_chk (.*);
+  bind thb_zb_bfm thb_zb_port_chk #(.CLUSTER(CLUSTER)) u_port_chk (.*);
+
+  // Spare memory, driven by the testbench to check the atomics of the model
+  logic [  7:0] spare_awid;
+  logic [ 39:0] spare_awaddr;
+  logic [  2:0] spare_awsize;
+  logic [  5:0] spare_awatop;
+  logic         spare_awvalid;
+  logic         spare_awready;
+  logic [511:0] spare_wdata;
+  logic [ 63:0] spare_wstrb;
+  logic [  7:0] spare_wpoison;
+  logic         spare_wvalid;
+  logic         spare_wready;
+  logic [  7:0] spare_bid;
+  logic [  1:0] spare_bresp;
+  logic         spare_bvalid;
+  logic [  7:0] spare_arid;
+  logic [ 39:0] spare_araddr;
+  logic         spare_arvalid;
+  logic         spare_arready;
+  logic [  7:0] spare_rid;
+  logic [511:0] spare_rdata;
+  logic [  1:0] spare_rresp;
+  logic         spare_rlast;
+  logic [  7:0] spare_rpoison;
+  logic         spare_rvalid;
+
+  initial begin
+    spare_awvalid = 1'b0;
+    spare_wvalid  = 1'b0;
+    spare_arvalid = 1'b0;
+  end
+
+  thb_axi_mem u_spare_mem (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axi_awid   (spare_awid),
+      .s_axi_awaddr (spare_awaddr),
+      .s_axi_awlen  (8'd0),
+      .s_axi_awsize (spare_awsize),
+      .s_axi_awburst(2'b01),
+      .s_axi_awatop (spare_awatop),
+      .s_axi_awvalid(spare_awvalid),
+      .s_axi_awready(spare_awready),
+      .s_axi_wdata  (spare_wdata),
+      .s_axi_wstrb  (spare_wstrb),
+      .s_axi_wlast  (1'b1),
+      .s_axi_wpoison(spare_wpoison),
+      .s_axi_wvalid (spare_wvalid),
+      .s_axi_wready (spare_wready),
+      .s_axi_bid    (spare_bid),
+      .s_axi_bresp  (spare_bresp),
+      .s_axi_bvalid (spare_bvalid),
+      .s_axi_bready (1'b1),
+      .s_axi_arid   (spare_arid),
+      .s_axi_araddr (spare_araddr),
+      .s_axi_arlen  (8'd0),
+      .s_axi_arsize (3'd6),
+      .s_axi_arburst(2'b01),
+      .s_axi_arvalid(spare_arvalid),
+      .s_axi_arready(spare_arready),
+      .s_axi_rid    (spare_rid),
+      .s_axi_rdata  (spare_rdata),
+      .s_axi_rresp  (spare_rresp),
+      .s_axi_rlast  (spare_rlast),
+      .s_axi_rpoison(spare_rpoison),
+      .s_axi_rvalid (spare_rvalid),
+      .s_axi_rready (1'b1)
+  );
+
   thb_apb_bfm u_apb (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -450,8 +525,13 @@ module tb_top_raw;
   bit     init_seen;
   longint last_not_ready_status;
   longint first_ready;
+  string  first_ready_port;
+  longint status_zero_edge;
+  string  check_errors[$];
   longint first_handshake;
   longint handshakes;
+
+  int     chunk_mtype  [addr_t];
 
   // First touch of a chunk reads memory for the model
   always @(posedge clk) begin
@@ -459,11 +539,9 @@ module tb_top_raw;
       for (int c = 0; c < CLUSTERS; c++) begin
         addr_t a;
         a = s_core_addr[40*c+:40];
-        if (s_core_valid[c] && s_core_ready[c] && (s_core_op[2*c+:2] != 2'(OP_FENCE)) &&
-            model.needs_chunk(
-                a
-            )) begin
-          model.touch_chunk(a, mem_chunk(a));
+        if (s_core_valid[c] && s_core_ready[c] && (s_core_op[2*c+:2] != 2'(OP_FENCE))) begin
+          if (model.needs_chunk(a)) model.touch_chunk(a, mem_chunk(a));
+          chunk_mtype[a>>6] = int'(s_core_mtype[2*c+:2]);
         end
         if (s_zb_valid[c] && s_zb_ready[c]) begin
           a = s_zb_addr[40*c+:40];
@@ -493,6 +571,12 @@ module tb_top_raw;
       if (!init_seen && (first_ready < 0) &&
           ((s_core_ready != '0) || (s_zb_ready != '0) || (s_zb_wready != '0))) begin
         first_ready = cycle;
+        first_ready_port = $sformatf("s_core_ready %02h s_zb_ready %02h s_zb_wready %02h",
+                                     s_core_ready, s_zb_ready, s_zb_wready);
+      end
+      if (s_apb_psel && s_apb_penable && s_apb_pready && !s_apb_pwrite &&
+          (s_apb_paddr == REG_STATUS) && !s_apb_prdata[0]) begin
+        status_zero_edge = cycle;
       end
       for (int p = 0; p < PORTS; p++) begin
         if (m_axi_bready[p] !== 1'b1) $fatal(1, "port %0d: BREADY low outside reset", p);
@@ -527,6 +611,13 @@ module tb_top_raw;
       $fatal(1, "%s attributes lock %0d cache %0h prot %0d qos %0d", channel, lock, cache, prot,
              qos);
     end
+  endfunction
+
+  // A failed check that leaves the model sound is reported at once and fails
+  // the run at its end, so later phases still run
+  function automatic void check_fail(string text);
+    $display("CHECK FAILED [%0d] phase %s: %s", cycle, phase, text);
+    check_errors.push_back(text);
   endfunction
 
   // Every model mismatch and protocol fault ends the run with its case
@@ -598,6 +689,49 @@ module tb_top_raw;
     endcase
   endfunction
 
+  function automatic int port_violations(int c);
+    int count;
+    case (c)
+      0: count = g_cluster[0].u_core.u_port_chk.violations + g_cluster[0].u_zb.u_port_chk.violations;
+      1: count = g_cluster[1].u_core.u_port_chk.violations + g_cluster[1].u_zb.u_port_chk.violations;
+      2: count = g_cluster[2].u_core.u_port_chk.violations + g_cluster[2].u_zb.u_port_chk.violations;
+      3: count = g_cluster[3].u_core.u_port_chk.violations + g_cluster[3].u_zb.u_port_chk.violations;
+      4: count = g_cluster[4].u_core.u_port_chk.violations + g_cluster[4].u_zb.u_port_chk.violations;
+      5: count = g_cluster[5].u_core.u_port_chk.violations + g_cluster[5].u_zb.u_port_chk.violations;
+      6: count = g_cluster[6].u_core.u_port_chk.violations + g_cluster[6].u_zb.u_port_chk.violations;
+      default:
+      count = g_cluster[7].u_core.u_port_chk.violations + g_cluster[7].u_zb.u_port_chk.violations;
+    endcase
+    return count;
+  endfunction
+
+  function automatic longint stalled_ready(int c);
+    case (c)
+      0: return g_cluster[0].u_core.u_port_chk.stalled_ready;
+      1: return g_cluster[1].u_core.u_port_chk.stalled_ready;
+      2: return g_cluster[2].u_core.u_port_chk.stalled_ready;
+      3: return g_cluster[3].u_core.u_port_chk.stalled_ready;
+      4: return g_cluster[4].u_core.u_port_chk.stalled_ready;
+      5: return g_cluster[5].u_core.u_port_chk.stalled_ready;
+      6: return g_cluster[6].u_core.u_port_chk.stalled_ready;
+      default: return g_cluster[7].u_core.u_port_chk.stalled_ready;
+    endcase
+  endfunction
+
+  // The drivers keep the port rules the block relies on
+  function automatic void check_port_rules();
+    int violations;
+    longint stalled;
+    violations = 0;
+    stalled = 0;
+    for (int c = 0; c < CLUSTERS; c++) begin
+      violations += port_violations(c);
+      stalled += stalled_ready(c);
+    end
+    $display("COVER %-24s %0d", "port.rsp_ready_stalled", stalled);
+    if (violations != 0) $fatal(1, "%0d port rule violations by the drivers", violations);
+  endfunction
+
   `include "tb_top_raw_access.svh"
 
   // ===========================================================================
@@ -606,25 +740,76 @@ module tb_top_raw;
 
   `include "tb_top_raw_phases.svh"
 
+  // ===========================================================================
+  // Phase groups
+  // ===========================================================================
+
+  // Every group starts from a reset with an access in its first cycle
+  task automatic run_group(string group);
+    case (group)
+      "raw": begin
+        check_registers();
+        directed_operations();
+        depth_operations();
+        review_cases();
+        random_traffic(4000, 1'b1, 1'b0);
+        reset_in_traffic();
+        random_traffic(3000, 1'b0, 1'b0);
+        readback_image();
+        report_cover(raw_cover());
+      end
+      "targets": measure_targets();
+      "litmus": begin
+        litmus();
+        report_cover(litmus_cover());
+      end
+      "atomic": begin
+        memory_model_atomics();
+        directed_atomics();
+        case_release_atomic_sweep();
+        memory_atomics();
+        random_traffic(1500, 1'b1, 1'b1);
+        readback_image();
+        report_cover(atomic_cover());
+      end
+      "maint": begin
+        random_traffic(1500, 1'b1, 1'b0);
+        final_image();
+      end
+      default: $fatal(1, "unknown phase group %s", group);
+    endcase
+  endtask
+
   initial begin
+    string groups;
+    string group;
     model = new();
     first_handshake = -1;
     last_not_ready_status = -1;
+    if ($test$plusargs("no_prune")) model.prune = 1'b0;
+    if (!$value$plusargs("group=%s", groups)) begin
+      $fatal(1, "no phase group given: +group=raw, targets, litmus, atomic or maint");
+    end
 
     reset_block(20, 1'b1);
-    check_registers();
-    directed_operations();
-    review_cases();
-    litmus();
-    random_traffic(4000, 1'b1);
-    reset_in_traffic();
-    random_traffic(3000, 1'b0);
-    measure_targets();
-    final_image();
-    report_cover();
+    group = "";
+    for (int i = 0; i <= groups.len(); i++) begin
+      if ((i == groups.len()) || (groups[i] == ",")) begin
+        $display("[%0d] group %s", cycle, group);
+        run_group(group);
+        group = "";
+      end else begin
+        group = {group, groups[i]};
+      end
+    end
+    check_port_rules();
+    if (check_errors.size() != 0) begin
+      foreach (check_errors[i]) $display("CHECK FAILED %s", check_errors[i]);
+      $fatal(1, "%0d checks failed", check_errors.size());
+    end
 
-    $display("checks %0d, bytes checked %0d, accepted requests %0d", model.checks_done,
-             model.bytes_checked, handshakes);
+    $display("checks %0d, bytes checked %0d, history entries pruned %0d, accepted requests %0d",
+             model.checks_done, model.bytes_checked, model.entries_pruned, handshakes);
     $display("TEST PASSED");
     $finish;
   end

@@ -99,6 +99,12 @@ function automatic logic [63:0] core_word(int c, int uid, addr_t addr, int bytes
   return value;
 endfunction
 
+function automatic chunk_t core_chunk(int c, int uid);
+  chunk_t data;
+  `THB_CORE_GET(c, data, result_data[uid])
+  return data;
+endfunction
+
 function automatic bit core_err(int c, int uid);
   bit err;
   `THB_CORE_GET(c, err, result_err[uid])

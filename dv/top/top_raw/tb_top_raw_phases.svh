@@ -20,21 +20,22 @@ endfunction
 task automatic apb_read(logic [15:0] addr, output logic [31:0] data, input bit expect_err = 0);
   bit slverr;
   u_apb.read(addr, data, slverr);
-  if (slverr != expect_err) $fatal(1, "APB read of %04h: PSLVERR %0d", addr, slverr);
+  if (slverr != expect_err) check_fail($sformatf("APB read of %04h: PSLVERR %0d", addr, slverr));
 endtask
 
 task automatic apb_write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF,
                          input bit expect_err = 0);
   bit slverr;
   u_apb.write(addr, data, strb, slverr);
-  if (slverr != expect_err) $fatal(1, "APB write of %04h: PSLVERR %0d", addr, slverr);
+  if (slverr != expect_err) check_fail($sformatf("APB write of %04h: PSLVERR %0d", addr, slverr));
 endtask
 
 task automatic expect_register(logic [15:0] addr, logic [31:0] mask, logic [31:0] value);
   logic [31:0] data;
   apb_read(addr, data);
   if ((data & mask) != (value & mask)) begin
-    $fatal(1, "register %04h reads %08h, expected %08h under mask %08h", addr, data, value, mask);
+    check_fail($sformatf("register %04h reads %08h, expected %08h under mask %08h", addr, data, value,
+                         mask));
   end
 endtask
 
@@ -50,6 +51,7 @@ task automatic reset_block(int low_cycles, bit first_access);
   rst_n <= 1'b0;
   init_seen   = 1'b0;
   first_ready = -1;
+  status_zero_edge = -1;
   repeat (low_cycles) @(posedge clk);
   model.reset(stamp());
 
@@ -65,26 +67,26 @@ task automatic reset_block(int low_cycles, bit first_access);
   released = cycle;
   u_apb.finish(apb_id, data, slverr);
   if (slverr || (data != 32'h5448_4232)) begin
-    $fatal(1, "ID reads %08h, PSLVERR %0d, in the first cycle after reset", data, slverr);
+    check_fail($sformatf("ID reads %08h, PSLVERR %0d, in the first cycle after reset", data, slverr));
   end
   data = '0;
   while (!data[0]) begin
     apb_read(REG_STATUS, data);
 
-    // PRDATA may be sampled as early as the setup phase
-    if (!data[0]) begin
-      last_not_ready_status = cycle;
-      if ((first_ready >= 0) && (first_ready < cycle - 2)) begin
-        $fatal(1, "a client port was ready at %0d, before STATUS.INIT_DONE read %08h at %0d",
-               first_ready, data, cycle);
-      end
-    end
+    if (!data[0]) last_not_ready_status = cycle;
     if (cycle - released > INIT_LIMIT + 8) begin
       $fatal(1, "STATUS.INIT_DONE not set %0d cycles after reset", cycle - released);
     end
   end
   init_seen = 1'b1;
   $display("[%0d] INIT_DONE read %0d cycles after reset", cycle, cycle - released);
+
+  // PRDATA may be taken in the setup phase, one cycle before the access edge
+  if ((first_ready >= 0) && (first_ready < status_zero_edge - 1)) begin
+    check_fail($sformatf(
+               "a client port was ready at cycle %0d (%s), STATUS.INIT_DONE still read 0 at %0d",
+               first_ready, first_ready_port, status_zero_edge));
+  end
   if (first_access) begin
     core_wait(0, core_uid);
     zb_wait(1, zb_uid);
@@ -249,38 +251,210 @@ task automatic directed_operations();
       end
     end
 
-    // Atomics performed in the L2; memory atomics have their own phase
+    wait_all_idle();
+  end
+endtask
+
+// Atomics performed in the L2, every opcode at both sizes
+task automatic directed_atomics();
+  int uid;
+  phase = "directed atomics";
+  for (int mtype = 0; mtype < 2; mtype++) begin
+    int c;
+    addr_t base;
+    c = mtype;
+    base = region_of(mtype) + 40'h4_0100;
     for (int op = 0; op < 16; op++) begin
       for (int size = 0; size < 2; size++) begin
         for (int scope = 0; scope < 2; scope++) begin
           addr_t a;
-          if (mtype == MTYPE_UNCACHED) continue;
-          a = base + 40'h100 + addr_t'(8 * (op % 8));
-          uid = core_atomic(
-              c,
-              3,
-              a,
-              op,
-              size,
-              {
-                $urandom, $urandom
-              },
-              {
-                $urandom, $urandom
-              },
-              mtype,
-              scope,
-              $urandom_range(
-                  3)
-          );
+          a = base + addr_t'(8 * (op % 8));
+          uid = core_atomic(c, 3, a, op, size, {$urandom, $urandom}, {$urandom, $urandom}, mtype,
+                            scope, $urandom_range(3));
           core_wait(c, uid);
-          if ((op > 9) != core_err(c, uid))
+          if ((op > 9) != core_err(c, uid)) begin
             $fatal(1, "atomic op %0d error %0d", op, core_err(c, uid));
+          end
         end
       end
     end
     wait_all_idle();
   end
+endtask
+
+// =============================================================================
+// Memory model atomics and poison
+// =============================================================================
+
+// One beat on the spare memory; the read beat, if any, is returned
+task automatic spare_write(logic [7:0] id, addr_t addr, int size, logic [5:0] atop, chunk_t data,
+                           mask_t strb, logic [7:0] poison, bit expect_read,
+                           output chunk_t rdata, output logic [7:0] rpoison);
+  bit b_seen;
+  bit r_seen;
+  int waited;
+  @(negedge clk);
+  spare_awid    = id;
+  spare_awaddr  = addr;
+  spare_awsize  = 3'(size);
+  spare_awatop  = atop;
+  spare_awvalid = 1'b1;
+  spare_wdata   = data;
+  spare_wstrb   = strb;
+  spare_wpoison = poison;
+  spare_wvalid  = 1'b1;
+  b_seen = 1'b0;
+  r_seen = 1'b0;
+  waited = 0;
+  while (spare_awvalid || spare_wvalid || !b_seen || (expect_read && !r_seen) || (waited < 400)) begin
+    @(posedge clk);
+    if (spare_awvalid && spare_awready) spare_awvalid <= 1'b0;
+    if (spare_wvalid && spare_wready) spare_wvalid <= 1'b0;
+    if (spare_bvalid) begin
+      if ((spare_bid != id) || (spare_bresp != 2'b00) || b_seen) begin
+        $fatal(1, "spare memory: B id %0h resp %0d for atomic %06b", spare_bid, spare_bresp, atop);
+      end
+      b_seen = 1'b1;
+    end
+    if (spare_rvalid) begin
+      if (!expect_read || r_seen || (spare_rid != id) || !spare_rlast || (spare_rresp != 2'b00)) begin
+        $fatal(1, "spare memory: unexpected R id %0h last %0d for atomic %06b", spare_rid,
+               spare_rlast, atop);
+      end
+      rdata   = spare_rdata;
+      rpoison = spare_rpoison;
+      r_seen  = 1'b1;
+    end
+    waited++;
+    if (waited > 2000) $fatal(1, "spare memory: atomic %06b at %010h never completed", atop, addr);
+  end
+endtask
+
+// AXI5 form of a cluster opcode, and the operand the block would send with it
+function automatic logic [5:0] atop_of(int op, bit store_form, ref logic [63:0] operand);
+  logic [5:0] atop;
+  atop = store_form ? 6'b010000 : 6'b100000;
+  case (op)
+    AMO_ADD:  atop[2:0] = 3'd0;
+    AMO_AND: begin
+      atop[2:0] = 3'd1;
+      operand = ~operand;
+    end
+    AMO_XOR:  atop[2:0] = 3'd2;
+    AMO_OR:   atop[2:0] = 3'd3;
+    AMO_SMAX: atop[2:0] = 3'd4;
+    AMO_SMIN: atop[2:0] = 3'd5;
+    AMO_UMAX: atop[2:0] = 3'd6;
+    AMO_UMIN: atop[2:0] = 3'd7;
+    AMO_SWAP: atop = 6'b110000;
+    default:  atop = 6'b110001;
+  endcase
+  return atop;
+endfunction
+
+// Every AXI5 atomic form at both sizes on the spare memory, against the
+// reference model's own atomic arithmetic, then poison through plain writes
+task automatic memory_model_atomics();
+  int checked;
+  phase = "memory model atomics";
+  checked = 0;
+  for (int op = 0; op < 10; op++) begin
+    for (int size = 0; size < 2; size++) begin
+      for (int form = 0; form < 2; form++) begin
+        addr_t a;
+        int bytes;
+        int lane;
+        logic [63:0] operand;
+        logic [63:0] compare;
+        logic [63:0] old;
+        logic [63:0] expected;
+        logic [63:0] got;
+        logic [5:0] atop;
+        chunk_t data;
+        mask_t strb;
+        chunk_t rdata;
+        logic [7:0] rpoison;
+        logic [7:0] wpoison;
+        bit old_poison;
+        bit store_form;
+        int out_bytes;
+        store_form = (form == 1);
+        if (store_form && (op >= AMO_SWAP)) continue;
+        bytes = size ? 8 : 4;
+        a = 40'h00_0800_0000 + addr_t'(256 * checked) + addr_t'(bytes * $urandom_range(64 / bytes - 1));
+        lane = int'(a[5:0]);
+        operand = {$urandom, $urandom};
+        compare = {$urandom, $urandom};
+        old = '0;
+        for (int i = 0; i < bytes; i++) old[8*i+:8] = u_spare_mem.backdoor_read(a + addr_t'(i));
+        if ((op == AMO_CAS) && $urandom_range(1)) compare = old;
+        if (size == 0) begin
+          operand[63:32] = '0;
+          compare[63:32] = '0;
+        end
+        expected = amo_apply(op, size, old, operand, compare);
+        old_poison = 1'(($urandom_range(3) == 0));
+        u_spare_mem.backdoor_set_poison(a, old_poison);
+        atop = atop_of(op, store_form, operand);
+        data = random_chunk();
+        strb = '0;
+        out_bytes = (op == AMO_CAS) ? 2 * bytes : bytes;
+        for (int i = 0; i < out_bytes; i++) strb[lane-(lane%out_bytes)+i] = 1'b1;
+        for (int i = 0; i < bytes; i++) begin
+          if (op == AMO_CAS) begin
+            data[8*(lane+i)+:8] = compare[8*i+:8];
+            data[8*((lane^bytes)+i)+:8] = operand[8*i+:8];
+          end else begin
+            data[8*(lane+i)+:8] = operand[8*i+:8];
+          end
+        end
+        wpoison = 8'($urandom);
+        spare_write(8'(checked), a, $clog2(out_bytes), atop, data, strb, wpoison, !store_form, rdata,
+                    rpoison);
+        got = '0;
+        for (int i = 0; i < bytes; i++) got[8*i+:8] = u_spare_mem.backdoor_read(a + addr_t'(i));
+        if (got != expected) begin
+          $fatal(1, "memory atomic %06b size %0d at %010h: %h then %h, expected %h", atop, bytes, a,
+                 old, got, expected);
+        end
+        if (!store_form) begin
+          for (int i = 0; i < bytes; i++) begin
+            if (rdata[8*(lane+i)+:8] != old[8*i+:8]) begin
+              $fatal(1, "memory atomic %06b at %010h returned %h, old value %h", atop, a,
+                     rdata[8*lane+:64], old);
+            end
+          end
+          if (rpoison[lane/8] != old_poison) $fatal(1, "memory atomic %06b: RPOISON wrong", atop);
+        end
+        if (u_spare_mem.backdoor_get_poison(a) != (old_poison | wpoison[lane/8])) begin
+          $fatal(1, "memory atomic %06b: stored poison wrong", atop);
+        end
+        checked++;
+      end
+    end
+  end
+
+  // Poison of a plain write comes back per 64-bit granule
+  for (int k = 0; k < 4; k++) begin
+    addr_t a;
+    chunk_t rdata;
+    logic [7:0] rpoison;
+    logic [7:0] wpoison;
+    a = 40'h00_0810_0000 + addr_t'(64 * k);
+    wpoison = 8'($urandom);
+    spare_write(8'h80, a, 6, 6'd0, random_chunk(), '1, wpoison, 1'b0, rdata, rpoison);
+    @(negedge clk);
+    spare_arid    = 8'h81;
+    spare_araddr  = a;
+    spare_arvalid = 1'b1;
+    do @(posedge clk); while (!spare_arready);
+    spare_arvalid <= 1'b0;
+    do @(posedge clk); while (!spare_rvalid);
+    if (spare_rpoison != wpoison) begin
+      $fatal(1, "spare memory: RPOISON %02h after WPOISON %02h", spare_rpoison, wpoison);
+    end
+  end
+  $display("[%0d] memory model: %0d atomics and 4 poisoned writes checked", cycle, checked);
 endtask
 
 // Atomics sent to memory as AXI5 atomics: every opcode and a counter
@@ -384,6 +558,7 @@ task automatic case_release_atomic(int delay);
     load_wait(1, 0, f, MTYPE_AGENT, value, SCOPE_AGENT, 1);
     tries++;
   end
+  if (value != 32'h1) check_fail("release atomic: the flag never read 1 after its release");
   load_wait(1, 0, x, MTYPE_AGENT, value);
   wait_all_idle();
 endtask
@@ -402,8 +577,14 @@ task automatic case_release_other_wave();
   fence_wait(0, 0, SCOPE_WG, 2);
   fence_wait(0, 1, SCOPE_WG, 1);
   uid   = core_store_word(0, 1, f, 32'h1, 4, MTYPE_AGENT, SCOPE_AGENT, 2);
+  core_wait(0, uid);
+
+  // Without an acquire the reader's L1 may keep the old flag for ever
   value = 0;
-  while (value != 32'h1) load_wait(1, 0, f, MTYPE_AGENT, value);
+  for (int tries = 0; (value != 32'h1) && (tries < 200); tries++) begin
+    load_wait(1, 0, f, MTYPE_AGENT, value, SCOPE_AGENT, 1);
+  end
+  if (value != 32'h1) check_fail("release other wave: the flag never read 1 after its release");
   fence_wait(1, 0, SCOPE_AGENT, 1);
   load_wait(1, 0, x, MTYPE_AGENT, value);
   apb_write(REG_WCB_IDLE, 32'd64);
@@ -532,10 +713,13 @@ task automatic case_uncached_write_match();
   wait_all_idle();
 endtask
 
+task automatic case_release_atomic_sweep();
+  for (int d = 0; d < 3; d++) case_release_atomic(d);
+endtask
+
 task automatic review_cases();
   case_victim_rereads(2, 37);
   for (int d = 0; d < 4; d++) case_noinstall_merge(d);
-  for (int d = 0; d < 3; d++) case_release_atomic(d);
   case_release_other_wave();
   for (int o = 0; o < 4; o++) case_acquire_flip(o);
   case_old_generation(0);
@@ -573,6 +757,11 @@ task automatic litmus_mp(int scope, int mtype, int round);
   while ((value != 32'(round + 1)) && (tries < 100)) begin
     load_wait(reader, 9, flag, mtype, value, scope, 1);
     tries++;
+  end
+
+  // A workgroup acquire leaves the reader's L1 alone, so the flag may stay old
+  if ((value != 32'(round + 1)) && (scope != SCOPE_WG)) begin
+    check_fail($sformatf("message passing round %0d: the flag never read %0d", round, round + 1));
   end
   load_wait(reader, 9, data, mtype, value, SCOPE_AGENT);
   wait_all_idle();
@@ -658,9 +847,16 @@ task automatic litmus();
         litmus_sb(scope, mtype, round);
         round++;
       end
-      if ((mtype != MTYPE_UNCACHED) && !((mtype == MTYPE_SYSTEM) && (scope == SCOPE_SYSTEM))) begin
-        atomic_counter(LITMUS_BASE + 40'hC00_0000 + addr_t'(round * 4096), mtype, scope, 8);
-      end
+    end
+  end
+
+  // Counters need the atomic unit, so they come last
+  phase = "litmus counters";
+  for (int scope = 0; scope < 3; scope++) begin
+    for (int mtype = 0; mtype < 2; mtype++) begin
+      if ((mtype == MTYPE_SYSTEM) && (scope == SCOPE_SYSTEM)) continue;
+      atomic_counter(LITMUS_BASE + 40'hC00_0000 + addr_t'((scope * 3 + mtype) * 4096), mtype, scope,
+                     8);
     end
   end
   for (int c = 0; c < CLUSTERS; c++) core_knobs(c, 0, 100);
@@ -683,7 +879,7 @@ function automatic addr_t random_address(output int mtype);
   ));
 endfunction
 
-function automatic void random_core_op(int c);
+function automatic void random_core_op(int c, bit with_atomics);
   int mtype;
   addr_t a;
   int pick;
@@ -698,7 +894,7 @@ function automatic void random_core_op(int c);
   end else if (pick < 75) begin
     void'(core_store(c, wave, a, random_mask(), random_chunk(), mtype, scope,
                      ($urandom_range(9) == 0) ? 2 : 0));
-  end else if ((pick < 87) && (mtype != MTYPE_UNCACHED)) begin
+  end else if ((pick < 87) && with_atomics && (mtype != MTYPE_UNCACHED)) begin
     a = a + addr_t'(8 * $urandom_range(7));
     void'(core_atomic(
         c,
@@ -768,7 +964,7 @@ task automatic random_setup(bit backpressure);
 endtask
 
 // Keeps every queue topped up until each cluster has issued its share
-task automatic random_traffic(int per_cluster, bit backpressure);
+task automatic random_traffic(int per_cluster, bit backpressure, bit with_atomics);
   int issued[CLUSTERS];
   bit more;
   phase = backpressure ? "random with back-pressure" : "random";
@@ -782,7 +978,7 @@ task automatic random_traffic(int per_cluster, bit backpressure);
       if (issued[c] < per_cluster) begin
         more = 1'b1;
         if (core_queued(c) < 4) begin
-          random_core_op(c);
+          random_core_op(c, with_atomics);
           issued[c]++;
         end
         if ((zb_queued(c) < 2) && ($urandom_range(3) == 0)) random_zb_op(c);
@@ -803,7 +999,7 @@ task automatic reset_in_traffic();
     repeat (cycles) begin
       @(posedge clk);
       for (int c = 0; c < CLUSTERS; c++) begin
-        if (core_queued(c) < 4) random_core_op(c);
+        if (core_queued(c) < 4) random_core_op(c, 1'b0);
         if ((zb_queued(c) < 2) && ($urandom_range(3) == 0)) random_zb_op(c);
       end
     end
@@ -817,15 +1013,66 @@ endtask
 // Targets
 // =============================================================================
 
+// One figure against its target, kept for the verdict at the end of the group
+function automatic bit figure(string name, real value, string relation, real target);
+  bit met;
+  string shown;
+  met   = (relation == "<=") ? (value <= target) : (value >= target);
+  shown = ((value == real'(longint'(value))) && (target == real'(longint'(target)))) ? $sformatf("%0d target %s %0d", longint'(value),
+                                                          relation, longint'(target)) :
+      $sformatf("%0.1f target %s %0.1f", value, relation, target);
+  $display("FIGURE %s %s%s", name, shown, met ? "" : " MISSED");
+  return met;
+endfunction
+
+// Largest latency of one load at each slice, from the cycle it is offered
+task automatic hit_latency(int first, int second, addr_t base, output longint worst);
+  int uid;
+  worst = 0;
+  for (int slice = 0; slice < 4; slice++) begin
+    addr_t a;
+    a = line_in_slice(base, slice, 0);
+    uid = core_load(first, 0, a, MTYPE_AGENT);
+    core_wait(first, uid);
+    wait_cycles(50);
+    uid = core_load(second, 0, a, MTYPE_AGENT);
+    core_wait(second, uid);
+    if (core_latency(second, uid) > worst) worst = core_latency(second, uid);
+    wait_cycles(50);
+  end
+endtask
+
+// Every cluster reads a region that its own L1 never held, warmed into the L2
+// by another cluster, so every load is an L1 miss and an L2 hit
+task automatic stream_regions(int shift, int chunks, output longint bytes, output longint cycles);
+  longint bytes_start;
+  longint bytes_end;
+  longint start;
+  wait_all_idle();
+  bytes_start = 0;
+  for (int c = 0; c < CLUSTERS; c++) bytes_start += core_bytes(c);
+  start = cycle;
+  for (int k = 0; k < chunks; k++) begin
+    for (int c = 0; c < CLUSTERS; c++) begin
+      void'(core_load(c, k % 64, STREAM_BASE + addr_t'((c + shift) % CLUSTERS) * 40'h2_0000 +
+                      addr_t'(64 * k), MTYPE_AGENT));
+    end
+  end
+  wait_all_idle();
+  bytes_end = 0;
+  for (int c = 0; c < CLUSTERS; c++) bytes_end += core_bytes(c);
+  bytes  = bytes_end - bytes_start;
+  cycles = cycle - start;
+endtask
+
 task automatic measure_targets();
   addr_t a;
   int uid;
-  longint latency;
-  longint start;
-  longint bytes_before;
-  longint bytes_after;
-  real bandwidth;
-  int lines_per_cluster;
+  longint l1_latency;
+  longint l2_latency;
+  longint bytes;
+  longint cycles;
+  int missed;
   phase = "targets";
   random_setup(1'b0);
   wait_all_idle();
@@ -837,45 +1084,158 @@ task automatic measure_targets();
   wait_cycles(20);
   uid = core_load(2, 0, a, MTYPE_AGENT);
   core_wait(2, uid);
-  latency = core_latency(2, uid);
-  $display("TARGET L1 hit latency: %0d cycles (target at most %0d)", latency, L1_HIT_TARGET);
-  if (latency > L1_HIT_TARGET) $fatal(1, "L1 hit latency %0d cycles over target", latency);
+  l1_latency = core_latency(2, uid);
 
-  // Unloaded L2 hit from a cluster that never held the line
-  a   = STREAM_BASE + 40'h400_1000;
-  uid = core_load(3, 0, a, MTYPE_AGENT);
-  core_wait(3, uid);
-  wait_cycles(50);
-  uid = core_load(4, 0, a, MTYPE_AGENT);
-  core_wait(4, uid);
-  latency = core_latency(4, uid);
-  $display("TARGET L2 hit latency: %0d cycles (target at most %0d)", latency, L2_HIT_TARGET);
-  if (latency > L2_HIT_TARGET) $fatal(1, "L2 hit latency %0d cycles over target", latency);
+  // Unloaded L2 hit, from a cluster that never held the line
+  hit_latency(3, 4, STREAM_BASE + 40'h400_1000, l2_latency);
 
-  // Streaming reads from every cluster, each over four times its L1
-  lines_per_cluster = 1024;
-  for (int pass = 0; pass < 2; pass++) begin
-    wait_all_idle();
-    bytes_before = 0;
-    for (int c = 0; c < CLUSTERS; c++) bytes_before += core_bytes(c);
-    start = cycle;
-    for (int k = 0; k < 2 * lines_per_cluster; k++) begin
-      for (int c = 0; c < CLUSTERS; c++) begin
-        void'(core_load(c, k % 64, STREAM_BASE + addr_t'(c) * 40'h2_0000 + addr_t'(64 * k),
-                        MTYPE_AGENT));
+  // Warm pass, then the measured pass over 1 MB
+  stream_regions(0, 2048, bytes, cycles);
+  stream_regions(1, 2048, bytes, cycles);
+  if (cycles < 2000) $fatal(1, "bandwidth window of %0d cycles is too short", cycles);
+  $display("[%0d] stream: %0d bytes in %0d cycles", cycle, bytes, cycles);
+
+  missed = 0;
+  if (!figure("l1_hit_cycles", real'(l1_latency), "<=", real'(L1_HIT_TARGET))) missed++;
+  if (!figure("l2_hit_cycles", real'(l2_latency), "<=", real'(L2_HIT_TARGET))) missed++;
+  if (!figure("l2_hit_bytes_per_cycle", real'(bytes) / real'(cycles), ">=", BANDWIDTH_TARGET))
+    missed++;
+  if (missed != 0) $fatal(1, "%0d figures miss their targets", missed);
+endtask
+
+// =============================================================================
+// Depth back-end traffic
+// =============================================================================
+
+function automatic block_t random_block();
+  block_t data;
+  for (int i = 0; i < 64; i++) data[32*i+:32] = $urandom;
+  return data;
+endfunction
+
+function automatic block_mask_t random_strobes();
+  block_mask_t strb;
+  for (int i = 0; i < 8; i++) strb[32*i+:32] = ($urandom_range(2) == 0) ? $urandom : '1;
+  return strb;
+endfunction
+
+// Sector, chunk, line and block reads and writes outside every surface, with
+// cluster stores and loads on the same blocks
+task automatic depth_operations();
+  int uid;
+  int uids[$];
+  logic [31:0] value;
+  phase = "depth";
+  for (int round = 0; round < 16; round++) begin
+    addr_t block;
+    int writer;
+    int reader;
+    int c;
+    block  = line_in_slice(DEPTH_BASE, round % 4, round);
+    writer = round % CLUSTERS;
+    reader = (round + 3) % CLUSTERS;
+    c      = (round + 5) % CLUSTERS;
+
+    // Whole block, then every smaller size over it
+    uid = zb_write(writer, 3, block, random_block(), '1);
+    zb_wait(writer, uid);
+    for (int size = 0; size < 4; size++) begin
+      for (int k = 0; k < 256 / zb_bytes(size); k++) begin
+        uids.push_back(zb_read(reader, size, block + addr_t'(k * zb_bytes(size))));
       end
     end
+    foreach (uids[i]) zb_wait(reader, uids[i]);
+    uids.delete();
+    for (int size = 0; size < 3; size++) begin
+      int offset;
+      offset = zb_bytes(size) * $urandom_range(256 / zb_bytes(size) - 1);
+      uids.push_back(zb_write(writer, size, block + addr_t'(offset), random_block(),
+                              random_strobes()));
+    end
+    foreach (uids[i]) zb_wait(writer, uids[i]);
+    uids.delete();
+
+    // Cluster loads after an acquire see every acknowledged write
+    fence_wait(c, 0, SCOPE_AGENT, 1);
+    for (int k = 0; k < 4; k++) uids.push_back(core_load(c, 0, block + addr_t'(64 * k), MTYPE_AGENT));
+    foreach (uids[i]) core_wait(c, uids[i]);
+    uids.delete();
+
+    // Cluster stores, released, then back-end reads of every size
+    void'(core_store(c, 1, block + addr_t'(64 * (round % 4)), random_mask(), random_chunk(),
+                     MTYPE_AGENT));
+    uid = core_store_word(c, 1, block + 40'hFC, 32'hD000_0000 + 32'(round), 4, MTYPE_AGENT,
+                          SCOPE_AGENT, 2);
+    core_wait(c, uid);
+    for (int size = 0; size < 4; size++) uids.push_back(zb_read(reader, size, block));
+    uids.push_back(zb_read(reader, 0, block + 40'hE0));
+    foreach (uids[i]) zb_wait(reader, uids[i]);
+    uids.delete();
+
+    // Back-end writes racing cluster loads of one block
+    uids.push_back(zb_write(writer, 2, block + 40'h80, random_block(), random_strobes()));
+    for (int k = 0; k < 4; k++) void'(core_load(reader, 2, block + addr_t'(64 * k), MTYPE_AGENT));
+    uids.push_back(zb_write(reader, 1, block, random_block(), random_strobes()));
+    foreach (uids[i]) zb_wait((i == 0) ? writer : reader, uids[i]);
+    uids.delete();
     wait_all_idle();
-    bytes_after = 0;
-    for (int c = 0; c < CLUSTERS; c++) bytes_after += core_bytes(c);
-    bandwidth = real'(bytes_after - bytes_before) / real'(cycle - start);
-    if (pass == 1) begin
-      $display(
-          "TARGET L2 hit bandwidth: %0.1f bytes a cycle over %0d cycles (target at least %0.1f)",
-          bandwidth, cycle - start, BANDWIDTH_TARGET);
-      if (bandwidth < BANDWIDTH_TARGET) $fatal(1, "L2 hit bandwidth %0.1f under target", bandwidth);
+  end
+endtask
+
+// =============================================================================
+// Read-back image
+// =============================================================================
+
+// Every touched byte, read after a release and an acquire on every cluster,
+// must hold a write that no other write is known to follow. Bytes written
+// through to memory are also compared in memory.
+task automatic readback_image();
+  addr_t known[$];
+  addr_t chunks[$];
+  bit seen[addr_t];
+  int uids[$];
+  int owners[$];
+  int compared;
+  phase = "read-back image";
+  random_setup(1'b0);
+  settle(SCOPE_SYSTEM);
+  settle(SCOPE_SYSTEM);
+  model.known_addresses(known);
+  compared = 0;
+  foreach (known[i]) begin
+    addr_t chunk;
+    chunk = (known[i] >> 6) << 6;
+    if (!seen.exists(chunk)) begin
+      seen[chunk] = 1'b1;
+      chunks.push_back(chunk);
+    end
+    if (chunk_mtype.exists(chunk >> 6) && (chunk_mtype[chunk>>6] != MTYPE_AGENT)) begin
+      void'(model.final_check(known[i], mem_read(known[i])));
+      compared++;
     end
   end
+  foreach (chunks[i]) begin
+    int c;
+    int mtype;
+    c = i % CLUSTERS;
+    mtype = chunk_mtype.exists(chunks[i] >> 6) ? chunk_mtype[chunks[i]>>6] : MTYPE_AGENT;
+    uids.push_back(core_load(c, 0, chunks[i], mtype));
+    owners.push_back(c);
+  end
+  foreach (uids[i]) core_wait(owners[i], uids[i]);
+  model.drain();
+  foreach (uids[i]) begin
+    chunk_t data;
+    data = core_chunk(owners[i], uids[i]);
+    for (int b = 0; b < 64; b++) begin
+      addr_t a;
+      a = chunks[i] + addr_t'(b);
+      if (model.hist.exists(a)) void'(model.final_check(a, data[8*b+:8]));
+    end
+  end
+  $display("read-back image: %0d chunks read, %0d bytes compared in memory", chunks.size(),
+           compared);
+  wait_cycles(2);
 endtask
 
 // =============================================================================
@@ -887,8 +1247,6 @@ task automatic final_image();
   longint start;
   longint flush_stamp;
   addr_t known[$];
-  phase = "final image";
-  memory_atomics();
   phase = "final image";
   settle(SCOPE_SYSTEM);
   start = cycle;
@@ -920,39 +1278,72 @@ function automatic int cover_count(string name);
   return model.cover_hits.exists(name) ? model.cover_hits[name] : 0;
 endfunction
 
-// Every bin below must be hit, or the run did not do what it claims
-function automatic void report_cover();
-  string names[$];
-  int missed;
-  for (int op = 0; op < 4; op++) begin
-    for (int scope = 0; scope < 3; scope++) begin
-      for (int mtype = 0; mtype < ((op == OP_FENCE) ? 1 : 3); mtype++) begin
-        names.push_back($sformatf("op%0d.scope%0d.mtype%0d", op, scope, mtype));
-      end
+function automatic void op_cover(ref string names[$], input int op);
+  for (int scope = 0; scope < 3; scope++) begin
+    for (int mtype = 0; mtype < ((op == OP_FENCE) ? 1 : 3); mtype++) begin
+      names.push_back($sformatf("op%0d.scope%0d.mtype%0d", op, scope, mtype));
     end
-    for (int sem = 0; sem < 4; sem++) names.push_back($sformatf("op%0d.sem%0d", op, sem));
   end
+  for (int sem = 0; sem < 4; sem++) names.push_back($sformatf("op%0d.sem%0d", op, sem));
+endfunction
+
+function automatic void list_cover(ref string names[$], input string more[$]);
+  foreach (more[i]) names.push_back(more[i]);
+endfunction
+
+function automatic string_queue_t raw_cover();
+  string names[$];
+  op_cover(names, OP_LOAD);
+  op_cover(names, OP_STORE);
+  op_cover(names, OP_FENCE);
+  list_cover(names, '{
+             "rule.own_store",
+             "rule.cluster_store",
+             "rule.own_read",
+             "rule.message_passing",
+             "rule.acquire",
+             "rule.system_acquire",
+             "rule.memory_read",
+             "rule.back_end_read",
+             "rule.uncached_upper"
+             });
+  return names;
+endfunction
+
+function automatic string_queue_t litmus_cover();
+  string names[$];
+  list_cover(names, '{
+             "rule.message_passing",
+             "rule.acquire",
+             "rule.system_acquire",
+             "rule.memory_read",
+             "rule.atomic_newest",
+             "rule.atomic_chain"
+             });
+  return names;
+endfunction
+
+function automatic string_queue_t atomic_cover();
+  string names[$];
+  op_cover(names, OP_ATOMIC);
   for (int op = 0; op < 16; op++) begin
     names.push_back($sformatf("amo%0d.size0", op));
     names.push_back($sformatf("amo%0d.size1", op));
   end
-  names = '{
-      names[$],
-      "rule.own_store",
-      "rule.cluster_store",
-      "rule.own_atomic",
-      "rule.own_read",
-      "rule.message_passing",
-      "rule.acquire",
-      "rule.system_acquire",
-      "rule.memory_read",
-      "rule.atomic_newest",
-      "rule.atomic_chain",
-      "rule.back_end_read",
-      "rule.uncached_upper",
-      "error.expected",
-      "error.required"
-  };
+  list_cover(names, '{
+             "rule.own_atomic",
+             "rule.memory_read",
+             "rule.atomic_newest",
+             "rule.atomic_chain",
+             "error.expected",
+             "error.required"
+             });
+  return names;
+endfunction
+
+// Every bin must be hit, or the run did not do what it claims
+function automatic void report_cover(string_queue_t names);
+  int missed;
   missed = 0;
   foreach (names[i]) begin
     $display("COVER %-24s %0d", names[i], cover_count(names[i]));

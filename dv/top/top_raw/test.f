@@ -4,5 +4,7 @@ dv/common/thb_axi_mem.sv
 dv/top/bfm/thb_core_bfm.sv
 dv/top/bfm/thb_zb_bfm.sv
 dv/top/bfm/thb_apb_bfm.sv
+dv/top/bfm/thb_core_port_chk.sv
+dv/top/bfm/thb_zb_port_chk.sv
 +incdir+dv/top/top_raw
 dv/top/top_raw/tb_top_raw.sv
