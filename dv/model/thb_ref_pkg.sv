@@ -44,6 +44,7 @@ package thb_ref_pkg;
   localparam int CHAIN_DEPTH = 16;
   localparam int ACQUIRES_KEPT = 4;
   localparam int COMPACT_EVERY = 1024;
+  localparam int LONG_HISTORY = 8;
 
   localparam int OP_LOAD = 0;
   localparam int OP_STORE = 1;
@@ -299,6 +300,7 @@ package thb_ref_pkg;
     logic     [7:0] init_value         [   addr_t];
     bit             chunk_known        [   addr_t];
     int             live_from          [   addr_t];
+    bit             long_bytes         [   addr_t];
     logic   [255:0] pruned_values      [   addr_t];
     int             chunk_mtype        [   addr_t];
     int             open_vis           [ CLUSTERS] [$];
@@ -351,6 +353,7 @@ package thb_ref_pkg;
       init_value.delete();
       chunk_known.delete();
       live_from.delete();
+      long_bytes.delete();
       pruned_values.delete();
       chunk_mtype.delete();
       open.delete();
@@ -498,6 +501,7 @@ package thb_ref_pkg;
       e.pred  = -1;
       e.succ  = -1;
       hist[addr].push_back(e);
+      if (hist[addr].size() - first_live(addr) >= LONG_HISTORY) long_bytes[addr] = 1'b1;
       return hist[addr].size() - 1;
     endfunction
 
@@ -1114,6 +1118,7 @@ package thb_ref_pkg;
     function void compact_histories();
       longint t_old;
       longint acquired[CLUSTERS];
+      addr_t short[$];
       t_old = latest;
       foreach (open[u]) if (open[u].t_acc < t_old) t_old = open[u].t_acc;
       foreach (done_q[i]) if (done_q[i].t_acc < t_old) t_old = done_q[i].t_acc;
@@ -1126,7 +1131,7 @@ package thb_ref_pkg;
         end
       end
 
-      foreach (hist[addr]) begin
+      foreach (long_bytes[addr]) begin
         int start;
         int size;
         int mtype;
@@ -1135,7 +1140,6 @@ package thb_ref_pkg;
         longint limit[$];
         start = first_live(addr);
         size  = hist[addr].size();
-        if (size - start < 8) continue;
         mtype = chunk_mtype.exists(addr >> 6) ? chunk_mtype[addr>>6] : MTYPE_AGENT;
         if (mtype < 0) continue;
 
@@ -1179,7 +1183,9 @@ package thb_ref_pkg;
           entries_pruned += p - start;
           live_from[addr] = p;
         end
+        if (size - p < LONG_HISTORY) short.push_back(addr);
       end
+      foreach (short[i]) long_bytes.delete(short[i]);
     endfunction
 
     function void compact();
