@@ -28,10 +28,9 @@ The units and features below are not in the shipped build yet.
        completes a maintenance command at once with an error.
    * - AXI5 atomics in the memory interface (``AWATOP`` is driven zero)
      - Come with the atomic unit
-   * - Figures at the cluster ports: L1 hit latency, unloaded L2 hit latency,
-       aggregate L2 hit bandwidth, compressed against raw fill, codec rate
+   * - Figures at the cluster ports: compressed against raw fill, codec rate
        with all depth traffic missing
-     - Need the top level
+     - Need surfaces, which need the metadata cache
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
 
@@ -45,10 +44,10 @@ The runs below are listed in ``dv/known_failures.txt``.
 
    * - Run
      - Reason
-   * - ``top_raw.raw``
+   * - ``top_raw.raw`` and ``top_raw.targets``
      - Every client port is ready 32 cycles after reset, about 480 cycles
        before ``STATUS.INIT_DONE`` reads 1, which the reset rules of the
-       interface datasheet forbid
+       interface datasheet forbid. The check fails every run at its end.
    * - ``top_raw.litmus``
      - Its atomic counters need the atomic unit
    * - ``top_raw.atomic``

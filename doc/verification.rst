@@ -445,6 +445,21 @@ cycle a request is offered at the cluster port to the cycle its response
                                cycles
    ==========================  ==================================  ===========
 
+The figures measured on seed 1 are given below.
+
+.. table:: Measured figures, seed 1
+
+   ==========================  =========  ===========
+   Figure                      Measured   Target
+   ==========================  =========  ===========
+   ``l1_hit_cycles``           6          at most 8
+   ``l2_hit_cycles``           27         at most 36
+   ``l2_hit_bytes_per_cycle``  252.9      at least
+                                          230.4
+   ==========================  =========  ===========
+
+The bandwidth pass moved 1,048,576 bytes in 4,147 cycles.
+
 State
 =====
 

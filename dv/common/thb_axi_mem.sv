@@ -152,6 +152,9 @@ module thb_axi_mem #(
   longint       atomics_done = 0;
   int           atomic_parts                  [1<<ID_W];
 
+  // Byte traced on every write and read beat, for debugging
+  addr_t        trace_addr = '1;
+
   // ===========================================================================
   // Tasks and functions
   // ===========================================================================
@@ -432,6 +435,10 @@ module thb_axi_mem #(
         for (int lane = first; lane <= last; lane++) begin
           if (beat.strb[lane]) begin
             memory[((start>>6)<<6)+addr_t'(lane)] = beat.data[lane*8+:8];
+            if (((start >> 6) << 6) + addr_t'(lane) == trace_addr) begin
+              $display("[%0d] %m: write id %0h burst %h beat %0d sets %h to %02h", $time, aw.id,
+                       aw.addr, b, trace_addr, beat.data[lane*8+:8]);
+            end
           end
         end
         for (int g = 0; g < GRANULES; g++) begin
@@ -535,6 +542,10 @@ module thb_axi_mem #(
           if (burst.preset) begin
             rdata   = burst.data;
             rpoison = burst.poison;
+          end
+          if ((trace_addr >> 6) == (start >> 6)) begin
+            $display("[%0d] %m: read id %0h burst %h beat %0d returns %02h for %h", $time,
+                     burst.id, burst.addr, burst.beat, rdata[8*int'(trace_addr[5:0])+:8], trace_addr);
           end
           s_axi_rdata   <= rdata;
           s_axi_rpoison <= rpoison;

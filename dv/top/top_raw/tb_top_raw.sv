@@ -469,6 +469,7 @@ module tb_top_raw;
 
   // The host writes memory directly, as another agent of the system would
   function automatic void host_write(addr_t addr, logic [7:0] value);
+    if (addr == trace_addr) $display("[%0d] host writes %02h to %010h", $time, value, addr);
     case (slice_of(
         addr
     ))
@@ -532,6 +533,7 @@ module tb_top_raw;
   longint handshakes;
 
   int     chunk_mtype  [addr_t];
+  addr_t  trace_addr = '1;
 
   // First touch of a chunk reads memory for the model
   always @(posedge clk) begin
@@ -540,6 +542,15 @@ module tb_top_raw;
         addr_t a;
         a = s_core_addr[40*c+:40];
         if (s_core_valid[c] && s_core_ready[c] && (s_core_op[2*c+:2] != 2'(OP_FENCE))) begin
+          if ((a >> 6) == (trace_addr >> 6)) begin
+            $display("[%0d] cluster %0d accepted op %0d tag %0d wave %0d addr %010h mtype %0d scope %0d sem %0d mask %016h data %02h",
+                     $time, c, s_core_op[2*c+:2], s_core_tag[9*c+:9], s_core_wave[6*c+:6], a,
+                     s_core_mtype[2*c+:2], s_core_scope[2*c+:2], s_core_sem[2*c+:2],
+                     s_core_mask[64*c+:64], s_core_wdata[512*c+8*int'(trace_addr[5:0])+:8]);
+          end
+          if (model.needs_chunk(a) && ((a >> 6) == (trace_addr >> 6))) begin
+            $display("[%0d] first touch of %010h reads %02h", $time, trace_addr, mem_read(trace_addr));
+          end
           if (model.needs_chunk(a)) model.touch_chunk(a, mem_chunk(a));
           chunk_mtype[a>>6] = int'(s_core_mtype[2*c+:2]);
         end
@@ -787,6 +798,12 @@ module tb_top_raw;
     first_handshake = -1;
     last_not_ready_status = -1;
     if ($test$plusargs("no_prune")) model.prune = 1'b0;
+    if ($value$plusargs("trace=%h", trace_addr)) begin
+      g_port[0].u_mem.trace_addr = trace_addr;
+      g_port[1].u_mem.trace_addr = trace_addr;
+      g_port[2].u_mem.trace_addr = trace_addr;
+      g_port[3].u_mem.trace_addr = trace_addr;
+    end
     if (!$value$plusargs("group=%s", groups)) begin
       $fatal(1, "no phase group given: +group=raw, targets, litmus, atomic or maint");
     end

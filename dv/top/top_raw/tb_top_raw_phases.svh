@@ -1021,7 +1021,8 @@ function automatic bit figure(string name, real value, string relation, real tar
   shown = ((value == real'(longint'(value))) && (target == real'(longint'(target)))) ? $sformatf("%0d target %s %0d", longint'(value),
                                                           relation, longint'(target)) :
       $sformatf("%0.1f target %s %0.1f", value, relation, target);
-  $display("FIGURE %s %s%s", name, shown, met ? "" : " MISSED");
+  if (met) $display("FIGURE %s %s", name, shown);
+  else $display("FIGURE %s %s MISSED", name, shown);
   return met;
 endfunction
 
