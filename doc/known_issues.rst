@@ -48,6 +48,9 @@ The runs below are listed in ``dv/known_failures.txt``.
      - Every client port is ready 32 cycles after reset, about 480 cycles
        before ``STATUS.INIT_DONE`` reads 1, which the reset rules of the
        interface datasheet forbid. The check fails every run at its end.
+       The ``raw`` run of seed 1 also stops in its first random phase, where
+       a system-scope load of a system-coherent line returns a byte that
+       memory never held (memory returned 8'h6d, the cluster got 8'hfd).
    * - ``top_raw.litmus``
      - Its atomic counters need the atomic unit
    * - ``top_raw.atomic``
@@ -107,9 +110,18 @@ Weaknesses and Unmeasured Figures
        tag write made after its own tag read
      - Worked by hand, not run in the model (it needs more requests than the
        model holds). The L2 slice design must follow both rules.
-   * - The reference model is slow on bytes with long histories, such as
-       litmus counters
-     - It needs pruning before the full top-level run fits the CI budget
+   * - The effect of history pruning on run time is not shown. On the
+       ``raw`` run of seed 1, up to its first mismatch at cycle 36,000, the
+       model took about 1% of the samples with the earlier model, with
+       pruning and with ``+no_prune`` alike (168 s and 166 s of user time).
+     - The runs that build long histories (litmus counters, the later random
+       phases) stop earlier on RTL faults or missing units, so they could not
+       be timed
+   * - A top-level run at ``-O0`` simulates about 220 cycles a second of
+       user time. The ``raw`` run reached cycle 36,000 (its first random
+       phase) after 166 s of user time and 572 s of wall time on a loaded
+       host, so its whole length may pass the ten-minute limit of one run
+     - The block's own simulation dominates; the model is about 1% of it
    * - Mutant 22 (``thb_l1_pipe.v``, the condition that sends the oldest WCB
        entry when the buffer is full) survives the L1 unit test
      - Listed in the known failures; it needs a test that sees the extra
