@@ -247,8 +247,10 @@ fail the run at its end, so the later phases still run.
 The test is built once and run in groups of phases chosen with
 ``+group=NAME`` (several may be given, separated by commas). Every group
 starts with the reset phase. The file ``runs`` beside the test names one run
-per group, and the test runner reports each as ``top_raw.LABEL``. The groups
-are listed below.
+per group, and the test runner reports each as ``top_raw.LABEL``. The plusarg
+``+trace=ADDR`` (hexadecimal) prints every cluster request accepted to the
+chunk of that byte, the memory value read at its first touch, and every AXI
+write and read beat that covers it. The groups are listed below.
 
 .. table:: Phase groups of the top-level test
 
