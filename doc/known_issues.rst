@@ -48,9 +48,11 @@ The runs below are listed in ``dv/known_failures.txt``.
      - Every client port is ready 32 cycles after reset, about 480 cycles
        before ``STATUS.INIT_DONE`` reads 1, which the reset rules of the
        interface datasheet forbid. The check fails every run at its end.
-       The ``raw`` run of seed 1 also stops in its first random phase, where
-       a system-scope load of a system-coherent line returns a byte that
-       memory never held (memory returned 8'h6d, the cluster got 8'hfd).
+       The ``raw`` runs of seeds 1 and 2 also stop in their first random
+       phase, where a load performed in memory (system scope on a
+       system-coherent page, and uncached) returns a byte that memory never
+       held. Seed 3 stops there on an agent-coherent load that returns a
+       value no write of its byte ever held.
    * - ``top_raw.litmus``
      - Its atomic counters need the atomic unit
    * - ``top_raw.atomic``
