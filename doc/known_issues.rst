@@ -54,9 +54,12 @@ The runs below are listed in ``dv/known_failures.txt``.
        held. Seed 3 stops there on an agent-coherent load that returns a
        value no write of its byte ever held.
    * - ``top_raw.litmus``
-     - Its atomic counters need the atomic unit
+     - Its atomic counters need the atomic unit. On seed 1 every message
+       passing and store buffering round passes before the counters.
    * - ``top_raw.atomic``
-     - Needs the atomic unit and AXI5 atomics in the memory interface
+     - Needs the atomic unit and AXI5 atomics in the memory interface. On
+       seed 1 the memory model's own check of 36 atomics and four poisoned
+       writes passes, and the first L2 atomic gets an error response.
    * - ``top_raw.maint``
      - Its final image needs the flush-all command of the maintenance engine
 
