@@ -115,6 +115,11 @@ Weaknesses and Unmeasured Figures
        tag write made after its own tag read
      - Worked by hand, not run in the model (it needs more requests than the
        model holds). The L2 slice design must follow both rules.
+   * - The reset-in-traffic, second random and read-back image phases of the
+       ``raw`` run, and the random phase with atomics and the final image,
+       have not yet run against the RTL
+     - Every ``raw`` seed stops in its first random phase, and the other runs
+       stop on units not yet built
    * - The effect of history pruning on run time is not shown. On the
        ``raw`` run of seed 1, up to its first mismatch at cycle 36,000, the
        model took about 1% of the samples with the earlier model, with
