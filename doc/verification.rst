@@ -62,30 +62,30 @@ every atomic accepted before its response has responded.
 
 .. table:: Lower bounds used by the model
 
-   ====================  ======================================================
-   Cover point           Lower bound
-   ====================  ======================================================
-   ``rule.own_store``    stores of the wavefront accepted before the load
-   ``rule.cluster_store``  stores of any wavefront of the cluster accepted
-                         before the load
-   ``rule.own_atomic``   atomics of the wavefront accepted before the load
-   ``rule.own_read``     the value an earlier load of the wavefront returned,
-                         if it responded before this load was accepted
-   ``rule.message_passing``  stores and atomics of cluster C1 accepted before
-                         an agent or system release R, once the wavefront read
-                         a write of R (or of C1 after R responded) and then
-                         acquired at agent or system scope
-   ``rule.acquire``      writes bounded at the point of coherence before the
-                         wavefront's last agent or system acquire was accepted
-   ``rule.system_acquire``  writes bounded in memory before the last system
-                         acquire, for a system-coherent byte
-   ``rule.memory_read``  writes bounded in memory before acceptance, for an
-                         uncached load, a system-scope load of a
-                         system-coherent byte and an AXI atomic
-   ``rule.atomic_newest``  every write bounded before the atomic was accepted
-   ``rule.back_end_read``  every write bounded before the back-end read was
-                         accepted
-   ====================  ======================================================
+   =========================  ======================================================
+   Cover point                Lower bound
+   =========================  ======================================================
+   ``rule.own_store``         stores of the wavefront accepted before the load
+   ``rule.cluster_store``     stores of any wavefront of the cluster accepted
+                              before the load
+   ``rule.own_atomic``        atomics of the wavefront accepted before the load
+   ``rule.own_read``          the value an earlier load of the wavefront returned,
+                              if it responded before this load was accepted
+   ``rule.message_passing``   stores and atomics of cluster C1 accepted before
+                              an agent or system release R, once the wavefront read
+                              a write of R (or of C1 after R responded) and then
+                              acquired at agent or system scope
+   ``rule.acquire``           writes bounded at the point of coherence before the
+                              wavefront's last agent or system acquire was accepted
+   ``rule.system_acquire``    writes bounded in memory before the last system
+                              acquire, for a system-coherent byte
+   ``rule.memory_read``       writes bounded in memory before acceptance, for an
+                              uncached load, a system-scope load of a
+                              system-coherent byte and an AXI atomic
+   ``rule.atomic_newest``     every write bounded before the atomic was accepted
+   ``rule.back_end_read``     every write bounded before the back-end read was
+                              accepted
+   =========================  ======================================================
 
 An uncached load, and a system-scope load of a system-coherent byte, may not
 return a write of its own cluster accepted after it, nor any write known to
@@ -344,32 +344,32 @@ hold that the ports cannot give, the test sweeps the timing instead.
 
 .. table:: Review cases at the top level
 
-   ====================================  ======================================
-   Case                                  Task
-   ====================================  ======================================
-   Finding 1, ``l2tag_victim_wbb_match``  ``case_victim_rereads``: two dirty
-                                         lines of one set, sixteen misses
-                                         evict them with write responses held,
-                                         another cluster reads the victim
-   Finding 2, ``scope_noinstall_merge``  ``case_noinstall_merge``: delayed
-                                         fill, own store, own load, four
-                                         timings
-   ``scope_release_atomic``              ``case_release_atomic``: swap with a
-                                         delayed fill, then a store-release
-   ``scope_release_other_wave``          ``case_release_other_wave``: idle
-                                         timer at its largest value
-   ``scope_acquire_flip_order``          ``case_acquire_flip``: host writes,
-                                         system acquire with a load of another
-                                         wavefront zero to three cycles later
-   ``scope_old_generation_fill``         ``case_old_generation``: held fill
-                                         across two system acquires
-   ``l2tag_fill_merge``                  ``case_fill_merge``
-   ``l2tag_no_way_parks``                ``case_no_way`` with every way pending
-   ``l2tag_park_behind``                 ``case_no_way`` with the store behind
-                                         the parked load
-   ``l2tag_uncached_read_visible``       ``case_uncached_read_visible``
-   ``l2tag_uncached_write_wbb_match``    ``case_uncached_write_match``
-   ====================================  ======================================
+   ======================================  ======================================
+   Case                                    Task
+   ======================================  ======================================
+   Finding 1, ``l2tag_victim_wbb_match``   ``case_victim_rereads``: two dirty
+                                           lines of one set, sixteen misses
+                                           evict them with write responses held,
+                                           another cluster reads the victim
+   Finding 2, ``scope_noinstall_merge``    ``case_noinstall_merge``: delayed
+                                           fill, own store, own load, four
+                                           timings
+   ``scope_release_atomic``                ``case_release_atomic``: swap with a
+                                           delayed fill, then a store-release
+   ``scope_release_other_wave``            ``case_release_other_wave``: idle
+                                           timer at its largest value
+   ``scope_acquire_flip_order``            ``case_acquire_flip``: host writes,
+                                           system acquire with a load of another
+                                           wavefront zero to three cycles later
+   ``scope_old_generation_fill``           ``case_old_generation``: held fill
+                                           across two system acquires
+   ``l2tag_fill_merge``                    ``case_fill_merge``
+   ``l2tag_no_way_parks``                  ``case_no_way`` with every way pending
+   ``l2tag_park_behind``                   ``case_no_way`` with the store behind
+                                           the parked load
+   ``l2tag_uncached_read_visible``         ``case_uncached_read_visible``
+   ``l2tag_uncached_write_wbb_match``      ``case_uncached_write_match``
+   ======================================  ======================================
 
 Two top-level cases have no model counterexample behind them and are written
 out as ``top_reset_first_cycle`` and ``top_victim_reread`` beside the other
