@@ -335,6 +335,7 @@ package thb_ref_pkg;
     longint         latest;
     int             entries_pruned;
     bit             prune = 1'b1;
+    addr_t          trace_addr = '1;
 
     function new();
       reset(0);
@@ -865,6 +866,11 @@ package thb_ref_pkg;
         base = (addr >> 8) << 8;
         for (int i = 0; i < 256; i++) begin
           if (strb[i]) void'(add_entry(base + addr_t'(i), r.wid, data[8*i+:8]));
+        end
+        if ((trace_addr >> 8) == (addr >> 8)) begin
+          $display("[%0d] back-end write uid %0d size %0d at %010h: strobe %0d data %02h for %010h",
+                   now, uid, size, addr, strb[trace_addr[7:0]], data[8*trace_addr[7:0]+:8],
+                   trace_addr);
         end
       end
       open[uid] = r;

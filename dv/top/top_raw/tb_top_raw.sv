@@ -799,6 +799,7 @@ module tb_top_raw;
     last_not_ready_status = -1;
     if ($test$plusargs("no_prune")) model.prune = 1'b0;
     if ($value$plusargs("trace=%h", trace_addr)) begin
+      model.trace_addr = trace_addr;
       g_port[0].u_mem.trace_addr = trace_addr;
       g_port[1].u_mem.trace_addr = trace_addr;
       g_port[2].u_mem.trace_addr = trace_addr;
