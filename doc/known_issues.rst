@@ -35,23 +35,40 @@ The units and features below are not in the shipped build yet.
        ``thb_mif``, which ties the atomic port off, until it connects
        ``thb_mif_core`` and ``thb_l2_atomic`` as the L2 Atomic Unit
        Datasheet describes.
-   * - The top level ``thb_top`` lints but has not been simulated
-     - The top-level test has not been run against it yet
-   * - AXI5 atomics in the AXI memory model of the testbench
-     - The top-level test's memory-atomic phase will fail until the model
-       serves them
-   * - Top-level test ``tb_top_raw`` (its file list is kept as
-       ``test.f.pending``)
-     - Its build was timed at 824 s on two cores of a loaded host (about
-       134 MB of C++). Against ``thb_top`` every seed stops at its first check
-       (a client port ready at cycle 53, before ``INIT_DONE`` was read), so
-       the time of a full run is not known.
-   * - Figures at the cluster ports: L1 hit latency, unloaded L2 hit latency,
-       aggregate L2 hit bandwidth, compressed against raw fill, codec rate
+   * - Figures at the cluster ports: compressed against raw fill, codec rate
        with all depth traffic missing
-     - Need the top level
+     - Measured at the slice only; the top-level depth run is not yet green
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
+
+Failing Tests
+-------------
+
+The runs below are listed in ``dv/known_failures.txt``.
+
+.. list-table:: Failing runs
+   :header-rows: 1
+
+   * - Run
+     - Reason
+   * - ``top_raw.raw`` and ``top_raw.targets``
+     - Every client port is ready 32 cycles after reset, about 480 cycles
+       before ``STATUS.INIT_DONE`` reads 1, which the reset rules of the
+       interface datasheet forbid. The check fails every run at its end.
+       The ``raw`` runs of seeds 1 and 2 also stop in their first random
+       phase, where a load performed in memory (system scope on a
+       system-coherent page, and uncached) returns a byte that memory never
+       held. Seed 3 stops there on an agent-coherent load that returns a
+       value no write of its byte ever held.
+   * - ``top_raw.litmus``
+     - Its atomic counters need the atomic unit. On seed 1 every message
+       passing and store buffering round passes before the counters.
+   * - ``top_raw.atomic``
+     - Needs the atomic unit and AXI5 atomics in the memory interface. On
+       seed 1 the memory model's own check of 36 atomics and four poisoned
+       writes passes, and the first L2 atomic gets an error response.
+   * - ``top_raw.maint``
+     - Its final image needs the flush-all command of the maintenance engine
 
 Weaknesses and Unmeasured Figures
 ---------------------------------
@@ -145,9 +162,23 @@ Weaknesses and Unmeasured Figures
        tag write made after its own tag read
      - Worked by hand, not run in the model (it needs more requests than the
        model holds). The L2 slice design must follow both rules.
-   * - The reference model is slow on bytes with long histories, such as
-       litmus counters
-     - It needs pruning before the full top-level run fits the CI budget
+   * - The reset-in-traffic, second random and read-back image phases of the
+       ``raw`` run, and the random phase with atomics and the final image,
+       have not yet run against the RTL
+     - Every ``raw`` seed stops in its first random phase, and the other runs
+       stop on units not yet built
+   * - The effect of history pruning on run time is not shown. On the
+       ``raw`` run of seed 1, up to its first mismatch at cycle 36,000, the
+       model took about 1% of the samples with the earlier model, with
+       pruning and with ``+no_prune`` alike (168 s and 166 s of user time).
+     - The runs that build long histories (litmus counters, the later random
+       phases) stop earlier on RTL faults or missing units, so they could not
+       be timed
+   * - A top-level run at ``-O0`` simulates about 220 cycles a second of
+       user time. The ``raw`` run reached cycle 36,000 (its first random
+       phase) after 166 s of user time and 572 s of wall time on a loaded
+       host, so its whole length may pass the ten-minute limit of one run
+     - The block's own simulation dominates; the model is about 1% of it
    * - A double-bit tag error in the L2 slice is logged and the operation
        replays with the decoder's output, which can be wrong
      - The double-bit actions (invalidate the way, quarantine the set) are
