@@ -57,8 +57,8 @@ Weaknesses and Unmeasured Figures
        have no synthesis or timing result from ``make synth``
      - Not finished on a shared host. The slice was stopped by the
        out-of-memory killer after 46 minutes at 3 GB, the L1 after 53
-       minutes in the first Yosys step, and the crossbar and compressor runs
-       were still mapping at the deadline. Only the RAS unit (+787 ps) and
+       minutes in the first Yosys step, and the compressor run was still in
+       Yosys at the deadline. The crossbar is listed separately. Only the RAS unit (+787 ps) and
        the slice's tracker pool (+415 ps) have results. No failing path is
        known, and none has been looked for in the other units.
    * - The decompressor's only timing figure (+616 ps before placement)
@@ -147,9 +147,14 @@ Weaknesses and Unmeasured Figures
        ``buffer``, ``upsize`` and ``amap`` with the ASAP7 libraries
      - The flow's stock speed script, which uses all of them but ``amap``,
        ran to the end on the RAS unit and the tracker pool. On the crossbar
-       it was still running after 80 minutes, so the crossbar and the
+       it was still running after 67 minutes, so the crossbar and the
        compressor were also started with the stock area script
        (``ABC_AREA=1``).
+   * - ABC cannot map the crossbar on this host: the speed script ran for
+       67 minutes without finishing, and the area script was killed by the
+       out-of-memory killer at 9.4 GB
+     - Not analysed yet. Synthesizing the request and response halves
+       separately is the next step.
    * - A store-release or atomic with release holds the whole cluster's
        request stream until its release drain ends
      - Correct but slow under release-heavy traffic; fence releases do not
