@@ -703,5 +703,5 @@ with input gaps and output back-pressure. It passes with the bound checker
 
 The unit is synthesized and timed with the other units by ``make synth``,
 which runs the OpenROAD flow through floorplan with the settings and
-constraints shared by the whole block. Its cell count and worst slack are
-listed with the other units in the Synthesis section of the README.
+constraints shared by the whole block. No run of the unit has finished
+yet, as the Known Issues datasheet records.

@@ -184,8 +184,8 @@ of input beats, as listed below against the limit max(t0 + 12, t1 + 9).
 
 The unit is synthesized and timed with the other units by ``make synth``,
 which runs the OpenROAD flow through floorplan with the settings and
-constraints shared by the whole block. Its cell count and worst slack are
-listed with the other units in the Synthesis section of the README.
+constraints shared by the whole block. No run of the unit has finished
+yet, as the Known Issues datasheet records.
 
 The lane control copies and the beat FIFO slices each hold their own copy of
 a high-fanout register. The flow flattens the design, so these copies can be
