@@ -32,14 +32,14 @@ export SDC_FILE             = $(THB_ROOT)/syn/thb.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
+export TMPDIR             = /tmp
+export NUM_CORES          = 3
 
 # Register arrays (the L1 write-combining buffer holds 16 lines of 1,024 bits)
 # are kept as flops instead of being inferred as memories. Yosys spends tens of
 # minutes on the many write ports of the tracker arrays otherwise, and the RAM
 # wrappers already map every array over 4,096 bits to macros.
 export SYNTH_SLANG_ARGS = --no-implicit-memories
-export TMPDIR             = /tmp
-export NUM_CORES          = 3
 
 # =============================================================================
 # Corners
