@@ -53,13 +53,13 @@ Weaknesses and Unmeasured Figures
    * - Item
      - Reason
    * - The L1, the crossbar, the L2 slice, the L2 data array, the memory
-       interface, the compressor, the decompressor and the full ``thb_top``
+       interface, the decompressor and the full ``thb_top``
        have no synthesis or timing result from ``make synth``
      - Not finished on a shared host. The slice was stopped by the
        out-of-memory killer after 46 minutes at 3 GB, the L1 after 53
-       minutes in the first Yosys step, and the compressor run was still in
-       Yosys at the deadline. The crossbar is listed separately. Only the RAS unit (+787 ps) and
-       the slice's tracker pool (+415 ps) have results. No failing path is
+       minutes in the first Yosys step. The crossbar is listed separately. Only the RAS unit (+787 ps), the
+       slice's tracker pool (+415 ps) and the compressor (+743 ps) have
+       results. No failing path is
        known, and none has been looked for in the other units.
    * - The decompressor's only timing figure (+616 ps before placement)
        comes from a unit-alone script that has been removed
@@ -138,11 +138,10 @@ Weaknesses and Unmeasured Figures
    * - The L2 slice unit test takes over eight minutes to build on a loaded
        host
      - Unrolled loops over 128 trackers and 64 wait entries
-   * - The compressor has not been timed since its stage-advance net (the
-       earlier worst path, -526 ps after a rough placement) was replaced by
-       per-stage valid bits and output credits
-     - Its ``make synth`` run did not finish in time. The change adds two
-       output buffers of 2,048 bits each.
+   * - The compressor is timed only after synthesis (+743 ps, stock area
+       ABC script), not after floorplan or placement
+     - The floorplan step did not fit in the time available. Its output
+       credits add two output buffers of 2,048 bits each.
    * - The installed ``yosys-abc`` crashed before in ``&nf``, ``stime``,
        ``buffer``, ``upsize`` and ``amap`` with the ASAP7 libraries
      - The flow's stock speed script, which uses all of them but ``amap``,
