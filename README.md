@@ -89,14 +89,15 @@ times.
 | `thb_l2_trk_pool` | 54,360 | 0 | +415 ps | +415 ps | 11.7 min | 2.0 min |
 | `thb_zcomp`, `ABC_AREA=1` | 294,244 | 0 | +743 ps | not run | 32.2 min | not run |
 
-The full `thb_top` has not been synthesized. It holds 2,360 RAM macros and
-far more cells than any unit, so each unit was run on its own instead. The compressor
-was synthesized with the stock area ABC script, and its floorplan step did
-not fit in the time available. No other unit finished. The crossbar's ABC mapping ran for 67 minutes with the stock speed
-script and was stopped, and with the stock area script (`ABC_AREA=1`) it was
-killed by the host's out-of-memory killer at 9.4 GB. The L2 slice was killed
-the same way after 46 minutes at 3 GB, and the L1 was stopped after 53 minutes in
-the first Yosys step. The tracker pool of the L2 slice was therefore synthesized alone, with
+The full `thb_top` has not been synthesized. It holds 2,360 RAM macros and far
+more cells than any unit, so each unit was run on its own instead. The
+compressor was synthesized with the stock area ABC script, and its floorplan
+step did not fit in the time available. No other unit finished. The crossbar's
+ABC mapping ran for 67 minutes with the stock speed script and was stopped,
+and with the stock area script (`ABC_AREA=1`) it was killed by the host's out-
+of-memory killer at 9.4 GB. The L2 slice was killed the same way after 46
+minutes at 3 GB, and the L1 was stopped after 53 minutes in the first Yosys
+step. The tracker pool of the L2 slice was therefore synthesized alone, with
 `make synth SYNTH_UNITS=thb_l2_trk_pool THB_LISTS=rtl/l2_slice.f`. Its idle
 count register, which replaced a 128-input population count, has +743 ps of
 slack when the same netlist is timed to that register alone.
