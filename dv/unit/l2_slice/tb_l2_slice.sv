@@ -823,12 +823,12 @@ module tb_l2_slice;
     $display("wait entries free %0d, input valid %0d, kill buffer %0d", u_dut.wait_free_count,
              u_dut.in_valid, u_dut.u_tag.kb_count_reg);
     for (int e = 0; e < 128; e++) begin
-      if (u_dut.u_mif.u_wbb.state_reg[e] != 0) begin
-        $display("wbb entry %0d state %0d barrier %0d", e, u_dut.u_mif.u_wbb.state_reg[e],
-                 u_dut.u_mif.u_wbb.bar_pending_reg[e]);
+      if (u_dut.u_mif.u_core.u_wbb.state_reg[e] != 0) begin
+        $display("wbb entry %0d state %0d barrier %0d", e, u_dut.u_mif.u_core.u_wbb.state_reg[e],
+                 u_dut.u_mif.u_core.u_wbb.bar_pending_reg[e]);
       end
     end
-    $display("barrier busy %0d, code queue %0d, meta hold %0d", u_dut.u_mif.u_wbb.bar_busy_reg,
+    $display("barrier busy %0d, code queue %0d, meta hold %0d", u_dut.u_mif.u_core.u_wbb.bar_busy_reg,
              u_dut.code_count, u_dut.meta_hold_reg);
   endtask
 
