@@ -26,17 +26,15 @@ The units and features below are not in the shipped build yet.
        managed way pairs and the double-bit actions in the L2 slice
      - Not built yet. The slice answers an atomic with one error beat and
        completes a maintenance command at once with an error.
-   * - The top level ``thb_top`` lints but has not been simulated
-     - The top-level test has not been run against it yet
    * - AXI5 atomics in the memory interface (``AWATOP`` is driven zero)
      - Come with the atomic unit
    * - AXI5 atomics in the AXI memory model of the testbench
      - The top-level test's memory-atomic phase will fail until the model
        serves them
-   * - Top-level test ``tb_top_raw`` (its file list is kept as
-       ``test.f.pending``)
-     - Not yet run against the top level; its build of the whole block has
-       not been timed against the CI budget
+   * - Top-level test ``top_raw`` fails and is listed as a known failure
+     - Its directed, review, litmus, random and final-image phases use L2
+       atomics and the flush-all command, which the slice does not serve
+       yet. The raw-path phases are to move to a test of their own.
    * - Figures at the cluster ports: L1 hit latency, unloaded L2 hit latency,
        aggregate L2 hit bandwidth, compressed against raw fill, codec rate
        with all depth traffic missing

@@ -7,10 +7,9 @@ Top Level Datasheet
 Structure
 =========
 
-``thb_top`` contains the units of Thornbury-L2 and the wiring between them,
-and no logic apart from the AND of the initialization flags. Its ports are
-exactly those of the interface datasheet, flattened with the instance index
-outermost.
+``thb_top`` contains the units of Thornbury-L2 and the wiring between them.
+Its only logic is the initialization gate of Section 3. Its ports are those
+of the interface datasheet, flattened with the instance index outermost.
 
 The instances are listed below.
 
@@ -46,11 +45,36 @@ The RAS unit drives the configuration of every L1 and slice, broadcasts
 surface entries and maintenance commands to the four slices and takes one
 handshake pair per slice. The error events enter the RAS unit with the
 slices at indices 0 to 3 and the clusters at indices 4 to 11. ``STATUS``
-``INIT_DONE`` is the AND of the twelve ``init_done`` outputs.
+``INIT_DONE`` reads the registered AND of the twelve ``init_done`` outputs.
 
 The slices do not yet export their quarantine tables. The quarantine inputs
 of the RAS unit are tied to zero and its clear outputs are left unconnected,
 so every quarantine register reads zero and ``STATUS`` bits 7:4 stay clear.
+
+Initialization Gate
+===================
+
+Each L1 opens its own client ports when its valid walk ends, which is several
+hundred cycles before the slices finish clearing their tag arrays. The top level
+therefore registers the AND of the twelve ``init_done`` outputs and holds
+every client port closed until that register is set. The register is
+cleared by reset, and the gate is also ANDed with ``rst_n``, so no port is
+ready during reset even when the units held state from before it.
+
+The gated signals are listed below.
+
+.. list-table:: Gated client signals
+   :header-rows: 1
+
+   * - Signal
+     - Gate
+   * - ``s_core_ready``, ``s_zb_ready``, ``s_zb_wready``
+     - Low until the gate opens
+   * - ``s_core_valid``, ``s_zb_valid``, ``s_zb_wvalid``
+     - Seen by the L1 only while the gate is open
+
+Ports and ``STATUS.INIT_DONE`` open in the same cycle, because both read the
+same register.
 
 File List
 =========
@@ -59,3 +83,9 @@ File List
 crossbar, L2 slice, RAS unit and top. The unit lists are not included
 because each of them includes ``rtl/common.f``, and Verilator reports the
 repeated modules as ``MODDUP``.
+
+The top-level testbench binds every unit checker through
+``dv/checkers/top.f``, which lists the checkers of the L1, the scope unit,
+the crossbar, the slice tag pipeline and trackers, the data array, the
+memory interface and the RAS unit. The common checkers come with
+``rtl/top.f``.

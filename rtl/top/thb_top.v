@@ -206,6 +206,16 @@ module thb_top (
   wire [           SOURCES-1:0] evt_valid;
   wire [     SOURCES*EVT_W-1:0] evt_data;
   wire [           SOURCES-1:0] unit_init_done;
+  reg                           init_done_reg;
+  wire                          client_open;
+
+  // Cluster ports before the initialization gate
+  wire [          CLUSTERS-1:0] l1_core_valid;
+  wire [          CLUSTERS-1:0] l1_core_ready;
+  wire [          CLUSTERS-1:0] l1_zb_valid;
+  wire [          CLUSTERS-1:0] l1_zb_ready;
+  wire [          CLUSTERS-1:0] l1_zb_wvalid;
+  wire [          CLUSTERS-1:0] l1_zb_wready;
 
   // The slices hold no quarantine table yet, so the RAS unit reads zero and
   // its clear outputs are left open.
@@ -214,6 +224,29 @@ module thb_top (
   wire [      QUAR_ENTRIES-1:0] quar_clear_entries;
   wire                          quar_clear_whole;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // Initialization gate
+  // ===========================================================================
+
+  // Each L1 opens its own ports when its walk ends, but the slices finish
+  // later, so every client port waits here for the AND of all twelve flags.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_done_reg <= 1'b0;
+    end else begin
+      init_done_reg <= &unit_init_done;
+    end
+  end
+
+  assign client_open   = rst_n && init_done_reg;
+
+  assign l1_core_valid = s_core_valid & {CLUSTERS{client_open}};
+  assign s_core_ready  = l1_core_ready & {CLUSTERS{client_open}};
+  assign l1_zb_valid   = s_zb_valid & {CLUSTERS{client_open}};
+  assign s_zb_ready    = l1_zb_ready & {CLUSTERS{client_open}};
+  assign l1_zb_wvalid  = s_zb_wvalid & {CLUSTERS{client_open}};
+  assign s_zb_wready   = l1_zb_wready & {CLUSTERS{client_open}};
 
   // ===========================================================================
   // Clusters
@@ -227,8 +260,8 @@ module thb_top (
       thb_l1 u_l1 (
           .clk             (clk),
           .rst_n           (rst_n),
-          .s_core_valid    (s_core_valid[cluster]),
-          .s_core_ready    (s_core_ready[cluster]),
+          .s_core_valid    (l1_core_valid[cluster]),
+          .s_core_ready    (l1_core_ready[cluster]),
           .s_core_op       (s_core_op[cluster*OP_W+:OP_W]),
           .s_core_scope    (s_core_scope[cluster*SCOPE_W+:SCOPE_W]),
           .s_core_sem      (s_core_sem[cluster*SEM_W+:SEM_W]),
@@ -246,14 +279,14 @@ module thb_top (
           .s_core_rsp_tag  (s_core_rsp_tag[cluster*TAG_W+:TAG_W]),
           .s_core_rsp_data (s_core_rsp_data[cluster*BEAT_W+:BEAT_W]),
           .s_core_rsp_err  (s_core_rsp_err[cluster]),
-          .s_zb_valid      (s_zb_valid[cluster]),
-          .s_zb_ready      (s_zb_ready[cluster]),
+          .s_zb_valid      (l1_zb_valid[cluster]),
+          .s_zb_ready      (l1_zb_ready[cluster]),
           .s_zb_write      (s_zb_write[cluster]),
           .s_zb_size       (s_zb_size[cluster*SIZE_W+:SIZE_W]),
           .s_zb_addr       (s_zb_addr[cluster*ADDR_W+:ADDR_W]),
           .s_zb_tag        (s_zb_tag[cluster*ZB_TAG_W+:ZB_TAG_W]),
-          .s_zb_wvalid     (s_zb_wvalid[cluster]),
-          .s_zb_wready     (s_zb_wready[cluster]),
+          .s_zb_wvalid     (l1_zb_wvalid[cluster]),
+          .s_zb_wready     (l1_zb_wready[cluster]),
           .s_zb_wdata      (s_zb_wdata[cluster*BEAT_W+:BEAT_W]),
           .s_zb_wstrb      (s_zb_wstrb[cluster*MASK_W+:MASK_W]),
           .s_zb_wlast      (s_zb_wlast[cluster]),
@@ -460,7 +493,7 @@ module thb_top (
       .m_quar_clear_valid  (quar_clear_valid),
       .m_quar_clear_entries(quar_clear_entries),
       .m_quar_clear_whole  (quar_clear_whole),
-      .init_done           (&unit_init_done)
+      .init_done           (init_done_reg)
   );
 
 endmodule

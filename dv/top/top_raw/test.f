@@ -1,4 +1,5 @@
 -f rtl/top.f
+-f dv/checkers/top.f
 dv/model/thb_ref_pkg.sv
 dv/common/thb_axi_mem.sv
 dv/top/bfm/thb_core_bfm.sv
