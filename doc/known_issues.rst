@@ -79,6 +79,8 @@ Weaknesses and Unmeasured Figures
      - A second barrier waits for the first
    * - ``thb_mif_wbb.v`` holds about 600 lines of logic
      - The write-beat path should move into its own module
+   * - ``thb_l1_pipe.v`` holds about 620 lines of logic
+     - The release park should move into its own module with the queue
    * - ``thb_prio_enc`` is written as a loop that may synthesize as a chain
      - Fine for the small sizes used; a tree form is needed before wide use
    * - The scope model took 260 s on a heavily loaded host, close to the
@@ -131,10 +133,12 @@ Weaknesses and Unmeasured Figures
        ``upsize`` and ``amap`` with the ASAP7 libraries
      - The codec scripts map with ``map -D 2083`` instead. The stock flow's
        ABC script uses ``&nf``, so ``make synth`` may hit the same crash.
-   * - A store-release or atomic with release holds the whole cluster's
-       request stream until its release drain ends
-     - Correct but slow under release-heavy traffic; fence releases do not
-       block other wavefronts
+   * - While a store-release or atomic with release is parked in the L1,
+       younger requests to its line and every other agent or system release
+       of the cluster replay at the head of the request queue
+     - One request parks at a time. The line rule keeps the cluster's writes
+       to a byte in acceptance order, and the release rule lets the next
+       drain cover the parked store, which is counted only when it is sent.
    * - Removing the generation check from the L1 fill install was not caught
        by the L1 unit test on seeds 1 and 2
      - Found by a planted fault; no test covers that rule yet

@@ -23,8 +23,8 @@ The RTL is split into the modules below.
    * - ``thb_l1``
      - Unit top, answer arbiter, cluster response arbiter and output stage
    * - ``thb_l1_pipe``
-     - Request queue with replay, issue, compare and decide stages, hazard
-       history, hit response FIFO, error events
+     - Request queue with replay, release park, issue, compare and decide
+       stages, hazard history, hit response FIFO, error events
    * - ``thb_l1_array``
      - Tag and data RAMs per way, valid and generation bits, valid walk after
        reset, generation sweep, victim choice
@@ -151,7 +151,9 @@ Install operations are not cancelled. A request replays in these cases:
   open MSHR with eight merged requests, or no free MSHR,
 - a store needs a new WCB entry and none is free,
 - a bypass access finds no free slot,
-- a store-release or atomic with release waits for its release,
+- a store-release or atomic with release waits for its release and the
+  park entry is in use, or a younger request meets the parked one
+  (Section 7.3),
 - a request that queues a command finds fewer than three free places in
   the send queue.
 
@@ -344,9 +346,9 @@ actions are listed below.
      - Performed at the L2 as a no-install access. The answer data waits in
        a 64-entry RAM indexed by wavefront while the acquire action runs
    * - Store-release, atomic with release
-     - The request replays in D until the wavefront's release has finished,
-       then is sent through a slot. A store-release responds on its
-       acknowledgement
+     - The request starts the release and parks (Section 7.3). Once the
+       wavefront's release has finished it is sent through a slot. A
+       store-release responds on its acknowledgement
 
 Only one batch drains at a time. Releases that arrive during a batch join
 the next one, which flips the epoch again as soon as the current batch ends.
@@ -356,6 +358,32 @@ other wavefronts issued after its flip never delays it.
 A generation flip happens when a wavefront waits for one, the sweep of the
 previous flip is done, and no MSHR of the old generation is live. One flip
 serves every wavefront waiting at that moment.
+
+7.3 Release Park
+----------------
+
+A store-release or atomic with release that reaches D before its
+wavefront's release has finished starts the release and moves from the
+request queue into the park entry, so younger requests of other wavefronts
+keep flowing. It takes no other action in that pass. When the scope unit
+reports the release done for the entry's wavefront, the entry is issued
+again ahead of the request queue (fills still go first) and passes through D
+as a new request. A replay cancels a parked request still in S1 or S2, and
+the entry is issued again later. The L1 invalidation, the no-install marking
+of MSHRs and the WCB entry sent ahead all happen in that second pass.
+
+The wavefront rule of the interface datasheet keeps the parked wavefront
+from issuing anything younger. Two rules keep the cluster's ordering for the
+other wavefronts while the entry is valid:
+
+- A younger load, store or atomic to the parked line replays, so the
+  cluster's writes to a byte enter the coherence order in acceptance order.
+  The line is compared in S2, including an entry parked in the same cycle.
+- A younger agent or system release (a fence, store-release or atomic with
+  release) replays and does not start its release. Its drain must cover the
+  parked store, which is counted in an epoch only when it is sent.
+
+A replay caused by either rule holds the queue behind it, as any replay does.
 
 8. Crossbar Port
 ================
@@ -580,9 +608,9 @@ seeds 1, 2, 3, 7 and 4242.
 13. Limitations
 ===============
 
-- A store-release or atomic with release replays in D until its release
-  finishes, so younger requests of every wavefront of the cluster wait behind
-  it for the drain.
+- While a release is parked, a younger request to its line or a younger
+  agent or system release replays at the head of the request queue, so the
+  cluster's later requests wait behind it until the parked store is sent.
 - The response of a 128-byte fill is answered after both beats arrive.
 - The L2 model does not keep the slices' system-coherent generation, so the
   slice side of system acquires and barriers is checked only as four

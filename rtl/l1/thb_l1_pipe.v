@@ -172,6 +172,14 @@ module thb_l1_pipe (
   wire                replay;
   wire                retire;
   wire                core_issue;
+  wire                park_issue;
+  reg                 park_valid_reg;
+  reg                 park_busy_reg;
+  reg  [    CR_W-1:0] park_req_reg;
+  wire                park_ready;
+  wire                park_line_s2;
+  wire                park_take;
+  wire                park_leave;
   wire                fill_issue0;
   reg                 fill_f1_reg;
   reg                 fill_f1_buf_reg;
@@ -188,7 +196,7 @@ module thb_l1_pipe (
   // Fills take the issue slot first, as two back-to-back operations
   assign fill_issue0 = !fill_f1_reg && fill_req_valid;
   assign fill_req_take = fill_issue0;
-  assign core_issue = !fill_f1_reg && !fill_req_valid && !replay &&
+  assign core_issue = !fill_f1_reg && !fill_req_valid && !replay && !park_issue &&
       (queue_unissued_reg != {QCOUNT_W{1'b0}});
 
   always @(posedge clk) begin
@@ -235,6 +243,8 @@ module thb_l1_pipe (
   // ===========================================================================
 
   reg            s1_valid_reg;
+  reg            s1_park_reg;
+  reg            s2_park_reg;
   reg            s1_fill_reg;
   reg            s1_fill_buf_reg;
   reg            s1_fill_chunk_reg;
@@ -263,7 +273,7 @@ module thb_l1_pipe (
       s1_valid_reg <= 1'b0;
       s2_valid_reg <= 1'b0;
     end else begin
-      s1_valid_reg <= fill_issue0 || fill_f1_reg || core_issue;
+      s1_valid_reg <= fill_issue0 || fill_f1_reg || core_issue || park_issue;
       s2_valid_reg <= s1_valid_reg && (s1_fill_reg || !replay);
     end
   end
@@ -272,7 +282,9 @@ module thb_l1_pipe (
     s1_fill_reg       <= fill_issue0 || fill_f1_reg;
     s1_fill_buf_reg   <= fill_f1_reg ? fill_f1_buf_reg : fill_req_buf;
     s1_fill_chunk_reg <= fill_f1_reg;
-    s1_req_reg        <= queue_reg[queue_issue_reg];
+    s1_req_reg        <= park_issue ? park_req_reg : queue_reg[queue_issue_reg];
+    s1_park_reg       <= park_issue;
+    s2_park_reg       <= s1_park_reg;
     s2_fill_reg       <= s1_fill_reg;
     s2_fill_buf_reg   <= s1_fill_buf_reg;
     s2_fill_chunk_reg <= s1_fill_chunk_reg;
@@ -285,6 +297,8 @@ module thb_l1_pipe (
 
   reg                       d_valid_reg;
   reg                       d_fill_reg;
+  reg                       d_park_reg;
+  reg                       d_park_line_reg;
   reg                       d_fill_buf_reg;
   reg                       d_fill_chunk_reg;
   reg [           CR_W-1:0] d_req_reg;
@@ -304,6 +318,7 @@ module thb_l1_pipe (
 
   always @(posedge clk) begin
     d_fill_reg       <= s2_fill_reg;
+    d_park_reg       <= s2_park_reg;
     d_fill_buf_reg   <= s2_fill_buf_reg;
     d_fill_chunk_reg <= s2_fill_chunk_reg;
     d_req_reg        <= s2_req_reg;
@@ -312,6 +327,56 @@ module thb_l1_pipe (
     d_data_reg       <= arr_cmp_data;
     d_mshr_match_reg <= mshr_cam_match;
     d_wcb_match_reg  <= wcb_cam_match;
+  end
+
+  // ===========================================================================
+  // Release park
+  // ===========================================================================
+
+  // A store-release or atomic with release whose drain has not finished
+  // leaves the queue for the park entry, so younger requests of other
+  // wavefronts keep flowing. It is issued again, ahead of the queue, once the
+  // scope unit reports the drain done, and does all of its work then.
+  assign park_ready = park_valid_reg && !park_busy_reg &&
+      scope_rel_done_vec[park_req_reg[`THB_CR_WAVE_MSB:`THB_CR_WAVE_LSB]];
+  assign park_issue = !fill_f1_reg && !fill_req_valid && !replay && park_ready;
+
+  // A replay cancels the parked request if it is still in S1 or S2
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      park_valid_reg <= 1'b0;
+      park_busy_reg  <= 1'b0;
+    end else begin
+      if (park_take) begin
+        park_valid_reg <= 1'b1;
+      end else if (park_leave) begin
+        park_valid_reg <= 1'b0;
+      end
+      if (replay || park_leave) begin
+        park_busy_reg <= 1'b0;
+      end else if (park_issue) begin
+        park_busy_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (park_take) begin
+      park_req_reg <= d_req_reg;
+    end
+  end
+
+  wire [LINE_W-1:0] park_line = park_req_reg[`THB_CR_ADDR_MSB:S_LINE];
+  wire [LINE_W-1:0] d_line = d_req_reg[`THB_CR_ADDR_MSB:S_LINE];
+
+  // Younger requests to the parked line replay, so the cluster's writes to a
+  // byte keep their acceptance order. The entry parked in this cycle is
+  // compared as well.
+  assign park_line_s2 = (park_valid_reg && (park_line == s2_line)) ||
+      (park_take && (d_line == s2_line));
+
+  always @(posedge clk) begin
+    d_park_line_reg <= park_line_s2;
   end
 
   // Request fields
@@ -456,11 +521,23 @@ module thb_l1_pipe (
   wire block_store = store_plain && !store_empty &&
       (!sendq_room || (!wcb_open_found && wcb_full_wait));
   wire block_bypass = (store_bypass || is_atomic) && (!slot_free_found || !sendq_room);
-  wire block = block_hazard || block_release || block_load || block_store || block_bypass;
 
-  assign replay = core && block;
-  assign retire = core && !block;
+  // Another release waits for the parked one, because its drain must cover
+  // the parked store, which is counted only when it is sent
+  wire starts_release = rel_wait || (is_fence && has_rel && scoped);
+  wire block_park = !d_park_reg && park_valid_reg &&
+      ((access && !store_empty && d_park_line_reg) || starts_release);
+  wire block = block_hazard || block_release || block_load || block_store || block_bypass ||
+      block_park;
+
+  // A release that can be parked retires from the queue instead of replaying
+  assign park_take = core && !d_park_reg && block_release && !park_valid_reg &&
+      scope_idle_vec[d_wave];
+
+  assign replay = core && block && !park_take;
   wire go = core && !block;
+  assign retire = !d_park_reg && (go || park_take);
+  assign park_leave = go && d_park_reg;
 
   // Parity errors turn the way invalid and the access into a miss
   wire err_inval = go && !store_empty && (tag_err || data_err);
@@ -551,7 +628,7 @@ module thb_l1_pipe (
 
   // Scope unit
   wire start_fence = go && is_fence;
-  wire start_release = core && rel_wait && !rel_ready && scope_idle_vec[d_wave];
+  wire start_release = core && rel_wait && !rel_ready && scope_idle_vec[d_wave] && !block_park;
   wire start_acq_data = (go && is_load && load_acq) || (bypass_go && atomic_acq);
 
   assign scope_start_en = start_fence || start_release || start_acq_data;
