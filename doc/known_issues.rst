@@ -28,19 +28,33 @@ The units and features below are not in the shipped build yet.
        completes a maintenance command at once with an error.
    * - AXI5 atomics in the memory interface (``AWATOP`` is driven zero)
      - Come with the atomic unit
-   * - AXI5 atomics in the AXI memory model of the testbench
-     - The top-level test's memory-atomic phase will fail until the model
-       serves them
-   * - Top-level test ``top_raw`` fails and is listed as a known failure
-     - Its directed, review, litmus, random and final-image phases use L2
-       atomics and the flush-all command, which the slice does not serve
-       yet. The raw-path phases are to move to a test of their own.
    * - Figures at the cluster ports: L1 hit latency, unloaded L2 hit latency,
        aggregate L2 hit bandwidth, compressed against raw fill, codec rate
        with all depth traffic missing
      - Need the top level
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
+
+Failing Tests
+-------------
+
+The runs below are listed in ``dv/known_failures.txt``.
+
+.. list-table:: Failing runs
+   :header-rows: 1
+
+   * - Run
+     - Reason
+   * - ``top_raw.raw``
+     - Every client port is ready 32 cycles after reset, about 480 cycles
+       before ``STATUS.INIT_DONE`` reads 1, which the reset rules of the
+       interface datasheet forbid
+   * - ``top_raw.litmus``
+     - Its atomic counters need the atomic unit
+   * - ``top_raw.atomic``
+     - Needs the atomic unit and AXI5 atomics in the memory interface
+   * - ``top_raw.maint``
+     - Its final image needs the flush-all command of the maintenance engine
 
 Weaknesses and Unmeasured Figures
 ---------------------------------
