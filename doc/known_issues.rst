@@ -93,6 +93,13 @@ Weaknesses and Unmeasured Figures
      - A second barrier waits for the first
    * - ``thb_mif_wbb.v`` holds about 600 lines of logic
      - The write-beat path should move into its own module
+   * - The slice response port sends array-read beats ahead of the fill
+       beats of a non-allocating read, so two responses to one cluster can
+       interleave beat by beat
+     - The L1 now files beats by MSHR into its two fill buffers. Three fills
+       open at once in one cluster (two slices interleaving at the same
+       time) would deadlock the L1 response FIFO. A slice that kept each
+       response contiguous would remove the case.
    * - ``thb_l1_pipe.v`` holds about 620 lines of logic
      - The release park should move into its own module with the queue
    * - ``thb_prio_enc`` is written as a loop that may synthesize as a chain

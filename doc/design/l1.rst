@@ -262,7 +262,10 @@ exists per line. A no-install or older-generation MSHR takes no merges, so a
 later miss allocates a new MSHR, which is queued after the WCB entry of the
 line.
 
-Response beats fill one of two fill buffers. A complete buffer requests two
+Response beats fill one of two fill buffers. A beat joins the buffer that is
+filling for its MSHR, and any other beat opens a free buffer, because a
+slice can send an array-read response between the two beats of a
+non-allocating fill. A complete buffer requests two
 install operations, issued back to back ahead of core requests. The first
 checks in D that the MSHR is valid, installable, of the current generation
 and free of errors, invalidates the victim and writes chunk 0. The second
@@ -612,6 +615,10 @@ seeds 1, 2, 3, 7 and 4242.
   agent or system release replays at the head of the request queue, so the
   cluster's later requests wait behind it until the parked store is sent.
 - The response of a 128-byte fill is answered after both beats arrive.
+- With both fill buffers open, a beat of a third MSHR waits in the response
+  FIFO. Two fills open at once happen only when a slice interleaves an
+  array-read response with a non-allocating fill, and a third would need a
+  second slice to do the same meanwhile, which would then deadlock.
 - The L2 model does not keep the slices' system-coherent generation, so the
   slice side of system acquires and barriers is checked only as four
   acknowledgements.

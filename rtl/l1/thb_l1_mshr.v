@@ -181,9 +181,9 @@ module thb_l1_mshr (
   // Fill buffers
   // ===========================================================================
 
-  reg  [         1:0] buf_state_reg                                             [0:BUFS-1];
-  reg  [  MSHR_W-1:0] buf_mshr_reg                                              [0:BUFS-1];
-  reg  [2*BEAT_W-1:0] buf_data_reg                                              [0:BUFS-1];
+  reg  [         1:0] buf_state_reg                                         [0:BUFS-1];
+  reg  [  MSHR_W-1:0] buf_mshr_reg                                          [0:BUFS-1];
+  reg  [2*BEAT_W-1:0] buf_data_reg                                          [0:BUFS-1];
   reg  [    BUFS-1:0] buf_err_reg;
   reg  [    BUFS-1:0] buf_issued_reg;
   reg  [    BUFS-1:0] buf_installed_reg;
@@ -194,20 +194,25 @@ module thb_l1_mshr (
   wire [    BUFS-1:0] buf_full;
   wire [    BUFS-1:0] buf_retire;
   wire                beat_take = beat_valid && beat_ready;
-  wire                filling_any = |buf_filling;
-  wire                fill_target = filling_any ? buf_filling[1] : !buf_free[0];
+  wire [    BUFS-1:0] buf_match;
+  wire                match_any = |buf_match;
+  wire                fill_target = match_any ? buf_match[1] : !buf_free[0];
 
   generate
     for (g = 0; g < BUFS; g = g + 1) begin : gen_buf_state
       assign buf_free[g] = (buf_state_reg[g] == BUF_FREE);
       assign buf_filling[g] = (buf_state_reg[g] == BUF_FILLING);
       assign buf_full[g] = (buf_state_reg[g] == BUF_FULL);
+      assign buf_match[g] = buf_filling[g] && (buf_mshr_reg[g] == beat_index);
       assign buf_retire[g] = buf_full[g] && buf_installed_reg[g] && buf_answered_reg[g];
     end
   endgenerate
 
-  assign beat_ready = filling_any || (|buf_free);
-  assign first_beat_vec = {MSHRS{beat_take && !filling_any}} & ({{(MSHRS - 1) {1'b0}}, 1'b1} << beat_index);
+  // A slice can send an array-read response between the two beats of a
+  // non-allocating fill, so a beat joins the buffer that holds its MSHR and a
+  // first beat takes a free buffer.
+  assign beat_ready = match_any || (|buf_free);
+  assign first_beat_vec = {MSHRS{beat_take && !match_any}} & ({{(MSHRS - 1) {1'b0}}, 1'b1} << beat_index);
   assign retire_vec = ({MSHRS{buf_retire[0]}} & ({{(MSHRS - 1) {1'b0}}, 1'b1} << buf_mshr_reg[0])) |
       ({MSHRS{buf_retire[1]}} & ({{(MSHRS - 1) {1'b0}}, 1'b1} << buf_mshr_reg[1]));
 
@@ -257,7 +262,7 @@ module thb_l1_mshr (
     end else begin
       // Beats
       if (beat_take) begin
-        if (!filling_any) begin
+        if (!match_any) begin
           buf_state_reg[fill_target] <= beat_last ? BUF_FULL : BUF_FILLING;
           buf_mshr_reg[fill_target]  <= beat_index;
           buf_err_reg[fill_target]   <= beat_err;
