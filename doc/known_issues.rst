@@ -28,10 +28,9 @@ The units and features below are not in the shipped build yet.
        completes a maintenance command at once with an error.
    * - AXI5 atomics in the memory interface (``AWATOP`` is driven zero)
      - Come with the atomic unit
-   * - Figures at the cluster ports: L1 hit latency, unloaded L2 hit latency,
-       aggregate L2 hit bandwidth, compressed against raw fill, codec rate
+   * - Figures at the cluster ports: compressed against raw fill, codec rate
        with all depth traffic missing
-     - Need the top level
+     - Need the depth path at the top level
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
 
@@ -46,9 +45,11 @@ The runs below are listed in ``dv/known_failures.txt``.
    * - Run
      - Reason
    * - ``top_raw.raw``
-     - Every client port is ready 32 cycles after reset, about 480 cycles
-       before ``STATUS.INIT_DONE`` reads 1, which the reset rules of the
-       interface datasheet forbid
+     - Not yet run to its end. Seed 1 passes the reset, register,
+       directed, depth and review phases up to the acquire-flip cases. The
+       random phases found a load answered with another line's data, fixed
+       in the L1 fill buffers but not yet rerun through the whole group.
+       A run takes over an hour of simulation at ``-O0``.
    * - ``top_raw.litmus``
      - Its atomic counters need the atomic unit
    * - ``top_raw.atomic``

@@ -89,3 +89,33 @@ The top-level testbench binds every unit checker through
 the crossbar, the slice tag pipeline and trackers, the data array, the
 memory interface and the RAS unit. The common checkers come with
 ``rtl/top.f``.
+
+Measured Figures
+================
+
+The figures below were printed by the ``targets`` run of the top-level test
+(``top_raw.targets``), seed 1, with ``+verilator+rand+reset+2``. The L1 hit
+is timed from acceptance to the response, and the L2 hit from acceptance at
+a cluster that never held the line to its response. The bandwidth run
+streams 1 MB of 64-byte loads from all eight clusters over lines already in
+the L2 and spread across the four slices, after a warm pass.
+
+.. list-table:: Figures at the cluster ports
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - L1 hit latency
+     - at most 8 cycles
+     - 6 cycles
+   * - Unloaded L2 hit latency
+     - at most 36 cycles
+     - 27 cycles
+   * - Aggregate L2 hit bandwidth
+     - at least 230.4 bytes a cycle (90% of 256)
+     - 242.7 bytes a cycle (1,048,576 bytes in 4,321 cycles)
+
+Each cluster's L1 pipeline spends four issue slots on a streamed line (two
+loads and two install operations), so the L1s and the slices both top out
+at 256 bytes a cycle in this run.
