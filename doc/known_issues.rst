@@ -45,11 +45,12 @@ The runs below are listed in ``dv/known_failures.txt``.
    * - Run
      - Reason
    * - ``top_raw.raw``
-     - Not yet run to its end. Seed 1 passes the reset, register,
-       directed, depth and review phases up to the acquire-flip cases. The
-       random phases found a load answered with another line's data, fixed
-       in the L1 fill buffers but not yet rerun through the whole group.
-       A run takes over an hour of simulation at ``-O0``.
+     - Not yet run to its end. Seeds 1 and 2 pass the reset, register,
+       directed, depth and review phases. The first random phase found loads
+       performed in memory answered with another line's data, fixed in the
+       L1 fill buffers. A rerun of both seeds with the fix had not left that
+       phase when the work landed, with no mismatch so far. A whole run
+       takes well over an hour of simulation at ``-O0``.
    * - ``top_raw.litmus``
      - Its atomic counters need the atomic unit
    * - ``top_raw.atomic``
