@@ -30,7 +30,7 @@ The units and features below are not in the shipped build yet.
      - Come with the atomic unit
    * - Figures at the cluster ports: compressed against raw fill, codec rate
        with all depth traffic missing
-     - Need the depth path at the top level
+     - Need surfaces, which need the metadata cache
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
 
@@ -46,15 +46,24 @@ The runs below are listed in ``dv/known_failures.txt``.
      - Reason
    * - ``top_raw.raw``
      - Not yet run to its end. Seeds 1 and 2 pass the reset, register,
-       directed, depth and review phases. The first random phase found loads
-       performed in memory answered with another line's data, fixed in the
-       L1 fill buffers. A rerun of both seeds with the fix had not left that
-       phase when the work landed, with no mismatch so far. A whole run
-       takes well over an hour of simulation at ``-O0``.
+       directed, depth and review phases. Their first random phase found
+       loads performed in memory (uncached, and system scope on a
+       system-coherent page) answered with another line's data, and seed 3
+       an agent-coherent load with a value its byte never held. The L1 fill
+       buffers mixed the beats of two interleaved responses, which is now
+       fixed. A rerun of seeds 1 and 2 with the fix had not left that phase
+       when the work landed, with no mismatch so far, and seed 3 was not
+       rerun. A whole run takes well over an hour of simulation at ``-O0``.
+   * - ``top_raw.targets``
+     - Seed 1 passes with the initialization gate in place and prints the
+       figures of the top-level datasheet. Seeds 2 and 3 were not run.
    * - ``top_raw.litmus``
-     - Its atomic counters need the atomic unit
+     - Its atomic counters need the atomic unit. On seed 1 every message
+       passing and store buffering round passes before the counters.
    * - ``top_raw.atomic``
-     - Needs the atomic unit and AXI5 atomics in the memory interface
+     - Needs the atomic unit and AXI5 atomics in the memory interface. On
+       seed 1 the memory model's own check of 36 atomics and four poisoned
+       writes passes, and the first L2 atomic gets an error response.
    * - ``top_raw.maint``
      - Its final image needs the flush-all command of the maintenance engine
 
@@ -119,9 +128,23 @@ Weaknesses and Unmeasured Figures
        tag write made after its own tag read
      - Worked by hand, not run in the model (it needs more requests than the
        model holds). The L2 slice design must follow both rules.
-   * - The reference model is slow on bytes with long histories, such as
-       litmus counters
-     - It needs pruning before the full top-level run fits the CI budget
+   * - The reset-in-traffic, second random and read-back image phases of the
+       ``raw`` run, and the random phase with atomics and the final image,
+       have not yet run against the RTL
+     - Every ``raw`` seed stops in its first random phase, and the other runs
+       stop on units not yet built
+   * - The effect of history pruning on run time is not shown. On the
+       ``raw`` run of seed 1, up to its first mismatch at cycle 36,000, the
+       model took about 1% of the samples with the earlier model, with
+       pruning and with ``+no_prune`` alike (168 s and 166 s of user time).
+     - The runs that build long histories (litmus counters, the later random
+       phases) stop earlier on RTL faults or missing units, so they could not
+       be timed
+   * - A top-level run at ``-O0`` simulates about 220 cycles a second of
+       user time. The ``raw`` run reached cycle 36,000 (its first random
+       phase) after 166 s of user time and 572 s of wall time on a loaded
+       host, so its whole length may pass the ten-minute limit of one run
+     - The block's own simulation dominates; the model is about 1% of it
    * - Mutant 22 (``thb_l1_pipe.v``, the condition that sends the oldest WCB
        entry when the buffer is full) survives the L1 unit test
      - Listed in the known failures; it needs a test that sees the extra
