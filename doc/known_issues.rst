@@ -51,15 +51,19 @@ The runs below are listed in ``dv/known_failures.txt``.
 
    * - Run
      - Reason
-   * - ``top_raw.raw`` and ``top_raw.targets``
-     - Every client port is ready 32 cycles after reset, about 480 cycles
-       before ``STATUS.INIT_DONE`` reads 1, which the reset rules of the
-       interface datasheet forbid. The check fails every run at its end.
-       The ``raw`` runs of seeds 1 and 2 also stop in their first random
-       phase, where a load performed in memory (system scope on a
-       system-coherent page, and uncached) returns a byte that memory never
-       held. Seed 3 stops there on an agent-coherent load that returns a
-       value no write of its byte ever held.
+   * - ``top_raw.raw``
+     - Not yet run to its end. Seeds 1 and 2 pass the reset, register,
+       directed, depth and review phases. Their first random phase found
+       loads performed in memory (uncached, and system scope on a
+       system-coherent page) answered with another line's data, and seed 3
+       an agent-coherent load with a value its byte never held. The L1 fill
+       buffers mixed the beats of two interleaved responses, which is now
+       fixed. A rerun of seeds 1 and 2 with the fix had not left that phase
+       when the work landed, with no mismatch so far, and seed 3 was not
+       rerun. A whole run takes well over an hour of simulation at ``-O0``.
+   * - ``top_raw.targets``
+     - Seed 1 passes with the initialization gate in place and prints the
+       figures of the top-level datasheet. Seeds 2 and 3 were not run.
    * - ``top_raw.litmus``
      - Its atomic counters need the atomic unit. On seed 1 every message
        passing and store buffering round passes before the counters.
@@ -147,6 +151,15 @@ Weaknesses and Unmeasured Figures
        enough for one atomic to reach the outputs. A run with eight cycles
        stopped at a 20-minute limit. No output of a 32-bit atomic reads those
        bits.
+   * - The slice response port sends array-read beats ahead of the fill
+       beats of a non-allocating read, so two responses to one cluster can
+       interleave beat by beat
+     - The L1 now files beats by MSHR into its two fill buffers. Three fills
+       open at once in one cluster (two slices interleaving at the same
+       time) would deadlock the L1 response FIFO. A slice that kept each
+       response contiguous would remove the case.
+   * - ``thb_l1_pipe.v`` holds about 620 lines of logic
+     - The release park should move into its own module with the queue
    * - ``thb_prio_enc`` is written as a loop that may synthesize as a chain
      - Fine for the small sizes used; a tree form is needed before wide use
    * - The scope model took 260 s on a heavily loaded host, close to the
@@ -273,6 +286,12 @@ Weaknesses and Unmeasured Figures
        an older generation
    * - The random traffic of the slice test does not touch managed blocks
      - Managed blocks are covered by the directed cases only
+   * - While a store-release or atomic with release is parked in the L1,
+       younger requests to its line and every other agent or system release
+       of the cluster replay at the head of the request queue
+     - One request parks at a time. The line rule keeps the cluster's writes
+       to a byte in acceptance order, and the release rule lets the next
+       drain cover the parked store, which is counted only when it is sent.
    * - The L1 unit test's L2 model keeps no system-coherent generation, so
        system barriers and acquires are checked there only as four
        acknowledgements
