@@ -123,14 +123,17 @@ exists yet and the case stands in the known-issues list.
        of the set, and a fill merges its waiting writes.
      - ``l2_data`` test (bank mapping, full bandwidth on line streams);
        ``make model`` catches a fill that does not merge its waiting writes;
-       codec throughput test at the slice planned
+       codec throughput test at the slice planned; top-level depth run
+       (codec rate with row and column walks of pitch-16 surfaces, written
+       and not yet passing, because the slice has no compression path yet)
    * - 12
      - A response slot carried a data beat or an acknowledgement, so a block
        read and a block write every four cycles needed five slots in four.
      - major
      - Acknowledgements have their own queues and allocator.
      - ``xbar`` test (response beats and acknowledgements busy together,
-       over 99% beat use per slice)
+       over 99% beat use per slice); top-level depth run (block reads and
+       writes from every back end in the codec rate window, not yet passing)
    * - 13
      - A 16-bit right-half lane wraps the difference of 65535 and 0, accepts
        one plane where the model rejects it, and decodes out of range.
@@ -138,7 +141,9 @@ exists yet and the case stands in the known-issues list.
      - Both lanes compute exact signed differences, wide enough for every
        field.
      - ``zcomp`` and ``zcodec_rt`` tests (D16 tiles with full-range jumps in
-       each half, code and payload equal to the reference model)
+       each half, code and payload equal to the reference model); top-level
+       depth run (the same blocks through a D16 surface, codes in memory,
+       not yet passing)
    * - 14
      - A D16 OFS12 payload is four beats, and checking the whole block before
        the first output beat made a compressed fill 13 cycles slower than raw.
@@ -146,7 +151,9 @@ exists yet and the case stands in the known-issues list.
      - The first decoded beat leaves at most 12 cycles after the first
        payload beat.
      - ``zdecomp`` test (latency for every code and format; the four-beat
-       D16 OFS12 case leaves one cycle inside the limit)
+       D16 OFS12 case leaves one cycle inside the limit); top-level depth run
+       (compressed against raw fill at the cluster port for every code and
+       format, not yet passing)
    * - 15
      - A system acquire flips the L1 before the slices. Another wavefront of
        the cluster misses, hits the old system-coherent line in the L2 and

@@ -38,9 +38,12 @@ The units and features below are not in the shipped build yet.
      - Not yet run against the top level; its build of the whole block has
        not been timed against the CI budget
    * - Figures at the cluster ports: L1 hit latency, unloaded L2 hit latency,
-       aggregate L2 hit bandwidth, compressed against raw fill, codec rate
-       with all depth traffic missing
+       aggregate L2 hit bandwidth
      - Need the top level
+   * - Depth run of the top-level test (``top_raw.depth``) fails
+     - Depth compression not yet in the slice. The run stays in the known
+       failures until the compression path reaches the top level. It also
+       measures the compressed-fill and codec-rate figures.
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
 
@@ -96,6 +99,23 @@ Weaknesses and Unmeasured Figures
        tag write made after its own tag read
      - Worked by hand, not run in the model (it needs more requests than the
        model holds). The L2 slice design must follow both rules.
+   * - The interface datasheet numbers block codes as nibbles of the
+       metadata line without saying which half of a byte holds an even
+       nibble
+     - The depth run takes the low half, as the codec datasheet numbers
+       payload bits
+   * - The depth run measures the compressor rate on the write-backs of a
+       flush all after the write walk, not on evictions during the walk
+     - Its surfaces are smaller than the L2, so the walk alone evicts
+       nothing. The figure can be held down by the flush's cache walk.
+   * - The depth run cannot see when the slice evicts a block, so the
+       eviction during a metadata miss is only known to start with a flush
+       of its range while the metadata read is held
+     - The ports give no earlier sign of the eviction
+   * - The depth run's eviction pressure (1.125 times the L2) does not evict
+       every surface block, and the flush all writes back the rest
+     - More pressure makes the reference model too large; the count of
+       blocks written back by eviction is printed
    * - The reference model is slow on bytes with long histories, such as
        litmus counters
      - It needs pruning before the full top-level run fits the CI budget

@@ -316,11 +316,108 @@ fill in flight to ``case_old_generation``, uncached load then store to
 ``rule.back_end_read`` and the random phase. Maintenance during traffic and
 fast clear are not covered by this test.
 
+Depth Run of the Top-Level Test
+-------------------------------
+
+The same testbench runs the depth phases when it is started with ``+depth``
+(run label ``depth``). They check the depth surfaces of the interface
+datasheet at the ports, with expected values taken only from the reference
+model and the reference codec ``thb_zcodec_ref_pkg``. After the reset phase
+the run goes through the phases below and does not run the raw-path phases.
+
+.. table:: Depth phases
+
+   ======================  ====================================================
+   Phase                   Stimulus and checks
+   ======================  ====================================================
+   Set-up                  Sixteen surface entries written over APB and read
+                           back. Nine compressed round-trip surfaces of 4 by 4
+                           blocks (D16, D24 and D32F, each with small, medium
+                           and large triangles), one D24 surface with
+                           compression disabled, three latency surfaces and
+                           three codec-rate surfaces of pitch 16. The
+                           metadata of every surface is zeroed in memory
+                           before first use, so every block starts as RAW.
+   Round trip              Two layers of triangles rasterized by
+                           ``thb_zraster_pkg`` and written by random back ends
+                           as blocks, lines, chunks or changed sectors, the
+                           second layer after the first is acknowledged,
+                           while every cluster loads other lines. Then loads
+                           of 36,864 other lines (1.125 times the L2) push the
+                           surfaces out, and a flush all writes back the
+                           metadata.
+   Codes                   For every block, the code in the metadata line at
+                           the datasheet address against the reference
+                           codec's choice for the block's final contents
+                           (RAW where compression is disabled), the first k
+                           sectors against the reference payload bit for bit,
+                           and the reference decode of memory against the
+                           block.
+   Read back               An agent acquire on every cluster, then every block
+                           read by a back end at a random size and every chunk
+                           loaded through a random cluster's L1, each value
+                           checked by the model and against the block.
+   Corner edge             A D24 tile split along its diagonal from UL to LR,
+                           built by hand so that only d = 1 gives monotone
+                           break points. The reference codec must choose
+                           P2_8X8 with d = 1 and break points a(j) = 7 - j.
+                           Written, flushed by range and read back.
+   Metadata miss           The metadata read of a super-tile held 2,500 cycles
+                           in the memory model, a whole-block write to one of
+                           its blocks and a read of another, and a flush of
+                           the written block's range started while the read
+                           is held.
+   Metadata timeout        ``MEM_TIMEOUT`` of 4 units and no retry, the
+                           metadata read of a super-tile held 3,000 cycles,
+                           back-end reads and cluster loads of four of its
+                           blocks. Every request must end with an error, and
+                           the error queue must hold a memory timeout record.
+   Figures                 Compressed fill latency and codec rate, as given in
+                           the targets table.
+   Final codes             Flush all, then the code check of every surface
+                           written after the round trip.
+   Wrong memory type       A system-coherent load, an uncached store-release, a
+                           system-coherent atomic and an uncached load to a
+                           managed block. Each must end with an error, and the
+                           block must read back unchanged.
+   ======================  ====================================================
+
+The run prints, for every surface, the blocks of each code, the bytes stored
+(k sectors a block) against raw and the bytes written and read at the memory
+ports. It fails at the end of its phases when any depth check failed or any
+of the cover points below was not hit, and at once on a model mismatch.
+
+.. table:: Depth cover points
+
+   ================================  ==========================================
+   Name                              Meaning
+   ================================  ==========================================
+   ``depth.grainG``                  blocks written as blocks, lines, chunks
+                                     and changed sectors (G = 0 to 3)
+   ``depth.read_back``               a block read back both ways
+   ``depth.corner_edge``             the corner edge block written and read
+   ``depth.evict_during_meta_miss``  a flush started while the held metadata
+                                     read was outstanding
+   ``depth.meta_timeout_done``       every request of the timeout case done
+   ``depth.d16_jump``                D16 blocks with full-range jumps in each
+                                     half written and checked
+   ``depth.fill_latency``            a compressed fill measured
+   ``depth.codec_rate``              the codec rate measured
+   ``depth.code.F.C``                the reference chose code C for a block
+                                     of format F (reported, not required)
+   ================================  ==========================================
+
+Every format must also have at least one round-trip block whose reference
+code is not RAW, so a run on blocks that do not compress cannot pass.
+
 Targets
 =======
 
-The test measures the figures below on an otherwise idle block and fails when
-one is missed.
+The test measures the figures below and fails when one is missed. The
+latency and bandwidth figures are taken on an otherwise idle block. The codec
+rate is taken while every back end walks the pitch-16 surfaces with
+whole-block requests that all miss, two reads for each write, even back ends
+by rows and odd ones by columns (review finding 11).
 
 .. table:: Measured targets
 
@@ -334,6 +431,17 @@ one is missed.
    L2 hit bandwidth          load bytes returned per cycle,     230.4 bytes
                              every cluster reading 128 KB of    a cycle
                              its own, second pass
+   Compressed fill           first data beat of a load that     raw plus 12
+                             misses on a compressed block       cycles
+                             against one of an unmanaged line
+                             of the same slice and offset, for
+                             every code of every format and
+                             both lines (depth run)
+   Codec rate                blocks a cycle per slice at the    0.25 blocks
+                             memory ports: reads of the read    a cycle
+                             walks, and write-backs of the
+                             write walk in the flush after it
+                             (depth run)
    ========================  =================================  ===========
 
 State

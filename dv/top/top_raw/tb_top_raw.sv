@@ -605,6 +605,7 @@ module tb_top_raw;
   // ===========================================================================
 
   `include "tb_top_raw_phases.svh"
+  `include "tb_top_depth_phases.svh"
 
   initial begin
     model = new();
@@ -612,6 +613,7 @@ module tb_top_raw;
     last_not_ready_status = -1;
 
     reset_block(20, 1'b1);
+    if ($test$plusargs("depth")) depth_run();
     check_registers();
     directed_operations();
     review_cases();

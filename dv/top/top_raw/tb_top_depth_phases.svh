@@ -1,0 +1,1073 @@
+// =============================================================================
+// tb_top_depth_phases.svh : depth surface round trip, corners and figures
+// =============================================================================
+
+// =============================================================================
+// Surfaces
+// =============================================================================
+
+typedef thb_zcodec_ref_pkg::zblock_t zblock_t;
+typedef thb_zcodec_ref_pkg::zenc_t zenc_t;
+typedef thb_zcodec_ref_pkg::zdec_t zdec_t;
+
+localparam int SURFACES = 16;
+localparam addr_t DEPTH_BASE = 40'h00_7000_0000;
+localparam addr_t DEPTH_STRIDE = 40'h00_0004_0000;
+localparam addr_t META_BASE = 40'h00_7800_0000;
+localparam addr_t META_STRIDE = 40'h00_0000_1000;
+localparam addr_t PLAIN_BASE = 40'h00_7C00_0000;
+localparam addr_t PRESSURE_BASE = 40'h00_8000_0000;
+localparam int PRESSURE_LINES = 36_864;
+
+localparam logic [15:0] REG_MEM_RETRY = 16'h0104;
+localparam logic [15:0] REG_MEM_TIMEOUT = 16'h0108;
+localparam logic [15:0] REG_MAINT_START_LO = 16'h0204;
+localparam logic [15:0] REG_MAINT_START_HI = 16'h0208;
+localparam logic [15:0] REG_MAINT_END_LO = 16'h020C;
+localparam logic [15:0] REG_MAINT_END_HI = 16'h0210;
+localparam logic [15:0] REG_FIRST_ERR_INFO = 16'h0310;
+localparam logic [15:0] REG_UE_COUNT = 16'h0318;
+localparam logic [15:0] REG_ERRQ_STATUS = 16'h0320;
+localparam logic [15:0] REG_ERRQ_INFO = 16'h032C;
+localparam logic [15:0] REG_ERRQ_POP = 16'h0330;
+localparam logic [15:0] REG_SURFACE = 16'h1000;
+
+localparam int FILL_TARGET = 12;
+localparam real CODEC_RATE_TARGET = 0.25;
+localparam int ERROR_SOURCE_TIMEOUT = 9;
+
+// Entry roles
+localparam int ROUND_TRIP_SURFACES = 10;
+localparam int RAW_SURFACE = 9;
+localparam int LATENCY_SURFACE = 10;
+localparam int RATE_READ_A = 13;
+localparam int RATE_WRITE = 14;
+localparam int RATE_READ_B = 15;
+
+logic   [ 1:0] depth_format    [SURFACES];
+bit            depth_compress  [SURFACES];
+int            depth_pitch     [SURFACES];
+int            depth_height    [SURFACES];
+logic   [31:0] depth_clear     [SURFACES];
+int            depth_tri_size  [SURFACES];
+zblock_t       depth_expect    [addr_t];
+longint        depth_stored    [SURFACES];
+longint        depth_write_bytes[SURFACES];
+longint        depth_read_bytes[SURFACES];
+int            depth_code_count[SURFACES][16];
+int            depth_cover     [string];
+int            depth_errors;
+int            depth_pressure_next;
+
+function automatic addr_t surface_base(int n);
+  return DEPTH_BASE + addr_t'(n) * DEPTH_STRIDE;
+endfunction
+
+function automatic addr_t surface_meta(int n);
+  return META_BASE + addr_t'(n) * META_STRIDE;
+endfunction
+
+function automatic int surface_blocks(int n);
+  return depth_pitch[n] * depth_height[n];
+endfunction
+
+function automatic addr_t surface_block(int n, int bx, int by);
+  return surface_base(n) + (addr_t'(by * depth_pitch[n] + bx) << 8);
+endfunction
+
+function automatic int surface_of(addr_t addr);
+  for (int n = 0; n < SURFACES; n++) begin
+    if (depth_pitch[n] == 0) continue;
+    if ((addr >= surface_base(n)) &&
+        (longint'(addr - surface_base(n)) < longint'(surface_blocks(n)) * 256)) begin
+      return n;
+    end
+  end
+  return -1;
+endfunction
+
+// Metadata byte that holds the code of a block, and the nibble within it
+function automatic addr_t code_byte(int n, addr_t block, output int high);
+  longint g;
+  longint j;
+  g = longint'(block - surface_base(n)) >> 8;
+  j = g >> 2;
+  high = int'(j % 2);
+  return surface_meta(n) + addr_t'((j >> 7) * 256) + addr_t'(slice_of(block)) * 64 +
+      addr_t'((j % 128) / 2);
+endfunction
+
+function automatic addr_t code_line(int n, addr_t block);
+  int high;
+  return (code_byte(n, block, high) >> 6) << 6;
+endfunction
+
+function automatic logic [3:0] code_in_memory(int n, addr_t block);
+  int high;
+  logic [7:0] value;
+  value = mem_read(code_byte(n, block, high));
+  return high ? value[7:4] : value[3:0];
+endfunction
+
+function automatic zblock_t memory_block(addr_t block);
+  zblock_t data;
+  for (int i = 0; i < 256; i++) data[8*i+:8] = mem_read(block + addr_t'(i));
+  return data;
+endfunction
+
+// Metadata is written behind the block, never through the reference model
+function automatic void memory_poke(addr_t addr, logic [7:0] value);
+  case (slice_of(
+      addr
+  ))
+    2'd0: g_port[0].u_mem.backdoor_write(addr, value);
+    2'd1: g_port[1].u_mem.backdoor_write(addr, value);
+    2'd2: g_port[2].u_mem.backdoor_write(addr, value);
+    default: g_port[3].u_mem.backdoor_write(addr, value);
+  endcase
+endfunction
+
+task automatic memory_clear_injections();
+  g_port[0].u_mem.clear_injections();
+  g_port[1].u_mem.clear_injections();
+  g_port[2].u_mem.clear_injections();
+  g_port[3].u_mem.clear_injections();
+endtask
+
+function automatic void depth_hit(string name);
+  if (depth_cover.exists(name)) depth_cover[name]++;
+  else depth_cover[name] = 1;
+endfunction
+
+function automatic void depth_fail(string text);
+  depth_errors++;
+  if (depth_errors <= 40) $display("[%0d] DEPTH MISMATCH %s", cycle, text);
+endfunction
+
+function automatic bit zb_error(int c, int uid);
+  bit err;
+  `THB_ZB_GET(c, err, result_err[uid])
+  return err;
+endfunction
+
+function automatic block_t zb_data(int c, int uid);
+  block_t data;
+  `THB_ZB_GET(c, data, result_data[uid])
+  return data;
+endfunction
+
+function automatic chunk_t core_chunk(int c, int uid);
+  chunk_t data;
+  `THB_CORE_GET(c, data, result_data[uid])
+  return data;
+endfunction
+
+function automatic string format_label(int n);
+  return thb_zcodec_ref_pkg::format_name(depth_format[n]);
+endfunction
+
+// =============================================================================
+// Memory port monitor
+// =============================================================================
+
+bit     rate_window;
+longint rate_reads          [PORTS];
+longint rate_read_first     [PORTS];
+longint rate_read_last      [PORTS];
+longint rate_writes         [PORTS];
+longint rate_write_first    [PORTS];
+longint rate_write_last     [PORTS];
+longint evicted_blocks;
+bit     count_evictions;
+addr_t  held_line;
+bit     held_armed;
+bit     held_seen;
+bit     held_open;
+logic   [7:0] held_id;
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    for (int p = 0; p < PORTS; p++) begin
+      addr_t a;
+      int n;
+      if (m_axi_awvalid[p] && m_axi_awready[p]) begin
+        a = m_axi_awaddr[40*p+:40];
+        n = surface_of(a);
+        if (n >= 0) begin
+          depth_write_bytes[n] += (longint'(m_axi_awlen[8*p+:8]) + 1) << m_axi_awsize[3*p+:3];
+          if (a[7:0] == 8'h00 && count_evictions) evicted_blocks++;
+          if (a[7:0] == 8'h00 && rate_window && (n == RATE_WRITE)) begin
+            if (rate_writes[p] == 0) rate_write_first[p] = cycle;
+            rate_write_last[p] = cycle;
+            rate_writes[p]++;
+          end
+        end
+      end
+      if (m_axi_arvalid[p] && m_axi_arready[p]) begin
+        a = m_axi_araddr[40*p+:40];
+        n = surface_of(a);
+        if (n >= 0) begin
+          depth_read_bytes[n] += (longint'(m_axi_arlen[8*p+:8]) + 1) << m_axi_arsize[3*p+:3];
+          if (a[7:0] == 8'h00 && rate_window && (n == RATE_READ_A || n == RATE_READ_B)) begin
+            if (rate_reads[p] == 0) rate_read_first[p] = cycle;
+            rate_read_last[p] = cycle;
+            rate_reads[p]++;
+          end
+        end
+        if (held_armed && ((a >> 7) == (held_line >> 7))) begin
+          held_seen = 1'b1;
+          held_open = 1'b1;
+          held_id   = m_axi_arid[8*p+:8];
+        end
+      end
+      if (held_open && m_axi_rvalid[p] && m_axi_rready[p] && m_axi_rlast[p] &&
+          (m_axi_rid[8*p+:8] == held_id) && (p == int'(slice_of(held_line)))) begin
+        held_open = 1'b0;
+      end
+    end
+  end
+end
+
+// =============================================================================
+// Surface set-up
+// =============================================================================
+
+task automatic describe_surface(int n, logic [1:0] fmt, bit compress, int pitch, int height,
+                                int tri_size);
+  depth_format[n] = fmt;
+  depth_compress[n] = compress;
+  depth_pitch[n] = pitch;
+  depth_height[n] = height;
+  depth_tri_size[n] = tri_size;
+  case (fmt)
+    `THB_ZFMT_D16: depth_clear[n] = 32'h0000_FFFF;
+    `THB_ZFMT_D24: depth_clear[n] = 32'h00FF_FFFF;
+    default:       depth_clear[n] = 32'h3F80_0000;
+  endcase
+endtask
+
+task automatic program_surface(int n);
+  addr_t base;
+  addr_t meta;
+  logic [15:0] entry;
+  logic [31:0] ctrl;
+  logic [31:0] size;
+  int groups;
+  base  = surface_base(n);
+  meta  = surface_meta(n);
+  entry = REG_SURFACE + 16'(n * 32);
+  ctrl  = {26'd0, depth_format[n], 2'b00, depth_compress[n], 1'b1};
+  size  = {4'd0, 12'(depth_height[n]), 4'd0, 12'(depth_pitch[n])};
+
+  // Codes of every super-tile start as RAW
+  groups = (surface_blocks(n) + 511) / 512;
+  for (int i = 0; i < 256 * groups; i++) memory_poke(meta + addr_t'(i), 8'h00);
+
+  apb_write(entry + 16'h04, {base[31:16], 16'h0000});
+  apb_write(entry + 16'h08, {24'd0, base[39:32]});
+  apb_write(entry + 16'h0C, size);
+  apb_write(entry + 16'h10, depth_clear[n]);
+  apb_write(entry + 16'h14, {meta[31:8], 8'h00});
+  apb_write(entry + 16'h18, {24'd0, meta[39:32]});
+  apb_write(entry + 16'h00, ctrl);
+  expect_register(entry + 16'h00, 32'hFFFF_FFFF, ctrl);
+  expect_register(entry + 16'h04, 32'hFFFF_FFFF, {base[31:16], 16'h0000});
+  expect_register(entry + 16'h08, 32'hFFFF_FFFF, {24'd0, base[39:32]});
+  expect_register(entry + 16'h0C, 32'hFFFF_FFFF, size);
+  expect_register(entry + 16'h10, 32'hFFFF_FFFF, depth_clear[n]);
+  expect_register(entry + 16'h14, 32'hFFFF_FFFF, {meta[31:8], 8'h00});
+  expect_register(entry + 16'h18, 32'hFFFF_FFFF, {24'd0, meta[39:32]});
+  model.set_surface(n, ctrl, base, depth_pitch[n], depth_height[n]);
+endtask
+
+task automatic depth_setup();
+  phase = "depth set-up";
+
+  // Round trip: three triangle sizes in each format, one uncompressed
+  for (int f = 0; f < 3; f++) begin
+    for (int s = 0; s < 3; s++) describe_surface(3 * f + s, 2'(f), 1'b1, 4, 4, s);
+  end
+  describe_surface(RAW_SURFACE, `THB_ZFMT_D24, 1'b0, 4, 4, 1);
+
+  // Latency and corner blocks
+  for (int f = 0; f < 3; f++) describe_surface(LATENCY_SURFACE + f, 2'(f), 1'b1, 16, 2, -1);
+
+  // Codec rate, pitch of 16 blocks
+  describe_surface(RATE_READ_A, `THB_ZFMT_D24, 1'b1, 16, 32, -1);
+  describe_surface(RATE_WRITE, `THB_ZFMT_D16, 1'b1, 16, 32, -1);
+  describe_surface(RATE_READ_B, `THB_ZFMT_D32F, 1'b1, 16, 32, -1);
+
+  for (int n = 0; n < SURFACES; n++) program_surface(n);
+  depth_hit("depth.setup");
+endtask
+
+// =============================================================================
+// Maintenance
+// =============================================================================
+
+task automatic maint_wait(string name);
+  logic [31:0] data;
+  longint start;
+  start = cycle;
+  data  = '0;
+  while (!data[1]) begin
+    apb_read(REG_MAINT_STATUS, data);
+    if (cycle - start > 600_000) $fatal(1, "%s not done after %0d cycles", name, cycle - start);
+    last_progress = cycle;
+  end
+  if (data[2]) depth_fail($sformatf("%s reports a failed write", name));
+  apb_write(REG_MAINT_STATUS, 32'h6);
+  apb_write(REG_IRQ_STATUS, 32'h8);
+endtask
+
+task automatic flush_all();
+  longint flush_stamp;
+  wait_all_idle();
+  flush_stamp = stamp();
+  apb_write(REG_MAINT_CMD, 32'h8000_0003);
+  maint_wait("flush all");
+  model.flush_done(flush_stamp, stamp());
+endtask
+
+task automatic flush_range(addr_t start, addr_t stop);
+  apb_write(REG_MAINT_START_LO, {start[31:7], 7'd0});
+  apb_write(REG_MAINT_START_HI, {24'd0, start[39:32]});
+  apb_write(REG_MAINT_END_LO, {stop[31:7], 7'd0});
+  apb_write(REG_MAINT_END_HI, {24'd0, stop[39:32]});
+  apb_write(REG_MAINT_CMD, 32'h8000_0001);
+endtask
+
+// =============================================================================
+// Writes and reads of blocks
+// =============================================================================
+
+// Grain 0 block, 1 lines, 2 chunks, 3 sectors. Sector writes skip sectors
+// that already hold the new bytes, as a back end with per-sector dirty bits.
+function automatic void write_block(int c, addr_t block, zblock_t data, int grain);
+  zblock_t previous;
+  bit known;
+  known  = depth_expect.exists(block);
+  previous = known ? depth_expect[block] : '0;
+  case (grain)
+    0: void'(zb_write(c, 3, block, data, '1));
+    1: for (int l = 0; l < 2; l++) void'(zb_write(c, 2, block + addr_t'(128 * l), data, '1));
+    2: for (int k = 0; k < 4; k++) void'(zb_write(c, 1, block + addr_t'(64 * k), data, '1));
+    default: begin
+      for (int s = 0; s < 8; s++) begin
+        if (known && (previous[256*s+:256] == data[256*s+:256])) continue;
+        void'(zb_write(c, 0, block + addr_t'(32 * s), data, '1));
+      end
+    end
+  endcase
+  depth_expect[block] = data;
+endfunction
+
+// Loads of other lines keep the memory ports and the L2 busy
+function automatic void pressure_step(int per_cluster);
+  for (int c = 0; c < CLUSTERS; c++) begin
+    if (core_queued(c) < per_cluster) begin
+      void'(core_load(c, depth_pressure_next % 16, PRESSURE_BASE +
+                      addr_t'(depth_pressure_next) * 128, MTYPE_AGENT));
+      depth_pressure_next++;
+    end
+  end
+endfunction
+
+task automatic wait_zb_room(int c, bit pressure);
+  while (zb_queued(c) > 8) begin
+    @(posedge clk);
+    if (pressure) pressure_step(2);
+  end
+endtask
+
+// Every cluster acquires at agent scope on wave 0, so acknowledged writes bind
+task automatic acquire_all();
+  int uid[CLUSTERS];
+  wait_all_idle();
+  for (int c = 0; c < CLUSTERS; c++) uid[c] = core_fence(c, 0, SCOPE_AGENT, 1);
+  for (int c = 0; c < CLUSTERS; c++) core_wait(c, uid[c]);
+endtask
+
+task automatic read_back(addr_t block);
+  int c;
+  int size;
+  int uid[$];
+  int owner[$];
+  block_t data;
+
+  // Back end at one size
+  c = $urandom_range(CLUSTERS - 1);
+  size = $urandom_range(3);
+  for (int k = 0; k < 256 / zb_bytes(size); k++) begin
+    uid.push_back(zb_read(c, size, block + addr_t'(k * zb_bytes(size))));
+  end
+  foreach (uid[i]) begin
+    zb_wait(c, uid[i]);
+    if (zb_error(c, uid[i])) begin
+      depth_fail($sformatf("back-end read of %010h size %0d: error response", block, size));
+      continue;
+    end
+    data = zb_data(c, uid[i]);
+    for (int b = 0; b < zb_bytes(size); b++) begin
+      int at;
+      at = ((i * zb_bytes(size)) + b);
+      if (data[8*at+:8] != depth_expect[block][8*at+:8]) begin
+        depth_fail($sformatf("back-end read of %010h size %0d: byte %0d is %02h, expected %02h",
+                             block, size, at, data[8*at+:8], depth_expect[block][8*at+:8]));
+        break;
+      end
+    end
+  end
+
+  // Every chunk through an L1
+  uid.delete();
+  for (int k = 0; k < 4; k++) begin
+    owner.push_back($urandom_range(CLUSTERS - 1));
+    uid.push_back(core_load(owner[k], 0, block + addr_t'(64 * k), MTYPE_AGENT));
+  end
+  foreach (uid[k]) begin
+    core_wait(owner[k], uid[k]);
+    if (core_err(owner[k], uid[k])) begin
+      depth_fail($sformatf("load of %010h: error response", block + addr_t'(64 * k)));
+    end else if (core_chunk(owner[k], uid[k]) != depth_expect[block][512*k+:512]) begin
+      depth_fail($sformatf("load of %010h through cluster %0d returns other data", block +
+                           addr_t'(64 * k), owner[k]));
+    end
+  end
+  depth_hit("depth.read_back");
+endtask
+
+// =============================================================================
+// Codes in memory
+// =============================================================================
+
+// Code, payload and decode of one block against the reference codec
+function automatic void check_block(int n, addr_t block);
+  zenc_t want;
+  zdec_t decoded;
+  zblock_t stored;
+  logic [3:0] code;
+  int sectors;
+  want = thb_zcodec_ref_pkg::encode(depth_expect[block], depth_format[n], depth_clear[n], 8'h00);
+  if (!depth_compress[n]) begin
+    want.code    = `THB_ZCODE_RAW;
+    want.sectors = 4'd8;
+    want.payload = depth_expect[block];
+  end
+  code = code_in_memory(n, block);
+  stored = memory_block(block);
+  depth_code_count[n][want.code]++;
+  depth_hit($sformatf("depth.code.%s.%s", format_label(n), thb_zcodec_ref_pkg::code_name(
+                      want.code)));
+  if (code != want.code) begin
+    depth_fail($sformatf("surface %0d %s block %010h: code %s in memory, reference chooses %s", n,
+                         format_label(n), block, thb_zcodec_ref_pkg::code_name(code),
+                         thb_zcodec_ref_pkg::code_name(want.code)));
+  end else begin
+    sectors = int'(want.sectors);
+    for (int s = 0; s < sectors; s++) begin
+      if (stored[256*s+:256] != want.payload[256*s+:256]) begin
+        depth_fail($sformatf("surface %0d block %010h code %s: payload sector %0d differs", n,
+                             block, thb_zcodec_ref_pkg::code_name(code), s));
+        break;
+      end
+    end
+  end
+  sectors = thb_zcodec_ref_pkg::code_sectors(code, depth_format[n]);
+  depth_stored[n] += 32 * sectors;
+  decoded = thb_zcodec_ref_pkg::decode(code, depth_format[n], depth_clear[n], stored, 8'h00);
+  if (decoded.fail || (decoded.block != depth_expect[block])) begin
+    depth_fail($sformatf("surface %0d block %010h: memory does not decode to the block (%s%s)",
+                         n, block, thb_zcodec_ref_pkg::code_name(code), decoded.fail ?
+                         ", consistency failure" : ""));
+  end
+endfunction
+
+function automatic void check_surface(int n);
+  depth_stored[n] = 0;
+  for (int k = 0; k < 16; k++) depth_code_count[n][k] = 0;
+  for (int b = 0; b < surface_blocks(n); b++) begin
+    addr_t block;
+    block = surface_base(n) + (addr_t'(b) << 8);
+    if (depth_expect.exists(block)) check_block(n, block);
+  end
+endfunction
+
+function automatic void print_surface(int n);
+  string codes;
+  int blocks;
+  longint raw;
+  codes  = "";
+  blocks = 0;
+  for (int k = 0; k < 16; k++) begin
+    blocks += depth_code_count[n][k];
+    if (depth_code_count[n][k] != 0) begin
+      codes = {codes, $sformatf(" %s %0d", thb_zcodec_ref_pkg::code_name(4'(k)),
+                                depth_code_count[n][k])};
+    end
+  end
+  raw = 256 * blocks;
+  $display("DRAM surface %2d %-4s %s: %4d blocks, %7d bytes stored of %7d raw (%5.1f%%), %0d written and %0d read at the ports;%s",
+           n, format_label(n), depth_compress[n] ? "compressed  " : "uncompressed", blocks,
+           depth_stored[n], raw, (raw == 0) ? 0.0 : 100.0 * real'(depth_stored[n]) / real'(raw),
+           depth_write_bytes[n], depth_read_bytes[n], codes);
+endfunction
+
+// =============================================================================
+// Round trip
+// =============================================================================
+
+function automatic void raster_patch(int n, int tri_size);
+  int triangles;
+  thb_zraster_pkg::tri_size_t size;
+  size = thb_zraster_pkg::tri_size_t'(tri_size);
+  case (size)
+    thb_zraster_pkg::TRI_LARGE:  triangles = 2 + $urandom_range(2);
+    thb_zraster_pkg::TRI_MEDIUM: triangles = 6 + $urandom_range(10);
+    default:                     triangles = 20 + $urandom_range(40);
+  endcase
+  thb_zraster_pkg::random_surface(depth_format[n], (depth_format[n] == `THB_ZFMT_D16) ? 64'hFFFF :
+                                  longint'(depth_clear[n]), triangles, size);
+endfunction
+
+// Both layers cover every block, the second over the first once it is acknowledged
+task automatic depth_round_trip(int pressure_lines);
+  zblock_t layer[addr_t];
+  int grain_count[4];
+  phase = "depth round trip";
+  random_setup(1'b0);
+  foreach (grain_count[g]) grain_count[g] = 0;
+
+  for (int pass = 0; pass < 2; pass++) begin
+    for (int n = 0; n < ROUND_TRIP_SURFACES; n++) begin
+      raster_patch(n, depth_tri_size[n]);
+      for (int by = 0; by < depth_height[n]; by++) begin
+        for (int bx = 0; bx < depth_pitch[n]; bx++) begin
+          layer[surface_block(n, bx, by)] = thb_zraster_pkg::surface_block(bx, by);
+        end
+      end
+    end
+    foreach (layer[block]) begin
+      int c;
+      int grain;
+      c = $urandom_range(CLUSTERS - 1);
+      grain = $urandom_range(3);
+      grain_count[grain]++;
+      wait_zb_room(c, 1'b1);
+      write_block(c, block, layer[block], grain);
+      pressure_step(2);
+      @(posedge clk);
+    end
+    wait_all_idle();
+  end
+  foreach (grain_count[g]) if (grain_count[g] != 0) depth_hit($sformatf("depth.grain%0d", g));
+
+  // Other lines push the surfaces out of the L2
+  phase = "depth eviction pressure";
+  evicted_blocks  = 0;
+  count_evictions = 1'b1;
+  for (int k = 0; k < pressure_lines; k++) begin
+    while (core_queued(k % CLUSTERS) >= 6) @(posedge clk);
+    void'(core_load(k % CLUSTERS, k % 16, PRESSURE_BASE + addr_t'(depth_pressure_next) * 128,
+                    MTYPE_AGENT));
+    depth_pressure_next++;
+    if (k % CLUSTERS == CLUSTERS - 1) @(posedge clk);
+  end
+  wait_all_idle();
+  count_evictions = 1'b0;
+  $display("[%0d] depth: %0d surface blocks written back by eviction, %0d lines of pressure",
+           cycle, evicted_blocks, depth_pressure_next);
+  if (evicted_blocks != 0) depth_hit("depth.evicted_by_pressure");
+
+  // Metadata lines reach memory only with a flush
+  phase = "depth codes";
+  flush_all();
+  for (int n = 0; n < ROUND_TRIP_SURFACES; n++) check_surface(n);
+
+  phase = "depth read back";
+  acquire_all();
+  for (int n = 0; n < ROUND_TRIP_SURFACES; n++) begin
+    for (int b = 0; b < surface_blocks(n); b++) read_back(surface_base(n) + (addr_t'(b) << 8));
+  end
+  wait_all_idle();
+endtask
+
+// =============================================================================
+// Corner cases
+// =============================================================================
+
+// An edge along the tile diagonal from UL to LR puts both d = 0 reference
+// pixels in one plane, so only d = 1 has monotone break points.
+task automatic case_corner_edge();
+  zblock_t blk;
+  zenc_t enc;
+  logic [25:0] field;
+  addr_t block;
+  int uid;
+  phase = "depth corner edge";
+  blk = '0;
+  for (int j = 0; j < 8; j++) begin
+    for (int i = 0; i < 8; i++) begin
+      longint z;
+      if (i <= j) z = 24'hE8_0000 + 300 * i + 500 * j;
+      else z = 24'hF0_0000 - 700 * i + 200 * j;
+      thb_zcodec_ref_pkg::set_word(blk, `THB_ZFMT_D24, i, j, longint'(z));
+    end
+  end
+
+  // Hand derivation: P2_8X8, d = 1, a(j) = 7 - j stored by rows
+  field = '0;
+  for (int k = 0; k < 8; k++) field[3*k+1+:3] = 3'(7 - k);
+  enc = thb_zcodec_ref_pkg::encode(blk, `THB_ZFMT_D24, depth_clear[LATENCY_SURFACE + 1], 8'h00);
+  if ((enc.code != `THB_ZCODE_P2_8X8) || (enc.payload[0] != 1'b1) ||
+      (enc.payload[26:1] != field)) begin
+    $fatal(1, "corner edge block: reference codec gives %s d %0d field %07h, built for P2_8X8 d 1 field %07h",
+           thb_zcodec_ref_pkg::code_name(enc.code), enc.payload[0], enc.payload[26:1], field);
+  end
+
+  block = surface_block(LATENCY_SURFACE + 1, 15, 1);
+  write_block(3, block, blk, 0);
+  wait_all_idle();
+  flush_range(block, block + 256);
+  maint_wait("flush range");
+  acquire_all();
+  uid = core_load(6, 0, block + 40'h40, MTYPE_AGENT);
+  core_wait(6, uid);
+  if (core_chunk(6, uid) != blk[512+:512]) depth_fail("corner edge block reads back wrong");
+  depth_hit("depth.corner_edge");
+endtask
+
+// The metadata read of the super-tile is held while its dirty block is flushed
+task automatic case_evict_meta_miss();
+  int n;
+  addr_t block;
+  addr_t other;
+  zblock_t data;
+  int read_uid;
+  longint start;
+  phase = "depth eviction during metadata miss";
+  n = 4;
+  flush_all();
+  mem_latency(60, 30, 0);
+  block = surface_base(n) + 40'h100;
+  other = '0;
+  for (int b = 0; b < surface_blocks(n); b++) begin
+    addr_t a;
+    a = surface_base(n) + (addr_t'(b) << 8);
+    if ((a != block) && (slice_of(a) == slice_of(block)) &&
+        (code_line(n, a) == code_line(n, block))) begin
+      other = a;
+    end
+  end
+  if (other == '0) $fatal(1, "no second block shares the metadata line of %010h", block);
+
+  held_line  = code_line(n, block);
+  held_armed = 1'b1;
+  held_seen  = 1'b0;
+  held_open  = 1'b0;
+  mem_stall(held_line, 1'b0, 1, 2500);
+  data = depth_expect[block];
+  for (int i = 0; i < 64; i++) data[32*i+:32] = 32'h0040_0000 + 32'(3 * i);
+  write_block(2, block, data, 0);
+  read_uid = zb_read(5, 3, other);
+
+  // Flush as soon as the metadata read is out
+  start = cycle;
+  while (!held_seen && (cycle - start < 3000)) @(posedge clk);
+  if (!held_seen) begin
+    depth_fail($sformatf("no metadata read of %010h within 3000 cycles", held_line));
+  end else begin
+    flush_range(block, block + 256);
+    if (held_open) depth_hit("depth.evict_during_meta_miss");
+    else depth_fail("the held metadata read returned before the flush started");
+    maint_wait("flush range");
+  end
+  zb_wait(5, read_uid);
+  if (zb_error(5, read_uid) || (zb_data(5, read_uid) != depth_expect[other])) begin
+    depth_fail($sformatf("read of %010h while its metadata was held returns other data", other));
+  end
+  wait_all_idle();
+  held_armed = 1'b0;
+  memory_clear_injections();
+  mem_latency(192, 96, 8);
+endtask
+
+// Data requests park on a metadata read that times out
+task automatic case_meta_timeout();
+  int n;
+  addr_t blocks[$];
+  addr_t line;
+  int zb_uid[$];
+  int core_uid[$];
+  logic [31:0] data;
+  bit found;
+  phase = "depth metadata timeout";
+  n = 7;
+  flush_all();
+  line = '0;
+  for (int b = 0; b < surface_blocks(n); b++) begin
+    addr_t a;
+    a = surface_base(n) + (addr_t'(b) << 8);
+    if (line == '0) line = code_line(n, a);
+    if ((code_line(n, a) == line) && (blocks.size() < 4)) blocks.push_back(a);
+  end
+
+  // 4 units of 64 cycles, no retry, the read held far past it
+  apb_write(REG_MEM_RETRY, 32'd0);
+  apb_write(REG_MEM_TIMEOUT, 32'd4);
+  mem_stall(line, 1'b0, 8, 3000);
+  foreach (blocks[i]) begin
+    model.taint_line(blocks[i]);
+    model.taint_line(blocks[i] + 128);
+  end
+  foreach (blocks[i]) zb_uid.push_back(zb_read(i, 3, blocks[i]));
+  foreach (blocks[i]) core_uid.push_back(core_load(4 + i, 0, blocks[i] + 40'hC0, MTYPE_AGENT));
+  foreach (blocks[i]) begin
+    zb_wait(i, zb_uid[i]);
+    core_wait(4 + i, core_uid[i]);
+    if (!zb_error(i, zb_uid[i])) depth_fail($sformatf("back-end read of %010h: no error", blocks[i]));
+    if (!core_err(4 + i, core_uid[i])) depth_fail($sformatf("load of %010h: no error", blocks[i]));
+  end
+  depth_hit("depth.meta_timeout_done");
+
+  // Logged as an uncorrected memory timeout
+  found = 1'b0;
+  for (int k = 0; k < 32; k++) begin
+    apb_read(REG_ERRQ_INFO, data);
+    if (!data[31]) break;
+    if (data[27:24] == 4'(ERROR_SOURCE_TIMEOUT)) found = 1'b1;
+    apb_write(REG_ERRQ_POP, 32'h1);
+  end
+  if (!found) depth_fail("no memory timeout record in the error queue");
+  apb_write(REG_FIRST_ERR_INFO, 32'h8000_0000);
+  apb_write(REG_UE_COUNT, 32'h0);
+  apb_write(REG_IRQ_STATUS, 32'h1F);
+
+  wait_cycles(3500);
+  memory_clear_injections();
+  apb_write(REG_MEM_TIMEOUT, 32'h40);
+  apb_write(REG_MEM_RETRY, 32'd3);
+  last_progress = cycle;
+endtask
+
+// System-coherent and uncached accesses to a managed block fail and change nothing
+task automatic case_wrong_type();
+  addr_t block;
+  int uid[$];
+  int owner[$];
+  phase = "depth wrong memory type";
+  block = surface_base(1) + 40'h300;
+  acquire_all();
+  owner = '{2, 3, 4, 5};
+  uid.push_back(core_load(2, 1, block, MTYPE_SYSTEM));
+  uid.push_back(core_store_word(3, 1, block + 40'h48, 64'hDEAD_BEEF_0BAD_F00D, 8, MTYPE_UNCACHED,
+                                SCOPE_AGENT, 2));
+  uid.push_back(core_atomic(4, 1, block + 40'h90, AMO_ADD, 1, 64'h1, 64'h0, MTYPE_SYSTEM));
+  uid.push_back(core_load(5, 1, block + 40'hC0, MTYPE_UNCACHED, SCOPE_SYSTEM));
+  foreach (uid[i]) begin
+    core_wait(owner[i], uid[i]);
+    if (!core_err(owner[i], uid[i])) depth_fail($sformatf("access %0d to a managed block: no error", i));
+  end
+  acquire_all();
+  read_back(block);
+  depth_hit("depth.wrong_type");
+endtask
+
+// =============================================================================
+// Figures
+// =============================================================================
+
+// A line of an unmanaged page in the slice of the block, at the same offset
+function automatic addr_t plain_twin(addr_t block);
+  addr_t a;
+  a = PLAIN_BASE + (block & 40'hF_FFFF);
+  a[9:8] = a[9:8] ^ slice_of(a) ^ slice_of(block);
+  return a;
+endfunction
+
+task automatic measure_fill_latency();
+  logic [3:0] codes[$];
+  addr_t blocks[$];
+  int worst;
+  int next;
+  phase = "depth fill latency";
+  thb_zcodec_stim_pkg::cases.delete();
+  thb_zcodec_stim_pkg::build_directed();
+  codes = '{`THB_ZCODE_RAW, `THB_ZCODE_CLEAR, `THB_ZCODE_P1_8X8, `THB_ZCODE_P2_8X8,
+            `THB_ZCODE_P1_4X4, `THB_ZCODE_PX_4X4, `THB_ZCODE_OFS12, `THB_ZCODE_OFS16};
+
+  // One block of every code each format can take
+  for (int f = 0; f < 3; f++) begin
+    int n;
+    n = LATENCY_SURFACE + f;
+    next = 0;
+    foreach (codes[k]) begin
+      foreach (thb_zcodec_stim_pkg::cases[i]) begin
+        zenc_t enc;
+        if ((thb_zcodec_stim_pkg::cases[i].fmt != 2'(f)) ||
+            (thb_zcodec_stim_pkg::cases[i].poison != 0)) begin
+          continue;
+        end
+        enc = thb_zcodec_ref_pkg::encode(thb_zcodec_stim_pkg::cases[i].block, 2'(f),
+                                         depth_clear[n], 8'h00);
+        if (enc.code != codes[k]) continue;
+        write_block(next % CLUSTERS, surface_block(n, next, 0), thb_zcodec_stim_pkg::cases[i].block,
+                    0);
+        blocks.push_back(surface_block(n, next, 0));
+        next++;
+        break;
+      end
+    end
+  end
+
+  // Full-range jumps in each half of a D16 block, checked with the final codes
+  next = 0;
+  foreach (thb_zcodec_stim_pkg::cases[i]) begin
+    if ((thb_zcodec_stim_pkg::cases[i].kind != thb_zcodec_stim_pkg::KIND_D16_JUMP) ||
+        (next == depth_pitch[LATENCY_SURFACE])) begin
+      continue;
+    end
+    write_block(next % CLUSTERS, surface_block(LATENCY_SURFACE, next, 1),
+                thb_zcodec_stim_pkg::cases[i].block, 0);
+    next++;
+  end
+  if (next != 0) depth_hit("depth.d16_jump");
+  mem_latency(120, 60, 0);
+
+  // Same slice, same offset, idle block, one load at a time. Both lines of a
+  // managed block are filled together, so each line needs its own flush.
+  worst = -1000;
+  for (int line = 0; line < 2; line++) begin
+    flush_all();
+    acquire_all();
+    foreach (blocks[i]) begin
+      addr_t a;
+      addr_t twin;
+      int c;
+      int uid;
+      longint raw;
+      longint packed_fill;
+      int n;
+      n = surface_of(blocks[i]);
+      a = blocks[i] + addr_t'(128 * line);
+      twin = plain_twin(a);
+      c = (2 * i + line) % CLUSTERS;
+      uid = core_load(c, 2, twin, MTYPE_AGENT);
+      core_wait(c, uid);
+      raw = core_latency(c, uid);
+      wait_cycles(20);
+      uid = core_load(c, 2, a, MTYPE_AGENT);
+      core_wait(c, uid);
+      packed_fill = core_latency(c, uid);
+      if (core_chunk(c, uid) != depth_expect[blocks[i]][1024*line+:512]) begin
+        depth_fail($sformatf("fill of %010h returns other data", a));
+      end
+      $display("FIGURE compressed fill %-4s %-6s line %0d: %0d cycles, raw %0d, difference %0d (target at most %0d)",
+               format_label(n), thb_zcodec_ref_pkg::code_name(
+               thb_zcodec_ref_pkg::encode(depth_expect[blocks[i]], depth_format[n], depth_clear[n],
+                                          8'h00).code), line, packed_fill, raw, packed_fill - raw,
+               FILL_TARGET);
+      if (packed_fill - raw > worst) worst = int'(packed_fill - raw);
+      if (packed_fill - raw > FILL_TARGET) begin
+        depth_fail($sformatf("fill of %010h is %0d cycles slower than raw", a, packed_fill - raw));
+      end
+      depth_hit("depth.fill_latency");
+      wait_cycles(20);
+    end
+  end
+  $display("FIGURE compressed fill, worst: %0d cycles over raw (target at most %0d)", worst,
+           FILL_TARGET);
+  mem_latency(192, 96, 8);
+endtask
+
+// Whole blocks of compressible content, each 4 by 4 patch rasterized alone
+function automatic void rate_content(int n, ref zblock_t content[addr_t]);
+  for (int py = 0; py < depth_height[n] / 4; py++) begin
+    for (int px = 0; px < depth_pitch[n] / 4; px++) begin
+      raster_patch(n, 1);
+      for (int by = 0; by < 4; by++) begin
+        for (int bx = 0; bx < 4; bx++) begin
+          content[surface_block(n, 4 * px + bx, 4 * py + by)] =
+              thb_zraster_pkg::surface_block(bx, by);
+        end
+      end
+    end
+  end
+endfunction
+
+// Part q of a surface cut into bands of rows, walked by rows or by columns
+typedef addr_t block_list_t[$];
+
+function automatic block_list_t walk(int n, int q, int parts, bit vertical);
+  block_list_t order;
+  int rows;
+  rows = depth_height[n] / parts;
+  if (vertical) begin
+    for (int bx = 0; bx < depth_pitch[n]; bx++)
+    for (int by = q * rows; by < (q + 1) * rows; by++) order.push_back(surface_block(n, bx, by));
+  end else begin
+    for (int by = q * rows; by < (q + 1) * rows; by++)
+    for (int bx = 0; bx < depth_pitch[n]; bx++) order.push_back(surface_block(n, bx, by));
+  end
+  return order;
+endfunction
+
+function automatic real port_rate(longint count, longint first, longint last);
+  if (count < 2 || last <= first) return 0.0;
+  return real'(count - 1) / real'(last - first);
+endfunction
+
+task automatic measure_codec_rate();
+  zblock_t content[addr_t];
+  addr_t reads[CLUSTERS][$];
+  addr_t writes[CLUSTERS][$];
+  int done;
+  longint start;
+  real rate;
+  real lowest;
+  phase = "depth codec rate set-up";
+
+  // Read surfaces go to memory compressed first
+  rate_content(RATE_READ_A, content);
+  rate_content(RATE_READ_B, content);
+  foreach (content[block]) begin
+    int c;
+    c = $urandom_range(CLUSTERS - 1);
+    wait_zb_room(c, 1'b0);
+    write_block(c, block, content[block], 0);
+  end
+  wait_all_idle();
+  flush_all();
+  check_surface(RATE_READ_A);
+  check_surface(RATE_READ_B);
+  content.delete();
+  rate_content(RATE_WRITE, content);
+
+  // Even back ends walk rows, odd ones walk columns
+  for (int c = 0; c < CLUSTERS; c++) begin
+    reads[c]  = walk((c < 4) ? RATE_READ_A : RATE_READ_B, c % 4, 4, c % 2);
+    writes[c] = walk(RATE_WRITE, c, CLUSTERS, c % 2);
+  end
+
+  phase = "depth codec rate";
+  random_setup(1'b0);
+  mem_latency(40, 20, 0);
+  foreach (rate_reads[p]) begin
+    rate_reads[p]  = 0;
+    rate_writes[p] = 0;
+  end
+  rate_window = 1'b1;
+  start = cycle;
+  done = 0;
+  while (done < CLUSTERS) begin
+    done = 0;
+    for (int c = 0; c < CLUSTERS; c++) begin
+      if ((reads[c].size() == 0) && (writes[c].size() == 0)) begin
+        done++;
+        continue;
+      end
+      if (zb_queued(c) >= 4) continue;
+      if (reads[c].size() >= 2 * writes[c].size()) begin
+        void'(zb_read(c, 3, reads[c].pop_front()));
+      end else begin
+        addr_t block;
+        block = writes[c].pop_front();
+        write_block(c, block, content[block], 0);
+      end
+    end
+    @(posedge clk);
+  end
+  wait_all_idle();
+  $display("[%0d] depth: read and write walks took %0d cycles", cycle, cycle - start);
+
+  // Dirty blocks of the write walk leave through the compressors
+  phase = "depth codec rate flush";
+  flush_all();
+  rate_window = 1'b0;
+  lowest = 1.0;
+  for (int p = 0; p < PORTS; p++) begin
+    rate = port_rate(rate_reads[p], rate_read_first[p], rate_read_last[p]);
+    $display("FIGURE decompressor rate, slice %0d: %0.3f blocks a cycle over %0d blocks (target at least %0.2f)",
+             p, rate, rate_reads[p], CODEC_RATE_TARGET);
+    if (rate < lowest) lowest = rate;
+    rate = port_rate(rate_writes[p], rate_write_first[p], rate_write_last[p]);
+    $display("FIGURE compressor rate, slice %0d: %0.3f blocks a cycle over %0d blocks (target at least %0.2f)",
+             p, rate, rate_writes[p], CODEC_RATE_TARGET);
+    if (rate < lowest) lowest = rate;
+  end
+  if (lowest < CODEC_RATE_TARGET) depth_fail($sformatf("codec rate %0.3f under target", lowest));
+  depth_hit("depth.codec_rate");
+  check_surface(RATE_WRITE);
+  mem_latency(192, 96, 8);
+endtask
+
+// =============================================================================
+// Run
+// =============================================================================
+
+function automatic void depth_report();
+  string names[$];
+  bit missed;
+  names = '{
+      "depth.setup",
+      "depth.grain0",
+      "depth.grain1",
+      "depth.grain2",
+      "depth.grain3",
+      "depth.read_back",
+      "depth.corner_edge",
+      "depth.evict_during_meta_miss",
+      "depth.meta_timeout_done",
+      "depth.fill_latency",
+      "depth.d16_jump",
+      "depth.codec_rate"
+  };
+  foreach (names[i]) begin
+    $display("COVER %-32s %0d", names[i], depth_cover.exists(names[i]) ? depth_cover[names[i]] : 0);
+    if (!depth_cover.exists(names[i])) depth_fail($sformatf("cover point %s missed", names[i]));
+  end
+  foreach (depth_cover[name]) begin
+    if (name.substr(0, 10) == "depth.code.") $display("COVER %-32s %0d", name, depth_cover[name]);
+  end
+
+  // Every format must have compressed blocks to check, or the run proves nothing
+  for (int f = 0; f < 3; f++) begin
+    missed = 1;
+    for (int n = 0; n < ROUND_TRIP_SURFACES; n++) begin
+      if (depth_format[n] != 2'(f) || !depth_compress[n]) continue;
+      for (int k = 1; k < 16; k++) if (depth_code_count[n][k] != 0) missed = 0;
+    end
+    if (missed) depth_fail($sformatf("no %s block chose a compressed code",
+                                     thb_zcodec_ref_pkg::format_name(2'(f))));
+  end
+  for (int n = 0; n < SURFACES; n++) print_surface(n);
+endfunction
+
+task automatic depth_run();
+  int pressure_lines;
+  if (!$value$plusargs("depth_pressure=%d", pressure_lines)) pressure_lines = PRESSURE_LINES;
+  depth_errors = 0;
+  depth_pressure_next = 0;
+  depth_setup();
+  depth_round_trip(pressure_lines);
+  case_corner_edge();
+  case_evict_meta_miss();
+  case_meta_timeout();
+  measure_fill_latency();
+  measure_codec_rate();
+
+  phase = "depth final codes";
+  flush_all();
+  for (int n = ROUND_TRIP_SURFACES; n < SURFACES; n++) check_surface(n);
+  check_surface(4);
+  depth_report();
+  if (depth_errors != 0) $fatal(1, "depth: %0d checks failed", depth_errors);
+
+  case_wrong_type();
+  if (depth_errors != 0) $fatal(1, "depth: %0d checks failed", depth_errors);
+  model.drain();
+  $display("checks %0d, bytes checked %0d, accepted requests %0d", model.checks_done,
+           model.bytes_checked, handshakes);
+  $display("TEST PASSED");
+  $finish;
+endtask
