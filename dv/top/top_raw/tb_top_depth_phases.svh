@@ -1043,11 +1043,33 @@ function automatic void depth_report();
   for (int n = 0; n < SURFACES; n++) print_surface(n);
 endfunction
 
+// Plain reset. The first-cycle and ready checks belong to the raw-path run.
+task automatic depth_reset();
+  logic [31:0] data;
+  longint released;
+  phase = "depth reset";
+  rst_n <= 1'b0;
+  repeat (20) @(posedge clk);
+  model.reset(stamp());
+  rst_n <= 1'b1;
+  released = cycle;
+  data = '0;
+  while (!data[0]) begin
+    apb_read(REG_STATUS, data);
+    if (cycle - released > INIT_LIMIT + 8) begin
+      $fatal(1, "STATUS.INIT_DONE not set %0d cycles after reset", cycle - released);
+    end
+  end
+  init_seen = 1'b1;
+  last_progress = cycle;
+endtask
+
 task automatic depth_run();
   int pressure_lines;
   if (!$value$plusargs("depth_pressure=%d", pressure_lines)) pressure_lines = PRESSURE_LINES;
   depth_errors = 0;
   depth_pressure_next = 0;
+  depth_reset();
   depth_setup();
   depth_round_trip(pressure_lines);
   case_corner_edge();

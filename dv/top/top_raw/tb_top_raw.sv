@@ -612,8 +612,8 @@ module tb_top_raw;
     first_handshake = -1;
     last_not_ready_status = -1;
 
-    reset_block(20, 1'b1);
     if ($test$plusargs("depth")) depth_run();
+    reset_block(20, 1'b1);
     check_registers();
     directed_operations();
     review_cases();
