@@ -388,53 +388,77 @@ task automatic acquire_all();
   for (int c = 0; c < CLUSTERS; c++) core_wait(c, uid[c]);
 endtask
 
-task automatic read_back(addr_t block);
-  int c;
+typedef struct {
+  bit    back_end;
+  int    client;
+  int    uid;
+  addr_t block;
+  int    offset;
+  int    bytes;
+} read_t;
+
+read_t reads_open[$];
+
+// One back-end size per block, and every chunk through a random cluster's L1
+task automatic read_back_issue(addr_t block);
+  read_t r;
   int size;
-  int uid[$];
-  int owner[$];
-  block_t data;
-
-  // Back end at one size
-  c = $urandom_range(CLUSTERS - 1);
+  r.block = block;
+  r.back_end = 1'b1;
+  r.client = $urandom_range(CLUSTERS - 1);
   size = $urandom_range(3);
-  for (int k = 0; k < 256 / zb_bytes(size); k++) begin
-    uid.push_back(zb_read(c, size, block + addr_t'(k * zb_bytes(size))));
-  end
-  foreach (uid[i]) begin
-    zb_wait(c, uid[i]);
-    if (zb_error(c, uid[i])) begin
-      depth_fail($sformatf("back-end read of %010h size %0d: error response", block, size));
-      continue;
-    end
-    data = zb_data(c, uid[i]);
-    for (int b = 0; b < zb_bytes(size); b++) begin
-      int at;
-      at = ((i * zb_bytes(size)) + b);
-      if (data[8*at+:8] != depth_expect[block][8*at+:8]) begin
-        depth_fail($sformatf("back-end read of %010h size %0d: byte %0d is %02h, expected %02h",
-                             block, size, at, data[8*at+:8], depth_expect[block][8*at+:8]));
-        break;
-      end
-    end
+  r.bytes = zb_bytes(size);
+  while (zb_queued(r.client) > 8) @(posedge clk);
+  for (int offset = 0; offset < 256; offset += r.bytes) begin
+    r.offset = offset;
+    r.uid = zb_read(r.client, size, block + addr_t'(r.offset));
+    reads_open.push_back(r);
   end
 
-  // Every chunk through an L1
-  uid.delete();
-  for (int k = 0; k < 4; k++) begin
-    owner.push_back($urandom_range(CLUSTERS - 1));
-    uid.push_back(core_load(owner[k], 0, block + addr_t'(64 * k), MTYPE_AGENT));
+  r.back_end = 1'b0;
+  r.bytes = 64;
+  for (int offset = 0; offset < 256; offset += 64) begin
+    r.offset = offset;
+    r.client = $urandom_range(CLUSTERS - 1);
+    while (core_queued(r.client) > 8) @(posedge clk);
+    r.uid = core_load(r.client, 0, block + addr_t'(r.offset), MTYPE_AGENT);
+    reads_open.push_back(r);
   end
-  foreach (uid[k]) begin
-    core_wait(owner[k], uid[k]);
-    if (core_err(owner[k], uid[k])) begin
-      depth_fail($sformatf("load of %010h: error response", block + addr_t'(64 * k)));
-    end else if (core_chunk(owner[k], uid[k]) != depth_expect[block][512*k+:512]) begin
-      depth_fail($sformatf("load of %010h through cluster %0d returns other data", block +
-                           addr_t'(64 * k), owner[k]));
+endtask
+
+task automatic read_back_check();
+  wait_all_idle();
+  foreach (reads_open[i]) begin
+    read_t r;
+    bit err;
+    logic [2047:0] data;
+    logic [2047:0] region;
+    r = reads_open[i];
+    region = ((2048'(1) << (8 * r.bytes)) - 1) << (8 * r.offset);
+    if (r.back_end) begin
+      err  = zb_error(r.client, r.uid);
+      data = zb_data(r.client, r.uid);
+    end else begin
+      err  = core_err(r.client, r.uid);
+      data = '0;
+      data[8*r.offset+:512] = core_chunk(r.client, r.uid);
+    end
+    if (err) begin
+      depth_fail($sformatf("%s read of %010h: error response", r.back_end ? "back-end" : "cluster",
+                           r.block + addr_t'(r.offset)));
+    end else if (((data ^ depth_expect[r.block]) & region) != '0) begin
+      depth_fail($sformatf("%s read of %0d bytes at %010h returns other data",
+                           r.back_end ? "back-end" : "cluster", r.bytes, r.block +
+                           addr_t'(r.offset)));
     end
   end
-  depth_hit("depth.read_back");
+  if (reads_open.size() != 0) depth_hit("depth.read_back");
+  reads_open.delete();
+endtask
+
+task automatic read_back(addr_t block);
+  read_back_issue(block);
+  read_back_check();
 endtask
 
 // =============================================================================
@@ -536,6 +560,7 @@ task automatic depth_round_trip(int pressure_lines);
   int grain_count[4];
   phase = "depth round trip";
   random_setup(1'b0);
+  mem_latency(60, 30, 4);
   foreach (grain_count[g]) grain_count[g] = 0;
 
   for (int pass = 0; pass < 2; pass++) begin
@@ -572,6 +597,7 @@ task automatic depth_round_trip(int pressure_lines);
                     MTYPE_AGENT));
     depth_pressure_next++;
     if (k % CLUSTERS == CLUSTERS - 1) @(posedge clk);
+    if (k % 4096 == 4095) $display("[%0d] depth: %0d lines of pressure issued", cycle, k + 1);
   end
   wait_all_idle();
   count_evictions = 1'b0;
@@ -587,9 +613,12 @@ task automatic depth_round_trip(int pressure_lines);
   phase = "depth read back";
   acquire_all();
   for (int n = 0; n < ROUND_TRIP_SURFACES; n++) begin
-    for (int b = 0; b < surface_blocks(n); b++) read_back(surface_base(n) + (addr_t'(b) << 8));
+    for (int b = 0; b < surface_blocks(n); b++) begin
+      read_back_issue(surface_base(n) + (addr_t'(b) << 8));
+    end
   end
-  wait_all_idle();
+  read_back_check();
+  mem_latency(192, 96, 8);
 endtask
 
 // =============================================================================
