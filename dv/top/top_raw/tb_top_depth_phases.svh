@@ -57,6 +57,8 @@ longint        depth_read_bytes[SURFACES];
 int            depth_code_count[SURFACES][16];
 int            depth_cover     [string];
 int            depth_errors;
+int            phase_errors    [string];
+string         phase_first     [string];
 int            depth_pressure_next;
 
 function automatic addr_t surface_base(int n);
@@ -142,6 +144,11 @@ endfunction
 function automatic void depth_fail(string text);
   depth_errors++;
   if (depth_errors <= 40) $display("[%0d] DEPTH MISMATCH %s", cycle, text);
+  if (!phase_errors.exists(phase)) begin
+    phase_errors[phase] = 0;
+    phase_first[phase]  = text;
+  end
+  phase_errors[phase]++;
 endfunction
 
 function automatic bit zb_error(int c, int uid);
@@ -876,6 +883,7 @@ task automatic measure_fill_latency();
       int uid;
       longint raw;
       longint packed_fill;
+      longint memory_bytes;
       int n;
       n = surface_of(blocks[i]);
       a = blocks[i] + addr_t'(128 * line);
@@ -885,9 +893,16 @@ task automatic measure_fill_latency();
       core_wait(c, uid);
       raw = core_latency(c, uid);
       wait_cycles(20);
+      memory_bytes = depth_read_bytes[n];
       uid = core_load(c, 2, a, MTYPE_AGENT);
       core_wait(c, uid);
       packed_fill = core_latency(c, uid);
+
+      // A load that reads no memory measures no fill
+      if (depth_read_bytes[n] == memory_bytes) begin
+        depth_fail($sformatf("load of %010h read no memory, so it is not a fill", a));
+        continue;
+      end
       if (core_chunk(c, uid) != depth_expect[blocks[i]][1024*line+:512]) begin
         depth_fail($sformatf("fill of %010h returns other data", a));
       end
@@ -1070,6 +1085,9 @@ function automatic void depth_report();
                                      thb_zcodec_ref_pkg::format_name(2'(f))));
   end
   for (int n = 0; n < SURFACES; n++) print_surface(n);
+  foreach (phase_errors[name]) begin
+    $display("DEPTH FAILURES %-36s %5d, first: %s", name, phase_errors[name], phase_first[name]);
+  end
 endfunction
 
 // Plain reset. The first-cycle and ready checks belong to the raw-path run.
