@@ -112,10 +112,16 @@ Weaknesses and Unmeasured Figures
        eviction during a metadata miss is only known to start with a flush
        of its range while the metadata read is held
      - The ports give no earlier sign of the eviction
-   * - The depth run's eviction pressure (1.125 times the L2) does not evict
-       every surface block, and the flush all writes back the rest
-     - More pressure makes the reference model too large; the count of
-       blocks written back by eviction is printed
+   * - The depth run's eviction pressure does not evict every surface
+       block, and the flush all writes back the rest. The suite run uses
+       8,192 lines (a quarter of the L2) against a default of 36,864
+     - The default takes about 20 minutes on a loaded host, past the run
+       time limit. The count of blocks written back by eviction is printed.
+   * - The depth run has not yet produced a compressed-fill or codec-rate
+       figure
+     - Without a compression path and a maintenance engine in the slice,
+       every sample hits in the L2 or reads nothing at the memory ports, and
+       the run reports that as a failure
    * - The reference model is slow on bytes with long histories, such as
        litmus counters
      - It needs pruning before the full top-level run fits the CI budget

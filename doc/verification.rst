@@ -343,9 +343,10 @@ the run goes through the phases below and does not run the raw-path phases.
                            as blocks, lines, chunks or changed sectors, the
                            second layer after the first is acknowledged,
                            while every cluster loads other lines. Then loads
-                           of 36,864 other lines (1.125 times the L2) push the
-                           surfaces out, and a flush all writes back the
-                           metadata.
+                           of other lines push the surfaces out (36,864 lines,
+                           1.125 times the L2, or the count given by
+                           ``+depth_pressure``), and a flush all writes back
+                           the rest and the metadata.
    Codes                   For every block, the code in the metadata line at
                            the datasheet address against the reference
                            codec's choice for the block's final contents
@@ -381,6 +382,11 @@ the run goes through the phases below and does not run the raw-path phases.
                            managed block. Each must end with an error, and the
                            block must read back unchanged.
    ======================  ====================================================
+
+A compressed fill sample counts only when the load read the block's surface
+at a memory port, so a fill that hits in the L2 is a failure, not a figure.
+The suite runs the depth phases with 8,192 lines of pressure to stay within
+its run time limit.
 
 The run prints, for every surface, the blocks of each code, the bytes stored
 (k sectors a block) against raw and the bytes written and read at the memory
@@ -462,6 +468,14 @@ described in the depth codec verification plan.
                        timed against the CI budget. It builds against a port
                        stub, and against the stub it stops at the first
                        check, as it must.
+   ``tb_top_raw``,     Runs against ``thb_top`` in about seven minutes on a
+   run ``depth``       loaded host (seed 1, 8,192 lines of pressure) and
+                       fails, as expected, because the slice has no
+                       compression path and no maintenance engine yet. Every
+                       code in memory reads RAW, no block reaches memory, the
+                       fill samples hit in the L2 and the codec rate windows
+                       read no surface at the memory ports. Listed in the
+                       known failures as ``top_raw.depth``.
    ==================  =========================================================
 
 No result of ``tb_top_raw`` against RTL exists yet. The memory atomics phase
