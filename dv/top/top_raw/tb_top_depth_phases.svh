@@ -11,8 +11,8 @@ typedef thb_zcodec_ref_pkg::zenc_t zenc_t;
 typedef thb_zcodec_ref_pkg::zdec_t zdec_t;
 
 localparam int SURFACES = 16;
-localparam addr_t DEPTH_BASE = 40'h00_7000_0000;
-localparam addr_t DEPTH_STRIDE = 40'h00_0004_0000;
+localparam addr_t SURFACE_BASE = 40'h00_7000_0000;
+localparam addr_t SURFACE_STRIDE = 40'h00_0004_0000;
 localparam addr_t META_BASE = 40'h00_7800_0000;
 localparam addr_t META_STRIDE = 40'h00_0000_1000;
 localparam addr_t PLAIN_BASE = 40'h00_7C00_0000;
@@ -62,7 +62,7 @@ string         phase_first     [string];
 int            depth_pressure_next;
 
 function automatic addr_t surface_base(int n);
-  return DEPTH_BASE + addr_t'(n) * DEPTH_STRIDE;
+  return SURFACE_BASE + addr_t'(n) * SURFACE_STRIDE;
 endfunction
 
 function automatic addr_t surface_meta(int n);
@@ -160,12 +160,6 @@ endfunction
 function automatic block_t zb_data(int c, int uid);
   block_t data;
   `THB_ZB_GET(c, data, result_data[uid])
-  return data;
-endfunction
-
-function automatic chunk_t core_chunk(int c, int uid);
-  chunk_t data;
-  `THB_CORE_GET(c, data, result_data[uid])
   return data;
 endfunction
 
@@ -1129,6 +1123,9 @@ task automatic depth_run();
   flush_all();
   for (int n = ROUND_TRIP_SURFACES; n < SURFACES; n++) check_surface(n);
   check_surface(4);
+  check_port_rules();
+  foreach (check_errors[i]) depth_fail({"port rule: ", check_errors[i]});
+  check_errors.delete();
   depth_report();
   if (depth_errors != 0) $fatal(1, "depth: %0d checks failed", depth_errors);
 
