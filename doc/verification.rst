@@ -602,7 +602,7 @@ described in the depth codec verification plan.
    ``tb_top_raw``      Runs against ``thb_top`` in six runs, each listed
                        in the known failures until it passes. The results of
                        each run are given in the known issues.
-   ``tb_top_raw``,     Runs against ``thb_top`` in about seven minutes on a
+   ``tb_top_raw``,     Runs against ``thb_top`` in about five minutes on a
    run ``depth``       loaded host (seed 1, 8,192 lines of pressure) and
                        fails, as expected, because the slice has no
                        compression path and no maintenance engine yet. Every

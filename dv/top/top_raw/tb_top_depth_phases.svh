@@ -913,8 +913,11 @@ task automatic measure_fill_latency();
       wait_cycles(20);
     end
   end
-  $display("FIGURE compressed fill, worst: %0d cycles over raw (target at most %0d)", worst,
-           FILL_TARGET);
+  if (worst == -1000) $display("FIGURE compressed fill, worst: no valid sample");
+  else begin
+    $display("FIGURE compressed fill, worst: %0d cycles over raw (target at most %0d)", worst,
+             FILL_TARGET);
+  end
   mem_latency(192, 96, 8);
 endtask
 
