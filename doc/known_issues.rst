@@ -38,6 +38,10 @@ The units and features below are not in the shipped build yet.
    * - Figures at the cluster ports: compressed against raw fill, codec rate
        with all depth traffic missing
      - Measured at the slice only; the top-level depth run is not yet green
+   * - Depth run of the top-level test (``top_raw.depth``) fails
+     - The flush it relies on needs the maintenance engine, which is not yet
+       connected in the slice. The run stays in the known failures until it
+       passes.
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
 
@@ -175,6 +179,29 @@ Weaknesses and Unmeasured Figures
        tag write made after its own tag read
      - Worked by hand, not run in the model (it needs more requests than the
        model holds). The L2 slice design must follow both rules.
+   * - The interface datasheet numbers block codes as nibbles of the
+       metadata line without saying which half of a byte holds an even
+       nibble
+     - The depth run takes the low half, as the codec datasheet numbers
+       payload bits
+   * - The depth run measures the compressor rate on the write-backs of a
+       flush all after the write walk, not on evictions during the walk
+     - Its surfaces are smaller than the L2, so the walk alone evicts
+       nothing. The figure can be held down by the flush's cache walk.
+   * - The depth run cannot see when the slice evicts a block, so the
+       eviction during a metadata miss is only known to start with a flush
+       of its range while the metadata read is held
+     - The ports give no earlier sign of the eviction
+   * - The depth run's eviction pressure does not evict every surface
+       block, and the flush all writes back the rest. The suite run uses
+       8,192 lines (a quarter of the L2) against a default of 36,864
+     - The default takes about 20 minutes on a loaded host, past the run
+       time limit. The count of blocks written back by eviction is printed.
+   * - The depth run has not yet produced a compressed-fill or codec-rate
+       figure
+     - Without a compression path and a maintenance engine in the slice,
+       every sample hits in the L2 or reads nothing at the memory ports, and
+       the run reports that as a failure
    * - The reset-in-traffic, second random and read-back image phases of the
        ``raw`` run, and the random phase with atomics and the final image,
        have not yet run against the RTL

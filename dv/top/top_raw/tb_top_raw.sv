@@ -750,6 +750,7 @@ module tb_top_raw;
   // ===========================================================================
 
   `include "tb_top_raw_phases.svh"
+  `include "tb_top_depth_phases.svh"
 
   // ===========================================================================
   // Phase groups
@@ -809,6 +810,7 @@ module tb_top_raw;
       $fatal(1, "no phase group given: +group=raw, targets, litmus, atomic or maint");
     end
 
+    if (groups == "depth") depth_run();
     reset_block(20, 1'b1);
     group = "";
     for (int i = 0; i <= groups.len(); i++) begin
