@@ -34,8 +34,9 @@ exists yet and the case stands in the known-issues list.
        miss that matches an entry waits for the write response. Flushes and
        barriers count the entries.
      - ``make model``: the tag-pipeline model catches a planted missing WBB
-       match (case ``l2tag_victim_wbb_match``); slice and top-level tests
-       planned
+       match (case ``l2tag_victim_wbb_match``); ``l2_slice`` test (a dirty
+       eviction under a full write-back buffer with an immediate re-read);
+       ``top_raw`` run ``raw`` (the same case through the clusters)
    * - 2
      - L1 line X misses; the wavefront stores X (the MSHR becomes no-install)
        and loads X again; the load merges into the old MSHR and returns the old
@@ -55,8 +56,8 @@ exists yet and the case stands in the known-issues list.
        sets valid, and a flip waits until no older-generation tracker lives.
      - ``make model``: the scope model catches an older-generation fill that
        sets valid (case ``scope_old_generation_fill``); ``l1`` test for the
-       same rule at the L1 (case ``l1_old_generation_install``); slice test
-       planned
+       same rule at the L1 (case ``l1_old_generation_install``); ``l2_slice``
+       test (two system acquires with a system-coherent fill held in memory)
    * - 4
      - An atomic add then a store-release to another slice; the release
        counted only WCB entries, so the flag was visible before the add. The
@@ -101,7 +102,8 @@ exists yet and the case stands in the known-issues list.
        pseudo-LRU victim, and later misses to the set park behind it.
      - ``make model``: the tag-pipeline model catches a miss held in decide
        (deadlock) and a miss that does not park behind a parked one (cases
-       ``l2tag_no_way_parks``, ``l2tag_park_behind``); slice test planned
+       ``l2tag_no_way_parks``, ``l2tag_park_behind``); ``l2_slice`` test
+       (seventeen misses to one set, nine managed fills to one set)
    * - 9
      - A double-bit error in the clean line of a dirty managed pair;
        invalidating it breaks the pair rule and refilling the pair overwrites

@@ -757,6 +757,13 @@ module tb_top_raw;
   // ===========================================================================
 
   // Every group starts from a reset with an access in its first cycle
+  // Random phase length, requests per cluster (+traffic=N overrides)
+  int traffic_override = 0;
+
+  function automatic int traffic(int requests);
+    return (traffic_override > 0) ? traffic_override : requests;
+  endfunction
+
   task automatic run_group(string group);
     case (group)
       "raw": begin
@@ -764,9 +771,9 @@ module tb_top_raw;
         directed_operations();
         depth_operations();
         review_cases();
-        random_traffic(4000, 1'b1, 1'b0);
+        random_traffic(traffic(4000), 1'b1, 1'b0);
         reset_in_traffic();
-        random_traffic(3000, 1'b0, 1'b0);
+        random_traffic(traffic(3000), 1'b0, 1'b0);
         readback_image();
         report_cover(raw_cover());
       end
@@ -780,12 +787,12 @@ module tb_top_raw;
         directed_atomics();
         case_release_atomic_sweep();
         memory_atomics();
-        random_traffic(1500, 1'b1, 1'b1);
+        random_traffic(traffic(1500), 1'b1, 1'b1);
         readback_image();
         report_cover(atomic_cover());
       end
       "maint": begin
-        random_traffic(1500, 1'b1, 1'b0);
+        random_traffic(traffic(1500), 1'b1, 1'b0);
         final_image();
       end
       default: $fatal(1, "unknown phase group %s", group);
@@ -799,6 +806,7 @@ module tb_top_raw;
     first_handshake = -1;
     last_not_ready_status = -1;
     if ($test$plusargs("no_prune")) model.prune = 1'b0;
+    void'($value$plusargs("traffic=%d", traffic_override));
     if ($value$plusargs("trace=%h", trace_addr)) begin
       model.trace_addr = trace_addr;
       g_port[0].u_mem.trace_addr = trace_addr;
