@@ -56,18 +56,15 @@ The runs below are listed in ``dv/known_failures.txt``.
    * - Run
      - Reason
    * - ``top_raw.raw``
-     - Not yet run to its end. Seeds 1 and 2 pass the reset, register,
-       directed, depth and review phases. Their first random phase found
-       loads performed in memory (uncached, and system scope on a
-       system-coherent page) answered with another line's data, and seed 3
-       an agent-coherent load with a value its byte never held. The L1 fill
-       buffers mixed the beats of two interleaved responses, which is now
-       fixed. A rerun of seeds 1 and 2 with the fix had not left that phase
-       when the work landed, with no mismatch so far, and seed 3 was not
-       rerun. A whole run takes well over an hour of simulation at ``-O0``.
-   * - ``top_raw.targets``
-     - Seed 1 passes with the initialization gate in place and prints the
-       figures of the top-level datasheet. Seeds 2 and 3 were not run.
+     - Seed 1 passes the reset, register, directed, depth-traffic and review
+       phases. With the random phases shortened to 300 requests a cluster
+       (its CI length) the run had not ended after ten minutes of
+       simulation, so it meets the run limit of 600 s and fails there. An
+       earlier run found loads performed in memory answered with another
+       line's data; the L1 fill buffers that mixed two interleaved responses
+       are fixed, and the rerun had shown no mismatch when it was stopped.
+       Seed 3 once showed an agent-coherent load returning a value its byte
+       never held, and has not been rerun since the fix.
    * - ``top_raw.litmus``
      - Its atomic counters need the atomic unit. On seed 1 every message
        passing and store buffering round passes before the counters.

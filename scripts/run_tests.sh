@@ -17,7 +17,8 @@ mkdir -p "$results"
 if [ $# -gt 0 ]; then
   tests="$*"
 else
-  tests=$(for f in dv/unit/*/test.f dv/top/*/test.f; do [ -f "$f" ] && basename "$(dirname "$f")"; done)
+  # Top-level tests first, because their builds take longest
+  tests=$(for f in dv/top/*/test.f dv/unit/*/test.f; do [ -f "$f" ] && basename "$(dirname "$f")"; done)
 fi
 
 known_failing() {

@@ -7,9 +7,10 @@ lossless depth compression at the memory side, behind four 512-bit AXI ports
 and an APB4 RAS port, on one 480 MHz clock (ASAP7).
 
 The block is under construction. The units below that are marked built have
-their own tests in `make ci`. The top level is wired but has not been
-simulated, so no figure at the block's ports has been measured. `doc/known_issues.rst` lists every unit
-and feature not yet built.
+their own tests in `make ci`. The top level runs under its own test
+`top_raw`, whose runs are listed below with their state, and
+`doc/known_issues.rst` lists every failing run, missed target and feature not
+yet built.
 
 ```
    cluster 0..7                                          memory port 0..3
@@ -34,15 +35,33 @@ and feature not yet built.
 | Common blocks (FIFOs, arbiter, credit counter, SECDED, parity, RAM wrappers) | built | unit tests, lint, elab, mutants |
 | Scope protocol model, L2 tag pipeline model | checked, no error; planted faults caught | `make model` |
 | Crossbar `thb_xbar` | built | unit test, lint, elab, mutants |
-| L2 data array `thb_l2_data`, scrubber `thb_l2_scrub` | built | unit tests, lint, elab, mutants |
+| L2 data array `thb_l2_data`, scrubber `thb_l2_scrub` (scrubber not yet connected in the slice) | built | unit tests, lint, elab, mutants |
 | L1 data cache `thb_l1` with scope and fence unit `thb_scope` | built | unit test with the scope-model cases, lint, elab, mutants |
-| L2 slice raw path: tag pipeline `thb_l2_tag`, trackers `thb_l2_trk`, slice `thb_l2_slice` (atomics, metadata, maintenance, managed pairs, quarantine not yet) | built | slice test with the tag-model cases, lint, elab, mutants |
+| L2 slice: tag pipeline `thb_l2_tag`, trackers `thb_l2_trk`, managed way pairs, compressed fills and evictions, slice `thb_l2_slice` (atomics, maintenance, quarantine and double-bit actions not yet) | built | slice test with the tag-model cases, lint, elab, mutants |
+| Surface table and metadata cache `thb_meta` | built | unit test, slice test, lint, elab, mutants |
 | Memory interface and write-back buffer `thb_mif` (retry, timeout and AXI5 atomics included) | built | unit test, lint, elab, mutants |
-| L2 atomic unit `thb_l2_atomic` (not yet connected in the slice) | built | unit test, mutants |
-| Depth compressor `thb_zcomp`, decompressor `thb_zdecomp` | built | reference-codec tests, round trip, lint, elab, mutants |
+| L2 atomic unit `thb_l2_atomic` (not yet connected in the slice) | built | unit test, lint, elab, mutants |
+| Maintenance engine `thb_l2_maint` (not yet connected in the slice) | built | unit test, lint, elab, mutants |
+| Depth compressor `thb_zcomp`, decompressor `thb_zdecomp` | built | reference-codec tests, round trip, slice test, lint, elab, mutants |
 | RAS unit `thb_ras` | built | unit test, lint, elab, mutants |
-| Top level `thb_top` | wired | lint, elab; not simulated |
-| Reference model, cluster, back-end and APB bus-functional models | written | model self-test `ref_model`; top-level test not yet run |
+| Top level `thb_top` | built | top-level test `top_raw` (runs below), lint, elab |
+| Reference model, cluster, back-end, AXI memory and APB models | written | model self-test `ref_model`, top-level test |
+
+The top-level test is built once and run once for each line of
+`dv/top/top_raw/runs`. Its state on seed 1 is listed below.
+
+| Run | Plus-arguments | State on seed 1 |
+|-----|----------------|-----------------|
+| `raw` | `+group=raw +traffic=300` | known failure: reset, register, directed, depth-traffic and review phases pass; the random phases do not finish within the run limit of 600 s |
+| `targets` | `+group=targets` | passes, figures below |
+| `litmus` | `+group=litmus` | known failure: message passing and store buffering pass; the atomic counters need the L2 atomic unit in the slice |
+| `atomic` | `+group=atomic +traffic=300` | known failure: the memory model's own atomics pass; the first L2 atomic gets an error response |
+| `maint` | `+group=maint +traffic=300` | known failure: needs the maintenance engine in the slice |
+| `depth` | `+group=depth +depth_pressure=8192` | known failure: needs the maintenance engine in the slice for its flush |
+
+CI runs seed 1 of each line. The random phases default to 4,000, 3,000 and
+1,500 requests per cluster; `+traffic` shortens them for CI, with the same
+seeds and checks.
 
 ## Measured results
 
@@ -50,6 +69,9 @@ Each figure below was printed by the named test, run by `make test`.
 
 | Figure | Target | Measured | Test |
 |--------|--------|----------|------|
+| L1 hit, cluster request to response, at the block's ports | at most 8 cycles | 6 | `top_raw.targets` |
+| Unloaded L2 hit, cluster request to first data beat, worst slice | at most 36 cycles | 27 | `top_raw.targets` |
+| Aggregate L2 hit bandwidth, eight clusters streaming reads across the slices | at least 230.4 bytes a cycle (90% of 256) | 245.1 | `top_raw.targets` |
 | L1 hit, acceptance to response, at the cluster port of the L1 | at most 8 cycles | 6 | `l1` |
 | Crossbar latency, request and response, idle | at most 2 cycles each way | 2 and 2 | `xbar` |
 | Response beats per slice per cycle, every queue busy | at least 90% | 99.86% to 99.92% | `xbar` |
@@ -57,6 +79,9 @@ Each figure below was printed by the named test, run by `make test`.
 | L2 data array read latency | 4 cycles (plan) | 4 | `l2_data` |
 | L2 slice hit bandwidth, eight clusters streaming 64-byte reads | 64 bytes a cycle | 64.0 | `l2_slice` |
 | Tag accesses for a line read miss | at most 3 | 3 | `l2_slice` |
+| Tag accesses for a managed block read miss | at most 3 | 4 (missed) | `l2_slice` |
+| Compressed (P1_8X8, D16) against raw fill at the slice, first response beat | at most 12 cycles slower | 19 slower (missed) | `l2_slice` |
+| Decompressor rate at the slice, every depth read missing | one block every 4 cycles | 5.85 to 6.79 cycles a block (missed) | `l2_slice` |
 | Reset to `init_done`, slice | within 1,024 cycles | 513 | `l2_slice` |
 | L2 atomics to different lines, unloaded array | one a cycle | 1.000 | `l2_atomic` |
 | Memory reads in flight per slice, line stream | at least 96 | 126 on average, 128 at most | `mif` |
@@ -66,9 +91,12 @@ Each figure below was printed by the named test, run by `make test`.
 | Decompressor first beat after the first payload beat, worst code (RAW and D16 OFS12) | at most 12 cycles | 11 | `zdecomp` |
 | Compressed size of 18 rasterized surfaces against raw, seed 1 | none | 52.4% | `zcodec_rt` |
 
-The decompressor figure is taken at the unit. The compressed-fill target
-itself (at most 12 cycles slower than a raw fill at the cluster port) needs
-the slice and the top level and has not been measured.
+The three figures at the block's ports were printed on seed 1. The
+bandwidth figure moves 1,048,576 bytes and varies by a few bytes a cycle
+between revisions. The compressed-fill and codec-rate targets at the cluster
+port are measured by `top_raw.depth`, which does not pass yet, so only the
+slice's own figures are given. They miss their targets and are listed in the
+known issues.
 
 ## Synthesis
 
