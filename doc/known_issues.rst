@@ -346,12 +346,28 @@ Weaknesses and Unmeasured Figures
    * - ``make ci`` has not been timed whole on two cores. Its checks, timed
        one by one on two cores of a loaded host, add up to about 54 minutes
        without the top-level runs and the elaboration of ``thb_top``,
-       against the 90-minute limit
+       against the 90-minute limit. The six top-level runs add up to about
+       50 minutes of simulation on one core each (each is cut at 600 s), so
+       the two-core total is likely over the limit
      - Lint took 98 s, the unit tests 23 minutes (crossbar at -O0), the
        top-level build 824 s, the other 19 elaborations 151 s and the
-       mutants 774 s. The elaboration of ``thb_top`` was ended by the host's
-       out-of-memory killer at 3.5 GB after 8 minutes, with most of the
-       host's memory held by other users.
+       mutants 774 s, before the metadata cache, the codec and eleven new
+       mutant rows joined. The elaboration of ``thb_top`` was ended by the
+       out-of-memory killer at 3.5 GB on a host whose memory was held by
+       other jobs; on a quieter host it passed.
+   * - The top-level runs simulate about 90 to 180 cycles a second at
+       ``-O0`` (``targets`` took 370 s for 32,500 cycles)
+     - At ``-O1`` single files of the top-level model took over five minutes
+       each to compile, so the build stays at ``-O0``
+   * - CI runs seed 1 of each top-level run, with the random phases of
+       ``raw``, ``atomic`` and ``maint`` cut to 300 requests a cluster
+     - Seeds 2 and 3 and the default lengths (4,000, 3,000 and 1,500
+       requests) are not run in CI, for time, and no run of them has
+       finished yet
+   * - ``scripts/mutant_equiv.sh`` is a bounded check of four cycles from
+       reset, not a full proof
+     - The rows marked equivalent rest on it and on their written reason
+       (rows 3, 33 and 36 among them). An induction proof is not set up.
    * - Mutant rows 6, 10 and 18 change a line that occurs more than once in
        its file
      - Once lines above them move, these rows report ``line-gone`` and must

@@ -247,7 +247,10 @@ fail the run at its end, so the later phases still run.
 The test is built once and run in groups of phases chosen with
 ``+group=NAME`` (several may be given, separated by commas). Every group
 starts with the reset phase. The file ``runs`` beside the test names one run
-per group, and the test runner reports each as ``top_raw.LABEL``. The plusarg
+per group, and the test runner reports each as ``top_raw.LABEL``. CI runs
+seed 1 of each run. The random phases default to 4,000, 3,000 and 1,500
+requests per cluster, and ``+traffic=N`` sets every one of them to N; the
+``raw``, ``atomic`` and ``maint`` runs use 300 in CI. The plusarg
 ``+trace=ADDR`` (hexadecimal) prints every cluster request accepted to the
 chunk of that byte, the memory value read at its first touch, and every AXI
 write and read beat that covers it. The groups are listed below.
@@ -556,11 +559,12 @@ The figures measured on seed 1 are given below.
    ==========================  =========  ===========
    ``l1_hit_cycles``           6          at most 8
    ``l2_hit_cycles``           27         at most 36
-   ``l2_hit_bytes_per_cycle``  252.9      at least
+   ``l2_hit_bytes_per_cycle``  245.1      at least
                                           230.4
    ==========================  =========  ===========
 
-The bandwidth pass moved 1,048,576 bytes in 4,147 cycles.
+The bandwidth pass moved 1,048,576 bytes in 4,279 cycles. Earlier
+revisions of the L1 gave 4,147 and 4,321 cycles for the same pass.
 
 The ``depth`` run measures the two codec figures below, printed in the same
 way. The codec rate is taken while every back end walks the pitch-16 surfaces
@@ -599,13 +603,14 @@ described in the depth codec verification plan.
    Test                State
    ==================  =========================================================
    ``tb_ref_model``    Runs today and passes on seed 1 (101 cases).
-   ``tb_top_raw``      Runs against ``thb_top`` in six runs, each listed
-                       in the known failures until it passes. The results of
-                       each run are given in the known issues.
+   ``tb_top_raw``      Runs against ``thb_top`` in six runs. ``targets``
+                       passes on seed 1. The others are listed in the known
+                       failures until they pass, with their results in the
+                       known issues.
    ``tb_top_raw``,     Runs against ``thb_top`` in about five minutes on a
    run ``depth``       loaded host (seed 1, 8,192 lines of pressure) and
-                       fails, as expected, because the slice has no
-                       compression path and no maintenance engine yet. Every
+                       fails. At that revision the slice had no
+                       compression path and no maintenance engine. Every
                        code in memory reads RAW, no block reaches memory, the
                        fill samples hit in the L2 and the codec rate windows
                        read no surface at the memory ports. Listed in the

@@ -114,7 +114,7 @@ the L2 and spread across the four slices, after a warm pass.
      - 27 cycles
    * - Aggregate L2 hit bandwidth
      - at least 230.4 bytes a cycle (90% of 256)
-     - 242.7 bytes a cycle (1,048,576 bytes in 4,321 cycles)
+     - 245.1 bytes a cycle (1,048,576 bytes in 4,279 cycles)
 
 Each cluster's L1 pipeline spends four issue slots on a streamed line (two
 loads and two install operations), so the L1s and the slices both top out
