@@ -366,8 +366,9 @@ Weaknesses and Unmeasured Figures
        finished yet
    * - ``scripts/mutant_equiv.sh`` is a bounded check of four cycles from
        reset, not a full proof
-     - The rows marked equivalent rest on it and on their written reason
-       (rows 3, 33 and 36 among them). An induction proof is not set up.
+     - Rows 24, 33 and 36 are marked equivalent on it and on their written
+       reason. Row 3 is in a combinational module, where the check is
+       complete. An induction proof is not set up.
    * - Mutant rows 6, 10 and 18 change a line that occurs more than once in
        its file
      - Once lines above them move, these rows report ``line-gone`` and must

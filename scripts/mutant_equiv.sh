@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
 # =============================================================================
-# mutant_equiv.sh : prove a surviving mutant equal to the original
+# mutant_equiv.sh : bounded equivalence check of a surviving mutant
 # =============================================================================
 # Usage: scripts/mutant_equiv.sh ID MODULE [PARAM=VALUE...]
 # Builds a miter of the original module and the mutant copy made by
-# mutant_run.sh and asks the Yosys SAT solver for a difference.
+# mutant_run.sh and asks the Yosys SAT solver for a difference within four
+# cycles of an all-zero start. For a sequential module that is not a proof.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 id=$1
@@ -32,8 +33,8 @@ design -copy-from gold -as gold gold; design -copy-from gate -as gate gate;
 miter -equiv -flatten -make_assert gold gate miter; hierarchy -top miter;
 sat -verify -prove-asserts -set-init-zero -seq 4 miter"
 if TMPDIR=/tmp yosys -q -p "$script" >"build/mutants/$id/equiv.log" 2>&1; then
-  echo "mutant $id: proved equal to the original ($module$params)"
+  echo "mutant $id: no difference within four cycles ($module$params)"
 else
-  echo "mutant $id: not proved equal (see build/mutants/$id/equiv.log)"
+  echo "mutant $id: a difference was found or the check failed (see build/mutants/$id/equiv.log)"
   exit 1
 fi
