@@ -56,15 +56,15 @@ The runs below are listed in ``dv/known_failures.txt``.
    * - Run
      - Reason
    * - ``top_raw.raw``
-     - Seed 1 passes the reset, register, directed, depth-traffic and review
-       phases. With the random phases shortened to 300 requests a cluster
-       (its CI length) the run had not ended after ten minutes of
-       simulation, so it meets the run limit of 600 s and fails there. An
-       earlier run found loads performed in memory answered with another
-       line's data; the L1 fill buffers that mixed two interleaved responses
-       are fixed, and the rerun had shown no mismatch when it was stopped.
-       Seed 3 once showed an agent-coherent load returning a value its byte
-       never held, and has not been rerun since the fix.
+     - At its CI length (300 random requests a cluster) seed 1 ran to its end
+       once, in 1,727 s of simulation, which is past the run limit of 600 s.
+       Every data check of every phase passed, including the read-back
+       image. It failed three reset checks, each at the first cycle of a
+       reset in traffic: the test cleared its ready watch in the same step
+       in which it drove reset low, so the check saw the ports of the
+       traffic before the reset. The test now clears it one cycle later;
+       the run has not been repeated since. Seeds 2 and 3 and the default
+       lengths have not been run to their end.
    * - ``top_raw.litmus``
      - Its atomic counters need the atomic unit. On seed 1 every message
        passing and store buffering round passes before the counters.

@@ -49,10 +49,14 @@ task automatic reset_block(int low_cycles, bit first_access);
   bit slverr;
   phase = "reset";
   rst_n <= 1'b0;
+
+  // Cleared once reset is seen low, because the ready check at this edge
+  // still sees the ports of the traffic before the reset
+  @(posedge clk);
   init_seen   = 1'b0;
   first_ready = -1;
   status_zero_edge = -1;
-  repeat (low_cycles) @(posedge clk);
+  repeat (low_cycles - 1) @(posedge clk);
   model.reset(stamp());
 
   // Offered before the release, so each is driven in the first cycle after it

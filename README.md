@@ -52,7 +52,7 @@ The top-level test is built once and run once for each line of
 
 | Run | Plus-arguments | State on seed 1 |
 |-----|----------------|-----------------|
-| `raw` | `+group=raw +traffic=300` | known failure: reset, register, directed, depth-traffic and review phases pass; the random phases do not finish within the run limit of 600 s |
+| `raw` | `+group=raw +traffic=300` | known failure: every data check passed in its one complete run, but the run takes 1,727 s against the run limit of 600 s (details in the known issues) |
 | `targets` | `+group=targets` | passes, figures below |
 | `litmus` | `+group=litmus` | known failure: message passing and store buffering pass; the atomic counters need the L2 atomic unit in the slice |
 | `atomic` | `+group=atomic +traffic=300` | known failure: the memory model's own atomics pass; the first L2 atomic gets an error response |
