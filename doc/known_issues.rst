@@ -39,9 +39,15 @@ The units and features below are not in the shipped build yet.
        with all depth traffic missing
      - Measured at the slice only; the top-level depth run is not yet green
    * - Depth run of the top-level test (``top_raw.depth``) fails
-     - The flush it relies on needs the maintenance engine, which is not yet
-       connected in the slice. The run stays in the known failures until it
-       passes.
+     - With the compression path in the slice, seed 1 now stops in its
+       round trip at cycle 1,228: slice 3 reads its metadata line at
+       ``meta_base + 0xC0`` on memory port 3, and the test's port check
+       expects that address on port 0, because the interface datasheet
+       (Section 2) says a memory port carries only addresses of its own
+       slice. The metadata layout (Section 6) places each slice's line at
+       ``slice * 64``, which the slice hash does not map to that slice. The
+       datasheet must state which rule holds for metadata lines. The flush
+       the run relies on also needs the maintenance engine in the slice.
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
 
