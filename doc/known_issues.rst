@@ -380,8 +380,8 @@ Weaknesses and Unmeasured Figures
      - Row 16's register became a multi-bit pointer when the compressor moved
        to per-stage valid bits. Row 27's compare now stands in three places
        of the tracker file, none at its line. Two new rows are to be drawn.
-   * - Mutant rows 6, 10 and 18 change a line that occurs more than once in
-       its file
+   * - Mutant rows 6 and 18 change a line that occurs more than once in its
+       file
      - Once lines above them move, these rows report ``line-gone`` and must
        be drawn again
    * - ``thb_meta`` misses 2.083 ns by 94 ps before routing (total

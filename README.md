@@ -145,7 +145,10 @@ and `mutants` (one-line faults from `dv/mutants/mutants.tsv`), and ends with
 a line `N passed, N failed`. `.ci/run` installs what it needs and runs
 `make ci`. Test and mutant builds share a compiler cache (Debian package
 `ccache`) in `build/ccache`, so a mutant build compiles only the one or two
-C++ files that its change alters. `make model` runs the Murphi protocol models with rumur (Debian
+C++ files that its change alters. On a fresh clone on an eight-core host
+`.ci/run` took 39.5 minutes, of which the top-level build took about 16 and
+its longest run 10. It has not been timed on two cores, where the pieces
+timed one by one point to more than the 90-minute aim. `make model` runs the Murphi protocol models with rumur (Debian
 package `rumur`) outside CI.
 
 ## Layout
