@@ -139,7 +139,8 @@ make ci
 ```
 
 `make ci` runs `lint` (Verilator `-Wall` and slang on each shipped build),
-`test` (every unit test, fixed seeds, assertions on, random initial state),
+`test` (every unit test and every run of the top-level test, fixed seeds,
+assertions on, random initial state),
 `elab` (Yosys checks for latches, loops, undriven and multiply driven nets)
 and `mutants` (one-line faults from `dv/mutants/mutants.tsv`), and ends with
 a line `N passed, N failed`. `.ci/run` installs what it needs and runs
