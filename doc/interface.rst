@@ -57,8 +57,13 @@ Physical addresses are 40 bits. The block works in these units:
 Each line belongs to one slice and is served by one memory port, chosen as
 ``slice = A[9:8] ^ A[11:10] ^ A[13:12] ^ ... ^ A[39:38]``. Both lines of a
 depth block therefore go to one slice and one port, and the four blocks of an
-aligned kilobyte go to four slices. Memory port ``p`` carries only addresses of
-slice ``p``, so a memory model may keep one image for all four ports.
+aligned kilobyte go to four slices. Memory port ``p`` carries the data lines
+of slice ``p`` and the metadata lines that slice ``p`` owns (Section 6). A
+metadata line is placed by the metadata layout, not by this hash, so it may
+lie at an address whose data lines belong to another slice. No address is
+ever carried by two ports, so a memory model may keep one image for all four
+ports; a system that interleaves memory channels by this hash must route the
+metadata region by address behind the four ports.
 
 Ports
 =====

@@ -39,15 +39,12 @@ The units and features below are not in the shipped build yet.
        with all depth traffic missing
      - Measured at the slice only; the top-level depth run is not yet green
    * - Depth run of the top-level test (``top_raw.depth``) fails
-     - With the compression path in the slice, seed 1 now stops in its
-       round trip at cycle 1,228: slice 3 reads its metadata line at
-       ``meta_base + 0xC0`` on memory port 3, and the test's port check
-       expects that address on port 0, because the interface datasheet
-       (Section 2) says a memory port carries only addresses of its own
-       slice. The metadata layout (Section 6) places each slice's line at
-       ``slice * 64``, which the slice hash does not map to that slice. The
-       datasheet must state which rule holds for metadata lines. The flush
-       the run relies on also needs the maintenance engine in the slice.
+     - Seed 1 stopped in its round trip at cycle 1,228 when slice 3 read its
+       metadata line on memory port 3, which the test's port check refused.
+       The interface datasheet (Section 2) now says that a port carries the
+       metadata lines of its own slice, and the check follows it; the run
+       has not been repeated since. The flush the run relies on also needs
+       the maintenance engine in the slice.
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
 

@@ -88,6 +88,14 @@ function automatic int surface_of(addr_t addr);
   return -1;
 endfunction
 
+// A metadata line of slice `port`: inside the metadata region of the 16
+// surfaces, at slice * 64 within its 256 bytes (interface datasheet,
+// Section 6)
+function automatic bit is_meta_line_of(addr_t addr, int port);
+  return (addr >= META_BASE) && (addr < (META_BASE + 16 * META_STRIDE)) &&
+      (int'(addr[7:6]) == port);
+endfunction
+
 // Metadata byte that holds the code of a block, and the nibble within it
 function automatic addr_t code_byte(int n, addr_t block, output int high);
   longint g;

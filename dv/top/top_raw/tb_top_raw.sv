@@ -611,7 +611,7 @@ module tb_top_raw;
                                       logic [2:0] prot, logic [3:0] qos, string channel);
     longint bytes;
     bytes = (longint'(len) + 1) << size;
-    if (slice_of(addr) != 2'(port)) begin
+    if ((slice_of(addr) != 2'(port)) && !is_meta_line_of(addr, port)) begin
       $fatal(1, "%s on port %0d to %010h of slice %0d", channel, port, addr, slice_of(addr));
     end
     if (burst != 2'b01) $fatal(1, "%s burst type %0d", channel, burst);
