@@ -57,7 +57,7 @@ The top-level test is built once and run once for each line of
 | `litmus` | `+group=litmus` | known failure: message passing and store buffering pass; the atomic counters need the L2 atomic unit in the slice |
 | `atomic` | `+group=atomic +traffic=300` | known failure: the memory model's own atomics pass; the first L2 atomic gets an error response |
 | `maint` | `+group=maint +traffic=300` | known failure: needs the maintenance engine in the slice |
-| `depth` | `+group=depth +depth_pressure=8192` | known failure: stops at a metadata read that the datasheet's port rule does not allow, and needs the maintenance engine for its flush (details in the known issues) |
+| `depth` | `+group=depth +depth_pressure=8192` | known failure: needs the maintenance engine for its flush; not rerun since the datasheet settled the memory port of metadata reads (details in the known issues) |
 
 CI runs seed 1 of each line. The random phases default to 4,000, 3,000 and
 1,500 requests per cluster; `+traffic` shortens them for CI, with the same
