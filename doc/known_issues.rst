@@ -373,10 +373,6 @@ Weaknesses and Unmeasured Figures
      - Rows 24, 33 and 36 are marked equivalent on it and on their written
        reason. Row 3 is in a combinational module, where the check is
        complete. An induction proof is not set up.
-   * - Mutant rows 16 and 27 left the table because their lines are gone
-     - Row 16's register became a multi-bit pointer when the compressor moved
-       to per-stage valid bits. Row 27's compare now stands in three places
-       of the tracker file, none at its line. Two new rows are to be drawn.
    * - Mutant rows 6 and 18 change a line that occurs more than once in its
        file
      - Once lines above them move, these rows report ``line-gone`` and must
