@@ -386,7 +386,10 @@ times.
      - ``m_axi_rid[7:0]``, ``rdata[511:0]``, ``rresp[1:0]``, ``rlast``,
        ``rpoison[7:0]``, ``rvalid``, ``rready``
 
-Bursts are INCR and never cross a 256-byte boundary. ``awlock``, ``arlock``,
+Bursts are INCR and never cross a 256-byte boundary, with one exception
+that AXI5 requires: an AtomicCompare whose compare value lies in the upper
+half of its naturally aligned pair of 2n bytes is one beat of a WRAP burst
+with ``awsize`` of 2n. ``awlock``, ``arlock``,
 ``awprot``, ``arprot``, ``awqos`` and ``arqos`` are zero, and ``awcache`` and
 ``arcache`` are 4'b0011. Read data may be interleaved across IDs and is in
 order within one ID. The block always accepts write responses, so
