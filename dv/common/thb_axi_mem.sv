@@ -66,6 +66,7 @@ module thb_axi_mem #(
   localparam int GRANULES = DATA_W / 64;
   localparam int LINE_LSB = 7;
   localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [1:0] BURST_WRAP = 2'b10;
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
   // AWATOP fields
@@ -346,6 +347,16 @@ module thb_axi_mem #(
     return result & keep;
   endfunction
 
+  // AXI5 sends an AtomicCompare whose compare value is the upper half of its
+  // pair as one beat of a WRAP burst, the only WRAP burst allowed
+  function automatic bit upper_compare(logic [1:0] burst, logic [5:0] atop, logic [7:0] len,
+                                       logic [2:0] size, logic [39:0] addr);
+    longint bytes;
+    bytes = longint'(1) << size;
+    return (burst == BURST_WRAP) && (atop == ATOP_COMPARE) && (len == 0) &&
+        ((longint'(addr) % bytes) == (bytes / 2));
+  endfunction
+
   // The compare value sits at the lanes of AWADDR and the swap value in the
   // other half of the outbound data
   task automatic perform_atomic(burst_t aw, wbeat_t beat);
@@ -560,7 +571,10 @@ module thb_axi_mem #(
 
       // Write address and data
       if (s_axi_awvalid && s_axi_awready) begin
-        if (s_axi_awburst != BURST_INCR) $error("thb_axi_mem: AW burst type %0d", s_axi_awburst);
+        if ((s_axi_awburst != BURST_INCR) && !upper_compare(s_axi_awburst, s_axi_awatop, s_axi_awlen,
+                                                           s_axi_awsize, s_axi_awaddr)) begin
+          $error("thb_axi_mem: AW burst type %0d", s_axi_awburst);
+        end
         if (atomic_parts[s_axi_awid] != 0) begin
           $error("thb_axi_mem: AW ID %0h reused while an atomic on it is open", s_axi_awid);
         end

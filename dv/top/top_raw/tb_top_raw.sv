@@ -610,12 +610,20 @@ module tb_top_raw;
                                       logic [1:0] burst, logic lock, logic [3:0] cache,
                                       logic [2:0] prot, logic [3:0] qos, string channel);
     longint bytes;
+    longint start;
+    bit upper_compare;
     bytes = (longint'(len) + 1) << size;
+    // The one WRAP burst: an AtomicCompare on the upper half of its pair
+    upper_compare = (channel == "AW") && (burst == 2'b10) && (len == 0) &&
+        (m_axi_awatop[6*port+:6] == 6'b110001) && ((longint'(addr) % bytes) == (bytes / 2));
+    start = upper_compare ? (longint'(addr[7:0]) - bytes / 2) : longint'(addr[7:0]);
     if ((slice_of(addr) != 2'(port)) && !is_meta_line_of(addr, port)) begin
       $fatal(1, "%s on port %0d to %010h of slice %0d", channel, port, addr, slice_of(addr));
     end
-    if (burst != 2'b01) $fatal(1, "%s burst type %0d", channel, burst);
-    if ((longint'(addr[7:0]) + bytes) > 256) begin
+    if ((burst != 2'b01) && !upper_compare) begin
+      $fatal(1, "%s burst type %0d", channel, burst);
+    end
+    if ((start + bytes) > 256) begin
       $fatal(1, "%s burst at %010h of %0d bytes crosses 256 bytes", channel, addr, bytes);
     end
     if (lock || (prot != 0) || (qos != 0) || (cache != 4'b0011)) begin
