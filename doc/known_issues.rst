@@ -164,6 +164,10 @@ Weaknesses and Unmeasured Figures
        response contiguous would remove the case.
    * - ``thb_l1_pipe.v`` holds about 620 lines of logic
      - The release park should move into its own module with the queue
+   * - An L1 access that finds a tag parity error in one way and a data
+       parity error in its hit way sends one event, with source L1 tag
+     - The data error is recovered by the same refetch but is not logged or
+       counted. The L1 sends one event a cycle.
    * - ``thb_prio_enc`` is written as a loop that may synthesize as a chain
      - Fine for the small sizes used; a tree form is needed before wide use
    * - The scope model took 260 s on a heavily loaded host, close to the

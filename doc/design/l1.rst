@@ -213,9 +213,29 @@ differs from the new current one. ``sweep_done`` is high when no walk runs.
 A line hits when it is valid, of the current generation, its tag parity is
 good and its tag matches. A valid current line with bad tag parity, or the
 hit way when its chunk has a data parity error, is invalidated in D, one
-corrected event is sent, and the request continues as a miss. The victim of
+corrected event is sent, and the request continues as a miss. A load then
+refetches the line from the L2, and a store goes to the WCB without writing
+the array. Only the chunk that the request reads is checked. The victim of
 an install is the lowest invalid or old-generation way, else a pointer that
 advances on every install.
+
+The fields of the parity error event are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Value
+   * - Severity
+     - Corrected
+   * - Source
+     - L1 tag parity (0) when any way had bad tag parity, else L1 data parity
+       (1)
+   * - Address
+     - Line address of the request, bits 6 to 0 zero
+   * - Syndrome
+     - The ways invalidated, one bit per way
 
 5. MSHRs
 ========
@@ -549,7 +569,11 @@ The cases are listed below, in the order run.
    * - Store then atomic
      - Store, atomics of both sizes, loads of the line
    * - Parity errors
-     - Tag bit and data bit flipped through ``mem_reg``, refetch and events
+     - A tag bit, a data bit and a byte parity bit under a store hit flipped
+       through the array backdoor. Each gives one corrected event with its
+       source, line and way, and exactly one read of the line at the L2
+       model. The tag and data cases then hit again without an event, and a
+       flip in the chunk that is not read gives no event
    * - Acquire with fills in flight, two acquires back to back
      - Fill held across one and two generation flips
    * - ``scope_release_atomic``

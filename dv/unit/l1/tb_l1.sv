@@ -107,6 +107,9 @@ module tb_l1;
     $fatal(1, "case %s failed", test_case);
   endtask
 
+  // Last L1 error event seen
+  logic [`THB_EVT_W-1:0] last_event;
+
   // ===========================================================================
   // Reference: coherence order per byte at the L2 model
   // ===========================================================================
@@ -517,6 +520,7 @@ module tb_l1;
   int                  rsp_lock = -1;
   longint              perform_seq          [longint];
   int                  line_writes          [longint];
+  int                  line_reads           [longint];
   bit     [BEAT_W-1:0] zb_expect            [   256];
 
   function automatic int beats_of(logic [REQ_W-1:0] p);
@@ -549,6 +553,10 @@ module tb_l1;
     return r;
   endfunction
 
+  function automatic int reads_of(longint line);
+    return line_reads.exists(line) ? line_reads[line] : 0;
+  endfunction
+
   task automatic l2_perform(int s, logic [REQ_W-1:0] p);
     logic [2:0] op = p[`THB_XREQ_OP_MSB:`THB_XREQ_OP_LSB];
     logic [1:0] size = p[`THB_XREQ_SIZE_MSB:`THB_XREQ_SIZE_LSB];
@@ -570,6 +578,7 @@ module tb_l1;
       `THB_XOP_READ: begin
         int n = size == `THB_SIZE_256 ? 4 : size == `THB_SIZE_128 ? 2 : 1;
         longint base = (size == `THB_SIZE_32) ? {addr[39:5], 5'd0} : (addr & ~((64 * n) - 1));
+        if (!unit) line_reads[line] = reads_of(line) + 1;
         for (int k = 0; k < n; k++) begin
           longint cbase = (size == `THB_SIZE_32) ? {addr[39:6], 6'd0} : base + 64 * k;
           bit [BEAT_W-1:0] d = '0;
@@ -862,6 +871,7 @@ module tb_l1;
   always @(posedge clk) begin
     if (rst_n && m_evt_valid) begin
       events_seen++;
+      last_event = m_evt_data;
       if (m_evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] == `THB_EVT_L1_TAG) events_tag++;
       else events_data++;
       if (m_evt_data[`THB_EVT_SEV] != `THB_EVT_SEV_CORRECTED) fail("L1 parity event not corrected");
@@ -1120,50 +1130,47 @@ module tb_l1;
     if (cycle - start > 1024) fail("init_done later than 1,024 cycles");
   endtask
 
-  // Backdoor parity flips
+  // Backdoor access to the arrays
+  `define L1A_WAY(w) dut.u_array.gen_way[w]
+  `include "thb_l1_array_backdoor.svh"
+  `undef L1A_WAY
+
   function automatic int find_way(longint addr);
     int set = addr[11:7];
     for (int w = 0; w < 8; w++) begin
-      logic [28:0] t;
-      case (w)
-        0: t = dut.u_array.gen_way[0].u_tag_ram.mem_reg[set];
-        1: t = dut.u_array.gen_way[1].u_tag_ram.mem_reg[set];
-        2: t = dut.u_array.gen_way[2].u_tag_ram.mem_reg[set];
-        3: t = dut.u_array.gen_way[3].u_tag_ram.mem_reg[set];
-        4: t = dut.u_array.gen_way[4].u_tag_ram.mem_reg[set];
-        5: t = dut.u_array.gen_way[5].u_tag_ram.mem_reg[set];
-        6: t = dut.u_array.gen_way[6].u_tag_ram.mem_reg[set];
-        default: t = dut.u_array.gen_way[7].u_tag_ram.mem_reg[set];
-      endcase
+      logic [28:0] t = tag_peek(w, set);
       if (t[27:0] == addr[39:12] && dut.u_array.valid_reg[set][w]) return w;
     end
     return -1;
   endfunction
 
   task automatic flip_tag(int w, int set, int bitpos);
-    case (w)
-      0: dut.u_array.gen_way[0].u_tag_ram.mem_reg[set][bitpos] ^= 1;
-      1: dut.u_array.gen_way[1].u_tag_ram.mem_reg[set][bitpos] ^= 1;
-      2: dut.u_array.gen_way[2].u_tag_ram.mem_reg[set][bitpos] ^= 1;
-      3: dut.u_array.gen_way[3].u_tag_ram.mem_reg[set][bitpos] ^= 1;
-      4: dut.u_array.gen_way[4].u_tag_ram.mem_reg[set][bitpos] ^= 1;
-      5: dut.u_array.gen_way[5].u_tag_ram.mem_reg[set][bitpos] ^= 1;
-      6: dut.u_array.gen_way[6].u_tag_ram.mem_reg[set][bitpos] ^= 1;
-      default: dut.u_array.gen_way[7].u_tag_ram.mem_reg[set][bitpos] ^= 1;
-    endcase
+    logic [28:0] t = tag_peek(w, set);
+    t[bitpos] = !t[bitpos];
+    tag_poke(w, set, t);
   endtask
 
   task automatic flip_data(int w, int row, int bitpos);
-    case (w)
-      0: dut.u_array.gen_way[0].u_data_ram.mem_reg[row][bitpos] ^= 1;
-      1: dut.u_array.gen_way[1].u_data_ram.mem_reg[row][bitpos] ^= 1;
-      2: dut.u_array.gen_way[2].u_data_ram.mem_reg[row][bitpos] ^= 1;
-      3: dut.u_array.gen_way[3].u_data_ram.mem_reg[row][bitpos] ^= 1;
-      4: dut.u_array.gen_way[4].u_data_ram.mem_reg[row][bitpos] ^= 1;
-      5: dut.u_array.gen_way[5].u_data_ram.mem_reg[row][bitpos] ^= 1;
-      6: dut.u_array.gen_way[6].u_data_ram.mem_reg[row][bitpos] ^= 1;
-      default: dut.u_array.gen_way[7].u_data_ram.mem_reg[row][bitpos] ^= 1;
-    endcase
+    logic [575:0] d = data_peek(w, row);
+    d[bitpos] = !d[bitpos];
+    data_poke(w, row, d);
+  endtask
+
+  // One corrected event of the source, line and way, and one refetch
+  task automatic check_parity_action(string what, longint addr, int source, int w,
+                                     longint events_before, int reads_before);
+    logic [`THB_EVT_W-1:0] e = last_event;
+    int refetches;
+    if (events_seen != events_before + 1) begin
+      fail($sformatf("%s: %0d events, expected one", what, events_seen - events_before));
+      return;
+    end
+    if (e[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] != 4'(source)) fail({what, ": wrong event source"});
+    if (e[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB] != 40'({addr[39:7], 7'd0}))
+      fail({what, ": wrong event address"});
+    if (e[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] != 8'(1 << w)) fail({what, ": wrong event way"});
+    refetches = reads_of(addr >> 7) - reads_before;
+    if (refetches != 1) fail($sformatf("%s: %0d reads of the line, expected one", what, refetches));
   endtask
 
   // ===========================================================================
@@ -1342,8 +1349,12 @@ module tb_l1;
   task automatic case_parity();
     longint a = line_addr(11, 43);
     longint b = line_addr(12, 43);
-    longint count_before;
+    longint c = line_addr(14, 43);
+    longint events_before;
+    int reads_before;
     int w;
+
+    // Tag bit of a resident line
     test_case = "tag parity error";
     load(0, a);
     drain(test_case);
@@ -1351,14 +1362,21 @@ module tb_l1;
     w = find_way(a);
     if (w < 0) fail("line not installed");
     flip_tag(w, a[11:7], 3);
-    count_before = events_tag;
+    events_before = events_seen;
+    reads_before  = reads_of(a >> 7);
     load(0, a);
     drain(test_case);
-    if (events_tag != count_before + 1) fail("tag parity error not reported");
+    check_parity_action(test_case, a, `THB_EVT_L1_TAG, w, events_before, reads_before);
     wait_cycles(10);
+    if (find_way(a) < 0) fail("tag parity error: line not installed again");
+    events_before = events_seen;
+    reads_before  = reads_of(a >> 7);
     load(1, a);
     drain(test_case);
+    if (events_seen != events_before || reads_of(a >> 7) != reads_before)
+      fail("tag parity error: refetched line does not hit");
 
+    // Data bit of the chunk read
     test_case = "data parity error";
     load(0, b + 64);
     drain(test_case);
@@ -1366,10 +1384,41 @@ module tb_l1;
     w = find_way(b);
     if (w < 0) fail("line not installed");
     flip_data(w, {b[11:7], 1'b1}, 100);
-    count_before = events_data;
+    events_before = events_seen;
+    reads_before  = reads_of(b >> 7);
+    load(0, b);
+    drain(test_case);
+    if (events_seen != events_before || reads_of(b >> 7) != reads_before)
+      fail("data parity error in the other chunk was seen");
     load(2, b + 64);
     drain(test_case);
-    if (events_data != count_before + 1) fail("data parity error not reported");
+    check_parity_action(test_case, b, `THB_EVT_L1_DATA, w, events_before, reads_before);
+    wait_cycles(10);
+    events_before = events_seen;
+    reads_before  = reads_of(b >> 7);
+    load(3, b + 64);
+    drain(test_case);
+    if (events_seen != events_before || reads_of(b >> 7) != reads_before)
+      fail("data parity error: refetched line does not hit");
+
+    // Store hit on a chunk with a parity bit flipped: no array write, the
+    // line is dropped and a later load reads the store back from the L2
+    test_case = "store over a data parity error";
+    load(0, c);
+    drain(test_case);
+    wait_cycles(10);
+    w = find_way(c);
+    if (w < 0) fail("line not installed");
+    flip_data(w, {c[11:7], 1'b0}, 512 + 5);
+    events_before = events_seen;
+    reads_before  = reads_of(c >> 7);
+    store(4, c, 64'h0000_0000_0000_00F0);
+    drain(test_case);
+    wait_cycles(20);
+    if (find_way(c) >= 0) fail("store over a data parity error: line still valid");
+    load(4, c);
+    drain(test_case);
+    check_parity_action(test_case, c, `THB_EVT_L1_DATA, w, events_before, reads_before);
   endtask
 
   task automatic case_acquire_fills();

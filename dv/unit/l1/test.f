@@ -1,3 +1,4 @@
++incdir+dv/common
 -f rtl/l1.f
 -f dv/checkers/common.f
 dv/checkers/thb_l1_chk.sv
