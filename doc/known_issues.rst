@@ -162,8 +162,6 @@ Weaknesses and Unmeasured Figures
        open at once in one cluster (two slices interleaving at the same
        time) would deadlock the L1 response FIFO. A slice that kept each
        response contiguous would remove the case.
-   * - ``thb_l1_pipe.v`` holds about 620 lines of logic
-     - The release park should move into its own module with the queue
    * - An L1 access that finds a tag parity error in one way and a data
        parity error in its hit way sends one event, with source L1 tag
      - The data error is recovered by the same refetch but is not logged or

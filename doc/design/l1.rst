@@ -23,8 +23,10 @@ The RTL is split into the modules below.
    * - ``thb_l1``
      - Unit top, answer arbiter, cluster response arbiter and output stage
    * - ``thb_l1_pipe``
-     - Request queue with replay, release park, issue, compare and decide
-       stages, hazard history, hit response FIFO, error events
+     - Request queue with replay, issue, compare and decide stages, hazard
+       history, hit response FIFO, error events
+   * - ``thb_l1_park``
+     - Release park entry, its issue and its line compare in S2
    * - ``thb_l1_array``
      - Tag and data RAMs per way, valid and generation bits, valid walk after
        reset, generation sweep, victim choice
@@ -504,8 +506,9 @@ bits).
 12.1 Bound checkers
 -------------------
 
-``thb_l1_chk`` is bound to ``thb_l1``, ``thb_l1_mshr`` and ``thb_l1_wcb``,
-and ``thb_scope_chk`` to ``thb_scope``. Their properties are listed below.
+``thb_l1_chk`` is bound to ``thb_l1``, ``thb_l1_pipe``, ``thb_l1_park``,
+``thb_l1_mshr`` and ``thb_l1_wcb``, and ``thb_scope_chk`` to ``thb_scope``.
+Their properties are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -522,6 +525,10 @@ and ``thb_scope_chk`` to ``thb_scope``. Their properties are listed below.
        queue depth, requests go to the slice of their address
    * - Responses
      - Every response matches an open tag, no open tag is reused
+   * - Release park
+     - Busy only while valid, taken only when free and without a replay,
+       issued only when ready, left only from a busy entry, and the queue
+       retires on a take and not on a leave
    * - MSHRs
      - At most one installable current MSHR per line, merged count 1 to 8,
        allocation only of a free entry, merge only into an open entry

@@ -275,33 +275,47 @@ module thb_l1_wcb_chk #(
 endmodule
 
 // =============================================================================
-// Release park of thb_l1_pipe
+// Release park
 // =============================================================================
 
 module thb_l1_park_chk (
     input logic clk,
     input logic rst_n,
-    input logic park_valid_reg,
-    input logic park_busy_reg,
-    input logic park_ready,
+    input logic valid_reg,
+    input logic busy_reg,
+    input logic ready,
+    input logic take,
+    input logic issue,
+    input logic leave,
+    input logic replay
+);
+
+  a_busy_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_reg |-> valid_reg);
+
+  a_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> !valid_reg);
+
+  a_issue_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> ready);
+
+  a_leave_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) leave |-> busy_reg);
+
+  a_take_no_replay :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> !replay);
+
+endmodule
+
+// Queue retirement around the park, checked in thb_l1_pipe
+module thb_l1_retire_chk (
+    input logic clk,
+    input logic rst_n,
     input logic park_take,
-    input logic park_issue,
     input logic park_leave,
     input logic replay,
     input logic retire
 );
-
-  a_busy_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) park_busy_reg |-> park_valid_reg);
-
-  a_take_free :
-  assert property (@(posedge clk) disable iff (!rst_n) park_take |-> !park_valid_reg);
-
-  a_issue_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) park_issue |-> park_ready);
-
-  a_leave_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) park_leave |-> park_busy_reg);
 
   a_take_retires :
   assert property (@(posedge clk) disable iff (!rst_n) park_take |-> retire && !replay);
@@ -313,7 +327,9 @@ endmodule
 
 bind thb_l1 thb_l1_chk u_thb_l1_chk (.*);
 
-bind thb_l1_pipe thb_l1_park_chk u_thb_l1_park_chk (.*);
+bind thb_l1_park thb_l1_park_chk u_thb_l1_park_chk (.*);
+
+bind thb_l1_pipe thb_l1_retire_chk u_thb_l1_retire_chk (.*);
 
 bind thb_l1_mshr thb_l1_mshr_chk u_thb_l1_mshr_chk (
     .clk          (clk),

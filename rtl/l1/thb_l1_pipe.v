@@ -173,10 +173,8 @@ module thb_l1_pipe (
   wire                retire;
   wire                core_issue;
   wire                park_issue;
-  reg                 park_valid_reg;
-  reg                 park_busy_reg;
-  reg  [    CR_W-1:0] park_req_reg;
-  wire                park_ready;
+  wire                park_valid;
+  wire [    CR_W-1:0] park_req;
   wire                park_line_s2;
   wire                park_take;
   wire                park_leave;
@@ -282,7 +280,7 @@ module thb_l1_pipe (
     s1_fill_reg       <= fill_issue0 || fill_f1_reg;
     s1_fill_buf_reg   <= fill_f1_reg ? fill_f1_buf_reg : fill_req_buf;
     s1_fill_chunk_reg <= fill_f1_reg;
-    s1_req_reg        <= park_issue ? park_req_reg : queue_reg[queue_issue_reg];
+    s1_req_reg        <= park_issue ? park_req : queue_reg[queue_issue_reg];
     s1_park_reg       <= park_issue;
     s2_park_reg       <= s1_park_reg;
     s2_fill_reg       <= s1_fill_reg;
@@ -333,47 +331,23 @@ module thb_l1_pipe (
   // Release park
   // ===========================================================================
 
-  // A store-release or atomic with release whose drain has not finished
-  // leaves the queue for the park entry, so younger requests of other
-  // wavefronts keep flowing. It is issued again, ahead of the queue, once the
-  // scope unit reports the drain done, and does all of its work then.
-  assign park_ready = park_valid_reg && !park_busy_reg &&
-      scope_rel_done_vec[park_req_reg[`THB_CR_WAVE_MSB:`THB_CR_WAVE_LSB]];
-  assign park_issue = !fill_f1_reg && !fill_req_valid && !replay && park_ready;
+  wire park_issue_free = !fill_f1_reg && !fill_req_valid && !replay;
 
-  // A replay cancels the parked request if it is still in S1 or S2
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      park_valid_reg <= 1'b0;
-      park_busy_reg  <= 1'b0;
-    end else begin
-      if (park_take) begin
-        park_valid_reg <= 1'b1;
-      end else if (park_leave) begin
-        park_valid_reg <= 1'b0;
-      end
-      if (replay || park_leave) begin
-        park_busy_reg <= 1'b0;
-      end else if (park_issue) begin
-        park_busy_reg <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (park_take) begin
-      park_req_reg <= d_req_reg;
-    end
-  end
-
-  wire [LINE_W-1:0] park_line = park_req_reg[`THB_CR_ADDR_MSB:S_LINE];
-  wire [LINE_W-1:0] d_line = d_req_reg[`THB_CR_ADDR_MSB:S_LINE];
-
-  // Younger requests to the parked line replay, so the cluster's writes to a
-  // byte keep their acceptance order. The entry parked in this cycle is
-  // compared as well.
-  assign park_line_s2 = (park_valid_reg && (park_line == s2_line)) ||
-      (park_take && (d_line == s2_line));
+  thb_l1_park u_park (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .issue_free  (park_issue_free),
+      .issue       (park_issue),
+      .req         (park_req),
+      .valid       (park_valid),
+      .replay      (replay),
+      .take        (park_take),
+      .leave       (park_leave),
+      .d_req       (d_req_reg),
+      .s2_line     (s2_line),
+      .line_s2     (park_line_s2),
+      .rel_done_vec(scope_rel_done_vec)
+  );
 
   always @(posedge clk) begin
     d_park_line_reg <= park_line_s2;
@@ -525,14 +499,13 @@ module thb_l1_pipe (
   // Another release waits for the parked one, because its drain must cover
   // the parked store, which is counted only when it is sent
   wire starts_release = rel_wait || (is_fence && has_rel && scoped);
-  wire block_park = !d_park_reg && park_valid_reg &&
+  wire block_park = !d_park_reg && park_valid &&
       ((access && !store_empty && d_park_line_reg) || starts_release);
   wire block = block_hazard || block_release || block_load || block_store || block_bypass ||
       block_park;
 
   // A release that can be parked retires from the queue instead of replaying
-  assign park_take = core && !d_park_reg && block_release && !park_valid_reg &&
-      scope_idle_vec[d_wave];
+  assign park_take = core && !d_park_reg && block_release && !park_valid && scope_idle_vec[d_wave];
 
   assign replay = core && block && !park_take;
   wire go = core && !block;
