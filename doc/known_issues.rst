@@ -155,13 +155,15 @@ Weaknesses and Unmeasured Figures
        enough for one atomic to reach the outputs. A run with eight cycles
        stopped at a 20-minute limit. No output of a 32-bit atomic reads those
        bits.
-   * - The slice response port sends array-read beats ahead of the fill
-       beats of a non-allocating read, so two responses to one cluster can
-       interleave beat by beat
-     - The L1 now files beats by MSHR into its two fill buffers. Three fills
-       open at once in one cluster (two slices interleaving at the same
-       time) would deadlock the L1 response FIFO. A slice that kept each
-       response contiguous would remove the case.
+   * - The slice response port holds every beat until its response is
+       complete, which adds two cycles to every response beat and a
+       128-row RAM of 526 bits to each slice
+     - Needed to keep responses contiguous, because the halves of a line read
+       return out of order across banks and fill beats interleave across
+       memory IDs. Not synthesized yet.
+   * - The first beat of a 256-byte response waits for both of its line parts
+     - The parts are served independently, and the response is sent only
+       when both are held
    * - An L1 access that finds a tag parity error in one way and a data
        parity error in its hit way sends one event, with source L1 tag
      - The data error is recovered by the same refetch but is not logged or
@@ -290,8 +292,8 @@ Weaknesses and Unmeasured Figures
      - Measured end to end, so it includes the code read from the metadata
        cache, the match of the other line, the wait for every payload beat
        in the staging slot and the decoder's eight cycles
-   * - The decoder rate with every depth read missing is 5.85 to 6.46 cycles
-       a block (target 4)
+   * - The decoder rate with every depth read missing is 5.90 to 6.77 cycles
+       a block (target 4) on seeds 1 to 3
      - Not analysed yet. Each block takes a pair allocation, a code read and
        a memory read, and the test's request issue may also limit it.
    * - The eviction compressor side handles one block at a time, from its

@@ -30,7 +30,7 @@ The slice ``thb_l2_slice`` serves one quarter of the physical address space
    * - ``thb_l2_dq``
      - Data command engine and wait-data RAM
    * - ``thb_l2_out``
-     - Response beats, acknowledgements, system barrier queue
+     - Response hold RAM and beats, acknowledgements, system barrier queue
    * - ``thb_l2_data``
      - Data array, four banks with SECDED
    * - ``thb_mif``
@@ -463,8 +463,21 @@ take priority between macros. Array read data returns with a destination
 tag: a response beat (wait entry, error) or an eviction beat (WBB entry, last,
 dirty and poisoned sectors of the half).
 
-Responses carry array read beats first and fill beats of non-allocating reads
-otherwise. A sector read returns zero in the other half of its beat. A read
+The response port (``thb_l2_out``) takes one beat a cycle, an array read beat
+first and a fill beat of a non-allocating read otherwise. It writes the beat
+into a hold RAM of two rows per wait entry (``thb_ram_1r1w``, 128 rows of 526
+bits) and sends a response only when all of its beats are held, so the beats
+of one response leave back to back. This is needed because the two halves of
+a line read are separate data array commands that can return out of order
+across banks, fill beats of different memory IDs interleave, and the two parts
+of a 256-byte read are served independently. A 256-byte response waits for
+both of its parts. Complete responses queue in a 64-entry FIFO in the order
+in which they were completed and leave at one beat a cycle. A wait entry
+counts a beat as done when the beat is read from the hold RAM, so the entry
+and its row stay allocated until then. The port adds two cycles to every
+response beat.
+
+A sector read returns zero in the other half of its beat. A read
 beat is answered with an error only for an uncorrectable word inside the
 sectors it asked for (``m_rd_word_double``), because the other sector of the
 half may never have been written. For the same reason an eviction beat
@@ -735,6 +748,9 @@ command of the repository conventions and run with
    * - Hit bandwidth, 8 clusters streaming 64-byte reads to resident lines
      - 64.0 bytes a cycle (1,600 beats)
      - 64 bytes a cycle
+   * - Hit bandwidth, 8 clusters streaming 128-byte reads to resident lines
+     - 64.0 bytes a cycle (1,600 beats)
+     - 64 bytes a cycle
    * - Tag accesses, line read miss
      - 3
      - 3
@@ -749,10 +765,10 @@ command of the repository conventions and run with
      - 3
    * - First response beat of a 64-byte read miss, compressed block (P1_8X8,
        D16) against a plain line, 60-cycle memory latency
-     - 106 against 87 cycles, 19 behind
+     - 108 against 89 cycles, 19 behind
      - 12 behind
    * - Decoder rate with every depth read missing, seeds 1 to 3
-     - 5.85 to 6.46 cycles a block
+     - 5.90 to 6.77 cycles a block
      - 4 cycles a block
    * - Cycles from the end of reset to ``init_done``
      - 513
@@ -767,7 +783,9 @@ random delays, and uses the shared AXI memory model with random back-pressure
 and latency. Its reference model keeps a byte image of memory updated in
 acceptance order. Every read beat is compared with the image taken when the
 read was accepted, except bytes the host wrote behind the slice afterwards,
-which may also hold the newer value. Every barrier acknowledgement checks that
+which may also hold the newer value. The beats of a response to a cluster
+must not be interleaved with any other response to that cluster, from the
+first beat to the one with ``THB_XRSP_LAST``. Every barrier acknowledgement checks that
 memory holds every write to memory accepted before the barrier, or a later
 one. The run ends with a read-back of every line it touched and a barrier
 from every cluster.
@@ -808,7 +826,8 @@ from random RAM and register contents.
    * - Single-bit tag error
      - Kill, correction, replay and one corrected event
    * - Hit bandwidth
-     - Eight clusters streaming reads of resident lines
+     - Eight clusters streaming 64-byte reads, then 128-byte reads, of
+       resident lines
    * - Whole-block writes to managed pairs
      - Pair allocation without a memory read, tag accesses of a whole-block
        write and of a block read miss, a partial write that fills first,

@@ -56,9 +56,27 @@ module thb_l2_out #(
   localparam BEAT_W = `THB_BEAT_W;
   localparam INFO_W = 11;
   localparam ACK_QDEPTH = `THB_NUM_CLUSTERS * `THB_XACK_QDEPTH;
+  localparam WAITS = `THB_L2_WAITS;
+  localparam WAIT_W = `THB_L2_WAIT_W;
+  localparam INDEX_W = `THB_XRSP_INDEX_MSB - `THB_XRSP_INDEX_LSB + 1;
+  localparam CLUSTER_W = `THB_CLUSTER_W;
+
+  // Held beat: data, error, chunk, unit, index, cluster
+  localparam HOLD_ERR = BEAT_W;
+  localparam HOLD_BEAT_LSB = BEAT_W + 1;
+  localparam HOLD_UNIT = BEAT_W + 3;
+  localparam HOLD_INDEX_LSB = BEAT_W + 4;
+  localparam HOLD_CLUSTER_LSB = HOLD_INDEX_LSB + INDEX_W;
+  localparam HOLD_W = HOLD_CLUSTER_LSB + CLUSTER_W;
+
+  // Response items: kind, first entry, second entry
+  localparam ITEM_W = 2 + 2 * WAIT_W;
+  localparam [1:0] ITEM_BEAT = 2'd0;
+  localparam [1:0] ITEM_LINE = 2'd1;
+  localparam [1:0] ITEM_BLOCK = 2'd2;
 
   // ===========================================================================
-  // Response beats
+  // Beat arrival
   // ===========================================================================
 
   wire                     rd_beat;
@@ -66,6 +84,7 @@ module thb_l2_out #(
   wire                     beat_valid;
   wire [       BEAT_W-1:0] beat_data;
   wire [              1:0] beat_chunk;
+  wire                     beat_half;
   wire                     beat_err;
   wire [       BEAT_W-1:0] kept_data;
   wire                     sector_read;
@@ -80,6 +99,7 @@ module thb_l2_out #(
 
   assign is_atomic = (rsp_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_ATOMIC);
   assign beat_data = rd_beat ? s_rd_data : s_na_data;
+  assign beat_half = rd_beat ? s_rd_half : s_na_chunk[0];
   assign beat_chunk = rd_beat ? {rsp_desc[`THB_WD_ADDR_LSB+7], s_rd_half} : s_na_chunk;
   assign beat_err = is_atomic ||
       (rd_beat ? (s_rd_dest[`THB_DEST_ERR] || (|(s_rd_word_double & asked_words))) : s_na_err);
@@ -93,31 +113,175 @@ module thb_l2_out #(
       (rsp_desc[`THB_WD_ADDR_LSB+5] ? {beat_data[BEAT_W-1:BEAT_W/2], {(BEAT_W / 2) {1'b0}}} :
                                       {{(BEAT_W / 2) {1'b0}}, beat_data[BEAT_W/2-1:0]});
 
-  assign beat_done_valid = beat_valid;
-  assign beat_done_entry = rsp_entry;
+  // ===========================================================================
+  // Part completion
+  // ===========================================================================
 
-  reg                      rsp_valid_reg;
-  reg [`THB_CLUSTER_W-1:0] rsp_cluster_reg;
-  reg [   `THB_XRSP_W-1:0] rsp_data_reg;
+  // Every beat waits in the hold RAM until its whole response is there, so
+  // the beats of one response leave back to back. Array reads of two halves
+  // are not a data array pair and can leave out of order across banks, and
+  // non-allocating fill beats interleave across memory IDs.
+  wire [`THB_SIZE_W-1:0] part_size;
+  wire                   two_beats;
+  wire                   block;
+  wire                   second_part;
+  wire [     WAIT_W-1:0] primary;
+  wire                   part_done;
+  wire                   block_other_done;
+  wire                   item_push;
+  wire                   item_room;
+  wire [     ITEM_W-1:0] item_in;
+  wire [     HOLD_W-1:0] hold_wr_data;
+  wire [       WAIT_W:0] hold_wr_addr;
+  reg  [      WAITS-1:0] half_seen_reg;
+  reg  [      WAITS-1:0] block_seen_reg;
+  reg  [     WAIT_W-1:0] partner_reg      [0:WAITS-1];
 
+  assign part_size = rsp_desc[`THB_WD_SIZE_MSB:`THB_WD_SIZE_LSB];
+  assign two_beats = (part_size == `THB_SIZE_128) || (part_size == `THB_SIZE_256);
+  assign block = (part_size == `THB_SIZE_256);
+  assign second_part = rsp_desc[`THB_WD_PART];
+  assign primary = rsp_desc[`THB_WD_PRIMARY_MSB:`THB_WD_PRIMARY_LSB];
+
+  assign part_done = beat_valid && (!two_beats || half_seen_reg[rsp_entry]);
+  assign block_other_done = block_seen_reg[primary];
+  assign item_push = part_done && (!block || block_other_done);
+  assign item_in = {
+    block ? ITEM_BLOCK : (two_beats ? ITEM_LINE : ITEM_BEAT),
+    block ? primary : rsp_entry,
+    second_part ? rsp_entry : partner_reg[primary]
+  };
+
+  assign hold_wr_addr = {rsp_entry, two_beats && beat_half};
+  assign hold_wr_data = {
+    rsp_desc[`THB_WD_CLUSTER_MSB:`THB_WD_CLUSTER_LSB],
+    rsp_desc[`THB_WD_INDEX_MSB:`THB_WD_INDEX_LSB],
+    rsp_desc[`THB_WD_UNIT],
+    beat_chunk,
+    beat_err,
+    is_atomic ? {BEAT_W{1'b0}} : kept_data
+  };
+
+  integer e;
   always @(posedge clk) begin
     if (!rst_n) begin
-      rsp_valid_reg <= 1'b0;
+      half_seen_reg  <= {WAITS{1'b0}};
+      block_seen_reg <= {WAITS{1'b0}};
     end else begin
-      rsp_valid_reg <= beat_valid;
+      for (e = 0; e < WAITS; e = e + 1) begin
+        if (beat_valid && two_beats && (rsp_entry == e[WAIT_W-1:0])) begin
+          half_seen_reg[e] <= !half_seen_reg[e];
+        end
+        if (part_done && block && (primary == e[WAIT_W-1:0])) begin
+          block_seen_reg[e] <= !block_seen_reg[e];
+        end
+      end
     end
   end
 
+  // The second part of a block that is done first leaves its entry with the
+  // primary
   always @(posedge clk) begin
-    if (beat_valid) begin
-      rsp_cluster_reg <= rsp_desc[`THB_WD_CLUSTER_MSB:`THB_WD_CLUSTER_LSB];
-      rsp_data_reg[`THB_XRSP_DATA_MSB:`THB_XRSP_DATA_LSB] <= is_atomic ? {BEAT_W{1'b0}} : kept_data;
-      rsp_data_reg[`THB_XRSP_ERR] <= beat_err;
-      rsp_data_reg[`THB_XRSP_LAST] <= (rsp_left == 3'd1);
-      rsp_data_reg[`THB_XRSP_BEAT_MSB:`THB_XRSP_BEAT_LSB] <= beat_chunk;
-      rsp_data_reg[`THB_XRSP_UNIT] <= rsp_desc[`THB_WD_UNIT];
+    if (part_done && block && second_part && !block_other_done) begin
+      partner_reg[primary] <= rsp_entry;
+    end
+  end
+
+  // ===========================================================================
+  // Hold RAM and response items
+  // ===========================================================================
+
+  wire              item_valid;
+  wire              item_pop;
+  wire [ITEM_W-1:0] item;
+  wire [HOLD_W-1:0] hold_rd_data;
+  wire [  WAIT_W:0] hold_rd_addr;
+
+  thb_ram_1r1w #(
+      .WIDTH(HOLD_W),
+      .DEPTH(2 * WAITS)
+  ) u_hold (
+      .clk    (clk),
+      .wr_en  (beat_valid),
+      .wr_addr(hold_wr_addr),
+      .wr_data(hold_wr_data),
+      .rd_en  (item_valid),
+      .rd_addr(hold_rd_addr),
+      .rd_data(hold_rd_data)
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // An entry is in at most one item, so the queue never fills
+  thb_fifo #(
+      .WIDTH(ITEM_W),
+      .DEPTH(WAITS)
+  ) u_items (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(item_push),
+      .s_ready(item_room),
+      .s_data (item_in),
+      .m_valid(item_valid),
+      .m_ready(item_pop),
+      .m_data (item),
+      .count  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ===========================================================================
+  // Response beats
+  // ===========================================================================
+
+  wire [       1:0] item_kind = item[ITEM_W-1:ITEM_W-2];
+  wire [WAIT_W-1:0] item_first = item[2*WAIT_W-1:WAIT_W];
+  wire [WAIT_W-1:0] item_second = item[WAIT_W-1:0];
+  reg  [       1:0] step_reg;
+  wire [       1:0] step_final;
+  wire              send_last;
+  wire [WAIT_W-1:0] send_entry;
+
+  assign step_final = (item_kind == ITEM_BLOCK) ? 2'd3 : (item_kind == ITEM_LINE) ? 2'd1 : 2'd0;
+  assign send_last = (step_reg == step_final);
+  assign item_pop = item_valid && send_last;
+  assign send_entry = ((item_kind == ITEM_BLOCK) && step_reg[1]) ? item_second : item_first;
+  assign hold_rd_addr = {send_entry, (item_kind != ITEM_BEAT) && step_reg[0]};
+
+  // The wait entry stays allocated until its last beat is read out
+  assign beat_done_valid = item_valid;
+  assign beat_done_entry = send_entry;
+
+  reg send_reg;
+  reg send_last_reg;
+  reg rsp_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_reg      <= 2'd0;
+      send_reg      <= 1'b0;
+      rsp_valid_reg <= 1'b0;
+    end else begin
+      if (item_valid) begin
+        step_reg <= send_last ? 2'd0 : step_reg + 2'd1;
+      end
+      send_reg      <= item_valid;
+      rsp_valid_reg <= send_reg;
+    end
+  end
+
+  reg [  CLUSTER_W-1:0] rsp_cluster_reg;
+  reg [`THB_XRSP_W-1:0] rsp_data_reg;
+
+  always @(posedge clk) begin
+    send_last_reg <= send_last;
+    if (send_reg) begin
+      rsp_cluster_reg <= hold_rd_data[HOLD_CLUSTER_LSB+:CLUSTER_W];
+      rsp_data_reg[`THB_XRSP_DATA_MSB:`THB_XRSP_DATA_LSB] <= hold_rd_data[BEAT_W-1:0];
+      rsp_data_reg[`THB_XRSP_ERR] <= hold_rd_data[HOLD_ERR];
+      rsp_data_reg[`THB_XRSP_LAST] <= send_last_reg;
+      rsp_data_reg[`THB_XRSP_BEAT_MSB:`THB_XRSP_BEAT_LSB] <= hold_rd_data[HOLD_BEAT_LSB+:2];
+      rsp_data_reg[`THB_XRSP_UNIT] <= hold_rd_data[HOLD_UNIT];
       rsp_data_reg[`THB_XRSP_INDEX_MSB:`THB_XRSP_INDEX_LSB] <=
-          rsp_desc[`THB_WD_INDEX_MSB:`THB_WD_INDEX_LSB];
+          hold_rd_data[HOLD_INDEX_LSB+:INDEX_W];
     end
   end
 
@@ -259,6 +423,6 @@ module thb_l2_out #(
   assign m_ack_data = ack_data_reg;
 
   wire unused_ok;
-  assign unused_ok = &{1'b0, s_rd_dest, rsp_desc};
+  assign unused_ok = &{1'b0, s_rd_dest, rsp_desc, rsp_left, item_room};
 
 endmodule

@@ -275,6 +275,7 @@ module tb_l2_slice;
   longint         ack_credit_q         [CLUSTERS]          [$];
   int             rsp_held             [CLUSTERS];
   int             ack_held             [CLUSTERS];
+  int             open_key             [CLUSTERS];
   longint         accept_seq = 0;
   logic    [39:0] trace_line = 0;
   int             credit_delay_max = 4;
@@ -555,6 +556,7 @@ module tb_l2_slice;
       ack_credit_q[c].delete();
       rsp_held[c] = 0;
       ack_held[c] = 0;
+      open_key[c] = -1;
       for (int u = 0; u < 2; u++) for (int i = 0; i < 128; i++) index_busy[c][u][i] = 1'b0;
     end
     wd_q.delete();
@@ -697,6 +699,12 @@ module tb_l2_slice;
     if (!expect_table.exists(key) || !expect_table[key].is_read) begin
       $fatal(1, "MISMATCH unexpected response beat cluster %0d key %0d chunk %0d", c, key, chunk);
     end
+    // Responses to one cluster never interleave
+    if ((open_key[c] >= 0) && (open_key[c] != key)) begin
+      $fatal(1, "MISMATCH cluster %0d response key %0d interleaved with key %0d", c, key,
+             open_key[c]);
+    end
+    open_key[c] = last ? -1 : key;
     e = expect_table[key];
     if (!e.chunks_left[chunk]) begin
       $fatal(1, "MISMATCH response chunk %0d of %h sent twice or not asked", chunk, e.addr);
@@ -1693,8 +1701,6 @@ module tb_l2_slice;
 
   task automatic hit_bandwidth();
     logic [39:0] lines[32];
-    longint beats0;
-    real bandwidth;
     $display("case: hit bandwidth");
     for (int i = 0; i < 32; i++) begin
       lines[i] = make_addr(21'h5000 + 21'(i), 9'(100 + i), 1'($urandom()), 7'd0);
@@ -1703,15 +1709,25 @@ module tb_l2_slice;
     wait_idle();
     credit_delay_max = 1;
     wd_gap_pct = 0;
+    stream_hits(lines, `THB_SIZE_64, 200, "hit bandwidth");
+    stream_hits(lines, `THB_SIZE_128, 100, "line hit bandwidth");
+    credit_delay_max = 4;
+    wd_gap_pct = 10;
+  endtask
+
+  // Every cluster streams reads of one size to the resident lines
+  task automatic stream_hits(logic [39:0] lines[32], logic [1:0] size, int count, string name);
+    longint beats0;
+    real bandwidth;
     beats0 = rsp_beats;
     first_rsp_cycle = 0;
     fork
       for (int c = 0; c < CLUSTERS; c++) begin
         automatic int cc = c;
         fork
-          for (int n = 0; n < 200; n++) begin
-            read(cc, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, lines[$urandom_range(31
-                 )] + 40'(64 * $urandom_range(1)));
+          for (int n = 0; n < count; n++) begin
+            read(cc, `THB_MTYPE_AGENT, 1'b0, size, lines[$urandom_range(31
+                 )] + ((size == `THB_SIZE_64) ? 40'(64 * $urandom_range(1)) : 40'd0));
           end
         join_none
       end
@@ -1719,10 +1735,8 @@ module tb_l2_slice;
     wait fork;
     wait_idle();
     bandwidth = 64.0 * real'(rsp_beats - beats0) / real'(last_rsp_cycle - first_rsp_cycle + 1);
-    $display("hit bandwidth: %0.1f bytes a cycle over %0d beats (target 64)", bandwidth,
+    $display("%s: %0.1f bytes a cycle over %0d beats (target 64)", name, bandwidth,
              rsp_beats - beats0);
-    credit_delay_max = 4;
-    wd_gap_pct = 10;
   endtask
 
   // ===========================================================================
@@ -1743,6 +1757,7 @@ module tb_l2_slice;
     for (int c = 0; c < CLUSTERS; c++) begin
       rsp_held[c] = 0;
       ack_held[c] = 0;
+      open_key[c] = -1;
     end
 
     // Reset with a request waiting for the first admitted cycle
