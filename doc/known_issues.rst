@@ -164,6 +164,10 @@ Weaknesses and Unmeasured Figures
    * - The first beat of a 256-byte response waits for both of its line parts
      - The parts are served independently, and the response is sent only
        when both are held
+   * - The L1 still files response beats by MSHR into two fill buffers
+     - Redundant now that slices send each response contiguously, which the
+       L1 checker asserts. It stays until the interface datasheet promises
+       contiguous responses, so the fill path is unchanged.
    * - An L1 access that finds a tag parity error in one way and a data
        parity error in its hit way sends one event, with source L1 tag
      - The data error is recovered by the same refetch but is not logged or

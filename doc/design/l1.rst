@@ -285,9 +285,9 @@ later miss allocates a new MSHR, which is queued after the WCB entry of the
 line.
 
 Response beats fill one of two fill buffers. A beat joins the buffer that is
-filling for its MSHR, and any other beat opens a free buffer, because a
-slice can send an array-read response between the two beats of a
-non-allocating fill. A complete buffer requests two
+filling for its MSHR, and any other beat opens a free buffer. Slices send the
+beats of every response back to back, so a second buffer is used only while
+the first waits for its install operations. A complete buffer requests two
 install operations, issued back to back ahead of core requests. The first
 checks in D that the MSHR is valid, installable, of the current generation
 and free of errors, invalidates the victim and writes chunk 0. The second
@@ -524,7 +524,8 @@ Their properties are listed below.
      - Request and write-data credits held per slice stay between 0 and the
        queue depth, requests go to the slice of their address
    * - Responses
-     - Every response matches an open tag, no open tag is reused
+     - Every response matches an open tag, no open tag is reused, the beats
+       of one crossbar response packet arrive back to back
    * - Release park
      - Busy only while valid, taken only when free and without a replay,
        issued only when ready, left only from a busy entry, and the queue
@@ -647,9 +648,10 @@ seeds 1, 2, 3, 7 and 4242.
   cluster's later requests wait behind it until the parked store is sent.
 - The response of a 128-byte fill is answered after both beats arrive.
 - With both fill buffers open, a beat of a third MSHR waits in the response
-  FIFO. Two fills open at once happen only when a slice interleaves an
-  array-read response with a non-allocating fill, and a third would need a
-  second slice to do the same meanwhile, which would then deadlock.
+  FIFO. Because slices send every response contiguously and the crossbar
+  keeps a packet together, at most one buffer is filling at a time. The
+  filing by MSHR is kept, and ``thb_l1_chk`` checks that response packets
+  arrive back to back.
 - The L2 model does not keep the slices' system-coherent generation, so the
   slice side of system acquires and barriers is checked only as four
   acknowledgements.

@@ -36,6 +36,7 @@ module thb_l1_chk (
     input logic [`THB_NUM_SLICES-1:0] s_wd_credit,
     input logic                       s_rsp_valid,
     input logic                       s_rsp_ready,
+    input logic [    `THB_XRSP_W-1:0] s_rsp_data,
     input logic                       s_ack_valid,
     input logic                       s_ack_ready
 );
@@ -80,6 +81,29 @@ module thb_l1_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {s_core_ready, s_core_rsp_valid, m_req_valid, m_wd_valid, s_rsp_ready, s_ack_ready}
   ));
+
+  // ---------------------------------------------------------------------------
+  // Response beats of one packet arrive back to back
+  // ---------------------------------------------------------------------------
+
+  localparam int SOURCE_W = `THB_XRSP_INDEX_MSB - `THB_XRSP_INDEX_LSB + 2;
+
+  wire  [SOURCE_W-1:0] rsp_source = s_rsp_data[`THB_XRSP_INDEX_MSB:`THB_XRSP_UNIT];
+  logic                rsp_open_reg;
+  logic [SOURCE_W-1:0] rsp_open_source_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_open_reg <= 1'b0;
+    end else if (s_rsp_valid && s_rsp_ready) begin
+      rsp_open_reg        <= !s_rsp_data[`THB_XRSP_LAST];
+      rsp_open_source_reg <= rsp_source;
+    end
+  end
+
+  a_rsp_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_rsp_valid && rsp_open_reg |-> rsp_source == rsp_open_source_reg);
 
   // ---------------------------------------------------------------------------
   // Credits held by the L1, per slice
