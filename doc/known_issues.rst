@@ -168,10 +168,6 @@ Weaknesses and Unmeasured Figures
      - Redundant now that slices send each response contiguously, which the
        L1 checker asserts. It stays until the interface datasheet promises
        contiguous responses, so the fill path is unchanged.
-   * - An L1 access that finds a tag parity error in one way and a data
-       parity error in its hit way sends one event, with source L1 tag
-     - The data error is recovered by the same refetch but is not logged or
-       counted. The L1 sends one event a cycle.
    * - ``thb_prio_enc`` is written as a loop that may synthesize as a chain
      - Fine for the small sizes used; a tree form is needed before wide use
    * - The scope model took 260 s on a heavily loaded host, close to the

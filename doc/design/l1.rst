@@ -157,7 +157,9 @@ Install operations are not cancelled. A request replays in these cases:
   park entry is in use, or a younger request meets the parked one
   (Section 7.3),
 - a request that queues a command finds fewer than three free places in
-  the send queue.
+  the send queue,
+- an access finds a parity error while the second event of an earlier
+  access is waiting (Section 4).
 
 Store-hit data written in D is forwarded to a younger request of the same
 set, chunk and way in the next two cycles, so streams of stores to one line
@@ -237,7 +239,11 @@ The fields of the parity error event are listed below.
    * - Address
      - Line address of the request, bits 6 to 0 zero
    * - Syndrome
-     - The ways invalidated, one bit per way
+     - The ways with bad tag parity, or the hit way, one bit per way
+
+An access that finds both a tag parity error in some way and a data parity
+error in its hit way sends the tag event and, in the next cycle, the data
+event. While that second event waits, an access with a parity error replays.
 
 5. MSHRs
 ========
@@ -526,6 +532,9 @@ Their properties are listed below.
    * - Responses
      - Every response matches an open tag, no open tag is reused, the beats
        of one crossbar response packet arrive back to back
+   * - Error events
+     - No parity error is acted on while a second event waits, and a waiting
+       event is sent
    * - Release park
      - Busy only while valid, taken only when free and without a replay,
        issued only when ready, left only from a busy entry, and the queue
@@ -581,7 +590,9 @@ The cases are listed below, in the order run.
        through the array backdoor. Each gives one corrected event with its
        source, line and way, and exactly one read of the line at the L2
        model. The tag and data cases then hit again without an event, and a
-       flip in the chunk that is not read gives no event
+       flip in the chunk that is not read gives no event. A tag error in one
+       way and a data error in the hit way of the same access give a tag
+       event, then a data event, and one refetch
    * - Acquire with fills in flight, two acquires back to back
      - Fill held across one and two generation flips
    * - ``scope_release_atomic``

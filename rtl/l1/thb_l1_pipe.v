@@ -501,8 +501,14 @@ module thb_l1_pipe (
   wire starts_release = rel_wait || (is_fence && has_rel && scoped);
   wire block_park = !d_park_reg && park_valid &&
       ((access && !store_empty && d_park_line_reg) || starts_release);
+
+  // An access with a parity error waits while the second event of an earlier
+  // access is pending, so no event is dropped
+  reg evt_pending_reg;
+  wire block_event = core && !store_empty && (tag_err || data_err) && evt_pending_reg;
+
   wire block = block_hazard || block_release || block_load || block_store || block_bypass ||
-      block_park;
+      block_park || block_event;
 
   // A release that can be parked retires from the queue instead of replaying
   assign park_take = core && !d_park_reg && block_release && !park_valid && scope_idle_vec[d_wave];
@@ -719,20 +725,44 @@ module thb_l1_pipe (
   assign hit_tag  = hit_head[HIT_W-1:BEAT_W];
   assign hit_data = hit_head[BEAT_W-1:0];
 
+  // Tag and data events of the access
+  reg [`THB_EVT_W-1:0] tag_event;
+  reg [`THB_EVT_W-1:0] data_event;
+  reg [`THB_EVT_W-1:0] evt_pending_data_reg;
+
+  always @(*) begin
+    tag_event = {`THB_EVT_W{1'b0}};
+    tag_event[`THB_EVT_SEV] = `THB_EVT_SEV_CORRECTED;
+    tag_event[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] = `THB_EVT_L1_TAG;
+    tag_event[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB] = {line, 7'd0};
+    tag_event[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] = d_tag_err_reg;
+    data_event = tag_event;
+    data_event[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] = `THB_EVT_L1_DATA;
+    data_event[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] = d_hit_reg;
+  end
+
+  // A data error found beside a tag error is reported in the next cycle
+  wire both_err = err_inval && tag_err && data_err;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      m_evt_valid <= 1'b0;
+      m_evt_valid     <= 1'b0;
+      evt_pending_reg <= 1'b0;
     end else begin
-      m_evt_valid <= err_inval;
+      m_evt_valid     <= err_inval || evt_pending_reg;
+      evt_pending_reg <= both_err;
     end
   end
 
   always @(posedge clk) begin
-    m_evt_data <= {`THB_EVT_W{1'b0}};
-    m_evt_data[`THB_EVT_SEV] <= `THB_EVT_SEV_CORRECTED;
-    m_evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] <= tag_err ? `THB_EVT_L1_TAG : `THB_EVT_L1_DATA;
-    m_evt_data[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB] <= {line, 7'd0};
-    m_evt_data[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] <= tag_err ? d_tag_err_reg : d_hit_reg;
+    if (err_inval) begin
+      m_evt_data <= tag_err ? tag_event : data_event;
+    end else if (evt_pending_reg) begin
+      m_evt_data <= evt_pending_data_reg;
+    end
+    if (both_err) begin
+      evt_pending_data_reg <= data_event;
+    end
   end
 
   /* verilator lint_on PINCONNECTEMPTY */

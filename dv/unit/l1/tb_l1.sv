@@ -107,8 +107,9 @@ module tb_l1;
     $fatal(1, "case %s failed", test_case);
   endtask
 
-  // Last L1 error event seen
+  // L1 error events seen, in order
   logic [`THB_EVT_W-1:0] last_event;
+  logic [`THB_EVT_W-1:0] event_log  [$];
 
   // ===========================================================================
   // Reference: coherence order per byte at the L2 model
@@ -872,6 +873,7 @@ module tb_l1;
     if (rst_n && m_evt_valid) begin
       events_seen++;
       last_event = m_evt_data;
+      event_log.push_back(m_evt_data);
       if (m_evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] == `THB_EVT_L1_TAG) events_tag++;
       else events_data++;
       if (m_evt_data[`THB_EVT_SEV] != `THB_EVT_SEV_CORRECTED) fail("L1 parity event not corrected");
@@ -1350,9 +1352,12 @@ module tb_l1;
     longint a = line_addr(11, 43);
     longint b = line_addr(12, 43);
     longint c = line_addr(14, 43);
+    longint d = line_addr(15, 43);
+    longint e = line_addr(15, 44);
     longint events_before;
     int reads_before;
     int w;
+    int w_other;
 
     // Tag bit of a resident line
     test_case = "tag parity error";
@@ -1419,7 +1424,40 @@ module tb_l1;
     load(4, c);
     drain(test_case);
     check_parity_action(test_case, c, `THB_EVT_L1_DATA, w, events_before, reads_before);
+
+    // Tag error in one way and data error in the hit way, in one access: a
+    // tag event, then a data event, and one refetch
+    test_case = "tag and data parity errors in one access";
+    load(0, d);
+    load(1, e);
+    drain(test_case);
+    wait_cycles(10);
+    w = find_way(d);
+    w_other = find_way(e);
+    if (w < 0 || w_other < 0) fail("lines not installed");
+    flip_tag(w_other, e[11:7], 9);
+    flip_data(w, {d[11:7], 1'b0}, 40);
+    event_log.delete();
+    events_before = events_seen;
+    reads_before  = reads_of(d >> 7);
+    load(2, d);
+    drain(test_case);
+    if (event_log.size() != 2) fail($sformatf("%0d events, expected two", event_log.size()));
+    check_event(event_log[0], `THB_EVT_L1_TAG, d, w_other);
+    check_event(event_log[1], `THB_EVT_L1_DATA, d, w);
+    if (reads_of(d >> 7) != reads_before + 1) fail("line not refetched once");
+    if (dut.u_array.valid_reg[e[11:7]][w_other]) fail("way with the tag error still valid");
   endtask
+
+  function automatic void check_event(logic [`THB_EVT_W-1:0] e, int source, longint addr, int w);
+    if (e[`THB_EVT_SEV] != `THB_EVT_SEV_CORRECTED) $fatal(1, "%s: event not corrected", test_case);
+    if (e[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] != 4'(source))
+      $fatal(1, "%s: wrong event source", test_case);
+    if (e[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB] != 40'({addr[39:7], 7'd0}))
+      $fatal(1, "%s: wrong event address", test_case);
+    if (e[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] != 8'(1 << w))
+      $fatal(1, "%s: wrong event way", test_case);
+  endfunction
 
   task automatic case_acquire_fills();
     longint a = line_addr(13, 44);
