@@ -13,6 +13,7 @@ rtl/l1/thb_l1_array.v
 rtl/l1/thb_l1_mshr.v
 rtl/l1/thb_l1_wcb.v
 rtl/l1/thb_l1_port.v
+rtl/l1/thb_l1_events.v
 rtl/l1/thb_l1_park.v
 rtl/l1/thb_l1_pipe.v
 rtl/l1/thb_scope.v

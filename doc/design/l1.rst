@@ -24,7 +24,9 @@ The RTL is split into the modules below.
      - Unit top, answer arbiter, cluster response arbiter and output stage
    * - ``thb_l1_pipe``
      - Request queue with replay, issue, compare and decide stages, hazard
-       history, hit response FIFO, error events
+       history, hit response FIFO
+   * - ``thb_l1_events``
+     - Parity error events, with the second event of an access held one cycle
    * - ``thb_l1_park``
      - Release park entry, its issue and its line compare in S2
    * - ``thb_l1_array``
@@ -513,7 +515,7 @@ bits).
 -------------------
 
 ``thb_l1_chk`` is bound to ``thb_l1``, ``thb_l1_pipe``, ``thb_l1_park``,
-``thb_l1_mshr`` and ``thb_l1_wcb``, and ``thb_scope_chk`` to ``thb_scope``.
+``thb_l1_events``, ``thb_l1_mshr`` and ``thb_l1_wcb``, and ``thb_scope_chk`` to ``thb_scope``.
 Their properties are listed below.
 
 .. list-table::

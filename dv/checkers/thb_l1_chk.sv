@@ -350,22 +350,22 @@ module thb_l1_retire_chk (
 endmodule
 
 // =============================================================================
-// Parity error events of thb_l1_pipe
+// Parity error events
 // =============================================================================
 
 module thb_l1_event_chk (
     input logic clk,
     input logic rst_n,
     input logic err_inval,
-    input logic evt_pending_reg,
+    input logic pending_reg,
     input logic m_evt_valid
 );
 
   a_event_not_lost :
-  assert property (@(posedge clk) disable iff (!rst_n) err_inval |-> !evt_pending_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) err_inval |-> !pending_reg);
 
   a_pending_sent :
-  assert property (@(posedge clk) disable iff (!rst_n) evt_pending_reg |-> m_evt_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) pending_reg |-> m_evt_valid);
 
 endmodule
 
@@ -375,7 +375,7 @@ bind thb_l1_park thb_l1_park_chk u_thb_l1_park_chk (.*);
 
 bind thb_l1_pipe thb_l1_retire_chk u_thb_l1_retire_chk (.*);
 
-bind thb_l1_pipe thb_l1_event_chk u_thb_l1_event_chk (.*);
+bind thb_l1_events thb_l1_event_chk u_thb_l1_event_chk (.*);
 
 bind thb_l1_mshr thb_l1_mshr_chk u_thb_l1_mshr_chk (
     .clk          (clk),

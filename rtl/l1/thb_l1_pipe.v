@@ -127,8 +127,8 @@ module thb_l1_pipe (
     output wire [    `THB_CORE_TAG_W-1:0] hit_tag,
     output wire [        `THB_BEAT_W-1:0] hit_data,
     // Error events
-    output reg                            m_evt_valid,
-    output reg  [         `THB_EVT_W-1:0] m_evt_data
+    output wire                           m_evt_valid,
+    output wire [         `THB_EVT_W-1:0] m_evt_data
 );
 
 
@@ -504,8 +504,8 @@ module thb_l1_pipe (
 
   // An access with a parity error waits while the second event of an earlier
   // access is pending, so no event is dropped
-  reg evt_pending_reg;
-  wire block_event = core && !store_empty && (tag_err || data_err) && evt_pending_reg;
+  wire evt_pending;
+  wire block_event = core && !store_empty && (tag_err || data_err) && evt_pending;
 
   wire block = block_hazard || block_release || block_load || block_store || block_bypass ||
       block_park || block_event;
@@ -725,45 +725,19 @@ module thb_l1_pipe (
   assign hit_tag  = hit_head[HIT_W-1:BEAT_W];
   assign hit_data = hit_head[BEAT_W-1:0];
 
-  // Tag and data events of the access
-  reg [`THB_EVT_W-1:0] tag_event;
-  reg [`THB_EVT_W-1:0] data_event;
-  reg [`THB_EVT_W-1:0] evt_pending_data_reg;
-
-  always @(*) begin
-    tag_event = {`THB_EVT_W{1'b0}};
-    tag_event[`THB_EVT_SEV] = `THB_EVT_SEV_CORRECTED;
-    tag_event[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] = `THB_EVT_L1_TAG;
-    tag_event[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB] = {line, 7'd0};
-    tag_event[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] = d_tag_err_reg;
-    data_event = tag_event;
-    data_event[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] = `THB_EVT_L1_DATA;
-    data_event[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] = d_hit_reg;
-  end
-
-  // A data error found beside a tag error is reported in the next cycle
-  wire both_err = err_inval && tag_err && data_err;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      m_evt_valid     <= 1'b0;
-      evt_pending_reg <= 1'b0;
-    end else begin
-      m_evt_valid     <= err_inval || evt_pending_reg;
-      evt_pending_reg <= both_err;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (err_inval) begin
-      m_evt_data <= tag_err ? tag_event : data_event;
-    end else if (evt_pending_reg) begin
-      m_evt_data <= evt_pending_data_reg;
-    end
-    if (both_err) begin
-      evt_pending_data_reg <= data_event;
-    end
-  end
+  thb_l1_events u_events (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .err_inval   (err_inval),
+      .tag_err     (tag_err),
+      .data_err    (data_err),
+      .line        (line),
+      .tag_err_ways(d_tag_err_reg),
+      .hit_ways    (d_hit_reg),
+      .pending     (evt_pending),
+      .m_evt_valid (m_evt_valid),
+      .m_evt_data  (m_evt_data)
+  );
 
   /* verilator lint_on PINCONNECTEMPTY */
 
