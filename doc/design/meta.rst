@@ -122,19 +122,20 @@ The ports are listed below. Widths without a number come from
      - 1
      - tag array cleared after reset
 
-``s_code_ready`` depends combinationally on ``s_code_line`` through the set
-interlock (Section 4.3), so the slice must not make ``s_code_valid`` depend
-on ``s_code_ready``.
+``s_code_ready`` is formed from registers only. It is high when the
+two-entry new operation queue has room, a tracker and a wait entry are free
+and no hold slot is taken (Section 4.3).
 
 Surface Lookup
 ==============
 
 An entry write takes three cycles. The broadcast is registered first. The
 second stage forms the block count ``pitch * height`` and the metadata bias
-``meta[39:8] - base[39:17]``. The third stage writes the entry with the end
-block ``base[39:16] * 256 + count``, the bias less ``base[16]``, and the
-upper nine bits of that bias plus one. A lookup before the third stage has
-written sees the old entry. Format 3 is stored as disabled.
+``meta[39:8] - base[39:17] - base[16]`` in one adder, with ``base[16]``
+taken through the carry-in. The third stage writes the entry with the end
+block ``base[39:16] * 256 + count``, the bias, and the upper nine bits of
+the bias plus one. A lookup before the third stage has written sees the old
+entry. Format 3 is stored as disabled.
 
 The lookup is one registered stage. Each entry compares ``A[39:16]`` against
 its base and ``A[39:8]`` against its end block, and adds ``A[39:17]`` to the
@@ -188,10 +189,12 @@ Every operation passes four stages, listed below.
    * - Stage
      - Work
    * - A
-     - Pick one source, read the four tag RAMs of its set
+     - Pick one source, read the four tag RAMs of its set, compare its set
+       and line with every active tracker
    * - T
-     - SECDED check of the four entries, tag compare, tracker match, owned
-       ways, victim choice, decide, tracker and wait-list commands
+     - SECDED check of the four entries, tag compare, owned ways and
+       tracker match from the A compares, victim choice, decide, tracker and
+       wait-list commands
    * - D
      - Write the changed and corrected entries, read the data line
    * - E
@@ -214,7 +217,7 @@ The sources are taken in the order below.
    * - Walk
      - One way of a FLUSH or INVALIDATE
    * - New
-     - ``s_code_*``
+     - Head of the new operation queue, or ``s_code_*`` when it is empty
 
 Set Interlock and Room
 ----------------------
@@ -226,6 +229,19 @@ operation every three cycles and different sets take one a cycle. Blocks
 that follow each other in a surface share a metadata line, so a stream that
 needs more than one code operation per block every three cycles is limited
 by the interlock.
+
+The compares with the trackers are made in A and carried to T. No tracker
+of the granted set can be allocated meanwhile, because only an operation of
+that set in T allocates one, but a tracker can retire. T therefore masks the
+carried compares with the trackers still active, so the owned ways and the
+tracker match equal a compare made in T.
+
+A new operation goes to arbitration straight from ``s_code_*`` when the new
+operation queue is empty, and is written to the queue when it is not
+granted. While the queue holds an operation, its head is the new source and
+later operations are queued behind it. ``s_code_ready`` therefore comes from
+the queue count, the tracker and wait-entry counts and the hold slots, and
+the set interlock acts on the queue head.
 
 A grant also needs room behind the pipeline for every operation in T, D and
 E and for the new one. The room is counted in the response queue (4), the
@@ -249,7 +265,7 @@ A code operation is decided by the first matching row of the table below.
      - READ reads the word and responds. WRITE updates the nibble. CLEAR_LINE
        writes the line. WRITE and CLEAR_LINE set dirty
    * - Miss, every way owned
-     - Take a hold slot, stop new operations, retry
+     - Take a hold slot, stop new operations and ``s_code_ready``, retry
    * - Miss, CLEAR_LINE
      - Take the victim, write the line as CLEAR, valid and dirty, no read
    * - Miss, READ or WRITE
@@ -396,7 +412,8 @@ handshake happens before ``init_done`` and that the lookup answers in one
 cycle. ``thb_meta_trk_chk`` checks the tracker count, that the free wait
 entries and the list lengths add up to 32, and that a pop and an append
 never meet on one list. ``thb_meta_pipe_chk`` checks that a new hold always
-finds a slot.
+finds a slot and that the owned ways and tracker match carried from A equal
+a compare made in T.
 
 The measured figures are listed below.
 

@@ -203,15 +203,50 @@ endmodule
 // =============================================================================
 
 module thb_meta_pipe_chk (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       t_valid,
-    input logic       t_from_hold,
-    input logic       hold,
-    input logic [1:0] hold_valid,
-    input logic       alloc_valid,
-    input logic       append_valid
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           t_valid,
+    input logic                                           t_from_hold,
+    input logic                                           hold,
+    input logic [                                    1:0] hold_valid,
+    input logic                                           alloc_valid,
+    input logic                                           append_valid,
+    input logic [                   `THB_META_LINE_W-1:0] t_line,
+    input logic [                 `THB_META_TRACKERS-1:0] trk_active,
+    input logic [`THB_META_TRACKERS*`THB_META_LINE_W-1:0] trk_line_flat,
+    input logic [               `THB_META_TRACKERS*2-1:0] trk_way_flat,
+    input logic [                                    3:0] pending,
+    input logic                                           cam_hit,
+    input logic [                    `THB_META_TRK_W-1:0] cam_trk
 );
+
+  // Tracker matches carried from A equal a fresh compare in T
+  logic [                3:0] fresh_pending;
+  logic                       fresh_hit;
+  logic [`THB_META_TRK_W-1:0] fresh_trk;
+
+  always_comb begin
+    fresh_pending = '0;
+    fresh_hit = 1'b0;
+    fresh_trk = '0;
+    for (int i = 0; i < `THB_META_TRACKERS; i++) begin
+      if (trk_active[i] &&
+          (trk_line_flat[i*`THB_META_LINE_W+2+:`THB_META_SET_W] == t_line[7:2])) begin
+        fresh_pending[trk_way_flat[i*2+:2]] = 1'b1;
+      end
+      if (trk_active[i] && (trk_line_flat[i*`THB_META_LINE_W+:`THB_META_LINE_W] == t_line)) begin
+        fresh_hit = 1'b1;
+        fresh_trk = i[`THB_META_TRK_W-1:0];
+      end
+    end
+  end
+
+  a_pending_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) t_valid |-> (pending == fresh_pending));
+
+  a_cam_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t_valid |-> ((cam_hit == fresh_hit) && (!cam_hit || (cam_trk == fresh_trk))));
 
   // A new miss that holds always finds a free slot
   a_hold_slot :
@@ -226,14 +261,21 @@ endmodule
 bind thb_meta thb_meta_chk u_chk (.*);
 
 bind thb_meta_pipe thb_meta_pipe_chk u_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .t_valid     (t_valid_reg),
-    .t_from_hold (t_from_hold_reg),
-    .hold        (hold),
-    .hold_valid  (hold_valid_reg),
-    .alloc_valid (alloc_valid),
-    .append_valid(append_valid)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .t_valid      (t_valid_reg),
+    .t_from_hold  (t_from_hold_reg),
+    .hold         (hold),
+    .hold_valid   (hold_valid_reg),
+    .alloc_valid  (alloc_valid),
+    .append_valid (append_valid),
+    .t_line       (t_line_reg),
+    .trk_active   (trk_active),
+    .trk_line_flat(trk_line_flat),
+    .trk_way_flat (trk_way_flat),
+    .pending      (pending),
+    .cam_hit      (cam_hit),
+    .cam_trk      (cam_trk)
 );
 
 bind thb_meta_trk thb_meta_trk_chk #(

@@ -128,11 +128,11 @@ module thb_meta_pipe (
 
   // Hold slots for misses with no free way
   reg     [           1:0] hold_valid_reg;
-  reg     [      OP_W-1:0] hold_op_reg     [     0:1];
-  reg     [    LINE_W-1:0] hold_line_reg   [     0:1];
-  reg     [  NIBBLE_W-1:0] hold_nibble_reg [     0:1];
-  reg     [    CODE_W-1:0] hold_value_reg  [     0:1];
-  reg     [     TAG_W-1:0] hold_tag_reg    [     0:1];
+  reg     [      OP_W-1:0] hold_op_reg      [     0:1];
+  reg     [    LINE_W-1:0] hold_line_reg    [     0:1];
+  reg     [  NIBBLE_W-1:0] hold_nibble_reg  [     0:1];
+  reg     [    CODE_W-1:0] hold_value_reg   [     0:1];
+  reg     [     TAG_W-1:0] hold_tag_reg     [     0:1];
   reg                      t_from_hold_reg;
   reg                      t_hold_slot_reg;
 
@@ -146,6 +146,9 @@ module thb_meta_pipe (
   reg     [     TAG_W-1:0] t_req_tag_reg;
   reg     [     TRK_W-1:0] t_trk_reg;
   reg     [           1:0] t_way_reg;
+  reg     [  TRACKERS-1:0] t_set_match_reg;
+  reg     [  TRACKERS-1:0] t_line_match_reg;
+  reg     [     TRK_W-1:0] t_line_trk_reg;
 
   // D stage
   reg                      d_valid_reg;
@@ -160,7 +163,7 @@ module thb_meta_pipe (
   reg     [    CODE_W-1:0] d_value_reg;
   reg     [     TAG_W-1:0] d_req_tag_reg;
   reg     [      WAYS-1:0] d_tag_we_reg;
-  reg     [      TE_W-1:0] d_entry_reg     [0:WAYS-1];
+  reg     [      TE_W-1:0] d_entry_reg      [0:WAYS-1];
   reg                      d_evt_valid_reg;
   reg     [`THB_EVT_W-1:0] d_evt_data_reg;
 
@@ -169,7 +172,7 @@ module thb_meta_pipe (
   reg                      e_maint_reg;
 
   // Pseudo-LRU, node 0 picks the pair, nodes 1 and 2 the way
-  reg     [           2:0] lru_reg         [0:SETS-1];
+  reg     [           2:0] lru_reg          [0:SETS-1];
 
   // Arbitration
   wire    [     SET_W-1:0] fill_set;
@@ -192,6 +195,12 @@ module thb_meta_pipe (
   wire                     grant_walk;
   wire                     grant_new;
   wire                     grant;
+  wire                     new_valid;
+  wire    [      OP_W-1:0] new_op;
+  wire    [    LINE_W-1:0] new_line;
+  wire    [  NIBBLE_W-1:0] new_nibble;
+  wire    [    CODE_W-1:0] new_value;
+  wire    [     TAG_W-1:0] new_req_tag;
   reg     [    KIND_W-1:0] a_kind;
   reg     [      OP_W-1:0] a_op;
   reg     [    LINE_W-1:0] a_line;
@@ -200,13 +209,16 @@ module thb_meta_pipe (
   reg     [     TAG_W-1:0] a_req_tag;
   reg     [     TRK_W-1:0] a_trk;
   reg     [           1:0] a_way;
+  reg     [  TRACKERS-1:0] a_set_match;
+  reg     [  TRACKERS-1:0] a_line_match;
+  reg     [     TRK_W-1:0] a_line_trk;
   reg                      fill_issued_reg;
 
   // Tag check
-  wire    [   CODED_W-1:0] tag_rd_data     [0:WAYS-1];
-  wire    [   CODED_W-1:0] tag_wr_data     [0:WAYS-1];
-  wire    [      TE_W-1:0] entry           [0:WAYS-1];
-  wire    [   CHECK_W-1:0] syndrome        [0:WAYS-1];
+  wire    [   CODED_W-1:0] tag_rd_data      [0:WAYS-1];
+  wire    [   CODED_W-1:0] tag_wr_data      [0:WAYS-1];
+  wire    [      TE_W-1:0] entry            [0:WAYS-1];
+  wire    [   CHECK_W-1:0] syndrome         [0:WAYS-1];
   wire    [      WAYS-1:0] single;
   wire    [      WAYS-1:0] double;
   wire    [      WAYS-1:0] usable;
@@ -234,16 +246,56 @@ module thb_meta_pipe (
   reg                      hold;
   reg                      touch;
   reg     [      WAYS-1:0] tag_we;
-  reg     [      TE_W-1:0] tag_entry       [0:WAYS-1];
+  reg     [      TE_W-1:0] tag_entry        [0:WAYS-1];
   reg                      evt_valid;
   reg     [   CHECK_W-1:0] evt_syndrome;
+
+  // ===========================================================================
+  // New operation queue
+  // ===========================================================================
+
+  // An operation that finds the queue empty goes straight to arbitration and
+  // is queued only when it is not granted. Ready is formed from registers
+  // alone, so it does not depend on the offered line. It also waits for a
+  // free tracker and for empty hold slots, as a grant does.
+  localparam NEW_W = OP_W + LINE_W + NIBBLE_W + CODE_W + TAG_W;
+
+  wire             queue_valid;
+  wire             queue_ready;
+  wire [NEW_W-1:0] queue_head;
+  wire             queue_push;
+  wire             queue_pop;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  thb_fifo #(
+      .WIDTH(NEW_W),
+      .DEPTH(2)
+  ) u_new_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(queue_push),
+      .s_ready(queue_ready),
+      .s_data ({s_code_op, s_code_line[`THB_ADDR_W-1:6], s_code_nibble, s_code_value, s_code_tag}),
+      .m_valid(queue_valid),
+      .m_ready(queue_pop),
+      .m_data (queue_head),
+      .count  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign s_code_ready = init_done_reg && queue_ready && code_room && (hold_valid_reg == 2'b00);
+  assign new_valid = queue_valid || s_code_valid;
+  assign {new_op, new_line, new_nibble, new_value, new_req_tag} = queue_valid ? queue_head :
+      {s_code_op, s_code_line[`THB_ADDR_W-1:6], s_code_nibble, s_code_value, s_code_tag};
+  assign queue_push = s_code_valid && s_code_ready && (queue_valid || !grant_new);
+  assign queue_pop = grant_new && queue_valid;
 
   // ===========================================================================
   // Arbitration
   // ===========================================================================
 
   assign fill_set = trk_line_flat[fill_trk*LINE_W+2+:SET_W];
-  assign new_set = s_code_line[13:8];
+  assign new_set = new_line[7:2];
   assign walk_set = walk_reg[WALK_W-1:2];
 
   // Every operation between A and E may push one response, one write-back
@@ -269,7 +321,7 @@ module thb_meta_pipe (
   assign hold_ok = |hold_slot_ok;
   assign hold_pick = !hold_slot_ok[0];
   assign walk_ok = (maint_state_reg == M_WALK) && set_free(walk_set);
-  assign new_ok = s_code_valid && (hold_valid_reg == 2'b00) && code_room && set_free(new_set);
+  assign new_ok = new_valid && (hold_valid_reg == 2'b00) && code_room && set_free(new_set);
 
   assign grant_fill = init_done_reg && room && fill_ok;
   assign grant_replay = init_done_reg && room && !fill_ok && replay_valid;
@@ -279,7 +331,6 @@ module thb_meta_pipe (
       new_ok;
   assign grant = grant_fill || grant_replay || grant_hold || grant_walk || grant_new;
 
-  assign s_code_ready = grant_new;
   assign replay_grant = grant_replay;
   assign fill_grant = grant_fill;
   assign fill_grant_trk = fill_trk;
@@ -287,11 +338,11 @@ module thb_meta_pipe (
   // Source mux
   always @(*) begin
     a_kind    = `THB_META_KIND_CODE;
-    a_op      = s_code_op;
-    a_line    = s_code_line[`THB_ADDR_W-1:6];
-    a_nibble  = s_code_nibble;
-    a_value   = s_code_value;
-    a_req_tag = s_code_tag;
+    a_op      = new_op;
+    a_line    = new_line;
+    a_nibble  = new_nibble;
+    a_value   = new_value;
+    a_req_tag = new_req_tag;
     a_trk     = replay_trk;
     a_way     = trk_way_flat[replay_trk*2+:2];
     if (fill_ok) begin
@@ -317,6 +368,19 @@ module thb_meta_pipe (
       a_op   = maint_op_reg;
       a_line = {{(LINE_W - SET_W - 2) {1'b0}}, walk_set, 2'd0};
       a_way  = walk_reg[1:0];
+    end
+  end
+
+  // Trackers of the granted set and line
+  always @(*) begin
+    a_line_trk = {TRK_W{1'b0}};
+    for (index = 0; index < TRACKERS; index = index + 1) begin
+      a_set_match[index]  = trk_active[index] &&
+          (trk_line_flat[index*LINE_W+2+:SET_W] == a_line[7:2]);
+      a_line_match[index] = trk_active[index] && (trk_line_flat[index*LINE_W+:LINE_W] == a_line);
+      if (a_line_match[index]) begin
+        a_line_trk = index[TRK_W-1:0];
+      end
     end
   end
 
@@ -396,20 +460,19 @@ module thb_meta_pipe (
   assign lru_way = t_lru[0] ? {1'b1, t_lru[2]} : {1'b0, t_lru[1]};
   assign hit_way = hit[1] ? 2'd1 : hit[2] ? 2'd2 : hit[3] ? 2'd3 : 2'd0;
 
-  // Tracker match and pending ways
+  // Tracker match and pending ways, from the matches found in A. The set
+  // interlock keeps any tracker of this set from being allocated between A
+  // and T, but one can retire meanwhile, so every match is masked again with
+  // the trackers still active.
   always @(*) begin
     pending = {WAYS{1'b0}};
-    cam_hit = 1'b0;
-    cam_trk = {TRK_W{1'b0}};
     for (index = 0; index < TRACKERS; index = index + 1) begin
-      if (trk_active[index] && (trk_line_flat[index*LINE_W+2+:SET_W] == t_set)) begin
+      if (t_set_match_reg[index] && trk_active[index]) begin
         pending[trk_way_flat[index*2+:2]] = 1'b1;
       end
-      if (trk_active[index] && (trk_line_flat[index*LINE_W+:LINE_W] == t_line_reg)) begin
-        cam_hit = 1'b1;
-        cam_trk = index[TRK_W-1:0];
-      end
     end
+    cam_hit = |(t_line_match_reg & trk_active);
+    cam_trk = t_line_trk_reg;
   end
 
   // The victim is the lowest free way, else the pseudo-LRU way, else the
@@ -535,50 +598,56 @@ module thb_meta_pipe (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      t_valid_reg     <= 1'b0;
-      t_kind_reg      <= `THB_META_KIND_CODE;
-      t_op_reg        <= {OP_W{1'b0}};
-      t_line_reg      <= {LINE_W{1'b0}};
-      t_nibble_reg    <= {NIBBLE_W{1'b0}};
-      t_value_reg     <= {CODE_W{1'b0}};
-      t_req_tag_reg   <= {TAG_W{1'b0}};
-      t_trk_reg       <= {TRK_W{1'b0}};
-      t_way_reg       <= 2'd0;
-      d_valid_reg     <= 1'b0;
-      d_action_reg    <= `THB_META_ACT_NONE;
-      d_evict_reg     <= 1'b0;
-      d_maint_reg     <= 1'b0;
-      d_set_reg       <= {SET_W{1'b0}};
-      d_way_reg       <= 2'd0;
-      d_line_reg      <= {LINE_W{1'b0}};
-      d_victim_reg    <= {LINE_W{1'b0}};
-      d_nibble_reg    <= {NIBBLE_W{1'b0}};
-      d_value_reg     <= {CODE_W{1'b0}};
-      d_req_tag_reg   <= {TAG_W{1'b0}};
-      d_tag_we_reg    <= {WAYS{1'b0}};
-      d_evt_valid_reg <= 1'b0;
-      d_evt_data_reg  <= {`THB_EVT_W{1'b0}};
-      e_valid_reg     <= 1'b0;
-      e_maint_reg     <= 1'b0;
+      t_valid_reg      <= 1'b0;
+      t_kind_reg       <= `THB_META_KIND_CODE;
+      t_op_reg         <= {OP_W{1'b0}};
+      t_line_reg       <= {LINE_W{1'b0}};
+      t_nibble_reg     <= {NIBBLE_W{1'b0}};
+      t_value_reg      <= {CODE_W{1'b0}};
+      t_req_tag_reg    <= {TAG_W{1'b0}};
+      t_trk_reg        <= {TRK_W{1'b0}};
+      t_way_reg        <= 2'd0;
+      t_set_match_reg  <= {TRACKERS{1'b0}};
+      t_line_match_reg <= {TRACKERS{1'b0}};
+      t_line_trk_reg   <= {TRK_W{1'b0}};
+      d_valid_reg      <= 1'b0;
+      d_action_reg     <= `THB_META_ACT_NONE;
+      d_evict_reg      <= 1'b0;
+      d_maint_reg      <= 1'b0;
+      d_set_reg        <= {SET_W{1'b0}};
+      d_way_reg        <= 2'd0;
+      d_line_reg       <= {LINE_W{1'b0}};
+      d_victim_reg     <= {LINE_W{1'b0}};
+      d_nibble_reg     <= {NIBBLE_W{1'b0}};
+      d_value_reg      <= {CODE_W{1'b0}};
+      d_req_tag_reg    <= {TAG_W{1'b0}};
+      d_tag_we_reg     <= {WAYS{1'b0}};
+      d_evt_valid_reg  <= 1'b0;
+      d_evt_data_reg   <= {`THB_EVT_W{1'b0}};
+      e_valid_reg      <= 1'b0;
+      e_maint_reg      <= 1'b0;
       for (index = 0; index < WAYS; index = index + 1) begin
         d_entry_reg[index] <= {TE_W{1'b0}};
       end
     end else begin
       // The T fields load every cycle and only t_valid_reg marks them. The
       // grant then drives no enable of the stage.
-      t_valid_reg     <= grant;
-      t_kind_reg      <= a_kind;
-      t_op_reg        <= a_op;
-      t_line_reg      <= a_line;
-      t_nibble_reg    <= a_nibble;
-      t_value_reg     <= a_value;
-      t_req_tag_reg   <= a_req_tag;
-      t_trk_reg       <= a_trk;
-      t_way_reg       <= a_way;
+      t_valid_reg      <= grant;
+      t_kind_reg       <= a_kind;
+      t_op_reg         <= a_op;
+      t_line_reg       <= a_line;
+      t_nibble_reg     <= a_nibble;
+      t_value_reg      <= a_value;
+      t_req_tag_reg    <= a_req_tag;
+      t_trk_reg        <= a_trk;
+      t_way_reg        <= a_way;
+      t_set_match_reg  <= a_set_match;
+      t_line_match_reg <= a_line_match;
+      t_line_trk_reg   <= a_line_trk;
 
-      d_valid_reg     <= t_valid_reg;
-      d_tag_we_reg    <= t_valid_reg ? tag_we : {WAYS{1'b0}};
-      d_evt_valid_reg <= t_valid_reg && evt_valid;
+      d_valid_reg      <= t_valid_reg;
+      d_tag_we_reg     <= t_valid_reg ? tag_we : {WAYS{1'b0}};
+      d_evt_valid_reg  <= t_valid_reg && evt_valid;
       if (t_valid_reg) begin
         d_action_reg <= action;
         d_evict_reg <= evict;

@@ -69,7 +69,6 @@ module thb_meta_surf #(
   reg     [     META_W-1:0] wr_bias_reg;
 
   wire    [     BASE_W-1:0] wr_base;
-  wire                      bias_borrow;
   wire    [     META_W-1:0] wr_meta;
   wire    [      DIM_W-1:0] wr_pitch;
   wire    [      DIM_W-1:0] wr_height;
@@ -111,9 +110,11 @@ module thb_meta_surf #(
   // ===========================================================================
 
   // The broadcast is registered first. The block count and the metadata bias
-  // are formed in the second stage, the end address and the split bias in the
-  // third, so the lookup path holds no multiply and no subtract. The new entry
-  // is visible three cycles after the broadcast.
+  // are formed in the second stage, the end address and the incremented upper
+  // bias in the third, so the lookup path holds no multiply and no subtract.
+  // The bias drops base[16] through the carry-in of its one subtract, which
+  // keeps the third stage to increments. The new entry is visible three
+  // cycles after the broadcast.
   always @(posedge clk) begin
     if (!rst_n) begin
       in_valid_reg <= 1'b0;
@@ -148,14 +149,15 @@ module thb_meta_surf #(
     end else begin
       wr_valid_reg <= in_valid_reg;
       if (in_valid_reg) begin
-        wr_index_reg    <= in_index_reg;
-        wr_enable_reg   <= in_data_reg[`THB_SURF_ENABLE] && (wr_format != 2'd3);
+        wr_index_reg <= in_index_reg;
+        wr_enable_reg <= in_data_reg[`THB_SURF_ENABLE] && (wr_format != 2'd3);
         wr_compress_reg <= in_data_reg[`THB_SURF_COMPRESS];
-        wr_format_reg   <= wr_format;
-        wr_base_reg     <= wr_base;
-        wr_count_reg    <= wr_pitch * wr_height;
-        wr_clear_reg    <= in_data_reg[`THB_SURF_CLEAR_MSB:`THB_SURF_CLEAR_LSB];
-        wr_bias_reg     <= wr_meta - {{(META_W - BASE_W + 1) {1'b0}}, wr_base[BASE_W-1:1]};
+        wr_format_reg <= wr_format;
+        wr_base_reg <= wr_base;
+        wr_count_reg <= wr_pitch * wr_height;
+        wr_clear_reg <= in_data_reg[`THB_SURF_CLEAR_MSB:`THB_SURF_CLEAR_LSB];
+        wr_bias_reg     <= wr_meta + ~{{(META_W - BASE_W + 1) {1'b0}}, wr_base[BASE_W-1:1]} +
+            {{(META_W - 1) {1'b0}}, !wr_base[0]};
       end
     end
   end
@@ -163,10 +165,6 @@ module thb_meta_surf #(
   // ===========================================================================
   // Table
   // ===========================================================================
-
-  // The upper bits of the stored bias lose one only when taking base[16] off
-  // borrows through all 23 lower bits
-  assign bias_borrow = wr_base_reg[0] && (wr_bias_reg[PAIR_W-1:0] == {PAIR_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -187,9 +185,8 @@ module thb_meta_surf #(
       base_reg[wr_index_reg] <= wr_base_reg;
       end_reg[wr_index_reg]       <= {1'b0, wr_base_reg, 8'd0} + {{(END_W - COUNT_W) {1'b0}}, wr_count_reg};
       clear_reg[wr_index_reg] <= wr_clear_reg;
-      bias_reg[wr_index_reg] <= wr_bias_reg - {{(META_W - 1) {1'b0}}, wr_base_reg[0]};
-      bias_up_reg[wr_index_reg] <= bias_borrow ? wr_bias_reg[META_W-1:PAIR_W] :
-          wr_bias_reg[META_W-1:PAIR_W] + 1'b1;
+      bias_reg[wr_index_reg] <= wr_bias_reg;
+      bias_up_reg[wr_index_reg] <= wr_bias_reg[META_W-1:PAIR_W] + 1'b1;
     end
   end
 
