@@ -201,6 +201,11 @@ Every operation passes four stages, listed below.
      - SECDED check of the data words, nibble read or update, data write,
        response, write-back and events
 
+A READ response is driven on ``m_code_*`` from E when the response queue is
+empty, and is queued only when ``m_code_ready`` is low. The corrected code
+therefore reaches the slice's trackers in the cycle it is read, and this path
+has not been timed with the slice.
+
 The sources are taken in the order below.
 
 .. list-table:: Arbitration priority, highest first
@@ -423,7 +428,7 @@ The measured figures are listed below.
    * - Figure
      - Value
    * - READ hit, acceptance to ``m_code_valid``
-     - 4 cycles
+     - 3 cycles
    * - ``init_done`` after reset
      - 64 cycles
    * - Unit test, three seeds, build and run with two jobs

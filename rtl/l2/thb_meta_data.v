@@ -273,7 +273,14 @@ module thb_meta_data (
   // Responses, write-backs and events
   // ===========================================================================
 
-  assign resp_push = e_valid_reg && (e_action_reg == `THB_META_ACT_READ);
+  // A READ answers from E when the queue is empty and is queued only when
+  // it is not taken then
+  wire              resp_now;
+  wire              resp_valid;
+  wire [RESP_W-1:0] resp_head;
+
+  assign resp_now  = e_valid_reg && (e_action_reg == `THB_META_ACT_READ);
+  assign resp_push = resp_now && (resp_valid || !m_code_ready);
 
   thb_fifo #(
       .WIDTH(RESP_W),
@@ -284,23 +291,26 @@ module thb_meta_data (
       .s_valid(resp_push),
       .s_ready(resp_ready),
       .s_data ({e_req_tag_reg, read_value}),
-      .m_valid(m_code_valid),
+      .m_valid(resp_valid),
       .m_ready(m_code_ready),
-      .m_data ({m_code_tag, m_code_value}),
+      .m_data (resp_head),
       .count  (resp_count)
   );
 
-  assign resp_free   = 3'd4 - resp_count;
+  assign m_code_valid = resp_valid || resp_now;
+  assign {m_code_tag, m_code_value} = resp_valid ? resp_head : {e_req_tag_reg, read_value};
 
-  assign push_valid  = e_valid_reg && e_evict_reg;
-  assign push_line   = e_victim_reg;
-  assign push_data   = evict_data;
+  assign resp_free = 3'd4 - resp_count;
+
+  assign push_valid = e_valid_reg && e_evict_reg;
+  assign push_line = e_victim_reg;
+  assign push_data = evict_data;
   assign push_poison = double;
-  assign push_maint  = e_maint_reg;
+  assign push_maint = e_maint_reg;
 
   // An eviction checks the whole line, an access only its own word
-  assign check_mask  = e_evict_reg ? {WORDS{1'b1}} : access ? (8'd1 << word_index) : {WORDS{1'b0}};
-  assign err_words   = (single | double) & check_mask;
+  assign check_mask = e_evict_reg ? {WORDS{1'b1}} : access ? (8'd1 << word_index) : {WORDS{1'b0}};
+  assign err_words = (single | double) & check_mask;
 
   always @(*) begin
     evt_syndrome = {CHECK_W{1'b0}};
