@@ -646,14 +646,17 @@ A pair tracker takes its steps in the order below.
    of both lines.
 #. It waits for its code. The payload size comes from the code and the
    surface format (``thb_zdecomp_code``).
-#. A code with a payload takes one of the 16 staging slots and reads only the
+#. A code with a payload takes one of the 32 staging slots and reads only the
    payload sectors from the block base. Fill beats are written into the slot
    by chunk, so beats of different reads may interleave. The last beat queues
    the block for the decoder. A code without a payload (CLEAR, POISON, an
    invalid code) queues the block at once with no memory read.
 #. The feeder reads the payload beats of the oldest queued block in order
    into ``thb_zdecomp``, with the line of the allocating request first, and
-   frees the slot with the last beat.
+   frees the slot with the last beat. A block queued while the queue is
+   empty is read in the same cycle, and the halves written by its last fill
+   beat are taken from the fill beat, because the RAM returns old data on a
+   same-row write.
 #. The decoded beats go to the data array as whole-half fill writes, ahead of
    raw fill beats, and the fourth one completes the fill.
 

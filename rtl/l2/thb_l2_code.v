@@ -102,13 +102,16 @@ module thb_l2_code (
   reg  [ADDR_W-1:0] line_reg;
   reg  [ NIB_W-1:0] nibble_reg;
   wire              look_go;
+  wire              read_now;
   wire              write_done;
   wire              read_done;
 
   // The tag pipeline owns the lookup port whenever it needs it
+  // A read alone is offered straight from the queue head
   assign look_go = (state_reg == ST_IDLE) && head_valid && head_write && !look_busy;
+  assign read_now = (state_reg == ST_READ) || ((state_reg == ST_IDLE) && head_valid && !head_write);
   assign write_done = (state_reg == ST_WRITE) && s_zcode_valid && (!managed_reg || m_code_ready);
-  assign read_done = (state_reg == ST_READ) && m_code_ready;
+  assign read_done = read_now && m_code_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -118,7 +121,7 @@ module thb_l2_code (
         ST_IDLE: begin
           if (look_go) begin
             state_reg <= ST_LOOK;
-          end else if (head_valid && !head_write) begin
+          end else if (head_valid && !head_write && !m_code_ready) begin
             state_reg <= ST_READ;
           end
         end
@@ -152,11 +155,10 @@ module thb_l2_code (
 
   assign m_look_valid = look_go;
   assign m_look_addr = head_block;
-  assign m_code_valid = ((state_reg == ST_WRITE) && managed_reg && s_zcode_valid) ||
-      (state_reg == ST_READ);
-  assign m_code_op = (state_reg == ST_READ) ? `THB_META_OP_READ : `THB_META_OP_WRITE;
-  assign m_code_line = (state_reg == ST_READ) ? head_line : line_reg;
-  assign m_code_nibble = (state_reg == ST_READ) ? head_nibble : nibble_reg;
+  assign m_code_valid = ((state_reg == ST_WRITE) && managed_reg && s_zcode_valid) || read_now;
+  assign m_code_op = read_now ? `THB_META_OP_READ : `THB_META_OP_WRITE;
+  assign m_code_line = read_now ? head_line : line_reg;
+  assign m_code_nibble = read_now ? head_nibble : nibble_reg;
   assign m_code_value = s_zcode_value;
   assign s_zcode_ready = write_done;
 

@@ -184,18 +184,21 @@
 // Block to decode, trackers to the decompressor feeder
 // =============================================================================
 
+`define THB_L2_ZSLOTS         32
+`define THB_L2_ZSLOT_W        5
+
 `define THB_ZB_TRK_LSB        0
 `define THB_ZB_TRK_MSB        6
 `define THB_ZB_SLOT_LSB       7
-`define THB_ZB_SLOT_MSB       10
-`define THB_ZB_CODE_LSB       11
-`define THB_ZB_CODE_MSB       14
-`define THB_ZB_FMT_LSB        15
-`define THB_ZB_FMT_MSB        16
-`define THB_ZB_CLEAR_LSB      17
-`define THB_ZB_CLEAR_MSB      48
-`define THB_ZB_LINE           49
-`define THB_ZB_NODATA         50
-`define THB_ZB_W              51
+`define THB_ZB_SLOT_MSB       11
+`define THB_ZB_CODE_LSB       12
+`define THB_ZB_CODE_MSB       15
+`define THB_ZB_FMT_LSB        16
+`define THB_ZB_FMT_MSB        17
+`define THB_ZB_CLEAR_LSB      18
+`define THB_ZB_CLEAR_MSB      49
+`define THB_ZB_LINE           50
+`define THB_ZB_NODATA         51
+`define THB_ZB_W              52
 
 `endif

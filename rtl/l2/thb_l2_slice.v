@@ -383,11 +383,11 @@ module thb_l2_slice #(
   wire [   `THB_META_TAG_W-1:0] code_tag;
   wire                          slot_valid;
   wire                          slot_grant;
-  wire [                   3:0] slot_id;
+  wire [   `THB_L2_ZSLOT_W-1:0] slot_id;
   wire                          slot_free_valid;
-  wire [                   3:0] slot_free;
+  wire [   `THB_L2_ZSLOT_W-1:0] slot_free;
   wire [                   1:0] zwr_valid;
-  wire [                   3:0] zwr_slot;
+  wire [   `THB_L2_ZSLOT_W-1:0] zwr_slot;
   wire [                   1:0] zwr_beat;
   wire [                   1:0] zwr_poison;
   wire                          zblock_valid;

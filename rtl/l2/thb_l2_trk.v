@@ -119,11 +119,11 @@ module thb_l2_trk (
     // Payload staging and decoded beats
     output wire                       m_slot_valid,
     input  wire                       slot_grant,
-    input  wire [                3:0] slot_id,
+    input  wire [`THB_L2_ZSLOT_W-1:0] slot_id,
     output wire                       m_free_valid,
-    output wire [                3:0] m_free_slot,
+    output wire [`THB_L2_ZSLOT_W-1:0] m_free_slot,
     output wire [                1:0] m_zwr_valid,
-    output wire [                3:0] m_zwr_slot,
+    output wire [`THB_L2_ZSLOT_W-1:0] m_zwr_slot,
     output wire [                1:0] m_zwr_beat,
     output wire [                1:0] m_zwr_poison,
     output wire                       m_block_valid,
@@ -163,6 +163,7 @@ module thb_l2_trk (
   localparam TRK_W = `THB_L2_TRK_W;
   localparam WAIT_W = `THB_L2_WAIT_W;
   localparam WBB_W = `THB_L2_WBB_W;
+  localparam SLOT_W = `THB_L2_ZSLOT_W;
   localparam SECTOR_BYTES = `THB_SECTOR_BYTES;
 
   localparam ST_FREE = 4'd0;
@@ -199,7 +200,7 @@ module thb_l2_trk (
   reg  [       3:0] zsect_reg     [0:TRKS-1];
   reg  [       1:0] zfmt_reg      [0:TRKS-1];
   reg  [      31:0] zclear_reg    [0:TRKS-1];
-  reg  [       3:0] slot_reg      [0:TRKS-1];
+  reg  [SLOT_W-1:0] slot_reg      [0:TRKS-1];
   reg  [ WBB_W-1:0] wbb_reg       [0:TRKS-1];
   reg  [WAIT_W-1:0] own_reg       [0:TRKS-1];
   reg  [       1:0] need_reg      [0:TRKS-1];
@@ -574,7 +575,7 @@ module thb_l2_trk (
     zclear_reg[nodata_trk],
     zfmt_reg[nodata_trk],
     zcode_reg[nodata_trk],
-    4'd0,
+    {SLOT_W{1'b0}},
     nodata_trk
   };
 

@@ -6,47 +6,50 @@
 `include "l2/thb_l2_fields.vh"
 
 module thb_l2_zfill (
-    input  wire                     clk,
-    input  wire                     rst_n,
+    input  wire                       clk,
+    input  wire                       rst_n,
     // Staging slots
-    input  wire                     s_slot_valid,
-    output wire                     s_slot_grant,
-    output wire [              3:0] s_slot_id,
-    input  wire                     s_free_valid,
-    input  wire [              3:0] s_free_slot,
+    input  wire                       s_slot_valid,
+    output wire                       s_slot_grant,
+    output wire [`THB_L2_ZSLOT_W-1:0] s_slot_id,
+    input  wire                       s_free_valid,
+    input  wire [`THB_L2_ZSLOT_W-1:0] s_free_slot,
     // Payload beats from memory
-    input  wire [              1:0] s_wr_valid,
-    input  wire [              3:0] s_wr_slot,
-    input  wire [              1:0] s_wr_beat,
-    input  wire [  `THB_BEAT_W-1:0] s_wr_data,
-    input  wire [              1:0] s_wr_poison,
+    input  wire [                1:0] s_wr_valid,
+    input  wire [`THB_L2_ZSLOT_W-1:0] s_wr_slot,
+    input  wire [                1:0] s_wr_beat,
+    input  wire [    `THB_BEAT_W-1:0] s_wr_data,
+    input  wire [                1:0] s_wr_poison,
     // Blocks ready to decode
-    input  wire                     s_block_valid,
-    output wire                     s_block_ready,
-    input  wire [    `THB_ZB_W-1:0] s_block_data,
+    input  wire                       s_block_valid,
+    output wire                       s_block_ready,
+    input  wire [      `THB_ZB_W-1:0] s_block_data,
     // Decoded beats
-    output wire                     m_beat_valid,
-    input  wire                     m_beat_ready,
-    output wire [`THB_L2_TRK_W-1:0] m_beat_trk,
-    output wire [              1:0] m_beat_index,
-    output wire [  `THB_BEAT_W-1:0] m_beat_data,
-    output wire                     m_beat_poison,
-    output wire                     m_beat_last
+    output wire                       m_beat_valid,
+    input  wire                       m_beat_ready,
+    output wire [  `THB_L2_TRK_W-1:0] m_beat_trk,
+    output wire [                1:0] m_beat_index,
+    output wire [    `THB_BEAT_W-1:0] m_beat_data,
+    output wire                       m_beat_poison,
+    output wire                       m_beat_last
 );
 
-  localparam SLOTS = 16;
+  localparam SLOTS = `THB_L2_ZSLOTS;
+  localparam SLOT_W = `THB_L2_ZSLOT_W;
+  localparam BLOCK_DEPTH = 16;
   localparam TRK_W = `THB_L2_TRK_W;
   localparam HALF_W = `THB_BEAT_W / 2;
+  localparam ROW_W = HALF_W + 1;
 
   // ===========================================================================
   // Slots
   // ===========================================================================
 
-  reg  [SLOTS-1:0] busy_reg;
-  wire [      3:0] free_slot;
-  wire             any_free;
-  wire             slot_done;
-  wire [      3:0] done_slot;
+  reg  [ SLOTS-1:0] busy_reg;
+  wire [SLOT_W-1:0] free_slot;
+  wire              any_free;
+  wire              slot_done;
+  wire [SLOT_W-1:0] done_slot;
 
   thb_prio_enc #(
       .N(SLOTS)
@@ -75,15 +78,15 @@ module thb_l2_zfill (
 
   // A read of an odd sector count arrives in 32-byte beats, so each sector
   // of a row is written on its own
-  wire                    rd_en;
-  wire [             5:0] rd_addr;
-  wire [2*(HALF_W+1)-1:0] rd_row;
+  wire               rd_en;
+  wire [ SLOT_W+1:0] rd_addr;
+  wire [2*ROW_W-1:0] rd_row;
 
   genvar h;
   generate
     for (h = 0; h < 2; h = h + 1) begin : gen_half
       thb_ram_1r1w #(
-          .WIDTH(HALF_W + 1),
+          .WIDTH(ROW_W),
           .DEPTH(SLOTS * 4)
       ) u_payload (
           .clk    (clk),
@@ -92,7 +95,7 @@ module thb_l2_zfill (
           .wr_data({s_wr_poison[h], s_wr_data[h*HALF_W+:HALF_W]}),
           .rd_en  (rd_en),
           .rd_addr(rd_addr),
-          .rd_data(rd_row[h*(HALF_W+1)+:HALF_W+1])
+          .rd_data(rd_row[h*ROW_W+:ROW_W])
       );
     end
   endgenerate
@@ -101,26 +104,35 @@ module thb_l2_zfill (
   // Ready blocks
   // ===========================================================================
 
+  // A block queued while the queue is empty is also offered to the feeder
+  // in the same cycle, and is written to the queue only if its last beat is
+  // not read then.
+  wire                 queue_valid;
+  wire [`THB_ZB_W-1:0] queue_head;
+  wire                 queue_push;
+  wire                 queue_pop;
   wire                 head_valid;
   wire [`THB_ZB_W-1:0] head;
-  wire                 head_pop;
 
   /* verilator lint_off PINCONNECTEMPTY */
   thb_fifo #(
       .WIDTH(`THB_ZB_W),
-      .DEPTH(SLOTS)
+      .DEPTH(BLOCK_DEPTH)
   ) u_blocks (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(s_block_valid),
+      .s_valid(queue_push),
       .s_ready(s_block_ready),
       .s_data (s_block_data),
-      .m_valid(head_valid),
-      .m_ready(head_pop),
-      .m_data (head),
+      .m_valid(queue_valid),
+      .m_ready(queue_pop),
+      .m_data (queue_head),
       .count  ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  assign head_valid = queue_valid || s_block_valid;
+  assign head = queue_valid ? queue_head : s_block_data;
 
   // ===========================================================================
   // Feeder: payload beats in order into the decompressor
@@ -129,7 +141,7 @@ module thb_l2_zfill (
   wire [`THB_ZCODE_W-1:0] head_code;
   wire [ `THB_ZFMT_W-1:0] head_format;
   wire                    head_nodata;
-  wire [             3:0] head_slot;
+  wire [      SLOT_W-1:0] head_slot;
   wire [             1:0] head_last_beat;
   wire                    unused_valid;
   wire [             3:0] unused_sectors;
@@ -151,27 +163,38 @@ module thb_l2_zfill (
   reg                  pres_reg;
   reg                  pres_nodata_reg;
   reg  [`THB_ZB_W-1:0] pres_block_reg;
+  reg  [          1:0] pres_forward_reg;
+  reg  [  2*ROW_W-1:0] pres_forward_row_reg;
   wire                 dec_ready;
   wire                 issue;
   wire                 issue_last;
+  wire [          1:0] forward;
+  wire [  2*ROW_W-1:0] pres_row;
 
   // A beat is read when the one on show leaves, so the RAM output register
   // doubles as the skid stage
   assign issue = head_valid && (!pres_reg || dec_ready);
   assign issue_last = head_nodata || (beat_reg == head_last_beat);
-  assign head_pop = issue && issue_last;
+  assign queue_pop = issue && issue_last && queue_valid;
+  assign queue_push = s_block_valid && s_block_ready && (queue_valid || !(issue && issue_last));
   assign rd_en = issue && !head_nodata;
   assign rd_addr = {head_slot, beat_reg};
-  assign slot_done = head_pop && !head_nodata;
+  assign slot_done = issue && issue_last && !head_nodata;
   assign done_slot = head_slot;
+
+  // The RAM returns old data on a same-row write, which only a block read
+  // in the cycle it is queued can meet. The written halves are kept instead.
+  assign forward = s_wr_valid & {2{rd_en && (rd_addr == {s_wr_slot, s_wr_beat})}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       beat_reg <= 2'd0;
       pres_reg <= 1'b0;
+      pres_forward_reg <= 2'b00;
     end else begin
       if (issue) begin
         beat_reg <= issue_last ? 2'd0 : beat_reg + 2'd1;
+        pres_forward_reg <= forward;
       end
       if (issue) begin
         pres_reg <= 1'b1;
@@ -184,11 +207,19 @@ module thb_l2_zfill (
   always @(posedge clk) begin
     if (issue) begin
       pres_nodata_reg <= head_nodata;
+      pres_forward_row_reg <= {
+        s_wr_poison[1], s_wr_data[HALF_W+:HALF_W], s_wr_poison[0], s_wr_data[0+:HALF_W]
+      };
       if (beat_reg == 2'd0) begin
         pres_block_reg <= head;
       end
     end
   end
+
+  assign pres_row[0+:ROW_W] = pres_forward_reg[0] ? pres_forward_row_reg[0+:ROW_W] :
+      rd_row[0+:ROW_W];
+  assign pres_row[ROW_W+:ROW_W] = pres_forward_reg[1] ? pres_forward_row_reg[ROW_W+:ROW_W] :
+      rd_row[ROW_W+:ROW_W];
 
   // ===========================================================================
   // Decompressor
@@ -211,8 +242,8 @@ module thb_l2_zfill (
       .s_line(pres_block_reg[`THB_ZB_LINE]),
       .s_tag(pres_block_reg[`THB_ZB_TRK_MSB:`THB_ZB_TRK_LSB]),
       .s_data  (pres_nodata_reg ? {`THB_BEAT_W{1'b0}} :
-                {rd_row[HALF_W+1+:HALF_W], rd_row[0+:HALF_W]}),
-      .s_poison(pres_nodata_reg ? 2'b00 : {rd_row[2*HALF_W+1], rd_row[HALF_W]}),
+                {pres_row[ROW_W+:HALF_W], pres_row[0+:HALF_W]}),
+      .s_poison(pres_nodata_reg ? 2'b00 : {pres_row[2*ROW_W-1], pres_row[ROW_W-1]}),
       .m_valid(dec_valid),
       .m_ready(m_beat_ready),
       .m_beat(dec_beat),
