@@ -179,15 +179,28 @@ module thb_l2_dq #(
 
   // Fill beats first, except inside a macro, so the two halves of an
   // eviction stay adjacent as the data array requires of a pair. A macro with
-  // nothing left to issue retires at once.
+  // nothing left to issue retires at once. A waiting macro also takes the
+  // cycle after every fill beat, because decoded blocks fill every cycle
+  // and would otherwise hold back the reads that answer them.
+  reg  mac_turn_reg;
+  wire mac_turn;
   wire mac_first;
 
-  assign mac_first = steps_loaded_reg || !fill_valid;
-  assign e1_from_fill = fill_valid && !steps_loaded_reg;
+  assign mac_turn = mac_turn_reg && mac_valid && (steps != 4'd0);
+  assign mac_first = steps_loaded_reg || !fill_valid || mac_turn;
+  assign e1_from_fill = fill_valid && !mac_first;
   assign e1_from_mac = mac_first && mac_valid && (steps != 4'd0);
   assign e1_valid = e1_from_fill || e1_from_mac;
   assign fill_pop = e1_from_fill && advance;
-  assign mac_pop = mac_valid && mac_first && ((steps == 4'd0) || (advance && (steps_left == 4'd0)));
+  assign mac_pop = mac_valid && ((steps == 4'd0) || (mac_first && advance && (steps_left == 4'd0)));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mac_turn_reg <= 1'b0;
+    end else begin
+      mac_turn_reg <= fill_pop;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
