@@ -89,6 +89,8 @@ module thb_l2_trk_pool (
   reg  [ WAITS-1:0] epoch_reg;
 
   wire [ WAITS-1:0] free_now;
+  wire [WAIT_W-1:0] beat_primary;
+  wire [DESC_W-1:0] beat_desc;
   wire [ WAITS-1:0] idle;
   wire [ WAITS-1:0] idle_but_first;
   wire              found0;
@@ -119,14 +121,64 @@ module thb_l2_trk_pool (
   );
 
   // Idle entries, counted on allocate and free
-  reg [WAIT_W:0] idle_count_reg;
-  reg [WAIT_W:0] freed_count;
+  //
+  // An entry can only start to free in the cycle after its own-done flag is
+  // set or its primary's part count is decremented. Those five indices are
+  // kept for one cycle and only they are counted, to avoid a 128-input sum.
+  localparam WATCHES = 5;
+
+  reg  [  WATCHES-1:0] watch_valid_reg;
+  reg  [   WAIT_W-1:0] watch_entry_reg [0:WATCHES-1];
+  wire [  WATCHES-1:0] watch_valid_next;
+  wire [   WAIT_W-1:0] watch_entry_next[0:WATCHES-1];
+  reg  [  WATCHES-1:0] watch_counted;
+  reg  [WAIT_W:0] idle_count_reg;
+  reg  [WAIT_W:0] freed_count;
   integer e;
+  integer k;
+  integer j;
+
+  assign watch_valid_next[0] = own_done;
+  assign watch_entry_next[0] = d_entry;
+  assign watch_valid_next[1] = wdone;
+  assign watch_entry_next[1] = wdone_entry;
+  assign watch_valid_next[2] = beat_done;
+  assign watch_entry_next[2] = beat_done_entry;
+  assign watch_valid_next[3] = beat_done;
+  assign watch_entry_next[3] = beat_primary;
+  assign watch_valid_next[4] = part_done;
+  assign watch_entry_next[4] = d_primary;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      watch_valid_reg <= {WATCHES{1'b0}};
+    end else begin
+      watch_valid_reg <= watch_valid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < WATCHES; k = k + 1) begin
+      watch_entry_reg[k] <= watch_entry_next[k];
+    end
+  end
+
+  // Count each watched entry once
+  always @(*) begin
+    for (k = 0; k < WATCHES; k = k + 1) begin
+      watch_counted[k] = watch_valid_reg[k] && free_now[watch_entry_reg[k]];
+      for (j = 0; j < k; j = j + 1) begin
+        if (watch_valid_reg[j] && (watch_entry_reg[j] == watch_entry_reg[k])) begin
+          watch_counted[k] = 1'b0;
+        end
+      end
+    end
+  end
 
   always @(*) begin
     freed_count = {(WAIT_W + 1) {1'b0}};
-    for (e = 0; e < WAITS; e = e + 1) begin
-      freed_count = freed_count + {{WAIT_W{1'b0}}, free_now[e]};
+    for (k = 0; k < WATCHES; k = k + 1) begin
+      freed_count = freed_count + {{WAIT_W{1'b0}}, watch_counted[k]};
     end
   end
 
@@ -154,11 +206,9 @@ module thb_l2_trk_pool (
   // Updates
   // ===========================================================================
 
-  wire [WAIT_W-1:0] beat_primary;
-  wire [DESC_W-1:0] beat_desc;
-  wire              alloc0_needs_data;
-  wire              alloc1_needs_data;
-  wire [       1:0] alloc_part_beats;
+  wire       alloc0_needs_data;
+  wire       alloc1_needs_data;
+  wire [1:0] alloc_part_beats;
 
   assign beat_desc = desc_reg[beat_done_entry];
   assign beat_primary = beat_desc[`THB_WD_PRIMARY_MSB:`THB_WD_PRIMARY_LSB];
