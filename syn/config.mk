@@ -41,6 +41,13 @@ export NUM_CORES          = 3
 # wrappers already map every array over 4,096 bits to macros.
 export SYNTH_SLANG_ARGS = --no-implicit-memories
 
+# The crossbar is synthesized with its hierarchy kept, so ABC maps each
+# request end and response channel once. Flat, its speed script ran past an
+# hour and its area script ran out of memory.
+ifeq ($(THB_UNIT),thb_xbar)
+export SYNTH_HIERARCHICAL = 1
+endif
+
 # =============================================================================
 # Corners
 # =============================================================================

@@ -34,9 +34,10 @@ printf "%-14s %10s %8s %12s %12s %10s %10s\n" \
   unit cells macros synth_ps floorplan_ps synth_min fp_min
 for unit in "$@"; do
   stat=$work/reports/asap7/$unit/base/synth_stat.txt
+  # A hierarchical run ends with the totals of the whole design
   if [ -f "$stat" ]; then
-    cells=$(awk '/ cells$/ {n = $1} END {print n}' "$stat")
-    macros=$(awk '$2 ~ /^fake/ || $3 ~ /^fake/ {n += $1} END {print n + 0}' "$stat")
+    cells=$(awk '/^=== design hierarchy ===/ {n = 0} / cells$/ {n = $1} END {print n}' "$stat")
+    macros=$(awk '/^=== design hierarchy ===/ {n = 0} $2 ~ /^fake/ || $3 ~ /^fake/ {n += $1} END {print n + 0}' "$stat")
   else
     cells=-
     macros=-
