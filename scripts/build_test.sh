@@ -16,13 +16,19 @@ dir=dv/unit/$name
 [ -d "$dir" ] || dir=dv/top/$name
 
 # Optimisation per test
-# The crossbar runs ten times faster at -O1, which repays its longer compile
-# several times over. Elsewhere -O1 costs as much compile time as it saves.
+# The crossbar and the top level run several times faster at -O1, which
+# repays the longer compile. Elsewhere -O1 costs as much compile time as it
+# saves.
 case $name in
-  xbar) opt=-O1 ;;
+  xbar | top_raw) opt=-O1 ;;
   *) opt=-O0 ;;
 esac
 opt=${BUILD_OPT:-$opt}
+
+# Files of more than this many bytes compile at -O0. Such a file holds one
+# huge function, mostly testbench code inlined into an initial block, on
+# which the optimiser spends many minutes for no gain at run time.
+large_file=${BUILD_LARGE_FILE:-4000000}
 
 # Compiler cache
 # The cache sits in the build folder of the clone that holds this script, so
@@ -42,9 +48,32 @@ fi
 # so every file that includes it misses. The unused define keeps them apart.
 fast_flags="$opt -DTHB_FAST_PATH"
 
+# ===========================================================================
+# Verilate
+# ===========================================================================
+
 # Output grouping is off, because a group that holds one changed file is
 # compiled again as a whole.
-exec verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+verilator --cc --exe --main --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
   +incdir+rtl -f "$dir/test.f" --top-module "tb_$name" -Mdir "$obj" \
-  --output-groups 0 ${BUILD_SPLIT:-} \
-  -j "$jobs" -MAKEFLAGS "OPT_FAST='$fast_flags' OPT_SLOW=-O0 OPT_GLOBAL=$opt OBJCACHE=$objcache"
+  --output-groups 0 --verilate-jobs "$jobs" ${BUILD_SPLIT:-} || exit 1
+
+# ===========================================================================
+# Compile
+# ===========================================================================
+
+# Large files move from the fast list to the slow one, which is built at -O0
+# with its own precompiled header
+prefix=Vtb_$name
+large=$(cd "$obj" && find . -maxdepth 1 -name "${prefix}___024root__*.cpp" ! -name '*__Slow.cpp' \
+  -size +"${large_file}"c -printf '%f\n' | sed 's/\.cpp$//' | sort | tr '\n' ' ')
+if [ -n "$large" ] && [ "$opt" != -O0 ]; then
+  echo "compiled at -O0: $large"
+  {
+    echo "VM_CLASSES_FAST := \$(filter-out $large,\$(VM_CLASSES_FAST))"
+    echo "VM_CLASSES_SLOW += $large"
+  } >>"$obj/${prefix}_classes.mk"
+fi
+
+exec make -C "$obj" -f "$prefix.mk" -j "$jobs" \
+  OPT_FAST="$fast_flags" OPT_SLOW=-O0 OPT_GLOBAL="$opt" OBJCACHE="$objcache"

@@ -13,11 +13,12 @@ jobs=${JOBS:-$(nproc)}
 results=build/results
 mkdir -p "$results"
 : > "$results/test.txt"
+: > "$results/test.raw"
+: > "$results/test_times.txt"
 
 if [ $# -gt 0 ]; then
   tests="$*"
 else
-  # Top-level tests first, because their builds take longest
   tests=$(for f in dv/top/*/test.f dv/unit/*/test.f; do [ -f "$f" ] && basename "$(dirname "$f")"; done)
 fi
 
@@ -29,28 +30,45 @@ test_dir() {
   if [ -d "dv/unit/$1" ]; then echo "dv/unit/$1"; else echo "dv/top/$1"; fi
 }
 
+# Source bytes of a file list, nested lists included
+list_bytes() {
+  local list=$1
+  local total=0
+  local word next bytes
+  while read -r word next _; do
+    case $word in
+      "" | "#"* | +*) ;;
+      -f) bytes=$(list_bytes "$next"); total=$((total + bytes)) ;;
+      *) [ -f "$word" ] && total=$((total + $(wc -c <"$word"))) ;;
+    esac
+  done <"$list"
+  echo "$total"
+}
+
 # Build
 build_one() {
-  name=$1
-  out=build/unit/$name
+  local name=$1
+  local out=build/unit/$name
+  local start=$SECONDS
   mkdir -p "$out"
   if scripts/build_test.sh "$name" "$out/obj" >"$out/build.log" 2>&1; then
     echo "built $name"
   else
     echo "BUILD FAILED $name (see $out/build.log)"
   fi
+  echo "build $name $((SECONDS - start)) s" >>"$results/test_times.txt"
 }
-export -f build_one
-printf '%s\n' $tests | xargs -P "$jobs" -I{} bash -c 'build_one {}'
 
 # Run
 run_one() {
-  name=$1
-  seed=$2
-  label=$3
-  out=build/unit/$name
-  bin=$out/obj/Vtb_$name
-  plusargs=""
+  local name=$1
+  local seed=$2
+  local label=$3
+  local out=build/unit/$name
+  local bin=$out/obj/Vtb_$name
+  local start=$SECONDS
+  local plusargs=""
+  local run log rc
   if [ "$label" = - ]; then
     run=$name
     log=$out/seed_$seed.log
@@ -71,9 +89,13 @@ run_one() {
   else
     echo "FAIL $run seed $seed (rc $rc, see $log)"
   fi
+  echo "run $run seed $seed $((SECONDS - start)) s" >>"$results/test_times.txt"
 }
-export -f run_one test_dir
-for name in $tests; do
+
+# Runs of one test, one line "NAME SEED LABEL" each
+test_runs() {
+  local name=$1
+  local dir seeds labels label seed
   dir=$(test_dir "$name")
   seeds=1
   labels=-
@@ -82,7 +104,48 @@ for name in $tests; do
   for label in $labels; do
     for seed in $seeds; do echo "$name $seed $label"; done
   done
-done | xargs -P "$jobs" -n 3 bash -c 'run_one "$0" "$1" "$2"' > "$results/test.raw"
+}
+
+# ===========================================================================
+# Scheduler
+# ===========================================================================
+
+# Builds start largest first, top-level tests ahead of every unit test. The
+# runs of a test start as soon as its own build is done, ahead of any build
+# still waiting, so the long top-level runs never wait behind unit builds.
+builds=()
+while read -r _ name; do
+  builds+=("$name")
+done < <(for name in $tests; do
+  dir=$(test_dir "$name")
+  rank=$(list_bytes "$dir/test.f")
+  case $dir in dv/top/*) rank=$((rank + 1000000000)) ;; esac
+  echo "$rank $name"
+done | sort -k1,1nr -k2,2)
+
+ready=()
+declare -A running=()
+while [ ${#builds[@]} -gt 0 ] || [ ${#ready[@]} -gt 0 ] || [ ${#running[@]} -gt 0 ]; do
+  while [ ${#running[@]} -lt "$jobs" ] && [ $((${#builds[@]} + ${#ready[@]})) -gt 0 ]; do
+    if [ ${#ready[@]} -gt 0 ]; then
+      task="run ${ready[0]}"
+      ready=("${ready[@]:1}")
+      # shellcheck disable=SC2086
+      run_one ${task#run } >>"$results/test.raw" &
+    else
+      task="build ${builds[0]}"
+      builds=("${builds[@]:1}")
+      build_one "${task#build }" &
+    fi
+    running[$!]=$task
+  done
+  wait -n -p finished
+  task=${running[$finished]}
+  unset "running[$finished]"
+  if [ "${task%% *}" = build ]; then
+    mapfile -t -O ${#ready[@]} ready < <(test_runs "${task#build }")
+  fi
+done
 
 # Known failures stay in the suite and are reported, not counted against CI.
 # A line may name a test or one of its runs (NAME.LABEL).
