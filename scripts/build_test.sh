@@ -75,5 +75,15 @@ if [ -n "$large" ] && [ "$opt" != -O0 ]; then
   } >>"$obj/${prefix}_classes.mk"
 fi
 
+# Largest files first, so that the longest compiles overlap the others. A
+# small model is compiled as one file and keeps its order.
+classes=
+grep -q '^VM_PARALLEL_BUILDS = 1' "$obj/${prefix}_classes.mk" &&
+  classes=$(awk '/^VM_CLASSES_(FAST|SLOW) \+=/ { keep = 1; next } keep && /^  / { print $1; next } { keep = 0 }' \
+  "$obj/${prefix}_classes.mk")
+order=$(cd "$obj" && for class in $classes; do echo "$(stat -c %s "$class.cpp") $class.o"; done |
+  sort -k1,1nr | awk '{ print $2 }' | tr '\n' ' ')
+[ -n "$classes" ] && echo "VK_OBJS := $order" >>"$obj/${prefix}_classes.mk"
+
 exec make -C "$obj" -f "$prefix.mk" -j "$jobs" \
   OPT_FAST="$fast_flags" OPT_SLOW=-O0 OPT_GLOBAL="$opt" OBJCACHE="$objcache"
