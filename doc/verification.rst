@@ -520,6 +520,132 @@ of the cover points below was not hit, and at once on a model mismatch.
 Every format must also have at least one round-trip block whose reference
 code is not RAW, so a run on blocks that do not compress cannot pass.
 
+Error, Register, Scrubber and Reset Runs
+----------------------------------------
+
+Four more groups of the top-level test check the RAS side of the block at
+its ports: ``regs``, ``errors``, ``scrub`` and ``resets``. Expected register
+values come from the register header ``include/thb_regs.h`` and Section 10
+of the interface datasheet, and every data value from the reference model.
+
+Errors are injected through the RAM wrappers. The test finds the entry of a
+line from the field layouts of the unit datasheets (L1 tag and data, L2 tag
+bank and row of a set, L2 data bank ``{way[0], A[6]}`` and row
+``{set, way[3:1]}``, metadata tag and data row ``{set, way}``) and flips one
+or two bits of one codeword. A write-back buffer entry is found by comparing
+its RAM before and after a flush that is held at the W channel. Memory faults
+come from the memory models: ``SLVERR`` and ``DECERR`` on every attempt
+(``MEM_RETRY`` plus one), ``RPOISON`` from stored poison, a stall of three
+timeouts, and a reserved code written into a block's metadata. A line that
+may legitimately fail is marked in the model, which then accepts an error
+response for it but still checks every value returned without one. A tag
+double-bit error marks its L2 set and an overflow its slice.
+
+The groups are listed below.
+
+.. table:: RAS groups of the top-level test
+
+   ==========  ===============================================================
+   Run         Stimulus and checks
+   ==========  ===============================================================
+   ``regs``    Reset values of every register of the header. Ones, zeros and
+               each byte strobe alone on every RW register, read back under
+               its field mask. Writes to RO, W1C and write-to-clear registers
+               with nothing to clear. ``PSLVERR`` on 20 unmapped addresses
+               for reads, writes and empty writes, which change no register.
+               The surface table written with distinct values and read back.
+               ``irq`` and ``IRQ_STATUS`` bit 3 from an invalidate-all
+               command, with the enable and W1C clear. One corrected L1
+               parity error seen in the counters, the first-error record and
+               the record queue, then 40 more for the queue overflow, the
+               dropped count and its clear by a pop of the empty queue. One
+               read failing every retry for the uncorrected views. Sixteen L2
+               tag double-bit errors in slice 2 for set entries, a
+               seventeenth for the whole-slice state, ``STATUS`` bits 7:4 and
+               ``IRQ_STATUS`` bit 4, then ``QUAR_CLEAR`` of one entry and of
+               the slice.
+   ``errors``  Rounds of random traffic on clusters 0 to 6, while cluster 7
+               and its back end inject into fresh agent-coherent lines in L2
+               sets 64 to 511, away from the random pool. Each injection is
+               followed by a read of the line. Corrected kinds must not reach
+               the client, and the uncorrected kinds of Section 8 must. The
+               first round also runs the three directed cases below. At the
+               end of a round the record queue is drained over APB, every
+               injection must have a record of its source, unit and address
+               (the set for tag errors), and ``CE_COUNT`` plus ``UE_COUNT``
+               must equal the records read plus those dropped. A round then
+               leaves a double-bit error in a dirty line and is reset in
+               traffic, after which the counters, queue and quarantine read
+               zero. ``MEM_TIMEOUT`` is 16 units. ``+injections=N`` sets the
+               count (default 200).
+   ``scrub``   Sixteen lines in four slices, half dirty, each with a
+               single-bit error in one data word and no client access. The
+               scrubber runs with an interval of 4 while other lines carry
+               traffic, until ``CE_COUNT`` reaches 16 or 600,000 cycles pass.
+               Then no uncorrected count, one record per line with its
+               address, a read of every line with the model's value, and no
+               further count after those reads.
+   ``resets``  Four resets in random traffic, each while a flush command and
+               the scrubber (interval 1) run, with a load at every cluster
+               port, a read at every back-end port and an APB read in the
+               first cycle after reset. The maintenance, scrub, interrupt and
+               status registers and the full reset values are checked after
+               each, then random traffic and the final image.
+   ==========  ===============================================================
+
+The injection kinds and their expected views are listed below.
+
+.. table:: Injection kinds of the ``errors`` run
+
+   ===============================  ============  ===============  =========
+   Kind                             Source        Client sees      Share
+   ===============================  ============  ===============  =========
+   L1 tag or data parity            0, 1          nothing          16 %
+   L2 tag single-bit                2             nothing          8 %
+   L2 tag double-bit                2             error (set)      4 %
+   L2 data single-bit, clean or     3             nothing          16 %
+   dirty line
+   L2 data double-bit, clean line   3             nothing          6 %
+   L2 data double-bit, dirty line   3             error            6 %
+   Metadata tag or data single-bit  4, 5          nothing          10 %
+   Metadata data double-bit         5             allowed          3 %
+   Write-back buffer single-bit     6             nothing          4 %
+   Write-back buffer double-bit     6             allowed          2 %
+   Read ``SLVERR``, ``DECERR``      7             error            8 %
+   Write ``SLVERR``, ``DECERR``     8             error, entry     6 %
+   ``RPOISON``                      12            error            5 %
+   Read timeout                     9             error            3 %
+   Reserved metadata code           10            error            3 %
+   ===============================  ============  ===============  =========
+
+The directed cases of the first round are listed below.
+
+.. table:: Directed error cases
+
+   ===============================  ==========================================
+   Case                             Stimulus and check
+   ===============================  ==========================================
+   Double-bit in a dirty managed    A whole-block back-end write, a double-bit
+   block                            error in one word, then a read of that
+                                    chunk (error) and of the other line (its
+                                    data). A flush of the block must store it
+                                    with code RAW and poison on the word, and
+                                    the chunk still reads as an error.
+   Failed half of a managed block   Compression disabled, a whole-block write
+                                    and a flush whose writes of line 0 fail
+                                    every retry. The flush reports the failed
+                                    write, both lines read as errors, and the
+                                    quarantine entry has the block bit.
+   Timed-out write, younger write   A flush whose write-back stalls past three
+                                    timeouts, and a store-release of another
+                                    cluster to the line 200 cycles after the
+                                    flush starts. Every value read later must
+                                    be one the model allows or an error.
+   ===============================  ==========================================
+
+CI runs ``errors`` with 200 injections on seed 1. The full figure of 10,000
+injections on fixed seeds has not been run (Section State).
+
 Targets
 =======
 

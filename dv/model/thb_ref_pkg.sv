@@ -322,6 +322,8 @@ package thb_ref_pkg;
     read_t          own_read[longint];
     surface_t       surfaces           [       16];
     bit             tainted            [   addr_t];
+    bit             tainted_sets       [      int];
+    bit             tainted_slices     [      int];
 
     // Results
     int             cover_hits[string];
@@ -362,6 +364,8 @@ package thb_ref_pkg;
       atomic_open.delete();
       own_read.delete();
       tainted.delete();
+      tainted_sets.delete();
+      tainted_slices.delete();
       for (int c = 0; c < CLUSTERS; c++) begin
         open_vis[c].delete();
         open_mem[c].delete();
@@ -429,6 +433,21 @@ package thb_ref_pkg;
     // Responses touching this line may carry an error
     function void taint_line(addr_t addr);
       tainted[addr>>7] = 1'b1;
+    endfunction
+
+    // A quarantined L2 set fails the misses of every line it holds, and a
+    // slice quarantined whole fails all of its misses
+    function void taint_set(addr_t addr);
+      tainted_sets[{slice_of(addr), addr[18:10]}] = 1'b1;
+    endfunction
+
+    function void taint_slice(addr_t addr);
+      tainted_slices[slice_of(addr)] = 1'b1;
+    endfunction
+
+    function bit may_fail(addr_t addr);
+      return tainted.exists(addr >> 7) || tainted_sets.exists({slice_of(addr), addr[18:10]}) ||
+          tainted_slices.exists(slice_of(addr));
     endfunction
 
     // -------------------------------------------------------------------------
@@ -807,7 +826,7 @@ package thb_ref_pkg;
       r.t_acc = now;
       r.t_rsp = NEVER;
       r.wid = -1;
-      r.may_err = tainted.exists(addr >> 7);
+      r.may_err = may_fail(addr);
       r.expect_err = 1'b0;
       r.rel_prior = release_before(cluster, now);
       case (op)
@@ -856,7 +875,7 @@ package thb_ref_pkg;
       r.zb_size = size;
       r.t_acc = now;
       r.t_rsp = NEVER;
-      r.may_err = tainted.exists(addr >> 7);
+      r.may_err = may_fail(addr);
       r.expect_err = 1'b0;
       r.wid = -1;
       for (int k = 0; k < zb_bytes(size); k += 64) note_mtype(addr + addr_t'(k), MTYPE_AGENT);

@@ -751,6 +751,7 @@ module tb_top_raw;
 
   `include "tb_top_raw_phases.svh"
   `include "tb_top_depth_phases.svh"
+  `include "tb_top_ras_phases.svh"
 
   // ===========================================================================
   // Phase groups
@@ -795,6 +796,15 @@ module tb_top_raw;
         random_traffic(traffic(1500), 1'b1, 1'b0);
         final_image();
       end
+      "regs": begin
+        check_registers();
+        register_access();
+        surface_readback();
+        error_registers();
+      end
+      "errors": error_run();
+      "scrub": scrub_run();
+      "resets": reset_run();
       default: $fatal(1, "unknown phase group %s", group);
     endcase
   endtask
@@ -815,7 +825,7 @@ module tb_top_raw;
       g_port[3].u_mem.trace_addr = trace_addr;
     end
     if (!$value$plusargs("group=%s", groups)) begin
-      $fatal(1, "no phase group given: +group=raw, targets, litmus, atomic or maint");
+      $fatal(1, "no phase group given: +group=raw, targets, litmus, atomic, maint, regs, errors, scrub or resets");
     end
 
     if (groups == "depth") depth_run();

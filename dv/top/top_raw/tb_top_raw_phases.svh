@@ -39,12 +39,15 @@ task automatic expect_register(logic [15:0] addr, logic [31:0] mask, logic [31:0
   end
 endtask
 
-// Reset with random memory state, then an access in the first cycle after it
-task automatic reset_block(int low_cycles, bit first_access);
+// Reset with random memory state, then an access in the first cycle after it,
+// at two client ports or at every one
+task automatic reset_block(int low_cycles, bit first_access, bit every_port = 1'b0);
   logic [31:0] data;
   longint released;
   int core_uid;
   int zb_uid;
+  int core_uids[CLUSTERS];
+  int zb_uids[CLUSTERS];
   int apb_id;
   bit slverr;
   phase = "reset";
@@ -64,6 +67,14 @@ task automatic reset_block(int low_cycles, bit first_access);
   if (first_access) begin
     core_uid = core_load(0, 0, AGENT_BASE, MTYPE_AGENT);
     zb_uid   = zb_read(1, 2, AGENT_BASE + 40'h100);
+  end
+  if (first_access && every_port) begin
+    for (int c = 1; c < CLUSTERS; c++) begin
+      core_uids[c] = core_load(c, 0, AGENT_BASE + addr_t'(64 * c), MTYPE_AGENT);
+    end
+    for (int c = 0; c < CLUSTERS; c++) begin
+      if (c != 1) zb_uids[c] = zb_read(c, 1, AGENT_BASE + 40'h800 + addr_t'(256 * c));
+    end
   end
   apb_id = u_apb.post(1'b0, REG_ID, '0, '0);
   @(posedge clk);
@@ -94,6 +105,10 @@ task automatic reset_block(int low_cycles, bit first_access);
   if (first_access) begin
     core_wait(0, core_uid);
     zb_wait(1, zb_uid);
+  end
+  if (first_access && every_port) begin
+    for (int c = 1; c < CLUSTERS; c++) core_wait(c, core_uids[c]);
+    for (int c = 0; c < CLUSTERS; c++) if (c != 1) zb_wait(c, zb_uids[c]);
   end
   last_progress = cycle;
 endtask

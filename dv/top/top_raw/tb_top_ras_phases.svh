@@ -1,0 +1,1409 @@
+// =============================================================================
+// tb_top_ras_phases.svh : registers, error recovery, scrubber and resets
+// =============================================================================
+
+// =============================================================================
+// Registers and constants
+// =============================================================================
+
+localparam logic [15:0] REG_SCRUB_CTRL = 16'h010C;
+localparam logic [15:0] REG_IRQ_ENABLE = 16'h0304;
+localparam logic [15:0] REG_FIRST_ERR_ADDR_LO = 16'h0308;
+localparam logic [15:0] REG_FIRST_ERR_ADDR_HI = 16'h030C;
+localparam logic [15:0] REG_CE_COUNT = 16'h0314;
+localparam logic [15:0] REG_ERRQ_ADDR_LO = 16'h0324;
+localparam logic [15:0] REG_ERRQ_ADDR_HI = 16'h0328;
+localparam logic [15:0] REG_QUAR_BASE = 16'h0400;
+
+localparam int ACCESS_RO = 0;
+localparam int ACCESS_RW = 1;
+localparam int ACCESS_W1C = 2;
+localparam int ACCESS_CLEAR = 3;
+localparam int ACCESS_WO = 4;
+
+localparam int SOURCE_L1_TAG = 0;
+localparam int SOURCE_L1_DATA = 1;
+localparam int SOURCE_L2_TAG = 2;
+localparam int SOURCE_L2_DATA = 3;
+localparam int SOURCE_META_TAG = 4;
+localparam int SOURCE_META_DATA = 5;
+localparam int SOURCE_WBB = 6;
+localparam int SOURCE_AXI_READ = 7;
+localparam int SOURCE_AXI_WRITE = 8;
+localparam int SOURCE_TIMEOUT = 9;
+localparam int SOURCE_DECOMP = 10;
+localparam int SOURCE_POISON = 12;
+
+localparam addr_t INJECT_BASE = 40'h00_9000_0000;
+localparam addr_t SCRUB_BASE = 40'h00_A000_0000;
+localparam int INJECT_FIRST_SET = 64;
+localparam int INJECT_SETS = 448;
+localparam int RAS_SURFACE = 0;
+localparam int RAS_PITCH = 16;
+localparam int RAS_HEIGHT = 16;
+localparam int INJECTOR = 7;
+localparam int TIMEOUT_UNITS = 16;
+localparam int TIMEOUT_STALL = 3 * TIMEOUT_UNITS * 64;
+localparam int RETRIES = 3;
+localparam int MAINT_BUDGET = 200_000;
+localparam int SCRUB_BUDGET = 600_000;
+
+typedef struct {
+  logic [15:0] addr;
+  int          access;
+  logic [31:0] reset;
+  logic [31:0] mask;
+  string       name;
+} reg_t;
+
+typedef struct {
+  int    kind;
+  int    source;
+  int    unit;
+  addr_t addr;
+  int    match_lsb;
+  int    match_msb;
+  bit    uncorrected;
+  bit    check_severity;
+  bit    found;
+} injection_t;
+
+typedef struct {
+  addr_t       addr;
+  logic [31:0] info;
+} record_t;
+
+// Injection kinds
+typedef enum int {
+  INJ_L1_TAG,
+  INJ_L1_DATA,
+  INJ_L2_TAG_SINGLE,
+  INJ_L2_TAG_DOUBLE,
+  INJ_L2_DATA_SINGLE_CLEAN,
+  INJ_L2_DATA_SINGLE_DIRTY,
+  INJ_L2_DATA_DOUBLE_CLEAN,
+  INJ_L2_DATA_DOUBLE_DIRTY,
+  INJ_META_TAG_SINGLE,
+  INJ_META_DATA_SINGLE,
+  INJ_META_DATA_DOUBLE,
+  INJ_WBB_SINGLE,
+  INJ_WBB_DOUBLE,
+  INJ_AXI_READ_SLVERR,
+  INJ_AXI_READ_DECERR,
+  INJ_AXI_WRITE_SLVERR,
+  INJ_AXI_WRITE_DECERR,
+  INJ_RPOISON,
+  INJ_TIMEOUT,
+  INJ_META_CORRUPT,
+  INJ_KINDS
+} inject_kind_e;
+
+int         inject_count        [INJ_KINDS];
+int         inject_missing      [INJ_KINDS];
+int         inject_serial;
+int         surface_next_block;
+bit         surface_block_used  [int];
+bit         traffic_stop;
+injection_t round_injections    [$];
+record_t    round_records       [$];
+longint     round_dropped;
+longint     total_records;
+
+// =============================================================================
+// Register table, from the register header
+// =============================================================================
+
+function automatic void add_reg(ref reg_t regs_list[$], input logic [15:0] addr, int access,
+                                logic [31:0] reset, logic [31:0] mask, string name);
+  reg_t r;
+  r.addr = addr;
+  r.access = access;
+  r.reset = reset;
+  r.mask = mask;
+  r.name = name;
+  regs_list.push_back(r);
+endfunction
+
+function automatic void register_table(ref reg_t regs_list[$]);
+  add_reg(regs_list, 16'h0000, ACCESS_RO, 32'h5448_4232, 32'h0, "ID");
+  add_reg(regs_list, 16'h0004, ACCESS_RO, 32'h0000_0100, 32'h0, "VERSION");
+  add_reg(regs_list, 16'h0008, ACCESS_RO, 32'h0000_0001, 32'h0, "STATUS");
+  add_reg(regs_list, 16'h0100, ACCESS_RW, 32'd64, 32'h0000_FFFF, "WCB_IDLE");
+  add_reg(regs_list, 16'h0104, ACCESS_RW, 32'd3, 32'h0000_000F, "MEM_RETRY");
+  add_reg(regs_list, 16'h0108, ACCESS_RW, 32'h40, 32'h0000_FFFF, "MEM_TIMEOUT");
+  add_reg(regs_list, 16'h010C, ACCESS_RW, 32'h0, 32'hFFFF_FF01, "SCRUB_CTRL");
+  add_reg(regs_list, 16'h0200, ACCESS_RW, 32'h0, 32'h0000_0F07, "MAINT_CMD");
+  add_reg(regs_list, 16'h0204, ACCESS_RW, 32'h0, 32'hFFFF_FF80, "MAINT_START_LO");
+  add_reg(regs_list, 16'h0208, ACCESS_RW, 32'h0, 32'h0000_00FF, "MAINT_START_HI");
+  add_reg(regs_list, 16'h020C, ACCESS_RW, 32'h0, 32'hFFFF_FF80, "MAINT_END_LO");
+  add_reg(regs_list, 16'h0210, ACCESS_RW, 32'h0, 32'h0000_00FF, "MAINT_END_HI");
+  add_reg(regs_list, 16'h0214, ACCESS_W1C, 32'h0, 32'h0, "MAINT_STATUS");
+  add_reg(regs_list, 16'h0300, ACCESS_W1C, 32'h0, 32'h0, "IRQ_STATUS");
+  add_reg(regs_list, 16'h0304, ACCESS_RW, 32'h0, 32'h0000_001F, "IRQ_ENABLE");
+  add_reg(regs_list, 16'h0308, ACCESS_RO, 32'h0, 32'h0, "FIRST_ERR_ADDR_LO");
+  add_reg(regs_list, 16'h030C, ACCESS_RO, 32'h0, 32'h0, "FIRST_ERR_ADDR_HI");
+  add_reg(regs_list, 16'h0310, ACCESS_W1C, 32'h0, 32'h0, "FIRST_ERR_INFO");
+  add_reg(regs_list, 16'h0314, ACCESS_CLEAR, 32'h0, 32'h0, "CE_COUNT");
+  add_reg(regs_list, 16'h0318, ACCESS_CLEAR, 32'h0, 32'h0, "UE_COUNT");
+  add_reg(regs_list, 16'h0320, ACCESS_RO, 32'h0, 32'h0, "ERRQ_STATUS");
+  add_reg(regs_list, 16'h0324, ACCESS_RO, 32'h0, 32'h0, "ERRQ_ADDR_LO");
+  add_reg(regs_list, 16'h0328, ACCESS_RO, 32'h0, 32'h0, "ERRQ_ADDR_HI");
+  add_reg(regs_list, 16'h032C, ACCESS_RO, 32'h0, 32'h0, "ERRQ_INFO");
+  add_reg(regs_list, 16'h0330, ACCESS_WO, 32'h0, 32'h0, "ERRQ_POP");
+  for (int s = 0; s < 4; s++) begin
+    logic [15:0] base;
+    base = REG_QUAR_BASE + 16'(s * 256);
+    add_reg(regs_list, base, ACCESS_RO, 32'h0, 32'h0, $sformatf("QUAR_VALID(%0d)", s));
+    add_reg(regs_list, base + 16'h04, ACCESS_WO, 32'h0, 32'h0, $sformatf("QUAR_CLEAR(%0d)", s));
+    for (int i = 0; i < 16; i++) begin
+      add_reg(regs_list, base + 16'(16'h80 + 8 * i), ACCESS_RO, 32'h0, 32'h0,
+              $sformatf("QUAR_ENTRY_LO(%0d, %0d)", s, i));
+      add_reg(regs_list, base + 16'(16'h84 + 8 * i), ACCESS_RO, 32'h0, 32'h0,
+              $sformatf("QUAR_ENTRY_HI(%0d, %0d)", s, i));
+    end
+  end
+  for (int n = 0; n < 16; n++) begin
+    logic [15:0] base;
+    base = REG_SURFACE + 16'(n * 32);
+    add_reg(regs_list, base, ACCESS_RW, 32'h0, 32'h0000_0033, $sformatf("SURF_CTRL(%0d)", n));
+    add_reg(regs_list, base + 16'h04, ACCESS_RW, 32'h0, 32'hFFFF_0000, $sformatf("SURF_BASE_LO(%0d)", n));
+    add_reg(regs_list, base + 16'h08, ACCESS_RW, 32'h0, 32'h0000_00FF, $sformatf("SURF_BASE_HI(%0d)", n));
+    add_reg(regs_list, base + 16'h0C, ACCESS_RW, 32'h0, 32'h0FFF_0FFF, $sformatf("SURF_SIZE(%0d)", n));
+    add_reg(regs_list, base + 16'h10, ACCESS_RW, 32'h0, 32'hFFFF_FFFF, $sformatf("SURF_CLEAR(%0d)", n));
+    add_reg(regs_list, base + 16'h14, ACCESS_RW, 32'h0, 32'hFFFF_FF00, $sformatf("SURF_META_LO(%0d)", n));
+    add_reg(regs_list, base + 16'h18, ACCESS_RW, 32'h0, 32'h0000_00FF, $sformatf("SURF_META_HI(%0d)", n));
+  end
+endfunction
+
+// Addresses between and around the mapped ones
+function automatic void unmapped_addresses(ref logic [15:0] list[$]);
+  list = '{
+      16'h000C,
+      16'h00FC,
+      16'h0110,
+      16'h01FC,
+      16'h0218,
+      16'h02FC,
+      16'h031C,
+      16'h0334,
+      16'h03FC,
+      16'h0408,
+      16'h047C,
+      16'h0510,
+      16'h0880,
+      16'h0FFC,
+      16'h101C,
+      16'h11FC,
+      16'h1200,
+      16'h2000,
+      16'h8000,
+      16'hFFFC
+  };
+endfunction
+
+task automatic expect_named(logic [15:0] addr, logic [31:0] mask, logic [31:0] value, string name);
+  logic [31:0] data;
+  apb_read(addr, data);
+  if ((data & mask) != (value & mask)) begin
+    check_fail($sformatf("%s (%04h) reads %08h, expected %08h under mask %08h", name, addr, data,
+                         value, mask));
+  end
+endtask
+
+task automatic sweep_values(ref reg_t regs_list[$], input bit use_reset, logic [31:0] rw_value);
+  foreach (regs_list[i]) begin
+    if (regs_list[i].access == ACCESS_RW) begin
+      expect_named(regs_list[i].addr, 32'hFFFF_FFFF, use_reset ? regs_list[i].reset : (rw_value & regs_list[i].mask),
+                   regs_list[i].name);
+    end else begin
+      expect_named(regs_list[i].addr, 32'hFFFF_FFFF, regs_list[i].reset, regs_list[i].name);
+    end
+  end
+endtask
+
+// Every register's reset value, access type, reserved bits and strobes
+task automatic register_access();
+  reg_t regs_list[$];
+  logic [15:0] unmapped[$];
+  logic [31:0] data;
+  bit slverr;
+  phase = "register access";
+  register_table(regs_list);
+  sweep_values(regs_list, 1'b1, '0);
+
+  // Ones, then zeros, then each byte alone
+  foreach (regs_list[i]) begin
+    reg_t r;
+    r = regs_list[i];
+    case (r.access)
+      ACCESS_RW: begin
+        apb_write(r.addr, 32'h7FFF_FFFF | (r.addr == REG_MAINT_CMD ? 32'h0 : 32'h8000_0000));
+        expect_named(r.addr, 32'hFFFF_FFFF, r.mask, r.name);
+        apb_write(r.addr, 32'h0);
+        expect_named(r.addr, 32'hFFFF_FFFF, 32'h0, r.name);
+        for (int b = 0; b < 4; b++) begin
+          logic [31:0] value;
+          value = 32'h5A5A_5A5A ^ (32'h0101_0101 << b);
+          if (r.addr == REG_MAINT_CMD) value[31] = 1'b0;
+          apb_write(r.addr, value, 4'(1 << b));
+          expect_named(r.addr, 32'hFFFF_FFFF, value & r.mask & (32'hFF << (8 * b)), r.name);
+          apb_write(r.addr, 32'h0);
+        end
+        apb_write(r.addr, r.reset);
+      end
+      ACCESS_RO, ACCESS_W1C, ACCESS_CLEAR: begin
+        apb_write(r.addr, ~r.reset & ((r.addr == 16'h0310) ? 32'h7FFF_FFFF : 32'hFFFF_FFFF));
+        expect_named(r.addr, 32'hFFFF_FFFF, r.reset, r.name);
+      end
+      default: ;
+    endcase
+  end
+  sweep_values(regs_list, 1'b1, '0);
+
+  // Unmapped addresses complete with PSLVERR and change nothing
+  unmapped_addresses(unmapped);
+  foreach (regs_list[i]) begin
+    if (regs_list[i].access != ACCESS_RW) continue;
+    apb_write(regs_list[i].addr, 32'hA5C3_96E1 & ((regs_list[i].addr == REG_MAINT_CMD) ?
+                                                   32'h7FFF_FFFF : 32'hFFFF_FFFF));
+  end
+  foreach (unmapped[i]) begin
+    u_apb.read(unmapped[i], data, slverr);
+    if (!slverr) check_fail($sformatf("read of unmapped %04h without PSLVERR", unmapped[i]));
+    u_apb.write(unmapped[i], 32'hFFFF_FFFF, 4'hF, slverr);
+    if (!slverr) check_fail($sformatf("write of unmapped %04h without PSLVERR", unmapped[i]));
+    u_apb.write(unmapped[i], 32'h0, 4'h0, slverr);
+    if (!slverr) check_fail($sformatf("empty write of unmapped %04h without PSLVERR", unmapped[i]));
+  end
+  sweep_values(regs_list, 1'b0, 32'hA5C3_96E1);
+  foreach (regs_list[i]) if (regs_list[i].access == ACCESS_RW) apb_write(regs_list[i].addr, regs_list[i].reset);
+  sweep_values(regs_list, 1'b1, '0);
+endtask
+
+// Entry n of the surface regs_list holds distinct values, read back whole
+task automatic surface_readback();
+  logic [31:0] values[16][7];
+  logic [31:0] masks[7];
+  phase = "surface regs_list";
+  masks = '{32'h0000_0033, 32'hFFFF_0000, 32'h0000_00FF, 32'h0FFF_0FFF, 32'hFFFF_FFFF,
+            32'hFFFF_FF00, 32'h0000_00FF};
+  for (int n = 0; n < 16; n++) begin
+    for (int r = 0; r < 7; r++) begin
+      values[n][r] = $urandom & masks[r];
+      apb_write(REG_SURFACE + 16'(n * 32 + 4 * r), values[n][r] | ($urandom & ~masks[r]));
+    end
+  end
+
+  // Control last, with format 3 so that no surface is enabled
+  for (int n = 0; n < 16; n++) begin
+    values[n][0] = 32'h31 | ($urandom & 32'h2);
+    apb_write(REG_SURFACE + 16'(n * 32), values[n][0]);
+  end
+  for (int n = 0; n < 16; n++) begin
+    for (int r = 0; r < 7; r++) begin
+      logic [31:0] data;
+      apb_read(REG_SURFACE + 16'(n * 32 + 4 * r), data);
+      if ((r > 0) && ((data & masks[r]) != values[n][r])) begin
+        check_fail($sformatf("surface %0d register %0d reads %08h, wrote %08h", n, r, data,
+                             values[n][r]));
+      end
+      if ((r > 0) && ((data & ~masks[r]) != 0)) begin
+        check_fail($sformatf("surface %0d register %0d reserved bits read %08h", n, r, data));
+      end
+      if ((r == 0) && (data != values[n][0])) begin
+        check_fail($sformatf("surface %0d control reads %08h, wrote %08h", n, data, values[n][0]));
+      end
+    end
+  end
+  for (int n = 0; n < 16; n++) begin
+    apb_write(REG_SURFACE + 16'(n * 32), 32'h0);
+    for (int r = 1; r < 7; r++) apb_write(REG_SURFACE + 16'(n * 32 + 4 * r), 32'h0);
+  end
+endtask
+
+// =============================================================================
+// Backdoor location of a line in each array
+// =============================================================================
+
+`include "tb_top_backdoor.svh"
+
+function automatic int l2_bank_of(logic [8:0] set);
+  return int'(set[1:0] ^ set[3:2] ^ set[5:4] ^ set[7:6] ^ {1'b0, set[8]});
+endfunction
+
+// Way of the L2 entry that holds the line, or -1
+function automatic int l2_find_way(addr_t addr);
+  logic [8:0] set;
+  logic [21:0] tag;
+  set = addr[18:10];
+  tag = {addr[39:19], addr[7]};
+  for (int way = 0; way < 16; way++) begin
+    logic [L2_TAG_CODED_W-1:0] entry;
+    entry = l2_tag_peek(int'(slice_of(addr)), l2_bank_of(set), way, int'(set[8:2]));
+    if ((entry[21:0] == tag) && ((entry[25:22] != 0) || entry[37])) return way;
+  end
+  return -1;
+endfunction
+
+// Flip one or two bits of one codeword
+function automatic logic [71:0] flip_mask(int width, bit two);
+  logic [71:0] mask;
+  int first;
+  int second;
+  mask = '0;
+  first = $urandom_range(width - 1);
+  mask[first] = 1'b1;
+  if (two) begin
+    second = $urandom_range(width - 2);
+    if (second >= first) second++;
+    mask[second] = 1'b1;
+  end
+  return mask;
+endfunction
+
+function automatic bit l2_tag_inject(addr_t addr, bit two);
+  int way;
+  logic [8:0] set;
+  set = addr[18:10];
+  way = l2_find_way(addr);
+  if (way < 0) return 1'b0;
+  l2_tag_poke(int'(slice_of(addr)), l2_bank_of(set), way, int'(set[8:2]),
+              l2_tag_peek(int'(slice_of(addr)), l2_bank_of(set), way, int'(set[8:2])) ^
+              flip_mask(L2_TAG_CODED_W, two)[L2_TAG_CODED_W-1:0]);
+  return 1'b1;
+endfunction
+
+// The 64-bit word of the address, in bank {way[0], A[6]} at row {set, way[3:1]}
+function automatic bit l2_data_inject(addr_t addr, bit two);
+  int way;
+  int bank;
+  int row;
+  logic [8:0] set;
+  set = addr[18:10];
+  way = l2_find_way(addr);
+  if (way < 0) return 1'b0;
+  bank = 2 * (way % 2) + int'(addr[6]);
+  row = int'(set) * 8 + way / 2;
+  l2_data_poke(int'(slice_of(addr)), bank, int'(addr[5:3]), row,
+               l2_data_peek(int'(slice_of(addr)), bank, int'(addr[5:3]), row) ^
+               flip_mask(L2_WORD_W, two));
+  return 1'b1;
+endfunction
+
+function automatic int l1_find_way(int c, addr_t addr);
+  for (int way = 0; way < 8; way++) begin
+    logic [L1_TAG_W-1:0] entry;
+    entry = l1_tag_peek(c, way, int'(addr[11:7]));
+    if (l1_valid(c, way, int'(addr[11:7])) && (entry[27:0] == addr[39:12])) return way;
+  end
+  return -1;
+endfunction
+
+function automatic bit l1_inject(int c, addr_t addr, bit tag);
+  int way;
+  way = l1_find_way(c, addr);
+  if (way < 0) return 1'b0;
+  if (tag) l1_tag_flip(c, way, int'(addr[11:7]), $urandom_range(L1_TAG_W - 1));
+  else l1_data_flip(c, way, int'(addr[11:6]), $urandom_range(L1_DATA_W - 1));
+  return 1'b1;
+endfunction
+
+// Metadata line: set A[13:8], tag {A[39:14], A[7:6]} in entry bits 29:2
+function automatic int meta_find_way(addr_t line);
+  for (int way = 0; way < 4; way++) begin
+    logic [META_TAG_W-1:0] entry;
+    entry = meta_tag_peek(int'(line[7:6]), way, int'(line[13:8]));
+    if (entry[0] && (entry[29:2] == {line[39:14], line[7:6]})) return way;
+  end
+  return -1;
+endfunction
+
+function automatic bit meta_inject(addr_t line, bit data, bit two);
+  int way;
+  int word;
+  logic [71:0] mask;
+  way = meta_find_way(line);
+  if (way < 0) return 1'b0;
+  if (!data) begin
+    meta_tag_flip(int'(line[7:6]), way, int'(line[13:8]), $urandom_range(META_TAG_W - 1));
+    return 1'b1;
+  end
+  mask = flip_mask(L2_WORD_W, two);
+  word = $urandom_range(7);
+  for (int b = 0; b < L2_WORD_W; b++) begin
+    if (mask[b]) meta_data_flip(int'(line[7:6]), word, int'(line[13:8]) * 4 + way, b);
+  end
+  return 1'b1;
+endfunction
+
+// =============================================================================
+// Memory faults
+// =============================================================================
+
+task automatic mem_error(addr_t addr, bit is_write, int count, logic [1:0] resp);
+  case (slice_of(
+      addr
+  ))
+    2'd0: g_port[0].u_mem.inject_error(addr, is_write, count, resp);
+    2'd1: g_port[1].u_mem.inject_error(addr, is_write, count, resp);
+    2'd2: g_port[2].u_mem.inject_error(addr, is_write, count, resp);
+    default: g_port[3].u_mem.inject_error(addr, is_write, count, resp);
+  endcase
+endtask
+
+function automatic void mem_poison(addr_t addr);
+  case (slice_of(
+      addr
+  ))
+    2'd0: g_port[0].u_mem.backdoor_set_poison(addr, 1'b1);
+    2'd1: g_port[1].u_mem.backdoor_set_poison(addr, 1'b1);
+    2'd2: g_port[2].u_mem.backdoor_set_poison(addr, 1'b1);
+    default: g_port[3].u_mem.backdoor_set_poison(addr, 1'b1);
+  endcase
+endfunction
+
+function automatic bit mem_poisoned(addr_t addr);
+  case (slice_of(
+      addr
+  ))
+    2'd0: return g_port[0].u_mem.backdoor_get_poison(addr);
+    2'd1: return g_port[1].u_mem.backdoor_get_poison(addr);
+    2'd2: return g_port[2].u_mem.backdoor_get_poison(addr);
+    default: return g_port[3].u_mem.backdoor_get_poison(addr);
+  endcase
+endfunction
+
+// =============================================================================
+// Error log over APB
+// =============================================================================
+
+// Every record in the queue is read and popped
+task automatic drain_records();
+  logic [31:0] status;
+  logic [31:0] low;
+  logic [31:0] high;
+  logic [31:0] info;
+  apb_read(REG_ERRQ_STATUS, status);
+  round_dropped += longint'(status[31:16]);
+  for (int i = 0; i < int'(status[5:0]); i++) begin
+    record_t r;
+    apb_read(REG_ERRQ_ADDR_LO, low);
+    apb_read(REG_ERRQ_ADDR_HI, high);
+    apb_read(REG_ERRQ_INFO, info);
+    if (!info[31]) check_fail($sformatf("ERRQ_INFO %08h without valid, %0d records queued", info,
+                                        status[5:0]));
+    r.addr = {high[7:0], low};
+    r.info = info;
+    round_records.push_back(r);
+    apb_write(REG_ERRQ_POP, 32'h1, 4'h1);
+  end
+  if (status[31:16] != 0) begin
+    apb_write(REG_ERRQ_POP, 32'h1, 4'h1);
+  end
+endtask
+
+function automatic void expect_record(int kind, int source, int unit, addr_t addr, int lsb,
+                                      int msb, bit check_severity, bit uncorrected);
+  injection_t e;
+  e.kind = kind;
+  e.source = source;
+  e.unit = unit;
+  e.addr = addr;
+  e.match_lsb = lsb;
+  e.match_msb = msb;
+  e.check_severity = check_severity;
+  e.uncorrected = uncorrected;
+  e.found = 1'b0;
+  round_injections.push_back(e);
+  inject_count[kind]++;
+  inject_serial++;
+endfunction
+
+function automatic bit address_match(addr_t a, addr_t b, int lsb, int msb);
+  for (int i = lsb; i <= msb; i++) if (a[i] != b[i]) return 1'b0;
+  return 1'b1;
+endfunction
+
+// Each injection of the round must have a record of its source, unit and address
+task automatic match_records();
+  logic [31:0] ce;
+  logic [31:0] ue;
+  drain_records();
+  apb_read(REG_CE_COUNT, ce);
+  apb_read(REG_UE_COUNT, ue);
+  if (longint'(ce) + longint'(ue) != longint'(round_records.size()) + round_dropped) begin
+    check_fail($sformatf("CE_COUNT %0d and UE_COUNT %0d against %0d records and %0d dropped", ce,
+                         ue, round_records.size(), round_dropped));
+  end
+  if (round_dropped != 0) check_fail($sformatf("%0d error records dropped", round_dropped));
+  foreach (round_injections[i]) begin
+    injection_t e;
+    e = round_injections[i];
+    foreach (round_records[j]) begin
+      record_t r;
+      r = round_records[j];
+      if ((int'(r.info[27:24]) == e.source) && (int'(r.info[19:16]) == e.unit) &&
+          address_match(r.addr, e.addr, e.match_lsb, e.match_msb) &&
+          (!e.check_severity || (r.info[30] == e.uncorrected))) begin
+        e.found = 1'b1;
+      end
+    end
+    if (!e.found) begin
+      inject_missing[e.kind]++;
+      if (inject_missing[e.kind] <= 4) begin
+        check_fail($sformatf(
+                   "injection kind %0d at %010h (source %0d, unit %0d) has no record among %0d",
+                   e.kind, e.addr, e.source, e.unit, round_records.size()));
+      end
+    end
+  end
+  total_records += longint'(round_records.size());
+  round_injections.delete();
+  round_records.delete();
+  round_dropped = 0;
+  apb_write(REG_CE_COUNT, 32'h0);
+  apb_write(REG_UE_COUNT, 32'h0);
+  apb_write(REG_FIRST_ERR_INFO, 32'h8000_0000);
+  apb_write(REG_IRQ_STATUS, 32'h1F);
+endtask
+
+// =============================================================================
+// Quarantine
+// =============================================================================
+
+// Index of the entry of a slice that names the address, or -1
+task automatic quarantine_find(addr_t addr, bit set_entry, output int index, output bit whole);
+  logic [31:0] valid;
+  logic [15:0] base;
+  base = REG_QUAR_BASE + 16'(int'(slice_of(addr)) * 256);
+  apb_read(base, valid);
+  whole = valid[31];
+  index = -1;
+  for (int i = 0; i < 16; i++) begin
+    logic [31:0] low;
+    logic [31:0] high;
+    if (!valid[i]) continue;
+    apb_read(base + 16'(16'h80 + 8 * i), low);
+    apb_read(base + 16'(16'h84 + 8 * i), high);
+    if (set_entry && low[0] && (low[18:10] == addr[18:10])) index = i;
+    if (!set_entry && !low[0] && ({high[7:0], low[31:7]} == addr[39:7])) index = i;
+    if (!set_entry && !low[0] && low[1] && ({high[7:0], low[31:8]} == addr[39:8])) index = i;
+  end
+endtask
+
+task automatic quarantine_clear_all();
+  for (int s = 0; s < 4; s++) apb_write(REG_QUAR_BASE + 16'(s * 256) + 16'h04, 32'h8000_FFFF);
+endtask
+
+// =============================================================================
+// Maintenance with a budget
+// =============================================================================
+
+task automatic maint_range(int op, addr_t start, addr_t stop, output bit done,
+                           output bit write_failed);
+  logic [31:0] data;
+  longint begun;
+  apb_write(REG_MAINT_START_LO, {start[31:7], 7'd0});
+  apb_write(REG_MAINT_START_HI, {24'd0, start[39:32]});
+  apb_write(REG_MAINT_END_LO, {stop[31:7], 7'd0});
+  apb_write(REG_MAINT_END_HI, {24'd0, stop[39:32]});
+  apb_write(REG_MAINT_CMD, 32'h8000_0000 | 32'(op));
+  begun = cycle;
+  data = '0;
+  while (!data[1] && (cycle - begun < MAINT_BUDGET)) begin
+    apb_read(REG_MAINT_STATUS, data);
+    last_progress = cycle;
+  end
+  done = data[1];
+  write_failed = data[2];
+  if (!done) begin
+    check_fail($sformatf("maintenance command %0d on %010h not done in %0d cycles", op, start,
+                         MAINT_BUDGET));
+    return;
+  end
+  apb_write(REG_MAINT_STATUS, 32'h6);
+  apb_write(REG_IRQ_STATUS, 32'h8);
+endtask
+
+// =============================================================================
+// Interrupts, error log and quarantine over APB
+// =============================================================================
+
+task automatic expect_irq(bit value, string what);
+  wait_cycles(2);
+  if (irq !== value) check_fail($sformatf("irq is %0b %s", irq, what));
+endtask
+
+// A fresh agent line of the injector, away from the sets of the random pool
+function automatic addr_t inject_line(int serial);
+  addr_t a;
+  int set;
+  set = INJECT_FIRST_SET + (serial % INJECT_SETS);
+  a = INJECT_BASE + (addr_t'(serial / INJECT_SETS) << 19) + (addr_t'(set) << 10);
+  a[9:7] = 3'($urandom_range(7));
+  return a;
+endfunction
+
+function automatic addr_t inject_line_in_slice(int serial, int slice);
+  addr_t a;
+  a = inject_line(serial);
+  a[9:8] = 2'(slice) ^ slice_of(a & ~addr_t'(40'h300));
+  return a;
+endfunction
+
+task automatic load_line_clean(int c, addr_t line);
+  int uid;
+  uid = zb_read(c, 2, line);
+  zb_wait(c, uid);
+endtask
+
+task automatic store_line_dirty(int c, addr_t line);
+  store_line(c, 1, line, 8'($urandom), MTYPE_AGENT);
+  fence_wait(c, 1, SCOPE_AGENT, 2);
+endtask
+
+// Error response of a back-end chunk read; the model checks any data
+task automatic probe_chunk(int c, addr_t addr, output bit err);
+  int uid;
+  uid = zb_read(c, 1, (addr >> 6) << 6);
+  zb_wait(c, uid);
+  err = zb_error(c, uid);
+endtask
+
+task automatic probe_load(int c, addr_t addr, output bit err);
+  int uid;
+  uid = core_load(c, 2, (addr >> 6) << 6, MTYPE_AGENT);
+  core_wait(c, uid);
+  err = core_err(c, uid);
+endtask
+
+task automatic error_registers();
+  logic [31:0] data;
+  logic [31:0] status;
+  addr_t line;
+  bit err;
+  bit whole;
+  int index;
+  phase = "error registers";
+  apb_write(REG_IRQ_ENABLE, 32'h1F);
+  expect_irq(1'b0, "with every status bit clear");
+
+  // Maintenance done
+  begin
+    bit done;
+    bit failed;
+    maint_range(4, 0, 0, done, failed);
+    if (done) begin
+      longint begun;
+      apb_write(REG_MAINT_CMD, 32'h8000_0004);
+      begun = cycle;
+      data = '0;
+      while (!data[1] && (cycle - begun < MAINT_BUDGET)) apb_read(REG_MAINT_STATUS, data);
+      expect_named(REG_IRQ_STATUS, 32'h8, 32'h8, "IRQ_STATUS after invalidate all");
+      expect_irq(1'b1, "with maintenance done enabled");
+      apb_write(REG_IRQ_ENABLE, 32'h17);
+      expect_irq(1'b0, "with maintenance done disabled");
+      apb_write(REG_IRQ_ENABLE, 32'h1F);
+      apb_write(REG_IRQ_STATUS, 32'h8);
+      apb_write(REG_MAINT_STATUS, 32'h2);
+      expect_named(REG_IRQ_STATUS, 32'h1F, 32'h0, "IRQ_STATUS after clear");
+      expect_named(REG_MAINT_STATUS, 32'h7, 32'h0, "MAINT_STATUS after clear");
+      expect_irq(1'b0, "after the clear");
+    end
+  end
+
+  // One corrected L1 data parity error, seen in every view
+  line = inject_line(inject_serial);
+  load_wait(0, 0, line, MTYPE_AGENT, data);
+  if (!l1_inject(0, line, 1'b0)) check_fail($sformatf("line %010h not found in the L1", line));
+  probe_load(0, line, err);
+  if (err) check_fail("L1 parity error reached the client");
+  inject_serial++;
+  wait_cycles(8);
+  expect_named(REG_CE_COUNT, 32'hFFFF_FFFF, 32'h1, "CE_COUNT after one parity error");
+  expect_named(REG_UE_COUNT, 32'hFFFF_FFFF, 32'h0, "UE_COUNT after one parity error");
+  expect_named(REG_IRQ_STATUS, 32'h1F, 32'h1, "IRQ_STATUS after one parity error");
+  expect_irq(1'b1, "with a corrected error");
+  expect_named(REG_FIRST_ERR_INFO, 32'hCF0F_0000, 32'h8108_0000, "FIRST_ERR_INFO");
+  expect_named(REG_FIRST_ERR_ADDR_LO, 32'hFFFF_FF80, line[31:0], "FIRST_ERR_ADDR_LO");
+  expect_named(REG_FIRST_ERR_ADDR_HI, 32'hFFFF_FFFF, {24'd0, line[39:32]}, "FIRST_ERR_ADDR_HI");
+  expect_named(REG_ERRQ_STATUS, 32'hFFFF_FFFF, 32'h1, "ERRQ_STATUS with one record");
+  expect_named(REG_ERRQ_INFO, 32'hCF0F_0000, 32'h8108_0000, "ERRQ_INFO");
+  expect_named(REG_ERRQ_ADDR_LO, 32'hFFFF_FF80, line[31:0], "ERRQ_ADDR_LO");
+  apb_write(REG_ERRQ_POP, 32'h0, 4'h2);
+  expect_named(REG_ERRQ_STATUS, 32'hFFFF_FFFF, 32'h0, "ERRQ_STATUS after the pop");
+  expect_named(REG_ERRQ_INFO, 32'hFFFF_FFFF, 32'h0, "ERRQ_INFO of an empty queue");
+  expect_named(REG_ERRQ_ADDR_LO, 32'hFFFF_FFFF, 32'h0, "ERRQ_ADDR_LO of an empty queue");
+  expect_named(REG_ERRQ_ADDR_HI, 32'hFFFF_FFFF, 32'h0, "ERRQ_ADDR_HI of an empty queue");
+  apb_write(REG_FIRST_ERR_INFO, 32'h8000_0000, 4'h7);
+  expect_named(REG_FIRST_ERR_INFO, 32'h8000_0000, 32'h8000_0000, "FIRST_ERR_INFO, strobe 3 clear");
+  apb_write(REG_FIRST_ERR_INFO, 32'h8000_0000, 4'h8);
+  expect_named(REG_FIRST_ERR_INFO, 32'hFFFF_FFFF, 32'h0, "FIRST_ERR_INFO after the clear");
+  apb_write(REG_CE_COUNT, 32'h0, 4'h4);
+  expect_named(REG_CE_COUNT, 32'hFFFF_FFFF, 32'h0, "CE_COUNT after the clear");
+  apb_write(REG_IRQ_STATUS, 32'h1);
+  expect_irq(1'b0, "after the corrected status is cleared");
+
+  // Overflow of the record queue: 40 errors, 32 kept and 8 dropped
+  for (int i = 0; i < 40; i++) begin
+    line = inject_line(inject_serial);
+    inject_serial++;
+    load_wait(0, 0, line, MTYPE_AGENT, data);
+    if (!l1_inject(0, line, 1'b0)) check_fail($sformatf("line %010h not found in the L1", line));
+    probe_load(0, line, err);
+  end
+  wait_cycles(8);
+  expect_named(REG_CE_COUNT, 32'hFFFF_FFFF, 32'd40, "CE_COUNT after 40 parity errors");
+  expect_named(REG_ERRQ_STATUS, 32'hFFFF_FFFF, 32'h0008_0020, "ERRQ_STATUS after 40 errors");
+  expect_named(REG_IRQ_STATUS, 32'h1F, 32'h5, "IRQ_STATUS after the overflow");
+  for (int i = 0; i < 32; i++) apb_write(REG_ERRQ_POP, 32'h1);
+  expect_named(REG_ERRQ_STATUS, 32'hFFFF_FFFF, 32'h0008_0000, "ERRQ_STATUS after 32 pops");
+  apb_write(REG_ERRQ_POP, 32'h1);
+  expect_named(REG_ERRQ_STATUS, 32'hFFFF_FFFF, 32'h0, "ERRQ_STATUS after a pop of the empty queue");
+  apb_write(REG_IRQ_STATUS, 32'h5);
+  apb_write(REG_CE_COUNT, 32'h0);
+  apb_write(REG_FIRST_ERR_INFO, 32'h8000_0000);
+
+  // Uncorrected: a read that fails after every retry
+  line = inject_line(inject_serial);
+  inject_serial++;
+  model.taint_line(line);
+  mem_error(line, 1'b0, RETRIES + 1, 2'b10);
+  probe_load(0, line, err);
+  if (!err) check_fail($sformatf("read of %010h failing every retry returned no error", line));
+  wait_cycles(8);
+  expect_named(REG_UE_COUNT, 32'hFFFF_FFFF, 32'h1, "UE_COUNT after a failed read");
+  expect_named(REG_IRQ_STATUS, 32'h1F, 32'h2, "IRQ_STATUS after a failed read");
+  expect_named(REG_FIRST_ERR_INFO, 32'hCF00_0000, 32'hC700_0000, "FIRST_ERR_INFO of a failed read");
+  expect_named(REG_FIRST_ERR_ADDR_LO, 32'hFFFF_FF80, line[31:0], "FIRST_ERR_ADDR_LO of a failed read");
+  apb_write(REG_ERRQ_POP, 32'h1);
+  apb_write(REG_IRQ_STATUS, 32'h2);
+  apb_write(REG_UE_COUNT, 32'h0);
+  apb_write(REG_FIRST_ERR_INFO, 32'h8000_0000);
+
+  // Quarantine: set entries from tag double-bit errors, then a whole slice
+  phase = "quarantine registers";
+  for (int i = 0; i < 17; i++) begin
+    line = inject_line_in_slice(inject_serial, 2);
+    inject_serial++;
+    load_line_clean(0, line);
+    model.taint_set(line);
+    if (!l2_tag_inject(line, 1'b1)) begin
+      check_fail($sformatf("line %010h not found in the L2 tags", line));
+      continue;
+    end
+    probe_chunk(0, line, err);
+    if (i < 16) begin
+      quarantine_find(line, 1'b1, index, whole);
+      if (index < 0) check_fail($sformatf("no set entry for %010h after a tag double-bit", line));
+      if (!err) check_fail($sformatf("read of %010h in a quarantined set returned no error", line));
+    end
+  end
+  model.taint_slice(line);
+  expect_named(REG_QUAR_BASE + 16'h0200, 32'h8000_0000, 32'h8000_0000,
+               "QUAR_VALID(2) after 17 set entries");
+  expect_named(REG_STATUS, 32'hF0, 32'h40, "STATUS with slice 2 quarantined whole");
+  expect_named(REG_IRQ_STATUS, 32'h10, 32'h10, "IRQ_STATUS after the quarantine overflow");
+  probe_chunk(0, inject_line_in_slice(inject_serial, 2), err);
+  inject_serial++;
+  if (!err) check_fail("a miss to a slice quarantined whole returned no error");
+  apb_write(REG_QUAR_BASE + 16'h0204, 32'h0000_0001);
+  apb_read(REG_QUAR_BASE + 16'h0200, status);
+  if (status[0]) check_fail("QUAR_CLEAR bit 0 left entry 0 valid");
+  apb_write(REG_QUAR_BASE + 16'h0204, 32'h8000_0000);
+  expect_named(REG_QUAR_BASE + 16'h0200, 32'hFFFF_FFFF, 32'h0, "QUAR_VALID(2) after the clear");
+  expect_named(REG_STATUS, 32'hF0, 32'h0, "STATUS after the quarantine clear");
+  for (int i = 0; i < 16; i++) begin
+    expect_named(REG_QUAR_BASE + 16'h0280 + 16'(8 * i), 32'hFFFF_FFFF, 32'h0,
+                 "QUAR_ENTRY_LO after the clear");
+  end
+  apb_write(REG_IRQ_STATUS, 32'h1F);
+  apb_write(REG_UE_COUNT, 32'h0);
+  apb_write(REG_CE_COUNT, 32'h0);
+  drain_records();
+  round_records.delete();
+  round_dropped = 0;
+  apb_write(REG_FIRST_ERR_INFO, 32'h8000_0000);
+  apb_write(REG_IRQ_ENABLE, 32'h0);
+endtask
+
+// =============================================================================
+// Error injection
+// =============================================================================
+
+function automatic inject_kind_e random_kind();
+  int pick;
+  pick = $urandom_range(99);
+  if (pick < 8) return INJ_L1_TAG;
+  if (pick < 16) return INJ_L1_DATA;
+  if (pick < 24) return INJ_L2_TAG_SINGLE;
+  if (pick < 28) return INJ_L2_TAG_DOUBLE;
+  if (pick < 36) return INJ_L2_DATA_SINGLE_CLEAN;
+  if (pick < 44) return INJ_L2_DATA_SINGLE_DIRTY;
+  if (pick < 50) return INJ_L2_DATA_DOUBLE_CLEAN;
+  if (pick < 56) return INJ_L2_DATA_DOUBLE_DIRTY;
+  if (pick < 61) return INJ_META_TAG_SINGLE;
+  if (pick < 66) return INJ_META_DATA_SINGLE;
+  if (pick < 69) return INJ_META_DATA_DOUBLE;
+  if (pick < 73) return INJ_WBB_SINGLE;
+  if (pick < 75) return INJ_WBB_DOUBLE;
+  if (pick < 79) return INJ_AXI_READ_SLVERR;
+  if (pick < 83) return INJ_AXI_READ_DECERR;
+  if (pick < 86) return INJ_AXI_WRITE_SLVERR;
+  if (pick < 89) return INJ_AXI_WRITE_DECERR;
+  if (pick < 94) return INJ_RPOISON;
+  if (pick < 97) return INJ_TIMEOUT;
+  return INJ_META_CORRUPT;
+endfunction
+
+// A block of the injection surface that this round has not read
+function automatic addr_t fresh_block(int slice);
+  for (int tries = 0; tries < RAS_PITCH * RAS_HEIGHT; tries++) begin
+    int n;
+    addr_t block;
+    n = surface_next_block;
+    surface_next_block = (surface_next_block + 1) % (RAS_PITCH * RAS_HEIGHT);
+    block = surface_base(RAS_SURFACE) + (addr_t'(n) << 8);
+    if (surface_block_used.exists(n)) continue;
+    if ((slice >= 0) && (int'(slice_of(block)) != slice)) continue;
+    surface_block_used[n] = 1'b1;
+    return block;
+  end
+  return '1;
+endfunction
+
+function automatic void taint_block(addr_t block);
+  model.taint_line(block);
+  model.taint_line(block + 128);
+endfunction
+
+// The metadata line that holds a block's code
+function automatic addr_t meta_line_of(addr_t block);
+  return code_line(RAS_SURFACE, block);
+endfunction
+
+task automatic inject_one(inject_kind_e kind);
+  addr_t line;
+  addr_t block;
+  bit err;
+  bit ok;
+  int c;
+  int slice;
+  c = INJECTOR;
+  line = inject_line(inject_serial);
+  slice = int'(slice_of(line));
+  case (kind)
+    INJ_L1_TAG, INJ_L1_DATA: begin
+      logic [31:0] value;
+      load_wait(c, 0, line, MTYPE_AGENT, value);
+      ok = l1_inject(c, line, kind == INJ_L1_TAG);
+      probe_load(c, line, err);
+      if (err) check_fail($sformatf("L1 parity error at %010h reached the client", line));
+      if (kind == INJ_L1_TAG) expect_record(kind, SOURCE_L1_TAG, 8 + c, line, 7, 11, 1'b1, 1'b0);
+      else expect_record(kind, SOURCE_L1_DATA, 8 + c, line, 7, 39, 1'b1, 1'b0);
+    end
+    INJ_L2_TAG_SINGLE, INJ_L2_TAG_DOUBLE: begin
+      load_line_clean(c, line);
+      if (kind == INJ_L2_TAG_DOUBLE) model.taint_set(line);
+      ok = l2_tag_inject(line, kind == INJ_L2_TAG_DOUBLE);
+      probe_chunk(c, line, err);
+      if ((kind == INJ_L2_TAG_SINGLE) && err) begin
+        check_fail($sformatf("L2 tag single-bit error at %010h reached the client", line));
+      end
+      expect_record(kind, SOURCE_L2_TAG, slice, line, 10, 18, 1'b1, kind == INJ_L2_TAG_DOUBLE);
+      if (kind == INJ_L2_TAG_DOUBLE) quarantine_clear_all();
+    end
+    INJ_L2_DATA_SINGLE_CLEAN, INJ_L2_DATA_SINGLE_DIRTY, INJ_L2_DATA_DOUBLE_CLEAN,
+        INJ_L2_DATA_DOUBLE_DIRTY: begin
+      bit dirty;
+      bit two;
+      addr_t word;
+      dirty = (kind == INJ_L2_DATA_SINGLE_DIRTY) || (kind == INJ_L2_DATA_DOUBLE_DIRTY);
+      two = (kind == INJ_L2_DATA_DOUBLE_CLEAN) || (kind == INJ_L2_DATA_DOUBLE_DIRTY);
+      if (dirty) store_line_dirty(c, line);
+      else load_line_clean(c, line);
+      word = line + addr_t'(8 * $urandom_range(15));
+      if (dirty && two) model.taint_line(line);
+      ok = l2_data_inject(word, two);
+      probe_chunk(c, word, err);
+      if (dirty && two && !err) begin
+        check_fail($sformatf("read of a sector with a dirty double-bit error at %010h succeeded",
+                             word));
+      end
+      if (!(dirty && two) && err) begin
+        check_fail($sformatf("L2 data error (kind %0d) at %010h reached the client", kind, word));
+      end
+      expect_record(kind, SOURCE_L2_DATA, slice, word, 7, 39, 1'b1, dirty && two);
+    end
+    INJ_META_TAG_SINGLE, INJ_META_DATA_SINGLE, INJ_META_DATA_DOUBLE: begin
+      addr_t other;
+      addr_t meta;
+      block = fresh_block(-1);
+      if (block == '1) begin
+        inject_serial++;
+        return;
+      end
+      other = fresh_block(int'(slice_of(block)));
+      if (other == '1) begin
+        inject_serial++;
+        return;
+      end
+      meta = meta_line_of(block);
+      load_line_clean(c, block);
+      if (kind == INJ_META_DATA_DOUBLE) begin
+        for (int n = 0; n < RAS_PITCH * RAS_HEIGHT; n++) begin
+          addr_t b;
+          b = surface_base(RAS_SURFACE) + (addr_t'(n) << 8);
+          if (slice_of(b) == slice_of(block)) taint_block(b);
+        end
+      end
+      ok = meta_inject(meta, kind != INJ_META_TAG_SINGLE, kind == INJ_META_DATA_DOUBLE);
+      probe_chunk(c, other, err);
+      if ((kind != INJ_META_DATA_DOUBLE) && err) begin
+        check_fail($sformatf("metadata single-bit error at %010h reached the client", meta));
+      end
+      expect_record(kind, (kind == INJ_META_TAG_SINGLE) ? SOURCE_META_TAG : SOURCE_META_DATA,
+                    int'(slice_of(block)), meta, 6, 39, 1'b1, kind == INJ_META_DATA_DOUBLE);
+    end
+    INJ_WBB_SINGLE, INJ_WBB_DOUBLE: begin
+      logic [WBB_ROW_W-1:0] snapshot[256];
+      int row;
+      bit done;
+      bit failed;
+      store_line_dirty(c, line);
+      for (int r = 0; r < 256; r++) snapshot[r] = wbb_peek(slice, r);
+      mem_hold(slice, "w", 1'b1);
+      apb_write(REG_MAINT_START_LO, {line[31:7], 7'd0});
+      apb_write(REG_MAINT_START_HI, {24'd0, line[39:32]});
+      apb_write(REG_MAINT_END_LO, {line[31:7] + 25'd1, 7'd0});
+      apb_write(REG_MAINT_END_HI, {24'd0, line[39:32]});
+      apb_write(REG_MAINT_CMD, 32'h8000_0001);
+      wait_cycles(400);
+      row = -1;
+      for (int r = 0; r < 256; r++) if ((row < 0) && (wbb_peek(slice, r) != snapshot[r])) row = r;
+      ok = (row >= 0);
+      if (ok) begin
+        int w;
+        int first;
+        w = $urandom_range(7);
+        first = $urandom_range(63);
+        wbb_flip(slice, row, 64 * w + first);
+        if (kind == INJ_WBB_DOUBLE) wbb_flip(slice, row, 64 * w + ((first + 1 + $urandom_range(62)) % 64));
+        if (kind == INJ_WBB_DOUBLE) model.taint_line(line);
+      end
+      mem_hold(slice, "w", 1'b0);
+      begin
+        logic [31:0] data;
+        longint begun;
+        begun = cycle;
+        data = '0;
+        while (!data[1] && (cycle - begun < MAINT_BUDGET)) begin
+          apb_read(REG_MAINT_STATUS, data);
+          last_progress = cycle;
+        end
+        if (!data[1]) check_fail($sformatf("flush of %010h not done", line));
+        apb_write(REG_MAINT_STATUS, 32'h6);
+        apb_write(REG_IRQ_STATUS, 32'h8);
+      end
+      probe_chunk(c, line, err);
+      if ((kind == INJ_WBB_SINGLE) && err) check_fail($sformatf("WBB single-bit at %010h failed a read", line));
+      expect_record(kind, SOURCE_WBB, slice, line, 7, 39, 1'b1, kind == INJ_WBB_DOUBLE);
+    end
+    INJ_AXI_READ_SLVERR, INJ_AXI_READ_DECERR, INJ_RPOISON, INJ_TIMEOUT: begin
+      model.taint_line(line);
+      case (kind)
+        INJ_AXI_READ_SLVERR: mem_error(line, 1'b0, RETRIES + 1, 2'b10);
+        INJ_AXI_READ_DECERR: mem_error(line, 1'b0, RETRIES + 1, 2'b11);
+        INJ_RPOISON: mem_poison(line + addr_t'(8 * $urandom_range(15)));
+        default: mem_stall(line, 1'b0, RETRIES + 1, TIMEOUT_STALL);
+      endcase
+      if (kind == INJ_RPOISON) begin
+        int uid;
+        uid = zb_read(c, 2, line);
+        zb_wait(c, uid);
+        err = zb_error(c, uid);
+      end else begin
+        probe_load(c, line, err);
+      end
+      if (!err) check_fail($sformatf("read fault (kind %0d) at %010h returned no error", kind, line));
+      expect_record(kind, (kind == INJ_AXI_READ_SLVERR || kind == INJ_AXI_READ_DECERR) ?
+                    SOURCE_AXI_READ : ((kind == INJ_RPOISON) ? SOURCE_POISON : SOURCE_TIMEOUT),
+                    slice, line, 7, 39, 1'b1, 1'b1);
+    end
+    INJ_AXI_WRITE_SLVERR, INJ_AXI_WRITE_DECERR: begin
+      bit done;
+      bit failed;
+      int index;
+      bit whole;
+      store_line_dirty(c, line);
+      model.taint_line(line);
+      mem_error(line, 1'b1, RETRIES + 1, (kind == INJ_AXI_WRITE_SLVERR) ? 2'b10 : 2'b11);
+      maint_range(1, line, line + 128, done, failed);
+      if (done && !failed) check_fail($sformatf("flush of %010h with a failing write reported no failure", line));
+      probe_chunk(c, line, err);
+      if (!err) check_fail($sformatf("read of %010h after its write failed returned no error", line));
+      quarantine_find(line, 1'b0, index, whole);
+      if (index < 0) check_fail($sformatf("no quarantine entry for %010h after its write failed", line));
+      quarantine_clear_all();
+      ok = 1'b1;
+      expect_record(kind, SOURCE_AXI_WRITE, slice, line, 7, 39, 1'b1, 1'b1);
+    end
+    default: begin
+      int high;
+      addr_t code;
+      logic [7:0] value;
+      block = fresh_block(-1);
+      if (block == '1) begin
+        inject_serial++;
+        return;
+      end
+      taint_block(block);
+      code = code_byte(RAS_SURFACE, block, high);
+      value = mem_read(code);
+      if (high) value[7:4] = 4'h8 + 4'($urandom_range(6));
+      else value[3:0] = 4'h8 + 4'($urandom_range(6));
+      memory_poke(code, value);
+      begin
+        int uid;
+        uid = zb_read(c, 3, block);
+        zb_wait(c, uid);
+        err = zb_error(c, uid);
+      end
+      if (!err) check_fail($sformatf("read of %010h with a reserved code returned no error", block));
+      expect_record(kind, SOURCE_DECOMP, int'(slice_of(block)), block, 8, 39, 1'b1, 1'b1);
+      ok = 1'b1;
+    end
+  endcase
+  if (!ok) begin
+    check_fail($sformatf("injection kind %0d at %010h: no array entry holds the line", kind, line));
+    void'(round_injections.pop_back());
+  end
+  inject_serial++;
+endtask
+
+// =============================================================================
+// Directed error cases
+// =============================================================================
+
+task automatic program_ras_surface();
+  describe_surface(RAS_SURFACE, `THB_ZFMT_D32F, 1'b1, RAS_PITCH, RAS_HEIGHT, -1);
+  program_surface(RAS_SURFACE);
+  surface_block_used.delete();
+  surface_next_block = 0;
+endtask
+
+function automatic block_t random_full_block();
+  block_t data;
+  for (int i = 0; i < 64; i++) data[32*i+:32] = $urandom;
+  return data;
+endfunction
+
+// Double-bit error in one line of a dirty managed block
+task automatic case_dirty_block_double();
+  addr_t block;
+  addr_t word;
+  int uid;
+  bit err;
+  bit done;
+  bit failed;
+  phase = "case dirty block double-bit";
+  block = fresh_block(-1);
+  uid = zb_write(INJECTOR, 3, block, random_full_block(), '1);
+  zb_wait(INJECTOR, uid);
+  word = block + addr_t'(8 * $urandom_range(15));
+  taint_block(block);
+  if (!l2_data_inject(word, 1'b1)) begin
+    check_fail($sformatf("block %010h not found in the L2 tags", block));
+    return;
+  end
+  probe_chunk(INJECTOR, word, err);
+  if (!err) check_fail($sformatf("read of the poisoned sector at %010h succeeded", word));
+  probe_chunk(INJECTOR, block + 128, err);
+  if (err) check_fail($sformatf("read of the clean line %010h of the block failed", block + 128));
+  maint_range(1, block, block + 256, done, failed);
+  if (done) begin
+    if (code_in_memory(RAS_SURFACE, block) != `THB_ZCODE_RAW) begin
+      check_fail($sformatf("block %010h with a poisoned sector stored with code %0h", block,
+                           code_in_memory(RAS_SURFACE, block)));
+    end
+    if (!mem_poisoned(word)) check_fail($sformatf("write-back of %010h carried no poison", word));
+  end
+  probe_chunk(INJECTOR, word, err);
+  if (!err) check_fail($sformatf("read of the poisoned sector at %010h after the flush succeeded", word));
+  expect_record(INJ_L2_DATA_DOUBLE_DIRTY, SOURCE_L2_DATA, int'(slice_of(block)), word, 7, 39, 1'b1,
+                1'b1);
+endtask
+
+// A write of one half of a managed block fails, so the whole block is quarantined
+task automatic case_block_half_fails();
+  addr_t block;
+  int uid;
+  bit err;
+  bit done;
+  bit failed;
+  int index;
+  bit whole;
+  logic [31:0] low;
+  phase = "case block half fails";
+  block = fresh_block(-1);
+  describe_surface(RAS_SURFACE, `THB_ZFMT_D32F, 1'b0, RAS_PITCH, RAS_HEIGHT, -1);
+  apb_write(REG_SURFACE, 32'h21);
+  uid = zb_write(INJECTOR, 3, block, random_full_block(), '1);
+  zb_wait(INJECTOR, uid);
+  taint_block(block);
+  mem_error(block, 1'b1, RETRIES + 1, 2'b10);
+  maint_range(1, block, block + 256, done, failed);
+  if (done && !failed) check_fail("flush of a block whose half fails reported no failure");
+  probe_chunk(INJECTOR, block, err);
+  if (!err) check_fail($sformatf("read of the failed half %010h returned no error", block));
+  probe_chunk(INJECTOR, block + 128, err);
+  if (!err) check_fail($sformatf("read of the written half %010h returned no error", block + 128));
+  quarantine_find(block, 1'b0, index, whole);
+  if (index < 0) begin
+    check_fail($sformatf("no quarantine entry for block %010h", block));
+  end else begin
+    apb_read(REG_QUAR_BASE + 16'(int'(slice_of(block)) * 256 + 16'h80 + 8 * index), low);
+    if (!low[1]) check_fail($sformatf("quarantine entry of block %010h lacks the block bit", block));
+  end
+  quarantine_clear_all();
+  apb_write(REG_SURFACE, 32'h23);
+  expect_record(INJ_AXI_WRITE_SLVERR, SOURCE_AXI_WRITE, int'(slice_of(block)), block, 8, 39, 1'b1,
+                1'b1);
+endtask
+
+// A write-back times out after issue, then a younger store to its line
+task automatic case_timeout_then_store();
+  addr_t line;
+  bit done;
+  bit failed;
+  bit err;
+  logic [31:0] data;
+  longint begun;
+  phase = "case write timeout then store";
+  line = inject_line(inject_serial);
+  inject_serial++;
+  store_line_dirty(INJECTOR, line);
+  model.taint_line(line);
+  mem_stall(line, 1'b1, RETRIES + 1, TIMEOUT_STALL);
+  apb_write(REG_MAINT_START_LO, {line[31:7], 7'd0});
+  apb_write(REG_MAINT_START_HI, {24'd0, line[39:32]});
+  apb_write(REG_MAINT_END_LO, {line[31:7] + 25'd1, 7'd0});
+  apb_write(REG_MAINT_END_HI, {24'd0, line[39:32]});
+  apb_write(REG_MAINT_CMD, 32'h8000_0001);
+  wait_cycles(200);
+  void'(core_store_word(INJECTOR - 1, 3, line + 8, 64'h0123_4567_89AB_CDEF, 8, MTYPE_AGENT,
+                        SCOPE_AGENT, 2));
+  begun = cycle;
+  data = '0;
+  while (!data[1] && (cycle - begun < MAINT_BUDGET)) begin
+    apb_read(REG_MAINT_STATUS, data);
+    last_progress = cycle;
+  end
+  if (!data[1]) check_fail("flush with a timed-out write not done");
+  apb_write(REG_MAINT_STATUS, 32'h6);
+  apb_write(REG_IRQ_STATUS, 32'h8);
+  wait_all_idle();
+  wait_cycles(TIMEOUT_STALL);
+  probe_chunk(INJECTOR, line, err);
+  quarantine_clear_all();
+  expect_record(INJ_TIMEOUT, SOURCE_TIMEOUT, int'(slice_of(line)), line, 7, 39, 1'b1, 1'b1);
+endtask
+
+// =============================================================================
+// Error run
+// =============================================================================
+
+task automatic error_round_setup();
+  apb_write(REG_MEM_TIMEOUT, 32'(TIMEOUT_UNITS));
+  apb_write(REG_IRQ_ENABLE, 32'h1F);
+  program_ras_surface();
+endtask
+
+task automatic error_run();
+  int target;
+  int per_round;
+  int round;
+  target = 200;
+  void'($value$plusargs("injections=%d", target));
+  per_round = 24;
+  round = 0;
+  inject_serial = 0;
+  foreach (inject_count[k]) begin
+    inject_count[k] = 0;
+    inject_missing[k] = 0;
+  end
+  while (inject_serial < target) begin
+    phase = $sformatf("errors round %0d", round);
+    error_round_setup();
+    random_setup(1'b1);
+    for (int c = 0; c < INJECTOR; c++) core_knobs(c, $urandom_range(50), 50 + $urandom_range(50));
+    core_knobs(INJECTOR, 0, 100);
+    zb_knobs(INJECTOR, 0, 0, 100);
+    traffic_stop = 1'b0;
+    fork
+      begin
+        while (!traffic_stop) begin
+          @(posedge clk);
+          for (int c = 0; c < INJECTOR; c++) begin
+            if (core_queued(c) < 4) random_core_op(c, 1'b0);
+            if ((zb_queued(c) < 2) && ($urandom_range(3) == 0)) random_zb_op(c);
+          end
+        end
+      end
+    join_none
+    if (round == 0) begin
+      case_dirty_block_double();
+      case_block_half_fails();
+      case_timeout_then_store();
+    end
+    for (int i = 0; (i < per_round) && (inject_serial < target); i++) begin
+      inject_one(random_kind());
+      drain_records();
+      last_progress = cycle;
+    end
+    traffic_stop = 1'b1;
+    wait_all_idle();
+    wait_cycles(100);
+    match_records();
+
+    // A latent error in a dirty line, then a reset in traffic
+    store_line_dirty(INJECTOR, inject_line(inject_serial));
+    void'(l2_data_inject(inject_line(inject_serial), 1'b1));
+    inject_serial++;
+    for (int c = 0; c < CLUSTERS; c++) if (core_queued(c) < 4) random_core_op(c, 1'b0);
+    wait_cycles($urandom_range(40));
+    reset_block(1 + $urandom_range(20), 1'b1, 1'b1);
+    expect_named(REG_CE_COUNT, 32'hFFFF_FFFF, 32'h0, "CE_COUNT after reset");
+    expect_named(REG_UE_COUNT, 32'hFFFF_FFFF, 32'h0, "UE_COUNT after reset");
+    expect_named(REG_ERRQ_STATUS, 32'hFFFF_FFFF, 32'h0, "ERRQ_STATUS after reset");
+    for (int s = 0; s < 4; s++) begin
+      expect_named(REG_QUAR_BASE + 16'(s * 256), 32'hFFFF_FFFF, 32'h0, "QUAR_VALID after reset");
+    end
+    memory_clear_injections();
+    round++;
+  end
+  random_setup(1'b0);
+  for (int k = 0; k < INJ_KINDS; k++) begin
+    inject_kind_e kind;
+    kind = inject_kind_e'(k);
+    $display("INJECTIONS %-26s %6d, not logged %0d", kind.name(), inject_count[k],
+             inject_missing[k]);
+  end
+  $display("FIGURE injections %0d in %0d rounds, records read %0d", inject_serial, round,
+           total_records);
+endtask
+
+// =============================================================================
+// Scrubber run
+// =============================================================================
+
+task automatic scrub_run();
+  addr_t lines[$];
+  logic [L2_WORD_W-1:0] clean[$];
+  logic [31:0] ce;
+  logic [31:0] ue;
+  longint begun;
+  phase = "scrub";
+  inject_serial = 0;
+  for (int i = 0; i < 16; i++) begin
+    addr_t line;
+    line = inject_line_in_slice(inject_serial, i % 4) - INJECT_BASE + SCRUB_BASE;
+    inject_serial++;
+    if (i % 2) store_line_dirty(INJECTOR, line);
+    else load_line_clean(INJECTOR, line);
+    lines.push_back(line + addr_t'(8 * $urandom_range(15)));
+  end
+  settle(SCOPE_AGENT);
+  foreach (lines[i]) begin
+    int way;
+    int bank;
+    int row;
+    logic [8:0] set;
+    set = lines[i][18:10];
+    way = l2_find_way(lines[i]);
+    if (way < 0) begin
+      check_fail($sformatf("scrub line %010h not found in the L2 tags", lines[i]));
+      continue;
+    end
+    bank = 2 * (way % 2) + int'(lines[i][6]);
+    row = int'(set) * 8 + way / 2;
+    clean.push_back(l2_data_peek(int'(slice_of(lines[i])), bank, int'(lines[i][5:3]), row));
+    l2_data_poke(int'(slice_of(lines[i])), bank, int'(lines[i][5:3]), row,
+                 clean[$] ^ flip_mask(L2_WORD_W, 1'b0));
+    expect_record(INJ_L2_DATA_SINGLE_CLEAN, SOURCE_L2_DATA, int'(slice_of(lines[i])), lines[i], 7,
+                  39, 1'b1, 1'b0);
+  end
+
+  // Traffic elsewhere while the scrubber walks
+  apb_write(REG_SCRUB_CTRL, {24'd4, 8'h01});
+  random_setup(1'b0);
+  begun = cycle;
+  ce = 0;
+  while ((ce < 32'(clean.size())) && (cycle - begun < SCRUB_BUDGET)) begin
+    for (int c = 0; c < INJECTOR; c++) if (core_queued(c) < 2) random_core_op(c, 1'b0);
+    wait_cycles(200);
+    apb_read(REG_CE_COUNT, ce);
+    last_progress = cycle;
+  end
+  wait_all_idle();
+  $display("FIGURE scrub corrected %0d of %0d in %0d cycles", ce, clean.size(), cycle - begun);
+  apb_read(REG_UE_COUNT, ue);
+  if (ue != 0) check_fail($sformatf("UE_COUNT %0d after single-bit scrub errors", ue));
+  if (ce < 32'(clean.size())) begin
+    check_fail($sformatf("scrubber corrected %0d of %0d errors in %0d cycles", ce, clean.size(),
+                         SCRUB_BUDGET));
+  end
+  match_records();
+
+  // Later reads return the right data, and nothing more is counted
+  apb_write(REG_SCRUB_CTRL, 32'h0);
+  foreach (lines[i]) begin
+    bit err;
+    probe_chunk(INJECTOR, lines[i], err);
+    if (err) check_fail($sformatf("read of scrubbed %010h failed", lines[i]));
+  end
+  wait_cycles(5000);
+  expect_named(REG_CE_COUNT, 32'hFFFF_FFFF, 32'h0, "CE_COUNT after the scrub check");
+endtask
+
+// =============================================================================
+// Reset run
+// =============================================================================
+
+task automatic reset_run();
+  logic [31:0] data;
+  for (int round = 0; round < 4; round++) begin
+    int cycles;
+    phase = $sformatf("reset round %0d", round);
+    random_setup(1'b1);
+    cycles = 200 + $urandom_range(800);
+    repeat (cycles) begin
+      @(posedge clk);
+      for (int c = 0; c < CLUSTERS; c++) begin
+        if (core_queued(c) < 4) random_core_op(c, 1'b0);
+        if ((zb_queued(c) < 2) && ($urandom_range(3) == 0)) random_zb_op(c);
+      end
+    end
+    apb_write(REG_SCRUB_CTRL, {24'd1, 8'h01});
+    apb_write(REG_MAINT_START_LO, AGENT_BASE[31:0]);
+    apb_write(REG_MAINT_START_HI, {24'd0, AGENT_BASE[39:32]});
+    apb_write(REG_MAINT_END_LO, AGENT_BASE[31:0] + 32'(POOL_LINES * 128));
+    apb_write(REG_MAINT_END_HI, {24'd0, AGENT_BASE[39:32]});
+    apb_write(REG_MAINT_CMD, 32'h8000_0000 | ((round % 2) ? 32'd3 : 32'd1));
+    apb_read(REG_MAINT_STATUS, data);
+    if (!data[0]) $display("[%0d] maintenance already done before the reset", cycle);
+    repeat ($urandom_range(200)) begin
+      @(posedge clk);
+      for (int c = 0; c < CLUSTERS; c++) if (core_queued(c) < 4) random_core_op(c, 1'b0);
+    end
+    reset_block(1 + $urandom_range(30), 1'b1, 1'b1);
+    expect_named(REG_MAINT_STATUS, 32'hFFFF_FFFF, 32'h0, "MAINT_STATUS after reset");
+    expect_named(REG_SCRUB_CTRL, 32'hFFFF_FFFF, 32'h0, "SCRUB_CTRL after reset");
+    expect_named(REG_IRQ_STATUS, 32'hFFFF_FFFF, 32'h0, "IRQ_STATUS after reset");
+    expect_named(REG_STATUS, 32'hFFFF_FFFF, 32'h1, "STATUS after reset");
+    check_registers();
+    random_setup(1'b0);
+  end
+  random_traffic(traffic(600), 1'b1, 1'b0);
+  final_image();
+endtask
