@@ -63,7 +63,7 @@ The units, their top modules and instance counts are listed below.
      - ``thb_zdecomp``
      - 4
    * - Memory interface and write-back buffer
-     - ``thb_mif``
+     - ``thb_mif_core``
      - 4
    * - RAS and maintenance
      - ``thb_ras``, ``thb_l2_maint``

@@ -29,12 +29,6 @@ The units and features below are not in the shipped build yet.
      - Its slice side (operation kinds, hold, surface idle) is specified in
        the Maintenance Engine Datasheet and not built. Until then the slice
        completes every maintenance command at once with an error.
-   * - Atomics in the L2 slice: ``thb_l2_atomic`` and the atomic port of
-       ``thb_mif`` are built and unit tested but not connected in the slice
-     - The slice still answers an atomic with one error beat. It instantiates
-       ``thb_mif``, which ties the atomic port off, until it connects
-       ``thb_mif_core`` and ``thb_l2_atomic`` as the L2 Atomic Unit
-       Datasheet describes.
    * - Figures at the cluster ports: compressed against raw fill, codec rate
        with all depth traffic missing
      - Measured at the slice only; the top-level depth run is not yet green
@@ -145,6 +139,47 @@ Weaknesses and Unmeasured Figures
        atomic waiting for its line holds every later atomic of the slice
      - AXI orders nothing across IDs. A per-line queue would remove the
        head-of-line wait
+   * - An agent-scope atomic on a system-coherent page is sent to memory as
+       an AXI5 atomic after the slice drops its copy
+     - The interface datasheet (Section 4) performs it in the L2 and writes
+       it through. The L2 atomic unit writes nothing after a failed compare
+       or an error, which would leave the write-through WBB entry without
+       data. Going to memory is coherent but slower.
+   * - The slice keeps the atomic fields of its 64 wait entries (opcode,
+       size, compare value, ``A[7:0]`` and the operand word) in about 9,000
+       flops
+     - The operand is taken when the beat lands, because the memory path
+       has no read of the wait-data RAM. A second small RAM would be smaller.
+   * - An atomic sent to memory whose line is pending on a cached tracker
+       parks on that tracker, and every later new request to the set parks
+       behind it
+     - Simple and correct. The drop of the copy can only happen once the
+       line is no longer pending.
+   * - An atomic replayed from a non-allocating tracker's list while a cached
+       tracker, allocated before that list, still owns the line goes to
+       memory without dropping the line, whose fill may then install the
+       value from before the atomic
+     - Needs an agent-scope read miss and a system-scope or uncached access
+       to one line at the same time. Parking the replay would let the reads
+       behind it in the list overtake it.
+   * - A cacheable read replayed from a non-allocating tracker's list is read
+       from memory and installs nothing
+     - Keeps every access of the list in order behind an atomic
+   * - A system barrier waits for the atomics sent to memory that hold a
+       tracker and have not reached the memory interface. An atomic that
+       waits in a list or parks is not counted, and steady atomic traffic
+       can hold the barrier back
+     - A deferral epoch, as for writes, would bound the wait
+   * - The atomic hazard check compares ``{set, way}``, so an access waits
+       for an atomic on any word of the line, and for one on the line
+       that last held the way
+     - Conservative. The array has no line address on its command port.
+   * - A raw fill drops ``RPOISON``: the trackers use ``m_fill_poison`` only
+       for pair fills, so a poisoned granule of a plain line, or of an
+       uncached read, is returned without an error
+     - Found by reading the slice while connecting atomics. The interface
+       datasheet (Section 8) requires an error response. Atomics sent to
+       memory do fail on ``RPOISON``.
    * - The L2 atomic unit and the atomic side of the memory interface have
        not been synthesized or timed at 2.083 ns
      - No synthesis run yet. The expected longest paths are given in the

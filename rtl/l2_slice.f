@@ -14,7 +14,6 @@ rtl/l2/thb_mif_wbb.v
 rtl/l2/thb_mif_wr.v
 rtl/l2/thb_mif_amo.v
 rtl/l2/thb_mif_core.v
-rtl/l2/thb_mif.v
 rtl/l2/thb_l2_adm.v
 rtl/l2/thb_l2_dq.v
 rtl/l2/thb_l2_out.v
@@ -51,4 +50,7 @@ rtl/l2/thb_l2_tag_decide.v
 rtl/l2/thb_l2_tag.v
 rtl/l2/thb_l2_trk_pool.v
 rtl/l2/thb_l2_trk.v
+rtl/l2/thb_l2_atomic_alu.v
+rtl/l2/thb_l2_atomic.v
+rtl/l2/thb_l2_slice_amo.v
 rtl/l2/thb_l2_slice.v

@@ -7,4 +7,3 @@ rtl/l2/thb_mif_wbb.v
 rtl/l2/thb_mif_wr.v
 rtl/l2/thb_mif_amo.v
 rtl/l2/thb_mif_core.v
-rtl/l2/thb_mif.v

@@ -195,66 +195,128 @@ failed atomic is zero.
 Connection to the Slice
 =======================
 
-The slice answers every atomic with an error today. The connections below
-are for atomics performed at the L2. Atomics that go to memory are covered at
-the end of this section.
+Atomic paths
+------------
+
+The slice sends an atomic down one of two paths, chosen by the decide stage
+from the page type and the scope.
+
+.. list-table:: Atomic paths in the slice
+   :header-rows: 1
+
+   * - Request
+     - Path
+   * - Agent-coherent page, any scope
+     - Performed on the cached line by ``thb_l2_atomic``
+   * - System-coherent page, any scope, and uncached page
+     - Sent to memory as an AXI5 atomic on ``s_amo_*`` of ``thb_mif_core``
+   * - System-coherent or uncached atomic on a managed block
+     - Error response, nothing changes
+
+An agent-scope atomic on a system-coherent page is sent to memory as well,
+where the interface datasheet performs it in the L2 and writes it through.
+Known Issues lists the difference.
+
+The slice side of both paths is ``thb_l2_slice_amo``. It holds the atomic
+fields of every wait entry (opcode, size, compare value and ``A[7:0]``, 141
+bits in flops), written at admission, and the operand word ``A[5:3]`` of the
+landed beat, written when the beat lands. The byte mask of the beat is not
+used.
+
+Atomics in the L2
+-----------------
+
+The decide stage treats the atomic as a one-word write of the sector at
+``A[6:5]``. A hit on a valid sector queues a macro with the atomic's array
+read (``THB_MAC_AMO``) and sets the sector dirty, unless the sector is
+poisoned. A miss or an invalid sector allocates a tracker and fetches the
+line as for a partial write, and the atomic follows as ``FILL`` or ``LINE``
+after the fill. An atomic that joins a pending line is appended to its wait
+list like a write. The data engine marks the read's destination with
+``THB_DEST_ATOMIC``.
+
+Every data-array command of the engine passes ``s_access_*`` on its way to
+the array. The connections are listed below.
 
 .. list-table:: Slice connections of ``thb_l2_atomic``
    :header-rows: 1
 
    * - Unit port
      - Slice side
-   * - ``s_access_*``
-     - ``thb_l2_dq`` before every command it sends to the data array, with the
-       line of the command. The engine stalls while ready is low, so later
-       commands stay behind it.
+   * - ``s_access_valid``, ``s_access_ready``
+     - Engine command offered while the array is ready. The engine stalls
+       while ready is low, so later commands stay behind it.
+   * - ``s_access_line``
+     - ``{set, way}`` of the command, zero extended
+   * - ``s_access_atomic``
+     - Array read with ``THB_DEST_ATOMIC``
    * - ``s_access_op``, ``size``, ``offset``, ``operand``, ``compare``
-     - Crossbar request fields and the request's landed write data (word
-       ``A[5:3]`` of the half), read from the wait-data RAM one cycle ahead
-       as for a write
+     - Atomic fields of the wait entry in the destination
    * - ``s_access_error``
-     - Poison bit of the word's sector from the tag entry, or a quarantined
-       line
+     - Error flag of the macro: poison bit of the word's sector from the tag
+       entry or the tracker, or a failed fill
    * - ``s_access_through``
-     - The line is system-coherent (agent-scope atomic on a system-coherent
-       page)
+     - Zero
    * - ``s_access_tag``
-     - The wait entry of the request, for the response beat
+     - ``{A[7:3], wait entry}`` (``TAG_W`` 11)
    * - ``s_access_place``
-     - ``{set, way, half}`` of the word
-   * - ``m_access_entry``
-     - Carried in the array read's destination tag with a new atomic
-       destination code
-   * - ``s_old_*``
-     - ``thb_l2_data`` read beats with the atomic destination, word
-       ``A[5:3]`` of ``m_rd_data`` and bit ``A[5:3]`` of ``m_rd_word_double``
+     - ``{set, way, half}``
+   * - ``m_access_entry``, ``s_old_*``
+     - Array read destination ``{THB_DEST_ATOMIC, A[5:3], entry}``, and the
+       returned word ``A[5:3]`` of the half with its uncorrectable bit
    * - ``m_result_*``
-     - ``thb_l2_out`` response beats. The port has no back-pressure, so the
-       out unit needs a one-beat holding register for a result that meets an
-       array read beat. The beat credit was reserved at admission.
+     - Result queue of 16 entries, then the response port ahead of the fill
+       beats of non-allocating reads
    * - ``m_write_*``
-     - The data array command port, ahead of the engine's commands. A
-       write-through result also writes the WBB entry of the line, which the
-       decide stage allocates as for a system-coherent write hit.
+     - Data array command port, ahead of the engine except between the two
+       halves of an eviction pair
 
-The decide stage treats an atomic as a read-modify-write of one word. A hit
-with the word's sector valid queues a macro with the atomic's array read. A
-miss or an invalid sector allocates a tracker and fetches the line as for a
-partial write, and the atomic follows as a ``LINE`` operation after the fill.
-An atomic that joins a pending line is appended to its wait list like a
-write.
+A line stays in one place of the array while it is cached, so the place
+stands for the line in the hazard table. An access to a line with an atomic
+in flight therefore waits for the atomic's write, and so does any access to
+the same way after the line was replaced. The result port has no
+back-pressure. An atomic enters the unit only while it holds one of 16
+credits, returned when its result leaves the queue, so the queue cannot
+overflow.
 
-An atomic on an uncached page, or at system scope on a system-coherent page,
-goes to the memory interface instead. The slice first writes back or drops
-its copy of the line, waits for the write response of the youngest WBB entry
-of the line (the line match of the decide stage), and then offers the atomic
-on ``s_amo_*`` of the memory interface. The result returns on ``m_amo_*``
-with the request's wait entry as tag and the old value at its lanes, and goes to the
-response port like ``m_result_*``. ``s_amo_store`` is zero, because every
-atomic of the interface returns the old value. The slice instantiates
-``thb_mif``, which ties the atomic port off, and changes the instance to
-``thb_mif_core`` (same ports plus ``s_amo_*`` and ``m_amo_*``) when it
-connects atomics.
+Atomics in memory
+-----------------
+
+An atomic on a system-coherent or uncached page is decided as a
+non-allocating read. It allocates a tracker and a table entry, or joins the
+list of the line's non-allocating tracker. The rows below are added for it.
+
+.. list-table:: Decide rules for an atomic sent to memory
+   :header-rows: 1
+
+   * - Case
+     - Action
+   * - ``NEW`` or ``PARK``, line pending on a cached tracker
+     - Park on that tracker
+   * - Line present and not pending
+     - Invalidate the entry. Dirty sectors are evicted to a new WBB entry,
+       and the tracker waits for that entry's write response.
+   * - Other
+     - As a non-allocating read, waiting for the youngest WBB entry of the
+       line
+
+Every read and atomic replayed from the list of a non-allocating tracker
+reuses that tracker, so no line is installed from the list ahead of an atomic
+behind it. An atomic replayed from the list while a cached tracker still owns
+the line does not drop it.
+
+``thb_l2_slice_amo`` marks the tracker as an atomic at allocation. When the
+tracker offers its memory read, the request goes to ``s_amo_*`` instead,
+with the address ``{line, A[7:0]}``, the opcode, the size, the operand at bit
+0, the compare value, the tracker as tag and ``s_amo_store`` zero. The result
+on ``m_amo_*`` returns to the tracker as its only fill beat (sector valid 11,
+chunk ``A[7:6]``), or as a failed fill when ``m_amo_err`` is set. The tracker
+sends it to the response port and then replays its wait list, so a younger
+access to the line is performed after the atomic.
+
+A system barrier is handed to the memory interface only while no atomic that
+holds a tracker is still waiting for ``s_amo_ready``. The memory interface
+then counts every atomic in flight in the barrier.
 
 Verification
 ============

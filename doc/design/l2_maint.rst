@@ -285,7 +285,7 @@ The slice must also connect the signals listed below.
      - No tracker, and no WBB entry with a pending code update, belongs to the
        held surface (every managed one may be counted)
    * - ``s_wdone_*``
-     - ``m_wdone_valid``, ``m_wdone_id`` and ``m_wdone_err`` of ``thb_mif``
+     - ``m_wdone_valid``, ``m_wdone_id`` and ``m_wdone_err`` of ``thb_mif_core``
    * - ``m_meta_*``, ``s_meta_done``
      - The metadata cache's ``s_maint_*`` port and its ``m_maint_done`` pulse
    * - ``m_code_*``

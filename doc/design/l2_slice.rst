@@ -33,8 +33,13 @@ The slice ``thb_l2_slice`` serves one quarter of the physical address space
      - Response beats, acknowledgements, system barrier queue
    * - ``thb_l2_data``
      - Data array, four banks with SECDED
-   * - ``thb_mif``
-     - AXI master, read queues and write-back buffer (WBB)
+   * - ``thb_l2_atomic``
+     - Atomics on cached lines and the line hazard table
+   * - ``thb_l2_slice_amo``
+     - Atomic fields of the wait entries, array command gate, result queue,
+       AXI5 atomics of the trackers
+   * - ``thb_mif_core``
+     - AXI master, read queues, write-back buffer (WBB) and AXI5 atomics
    * - ``thb_meta``
      - Surface table, surface lookup and metadata cache
    * - ``thb_l2_code``
@@ -310,20 +315,25 @@ Decide Rules
 A request is ordered at its first decide pass. A write is acknowledged there,
 also when it joins or parks, and a read returns the latest write ordered
 before it. A ``NEW``, ``PARK`` or non-allocating ``LINE`` operation is
-decided by the first matching row of the table below.
+decided by the first matching row of the table below. An atomic on an
+agent-coherent page is decided as a partial write of the sector of its word,
+and any other atomic as a non-allocating read, with the additions given in
+the L2 Atomic Unit Datasheet (Section "Connection to the Slice").
 
 .. list-table:: Decide rules for a request
    :header-rows: 1
 
    * - Case
      - Action
-   * - Atomic, barrier, acquire
-     - Error response, barrier queue, acquire queue
+   * - Barrier, acquire
+     - Barrier queue, acquire queue
+   * - Atomic of a system-coherent or uncached page on a managed block
+     - Error response
    * - Write with an empty byte mask
      - Acknowledge, nothing else
    * - ``NEW`` or ``PARK``, line in the non-allocating read table
      - Append to that tracker's wait list
-   * - Non-allocating read replayed from its own tracker's list
+   * - Read replayed from a non-allocating tracker's list
      - Reuse the tracker for a new memory read
    * - ``NEW``, or a non-allocating tracker's replay, and the set is parked
      - Append to the holder's park list
@@ -463,8 +473,13 @@ take priority between macros. Array read data returns with a destination
 tag: a response beat (wait entry, error) or an eviction beat (WBB entry, last,
 dirty and poisoned sectors of the half).
 
-Responses carry array read beats first and fill beats of non-allocating reads
-otherwise. A sector read returns zero in the other half of its beat. A read
+Every engine command passes the hazard check of ``thb_l2_atomic`` before it
+reaches the array, and waits while an atomic is in flight on the same way of
+the same set. The atomic unit's own writes take the array port ahead of the
+engine, except between the two halves of an eviction pair.
+
+Responses carry array read beats first, then atomic results, then fill beats
+of non-allocating reads. A sector read returns zero in the other half of its beat. A read
 beat is answered with an error only for an uncorrectable word inside the
 sectors it asked for (``m_rd_word_double``), because the other sector of the
 half may never have been written. For the same reason an eviction beat
@@ -697,8 +712,6 @@ Later Work
 
 The ports and hooks below are in place and carry no logic yet.
 
-* Atomics are answered with one error beat and change nothing; their operand
-  beat is consumed.
 * Maintenance commands other than the metadata flush and invalidate are
   accepted and completed at once with ``m_maint_err``. The scrubber
   configuration is ignored.
@@ -767,16 +780,22 @@ random delays, and uses the shared AXI memory model with random back-pressure
 and latency. Its reference model keeps a byte image of memory updated in
 acceptance order. Every read beat is compared with the image taken when the
 read was accepted, except bytes the host wrote behind the slice afterwards,
-which may also hold the newer value. Every barrier acknowledgement checks that
-memory holds every write to memory accepted before the barrier, or a later
-one. The run ends with a read-back of every line it touched and a barrier
+which may also hold the newer value. An atomic takes its old value from the
+image at acceptance and updates it with the opcode table of the atomic
+reference package, and its response must carry that old value. Every barrier
+acknowledgement checks that memory holds every write to memory accepted
+before the barrier, or a later one, and atomics sent to memory count as
+writes. The run ends with a read-back of every line it touched and a barrier
 from every cluster.
 
 The directed cases are listed below. Each runs in every seed, before 3,000
 random requests over four sets, all memory types, all sizes, full, partial and
-empty masks, barriers, acquires and atomics. Odd seeds reset the slice in the
-middle of the random traffic and queue a request at once, and every run starts
-from random RAM and register contents.
+empty masks, barriers, acquires and atomics (2%, every opcode including
+reserved ones, both sizes, compare values that match half of the time). Odd
+seeds reset the slice in the middle of the random traffic and queue a request
+at once, and every run starts from random RAM and register contents. The run
+fails when no atomic was performed in the L2, none in memory, or none
+failed.
 
 .. list-table:: Directed cases
    :header-rows: 1
@@ -794,6 +813,21 @@ from random RAM and register contents.
    * - Memory types
      - System-coherent hit and miss writes, system-scope and uncached reads,
        uncached writes, a 256-byte uncached pair, an atomic, a barrier
+   * - Atomics in the L2
+     - Every opcode 0 to 11 at both sizes on a hit, a miss that fills first,
+       24 ADDs from eight clusters to one word, younger stores and loads of
+       the line behind an atomic on a hit and on a pending miss, an atomic
+       on a line installed poisoned by a failed fill (error, nothing changes)
+   * - AXI5 atomics
+     - System scope on a cached system-coherent line (copy dropped), agent
+       scope on a system-coherent line, uncached atomics with younger stores,
+       loads and atomics held behind a held write response, a dirty
+       agent-coherent copy written back before an uncached atomic, with
+       memory compared against the model after each
+   * - System release racing an agent atomic
+     - A barrier accepted behind an agent-scope atomic on a system-coherent
+       line whose write-through is held in the WBB; the barrier check needs
+       the atomic's value in memory. The same race on an agent-coherent line.
    * - Dirty evictions
      - 20 lines in one set, written and read back
    * - Seventeen misses to one set

@@ -10,13 +10,11 @@ Memory Interface
 1. Design
 =========
 
-``thb_mif`` is the AXI4 master of one L2 slice. It takes read requests and
-write-back entries from the tag pipeline, issues them on a 512-bit AXI4 port
-with the AXI5 poison signals, and returns fill data beats and write
-completions. It also sends AXI5 atomic transactions for the slice. The
-interface is ``thb_mif_core``, which contains four units. ``thb_mif`` is the
-same interface with the atomic port tied off, for a slice that does not
-connect atomics.
+``thb_mif_core`` is the AXI4 master of one L2 slice. It takes read requests
+and write-back entries from the tag pipeline, issues them on a 512-bit AXI4
+port with the AXI5 poison signals, and returns fill data beats and write
+completions. It also sends AXI5 atomic transactions for the slice. It
+contains four units.
 
 - ``thb_mif_rd`` holds the read queues, 144 read slots, the read ID pools,
   the AR register, the R stage and the fill queue.

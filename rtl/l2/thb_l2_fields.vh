@@ -77,7 +77,8 @@
 `define THB_MAC_TRK_LSB       60
 `define THB_MAC_TRK_MSB       66
 `define THB_MAC_EV_MANAGED    67
-`define THB_MAC_W             68
+`define THB_MAC_AMO           68
+`define THB_MAC_W             69
 
 // =============================================================================
 // Data array destination tag
@@ -97,6 +98,12 @@
 `define THB_DEST_POIS_LSB     10
 `define THB_DEST_POIS_MSB     11
 `define THB_DEST_ZCOMP        12
+// Old word of an atomic: hazard-table entry and word of the half
+`define THB_DEST_ATOMIC       14
+`define THB_DEST_AENTRY_LSB   0
+`define THB_DEST_AENTRY_MSB   3
+`define THB_DEST_AWORD_LSB    4
+`define THB_DEST_AWORD_MSB    6
 
 // =============================================================================
 // Fill write, trackers to data engine

@@ -72,7 +72,8 @@ module thb_l2_out #(
   wire                     is_atomic;
   wire [`THB_POISON_W-1:0] asked_words;
 
-  assign rd_beat = s_rd_valid && !s_rd_dest[`THB_DEST_EVICT];
+  // The old word of an atomic goes to the atomic unit, not to a response
+  assign rd_beat = s_rd_valid && !s_rd_dest[`THB_DEST_EVICT] && !s_rd_dest[`THB_DEST_ATOMIC];
   assign s_na_ready = !rd_beat;
   assign take_na = s_na_valid && !rd_beat;
   assign beat_valid = rd_beat || take_na;
@@ -81,8 +82,8 @@ module thb_l2_out #(
   assign is_atomic = (rsp_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_ATOMIC);
   assign beat_data = rd_beat ? s_rd_data : s_na_data;
   assign beat_chunk = rd_beat ? {rsp_desc[`THB_WD_ADDR_LSB+7], s_rd_half} : s_na_chunk;
-  assign beat_err = is_atomic ||
-      (rd_beat ? (s_rd_dest[`THB_DEST_ERR] || (|(s_rd_word_double & asked_words))) : s_na_err);
+  assign beat_err = rd_beat ? (s_rd_dest[`THB_DEST_ERR] || (|(s_rd_word_double & asked_words))) :
+      s_na_err;
 
   // A sector read returns its sector and zero in the other half
   assign sector_read = (rsp_desc[`THB_WD_SIZE_MSB:`THB_WD_SIZE_LSB] == `THB_SIZE_32);
@@ -111,7 +112,8 @@ module thb_l2_out #(
   always @(posedge clk) begin
     if (beat_valid) begin
       rsp_cluster_reg <= rsp_desc[`THB_WD_CLUSTER_MSB:`THB_WD_CLUSTER_LSB];
-      rsp_data_reg[`THB_XRSP_DATA_MSB:`THB_XRSP_DATA_LSB] <= is_atomic ? {BEAT_W{1'b0}} : kept_data;
+      rsp_data_reg[`THB_XRSP_DATA_MSB:`THB_XRSP_DATA_LSB] <=
+          (is_atomic && beat_err) ? {BEAT_W{1'b0}} : kept_data;
       rsp_data_reg[`THB_XRSP_ERR] <= beat_err;
       rsp_data_reg[`THB_XRSP_LAST] <= (rsp_left == 3'd1);
       rsp_data_reg[`THB_XRSP_BEAT_MSB:`THB_XRSP_BEAT_LSB] <= beat_chunk;

@@ -377,7 +377,7 @@ module thb_l2_slice #(
   reg                           meta_hold_half_reg;
   reg  [       `THB_BEAT_W-1:0] meta_hold_data_reg;
   reg  [     `THB_POISON_W-1:0] meta_hold_poison_reg;
-  reg  [       `THB_ADDR_W-1:0] meta_wb_line         [0:3];
+  reg  [       `THB_ADDR_W-1:0] meta_wb_line             [0:3];
 
   wire                          code_read;
   wire [   `THB_META_TAG_W-1:0] code_tag;
@@ -418,6 +418,54 @@ module thb_l2_slice #(
   wire [     `THB_POISON_W-1:0] zev_wbb_poison;
   wire                          zev_wbb_last;
   wire                          dq_wbb_take;
+
+  // Atomics
+  wire                          dq_cmd_valid;
+  wire                          dq_cmd_ready;
+  wire                          dq_cmd_write;
+  wire [     `THB_L2_SET_W-1:0] dq_cmd_set;
+  wire [     `THB_L2_WAY_W-1:0] dq_cmd_way;
+  wire                          dq_cmd_half;
+  wire [       `THB_MASK_W-1:0] dq_cmd_mask;
+  wire [       `THB_BEAT_W-1:0] dq_cmd_data;
+  wire [            DEST_W-1:0] dq_cmd_dest;
+  wire                          dq_cmd_pair;
+  wire                          trk_out_rd_valid;
+  wire                          trk_out_rd_ready;
+  wire [       `THB_ADDR_W-1:0] trk_out_rd_addr;
+  wire [                   3:0] trk_out_rd_sectors;
+  wire [                   7:0] trk_out_rd_tag;
+  wire                          trk_in_fill_valid;
+  wire                          trk_in_fill_ready;
+  wire [       `THB_BEAT_W-1:0] trk_in_fill_data;
+  wire [                   1:0] trk_in_fill_chunk;
+  wire [                   1:0] trk_in_fill_sector_valid;
+  wire [                   7:0] trk_in_fill_tag;
+  wire                          trk_in_fill_last;
+  wire                          trk_in_fill_err;
+  wire [     `THB_POISON_W-1:0] trk_in_fill_poison;
+  wire                          trk_na_valid;
+  wire                          trk_na_ready;
+  wire [            WAIT_W-1:0] trk_na_entry;
+  wire [                   1:0] trk_na_chunk;
+  wire [       `THB_BEAT_W-1:0] trk_na_data;
+  wire                          trk_na_err;
+  wire                          amo_valid;
+  wire                          amo_ready;
+  wire [       `THB_ADDR_W-1:0] amo_addr;
+  wire [     `THB_AMO_OP_W-1:0] amo_op;
+  wire                          amo_size;
+  wire [   `THB_AMO_DATA_W-1:0] amo_operand;
+  wire [   `THB_AMO_DATA_W-1:0] amo_compare;
+  wire [                   7:0] amo_tag;
+  wire                          amo_res_valid;
+  wire                          amo_res_ready;
+  wire [                   7:0] amo_res_tag;
+  wire [       `THB_BEAT_W-1:0] amo_res_data;
+  wire                          amo_res_err;
+  wire                          amo_mem_idle;
+  wire                          amo_busy;
+  wire                          out_bar_valid;
 
   assign init_done = tag_init_done && meta_init_done;
 
@@ -886,20 +934,20 @@ module thb_l2_slice #(
       .m_fw_valid         (fw_valid),
       .m_fw_ready         (fw_ready),
       .m_fw_data          (fw_data),
-      .m_rd_valid         (trk_rd_valid),
-      .m_rd_ready         (trk_rd_ready),
-      .m_rd_addr          (trk_rd_addr),
-      .m_rd_sectors       (trk_rd_sectors),
-      .m_rd_tag           (trk_rd_tag),
-      .s_fill_valid       (fill_valid && !fill_meta),
-      .s_fill_ready       (trk_fill_ready),
-      .s_fill_data        (fill_data),
-      .s_fill_chunk       (fill_chunk),
-      .s_fill_sector_valid(fill_sector_valid),
-      .s_fill_tag         (fill_tag),
-      .s_fill_last        (fill_last),
-      .s_fill_err         (fill_err),
-      .s_fill_poison      (fill_poison),
+      .m_rd_valid         (trk_out_rd_valid),
+      .m_rd_ready         (trk_out_rd_ready),
+      .m_rd_addr          (trk_out_rd_addr),
+      .m_rd_sectors       (trk_out_rd_sectors),
+      .m_rd_tag           (trk_out_rd_tag),
+      .s_fill_valid       (trk_in_fill_valid),
+      .s_fill_ready       (trk_in_fill_ready),
+      .s_fill_data        (trk_in_fill_data),
+      .s_fill_chunk       (trk_in_fill_chunk),
+      .s_fill_sector_valid(trk_in_fill_sector_valid),
+      .s_fill_tag         (trk_in_fill_tag),
+      .s_fill_last        (trk_in_fill_last),
+      .s_fill_err         (trk_in_fill_err),
+      .s_fill_poison      (trk_in_fill_poison),
       .s_code_valid       (meta_code_valid),
       .s_code_tag         (meta_code_tag),
       .s_code_value       (meta_code_value),
@@ -929,12 +977,12 @@ module thb_l2_slice #(
       .sib_grant          (sib_grant),
       .sib_hit            (match_hit),
       .sib_id             (match_id),
-      .m_na_valid         (na_valid),
-      .m_na_ready         (na_ready),
-      .m_na_entry         (na_entry),
-      .m_na_chunk         (na_chunk),
-      .m_na_data          (na_data),
-      .m_na_err           (na_err),
+      .m_na_valid         (trk_na_valid),
+      .m_na_ready         (trk_na_ready),
+      .m_na_entry         (trk_na_entry),
+      .m_na_chunk         (trk_na_chunk),
+      .m_na_data          (trk_na_data),
+      .m_na_err           (trk_na_err),
       .rsp_entry          (rsp_entry),
       .rsp_desc           (rsp_desc),
       .rsp_left           (rsp_left),
@@ -961,16 +1009,16 @@ module thb_l2_slice #(
       .land_entry      (land_entry),
       .land_slot       (land_slot),
       .land_data       (land_data),
-      .m_cmd_valid     (cmd_valid),
-      .m_cmd_ready     (cmd_ready),
-      .m_cmd_write     (cmd_write),
-      .m_cmd_set       (cmd_set),
-      .m_cmd_way       (cmd_way),
-      .m_cmd_half      (cmd_half),
-      .m_cmd_mask      (cmd_mask),
-      .m_cmd_data      (cmd_data),
-      .m_cmd_dest      (cmd_dest),
-      .m_cmd_pair      (cmd_pair),
+      .m_cmd_valid     (dq_cmd_valid),
+      .m_cmd_ready     (dq_cmd_ready),
+      .m_cmd_write     (dq_cmd_write),
+      .m_cmd_set       (dq_cmd_set),
+      .m_cmd_way       (dq_cmd_way),
+      .m_cmd_half      (dq_cmd_half),
+      .m_cmd_mask      (dq_cmd_mask),
+      .m_cmd_data      (dq_cmd_data),
+      .m_cmd_dest      (dq_cmd_dest),
+      .m_cmd_pair      (dq_cmd_pair),
       .s_rd_valid      (rd_valid),
       .s_rd_data       (rd_data),
       .s_rd_dest       (rd_dest),
@@ -989,6 +1037,106 @@ module thb_l2_slice #(
       .fill_done_trk   (fill_done_trk),
       .wdone_valid     (wdone_valid),
       .wdone_entry     (wdone_entry)
+  );
+
+  // ---- Atomic unit, operands and AXI5 atomics
+  thb_l2_slice_amo #(
+      .DEST_W(DEST_W)
+  ) u_amo (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .adm_valid          (alloc0),
+      .adm_two            (alloc1),
+      .adm_entry0         (wait_free0),
+      .adm_entry1         (wait_free1),
+      .adm_req            (s_req_data),
+      .land_valid         (land_valid),
+      .land_entry         (land_entry),
+      .land_data          (land_data[`THB_BEAT_W-1:0]),
+      .s_cmd_valid        (dq_cmd_valid),
+      .s_cmd_ready        (dq_cmd_ready),
+      .s_cmd_write        (dq_cmd_write),
+      .s_cmd_set          (dq_cmd_set),
+      .s_cmd_way          (dq_cmd_way),
+      .s_cmd_half         (dq_cmd_half),
+      .s_cmd_mask         (dq_cmd_mask),
+      .s_cmd_data         (dq_cmd_data),
+      .s_cmd_dest         (dq_cmd_dest),
+      .s_cmd_pair         (dq_cmd_pair),
+      .m_cmd_valid        (cmd_valid),
+      .m_cmd_ready        (cmd_ready),
+      .m_cmd_write        (cmd_write),
+      .m_cmd_set          (cmd_set),
+      .m_cmd_way          (cmd_way),
+      .m_cmd_half         (cmd_half),
+      .m_cmd_mask         (cmd_mask),
+      .m_cmd_data         (cmd_data),
+      .m_cmd_dest         (cmd_dest),
+      .m_cmd_pair         (cmd_pair),
+      .rd_valid           (rd_valid),
+      .rd_data            (rd_data),
+      .rd_dest            (rd_dest),
+      .rd_word_double     (rd_word_double),
+      .cmd_alloc          (cmd_alloc),
+      .cmd_reuse          (cmd_reuse),
+      .free_trk           (free_trk),
+      .cmd_trk            (cmd_trk),
+      .cmd_alloc_info     (cmd_alloc_info),
+      .s_trd_valid        (trk_out_rd_valid),
+      .s_trd_ready        (trk_out_rd_ready),
+      .s_trd_addr         (trk_out_rd_addr),
+      .s_trd_sectors      (trk_out_rd_sectors),
+      .s_trd_tag          (trk_out_rd_tag),
+      .m_trd_valid        (trk_rd_valid),
+      .m_trd_ready        (trk_rd_ready),
+      .m_trd_addr         (trk_rd_addr),
+      .m_trd_sectors      (trk_rd_sectors),
+      .m_trd_tag          (trk_rd_tag),
+      .m_amo_valid        (amo_valid),
+      .m_amo_ready        (amo_ready),
+      .m_amo_addr         (amo_addr),
+      .m_amo_op           (amo_op),
+      .m_amo_size         (amo_size),
+      .m_amo_operand      (amo_operand),
+      .m_amo_compare      (amo_compare),
+      .m_amo_tag          (amo_tag),
+      .s_amo_valid        (amo_res_valid),
+      .s_amo_ready        (amo_res_ready),
+      .s_amo_tag          (amo_res_tag),
+      .s_amo_data         (amo_res_data),
+      .s_amo_err          (amo_res_err),
+      .s_fill_valid       (fill_valid && !fill_meta),
+      .s_fill_ready       (trk_fill_ready),
+      .s_fill_data        (fill_data),
+      .s_fill_chunk       (fill_chunk),
+      .s_fill_sector_valid(fill_sector_valid),
+      .s_fill_tag         (fill_tag),
+      .s_fill_last        (fill_last),
+      .s_fill_err         (fill_err),
+      .s_fill_poison      (fill_poison),
+      .m_fill_valid       (trk_in_fill_valid),
+      .m_fill_ready       (trk_in_fill_ready),
+      .m_fill_data        (trk_in_fill_data),
+      .m_fill_chunk       (trk_in_fill_chunk),
+      .m_fill_sector_valid(trk_in_fill_sector_valid),
+      .m_fill_tag         (trk_in_fill_tag),
+      .m_fill_last        (trk_in_fill_last),
+      .m_fill_err         (trk_in_fill_err),
+      .m_fill_poison      (trk_in_fill_poison),
+      .s_na_valid         (trk_na_valid),
+      .s_na_ready         (trk_na_ready),
+      .s_na_entry         (trk_na_entry),
+      .s_na_chunk         (trk_na_chunk),
+      .s_na_data          (trk_na_data),
+      .s_na_err           (trk_na_err),
+      .m_na_valid         (na_valid),
+      .m_na_ready         (na_ready),
+      .m_na_entry         (na_entry),
+      .m_na_chunk         (na_chunk),
+      .m_na_data          (na_data),
+      .m_na_err           (na_err),
+      .mem_idle           (amo_mem_idle),
+      .busy               (amo_busy)
   );
 
   thb_l2_data #(
@@ -1050,8 +1198,8 @@ module thb_l2_slice #(
       .s_acq_info      (acq_info),
       .m_bar_start     (bar_start),
       .s_defer_clear   (defer_clear),
-      .m_bar_valid     (bar_valid),
-      .m_bar_ready     (bar_ready),
+      .m_bar_valid     (out_bar_valid),
+      .m_bar_ready     (bar_ready && amo_mem_idle),
       .s_bar_done      (bar_done),
       .bar_idle        (bar_idle),
       .m_rsp_valid     (m_rsp_valid),
@@ -1066,7 +1214,10 @@ module thb_l2_slice #(
   // Memory interface
   // ===========================================================================
 
-  thb_mif #(
+  // A barrier waits for the atomics already given a tracker
+  assign bar_valid = out_bar_valid && amo_mem_idle;
+
+  thb_mif_core #(
       .RD_TAG_W(8)
   ) u_mif (
       .clk                (clk),
@@ -1148,6 +1299,20 @@ module thb_l2_slice #(
       .s_match_line       (match_line),
       .m_match_hit        (match_hit),
       .m_match_id         (match_id),
+      .s_amo_valid        (amo_valid),
+      .s_amo_ready        (amo_ready),
+      .s_amo_addr         (amo_addr),
+      .s_amo_op           (amo_op),
+      .s_amo_size         (amo_size),
+      .s_amo_operand      (amo_operand),
+      .s_amo_compare      (amo_compare),
+      .s_amo_store        (1'b0),
+      .s_amo_tag          (amo_tag),
+      .m_amo_valid        (amo_res_valid),
+      .m_amo_ready        (amo_res_ready),
+      .m_amo_tag          (amo_res_tag),
+      .m_amo_data         (amo_res_data),
+      .m_amo_err          (amo_res_err),
       .s_bar_valid        (bar_valid),
       .s_bar_ready        (bar_ready),
       .m_bar_done         (bar_done),
@@ -1247,7 +1412,8 @@ module thb_l2_slice #(
     wdone_mem_err,
     mif_busy,
     data_busy,
-    bar_idle
+    bar_idle,
+    amo_busy
   };
 
 endmodule

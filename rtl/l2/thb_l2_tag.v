@@ -426,7 +426,8 @@ module thb_l2_tag #(
   wire [      4:0] ops_ahead;
 
   assign in_line_op = (s_in_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_READ) ||
-      (s_in_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_WRITE);
+      (s_in_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_WRITE) ||
+      (s_in_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_ATOMIC);
   assign in_needs_data = (s_in_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_WRITE) ||
       (s_in_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_ATOMIC);
   assign in_set = s_in_desc[`THB_WD_ADDR_LSB+`THB_L2_SET_LSB+:SET_W];

@@ -188,6 +188,12 @@ module thb_l2_tag_decide #(
   wire                     first_pass;
   wire                     nonalloc_write;
   wire                     write_wait;
+  wire                     is_amo;
+  wire                     amo_mem;
+  wire                     amo_l2;
+  wire [              3:0] amo_sector;
+  wire [              3:0] eff_touched;
+  wire [              3:0] eff_full;
 
   assign op = desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB];
   assign mtype = desc[`THB_WD_MTYPE_MSB:`THB_WD_MTYPE_LSB];
@@ -206,6 +212,15 @@ module thb_l2_tag_decide #(
   assign cmd_hi = req_addr[7];
   assign first_pass = (kind == KIND_NEW);
   assign write_halves = {|touched[3:2], |touched[1:0]};
+
+  // Atomics: a one-word write in the L2, or an AXI5 atomic off a system or
+  // uncached page
+  assign is_amo = (op == `THB_XOP_ATOMIC);
+  assign amo_mem = is_amo && (mtype != `THB_MTYPE_AGENT);
+  assign amo_l2 = is_amo && (mtype == `THB_MTYPE_AGENT);
+  assign amo_sector = 4'b0001 << req_addr[6:5];
+  assign eff_touched = amo_l2 ? amo_sector : touched;
+  assign eff_full = amo_l2 ? 4'd0 : full;
   assign info = {
     desc[`THB_WD_CLUSTER_MSB:`THB_WD_CLUSTER_LSB],
     desc[`THB_WD_UNIT],
@@ -476,7 +491,7 @@ module thb_l2_tag_decide #(
   always @(*) begin
     decision = D_NONE;
     park_target = plru_trk;
-    if (kind == KIND_NEW && op == `THB_XOP_ATOMIC) begin
+    if (is_amo && managed && (mtype != `THB_MTYPE_AGENT)) begin
       decision = D_ATOMIC;
     end else if (kind == KIND_NEW && op == `THB_XOP_SYS_BARRIER) begin
       decision = D_BARRIER;
@@ -488,13 +503,18 @@ module thb_l2_tag_decide #(
       decision = D_EMPTY;
     end else if ((kind == KIND_NEW || kind == KIND_PARK) && na_hit) begin
       decision = D_JOIN_NA;
-    end else if (kind == KIND_LINE && na_line && na_read) begin
+    end else if (kind == KIND_LINE && na_line && (is_read || amo_mem)) begin
+      // Every read and atomic of the list stays on the tracker, so none
+      // installs the line ahead of an atomic behind it
       decision = D_REUSE_NA;
     end else if (kind == KIND_NEW && set_parked) begin
       decision = D_PARK_SET;
     end else if (kind == KIND_LINE && na_line && set_parked) begin
       decision = D_PARK_SET;
-    end else if (na_read) begin
+    end else if (amo_mem && hit && hit_pending) begin
+      decision = D_PARK_ON;
+      park_target = hit_trk;
+    end else if (na_read || amo_mem) begin
       decision = D_ALLOC_NA;
     end else if (unc_write) begin
       decision = D_UNC_WRITE;
@@ -509,7 +529,7 @@ module thb_l2_tag_decide #(
       end else if (syscoh) begin
         decision = D_HIT_WT;
       end else begin
-        decision = (((touched & ~full) & ~hit_valid) == 4'd0) ? D_HIT_WRITE : D_SECTOR_MISS;
+        decision = (((eff_touched & ~eff_full) & ~hit_valid) == 4'd0) ? D_HIT_WRITE : D_SECTOR_MISS;
       end
     end else if (managed) begin
       if (!have_pair) begin
@@ -610,9 +630,10 @@ module thb_l2_tag_decide #(
   wire            final_op;
   wire            serve_agent_write;
 
-  assign serve_agent_write = is_write && !syscoh;
+  // A fill that failed leaves an atomic's sector as it was
+  assign serve_agent_write = (is_write || (amo_l2 && !ti[`THB_TI_ERR])) && !syscoh;
   assign written_all = ti[`THB_TI_WRITTEN_MSB:`THB_TI_WRITTEN_LSB] |
-      (serve_agent_write ? touched : 4'd0);
+      (serve_agent_write ? eff_touched : 4'd0);
   assign fill_ok = !ti[`THB_TI_ERR];
   assign gen_ok = !ti[`THB_TI_SYSCOH] || (ti[`THB_TI_GEN] == cur_gen);
   assign final_op = !ti[`THB_TI_LNE] && (ti[`THB_TI_INFL_MSB:`THB_TI_INFL_LSB] == 3'd1);
@@ -643,9 +664,9 @@ module thb_l2_tag_decide #(
   assign pair_op = ti[`THB_TI_PAIR];
   assign pair_op_way = {ti[`THB_TI_WAY_MSB:`THB_TI_WAY_LSB+1], req_addr[7]};
   assign written_lo = ti[`THB_TI_WRITTEN_MSB:`THB_TI_WRITTEN_LSB] |
-      ((serve_agent_write && !req_addr[7]) ? touched : 4'd0);
+      ((serve_agent_write && !req_addr[7]) ? eff_touched : 4'd0);
   assign written_hi = ti[`THB_TI_WRITTEN_HI_MSB:`THB_TI_WRITTEN_HI_LSB] |
-      ((serve_agent_write && req_addr[7]) ? touched : 4'd0);
+      ((serve_agent_write && req_addr[7]) ? eff_touched : 4'd0);
   assign pair_written = (written_lo != 4'd0) || (written_hi != 4'd0);
 
   // A failed fill under acknowledged writes keeps the block, every sector
@@ -740,7 +761,7 @@ module thb_l2_tag_decide #(
     cmd_written = 1'b0;
     cmd_trk = trk;
     cmd_trk2 = park_target;
-    cmd_sectors = touched;
+    cmd_sectors = eff_touched;
     cmd_set_wbb = 1'b0;
     cmd_wbb_id = wbb_alloc_id;
     cmd_defer = 1'b0;
@@ -783,6 +804,16 @@ module thb_l2_tag_decide #(
       if (nonalloc_write && !empty_write && defers && first_pass) begin
         cmd_defer = 1'b1;
         defer_inc = 1'b1;
+      end
+
+      // An atomic bound for memory that waits behind its line is counted as
+      // a deferred write until it holds a tracker, so a barrier waits for it
+      if (amo_mem && defers && first_pass) begin
+        cmd_defer = 1'b1;
+        defer_inc = 1'b1;
+      end
+      if (amo_mem && deferred && ((decision == D_ALLOC_NA) || (decision == D_REUSE_NA))) begin
+        defer_dec = 1'b1;
       end
 
       // A parked replay that does not park again leaves its list
@@ -879,6 +910,26 @@ module thb_l2_tag_decide #(
           mac_valid = 1'b1;
           mac[`THB_MAC_START] = 1'b1;
           mac[`THB_MAC_TRK_MSB:`THB_MAC_TRK_LSB] = cmd_alloc ? free_trk : trk;
+
+          // An atomic sent to memory drops the cached copy and writes back its
+          // dirty sectors first. The tracker then waits for that write.
+          if (amo_mem && hit && !hit_pending) begin
+            row_we[hit_way] = 1'b1;
+            row_new[hit_way*TE_W+:TE_W] = {TE_W{1'b0}};
+            if ((hit_dirty & hit_valid) != 4'd0) begin
+              wbb_alloc = 1'b1;
+              alloc_info[`THB_TA_WAIT] = 1'b1;
+              alloc_info[`THB_TA_WBB_MSB:`THB_TA_WBB_LSB] = wbb_alloc_id;
+              mac[`THB_MAC_EV] = 1'b1;
+              mac[`THB_MAC_EV_WAY_MSB:`THB_MAC_EV_WAY_LSB] = hit_way;
+              mac[`THB_MAC_EV_HALF_MSB:`THB_MAC_EV_HALF_LSB] = {
+                |(hit_dirty[3:2] & hit_valid[3:2]), |(hit_dirty[1:0] & hit_valid[1:0])
+              };
+              mac[`THB_MAC_EV_WBB_MSB:`THB_MAC_EV_WBB_LSB] = wbb_alloc_id;
+              mac[`THB_MAC_EV_DIRTY_MSB:`THB_MAC_EV_DIRTY_LSB] = hit_dirty & hit_valid;
+              mac[`THB_MAC_EV_POIS_MSB:`THB_MAC_EV_POIS_LSB] = hit_poison;
+            end
+          end
         end
         D_UNC_WRITE, D_WT_MISS: begin
           mac_valid = 1'b1;
@@ -916,10 +967,13 @@ module thb_l2_tag_decide #(
         end
         D_HIT_WRITE, D_HIT_WT: begin
           mac_valid = 1'b1;
-          mac[`THB_MAC_WR] = 1'b1;
+          mac[`THB_MAC_WR] = !amo_l2;
+          mac[`THB_MAC_RD] = amo_l2;
+          mac[`THB_MAC_AMO] = amo_l2;
+          mac[`THB_MAC_ERR] = amo_l2 && |(hit_poison & amo_sector);
           mac[`THB_MAC_ARRAY] = 1'b1;
           mac[`THB_MAC_WAY_MSB:`THB_MAC_WAY_LSB] = hit_way;
-          mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = write_halves;
+          mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = amo_l2 ? req_halves : write_halves;
           mac[`THB_MAC_SECT_MSB:`THB_MAC_SECT_LSB] = (decision == D_HIT_WT) ? hit_valid : 4'hF;
           mac[`THB_MAC_WBB] = (decision == D_HIT_WT);
           mac[`THB_MAC_WBB_MSB:`THB_MAC_WBB_LSB] = write_wbb;
@@ -928,9 +982,13 @@ module thb_l2_tag_decide #(
           if (decision == D_HIT_WRITE && way_managed[hit_way]) begin
             row_new[hit_way*TE_W+`THB_TE_DIRTY_LSB+:4] = 4'hF;
             row_new[hit_partner*TE_W+`THB_TE_DIRTY_LSB+:4] = 4'hF;
-            row_new[hit_way*TE_W+`THB_TE_POISON_LSB+:4] = hit_poison & ~full;
-            row_we[hit_way] = (hit_dirty != 4'hF) || ((hit_poison & full) != 4'd0);
+            row_new[hit_way*TE_W+`THB_TE_POISON_LSB+:4] = hit_poison & ~eff_full;
+            row_we[hit_way] = (hit_dirty != 4'hF) || ((hit_poison & eff_full) != 4'd0);
             row_we[hit_partner] = (hit_partner_dirty != 4'hF);
+          end else if (decision == D_HIT_WRITE && amo_l2) begin
+            // An atomic on a poisoned word fails and leaves the sector clean
+            row_new[hit_way*TE_W+`THB_TE_DIRTY_LSB+:4] = hit_dirty | (amo_sector & ~hit_poison);
+            row_we[hit_way] = ((amo_sector & ~hit_poison & ~hit_dirty) != 4'd0);
           end else if (decision == D_HIT_WRITE) begin
             row_new[hit_way*TE_W+`THB_TE_DIRTY_LSB+:4] = hit_dirty | touched;
             row_new[hit_way*TE_W+`THB_TE_VALID_LSB+:4] = hit_valid | full;
@@ -1036,6 +1094,13 @@ module thb_l2_tag_decide #(
         mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = req_halves;
         mac[`THB_MAC_ERR] = ti[`THB_TI_ERR] ||
             |(ti[`THB_TI_POISON_MSB:`THB_TI_POISON_LSB] & req_sectors);
+      end else if (amo_l2) begin
+        mac[`THB_MAC_RD] = 1'b1;
+        mac[`THB_MAC_AMO] = 1'b1;
+        mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = req_halves;
+        mac[`THB_MAC_ERR] = ti[`THB_TI_ERR] ||
+            |(ti[`THB_TI_POISON_MSB:`THB_TI_POISON_LSB] & amo_sector);
+        cmd_written = serve_agent_write;
       end else if (is_write) begin
         mac[`THB_MAC_WR] = 1'b1;
         mac[`THB_MAC_ARRAY] = 1'b1;

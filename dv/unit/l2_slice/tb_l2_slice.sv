@@ -237,6 +237,9 @@ module tb_l2_slice;
     logic        unit;
     logic [6:0]  index;
     logic [2:0]  cluster;
+    logic [3:0]  amo_op;
+    logic        amo_size;
+    logic [63:0] amo_cmp;
   } req_t;
 
   typedef struct packed {
@@ -284,6 +287,10 @@ module tb_l2_slice;
   longint         last_rsp_cycle = 0;
   longint         accepted = 0;
   int             errors_seen = 0;
+  bit             amo_error_lines      [logic      [39:0]];
+  longint         amo_l2_done = 0;
+  longint         amo_mem_done = 0;
+  longint         amo_errors = 0;
 
   // ===========================================================================
   // Depth surfaces
@@ -456,9 +463,10 @@ module tb_l2_slice;
     if (surface_of(
             r.addr
         ) >= 0 && r.mtype != `THB_MTYPE_AGENT &&
-            (r.op == `THB_XOP_READ || r.op == `THB_XOP_WRITE)) begin
+            (r.op == `THB_XOP_READ || r.op == `THB_XOP_WRITE || r.op == `THB_XOP_ATOMIC)) begin
       e.want_err = 1'b1;
-      e.is_read = (r.op == `THB_XOP_READ);
+      e.is_read = (r.op != `THB_XOP_WRITE);
+      e.is_atomic = (r.op == `THB_XOP_ATOMIC);
       e.beats_left = 3'(rsp_beats_of(r.size));
       for (int c = 0; c < rsp_beats_of(r.size); c++) e.chunks_left[int'(r.addr[7:6])+c] = 1'b1;
       expect_table[key_of(r.cluster, r.unit, r.index)] = e;
@@ -508,10 +516,52 @@ module tb_l2_slice;
         e.is_atomic = 1'b1;
         e.beats_left = 3'd1;
         e.chunks_left[r.addr[7:6]] = 1'b1;
+        model_atomic(it, e);
       end
       default: ;
     endcase
     expect_table[key_of(r.cluster, r.unit, r.index)] = e;
+  endtask
+
+  // Old value and update of an atomic, from the opcode table of the reference
+  // package. An atomic on a line the case poisoned fails.
+  task automatic model_atomic(item_t it, inout expect_t e);
+    req_t r;
+    int bytes;
+    int chunk;
+    logic [39:0] a;
+    logic [63:0] old_value;
+    logic [63:0] operand;
+    thb_amo_ref_pkg::amo_result_t res;
+    r = it.req;
+    bytes = r.amo_size ? 8 : 4;
+    chunk = int'(r.addr[7:6]);
+    old_value = '0;
+    operand = '0;
+    for (int i = 0; i < bytes; i++) begin
+      a = r.addr + 40'(i);
+      old_value[i*8+:8] = image_read(a);
+      operand[i*8+:8] = it.data[(int'(r.addr[5:0])+i)*8+:8];
+    end
+    res = thb_amo_ref_pkg::amo_apply(r.amo_op, bytes, old_value, operand, r.amo_cmp);
+    if (amo_error_lines.exists({r.addr[39:7], 7'd0})) res.err = 1'b1;
+    if (res.err) begin
+      e.want_err = 1'b1;
+      amo_errors++;
+      return;
+    end
+    for (int i = 0; i < bytes; i++) begin
+      a = r.addr + 40'(i);
+      e.data[chunk*512+(int'(r.addr[5:0])+i)*8+:8] = res.old_value[i*8+:8];
+      if (res.write) begin
+        image[a] = res.new_value[i*8+:8];
+        if (r.mtype != `THB_MTYPE_AGENT) begin
+          wt_history[a].push_back('{e.seq, res.new_value[i*8+:8]});
+        end
+      end
+    end
+    if (r.mtype == `THB_MTYPE_AGENT) amo_l2_done++;
+    else amo_mem_done++;
   endtask
 
   // A write to memory accepted before the barrier is in memory, or a later one
@@ -583,6 +633,9 @@ module tb_l2_slice;
     p[`THB_XREQ_ADDR_MSB:`THB_XREQ_ADDR_LSB] = r.addr;
     p[`THB_XREQ_UNIT] = r.unit;
     p[`THB_XREQ_INDEX_MSB:`THB_XREQ_INDEX_LSB] = r.index;
+    p[`THB_XREQ_AMO_OP_MSB:`THB_XREQ_AMO_OP_LSB] = r.amo_op;
+    p[`THB_XREQ_AMO_SIZE] = r.amo_size;
+    p[`THB_XREQ_AMO_CMP_MSB:`THB_XREQ_AMO_CMP_LSB] = r.amo_cmp;
     return p;
   endfunction
 
@@ -701,12 +754,16 @@ module tb_l2_slice;
     if (!e.chunks_left[chunk]) begin
       $fatal(1, "MISMATCH response chunk %0d of %h sent twice or not asked", chunk, e.addr);
     end
-    if (e.is_atomic || e.want_err) begin
+    if (e.want_err) begin
       if (!err) $fatal(1, "MISMATCH read of %h answered without error", e.addr);
     end else begin
-      if (err) $fatal(1, "MISMATCH read of %h chunk %0d answered with error", e.addr, chunk);
+      if (err) begin
+        $fatal(1, "MISMATCH %s of %h chunk %0d answered with error",
+               e.is_atomic ? "atomic" : "read", e.addr, chunk);
+      end
       if (data !== e.data[chunk*512+:512] && !host_window_ok(e, chunk, data)) begin
-        $display("case: read size %0d addr %h chunk %0d seq %0d", e.size, e.addr, chunk, e.seq);
+        $display("case: %s size %0d addr %h chunk %0d seq %0d", e.is_atomic ? "atomic" : "read",
+                 e.size, e.addr, chunk, e.seq);
         for (int w = 7; w >= 0; w--) begin
           $display("  word %0d got %h expected %h", w, data[w*64+:64], e.data[chunk*512+w*64+:64]);
         end
@@ -823,12 +880,12 @@ module tb_l2_slice;
     $display("wait entries free %0d, input valid %0d, kill buffer %0d", u_dut.wait_free_count,
              u_dut.in_valid, u_dut.u_tag.kb_count_reg);
     for (int e = 0; e < 128; e++) begin
-      if (u_dut.u_mif.u_core.u_wbb.state_reg[e] != 0) begin
-        $display("wbb entry %0d state %0d barrier %0d", e, u_dut.u_mif.u_core.u_wbb.state_reg[e],
-                 u_dut.u_mif.u_core.u_wbb.bar_pending_reg[e]);
+      if (u_dut.u_mif.u_wbb.state_reg[e] != 0) begin
+        $display("wbb entry %0d state %0d barrier %0d", e, u_dut.u_mif.u_wbb.state_reg[e],
+                 u_dut.u_mif.u_wbb.bar_pending_reg[e]);
       end
     end
-    $display("barrier busy %0d, code queue %0d, meta hold %0d", u_dut.u_mif.u_core.u_wbb.bar_busy_reg,
+    $display("barrier busy %0d, code queue %0d, meta hold %0d", u_dut.u_mif.u_wbb.bar_busy_reg,
              u_dut.code_count, u_dut.meta_hold_reg);
   endtask
 
@@ -851,7 +908,9 @@ module tb_l2_slice;
 
   // Queue one request; waits while the cluster has no free index
   task automatic issue(int c, logic [2:0] op, logic [1:0] mtype, logic sysscope, logic [1:0] size,
-                       logic [39:0] addr, logic [2047:0] data, logic [255:0] mask);
+                       logic [39:0] addr, logic [2047:0] data, logic [255:0] mask,
+                       logic [3:0] amo_op = 4'd0, logic amo_size = 1'b1,
+                       logic [63:0] amo_cmp = 64'd0);
     item_t it;
     int unit;
     int index;
@@ -871,6 +930,9 @@ module tb_l2_slice;
     it.req.unit = 1'(unit);
     it.req.index = 7'(index);
     it.req.cluster = 3'(c);
+    it.req.amo_op = amo_op;
+    it.req.amo_size = amo_size;
+    it.req.amo_cmp = amo_cmp;
     it.data = data;
     it.mask = mask;
     it.beats = 3'(beats_of(op, size));
@@ -912,6 +974,45 @@ module tb_l2_slice;
   task automatic read(int c, logic [1:0] mtype, logic sysscope, logic [1:0] size,
                       logic [39:0] addr);
     issue(c, `THB_XOP_READ, mtype, sysscope, size, addr, '0, '0);
+  endtask
+
+  // Operand at its lanes, random bytes and a random mask elsewhere
+  task automatic atomic(int c, logic [1:0] mtype, logic sysscope, logic [39:0] addr,
+                        logic [3:0] op, logic size, logic [63:0] operand, logic [63:0] cmp);
+    logic [2047:0] d;
+    logic [ 255:0] m;
+    d = random_data();
+    m = {192'd0, $urandom(), $urandom()};
+    for (int i = 0; i < (size ? 8 : 4); i++) d[(int'(addr[5:0])+i)*8+:8] = operand[i*8+:8];
+    issue(c, `THB_XOP_ATOMIC, mtype, sysscope, `THB_SIZE_64, addr, d, m, op, size, cmp);
+  endtask
+
+  function automatic logic [63:0] image_word(logic [39:0] addr, logic size);
+    logic [63:0] w;
+    w = '0;
+    for (int i = 0; i < (size ? 8 : 4); i++) w[i*8+:8] = image_read(addr + 40'(i));
+    return w;
+  endfunction
+
+  task automatic random_atomic(int c, logic [1:0] mtype, logic [39:0] line_addr);
+    logic [39:0] a;
+    logic size;
+    logic [3:0] op;
+    logic [63:0] cmp;
+    size = 1'($urandom());
+    a = {line_addr[39:7], 7'($urandom())};
+    a[2:0] = 3'd0;
+    if (!size) a[2] = 1'($urandom());
+    op = ($urandom_range(99) < 4) ? 4'(10 + $urandom_range(5)) : 4'($urandom_range(9));
+    // The memory model takes no WRAP burst, which an AtomicCompare in the
+    // upper half of its pair needs
+    if ((mtype != `THB_MTYPE_AGENT) && (op == `THB_AMO_CAS)) begin
+      if (size) a[3] = 1'b0;
+      else a[2] = 1'b0;
+    end
+    cmp = ($urandom_range(1) == 1) ? image_word(a, size) : {$urandom(), $urandom()};
+    atomic(c, mtype, (mtype == `THB_MTYPE_SYSTEM) && ($urandom_range(1) == 1), a, op, size,
+           {$urandom(), $urandom()}, cmp);
   endtask
 
   task automatic fence(int c, logic [2:0] op);
@@ -1051,9 +1152,150 @@ module tb_l2_slice;
     read(0, `THB_MTYPE_UNCACHED, 1'b0, `THB_SIZE_64, a);
     write_full(1, `THB_MTYPE_UNCACHED, `THB_SIZE_256, {a[39:8], 8'd0});
     read(2, `THB_MTYPE_UNCACHED, 1'b0, `THB_SIZE_256, {a[39:8], 8'd0});
-    issue(3, `THB_XOP_ATOMIC, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a, '0, '0);
+    atomic(3, `THB_MTYPE_UNCACHED, 1'b0, a, `THB_AMO_ADD, 1'b1, 64'd1, 64'd0);
     fence(4, `THB_XOP_SYS_BARRIER);
     wait_idle();
+  endtask
+
+  task automatic check_memory_line(logic [39:0] a);
+    for (int i = 0; i < 128; i++) begin
+      if (u_mem.backdoor_read(a + 40'(i)) !== image_read(a + 40'(i))) begin
+        $fatal(1, "MISMATCH memory %h holds %h, expected %h", a + 40'(i),
+               u_mem.backdoor_read(a + 40'(i)), image_read(a + 40'(i)));
+      end
+    end
+  endtask
+
+  task automatic case_atomics();
+    logic [39:0] a;
+    logic [39:0] b;
+    logic [39:0] u;
+    logic size;
+    logic [39:0] w;
+    $display("case: atomics in the L2");
+    a = make_addr(21'h6001, 9'd70, 1'b0, 7'd0);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    wait_idle();
+    for (int op = 0; op < 12; op++) begin
+      size = 1'(op % 2);
+      w = a + 40'(8 * (op % 16)) + ((!size && (op % 4 == 2)) ? 40'd4 : 40'd0);
+      atomic(op % 8, `THB_MTYPE_AGENT, 1'b0, w, 4'(op), size, {$urandom(), $urandom()},
+             (op == 9) ? image_word(w, size) : 64'd0);
+      wait_idle();
+    end
+    atomic(1, `THB_MTYPE_AGENT, 1'b0, a + 40'd72, `THB_AMO_CAS, 1'b1, 64'd5, 64'd7);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a);
+    wait_idle();
+
+    // A miss fills the line first
+    b = make_addr(21'h6002, 9'd70, 1'b1, 7'd0);
+    atomic(1, `THB_MTYPE_AGENT, 1'b0, b + 40'd16, `THB_AMO_ADD, 1'b1, 64'd5, 64'd0);
+    atomic(2, `THB_MTYPE_AGENT, 1'b0, b + 40'd100, `THB_AMO_SMIN, 1'b0, 64'hFFFF_FFF0, 64'd0);
+    wait_idle();
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, b);
+    wait_idle();
+
+    // Counters from eight clusters end exact
+    for (int n = 0; n < 24; n++) begin
+      atomic(n % 8, `THB_MTYPE_AGENT, 1'b0, a + 40'd8, `THB_AMO_ADD, 1'b1, 64'd1, 64'd0);
+    end
+    wait_idle();
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    wait_idle();
+
+    // Younger stores and loads of the line wait for the result, on a hit
+    // and on a pending miss
+    for (int pass = 0; pass < 2; pass++) begin
+      u = (pass == 0) ? a : make_addr(21'h6003, 9'd71, 1'b0, 7'd0);
+      atomic(0, `THB_MTYPE_AGENT, 1'b0, u + 40'd8, `THB_AMO_ADD, 1'b1, 64'd7, 64'd0);
+      write_partial(1, `THB_MTYPE_AGENT, `THB_SIZE_64, u);
+      read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, u);
+      atomic(3, `THB_MTYPE_AGENT, 1'b0, u + 40'd8, `THB_AMO_SWAP, 1'b1, 64'h1234, 64'd0);
+      write_full(4, `THB_MTYPE_AGENT, `THB_SIZE_32, u);
+      read(5, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, u);
+      wait_idle();
+    end
+
+    // A line installed poisoned by a failed fill under a waiting write
+    $display("case: atomic on a poisoned line");
+    u = make_addr(21'h6004, 9'd72, 1'b0, 7'd0);
+    u_mem.inject_error(u, 1'b0, 12, 2'b10);
+    error_blocks[{u[39:8], 8'd0}] = 1'b1;
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, u);
+    wait_cycles(8);
+    write_full(1, `THB_MTYPE_AGENT, `THB_SIZE_64, u);
+    wait_idle();
+    u_mem.clear_injections();
+    amo_error_lines[u] = 1'b1;
+    atomic(2, `THB_MTYPE_AGENT, 1'b0, u + 40'd8, `THB_AMO_ADD, 1'b1, 64'd1, 64'd0);
+    atomic(3, `THB_MTYPE_AGENT, 1'b0, u + 40'd36, `THB_AMO_SWAP, 1'b0, 64'd1, 64'd0);
+    wait_idle();
+
+    $display("case: AXI5 atomics");
+    // System scope on a cached system-coherent line drops the copy
+    u = make_addr(21'h6005, 9'd73, 1'b0, 7'd0);
+    read(0, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_128, u);
+    wait_idle();
+    atomic(1, `THB_MTYPE_SYSTEM, 1'b1, u + 40'd8, `THB_AMO_ADD, 1'b1, 64'd3, 64'd0);
+    read(2, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_64, u);
+    atomic(3, `THB_MTYPE_SYSTEM, 1'b0, u + 40'd20, `THB_AMO_UMAX, 1'b0, 64'hFFFF_0000, 64'd0);
+    atomic(4, `THB_MTYPE_SYSTEM, 1'b1, u + 40'd80, `THB_AMO_CAS, 1'b1, 64'd9,
+           image_word(u + 40'd80, 1'b1));
+    read(5, `THB_MTYPE_SYSTEM, 1'b1, `THB_SIZE_128, u);
+    wait_idle();
+
+    // Uncached, with a younger store and load of the line held by the
+    // atomic's write response
+    u = make_addr(21'h6006, 9'd73, 1'b1, 7'd0);
+    atomic(0, `THB_MTYPE_UNCACHED, 1'b0, u + 40'd4, `THB_AMO_XOR, 1'b0, 64'h5555_AAAA, 64'd0);
+    wait_idle();
+    u_mem.hold_channel("b", 1'b1);
+    atomic(1, `THB_MTYPE_UNCACHED, 1'b0, u + 40'd8, `THB_AMO_AND, 1'b1, 64'h0F0F_0F0F_0F0F_0F0F,
+           64'd0);
+    write_full(2, `THB_MTYPE_UNCACHED, `THB_SIZE_64, u);
+    read(3, `THB_MTYPE_UNCACHED, 1'b0, `THB_SIZE_64, u);
+    atomic(4, `THB_MTYPE_UNCACHED, 1'b0, u + 40'd8, `THB_AMO_OR, 1'b1, 64'h1, 64'd0);
+    wait_cycles(200);
+    u_mem.hold_channel("b", 1'b0);
+    wait_idle();
+    check_memory_line(u);
+
+    // A dirty copy is written back before the atomic goes out
+    u = make_addr(21'h6007, 9'd74, 1'b1, 7'd0);
+    write_partial(0, `THB_MTYPE_AGENT, `THB_SIZE_128, u);
+    wait_idle();
+    u_mem.hold_channel("aw", 1'b1);
+    atomic(1, `THB_MTYPE_UNCACHED, 1'b0, u + 40'd24, `THB_AMO_ADD, 1'b1, 64'd9, 64'd0);
+    wait_cycles(100);
+    u_mem.hold_channel("aw", 1'b0);
+    wait_idle();
+    check_memory_line(u);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, u);
+    wait_idle();
+
+    // A system release racing an agent atomic on one system-coherent line:
+    // the barrier's check needs the atomic's value in memory
+    $display("case: system release racing an agent atomic");
+    u = make_addr(21'h6008, 9'd75, 1'b0, 7'd0);
+    read(0, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_64, u);
+    wait_idle();
+    u_mem.hold_channel("aw", 1'b1);
+    write_full(1, `THB_MTYPE_SYSTEM, `THB_SIZE_64, u);
+    wait_cycles(4);
+    atomic(2, `THB_MTYPE_SYSTEM, 1'b0, u + 40'd16, `THB_AMO_ADD, 1'b1, 64'd11, 64'd0);
+    wait_cycles(4);
+    fence(3, `THB_XOP_SYS_BARRIER);
+    wait_cycles(100);
+    u_mem.hold_channel("aw", 1'b0);
+    wait_idle();
+    check_memory_line(u);
+
+    // The same race on an agent-coherent line, where the atomic stays in the L2
+    atomic(4, `THB_MTYPE_AGENT, 1'b0, a + 40'd8, `THB_AMO_ADD, 1'b1, 64'd1, 64'd0);
+    fence(5, `THB_XOP_SYS_BARRIER);
+    wait_idle();
+    $display("atomics so far: %0d in the L2, %0d in memory, %0d failed", amo_l2_done,
+             amo_mem_done, amo_errors);
   endtask
 
   task automatic case_evictions();
@@ -1658,7 +1900,7 @@ module tb_l2_slice;
       endcase
       mtype = mtype_of(a);
       r = $urandom_range(99);
-      if (r < 1) issue(c, `THB_XOP_ATOMIC, mtype, 1'b0, `THB_SIZE_64, {a[39:6], 6'd0}, '0, '0);
+      if (r < 2) random_atomic(c, mtype, a);
       else if (r < 3) fence(c, `THB_XOP_SYS_BARRIER);
       else if (r < 4) fence(c, `THB_XOP_SYS_ACQUIRE);
       else if (r < 52)
@@ -1756,6 +1998,7 @@ module tb_l2_slice;
     case_sectors();
     case_merge();
     case_memory_types();
+    case_atomics();
     case_evictions();
     case_seventeen();
     case_wbb_full();
@@ -1780,6 +2023,11 @@ module tb_l2_slice;
     hit_bandwidth();
 
     $display("requests accepted %0d, response beats %0d", accepted, rsp_beats);
+    $display("atomics: %0d in the L2, %0d in memory, %0d failed", amo_l2_done, amo_mem_done,
+             amo_errors);
+    if (amo_l2_done == 0 || amo_mem_done == 0 || amo_errors == 0) begin
+      $fatal(1, "MISMATCH an atomic path was never taken");
+    end
     $display("TEST PASSED");
     $finish;
   end

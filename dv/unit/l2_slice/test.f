@@ -2,8 +2,10 @@
 -f dv/checkers/common.f
 dv/checkers/thb_l2_tag_chk.sv
 dv/checkers/thb_l2_trk_chk.sv
+dv/checkers/thb_l2_atomic_chk.sv
 dv/common/thb_axi_mem.sv
 dv/model/thb_zcodec_ref_pkg.sv
 dv/common/thb_zraster_pkg.sv
 dv/model/thb_zcodec_stim_pkg.sv
+dv/unit/l2_atomic/thb_amo_ref_pkg.sv
 dv/unit/l2_slice/tb_l2_slice.sv

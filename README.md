@@ -37,10 +37,10 @@ yet built.
 | Crossbar `thb_xbar` | built | unit test, lint, elab, mutants |
 | L2 data array `thb_l2_data`, scrubber `thb_l2_scrub` (scrubber not yet connected in the slice) | built | unit tests, lint, elab, mutants |
 | L1 data cache `thb_l1` with scope and fence unit `thb_scope` | built | unit test with the scope-model cases, lint, elab, mutants |
-| L2 slice: tag pipeline `thb_l2_tag`, trackers `thb_l2_trk`, managed way pairs, compressed fills and evictions, slice `thb_l2_slice` (atomics, maintenance, quarantine and double-bit actions not yet) | built | slice test with the tag-model cases, lint, elab, mutants |
+| L2 slice: tag pipeline `thb_l2_tag`, trackers `thb_l2_trk`, managed way pairs, compressed fills and evictions, slice `thb_l2_slice` with atomics `thb_l2_slice_amo` (maintenance, quarantine and double-bit actions not yet) | built | slice test with the tag-model cases, lint, elab, mutants |
 | Surface table and metadata cache `thb_meta` | built | unit test, slice test, lint, elab, mutants |
-| Memory interface and write-back buffer `thb_mif` (retry, timeout and AXI5 atomics included) | built | unit test, lint, elab, mutants |
-| L2 atomic unit `thb_l2_atomic` (not yet connected in the slice) | built | unit test, lint, elab, mutants |
+| Memory interface and write-back buffer `thb_mif_core` (retry, timeout and AXI5 atomics included) | built | unit test, lint, elab, mutants |
+| L2 atomic unit `thb_l2_atomic` | built | unit test, lint, elab, mutants |
 | Maintenance engine `thb_l2_maint` (not yet connected in the slice) | built | unit test, lint, elab, mutants |
 | Depth compressor `thb_zcomp`, decompressor `thb_zdecomp` | built | reference-codec tests, round trip, slice test, lint, elab, mutants |
 | RAS unit `thb_ras` | built | unit test, lint, elab, mutants |
