@@ -165,11 +165,12 @@ Weaknesses and Unmeasured Figures
    * - A cacheable read replayed from a non-allocating tracker's list is read
        from memory and installs nothing
      - Keeps every access of the list in order behind an atomic
-   * - A system barrier waits for the atomics sent to memory that hold a
-       tracker and have not reached the memory interface. An atomic that
-       waits in a list or parks is not counted, and steady atomic traffic
-       can hold the barrier back
-     - A deferral epoch, as for writes, would bound the wait
+   * - A system barrier waits until no atomic that holds a tracker is still
+       on its way to the memory interface, so steady atomic traffic can hold
+       the barrier back
+     - Atomics waiting in lists are counted by the deferral epoch, the ones
+       with a tracker by a plain count. An epoch for both would bound the
+       wait.
    * - The atomic hazard check compares ``{set, way}``, so an access waits
        for an atomic on any word of the line, and for one on the line
        that last held the way

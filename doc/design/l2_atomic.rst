@@ -310,13 +310,18 @@ tracker offers its memory read, the request goes to ``s_amo_*`` instead,
 with the address ``{line, A[7:0]}``, the opcode, the size, the operand at bit
 0, the compare value, the tracker as tag and ``s_amo_store`` zero. The result
 on ``m_amo_*`` returns to the tracker as its only fill beat (sector valid 11,
-chunk ``A[7:6]``), or as a failed fill when ``m_amo_err`` is set. The tracker
+chunk ``A[7:6]``), or as a failed fill when ``m_amo_err`` is set. An atomic
+with a reserved opcode (10 to 15) is not sent. It fails in the same place,
+in the order of the trackers' reads. The tracker
 sends it to the response port and then replays its wait list, so a younger
 access to the line is performed after the atomic.
 
-A system barrier is handed to the memory interface only while no atomic that
-holds a tracker is still waiting for ``s_amo_ready``. The memory interface
-then counts every atomic in flight in the barrier.
+An atomic that parks or joins a list at its first decide is counted as a
+deferred write until it takes a tracker, as a write to memory is counted
+until it takes its WBB entry. A system barrier is then handed to the memory
+interface only while no atomic that holds a tracker is still waiting for
+``s_amo_ready``, and the memory interface counts every atomic in flight in
+the barrier.
 
 Verification
 ============
