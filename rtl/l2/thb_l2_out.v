@@ -91,7 +91,8 @@ module thb_l2_out #(
   wire                     is_atomic;
   wire [`THB_POISON_W-1:0] asked_words;
 
-  assign rd_beat = s_rd_valid && !s_rd_dest[`THB_DEST_EVICT];
+  // The old word of an atomic goes to the atomic unit, not to a response
+  assign rd_beat = s_rd_valid && !s_rd_dest[`THB_DEST_EVICT] && !s_rd_dest[`THB_DEST_ATOMIC];
   assign s_na_ready = !rd_beat;
   assign take_na = s_na_valid && !rd_beat;
   assign beat_valid = rd_beat || take_na;
@@ -101,8 +102,8 @@ module thb_l2_out #(
   assign beat_data = rd_beat ? s_rd_data : s_na_data;
   assign beat_half = rd_beat ? s_rd_half : s_na_chunk[0];
   assign beat_chunk = rd_beat ? {rsp_desc[`THB_WD_ADDR_LSB+7], s_rd_half} : s_na_chunk;
-  assign beat_err = is_atomic ||
-      (rd_beat ? (s_rd_dest[`THB_DEST_ERR] || (|(s_rd_word_double & asked_words))) : s_na_err);
+  assign beat_err = rd_beat ? (s_rd_dest[`THB_DEST_ERR] || (|(s_rd_word_double & asked_words))) :
+      s_na_err;
 
   // A sector read returns its sector and zero in the other half
   assign sector_read = (rsp_desc[`THB_WD_SIZE_MSB:`THB_WD_SIZE_LSB] == `THB_SIZE_32);
@@ -159,7 +160,7 @@ module thb_l2_out #(
     rsp_desc[`THB_WD_UNIT],
     beat_chunk,
     beat_err,
-    is_atomic ? {BEAT_W{1'b0}} : kept_data
+    (is_atomic && beat_err) ? {BEAT_W{1'b0}} : kept_data
   };
 
   integer e;
