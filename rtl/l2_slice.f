@@ -51,4 +51,6 @@ rtl/l2/thb_l2_tag_decide.v
 rtl/l2/thb_l2_tag.v
 rtl/l2/thb_l2_trk_pool.v
 rtl/l2/thb_l2_trk.v
+rtl/l2/thb_l2_maint.v
+rtl/l2/thb_l2_slice_maint.v
 rtl/l2/thb_l2_slice.v

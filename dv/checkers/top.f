@@ -3,6 +3,9 @@ dv/checkers/thb_scope_chk.sv
 dv/checkers/thb_xbar_chk.sv
 dv/checkers/thb_l2_tag_chk.sv
 dv/checkers/thb_l2_trk_chk.sv
+dv/checkers/thb_l2_maint_chk.sv
+dv/checkers/thb_l2_scrub_chk.sv
+dv/checkers/thb_l2_slice_maint_chk.sv
 dv/checkers/thb_l2_data_chk.sv
 dv/checkers/thb_mif_chk.sv
 dv/checkers/thb_ras_chk.sv

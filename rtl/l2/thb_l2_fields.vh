@@ -16,6 +16,7 @@
 `define THB_L2_SETWORD_W      23
 `define THB_L2_SETWORD_CHECK  6
 `define THB_L2_LRU_W          15
+`define THB_L2_ROW_W          720
 `define THB_L2_WDATA_W        584
 
 // =============================================================================

@@ -48,6 +48,9 @@ module thb_l2_maint #(
     input  wire                              s_wdone_valid,
     input  wire [         `THB_L2_WBB_W-1:0] s_wdone_id,
     input  wire                              s_wdone_err,
+    // Code updates and first-line write-backs of dirty blocks
+    input  wire                              s_evict_idle,
+    input  wire                              s_evict_err,
     // Hold of client requests to a surface
     output wire                              m_hold_valid,
     output wire [     `THB_SURF_INDEX_W-1:0] m_hold_surface,
@@ -356,7 +359,7 @@ module thb_l2_maint #(
 
   assign walk_idle = probe_reg[SET_W] && (reserved_reg == {WORK_COUNT_W{1'b0}}) &&
       (retry_count_reg == {RETRY_COUNT_W{1'b0}}) && (inflight_reg == {INFLIGHT_W{1'b0}}) &&
-      (owed_reg == {WBB{1'b0}});
+      (owed_reg == {WBB{1'b0}}) && s_evict_idle;
 
   always @(*) begin
     state_next = state_reg;
@@ -697,7 +700,7 @@ module thb_l2_maint #(
       end
       if (state_reg == S_SETUP) begin
         err_reg <= 1'b0;
-      end else if (owe_fail) begin
+      end else if (owe_fail || s_evict_err) begin
         err_reg <= 1'b1;
       end
     end

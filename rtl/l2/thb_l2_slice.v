@@ -419,6 +419,42 @@ module thb_l2_slice #(
   wire                          zev_wbb_last;
   wire                          dq_wbb_take;
 
+  // Maintenance and scrub
+  wire                          maint_cand_valid;
+  wire [     `THB_L2_SET_W-1:0] maint_cand_set;
+  wire                          grant_maint;
+  wire                          new_hold;
+  wire [                   1:0] d_maint_kind;
+  wire [     `THB_L2_WAY_W-1:0] d_maint_way;
+  wire [     `THB_L2_TAG_W-1:0] d_maint_tag;
+  wire [                   2:0] d_maint_action;
+  wire                          maint_rsp_valid;
+  wire [     `THB_L2_SET_W-1:0] maint_rsp_set;
+  wire [                   1:0] maint_rsp_status;
+  wire [     `THB_L2_ROW_W-1:0] maint_rsp_entries;
+  wire                          maint_rsp_write;
+  wire [     `THB_L2_WBB_W-1:0] maint_rsp_wbb;
+  wire                          maint_respin;
+  wire                          pair_live;
+  wire                          meta_code_in_valid;
+  wire                          meta_code_in_ready;
+  wire [    `THB_META_OP_W-1:0] meta_code_in_op;
+  wire [       `THB_ADDR_W-1:0] meta_code_in_line;
+  wire                          arr_cmd_valid;
+  wire                          arr_cmd_ready;
+  wire                          arr_cmd_write;
+  wire [     `THB_L2_SET_W-1:0] arr_cmd_set;
+  wire [     `THB_L2_WAY_W-1:0] arr_cmd_way;
+  wire                          arr_cmd_half;
+  wire [       `THB_MASK_W-1:0] arr_cmd_mask;
+  wire [       `THB_BEAT_W-1:0] arr_cmd_data;
+  wire [            DEST_W-1:0] arr_cmd_dest;
+  wire                          arr_cmd_pair;
+  wire                          rd_client_valid;
+  wire                          scrub_evt_valid;
+  wire [        `THB_EVT_W-1:0] scrub_evt_data;
+  wire                          maint_busy;
+
   assign init_done = tag_init_done && meta_init_done;
 
   // ===========================================================================
@@ -443,10 +479,10 @@ module thb_l2_slice #(
       .m_look_clear    (look_clear),
       .m_look_meta_line(look_meta_line),
       .m_look_nibble   (look_nibble),
-      .s_code_valid    (code_valid),
-      .s_code_ready    (code_ready),
-      .s_code_op       (code_op),
-      .s_code_line     (code_line),
+      .s_code_valid    (meta_code_in_valid),
+      .s_code_ready    (meta_code_in_ready),
+      .s_code_op       (meta_code_in_op),
+      .s_code_line     (meta_code_in_line),
       .s_code_nibble   (code_nibble),
       .s_code_value    (code_value),
       .s_code_tag      (code_tag),
@@ -519,7 +555,7 @@ module thb_l2_slice #(
   );
 
   // ---- Compressor of evicted managed blocks
-  assign zev_beat = rd_valid && rd_dest[`THB_DEST_EVICT] && rd_dest[`THB_DEST_ZCOMP];
+  assign zev_beat = rd_client_valid && rd_dest[`THB_DEST_EVICT] && rd_dest[`THB_DEST_ZCOMP];
 
   thb_l2_zevict u_zevict (
       .clk(clk),
@@ -719,6 +755,21 @@ module thb_l2_slice #(
       .grant_line       (grant_line),
       .grant_park       (grant_park),
       .grant_trk        (grant_trk),
+      .maint_cand_valid (maint_cand_valid),
+      .maint_cand_set   (maint_cand_set),
+      .grant_maint      (grant_maint),
+      .new_hold         (new_hold),
+      .d_maint_kind     (d_maint_kind),
+      .d_maint_way      (d_maint_way),
+      .d_maint_tag      (d_maint_tag),
+      .d_maint_action   (d_maint_action),
+      .m_maint_rsp_valid(maint_rsp_valid),
+      .m_maint_rsp_set  (maint_rsp_set),
+      .m_maint_status   (maint_rsp_status),
+      .m_maint_entries  (maint_rsp_entries),
+      .m_maint_rsp_write(maint_rsp_write),
+      .m_maint_rsp_wbb  (maint_rsp_wbb),
+      .m_maint_respin   (maint_respin),
       .c_entry          (c_entry),
       .c_desc           (c_desc),
       .c_touched        (c_touched),
@@ -875,6 +926,7 @@ module thb_l2_slice #(
       .trk_free_count     (trk_free_count),
       .cur_gen            (cur_gen),
       .gen_live           (gen_live),
+      .pair_live          (pair_live),
       .na_done_valid      (na_done_valid),
       .na_done_trk        (na_done_trk),
       .start_valid        (start_valid),
@@ -971,7 +1023,7 @@ module thb_l2_slice #(
       .m_cmd_data      (cmd_data),
       .m_cmd_dest      (cmd_dest),
       .m_cmd_pair      (cmd_pair),
-      .s_rd_valid      (rd_valid),
+      .s_rd_valid      (rd_client_valid),
       .s_rd_data       (rd_data),
       .s_rd_dest       (rd_dest),
       .s_rd_half       (rd_half),
@@ -996,16 +1048,16 @@ module thb_l2_slice #(
   ) u_data (
       .clk             (clk),
       .rst_n           (rst_n),
-      .s_cmd_valid     (cmd_valid),
-      .s_cmd_ready     (cmd_ready),
-      .s_cmd_write     (cmd_write),
-      .s_cmd_set       (cmd_set),
-      .s_cmd_way       (cmd_way),
-      .s_cmd_half      (cmd_half),
-      .s_cmd_mask      (cmd_mask),
-      .s_cmd_data      (cmd_data),
-      .s_cmd_pair      (cmd_pair),
-      .s_cmd_dest      (cmd_dest),
+      .s_cmd_valid     (arr_cmd_valid),
+      .s_cmd_ready     (arr_cmd_ready),
+      .s_cmd_write     (arr_cmd_write),
+      .s_cmd_set       (arr_cmd_set),
+      .s_cmd_way       (arr_cmd_way),
+      .s_cmd_half      (arr_cmd_half),
+      .s_cmd_mask      (arr_cmd_mask),
+      .s_cmd_data      (arr_cmd_data),
+      .s_cmd_pair      (arr_cmd_pair),
+      .s_cmd_dest      (arr_cmd_dest),
       .m_rd_valid      (rd_valid),
       .m_rd_data       (rd_data),
       .m_rd_dest       (rd_dest),
@@ -1025,7 +1077,7 @@ module thb_l2_slice #(
   ) u_out (
       .clk             (clk),
       .rst_n           (rst_n),
-      .s_rd_valid      (rd_valid),
+      .s_rd_valid      (rd_client_valid),
       .s_rd_data       (rd_data),
       .s_rd_dest       (rd_dest),
       .s_rd_half       (rd_half),
@@ -1162,14 +1214,14 @@ module thb_l2_slice #(
   // Error events
   // ===========================================================================
 
-  // One record a cycle: memory interface, then tag, then data array. A second
-  // record in the same cycle is not counted yet (RAS work).
+  // One record a cycle: memory interface, then tag, then data array, then
+  // scrubber. A second record in the same cycle is not counted yet (RAS work).
   reg                   evt_valid_reg;
   reg  [`THB_EVT_W-1:0] evt_data_reg;
   wire                  data_evt_valid;
   wire [`THB_EVT_W-1:0] data_evt_data;
 
-  assign data_evt_valid = rd_valid && (rd_single || rd_double);
+  assign data_evt_valid = rd_client_valid && (rd_single || rd_double);
   // The array reports no address, the record carries zero
   assign data_evt_data = {
     {(`THB_EVT_SYN_MSB - `THB_EVT_ADDR_LSB + 1) {1'b0}},
@@ -1181,64 +1233,110 @@ module thb_l2_slice #(
     if (!rst_n) begin
       evt_valid_reg <= 1'b0;
     end else begin
-      evt_valid_reg <= mif_evt_valid || tag_evt_valid || data_evt_valid;
+      evt_valid_reg <= mif_evt_valid || tag_evt_valid || data_evt_valid || scrub_evt_valid;
     end
   end
 
   always @(posedge clk) begin
-    evt_data_reg <= mif_evt_valid ? mif_evt_data : (tag_evt_valid ? tag_evt_data : data_evt_data);
+    evt_data_reg <= mif_evt_valid ? mif_evt_data : (tag_evt_valid ? tag_evt_data :
+        (data_evt_valid ? data_evt_data : scrub_evt_data));
   end
 
   assign m_evt_valid = evt_valid_reg;
   assign m_evt_data  = evt_data_reg;
 
   // ===========================================================================
-  // Later work: maintenance, scrub, surfaces
+  // Maintenance engine and scrubber
   // ===========================================================================
 
-  // Whole-cache flush and invalidate reach the metadata cache. The data lines
-  // are not covered yet, so every command still completes with an error.
-  reg  maint_done_reg;
-  reg  maint_busy_reg;
-  wire maint_take;
-  wire maint_all;
-
-  assign maint_all = (s_maint_op == `THB_MAINT_FLUSH_ALL) || (s_maint_op == `THB_MAINT_INVAL_ALL);
-  assign maint_take = s_maint_valid && s_maint_ready;
-  assign meta_maint_valid = s_maint_valid && init_done && !maint_busy_reg && maint_all;
-  assign meta_maint_op = (s_maint_op == `THB_MAINT_FLUSH_ALL) ? `THB_META_MAINT_FLUSH :
-      `THB_META_MAINT_INVAL;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      maint_done_reg <= 1'b0;
-      maint_busy_reg <= 1'b0;
-    end else begin
-      maint_done_reg <= (maint_take && !maint_all) || (maint_busy_reg && meta_maint_done);
-      if (maint_take && maint_all) begin
-        maint_busy_reg <= 1'b1;
-      end else if (meta_maint_done) begin
-        maint_busy_reg <= 1'b0;
-      end
-    end
-  end
-
-  assign s_maint_ready = init_done && !maint_busy_reg && (!maint_all || meta_maint_ready);
-  assign m_maint_done  = maint_done_reg;
-  assign m_maint_err   = maint_done_reg;
+  thb_l2_slice_maint #(
+      .SLICE_ID(SLICE_ID),
+      .DEST_W  (DEST_W)
+  ) u_maint (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_done         (init_done),
+      .s_maint_valid     (s_maint_valid),
+      .s_maint_ready     (s_maint_ready),
+      .s_maint_op        (s_maint_op),
+      .s_maint_start     (s_maint_start),
+      .s_maint_end       (s_maint_end),
+      .s_maint_surface   (s_maint_surface),
+      .m_maint_done      (m_maint_done),
+      .m_maint_err       (m_maint_err),
+      .cfg_scrub_enable  (cfg_scrub_enable),
+      .cfg_scrub_interval(cfg_scrub_interval),
+      .s_surf_wr_valid   (s_surf_wr_valid),
+      .s_surf_wr_index   (s_surf_wr_index),
+      .s_surf_wr_data    (s_surf_wr_data),
+      .m_tag_valid       (maint_cand_valid),
+      .m_tag_set         (maint_cand_set),
+      .s_tag_grant       (grant_maint),
+      .d_tag_kind        (d_maint_kind),
+      .d_tag_way         (d_maint_way),
+      .d_tag_tag         (d_maint_tag),
+      .d_tag_action      (d_maint_action),
+      .s_rsp_valid       (maint_rsp_valid),
+      .s_rsp_set         (maint_rsp_set),
+      .s_rsp_status      (maint_rsp_status),
+      .s_rsp_entries     (maint_rsp_entries),
+      .s_rsp_write       (maint_rsp_write),
+      .s_rsp_wbb         (maint_rsp_wbb),
+      .s_respin_valid    (maint_respin),
+      .s_new_addr        (in_desc[`THB_WD_ADDR_MSB:`THB_WD_ADDR_LSB]),
+      .m_new_hold        (new_hold),
+      .pair_live         (pair_live),
+      .code_count        (code_count),
+      .s_wdone_valid     (wdone_mem_valid),
+      .s_wdone_id        (wdone_mem_id),
+      .s_wdone_err       (wdone_mem_err),
+      .m_meta_valid      (meta_maint_valid),
+      .m_meta_ready      (meta_maint_ready),
+      .m_meta_op         (meta_maint_op),
+      .s_meta_done       (meta_maint_done),
+      .s_code_valid      (code_valid),
+      .s_code_ready      (code_ready),
+      .s_code_op         (code_op),
+      .s_code_line       (code_line),
+      .m_code_valid      (meta_code_in_valid),
+      .m_code_ready      (meta_code_in_ready),
+      .m_code_op         (meta_code_in_op),
+      .m_code_line       (meta_code_in_line),
+      .s_cmd_valid       (cmd_valid),
+      .s_cmd_ready       (cmd_ready),
+      .s_cmd_write       (cmd_write),
+      .s_cmd_set         (cmd_set),
+      .s_cmd_way         (cmd_way),
+      .s_cmd_half        (cmd_half),
+      .s_cmd_mask        (cmd_mask),
+      .s_cmd_data        (cmd_data),
+      .s_cmd_dest        (cmd_dest),
+      .s_cmd_pair        (cmd_pair),
+      .m_cmd_valid       (arr_cmd_valid),
+      .m_cmd_ready       (arr_cmd_ready),
+      .m_cmd_write       (arr_cmd_write),
+      .m_cmd_set         (arr_cmd_set),
+      .m_cmd_way         (arr_cmd_way),
+      .m_cmd_half        (arr_cmd_half),
+      .m_cmd_mask        (arr_cmd_mask),
+      .m_cmd_data        (arr_cmd_data),
+      .m_cmd_dest        (arr_cmd_dest),
+      .m_cmd_pair        (arr_cmd_pair),
+      .s_rd_valid        (rd_valid),
+      .s_rd_dest         (rd_dest),
+      .s_rd_half         (rd_half),
+      .s_rd_single       (rd_single),
+      .s_rd_word_double  (rd_word_double),
+      .m_rd_valid        (rd_client_valid),
+      .m_evt_valid       (scrub_evt_valid),
+      .m_evt_data        (scrub_evt_data),
+      .busy              (maint_busy)
+  );
 
   wire unused_ok;
   assign unused_ok = &{
     1'b0,
-    cfg_scrub_enable,
-    cfg_scrub_interval,
-    s_surf_wr_valid,
-    s_surf_wr_index,
-    s_surf_wr_data,
-    s_maint_op,
-    s_maint_start,
-    s_maint_end,
-    s_maint_surface,
+    maint_busy,
     wbb_room_meta,
     meta_evt_valid,
     meta_evt_data,

@@ -39,6 +39,22 @@ module thb_l2_tag #(
     output wire                      grant_line,
     output wire                      grant_park,
     output wire [ `THB_L2_TRK_W-1:0] grant_trk,
+    // Maintenance and scrub source
+    input  wire                      maint_cand_valid,
+    input  wire [ `THB_L2_SET_W-1:0] maint_cand_set,
+    output wire                      grant_maint,
+    input  wire                      new_hold,
+    input  wire [               1:0] d_maint_kind,
+    input  wire [ `THB_L2_WAY_W-1:0] d_maint_way,
+    input  wire [ `THB_L2_TAG_W-1:0] d_maint_tag,
+    input  wire [               2:0] d_maint_action,
+    output wire                      m_maint_rsp_valid,
+    output wire [ `THB_L2_SET_W-1:0] m_maint_rsp_set,
+    output wire [               1:0] m_maint_status,
+    output wire [ `THB_L2_ROW_W-1:0] m_maint_entries,
+    output wire                      m_maint_rsp_write,
+    output wire [ `THB_L2_WBB_W-1:0] m_maint_rsp_wbb,
+    output wire                      m_maint_respin,
     // Lookups
     output wire [`THB_L2_WAIT_W-1:0] c_entry,
     input  wire [     `THB_WD_W-1:0] c_desc,
@@ -142,6 +158,7 @@ module thb_l2_tag #(
   localparam KIND_FILL = 3'd2;
   localparam KIND_LINE = 3'd3;
   localparam KIND_SWEEP = 3'd4;
+  localparam KIND_MAINT = 3'd5;
 
   // Operation word: {set, trk, entry, na, rd, kind}
   localparam OP_KIND_LSB = 0;
@@ -417,6 +434,7 @@ module thb_l2_tag #(
   wire             sel_fill;
   wire             sel_line;
   wire             sel_park;
+  wire             sel_maint;
   wire             sel_sweep;
   wire             sel_new;
   wire             a_valid;
@@ -432,16 +450,21 @@ module thb_l2_tag #(
   assign in_set = s_in_desc[`THB_WD_ADDR_LSB+`THB_L2_SET_LSB+:SET_W];
   // Both parts of a block write land before the first is decided, so the
   // decide stage can see a whole-block write
-  assign new_ok = s_in_valid && (!in_needs_data || (in_entry_ready && (!in_pair || in_pair_ready)));
+  assign new_ok = s_in_valid && !new_hold &&
+      (!in_needs_data || (in_entry_ready && (!in_pair || in_pair_ready)));
 
   assign sel_kb = (kb_count_reg != 2'd0);
   assign sel_fill = !sel_kb && fill_cand_valid;
   assign sel_line = !sel_kb && !fill_cand_valid && line_cand_valid;
   assign sel_park = !sel_kb && !fill_cand_valid && !line_cand_valid && park_cand_valid && park_ok;
+  assign sel_maint = !sel_kb && !fill_cand_valid && !line_cand_valid &&
+      !(park_cand_valid && park_ok) && maint_cand_valid;
   assign sel_sweep = !sel_kb && !fill_cand_valid && !line_cand_valid &&
-      !(park_cand_valid && park_ok) && sweep_active_reg && !sweep_ptr_reg[SET_W];
+      !(park_cand_valid && park_ok) && !maint_cand_valid && sweep_active_reg &&
+      !sweep_ptr_reg[SET_W];
   assign sel_new = !sel_kb && !fill_cand_valid && !line_cand_valid &&
-      !(park_cand_valid && park_ok) && !(sweep_active_reg && !sweep_ptr_reg[SET_W]) && new_ok;
+      !(park_cand_valid && park_ok) && !maint_cand_valid &&
+      !(sweep_active_reg && !sweep_ptr_reg[SET_W]) && new_ok;
 
   assign a_op = sel_kb ? kb_reg[0+:OP_W] : sel_fill ? make_op(
       KIND_FILL, 1'b0, 1'b0, fill_cand_entry, fill_cand_trk, fill_cand_set, 1'b0
@@ -449,13 +472,15 @@ module thb_l2_tag #(
       KIND_LINE, line_cand_na, line_cand_na, line_cand_entry, line_cand_trk, line_cand_set, 1'b0
   ) : sel_park ? make_op(
       KIND_PARK, 1'b1, 1'b0, park_cand_entry, park_cand_trk, park_cand_set, 1'b0
+  ) : sel_maint ? make_op(
+      KIND_MAINT, 1'b1, 1'b0, {WAIT_W{1'b0}}, {TRK_W{1'b0}}, maint_cand_set, 1'b0
   ) : sel_sweep ? make_op(
       KIND_SWEEP, 1'b1, 1'b0, {WAIT_W{1'b0}}, {TRK_W{1'b0}}, sweep_ptr_reg[SET_W-1:0], 1'b0
   ) : make_op(
       KIND_NEW, in_line_op, 1'b0, s_in_entry, {TRK_W{1'b0}}, in_set, in_pair && in_pair_full
   );
 
-  assign a_valid = sel_kb || sel_fill || sel_line || sel_park || sel_sweep || sel_new;
+  assign a_valid = sel_kb || sel_fill || sel_line || sel_park || sel_maint || sel_sweep || sel_new;
 
   // The W stage owns its tag bank this cycle
   assign bank_busy = a_op[OP_RD] && w_valid_reg && (w_way_en_reg != {WAYS{1'b0}}) && (bank_of(
@@ -478,6 +503,7 @@ module thb_l2_tag #(
   assign grant_park = a_grant && sel_park;
   assign grant_trk = sel_fill ? fill_cand_trk : (sel_line ? line_cand_trk : park_cand_trk);
   assign sweep_grant = a_grant && sel_sweep;
+  assign grant_maint = a_grant && sel_maint;
   assign s_in_ready = a_grant && sel_new;
   assign res_park = grant_park;
 
@@ -752,6 +778,8 @@ module thb_l2_tag #(
   wire             dec_wack_err;
   wire             dec_code_push;
   wire             dec_code_read;
+  wire [      1:0] dec_maint_status;
+  wire             dec_maint_write;
 
   thb_l2_tag_decide #(
       .SLICE_ID(SLICE_ID)
@@ -787,6 +815,12 @@ module thb_l2_tag #(
       .wbb_spare       (wbb_spare),
       .look_format     (look_format),
       .look_clear      (look_clear),
+      .maint_kind      (d_maint_kind),
+      .maint_way       (d_maint_way),
+      .maint_tag       (d_maint_tag),
+      .maint_action    (d_maint_action),
+      .maint_status    (dec_maint_status),
+      .maint_write     (dec_maint_write),
       .row_we          (dec_row_we),
       .row_new         (dec_row_new),
       .setword_we      (dec_word_we),
@@ -836,6 +870,7 @@ module thb_l2_tag #(
   wire decided;
   wire kill_err;
   wire respin_now;
+  wire d_maint;
 
   assign kill_err          = d_valid_reg && d_err_reg;
   assign respin_now        = d_valid_reg && !d_err_reg && dec_respin;
@@ -871,6 +906,16 @@ module thb_l2_tag #(
   assign m_bar_info        = d_info;
   assign d_trk             = d_op_reg[OP_TRK_LSB+:TRK_W];
   assign d_primary         = d_desc_reg[`THB_WD_PRIMARY_MSB:`THB_WD_PRIMARY_LSB];
+
+  // Maintenance results, in grant order
+  assign d_maint           = d_op_reg[OP_KIND_LSB+:3] == KIND_MAINT;
+  assign m_maint_rsp_valid = decided && d_maint;
+  assign m_maint_rsp_set   = d_set;
+  assign m_maint_status    = dec_maint_status;
+  assign m_maint_entries   = d_row;
+  assign m_maint_rsp_write = dec_maint_write;
+  assign m_maint_rsp_wbb   = wbb_alloc_id;
+  assign m_maint_respin    = respin_now && d_maint && dec_wbb_alloc;
 
   // Table updates
   wire [      NA_W-1:0] na_free_slot;

@@ -42,6 +42,13 @@ module thb_l2_tag_decide #(
     input  wire                              wbb_spare,
     input  wire [           `THB_ZFMT_W-1:0] look_format,
     input  wire [                      31:0] look_clear,
+    // Maintenance operation
+    input  wire [                       1:0] maint_kind,
+    input  wire [         `THB_L2_WAY_W-1:0] maint_way,
+    input  wire [         `THB_L2_TAG_W-1:0] maint_tag,
+    input  wire [                       2:0] maint_action,
+    output reg  [                       1:0] maint_status,
+    output reg                               maint_write,
     // Tag and set-word writes
     output reg  [          `THB_L2_WAYS-1:0] row_we,
     output reg  [`THB_L2_WAYS*`THB_TE_W-1:0] row_new,
@@ -104,6 +111,14 @@ module thb_l2_tag_decide #(
   localparam KIND_FILL = 3'd2;
   localparam KIND_LINE = 3'd3;
   localparam KIND_SWEEP = 3'd4;
+  localparam KIND_MAINT = 3'd5;
+
+  localparam [1:0] MAINT_LINE = 2'd1;
+  localparam [1:0] STATUS_DONE = 2'd0;
+  localparam [1:0] STATUS_SKIPPED = 2'd1;
+  localparam [1:0] STATUS_BUSY = 2'd2;
+  localparam ACTION_WRITEBACK = 0;
+  localparam ACTION_INVALIDATE = 1;
 
   // Decisions of a lookup
   localparam D_NONE = 5'd0;
@@ -464,7 +479,67 @@ module thb_l2_tag_decide #(
   assign ev_dirty = !ev_pair_mode ? victim_dirty : (ev_hidden0 ? ev_dirty0 : ev_dirty1);
   assign ev_hidden = !ev_pair_mode ? victim_hidden : (ev_hidden0 || ev_hidden1);
   assign ev_addr = entry_addr(ev_entry[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB], set);
-  assign code_addr = {ev_addr[`THB_ADDR_W-1:8], 8'd0};
+
+  // ===========================================================================
+  // Maintenance line
+  // ===========================================================================
+
+  wire [            3:0] mt_partner;
+  wire [            3:0] mt_even;
+  wire [            3:0] mt_odd;
+  wire [       TE_W-1:0] mt_entry;
+  wire                   mt_found;
+  wire                   mt_managed;
+  wire                   mt_pending;
+  wire [            3:0] mt_dirty_own;
+  wire [            3:0] mt_dirty_even;
+  wire [            3:0] mt_dirty_odd;
+  wire                   mt_two;
+  wire [            3:0] mt_ev_way;
+  wire [            3:0] mt_ev_dirty;
+  wire [       TE_W-1:0] mt_ev_entry;
+  wire [`THB_ADDR_W-1:0] mt_ev_addr;
+  wire                   mt_evict;
+
+  function [3:0] dirty_of;
+    input [3:0] dirty;
+    input [3:0] valid;
+    input live;
+    begin
+      dirty_of = live ? (dirty & valid) : 4'd0;
+    end
+  endfunction
+
+  assign mt_partner = {maint_way[3:1], !maint_way[0]};
+  assign mt_even = {maint_way[3:1], 1'b0};
+  assign mt_odd = {maint_way[3:1], 1'b1};
+  assign mt_entry = row[maint_way*TE_W+:TE_W];
+  assign mt_found = present[maint_way] && (mt_entry[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB] == maint_tag);
+  assign mt_managed = way_managed[maint_way];
+  assign mt_pending = pending[maint_way] || (mt_managed && pending[mt_partner]);
+  assign mt_dirty_own = dirty_of(
+      mt_entry[`THB_TE_DIRTY_MSB:`THB_TE_DIRTY_LSB],
+      mt_entry[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB],
+      present[maint_way]
+  );
+  assign mt_dirty_even = dirty_of(
+      row[mt_even*TE_W+`THB_TE_DIRTY_LSB+:4],
+      row[mt_even*TE_W+`THB_TE_VALID_LSB+:4],
+      present[mt_even]
+  );
+  assign mt_dirty_odd = dirty_of(
+      row[mt_odd*TE_W+`THB_TE_DIRTY_LSB+:4], row[mt_odd*TE_W+`THB_TE_VALID_LSB+:4], present[mt_odd]
+  );
+  assign mt_two = mt_managed && (mt_dirty_even != 4'd0) && (mt_dirty_odd != 4'd0);
+  assign mt_ev_way = !mt_managed ? maint_way : ((mt_dirty_even != 4'd0) ? mt_even : mt_odd);
+  assign mt_ev_dirty = !mt_managed ? mt_dirty_own :
+      ((mt_dirty_even != 4'd0) ? mt_dirty_even : mt_dirty_odd);
+  assign mt_ev_entry = row[mt_ev_way*TE_W+:TE_W];
+  assign mt_ev_addr = entry_addr(mt_ev_entry[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB], set);
+  assign mt_evict = maint_action[ACTION_WRITEBACK] && (mt_ev_dirty != 4'd0);
+
+  assign code_addr = (kind == KIND_MAINT) ? {mt_ev_addr[`THB_ADDR_W-1:8], 8'd0} :
+      {ev_addr[`THB_ADDR_W-1:8], 8'd0};
 
   // ===========================================================================
   // Decision
@@ -758,6 +833,8 @@ module thb_l2_tag_decide #(
     wack_err = 1'b0;
     code_push = 1'b0;
     code_read = 1'b0;
+    maint_status = STATUS_DONE;
+    maint_write = 1'b0;
 
     // ---- Requests: first decide and replays that look up the set
     if (lookup_kind) begin
@@ -1058,6 +1135,52 @@ module thb_l2_tag_decide #(
       end
     end
 
+    // ---- Maintenance operations
+    if (kind == KIND_MAINT) begin
+      release_resv = 1'b0;
+    end
+    if ((kind == KIND_MAINT) && (maint_kind == MAINT_LINE)) begin
+      if (!mt_found) begin
+        maint_status = STATUS_SKIPPED;
+      end else if (mt_pending || (mt_evict && !wbb_spare)) begin
+        maint_status = STATUS_BUSY;
+      end else begin
+        if (mt_evict) begin
+          wbb_alloc = 1'b1;
+          wbb_addr = mt_ev_addr;
+          code_push = mt_managed && !mt_two;
+          maint_write = !mt_two;
+          mac_valid = 1'b1;
+          mac[`THB_MAC_EV] = 1'b1;
+          mac[`THB_MAC_EV_WAY_MSB:`THB_MAC_EV_WAY_LSB] = mt_ev_way;
+          mac[`THB_MAC_EV_HALF_MSB:`THB_MAC_EV_HALF_LSB] = {|mt_ev_dirty[3:2], |mt_ev_dirty[1:0]};
+          mac[`THB_MAC_EV_WBB_MSB:`THB_MAC_EV_WBB_LSB] = wbb_alloc_id;
+          mac[`THB_MAC_EV_DIRTY_MSB:`THB_MAC_EV_DIRTY_LSB] = mt_ev_dirty;
+          mac[`THB_MAC_EV_POIS_MSB:`THB_MAC_EV_POIS_LSB] =
+              mt_ev_entry[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB];
+          mac[`THB_MAC_EV_MANAGED] = mt_managed;
+        end
+
+        // Both lines of a dirty block cannot leave in one decide, so the even
+        // line goes now and the operation is replayed, as for a respin
+        if (mt_evict && mt_two) begin
+          respin = 1'b1;
+          row_we[mt_even] = 1'b1;
+          row_new[mt_even*TE_W+`THB_TE_DIRTY_LSB+:4] = 4'd0;
+        end else if (maint_action[ACTION_INVALIDATE]) begin
+          row_we[maint_way] = 1'b1;
+          row_new[maint_way*TE_W+:TE_W] = {TE_W{1'b0}};
+          if (mt_managed) begin
+            row_we[mt_partner] = 1'b1;
+            row_new[mt_partner*TE_W+:TE_W] = {TE_W{1'b0}};
+          end
+        end else if (mt_evict) begin
+          row_we[mt_ev_way] = 1'b1;
+          row_new[mt_ev_way*TE_W+`THB_TE_DIRTY_LSB+:4] = 4'd0;
+        end
+      end
+    end
+
     // ---- Generation sweep clears stale lines
     if (kind == KIND_SWEEP) begin
       release_resv = 1'b0;
@@ -1084,7 +1207,9 @@ module thb_l2_tag_decide #(
     ti,
     way_entry,
     victim_entry,
-    hit_entry
+    hit_entry,
+    mt_entry,
+    mt_ev_entry
   };
 
 endmodule

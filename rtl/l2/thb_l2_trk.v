@@ -85,6 +85,7 @@ module thb_l2_trk (
     output wire [    `THB_L2_TRK_W:0] trk_free_count,
     input  wire                       cur_gen,
     output wire [                1:0] gen_live,
+    output wire                       pair_live,
     output wire                       na_done_valid,
     output wire [  `THB_L2_TRK_W-1:0] na_done_trk,
     // Data engine
@@ -323,7 +324,8 @@ module thb_l2_trk (
     end
   endgenerate
 
-  assign gen_live = {|live_gen1, |live_gen0};
+  assign gen_live  = {|live_gen1, |live_gen0};
+  assign pair_live = |(pair_reg & ~is_free);
 
   // Pair trackers match the other line's write-backs before reading
   wire [TRK_W-1:0] sib_trk;

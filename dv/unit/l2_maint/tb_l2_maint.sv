@@ -123,6 +123,8 @@ module tb_l2_maint;
       .s_wdone_valid     (s_wdone_valid),
       .s_wdone_id        (s_wdone_id),
       .s_wdone_err       (s_wdone_err),
+      .s_evict_idle      (1'b1),
+      .s_evict_err       (1'b0),
       .m_hold_valid      (m_hold_valid),
       .m_hold_surface    (m_hold_surface),
       .s_surface_idle    (s_surface_idle),

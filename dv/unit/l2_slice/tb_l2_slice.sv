@@ -60,6 +60,11 @@ module tb_l2_slice;
   logic [   `THB_SURF_W-1:0] s_surf_wr_data = '0;
   logic                      s_maint_valid = 1'b0;
   logic [               2:0] s_maint_op = 3'd0;
+  logic [              39:0] s_maint_start = '0;
+  logic [              39:0] s_maint_end = '0;
+  logic [               3:0] s_maint_surface = '0;
+  logic                      scrub_enable = 1'b0;
+  logic [              23:0] scrub_interval = '0;
 
   logic [               7:0] awid;
   logic [              39:0] awaddr;
@@ -165,17 +170,17 @@ module tb_l2_slice;
       .m_axi_rready      (rready),
       .cfg_retry         (4'd2),
       .cfg_timeout       (16'd0),
-      .cfg_scrub_enable  (1'b0),
-      .cfg_scrub_interval(24'd0),
+      .cfg_scrub_enable  (scrub_enable),
+      .cfg_scrub_interval(scrub_interval),
       .s_surf_wr_valid   (s_surf_wr_valid),
       .s_surf_wr_index   (s_surf_wr_index),
       .s_surf_wr_data    (s_surf_wr_data),
       .s_maint_valid     (s_maint_valid),
       .s_maint_ready     (s_maint_ready),
       .s_maint_op        (s_maint_op),
-      .s_maint_start     (40'd0),
-      .s_maint_end       (40'd0),
-      .s_maint_surface   (4'd0),
+      .s_maint_start     (s_maint_start),
+      .s_maint_end       (s_maint_end),
+      .s_maint_surface   (s_maint_surface),
       .m_maint_done      (m_maint_done),
       .m_maint_err       (m_maint_err),
       .m_evt_valid       (m_evt_valid),
@@ -1762,6 +1767,11 @@ module tb_l2_slice;
     case_two_acquires();
     case_cases_from_model();
     case_tag_ecc();
+    case_flush_range();
+    case_invalidate_range();
+    case_flush_all();
+    case_invalidate_all();
+    case_scrub();
     setup_surfaces();
     case_managed_pairs();
     case_nine_fills();
@@ -1772,6 +1782,8 @@ module tb_l2_slice;
     case_codec_rate();
     case_code_read_fails();
     case_failed_block_fill();
+    case_fast_clear();
+    case_clear_race();
 
     $display("case: random traffic with reset");
     random_traffic(1500, (seed % 2 == 1) ? 700 : -1);
@@ -1906,5 +1918,328 @@ module tb_l2_slice;
     u_mem.hold_channel("aw", 1'b0);
     wait_idle();
   endtask
+
+  // ===========================================================================
+  // Maintenance commands and scrubber
+  // ===========================================================================
+
+  int maint_done_count = 0;
+  int maint_err_count = 0;
+  int data_events = 0;
+  logic [`THB_EVT_W-1:0] last_data_event;
+
+  always @(posedge clk) begin
+    if (rst_n && m_maint_done) begin
+      maint_done_count++;
+      if (m_maint_err) maint_err_count++;
+    end
+    if (rst_n && m_evt_valid && m_evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] == `THB_EVT_L2_DATA) begin
+      data_events++;
+      last_data_event = m_evt_data;
+    end
+  end
+
+  // Returns once the slice has taken the command
+  task automatic maint_issue(logic [2:0] op, logic [39:0] lo, logic [39:0] hi, int surface);
+    @(posedge clk);
+    s_maint_valid <= 1'b1;
+    s_maint_op <= op;
+    s_maint_start <= lo;
+    s_maint_end <= hi;
+    s_maint_surface <= 4'(surface);
+    @(negedge clk);
+    while (!s_maint_ready) @(negedge clk);
+    @(posedge clk);
+    s_maint_valid <= 1'b0;
+  endtask
+
+  task automatic maint_wait(int done_before, string what);
+    longint start;
+    start = cycle;
+    while (maint_done_count == done_before) begin
+      @(posedge clk);
+      if (cycle - start > 200000) $fatal(1, "MISMATCH %s not done in 200000 cycles", what);
+    end
+    if (maint_err_count != 0) $fatal(1, "MISMATCH %s completed with an error", what);
+    $display("%s done in %0d cycles", what, cycle - start);
+  endtask
+
+  task automatic maint_run(logic [2:0] op, logic [39:0] lo, logic [39:0] hi, int surface,
+                           string what);
+    int done_before;
+    done_before = maint_done_count;
+    maint_issue(op, lo, hi, surface);
+    maint_wait(done_before, what);
+  endtask
+
+  // A byte the model knows for a plain line, with memory as the only other copy
+  function automatic bit plain_byte(logic [39:0] a);
+    return (surface_of(a) < 0) && !host_written.exists(a);
+  endfunction
+
+  function automatic bit in_range(logic [39:0] a, logic [39:0] lo, logic [39:0] hi);
+    return ({a[39:7], 7'd0} >= lo) && ({a[39:7], 7'd0} < hi);
+  endfunction
+
+  // Every byte written to a plain line of the range is in memory
+  task automatic check_flushed(logic [39:0] lo, logic [39:0] hi, string what);
+    int count;
+    count = 0;
+    foreach (image[a]) begin
+      if (plain_byte(a) && in_range(a, lo, hi)) begin
+        if (u_mem.backdoor_read(a) !== image[a]) begin
+          $fatal(1, "MISMATCH %s: memory %h holds %h, expected %h", what, a, u_mem.backdoor_read(a),
+                 image[a]);
+        end
+        count++;
+      end
+    end
+    $display("%s: %0d bytes checked in memory", what, count);
+  endtask
+
+  // A dropped line reads as memory holds it
+  task automatic model_invalidate(logic [39:0] lo, logic [39:0] hi);
+    foreach (image[a]) begin
+      if (plain_byte(a) && in_range(a, lo, hi)) image[a] = u_mem.backdoor_read(a);
+    end
+  endtask
+
+  function automatic bit line_in_memory(logic [39:0] line);
+    for (int i = 0; i < 128; i++) begin
+      if (image.exists(line + 40'(i)) && (u_mem.backdoor_read(line + 40'(i)) !== image[line+40'(i)]))
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic [39:0] range_line(int n, bit in_window);
+    return make_addr(in_window ? (21'h15100 + 21'(n % 2)) : (21'h15102 + 21'(n % 2)), 9'(37 * n + 5),
+                     1'(n / 2), 7'd0);
+  endfunction
+
+  task automatic case_flush_range();
+    logic [39:0] lo;
+    logic [39:0] hi;
+    longint reads0;
+    $display("case: flush range");
+    lo = {21'h15100, 19'd0};
+    hi = {21'h15102, 19'd0};
+    for (int n = 0; n < 8; n++) begin
+      write_full(n, `THB_MTYPE_AGENT, `THB_SIZE_128, range_line(n, 1'b1));
+      write_full(n, `THB_MTYPE_AGENT, `THB_SIZE_128, range_line(n, 1'b0));
+    end
+    wait_idle();
+    maint_run(`THB_MAINT_FLUSH_RANGE, lo, hi, 0, "flush range");
+    check_flushed(lo, hi, "flush range");
+    for (int n = 0; n < 8; n++) begin
+      if (line_in_memory(range_line(n, 1'b0))) begin
+        $fatal(1, "MISMATCH flush range wrote back %h outside the range", range_line(n, 1'b0));
+      end
+    end
+
+    // Lines of the range are gone, the others still hit
+    reads0 = u_mem.reads_done;
+    for (int n = 0; n < 8; n++) read(n, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, range_line(n, 1'b1));
+    wait_idle();
+    if (u_mem.reads_done - reads0 != 8) begin
+      $fatal(1, "MISMATCH %0d memory reads after flush range, expected 8", u_mem.reads_done - reads0);
+    end
+    reads0 = u_mem.reads_done;
+    for (int n = 0; n < 8; n++) read(n, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, range_line(n, 1'b0));
+    wait_idle();
+    if (u_mem.reads_done != reads0) $fatal(1, "MISMATCH lines outside the flushed range missed");
+  endtask
+
+  task automatic case_invalidate_range();
+    logic [39:0] lo;
+    logic [39:0] hi;
+    $display("case: invalidate range");
+    lo = {21'h15102, 19'd0};
+    hi = {21'h15104, 19'd0};
+    for (int n = 0; n < 8; n++) begin
+      write_full(n, `THB_MTYPE_AGENT, `THB_SIZE_128, range_line(n, 1'b0));
+      write_partial(n, `THB_MTYPE_AGENT, `THB_SIZE_64, range_line(n, 1'b1) + 64);
+    end
+    wait_idle();
+    maint_run(`THB_MAINT_INVAL_RANGE, lo, hi, 0, "invalidate range");
+    for (int n = 0; n < 8; n++) begin
+      if (line_in_memory(range_line(n, 1'b0))) begin
+        $fatal(1, "MISMATCH invalidate range wrote back %h", range_line(n, 1'b0));
+      end
+    end
+    model_invalidate(lo, hi);
+    for (int n = 0; n < 8; n++) begin
+      read(n, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, range_line(n, 1'b0));
+      read(n, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, range_line(n, 1'b1));
+    end
+    wait_idle();
+  endtask
+
+  task automatic case_flush_all();
+    $display("case: flush all");
+    for (int n = 0; n < 24; n++) begin
+      write_full(n % 8, `THB_MTYPE_AGENT, `THB_SIZE_128, make_addr(21'h16000 + 21'(n), 9'(n * 21),
+                                                                      1'(n), 7'd0));
+    end
+    wait_idle();
+    maint_run(`THB_MAINT_FLUSH_ALL, 40'd0, 40'd0, 0, "flush all");
+    check_flushed(40'd0, {40{1'b1}}, "flush all");
+  endtask
+
+  task automatic case_invalidate_all();
+    logic [39:0] a;
+    $display("case: invalidate all");
+    for (int n = 0; n < 8; n++) begin
+      a = make_addr(21'h16100 + 21'(n), 9'(n * 53 + 2), 1'b0, 7'd0);
+      write_full(n, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    end
+    wait_idle();
+    maint_run(`THB_MAINT_INVAL_ALL, 40'd0, 40'd0, 0, "invalidate all");
+    wait_cycles(200);
+    model_invalidate(40'd0, {40{1'b1}});
+    for (int n = 0; n < 8; n++) begin
+      read(n, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128,
+           make_addr(21'h16100 + 21'(n), 9'(n * 53 + 2), 1'b0, 7'd0));
+    end
+    wait_idle();
+  endtask
+
+  // A single-bit flip in a line that no client touches is found and fixed
+  // by the scrubber. The line is the only one of its empty set, so it sits
+  // in way 0: bank 0 holds half 0 at row {set, 3'b000}.
+  task automatic case_scrub();
+    logic [39:0] a;
+    logic [71:0] original;
+    logic [71:0] flipped;
+    int events_before;
+    longint start;
+    $display("case: scrubber pass with a single-bit data error");
+    a = make_addr(21'h17000, 9'd1, 1'b0, 7'd0);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    wait_idle();
+    wait_cycles(50);
+    original = peek(0, 3, 8);
+    flipped = original;
+    flipped[17] = ~flipped[17];
+    poke(0, 3, 8, flipped);
+    events_before = data_events;
+    scrub_interval <= 24'd2;
+    scrub_enable <= 1'b1;
+    start = cycle;
+    while (data_events == events_before) begin
+      @(posedge clk);
+      if (cycle - start > 20000) $fatal(1, "MISMATCH scrubber found no error in 20000 cycles");
+    end
+    scrub_enable <= 1'b0;
+    wait_cycles(100);
+    if (data_events != events_before + 1) begin
+      $fatal(1, "MISMATCH %0d data events from one flip", data_events - events_before);
+    end
+    if (last_data_event[`THB_EVT_SEV] !== `THB_EVT_SEV_CORRECTED ||
+        last_data_event[`THB_EVT_ADDR_LSB+`THB_L2_SET_LSB+:9] !== 9'd1) begin
+      $fatal(1, "MISMATCH scrubber event %h", last_data_event);
+    end
+    if (peek(0, 3, 8) !== original) begin
+      $fatal(1, "MISMATCH scrubber left %h, expected %h", peek(0, 3, 8), original);
+    end
+    $display("scrubber corrected the word in %0d cycles", cycle - start);
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a);
+    wait_idle();
+  endtask
+
+  // Every block of the surface now reads as its clear value
+  task automatic model_clear_surface(int s);
+    zblock_t blk;
+    logic [39:0] a;
+    blk = clear_block(s);
+    foreach (image[a]) begin
+      if (surface_of(a) == s) image[a] = blk[8*int'(a[7:0])+:8];
+    end
+  endtask
+
+  function automatic void model_clear_block(logic [39:0] a);
+    zblock_t blk;
+    blk = clear_block(surface_of(a));
+    for (int i = 0; i < 256; i++) image[{a[39:8], 8'd0}+40'(i)] = blk[8*i+:8];
+  endfunction
+
+  // Review finding 17: a read and a small store during the clear are held
+  // until the block is CLEAR
+  task automatic case_fast_clear();
+    logic [39:0] a;
+    logic [39:0] blocks[$];
+    logic [39:0] race;
+    int done_before;
+    $display("case: fast clear (finding 17)");
+    for (int n = 0; n < 6; n++) begin
+      a = block_addr(0, n + 8, 9'(200 + n));
+      write_block(n, a, n + 1);
+      blocks.push_back(a);
+    end
+    wait_idle();
+    race = block_addr(0, 9, 9'd230);
+    done_before = maint_done_count;
+    maint_issue(`THB_MAINT_FAST_CLEAR, 40'd0, 40'd0, 0);
+    model_clear_surface(0);
+    foreach (blocks[i]) model_clear_block(blocks[i]);
+    model_clear_block(race);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, race);
+    write_partial(2, `THB_MTYPE_AGENT, `THB_SIZE_32, race + 32);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, race);
+    maint_wait(done_before, "fast clear");
+    wait_idle();
+    foreach (blocks[i]) read(i, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, blocks[i]);
+    wait_idle();
+    flush_codes();
+    if (maint_err_count != 0) $fatal(1, "MISMATCH flush after fast clear failed");
+    foreach (blocks[i]) begin
+      if (memory_code(blocks[i]) !== `THB_ZCODE_CLEAR) begin
+        $fatal(1, "MISMATCH code of cleared block %h is %0d", blocks[i], memory_code(blocks[i]));
+      end
+    end
+    check_stored(race);
+    for (int n = 0; n < 8; n++) begin
+      a = block_addr(0, 3 * n + 1, 9'(n * 61));
+      if (!image.exists(a) && (memory_code(a) !== `THB_ZCODE_CLEAR)) begin
+        $fatal(1, "MISMATCH code of untouched block %h is %0d", a, memory_code(a));
+      end
+    end
+  endtask
+
+  // A dirty block is evicted while the metadata line of its super-tile is
+  // still being fetched, and a fast clear of its surface starts meanwhile
+  task automatic case_clear_race();
+    logic [39:0] a;
+    logic [39:0] code_line;
+    int done_before;
+    $display("case: eviction under a metadata miss and a fast clear");
+    a = block_addr(2, 31, 9'd411);
+    write_block(0, a, 2);
+    wait_idle();
+    code_line = code_place(a) >> 7;
+    u_mem.inject_stall(code_line, 1'b0, 1, 600);
+    for (int n = 0; n < 20; n++) begin
+      write_full(n % 8, `THB_MTYPE_AGENT, `THB_SIZE_128, make_addr(21'h16200 + 21'(n), 9'd411,
+                                                                      1'(n), 7'd0));
+    end
+    wait_idle();
+    done_before = maint_done_count;
+    maint_issue(`THB_MAINT_FAST_CLEAR, 40'd0, 40'd0, 2);
+    model_clear_surface(2);
+    model_clear_block(a);
+    maint_wait(done_before, "fast clear under a metadata miss");
+    wait_idle();
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a);
+    wait_idle();
+    flush_codes();
+    if (memory_code(a) !== `THB_ZCODE_CLEAR) begin
+      $fatal(1, "MISMATCH code of the raced block %h is %0d", a, memory_code(a));
+    end
+  endtask
+
+  // Data array backdoor
+  localparam int WORDS = 8;
+  `define L2D_MEM(b, w) u_dut.u_data.gen_bank[b].u_bank.gen_word[w].u_ram.mem_reg
+  `include "thb_l2_data_backdoor.svh"
 
 endmodule

@@ -1,7 +1,11 @@
++incdir+dv/common
 -f rtl/l2_slice.f
 -f dv/checkers/common.f
 dv/checkers/thb_l2_tag_chk.sv
 dv/checkers/thb_l2_trk_chk.sv
+dv/checkers/thb_l2_maint_chk.sv
+dv/checkers/thb_l2_scrub_chk.sv
+dv/checkers/thb_l2_slice_maint_chk.sv
 dv/common/thb_axi_mem.sv
 dv/model/thb_zcodec_ref_pkg.sv
 dv/common/thb_zraster_pkg.sv
