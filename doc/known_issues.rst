@@ -24,11 +24,13 @@ The units and features below are not in the shipped build yet.
      - Reason
    * - Quarantine table and the double-bit actions in the L2 slice
      - Not built yet
-   * - The maintenance engine ``thb_l2_maint`` is not connected in the L2
-       slice
-     - Its slice side (operation kinds, hold, surface idle) is specified in
-       the Maintenance Engine Datasheet and not built. Until then the slice
-       completes every maintenance command at once with an error.
+   * - Decompress in place in the L2 slice: the block operation and the raw
+       action of a line operation
+     - The decide stage answers a block operation done without fetching the
+       block and ignores the raw action bit, so command 6 writes back the
+       dirty blocks of its range in their compressed form and leaves stored
+       blocks as they are. It completes without an error. The slice test has
+       no case for it.
    * - Atomics in the L2 slice: ``thb_l2_atomic`` and the atomic port of
        ``thb_mif`` are built and unit tested but not connected in the slice
      - The slice still answers an atomic with one error beat. It instantiates
@@ -339,6 +341,28 @@ Weaknesses and Unmeasured Figures
        CLEAR, including codes past the surface's last block
      - CLEAR_LINE has no partial form. Those nibbles belong to no block of
        the surface.
+   * - The fast clear hold covers only the ``NEW`` arbitration. A request
+       to the surface that parked before the hold can replay after the walk
+       has passed its set and fill the block from its old code before the
+       CLEAR_LINE operations
+     - Found by reading, not by a test. The set walk waits only for lines
+       that are pending when probed.
+   * - The slice reports a fast clear's surface idle only when no pair
+       tracker is live in the whole slice, and ends a command's walk only when
+       the code queue is empty
+     - Both are allowed by the Maintenance Engine Datasheet, but managed
+       traffic to other surfaces can delay a command with no bound
+   * - The scrubber's event names the set and way of the line, not its
+       address, and a double-bit result is only reported
+     - The double-bit actions of the tag pipeline are not built
+   * - The slice keeps a second copy of the surface fields a command needs
+       (80 bits for each of 16 surfaces)
+     - The metadata cache's surface table has no read port
+   * - The slice test runs its maintenance commands without client traffic
+       in the walk (except the fast clear case), with no reset during a
+       command and no error response to a write-back
+     - The engine's unit test covers those cases against a model of the
+       pipeline only
    * - Metadata cache maintenance reports no error to the engine
      - A failed metadata write-back during a flush or a decompress is not in
        ``MAINT_STATUS`` bit 2
@@ -346,7 +370,7 @@ Weaknesses and Unmeasured Figures
      - The engine retries the set every 32 cycles and has no timeout
    * - The maintenance unit test models the tag pipeline with a fixed latency,
        without kills, replays or a real decide stage
-     - The slice side is tested when the slice connects the engine
+     - The slice test covers the real pipeline with directed cases only
    * - ``make ci`` has not been timed whole on two cores. Its checks, timed
        one by one on two cores of a loaded host, add up to about 54 minutes
        without the top-level runs and the elaboration of ``thb_top``,

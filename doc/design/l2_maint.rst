@@ -77,6 +77,11 @@ below, grouped by partner.
      - in
      - 1, 7, 1
      - Every write response of the memory interface (``m_wdone_*``)
+   * - ``s_evict_idle``, ``s_evict_err``
+     - in
+     - 1, 1
+     - No code update and no write-back outside the results is outstanding,
+       and a failed write-back of that kind
    * - ``m_hold_valid``, ``m_hold_surface``
      - out
      - 1, 4
@@ -179,11 +184,12 @@ at most every other slot, and client requests keep at least half the
 pipeline while a command runs.
 
 The walk ends when every set has been probed, the work and retry queues are
-empty, every operation has its result, and every write the command caused
-has its response. The engine keeps one bit per WBB entry, set by a line
+empty, every operation has its result, every write the command caused
+has its response, and ``s_evict_idle`` is high. The engine keeps one bit per WBB entry, set by a line
 result with ``s_walk_rsp_write`` and cleared by the matching
 ``s_wdone_valid``, so write responses of client traffic are ignored. An
-error response on an owned entry sets the command's error flag.
+error response on an owned entry sets the command's error flag, and so does
+``s_evict_err``.
 
 Fast Clear
 ----------
@@ -217,8 +223,8 @@ Operations
 ----------
 
 The slice connects the engine as the source "maintenance and scrub" of its
-tag pipeline (L2 Slice Raw Path Datasheet, Section 2.1). Arbitration between
-the engine and the scrubber is the slice's choice. Every granted operation
+tag pipeline (L2 Slice Raw Path Datasheet, Section 2.1), through the glue
+module ``thb_l2_slice_maint`` (Section 4.3). Every granted operation
 must give exactly one result on ``s_walk_rsp_*``, in grant order, from the
 decide stage, after the bypasses of the decide stage. A killed operation
 gives its result when it passes again. The kinds are listed below.
@@ -242,6 +248,7 @@ gives its result when it passes again. The kinds are listed below.
      - For a managed block whose code is not RAW: busy when a line of the
        block is pending or no way pair is free, otherwise the block is fetched
        (when absent) and marked dirty and raw. Other blocks are done at once.
+       The slice does not build this kind yet and answers done at once.
 
 The action bits of a line operation are listed below. For a managed entry
 they apply to both lines of the block.
@@ -257,11 +264,21 @@ they apply to both lines of the block.
      - Invalidate the entry
    * - 2
      - Store the block raw and set its code to RAW, whether or not it is
-       compressible
+       compressible (not built in the slice, so the bit is ignored)
 
 A line operation that writes back sets ``s_walk_rsp_write`` and gives the
 WBB entry. That entry's write response must reach ``s_wdone_*`` after the
-code update of the same eviction.
+code update of the same eviction, or ``s_evict_idle`` must stay low until
+the code update is done.
+
+The decide stage takes a WBB entry for a line operation only while
+``wbb_spare`` is high, as for a respin, and otherwise answers busy. A dirty
+managed block has both lines dirty, and one decide evicts one line, so its
+line operation is respun: the even line is written back and left clean, the
+operation is replayed through the kill replay buffer without a result, and
+the replay evicts the odd line, pushes the code update and gives the result.
+The even line's WBB entry is not in any result, so the glue keeps it until
+its write response.
 
 Other Signals
 -------------
@@ -286,10 +303,63 @@ The slice must also connect the signals listed below.
        held surface (every managed one may be counted)
    * - ``s_wdone_*``
      - ``m_wdone_valid``, ``m_wdone_id`` and ``m_wdone_err`` of ``thb_mif``
+   * - ``s_evict_idle``, ``s_evict_err``
+     - The code queue is empty and no first-line WBB entry of a respun
+       operation waits for its response, and an error response on such an
+       entry
    * - ``m_meta_*``, ``s_meta_done``
      - The metadata cache's ``s_maint_*`` port and its ``m_maint_done`` pulse
    * - ``m_code_*``
      - The metadata cache's ``s_code_*`` port, shared with the decide stage
+
+Glue in the Slice
+-----------------
+
+``thb_l2_slice_maint`` holds the engine, the scrubber and the logic
+between them and the slice. Its parts are listed below.
+
+.. list-table:: Parts of the slice glue
+   :header-rows: 1
+
+   * - Part
+     - Function
+   * - Slot arbitration
+     - One request line into the tag pipeline. The engine goes first and the
+       scrubber takes a slot when the engine asks for none. The engine asks
+       for at most every other slot, so the scrubber is never shut out, and
+       the whole source sits below ``FILL``, ``LINE`` and ``PARK`` and above
+       ``SWEEP`` and ``NEW``.
+   * - Operation queue
+     - Eight entries of owner, kind, way, tag and action, pushed at grant and
+       popped at each result. The decide stage reads its operation from the
+       head, because results leave in grant order. A second queue holds the
+       block address of the engine's operations.
+   * - Scrubber answer
+     - A probe result for the scrubber gives the valid sectors of the queried
+       way, or none when the way is pending.
+   * - Surface table copy
+     - Base, pitch, height and metadata base of the 16 surfaces, written with
+       the metadata cache's table, because that table has no read port. The
+       engine reads it combinationally.
+   * - Fast clear hold
+     - At the command the held surface's first block and size are taken from
+       the copy. Two cycles later its end block is known. Until then every
+       new request is held, and after it only those whose block lies in the
+       surface. The hold goes to the ``NEW`` arbitration of the tag pipeline.
+   * - Surface idle
+     - No pair tracker is live and the code queue is empty.
+   * - Code port
+     - The code queue of the slice goes first, the engine's CLEAR_LINE when
+       the code queue has nothing.
+   * - Data array port
+     - The scrubber's reads take cycles in which the data engine has no
+       command, and neither side splits the other's pair. Scrubber reads carry
+       bit 14 of the destination tag, and their beats are routed to the
+       scrubber only.
+   * - Scrubber events
+     - One record per result, source L2 data, corrected or uncorrected, with
+       the set and way of the line in the address field. It joins the slice's
+       event output after the data array's own records.
 
 Budgets and Measured Figures
 ============================

@@ -43,6 +43,9 @@ The slice ``thb_l2_slice`` serves one quarter of the physical address space
      - Payload staging slots and the decompressor ``thb_zdecomp``
    * - ``thb_l2_zevict``
      - Eviction beat queue and the compressor ``thb_zcomp``
+   * - ``thb_l2_slice_maint``
+     - Maintenance engine ``thb_l2_maint``, scrubber ``thb_l2_scrub`` and
+       their connections to the slice
 
 A request is admitted by ``thb_l2_adm``, which allocates its wait entries and
 lands its write beats in the wait-data RAM. It then passes the tag pipeline.
@@ -96,13 +99,15 @@ The sources are taken in the order below.
    * - Park replay (``PARK``)
      - The head of a tracker's park list, one in flight per list, granted only
        while a tracker, a WBB entry and a table entry can be reserved
-   * - Maintenance and scrub
-     - Unused in the raw path
+   * - Maintenance and scrub (``MAINT``)
+     - A probe, line or block operation of the maintenance engine, or a
+       probe for the scrubber (Maintenance Engine Datasheet, Section 4)
    * - System sweep (``SWEEP``)
      - One set of the generation sweep
    * - New request (``NEW``)
      - The head of the input queue, one line part a grant; a write waits
-       until its beats have landed
+       until its beats have landed, and a request to a surface under a fast
+       clear waits for the end of the clear
 
 System barriers and acquires travel in the request stream, so they are
 ordered after the earlier requests of their cluster.
@@ -688,9 +693,10 @@ The connections of ``thb_meta`` to the rest of the slice are listed below.
        data engine nor the compressor writes the WBB. A write response on entries 124 to 127 is
        passed back with the line address kept at allocation.
    * - Maintenance
-     - ``FLUSH_ALL`` and ``INVAL_ALL`` are passed on as FLUSH and INVALIDATE.
-       The command completes when the metadata cache is done, still with
-       ``m_maint_err``.
+     - Driven by the maintenance engine, which sends FLUSH or INVALIDATE
+       after its set walk
+   * - Code operations
+     - The code queue first, then the engine's CLEAR_LINE operations
 
 Later Work
 ==========
@@ -699,9 +705,9 @@ The ports and hooks below are in place and carry no logic yet.
 
 * Atomics are answered with one error beat and change nothing; their operand
   beat is consumed.
-* Maintenance commands other than the metadata flush and invalidate are
-  accepted and completed at once with ``m_maint_err``. The scrubber
-  configuration is ignored.
+* Decompress in place walks its range and writes back the dirty blocks of
+  it, but the block operation is answered done without a fetch and the raw
+  action bit is ignored, so blocks stay compressed.
 * Double-bit tag errors are logged as uncorrected and replayed with the
   decoder's output. The quarantine table is not built.
 * A second error record in the same cycle as another is not counted. The
@@ -711,8 +717,6 @@ The ports and hooks below are in place and carry no logic yet.
 The rules below apply when that work lands.
 
 * A managed block whose write fails is quarantined whole (``A[7]`` ignored).
-* Fast clear holds new requests to its surface from the start of
-  invalidation until the surface's codes are CLEAR.
 
 Budgets and Measured Figures
 ============================
@@ -839,6 +843,31 @@ from random RAM and register contents.
      - The block read fails while a partial write waits; the write is
        acknowledged, the read fails, and after memory recovers a read of the
        block still fails because the block was installed poisoned
+   * - Flush range
+     - Eight lines inside and eight outside a 1 MB range; memory holds every
+       byte of the range, nothing outside it is written back, and the lines
+       of the range miss afterwards while the others hit
+   * - Invalidate range
+     - Dirty lines inside and outside the range; nothing is written back,
+       and lines of the range then read as memory holds them
+   * - Flush all
+     - Memory holds every byte the run has written to a plain line
+   * - Invalidate all
+     - Every cached line is dropped, and reads return memory
+   * - Scrubber pass
+     - One bit of a line that no client touches is
+       flipped through the data array backdoor; the scrubber finds it, writes
+       the word back corrected and reports one corrected event for the line's
+       set
+   * - Fast clear
+     - Review finding 17: dirty blocks of a surface, then a 256-byte read, a
+       32-byte store and a 64-byte read of one block issued right after the
+       command; the reads return the clear value (with the store), and the
+       codes in memory are CLEAR after a flush
+   * - Eviction under a metadata miss and a fast clear
+     - A dirty block is evicted while its metadata line read is held in
+       memory, and a fast clear of its surface starts meanwhile; the block
+       reads as the clear value and its code in memory is CLEAR
 
 The managed cases run after the ``l2tag_*`` cases with three surfaces
 enabled above ``A[39]``, outside the random traffic. The testbench keeps its
