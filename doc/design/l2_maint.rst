@@ -391,6 +391,28 @@ The walk figures were taken with every slot granted, and the fast clear with
    * - Setup cycles before the first probe
      - 4
 
+The figures below were measured in the slice testbench on seeds 1 to 3,
+with the real tag pipeline and no other traffic. They run from the command
+handshake to done.
+
+.. list-table:: Measured figures in the slice
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - Flush range of 1 MB with 8 dirty lines in it
+     - 1,699 cycles
+   * - Invalidate range with 8 lines in it
+     - 1,052 cycles
+   * - Flush all after the earlier cases, metadata flush included
+     - 2,438 to 2,447 cycles
+   * - Invalidate all
+     - 1,699 cycles
+   * - Fast clear of a surface of 65,536 blocks (128 CLEAR_LINE operations)
+     - 1,166 to 1,190 cycles
+   * - Scrubber, from enable to the corrected word of line 16, interval 2
+     - 228 cycles
+
 Verification
 ============
 
@@ -440,3 +462,14 @@ The bound checker ``thb_l2_maint_chk`` asserts stable payloads of the three
 handshakes, a one-cycle done, the error flag only with done, nothing driven
 while idle or after reset, a steady hold, codes only under the hold, and the
 bounds of the work, retry and in-flight counts.
+
+The slice testbench runs flush range, invalidate range, flush all,
+invalidate all, two fast clears and a scrubber pass against the real tag
+pipeline, data array and metadata cache, with expected values from its own
+memory image and reference codec (L2 Slice Datasheet, Section 14). Decompress
+in place has no slice case. The engine's checker is bound in the slice and
+top-level builds, next to ``thb_l2_slice_maint_chk``, which asserts that a
+grant always finds room in the operation queue, that every result has an
+operation, that a held data array command keeps its owner, that neither the
+scrubber nor the data engine splits the other's pair, and that new requests
+are held only during a fast clear.
