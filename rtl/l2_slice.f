@@ -53,4 +53,6 @@ rtl/l2/thb_l2_trk.v
 rtl/l2/thb_l2_atomic_alu.v
 rtl/l2/thb_l2_atomic.v
 rtl/l2/thb_l2_slice_amo.v
+rtl/l2/thb_l2_maint.v
+rtl/l2/thb_l2_slice_maint.v
 rtl/l2/thb_l2_slice.v

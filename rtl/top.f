@@ -74,6 +74,9 @@ rtl/l2/thb_l2_trk.v
 rtl/l2/thb_l2_atomic_alu.v
 rtl/l2/thb_l2_atomic.v
 rtl/l2/thb_l2_slice_amo.v
+rtl/l2/thb_l2_scrub.v
+rtl/l2/thb_l2_maint.v
+rtl/l2/thb_l2_slice_maint.v
 rtl/l2/thb_l2_slice.v
 rtl/ras/thb_ras_surf.v
 rtl/ras/thb_ras_err.v
