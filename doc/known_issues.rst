@@ -22,8 +22,11 @@ The units and features below are not in the shipped build yet.
 
    * - Item
      - Reason
-   * - Quarantine table and the double-bit actions in the L2 slice
-     - Not built yet
+   * - L2 data double-bit actions: refetch of a clean line, poison of a
+       dirty sector
+     - Not built yet. A read beat with a double-bit word is answered with an
+       error, and the line is neither refetched nor poisoned, so a dirty
+       line is written back with the bad word.
    * - The maintenance engine ``thb_l2_maint`` is not connected in the L2
        slice
      - Its slice side (operation kinds, hold, surface idle) is specified in
@@ -118,10 +121,6 @@ Weaknesses and Unmeasured Figures
        single beats is 62.3 to 62.5 bytes a cycle
      - A pair waits one cycle when the read two cycles earlier used its
        partner bank. Line streams and bank-rotating streams reach 64.
-   * - A write that times out after it was issued can still reach memory
-       after a younger write to the same line
-     - The slice must quarantine such a line, as for a write that failed
-       after its retries; the quarantine is not built yet
    * - A write-back buffer entry blocked behind an older entry of its line
        does not age until it is unblocked
      - Found by reading the memory interface; no test yet
@@ -136,7 +135,9 @@ Weaknesses and Unmeasured Figures
      - A retry could perform the atomic twice in memory
    * - A timed-out AXI5 atomic may still be performed in memory
      - The slice must treat its line as failed (quarantine), as for a write
-       that timed out. The quarantine is not built yet.
+       that timed out. The quarantine table is built, but the atomic port of
+       the memory interface is not connected in the slice, so no atomic
+       enters it yet.
    * - An AtomicCompare whose address is the upper half of its pair uses a
        single-beat WRAP burst
      - The AXI5 layout of compare and swap values requires it, while the
@@ -219,13 +220,33 @@ Weaknesses and Unmeasured Figures
        phase) after 166 s of user time and 572 s of wall time on a loaded
        host, so its whole length may pass the ten-minute limit of one run
      - The block's own simulation dominates; the model is about 1% of it
-   * - A double-bit tag error in the L2 slice is logged and the operation
-       replays with the decoder's output, which can be wrong
-     - The double-bit actions (invalidate the way, quarantine the set) are
-       not built yet. This can return wrong data silently.
-   * - A second error event in the same cycle of one slice is dropped without
-       being counted
-     - The slice reports one event a cycle; a small event queue is needed
+   * - A double-bit tag error frees its way even when the entry was pending,
+       while the owning tracker may still fill that way
+     - The tracker field is part of the failed entry, and the trackers are not
+       searched for the set. Another miss can take the way before the fill
+       lands. Not tested.
+   * - A double-bit error in the set word clears the park state of the set
+     - A request parked on the set may then wait for a release that never
+       comes. The slice test flips entry bits only, not the set word.
+   * - A write or atomic to a quarantined line is performed like any other.
+       A full-line write is installed without a memory read, so later reads
+       of the line hit it
+     - The quarantine is checked on memory reads only. The interface
+       datasheet requires such a write to complete with an error and change
+       nothing.
+   * - The slice event queue keeps one record per source and severity, so
+       events merged into a busy lane repeat its record and lose their own
+       address and syndrome
+     - The counts stay exact up to 255 pending events in one lane. Past
+       that the lane saturates, events are lost, and the bound checker fails.
+   * - Requests that share one memory read of a quarantined line raise one
+       quarantine event between them
+     - The check is made on the memory read, after the trackers merge
+       requests
+   * - Block entries of the quarantine (a failed write of a managed block),
+       a timed-out write and an overflow of the table are tested in the
+       table's unit test only, not in the slice test
+     - The slice test has no managed write-back failure or timeout case yet
    * - The slice's data array checks whole halves, so a never-written word
        beside a valid sector can log a spurious data error event
      - No client sees an error from it
@@ -404,7 +425,8 @@ Weaknesses and Unmeasured Figures
        later flush writes them back
    * - A double-bit metadata tag error on a way owned by a draining tracker
        drops the line when the tracker finishes, with its dirty codes
-     - Logged uncorrected; the set quarantine is later work
+     - Logged uncorrected; the metadata cache does not enter the quarantine
+       table
    * - A metadata tag event carries the address of the accessed line, not
        the line of the failing entry
      - The failing entry's tag may be the corrupted field

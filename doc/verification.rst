@@ -621,8 +621,8 @@ Planned Cases for Units Not Yet Built
 =====================================
 
 The review cases and required corner cases below need units that are not
-built yet (atomic unit, metadata cache, maintenance engine, quarantine table
-and the double-bit actions). Each becomes a directed top-level case when its
+built yet (atomic unit, metadata cache, maintenance engine and the data
+double-bit actions). Each becomes a directed top-level case when its
 unit lands. The rule each one checks is stated in the interface datasheet.
 
 .. table:: Planned cases

@@ -51,4 +51,7 @@ rtl/l2/thb_l2_tag_decide.v
 rtl/l2/thb_l2_tag.v
 rtl/l2/thb_l2_trk_pool.v
 rtl/l2/thb_l2_trk.v
+rtl/l2/thb_l2_evq.v
+rtl/l2/thb_l2_quar.v
+rtl/l2/thb_l2_qgate.v
 rtl/l2/thb_l2_slice.v

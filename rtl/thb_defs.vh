@@ -205,6 +205,9 @@
 `define THB_L2_TRK_W          7
 `define THB_L2_WBB_ENTRIES    128
 `define THB_L2_WBB_W          7
+`define THB_L2_QUAR_ENTRIES   16
+`define THB_L2_QUAR_ENTRY_W   35
+`define THB_L2_QUAR_TABLE_W   560
 `define THB_L2_WBB_META       4
 `define THB_L2_DATA_BANKS     4
 `define THB_L2_BANK_ROWS      4096

@@ -70,6 +70,9 @@ rtl/l2/thb_l2_tag_ram.v
 rtl/l2/thb_l2_tag.v
 rtl/l2/thb_l2_trk_pool.v
 rtl/l2/thb_l2_trk.v
+rtl/l2/thb_l2_evq.v
+rtl/l2/thb_l2_quar.v
+rtl/l2/thb_l2_qgate.v
 rtl/l2/thb_l2_slice.v
 rtl/ras/thb_ras_surf.v
 rtl/ras/thb_ras_err.v

@@ -43,6 +43,12 @@ The slice ``thb_l2_slice`` serves one quarter of the physical address space
      - Payload staging slots and the decompressor ``thb_zdecomp``
    * - ``thb_l2_zevict``
      - Eviction beat queue and the compressor ``thb_zcomp``
+   * - ``thb_l2_quar``
+     - Quarantine table of 16 entries
+   * - ``thb_l2_qgate``
+     - Quarantine check of memory reads and their failed-fill beats
+   * - ``thb_l2_evq``
+     - Error event queue towards the RAS unit
 
 A request is admitted by ``thb_l2_adm``, which allocates its wait entries and
 lands its write beats in the wait-data RAM. It then passes the tag pipeline.
@@ -156,6 +162,13 @@ the corrected row and set word, one error event is raised (corrected for a
 single-bit error, uncorrected for a double-bit error), and the operations in
 D, C and R move to the kill replay buffer in order. They re-enter before every
 other source.
+
+An entry or set word with a double-bit error is written back as zero, not as
+the decoder's output, so the way becomes free and the set word loses its LRU
+and park state. The dirty data of a dropped way is lost. The uncorrected event
+also enters a set entry in the quarantine table, so every later miss to the
+set fails until software clears it, while lines still cached in the set hit
+as before.
 
 Tables and Field Layouts
 ========================
@@ -692,6 +705,86 @@ The connections of ``thb_meta`` to the rest of the slice are listed below.
        The command completes when the metadata cache is done, still with
        ``m_maint_err``.
 
+Errors
+======
+
+Event queue
+-----------
+
+``thb_l2_evq`` merges the error events of the slice into the single event
+port towards the RAS unit. It has one input for each source listed below, and
+every source may report in every cycle.
+
+.. list-table:: Event sources of the slice
+   :header-rows: 1
+
+   * - Port
+     - Source
+   * - ``s_tag_evt_*``
+     - Tag pipeline, single-bit and double-bit tag errors
+   * - ``s_data_evt_*``
+     - Data array read beats with a corrected or uncorrected word
+   * - ``s_meta_evt_*``
+     - Metadata cache tag and data errors
+   * - ``s_mif_evt_*``
+     - Memory interface: AXI read and write errors, timeouts, WBB errors
+   * - ``s_scrub_evt_*``
+     - Scrubber (tied off until the scrubber is connected)
+   * - ``s_quar_evt_*``
+     - Quarantine table overflow
+   * - ``s_qhit_evt_*``
+     - Memory reads failed by the quarantine
+
+Each source has one lane per severity. A lane holds one record and a count
+of 8 bits. A round-robin arbiter sends the record of one busy lane a cycle
+from a register, and decrements its count. An event that reaches a busy lane
+raises the count and repeats the lane's record, so the RAS counters see every
+event, and only the address and syndrome of the later event are lost. A lane
+that is emptied in the cycle of a new event takes the new record, so a
+single source reporting every cycle keeps every record. A record leaves the
+slice two cycles after its event. The lane count saturates after 255 pending
+events, which the bound checker flags as an overrun.
+
+Quarantine table
+----------------
+
+``thb_l2_quar`` holds 16 entries in the layout read by the RAS unit (address
+bits 39:7 in bits 34:2, whole block in bit 1, set in bit 0). Entries are
+written from two ports in one cycle.
+
+.. list-table:: Quarantine entries
+   :header-rows: 1
+
+   * - Cause
+     - Entry
+     - Matches
+   * - ``m_wdone_err`` of a data write (failed after its retries, or timed
+       out)
+     - Line, or whole block when the WBB entry was written by the compressor
+       path
+     - ``A[39:7]``, or ``A[39:8]`` for a whole block
+   * - Double-bit tag error (uncorrected tag event)
+     - Set, with the address of the event
+     - ``A[18:10]``
+
+The write port takes the lowest free entry and the set port the highest. An
+entry equal to one held, or a line inside a held block, is not written
+again. When a port finds no free entry the whole slice is quarantined and
+one quarantine event is raised. ``QUAR_CLEAR`` clears the named entries, or
+every entry and the whole state, at the edge where it arrives. A clear and a
+new entry in the same cycle leave the new entry.
+
+Every memory read of the slice passes ``thb_l2_qgate`` on its way to the
+memory interface. A read whose address matches an entry, or any read while
+the slice is quarantined whole, is taken without reaching the memory
+interface, and its tag waits in a two-entry queue. The gate then sends the
+failed-request beat of the memory interface for it (``m_fill_err`` and
+``m_fill_last``, both halves invalid) ahead of the next memory beat, and
+raises one quarantine event with the read address. Trackers and the metadata
+cache handle this beat as any failed read, so every waiting request completes
+with an error. A read is taken only in a cycle where the memory interface
+would also take it, so the gate adds no timing to ``s_rd_ready``.
+
 Later Work
 ==========
 
@@ -702,11 +795,11 @@ The ports and hooks below are in place and carry no logic yet.
 * Maintenance commands other than the metadata flush and invalidate are
   accepted and completed at once with ``m_maint_err``. The scrubber
   configuration is ignored.
-* Double-bit tag errors are logged as uncorrected and replayed with the
-  decoder's output. The quarantine table is not built.
-* A second error record in the same cycle as another is not counted. The
-  data array checks whole halves, so a never-written word next to a valid
-  sector can raise a data error event without any client seeing an error.
+* The data array checks whole halves, so a never-written word next to a
+  valid sector can raise a data error event without any client seeing an
+  error.
+* The data double-bit actions (refetch a clean line, poison a dirty one) are
+  not built.
 
 The rules below apply when that work lands.
 
@@ -807,6 +900,15 @@ from random RAM and register contents.
      - Each counterexample of the protocol model, on a 16-way set
    * - Single-bit tag error
      - Kill, correction, replay and one corrected event
+   * - Failed write-back quarantines its line
+     - A dirty line evicted with every write attempt failing: one uncorrected
+       write event, one line entry, two reads of the line failing without a
+       memory read, two quarantine events, the entry cleared through the
+       clear port
+   * - Double-bit tag error
+     - Two bits flipped in a dirty way: one uncorrected tag event, one set
+       entry, the dirty line and a line not in the cache failing without a
+       memory read, another line of the set still hit, then cleared
    * - Hit bandwidth
      - Eight clusters streaming reads of resident lines
    * - Whole-block writes to managed pairs
@@ -853,6 +955,18 @@ every wait and park list against a shadow copy, that a line is owned by at
 most one cached tracker and sits in at most one way, the single port of each
 tag bank, the kill replay buffer and macro queue bounds, and the read and
 fill handshakes.
+
+The event queue and the quarantine table have unit tests of their own.
+``dv/unit/l2_evq`` drives seven sources with sparse events, which must leave
+unchanged and in order, bursts from every source in one cycle, which must
+all leave, and random loads above one event a cycle, checked by counts per
+lane and by the record of each lane. ``dv/unit/l2_quar`` compares lookups,
+entries, the whole state and overflow events with a model of the table
+written from the interface datasheet, under random failed writes, set
+entries, managed WBB entries and clears, with a reset in mid-traffic. The
+checker ``thb_l2_evq_chk`` asserts that events taken equal records sent plus
+the lane counts, and ``thb_l2_quar_chk`` asserts the entry and whole-state
+rules.
 
 Two fault variants of the decide stage were built and run on seed 1: a miss
 that does not wait for its WBB match, caught by the dirty eviction under a full

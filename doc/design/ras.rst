@@ -173,9 +173,9 @@ The quarantine tables live in the slices. The unit reads them from the
 ``s_quar_*`` inputs and sends ``QUAR_CLEAR`` writes on the ``m_quar_clear_*``
 outputs. An entry on ``s_quar_entry`` holds address bits 39:7 in bits 34:2,
 the whole-block flag in bit 1 and the set flag in bit 0. ``IRQ_STATUS`` bit
-4 is set when any bit of ``s_quar_whole`` rises. Until the slices drive
-these ports, the top level ties the inputs to zero, so every quarantine
-register reads zero.
+4 is set when any bit of ``s_quar_whole`` rises. The slices drive these
+inputs from their own tables (L2 Slice Datasheet, Section Errors). A clear
+is applied in the slice one cycle after the APB write that sends it.
 
 Verification
 ============

@@ -96,6 +96,13 @@ module thb_l2_slice #(
     // Error events
     output wire                          m_evt_valid,
     output wire [        `THB_EVT_W-1:0] m_evt_data,
+    // Quarantine table
+    output wire [`THB_L2_QUAR_ENTRIES-1:0] m_quar_valid,
+    output wire                          m_quar_whole,
+    output wire [ `THB_L2_QUAR_TABLE_W-1:0] m_quar_entry,
+    input  wire                          s_quar_clear_valid,
+    input  wire [`THB_L2_QUAR_ENTRIES-1:0] s_quar_clear_entries,
+    input  wire                          s_quar_clear_whole,
     output wire                          init_done
 );
 
@@ -272,6 +279,28 @@ module thb_l2_slice #(
   wire                          fill_meta;
   wire                          fill_last;
   wire                          fill_err;
+
+  // Quarantine
+  wire                          mif_rd_valid;
+  wire                          mif_rd_ready;
+  wire                          mif_fill_valid;
+  wire                          mif_fill_ready;
+  wire [       `THB_BEAT_W-1:0] mif_fill_data;
+  wire [                   1:0] mif_fill_chunk;
+  wire [                   1:0] mif_fill_sector_valid;
+  wire [     `THB_POISON_W-1:0] mif_fill_poison;
+  wire [                   7:0] mif_fill_tag;
+  wire                          mif_fill_meta;
+  wire                          mif_fill_last;
+  wire                          mif_fill_err;
+  wire [       `THB_ADDR_W-1:0] quar_look_addr;
+  wire                          quar_look_hit;
+  wire                          quar_set_valid;
+  wire [       `THB_ADDR_W-1:0] quar_set_addr;
+  wire                          quar_over_evt_valid;
+  wire [        `THB_EVT_W-1:0] quar_over_evt_data;
+  wire                          quar_hit_evt_valid;
+  wire [        `THB_EVT_W-1:0] quar_hit_evt_data;
   wire                          wbb_alloc_valid;
   wire [       `THB_ADDR_W-1:0] wbb_alloc_addr;
   wire [     `THB_L2_WBB_W-1:0] wbb_alloc_id;
@@ -1111,22 +1140,22 @@ module thb_l2_slice #(
       .m_axi_rpoison      (m_axi_rpoison),
       .m_axi_rvalid       (m_axi_rvalid),
       .m_axi_rready       (m_axi_rready),
-      .s_rd_valid         (rd_req_valid),
-      .s_rd_ready         (rd_req_ready),
+      .s_rd_valid         (mif_rd_valid),
+      .s_rd_ready         (mif_rd_ready),
       .s_rd_addr          (rd_req_addr),
       .s_rd_sectors       (rd_req_sectors),
       .s_rd_tag           (rd_req_tag),
       .s_rd_meta          (rd_req_meta),
-      .m_fill_valid       (fill_valid),
-      .m_fill_ready       (fill_ready),
-      .m_fill_data        (fill_data),
-      .m_fill_chunk       (fill_chunk),
-      .m_fill_sector_valid(fill_sector_valid),
-      .m_fill_poison      (fill_poison),
-      .m_fill_tag         (fill_tag),
-      .m_fill_meta        (fill_meta),
-      .m_fill_last        (fill_last),
-      .m_fill_err         (fill_err),
+      .m_fill_valid       (mif_fill_valid),
+      .m_fill_ready       (mif_fill_ready),
+      .m_fill_data        (mif_fill_data),
+      .m_fill_chunk       (mif_fill_chunk),
+      .m_fill_sector_valid(mif_fill_sector_valid),
+      .m_fill_poison      (mif_fill_poison),
+      .m_fill_tag         (mif_fill_tag),
+      .m_fill_meta        (mif_fill_meta),
+      .m_fill_last        (mif_fill_last),
+      .m_fill_err         (mif_fill_err),
       .s_wbb_alloc_valid  (wbb_alloc_valid),
       .s_wbb_alloc_meta   (meta_wb_take),
       .s_wbb_alloc_addr   (wbb_alloc_addr),
@@ -1159,15 +1188,85 @@ module thb_l2_slice #(
   );
 
   // ===========================================================================
+  // Quarantine
+  // ===========================================================================
+
+  // An uncorrected tag event names the set to quarantine
+  assign quar_set_valid = tag_evt_valid && (tag_evt_data[`THB_EVT_SEV] == `THB_EVT_SEV_UNCORRECTED);
+  assign quar_set_addr  = tag_evt_data[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB];
+
+  thb_l2_quar #(
+      .ENTRIES(`THB_L2_QUAR_ENTRIES),
+      .ENTRY_W(`THB_L2_QUAR_ENTRY_W)
+  ) u_quar (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_wbb_wr_valid  (wbb_wr_valid),
+      .s_wbb_wr_id     (wbb_wr_id),
+      .s_wbb_wr_managed(!dq_wbb_take && zev_wbb_valid),
+      .s_wdone_valid   (wdone_mem_valid),
+      .s_wdone_id      (wdone_mem_id),
+      .s_wdone_addr    (wdone_mem_addr),
+      .s_wdone_err     (wdone_mem_err),
+      .s_set_valid     (quar_set_valid),
+      .s_set_addr      (quar_set_addr),
+      .look_addr       (quar_look_addr),
+      .look_hit        (quar_look_hit),
+      .m_quar_valid    (m_quar_valid),
+      .m_quar_whole    (m_quar_whole),
+      .m_quar_entry    (m_quar_entry),
+      .s_clear_valid   (s_quar_clear_valid),
+      .s_clear_entries (s_quar_clear_entries),
+      .s_clear_whole   (s_quar_clear_whole),
+      .m_evt_valid     (quar_over_evt_valid),
+      .m_evt_data      (quar_over_evt_data)
+  );
+
+  thb_l2_qgate u_qgate (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_rd_valid         (rd_req_valid),
+      .s_rd_ready         (rd_req_ready),
+      .s_rd_addr          (rd_req_addr),
+      .s_rd_tag           (rd_req_tag),
+      .s_rd_meta          (rd_req_meta),
+      .m_rd_valid         (mif_rd_valid),
+      .m_rd_ready         (mif_rd_ready),
+      .look_addr          (quar_look_addr),
+      .look_hit           (quar_look_hit),
+      .s_fill_valid       (mif_fill_valid),
+      .s_fill_ready       (mif_fill_ready),
+      .s_fill_data        (mif_fill_data),
+      .s_fill_chunk       (mif_fill_chunk),
+      .s_fill_sector_valid(mif_fill_sector_valid),
+      .s_fill_poison      (mif_fill_poison),
+      .s_fill_tag         (mif_fill_tag),
+      .s_fill_meta        (mif_fill_meta),
+      .s_fill_last        (mif_fill_last),
+      .s_fill_err         (mif_fill_err),
+      .m_fill_valid       (fill_valid),
+      .m_fill_ready       (fill_ready),
+      .m_fill_data        (fill_data),
+      .m_fill_chunk       (fill_chunk),
+      .m_fill_sector_valid(fill_sector_valid),
+      .m_fill_poison      (fill_poison),
+      .m_fill_tag         (fill_tag),
+      .m_fill_meta        (fill_meta),
+      .m_fill_last        (fill_last),
+      .m_fill_err         (fill_err),
+      .m_evt_valid        (quar_hit_evt_valid),
+      .m_evt_data         (quar_hit_evt_data)
+  );
+
+  // ===========================================================================
   // Error events
   // ===========================================================================
 
-  // One record a cycle: memory interface, then tag, then data array. A second
-  // record in the same cycle is not counted yet (RAS work).
-  reg                   evt_valid_reg;
-  reg  [`THB_EVT_W-1:0] evt_data_reg;
   wire                  data_evt_valid;
   wire [`THB_EVT_W-1:0] data_evt_data;
+  wire                  scrub_evt_valid;
+  wire [`THB_EVT_W-1:0] scrub_evt_data;
+  wire                  evt_overrun;
 
   assign data_evt_valid = rd_valid && (rd_single || rd_double);
   // The array reports no address, the record carries zero
@@ -1177,20 +1276,31 @@ module thb_l2_slice #(
     rd_double ? `THB_EVT_SEV_UNCORRECTED : `THB_EVT_SEV_CORRECTED
   };
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      evt_valid_reg <= 1'b0;
-    end else begin
-      evt_valid_reg <= mif_evt_valid || tag_evt_valid || data_evt_valid;
-    end
-  end
+  // Scrubber input
+  assign scrub_evt_valid = 1'b0;
+  assign scrub_evt_data  = {`THB_EVT_W{1'b0}};
 
-  always @(posedge clk) begin
-    evt_data_reg <= mif_evt_valid ? mif_evt_data : (tag_evt_valid ? tag_evt_data : data_evt_data);
-  end
-
-  assign m_evt_valid = evt_valid_reg;
-  assign m_evt_data  = evt_data_reg;
+  thb_l2_evq u_evq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_tag_evt_valid  (tag_evt_valid),
+      .s_tag_evt_data   (tag_evt_data),
+      .s_data_evt_valid (data_evt_valid),
+      .s_data_evt_data  (data_evt_data),
+      .s_meta_evt_valid (meta_evt_valid),
+      .s_meta_evt_data  (meta_evt_data),
+      .s_mif_evt_valid  (mif_evt_valid),
+      .s_mif_evt_data   (mif_evt_data),
+      .s_scrub_evt_valid(scrub_evt_valid),
+      .s_scrub_evt_data (scrub_evt_data),
+      .s_quar_evt_valid (quar_over_evt_valid),
+      .s_quar_evt_data  (quar_over_evt_data),
+      .s_qhit_evt_valid (quar_hit_evt_valid),
+      .s_qhit_evt_data  (quar_hit_evt_data),
+      .m_evt_valid      (m_evt_valid),
+      .m_evt_data       (m_evt_data),
+      .overrun          (evt_overrun)
+  );
 
   // ===========================================================================
   // Later work: maintenance, scrub, surfaces
@@ -1240,11 +1350,8 @@ module thb_l2_slice #(
     s_maint_end,
     s_maint_surface,
     wbb_room_meta,
-    meta_evt_valid,
-    meta_evt_data,
+    evt_overrun,
     look_surface,
-    wdone_mem_addr,
-    wdone_mem_err,
     mif_busy,
     data_busy,
     bar_idle

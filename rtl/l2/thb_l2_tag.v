@@ -209,6 +209,8 @@ module thb_l2_tag #(
   reg  [           SW_W-1:0] d_word_reg;
   reg                        d_err_reg;
   reg                        d_double_reg;
+  reg  [           WAYS-1:0] d_double_way_reg;
+  reg                        d_word_double_reg;
   reg  [                7:0] d_syn_reg;
   reg  [      `THB_WD_W-1:0] d_desc_reg;
   reg  [                3:0] d_touched_reg;
@@ -673,6 +675,8 @@ module thb_l2_tag #(
     d_word_reg        <= c_word;
     d_err_reg         <= c_err;
     d_double_reg      <= c_double;
+    d_double_way_reg  <= c_double_way & c_from_ram;
+    d_word_double_reg <= c_word_double && c_word_from_ram;
     d_syn_reg         <= c_first_syn;
     d_desc_reg        <= c_desc;
     d_touched_reg     <= c_touched;
@@ -928,12 +932,27 @@ module thb_l2_tag #(
   wire [ROW_W-1:0] w_row_next;
   wire [ SW_W-1:0] w_word_next;
 
-  // A killed operation writes back its corrected row
+  // A killed operation writes back its corrected row. An entry or set word
+  // with a double-bit error is written as zero instead, because the decoder's
+  // output for it may name another line.
+  reg [ROW_W-1:0] kill_row;
+  reg [ SW_W-1:0] kill_word;
+
+  always @(*) begin
+    for (way = 0; way < WAYS; way = way + 1) begin
+      kill_row[way*TE_W+:TE_W] = (d_double_way_reg[way] &&
+          !(w_valid_reg && (w_set_reg == d_set) && w_way_en_reg[way])) ?
+          {TE_W{1'b0}} : d_row[way*TE_W+:TE_W];
+    end
+    kill_word = (d_word_double_reg && !(w_valid_reg && (w_set_reg == d_set) && w_word_en_reg)) ?
+        {SW_W{1'b0}} : d_word;
+  end
+
   assign w_way_en_next = kill_err ? {WAYS{1'b1}} :
       ((decided || respin_now) ? dec_row_we : {WAYS{1'b0}});
   assign w_word_en_next = kill_err ? 1'b1 : (decided && dec_word_we);
-  assign w_row_next = kill_err ? d_row : dec_row_new;
-  assign w_word_next = kill_err ? d_word : dec_word_new;
+  assign w_row_next = kill_err ? kill_row : dec_row_new;
+  assign w_word_next = kill_err ? kill_word : dec_word_new;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -217,13 +217,13 @@ module thb_top (
   wire [          CLUSTERS-1:0] l1_zb_wvalid;
   wire [          CLUSTERS-1:0] l1_zb_wready;
 
-  // The slices hold no quarantine table yet, so the RAS unit reads zero and
-  // its clear outputs are left open.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Quarantine tables
   wire [            SLICES-1:0] quar_clear_valid;
   wire [      QUAR_ENTRIES-1:0] quar_clear_entries;
   wire                          quar_clear_whole;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SLICES*QUAR_ENTRIES-1:0] quar_valid;
+  wire [            SLICES-1:0] quar_whole;
+  wire [SLICES*QUAR_ENTRIES*QUAR_ENTRY_W-1:0] quar_entry;
 
   // ===========================================================================
   // Initialization gate
@@ -443,6 +443,12 @@ module thb_top (
           .m_maint_err       (maint_err[slice]),
           .m_evt_valid       (evt_valid[slice]),
           .m_evt_data        (evt_data[slice*EVT_W+:EVT_W]),
+          .m_quar_valid      (quar_valid[slice*QUAR_ENTRIES+:QUAR_ENTRIES]),
+          .m_quar_whole      (quar_whole[slice]),
+          .m_quar_entry      (quar_entry[slice*QUAR_ENTRIES*QUAR_ENTRY_W+:QUAR_ENTRIES*QUAR_ENTRY_W]),
+          .s_quar_clear_valid(quar_clear_valid[slice]),
+          .s_quar_clear_entries(quar_clear_entries),
+          .s_quar_clear_whole(quar_clear_whole),
           .init_done         (unit_init_done[slice])
       );
     end
@@ -487,9 +493,9 @@ module thb_top (
       .s_maint_err         (maint_err),
       .s_evt_valid         (evt_valid),
       .s_evt_data          (evt_data),
-      .s_quar_valid        ({SLICES * QUAR_ENTRIES{1'b0}}),
-      .s_quar_whole        ({SLICES{1'b0}}),
-      .s_quar_entry        ({SLICES * QUAR_ENTRIES * QUAR_ENTRY_W{1'b0}}),
+      .s_quar_valid        (quar_valid),
+      .s_quar_whole        (quar_whole),
+      .s_quar_entry        (quar_entry),
       .m_quar_clear_valid  (quar_clear_valid),
       .m_quar_clear_entries(quar_clear_entries),
       .m_quar_clear_whole  (quar_clear_whole),

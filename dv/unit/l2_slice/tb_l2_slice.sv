@@ -54,6 +54,12 @@ module tb_l2_slice;
   logic                      s_maint_ready;
   logic                      m_evt_valid;
   logic [    `THB_EVT_W-1:0] m_evt_data;
+  logic [              15:0] m_quar_valid;
+  logic                      m_quar_whole;
+  logic [          16*35-1:0] m_quar_entry;
+  logic                      s_quar_clear_valid = 1'b0;
+  logic [              15:0] s_quar_clear_entries = '0;
+  logic                      s_quar_clear_whole = 1'b0;
   logic                      init_done;
   logic                      s_surf_wr_valid = 1'b0;
   logic [               3:0] s_surf_wr_index = 4'd0;
@@ -180,6 +186,12 @@ module tb_l2_slice;
       .m_maint_err       (m_maint_err),
       .m_evt_valid       (m_evt_valid),
       .m_evt_data        (m_evt_data),
+      .m_quar_valid      (m_quar_valid),
+      .m_quar_whole      (m_quar_whole),
+      .m_quar_entry      (m_quar_entry),
+      .s_quar_clear_valid(s_quar_clear_valid),
+      .s_quar_clear_entries(s_quar_clear_entries),
+      .s_quar_clear_whole(s_quar_clear_whole),
       .init_done         (init_done)
   );
 
@@ -304,6 +316,10 @@ module tb_l2_slice;
 
   // Blocks whose reads must fail: a lost code or a failed fill
   bit       error_blocks         [logic [39:0]];
+  // Lines and sets quarantined by the cases, as the interface datasheet
+  // requires for a failed write or a double-bit tag error
+  bit       quar_lines           [logic [32:0]];
+  bit       quar_sets            [logic [8:0]];
   int       managed_errors = 0;
   int       managed_accesses = 0;
 
@@ -467,6 +483,9 @@ module tb_l2_slice;
     end
     if (surface_of(r.addr) >= 0) managed_accesses++;
     if (r.op == `THB_XOP_READ && error_blocks.exists({r.addr[39:8], 8'd0})) begin
+      e.want_err = 1'b1;
+    end
+    if (r.op == `THB_XOP_READ && quar_lines.exists(r.addr[39:7])) begin
       e.want_err = 1'b1;
     end
     case (r.op)
@@ -1184,6 +1203,165 @@ module tb_l2_slice;
   endtask
 
   // ===========================================================================
+  // Quarantine
+  // ===========================================================================
+
+  int quar_hit_events;
+  int axi_write_ue_events;
+  int tag_ue_events;
+  always @(posedge clk) begin
+    if (rst_n && m_evt_valid && m_evt_data[`THB_EVT_SEV] == `THB_EVT_SEV_UNCORRECTED) begin
+      case (m_evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB])
+        `THB_EVT_QUARANTINE: quar_hit_events++;
+        `THB_EVT_AXI_WRITE: axi_write_ue_events++;
+        `THB_EVT_L2_TAG: tag_ue_events++;
+        default: ;
+      endcase
+    end
+  end
+
+  task automatic clear_quarantine(logic [15:0] entries, bit whole);
+    @(negedge clk);
+    s_quar_clear_valid = 1'b1;
+    s_quar_clear_entries = entries;
+    s_quar_clear_whole = whole;
+    @(negedge clk);
+    s_quar_clear_valid = 1'b0;
+    s_quar_clear_entries = '0;
+    s_quar_clear_whole = 1'b0;
+  endtask
+
+  // A dirty line whose write-back fails after its retries is quarantined:
+  // its next read fails and reads no memory, until the entry is cleared
+  task automatic case_quarantine_write();
+    logic [39:0] a;
+    logic [39:0] b;
+    int entry;
+    int ue_before;
+    int hit_before;
+    int reads_before;
+    $display("case: failed write-back quarantines its line");
+    a = make_addr(21'h7100, 9'd301, 1'b1, 7'd0);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    wait_idle();
+    ue_before = axi_write_ue_events;
+    // Three attempts with two retries
+    u_mem.inject_error(a, 1'b1, 3, 2'b10);
+    for (int t = 0; t < 20; t++) begin
+      b = make_addr(21'h7200 + 21'(t), 9'd301, 1'b0, 7'd0);
+      read(t % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, b);
+    end
+    wait_idle();
+    u_mem.clear_injections();
+    if (axi_write_ue_events != ue_before + 1) begin
+      $fatal(1, "MISMATCH %0d uncorrected write events, expected 1", axi_write_ue_events - ue_before);
+    end
+    entry = -1;
+    for (int i = 0; i < 16; i++) begin
+      if (m_quar_valid[i]) begin
+        if (entry >= 0) $fatal(1, "MISMATCH more than one quarantine entry");
+        entry = i;
+      end
+    end
+    if (entry < 0) $fatal(1, "MISMATCH failed write left no quarantine entry");
+    if (m_quar_entry[entry*35+:35] != {a[39:7], 2'b00} || m_quar_whole) begin
+      $fatal(1, "MISMATCH quarantine entry %h, expected line %h", m_quar_entry[entry*35+:35], a);
+    end
+
+    // Reads of the line fail without a memory read, its neighbour is served
+    quar_lines[a[39:7]] = 1'b1;
+    hit_before = quar_hit_events;
+    reads_before = int'(u_mem.reads_done);
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    wait_idle();
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a + 64);
+    wait_idle();
+    if (int'(u_mem.reads_done) != reads_before) begin
+      $fatal(1, "MISMATCH a quarantined line was read from memory");
+    end
+    if (quar_hit_events != hit_before + 2) begin
+      $fatal(1, "MISMATCH %0d quarantine hit events, expected 2", quar_hit_events - hit_before);
+    end
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, {a[39:8], 8'd0});
+    wait_idle();
+
+    // After the clear the line is written whole, so memory and model agree
+    clear_quarantine(16'(1) << entry, 1'b0);
+    quar_lines.delete(a[39:7]);
+    if (m_quar_valid != '0) $fatal(1, "MISMATCH quarantine entry left after its clear");
+    write_full(4, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    read(5, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a);
+    wait_idle();
+  endtask
+
+  // Double-bit tag error: the entry is dropped, never replayed as decoded, and
+  // the set is quarantined. A line still in the set is served, the lost dirty
+  // line and every other line that must come from memory fail.
+  task automatic case_tag_double();
+    logic [39:0] a;
+    logic [39:0] b;
+    logic [39:0] c;
+    int entry;
+    int ue_before;
+    int reads_before;
+    $display("case: double-bit tag error, set quarantine");
+    // Way 0 of set 240 is in bank 0, row 60, and holds the line of the
+    // single-bit case
+    a = make_addr(21'h6000, 9'd240, 1'b0, 7'd0);
+    b = make_addr(21'h6001, 9'd240, 1'b1, 7'd0);
+    c = make_addr(21'h6002, 9'd240, 1'b0, 7'd0);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    write_full(1, `THB_MTYPE_AGENT, `THB_SIZE_128, b);
+    wait_idle();
+    if (u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[60][`THB_TE_VALID_MSB:`THB_TE_VALID_LSB] == 4'd0) begin
+      $fatal(1, "MISMATCH way 0 of set 240 does not hold the line");
+    end
+    ue_before = tag_ue_events;
+    u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[60][5] =
+        !u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[60][5];
+    u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[60][9] =
+        !u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[60][9];
+    quar_lines[a[39:7]] = 1'b1;
+    reads_before = int'(u_mem.reads_done);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    wait_idle();
+    if (tag_ue_events != ue_before + 1) begin
+      $fatal(1, "MISMATCH %0d uncorrected tag events, expected 1", tag_ue_events - ue_before);
+    end
+    if (int'(u_mem.reads_done) != reads_before) begin
+      $fatal(1, "MISMATCH a line of the quarantined set was read from memory");
+    end
+    entry = -1;
+    for (int i = 0; i < 16; i++) begin
+      if (m_quar_valid[i]) begin
+        if (entry >= 0) $fatal(1, "MISMATCH more than one quarantine entry");
+        entry = i;
+      end
+    end
+    if (entry < 0) $fatal(1, "MISMATCH double-bit tag error left no quarantine entry");
+    if (!m_quar_entry[entry*35] || m_quar_entry[entry*35+1] ||
+        m_quar_entry[entry*35+2+3+:9] != 9'd240) begin
+      $fatal(1, "MISMATCH quarantine entry %h, expected set 240", m_quar_entry[entry*35+:35]);
+    end
+
+    // The other line of the set still hits, a line not in the cache fails
+    quar_lines[c[39:7]] = 1'b1;
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, b);
+    read(4, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, c);
+    read(5, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a + 64);
+    wait_idle();
+
+    // Cleared, the lost line is written whole again so memory and model agree
+    clear_quarantine(16'(1) << entry, 1'b0);
+    quar_lines.delete(a[39:7]);
+    quar_lines.delete(c[39:7]);
+    write_full(6, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    read(7, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a);
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, c);
+    wait_idle();
+  endtask
+
+  // ===========================================================================
   // Managed blocks
   // ===========================================================================
 
@@ -1762,6 +1940,8 @@ module tb_l2_slice;
     case_two_acquires();
     case_cases_from_model();
     case_tag_ecc();
+    case_quarantine_write();
+    case_tag_double();
     setup_surfaces();
     case_managed_pairs();
     case_nine_fills();
