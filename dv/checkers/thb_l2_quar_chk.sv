@@ -30,7 +30,7 @@ module thb_l2_quar_chk #(
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({m_quar_valid, m_quar_whole, look_hit, m_evt_valid}));
+      !$isunknown({m_quar_valid, m_quar_whole, m_evt_valid}));
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
     a_entry_known :

@@ -6,3 +6,5 @@ dv/checkers/thb_l2_trk_chk.sv
 dv/checkers/thb_l2_data_chk.sv
 dv/checkers/thb_mif_chk.sv
 dv/checkers/thb_ras_chk.sv
+dv/checkers/thb_l2_evq_chk.sv
+dv/checkers/thb_l2_quar_chk.sv
