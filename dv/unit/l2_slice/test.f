@@ -9,6 +9,8 @@ dv/checkers/thb_l2_atomic_chk.sv
 dv/checkers/thb_l2_maint_chk.sv
 dv/checkers/thb_l2_scrub_chk.sv
 dv/checkers/thb_l2_slice_maint_chk.sv
+dv/checkers/thb_l2_evq_chk.sv
+dv/checkers/thb_l2_quar_chk.sv
 dv/common/thb_axi_mem.sv
 dv/model/thb_zcodec_ref_pkg.sv
 dv/common/thb_zraster_pkg.sv
