@@ -206,7 +206,7 @@ been measured names the make target that measured it, in the README.
    * - Unloaded L2 hit to first data beat at the cluster port
      - at most 36 cycles
      - L1 miss 4, crossbar 2, slice queue 2, tag pipeline 4, data array 4,
-       crossbar 2, L1 return 2, about 20
+       response hold 2, crossbar 2, L1 return 2, about 22
    * - Aggregate L2 hit bandwidth, all clusters streaming
      - at least 90% of 256 bytes a cycle
      - four slices at one beat a cycle through the response allocator
