@@ -168,9 +168,9 @@ Weaknesses and Unmeasured Figures
      - Redundant now that slices send each response contiguously, which the
        L1 checker asserts. It stays until the interface datasheet promises
        contiguous responses, so the fill path is unchanged.
-   * - A fence passes through the L1 arrays with address 0, so it can find
-       and report a parity error in set 0 under the line address 0
-     - Found by reading. The way is dropped and counted correctly, but the
+   * - A fence reads the L1 arrays at the set of its unused address field, so
+       it can find a tag parity error there and report it under that address
+     - Found by reading. The way is dropped and the error counted, but the
        event address is not the failing line.
    * - ``thb_prio_enc`` is written as a loop that may synthesize as a chain
      - Fine for the small sizes used; a tree form is needed before wide use
