@@ -515,8 +515,8 @@ bits).
 -------------------
 
 ``thb_l1_chk`` is bound to ``thb_l1``, ``thb_l1_pipe``, ``thb_l1_park``,
-``thb_l1_events``, ``thb_l1_mshr`` and ``thb_l1_wcb``, and ``thb_scope_chk`` to ``thb_scope``.
-Their properties are listed below.
+``thb_l1_events``, ``thb_l1_mshr`` and ``thb_l1_wcb``, and ``thb_scope_chk``
+to ``thb_scope``. Their properties are listed below.
 
 .. list-table::
    :header-rows: 1
