@@ -99,6 +99,8 @@
 `define THB_DEST_POIS_LSB     10
 `define THB_DEST_POIS_MSB     11
 `define THB_DEST_ZCOMP        12
+// Scrubber read, taken off the read beats before every other reader
+`define THB_DEST_SCRUB        13
 // Old word of an atomic: hazard-table entry and word of the half
 `define THB_DEST_ATOMIC       14
 `define THB_DEST_AENTRY_LSB   0

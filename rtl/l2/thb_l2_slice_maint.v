@@ -117,8 +117,7 @@ module thb_l2_slice_maint #(
   localparam BLOCKS_W = 2 * DIM_W;
   localparam BLOCK_W = ADDR_W - 8;
 
-  // Scrubber reads carry this destination bit, which no other reader sets
-  localparam DEST_SCRUB = 14;
+  localparam DEST_SCRUB = `THB_DEST_SCRUB;
 
   // Granted operation: {scrub, kind, way, tag, action}
   localparam OP_W = 1 + 2 + WAY_W + TAG_W + 3;
