@@ -63,7 +63,7 @@ and ``rpoison`` carry one bit per 64-bit granule.
      - Values driven by the interface
    * - AW
      - ``m_axi_awid[7:0] awaddr[39:0] awlen[7:0] awsize[2:0] awburst awlock awcache awprot awqos awatop[5:0] awvalid awready``
-     - ``awsize`` 6, ``awlen`` 0 or 1, ``awcache`` 0011, ``awprot`` 000, ``awqos`` 1 for metadata and 0 for data, ``awatop`` 0 except for atomics (Section 9)
+     - ``awsize`` 6, ``awlen`` 0 or 1, ``awcache`` 0011, ``awprot`` 000, ``awqos`` 0, ``awatop`` 0 except for atomics (Section 9)
    * - W
      - ``m_axi_wdata[511:0] wstrb[63:0] wlast wpoison[7:0] wvalid wready``
      - strobes from the collected masks
@@ -72,7 +72,7 @@ and ``rpoison`` carry one bit per 64-bit granule.
      -
    * - AR
      - ``m_axi_arid[7:0] araddr[39:0] arlen[7:0] arsize[2:0] arburst arlock arcache arprot arqos arvalid arready``
-     - ``arsize`` 5 or 6 (Section 3.2), ``arqos`` 1 for metadata and 0 for data
+     - ``arsize`` 5 or 6 (Section 3.2), ``arqos`` 0
    * - R
      - ``m_axi_rid[7:0] rdata[511:0] rresp[1:0] rlast rpoison[7:0] rvalid rready``
      - beats of different IDs may interleave

@@ -117,8 +117,7 @@ module thb_mif_rd #(
   localparam [2:0] SIZE_BEAT = 3'd6;
   localparam [3:0] CACHE_NORMAL = 4'b0011;
   localparam [2:0] PROT_DATA = 3'b000;
-  localparam [3:0] QOS_DATA = 4'd0;
-  localparam [3:0] QOS_META = 4'd1;
+  localparam [3:0] QOS_NONE = 4'd0;
 
   // ===========================================================================
   // Declarations
@@ -201,7 +200,6 @@ module thb_mif_rd #(
   reg  [           ADDR_W-1:0] ar_addr_reg;
   reg  [   `THB_AXI_LEN_W-1:0] ar_len_reg;
   reg  [                  2:0] ar_size_reg;
-  reg                          ar_meta_reg;
 
   // Issue selection
   wire [          STATE_W-1:0] data_head_state;
@@ -494,7 +492,6 @@ module thb_mif_rd #(
       ar_addr_reg <= head_araddr;
       ar_len_reg  <= head_arlen;
       ar_size_reg <= head_narrow ? SIZE_SECTOR : SIZE_BEAT;
-      ar_meta_reg <= pop_meta;
     end
   end
 
@@ -507,7 +504,7 @@ module thb_mif_rd #(
   assign m_axi_arlock = 1'b0;
   assign m_axi_arcache = CACHE_NORMAL;
   assign m_axi_arprot = PROT_DATA;
-  assign m_axi_arqos = ar_meta_reg ? QOS_META : QOS_DATA;
+  assign m_axi_arqos = QOS_NONE;
 
   // ===========================================================================
   // R stage

@@ -72,8 +72,7 @@ module thb_mif_wr #(
   localparam [2:0] SIZE_BEAT = 3'd6;
   localparam [3:0] CACHE_NORMAL = 4'b0011;
   localparam [2:0] PROT_DATA = 3'b000;
-  localparam [3:0] QOS_DATA = 4'd0;
-  localparam [3:0] QOS_META = 4'd1;
+  localparam [3:0] QOS_NONE = 4'd0;
 
   // Atomics will take their own ID range above the metadata IDs and drive
   // AWATOP from the issue request. Plain writes never set it.
@@ -99,7 +98,6 @@ module thb_mif_wr #(
   reg  [           ID_W-1:0] aw_id_reg;
   reg  [         ADDR_W-1:0] aw_addr_reg;
   reg                        aw_two_reg;
-  reg                        aw_meta_reg;
 
   reg                        b_valid_reg;
   reg  [           ID_W-1:0] b_id_reg;
@@ -206,7 +204,6 @@ module thb_mif_wr #(
       aw_id_reg   <= issue_id;
       aw_addr_reg <= s_issue_addr;
       aw_two_reg  <= s_issue_two;
-      aw_meta_reg <= s_issue_meta;
     end
   end
 
@@ -219,7 +216,7 @@ module thb_mif_wr #(
   assign m_axi_awlock = 1'b0;
   assign m_axi_awcache = CACHE_NORMAL;
   assign m_axi_awprot = PROT_DATA;
-  assign m_axi_awqos = aw_meta_reg ? QOS_META : QOS_DATA;
+  assign m_axi_awqos = QOS_NONE;
   assign m_axi_awatop = ATOP_NONE;
 
   // ===========================================================================
