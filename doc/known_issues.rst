@@ -413,3 +413,31 @@ Weaknesses and Unmeasured Figures
        covered by directed cases only
      - The reference model cannot predict which lines are resident when
        those happen
+   * - The top-level error runs find RAM entries from layouts taken from the
+       unit datasheets and unit tests: tag fields in bits 44:0 of an L2 tag
+       codeword, L2 data word ``A[5:3]``, L1 data row ``A[11:6]``, metadata
+       data row ``{set, way}``
+     - A wrong layout shows as an injection whose line is not found or has
+       no record, never as a pass. The write-back buffer entry is found by
+       comparing its RAM before and after a held flush.
+   * - The ``errors`` run does not inject into the L1 MSHR slot RAM, the L2
+       wait-data RAM, the depth fill payload RAM or the scope acquire RAM
+     - The interface datasheet names no protection for them, so a flip there
+       would be silent data that the specification does not rule out
+   * - The ``errors`` run injects no double-bit L1 parity errors and no
+       double-bit metadata tag errors
+     - Parity cannot see two flips. The metadata tag case needs the set
+       quarantine, which is not built.
+   * - Tag error records are matched on the set bits only (L1 ``A[11:7]``,
+       L2 ``A[18:10]``)
+     - The recorded tag may be the corrupted field
+   * - In the failed-half case the whole-block write-back may be one
+       256-byte burst, so the fault can hit both halves
+     - The memory model fails whole bursts; the outcome required (the whole
+       block quarantined) is the same
+   * - The ``errors`` run keeps cluster 7 and its back end for injections
+       and probes; random traffic runs on clusters 0 to 6 only
+     - An L1 line under injection must not be dropped by another wave's
+       acquire before its probe
+   * - The full figure of 10,000 injections has not been run
+     - A run of 200 takes longer than the CI limit on a loaded host

@@ -533,7 +533,7 @@ line from the field layouts of the unit datasheets (L1 tag and data, L2 tag
 bank and row of a set, L2 data bank ``{way[0], A[6]}`` and row
 ``{set, way[3:1]}``, metadata tag and data row ``{set, way}``) and flips one
 or two bits of one codeword. A write-back buffer entry is found by comparing
-its RAM before and after a flush that is held at the W channel. Memory faults
+its RAM before and after a flush that is held at the AW channel. Memory faults
 come from the memory models: ``SLVERR`` and ``DECERR`` on every attempt
 (``MEM_RETRY`` plus one), ``RPOISON`` from stored poison, a stall of three
 timeouts, and a reserved code written into a block's metadata. A line that

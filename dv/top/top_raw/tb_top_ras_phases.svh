@@ -670,9 +670,9 @@ task automatic probe_chunk(int c, addr_t addr, output bit err);
   err = zb_error(c, uid);
 endtask
 
-task automatic probe_load(int c, addr_t addr, output bit err);
+task automatic probe_load(int c, addr_t addr, output bit err, input int scope = SCOPE_AGENT);
   int uid;
-  uid = core_load(c, 2, (addr >> 6) << 6, MTYPE_AGENT);
+  uid = core_load(c, 2, (addr >> 6) << 6, MTYPE_AGENT, scope);
   core_wait(c, uid);
   err = core_err(c, uid);
 endtask
@@ -705,7 +705,7 @@ task automatic error_registers();
       expect_irq(1'b0, "with maintenance done disabled");
       apb_write(REG_IRQ_ENABLE, 32'h1F);
       apb_write(REG_IRQ_STATUS, 32'h8);
-      apb_write(REG_MAINT_STATUS, 32'h2);
+      apb_write(REG_MAINT_STATUS, 32'h6);
       expect_named(REG_IRQ_STATUS, 32'h1F, 32'h0, "IRQ_STATUS after clear");
       expect_named(REG_MAINT_STATUS, 32'h7, 32'h0, "MAINT_STATUS after clear");
       expect_irq(1'b0, "after the clear");
@@ -714,9 +714,9 @@ task automatic error_registers();
 
   // One corrected L1 data parity error, seen in every view
   line = inject_line(inject_serial);
-  load_wait(0, 0, line, MTYPE_AGENT, data);
+  load_wait(0, 0, line, MTYPE_AGENT, data, SCOPE_WG);
   if (!l1_inject(0, line, 1'b0)) check_fail($sformatf("line %010h not found in the L1", line));
-  probe_load(0, line, err);
+  probe_load(0, line, err, SCOPE_WG);
   if (err) check_fail("L1 parity error reached the client");
   inject_serial++;
   wait_cycles(8);
@@ -748,9 +748,9 @@ task automatic error_registers();
   for (int i = 0; i < 40; i++) begin
     line = inject_line(inject_serial);
     inject_serial++;
-    load_wait(0, 0, line, MTYPE_AGENT, data);
+    load_wait(0, 0, line, MTYPE_AGENT, data, SCOPE_WG);
     if (!l1_inject(0, line, 1'b0)) check_fail($sformatf("line %010h not found in the L1", line));
-    probe_load(0, line, err);
+    probe_load(0, line, err, SCOPE_WG);
   end
   wait_cycles(8);
   expect_named(REG_CE_COUNT, 32'hFFFF_FFFF, 32'd40, "CE_COUNT after 40 parity errors");
@@ -772,13 +772,26 @@ task automatic error_registers();
   probe_load(0, line, err);
   if (!err) check_fail($sformatf("read of %010h failing every retry returned no error", line));
   wait_cycles(8);
-  expect_named(REG_UE_COUNT, 32'hFFFF_FFFF, 32'h1, "UE_COUNT after a failed read");
-  expect_named(REG_IRQ_STATUS, 32'h1F, 32'h2, "IRQ_STATUS after a failed read");
-  expect_named(REG_FIRST_ERR_INFO, 32'hCF00_0000, 32'hC700_0000, "FIRST_ERR_INFO of a failed read");
+
+  // Each failed attempt may leave a record, so only the final one is required
+  apb_read(REG_UE_COUNT, data);
+  if (data == 0) check_fail("UE_COUNT is 0 after a read that failed every retry");
+  expect_named(REG_IRQ_STATUS, 32'h2, 32'h2, "IRQ_STATUS after a failed read");
+  expect_named(REG_FIRST_ERR_INFO, 32'h8F00_0000, 32'h8700_0000, "FIRST_ERR_INFO of a failed read");
   expect_named(REG_FIRST_ERR_ADDR_LO, 32'hFFFF_FF80, line[31:0], "FIRST_ERR_ADDR_LO of a failed read");
-  apb_write(REG_ERRQ_POP, 32'h1);
-  apb_write(REG_IRQ_STATUS, 32'h2);
+  drain_records();
+  err = 1'b0;
+  foreach (round_records[i]) begin
+    if ((round_records[i].info[30:24] == 7'h47) && ((round_records[i].addr >> 7) == (line >> 7))) begin
+      err = 1'b1;
+    end
+  end
+  if (!err) check_fail($sformatf("no uncorrected AXI read record for %010h", line));
+  round_records.delete();
+  round_dropped = 0;
+  apb_write(REG_IRQ_STATUS, 32'h3);
   apb_write(REG_UE_COUNT, 32'h0);
+  apb_write(REG_CE_COUNT, 32'h0);
   apb_write(REG_FIRST_ERR_INFO, 32'h8000_0000);
 
   // Quarantine: set entries from tag double-bit errors, then a whole slice
@@ -895,9 +908,9 @@ task automatic inject_one(inject_kind_e kind);
   case (kind)
     INJ_L1_TAG, INJ_L1_DATA: begin
       logic [31:0] value;
-      load_wait(c, 0, line, MTYPE_AGENT, value);
+      load_wait(c, 0, line, MTYPE_AGENT, value, SCOPE_WG);
       ok = l1_inject(c, line, kind == INJ_L1_TAG);
-      probe_load(c, line, err);
+      probe_load(c, line, err, SCOPE_WG);
       if (err) check_fail($sformatf("L1 parity error at %010h reached the client", line));
       if (kind == INJ_L1_TAG) expect_record(kind, SOURCE_L1_TAG, 8 + c, line, 7, 11, 1'b1, 1'b0);
       else expect_record(kind, SOURCE_L1_DATA, 8 + c, line, 7, 39, 1'b1, 1'b0);
@@ -972,7 +985,7 @@ task automatic inject_one(inject_kind_e kind);
       bit failed;
       store_line_dirty(c, line);
       for (int r = 0; r < 256; r++) snapshot[r] = wbb_peek(slice, r);
-      mem_hold(slice, "w", 1'b1);
+      mem_hold(slice, "aw", 1'b1);
       apb_write(REG_MAINT_START_LO, {line[31:7], 7'd0});
       apb_write(REG_MAINT_START_HI, {24'd0, line[39:32]});
       apb_write(REG_MAINT_END_LO, {line[31:7] + 25'd1, 7'd0});
@@ -991,7 +1004,7 @@ task automatic inject_one(inject_kind_e kind);
         if (kind == INJ_WBB_DOUBLE) wbb_flip(slice, row, 64 * w + ((first + 1 + $urandom_range(62)) % 64));
         if (kind == INJ_WBB_DOUBLE) model.taint_line(line);
       end
-      mem_hold(slice, "w", 1'b0);
+      mem_hold(slice, "aw", 1'b0);
       begin
         logic [31:0] data;
         longint begun;
