@@ -243,10 +243,11 @@ Weaknesses and Unmeasured Figures
        quarantine event between them
      - The check is made on the memory read, after the trackers merge
        requests
-   * - Block entries of the quarantine (a failed write of a managed block),
-       a timed-out write and an overflow of the table are tested in the
-       table's unit test only, not in the slice test
-     - The slice test has no managed write-back failure or timeout case yet
+   * - Block entries of the quarantine (a failed write of a managed block)
+       and an overflow of the table are tested in the table's unit test
+       only, not in the slice test
+     - The slice test has no failing managed write-back and fills at most
+       three entries
    * - The slice's data array checks whole halves, so a never-written word
        beside a valid sector can log a spurious data error event
      - No client sees an error from it

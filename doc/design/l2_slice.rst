@@ -905,6 +905,11 @@ from random RAM and register contents.
        write event, one line entry, two reads of the line failing without a
        memory read, two quarantine events, the entry cleared through the
        clear port
+   * - Timed-out write-back quarantines its line
+     - A dirty line evicted while its write response is held past the
+       timeout: one timeout event, one line entry, a read of the line
+       failing without a memory read, and the late write read back after
+       the clear
    * - Double-bit tag error
      - Two bits flipped in a dirty way: one uncorrected tag event, one set
        entry, the dirty line and a line not in the cache failing without a

@@ -57,6 +57,7 @@ module tb_l2_slice;
   logic [              15:0] m_quar_valid;
   logic                      m_quar_whole;
   logic [          16*35-1:0] m_quar_entry;
+  logic [              15:0] cfg_timeout = 16'd0;
   logic                      s_quar_clear_valid = 1'b0;
   logic [              15:0] s_quar_clear_entries = '0;
   logic                      s_quar_clear_whole = 1'b0;
@@ -170,7 +171,7 @@ module tb_l2_slice;
       .m_axi_rvalid      (rvalid),
       .m_axi_rready      (rready),
       .cfg_retry         (4'd2),
-      .cfg_timeout       (16'd0),
+      .cfg_timeout       (cfg_timeout),
       .cfg_scrub_enable  (1'b0),
       .cfg_scrub_interval(24'd0),
       .s_surf_wr_valid   (s_surf_wr_valid),
@@ -1209,12 +1210,14 @@ module tb_l2_slice;
   int quar_hit_events;
   int axi_write_ue_events;
   int tag_ue_events;
+  int timeout_ue_events;
   always @(posedge clk) begin
     if (rst_n && m_evt_valid && m_evt_data[`THB_EVT_SEV] == `THB_EVT_SEV_UNCORRECTED) begin
       case (m_evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB])
         `THB_EVT_QUARANTINE: quar_hit_events++;
         `THB_EVT_AXI_WRITE: axi_write_ue_events++;
         `THB_EVT_L2_TAG: tag_ue_events++;
+        `THB_EVT_TIMEOUT: timeout_ue_events++;
         default: ;
       endcase
     end
@@ -1294,6 +1297,62 @@ module tb_l2_slice;
     wait_idle();
   endtask
 
+  // A write-back whose response comes after the timeout may still land after
+  // a younger write, so its line is quarantined as well
+  task automatic case_quarantine_timeout();
+    logic [39:0] a;
+    logic [39:0] b;
+    int entry;
+    int ue_before;
+    int reads_before;
+    int waited;
+    $display("case: timed-out write-back quarantines its line");
+    a = make_addr(21'h7300, 9'd302, 1'b0, 7'd0);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    wait_idle();
+    ue_before = timeout_ue_events;
+    // Four ticks of 64 cycles, far below the held response
+    cfg_timeout = 16'd4;
+    u_mem.inject_stall(a, 1'b1, 1, 1500);
+    for (int t = 0; t < 20; t++) begin
+      b = make_addr(21'h7400 + 21'(t), 9'd302, 1'b0, 7'd0);
+      read(t % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, b);
+    end
+    wait_idle();
+    waited = 0;
+    while (m_quar_valid == '0 && waited < 3000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (m_quar_valid == '0) $fatal(1, "MISMATCH timed-out write left no quarantine entry");
+    wait_cycles(20);
+    if (timeout_ue_events != ue_before + 1) begin
+      $fatal(1, "MISMATCH %0d timeout events, expected 1", timeout_ue_events - ue_before);
+    end
+    entry = -1;
+    for (int i = 0; i < 16; i++) if (m_quar_valid[i]) entry = i;
+    if ($countones(m_quar_valid) != 1 || m_quar_entry[entry*35+:35] != {a[39:7], 2'b00}) begin
+      $fatal(1, "MISMATCH quarantine entry %h, expected line %h", m_quar_entry[entry*35+:35], a);
+    end
+    quar_lines[a[39:7]] = 1'b1;
+    reads_before = int'(u_mem.reads_done);
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    wait_idle();
+    if (int'(u_mem.reads_done) != reads_before) begin
+      $fatal(1, "MISMATCH a quarantined line was read from memory");
+    end
+
+    // The memory model stores a write when its data arrives, so the late
+    // write holds the line once the response has come back
+    wait_cycles(1600);
+    cfg_timeout = 16'd0;
+    u_mem.clear_injections();
+    clear_quarantine(16'(1) << entry, 1'b0);
+    quar_lines.delete(a[39:7]);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a);
+    wait_idle();
+  endtask
+
   // Double-bit tag error: the entry is dropped, never replayed as decoded, and
   // the set is quarantined. A line still in the set is served, the lost dirty
   // line and every other line that must come from memory fail.
@@ -1304,6 +1363,8 @@ module tb_l2_slice;
     int entry;
     int ue_before;
     int reads_before;
+    logic [`THB_TE_CODED_W-1:0] entry_before;
+    logic [`THB_TE_CODED_W-1:0] entry_after;
     $display("case: double-bit tag error, set quarantine");
     // Way 0 of set 240 is in bank 0, row 60, and holds the line of the
     // single-bit case
@@ -1317,6 +1378,7 @@ module tb_l2_slice;
       $fatal(1, "MISMATCH way 0 of set 240 does not hold the line");
     end
     ue_before = tag_ue_events;
+    entry_before = u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[60];
     u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[60][5] =
         !u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[60][5];
     u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[60][9] =
@@ -1330,6 +1392,12 @@ module tb_l2_slice;
     end
     if (int'(u_mem.reads_done) != reads_before) begin
       $fatal(1, "MISMATCH a line of the quarantined set was read from memory");
+    end
+    // The decoder's guess names another line, which must never become resident
+    entry_after = u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[60];
+    if (entry_after[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB] != 4'd0 &&
+        entry_after[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB] != entry_before[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB]) begin
+      $fatal(1, "MISMATCH the decoded entry %h was kept", entry_after);
     end
     entry = -1;
     for (int i = 0; i < 16; i++) begin
@@ -1941,6 +2009,7 @@ module tb_l2_slice;
     case_cases_from_model();
     case_tag_ecc();
     case_quarantine_write();
+    case_quarantine_timeout();
     case_tag_double();
     setup_surfaces();
     case_managed_pairs();
