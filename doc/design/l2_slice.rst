@@ -459,7 +459,10 @@ wait-data RAM, WBB writes from the wait-data RAM) and an optional start of a
 tracker's memory read. The engine expands a macro into half-line commands,
 reads the wait-data RAM one cycle ahead, and sends each half to the data array
 and, for a write to memory, to the WBB. Fill beats enter a separate queue and
-take priority between macros. Array read data returns with a destination
+take priority between macros, but a waiting macro takes the cycle after each
+fill beat, and a macro with no command retires at once. Decoded blocks write
+a fill beat every cycle, and the reads that answer them would otherwise wait
+until the decoder stops. Array read data returns with a destination
 tag: a response beat (wait entry, error) or an eviction beat (WBB entry, last,
 dirty and poisoned sectors of the half).
 
@@ -654,9 +657,11 @@ A pair tracker takes its steps in the order below.
 #. The feeder reads the payload beats of the oldest queued block in order
    into ``thb_zdecomp``, with the line of the allocating request first, and
    frees the slot with the last beat. A block queued while the queue is
-   empty is read in the same cycle, and the halves written by its last fill
-   beat are taken from the fill beat, because the RAM returns old data on a
-   same-row write.
+   empty is read from the cycle it is queued, except that a row is never
+   read in the cycle it is written, because the RAM returns old data then.
+   A one-row block whose row is written whole in that cycle goes to the
+   decompressor straight from the fill beat when the decompressor takes it
+   at once.
 #. The decoded beats go to the data array as whole-half fill writes, ahead of
    raw fill beats, and the fourth one completes the fill.
 

@@ -105,8 +105,8 @@ module thb_l2_zfill (
   // ===========================================================================
 
   // A block queued while the queue is empty is also offered to the feeder
-  // in the same cycle, and is written to the queue only if its last beat is
-  // not read then.
+  // in the same cycle, and is written to the queue only if it does not
+  // leave then.
   wire                 queue_valid;
   wire [`THB_ZB_W-1:0] queue_head;
   wire                 queue_push;
@@ -144,7 +144,7 @@ module thb_l2_zfill (
   wire [      SLOT_W-1:0] head_slot;
   wire [             1:0] head_last_beat;
   wire                    unused_valid;
-  wire [             3:0] unused_sectors;
+  wire [             3:0] head_sectors;
 
   assign head_code   = head[`THB_ZB_CODE_MSB:`THB_ZB_CODE_LSB];
   assign head_format = head[`THB_ZB_FMT_MSB:`THB_ZB_FMT_LSB];
@@ -155,7 +155,7 @@ module thb_l2_zfill (
       .code     (head_code),
       .format   (head_format),
       .valid    (unused_valid),
-      .sectors  (unused_sectors),
+      .sectors  (head_sectors),
       .last_beat(head_last_beat)
   );
 
@@ -163,38 +163,47 @@ module thb_l2_zfill (
   reg                  pres_reg;
   reg                  pres_nodata_reg;
   reg  [`THB_ZB_W-1:0] pres_block_reg;
-  reg  [          1:0] pres_forward_reg;
-  reg  [  2*ROW_W-1:0] pres_forward_row_reg;
   wire                 dec_ready;
+  wire                 block_now;
+  wire                 head_single;
+  wire [          1:0] head_halves;
+  wire                 row_written;
+  wire                 direct;
   wire                 issue;
   wire                 issue_last;
-  wire [          1:0] forward;
-  wire [  2*ROW_W-1:0] pres_row;
+
+  assign block_now = !queue_valid && s_block_valid;
+  assign head_single = head_nodata || (head_last_beat == 2'd0);
+  assign head_halves = (head_sectors > 4'd1) ? 2'b11 : 2'b01;
+
+  // The RAM returns old data on a same-row write, so a row is never read in
+  // the cycle it is written. A one-row block whose row is written whole in
+  // the cycle it is queued goes to the decompressor straight from the fill
+  // beat instead, when the decompressor takes it at once.
+  assign row_written = (s_wr_valid != 2'b00) && !head_nodata &&
+      ({s_wr_slot, s_wr_beat} == {head_slot, beat_reg});
+  assign direct = block_now && head_single && !pres_reg && dec_ready &&
+      (head_nodata || (row_written && ((s_wr_valid & head_halves) == head_halves)));
 
   // A beat is read when the one on show leaves, so the RAM output register
   // doubles as the skid stage
-  assign issue = head_valid && (!pres_reg || dec_ready);
+  assign issue = head_valid && !direct && !row_written && (!pres_reg || dec_ready);
   assign issue_last = head_nodata || (beat_reg == head_last_beat);
   assign queue_pop = issue && issue_last && queue_valid;
-  assign queue_push = s_block_valid && s_block_ready && (queue_valid || !(issue && issue_last));
+  assign queue_push = s_block_valid && s_block_ready &&
+      (queue_valid || !((issue && issue_last) || direct));
   assign rd_en = issue && !head_nodata;
   assign rd_addr = {head_slot, beat_reg};
-  assign slot_done = issue && issue_last && !head_nodata;
+  assign slot_done = ((issue && issue_last) || direct) && !head_nodata;
   assign done_slot = head_slot;
-
-  // The RAM returns old data on a same-row write, which only a block read
-  // in the cycle it is queued can meet. The written halves are kept instead.
-  assign forward = s_wr_valid & {2{rd_en && (rd_addr == {s_wr_slot, s_wr_beat})}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       beat_reg <= 2'd0;
       pres_reg <= 1'b0;
-      pres_forward_reg <= 2'b00;
     end else begin
       if (issue) begin
         beat_reg <= issue_last ? 2'd0 : beat_reg + 2'd1;
-        pres_forward_reg <= forward;
       end
       if (issue) begin
         pres_reg <= 1'b1;
@@ -207,19 +216,24 @@ module thb_l2_zfill (
   always @(posedge clk) begin
     if (issue) begin
       pres_nodata_reg <= head_nodata;
-      pres_forward_row_reg <= {
-        s_wr_poison[1], s_wr_data[HALF_W+:HALF_W], s_wr_poison[0], s_wr_data[0+:HALF_W]
-      };
       if (beat_reg == 2'd0) begin
         pres_block_reg <= head;
       end
     end
   end
 
-  assign pres_row[0+:ROW_W] = pres_forward_reg[0] ? pres_forward_row_reg[0+:ROW_W] :
-      rd_row[0+:ROW_W];
-  assign pres_row[ROW_W+:ROW_W] = pres_forward_reg[1] ? pres_forward_row_reg[ROW_W+:ROW_W] :
-      rd_row[ROW_W+:ROW_W];
+  // Beat on offer
+  wire [  `THB_ZB_W-1:0] feed_block;
+  wire [`THB_BEAT_W-1:0] feed_data;
+  wire [            1:0] feed_poison;
+
+  assign feed_block = pres_reg ? pres_block_reg : head;
+  assign feed_data = pres_reg ?
+      (pres_nodata_reg ? {`THB_BEAT_W{1'b0}} : {rd_row[ROW_W+:HALF_W], rd_row[0+:HALF_W]}) :
+      (head_nodata ? {`THB_BEAT_W{1'b0}} : s_wr_data);
+  assign feed_poison = pres_reg ?
+      (pres_nodata_reg ? 2'b00 : {rd_row[2*ROW_W-1], rd_row[ROW_W-1]}) :
+      (head_nodata ? 2'b00 : s_wr_poison);
 
   // ===========================================================================
   // Decompressor
@@ -234,16 +248,15 @@ module thb_l2_zfill (
   ) u_zdecomp (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(pres_reg),
+      .s_valid(pres_reg || direct),
       .s_ready(dec_ready),
-      .s_code(pres_block_reg[`THB_ZB_CODE_MSB:`THB_ZB_CODE_LSB]),
-      .s_format(pres_block_reg[`THB_ZB_FMT_MSB:`THB_ZB_FMT_LSB]),
-      .s_clear(pres_block_reg[`THB_ZB_CLEAR_MSB:`THB_ZB_CLEAR_LSB]),
-      .s_line(pres_block_reg[`THB_ZB_LINE]),
-      .s_tag(pres_block_reg[`THB_ZB_TRK_MSB:`THB_ZB_TRK_LSB]),
-      .s_data  (pres_nodata_reg ? {`THB_BEAT_W{1'b0}} :
-                {pres_row[ROW_W+:HALF_W], pres_row[0+:HALF_W]}),
-      .s_poison(pres_nodata_reg ? 2'b00 : {pres_row[2*ROW_W-1], pres_row[ROW_W-1]}),
+      .s_code(feed_block[`THB_ZB_CODE_MSB:`THB_ZB_CODE_LSB]),
+      .s_format(feed_block[`THB_ZB_FMT_MSB:`THB_ZB_FMT_LSB]),
+      .s_clear(feed_block[`THB_ZB_CLEAR_MSB:`THB_ZB_CLEAR_LSB]),
+      .s_line(feed_block[`THB_ZB_LINE]),
+      .s_tag(feed_block[`THB_ZB_TRK_MSB:`THB_ZB_TRK_LSB]),
+      .s_data(feed_data),
+      .s_poison(feed_poison),
       .m_valid(dec_valid),
       .m_ready(m_beat_ready),
       .m_beat(dec_beat),
@@ -259,7 +272,7 @@ module thb_l2_zfill (
 
   wire unused_ok;
   assign unused_ok = &{
-    1'b0, unused_valid, unused_sectors, pres_block_reg[`THB_ZB_NODATA], pres_block_reg[`THB_ZB_SLOT_MSB:`THB_ZB_SLOT_LSB]
+    1'b0, unused_valid, feed_block[`THB_ZB_NODATA], feed_block[`THB_ZB_SLOT_MSB:`THB_ZB_SLOT_LSB]
   };
 
 endmodule
