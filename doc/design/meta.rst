@@ -433,17 +433,13 @@ The measured figures are listed below.
      - 64 cycles
    * - Unit test, three seeds, build and run with two jobs
      - about 55 s
-   * - Worst setup slack at 2.083 ns, unit alone, before routing
-     - -94 ps (decide to the written tag entries), total -3.7 ns
-   * - Setup slack of the lookup
-     - +72 ps
-   * - Cell area without the RAMs, after buffering
-     - 7,629 um\ :sup:`2`
+   * - Worst setup slack at 2.083 ns after floorplan (``make synth``)
+     - +232 ps, D stage to the wait list heads of the trackers
+   * - Cell area with the 32 register-file macros (8,810 um\ :sup:`2`)
+     - 26,353 um\ :sup:`2`
 
-The timing figures come from a Yosys and ABC mapping to the ASAP7 slow-corner
-RVT libraries, a rough placement with buffering and an ideal clock, with
-400 ps of input and output delay. Every RAM wrapper was replaced by one
-register per pin, and the script is not in the repository. ABC maps every
-adder as a ripple chain. The other failing endpoints are the surface bias
-subtract and the tracker counts. Repeated runs of one netlist moved the
-worst slack by about 100 ps with the placement.
+The timing figures come from ``make synth SYNTH_UNITS=thb_meta``, which runs
+the shared OpenROAD flow through floorplan with an ideal clock, no wire
+parasitics and 20% of the period as input and output delay. They were taken
+before the READ response was driven from the E stage, so the path from the
+data RAMs to ``m_code_value`` is not in them.
