@@ -283,15 +283,31 @@ Weaknesses and Unmeasured Figures
        per line) is exercised only by the metadata flush of the managed
        eviction case
      - No test evicts a dirty metadata line yet
-   * - A compressed fill's first response beat is 19 cycles behind a raw
-       one (limit 12)
-     - Measured end to end, so it includes the code read from the metadata
-       cache, the match of the other line, the wait for every payload beat
-       in the staging slot and the decoder's eight cycles
-   * - The decoder rate with every depth read missing is 5.85 to 6.46 cycles
-       a block (target 4)
-     - Not analysed yet. Each block takes a pair allocation, a code read and
-       a memory read, and the test's request issue may also limit it.
+   * - A compressed fill's first response beat is 13 cycles behind a
+       raw one (limit 12), in ``case_fill_latency`` of the ``l2_slice``
+       test, seeds 1 to 3
+     - The pair tracker issues its memory read four cycles after a raw tracker
+       would. It matches the other line and waits for write-backs before it
+       takes its code, and the code arrives from the metadata cache in the
+       same cycle, four cycles after the tracker starts. After the payload, the
+       decoder needs seven cycles, since every pixel check ends before the
+       first beat leaves, and all four decoded beats are written before the
+       fill completes. Folding the match into the code wait, or forwarding
+       decoded beats to the response, is needed for the limit.
+   * - The decoder rate with every depth read missing is 4.98 to 5.13
+       cycles a block (target 4), in ``case_codec_rate`` of the ``l2_slice``
+       test, seeds 1 to 3
+     - The unit alone takes one block every four cycles for every code and
+       format (``zdecomp`` test). In the slice the data engine issues one
+       data array command a cycle, and each decoded block needs four fill
+       writes and the read that answers it, so five cycles a block is its
+       bound. Forwarding decoded beats to the response, or a data array that
+       takes a read beside a write, is needed for four.
+   * - A waiting data macro takes the cycle after each fill beat, so raw
+       fill beats can be slowed to one every other cycle while macros wait
+     - Without it a stream of decoded blocks held back every answering read
+       until the decoder stopped, and the codec rate case ran at 6.2 cycles
+       a block. No figure of raw fill bandwidth has been taken since.
    * - The eviction compressor side handles one block at a time, from its
        first beat to its code
      - Simple and deadlock free; the eviction rate of compressed blocks is
@@ -299,9 +315,16 @@ Weaknesses and Unmeasured Figures
    * - A WBB entry that receives no payload is closed with an empty write,
        which still issues an AXI write without strobes
      - The WBB has no way to drop an allocated entry
-   * - Sixteen staging slots bound the compressed fills whose payload is in
-       flight in one slice
-     - A pair tracker waits for a slot before its memory read
+   * - Thirty-two staging slots bound the compressed fills whose payload is
+       in flight in one slice
+     - A pair tracker waits for a slot before its memory read and holds it
+       until its payload enters the decoder, 67 cycles in the fill latency
+       case. At one block every four cycles that keeps 17 slots busy.
+   * - The decompressor's first beat can leave with the verdict formed in
+       the same cycle, and a metadata READ answers from the E stage straight
+       into the slice's 128 trackers
+     - Each saves a cycle of compressed fill latency. Neither path has been
+       timed with the slice, which has no synthesis result.
    * - A read of a managed block is served from the data array after the
        decoded block is written, as a raw line fill is, not forwarded from
        the fill data
@@ -381,20 +404,16 @@ Weaknesses and Unmeasured Figures
        file
      - Once lines above them move, these rows report ``line-gone`` and must
        be drawn again
-   * - ``thb_meta`` misses 2.083 ns by 94 ps before routing (total
-       -3.7 ns), on the decide stage's tag entry writes, the surface bias
-       subtract and the tracker counts
-     - Unit-alone run with the RAMs replaced by registers. Its script is not
-       in the repository, and placement moved the result by about 100 ps
-       between runs. Computing the owned ways and the tracker match in A,
-       from the line being granted, would shorten the decide stage.
+   * - ``thb_meta`` is timed only before placement: +232 ps at 2.083 ns
+       after synthesis and after floorplan (``make synth
+       SYNTH_UNITS=thb_meta``), worst path from the D stage into the wait
+       list heads of the trackers
+     - The run used the RTL before the READ response was taken from the E
+       stage. The earlier -94 ps came from a unit-alone script with the RAMs
+       replaced by registers and is not comparable.
    * - The metadata cache takes one operation per set every three cycles
      - The set interlock replaces bypasses. A depth stream that needs more
        than one code operation per block on one metadata line is slowed.
-   * - ``s_code_ready`` of ``thb_meta`` depends combinationally on
-       ``s_code_line``
-     - The set interlock compares the offered line with the two decide
-       stages. The slice must not wait for ready before raising valid.
    * - A metadata miss that finds all four ways owned by trackers stops new
        code operations until a way is released
      - Rare (four lines of one set pending at once); the held miss retries

@@ -313,7 +313,8 @@ module thb_l2_trk (
       assign is_filled[g] = (state_reg[g] == ST_FILLED);
       assign is_rdq[g] = (state_reg[g] == ST_RDQ);
       assign is_sib[g] = (state_reg[g] == ST_SIB);
-      assign is_slot[g] = (state_reg[g] == ST_SLOT);
+      assign is_slot[g] = (state_reg[g] == ST_SLOT) ||
+          ((state_reg[g] == ST_CODE) && zok_reg[g] && (zsect_reg[g] != 4'd0));
       assign is_nodata[g] = (state_reg[g] == ST_NODATA);
       assign can_line[g] = (state_reg[g] == ST_DRAIN) && lne_reg[g] &&
           (na_reg[g] ? (infl_reg[g] == 3'd0) : (infl_reg[g] < 3'd4));
@@ -743,7 +744,8 @@ module thb_l2_trk (
             end
             ST_CODE: begin
               if (zok_reg[t]) begin
-                state_reg[t] <= (zsect_reg[t] == 4'd0) ? ST_NODATA : ST_SLOT;
+                state_reg[t] <= (zsect_reg[t] == 4'd0) ? ST_NODATA :
+                    (slot_grant && (slot_trk == t[TRK_W-1:0])) ? ST_RDQ : ST_SLOT;
               end
             end
             ST_SLOT: begin

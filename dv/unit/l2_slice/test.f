@@ -2,6 +2,8 @@
 -f dv/checkers/common.f
 dv/checkers/thb_l2_tag_chk.sv
 dv/checkers/thb_l2_trk_chk.sv
+dv/checkers/thb_l2_zfill_chk.sv
+dv/checkers/thb_zdecomp_chk.sv
 dv/common/thb_axi_mem.sv
 dv/model/thb_zcodec_ref_pkg.sv
 dv/common/thb_zraster_pkg.sv
