@@ -86,15 +86,23 @@ Weaknesses and Unmeasured Figures
 
    * - Item
      - Reason
-   * - The L1, the crossbar, the L2 slice, the L2 data array, the memory
-       interface, the decompressor and the full ``thb_top``
-       have no synthesis or timing result from ``make synth``
-     - Not finished on a shared host. The slice was stopped by the
-       out-of-memory killer after 46 minutes at 3 GB, the L1 after 53
-       minutes in the first Yosys step. The crossbar is listed separately. Only the RAS unit (+787 ps), the
-       slice's tracker pool (+415 ps) and the compressor (+743 ps) have
-       results. No failing path is
-       known, and none has been looked for in the other units.
+   * - The L1, the L2 slice, the tag pipeline, the trackers, the L2 data
+       array, the memory interface, the decompressor and the full
+       ``thb_top`` have no synthesis or timing result from ``make synth``
+     - Not finished on a shared host. Only the RAS unit (+787 ps), the
+       tracker pool (+456 ps), the compressor (+743 ps) and the crossbar
+       (+575 ps) have results. No failing path is known, and none has been
+       looked for in the other units.
+   * - The L1 does not get through the first Yosys step
+     - It was stopped after 53 minutes on a loaded host and again after 12
+       minutes at most of a core, both times in the constant-folding pass
+       that follows the slang frontend. The module that causes it has not
+       been found.
+   * - ``thb_l2_trk`` writes ``lhead_reg`` and ``ltail_reg`` from two
+       ``always`` blocks
+     - Simulation accepts it, but Yosys reports 2,304 conflicting drivers
+       and stops on an internal assertion after 3 minutes. The trackers and
+       the slice cannot be synthesized until one block writes both arrays.
    * - The decompressor's only timing figure (+616 ps before placement)
        comes from a unit-alone script that has been removed
      - Not yet run by ``make synth``. The flow flattens the design, so the
@@ -164,8 +172,6 @@ Weaknesses and Unmeasured Figures
        response contiguous would remove the case.
    * - ``thb_l1_pipe.v`` holds about 620 lines of logic
      - The release park should move into its own module with the queue
-   * - ``thb_prio_enc`` is written as a loop that may synthesize as a chain
-     - Fine for the small sizes used; a tree form is needed before wide use
    * - The scope model took 260 s on a heavily loaded host, close to the
        five-minute limit, plus about two minutes of C compilation
      - Not yet timed on an idle machine. The model's own section lists
@@ -248,15 +254,15 @@ Weaknesses and Unmeasured Figures
    * - The installed ``yosys-abc`` crashed before in ``&nf``, ``stime``,
        ``buffer``, ``upsize`` and ``amap`` with the ASAP7 libraries
      - The flow's stock speed script, which uses all of them but ``amap``,
-       ran to the end on the RAS unit and the tracker pool. On the crossbar
-       it was still running after 67 minutes, so the crossbar and the
-       compressor were also started with the stock area script
-       (``ABC_AREA=1``).
-   * - ABC cannot map the crossbar on this host: the speed script ran for
-       67 minutes without finishing, and the area script was killed by the
-       out-of-memory killer at 9.4 GB
-     - Not analysed yet. Synthesizing the request and response halves
-       separately is the next step.
+       has since run to the end on the RAS unit, the tracker pool and the
+       crossbar. Only the compressor was synthesized with the stock area
+       script (``ABC_AREA=1``).
+   * - The crossbar is synthesized with its hierarchy kept, and its
+       floorplan step has not finished
+     - Flat, ABC ran past an hour with the speed script and out of memory
+       with the area script. Kept, no logic is optimized across its 177
+       modules. The floorplan step was stopped after 15 minutes in the
+       removal of dead logic from 768,887 cells.
    * - A store-release or atomic with release holds the whole cluster's
        request stream until its release drain ends
      - Correct but slow under release-heavy traffic; fence releases do not

@@ -22,12 +22,12 @@ slack() {
     awk '/^THB_SLACK/ {print $2}'
 }
 
-# Elapsed minutes of one flow log
+# Elapsed minutes of one flow log, or a dash when the step did not end
 minutes() {
   local log=$work/logs/asap7/$1/base/$2.log
   [ -f "$log" ] || { echo "-"; return; }
   awk '/^Elapsed time:/ {split($3, t, ":"); m = (NF && length(t) == 3) ? t[1] * 60 + t[2] : t[1] + t[2] / 60}
-       END {printf "%.1f", m}' "$log"
+       END {if (m == "") print "-"; else printf "%.1f", m}' "$log"
 }
 
 printf "%-14s %10s %8s %12s %12s %10s %10s\n" \

@@ -124,7 +124,8 @@ module thb_l2_trk_pool (
   //
   // An entry can only start to free in the cycle after its own-done flag is
   // set or its primary's part count is decremented. Those five indices are
-  // kept for one cycle and only they are counted, to avoid a 128-input sum.
+  // kept for one cycle and only they are counted, to avoid a sum over every
+  // entry.
   localparam WATCHES = 5;
 
   reg  [  WATCHES-1:0] watch_valid_reg;

@@ -109,28 +109,38 @@ before placement, so the clock is ideal and wires have no parasitics. Paths
 from `rst_n` are left out, because the reset net is buffered only at
 placement.
 
+A unit that is not a shipped build is run with its file list named, for
+example `make synth SYNTH_UNITS=thb_l2_trk_pool THB_LISTS=rtl/l2_slice.f`.
+Every unit is flattened except the crossbar, which is synthesized with its
+hierarchy kept (`SYNTH_HIERARCHICAL = 1`). ABC then maps each of its 177
+queues, ends and channels as a module of its own. Flat, the crossbar ran for
+67 minutes in ABC with the stock speed script and was stopped, and the stock
+area script (`ABC_AREA=1`) was killed by the out-of-memory killer at 9.4 GB.
+No logic is optimized across a kept module boundary.
+
 The results are listed in the following table. Every figure was printed by
-`make synth` on a shared 8-core host under heavy load, which sets the run
-times.
+`syn/report.sh` after the flow steps of `make synth`, run one unit at a time
+on a shared 8-core host, whose load sets the run times.
 
 | Unit | Cells | Macros | Slack after synthesis | Slack after floorplan | Synthesis time | Floorplan time |
 |------|------:|-------:|----------------------:|----------------------:|---------------:|---------------:|
 | `thb_ras` | 45,131 | 0 | +787 ps | +787 ps | 24.7 min | 6.8 min |
-| `thb_l2_trk_pool` | 54,360 | 0 | +415 ps | +415 ps | 11.7 min | 2.0 min |
+| `thb_l2_trk_pool` | 53,222 | 0 | +456 ps | +456 ps | 5.0 min | 0.5 min |
 | `thb_zcomp`, `ABC_AREA=1` | 294,244 | 0 | +743 ps | not run | 32.2 min | not run |
+| `thb_xbar`, hierarchical | 768,887 | 800 | +575 ps | stopped | 43.3 min | stopped |
+
+The tracker pool counts its idle wait entries from the five entries that can
+free in a cycle, instead of summing the free flags of all 64. Its idle count
+register has +1,146 ps of slack after floorplan (+743 ps with the full sum).
+The worst paths of the crossbar run from the head count of a response queue
+through the allocator to the pointers of another queue. Its floorplan step
+was stopped after 15 minutes in the removal of dead logic, before the
+floorplan was made.
 
 The full `thb_top` has not been synthesized. It holds 2,360 RAM macros and far
-more cells than any unit, so each unit was run on its own instead. The
-compressor was synthesized with the stock area ABC script, and its floorplan
-step did not fit in the time available. No other unit finished. The crossbar's
-ABC mapping ran for 67 minutes with the stock speed script and was stopped,
-and with the stock area script (`ABC_AREA=1`) it was killed by the host's out-
-of-memory killer at 9.4 GB. The L2 slice was killed the same way after 46
-minutes at 3 GB, and the L1 was stopped after 53 minutes in the first Yosys
-step. The tracker pool of the L2 slice was therefore synthesized alone, with
-`make synth SYNTH_UNITS=thb_l2_trk_pool THB_LISTS=rtl/l2_slice.f`. Its idle
-count register, which replaced a 128-input population count, has +743 ps of
-slack when the same netlist is timed to that register alone.
+more cells than any unit, so each unit is run on its own instead. The L1 was
+stopped in the first Yosys step, and the trackers (`thb_l2_trk`), and so the
+slice, stop in Yosys on conflicting drivers. The known issues list both.
 
 ## Test command
 
