@@ -81,8 +81,9 @@ run_one() {
     echo "FAIL $run seed $seed (no build)"
     return
   fi
+  # Line-buffered output keeps the log of a run that the time limit stops
   # shellcheck disable=SC2086
-  timeout "${TEST_TIMEOUT:-600}" "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" $plusargs >"$log" 2>&1
+  timeout "${TEST_TIMEOUT:-600}" stdbuf -oL "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" $plusargs >"$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log"; then
     echo "PASS $run seed $seed"
