@@ -214,11 +214,18 @@ Weaknesses and Unmeasured Figures
      - The runs that build long histories (litmus counters, the later random
        phases) stop earlier on RTL faults or missing units, so they could not
        be timed
-   * - A top-level run at ``-O0`` simulates about 220 cycles a second of
-       user time. The ``raw`` run reached cycle 36,000 (its first random
-       phase) after 166 s of user time and 572 s of wall time on a loaded
-       host, so its whole length may pass the ten-minute limit of one run
-     - The block's own simulation dominates; the model is about 1% of it
+   * - The top-level model spends about 98% of its time in clocked
+       processes (design, checkers and bus models), and under 2% in the
+       testbench's initial blocks and the reference model
+     - Sampled on the directed phase of the ``raw`` run at ``-O1``, with
+       the trackers still at ``-O0``. The largest shares are the
+       read table of the memory interface (``thb_mif_rd``, 16%), the
+       trackers (``thb_l2_trk`` 11%, its pool 7%), the write-back buffer
+       (``thb_mif_wbb``, 9%), the scope unit (7%), the decompressor (6%) and
+       the compressor lanes (8%). Each slot of the read and write-back tables
+       is a generate block with clocked processes of its own, and all of them
+       are evaluated every cycle. The RAM wrappers take 2 to 3%. At ``-O0``
+       the L1 checker's pairwise MSHR compare (``thb_l1_chk``) also took 8%.
    * - A double-bit tag error in the L2 slice is logged and the operation
        replays with the decoder's output, which can be wrong
      - The double-bit actions (invalidate the way, quarantine the set) are
@@ -359,10 +366,11 @@ Weaknesses and Unmeasured Figures
        mutant rows joined. The elaboration of ``thb_top`` was ended by the
        out-of-memory killer at 3.5 GB on a host whose memory was held by
        other jobs; on a quieter host it passed.
-   * - The top-level runs simulate about 90 to 180 cycles a second at
-       ``-O0`` (``targets`` took 370 s for 32,500 cycles)
-     - At ``-O1`` single files of the top-level model took over five minutes
-       each to compile, so the build stays at ``-O0``
+   * - The top-level runs simulate about 230 to 310 cycles a second of CPU
+       time at ``-O1`` (``targets`` took 139 s of CPU time for 32,500 cycles)
+     - The two generated files that hold the testbench's initial blocks (20
+       and 31 MB of C++) stay at ``-O0``, because the optimiser spends many
+       minutes on each for no gain at run time
    * - CI runs seed 1 of each top-level run, with the random phases of
        ``raw``, ``atomic`` and ``maint`` cut to 300 requests a cluster
      - Seeds 2 and 3 and the default lengths (4,000, 3,000 and 1,500

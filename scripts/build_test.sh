@@ -26,9 +26,9 @@ esac
 opt=${BUILD_OPT:-$opt}
 
 # Files of more than this many bytes compile at -O0. Such a file holds one
-# huge function, mostly testbench code inlined into an initial block, on
-# which the optimiser spends many minutes for no gain at run time.
-large_file=${BUILD_LARGE_FILE:-4000000}
+# huge function of testbench code inlined into an initial block, on which the
+# optimiser spends many minutes for no gain at run time.
+large_file=${BUILD_LARGE_FILE:-8000000}
 
 # Compiler cache
 # The cache sits in the build folder of the clone that holds this script, so
