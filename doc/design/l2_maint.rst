@@ -354,8 +354,8 @@ between them and the slice. Its parts are listed below.
    * - Data array port
      - The scrubber's reads take cycles in which the data engine has no
        command, and neither side splits the other's pair. Scrubber reads carry
-       bit 14 of the destination tag, and their beats are routed to the
-       scrubber only.
+       ``THB_DEST_SCRUB`` (bit 13 of the destination tag), and their beats
+       are routed to the scrubber only. Bit 14 is ``THB_DEST_ATOMIC``.
    * - Scrubber events
      - One record per result, source L2 data, corrected or uncorrected, with
        the set and way of the line in the address field. It joins the slice's

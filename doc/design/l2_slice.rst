@@ -883,10 +883,10 @@ command of the repository conventions and run with
      - 3
    * - First response beat of a 64-byte read miss, compressed block (P1_8X8,
        D16) against a plain line, 60-cycle memory latency
-     - 108 against 89 cycles, 19 behind
+     - 102 against 89 cycles, 13 behind
      - 12 behind
    * - Decoder rate with every depth read missing, seeds 1 to 3
-     - 5.90 to 6.77 cycles a block
+     - 4.98 to 5.10 cycles a block
      - 4 cycles a block
    * - Cycles from the end of reset to ``init_done``
      - 513
