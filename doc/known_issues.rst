@@ -408,9 +408,9 @@ Weaknesses and Unmeasured Figures
        after synthesis and after floorplan (``make synth
        SYNTH_UNITS=thb_meta``), worst path from the D stage into the wait
        list heads of the trackers
-     - The run used the RTL before the READ response was taken from the E
-       stage. The earlier -94 ps came from a unit-alone script with the RAMs
-       replaced by registers and is not comparable.
+     - Placement and clock tree synthesis have not been run. The earlier
+       -94 ps came from a unit-alone script with the RAMs replaced by
+       registers and is not comparable.
    * - The metadata cache takes one operation per set every three cycles
      - The set interlock replaces bypasses. A depth stream that needs more
        than one code operation per block on one metadata line is slowed.

@@ -203,8 +203,9 @@ Every operation passes four stages, listed below.
 
 A READ response is driven on ``m_code_*`` from E when the response queue is
 empty, and is queued only when ``m_code_ready`` is low. The corrected code
-therefore reaches the slice's trackers in the cycle it is read, and this path
-has not been timed with the slice.
+therefore reaches the slice's trackers in the cycle it is read. The unit is
+timed with 20% of the period left for the slice side of this path, which has
+not been timed with the slice.
 
 The sources are taken in the order below.
 
@@ -440,6 +441,5 @@ The measured figures are listed below.
 
 The timing figures come from ``make synth SYNTH_UNITS=thb_meta``, which runs
 the shared OpenROAD flow through floorplan with an ideal clock, no wire
-parasitics and 20% of the period as input and output delay. They were taken
-before the READ response was driven from the E stage, so the path from the
-data RAMs to ``m_code_value`` is not in them.
+parasitics and 20% of the period as input and output delay. The path from
+the data RAMs to ``m_code_value`` is not among the 20 worst endpoints.
