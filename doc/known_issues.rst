@@ -86,13 +86,17 @@ Weaknesses and Unmeasured Figures
 
    * - Item
      - Reason
-   * - The L1, the L2 slice, the tag pipeline, the trackers, the L2 data
-       array, the memory interface, the decompressor and the full
-       ``thb_top`` have no synthesis or timing result from ``make synth``
+   * - The L1, the L2 slice, the trackers, the L2 data array, the memory
+       interface, the decompressor and the full ``thb_top`` have no
+       synthesis or timing result from ``make synth``
      - Not finished on a shared host. Only the RAS unit (+787 ps), the
-       tracker pool (+456 ps), the compressor (+743 ps) and the crossbar
-       (+575 ps) have results. No failing path is known, and none has been
-       looked for in the other units.
+       tracker pool (+456 ps), the compressor (+743 ps), the crossbar
+       (+575 ps) and the tag pipeline (+21 ps) have results. No failing
+       path is known, and none has been looked for in the other units.
+   * - The tag pipeline meets 2.083 ns by 21 ps before placement
+     - The worst paths run from ``d_op_reg`` to the ``cmd_alloc_info``
+       port, and 350 ps of them is a buffer chain on one select. Placement
+       wires will take more than the margin.
    * - The L1 does not get through the first Yosys step
      - It was stopped after 53 minutes on a loaded host and again after 12
        minutes at most of a core, both times in the constant-folding pass

@@ -128,6 +128,7 @@ on a shared 8-core host, whose load sets the run times.
 | `thb_l2_trk_pool` | 53,222 | 0 | +456 ps | +456 ps | 5.0 min | 0.5 min |
 | `thb_zcomp`, `ABC_AREA=1` | 294,244 | 0 | +743 ps | not run | 32.2 min | not run |
 | `thb_xbar`, hierarchical | 768,887 | 800 | +575 ps | stopped | 43.3 min | stopped |
+| `thb_l2_tag` | 59,001 | 68 | +21 ps | +21 ps | 19.3 min | 0.5 min |
 
 The tracker pool counts its idle wait entries from the five entries that can
 free in a cycle, instead of summing the free flags of all 64. Its idle count
@@ -135,7 +136,9 @@ register has +1,146 ps of slack after floorplan (+743 ps with the full sum).
 The worst paths of the crossbar run from the head count of a response queue
 through the allocator to the pointers of another queue. Its floorplan step
 was stopped after 15 minutes in the removal of dead logic, before the
-floorplan was made.
+floorplan was made. The tag pipeline meets the clock by 21 ps, on paths
+from the decide stage's operation register to the allocation fields sent to
+the trackers, a quarter of which is a chain of buffers on one select.
 
 The full `thb_top` has not been synthesized. It holds 2,360 RAM macros and far
 more cells than any unit, so each unit is run on its own instead. The L1 was
