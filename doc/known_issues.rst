@@ -77,6 +77,32 @@ The runs below are listed in ``dv/known_failures.txt``.
        writes passes, and the first L2 atomic gets an error response.
    * - ``top_raw.maint``
      - Its final image needs the flush-all command of the maintenance engine
+   * - ``top_raw.regs``
+     - Needs the quarantine table and the double-bit actions. On seed 1 the
+       reset values, access types, strobes, unmapped addresses, surface
+       table, maintenance interrupt and the views of a failed read passed.
+       The first L2 tag double-bit error made no set entry and its read
+       returned no error, and the third stopped the run in the bound checker
+       ``thb_l2_tag_chk`` (``a_managed_pairs_whole``). That run had three
+       testbench slips (a start bit in the unmapped-address writes, bit 2 of
+       ``MAINT_STATUS`` left set, L1 loads at agent scope, which the L1 does
+       not keep), now fixed. The L1 parity views have not yet run.
+   * - ``top_raw.errors``
+     - Needs the maintenance engine, the quarantine table and the
+       double-bit actions. On seed 1 the dirty-block case read its poisoned
+       sector as an error, but the flush completed at once without a write,
+       so no poison reached memory. The failed-half case saw no error on
+       either line and no quarantine entry. The run then spent its time
+       limit in the timed-out write case, before the random injections.
+   * - ``top_raw.scrub``
+     - The scrubber is not connected in the slice. The run waits up to
+       600,000 cycles for the corrected count, far past the run time limit
+       on a loaded host (about 100 cycles a second of processor time).
+   * - ``top_raw.resets``
+     - Its final image needs the flush-all command of the maintenance
+       engine. On seed 1 the four resets in traffic, with an access at every
+       client port in the first cycle after each, and every register check
+       after them passed.
 
 Weaknesses and Unmeasured Figures
 ---------------------------------
@@ -441,3 +467,10 @@ Weaknesses and Unmeasured Figures
        acquire before its probe
    * - The full figure of 10,000 injections has not been run
      - A run of 200 takes longer than the CI limit on a loaded host
+   * - The ``scrub`` run allows 600,000 cycles for the scrubber and the
+       ``errors`` run takes tens of minutes a round
+     - The top-level test runs at about 100 cycles a second of processor
+       time, so neither fits the run time limit on a loaded host
+   * - The dirty-block case of the ``errors`` run checks the stored code and
+       poison after its flush, not the flush's failed-write bit
+     - A flush that writes nothing fails the poison check instead

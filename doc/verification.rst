@@ -643,7 +643,8 @@ The directed cases of the first round are listed below.
                                     be one the model allows or an error.
    ===============================  ==========================================
 
-CI runs ``errors`` with 200 injections on seed 1. The full figure of 10,000
+CI runs ``errors`` with 24 injections (one round) on seed 1, because a
+round takes tens of minutes on a loaded host. The full figure of 10,000
 injections on fixed seeds has not been run (Section State).
 
 Targets
@@ -729,10 +730,17 @@ described in the depth codec verification plan.
    Test                State
    ==================  =========================================================
    ``tb_ref_model``    Runs today and passes on seed 1 (101 cases).
-   ``tb_top_raw``      Runs against ``thb_top`` in six runs. ``targets``
-                       passes on seed 1. The others are listed in the known
-                       failures until they pass, with their results in the
-                       known issues.
+   ``tb_top_raw``      Runs against ``thb_top`` in ten runs. ``targets``
+                       passes on seed 1 (1,588 s on a loaded host). The
+                       others are listed in the known failures until they
+                       pass, with their results in the known issues.
+   ``tb_top_raw``,     ``regs``, ``errors``, ``scrub`` and ``resets`` were
+   RAS runs            each run once on seed 1 and fail where the quarantine
+                       table, the double-bit actions, the maintenance engine
+                       and the scrubber are missing from the slice. No
+                       ``errors`` run has reached its random injections, so
+                       neither the CI count of 24 nor the figure of 10,000
+                       has been measured.
    ``tb_top_raw``,     Runs against ``thb_top`` in about five minutes on a
    run ``depth``       loaded host (seed 1, 8,192 lines of pressure) and
                        fails. At that revision the slice had no
@@ -769,7 +777,9 @@ unit lands. The rule each one checks is stated in the interface datasheet.
                                                parked on a metadata read that
                                                times out; the eviction's code
                                                lands, waiting reads get errors
-   Review 9, double-bit in a dirty pair        A double-bit error in each line
+   Review 9, double-bit in a dirty pair        Partly in the ``errors`` run (one
+                                               line of a dirty block). A
+                                               double-bit error in each line
                                                of a dirty managed block, clean
                                                and dirty; no line is lost and
                                                the poisoned sector reads as an
@@ -784,7 +794,8 @@ unit lands. The rule each one checks is stated in the interface datasheet.
                                                whose fill times out, then an
                                                eviction and reads of every row;
                                                every row reads as an error
-   Review 19, one failed half of a block       Line 0's write of a raw managed
+   Review 19, one failed half of a block       In the ``errors`` run. Line 0's
+                                               write of a raw managed
                                                block fails after its retries,
                                                line 1's succeeds; reads of
                                                both lines get errors
