@@ -92,8 +92,11 @@ The runs below are listed in ``dv/known_failures.txt``.
        double-bit actions. On seed 1 the dirty-block case read its poisoned
        sector as an error, but the flush completed at once without a write,
        so no poison reached memory. The failed-half case saw no error on
-       either line and no quarantine entry. The run then spent its time
-       limit in the timed-out write case, before the random injections.
+       either line and no quarantine entry. The run then hung in the
+       timed-out write case, which waited for every cluster to go idle while
+       the random traffic went on (a testbench slip). The case now waits for
+       its own store only. That change has been elaborated but not yet built
+       or run, so no random injection has run yet.
    * - ``top_raw.scrub``
      - The scrubber is not connected in the slice. The run waits up to
        600,000 cycles for the corrected count, far past the run time limit

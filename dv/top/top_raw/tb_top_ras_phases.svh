@@ -1192,6 +1192,7 @@ task automatic case_timeout_then_store();
   bit err;
   logic [31:0] data;
   longint begun;
+  int younger;
   phase = "case write timeout then store";
   line = inject_line(inject_serial);
   inject_serial++;
@@ -1204,8 +1205,8 @@ task automatic case_timeout_then_store();
   apb_write(REG_MAINT_END_HI, {24'd0, line[39:32]});
   apb_write(REG_MAINT_CMD, 32'h8000_0001);
   wait_cycles(200);
-  void'(core_store_word(INJECTOR - 1, 3, line + 8, 64'h0123_4567_89AB_CDEF, 8, MTYPE_AGENT,
-                        SCOPE_AGENT, 2));
+  younger = core_store_word(INJECTOR - 1, 3, line + 8, 64'h0123_4567_89AB_CDEF, 8, MTYPE_AGENT,
+                            SCOPE_AGENT, 2);
   begun = cycle;
   data = '0;
   while (!data[1] && (cycle - begun < MAINT_BUDGET)) begin
@@ -1215,7 +1216,9 @@ task automatic case_timeout_then_store();
   if (!data[1]) check_fail("flush with a timed-out write not done");
   apb_write(REG_MAINT_STATUS, 32'h6);
   apb_write(REG_IRQ_STATUS, 32'h8);
-  wait_all_idle();
+
+  // Random traffic keeps the other clusters busy, so only the store is awaited
+  core_wait(INJECTOR - 1, younger);
   wait_cycles(TIMEOUT_STALL);
   probe_chunk(INJECTOR, line, err);
   quarantine_clear_all();
