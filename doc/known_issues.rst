@@ -63,12 +63,18 @@ The runs below are listed in ``dv/known_failures.txt``.
        the run has not been repeated since. Seeds 2 and 3 and the default
        lengths have not been run to their end.
    * - ``top_raw.litmus``
-     - Its atomic counters need the atomic unit. On seed 1 every message
-       passing and store buffering round passes before the counters.
+     - Seed 1 passes with atomics in the slice (1,404 checks, every atomic
+       counter exact), but took 760 s of CPU time and 2,186 s of wall time
+       on a loaded host, past the run limit of 600 s. Seeds 2 and 3 have not
+       been run.
    * - ``top_raw.atomic``
-     - Needs the atomic unit and AXI5 atomics in the memory interface. On
-       seed 1 the memory model's own check of 36 atomics and four poisoned
-       writes passes, and the first L2 atomic gets an error response.
+     - On seed 1 the memory model's own check of 36 atomics and four
+       poisoned writes passes, and the directed atomics stop at cycle 57,059
+       on the test's burst check: a 64-bit CAS at offset 72 goes to memory as
+       an AtomicCompare with a WRAP burst, which the memory interface
+       datasheet (Section 9.1) requires and the interface datasheet
+       (Section 3) forbids. The memory atomics phase sends the same CAS, so
+       the run stays failing until the specification settles the burst.
    * - ``top_raw.maint``
      - Its final image needs the flush-all command of the maintenance engine
 

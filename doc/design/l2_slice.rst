@@ -886,7 +886,11 @@ The bound checkers check tracker and wait-entry conservation, the order of
 every wait and park list against a shadow copy, that a line is owned by at
 most one cached tracker and sits in at most one way, the single port of each
 tag bank, the kill replay buffer and macro queue bounds, and the read and
-fill handshakes.
+fill handshakes. The atomic unit's own checker stays bound, and
+``thb_l2_slice_amo_chk`` checks the result queue room and credits, the count
+of atomics on their way to memory, the held atomic request, that the unit's
+write never splits an eviction pair, and that fill beats from the memory
+interface are never held for an atomic result.
 
 Two fault variants of the decide stage were built and run on seed 1: a miss
 that does not wait for its WBB match, caught by the dirty eviction under a full

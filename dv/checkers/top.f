@@ -4,6 +4,7 @@ dv/checkers/thb_xbar_chk.sv
 dv/checkers/thb_l2_tag_chk.sv
 dv/checkers/thb_l2_trk_chk.sv
 dv/checkers/thb_l2_atomic_chk.sv
+dv/checkers/thb_l2_slice_amo_chk.sv
 dv/checkers/thb_l2_data_chk.sv
 dv/checkers/thb_mif_chk.sv
 dv/checkers/thb_ras_chk.sv

@@ -3,6 +3,7 @@
 dv/checkers/thb_l2_tag_chk.sv
 dv/checkers/thb_l2_trk_chk.sv
 dv/checkers/thb_l2_atomic_chk.sv
+dv/checkers/thb_l2_slice_amo_chk.sv
 dv/common/thb_axi_mem.sv
 dv/model/thb_zcodec_ref_pkg.sv
 dv/common/thb_zraster_pkg.sv

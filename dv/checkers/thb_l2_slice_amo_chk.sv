@@ -1,0 +1,87 @@
+// =============================================================================
+// thb_l2_slice_amo_chk.sv : bound checker of the slice atomic paths
+// =============================================================================
+
+`include "thb_defs.vh"
+
+module thb_l2_slice_amo_chk #(
+    parameter RESULT_DEPTH = 16,
+    parameter CREDIT_W     = 5,
+    parameter PENDING_W    = 8
+) (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   result_valid,
+    input wire                   unused_result_ready,
+    input wire [   CREDIT_W-1:0] credit_reg,
+    input wire [  PENDING_W-1:0] pending_reg,
+    input wire                   info_take,
+    input wire                   info_amo,
+    input wire                   amo_take,
+    input wire                   refuse_take,
+    input wire                   m_amo_valid,
+    input wire                   m_amo_ready,
+    input wire [`THB_ADDR_W-1:0] m_amo_addr,
+    input wire [            7:0] m_amo_tag,
+    input wire                   s_cmd_valid,
+    input wire                   s_cmd_ready,
+    input wire                   m_cmd_valid,
+    input wire                   m_cmd_ready,
+    input wire                   write_turn,
+    input wire                   pair_open_reg,
+    input wire                   m_fill_valid,
+    input wire                   m_fill_ready,
+    input wire                   s_fill_valid,
+    input wire                   s_fill_ready
+);
+
+  // ===========================================================================
+  // Result queue and credits
+  // ===========================================================================
+
+  a_result_room :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> unused_result_ready);
+
+  a_credit_range :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_reg <= RESULT_DEPTH);
+
+  // ===========================================================================
+  // Atomics on their way to memory
+  // ===========================================================================
+
+  a_pending_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (amo_take || refuse_take) |-> ((pending_reg != 0) || (info_take && info_amo)));
+
+  a_amo_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_amo_valid && !m_amo_ready) |=> (m_amo_valid && $stable(
+      m_amo_addr
+  ) && $stable(
+      m_amo_tag
+  )));
+
+  // ===========================================================================
+  // Array command gate
+  // ===========================================================================
+
+  // The unit's write never splits an eviction pair
+  a_pair_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_open_reg |-> !write_turn);
+
+  a_gate_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_cmd_valid && s_cmd_ready) |-> (m_cmd_valid && m_cmd_ready && !write_turn));
+
+  // A fill from the memory interface is never held for an atomic result
+  a_fill_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_fill_valid |-> (m_fill_valid && (s_fill_ready == m_fill_ready)));
+
+endmodule
+
+bind thb_l2_slice_amo thb_l2_slice_amo_chk #(
+    .RESULT_DEPTH(RESULT_DEPTH),
+    .CREDIT_W    (CREDIT_W),
+    .PENDING_W   (PENDING_W)
+) u_chk (.*);
