@@ -54,8 +54,8 @@ The top-level test is built once and run once for each line of
 |-----|----------------|-----------------|
 | `raw` | `+group=raw +traffic=300` | known failure: every data check passed in its one complete run, but the run takes 1,727 s against the run limit of 600 s (details in the known issues) |
 | `targets` | `+group=targets` | passes, figures below |
-| `litmus` | `+group=litmus` | known failure: message passing and store buffering pass; the atomic counters need the L2 atomic unit in the slice |
-| `atomic` | `+group=atomic +traffic=300` | known failure: the memory model's own atomics pass; the first L2 atomic gets an error response |
+| `litmus` | `+group=litmus` | known failure: seed 1 passes, counters included, but takes 760 s of CPU time against the run limit of 600 s |
+| `atomic` | `+group=atomic +traffic=300` | known failure: stops on the WRAP burst of an AtomicCompare in the upper half of its pair, which the interface datasheet does not allow (details in the known issues) |
 | `maint` | `+group=maint +traffic=300` | known failure: needs the maintenance engine in the slice |
 | `depth` | `+group=depth +depth_pressure=8192` | known failure: stops at a metadata read that the datasheet's port rule does not allow, and needs the maintenance engine for its flush (details in the known issues) |
 
