@@ -271,8 +271,8 @@ Weaknesses and Unmeasured Figures
    * - The slice's data array checks whole halves, so a never-written word
        beside a valid sector can log a spurious data error event
      - No client sees an error from it
-   * - ``thb_l2_slice.v`` (1,253 lines), ``thb_l2_tag_decide.v`` (1,090),
-       ``thb_l2_tag.v`` (1,036) and ``thb_l2_trk.v`` (896) are past the
+   * - ``thb_l2_slice.v`` (1,419 lines), ``thb_l2_tag_decide.v`` (1,155),
+       ``thb_l2_tag.v`` (1,037) and ``thb_l2_trk.v`` (896) are past the
        600-line split guideline, and ``thb_meta_pipe.v`` (761) and
        ``thb_l2_maint.v`` (772) are close to it or past it
      - To be split
