@@ -177,6 +177,12 @@ Weaknesses and Unmeasured Figures
      - Atomics waiting in lists are counted by the deferral epoch, the ones
        with a tracker by a plain count. An epoch for both would bound the
        wait.
+   * - Every data-array command of the slice now passes a combinational
+       path from the engine's issue register through the 64-to-1 read of
+       the atomic fields and the 16 hazard compares back to the engine's
+       ready
+     - Not synthesized. The check could move one stage earlier in the
+       engine if it misses 2.083 ns.
    * - The atomic hazard check compares ``{set, way}``, so an access waits
        for an atomic on any word of the line, and for one on the line
        that last held the way
@@ -319,7 +325,7 @@ Weaknesses and Unmeasured Figures
        whole when it replays, so it fills the block first
      - Correct but slower; the flag comes from the input queue only
    * - Error beats of a refused managed read carry array data of way 0 of
-       the set, as an atomic's error beat does
+       the set
      - The error flag is set on every beat; the data should be zeroed
    * - The slice's metadata write-back path (reserved WBB entries, one half
        per line) is exercised only by the metadata flush of the managed
