@@ -178,9 +178,9 @@ Weaknesses and Unmeasured Figures
        with a tracker by a plain count. An epoch for both would bound the
        wait.
    * - Every data-array command of the slice now passes a combinational
-       path from the engine's issue register through the 64-to-1 read of
-       the atomic fields and the 16 hazard compares back to the engine's
-       ready
+       path from the engine's issue register through the 16 hazard compares
+       back to the engine's ready, and an atomic's fields reach the unit's
+       table through a 64-to-1 read by wait entry in the same cycle
      - Not synthesized. The check could move one stage earlier in the
        engine if it misses 2.083 ns.
    * - The atomic hazard check compares ``{set, way}``, so an access waits
