@@ -68,12 +68,18 @@ The runs below are listed in ``dv/known_failures.txt``.
        the run has not been repeated since. Seeds 2 and 3 and the default
        lengths have not been run to their end.
    * - ``top_raw.litmus``
-     - Its atomic counters need the atomic unit. On seed 1 every message
-       passing and store buffering round passes before the counters.
+     - Seed 1 passes with atomics in the slice (1,404 checks, every atomic
+       counter exact), but took 760 s of CPU time and 2,186 s of wall time
+       on a loaded host, past the run limit of 600 s. Seeds 2 and 3 have not
+       been run.
    * - ``top_raw.atomic``
-     - Needs the atomic unit and AXI5 atomics in the memory interface. On
-       seed 1 the memory model's own check of 36 atomics and four poisoned
-       writes passes, and the first L2 atomic gets an error response.
+     - On seed 1 the memory model's own check of 36 atomics and four
+       poisoned writes passes, and the directed atomics stop at cycle 57,059
+       on the test's burst check: a 64-bit CAS at offset 72 goes to memory as
+       an AtomicCompare with a WRAP burst, which the memory interface
+       datasheet (Section 9.1) requires and the interface datasheet
+       (Section 3) forbids. The memory atomics phase sends the same CAS, so
+       the run stays failing until the specification settles the burst.
    * - ``top_raw.maint``
      - Its final image needs the flush-all command of the maintenance engine
    * - ``top_raw.regs``
@@ -215,6 +221,12 @@ Weaknesses and Unmeasured Figures
      - Atomics waiting in lists are counted by the deferral epoch, the ones
        with a tracker by a plain count. An epoch for both would bound the
        wait.
+   * - Every data-array command of the slice now passes a combinational
+       path from the engine's issue register through the 16 hazard compares
+       back to the engine's ready, and an atomic's fields reach the unit's
+       table through a 64-to-1 read by wait entry in the same cycle
+     - Not synthesized. The check could move one stage earlier in the
+       engine if it misses 2.083 ns.
    * - The atomic hazard check compares ``{set, way}``, so an access waits
        for an atomic on any word of the line, and for one on the line
        that last held the way
@@ -343,9 +355,9 @@ Weaknesses and Unmeasured Figures
    * - The slice's data array checks whole halves, so a never-written word
        beside a valid sector can log a spurious data error event
      - No client sees an error from it
-   * - ``thb_l2_slice.v`` (1,351 lines), ``thb_l2_tag_decide.v`` (1,215),
-       ``thb_l2_tag.v`` (1,081) and ``thb_l2_trk.v`` (898) are past the
-       600-line split guideline, and ``thb_meta_pipe.v`` (761) and
+   * - ``thb_l2_slice.v`` (1,617 lines), ``thb_l2_tag_decide.v`` (1,280),
+       ``thb_l2_tag.v`` (1,101) and ``thb_l2_trk.v`` (901) are past the
+       600-line split guideline, and ``thb_meta_pipe.v`` (830) and
        ``thb_l2_maint.v`` (775) are close to it or past it
      - To be split
    * - The slice's 32-entry table of non-allocating reads is an admission
@@ -391,7 +403,7 @@ Weaknesses and Unmeasured Figures
        whole when it replays, so it fills the block first
      - Correct but slower; the flag comes from the input queue only
    * - Error beats of a refused managed read carry array data of way 0 of
-       the set, as an atomic's error beat does
+       the set
      - The error flag is set on every beat; the data should be zeroed
    * - The slice's metadata write-back path (reserved WBB entries, one half
        per line) is exercised only by the metadata flush of the managed

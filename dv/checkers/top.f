@@ -9,6 +9,7 @@ dv/checkers/thb_l2_atomic_chk.sv
 dv/checkers/thb_l2_maint_chk.sv
 dv/checkers/thb_l2_scrub_chk.sv
 dv/checkers/thb_l2_slice_maint_chk.sv
+dv/checkers/thb_l2_slice_amo_chk.sv
 dv/checkers/thb_l2_data_chk.sv
 dv/checkers/thb_mif_chk.sv
 dv/checkers/thb_ras_chk.sv
