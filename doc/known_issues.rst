@@ -41,12 +41,11 @@ The units and features below are not in the shipped build yet.
        with all depth traffic missing
      - Measured at the slice only; the top-level depth run is not yet green
    * - Depth run of the top-level test (``top_raw.depth``) fails
-     - Seed 1 stopped in its round trip at cycle 1,228 when slice 3 read its
-       metadata line on memory port 3, which the test's port check refused.
-       The interface datasheet (Section 2) now says that a port carries the
-       metadata lines of its own slice, and the check follows it; the run
-       has not been repeated since. The flush the run relies on also needs
-       the maintenance engine in the slice.
+     - With the maintenance engine in the slice, seed 1 passed the port
+       rule and stopped at the same cycle (1,228) on the first metadata read,
+       whose ``arqos`` was 1 where the interface datasheet (Section 2) says
+       zero. The memory interface now drives zero QoS on every burst, and
+       the run has not been repeated since.
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
 
@@ -77,8 +76,6 @@ The runs below are listed in ``dv/known_failures.txt``.
      - Needs the atomic unit and AXI5 atomics in the memory interface. On
        seed 1 the memory model's own check of 36 atomics and four poisoned
        writes passes, and the first L2 atomic gets an error response.
-   * - ``top_raw.maint``
-     - Its final image needs the flush-all command of the maintenance engine
 
 Weaknesses and Unmeasured Figures
 ---------------------------------
@@ -387,6 +384,10 @@ Weaknesses and Unmeasured Figures
        ``-O0`` (``targets`` took 370 s for 32,500 cycles)
      - At ``-O1`` single files of the top-level model took over five minutes
        each to compile, so the build stays at ``-O0``
+   * - ``top_raw.maint`` passed on seed 1 in 596 s of user time but
+       1,970 s of wall time on a loaded host, against the run limit of 600 s
+     - The run is near the limit even on an idle host; seeds 2 and 3 were
+       not run
    * - CI runs seed 1 of each top-level run, with the random phases of
        ``raw``, ``atomic`` and ``maint`` cut to 300 requests a cluster
      - Seeds 2 and 3 and the default lengths (4,000, 3,000 and 1,500

@@ -1925,10 +1925,12 @@ module tb_l2_slice;
 
   int maint_done_count = 0;
   int maint_err_count = 0;
+  int held_cycles = 0;
   int data_events = 0;
   logic [`THB_EVT_W-1:0] last_data_event;
 
   always @(posedge clk) begin
+    if (rst_n && u_dut.new_hold && u_dut.in_valid) held_cycles++;
     if (rst_n && m_maint_done) begin
       maint_done_count++;
       if (m_maint_err) maint_err_count++;
@@ -1938,6 +1940,12 @@ module tb_l2_slice;
       last_data_event = m_evt_data;
     end
   end
+
+  // A done pulse seen by a waiting task is counted one edge later
+  task automatic settle_done();
+    @(negedge clk);
+    while (m_maint_done) @(negedge clk);
+  endtask
 
   // Returns once the slice has taken the command
   task automatic maint_issue(logic [2:0] op, logic [39:0] lo, logic [39:0] hi, int surface);
@@ -1967,6 +1975,7 @@ module tb_l2_slice;
   task automatic maint_run(logic [2:0] op, logic [39:0] lo, logic [39:0] hi, int surface,
                            string what);
     int done_before;
+    settle_done();
     done_before = maint_done_count;
     maint_issue(op, lo, hi, surface);
     maint_wait(done_before, what);
@@ -2178,6 +2187,8 @@ module tb_l2_slice;
     end
     wait_idle();
     race = block_addr(0, 9, 9'd230);
+    held_cycles = 0;
+    settle_done();
     done_before = maint_done_count;
     maint_issue(`THB_MAINT_FAST_CLEAR, 40'd0, 40'd0, 0);
     model_clear_surface(0);
@@ -2188,6 +2199,8 @@ module tb_l2_slice;
     read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, race);
     maint_wait(done_before, "fast clear");
     wait_idle();
+    $display("fast clear held the request queue for %0d cycles", held_cycles);
+    if (held_cycles == 0) $fatal(1, "MISMATCH no request was held during the fast clear");
     foreach (blocks[i]) read(i, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, blocks[i]);
     wait_idle();
     flush_codes();
@@ -2212,18 +2225,34 @@ module tb_l2_slice;
     logic [39:0] a;
     logic [39:0] code_line;
     int done_before;
+    int stall_rule;
+    longint stall_start;
     $display("case: eviction under a metadata miss and a fast clear");
+
+    // Nothing is dirty after the flush, so dropping the whole cache changes
+    // no value and leaves the block's metadata line out of the cache
+    flush_codes();
+    maint_run(`THB_MAINT_INVAL_ALL, 40'd0, 40'd0, 0, "invalidate all");
     a = block_addr(2, 31, 9'd411);
     write_block(0, a, 2);
     wait_idle();
     code_line = code_place(a) >> 7;
-    u_mem.inject_stall(code_line, 1'b0, 1, 600);
+    u_mem.inject_stall(code_line, 1'b0, 1, 1500);
+    stall_rule = u_mem.stall_rules.size() - 1;
+    stall_start = cycle;
     for (int n = 0; n < 20; n++) begin
       write_full(n % 8, `THB_MTYPE_AGENT, `THB_SIZE_128, make_addr(21'h16200 + 21'(n), 9'd411,
                                                                       1'(n), 7'd0));
     end
     wait_idle();
+    settle_done();
     done_before = maint_done_count;
+    if (u_mem.stall_rules[stall_rule].count != 0 || cycle - stall_start > 1000) begin
+      $fatal(1, "MISMATCH the metadata read of the evicted block is not in flight (%0d, %0d cycles)",
+             u_mem.stall_rules[stall_rule].count, cycle - stall_start);
+    end
+    $display("fast clear starts %0d cycles after the held metadata read was set up",
+             cycle - stall_start);
     maint_issue(`THB_MAINT_FAST_CLEAR, 40'd0, 40'd0, 2);
     model_clear_surface(2);
     model_clear_block(a);
