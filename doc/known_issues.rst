@@ -38,12 +38,11 @@ The units and features below are not in the shipped build yet.
        with all depth traffic missing
      - Measured at the slice only; the top-level depth run is not yet green
    * - Depth run of the top-level test (``top_raw.depth``) fails
-     - Seed 1 stopped in its round trip at cycle 1,228 when slice 3 read its
-       metadata line on memory port 3, which the test's port check refused.
-       The interface datasheet (Section 2) now says that a port carries the
-       metadata lines of its own slice, and the check follows it; the run
-       has not been repeated since. The flush the run relies on also needs
-       the maintenance engine in the slice.
+     - With the maintenance engine in the slice, seed 1 passed the port
+       rule and stopped at the same cycle (1,228) on the first metadata read,
+       whose ``arqos`` was 1 where the interface datasheet (Section 2) says
+       zero. The memory interface now drives zero QoS on every burst, and
+       the run has not been repeated since.
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
 
@@ -80,8 +79,6 @@ The runs below are listed in ``dv/known_failures.txt``.
        datasheet (Section 9.1) requires and the interface datasheet
        (Section 3) forbids. The memory atomics phase sends the same CAS, so
        the run stays failing until the specification settles the burst.
-   * - ``top_raw.maint``
-     - Its final image needs the flush-all command of the maintenance engine
    * - ``top_raw.regs``
      - Needs the quarantine table and the double-bit actions. On seed 1 the
        reset values, access types, strobes, unmapped addresses, surface
@@ -535,6 +532,10 @@ Weaknesses and Unmeasured Figures
      - The two generated files that hold the testbench's initial blocks (20
        and 31 MB of C++) stay at ``-O0``, because the optimiser spends many
        minutes on each for no gain at run time
+   * - ``top_raw.maint`` passed on seed 1 in 596 s of user time but
+       1,970 s of wall time on a loaded host, against the run limit of 600 s
+     - The run is near the limit even on an idle host; seeds 2 and 3 were
+       not run
    * - CI runs seed 1 of each top-level run, with the random phases of
        ``raw``, ``atomic`` and ``maint`` cut to 300 requests a cluster
      - Seeds 2 and 3 and the default lengths (4,000, 3,000 and 1,500
