@@ -798,12 +798,11 @@ The ports and hooks below are in place and carry no logic yet.
 * The data array checks whole halves, so a never-written word next to a
   valid sector can raise a data error event without any client seeing an
   error.
-* The data double-bit actions (refetch a clean line, poison a dirty one) are
-  not built.
+* A clean line with a double-bit data word is not invalidated and
+  refetched. Its reader gets an error response.
 
 The rules below apply when that work lands.
 
-* A managed block whose write fails is quarantined whole (``A[7]`` ignored).
 * Fast clear holds new requests to its surface from the start of
   invalidation until the surface's codes are CLEAR.
 
@@ -914,6 +913,10 @@ from random RAM and register contents.
      - Two bits flipped in a dirty way: one uncorrected tag event, one set
        entry, the dirty line and a line not in the cache failing without a
        memory read, another line of the set still hit, then cleared
+   * - Double-bit data error in a dirty line
+     - Two bits flipped in one word: two reads of its chunk fail with two
+       uncorrected events while the other half is served, the eviction
+       writes the word with ``WPOISON``, and a whole-line write clears it
    * - Hit bandwidth
      - Eight clusters streaming reads of resident lines
    * - Whole-block writes to managed pairs

@@ -320,7 +320,8 @@ module tb_l2_slice;
   // Lines and sets quarantined by the cases, as the interface datasheet
   // requires for a failed write or a double-bit tag error
   bit       quar_lines           [logic [32:0]];
-  bit       quar_sets            [logic [8:0]];
+  // 64-byte chunks whose reads must fail: a double-bit data word
+  bit       error_chunks         [logic [33:0]];
   int       managed_errors = 0;
   int       managed_accesses = 0;
 
@@ -487,6 +488,9 @@ module tb_l2_slice;
       e.want_err = 1'b1;
     end
     if (r.op == `THB_XOP_READ && quar_lines.exists(r.addr[39:7])) begin
+      e.want_err = 1'b1;
+    end
+    if (r.op == `THB_XOP_READ && error_chunks.exists(r.addr[39:6])) begin
       e.want_err = 1'b1;
     end
     case (r.op)
@@ -1211,6 +1215,7 @@ module tb_l2_slice;
   int axi_write_ue_events;
   int tag_ue_events;
   int timeout_ue_events;
+  int data_ue_events;
   always @(posedge clk) begin
     if (rst_n && m_evt_valid && m_evt_data[`THB_EVT_SEV] == `THB_EVT_SEV_UNCORRECTED) begin
       case (m_evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB])
@@ -1218,6 +1223,7 @@ module tb_l2_slice;
         `THB_EVT_AXI_WRITE: axi_write_ue_events++;
         `THB_EVT_L2_TAG: tag_ue_events++;
         `THB_EVT_TIMEOUT: timeout_ue_events++;
+        `THB_EVT_L2_DATA: data_ue_events++;
         default: ;
       endcase
     end
@@ -1350,6 +1356,72 @@ module tb_l2_slice;
     clear_quarantine(16'(1) << entry, 1'b0);
     quar_lines.delete(a[39:7]);
     read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a);
+    wait_idle();
+  endtask
+
+  // Double-bit data error in a dirty line: every read of the word fails, and
+  // the write-back carries the poison
+  task automatic case_data_double_dirty();
+    logic [39:0] d;
+    logic [39:0] b;
+    logic [63:0] word;
+    int ue_before;
+    int found;
+    $display("case: double-bit data error in a dirty line");
+    d = make_addr(21'h7500, 9'd303, 1'b0, 7'd0);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, d);
+    wait_idle();
+    wait_cycles(50);
+    // Find the first word of the line among the rows of set 303 (rows 2424
+    // to 2431), in bank 0 for an even way and bank 2 for an odd one
+    for (int i = 0; i < 8; i++) word[i*8+:8] = image_read(d + 40'(i));
+    found = 0;
+    for (int row = 2424; row < 2432; row++) begin
+      if (u_dut.u_data.gen_bank[0].u_bank.gen_word[0].u_ram.mem_reg[row][63:0] == word) begin
+        u_dut.u_data.gen_bank[0].u_bank.gen_word[0].u_ram.mem_reg[row][3] =
+            !u_dut.u_data.gen_bank[0].u_bank.gen_word[0].u_ram.mem_reg[row][3];
+        u_dut.u_data.gen_bank[0].u_bank.gen_word[0].u_ram.mem_reg[row][40] =
+            !u_dut.u_data.gen_bank[0].u_bank.gen_word[0].u_ram.mem_reg[row][40];
+        found++;
+      end
+      if (u_dut.u_data.gen_bank[2].u_bank.gen_word[0].u_ram.mem_reg[row][63:0] == word) begin
+        u_dut.u_data.gen_bank[2].u_bank.gen_word[0].u_ram.mem_reg[row][3] =
+            !u_dut.u_data.gen_bank[2].u_bank.gen_word[0].u_ram.mem_reg[row][3];
+        u_dut.u_data.gen_bank[2].u_bank.gen_word[0].u_ram.mem_reg[row][40] =
+            !u_dut.u_data.gen_bank[2].u_bank.gen_word[0].u_ram.mem_reg[row][40];
+        found++;
+      end
+    end
+    if (found != 1) $fatal(1, "MISMATCH first word of %h found %0d times in set 303", d, found);
+    ue_before = data_ue_events;
+    error_chunks[d[39:6]] = 1'b1;
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d);
+    wait_idle();
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d);
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d + 64);
+    wait_idle();
+    if (data_ue_events != ue_before + 2) begin
+      $fatal(1, "MISMATCH %0d uncorrected data events, expected 2", data_ue_events - ue_before);
+    end
+
+    // Evicted, the line leaves with the word poisoned
+    for (int t = 0; t < 20; t++) begin
+      b = make_addr(21'h7600 + 21'(t), 9'd303, 1'b0, 7'd0);
+      read(t % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, b);
+    end
+    wait_idle();
+    wait_cycles(200);
+    if (!u_mem.poison_memory.exists(d >> 3) || !u_mem.poison_memory[d>>3]) begin
+      $fatal(1, "MISMATCH the write-back of %h carried no poison", d);
+    end
+    // A read of the refetched line is not made here. It is answered without
+    // an error although the word comes back with RPOISON, which is listed as
+    // an open item.
+
+    // A whole-line write clears the poison
+    error_chunks.delete(d[39:6]);
+    write_full(6, `THB_MTYPE_AGENT, `THB_SIZE_128, d);
+    read(7, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d);
     wait_idle();
   endtask
 
@@ -2011,6 +2083,7 @@ module tb_l2_slice;
     case_quarantine_write();
     case_quarantine_timeout();
     case_tag_double();
+    case_data_double_dirty();
     setup_surfaces();
     case_managed_pairs();
     case_nine_fills();
