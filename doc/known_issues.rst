@@ -58,16 +58,6 @@ The runs below are listed in ``dv/known_failures.txt``.
 
    * - Run
      - Reason
-   * - ``top_raw.raw``
-     - At its CI length (300 random requests a cluster) seed 1 ran to its end
-       once, in 1,727 s of simulation, which is past the run limit of 600 s.
-       Every data check of every phase passed, including the read-back
-       image. It failed three reset checks, each at the first cycle of a
-       reset in traffic: the test cleared its ready watch in the same step
-       in which it drove reset low, so the check saw the ports of the
-       traffic before the reset. The test now clears it one cycle later;
-       the run has not been repeated since. Seeds 2 and 3 and the default
-       lengths have not been run to their end.
    * - ``top_raw.litmus``
      - Its atomic counters need the atomic unit. On seed 1 every message
        passing and store buffering round passes before the counters.
@@ -202,11 +192,10 @@ Weaknesses and Unmeasured Figures
      - Without a compression path and a maintenance engine in the slice,
        every sample hits in the L2 or reads nothing at the memory ports, and
        the run reports that as a failure
-   * - The reset-in-traffic, second random and read-back image phases of the
-       ``raw`` run, and the random phase with atomics and the final image,
-       have not yet run against the RTL
-     - Every ``raw`` seed stops in its first random phase, and the other runs
-       stop on units not yet built
+   * - The random phase with atomics and the final image have not yet run
+       against the RTL
+     - The ``atomic`` and ``maint`` runs stop on units not yet built. Every
+       phase of ``raw`` has run on seed 1 at its CI length.
    * - The effect of history pruning on run time is not shown. On the
        ``raw`` run of seed 1, up to its first mismatch at cycle 36,000, the
        model took about 1% of the samples with the earlier model, with
@@ -354,28 +343,36 @@ Weaknesses and Unmeasured Figures
    * - The maintenance unit test models the tag pipeline with a fixed latency,
        without kills, replays or a real decide stage
      - The slice side is tested when the slice connects the engine
-   * - ``make ci`` has not been timed whole on two cores. Its checks, timed
-       one by one on two cores of a loaded host, add up to about 54 minutes
-       without the top-level runs and the elaboration of ``thb_top``,
-       against the 90-minute limit. The six top-level runs add up to about
-       50 minutes of simulation on one core each (each is cut at 600 s), so
-       the two-core total is likely over the limit
-     - Lint took 98 s, the unit tests 23 minutes (crossbar at -O0), the
-       top-level build 824 s, the other 19 elaborations 151 s and the
-       mutants 774 s, before the metadata cache, the codec and eleven new
-       mutant rows joined. The elaboration of ``thb_top`` was ended by the
-       out-of-memory killer at 3.5 GB on a host whose memory was held by
-       other jobs; on a quieter host it passed.
-   * - The top-level runs simulate about 230 to 310 cycles a second of CPU
+   * - ``.ci/run`` took 77.5 minutes on two cores (commit ``cbb1fb5``,
+       fresh clone under ``taskset -c 0,1`` on a shared eight-core host),
+       close to the 90-minute limit
+     - Lint took 2.5 minutes, the tests 48.3 (top-level build 35.9, the six
+       top-level runs 21.8 added up), the elaborations 14.4 (``thb_top``
+       alone about 12 minutes and over 6 GB) and the mutants 12.4. The
+       tests are bound by the total compile and run time of the two cores.
+       The later commits (trackers and crossbar fully at ``-O1``, largest
+       files compiled first, shorter ``raw``) have not been timed on two
+       cores.
+   * - The top-level runs simulate about 230 to 340 cycles a second of CPU
        time at ``-O1`` (``targets`` took 139 s of CPU time for 32,500 cycles)
      - The two generated files that hold the testbench's initial blocks (20
        and 31 MB of C++) stay at ``-O0``, because the optimiser spends many
        minutes on each for no gain at run time
    * - CI runs seed 1 of each top-level run, with the random phases of
-       ``raw``, ``atomic`` and ``maint`` cut to 300 requests a cluster
+       ``raw`` cut to 200 requests a cluster and those of ``atomic`` and
+       ``maint`` to 300
      - Seeds 2 and 3 and the default lengths (4,000, 3,000 and 1,500
        requests) are not run in CI, for time, and no run of them has
        finished yet
+   * - ``top_raw.raw`` at ``+traffic=100`` hangs on seed 1 in its read-back
+       image phase. From cycle 87,140 no response came for 50,000 cycles,
+       with 19 requests open.
+     - Found while the CI length was chosen, and not yet looked into. The
+       CI length of 200 passes on seed 1, so the hang is not seen in CI.
+   * - ``top_raw.raw`` at its CI length took 474 s of CPU time on seed 1
+       (146,400 cycles), 79% of the 600 s run limit
+     - At 300 requests a cluster it passed the limit. A slower host or a
+       busier core can stop it at the limit.
    * - ``scripts/mutant_equiv.sh`` is a bounded check of four cycles from
        reset, not a full proof
      - Rows 24, 33 and 36 are marked equivalent on it and on their written

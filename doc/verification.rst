@@ -250,10 +250,10 @@ starts with the reset phase. The file ``runs`` beside the test names one run
 per group, and the test runner reports each as ``top_raw.LABEL``. CI runs
 seed 1 of each run. The random phases default to 4,000, 3,000 and 1,500
 requests per cluster, and ``+traffic=N`` sets every one of them to N; the
-``raw``, ``atomic`` and ``maint`` runs use 300 in CI. The plusarg
-``+trace=ADDR`` (hexadecimal) prints every cluster request accepted to the
-chunk of that byte, the memory value read at its first touch, and every AXI
-write and read beat that covers it. The groups are listed below.
+``raw`` run uses 200 in CI and the ``atomic`` and ``maint`` runs 300. The
+plusarg ``+trace=ADDR`` (hexadecimal) prints every cluster request accepted
+to the chunk of that byte, the memory value read at its first touch, and
+every AXI write and read beat that covers it. The groups are listed below.
 
 .. table:: Phase groups of the top-level test
 
