@@ -16,9 +16,10 @@ dir=dv/unit/$name
 [ -d "$dir" ] || dir=dv/top/$name
 
 # Optimisation per test
-# The crossbar and the top level run several times faster at -O1, which
-# repays the longer compile. Elsewhere -O1 costs as much compile time as it
-# saves.
+# The crossbar runs ten times faster at -O1, which repays its longer compile
+# several times over. The top level runs about 1.5 times faster, which keeps
+# its raw run inside the run limit. Elsewhere -O1 costs as much compile time
+# as it saves.
 case $name in
   xbar | top_raw) opt=-O1 ;;
   *) opt=-O0 ;;
