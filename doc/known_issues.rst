@@ -355,8 +355,8 @@ Weaknesses and Unmeasured Figures
        cores.
    * - The top-level runs simulate about 230 to 340 cycles a second of CPU
        time at ``-O1``, against about 220 at ``-O0`` (``targets`` took 139 s
-       of CPU time for 32,500 cycles), while the top-level build takes about
-       30% more compile time
+       of CPU time for 32,500 cycles), while the top-level build takes an
+       estimated 30% more compile time
      - The two generated files that hold the testbench's initial blocks (20
        and 31 MB of C++) stay at ``-O0``, because the optimiser spends many
        minutes on each for no gain at run time
