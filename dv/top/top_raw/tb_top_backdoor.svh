@@ -9,7 +9,7 @@
 `define THB_L1_VALID(C) u_dut.g_cluster[C].u_l1.u_array.valid_reg
 `define THB_META_TAG_MEM(S, W) u_dut.g_slice[S].u_slice.u_meta.u_pipe.gen_way[W].u_ram.mem_reg
 `define THB_META_DATA_MEM(S, W) u_dut.g_slice[S].u_slice.u_meta.u_data.gen_word[W].u_ram.mem_reg
-`define THB_WBB_MEM(S) u_dut.g_slice[S].u_slice.u_mif.u_core.u_wbb.u_data.mem_reg
+`define THB_WBB_MEM(S) u_dut.g_slice[S].u_slice.u_mif.u_wbb.u_data.mem_reg
 
 localparam int L2_TAG_CODED_W = `THB_TE_CODED_W;
 localparam int L2_WORD_W = `THB_ECC64_CODED_W;
