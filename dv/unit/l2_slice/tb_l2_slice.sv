@@ -2230,7 +2230,9 @@ module tb_l2_slice;
     $display("case: eviction under a metadata miss and a fast clear");
 
     // Nothing is dirty after the flush, so dropping the whole cache changes
-    // no value and leaves the block's metadata line out of the cache
+    // no value and leaves the block's metadata line out of the cache. The
+    // flush starts on a rising edge, because its task raises valid at once.
+    @(posedge clk);
     flush_codes();
     maint_run(`THB_MAINT_INVAL_ALL, 40'd0, 40'd0, 0, "invalidate all");
     a = block_addr(2, 31, 9'd411);
@@ -2247,7 +2249,11 @@ module tb_l2_slice;
     wait_idle();
     settle_done();
     done_before = maint_done_count;
-    if (u_mem.stall_rules[stall_rule].count != 0 || cycle - stall_start > 1000) begin
+    // The clear starts as soon as the held metadata read is out
+    while (u_mem.stall_rules[stall_rule].count != 0 && cycle - stall_start < 1000) begin
+      @(posedge clk);
+    end
+    if (u_mem.stall_rules[stall_rule].count != 0 || cycle - stall_start >= 1000) begin
       $fatal(1, "MISMATCH the metadata read of the evicted block is not in flight (%0d, %0d cycles)",
              u_mem.stall_rules[stall_rule].count, cycle - stall_start);
     end
