@@ -360,6 +360,10 @@ Weaknesses and Unmeasured Figures
        command and no error response to a write-back
      - The engine's unit test covers those cases against a model of the
        pipeline only
+   * - The slice test's metadata flush task raises valid at once, so when
+       it is called on a falling edge with the engine idle it hands over two
+       flush commands
+     - Its callers start it on a rising edge; the task itself is unchanged
    * - Metadata cache maintenance reports no error to the engine
      - A failed metadata write-back during a flush or a decompress is not in
        ``MAINT_STATUS`` bit 2
