@@ -87,12 +87,13 @@ Weaknesses and Unmeasured Figures
    * - Item
      - Reason
    * - The L1, the L2 slice, the trackers, the L2 data array, the memory
-       interface, the decompressor and the full ``thb_top`` have no
-       synthesis or timing result from ``make synth``
+       interface and the full ``thb_top`` have no synthesis or timing
+       result from ``make synth``
      - Not finished on a shared host. Only the RAS unit (+787 ps), the
        tracker pool (+456 ps), the compressor (+743 ps), the crossbar
-       (+575 ps) and the tag pipeline (+21 ps) have results. No failing
-       path is known, and none has been looked for in the other units.
+       (+575 ps), the tag pipeline (+21 ps) and the decompressor (+868 ps)
+       have results. No failing path is known, and none has been looked
+       for in the other units.
    * - The tag pipeline meets 2.083 ns by 21 ps before placement
      - The worst paths run from ``d_op_reg`` to the ``cmd_alloc_info``
        port, and 350 ps of them is a buffer chain on one select. Placement
@@ -107,10 +108,11 @@ Weaknesses and Unmeasured Figures
      - Simulation accepts it, but Yosys reports 2,304 conflicting drivers
        and stops on an internal assertion after 3 minutes. The trackers and
        the slice cannot be synthesized until one block writes both arrays.
-   * - The decompressor's only timing figure (+616 ps before placement)
-       comes from a unit-alone script that has been removed
-     - Not yet run by ``make synth``. The flow flattens the design, so the
-       duplicated lane control registers may be merged back into one.
+   * - The flow appears to merge the decompressor's duplicated lane
+       control registers
+     - Its worst path (+868 ps) starts at the control register of lane 19
+       and ends in lane 3, so the copies meant to split the fanout are
+       likely shared after the flow flattens the design.
    * - Every slack from ``make synth`` is taken before placement, with an
        ideal clock and no wire parasitics
      - Macro placement, placement and clock tree synthesis have not been

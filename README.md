@@ -129,6 +129,7 @@ on a shared 8-core host, whose load sets the run times.
 | `thb_zcomp`, `ABC_AREA=1` | 294,244 | 0 | +743 ps | not run | 32.2 min | not run |
 | `thb_xbar`, hierarchical | 768,887 | 800 | +575 ps | stopped | 43.3 min | stopped |
 | `thb_l2_tag` | 59,001 | 68 | +21 ps | +21 ps | 19.3 min | 0.5 min |
+| `thb_zdecomp` | 126,506 | 0 | +868 ps | +868 ps | 11.8 min | 0.9 min |
 
 The tracker pool counts its idle wait entries from the five entries that can
 free in a cycle, instead of summing the free flags of all 64. Its idle count
