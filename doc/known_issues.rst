@@ -89,7 +89,9 @@ Weaknesses and Unmeasured Figures
    * - The L1, the L2 slice, the trackers, the L2 data array, the memory
        interface and the full ``thb_top`` have no synthesis or timing
        result from ``make synth``
-     - Not finished on a shared host. Only the RAS unit (+787 ps), the
+     - Not finished on a shared host. The memory interface core was
+       stopped after 18 minutes in ABC, and the data array has not been
+       started. Only the RAS unit (+787 ps), the
        tracker pool (+456 ps), the compressor (+743 ps), the crossbar
        (+575 ps), the tag pipeline (+21 ps) and the decompressor (+868 ps)
        have results. No failing path is known, and none has been looked

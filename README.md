@@ -144,7 +144,9 @@ the trackers, a quarter of which is a chain of buffers on one select.
 The full `thb_top` has not been synthesized. It holds 2,360 RAM macros and far
 more cells than any unit, so each unit is run on its own instead. The L1 was
 stopped in the first Yosys step, and the trackers (`thb_l2_trk`), and so the
-slice, stop in Yosys on conflicting drivers. The known issues list both.
+slice, stop in Yosys on conflicting drivers. The known issues list both. The
+memory interface core (`thb_mif_core`) was stopped after 18 minutes in ABC
+for lack of time, and the L2 data array has not been run.
 
 ## Test command
 
