@@ -91,11 +91,10 @@ Weaknesses and Unmeasured Figures
        result from ``make synth``
      - Not finished on a shared host. The memory interface core was
        stopped after 18 minutes in ABC, and the data array has not been
-       started. Only the RAS unit (+787 ps), the
-       tracker pool (+456 ps), the compressor (+743 ps), the crossbar
-       (+575 ps), the tag pipeline (+21 ps) and the decompressor (+868 ps)
-       have results. No failing path is known, and none has been looked
-       for in the other units.
+       started. Only the RAS unit (+787 ps), the tracker pool (+456 ps),
+       the compressor (+743 ps), the crossbar (+575 ps), the tag pipeline
+       (+21 ps) and the decompressor (+868 ps) have results. No failing
+       path is known, and none has been looked for in the other units.
    * - The tag pipeline meets 2.083 ns by 21 ps before placement
      - The worst paths run from ``d_op_reg`` to the ``cmd_alloc_info``
        port, and 350 ps of them is a buffer chain on one select. Placement
