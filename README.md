@@ -129,6 +129,7 @@ on a shared 8-core host, whose load sets the run times.
 | `thb_zcomp`, `ABC_AREA=1` | 294,244 | 0 | +743 ps | not run | 32.2 min | not run |
 | `thb_xbar`, hierarchical | 768,887 | 800 | +575 ps | stopped | 43.3 min | stopped |
 | `thb_l2_tag` | 59,001 | 68 | +21 ps | +21 ps | 19.3 min | 0.5 min |
+| `thb_zdecomp` | 126,506 | 0 | +868 ps | +868 ps | 11.8 min | 0.9 min |
 
 The tracker pool counts its idle wait entries from the five entries that can
 free in a cycle, instead of summing the free flags of all 64. Its idle count
@@ -143,7 +144,9 @@ the trackers, a quarter of which is a chain of buffers on one select.
 The full `thb_top` has not been synthesized. It holds 2,360 RAM macros and far
 more cells than any unit, so each unit is run on its own instead. The L1 was
 stopped in the first Yosys step, and the trackers (`thb_l2_trk`), and so the
-slice, stop in Yosys on conflicting drivers. The known issues list both.
+slice, stop in Yosys on conflicting drivers. The known issues list both. The
+memory interface core (`thb_mif_core`) was stopped after 18 minutes in ABC
+for lack of time, and the L2 data array has not been run.
 
 ## Test command
 
