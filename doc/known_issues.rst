@@ -81,12 +81,14 @@ The runs below are listed in ``dv/known_failures.txt``.
      - Needs the quarantine table and the double-bit actions. On seed 1 the
        reset values, access types, strobes, unmapped addresses, surface
        table, maintenance interrupt and the views of a failed read passed.
-       The first L2 tag double-bit error made no set entry and its read
-       returned no error, and the third stopped the run in the bound checker
-       ``thb_l2_tag_chk`` (``a_managed_pairs_whole``). That run had three
-       testbench slips (a start bit in the unmapped-address writes, bit 2 of
-       ``MAINT_STATUS`` left set, L1 loads at agent scope, which the L1 does
-       not keep), now fixed. The L1 parity views have not yet run.
+       No L2 tag double-bit error made a set entry or failed its read, and
+       the twelfth stopped the run in the bound checker ``thb_l2_trk_chk``
+       (``a_wait_list_order``); an earlier run stopped in
+       ``thb_l2_tag_chk`` (``a_managed_pairs_whole``) after the third. The
+       L1 parity part is not yet checked: after a workgroup-scope load the
+       testbench finds no valid L1 way holding the line, so nothing is
+       flipped. Whether the backdoor lookup or the L1 is at fault is not
+       known yet.
    * - ``top_raw.errors``
      - Needs the maintenance engine, the quarantine table and the
        double-bit actions. On seed 1 the dirty-block case read its poisoned
@@ -105,7 +107,9 @@ The runs below are listed in ``dv/known_failures.txt``.
      - Its final image needs the flush-all command of the maintenance
        engine. On seed 1 the four resets in traffic, with an access at every
        client port in the first cycle after each, and every register check
-       after them passed.
+       after them passed. The final image then found stale bytes in memory
+       (at 0x10_0000_2FF8), because the flush all completed without writing
+       back.
 
 Weaknesses and Unmeasured Figures
 ---------------------------------
