@@ -87,8 +87,9 @@ The runs below are listed in ``dv/known_failures.txt``.
        ``thb_l2_tag_chk`` (``a_managed_pairs_whole``) after the third. The
        L1 parity part is not yet checked: after a workgroup-scope load the
        testbench finds no valid L1 way holding the line, so nothing is
-       flipped. Whether the backdoor lookup or the L1 is at fault is not
-       known yet.
+       flipped. The likely cause is a load answered from the fill buffer
+       before the install, so the test now waits 32 cycles before the
+       lookup. That change has been elaborated but not yet built or run.
    * - ``top_raw.errors``
      - Needs the maintenance engine, the quarantine table and the
        double-bit actions. On seed 1 the dirty-block case read its poisoned

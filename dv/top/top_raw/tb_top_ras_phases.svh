@@ -46,6 +46,9 @@ localparam int TIMEOUT_UNITS = 16;
 localparam int TIMEOUT_STALL = 3 * TIMEOUT_UNITS * 64;
 localparam int RETRIES = 3;
 localparam int MAINT_BUDGET = 200_000;
+
+// A load can be answered from the fill buffer before the line is installed
+localparam int L1_INSTALL_WAIT = 32;
 localparam int SCRUB_BUDGET = 600_000;
 
 typedef struct {
@@ -715,6 +718,7 @@ task automatic error_registers();
   // One corrected L1 data parity error, seen in every view
   line = inject_line(inject_serial);
   load_wait(0, 0, line, MTYPE_AGENT, data, SCOPE_WG);
+  wait_cycles(L1_INSTALL_WAIT);
   if (!l1_inject(0, line, 1'b0)) check_fail($sformatf("line %010h not found in the L1", line));
   probe_load(0, line, err, SCOPE_WG);
   if (err) check_fail("L1 parity error reached the client");
@@ -749,6 +753,7 @@ task automatic error_registers();
     line = inject_line(inject_serial);
     inject_serial++;
     load_wait(0, 0, line, MTYPE_AGENT, data, SCOPE_WG);
+    wait_cycles(L1_INSTALL_WAIT);
     if (!l1_inject(0, line, 1'b0)) check_fail($sformatf("line %010h not found in the L1", line));
     probe_load(0, line, err, SCOPE_WG);
   end
@@ -909,6 +914,7 @@ task automatic inject_one(inject_kind_e kind);
     INJ_L1_TAG, INJ_L1_DATA: begin
       logic [31:0] value;
       load_wait(c, 0, line, MTYPE_AGENT, value, SCOPE_WG);
+      wait_cycles(L1_INSTALL_WAIT);
       ok = l1_inject(c, line, kind == INJ_L1_TAG);
       probe_load(c, line, err, SCOPE_WG);
       if (err) check_fail($sformatf("L1 parity error at %010h reached the client", line));
