@@ -79,9 +79,10 @@ The runs below are listed in ``dv/known_failures.txt``.
        (Section 3) forbids. The memory atomics phase sends the same CAS, so
        the run stays failing until the specification settles the burst.
    * - ``top_raw.regs``
-     - Needs the quarantine table and the double-bit actions. On seed 1 the
-       reset values, access types, strobes, unmapped addresses, surface
-       table, maintenance interrupt and the views of a failed read passed.
+     - Not yet run on a build that holds the quarantine table and the
+       double-bit tag actions. On an earlier build the reset values, access
+       types, strobes, unmapped addresses, surface table, maintenance
+       interrupt and the views of a failed read passed on seed 1.
        No L2 tag double-bit error made a set entry or failed its read, and
        the twelfth stopped the run in the bound checker ``thb_l2_trk_chk``
        (``a_wait_list_order``); an earlier run stopped in
@@ -92,9 +93,10 @@ The runs below are listed in ``dv/known_failures.txt``.
        before the install, so the test now waits 32 cycles before the
        lookup. That change has been elaborated but not yet built or run.
    * - ``top_raw.errors``
-     - Needs the maintenance engine, the quarantine table and the
-       double-bit actions. On seed 1 the dirty-block case read its poisoned
-       sector as an error, but the flush completed at once without a write,
+     - Not yet run on a build that holds the maintenance engine, the
+       quarantine table and the double-bit tag actions. On an earlier build
+       the dirty-block case of seed 1 read its poisoned sector as an error,
+       but the flush completed at once without a write,
        so no poison reached memory. The failed-half case saw no error on
        either line and no quarantine entry. The run then hung in the
        timed-out write case, which waited for every cluster to go idle while
@@ -102,14 +104,14 @@ The runs below are listed in ``dv/known_failures.txt``.
        its own store only. That change has been elaborated but not yet built
        or run, so no random injection has run yet.
    * - ``top_raw.scrub``
-     - The scrubber is not connected in the slice. The run waits up to
-       600,000 cycles for the corrected count, far past the run time limit
-       on a loaded host (about 100 cycles a second of processor time).
+     - Not yet run on a build with the scrubber connected in the slice.
+       The run waits up to 600,000 cycles for the corrected count, far past
+       the run time limit on a loaded host (about 100 cycles a second of processor time).
    * - ``top_raw.resets``
-     - Its final image needs the flush-all command of the maintenance
-       engine. On seed 1 the four resets in traffic, with an access at every
-       client port in the first cycle after each, and every register check
-       after them passed. The final image then found stale bytes in memory
+     - Not yet run on a build with the flush-all command of the maintenance
+       engine. On an earlier build the four resets in traffic of seed 1,
+       with an access at every client port in the first cycle after each,
+       and every register check after them passed. The final image then found stale bytes in memory
        (at 0x10_0000_2FF8), because the flush all completed without writing
        back.
 
