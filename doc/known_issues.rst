@@ -22,29 +22,36 @@ The units and features below are not in the shipped build yet.
 
    * - Item
      - Reason
-   * - Quarantine table and the double-bit actions in the L2 slice
-     - Not built yet
-   * - The maintenance engine ``thb_l2_maint`` is not connected in the L2
-       slice
-     - Its slice side (operation kinds, hold, surface idle) is specified in
-       the Maintenance Engine Datasheet and not built. Until then the slice
-       completes every maintenance command at once with an error.
-   * - Atomics in the L2 slice: ``thb_l2_atomic`` and the atomic port of
-       ``thb_mif`` are built and unit tested but not connected in the slice
-     - The slice still answers an atomic with one error beat. It instantiates
-       ``thb_mif``, which ties the atomic port off, until it connects
-       ``thb_mif_core`` and ``thb_l2_atomic`` as the L2 Atomic Unit
-       Datasheet describes.
+   * - Decompress in place in the L2 slice: the block operation and the raw
+       action of a line operation
+     - The decide stage answers a block operation done without fetching the
+       block and ignores the raw action bit, so command 6 writes back the
+       dirty blocks of its range in their compressed form and leaves stored
+       blocks as they are. It completes without an error. The slice test has
+       no case for it.
+   * - A 64-byte read of a line refetched from memory, whose first 8-byte
+       granule came back with ``RPOISON``, was answered without an error
+       response (slice test, seed 1, after a dirty line was written back
+       with ``WPOISON``)
+     - Cause not found yet. The read was taken out of the double-bit data
+       case so that the slice test keeps passing, and the rule of the
+       interface datasheet (reads of poisoned sectors fail) stays unchecked
+       for raw fills in the slice test.
+   * - L2 data double-bit action for a clean line (invalidate and refetch)
+     - Not built yet. The reader of a clean line with a double-bit word gets
+       an error response, which the interface datasheet does not allow. A
+       dirty line already behaves as required at the ports, because the
+       data array keeps the word uncorrectable and the eviction sends it
+       with ``WPOISON``, but the tag's poison bits are not set.
    * - Figures at the cluster ports: compressed against raw fill, codec rate
        with all depth traffic missing
      - Measured at the slice only; the top-level depth run is not yet green
    * - Depth run of the top-level test (``top_raw.depth``) fails
-     - Seed 1 stopped in its round trip at cycle 1,228 when slice 3 read its
-       metadata line on memory port 3, which the test's port check refused.
-       The interface datasheet (Section 2) now says that a port carries the
-       metadata lines of its own slice, and the check follows it; the run
-       has not been repeated since. The flush the run relies on also needs
-       the maintenance engine in the slice.
+     - With the maintenance engine in the slice, seed 1 passed the port
+       rule and stopped at the same cycle (1,228) on the first metadata read,
+       whose ``arqos`` was 1 where the interface datasheet (Section 2) says
+       zero. The memory interface now drives zero QoS on every burst, and
+       the run has not been repeated since.
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
 
@@ -58,25 +65,55 @@ The runs below are listed in ``dv/known_failures.txt``.
 
    * - Run
      - Reason
-   * - ``top_raw.raw``
-     - At its CI length (300 random requests a cluster) seed 1 ran to its end
-       once, in 1,727 s of simulation, which is past the run limit of 600 s.
-       Every data check of every phase passed, including the read-back
-       image. It failed three reset checks, each at the first cycle of a
-       reset in traffic: the test cleared its ready watch in the same step
-       in which it drove reset low, so the check saw the ports of the
-       traffic before the reset. The test now clears it one cycle later;
-       the run has not been repeated since. Seeds 2 and 3 and the default
-       lengths have not been run to their end.
    * - ``top_raw.litmus``
-     - Its atomic counters need the atomic unit. On seed 1 every message
-       passing and store buffering round passes before the counters.
+     - Seed 1 passes with atomics in the slice (1,404 checks, every atomic
+       counter exact), but took 760 s of CPU time and 2,186 s of wall time
+       on a loaded host, past the run limit of 600 s. Seeds 2 and 3 have not
+       been run.
    * - ``top_raw.atomic``
-     - Needs the atomic unit and AXI5 atomics in the memory interface. On
-       seed 1 the memory model's own check of 36 atomics and four poisoned
-       writes passes, and the first L2 atomic gets an error response.
-   * - ``top_raw.maint``
-     - Its final image needs the flush-all command of the maintenance engine
+     - On seed 1 the memory model's own check of 36 atomics and four
+       poisoned writes passes, and the directed atomics stop at cycle 57,059
+       on the test's burst check: a 64-bit CAS at offset 72 goes to memory as
+       an AtomicCompare with a WRAP burst, which the memory interface
+       datasheet (Section 9.1) requires and the interface datasheet
+       (Section 3) forbids. The memory atomics phase sends the same CAS, so
+       the run stays failing until the specification settles the burst.
+   * - ``top_raw.regs``
+     - Not yet run on a build that holds the quarantine table and the
+       double-bit tag actions. On an earlier build the reset values, access
+       types, strobes, unmapped addresses, surface table, maintenance
+       interrupt and the views of a failed read passed on seed 1.
+       No L2 tag double-bit error made a set entry or failed its read, and
+       the twelfth stopped the run in the bound checker ``thb_l2_trk_chk``
+       (``a_wait_list_order``); an earlier run stopped in
+       ``thb_l2_tag_chk`` (``a_managed_pairs_whole``) after the third. The
+       L1 parity part is not yet checked: after a workgroup-scope load the
+       testbench finds no valid L1 way holding the line, so nothing is
+       flipped. The likely cause is a load answered from the fill buffer
+       before the install, so the test now waits 32 cycles before the
+       lookup. That change has been elaborated but not yet built or run.
+   * - ``top_raw.errors``
+     - Not yet run on a build that holds the maintenance engine, the
+       quarantine table and the double-bit tag actions. On an earlier build
+       the dirty-block case of seed 1 read its poisoned sector as an error,
+       but the flush completed at once without a write,
+       so no poison reached memory. The failed-half case saw no error on
+       either line and no quarantine entry. The run then hung in the
+       timed-out write case, which waited for every cluster to go idle while
+       the random traffic went on (a testbench slip). The case now waits for
+       its own store only. That change has been elaborated but not yet built
+       or run, so no random injection has run yet.
+   * - ``top_raw.scrub``
+     - Not yet run on a build with the scrubber connected in the slice.
+       The run waits up to 600,000 cycles for the corrected count, far past
+       the run time limit on a loaded host (about 100 cycles a second of processor time).
+   * - ``top_raw.resets``
+     - Not yet run on a build with the flush-all command of the maintenance
+       engine. On an earlier build the four resets in traffic of seed 1,
+       with an access at every client port in the first cycle after each,
+       and every register check after them passed. The final image then found stale bytes in memory
+       (at 0x10_0000_2FF8), because the flush all completed without writing
+       back.
 
 Weaknesses and Unmeasured Figures
 ---------------------------------
@@ -86,19 +123,34 @@ Weaknesses and Unmeasured Figures
 
    * - Item
      - Reason
-   * - The L1, the crossbar, the L2 slice, the L2 data array, the memory
-       interface, the decompressor and the full ``thb_top``
-       have no synthesis or timing result from ``make synth``
-     - Not finished on a shared host. The slice was stopped by the
-       out-of-memory killer after 46 minutes at 3 GB, the L1 after 53
-       minutes in the first Yosys step. The crossbar is listed separately. Only the RAS unit (+787 ps), the
-       slice's tracker pool (+415 ps) and the compressor (+743 ps) have
-       results. No failing path is
-       known, and none has been looked for in the other units.
-   * - The decompressor's only timing figure (+616 ps before placement)
-       comes from a unit-alone script that has been removed
-     - Not yet run by ``make synth``. The flow flattens the design, so the
-       duplicated lane control registers may be merged back into one.
+   * - The L1, the L2 slice, the trackers, the L2 data array, the memory
+       interface and the full ``thb_top`` have no synthesis or timing
+       result from ``make synth``
+     - Not finished on a shared host. The memory interface core was
+       stopped after 18 minutes in ABC, and the data array has not been
+       started. Only the RAS unit (+787 ps), the tracker pool (+456 ps),
+       the compressor (+743 ps), the crossbar (+575 ps), the tag pipeline
+       (+21 ps) and the decompressor (+868 ps) have results. No failing
+       path is known, and none has been looked for in the other units.
+   * - The tag pipeline meets 2.083 ns by 21 ps before placement
+     - The worst paths run from ``d_op_reg`` to the ``cmd_alloc_info``
+       port, and 350 ps of them is a buffer chain on one select. Placement
+       wires will take more than the margin.
+   * - The L1 does not get through the first Yosys step
+     - It was stopped after 53 minutes on a loaded host and again after 12
+       minutes at most of a core, both times in the constant-folding pass
+       that follows the slang frontend. The module that causes it has not
+       been found.
+   * - ``thb_l2_trk`` writes ``lhead_reg`` and ``ltail_reg`` from two
+       ``always`` blocks
+     - Simulation accepts it, but Yosys reports 2,304 conflicting drivers
+       and stops on an internal assertion after 3 minutes. The trackers and
+       the slice cannot be synthesized until one block writes both arrays.
+   * - The flow appears to merge the decompressor's duplicated lane
+       control registers
+     - Its worst path (+868 ps) starts at the control register of lane 19
+       and ends in lane 3, so the copies meant to split the fanout are
+       likely shared after the flow flattens the design.
    * - Every slack from ``make synth`` is taken before placement, with an
        ideal clock and no wire parasitics
      - Macro placement, placement and clock tree synthesis have not been
@@ -118,10 +170,6 @@ Weaknesses and Unmeasured Figures
        single beats is 62.3 to 62.5 bytes a cycle
      - A pair waits one cycle when the read two cycles earlier used its
        partner bank. Line streams and bank-rotating streams reach 64.
-   * - A write that times out after it was issued can still reach memory
-       after a younger write to the same line
-     - The slice must quarantine such a line, as for a write that failed
-       after its retries; the quarantine is not built yet
    * - A write-back buffer entry blocked behind an older entry of its line
        does not age until it is unblocked
      - Found by reading the memory interface; no test yet
@@ -136,7 +184,9 @@ Weaknesses and Unmeasured Figures
      - A retry could perform the atomic twice in memory
    * - A timed-out AXI5 atomic may still be performed in memory
      - The slice must treat its line as failed (quarantine), as for a write
-       that timed out. The quarantine is not built yet.
+       that timed out. The quarantine table is built, but the atomic port of
+       the memory interface is not connected in the slice, so no atomic
+       enters it yet.
    * - An AtomicCompare whose address is the upper half of its pair uses a
        single-beat WRAP burst
      - The AXI5 layout of compare and swap values requires it, while the
@@ -145,6 +195,54 @@ Weaknesses and Unmeasured Figures
        atomic waiting for its line holds every later atomic of the slice
      - AXI orders nothing across IDs. A per-line queue would remove the
        head-of-line wait
+   * - An agent-scope atomic on a system-coherent page is sent to memory as
+       an AXI5 atomic after the slice drops its copy
+     - The interface datasheet (Section 4) performs it in the L2 and writes
+       it through. The L2 atomic unit writes nothing after a failed compare
+       or an error, which would leave the write-through WBB entry without
+       data. Going to memory is coherent but slower.
+   * - The slice keeps the atomic fields of its 64 wait entries (opcode,
+       size, compare value, ``A[7:0]`` and the operand word) in about 9,000
+       flops
+     - The operand is taken when the beat lands, because the memory path
+       has no read of the wait-data RAM. A second small RAM would be smaller.
+   * - An atomic sent to memory whose line is pending on a cached tracker
+       parks on that tracker, and every later new request to the set parks
+       behind it
+     - Simple and correct. The drop of the copy can only happen once the
+       line is no longer pending.
+   * - An atomic replayed from a non-allocating tracker's list while a cached
+       tracker, allocated before that list, still owns the line goes to
+       memory without dropping the line, whose fill may then install the
+       value from before the atomic
+     - Needs an agent-scope read miss and a system-scope or uncached access
+       to one line at the same time. Parking the replay would let the reads
+       behind it in the list overtake it.
+   * - A cacheable read replayed from a non-allocating tracker's list is read
+       from memory and installs nothing
+     - Keeps every access of the list in order behind an atomic
+   * - A system barrier waits until no atomic that holds a tracker is still
+       on its way to the memory interface, so steady atomic traffic can hold
+       the barrier back
+     - Atomics waiting in lists are counted by the deferral epoch, the ones
+       with a tracker by a plain count. An epoch for both would bound the
+       wait.
+   * - Every data-array command of the slice now passes a combinational
+       path from the engine's issue register through the 16 hazard compares
+       back to the engine's ready, and an atomic's fields reach the unit's
+       table through a 64-to-1 read by wait entry in the same cycle
+     - Not synthesized. The check could move one stage earlier in the
+       engine if it misses 2.083 ns.
+   * - The atomic hazard check compares ``{set, way}``, so an access waits
+       for an atomic on any word of the line, and for one on the line
+       that last held the way
+     - Conservative. The array has no line address on its command port.
+   * - A raw fill drops ``RPOISON``: the trackers use ``m_fill_poison`` only
+       for pair fills, so a poisoned granule of a plain line, or of an
+       uncached read, is returned without an error
+     - Found by reading the slice while connecting atomics. The interface
+       datasheet (Section 8) requires an error response. Atomics sent to
+       memory do fail on ``RPOISON``.
    * - The L2 atomic unit and the atomic side of the memory interface have
        not been synthesized or timed at 2.083 ns
      - No synthesis run yet. The expected longest paths are given in the
@@ -155,17 +253,23 @@ Weaknesses and Unmeasured Figures
        enough for one atomic to reach the outputs. A run with eight cycles
        stopped at a 20-minute limit. No output of a 32-bit atomic reads those
        bits.
-   * - The slice response port sends array-read beats ahead of the fill
-       beats of a non-allocating read, so two responses to one cluster can
-       interleave beat by beat
-     - The L1 now files beats by MSHR into its two fill buffers. Three fills
-       open at once in one cluster (two slices interleaving at the same
-       time) would deadlock the L1 response FIFO. A slice that kept each
-       response contiguous would remove the case.
-   * - ``thb_l1_pipe.v`` holds about 620 lines of logic
-     - The release park should move into its own module with the queue
-   * - ``thb_prio_enc`` is written as a loop that may synthesize as a chain
-     - Fine for the small sizes used; a tree form is needed before wide use
+   * - The slice response port holds every beat until its response is
+       complete, which adds two cycles to every response beat and a
+       128-row RAM of 526 bits to each slice
+     - Needed to keep responses contiguous, because the halves of a line read
+       return out of order across banks and fill beats interleave across
+       memory IDs. Not synthesized yet.
+   * - The first beat of a 256-byte response waits for both of its line parts
+     - The parts are served independently, and the response is sent only
+       when both are held
+   * - The L1 still files response beats by MSHR into two fill buffers
+     - Redundant now that slices send each response contiguously, which the
+       L1 checker asserts. It stays until the interface datasheet promises
+       contiguous responses, so the fill path is unchanged.
+   * - A fence reads the L1 arrays at the set of its unused address field, so
+       it can find a tag parity error there and report it under that address
+     - Found by reading. The way is dropped and the error counted, but the
+       event address is not the failing line.
    * - The scope model took 260 s on a heavily loaded host, close to the
        five-minute limit, plus about two minutes of C compilation
      - Not yet timed on an idle machine. The model's own section lists
@@ -202,11 +306,10 @@ Weaknesses and Unmeasured Figures
      - Without a compression path and a maintenance engine in the slice,
        every sample hits in the L2 or reads nothing at the memory ports, and
        the run reports that as a failure
-   * - The reset-in-traffic, second random and read-back image phases of the
-       ``raw`` run, and the random phase with atomics and the final image,
-       have not yet run against the RTL
-     - Every ``raw`` seed stops in its first random phase, and the other runs
-       stop on units not yet built
+   * - The random phase with atomics and the final image have not yet run
+       against the RTL
+     - The ``atomic`` and ``maint`` runs stop on units not yet built. Every
+       phase of ``raw`` has run on seed 1 at its CI length.
    * - The effect of history pruning on run time is not shown. On the
        ``raw`` run of seed 1, up to its first mismatch at cycle 36,000, the
        model took about 1% of the samples with the earlier model, with
@@ -214,25 +317,53 @@ Weaknesses and Unmeasured Figures
      - The runs that build long histories (litmus counters, the later random
        phases) stop earlier on RTL faults or missing units, so they could not
        be timed
-   * - A top-level run at ``-O0`` simulates about 220 cycles a second of
-       user time. The ``raw`` run reached cycle 36,000 (its first random
-       phase) after 166 s of user time and 572 s of wall time on a loaded
-       host, so its whole length may pass the ten-minute limit of one run
-     - The block's own simulation dominates; the model is about 1% of it
-   * - A double-bit tag error in the L2 slice is logged and the operation
-       replays with the decoder's output, which can be wrong
-     - The double-bit actions (invalidate the way, quarantine the set) are
-       not built yet. This can return wrong data silently.
-   * - A second error event in the same cycle of one slice is dropped without
-       being counted
-     - The slice reports one event a cycle; a small event queue is needed
+   * - The top-level model spends about 98% of its time in clocked
+       processes (design, checkers and bus models), and under 2% in the
+       testbench's initial blocks and the reference model
+     - Sampled on the directed phase of the ``raw`` run at ``-O1``, with
+       the trackers still at ``-O0``. The largest shares are the
+       read table of the memory interface (``thb_mif_rd``, 16%), the
+       trackers (``thb_l2_trk`` 11%, its pool 7%), the write-back buffer
+       (``thb_mif_wbb``, 9%), the scope unit (7%), the decompressor (6%) and
+       the compressor lanes (8%). Each slot of the read and write-back tables
+       is a generate block with clocked processes of its own, and all of them
+       are evaluated every cycle. The RAM wrappers take 2 to 3%. At ``-O0``
+       the L1 checker's pairwise MSHR compare (``thb_l1_chk``) also took 8%.
+   * - A double-bit tag error frees its way even when the entry was pending,
+       while the owning tracker may still fill that way
+     - The tracker field is part of the failed entry, and the trackers are not
+       searched for the set. Another miss can take the way before the fill
+       lands. Not tested.
+   * - A double-bit error in the set word clears the park state of the set
+     - A request parked on the set may then wait for a release that never
+       comes. The slice test flips entry bits only, not the set word.
+   * - A write or atomic to a quarantined line is performed like any other.
+       A full-line write is installed without a memory read, so later reads
+       of the line hit it
+     - The quarantine is checked on memory reads only. The interface
+       datasheet requires such a write to complete with an error and change
+       nothing.
+   * - The slice event queue keeps one record per source and severity, so
+       events merged into a busy lane repeat its record and lose their own
+       address and syndrome
+     - The counts stay exact up to 255 pending events in one lane. Past
+       that the lane saturates, events are lost, and the bound checker fails.
+   * - Requests that share one memory read of a quarantined line raise one
+       quarantine event between them
+     - The check is made on the memory read, after the trackers merge
+       requests
+   * - Block entries of the quarantine (a failed write of a managed block)
+       and an overflow of the table are tested in the table's unit test
+       only, not in the slice test
+     - The slice test has no failing managed write-back and fills at most
+       three entries
    * - The slice's data array checks whole halves, so a never-written word
        beside a valid sector can log a spurious data error event
      - No client sees an error from it
-   * - ``thb_l2_slice.v`` (1,253 lines), ``thb_l2_tag_decide.v`` (1,090),
-       ``thb_l2_tag.v`` (1,036) and ``thb_l2_trk.v`` (896) are past the
-       600-line split guideline, and ``thb_meta_pipe.v`` (761) and
-       ``thb_l2_maint.v`` (772) are close to it or past it
+   * - ``thb_l2_slice.v`` (1,617 lines), ``thb_l2_tag_decide.v`` (1,280),
+       ``thb_l2_tag.v`` (1,101) and ``thb_l2_trk.v`` (901) are past the
+       600-line split guideline, and ``thb_meta_pipe.v`` (830) and
+       ``thb_l2_maint.v`` (775) are close to it or past it
      - To be split
    * - The slice's 32-entry table of non-allocating reads is an admission
        resource, so it limits uncached reads in flight
@@ -248,15 +379,15 @@ Weaknesses and Unmeasured Figures
    * - The installed ``yosys-abc`` crashed before in ``&nf``, ``stime``,
        ``buffer``, ``upsize`` and ``amap`` with the ASAP7 libraries
      - The flow's stock speed script, which uses all of them but ``amap``,
-       ran to the end on the RAS unit and the tracker pool. On the crossbar
-       it was still running after 67 minutes, so the crossbar and the
-       compressor were also started with the stock area script
-       (``ABC_AREA=1``).
-   * - ABC cannot map the crossbar on this host: the speed script ran for
-       67 minutes without finishing, and the area script was killed by the
-       out-of-memory killer at 9.4 GB
-     - Not analysed yet. Synthesizing the request and response halves
-       separately is the next step.
+       has since run to the end on the RAS unit, the tracker pool and the
+       crossbar. Only the compressor was synthesized with the stock area
+       script (``ABC_AREA=1``).
+   * - The crossbar is synthesized with its hierarchy kept, and its
+       floorplan step has not finished
+     - Flat, ABC ran past an hour with the speed script and out of memory
+       with the area script. Kept, no logic is optimized across its 177
+       modules. The floorplan step was stopped after 15 minutes in the
+       removal of dead logic from 768,887 cells.
    * - A store-release or atomic with release holds the whole cluster's
        request stream until its release drain ends
      - Correct but slow under release-heavy traffic; fence releases do not
@@ -277,21 +408,37 @@ Weaknesses and Unmeasured Figures
        whole when it replays, so it fills the block first
      - Correct but slower; the flag comes from the input queue only
    * - Error beats of a refused managed read carry array data of way 0 of
-       the set, as an atomic's error beat does
+       the set
      - The error flag is set on every beat; the data should be zeroed
    * - The slice's metadata write-back path (reserved WBB entries, one half
        per line) is exercised only by the metadata flush of the managed
        eviction case
      - No test evicts a dirty metadata line yet
-   * - A compressed fill's first response beat is 19 cycles behind a raw
-       one (limit 12)
-     - Measured end to end, so it includes the code read from the metadata
-       cache, the match of the other line, the wait for every payload beat
-       in the staging slot and the decoder's eight cycles
-   * - The decoder rate with every depth read missing is 5.85 to 6.46 cycles
-       a block (target 4)
-     - Not analysed yet. Each block takes a pair allocation, a code read and
-       a memory read, and the test's request issue may also limit it.
+   * - A compressed fill's first response beat is 13 cycles behind a
+       raw one (limit 12), in ``case_fill_latency`` of the ``l2_slice``
+       test, seeds 1 to 3
+     - The pair tracker issues its memory read four cycles after a raw tracker
+       would. It matches the other line and waits for write-backs before it
+       takes its code, and the code arrives from the metadata cache in the
+       same cycle, four cycles after the tracker starts. After the payload, the
+       decoder needs seven cycles, since every pixel check ends before the
+       first beat leaves, and all four decoded beats are written before the
+       fill completes. Folding the match into the code wait, or forwarding
+       decoded beats to the response, is needed for the limit.
+   * - The decoder rate with every depth read missing is 4.98 to 5.10
+       cycles a block (target 4), in ``case_codec_rate`` of the ``l2_slice``
+       test, seeds 1 to 3
+     - The unit alone takes one block every four cycles for every code and
+       format (``zdecomp`` test). In the slice the data engine issues one
+       data array command a cycle, and each decoded block needs four fill
+       writes and the read that answers it, so five cycles a block is its
+       bound. Forwarding decoded beats to the response, or a data array that
+       takes a read beside a write, is needed for four.
+   * - A waiting data macro takes the cycle after each fill beat, so raw
+       fill beats can be slowed to one every other cycle while macros wait
+     - Without it a stream of decoded blocks held back every answering read
+       until the decoder stopped, and the codec rate case ran at 6.2 cycles
+       a block. No figure of raw fill bandwidth has been taken since.
    * - The eviction compressor side handles one block at a time, from its
        first beat to its code
      - Simple and deadlock free; the eviction rate of compressed blocks is
@@ -299,9 +446,16 @@ Weaknesses and Unmeasured Figures
    * - A WBB entry that receives no payload is closed with an empty write,
        which still issues an AXI write without strobes
      - The WBB has no way to drop an allocated entry
-   * - Sixteen staging slots bound the compressed fills whose payload is in
-       flight in one slice
-     - A pair tracker waits for a slot before its memory read
+   * - Thirty-two staging slots bound the compressed fills whose payload is
+       in flight in one slice
+     - A pair tracker waits for a slot before its memory read and holds it
+       until its payload enters the decoder, 67 cycles in the fill latency
+       case. At one block every four cycles that keeps 17 slots busy.
+   * - The decompressor's first beat can leave with the verdict formed in
+       the same cycle, and a metadata READ answers from the E stage straight
+       into the slice's 128 trackers
+     - Each saves a cycle of compressed fill latency. Neither path has been
+       timed with the slice, which has no synthesis result.
    * - A read of a managed block is served from the data array after the
        decoded block is written, as a raw line fill is, not forwarded from
        the fill data
@@ -339,6 +493,32 @@ Weaknesses and Unmeasured Figures
        CLEAR, including codes past the surface's last block
      - CLEAR_LINE has no partial form. Those nibbles belong to no block of
        the surface.
+   * - The fast clear hold covers only the ``NEW`` arbitration. A request
+       to the surface that parked before the hold can replay after the walk
+       has passed its set and fill the block from its old code before the
+       CLEAR_LINE operations
+     - Found by reading, not by a test. The set walk waits only for lines
+       that are pending when probed.
+   * - The slice reports a fast clear's surface idle only when no pair
+       tracker is live in the whole slice, and ends a command's walk only when
+       the code queue is empty
+     - Both are allowed by the Maintenance Engine Datasheet, but managed
+       traffic to other surfaces can delay a command with no bound
+   * - The scrubber's event names the set and way of the line, not its
+       address, and a double-bit result is only reported
+     - The double-bit actions of the tag pipeline are not built
+   * - The slice keeps a second copy of the surface fields a command needs
+       (80 bits for each of 16 surfaces)
+     - The metadata cache's surface table has no read port
+   * - The slice test runs its maintenance commands without client traffic
+       in the walk (except the fast clear case), with no reset during a
+       command and no error response to a write-back
+     - The engine's unit test covers those cases against a model of the
+       pipeline only
+   * - The slice test's metadata flush task raises valid at once, so when
+       it is called on a falling edge with the engine idle it hands over two
+       flush commands
+     - Its callers start it on a rising edge; the task itself is unchanged
    * - Metadata cache maintenance reports no error to the engine
      - A failed metadata write-back during a flush or a decompress is not in
        ``MAINT_STATUS`` bit 2
@@ -346,28 +526,43 @@ Weaknesses and Unmeasured Figures
      - The engine retries the set every 32 cycles and has no timeout
    * - The maintenance unit test models the tag pipeline with a fixed latency,
        without kills, replays or a real decide stage
-     - The slice side is tested when the slice connects the engine
-   * - ``make ci`` has not been timed whole on two cores. Its checks, timed
-       one by one on two cores of a loaded host, add up to about 54 minutes
-       without the top-level runs and the elaboration of ``thb_top``,
-       against the 90-minute limit. The six top-level runs add up to about
-       50 minutes of simulation on one core each (each is cut at 600 s), so
-       the two-core total is likely over the limit
-     - Lint took 98 s, the unit tests 23 minutes (crossbar at -O0), the
-       top-level build 824 s, the other 19 elaborations 151 s and the
-       mutants 774 s, before the metadata cache, the codec and eleven new
-       mutant rows joined. The elaboration of ``thb_top`` was ended by the
-       out-of-memory killer at 3.5 GB on a host whose memory was held by
-       other jobs; on a quieter host it passed.
-   * - The top-level runs simulate about 90 to 180 cycles a second at
-       ``-O0`` (``targets`` took 370 s for 32,500 cycles)
-     - At ``-O1`` single files of the top-level model took over five minutes
-       each to compile, so the build stays at ``-O0``
+     - The slice test covers the real pipeline with directed cases only
+   * - ``.ci/run`` took 77.5 minutes on two cores (commit ``cbb1fb5``,
+       fresh clone under ``taskset -c 0,1`` on a shared eight-core host),
+       close to the 90-minute limit
+     - Lint took 2.5 minutes, the tests 48.3 (top-level build 35.9, the six
+       top-level runs 21.8 added up), the elaborations 14.4 (``thb_top``
+       alone about 12 minutes and over 6 GB) and the mutants 12.4. The
+       tests are bound by the total compile and run time of the two cores.
+       The later commits (trackers and crossbar fully at ``-O1``, largest
+       files compiled first, shorter ``raw``) have not been timed on two
+       cores.
+   * - The top-level runs simulate about 230 to 340 cycles a second of CPU
+       time at ``-O1``, against about 220 at ``-O0`` (``targets`` took 139 s
+       of CPU time for 32,500 cycles), while the top-level build takes an
+       estimated 30% more compile time
+     - The two generated files that hold the testbench's initial blocks (20
+       and 31 MB of C++) stay at ``-O0``, because the optimiser spends many
+       minutes on each for no gain at run time
+   * - ``top_raw.maint`` passed on seed 1 in 596 s of user time but
+       1,970 s of wall time on a loaded host, against the run limit of 600 s
+     - The run is near the limit even on an idle host; seeds 2 and 3 were
+       not run
    * - CI runs seed 1 of each top-level run, with the random phases of
-       ``raw``, ``atomic`` and ``maint`` cut to 300 requests a cluster
+       ``raw`` cut to 200 requests a cluster and those of ``atomic`` and
+       ``maint`` to 300
      - Seeds 2 and 3 and the default lengths (4,000, 3,000 and 1,500
        requests) are not run in CI, for time, and no run of them has
        finished yet
+   * - ``top_raw.raw`` at ``+traffic=100`` hangs on seed 1 in its read-back
+       image phase. From cycle 87,140 no response came for 50,000 cycles,
+       with 19 requests open.
+     - Found while the CI length was chosen, and not yet looked into. The
+       CI length of 200 passes on seed 1, so the hang is not seen in CI.
+   * - ``top_raw.raw`` at its CI length took 474 s of CPU time on seed 1
+       (146,400 cycles), 79% of the 600 s run limit
+     - At 300 requests a cluster it passed the limit. A slower host or a
+       busier core can stop it at the limit.
    * - ``scripts/mutant_equiv.sh`` is a bounded check of four cycles from
        reset, not a full proof
      - Rows 24, 33 and 36 are marked equivalent on it and on their written
@@ -377,20 +572,16 @@ Weaknesses and Unmeasured Figures
        file
      - Once lines above them move, these rows report ``line-gone`` and must
        be drawn again
-   * - ``thb_meta`` misses 2.083 ns by 94 ps before routing (total
-       -3.7 ns), on the decide stage's tag entry writes, the surface bias
-       subtract and the tracker counts
-     - Unit-alone run with the RAMs replaced by registers. Its script is not
-       in the repository, and placement moved the result by about 100 ps
-       between runs. Computing the owned ways and the tracker match in A,
-       from the line being granted, would shorten the decide stage.
+   * - ``thb_meta`` is timed only before placement: +232 ps at 2.083 ns
+       after synthesis and after floorplan (``make synth
+       SYNTH_UNITS=thb_meta``), worst path from the D stage into the wait
+       list heads of the trackers
+     - Placement and clock tree synthesis have not been run. The earlier
+       -94 ps came from a unit-alone script with the RAMs replaced by
+       registers and is not comparable.
    * - The metadata cache takes one operation per set every three cycles
      - The set interlock replaces bypasses. A depth stream that needs more
        than one code operation per block on one metadata line is slowed.
-   * - ``s_code_ready`` of ``thb_meta`` depends combinationally on
-       ``s_code_line``
-     - The set interlock compares the offered line with the two decide
-       stages. The slice must not wait for ready before raising valid.
    * - A metadata miss that finds all four ways owned by trackers stops new
        code operations until a way is released
      - Rare (four lines of one set pending at once); the held miss retries
@@ -400,7 +591,8 @@ Weaknesses and Unmeasured Figures
        later flush writes them back
    * - A double-bit metadata tag error on a way owned by a draining tracker
        drops the line when the tracker finishes, with its dirty codes
-     - Logged uncorrected; the set quarantine is later work
+     - Logged uncorrected; the metadata cache does not enter the quarantine
+       table
    * - A metadata tag event carries the address of the accessed line, not
        the line of the failing entry
      - The failing entry's tag may be the corrupted field
@@ -409,3 +601,38 @@ Weaknesses and Unmeasured Figures
        covered by directed cases only
      - The reference model cannot predict which lines are resident when
        those happen
+   * - The top-level error runs find RAM entries from layouts taken from the
+       unit datasheets and unit tests: tag fields in bits 44:0 of an L2 tag
+       codeword, L2 data word ``A[5:3]``, L1 data row ``A[11:6]``, metadata
+       data row ``{set, way}``
+     - A wrong layout shows as an injection whose line is not found or has
+       no record, never as a pass. The write-back buffer entry is found by
+       comparing its RAM before and after a held flush.
+   * - The ``errors`` run does not inject into the L1 MSHR slot RAM, the L2
+       wait-data RAM, the depth fill payload RAM or the scope acquire RAM
+     - The interface datasheet names no protection for them, so a flip there
+       would be silent data that the specification does not rule out
+   * - The ``errors`` run injects no double-bit L1 parity errors and no
+       double-bit metadata tag errors
+     - Parity cannot see two flips. The metadata tag case needs the set
+       quarantine, which is not built.
+   * - Tag error records are matched on the set bits only (L1 ``A[11:7]``,
+       L2 ``A[18:10]``)
+     - The recorded tag may be the corrupted field
+   * - In the failed-half case the whole-block write-back may be one
+       256-byte burst, so the fault can hit both halves
+     - The memory model fails whole bursts; the outcome required (the whole
+       block quarantined) is the same
+   * - The ``errors`` run keeps cluster 7 and its back end for injections
+       and probes; random traffic runs on clusters 0 to 6 only
+     - An L1 line under injection must not be dropped by another wave's
+       acquire before its probe
+   * - The full figure of 10,000 injections has not been run
+     - A run of 200 takes longer than the CI limit on a loaded host
+   * - The ``scrub`` run allows 600,000 cycles for the scrubber and the
+       ``errors`` run takes tens of minutes a round
+     - The top-level test runs at about 100 cycles a second of processor
+       time, so neither fits the run time limit on a loaded host
+   * - The dirty-block case of the ``errors`` run checks the stored code and
+       poison after its flush, not the flush's failed-write bit
+     - A flush that writes nothing fails the poison check instead

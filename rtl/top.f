@@ -13,6 +13,8 @@ rtl/l1/thb_l1_array.v
 rtl/l1/thb_l1_mshr.v
 rtl/l1/thb_l1_wcb.v
 rtl/l1/thb_l1_port.v
+rtl/l1/thb_l1_events.v
+rtl/l1/thb_l1_park.v
 rtl/l1/thb_l1_pipe.v
 rtl/l1/thb_scope.v
 rtl/l1/thb_l1.v
@@ -33,7 +35,6 @@ rtl/l2/thb_mif_wbb.v
 rtl/l2/thb_mif_wr.v
 rtl/l2/thb_mif_amo.v
 rtl/l2/thb_mif_core.v
-rtl/l2/thb_mif.v
 rtl/l2/thb_l2_adm.v
 rtl/l2/thb_l2_dq.v
 rtl/l2/thb_l2_out.v
@@ -70,6 +71,15 @@ rtl/l2/thb_l2_tag_ram.v
 rtl/l2/thb_l2_tag.v
 rtl/l2/thb_l2_trk_pool.v
 rtl/l2/thb_l2_trk.v
+rtl/l2/thb_l2_atomic_alu.v
+rtl/l2/thb_l2_atomic.v
+rtl/l2/thb_l2_slice_amo.v
+rtl/l2/thb_l2_scrub.v
+rtl/l2/thb_l2_maint.v
+rtl/l2/thb_l2_slice_maint.v
+rtl/l2/thb_l2_evq.v
+rtl/l2/thb_l2_quar.v
+rtl/l2/thb_l2_qgate.v
 rtl/l2/thb_l2_slice.v
 rtl/ras/thb_ras_surf.v
 rtl/ras/thb_ras_err.v

@@ -23,8 +23,12 @@ The RTL is split into the modules below.
    * - ``thb_l1``
      - Unit top, answer arbiter, cluster response arbiter and output stage
    * - ``thb_l1_pipe``
-     - Request queue with replay, release park, issue, compare and decide
-       stages, hazard history, hit response FIFO, error events
+     - Request queue with replay, issue, compare and decide stages, hazard
+       history, hit response FIFO
+   * - ``thb_l1_events``
+     - Parity error events, with the second event of an access held one cycle
+   * - ``thb_l1_park``
+     - Release park entry, its issue and its line compare in S2
    * - ``thb_l1_array``
      - Tag and data RAMs per way, valid and generation bits, valid walk after
        reset, generation sweep, victim choice
@@ -155,7 +159,9 @@ Install operations are not cancelled. A request replays in these cases:
   park entry is in use, or a younger request meets the parked one
   (Section 7.3),
 - a request that queues a command finds fewer than three free places in
-  the send queue.
+  the send queue,
+- an access finds a parity error while the second event of an earlier
+  access is waiting (Section 4).
 
 Store-hit data written in D is forwarded to a younger request of the same
 set, chunk and way in the next two cycles, so streams of stores to one line
@@ -213,9 +219,33 @@ differs from the new current one. ``sweep_done`` is high when no walk runs.
 A line hits when it is valid, of the current generation, its tag parity is
 good and its tag matches. A valid current line with bad tag parity, or the
 hit way when its chunk has a data parity error, is invalidated in D, one
-corrected event is sent, and the request continues as a miss. The victim of
+corrected event is sent, and the request continues as a miss. A load then
+refetches the line from the L2, and a store goes to the WCB without writing
+the array. Only the chunk that the request reads is checked. The victim of
 an install is the lowest invalid or old-generation way, else a pointer that
 advances on every install.
+
+The fields of the parity error event are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Value
+   * - Severity
+     - Corrected
+   * - Source
+     - L1 tag parity (0) when any way had bad tag parity, else L1 data parity
+       (1)
+   * - Address
+     - Line address of the request, bits 6 to 0 zero
+   * - Syndrome
+     - The ways with bad tag parity, or the hit way, one bit per way
+
+An access that finds both a tag parity error in some way and a data parity
+error in its hit way sends the tag event and, in the next cycle, the data
+event. While that second event waits, an access with a parity error replays.
 
 5. MSHRs
 ========
@@ -263,9 +293,9 @@ later miss allocates a new MSHR, which is queued after the WCB entry of the
 line.
 
 Response beats fill one of two fill buffers. A beat joins the buffer that is
-filling for its MSHR, and any other beat opens a free buffer, because a
-slice can send an array-read response between the two beats of a
-non-allocating fill. A complete buffer requests two
+filling for its MSHR, and any other beat opens a free buffer. Slices send the
+beats of every response back to back, so a second buffer is used only while
+the first waits for its install operations. A complete buffer requests two
 install operations, issued back to back ahead of core requests. The first
 checks in D that the MSHR is valid, installable, of the current generation
 and free of errors, invalidates the victim and writes chunk 0. The second
@@ -484,8 +514,9 @@ bits).
 12.1 Bound checkers
 -------------------
 
-``thb_l1_chk`` is bound to ``thb_l1``, ``thb_l1_mshr`` and ``thb_l1_wcb``,
-and ``thb_scope_chk`` to ``thb_scope``. Their properties are listed below.
+``thb_l1_chk`` is bound to ``thb_l1``, ``thb_l1_pipe``, ``thb_l1_park``,
+``thb_l1_events``, ``thb_l1_mshr`` and ``thb_l1_wcb``, and ``thb_scope_chk``
+to ``thb_scope``. Their properties are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -501,7 +532,15 @@ and ``thb_scope_chk`` to ``thb_scope``. Their properties are listed below.
      - Request and write-data credits held per slice stay between 0 and the
        queue depth, requests go to the slice of their address
    * - Responses
-     - Every response matches an open tag, no open tag is reused
+     - Every response matches an open tag, no open tag is reused, the beats
+       of one crossbar response packet arrive back to back
+   * - Error events
+     - No parity error is acted on while a second event waits, and a waiting
+       event is sent
+   * - Release park
+     - Busy only while valid, taken only when free and without a replay,
+       issued only when ready, left only from a busy entry, and the queue
+       retires on a take and not on a leave
    * - MSHRs
      - At most one installable current MSHR per line, merged count 1 to 8,
        allocation only of a free entry, merge only into an open entry
@@ -549,7 +588,13 @@ The cases are listed below, in the order run.
    * - Store then atomic
      - Store, atomics of both sizes, loads of the line
    * - Parity errors
-     - Tag bit and data bit flipped through ``mem_reg``, refetch and events
+     - A tag bit, a data bit and a byte parity bit under a store hit flipped
+       through the array backdoor. Each gives one corrected event with its
+       source, line and way, and exactly one read of the line at the L2
+       model. The tag and data cases then hit again without an event, and a
+       flip in the chunk that is not read gives no event. A tag error in one
+       way and a data error in the hit way of the same access give a tag
+       event, then a data event, and one refetch
    * - Acquire with fills in flight, two acquires back to back
      - Fill held across one and two generation flips
    * - ``scope_release_atomic``
@@ -616,9 +661,10 @@ seeds 1, 2, 3, 7 and 4242.
   cluster's later requests wait behind it until the parked store is sent.
 - The response of a 128-byte fill is answered after both beats arrive.
 - With both fill buffers open, a beat of a third MSHR waits in the response
-  FIFO. Two fills open at once happen only when a slice interleaves an
-  array-read response with a non-allocating fill, and a third would need a
-  second slice to do the same meanwhile, which would then deadlock.
+  FIFO. Because slices send every response contiguously and the crossbar
+  keeps a packet together, at most one buffer is filling at a time. The
+  filing by MSHR is kept, and ``thb_l1_chk`` checks that response packets
+  arrive back to back.
 - The L2 model does not keep the slices' system-coherent generation, so the
   slice side of system acquires and barriers is checked only as four
   acknowledgements.

@@ -30,11 +30,16 @@ The slice ``thb_l2_slice`` serves one quarter of the physical address space
    * - ``thb_l2_dq``
      - Data command engine and wait-data RAM
    * - ``thb_l2_out``
-     - Response beats, acknowledgements, system barrier queue
+     - Response hold RAM and beats, acknowledgements, system barrier queue
    * - ``thb_l2_data``
      - Data array, four banks with SECDED
-   * - ``thb_mif``
-     - AXI master, read queues and write-back buffer (WBB)
+   * - ``thb_l2_atomic``
+     - Atomics on cached lines and the line hazard table
+   * - ``thb_l2_slice_amo``
+     - Atomic fields of the wait entries, array command gate, result queue,
+       AXI5 atomics of the trackers
+   * - ``thb_mif_core``
+     - AXI master, read queues, write-back buffer (WBB) and AXI5 atomics
    * - ``thb_meta``
      - Surface table, surface lookup and metadata cache
    * - ``thb_l2_code``
@@ -43,6 +48,15 @@ The slice ``thb_l2_slice`` serves one quarter of the physical address space
      - Payload staging slots and the decompressor ``thb_zdecomp``
    * - ``thb_l2_zevict``
      - Eviction beat queue and the compressor ``thb_zcomp``
+   * - ``thb_l2_slice_maint``
+     - Maintenance engine ``thb_l2_maint``, scrubber ``thb_l2_scrub`` and
+       their connections to the slice
+   * - ``thb_l2_quar``
+     - Quarantine table of 16 entries
+   * - ``thb_l2_qgate``
+     - Quarantine check of memory reads and their failed-fill beats
+   * - ``thb_l2_evq``
+     - Error event queue towards the RAS unit
 
 A request is admitted by ``thb_l2_adm``, which allocates its wait entries and
 lands its write beats in the wait-data RAM. It then passes the tag pipeline.
@@ -96,13 +110,15 @@ The sources are taken in the order below.
    * - Park replay (``PARK``)
      - The head of a tracker's park list, one in flight per list, granted only
        while a tracker, a WBB entry and a table entry can be reserved
-   * - Maintenance and scrub
-     - Unused in the raw path
+   * - Maintenance and scrub (``MAINT``)
+     - A probe, line or block operation of the maintenance engine, or a
+       probe for the scrubber (Maintenance Engine Datasheet, Section 4)
    * - System sweep (``SWEEP``)
      - One set of the generation sweep
    * - New request (``NEW``)
      - The head of the input queue, one line part a grant; a write waits
-       until its beats have landed
+       until its beats have landed, and a request to a surface under a fast
+       clear waits for the end of the clear
 
 System barriers and acquires travel in the request stream, so they are
 ordered after the earlier requests of their cluster.
@@ -156,6 +172,13 @@ the corrected row and set word, one error event is raised (corrected for a
 single-bit error, uncorrected for a double-bit error), and the operations in
 D, C and R move to the kill replay buffer in order. They re-enter before every
 other source.
+
+An entry or set word with a double-bit error is written back as zero, not as
+the decoder's output, so the way becomes free and the set word loses its LRU
+and park state. The dirty data of a dropped way is lost. The uncorrected event
+also enters a set entry in the quarantine table, so every later miss to the
+set fails until software clears it, while lines still cached in the set hit
+as before.
 
 Tables and Field Layouts
 ========================
@@ -310,20 +333,25 @@ Decide Rules
 A request is ordered at its first decide pass. A write is acknowledged there,
 also when it joins or parks, and a read returns the latest write ordered
 before it. A ``NEW``, ``PARK`` or non-allocating ``LINE`` operation is
-decided by the first matching row of the table below.
+decided by the first matching row of the table below. An atomic on an
+agent-coherent page is decided as a partial write of the sector of its word,
+and any other atomic as a non-allocating read, with the additions given in
+the L2 Atomic Unit Datasheet (Section "Connection to the Slice").
 
 .. list-table:: Decide rules for a request
    :header-rows: 1
 
    * - Case
      - Action
-   * - Atomic, barrier, acquire
-     - Error response, barrier queue, acquire queue
+   * - Barrier, acquire
+     - Barrier queue, acquire queue
+   * - Atomic of a system-coherent or uncached page on a managed block
+     - Error response
    * - Write with an empty byte mask
      - Acknowledge, nothing else
    * - ``NEW`` or ``PARK``, line in the non-allocating read table
      - Append to that tracker's wait list
-   * - Non-allocating read replayed from its own tracker's list
+   * - Read replayed from a non-allocating tracker's list
      - Reuse the tracker for a new memory read
    * - ``NEW``, or a non-allocating tracker's replay, and the set is parked
      - Append to the holder's park list
@@ -459,12 +487,33 @@ wait-data RAM, WBB writes from the wait-data RAM) and an optional start of a
 tracker's memory read. The engine expands a macro into half-line commands,
 reads the wait-data RAM one cycle ahead, and sends each half to the data array
 and, for a write to memory, to the WBB. Fill beats enter a separate queue and
-take priority between macros. Array read data returns with a destination
+take priority between macros, but a waiting macro takes the cycle after each
+fill beat, and a macro with no command retires at once. Decoded blocks write
+a fill beat every cycle, and the reads that answer them would otherwise wait
+until the decoder stops. Array read data returns with a destination
 tag: a response beat (wait entry, error) or an eviction beat (WBB entry, last,
 dirty and poisoned sectors of the half).
 
-Responses carry array read beats first and fill beats of non-allocating reads
-otherwise. A sector read returns zero in the other half of its beat. A read
+Every engine command passes the hazard check of ``thb_l2_atomic`` before it
+reaches the array, and waits while an atomic is in flight on the same way of
+the same set. The atomic unit's own writes take the array port ahead of the
+engine, except between the two halves of an eviction pair.
+
+The response port (``thb_l2_out``) takes one beat a cycle: an array read beat
+first, then an atomic result, then a fill beat of a non-allocating read. It writes the beat
+into a hold RAM of two rows per wait entry (``thb_ram_1r1w``, 128 rows of 526
+bits) and sends a response only when all of its beats are held, so the beats
+of one response leave back to back. This is needed because the two halves of
+a line read are separate data array commands that can return out of order
+across banks, fill beats of different memory IDs interleave, and the two parts
+of a 256-byte read are served independently. A 256-byte response waits for
+both of its parts. Complete responses queue in a 64-entry FIFO in the order
+in which they were completed and leave at one beat a cycle. A wait entry
+counts a beat as done when the beat is read from the hold RAM, so the entry
+and its row stay allocated until then. The port adds two cycles to every
+response beat.
+
+A sector read returns zero in the other half of its beat. A read
 beat is answered with an error only for an uncorrectable word inside the
 sectors it asked for (``m_rd_word_double``), because the other sector of the
 half may never have been written. For the same reason an eviction beat
@@ -646,14 +695,19 @@ A pair tracker takes its steps in the order below.
    of both lines.
 #. It waits for its code. The payload size comes from the code and the
    surface format (``thb_zdecomp_code``).
-#. A code with a payload takes one of the 16 staging slots and reads only the
+#. A code with a payload takes one of the 32 staging slots and reads only the
    payload sectors from the block base. Fill beats are written into the slot
    by chunk, so beats of different reads may interleave. The last beat queues
    the block for the decoder. A code without a payload (CLEAR, POISON, an
    invalid code) queues the block at once with no memory read.
 #. The feeder reads the payload beats of the oldest queued block in order
    into ``thb_zdecomp``, with the line of the allocating request first, and
-   frees the slot with the last beat.
+   frees the slot with the last beat. A block queued while the queue is
+   empty is read from the cycle it is queued, except that a row is never
+   read in the cycle it is written, because the RAM returns old data then.
+   A one-row block whose row is written whole in that cycle goes to the
+   decompressor straight from the fill beat when the decompressor takes it
+   at once.
 #. The decoded beats go to the data array as whole-half fill writes, ahead of
    raw fill beats, and the fourth one completes the fill.
 
@@ -688,31 +742,104 @@ The connections of ``thb_meta`` to the rest of the slice are listed below.
        data engine nor the compressor writes the WBB. A write response on entries 124 to 127 is
        passed back with the line address kept at allocation.
    * - Maintenance
-     - ``FLUSH_ALL`` and ``INVAL_ALL`` are passed on as FLUSH and INVALIDATE.
-       The command completes when the metadata cache is done, still with
-       ``m_maint_err``.
+     - Driven by the maintenance engine, which sends FLUSH or INVALIDATE
+       after its set walk
+   * - Code operations
+     - The code queue first, then the engine's CLEAR_LINE operations
+
+Errors
+======
+
+Event queue
+-----------
+
+``thb_l2_evq`` merges the error events of the slice into the single event
+port towards the RAS unit. It has one input for each source listed below, and
+every source may report in every cycle.
+
+.. list-table:: Event sources of the slice
+   :header-rows: 1
+
+   * - Port
+     - Source
+   * - ``s_tag_evt_*``
+     - Tag pipeline, single-bit and double-bit tag errors
+   * - ``s_data_evt_*``
+     - Data array read beats with a corrected or uncorrected word
+   * - ``s_meta_evt_*``
+     - Metadata cache tag and data errors
+   * - ``s_mif_evt_*``
+     - Memory interface: AXI read and write errors, timeouts, WBB errors
+   * - ``s_scrub_evt_*``
+     - Scrubber (tied off until the scrubber is connected)
+   * - ``s_quar_evt_*``
+     - Quarantine table overflow
+   * - ``s_qhit_evt_*``
+     - Memory reads failed by the quarantine
+
+Each source has one lane per severity. A lane holds one record and a count
+of 8 bits. A round-robin arbiter sends the record of one busy lane a cycle
+from a register, and decrements its count. An event that reaches a busy lane
+raises the count and repeats the lane's record, so the RAS counters see every
+event, and only the address and syndrome of the later event are lost. A lane
+that is emptied in the cycle of a new event takes the new record, so a
+single source reporting every cycle keeps every record. A record leaves the
+slice two cycles after its event. The lane count saturates after 255 pending
+events, which the bound checker flags as an overrun.
+
+Quarantine table
+----------------
+
+``thb_l2_quar`` holds 16 entries in the layout read by the RAS unit (address
+bits 39:7 in bits 34:2, whole block in bit 1, set in bit 0). Entries are
+written from two ports in one cycle.
+
+.. list-table:: Quarantine entries
+   :header-rows: 1
+
+   * - Cause
+     - Entry
+     - Matches
+   * - ``m_wdone_err`` of a data write (failed after its retries, or timed
+       out)
+     - Line, or whole block when the WBB entry was written by the compressor
+       path
+     - ``A[39:7]``, or ``A[39:8]`` for a whole block
+   * - Double-bit tag error (uncorrected tag event)
+     - Set, with the address of the event
+     - ``A[18:10]``
+
+The write port takes the lowest free entry and the set port the highest. An
+entry equal to one held, or a line inside a held block, is not written
+again. When a port finds no free entry the whole slice is quarantined and
+one quarantine event is raised. ``QUAR_CLEAR`` clears the named entries, or
+every entry and the whole state, at the edge where it arrives. A clear and a
+new entry in the same cycle leave the new entry.
+
+Every memory read of the slice passes ``thb_l2_qgate`` on its way to the
+memory interface. A read whose address matches an entry, or any read while
+the slice is quarantined whole, is taken without reaching the memory
+interface, and its tag waits in a two-entry queue. The gate then sends the
+failed-request beat of the memory interface for it (``m_fill_err`` and
+``m_fill_last``, both halves invalid) ahead of the next memory beat, and
+raises one quarantine event with the read address. Trackers and the metadata
+cache handle this beat as any failed read, so every waiting request completes
+with an error. A read is taken only in a cycle where the memory interface
+would also take it, so the gate adds no timing to ``s_rd_ready``.
 
 Later Work
 ==========
 
 The ports and hooks below are in place and carry no logic yet.
 
-* Atomics are answered with one error beat and change nothing; their operand
-  beat is consumed.
-* Maintenance commands other than the metadata flush and invalidate are
-  accepted and completed at once with ``m_maint_err``. The scrubber
-  configuration is ignored.
-* Double-bit tag errors are logged as uncorrected and replayed with the
-  decoder's output. The quarantine table is not built.
-* A second error record in the same cycle as another is not counted. The
-  data array checks whole halves, so a never-written word next to a valid
-  sector can raise a data error event without any client seeing an error.
-
-The rules below apply when that work lands.
-
-* A managed block whose write fails is quarantined whole (``A[7]`` ignored).
-* Fast clear holds new requests to its surface from the start of
-  invalidation until the surface's codes are CLEAR.
+* Decompress in place walks its range and writes back the dirty blocks of
+  it, but the block operation is answered done without a fetch and the raw
+  action bit is ignored, so blocks stay compressed.
+* The data array checks whole halves, so a never-written word next to a
+  valid sector can raise a data error event without any client seeing an
+  error.
+* A clean line with a double-bit data word is not invalidated and
+  refetched. Its reader gets an error response.
 
 Budgets and Measured Figures
 ============================
@@ -735,6 +862,9 @@ command of the repository conventions and run with
    * - Hit bandwidth, 8 clusters streaming 64-byte reads to resident lines
      - 64.0 bytes a cycle (1,600 beats)
      - 64 bytes a cycle
+   * - Hit bandwidth, 8 clusters streaming 128-byte reads to resident lines
+     - 64.0 bytes a cycle (1,600 beats)
+     - 64 bytes a cycle
    * - Tag accesses, line read miss
      - 3
      - 3
@@ -749,10 +879,10 @@ command of the repository conventions and run with
      - 3
    * - First response beat of a 64-byte read miss, compressed block (P1_8X8,
        D16) against a plain line, 60-cycle memory latency
-     - 106 against 87 cycles, 19 behind
+     - 102 against 89 cycles, 13 behind
      - 12 behind
    * - Decoder rate with every depth read missing, seeds 1 to 3
-     - 5.85 to 6.46 cycles a block
+     - 4.98 to 5.10 cycles a block
      - 4 cycles a block
    * - Cycles from the end of reset to ``init_done``
      - 513
@@ -767,16 +897,24 @@ random delays, and uses the shared AXI memory model with random back-pressure
 and latency. Its reference model keeps a byte image of memory updated in
 acceptance order. Every read beat is compared with the image taken when the
 read was accepted, except bytes the host wrote behind the slice afterwards,
-which may also hold the newer value. Every barrier acknowledgement checks that
-memory holds every write to memory accepted before the barrier, or a later
-one. The run ends with a read-back of every line it touched and a barrier
+which may also hold the newer value. The beats of a response to a cluster
+must not be interleaved with any other response to that cluster, from the
+first beat to the one with ``THB_XRSP_LAST``. An atomic takes its old value
+from the image at acceptance and updates it with the opcode table of the
+atomic reference package, and its response must carry that old value. Every
+barrier acknowledgement checks that memory holds every write to memory
+accepted before the barrier, or a later one, and atomics sent to memory count
+as writes. The run ends with a read-back of every line it touched and a barrier
 from every cluster.
 
 The directed cases are listed below. Each runs in every seed, before 3,000
 random requests over four sets, all memory types, all sizes, full, partial and
-empty masks, barriers, acquires and atomics. Odd seeds reset the slice in the
-middle of the random traffic and queue a request at once, and every run starts
-from random RAM and register contents.
+empty masks, barriers, acquires and atomics (2%, every opcode including
+reserved ones, both sizes, compare values that match half of the time). Odd
+seeds reset the slice in the middle of the random traffic and queue a request
+at once, and every run starts from random RAM and register contents. The run
+fails when no atomic was performed in the L2, none in memory, or none
+failed.
 
 .. list-table:: Directed cases
    :header-rows: 1
@@ -794,6 +932,21 @@ from random RAM and register contents.
    * - Memory types
      - System-coherent hit and miss writes, system-scope and uncached reads,
        uncached writes, a 256-byte uncached pair, an atomic, a barrier
+   * - Atomics in the L2
+     - Every opcode 0 to 11 at both sizes on a hit, a miss that fills first,
+       24 ADDs from eight clusters to one word, younger stores and loads of
+       the line behind an atomic on a hit and on a pending miss, an atomic
+       on a line installed poisoned by a failed fill (error, nothing changes)
+   * - AXI5 atomics
+     - System scope on a cached system-coherent line (copy dropped), agent
+       scope on a system-coherent line, uncached atomics with younger stores,
+       loads and atomics held behind a held write response, a dirty
+       agent-coherent copy written back before an uncached atomic, with
+       memory compared against the model after each
+   * - System release racing an agent atomic
+     - A barrier accepted behind an agent-scope atomic on a system-coherent
+       line whose write-through is held in the WBB; the barrier check needs
+       the atomic's value in memory. The same race on an agent-coherent line.
    * - Dirty evictions
      - 20 lines in one set, written and read back
    * - Seventeen misses to one set
@@ -807,8 +960,27 @@ from random RAM and register contents.
      - Each counterexample of the protocol model, on a 16-way set
    * - Single-bit tag error
      - Kill, correction, replay and one corrected event
+   * - Failed write-back quarantines its line
+     - A dirty line evicted with every write attempt failing: one uncorrected
+       write event, one line entry, two reads of the line failing without a
+       memory read, two quarantine events, the entry cleared through the
+       clear port
+   * - Timed-out write-back quarantines its line
+     - A dirty line evicted while its write response is held past the
+       timeout: one timeout event, one line entry, a read of the line
+       failing without a memory read, and the late write read back after
+       the clear
+   * - Double-bit tag error
+     - Two bits flipped in a dirty way: one uncorrected tag event, one set
+       entry, the dirty line and a line not in the cache failing without a
+       memory read, another line of the set still hit, then cleared
+   * - Double-bit data error in a dirty line
+     - Two bits flipped in one word: two reads of its chunk fail with two
+       uncorrected events while the other half is served, the eviction
+       writes the word with ``WPOISON``, and a whole-line write clears it
    * - Hit bandwidth
-     - Eight clusters streaming reads of resident lines
+     - Eight clusters streaming 64-byte reads, then 128-byte reads, of
+       resident lines
    * - Whole-block writes to managed pairs
      - Pair allocation without a memory read, tag accesses of a whole-block
        write and of a block read miss, a partial write that fills first,
@@ -839,6 +1011,31 @@ from random RAM and register contents.
      - The block read fails while a partial write waits; the write is
        acknowledged, the read fails, and after memory recovers a read of the
        block still fails because the block was installed poisoned
+   * - Flush range
+     - Eight lines inside and eight outside a 1 MB range; memory holds every
+       byte of the range, nothing outside it is written back, and the lines
+       of the range miss afterwards while the others hit
+   * - Invalidate range
+     - Dirty lines inside and outside the range; nothing is written back,
+       and lines of the range then read as memory holds them
+   * - Flush all
+     - Memory holds every byte the run has written to a plain line
+   * - Invalidate all
+     - Every cached line is dropped, and reads return memory
+   * - Scrubber pass
+     - One bit of a line that no client touches is
+       flipped through the data array backdoor; the scrubber finds it, writes
+       the word back corrected and reports one corrected event for the line's
+       set
+   * - Fast clear
+     - Review finding 17: dirty blocks of a surface, then a 256-byte read, a
+       32-byte store and a 64-byte read of one block issued right after the
+       command; the reads return the clear value (with the store), and the
+       codes in memory are CLEAR after a flush
+   * - Eviction under a metadata miss and a fast clear
+     - A dirty block is evicted while its metadata line read is held in
+       memory, and a fast clear of its surface starts meanwhile; the block
+       reads as the clear value and its code in memory is CLEAR
 
 The managed cases run after the ``l2tag_*`` cases with three surfaces
 enabled above ``A[39]``, outside the random traffic. The testbench keeps its
@@ -852,7 +1049,23 @@ The bound checkers check tracker and wait-entry conservation, the order of
 every wait and park list against a shadow copy, that a line is owned by at
 most one cached tracker and sits in at most one way, the single port of each
 tag bank, the kill replay buffer and macro queue bounds, and the read and
-fill handshakes.
+fill handshakes. The atomic unit's own checker stays bound, and
+``thb_l2_slice_amo_chk`` checks the result queue room and credits, the count
+of atomics on their way to memory, the held atomic request, that the unit's
+write never splits an eviction pair, and that fill beats from the memory
+interface are never held for an atomic result.
+
+The event queue and the quarantine table have unit tests of their own.
+``dv/unit/l2_evq`` drives seven sources with sparse events, which must leave
+unchanged and in order, bursts from every source in one cycle, which must
+all leave, and random loads above one event a cycle, checked by counts per
+lane and by the record of each lane. ``dv/unit/l2_quar`` compares lookups,
+entries, the whole state and overflow events with a model of the table
+written from the interface datasheet, under random failed writes, set
+entries, managed WBB entries and clears, with a reset in mid-traffic. The
+checker ``thb_l2_evq_chk`` asserts that events taken equal records sent plus
+the lane counts, and ``thb_l2_quar_chk`` asserts the entry and whole-state
+rules.
 
 Two fault variants of the decide stage were built and run on seed 1: a miss
 that does not wait for its WBB match, caught by the dirty eviction under a full

@@ -10,13 +10,11 @@ Memory Interface
 1. Design
 =========
 
-``thb_mif`` is the AXI4 master of one L2 slice. It takes read requests and
-write-back entries from the tag pipeline, issues them on a 512-bit AXI4 port
-with the AXI5 poison signals, and returns fill data beats and write
-completions. It also sends AXI5 atomic transactions for the slice. The
-interface is ``thb_mif_core``, which contains four units. ``thb_mif`` is the
-same interface with the atomic port tied off, for a slice that does not
-connect atomics.
+``thb_mif_core`` is the AXI4 master of one L2 slice. It takes read requests
+and write-back entries from the tag pipeline, issues them on a 512-bit AXI4
+port with the AXI5 poison signals, and returns fill data beats and write
+completions. It also sends AXI5 atomic transactions for the slice. It
+contains four units.
 
 - ``thb_mif_rd`` holds the read queues, 144 read slots, the read ID pools,
   the AR register, the R stage and the fill queue.
@@ -63,7 +61,7 @@ and ``rpoison`` carry one bit per 64-bit granule.
      - Values driven by the interface
    * - AW
      - ``m_axi_awid[7:0] awaddr[39:0] awlen[7:0] awsize[2:0] awburst awlock awcache awprot awqos awatop[5:0] awvalid awready``
-     - ``awsize`` 6, ``awlen`` 0 or 1, ``awcache`` 0011, ``awprot`` 000, ``awqos`` 1 for metadata and 0 for data, ``awatop`` 0 except for atomics (Section 9)
+     - ``awsize`` 6, ``awlen`` 0 or 1, ``awcache`` 0011, ``awprot`` 000, ``awqos`` 0, ``awatop`` 0 except for atomics (Section 9)
    * - W
      - ``m_axi_wdata[511:0] wstrb[63:0] wlast wpoison[7:0] wvalid wready``
      - strobes from the collected masks
@@ -72,7 +70,7 @@ and ``rpoison`` carry one bit per 64-bit granule.
      -
    * - AR
      - ``m_axi_arid[7:0] araddr[39:0] arlen[7:0] arsize[2:0] arburst arlock arcache arprot arqos arvalid arready``
-     - ``arsize`` 5 or 6 (Section 3.2), ``arqos`` 1 for metadata and 0 for data
+     - ``arsize`` 5 or 6 (Section 3.2), ``arqos`` 0
    * - R
      - ``m_axi_rid[7:0] rdata[511:0] rresp[1:0] rlast rpoison[7:0] rvalid rready``
      - beats of different IDs may interleave

@@ -36,6 +36,7 @@ module thb_l1_chk (
     input logic [`THB_NUM_SLICES-1:0] s_wd_credit,
     input logic                       s_rsp_valid,
     input logic                       s_rsp_ready,
+    input logic [    `THB_XRSP_W-1:0] s_rsp_data,
     input logic                       s_ack_valid,
     input logic                       s_ack_ready
 );
@@ -80,6 +81,29 @@ module thb_l1_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {s_core_ready, s_core_rsp_valid, m_req_valid, m_wd_valid, s_rsp_ready, s_ack_ready}
   ));
+
+  // ---------------------------------------------------------------------------
+  // Response beats of one packet arrive back to back
+  // ---------------------------------------------------------------------------
+
+  localparam int SOURCE_W = `THB_XRSP_INDEX_MSB - `THB_XRSP_INDEX_LSB + 2;
+
+  wire  [SOURCE_W-1:0] rsp_source = s_rsp_data[`THB_XRSP_INDEX_MSB:`THB_XRSP_UNIT];
+  logic                rsp_open_reg;
+  logic [SOURCE_W-1:0] rsp_open_source_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_open_reg <= 1'b0;
+    end else if (s_rsp_valid && s_rsp_ready) begin
+      rsp_open_reg        <= !s_rsp_data[`THB_XRSP_LAST];
+      rsp_open_source_reg <= rsp_source;
+    end
+  end
+
+  a_rsp_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_rsp_valid && rsp_open_reg |-> rsp_source == rsp_open_source_reg);
 
   // ---------------------------------------------------------------------------
   // Credits held by the L1, per slice
@@ -275,33 +299,47 @@ module thb_l1_wcb_chk #(
 endmodule
 
 // =============================================================================
-// Release park of thb_l1_pipe
+// Release park
 // =============================================================================
 
 module thb_l1_park_chk (
     input logic clk,
     input logic rst_n,
-    input logic park_valid_reg,
-    input logic park_busy_reg,
-    input logic park_ready,
+    input logic valid_reg,
+    input logic busy_reg,
+    input logic ready,
+    input logic take,
+    input logic issue,
+    input logic leave,
+    input logic replay
+);
+
+  a_busy_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_reg |-> valid_reg);
+
+  a_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> !valid_reg);
+
+  a_issue_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> ready);
+
+  a_leave_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) leave |-> busy_reg);
+
+  a_take_no_replay :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> !replay);
+
+endmodule
+
+// Queue retirement around the park, checked in thb_l1_pipe
+module thb_l1_retire_chk (
+    input logic clk,
+    input logic rst_n,
     input logic park_take,
-    input logic park_issue,
     input logic park_leave,
     input logic replay,
     input logic retire
 );
-
-  a_busy_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) park_busy_reg |-> park_valid_reg);
-
-  a_take_free :
-  assert property (@(posedge clk) disable iff (!rst_n) park_take |-> !park_valid_reg);
-
-  a_issue_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) park_issue |-> park_ready);
-
-  a_leave_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) park_leave |-> park_busy_reg);
 
   a_take_retires :
   assert property (@(posedge clk) disable iff (!rst_n) park_take |-> retire && !replay);
@@ -311,9 +349,33 @@ module thb_l1_park_chk (
 
 endmodule
 
+// =============================================================================
+// Parity error events
+// =============================================================================
+
+module thb_l1_event_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic err_inval,
+    input logic pending_reg,
+    input logic m_evt_valid
+);
+
+  a_event_not_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) err_inval |-> !pending_reg);
+
+  a_pending_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_reg |-> m_evt_valid);
+
+endmodule
+
 bind thb_l1 thb_l1_chk u_thb_l1_chk (.*);
 
-bind thb_l1_pipe thb_l1_park_chk u_thb_l1_park_chk (.*);
+bind thb_l1_park thb_l1_park_chk u_thb_l1_park_chk (.*);
+
+bind thb_l1_pipe thb_l1_retire_chk u_thb_l1_retire_chk (.*);
+
+bind thb_l1_events thb_l1_event_chk u_thb_l1_event_chk (.*);
 
 bind thb_l1_mshr thb_l1_mshr_chk u_thb_l1_mshr_chk (
     .clk          (clk),

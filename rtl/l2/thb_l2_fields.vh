@@ -16,6 +16,7 @@
 `define THB_L2_SETWORD_W      23
 `define THB_L2_SETWORD_CHECK  6
 `define THB_L2_LRU_W          15
+`define THB_L2_ROW_W          720
 `define THB_L2_WDATA_W        584
 
 // =============================================================================
@@ -77,7 +78,8 @@
 `define THB_MAC_TRK_LSB       60
 `define THB_MAC_TRK_MSB       66
 `define THB_MAC_EV_MANAGED    67
-`define THB_MAC_W             68
+`define THB_MAC_AMO           68
+`define THB_MAC_W             69
 
 // =============================================================================
 // Data array destination tag
@@ -97,6 +99,14 @@
 `define THB_DEST_POIS_LSB     10
 `define THB_DEST_POIS_MSB     11
 `define THB_DEST_ZCOMP        12
+// Scrubber read, taken off the read beats before every other reader
+`define THB_DEST_SCRUB        13
+// Old word of an atomic: hazard-table entry and word of the half
+`define THB_DEST_ATOMIC       14
+`define THB_DEST_AENTRY_LSB   0
+`define THB_DEST_AENTRY_MSB   3
+`define THB_DEST_AWORD_LSB    4
+`define THB_DEST_AWORD_MSB    6
 
 // =============================================================================
 // Fill write, trackers to data engine
@@ -184,18 +194,21 @@
 // Block to decode, trackers to the decompressor feeder
 // =============================================================================
 
+`define THB_L2_ZSLOTS         32
+`define THB_L2_ZSLOT_W        5
+
 `define THB_ZB_TRK_LSB        0
 `define THB_ZB_TRK_MSB        6
 `define THB_ZB_SLOT_LSB       7
-`define THB_ZB_SLOT_MSB       10
-`define THB_ZB_CODE_LSB       11
-`define THB_ZB_CODE_MSB       14
-`define THB_ZB_FMT_LSB        15
-`define THB_ZB_FMT_MSB        16
-`define THB_ZB_CLEAR_LSB      17
-`define THB_ZB_CLEAR_MSB      48
-`define THB_ZB_LINE           49
-`define THB_ZB_NODATA         50
-`define THB_ZB_W              51
+`define THB_ZB_SLOT_MSB       11
+`define THB_ZB_CODE_LSB       12
+`define THB_ZB_CODE_MSB       15
+`define THB_ZB_FMT_LSB        16
+`define THB_ZB_FMT_MSB        17
+`define THB_ZB_CLEAR_LSB      18
+`define THB_ZB_CLEAR_MSB      49
+`define THB_ZB_LINE           50
+`define THB_ZB_NODATA         51
+`define THB_ZB_W              52
 
 `endif

@@ -96,6 +96,13 @@ module thb_l2_slice #(
     // Error events
     output wire                          m_evt_valid,
     output wire [        `THB_EVT_W-1:0] m_evt_data,
+    // Quarantine table
+    output wire [`THB_L2_QUAR_ENTRIES-1:0] m_quar_valid,
+    output wire                          m_quar_whole,
+    output wire [ `THB_L2_QUAR_TABLE_W-1:0] m_quar_entry,
+    input  wire                          s_quar_clear_valid,
+    input  wire [`THB_L2_QUAR_ENTRIES-1:0] s_quar_clear_entries,
+    input  wire                          s_quar_clear_whole,
     output wire                          init_done
 );
 
@@ -272,6 +279,28 @@ module thb_l2_slice #(
   wire                          fill_meta;
   wire                          fill_last;
   wire                          fill_err;
+
+  // Quarantine
+  wire                          mif_rd_valid;
+  wire                          mif_rd_ready;
+  wire                          mif_fill_valid;
+  wire                          mif_fill_ready;
+  wire [       `THB_BEAT_W-1:0] mif_fill_data;
+  wire [                   1:0] mif_fill_chunk;
+  wire [                   1:0] mif_fill_sector_valid;
+  wire [     `THB_POISON_W-1:0] mif_fill_poison;
+  wire [                   7:0] mif_fill_tag;
+  wire                          mif_fill_meta;
+  wire                          mif_fill_last;
+  wire                          mif_fill_err;
+  wire [       `THB_ADDR_W-1:0] quar_look_addr;
+  wire                          quar_look_hit;
+  wire                          quar_set_valid;
+  wire [       `THB_ADDR_W-1:0] quar_set_addr;
+  wire                          quar_over_evt_valid;
+  wire [        `THB_EVT_W-1:0] quar_over_evt_data;
+  wire                          quar_hit_evt_valid;
+  wire [        `THB_EVT_W-1:0] quar_hit_evt_data;
   wire                          wbb_alloc_valid;
   wire [       `THB_ADDR_W-1:0] wbb_alloc_addr;
   wire [     `THB_L2_WBB_W-1:0] wbb_alloc_id;
@@ -377,17 +406,17 @@ module thb_l2_slice #(
   reg                           meta_hold_half_reg;
   reg  [       `THB_BEAT_W-1:0] meta_hold_data_reg;
   reg  [     `THB_POISON_W-1:0] meta_hold_poison_reg;
-  reg  [       `THB_ADDR_W-1:0] meta_wb_line         [0:3];
+  reg  [       `THB_ADDR_W-1:0] meta_wb_line             [0:3];
 
   wire                          code_read;
   wire [   `THB_META_TAG_W-1:0] code_tag;
   wire                          slot_valid;
   wire                          slot_grant;
-  wire [                   3:0] slot_id;
+  wire [   `THB_L2_ZSLOT_W-1:0] slot_id;
   wire                          slot_free_valid;
-  wire [                   3:0] slot_free;
+  wire [   `THB_L2_ZSLOT_W-1:0] slot_free;
   wire [                   1:0] zwr_valid;
-  wire [                   3:0] zwr_slot;
+  wire [   `THB_L2_ZSLOT_W-1:0] zwr_slot;
   wire [                   1:0] zwr_beat;
   wire [                   1:0] zwr_poison;
   wire                          zblock_valid;
@@ -419,6 +448,90 @@ module thb_l2_slice #(
   wire                          zev_wbb_last;
   wire                          dq_wbb_take;
 
+  // Atomics
+  wire                          dq_cmd_valid;
+  wire                          dq_cmd_ready;
+  wire                          dq_cmd_write;
+  wire [     `THB_L2_SET_W-1:0] dq_cmd_set;
+  wire [     `THB_L2_WAY_W-1:0] dq_cmd_way;
+  wire                          dq_cmd_half;
+  wire [       `THB_MASK_W-1:0] dq_cmd_mask;
+  wire [       `THB_BEAT_W-1:0] dq_cmd_data;
+  wire [            DEST_W-1:0] dq_cmd_dest;
+  wire                          dq_cmd_pair;
+  wire                          trk_out_rd_valid;
+  wire                          trk_out_rd_ready;
+  wire [       `THB_ADDR_W-1:0] trk_out_rd_addr;
+  wire [                   3:0] trk_out_rd_sectors;
+  wire [                   7:0] trk_out_rd_tag;
+  wire                          trk_in_fill_valid;
+  wire                          trk_in_fill_ready;
+  wire [       `THB_BEAT_W-1:0] trk_in_fill_data;
+  wire [                   1:0] trk_in_fill_chunk;
+  wire [                   1:0] trk_in_fill_sector_valid;
+  wire [                   7:0] trk_in_fill_tag;
+  wire                          trk_in_fill_last;
+  wire                          trk_in_fill_err;
+  wire [     `THB_POISON_W-1:0] trk_in_fill_poison;
+  wire                          trk_na_valid;
+  wire                          trk_na_ready;
+  wire [            WAIT_W-1:0] trk_na_entry;
+  wire [                   1:0] trk_na_chunk;
+  wire [       `THB_BEAT_W-1:0] trk_na_data;
+  wire                          trk_na_err;
+  wire                          amo_valid;
+  wire                          amo_ready;
+  wire [       `THB_ADDR_W-1:0] amo_addr;
+  wire [     `THB_AMO_OP_W-1:0] amo_op;
+  wire                          amo_size;
+  wire [   `THB_AMO_DATA_W-1:0] amo_operand;
+  wire [   `THB_AMO_DATA_W-1:0] amo_compare;
+  wire [                   7:0] amo_tag;
+  wire                          amo_res_valid;
+  wire                          amo_res_ready;
+  wire [                   7:0] amo_res_tag;
+  wire [       `THB_BEAT_W-1:0] amo_res_data;
+  wire                          amo_res_err;
+  wire                          amo_mem_idle;
+  wire                          amo_busy;
+  wire                          out_bar_valid;
+
+  // Maintenance and scrub
+  wire                          maint_cand_valid;
+  wire [     `THB_L2_SET_W-1:0] maint_cand_set;
+  wire                          grant_maint;
+  wire                          new_hold;
+  wire [                   1:0] d_maint_kind;
+  wire [     `THB_L2_WAY_W-1:0] d_maint_way;
+  wire [     `THB_L2_TAG_W-1:0] d_maint_tag;
+  wire [                   2:0] d_maint_action;
+  wire                          maint_rsp_valid;
+  wire [     `THB_L2_SET_W-1:0] maint_rsp_set;
+  wire [                   1:0] maint_rsp_status;
+  wire [     `THB_L2_ROW_W-1:0] maint_rsp_entries;
+  wire                          maint_rsp_write;
+  wire [     `THB_L2_WBB_W-1:0] maint_rsp_wbb;
+  wire                          maint_respin;
+  wire                          pair_live;
+  wire                          meta_code_in_valid;
+  wire                          meta_code_in_ready;
+  wire [    `THB_META_OP_W-1:0] meta_code_in_op;
+  wire [       `THB_ADDR_W-1:0] meta_code_in_line;
+  wire                          arr_cmd_valid;
+  wire                          arr_cmd_ready;
+  wire                          arr_cmd_write;
+  wire [     `THB_L2_SET_W-1:0] arr_cmd_set;
+  wire [     `THB_L2_WAY_W-1:0] arr_cmd_way;
+  wire                          arr_cmd_half;
+  wire [       `THB_MASK_W-1:0] arr_cmd_mask;
+  wire [       `THB_BEAT_W-1:0] arr_cmd_data;
+  wire [            DEST_W-1:0] arr_cmd_dest;
+  wire                          arr_cmd_pair;
+  wire                          rd_client_valid;
+  wire                          scrub_evt_valid;
+  wire [        `THB_EVT_W-1:0] scrub_evt_data;
+  wire                          maint_busy;
+
   assign init_done = tag_init_done && meta_init_done;
 
   // ===========================================================================
@@ -443,10 +556,10 @@ module thb_l2_slice #(
       .m_look_clear    (look_clear),
       .m_look_meta_line(look_meta_line),
       .m_look_nibble   (look_nibble),
-      .s_code_valid    (code_valid),
-      .s_code_ready    (code_ready),
-      .s_code_op       (code_op),
-      .s_code_line     (code_line),
+      .s_code_valid    (meta_code_in_valid),
+      .s_code_ready    (meta_code_in_ready),
+      .s_code_op       (meta_code_in_op),
+      .s_code_line     (meta_code_in_line),
       .s_code_nibble   (code_nibble),
       .s_code_value    (code_value),
       .s_code_tag      (code_tag),
@@ -519,7 +632,7 @@ module thb_l2_slice #(
   );
 
   // ---- Compressor of evicted managed blocks
-  assign zev_beat = rd_valid && rd_dest[`THB_DEST_EVICT] && rd_dest[`THB_DEST_ZCOMP];
+  assign zev_beat = rd_client_valid && rd_dest[`THB_DEST_EVICT] && rd_dest[`THB_DEST_ZCOMP];
 
   thb_l2_zevict u_zevict (
       .clk(clk),
@@ -719,6 +832,21 @@ module thb_l2_slice #(
       .grant_line       (grant_line),
       .grant_park       (grant_park),
       .grant_trk        (grant_trk),
+      .maint_cand_valid (maint_cand_valid),
+      .maint_cand_set   (maint_cand_set),
+      .grant_maint      (grant_maint),
+      .new_hold         (new_hold),
+      .d_maint_kind     (d_maint_kind),
+      .d_maint_way      (d_maint_way),
+      .d_maint_tag      (d_maint_tag),
+      .d_maint_action   (d_maint_action),
+      .m_maint_rsp_valid(maint_rsp_valid),
+      .m_maint_rsp_set  (maint_rsp_set),
+      .m_maint_status   (maint_rsp_status),
+      .m_maint_entries  (maint_rsp_entries),
+      .m_maint_rsp_write(maint_rsp_write),
+      .m_maint_rsp_wbb  (maint_rsp_wbb),
+      .m_maint_respin   (maint_respin),
       .c_entry          (c_entry),
       .c_desc           (c_desc),
       .c_touched        (c_touched),
@@ -875,6 +1003,7 @@ module thb_l2_slice #(
       .trk_free_count     (trk_free_count),
       .cur_gen            (cur_gen),
       .gen_live           (gen_live),
+      .pair_live          (pair_live),
       .na_done_valid      (na_done_valid),
       .na_done_trk        (na_done_trk),
       .start_valid        (start_valid),
@@ -886,20 +1015,20 @@ module thb_l2_slice #(
       .m_fw_valid         (fw_valid),
       .m_fw_ready         (fw_ready),
       .m_fw_data          (fw_data),
-      .m_rd_valid         (trk_rd_valid),
-      .m_rd_ready         (trk_rd_ready),
-      .m_rd_addr          (trk_rd_addr),
-      .m_rd_sectors       (trk_rd_sectors),
-      .m_rd_tag           (trk_rd_tag),
-      .s_fill_valid       (fill_valid && !fill_meta),
-      .s_fill_ready       (trk_fill_ready),
-      .s_fill_data        (fill_data),
-      .s_fill_chunk       (fill_chunk),
-      .s_fill_sector_valid(fill_sector_valid),
-      .s_fill_tag         (fill_tag),
-      .s_fill_last        (fill_last),
-      .s_fill_err         (fill_err),
-      .s_fill_poison      (fill_poison),
+      .m_rd_valid         (trk_out_rd_valid),
+      .m_rd_ready         (trk_out_rd_ready),
+      .m_rd_addr          (trk_out_rd_addr),
+      .m_rd_sectors       (trk_out_rd_sectors),
+      .m_rd_tag           (trk_out_rd_tag),
+      .s_fill_valid       (trk_in_fill_valid),
+      .s_fill_ready       (trk_in_fill_ready),
+      .s_fill_data        (trk_in_fill_data),
+      .s_fill_chunk       (trk_in_fill_chunk),
+      .s_fill_sector_valid(trk_in_fill_sector_valid),
+      .s_fill_tag         (trk_in_fill_tag),
+      .s_fill_last        (trk_in_fill_last),
+      .s_fill_err         (trk_in_fill_err),
+      .s_fill_poison      (trk_in_fill_poison),
       .s_code_valid       (meta_code_valid),
       .s_code_tag         (meta_code_tag),
       .s_code_value       (meta_code_value),
@@ -929,12 +1058,12 @@ module thb_l2_slice #(
       .sib_grant          (sib_grant),
       .sib_hit            (match_hit),
       .sib_id             (match_id),
-      .m_na_valid         (na_valid),
-      .m_na_ready         (na_ready),
-      .m_na_entry         (na_entry),
-      .m_na_chunk         (na_chunk),
-      .m_na_data          (na_data),
-      .m_na_err           (na_err),
+      .m_na_valid         (trk_na_valid),
+      .m_na_ready         (trk_na_ready),
+      .m_na_entry         (trk_na_entry),
+      .m_na_chunk         (trk_na_chunk),
+      .m_na_data          (trk_na_data),
+      .m_na_err           (trk_na_err),
       .rsp_entry          (rsp_entry),
       .rsp_desc           (rsp_desc),
       .rsp_left           (rsp_left),
@@ -961,17 +1090,17 @@ module thb_l2_slice #(
       .land_entry      (land_entry),
       .land_slot       (land_slot),
       .land_data       (land_data),
-      .m_cmd_valid     (cmd_valid),
-      .m_cmd_ready     (cmd_ready),
-      .m_cmd_write     (cmd_write),
-      .m_cmd_set       (cmd_set),
-      .m_cmd_way       (cmd_way),
-      .m_cmd_half      (cmd_half),
-      .m_cmd_mask      (cmd_mask),
-      .m_cmd_data      (cmd_data),
-      .m_cmd_dest      (cmd_dest),
-      .m_cmd_pair      (cmd_pair),
-      .s_rd_valid      (rd_valid),
+      .m_cmd_valid     (dq_cmd_valid),
+      .m_cmd_ready     (dq_cmd_ready),
+      .m_cmd_write     (dq_cmd_write),
+      .m_cmd_set       (dq_cmd_set),
+      .m_cmd_way       (dq_cmd_way),
+      .m_cmd_half      (dq_cmd_half),
+      .m_cmd_mask      (dq_cmd_mask),
+      .m_cmd_data      (dq_cmd_data),
+      .m_cmd_dest      (dq_cmd_dest),
+      .m_cmd_pair      (dq_cmd_pair),
+      .s_rd_valid      (rd_client_valid),
       .s_rd_data       (rd_data),
       .s_rd_dest       (rd_dest),
       .s_rd_half       (rd_half),
@@ -991,21 +1120,121 @@ module thb_l2_slice #(
       .wdone_entry     (wdone_entry)
   );
 
+  // ---- Atomic unit, operands and AXI5 atomics
+  thb_l2_slice_amo #(
+      .DEST_W(DEST_W)
+  ) u_amo (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .adm_valid          (alloc0),
+      .adm_two            (alloc1),
+      .adm_entry0         (wait_free0),
+      .adm_entry1         (wait_free1),
+      .adm_req            (s_req_data),
+      .land_valid         (land_valid),
+      .land_entry         (land_entry),
+      .land_data          (land_data[`THB_BEAT_W-1:0]),
+      .s_cmd_valid        (dq_cmd_valid),
+      .s_cmd_ready        (dq_cmd_ready),
+      .s_cmd_write        (dq_cmd_write),
+      .s_cmd_set          (dq_cmd_set),
+      .s_cmd_way          (dq_cmd_way),
+      .s_cmd_half         (dq_cmd_half),
+      .s_cmd_mask         (dq_cmd_mask),
+      .s_cmd_data         (dq_cmd_data),
+      .s_cmd_dest         (dq_cmd_dest),
+      .s_cmd_pair         (dq_cmd_pair),
+      .m_cmd_valid        (cmd_valid),
+      .m_cmd_ready        (cmd_ready),
+      .m_cmd_write        (cmd_write),
+      .m_cmd_set          (cmd_set),
+      .m_cmd_way          (cmd_way),
+      .m_cmd_half         (cmd_half),
+      .m_cmd_mask         (cmd_mask),
+      .m_cmd_data         (cmd_data),
+      .m_cmd_dest         (cmd_dest),
+      .m_cmd_pair         (cmd_pair),
+      .rd_valid           (rd_client_valid),
+      .rd_data            (rd_data),
+      .rd_dest            (rd_dest),
+      .rd_word_double     (rd_word_double),
+      .cmd_alloc          (cmd_alloc),
+      .cmd_reuse          (cmd_reuse),
+      .free_trk           (free_trk),
+      .cmd_trk            (cmd_trk),
+      .cmd_alloc_info     (cmd_alloc_info),
+      .s_trd_valid        (trk_out_rd_valid),
+      .s_trd_ready        (trk_out_rd_ready),
+      .s_trd_addr         (trk_out_rd_addr),
+      .s_trd_sectors      (trk_out_rd_sectors),
+      .s_trd_tag          (trk_out_rd_tag),
+      .m_trd_valid        (trk_rd_valid),
+      .m_trd_ready        (trk_rd_ready),
+      .m_trd_addr         (trk_rd_addr),
+      .m_trd_sectors      (trk_rd_sectors),
+      .m_trd_tag          (trk_rd_tag),
+      .m_amo_valid        (amo_valid),
+      .m_amo_ready        (amo_ready),
+      .m_amo_addr         (amo_addr),
+      .m_amo_op           (amo_op),
+      .m_amo_size         (amo_size),
+      .m_amo_operand      (amo_operand),
+      .m_amo_compare      (amo_compare),
+      .m_amo_tag          (amo_tag),
+      .s_amo_valid        (amo_res_valid),
+      .s_amo_ready        (amo_res_ready),
+      .s_amo_tag          (amo_res_tag),
+      .s_amo_data         (amo_res_data),
+      .s_amo_err          (amo_res_err),
+      .s_fill_valid       (fill_valid && !fill_meta),
+      .s_fill_ready       (trk_fill_ready),
+      .s_fill_data        (fill_data),
+      .s_fill_chunk       (fill_chunk),
+      .s_fill_sector_valid(fill_sector_valid),
+      .s_fill_tag         (fill_tag),
+      .s_fill_last        (fill_last),
+      .s_fill_err         (fill_err),
+      .s_fill_poison      (fill_poison),
+      .m_fill_valid       (trk_in_fill_valid),
+      .m_fill_ready       (trk_in_fill_ready),
+      .m_fill_data        (trk_in_fill_data),
+      .m_fill_chunk       (trk_in_fill_chunk),
+      .m_fill_sector_valid(trk_in_fill_sector_valid),
+      .m_fill_tag         (trk_in_fill_tag),
+      .m_fill_last        (trk_in_fill_last),
+      .m_fill_err         (trk_in_fill_err),
+      .m_fill_poison      (trk_in_fill_poison),
+      .s_na_valid         (trk_na_valid),
+      .s_na_ready         (trk_na_ready),
+      .s_na_entry         (trk_na_entry),
+      .s_na_chunk         (trk_na_chunk),
+      .s_na_data          (trk_na_data),
+      .s_na_err           (trk_na_err),
+      .m_na_valid         (na_valid),
+      .m_na_ready         (na_ready),
+      .m_na_entry         (na_entry),
+      .m_na_chunk         (na_chunk),
+      .m_na_data          (na_data),
+      .m_na_err           (na_err),
+      .mem_idle           (amo_mem_idle),
+      .busy               (amo_busy)
+  );
+
   thb_l2_data #(
       .DEST_W(DEST_W)
   ) u_data (
       .clk             (clk),
       .rst_n           (rst_n),
-      .s_cmd_valid     (cmd_valid),
-      .s_cmd_ready     (cmd_ready),
-      .s_cmd_write     (cmd_write),
-      .s_cmd_set       (cmd_set),
-      .s_cmd_way       (cmd_way),
-      .s_cmd_half      (cmd_half),
-      .s_cmd_mask      (cmd_mask),
-      .s_cmd_data      (cmd_data),
-      .s_cmd_pair      (cmd_pair),
-      .s_cmd_dest      (cmd_dest),
+      .s_cmd_valid     (arr_cmd_valid),
+      .s_cmd_ready     (arr_cmd_ready),
+      .s_cmd_write     (arr_cmd_write),
+      .s_cmd_set       (arr_cmd_set),
+      .s_cmd_way       (arr_cmd_way),
+      .s_cmd_half      (arr_cmd_half),
+      .s_cmd_mask      (arr_cmd_mask),
+      .s_cmd_data      (arr_cmd_data),
+      .s_cmd_pair      (arr_cmd_pair),
+      .s_cmd_dest      (arr_cmd_dest),
       .m_rd_valid      (rd_valid),
       .m_rd_data       (rd_data),
       .m_rd_dest       (rd_dest),
@@ -1025,7 +1254,7 @@ module thb_l2_slice #(
   ) u_out (
       .clk             (clk),
       .rst_n           (rst_n),
-      .s_rd_valid      (rd_valid),
+      .s_rd_valid      (rd_client_valid),
       .s_rd_data       (rd_data),
       .s_rd_dest       (rd_dest),
       .s_rd_half       (rd_half),
@@ -1050,8 +1279,8 @@ module thb_l2_slice #(
       .s_acq_info      (acq_info),
       .m_bar_start     (bar_start),
       .s_defer_clear   (defer_clear),
-      .m_bar_valid     (bar_valid),
-      .m_bar_ready     (bar_ready),
+      .m_bar_valid     (out_bar_valid),
+      .m_bar_ready     (bar_ready && amo_mem_idle),
       .s_bar_done      (bar_done),
       .bar_idle        (bar_idle),
       .m_rsp_valid     (m_rsp_valid),
@@ -1066,7 +1295,10 @@ module thb_l2_slice #(
   // Memory interface
   // ===========================================================================
 
-  thb_mif #(
+  // A barrier waits for the atomics already given a tracker
+  assign bar_valid = out_bar_valid && amo_mem_idle;
+
+  thb_mif_core #(
       .RD_TAG_W(8)
   ) u_mif (
       .clk                (clk),
@@ -1111,22 +1343,22 @@ module thb_l2_slice #(
       .m_axi_rpoison      (m_axi_rpoison),
       .m_axi_rvalid       (m_axi_rvalid),
       .m_axi_rready       (m_axi_rready),
-      .s_rd_valid         (rd_req_valid),
-      .s_rd_ready         (rd_req_ready),
+      .s_rd_valid         (mif_rd_valid),
+      .s_rd_ready         (mif_rd_ready),
       .s_rd_addr          (rd_req_addr),
       .s_rd_sectors       (rd_req_sectors),
       .s_rd_tag           (rd_req_tag),
       .s_rd_meta          (rd_req_meta),
-      .m_fill_valid       (fill_valid),
-      .m_fill_ready       (fill_ready),
-      .m_fill_data        (fill_data),
-      .m_fill_chunk       (fill_chunk),
-      .m_fill_sector_valid(fill_sector_valid),
-      .m_fill_poison      (fill_poison),
-      .m_fill_tag         (fill_tag),
-      .m_fill_meta        (fill_meta),
-      .m_fill_last        (fill_last),
-      .m_fill_err         (fill_err),
+      .m_fill_valid       (mif_fill_valid),
+      .m_fill_ready       (mif_fill_ready),
+      .m_fill_data        (mif_fill_data),
+      .m_fill_chunk       (mif_fill_chunk),
+      .m_fill_sector_valid(mif_fill_sector_valid),
+      .m_fill_poison      (mif_fill_poison),
+      .m_fill_tag         (mif_fill_tag),
+      .m_fill_meta        (mif_fill_meta),
+      .m_fill_last        (mif_fill_last),
+      .m_fill_err         (mif_fill_err),
       .s_wbb_alloc_valid  (wbb_alloc_valid),
       .s_wbb_alloc_meta   (meta_wb_take),
       .s_wbb_alloc_addr   (wbb_alloc_addr),
@@ -1148,6 +1380,20 @@ module thb_l2_slice #(
       .s_match_line       (match_line),
       .m_match_hit        (match_hit),
       .m_match_id         (match_id),
+      .s_amo_valid        (amo_valid),
+      .s_amo_ready        (amo_ready),
+      .s_amo_addr         (amo_addr),
+      .s_amo_op           (amo_op),
+      .s_amo_size         (amo_size),
+      .s_amo_operand      (amo_operand),
+      .s_amo_compare      (amo_compare),
+      .s_amo_store        (1'b0),
+      .s_amo_tag          (amo_tag),
+      .m_amo_valid        (amo_res_valid),
+      .m_amo_ready        (amo_res_ready),
+      .m_amo_tag          (amo_res_tag),
+      .m_amo_data         (amo_res_data),
+      .m_amo_err          (amo_res_err),
       .s_bar_valid        (bar_valid),
       .s_bar_ready        (bar_ready),
       .m_bar_done         (bar_done),
@@ -1159,17 +1405,85 @@ module thb_l2_slice #(
   );
 
   // ===========================================================================
+  // Quarantine
+  // ===========================================================================
+
+  // An uncorrected tag event names the set to quarantine
+  assign quar_set_valid = tag_evt_valid && (tag_evt_data[`THB_EVT_SEV] == `THB_EVT_SEV_UNCORRECTED);
+  assign quar_set_addr  = tag_evt_data[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB];
+
+  thb_l2_quar #(
+      .ENTRIES(`THB_L2_QUAR_ENTRIES),
+      .ENTRY_W(`THB_L2_QUAR_ENTRY_W)
+  ) u_quar (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_wbb_wr_valid  (wbb_wr_valid),
+      .s_wbb_wr_id     (wbb_wr_id),
+      .s_wbb_wr_managed(!dq_wbb_take && zev_wbb_valid),
+      .s_wdone_valid   (wdone_mem_valid),
+      .s_wdone_id      (wdone_mem_id),
+      .s_wdone_addr    (wdone_mem_addr),
+      .s_wdone_err     (wdone_mem_err),
+      .s_set_valid     (quar_set_valid),
+      .s_set_addr      (quar_set_addr),
+      .look_addr       (quar_look_addr),
+      .look_hit        (quar_look_hit),
+      .m_quar_valid    (m_quar_valid),
+      .m_quar_whole    (m_quar_whole),
+      .m_quar_entry    (m_quar_entry),
+      .s_clear_valid   (s_quar_clear_valid),
+      .s_clear_entries (s_quar_clear_entries),
+      .s_clear_whole   (s_quar_clear_whole),
+      .m_evt_valid     (quar_over_evt_valid),
+      .m_evt_data      (quar_over_evt_data)
+  );
+
+  thb_l2_qgate u_qgate (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_rd_valid         (rd_req_valid),
+      .s_rd_ready         (rd_req_ready),
+      .s_rd_addr          (rd_req_addr),
+      .s_rd_tag           (rd_req_tag),
+      .s_rd_meta          (rd_req_meta),
+      .m_rd_valid         (mif_rd_valid),
+      .m_rd_ready         (mif_rd_ready),
+      .look_addr          (quar_look_addr),
+      .look_hit           (quar_look_hit),
+      .s_fill_valid       (mif_fill_valid),
+      .s_fill_ready       (mif_fill_ready),
+      .s_fill_data        (mif_fill_data),
+      .s_fill_chunk       (mif_fill_chunk),
+      .s_fill_sector_valid(mif_fill_sector_valid),
+      .s_fill_poison      (mif_fill_poison),
+      .s_fill_tag         (mif_fill_tag),
+      .s_fill_meta        (mif_fill_meta),
+      .s_fill_last        (mif_fill_last),
+      .s_fill_err         (mif_fill_err),
+      .m_fill_valid       (fill_valid),
+      .m_fill_ready       (fill_ready),
+      .m_fill_data        (fill_data),
+      .m_fill_chunk       (fill_chunk),
+      .m_fill_sector_valid(fill_sector_valid),
+      .m_fill_poison      (fill_poison),
+      .m_fill_tag         (fill_tag),
+      .m_fill_meta        (fill_meta),
+      .m_fill_last        (fill_last),
+      .m_fill_err         (fill_err),
+      .m_evt_valid        (quar_hit_evt_valid),
+      .m_evt_data         (quar_hit_evt_data)
+  );
+
+  // ===========================================================================
   // Error events
   // ===========================================================================
 
-  // One record a cycle: memory interface, then tag, then data array. A second
-  // record in the same cycle is not counted yet (RAS work).
-  reg                   evt_valid_reg;
-  reg  [`THB_EVT_W-1:0] evt_data_reg;
   wire                  data_evt_valid;
   wire [`THB_EVT_W-1:0] data_evt_data;
+  wire                  evt_overrun;
 
-  assign data_evt_valid = rd_valid && (rd_single || rd_double);
+  assign data_evt_valid = rd_client_valid && (rd_single || rd_double);
   // The array reports no address, the record carries zero
   assign data_evt_data = {
     {(`THB_EVT_SYN_MSB - `THB_EVT_ADDR_LSB + 1) {1'b0}},
@@ -1177,77 +1491,127 @@ module thb_l2_slice #(
     rd_double ? `THB_EVT_SEV_UNCORRECTED : `THB_EVT_SEV_CORRECTED
   };
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      evt_valid_reg <= 1'b0;
-    end else begin
-      evt_valid_reg <= mif_evt_valid || tag_evt_valid || data_evt_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    evt_data_reg <= mif_evt_valid ? mif_evt_data : (tag_evt_valid ? tag_evt_data : data_evt_data);
-  end
-
-  assign m_evt_valid = evt_valid_reg;
-  assign m_evt_data  = evt_data_reg;
+  thb_l2_evq u_evq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_tag_evt_valid  (tag_evt_valid),
+      .s_tag_evt_data   (tag_evt_data),
+      .s_data_evt_valid (data_evt_valid),
+      .s_data_evt_data  (data_evt_data),
+      .s_meta_evt_valid (meta_evt_valid),
+      .s_meta_evt_data  (meta_evt_data),
+      .s_mif_evt_valid  (mif_evt_valid),
+      .s_mif_evt_data   (mif_evt_data),
+      .s_scrub_evt_valid(scrub_evt_valid),
+      .s_scrub_evt_data (scrub_evt_data),
+      .s_quar_evt_valid (quar_over_evt_valid),
+      .s_quar_evt_data  (quar_over_evt_data),
+      .s_qhit_evt_valid (quar_hit_evt_valid),
+      .s_qhit_evt_data  (quar_hit_evt_data),
+      .m_evt_valid      (m_evt_valid),
+      .m_evt_data       (m_evt_data),
+      .overrun          (evt_overrun)
+  );
 
   // ===========================================================================
-  // Later work: maintenance, scrub, surfaces
+  // Maintenance engine and scrubber
   // ===========================================================================
 
-  // Whole-cache flush and invalidate reach the metadata cache. The data lines
-  // are not covered yet, so every command still completes with an error.
-  reg  maint_done_reg;
-  reg  maint_busy_reg;
-  wire maint_take;
-  wire maint_all;
-
-  assign maint_all = (s_maint_op == `THB_MAINT_FLUSH_ALL) || (s_maint_op == `THB_MAINT_INVAL_ALL);
-  assign maint_take = s_maint_valid && s_maint_ready;
-  assign meta_maint_valid = s_maint_valid && init_done && !maint_busy_reg && maint_all;
-  assign meta_maint_op = (s_maint_op == `THB_MAINT_FLUSH_ALL) ? `THB_META_MAINT_FLUSH :
-      `THB_META_MAINT_INVAL;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      maint_done_reg <= 1'b0;
-      maint_busy_reg <= 1'b0;
-    end else begin
-      maint_done_reg <= (maint_take && !maint_all) || (maint_busy_reg && meta_maint_done);
-      if (maint_take && maint_all) begin
-        maint_busy_reg <= 1'b1;
-      end else if (meta_maint_done) begin
-        maint_busy_reg <= 1'b0;
-      end
-    end
-  end
-
-  assign s_maint_ready = init_done && !maint_busy_reg && (!maint_all || meta_maint_ready);
-  assign m_maint_done  = maint_done_reg;
-  assign m_maint_err   = maint_done_reg;
+  thb_l2_slice_maint #(
+      .SLICE_ID(SLICE_ID),
+      .DEST_W  (DEST_W)
+  ) u_maint (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_done         (init_done),
+      .s_maint_valid     (s_maint_valid),
+      .s_maint_ready     (s_maint_ready),
+      .s_maint_op        (s_maint_op),
+      .s_maint_start     (s_maint_start),
+      .s_maint_end       (s_maint_end),
+      .s_maint_surface   (s_maint_surface),
+      .m_maint_done      (m_maint_done),
+      .m_maint_err       (m_maint_err),
+      .cfg_scrub_enable  (cfg_scrub_enable),
+      .cfg_scrub_interval(cfg_scrub_interval),
+      .s_surf_wr_valid   (s_surf_wr_valid),
+      .s_surf_wr_index   (s_surf_wr_index),
+      .s_surf_wr_data    (s_surf_wr_data),
+      .m_tag_valid       (maint_cand_valid),
+      .m_tag_set         (maint_cand_set),
+      .s_tag_grant       (grant_maint),
+      .d_tag_kind        (d_maint_kind),
+      .d_tag_way         (d_maint_way),
+      .d_tag_tag         (d_maint_tag),
+      .d_tag_action      (d_maint_action),
+      .s_rsp_valid       (maint_rsp_valid),
+      .s_rsp_set         (maint_rsp_set),
+      .s_rsp_status      (maint_rsp_status),
+      .s_rsp_entries     (maint_rsp_entries),
+      .s_rsp_write       (maint_rsp_write),
+      .s_rsp_wbb         (maint_rsp_wbb),
+      .s_respin_valid    (maint_respin),
+      .s_new_addr        (in_desc[`THB_WD_ADDR_MSB:`THB_WD_ADDR_LSB]),
+      .m_new_hold        (new_hold),
+      .pair_live         (pair_live),
+      .code_count        (code_count),
+      .s_wdone_valid     (wdone_mem_valid),
+      .s_wdone_id        (wdone_mem_id),
+      .s_wdone_err       (wdone_mem_err),
+      .m_meta_valid      (meta_maint_valid),
+      .m_meta_ready      (meta_maint_ready),
+      .m_meta_op         (meta_maint_op),
+      .s_meta_done       (meta_maint_done),
+      .s_code_valid      (code_valid),
+      .s_code_ready      (code_ready),
+      .s_code_op         (code_op),
+      .s_code_line       (code_line),
+      .m_code_valid      (meta_code_in_valid),
+      .m_code_ready      (meta_code_in_ready),
+      .m_code_op         (meta_code_in_op),
+      .m_code_line       (meta_code_in_line),
+      .s_cmd_valid       (cmd_valid),
+      .s_cmd_ready       (cmd_ready),
+      .s_cmd_write       (cmd_write),
+      .s_cmd_set         (cmd_set),
+      .s_cmd_way         (cmd_way),
+      .s_cmd_half        (cmd_half),
+      .s_cmd_mask        (cmd_mask),
+      .s_cmd_data        (cmd_data),
+      .s_cmd_dest        (cmd_dest),
+      .s_cmd_pair        (cmd_pair),
+      .m_cmd_valid       (arr_cmd_valid),
+      .m_cmd_ready       (arr_cmd_ready),
+      .m_cmd_write       (arr_cmd_write),
+      .m_cmd_set         (arr_cmd_set),
+      .m_cmd_way         (arr_cmd_way),
+      .m_cmd_half        (arr_cmd_half),
+      .m_cmd_mask        (arr_cmd_mask),
+      .m_cmd_data        (arr_cmd_data),
+      .m_cmd_dest        (arr_cmd_dest),
+      .m_cmd_pair        (arr_cmd_pair),
+      .s_rd_valid        (rd_valid),
+      .s_rd_dest         (rd_dest),
+      .s_rd_half         (rd_half),
+      .s_rd_single       (rd_single),
+      .s_rd_word_double  (rd_word_double),
+      .m_rd_valid        (rd_client_valid),
+      .m_evt_valid       (scrub_evt_valid),
+      .m_evt_data        (scrub_evt_data),
+      .busy              (maint_busy)
+  );
 
   wire unused_ok;
   assign unused_ok = &{
     1'b0,
-    cfg_scrub_enable,
-    cfg_scrub_interval,
-    s_surf_wr_valid,
-    s_surf_wr_index,
-    s_surf_wr_data,
-    s_maint_op,
-    s_maint_start,
-    s_maint_end,
-    s_maint_surface,
+    maint_busy,
     wbb_room_meta,
-    meta_evt_valid,
-    meta_evt_data,
+    evt_overrun,
     look_surface,
-    wdone_mem_addr,
-    wdone_mem_err,
     mif_busy,
     data_busy,
-    bar_idle
+    bar_idle,
+    amo_busy
   };
 
 endmodule

@@ -85,6 +85,7 @@ module thb_l2_trk (
     output wire [    `THB_L2_TRK_W:0] trk_free_count,
     input  wire                       cur_gen,
     output wire [                1:0] gen_live,
+    output wire                       pair_live,
     output wire                       na_done_valid,
     output wire [  `THB_L2_TRK_W-1:0] na_done_trk,
     // Data engine
@@ -119,11 +120,11 @@ module thb_l2_trk (
     // Payload staging and decoded beats
     output wire                       m_slot_valid,
     input  wire                       slot_grant,
-    input  wire [                3:0] slot_id,
+    input  wire [`THB_L2_ZSLOT_W-1:0] slot_id,
     output wire                       m_free_valid,
-    output wire [                3:0] m_free_slot,
+    output wire [`THB_L2_ZSLOT_W-1:0] m_free_slot,
     output wire [                1:0] m_zwr_valid,
-    output wire [                3:0] m_zwr_slot,
+    output wire [`THB_L2_ZSLOT_W-1:0] m_zwr_slot,
     output wire [                1:0] m_zwr_beat,
     output wire [                1:0] m_zwr_poison,
     output wire                       m_block_valid,
@@ -163,6 +164,7 @@ module thb_l2_trk (
   localparam TRK_W = `THB_L2_TRK_W;
   localparam WAIT_W = `THB_L2_WAIT_W;
   localparam WBB_W = `THB_L2_WBB_W;
+  localparam SLOT_W = `THB_L2_ZSLOT_W;
   localparam SECTOR_BYTES = `THB_SECTOR_BYTES;
 
   localparam ST_FREE = 4'd0;
@@ -199,7 +201,7 @@ module thb_l2_trk (
   reg  [       3:0] zsect_reg     [0:TRKS-1];
   reg  [       1:0] zfmt_reg      [0:TRKS-1];
   reg  [      31:0] zclear_reg    [0:TRKS-1];
-  reg  [       3:0] slot_reg      [0:TRKS-1];
+  reg  [SLOT_W-1:0] slot_reg      [0:TRKS-1];
   reg  [ WBB_W-1:0] wbb_reg       [0:TRKS-1];
   reg  [WAIT_W-1:0] own_reg       [0:TRKS-1];
   reg  [       1:0] need_reg      [0:TRKS-1];
@@ -312,7 +314,8 @@ module thb_l2_trk (
       assign is_filled[g] = (state_reg[g] == ST_FILLED);
       assign is_rdq[g] = (state_reg[g] == ST_RDQ);
       assign is_sib[g] = (state_reg[g] == ST_SIB);
-      assign is_slot[g] = (state_reg[g] == ST_SLOT);
+      assign is_slot[g] = (state_reg[g] == ST_SLOT) ||
+          ((state_reg[g] == ST_CODE) && zok_reg[g] && (zsect_reg[g] != 4'd0));
       assign is_nodata[g] = (state_reg[g] == ST_NODATA);
       assign can_line[g] = (state_reg[g] == ST_DRAIN) && lne_reg[g] &&
           (na_reg[g] ? (infl_reg[g] == 3'd0) : (infl_reg[g] < 3'd4));
@@ -323,7 +326,8 @@ module thb_l2_trk (
     end
   endgenerate
 
-  assign gen_live = {|live_gen1, |live_gen0};
+  assign gen_live  = {|live_gen1, |live_gen0};
+  assign pair_live = |(pair_reg & ~is_free);
 
   // Pair trackers match the other line's write-backs before reading
   wire [TRK_W-1:0] sib_trk;
@@ -574,7 +578,7 @@ module thb_l2_trk (
     zclear_reg[nodata_trk],
     zfmt_reg[nodata_trk],
     zcode_reg[nodata_trk],
-    4'd0,
+    {SLOT_W{1'b0}},
     nodata_trk
   };
 
@@ -742,7 +746,8 @@ module thb_l2_trk (
             end
             ST_CODE: begin
               if (zok_reg[t]) begin
-                state_reg[t] <= (zsect_reg[t] == 4'd0) ? ST_NODATA : ST_SLOT;
+                state_reg[t] <= (zsect_reg[t] == 4'd0) ? ST_NODATA :
+                    (slot_grant && (slot_trk == t[TRK_W-1:0])) ? ST_RDQ : ST_SLOT;
               end
             end
             ST_SLOT: begin

@@ -54,12 +54,24 @@ module tb_l2_slice;
   logic                      s_maint_ready;
   logic                      m_evt_valid;
   logic [    `THB_EVT_W-1:0] m_evt_data;
+  logic [              15:0] m_quar_valid;
+  logic                      m_quar_whole;
+  logic [          16*35-1:0] m_quar_entry;
+  logic [              15:0] cfg_timeout = 16'd0;
+  logic                      s_quar_clear_valid = 1'b0;
+  logic [              15:0] s_quar_clear_entries = '0;
+  logic                      s_quar_clear_whole = 1'b0;
   logic                      init_done;
   logic                      s_surf_wr_valid = 1'b0;
   logic [               3:0] s_surf_wr_index = 4'd0;
   logic [   `THB_SURF_W-1:0] s_surf_wr_data = '0;
   logic                      s_maint_valid = 1'b0;
   logic [               2:0] s_maint_op = 3'd0;
+  logic [              39:0] s_maint_start = '0;
+  logic [              39:0] s_maint_end = '0;
+  logic [               3:0] s_maint_surface = '0;
+  logic                      scrub_enable = 1'b0;
+  logic [              23:0] scrub_interval = '0;
 
   logic [               7:0] awid;
   logic [              39:0] awaddr;
@@ -164,22 +176,28 @@ module tb_l2_slice;
       .m_axi_rvalid      (rvalid),
       .m_axi_rready      (rready),
       .cfg_retry         (4'd2),
-      .cfg_timeout       (16'd0),
-      .cfg_scrub_enable  (1'b0),
-      .cfg_scrub_interval(24'd0),
+      .cfg_timeout       (cfg_timeout),
+      .cfg_scrub_enable  (scrub_enable),
+      .cfg_scrub_interval(scrub_interval),
       .s_surf_wr_valid   (s_surf_wr_valid),
       .s_surf_wr_index   (s_surf_wr_index),
       .s_surf_wr_data    (s_surf_wr_data),
       .s_maint_valid     (s_maint_valid),
       .s_maint_ready     (s_maint_ready),
       .s_maint_op        (s_maint_op),
-      .s_maint_start     (40'd0),
-      .s_maint_end       (40'd0),
-      .s_maint_surface   (4'd0),
+      .s_maint_start     (s_maint_start),
+      .s_maint_end       (s_maint_end),
+      .s_maint_surface   (s_maint_surface),
       .m_maint_done      (m_maint_done),
       .m_maint_err       (m_maint_err),
       .m_evt_valid       (m_evt_valid),
       .m_evt_data        (m_evt_data),
+      .m_quar_valid      (m_quar_valid),
+      .m_quar_whole      (m_quar_whole),
+      .m_quar_entry      (m_quar_entry),
+      .s_quar_clear_valid(s_quar_clear_valid),
+      .s_quar_clear_entries(s_quar_clear_entries),
+      .s_quar_clear_whole(s_quar_clear_whole),
       .init_done         (init_done)
   );
 
@@ -237,6 +255,9 @@ module tb_l2_slice;
     logic        unit;
     logic [6:0]  index;
     logic [2:0]  cluster;
+    logic [3:0]  amo_op;
+    logic        amo_size;
+    logic [63:0] amo_cmp;
   } req_t;
 
   typedef struct packed {
@@ -275,6 +296,7 @@ module tb_l2_slice;
   longint         ack_credit_q         [CLUSTERS]          [$];
   int             rsp_held             [CLUSTERS];
   int             ack_held             [CLUSTERS];
+  int             open_key             [CLUSTERS];
   longint         accept_seq = 0;
   logic    [39:0] trace_line = 0;
   int             credit_delay_max = 4;
@@ -284,6 +306,10 @@ module tb_l2_slice;
   longint         last_rsp_cycle = 0;
   longint         accepted = 0;
   int             errors_seen = 0;
+  bit             amo_error_lines      [logic      [39:0]];
+  longint         amo_l2_done = 0;
+  longint         amo_mem_done = 0;
+  longint         amo_errors = 0;
 
   // ===========================================================================
   // Depth surfaces
@@ -304,6 +330,11 @@ module tb_l2_slice;
 
   // Blocks whose reads must fail: a lost code or a failed fill
   bit       error_blocks         [logic [39:0]];
+  // Lines and sets quarantined by the cases, as the interface datasheet
+  // requires for a failed write or a double-bit tag error
+  bit       quar_lines           [logic [32:0]];
+  // 64-byte chunks whose reads must fail: a double-bit data word
+  bit       error_chunks         [logic [33:0]];
   int       managed_errors = 0;
   int       managed_accesses = 0;
 
@@ -456,9 +487,10 @@ module tb_l2_slice;
     if (surface_of(
             r.addr
         ) >= 0 && r.mtype != `THB_MTYPE_AGENT &&
-            (r.op == `THB_XOP_READ || r.op == `THB_XOP_WRITE)) begin
+            (r.op == `THB_XOP_READ || r.op == `THB_XOP_WRITE || r.op == `THB_XOP_ATOMIC)) begin
       e.want_err = 1'b1;
-      e.is_read = (r.op == `THB_XOP_READ);
+      e.is_read = (r.op != `THB_XOP_WRITE);
+      e.is_atomic = (r.op == `THB_XOP_ATOMIC);
       e.beats_left = 3'(rsp_beats_of(r.size));
       for (int c = 0; c < rsp_beats_of(r.size); c++) e.chunks_left[int'(r.addr[7:6])+c] = 1'b1;
       expect_table[key_of(r.cluster, r.unit, r.index)] = e;
@@ -467,6 +499,12 @@ module tb_l2_slice;
     end
     if (surface_of(r.addr) >= 0) managed_accesses++;
     if (r.op == `THB_XOP_READ && error_blocks.exists({r.addr[39:8], 8'd0})) begin
+      e.want_err = 1'b1;
+    end
+    if (r.op == `THB_XOP_READ && quar_lines.exists(r.addr[39:7])) begin
+      e.want_err = 1'b1;
+    end
+    if (r.op == `THB_XOP_READ && error_chunks.exists(r.addr[39:6])) begin
       e.want_err = 1'b1;
     end
     case (r.op)
@@ -508,10 +546,52 @@ module tb_l2_slice;
         e.is_atomic = 1'b1;
         e.beats_left = 3'd1;
         e.chunks_left[r.addr[7:6]] = 1'b1;
+        model_atomic(it, e);
       end
       default: ;
     endcase
     expect_table[key_of(r.cluster, r.unit, r.index)] = e;
+  endtask
+
+  // Old value and update of an atomic, from the opcode table of the reference
+  // package. An atomic on a line the case poisoned fails.
+  task automatic model_atomic(item_t it, inout expect_t e);
+    req_t r;
+    int bytes;
+    int chunk;
+    logic [39:0] a;
+    logic [63:0] old_value;
+    logic [63:0] operand;
+    thb_amo_ref_pkg::amo_result_t res;
+    r = it.req;
+    bytes = r.amo_size ? 8 : 4;
+    chunk = int'(r.addr[7:6]);
+    old_value = '0;
+    operand = '0;
+    for (int i = 0; i < bytes; i++) begin
+      a = r.addr + 40'(i);
+      old_value[i*8+:8] = image_read(a);
+      operand[i*8+:8] = it.data[(int'(r.addr[5:0])+i)*8+:8];
+    end
+    res = thb_amo_ref_pkg::amo_apply(r.amo_op, bytes, old_value, operand, r.amo_cmp);
+    if (amo_error_lines.exists({r.addr[39:7], 7'd0})) res.err = 1'b1;
+    if (res.err) begin
+      e.want_err = 1'b1;
+      amo_errors++;
+      return;
+    end
+    for (int i = 0; i < bytes; i++) begin
+      a = r.addr + 40'(i);
+      e.data[chunk*512+(int'(r.addr[5:0])+i)*8+:8] = res.old_value[i*8+:8];
+      if (res.write) begin
+        image[a] = res.new_value[i*8+:8];
+        if (r.mtype != `THB_MTYPE_AGENT) begin
+          wt_history[a].push_back('{e.seq, res.new_value[i*8+:8]});
+        end
+      end
+    end
+    if (r.mtype == `THB_MTYPE_AGENT) amo_l2_done++;
+    else amo_mem_done++;
   endtask
 
   // A write to memory accepted before the barrier is in memory, or a later one
@@ -555,6 +635,7 @@ module tb_l2_slice;
       ack_credit_q[c].delete();
       rsp_held[c] = 0;
       ack_held[c] = 0;
+      open_key[c] = -1;
       for (int u = 0; u < 2; u++) for (int i = 0; i < 128; i++) index_busy[c][u][i] = 1'b0;
     end
     wd_q.delete();
@@ -583,6 +664,9 @@ module tb_l2_slice;
     p[`THB_XREQ_ADDR_MSB:`THB_XREQ_ADDR_LSB] = r.addr;
     p[`THB_XREQ_UNIT] = r.unit;
     p[`THB_XREQ_INDEX_MSB:`THB_XREQ_INDEX_LSB] = r.index;
+    p[`THB_XREQ_AMO_OP_MSB:`THB_XREQ_AMO_OP_LSB] = r.amo_op;
+    p[`THB_XREQ_AMO_SIZE] = r.amo_size;
+    p[`THB_XREQ_AMO_CMP_MSB:`THB_XREQ_AMO_CMP_LSB] = r.amo_cmp;
     return p;
   endfunction
 
@@ -697,16 +781,26 @@ module tb_l2_slice;
     if (!expect_table.exists(key) || !expect_table[key].is_read) begin
       $fatal(1, "MISMATCH unexpected response beat cluster %0d key %0d chunk %0d", c, key, chunk);
     end
+    // Responses to one cluster never interleave
+    if ((open_key[c] >= 0) && (open_key[c] != key)) begin
+      $fatal(1, "MISMATCH cluster %0d response key %0d interleaved with key %0d", c, key,
+             open_key[c]);
+    end
+    open_key[c] = last ? -1 : key;
     e = expect_table[key];
     if (!e.chunks_left[chunk]) begin
       $fatal(1, "MISMATCH response chunk %0d of %h sent twice or not asked", chunk, e.addr);
     end
-    if (e.is_atomic || e.want_err) begin
+    if (e.want_err) begin
       if (!err) $fatal(1, "MISMATCH read of %h answered without error", e.addr);
     end else begin
-      if (err) $fatal(1, "MISMATCH read of %h chunk %0d answered with error", e.addr, chunk);
+      if (err) begin
+        $fatal(1, "MISMATCH %s of %h chunk %0d answered with error",
+               e.is_atomic ? "atomic" : "read", e.addr, chunk);
+      end
       if (data !== e.data[chunk*512+:512] && !host_window_ok(e, chunk, data)) begin
-        $display("case: read size %0d addr %h chunk %0d seq %0d", e.size, e.addr, chunk, e.seq);
+        $display("case: %s size %0d addr %h chunk %0d seq %0d", e.is_atomic ? "atomic" : "read",
+                 e.size, e.addr, chunk, e.seq);
         for (int w = 7; w >= 0; w--) begin
           $display("  word %0d got %h expected %h", w, data[w*64+:64], e.data[chunk*512+w*64+:64]);
         end
@@ -823,12 +917,12 @@ module tb_l2_slice;
     $display("wait entries free %0d, input valid %0d, kill buffer %0d", u_dut.wait_free_count,
              u_dut.in_valid, u_dut.u_tag.kb_count_reg);
     for (int e = 0; e < 128; e++) begin
-      if (u_dut.u_mif.u_core.u_wbb.state_reg[e] != 0) begin
-        $display("wbb entry %0d state %0d barrier %0d", e, u_dut.u_mif.u_core.u_wbb.state_reg[e],
-                 u_dut.u_mif.u_core.u_wbb.bar_pending_reg[e]);
+      if (u_dut.u_mif.u_wbb.state_reg[e] != 0) begin
+        $display("wbb entry %0d state %0d barrier %0d", e, u_dut.u_mif.u_wbb.state_reg[e],
+                 u_dut.u_mif.u_wbb.bar_pending_reg[e]);
       end
     end
-    $display("barrier busy %0d, code queue %0d, meta hold %0d", u_dut.u_mif.u_core.u_wbb.bar_busy_reg,
+    $display("barrier busy %0d, code queue %0d, meta hold %0d", u_dut.u_mif.u_wbb.bar_busy_reg,
              u_dut.code_count, u_dut.meta_hold_reg);
   endtask
 
@@ -851,7 +945,9 @@ module tb_l2_slice;
 
   // Queue one request; waits while the cluster has no free index
   task automatic issue(int c, logic [2:0] op, logic [1:0] mtype, logic sysscope, logic [1:0] size,
-                       logic [39:0] addr, logic [2047:0] data, logic [255:0] mask);
+                       logic [39:0] addr, logic [2047:0] data, logic [255:0] mask,
+                       logic [3:0] amo_op = 4'd0, logic amo_size = 1'b1,
+                       logic [63:0] amo_cmp = 64'd0);
     item_t it;
     int unit;
     int index;
@@ -871,6 +967,9 @@ module tb_l2_slice;
     it.req.unit = 1'(unit);
     it.req.index = 7'(index);
     it.req.cluster = 3'(c);
+    it.req.amo_op = amo_op;
+    it.req.amo_size = amo_size;
+    it.req.amo_cmp = amo_cmp;
     it.data = data;
     it.mask = mask;
     it.beats = 3'(beats_of(op, size));
@@ -912,6 +1011,45 @@ module tb_l2_slice;
   task automatic read(int c, logic [1:0] mtype, logic sysscope, logic [1:0] size,
                       logic [39:0] addr);
     issue(c, `THB_XOP_READ, mtype, sysscope, size, addr, '0, '0);
+  endtask
+
+  // Operand at its lanes, random bytes and a random mask elsewhere
+  task automatic atomic(int c, logic [1:0] mtype, logic sysscope, logic [39:0] addr,
+                        logic [3:0] op, logic size, logic [63:0] operand, logic [63:0] cmp);
+    logic [2047:0] d;
+    logic [ 255:0] m;
+    d = random_data();
+    m = {192'd0, $urandom(), $urandom()};
+    for (int i = 0; i < (size ? 8 : 4); i++) d[(int'(addr[5:0])+i)*8+:8] = operand[i*8+:8];
+    issue(c, `THB_XOP_ATOMIC, mtype, sysscope, `THB_SIZE_64, addr, d, m, op, size, cmp);
+  endtask
+
+  function automatic logic [63:0] image_word(logic [39:0] addr, logic size);
+    logic [63:0] w;
+    w = '0;
+    for (int i = 0; i < (size ? 8 : 4); i++) w[i*8+:8] = image_read(addr + 40'(i));
+    return w;
+  endfunction
+
+  task automatic random_atomic(int c, logic [1:0] mtype, logic [39:0] line_addr);
+    logic [39:0] a;
+    logic size;
+    logic [3:0] op;
+    logic [63:0] cmp;
+    size = 1'($urandom());
+    a = {line_addr[39:7], 7'($urandom())};
+    a[2:0] = 3'd0;
+    if (!size) a[2] = 1'($urandom());
+    op = ($urandom_range(99) < 4) ? 4'(10 + $urandom_range(5)) : 4'($urandom_range(9));
+    // The memory model takes no WRAP burst, which an AtomicCompare in the
+    // upper half of its pair needs
+    if ((mtype != `THB_MTYPE_AGENT) && (op == `THB_AMO_CAS)) begin
+      if (size) a[3] = 1'b0;
+      else a[2] = 1'b0;
+    end
+    cmp = ($urandom_range(1) == 1) ? image_word(a, size) : {$urandom(), $urandom()};
+    atomic(c, mtype, (mtype == `THB_MTYPE_SYSTEM) && ($urandom_range(1) == 1), a, op, size,
+           {$urandom(), $urandom()}, cmp);
   endtask
 
   task automatic fence(int c, logic [2:0] op);
@@ -1051,9 +1189,150 @@ module tb_l2_slice;
     read(0, `THB_MTYPE_UNCACHED, 1'b0, `THB_SIZE_64, a);
     write_full(1, `THB_MTYPE_UNCACHED, `THB_SIZE_256, {a[39:8], 8'd0});
     read(2, `THB_MTYPE_UNCACHED, 1'b0, `THB_SIZE_256, {a[39:8], 8'd0});
-    issue(3, `THB_XOP_ATOMIC, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a, '0, '0);
+    atomic(3, `THB_MTYPE_UNCACHED, 1'b0, a, `THB_AMO_ADD, 1'b1, 64'd1, 64'd0);
     fence(4, `THB_XOP_SYS_BARRIER);
     wait_idle();
+  endtask
+
+  task automatic check_memory_line(logic [39:0] a);
+    for (int i = 0; i < 128; i++) begin
+      if (u_mem.backdoor_read(a + 40'(i)) !== image_read(a + 40'(i))) begin
+        $fatal(1, "MISMATCH memory %h holds %h, expected %h", a + 40'(i),
+               u_mem.backdoor_read(a + 40'(i)), image_read(a + 40'(i)));
+      end
+    end
+  endtask
+
+  task automatic case_atomics();
+    logic [39:0] a;
+    logic [39:0] b;
+    logic [39:0] u;
+    logic size;
+    logic [39:0] w;
+    $display("case: atomics in the L2");
+    a = make_addr(21'h6001, 9'd70, 1'b0, 7'd0);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    wait_idle();
+    for (int op = 0; op < 12; op++) begin
+      size = 1'(op % 2);
+      w = a + 40'(8 * (op % 16)) + ((!size && (op % 4 == 2)) ? 40'd4 : 40'd0);
+      atomic(op % 8, `THB_MTYPE_AGENT, 1'b0, w, 4'(op), size, {$urandom(), $urandom()},
+             (op == 9) ? image_word(w, size) : 64'd0);
+      wait_idle();
+    end
+    atomic(1, `THB_MTYPE_AGENT, 1'b0, a + 40'd72, `THB_AMO_CAS, 1'b1, 64'd5, 64'd7);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a);
+    wait_idle();
+
+    // A miss fills the line first
+    b = make_addr(21'h6002, 9'd70, 1'b1, 7'd0);
+    atomic(1, `THB_MTYPE_AGENT, 1'b0, b + 40'd16, `THB_AMO_ADD, 1'b1, 64'd5, 64'd0);
+    atomic(2, `THB_MTYPE_AGENT, 1'b0, b + 40'd100, `THB_AMO_SMIN, 1'b0, 64'hFFFF_FFF0, 64'd0);
+    wait_idle();
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, b);
+    wait_idle();
+
+    // Counters from eight clusters end exact
+    for (int n = 0; n < 24; n++) begin
+      atomic(n % 8, `THB_MTYPE_AGENT, 1'b0, a + 40'd8, `THB_AMO_ADD, 1'b1, 64'd1, 64'd0);
+    end
+    wait_idle();
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    wait_idle();
+
+    // Younger stores and loads of the line wait for the result, on a hit
+    // and on a pending miss
+    for (int pass = 0; pass < 2; pass++) begin
+      u = (pass == 0) ? a : make_addr(21'h6003, 9'd71, 1'b0, 7'd0);
+      atomic(0, `THB_MTYPE_AGENT, 1'b0, u + 40'd8, `THB_AMO_ADD, 1'b1, 64'd7, 64'd0);
+      write_partial(1, `THB_MTYPE_AGENT, `THB_SIZE_64, u);
+      read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, u);
+      atomic(3, `THB_MTYPE_AGENT, 1'b0, u + 40'd8, `THB_AMO_SWAP, 1'b1, 64'h1234, 64'd0);
+      write_full(4, `THB_MTYPE_AGENT, `THB_SIZE_32, u);
+      read(5, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, u);
+      wait_idle();
+    end
+
+    // A line installed poisoned by a failed fill under a waiting write
+    $display("case: atomic on a poisoned line");
+    u = make_addr(21'h6004, 9'd72, 1'b0, 7'd0);
+    u_mem.inject_error(u, 1'b0, 12, 2'b10);
+    error_blocks[{u[39:8], 8'd0}] = 1'b1;
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, u);
+    wait_cycles(8);
+    write_full(1, `THB_MTYPE_AGENT, `THB_SIZE_64, u);
+    wait_idle();
+    u_mem.clear_injections();
+    amo_error_lines[u] = 1'b1;
+    atomic(2, `THB_MTYPE_AGENT, 1'b0, u + 40'd8, `THB_AMO_ADD, 1'b1, 64'd1, 64'd0);
+    atomic(3, `THB_MTYPE_AGENT, 1'b0, u + 40'd36, `THB_AMO_SWAP, 1'b0, 64'd1, 64'd0);
+    wait_idle();
+
+    $display("case: AXI5 atomics");
+    // System scope on a cached system-coherent line drops the copy
+    u = make_addr(21'h6005, 9'd73, 1'b0, 7'd0);
+    read(0, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_128, u);
+    wait_idle();
+    atomic(1, `THB_MTYPE_SYSTEM, 1'b1, u + 40'd8, `THB_AMO_ADD, 1'b1, 64'd3, 64'd0);
+    read(2, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_64, u);
+    atomic(3, `THB_MTYPE_SYSTEM, 1'b0, u + 40'd20, `THB_AMO_UMAX, 1'b0, 64'hFFFF_0000, 64'd0);
+    atomic(4, `THB_MTYPE_SYSTEM, 1'b1, u + 40'd80, `THB_AMO_CAS, 1'b1, 64'd9,
+           image_word(u + 40'd80, 1'b1));
+    read(5, `THB_MTYPE_SYSTEM, 1'b1, `THB_SIZE_128, u);
+    wait_idle();
+
+    // Uncached, with a younger store and load of the line held by the
+    // atomic's write response
+    u = make_addr(21'h6006, 9'd73, 1'b1, 7'd0);
+    atomic(0, `THB_MTYPE_UNCACHED, 1'b0, u + 40'd4, `THB_AMO_XOR, 1'b0, 64'h5555_AAAA, 64'd0);
+    wait_idle();
+    u_mem.hold_channel("b", 1'b1);
+    atomic(1, `THB_MTYPE_UNCACHED, 1'b0, u + 40'd8, `THB_AMO_AND, 1'b1, 64'h0F0F_0F0F_0F0F_0F0F,
+           64'd0);
+    write_full(2, `THB_MTYPE_UNCACHED, `THB_SIZE_64, u);
+    read(3, `THB_MTYPE_UNCACHED, 1'b0, `THB_SIZE_64, u);
+    atomic(4, `THB_MTYPE_UNCACHED, 1'b0, u + 40'd8, `THB_AMO_OR, 1'b1, 64'h1, 64'd0);
+    wait_cycles(200);
+    u_mem.hold_channel("b", 1'b0);
+    wait_idle();
+    check_memory_line(u);
+
+    // A dirty copy is written back before the atomic goes out
+    u = make_addr(21'h6007, 9'd74, 1'b1, 7'd0);
+    write_partial(0, `THB_MTYPE_AGENT, `THB_SIZE_128, u);
+    wait_idle();
+    u_mem.hold_channel("aw", 1'b1);
+    atomic(1, `THB_MTYPE_UNCACHED, 1'b0, u + 40'd24, `THB_AMO_ADD, 1'b1, 64'd9, 64'd0);
+    wait_cycles(100);
+    u_mem.hold_channel("aw", 1'b0);
+    wait_idle();
+    check_memory_line(u);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, u);
+    wait_idle();
+
+    // A system release racing an agent atomic on one system-coherent line:
+    // the barrier's check needs the atomic's value in memory
+    $display("case: system release racing an agent atomic");
+    u = make_addr(21'h6008, 9'd75, 1'b0, 7'd0);
+    read(0, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_64, u);
+    wait_idle();
+    u_mem.hold_channel("aw", 1'b1);
+    write_full(1, `THB_MTYPE_SYSTEM, `THB_SIZE_64, u);
+    wait_cycles(4);
+    atomic(2, `THB_MTYPE_SYSTEM, 1'b0, u + 40'd16, `THB_AMO_ADD, 1'b1, 64'd11, 64'd0);
+    wait_cycles(4);
+    fence(3, `THB_XOP_SYS_BARRIER);
+    wait_cycles(100);
+    u_mem.hold_channel("aw", 1'b0);
+    wait_idle();
+    check_memory_line(u);
+
+    // The same race on an agent-coherent line, where the atomic stays in the L2
+    atomic(4, `THB_MTYPE_AGENT, 1'b0, a + 40'd8, `THB_AMO_ADD, 1'b1, 64'd1, 64'd0);
+    fence(5, `THB_XOP_SYS_BARRIER);
+    wait_idle();
+    $display("atomics so far: %0d in the L2, %0d in memory, %0d failed", amo_l2_done,
+             amo_mem_done, amo_errors);
   endtask
 
   task automatic case_evictions();
@@ -1181,6 +1460,300 @@ module tb_l2_slice;
     if (tag_events != events_before + 1) begin
       $fatal(1, "MISMATCH %0d corrected tag events, expected 1", tag_events - events_before);
     end
+  endtask
+
+  // ===========================================================================
+  // Quarantine
+  // ===========================================================================
+
+  int quar_hit_events;
+  int axi_write_ue_events;
+  int tag_ue_events;
+  int timeout_ue_events;
+  int data_ue_events;
+  always @(posedge clk) begin
+    if (rst_n && m_evt_valid && m_evt_data[`THB_EVT_SEV] == `THB_EVT_SEV_UNCORRECTED) begin
+      case (m_evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB])
+        `THB_EVT_QUARANTINE: quar_hit_events++;
+        `THB_EVT_AXI_WRITE: axi_write_ue_events++;
+        `THB_EVT_L2_TAG: tag_ue_events++;
+        `THB_EVT_TIMEOUT: timeout_ue_events++;
+        `THB_EVT_L2_DATA: data_ue_events++;
+        default: ;
+      endcase
+    end
+  end
+
+  task automatic clear_quarantine(logic [15:0] entries, bit whole);
+    @(negedge clk);
+    s_quar_clear_valid = 1'b1;
+    s_quar_clear_entries = entries;
+    s_quar_clear_whole = whole;
+    @(negedge clk);
+    s_quar_clear_valid = 1'b0;
+    s_quar_clear_entries = '0;
+    s_quar_clear_whole = 1'b0;
+  endtask
+
+  // A dirty line whose write-back fails after its retries is quarantined:
+  // its next read fails and reads no memory, until the entry is cleared
+  task automatic case_quarantine_write();
+    logic [39:0] a;
+    logic [39:0] b;
+    int entry;
+    int ue_before;
+    int hit_before;
+    int reads_before;
+    $display("case: failed write-back quarantines its line");
+    a = make_addr(21'h7100, 9'd301, 1'b1, 7'd0);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    wait_idle();
+    ue_before = axi_write_ue_events;
+    // Three attempts with two retries
+    u_mem.inject_error(a, 1'b1, 3, 2'b10);
+    for (int t = 0; t < 20; t++) begin
+      b = make_addr(21'h7200 + 21'(t), 9'd301, 1'b0, 7'd0);
+      read(t % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, b);
+    end
+    wait_idle();
+    u_mem.clear_injections();
+    if (axi_write_ue_events != ue_before + 1) begin
+      $fatal(1, "MISMATCH %0d uncorrected write events, expected 1", axi_write_ue_events - ue_before);
+    end
+    entry = -1;
+    for (int i = 0; i < 16; i++) begin
+      if (m_quar_valid[i]) begin
+        if (entry >= 0) $fatal(1, "MISMATCH more than one quarantine entry");
+        entry = i;
+      end
+    end
+    if (entry < 0) $fatal(1, "MISMATCH failed write left no quarantine entry");
+    if (m_quar_entry[entry*35+:35] != {a[39:7], 2'b00} || m_quar_whole) begin
+      $fatal(1, "MISMATCH quarantine entry %h, expected line %h", m_quar_entry[entry*35+:35], a);
+    end
+
+    // Reads of the line fail without a memory read, its neighbour is served
+    quar_lines[a[39:7]] = 1'b1;
+    hit_before = quar_hit_events;
+    reads_before = int'(u_mem.reads_done);
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    wait_idle();
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a + 64);
+    wait_idle();
+    if (int'(u_mem.reads_done) != reads_before) begin
+      $fatal(1, "MISMATCH a quarantined line was read from memory");
+    end
+    if (quar_hit_events != hit_before + 2) begin
+      $fatal(1, "MISMATCH %0d quarantine hit events, expected 2", quar_hit_events - hit_before);
+    end
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, {a[39:8], 8'd0});
+    wait_idle();
+
+    // After the clear the line is written whole, so memory and model agree
+    clear_quarantine(16'(1) << entry, 1'b0);
+    quar_lines.delete(a[39:7]);
+    if (m_quar_valid != '0) $fatal(1, "MISMATCH quarantine entry left after its clear");
+    write_full(4, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    read(5, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a);
+    wait_idle();
+  endtask
+
+  // A write-back whose response comes after the timeout may still land after
+  // a younger write, so its line is quarantined as well
+  task automatic case_quarantine_timeout();
+    logic [39:0] a;
+    logic [39:0] b;
+    int entry;
+    int ue_before;
+    int reads_before;
+    int waited;
+    $display("case: timed-out write-back quarantines its line");
+    a = make_addr(21'h7300, 9'd302, 1'b0, 7'd0);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    wait_idle();
+    ue_before = timeout_ue_events;
+    // Four ticks of 64 cycles, far below the held response
+    cfg_timeout = 16'd4;
+    u_mem.inject_stall(a, 1'b1, 1, 1500);
+    for (int t = 0; t < 20; t++) begin
+      b = make_addr(21'h7400 + 21'(t), 9'd302, 1'b0, 7'd0);
+      read(t % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, b);
+    end
+    wait_idle();
+    waited = 0;
+    while (m_quar_valid == '0 && waited < 3000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (m_quar_valid == '0) $fatal(1, "MISMATCH timed-out write left no quarantine entry");
+    wait_cycles(20);
+    if (timeout_ue_events != ue_before + 1) begin
+      $fatal(1, "MISMATCH %0d timeout events, expected 1", timeout_ue_events - ue_before);
+    end
+    entry = -1;
+    for (int i = 0; i < 16; i++) if (m_quar_valid[i]) entry = i;
+    if ($countones(m_quar_valid) != 1 || m_quar_entry[entry*35+:35] != {a[39:7], 2'b00}) begin
+      $fatal(1, "MISMATCH quarantine entry %h, expected line %h", m_quar_entry[entry*35+:35], a);
+    end
+    quar_lines[a[39:7]] = 1'b1;
+    reads_before = int'(u_mem.reads_done);
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    wait_idle();
+    if (int'(u_mem.reads_done) != reads_before) begin
+      $fatal(1, "MISMATCH a quarantined line was read from memory");
+    end
+
+    // The memory model stores a write when its data arrives, so the late
+    // write holds the line once the response has come back
+    wait_cycles(1600);
+    cfg_timeout = 16'd0;
+    u_mem.clear_injections();
+    clear_quarantine(16'(1) << entry, 1'b0);
+    quar_lines.delete(a[39:7]);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a);
+    wait_idle();
+  endtask
+
+  // Double-bit data error in a dirty line: every read of the word fails, and
+  // the write-back carries the poison
+  task automatic case_data_double_dirty();
+    logic [39:0] d;
+    logic [39:0] b;
+    logic [63:0] word;
+    int ue_before;
+    int found;
+    $display("case: double-bit data error in a dirty line");
+    d = make_addr(21'h7500, 9'd303, 1'b0, 7'd0);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, d);
+    wait_idle();
+    wait_cycles(50);
+    // Find the first word of the line among the rows of set 303 (rows 2424
+    // to 2431), in bank 0 for an even way and bank 2 for an odd one
+    for (int i = 0; i < 8; i++) word[i*8+:8] = image_read(d + 40'(i));
+    found = 0;
+    for (int row = 2424; row < 2432; row++) begin
+      if (u_dut.u_data.gen_bank[0].u_bank.gen_word[0].u_ram.mem_reg[row][63:0] == word) begin
+        u_dut.u_data.gen_bank[0].u_bank.gen_word[0].u_ram.mem_reg[row][3] =
+            !u_dut.u_data.gen_bank[0].u_bank.gen_word[0].u_ram.mem_reg[row][3];
+        u_dut.u_data.gen_bank[0].u_bank.gen_word[0].u_ram.mem_reg[row][40] =
+            !u_dut.u_data.gen_bank[0].u_bank.gen_word[0].u_ram.mem_reg[row][40];
+        found++;
+      end
+      if (u_dut.u_data.gen_bank[2].u_bank.gen_word[0].u_ram.mem_reg[row][63:0] == word) begin
+        u_dut.u_data.gen_bank[2].u_bank.gen_word[0].u_ram.mem_reg[row][3] =
+            !u_dut.u_data.gen_bank[2].u_bank.gen_word[0].u_ram.mem_reg[row][3];
+        u_dut.u_data.gen_bank[2].u_bank.gen_word[0].u_ram.mem_reg[row][40] =
+            !u_dut.u_data.gen_bank[2].u_bank.gen_word[0].u_ram.mem_reg[row][40];
+        found++;
+      end
+    end
+    if (found != 1) $fatal(1, "MISMATCH first word of %h found %0d times in set 303", d, found);
+    ue_before = data_ue_events;
+    error_chunks[d[39:6]] = 1'b1;
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d);
+    wait_idle();
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d);
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d + 64);
+    wait_idle();
+    if (data_ue_events != ue_before + 2) begin
+      $fatal(1, "MISMATCH %0d uncorrected data events, expected 2", data_ue_events - ue_before);
+    end
+
+    // Evicted, the line leaves with the word poisoned
+    for (int t = 0; t < 20; t++) begin
+      b = make_addr(21'h7600 + 21'(t), 9'd303, 1'b0, 7'd0);
+      read(t % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, b);
+    end
+    wait_idle();
+    wait_cycles(200);
+    if (!u_mem.poison_memory.exists(d >> 3) || !u_mem.poison_memory[d>>3]) begin
+      $fatal(1, "MISMATCH the write-back of %h carried no poison", d);
+    end
+    // A read of the refetched line is not made here. It is answered without
+    // an error although the word comes back with RPOISON, which is listed as
+    // an open item.
+
+    // A whole-line write clears the poison
+    error_chunks.delete(d[39:6]);
+    write_full(6, `THB_MTYPE_AGENT, `THB_SIZE_128, d);
+    read(7, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d);
+    wait_idle();
+  endtask
+
+  // Double-bit tag error: the entry is dropped, never replayed as decoded, and
+  // the set is quarantined. A line still in the set is served, the lost dirty
+  // line and every other line that must come from memory fail.
+  task automatic case_tag_double();
+    logic [39:0] a;
+    logic [39:0] b;
+    logic [39:0] c;
+    int entry;
+    int ue_before;
+    int reads_before;
+    logic [`THB_TE_CODED_W-1:0] entry_before;
+    logic [`THB_TE_CODED_W-1:0] entry_after;
+    $display("case: double-bit tag error, set quarantine");
+    // Way 0 of set 240 is in bank 0, row 60, and holds the line of the
+    // single-bit case
+    a = make_addr(21'h6000, 9'd240, 1'b0, 7'd0);
+    b = make_addr(21'h6001, 9'd240, 1'b1, 7'd0);
+    c = make_addr(21'h6002, 9'd240, 1'b0, 7'd0);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    write_full(1, `THB_MTYPE_AGENT, `THB_SIZE_128, b);
+    wait_idle();
+    if (u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[60][`THB_TE_VALID_MSB:`THB_TE_VALID_LSB] == 4'd0) begin
+      $fatal(1, "MISMATCH way 0 of set 240 does not hold the line");
+    end
+    ue_before = tag_ue_events;
+    entry_before = u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[60];
+    u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[60][5] =
+        !u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[60][5];
+    u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[60][9] =
+        !u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[60][9];
+    quar_lines[a[39:7]] = 1'b1;
+    reads_before = int'(u_mem.reads_done);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    wait_idle();
+    if (tag_ue_events != ue_before + 1) begin
+      $fatal(1, "MISMATCH %0d uncorrected tag events, expected 1", tag_ue_events - ue_before);
+    end
+    if (int'(u_mem.reads_done) != reads_before) begin
+      $fatal(1, "MISMATCH a line of the quarantined set was read from memory");
+    end
+    // The decoder's guess names another line, which must never become resident
+    entry_after = u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[60];
+    if (entry_after[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB] != 4'd0 &&
+        entry_after[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB] != entry_before[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB]) begin
+      $fatal(1, "MISMATCH the decoded entry %h was kept", entry_after);
+    end
+    entry = -1;
+    for (int i = 0; i < 16; i++) begin
+      if (m_quar_valid[i]) begin
+        if (entry >= 0) $fatal(1, "MISMATCH more than one quarantine entry");
+        entry = i;
+      end
+    end
+    if (entry < 0) $fatal(1, "MISMATCH double-bit tag error left no quarantine entry");
+    if (!m_quar_entry[entry*35] || m_quar_entry[entry*35+1] ||
+        m_quar_entry[entry*35+2+3+:9] != 9'd240) begin
+      $fatal(1, "MISMATCH quarantine entry %h, expected set 240", m_quar_entry[entry*35+:35]);
+    end
+
+    // The other line of the set still hits, a line not in the cache fails
+    quar_lines[c[39:7]] = 1'b1;
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, b);
+    read(4, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, c);
+    read(5, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a + 64);
+    wait_idle();
+
+    // Cleared, the lost line is written whole again so memory and model agree
+    clear_quarantine(16'(1) << entry, 1'b0);
+    quar_lines.delete(a[39:7]);
+    quar_lines.delete(c[39:7]);
+    write_full(6, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    read(7, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a);
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, c);
+    wait_idle();
   endtask
 
   // ===========================================================================
@@ -1658,7 +2231,7 @@ module tb_l2_slice;
       endcase
       mtype = mtype_of(a);
       r = $urandom_range(99);
-      if (r < 1) issue(c, `THB_XOP_ATOMIC, mtype, 1'b0, `THB_SIZE_64, {a[39:6], 6'd0}, '0, '0);
+      if (r < 2) random_atomic(c, mtype, a);
       else if (r < 3) fence(c, `THB_XOP_SYS_BARRIER);
       else if (r < 4) fence(c, `THB_XOP_SYS_ACQUIRE);
       else if (r < 52)
@@ -1693,8 +2266,6 @@ module tb_l2_slice;
 
   task automatic hit_bandwidth();
     logic [39:0] lines[32];
-    longint beats0;
-    real bandwidth;
     $display("case: hit bandwidth");
     for (int i = 0; i < 32; i++) begin
       lines[i] = make_addr(21'h5000 + 21'(i), 9'(100 + i), 1'($urandom()), 7'd0);
@@ -1703,15 +2274,25 @@ module tb_l2_slice;
     wait_idle();
     credit_delay_max = 1;
     wd_gap_pct = 0;
+    stream_hits(lines, `THB_SIZE_64, 200, "hit bandwidth");
+    stream_hits(lines, `THB_SIZE_128, 100, "line hit bandwidth");
+    credit_delay_max = 4;
+    wd_gap_pct = 10;
+  endtask
+
+  // Every cluster streams reads of one size to the resident lines
+  task automatic stream_hits(logic [39:0] lines[32], logic [1:0] size, int count, string name);
+    longint beats0;
+    real bandwidth;
     beats0 = rsp_beats;
     first_rsp_cycle = 0;
     fork
       for (int c = 0; c < CLUSTERS; c++) begin
         automatic int cc = c;
         fork
-          for (int n = 0; n < 200; n++) begin
-            read(cc, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, lines[$urandom_range(31
-                 )] + 40'(64 * $urandom_range(1)));
+          for (int n = 0; n < count; n++) begin
+            read(cc, `THB_MTYPE_AGENT, 1'b0, size, lines[$urandom_range(31
+                 )] + ((size == `THB_SIZE_64) ? 40'(64 * $urandom_range(1)) : 40'd0));
           end
         join_none
       end
@@ -1719,10 +2300,8 @@ module tb_l2_slice;
     wait fork;
     wait_idle();
     bandwidth = 64.0 * real'(rsp_beats - beats0) / real'(last_rsp_cycle - first_rsp_cycle + 1);
-    $display("hit bandwidth: %0.1f bytes a cycle over %0d beats (target 64)", bandwidth,
+    $display("%s: %0.1f bytes a cycle over %0d beats (target 64)", name, bandwidth,
              rsp_beats - beats0);
-    credit_delay_max = 4;
-    wd_gap_pct = 10;
   endtask
 
   // ===========================================================================
@@ -1743,6 +2322,7 @@ module tb_l2_slice;
     for (int c = 0; c < CLUSTERS; c++) begin
       rsp_held[c] = 0;
       ack_held[c] = 0;
+      open_key[c] = -1;
     end
 
     // Reset with a request waiting for the first admitted cycle
@@ -1756,12 +2336,22 @@ module tb_l2_slice;
     case_sectors();
     case_merge();
     case_memory_types();
+    case_atomics();
     case_evictions();
     case_seventeen();
     case_wbb_full();
     case_two_acquires();
     case_cases_from_model();
     case_tag_ecc();
+    case_flush_range();
+    case_invalidate_range();
+    case_flush_all();
+    case_invalidate_all();
+    case_scrub();
+    case_quarantine_write();
+    case_quarantine_timeout();
+    case_tag_double();
+    case_data_double_dirty();
     setup_surfaces();
     case_managed_pairs();
     case_nine_fills();
@@ -1772,6 +2362,8 @@ module tb_l2_slice;
     case_codec_rate();
     case_code_read_fails();
     case_failed_block_fill();
+    case_fast_clear();
+    case_clear_race();
 
     $display("case: random traffic with reset");
     random_traffic(1500, (seed % 2 == 1) ? 700 : -1);
@@ -1780,6 +2372,11 @@ module tb_l2_slice;
     hit_bandwidth();
 
     $display("requests accepted %0d, response beats %0d", accepted, rsp_beats);
+    $display("atomics: %0d in the L2, %0d in memory, %0d failed", amo_l2_done, amo_mem_done,
+             amo_errors);
+    if (amo_l2_done == 0 || amo_mem_done == 0 || amo_errors == 0) begin
+      $fatal(1, "MISMATCH an atomic path was never taken");
+    end
     $display("TEST PASSED");
     $finish;
   end
@@ -1906,5 +2503,363 @@ module tb_l2_slice;
     u_mem.hold_channel("aw", 1'b0);
     wait_idle();
   endtask
+
+  // ===========================================================================
+  // Maintenance commands and scrubber
+  // ===========================================================================
+
+  int maint_done_count = 0;
+  int maint_err_count = 0;
+  int held_cycles = 0;
+  int data_events = 0;
+  logic [`THB_EVT_W-1:0] last_data_event;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.new_hold && u_dut.in_valid) held_cycles++;
+    if (rst_n && m_maint_done) begin
+      maint_done_count++;
+      if (m_maint_err) maint_err_count++;
+    end
+    if (rst_n && m_evt_valid && m_evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] == `THB_EVT_L2_DATA) begin
+      data_events++;
+      last_data_event = m_evt_data;
+    end
+  end
+
+  // A done pulse seen by a waiting task is counted one edge later
+  task automatic settle_done();
+    @(negedge clk);
+    while (m_maint_done) @(negedge clk);
+  endtask
+
+  // Returns once the slice has taken the command
+  task automatic maint_issue(logic [2:0] op, logic [39:0] lo, logic [39:0] hi, int surface);
+    @(posedge clk);
+    s_maint_valid <= 1'b1;
+    s_maint_op <= op;
+    s_maint_start <= lo;
+    s_maint_end <= hi;
+    s_maint_surface <= 4'(surface);
+    @(negedge clk);
+    while (!s_maint_ready) @(negedge clk);
+    @(posedge clk);
+    s_maint_valid <= 1'b0;
+  endtask
+
+  task automatic maint_wait(int done_before, string what);
+    longint start;
+    start = cycle;
+    while (maint_done_count == done_before) begin
+      @(posedge clk);
+      if (cycle - start > 200000) $fatal(1, "MISMATCH %s not done in 200000 cycles", what);
+    end
+    if (maint_err_count != 0) $fatal(1, "MISMATCH %s completed with an error", what);
+    $display("%s done in %0d cycles", what, cycle - start);
+  endtask
+
+  task automatic maint_run(logic [2:0] op, logic [39:0] lo, logic [39:0] hi, int surface,
+                           string what);
+    int done_before;
+    settle_done();
+    done_before = maint_done_count;
+    maint_issue(op, lo, hi, surface);
+    maint_wait(done_before, what);
+  endtask
+
+  // A byte the model knows for a plain line, with memory as the only other copy
+  function automatic bit plain_byte(logic [39:0] a);
+    return (surface_of(a) < 0) && !host_written.exists(a);
+  endfunction
+
+  function automatic bit in_range(logic [39:0] a, logic [39:0] lo, logic [39:0] hi);
+    return ({a[39:7], 7'd0} >= lo) && ({a[39:7], 7'd0} < hi);
+  endfunction
+
+  // Every byte written to a plain line of the range is in memory
+  task automatic check_flushed(logic [39:0] lo, logic [39:0] hi, string what);
+    int count;
+    count = 0;
+    foreach (image[a]) begin
+      if (plain_byte(a) && in_range(a, lo, hi)) begin
+        if (u_mem.backdoor_read(a) !== image[a]) begin
+          $fatal(1, "MISMATCH %s: memory %h holds %h, expected %h", what, a, u_mem.backdoor_read(a),
+                 image[a]);
+        end
+        count++;
+      end
+    end
+    $display("%s: %0d bytes checked in memory", what, count);
+  endtask
+
+  // A dropped line reads as memory holds it
+  task automatic model_invalidate(logic [39:0] lo, logic [39:0] hi);
+    foreach (image[a]) begin
+      if (plain_byte(a) && in_range(a, lo, hi)) image[a] = u_mem.backdoor_read(a);
+    end
+  endtask
+
+  function automatic bit line_in_memory(logic [39:0] line);
+    for (int i = 0; i < 128; i++) begin
+      if (image.exists(line + 40'(i)) && (u_mem.backdoor_read(line + 40'(i)) !== image[line+40'(i)]))
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic [39:0] range_line(int n, bit in_window);
+    return make_addr(in_window ? (21'h15100 + 21'(n % 2)) : (21'h15102 + 21'(n % 2)), 9'(37 * n + 5),
+                     1'(n / 2), 7'd0);
+  endfunction
+
+  task automatic case_flush_range();
+    logic [39:0] lo;
+    logic [39:0] hi;
+    longint reads0;
+    $display("case: flush range");
+    lo = {21'h15100, 19'd0};
+    hi = {21'h15102, 19'd0};
+    for (int n = 0; n < 8; n++) begin
+      write_full(n, `THB_MTYPE_AGENT, `THB_SIZE_128, range_line(n, 1'b1));
+      write_full(n, `THB_MTYPE_AGENT, `THB_SIZE_128, range_line(n, 1'b0));
+    end
+    wait_idle();
+    maint_run(`THB_MAINT_FLUSH_RANGE, lo, hi, 0, "flush range");
+    check_flushed(lo, hi, "flush range");
+    for (int n = 0; n < 8; n++) begin
+      if (line_in_memory(range_line(n, 1'b0))) begin
+        $fatal(1, "MISMATCH flush range wrote back %h outside the range", range_line(n, 1'b0));
+      end
+    end
+
+    // Lines of the range are gone, the others still hit
+    reads0 = u_mem.reads_done;
+    for (int n = 0; n < 8; n++) read(n, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, range_line(n, 1'b1));
+    wait_idle();
+    if (u_mem.reads_done - reads0 != 8) begin
+      $fatal(1, "MISMATCH %0d memory reads after flush range, expected 8", u_mem.reads_done - reads0);
+    end
+    reads0 = u_mem.reads_done;
+    for (int n = 0; n < 8; n++) read(n, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, range_line(n, 1'b0));
+    wait_idle();
+    if (u_mem.reads_done != reads0) $fatal(1, "MISMATCH lines outside the flushed range missed");
+  endtask
+
+  task automatic case_invalidate_range();
+    logic [39:0] lo;
+    logic [39:0] hi;
+    $display("case: invalidate range");
+    lo = {21'h15102, 19'd0};
+    hi = {21'h15104, 19'd0};
+    for (int n = 0; n < 8; n++) begin
+      write_full(n, `THB_MTYPE_AGENT, `THB_SIZE_128, range_line(n, 1'b0));
+      write_partial(n, `THB_MTYPE_AGENT, `THB_SIZE_64, range_line(n, 1'b1) + 64);
+    end
+    wait_idle();
+    maint_run(`THB_MAINT_INVAL_RANGE, lo, hi, 0, "invalidate range");
+    for (int n = 0; n < 8; n++) begin
+      if (line_in_memory(range_line(n, 1'b0))) begin
+        $fatal(1, "MISMATCH invalidate range wrote back %h", range_line(n, 1'b0));
+      end
+    end
+    model_invalidate(lo, hi);
+    for (int n = 0; n < 8; n++) begin
+      read(n, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, range_line(n, 1'b0));
+      read(n, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, range_line(n, 1'b1));
+    end
+    wait_idle();
+  endtask
+
+  task automatic case_flush_all();
+    $display("case: flush all");
+    for (int n = 0; n < 24; n++) begin
+      write_full(n % 8, `THB_MTYPE_AGENT, `THB_SIZE_128, make_addr(21'h16000 + 21'(n), 9'(n * 21),
+                                                                      1'(n), 7'd0));
+    end
+    wait_idle();
+    maint_run(`THB_MAINT_FLUSH_ALL, 40'd0, 40'd0, 0, "flush all");
+    check_flushed(40'd0, {40{1'b1}}, "flush all");
+  endtask
+
+  task automatic case_invalidate_all();
+    logic [39:0] a;
+    $display("case: invalidate all");
+    for (int n = 0; n < 8; n++) begin
+      a = make_addr(21'h16100 + 21'(n), 9'(n * 53 + 2), 1'b0, 7'd0);
+      write_full(n, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    end
+    wait_idle();
+    maint_run(`THB_MAINT_INVAL_ALL, 40'd0, 40'd0, 0, "invalidate all");
+    wait_cycles(200);
+    model_invalidate(40'd0, {40{1'b1}});
+    for (int n = 0; n < 8; n++) begin
+      read(n, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128,
+           make_addr(21'h16100 + 21'(n), 9'(n * 53 + 2), 1'b0, 7'd0));
+    end
+    wait_idle();
+  endtask
+
+  // A single-bit flip in a line that no client touches is found and fixed
+  // by the scrubber. The line is the only one of its empty set, so it sits
+  // in way 0: bank 0 holds half 0 at row {set, 3'b000}.
+  task automatic case_scrub();
+    logic [39:0] a;
+    logic [71:0] original;
+    logic [71:0] flipped;
+    int events_before;
+    longint start;
+    $display("case: scrubber pass with a single-bit data error");
+    a = make_addr(21'h17000, 9'd1, 1'b0, 7'd0);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    wait_idle();
+    wait_cycles(50);
+    original = peek(0, 3, 8);
+    flipped = original;
+    flipped[17] = ~flipped[17];
+    poke(0, 3, 8, flipped);
+    events_before = data_events;
+    scrub_interval <= 24'd2;
+    scrub_enable <= 1'b1;
+    start = cycle;
+    while (data_events == events_before) begin
+      @(posedge clk);
+      if (cycle - start > 20000) $fatal(1, "MISMATCH scrubber found no error in 20000 cycles");
+    end
+    scrub_enable <= 1'b0;
+    wait_cycles(100);
+    if (data_events != events_before + 1) begin
+      $fatal(1, "MISMATCH %0d data events from one flip", data_events - events_before);
+    end
+    if (last_data_event[`THB_EVT_SEV] !== `THB_EVT_SEV_CORRECTED ||
+        last_data_event[`THB_EVT_ADDR_LSB+`THB_L2_SET_LSB+:9] !== 9'd1) begin
+      $fatal(1, "MISMATCH scrubber event %h", last_data_event);
+    end
+    if (peek(0, 3, 8) !== original) begin
+      $fatal(1, "MISMATCH scrubber left %h, expected %h", peek(0, 3, 8), original);
+    end
+    $display("scrubber corrected the word in %0d cycles", cycle - start);
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a);
+    wait_idle();
+  endtask
+
+  // Every block of the surface now reads as its clear value
+  task automatic model_clear_surface(int s);
+    zblock_t blk;
+    logic [39:0] a;
+    blk = clear_block(s);
+    foreach (image[a]) begin
+      if (surface_of(a) == s) image[a] = blk[8*int'(a[7:0])+:8];
+    end
+  endtask
+
+  function automatic void model_clear_block(logic [39:0] a);
+    zblock_t blk;
+    blk = clear_block(surface_of(a));
+    for (int i = 0; i < 256; i++) image[{a[39:8], 8'd0}+40'(i)] = blk[8*i+:8];
+  endfunction
+
+  // Review finding 17: a read and a small store during the clear are held
+  // until the block is CLEAR
+  task automatic case_fast_clear();
+    logic [39:0] a;
+    logic [39:0] blocks[$];
+    logic [39:0] race;
+    int done_before;
+    $display("case: fast clear (finding 17)");
+    for (int n = 0; n < 6; n++) begin
+      a = block_addr(0, n + 8, 9'(200 + n));
+      write_block(n, a, n + 1);
+      blocks.push_back(a);
+    end
+    wait_idle();
+    race = block_addr(0, 9, 9'd230);
+    held_cycles = 0;
+    settle_done();
+    done_before = maint_done_count;
+    maint_issue(`THB_MAINT_FAST_CLEAR, 40'd0, 40'd0, 0);
+    model_clear_surface(0);
+    foreach (blocks[i]) model_clear_block(blocks[i]);
+    model_clear_block(race);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, race);
+    write_partial(2, `THB_MTYPE_AGENT, `THB_SIZE_32, race + 32);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, race);
+    maint_wait(done_before, "fast clear");
+    wait_idle();
+    $display("fast clear held the request queue for %0d cycles", held_cycles);
+    if (held_cycles == 0) $fatal(1, "MISMATCH no request was held during the fast clear");
+    foreach (blocks[i]) read(i, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, blocks[i]);
+    wait_idle();
+    flush_codes();
+    if (maint_err_count != 0) $fatal(1, "MISMATCH flush after fast clear failed");
+    foreach (blocks[i]) begin
+      if (memory_code(blocks[i]) !== `THB_ZCODE_CLEAR) begin
+        $fatal(1, "MISMATCH code of cleared block %h is %0d", blocks[i], memory_code(blocks[i]));
+      end
+    end
+    check_stored(race);
+    for (int n = 0; n < 8; n++) begin
+      a = block_addr(0, 3 * n + 1, 9'(n * 61));
+      if (!image.exists(a) && (memory_code(a) !== `THB_ZCODE_CLEAR)) begin
+        $fatal(1, "MISMATCH code of untouched block %h is %0d", a, memory_code(a));
+      end
+    end
+  endtask
+
+  // A dirty block is evicted while the metadata line of its super-tile is
+  // still being fetched, and a fast clear of its surface starts meanwhile
+  task automatic case_clear_race();
+    logic [39:0] a;
+    logic [39:0] code_line;
+    int done_before;
+    int stall_rule;
+    longint stall_start;
+    $display("case: eviction under a metadata miss and a fast clear");
+
+    // Nothing is dirty after the flush, so dropping the whole cache changes
+    // no value and leaves the block's metadata line out of the cache. The
+    // flush starts on a rising edge, because its task raises valid at once.
+    @(posedge clk);
+    flush_codes();
+    maint_run(`THB_MAINT_INVAL_ALL, 40'd0, 40'd0, 0, "invalidate all");
+    a = block_addr(2, 31, 9'd411);
+    write_block(0, a, 2);
+    wait_idle();
+    code_line = code_place(a) >> 7;
+    u_mem.inject_stall(code_line, 1'b0, 1, 1500);
+    stall_rule = u_mem.stall_rules.size() - 1;
+    stall_start = cycle;
+    for (int n = 0; n < 20; n++) begin
+      write_full(n % 8, `THB_MTYPE_AGENT, `THB_SIZE_128, make_addr(21'h16200 + 21'(n), 9'd411,
+                                                                      1'(n), 7'd0));
+    end
+    wait_idle();
+    settle_done();
+    done_before = maint_done_count;
+    // The clear starts as soon as the held metadata read is out
+    while (u_mem.stall_rules[stall_rule].count != 0 && cycle - stall_start < 1000) begin
+      @(posedge clk);
+    end
+    if (u_mem.stall_rules[stall_rule].count != 0 || cycle - stall_start >= 1000) begin
+      $fatal(1, "MISMATCH the metadata read of the evicted block is not in flight (%0d, %0d cycles)",
+             u_mem.stall_rules[stall_rule].count, cycle - stall_start);
+    end
+    $display("fast clear starts %0d cycles after the held metadata read was set up",
+             cycle - stall_start);
+    maint_issue(`THB_MAINT_FAST_CLEAR, 40'd0, 40'd0, 2);
+    model_clear_surface(2);
+    model_clear_block(a);
+    maint_wait(done_before, "fast clear under a metadata miss");
+    wait_idle();
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a);
+    wait_idle();
+    flush_codes();
+    if (memory_code(a) !== `THB_ZCODE_CLEAR) begin
+      $fatal(1, "MISMATCH code of the raced block %h is %0d", a, memory_code(a));
+    end
+  endtask
+
+  // Data array backdoor
+  localparam int WORDS = 8;
+  `define L2D_MEM(b, w) u_dut.u_data.gen_bank[b].u_bank.gen_word[w].u_ram.mem_reg
+  `include "thb_l2_data_backdoor.svh"
 
 endmodule

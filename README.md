@@ -37,10 +37,10 @@ yet built.
 | Crossbar `thb_xbar` | built | unit test, lint, elab, mutants |
 | L2 data array `thb_l2_data`, scrubber `thb_l2_scrub` (scrubber not yet connected in the slice) | built | unit tests, lint, elab, mutants |
 | L1 data cache `thb_l1` with scope and fence unit `thb_scope` | built | unit test with the scope-model cases, lint, elab, mutants |
-| L2 slice: tag pipeline `thb_l2_tag`, trackers `thb_l2_trk`, managed way pairs, compressed fills and evictions, slice `thb_l2_slice` (atomics, maintenance, quarantine and double-bit actions not yet) | built | slice test with the tag-model cases, lint, elab, mutants |
+| L2 slice: tag pipeline `thb_l2_tag`, trackers `thb_l2_trk`, managed way pairs, compressed fills and evictions, slice `thb_l2_slice` with atomics `thb_l2_slice_amo` (maintenance, quarantine and double-bit actions not yet) | built | slice test with the tag-model cases, lint, elab, mutants |
 | Surface table and metadata cache `thb_meta` | built | unit test, slice test, lint, elab, mutants |
-| Memory interface and write-back buffer `thb_mif` (retry, timeout and AXI5 atomics included) | built | unit test, lint, elab, mutants |
-| L2 atomic unit `thb_l2_atomic` (not yet connected in the slice) | built | unit test, lint, elab, mutants |
+| Memory interface and write-back buffer `thb_mif_core` (retry, timeout and AXI5 atomics included) | built | unit test, lint, elab, mutants |
+| L2 atomic unit `thb_l2_atomic` | built | unit test, lint, elab, mutants |
 | Maintenance engine `thb_l2_maint` (not yet connected in the slice) | built | unit test, lint, elab, mutants |
 | Depth compressor `thb_zcomp`, decompressor `thb_zdecomp` | built | reference-codec tests, round trip, slice test, lint, elab, mutants |
 | RAS unit `thb_ras` | built | unit test, lint, elab, mutants |
@@ -52,10 +52,10 @@ The top-level test is built once and run once for each line of
 
 | Run | Plus-arguments | State on seed 1 |
 |-----|----------------|-----------------|
-| `raw` | `+group=raw +traffic=300` | known failure: every data check passed in its one complete run, but the run takes 1,727 s against the run limit of 600 s (details in the known issues) |
+| `raw` | `+group=raw +traffic=200` | passes, in 474 s of CPU time against the run limit of 600 s |
 | `targets` | `+group=targets` | passes, figures below |
-| `litmus` | `+group=litmus` | known failure: message passing and store buffering pass; the atomic counters need the L2 atomic unit in the slice |
-| `atomic` | `+group=atomic +traffic=300` | known failure: the memory model's own atomics pass; the first L2 atomic gets an error response |
+| `litmus` | `+group=litmus` | known failure: seed 1 passes, counters included, but takes 760 s of CPU time against the run limit of 600 s |
+| `atomic` | `+group=atomic +traffic=300` | known failure: stops on the WRAP burst of an AtomicCompare in the upper half of its pair, which the interface datasheet does not allow (details in the known issues) |
 | `maint` | `+group=maint +traffic=300` | known failure: needs the maintenance engine in the slice |
 | `depth` | `+group=depth +depth_pressure=8192` | known failure: needs the maintenance engine for its flush; not rerun since the datasheet settled the memory port of metadata reads (details in the known issues) |
 
@@ -109,28 +109,44 @@ before placement, so the clock is ideal and wires have no parasitics. Paths
 from `rst_n` are left out, because the reset net is buffered only at
 placement.
 
+A unit that is not a shipped build is run with its file list named, for
+example `make synth SYNTH_UNITS=thb_l2_trk_pool THB_LISTS=rtl/l2_slice.f`.
+Every unit is flattened except the crossbar, which is synthesized with its
+hierarchy kept (`SYNTH_HIERARCHICAL = 1`). ABC then maps each of its 177
+queues, ends and channels as a module of its own. Flat, the crossbar ran for
+67 minutes in ABC with the stock speed script and was stopped, and the stock
+area script (`ABC_AREA=1`) was killed by the out-of-memory killer at 9.4 GB.
+No logic is optimized across a kept module boundary.
+
 The results are listed in the following table. Every figure was printed by
-`make synth` on a shared 8-core host under heavy load, which sets the run
-times.
+`syn/report.sh` after the flow steps of `make synth`, run one unit at a time
+on a shared 8-core host, whose load sets the run times.
 
 | Unit | Cells | Macros | Slack after synthesis | Slack after floorplan | Synthesis time | Floorplan time |
 |------|------:|-------:|----------------------:|----------------------:|---------------:|---------------:|
 | `thb_ras` | 45,131 | 0 | +787 ps | +787 ps | 24.7 min | 6.8 min |
-| `thb_l2_trk_pool` | 54,360 | 0 | +415 ps | +415 ps | 11.7 min | 2.0 min |
+| `thb_l2_trk_pool` | 53,222 | 0 | +456 ps | +456 ps | 5.0 min | 0.5 min |
 | `thb_zcomp`, `ABC_AREA=1` | 294,244 | 0 | +743 ps | not run | 32.2 min | not run |
+| `thb_xbar`, hierarchical | 768,887 | 800 | +575 ps | stopped | 43.3 min | stopped |
+| `thb_l2_tag` | 59,001 | 68 | +21 ps | +21 ps | 19.3 min | 0.5 min |
+| `thb_zdecomp` | 126,506 | 0 | +868 ps | +868 ps | 11.8 min | 0.9 min |
+
+The tracker pool counts its idle wait entries from the five entries that can
+free in a cycle, instead of summing the free flags of all 64. Its idle count
+register has +1,146 ps of slack after floorplan (+743 ps with the full sum).
+The worst paths of the crossbar run from the head count of a response queue
+through the allocator to the pointers of another queue. Its floorplan step
+was stopped after 15 minutes in the removal of dead logic, before the
+floorplan was made. The tag pipeline meets the clock by 21 ps, on paths
+from the decide stage's operation register to the allocation fields sent to
+the trackers, a quarter of which is a chain of buffers on one select.
 
 The full `thb_top` has not been synthesized. It holds 2,360 RAM macros and far
-more cells than any unit, so each unit was run on its own instead. The
-compressor was synthesized with the stock area ABC script, and its floorplan
-step did not fit in the time available. No other unit finished. The crossbar's
-ABC mapping ran for 67 minutes with the stock speed script and was stopped,
-and with the stock area script (`ABC_AREA=1`) it was killed by the host's out-
-of-memory killer at 9.4 GB. The L2 slice was killed the same way after 46
-minutes at 3 GB, and the L1 was stopped after 53 minutes in the first Yosys
-step. The tracker pool of the L2 slice was therefore synthesized alone, with
-`make synth SYNTH_UNITS=thb_l2_trk_pool THB_LISTS=rtl/l2_slice.f`. Its idle
-count register, which replaced a 128-input population count, has +743 ps of
-slack when the same netlist is timed to that register alone.
+more cells than any unit, so each unit is run on its own instead. The L1 was
+stopped in the first Yosys step, and the trackers (`thb_l2_trk`), and so the
+slice, stop in Yosys on conflicting drivers. The known issues list both. The
+memory interface core (`thb_mif_core`) was stopped after 18 minutes in ABC
+for lack of time, and the L2 data array has not been run.
 
 ## Test command
 
@@ -146,11 +162,38 @@ and `mutants` (one-line faults from `dv/mutants/mutants.tsv`), and ends with
 a line `N passed, N failed`. `.ci/run` installs what it needs and runs
 `make ci`. Test and mutant builds share a compiler cache (Debian package
 `ccache`) in `build/ccache`, so a mutant build compiles only the one or two
-C++ files that its change alters. On a fresh clone on an eight-core host
-`.ci/run` took 39.5 minutes, of which the top-level build took about 16 and
-its longest run 10. It has not been timed on two cores, where the pieces
-timed one by one point to more than the 90-minute aim. `make model` runs the Murphi protocol models with rumur (Debian
-package `rumur`) outside CI.
+C++ files that its change alters. `make model` runs the Murphi protocol
+models with rumur (Debian package `rumur`) outside CI.
+
+The test runner starts the largest builds first, the top-level test ahead
+of the unit tests, and starts the runs of each test as soon as its own build
+is done. Within a build the largest generated files are compiled first. The
+top-level test and the crossbar test are compiled at `-O1`, except the two
+files that hold the top-level testbench's initial blocks, which stay at
+`-O0`. Every other test is compiled at `-O0`. One run is stopped after
+600 s and then fails.
+
+The run time of `.ci/run` on two cores was measured on a fresh clone of
+commit `cbb1fb5`, run as root with an empty home folder under
+`taskset -c 0,1` on a shared eight-core host. It took 77.5 minutes against
+the 90-minute limit and ended with `164 passed, 0 failed` and five known
+failing runs. The pieces took the times listed below.
+
+| Piece | Time |
+|-------|-----:|
+| `lint` | 2.5 min |
+| `test` | 48.3 min |
+| the top-level build, within `test` | 35.9 min |
+| the six top-level runs, added up (one core each) | 21.8 min |
+| `elab` | 14.4 min |
+| `mutants` (37 rows) | 12.4 min |
+| `.ci/run` in all | 77.5 min |
+
+In that run `top_raw.raw`, then at 300 requests a cluster, was stopped at
+600 s. The later commits compile the largest files of the trackers and the
+crossbar at `-O1`, compile the largest files first and cut `raw` to 200
+requests a cluster. They have not been timed on two cores. Before these
+changes, `.ci/run` took 39.5 minutes on eight cores.
 
 ## Layout
 
