@@ -76,9 +76,11 @@ module thb_l2_qgate #(
   // ===========================================================================
 
   // A request is taken only when the memory interface could take it as well,
-  // so the ready does not wait for the table compare.
+  // so the ready does not wait for the table compare. The memory side also
+  // waits for held room, because a read it took while the slice saw no ready
+  // would be offered again and read twice.
   assign look_addr  = s_rd_addr;
-  assign m_rd_valid = s_rd_valid && !look_hit;
+  assign m_rd_valid = s_rd_valid && !look_hit && held_room;
   assign s_rd_ready = m_rd_ready && held_room;
   assign held_push  = s_rd_valid && look_hit && m_rd_ready && held_room;
 
