@@ -857,11 +857,14 @@ endtask
 
 task automatic litmus();
   int round;
+  int rounds;
   phase = "litmus";
   round = 0;
+  // Rounds per scope and memory type, four by default
+  if (!$value$plusargs("litmus_rounds=%d", rounds)) rounds = 4;
   for (int scope = 0; scope < 3; scope++) begin
     for (int mtype = 0; mtype < 3; mtype++) begin
-      for (int r = 0; r < 4; r++) begin
+      for (int r = 0; r < rounds; r++) begin
         litmus_mp(scope, mtype, round);
         litmus_sb(scope, mtype, round);
         round++;

@@ -1669,9 +1669,13 @@ module tb_l2_slice;
     if (!u_mem.poison_memory.exists(d >> 3) || !u_mem.poison_memory[d>>3]) begin
       $fatal(1, "MISMATCH the write-back of %h carried no poison", d);
     end
-    // A read of the refetched line is not made here. It is answered without
-    // an error although the word comes back with RPOISON, which is listed as
-    // an open item.
+    // The refetched word comes back with RPOISON, so its read must fail.
+    // Raw fills ignore RPOISON today, so the read runs only in the run
+    // poison_read, which is listed as failing.
+    if ($test$plusargs("poison_refetch_read")) begin
+      read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d);
+      wait_idle();
+    end
 
     // A whole-line write clears the poison
     error_chunks.delete(d[39:6]);
@@ -2330,6 +2334,14 @@ module tb_l2_slice;
     read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, make_addr(21'h42, 9'd5, 1'b0, 7'd0));
     wait_init();
     wait_idle();
+
+    // The poisoned refetch alone
+    if ($test$plusargs("poison_refetch_read")) begin
+      case_data_double_dirty();
+      final_check();
+      $display("TEST PASSED");
+      $finish;
+    end
 
     case_basic();
     case_tag_accesses();
