@@ -122,6 +122,41 @@ Weaknesses and Unmeasured Figures
 
    * - Item
      - Reason
+   * - A memory-bound atomic replayed on a reused non-allocating tracker
+       takes a WBB entry without the spare check and skips the rule that
+       parks it behind a pending fill of its line
+     - Found by reading the decide stage, not reached by a test. A stale
+       copy could stay in the L2 after a system atomic. Parking on the
+       pending fill and checking ``wbb_spare`` on replays would close it.
+   * - Scrubber results become error events only. The tag pipeline never
+       sees them, so a double-bit word found by the scrubber is neither
+       refetched nor poisoned, and a line replaced between the scrub probe
+       and its read can still count an uncorrected event
+     - The L2 Data Array Datasheet describes a report to the tag pipeline,
+       the Maintenance Engine Datasheet the event-only path. The interface
+       datasheet's error table decides, and the report path is not built.
+   * - Paths not yet timed that reading marks as likely to fail 2.083 ns:
+       the tracker read offer (priority encoder, two 128:1 and one 64:1
+       lookups, then the 16-entry quarantine compare) into the memory read
+       valid; the fast-clear hold's two 32-bit range compares into the new
+       request grant; the response hold's two dependent 64:1 selects; the
+       decompressor verdict straight to the output poison and data zeroing;
+       the metadata code-port muxes in front of the tracker compares
+     - None of these units has been synthesized with today's changes.
+       Registering the tracker offer and the hold range test, and carrying
+       the part size and primary entry with the data-array destination, are
+       the planned fixes.
+   * - A quarantine table that is full overflows even when a clear arrives
+       in the same cycle as the new entry
+     - The free-slot search uses the valid bits before the clear. The slice
+       datasheet says the new entry is kept.
+   * - The atomic unit's array write can take the data-array command port
+       from a data-engine command that was offered and not yet accepted
+     - No data is lost, because the array does not rely on a stable
+       payload, but the port is not a valid-ready handshake in that cycle
+   * - The slice response port queues finished responses in a 64-deep flop
+       FIFO with no assertion that it never fills
+     - One item per wait entry bounds it. A RAM FIFO would be smaller.
    * - The L1, the L2 slice, the trackers, the L2 data array, the memory
        interface and the full ``thb_top`` have no synthesis or timing
        result from ``make synth``

@@ -771,7 +771,8 @@ every source may report in every cycle.
    * - ``s_mif_evt_*``
      - Memory interface: AXI read and write errors, timeouts, WBB errors
    * - ``s_scrub_evt_*``
-     - Scrubber (tied off until the scrubber is connected)
+     - Scrubber: corrected and uncorrected words, with the set and way in the
+       address field
    * - ``s_quar_evt_*``
      - Quarantine table overflow
    * - ``s_qhit_evt_*``
