@@ -80,8 +80,8 @@ Each figure below was printed by the named test, run by `make test`.
 | L2 slice hit bandwidth, eight clusters streaming 64-byte reads | 64 bytes a cycle | 64.0 | `l2_slice` |
 | Tag accesses for a line read miss | at most 3 | 3 | `l2_slice` |
 | Tag accesses for a managed block read miss | at most 3 | 4 (missed) | `l2_slice` |
-| Compressed (P1_8X8, D16) against raw fill at the slice, first response beat | at most 12 cycles slower | 19 slower (missed) | `l2_slice` |
-| Decompressor rate at the slice, every depth read missing | one block every 4 cycles | 5.85 to 6.79 cycles a block (missed) | `l2_slice` |
+| Compressed (P1_8X8, D16) against raw fill at the slice, first response beat | at most 12 cycles slower | 13 slower (missed) | `l2_slice` |
+| Decompressor rate at the slice, every depth read missing | one block every 4 cycles | 4.98 to 5.10 cycles a block (missed) | `l2_slice` |
 | Reset to `init_done`, slice | within 1,024 cycles | 513 | `l2_slice` |
 | L2 atomics to different lines, unloaded array | one a cycle | 1.000 | `l2_atomic` |
 | Memory reads in flight per slice, line stream | at least 96 | 126 on average, 128 at most | `mif` |
