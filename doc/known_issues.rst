@@ -425,7 +425,7 @@ Weaknesses and Unmeasured Figures
        first beat leaves, and all four decoded beats are written before the
        fill completes. Folding the match into the code wait, or forwarding
        decoded beats to the response, is needed for the limit.
-   * - The decoder rate with every depth read missing is 4.98 to 5.10
+   * - The decoder rate with every depth read missing is 4.98 to 5.00
        cycles a block (target 4), in ``case_codec_rate`` of the ``l2_slice``
        test, seeds 1 to 3
      - The unit alone takes one block every four cycles for every code and

@@ -882,7 +882,7 @@ command of the repository conventions and run with
      - 102 against 89 cycles, 13 behind
      - 12 behind
    * - Decoder rate with every depth read missing, seeds 1 to 3
-     - 4.98 to 5.10 cycles a block
+     - 4.98 to 5.00 cycles a block
      - 4 cycles a block
    * - Cycles from the end of reset to ``init_done``
      - 513
