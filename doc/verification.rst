@@ -685,13 +685,15 @@ The figures measured on seed 1 are given below.
    Figure                      Measured   Target
    ==========================  =========  ===========
    ``l1_hit_cycles``           6          at most 8
-   ``l2_hit_cycles``           27         at most 36
-   ``l2_hit_bytes_per_cycle``  245.1      at least
+   ``l2_hit_cycles``           30         at most 36
+   ``l2_hit_bytes_per_cycle``  243.6      at least
                                           230.4
    ==========================  =========  ===========
 
-The bandwidth pass moved 1,048,576 bytes in 4,279 cycles. Earlier
-revisions of the L1 gave 4,147 and 4,321 cycles for the same pass.
+The bandwidth pass moved 1,048,576 bytes in 4,304 cycles. Earlier
+revisions gave 4,147, 4,279 and 4,321 cycles for the same pass. ``l2_hit_cycles``
+rose from 27 to 30 when the slice response hold, which adds two cycles to
+every beat, was merged with the atomic, maintenance and error paths.
 
 The ``depth`` run measures the two codec figures below, printed in the same
 way. The codec rate is taken while every back end walks the pitch-16 surfaces
