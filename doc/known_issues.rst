@@ -122,6 +122,15 @@ Weaknesses and Unmeasured Figures
 
    * - Item
      - Reason
+   * - The unloaded L2 hit at the block's ports rose from 27 to 30 cycles
+       with the response hold RAM, where the slice datasheet gives two
+       cycles for it
+     - The third cycle is not yet explained. The figure still meets its
+       limit of 36 (``top_raw.targets``).
+   * - The bound checkers of the compressed-fill path and the decompressor
+       (``thb_l2_zfill_chk``, ``thb_zdecomp_chk``) are bound in the slice
+       test only, not in the top-level test
+     - Not yet added to the top-level checker list
    * - A memory-bound atomic replayed on a reused non-allocating tracker
        takes a WBB entry without the spare check and skips the rule that
        parks it behind a pending fill of its line
