@@ -39,11 +39,12 @@ The units and features below are not in the shipped build yet.
        with all depth traffic missing
      - Measured at the slice only; the top-level depth run is not yet green
    * - Depth run of the top-level test (``top_raw.depth``) fails
-     - With the maintenance engine in the slice, seed 1 passed the port
-       rule and stopped at the same cycle (1,228) on the first metadata read,
-       whose ``arqos`` was 1 where the interface datasheet (Section 2) says
-       zero. The memory interface now drives zero QoS on every burst, and
-       the run has not been repeated since.
+     - Seed 1 runs through the round trip, the eviction pressure (16
+       surface blocks written back by eviction) and the flush. In the code
+       check, 20 blocks of surfaces 0 to 2 hold code RAW where the reference
+       codec chooses a compressed mode, and their stored bytes do not decode
+       to the block. The read-back then stops on a back-end read of a
+       surface block answered with an error. Not yet analysed.
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
 
@@ -63,56 +64,19 @@ The runs below are listed in ``dv/known_failures.txt``.
        word returns with ``RPOISON``, and the read is answered without an
        error, because raw fills drop ``RPOISON`` (listed below). The full
        slice run (``l2_slice.all``) leaves the read out.
-   * - ``top_raw.litmus``
-     - Seed 1 passed with atomics in the slice at four rounds per scope and
-       memory type (1,404 checks, every atomic counter exact), but took
-       760 s of CPU time, past the run limit of 600 s. CI now runs two rounds
-       (``+litmus_rounds=2``); that length has not been run before this
-       landing.
-   * - ``top_raw.atomic``
-     - On seed 1 the memory model's own check of 36 atomics and four
-       poisoned writes passes, and the directed atomics stop at cycle 57,059
-       on the test's burst check: a 64-bit CAS at offset 72 went to memory as
-       an AtomicCompare with a WRAP burst. The interface datasheet
-       (Section 3) now allows exactly that burst, as AXI5 requires, and the
-       memory model and the port check accept it. The run has not been
-       repeated since.
-   * - ``top_raw.regs``
-     - Not yet run on a build that holds the quarantine table and the
-       double-bit tag actions. On an earlier build the reset values, access
-       types, strobes, unmapped addresses, surface table, maintenance
-       interrupt and the views of a failed read passed on seed 1.
-       No L2 tag double-bit error made a set entry or failed its read, and
-       the twelfth stopped the run in the bound checker ``thb_l2_trk_chk``
-       (``a_wait_list_order``); an earlier run stopped in
-       ``thb_l2_tag_chk`` (``a_managed_pairs_whole``) after the third. The
-       L1 parity part is not yet checked: after a workgroup-scope load the
-       testbench finds no valid L1 way holding the line, so nothing is
-       flipped. The likely cause is a load answered from the fill buffer
-       before the install, so the test now waits 32 cycles before the
-       lookup. That change has been elaborated but not yet built or run.
    * - ``top_raw.errors``
-     - Not yet run on a build that holds the maintenance engine, the
-       quarantine table and the double-bit tag actions. On an earlier build
-       the dirty-block case of seed 1 read its poisoned sector as an error,
-       but the flush completed at once without a write,
-       so no poison reached memory. The failed-half case saw no error on
-       either line and no quarantine entry. The run then hung in the
-       timed-out write case, which waited for every cluster to go idle while
-       the random traffic went on (a testbench slip). The case now waits for
-       its own store only. That change has been elaborated but not yet built
-       or run, so no random injection has run yet.
+     - Seed 1, one round of 25 injections in CI (the 10,000-injection figure
+       has not been run). Seven checks fail. In the case of a write that
+       times out after issue followed by a younger store, a read of the
+       faulted line returned no error, and for two injections no L2 way held
+       the line to be flipped. Four injections (kinds 4, 5 and 7) have no
+       record with their address in the error log.
    * - ``top_raw.scrub``
-     - Not yet run on a build with the scrubber connected in the slice.
-       The run waits up to 600,000 cycles for the corrected count, far past
-       the run time limit on a loaded host (about 100 cycles a second of processor time).
-   * - ``top_raw.resets``
-     - Not yet run on a build with the flush-all command of the maintenance
-       engine. On an earlier build the four resets in traffic of seed 1,
-       with an access at every client port in the first cycle after each,
-       and every register check after them passed. The final image then found stale bytes in memory
-       (at 0x10_0000_2FF8), because the flush all completed without writing
-       back.
+     - Seed 1: the scrubber corrected all 16 injected words in 13,745 cycles,
+       but four of them have no record with their address in the error log.
+       The scrubber's event carries the set and way, not the line address
+       that the interface datasheet's error record names.
+
 
 Weaknesses and Unmeasured Figures
 ---------------------------------
