@@ -68,14 +68,16 @@ exists yet and the case stands in the known-issues list.
        atomics.
      - ``make model``: the scope model catches a release that waits only for
        WCB entries (case ``scope_release_atomic``); ``l1`` test (the same case);
-       top-level litmus test planned
+       ``top_raw`` run ``litmus`` (atomic counters at each scope)
    * - 5
      - An atomic on X is in the ALU; a younger load of X hits and reads the
        row before the ALU writes it, and the L1 installs the stale value.
      - major
      - Every younger access to a line with an atomic in the ALU is held or
        given the ALU result.
-     - planned (atomic unit not built)
+     - ``l2_slice`` test, ``case_atomics`` (younger stores and loads held
+       behind an atomic on a hit and on a pending miss); ``top_raw`` run
+       ``atomic``
    * - 6
      - A dirty metadata line's write gets one SLVERR; it is not retried, memory
        keeps the old codes and later fills decode the wrong mode silently.
@@ -83,7 +85,8 @@ exists yet and the case stands in the known-issues list.
      - The write-back buffer keeps every write until an OKAY response and
        retries it. A write that still fails quarantines its line.
      - ``mif`` test (write errors on data and metadata entries below and
-       above the retry count); quarantine of the failed line planned
+       above the retry count); ``l2_slice`` test, ``case_quarantine_write``
+       (a failed write-back quarantines its line)
    * - 7
      - An eviction waits on its super-tile's metadata line, the metadata read
        times out and the new code is lost. A partial store waiting on a sector
@@ -92,7 +95,9 @@ exists yet and the case stands in the known-issues list.
      - A failed metadata fill installs every code POISON, then applies the
        parked operations. A failed data fill installs the sectors holding
        acknowledged bytes as dirty and poisoned.
-     - planned (metadata cache not built)
+     - ``l2_slice`` test, ``case_code_read_fails`` (a metadata read failing
+       under waiting fills) and ``case_failed_block_fill`` (a failed managed
+       fill with a waiting write)
    * - 8
      - Sixteen misses to one set leave every way pending; the seventeenth has
        no victim. Holding it in decide blocks the fills that would free a way,
@@ -188,7 +193,9 @@ exists yet and the case stands in the known-issues list.
      - major
      - Requests to the surface are held from the start of invalidation until
        its codes are CLEAR, and pending fills and evictions finish first.
-     - planned (maintenance not built); rule in the interface datasheet
+     - ``l2_slice`` test, ``case_fast_clear`` (a read and a small store
+       during the clear) and ``case_clear_race`` (an eviction under a
+       metadata miss while the clear starts)
    * - 18
      - A compressed block's fill times out while it holds an acknowledged
        store. Only the stored sector is installed; on eviction the block is
@@ -197,14 +204,16 @@ exists yet and the case stands in the known-issues list.
      - major
      - A managed block whose fill fails while it holds acknowledged bytes is
        installed with all eight sectors dirty and poisoned.
-     - planned (error actions not built); rule in the interface datasheet
+     - ``l2_slice`` test, ``case_failed_block_fill``
    * - 19
      - A dirty managed block is written back as two lines and only line 0's
        write fails. The quarantine holds line 0 only, a miss on line 1 refills
        the whole block and installs line 0's stale memory copy as valid.
      - major
      - A managed block's failed write quarantines the whole 256-byte block.
-     - planned (quarantine not built); rule in the interface datasheet
+     - ``l2_quar`` unit test (block entries); the ``top_raw`` run ``errors``
+       has the case of a write that fails on one half of a block, and fails
+       (listed in the known issues)
    * - 20
      - An uncached load and a younger store to the same address both pass the
        tag pipeline. The load leaves no pending state, so the store goes to
