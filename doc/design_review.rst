@@ -212,8 +212,9 @@ exists yet and the case stands in the known-issues list.
      - major
      - A managed block's failed write quarantines the whole 256-byte block.
      - ``l2_quar`` unit test (block entries); the ``top_raw`` run ``errors``
-       has the case of a write that fails on one half of a block, and fails
-       (listed in the known issues)
+       (the case of a write that fails on one half of a block reports no
+       failed check, but the run fails on other checks and is listed in the
+       known issues)
    * - 20
      - An uncached load and a younger store to the same address both pass the
        tag pipeline. The load leaves no pending state, so the store goes to
