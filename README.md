@@ -200,9 +200,9 @@ requests a cluster. They have not been timed on two cores. Before these
 changes, `.ci/run` took 39.5 minutes on eight cores.
 
 On a fresh clone of the merged block (commit `dba3e36`) on the eight-core
-host, otherwise idle, `.ci/run` took 46.7 minutes: lint about 4, test 32
-(the top-level build 21.5 minutes at two compile jobs, the longest top-level
-run 410 s), elab 9 and mutants 6. Its tests ended with 70 passed and six
+host, otherwise idle, `.ci/run` took 45.2 minutes: installation and lint
+3.6, test 28.4 (the top-level build 21.5 minutes at two compile jobs, the
+longest top-level run 410 s), elab 9.3 and mutants 3.9. Its tests ended with 70 passed and six
 known failing runs, and every lint and elaboration check passed. It failed
 only on mutant row 32, whose line in the maintenance engine is no longer
 unique. That row left the table, and row 44, drawn in its place, is killed.
