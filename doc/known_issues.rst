@@ -86,6 +86,16 @@ Weaknesses and Unmeasured Figures
 
    * - Item
      - Reason
+   * - The top-level build compiles with two jobs on any host, so on eight
+       cores it took 21.5 of the 28.4 minutes of the test step while six
+       cores were idle
+     - Two jobs keep the memory of the ``-O1`` compiles (up to 4 GB a file)
+       within a two-core, 24 GB machine. A job count from the free memory
+       would shorten it on larger hosts.
+   * - ``top_raw.atomic`` took 410 s in CI on an idle eight-core host, against
+       the run limit of 600 s
+     - Its length (300 requests a cluster) was kept as run. A slower host
+       could stop it at the limit.
    * - The unloaded L2 hit at the block's ports rose from 27 to 30 cycles
        with the response hold RAM, where the slice datasheet gives two
        cycles for it
