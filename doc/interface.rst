@@ -1,6 +1,6 @@
-===============================
+================================
 Thornbury-L2 Interface Datasheet
-===============================
+================================
 
 .. sectnum::
 
