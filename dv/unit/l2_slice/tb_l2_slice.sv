@@ -1620,6 +1620,7 @@ module tb_l2_slice;
     logic [39:0] d;
     logic [39:0] b;
     logic [63:0] word;
+    logic [71:0] stored;
     int ue_before;
     int found;
     $display("case: double-bit data error in a dirty line");
@@ -1632,19 +1633,14 @@ module tb_l2_slice;
     for (int i = 0; i < 8; i++) word[i*8+:8] = image_read(d + 40'(i));
     found = 0;
     for (int row = 2424; row < 2432; row++) begin
-      if (u_dut.u_data.gen_bank[0].u_bank.gen_word[0].u_ram.mem_reg[row][63:0] == word) begin
-        u_dut.u_data.gen_bank[0].u_bank.gen_word[0].u_ram.mem_reg[row][3] =
-            !u_dut.u_data.gen_bank[0].u_bank.gen_word[0].u_ram.mem_reg[row][3];
-        u_dut.u_data.gen_bank[0].u_bank.gen_word[0].u_ram.mem_reg[row][40] =
-            !u_dut.u_data.gen_bank[0].u_bank.gen_word[0].u_ram.mem_reg[row][40];
-        found++;
-      end
-      if (u_dut.u_data.gen_bank[2].u_bank.gen_word[0].u_ram.mem_reg[row][63:0] == word) begin
-        u_dut.u_data.gen_bank[2].u_bank.gen_word[0].u_ram.mem_reg[row][3] =
-            !u_dut.u_data.gen_bank[2].u_bank.gen_word[0].u_ram.mem_reg[row][3];
-        u_dut.u_data.gen_bank[2].u_bank.gen_word[0].u_ram.mem_reg[row][40] =
-            !u_dut.u_data.gen_bank[2].u_bank.gen_word[0].u_ram.mem_reg[row][40];
-        found++;
+      for (int bank = 0; bank < 4; bank += 2) begin
+        stored = peek(bank, 0, row);
+        if (stored[63:0] == word) begin
+          stored[3]  = !stored[3];
+          stored[40] = !stored[40];
+          poke(bank, 0, row, stored);
+          found++;
+        end
       end
     end
     if (found != 1) $fatal(1, "MISMATCH first word of %h found %0d times in set 303", d, found);
