@@ -85,6 +85,8 @@ module thb_l1_wcb (
   wire [2*MASK_W-1:0] mask_before = write_alloc ? {2 * MASK_W{1'b0}} : byte_mask_reg[write_index];
   wire [WAVES-1:0] waves_before = write_alloc ? {WAVES{1'b0}} : waves_reg[write_index];
   wire [ENTRIES-1:0] open_vec = valid_reg & ~queued_reg;
+  wire [ENTRIES-1:0] write_onehot = {ENTRIES{write_en}} & ({{(ENTRIES - 1) {1'b0}}, 1'b1} << target);
+  wire [2*BEAT_W-1:0] write_data_line = {write_data, write_data};
   wire [     ENTRIES-1:0] alloc_onehot = {ENTRIES{write_en && write_alloc}} &
       ({{(ENTRIES - 1) {1'b0}}, 1'b1} << free_index);
   wire [ENTRIES-1:0] ack_onehot = {ENTRIES{ack_en}} & ({{(ENTRIES - 1) {1'b0}}, 1'b1} << ack_index);
@@ -140,8 +142,7 @@ module thb_l1_wcb (
   // Sends that need no request: release flip and idle time
   // ===========================================================================
 
-  wire [ENTRIES-1:0] touch_onehot = ({ENTRIES{write_en}} & ({{(ENTRIES - 1) {1'b0}}, 1'b1} << target)) |
-      push_onehot;
+  wire [ENTRIES-1:0] touch_onehot = write_onehot | push_onehot;
   wire [ENTRIES-1:0] forced_vec = open_vec & (epoch_reg ^ {ENTRIES{cur_epoch}}) & ~touch_onehot;
   wire [ENTRIES-1:0] idle_vec;
   wire [INDEX_W-1:0] forced_index;
@@ -189,6 +190,7 @@ module thb_l1_wcb (
     end
   end
 
+  integer b;
   always @(posedge clk) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
       if (alloc_onehot[i]) begin
@@ -196,26 +198,25 @@ module thb_l1_wcb (
       end else begin
         older_reg[i] <= older_reg[i] & ~alloc_onehot;
       end
-      if (write_en && target == i[INDEX_W-1:0]) begin
+      if (write_onehot[i]) begin
         idle_reg[i] <= {IDLE_W{1'b0}};
       end else if (idle_reg[i] != {IDLE_W{1'b1}}) begin
         idle_reg[i] <= idle_reg[i] + 1'b1;
       end
-    end
-    if (write_en) begin
-      if (write_alloc) begin
-        line_reg[target]  <= write_line;
-        mtype_reg[target] <= write_mtype;
-        epoch_reg[target] <= cur_epoch;
-      end
-      byte_mask_reg[target] <= mask_before | write_mask_line;
-      waves_reg[target] <= waves_before | ({{(WAVES - 1) {1'b0}}, 1'b1} << write_wave);
-      for (i = 0; i < MASK_W; i = i + 1) begin
-        if (write_mask[i]) begin
-          if (write_chunk) begin
-            data_reg[target][BEAT_W+8*i+:8] <= write_data[8*i+:8];
-          end else begin
-            data_reg[target][8*i+:8] <= write_data[8*i+:8];
+
+      // Every entry is written by constant index, because a byte loop under
+      // a variable entry index stalls Yosys in process lowering.
+      if (write_onehot[i]) begin
+        if (write_alloc) begin
+          line_reg[i]  <= write_line;
+          mtype_reg[i] <= write_mtype;
+          epoch_reg[i] <= cur_epoch;
+        end
+        byte_mask_reg[i] <= mask_before | write_mask_line;
+        waves_reg[i] <= waves_before | ({{(WAVES - 1) {1'b0}}, 1'b1} << write_wave);
+        for (b = 0; b < 2 * MASK_W; b = b + 1) begin
+          if (write_mask_line[b]) begin
+            data_reg[i][8*b+:8] <= write_data_line[8*b+:8];
           end
         end
       end
