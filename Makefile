@@ -49,6 +49,7 @@ summary:
 # Synthesis and floorplan of each unit with the OpenROAD flow, then the report
 SYNTH_UNITS ?= thb_l1 thb_xbar thb_l2_slice thb_ras thb_zcomp thb_zdecomp
 SYNTH_WORK  ?= $(CURDIR)/build/synth
+SYNTH_LIMIT ?= 2h
 SYNTH_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_WORK)
 
@@ -56,7 +57,7 @@ SYNTH_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 synth:
 	@mkdir -p $(SYNTH_WORK)
 	@for unit in $(SYNTH_UNITS); do \
-	  $(SYNTH_FLOW) THB_UNIT=$$unit \
+	  timeout $(SYNTH_LIMIT) $(SYNTH_FLOW) THB_UNIT=$$unit \
 	    $(SYNTH_WORK)/results/asap7/$$unit/base/2_1_floorplan.odb \
 	    > $(SYNTH_WORK)/$$unit.log 2>&1 || echo "FAIL synth $$unit"; \
 	done

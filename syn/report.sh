@@ -4,6 +4,7 @@
 # Cell, macro and slack summary of synthesized units
 # -----------------------------------------------------------------------------
 # Usage: syn/report.sh WORK_HOME UNIT...
+# Exits non-zero when any unit lacks a figure, which is printed as "missing".
 set -u
 cd "$(dirname "$0")/.."
 work=$1
@@ -11,38 +12,50 @@ shift
 
 libs=$(make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk" \
   WORK_HOME="$work" print-LIB_FILES | sed 's/^LIB_FILES: //')
+status=0
 
-# Slack of one stage, or a dash when the stage has not run
-slack() {
+# =============================================================================
+# Figures of one stage: cells, macros and slack
+# =============================================================================
+
+stage() {
   local unit=$1 stage=$2 base=$work/results/asap7/$1/base
-  [ -f "$base/$stage.odb" ] || { echo "-"; return; }
-  THB_LIBS="$libs" THB_ODB="$base/$stage.odb" THB_SDC="$base/1_synth.sdc" \
-    THB_PATHS="$work/reports/asap7/$unit/base/thb_${stage}_paths.txt" \
-    openroad -no_init -no_splash -exit syn/slack.tcl 2>/dev/null |
-    awk '/^THB_SLACK/ {print $2}'
+  local out
+  if [ -f "$base/$stage.odb" ]; then
+    out=$(THB_LIBS="$libs" THB_ODB="$base/$stage.odb" THB_SDC="$base/1_synth.sdc" \
+      THB_PATHS="$work/reports/asap7/$unit/base/thb_${stage}_paths.txt" \
+      openroad -no_init -no_splash -exit syn/slack.tcl 2>/dev/null |
+      awk '/^THB_(CELLS|MACROS|SLACK)/ {v[$1] = $2}
+           END {printf "%s %s %s", v["THB_CELLS"], v["THB_MACROS"], v["THB_SLACK"]}')
+  fi
+  set -- $out
+  [ $# -eq 3 ] || set -- missing missing missing
+  echo "$1 $2 $3"
 }
 
-# Elapsed minutes of one flow log, or a dash when the step did not end
+# Elapsed minutes of one flow log
 minutes() {
   local log=$work/logs/asap7/$1/base/$2.log
-  [ -f "$log" ] || { echo "-"; return; }
-  awk '/^Elapsed time:/ {split($3, t, ":"); m = (NF && length(t) == 3) ? t[1] * 60 + t[2] : t[1] + t[2] / 60}
-       END {if (m == "") print "-"; else printf "%.1f", m}' "$log"
+  [ -f "$log" ] || { echo "missing"; return; }
+  awk '/^Elapsed time:/ {split($3, t, ":"); m = (length(t) == 3) ? t[1] * 60 + t[2] : t[1] + t[2] / 60}
+       END {if (m == "") print "missing"; else printf "%.1f", m}' "$log"
 }
 
-printf "%-14s %10s %8s %12s %12s %10s %10s\n" \
-  unit cells macros synth_ps floorplan_ps synth_min fp_min
+# =============================================================================
+# Summary
+# =============================================================================
+
+format="%-16s %10s %7s %9s %10s %7s %9s %9s %7s\n"
+printf "$format" unit syn_cells syn_mac syn_ps fp_cells fp_mac fp_ps syn_min fp_min
 for unit in "$@"; do
-  stat=$work/reports/asap7/$unit/base/synth_stat.txt
-  # A hierarchical run ends with the totals of the whole design
-  if [ -f "$stat" ]; then
-    cells=$(awk '/^=== design hierarchy ===/ {n = 0} / cells$/ {n = $1} END {print n}' "$stat")
-    macros=$(awk '/^=== design hierarchy ===/ {n = 0} $2 ~ /^fake/ || $3 ~ /^fake/ {n += $1} END {print n + 0}' "$stat")
-  else
-    cells=-
-    macros=-
-  fi
-  printf "%-14s %10s %8s %12s %12s %10s %10s\n" "$unit" "$cells" "$macros" \
-    "$(slack "$unit" 1_synth)" "$(slack "$unit" 2_1_floorplan)" \
-    "$(minutes "$unit" 1_2_yosys)" "$(minutes "$unit" 2_1_floorplan)"
+  read -r syn_cells syn_macros syn_slack <<<"$(stage "$unit" 1_synth)"
+  read -r fp_cells fp_macros fp_slack <<<"$(stage "$unit" 2_1_floorplan)"
+  syn_min=$(minutes "$unit" 1_2_yosys)
+  fp_min=$(minutes "$unit" 2_1_floorplan)
+  line="$syn_cells $syn_macros $syn_slack $fp_cells $fp_macros $fp_slack $syn_min $fp_min"
+  case " $line " in
+    *" missing "*) status=1 ;;
+  esac
+  printf "$format" "$unit" $line
 done
+exit $status

@@ -1,6 +1,6 @@
 # -----------------------------------------------------------------------------
 # slack.tcl
-# Worst setup slack of one netlist at the slow corner
+# Cells, macros and worst slack of one netlist
 # -----------------------------------------------------------------------------
 
 foreach lib $::env(THB_LIBS) {
@@ -8,6 +8,25 @@ foreach lib $::env(THB_LIBS) {
 }
 read_db $::env(THB_ODB)
 read_sdc $::env(THB_SDC)
+
+# =============================================================================
+# Counts
+# =============================================================================
+
+set cells  0
+set macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  incr cells
+  if {[[$inst getMaster] isBlock]} {
+    incr macros
+  }
+}
+puts "THB_CELLS $cells"
+puts "THB_MACROS $macros"
+
+# =============================================================================
+# Slack
+# =============================================================================
 
 # Reset is one unbuffered net before placement, so only data paths are timed
 set_false_path -from [get_ports rst_n]
