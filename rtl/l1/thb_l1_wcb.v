@@ -85,7 +85,8 @@ module thb_l1_wcb (
   wire [2*MASK_W-1:0] mask_before = write_alloc ? {2 * MASK_W{1'b0}} : byte_mask_reg[write_index];
   wire [WAVES-1:0] waves_before = write_alloc ? {WAVES{1'b0}} : waves_reg[write_index];
   wire [ENTRIES-1:0] open_vec = valid_reg & ~queued_reg;
-  wire [ENTRIES-1:0] write_onehot = {ENTRIES{write_en}} & ({{(ENTRIES - 1) {1'b0}}, 1'b1} << target);
+  wire [ENTRIES-1:0] write_onehot = {ENTRIES{write_en}} &
+      ({{(ENTRIES - 1) {1'b0}}, 1'b1} << target);
   wire [2*BEAT_W-1:0] write_data_line = {write_data, write_data};
   wire [     ENTRIES-1:0] alloc_onehot = {ENTRIES{write_en && write_alloc}} &
       ({{(ENTRIES - 1) {1'b0}}, 1'b1} << free_index);
