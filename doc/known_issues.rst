@@ -158,11 +158,13 @@ Weaknesses and Unmeasured Figures
        minutes at most of a core, both times in the constant-folding pass
        that follows the slang frontend. The module that causes it has not
        been found.
-   * - ``thb_l2_trk`` writes ``lhead_reg`` and ``ltail_reg`` from two
-       ``always`` blocks
-     - Simulation accepts it, but Yosys reports 2,304 conflicting drivers
-       and stops on an internal assertion after 3 minutes. The trackers and
-       the slice cannot be synthesized until one block writes both arrays.
+   * - Yosys still finds 34 problems in ``thb_l2_trk`` (``proc`` and
+       ``check -assert``), all on the loop integers ``e`` and ``k`` of
+       ``thb_l2_trk_pool``
+     - Each integer is written by more than one clocked block, so Yosys
+       builds a register for it with several drivers. The list pointers of
+       the trackers no longer conflict. Whether the synthesis flow now gets
+       through the trackers has not been run.
    * - The flow appears to merge the decompressor's duplicated lane
        control registers
      - Its worst path (+868 ps) starts at the control register of lane 19

@@ -381,7 +381,6 @@ module thb_l2_trk (
   // Free trackers
   wire free_found;
   reg [TRK_W:0] free_count;
-  integer t;
 
   thb_prio_enc #(
       .N(TRKS)
@@ -391,7 +390,9 @@ module thb_l2_trk (
       .found(free_found)
   );
 
-  always @(*) begin
+  always @(*) begin : free_counter
+    integer t;
+
     free_count = {(TRK_W + 1) {1'b0}};
     for (t = 0; t < TRKS; t = t + 1) begin
       free_count = free_count + {{TRK_W{1'b0}}, is_free[t]};
@@ -615,7 +616,9 @@ module thb_l2_trk (
   assign alloc_trk = free_trk;
   assign alloc_valid_copy = cmd_alloc_info[`THB_TA_VALID_MSB:`THB_TA_VALID_LSB];
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : tracker_state
+    integer t;
+
     if (!rst_n) begin
       for (t = 0; t < TRKS; t = t + 1) begin
         state_reg[t] <= ST_FREE;
@@ -654,6 +657,8 @@ module thb_l2_trk (
           lne_reg[t]   <= !cmd_alloc_info[`THB_TA_NA];
           pne_reg[t]   <= 1'b0;
           pinfl_reg[t] <= 1'b0;
+          lhead_reg[t] <= cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB];
+          ltail_reg[t] <= cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB];
         end else if (cmd_reuse && (cmd_trk == t[TRK_W-1:0])) begin
           state_reg[t] <= ST_START;
           err_reg[t]   <= 1'b0;
@@ -833,7 +838,9 @@ module thb_l2_trk (
   end
 
   // Fields without reset, written before use
-  always @(posedge clk) begin
+  always @(posedge clk) begin : tracker_fields
+    integer t;
+
     for (t = 0; t < TRKS; t = t + 1) begin
       if ((cmd_alloc && (alloc_trk == t[TRK_W-1:0])) || (cmd_reuse && (cmd_trk == t[TRK_W-1:0]))) begin
         first_reg[t] <= cmd_alloc_info[`THB_TA_FIRST_MSB:`THB_TA_FIRST_LSB];
@@ -858,8 +865,6 @@ module thb_l2_trk (
         pair_reg[t]       <= cmd_alloc_info[`THB_TA_PAIR];
         zfmt_reg[t]       <= cmd_alloc_info[`THB_TA_FMT_MSB:`THB_TA_FMT_LSB];
         zclear_reg[t]     <= cmd_alloc_info[`THB_TA_CLEAR_MSB:`THB_TA_CLEAR_LSB];
-        lhead_reg[t]      <= cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB];
-        ltail_reg[t]      <= cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB];
       end
       if (cmd_written && (cmd_trk == t[TRK_W-1:0])) begin
         if (pair_reg[t] && cmd_hi) begin
