@@ -379,11 +379,18 @@ Weaknesses and Unmeasured Figures
    * - The slice's data array checks whole halves, so a never-written word
        beside a valid sector can log a spurious data error event
      - No client sees an error from it
-   * - ``thb_l2_slice.v`` (1,617 lines), ``thb_l2_tag_decide.v`` (1,280),
-       ``thb_l2_tag.v`` (1,101) and ``thb_l2_trk.v`` (901) are past the
-       600-line split guideline, and ``thb_meta_pipe.v`` (830) and
-       ``thb_l2_maint.v`` (775) are close to it or past it
+   * - ``thb_l2_tag_decide.v`` (1,280 lines), ``thb_l2_tag.v`` (1,101) and
+       ``thb_l2_trk.v`` (906) are past the 600-line split guideline, and
+       ``thb_meta_pipe.v`` (830) and ``thb_l2_maint.v`` (775) are close to
+       it or past it
      - To be split
+   * - ``thb_l2_slice.v`` is still 1,525 lines long after the code, compression,
+       quarantine and error event units moved to ``thb_l2_slice_zpath`` and
+       ``thb_l2_slice_err``
+     - About 1,220 of its lines are net declarations and port connections.
+       The tag pipeline, trackers, data array, metadata cache and memory
+       interface stay in the slice because the testbenches reach into them
+       by hierarchical path.
    * - The slice's 32-entry table of non-allocating reads is an admission
        resource, so it limits uncached reads in flight
      - Correct; a bandwidth limit for uncached traffic only

@@ -58,4 +58,6 @@ rtl/l2/thb_l2_slice_maint.v
 rtl/l2/thb_l2_evq.v
 rtl/l2/thb_l2_quar.v
 rtl/l2/thb_l2_qgate.v
+rtl/l2/thb_l2_slice_zpath.v
+rtl/l2/thb_l2_slice_err.v
 rtl/l2/thb_l2_slice.v

@@ -48,6 +48,9 @@ The slice ``thb_l2_slice`` serves one quarter of the physical address space
      - Payload staging slots and the decompressor ``thb_zdecomp``
    * - ``thb_l2_zevict``
      - Eviction beat queue and the compressor ``thb_zcomp``
+   * - ``thb_l2_slice_zpath``
+     - Holds ``thb_l2_code``, ``thb_l2_zfill`` and ``thb_l2_zevict`` with
+       their connections to the slice
    * - ``thb_l2_slice_maint``
      - Maintenance engine ``thb_l2_maint``, scrubber ``thb_l2_scrub`` and
        their connections to the slice
@@ -57,6 +60,9 @@ The slice ``thb_l2_slice`` serves one quarter of the physical address space
      - Quarantine check of memory reads and their failed-fill beats
    * - ``thb_l2_evq``
      - Error event queue towards the RAS unit
+   * - ``thb_l2_slice_err``
+     - Holds ``thb_l2_quar``, ``thb_l2_qgate`` and ``thb_l2_evq`` with the
+       data error record and the quarantine request of the tag events
 
 A request is admitted by ``thb_l2_adm``, which allocates its wait entries and
 lands its write beats in the wait-data RAM. It then passes the tag pipeline.

@@ -8,102 +8,102 @@
 module thb_l2_slice #(
     parameter SLICE_ID = 0
 ) (
-    input  wire                          clk,
-    input  wire                          rst_n,
+    input  wire                            clk,
+    input  wire                            rst_n,
     // Requests
-    input  wire                          s_req_valid,
-    output wire                          s_req_ready,
-    input  wire [       `THB_XREQ_W-1:0] s_req_data,
-    input  wire [    `THB_CLUSTER_W-1:0] s_req_cluster,
-    output wire [ `THB_NUM_CLUSTERS-1:0] m_req_admit,
+    input  wire                            s_req_valid,
+    output wire                            s_req_ready,
+    input  wire [         `THB_XREQ_W-1:0] s_req_data,
+    input  wire [      `THB_CLUSTER_W-1:0] s_req_cluster,
+    output wire [   `THB_NUM_CLUSTERS-1:0] m_req_admit,
     // Write data
-    input  wire                          s_wd_valid,
-    output wire                          s_wd_ready,
-    input  wire [        `THB_XWD_W-1:0] s_wd_data,
+    input  wire                            s_wd_valid,
+    output wire                            s_wd_ready,
+    input  wire [          `THB_XWD_W-1:0] s_wd_data,
     // Responses
-    output wire                          m_rsp_valid,
-    output wire [    `THB_CLUSTER_W-1:0] m_rsp_cluster,
-    output wire [       `THB_XRSP_W-1:0] m_rsp_data,
-    input  wire [ `THB_NUM_CLUSTERS-1:0] s_rsp_credit,
+    output wire                            m_rsp_valid,
+    output wire [      `THB_CLUSTER_W-1:0] m_rsp_cluster,
+    output wire [         `THB_XRSP_W-1:0] m_rsp_data,
+    input  wire [   `THB_NUM_CLUSTERS-1:0] s_rsp_credit,
     // Acknowledgements
-    output wire                          m_ack_valid,
-    output wire [    `THB_CLUSTER_W-1:0] m_ack_cluster,
-    output wire [       `THB_XACK_W-1:0] m_ack_data,
-    input  wire [ `THB_NUM_CLUSTERS-1:0] s_ack_credit,
+    output wire                            m_ack_valid,
+    output wire [      `THB_CLUSTER_W-1:0] m_ack_cluster,
+    output wire [         `THB_XACK_W-1:0] m_ack_data,
+    input  wire [   `THB_NUM_CLUSTERS-1:0] s_ack_credit,
     // AXI write address
-    output wire [     `THB_AXI_ID_W-1:0] m_axi_awid,
-    output wire [       `THB_ADDR_W-1:0] m_axi_awaddr,
-    output wire [    `THB_AXI_LEN_W-1:0] m_axi_awlen,
-    output wire [                   2:0] m_axi_awsize,
-    output wire [                   1:0] m_axi_awburst,
-    output wire                          m_axi_awlock,
-    output wire [                   3:0] m_axi_awcache,
-    output wire [                   2:0] m_axi_awprot,
-    output wire [                   3:0] m_axi_awqos,
-    output wire [   `THB_AXI_ATOP_W-1:0] m_axi_awatop,
-    output wire                          m_axi_awvalid,
-    input  wire                          m_axi_awready,
+    output wire [       `THB_AXI_ID_W-1:0] m_axi_awid,
+    output wire [         `THB_ADDR_W-1:0] m_axi_awaddr,
+    output wire [      `THB_AXI_LEN_W-1:0] m_axi_awlen,
+    output wire [                     2:0] m_axi_awsize,
+    output wire [                     1:0] m_axi_awburst,
+    output wire                            m_axi_awlock,
+    output wire [                     3:0] m_axi_awcache,
+    output wire [                     2:0] m_axi_awprot,
+    output wire [                     3:0] m_axi_awqos,
+    output wire [     `THB_AXI_ATOP_W-1:0] m_axi_awatop,
+    output wire                            m_axi_awvalid,
+    input  wire                            m_axi_awready,
     // AXI write data
-    output wire [       `THB_BEAT_W-1:0] m_axi_wdata,
-    output wire [       `THB_MASK_W-1:0] m_axi_wstrb,
-    output wire                          m_axi_wlast,
-    output wire [     `THB_POISON_W-1:0] m_axi_wpoison,
-    output wire                          m_axi_wvalid,
-    input  wire                          m_axi_wready,
+    output wire [         `THB_BEAT_W-1:0] m_axi_wdata,
+    output wire [         `THB_MASK_W-1:0] m_axi_wstrb,
+    output wire                            m_axi_wlast,
+    output wire [       `THB_POISON_W-1:0] m_axi_wpoison,
+    output wire                            m_axi_wvalid,
+    input  wire                            m_axi_wready,
     // AXI write response
-    input  wire [     `THB_AXI_ID_W-1:0] m_axi_bid,
-    input  wire [                   1:0] m_axi_bresp,
-    input  wire                          m_axi_bvalid,
-    output wire                          m_axi_bready,
+    input  wire [       `THB_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [                     1:0] m_axi_bresp,
+    input  wire                            m_axi_bvalid,
+    output wire                            m_axi_bready,
     // AXI read address
-    output wire [     `THB_AXI_ID_W-1:0] m_axi_arid,
-    output wire [       `THB_ADDR_W-1:0] m_axi_araddr,
-    output wire [    `THB_AXI_LEN_W-1:0] m_axi_arlen,
-    output wire [                   2:0] m_axi_arsize,
-    output wire [                   1:0] m_axi_arburst,
-    output wire                          m_axi_arlock,
-    output wire [                   3:0] m_axi_arcache,
-    output wire [                   2:0] m_axi_arprot,
-    output wire [                   3:0] m_axi_arqos,
-    output wire                          m_axi_arvalid,
-    input  wire                          m_axi_arready,
+    output wire [       `THB_AXI_ID_W-1:0] m_axi_arid,
+    output wire [         `THB_ADDR_W-1:0] m_axi_araddr,
+    output wire [      `THB_AXI_LEN_W-1:0] m_axi_arlen,
+    output wire [                     2:0] m_axi_arsize,
+    output wire [                     1:0] m_axi_arburst,
+    output wire                            m_axi_arlock,
+    output wire [                     3:0] m_axi_arcache,
+    output wire [                     2:0] m_axi_arprot,
+    output wire [                     3:0] m_axi_arqos,
+    output wire                            m_axi_arvalid,
+    input  wire                            m_axi_arready,
     // AXI read data
-    input  wire [     `THB_AXI_ID_W-1:0] m_axi_rid,
-    input  wire [       `THB_BEAT_W-1:0] m_axi_rdata,
-    input  wire [                   1:0] m_axi_rresp,
-    input  wire                          m_axi_rlast,
-    input  wire [     `THB_POISON_W-1:0] m_axi_rpoison,
-    input  wire                          m_axi_rvalid,
-    output wire                          m_axi_rready,
+    input  wire [       `THB_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [         `THB_BEAT_W-1:0] m_axi_rdata,
+    input  wire [                     1:0] m_axi_rresp,
+    input  wire                            m_axi_rlast,
+    input  wire [       `THB_POISON_W-1:0] m_axi_rpoison,
+    input  wire                            m_axi_rvalid,
+    output wire                            m_axi_rready,
     // Configuration
-    input  wire [  `THB_CFG_RETRY_W-1:0] cfg_retry,
-    input  wire [`THB_CFG_TIMEOUT_W-1:0] cfg_timeout,
-    input  wire                          cfg_scrub_enable,
-    input  wire [  `THB_CFG_SCRUB_W-1:0] cfg_scrub_interval,
+    input  wire [    `THB_CFG_RETRY_W-1:0] cfg_retry,
+    input  wire [  `THB_CFG_TIMEOUT_W-1:0] cfg_timeout,
+    input  wire                            cfg_scrub_enable,
+    input  wire [    `THB_CFG_SCRUB_W-1:0] cfg_scrub_interval,
     // Surface table
-    input  wire                          s_surf_wr_valid,
-    input  wire [ `THB_SURF_INDEX_W-1:0] s_surf_wr_index,
-    input  wire [       `THB_SURF_W-1:0] s_surf_wr_data,
+    input  wire                            s_surf_wr_valid,
+    input  wire [   `THB_SURF_INDEX_W-1:0] s_surf_wr_index,
+    input  wire [         `THB_SURF_W-1:0] s_surf_wr_data,
     // Maintenance
-    input  wire                          s_maint_valid,
-    output wire                          s_maint_ready,
-    input  wire [   `THB_MAINT_OP_W-1:0] s_maint_op,
-    input  wire [       `THB_ADDR_W-1:0] s_maint_start,
-    input  wire [       `THB_ADDR_W-1:0] s_maint_end,
-    input  wire [ `THB_SURF_INDEX_W-1:0] s_maint_surface,
-    output wire                          m_maint_done,
-    output wire                          m_maint_err,
+    input  wire                            s_maint_valid,
+    output wire                            s_maint_ready,
+    input  wire [     `THB_MAINT_OP_W-1:0] s_maint_op,
+    input  wire [         `THB_ADDR_W-1:0] s_maint_start,
+    input  wire [         `THB_ADDR_W-1:0] s_maint_end,
+    input  wire [   `THB_SURF_INDEX_W-1:0] s_maint_surface,
+    output wire                            m_maint_done,
+    output wire                            m_maint_err,
     // Error events
-    output wire                          m_evt_valid,
-    output wire [        `THB_EVT_W-1:0] m_evt_data,
+    output wire                            m_evt_valid,
+    output wire [          `THB_EVT_W-1:0] m_evt_data,
     // Quarantine table
     output wire [`THB_L2_QUAR_ENTRIES-1:0] m_quar_valid,
-    output wire                          m_quar_whole,
-    output wire [ `THB_L2_QUAR_TABLE_W-1:0] m_quar_entry,
-    input  wire                          s_quar_clear_valid,
+    output wire                            m_quar_whole,
+    output wire [`THB_L2_QUAR_TABLE_W-1:0] m_quar_entry,
+    input  wire                            s_quar_clear_valid,
     input  wire [`THB_L2_QUAR_ENTRIES-1:0] s_quar_clear_entries,
-    input  wire                          s_quar_clear_whole,
-    output wire                          init_done
+    input  wire                            s_quar_clear_whole,
+    output wire                            init_done
 );
 
   localparam WAIT_W = `THB_L2_WAIT_W;
@@ -293,14 +293,6 @@ module thb_l2_slice #(
   wire                          mif_fill_meta;
   wire                          mif_fill_last;
   wire                          mif_fill_err;
-  wire [       `THB_ADDR_W-1:0] quar_look_addr;
-  wire                          quar_look_hit;
-  wire                          quar_set_valid;
-  wire [       `THB_ADDR_W-1:0] quar_set_addr;
-  wire                          quar_over_evt_valid;
-  wire [        `THB_EVT_W-1:0] quar_over_evt_data;
-  wire                          quar_hit_evt_valid;
-  wire [        `THB_EVT_W-1:0] quar_hit_evt_data;
   wire                          wbb_alloc_valid;
   wire [       `THB_ADDR_W-1:0] wbb_alloc_addr;
   wire [     `THB_L2_WBB_W-1:0] wbb_alloc_id;
@@ -431,13 +423,6 @@ module thb_l2_slice #(
   wire                          dec_last;
 
   wire                          zev_beat;
-  wire                          zev_surf_valid;
-  wire                          zev_surf_compress;
-  wire [       `THB_ZFMT_W-1:0] zev_surf_format;
-  wire [                  31:0] zev_surf_clear;
-  wire                          zev_code_valid;
-  wire                          zev_code_ready;
-  wire [      `THB_ZCODE_W-1:0] zev_code_value;
   wire                          zev_wbb_valid;
   wire                          zev_wbb_ready;
   wire [     `THB_L2_WBB_W-1:0] zev_wbb_id;
@@ -595,94 +580,65 @@ module thb_l2_slice #(
 
   assign look_valid = tag_look_valid || code_look_valid;
 
-  thb_l2_code u_code (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .s_wr_push       (code_push),
-      .s_wr_addr       (code_push_addr),
-      .s_rd_push       (code_read),
-      .s_rd_line       (look_meta_line),
-      .s_rd_nibble     (look_nibble),
-      .s_rd_tag        (free_trk),
-      .count           (code_count),
-      .look_busy       (tag_look_valid),
-      .m_look_valid    (code_look_valid),
-      .m_look_addr     (code_look_addr),
-      .s_look_valid    (look_valid_out),
-      .s_look_managed  (look_managed),
-      .s_look_meta_line(look_meta_line),
-      .s_look_nibble   (look_nibble),
-      .s_look_compress (look_compress),
-      .s_look_format   (look_format),
-      .s_look_clear    (look_clear),
-      .m_surf_valid    (zev_surf_valid),
-      .m_surf_compress (zev_surf_compress),
-      .m_surf_format   (zev_surf_format),
-      .m_surf_clear    (zev_surf_clear),
-      .s_zcode_valid   (zev_code_valid),
-      .s_zcode_ready   (zev_code_ready),
-      .s_zcode_value   (zev_code_value),
-      .m_code_valid    (code_valid),
-      .m_code_ready    (code_ready),
-      .m_code_op       (code_op),
-      .m_code_line     (code_line),
-      .m_code_nibble   (code_nibble),
-      .m_code_value    (code_value),
-      .m_code_tag      (code_tag)
-  );
-
-  // ---- Compressor of evicted managed blocks
-  assign zev_beat = rd_client_valid && rd_dest[`THB_DEST_EVICT] && rd_dest[`THB_DEST_ZCOMP];
-
-  thb_l2_zevict u_zevict (
+  // ---- Code table, compressor and decompressor
+  thb_l2_slice_zpath u_zpath (
       .clk(clk),
       .rst_n(rst_n),
-      .s_beat_valid(zev_beat),
-      .s_beat_wbb(rd_dest[`THB_DEST_WBB_MSB:`THB_DEST_WBB_LSB]),
-      .s_beat_data(rd_data),
-      .s_beat_poison  ({{4{rd_dest[`THB_DEST_POIS_LSB+1]}}, {4{rd_dest[`THB_DEST_POIS_LSB]}}} |
-                       rd_word_double),
-      .s_surf_valid(zev_surf_valid),
-      .s_surf_compress(zev_surf_compress),
-      .s_surf_format(zev_surf_format),
-      .s_surf_clear(zev_surf_clear),
-      .m_code_valid(zev_code_valid),
-      .m_code_ready(zev_code_ready),
-      .m_code_value(zev_code_value),
-      .m_wbb_valid(zev_wbb_valid),
-      .m_wbb_ready(zev_wbb_ready),
-      .m_wbb_id(zev_wbb_id),
-      .m_wbb_half(zev_wbb_half),
-      .m_wbb_data(zev_wbb_data),
-      .m_wbb_mask(zev_wbb_mask),
-      .m_wbb_poison(zev_wbb_poison),
-      .m_wbb_last(zev_wbb_last)
-  );
-
-  // ---- Payload staging and decompressor of pair fills
-  thb_l2_zfill u_zfill (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_slot_valid (slot_valid),
-      .s_slot_grant (slot_grant),
-      .s_slot_id    (slot_id),
-      .s_free_valid (slot_free_valid),
-      .s_free_slot  (slot_free),
-      .s_wr_valid   (zwr_valid),
-      .s_wr_slot    (zwr_slot),
-      .s_wr_beat    (zwr_beat),
-      .s_wr_data    (fill_data),
-      .s_wr_poison  (zwr_poison),
-      .s_block_valid(zblock_valid),
-      .s_block_ready(zblock_ready),
-      .s_block_data (zblock_data),
-      .m_beat_valid (dec_valid),
-      .m_beat_ready (dec_ready),
-      .m_beat_trk   (dec_trk),
-      .m_beat_index (dec_index),
-      .m_beat_data  (dec_data),
-      .m_beat_poison(dec_poison),
-      .m_beat_last  (dec_last)
+      .free_trk(free_trk),
+      .rd_data(rd_data),
+      .rd_dest(rd_dest),
+      .rd_word_double(rd_word_double),
+      .fill_data(fill_data),
+      .tag_look_valid(tag_look_valid),
+      .code_look_valid(code_look_valid),
+      .code_look_addr(code_look_addr),
+      .look_valid_out(look_valid_out),
+      .look_managed(look_managed),
+      .look_compress(look_compress),
+      .look_format(look_format),
+      .look_clear(look_clear),
+      .look_meta_line(look_meta_line),
+      .look_nibble(look_nibble),
+      .code_push(code_push),
+      .code_push_addr(code_push_addr),
+      .code_count(code_count),
+      .code_valid(code_valid),
+      .code_ready(code_ready),
+      .code_op(code_op),
+      .code_line(code_line),
+      .code_nibble(code_nibble),
+      .code_value(code_value),
+      .code_read(code_read),
+      .code_tag(code_tag),
+      .slot_valid(slot_valid),
+      .slot_grant(slot_grant),
+      .slot_id(slot_id),
+      .slot_free_valid(slot_free_valid),
+      .slot_free(slot_free),
+      .zwr_valid(zwr_valid),
+      .zwr_slot(zwr_slot),
+      .zwr_beat(zwr_beat),
+      .zwr_poison(zwr_poison),
+      .zblock_valid(zblock_valid),
+      .zblock_ready(zblock_ready),
+      .zblock_data(zblock_data),
+      .dec_valid(dec_valid),
+      .dec_ready(dec_ready),
+      .dec_trk(dec_trk),
+      .dec_index(dec_index),
+      .dec_data(dec_data),
+      .dec_poison(dec_poison),
+      .dec_last(dec_last),
+      .zev_beat(zev_beat),
+      .zev_wbb_valid(zev_wbb_valid),
+      .zev_wbb_ready(zev_wbb_ready),
+      .zev_wbb_id(zev_wbb_id),
+      .zev_wbb_half(zev_wbb_half),
+      .zev_wbb_data(zev_wbb_data),
+      .zev_wbb_mask(zev_wbb_mask),
+      .zev_wbb_poison(zev_wbb_poison),
+      .zev_wbb_last(zev_wbb_last),
+      .rd_client_valid(rd_client_valid)
   );
 
   // ---- Metadata write-backs into the reserved WBB entries
@@ -1405,112 +1361,66 @@ module thb_l2_slice #(
   );
 
   // ===========================================================================
-  // Quarantine
+  // Quarantine and error events
   // ===========================================================================
 
-  // An uncorrected tag event names the set to quarantine
-  assign quar_set_valid = tag_evt_valid && (tag_evt_data[`THB_EVT_SEV] == `THB_EVT_SEV_UNCORRECTED);
-  assign quar_set_addr  = tag_evt_data[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB];
-
-  thb_l2_quar #(
-      .ENTRIES(`THB_L2_QUAR_ENTRIES),
-      .ENTRY_W(`THB_L2_QUAR_ENTRY_W)
-  ) u_quar (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .s_wbb_wr_valid  (wbb_wr_valid),
-      .s_wbb_wr_id     (wbb_wr_id),
-      .s_wbb_wr_managed(!dq_wbb_take && zev_wbb_valid),
-      .s_wdone_valid   (wdone_mem_valid),
-      .s_wdone_id      (wdone_mem_id),
-      .s_wdone_addr    (wdone_mem_addr),
-      .s_wdone_err     (wdone_mem_err),
-      .s_set_valid     (quar_set_valid),
-      .s_set_addr      (quar_set_addr),
-      .look_addr       (quar_look_addr),
-      .look_hit        (quar_look_hit),
-      .m_quar_valid    (m_quar_valid),
-      .m_quar_whole    (m_quar_whole),
-      .m_quar_entry    (m_quar_entry),
-      .s_clear_valid   (s_quar_clear_valid),
-      .s_clear_entries (s_quar_clear_entries),
-      .s_clear_whole   (s_quar_clear_whole),
-      .m_evt_valid     (quar_over_evt_valid),
-      .m_evt_data      (quar_over_evt_data)
-  );
-
-  thb_l2_qgate u_qgate (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .s_rd_valid         (rd_req_valid),
-      .s_rd_ready         (rd_req_ready),
-      .s_rd_addr          (rd_req_addr),
-      .s_rd_tag           (rd_req_tag),
-      .s_rd_meta          (rd_req_meta),
-      .m_rd_valid         (mif_rd_valid),
-      .m_rd_ready         (mif_rd_ready),
-      .look_addr          (quar_look_addr),
-      .look_hit           (quar_look_hit),
-      .s_fill_valid       (mif_fill_valid),
-      .s_fill_ready       (mif_fill_ready),
-      .s_fill_data        (mif_fill_data),
-      .s_fill_chunk       (mif_fill_chunk),
-      .s_fill_sector_valid(mif_fill_sector_valid),
-      .s_fill_poison      (mif_fill_poison),
-      .s_fill_tag         (mif_fill_tag),
-      .s_fill_meta        (mif_fill_meta),
-      .s_fill_last        (mif_fill_last),
-      .s_fill_err         (mif_fill_err),
-      .m_fill_valid       (fill_valid),
-      .m_fill_ready       (fill_ready),
-      .m_fill_data        (fill_data),
-      .m_fill_chunk       (fill_chunk),
-      .m_fill_sector_valid(fill_sector_valid),
-      .m_fill_poison      (fill_poison),
-      .m_fill_tag         (fill_tag),
-      .m_fill_meta        (fill_meta),
-      .m_fill_last        (fill_last),
-      .m_fill_err         (fill_err),
-      .m_evt_valid        (quar_hit_evt_valid),
-      .m_evt_data         (quar_hit_evt_data)
-  );
-
-  // ===========================================================================
-  // Error events
-  // ===========================================================================
-
-  wire                  data_evt_valid;
-  wire [`THB_EVT_W-1:0] data_evt_data;
-  wire                  evt_overrun;
-
-  assign data_evt_valid = rd_client_valid && (rd_single || rd_double);
-  // The array reports no address, the record carries zero
-  assign data_evt_data = {
-    {(`THB_EVT_SYN_MSB - `THB_EVT_ADDR_LSB + 1) {1'b0}},
-    `THB_EVT_L2_DATA,
-    rd_double ? `THB_EVT_SEV_UNCORRECTED : `THB_EVT_SEV_CORRECTED
-  };
-
-  thb_l2_evq u_evq (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_tag_evt_valid  (tag_evt_valid),
-      .s_tag_evt_data   (tag_evt_data),
-      .s_data_evt_valid (data_evt_valid),
-      .s_data_evt_data  (data_evt_data),
-      .s_meta_evt_valid (meta_evt_valid),
-      .s_meta_evt_data  (meta_evt_data),
-      .s_mif_evt_valid  (mif_evt_valid),
-      .s_mif_evt_data   (mif_evt_data),
-      .s_scrub_evt_valid(scrub_evt_valid),
-      .s_scrub_evt_data (scrub_evt_data),
-      .s_quar_evt_valid (quar_over_evt_valid),
-      .s_quar_evt_data  (quar_over_evt_data),
-      .s_qhit_evt_valid (quar_hit_evt_valid),
-      .s_qhit_evt_data  (quar_hit_evt_data),
-      .m_evt_valid      (m_evt_valid),
-      .m_evt_data       (m_evt_data),
-      .overrun          (evt_overrun)
+  thb_l2_slice_err u_err (
+      .clk(clk),
+      .rst_n(rst_n),
+      .m_evt_valid(m_evt_valid),
+      .m_evt_data(m_evt_data),
+      .m_quar_valid(m_quar_valid),
+      .m_quar_whole(m_quar_whole),
+      .m_quar_entry(m_quar_entry),
+      .s_quar_clear_valid(s_quar_clear_valid),
+      .s_quar_clear_entries(s_quar_clear_entries),
+      .s_quar_clear_whole(s_quar_clear_whole),
+      .rd_single(rd_single),
+      .rd_double(rd_double),
+      .rd_req_valid(rd_req_valid),
+      .rd_req_ready(rd_req_ready),
+      .rd_req_addr(rd_req_addr),
+      .rd_req_tag(rd_req_tag),
+      .fill_valid(fill_valid),
+      .fill_ready(fill_ready),
+      .fill_data(fill_data),
+      .fill_chunk(fill_chunk),
+      .fill_sector_valid(fill_sector_valid),
+      .fill_poison(fill_poison),
+      .fill_tag(fill_tag),
+      .fill_meta(fill_meta),
+      .fill_last(fill_last),
+      .fill_err(fill_err),
+      .mif_rd_valid(mif_rd_valid),
+      .mif_rd_ready(mif_rd_ready),
+      .mif_fill_valid(mif_fill_valid),
+      .mif_fill_ready(mif_fill_ready),
+      .mif_fill_data(mif_fill_data),
+      .mif_fill_chunk(mif_fill_chunk),
+      .mif_fill_sector_valid(mif_fill_sector_valid),
+      .mif_fill_poison(mif_fill_poison),
+      .mif_fill_tag(mif_fill_tag),
+      .mif_fill_meta(mif_fill_meta),
+      .mif_fill_last(mif_fill_last),
+      .mif_fill_err(mif_fill_err),
+      .wbb_wr_valid(wbb_wr_valid),
+      .wbb_wr_id(wbb_wr_id),
+      .wdone_mem_valid(wdone_mem_valid),
+      .wdone_mem_id(wdone_mem_id),
+      .wdone_mem_addr(wdone_mem_addr),
+      .wdone_mem_err(wdone_mem_err),
+      .mif_evt_valid(mif_evt_valid),
+      .mif_evt_data(mif_evt_data),
+      .tag_evt_valid(tag_evt_valid),
+      .tag_evt_data(tag_evt_data),
+      .meta_evt_valid(meta_evt_valid),
+      .meta_evt_data(meta_evt_data),
+      .rd_req_meta(rd_req_meta),
+      .zev_wbb_valid(zev_wbb_valid),
+      .dq_wbb_take(dq_wbb_take),
+      .rd_client_valid(rd_client_valid),
+      .scrub_evt_valid(scrub_evt_valid),
+      .scrub_evt_data(scrub_evt_data)
   );
 
   // ===========================================================================
@@ -1606,7 +1516,6 @@ module thb_l2_slice #(
     1'b0,
     maint_busy,
     wbb_room_meta,
-    evt_overrun,
     look_surface,
     mif_busy,
     data_busy,

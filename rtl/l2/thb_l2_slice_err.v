@@ -1,0 +1,183 @@
+// =============================================================================
+// thb_l2_slice_err.v : L2 slice quarantine and error events
+// =============================================================================
+
+`include "thb_defs.vh"
+`include "l2/thb_l2_fields.vh"
+
+module thb_l2_slice_err (
+    input  wire                            clk,
+    input  wire                            rst_n,
+    output wire                            m_evt_valid,
+    output wire [          `THB_EVT_W-1:0] m_evt_data,
+    output wire [`THB_L2_QUAR_ENTRIES-1:0] m_quar_valid,
+    output wire                            m_quar_whole,
+    output wire [`THB_L2_QUAR_TABLE_W-1:0] m_quar_entry,
+    input  wire                            s_quar_clear_valid,
+    input  wire [`THB_L2_QUAR_ENTRIES-1:0] s_quar_clear_entries,
+    input  wire                            s_quar_clear_whole,
+    input  wire                            rd_single,
+    input  wire                            rd_double,
+    input  wire                            rd_req_valid,
+    output wire                            rd_req_ready,
+    input  wire [         `THB_ADDR_W-1:0] rd_req_addr,
+    input  wire [                     7:0] rd_req_tag,
+    output wire                            fill_valid,
+    input  wire                            fill_ready,
+    output wire [         `THB_BEAT_W-1:0] fill_data,
+    output wire [                     1:0] fill_chunk,
+    output wire [                     1:0] fill_sector_valid,
+    output wire [       `THB_POISON_W-1:0] fill_poison,
+    output wire [                     7:0] fill_tag,
+    output wire                            fill_meta,
+    output wire                            fill_last,
+    output wire                            fill_err,
+    output wire                            mif_rd_valid,
+    input  wire                            mif_rd_ready,
+    input  wire                            mif_fill_valid,
+    output wire                            mif_fill_ready,
+    input  wire [         `THB_BEAT_W-1:0] mif_fill_data,
+    input  wire [                     1:0] mif_fill_chunk,
+    input  wire [                     1:0] mif_fill_sector_valid,
+    input  wire [       `THB_POISON_W-1:0] mif_fill_poison,
+    input  wire [                     7:0] mif_fill_tag,
+    input  wire                            mif_fill_meta,
+    input  wire                            mif_fill_last,
+    input  wire                            mif_fill_err,
+    input  wire                            wbb_wr_valid,
+    input  wire [       `THB_L2_WBB_W-1:0] wbb_wr_id,
+    input  wire                            wdone_mem_valid,
+    input  wire [       `THB_L2_WBB_W-1:0] wdone_mem_id,
+    input  wire [         `THB_ADDR_W-1:0] wdone_mem_addr,
+    input  wire                            wdone_mem_err,
+    input  wire                            mif_evt_valid,
+    input  wire [          `THB_EVT_W-1:0] mif_evt_data,
+    input  wire                            tag_evt_valid,
+    input  wire [          `THB_EVT_W-1:0] tag_evt_data,
+    input  wire                            meta_evt_valid,
+    input  wire [          `THB_EVT_W-1:0] meta_evt_data,
+    input  wire                            rd_req_meta,
+    input  wire                            zev_wbb_valid,
+    input  wire                            dq_wbb_take,
+    input  wire                            rd_client_valid,
+    input  wire                            scrub_evt_valid,
+    input  wire [          `THB_EVT_W-1:0] scrub_evt_data
+);
+
+  wire [`THB_ADDR_W-1:0] quar_look_addr;
+  wire                   quar_look_hit;
+  wire                   quar_set_valid;
+  wire [`THB_ADDR_W-1:0] quar_set_addr;
+  wire                   quar_over_evt_valid;
+  wire [ `THB_EVT_W-1:0] quar_over_evt_data;
+  wire                   quar_hit_evt_valid;
+  wire [ `THB_EVT_W-1:0] quar_hit_evt_data;
+
+  // An uncorrected tag event names the set to quarantine
+  assign quar_set_valid = tag_evt_valid && (tag_evt_data[`THB_EVT_SEV] == `THB_EVT_SEV_UNCORRECTED);
+  assign quar_set_addr = tag_evt_data[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB];
+
+  thb_l2_quar #(
+      .ENTRIES(`THB_L2_QUAR_ENTRIES),
+      .ENTRY_W(`THB_L2_QUAR_ENTRY_W)
+  ) u_quar (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_wbb_wr_valid  (wbb_wr_valid),
+      .s_wbb_wr_id     (wbb_wr_id),
+      .s_wbb_wr_managed(!dq_wbb_take && zev_wbb_valid),
+      .s_wdone_valid   (wdone_mem_valid),
+      .s_wdone_id      (wdone_mem_id),
+      .s_wdone_addr    (wdone_mem_addr),
+      .s_wdone_err     (wdone_mem_err),
+      .s_set_valid     (quar_set_valid),
+      .s_set_addr      (quar_set_addr),
+      .look_addr       (quar_look_addr),
+      .look_hit        (quar_look_hit),
+      .m_quar_valid    (m_quar_valid),
+      .m_quar_whole    (m_quar_whole),
+      .m_quar_entry    (m_quar_entry),
+      .s_clear_valid   (s_quar_clear_valid),
+      .s_clear_entries (s_quar_clear_entries),
+      .s_clear_whole   (s_quar_clear_whole),
+      .m_evt_valid     (quar_over_evt_valid),
+      .m_evt_data      (quar_over_evt_data)
+  );
+
+  thb_l2_qgate u_qgate (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_rd_valid         (rd_req_valid),
+      .s_rd_ready         (rd_req_ready),
+      .s_rd_addr          (rd_req_addr),
+      .s_rd_tag           (rd_req_tag),
+      .s_rd_meta          (rd_req_meta),
+      .m_rd_valid         (mif_rd_valid),
+      .m_rd_ready         (mif_rd_ready),
+      .look_addr          (quar_look_addr),
+      .look_hit           (quar_look_hit),
+      .s_fill_valid       (mif_fill_valid),
+      .s_fill_ready       (mif_fill_ready),
+      .s_fill_data        (mif_fill_data),
+      .s_fill_chunk       (mif_fill_chunk),
+      .s_fill_sector_valid(mif_fill_sector_valid),
+      .s_fill_poison      (mif_fill_poison),
+      .s_fill_tag         (mif_fill_tag),
+      .s_fill_meta        (mif_fill_meta),
+      .s_fill_last        (mif_fill_last),
+      .s_fill_err         (mif_fill_err),
+      .m_fill_valid       (fill_valid),
+      .m_fill_ready       (fill_ready),
+      .m_fill_data        (fill_data),
+      .m_fill_chunk       (fill_chunk),
+      .m_fill_sector_valid(fill_sector_valid),
+      .m_fill_poison      (fill_poison),
+      .m_fill_tag         (fill_tag),
+      .m_fill_meta        (fill_meta),
+      .m_fill_last        (fill_last),
+      .m_fill_err         (fill_err),
+      .m_evt_valid        (quar_hit_evt_valid),
+      .m_evt_data         (quar_hit_evt_data)
+  );
+
+  // ===========================================================================
+  // Error events
+  // ===========================================================================
+
+  wire                  data_evt_valid;
+  wire [`THB_EVT_W-1:0] data_evt_data;
+  wire                  evt_overrun;
+
+  assign data_evt_valid = rd_client_valid && (rd_single || rd_double);
+  // The array reports no address, the record carries zero
+  assign data_evt_data = {
+    {(`THB_EVT_SYN_MSB - `THB_EVT_ADDR_LSB + 1) {1'b0}},
+    `THB_EVT_L2_DATA,
+    rd_double ? `THB_EVT_SEV_UNCORRECTED : `THB_EVT_SEV_CORRECTED
+  };
+
+  thb_l2_evq u_evq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_tag_evt_valid  (tag_evt_valid),
+      .s_tag_evt_data   (tag_evt_data),
+      .s_data_evt_valid (data_evt_valid),
+      .s_data_evt_data  (data_evt_data),
+      .s_meta_evt_valid (meta_evt_valid),
+      .s_meta_evt_data  (meta_evt_data),
+      .s_mif_evt_valid  (mif_evt_valid),
+      .s_mif_evt_data   (mif_evt_data),
+      .s_scrub_evt_valid(scrub_evt_valid),
+      .s_scrub_evt_data (scrub_evt_data),
+      .s_quar_evt_valid (quar_over_evt_valid),
+      .s_quar_evt_data  (quar_over_evt_data),
+      .s_qhit_evt_valid (quar_hit_evt_valid),
+      .s_qhit_evt_data  (quar_hit_evt_data),
+      .m_evt_valid      (m_evt_valid),
+      .m_evt_data       (m_evt_data),
+      .overrun          (evt_overrun)
+  );
+  wire unused_ok;
+  assign unused_ok = &{1'b0, evt_overrun};
+
+endmodule
