@@ -384,7 +384,7 @@ Weaknesses and Unmeasured Figures
        ``thb_meta_pipe.v`` (830) and ``thb_l2_maint.v`` (775) are close to
        it or past it
      - To be split
-   * - ``thb_l2_slice.v`` is still 1,525 lines long after the code, compression,
+   * - ``thb_l2_slice.v`` is still 1,526 lines long after the code, compression,
        quarantine and error event units moved to ``thb_l2_slice_zpath`` and
        ``thb_l2_slice_err``
      - About 1,220 of its lines are net declarations and port connections.
