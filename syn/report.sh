@@ -20,7 +20,7 @@ status=0
 
 stage() {
   local unit=$1 stage=$2 base=$work/results/asap7/$1/base
-  local out
+  local out=""
   if [ -f "$base/$stage.odb" ]; then
     out=$(THB_LIBS="$libs" THB_ODB="$base/$stage.odb" THB_SDC="$base/1_synth.sdc" \
       THB_PATHS="$work/reports/asap7/$unit/base/thb_${stage}_paths.txt" \
