@@ -138,6 +138,9 @@ module thb_l2_trk_pool (
   integer e;
   integer k;
   integer j;
+  integer w;
+  integer n;
+  integer f;
 
   assign watch_valid_next[0] = own_done;
   assign watch_entry_next[0] = d_entry;
@@ -159,8 +162,8 @@ module thb_l2_trk_pool (
   end
 
   always @(posedge clk) begin
-    for (k = 0; k < WATCHES; k = k + 1) begin
-      watch_entry_reg[k] <= watch_entry_next[k];
+    for (w = 0; w < WATCHES; w = w + 1) begin
+      watch_entry_reg[w] <= watch_entry_next[w];
     end
   end
 
@@ -178,8 +181,8 @@ module thb_l2_trk_pool (
 
   always @(*) begin
     freed_count = {(WAIT_W + 1) {1'b0}};
-    for (k = 0; k < WATCHES; k = k + 1) begin
-      freed_count = freed_count + {{WAIT_W{1'b0}}, watch_counted[k]};
+    for (n = 0; n < WATCHES; n = n + 1) begin
+      freed_count = freed_count + {{WAIT_W{1'b0}}, watch_counted[n]};
     end
   end
 
@@ -278,43 +281,43 @@ module thb_l2_trk_pool (
 
   // Fields without reset, written before use
   always @(posedge clk) begin
-    for (e = 0; e < WAITS; e = e + 1) begin
-      if (alloc0 && (wait_free0 == e[WAIT_W-1:0])) begin
-        desc_reg[e]      <= alloc_desc0;
-        left_reg[e]      <= alloc_left;
-        part_left_reg[e] <= alloc_part_beats;
-        touched_reg[e]   <= 4'd0;
-        full_reg[e]      <= 4'd0;
-      end else if (alloc1 && (wait_free1 == e[WAIT_W-1:0])) begin
-        desc_reg[e]      <= alloc_desc1;
-        left_reg[e]      <= 3'd0;
-        part_left_reg[e] <= 2'd2;
-        touched_reg[e]   <= 4'd0;
-        full_reg[e]      <= 4'd0;
+    for (f = 0; f < WAITS; f = f + 1) begin
+      if (alloc0 && (wait_free0 == f[WAIT_W-1:0])) begin
+        desc_reg[f]      <= alloc_desc0;
+        left_reg[f]      <= alloc_left;
+        part_left_reg[f] <= alloc_part_beats;
+        touched_reg[f]   <= 4'd0;
+        full_reg[f]      <= 4'd0;
+      end else if (alloc1 && (wait_free1 == f[WAIT_W-1:0])) begin
+        desc_reg[f]      <= alloc_desc1;
+        left_reg[f]      <= 3'd0;
+        part_left_reg[f] <= 2'd2;
+        touched_reg[f]   <= 4'd0;
+        full_reg[f]      <= 4'd0;
       end else begin
-        if (land_valid && (land_entry == e[WAIT_W-1:0])) begin
+        if (land_valid && (land_entry == f[WAIT_W-1:0])) begin
           if (land_slot) begin
-            touched_reg[e][3:2] <= land_touched;
-            full_reg[e][3:2]    <= land_full;
+            touched_reg[f][3:2] <= land_touched;
+            full_reg[f][3:2]    <= land_full;
           end else begin
-            touched_reg[e][1:0] <= land_touched;
-            full_reg[e][1:0]    <= land_full;
+            touched_reg[f][1:0] <= land_touched;
+            full_reg[f][1:0]    <= land_full;
           end
         end
-        if (beat_done && (beat_done_entry == e[WAIT_W-1:0])) begin
-          part_left_reg[e] <= part_left_reg[e] - 2'd1;
+        if (beat_done && (beat_done_entry == f[WAIT_W-1:0])) begin
+          part_left_reg[f] <= part_left_reg[f] - 2'd1;
         end
-        left_reg[e] <= left_reg[e] - {2'd0, beat_done && (beat_primary == e[WAIT_W-1:0])} -
-            {2'd0, part_done && (d_primary == e[WAIT_W-1:0])};
+        left_reg[f] <= left_reg[f] - {2'd0, beat_done && (beat_primary == f[WAIT_W-1:0])} -
+            {2'd0, part_done && (d_primary == f[WAIT_W-1:0])};
       end
-      if (set_wbb && (d_entry == e[WAIT_W-1:0])) begin
-        wbb_id_reg[e] <= set_wbb_id;
+      if (set_wbb && (d_entry == f[WAIT_W-1:0])) begin
+        wbb_id_reg[f] <= set_wbb_id;
       end
-      if (defer && (d_entry == e[WAIT_W-1:0])) begin
-        epoch_reg[e] <= defer_epoch;
+      if (defer && (d_entry == f[WAIT_W-1:0])) begin
+        epoch_reg[f] <= defer_epoch;
       end
-      if (next_we && (next_at == e[WAIT_W-1:0])) begin
-        next_reg[e] <= next_value;
+      if (next_we && (next_at == f[WAIT_W-1:0])) begin
+        next_reg[f] <= next_value;
       end
     end
   end
