@@ -153,18 +153,20 @@ Weaknesses and Unmeasured Figures
      - The worst paths run from ``d_op_reg`` to the ``cmd_alloc_info``
        port, and 350 ps of them is a buffer chain on one select. Placement
        wires will take more than the margin.
-   * - The L1 does not get through the first Yosys step
-     - It was stopped after 53 minutes on a loaded host and again after 12
-       minutes at most of a core, both times in the constant-folding pass
-       that follows the slang frontend. The module that causes it has not
-       been found.
-   * - Yosys still finds 34 problems in ``thb_l2_trk`` (``proc`` and
-       ``check -assert``), all on the loop integers ``e`` and ``k`` of
-       ``thb_l2_trk_pool``
-     - Each integer is written by more than one clocked block, so Yosys
-       builds a register for it with several drivers. The list pointers of
-       the trackers no longer conflict. Whether the synthesis flow now gets
-       through the trackers has not been run.
+   * - The L1 has no timing result. Its synthesis (``make synth
+       SYNTH_UNITS=thb_l1``) was stopped by a 60-minute limit after 55
+       minutes in ABC's stock speed script, on a flat netlist of 179,662
+       nodes
+     - The first Yosys step now takes 19 s. Before synthesis the
+       write-combining buffer holds a quarter of the L1's 200,000 generic
+       cells (its 16 lines of 1,024 bits are flops), then come the MSHRs
+       (12%), the pipeline (9%), the port (8%) and the arrays (7%).
+       Synthesizing the L1 with its hierarchy kept, as the crossbar is,
+       would let ABC map each part alone.
+   * - Whether the synthesis flow gets through the trackers
+       (``thb_l2_trk``) has not been run
+     - Yosys elaboration (``proc`` and ``check -assert``) now passes, since
+       each loop integer of the tracker pool is written by one block only
    * - The flow appears to merge the decompressor's duplicated lane
        control registers
      - Its worst path (+868 ps) starts at the control register of lane 19
