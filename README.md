@@ -106,34 +106,40 @@ known issues.
 
 `make synth` runs the stock OpenROAD flow on ASAP7 for each unit in
 `SYNTH_UNITS`, through synthesis and the first floorplan step, with the
-settings in `syn/config.mk` and the constraints in `syn/thb.sdc`. It then
-prints the summary of `syn/report.sh`. Slack is the worst setup slack at the
-slow corner (RVT SS, 0.63 V, 100 C) against the 2083 ps clock. It is taken
-before placement, so the clock is ideal and wires have no parasitics. Paths
-from `rst_n` are left out, because the reset net is buffered only at
-placement.
+settings in `syn/config.mk` and the constraints in `syn/thb.sdc`. Each unit
+is stopped after `SYNTH_LIMIT` (two hours unless given). It then prints the
+summary of `syn/report.sh`, which gives the cell count, the macro count and
+the worst setup slack of each unit after synthesis and after floorplan. A
+figure that the flow did not produce is printed as `missing`, and the report
+then exits with an error. Slack is the worst setup slack at the slow corner
+(RVT SS, 0.63 V, 100 C) against the 2083 ps clock. It is taken before
+placement, so the clock is ideal and wires have no parasitics. Paths from
+`rst_n` are left out, because the reset net is buffered only at placement.
 
 A unit that is not a shipped build is run with its file list named, for
 example `make synth SYNTH_UNITS=thb_l2_trk_pool THB_LISTS=rtl/l2_slice.f`.
-Every unit is flattened except the crossbar, which is synthesized with its
-hierarchy kept (`SYNTH_HIERARCHICAL = 1`). ABC then maps each of its 177
-queues, ends and channels as a module of its own. Flat, the crossbar ran for
-67 minutes in ABC with the stock speed script and was stopped, and the stock
-area script (`ABC_AREA=1`) was killed by the out-of-memory killer at 9.4 GB.
-No logic is optimized across a kept module boundary.
+Every unit is flattened except the crossbar and the full `thb_top`, which
+are synthesized with their hierarchy kept (`SYNTH_HIERARCHICAL = 1`). ABC
+then maps each of the crossbar's 177 queues, ends and channels as a module
+of its own. Flat, the crossbar ran for 67 minutes in ABC with the stock
+speed script and was stopped, and the stock area script (`ABC_AREA=1`) was
+killed by the out-of-memory killer at 9.4 GB. No logic is optimized across
+a kept module boundary.
 
-The results are listed in the following table. Every figure was printed by
-`syn/report.sh` after the flow steps of `make synth`, run one unit at a time
-on a shared 8-core host, whose load sets the run times.
+The results are listed in the following table, with the command that
+measured each. Every figure was printed by `syn/report.sh` after the flow
+steps of `make synth`, run one unit at a time on a shared 8-core host, whose
+load sets the run times. The cell counts are those after synthesis.
 
-| Unit | Cells | Macros | Slack after synthesis | Slack after floorplan | Synthesis time | Floorplan time |
-|------|------:|-------:|----------------------:|----------------------:|---------------:|---------------:|
-| `thb_ras` | 45,131 | 0 | +787 ps | +787 ps | 24.7 min | 6.8 min |
-| `thb_l2_trk_pool` | 53,222 | 0 | +456 ps | +456 ps | 5.0 min | 0.5 min |
-| `thb_zcomp`, `ABC_AREA=1` | 294,244 | 0 | +743 ps | not run | 32.2 min | not run |
-| `thb_xbar`, hierarchical | 768,887 | 800 | +575 ps | stopped | 43.3 min | stopped |
-| `thb_l2_tag` | 59,001 | 68 | +21 ps | +21 ps | 19.3 min | 0.5 min |
-| `thb_zdecomp` | 126,506 | 0 | +868 ps | +868 ps | 11.8 min | 0.9 min |
+| Unit | Command | Cells | Macros | Slack after synthesis | Slack after floorplan | Synthesis time | Floorplan time |
+|------|---------|------:|-------:|----------------------:|----------------------:|---------------:|---------------:|
+| `thb_ras` | `make synth SYNTH_UNITS=thb_ras` | 45,131 | 0 | +787 ps | +787 ps | 24.7 min | 6.8 min |
+| `thb_l2_trk_pool` | `make synth SYNTH_UNITS=thb_l2_trk_pool THB_LISTS=rtl/l2_slice.f` | 53,222 | 0 | +456 ps | +456 ps | 5.0 min | 0.5 min |
+| `thb_zcomp` | `make synth SYNTH_UNITS=thb_zcomp ABC_AREA=1` | 294,244 | 0 | +743 ps | not run | 32.2 min | not run |
+| `thb_xbar`, hierarchical | `make synth SYNTH_UNITS=thb_xbar` | 768,887 | 800 | +575 ps | stopped | 43.3 min | stopped |
+| `thb_l2_tag` | `make synth SYNTH_UNITS=thb_l2_tag THB_LISTS=rtl/l2_slice.f` | 59,001 | 68 | +21 ps | +21 ps | 19.3 min | 0.5 min |
+| `thb_zdecomp` | `make synth SYNTH_UNITS=thb_zdecomp` | 126,506 | 0 | +868 ps | +868 ps | 11.8 min | 0.9 min |
+| `thb_l1` | `make synth SYNTH_UNITS=thb_l1 SYNTH_LIMIT=60m` | stopped | stopped | stopped | not run | stopped at 60 min | not run |
 
 The tracker pool counts its idle wait entries from the five entries that can
 free in a cycle, instead of summing the free flags of all 64. Its idle count
@@ -145,12 +151,17 @@ floorplan was made. The tag pipeline meets the clock by 21 ps, on paths
 from the decide stage's operation register to the allocation fields sent to
 the trackers, a quarter of which is a chain of buffers on one select.
 
-The full `thb_top` has not been synthesized. It holds 2,360 RAM macros and far
-more cells than any unit, so each unit is run on its own instead. The L1 was
-stopped in the first Yosys step, and the trackers (`thb_l2_trk`), and so the
-slice, stop in Yosys on conflicting drivers. The known issues list both. The
-memory interface core (`thb_mif_core`) was stopped after 18 minutes in ABC
-for lack of time, and the L2 data array has not been run.
+The L1 gets through the first Yosys step in 19 s. It used to stall in
+constant folding after the slang frontend, in the write-combining buffer,
+whose byte writes sat under a variable entry index. Each entry is now
+written by constant index, and the buffer alone takes 17 s. The L1
+was then stopped by its 60-minute limit after 55 minutes in ABC, on a flat
+netlist of 179,662 nodes, so it has no timing result yet.
+
+The trackers now pass Yosys elaboration. The slice, the
+memory interface core (`thb_mif_core`), the L2 data array and the response
+port (`thb_l2_out`) have not been run, because flow runs are made one at a
+time on the shared host and the L1 and the full block took the time.
 
 ## Test command
 
