@@ -141,14 +141,14 @@ Weaknesses and Unmeasured Figures
        FIFO with no assertion that it never fills
      - One item per wait entry bounds it. A RAM FIFO would be smaller.
    * - The L1, the L2 slice, the trackers, the L2 data array, the memory
-       interface and the full ``thb_top`` have no synthesis or timing
-       result from ``make synth``
-     - Not finished on a shared host. The memory interface core was
-       stopped after 18 minutes in ABC, and the data array has not been
-       started. Only the RAS unit (+787 ps), the tracker pool (+456 ps),
-       the compressor (+743 ps), the crossbar (+575 ps), the tag pipeline
-       (+21 ps) and the decompressor (+868 ps) have results. No failing
-       path is known, and none has been looked for in the other units.
+       interface core, the response port (``thb_l2_out``) and the full
+       ``thb_top`` have no timing result from ``make synth``
+     - Flow runs are made one at a time on the shared host. The L1 was
+       stopped in ABC and the full block in synthesis, and the other units
+       were not started. Only the RAS unit (+787 ps), the tracker pool
+       (+456 ps), the compressor (+743 ps), the crossbar (+575 ps), the tag
+       pipeline (+21 ps) and the decompressor (+868 ps) have results. No
+       failing path is known, because none of the other units was timed.
    * - The tag pipeline meets 2.083 ns by 21 ps before placement
      - The worst paths run from ``d_op_reg`` to the ``cmd_alloc_info``
        port, and 350 ps of them is a buffer chain on one select. Placement
