@@ -163,6 +163,14 @@ Weaknesses and Unmeasured Figures
        (12%), the pipeline (9%), the port (8%) and the arrays (7%).
        Synthesizing the L1 with its hierarchy kept, as the crossbar is,
        would let ABC map each part alone.
+   * - The full ``thb_top`` has not been synthesized. Its one run (``make
+       synth SYNTH_UNITS=thb_top SYNTH_LIMIT=56m``, hierarchy kept) was
+       stopped by the limit after 40 minutes of the synthesis step, in its
+       coarse passes (the simple optimization pass after FSM extraction)
+     - The first Yosys step alone took 15.4 minutes and 3.5 GB, and the
+       synthesis step used 2.1 GB when stopped. The units alone suggest a
+       run of several hours, since the crossbar took 43 minutes and the L1
+       was stopped after 55 minutes in ABC.
    * - Whether the synthesis flow gets through the trackers
        (``thb_l2_trk``) has not been run
      - Yosys elaboration (``proc`` and ``check -assert``) now passes, since

@@ -140,6 +140,7 @@ load sets the run times. The cell counts are those after synthesis.
 | `thb_l2_tag` | `make synth SYNTH_UNITS=thb_l2_tag THB_LISTS=rtl/l2_slice.f` | 59,001 | 68 | +21 ps | +21 ps | 19.3 min | 0.5 min |
 | `thb_zdecomp` | `make synth SYNTH_UNITS=thb_zdecomp` | 126,506 | 0 | +868 ps | +868 ps | 11.8 min | 0.9 min |
 | `thb_l1` | `make synth SYNTH_UNITS=thb_l1 SYNTH_LIMIT=60m` | stopped | stopped | stopped | not run | stopped at 60 min | not run |
+| `thb_top`, hierarchical | `make synth SYNTH_UNITS=thb_top SYNTH_LIMIT=56m` | stopped | stopped | stopped | not run | stopped at 56 min | not run |
 
 The tracker pool counts its idle wait entries from the five entries that can
 free in a cycle, instead of summing the free flags of all 64. Its idle count
@@ -157,6 +158,12 @@ whose byte writes sat under a variable entry index. Each entry is now
 written by constant index, and the buffer alone takes 17 s. The L1
 was then stopped by its 60-minute limit after 55 minutes in ABC, on a flat
 netlist of 179,662 nodes, so it has no timing result yet.
+
+The full `thb_top` was run once with its hierarchy kept and a 56-minute
+limit. The first Yosys step (slang frontend and cleanup) took 15.4 minutes
+with a peak of 3.5 GB. The limit then stopped the synthesis step after 40 minutes
+in its coarse passes (the simple optimization pass after FSM extraction), before the hierarchy was chosen and before ABC, at
+2.1 GB.
 
 The trackers now pass Yosys elaboration. The slice, the
 memory interface core (`thb_mif_core`), the L2 data array and the response
