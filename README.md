@@ -161,14 +161,14 @@ netlist of 179,662 nodes, so it has no timing result yet.
 
 The full `thb_top` was run once with its hierarchy kept and a 56-minute
 limit. The first Yosys step (slang frontend and cleanup) took 15.4 minutes
-with a peak of 3.5 GB. The limit then stopped the synthesis step after 40 minutes
-in its coarse passes (the simple optimization pass after FSM extraction), before the hierarchy was chosen and before ABC, at
-2.1 GB.
+with a peak of 3.5 GB. The limit then stopped the synthesis step after 40
+minutes in its coarse passes (the simple optimization pass after FSM
+extraction), before the hierarchy was chosen and before ABC, at 2.1 GB.
 
-The trackers now pass Yosys elaboration. The slice, the
-memory interface core (`thb_mif_core`), the L2 data array and the response
-port (`thb_l2_out`) have not been run, because flow runs are made one at a
-time on the shared host and the L1 and the full block took the time.
+The trackers now pass Yosys elaboration. The slice, the memory interface
+core (`thb_mif_core`), the L2 data array and the response port
+(`thb_l2_out`) have not been run, because flow runs are made one at a time
+on the shared host and the L1 and the full block took the time.
 
 ## Test command
 
