@@ -22,14 +22,11 @@ these four cycles, which sets the rate of one block every four cycles.
 
 Every check result is known when the fourth beat has been rebuilt. Beats wait
 in an 8-entry beat FIFO until the verdict of their block is known, and the
-verdict is written to a 4-entry verdict FIFO with the fourth beat. When no
-older verdict is queued, the beat FIFO holds only beats of the block whose
-fourth beat is being written, so its first beat leaves in that cycle with the
-verdict formed from the lane checks of that beat. Otherwise the block leaves
-from the verdict FIFO. A poisoned block has its data forced to zero at the
-output. A beat is issued to the lanes only
-when the beat FIFO has room for it and for every beat already in the lanes,
-so the lanes never stall.
+verdict is written to a 4-entry verdict FIFO with the fourth beat. A block
+leaves only when its verdict is at the head of the verdict FIFO, so the output
+poison and the zeroing of the data of a poisoned block are driven from
+registers. A beat is issued to the lanes only when the beat FIFO has room for
+it and for every beat already in the lanes, so the lanes never stall.
 
 Every lane keeps its own copy of the beat select and the block mode, and the
 beat FIFO is split into 16 slices of 32 bits with their own pointers. A single
@@ -145,12 +142,15 @@ below, for a block that finds the decode register free.
    * - Beat FIFO write
      - t1 + 4 to t1 + 7
      - Packing, verdict formed with the fourth beat
+   * - Verdict FIFO write
+     - t1 + 7
+     - Verdict of the block registered
    * - Output
-     - t1 + 7 to t1 + 10
+     - t1 + 8 to t1 + 11
      - Four beats on consecutive cycles
 
-The first output beat is therefore valid in cycle t1 + 7 for every code and
-format. With input beats on consecutive cycles this is t0 + 6 plus the number
+The first output beat is therefore valid in cycle t1 + 8 for every code and
+format. With input beats on consecutive cycles this is t0 + 7 plus the number
 of input beats, as listed below against the limit max(t0 + 12, t1 + 9).
 
 .. list-table::
@@ -164,24 +164,24 @@ of input beats, as listed below against the limit max(t0 + 12, t1 + 9).
      - Margin
    * - CLEAR, POISON, invalid codes, P1_8X8, P2_8X8, P1_4X4, and PX_4X4 D24
      - 1
-     - t0 + 7
-     - t0 + 12
-     - 5
-   * - PX_4X4 D16, OFS12 D24 and D32F
-     - 2
      - t0 + 8
      - t0 + 12
      - 4
-   * - OFS16
-     - 3
+   * - PX_4X4 D16, OFS12 D24 and D32F
+     - 2
      - t0 + 9
      - t0 + 12
      - 3
-   * - RAW, OFS12 D16
-     - 4
+   * - OFS16
+     - 3
      - t0 + 10
      - t0 + 12
      - 2
+   * - RAW, OFS12 D16
+     - 4
+     - t0 + 11
+     - t0 + 12
+     - 1
 
 4. Timing
 =========
@@ -191,9 +191,8 @@ which runs the OpenROAD flow through floorplan with the settings and
 constraints shared by the whole block. No run of the unit has finished
 yet, as the Known Issues datasheet records.
 
-The first beat of a block can leave with the verdict formed in its cycle, so
-the lane check registers reach ``m_poison`` and the zeroing of ``m_data``
-through a 34-input OR. This output path has not been timed in the slice.
+``m_poison`` and the zeroing of ``m_data`` come from the head of the verdict
+FIFO, a 4-to-1 select of registers, which drives the 512 data gates.
 
 The lane control copies and the beat FIFO slices each hold their own copy of
 a high-fanout register. The flow flattens the design, so these copies can be

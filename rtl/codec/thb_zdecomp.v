@@ -571,15 +571,12 @@ module thb_zdecomp #(
       .count  (verdict_count)
   );
 
-  // A block starts to leave only once its verdict is known. With no older
-  // verdict queued, the beats in the FIFO all belong to the block whose
-  // fourth beat is being written, so its first beat leaves with the verdict
-  // formed in this cycle.
-  wire                 verdict_now = e2_valid_reg & e2_last_reg & ~verdict_valid;
-  wire                 head_poison = verdict_valid ? verdict_entry[VERDICT_POISON] : block_bad;
-  wire [TAG_WIDTH-1:0] head_tag = verdict_valid ? verdict_entry[TAG_WIDTH-1:0] : e2_tag_reg;
+  // A block leaves only once its verdict has been written to the verdict
+  // FIFO. Taking the verdict from the FIFO, never from the lane checks of
+  // the same cycle, keeps the 34-input check OR out of the output path.
+  wire head_poison = verdict_entry[VERDICT_POISON];
 
-  assign m_valid = running_reg & out_valid & (verdict_valid | verdict_now);
+  assign m_valid = running_reg & out_valid & verdict_valid;
   assign out_pop = m_valid & m_ready;
   assign verdict_pop = out_pop & out_side[OUT_LAST];
 
@@ -587,6 +584,6 @@ module thb_zdecomp #(
   assign m_last = out_side[OUT_LAST];
   assign m_poison = head_poison;
   assign m_data = head_poison ? {BEAT_W{1'b0}} : out_data;
-  assign m_tag = head_tag;
+  assign m_tag = verdict_entry[TAG_WIDTH-1:0];
 
 endmodule
