@@ -122,9 +122,7 @@ Weaknesses and Unmeasured Figures
        the tracker read offer (priority encoder, two 128:1 and one 64:1
        lookups, then the 16-entry quarantine compare) into the memory read
        valid; the fast-clear hold's two 32-bit range compares into the new
-       request grant; the response hold's two dependent 64:1 selects; the
-       decompressor verdict straight to the output poison and data zeroing;
-       the metadata code-port muxes in front of the tracker compares
+       request grant; the response hold's two dependent 64:1 selects
      - None of these units has been synthesized with today's changes.
        Registering the tracker offer and the hold range test, and carrying
        the part size and primary entry with the data-array destination, are
@@ -379,8 +377,7 @@ Weaknesses and Unmeasured Figures
      - No client sees an error from it
    * - ``thb_l2_slice.v`` (1,617 lines), ``thb_l2_tag_decide.v`` (1,280),
        ``thb_l2_tag.v`` (1,101) and ``thb_l2_trk.v`` (901) are past the
-       600-line split guideline, and ``thb_meta_pipe.v`` (830) and
-       ``thb_l2_maint.v`` (775) are close to it or past it
+       600-line split guideline, and ``thb_l2_maint.v`` (775) is past it
      - To be split
    * - The slice's 32-entry table of non-allocating reads is an admission
        resource, so it limits uncached reads in flight
@@ -468,11 +465,14 @@ Weaknesses and Unmeasured Figures
      - A pair tracker waits for a slot before its memory read and holds it
        until its payload enters the decoder, 67 cycles in the fill latency
        case. At one block every four cycles that keeps 17 slots busy.
-   * - The decompressor's first beat can leave with the verdict formed in
-       the same cycle, and a metadata READ answers from the E stage straight
-       into the slice's 128 trackers
-     - Each saves a cycle of compressed fill latency. Neither path has been
+   * - A metadata READ answers from the E stage straight into the slice's
+       128 trackers
+     - It saves a cycle of compressed fill latency. The path has not been
        timed with the slice, which has no synthesis result.
+   * - The decompressor and the metadata cache's split tag pipeline have not
+       been synthesized since the verdict was registered and the tracker
+       compares were moved ahead of the source select
+     - Their timing is known from reading only
    * - A read of a managed block is served from the data array after the
        decoded block is written, as a raw line fill is, not forwarded from
        the fill data

@@ -26,8 +26,13 @@ and data carry SECDED codes. The units are listed below.
    * - ``thb_meta_surf``
      - Surface table and the one-stage lookup
    * - ``thb_meta_pipe``
-     - Arbitration, tag RAMs, tag check and decide, hold slots, pseudo-LRU,
-       init walk and maintenance walk
+     - Tag RAMs, stage registers, hold slots, pseudo-LRU
+   * - ``thb_meta_arb``
+     - New operation queue, arbitration, source select, tracker compares
+   * - ``thb_meta_decide``
+     - Tag check, victim choice and decide of the T stage
+   * - ``thb_meta_walk``
+     - Init walk and maintenance walk
    * - ``thb_meta_data``
      - Data RAMs, fill buffer, word access, code response queue
    * - ``thb_meta_trk``
@@ -241,6 +246,12 @@ of the granted set can be allocated meanwhile, because only an operation of
 that set in T allocates one, but a tracker can retire. T therefore masks the
 carried compares with the trackers still active, so the owned ways and the
 tracker match equal a compare made in T.
+
+Every candidate line (the fill and replay trackers, both hold slots, the walk
+set, the queue head and ``s_code_line``) is compared with the 16 trackers in
+parallel with arbitration, and the grant selects one of the seven results.
+The code port and the queue head therefore reach the compares without
+passing through the source select.
 
 A new operation goes to arbitration straight from ``s_code_*`` when the new
 operation queue is empty, and is written to the queue when it is not
