@@ -375,10 +375,14 @@ writes the entry valid and dirty, because the dirty bit is lost.
 Maintenance
 ===========
 
-FLUSH and INVALIDATE walk the 256 ways, one way per walk operation. FLUSH
-writes back every dirty way that no tracker owns and clears its dirty bit.
-INVALIDATE clears every way that no tracker owns. Owned ways carry traffic
-in flight and are left to their tracker. ``m_maint_done`` is pulsed when the
+FLUSH and INVALIDATE first finish every code operation accepted before
+them. ``s_code_ready`` is held low until the new operation queue, the hold
+slots, the trackers and the stages are empty, because a code write that
+waits on a miss would otherwise land after the walk had passed its way. The
+walk then visits the 256 ways, one way per walk operation. FLUSH writes back
+every dirty way that no tracker owns and clears its dirty bit. INVALIDATE
+clears every way that no tracker owns. A way owned during the walk carries
+traffic accepted after the command and is left to its tracker. ``m_maint_done`` is pulsed when the
 walk has left the pipeline and every write-back the walk caused has its
 ``s_wb_done``. Other codes finish at once.
 

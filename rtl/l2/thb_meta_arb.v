@@ -45,6 +45,7 @@ module thb_meta_arb (
     input  wire [                    `THB_META_SET_W-1:0] walk_set,
     input  wire [                                    1:0] walk_way,
     input  wire [                     `THB_META_OP_W-1:0] walk_op,
+    input  wire                                           drain,
     // Stages behind arbitration
     input  wire                                           t_valid,
     input  wire                                           t_code,
@@ -52,6 +53,7 @@ module thb_meta_arb (
     input  wire                                           d_valid,
     input  wire [                    `THB_META_SET_W-1:0] d_set,
     input  wire                                           e_valid,
+    output wire                                           new_idle,
     input  wire [                                    2:0] resp_free,
     input  wire [                                    2:0] queue_free,
     input  wire [                                    3:0] pend_free,
@@ -144,10 +146,13 @@ module thb_meta_arb (
   assign port_line = s_code_line[`THB_ADDR_W-1:6];
   assign {queue_op, queue_line, queue_nibble, queue_value, queue_tag} = queue_head;
 
-  assign s_code_ready = init_done && queue_ready && code_room && (hold_valid == 2'b00);
-  assign new_valid = queue_valid || s_code_valid;
+  // A FLUSH or INVALIDATE first finishes the operations accepted before it,
+  // so the code port is closed until the walk starts
+  assign s_code_ready = init_done && queue_ready && code_room && (hold_valid == 2'b00) && !drain;
+  assign new_valid = queue_valid || (s_code_valid && !drain);
   assign queue_push = s_code_valid && s_code_ready && (queue_valid || !grant_new);
   assign queue_pop = grant_new && queue_valid;
+  assign new_idle = !queue_valid;
 
   // ===========================================================================
   // Arbitration

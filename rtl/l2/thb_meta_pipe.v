@@ -111,6 +111,9 @@ module thb_meta_pipe (
   wire    [       SET_W-1:0] walk_set;
   wire    [             1:0] walk_way;
   wire    [        OP_W-1:0] walk_op;
+  wire                       drain;
+  wire                       drained;
+  wire                       new_idle;
 
   // Hold slots for misses with no free way
   reg     [             1:0] hold_valid_reg;
@@ -246,12 +249,14 @@ module thb_meta_pipe (
       .walk_set        (walk_set),
       .walk_way        (walk_way),
       .walk_op         (walk_op),
+      .drain           (drain),
       .t_valid         (t_valid_reg),
       .t_code          (t_valid_reg && (t_kind_reg == `THB_META_KIND_CODE)),
       .t_set           (t_set),
       .d_valid         (d_valid_reg),
       .d_set           (d_set_reg),
       .e_valid         (e_valid_reg),
+      .new_idle        (new_idle),
       .resp_free       (resp_free),
       .queue_free      (queue_free),
       .pend_free       (pend_free),
@@ -281,6 +286,11 @@ module thb_meta_pipe (
   // Init walk and maintenance
   // ===========================================================================
 
+  // Every code operation accepted before a FLUSH or INVALIDATE has left the
+  // queue, the hold slots, the trackers and the stages
+  assign drained = new_idle && (hold_valid_reg == 2'b00) && (trk_active == {TRACKERS{1'b0}}) &&
+      !t_valid_reg && !d_valid_reg && !e_valid_reg;
+
   thb_meta_walk u_walk (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -295,6 +305,8 @@ module thb_meta_pipe (
       .walk_way     (walk_way),
       .walk_op      (walk_op),
       .grant_walk   (grant_walk),
+      .drain        (drain),
+      .drained      (drained),
       .t_maint      (t_valid_reg && (t_kind_reg == `THB_META_KIND_MAINT)),
       .d_maint      (d_valid_reg && d_maint_reg),
       .e_maint      (e_maint_reg),

@@ -23,6 +23,9 @@ module thb_meta_walk (
     output wire [                  1:0] walk_way,
     output wire [`THB_META_MAINT_W-1:0] walk_op,
     input  wire                         grant_walk,
+    // Code operations accepted before the command
+    output wire                         drain,
+    input  wire                         drained,
     // Walk operations still in the pipeline
     input  wire                         t_maint,
     input  wire                         d_maint,
@@ -40,6 +43,7 @@ module thb_meta_walk (
   localparam [MSTATE_W-1:0] M_IDLE = 2'd0;
   localparam [MSTATE_W-1:0] M_WALK = 2'd1;
   localparam [MSTATE_W-1:0] M_FINISH = 2'd2;
+  localparam [MSTATE_W-1:0] M_DRAIN = 2'd3;
 
   localparam integer LAST_SET_VALUE = SETS - 1;
   localparam integer LAST_WALK_VALUE = SETS * WAYS - 1;
@@ -76,10 +80,15 @@ module thb_meta_walk (
             maint_op_reg <= s_maint_op;
             walk_reg     <= {WALK_W{1'b0}};
             if ((s_maint_op == `THB_META_MAINT_FLUSH) || (s_maint_op == `THB_META_MAINT_INVAL)) begin
-              maint_state_reg <= M_WALK;
+              maint_state_reg <= M_DRAIN;
             end else begin
               maint_state_reg <= M_FINISH;
             end
+          end
+        end
+        M_DRAIN: begin
+          if (drained) begin
+            maint_state_reg <= M_WALK;
           end
         end
         M_WALK: begin
@@ -105,6 +114,7 @@ module thb_meta_walk (
   assign init_done = init_done_reg;
   assign init_set = init_set_reg;
   assign walk_active = (maint_state_reg == M_WALK);
+  assign drain = (maint_state_reg == M_DRAIN);
   assign walk_set = walk_reg[WALK_W-1:2];
   assign walk_way = walk_reg[1:0];
   assign walk_op = maint_op_reg;
