@@ -1037,6 +1037,16 @@ failed.
      - A dirty block is evicted while its metadata line read is held in
        memory, and a fast clear of its surface starts meanwhile; the block
        reads as the clear value and its code in memory is CLEAR
+   * - Managed evictions under set pressure (run ``depth``)
+     - 80 blocks of a D32F and a D24 surface in four sets, written three
+       times at block, line, chunk or sector grain from random clusters with
+       plain lines of the same sets between them, read again, then flushed.
+       The code, payload and decode of every block in memory must match the
+       reference codec, and the four beats the compressor takes for a block
+       must be line 0 and line 1 of that block
+   * - Metadata read timeout under waiting fills (run ``depth``)
+     - Six fills of one super-tile wait on a metadata read held past the
+       read timeout. Each completes with an error and none hangs
 
 The managed cases run after the ``l2tag_*`` cases with three surfaces
 enabled above ``A[39]``, outside the random traffic. The testbench keeps its
