@@ -447,18 +447,18 @@ Weaknesses and Unmeasured Figures
        per line) is exercised only by the metadata flush of the managed
        eviction case
      - No test evicts a dirty metadata line yet
-   * - A compressed fill's first response beat is 13 cycles behind a
+   * - A compressed fill's first response beat is 14 cycles behind a
        raw one (limit 12), in ``case_fill_latency`` of the ``l2_slice``
        test, seeds 1 to 3
      - The pair tracker issues its memory read four cycles after a raw tracker
-       would. It matches the other line and waits for write-backs before it
-       takes its code, and the code arrives from the metadata cache in the
-       same cycle, four cycles after the tracker starts. After the payload, the
-       decoder needs seven cycles, since every pixel check ends before the
-       first beat leaves, and all four decoded beats are written before the
-       fill completes. Folding the match into the code wait, or forwarding
-       decoded beats to the response, is needed for the limit.
-   * - The decoder rate with every depth read missing is 4.98 to 5.00
+       would, because its code arrives from the metadata cache four cycles
+       after the tracker starts. After the payload, the decoder needs eight
+       cycles, one more than before its verdict was registered, and all four
+       decoded beats are written before the fill completes. Letting the match
+       step go straight to the code wait did not move the figure, since the
+       code arrives later. Forwarding decoded beats to the response is
+       needed for the limit.
+   * - The decoder rate with every depth read missing is 4.98 to 5.05
        cycles a block (target 4), in ``case_codec_rate`` of the ``l2_slice``
        test, seeds 1 to 3
      - The unit alone takes one block every four cycles for every code and
@@ -473,16 +473,18 @@ Weaknesses and Unmeasured Figures
        until the decoder stopped, and the codec rate case ran at 6.2 cycles
        a block. No figure of raw fill bandwidth has been taken since.
    * - ``thb_l2_zevict`` takes the next four eviction beats as one block,
-       line 0 from the respin and line 1 from its replay, but the replay can
+       line 0 from the respin and line 1 from its replay. The replay can
        pick another victim, and the beats of two blocks would then be
        compressed together
-     - The slice test's beat monitor, which checks that the four beats are
-       line 0 and line 1 of one block, fails in the managed eviction case of
-       the full run on seeds 1 to 3 (a block whose first beat is from line
-       1). The monitor is therefore enabled in the ``depth`` run only.
-       Recording the line of every WBB entry in ``thb_l2_zevict`` and holding
-       line 0 until line 1 of the same block arrives, else writing both raw,
-       is the planned fix.
+     - Found by reading, not seen by the slice test's beat monitor. The
+       monitor did find the data array returning line 1 of a block before
+       line 0, which the data engine now prevents. Recording the line of
+       every WBB entry in ``thb_l2_zevict`` and holding line 0 until line 1
+       of the same block arrives is the planned fix.
+   * - A managed eviction macro waits in the data engine until every earlier
+       managed eviction beat has come back from the data array
+     - Keeps the lines of a block in order for the compressor side. The cost
+       to the eviction rate of compressed blocks is not measured.
    * - The eviction compressor side handles one block at a time, from its
        first beat to its code
      - Simple and deadlock free; the eviction rate of compressed blocks is

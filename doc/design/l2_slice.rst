@@ -500,6 +500,12 @@ until the decoder stops. Array read data returns with a destination
 tag: a response beat (wait entry, error) or an eviction beat (WBB entry, last,
 dirty and poisoned sectors of the half).
 
+The data array can return the reads of two macros out of order when they go
+to different banks. ``thb_l2_zevict`` takes the eviction beats of a managed
+block as line 0 then line 1, so a managed eviction macro starts only when
+every earlier managed eviction beat has come back. A counter of managed
+eviction reads in flight holds it.
+
 Every engine command passes the hazard check of ``thb_l2_atomic`` before it
 reaches the array, and waits while an atomic is in flight on the same way of
 the same set. The atomic unit's own writes take the array port ahead of the
@@ -886,10 +892,10 @@ command of the repository conventions and run with
      - 3
    * - First response beat of a 64-byte read miss, compressed block (P1_8X8,
        D16) against a plain line, 60-cycle memory latency
-     - 102 against 89 cycles, 13 behind
+     - 103 against 89 cycles, 14 behind
      - 12 behind
    * - Decoder rate with every depth read missing, seeds 1 to 3
-     - 4.98 to 5.00 cycles a block
+     - 4.98 to 5.05 cycles a block
      - 4 cycles a block
    * - Cycles from the end of reset to ``init_done``
      - 513

@@ -1965,23 +1965,18 @@ module tb_l2_slice;
   end
 
   // The four beats the compressor side takes for one block must be line 0
-  // then line 1 of that block. Checked in the depth run only, because the
-  // managed eviction case of the full run breaks it (see the known issues).
-  bit zev_check = 1'b0;
-
-  initial zev_check = $test$plusargs("depth");
-
+  // then line 1 of that block
   always @(posedge clk) begin
     logic [39:0] line;
-    if (rst_n && zev_check && u_dut.u_zevict.beat_pop) begin
-      line = wbb_line_of[u_dut.u_zevict.beat_wbb];
-      if (u_dut.u_zevict.index_reg == 2'd0) begin
+    if (rst_n && u_dut.u_zpath.u_zevict.beat_pop) begin
+      line = wbb_line_of[u_dut.u_zpath.u_zevict.beat_wbb];
+      if (u_dut.u_zpath.u_zevict.index_reg == 2'd0) begin
         zev_block = {line[39:8], 8'd0};
         zev_blocks++;
       end
-      if (({line[39:8], 8'd0} != zev_block) || (line[7] != u_dut.u_zevict.index_reg[1])) begin
+      if (({line[39:8], 8'd0} != zev_block) || (line[7] != u_dut.u_zpath.u_zevict.index_reg[1])) begin
         $fatal(1, "MISMATCH eviction beat %0d of block %h comes from line %h",
-               u_dut.u_zevict.index_reg, zev_block, line);
+               u_dut.u_zpath.u_zevict.index_reg, zev_block, line);
       end
     end
   end
@@ -2008,9 +2003,9 @@ module tb_l2_slice;
                  wbb_line_of[u_dut.rd_dest[`THB_DEST_WBB_MSB:`THB_DEST_WBB_LSB]]);
       end
       if (u_dut.code_push) $display("[%0d] code push %h", cycle, u_dut.code_push_addr);
-      if (u_dut.zev_surf_valid) $display("[%0d] zev surface compress %b", cycle, u_dut.zev_surf_compress);
-      if (u_dut.u_zevict.code_push) begin
-        $display("[%0d] zev code %0d block %h", cycle, u_dut.u_zevict.code_value, zev_block);
+      if (u_dut.u_zpath.zev_surf_valid) $display("[%0d] zev surface compress %b", cycle, u_dut.u_zpath.zev_surf_compress);
+      if (u_dut.u_zpath.u_zevict.code_push) begin
+        $display("[%0d] zev code %0d block %h", cycle, u_dut.u_zpath.u_zevict.code_value, zev_block);
       end
     end
   end
@@ -2021,10 +2016,10 @@ module tb_l2_slice;
 
   always @(posedge clk) begin
     if (rst_n && u_dut.meta_code_in_valid && u_dut.meta_code_in_ready &&
-        (u_dut.meta_code_in_op == `THB_META_OP_WRITE) && (u_dut.u_code.state_reg == 2'd2)) begin
-      code_written[u_dut.u_code.head_block] = u_dut.code_value;
+        (u_dut.meta_code_in_op == `THB_META_OP_WRITE) && (u_dut.u_zpath.u_code.state_reg == 2'd2)) begin
+      code_written[u_dut.u_zpath.u_code.head_block] = u_dut.code_value;
     end
-    if (rst_n && u_dut.u_zevict.code_push) code_packed[zev_block] = u_dut.u_zevict.code_value;
+    if (rst_n && u_dut.u_zpath.u_zevict.code_push) code_packed[zev_block] = u_dut.u_zpath.u_zevict.code_value;
   end
 
   // Block of surface s at a grain: 0 block, 1 lines, 2 chunks, 3 sectors
