@@ -72,10 +72,11 @@ The runs below are listed in ``dv/known_failures.txt``.
    * - ``l2_slice.depth``
      - Seeds 1 to 3. In the managed eviction pressure case, a 256-byte read
        of a surface block written three times at mixed grains is answered
-       with an error before the flush. On seed 1 the block's last eviction
-       was compressed to RAW, where the reference codec chooses a compressed
-       mode for the bytes the testbench wrote, so the compressor side saw
-       other data or a poisoned sector. Not yet analysed further.
+       with an error before the flush. Before that read was added, the
+       code check of seed 1 found one such block stored as RAW where the
+       reference codec chooses P1_8X8 for the bytes the testbench wrote, so
+       the compressor side saw other data or a poisoned sector. Not yet
+       analysed further.
    * - ``top_raw.errors``
      - Seed 1, one round of 25 injections in CI (the 10,000-injection figure
        has not been run). Seven checks fail. In the case of a write that
