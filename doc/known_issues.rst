@@ -44,7 +44,12 @@ The units and features below are not in the shipped build yet.
        check, 20 blocks of surfaces 0 to 2 hold code RAW where the reference
        codec chooses a compressed mode, and their stored bytes do not decode
        to the block. The read-back then stops on a back-end read of a
-       surface block answered with an error. Not yet analysed.
+       surface block answered with an error. The code check failure was
+       reproduced by the slice test's ``depth`` run: a metadata FLUSH skipped
+       the ways whose code writes still waited on a metadata miss, so memory
+       kept the old code. That is fixed, but the top-level run has not been
+       repeated, because its ``-O0`` build did not finish on the loaded host,
+       and the read-back error has not been analysed.
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
 
@@ -64,6 +69,14 @@ The runs below are listed in ``dv/known_failures.txt``.
        word returns with ``RPOISON``, and the read is answered without an
        error, because raw fills drop ``RPOISON`` (listed below). The full
        slice run (``l2_slice.all``) leaves the read out.
+   * - ``l2_slice.depth``
+     - Seeds 1 to 3. In the managed eviction pressure case, a 256-byte read
+       of a surface block written three times at mixed grains is answered
+       with an error before the flush. Before that read was added, the
+       code check of seed 1 found one such block stored as RAW where the
+       reference codec chooses P1_8X8 for the bytes the testbench wrote, so
+       the compressor side saw other data or a poisoned sector. Not yet
+       analysed further.
    * - ``top_raw.errors``
      - Seed 1, one round of 25 injections in CI (the 10,000-injection figure
        has not been run). Seven checks fail. In the case of a write that
@@ -122,9 +135,7 @@ Weaknesses and Unmeasured Figures
        the tracker read offer (priority encoder, two 128:1 and one 64:1
        lookups, then the 16-entry quarantine compare) into the memory read
        valid; the fast-clear hold's two 32-bit range compares into the new
-       request grant; the response hold's two dependent 64:1 selects; the
-       decompressor verdict straight to the output poison and data zeroing;
-       the metadata code-port muxes in front of the tracker compares
+       request grant; the response hold's two dependent 64:1 selects
      - None of these units has been synthesized with today's changes.
        Registering the tracker offer and the hold range test, and carrying
        the part size and primary entry with the data-array destination, are
@@ -391,8 +402,7 @@ Weaknesses and Unmeasured Figures
      - No client sees an error from it
    * - ``thb_l2_tag_decide.v`` (1,280 lines), ``thb_l2_tag.v`` (1,101) and
        ``thb_l2_trk.v`` (906) are past the 600-line split guideline, and
-       ``thb_meta_pipe.v`` (830) and ``thb_l2_maint.v`` (775) are close to
-       it or past it
+       ``thb_l2_maint.v`` (775) is past it
      - To be split
    * - ``thb_l2_slice.v`` is still 1,526 lines long after the code, compression,
        quarantine and error event units moved to ``thb_l2_slice_zpath`` and
@@ -450,18 +460,18 @@ Weaknesses and Unmeasured Figures
        per line) is exercised only by the metadata flush of the managed
        eviction case
      - No test evicts a dirty metadata line yet
-   * - A compressed fill's first response beat is 13 cycles behind a
+   * - A compressed fill's first response beat is 14 cycles behind a
        raw one (limit 12), in ``case_fill_latency`` of the ``l2_slice``
        test, seeds 1 to 3
      - The pair tracker issues its memory read four cycles after a raw tracker
-       would. It matches the other line and waits for write-backs before it
-       takes its code, and the code arrives from the metadata cache in the
-       same cycle, four cycles after the tracker starts. After the payload, the
-       decoder needs seven cycles, since every pixel check ends before the
-       first beat leaves, and all four decoded beats are written before the
-       fill completes. Folding the match into the code wait, or forwarding
-       decoded beats to the response, is needed for the limit.
-   * - The decoder rate with every depth read missing is 4.98 to 5.00
+       would, because its code arrives from the metadata cache four cycles
+       after the tracker starts. After the payload, the decoder needs eight
+       cycles, one more than before its verdict was registered, and all four
+       decoded beats are written before the fill completes. Letting the match
+       step go straight to the code wait did not move the figure, since the
+       code arrives later. Forwarding decoded beats to the response is
+       needed for the limit.
+   * - The decoder rate with every depth read missing is 4.98 to 5.05
        cycles a block (target 4), in ``case_codec_rate`` of the ``l2_slice``
        test, seeds 1 to 3
      - The unit alone takes one block every four cycles for every code and
@@ -475,6 +485,19 @@ Weaknesses and Unmeasured Figures
      - Without it a stream of decoded blocks held back every answering read
        until the decoder stopped, and the codec rate case ran at 6.2 cycles
        a block. No figure of raw fill bandwidth has been taken since.
+   * - ``thb_l2_zevict`` takes the next four eviction beats as one block,
+       line 0 from the respin and line 1 from its replay. The replay can
+       pick another victim, and the beats of two blocks would then be
+       compressed together
+     - Found by reading, not seen by the slice test's beat monitor. The
+       monitor did find the data array returning line 1 of a block before
+       line 0, which the data engine now prevents. Recording the line of
+       every WBB entry in ``thb_l2_zevict`` and holding line 0 until line 1
+       of the same block arrives is the planned fix.
+   * - A managed eviction macro waits in the data engine until every earlier
+       managed eviction beat has come back from the data array
+     - Keeps the lines of a block in order for the compressor side. The cost
+       to the eviction rate of compressed blocks is not measured.
    * - The eviction compressor side handles one block at a time, from its
        first beat to its code
      - Simple and deadlock free; the eviction rate of compressed blocks is
@@ -487,11 +510,14 @@ Weaknesses and Unmeasured Figures
      - A pair tracker waits for a slot before its memory read and holds it
        until its payload enters the decoder, 67 cycles in the fill latency
        case. At one block every four cycles that keeps 17 slots busy.
-   * - The decompressor's first beat can leave with the verdict formed in
-       the same cycle, and a metadata READ answers from the E stage straight
-       into the slice's 128 trackers
-     - Each saves a cycle of compressed fill latency. Neither path has been
+   * - A metadata READ answers from the E stage straight into the slice's
+       128 trackers
+     - It saves a cycle of compressed fill latency. The path has not been
        timed with the slice, which has no synthesis result.
+   * - The decompressor and the metadata cache's split tag pipeline have not
+       been synthesized since the verdict was registered and the tracker
+       compares were moved ahead of the source select
+     - Their timing is known from reading only
    * - A read of a managed block is served from the data array after the
        decoded block is written, as a raw line fill is, not forwarded from
        the fill data
@@ -621,10 +647,10 @@ Weaknesses and Unmeasured Figures
    * - A metadata miss that finds all four ways owned by trackers stops new
        code operations until a way is released
      - Rare (four lines of one set pending at once); the held miss retries
-   * - FLUSH and INVALIDATE of the metadata cache skip ways owned by a
-       tracker
-     - Such lines carry traffic accepted before or during the command; a
-       later flush writes them back
+   * - FLUSH and INVALIDATE of the metadata cache close the code port while
+       the operations accepted before them finish
+     - Client code operations wait for the slowest metadata miss in flight
+       (one memory read) before the walk starts
    * - A double-bit metadata tag error on a way owned by a draining tracker
        drops the line when the tracker finishes, with its dirty codes
      - Logged uncorrected; the metadata cache does not enter the quarantine

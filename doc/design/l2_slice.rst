@@ -500,6 +500,12 @@ until the decoder stops. Array read data returns with a destination
 tag: a response beat (wait entry, error) or an eviction beat (WBB entry, last,
 dirty and poisoned sectors of the half).
 
+The data array can return the reads of two macros out of order when they go
+to different banks. ``thb_l2_zevict`` takes the eviction beats of a managed
+block as line 0 then line 1, so a managed eviction macro starts only when
+every earlier managed eviction beat has come back. A counter of managed
+eviction reads in flight holds it.
+
 Every engine command passes the hazard check of ``thb_l2_atomic`` before it
 reaches the array, and waits while an atomic is in flight on the same way of
 the same set. The atomic unit's own writes take the array port ahead of the
@@ -886,10 +892,10 @@ command of the repository conventions and run with
      - 3
    * - First response beat of a 64-byte read miss, compressed block (P1_8X8,
        D16) against a plain line, 60-cycle memory latency
-     - 102 against 89 cycles, 13 behind
+     - 103 against 89 cycles, 14 behind
      - 12 behind
    * - Decoder rate with every depth read missing, seeds 1 to 3
-     - 4.98 to 5.00 cycles a block
+     - 4.98 to 5.05 cycles a block
      - 4 cycles a block
    * - Cycles from the end of reset to ``init_done``
      - 513
@@ -1043,6 +1049,16 @@ failed.
      - A dirty block is evicted while its metadata line read is held in
        memory, and a fast clear of its surface starts meanwhile; the block
        reads as the clear value and its code in memory is CLEAR
+   * - Managed evictions under set pressure (run ``depth``)
+     - 80 blocks of a D32F and a D24 surface in four sets, written three
+       times at block, line, chunk or sector grain from random clusters with
+       plain lines of the same sets between them, read again, then flushed.
+       The code, payload and decode of every block in memory must match the
+       reference codec, and the four beats the compressor takes for a block
+       must be line 0 and line 1 of that block
+   * - Metadata read timeout under waiting fills (run ``depth``)
+     - Six fills of one super-tile wait on a metadata read held past the
+       read timeout. Each completes with an error and none hangs
 
 The managed cases run after the ``l2tag_*`` cases with three surfaces
 enabled above ``A[39]``, outside the random traffic. The testbench keeps its

@@ -26,8 +26,13 @@ and data carry SECDED codes. The units are listed below.
    * - ``thb_meta_surf``
      - Surface table and the one-stage lookup
    * - ``thb_meta_pipe``
-     - Arbitration, tag RAMs, tag check and decide, hold slots, pseudo-LRU,
-       init walk and maintenance walk
+     - Tag RAMs, stage registers, hold slots, pseudo-LRU
+   * - ``thb_meta_arb``
+     - New operation queue, arbitration, source select, tracker compares
+   * - ``thb_meta_decide``
+     - Tag check, victim choice and decide of the T stage
+   * - ``thb_meta_walk``
+     - Init walk and maintenance walk
    * - ``thb_meta_data``
      - Data RAMs, fill buffer, word access, code response queue
    * - ``thb_meta_trk``
@@ -242,6 +247,12 @@ that set in T allocates one, but a tracker can retire. T therefore masks the
 carried compares with the trackers still active, so the owned ways and the
 tracker match equal a compare made in T.
 
+Every candidate line (the fill and replay trackers, both hold slots, the walk
+set, the queue head and ``s_code_line``) is compared with the 16 trackers in
+parallel with arbitration, and the grant selects one of the seven results.
+The code port and the queue head therefore reach the compares without
+passing through the source select.
+
 A new operation goes to arbitration straight from ``s_code_*`` when the new
 operation queue is empty, and is written to the queue when it is not
 granted. While the queue holds an operation, its head is the new source and
@@ -364,10 +375,14 @@ writes the entry valid and dirty, because the dirty bit is lost.
 Maintenance
 ===========
 
-FLUSH and INVALIDATE walk the 256 ways, one way per walk operation. FLUSH
-writes back every dirty way that no tracker owns and clears its dirty bit.
-INVALIDATE clears every way that no tracker owns. Owned ways carry traffic
-in flight and are left to their tracker. ``m_maint_done`` is pulsed when the
+FLUSH and INVALIDATE first finish every code operation accepted before
+them. ``s_code_ready`` is held low until the new operation queue, the hold
+slots, the trackers and the stages are empty, because a code write that
+waits on a miss would otherwise land after the walk had passed its way. The
+walk then visits the 256 ways, one way per walk operation. FLUSH writes back
+every dirty way that no tracker owns and clears its dirty bit. INVALIDATE
+clears every way that no tracker owns. A way owned during the walk carries
+traffic accepted after the command and is left to its tracker. ``m_maint_done`` is pulsed when the
 walk has left the pipeline and every write-back the walk caused has its
 ``s_wb_done``. Other codes finish at once.
 
