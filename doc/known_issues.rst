@@ -129,10 +129,6 @@ Weaknesses and Unmeasured Figures
        Registering the tracker offer and the hold range test, and carrying
        the part size and primary entry with the data-array destination, are
        the planned fixes.
-   * - A quarantine table that is full overflows even when a clear arrives
-       in the same cycle as the new entry
-     - The free-slot search uses the valid bits before the clear. The slice
-       datasheet says the new entry is kept.
    * - The atomic unit's array write can take the data-array command port
        from a data-engine command that was offered and not yet accepted
      - No data is lost, because the array does not rely on a stable
@@ -360,11 +356,12 @@ Weaknesses and Unmeasured Figures
      - The quarantine is checked on memory reads only. The interface
        datasheet requires such a write to complete with an error and change
        nothing.
-   * - The slice event queue keeps one record per source and severity, so
-       events merged into a busy lane repeat its record and lose their own
-       address and syndrome
-     - The counts stay exact up to 255 pending events in one lane. Past
-       that the lane saturates, events are lost, and the bound checker fails.
+   * - An event that finds the eight-record FIFO of its source full is
+       counted on an overflow lane and repeats that lane's record, losing its
+       own address and syndrome
+     - Only a source that reports faster than one record a cycle for more
+       than eight cycles reaches the lanes. The counts stay exact up to 255
+       events in one lane, and past that the bound checker fails.
    * - Requests that share one memory read of a quarantined line raise one
        quarantine event between them
      - The check is made on the memory read, after the trackers merge

@@ -778,15 +778,20 @@ every source may report in every cycle.
    * - ``s_qhit_evt_*``
      - Memory reads failed by the quarantine
 
-Each source has one lane per severity. A lane holds one record and a count
-of 8 bits. A round-robin arbiter sends the record of one busy lane a cycle
-from a register, and decrements its count. An event that reaches a busy lane
-raises the count and repeats the lane's record, so the RAS counters see every
-event, and only the address and syndrome of the later event are lost. A lane
-that is emptied in the cycle of a new event takes the new record, so a
-single source reporting every cycle keeps every record. A record leaves the
-slice two cycles after its event. The lane count saturates after 255 pending
-events, which the bound checker flags as an overrun.
+Each source writes its records into a FIFO of eight entries
+(``thb_fifo``). A round-robin arbiter sends the head of one FIFO a cycle
+from a register, so a record leaves the slice two cycles after its event
+when no other source is waiting, and every record keeps its own address and
+syndrome. Seven sources reporting in one cycle leave over the next seven
+cycles.
+
+An event whose FIFO is full goes to an overflow lane of its source and
+severity instead. A lane holds one record and a count of 8 bits, and it
+takes part in the same arbitration. An event that reaches a busy lane raises
+the count and repeats the lane's record, so the RAS counters still see every
+event, and only the address and syndrome of the later event are lost. The
+lane count saturates after 255 pending events, which the bound checker flags
+as an overrun.
 
 Quarantine table
 ----------------
@@ -815,7 +820,8 @@ entry equal to one held, or a line inside a held block, is not written
 again. When a port finds no free entry the whole slice is quarantined and
 one quarantine event is raised. ``QUAR_CLEAR`` clears the named entries, or
 every entry and the whole state, at the edge where it arrives. A clear and a
-new entry in the same cycle leave the new entry.
+new entry in the same cycle leave the new entry, and an entry cleared in
+that cycle counts as free, so a full table with a clear does not overflow.
 
 Every memory read of the slice passes ``thb_l2_qgate`` on its way to the
 memory interface. A read whose address matches an entry, or any read while

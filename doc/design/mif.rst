@@ -465,7 +465,10 @@ register, and every other request times out behind it.
 Each record has the severity, source and address fields of ``THB_EVT_*``.
 Reads, writes and the WBB RAM each have a four-entry event queue, and a
 round-robin arbiter sends one record a cycle. A source stalls when its queue
-is full, so no record is dropped. The records are listed below.
+is full, so no record is dropped. A fresh read beat with any ``rpoison`` bit
+set logs one poison record. When that beat is also the last beat of a failed
+attempt, it is held one cycle so that both records are logged. The records
+are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -490,6 +493,10 @@ is full, so no record is dropped. The records are listed below.
      - corrected for a single error, uncorrected otherwise
      - address of the beat
      - syndrome of the first failing word
+   * - ``THB_EVT_POISON_READ``
+     - uncorrected
+     - address of the 64-byte beat
+     - ``rpoison`` of the beat
 
 8. Reset
 ========
@@ -638,6 +645,9 @@ are listed below.
      - a read and an allocation in the first cycle are accepted and complete
    * - Sector shapes
      - every start and count inside a block, data and metadata, with poison
+   * - Poison read
+     - six whole-block reads with poisoned granules, one uncorrected record
+       per poisoned beat with its address and granule mask
    * - Bandwidth
      - 3000 line reads, no back-pressure, 192 to 200 cycles of latency
    * - Random traffic

@@ -4,7 +4,8 @@
 // =============================================================================
 
 module thb_l2_evq_chk #(
-    parameter int COUNT_W = 8
+    parameter int COUNT_W = 8,
+    parameter int DEPTH   = 8
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -31,12 +32,12 @@ module thb_l2_evq_chk #(
   // Event balance
   // ---------------------------------------------------------------------------
 
-  // Events taken minus records sent, per severity. The lanes hold the rest.
+  // Events taken minus records sent. The FIFOs, the overflow lanes and the
+  // output register hold the rest.
   logic [6:0] source_valid;
-  logic [6:0] source_sev;
-  longint     held       [2];
-  longint     lane_total [2];
-  int         taken      [2];
+  longint     held;
+  longint     stored;
+  int         taken;
 
   assign source_valid = {
     s_qhit_evt_valid,
@@ -47,50 +48,41 @@ module thb_l2_evq_chk #(
     s_data_evt_valid,
     s_tag_evt_valid
   };
-  assign source_sev = {
-    s_qhit_evt_data[`THB_EVT_SEV],
-    s_quar_evt_data[`THB_EVT_SEV],
-    s_scrub_evt_data[`THB_EVT_SEV],
-    s_mif_evt_data[`THB_EVT_SEV],
-    s_meta_evt_data[`THB_EVT_SEV],
-    s_data_evt_data[`THB_EVT_SEV],
-    s_tag_evt_data[`THB_EVT_SEV]
-  };
+
+  assign taken = $countones(source_valid);
 
   always_comb begin
-    taken[0] = 0;
-    taken[1] = 0;
-    for (int s = 0; s < 7; s++) begin
-      if (source_valid[s]) taken[source_sev[s]]++;
-    end
-  end
-
-  always_comb begin
-    lane_total[0] = 0;
-    lane_total[1] = 0;
+    stored = 0;
     for (int lane = 0; lane < 14; lane++) begin
-      lane_total[lane%2] += longint'(64'(thb_l2_evq.lane_count_reg[lane]));
+      stored += longint'(64'(thb_l2_evq.lane_count_reg[lane]));
+    end
+    for (int s = 0; s < 7; s++) begin
+      stored += longint'(64'(thb_l2_evq.fifo_count[s*$clog2(DEPTH+1)+:$clog2(DEPTH+1)]));
     end
   end
 
-  // The output register holds one record between the lanes and the port
   always @(posedge clk) begin
     if (!rst_n) begin
-      held[0] <= 0;
-      held[1] <= 0;
+      held <= 0;
     end else begin
-      held[0] <= held[0] + taken[0] - ((m_evt_valid && !m_evt_data[`THB_EVT_SEV]) ? 1 : 0);
-      held[1] <= held[1] + taken[1] - ((m_evt_valid && m_evt_data[`THB_EVT_SEV]) ? 1 : 0);
+      held <= held + taken - (m_evt_valid ? 1 : 0);
     end
   end
 
-  a_balance_corrected :
+  a_balance :
   assert property (@(posedge clk) disable iff (!rst_n)
-      held[0] == lane_total[0] + ((m_evt_valid && !m_evt_data[`THB_EVT_SEV]) ? 1 : 0));
+      held == stored + (m_evt_valid ? 1 : 0));
 
-  a_balance_uncorrected :
+  // An event reaches its overflow lane only while its FIFO is full
+  logic [13:0] lane_fifo_full;
+
+  always_comb begin
+    for (int lane = 0; lane < 14; lane++) lane_fifo_full[lane] = !thb_l2_evq.fifo_ready[lane/2];
+  end
+
+  a_lane_only_when_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      held[1] == lane_total[1] + ((m_evt_valid && m_evt_data[`THB_EVT_SEV]) ? 1 : 0));
+      (thb_l2_evq.lane_push & ~lane_fifo_full) == '0);
 
   // ---------------------------------------------------------------------------
   // Loss and known values
@@ -107,4 +99,7 @@ module thb_l2_evq_chk #(
 
 endmodule
 
-bind thb_l2_evq thb_l2_evq_chk #(.COUNT_W(COUNT_W)) u_chk (.*);
+bind thb_l2_evq thb_l2_evq_chk #(
+    .COUNT_W(COUNT_W),
+    .DEPTH  (DEPTH)
+) u_chk (.*);

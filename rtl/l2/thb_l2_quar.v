@@ -84,6 +84,7 @@ module thb_l2_quar #(
   wire                      set_fits;
   wire                      overflow;
   wire    [    ENTRIES-1:0] clear_mask;
+  wire    [    ENTRIES-1:0] free_mask;
 
   integer                   index;
 
@@ -134,12 +135,16 @@ module thb_l2_quar #(
   assign line_insert = line_valid && (line_same == {ENTRIES{1'b0}});
   assign set_insert  = s_set_valid && (set_same == {ENTRIES{1'b0}});
 
-  // Free slots: the line port takes the lowest, the set port the highest
+  // Free slots: the line port takes the lowest, the set port the highest.
+  // A slot cleared in this cycle is free, so a full table with a clear
+  // keeps the new entry.
+  assign free_mask   = ~valid_reg | clear_mask;
+
   thb_prio_enc #(
       .N      (ENTRIES),
       .INDEX_W(INDEX_W)
   ) u_low (
-      .in   (~valid_reg),
+      .in   (free_mask),
       .index(low_free),
       .found(low_found)
   );
@@ -147,7 +152,7 @@ module thb_l2_quar #(
   genvar g;
   generate
     for (g = 0; g < ENTRIES; g = g + 1) begin : gen_reverse
-      assign free_reversed[g] = !valid_reg[ENTRIES-1-g];
+      assign free_reversed[g] = free_mask[ENTRIES-1-g];
     end
   endgenerate
 

@@ -253,6 +253,9 @@ module thb_mif_rd #(
   wire                         r_step;
   wire [                  1:0] r_err_code;
   wire                         r_event;
+  wire                         r_poison_event;
+  wire                         r_poison_first;
+  reg                          r_poison_sent_reg;
 
   // Timeout scan
   reg  [           SLOT_W-1:0] scan_ptr_reg;
@@ -510,7 +513,7 @@ module thb_mif_rd #(
   // R stage
   // ===========================================================================
 
-  assign r_advance = !scan_act && fill_s_ready && evt_ready;
+  assign r_advance = !scan_act && fill_s_ready && evt_ready && !r_poison_first;
   assign r_step = r_valid_reg && r_advance;
   assign m_axi_rready = !r_valid_reg || r_advance;
 
@@ -560,6 +563,21 @@ module thb_mif_rd #(
   assign r_push = r_live && (r_fresh || r_done);
   assign r_err_code = r_beat_err ? r_resp_reg : slot_err_resp_reg[r_slot];
   assign r_event = r_live && r_last_reg && r_attempt_err;
+  assign r_poison_event = r_live && r_fresh && (r_poison_reg != {`THB_POISON_W{1'b0}});
+
+  // A poisoned last beat of a failed attempt has two records. The beat is
+  // held one cycle and reports the poison first.
+  assign r_poison_first = r_valid_reg && r_event && r_poison_event && !r_poison_sent_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_poison_sent_reg <= 1'b0;
+    end else if (r_step) begin
+      r_poison_sent_reg <= 1'b0;
+    end else if (r_poison_first && !scan_act && evt_ready) begin
+      r_poison_sent_reg <= 1'b1;
+    end
+  end
 
   // ===========================================================================
   // Timeout scan
@@ -734,14 +752,20 @@ module thb_mif_rd #(
     m_fill_err
   } = fill_head;
 
-  // One record per failed attempt or timeout
-  assign evt_valid = scan_timeout || (r_step && r_event);
-  assign evt_data[`THB_EVT_SEV] = scan_timeout || r_final_err;
+  // One record per failed attempt, timeout or poisoned beat
+  wire evt_poison;
+
+  assign evt_poison = !scan_timeout &&
+      ((r_poison_first && !scan_act) || (r_step && r_poison_event && !r_event));
+  assign evt_valid = scan_timeout || (r_step && r_event) || evt_poison;
+  assign evt_data[`THB_EVT_SEV] = scan_timeout || r_final_err || evt_poison;
   assign evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] = scan_timeout ? `THB_EVT_TIMEOUT :
-      `THB_EVT_AXI_READ;
+      (evt_poison ? `THB_EVT_POISON_READ : `THB_EVT_AXI_READ);
   assign evt_data[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB] = scan_timeout ?
-      {slot_addr_reg[scan_ptr_reg], 5'b0} : {r_addr, 5'b0};
-  assign evt_data[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] = scan_timeout ? 8'd0 : {6'd0, r_err_code};
+      {slot_addr_reg[scan_ptr_reg], 5'b0} :
+      (evt_poison ? {r_addr[SADDR_W-1:3], r_chunk, 1'b0, 5'b0} : {r_addr, 5'b0});
+  assign evt_data[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] = scan_timeout ? 8'd0 :
+      (evt_poison ? r_poison_reg : {6'd0, r_err_code});
 
   // ===========================================================================
   // Status

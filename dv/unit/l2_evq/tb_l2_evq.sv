@@ -14,6 +14,7 @@ module tb_l2_evq;
   localparam SOURCES = 7;
   localparam EVT_W = `THB_EVT_W;
   localparam WATCHDOG_CYCLES = 200000;
+  localparam FIFO_DEPTH = 8;
 
   logic             clk;
   logic             rst_n;
@@ -54,11 +55,13 @@ module tb_l2_evq;
 
   // Every event sent is kept by port and severity. A record received must be
   // one of the records sent on its lane, and the counts must match once the
-  // queue drains. Records of a lane come out in the order they were sent,
-  // except that events merged into a busy lane repeat its oldest record.
+  // queue drains. An event that found its source FIFO full repeats the record
+  // of its overflow lane, so a record seen again is counted as a repeat.
   logic [EVT_W-1:0] sent_q [SOURCES*2][$];
+  bit   ever_sent [SOURCES*2][logic [EVT_W-1:0]];
   int   sent_count [SOURCES*2];
   int   received_count [SOURCES*2];
+  int   repeats = 0;
   int   errors = 0;
   int   cycles = 0;
 
@@ -84,6 +87,7 @@ module tb_l2_evq;
       for (int p = 0; p < SOURCES; p++) begin
         if (in_valid[p]) begin
           sent_q[p*2+in_data[p][`THB_EVT_SEV]].push_back(in_data[p]);
+          ever_sent[p*2+in_data[p][`THB_EVT_SEV]][in_data[p]] = 1'b1;
           sent_count[p*2+in_data[p][`THB_EVT_SEV]]++;
         end
       end
@@ -96,12 +100,13 @@ module tb_l2_evq;
         foreach (sent_q[lane][i]) begin
           if (found < 0 && sent_q[lane][i] == m_evt_data) found = i;
         end
-        if (found < 0) begin
+        if (found >= 0) begin
+          sent_q[lane].delete(found);
+        end else if (ever_sent[lane].exists(m_evt_data)) begin
+          repeats++;
+        end else begin
           errors++;
           $error("MISMATCH record %h was never sent on lane %0d", m_evt_data, lane);
-        end else begin
-          // Older records of the lane were merged, so they leave with it
-          repeat (found) void'(sent_q[lane].pop_front());
         end
       end
     end
@@ -203,6 +208,54 @@ module tb_l2_evq;
     drain();
   endtask
 
+  // Every source for as many cycles as its FIFO holds: every record leaves
+  // with its own address, in order per source, and none repeats
+  task automatic case_deep_burst();
+    logic [EVT_W-1:0] expect_q[SOURCES][$];
+    int   got;
+    int   start_repeats;
+    $display("case: all sources for %0d cycles", FIFO_DEPTH);
+    start_repeats = repeats;
+    for (int round = 0; round < 20; round++) begin
+      got = 0;
+      fork
+        begin
+          for (int n = 0; n < FIFO_DEPTH; n++) begin
+            @(negedge clk);
+            for (int p = 0; p < SOURCES; p++) begin
+              in_valid[p] = 1'b1;
+              in_data[p]  = make_event(p, 1'($urandom()));
+              expect_q[p].push_back(in_data[p]);
+            end
+          end
+          @(negedge clk);
+          idle_inputs();
+        end
+        begin
+          while (got < SOURCES * FIFO_DEPTH) begin
+            int p;
+            @(posedge clk);
+            if (m_evt_valid) begin
+              p = port_of(m_evt_data);
+              if (expect_q[p].size() == 0 || expect_q[p][0] != m_evt_data) begin
+                errors++;
+                $error("MISMATCH deep burst record %h", m_evt_data);
+              end else begin
+                void'(expect_q[p].pop_front());
+              end
+              got++;
+            end
+          end
+        end
+      join
+    end
+    if (repeats != start_repeats) begin
+      errors++;
+      $error("MISMATCH %0d repeated records in a burst that fits", repeats - start_repeats);
+    end
+    drain();
+  endtask
+
   // Random load above the drain rate, counts must still balance
   task automatic case_overload(int cycles_long, int percent);
     $display("case: random load, %0d percent per source", percent);
@@ -235,6 +288,7 @@ module tb_l2_evq;
 
     case_sparse();
     case_burst();
+    case_deep_burst();
     case_overload(2000, 15);
     case_overload(1000, 40);
 
@@ -257,6 +311,7 @@ module tb_l2_evq;
     @(negedge clk);
     for (int lane = 0; lane < SOURCES * 2; lane++) begin
       sent_q[lane].delete();
+      ever_sent[lane].delete();
       sent_count[lane] = 0;
       received_count[lane] = 0;
     end
@@ -266,7 +321,7 @@ module tb_l2_evq;
 
     if (cycles == 0) $fatal(1, "FAIL no cycles ran");
     if (errors != 0) $fatal(1, "FAIL %0d errors", errors);
-    $display("%0d cycles", cycles);
+    $display("%0d cycles, %0d repeated records", cycles, repeats);
     $display("TEST PASSED");
     $finish;
   end

@@ -87,6 +87,7 @@ module tb_l2_quar;
   int     hits = 0;
   int     misses = 0;
   int     overflows = 0;
+  int     kept_with_clear = 0;
   int     cycles = 0;
 
   logic [39:0] pool [POOL];
@@ -128,7 +129,8 @@ module tb_l2_quar;
     int     taken;
     bit     over;
     entry_t add_q[$];
-    // Clears apply to the entries held before the edge
+    // Clears apply to the entries held before the edge, and a slot cleared
+    // in this cycle takes a new entry
     if (clear_valid) begin
       for (int i = 0; i < ENTRIES; i++) begin
         if ((clear_whole || clear_entries[i]) && quar_valid[i]) begin
@@ -152,7 +154,8 @@ module tb_l2_quar;
       e.is_set = 1'b0;
       e.is_block = model_managed[wdone_id];
       e.addr = {wdone_addr[39:7], 7'd0};
-      if (int'($countones(quar_valid)) + taken < ENTRIES) begin
+      if (model_q.size() + taken < ENTRIES) begin
+        if (int'($countones(quar_valid)) + taken >= ENTRIES) kept_with_clear++;
         add_q.push_back(e);
         taken++;
       end else begin
@@ -163,7 +166,8 @@ module tb_l2_quar;
       e.is_set = 1'b1;
       e.is_block = 1'b0;
       e.addr = {set_addr[39:7], 7'd0};
-      if (int'($countones(quar_valid)) + taken < ENTRIES) begin
+      if (model_q.size() + taken < ENTRIES) begin
+        if (int'($countones(quar_valid)) + taken >= ENTRIES) kept_with_clear++;
         add_q.push_back(e);
         taken++;
       end else begin
@@ -338,8 +342,11 @@ module tb_l2_quar;
     traffic(2000, 20, 5, 1'b0);
     repeat (4) @(negedge clk);
 
-    $display("%0d cycles, %0d hits, %0d misses, %0d overflows", cycles, hits, misses, overflows);
-    if (hits == 0 || misses == 0 || overflows == 0) $fatal(1, "FAIL a case did not run");
+    $display("%0d cycles, %0d hits, %0d misses, %0d overflows, %0d kept with a clear", cycles, hits,
+             misses, overflows, kept_with_clear);
+    if (hits == 0 || misses == 0 || overflows == 0 || kept_with_clear == 0) begin
+      $fatal(1, "FAIL a case did not run");
+    end
     if (dut_events != model_events) begin
       $fatal(1, "FAIL %0d overflow events, expected %0d", dut_events, model_events);
     end

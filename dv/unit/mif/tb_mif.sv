@@ -388,6 +388,7 @@ module tb_mif;
 
   logic [7:0] ref_bytes[addr_t];
   bit ref_poison[addr_t];
+  logic [47:0] poison_events[$];
   bit unknown_line[addr_t];
   bit written_line[addr_t];
   bit aw_line_busy[addr_t];
@@ -1125,6 +1126,9 @@ module tb_mif;
       if (bvalid && bready && (int'(bid) < ATOMIC_ID_BASE)) aw_line_busy.delete(aw_id_line[bid]);
       if (evt_valid) begin
         events[evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB]][evt_data[`THB_EVT_SEV]]++;
+        if (evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] == `THB_EVT_POISON_READ) begin
+          poison_events.push_back(evt_data[`THB_EVT_SYN_MSB:`THB_EVT_ADDR_LSB]);
+        end
       end
 
       if (measure) begin
@@ -1441,6 +1445,42 @@ module tb_mif;
     end
     wait_idle(20000);
     $display("tb_mif: sector shapes passed, %0d fills", fills_ok);
+
+    // Poisoned granules of whole-block reads: one record per poisoned beat,
+    // with the beat address and the granule mask as syndrome
+    phase = "poison read";
+    wait_idle(20000);
+    clear_events();
+    poison_events.delete();
+    begin
+      logic [47:0] expect_q[$];
+      for (int n = 0; n < 6; n++) begin
+        logic [7:0] mask [4];
+        block = random_block(2);
+        for (int chunk = 0; chunk < 4; chunk++) begin
+          mask[chunk] = (n % 2 == 0) ? 8'(1 << $urandom_range(7)) : 8'($urandom());
+          if ($urandom_range(3) == 0) mask[chunk] = 8'd0;
+          for (int g = 0; g < 8; g++) begin
+            if (mask[chunk][g]) begin
+              u_mem.backdoor_set_poison(block + addr_t'(chunk * 64 + g * 8), 1'b1);
+              ref_poison[(block+addr_t'(chunk*64+g*8))>>3] = 1'b1;
+            end
+          end
+          if (mask[chunk] != 8'd0) expect_q.push_back({mask[chunk], block + addr_t'(chunk * 64)});
+        end
+        queue_read(block, 8, 1'b0, 1'b0);
+      end
+      wait_idle(20000);
+      expect_events("poison read", `THB_EVT_POISON_READ, 0, expect_q.size());
+      foreach (expect_q[i]) begin
+        int found;
+        found = -1;
+        foreach (poison_events[k]) if (found < 0 && poison_events[k] == expect_q[i]) found = k;
+        if (found < 0) fail($sformatf("no poison record for %h", expect_q[i]));
+        else poison_events.delete(found);
+      end
+    end
+    $display("tb_mif: poison read passed");
 
     // Full-rate line reads
     phase = "bandwidth";
