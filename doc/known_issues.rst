@@ -58,12 +58,6 @@ The runs below are listed in ``dv/known_failures.txt``.
 
    * - Run
      - Reason
-   * - ``l2_slice.poison_read``
-     - The double-bit data case of the slice test, alone, with a 64-byte read
-       of the line after its poisoned write-back came back from memory. The
-       word returns with ``RPOISON``, and the read is answered without an
-       error, because raw fills drop ``RPOISON`` (listed below). The full
-       slice run (``l2_slice.all``) leaves the read out.
    * - ``top_raw.errors``
      - Seed 1, one round of 25 injections in CI (the 10,000-injection figure
        has not been run). Seven checks fail. In the case of a write that
@@ -119,16 +113,15 @@ Weaknesses and Unmeasured Figures
        the Maintenance Engine Datasheet the event-only path. The interface
        datasheet's error table decides, and the report path is not built.
    * - Paths not yet timed that reading marks as likely to fail 2.083 ns:
-       the tracker read offer (priority encoder, two 128:1 and one 64:1
-       lookups, then the 16-entry quarantine compare) into the memory read
-       valid; the fast-clear hold's two 32-bit range compares into the new
+       the fast-clear hold's two 32-bit range compares into the new
        request grant; the response hold's two dependent 64:1 selects; the
        decompressor verdict straight to the output poison and data zeroing;
        the metadata code-port muxes in front of the tracker compares
      - None of these units has been synthesized with today's changes.
-       Registering the tracker offer and the hold range test, and carrying
-       the part size and primary entry with the data-array destination, are
-       the planned fixes.
+       Registering the hold range test, and carrying the part size and
+       primary entry with the data-array destination, are the planned
+       fixes. The quarantine gate now registers the tracker read offer
+       ahead of its table compare, and it has not been synthesized either.
    * - The atomic unit's array write can take the data-array command port
        from a data-engine command that was offered and not yet accepted
      - No data is lost, because the array does not rely on a stable
@@ -252,12 +245,17 @@ Weaknesses and Unmeasured Figures
        for an atomic on any word of the line, and for one on the line
        that last held the way
      - Conservative. The array has no line address on its command port.
-   * - A raw fill drops ``RPOISON``: the trackers use ``m_fill_poison`` only
-       for pair fills, so a poisoned granule of a plain line, or of an
-       uncached read, is returned without an error
-     - Found by reading the slice while connecting atomics. The interface
-       datasheet (Section 8) requires an error response. Atomics sent to
-       memory do fail on ``RPOISON``.
+   * - A raw fill keeps ``RPOISON`` per 32-byte sector in the tag, not per
+       64-bit granule, so one poisoned granule fails reads of its whole
+       sector, and a dirty eviction of that sector sends all four granules
+       with ``WPOISON``
+     - The tag entry has one poison bit per sector. The interface datasheet
+       names the sector, so no read returns poisoned data.
+   * - A write waiting on a fill that returns a poisoned sector keeps the
+       sector poisoned even when it covers the whole sector
+     - The final entry of the fill keeps the tracker's poison bits. A later
+       whole-sector write hit clears it, as the interface datasheet requires
+       of every whole-sector write. Not tested.
    * - The L2 atomic unit and the atomic side of the memory interface have
        not been synthesized or timed at 2.083 ns
      - No synthesis run yet. The expected longest paths are given in the
@@ -364,6 +362,15 @@ Weaknesses and Unmeasured Figures
      - Only a source that reports faster than one record a cycle for more
        than eight cycles reaches the lanes. The counts stay exact up to 255
        events in one lane, and past that the bound checker fails.
+   * - A data array error found on an eviction, atomic or scrub read beat
+       is logged with address zero
+     - Only a response beat has a wait entry whose address the slice can
+       read in the same cycle. The scrubber logs its own event with the set
+       and way.
+   * - A poisoned last beat of a failed read attempt, which is held one
+       cycle so that both of its records are logged, is not reached by the
+       memory interface test
+     - Found by reading. The test poisons only beats of reads that succeed.
    * - Requests that share one memory read of a quarantined line raise one
        quarantine event between them
      - The check is made on the memory read, after the trackers merge

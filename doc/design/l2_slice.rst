@@ -449,11 +449,22 @@ its reads with an error response and leaves the fetched sectors not valid,
 except sectors that a waiting write touched, which are installed dirty and
 poisoned.
 
+A raw fill beat whose ``m_fill_poison`` marks a granule of a fetched sector
+sets that sector's poison bit in the tracker's copy, and the final entry is
+written with it. Every read of the sector, including the waiting requests
+served by ``FILL`` and ``LINE``, is then answered with an error response
+until a whole-sector write clears the bit. The tag holds poison per 32-byte
+sector, so one poisoned granule fails reads of its whole sector, and a dirty
+eviction of the sector sends all four of its granules with ``WPOISON``. A
+tracker copies the poison bits of the entry only for sectors that are valid,
+so a refetched sector starts clean.
+
 Non-allocating reads
 --------------------
 
 Fill beats of a non-allocating read go straight to the response port, and a
-failed read answers each chunk not yet sent with an error beat. When the last
+failed read answers each chunk not yet sent with an error beat. A beat with a
+poisoned granule in its valid sectors is sent as an error beat. When the last
 beat has left, the tracker replays its wait list one entry at a time through
 the decide rules above. A waiting non-allocating read reuses the tracker and
 issues its own memory read, and the replay stops until that read has its
@@ -756,6 +767,42 @@ The connections of ``thb_meta`` to the rest of the slice are listed below.
 Errors
 ======
 
+Error actions
+-------------
+
+The slice takes the actions below for the errors it detects or receives.
+Each error also enters the event queue as one record.
+
+.. list-table:: Error actions of the slice
+   :header-rows: 1
+
+   * - Error
+     - Action
+     - Record
+   * - Tag single-bit
+     - Request killed, entry corrected, request replayed
+     - corrected, set address
+   * - Tag double-bit
+     - Way dropped, set entry in the quarantine table
+     - uncorrected, set address
+   * - Data single-bit on a read beat
+     - Word corrected on the beat and written back
+     - corrected, line of the response
+   * - Data double-bit on a read beat
+     - Beat answered with an error when the word is in an asked sector,
+       eviction sends the word with ``WPOISON``
+     - uncorrected, line of the response
+   * - ``RPOISON`` on a raw fill
+     - Poison bit of the sector set in the entry, non-allocating beat answered
+       with an error
+     - uncorrected, 64-byte beat (memory interface)
+   * - Failed or timed-out data write
+     - Line or block entry in the quarantine table
+     - from the memory interface
+   * - Memory read matching the quarantine
+     - Read fails without reaching memory
+     - uncorrected, read address
+
 Event queue
 -----------
 
@@ -830,15 +877,18 @@ new entry in the same cycle leave the new entry, and an entry cleared in
 that cycle counts as free, so a full table with a clear does not overflow.
 
 Every memory read of the slice passes ``thb_l2_qgate`` on its way to the
-memory interface. A read whose address matches an entry, or any read while
-the slice is quarantined whole, is taken without reaching the memory
-interface, and its tag waits in a two-entry queue. The gate then sends the
+memory interface. The gate first registers the read in a two-entry queue,
+because the tracker offer and the table compare do not fit in one cycle, so
+a memory read leaves one cycle later than the offer. A read at the head
+whose address matches an entry, or any read while the slice is quarantined
+whole, is then taken without reaching the memory interface, and its tag
+waits in a second two-entry queue. The gate then sends the
 failed-request beat of the memory interface for it (``m_fill_err`` and
 ``m_fill_last``, both halves invalid) ahead of the next memory beat, and
 raises one quarantine event with the read address. Trackers and the metadata
 cache handle this beat as any failed read, so every waiting request completes
-with an error. A read is taken only in a cycle where the memory interface
-would also take it, so the gate adds no timing to ``s_rd_ready``.
+with an error. The ready towards the trackers comes from the count of the
+first queue alone.
 
 Later Work
 ==========
@@ -990,7 +1040,13 @@ failed.
    * - Double-bit data error in a dirty line
      - Two bits flipped in one word: two reads of its chunk fail with two
        uncorrected events while the other half is served, the eviction
-       writes the word with ``WPOISON``, and a whole-line write clears it
+       writes the word with ``WPOISON``, a read of the refetched line fails
+       on ``RPOISON``, and a whole-line write clears it
+   * - Poisoned fills
+     - One poisoned granule in a plain line and one in an uncached line: the
+       miss and a hit of the poisoned chunk fail, the other chunk of each
+       line is served, two poison events are logged, and a whole-line write
+       clears the cached poison
    * - Hit bandwidth
      - Eight clusters streaming 64-byte reads, then 128-byte reads, of
        resident lines

@@ -14,11 +14,16 @@ module thb_l2_qgate #(
     input  wire                     s_rd_valid,
     output wire                     s_rd_ready,
     input  wire [  `THB_ADDR_W-1:0] s_rd_addr,
+    input  wire [              3:0] s_rd_sectors,
     input  wire [        TAG_W-1:0] s_rd_tag,
     input  wire                     s_rd_meta,
     // Read requests to the memory interface
     output wire                     m_rd_valid,
     input  wire                     m_rd_ready,
+    output wire [  `THB_ADDR_W-1:0] m_rd_addr,
+    output wire [              3:0] m_rd_sectors,
+    output wire [        TAG_W-1:0] m_rd_tag,
+    output wire                     m_rd_meta,
     // Quarantine lookup
     output wire [  `THB_ADDR_W-1:0] look_addr,
     input  wire                     look_hit,
@@ -56,33 +61,65 @@ module thb_l2_qgate #(
   localparam ADDR_W = `THB_ADDR_W;
   localparam HELD_W = TAG_W + 1;
   localparam HELD_DEPTH = 2;
+  localparam OFFER_W = ADDR_W + 4 + TAG_W + 1;
+  localparam OFFER_DEPTH = 2;
 
   // ===========================================================================
   // Declarations
   // ===========================================================================
 
-  reg               evt_valid_reg;
-  reg  [ADDR_W-1:0] evt_addr_reg;
+  reg                evt_valid_reg;
+  reg  [ ADDR_W-1:0] evt_addr_reg;
 
-  wire              held_push;
-  wire              held_room;
-  wire              held_valid;
-  wire              held_pop;
-  wire [HELD_W-1:0] held_data;
-  wire [       1:0] held_count;
+  wire               held_push;
+  wire               held_room;
+  wire               held_valid;
+  wire               held_pop;
+  wire [ HELD_W-1:0] held_data;
+  wire [        1:0] held_count;
+
+  wire               offer_valid;
+  wire               offer_pop;
+  wire [OFFER_W-1:0] offer_data;
+  wire [ ADDR_W-1:0] offer_addr;
+  wire [  TAG_W-1:0] offer_tag;
+  wire               offer_meta;
+  wire [        3:0] offer_sectors;
+  wire [        1:0] offer_count;
 
   // ===========================================================================
   // Requests
   // ===========================================================================
 
-  // A request is taken only when the memory interface could take it as well,
-  // so the ready does not wait for the table compare. The memory side also
-  // waits for held room, because a read it took while the slice saw no ready
-  // would be offered again and read twice.
-  assign look_addr  = s_rd_addr;
-  assign m_rd_valid = s_rd_valid && !look_hit && held_room;
-  assign s_rd_ready = m_rd_ready && held_room;
-  assign held_push  = s_rd_valid && look_hit && m_rd_ready && held_room;
+  // Requests are registered before the table compare, because the tracker
+  // offer and the compare do not fit in one cycle together.
+  thb_fifo #(
+      .WIDTH(OFFER_W),
+      .DEPTH(OFFER_DEPTH)
+  ) u_offer (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_rd_valid),
+      .s_ready(s_rd_ready),
+      .s_data ({s_rd_meta, s_rd_tag, s_rd_sectors, s_rd_addr}),
+      .m_valid(offer_valid),
+      .m_ready(offer_pop),
+      .m_data (offer_data),
+      .count  (offer_count)
+  );
+
+  assign {offer_meta, offer_tag, offer_sectors, offer_addr} = offer_data;
+
+  // A quarantined request leaves through the held queue and reads no memory
+  assign look_addr = offer_addr;
+  assign m_rd_valid = offer_valid && !look_hit && held_room;
+  assign held_push = offer_valid && look_hit && held_room;
+  assign offer_pop = (m_rd_valid && m_rd_ready) || held_push;
+
+  assign m_rd_addr = offer_addr;
+  assign m_rd_sectors = offer_sectors;
+  assign m_rd_tag = offer_tag;
+  assign m_rd_meta = offer_meta;
 
   thb_fifo #(
       .WIDTH(HELD_W),
@@ -92,7 +129,7 @@ module thb_l2_qgate #(
       .rst_n  (rst_n),
       .s_valid(held_push),
       .s_ready(held_room),
-      .s_data ({s_rd_meta, s_rd_tag}),
+      .s_data ({offer_meta, offer_tag}),
       .m_valid(held_valid),
       .m_ready(held_pop),
       .m_data (held_data),
@@ -133,7 +170,7 @@ module thb_l2_qgate #(
 
   always @(posedge clk) begin
     if (held_push) begin
-      evt_addr_reg <= s_rd_addr;
+      evt_addr_reg <= offer_addr;
     end
   end
 
@@ -146,6 +183,6 @@ module thb_l2_qgate #(
   };
 
   wire unused_ok;
-  assign unused_ok = &{1'b0, held_count};
+  assign unused_ok = &{1'b0, held_count, offer_count};
 
 endmodule

@@ -283,6 +283,10 @@ module thb_l2_slice #(
   // Quarantine
   wire                          mif_rd_valid;
   wire                          mif_rd_ready;
+  wire [       `THB_ADDR_W-1:0] mif_rd_addr;
+  wire [                   3:0] mif_rd_sectors;
+  wire [                   7:0] mif_rd_tag;
+  wire                          mif_rd_meta;
   wire                          mif_fill_valid;
   wire                          mif_fill_ready;
   wire [       `THB_BEAT_W-1:0] mif_fill_data;
@@ -1301,10 +1305,10 @@ module thb_l2_slice #(
       .m_axi_rready       (m_axi_rready),
       .s_rd_valid         (mif_rd_valid),
       .s_rd_ready         (mif_rd_ready),
-      .s_rd_addr          (rd_req_addr),
-      .s_rd_sectors       (rd_req_sectors),
-      .s_rd_tag           (rd_req_tag),
-      .s_rd_meta          (rd_req_meta),
+      .s_rd_addr          (mif_rd_addr),
+      .s_rd_sectors       (mif_rd_sectors),
+      .s_rd_tag           (mif_rd_tag),
+      .s_rd_meta          (mif_rd_meta),
       .m_fill_valid       (mif_fill_valid),
       .m_fill_ready       (mif_fill_ready),
       .m_fill_data        (mif_fill_data),
@@ -1380,6 +1384,7 @@ module thb_l2_slice #(
       .rd_req_valid(rd_req_valid),
       .rd_req_ready(rd_req_ready),
       .rd_req_addr(rd_req_addr),
+      .rd_req_sectors(rd_req_sectors),
       .rd_req_tag(rd_req_tag),
       .fill_valid(fill_valid),
       .fill_ready(fill_ready),
@@ -1393,6 +1398,10 @@ module thb_l2_slice #(
       .fill_err(fill_err),
       .mif_rd_valid(mif_rd_valid),
       .mif_rd_ready(mif_rd_ready),
+      .mif_rd_addr(mif_rd_addr),
+      .mif_rd_sectors(mif_rd_sectors),
+      .mif_rd_tag(mif_rd_tag),
+      .mif_rd_meta(mif_rd_meta),
       .mif_fill_valid(mif_fill_valid),
       .mif_fill_ready(mif_fill_ready),
       .mif_fill_data(mif_fill_data),
@@ -1419,6 +1428,9 @@ module thb_l2_slice #(
       .zev_wbb_valid(zev_wbb_valid),
       .dq_wbb_take(dq_wbb_take),
       .rd_client_valid(rd_client_valid),
+      .rd_dest(rd_dest),
+      .rd_half(rd_half),
+      .rsp_addr(rsp_desc[`THB_WD_ADDR_MSB:`THB_WD_ADDR_LSB]),
       .scrub_evt_valid(scrub_evt_valid),
       .scrub_evt_data(scrub_evt_data)
   );

@@ -21,6 +21,7 @@ module thb_l2_slice_err (
     input  wire                            rd_req_valid,
     output wire                            rd_req_ready,
     input  wire [         `THB_ADDR_W-1:0] rd_req_addr,
+    input  wire [                     3:0] rd_req_sectors,
     input  wire [                     7:0] rd_req_tag,
     output wire                            fill_valid,
     input  wire                            fill_ready,
@@ -34,6 +35,10 @@ module thb_l2_slice_err (
     output wire                            fill_err,
     output wire                            mif_rd_valid,
     input  wire                            mif_rd_ready,
+    output wire [         `THB_ADDR_W-1:0] mif_rd_addr,
+    output wire [                     3:0] mif_rd_sectors,
+    output wire [                     7:0] mif_rd_tag,
+    output wire                            mif_rd_meta,
     input  wire                            mif_fill_valid,
     output wire                            mif_fill_ready,
     input  wire [         `THB_BEAT_W-1:0] mif_fill_data,
@@ -60,6 +65,9 @@ module thb_l2_slice_err (
     input  wire                            zev_wbb_valid,
     input  wire                            dq_wbb_take,
     input  wire                            rd_client_valid,
+    input  wire [      `THB_L2_DEST_W-1:0] rd_dest,
+    input  wire                            rd_half,
+    input  wire [         `THB_ADDR_W-1:0] rsp_addr,
     input  wire                            scrub_evt_valid,
     input  wire [          `THB_EVT_W-1:0] scrub_evt_data
 );
@@ -110,10 +118,15 @@ module thb_l2_slice_err (
       .s_rd_valid         (rd_req_valid),
       .s_rd_ready         (rd_req_ready),
       .s_rd_addr          (rd_req_addr),
+      .s_rd_sectors       (rd_req_sectors),
       .s_rd_tag           (rd_req_tag),
       .s_rd_meta          (rd_req_meta),
       .m_rd_valid         (mif_rd_valid),
       .m_rd_ready         (mif_rd_ready),
+      .m_rd_addr          (mif_rd_addr),
+      .m_rd_sectors       (mif_rd_sectors),
+      .m_rd_tag           (mif_rd_tag),
+      .m_rd_meta          (mif_rd_meta),
       .look_addr          (quar_look_addr),
       .look_hit           (quar_look_hit),
       .s_fill_valid       (mif_fill_valid),
@@ -144,14 +157,23 @@ module thb_l2_slice_err (
   // Error events
   // ===========================================================================
 
-  wire                  data_evt_valid;
-  wire [`THB_EVT_W-1:0] data_evt_data;
-  wire                  evt_overrun;
+  wire                   data_evt_valid;
+  wire [ `THB_EVT_W-1:0] data_evt_data;
+  wire                   data_rsp_beat;
+  wire [`THB_ADDR_W-1:0] data_evt_addr;
+  wire                   evt_overrun;
+
+  // The array reports no address. A response beat takes the address of its
+  // wait entry, and eviction, atomic and scrub beats carry zero.
+  assign data_rsp_beat = !rd_dest[`THB_DEST_EVICT] && !rd_dest[`THB_DEST_ATOMIC] &&
+      !rd_dest[`THB_DEST_SCRUB];
+  assign data_evt_addr = data_rsp_beat ? {rsp_addr[`THB_ADDR_W-1:7], rd_half, 6'd0} :
+      {`THB_ADDR_W{1'b0}};
 
   assign data_evt_valid = rd_client_valid && (rd_single || rd_double);
-  // The array reports no address, the record carries zero
   assign data_evt_data = {
-    {(`THB_EVT_SYN_MSB - `THB_EVT_ADDR_LSB + 1) {1'b0}},
+    {(`THB_EVT_SYN_MSB - `THB_EVT_SYN_LSB + 1) {1'b0}},
+    data_evt_addr,
     `THB_EVT_L2_DATA,
     rd_double ? `THB_EVT_SEV_UNCORRECTED : `THB_EVT_SEV_CORRECTED
   };
@@ -178,6 +200,6 @@ module thb_l2_slice_err (
       .overrun          (evt_overrun)
   );
   wire unused_ok;
-  assign unused_ok = &{1'b0, evt_overrun};
+  assign unused_ok = &{1'b0, evt_overrun, rsp_addr[6:0], rd_dest[`THB_DEST_ZCOMP:0]};
 
 endmodule

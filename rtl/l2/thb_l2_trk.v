@@ -526,6 +526,17 @@ module thb_l2_trk (
   assign fill_half_fetch = s_fill_chunk[0] ? fill_fetch[3:2] : fill_fetch[1:0];
   assign fill_sectors = s_fill_sector_valid & fill_half_fetch;
 
+  // Poisoned granules of a raw fill
+  wire [1:0] fill_poison_half;
+  wire [3:0] fill_poison_sectors;
+  wire       fill_poison_asked;
+
+  assign fill_poison_half = fill_sectors & {|s_fill_poison[7:4], |s_fill_poison[3:0]};
+  assign fill_poison_sectors = s_fill_chunk[0] ? {fill_poison_half, 2'b00} :
+      {2'b00, fill_poison_half};
+  assign fill_poison_asked = |(s_fill_poison &
+      {{4{s_fill_sector_valid[1]}}, {4{s_fill_sector_valid[0]}}});
+
   // Cached fill: masked array write of the fetched sectors. Decoded beats of
   // a pair go first.
   wire fill_pair;
@@ -592,7 +603,7 @@ module thb_l2_trk (
   assign m_na_entry = own_reg[fill_trk];
   assign m_na_chunk = {line_reg[fill_trk][0], na_chunk_bit};
   assign m_na_data = s_fill_data;
-  assign m_na_err = na_err_beat;
+  assign m_na_err = na_err_beat || (na_data_beat && fill_poison_asked);
 
   assign s_fill_ready = fill_na ? (na_err_beat ? 1'b0 : (!na_data_beat || m_na_ready)) :
       (fill_pair ? pair_ready : (m_fw_ready && !s_dec_valid));
@@ -612,9 +623,14 @@ module thb_l2_trk (
 
   wire [TRK_W-1:0] alloc_trk;
   wire [      3:0] alloc_valid_copy;
+  wire [      3:0] alloc_poison_copy;
 
   assign alloc_trk = free_trk;
   assign alloc_valid_copy = cmd_alloc_info[`THB_TA_VALID_MSB:`THB_TA_VALID_LSB];
+
+  // Poison of a sector that is not valid is stale and would outlive a refetch
+  assign alloc_poison_copy = cmd_alloc_info[`THB_TA_POISON_MSB:`THB_TA_POISON_LSB] &
+      alloc_valid_copy;
 
   always @(posedge clk) begin : tracker_state
     integer t;
@@ -859,7 +875,7 @@ module thb_l2_trk (
         syscoh_reg[t]     <= cmd_alloc_info[`THB_TA_SYSCOH];
         valid_reg[t]      <= alloc_valid_copy;
         dirty_reg[t]      <= cmd_alloc_info[`THB_TA_DIRTY_MSB:`THB_TA_DIRTY_LSB];
-        poison_reg[t]     <= cmd_alloc_info[`THB_TA_POISON_MSB:`THB_TA_POISON_LSB];
+        poison_reg[t]     <= alloc_poison_copy;
         written_reg[t]    <= 4'd0;
         written_hi_reg[t] <= 4'd0;
         pair_reg[t]       <= cmd_alloc_info[`THB_TA_PAIR];
@@ -886,6 +902,9 @@ module thb_l2_trk (
       // A block that fails its checks is installed poisoned
       if (s_dec_valid && s_dec_ready && s_dec_poison && (s_dec_trk == t[TRK_W-1:0])) begin
         poison_reg[t] <= 4'hF;
+      end
+      if (fill_take && (fill_trk == t[TRK_W-1:0]) && !fill_na && !fill_pair) begin
+        poison_reg[t] <= poison_reg[t] | fill_poison_sectors;
       end
       if (fill_take && (fill_trk == t[TRK_W-1:0]) && fill_na) begin
         if (m_na_valid) begin

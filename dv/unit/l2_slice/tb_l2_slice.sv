@@ -1471,6 +1471,7 @@ module tb_l2_slice;
   int tag_ue_events;
   int timeout_ue_events;
   int data_ue_events;
+  int poison_ue_events;
   always @(posedge clk) begin
     if (rst_n && m_evt_valid && m_evt_data[`THB_EVT_SEV] == `THB_EVT_SEV_UNCORRECTED) begin
       case (m_evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB])
@@ -1479,6 +1480,7 @@ module tb_l2_slice;
         `THB_EVT_L2_TAG: tag_ue_events++;
         `THB_EVT_TIMEOUT: timeout_ue_events++;
         `THB_EVT_L2_DATA: data_ue_events++;
+        `THB_EVT_POISON_READ: poison_ue_events++;
         default: ;
       endcase
     end
@@ -1665,19 +1667,56 @@ module tb_l2_slice;
     if (!u_mem.poison_memory.exists(d >> 3) || !u_mem.poison_memory[d>>3]) begin
       $fatal(1, "MISMATCH the write-back of %h carried no poison", d);
     end
-    // The refetched word comes back with RPOISON, so its read must fail.
-    // Raw fills ignore RPOISON today, so the read runs only in the run
-    // poison_read, which is listed as failing.
-    if ($test$plusargs("poison_refetch_read")) begin
-      read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d);
-      wait_idle();
-    end
+    // The refetched word comes back with RPOISON, so its read must fail
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d);
+    wait_idle();
 
     // A whole-line write clears the poison
     error_chunks.delete(d[39:6]);
     write_full(6, `THB_MTYPE_AGENT, `THB_SIZE_128, d);
     read(7, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d);
     wait_idle();
+  endtask
+
+  // Poisoned granules from memory: a cached line keeps the poison of its
+  // sector and an uncached read fails on its chunk, while the other chunk of
+  // each line is served. A whole-line write clears the cached poison.
+  task automatic case_poison_fill();
+    logic [39:0] p;
+    logic [39:0] q;
+    int events_before;
+    $display("case: poisoned fills, cached and uncached");
+    p = make_addr(21'h7A00, 9'd350, 1'b0, 7'd0);
+    q = make_addr(21'h7A01, 9'd351, 1'b0, 7'd0);
+    events_before = poison_ue_events;
+    u_mem.backdoor_set_poison(p + 40'd24, 1'b1);
+    u_mem.backdoor_set_poison(q + 40'd64 + 40'd40, 1'b1);
+    error_chunks[p[39:6]] = 1'b1;
+    error_chunks[q[39:6]+34'd1] = 1'b1;
+
+    // Cached line: miss and hit of the poisoned chunk, then the other chunk
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, p);
+    wait_idle();
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, p + 40'd64);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, p);
+    wait_idle();
+
+    // Uncached reads of both chunks
+    read(3, `THB_MTYPE_UNCACHED, 1'b0, `THB_SIZE_64, q + 40'd64);
+    read(4, `THB_MTYPE_UNCACHED, 1'b0, `THB_SIZE_64, q);
+    wait_idle();
+    if (poison_ue_events != events_before + 2) begin
+      $fatal(1, "MISMATCH %0d poison read events, expected 2", poison_ue_events - events_before);
+    end
+
+    // A whole-line write clears the poison of the cached copy
+    error_chunks.delete(p[39:6]);
+    write_full(5, `THB_MTYPE_AGENT, `THB_SIZE_128, p);
+    read(6, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, p);
+    wait_idle();
+    u_mem.backdoor_set_poison(p + 40'd24, 1'b0);
+    u_mem.backdoor_set_poison(q + 40'd64 + 40'd40, 1'b0);
+    error_chunks.delete(q[39:6] + 34'd1);
   endtask
 
   // Double-bit tag error: the entry is dropped, never replayed as decoded, and
@@ -2360,6 +2399,7 @@ module tb_l2_slice;
     case_quarantine_timeout();
     case_tag_double();
     case_data_double_dirty();
+    case_poison_fill();
     setup_surfaces();
     case_managed_pairs();
     case_nine_fills();
