@@ -350,12 +350,12 @@ Weaknesses and Unmeasured Figures
    * - A double-bit error in the set word clears the park state of the set
      - A request parked on the set may then wait for a release that never
        comes. The slice test flips entry bits only, not the set word.
-   * - A write or atomic to a quarantined line is performed like any other.
-       A full-line write is installed without a memory read, so later reads
-       of the line hit it
-     - The quarantine is checked on memory reads only. The interface
-       datasheet requires such a write to complete with an error and change
-       nothing.
+   * - A write or atomic to a line of a set entry of the quarantine is
+       performed, and no quarantine event is logged for a failed write or
+       atomic
+     - Set entries stand for lines lost from the cache, and the interface
+       datasheet names only quarantined lines. The write check has no event
+       port.
    * - An event that finds the eight-record FIFO of its source full is
        counted on an overflow lane and repeats that lane's record, losing its
        own address and syndrome

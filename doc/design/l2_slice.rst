@@ -802,6 +802,9 @@ Each error also enters the event queue as one record.
    * - Memory read matching the quarantine
      - Read fails without reaching memory
      - uncorrected, read address
+   * - Write or atomic matching a line or block entry
+     - Fails with an error and changes nothing
+     - none
 
 Event queue
 -----------
@@ -889,6 +892,16 @@ raises one quarantine event with the read address. Trackers and the metadata
 cache handle this beat as any failed read, so every waiting request completes
 with an error. The ready towards the trackers comes from the count of the
 first queue alone.
+
+Writes and atomics are checked in the tag pipeline. The address of every
+operation in the stage before D is compared with the line and block entries
+of the table (``look_req_addr``), and the result is registered into D. A
+write or atomic that matches, or any write or atomic while the slice is
+quarantined whole, is decided like a refused managed access: a write is
+acknowledged with an error, an atomic gets an error response, and neither
+changes the array, the tag or memory. Set entries do not stop writes,
+because they stand for lines lost from the cache. An entry written in the
+cycle of the compare is seen only by later operations.
 
 Later Work
 ==========
@@ -1026,8 +1039,9 @@ failed.
    * - Failed write-back quarantines its line
      - A dirty line evicted with every write attempt failing: one uncorrected
        write event, one line entry, two reads of the line failing without a
-       memory read, two quarantine events, the entry cleared through the
-       clear port
+       memory read, two quarantine events, a whole-line write, a partial
+       write and an atomic to the line failing with nothing changed, the
+       entry cleared through the clear port
    * - Timed-out write-back quarantines its line
      - A dirty line evicted while its write response is held past the
        timeout: one timeout event, one line entry, a read of the line

@@ -26,6 +26,9 @@ module thb_l2_quar #(
     // Lookup of a memory read
     input  wire [    `THB_ADDR_W-1:0] look_addr,
     output wire                       look_hit,
+    // Lookup of a write or atomic in the tag pipeline
+    input  wire [    `THB_ADDR_W-1:0] look_req_addr,
+    output wire                       look_req_hit,
     // Table towards the RAS unit
     output wire [        ENTRIES-1:0] m_quar_valid,
     output wire                       m_quar_whole,
@@ -72,6 +75,7 @@ module thb_l2_quar #(
   reg     [    ENTRIES-1:0] line_same;
   reg     [    ENTRIES-1:0] set_same;
   reg     [    ENTRIES-1:0] look_match;
+  reg     [    ENTRIES-1:0] req_match;
   wire                      line_insert;
   wire                      set_insert;
   wire    [    INDEX_W-1:0] low_free;
@@ -222,6 +226,17 @@ module thb_l2_quar #(
 
   assign look_hit = whole_reg || (look_match != {ENTRIES{1'b0}});
 
+  // Writes and atomics fail on line and block entries only. A set entry
+  // stands for lines lost from the cache, which a write may replace.
+  always @(*) begin
+    for (index = 0; index < ENTRIES; index = index + 1) begin
+      req_match[index] = valid_reg[index] && !entry_reg[index][E_SET] &&
+          entry_covers(entry_reg[index], look_req_addr[ADDR_W-1:LINE_LSB]);
+    end
+  end
+
+  assign look_req_hit = whole_reg || (req_match != {ENTRIES{1'b0}});
+
   // ===========================================================================
   // Overflow event
   // ===========================================================================
@@ -262,6 +277,6 @@ module thb_l2_quar #(
   assign m_quar_whole = whole_reg;
 
   wire unused_ok;
-  assign unused_ok = &{1'b0, look_addr[LINE_LSB-1:0]};
+  assign unused_ok = &{1'b0, look_addr[LINE_LSB-1:0], look_req_addr[LINE_LSB-1:0]};
 
 endmodule

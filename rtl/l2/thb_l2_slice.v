@@ -287,6 +287,7 @@ module thb_l2_slice #(
   wire [                   3:0] mif_rd_sectors;
   wire [                   7:0] mif_rd_tag;
   wire                          mif_rd_meta;
+  wire                          quar_req_hit;
   wire                          mif_fill_valid;
   wire                          mif_fill_ready;
   wire [       `THB_BEAT_W-1:0] mif_fill_data;
@@ -869,6 +870,7 @@ module thb_l2_slice #(
       .m_defer_clear    (defer_clear),
       .m_look_valid     (tag_look_valid),
       .m_look_addr      (tag_look_addr),
+      .s_quar_hit       (quar_req_hit),
       .look_managed     (look_managed),
       .look_format      (look_format),
       .look_clear       (look_clear),
@@ -1381,6 +1383,8 @@ module thb_l2_slice #(
       .s_quar_clear_whole(s_quar_clear_whole),
       .rd_single(rd_single),
       .rd_double(rd_double),
+      .quar_req_addr(tag_look_addr),
+      .quar_req_hit(quar_req_hit),
       .rd_req_valid(rd_req_valid),
       .rd_req_ready(rd_req_ready),
       .rd_req_addr(rd_req_addr),

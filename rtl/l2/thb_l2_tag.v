@@ -123,6 +123,7 @@ module thb_l2_tag #(
     // Surface lookup and code writes of evicted blocks
     output wire                      m_look_valid,
     output wire [   `THB_ADDR_W-1:0] m_look_addr,
+    input  wire                      s_quar_hit,
     input  wire                      look_managed,
     input  wire [   `THB_ZFMT_W-1:0] look_format,
     input  wire [              31:0] look_clear,
@@ -679,6 +680,7 @@ module thb_l2_tag #(
   assign m_look_addr = c_desc[`THB_WD_ADDR_MSB:`THB_WD_ADDR_LSB];
 
   reg d_look_reg;
+  reg d_quar_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -706,6 +708,7 @@ module thb_l2_tag #(
     d_word_double_reg <= c_word_double && c_word_from_ram;
     d_syn_reg         <= c_first_syn;
     d_desc_reg        <= c_desc;
+    d_quar_reg        <= s_quar_hit;
     d_touched_reg     <= c_touched;
     d_full_reg        <= c_full;
     d_wbbv_reg        <= c_wbb_valid;
@@ -820,6 +823,7 @@ module thb_l2_tag #(
       .wbb_spare       (wbb_spare),
       .look_format     (look_format),
       .look_clear      (look_clear),
+      .quar_hit        (d_quar_reg),
       .maint_kind      (d_maint_kind),
       .maint_way       (d_maint_way),
       .maint_tag       (d_maint_tag),
@@ -981,8 +985,8 @@ module thb_l2_tag #(
   // A killed operation writes back its corrected row. An entry or set word
   // with a double-bit error is written as zero instead, because the decoder's
   // output for it may name another line.
-  reg [ROW_W-1:0] kill_row;
-  reg [ SW_W-1:0] kill_word;
+  reg  [ROW_W-1:0] kill_row;
+  reg  [ SW_W-1:0] kill_word;
 
   always @(*) begin
     for (way = 0; way < WAYS; way = way + 1) begin

@@ -42,6 +42,7 @@ module thb_l2_tag_decide #(
     input  wire                              wbb_spare,
     input  wire [           `THB_ZFMT_W-1:0] look_format,
     input  wire [                      31:0] look_clear,
+    input  wire                              quar_hit,
     // Maintenance operation
     input  wire [                       1:0] maint_kind,
     input  wire [         `THB_L2_WAY_W-1:0] maint_way,
@@ -573,6 +574,10 @@ module thb_l2_tag_decide #(
     end else if (kind == KIND_NEW && op == `THB_XOP_SYS_ACQUIRE) begin
       decision = D_ACQUIRE;
     end else if (managed && (mtype != `THB_MTYPE_AGENT) && (is_read || is_write)) begin
+      decision = D_MANAGED_ERR;
+    end else if (quar_hit && (kind == KIND_NEW || kind == KIND_PARK) && (is_write || is_amo) &&
+                 !empty_write) begin
+      // A write or atomic to a quarantined line fails and changes nothing
       decision = D_MANAGED_ERR;
     end else if (empty_write) begin
       decision = D_EMPTY;

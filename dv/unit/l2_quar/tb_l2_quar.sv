@@ -30,6 +30,8 @@ module tb_l2_quar;
   logic [               39:0] set_addr;
   logic [               39:0] look_addr;
   logic                       look_hit;
+  logic [               39:0] look_req_addr;
+  logic                       look_req_hit;
   logic [        ENTRIES-1:0] quar_valid;
   logic                       quar_whole;
   logic [ENTRIES*ENTRY_W-1:0] quar_entry;
@@ -53,6 +55,8 @@ module tb_l2_quar;
       .s_set_addr      (set_addr),
       .look_addr       (look_addr),
       .look_hit        (look_hit),
+      .look_req_addr   (look_req_addr),
+      .look_req_hit    (look_req_hit),
       .m_quar_valid    (quar_valid),
       .m_quar_whole    (quar_whole),
       .m_quar_entry    (quar_entry),
@@ -88,6 +92,7 @@ module tb_l2_quar;
   int     misses = 0;
   int     overflows = 0;
   int     kept_with_clear = 0;
+  int     req_hits = 0;
   int     cycles = 0;
 
   logic [39:0] pool [POOL];
@@ -96,6 +101,13 @@ module tb_l2_quar;
     if (e.is_set) return e.addr[18:10] == a[18:10];
     if (e.is_block) return e.addr[39:8] == a[39:8];
     return e.addr[39:7] == a[39:7];
+  endfunction
+
+  // Writes and atomics fail on line and block entries and in whole mode
+  function automatic bit model_req_hit(logic [39:0] a);
+    if (model_whole) return 1'b1;
+    foreach (model_q[i]) if (!model_q[i].is_set && covers(model_q[i], a)) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic bit model_hit(logic [39:0] a);
@@ -201,6 +213,12 @@ module tb_l2_quar;
         dump_table();
         $error("MISMATCH lookup %h hit %b expected %b", look_addr, look_hit, model_hit(look_addr));
       end
+      if (look_req_hit !== model_req_hit(look_req_addr)) begin
+        errors++;
+        $error("MISMATCH write lookup %h hit %b expected %b", look_req_addr, look_req_hit,
+               model_req_hit(look_req_addr));
+      end
+      if (look_req_hit) req_hits++;
       if (look_hit) hits++;
       else misses++;
       if (quar_whole !== model_whole) begin
@@ -271,6 +289,7 @@ module tb_l2_quar;
       @(negedge clk);
       idle_inputs();
       look_addr = pick_addr();
+      look_req_addr = pick_addr();
       if ($urandom_range(0, 99) < 30) begin
         wbb_wr_valid = 1'b1;
         wbb_wr_id = 7'($urandom());
@@ -308,6 +327,7 @@ module tb_l2_quar;
     for (int i = 0; i < POOL; i++) pool[i] = {$urandom(), 8'($urandom())};
     idle_inputs();
     look_addr = '0;
+    look_req_addr = '0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -344,7 +364,7 @@ module tb_l2_quar;
 
     $display("%0d cycles, %0d hits, %0d misses, %0d overflows, %0d kept with a clear", cycles, hits,
              misses, overflows, kept_with_clear);
-    if (hits == 0 || misses == 0 || overflows == 0 || kept_with_clear == 0) begin
+    if (hits == 0 || misses == 0 || overflows == 0 || kept_with_clear == 0 || req_hits == 0) begin
       $fatal(1, "FAIL a case did not run");
     end
     if (dut_events != model_events) begin

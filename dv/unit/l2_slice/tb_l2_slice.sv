@@ -333,6 +333,7 @@ module tb_l2_slice;
   // Lines and sets quarantined by the cases, as the interface datasheet
   // requires for a failed write or a double-bit tag error
   bit       quar_lines           [logic [32:0]];
+  bit       quar_write_lines     [logic [32:0]];
   // 64-byte chunks whose reads must fail: a double-bit data word
   bit       error_chunks         [logic [33:0]];
   int       managed_errors = 0;
@@ -500,6 +501,18 @@ module tb_l2_slice;
     if (surface_of(r.addr) >= 0) managed_accesses++;
     if (r.op == `THB_XOP_READ && error_blocks.exists({r.addr[39:8], 8'd0})) begin
       e.want_err = 1'b1;
+    end
+    // A write or atomic to a line entry of the quarantine fails and changes
+    // nothing
+    if ((r.op == `THB_XOP_WRITE || r.op == `THB_XOP_ATOMIC) && (it.mask != '0) &&
+        quar_write_lines.exists(r.addr[39:7])) begin
+      e.want_err = 1'b1;
+      e.is_read = (r.op == `THB_XOP_ATOMIC);
+      e.is_atomic = (r.op == `THB_XOP_ATOMIC);
+      e.beats_left = 3'(rsp_beats_of(r.size));
+      for (int c = 0; c < rsp_beats_of(r.size); c++) e.chunks_left[int'(r.addr[7:6])+c] = 1'b1;
+      expect_table[key_of(r.cluster, r.unit, r.index)] = e;
+      return;
     end
     if (r.op == `THB_XOP_READ && quar_lines.exists(r.addr[39:7])) begin
       e.want_err = 1'b1;
@@ -1506,6 +1519,7 @@ module tb_l2_slice;
     int ue_before;
     int hit_before;
     int reads_before;
+    int writes_before;
     $display("case: failed write-back quarantines its line");
     a = make_addr(21'h7100, 9'd301, 1'b1, 7'd0);
     write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
@@ -1550,6 +1564,23 @@ module tb_l2_slice;
     end
     read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, {a[39:8], 8'd0});
     wait_idle();
+
+    // Writes and an atomic to the line fail and change nothing, so the line
+    // still reads as failed without a memory read
+    quar_write_lines[a[39:7]] = 1'b1;
+    reads_before = int'(u_mem.reads_done);
+    writes_before = int'(u_mem.writes_done);
+    write_full(4, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    wait_idle();
+    write_partial(5, `THB_MTYPE_AGENT, `THB_SIZE_64, a + 64);
+    atomic(6, `THB_MTYPE_AGENT, 1'b0, a + 8, 4'd0, 1'b1, 64'd5, 64'd0);
+    wait_idle();
+    read(7, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    wait_idle();
+    if (int'(u_mem.reads_done) != reads_before || int'(u_mem.writes_done) != writes_before) begin
+      $fatal(1, "MISMATCH a failed write or atomic reached memory");
+    end
+    quar_write_lines.delete(a[39:7]);
 
     // After the clear the line is written whole, so memory and model agree
     clear_quarantine(16'(1) << entry, 1'b0);
