@@ -449,11 +449,22 @@ its reads with an error response and leaves the fetched sectors not valid,
 except sectors that a waiting write touched, which are installed dirty and
 poisoned.
 
+A raw fill beat whose ``m_fill_poison`` marks a granule of a fetched sector
+sets that sector's poison bit in the tracker's copy, and the final entry is
+written with it. Every read of the sector, including the waiting requests
+served by ``FILL`` and ``LINE``, is then answered with an error response
+until a whole-sector write clears the bit. The tag holds poison per 32-byte
+sector, so one poisoned granule fails reads of its whole sector, and a dirty
+eviction of the sector sends all four of its granules with ``WPOISON``. A
+tracker copies the poison bits of the entry only for sectors that are valid,
+so a refetched sector starts clean.
+
 Non-allocating reads
 --------------------
 
 Fill beats of a non-allocating read go straight to the response port, and a
-failed read answers each chunk not yet sent with an error beat. When the last
+failed read answers each chunk not yet sent with an error beat. A beat with a
+poisoned granule in its valid sectors is sent as an error beat. When the last
 beat has left, the tracker replays its wait list one entry at a time through
 the decide rules above. A waiting non-allocating read reuses the tracker and
 issues its own memory read, and the replay stops until that read has its
@@ -762,6 +773,45 @@ The connections of ``thb_meta`` to the rest of the slice are listed below.
 Errors
 ======
 
+Error actions
+-------------
+
+The slice takes the actions below for the errors it detects or receives.
+Each error also enters the event queue as one record.
+
+.. list-table:: Error actions of the slice
+   :header-rows: 1
+
+   * - Error
+     - Action
+     - Record
+   * - Tag single-bit
+     - Request killed, entry corrected, request replayed
+     - corrected, set address
+   * - Tag double-bit
+     - Way dropped, set entry in the quarantine table
+     - uncorrected, set address
+   * - Data single-bit on a read beat
+     - Word corrected on the beat and written back
+     - corrected, line of the response
+   * - Data double-bit on a read beat
+     - Beat answered with an error when the word is in an asked sector,
+       eviction sends the word with ``WPOISON``
+     - uncorrected, line of the response
+   * - ``RPOISON`` on a raw fill
+     - Poison bit of the sector set in the entry, non-allocating beat answered
+       with an error
+     - uncorrected, 64-byte beat (memory interface)
+   * - Failed or timed-out data write
+     - Line or block entry in the quarantine table
+     - from the memory interface
+   * - Memory read matching the quarantine
+     - Read fails without reaching memory
+     - uncorrected, read address
+   * - Write or atomic matching a line or block entry
+     - Fails with an error and changes nothing
+     - none
+
 Event queue
 -----------
 
@@ -790,15 +840,20 @@ every source may report in every cycle.
    * - ``s_qhit_evt_*``
      - Memory reads failed by the quarantine
 
-Each source has one lane per severity. A lane holds one record and a count
-of 8 bits. A round-robin arbiter sends the record of one busy lane a cycle
-from a register, and decrements its count. An event that reaches a busy lane
-raises the count and repeats the lane's record, so the RAS counters see every
-event, and only the address and syndrome of the later event are lost. A lane
-that is emptied in the cycle of a new event takes the new record, so a
-single source reporting every cycle keeps every record. A record leaves the
-slice two cycles after its event. The lane count saturates after 255 pending
-events, which the bound checker flags as an overrun.
+Each source writes its records into a FIFO of eight entries
+(``thb_fifo``). A round-robin arbiter sends the head of one FIFO a cycle
+from a register, so a record leaves the slice two cycles after its event
+when no other source is waiting, and every record keeps its own address and
+syndrome. Seven sources reporting in one cycle leave over the next seven
+cycles.
+
+An event whose FIFO is full goes to an overflow lane of its source and
+severity instead. A lane holds one record and a count of 8 bits, and it
+takes part in the same arbitration. An event that reaches a busy lane raises
+the count and repeats the lane's record, so the RAS counters still see every
+event, and only the address and syndrome of the later event are lost. The
+lane count saturates after 255 pending events, which the bound checker flags
+as an overrun.
 
 Quarantine table
 ----------------
@@ -827,18 +882,32 @@ entry equal to one held, or a line inside a held block, is not written
 again. When a port finds no free entry the whole slice is quarantined and
 one quarantine event is raised. ``QUAR_CLEAR`` clears the named entries, or
 every entry and the whole state, at the edge where it arrives. A clear and a
-new entry in the same cycle leave the new entry.
+new entry in the same cycle leave the new entry, and an entry cleared in
+that cycle counts as free, so a full table with a clear does not overflow.
 
 Every memory read of the slice passes ``thb_l2_qgate`` on its way to the
-memory interface. A read whose address matches an entry, or any read while
-the slice is quarantined whole, is taken without reaching the memory
-interface, and its tag waits in a two-entry queue. The gate then sends the
+memory interface. The gate first registers the read in a two-entry queue,
+because the tracker offer and the table compare do not fit in one cycle, so
+a memory read leaves one cycle later than the offer. A read at the head
+whose address matches an entry, or any read while the slice is quarantined
+whole, is then taken without reaching the memory interface, and its tag
+waits in a second two-entry queue. The gate then sends the
 failed-request beat of the memory interface for it (``m_fill_err`` and
 ``m_fill_last``, both halves invalid) ahead of the next memory beat, and
 raises one quarantine event with the read address. Trackers and the metadata
 cache handle this beat as any failed read, so every waiting request completes
-with an error. A read is taken only in a cycle where the memory interface
-would also take it, so the gate adds no timing to ``s_rd_ready``.
+with an error. The ready towards the trackers comes from the count of the
+first queue alone.
+
+Writes and atomics are checked in the tag pipeline. The address of every
+operation in the stage before D is compared with the line and block entries
+of the table (``look_req_addr``), and the result is registered into D. A
+write or atomic that matches, or any write or atomic while the slice is
+quarantined whole, is decided like a refused managed access: a write is
+acknowledged with an error, an atomic gets an error response, and neither
+changes the array, the tag or memory. Set entries do not stop writes,
+because they stand for lines lost from the cache. An entry written in the
+cycle of the compare is seen only by later operations.
 
 Later Work
 ==========
@@ -976,8 +1045,9 @@ failed.
    * - Failed write-back quarantines its line
      - A dirty line evicted with every write attempt failing: one uncorrected
        write event, one line entry, two reads of the line failing without a
-       memory read, two quarantine events, the entry cleared through the
-       clear port
+       memory read, two quarantine events, a whole-line write, a partial
+       write and an atomic to the line failing with nothing changed, the
+       entry cleared through the clear port
    * - Timed-out write-back quarantines its line
      - A dirty line evicted while its write response is held past the
        timeout: one timeout event, one line entry, a read of the line
@@ -990,7 +1060,13 @@ failed.
    * - Double-bit data error in a dirty line
      - Two bits flipped in one word: two reads of its chunk fail with two
        uncorrected events while the other half is served, the eviction
-       writes the word with ``WPOISON``, and a whole-line write clears it
+       writes the word with ``WPOISON``, a read of the refetched line fails
+       on ``RPOISON``, and a whole-line write clears it
+   * - Poisoned fills
+     - One poisoned granule in a plain line and one in an uncached line: the
+       miss and a hit of the poisoned chunk fail, the other chunk of each
+       line is served, two poison events are logged, and a whole-line write
+       clears the cached poison
    * - Hit bandwidth
      - Eight clusters streaming 64-byte reads, then 128-byte reads, of
        resident lines

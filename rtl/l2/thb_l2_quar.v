@@ -26,6 +26,9 @@ module thb_l2_quar #(
     // Lookup of a memory read
     input  wire [    `THB_ADDR_W-1:0] look_addr,
     output wire                       look_hit,
+    // Lookup of a write or atomic in the tag pipeline
+    input  wire [    `THB_ADDR_W-1:0] look_req_addr,
+    output wire                       look_req_hit,
     // Table towards the RAS unit
     output wire [        ENTRIES-1:0] m_quar_valid,
     output wire                       m_quar_whole,
@@ -72,6 +75,7 @@ module thb_l2_quar #(
   reg     [    ENTRIES-1:0] line_same;
   reg     [    ENTRIES-1:0] set_same;
   reg     [    ENTRIES-1:0] look_match;
+  reg     [    ENTRIES-1:0] req_match;
   wire                      line_insert;
   wire                      set_insert;
   wire    [    INDEX_W-1:0] low_free;
@@ -84,6 +88,7 @@ module thb_l2_quar #(
   wire                      set_fits;
   wire                      overflow;
   wire    [    ENTRIES-1:0] clear_mask;
+  wire    [    ENTRIES-1:0] free_mask;
 
   integer                   index;
 
@@ -134,12 +139,16 @@ module thb_l2_quar #(
   assign line_insert = line_valid && (line_same == {ENTRIES{1'b0}});
   assign set_insert  = s_set_valid && (set_same == {ENTRIES{1'b0}});
 
-  // Free slots: the line port takes the lowest, the set port the highest
+  // Free slots: the line port takes the lowest, the set port the highest.
+  // A slot cleared in this cycle is free, so a full table with a clear
+  // keeps the new entry.
+  assign free_mask   = ~valid_reg | clear_mask;
+
   thb_prio_enc #(
       .N      (ENTRIES),
       .INDEX_W(INDEX_W)
   ) u_low (
-      .in   (~valid_reg),
+      .in   (free_mask),
       .index(low_free),
       .found(low_found)
   );
@@ -147,7 +156,7 @@ module thb_l2_quar #(
   genvar g;
   generate
     for (g = 0; g < ENTRIES; g = g + 1) begin : gen_reverse
-      assign free_reversed[g] = !valid_reg[ENTRIES-1-g];
+      assign free_reversed[g] = free_mask[ENTRIES-1-g];
     end
   endgenerate
 
@@ -217,6 +226,17 @@ module thb_l2_quar #(
 
   assign look_hit = whole_reg || (look_match != {ENTRIES{1'b0}});
 
+  // Writes and atomics fail on line and block entries only. A set entry
+  // stands for lines lost from the cache, which a write may replace.
+  always @(*) begin
+    for (index = 0; index < ENTRIES; index = index + 1) begin
+      req_match[index] = valid_reg[index] && !entry_reg[index][E_SET] &&
+          entry_covers(entry_reg[index], look_req_addr[ADDR_W-1:LINE_LSB]);
+    end
+  end
+
+  assign look_req_hit = whole_reg || (req_match != {ENTRIES{1'b0}});
+
   // ===========================================================================
   // Overflow event
   // ===========================================================================
@@ -257,6 +277,6 @@ module thb_l2_quar #(
   assign m_quar_whole = whole_reg;
 
   wire unused_ok;
-  assign unused_ok = &{1'b0, look_addr[LINE_LSB-1:0]};
+  assign unused_ok = &{1'b0, look_addr[LINE_LSB-1:0], look_req_addr[LINE_LSB-1:0]};
 
 endmodule

@@ -30,6 +30,8 @@ module tb_l2_quar;
   logic [               39:0] set_addr;
   logic [               39:0] look_addr;
   logic                       look_hit;
+  logic [               39:0] look_req_addr;
+  logic                       look_req_hit;
   logic [        ENTRIES-1:0] quar_valid;
   logic                       quar_whole;
   logic [ENTRIES*ENTRY_W-1:0] quar_entry;
@@ -53,6 +55,8 @@ module tb_l2_quar;
       .s_set_addr      (set_addr),
       .look_addr       (look_addr),
       .look_hit        (look_hit),
+      .look_req_addr   (look_req_addr),
+      .look_req_hit    (look_req_hit),
       .m_quar_valid    (quar_valid),
       .m_quar_whole    (quar_whole),
       .m_quar_entry    (quar_entry),
@@ -87,6 +91,8 @@ module tb_l2_quar;
   int     hits = 0;
   int     misses = 0;
   int     overflows = 0;
+  int     kept_with_clear = 0;
+  int     req_hits = 0;
   int     cycles = 0;
 
   logic [39:0] pool [POOL];
@@ -95,6 +101,13 @@ module tb_l2_quar;
     if (e.is_set) return e.addr[18:10] == a[18:10];
     if (e.is_block) return e.addr[39:8] == a[39:8];
     return e.addr[39:7] == a[39:7];
+  endfunction
+
+  // Writes and atomics fail on line and block entries and in whole mode
+  function automatic bit model_req_hit(logic [39:0] a);
+    if (model_whole) return 1'b1;
+    foreach (model_q[i]) if (!model_q[i].is_set && covers(model_q[i], a)) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic bit model_hit(logic [39:0] a);
@@ -128,7 +141,8 @@ module tb_l2_quar;
     int     taken;
     bit     over;
     entry_t add_q[$];
-    // Clears apply to the entries held before the edge
+    // Clears apply to the entries held before the edge, and a slot cleared
+    // in this cycle takes a new entry
     if (clear_valid) begin
       for (int i = 0; i < ENTRIES; i++) begin
         if ((clear_whole || clear_entries[i]) && quar_valid[i]) begin
@@ -152,7 +166,8 @@ module tb_l2_quar;
       e.is_set = 1'b0;
       e.is_block = model_managed[wdone_id];
       e.addr = {wdone_addr[39:7], 7'd0};
-      if (int'($countones(quar_valid)) + taken < ENTRIES) begin
+      if (model_q.size() + taken < ENTRIES) begin
+        if (int'($countones(quar_valid)) + taken >= ENTRIES) kept_with_clear++;
         add_q.push_back(e);
         taken++;
       end else begin
@@ -163,7 +178,8 @@ module tb_l2_quar;
       e.is_set = 1'b1;
       e.is_block = 1'b0;
       e.addr = {set_addr[39:7], 7'd0};
-      if (int'($countones(quar_valid)) + taken < ENTRIES) begin
+      if (model_q.size() + taken < ENTRIES) begin
+        if (int'($countones(quar_valid)) + taken >= ENTRIES) kept_with_clear++;
         add_q.push_back(e);
         taken++;
       end else begin
@@ -197,6 +213,12 @@ module tb_l2_quar;
         dump_table();
         $error("MISMATCH lookup %h hit %b expected %b", look_addr, look_hit, model_hit(look_addr));
       end
+      if (look_req_hit !== model_req_hit(look_req_addr)) begin
+        errors++;
+        $error("MISMATCH write lookup %h hit %b expected %b", look_req_addr, look_req_hit,
+               model_req_hit(look_req_addr));
+      end
+      if (look_req_hit) req_hits++;
       if (look_hit) hits++;
       else misses++;
       if (quar_whole !== model_whole) begin
@@ -267,6 +289,7 @@ module tb_l2_quar;
       @(negedge clk);
       idle_inputs();
       look_addr = pick_addr();
+      look_req_addr = pick_addr();
       if ($urandom_range(0, 99) < 30) begin
         wbb_wr_valid = 1'b1;
         wbb_wr_id = 7'($urandom());
@@ -304,6 +327,7 @@ module tb_l2_quar;
     for (int i = 0; i < POOL; i++) pool[i] = {$urandom(), 8'($urandom())};
     idle_inputs();
     look_addr = '0;
+    look_req_addr = '0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -338,8 +362,11 @@ module tb_l2_quar;
     traffic(2000, 20, 5, 1'b0);
     repeat (4) @(negedge clk);
 
-    $display("%0d cycles, %0d hits, %0d misses, %0d overflows", cycles, hits, misses, overflows);
-    if (hits == 0 || misses == 0 || overflows == 0) $fatal(1, "FAIL a case did not run");
+    $display("%0d cycles, %0d hits, %0d misses, %0d overflows, %0d kept with a clear", cycles, hits,
+             misses, overflows, kept_with_clear);
+    if (hits == 0 || misses == 0 || overflows == 0 || kept_with_clear == 0 || req_hits == 0) begin
+      $fatal(1, "FAIL a case did not run");
+    end
     if (dut_events != model_events) begin
       $fatal(1, "FAIL %0d overflow events, expected %0d", dut_events, model_events);
     end
