@@ -998,6 +998,18 @@ Errors and Interrupts
      - 0
      - a write with any strobe set removes the head record; a pop of an
        empty queue clears the dropped count
+   * - 0x0340 + 8 * g
+     - ``GROUP_CE_COUNT``
+     - RW
+     - 0
+     - corrected errors of source group ``g`` (0 to 6), saturating; cleared as
+       ``CE_COUNT``
+   * - 0x0344 + 8 * g
+     - ``GROUP_UE_COUNT``
+     - RW
+     - 0
+     - uncorrected errors of source group ``g``, saturating; cleared as
+       ``CE_COUNT``
 
 Every error is counted in ``CE_COUNT`` or ``UE_COUNT`` and enters the record
 queue. When the queue is full the record is dropped and counted in
@@ -1037,6 +1049,41 @@ when a slice becomes quarantined whole. The error sources are listed below.
      - Quarantine hit or overflow
    * - 12
      - ``RPOISON`` on read data
+   * - 13
+     - L2 data ECC found by the scrubber
+
+Every error is also counted in the counters of its source group, listed
+below. Sources 10 and 11 belong to no group and are counted in the totals
+only, so the groups add up to ``CE_COUNT`` and ``UE_COUNT`` only when no such
+error occurred and no counter has saturated.
+
+.. list-table:: Error source groups
+   :header-rows: 1
+
+   * - Group
+     - Name
+     - Sources
+   * - 0
+     - L1
+     - 0, 1
+   * - 1
+     - L2 tag
+     - 2
+   * - 2
+     - L2 data
+     - 3
+   * - 3
+     - Metadata
+     - 4, 5
+   * - 4
+     - Write-back buffer
+     - 6
+   * - 5
+     - Memory responses
+     - 7, 8, 9, 12
+   * - 6
+     - Scrubber
+     - 13
 
 Quarantine
 ----------

@@ -393,6 +393,13 @@ Weaknesses and Unmeasured Figures
        ABC script), not after floorplan or placement
      - The floorplan step did not fit in the time available. Its output
        credits add two output buffers of 2,048 bits each.
+   * - ``thb_ras.v`` (636 lines) is past the 600-line split guideline
+     - The group counters were placed in their own module, but their window
+       decode and read mux were added to the unit's address decode
+   * - The group counters and the scrubber's source code (13) are not checked
+       at the top level
+     - The top-level testbench still expects source 3 for the scrubber's
+       records, and reads none of the group counters
    * - The installed ``yosys-abc`` crashed before in ``&nf``, ``stime``,
        ``buffer``, ``upsize`` and ``amap`` with the ASAP7 libraries
      - The flow's stock speed script, which uses all of them but ``amap``,

@@ -79,6 +79,10 @@
 #define THB_ERRQ_INFO               0x032Cu
 #define THB_ERRQ_POP                0x0330u
 
+#define THB_ERR_GROUPS              7u
+#define THB_GROUP_CE_COUNT(group)   (0x0340u + (uint32_t)(group) * 8u)
+#define THB_GROUP_UE_COUNT(group)   (0x0344u + (uint32_t)(group) * 8u)
+
 #define THB_IRQ_CORRECTED           (1u << 0)
 #define THB_IRQ_UNCORRECTED         (1u << 1)
 #define THB_IRQ_ERRQ_OVERFLOW       (1u << 2)
@@ -111,6 +115,16 @@
 #define THB_ERR_SRC_DECOMP          10u
 #define THB_ERR_SRC_QUARANTINE      11u
 #define THB_ERR_SRC_POISON_READ     12u
+#define THB_ERR_SRC_SCRUB           13u
+
+/* Source groups of the counters */
+#define THB_ERR_GROUP_L1            0u
+#define THB_ERR_GROUP_L2_TAG        1u
+#define THB_ERR_GROUP_L2_DATA       2u
+#define THB_ERR_GROUP_META          3u
+#define THB_ERR_GROUP_WBB           4u
+#define THB_ERR_GROUP_MEMORY        5u
+#define THB_ERR_GROUP_SCRUB         6u
 
 /* ========================================================================== */
 /* Quarantine, per slice                                                      */

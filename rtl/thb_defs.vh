@@ -333,6 +333,7 @@
 `define THB_EVT_DECOMP        4'd10
 `define THB_EVT_QUARANTINE    4'd11
 `define THB_EVT_POISON_READ   4'd12
+`define THB_EVT_SCRUB         4'd13
 
 `define THB_EVT_SEV           0
 `define THB_EVT_SRC_LSB       1

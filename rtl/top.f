@@ -83,5 +83,6 @@ rtl/l2/thb_l2_qgate.v
 rtl/l2/thb_l2_slice.v
 rtl/ras/thb_ras_surf.v
 rtl/ras/thb_ras_err.v
+rtl/ras/thb_ras_count.v
 rtl/ras/thb_ras.v
 rtl/top/thb_top.v

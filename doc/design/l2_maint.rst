@@ -357,8 +357,9 @@ between them and the slice. Its parts are listed below.
        ``THB_DEST_SCRUB`` (bit 13 of the destination tag), and their beats
        are routed to the scrubber only. Bit 14 is ``THB_DEST_ATOMIC``.
    * - Scrubber events
-     - One record per result, source L2 data, corrected or uncorrected, with
-       the set and way of the line in the address field. It joins the slice's
+     - One record per result, source 13 (L2 data ECC found by the scrubber),
+       corrected or uncorrected, with the set and way of the line in the
+       address field. It joins the slice's
        event output after the data array's own records.
 
 Budgets and Measured Figures

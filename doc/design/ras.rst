@@ -30,6 +30,9 @@ The unit is split into the modules listed below.
    * - ``thb_ras_err``
      - Event capture, corrected and uncorrected counters, first-error record
        and the 32-entry record queue
+   * - ``thb_ras_count``
+     - The 14 counters of the source groups (``GROUP_CE_COUNT``,
+       ``GROUP_UE_COUNT``)
 
 Ports
 =====
@@ -162,7 +165,11 @@ cluster number for indices 4 to 11. ``ERRQ_ADDR_*`` and ``ERRQ_INFO`` read
 zero while the queue is empty.
 
 The counter adders take a 4-bit count of the registered events, so each
-counter update is a 4-bit add and a 28-bit increment. The queue write is a
+counter update is a 4-bit add and a 28-bit increment. The group counters
+register the events a second time in ``thb_ras_count`` and are updated at the
+same edge as the totals. Each group counter takes the count of the events
+whose source code decodes to its group and severity, and a write with any
+strobe set to one counter clears that counter only. The queue write is a
 prefix count of the valid events, a 5-bit add to the tail pointer and a
 12-input select per entry.
 
@@ -186,19 +193,21 @@ built from a register table written from the interface datasheet. It covers
 reset values in random order, access types (all ones then zeros to every
 register), unmapped addresses in both directions, surface broadcasts,
 quarantine reads and clears, maintenance with four slice models of random
-readiness, latency and error, and event bursts from all twelve sources with
-the counters, first-error record, queue contents, dropped count and ``irq``
-checked. It runs six reset epochs with a reset in the middle of traffic and
-an access in the first cycle after every reset. The dropped count is driven
-to saturation, and the event counters are preset close to saturation
-through the hierarchy. The bound checker ``thb_ras_chk`` asserts the APB
-rules and the maintenance handshake.
+readiness, latency and error, and event bursts on all twelve event inputs
+with the counters, group counters, first-error record, queue contents,
+dropped count and ``irq`` checked. The source codes of the events are drawn
+from all 16 values, so codes without a group are included. It runs six reset
+epochs with a reset in the middle of traffic and an access in the first
+cycle after every reset. The dropped count is driven to saturation, and the
+event counters and group counters are preset close to saturation through
+the hierarchy. The bound checker ``thb_ras_chk`` asserts the APB rules and
+the maintenance handshake.
 
 Before any transfer the test compares the C header ``include/thb_regs.h``
 with its register table (every offset, the identification values and the
-field masks) and with the maintenance, error source, format and code
-encodings of ``rtl/thb_defs.vh``. The header's values reach the test through
-``dv/unit/ras/thb_regs.svh``, a copy of the header as Verilog macros kept by
+field masks) and with the maintenance, error source, source group, format
+and code encodings of ``rtl/thb_defs.vh``. The header's values reach the
+test through ``dv/unit/ras/thb_regs.svh``, a copy of the header as Verilog macros kept by
 hand line for line, so a change to the header must be made in both files.
 
 The saturation of the event counters by real events (2\ :sup:`32` events) is

@@ -521,7 +521,7 @@ module thb_l2_slice_maint #(
         result_set,
         {(`THB_L2_SET_LSB - WAY_W) {1'b0}},
         result_way,
-        `THB_EVT_L2_DATA,
+        `THB_EVT_SCRUB,
         (result_double != 4'd0) ? `THB_EVT_SEV_UNCORRECTED : `THB_EVT_SEV_CORRECTED
       };
     end

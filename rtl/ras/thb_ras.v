@@ -137,6 +137,10 @@ module thb_ras #(
   localparam [APB_ADDR_W-1:SURF_WINDOW_LSB] SURF_WINDOW = 7'b0001000;
   localparam [2:0] SURF_UNMAPPED = 3'd7;
 
+  // Counters per source group, 0x0340 to 0x0377
+  localparam COUNT_WINDOW_LSB = 6;
+  localparam [APB_ADDR_W-1:COUNT_WINDOW_LSB] COUNT_WINDOW = 10'h00D;
+
   // MAINT_CMD, MAINT_STATUS and QUAR_CLEAR bits
   localparam CMD_SURFACE_LSB = 8;
   localparam CMD_START = 31;
@@ -208,6 +212,10 @@ module thb_ras #(
   reg     [QUAR_ENTRY_W-1:0] quar_entry;
   wire                       hit_surf;
   wire    [      DATA_W-1:0] surf_data;
+  wire                       count_window;
+  wire                       count_hit;
+  wire                       hit_count;
+  wire    [      DATA_W-1:0] count_data;
   wire                       mapped;
   wire    [      DATA_W-1:0] read_data;
 
@@ -357,8 +365,12 @@ module thb_ras #(
   assign hit_surf = (s_apb_paddr[APB_ADDR_W-1:SURF_WINDOW_LSB] == SURF_WINDOW) &&
       (s_apb_paddr[4:2] != SURF_UNMAPPED);
 
-  assign mapped = hit_control || hit_quar || hit_surf;
-  assign read_data = hit_surf ? surf_data : (hit_quar ? quar_data : control_data);
+  // Counter window
+  assign count_window = (s_apb_paddr[APB_ADDR_W-1:COUNT_WINDOW_LSB] == COUNT_WINDOW);
+  assign hit_count = count_window && count_hit;
+
+  assign mapped = hit_control || hit_quar || hit_surf || hit_count;
+  assign read_data = hit_surf ? surf_data : (hit_quar ? quar_data : (hit_count ? count_data : control_data));
 
   // ===========================================================================
   // Configuration registers
@@ -605,6 +617,20 @@ module thb_ras #(
       .corrected_seen(corrected_seen),
       .uncorrected_seen(uncorrected_seen),
       .overflow_seen(overflow_seen)
+  );
+
+  thb_ras_count #(
+      .SOURCES(SOURCES)
+  ) u_count (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_evt_valid(s_evt_valid),
+      .s_evt_data (s_evt_data),
+      .rd_index   (s_apb_paddr[5:2]),
+      .rd_hit     (count_hit),
+      .rd_data    (count_data),
+      .clear_valid(write && hit_count && (s_apb_pstrb != 4'b0000)),
+      .clear_index(s_apb_paddr[5:2])
   );
 
 endmodule

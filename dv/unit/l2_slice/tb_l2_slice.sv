@@ -2528,7 +2528,7 @@ module tb_l2_slice;
       maint_done_count++;
       if (m_maint_err) maint_err_count++;
     end
-    if (rst_n && m_evt_valid && m_evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] == `THB_EVT_L2_DATA) begin
+    if (rst_n && m_evt_valid && m_evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] == `THB_EVT_SCRUB) begin
       data_events++;
       last_data_event = m_evt_data;
     end

@@ -16,6 +16,7 @@ module tb_ras;
   localparam int QUAR_ENTRY_W = 35;
   localparam int QUEUE_DEPTH = 32;
   localparam int EPOCHS = 6;
+  localparam int GROUPS = 7;
   localparam int TRANSFERS = 1500;
   localparam longint WATCHDOG_CYCLES = 400_000;
 
@@ -79,6 +80,27 @@ module tb_ras;
   localparam logic [15:0] A_ERRQ_ADDR_HI = 16'h0328;
   localparam logic [15:0] A_ERRQ_INFO = 16'h032C;
   localparam logic [15:0] A_ERRQ_POP = 16'h0330;
+  localparam logic [15:0] A_GROUP_COUNT = 16'h0340;
+  localparam logic [15:0] A_GROUP_END = 16'h0378;
+
+  // Counter registers of a source group, corrected at +0 and uncorrected at +4
+  function automatic logic [15:0] group_addr(int group, bit uncorrected);
+    return 16'(A_GROUP_COUNT + group * 8 + (uncorrected ? 4 : 0));
+  endfunction
+
+  // Source group of an error source code, from the datasheet's group table
+  function automatic int group_of(logic [3:0] src);
+    case (src)
+      4'd0, 4'd1: return 0;
+      4'd2: return 1;
+      4'd3: return 2;
+      4'd4, 4'd5: return 3;
+      4'd6: return 4;
+      4'd7, 4'd8, 4'd9, 4'd12: return 5;
+      4'd13: return 6;
+      default: return -1;
+    endcase
+  endfunction
 
   function automatic logic [15:0] quar_addr(int slice, int offset);
     return 16'(16'h0400 + slice * 16'h0100 + offset);
@@ -115,6 +137,12 @@ module tb_ras;
     add_reg(A_ERRQ_ADDR_HI, "ERRQ_ADDR_HI", ACC_RO, 32'h0, '0, '0);
     add_reg(A_ERRQ_INFO, "ERRQ_INFO", ACC_RO, 32'h0, '0, '0);
     add_reg(A_ERRQ_POP, "ERRQ_POP", ACC_WO, 32'h0, '0, '0);
+    for (int g = 0; g < GROUPS; g++) begin
+      add_reg(group_addr(g, 1'b0), $sformatf("GROUP_CE_COUNT[%0d]", g), ACC_RO_W1C, 32'h0, '0,
+              32'hFFFF_FFFF);
+      add_reg(group_addr(g, 1'b1), $sformatf("GROUP_UE_COUNT[%0d]", g), ACC_RO_W1C, 32'h0, '0,
+              32'hFFFF_FFFF);
+    end
     for (int s = 0; s < SLICES; s++) begin
       add_reg(quar_addr(s, 'h00), $sformatf("QUAR_VALID[%0d]", s), ACC_RO, 0, '0, '0);
       add_reg(quar_addr(s, 'h04), $sformatf("QUAR_CLEAR[%0d]", s), ACC_WO, 0, '0, '0);
@@ -261,6 +289,7 @@ module tb_ras;
   logic    [              3:0] whole_prev;
   logic    [             31:0] ce_count;
   logic    [             31:0] ue_count;
+  logic    [             31:0] group_count        [2*GROUPS];
   logic                        first_valid;
   record_t                     first_record;
   record_t                     queue              [$];
@@ -303,6 +332,7 @@ module tb_ras;
     whole_prev = '0;
     ce_count = '0;
     ue_count = '0;
+    foreach (group_count[i]) group_count[i] = '0;
     first_valid = 1'b0;
     queue.delete();
     dropped = '0;
@@ -349,6 +379,7 @@ module tb_ras;
       A_ERRQ_ADDR_HI: data = (queue.size() > 0) ? {24'h0, queue[0].addr[39:32]} : 32'h0;
       A_ERRQ_INFO: data = info_word(queue.size() > 0, (queue.size() > 0) ? queue[0] : first_record);
       default: begin
+        if (a >= A_GROUP_COUNT && a < A_GROUP_END) data = group_count[(a-A_GROUP_COUNT)/4];
         if (a >= 16'h0400 && a < 16'h0800) begin
           int s;
           int offset;
@@ -437,6 +468,18 @@ module tb_ras;
     header_value("ERRQ_ADDR_HI", `THB_HDR_ERRQ_ADDR_HI, A_ERRQ_ADDR_HI);
     header_value("ERRQ_INFO", `THB_HDR_ERRQ_INFO, A_ERRQ_INFO);
     header_value("ERRQ_POP", `THB_HDR_ERRQ_POP, A_ERRQ_POP);
+    header_value("ERR_GROUPS", `THB_HDR_ERR_GROUPS, GROUPS);
+    for (int g = 0; g < GROUPS; g++) begin
+      header_value("GROUP_CE_COUNT", `THB_HDR_GROUP_CE_COUNT(g), group_addr(g, 1'b0));
+      header_value("GROUP_UE_COUNT", `THB_HDR_GROUP_UE_COUNT(g), group_addr(g, 1'b1));
+    end
+    header_value("ERR_GROUP_L1", `THB_HDR_ERR_GROUP_L1, group_of(`THB_EVT_L1_TAG));
+    header_value("ERR_GROUP_L2_TAG", `THB_HDR_ERR_GROUP_L2_TAG, group_of(`THB_EVT_L2_TAG));
+    header_value("ERR_GROUP_L2_DATA", `THB_HDR_ERR_GROUP_L2_DATA, group_of(`THB_EVT_L2_DATA));
+    header_value("ERR_GROUP_META", `THB_HDR_ERR_GROUP_META, group_of(`THB_EVT_META_DATA));
+    header_value("ERR_GROUP_WBB", `THB_HDR_ERR_GROUP_WBB, group_of(`THB_EVT_WBB));
+    header_value("ERR_GROUP_MEMORY", `THB_HDR_ERR_GROUP_MEMORY, group_of(`THB_EVT_AXI_READ));
+    header_value("ERR_GROUP_SCRUB", `THB_HDR_ERR_GROUP_SCRUB, group_of(`THB_EVT_SCRUB));
     header_value("QUAR_ENTRIES", `THB_HDR_QUAR_ENTRIES, QUAR_ENTRIES);
     header_value("SURFACES", `THB_HDR_SURFACES, `THB_SURFACES);
     for (int s = 0; s < SLICES; s++) begin
@@ -517,6 +560,7 @@ module tb_ras;
     header_value("ERR_SRC_DECOMP", `THB_HDR_ERR_SRC_DECOMP, `THB_EVT_DECOMP);
     header_value("ERR_SRC_QUARANTINE", `THB_HDR_ERR_SRC_QUARANTINE, `THB_EVT_QUARANTINE);
     header_value("ERR_SRC_POISON_READ", `THB_HDR_ERR_SRC_POISON_READ, `THB_EVT_POISON_READ);
+    header_value("ERR_SRC_SCRUB", `THB_HDR_ERR_SRC_SCRUB, `THB_EVT_SCRUB);
     header_value("SURF_FMT_D16", `THB_HDR_SURF_FMT_D16, `THB_ZFMT_D16);
     header_value("SURF_FMT_D24", `THB_HDR_SURF_FMT_D24, `THB_ZFMT_D24);
     header_value("SURF_FMT_D32F", `THB_HDR_SURF_FMT_D32F, `THB_ZFMT_D32F);
@@ -548,6 +592,7 @@ module tb_ras;
       logic [31:0] ones;
       bit          ce_clear;
       bit          ue_clear;
+      int          group_clear;
       bit          first_clear;
       bit          pop;
       bit          start;
@@ -565,6 +610,7 @@ module tb_ras;
       // Register writes
       ce_clear = 0;
       ue_clear = 0;
+      group_clear = -1;
       first_clear = 0;
       pop = 0;
       start = 0;
@@ -602,6 +648,9 @@ module tb_ras;
             A_UE_COUNT:   ue_clear = (s_apb_pstrb != 0);
             A_ERRQ_POP:   pop = (s_apb_pstrb != 0);
             default: begin
+              if (a >= A_GROUP_COUNT && a < A_GROUP_END && s_apb_pstrb != 0) begin
+                group_clear = (a - A_GROUP_COUNT) / 4;
+              end
               if (a >= 16'h0400 && a < 16'h0800 && (a % 16'h0100) == 16'h04) begin
                 quar_clear_expect  = 1;
                 quar_clear_slice   = (a - 16'h0400) / 16'h0100;
@@ -639,6 +688,7 @@ module tb_ras;
       // Events of the previous cycle
       if (ce_clear) ce_count = 0;
       if (ue_clear) ue_count = 0;
+      if (group_clear >= 0) group_count[group_clear] = 0;
       if (first_clear) first_valid = 0;
       space = QUEUE_DEPTH - queue.size();
       if (pop) begin
@@ -655,6 +705,11 @@ module tb_ras;
           r.src = d[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB];
           r.unit = (i < SLICES) ? 4'(i) : 4'(8 + i - SLICES);
           r.syn = d[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB];
+          if (group_of(r.src) >= 0) begin
+            int c;
+            c = 2 * group_of(r.src) + int'(r.sev);
+            if (group_count[c] != 32'hFFFF_FFFF) group_count[c]++;
+          end
           if (r.sev) begin
             if (ue_count != 32'hFFFF_FFFF) ue_count++;
             irq_set[1] = 1;
@@ -849,7 +904,7 @@ module tb_ras;
     logic [EVT_W-1:0] d;
     d = '0;
     d[`THB_EVT_SEV] = 1'($urandom);
-    d[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] = 4'($urandom_range(12));
+    d[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] = 4'($urandom_range(15));
     d[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB] = {8'($urandom), 32'($urandom)};
     d[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] = 8'($urandom);
     return d;
@@ -916,6 +971,8 @@ module tb_ras;
       16'h02FC,
       16'h031C,
       16'h0334,
+      16'h0378,
+      16'h037C,
       16'h03FC,
       16'h0408,
       16'h047C,
@@ -936,7 +993,8 @@ module tb_ras;
     if (pick < 8) return 16'($urandom) & 16'h1FFF | 16'($urandom_range(3));
     if (pick < 12) return unmapped_list[$urandom_range(unmapped_list.size()-1)];
     if (pick < 40) return 16'(16'h0200 + 4 * $urandom_range(5)) | 16'($urandom_range(3));
-    if (pick < 60) return 16'(16'h0300 + 4 * $urandom_range(12)) | 16'($urandom_range(3));
+    if (pick < 50) return 16'(16'h0300 + 4 * $urandom_range(12)) | 16'($urandom_range(3));
+    if (pick < 60) return 16'(A_GROUP_COUNT + 4 * $urandom_range(15)) | 16'($urandom_range(3));
     return regs[$urandom_range(regs.size()-1)].addr | 16'($urandom_range(3));
   endfunction
 
@@ -1013,6 +1071,7 @@ module tb_ras;
     apb_check(A_FIRST_INFO);
     apb_check(A_ERRQ_STATUS);
     apb_check(A_IRQ_STATUS);
+    for (int c = 0; c < 2 * GROUPS; c++) apb_check(16'(A_GROUP_COUNT + 4 * c));
   endtask
 
   // ===========================================================================
@@ -1123,12 +1182,20 @@ module tb_ras;
         u_dut.u_err.ue_reg = 32'hFFFF_FFF8;
         ce_count = 32'hFFFF_FFF0;
         ue_count = 32'hFFFF_FFF8;
+        for (int c = 0; c < 2 * GROUPS; c++) begin
+          u_dut.u_count.count_reg[c] = 32'hFFFF_FFF8;
+          group_count[c] = 32'hFFFF_FFF8;
+        end
         evt_mode = 3;
-        repeat (6) @(negedge clk);
+        repeat (80) @(negedge clk);
         evt_mode = 0;
         repeat (4) @(negedge clk);
         read_error_state();
         if (ce_count != 32'hFFFF_FFFF || ue_count != 32'hFFFF_FFFF) fail("counters not saturated");
+        foreach (group_count[c])
+          if (group_count[c] != 32'hFFFF_FFFF) fail($sformatf("group counter %0d not saturated", c));
+        apb_write(group_addr(2, 1'b1), 32'h0, 4'h0);
+        apb_write(group_addr(6, 1'b0), 32'h0, 4'h4);
         apb_write(A_CE_COUNT, 32'h0, 4'h0);
         apb_check(A_CE_COUNT);
         apb_write(A_CE_COUNT, 32'h0, 4'h2);

@@ -80,6 +80,10 @@
 `define THB_HDR_ERRQ_INFO               16'h032C
 `define THB_HDR_ERRQ_POP                16'h0330
 
+`define THB_HDR_ERR_GROUPS              7
+`define THB_HDR_GROUP_CE_COUNT(group)   (16'h0340 + (group) * 8)
+`define THB_HDR_GROUP_UE_COUNT(group)   (16'h0344 + (group) * 8)
+
 `define THB_HDR_IRQ_CORRECTED           (32'h1 << 0)
 `define THB_HDR_IRQ_UNCORRECTED         (32'h1 << 1)
 `define THB_HDR_IRQ_ERRQ_OVERFLOW       (32'h1 << 2)
@@ -112,6 +116,16 @@
 `define THB_HDR_ERR_SRC_DECOMP          10
 `define THB_HDR_ERR_SRC_QUARANTINE      11
 `define THB_HDR_ERR_SRC_POISON_READ     12
+`define THB_HDR_ERR_SRC_SCRUB           13
+
+// Source groups of the counters
+`define THB_HDR_ERR_GROUP_L1            0
+`define THB_HDR_ERR_GROUP_L2_TAG        1
+`define THB_HDR_ERR_GROUP_L2_DATA       2
+`define THB_HDR_ERR_GROUP_META          3
+`define THB_HDR_ERR_GROUP_WBB           4
+`define THB_HDR_ERR_GROUP_MEMORY        5
+`define THB_HDR_ERR_GROUP_SCRUB         6
 
 // =============================================================================
 // Quarantine, per slice
