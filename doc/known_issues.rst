@@ -27,8 +27,8 @@ The units and features below are not in the shipped build yet.
      - The decide stage answers a block operation done without fetching the
        block and ignores the raw action bit, so command 6 writes back the
        dirty blocks of its range in their compressed form and leaves stored
-       blocks as they are. It completes without an error. The slice test has
-       no case for it.
+       blocks as they are. It completes without an error. The slice test's
+       case for it (``l2_slice.decompress``) fails.
    * - L2 data double-bit action for a clean line (invalidate and refetch)
      - Not built yet. The reader of a clean line with a double-bit word gets
        an error response, which the interface datasheet does not allow. A
@@ -58,6 +58,11 @@ The runs below are listed in ``dv/known_failures.txt``.
 
    * - Run
      - Reason
+   * - ``l2_slice.decompress``
+     - The decompress-in-place case of the slice test, alone. Blocks of the
+       range that were stored compressed and not cached keep their codes
+       after command 6, because the block operation is not built (listed
+       under features not yet built).
    * - ``l2_slice.poison_read``
      - The double-bit data case of the slice test, alone, with a 64-byte read
        of the line after its poisoned write-back came back from memory. The

@@ -467,8 +467,10 @@ bounds of the work, retry and in-flight counts.
 The slice testbench runs flush range, invalidate range, flush all,
 invalidate all, two fast clears and a scrubber pass against the real tag
 pipeline, data array and metadata cache, with expected values from its own
-memory image and reference codec (L2 Slice Datasheet, Section 14). Decompress
-in place has no slice case. The engine's checker is bound in the slice and
+memory image and reference codec (L2 Slice Datasheet, Section 14). The run
+``decompress`` of the slice test checks decompress in place against the
+reference codec. It fails, because the slice does not build the block
+operation. The engine's checker is bound in the slice and
 top-level builds, next to ``thb_l2_slice_maint_chk``, which asserts that a
 grant always finds room in the operation queue, that every result has an
 operation, that a held data array command keeps its owner, that neither the

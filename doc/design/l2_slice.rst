@@ -1037,6 +1037,12 @@ failed.
      - A dirty block is evicted while its metadata line read is held in
        memory, and a fast clear of its surface starts meanwhile; the block
        reads as the clear value and its code in memory is CLEAR
+   * - Decompress in place (run ``decompress``, alone)
+     - A 16 KB range of a D32F surface holds blocks stored by the reference
+       codec and never cached, blocks written whole through the slice and
+       flushed, and dirty blocks, with stored blocks on both sides of it.
+       After command 6 every block of the range is RAW in memory with the
+       bytes the model holds, and the blocks beside it keep their codes
 
 The managed cases run after the ``l2tag_*`` cases with three surfaces
 enabled above ``A[39]``, outside the random traffic. The testbench keeps its

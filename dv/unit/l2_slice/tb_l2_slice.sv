@@ -2331,6 +2331,14 @@ module tb_l2_slice;
     wait_init();
     wait_idle();
 
+    // Decompress in place alone
+    if ($test$plusargs("decompress")) begin
+      setup_surfaces();
+      case_decompress();
+      $display("TEST PASSED");
+      $finish;
+    end
+
     // The poisoned refetch alone
     if ($test$plusargs("poison_refetch_read")) begin
       case_data_double_dirty();
@@ -2863,6 +2871,99 @@ module tb_l2_slice;
     if (memory_code(a) !== `THB_ZCODE_CLEAR) begin
       $fatal(1, "MISMATCH code of the raced block %h is %0d", a, memory_code(a));
     end
+  endtask
+
+  // ===========================================================================
+  // Decompress in place
+  // ===========================================================================
+
+  // Slice of a block address, from the interface hash
+  function automatic bit own_block(logic [39:0] a);
+    return (a[9:8] ^ fold2(a)) == 2'(SLICE_ID);
+  endfunction
+
+  // A 16 KB window of surface 0 holds blocks stored encoded by the reference
+  // codec, blocks written through the slice and flushed, and dirty blocks.
+  // After command 6 every block of the window must be stored raw with code
+  // RAW, and the blocks beside the window must keep their codes.
+  task automatic case_decompress();
+    logic [39:0] lo;
+    logic [39:0] hi;
+    logic [39:0] a;
+    logic [39:0] window[$];
+    logic [39:0] beside[$];
+    logic [3:0] beside_code[$];
+    int kind[$];
+    int stored;
+    $display("case: decompress in place");
+    lo = SURF_BASE + 40'h40_0000;
+    hi = lo + 40'h4000;
+    thb_zcodec_stim_pkg::cases.delete();
+    thb_zcodec_stim_pkg::add_constants(surfaces[0].format);
+    thb_zcodec_stim_pkg::add_planes(surfaces[0].format);
+    thb_zcodec_stim_pkg::add_two_planes(surfaces[0].format);
+    thb_zcodec_stim_pkg::add_diagonals(surfaces[0].format);
+    for (a = lo; a < hi; a += 40'd256) begin
+      if (own_block(a)) begin
+        window.push_back(a);
+        kind.push_back(window.size() % 3);
+      end
+    end
+
+    // Stored encoded and never cached, window and beside the window. These
+    // go first, because the metadata line is not cached yet.
+    stored = 0;
+    foreach (window[i]) begin
+      if (kind[i] == 0) begin
+        void'(store_encoded(window[i], thb_zcodec_stim_pkg::cases[
+              (7*i)%thb_zcodec_stim_pkg::cases.size()].block));
+        stored++;
+      end
+    end
+    for (a = lo - 40'h1000; a < hi + 40'h1000; a += 40'd256) begin
+      if (own_block(a) && ((a < lo) || (a >= hi))) begin
+        beside.push_back(a);
+        beside_code.push_back(store_encoded(a, thb_zcodec_stim_pkg::cases[
+                                             beside.size()%thb_zcodec_stim_pkg::cases.size()].block));
+      end
+    end
+
+    // Written through the slice, then flushed, so the slice stores them
+    foreach (window[i]) if (kind[i] == 1) write_block(i % 8, window[i], i);
+    wait_idle();
+    maint_run(`THB_MAINT_FLUSH_RANGE, lo, hi, 0, "flush before decompress");
+    foreach (window[i]) if (kind[i] == 1) check_stored(window[i]);
+
+    // Dirty in the cache when the command starts
+    foreach (window[i]) if (kind[i] == 2) write_block(i % 8, window[i], i + 5);
+    wait_idle();
+    $display("decompress window: %0d blocks, %0d stored encoded, %0d beside it", window.size(),
+             stored, beside.size());
+
+    maint_run(`THB_MAINT_DECOMPRESS, lo, hi, 0, "decompress in place");
+    wait_idle();
+    foreach (window[i]) begin
+      if (memory_code(window[i]) !== `THB_ZCODE_RAW) begin
+        $fatal(1, "MISMATCH code of block %h after decompress is %0d", window[i],
+               memory_code(window[i]));
+      end
+      for (int b = 0; b < 256; b++) begin
+        if (u_mem.backdoor_read(window[i] + 40'(b)) !== image_read(window[i] + 40'(b))) begin
+          $fatal(1, "MISMATCH byte %0d of decompressed block %h is %h, expected %h", b, window[i],
+                 u_mem.backdoor_read(window[i] + 40'(b)), image_read(window[i] + 40'(b)));
+        end
+      end
+    end
+    foreach (beside[i]) begin
+      if (memory_code(beside[i]) !== beside_code[i]) begin
+        $fatal(1, "MISMATCH code of block %h beside the range is %0d, expected %0d", beside[i],
+               memory_code(beside[i]), beside_code[i]);
+      end
+    end
+
+    // Reads return the same bytes after the command
+    foreach (window[i]) read(i % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, window[i]);
+    wait_idle();
   endtask
 
   // Data array backdoor
