@@ -126,12 +126,11 @@ Weaknesses and Unmeasured Figures
    * - Paths not yet timed that reading marks as likely to fail 2.083 ns:
        the tracker read offer (priority encoder, two 128:1 and one 64:1
        lookups, then the 16-entry quarantine compare) into the memory read
-       valid; the fast-clear hold's two 32-bit range compares into the new
-       request grant; the response hold's two dependent 64:1 selects; the
+       valid; the response hold's two dependent 64:1 selects; the
        decompressor verdict straight to the output poison and data zeroing;
        the metadata code-port muxes in front of the tracker compares
      - None of these units has been synthesized with today's changes.
-       Registering the tracker offer and the hold range test, and carrying
+       Registering the tracker offer, and carrying
        the part size and primary entry with the data-array destination, are
        the planned fixes.
    * - A quarantine table that is full overflows even when a clear arrives
@@ -398,6 +397,10 @@ Weaknesses and Unmeasured Figures
        ABC script), not after floorplan or placement
      - The floorplan step did not fit in the time available. Its output
        credits add two output buffers of 2,048 bits each.
+   * - The fast clear hold still compares the head request's block with the
+       tested block (32-bit equality) in front of the new-request grant
+     - The range compares were registered, the equality was not. A flag
+       from the input queue that its head changed would remove it.
    * - ``thb_ras.v`` (636 lines) is past the 600-line split guideline
      - The group counters were placed in their own module, but their window
        decode and read mux were added to the unit's address decode

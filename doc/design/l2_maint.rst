@@ -195,7 +195,11 @@ Fast Clear
 ----------
 
 ``m_hold_valid`` is asserted with the surface from the cycle after the
-command is taken until the cycle of done. The walk invalidates every line of
+command is taken until the cycle of done. The slice holds every new request
+until the surface range is known (four cycles after the command) and then
+every request whose block lies in the surface. A request outside the
+surface can be held for one extra cycle when it reaches the head of the
+input queue, because the range test is registered. The walk invalidates every line of
 the surface, without write-back, and waits for the surface's pending lines.
 The engine then waits for ``s_surface_idle``, so evictions of the surface
 that began before the hold have written their codes, and sends one
@@ -346,6 +350,9 @@ between them and the slice. Its parts are listed below.
        the copy. Two cycles later its end block is known. Until then every
        new request is held, and after it only those whose block lies in the
        surface. The hold goes to the ``NEW`` arbitration of the tag pipeline.
+       The range test of the head request is registered, and the grant uses
+       it only while the head's block equals the tested block. A new head
+       is therefore held for one cycle before its test is known.
    * - Surface idle
      - No pair tracker is live and the code queue is empty.
    * - Code port

@@ -412,10 +412,35 @@ module thb_l2_slice_maint #(
     end
   end
 
-  // Every new request is held until the range is known
-  assign new_block = s_new_addr[ADDR_W-1:8];
-  assign m_new_hold = hold_valid && (!hold_step_reg[2] ||
-      ((new_block >= hold_first_reg) && (new_block < hold_end_reg)));
+  // Range test of the head request, registered
+  reg                hold_known_reg;
+  reg                hold_inside_reg;
+  reg  [BLOCK_W-1:0] hold_block_reg;
+  wire               new_inside;
+
+  assign new_block  = s_new_addr[ADDR_W-1:8];
+  assign new_inside = (new_block >= hold_first_reg) && (new_block < hold_end_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_known_reg  <= 1'b0;
+      hold_inside_reg <= 1'b1;
+    end else begin
+      hold_known_reg  <= hold_step_reg[2] && !maint_take;
+      hold_inside_reg <= new_inside;
+    end
+  end
+
+  always @(posedge clk) begin
+    hold_block_reg <= new_block;
+  end
+
+  // The two range compares are too slow for the grant, so the grant uses the
+  // test of the last cycle. A head whose block differs from the tested one is
+  // held for a cycle, which holds every request of the surface and delays
+  // others by one cycle at most.
+  assign m_new_hold = hold_valid &&
+      !(hold_known_reg && !hold_inside_reg && (new_block == hold_block_reg));
 
   // Any pair tracker and any queued code update count against the surface
   assign surface_idle = !pair_live && (code_count == 4'd0);
