@@ -77,10 +77,11 @@ The runs below are listed in ``dv/known_failures.txt``.
        the line to be flipped. Four injections (kinds 4, 5 and 7) have no
        record with their address in the error log.
    * - ``top_raw.scrub``
-     - Seed 1: the scrubber corrected all 16 injected words in 13,745 cycles,
-       but four of them have no record with their address in the error log.
-       The scrubber's event carries the set and way, not the line address
-       that the interface datasheet's error record names.
+     - Seed 1 (before the scrubber's records carried the line address): the
+       scrubber corrected all 16 injected words in 13,745 cycles, but four
+       of them had no record with their address. Not rerun since. The
+       testbench also expects source 3 for the scrubber's records, which now
+       carry source 13.
 
 
 Weaknesses and Unmeasured Figures
@@ -116,13 +117,17 @@ Weaknesses and Unmeasured Figures
      - Found by reading the decide stage, not reached by a test. A stale
        copy could stay in the L2 after a system atomic. Parking on the
        pending fill and checking ``wbb_spare`` on replays would close it.
-   * - Scrubber results become error events only. The tag pipeline never
-       sees them, so a double-bit word found by the scrubber is neither
-       refetched nor poisoned, and a line replaced between the scrub probe
-       and its read can still count an uncorrected event
-     - The L2 Data Array Datasheet describes a report to the tag pipeline,
-       the Maintenance Engine Datasheet the event-only path. The interface
-       datasheet's error table decides, and the report path is not built.
+   * - A scrubber report does not set the tag's poison bits of a dirty line
+     - The data array keeps the word uncorrectable, so reads of it fail and
+       its write-back carries ``WPOISON``, as for a client read of such a word
+   * - A line replaced after the scrubber's read but before its report probe
+       is not logged
+     - The report probe cannot tell it from a line replaced before the read.
+       A dirty line leaves with the word poisoned, so no data is silent.
+   * - A client write between the report probe and the drop of a clean line
+       with a double-bit word makes the drop write the line back with the
+       word poisoned, while its record says corrected
+     - The drop is a flush operation, so the client's bytes are kept
    * - Paths not yet timed that reading marks as likely to fail 2.083 ns:
        the tracker read offer (priority encoder, two 128:1 and one 64:1
        lookups, then the 16-entry quarantine compare) into the memory read
@@ -536,9 +541,6 @@ Weaknesses and Unmeasured Figures
        the code queue is empty
      - Both are allowed by the Maintenance Engine Datasheet, but managed
        traffic to other surfaces can delay a command with no bound
-   * - The scrubber's event names the set and way of the line, not its
-       address, and a double-bit result is only reported
-     - The double-bit actions of the tag pipeline are not built
    * - The slice keeps a second copy of the surface fields a command needs
        (80 bits for each of 16 surfaces)
      - The metadata cache's surface table has no read port

@@ -294,8 +294,9 @@ Otherwise both halves are read as a pair through the data array command
 port, so the data array corrects and writes back single-bit errors as it
 does for any read. The scrubber then reports the line to the tag pipeline if
 either beat had a corrected word or an uncorrectable word in a valid sector.
-The tag pipeline logs the result and applies the double-bit rules to the
-line. A sector that the tag holds invalid may never have been written, so
+The slice probes the set again, logs the line with its address, and drops a
+clean line that holds an uncorrectable word, so it is refetched (Maintenance
+Engine Datasheet, Section 4.3). A sector that the tag holds invalid may never have been written, so
 its uncorrectable words are ignored.
 
 Lines are walked in the order of ``{set, way}``, from 0 to 8191, and the walk
@@ -376,8 +377,8 @@ The slice passes the scrubber's reads to the data array at the lowest
 priority, with no other command between the two halves of a pair, and routes
 a beat back to the scrubber by its ``m_rd_dest``. The
 line may be replaced between the answer and the read. The result then
-describes the new contents of the same way, and the tag pipeline checks the
-line state again before it acts on the result.
+describes the new contents of the same way, and the second probe finds
+another tag or a pending way, so the result is neither logged nor acted on.
 
 Testbench access
 ================

@@ -334,13 +334,22 @@ between them and the slice. Its parts are listed below.
        the whole source sits below ``FILL``, ``LINE`` and ``PARK`` and above
        ``SWEEP`` and ``NEW``.
    * - Operation queue
-     - Eight entries of owner, kind, way, tag and action, pushed at grant and
-       popped at each result. The decide stage reads its operation from the
+     - Eight entries of owner, report flag, kind, way, tag and action, pushed
+       at grant and popped at each result. The decide stage reads its operation from the
        head, because results leave in grant order. A second queue holds the
        block address of the engine's operations.
    * - Scrubber answer
      - A probe result for the scrubber gives the valid sectors of the queried
-       way, or none when the way is pending.
+       way, or none when the way is pending, and the way's tag is kept.
+   * - Scrubber report
+     - A scrubber result (a corrected or an uncorrectable word) is checked by
+       a second probe of its set. It is reported only when the way still
+       holds the kept tag with a valid sector and is not pending. A
+       double-bit word in a line whose block has no dirty sector is then
+       dropped by a line operation with the flush action (bits 0 and 1),
+       retried while it comes back busy. The scrubber's result is accepted
+       when these steps end, so a query and a report are never outstanding
+       together.
    * - Surface table copy
      - Base, pitch, height and metadata base of the 16 surfaces, written with
        the metadata cache's table, because that table has no read port. The
@@ -364,9 +373,10 @@ between them and the slice. Its parts are listed below.
        ``THB_DEST_SCRUB`` (bit 13 of the destination tag), and their beats
        are routed to the scrubber only. Bit 14 is ``THB_DEST_ATOMIC``.
    * - Scrubber events
-     - One record per result, source 13 (L2 data ECC found by the scrubber),
-       corrected or uncorrected, with the set and way of the line in the
-       address field. It joins the slice's
+     - One record per reported line, source 13 (L2 data ECC found by the
+       scrubber), with the line address formed from the kept tag and the
+       set. It is uncorrected for a double-bit word in a line with a dirty
+       sector (or a managed block with one) and corrected otherwise. It joins the slice's
        event output after the data array's own records.
 
 Budgets and Measured Figures

@@ -771,8 +771,7 @@ every source may report in every cycle.
    * - ``s_mif_evt_*``
      - Memory interface: AXI read and write errors, timeouts, WBB errors
    * - ``s_scrub_evt_*``
-     - Scrubber: corrected and uncorrected words, with the set and way in the
-       address field
+     - Scrubber: one record per reported line, with the line address
    * - ``s_quar_evt_*``
      - Quarantine table overflow
    * - ``s_qhit_evt_*``
@@ -1026,8 +1025,14 @@ failed.
    * - Scrubber pass
      - One bit of a line that no client touches is
        flipped through the data array backdoor; the scrubber finds it, writes
-       the word back corrected and reports one corrected event for the line's
-       set
+       the word back corrected and reports one corrected event with the
+       line's address
+   * - Scrubber double-bit words
+     - Two bits are flipped in the first word of a clean line and of a dirty
+       line. The scrubber reports the clean line corrected and the dirty one
+       uncorrected, both with their addresses. A read of the clean line then
+       returns memory's data, and a read of the dirty line's first 64 bytes
+       fails
    * - Fast clear
      - Review finding 17: dirty blocks of a surface, then a 256-byte read, a
        32-byte store and a 64-byte read of one block issued right after the

@@ -14,6 +14,9 @@ module thb_l2_slice_maint_chk (
     input wire m_tag_valid,
     input wire walk_valid,
     input wire query_valid,
+    input wire report_ask,
+    input wire result_valid,
+    input wire result_ready,
     input wire scrub_sel,
     input wire scrub_cmd_valid,
     input wire scrub_cmd_pair,
@@ -38,7 +41,21 @@ module thb_l2_slice_maint_chk (
   assert property (@(posedge clk) disable iff (!rst_n) s_rsp_valid |-> ops_valid);
 
   a_candidate_source :
-  assert property (@(posedge clk) disable iff (!rst_n) m_tag_valid |-> (walk_valid || query_valid));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_tag_valid |-> (walk_valid || query_valid || report_ask));
+
+  // ===========================================================================
+  // Scrubber reports
+  // ===========================================================================
+
+  a_report_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(report_ask && query_valid));
+
+  a_report_has_result :
+  assert property (@(posedge clk) disable iff (!rst_n) report_ask |-> result_valid);
+
+  a_result_ready_once :
+  assert property (@(posedge clk) disable iff (!rst_n) result_ready |-> result_valid);
 
   // ===========================================================================
   // Data array port

@@ -119,10 +119,24 @@ module thb_l2_slice_maint #(
 
   localparam DEST_SCRUB = `THB_DEST_SCRUB;
 
-  // Granted operation: {scrub, kind, way, tag, action}
-  localparam OP_W = 1 + 2 + WAY_W + TAG_W + 3;
+  // Granted operation: {scrub, report, kind, way, tag, action}
+  localparam OP_W = 1 + 1 + 2 + WAY_W + TAG_W + 3;
   localparam OP_DEPTH = 8;
   localparam [1:0] KIND_PROBE = 2'd0;
+  localparam [1:0] KIND_LINE = 2'd1;
+  localparam [1:0] STATUS_BUSY = 2'd2;
+  localparam [2:0] ACTION_FLUSH = 3'b011;
+
+  // Scrubber report steps
+  localparam REPORT_W = 3;
+  localparam [REPORT_W-1:0] R_IDLE = 3'd0;
+  localparam [REPORT_W-1:0] R_PROBE = 3'd1;
+  localparam [REPORT_W-1:0] R_PROBE_WAIT = 3'd2;
+  localparam [REPORT_W-1:0] R_DROP = 3'd3;
+  localparam [REPORT_W-1:0] R_DROP_WAIT = 3'd4;
+  localparam [REPORT_W-1:0] R_DONE = 3'd5;
+
+  `include "thb_slice_hash.vh"
 
   // ===========================================================================
   // Surface table copy
@@ -188,6 +202,7 @@ module thb_l2_slice_maint #(
   wire               eng_busy;
   wire               eng_ready;
   wire               head_scrub;
+  wire               head_report;
   wire [        1:0] head_kind;
   wire [  WAY_W-1:0] head_way;
   wire [  TAG_W-1:0] head_tag;
@@ -264,6 +279,7 @@ module thb_l2_slice_maint #(
   wire             scrub_cmd_pair;
   wire             scrub_beat;
   wire             result_valid;
+  wire             result_ready;
   wire [SET_W-1:0] result_set;
   wire [WAY_W-1:0] result_way;
   wire             result_single;
@@ -292,7 +308,7 @@ module thb_l2_slice_maint #(
       .s_rd_single     (s_rd_single),
       .s_rd_word_double(s_rd_word_double),
       .m_result_valid  (result_valid),
-      .m_result_ready  (1'b1),
+      .m_result_ready  (result_ready),
       .m_result_set    (result_set),
       .m_result_way    (result_way),
       .m_result_single (result_single),
@@ -306,19 +322,32 @@ module thb_l2_slice_maint #(
 
   // The engine asks for at most every other slot, so the scrubber, which
   // comes second, always gets one
-  wire            ops_ready;
-  wire            ops_valid;
-  wire [OP_W-1:0] ops_head;
-  wire            take_engine;
-  wire            pick_engine;
-  wire            addr_valid;
+  reg  [REPORT_W-1:0] report_reg;
+  reg  [   TAG_W-1:0] scrub_tag_reg;
+  wire                ops_ready;
+  wire                ops_valid;
+  wire [    OP_W-1:0] ops_head;
+  wire                take_engine;
+  wire                pick_engine;
+  wire                addr_valid;
+  wire                report_ask;
+  wire                report_take;
+  wire [    OP_W-1:0] scrub_op;
 
+  // The scrubber waits on its result while a report is out, so a report and
+  // a query are never asked for together
+  assign report_ask = (report_reg == R_PROBE) || (report_reg == R_DROP);
   assign pick_engine = walk_valid;
-  assign m_tag_valid = (walk_valid || query_valid) && ops_ready;
-  assign m_tag_set   = pick_engine ? walk_set : query_set;
+  assign m_tag_valid = (walk_valid || query_valid || report_ask) && ops_ready;
+  assign m_tag_set = pick_engine ? walk_set : (report_ask ? result_set : query_set);
   assign take_engine = s_tag_grant && pick_engine;
-  assign walk_ready  = take_engine;
-  assign query_ready = s_tag_grant && !pick_engine;
+  assign walk_ready = take_engine;
+  assign query_ready = s_tag_grant && !pick_engine && !report_ask;
+  assign report_take = s_tag_grant && !pick_engine && report_ask;
+
+  assign scrub_op = (report_reg == R_DROP) ?
+      {1'b1, 1'b1, KIND_LINE, result_way, scrub_tag_reg, ACTION_FLUSH} :
+      {1'b1, report_ask, KIND_PROBE, report_ask ? result_way : query_way, {TAG_W{1'b0}}, 3'b000};
 
   /* verilator lint_off PINCONNECTEMPTY */
   thb_fifo #(
@@ -329,8 +358,7 @@ module thb_l2_slice_maint #(
       .rst_n(rst_n),
       .s_valid(s_tag_grant),
       .s_ready(ops_ready),
-      .s_data (pick_engine ? {1'b0, walk_kind, walk_way, walk_tag, walk_action} :
-                             {1'b1, KIND_PROBE, query_way, {TAG_W{1'b0}}, 3'b000}),
+      .s_data(pick_engine ? {1'b0, 1'b0, walk_kind, walk_way, walk_tag, walk_action} : scrub_op),
       .m_valid(ops_valid),
       .m_ready(s_rsp_valid),
       .m_data(ops_head),
@@ -354,7 +382,7 @@ module thb_l2_slice_maint #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign {head_scrub, head_kind, head_way, head_tag, head_action} = ops_head;
+  assign {head_scrub, head_report, head_kind, head_way, head_tag, head_action} = ops_head;
 
   assign d_tag_kind = head_kind;
   assign d_tag_way = head_way;
@@ -362,7 +390,7 @@ module thb_l2_slice_maint #(
   assign d_tag_action = head_action;
 
   assign eng_rsp_valid = s_rsp_valid && !head_scrub;
-  assign answer_valid = s_rsp_valid && head_scrub;
+  assign answer_valid = s_rsp_valid && head_scrub && !head_report;
 
   // A pending line is being written by its fill and is left for a later pass
   always @(*) begin
@@ -371,6 +399,84 @@ module thb_l2_slice_maint #(
       answer_sectors = 4'd0;
     end
   end
+
+  // The tag seen by the query names the line for the report
+  always @(posedge clk) begin
+    if (answer_valid) begin
+      scrub_tag_reg <= s_rsp_entries[head_way*TE_W+`THB_TE_TAG_LSB+:TAG_W];
+    end
+  end
+
+  // ===========================================================================
+  // Scrubber reports
+  // ===========================================================================
+
+  // A scrubber result is checked against a new probe of its set. A way that
+  // no longer holds the queried tag, or is pending, was replaced after the
+  // query and is not reported. A double-bit word in a clean line drops the
+  // line with a flush operation, which writes back anything a client wrote
+  // since the probe. In a dirty line the array keeps the word uncorrectable,
+  // so reads fail and the write-back carries WPOISON.
+  wire [WAY_W-1:0] report_partner;
+  wire [ TE_W-1:0] report_entry;
+  wire [ TE_W-1:0] partner_entry;
+  wire             report_rsp;
+  wire             drop_rsp;
+  wire             report_found;
+  wire             report_dirty;
+  wire             report_double;
+
+  assign report_rsp = s_rsp_valid && head_scrub && head_report && (head_kind == KIND_PROBE);
+  assign drop_rsp = s_rsp_valid && head_scrub && head_report && (head_kind == KIND_LINE);
+  assign report_partner = {head_way[WAY_W-1:1], !head_way[0]};
+  assign report_entry = s_rsp_entries[head_way*TE_W+:TE_W];
+  assign partner_entry = s_rsp_entries[report_partner*TE_W+:TE_W];
+  assign report_found = (report_entry[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB] == scrub_tag_reg) &&
+      (report_entry[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB] != 4'd0) &&
+      !report_entry[`THB_TE_PENDING];
+  assign report_dirty = (report_entry[`THB_TE_DIRTY_MSB:`THB_TE_DIRTY_LSB] != 4'd0) ||
+      (report_entry[`THB_TE_MANAGED] &&
+       (partner_entry[`THB_TE_DIRTY_MSB:`THB_TE_DIRTY_LSB] != 4'd0));
+  assign report_double = (result_double != 4'd0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      report_reg <= R_IDLE;
+    end else begin
+      case (report_reg)
+        R_IDLE: begin
+          if (result_valid) begin
+            report_reg <= R_PROBE;
+          end
+        end
+        R_PROBE: begin
+          if (report_take) begin
+            report_reg <= R_PROBE_WAIT;
+          end
+        end
+        R_PROBE_WAIT: begin
+          if (report_rsp) begin
+            report_reg <= (report_found && report_double && !report_dirty) ? R_DROP : R_DONE;
+          end
+        end
+        R_DROP: begin
+          if (report_take) begin
+            report_reg <= R_DROP_WAIT;
+          end
+        end
+        R_DROP_WAIT: begin
+          if (drop_rsp) begin
+            report_reg <= (s_rsp_status == STATUS_BUSY) ? R_DROP : R_DONE;
+          end
+        end
+        default: begin
+          report_reg <= R_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign result_ready = (report_reg == R_DONE);
 
   // ===========================================================================
   // Fast clear hold
@@ -526,28 +632,31 @@ module thb_l2_slice_maint #(
   // Scrubber events
   // ===========================================================================
 
-  reg                  evt_valid_reg;
   reg [`THB_EVT_W-1:0] evt_data_reg;
+  reg [    ADDR_W-1:0] report_addr;
+  reg                  evt_valid_reg;
+
+  // Line address from the tag, as the decide stage forms it
+  always @(*) begin
+    report_addr = {scrub_tag_reg[TAG_W-1:1], s_rsp_set, 2'b00, scrub_tag_reg[0], 7'd0};
+    report_addr[9:8] = thb_slice_of(report_addr) ^ SLICE_ID[1:0];
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       evt_valid_reg <= 1'b0;
     end else begin
-      evt_valid_reg <= result_valid;
+      evt_valid_reg <= report_rsp && report_found;
     end
   end
 
-  // The record names the set and way, since the scrubber has no tag
   always @(posedge clk) begin
-    if (result_valid) begin
+    if (report_rsp) begin
       evt_data_reg <= {
         {(`THB_EVT_SYN_MSB - `THB_EVT_SYN_LSB + 1) {1'b0}},
-        {(ADDR_W - SET_W - `THB_L2_SET_LSB) {1'b0}},
-        result_set,
-        {(`THB_L2_SET_LSB - WAY_W) {1'b0}},
-        result_way,
+        report_addr,
         `THB_EVT_SCRUB,
-        (result_double != 4'd0) ? `THB_EVT_SEV_UNCORRECTED : `THB_EVT_SEV_CORRECTED
+        (report_double && report_dirty) ? `THB_EVT_SEV_UNCORRECTED : `THB_EVT_SEV_CORRECTED
       };
     end
   end
@@ -563,6 +672,8 @@ module thb_l2_slice_maint #(
     addr_valid,
     ops_valid,
     result_single,
+    report_entry,
+    partner_entry,
     hold_surface,
     s_new_addr[7:0],
     s_surf_wr_data[`THB_SURF_CLEAR_MSB:`THB_SURF_CLEAR_LSB],

@@ -2364,6 +2364,7 @@ module tb_l2_slice;
     case_flush_all();
     case_invalidate_all();
     case_scrub();
+    case_scrub_double();
     case_quarantine_write();
     case_quarantine_timeout();
     case_tag_double();
@@ -2529,6 +2530,7 @@ module tb_l2_slice;
   int held_cycles = 0;
   int data_events = 0;
   logic [`THB_EVT_W-1:0] last_data_event;
+  logic [`THB_EVT_W-1:0] scrub_events[$];
 
   always @(posedge clk) begin
     if (rst_n && u_dut.new_hold && u_dut.in_valid) held_cycles++;
@@ -2539,6 +2541,7 @@ module tb_l2_slice;
     if (rst_n && m_evt_valid && m_evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] == `THB_EVT_SCRUB) begin
       data_events++;
       last_data_event = m_evt_data;
+      scrub_events.push_back(m_evt_data);
     end
   end
 
@@ -2746,7 +2749,7 @@ module tb_l2_slice;
       $fatal(1, "MISMATCH %0d data events from one flip", data_events - events_before);
     end
     if (last_data_event[`THB_EVT_SEV] !== `THB_EVT_SEV_CORRECTED ||
-        last_data_event[`THB_EVT_ADDR_LSB+`THB_L2_SET_LSB+:9] !== 9'd1) begin
+        last_data_event[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB] !== a) begin
       $fatal(1, "MISMATCH scrubber event %h", last_data_event);
     end
     if (peek(0, 3, 8) !== original) begin
@@ -2758,6 +2761,87 @@ module tb_l2_slice;
   endtask
 
   // Every block of the surface now reads as its clear value
+  // Flips two bits of the first word of a line, found among the rows of its
+  // set in bank 0 (even way) or bank 2 (odd way)
+  task automatic flip_double(logic [39:0] a);
+    logic [63:0] word;
+    logic [71:0] stored;
+    int found;
+    int first_row;
+    for (int i = 0; i < 8; i++) word[i*8+:8] = image_read(a + 40'(i));
+    first_row = int'(a[18:10]) * 8;
+    found = 0;
+    for (int row = first_row; row < first_row + 8; row++) begin
+      for (int bank = 0; bank < 4; bank += 2) begin
+        stored = peek(bank, 0, row);
+        if (stored[63:0] == word) begin
+          stored[5]  = !stored[5];
+          stored[44] = !stored[44];
+          poke(bank, 0, row, stored);
+          found++;
+        end
+      end
+    end
+    if (found != 1) $fatal(1, "MISMATCH first word of %h found %0d times in its set", a, found);
+  endtask
+
+  // The scrubber finds a double-bit word in a clean line, which is dropped
+  // and refetched, and one in a dirty line, which is poisoned
+  task automatic case_scrub_double();
+    logic [39:0] c;
+    logic [39:0] d;
+    int events_before;
+    bit seen_clean;
+    bit seen_dirty;
+    longint start;
+    $display("case: scrubber finds double-bit words in a clean and a dirty line");
+    c = make_addr(21'h17100, 9'd2, 1'b0, 7'd0);
+    d = make_addr(21'h17200, 9'd3, 1'b0, 7'd0);
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, c);
+    write_full(2, `THB_MTYPE_AGENT, `THB_SIZE_128, d);
+    wait_idle();
+    wait_cycles(50);
+    flip_double(c);
+    flip_double(d);
+    error_chunks[d[39:6]] = 1'b1;
+    events_before = scrub_events.size();
+    scrub_interval <= 24'd2;
+    scrub_enable <= 1'b1;
+    start = cycle;
+    seen_clean = 1'b0;
+    seen_dirty = 1'b0;
+    while (!(seen_clean && seen_dirty)) begin
+      @(posedge clk);
+      if (cycle - start > 40000) $fatal(1, "MISMATCH scrubber reports missing after 40000 cycles");
+      for (int i = events_before; i < scrub_events.size(); i++) begin
+        if (scrub_events[i][`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB] == c) begin
+          if (scrub_events[i][`THB_EVT_SEV] !== `THB_EVT_SEV_CORRECTED) begin
+            $fatal(1, "MISMATCH clean line %h reported uncorrected", c);
+          end
+          seen_clean = 1'b1;
+        end else if (scrub_events[i][`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB] == d) begin
+          if (scrub_events[i][`THB_EVT_SEV] !== `THB_EVT_SEV_UNCORRECTED) begin
+            $fatal(1, "MISMATCH dirty line %h reported corrected", d);
+          end
+          seen_dirty = 1'b1;
+        end
+      end
+      events_before = scrub_events.size();
+    end
+    scrub_enable <= 1'b0;
+    wait_cycles(100);
+    $display("scrubber reported both lines in %0d cycles", cycle - start);
+
+    // The clean line reads as memory holds it, the dirty one fails
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, c);
+    read(4, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d);
+    read(5, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d + 64);
+    wait_idle();
+    error_chunks.delete(d[39:6]);
+    write_full(6, `THB_MTYPE_AGENT, `THB_SIZE_128, d);
+    wait_idle();
+  endtask
+
   task automatic model_clear_surface(int s);
     zblock_t blk;
     logic [39:0] a;
