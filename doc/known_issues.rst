@@ -167,11 +167,13 @@ Weaknesses and Unmeasured Figures
        minutes at most of a core, both times in the constant-folding pass
        that follows the slang frontend. The module that causes it has not
        been found.
-   * - ``thb_l2_trk`` writes ``lhead_reg`` and ``ltail_reg`` from two
-       ``always`` blocks
-     - Simulation accepts it, but Yosys reports 2,304 conflicting drivers
-       and stops on an internal assertion after 3 minutes. The trackers and
-       the slice cannot be synthesized until one block writes both arrays.
+   * - Yosys still finds 34 problems in ``thb_l2_trk`` (``proc`` and
+       ``check -assert``), all on the loop integers ``e`` and ``k`` of
+       ``thb_l2_trk_pool``
+     - Each integer is written by more than one clocked block, so Yosys
+       builds a register for it with several drivers. The list pointers of
+       the trackers no longer conflict. Whether the synthesis flow now gets
+       through the trackers has not been run.
    * - The flow appears to merge the decompressor's duplicated lane
        control registers
      - Its worst path (+868 ps) starts at the control register of lane 19
@@ -386,11 +388,18 @@ Weaknesses and Unmeasured Figures
    * - The slice's data array checks whole halves, so a never-written word
        beside a valid sector can log a spurious data error event
      - No client sees an error from it
-   * - ``thb_l2_slice.v`` (1,617 lines), ``thb_l2_tag_decide.v`` (1,280),
-       ``thb_l2_tag.v`` (1,101) and ``thb_l2_trk.v`` (901) are past the
-       600-line split guideline, and ``thb_meta_pipe.v`` (830) and
-       ``thb_l2_maint.v`` (775) are close to it or past it
+   * - ``thb_l2_tag_decide.v`` (1,280 lines), ``thb_l2_tag.v`` (1,101) and
+       ``thb_l2_trk.v`` (906) are past the 600-line split guideline, and
+       ``thb_meta_pipe.v`` (830) and ``thb_l2_maint.v`` (775) are close to
+       it or past it
      - To be split
+   * - ``thb_l2_slice.v`` is still 1,526 lines long after the code, compression,
+       quarantine and error event units moved to ``thb_l2_slice_zpath`` and
+       ``thb_l2_slice_err``
+     - About 1,220 of its lines are net declarations and port connections.
+       The tag pipeline, trackers, data array, metadata cache and memory
+       interface stay in the slice because the testbenches reach into them
+       by hierarchical path.
    * - The slice's 32-entry table of non-allocating reads is an admission
        resource, so it limits uncached reads in flight
      - Correct; a bandwidth limit for uncached traffic only
