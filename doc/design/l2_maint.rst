@@ -428,8 +428,12 @@ handshake to done.
      - 1,699 cycles
    * - Fast clear of a surface of 65,536 blocks (128 CLEAR_LINE operations)
      - 1,166 to 1,190 cycles
-   * - Scrubber, from enable to the corrected word of line 16, interval 2
-     - 228 cycles
+   * - Scrubber, from enable to the record of the corrected word of line 16,
+       interval 2
+     - 233 cycles
+   * - Scrubber, from enable to the records of a clean and a dirty line with
+       a double-bit word (sets 2 and 3), interval 2
+     - 357 cycles
 
 Verification
 ============
