@@ -77,11 +77,12 @@ The runs below are listed in ``dv/known_failures.txt``.
        the line to be flipped. Four injections (kinds 4, 5 and 7) have no
        record with their address in the error log.
    * - ``top_raw.scrub``
-     - Seed 1 (before the scrubber's records carried the line address): the
-       scrubber corrected all 16 injected words in 13,745 cycles, but four
-       of them had no record with their address. Not rerun since. The
-       testbench also expects source 3 for the scrubber's records, which now
-       carry source 13.
+     - Seed 1, with the scrubber's records carrying the line address: the
+       scrubber corrected all 16 injected words in 15,668 cycles and 17
+       records were logged, but the testbench expects source 3 for them and
+       they carry source 13, so no record matches (it prints the first four
+       misses). The record addresses are therefore not yet checked at the
+       top level.
 
 
 Weaknesses and Unmeasured Figures
