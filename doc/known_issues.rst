@@ -27,8 +27,8 @@ The units and features below are not in the shipped build yet.
      - The decide stage answers a block operation done without fetching the
        block and ignores the raw action bit, so command 6 writes back the
        dirty blocks of its range in their compressed form and leaves stored
-       blocks as they are. It completes without an error. The slice test has
-       no case for it.
+       blocks as they are. It completes without an error. The slice test's
+       case for it (``l2_slice.decompress``) fails.
    * - L2 data double-bit action for a clean line (invalidate and refetch)
      - Not built yet. The reader of a clean line with a double-bit word gets
        an error response, which the interface datasheet does not allow. A
@@ -71,6 +71,11 @@ The runs below are listed in ``dv/known_failures.txt``.
        reference codec chooses P1_8X8 for the bytes the testbench wrote, so
        the compressor side saw other data or a poisoned sector. Not yet
        analysed further.
+   * - ``l2_slice.decompress``
+     - The decompress-in-place case of the slice test, alone. Blocks of the
+       range that were stored compressed and not cached keep their codes
+       after command 6, because the block operation is not built (listed
+       under features not yet built).
    * - ``top_raw.errors``
      - Seed 1, one round of 25 injections in CI (the 10,000-injection figure
        has not been run). Seven checks fail. In the case of a write that
@@ -79,10 +84,12 @@ The runs below are listed in ``dv/known_failures.txt``.
        the line to be flipped. Four injections (kinds 4, 5 and 7) have no
        record with their address in the error log.
    * - ``top_raw.scrub``
-     - Seed 1: the scrubber corrected all 16 injected words in 13,745 cycles,
-       but four of them have no record with their address in the error log.
-       The scrubber's event carries the set and way, not the line address
-       that the interface datasheet's error record names.
+     - Seed 1, with the scrubber's records carrying the line address: the
+       scrubber corrected all 16 injected words in 15,668 cycles and 17
+       records were logged, but the testbench expects source 3 for them and
+       they carry source 13, so no record matches (it prints the first four
+       misses). The record addresses are therefore not yet checked at the
+       top level.
 
 
 Weaknesses and Unmeasured Figures
@@ -118,21 +125,21 @@ Weaknesses and Unmeasured Figures
      - Found by reading the decide stage, not reached by a test. A stale
        copy could stay in the L2 after a system atomic. Parking on the
        pending fill and checking ``wbb_spare`` on replays would close it.
-   * - Scrubber results become error events only. The tag pipeline never
-       sees them, so a double-bit word found by the scrubber is neither
-       refetched nor poisoned, and a line replaced between the scrub probe
-       and its read can still count an uncorrected event
-     - The L2 Data Array Datasheet describes a report to the tag pipeline,
-       the Maintenance Engine Datasheet the event-only path. The interface
-       datasheet's error table decides, and the report path is not built.
+   * - A scrubber report does not set the tag's poison bits of a dirty line
+     - The data array keeps the word uncorrectable, so reads of it fail and
+       its write-back carries ``WPOISON``, as for a client read of such a word
+   * - A line replaced after the scrubber's read but before its report probe
+       is not logged
+     - The report probe cannot tell it from a line replaced before the read.
+       A dirty line leaves with the word poisoned, so no data is silent.
+   * - A client write between the report probe and the drop of a clean line
+       with a double-bit word makes the drop write the line back with the
+       word poisoned, while its record says corrected
+     - The drop is a flush operation, so the client's bytes are kept
    * - Paths not yet timed that reading marks as likely to fail 2.083 ns:
-       the fast-clear hold's two 32-bit range compares into the new
-       request grant; the response hold's two dependent 64:1 selects
-     - None of these units has been synthesized with today's changes.
-       Registering the hold range test, and carrying the part size and
-       primary entry with the data-array destination, are the planned
-       fixes. The quarantine gate now registers the tracker read offer
-       ahead of its table compare, and it has not been synthesized either.
+       the response hold's two dependent 64:1 selects
+     - Not synthesized with today's changes. Carrying the part size and
+       primary entry with the data-array destination is the planned fix.
    * - The atomic unit's array write can take the data-array command port
        from a data-engine command that was offered and not yet accepted
      - No data is lost, because the array does not rely on a stable
@@ -426,6 +433,17 @@ Weaknesses and Unmeasured Figures
        ABC script), not after floorplan or placement
      - The floorplan step did not fit in the time available. Its output
        credits add two output buffers of 2,048 bits each.
+   * - The fast clear hold still compares the head request's block with the
+       tested block (32-bit equality) in front of the new-request grant
+     - The range compares were registered, the equality was not. A flag
+       from the input queue that its head changed would remove it.
+   * - ``thb_ras.v`` (636 lines) is past the 600-line split guideline
+     - The group counters were placed in their own module, but their window
+       decode and read mux were added to the unit's address decode
+   * - The group counters and the scrubber's source code (13) are not checked
+       at the top level
+     - The top-level testbench still expects source 3 for the scrubber's
+       records, and reads none of the group counters
    * - The installed ``yosys-abc`` crashed before in ``&nf``, ``stime``,
        ``buffer``, ``upsize`` and ``amap`` with the ASAP7 libraries
      - The flow's stock speed script, which uses all of them but ``amap``,
@@ -570,9 +588,6 @@ Weaknesses and Unmeasured Figures
        the code queue is empty
      - Both are allowed by the Maintenance Engine Datasheet, but managed
        traffic to other surfaces can delay a command with no bound
-   * - The scrubber's event names the set and way of the line, not its
-       address, and a double-bit result is only reported
-     - The double-bit actions of the tag pipeline are not built
    * - The slice keeps a second copy of the surface fields a command needs
        (80 bits for each of 16 surfaces)
      - The metadata cache's surface table has no read port

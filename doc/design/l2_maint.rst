@@ -195,7 +195,11 @@ Fast Clear
 ----------
 
 ``m_hold_valid`` is asserted with the surface from the cycle after the
-command is taken until the cycle of done. The walk invalidates every line of
+command is taken until the cycle of done. The slice holds every new request
+until the surface range is known (four cycles after the command) and then
+every request whose block lies in the surface. A request outside the
+surface can be held for one extra cycle when it reaches the head of the
+input queue, because the range test is registered. The walk invalidates every line of
 the surface, without write-back, and waits for the surface's pending lines.
 The engine then waits for ``s_surface_idle``, so evictions of the surface
 that began before the hold have written their codes, and sends one
@@ -330,13 +334,22 @@ between them and the slice. Its parts are listed below.
        the whole source sits below ``FILL``, ``LINE`` and ``PARK`` and above
        ``SWEEP`` and ``NEW``.
    * - Operation queue
-     - Eight entries of owner, kind, way, tag and action, pushed at grant and
-       popped at each result. The decide stage reads its operation from the
+     - Eight entries of owner, report flag, kind, way, tag and action, pushed
+       at grant and popped at each result. The decide stage reads its operation from the
        head, because results leave in grant order. A second queue holds the
        block address of the engine's operations.
    * - Scrubber answer
      - A probe result for the scrubber gives the valid sectors of the queried
-       way, or none when the way is pending.
+       way, or none when the way is pending, and the way's tag is kept.
+   * - Scrubber report
+     - A scrubber result (a corrected or an uncorrectable word) is checked by
+       a second probe of its set. It is reported only when the way still
+       holds the kept tag with a valid sector and is not pending. A
+       double-bit word in a line whose block has no dirty sector is then
+       dropped by a line operation with the flush action (bits 0 and 1),
+       retried while it comes back busy. The scrubber's result is accepted
+       when these steps end, so a query and a report are never outstanding
+       together.
    * - Surface table copy
      - Base, pitch, height and metadata base of the 16 surfaces, written with
        the metadata cache's table, because that table has no read port. The
@@ -346,6 +359,9 @@ between them and the slice. Its parts are listed below.
        the copy. Two cycles later its end block is known. Until then every
        new request is held, and after it only those whose block lies in the
        surface. The hold goes to the ``NEW`` arbitration of the tag pipeline.
+       The range test of the head request is registered, and the grant uses
+       it only while the head's block equals the tested block. A new head
+       is therefore held for one cycle before its test is known.
    * - Surface idle
      - No pair tracker is live and the code queue is empty.
    * - Code port
@@ -357,8 +373,10 @@ between them and the slice. Its parts are listed below.
        ``THB_DEST_SCRUB`` (bit 13 of the destination tag), and their beats
        are routed to the scrubber only. Bit 14 is ``THB_DEST_ATOMIC``.
    * - Scrubber events
-     - One record per result, source L2 data, corrected or uncorrected, with
-       the set and way of the line in the address field. It joins the slice's
+     - One record per reported line, source 13 (L2 data ECC found by the
+       scrubber), with the line address formed from the kept tag and the
+       set. It is uncorrected for a double-bit word in a line with a dirty
+       sector (or a managed block with one) and corrected otherwise. It joins the slice's
        event output after the data array's own records.
 
 Budgets and Measured Figures
@@ -410,8 +428,12 @@ handshake to done.
      - 1,699 cycles
    * - Fast clear of a surface of 65,536 blocks (128 CLEAR_LINE operations)
      - 1,166 to 1,190 cycles
-   * - Scrubber, from enable to the corrected word of line 16, interval 2
-     - 228 cycles
+   * - Scrubber, from enable to the record of the corrected word of line 16,
+       interval 2
+     - 233 cycles
+   * - Scrubber, from enable to the records of a clean and a dirty line with
+       a double-bit word (sets 2 and 3), interval 2
+     - 357 cycles
 
 Verification
 ============
@@ -466,8 +488,10 @@ bounds of the work, retry and in-flight counts.
 The slice testbench runs flush range, invalidate range, flush all,
 invalidate all, two fast clears and a scrubber pass against the real tag
 pipeline, data array and metadata cache, with expected values from its own
-memory image and reference codec (L2 Slice Datasheet, Section 14). Decompress
-in place has no slice case. The engine's checker is bound in the slice and
+memory image and reference codec (L2 Slice Datasheet, Section 14). The run
+``decompress`` of the slice test checks decompress in place against the
+reference codec. It fails, because the slice does not build the block
+operation. The engine's checker is bound in the slice and
 top-level builds, next to ``thb_l2_slice_maint_chk``, which asserts that a
 grant always finds room in the operation queue, that every result has an
 operation, that a held data array command keeps its owner, that neither the

@@ -833,8 +833,7 @@ every source may report in every cycle.
    * - ``s_mif_evt_*``
      - Memory interface: AXI read and write errors, timeouts, WBB errors
    * - ``s_scrub_evt_*``
-     - Scrubber: corrected and uncorrected words, with the set and way in the
-       address field
+     - Scrubber: one record per reported line, with the line address
    * - ``s_quar_evt_*``
      - Quarantine table overflow
    * - ``s_qhit_evt_*``
@@ -1114,8 +1113,14 @@ failed.
    * - Scrubber pass
      - One bit of a line that no client touches is
        flipped through the data array backdoor; the scrubber finds it, writes
-       the word back corrected and reports one corrected event for the line's
-       set
+       the word back corrected and reports one corrected event with the
+       line's address
+   * - Scrubber double-bit words
+     - Two bits are flipped in the first word of a clean line and of a dirty
+       line. The scrubber reports the clean line corrected and the dirty one
+       uncorrected, both with their addresses. A read of the clean line then
+       returns memory's data, and a read of the dirty line's first 64 bytes
+       fails
    * - Fast clear
      - Review finding 17: dirty blocks of a surface, then a 256-byte read, a
        32-byte store and a 64-byte read of one block issued right after the
@@ -1135,6 +1140,12 @@ failed.
    * - Metadata read timeout under waiting fills (run ``depth``)
      - Six fills of one super-tile wait on a metadata read held past the
        read timeout. Each completes with an error and none hangs
+   * - Decompress in place (run ``decompress``, alone)
+     - A 16 KB range of a D32F surface holds blocks stored by the reference
+       codec and never cached, blocks written whole through the slice and
+       flushed, and dirty blocks, with stored blocks on both sides of it.
+       After command 6 every block of the range is RAW in memory with the
+       bytes the model holds, and the blocks beside it keep their codes
 
 The managed cases run after the ``l2tag_*`` cases with three surfaces
 enabled above ``A[39]``, outside the random traffic. The testbench keeps its

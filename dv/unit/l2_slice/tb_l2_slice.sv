@@ -2601,6 +2601,14 @@ module tb_l2_slice;
     wait_init();
     wait_idle();
 
+    // Decompress in place alone
+    if ($test$plusargs("decompress")) begin
+      setup_surfaces();
+      case_decompress();
+      $display("TEST PASSED");
+      $finish;
+    end
+
     // The poisoned refetch alone
     if ($test$plusargs("poison_refetch_read")) begin
       case_data_double_dirty();
@@ -2635,6 +2643,7 @@ module tb_l2_slice;
     case_flush_all();
     case_invalidate_all();
     case_scrub();
+    case_scrub_double();
     case_quarantine_write();
     case_quarantine_timeout();
     case_tag_double();
@@ -2801,6 +2810,7 @@ module tb_l2_slice;
   int held_cycles = 0;
   int data_events = 0;
   logic [`THB_EVT_W-1:0] last_data_event;
+  logic [`THB_EVT_W-1:0] scrub_events[$];
 
   always @(posedge clk) begin
     if (rst_n && u_dut.new_hold && u_dut.in_valid) held_cycles++;
@@ -2808,9 +2818,10 @@ module tb_l2_slice;
       maint_done_count++;
       if (m_maint_err) maint_err_count++;
     end
-    if (rst_n && m_evt_valid && m_evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] == `THB_EVT_L2_DATA) begin
+    if (rst_n && m_evt_valid && m_evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] == `THB_EVT_SCRUB) begin
       data_events++;
       last_data_event = m_evt_data;
+      scrub_events.push_back(m_evt_data);
     end
   end
 
@@ -3018,7 +3029,7 @@ module tb_l2_slice;
       $fatal(1, "MISMATCH %0d data events from one flip", data_events - events_before);
     end
     if (last_data_event[`THB_EVT_SEV] !== `THB_EVT_SEV_CORRECTED ||
-        last_data_event[`THB_EVT_ADDR_LSB+`THB_L2_SET_LSB+:9] !== 9'd1) begin
+        last_data_event[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB] !== a) begin
       $fatal(1, "MISMATCH scrubber event %h", last_data_event);
     end
     if (peek(0, 3, 8) !== original) begin
@@ -3030,6 +3041,87 @@ module tb_l2_slice;
   endtask
 
   // Every block of the surface now reads as its clear value
+  // Flips two bits of the first word of a line, found among the rows of its
+  // set in bank 0 (even way) or bank 2 (odd way)
+  task automatic flip_double(logic [39:0] a);
+    logic [63:0] word;
+    logic [71:0] stored;
+    int found;
+    int first_row;
+    for (int i = 0; i < 8; i++) word[i*8+:8] = image_read(a + 40'(i));
+    first_row = int'(a[18:10]) * 8;
+    found = 0;
+    for (int row = first_row; row < first_row + 8; row++) begin
+      for (int bank = 0; bank < 4; bank += 2) begin
+        stored = peek(bank, 0, row);
+        if (stored[63:0] == word) begin
+          stored[5]  = !stored[5];
+          stored[44] = !stored[44];
+          poke(bank, 0, row, stored);
+          found++;
+        end
+      end
+    end
+    if (found != 1) $fatal(1, "MISMATCH first word of %h found %0d times in its set", a, found);
+  endtask
+
+  // The scrubber finds a double-bit word in a clean line, which is dropped
+  // and refetched, and one in a dirty line, which is poisoned
+  task automatic case_scrub_double();
+    logic [39:0] c;
+    logic [39:0] d;
+    int events_before;
+    bit seen_clean;
+    bit seen_dirty;
+    longint start;
+    $display("case: scrubber finds double-bit words in a clean and a dirty line");
+    c = make_addr(21'h17100, 9'd2, 1'b0, 7'd0);
+    d = make_addr(21'h17200, 9'd3, 1'b0, 7'd0);
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, c);
+    write_full(2, `THB_MTYPE_AGENT, `THB_SIZE_128, d);
+    wait_idle();
+    wait_cycles(50);
+    flip_double(c);
+    flip_double(d);
+    error_chunks[d[39:6]] = 1'b1;
+    events_before = scrub_events.size();
+    scrub_interval <= 24'd2;
+    scrub_enable <= 1'b1;
+    start = cycle;
+    seen_clean = 1'b0;
+    seen_dirty = 1'b0;
+    while (!(seen_clean && seen_dirty)) begin
+      @(posedge clk);
+      if (cycle - start > 40000) $fatal(1, "MISMATCH scrubber reports missing after 40000 cycles");
+      for (int i = events_before; i < scrub_events.size(); i++) begin
+        if (scrub_events[i][`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB] == c) begin
+          if (scrub_events[i][`THB_EVT_SEV] !== `THB_EVT_SEV_CORRECTED) begin
+            $fatal(1, "MISMATCH clean line %h reported uncorrected", c);
+          end
+          seen_clean = 1'b1;
+        end else if (scrub_events[i][`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB] == d) begin
+          if (scrub_events[i][`THB_EVT_SEV] !== `THB_EVT_SEV_UNCORRECTED) begin
+            $fatal(1, "MISMATCH dirty line %h reported corrected", d);
+          end
+          seen_dirty = 1'b1;
+        end
+      end
+      events_before = scrub_events.size();
+    end
+    scrub_enable <= 1'b0;
+    wait_cycles(100);
+    $display("scrubber reported both lines in %0d cycles", cycle - start);
+
+    // The clean line reads as memory holds it, the dirty one fails
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, c);
+    read(4, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d);
+    read(5, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d + 64);
+    wait_idle();
+    error_chunks.delete(d[39:6]);
+    write_full(6, `THB_MTYPE_AGENT, `THB_SIZE_128, d);
+    wait_idle();
+  endtask
+
   task automatic model_clear_surface(int s);
     zblock_t blk;
     logic [39:0] a;
@@ -3143,6 +3235,99 @@ module tb_l2_slice;
     if (memory_code(a) !== `THB_ZCODE_CLEAR) begin
       $fatal(1, "MISMATCH code of the raced block %h is %0d", a, memory_code(a));
     end
+  endtask
+
+  // ===========================================================================
+  // Decompress in place
+  // ===========================================================================
+
+  // Slice of a block address, from the interface hash
+  function automatic bit own_block(logic [39:0] a);
+    return (a[9:8] ^ fold2(a)) == 2'(SLICE_ID);
+  endfunction
+
+  // A 16 KB window of surface 0 holds blocks stored encoded by the reference
+  // codec, blocks written through the slice and flushed, and dirty blocks.
+  // After command 6 every block of the window must be stored raw with code
+  // RAW, and the blocks beside the window must keep their codes.
+  task automatic case_decompress();
+    logic [39:0] lo;
+    logic [39:0] hi;
+    logic [39:0] a;
+    logic [39:0] window[$];
+    logic [39:0] beside[$];
+    logic [3:0] beside_code[$];
+    int kind[$];
+    int stored;
+    $display("case: decompress in place");
+    lo = SURF_BASE + 40'h40_0000;
+    hi = lo + 40'h4000;
+    thb_zcodec_stim_pkg::cases.delete();
+    thb_zcodec_stim_pkg::add_constants(surfaces[0].format);
+    thb_zcodec_stim_pkg::add_planes(surfaces[0].format);
+    thb_zcodec_stim_pkg::add_two_planes(surfaces[0].format);
+    thb_zcodec_stim_pkg::add_diagonals(surfaces[0].format);
+    for (a = lo; a < hi; a += 40'd256) begin
+      if (own_block(a)) begin
+        window.push_back(a);
+        kind.push_back(window.size() % 3);
+      end
+    end
+
+    // Stored encoded and never cached, window and beside the window. These
+    // go first, because the metadata line is not cached yet.
+    stored = 0;
+    foreach (window[i]) begin
+      if (kind[i] == 0) begin
+        void'(store_encoded(window[i], thb_zcodec_stim_pkg::cases[
+              (7*i)%thb_zcodec_stim_pkg::cases.size()].block));
+        stored++;
+      end
+    end
+    for (a = lo - 40'h1000; a < hi + 40'h1000; a += 40'd256) begin
+      if (own_block(a) && ((a < lo) || (a >= hi))) begin
+        beside.push_back(a);
+        beside_code.push_back(store_encoded(a, thb_zcodec_stim_pkg::cases[
+                                             beside.size()%thb_zcodec_stim_pkg::cases.size()].block));
+      end
+    end
+
+    // Written through the slice, then flushed, so the slice stores them
+    foreach (window[i]) if (kind[i] == 1) write_block(i % 8, window[i], i);
+    wait_idle();
+    maint_run(`THB_MAINT_FLUSH_RANGE, lo, hi, 0, "flush before decompress");
+    foreach (window[i]) if (kind[i] == 1) check_stored(window[i]);
+
+    // Dirty in the cache when the command starts
+    foreach (window[i]) if (kind[i] == 2) write_block(i % 8, window[i], i + 5);
+    wait_idle();
+    $display("decompress window: %0d blocks, %0d stored encoded, %0d beside it", window.size(),
+             stored, beside.size());
+
+    maint_run(`THB_MAINT_DECOMPRESS, lo, hi, 0, "decompress in place");
+    wait_idle();
+    foreach (window[i]) begin
+      if (memory_code(window[i]) !== `THB_ZCODE_RAW) begin
+        $fatal(1, "MISMATCH code of block %h after decompress is %0d", window[i],
+               memory_code(window[i]));
+      end
+      for (int b = 0; b < 256; b++) begin
+        if (u_mem.backdoor_read(window[i] + 40'(b)) !== image_read(window[i] + 40'(b))) begin
+          $fatal(1, "MISMATCH byte %0d of decompressed block %h is %h, expected %h", b, window[i],
+                 u_mem.backdoor_read(window[i] + 40'(b)), image_read(window[i] + 40'(b)));
+        end
+      end
+    end
+    foreach (beside[i]) begin
+      if (memory_code(beside[i]) !== beside_code[i]) begin
+        $fatal(1, "MISMATCH code of block %h beside the range is %0d, expected %0d", beside[i],
+               memory_code(beside[i]), beside_code[i]);
+      end
+    end
+
+    // Reads return the same bytes after the command
+    foreach (window[i]) read(i % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, window[i]);
+    wait_idle();
   endtask
 
   // Data array backdoor
