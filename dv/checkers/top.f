@@ -11,6 +11,8 @@ dv/checkers/thb_l2_scrub_chk.sv
 dv/checkers/thb_l2_slice_maint_chk.sv
 dv/checkers/thb_l2_slice_amo_chk.sv
 dv/checkers/thb_l2_data_chk.sv
+dv/checkers/thb_l2_zfill_chk.sv
+dv/checkers/thb_zdecomp_chk.sv
 dv/checkers/thb_mif_chk.sv
 dv/checkers/thb_ras_chk.sv
 dv/checkers/thb_l2_evq_chk.sv
