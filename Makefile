@@ -8,7 +8,7 @@ TESTS      ?=
 RUMUR_CC   := cc -O2 -mcx16
 MODELS     := $(basename $(notdir $(wildcard model/*.m)))
 
-.PHONY: all lint test elab model mutants ci summary clean
+.PHONY: all lint test elab model mutants ci summary clean errors-full
 
 all: lint test elab
 
@@ -30,6 +30,30 @@ model:
 	  $(RUMUR_CC) -o build/model/$$m build/model/$$m.c -lpthread || exit 1; \
 	  /usr/bin/time -f "$$m: %e s" build/model/$$m || exit 1; \
 	done
+
+# Full-length error run, outside CI
+# Ten thousand injections take hundreds of rounds, so the watchdog is lifted
+# and the runner's 600 s limit does not apply.
+ERRORS_FULL_SEEDS      ?= 1 2 3
+ERRORS_FULL_INJECTIONS ?= 10000
+ERRORS_FULL_DIR        := build/errors_full
+
+errors-full:
+	@mkdir -p $(ERRORS_FULL_DIR)
+	@scripts/build_test.sh top_raw $(ERRORS_FULL_DIR)/obj > $(ERRORS_FULL_DIR)/build.log 2>&1 || \
+	  { echo "BUILD FAILED top_raw (see $(ERRORS_FULL_DIR)/build.log)"; exit 1; }
+	@status=0; \
+	for seed in $(ERRORS_FULL_SEEDS); do \
+	  log=$(ERRORS_FULL_DIR)/seed_$$seed.log; \
+	  $(ERRORS_FULL_DIR)/obj/Vtb_top_raw +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +seed=$$seed +group=errors +injections=$(ERRORS_FULL_INJECTIONS) +watchdog=0 > $$log 2>&1; \
+	  if [ $$? -eq 0 ] && grep -q '^TEST PASSED' $$log; then \
+	    echo "PASS top_raw.errors_full seed $$seed"; \
+	  else \
+	    echo "FAIL top_raw.errors_full seed $$seed (see $$log)"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
 
 mutants:
 	scripts/mutant_run.sh -j $(JOBS)

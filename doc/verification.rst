@@ -257,22 +257,29 @@ every AXI write and read beat that covers it. The groups are listed below.
 
 .. table:: Phase groups of the top-level test
 
-   ===========  ================================================  ==============
-   Run          Phases                                            Needs
-   ===========  ================================================  ==============
-   ``raw``      Registers, directed operations, depth traffic,    Raw path
-                review cases, random traffic with back-pressure,
-                reset in traffic, random traffic, read-back
-                image
-   ``targets``  Targets                                           Raw path
-   ``litmus``   Litmus                                            Atomic unit
-   ``atomic``   Memory model atomics, directed atomics, release   Atomic unit,
-                after an atomic, memory atomics, random traffic   AXI5 atomics
-                with atomics, read-back image                     in the memory
-                                                                  interface
-   ``maint``    Random traffic, final image                       Maintenance
-                                                                  engine
-   ===========  ================================================  ==============
+   ===================  ================================================  ==============
+   Run                  Phases                                            Needs
+   ===================  ================================================  ==============
+   ``raw``              Registers, directed operations, depth traffic,    Raw path
+                        review cases, random traffic with back-pressure,
+                        reset in traffic, random traffic, read-back
+                        image
+   ``targets``          Targets                                           Raw path
+   ``litmus``           Litmus                                            Atomic unit
+   ``atomic``           Memory model atomics, directed atomics, release   Atomic unit,
+                        after an atomic, memory atomics, random traffic   AXI5 atomics
+                        with atomics, read-back image                     in the memory
+                                                                          interface
+   ``maint``            Random traffic, final image                       Maintenance
+                                                                          engine
+   ``maint_cmds``       Maintenance commands in random traffic, fast      Maintenance
+                        clear with a read and a store, decompress in      engine,
+                        place, final image                                compression
+   ``litmus_delays``    Litmus with random delays on every client and     Atomic unit,
+                        memory port, counters at every scope and memory   AXI5 atomics
+                        type                                              in the memory
+                                                                          interface
+   ===================  ================================================  ==============
 
 The phases are listed below.
 
@@ -307,7 +314,13 @@ The phases are listed below.
    Litmus                  Message passing and fenced store buffering at each
                            scope and memory type with random idle cycles, then
                            atomic counters at each scope on agent-coherent
-                           and system-coherent pages.
+                           and system-coherent pages (system scope on
+                           system-coherent pages left out). With
+                           ``+litmus_delays`` (run ``litmus_delays``) every
+                           cluster, back-end and memory channel gets random
+                           idle and ready cycles and memory a random latency,
+                           drawn again before every round, and the counters
+                           run at all three scopes on all three memory types.
    Random                  Eight clusters and eight back ends over a small pool
                            of lines of every memory type, host writes to
                            system-coherent and uncached bytes, back-pressure on
@@ -339,8 +352,11 @@ The phases are listed below.
 
 The memory monitor also checks that every burst is INCR within 256 bytes,
 carries the fixed attributes, goes to the port of its slice, and that
-``BREADY`` is high outside reset. A watchdog ends the run at 3,000,000 cycles,
-and a hang check ends it when no response arrives for 50,000 cycles.
+``BREADY`` is high outside reset. The one WRAP burst allowed, the upper-half
+AtomicCompare, is recognised by the memory model's own ``upper_compare``
+function, and its 256-byte bound is measured from the pair's base. A watchdog
+ends the run at 3,000,000 cycles (``+watchdog=N`` sets another count, 0 turns
+it off), and a hang check ends it when no response arrives for 50,000 cycles.
 
 The review cases are reached as shown below. Where a case needs an internal
 hold that the ports cannot give, the test sweeps the timing instead.
@@ -418,7 +434,55 @@ flight to ``rule.acquire`` and ``case_acquire_flip``, system acquire with a
 fill in flight to ``case_old_generation``, uncached load then store to
 ``rule.uncached_upper``, and back-end write with a cluster load to
 ``rule.back_end_read`` and the random phase. Maintenance during traffic and
-fast clear are not covered by this test.
+fast clear are covered by the ``maint_cmds`` run below.
+
+Maintenance Run of the Top-Level Test
+-------------------------------------
+
+The ``maint_cmds`` run gives every maintenance command while all eight
+clusters and back ends send random traffic, with back-pressure on every port.
+Before each command the traffic is stopped and every cluster releases at
+system scope, so every earlier store is at the L2. Traffic then starts again
+and the command is written 50 to 350 cycles later. Once it is done and the
+traffic has drained, every unmanaged byte in the command's range that was
+not written after the release is compared in memory against the model. The
+steps are listed below.
+
+.. table:: Steps of the maintenance run
+
+   ========================  ==================================================
+   Step                      Stimulus and check
+   ========================  ==================================================
+   Flush range               Half of the agent-coherent pool, at a random
+                             line. Memory of the quiet bytes in the range.
+   Flush all                 Memory of every quiet byte.
+   Invalidate range and      With loads and back-end reads only, after a
+   all                       flush all at rest, because the model cannot tell
+                             which dirty bytes an invalidate drops. Memory is
+                             unchanged and every read is checked by the model.
+   Fast clear                A D24 surface of 4 by 4 blocks is written, then
+                             cleared while a back-end read of one block and
+                             a 4-byte store-release into it are sent right
+                             after the command (review finding 17). The read
+                             must return the clear value or the store in
+                             every byte. Then every block is read back, and
+                             after a flush all every code is CLEAR except
+                             the stored block's, which is the reference
+                             codec's choice.
+   Decompress in place       The surface is written again and flushed, its
+                             codes checked, then command 6 over the surface
+                             in traffic. After a flush all every block must
+                             hold code RAW and its data in memory, and reads
+                             back.
+   Final image               Flush all, memory of every unmanaged byte.
+   ========================  ==================================================
+
+The rounds of flush and invalidate steps default to two (``+maint_rounds=N``).
+The model sees a fast clear as a host write of the clear value to every byte
+of the surface at the command, so its own read checks accept the old value
+as well. The fast-clear and decompress checks compare against the clear
+value and the written blocks directly. An invalidate that drops dirty data
+in traffic is not checked.
 
 Depth Run of the Top-Level Test
 -------------------------------
@@ -472,6 +536,11 @@ the run goes through the phases below and does not run the raw-path phases.
                            its blocks and a read of another, and a flush of
                            the written block's range started while the read
                            is held.
+   Replacement during      As above on another surface, but 32 cluster loads
+   metadata miss           to lines of the block's L2 set and slice push the
+                           dirty block out while the metadata read is held.
+                           The block's code and payload after a flush all,
+                           and a read back.
    Metadata timeout        ``MEM_TIMEOUT`` of 4 units and no retry, the
                            metadata read of a super-tile held 3,000 cycles,
                            back-end reads and cluster loads of four of its
@@ -508,6 +577,8 @@ of the cover points below was not hit, and at once on a model mismatch.
    ``depth.corner_edge``             the corner edge block written and read
    ``depth.evict_during_meta_miss``  a flush started while the held metadata
                                      read was outstanding
+   ``depth.replace_meta_miss``       the set loads taken while the held
+                                     metadata read was outstanding
    ``depth.meta_timeout_done``       every request of the timeout case done
    ``depth.d16_jump``                D16 blocks with full-range jumps in each
                                      half written and checked
@@ -645,7 +716,11 @@ The directed cases of the first round are listed below.
 
 CI runs ``errors`` with 24 injections (one round) on seed 1, because a
 round takes tens of minutes on a loaded host. The full figure of 10,000
-injections on fixed seeds has not been run (Section State).
+injections runs outside CI with ``make errors-full``, which builds the test
+in ``build/errors_full`` and runs ``+group=errors +injections=10000
++watchdog=0`` on seeds 1, 2 and 3 (``ERRORS_FULL_SEEDS`` and
+``ERRORS_FULL_INJECTIONS`` override them) without the runner's time limit.
+It has not been run to the end (Section State).
 
 Targets
 =======

@@ -1235,7 +1235,7 @@ package thb_ref_pkg;
       string kind;
       case (r.kind)
         R_LOAD: kind = "load";
-        R_STORE: kind = "store-release";
+        R_STORE: kind = ((r.sem == 2) || (r.sem == 3)) ? "store-release" : "store";
         R_ATOMIC: kind = $sformatf("atomic op %0d size %0d", r.amo_op, r.amo_size);
         R_FENCE: kind = "fence";
         R_ZB_READ: kind = $sformatf("back-end read size %0d", r.zb_size);

@@ -730,6 +730,79 @@ task automatic case_evict_meta_miss();
   mem_latency(192, 96, 8);
 endtask
 
+// The metadata read of the super-tile is held while loads to the block's L2
+// set push the dirty block out by replacement
+task automatic case_replace_meta_miss();
+  int n;
+  addr_t block;
+  addr_t other;
+  zblock_t data;
+  int read_uid;
+  int load_uid[$];
+  int load_owner[$];
+  longint start;
+  bit open_at_last;
+  phase = "depth replacement during metadata miss";
+  n = 5;
+  flush_all();
+  mem_latency(60, 30, 0);
+  block = surface_base(n) + 40'h200;
+  other = '0;
+  for (int b = 0; b < surface_blocks(n); b++) begin
+    addr_t a;
+    a = surface_base(n) + (addr_t'(b) << 8);
+    if ((a != block) && (slice_of(a) == slice_of(block)) &&
+        (code_line(n, a) == code_line(n, block))) begin
+      other = a;
+    end
+  end
+  if (other == '0) $fatal(1, "no second block shares the metadata line of %010h", block);
+
+  held_line  = code_line(n, block);
+  held_armed = 1'b1;
+  held_seen  = 1'b0;
+  held_open  = 1'b0;
+  mem_stall(held_line, 1'b0, 1, 2500);
+  data = depth_expect[block];
+  for (int i = 0; i < 64; i++) data[32*i+:32] = 32'h0050_0000 + 32'(5 * i);
+  write_block(2, block, data, 0);
+  read_uid = zb_read(5, 3, other);
+
+  start = cycle;
+  while (!held_seen && (cycle - start < 3000)) @(posedge clk);
+  if (!held_seen) begin
+    depth_fail($sformatf("no metadata read of %010h within 3000 cycles", held_line));
+  end else begin
+    // More lines of the block's set and slice than the L2 has ways
+    for (int k = 0; k < 2 * `THB_L2_WAYS; k++) begin
+      addr_t a;
+      int c;
+      a = PRESSURE_BASE + 40'h0100_0000 + (addr_t'(k) << 19) + (addr_t'(block[18:10]) << 10);
+      a[9:8] = a[9:8] ^ slice_of(a) ^ slice_of(block);
+      c = k % CLUSTERS;
+      load_uid.push_back(core_load(c, k % 16, a, MTYPE_AGENT));
+      load_owner.push_back(c);
+    end
+    while ((core_queued(0) != 0) && held_open) @(posedge clk);
+    open_at_last = held_open;
+    foreach (load_uid[i]) core_wait(load_owner[i], load_uid[i]);
+    if (open_at_last) depth_hit("depth.replace_meta_miss");
+    else depth_fail("the held metadata read returned before the set loads were taken");
+  end
+  zb_wait(5, read_uid);
+  if (zb_error(5, read_uid) || (zb_data(5, read_uid) != depth_expect[other])) begin
+    depth_fail($sformatf("read of %010h while its metadata was held returns other data", other));
+  end
+  wait_all_idle();
+  held_armed = 1'b0;
+  memory_clear_injections();
+  mem_latency(192, 96, 8);
+  flush_all();
+  check_block(n, block);
+  acquire_all();
+  read_back(block);
+endtask
+
 // Data requests park on a metadata read that times out
 task automatic case_meta_timeout();
   int n;
@@ -1066,6 +1139,7 @@ function automatic void depth_report();
       "depth.read_back",
       "depth.corner_edge",
       "depth.evict_during_meta_miss",
+      "depth.replace_meta_miss",
       "depth.meta_timeout_done",
       "depth.fill_latency",
       "depth.d16_jump",
@@ -1126,6 +1200,7 @@ task automatic depth_run();
   depth_round_trip(pressure_lines);
   case_corner_edge();
   case_evict_meta_miss();
+  case_replace_meta_miss();
   case_meta_timeout();
   measure_fill_latency();
   measure_codec_rate();

@@ -53,6 +53,7 @@ module tb_top_raw;
   longint cycle = 0;
   longint last_progress = 0;
   string  phase = "reset";
+  longint watchdog_limit = WATCHDOG_CYCLES;
 
   always #1 clk = ~clk;
 
@@ -64,8 +65,13 @@ module tb_top_raw;
       $display("[%0d] phase %s", cycle, phase);
       shown_phase = phase;
     end
-    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles in phase %s", cycle, phase);
+    if ((watchdog_limit > 0) && (cycle > watchdog_limit)) begin
+      $fatal(1, "watchdog: %0d cycles in phase %s", cycle, phase);
+    end
     if (cycle - last_progress > HANG_CYCLES) begin
+      foreach (model.open[uid]) begin
+        $display("OPEN slice %0d %s", slice_of(model.open[uid].addr), model.describe(model.open[uid]));
+      end
       $fatal(1, "hang: no response for %0d cycles in phase %s, %0d requests open", HANG_CYCLES,
              phase, model.open_count());
     end
@@ -613,9 +619,7 @@ module tb_top_raw;
     longint start;
     bit upper_compare;
     bytes = (longint'(len) + 1) << size;
-    // The one WRAP burst: an AtomicCompare on the upper half of its pair
-    upper_compare = (channel == "AW") && (burst == 2'b10) && (len == 0) &&
-        (m_axi_awatop[6*port+:6] == 6'b110001) && ((longint'(addr) % bytes) == (bytes / 2));
+    upper_compare = (channel == "AW") && port_upper_compare(port, burst, len, size, addr);
     start = upper_compare ? (longint'(addr[7:0]) - bytes / 2) : longint'(addr[7:0]);
     if ((slice_of(addr) != 2'(port)) && !is_meta_line_of(addr, port)) begin
       $fatal(1, "%s on port %0d to %010h of slice %0d", channel, port, addr, slice_of(addr));
@@ -630,6 +634,19 @@ module tb_top_raw;
       $fatal(1, "%s attributes lock %0d cache %0h prot %0d qos %0d", channel, lock, cache, prot,
              qos);
     end
+  endfunction
+
+  // The memory model decides which WRAP burst it takes
+  function automatic bit port_upper_compare(int port, logic [1:0] burst, logic [7:0] len,
+                                            logic [2:0] size, addr_t addr);
+    logic [5:0] atop;
+    atop = m_axi_awatop[6*port+:6];
+    case (port)
+      0: return g_port[0].u_mem.upper_compare(burst, atop, len, size, addr);
+      1: return g_port[1].u_mem.upper_compare(burst, atop, len, size, addr);
+      2: return g_port[2].u_mem.upper_compare(burst, atop, len, size, addr);
+      default: return g_port[3].u_mem.upper_compare(burst, atop, len, size, addr);
+    endcase
   endfunction
 
   // A failed check that leaves the model sound is reported at once and fails
@@ -760,6 +777,7 @@ module tb_top_raw;
   `include "tb_top_raw_phases.svh"
   `include "tb_top_depth_phases.svh"
   `include "tb_top_ras_phases.svh"
+  `include "tb_top_maint_phases.svh"
 
   // ===========================================================================
   // Phase groups
@@ -810,6 +828,7 @@ module tb_top_raw;
         surface_readback();
         error_registers();
       end
+      "maint_cmds": maint_commands_run();
       "errors": error_run();
       "scrub": scrub_run();
       "resets": reset_run();
@@ -825,6 +844,7 @@ module tb_top_raw;
     last_not_ready_status = -1;
     if ($test$plusargs("no_prune")) model.prune = 1'b0;
     void'($value$plusargs("traffic=%d", traffic_override));
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
     if ($value$plusargs("trace=%h", trace_addr)) begin
       model.trace_addr = trace_addr;
       g_port[0].u_mem.trace_addr = trace_addr;
@@ -833,7 +853,7 @@ module tb_top_raw;
       g_port[3].u_mem.trace_addr = trace_addr;
     end
     if (!$value$plusargs("group=%s", groups)) begin
-      $fatal(1, "no phase group given: +group=raw, targets, litmus, atomic, maint, regs, errors, scrub or resets");
+      $fatal(1, "no phase group given: +group=raw, targets, litmus, atomic, maint, maint_cmds, regs, errors, scrub or resets");
     end
 
     if (groups == "depth") depth_run();

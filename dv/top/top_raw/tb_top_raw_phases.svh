@@ -753,6 +753,24 @@ endtask
 // Litmus patterns
 // =============================================================================
 
+// With +litmus_delays every client and memory port idles at random
+bit litmus_delays;
+
+function automatic void litmus_knobs(int c, int idle_pct);
+  if (litmus_delays) core_knobs(c, $urandom_range(60), 30 + $urandom_range(70));
+  else core_knobs(c, $urandom_range(idle_pct), 100);
+endfunction
+
+task automatic litmus_port_delays();
+  for (int c = 0; c < CLUSTERS; c++) begin
+    core_knobs(c, $urandom_range(60), 30 + $urandom_range(70));
+    zb_knobs(c, $urandom_range(60), $urandom_range(60), 30 + $urandom_range(70));
+  end
+  mem_backpressure(40 + $urandom_range(60), 40 + $urandom_range(60), 40 + $urandom_range(60),
+                   40 + $urandom_range(60), 40 + $urandom_range(60));
+  mem_latency(20 + $urandom_range(200), 10 + $urandom_range(100), 16);
+endtask
+
 // Writer stores data then store-releases the flag; reader spins with
 // load-acquires on the flag, then loads the data. The model bounds the data.
 task automatic litmus_mp(int scope, int mtype, int round);
@@ -766,8 +784,8 @@ task automatic litmus_mp(int scope, int mtype, int round);
   reader = (writer + 1 + $urandom_range(CLUSTERS - 2)) % CLUSTERS;
   data = line_in_slice(LITMUS_BASE + addr_t'(mtype) * 40'h100_0000, round % 4, 2 * round);
   flag = line_in_slice(LITMUS_BASE + addr_t'(mtype) * 40'h100_0000, (round + 1) % 4, 2 * round + 1);
-  core_knobs(writer, $urandom_range(60), 100);
-  core_knobs(reader, $urandom_range(60), 100);
+  litmus_knobs(writer, 60);
+  litmus_knobs(reader, 60);
   void'(core_store_word(writer, 5, data, 32'h100 + 32'(round), 4, mtype));
   wait_cycles($urandom_range(20));
   void'(core_store_word(writer, 5, flag, 32'(round + 1), 4, mtype, scope, 2));
@@ -800,8 +818,8 @@ task automatic litmus_sb(int scope, int mtype, int round);
   c1 = (c0 + 1 + $urandom_range(CLUSTERS - 2)) % CLUSTERS;
   x  = line_in_slice(LITMUS_BASE + 40'h800_0000 + addr_t'(mtype) * 40'h100_0000, 0, round);
   y  = line_in_slice(LITMUS_BASE + 40'h800_0000 + addr_t'(mtype) * 40'h100_0000, 2, round);
-  core_knobs(c0, $urandom_range(50), 100);
-  core_knobs(c1, $urandom_range(50), 100);
+  litmus_knobs(c0, 50);
+  litmus_knobs(c1, 50);
   void'(core_store_word(c0, 1, x, 32'h5B00 + 32'(round), 4, mtype));
   void'(core_store_word(c1, 2, y, 32'h5B00 + 32'(round), 4, mtype));
   void'(core_fence(c0, 1, scope, 3));
@@ -862,9 +880,11 @@ task automatic litmus();
   round = 0;
   // Rounds per scope and memory type, four by default
   if (!$value$plusargs("litmus_rounds=%d", rounds)) rounds = 4;
+  litmus_delays = $test$plusargs("litmus_delays");
   for (int scope = 0; scope < 3; scope++) begin
     for (int mtype = 0; mtype < 3; mtype++) begin
       for (int r = 0; r < rounds; r++) begin
+        if (litmus_delays) litmus_port_delays();
         litmus_mp(scope, mtype, round);
         litmus_sb(scope, mtype, round);
         round++;
@@ -875,13 +895,18 @@ task automatic litmus();
   // Counters need the atomic unit, so they come last
   phase = "litmus counters";
   for (int scope = 0; scope < 3; scope++) begin
-    for (int mtype = 0; mtype < 2; mtype++) begin
-      if ((mtype == MTYPE_SYSTEM) && (scope == SCOPE_SYSTEM)) continue;
+    for (int mtype = 0; mtype < 3; mtype++) begin
+      if (!litmus_delays && ((mtype == MTYPE_UNCACHED) ||
+                             ((mtype == MTYPE_SYSTEM) && (scope == SCOPE_SYSTEM)))) begin
+        continue;
+      end
+      if (litmus_delays) litmus_port_delays();
       atomic_counter(LITMUS_BASE + 40'hC00_0000 + addr_t'((scope * 3 + mtype) * 4096), mtype, scope,
                      8);
     end
   end
   for (int c = 0; c < CLUSTERS; c++) core_knobs(c, 0, 100);
+  if (litmus_delays) random_setup(1'b0);
 endtask
 
 // =============================================================================
