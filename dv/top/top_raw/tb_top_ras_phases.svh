@@ -1045,6 +1045,7 @@ task automatic inject_one(inject_kind_e kind);
         probe_load(c, line, err);
       end
       if (!err) check_fail($sformatf("read fault (kind %0d) at %010h returned no error", kind, line));
+      ok = 1'b1;
       expect_record(kind, (kind == INJ_AXI_READ_SLVERR || kind == INJ_AXI_READ_DECERR) ?
                     SOURCE_AXI_READ : ((kind == INJ_RPOISON) ? SOURCE_POISON : SOURCE_TIMEOUT),
                     slice, line, 7, 39, 1'b1, 1'b1);
@@ -1278,6 +1279,7 @@ task automatic error_run();
       case_block_half_fails();
       case_timeout_then_store();
     end
+    phase = $sformatf("errors round %0d injections", round);
     for (int i = 0; (i < per_round) && (inject_serial < target); i++) begin
       inject_one(random_kind());
       drain_records();
