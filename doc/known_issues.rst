@@ -66,11 +66,14 @@ The runs below are listed in ``dv/known_failures.txt``.
        slice run (``l2_slice.all``) leaves the read out.
    * - ``top_raw.errors``
      - Seed 1, one round of 25 injections in CI (the 10,000-injection figure
-       has not been run). Seven checks fail. In the case of a write that
-       times out after issue followed by a younger store, a read of the
-       faulted line returned no error, and for two injections no L2 way held
-       the line to be flipped. Four injections (kinds 4, 5 and 7) have no
-       record with their address in the error log.
+       has not been run). The first random injection (``RPOISON`` on line
+       ``0x00_9001_1180``, cycle 19,092) is read back without an error, the
+       raw-fill fault of ``l2_slice.poison_read``. The log names that phase
+       after the timed-out write case, which it follows. The "no array entry
+       holds the line" failures of read-fault injections were a testbench
+       slip, now fixed. Four injections (kinds 4, 5 and 7) had no record with
+       their address in the error log on the earlier run; the run with the
+       fix has not reached the end of its round.
    * - ``top_raw.scrub``
      - Seed 1: the scrubber corrected all 16 injected words in 13,745 cycles,
        but four of them have no record with their address in the error log.
@@ -101,10 +104,11 @@ Weaknesses and Unmeasured Figures
        cycles for it
      - The third cycle is not yet explained. The figure still meets its
        limit of 36 (``top_raw.targets``).
-   * - The bound checkers of the compressed-fill path and the decompressor
-       (``thb_l2_zfill_chk``, ``thb_zdecomp_chk``) are bound in the slice
-       test only, not in the top-level test
-     - Not yet added to the top-level checker list
+   * - The checkers of the compressed-fill path and the decompressor
+       (``thb_l2_zfill_chk``, ``thb_zdecomp_chk``) are bound in the top-level
+       test and elaborate there, but no top-level run has been made with them
+     - The build with them did not finish on the loaded host before the
+       work was handed over
    * - A memory-bound atomic replayed on a reused non-allocating tracker
        takes a WBB entry without the spare check and skips the rule that
        parks it behind a pending fill of its line
@@ -574,8 +578,10 @@ Weaknesses and Unmeasured Figures
    * - ``top_raw.raw`` at ``+traffic=100`` hangs on seed 1 in its read-back
        image phase. From cycle 87,140 no response came for 50,000 cycles,
        with 19 requests open.
-     - Found while the CI length was chosen, and not yet looked into. The
-       CI length of 200 passes on seed 1, so the hang is not seen in CI.
+     - The request that never completes is not yet known. A hang now lists
+       every open request with its cluster, address and slice, but the
+       build with that list did not finish in time to rerun the case. The CI
+       length of 200 passes on seed 1, so the hang is not seen in CI.
    * - ``top_raw.raw`` at its CI length took 474 s of CPU time on seed 1
        (146,400 cycles), 79% of the 600 s run limit
      - At 300 requests a cluster it passed the limit. A slower host or a
@@ -645,7 +651,30 @@ Weaknesses and Unmeasured Figures
      - An L1 line under injection must not be dropped by another wave's
        acquire before its probe
    * - The full figure of 10,000 injections has not been run
-     - A run of 200 takes longer than the CI limit on a loaded host
+     - A run of 200 takes longer than the CI limit on a loaded host. The
+       ``make errors-full`` target runs it on seeds 1 to 3 outside CI, at
+       hundreds of rounds a seed, and has not been run to the end.
+   * - Error counters per source group and the scrubber's own source code
+       are not checked at the top level
+     - The interface datasheet on main does not have them yet. The
+       ``regs``, ``scrub`` and ``errors`` checks follow once the change
+       reaches it.
+   * - The ``maint_cmds`` run does not check an invalidate that drops dirty
+       data in traffic
+     - The model cannot tell which writes the command drops, so both
+       invalidates run with loads only after a flush at rest
+   * - The ``maint_cmds`` run tells the model of a fast clear as a host write
+       of the clear value to every byte of the surface
+     - The model's own checks of later reads then also accept the old data.
+       The clear value and the store are checked against the written blocks
+       directly.
+   * - The corner edge case covers the diagonal where only d = 1 gives
+       monotone break points, not its mirror where only d = 0 does
+     - The mirrored block has not been derived by hand
+   * - ``thb_meta_chk``, ``thb_zcomp_chk`` and the common checkers
+       (``dv/checkers/common.f``) are not bound in the top-level test
+     - Not in the top-level checker list. Binding them may show assertion
+       failures that the unit tests do not reach.
    * - The ``scrub`` run allows 600,000 cycles for the scrubber and the
        ``errors`` run takes tens of minutes a round
      - The top-level test runs at about 100 cycles a second of processor

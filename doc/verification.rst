@@ -826,6 +826,13 @@ described in the depth codec verification plan.
                        fill samples hit in the L2 and the codec rate windows
                        read no surface at the memory ports. Listed in the
                        known failures as ``top_raw.depth``.
+   ``tb_top_raw``,     Added to the runs file and checked with a Verilator
+   ``maint_cmds``,     lint of the whole testbench, not yet run. The
+   ``litmus_delays``   replacement case of the ``depth`` run is in the same
+                       state.
+   ``tb_top_raw``,     Outside CI (``make errors-full``). The target builds
+   full ``errors``     the test and runs ``+injections=10000`` on three
+                       seeds, which has not been done.
    ==================  =========================================================
 
 Planned Cases for Units Not Yet Built
