@@ -2,16 +2,16 @@
 // tb_top_maint_phases.svh : maintenance commands during live traffic
 // =============================================================================
 
-localparam int MAINT_SURFACE = 0;
-localparam int MAINT_FLUSH_RANGE = 1;
+localparam int MAINT_SURFACE          = 0;
+localparam int MAINT_FLUSH_RANGE      = 1;
 localparam int MAINT_INVALIDATE_RANGE = 2;
-localparam int MAINT_FLUSH_ALL = 3;
-localparam int MAINT_INVALIDATE_ALL = 4;
-localparam int MAINT_FAST_CLEAR = 5;
-localparam int MAINT_DECOMPRESS = 6;
+localparam int MAINT_FLUSH_ALL        = 3;
+localparam int MAINT_INVALIDATE_ALL   = 4;
+localparam int MAINT_FAST_CLEAR       = 5;
+localparam int MAINT_DECOMPRESS       = 6;
 
 // Random traffic uses waves 0 to 15
-localparam int MAINT_WAVE = 40;
+localparam int MAINT_WAVE             = 40;
 
 bit maint_loads_only;
 int maint_compared;
@@ -24,7 +24,9 @@ function automatic void random_load(int c);
   int mtype;
   addr_t a;
   a = random_address(mtype);
-  if ($urandom_range(3) == 0) begin
+
+  // Back-end accesses are agent-coherent, so they stay on agent pages
+  if ((mtype == MTYPE_AGENT) && ($urandom_range(3) == 0)) begin
     void'(zb_read(c, $urandom_range(3), (a >> 8) << 8));
   end else begin
     void'(core_load(c, $urandom_range(15), a, mtype, $urandom_range(2)));
