@@ -531,6 +531,7 @@ endfunction
 task automatic match_records();
   logic [31:0] ce;
   logic [31:0] ue;
+  bit matched[int];
   drain_records();
   apb_read(REG_CE_COUNT, ce);
   apb_read(REG_UE_COUNT, ue);
@@ -549,6 +550,7 @@ task automatic match_records();
           address_match(r.addr, e.addr, e.match_lsb, e.match_msb) &&
           (!e.check_severity || (r.info[30] == e.uncorrected))) begin
         e.found = 1'b1;
+        matched[j] = 1'b1;
       end
     end
     if (!e.found) begin
@@ -558,6 +560,15 @@ task automatic match_records();
                    "injection kind %0d at %010h (source %0d, unit %0d) has no record among %0d",
                    e.kind, e.addr, e.source, e.unit, round_records.size()));
       end
+    end
+  end
+
+  // Records that match no injection show what a missing one looks like
+  foreach (round_records[j]) begin
+    if (!matched.exists(j)) begin
+      $display("UNMATCHED RECORD source %0d unit %0d address %010h uncorrected %0b info %08h",
+               round_records[j].info[27:24], round_records[j].info[19:16], round_records[j].addr,
+               round_records[j].info[30], round_records[j].info);
     end
   end
   total_records += longint'(round_records.size());
