@@ -71,9 +71,11 @@ The runs below are listed in ``dv/known_failures.txt``.
        raw-fill fault of ``l2_slice.poison_read``. The log names that phase
        after the timed-out write case, which it follows. The "no array entry
        holds the line" failures of read-fault injections were a testbench
-       slip, now fixed. Four injections (kinds 4, 5 and 7) had no record with
-       their address in the error log on the earlier run; the run with the
-       fix has not reached the end of its round.
+       slip, now fixed. Every L2 data injection of the round (kinds 4, 5 and
+       7, and the dirty block case) has no record with its source, slice and
+       line, although the counts match the records read, so the logged
+       fields of source 3 differ from the datasheet. The run now prints every
+       unmatched record to show which field.
    * - ``top_raw.scrub``
      - Seed 1: the scrubber corrected all 16 injected words in 13,745 cycles,
        but four of them have no record with their address in the error log.
