@@ -575,15 +575,17 @@ Weaknesses and Unmeasured Figures
        ``raw`` cut to 200 requests a cluster and those of ``atomic`` and
        ``maint`` to 300
      - Seeds 2 and 3 and the default lengths (4,000, 3,000 and 1,500
-       requests) are not run in CI, for time, and no run of them has
-       finished yet
-   * - ``top_raw.raw`` at ``+traffic=100`` hangs on seed 1 in its read-back
-       image phase. From cycle 87,140 no response came for 50,000 cycles,
-       with 19 requests open.
-     - The request that never completes is not yet known. A hang now lists
-       every open request with its cluster, address and slice, but the
-       build with that list did not finish in time to rerun the case. The CI
-       length of 200 passes on seed 1, so the hang is not seen in CI.
+       requests) are not run in CI, for time. On a heavily loaded host
+       ``regs`` passed on seeds 2 and 3 and ``litmus`` on seed 2. The
+       other runs were not run to the end on seeds 2 and 3.
+   * - ``top_raw.raw`` at ``+traffic=100`` hung on seed 1 in its read-back
+       image phase on an earlier revision (no response from cycle 87,140,
+       19 requests open)
+     - It does not reproduce on the revision "Flip the double-bit data word
+       through the data array backdoor instead of repeating its RAM paths",
+       where the run passes (read-back image from cycle 79,259, 370 chunks).
+       Its cause was never found. A hang now lists every open request with
+       its cluster, address and slice.
    * - ``top_raw.raw`` at its CI length took 474 s of CPU time on seed 1
        (146,400 cycles), 79% of the 600 s run limit
      - At 300 requests a cluster it passed the limit. A slower host or a
