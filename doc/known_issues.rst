@@ -575,11 +575,11 @@ Weaknesses and Unmeasured Figures
        ``raw`` cut to 200 requests a cluster and those of ``atomic`` and
        ``maint`` to 300
      - Seeds 2 and 3 and the default lengths (4,000, 3,000 and 1,500
-       requests) are not run in CI, for time. On a heavily loaded host
-       ``regs``, ``litmus`` and ``targets`` passed on seeds 2 and 3
-       (``l2_hit_cycles`` 30 on both, ``l2_hit_bytes_per_cycle`` 245.8 and
-       252.7). ``raw``, ``atomic``, ``maint``, ``resets``, ``depth``,
-       ``errors`` and ``scrub`` were not run to the end on seeds 2 and 3.
+       requests) are not run in CI, for time. ``raw``, ``regs``, ``litmus``,
+       ``targets`` and ``resets`` passed on seeds 2 and 3 and ``atomic`` on
+       seed 2 (``l2_hit_cycles`` 30 on both seeds, ``l2_hit_bytes_per_cycle``
+       245.8 and 252.7). ``atomic`` on seed 3 and ``maint``, ``depth``,
+       ``errors`` and ``scrub`` on seeds 2 and 3 were not run.
    * - ``top_raw.raw`` at ``+traffic=100`` hung on seed 1 in its read-back
        image phase on an earlier revision (no response from cycle 87,140,
        19 requests open)
