@@ -11,16 +11,39 @@ results=build/results
 mkdir -p "$results" build/elab
 : > "$results/elab.txt"
 
+# Black boxes
+# The units of the top level are builds of their own, so the top-level build
+# reads them as black boxes. It then checks its own logic, the hierarchy and
+# the drivers of every unit port in seconds, where the flattened design took
+# about ten minutes and over 6 GB. Note that a combinational loop through two
+# units is then found by no build.
+boxes_of() {
+  case $1 in
+    thb_top) echo "thb_l1 thb_xbar thb_l2_slice thb_ras" ;;
+  esac
+}
+export -f boxes_of
+
 # One build
 elab_one() {
   local filelists=$1
   local top=$2
-  local filelist log
+  local filelist log box boxes=""
   # Several file lists are joined by commas
   filelist=$(echo "$filelists" | sed 's/,/ -f /g')
   log=build/elab/${top}.log
+
+  # A black box must be the top of a build of its own
+  for box in $(boxes_of "$top"); do
+    if ! grep -v -e '^#' -e '^$' rtl/builds.txt | awk '{ print $2 }' | grep -q -x "$box"; then
+      echo "FAIL elab $top (black box $box is not a build of its own)"
+      return
+    fi
+    boxes="$boxes --blackboxed-module $box"
+  done
+
   # No latch, no combinational loop, no undriven or multiply driven net
-  if yosys -q -l "$log" -p "read_slang -f $filelist --top $top; hierarchy -check -top $top; \
+  if yosys -q -l "$log" -p "read_slang -f $filelist --top $top$boxes; hierarchy -check -top $top; \
       proc; opt_clean; check -assert; \
       select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr" >/dev/null 2>&1; then
     echo "PASS elab $top"
