@@ -5,13 +5,13 @@
 # Usage: scripts/build_test.sh NAME OBJ_DIR
 # Runs in the current folder, which holds rtl/ and dv/ (the repository or a
 # mutant's copy of it). BUILD_OPT overrides the C++ optimisation of the
-# per-cycle code and BUILD_JOBS sets the compile jobs of one build (default 2).
-# Construction and initial code is always compiled at -O0.
+# per-cycle code and BUILD_JOBS sets the compile jobs of one build (default
+# from the cores and the free memory). Construction and initial code is always
+# compiled at -O0.
 set -u
 name=$1
 obj=$2
 root=$(cd "$(dirname "$0")/.." && pwd)
-jobs=${BUILD_JOBS:-2}
 dir=dv/unit/$name
 [ -d "$dir" ] || dir=dv/top/$name
 
@@ -25,6 +25,18 @@ case $name in
   *) opt=-O0 ;;
 esac
 opt=${BUILD_OPT:-$opt}
+
+# Compile jobs
+# The count is bounded by the free memory as well as by the cores. The
+# top-level file of initial blocks takes about 3.5 GB and every other file
+# under 0.6 GB, so 2 GB a job (BUILD_JOB_GB) leaves room for both.
+job_gb=${BUILD_JOB_GB:-2}
+available_kb=$(awk '/^MemAvailable:/ { print $2 }' /proc/meminfo)
+jobs=$((available_kb / (job_gb * 1024 * 1024)))
+[ "$jobs" -gt "$(nproc)" ] && jobs=$(nproc)
+[ "$jobs" -lt 1 ] && jobs=1
+jobs=${BUILD_JOBS:-$jobs}
+echo "compile jobs: $jobs"
 
 # Files of more than this many bytes compile at -O0. Such a file holds one
 # huge function of testbench code inlined into an initial block, on which the

@@ -46,12 +46,23 @@ list_bytes() {
 }
 
 # Build
+# A unit build keeps two compile jobs, since several of them run at once, and
+# the top-level build takes as many as the cores and memory allow. Unit
+# builds run at a lower priority, so the top-level build, whose runs are the
+# longest, is held up as little as possible. Runs keep the normal priority,
+# because their time limit is in wall-clock time.
 build_one() {
   local name=$1
   local out=build/unit/$name
   local start=$SECONDS
+  local priority=0
+  local jobs=${BUILD_JOBS:-}
+  if [ -d "dv/unit/$name" ]; then
+    priority=10
+    jobs=${BUILD_JOBS:-2}
+  fi
   mkdir -p "$out"
-  if scripts/build_test.sh "$name" "$out/obj" >"$out/build.log" 2>&1; then
+  if BUILD_JOBS=$jobs nice -n "$priority" scripts/build_test.sh "$name" "$out/obj" >"$out/build.log" 2>&1; then
     echo "built $name"
   else
     echo "BUILD FAILED $name (see $out/build.log)"
