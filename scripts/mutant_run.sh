@@ -89,8 +89,37 @@ if [ ${#ids[@]} -eq 0 ]; then
   exit 1
 fi
 
+# Source bytes of a file list, nested lists included
+list_bytes() {
+  local list=$1
+  local total=0
+  local word next bytes
+  while read -r word next _; do
+    case $word in
+      "" | "#"* | +*) ;;
+      -f) bytes=$(list_bytes "$next"); total=$((total + bytes)) ;;
+      *) [ -f "$word" ] && total=$((total + $(wc -c <"$word"))) ;;
+    esac
+  done <"$list"
+  echo "$total"
+}
+
+# Mutants of the largest tests start first, so that their long builds
+# overlap the short ones. Results are still listed in the order of the ids.
+declare -A test_bytes=()
+order=$(for id in "${ids[@]}"; do
+  test_name=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id { print $8 }' "$table")
+  if [ -z "${test_bytes[$test_name]:-}" ]; then
+    test_bytes[$test_name]=0
+    for list in "dv/unit/$test_name/test.f" "dv/top/$test_name/test.f"; do
+      [ -f "$list" ] && test_bytes[$test_name]=$(list_bytes "$list")
+    done
+  fi
+  echo "${test_bytes[$test_name]} $id"
+done | sort -k1,1nr -k2,2n | awk '{ print $2 }')
+
 export MUTANTS_TABLE=$table MUTANTS_BUILD=$out MUTANTS_TIMEOUT=$limit
-printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} "$0" --one {}
+echo "$order" | xargs -P "$jobs" -I{} "$0" --one {}
 
 killed=0
 survived=0
