@@ -34,13 +34,21 @@ model:
 mutants:
 	scripts/mutant_run.sh -j $(JOBS)
 
-# Every check of the per-landing CI, then one closing line
+# Every check of the per-landing CI, then one closing line. Lint and the
+# elaborations run beside the tests at the lowest priority, so they take only
+# the cores that the tests leave idle, and their output follows the tests'.
+# The mutants come last, because their builds reuse the test builds' objects.
 ci:
-	@rm -rf build/results
-	-$(MAKE) --no-print-directory lint
-	-$(MAKE) --no-print-directory test
-	-$(MAKE) --no-print-directory elab
-	-$(MAKE) --no-print-directory mutants
+	@rm -rf build/results build/ci
+	@mkdir -p build/ci
+	@start=$$(date +%s); \
+	  (nice -n 19 scripts/timed.sh lint $(MAKE) --no-print-directory lint; \
+	   nice -n 19 scripts/timed.sh elab $(MAKE) --no-print-directory elab) >build/ci/background.log 2>&1 & \
+	  scripts/timed.sh test $(MAKE) --no-print-directory test; \
+	  wait; \
+	  cat build/ci/background.log; \
+	  scripts/timed.sh mutants $(MAKE) --no-print-directory mutants; \
+	  echo "time ci $$(($$(date +%s) - start)) s"
 	@$(MAKE) --no-print-directory summary
 
 summary:
