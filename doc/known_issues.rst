@@ -92,10 +92,11 @@ Weaknesses and Unmeasured Figures
      - Two jobs keep the memory of the ``-O1`` compiles (up to 4 GB a file)
        within a two-core, 24 GB machine. A job count from the free memory
        would shorten it on larger hosts.
-   * - ``top_raw.atomic`` took 410 s in CI on an idle eight-core host, against
-       the run limit of 600 s
-     - Its length (300 requests a cluster) was kept as run. A slower host
-       could stop it at the limit.
+   * - ``top_raw.atomic`` spends about 108,000 cycles (about 400 s on two
+       cores) in its directed phases before the random traffic, so it takes
+       about three quarters of the run limit of 600 s at any length
+     - At 300 requests a cluster it was stopped at the limit on two cores.
+       At 150 it passed in 539 s of CPU time on a loaded host. CI runs 50.
    * - The unloaded L2 hit at the block's ports rose from 27 to 30 cycles
        with the response hold RAM, where the slice datasheet gives two
        cycles for it
@@ -566,20 +567,20 @@ Weaknesses and Unmeasured Figures
      - The run is near the limit even on an idle host; seeds 2 and 3 were
        not run
    * - CI runs seed 1 of each top-level run, with the random phases of
-       ``raw`` cut to 200 requests a cluster and those of ``atomic`` and
-       ``maint`` to 300
-     - Seeds 2 and 3 and the default lengths (4,000, 3,000 and 1,500
+       ``raw`` and ``resets`` cut to 150 requests a cluster, ``maint`` to 150
+       and ``atomic`` to 50
+     - Seeds 2 and 3 and the default lengths (4,000, 3,000, 1,500 and 600
        requests) are not run in CI, for time, and no run of them has
        finished yet
    * - ``top_raw.raw`` at ``+traffic=100`` hangs on seed 1 in its read-back
        image phase. From cycle 87,140 no response came for 50,000 cycles,
        with 19 requests open.
      - Found while the CI length was chosen, and not yet looked into. The
-       CI length of 200 passes on seed 1, so the hang is not seen in CI.
-   * - ``top_raw.raw`` at its CI length took 474 s of CPU time on seed 1
-       (146,400 cycles), 79% of the 600 s run limit
-     - At 300 requests a cluster it passed the limit. A slower host or a
-       busier core can stop it at the limit.
+       CI length of 150 passes on seed 1, so the hang is not seen in CI.
+   * - ``top_raw.raw`` at its CI length took 428 s of CPU time on seed 1
+       (123,000 cycles), 71% of the 600 s run limit
+     - At 200 requests a cluster it took 515 s on two cores. A slower host
+       or a busier core can stop it at the limit.
    * - ``scripts/mutant_equiv.sh`` is a bounded check of four cycles from
        reset, not a full proof
      - Rows 24, 33 and 36 are marked equivalent on it and on their written

@@ -247,13 +247,33 @@ fail the run at its end, so the later phases still run.
 The test is built once and run in groups of phases chosen with
 ``+group=NAME`` (several may be given, separated by commas). Every group
 starts with the reset phase. The file ``runs`` beside the test names one run
-per group, and the test runner reports each as ``top_raw.LABEL``. CI runs
-seed 1 of each run. The random phases default to 4,000, 3,000 and 1,500
-requests per cluster, and ``+traffic=N`` sets every one of them to N; the
-``raw`` run uses 200 in CI and the ``atomic`` and ``maint`` runs 300. The
+per group, and the test runner reports each as ``top_raw.LABEL``. The
 plusarg ``+trace=ADDR`` (hexadecimal) prints every cluster request accepted
 to the chunk of that byte, the memory value read at its first touch, and
-every AXI write and read beat that covers it. The groups are listed below.
+every AXI write and read beat that covers it.
+
+CI runs seed 1 of each run with the lengths given in ``runs``, which are
+shorter than the defaults. The phases and checks are the same at either
+length, and a run started by hand without the length plusarg takes the
+default. ``+traffic=N`` sets every random phase of a run to N requests per
+cluster. The lengths are listed in the following table.
+
+.. table:: Run lengths of the top-level test
+
+   ===========  ========================  ==========  ===============
+   Run          Plusarg                   CI          Default
+   ===========  ========================  ==========  ===============
+   ``raw``      ``+traffic``              150         4,000 and 3,000
+   ``litmus``   ``+litmus_rounds``        2           4
+   ``atomic``   ``+traffic``              50          1,500
+   ``maint``    ``+traffic``              150         1,500
+   ``depth``    ``+depth_pressure``       8,192       36,864
+   ``errors``   ``+injections``           24          200
+   ``resets``   ``+traffic``              150         600
+   ===========  ========================  ==========  ===============
+
+The runs ``targets``, ``regs`` and ``scrub`` have no length plusarg. The
+groups are listed below.
 
 .. table:: Phase groups of the top-level test
 
