@@ -86,12 +86,6 @@ Weaknesses and Unmeasured Figures
 
    * - Item
      - Reason
-   * - The top-level build compiles with two jobs on any host, so on eight
-       cores it took 21.5 of the 28.4 minutes of the test step while six
-       cores were idle
-     - Two jobs keep the memory of the ``-O1`` compiles (up to 4 GB a file)
-       within a two-core, 24 GB machine. A job count from the free memory
-       would shorten it on larger hosts.
    * - ``top_raw.atomic`` spends about 108,000 cycles (about 400 s on two
        cores) in its directed phases before the random traffic, so it takes
        about three quarters of the run limit of 600 s at any length
@@ -545,6 +539,17 @@ Weaknesses and Unmeasured Figures
    * - The maintenance unit test models the tag pipeline with a fixed latency,
        without kills, replays or a real decide stage
      - The slice test covers the real pipeline with directed cases only
+   * - The elaboration of ``thb_top`` reads its L1s, crossbar, slices and
+       RAS unit as black boxes, so a combinational loop that runs through
+       two units is found by no elaboration
+     - Each unit is elaborated as a build of its own, which finds loops
+       within it. The flattened top level took about ten minutes and over
+       6 GB, most of the elaboration step on two cores.
+   * - The slices of ``thb_top`` with ``SLICE_ID`` 1 to 3 are not elaborated
+       by Yosys
+     - The slice build elaborates ``SLICE_ID`` 0. The parameter sets only
+       constants in the tag decide stage, the surface table and the
+       maintenance engine, and Verilator and slang lint the whole top level.
    * - ``.ci/run`` took 77.5 minutes on two cores (commit ``cbb1fb5``,
        fresh clone under ``taskset -c 0,1`` on a shared eight-core host),
        close to the 90-minute limit
@@ -555,17 +560,18 @@ Weaknesses and Unmeasured Figures
        The later commits (trackers and crossbar fully at ``-O1``, largest
        files compiled first, shorter ``raw``) have not been timed on two
        cores.
-   * - The top-level runs simulate about 230 to 340 cycles a second of CPU
-       time at ``-O1``, against about 220 at ``-O0`` (``targets`` took 139 s
-       of CPU time for 32,500 cycles), while the top-level build takes an
-       estimated 30% more compile time
-     - The two generated files that hold the testbench's initial blocks (20
-       and 31 MB of C++) stay at ``-O0``, because the optimiser spends many
-       minutes on each for no gain at run time
-   * - ``top_raw.maint`` passed on seed 1 in 596 s of user time but
-       1,970 s of wall time on a loaded host, against the run limit of 600 s
-     - The run is near the limit even on an idle host; seeds 2 and 3 were
-       not run
+   * - The top-level build at ``-O1`` takes about 19 minutes more CPU time
+       than at ``-O0``, against top-level runs that simulate about 220 to
+       280 cycles a second at ``-O1``. The speed of the same runs at
+       ``-O0`` has not been measured on one commit.
+     - On 12 of the per-cycle files (19.6 MB of the 193 MB compiled at
+       ``-O1``) the compiles took 159 s of CPU time at ``-O1`` and 46 s at
+       ``-O0``. The run time is spread over the design's evaluation
+       functions (41 files hold half of it in a profile of ``regs``), so no
+       small set of files carries the gain. The two files of the
+       testbench's initial blocks (71 and 20 MB of C++) stay at ``-O0``.
+   * - ``top_raw.maint`` has not been run on seeds 2 and 3
+     - It passed on seed 1 in 152 s on two cores at its CI length
    * - CI runs seed 1 of each top-level run, with the random phases of
        ``raw`` and ``resets`` cut to 150 requests a cluster, ``maint`` to 150
        and ``atomic`` to 50
