@@ -552,8 +552,8 @@ Weaknesses and Unmeasured Figures
        RAS unit as black boxes, so a combinational loop that runs through
        two units is found by no elaboration
      - Each unit is elaborated as a build of its own, which finds loops
-       within it. The flattened top level took about ten minutes and over
-       6 GB, most of the elaboration step on two cores.
+       within it. The flattened top level took 12.6 minutes of CPU time and
+       8.6 GB, most of the elaboration step on two cores.
    * - The slices of ``thb_top`` with ``SLICE_ID`` 1 to 3 are not elaborated
        by Yosys
      - The slice build elaborates ``SLICE_ID`` 0. The parameter sets only
