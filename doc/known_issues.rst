@@ -90,7 +90,8 @@ Weaknesses and Unmeasured Figures
        cores) in its directed phases before the random traffic, so it takes
        about three quarters of the run limit of 600 s at any length
      - At 300 requests a cluster it was stopped at the limit on two cores.
-       At 150 it passed in 539 s of CPU time on a loaded host. CI runs 50.
+       At 150 it passed in 539 s of CPU time on a loaded host, and at the
+       CI length of 50 in 457 s (129,500 cycles).
    * - The unloaded L2 hit at the block's ports rose from 27 to 30 cycles
        with the response hold RAM, where the slice datasheet gives two
        cycles for it
