@@ -105,16 +105,12 @@ Weaknesses and Unmeasured Figures
 
    * - Item
      - Reason
-   * - The top-level build compiles with two jobs on any host, so on eight
-       cores it took 21.5 of the 28.4 minutes of the test step while six
-       cores were idle
-     - Two jobs keep the memory of the ``-O1`` compiles (up to 4 GB a file)
-       within a two-core, 24 GB machine. A job count from the free memory
-       would shorten it on larger hosts.
-   * - ``top_raw.atomic`` took 410 s in CI on an idle eight-core host, against
-       the run limit of 600 s
-     - Its length (300 requests a cluster) was kept as run. A slower host
-       could stop it at the limit.
+   * - ``top_raw.atomic`` spends about 108,000 cycles (about 400 s on two
+       cores) in its directed phases before the random traffic, so it takes
+       about three quarters of the run limit of 600 s at any length
+     - At 300 requests a cluster it was stopped at the limit on two cores.
+       At 150 it passed in 539 s of CPU time on a loaded host, and at the
+       CI length of 50 in 457 s (129,500 cycles).
    * - The unloaded L2 hit at the block's ports rose from 27 to 30 cycles
        with the response hold RAM, where the slice datasheet gives two
        cycles for it
@@ -614,6 +610,17 @@ Weaknesses and Unmeasured Figures
    * - The maintenance unit test models the tag pipeline with a fixed latency,
        without kills, replays or a real decide stage
      - The slice test covers the real pipeline with directed cases only
+   * - The elaboration of ``thb_top`` reads its L1s, crossbar, slices and
+       RAS unit as black boxes, so a combinational loop that runs through
+       two units is found by no elaboration
+     - Each unit is elaborated as a build of its own, which finds loops
+       within it. The flattened top level took 12.6 minutes of CPU time and
+       8.6 GB, most of the elaboration step on two cores.
+   * - The slices of ``thb_top`` with ``SLICE_ID`` 1 to 3 are not elaborated
+       by Yosys
+     - The slice build elaborates ``SLICE_ID`` 0. The parameter sets only
+       constants in the tag decide stage, the surface table and the
+       maintenance engine, and Verilator and slang lint the whole top level.
    * - ``.ci/run`` took 77.5 minutes on two cores (commit ``cbb1fb5``,
        fresh clone under ``taskset -c 0,1`` on a shared eight-core host),
        close to the 90-minute limit
@@ -624,22 +631,24 @@ Weaknesses and Unmeasured Figures
        The later commits (trackers and crossbar fully at ``-O1``, largest
        files compiled first, shorter ``raw``) have not been timed on two
        cores.
-   * - The top-level runs simulate about 230 to 340 cycles a second of CPU
-       time at ``-O1``, against about 220 at ``-O0`` (``targets`` took 139 s
-       of CPU time for 32,500 cycles), while the top-level build takes an
-       estimated 30% more compile time
-     - The two generated files that hold the testbench's initial blocks (20
-       and 31 MB of C++) stay at ``-O0``, because the optimiser spends many
-       minutes on each for no gain at run time
-   * - ``top_raw.maint`` passed on seed 1 in 596 s of user time but
-       1,970 s of wall time on a loaded host, against the run limit of 600 s
-     - The run is near the limit even on an idle host; seeds 2 and 3 were
-       not run
+   * - The top-level build at ``-O1`` takes about 19 minutes more CPU time
+       than at ``-O0``, against top-level runs that simulate about 220 to
+       280 cycles a second at ``-O1``. The speed of the same runs at
+       ``-O0`` has not been measured on one commit.
+     - On 12 of the per-cycle files (19.6 MB of the 193 MB compiled at
+       ``-O1``) the compiles took 159 s of CPU time at ``-O1`` and 46 s at
+       ``-O0``. The run time is spread over the design's evaluation
+       functions (41 files hold half of it in a profile of ``regs``), so no
+       small set of files carries the gain. The two files of the
+       testbench's initial blocks (71 and 20 MB of C++) stay at ``-O0``.
+   * - ``top_raw.maint`` has not been run on seeds 2 and 3
+     - It passed on seed 1 in 152 s on two cores at its CI length
    * - CI runs seed 1 of each top-level run, with the random phases of
-       ``raw`` cut to 200 requests a cluster and those of ``atomic`` and
-       ``maint`` to 300
-     - Seeds 2 and 3 and the default lengths (4,000, 3,000 and 1,500
-       requests) are not run in CI, for time. ``raw``, ``regs``, ``litmus``,
+       ``raw`` and ``resets`` cut to 150 requests a cluster, ``maint`` to 150
+       and ``atomic`` to 50
+     - Seeds 2 and 3 and the default lengths (4,000, 3,000, 1,500 and 600
+       requests) are not run in CI, for time. At the earlier CI lengths
+       (``raw`` 200, ``atomic`` 300) ``raw``, ``regs``, ``litmus``,
        ``targets`` and ``resets`` passed on seeds 2 and 3 and ``atomic`` on
        seed 2 (``l2_hit_cycles`` 30 on both seeds, ``l2_hit_bytes_per_cycle``
        245.8 and 252.7). ``atomic`` on seed 3 and ``maint``, ``depth``,
@@ -652,10 +661,10 @@ Weaknesses and Unmeasured Figures
        where the run passes (read-back image from cycle 79,259, 370 chunks).
        Its cause was never found. A hang now lists every open request with
        its cluster, address and slice.
-   * - ``top_raw.raw`` at its CI length took 474 s of CPU time on seed 1
-       (146,400 cycles), 79% of the 600 s run limit
-     - At 300 requests a cluster it passed the limit. A slower host or a
-       busier core can stop it at the limit.
+   * - ``top_raw.raw`` at its CI length took 428 s of CPU time on seed 1
+       (123,000 cycles), 71% of the 600 s run limit
+     - At 200 requests a cluster it took 515 s on two cores. A slower host
+       or a busier core can stop it at the limit.
    * - ``scripts/mutant_equiv.sh`` is a bounded check of four cycles from
        reset, not a full proof
      - Rows 24, 33 and 36 are marked equivalent on it and on their written
