@@ -33,6 +33,7 @@ localparam int SOURCE_AXI_WRITE = 8;
 localparam int SOURCE_TIMEOUT = 9;
 localparam int SOURCE_DECOMP = 10;
 localparam int SOURCE_POISON = 12;
+localparam int SOURCE_SCRUB = 13;
 
 localparam addr_t INJECT_BASE = 40'h00_9000_0000;
 localparam addr_t SCRUB_BASE = 40'h00_A000_0000;
@@ -1365,7 +1366,7 @@ task automatic scrub_run();
     clean.push_back(l2_data_peek(int'(slice_of(lines[i])), bank, int'(lines[i][5:3]), row));
     l2_data_poke(int'(slice_of(lines[i])), bank, int'(lines[i][5:3]), row,
                  clean[$] ^ flip_mask(L2_WORD_W, 1'b0));
-    expect_record(INJ_L2_DATA_SINGLE_CLEAN, SOURCE_L2_DATA, int'(slice_of(lines[i])), lines[i], 7,
+    expect_record(INJ_L2_DATA_SINGLE_CLEAN, SOURCE_SCRUB, int'(slice_of(lines[i])), lines[i], 7,
                   39, 1'b1, 1'b0);
   end
 
