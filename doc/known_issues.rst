@@ -133,10 +133,6 @@ Weaknesses and Unmeasured Figures
        in the same cycle as the new entry
      - The free-slot search uses the valid bits before the clear. The slice
        datasheet says the new entry is kept.
-   * - The atomic unit's array write can take the data-array command port
-       from a data-engine command that was offered and not yet accepted
-     - No data is lost, because the array does not rely on a stable
-       payload, but the port is not a valid-ready handshake in that cycle
    * - The slice response port queues finished responses in a 64-deep flop
        FIFO with no assertion that it never fills
      - One item per wait entry bounds it. A RAM FIFO would be smaller.
@@ -246,12 +242,11 @@ Weaknesses and Unmeasured Figures
      - Atomics waiting in lists are counted by the deferral epoch, the ones
        with a tracker by a plain count. An epoch for both would bound the
        wait.
-   * - Every data-array command of the slice now passes a combinational
-       path from the engine's issue register through the 16 hazard compares
-       back to the engine's ready, and an atomic's fields reach the unit's
-       table through a 64-to-1 read by wait entry in the same cycle
-     - Not synthesized. The check could move one stage earlier in the
-       engine if it misses 2.083 ns.
+   * - The command stage in front of the data array adds one cycle to every
+       data-array command, and so to every L2 hit
+     - It registers the engine's ready and splits the wait-entry field read
+       from the hazard compares. The top-level hit latency has not been
+       measured again.
    * - The atomic hazard check compares ``{set, way}``, so an access waits
        for an atomic on any word of the line, and for one on the line
        that last held the way

@@ -137,7 +137,9 @@ the table.
 
 ``s_access_ready`` is low while the line of the offered access has an entry,
 and for an atomic also while the table is full. It depends on the offered
-line, as the memory interface's read ready depends on its class.
+line, as the memory interface's read ready depends on its class. The free
+entry on ``m_access_entry`` is chosen one cycle ahead and kept until an
+atomic takes it, so it does not change while an atomic waits at the port.
 
 Operation
 =========
@@ -236,7 +238,12 @@ list like a write. The data engine marks the read's destination with
 ``THB_DEST_ATOMIC``.
 
 Every data-array command of the engine passes ``s_access_*`` on its way to
-the array. The connections are listed below.
+the array. The command first enters a two-entry stage (``thb_fifo``), which
+also takes the atomic fields of its wait entry. The engine's ready is the
+stage's registered ready, and the hazard check runs on the head of the stage
+in the next cycle, so the 64-to-1 field read and the 16 line compares fall
+in different cycles. The stage adds one cycle to every data-array command.
+The connections are listed below.
 
 .. list-table:: Slice connections of ``thb_l2_atomic``
    :header-rows: 1
@@ -244,14 +251,15 @@ the array. The connections are listed below.
    * - Unit port
      - Slice side
    * - ``s_access_valid``, ``s_access_ready``
-     - Engine command offered while the array is ready. The engine stalls
-       while ready is low, so later commands stay behind it.
+     - Head of the command stage, offered while the array is ready. The head
+       waits while ready is low, so later commands stay behind it.
    * - ``s_access_line``
      - ``{set, way}`` of the command, zero extended
    * - ``s_access_atomic``
      - Array read with ``THB_DEST_ATOMIC``
    * - ``s_access_op``, ``size``, ``offset``, ``operand``, ``compare``
-     - Atomic fields of the wait entry in the destination
+     - Atomic fields of the wait entry in the destination, read when the
+       command enters the stage
    * - ``s_access_error``
      - Error flag of the macro: poison bit of the word's sector from the tag
        entry or the tracker, or a failed fill
@@ -268,8 +276,9 @@ the array. The connections are listed below.
      - Result queue of 16 entries, then the response port ahead of the fill
        beats of non-allocating reads
    * - ``m_write_*``
-     - Data array command port, ahead of the engine except between the two
-       halves of an eviction pair
+     - Data array command port, ahead of the stage except between the two
+       halves of an eviction pair and while a command of the stage that was
+       offered in the previous cycle is still waiting for the array
 
 A line stays in one place of the array while it is cached, so the place
 stands for the line in the hazard table. An access to a line with an atomic
@@ -358,7 +367,12 @@ The bound checker ``thb_l2_atomic_chk`` keeps its own copy of every entry's
 line and phase. It checks that no access is accepted to a line with an atomic
 in flight, that an entry is never taken twice, that old words, results and
 writes come only for entries waiting for them, the three-cycle result
-latency, the write queue's room and a stable held write.
+latency, the write queue's room and a stable held write. The slice's
+checker ``thb_l2_slice_amo_chk`` checks that a command offered to the data
+array stays unchanged until the array takes it. The slice test's case of
+atomic writes under back-pressure holds the array's ready low for five
+cycles in every 42 while atomics, partial writes and reads load one bank,
+and fails unless an atomic write waits behind an offered command.
 
 The figures below were measured with the unit testbench.
 

@@ -500,10 +500,14 @@ until the decoder stops. Array read data returns with a destination
 tag: a response beat (wait entry, error) or an eviction beat (WBB entry, last,
 dirty and poisoned sectors of the half).
 
-Every engine command passes the hazard check of ``thb_l2_atomic`` before it
-reaches the array, and waits while an atomic is in flight on the same way of
-the same set. The atomic unit's own writes take the array port ahead of the
-engine, except between the two halves of an eviction pair.
+Every engine command enters a two-entry command stage in
+``thb_l2_slice_amo``, then passes the hazard check of ``thb_l2_atomic``
+before it reaches the array, and waits while an atomic is in flight on the
+same way of the same set. The stage adds one cycle to every data-array
+command. The atomic unit's own writes take the array port ahead of the
+stage, except between the two halves of an eviction pair and while a
+command of the stage offered in the previous cycle still waits for the
+array.
 
 The response port (``thb_l2_out``) takes one beat a cycle: an array read beat
 first, then an atomic result, then a fill beat of a non-allocating read. It writes the beat

@@ -3,36 +3,44 @@
 // =============================================================================
 
 `include "thb_defs.vh"
+`include "l2/thb_l2_fields.vh"
 
 module thb_l2_slice_amo_chk #(
     parameter RESULT_DEPTH = 16,
     parameter CREDIT_W     = 5,
     parameter PENDING_W    = 8
 ) (
-    input wire                   clk,
-    input wire                   rst_n,
-    input wire                   result_valid,
-    input wire                   unused_result_ready,
-    input wire [   CREDIT_W-1:0] credit_reg,
-    input wire [  PENDING_W-1:0] pending_reg,
-    input wire                   info_take,
-    input wire                   info_amo,
-    input wire                   amo_take,
-    input wire                   refuse_take,
-    input wire                   m_amo_valid,
-    input wire                   m_amo_ready,
-    input wire [`THB_ADDR_W-1:0] m_amo_addr,
-    input wire [            7:0] m_amo_tag,
-    input wire                   s_cmd_valid,
-    input wire                   s_cmd_ready,
-    input wire                   m_cmd_valid,
-    input wire                   m_cmd_ready,
-    input wire                   write_turn,
-    input wire                   pair_open_reg,
-    input wire                   m_fill_valid,
-    input wire                   m_fill_ready,
-    input wire                   s_fill_valid,
-    input wire                   s_fill_ready
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire                      result_valid,
+    input wire                      unused_result_ready,
+    input wire [      CREDIT_W-1:0] credit_reg,
+    input wire [     PENDING_W-1:0] pending_reg,
+    input wire                      info_take,
+    input wire                      info_amo,
+    input wire                      amo_take,
+    input wire                      refuse_take,
+    input wire                      m_amo_valid,
+    input wire                      m_amo_ready,
+    input wire [   `THB_ADDR_W-1:0] m_amo_addr,
+    input wire [               7:0] m_amo_tag,
+    input wire                      stage_valid,
+    input wire                      stage_pop,
+    input wire                      m_cmd_valid,
+    input wire                      m_cmd_ready,
+    input wire                      m_cmd_write,
+    input wire [ `THB_L2_SET_W-1:0] m_cmd_set,
+    input wire [ `THB_L2_WAY_W-1:0] m_cmd_way,
+    input wire                      m_cmd_half,
+    input wire [   `THB_MASK_W-1:0] m_cmd_mask,
+    input wire [   `THB_BEAT_W-1:0] m_cmd_data,
+    input wire [`THB_L2_DEST_W-1:0] m_cmd_dest,
+    input wire                      write_turn,
+    input wire                      pair_open_reg,
+    input wire                      m_fill_valid,
+    input wire                      m_fill_ready,
+    input wire                      s_fill_valid,
+    input wire                      s_fill_ready
 );
 
   // ===========================================================================
@@ -71,7 +79,14 @@ module thb_l2_slice_amo_chk #(
 
   a_gate_take :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (s_cmd_valid && s_cmd_ready) |-> (m_cmd_valid && m_cmd_ready && !write_turn));
+      stage_pop |-> (stage_valid && m_cmd_valid && m_cmd_ready && !write_turn));
+
+  // An offered command stays on the port until the array takes it
+  a_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_cmd_valid && !m_cmd_ready) |=> (m_cmd_valid && $stable(
+      {m_cmd_write, m_cmd_set, m_cmd_way, m_cmd_half, m_cmd_mask, m_cmd_data, m_cmd_dest}
+  )));
 
   // A fill from the memory interface is never held for an atomic result
   a_fill_first :

@@ -132,15 +132,34 @@ module thb_l2_atomic #(
 
   assign line_busy = |line_match;
 
+  // The next free entry is picked a cycle ahead and kept until it is used,
+  // so the entry offered with a waiting atomic stays stable
+  wire [ENTRY_W-1:0] pick_entry;
+  wire               pick_found;
+  reg  [ENTRY_W-1:0] free_entry_reg;
+  reg                free_found_reg;
+
   thb_prio_enc #(
       .N      (ENTRIES),
       .INDEX_W(ENTRY_W)
   ) u_free (
-      .in   (~entry_valid_reg),
-      .index(free_entry),
-      .found(free_found)
+      .in   (~entry_valid_next),
+      .index(pick_entry),
+      .found(pick_found)
   );
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_entry_reg <= {ENTRY_W{1'b0}};
+      free_found_reg <= 1'b1;
+    end else if (allocate || !free_found_reg) begin
+      free_entry_reg <= pick_entry;
+      free_found_reg <= pick_found;
+    end
+  end
+
+  assign free_entry = free_entry_reg;
+  assign free_found = free_found_reg;
   assign s_access_ready = !line_busy && (!s_access_atomic || free_found);
   assign m_access_entry = free_entry;
   assign access_fire = s_access_valid && s_access_ready;

@@ -178,12 +178,77 @@ module thb_l2_slice_amo #(
   end
 
   // ===========================================================================
+  // Command stage
+  // ===========================================================================
+
+  // Engine commands wait here with their atomic fields, so the hazard check
+  // and the 64-to-1 field read fall in different cycles and the engine's
+  // ready comes from a register.
+  localparam STAGE_DEPTH = 2;
+  localparam STAGE_W = 1 + `THB_L2_SET_W + `THB_L2_WAY_W + 1 + `THB_MASK_W + BEAT_W + DEST_W + 1 +
+      OP_W + 1 + OFFSET_W + DATA_W + DATA_W;
+
+  wire [       WAIT_W-1:0] stage_in_wait;
+  wire                     stage_valid;
+  wire                     stage_pop;
+  wire [      STAGE_W-1:0] stage_head;
+  wire                     stage_write;
+  wire [`THB_L2_SET_W-1:0] stage_set;
+  wire [`THB_L2_WAY_W-1:0] stage_way;
+  wire                     stage_half;
+  wire [  `THB_MASK_W-1:0] stage_mask;
+  wire [       BEAT_W-1:0] stage_data;
+  wire [       DEST_W-1:0] stage_dest;
+  wire                     stage_pair;
+  wire [         OP_W-1:0] stage_op;
+  wire                     stage_size;
+  wire [     OFFSET_W-1:0] stage_offset;
+  wire [       DATA_W-1:0] stage_operand;
+  wire [       DATA_W-1:0] stage_compare;
+
+  assign stage_in_wait = s_cmd_dest[`THB_DEST_ENTRY_MSB:`THB_DEST_ENTRY_LSB];
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  thb_fifo #(
+      .WIDTH(STAGE_W),
+      .DEPTH(STAGE_DEPTH)
+  ) u_cmd_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(s_cmd_valid),
+      .s_ready(s_cmd_ready),
+      .s_data({
+        s_cmd_write,
+        s_cmd_set,
+        s_cmd_way,
+        s_cmd_half,
+        s_cmd_mask,
+        s_cmd_data,
+        s_cmd_dest,
+        s_cmd_pair,
+        op_reg[stage_in_wait],
+        size_reg[stage_in_wait],
+        offset_reg[stage_in_wait],
+        operand_reg[stage_in_wait],
+        compare_reg[stage_in_wait]
+      }),
+      .m_valid(stage_valid),
+      .m_ready(stage_pop),
+      .m_data(stage_head),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign {stage_write, stage_set, stage_way, stage_half, stage_mask, stage_data, stage_dest,
+          stage_pair, stage_op, stage_size, stage_offset, stage_operand, stage_compare} =
+      stage_head;
+
+  // ===========================================================================
   // Array command gate and the atomic unit
   // ===========================================================================
 
   wire                   acc_atomic;
   wire [     WAIT_W-1:0] acc_wait;
-  wire [   OFFSET_W-1:0] acc_offset;
   wire                   acc_ready;
   wire                   acc_valid;
   wire [    ENTRY_W-1:0] acc_entry;
@@ -196,48 +261,56 @@ module thb_l2_slice_amo #(
   wire [`THB_MASK_W-1:0] write_mask;
   wire                   gate_open;
   wire                   cmd_take;
+  wire                   stage_offered;
   reg                    pair_open_reg;
+  reg                    stage_held_reg;
   reg  [   CREDIT_W-1:0] credit_reg;
   reg  [     DEST_W-1:0] amo_dest;
 
-  assign acc_atomic = s_cmd_dest[`THB_DEST_ATOMIC] && !s_cmd_dest[`THB_DEST_EVICT] && !s_cmd_write;
-  assign acc_wait = s_cmd_dest[`THB_DEST_ENTRY_MSB:`THB_DEST_ENTRY_LSB];
-  assign acc_offset = offset_reg[acc_wait];
+  assign acc_atomic = stage_dest[`THB_DEST_ATOMIC] && !stage_dest[`THB_DEST_EVICT] && !stage_write;
+  assign acc_wait = stage_dest[`THB_DEST_ENTRY_MSB:`THB_DEST_ENTRY_LSB];
   assign credit_ok = (credit_reg != {CREDIT_W{1'b0}});
 
   // The unit's write goes first, except between the halves of an eviction
-  // pair, which the data array needs back to back
-  assign write_turn = write_valid && !pair_open_reg;
+  // pair, which the data array needs back to back. It also waits while an
+  // engine command offered last cycle is still on the port, so the port
+  // keeps a valid-ready handshake.
+  assign write_turn = write_valid && !pair_open_reg && !stage_held_reg;
   assign write_ready = write_turn && m_cmd_ready;
   assign gate_open = !write_turn && acc_ready && (!acc_atomic || credit_ok);
-  assign acc_valid = s_cmd_valid && m_cmd_ready && !write_turn && (!acc_atomic || credit_ok);
-  assign s_cmd_ready = m_cmd_ready && gate_open;
-  assign cmd_take = s_cmd_valid && s_cmd_ready;
+  assign acc_valid = stage_valid && m_cmd_ready && !write_turn && (!acc_atomic || credit_ok);
+  assign stage_offered = stage_valid && gate_open;
+  assign stage_pop = stage_offered && m_cmd_ready;
+  assign cmd_take = stage_pop;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pair_open_reg <= 1'b0;
-    end else if (cmd_take) begin
-      pair_open_reg <= s_cmd_pair;
+      pair_open_reg  <= 1'b0;
+      stage_held_reg <= 1'b0;
+    end else begin
+      if (cmd_take) begin
+        pair_open_reg <= stage_pair;
+      end
+      stage_held_reg <= stage_offered && !m_cmd_ready;
     end
   end
 
   always @(*) begin
     amo_dest = {DEST_W{1'b0}};
     amo_dest[`THB_DEST_ATOMIC] = 1'b1;
-    amo_dest[`THB_DEST_AWORD_MSB:`THB_DEST_AWORD_LSB] = acc_offset[5:3];
+    amo_dest[`THB_DEST_AWORD_MSB:`THB_DEST_AWORD_LSB] = stage_offset[5:3];
     amo_dest[`THB_DEST_AENTRY_MSB:`THB_DEST_AENTRY_LSB] = acc_entry;
   end
 
-  assign m_cmd_valid = write_turn || (s_cmd_valid && gate_open);
-  assign m_cmd_write = write_turn || s_cmd_write;
-  assign m_cmd_set   = write_turn ? write_place[PLACE_W-1:`THB_L2_WAY_W+1] : s_cmd_set;
-  assign m_cmd_way   = write_turn ? write_place[`THB_L2_WAY_W:1] : s_cmd_way;
-  assign m_cmd_half  = write_turn ? write_place[0] : s_cmd_half;
-  assign m_cmd_mask  = write_turn ? write_mask : s_cmd_mask;
-  assign m_cmd_data  = write_turn ? write_data : s_cmd_data;
-  assign m_cmd_dest  = write_turn ? {DEST_W{1'b0}} : (acc_atomic ? amo_dest : s_cmd_dest);
-  assign m_cmd_pair  = !write_turn && s_cmd_pair;
+  assign m_cmd_valid = write_turn || stage_offered;
+  assign m_cmd_write = write_turn || stage_write;
+  assign m_cmd_set   = write_turn ? write_place[PLACE_W-1:`THB_L2_WAY_W+1] : stage_set;
+  assign m_cmd_way   = write_turn ? write_place[`THB_L2_WAY_W:1] : stage_way;
+  assign m_cmd_half  = write_turn ? write_place[0] : stage_half;
+  assign m_cmd_mask  = write_turn ? write_mask : stage_mask;
+  assign m_cmd_data  = write_turn ? write_data : stage_data;
+  assign m_cmd_dest  = write_turn ? {DEST_W{1'b0}} : (acc_atomic ? amo_dest : stage_dest);
+  assign m_cmd_pair  = !write_turn && stage_pair;
 
   // Old words of atomics
   wire       old_valid;
@@ -264,17 +337,17 @@ module thb_l2_slice_amo #(
       .rst_n           (rst_n),
       .s_access_valid  (acc_valid),
       .s_access_ready  (acc_ready),
-      .s_access_line   ({{(LINE_W - PLACE_W + 1) {1'b0}}, s_cmd_set, s_cmd_way}),
+      .s_access_line   ({{(LINE_W - PLACE_W + 1) {1'b0}}, stage_set, stage_way}),
       .s_access_atomic (acc_atomic),
-      .s_access_op     (op_reg[acc_wait]),
-      .s_access_size   (size_reg[acc_wait]),
-      .s_access_offset (acc_offset[5:0]),
-      .s_access_operand(operand_reg[acc_wait]),
-      .s_access_compare(compare_reg[acc_wait]),
-      .s_access_error  (s_cmd_dest[`THB_DEST_ERR]),
+      .s_access_op     (stage_op),
+      .s_access_size   (stage_size),
+      .s_access_offset (stage_offset[5:0]),
+      .s_access_operand(stage_operand),
+      .s_access_compare(stage_compare),
+      .s_access_error  (stage_dest[`THB_DEST_ERR]),
       .s_access_through(1'b0),
-      .s_access_tag    ({acc_offset[7:3], acc_wait}),
-      .s_access_place  ({s_cmd_set, s_cmd_way, s_cmd_half}),
+      .s_access_tag    ({stage_offset[7:3], acc_wait}),
+      .s_access_place  ({stage_set, stage_way, stage_half}),
       .m_access_entry  (acc_entry),
       .s_old_valid     (old_valid),
       .s_old_entry     (rd_dest[`THB_DEST_AENTRY_MSB:`THB_DEST_AENTRY_LSB]),

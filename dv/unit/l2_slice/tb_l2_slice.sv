@@ -1497,6 +1497,67 @@ module tb_l2_slice;
 
   // A dirty line whose write-back fails after its retries is quarantined:
   // its next read fails and reads no memory, until the entry is cleared
+  // Cycles in which the atomic unit's write waits behind an engine command
+  // that the data array has not yet taken
+  longint amo_write_held = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_amo.stage_held_reg && u_dut.u_amo.write_valid) amo_write_held++;
+  end
+
+  task automatic case_atomic_array_port();
+    logic [39:0] lines[8];
+    longint held_before;
+    bit traffic_done;
+    $display("case: atomic writes under data array back-pressure");
+    for (int n = 0; n < 16; n++) begin
+      write_full(n % 8, `THB_MTYPE_AGENT, `THB_SIZE_128, make_addr(21'h6100 + 21'(n), 9'd77, 1'b0,
+                                                                   7'd0));
+      if (n % 2 == 0) lines[n/2] = make_addr(21'h6100 + 21'(n), 9'd77, 1'b0, 7'd0);
+    end
+    wait_idle();
+    held_before = amo_write_held;
+    traffic_done = 1'b0;
+
+    // Partial writes go through read-modify-write on the lower half of even
+    // ways, so one bank of the array backs up. The array's ready is also held
+    // low for a few cycles now and then.
+    fork
+      begin
+        for (int round = 0; round < 24; round++) begin
+          for (int n = 0; n < 8; n++) begin
+            if ((n + round) % 3 == 0) begin
+              atomic(n, `THB_MTYPE_AGENT, 1'b0, lines[n] + 40'(8 * (round % 8)), `THB_AMO_ADD,
+                     1'b1, 64'(round + 1), 64'd0);
+            end else if ((n + round) % 3 == 1) begin
+              write_partial(n, `THB_MTYPE_AGENT, `THB_SIZE_64, lines[n]);
+            end else begin
+              read(n, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, lines[n]);
+            end
+          end
+        end
+        wait_idle();
+        traffic_done = 1'b1;
+      end
+      begin
+        while (!traffic_done) begin
+          // Forced between edges, so every flop sees one value at the edge
+          wait_cycles(37);
+          @(negedge clk);
+          force u_dut.u_data.s_cmd_ready = 1'b0;
+          wait_cycles(5);
+          @(negedge clk);
+          release u_dut.u_data.s_cmd_ready;
+        end
+      end
+    join
+    $display("atomic writes held behind an offered command: %0d cycles",
+             amo_write_held - held_before);
+    if (amo_write_held == held_before) begin
+      $fatal(1, "MISMATCH no atomic write met an engine command waiting at the array");
+    end
+  endtask
+
   task automatic case_quarantine_write();
     logic [39:0] a;
     logic [39:0] b;
@@ -2345,6 +2406,7 @@ module tb_l2_slice;
     case_merge();
     case_memory_types();
     case_atomics();
+    case_atomic_array_port();
     case_evictions();
     case_seventeen();
     case_wbb_full();
