@@ -404,8 +404,10 @@ atomics that return data, the read data channel. No other transaction uses
 that ID until the atomic completes. AtomicLoad and AtomicSwap and
 AtomicCompare return the old value on R with ``rlast``.
 
-``SLVERR`` and ``DECERR`` responses are retried (Section 8). A response to
-an ID that has timed out is taken and discarded.
+``SLVERR`` and ``DECERR`` responses to reads and writes are retried
+(Section 8). An AXI5 atomic is never retried, because memory may already
+have performed it. A response to an ID that has timed out is taken and
+discarded.
 
 APB Port and Interrupt
 ----------------------
@@ -773,6 +775,9 @@ or reaches the requester as an error response and is logged.
      - Every later read of the line gets an error response (quarantine); for
        a managed block, of the whole 256-byte block
      - uncorrected
+   * - ``SLVERR``, ``DECERR`` or ``RPOISON`` on an AXI5 atomic
+     - The atomic gets an error response at once, without a retry
+     - uncorrected
    * - Memory timeout
      - Every request waiting on the transaction gets an error response
      - uncorrected
@@ -860,7 +865,7 @@ Identification and Control
      - ``MEM_RETRY``
      - RW
      - 3
-     - bits 3:0: retries after a failed memory attempt
+     - bits 3:0: retries after a failed memory read or write
    * - 0x0108
      - ``MEM_TIMEOUT``
      - RW

@@ -194,9 +194,6 @@ Weaknesses and Unmeasured Figures
        the write leaves would be detected, not corrected
    * - The memory interface keeps one system barrier pending at a time
      - A second barrier waits for the first
-   * - AXI5 atomics are not retried after SLVERR or DECERR, although the
-       interface datasheet retries every error response
-     - A retry could perform the atomic twice in memory
    * - A timed-out AXI5 atomic may still be performed in memory
      - The slice must treat its line as failed (quarantine), as for a write
        that timed out. The quarantine table is built, but the atomic port of

@@ -1558,6 +1558,39 @@ module tb_l2_slice;
     end
   endtask
 
+  // An AXI5 atomic that gets SLVERR fails at once. Memory may have performed
+  // it, so it is never sent again.
+  task automatic case_atomic_mem_error();
+    logic [39:0] u;
+    longint done_before;
+    int ue_before;
+    $display("case: AXI5 atomic with an error response is not retried");
+    u = make_addr(21'h6110, 9'd78, 1'b0, 7'd0);
+    done_before = u_mem.atomics_done;
+    ue_before = axi_write_ue_events;
+    u_mem.inject_error(u, 1'b1, 1, 2'b10);
+    amo_error_lines[u] = 1'b1;
+    atomic(0, `THB_MTYPE_UNCACHED, 1'b0, u + 40'd8, `THB_AMO_ADD, 1'b1, 64'd5, 64'd0);
+    wait_idle();
+    u_mem.clear_injections();
+    amo_error_lines.delete(u);
+    if (u_mem.atomics_done != done_before + 1) begin
+      $fatal(1, "MISMATCH %0d AXI5 atomics for one failed atomic", u_mem.atomics_done - done_before);
+    end
+    if (axi_write_ue_events != ue_before + 1) begin
+      $fatal(1, "MISMATCH %0d uncorrected write events, expected 1", axi_write_ue_events - ue_before);
+    end
+
+    // The line is unchanged and the next atomic is performed once
+    atomic(1, `THB_MTYPE_SYSTEM, 1'b1, u + 40'd8, `THB_AMO_ADD, 1'b1, 64'd6, 64'd0);
+    read(2, `THB_MTYPE_UNCACHED, 1'b0, `THB_SIZE_128, u);
+    wait_idle();
+    if (u_mem.atomics_done != done_before + 2) begin
+      $fatal(1, "MISMATCH %0d AXI5 atomics, expected 2", u_mem.atomics_done - done_before);
+    end
+    check_memory_line(u);
+  endtask
+
   task automatic case_quarantine_write();
     logic [39:0] a;
     logic [39:0] b;
@@ -2407,6 +2440,7 @@ module tb_l2_slice;
     case_memory_types();
     case_atomics();
     case_atomic_array_port();
+    case_atomic_mem_error();
     case_evictions();
     case_seventeen();
     case_wbb_full();
