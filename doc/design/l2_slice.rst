@@ -890,7 +890,7 @@ command of the repository conventions and run with
      - 3
    * - First response beat of a 64-byte read miss, compressed block (P1_8X8,
        D16) against a plain line, 60-cycle memory latency
-     - 102 against 89 cycles, 13 behind
+     - 103 against 90 cycles, 13 behind
      - 12 behind
    * - Decoder rate with every depth read missing, seeds 1 to 3
      - 4.98 to 5.00 cycles a block
