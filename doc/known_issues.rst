@@ -105,12 +105,6 @@ Weaknesses and Unmeasured Figures
        (``thb_l2_zfill_chk``, ``thb_zdecomp_chk``) are bound in the slice
        test only, not in the top-level test
      - Not yet added to the top-level checker list
-   * - A memory-bound atomic replayed on a reused non-allocating tracker
-       takes a WBB entry without the spare check and skips the rule that
-       parks it behind a pending fill of its line
-     - Found by reading the decide stage, not reached by a test. A stale
-       copy could stay in the L2 after a system atomic. Parking on the
-       pending fill and checking ``wbb_spare`` on replays would close it.
    * - Scrubber results become error events only. The tag pipeline never
        sees them, so a double-bit word found by the scrubber is neither
        refetched nor poisoned, and a line replaced between the scrub probe
@@ -223,13 +217,18 @@ Weaknesses and Unmeasured Figures
        behind it
      - Simple and correct. The drop of the copy can only happen once the
        line is no longer pending.
-   * - An atomic replayed from a non-allocating tracker's list while a cached
-       tracker, allocated before that list, still owns the line goes to
-       memory without dropping the line, whose fill may then install the
-       value from before the atomic
-     - Needs an agent-scope read miss and a system-scope or uncached access
-       to one line at the same time. Parking the replay would let the reads
-       behind it in the list overtake it.
+   * - An atomic replayed from a non-allocating tracker's list onto a dirty
+       line waits for a spare WBB entry by respinning, and every respin
+       holds back the other operations of the tag pipeline until an entry
+       frees
+     - The line is dirty only when one page is used with two memory types,
+       as in the slice test. WBB entries free on memory write responses, so
+       the wait ends.
+   * - An atomic replayed from a list onto a line pending on a cached
+       tracker of an agent-coherent page goes to memory without marking the
+       tracker
+     - Needs two memory types on one page. Marking it would drop dirty
+       agent-coherent writes waiting on the fill.
    * - A cacheable read replayed from a non-allocating tracker's list is read
        from memory and installs nothing
      - Keeps every access of the list in order behind an atomic

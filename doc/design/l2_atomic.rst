@@ -311,8 +311,29 @@ list of the line's non-allocating tracker. The rows below are added for it.
 
 Every read and atomic replayed from the list of a non-allocating tracker
 reuses that tracker, so no line is installed from the list ahead of an atomic
-behind it. An atomic replayed from the list while a cached tracker still owns
-the line does not drop it.
+behind it. An atomic replayed from the list takes the rows below instead of
+the first two rows above.
+
+.. list-table:: Decide rules for an atomic replayed from a list
+   :header-rows: 1
+
+   * - Case
+     - Action
+   * - Line pending on a system-coherent cached tracker
+     - Go to memory and mark that tracker, whose fill then serves its own
+       wait list and installs nothing
+   * - Line present and dirty, fewer spare WBB entries than ``wbb_spare``
+       needs
+     - Replay the operation unchanged, as for a respin
+   * - Line present otherwise
+     - Invalidate the entry and evict its dirty sectors, as above
+
+The replay does not park on the pending tracker, because the reads behind it
+in the list would then reuse the tracker and overtake it. A replay holds no
+admission reservation, so a drop that takes a WBB entry needs ``wbb_spare``.
+The marks are kept by ``thb_l2_slice_amo`` per tracker (128 flops), set by
+the decide stage with ``cmd_stale`` and cleared when the tracker is
+allocated again.
 
 ``thb_l2_slice_amo`` marks the tracker as an atomic at allocation. When the
 tracker offers its memory read, the request goes to ``s_amo_*`` instead,
@@ -372,7 +393,12 @@ checker ``thb_l2_slice_amo_chk`` checks that a command offered to the data
 array stays unchanged until the array takes it. The slice test's case of
 atomic writes under back-pressure holds the array's ready low for five
 cycles in every 42 while atomics, partial writes and reads load one bank,
-and fails unless an atomic write waits behind an offered command.
+and fails unless an atomic write waits behind an offered command. Two
+further cases replay an atomic from a non-allocating list: one while a
+cached tracker's fill of the line is held past the atomic's decide, checking
+that the fill installs nothing and a later hit returns the atomic's result,
+and one onto a dirty line while admission has used up the spare WBB
+entries, checking that the replay waits and the line reaches memory.
 
 The figures below were measured with the unit testbench.
 

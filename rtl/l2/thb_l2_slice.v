@@ -192,6 +192,8 @@ module thb_l2_slice #(
   wire                          cmd_line_done;
   wire                          cmd_inflight_dec;
   wire                          cmd_written;
+  wire                          cmd_stale;
+  wire                          d_trk_stale;
   wire [             TRK_W-1:0] cmd_trk;
   wire [             TRK_W-1:0] cmd_trk2;
   wire [            WAIT_W-1:0] cmd_entry;
@@ -813,6 +815,7 @@ module thb_l2_slice #(
       .c_deferred_epoch (c_deferred_epoch),
       .d_trk            (d_trk),
       .d_trk_info       (d_trk_info),
+      .d_trk_stale      (d_trk_stale),
       .d_primary        (d_primary),
       .d_left           (d_left),
       .cmd_alloc        (cmd_alloc),
@@ -825,6 +828,7 @@ module thb_l2_slice #(
       .cmd_line_done    (cmd_line_done),
       .cmd_inflight_dec (cmd_inflight_dec),
       .cmd_written      (cmd_written),
+      .cmd_stale        (cmd_stale),
       .cmd_trk          (cmd_trk),
       .cmd_trk2         (cmd_trk2),
       .cmd_entry        (cmd_entry),
@@ -1119,6 +1123,10 @@ module thb_l2_slice #(
       .free_trk           (free_trk),
       .cmd_trk            (cmd_trk),
       .cmd_alloc_info     (cmd_alloc_info),
+      .cmd_stale          (cmd_stale),
+      .cmd_trk2           (cmd_trk2),
+      .d_trk              (d_trk),
+      .d_trk_stale        (d_trk_stale),
       .s_trd_valid        (trk_out_rd_valid),
       .s_trd_ready        (trk_out_rd_ready),
       .s_trd_addr         (trk_out_rd_addr),

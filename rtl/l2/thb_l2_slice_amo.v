@@ -53,6 +53,11 @@ module thb_l2_slice_amo #(
     input  wire [  `THB_L2_TRK_W-1:0] free_trk,
     input  wire [  `THB_L2_TRK_W-1:0] cmd_trk,
     input  wire [      `THB_TA_W-1:0] cmd_alloc_info,
+    // Cached trackers whose fill an atomic in memory has overtaken
+    input  wire                       cmd_stale,
+    input  wire [  `THB_L2_TRK_W-1:0] cmd_trk2,
+    input  wire [  `THB_L2_TRK_W-1:0] d_trk,
+    output wire                       d_trk_stale,
     // Tracker memory reads
     input  wire                       s_trd_valid,
     output wire                       s_trd_ready,
@@ -461,6 +466,26 @@ module thb_l2_slice_amo #(
       trk_entry_reg[info_trk] <= info_entry;
     end
   end
+
+  // A cached tracker that still owned the line when an atomic replayed from a
+  // list went to memory fetched the value from before the atomic. Its fill
+  // then installs nothing, so the mark is kept until the tracker is reused.
+  reg [TRKS-1:0] trk_stale_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      trk_stale_reg <= {TRKS{1'b0}};
+    end else begin
+      if (cmd_alloc) begin
+        trk_stale_reg[free_trk] <= 1'b0;
+      end
+      if (cmd_stale) begin
+        trk_stale_reg[cmd_trk2] <= 1'b1;
+      end
+    end
+  end
+
+  assign d_trk_stale = trk_stale_reg[d_trk];
 
   // A tracker of an atomic offers its memory read as an atomic instead
   wire              rd_amo;

@@ -66,6 +66,7 @@ module thb_l2_tag #(
     input  wire                      c_deferred_epoch,
     output wire [ `THB_L2_TRK_W-1:0] d_trk,
     input  wire [     `THB_TI_W-1:0] d_trk_info,
+    input  wire                      d_trk_stale,
     output wire [`THB_L2_WAIT_W-1:0] d_primary,
     input  wire [               2:0] d_left,
     // Tracker commands
@@ -79,6 +80,7 @@ module thb_l2_tag #(
     output wire                      cmd_line_done,
     output wire                      cmd_inflight_dec,
     output wire                      cmd_written,
+    output wire                      cmd_stale,
     output wire [ `THB_L2_TRK_W-1:0] cmd_trk,
     output wire [ `THB_L2_TRK_W-1:0] cmd_trk2,
     output wire [`THB_L2_WAIT_W-1:0] cmd_entry,
@@ -767,6 +769,7 @@ module thb_l2_tag #(
   wire             dec_cmd_line_done;
   wire             dec_cmd_inflight_dec;
   wire             dec_cmd_written;
+  wire             dec_cmd_stale;
   wire             dec_cmd_set_wbb;
   wire             dec_cmd_defer;
   wire             dec_cmd_part_done;
@@ -808,6 +811,7 @@ module thb_l2_tag #(
       .na_hit          (na_hit),
       .na_trk          (na_hit_trk),
       .ti              (d_trk_info),
+      .ti_stale        (d_trk_stale),
       .free_trk        (free_trk),
       .match_hit       (match_hit),
       .match_id        (match_id),
@@ -844,6 +848,7 @@ module thb_l2_tag #(
       .cmd_line_done   (dec_cmd_line_done),
       .cmd_inflight_dec(dec_cmd_inflight_dec),
       .cmd_written     (dec_cmd_written),
+      .cmd_stale       (dec_cmd_stale),
       .cmd_trk         (cmd_trk),
       .cmd_trk2        (cmd_trk2),
       .cmd_sectors     (cmd_sectors),
@@ -896,6 +901,7 @@ module thb_l2_tag #(
   assign cmd_line_done     = decided && dec_cmd_line_done;
   assign cmd_inflight_dec  = decided && dec_cmd_inflight_dec;
   assign cmd_written       = decided && dec_cmd_written;
+  assign cmd_stale         = decided && dec_cmd_stale;
   assign cmd_set_wbb       = decided && dec_cmd_set_wbb;
   assign cmd_defer         = decided && dec_cmd_defer;
   assign cmd_part_done     = decided && dec_cmd_part_done;
@@ -981,8 +987,8 @@ module thb_l2_tag #(
   // A killed operation writes back its corrected row. An entry or set word
   // with a double-bit error is written as zero instead, because the decoder's
   // output for it may name another line.
-  reg [ROW_W-1:0] kill_row;
-  reg [ SW_W-1:0] kill_word;
+  reg  [ROW_W-1:0] kill_row;
+  reg  [ SW_W-1:0] kill_word;
 
   always @(*) begin
     for (way = 0; way < WAYS; way = way + 1) begin

@@ -29,6 +29,7 @@ module thb_l2_tag_decide #(
     input  wire                              na_hit,
     input  wire [         `THB_L2_TRK_W-1:0] na_trk,
     input  wire [             `THB_TI_W-1:0] ti,
+    input  wire                              ti_stale,
     input  wire [         `THB_L2_TRK_W-1:0] free_trk,
     input  wire                              match_hit,
     input  wire [         `THB_L2_WBB_W-1:0] match_id,
@@ -70,6 +71,7 @@ module thb_l2_tag_decide #(
     output reg                               cmd_line_done,
     output reg                               cmd_inflight_dec,
     output reg                               cmd_written,
+    output reg                               cmd_stale,
     output reg  [         `THB_L2_TRK_W-1:0] cmd_trk,
     output reg  [         `THB_L2_TRK_W-1:0] cmd_trk2,
     output reg  [                       3:0] cmd_sectors,
@@ -646,6 +648,15 @@ module thb_l2_tag_decide #(
   reg  [     1:0] first_sector;
   reg  [     2:0] sector_count;
 
+  // Atomics replayed from a non-allocating list onto a line still cached
+  wire            reuse_short;
+  wire            reuse_stale;
+
+  assign reuse_short = (decision == D_REUSE_NA) && amo_mem && hit && !hit_pending &&
+      ((hit_dirty & hit_valid) != 4'd0) && !wbb_spare;
+  assign reuse_stale = (decision == D_REUSE_NA) && amo_mem && hit && hit_pending &&
+      hit_entry[`THB_TE_SYSCOH];
+
   assign lookup_kind = (kind == KIND_NEW) || (kind == KIND_PARK) || (kind == KIND_LINE && na_line);
   assign parks = (decision == D_PARK_SET) || (decision == D_PARK_ON);
 
@@ -710,7 +721,7 @@ module thb_l2_tag_decide #(
   assign written_all = ti[`THB_TI_WRITTEN_MSB:`THB_TI_WRITTEN_LSB] |
       (serve_agent_write ? eff_touched : 4'd0);
   assign fill_ok = !ti[`THB_TI_ERR];
-  assign gen_ok = !ti[`THB_TI_SYSCOH] || (ti[`THB_TI_GEN] == cur_gen);
+  assign gen_ok = (!ti[`THB_TI_SYSCOH] || (ti[`THB_TI_GEN] == cur_gen)) && !ti_stale;
   assign final_op = !ti[`THB_TI_LNE] && (ti[`THB_TI_INFL_MSB:`THB_TI_INFL_LSB] == 3'd1);
   assign final_entry = !gen_ok ? {TE_W{1'b0}} : {
     {TRK_W{1'b0}},
@@ -834,6 +845,7 @@ module thb_l2_tag_decide #(
     cmd_line_done = 1'b0;
     cmd_inflight_dec = 1'b0;
     cmd_written = 1'b0;
+    cmd_stale = 1'b0;
     cmd_trk = trk;
     cmd_trk2 = park_target;
     cmd_sectors = eff_touched;
@@ -978,33 +990,47 @@ module thb_l2_tag_decide #(
           cmd_trk2 = na_trk;
         end
         D_ALLOC_NA, D_REUSE_NA: begin
-          cmd_alloc = (decision == D_ALLOC_NA);
-          cmd_reuse = (decision == D_REUSE_NA);
-          alloc_info[`THB_TA_NA] = 1'b1;
-          alloc_info[`THB_TA_FIRST_MSB:`THB_TA_FIRST_LSB] = first_sector;
-          alloc_info[`THB_TA_COUNT_MSB:`THB_TA_COUNT_LSB] = sector_count;
-          na_insert = (decision == D_ALLOC_NA);
-          mac_valid = 1'b1;
-          mac[`THB_MAC_START] = 1'b1;
-          mac[`THB_MAC_TRK_MSB:`THB_MAC_TRK_LSB] = cmd_alloc ? free_trk : trk;
+          // A replay from a list holds no WBB reservation, so a drop that
+          // writes back dirty sectors waits for a spare entry
+          if (reuse_short) begin
+            respin = 1'b1;
+          end else begin
+            cmd_alloc = (decision == D_ALLOC_NA);
+            cmd_reuse = (decision == D_REUSE_NA);
+            alloc_info[`THB_TA_NA] = 1'b1;
+            alloc_info[`THB_TA_FIRST_MSB:`THB_TA_FIRST_LSB] = first_sector;
+            alloc_info[`THB_TA_COUNT_MSB:`THB_TA_COUNT_LSB] = sector_count;
+            na_insert = (decision == D_ALLOC_NA);
+            mac_valid = 1'b1;
+            mac[`THB_MAC_START] = 1'b1;
+            mac[`THB_MAC_TRK_MSB:`THB_MAC_TRK_LSB] = cmd_alloc ? free_trk : trk;
 
-          // An atomic sent to memory drops the cached copy and writes back its
-          // dirty sectors first. The tracker then waits for that write.
-          if (amo_mem && hit && !hit_pending) begin
-            row_we[hit_way] = 1'b1;
-            row_new[hit_way*TE_W+:TE_W] = {TE_W{1'b0}};
-            if ((hit_dirty & hit_valid) != 4'd0) begin
-              wbb_alloc = 1'b1;
-              alloc_info[`THB_TA_WAIT] = 1'b1;
-              alloc_info[`THB_TA_WBB_MSB:`THB_TA_WBB_LSB] = wbb_alloc_id;
-              mac[`THB_MAC_EV] = 1'b1;
-              mac[`THB_MAC_EV_WAY_MSB:`THB_MAC_EV_WAY_LSB] = hit_way;
-              mac[`THB_MAC_EV_HALF_MSB:`THB_MAC_EV_HALF_LSB] = {
-                |(hit_dirty[3:2] & hit_valid[3:2]), |(hit_dirty[1:0] & hit_valid[1:0])
-              };
-              mac[`THB_MAC_EV_WBB_MSB:`THB_MAC_EV_WBB_LSB] = wbb_alloc_id;
-              mac[`THB_MAC_EV_DIRTY_MSB:`THB_MAC_EV_DIRTY_LSB] = hit_dirty & hit_valid;
-              mac[`THB_MAC_EV_POIS_MSB:`THB_MAC_EV_POIS_LSB] = hit_poison;
+            // An atomic sent to memory drops the cached copy and writes back its
+            // dirty sectors first. The tracker then waits for that write.
+            if (amo_mem && hit && !hit_pending) begin
+              row_we[hit_way] = 1'b1;
+              row_new[hit_way*TE_W+:TE_W] = {TE_W{1'b0}};
+              if ((hit_dirty & hit_valid) != 4'd0) begin
+                wbb_alloc = 1'b1;
+                alloc_info[`THB_TA_WAIT] = 1'b1;
+                alloc_info[`THB_TA_WBB_MSB:`THB_TA_WBB_LSB] = wbb_alloc_id;
+                mac[`THB_MAC_EV] = 1'b1;
+                mac[`THB_MAC_EV_WAY_MSB:`THB_MAC_EV_WAY_LSB] = hit_way;
+                mac[`THB_MAC_EV_HALF_MSB:`THB_MAC_EV_HALF_LSB] = {
+                  |(hit_dirty[3:2] & hit_valid[3:2]), |(hit_dirty[1:0] & hit_valid[1:0])
+                };
+                mac[`THB_MAC_EV_WBB_MSB:`THB_MAC_EV_WBB_LSB] = wbb_alloc_id;
+                mac[`THB_MAC_EV_DIRTY_MSB:`THB_MAC_EV_DIRTY_LSB] = hit_dirty & hit_valid;
+                mac[`THB_MAC_EV_POIS_MSB:`THB_MAC_EV_POIS_LSB] = hit_poison;
+              end
+            end
+
+            // The cached tracker that still owns the line read it before the
+            // atomic, so its fill installs nothing. Parking here would let
+            // the reads behind the atomic in the list overtake it.
+            if (reuse_stale) begin
+              cmd_stale = 1'b1;
+              cmd_trk2  = hit_trk;
             end
           end
         end

@@ -1591,6 +1591,83 @@ module tb_l2_slice;
     check_memory_line(u);
   endtask
 
+  // Replays of atomics from a non-allocating list onto a line still cached
+  longint amo_replay_short = 0;
+  longint amo_replay_stale = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_tag.respin_now && u_dut.u_tag.u_decide.reuse_short) amo_replay_short++;
+    if (rst_n && u_dut.u_amo.cmd_stale) amo_replay_stale++;
+  end
+
+  // A cached tracker owns the line while a system read's list replays an
+  // atomic. Its memory read is held so that it lands after the atomic is
+  // decided, and the atomic's AW is held so that the read still sees the
+  // value from before it. The fill must then install nothing, and a later
+  // hit must not return that value.
+  task automatic case_atomic_replay_pending();
+    logic [39:0] u;
+    longint stale_before;
+    $display("case: atomic replayed from a list while a fill of its line is pending");
+    u = make_addr(21'h6120, 9'd79, 1'b0, 7'd0);
+    stale_before = amo_replay_stale;
+    u_mem.inject_stall(u, 1'b0, 1, 80);
+    read(0, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_128, u);
+    wait_cycles(12);
+    read(1, `THB_MTYPE_SYSTEM, 1'b1, `THB_SIZE_64, u);
+    wait_cycles(12);
+    u_mem.hold_channel("aw", 1'b1);
+    atomic(2, `THB_MTYPE_SYSTEM, 1'b1, u + 40'd8, `THB_AMO_ADD, 1'b1, 64'd13, 64'd0);
+    wait_cycles(400);
+    u_mem.hold_channel("aw", 1'b0);
+    wait_idle();
+    u_mem.clear_injections();
+    if (amo_replay_stale != stale_before + 1) begin
+      $fatal(1, "MISMATCH %0d pending fills marked stale, expected 1",
+             amo_replay_stale - stale_before);
+    end
+    read(3, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_128, u);
+    wait_idle();
+    check_memory_line(u);
+  endtask
+
+  // The same replay onto a dirty line while the WBB has no spare entry. The
+  // line holds an agent-coherent write, as the case of the dirty copy above.
+  task automatic case_atomic_replay_short();
+    logic [39:0] u;
+    logic [39:0] a;
+    longint short_before;
+    int room;
+    $display("case: atomic replayed from a list onto a dirty line with the WBB short");
+    u = make_addr(21'h6130, 9'd80, 1'b0, 7'd0);
+    short_before = amo_replay_short;
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_32, u + 40'd96);
+    wait_idle();
+    u_mem.inject_stall(u, 1'b0, 1, 600);
+    read(1, `THB_MTYPE_UNCACHED, 1'b0, `THB_SIZE_32, u);
+    wait_cycles(4);
+    atomic(2, `THB_MTYPE_UNCACHED, 1'b0, u + 40'd16, `THB_AMO_ADD, 1'b1, 64'd21, 64'd0);
+    wait_cycles(20);
+    u_mem.hold_channel("aw", 1'b1);
+    room = int'(u_dut.u_mif.m_wbb_room_data);
+    // Two more writes than fit, so admission stops and no entry is spare
+    for (int i = 0; i < room; i++) begin
+      a = make_addr(21'h6140 + 21'(i), 9'(i), 1'b0, 7'd0);
+      write_full(i % 8, `THB_MTYPE_UNCACHED, `THB_SIZE_64, a);
+    end
+    wait_cycles(900);
+    u_mem.hold_channel("aw", 1'b0);
+    wait_idle();
+    u_mem.clear_injections();
+    $display("replays waiting for a spare WBB entry: %0d cycles", amo_replay_short - short_before);
+    if (amo_replay_short == short_before) begin
+      $fatal(1, "MISMATCH the replayed atomic never waited for a spare WBB entry");
+    end
+    check_memory_line(u);
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, u);
+    wait_idle();
+  endtask
+
   task automatic case_quarantine_write();
     logic [39:0] a;
     logic [39:0] b;
@@ -2441,6 +2518,8 @@ module tb_l2_slice;
     case_atomics();
     case_atomic_array_port();
     case_atomic_mem_error();
+    case_atomic_replay_pending();
+    case_atomic_replay_short();
     case_evictions();
     case_seventeen();
     case_wbb_full();
