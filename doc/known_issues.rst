@@ -238,9 +238,9 @@ Weaknesses and Unmeasured Figures
      - Atomics waiting in lists are counted by the deferral epoch, the ones
        with a tracker by a plain count. An epoch for both would bound the
        wait.
-   * - The top-level ``litmus`` and ``atomic`` runs of ``top_raw`` had not
-       finished on seed 1 with the data-array command stage and the replay
-       rules for atomics when they were committed
+   * - The top-level ``atomic`` run of ``top_raw`` had not finished on seed
+       1 with the data-array command stage and the replay rules for atomics
+       when they were committed (``litmus`` passed)
      - The ``-O0`` build took 39 minutes on a shared host. The slice test
        passed on seeds 1 and 2.
    * - The command stage in front of the data array adds one cycle to every
