@@ -121,12 +121,6 @@ Weaknesses and Unmeasured Figures
        test and elaborate there, but no top-level run has been made with them
      - The build with them did not finish on the loaded host before the
        work was handed over
-   * - A memory-bound atomic replayed on a reused non-allocating tracker
-       takes a WBB entry without the spare check and skips the rule that
-       parks it behind a pending fill of its line
-     - Found by reading the decide stage, not reached by a test. A stale
-       copy could stay in the L2 after a system atomic. Parking on the
-       pending fill and checking ``wbb_spare`` on replays would close it.
    * - A scrubber report does not set the tag's poison bits of a dirty line
      - The data array keeps the word uncorrectable, so reads of it fail and
        its write-back carries ``WPOISON``, as for a client read of such a word
@@ -142,10 +136,6 @@ Weaknesses and Unmeasured Figures
        the response hold's two dependent 64:1 selects
      - Not synthesized with today's changes. Carrying the part size and
        primary entry with the data-array destination is the planned fix.
-   * - The atomic unit's array write can take the data-array command port
-       from a data-engine command that was offered and not yet accepted
-     - No data is lost, because the array does not rely on a stable
-       payload, but the port is not a valid-ready handshake in that cycle
    * - The slice response port queues finished responses in a 64-deep flop
        FIFO with no assertion that it never fills
      - One item per wait entry bounds it. A RAM FIFO would be smaller.
@@ -217,9 +207,6 @@ Weaknesses and Unmeasured Figures
        the write leaves would be detected, not corrected
    * - The memory interface keeps one system barrier pending at a time
      - A second barrier waits for the first
-   * - AXI5 atomics are not retried after SLVERR or DECERR, although the
-       interface datasheet retries every error response
-     - A retry could perform the atomic twice in memory
    * - A timed-out AXI5 atomic may still be performed in memory
      - The slice must treat its line as failed (quarantine), as for a write
        that timed out. The quarantine table is built, but the atomic port of
@@ -249,13 +236,18 @@ Weaknesses and Unmeasured Figures
        behind it
      - Simple and correct. The drop of the copy can only happen once the
        line is no longer pending.
-   * - An atomic replayed from a non-allocating tracker's list while a cached
-       tracker, allocated before that list, still owns the line goes to
-       memory without dropping the line, whose fill may then install the
-       value from before the atomic
-     - Needs an agent-scope read miss and a system-scope or uncached access
-       to one line at the same time. Parking the replay would let the reads
-       behind it in the list overtake it.
+   * - An atomic replayed from a non-allocating tracker's list onto a dirty
+       line waits for a spare WBB entry by respinning, and every respin
+       holds back the other operations of the tag pipeline until an entry
+       frees
+     - The line is dirty only when one page is used with two memory types,
+       as in the slice test. WBB entries free on memory write responses, so
+       the wait ends.
+   * - An atomic replayed from a list onto a line pending on a cached
+       tracker of an agent-coherent page goes to memory without marking the
+       tracker
+     - Needs two memory types on one page. Marking it would drop dirty
+       agent-coherent writes waiting on the fill.
    * - A cacheable read replayed from a non-allocating tracker's list is read
        from memory and installs nothing
      - Keeps every access of the list in order behind an atomic
@@ -265,12 +257,16 @@ Weaknesses and Unmeasured Figures
      - Atomics waiting in lists are counted by the deferral epoch, the ones
        with a tracker by a plain count. An epoch for both would bound the
        wait.
-   * - Every data-array command of the slice now passes a combinational
-       path from the engine's issue register through the 16 hazard compares
-       back to the engine's ready, and an atomic's fields reach the unit's
-       table through a 64-to-1 read by wait entry in the same cycle
-     - Not synthesized. The check could move one stage earlier in the
-       engine if it misses 2.083 ns.
+   * - The top-level ``atomic`` run of ``top_raw`` had not finished on seed
+       1 with the data-array command stage and the replay rules for atomics
+       when they were committed (``litmus`` passed)
+     - The ``-O0`` build took 39 minutes on a shared host. The slice test
+       passed on seeds 1 and 2.
+   * - The command stage in front of the data array adds one cycle to every
+       data-array command, and so to every L2 hit
+     - It registers the engine's ready and splits the wait-entry field read
+       from the hazard compares. The top-level hit latency has not been
+       measured again.
    * - The atomic hazard check compares ``{set, way}``, so an access waits
        for an atomic on any word of the line, and for one on the line
        that last held the way

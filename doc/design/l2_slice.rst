@@ -517,10 +517,15 @@ block as line 0 then line 1, so a managed eviction macro starts only when
 every earlier managed eviction beat has come back. A counter of managed
 eviction reads in flight holds it.
 
-Every engine command passes the hazard check of ``thb_l2_atomic`` before it
-reaches the array, and waits while an atomic is in flight on the same way of
-the same set. The atomic unit's own writes take the array port ahead of the
-engine, except between the two halves of an eviction pair.
+
+Every engine command enters a two-entry command stage in
+``thb_l2_slice_amo``, then passes the hazard check of ``thb_l2_atomic``
+before it reaches the array, and waits while an atomic is in flight on the
+same way of the same set. The stage adds one cycle to every data-array
+command. The atomic unit's own writes take the array port ahead of the
+stage, except between the two halves of an eviction pair and while a
+command of the stage offered in the previous cycle still waits for the
+array.
 
 The response port (``thb_l2_out``) takes one beat a cycle: an array read beat
 first, then an atomic result, then a fill beat of a non-allocating read. It writes the beat
@@ -960,7 +965,8 @@ command of the repository conventions and run with
      - 3
    * - First response beat of a 64-byte read miss, compressed block (P1_8X8,
        D16) against a plain line, 60-cycle memory latency
-     - 103 against 89 cycles, 14 behind
+     - 103 against 89 cycles, 14 behind, before the data-array command
+       stage joined; not measured since
      - 12 behind
    * - Decoder rate with every depth read missing, seeds 1 to 3
      - 4.98 to 5.05 cycles a block

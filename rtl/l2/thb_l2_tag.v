@@ -66,6 +66,7 @@ module thb_l2_tag #(
     input  wire                      c_deferred_epoch,
     output wire [ `THB_L2_TRK_W-1:0] d_trk,
     input  wire [     `THB_TI_W-1:0] d_trk_info,
+    input  wire                      d_trk_stale,
     output wire [`THB_L2_WAIT_W-1:0] d_primary,
     input  wire [               2:0] d_left,
     // Tracker commands
@@ -79,6 +80,7 @@ module thb_l2_tag #(
     output wire                      cmd_line_done,
     output wire                      cmd_inflight_dec,
     output wire                      cmd_written,
+    output wire                      cmd_stale,
     output wire [ `THB_L2_TRK_W-1:0] cmd_trk,
     output wire [ `THB_L2_TRK_W-1:0] cmd_trk2,
     output wire [`THB_L2_WAIT_W-1:0] cmd_entry,
@@ -770,6 +772,7 @@ module thb_l2_tag #(
   wire             dec_cmd_line_done;
   wire             dec_cmd_inflight_dec;
   wire             dec_cmd_written;
+  wire             dec_cmd_stale;
   wire             dec_cmd_set_wbb;
   wire             dec_cmd_defer;
   wire             dec_cmd_part_done;
@@ -811,6 +814,7 @@ module thb_l2_tag #(
       .na_hit          (na_hit),
       .na_trk          (na_hit_trk),
       .ti              (d_trk_info),
+      .ti_stale        (d_trk_stale),
       .free_trk        (free_trk),
       .match_hit       (match_hit),
       .match_id        (match_id),
@@ -848,6 +852,7 @@ module thb_l2_tag #(
       .cmd_line_done   (dec_cmd_line_done),
       .cmd_inflight_dec(dec_cmd_inflight_dec),
       .cmd_written     (dec_cmd_written),
+      .cmd_stale       (dec_cmd_stale),
       .cmd_trk         (cmd_trk),
       .cmd_trk2        (cmd_trk2),
       .cmd_sectors     (cmd_sectors),
@@ -900,6 +905,7 @@ module thb_l2_tag #(
   assign cmd_line_done     = decided && dec_cmd_line_done;
   assign cmd_inflight_dec  = decided && dec_cmd_inflight_dec;
   assign cmd_written       = decided && dec_cmd_written;
+  assign cmd_stale         = decided && dec_cmd_stale;
   assign cmd_set_wbb       = decided && dec_cmd_set_wbb;
   assign cmd_defer         = decided && dec_cmd_defer;
   assign cmd_part_done     = decided && dec_cmd_part_done;

@@ -1512,6 +1512,177 @@ module tb_l2_slice;
 
   // A dirty line whose write-back fails after its retries is quarantined:
   // its next read fails and reads no memory, until the entry is cleared
+  // Cycles in which the atomic unit's write waits behind an engine command
+  // that the data array has not yet taken
+  longint amo_write_held = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_amo.stage_held_reg && u_dut.u_amo.write_valid) amo_write_held++;
+  end
+
+  task automatic case_atomic_array_port();
+    logic [39:0] lines[8];
+    longint held_before;
+    bit traffic_done;
+    $display("case: atomic writes under data array back-pressure");
+    for (int n = 0; n < 16; n++) begin
+      write_full(n % 8, `THB_MTYPE_AGENT, `THB_SIZE_128, make_addr(21'h6100 + 21'(n), 9'd77, 1'b0,
+                                                                   7'd0));
+      if (n % 2 == 0) lines[n/2] = make_addr(21'h6100 + 21'(n), 9'd77, 1'b0, 7'd0);
+    end
+    wait_idle();
+    held_before = amo_write_held;
+    traffic_done = 1'b0;
+
+    // Partial writes go through read-modify-write on the lower half of even
+    // ways, so one bank of the array backs up. The array's ready is also held
+    // low for a few cycles now and then.
+    fork
+      begin
+        for (int round = 0; round < 24; round++) begin
+          for (int n = 0; n < 8; n++) begin
+            if ((n + round) % 3 == 0) begin
+              atomic(n, `THB_MTYPE_AGENT, 1'b0, lines[n] + 40'(8 * (round % 8)), `THB_AMO_ADD,
+                     1'b1, 64'(round + 1), 64'd0);
+            end else if ((n + round) % 3 == 1) begin
+              write_partial(n, `THB_MTYPE_AGENT, `THB_SIZE_64, lines[n]);
+            end else begin
+              read(n, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, lines[n]);
+            end
+          end
+        end
+        wait_idle();
+        traffic_done = 1'b1;
+      end
+      begin
+        while (!traffic_done) begin
+          // Forced between edges, so every flop sees one value at the edge
+          wait_cycles(37);
+          @(negedge clk);
+          force u_dut.u_data.s_cmd_ready = 1'b0;
+          wait_cycles(5);
+          @(negedge clk);
+          release u_dut.u_data.s_cmd_ready;
+        end
+      end
+    join
+    $display("atomic writes held behind an offered command: %0d cycles",
+             amo_write_held - held_before);
+    if (amo_write_held == held_before) begin
+      $fatal(1, "MISMATCH no atomic write met an engine command waiting at the array");
+    end
+  endtask
+
+  // An AXI5 atomic that gets SLVERR fails at once. Memory may have performed
+  // it, so it is never sent again.
+  task automatic case_atomic_mem_error();
+    logic [39:0] u;
+    longint done_before;
+    int ue_before;
+    $display("case: AXI5 atomic with an error response is not retried");
+    u = make_addr(21'h6110, 9'd78, 1'b0, 7'd0);
+    done_before = u_mem.atomics_done;
+    ue_before = axi_write_ue_events;
+    u_mem.inject_error(u, 1'b1, 1, 2'b10);
+    amo_error_lines[u] = 1'b1;
+    atomic(0, `THB_MTYPE_UNCACHED, 1'b0, u + 40'd8, `THB_AMO_ADD, 1'b1, 64'd5, 64'd0);
+    wait_idle();
+    u_mem.clear_injections();
+    amo_error_lines.delete(u);
+    if (u_mem.atomics_done != done_before + 1) begin
+      $fatal(1, "MISMATCH %0d AXI5 atomics for one failed atomic", u_mem.atomics_done - done_before);
+    end
+    if (axi_write_ue_events != ue_before + 1) begin
+      $fatal(1, "MISMATCH %0d uncorrected write events, expected 1", axi_write_ue_events - ue_before);
+    end
+
+    // The line is unchanged and the next atomic is performed once
+    atomic(1, `THB_MTYPE_SYSTEM, 1'b1, u + 40'd8, `THB_AMO_ADD, 1'b1, 64'd6, 64'd0);
+    read(2, `THB_MTYPE_UNCACHED, 1'b0, `THB_SIZE_128, u);
+    wait_idle();
+    if (u_mem.atomics_done != done_before + 2) begin
+      $fatal(1, "MISMATCH %0d AXI5 atomics, expected 2", u_mem.atomics_done - done_before);
+    end
+    check_memory_line(u);
+  endtask
+
+  // Replays of atomics from a non-allocating list onto a line still cached
+  longint amo_replay_short = 0;
+  longint amo_replay_stale = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_tag.respin_now && u_dut.u_tag.u_decide.reuse_short) amo_replay_short++;
+    if (rst_n && u_dut.u_amo.cmd_stale) amo_replay_stale++;
+  end
+
+  // A cached tracker owns the line while a system read's list replays an
+  // atomic. Its memory read is held so that it lands after the atomic is
+  // decided, and the atomic's AW is held so that the read still sees the
+  // value from before it. The fill must then install nothing, and a later
+  // hit must not return that value.
+  task automatic case_atomic_replay_pending();
+    logic [39:0] u;
+    longint stale_before;
+    $display("case: atomic replayed from a list while a fill of its line is pending");
+    u = make_addr(21'h6120, 9'd79, 1'b0, 7'd0);
+    stale_before = amo_replay_stale;
+    u_mem.inject_stall(u, 1'b0, 1, 80);
+    read(0, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_128, u);
+    wait_cycles(12);
+    read(1, `THB_MTYPE_SYSTEM, 1'b1, `THB_SIZE_64, u);
+    wait_cycles(12);
+    u_mem.hold_channel("aw", 1'b1);
+    atomic(2, `THB_MTYPE_SYSTEM, 1'b1, u + 40'd8, `THB_AMO_ADD, 1'b1, 64'd13, 64'd0);
+    wait_cycles(400);
+    u_mem.hold_channel("aw", 1'b0);
+    wait_idle();
+    u_mem.clear_injections();
+    if (amo_replay_stale != stale_before + 1) begin
+      $fatal(1, "MISMATCH %0d pending fills marked stale, expected 1",
+             amo_replay_stale - stale_before);
+    end
+    read(3, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_128, u);
+    wait_idle();
+    check_memory_line(u);
+  endtask
+
+  // The same replay onto a dirty line while the WBB has no spare entry. The
+  // line holds an agent-coherent write, as the case of the dirty copy above.
+  task automatic case_atomic_replay_short();
+    logic [39:0] u;
+    logic [39:0] a;
+    longint short_before;
+    int room;
+    $display("case: atomic replayed from a list onto a dirty line with the WBB short");
+    u = make_addr(21'h6130, 9'd80, 1'b0, 7'd0);
+    short_before = amo_replay_short;
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_32, u + 40'd96);
+    wait_idle();
+    u_mem.inject_stall(u, 1'b0, 1, 600);
+    read(1, `THB_MTYPE_UNCACHED, 1'b0, `THB_SIZE_32, u);
+    wait_cycles(4);
+    atomic(2, `THB_MTYPE_UNCACHED, 1'b0, u + 40'd16, `THB_AMO_ADD, 1'b1, 64'd21, 64'd0);
+    wait_cycles(20);
+    u_mem.hold_channel("aw", 1'b1);
+    room = int'(u_dut.u_mif.m_wbb_room_data);
+    // Two more writes than fit, so admission stops and no entry is spare
+    for (int i = 0; i < room; i++) begin
+      a = make_addr(21'h6140 + 21'(i), 9'(i), 1'b0, 7'd0);
+      write_full(i % 8, `THB_MTYPE_UNCACHED, `THB_SIZE_64, a);
+    end
+    wait_cycles(900);
+    u_mem.hold_channel("aw", 1'b0);
+    wait_idle();
+    u_mem.clear_injections();
+    $display("replays waiting for a spare WBB entry: %0d cycles", amo_replay_short - short_before);
+    if (amo_replay_short == short_before) begin
+      $fatal(1, "MISMATCH the replayed atomic never waited for a spare WBB entry");
+    end
+    check_memory_line(u);
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, u);
+    wait_idle();
+  endtask
+
   task automatic case_quarantine_write();
     logic [39:0] a;
     logic [39:0] b;
@@ -2632,6 +2803,10 @@ module tb_l2_slice;
     case_merge();
     case_memory_types();
     case_atomics();
+    case_atomic_array_port();
+    case_atomic_mem_error();
+    case_atomic_replay_pending();
+    case_atomic_replay_short();
     case_evictions();
     case_seventeen();
     case_wbb_full();
