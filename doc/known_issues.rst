@@ -409,11 +409,15 @@ Weaknesses and Unmeasured Figures
    * - The slice's data array checks whole halves, so a never-written word
        beside a valid sector can log a spurious data error event
      - No client sees an error from it
-   * - ``thb_l2_tag_decide.v`` (1,280 lines), ``thb_l2_tag.v`` (1,101) and
-       ``thb_l2_trk.v`` (906) are past the 600-line split guideline, and
-       ``thb_l2_maint.v`` (775) is past it
-     - To be split
-   * - ``thb_l2_slice.v`` is still 1,526 lines long after the code, compression,
+   * - ``thb_l2_tag_decide.v`` (1,311 lines), ``thb_l2_tag.v`` (1,111),
+       ``thb_l2_trk.v`` (925), ``thb_mif_rd.v`` (778), ``thb_l2_maint.v``
+       (775), ``thb_l1.v`` (766), ``thb_l1_pipe.v`` and ``thb_mif_wbb.v``
+       (744 each), ``thb_l2_slice_maint.v`` (683) and ``thb_l1_port.v``
+       (667) are past the 600-line split guideline
+     - To be split. The testbenches and the tag checker reach into the tag
+       pipeline's stage registers by name, so a split must keep those names
+       or move the paths with it.
+   * - ``thb_l2_slice.v`` is still 1,550 lines long after the code, compression,
        quarantine and error event units moved to ``thb_l2_slice_zpath`` and
        ``thb_l2_slice_err``
      - About 1,220 of its lines are net declarations and port connections.
@@ -438,10 +442,43 @@ Weaknesses and Unmeasured Figures
    * - ``thb_ras.v`` (636 lines) is past the 600-line split guideline
      - The group counters were placed in their own module, but their window
        decode and read mux were added to the unit's address decode
-   * - The group counters and the scrubber's source code (13) are not checked
-       at the top level
-     - The top-level testbench still expects source 3 for the scrubber's
-       records, and reads none of the group counters
+   * - The group counters are not checked at the top level
+     - The scrub run expects source 13 for the scrubber's records, but no
+       top-level run reads the group counters yet
+   * - A load that hits a line whose pending cached tracker was marked stale
+       by an atomic replayed to memory joins that tracker and can return the
+       value from before the atomic
+     - Found by reading the decide stage, not simulated. The stale mark is
+       seen only for the operation's own tracker, so a later request that
+       hits the pending entry is not parked. The window opens when the
+       atomic's non-allocating tracker retires and closes when the stale
+       fill lands. Rewriting the entry's generation bit when the mark is set
+       would park such requests.
+   * - An AXI5 atomic answered with ``RPOISON`` and ``OKAY`` is logged with
+       source 7 (AXI read error) instead of 12
+     - The memory interface folds the poison flag into the read error of
+       the atomic. The counts of its group are right.
+   * - A ``RPOISON`` record of a narrow (32-byte) read beat uses the poison
+       bits of both halves of the beat
+     - A memory that returns poison on inactive byte lanes would log an
+       uncorrected record for a read that returned clean data
+   * - Once a source's event FIFO is full, its overflow lane can deliver a
+       record ahead of older records of that source
+     - The counts stay exact, but the first-error registers can name a later
+       error of that source
+   * - While a fast clear holds a surface, a stream of new requests to other
+       blocks is accepted every other cycle
+     - A new head request waits one cycle for its registered range test.
+       Testing the range as entries are written into the input queue would
+       keep the full rate.
+   * - The top-level scrub run logged 17 records for 16 injected single-bit
+       words, and the slice test's double-bit scrub case does not count
+       records per line
+     - The extra record has not been identified. A repeated report of one
+       finding would pass the slice test.
+   * - Mutant rows 31 and 44 name the same line and change
+     - Row 31's line moved onto the line of row 44 as the maintenance
+       engine changed. One of them should be redrawn.
    * - The installed ``yosys-abc`` crashed before in ``&nf``, ``stime``,
        ``buffer``, ``upsize`` and ``amap`` with the ASAP7 libraries
      - The flow's stock speed script, which uses all of them but ``amap``,
