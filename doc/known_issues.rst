@@ -39,17 +39,16 @@ The units and features below are not in the shipped build yet.
        with all depth traffic missing
      - Measured at the slice only; the top-level depth run is not yet green
    * - Depth run of the top-level test (``top_raw.depth``) fails
-     - Seed 1 runs through the round trip, the eviction pressure (16
-       surface blocks written back by eviction) and the flush. In the code
-       check, 20 blocks of surfaces 0 to 2 hold code RAW where the reference
-       codec chooses a compressed mode, and their stored bytes do not decode
-       to the block. The read-back then stops on a back-end read of a
-       surface block answered with an error. The code check failure was
-       reproduced by the slice test's ``depth`` run: a metadata FLUSH skipped
-       the ways whose code writes still waited on a metadata miss, so memory
-       kept the old code. That is fixed, but the top-level run has not been
-       repeated, because its ``-O0`` build did not finish on the loaded host,
-       and the read-back error has not been analysed.
+     - Seed 1 runs through the round trip, the eviction pressure and the
+       flush. In the code check, 20 blocks hold code RAW where the reference
+       codec chooses CLEAR or a compressed mode, and their stored bytes do
+       not decode to the block. The read-back then stops on a load of
+       ``0x00_7004_0600`` answered with an error. A metadata FLUSH that
+       skipped the ways whose code writes still waited on a metadata miss
+       was found by the slice test and fixed, and the managed eviction beats
+       are now kept in order, but the top-level symptom stays, and the
+       slice test's own ``depth`` run still fails (listed below). The
+       ``maint_cmds`` run shows the same symptom after a fast clear.
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
 
@@ -78,24 +77,21 @@ The runs below are listed in ``dv/known_failures.txt``.
        under features not yet built).
    * - ``top_raw.errors``
      - Seed 1, one round of 25 injections in CI (the 10,000-injection figure
-       has not been run). The first random injection (``RPOISON`` on line
-       ``0x00_9001_1180``, cycle 19,092) is read back without an error, the
-       raw-fill fault of ``l2_slice.poison_read``. The log names that phase
-       after the timed-out write case, which it follows. The "no array entry
-       holds the line" failures of read-fault injections were a testbench
-       slip, now fixed. Every L2 data injection of the round (kinds 4, 5 and
-       7, and the dirty block case) has no record with its source, slice and
-       line, although the counts match the records read, so the logged
-       fields of source 3 differ from the datasheet. The run now prints every
-       unmatched record to show which field.
-   * - ``top_raw.scrub``
-     - Seed 1, with the scrubber's records carrying the line address: the
-       scrubber corrected all 16 injected words in 15,668 cycles and 17
-       records were logged, but the testbench expects source 3 for them and
-       they carry source 13, so no record matches (it prints the first four
-       misses). The record addresses are therefore not yet checked at the
-       top level.
-
+       has not been run). The directed cases pass, and the run stops in its
+       first round of random injections at cycle 41,293 on a back-end read
+       of ``0x00_7000_0300`` answered with an error that the reference model
+       does not expect. Not yet analysed. The raw-fill ``RPOISON`` fault and
+       the L2 data records without their line, which stopped the run before,
+       are fixed at the slice (``l2_slice.poison_read`` passes).
+   * - ``top_raw.maint_cmds``
+     - Seed 1. Flush and invalidate, by range and whole, during random
+       traffic from all clusters and back ends pass with the memory image
+       compared after each command. After the fast clear 11 blocks of the
+       D24 surface hold code RAW where every code must be CLEAR, with
+       stored bytes that do not decode to the block (the symptom of the
+       ``depth`` run), and decompress in place, which is not built, leaves
+       blocks with their compressed codes. 33 checks fail. The run takes
+       421 s of the 600 s run limit.
 
 Weaknesses and Unmeasured Figures
 ---------------------------------
