@@ -109,14 +109,9 @@ Weaknesses and Unmeasured Figures
        CI length of 50 in 457 s (129,500 cycles).
    * - The unloaded L2 hit at the block's ports rose from 27 to 30 cycles
        with the response hold RAM, where the slice datasheet gives two
-       cycles for it
-     - The third cycle is not yet explained. The figure still meets its
-       limit of 36 (``top_raw.targets``).
-   * - The checkers of the compressed-fill path and the decompressor
-       (``thb_l2_zfill_chk``, ``thb_zdecomp_chk``) are bound in the top-level
-       test and elaborate there, but no top-level run has been made with them
-     - The build with them did not finish on the loaded host before the
-       work was handed over
+       cycles for it, and to 31 with the data-array command stage
+     - The third cycle of the hold is not yet explained. The figure still
+       meets its limit of 36 (``top_raw.targets``).
    * - A scrubber report does not set the tag's poison bits of a dirty line
      - The data array keeps the word uncorrectable, so reads of it fail and
        its write-back carries ``WPOISON``, as for a client read of such a word

@@ -37,7 +37,7 @@ yet built.
 | Crossbar `thb_xbar` | built | unit test, lint, elab, mutants |
 | L2 data array `thb_l2_data`, scrubber `thb_l2_scrub` | built | unit tests, slice test, lint, elab, mutants |
 | L1 data cache `thb_l1` with scope and fence unit `thb_scope` | built | unit test with the scope-model cases, lint, elab, mutants |
-| L2 slice: tag pipeline `thb_l2_tag`, trackers `thb_l2_trk`, managed way pairs, compressed fills and evictions, slice `thb_l2_slice` with atomics `thb_l2_slice_amo`, maintenance and scrubber `thb_l2_slice_maint`, quarantine `thb_l2_quar` and `thb_l2_qgate`, error event queue `thb_l2_evq`, double-bit tag actions (double-bit data actions for clean lines and decompress in place not yet) | built | slice test with the tag-model cases, unit tests of the queue and the table, lint, elab, mutants |
+| L2 slice: tag pipeline `thb_l2_tag`, trackers `thb_l2_trk`, managed way pairs, compressed fills and evictions, slice `thb_l2_slice` with atomics `thb_l2_slice_amo`, maintenance and scrubber `thb_l2_slice_maint`, quarantine `thb_l2_quar` and `thb_l2_qgate`, error event queue `thb_l2_evq`, double-bit tag actions, poison from raw fills, quarantine checks of writes and atomics (double-bit data actions for clean lines and decompress in place not yet) | built | slice test with the tag-model cases, unit tests of the queue and the table, lint, elab, mutants |
 | Surface table and metadata cache `thb_meta` | built | unit test, slice test, lint, elab, mutants |
 | Memory interface and write-back buffer `thb_mif_core` (retry, timeout and AXI5 atomics included) | built | unit test, lint, elab, mutants |
 | L2 atomic unit `thb_l2_atomic` | built | unit test, lint, elab, mutants |
@@ -57,11 +57,13 @@ The top-level test is built once and run once for each line of
 | `litmus` | `+group=litmus +litmus_rounds=2` | passes; four rounds (the default) also passed once |
 | `atomic` | `+group=atomic +traffic=50` | passes |
 | `maint` | `+group=maint +traffic=150` | passes |
-| `depth` | `+group=depth +depth_pressure=8192` | known failure: 20 surface blocks are stored with code RAW where the reference codec chooses a compressed mode, and do not decode to their data; a later back-end read gets an error |
+| `depth` | `+group=depth +depth_pressure=8192` | known failure: 20 surface blocks are stored with code RAW where the reference codec chooses CLEAR or a compressed mode, and do not decode to their data; a later load gets an error |
 | `regs` | `+group=regs` | passes |
-| `errors` | `+group=errors +injections=24` | known failure: seven checks of the error log and of the timed-out write case fail |
-| `scrub` | `+group=scrub` | known failure: every injected word is corrected, but four have no error record with their address |
+| `errors` | `+group=errors +injections=24` | known failure: the directed cases pass; the first round of random injections stops on a back-end read answered with an error the model does not expect |
+| `scrub` | `+group=scrub` | passes: 16 of 16 injected words corrected, each with its record |
 | `resets` | `+group=resets +traffic=150` | passes |
+| `maint_cmds` | `+group=maint_cmds` | known failure: flush and invalidate by range and whole pass under traffic; after a fast clear 11 blocks hold code RAW, and decompress in place is not built |
+| `litmus_delays` | `+group=litmus +litmus_rounds=2 +litmus_delays` | passes: every pattern at every scope and memory type, random delays on every port |
 
 CI runs seed 1 of each line. Its random phases are shorter than the
 defaults (4,000, 3,000, 1,500 and 600 requests per cluster), with the same
@@ -75,8 +77,8 @@ Each figure below was printed by the named test, run by `make test`.
 | Figure | Target | Measured | Test |
 |--------|--------|----------|------|
 | L1 hit, cluster request to response, at the block's ports | at most 8 cycles | 6 | `top_raw.targets` |
-| Unloaded L2 hit, cluster request to first data beat, worst slice | at most 36 cycles | 30 | `top_raw.targets` |
-| Aggregate L2 hit bandwidth, eight clusters streaming reads across the slices | at least 230.4 bytes a cycle (90% of 256) | 243.6 | `top_raw.targets` |
+| Unloaded L2 hit, cluster request to first data beat, worst slice | at most 36 cycles | 31 | `top_raw.targets` |
+| Aggregate L2 hit bandwidth, eight clusters streaming reads across the slices | at least 230.4 bytes a cycle (90% of 256) | 244.9 | `top_raw.targets` |
 | L1 hit, acceptance to response, at the cluster port of the L1 | at most 8 cycles | 6 | `l1` |
 | Crossbar latency, request and response, idle | at most 2 cycles each way | 2 and 2 | `xbar` |
 | Response beats per slice per cycle, every queue busy | at least 90% | 99.86% to 99.92% | `xbar` |
@@ -85,8 +87,8 @@ Each figure below was printed by the named test, run by `make test`.
 | L2 slice hit bandwidth, eight clusters streaming 64-byte reads | 64 bytes a cycle | 64.0 | `l2_slice` |
 | Tag accesses for a line read miss | at most 3 | 3 | `l2_slice` |
 | Tag accesses for a managed block read miss | at most 3 | 4 (missed) | `l2_slice` |
-| Compressed (P1_8X8, D16) against raw fill at the slice, first response beat | at most 12 cycles slower | 13 slower (missed) | `l2_slice` |
-| Decompressor rate at the slice, every depth read missing | one block every 4 cycles | 4.98 to 5.10 cycles a block (missed) | `l2_slice` |
+| Compressed (P1_8X8, D16) against raw fill at the slice, first response beat | at most 12 cycles slower | 14 slower, 105 against 91 cycles (missed) | `l2_slice` |
+| Decompressor rate at the slice, every depth read missing | one block every 4 cycles | 4.98 cycles a block on seeds 1 to 3 (missed) | `l2_slice` |
 | Reset to `init_done`, slice | within 1,024 cycles | 513 | `l2_slice` |
 | L2 atomics to different lines, unloaded array | one a cycle | 1.000 | `l2_atomic` |
 | Memory reads in flight per slice, line stream | at least 96 | 126 on average, 128 at most | `mif` |
