@@ -560,16 +560,15 @@ Weaknesses and Unmeasured Figures
      - The slice build elaborates ``SLICE_ID`` 0. The parameter sets only
        constants in the tag decide stage, the surface table and the
        maintenance engine, and Verilator and slang lint the whole top level.
-   * - ``.ci/run`` took 77.5 minutes on two cores (commit ``cbb1fb5``,
+   * - ``.ci/run`` took 64.1 minutes on two cores (commit ``7a2cc74``,
        fresh clone under ``taskset -c 0,1`` on a shared eight-core host),
-       close to the 90-minute limit
-     - Lint took 2.5 minutes, the tests 48.3 (top-level build 35.9, the six
-       top-level runs 21.8 added up), the elaborations 14.4 (``thb_top``
-       alone about 12 minutes and over 6 GB) and the mutants 12.4. The
-       tests are bound by the total compile and run time of the two cores.
-       The later commits (trackers and crossbar fully at ``-O1``, largest
-       files compiled first, shorter ``raw``) have not been timed on two
-       cores.
+       against the 90-minute limit
+     - The largest pieces were the tests (48.3 minutes, of which the
+       top-level build took 26.8) and the mutants (12.5). Lint and the
+       elaborations run beside the tests at the lowest priority, but the
+       elaborations wait for lint and took another 2.6 minutes after the
+       tests. The eight-core time of 45.2 minutes is from an earlier commit
+       (``dba3e36``), before these changes.
    * - The top-level build at ``-O1`` takes about 19 minutes more CPU time
        than at ``-O0``, against top-level runs that simulate about 220 to
        280 cycles a second at ``-O1``. The speed of the same runs at

@@ -196,24 +196,31 @@ design took 12.6 minutes and 8.6 GB.
 
 ### CI time
 
-`.ci/run` must finish within 90 minutes on two cores. The two-core figures
-below were measured on a fresh clone of commit `ba9342c`, before the changes
-above, under `taskset -c 0,1` on the shared eight-core host, run as root with
-an empty home folder, while other work ran on its other six cores. It took
-105.4 minutes and ended with 186 passed, one failed and six known failing
-runs. The failure was `top_raw.atomic`, stopped at the 600 s limit at its
-earlier length of 300 requests a cluster. The pieces took the times listed
-below.
+`.ci/run` must finish within 90 minutes on two cores. Both two-core figures
+below were measured on fresh clones under `taskset -c 0,1` on the shared
+eight-core host, run as root with an empty home folder, while other work ran
+on its other six cores. Commit `ba9342c` is the block before the changes
+above, and commit `7a2cc74` carries them. On `7a2cc74`, `.ci/run` took
+64.1 minutes and ended with `187 passed, 0 failed` and six known failing
+runs. On `ba9342c` it took 105.4 minutes and ended with 186 passed, one
+failed and six known failing runs. The failure was `top_raw.atomic`, stopped
+at the 600 s limit at its earlier length of 300 requests a cluster. The
+pieces took the times listed below.
 
-| Piece | Time |
-|-------|-----:|
-| installation and `lint` | 3.4 min |
-| `test` | 69.4 min |
-| the top-level build, within `test` | 45.3 min |
-| the ten top-level runs, added up (one core each) | 41.8 min |
-| `elab` | 15.8 min |
-| `mutants` (40 rows) | 16.9 min |
-| `.ci/run` in all | 105.4 min |
+| Piece | `ba9342c` | `7a2cc74` |
+|-------|----------:|----------:|
+| installation, with `lint` on `ba9342c` | 3.4 min | 0.2 min |
+| `test` | 69.4 min | 48.3 min |
+| the top-level build, within `test` | 45.3 min | 26.8 min |
+| the ten top-level runs, added up (one core each) | 41.8 min | 19.3 min |
+| `lint`, beside the tests | none | 49.0 min |
+| `elab` | 15.8 min | 2.6 min |
+| `mutants` (40 rows) | 16.9 min | 12.5 min |
+| `.ci/run` in all | 105.4 min | 64.1 min |
+
+On `7a2cc74` lint ended 38 s after the tests, and the elaborations, which
+follow it, then ran on their own. The top-level runs took less time because
+no unit build shared their core.
 
 On eight cores, `.ci/run` was last timed on commit `dba3e36`, with the host
 otherwise idle. It took 45.2 minutes: installation and lint 3.6, test 28.4
