@@ -219,8 +219,9 @@ pieces took the times listed below.
 | `.ci/run` in all | 105.4 min | 64.1 min |
 
 On `7a2cc74` lint ended 38 s after the tests, and the elaborations, which
-follow it, then ran on their own. The top-level runs took less time because
-no unit build shared their core.
+follow it, then ran on their own. The top-level runs took less time, most
+likely because the unit builds, now at a lower priority, no longer took part
+of their cores.
 
 On eight cores, `.ci/run` was last timed on commit `dba3e36`, with the host
 otherwise idle. It took 45.2 minutes: installation and lint 3.6, test 28.4
