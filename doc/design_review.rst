@@ -195,7 +195,10 @@ exists yet and the case stands in the known-issues list.
        its codes are CLEAR, and pending fills and evictions finish first.
      - ``l2_slice`` test, ``case_fast_clear`` (a read and a small store
        during the clear) and ``case_clear_race`` (an eviction under a
-       metadata miss while the clear starts)
+       metadata miss while the clear starts); the ``top_raw`` run
+       ``maint_cmds`` (the same read and store through the clusters, during
+       random traffic), which fails on stored codes after the clear and is
+       listed in the known issues
    * - 18
      - A compressed block's fill times out while it holds an acknowledged
        store. Only the stored sector is installed; on eviction the block is
@@ -212,9 +215,9 @@ exists yet and the case stands in the known-issues list.
      - major
      - A managed block's failed write quarantines the whole 256-byte block.
      - ``l2_quar`` unit test (block entries); the ``top_raw`` run ``errors``
-       (the case of a write that fails on one half of a block reports no
-       failed check, but the run fails on other checks and is listed in the
-       known issues)
+       (the case of a write that fails on one half of a block passes, and
+       the run stops later in its random injections, listed in the known
+       issues)
    * - 20
      - An uncached load and a younger store to the same address both pass the
        tag pipeline. The load leaves no pending state, so the store goes to
