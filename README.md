@@ -243,11 +243,15 @@ follow it, then ran on their own. The top-level runs took less time, most
 likely because the unit builds, now at a lower priority, no longer took part
 of their cores.
 
-On eight cores, `.ci/run` was last timed on commit `dba3e36`, with the host
-otherwise idle. It took 45.2 minutes: installation and lint 3.6, test 28.4
-(the top-level build 21.5 minutes at two compile jobs, the longest
-top-level run 410 s), elab 9.3 and mutants 3.9. The changes above have not
-been timed on eight cores.
+On eight cores, `.ci/run` took 22.7 minutes on a fresh clone of commit
+`4703bb9`, the merged block with every change above, with the host
+otherwise idle. It ended with `192 passed, 0 failed` and nine known failing
+runs: test 18.3 minutes (the top-level build 9.7 minutes, the longest
+top-level run, `maint_cmds`, 445 s), lint 15.3 minutes beside the tests,
+elab 2.4 and mutants 4.3. Before these changes it took 45.2 minutes on
+commit `dba3e36`. The merged block, with its two new top-level runs
+(`maint_cmds` and `litmus_delays`, 421 s and 203 s on one core each), has
+not been timed on two cores.
 
 ## Layout
 
