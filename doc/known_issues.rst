@@ -652,8 +652,9 @@ Weaknesses and Unmeasured Figures
        top-level build took 26.8) and the mutants (12.5). Lint and the
        elaborations run beside the tests at the lowest priority, but the
        elaborations wait for lint and took another 2.6 minutes after the
-       tests. The eight-core time of 45.2 minutes is from an earlier commit
-       (``dba3e36``), before these changes.
+       tests. The merged block adds the ``maint_cmds`` and ``litmus_delays``
+       runs (421 s and 203 s on one core each) and has not been timed on two
+       cores; on eight cores it took 22.7 minutes (commit ``4703bb9``).
    * - The top-level build at ``-O1`` takes about 19 minutes more CPU time
        than at ``-O0``, against top-level runs that simulate about 220 to
        280 cycles a second at ``-O1``. The speed of the same runs at
