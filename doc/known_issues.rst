@@ -467,6 +467,10 @@ Weaknesses and Unmeasured Figures
        records per line
      - The extra record has not been identified. A repeated report of one
        finding would pass the slice test.
+   * - The ``release_race`` run does not report which order each of its
+       twelve cases took
+     - It checks that the atomic's old value and the final value agree with
+       one order, but does not show that both orders occur
    * - Mutant rows 31 and 44 name the same line and change
      - Row 31's line moved onto the line of row 44 as the maintenance
        engine changed. One of them should be redrawn.

@@ -299,6 +299,12 @@ groups are listed below.
                         memory port, counters at every scope and memory   AXI5 atomics
                         type                                              in the memory
                                                                           interface
+   ``release_race``     A system-scope store-release from one cluster     Atomic unit,
+                        and an agent-scope atomic add from another on     AXI5 atomics
+                        one line, issued 0 to 5 cycles apart, on          in the memory
+                        agent-coherent and system-coherent pages. The     interface
+                        old value the atomic returns and the final value
+                        read after a system acquire must show one order
    ===================  ================================================  ==============
 
 The phases are listed below.
@@ -846,10 +852,12 @@ described in the depth codec verification plan.
                        fill samples hit in the L2 and the codec rate windows
                        read no surface at the memory ports. Listed in the
                        known failures as ``top_raw.depth``.
-   ``tb_top_raw``,     Added to the runs file and checked with a Verilator
-   ``maint_cmds``,     lint of the whole testbench, not yet run. The
-   ``litmus_delays``   replacement case of the ``depth`` run is in the same
-                       state.
+   ``tb_top_raw``,     Run on seed 1 in the merged block. ``litmus_delays``
+   ``maint_cmds``,     passes. ``maint_cmds`` passes flush and invalidate by
+   ``litmus_delays``   range and whole and fails after the fast clear and
+                       on decompress in place (known failure).
+   ``tb_top_raw``,     Passes on seeds 1 and 2. The run does not print
+   ``release_race``    which of the two orders each case took.
    ``tb_top_raw``,     Outside CI (``make errors-full``). The target builds
    full ``errors``     the test and runs ``+injections=10000`` on three
                        seeds, which has not been done.

@@ -828,6 +828,7 @@ module tb_top_raw;
         surface_readback();
         error_registers();
       end
+      "release_race": case_release_atomic_race_sweep();
       "maint_cmds": maint_commands_run();
       "errors": error_run();
       "scrub": scrub_run();
@@ -853,7 +854,7 @@ module tb_top_raw;
       g_port[3].u_mem.trace_addr = trace_addr;
     end
     if (!$value$plusargs("group=%s", groups)) begin
-      $fatal(1, "no phase group given: +group=raw, targets, litmus, atomic, maint, maint_cmds, regs, errors, scrub or resets");
+      $fatal(1, "no phase group given: +group=raw, targets, litmus, atomic, release_race, maint, maint_cmds, regs, errors, scrub or resets");
     end
 
     if (groups == "depth") depth_run();

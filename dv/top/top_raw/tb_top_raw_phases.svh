@@ -732,6 +732,44 @@ task automatic case_uncached_write_match();
   wait_all_idle();
 endtask
 
+// System release against an agent atomic on one line. Either order is
+// allowed, and the final value must match the old value the atomic returned.
+task automatic case_release_atomic_race(int mtype, int offset);
+  addr_t x;
+  int atomic_uid;
+  int release_uid;
+  logic [31:0] old;
+  logic [31:0] value;
+  logic [31:0] stored;
+  phase = "case system release against agent atomic";
+  x = line_in_slice((mtype == MTYPE_SYSTEM) ? SYSTEM_BASE + 40'h30_0000 : CASE_BASE + 40'h50_0000,
+                    offset % 4, offset);
+  stored = 32'h100 + 32'(offset);
+  void'(core_store_word(0, 0, x, 32'h10, 4, mtype, SCOPE_SYSTEM, 2));
+  wait_all_idle();
+
+  atomic_uid = core_atomic(0, 1, x, AMO_ADD, 0, 64'h1, 64'h0, mtype, SCOPE_AGENT, 0);
+  wait_cycles(offset);
+  release_uid = core_store_word(1, 0, x, stored, 4, mtype, SCOPE_SYSTEM, 2);
+  core_wait(0, atomic_uid);
+  core_wait(1, release_uid);
+  old = 32'(core_word(0, atomic_uid, x, 4));
+
+  fence_wait(2, 0, SCOPE_SYSTEM, 1);
+  load_wait(2, 0, x, mtype, value, SCOPE_SYSTEM, 1);
+  if (!(((old == 32'h10) && (value == stored)) || ((old == stored) && (value == stored + 32'h1)))) begin
+    check_fail($sformatf("release against atomic at %010h: atomic read %08h, line reads %08h",
+                         x, old, value));
+  end
+  wait_all_idle();
+endtask
+
+task automatic case_release_atomic_race_sweep();
+  for (int mtype = 0; mtype < 2; mtype++) begin
+    for (int offset = 0; offset < 6; offset++) case_release_atomic_race(mtype, offset);
+  end
+endtask
+
 task automatic case_release_atomic_sweep();
   for (int d = 0; d < 3; d++) case_release_atomic(d);
 endtask
