@@ -1,6 +1,6 @@
-======================
+========================
 Thornbury-L2 Plan Review
-======================
+========================
 
 .. sectnum::
 
