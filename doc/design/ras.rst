@@ -166,8 +166,8 @@ zero while the queue is empty.
 
 The counter adders take a 4-bit count of the registered events, so each
 counter update is a 4-bit add and a 28-bit increment. The group counters
-register the events a second time in ``thb_ras_count`` and are updated at the
-same edge as the totals. Each group counter takes the count of the events
+in ``thb_ras_count`` take the events from the capture registers of
+``thb_ras_err``, so they are updated at the same edge as the totals. Each group counter takes the count of the events
 whose source code decodes to its group and severity, and a write with any
 strobe set to one counter clears that counter only. The queue write is a
 prefix count of the valid events, a 5-bit add to the tail pointer and a

@@ -154,95 +154,97 @@ module thb_ras #(
   // ===========================================================================
 
   // APB
-  reg                        ready_reg;
-  reg     [      DATA_W-1:0] prdata_reg;
-  reg                        pslverr_reg;
+  reg                              ready_reg;
+  reg     [            DATA_W-1:0] prdata_reg;
+  reg                              pslverr_reg;
 
   // Configuration
-  reg     [      IDLE_W-1:0] wcb_idle_reg;
-  reg     [     RETRY_W-1:0] retry_reg;
-  reg     [   TIMEOUT_W-1:0] timeout_reg;
-  reg                        scrub_enable_reg;
-  reg     [     SCRUB_W-1:0] scrub_interval_reg;
+  reg     [            IDLE_W-1:0] wcb_idle_reg;
+  reg     [           RETRY_W-1:0] retry_reg;
+  reg     [         TIMEOUT_W-1:0] timeout_reg;
+  reg                              scrub_enable_reg;
+  reg     [           SCRUB_W-1:0] scrub_interval_reg;
 
   // Maintenance registers and the command in flight
-  reg     [        OP_W-1:0] cmd_op_reg;
-  reg     [     INDEX_W-1:0] cmd_surface_reg;
-  reg     [  RANGE_LO_W-1:0] start_lo_reg;
-  reg     [  RANGE_HI_W-1:0] start_hi_reg;
-  reg     [  RANGE_LO_W-1:0] end_lo_reg;
-  reg     [  RANGE_HI_W-1:0] end_hi_reg;
-  reg                        busy_reg;
-  reg     [      SLICES-1:0] pending_reg;
-  reg     [      SLICES-1:0] finished_reg;
-  reg                        failed_reg;
-  reg                        status_done_reg;
-  reg                        status_err_reg;
-  reg     [        OP_W-1:0] run_op_reg;
-  reg     [     INDEX_W-1:0] run_surface_reg;
-  reg     [      ADDR_W-1:0] run_start_reg;
-  reg     [      ADDR_W-1:0] run_end_reg;
+  reg     [              OP_W-1:0] cmd_op_reg;
+  reg     [           INDEX_W-1:0] cmd_surface_reg;
+  reg     [        RANGE_LO_W-1:0] start_lo_reg;
+  reg     [        RANGE_HI_W-1:0] start_hi_reg;
+  reg     [        RANGE_LO_W-1:0] end_lo_reg;
+  reg     [        RANGE_HI_W-1:0] end_hi_reg;
+  reg                              busy_reg;
+  reg     [            SLICES-1:0] pending_reg;
+  reg     [            SLICES-1:0] finished_reg;
+  reg                              failed_reg;
+  reg                              status_done_reg;
+  reg                              status_err_reg;
+  reg     [              OP_W-1:0] run_op_reg;
+  reg     [           INDEX_W-1:0] run_surface_reg;
+  reg     [            ADDR_W-1:0] run_start_reg;
+  reg     [            ADDR_W-1:0] run_end_reg;
 
   // Interrupts
-  reg     [       IRQ_W-1:0] irq_status_reg;
-  reg     [       IRQ_W-1:0] irq_enable_reg;
-  reg     [      SLICES-1:0] whole_prev_reg;
+  reg     [             IRQ_W-1:0] irq_status_reg;
+  reg     [             IRQ_W-1:0] irq_enable_reg;
+  reg     [            SLICES-1:0] whole_prev_reg;
 
   // Quarantine clear
-  reg     [      SLICES-1:0] quar_clear_valid_reg;
-  reg     [QUAR_ENTRIES-1:0] quar_clear_entries_reg;
-  reg                        quar_clear_whole_reg;
+  reg     [            SLICES-1:0] quar_clear_valid_reg;
+  reg     [      QUAR_ENTRIES-1:0] quar_clear_entries_reg;
+  reg                              quar_clear_whole_reg;
 
   // Access decode
-  wire                       setup;
-  wire                       access;
-  wire                       write;
-  wire    [      WORD_W-1:0] word;
-  wire    [      DATA_W-1:0] byte_mask;
-  wire    [      DATA_W-1:0] write_ones;
-  reg                        hit_control;
-  reg     [      DATA_W-1:0] control_data;
-  wire                       hit_quar;
-  wire    [     SLICE_W-1:0] quar_slice;
-  wire    [QUAR_INDEX_W-1:0] quar_index;
-  wire                       quar_entry_hit;
-  wire                       quar_valid_hit;
-  wire                       quar_clear_hit;
-  reg     [      DATA_W-1:0] quar_data;
-  reg     [QUAR_ENTRY_W-1:0] quar_entry;
-  wire                       hit_surf;
-  wire    [      DATA_W-1:0] surf_data;
-  wire                       count_window;
-  wire                       count_hit;
-  wire                       hit_count;
-  wire    [      DATA_W-1:0] count_data;
-  wire                       mapped;
-  wire    [      DATA_W-1:0] read_data;
+  wire                             setup;
+  wire                             access;
+  wire                             write;
+  wire    [            WORD_W-1:0] word;
+  wire    [            DATA_W-1:0] byte_mask;
+  wire    [            DATA_W-1:0] write_ones;
+  reg                              hit_control;
+  reg     [            DATA_W-1:0] control_data;
+  wire                             hit_quar;
+  wire    [           SLICE_W-1:0] quar_slice;
+  wire    [      QUAR_INDEX_W-1:0] quar_index;
+  wire                             quar_entry_hit;
+  wire                             quar_valid_hit;
+  wire                             quar_clear_hit;
+  reg     [            DATA_W-1:0] quar_data;
+  reg     [      QUAR_ENTRY_W-1:0] quar_entry;
+  wire                             hit_surf;
+  wire    [            DATA_W-1:0] surf_data;
+  wire                             count_window;
+  wire                             count_hit;
+  wire                             hit_count;
+  wire    [            DATA_W-1:0] count_data;
+  wire    [           SOURCES-1:0] held_evt_valid;
+  wire    [SOURCES*`THB_EVT_W-1:0] held_evt_data;
+  wire                             mapped;
+  wire    [            DATA_W-1:0] read_data;
 
   // Register writes
-  wire                       write_hit;
-  wire    [      DATA_W-1:0] cmd_image;
-  wire    [      DATA_W-1:0] control_merged;
-  wire                       start_request;
-  wire                       start;
-  wire    [      SLICES-1:0] finished_all;
-  wire                       complete;
+  wire                             write_hit;
+  wire    [            DATA_W-1:0] cmd_image;
+  wire    [            DATA_W-1:0] control_merged;
+  wire                             start_request;
+  wire                             start;
+  wire    [            SLICES-1:0] finished_all;
+  wire                             complete;
 
   // Error log
-  wire    [      DATA_W-1:0] ce_count;
-  wire    [      DATA_W-1:0] ue_count;
-  wire    [      ADDR_W-1:0] first_addr;
-  wire    [      DATA_W-1:0] first_info;
-  wire    [             5:0] queue_count;
-  wire    [            15:0] queue_dropped;
-  wire    [      ADDR_W-1:0] head_addr;
-  wire    [      DATA_W-1:0] head_info;
-  wire                       corrected_seen;
-  wire                       uncorrected_seen;
-  wire                       overflow_seen;
-  wire    [       IRQ_W-1:0] irq_set;
+  wire    [            DATA_W-1:0] ce_count;
+  wire    [            DATA_W-1:0] ue_count;
+  wire    [            ADDR_W-1:0] first_addr;
+  wire    [            DATA_W-1:0] first_info;
+  wire    [                   5:0] queue_count;
+  wire    [                  15:0] queue_dropped;
+  wire    [            ADDR_W-1:0] head_addr;
+  wire    [            DATA_W-1:0] head_info;
+  wire                             corrected_seen;
+  wire                             uncorrected_seen;
+  wire                             overflow_seen;
+  wire    [             IRQ_W-1:0] irq_set;
 
-  integer                    entry;
+  integer                          entry;
 
   // ===========================================================================
   // APB timing
@@ -616,7 +618,9 @@ module thb_ras #(
       .head_info(head_info),
       .corrected_seen(corrected_seen),
       .uncorrected_seen(uncorrected_seen),
-      .overflow_seen(overflow_seen)
+      .overflow_seen(overflow_seen),
+      .m_evt_valid(held_evt_valid),
+      .m_evt_data(held_evt_data)
   );
 
   thb_ras_count #(
@@ -624,8 +628,8 @@ module thb_ras #(
   ) u_count (
       .clk        (clk),
       .rst_n      (rst_n),
-      .s_evt_valid(s_evt_valid),
-      .s_evt_data (s_evt_data),
+      .s_evt_valid(held_evt_valid),
+      .s_evt_data (held_evt_data),
       .rd_index   (s_apb_paddr[5:2]),
       .rd_hit     (count_hit),
       .rd_data    (count_data),

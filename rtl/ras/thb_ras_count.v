@@ -9,7 +9,7 @@ module thb_ras_count #(
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
-    // Events, slices first, then clusters
+    // Events as registered by the record queue, slices first
     input  wire [           SOURCES-1:0] s_evt_valid,
     input  wire [SOURCES*`THB_EVT_W-1:0] s_evt_data,
     // Register access, word index inside the counter window
@@ -39,27 +39,6 @@ module thb_ras_count #(
   localparam GROUP_WBB = 4;
   localparam GROUP_MEMORY = 5;
   localparam GROUP_SCRUB = 6;
-
-  // ===========================================================================
-  // Capture
-  // ===========================================================================
-
-  reg [      SOURCES-1:0] evt_valid_reg;
-  reg [SOURCES*EVT_W-1:0] evt_data_reg;
-
-  // Registered here as well as in the record queue, so the two counts move on
-  // the same edge
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      evt_valid_reg <= {SOURCES{1'b0}};
-    end else begin
-      evt_valid_reg <= s_evt_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    evt_data_reg <= s_evt_data;
-  end
 
   // ===========================================================================
   // Events per counter
@@ -94,10 +73,10 @@ module thb_ras_count #(
   always @(*) begin
     adds = {COUNTERS * SUM_W{1'b0}};
     for (source = 0; source < SOURCES; source = source + 1) begin
-      groups   = group_of(evt_data_reg[source*EVT_W+`THB_EVT_SRC_LSB+:SRC_W]);
-      severity = evt_data_reg[source*EVT_W+`THB_EVT_SEV];
+      groups   = group_of(s_evt_data[source*EVT_W+`THB_EVT_SRC_LSB+:SRC_W]);
+      severity = s_evt_data[source*EVT_W+`THB_EVT_SEV];
       for (group = 0; group < GROUPS; group = group + 1) begin
-        if (evt_valid_reg[source] && groups[group]) begin
+        if (s_evt_valid[source] && groups[group]) begin
           adds[(2*group+severity)*SUM_W+:SUM_W] = adds[(2*group+severity)*SUM_W+:SUM_W] + 1'b1;
         end
       end

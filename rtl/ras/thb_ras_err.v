@@ -30,7 +30,10 @@ module thb_ras_err #(
     // Interrupt causes, one cycle each
     output wire                          corrected_seen,
     output wire                          uncorrected_seen,
-    output wire                          overflow_seen
+    output wire                          overflow_seen,
+    // Registered events, shared with the group counters
+    output wire [           SOURCES-1:0] m_evt_valid,
+    output wire [SOURCES*`THB_EVT_W-1:0] m_evt_data
 );
 
   // ===========================================================================
@@ -306,5 +309,8 @@ module thb_ras_err #(
   assign corrected_seen = (corrected_total != {SUM_W{1'b0}});
   assign uncorrected_seen = (uncorrected_total != {SUM_W{1'b0}});
   assign overflow_seen = (dropped_now != {COUNT_W{1'b0}});
+
+  assign m_evt_valid = evt_valid_reg;
+  assign m_evt_data = evt_data_reg;
 
 endmodule
