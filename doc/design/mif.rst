@@ -367,8 +367,13 @@ cycle. The W path reads one row a cycle and corrects it.
      - every strobe set, every granule poisoned
      - ``THB_EVT_WBB``, uncorrected
 
-A corrected row is not written back, because the entry is written to memory
-and freed. A retry reads and corrects the row again.
+A row with a corrected word is written back to the RAM when the buffer's
+own write leaves the port free, so a retry reads it clean and a second flip
+in the word stays correctable. Uncorrectable words are written back as they
+were read. Row reads for W beats stop while a corrected row waits for the
+port, which bounds the waiting rows to two. A correction whose row is written
+by the slice in the meantime is dropped, because the row then holds newer
+data.
 
 4.3 Line order and issue
 ------------------------
@@ -662,7 +667,9 @@ are listed below.
    * - Metadata queue
      - a metadata read is accepted while 130 data reads fill the data queue
    * - WBB ECC
-     - one flipped bit corrected, two flipped bits written with poison
+     - one flipped bit corrected, two flipped bits written with poison, and
+       a corrected row written back to the RAM before the retry of its
+       failed write, which logs no second event
    * - Atomics
      - every opcode in load and store form, both sizes, both pair halves of a
        compare, from edge values, then 400 random atomics over six lines

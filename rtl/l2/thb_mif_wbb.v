@@ -224,6 +224,9 @@ module thb_mif_wbb (
   wire [   ROW_ADDR_W-1:0] w_row_addr;
   wire [        ROW_W-1:0] rd_row;
   wire                     wbeat_busy;
+  wire                     fix_valid;
+  wire [   ROW_ADDR_W-1:0] fix_row;
+  wire [        ROW_W-1:0] fix_data;
 
   // Barrier
   reg                      bar_busy_reg;
@@ -353,9 +356,9 @@ module thb_mif_wbb (
       .ADDR_W(ROW_ADDR_W)
   ) u_data (
       .clk    (clk),
-      .wr_en  (wr_valid_reg),
-      .wr_addr({wr_entry_reg, wr_half_reg}),
-      .wr_data(wr_row),
+      .wr_en  (wr_valid_reg || fix_valid),
+      .wr_addr(wr_valid_reg ? {wr_entry_reg, wr_half_reg} : fix_row),
+      .wr_data(wr_valid_reg ? wr_row : fix_data),
       .rd_en  (w_read),
       .rd_addr(w_row_addr),
       .rd_data(rd_row)
@@ -664,6 +667,11 @@ module thb_mif_wbb (
       .m_read_row   (w_row_addr),
       .s_read_line  (line_reg[wcmd_entry]),
       .s_row        (rd_row),
+      .s_wr_valid   (wr_valid_reg),
+      .s_wr_row     ({wr_entry_reg, wr_half_reg}),
+      .m_fix_valid  (fix_valid),
+      .m_fix_row    (fix_row),
+      .m_fix_data   (fix_data),
       .m_axi_wdata  (m_axi_wdata),
       .m_axi_wstrb  (m_axi_wstrb),
       .m_axi_wlast  (m_axi_wlast),

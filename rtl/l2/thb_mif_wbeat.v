@@ -22,6 +22,12 @@ module thb_mif_wbeat #(
     output wire [                   `THB_L2_WBB_W:0] m_read_row,
     input  wire [`THB_ADDR_W-`THB_ADDR_LINE_LSB-1:0] s_read_line,
     input  wire [                         ROW_W-1:0] s_row,
+    // Corrected rows written back, when the buffer's own write leaves the port free
+    input  wire                                      s_wr_valid,
+    input  wire [                   `THB_L2_WBB_W:0] s_wr_row,
+    output wire                                      m_fix_valid,
+    output wire [                   `THB_L2_WBB_W:0] m_fix_row,
+    output wire [                         ROW_W-1:0] m_fix_data,
     // AXI write data
     output wire [                   `THB_BEAT_W-1:0] m_axi_wdata,
     output wire [                   `THB_MASK_W-1:0] m_axi_wstrb,
@@ -57,6 +63,7 @@ module thb_mif_wbeat #(
   localparam WBEAT_DEPTH = 4;
   localparam WBEAT_COUNT_W = 3;
   localparam [WBEAT_COUNT_W-1:0] WBEAT_LIMIT = 3'd3;
+  localparam FIXES = 2;
 
   // ===========================================================================
   // Declarations
@@ -92,6 +99,17 @@ module thb_mif_wbeat #(
   wire [     POISON_W-1:0] w_poison;
   wire                     ecc_any_double;
   reg  [      CHECK_W-1:0] ecc_syndrome;
+  reg  [   ROW_ADDR_W-1:0] w_inflight_row_reg;
+  reg                      w_inflight_stale_reg;
+  wire [WORDS*CHECK_W-1:0] dec_check;
+  wire [      CHECK_W-1:0] dec_side_check;
+  wire [        ROW_W-1:0] fix_row;
+  wire                     fix_found;
+  wire                     fix_slot;
+  wire                     fix_pick;
+  reg  [        FIXES-1:0] fix_valid_reg;
+  reg  [   ROW_ADDR_W-1:0] fix_addr_reg         [0:FIXES-1];
+  reg  [        ROW_W-1:0] fix_data_reg         [0:FIXES-1];
   // The read limit uses the beat count, not the queue's ready
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ WCMD_COUNT_W-1:0] wcmd_count;
@@ -100,6 +118,7 @@ module thb_mif_wbeat #(
 
   genvar index;
   integer word;
+  integer slot;
 
   // ===========================================================================
   // Command queue and row reads
@@ -127,8 +146,9 @@ module thb_mif_wbeat #(
 
   // Rows are read only while the beat queue and the ECC event queue can take
   // every beat in flight
+  // and no corrected row waits for the write port
   assign w_read = wcmd_valid && ((wbeat_count + w_inflight_reg) < WBEAT_LIMIT + 1'b1) &&
-      ecc_evt_room;
+      ecc_evt_room && !(|fix_valid_reg);
   assign w_read_last = !wcmd_two || w_second_reg;
   assign w_row_addr = {wcmd_entry, wcmd_half || w_second_reg};
 
@@ -149,17 +169,14 @@ module thb_mif_wbeat #(
       w_inflight_last_reg  <= w_read_last;
       w_inflight_empty_reg <= wcmd_empty;
       w_inflight_addr_reg  <= {s_read_line, w_row_addr[0], {(LINE_LSB - 1) {1'b0}}};
+      w_inflight_row_reg   <= w_row_addr;
+      w_inflight_stale_reg <= s_wr_valid && (s_wr_row == w_row_addr);
     end
   end
 
   // Correction
   generate
     for (index = 0; index < WORDS; index = index + 1) begin : gen_decode
-      // Check bits are not written back
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [CHECK_W-1:0] check_out;
-      /* verilator lint_on UNUSEDSIGNAL */
-
       thb_secded_dec #(
           .DATA_W (64),
           .CHECK_W(CHECK_W)
@@ -167,17 +184,13 @@ module thb_mif_wbeat #(
           .data      (rd_row[index*64+:64]),
           .check     (rd_row[BEAT_W+index*CHECK_W+:CHECK_W]),
           .data_out  (dec_data[index*64+:64]),
-          .check_out (check_out),
+          .check_out (dec_check[index*CHECK_W+:CHECK_W]),
           .syndrome  (dec_syndrome[index*CHECK_W+:CHECK_W]),
           .err_single(dec_single[index]),
           .err_double(dec_double[index])
       );
     end
   endgenerate
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [CHECK_W-1:0] side_check_out;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   thb_secded_dec #(
       .DATA_W (SIDE_W),
@@ -186,7 +199,7 @@ module thb_mif_wbeat #(
       .data      (rd_row[BEAT_W+WORDS*CHECK_W+:SIDE_W]),
       .check     (rd_row[ROW_W-1-:CHECK_W]),
       .data_out  (dec_side),
-      .check_out (side_check_out),
+      .check_out (dec_side_check),
       .syndrome  (dec_side_syndrome),
       .err_single(dec_side_single),
       .err_double(dec_side_double)
@@ -239,6 +252,50 @@ module thb_mif_wbeat #(
   assign ecc_evt_data[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] = ecc_syndrome;
 
   // ===========================================================================
+  // Corrected row write-back
+  // ===========================================================================
+
+  // A row with a corrected word is written back, so a retry reads it clean
+  // and a second flip stays correctable. Uncorrectable words go back as they
+  // were read. A row written by the buffer since its read is newer, so its
+  // correction is dropped. Row reads stop while a correction waits, so at
+  // most two wait: one of the read in flight when the first was found.
+  assign fix_row = {dec_side_check, dec_side, dec_check, dec_data};
+  assign fix_found = w_inflight_reg && !w_inflight_empty_reg &&
+      ((|dec_single) || dec_side_single) && !w_inflight_stale_reg &&
+      !(s_wr_valid && (s_wr_row == w_inflight_row_reg));
+  assign fix_slot = fix_valid_reg[0];
+  assign fix_pick = !fix_valid_reg[0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fix_valid_reg <= {FIXES{1'b0}};
+    end else begin
+      for (slot = 0; slot < FIXES; slot = slot + 1) begin
+        if (s_wr_valid && (s_wr_row == fix_addr_reg[slot])) begin
+          fix_valid_reg[slot] <= 1'b0;
+        end else if (!s_wr_valid && (fix_pick == slot[0])) begin
+          fix_valid_reg[slot] <= 1'b0;
+        end
+      end
+      if (fix_found) begin
+        fix_valid_reg[fix_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fix_found) begin
+      fix_addr_reg[fix_slot] <= w_inflight_row_reg;
+      fix_data_reg[fix_slot] <= fix_row;
+    end
+  end
+
+  assign m_fix_valid = !s_wr_valid && fix_valid_reg[fix_pick];
+  assign m_fix_row = fix_addr_reg[fix_pick];
+  assign m_fix_data = fix_data_reg[fix_pick];
+
+  // ===========================================================================
   // Outputs
   // ===========================================================================
 
@@ -247,6 +304,6 @@ module thb_mif_wbeat #(
   assign m_read_last = w_read_last;
   assign m_read_entry = wcmd_entry;
   assign m_read_row = w_row_addr;
-  assign busy = wcmd_valid || w_inflight_reg || m_axi_wvalid;
+  assign busy = wcmd_valid || w_inflight_reg || m_axi_wvalid || (|fix_valid_reg);
 
 endmodule

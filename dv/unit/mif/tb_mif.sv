@@ -1772,6 +1772,29 @@ module tb_mif;
       end
       unknown_line[double_line] = 1'b1;
     end
+
+    // A corrected row is written back, so the retry of a failed write reads
+    // it clean and logs no second event
+    clear_events();
+    u_mem.hold_channel("aw", 1'b1);
+    line = random_block(9) >> 7;
+    queue_write(line, 1'b0, 1'b0, 1'b0);
+    wait_cycles(40);
+    begin
+      int fixed_id;
+      logic [$bits(u_dut.u_wbb.u_data.mem_reg[0])-1:0] written;
+      fixed_id = line_order[line][0];
+      written = u_dut.u_wbb.u_data.mem_reg[fixed_id*2+1];
+      u_dut.u_wbb.u_data.mem_reg[fixed_id*2+1][6*64+29] ^= 1'b1;
+      u_mem.inject_error(line << 7, 1'b1, 1, `THB_AXI_RESP_SLVERR);
+      u_mem.hold_channel("aw", 1'b0);
+      wait_idle(2000);
+      expect_events("wbb ecc retried", `THB_EVT_WBB, 1, 0);
+      expect_events("wbb ecc retried", `THB_EVT_AXI_WRITE, 1, 0);
+      if (u_dut.u_wbb.u_data.mem_reg[fixed_id*2+1] !== written) begin
+        fail("corrected WBB row not written back");
+      end
+    end
     force_full_mask = 1'b0;
     $display("tb_mif: wbb ecc passed");
 
