@@ -192,10 +192,6 @@ Weaknesses and Unmeasured Figures
    * - A write-back buffer entry blocked behind an older entry of its line
        does not age until it is unblocked
      - Found by reading the memory interface; no test yet
-   * - A corrected single-bit error in the write-back buffer RAM is not
-       written back to the RAM
-     - The corrected data is used; a second flip in the same word before
-       the write leaves would be detected, not corrected
    * - The memory interface keeps one system barrier pending at a time
      - A second barrier waits for the first
    * - A timed-out AXI5 atomic may still be performed in memory
