@@ -510,14 +510,23 @@ A wavefront must issue nothing younger until each of its fences,
 load-acquires, store-releases and atomics with acquire or release has
 responded. The block relies on this rule.
 
-Atomics are performed as follows. An atomic at workgroup or agent scope on
-an agent-coherent page is performed in the L2. On a system-coherent page at
-agent scope it is performed in the L2 and written through. An atomic on an
-uncached page, or at system scope on a system-coherent page, is sent to
-memory as an AXI5 atomic after the slice writes back or drops its own copy.
-A system-scope atomic on an agent-coherent page is performed in the L2,
-because the L2 is that page's point of coherence. Atomics on the L2 are
-ordered with stores to the same line.
+Atomics are performed as follows. An atomic of any scope on an
+agent-coherent page is performed in the L2, because the L2 is that page's
+point of coherence. An atomic on a system-coherent page, at any scope, and an
+atomic on an uncached page are sent to memory as AXI5 atomics after the
+slice writes back or drops its own copy of the line. The slice holds the
+line until the atomic's response returns, so the atomic still takes its
+place in the line's order at the slice, and memory, which also holds the
+host's writes, performs it. Atomics on the L2 are ordered with stores to
+the same line.
+
+A system barrier waits for at most one deferral epoch. The epoch of a slice
+changes when a barrier reaches the head of the slice's barrier queue. The
+barrier is handed to the memory interface once every memory write and every
+atomic bound for memory that the slice decided in the earlier epoch has
+reached the memory interface, whether it waited in a wait list or already
+held a tracker, and it is acknowledged once those have their AXI responses.
+Writes and atomics decided after the epoch changed never delay it.
 
 Ordering and Allowed Outcomes
 =============================

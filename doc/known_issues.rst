@@ -211,12 +211,6 @@ Weaknesses and Unmeasured Figures
        atomic waiting for its line holds every later atomic of the slice
      - AXI orders nothing across IDs. A per-line queue would remove the
        head-of-line wait
-   * - An agent-scope atomic on a system-coherent page is sent to memory as
-       an AXI5 atomic after the slice drops its copy
-     - The interface datasheet (Section 4) performs it in the L2 and writes
-       it through. The L2 atomic unit writes nothing after a failed compare
-       or an error, which would leave the write-through WBB entry without
-       data. Going to memory is coherent but slower.
    * - The slice keeps the atomic fields of its 64 wait entries (opcode,
        size, compare value, ``A[7:0]`` and the operand word) in about 9,000
        flops
@@ -305,8 +299,8 @@ Weaknesses and Unmeasured Figures
      - Not yet timed on an idle machine. The model's own section lists
        what it leaves out.
    * - The scope model departs from the specification in a few places
-       (system-coherent atomics always go to memory, one tracker per slice,
-       every request waits at the head of its queue)
+       (one tracker per slice, every request waits at the head of its
+       queue)
      - Kept small enough to check. The interface datasheet decides.
    * - The tag-pipeline model found that while a set has a parked miss, a
        later hit to the set must also park, and that decide must see every

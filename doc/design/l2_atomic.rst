@@ -215,9 +215,9 @@ from the page type and the scope.
    * - System-coherent or uncached atomic on a managed block
      - Error response, nothing changes
 
-An agent-scope atomic on a system-coherent page is sent to memory as well,
-where the interface datasheet performs it in the L2 and writes it through.
-Known Issues lists the difference.
+An atomic at workgroup or agent scope on a system-coherent page takes the
+memory path as well, as the interface datasheet requires, because memory
+holds the host's writes to the page.
 
 The slice side of both paths is ``thb_l2_slice_amo``. It holds the atomic
 fields of every wait entry (opcode, size, compare value and ``A[7:0]``, 141

@@ -658,8 +658,7 @@ package thb_ref_pkg;
       end
       memory_read = (r.kind == R_LOAD) && ((r.mtype == MTYPE_UNCACHED) ||
                                           ((r.mtype == MTYPE_SYSTEM) && (r.scope == SCOPE_SYSTEM)));
-      memory_atomic = (r.kind == R_ATOMIC) && ((r.mtype == MTYPE_UNCACHED) ||
-                                              ((r.mtype == MTYPE_SYSTEM) && (r.scope == SCOPE_SYSTEM)));
+      memory_atomic = (r.kind == R_ATOMIC) && (r.mtype != MTYPE_AGENT);
 
       for (int i = (first_live(addr) > 1) ? first_live(addr) : 1; i < hist[addr].size(); i++) begin
         write_t w;
@@ -1014,8 +1013,7 @@ package thb_ref_pkg;
         operand[8*i+:8] = r.wdata[8*(lane+i)+:8];
       end
       result = amo_apply(r.amo_op, r.amo_size, old, operand, r.amo_cmp);
-      memory_atomic = (r.mtype == MTYPE_UNCACHED) ||
-          ((r.mtype == MTYPE_SYSTEM) && (r.scope == SCOPE_SYSTEM));
+      memory_atomic = (r.mtype != MTYPE_AGENT);
       r.wid = add_write(W_ATOMIC, r.cluster, r.wave, r.uid, is_release(r), r.t_acc);
       writes[r.wid].t_rel_prior = r.rel_prior;
       writes[r.wid].t_vis = r.t_rsp;
