@@ -10,8 +10,9 @@ Findings
 The plan of record was reviewed before design work by reviewers who had only
 the requirements and the plan. Each finding below came with a failing case,
 and the plan was fixed before any RTL was written. A second reading of the
-fixed plan found cases 15 to 20. The last column names the test, model run or
-check that covers each case today. Where that column says "planned", no test
+fixed plan found cases 15 to 20, and a reading of the L1 RTL found case 21.
+The last column names the test, model run or check that covers each case
+today. Where that column says "planned", no test
 exists yet and the case stands in the known-issues list.
 
 .. list-table:: Review findings
@@ -229,3 +230,16 @@ exists yet and the case stands in the known-issues list.
      - ``make model``: the tag-pipeline model catches a non-allocating read
        whose address is not kept (case ``l2tag_uncached_read_visible``);
        slice test planned
+   * - 21
+     - A fence's address field is ignored, but the fence read the L1 arrays
+       at the set it names. A line of that set with bad tag parity was
+       invalidated by the fence and its error event carried the fence's
+       address, so the error was logged under a line that never had it.
+     - minor
+     - A fence reads no array, and only loads, stores and atomics act on a
+       tag or data parity error. The line's own next access finds the error
+       and reports it under its own address.
+     - ``l1`` test, case ``fence over a tag parity error`` (fences whose
+       address fields name the set of a line with a flipped tag bit give no
+       event, and the line's next load gives one event with its own address
+       and way); the ``thb_l1_chk`` fence assertions

@@ -296,10 +296,6 @@ Weaknesses and Unmeasured Figures
      - Redundant now that slices send each response contiguously, which the
        L1 checker asserts. It stays until the interface datasheet promises
        contiguous responses, so the fill path is unchanged.
-   * - A fence reads the L1 arrays at the set of its unused address field, so
-       it can find a tag parity error there and report it under that address
-     - Found by reading. The way is dropped and the error counted, but the
-       event address is not the failing line.
    * - The scope model took 260 s on a heavily loaded host, close to the
        five-minute limit, plus about two minutes of C compilation
      - Not yet timed on an idle machine. The model's own section lists

@@ -198,7 +198,8 @@ The action taken in D for each request is listed below.
    * - Atomic
      - As an uncached store, answered with data
    * - Fence
-     - Handed to the scope unit
+     - Handed to the scope unit. Its address field is ignored, so it reads
+       no array and acts on no parity error
    * - Store with an empty mask
      - Retired with no effect
 
@@ -221,7 +222,10 @@ good and its tag matches. A valid current line with bad tag parity, or the
 hit way when its chunk has a data parity error, is invalidated in D, one
 corrected event is sent, and the request continues as a miss. A load then
 refetches the line from the L2, and a store goes to the WCB without writing
-the array. Only the chunk that the request reads is checked. The victim of
+the array. Only the chunk that the request reads is checked, and only loads,
+stores and atomics check parity. A fence reads no array, so a line with bad
+parity in the set that its unused address field names is left for the line's
+own next access, which reports it under its own address. The victim of
 an install is the lowest invalid or old-generation way, else a pointer that
 advances on every install.
 
@@ -546,6 +550,9 @@ to ``thb_scope``. Their properties are listed below.
        allocation only of a free entry, merge only into an open entry
    * - WCB
      - At most one open entry per line, acknowledgement only of a queued entry
+   * - Fences
+     - A fence in S1 reads no array, and a fence in D acts on no parity
+       error
    * - Scope unit
      - Epoch and wavefront counters within bounds, nothing counted into the
        epoch being drained, flips only when allowed, responses only from
@@ -595,6 +602,12 @@ The cases are listed below, in the order run.
        flip in the chunk that is not read gives no event. A tag error in one
        way and a data error in the hit way of the same access give a tag
        event, then a data event, and one refetch
+   * - Fence over a tag parity error
+     - A tag bit of a resident line flipped, then three fences whose ignored
+       address fields name the line's set (one of them the line itself):
+       workgroup with sem 3, agent release, and workgroup with sem 0. They
+       give no event and leave the way valid. The line's next load then
+       gives one tag event with its own address and way, and one refetch
    * - Acquire with fills in flight, two acquires back to back
      - Fill held across one and two generation flips
    * - ``scope_release_atomic``

@@ -258,7 +258,10 @@ module thb_l1_pipe (
 
   wire [LINE_W-1:0] s2_line = s2_req_reg[`THB_CR_ADDR_MSB:S_LINE];
 
-  assign arr_rd_en = s1_valid_reg && !s1_fill_reg;
+  // A fence's address field is ignored, so it reads no array
+  wire s1_fence = s1_req_reg[`THB_CR_OP_MSB:`THB_CR_OP_LSB] == `THB_OP_FENCE;
+
+  assign arr_rd_en = s1_valid_reg && !s1_fill_reg && !s1_fence;
   assign arr_rd_set = s1_req_reg[S_LINE+:SET_W];
   assign arr_rd_chunk = s1_req_reg[S_CHUNK];
   assign arr_cmp_tag = s2_line[LINE_W-1:SET_W];
@@ -414,8 +417,11 @@ module thb_l1_pipe (
       assign byte_bad[g] = ^{d_data_reg[BEAT_W+g], d_data_reg[8*g+:8]};
     end
   endgenerate
-  wire data_err = hit_any && !fwd0 && !fwd1 && (|byte_bad);
-  wire tag_err = |d_tag_err_reg;
+  // Only accesses check parity. A fence's compare results belong to the set
+  // of its unused address field and would log another line's error.
+  wire checked = (op != `THB_OP_FENCE);
+  wire data_err = checked && hit_any && !fwd0 && !fwd1 && (|byte_bad);
+  wire tag_err = checked && (|d_tag_err_reg);
   wire hit_ok = hit_any && !data_err;
 
   // MSHR and WCB matches, with the previous allocation added

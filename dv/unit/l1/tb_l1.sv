@@ -1062,8 +1062,8 @@ module tb_l1;
     wave_q[wave].push_back(r);
   endtask
 
-  task automatic fence(int wave, bit [1:0] scope, bit [1:0] sem);
-    creq_t r = mk(`THB_OP_FENCE, wave, 0);
+  task automatic fence(int wave, bit [1:0] scope, bit [1:0] sem, longint addr = 0);
+    creq_t r = mk(`THB_OP_FENCE, wave, addr);
     r.scope = scope;
     r.sem   = sem;
     wave_q[wave].push_back(r);
@@ -1449,6 +1449,38 @@ module tb_l1;
     if (dut.u_array.valid_reg[e[11:7]][w_other]) fail("way with the tag error still valid");
   endtask
 
+  // Fences whose ignored address field names the set of a line with a bad
+  // tag: no event and no invalidation, then the line's own load reports it
+  task automatic case_fence_parity();
+    longint a = line_addr(17, 43);
+    longint f = line_addr(17, 61);
+    longint events_before;
+    int reads_before;
+    int w;
+
+    test_case = "fence over a tag parity error";
+    load(0, a);
+    drain(test_case);
+    wait_cycles(10);
+    w = find_way(a);
+    if (w < 0) fail("line not installed");
+    flip_tag(w, a[11:7], 5);
+    events_before = events_seen;
+    reads_before  = reads_of(a >> 7);
+    fence(1, `THB_SCOPE_WG, `THB_SEM_ACQ_REL, f);
+    fence(2, `THB_SCOPE_AGENT, `THB_SEM_REL, f + 64);
+    fence(3, `THB_SCOPE_WG, `THB_SEM_NONE, a);
+    drain(test_case);
+    wait_cycles(10);
+    if (events_seen != events_before)
+      fail($sformatf("%s: %0d events from fences, expected none", test_case,
+                     events_seen - events_before));
+    if (!dut.u_array.valid_reg[a[11:7]][w]) fail({test_case, ": a fence dropped the way"});
+    load(0, a);
+    drain(test_case);
+    check_parity_action(test_case, a, `THB_EVT_L1_TAG, w, events_before, reads_before);
+  endtask
+
   function automatic void check_event(logic [`THB_EVT_W-1:0] e, int source, longint addr, int w);
     if (e[`THB_EVT_SEV] != `THB_EVT_SEV_CORRECTED) $fatal(1, "%s: event not corrected", test_case);
     if (e[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] != 4'(source))
@@ -1666,6 +1698,7 @@ module tb_l1;
     case_same_line();
     case_store_atomic();
     case_parity();
+    case_fence_parity();
     case_acquire_fills();
     case_old_generation_install();
     case_release_atomic();
