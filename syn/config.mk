@@ -43,9 +43,9 @@ export SYNTH_SLANG_ARGS = --no-implicit-memories
 
 # The crossbar is synthesized with its hierarchy kept, so ABC maps each
 # request end and response channel once. Flat, its speed script ran past an
-# hour and its area script ran out of memory. The full block keeps its
-# hierarchy for the same reason.
-ifneq ($(filter $(THB_UNIT),thb_xbar thb_top),)
+# hour and its area script ran out of memory. The L1 and the full block keep
+# their hierarchy for the same reason.
+ifneq ($(filter $(THB_UNIT),thb_xbar thb_l1 thb_top),)
 export SYNTH_HIERARCHICAL = 1
 endif
 
