@@ -1,6 +1,7 @@
 dv/checkers/thb_l1_chk.sv
 dv/checkers/thb_scope_chk.sv
 dv/checkers/thb_xbar_chk.sv
+dv/checkers/thb_xbar_shared_queue_chk.sv
 dv/checkers/thb_l2_tag_chk.sv
 dv/checkers/thb_l2_trk_chk.sv
 dv/checkers/thb_l2_out_chk.sv

@@ -52,6 +52,7 @@ module thb_xbar (
   localparam CLUSTER_W = `THB_CLUSTER_W;
   localparam REQ_W = `THB_XREQ_W;
   localparam WD_W = `THB_XWD_W;
+  localparam WD_DEPTH = `THB_XWD_QDEPTH;
   localparam PAIRS = SLICES * CLUSTERS;
 
   // ===========================================================================
@@ -86,11 +87,53 @@ module thb_xbar (
   end
 
   // ===========================================================================
-  // Request and write-data ends, one per slice
+  // Write-data queues, one RAM per cluster
   // ===========================================================================
 
-  wire [PAIRS-1:0] req_pop;
-  wire [PAIRS-1:0] wd_pop;
+  // A cluster sends at most one beat a cycle, so its queues to the four
+  // slices share one write port. Several slices can take a head in the same
+  // cycle, and the refills of the heads then take turns at the read port.
+  wire [     PAIRS-1:0] req_pop;
+  wire [     PAIRS-1:0] wd_pop;
+  wire [     PAIRS-1:0] wd_head_valid;
+  wire [PAIRS*WD_W-1:0] wd_head_data;
+
+  genvar s;
+  genvar c;
+  generate
+    for (c = 0; c < CLUSTERS; c = c + 1) begin : gen_wd_cluster
+      wire [     SLICES-1:0] pop;
+      wire [     SLICES-1:0] head_valid;
+      wire [SLICES*WD_W-1:0] head_data;
+
+      thb_xbar_shared_queue #(
+          .WIDTH  (WD_W),
+          .QUEUES (SLICES),
+          .DEPTH  (WD_DEPTH),
+          .ONE_POP(0)
+      ) u_wd_queue (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .s_valid   (wd_in_valid_reg[c]),
+          .s_queue   (wd_in_slice_reg[c*SLICE_W+:SLICE_W]),
+          .s_data    (wd_in_data_reg[c*WD_W+:WD_W]),
+          .pop       (pop),
+          .head_valid(head_valid),
+          .head_data (head_data)
+      );
+
+      // Heads are passed slice-major to the slice ends
+      for (s = 0; s < SLICES; s = s + 1) begin : gen_wd_head
+        assign pop[s] = wd_pop[s*CLUSTERS+c];
+        assign wd_head_valid[s*CLUSTERS+c] = head_valid[s];
+        assign wd_head_data[(s*CLUSTERS+c)*WD_W+:WD_W] = head_data[s*WD_W+:WD_W];
+      end
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Request ends, one per slice
+  // ===========================================================================
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Grants and matches are read only by the bound checker
@@ -99,8 +142,6 @@ module thb_xbar (
   wire [PAIRS-1:0] ack_match;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  genvar s;
-  genvar c;
   generate
     for (s = 0; s < SLICES; s = s + 1) begin : gen_slice
       wire [CLUSTERS-1:0] req_push;
@@ -118,7 +159,8 @@ module thb_xbar (
           .s_req_data   (req_in_data_reg),
           .req_pop      (req_pop[s*CLUSTERS+:CLUSTERS]),
           .s_wd_valid   (wd_push),
-          .s_wd_data    (wd_in_data_reg),
+          .wd_head_valid(wd_head_valid[s*CLUSTERS+:CLUSTERS]),
+          .wd_head_data (wd_head_data[s*CLUSTERS*WD_W+:CLUSTERS*WD_W]),
           .wd_pop       (wd_pop[s*CLUSTERS+:CLUSTERS]),
           .s_req_admit  (s_req_admit[s*CLUSTERS+:CLUSTERS]),
           .m_req_valid  (m_req_valid[s]),

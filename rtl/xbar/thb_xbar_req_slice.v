@@ -13,7 +13,9 @@ module thb_xbar_req_slice (
     input  wire [`THB_NUM_CLUSTERS*`THB_XREQ_W-1:0] s_req_data,
     output wire [            `THB_NUM_CLUSTERS-1:0] req_pop,
     input  wire [            `THB_NUM_CLUSTERS-1:0] s_wd_valid,
-    input  wire [ `THB_NUM_CLUSTERS*`THB_XWD_W-1:0] s_wd_data,
+    // Write-data queue heads, held at the cluster end
+    input  wire [            `THB_NUM_CLUSTERS-1:0] wd_head_valid,
+    input  wire [ `THB_NUM_CLUSTERS*`THB_XWD_W-1:0] wd_head_data,
     output wire [            `THB_NUM_CLUSTERS-1:0] wd_pop,
     // Slice port
     input  wire [            `THB_NUM_CLUSTERS-1:0] s_req_admit,
@@ -32,7 +34,6 @@ module thb_xbar_req_slice (
   localparam REQ_W = `THB_XREQ_W;
   localparam WD_W = `THB_XWD_W;
   localparam REQ_DEPTH = `THB_XREQ_QDEPTH;
-  localparam WD_DEPTH = `THB_XWD_QDEPTH;
   localparam FREE_W = `THB_XWD_CREDIT_W;
   localparam BEATS_W = 3;
   localparam LAST_W = `THB_BEAT_INDEX_W;
@@ -61,13 +62,11 @@ module thb_xbar_req_slice (
   endfunction
 
   // ===========================================================================
-  // Per-cluster queues
+  // Request queues
   // ===========================================================================
 
   wire [        CLUSTERS-1:0] req_head_valid;
   wire [  CLUSTERS*REQ_W-1:0] req_head_data;
-  wire [        CLUSTERS-1:0] wd_head_valid;
-  wire [   CLUSTERS*WD_W-1:0] wd_head_data;
   wire [CLUSTERS*BEATS_W-1:0] head_beats;
   wire [        CLUSTERS-1:0] eligible;
   wire                        grant_room;
@@ -95,21 +94,6 @@ module thb_xbar_req_slice (
           .m_valid(req_head_valid[c]),
           .m_ready(req_pop[c]),
           .m_data (head),
-          .count  ()
-      );
-
-      thb_fifo_ram #(
-          .WIDTH(WD_W),
-          .DEPTH(WD_DEPTH)
-      ) u_wd_queue (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .s_valid(s_wd_valid[c]),
-          .s_ready(),
-          .s_data (s_wd_data[c*WD_W+:WD_W]),
-          .m_valid(wd_head_valid[c]),
-          .m_ready(wd_pop[c]),
-          .m_data (wd_head_data[c*WD_W+:WD_W]),
           .count  ()
       );
       /* verilator lint_on PINCONNECTEMPTY */

@@ -42,35 +42,37 @@ module thb_xbar_rsp #(
   // Virtual output queues, one per slice and cluster
   // ===========================================================================
 
+  // The queues of one slice share a RAM, because the slice writes one beat
+  // and the allocator takes one beat from the slice in a cycle.
   genvar s;
   genvar c;
   generate
     for (s = 0; s < SLICES; s = s + 1) begin : gen_voq_slice
-      for (c = 0; c < CLUSTERS; c = c + 1) begin : gen_voq_cluster
-        localparam Q = s * CLUSTERS + c;
-        wire push;
-        wire [WIDTH-1:0] head;
+      if (USE_RAM != 0) begin : gen_ram
+        thb_xbar_shared_queue #(
+            .WIDTH  (WIDTH),
+            .QUEUES (CLUSTERS),
+            .DEPTH  (DEPTH),
+            .ONE_POP(1)
+        ) u_voq (
+            .clk       (clk),
+            .rst_n     (rst_n),
+            .s_valid   (s_valid[s]),
+            .s_queue   (s_cluster[s*CLUSTER_W+:CLUSTER_W]),
+            .s_data    (s_data[s*WIDTH+:WIDTH]),
+            .pop       (match[s*CLUSTERS+:CLUSTERS]),
+            .head_valid(head_valid[s*CLUSTERS+:CLUSTERS]),
+            .head_data (head_data[s*CLUSTERS*WIDTH+:CLUSTERS*WIDTH])
+        );
+      end else begin : gen_flop
+        for (c = 0; c < CLUSTERS; c = c + 1) begin : gen_voq_cluster
+          localparam Q = s * CLUSTERS + c;
+          wire push;
 
-        assign push = s_valid[s] && (s_cluster[s*CLUSTER_W+:CLUSTER_W] == c);
+          assign push = s_valid[s] && (s_cluster[s*CLUSTER_W+:CLUSTER_W] == c);
 
-        /* verilator lint_off PINCONNECTEMPTY */
-        // Credits bound the occupancy, so ready and count are not needed
-        if (USE_RAM != 0) begin : gen_ram
-          thb_fifo_ram #(
-              .WIDTH(WIDTH),
-              .DEPTH(DEPTH)
-          ) u_voq (
-              .clk    (clk),
-              .rst_n  (rst_n),
-              .s_valid(push),
-              .s_ready(),
-              .s_data (s_data[s*WIDTH+:WIDTH]),
-              .m_valid(head_valid[Q]),
-              .m_ready(match[Q]),
-              .m_data (head),
-              .count  ()
-          );
-        end else begin : gen_flop
+          /* verilator lint_off PINCONNECTEMPTY */
+          // Credits bound the occupancy, so ready and count are not needed
           thb_fifo #(
               .WIDTH(WIDTH),
               .DEPTH(DEPTH)
@@ -82,14 +84,16 @@ module thb_xbar_rsp #(
               .s_data (s_data[s*WIDTH+:WIDTH]),
               .m_valid(head_valid[Q]),
               .m_ready(match[Q]),
-              .m_data (head),
+              .m_data (head_data[Q*WIDTH+:WIDTH]),
               .count  ()
           );
+          /* verilator lint_on PINCONNECTEMPTY */
         end
-        /* verilator lint_on PINCONNECTEMPTY */
+      end
 
-        assign head_data[Q*WIDTH+:WIDTH] = head;
-        assign head_last[Q] = (PACKET != 0) ? head[LAST_BIT] : 1'b1;
+      for (c = 0; c < CLUSTERS; c = c + 1) begin : gen_last
+        localparam Q = s * CLUSTERS + c;
+        assign head_last[Q] = (PACKET != 0) ? head_data[Q*WIDTH+LAST_BIT] : 1'b1;
       end
     end
   endgenerate

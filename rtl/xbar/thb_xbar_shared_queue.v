@@ -1,0 +1,189 @@
+// -----------------------------------------------------------------------------
+// thb_xbar_shared_queue.v
+// Credited queues sharing one RAM with head registers
+// -----------------------------------------------------------------------------
+
+module thb_xbar_shared_queue #(
+    parameter WIDTH   = 524,
+    parameter QUEUES  = 8,
+    parameter DEPTH   = 8,
+    parameter ONE_POP = 1,
+    parameter QUEUE_W = (QUEUES > 1) ? $clog2(QUEUES) : 1
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    // One push a cycle
+    input  wire                    s_valid,
+    input  wire [     QUEUE_W-1:0] s_queue,
+    input  wire [       WIDTH-1:0] s_data,
+    // Heads
+    input  wire [      QUEUES-1:0] pop,
+    output wire [      QUEUES-1:0] head_valid,
+    output wire [QUEUES*WIDTH-1:0] head_data
+);
+
+  localparam SLOT_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam STORED_W = SLOT_W + 1;
+  localparam ADDR_W = QUEUE_W + SLOT_W;
+  localparam RAM_DEPTH = QUEUES * (1 << SLOT_W);
+
+  // Head register per queue, filled by bypass or from the RAM
+  reg  [          WIDTH-1:0] stage_reg       [0:QUEUES-1];
+  reg  [         QUEUES-1:0] stage_valid_reg;
+  reg  [         QUEUES-1:0] fetch_reg;
+
+  // Partition pointers and fill
+  reg  [  QUEUES*SLOT_W-1:0] wr_slot_reg;
+  reg  [  QUEUES*SLOT_W-1:0] rd_slot_reg;
+  reg  [QUEUES*STORED_W-1:0] stored_reg;
+
+  wire [         QUEUES-1:0] push;
+  wire [         QUEUES-1:0] stored_empty;
+  wire [         QUEUES-1:0] head_free;
+  wire [         QUEUES-1:0] want_read;
+  wire [         QUEUES-1:0] read_grant;
+  wire [         QUEUES-1:0] bypass;
+  wire [        QUEUE_W-1:0] read_queue;
+  wire                       read_valid;
+  wire                       ram_wr_en;
+  wire [         ADDR_W-1:0] ram_wr_addr;
+  wire [         ADDR_W-1:0] ram_rd_addr;
+  wire [          WIDTH-1:0] ram_rd_data;
+
+  // ===========================================================================
+  // Heads and refill requests
+  // ===========================================================================
+
+  // A head is free for the next cycle when it is empty or leaves now. Only a
+  // queue with words in the RAM asks for a read, so the bypass never passes
+  // an older word.
+  genvar q;
+  generate
+    for (q = 0; q < QUEUES; q = q + 1) begin : gen_head
+      assign push[q]                   = s_valid && (s_queue == q);
+      assign stored_empty[q]           = (stored_reg[q*STORED_W+:STORED_W] == {STORED_W{1'b0}});
+      assign head_valid[q]             = stage_valid_reg[q] || fetch_reg[q];
+      assign head_free[q]              = !head_valid[q] || pop[q];
+      assign want_read[q]              = head_free[q] && !stored_empty[q];
+      assign bypass[q]                 = push[q] && stored_empty[q] && head_free[q];
+      assign head_data[q*WIDTH+:WIDTH] = fetch_reg[q] ? ram_rd_data : stage_reg[q];
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Read port
+  // ===========================================================================
+
+  // With one pop a cycle at most one queue can ask, and the arbiter is left
+  // out of the allocator's path.
+  generate
+    if (ONE_POP != 0) begin : gen_one_read
+      reg [QUEUE_W-1:0] index;
+      integer k;
+
+      always @(*) begin
+        index = {QUEUE_W{1'b0}};
+        for (k = 0; k < QUEUES; k = k + 1) begin
+          index = index | ({QUEUE_W{want_read[k]}} & k[QUEUE_W-1:0]);
+        end
+      end
+
+      assign read_grant = want_read;
+      assign read_queue = index;
+      assign read_valid = |want_read;
+    end else begin : gen_read_arb
+      thb_rr_arb #(
+          .N(QUEUES)
+      ) u_read_arb (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .req        (want_read),
+          .advance    (read_valid),
+          .grant      (read_grant),
+          .grant_index(read_queue),
+          .grant_valid(read_valid)
+      );
+    end
+  endgenerate
+
+  assign ram_rd_addr = {read_queue, rd_slot_reg[read_queue*SLOT_W+:SLOT_W]};
+
+  // ===========================================================================
+  // Write port
+  // ===========================================================================
+
+  assign ram_wr_en   = s_valid && !(|bypass);
+  assign ram_wr_addr = {s_queue, wr_slot_reg[s_queue*SLOT_W+:SLOT_W]};
+
+  // ===========================================================================
+  // Head update
+  // ===========================================================================
+
+  // A fetched word that is not taken in its cycle is kept in the head
+  integer i;
+
+  always @(posedge clk) begin
+    for (i = 0; i < QUEUES; i = i + 1) begin
+      if (bypass[i]) begin
+        stage_reg[i] <= s_data;
+      end else if (fetch_reg[i] && !pop[i]) begin
+        stage_reg[i] <= ram_rd_data;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_reg <= {QUEUES{1'b0}};
+      fetch_reg       <= {QUEUES{1'b0}};
+    end else begin
+      stage_valid_reg <= bypass | (stage_valid_reg & ~pop) | (fetch_reg & ~pop);
+      fetch_reg       <= read_grant;
+    end
+  end
+
+  // ===========================================================================
+  // Partition pointers
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_slot_reg <= {(QUEUES * SLOT_W) {1'b0}};
+      rd_slot_reg <= {(QUEUES * SLOT_W) {1'b0}};
+      stored_reg  <= {(QUEUES * STORED_W) {1'b0}};
+    end else begin
+      for (i = 0; i < QUEUES; i = i + 1) begin
+        if (ram_wr_en && push[i]) begin
+          wr_slot_reg[i*SLOT_W+:SLOT_W] <= wr_slot_reg[i*SLOT_W+:SLOT_W] + 1'b1;
+        end
+        if (read_grant[i]) begin
+          rd_slot_reg[i*SLOT_W+:SLOT_W] <= rd_slot_reg[i*SLOT_W+:SLOT_W] + 1'b1;
+        end
+        if (ram_wr_en && push[i] && !read_grant[i]) begin
+          stored_reg[i*STORED_W+:STORED_W] <= stored_reg[i*STORED_W+:STORED_W] + 1'b1;
+        end else if (read_grant[i] && !(ram_wr_en && push[i])) begin
+          stored_reg[i*STORED_W+:STORED_W] <= stored_reg[i*STORED_W+:STORED_W] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Storage
+  // ===========================================================================
+
+  thb_ram_1r1w #(
+      .WIDTH (WIDTH),
+      .DEPTH (RAM_DEPTH),
+      .ADDR_W(ADDR_W)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (ram_wr_en),
+      .wr_addr(ram_wr_addr),
+      .wr_data(s_data),
+      .rd_en  (read_valid),
+      .rd_addr(ram_rd_addr),
+      .rd_data(ram_rd_data)
+  );
+
+endmodule
