@@ -330,6 +330,8 @@ package thb_ref_pkg;
     int             verdict[int];
     string          errors             [        $];
     int             error_count;
+    bit             hold_errors = 1'b0;
+    string          held_errors        [        $];
     int             checks_done;
     int             bytes_checked;
     int             mp_bounds_used;
@@ -658,8 +660,7 @@ package thb_ref_pkg;
       end
       memory_read = (r.kind == R_LOAD) && ((r.mtype == MTYPE_UNCACHED) ||
                                           ((r.mtype == MTYPE_SYSTEM) && (r.scope == SCOPE_SYSTEM)));
-      memory_atomic = (r.kind == R_ATOMIC) && ((r.mtype == MTYPE_UNCACHED) ||
-                                              ((r.mtype == MTYPE_SYSTEM) && (r.scope == SCOPE_SYSTEM)));
+      memory_atomic = (r.kind == R_ATOMIC) && (r.mtype != MTYPE_AGENT);
 
       for (int i = (first_live(addr) > 1) ? first_live(addr) : 1; i < hist[addr].size(); i++) begin
         write_t w;
@@ -1014,8 +1015,7 @@ package thb_ref_pkg;
         operand[8*i+:8] = r.wdata[8*(lane+i)+:8];
       end
       result = amo_apply(r.amo_op, r.amo_size, old, operand, r.amo_cmp);
-      memory_atomic = (r.mtype == MTYPE_UNCACHED) ||
-          ((r.mtype == MTYPE_SYSTEM) && (r.scope == SCOPE_SYSTEM));
+      memory_atomic = (r.mtype != MTYPE_AGENT);
       r.wid = add_write(W_ATOMIC, r.cluster, r.wave, r.uid, is_release(r), r.t_acc);
       writes[r.wid].t_rel_prior = r.rel_prior;
       writes[r.wid].t_vis = r.t_rsp;
@@ -1224,7 +1224,14 @@ package thb_ref_pkg;
       while (done_q.size() > 0) check(done_q.pop_front());
     endfunction
 
+    // With hold_errors set, a test collects the mismatches of each case itself
     function void fail(int uid, string text);
+      if (hold_errors) begin
+        held_errors.push_back(text);
+        last_case = text;
+        if (uid >= 0) verdict[uid] = 1;
+        return;
+      end
       error_count++;
       errors.push_back(text);
       last_case = text;
