@@ -778,6 +778,7 @@ module tb_top_raw;
   `include "tb_top_depth_phases.svh"
   `include "tb_top_ras_phases.svh"
   `include "tb_top_maint_phases.svh"
+  `include "tb_top_hazard_phases.svh"
 
   // ===========================================================================
   // Phase groups
@@ -829,6 +830,7 @@ module tb_top_raw;
         error_registers();
       end
       "release_race": case_release_atomic_race_sweep();
+      "hazards": hazard_run();
       "maint_cmds": maint_commands_run();
       "errors": error_run();
       "scrub": scrub_run();
@@ -854,7 +856,7 @@ module tb_top_raw;
       g_port[3].u_mem.trace_addr = trace_addr;
     end
     if (!$value$plusargs("group=%s", groups)) begin
-      $fatal(1, "no phase group given: +group=raw, targets, litmus, atomic, release_race, maint, maint_cmds, regs, errors, scrub or resets");
+      $fatal(1, "no phase group given: +group=raw, targets, litmus, atomic, release_race, hazards, maint, maint_cmds, regs, errors, scrub or resets");
     end
 
     if (groups == "depth") depth_run();
