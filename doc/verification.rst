@@ -272,8 +272,8 @@ cluster. The lengths are listed in the following table.
    ``resets``   ``+traffic``              150         600
    ===========  ========================  ==========  ===============
 
-The runs ``targets``, ``regs`` and ``scrub`` have no length plusarg. The
-groups are listed below.
+The runs ``targets``, ``regs``, ``scrub`` and ``hazards`` have no length
+plusarg. The groups are listed below.
 
 .. table:: Phase groups of the top-level test
 
@@ -305,6 +305,9 @@ groups are listed below.
                         agent-coherent and system-coherent pages. The     interface
                         old value the atomic returns and the final value
                         read after a system acquire must show one order
+   ``hazards``          The seven directed hazard cases of the section    Atomic unit,
+                        on the hazard run below                           AXI5 atomics,
+                                                                          RAS unit
    ===================  ================================================  ==============
 
 The phases are listed below.
@@ -509,6 +512,113 @@ of the surface at the command, so its own read checks accept the old value
 as well. The fast-clear and decompress checks compare against the clear
 value and the written blocks directly. An invalidate that drops dirty data
 in traffic is not checked.
+
+Hazard Run of the Top-Level Test
+--------------------------------
+
+The ``hazards`` run drives seven directed cases for ordering, atomic,
+barrier and poison hazards found in review. Every expected value comes from
+the reference model or from a rule of the interface datasheet, named with
+each case below. Memory answers reads after 40 cycles and writes after 20
+in this run, so that the serialized memory atomics fit the CI budget, and
+the fill and response holds come from the memory models' stall rules and
+channel holds. The model's mismatches are collected per case instead of
+ending the run, and the run prints ``HAZARD NAME PASSED`` or ``HAZARD NAME
+FAILED`` for each case and a summary at the end. A failed case fails the
+run.
+
+.. table:: Cases of the hazard run
+
+   ==============================  ===================================================
+   Case                            Stimulus and checks
+   ==============================  ===================================================
+   ``atomic_mid_fill``             Cluster 0 misses on a line whose fill is held for
+                                   400 cycles, with an agent-scope or system-scope
+                                   load. Clusters 1 and 4 add to one word of the line
+                                   4, 40 or 160 cycles later, at agent scope. Once
+                                   both atomics have responded, cluster 2 loads the
+                                   line, then loads it again after an agent acquire,
+                                   and cluster 3 loads it after a system acquire
+                                   (system scope on system-coherent pages). Both
+                                   acquired loads must return the initial value plus
+                                   both operands (Section 5.2, acknowledged write).
+                                   Twelve runs on agent-coherent and system-coherent
+                                   pages.
+   ``system_barrier_progress``     Clusters 0 to 6 keep their ports full of atomics
+                                   (four open each) to eight lines of slice 1 on
+                                   system-coherent pages, at agent and system scope.
+                                   Cluster 7 sends three system-scope store-releases
+                                   to lines of slices 3, 1 and 0. Section 4 bounds a
+                                   system barrier by one deferral epoch and gives no
+                                   cycle figure, so the bound is derived per release:
+                                   it must respond at most 400 cycles after the last
+                                   response among the stream atomics driven before
+                                   the release plus 200 cycles, which are all the
+                                   atomics that can have been decided in the epoch
+                                   before the barrier's. The worst release latency is
+                                   printed as ``hazard_release_cycles_worst``.
+   ``atomic_timeout_quarantine``   ``MEM_TIMEOUT`` of 4 units. A system-scope atomic
+                                   on a system-coherent line with the read data and
+                                   write response channels of its port held for three
+                                   timeouts must respond with an error (Section 8,
+                                   memory timeout). The line is then quarantined as a
+                                   failed write: an agent load, a system load, a
+                                   store-release and an atomic to it must fail, the
+                                   record queue must hold a timeout record of the
+                                   slice with the line's address and nothing but
+                                   quarantine hits besides, and the slice's
+                                   quarantine table an entry for the line (Section
+                                   10.4). After ``QUAR_CLEAR`` of that entry the same
+                                   four accesses must succeed with the model's values
+                                   and log nothing. Memory's bytes after the late
+                                   responses are given to the model as a write by
+                                   another agent, because memory may have performed
+                                   the atomic.
+   ``agent_atomic_system_page``    Six agent-scope atomics on system-coherent pages,
+                                   four opcodes at both sizes, with and without the
+                                   line cached and with each semantics. Each must be
+                                   one AXI5 atomic at the memory port with no read or
+                                   write of its line, memory must hold its result
+                                   when it responds, and a system load-acquire after
+                                   a system acquire and an agent load from other
+                                   clusters must return it (Section 4).
+   ``atomic_counters_one_slice``   Every cluster adds one to a counter on each of
+                                   four lines of slice 2, six rounds on
+                                   agent-coherent pages with the fill of line 0 held
+                                   for 3,000 cycles, and two rounds on
+                                   system-coherent pages with the write response of
+                                   the first atomic to line 0 held as long. Every
+                                   reply must be unique and every counter must end
+                                   exact (Section 5.3), and every atomic to lines 1
+                                   to 3 must respond before the hold ends. The
+                                   interface datasheet states no cycle bound for
+                                   atomics, so none is checked.
+   ``poison_sector_store``         A line whose memory holds ``RPOISON`` in one
+                                   granule of one sector has its fill held for 400
+                                   cycles. A store of the whole sector (or of its
+                                   whole chunk), as a store-release or as a plain
+                                   store with a release fence, waits on that fill,
+                                   which cluster 0's load of the other chunk, of the
+                                   same chunk or the store itself starts. After an
+                                   acquire, cluster 2's load of the chunk must return
+                                   the stored bytes without an error, and after a
+                                   flush of the line memory must hold them without
+                                   poison (Section 8, a full-sector write clears the
+                                   sector's poison). Seven runs.
+   ``fence_after_l1_tag_parity``   A line in cluster 5's L1 gets its tag parity bit
+                                   or one tag bit flipped. A fence follows, at
+                                   workgroup, agent and system scope with release,
+                                   acquire and acquire-release semantics, whose
+                                   ignored address names another line of the same L1
+                                   set (or is zero, with the line in set 0). Every
+                                   record after the fence and after a later load of
+                                   the line must be a corrected L1 tag record of
+                                   cluster 5 with the line's set bits, never the
+                                   fence's address, and with the line's whole
+                                   address when only the parity bit was flipped.
+                                   Where the fence leaves the line valid, the load
+                                   must leave at least one such record.
+   ==============================  ===================================================
 
 Depth Run of the Top-Level Test
 -------------------------------
