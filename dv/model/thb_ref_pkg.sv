@@ -330,6 +330,8 @@ package thb_ref_pkg;
     int             verdict[int];
     string          errors             [        $];
     int             error_count;
+    bit             hold_errors = 1'b0;
+    string          held_errors        [        $];
     int             checks_done;
     int             bytes_checked;
     int             mp_bounds_used;
@@ -1222,7 +1224,14 @@ package thb_ref_pkg;
       while (done_q.size() > 0) check(done_q.pop_front());
     endfunction
 
+    // With hold_errors set, a test collects the mismatches of each case itself
     function void fail(int uid, string text);
+      if (hold_errors) begin
+        held_errors.push_back(text);
+        last_case = text;
+        if (uid >= 0) verdict[uid] = 1;
+        return;
+      end
       error_count++;
       errors.push_back(text);
       last_case = text;
