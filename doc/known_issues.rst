@@ -29,12 +29,6 @@ The units and features below are not in the shipped build yet.
        dirty blocks of its range in their compressed form and leaves stored
        blocks as they are. It completes without an error. The slice test's
        case for it (``l2_slice.decompress``) fails.
-   * - L2 data double-bit action for a clean line (invalidate and refetch)
-     - Not built yet. The reader of a clean line with a double-bit word gets
-       an error response, which the interface datasheet does not allow. A
-       dirty line already behaves as required at the ports, because the
-       data array keeps the word uncorrectable and the eviction sends it
-       with ``WPOISON``, but the tag's poison bits are not set.
    * - Figures at the cluster ports: compressed against raw fill, codec rate
        with all depth traffic missing
      - Measured at the slice only; the top-level depth run is not yet green
@@ -112,9 +106,18 @@ Weaknesses and Unmeasured Figures
        cycles for it, and to 31 with the data-array command stage
      - The third cycle of the hold is not yet explained. The figure still
        meets its limit of 36 (``top_raw.targets``).
-   * - A scrubber report does not set the tag's poison bits of a dirty line
-     - The data array keeps the word uncorrectable, so reads of it fail and
-       its write-back carries ``WPOISON``, as for a client read of such a word
+   * - A clean sector of a managed block with a double-bit word is not
+       refetched, and its reader gets an error response
+     - A sector refetch would read the compressed block raw. The plan of
+       the design review (finding 9) refetches the clean line of the pair
+       from a fresh decode, which is not built.
+   * - A read beat with a double-bit word in a clean sector that finds the
+       four-deep refetch queue full is answered with an error
+     - Needs five such beats in flight in one slice. Not tested.
+   * - A refetched read is decided after the requests that reached the tag
+       pipeline while its beat was in flight
+     - A younger write that covers the uncorrectable word and is decided
+       first is returned by the replayed read. Not tested.
    * - A line replaced after the scrubber's read but before its report probe
        is not logged
      - The report probe cannot tell it from a line replaced before the read.

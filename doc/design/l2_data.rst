@@ -296,7 +296,9 @@ does for any read. The scrubber then reports the line to the tag pipeline if
 either beat had a corrected word or an uncorrectable word in a valid sector.
 The slice probes the set again, logs the line with its address, and drops a
 clean line that holds an uncorrectable word, so it is refetched (Maintenance
-Engine Datasheet, Section 4.3). A sector that the tag holds invalid may never have been written, so
+Engine Datasheet, Section 4.3). In a dirty line it sets the tag's poison
+bits of the dirty sectors that hold such a word, so a read of the sector
+fails and its eviction sends every granule of it with ``WPOISON``. A sector that the tag holds invalid may never have been written, so
 its uncorrectable words are ignored.
 
 Lines are walked in the order of ``{set, way}``, from 0 to 8191, and the walk

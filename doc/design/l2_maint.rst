@@ -334,7 +334,8 @@ between them and the slice. Its parts are listed below.
        the whole source sits below ``FILL``, ``LINE`` and ``PARK`` and above
        ``SWEEP`` and ``NEW``.
    * - Operation queue
-     - Eight entries of owner, report flag, kind, way, tag and action, pushed
+     - Eight entries of owner, report flag, kind, way, tag, action and
+       sectors, pushed
        at grant and popped at each result. The decide stage reads its operation from the
        head, because results leave in grant order. A second queue holds the
        block address of the engine's operations.
@@ -347,7 +348,10 @@ between them and the slice. Its parts are listed below.
        holds the kept tag with a valid sector and is not pending. A
        double-bit word in a line whose block has no dirty sector is then
        dropped by a line operation with the flush action (bits 0 and 1),
-       retried while it comes back busy. The scrubber's result is accepted
+       retried while it comes back busy. In a line with a dirty sector, a
+       poison operation (kind 3) carries the sectors that hold the word, and
+       decide sets the poison bits of those that are dirty and valid, retried
+       while it comes back busy. The scrubber's result is accepted
        when these steps end, so a query and a report are never outstanding
        together.
    * - Surface table copy

@@ -799,7 +799,11 @@ Each error also enters the event queue as one record.
    * - Data single-bit on a read beat
      - Word corrected on the beat and written back
      - corrected, line of the response
-   * - Data double-bit on a read beat
+   * - Data double-bit on a read beat, asked sectors clean
+     - Read replayed, and its decide fills the clean asked sectors from
+       memory into the same way (Section Refetch of a clean sector)
+     - corrected, line of the response
+   * - Data double-bit on a read beat, an asked sector dirty
      - Beat answered with an error when the word is in an asked sector,
        eviction sends the word with ``WPOISON``
      - uncorrected, line of the response
@@ -816,6 +820,32 @@ Each error also enters the event queue as one record.
    * - Write or atomic matching a line or block entry
      - Fails with an error and changes nothing
      - none
+
+Refetch of a clean sector
+-------------------------
+
+A read hit marks its data-array reads clean (``THB_MAC_CLEAN``, then
+``THB_DEST_CLEAN``) when none of its asked sectors is dirty and the line is
+not managed. When such a beat has an uncorrectable word in an asked sector,
+``thb_l2_out`` drops it instead of answering. A two-beat part drops its
+other half as well: a half already held is forgotten, and a half still in
+the data array is skipped when it arrives. The wait entry and its
+descriptor enter a four-deep refetch queue, and the entry is marked.
+``thb_l2_adm`` offers the queue head to the tag pipeline ahead of new
+requests, between request pairs only, when a parked replay could be taken
+(``park_ok``), and reserves a tracker and a WBB entry for it. The read then
+re-enters as a new operation with its own wait entry.
+
+At decide a marked read sees its clean asked sectors as invalid, so it is a
+sector miss into the same way. The fill writes those sectors with fresh
+check bits, and the read is answered from them. The mark is cleared when a
+beat of the entry is accepted. A beat that finds the refetch queue full,
+and every beat of a dirty or managed asked sector, is answered with an
+error as before. The data event of a dropped beat is logged as corrected.
+
+The replayed read is decided after requests that arrived while its beat
+was in flight. A later write to the same sector makes it dirty, and the
+replay then reads the array again and answers with an error.
 
 Event queue
 -----------
@@ -924,7 +954,7 @@ The ports and hooks below are in place and carry no logic yet.
 * The data array checks whole halves, so a never-written word next to a
   valid sector can raise a data error event without any client seeing an
   error.
-* A clean line with a double-bit data word is not invalidated and
+* A clean sector of a managed block with a double-bit data word is not
   refetched. Its reader gets an error response.
 
 Budgets and Measured Figures
@@ -1126,7 +1156,13 @@ failed.
        line. The scrubber reports the clean line corrected and the dirty one
        uncorrected, both with their addresses. A read of the clean line then
        returns memory's data, and a read of the dirty line's first 64 bytes
-       fails
+       fails. Evicted, the dirty line sends all four granules of the
+       reported sector with ``WPOISON`` and none of the next sector
+   * - Double-bit data error in a clean line
+     - Two bits flipped in the first word of a clean line, then a 128-byte
+       read: no error and no uncorrected event, one corrected event, a memory
+       read, and the word in its row as its fill wrote it. A second read
+       hits with no event
    * - Fast clear
      - Review finding 17: dirty blocks of a surface, then a 256-byte read, a
        32-byte store and a 64-byte read of one block issued right after the

@@ -12,6 +12,8 @@ module thb_l2_out_chk #(
     input logic            clk,
     input logic            rst_n,
     input logic            beat_valid,
+    input logic            refetch_beat,
+    input logic [WAIT_W-1:0] rsp_entry,
     input logic [WAIT_W:0] hold_wr_addr,
     input logic            item_valid,
     input logic            item_push,
@@ -32,6 +34,11 @@ module thb_l2_out_chk #(
       held_reg <= '0;
     end else begin
       if (item_valid) held_reg[hold_rd_addr] <= 1'b0;
+      // A refetched part drops the half it holds and starts again
+      if (refetch_beat) begin
+        held_reg[{rsp_entry, 1'b0}] <= 1'b0;
+        held_reg[{rsp_entry, 1'b1}] <= 1'b0;
+      end
       if (beat_valid) held_reg[hold_wr_addr] <= 1'b1;
     end
   end

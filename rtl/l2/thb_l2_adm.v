@@ -44,6 +44,11 @@ module thb_l2_adm (
     output wire [   `THB_L2_WAIT_W-1:0] m_in_entry,
     output wire                         m_in_pair,
     output wire [   `THB_L2_WAIT_W-1:0] m_in_pair_entry,
+    // Reads replayed to refetch a clean sector
+    input  wire                         s_refetch_valid,
+    output wire                         s_refetch_ready,
+    input  wire [   `THB_L2_WAIT_W-1:0] s_refetch_entry,
+    input  wire [        `THB_WD_W-1:0] s_refetch_desc,
     // Landing of write beats
     output wire                         land_valid,
     output wire [   `THB_L2_WAIT_W-1:0] land_entry,
@@ -179,10 +184,12 @@ module thb_l2_adm (
   wire             land_room;
   wire             common_ok;
   wire [RES_W-1:0] need;
+  wire             refetch_go;
+  wire             refetch_take;
 
   assign need = reserved_reg + 9'd2;
   assign reserved_next = reserved_reg + {8'd0, accept} + {8'd0, accept && req_two} +
-      {8'd0, res_park} - {8'd0, res_release};
+      {8'd0, res_park} + {8'd0, refetch_take} - {8'd0, res_release};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -245,12 +252,12 @@ module thb_l2_adm (
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign {in_desc, in_entry0, in_entry1, in_two} = in_head;
-  assign in_pop = in_head_valid && m_in_ready && (!in_two || part_reg);
+  assign in_pop = in_head_valid && m_in_ready && !refetch_go && (!in_two || part_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       part_reg <= 1'b0;
-    end else if (in_head_valid && m_in_ready) begin
+    end else if (in_head_valid && m_in_ready && !refetch_go) begin
       part_reg <= in_two && !part_reg;
     end
   end
@@ -265,13 +272,19 @@ module thb_l2_adm (
           desc[`THB_WD_PART] = 1'b1;
         end
       end
-      assign m_in_desc = desc;
+      assign m_in_desc = refetch_go ? s_refetch_desc : desc;
     end
   endgenerate
 
-  assign m_in_valid = in_head_valid;
-  assign m_in_entry = part_reg ? in_entry1 : in_entry0;
-  assign m_in_pair = in_two && !part_reg;
+  // A refetch goes ahead of new requests between the parts of none, and
+  // takes a reservation as a parked replay does
+  assign refetch_go = s_refetch_valid && park_ok && !part_reg;
+  assign s_refetch_ready = refetch_go && m_in_ready;
+  assign refetch_take = s_refetch_valid && s_refetch_ready;
+
+  assign m_in_valid = in_head_valid || refetch_go;
+  assign m_in_entry = refetch_go ? s_refetch_entry : (part_reg ? in_entry1 : in_entry0);
+  assign m_in_pair = in_two && !part_reg && !refetch_go;
   assign m_in_pair_entry = in_entry1;
 
   // ===========================================================================

@@ -286,6 +286,7 @@ module thb_l2_dq #(
         rdd = {DEST_W{1'b0}};
         rdd[`THB_DEST_ENTRY_MSB:`THB_DEST_ENTRY_LSB] = mac[`THB_MAC_ENTRY_MSB:`THB_MAC_ENTRY_LSB];
         rdd[`THB_DEST_ERR] = mac[`THB_MAC_ERR];
+        rdd[`THB_DEST_CLEAN] = mac[`THB_MAC_CLEAN];
         rdd[`THB_DEST_ATOMIC] = mac[`THB_MAC_AMO];
       end
       assign ev_dest = evd;

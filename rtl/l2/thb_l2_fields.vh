@@ -79,7 +79,9 @@
 `define THB_MAC_TRK_MSB       66
 `define THB_MAC_EV_MANAGED    67
 `define THB_MAC_AMO           68
-`define THB_MAC_W             69
+// Read hit whose asked sectors are clean and not managed
+`define THB_MAC_CLEAN         69
+`define THB_MAC_W             70
 
 // =============================================================================
 // Data array destination tag
@@ -91,6 +93,7 @@
 `define THB_DEST_CHUNK_LSB    6
 `define THB_DEST_CHUNK_MSB    7
 `define THB_DEST_ERR          8
+`define THB_DEST_CLEAN        9
 `define THB_DEST_WBB_LSB      0
 `define THB_DEST_WBB_MSB      6
 `define THB_DEST_LAST         7

@@ -16,6 +16,14 @@ module thb_l2_out #(
     input  wire [        DEST_W-1:0] s_rd_dest,
     input  wire                      s_rd_half,
     input  wire [ `THB_POISON_W-1:0] s_rd_word_double,
+    // Reads to replay for an uncorrectable word in a clean sector
+    output wire                      m_refetch_valid,
+    input  wire                      m_refetch_ready,
+    output wire [`THB_L2_WAIT_W-1:0] m_refetch_entry,
+    output wire [     `THB_WD_W-1:0] m_refetch_desc,
+    output wire                      refetch_beat,
+    output wire                      drop_beat,
+    output wire [ `THB_L2_WAITS-1:0] refetch_entries,
     // Fill beats of non-allocating reads
     input  wire                      s_na_valid,
     output wire                      s_na_ready,
@@ -82,6 +90,7 @@ module thb_l2_out #(
   wire                     rd_beat;
   wire                     take_na;
   wire                     beat_valid;
+  wire                     skip_beat;
   wire [       BEAT_W-1:0] beat_data;
   wire [              1:0] beat_chunk;
   wire                     beat_half;
@@ -95,7 +104,7 @@ module thb_l2_out #(
   assign rd_beat = s_rd_valid && !s_rd_dest[`THB_DEST_EVICT] && !s_rd_dest[`THB_DEST_ATOMIC];
   assign s_na_ready = !rd_beat;
   assign take_na = s_na_valid && !rd_beat;
-  assign beat_valid = rd_beat || take_na;
+  assign beat_valid = (rd_beat && !refetch_beat && !skip_beat) || take_na;
   assign rsp_entry = rd_beat ? s_rd_dest[`THB_DEST_ENTRY_MSB:`THB_DEST_ENTRY_LSB] : s_na_entry;
 
   assign is_atomic = (rsp_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_ATOMIC);
@@ -172,6 +181,8 @@ module thb_l2_out #(
       for (e = 0; e < WAITS; e = e + 1) begin
         if (beat_valid && two_beats && (rsp_entry == e[WAIT_W-1:0])) begin
           half_seen_reg[e] <= !half_seen_reg[e];
+        end else if (refetch_beat && (rsp_entry == e[WAIT_W-1:0])) begin
+          half_seen_reg[e] <= 1'b0;
         end
         if (part_done && block && (primary == e[WAIT_W-1:0])) begin
           block_seen_reg[e] <= !block_seen_reg[e];
@@ -187,6 +198,70 @@ module thb_l2_out #(
       partner_reg[primary] <= rsp_entry;
     end
   end
+
+  // ===========================================================================
+  // Refetch
+  // ===========================================================================
+
+  // An uncorrectable asked word in a clean sector is not answered. The read
+  // is replayed, and its decide fills the clean sectors from memory again.
+  // The other half of a two-beat part is dropped too: the held one is
+  // forgotten, and one still in the array is skipped when it arrives.
+  localparam REFETCH_W = WAIT_W + `THB_WD_W;
+
+  reg  [WAITS-1:0] refetch_reg;
+  reg  [WAITS-1:0] skip_reg;
+  reg  [WAITS-1:0] skip_half_reg;
+  wire             refetch_room;
+
+  assign skip_beat = rd_beat && skip_reg[rsp_entry] && (skip_half_reg[rsp_entry] == s_rd_half);
+  assign refetch_beat = rd_beat && !skip_beat && !is_atomic && s_rd_dest[`THB_DEST_CLEAN] &&
+      !s_rd_dest[`THB_DEST_ERR] && (|(s_rd_word_double & asked_words)) && refetch_room;
+
+  integer r;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      refetch_reg <= {WAITS{1'b0}};
+      skip_reg    <= {WAITS{1'b0}};
+    end else begin
+      for (r = 0; r < WAITS; r = r + 1) begin
+        if (refetch_beat && (rsp_entry == r[WAIT_W-1:0])) begin
+          refetch_reg[r] <= 1'b1;
+          skip_reg[r]    <= two_beats && !half_seen_reg[r];
+        end else if (beat_valid && (rsp_entry == r[WAIT_W-1:0])) begin
+          refetch_reg[r] <= 1'b0;
+        end else if (skip_beat && (rsp_entry == r[WAIT_W-1:0])) begin
+          skip_reg[r] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (refetch_beat) begin
+      skip_half_reg[rsp_entry] <= !s_rd_half;
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  thb_fifo #(
+      .WIDTH(REFETCH_W),
+      .DEPTH(4)
+  ) u_refetch (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(refetch_beat),
+      .s_ready(refetch_room),
+      .s_data ({rsp_entry, rsp_desc}),
+      .m_valid(m_refetch_valid),
+      .m_ready(m_refetch_ready),
+      .m_data ({m_refetch_entry, m_refetch_desc}),
+      .count  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign refetch_entries = refetch_reg;
+  assign drop_beat = refetch_beat || skip_beat;
 
   // ===========================================================================
   // Hold RAM and response items

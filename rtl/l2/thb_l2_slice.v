@@ -165,6 +165,13 @@ module thb_l2_slice #(
 
   // Lookups
   wire [            WAIT_W-1:0] c_entry;
+  wire                          refetch_valid;
+  wire                          refetch_ready;
+  wire [            WAIT_W-1:0] refetch_entry;
+  wire [            DESC_W-1:0] refetch_desc;
+  wire                          refetch_beat;
+  wire                          drop_beat;
+  wire [     `THB_L2_WAITS-1:0] refetch_entries;
   wire [            DESC_W-1:0] c_desc;
   wire [                   3:0] c_touched;
   wire [                   3:0] c_full;
@@ -497,6 +504,7 @@ module thb_l2_slice #(
   wire [     `THB_L2_WAY_W-1:0] d_maint_way;
   wire [     `THB_L2_TAG_W-1:0] d_maint_tag;
   wire [                   2:0] d_maint_action;
+  wire [                   3:0] d_maint_sectors;
   wire                          maint_rsp_valid;
   wire [     `THB_L2_SET_W-1:0] maint_rsp_set;
   wire [                   1:0] maint_rsp_status;
@@ -750,6 +758,10 @@ module thb_l2_slice #(
       .m_in_entry     (in_entry),
       .m_in_pair      (in_pair),
       .m_in_pair_entry(in_pair_entry),
+      .s_refetch_valid(refetch_valid),
+      .s_refetch_ready(refetch_ready),
+      .s_refetch_entry(refetch_entry),
+      .s_refetch_desc (refetch_desc),
       .land_valid     (land_valid),
       .land_entry     (land_entry),
       .land_slot      (land_slot),
@@ -803,6 +815,7 @@ module thb_l2_slice #(
       .d_maint_way      (d_maint_way),
       .d_maint_tag      (d_maint_tag),
       .d_maint_action   (d_maint_action),
+      .d_maint_sectors  (d_maint_sectors),
       .m_maint_rsp_valid(maint_rsp_valid),
       .m_maint_rsp_set  (maint_rsp_set),
       .m_maint_status   (maint_rsp_status),
@@ -812,6 +825,7 @@ module thb_l2_slice #(
       .m_maint_respin   (maint_respin),
       .c_entry          (c_entry),
       .c_desc           (c_desc),
+      .c_refetch        (refetch_entries[c_entry]),
       .c_touched        (c_touched),
       .c_full           (c_full),
       .c_wbb_valid      (c_wbb_valid),
@@ -1229,6 +1243,13 @@ module thb_l2_slice #(
       .s_rd_dest       (rd_dest),
       .s_rd_half       (rd_half),
       .s_rd_word_double(rd_word_double),
+      .m_refetch_valid (refetch_valid),
+      .m_refetch_ready (refetch_ready),
+      .m_refetch_entry (refetch_entry),
+      .m_refetch_desc  (refetch_desc),
+      .refetch_beat    (refetch_beat),
+      .drop_beat       (drop_beat),
+      .refetch_entries (refetch_entries),
       .s_na_valid      (na_valid),
       .s_na_ready      (na_ready),
       .s_na_entry      (na_entry),
@@ -1440,6 +1461,7 @@ module thb_l2_slice #(
       .zev_wbb_valid(zev_wbb_valid),
       .dq_wbb_take(dq_wbb_take),
       .rd_client_valid(rd_client_valid),
+      .rd_dropped(drop_beat),
       .rd_dest(rd_dest),
       .rd_half(rd_half),
       .rsp_addr(rsp_desc[`THB_WD_ADDR_MSB:`THB_WD_ADDR_LSB]),
@@ -1478,6 +1500,7 @@ module thb_l2_slice #(
       .d_tag_way         (d_maint_way),
       .d_tag_tag         (d_maint_tag),
       .d_tag_action      (d_maint_action),
+      .d_tag_sectors     (d_maint_sectors),
       .s_rsp_valid       (maint_rsp_valid),
       .s_rsp_set         (maint_rsp_set),
       .s_rsp_status      (maint_rsp_status),

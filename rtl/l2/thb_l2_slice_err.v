@@ -67,6 +67,7 @@ module thb_l2_slice_err (
     input  wire                            zev_wbb_valid,
     input  wire                            dq_wbb_take,
     input  wire                            rd_client_valid,
+    input  wire                            rd_dropped,
     input  wire [      `THB_L2_DEST_W-1:0] rd_dest,
     input  wire                            rd_half,
     input  wire [         `THB_ADDR_W-1:0] rsp_addr,
@@ -168,7 +169,9 @@ module thb_l2_slice_err (
   wire                   evt_overrun;
 
   // The array reports no address. A response beat takes the address of its
-  // wait entry, and eviction, atomic and scrub beats carry zero.
+  // wait entry, and eviction, atomic and scrub beats carry zero. A beat
+  // dropped for a refetch reaches no client, so its uncorrectable word
+  // counts as corrected.
   assign data_rsp_beat = !rd_dest[`THB_DEST_EVICT] && !rd_dest[`THB_DEST_ATOMIC] &&
       !rd_dest[`THB_DEST_SCRUB];
   assign data_evt_addr = data_rsp_beat ? {rsp_addr[`THB_ADDR_W-1:7], rd_half, 6'd0} :
@@ -179,7 +182,7 @@ module thb_l2_slice_err (
     {(`THB_EVT_SYN_MSB - `THB_EVT_SYN_LSB + 1) {1'b0}},
     data_evt_addr,
     `THB_EVT_L2_DATA,
-    rd_double ? `THB_EVT_SEV_UNCORRECTED : `THB_EVT_SEV_CORRECTED
+    (rd_double && !rd_dropped) ? `THB_EVT_SEV_UNCORRECTED : `THB_EVT_SEV_CORRECTED
   };
 
   thb_l2_evq u_evq (

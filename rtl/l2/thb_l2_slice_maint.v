@@ -35,6 +35,7 @@ module thb_l2_slice_maint #(
     output wire [         `THB_L2_WAY_W-1:0] d_tag_way,
     output wire [         `THB_L2_TAG_W-1:0] d_tag_tag,
     output wire [                       2:0] d_tag_action,
+    output wire [                       3:0] d_tag_sectors,
     input  wire                              s_rsp_valid,
     input  wire [         `THB_L2_SET_W-1:0] s_rsp_set,
     input  wire [                       1:0] s_rsp_status,
@@ -119,11 +120,12 @@ module thb_l2_slice_maint #(
 
   localparam DEST_SCRUB = `THB_DEST_SCRUB;
 
-  // Granted operation: {scrub, report, kind, way, tag, action}
-  localparam OP_W = 1 + 1 + 2 + WAY_W + TAG_W + 3;
+  // Granted operation: {scrub, report, kind, way, tag, action, sectors}
+  localparam OP_W = 1 + 1 + 2 + WAY_W + TAG_W + 3 + 4;
   localparam OP_DEPTH = 8;
   localparam [1:0] KIND_PROBE = 2'd0;
   localparam [1:0] KIND_LINE = 2'd1;
+  localparam [1:0] KIND_POISON = 2'd3;
   localparam [1:0] STATUS_BUSY = 2'd2;
   localparam [2:0] ACTION_FLUSH = 3'b011;
 
@@ -135,6 +137,8 @@ module thb_l2_slice_maint #(
   localparam [REPORT_W-1:0] R_DROP = 3'd3;
   localparam [REPORT_W-1:0] R_DROP_WAIT = 3'd4;
   localparam [REPORT_W-1:0] R_DONE = 3'd5;
+  localparam [REPORT_W-1:0] R_POISON = 3'd6;
+  localparam [REPORT_W-1:0] R_POISON_WAIT = 3'd7;
 
   `include "thb_slice_hash.vh"
 
@@ -207,6 +211,7 @@ module thb_l2_slice_maint #(
   wire [  WAY_W-1:0] head_way;
   wire [  TAG_W-1:0] head_tag;
   wire [        2:0] head_action;
+  wire [        3:0] head_sectors;
   wire [ ADDR_W-1:0] walk_addr_head;
 
   assign s_maint_ready = eng_ready && init_done;
@@ -336,7 +341,7 @@ module thb_l2_slice_maint #(
 
   // The scrubber waits on its result while a report is out, so a report and
   // a query are never asked for together
-  assign report_ask = (report_reg == R_PROBE) || (report_reg == R_DROP);
+  assign report_ask = (report_reg == R_PROBE) || (report_reg == R_DROP) || (report_reg == R_POISON);
   assign pick_engine = walk_valid;
   assign m_tag_valid = (walk_valid || query_valid || report_ask) && ops_ready;
   assign m_tag_set = pick_engine ? walk_set : (report_ask ? result_set : query_set);
@@ -346,8 +351,11 @@ module thb_l2_slice_maint #(
   assign report_take = s_tag_grant && !pick_engine && report_ask;
 
   assign scrub_op = (report_reg == R_DROP) ?
-      {1'b1, 1'b1, KIND_LINE, result_way, scrub_tag_reg, ACTION_FLUSH} :
-      {1'b1, report_ask, KIND_PROBE, report_ask ? result_way : query_way, {TAG_W{1'b0}}, 3'b000};
+      {1'b1, 1'b1, KIND_LINE, result_way, scrub_tag_reg, ACTION_FLUSH, 4'd0} :
+      (report_reg == R_POISON) ?
+      {1'b1, 1'b1, KIND_POISON, result_way, scrub_tag_reg, 3'b000, result_double} :
+      {1'b1, report_ask, KIND_PROBE, report_ask ? result_way : query_way, {TAG_W{1'b0}}, 3'b000,
+       4'd0};
 
   /* verilator lint_off PINCONNECTEMPTY */
   thb_fifo #(
@@ -358,7 +366,8 @@ module thb_l2_slice_maint #(
       .rst_n(rst_n),
       .s_valid(s_tag_grant),
       .s_ready(ops_ready),
-      .s_data(pick_engine ? {1'b0, 1'b0, walk_kind, walk_way, walk_tag, walk_action} : scrub_op),
+      .s_data(pick_engine ? {1'b0, 1'b0, walk_kind, walk_way, walk_tag, walk_action, 4'd0} :
+                            scrub_op),
       .m_valid(ops_valid),
       .m_ready(s_rsp_valid),
       .m_data(ops_head),
@@ -382,12 +391,14 @@ module thb_l2_slice_maint #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign {head_scrub, head_report, head_kind, head_way, head_tag, head_action} = ops_head;
+  assign {head_scrub, head_report, head_kind, head_way, head_tag, head_action, head_sectors} =
+      ops_head;
 
   assign d_tag_kind = head_kind;
   assign d_tag_way = head_way;
   assign d_tag_tag = head_tag;
   assign d_tag_action = head_action;
+  assign d_tag_sectors = head_sectors;
 
   assign eng_rsp_valid = s_rsp_valid && !head_scrub;
   assign answer_valid = s_rsp_valid && head_scrub && !head_report;
@@ -416,18 +427,21 @@ module thb_l2_slice_maint #(
   // query and is not reported. A double-bit word in a clean line drops the
   // line with a flush operation, which writes back anything a client wrote
   // since the probe. In a dirty line the array keeps the word uncorrectable,
-  // so reads fail and the write-back carries WPOISON.
+  // so reads fail and the write-back carries WPOISON, and a poison operation
+  // marks the dirty sectors that hold such a word in the tag.
   wire [WAY_W-1:0] report_partner;
   wire [ TE_W-1:0] report_entry;
   wire [ TE_W-1:0] partner_entry;
   wire             report_rsp;
   wire             drop_rsp;
+  wire             poison_rsp;
   wire             report_found;
   wire             report_dirty;
   wire             report_double;
 
   assign report_rsp = s_rsp_valid && head_scrub && head_report && (head_kind == KIND_PROBE);
   assign drop_rsp = s_rsp_valid && head_scrub && head_report && (head_kind == KIND_LINE);
+  assign poison_rsp = s_rsp_valid && head_scrub && head_report && (head_kind == KIND_POISON);
   assign report_partner = {head_way[WAY_W-1:1], !head_way[0]};
   assign report_entry = s_rsp_entries[head_way*TE_W+:TE_W];
   assign partner_entry = s_rsp_entries[report_partner*TE_W+:TE_W];
@@ -456,7 +470,8 @@ module thb_l2_slice_maint #(
         end
         R_PROBE_WAIT: begin
           if (report_rsp) begin
-            report_reg <= (report_found && report_double && !report_dirty) ? R_DROP : R_DONE;
+            report_reg <= !(report_found && report_double) ? R_DONE :
+                (report_dirty ? R_POISON : R_DROP);
           end
         end
         R_DROP: begin
@@ -467,6 +482,16 @@ module thb_l2_slice_maint #(
         R_DROP_WAIT: begin
           if (drop_rsp) begin
             report_reg <= (s_rsp_status == STATUS_BUSY) ? R_DROP : R_DONE;
+          end
+        end
+        R_POISON: begin
+          if (report_take) begin
+            report_reg <= R_POISON_WAIT;
+          end
+        end
+        R_POISON_WAIT: begin
+          if (poison_rsp) begin
+            report_reg <= (s_rsp_status == STATUS_BUSY) ? R_POISON : R_DONE;
           end
         end
         default: begin

@@ -48,6 +48,7 @@ module thb_l2_tag #(
     input  wire [ `THB_L2_WAY_W-1:0] d_maint_way,
     input  wire [ `THB_L2_TAG_W-1:0] d_maint_tag,
     input  wire [               2:0] d_maint_action,
+    input  wire [               3:0] d_maint_sectors,
     output wire                      m_maint_rsp_valid,
     output wire [ `THB_L2_SET_W-1:0] m_maint_rsp_set,
     output wire [               1:0] m_maint_status,
@@ -59,6 +60,7 @@ module thb_l2_tag #(
     output wire [`THB_L2_WAIT_W-1:0] c_entry,
     input  wire [     `THB_WD_W-1:0] c_desc,
     input  wire [               3:0] c_touched,
+    input  wire                      c_refetch,
     input  wire [               3:0] c_full,
     input  wire                      c_wbb_valid,
     input  wire [ `THB_L2_WBB_W-1:0] c_wbb_id,
@@ -234,6 +236,7 @@ module thb_l2_tag #(
   reg  [                7:0] d_syn_reg;
   reg  [      `THB_WD_W-1:0] d_desc_reg;
   reg  [                3:0] d_touched_reg;
+  reg                        d_refetch_reg;
   reg  [                3:0] d_full_reg;
   reg                        d_wbbv_reg;
   reg  [  `THB_L2_WBB_W-1:0] d_wbb_reg;
@@ -712,6 +715,7 @@ module thb_l2_tag #(
     d_desc_reg        <= c_desc;
     d_quar_reg        <= s_quar_hit;
     d_touched_reg     <= c_touched;
+    d_refetch_reg     <= c_refetch;
     d_full_reg        <= c_full;
     d_wbbv_reg        <= c_wbb_valid;
     d_wbb_reg         <= c_wbb_id;
@@ -828,10 +832,12 @@ module thb_l2_tag #(
       .look_format     (look_format),
       .look_clear      (look_clear),
       .quar_hit        (d_quar_reg),
+      .refetch         (d_refetch_reg),
       .maint_kind      (d_maint_kind),
       .maint_way       (d_maint_way),
       .maint_tag       (d_maint_tag),
       .maint_action    (d_maint_action),
+      .maint_sectors   (d_maint_sectors),
       .maint_status    (dec_maint_status),
       .maint_write     (dec_maint_write),
       .row_we          (dec_row_we),

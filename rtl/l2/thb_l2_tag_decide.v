@@ -44,11 +44,14 @@ module thb_l2_tag_decide #(
     input  wire [           `THB_ZFMT_W-1:0] look_format,
     input  wire [                      31:0] look_clear,
     input  wire                              quar_hit,
+    // Read replayed for an uncorrectable word in a clean sector
+    input  wire                              refetch,
     // Maintenance operation
     input  wire [                       1:0] maint_kind,
     input  wire [         `THB_L2_WAY_W-1:0] maint_way,
     input  wire [         `THB_L2_TAG_W-1:0] maint_tag,
     input  wire [                       2:0] maint_action,
+    input  wire [                       3:0] maint_sectors,
     output reg  [                       1:0] maint_status,
     output reg                               maint_write,
     // Tag and set-word writes
@@ -117,6 +120,7 @@ module thb_l2_tag_decide #(
   localparam KIND_MAINT = 3'd5;
 
   localparam [1:0] MAINT_LINE = 2'd1;
+  localparam [1:0] MAINT_POISON = 2'd3;
   localparam [1:0] STATUS_DONE = 2'd0;
   localparam [1:0] STATUS_SKIPPED = 2'd1;
   localparam [1:0] STATUS_BUSY = 2'd2;
@@ -312,6 +316,7 @@ module thb_l2_tag_decide #(
 
   wire [         TE_W-1:0] hit_entry;
   wire [              3:0] hit_valid;
+  wire [              3:0] refetch_sectors;
   wire [              3:0] hit_dirty;
   wire [              3:0] hit_poison;
   wire                     hit_pending;
@@ -335,7 +340,10 @@ module thb_l2_tag_decide #(
   assign holder = setword[`THB_L2_SETWORD_W-1:`THB_L2_LRU_W+1];
 
   assign hit_entry = row[hit_way*TE_W+:TE_W];
-  assign hit_valid = hit_entry[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB];
+  // A refetched read finds its clean sectors invalid, so they are filled again
+  assign refetch_sectors = (refetch && is_read && !managed) ?
+      (req_sectors & ~hit_entry[`THB_TE_DIRTY_MSB:`THB_TE_DIRTY_LSB]) : 4'd0;
+  assign hit_valid = hit_entry[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB] & ~refetch_sectors;
   assign hit_dirty = hit_entry[`THB_TE_DIRTY_MSB:`THB_TE_DIRTY_LSB];
   assign hit_poison = hit_entry[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB];
   assign hit_pending = hit_entry[`THB_TE_PENDING];
@@ -1070,6 +1078,7 @@ module thb_l2_tag_decide #(
           mac[`THB_MAC_WAY_MSB:`THB_MAC_WAY_LSB] = hit_way;
           mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = req_halves;
           mac[`THB_MAC_ERR] = |(hit_poison & req_sectors);
+          mac[`THB_MAC_CLEAN] = !managed && ((hit_dirty & req_sectors) == 4'd0);
           setword_we = 1'b1;
           setword_new[`THB_L2_LRU_W-1:0] = plru_touch(lru, hit_way);
         end
@@ -1274,6 +1283,21 @@ module thb_l2_tag_decide #(
           row_we[mt_ev_way] = 1'b1;
           row_new[mt_ev_way*TE_W+`THB_TE_DIRTY_LSB+:4] = 4'd0;
         end
+      end
+    end
+
+    // ---- Scrubber report of a dirty line: its dirty sectors that hold an
+    // uncorrectable word are poisoned
+    if ((kind == KIND_MAINT) && (maint_kind == MAINT_POISON)) begin
+      if (!mt_found) begin
+        maint_status = STATUS_SKIPPED;
+      end else if (mt_pending) begin
+        maint_status = STATUS_BUSY;
+      end else begin
+        row_we[maint_way] = 1'b1;
+        row_new[maint_way*TE_W+`THB_TE_POISON_LSB+:4] = mt_entry[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB] |
+            (maint_sectors & mt_entry[`THB_TE_DIRTY_MSB:`THB_TE_DIRTY_LSB] &
+             mt_entry[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB]);
       end
     end
 

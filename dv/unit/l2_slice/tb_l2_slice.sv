@@ -1485,6 +1485,13 @@ module tb_l2_slice;
   int timeout_ue_events;
   int data_ue_events;
   int poison_ue_events;
+  int data_ce_events;
+  always @(posedge clk) begin
+    if (rst_n && m_evt_valid && (m_evt_data[`THB_EVT_SEV] == `THB_EVT_SEV_CORRECTED) &&
+        (m_evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] == `THB_EVT_L2_DATA)) begin
+      data_ce_events++;
+    end
+  end
   always @(posedge clk) begin
     if (rst_n && m_evt_valid && m_evt_data[`THB_EVT_SEV] == `THB_EVT_SEV_UNCORRECTED) begin
       case (m_evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB])
@@ -1878,6 +1885,71 @@ module tb_l2_slice;
     write_full(6, `THB_MTYPE_AGENT, `THB_SIZE_128, d);
     read(7, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d);
     wait_idle();
+  endtask
+
+  // Double-bit data error in a clean line: the reader gets memory's data, the
+  // sector is read from memory again into its way, and the event is corrected
+  task automatic case_data_double_clean();
+    logic [39:0] d;
+    logic [63:0] word;
+    logic [71:0] stored;
+    logic [71:0] original;
+    int ue_before;
+    int ce_before;
+    int reads_before;
+    int found;
+    int found_bank;
+    int found_row;
+    $display("case: double-bit data error in a clean line");
+    d = make_addr(21'h7800, 9'd305, 1'b0, 7'd0);
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, d);
+    wait_idle();
+    wait_cycles(50);
+    // First word of the line among the rows of set 305 (rows 2440 to 2447)
+    for (int i = 0; i < 8; i++) word[i*8+:8] = image_read(d + 40'(i));
+    found = 0;
+    found_bank = 0;
+    found_row = 0;
+    for (int row = 2440; row < 2448; row++) begin
+      for (int bank = 0; bank < 4; bank += 2) begin
+        stored = peek(bank, 0, row);
+        if (stored[63:0] == word) begin
+          original = stored;
+          stored[5]  = !stored[5];
+          stored[50] = !stored[50];
+          poke(bank, 0, row, stored);
+          found_bank = bank;
+          found_row = row;
+          found++;
+        end
+      end
+    end
+    if (found != 1) $fatal(1, "MISMATCH first word of %h found %0d times in set 305", d, found);
+    ue_before = data_ue_events;
+    ce_before = data_ce_events;
+    reads_before = int'(u_mem.reads_done);
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, d);
+    wait_idle();
+    if (data_ue_events != ue_before) begin
+      $fatal(1, "MISMATCH %0d uncorrected data events for a clean line", data_ue_events - ue_before);
+    end
+    if (data_ce_events != ce_before + 1) begin
+      $fatal(1, "MISMATCH %0d corrected data events, expected 1", data_ce_events - ce_before);
+    end
+    if (int'(u_mem.reads_done) == reads_before) begin
+      $fatal(1, "MISMATCH the clean line %h was not read from memory again", d);
+    end
+    if (peek(found_bank, 0, found_row) !== original) begin
+      $fatal(1, "MISMATCH the refetched word of %h is not the word written by its fill", d);
+    end
+
+    // The line hits again with no error and no event
+    reads_before = int'(u_mem.reads_done);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d);
+    wait_idle();
+    if ((int'(u_mem.reads_done) != reads_before) || (data_ce_events != ce_before + 1)) begin
+      $fatal(1, "MISMATCH the refetched line %h missed or logged again", d);
+    end
   endtask
 
   // Poisoned granules from memory: a cached line keeps the poison of its
@@ -2823,6 +2895,7 @@ module tb_l2_slice;
     case_quarantine_timeout();
     case_tag_double();
     case_data_double_dirty();
+    case_data_double_clean();
     case_poison_fill();
     setup_surfaces();
     case_managed_pairs();
@@ -3291,6 +3364,26 @@ module tb_l2_slice;
     read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, c);
     read(4, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d);
     read(5, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d + 64);
+    wait_idle();
+
+    // The report poisoned the word's sector in the tag, so the eviction sends
+    // every granule of that sector with WPOISON
+    for (int t = 0; t < 20; t++) begin
+      read(t % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, make_addr(21'h17300 + 21'(t), 9'd3, 1'b0,
+                                                                   7'd0));
+    end
+    wait_idle();
+    wait_cycles(200);
+    for (int g = 0; g < 4; g++) begin
+      if (!u_mem.poison_memory.exists((d >> 3) + 40'(g)) || !u_mem.poison_memory[(d>>3)+40'(g)]) begin
+        $fatal(1, "MISMATCH granule %0d of the scrubbed dirty sector of %h written without poison", g,
+               d);
+      end
+    end
+    if (u_mem.poison_memory.exists((d >> 3) + 40'd4) && u_mem.poison_memory[(d>>3)+40'd4]) begin
+      $fatal(1, "MISMATCH the second sector of %h written with poison", d);
+    end
+    read(6, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d);
     wait_idle();
     error_chunks.delete(d[39:6]);
     write_full(6, `THB_MTYPE_AGENT, `THB_SIZE_128, d);
