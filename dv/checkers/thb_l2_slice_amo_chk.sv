@@ -15,11 +15,12 @@ module thb_l2_slice_amo_chk #(
     input wire                      result_valid,
     input wire                      unused_result_ready,
     input wire [      CREDIT_W-1:0] credit_reg,
-    input wire [     PENDING_W-1:0] pending_reg,
-    input wire                      info_take,
-    input wire                      info_amo,
-    input wire                      amo_take,
-    input wire                      refuse_take,
+    input wire [     PENDING_W-1:0] pending0_reg,
+    input wire [     PENDING_W-1:0] pending1_reg,
+    input wire                      enter,
+    input wire                      leave,
+    input wire                      cmd_epoch,
+    input wire                      rd_epoch,
     input wire                      m_amo_valid,
     input wire                      m_amo_ready,
     input wire [   `THB_ADDR_W-1:0] m_amo_addr,
@@ -57,9 +58,14 @@ module thb_l2_slice_amo_chk #(
   // Atomics on their way to memory
   // ===========================================================================
 
-  a_pending_no_underflow :
+  // Each epoch's count covers the atomics that leave in it
+  a_pending0_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (amo_take || refuse_take) |-> ((pending_reg != 0) || (info_take && info_amo)));
+      (leave && !rd_epoch) |-> ((pending0_reg != 0) || (enter && !cmd_epoch)));
+
+  a_pending1_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (leave && rd_epoch) |-> ((pending1_reg != 0) || (enter && cmd_epoch)));
 
   a_amo_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -23,6 +23,10 @@ module thb_l2_quar #(
     // Set entries from the tag pipeline
     input  wire                       s_set_valid,
     input  wire [    `THB_ADDR_W-1:0] s_set_addr,
+    // Line of an AXI5 atomic that timed out
+    input  wire                       s_lost_valid,
+    output wire                       s_lost_ready,
+    input  wire [    `THB_ADDR_W-1:0] s_lost_addr,
     // Lookup of a memory read
     input  wire [    `THB_ADDR_W-1:0] look_addr,
     output wire                       look_hit,
@@ -106,8 +110,37 @@ module thb_l2_quar #(
     end
   end
 
-  assign line_valid = s_wdone_valid && s_wdone_err;
-  assign line_entry = {s_wdone_addr[ADDR_W-1:LINE_LSB], managed_reg[s_wdone_id], 1'b0};
+  // A timed-out atomic waits one cycle in a register and takes the line port
+  // in a cycle without a failed write
+  reg               lost_valid_reg;
+  reg  [ADDR_W-1:0] lost_addr_reg;
+  wire              write_fail;
+  wire              lost_turn;
+  wire [ADDR_W-1:0] line_addr;
+
+  assign write_fail = s_wdone_valid && s_wdone_err;
+  assign lost_turn = lost_valid_reg && !write_fail;
+  assign s_lost_ready = !lost_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lost_valid_reg <= 1'b0;
+    end else if (s_lost_valid && s_lost_ready) begin
+      lost_valid_reg <= 1'b1;
+    end else if (lost_turn) begin
+      lost_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_lost_valid && s_lost_ready) begin
+      lost_addr_reg <= s_lost_addr;
+    end
+  end
+
+  assign line_valid = write_fail || lost_turn;
+  assign line_addr  = write_fail ? s_wdone_addr : lost_addr_reg;
+  assign line_entry = {line_addr[ADDR_W-1:LINE_LSB], write_fail && managed_reg[s_wdone_id], 1'b0};
   assign set_entry  = {s_set_addr[ADDR_W-1:LINE_LSB], 1'b0, 1'b1};
 
   function automatic entry_covers;
@@ -130,7 +163,7 @@ module thb_l2_quar #(
     for (index = 0; index < ENTRIES; index = index + 1) begin
       line_same[index] = valid_reg[index] && !clear_mask[index] && !entry_reg[index][E_SET] &&
           (entry_reg[index][E_BLOCK] || !line_entry[E_BLOCK]) &&
-          entry_covers(entry_reg[index], s_wdone_addr[ADDR_W-1:LINE_LSB]);
+          entry_covers(entry_reg[index], line_addr[ADDR_W-1:LINE_LSB]);
       set_same[index] = valid_reg[index] && !clear_mask[index] && entry_reg[index][E_SET] &&
           entry_covers(entry_reg[index], s_set_addr[ADDR_W-1:LINE_LSB]);
     end
@@ -251,7 +284,7 @@ module thb_l2_quar #(
 
   always @(posedge clk) begin
     if (overflow) begin
-      evt_addr_reg <= (line_insert && !line_fits) ? s_wdone_addr : s_set_addr;
+      evt_addr_reg <= (line_insert && !line_fits) ? line_addr : s_set_addr;
     end
   end
 

@@ -193,6 +193,8 @@ module thb_l2_slice #(
   wire                          cmd_inflight_dec;
   wire                          cmd_written;
   wire                          cmd_stale;
+  wire [                   3:0] cmd_clean_poison;
+  wire                          cmd_epoch;
   wire                          d_trk_stale;
   wire [             TRK_W-1:0] cmd_trk;
   wire [             TRK_W-1:0] cmd_trk2;
@@ -484,6 +486,12 @@ module thb_l2_slice #(
   wire [                   7:0] amo_res_tag;
   wire [       `THB_BEAT_W-1:0] amo_res_data;
   wire                          amo_res_err;
+  wire                          amo_mif_valid;
+  wire                          amo_mif_ready;
+  wire                          amo_lost;
+  wire [       `THB_ADDR_W-1:0] amo_lost_addr;
+  wire                          amo_lost_ready;
+  wire                          amo_lost_valid;
   wire                          amo_mem_idle;
   wire                          amo_busy;
   wire                          out_bar_valid;
@@ -834,6 +842,8 @@ module thb_l2_slice #(
       .cmd_inflight_dec (cmd_inflight_dec),
       .cmd_written      (cmd_written),
       .cmd_stale        (cmd_stale),
+      .cmd_clean_poison (cmd_clean_poison),
+      .cmd_epoch        (cmd_epoch),
       .cmd_trk          (cmd_trk),
       .cmd_trk2         (cmd_trk2),
       .cmd_entry        (cmd_entry),
@@ -954,6 +964,8 @@ module thb_l2_slice #(
       .cmd_line_done      (cmd_line_done),
       .cmd_inflight_dec   (cmd_inflight_dec),
       .cmd_written        (cmd_written),
+      .cmd_clean_poison   (cmd_clean_poison),
+      .cmd_stale          (cmd_stale),
       .cmd_hi             (cmd_hi),
       .cmd_trk            (cmd_trk),
       .cmd_trk2           (cmd_trk2),
@@ -1129,6 +1141,8 @@ module thb_l2_slice #(
       .free_trk           (free_trk),
       .cmd_trk            (cmd_trk),
       .cmd_alloc_info     (cmd_alloc_info),
+      .cmd_epoch          (cmd_epoch),
+      .epoch              (defer_epoch),
       .cmd_stale          (cmd_stale),
       .cmd_trk2           (cmd_trk2),
       .d_trk              (d_trk),
@@ -1265,6 +1279,12 @@ module thb_l2_slice #(
   // Memory interface
   // ===========================================================================
 
+  // The line of a timed-out atomic enters the quarantine as its result
+  // leaves, so no later access of the line reaches memory first
+  assign amo_res_valid = amo_mif_valid && (!amo_lost || amo_lost_ready);
+  assign amo_mif_ready = amo_res_ready && (!amo_lost || amo_lost_ready);
+  assign amo_lost_valid = amo_mif_valid && amo_mif_ready && amo_lost;
+
   // A barrier waits for the atomics already given a tracker
   assign bar_valid = out_bar_valid && amo_mem_idle;
 
@@ -1359,11 +1379,13 @@ module thb_l2_slice #(
       .s_amo_compare      (amo_compare),
       .s_amo_store        (1'b0),
       .s_amo_tag          (amo_tag),
-      .m_amo_valid        (amo_res_valid),
-      .m_amo_ready        (amo_res_ready),
+      .m_amo_valid        (amo_mif_valid),
+      .m_amo_ready        (amo_mif_ready),
       .m_amo_tag          (amo_res_tag),
       .m_amo_data         (amo_res_data),
       .m_amo_err          (amo_res_err),
+      .m_amo_lost         (amo_lost),
+      .m_amo_addr         (amo_lost_addr),
       .s_bar_valid        (bar_valid),
       .s_bar_ready        (bar_ready),
       .m_bar_done         (bar_done),
@@ -1393,6 +1415,9 @@ module thb_l2_slice #(
       .rd_double(rd_double),
       .quar_req_addr(tag_look_addr),
       .quar_req_hit(quar_req_hit),
+      .amo_lost_valid(amo_lost_valid),
+      .amo_lost_ready(amo_lost_ready),
+      .amo_lost_addr(amo_lost_addr),
       .rd_req_valid(rd_req_valid),
       .rd_req_ready(rd_req_ready),
       .rd_req_addr(rd_req_addr),

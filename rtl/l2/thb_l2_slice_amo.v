@@ -53,6 +53,8 @@ module thb_l2_slice_amo #(
     input  wire [  `THB_L2_TRK_W-1:0] free_trk,
     input  wire [  `THB_L2_TRK_W-1:0] cmd_trk,
     input  wire [      `THB_TA_W-1:0] cmd_alloc_info,
+    input  wire                       cmd_epoch,
+    input  wire                       epoch,
     // Cached trackers whose fill an atomic in memory has overtaken
     input  wire                       cmd_stale,
     input  wire [  `THB_L2_TRK_W-1:0] cmd_trk2,
@@ -115,7 +117,8 @@ module thb_l2_slice_amo #(
     output wire [                1:0] m_na_chunk,
     output wire [    `THB_BEAT_W-1:0] m_na_data,
     output wire                       m_na_err,
-    // No atomic is between its tracker and the memory interface
+    // No atomic of the earlier barrier epoch is between its tracker and the
+    // memory interface
     output wire                       mem_idle,
     output wire                       busy
 );
@@ -441,8 +444,10 @@ module thb_l2_slice_amo #(
   // ===========================================================================
 
   reg  [     TRKS-1:0] trk_amo_reg;
-  reg  [   WAIT_W-1:0] trk_entry_reg[0:TRKS-1];
-  reg  [PENDING_W-1:0] pending_reg;
+  reg  [   WAIT_W-1:0] trk_entry_reg [0:TRKS-1];
+  reg  [     TRKS-1:0] trk_epoch_reg;
+  reg  [PENDING_W-1:0] pending0_reg;
+  reg  [PENDING_W-1:0] pending1_reg;
   wire [    TRK_W-1:0] info_trk;
   wire [   WAIT_W-1:0] info_entry;
   wire                 info_amo;
@@ -464,6 +469,7 @@ module thb_l2_slice_amo #(
   always @(posedge clk) begin
     if (info_take) begin
       trk_entry_reg[info_trk] <= info_entry;
+      trk_epoch_reg[info_trk] <= cmd_epoch;
     end
   end
 
@@ -521,17 +527,31 @@ module thb_l2_slice_amo #(
   // A reserved opcode never reaches memory. It fails here, in tracker order.
   assign refuse_take = s_trd_valid && rd_amo && rd_reserved && !refuse_valid_reg;
 
-  // Atomics decided but not yet at the memory interface hold the barrier
+  // Atomics decided but not yet at the memory interface hold a barrier of a
+  // later epoch. Each is counted in its barrier epoch, so the ones decided
+  // after the barrier started never hold it.
+  wire rd_epoch;
+  wire leave;
+  wire enter;
+
+  assign rd_epoch = trk_epoch_reg[s_trd_tag[TRK_W-1:0]];
+  assign leave = amo_take || refuse_take;
+  assign enter = info_take && info_amo;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      pending_reg <= {PENDING_W{1'b0}};
+      pending0_reg <= {PENDING_W{1'b0}};
+      pending1_reg <= {PENDING_W{1'b0}};
     end else begin
-      pending_reg <= pending_reg + {{(PENDING_W - 1) {1'b0}}, info_take && info_amo} -
-          {{(PENDING_W - 1) {1'b0}}, amo_take || refuse_take};
+      pending0_reg <= pending0_reg + {{(PENDING_W - 1) {1'b0}}, enter && !cmd_epoch} -
+          {{(PENDING_W - 1) {1'b0}}, leave && !rd_epoch};
+      pending1_reg <= pending1_reg + {{(PENDING_W - 1) {1'b0}}, enter && cmd_epoch} -
+          {{(PENDING_W - 1) {1'b0}}, leave && rd_epoch};
     end
   end
 
-  assign mem_idle = (pending_reg == {PENDING_W{1'b0}});
+  assign mem_idle = epoch ? (pending0_reg == {PENDING_W{1'b0}}) :
+      (pending1_reg == {PENDING_W{1'b0}});
 
   // The old value returns to the tracker as its only fill beat
   wire              res_valid;
@@ -575,7 +595,8 @@ module thb_l2_slice_amo #(
   assign m_fill_err = res_turn ? res_err : s_fill_err;
   assign m_fill_poison = res_turn ? {`THB_POISON_W{1'b0}} : s_fill_poison;
 
-  assign busy = unit_busy || result_head_valid || !mem_idle;
+  assign busy = unit_busy || result_head_valid || (pending0_reg != {PENDING_W{1'b0}}) ||
+      (pending1_reg != {PENDING_W{1'b0}});
 
   wire unused_ok;
   assign unused_ok = &{

@@ -81,6 +81,8 @@ module thb_l2_tag #(
     output wire                      cmd_inflight_dec,
     output wire                      cmd_written,
     output wire                      cmd_stale,
+    output wire [               3:0] cmd_clean_poison,
+    output wire                      cmd_epoch,
     output wire [ `THB_L2_TRK_W-1:0] cmd_trk,
     output wire [ `THB_L2_TRK_W-1:0] cmd_trk2,
     output wire [`THB_L2_WAIT_W-1:0] cmd_entry,
@@ -773,6 +775,7 @@ module thb_l2_tag #(
   wire             dec_cmd_inflight_dec;
   wire             dec_cmd_written;
   wire             dec_cmd_stale;
+  wire [      3:0] dec_cmd_clean_poison;
   wire             dec_cmd_set_wbb;
   wire             dec_cmd_defer;
   wire             dec_cmd_part_done;
@@ -853,6 +856,7 @@ module thb_l2_tag #(
       .cmd_inflight_dec(dec_cmd_inflight_dec),
       .cmd_written     (dec_cmd_written),
       .cmd_stale       (dec_cmd_stale),
+      .cmd_clean_poison(dec_cmd_clean_poison),
       .cmd_trk         (cmd_trk),
       .cmd_trk2        (cmd_trk2),
       .cmd_sectors     (cmd_sectors),
@@ -906,6 +910,10 @@ module thb_l2_tag #(
   assign cmd_inflight_dec  = decided && dec_cmd_inflight_dec;
   assign cmd_written       = decided && dec_cmd_written;
   assign cmd_stale         = decided && dec_cmd_stale;
+  assign cmd_clean_poison  = decided ? dec_cmd_clean_poison : 4'd0;
+
+  // Barrier epoch of the operation in decide: its own if it was deferred
+  assign cmd_epoch         = d_defer_reg ? d_defer_epoch_reg : epoch_reg;
   assign cmd_set_wbb       = decided && dec_cmd_set_wbb;
   assign cmd_defer         = decided && dec_cmd_defer;
   assign cmd_part_done     = decided && dec_cmd_part_done;

@@ -73,6 +73,7 @@ module thb_l2_tag_decide #(
     output reg                               cmd_inflight_dec,
     output reg                               cmd_written,
     output reg                               cmd_stale,
+    output reg  [                       3:0] cmd_clean_poison,
     output reg  [         `THB_L2_TRK_W-1:0] cmd_trk,
     output reg  [         `THB_L2_TRK_W-1:0] cmd_trk2,
     output reg  [                       3:0] cmd_sectors,
@@ -566,6 +567,13 @@ module thb_l2_tag_decide #(
   reg [4:0] decision;
   reg [TRK_W-1:0] park_target;
 
+  // An atomic replayed from a list onto a line pending on an agent-coherent
+  // cached tracker parks on it, because writes merged into that fill come
+  // before the atomic. The rest of the list then parks behind it in order.
+  wire reuse_wait;
+
+  assign reuse_wait = amo_mem && hit && hit_pending && !hit_entry[`THB_TE_SYSCOH];
+
   always @(*) begin
     decision = D_NONE;
     park_target = plru_trk;
@@ -577,15 +585,18 @@ module thb_l2_tag_decide #(
       decision = D_ACQUIRE;
     end else if (managed && (mtype != `THB_MTYPE_AGENT) && (is_read || is_write)) begin
       decision = D_MANAGED_ERR;
-    end else if (quar_hit && (kind == KIND_NEW || kind == KIND_PARK) && (is_write || is_amo) &&
-                 !empty_write) begin
-      // A write or atomic to a quarantined line fails and changes nothing
+    end else if (quar_hit && (kind == KIND_NEW || kind == KIND_PARK ||
+                              (kind == KIND_LINE && na_line && amo_mem)) &&
+                 (is_write || is_amo) && !empty_write) begin
+      // A write or atomic to a quarantined line fails and changes nothing,
+      // and so does an atomic replayed from a list after its line failed
       decision = D_MANAGED_ERR;
     end else if (empty_write) begin
       decision = D_EMPTY;
     end else if ((kind == KIND_NEW || kind == KIND_PARK) && na_hit) begin
       decision = D_JOIN_NA;
-    end else if (kind == KIND_LINE && na_line && (is_read || amo_mem)) begin
+    end else if (kind == KIND_LINE && na_line && (is_read || amo_mem) && !set_parked &&
+                 !reuse_wait) begin
       // Every read and atomic of the list stays on the tracker, so none
       // installs the line ahead of an atomic behind it
       decision = D_REUSE_NA;
@@ -721,6 +732,11 @@ module thb_l2_tag_decide #(
   wire            final_op;
   wire            serve_agent_write;
 
+  // A write served from the fill that covers a sector whole clears its poison
+  wire [     3:0] write_clean;
+
+  assign write_clean = (is_write && !ti[`THB_TI_PAIR]) ? full : 4'd0;
+
   // A fill that failed leaves an atomic's sector as it was
   assign serve_agent_write = (is_write || (amo_l2 && !ti[`THB_TI_ERR])) && !syscoh;
   assign written_all = ti[`THB_TI_WRITTEN_MSB:`THB_TI_WRITTEN_LSB] |
@@ -734,7 +750,7 @@ module thb_l2_tag_decide #(
     1'b0,
     ti[`THB_TI_GEN],
     ti[`THB_TI_SYSCOH],
-    ti[`THB_TI_POISON_MSB:`THB_TI_POISON_LSB] |
+    (ti[`THB_TI_POISON_MSB:`THB_TI_POISON_LSB] & ~write_clean) |
         (fill_ok ? 4'd0 : (written_all & ti[`THB_TI_FETCH_MSB:`THB_TI_FETCH_LSB])),
     ti[`THB_TI_DIRTY_MSB:`THB_TI_DIRTY_LSB] | written_all,
     ti[`THB_TI_VALID_MSB:`THB_TI_VALID_LSB] |
@@ -851,6 +867,7 @@ module thb_l2_tag_decide #(
     cmd_inflight_dec = 1'b0;
     cmd_written = 1'b0;
     cmd_stale = 1'b0;
+    cmd_clean_poison = 4'd0;
     cmd_trk = trk;
     cmd_trk2 = park_target;
     cmd_sectors = eff_touched;
@@ -906,7 +923,7 @@ module thb_l2_tag_decide #(
         cmd_defer = 1'b1;
         defer_inc = 1'b1;
       end
-      if (amo_mem && deferred && ((decision == D_ALLOC_NA) || (decision == D_REUSE_NA))) begin
+      if (amo_mem && deferred && !defers) begin
         defer_dec = 1'b1;
       end
 
@@ -1035,7 +1052,11 @@ module thb_l2_tag_decide #(
             // the reads behind the atomic in the list overtake it.
             if (reuse_stale) begin
               cmd_stale = 1'b1;
-              cmd_trk2  = hit_trk;
+              cmd_trk2 = hit_trk;
+              // Later accesses park until the fill is done, as for a fill of
+              // an older generation
+              row_we[hit_way] = 1'b1;
+              row_new[hit_way*TE_W+`THB_TE_SYSGEN] = !cur_gen;
             end
           end
         end
@@ -1217,6 +1238,7 @@ module thb_l2_tag_decide #(
         mac[`THB_MAC_WBB] = syscoh;
         mac[`THB_MAC_WBB_MSB:`THB_MAC_WBB_LSB] = wbb_id;
         cmd_written = serve_agent_write;
+        cmd_clean_poison = write_clean;
       end
       if (final_op && pair_op) begin
         cmd_line_done = 1'b1;

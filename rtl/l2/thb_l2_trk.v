@@ -70,6 +70,8 @@ module thb_l2_trk (
     input  wire                       cmd_line_done,
     input  wire                       cmd_inflight_dec,
     input  wire                       cmd_written,
+    input  wire [                3:0] cmd_clean_poison,
+    input  wire                       cmd_stale,
     input  wire                       cmd_hi,
     input  wire [  `THB_L2_TRK_W-1:0] cmd_trk,
     input  wire [  `THB_L2_TRK_W-1:0] cmd_trk2,
@@ -882,6 +884,11 @@ module thb_l2_trk (
         zfmt_reg[t]       <= cmd_alloc_info[`THB_TA_FMT_MSB:`THB_TA_FMT_LSB];
         zclear_reg[t]     <= cmd_alloc_info[`THB_TA_CLEAR_MSB:`THB_TA_CLEAR_LSB];
       end
+      // A stale fill counts as one of the older generation, so it installs
+      // nothing and a generation flip waits for it
+      if (cmd_stale && (cmd_trk2 == t[TRK_W-1:0])) begin
+        gen_reg[t] <= !cur_gen;
+      end
       if (cmd_written && (cmd_trk == t[TRK_W-1:0])) begin
         if (pair_reg[t] && cmd_hi) begin
           written_hi_reg[t] <= written_hi_reg[t] | cmd_sectors;
@@ -903,8 +910,12 @@ module thb_l2_trk (
       if (s_dec_valid && s_dec_ready && s_dec_poison && (s_dec_trk == t[TRK_W-1:0])) begin
         poison_reg[t] <= 4'hF;
       end
+      if ((cmd_clean_poison != 4'd0) && (cmd_trk == t[TRK_W-1:0])) begin
+        poison_reg[t] <= poison_reg[t] & ~cmd_clean_poison;
+      end
       if (fill_take && (fill_trk == t[TRK_W-1:0]) && !fill_na && !fill_pair) begin
-        poison_reg[t] <= poison_reg[t] | fill_poison_sectors;
+        poison_reg[t] <= (poison_reg[t] & ~((cmd_trk == t[TRK_W-1:0]) ? cmd_clean_poison : 4'd0)) |
+            fill_poison_sectors;
       end
       if (fill_take && (fill_trk == t[TRK_W-1:0]) && fill_na) begin
         if (m_na_valid) begin
@@ -919,7 +930,7 @@ module thb_l2_trk (
 
   wire unused_ok;
   assign unused_ok = &{
-    1'b0, cur_gen, s_fill_tag[7], free_found, alloc_valid_copy, unused_code_valid, unused_code_beat
+    1'b0, s_fill_tag[7], free_found, alloc_valid_copy, unused_code_valid, unused_code_beat
   };
 
 endmodule

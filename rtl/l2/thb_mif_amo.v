@@ -31,6 +31,8 @@ module thb_mif_amo #(
     output wire [             TAG_W-1:0] m_amo_tag,
     output wire [       `THB_BEAT_W-1:0] m_amo_data,
     output wire                          m_amo_err,
+    output wire                          m_amo_lost,
+    output wire [       `THB_ADDR_W-1:0] m_amo_addr,
     // Write address and data, merged with the write-back traffic
     output wire                          m_aw_valid,
     input  wire                          m_aw_ready,
@@ -108,6 +110,9 @@ module thb_mif_amo #(
   reg  [    ENTRIES-1:0] marked_reg;
   reg  [    ENTRIES-1:0] expired_reg;
   reg  [    ENTRIES-1:0] released_reg;
+  reg  [    ENTRIES-1:0] wait_reg;
+  reg  [    ENTRIES-1:0] ready_reg;
+  reg  [    ENTRIES-1:0] tail_reg;
   reg  [    ENTRIES-1:0] valid_next;
   reg  [    ENTRIES-1:0] need_read_next;
   reg  [    ENTRIES-1:0] got_write_next;
@@ -118,6 +123,11 @@ module thb_mif_amo #(
   reg  [    ENTRIES-1:0] marked_next;
   reg  [    ENTRIES-1:0] expired_next;
   reg  [    ENTRIES-1:0] released_next;
+  reg  [    ENTRIES-1:0] wait_next;
+  reg  [    ENTRIES-1:0] ready_next;
+  reg  [    ENTRIES-1:0] tail_next;
+  wire [    ENTRIES-1:0] free_vec;
+  reg  [    ENTRY_W-1:0] pred_reg         [0:ENTRIES-1];
   reg  [`THB_ADDR_W-1:0] addr_reg         [0:ENTRIES-1];
   reg                    size_reg         [0:ENTRIES-1];
   reg  [      TAG_W-1:0] tag_reg          [0:ENTRIES-1];
@@ -135,9 +145,16 @@ module thb_mif_amo #(
 
   // Acceptance
   wire [    ENTRIES-1:0] line_match;
+  wire [    ENTRIES-1:0] line_live;
   wire [    ENTRY_W-1:0] free_entry;
   wire                   free_found;
   wire                   accept;
+  wire                   accept_waits;
+  wire [    ENTRY_W-1:0] pred_entry;
+  wire [    ENTRY_W-1:0] launch_entry;
+  wire                   launch_go;
+  wire                   push;
+  wire [    ENTRY_W-1:0] push_entry;
   wire                   launch_room;
   wire                   aw_queue_ready;
   wire                   w_queue_ready;
@@ -168,6 +185,8 @@ module thb_mif_amo #(
   reg  [      TAG_W-1:0] result_tag_reg;
   reg  [`THB_BEAT_W-1:0] result_data_reg;
   reg                    result_err_reg;
+  reg                    result_lost_reg;
+  reg  [`THB_ADDR_W-1:0] result_addr_reg;
   wire [    ENTRY_W-1:0] done_entry;
   wire                   done_found;
   wire                   done_err;
@@ -183,7 +202,9 @@ module thb_mif_amo #(
   // Acceptance
   // ===========================================================================
 
-  // One atomic per line is in flight, because AXI orders nothing across IDs
+  // One atomic per line is in flight, because AXI orders nothing across IDs.
+  // A later atomic of the line takes its entry at once and waits there for
+  // the entry before it, so atomics to other lines are not held.
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : gen_match
       assign line_match[entry] = valid_reg[entry] &&
@@ -201,9 +222,38 @@ module thb_mif_amo #(
       .found(free_found)
   );
 
+  // An entry freed in this cycle is no longer waited for. The entries of a
+  // line free in order, so the youngest one is the one to wait for.
+  assign line_live = line_match & ~free_vec;
+  assign accept_waits = |line_live;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  thb_prio_enc #(
+      .N      (ENTRIES),
+      .INDEX_W(ENTRY_W)
+  ) u_pred (
+      .in   (line_live & tail_reg),
+      .index(pred_entry),
+      .found()
+  );
+
+  // A waiting atomic whose line is free launches ahead of new ones
+  thb_prio_enc #(
+      .N      (ENTRIES),
+      .INDEX_W(ENTRY_W)
+  ) u_launch (
+      .in   (ready_reg),
+      .index(launch_entry),
+      .found()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   assign launch_room = aw_queue_ready && w_queue_ready;
-  assign s_amo_ready = rst_n && free_found && launch_room && !(|line_match);
+  assign launch_go = (|ready_reg) && launch_room;
+  assign s_amo_ready = rst_n && free_found && launch_room && !(|ready_reg);
   assign accept = s_amo_valid && s_amo_ready;
+  assign push = launch_go || (accept && !accept_waits);
+  assign push_entry = launch_go ? launch_entry : free_entry;
 
   // ===========================================================================
   // Transaction shape
@@ -245,6 +295,16 @@ module thb_mif_amo #(
   assign slot_data = slot_value << (8 * slot_shift);
   assign slot_strb = slot_bytes << slot_shift;
 
+  // A waiting atomic starts to age when it launches
+  always @(posedge clk) begin
+    if (launch_go) begin
+      stamp_reg[launch_entry] <= age_now;
+    end
+    if (accept) begin
+      pred_reg[free_entry] <= pred_entry;
+    end
+  end
+
   always @(posedge clk) begin
     if (accept) begin
       addr_reg[free_entry]      <= s_amo_addr;
@@ -273,9 +333,9 @@ module thb_mif_amo #(
   ) u_aw_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(accept),
+      .s_valid(push),
       .s_ready(aw_queue_ready),
-      .s_data (free_entry),
+      .s_data (push_entry),
       .m_valid(m_aw_valid),
       .m_ready(m_aw_ready),
       .m_data (aw_entry),
@@ -288,9 +348,9 @@ module thb_mif_amo #(
   ) u_w_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(accept),
+      .s_valid(push),
       .s_ready(w_queue_ready),
-      .s_data (free_entry),
+      .s_data (push_entry),
       .m_valid(m_w_valid),
       .m_ready(m_w_ready),
       .m_data (w_entry),
@@ -368,6 +428,7 @@ module thb_mif_amo #(
       // A timed-out atomic gives its result at once, but keeps its ID and its
       // line until the late responses arrive, which are then dropped
       assign free_now = valid_reg[entry] && answered && (release_entry || released_reg[entry]);
+      assign free_vec[entry] = free_now;
 
       always @(*) begin
         valid_next[entry] = (valid_reg[entry] && !free_now) || allocate;
@@ -384,6 +445,12 @@ module thb_mif_amo #(
             !released_reg[entry] && (answered || expired_reg[entry] || times_out);
         marked_next[entry] = !release_entry && !released_reg[entry] && (marked_reg[entry] ||
             (s_bar_mark && (valid_reg[entry] || allocate)));
+        wait_next[entry] = allocate ? accept_waits :
+            (wait_reg[entry] && !(launch_go && (launch_entry == INDEX)));
+        ready_next[entry] = !allocate && !(launch_go && (launch_entry == INDEX)) &&
+            (ready_reg[entry] || (wait_reg[entry] && free_vec[pred_reg[entry]]));
+        tail_next[entry] = allocate || (tail_reg[entry] && !(accept && accept_waits &&
+            (pred_entry == INDEX)));
       end
     end
   endgenerate
@@ -400,6 +467,9 @@ module thb_mif_amo #(
       marked_reg    <= {ENTRIES{1'b0}};
       expired_reg   <= {ENTRIES{1'b0}};
       released_reg  <= {ENTRIES{1'b0}};
+      wait_reg      <= {ENTRIES{1'b0}};
+      ready_reg     <= {ENTRIES{1'b0}};
+      tail_reg      <= {ENTRIES{1'b0}};
     end else begin
       valid_reg     <= valid_next;
       need_read_reg <= need_read_next;
@@ -411,6 +481,9 @@ module thb_mif_amo #(
       marked_reg    <= marked_next;
       expired_reg   <= expired_next;
       released_reg  <= released_next;
+      wait_reg      <= wait_next;
+      ready_reg     <= ready_next;
+      tail_reg      <= tail_next;
     end
   end
 
@@ -421,7 +494,7 @@ module thb_mif_amo #(
   // One entry is examined a cycle, so a timeout is seen at most 16 cycles late
   assign scan_elapsed = age_now - stamp_reg[scan_reg];
   assign scan_expired = (cfg_timeout != {AGE_W{1'b0}}) && valid_reg[scan_reg] &&
-      !released_reg[scan_reg] && !expired_reg[scan_reg] && !done_reg[scan_reg] &&
+      !wait_reg[scan_reg] && !released_reg[scan_reg] && !expired_reg[scan_reg] && !done_reg[scan_reg] &&
       (scan_elapsed >= cfg_timeout);
 
   always @(posedge clk) begin
@@ -478,10 +551,14 @@ module thb_mif_amo #(
     end
   endgenerate
 
+  // A timed-out atomic may still be performed in memory, so the slice
+  // quarantines its line
   always @(posedge clk) begin
     if (result_load) begin
-      result_tag_reg <= tag_reg[done_entry];
-      result_err_reg <= done_err;
+      result_tag_reg  <= tag_reg[done_entry];
+      result_err_reg  <= done_err;
+      result_lost_reg <= expired_reg[done_entry];
+      result_addr_reg <= done_addr;
     end
   end
 
@@ -489,6 +566,8 @@ module thb_mif_amo #(
   assign m_amo_tag = result_tag_reg;
   assign m_amo_data = result_data_reg;
   assign m_amo_err = result_err_reg;
+  assign m_amo_lost = result_lost_reg;
+  assign m_amo_addr = result_addr_reg;
 
   // ===========================================================================
   // Events, barrier and status

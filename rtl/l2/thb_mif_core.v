@@ -113,6 +113,8 @@ module thb_mif_core #(
     output wire [          RD_TAG_W-1:0] m_amo_tag,
     output wire [       `THB_BEAT_W-1:0] m_amo_data,
     output wire                          m_amo_err,
+    output wire                          m_amo_lost,
+    output wire [       `THB_ADDR_W-1:0] m_amo_addr,
     // System barrier
     input  wire                          s_bar_valid,
     output wire                          s_bar_ready,
@@ -485,6 +487,8 @@ module thb_mif_core #(
       .m_amo_tag    (m_amo_tag),
       .m_amo_data   (m_amo_data),
       .m_amo_err    (m_amo_err),
+      .m_amo_lost   (m_amo_lost),
+      .m_amo_addr   (m_amo_addr),
       .m_aw_valid   (amo_aw_valid),
       .m_aw_ready   (amo_aw_ready),
       .m_aw_id      (amo_aw_id),
