@@ -10,7 +10,8 @@ Findings
 The plan of record was reviewed before design work by reviewers who had only
 the requirements and the plan. Each finding below came with a failing case,
 and the plan was fixed before any RTL was written. A second reading of the
-fixed plan found cases 15 to 20. The last column names the test, model run or
+fixed plan found cases 15 to 20, and a reading of the slice and memory
+interface RTL found cases 21 to 26. The last column names the test, model run or
 check that covers each case today. Where that column says "planned", no test
 exists yet and the case stands in the known-issues list.
 
@@ -229,3 +230,58 @@ exists yet and the case stands in the known-issues list.
      - ``make model``: the tag-pipeline model catches a non-allocating read
        whose address is not kept (case ``l2tag_uncached_read_visible``);
        slice test planned
+   * - 21
+     - A system-coherent fill of line X is pending when an atomic replayed
+       from a system read's list goes to memory and responds. A load accepted
+       after that response joins the pending fill and returns the value from
+       before the atomic. An atomic replayed onto an agent-coherent pending
+       fill goes to memory ahead of the writes merged into that fill.
+     - major
+     - The overtaken tracker becomes one of the older generation, so later
+       accesses park until its fill is done. An atomic onto an
+       agent-coherent pending fill parks on it, and the rest of its list
+       parks behind it in order.
+     - ``l2_slice`` run ``hazards``, cases ``stale_load`` and
+       ``agent_replay``
+   * - 22
+     - A system barrier waits until no atomic holding a tracker is on its way
+       to the memory interface, so atomics decided after the barrier hold it
+       back for as long as they keep coming.
+     - major
+     - Atomics holding trackers are counted per barrier epoch, as deferred
+       ones are, and the barrier waits only for the earlier epoch.
+     - ``l2_slice`` run ``hazards``, case ``barrier_stream``
+   * - 23
+     - An AXI5 atomic times out and is performed later in memory. Its line
+       stays usable, so a later load installs a value that memory no longer
+       holds and a later store is overwritten out of order.
+     - critical
+     - The result of a timed-out atomic carries a lost flag, and the slice
+       puts the line into the quarantine table as for a failed write.
+     - ``l2_slice`` run ``hazards``, case ``atomic_timeout``
+   * - 24
+     - The interface datasheet performs an agent-scope atomic on a
+       system-coherent page in the L2 and writes it through, while the slice
+       sends it to memory. The read part in the L2 misses host writes that
+       memory already holds.
+     - minor
+     - Every atomic on a system-coherent page is performed in memory, in the
+       datasheet, the slice and the reference model.
+     - ``top_raw`` runs ``atomic`` and ``litmus`` (the reference model checks
+       such atomics as performed in memory)
+   * - 25
+     - An atomic timed out and still holds its line at the memory
+       interface. The next atomic of that line waits at the interface's
+       input, and every later atomic and read of the slice waits behind it.
+     - major
+     - A later atomic of the line takes its own entry and waits there, so the
+       input stays free for other lines.
+     - ``l2_slice`` run ``hazards``, case ``line_wait``
+   * - 26
+     - A fill returns a sector with ``RPOISON`` while a write that covers the
+       sector whole waits on it. The sector stays poisoned, and reads of the
+       written bytes fail.
+     - minor
+     - A write served from the fill clears the poison of the sectors it
+       covers whole, in the tracker and in the final entry.
+     - ``l2_slice`` run ``hazards``, case ``poison_write``

@@ -787,6 +787,10 @@ or reaches the requester as an error response and is logged.
    * - ``SLVERR``, ``DECERR`` or ``RPOISON`` on an AXI5 atomic
      - The atomic gets an error response at once, without a retry
      - uncorrected
+   * - Memory timeout of an AXI5 atomic
+     - The atomic gets an error response. Memory may still perform it, so
+       its line is quarantined as after a write that failed.
+     - uncorrected
    * - Memory timeout
      - Every request waiting on the transaction gets an error response
      - uncorrected
@@ -1103,8 +1107,8 @@ Quarantine
 ----------
 
 Each slice has a quarantine table of 16 entries. An entry holds a line
-address (a write that failed after its retries, or the whole block of a
-managed block) or a set (an L2 tag double-bit error). A miss that matches an
+address (a write that failed after its retries or an AXI5 atomic that timed
+out, or the whole block of a managed block) or a set (an L2 tag double-bit error). A miss that matches an
 entry completes with an error and reads no memory. When a slice's table
 overflows, the whole slice is quarantined and every miss to it completes
 with an error until software clears the table.

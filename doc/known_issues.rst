@@ -198,19 +198,10 @@ Weaknesses and Unmeasured Figures
        the write leaves would be detected, not corrected
    * - The memory interface keeps one system barrier pending at a time
      - A second barrier waits for the first
-   * - A timed-out AXI5 atomic may still be performed in memory
-     - The slice must treat its line as failed (quarantine), as for a write
-       that timed out. The quarantine table is built, but the atomic port of
-       the memory interface is not connected in the slice, so no atomic
-       enters it yet.
    * - An AtomicCompare whose address is the upper half of its pair uses a
        single-beat WRAP burst
      - The AXI5 layout of compare and swap values requires it, while the
        interface datasheet says every burst is INCR
-   * - The memory interface takes one atomic per line at a time, and an
-       atomic waiting for its line holds every later atomic of the slice
-     - AXI orders nothing across IDs. A per-line queue would remove the
-       head-of-line wait
    * - The slice keeps the atomic fields of its 64 wait entries (opcode,
        size, compare value, ``A[7:0]`` and the operand word) in about 9,000
        flops
@@ -228,20 +219,18 @@ Weaknesses and Unmeasured Figures
      - The line is dirty only when one page is used with two memory types,
        as in the slice test. WBB entries free on memory write responses, so
        the wait ends.
-   * - An atomic replayed from a list onto a line pending on a cached
-       tracker of an agent-coherent page goes to memory without marking the
-       tracker
-     - Needs two memory types on one page. Marking it would drop dirty
-       agent-coherent writes waiting on the fill.
    * - A cacheable read replayed from a non-allocating tracker's list is read
        from memory and installs nothing
      - Keeps every access of the list in order behind an atomic
-   * - A system barrier waits until no atomic that holds a tracker is still
-       on its way to the memory interface, so steady atomic traffic can hold
-       the barrier back
-     - Atomics waiting in lists are counted by the deferral epoch, the ones
-       with a tracker by a plain count. An epoch for both would bound the
-       wait.
+   * - An atomic waiting at the memory interface behind a timed-out atomic of
+       its line has no timeout of its own until it is sent, and a barrier
+       waits for it
+     - It cannot be sent before the late responses of the line arrive. Only
+       a line whose quarantine entry software cleared early reaches this.
+   * - The line of a timed-out AXI5 atomic is quarantined even when its
+       write never left the block
+     - The memory interface cannot tell whether memory took the write, so it
+       treats every timeout as possibly performed
    * - The top-level ``atomic`` run of ``top_raw`` had not finished on seed
        1 with the data-array command stage and the replay rules for atomics
        when they were committed (``litmus`` passed)
@@ -262,11 +251,6 @@ Weaknesses and Unmeasured Figures
        with ``WPOISON``
      - The tag entry has one poison bit per sector. The interface datasheet
        names the sector, so no read returns poisoned data.
-   * - A write waiting on a fill that returns a poisoned sector keeps the
-       sector poisoned even when it covers the whole sector
-     - The final entry of the fill keeps the tracker's poison bits. A later
-       whole-sector write hit clears it, as the interface datasheet requires
-       of every whole-sector write. Not tested.
    * - The L2 atomic unit and the atomic side of the memory interface have
        not been synthesized or timed at 2.083 ns
      - No synthesis run yet. The expected longest paths are given in the

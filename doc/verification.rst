@@ -384,6 +384,13 @@ function, and its 256-byte bound is measured from the pair's base. A watchdog
 ends the run at 3,000,000 cycles (``+watchdog=N`` sets another count, 0 turns
 it off), and a hang check ends it when no response arrives for 50,000 cycles.
 
+Every atomic on a system-coherent page, at any scope, is performed in
+memory (interface datasheet, Section 4). The reference model therefore
+bounds its read part by every write in memory before it was accepted and
+places its write in memory at its response. The litmus counters on
+system-coherent pages must end exact in memory without a flush, and each
+such atomic must reach the memory port as one AXI5 atomic.
+
 The review cases are reached as shown below. Where a case needs an internal
 hold that the ports cannot give, the test sweeps the timing instead.
 

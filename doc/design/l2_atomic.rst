@@ -319,6 +319,10 @@ the first two rows above.
 
    * - Case
      - Action
+   * - Set parked
+     - Park on the set's holder, as a write of the list does
+   * - Line pending on an agent-coherent cached tracker
+     - Park on that tracker
    * - Line pending on a system-coherent cached tracker
      - Go to memory and mark that tracker, whose fill then serves its own
        wait list and installs nothing
@@ -328,12 +332,23 @@ the first two rows above.
    * - Line present otherwise
      - Invalidate the entry and evict its dirty sectors, as above
 
-The replay does not park on the pending tracker, because the reads behind it
-in the list would then reuse the tracker and overtake it. A replay holds no
-admission reservation, so a drop that takes a WBB entry needs ``wbb_spare``.
-The marks are kept by ``thb_l2_slice_amo`` per tracker (128 flops), set by
-the decide stage with ``cmd_stale`` and cleared when the tracker is
-allocated again.
+A read of the list also parks on the holder while its set is parked, so once
+an atomic parks, every later read, write and atomic of the list parks behind
+it in order. The parked atomic replays after the fill has installed the line
+with the writes merged into it, drops the line, writes its dirty sectors back
+and takes a new non-allocating tracker, which the parked accesses behind it
+then join. A system-coherent fill has no dirty sectors, so the atomic does
+not wait for it. A replay holds no admission reservation, so a drop that
+takes a WBB entry needs ``wbb_spare``.
+
+A marked tracker is turned into one of the older generation: the decide
+stage writes the line's entry with the other generation bit and the tracker
+takes the same bit. Every later access to the line then parks on the tracker
+until its fill is done, as after a system acquire, instead of joining the
+fill, which holds the value from before the atomic. A generation flip waits
+for the marked tracker as for any older one. The marks are also kept by
+``thb_l2_slice_amo`` per tracker (128 flops), set by the decide stage with
+``cmd_stale`` and cleared when the tracker is allocated again.
 
 ``thb_l2_slice_amo`` marks the tracker as an atomic at allocation. When the
 tracker offers its memory read, the request goes to ``s_amo_*`` instead,
@@ -347,11 +362,22 @@ sends it to the response port and then replays its wait list, so a younger
 access to the line is performed after the atomic.
 
 An atomic that parks or joins a list at its first decide is counted as a
-deferred write until it takes a tracker, as a write to memory is counted
-until it takes its WBB entry. A system barrier is then handed to the memory
-interface only while no atomic that holds a tracker is still waiting for
-``s_amo_ready``, and the memory interface counts every atomic in flight in
-the barrier.
+deferred write in the barrier epoch of that decide until it takes a tracker
+or fails, as a write to memory is counted until it takes its WBB entry. An
+atomic that holds a tracker is counted, until it reaches ``s_amo_ready``, in
+the epoch of its deferral or, if it was not deferred, in the epoch of its
+decide. The epoch changes when a barrier reaches the head of the slice's
+barrier queue, and the barrier is handed to the memory interface once both
+counts of the earlier epoch are zero. The memory interface then waits for
+every atomic it holds at that moment. Atomics decided after the barrier
+started are counted in the new epoch and never delay it.
+
+An atomic whose result carries ``m_amo_lost`` (it timed out and may still
+be performed) puts its line into the quarantine table as its result is
+taken, as a write that failed after its retries does. The table takes the
+line through a one-entry register, and the result waits while the register
+is full. The timeout event is logged by the memory interface. An atomic
+replayed from a list onto a quarantined line fails as a new one does.
 
 Verification
 ============
@@ -399,6 +425,40 @@ cached tracker's fill of the line is held past the atomic's decide, checking
 that the fill installs nothing and a later hit returns the atomic's result,
 and one onto a dirty line while admission has used up the spare WBB
 entries, checking that the replay waits and the line reaches memory.
+
+The ``hazards`` run of the slice test holds the cases below.
+
+.. list-table:: Hazard cases of the slice test
+   :header-rows: 1
+
+   * - Case
+     - Checks
+   * - ``stale_load``
+     - A system-coherent fill held 900 cycles while an atomic from a
+       system read's list goes to memory and responds. Loads accepted after
+       the response return the atomic's result.
+   * - ``agent_replay``
+     - An agent-coherent write, an uncached atomic on the written word and a
+       cacheable read in an uncached read's list, with the fill the write
+       starts held. The atomic returns the write's bytes and the read the
+       atomic's result.
+   * - ``barrier_stream``
+     - 600 uncached atomics to different lines from six clusters, and a
+       system barrier 300 cycles in. The barrier is acknowledged before the
+       last atomic is issued, and every atomic accepted before it is in
+       memory.
+   * - ``atomic_timeout``
+     - An uncached atomic whose responses are held 1,500 cycles with a
+       timeout of four ticks. One timeout event, a quarantine entry for the
+       line, and a later load and store of the line fail without reaching
+       memory.
+   * - ``line_wait``
+     - An atomic waits at the memory interface behind a timed-out atomic of
+       its line. Eight atomics to other lines complete within 800 cycles.
+   * - ``poison_write``
+     - A whole-sector write waits on a fill whose sector returns with
+       ``RPOISON``. A later read of the sector returns the write's bytes
+       without an error.
 
 The figures below were measured with the unit testbench.
 

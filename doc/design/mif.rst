@@ -201,6 +201,10 @@ valid/ready unless noted.
      - out
      - ``RD_TAG_W``, 512, 1
      - tag, old value at the lanes of the address with other bytes zero, error
+   * - ``m_amo_lost``, ``m_amo_addr``
+     - out
+     - 1, 40
+     - the atomic timed out and may still be performed, and its address
    * - ``s_bar_valid``, ``s_bar_ready``, ``m_bar_done``
      - in, out, out
      - 1
@@ -516,9 +520,14 @@ reset would otherwise be taken for new requests.
 
 An atomic request on ``s_amo_*`` takes a free entry of ``thb_mif_amo``,
 whose index gives its ID (240 plus the index). The request is accepted while
-an entry is free and no entry holds an atomic to the same 128-byte line,
-because AXI orders nothing across IDs. The entry index is queued for the AW
-side and for the W side. The AW and W of one atomic are single beats, and
+an entry is free. Only one atomic per 128-byte line is on AXI at a time,
+because AXI orders nothing across IDs. An atomic whose line is held by
+another entry (in practice one that timed out and waits for its late
+responses) takes its entry and waits there for the youngest earlier entry of
+the line, so atomics to other lines are accepted and sent meanwhile. A
+waiting atomic starts to age when it is sent. The entry index of an atomic
+that is sent is queued for the AW side and for the W side, and a waiting
+atomic whose line has become free is queued ahead of a new request. The AW and W of one atomic are single beats, and
 ``awlock``, ``awcache``, ``awprot`` and ``wpoison`` take the values of every
 other write. Each opcode is sent as shown below.
 
@@ -618,8 +627,8 @@ A scan examines one atomic entry a cycle, and an atomic whose age reaches
 ``cfg_timeout`` ticks completes at once with ``m_amo_err`` and a
 ``THB_EVT_TIMEOUT`` event. Its entry keeps the ID and the line until the late
 B and R arrive, which are then taken and dropped. The barrier does not wait
-for it. The memory may still have performed the operation, so the slice must
-treat the line as failed.
+for it. The memory may still have performed the operation, so its result
+carries ``m_amo_lost`` and the slice quarantines the line.
 
 10. Verification
 ================
