@@ -19,6 +19,8 @@ module thb_zdecomp_lane_ctl #(
   reg              pack_operand_reg;
   reg              pack_sum_reg;
 
+  // Every lane holds its own copy, kept so that flattening does not merge them
+  (* keep *)
   always @(posedge clk) begin
     beat_reg         <= beat_next;
     pack_operand_reg <= mode_reg[MODE_PACK];
