@@ -174,10 +174,6 @@ Weaknesses and Unmeasured Figures
        ideal clock and no wire parasitics
      - Macro placement, placement and clock tree synthesis have not been
        run
-   * - The depth-8 crossbar queues map to 32-word register-file macros, 800
-       macros in the crossbar with three quarters of their words unused
-     - The smallest one-read one-write macro has 32 words. Flops would be
-       smaller and are the likely choice once the crossbar is placed.
    * - Every macro-mapped RAM holds a copy of its last read data in flops
      - The fake macros define no output between reads, and the RAM wrappers
        promise held read data

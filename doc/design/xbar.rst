@@ -12,7 +12,7 @@ queues, arbiters and credits, so a packet never waits behind a packet of
 another channel. The whole unit runs on ``clk`` and resets synchronously on
 ``rst_n``.
 
-The RTL is split into four modules, listed below.
+The RTL is split into five modules, listed below.
 
 .. list-table::
    :header-rows: 1
@@ -23,12 +23,13 @@ The RTL is split into four modules, listed below.
      - Contents
    * - ``thb_xbar``
      - 1
-     - Cluster edge registers, request and write-data credit registers, one
-       request end per slice, the two response channels
+     - Cluster edge registers, write-data queues of every cluster, request
+       and write-data credit registers, one request end per slice, the two
+       response channels
    * - ``thb_xbar_req_slice``
      - 4
-     - Request and write-data queues of one slice, request arbiter, unclaimed
-       beat counters, grant order queue, write-data output
+     - Request queues of one slice, request arbiter, unclaimed beat counters,
+       grant order queue, write-data output
    * - ``thb_xbar_rsp``
      - 2
      - Virtual output queues, allocator, output stage per cluster and credit
@@ -36,18 +37,23 @@ The RTL is split into four modules, listed below.
    * - ``thb_xbar_alloc``
      - 2
      - Separable slice-to-cluster allocator with packet hold
+   * - ``thb_xbar_shared_queue``
+     - 12
+     - Queues of one port sharing one RAM, with a head register per queue
+       (eight write-data sets of four queues, four response sets of eight)
 
-The data flow is drawn below. Queues are placed at the slice end of the
-crossbar, and the response output stages at the cluster end.
+The data flow is drawn below. Request queues and response queues are placed
+at the slice end of the crossbar. Write-data queues and the response output
+stages are placed at the cluster end.
 
 .. code-block:: text
 
-   cluster c                                                     slice s
-   ---------                                                     -------
-   s_req  --> edge reg --> req queue (c,s) x8 --> RR arbiter --> m_req
-   s_wd   --> edge reg --> wd queue (c,s)  x8 --> grant order -> m_wd
-   m_rsp  <-- 2-entry stage <-- allocator <-- VOQ (s,c) x8     <-- s_rsp
-   m_ack  <-- 2-entry stage <-- allocator <-- ack VOQ (s,c) x8 <-- s_ack
+   cluster c                                                       slice s
+   ---------                                                       -------
+   s_req  --> edge reg --> req queue (c,s) x8 ------> RR arbiter --> m_req
+   s_wd   --> edge reg --> wd RAM of c, queue s --> grant order --> m_wd
+   m_rsp  <-- 2-entry stage <-- allocator <-- rsp RAM of s, queue c <-- s_rsp
+   m_ack  <-- 2-entry stage <-- allocator <-- ack VOQ (s,c) x8      <-- s_ack
 
 2. Ports
 ========
@@ -174,12 +180,12 @@ The queues are listed below.
      - 32
      - 8 beats
      - 585
-     - ``thb_fifo_ram``
+     - Head register, and a partition of the write-data RAM of cluster c
    * - Response data, per (s, c)
      - 32
      - 8 beats
      - 524
-     - ``thb_fifo_ram``
+     - Head register, and a partition of the response RAM of slice s
    * - Acknowledgement, per (s, c)
      - 32
      - 4
@@ -197,8 +203,59 @@ The queues are listed below.
      - ``thb_fifo`` (flops)
 
 Request and write-data packets are registered at the cluster edge and written
-into the slice-end queue in the next cycle. The long route across the crossbar
-therefore has a whole cycle.
+into their queue in the next cycle. The long route across the crossbar
+therefore has a whole cycle for requests. Write beats cross it from the
+cluster-end queue heads to ``m_wd_data`` in the cycle in which they leave.
+
+3.1 Shared RAMs
+---------------
+
+The deep queues of one port share one ``thb_ram_1r1w``, divided into one
+partition of eight words per queue. The RAMs are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 16 14 32
+
+   * - RAM
+     - Count
+     - Queues
+     - Words x bits
+     - Macros under ``THB_SYNTH_MACROS``
+   * - Write data, per cluster
+     - 8
+     - 4, by slice
+     - 32 x 585
+     - 13 ``fakeregfile_32x46`` each
+   * - Response data, per slice
+     - 4
+     - 8, by cluster
+     - 64 x 524
+     - 9 ``fakeregfile_64x64`` each
+
+A cluster sends at most one write beat a cycle, and a slice at most one
+response beat, so each RAM needs one write port. Each queue also has a head
+register in flops that holds its oldest word. A word that arrives while its
+queue has nothing in the RAM and a free head (empty, or leaving in this
+cycle) is written straight into the head. Any other word is written into the
+queue's partition of the RAM. At most seven words of a queue are therefore
+in the RAM, and a read never meets a write to the same word.
+
+When a head leaves, or is empty, and its queue has words in the RAM, the
+queue asks for a read. The word comes out of the RAM in the next cycle and
+is offered as the head in that cycle. If it does not leave, it is copied
+into the head register. A queue that is drained every cycle therefore
+offers a new head every cycle.
+
+The allocator of a response channel takes at most one beat from a slice in
+a cycle, so at most one response queue of a RAM asks for a read, and it is
+served without arbitration. The four slices can take the write-data heads of
+one cluster in the same cycle. Their refills then take turns at the read
+port of the cluster's RAM under a four-way round-robin arbiter, and a head
+that lost is offered one or more cycles later.
+
+The acknowledgement queues (4 x 9 bits) and the request queues (4 x 125
+bits) stay in flops, and so do the grant order queues and the output stages.
 
 4. Request and write-data channels
 ==================================
@@ -257,9 +314,11 @@ so the slice never waits for data after it has accepted a request.
 Each accepted request that carries data pushes its cluster and last beat index
 into the slice's grant order queue. The head of that queue selects the write
 queue that drives ``m_wd``, and it is popped with the last beat. The beats of
-one request therefore leave back to back in grant order, and the first of them
-can leave in the cycle after the request was accepted. ``THB_XWD_LAST`` is
-passed through unchanged and is not used for framing.
+one request therefore leave in grant order, and the first of them can leave
+in the cycle after the request was accepted. The following beats leave back
+to back unless another slice drains the same cluster's RAM, in which case
+``m_wd_valid`` can fall for a cycle between them (Section 3.1).
+``THB_XWD_LAST`` is passed through unchanged and is not used for framing.
 
 5. Response and acknowledgement channels
 ========================================
@@ -326,13 +385,16 @@ the cycle of ``s_req_valid`` to the first cycle it is presented on
      - Grant order queue
    * - Response beat or acknowledgement
      - 2
-     - Virtual output queue, output stage
+     - Queue head register, output stage
    * - Credit return, after the entry leaves
      - 1
      - Credit register
 
-Each slice can deliver one response beat and one acknowledgement per cycle.
-Each slice end can pass one request and one write beat per cycle.
+On an idle crossbar every word is written into its queue's head register,
+and the RAMs are not on these paths. Each slice can deliver one response beat
+and one acknowledgement per cycle. Each slice end can pass one request and
+one write beat per cycle, less the refill turns of Section 3.1 when slices
+drain the same cluster.
 
 7. Reset
 ========
@@ -366,10 +428,14 @@ slow corner are not yet known.
      - Request queue pop, arbiter pointer, unclaimed beat counters, grant
        order push
    * - ``m_wd_ready``
-     - Write queue pop, beat counter, grant order pop
+     - Write queue pop, refill arbiter of the cluster's RAM, RAM read
+       address, beat counter, grant order pop
+   * - Write-data RAM read data and head registers
+     - 8:1 selection of the 585-bit ``m_wd_data``
 
 The allocator path (queue head valid, four-way grant, eight-way accept, output
-stage write and queue pop) starts and ends at registers inside the unit.
+stage write and queue pop) starts at registers inside the unit and ends at
+registers and at the read address of the slice's response RAM.
 
 9. Verification
 ===============
@@ -379,8 +445,9 @@ stage write and queue pop) starts and ends at registers inside the unit.
 
 ``thb_xbar_chk`` is bound to every ``thb_xbar``. It keeps its own model of
 every queue, built from the ports, and checks the properties below with
-concurrent assertions. The checkers of ``thb_fifo``, ``thb_fifo_ram`` and
-``thb_rr_arb`` are bound to the instances inside the unit.
+concurrent assertions. The checkers of ``thb_fifo``, ``thb_ram_1r1w`` and
+``thb_rr_arb`` are bound to the instances inside the unit, and
+``thb_xbar_shared_queue_chk`` to every shared-RAM queue set.
 
 .. list-table::
    :header-rows: 1
@@ -405,6 +472,31 @@ concurrent assertions. The checkers of ``thb_fifo``, ``thb_fifo_ram`` and
    * - Packets
      - A cluster holding an open packet takes beats from no other slice
 
+The shared-RAM queue checker keeps a model of every queue of its set and
+checks the properties below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Group
+     - Properties
+   * - Order
+     - Every valid head equals the oldest word pushed into its queue, and a
+       head leaves only when valid
+   * - Heads
+     - The head register and a read in flight never hold a word at once, a
+       head is hidden only while its refill waits for the read port, and a
+       push goes into the head only when the queue has no word in the RAM
+   * - Partitions
+     - No queue holds more than its eight credits, no partition more than
+       seven words, and the head, the read in flight and the partition
+       together hold exactly the queue's words
+   * - RAM ports
+     - A write lands in its queue's partition on a word that holds no live
+       entry, a read returns a written word of the queue it refills, reads
+       are one-hot, and a read and a write never meet on one word
+
 9.2 Unit test
 -------------
 
@@ -423,7 +515,13 @@ from the scoreboard, never from the design. The run covers:
 - a throughput window of 20,000 cycles with every slice offering a response
   beat every cycle to a uniformly random cluster, once with whole packets of
   1, 2 or 4 beats sent back to back and once with packets interleaved across
-  clusters.
+  clusters,
+- a window of 5,000 cycles with ``m_req_ready`` and ``m_wd_ready`` held low
+  at every slice, in which responses and acknowledgements must still reach
+  the target rate, and one with ``m_rsp_ready`` held low at every cluster,
+  in which reads and acknowledgements must,
+- a window of 5,000 cycles of 256-byte writes from every cluster, whose write
+  beats per slice are printed for reference.
 
 It is built and run from the repository root as follows.
 

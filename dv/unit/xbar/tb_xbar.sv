@@ -26,6 +26,8 @@ module tb_xbar;
   localparam int THROUGHPUT_TARGET_PCT = 90;
   localparam int THROUGHPUT_WARMUP = 2000;
   localparam int THROUGHPUT_WINDOW = 20000;
+  localparam int STALL_WARMUP = 500;
+  localparam int STALL_WINDOW = 5000;
   localparam longint DRAIN_LIMIT = 5000;
   localparam longint WATCHDOG_CYCLES = 200000;
 
@@ -130,6 +132,8 @@ module tb_xbar;
   bit                      measuring;
   bit                      unloaded;
   bit                      whole_packets;
+  bit                      reads_only;
+  bit                      long_writes;
 
   // ===========================================================================
   // Scoreboard state
@@ -176,6 +180,9 @@ module tb_xbar;
   longint                  rsp_lat_sum;
   longint                  rsp_lat_count;
   longint                  delivered        [  SLICES];
+  longint                  acks_delivered   [  SLICES];
+  longint                  reqs_delivered   [  SLICES];
+  longint                  beats_delivered  [  SLICES];
 
   // ===========================================================================
   // Reference rules
@@ -229,6 +236,8 @@ module tb_xbar;
     int op_pick;
     packet  = random_wide_req();
     op_pick = (force_op >= 0) ? force_op : $urandom_range(9);
+    if (force_op < 0 && reads_only) op_pick = 0;
+    if (force_op < 0 && long_writes) op_pick = 3;
     case (op_pick)
       0, 1, 2: packet[`THB_XREQ_OP_MSB:`THB_XREQ_OP_LSB] = `THB_XOP_READ;
       3, 4, 5, 6: packet[`THB_XREQ_OP_MSB:`THB_XREQ_OP_LSB] = `THB_XOP_WRITE;
@@ -238,6 +247,7 @@ module tb_xbar;
     endcase
     // Directed writes are single beats, so they never wait for data
     if (force_op >= 0) packet[`THB_XREQ_SIZE_MSB:`THB_XREQ_SIZE_LSB] = `THB_SIZE_64;
+    if (force_op < 0 && long_writes) packet[`THB_XREQ_SIZE_MSB:`THB_XREQ_SIZE_LSB] = `THB_SIZE_256;
     packet[`THB_XREQ_INDEX_MSB:`THB_XREQ_INDEX_LSB] = sequence_number[6:0];
     sequence_number++;
     beats = beats_for(packet[`THB_XREQ_OP_MSB:`THB_XREQ_OP_LSB],
@@ -431,6 +441,7 @@ module tb_xbar;
              ));
       end
       for (int b = 0; b < beats; b++) exp_mwd[s].push_back(wd_sent[q].pop_front());
+      if (measuring) reqs_delivered[s]++;
       count_req++;
     end
   endtask
@@ -445,6 +456,7 @@ module tb_xbar;
         fail($sformatf(
              "write beat at slice %0d: got %h expected %h", s, m_wd_data[s*WD_W+:WD_W], expected));
       end
+      if (measuring) beats_delivered[s]++;
       count_wd++;
     end
   endtask
@@ -494,6 +506,7 @@ module tb_xbar;
       if (ack !== expected)
         fail($sformatf("acknowledgement s%0d c%0d: got %h expected %h", s, c, ack, expected));
       note_latency("ack", int'(cycle - exp_ack_cycle[q].pop_front()));
+      if (measuring) acks_delivered[s]++;
       count_ack++;
     end
   endtask
@@ -748,6 +761,39 @@ module tb_xbar;
     end
   endtask
 
+  task automatic clear_counts();
+    for (int s = 0; s < SLICES; s++) begin
+      delivered[s]       = 0;
+      acks_delivered[s]  = 0;
+      reqs_delivered[s]  = 0;
+      beats_delivered[s] = 0;
+    end
+  endtask
+
+  // Share of the window in which a slice moved an item, checked against the
+  // target when one is given
+  task automatic check_rate(string what, int s, longint count, bit checked);
+    real pct;
+    pct = 100.0 * real'(count) / real'(STALL_WINDOW);
+    if (checked) begin
+      $display("THROUGHPUT slice %0d, %s: %0.2f%% of cycles (target %0d%%)", s, what, pct,
+               THROUGHPUT_TARGET_PCT);
+      if (pct < real'(THROUGHPUT_TARGET_PCT))
+        fail($sformatf("slice %0d below the throughput target, %s", s, what));
+    end else begin
+      $display("THROUGHPUT slice %0d, %s: %0.2f%% of cycles", s, what, pct);
+    end
+  endtask
+
+  task automatic stall_window();
+    clear_counts();
+    generating = 1'b1;
+    wait_cycles(STALL_WARMUP);
+    measuring = 1'b1;
+    wait_cycles(STALL_WINDOW);
+    measuring = 1'b0;
+  endtask
+
   int seed;
 
   initial begin
@@ -759,6 +805,8 @@ module tb_xbar;
     measuring       = 1'b0;
     unloaded        = 1'b0;
     whole_packets   = 1'b0;
+    reads_only      = 1'b0;
+    long_writes     = 1'b0;
     req_lat_min     = 1000;
     rsp_lat_min     = 1000;
     ack_lat_min     = 1000;
@@ -773,7 +821,7 @@ module tb_xbar;
     count_wd        = 0;
     count_rsp       = 0;
     count_ack       = 0;
-    for (int s = 0; s < SLICES; s++) delivered[s] = 0;
+    clear_counts();
     clear_state();
     set_knobs(0, 100, 100);
     rst_n        = 1'b0;
@@ -862,6 +910,43 @@ module tb_xbar;
                pct, THROUGHPUT_TARGET_PCT);
       if (pct < real'(THROUGHPUT_TARGET_PCT))
         fail($sformatf("slice %0d below the throughput target", s));
+    end
+
+    // Requests and write data stalled at every slice, while responses and
+    // acknowledgements are offered every cycle
+    set_knobs(100, 100, 100);
+    p_req_ready = 0;
+    p_wd_ready  = 0;
+    stall_window();
+    drain("requests stalled");
+    for (int s = 0; s < SLICES; s++) begin
+      check_rate("responses, requests stalled", s, delivered[s], 1'b1);
+      check_rate("acknowledgements, requests stalled", s, acks_delivered[s], 1'b1);
+    end
+
+    // Responses stalled at every cluster, while reads and acknowledgements
+    // are offered every cycle
+    set_knobs(100, 100, 100);
+    p_rsp_ready = 0;
+    reads_only  = 1'b1;
+    stall_window();
+    reads_only = 1'b0;
+    drain("responses stalled");
+    for (int s = 0; s < SLICES; s++) begin
+      check_rate("requests, responses stalled", s, reqs_delivered[s], 1'b1);
+      check_rate("acknowledgements, responses stalled", s, acks_delivered[s], 1'b1);
+    end
+
+    // Write beats of 256-byte writes from every cluster, for reference
+    set_knobs(100, 100, 100);
+    p_rsp       = 0;
+    p_ack       = 0;
+    long_writes = 1'b1;
+    stall_window();
+    long_writes = 1'b0;
+    drain("long writes");
+    for (int s = 0; s < SLICES; s++) begin
+      check_rate("write beats, 256-byte writes", s, beats_delivered[s], 1'b0);
     end
 
     $display("TRAFFIC requests %0d write beats %0d response beats %0d acknowledgements %0d",
