@@ -225,6 +225,8 @@
 `define THB_TE_POISON_MSB     33
 `define THB_TE_SYSCOH         34
 `define THB_TE_SYSGEN         35
+// A managed entry is never system-coherent, so bit 35 marks it stored raw
+`define THB_TE_RAW            35
 `define THB_TE_MANAGED        36
 `define THB_TE_PENDING        37
 `define THB_TE_TRK_LSB        38

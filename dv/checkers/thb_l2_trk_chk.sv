@@ -30,6 +30,7 @@ module thb_l2_trk_chk (
     input logic                        grant_line,
     input logic [   `THB_L2_TRK_W-1:0] grant_trk,
     input logic [  `THB_L2_WAIT_W-1:0] fill_cand_entry,
+    input logic                        fill_cand_none,
     input logic [  `THB_L2_WAIT_W-1:0] line_cand_entry,
     input logic [  `THB_L2_WAIT_W-1:0] park_cand_entry,
     input logic [   `THB_L2_TRK_W-1:0] park_cand_trk,
@@ -92,7 +93,7 @@ module thb_l2_trk_chk (
       for (int e = 0; e < WAITS; e++) listed[e] = 0;
     end else begin
       // Pops at arbitration
-      if (grant_fill || grant_line) begin
+      if ((grant_fill && !fill_cand_none) || grant_line) begin
         if (line_q[grant_trk].size() == 0 ||
             line_q[grant_trk][0] != (grant_fill ? fill_cand_entry : line_cand_entry)) begin
           pop_order_ok <= 1'b0;
@@ -134,8 +135,10 @@ module thb_l2_trk_chk (
             end
           end
           line_q[free_trk].delete();
-          line_q[free_trk].push_back(cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB]);
-          listed[cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB]]++;
+          if (!cmd_alloc_info[`THB_TA_BLOCK]) begin
+            line_q[free_trk].push_back(cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB]);
+            listed[cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB]]++;
+          end
         end
         cached[free_trk]  = !cmd_alloc_info[`THB_TA_NA];
         line_of[free_trk] = cmd_alloc_info[`THB_TA_LINE_MSB:`THB_TA_LINE_LSB];
@@ -213,6 +216,7 @@ bind thb_l2_trk thb_l2_trk_chk u_thb_l2_trk_chk (
     .grant_line     (grant_line),
     .grant_trk      (grant_trk),
     .fill_cand_entry(fill_cand_entry),
+    .fill_cand_none (fill_cand_none),
     .line_cand_entry(line_cand_entry),
     .park_cand_entry(park_cand_entry),
     .park_cand_trk  (park_cand_trk),

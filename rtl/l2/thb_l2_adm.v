@@ -31,6 +31,7 @@ module thb_l2_adm (
     input  wire                         res_release,
     output wire                         park_ok,
     output wire                         wbb_spare,
+    output wire                         trk_spare,
     // Wait entry allocation
     output wire                         alloc0,
     output wire                         alloc1,
@@ -200,6 +201,9 @@ module thb_l2_adm (
 
   // An extra eviction at decide may take a WBB entry beyond the reserved ones
   assign wbb_spare = ({1'b0, wbb_room} >= reserved_reg + 9'd3);
+
+  // A maintenance block fetch takes a tracker beyond the reserved ones
+  assign trk_spare = ({1'b0, trk_free_count} >= reserved_reg + 9'd3);
 
   // A parked replay may take one of each
   assign park_ok = ({1'b0, trk_free_count} > reserved_reg) &&

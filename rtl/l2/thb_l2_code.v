@@ -11,6 +11,7 @@ module thb_l2_code (
     // Decide stage: an evicted block and a block to fill
     input  wire                          s_wr_push,
     input  wire [       `THB_ADDR_W-1:0] s_wr_addr,
+    input  wire                          s_wr_raw,
     input  wire                          s_rd_push,
     input  wire [       `THB_ADDR_W-1:0] s_rd_line,
     input  wire [`THB_META_NIBBLE_W-1:0] s_rd_nibble,
@@ -49,7 +50,7 @@ module thb_l2_code (
   localparam ADDR_W = `THB_ADDR_W;
   localparam NIB_W = `THB_META_NIBBLE_W;
   localparam TAG_W = `THB_META_TAG_W;
-  localparam ENTRY_W = 2 + 2 * ADDR_W + NIB_W + TAG_W;
+  localparam ENTRY_W = 3 + 2 * ADDR_W + NIB_W + TAG_W;
 
   localparam ST_IDLE = 2'd0;
   localparam ST_LOOK = 2'd1;
@@ -57,7 +58,7 @@ module thb_l2_code (
   localparam ST_READ = 2'd3;
 
   // ===========================================================================
-  // Queue: {write, block, read, line, nibble, tag}
+  // Queue: {raw, write, block, read, line, nibble, tag}
   // ===========================================================================
 
   wire               head_valid;
@@ -74,7 +75,7 @@ module thb_l2_code (
       .rst_n  (rst_n),
       .s_valid(s_wr_push || s_rd_push),
       .s_ready(),
-      .s_data ({s_wr_push, s_wr_addr, s_rd_push, s_rd_line, s_rd_nibble, s_rd_tag}),
+      .s_data ({s_wr_raw, s_wr_push, s_wr_addr, s_rd_push, s_rd_line, s_rd_nibble, s_rd_tag}),
       .m_valid(head_valid),
       .m_ready(pop),
       .m_data (head),
@@ -84,6 +85,7 @@ module thb_l2_code (
 
   assign count = fifo_count;
 
+  wire              head_raw;
   wire              head_write;
   wire [ADDR_W-1:0] head_block;
   wire              head_read;
@@ -91,7 +93,7 @@ module thb_l2_code (
   wire [ NIB_W-1:0] head_nibble;
   wire [ TAG_W-1:0] head_tag;
 
-  assign {head_write, head_block, head_read, head_line, head_nibble, head_tag} = head;
+  assign {head_raw, head_write, head_block, head_read, head_line, head_nibble, head_tag} = head;
 
   // ===========================================================================
   // Head: the write of an evicted block first, then the read
@@ -163,9 +165,10 @@ module thb_l2_code (
   assign s_zcode_ready = write_done;
 
   // Every evicted block is passed to the compressor side, which writes it
-  // raw when its surface has compression disabled or is gone
+  // raw when its surface has compression disabled or is gone, or when the
+  // block was marked raw by a decompress
   assign m_surf_valid = (state_reg == ST_LOOK);
-  assign m_surf_compress = s_look_valid && s_look_managed && s_look_compress;
+  assign m_surf_compress = s_look_valid && s_look_managed && s_look_compress && !head_raw;
   assign m_surf_format = s_look_format;
   assign m_surf_clear = s_look_clear;
   assign m_code_tag = head_tag;

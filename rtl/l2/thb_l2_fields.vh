@@ -155,7 +155,8 @@
 `define THB_TI_PAIR           55
 `define THB_TI_WRITTEN_HI_LSB 56
 `define THB_TI_WRITTEN_HI_MSB 59
-`define THB_TI_W              60
+`define THB_TI_BLOCK          60
+`define THB_TI_W              61
 
 // =============================================================================
 // Tracker allocation, decide stage to trackers
@@ -188,7 +189,8 @@
 `define THB_TA_FMT_MSB        73
 `define THB_TA_CLEAR_LSB      74
 `define THB_TA_CLEAR_MSB      105
-`define THB_TA_W              106
+`define THB_TA_BLOCK          106
+`define THB_TA_W              107
 
 // =============================================================================
 // Block to decode, trackers to the decompressor feeder

@@ -479,7 +479,7 @@ module thb_l2_maint #(
       slot_kind_reg <= (state_reg == S_BLOCKS) ? KIND_BLOCK : KIND_PROBE;
       slot_set_reg  <= retry_addr_reg[retry_head_reg][SET_LSB+:SET_W];
       slot_way_reg  <= {WAY_W{1'b0}};
-      slot_tag_reg  <= {TAG_W{1'b0}};
+      slot_tag_reg  <= {retry_addr_reg[retry_head_reg][ADDR_W-1:SET_LSB+SET_W], 1'b0};
       slot_addr_reg <= retry_addr_reg[retry_head_reg];
     end else if (load_probe) begin
       slot_kind_reg <= KIND_PROBE;
@@ -491,7 +491,7 @@ module thb_l2_maint #(
       slot_kind_reg <= KIND_BLOCK;
       slot_set_reg  <= block_addr[SET_LSB+:SET_W];
       slot_way_reg  <= {WAY_W{1'b0}};
-      slot_tag_reg  <= {TAG_W{1'b0}};
+      slot_tag_reg  <= {block_addr[ADDR_W-1:SET_LSB+SET_W], 1'b0};
       slot_addr_reg <= block_addr;
     end
   end

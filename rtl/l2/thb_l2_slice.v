@@ -149,6 +149,7 @@ module thb_l2_slice #(
   wire [             TRK_W-1:0] fill_cand_trk;
   wire [            WAIT_W-1:0] fill_cand_entry;
   wire [     `THB_L2_SET_W-1:0] fill_cand_set;
+  wire                          fill_cand_none;
   wire                          line_cand_valid;
   wire [             TRK_W-1:0] line_cand_trk;
   wire [            WAIT_W-1:0] line_cand_entry;
@@ -333,6 +334,7 @@ module thb_l2_slice #(
   wire                          in_pair_ready;
   wire                          in_pair_full;
   wire                          wbb_spare;
+  wire                          trk_spare;
   wire                          wack_err;
   wire                          cmd_hi;
   wire                          tag_match_valid;
@@ -355,6 +357,7 @@ module thb_l2_slice #(
   wire [`THB_META_NIBBLE_W-1:0] look_nibble;
   wire                          code_push;
   wire [       `THB_ADDR_W-1:0] code_push_addr;
+  wire                          code_push_raw;
   wire [                   3:0] code_count;
   wire                          code_valid;
   wire                          code_ready;
@@ -491,6 +494,8 @@ module thb_l2_slice #(
   // Maintenance and scrub
   wire                          maint_cand_valid;
   wire [     `THB_L2_SET_W-1:0] maint_cand_set;
+  wire                          maint_cand_block;
+  wire [     `THB_L2_TAG_W-1:0] maint_cand_tag;
   wire                          grant_maint;
   wire                          new_hold;
   wire [                   1:0] d_maint_kind;
@@ -608,6 +613,7 @@ module thb_l2_slice #(
       .look_nibble(look_nibble),
       .code_push(code_push),
       .code_push_addr(code_push_addr),
+      .code_push_raw(code_push_raw),
       .code_count(code_count),
       .code_valid(code_valid),
       .code_ready(code_ready),
@@ -739,6 +745,7 @@ module thb_l2_slice #(
       .res_release    (res_release),
       .park_ok        (park_ok),
       .wbb_spare      (wbb_spare),
+      .trk_spare      (trk_spare),
       .alloc0         (alloc0),
       .alloc1         (alloc1),
       .alloc_desc0    (alloc_desc0),
@@ -781,6 +788,7 @@ module thb_l2_slice #(
       .fill_cand_trk    (fill_cand_trk),
       .fill_cand_entry  (fill_cand_entry),
       .fill_cand_set    (fill_cand_set),
+      .fill_cand_none   (fill_cand_none),
       .line_cand_valid  (line_cand_valid),
       .line_cand_trk    (line_cand_trk),
       .line_cand_entry  (line_cand_entry),
@@ -797,6 +805,8 @@ module thb_l2_slice #(
       .grant_trk        (grant_trk),
       .maint_cand_valid (maint_cand_valid),
       .maint_cand_set   (maint_cand_set),
+      .maint_cand_block (maint_cand_block),
+      .maint_cand_tag   (maint_cand_tag),
       .grant_maint      (grant_maint),
       .new_hold         (new_hold),
       .d_maint_kind     (d_maint_kind),
@@ -879,9 +889,11 @@ module thb_l2_slice #(
       .look_format      (look_format),
       .look_clear       (look_clear),
       .wbb_spare        (wbb_spare),
+      .trk_spare        (trk_spare),
       .m_wack_err       (wack_err),
       .cmd_hi           (cmd_hi),
       .m_code_push      (code_push),
+      .m_code_raw       (code_push_raw),
       .m_code_read      (code_read),
       .m_code_addr      (code_push_addr),
       .code_count       (code_count),
@@ -919,6 +931,7 @@ module thb_l2_slice #(
       .fill_cand_trk      (fill_cand_trk),
       .fill_cand_entry    (fill_cand_entry),
       .fill_cand_set      (fill_cand_set),
+      .fill_cand_none     (fill_cand_none),
       .line_cand_valid    (line_cand_valid),
       .line_cand_trk      (line_cand_trk),
       .line_cand_entry    (line_cand_entry),
@@ -1473,6 +1486,8 @@ module thb_l2_slice #(
       .s_surf_wr_data    (s_surf_wr_data),
       .m_tag_valid       (maint_cand_valid),
       .m_tag_set         (maint_cand_set),
+      .m_tag_block       (maint_cand_block),
+      .m_tag_tag         (maint_cand_tag),
       .s_tag_grant       (grant_maint),
       .d_tag_kind        (d_maint_kind),
       .d_tag_way         (d_maint_way),

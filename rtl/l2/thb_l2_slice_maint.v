@@ -30,6 +30,8 @@ module thb_l2_slice_maint #(
     // Tag pipeline source
     output wire                              m_tag_valid,
     output wire [         `THB_L2_SET_W-1:0] m_tag_set,
+    output wire                              m_tag_block,
+    output wire [         `THB_L2_TAG_W-1:0] m_tag_tag,
     input  wire                              s_tag_grant,
     output wire [                       1:0] d_tag_kind,
     output wire [         `THB_L2_WAY_W-1:0] d_tag_way,
@@ -124,6 +126,7 @@ module thb_l2_slice_maint #(
   localparam OP_DEPTH = 8;
   localparam [1:0] KIND_PROBE = 2'd0;
   localparam [1:0] KIND_LINE = 2'd1;
+  localparam [1:0] KIND_BLOCK = 2'd2;
   localparam [1:0] STATUS_BUSY = 2'd2;
   localparam [2:0] ACTION_FLUSH = 3'b011;
 
@@ -340,6 +343,8 @@ module thb_l2_slice_maint #(
   assign pick_engine = walk_valid;
   assign m_tag_valid = (walk_valid || query_valid || report_ask) && ops_ready;
   assign m_tag_set = pick_engine ? walk_set : (report_ask ? result_set : query_set);
+  assign m_tag_block = pick_engine && (walk_kind == KIND_BLOCK);
+  assign m_tag_tag = walk_tag;
   assign take_engine = s_tag_grant && pick_engine;
   assign walk_ready = take_engine;
   assign query_ready = s_tag_grant && !pick_engine && !report_ask;

@@ -25,6 +25,7 @@ module thb_l2_tag #(
     input  wire [ `THB_L2_TRK_W-1:0] fill_cand_trk,
     input  wire [`THB_L2_WAIT_W-1:0] fill_cand_entry,
     input  wire [ `THB_L2_SET_W-1:0] fill_cand_set,
+    input  wire                      fill_cand_none,
     input  wire                      line_cand_valid,
     input  wire [ `THB_L2_TRK_W-1:0] line_cand_trk,
     input  wire [`THB_L2_WAIT_W-1:0] line_cand_entry,
@@ -42,6 +43,8 @@ module thb_l2_tag #(
     // Maintenance and scrub source
     input  wire                      maint_cand_valid,
     input  wire [ `THB_L2_SET_W-1:0] maint_cand_set,
+    input  wire                      maint_cand_block,
+    input  wire [ `THB_L2_TAG_W-1:0] maint_cand_tag,
     output wire                      grant_maint,
     input  wire                      new_hold,
     input  wire [               1:0] d_maint_kind,
@@ -130,9 +133,11 @@ module thb_l2_tag #(
     input  wire [   `THB_ZFMT_W-1:0] look_format,
     input  wire [              31:0] look_clear,
     input  wire                      wbb_spare,
+    input  wire                      trk_spare,
     output wire                      m_wack_err,
     output wire                      cmd_hi,
     output wire                      m_code_push,
+    output wire                      m_code_raw,
     output wire                      m_code_read,
     output wire [   `THB_ADDR_W-1:0] m_code_addr,
     input  wire [               3:0] code_count,
@@ -163,7 +168,7 @@ module thb_l2_tag #(
   localparam KIND_SWEEP = 3'd4;
   localparam KIND_MAINT = 3'd5;
 
-  // Operation word: {set, trk, entry, na, rd, kind}
+  // Operation word: {maintenance tag, blk, set, trk, entry, na, rd, kind}
   localparam OP_KIND_LSB = 0;
   localparam OP_RD = 3;
   localparam OP_NA = 4;
@@ -171,8 +176,11 @@ module thb_l2_tag #(
   localparam OP_TRK_LSB = OP_ENTRY_LSB + WAIT_W;
   localparam OP_SET_LSB = OP_TRK_LSB + TRK_W;
   localparam OP_BLK = OP_SET_LSB + SET_W;
-  localparam OP_W = OP_BLK + 1;
+  localparam OP_TAG_LSB = OP_BLK + 1;
+  localparam OP_W = OP_TAG_LSB + `THB_L2_TAG_W;
   localparam CODE_DEPTH = 8;
+
+  `include "thb_slice_hash.vh"
 
   function [1:0] bank_of;
     input [SET_W-1:0] set;
@@ -190,7 +198,7 @@ module thb_l2_tag #(
     input [SET_W-1:0] set;
     input blk;
     begin
-      make_op = {blk, set, trk, entry, na, rd, kind};
+      make_op = {{`THB_L2_TAG_W{1'b0}}, blk, set, trk, entry, na, rd, kind};
     end
   endfunction
 
@@ -473,14 +481,14 @@ module thb_l2_tag #(
       !(sweep_active_reg && !sweep_ptr_reg[SET_W]) && new_ok;
 
   assign a_op = sel_kb ? kb_reg[0+:OP_W] : sel_fill ? make_op(
-      KIND_FILL, 1'b0, 1'b0, fill_cand_entry, fill_cand_trk, fill_cand_set, 1'b0
+      KIND_FILL, 1'b0, fill_cand_none, fill_cand_entry, fill_cand_trk, fill_cand_set, 1'b0
   ) : sel_line ? make_op(
       KIND_LINE, line_cand_na, line_cand_na, line_cand_entry, line_cand_trk, line_cand_set, 1'b0
   ) : sel_park ? make_op(
       KIND_PARK, 1'b1, 1'b0, park_cand_entry, park_cand_trk, park_cand_set, 1'b0
-  ) : sel_maint ? make_op(
-      KIND_MAINT, 1'b1, 1'b0, {WAIT_W{1'b0}}, {TRK_W{1'b0}}, maint_cand_set, 1'b0
-  ) : sel_sweep ? make_op(
+  ) : sel_maint ? (make_op(
+      KIND_MAINT, 1'b1, 1'b0, {WAIT_W{1'b0}}, {TRK_W{1'b0}}, maint_cand_set, maint_cand_block
+  ) | {maint_cand_tag, {OP_TAG_LSB{1'b0}}}) : sel_sweep ? make_op(
       KIND_SWEEP, 1'b1, 1'b0, {WAIT_W{1'b0}}, {TRK_W{1'b0}}, sweep_ptr_reg[SET_W-1:0], 1'b0
   ) : make_op(
       KIND_NEW, in_line_op, 1'b0, s_in_entry, {TRK_W{1'b0}}, in_set, in_pair && in_pair_full
@@ -667,19 +675,29 @@ module thb_l2_tag #(
     end
   end
 
-  // Lookups of the request and the WBB match of its line
-  wire c_lookup;
+  // Lookups of the request and the WBB match of its line. A maintenance
+  // block operation looks up line 0 of its block.
+  wire                   c_lookup;
+  wire                   c_block;
+  reg  [`THB_ADDR_W-1:0] c_block_addr;
+
+  always @(*) begin
+    c_block_addr = {c_op_reg[OP_TAG_LSB+1+:`THB_L2_TAG_W-1], c_set, 10'd0};
+    c_block_addr[9:8] = thb_slice_of(c_block_addr) ^ SLICE_ID[1:0];
+  end
 
   assign c_entry = c_op_reg[OP_ENTRY_LSB+:WAIT_W];
   assign c_lookup = (c_op_reg[OP_KIND_LSB+:3] == KIND_NEW) ||
       (c_op_reg[OP_KIND_LSB+:3] == KIND_PARK) ||
       ((c_op_reg[OP_KIND_LSB+:3] == KIND_LINE) && c_op_reg[OP_NA]);
-  assign m_match_valid = c_valid_reg && c_lookup && c_op_reg[OP_RD];
-  assign m_match_line = c_desc[`THB_WD_ADDR_MSB:`THB_WD_ADDR_LSB+7];
+  assign c_block = (c_op_reg[OP_KIND_LSB+:3] == KIND_MAINT) && c_op_reg[OP_BLK];
+  assign m_match_valid = c_valid_reg && (c_lookup || c_block) && c_op_reg[OP_RD];
+  assign m_match_line = c_block ? c_block_addr[`THB_ADDR_W-1:7] :
+      c_desc[`THB_WD_ADDR_MSB:`THB_WD_ADDR_LSB+7];
 
   // The surface lookup answers in D
-  assign m_look_valid = c_valid_reg && c_lookup && c_op_reg[OP_RD];
-  assign m_look_addr = c_desc[`THB_WD_ADDR_MSB:`THB_WD_ADDR_LSB];
+  assign m_look_valid = c_valid_reg && (c_lookup || c_block) && c_op_reg[OP_RD];
+  assign m_look_addr = c_block ? c_block_addr : c_desc[`THB_WD_ADDR_MSB:`THB_WD_ADDR_LSB];
 
   reg d_look_reg;
   reg d_quar_reg;
@@ -825,6 +843,7 @@ module thb_l2_tag #(
       .managed         (d_look_reg && look_managed),
       .blk_full        (d_op_reg[OP_BLK]),
       .wbb_spare       (wbb_spare),
+      .trk_spare       (trk_spare),
       .look_format     (look_format),
       .look_clear      (look_clear),
       .quar_hit        (d_quar_reg),
@@ -875,6 +894,7 @@ module thb_l2_tag #(
       .wack_err        (dec_wack_err),
       .cmd_hi          (cmd_hi),
       .code_push       (dec_code_push),
+      .code_raw        (m_code_raw),
       .code_read       (dec_code_read),
       .code_addr       (m_code_addr)
   );

@@ -41,6 +41,7 @@ module thb_l2_tag_decide #(
     input  wire                              managed,
     input  wire                              blk_full,
     input  wire                              wbb_spare,
+    input  wire                              trk_spare,
     input  wire [           `THB_ZFMT_W-1:0] look_format,
     input  wire [                      31:0] look_clear,
     input  wire                              quar_hit,
@@ -99,6 +100,7 @@ module thb_l2_tag_decide #(
     output reg                               wack_err,
     output wire                              cmd_hi,
     output reg                               code_push,
+    output reg                               code_raw,
     output reg                               code_read,
     output wire [           `THB_ADDR_W-1:0] code_addr
 );
@@ -117,11 +119,13 @@ module thb_l2_tag_decide #(
   localparam KIND_MAINT = 3'd5;
 
   localparam [1:0] MAINT_LINE = 2'd1;
+  localparam [1:0] MAINT_BLOCK = 2'd2;
   localparam [1:0] STATUS_DONE = 2'd0;
   localparam [1:0] STATUS_SKIPPED = 2'd1;
   localparam [1:0] STATUS_BUSY = 2'd2;
   localparam ACTION_WRITEBACK = 0;
   localparam ACTION_INVALIDATE = 1;
+  localparam ACTION_RAW = 2;
 
   // Decisions of a lookup
   localparam D_NONE = 5'd0;
@@ -556,7 +560,45 @@ module thb_l2_tag_decide #(
   assign mt_ev_addr = entry_addr(mt_ev_entry[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB], set);
   assign mt_evict = maint_action[ACTION_WRITEBACK] && (mt_ev_dirty != 4'd0);
 
-  assign code_addr = (kind == KIND_MAINT) ? {mt_ev_addr[`THB_ADDR_W-1:8], 8'd0} :
+  // ===========================================================================
+  // Maintenance block
+  // ===========================================================================
+
+  reg     [       WAYS-1:0] bk_match;
+  wire    [            3:0] bk_way;
+  wire                      bk_hit;
+  wire                      bk_pending;
+  wire    [            3:0] bk_even;
+  wire    [            3:0] bk_odd;
+  wire    [`THB_ADDR_W-1:0] bk_addr;
+  wire                      bk_fetch;
+  integer                   bw;
+
+  always @(*) begin
+    for (bw = 0; bw < WAYS; bw = bw + 1) begin
+      bk_match[bw] = present[bw] &&
+          (row[bw*TE_W+`THB_TE_TAG_LSB+1+:`THB_L2_TAG_W-1] == maint_tag[`THB_L2_TAG_W-1:1]);
+    end
+  end
+
+  thb_prio_enc #(
+      .N(WAYS)
+  ) u_block_enc (
+      .in   (bk_match),
+      .index(bk_way),
+      .found(bk_hit)
+  );
+
+  assign bk_pending = |(bk_match & pending);
+  assign bk_even = {bk_way[3:1], 1'b0};
+  assign bk_odd = {bk_way[3:1], 1'b1};
+  assign bk_addr = entry_addr({maint_tag[`THB_L2_TAG_W-1:1], 1'b0}, set);
+
+  // A fetch takes a way pair, a tracker and, for a dirty victim, a WBB entry
+  assign bk_fetch = have_pair && trk_spare && (!ev_hidden || wbb_spare);
+
+  assign code_addr = ((kind == KIND_MAINT) && (maint_kind == MAINT_LINE)) ?
+      {mt_ev_addr[`THB_ADDR_W-1:8], 8'd0} :
       {ev_addr[`THB_ADDR_W-1:8], 8'd0};
 
   // ===========================================================================
@@ -721,8 +763,10 @@ module thb_l2_tag_decide #(
   wire            final_op;
   wire            serve_agent_write;
 
-  // A fill that failed leaves an atomic's sector as it was
-  assign serve_agent_write = (is_write || (amo_l2 && !ti[`THB_TI_ERR])) && !syscoh;
+  // A fill that failed leaves an atomic's sector as it was. The fill of a
+  // maintenance block with no request waiting carries no request.
+  assign serve_agent_write = (is_write || (amo_l2 && !ti[`THB_TI_ERR])) && !syscoh &&
+      !((kind == KIND_FILL) && na_line);
   assign written_all = ti[`THB_TI_WRITTEN_MSB:`THB_TI_WRITTEN_LSB] |
       (serve_agent_write ? eff_touched : 4'd0);
   assign fill_ok = !ti[`THB_TI_ERR];
@@ -762,6 +806,7 @@ module thb_l2_tag_decide #(
 
   // A failed fill under acknowledged writes keeps the block, every sector
   // poisoned. A block that failed its decode comes with every sector poisoned.
+  // A block fetched by maintenance is installed dirty and raw.
   function [TE_W-1:0] pair_final;
     input half;
     begin
@@ -770,9 +815,10 @@ module thb_l2_tag_decide #(
           {TRK_W{1'b0}},
           1'b0,
           1'b1,
-          2'b00,
+          ti[`THB_TI_BLOCK],
+          1'b0,
           ti[`THB_TI_POISON_MSB:`THB_TI_POISON_LSB],
-          pair_written ? 4'hF : 4'd0,
+          (pair_written || ti[`THB_TI_BLOCK]) ? 4'hF : 4'd0,
           4'hF,
           ti[`THB_TI_TAG_MSB:`THB_TI_TAG_LSB+1],
           half
@@ -782,7 +828,8 @@ module thb_l2_tag_decide #(
           {TRK_W{1'b0}},
           1'b0,
           1'b1,
-          2'b00,
+          ti[`THB_TI_BLOCK],
+          1'b0,
           4'hF,
           4'hF,
           4'hF,
@@ -870,6 +917,7 @@ module thb_l2_tag_decide #(
     respin = 1'b0;
     wack_err = 1'b0;
     code_push = 1'b0;
+    code_raw = 1'b0;
     code_read = 1'b0;
     maint_status = STATUS_DONE;
     maint_write = 1'b0;
@@ -1179,6 +1227,7 @@ module thb_l2_tag_decide #(
         wbb_alloc = 1'b1;
         wbb_addr = ev_addr;
         code_push = block_evicted;
+        code_raw = ev_entry[`THB_TE_RAW];
         mac[`THB_MAC_EV] = 1'b1;
         mac[`THB_MAC_EV_WAY_MSB:`THB_MAC_EV_WAY_LSB] = ev_way;
         mac[`THB_MAC_EV_HALF_MSB:`THB_MAC_EV_HALF_LSB] = {|ev_dirty[3:2], |ev_dirty[1:0]};
@@ -1197,7 +1246,9 @@ module thb_l2_tag_decide #(
       mac_valid = 1'b1;
       mac[`THB_MAC_WAY_MSB:`THB_MAC_WAY_LSB] = pair_op ? pair_op_way :
           ti[`THB_TI_WAY_MSB:`THB_TI_WAY_LSB];
-      if (is_read) begin
+      if ((kind == KIND_FILL) && na_line) begin
+        mac_valid = 1'b0;
+      end else if (is_read) begin
         mac[`THB_MAC_RD] = 1'b1;
         mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = req_halves;
         mac[`THB_MAC_ERR] = ti[`THB_TI_ERR] ||
@@ -1245,6 +1296,7 @@ module thb_l2_tag_decide #(
           wbb_alloc = 1'b1;
           wbb_addr = mt_ev_addr;
           code_push = mt_managed && !mt_two;
+          code_raw = maint_action[ACTION_RAW] || mt_ev_entry[`THB_TE_RAW];
           maint_write = !mt_two;
           mac_valid = 1'b1;
           mac[`THB_MAC_EV] = 1'b1;
@@ -1277,6 +1329,78 @@ module thb_l2_tag_decide #(
       end
     end
 
+    // A managed block not cached is fetched with no request waiting. A cached
+    // one is marked dirty and raw, so its next write-back stores it raw.
+    if ((kind == KIND_MAINT) && (maint_kind == MAINT_BLOCK) && managed) begin
+      if (bk_hit) begin
+        if (bk_pending) begin
+          maint_status = STATUS_BUSY;
+        end else if (way_managed[bk_way]) begin
+          row_we[bk_even] = 1'b1;
+          row_we[bk_odd] = 1'b1;
+          row_new[bk_even*TE_W+`THB_TE_DIRTY_LSB+:4] = 4'hF;
+          row_new[bk_odd*TE_W+`THB_TE_DIRTY_LSB+:4] = 4'hF;
+          row_new[bk_even*TE_W+`THB_TE_RAW] = 1'b1;
+          row_new[bk_odd*TE_W+`THB_TE_RAW] = 1'b1;
+        end
+      end else if (!bk_fetch || (two_evictions && !wbb_spare)) begin
+        maint_status = STATUS_BUSY;
+      end else if (two_evictions) begin
+        respin = 1'b1;
+        wbb_alloc = 1'b1;
+        wbb_addr = entry_addr(ev_entry0[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB], set);
+        row_we[ev_way0] = 1'b1;
+        row_new[ev_way0*TE_W+`THB_TE_DIRTY_LSB+:4] = 4'd0;
+        mac_valid = 1'b1;
+        mac[`THB_MAC_EV] = 1'b1;
+        mac[`THB_MAC_EV_WAY_MSB:`THB_MAC_EV_WAY_LSB] = ev_way0;
+        mac[`THB_MAC_EV_HALF_MSB:`THB_MAC_EV_HALF_LSB] = {|ev_dirty0[3:2], |ev_dirty0[1:0]};
+        mac[`THB_MAC_EV_WBB_MSB:`THB_MAC_EV_WBB_LSB] = wbb_alloc_id;
+        mac[`THB_MAC_EV_DIRTY_MSB:`THB_MAC_EV_DIRTY_LSB] = ev_dirty0;
+        mac[`THB_MAC_EV_POIS_MSB:`THB_MAC_EV_POIS_LSB] =
+            ev_entry0[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB];
+        mac[`THB_MAC_EV_MANAGED] = way_managed[ev_way0];
+      end else begin
+        row_we[ev_way0] = 1'b1;
+        row_we[ev_way1] = 1'b1;
+        row_new[ev_way0*TE_W+:TE_W] = {
+          free_trk, 1'b1, 1'b1, 2'b00, 12'd0, maint_tag[`THB_L2_TAG_W-1:1], 1'b0
+        };
+        row_new[ev_way1*TE_W+:TE_W] = {
+          free_trk, 1'b1, 1'b1, 2'b00, 12'd0, maint_tag[`THB_L2_TAG_W-1:1], 1'b1
+        };
+        setword_we = 1'b1;
+        setword_new[`THB_L2_LRU_W-1:0] = plru_touch(lru, {new_pair, 1'b0});
+        cmd_alloc = 1'b1;
+        alloc_info[`THB_TA_LINE_MSB:`THB_TA_LINE_LSB] = bk_addr[`THB_ADDR_W-1:7];
+        alloc_info[`THB_TA_WAY_MSB:`THB_TA_WAY_LSB] = {new_pair, 1'b0};
+        alloc_info[`THB_TA_FIRST_MSB:`THB_TA_FIRST_LSB] = 2'd0;
+        alloc_info[`THB_TA_COUNT_MSB:`THB_TA_COUNT_LSB] = 3'd4;
+        alloc_info[`THB_TA_PAIR] = 1'b1;
+        alloc_info[`THB_TA_BLOCK] = 1'b1;
+        alloc_info[`THB_TA_FMT_MSB:`THB_TA_FMT_LSB] = look_format;
+        alloc_info[`THB_TA_CLEAR_MSB:`THB_TA_CLEAR_LSB] = look_clear;
+        code_read = 1'b1;
+        mac_valid = 1'b1;
+        mac[`THB_MAC_START] = 1'b1;
+        mac[`THB_MAC_TRK_MSB:`THB_MAC_TRK_LSB] = free_trk;
+        if (ev_hidden) begin
+          wbb_alloc = 1'b1;
+          wbb_addr = ev_addr;
+          code_push = block_evicted;
+          code_raw = ev_entry[`THB_TE_RAW];
+          mac[`THB_MAC_EV] = 1'b1;
+          mac[`THB_MAC_EV_WAY_MSB:`THB_MAC_EV_WAY_LSB] = ev_way;
+          mac[`THB_MAC_EV_HALF_MSB:`THB_MAC_EV_HALF_LSB] = {|ev_dirty[3:2], |ev_dirty[1:0]};
+          mac[`THB_MAC_EV_WBB_MSB:`THB_MAC_EV_WBB_LSB] = wbb_alloc_id;
+          mac[`THB_MAC_EV_DIRTY_MSB:`THB_MAC_EV_DIRTY_LSB] = ev_dirty;
+          mac[`THB_MAC_EV_POIS_MSB:`THB_MAC_EV_POIS_LSB] =
+              ev_entry[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB];
+          mac[`THB_MAC_EV_MANAGED] = way_managed[ev_way];
+        end
+      end
+    end
+
     // ---- Generation sweep clears stale lines
     if (kind == KIND_SWEEP) begin
       release_resv = 1'b0;
@@ -1305,7 +1429,8 @@ module thb_l2_tag_decide #(
     victim_entry,
     hit_entry,
     mt_entry,
-    mt_ev_entry
+    mt_ev_entry,
+    bk_addr[6:0]
   };
 
 endmodule

@@ -33,6 +33,7 @@ module thb_l2_trk (
     output wire [  `THB_L2_TRK_W-1:0] fill_cand_trk,
     output wire [ `THB_L2_WAIT_W-1:0] fill_cand_entry,
     output wire [  `THB_L2_SET_W-1:0] fill_cand_set,
+    output wire                       fill_cand_none,
     output wire                       line_cand_valid,
     output wire [  `THB_L2_TRK_W-1:0] line_cand_trk,
     output wire [ `THB_L2_WAIT_W-1:0] line_cand_entry,
@@ -222,6 +223,7 @@ module thb_l2_trk (
   reg  [  TRKS-1:0] lne_reg;
   reg  [  TRKS-1:0] pne_reg;
   reg  [  TRKS-1:0] pinfl_reg;
+  reg  [  TRKS-1:0] block_reg;
 
   // ===========================================================================
   // Wait-entry pool
@@ -434,6 +436,9 @@ module thb_l2_trk (
 
   assign fill_cand_entry = lhead_reg[fill_cand_trk];
   assign fill_cand_set = line_reg[fill_cand_trk][11:3];
+
+  // A block fetched by maintenance with no request waiting finishes alone
+  assign fill_cand_none = !lne_reg[fill_cand_trk];
   assign line_cand_valid = line_found;
   assign line_cand_entry = lhead_reg[line_cand_trk];
   assign line_cand_set = line_reg[line_cand_trk][11:3];
@@ -447,6 +452,7 @@ module thb_l2_trk (
   // ===========================================================================
 
   assign d_trk_info = {
+    block_reg[d_trk],
     written_hi_reg[d_trk],
     pair_reg[d_trk],
     pne_reg[d_trk] && (phead_reg[d_trk] == ptail_reg[d_trk]),
@@ -670,7 +676,7 @@ module thb_l2_trk (
           infl_reg[t]  <= 3'd0;
           err_reg[t]   <= 1'b0;
           wwait_reg[t] <= cmd_alloc_info[`THB_TA_WAIT];
-          lne_reg[t]   <= !cmd_alloc_info[`THB_TA_NA];
+          lne_reg[t]   <= !cmd_alloc_info[`THB_TA_NA] && !cmd_alloc_info[`THB_TA_BLOCK];
           pne_reg[t]   <= 1'b0;
           pinfl_reg[t] <= 1'b0;
           lhead_reg[t] <= cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB];
@@ -879,6 +885,7 @@ module thb_l2_trk (
         written_reg[t]    <= 4'd0;
         written_hi_reg[t] <= 4'd0;
         pair_reg[t]       <= cmd_alloc_info[`THB_TA_PAIR];
+        block_reg[t]      <= cmd_alloc_info[`THB_TA_BLOCK];
         zfmt_reg[t]       <= cmd_alloc_info[`THB_TA_FMT_MSB:`THB_TA_FMT_LSB];
         zclear_reg[t]     <= cmd_alloc_info[`THB_TA_CLEAR_MSB:`THB_TA_CLEAR_LSB];
       end
