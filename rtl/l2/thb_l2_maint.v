@@ -54,6 +54,8 @@ module thb_l2_maint #(
     // Hold of client requests to a surface
     output wire                              m_hold_valid,
     output wire [     `THB_SURF_INDEX_W-1:0] m_hold_surface,
+    output wire                              m_hold_all,
+    input  wire                              s_park_idle,
     input  wire                              s_surface_idle,
     // Metadata cache maintenance and code operations
     output wire                              m_meta_valid,
@@ -127,6 +129,7 @@ module thb_l2_maint #(
   localparam [STATE_W-1:0] S_META = 4'd7;
   localparam [STATE_W-1:0] S_CODES = 4'd8;
   localparam [STATE_W-1:0] S_FINISH = 4'd9;
+  localparam [STATE_W-1:0] S_DRAIN = 4'd10;
 
   // Work queue of probed sets and retry queue of sets or blocks
   localparam WORK_DEPTH = 4;
@@ -138,10 +141,15 @@ module thb_l2_maint #(
   localparam INFLIGHT_MAX = 8;
   localparam INFLIGHT_W = 4;
   localparam GAP_W = 5;
+  localparam DRAIN_W = 4;
 
   // A retried set or block waits this long, so a line held pending by a fill
   // does not take every maintenance slot while it waits.
   localparam [GAP_W-1:0] RETRY_GAP = 5'd31;
+
+  // A request granted before the hold decides within this many cycles of the
+  // drain, one respin or tag-error replay included, so a park it makes is seen
+  localparam [DRAIN_W-1:0] DRAIN_CYCLES = 4'd15;
 
   localparam [RETRY_COUNT_W-1:0] RETRY_FULL = RETRY_DEPTH;
   localparam [WORK_COUNT_W-1:0] WORK_FULL = WORK_DEPTH;
@@ -217,6 +225,7 @@ module thb_l2_maint #(
   reg     [  RETRY_PTR_W-1:0] retry_tail_reg;
   reg     [       ADDR_W-1:0] retry_addr_reg  [0:RETRY_DEPTH-1];
   reg     [        GAP_W-1:0] gap_reg;
+  reg     [      DRAIN_W-1:0] drain_reg;
   reg     [   INFLIGHT_W-1:0] inflight_reg;
 
   // Operation slot towards the tag pipeline
@@ -372,7 +381,12 @@ module thb_l2_maint #(
       S_SETUP:  state_next = op_reserved ? S_FINISH : S_SIZE;
       S_SIZE:   state_next = S_BOUND;
       S_BOUND:  state_next = S_START;
-      S_START:  state_next = op_decompress ? S_BLOCKS : S_WALK;
+      S_START:  state_next = op_decompress ? S_BLOCKS : (op_clear ? S_DRAIN : S_WALK);
+      S_DRAIN: begin
+        if ((drain_reg == {DRAIN_W{1'b0}}) && s_park_idle) begin
+          state_next = S_WALK;
+        end
+      end
       S_BLOCKS: begin
         if (kb_done_reg && (retry_count_reg == {RETRY_COUNT_W{1'b0}}) &&
             (inflight_reg == {INFLIGHT_W{1'b0}})) begin
@@ -417,9 +431,14 @@ module thb_l2_maint #(
   assign m_surf_index = surface_reg;
   assign busy = (state_reg != S_IDLE);
 
-  // Clients of the surface wait from the first invalidation to the last code
+  // Clients of the surface wait from the first invalidation to the last code.
+  // Every new request waits until the requests parked before the command have
+  // replayed, because one of them could otherwise fill a block of the surface
+  // from its old code after the walk has passed its set.
   assign m_hold_valid = op_clear && (state_reg != S_IDLE) && (state_reg != S_FINISH);
   assign m_hold_surface = surface_reg;
+  assign m_hold_all = op_clear && ((state_reg == S_SETUP) || (state_reg == S_SIZE) ||
+      (state_reg == S_BOUND) || (state_reg == S_START) || (state_reg == S_DRAIN));
 
   // ===========================================================================
   // Operation choice
@@ -513,6 +532,7 @@ module thb_l2_maint #(
       probe_reg    <= {(SET_W + 1) {1'b0}};
       kb_done_reg  <= 1'b0;
       gap_reg      <= {GAP_W{1'b0}};
+      drain_reg    <= {DRAIN_W{1'b0}};
       inflight_reg <= {INFLIGHT_W{1'b0}};
     end else begin
       if (state_reg == S_START) begin
@@ -530,6 +550,12 @@ module thb_l2_maint #(
         end else begin
           kb_reg <= kb_reg + 1'b1;
         end
+      end
+
+      if (state_reg == S_START) begin
+        drain_reg <= DRAIN_CYCLES;
+      end else if (drain_reg != {DRAIN_W{1'b0}}) begin
+        drain_reg <= drain_reg - 1'b1;
       end
 
       if (load_retry) begin

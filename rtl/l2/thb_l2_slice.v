@@ -510,6 +510,7 @@ module thb_l2_slice #(
   wire [     `THB_L2_WBB_W-1:0] maint_rsp_wbb;
   wire                          maint_respin;
   wire                          pair_live;
+  wire                          park_empty;
   wire                          meta_code_in_valid;
   wire                          meta_code_in_ready;
   wire [    `THB_META_OP_W-1:0] meta_code_in_op;
@@ -983,6 +984,7 @@ module thb_l2_slice #(
       .cur_gen            (cur_gen),
       .gen_live           (gen_live),
       .pair_live          (pair_live),
+      .park_empty         (park_empty),
       .na_done_valid      (na_done_valid),
       .na_done_trk        (na_done_trk),
       .start_valid        (start_valid),
@@ -1503,6 +1505,7 @@ module thb_l2_slice #(
       .s_new_addr        (in_desc[`THB_WD_ADDR_MSB:`THB_WD_ADDR_LSB]),
       .m_new_hold        (new_hold),
       .pair_live         (pair_live),
+      .park_empty        (park_empty),
       .code_count        (code_count),
       .s_wdone_valid     (wdone_mem_valid),
       .s_wdone_id        (wdone_mem_id),

@@ -48,6 +48,7 @@ module thb_l2_slice_maint #(
     input  wire [           `THB_ADDR_W-1:0] s_new_addr,
     output wire                              m_new_hold,
     input  wire                              pair_live,
+    input  wire                              park_empty,
     input  wire [                       3:0] code_count,
     // Write responses of the memory interface
     input  wire                              s_wdone_valid,
@@ -195,6 +196,7 @@ module thb_l2_slice_maint #(
   wire               eng_rsp_valid;
   wire               hold_valid;
   wire [INDEX_W-1:0] hold_surface;
+  wire               hold_all;
   wire               surface_idle;
   wire               evict_idle;
   wire               evict_err;
@@ -252,6 +254,8 @@ module thb_l2_slice_maint #(
       .s_evict_err       (evict_err),
       .m_hold_valid      (hold_valid),
       .m_hold_surface    (hold_surface),
+      .m_hold_all        (hold_all),
+      .s_park_idle       (park_empty),
       .s_surface_idle    (surface_idle),
       .m_meta_valid      (m_meta_valid),
       .m_meta_ready      (m_meta_ready),
@@ -550,8 +554,8 @@ module thb_l2_slice_maint #(
   // test of the last cycle. A head whose block differs from the tested one is
   // held for a cycle, which holds every request of the surface and delays
   // others by one cycle at most.
-  assign m_new_hold = hold_valid &&
-      !(hold_known_reg && !hold_inside_reg && (new_block == hold_block_reg));
+  assign m_new_hold = hold_valid && (hold_all ||
+      !(hold_known_reg && !hold_inside_reg && (new_block == hold_block_reg)));
 
   // Any pair tracker and any queued code update count against the surface
   assign surface_idle = !pair_live && (code_count == 4'd0);

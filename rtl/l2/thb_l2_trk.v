@@ -87,6 +87,7 @@ module thb_l2_trk (
     input  wire                       cur_gen,
     output wire [                1:0] gen_live,
     output wire                       pair_live,
+    output wire                       park_empty,
     output wire                       na_done_valid,
     output wire [  `THB_L2_TRK_W-1:0] na_done_trk,
     // Data engine
@@ -439,6 +440,9 @@ module thb_l2_trk (
 
   // A block fetched by maintenance with no request waiting finishes alone
   assign fill_cand_none = !lne_reg[fill_cand_trk];
+
+  // No request is parked, and none is being replayed from a park list
+  assign park_empty = (pne_reg == {TRKS{1'b0}});
   assign line_cand_valid = line_found;
   assign line_cand_entry = lhead_reg[line_cand_trk];
   assign line_cand_set = line_reg[line_cand_trk][11:3];

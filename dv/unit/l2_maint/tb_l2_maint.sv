@@ -79,6 +79,8 @@ module tb_l2_maint;
   logic                 m_hold_valid;
   logic [          3:0] m_hold_surface;
   logic                 s_surface_idle;
+  logic                 m_hold_all;
+  logic                 s_park_idle;
   logic                 m_meta_valid;
   logic                 m_meta_ready;
   logic [          1:0] m_meta_op;
@@ -127,6 +129,8 @@ module tb_l2_maint;
       .s_evict_err       (1'b0),
       .m_hold_valid      (m_hold_valid),
       .m_hold_surface    (m_hold_surface),
+      .m_hold_all        (m_hold_all),
+      .s_park_idle       (s_park_idle),
       .s_surface_idle    (s_surface_idle),
       .m_meta_valid      (m_meta_valid),
       .m_meta_ready      (m_meta_ready),
@@ -379,6 +383,7 @@ module tb_l2_maint;
   int            meta_done_delay;
   bit            meta_pending;
   int            surface_traffic;
+  int            parked_left;
   logic   [39:0] held_requests       [   $];
   bit            hold_seen;
   bit            hold_dropped;
@@ -603,6 +608,8 @@ module tb_l2_maint;
         if (op.kind == KIND_LINE && op.action != action_of(cmd_op))
           fail($sformatf("action %b for op %0d", op.action, cmd_op));
         if (op.kind == KIND_BLOCK && cmd_op != `THB_MAINT_DECOMPRESS) fail("block operation");
+        if (cmd_op == `THB_MAINT_FAST_CLEAR && parked_left != 0)
+          fail("fast clear walks while requests parked before it wait");
         pipe.push_back(op);
       end
       m_walk_ready  <= ($urandom_range(0, 99) < ready_rate);
@@ -671,6 +678,13 @@ module tb_l2_maint;
       if (surface_traffic > 0 && $urandom_range(0, 30) == 0) surface_traffic--;
       s_surface_idle <= (surface_traffic == 0);
 
+      // Requests parked before a fast clear replay while every new request
+      // is held
+      if (parked_left > 0 && m_hold_valid && !m_hold_all)
+        fail("parked requests replay without the full hold");
+      if (parked_left > 0 && m_hold_valid && $urandom_range(0, 20) == 0) parked_left--;
+      s_park_idle <= (parked_left == 0);
+
       // Hold
       if (m_hold_valid) hold_seen = 1'b1;
       if (hold_seen && !m_hold_valid && !hold_dropped) begin
@@ -736,6 +750,7 @@ module tb_l2_maint;
     done_seen = 1'b0;
     engine_write_failed = 1'b0;
     surface_traffic = (op == `THB_MAINT_FAST_CLEAR) ? $urandom_range(0, 4) : 0;
+    parked_left = (op == `THB_MAINT_FAST_CLEAR) ? $urandom_range(0, 3) : 0;
 
     // Reference lists
     if (op == `THB_MAINT_FAST_CLEAR) begin
@@ -872,6 +887,8 @@ module tb_l2_maint;
     s_wdone_id = '0;
     s_wdone_err = 1'b0;
     s_surface_idle = 1'b1;
+    s_park_idle = 1'b1;
+    parked_left = 0;
     in_command = 1'b0;
     error_rate = 0;
     ready_rate = 50;

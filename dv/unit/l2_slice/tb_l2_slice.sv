@@ -2780,6 +2780,17 @@ module tb_l2_slice;
       $finish;
     end
 
+    // Fast clear cases alone
+    if ($test$plusargs("fast_clear")) begin
+      setup_surfaces();
+      case_fast_clear();
+      case_clear_race();
+      case_clear_parked();
+      final_check();
+      $display("TEST PASSED");
+      $finish;
+    end
+
     // The poisoned refetch alone
     if ($test$plusargs("poison_refetch_read")) begin
       case_data_double_dirty();
@@ -2836,6 +2847,7 @@ module tb_l2_slice;
     case_failed_block_fill();
     case_fast_clear();
     case_clear_race();
+    case_clear_parked();
 
     $display("case: random traffic with reset");
     random_traffic(1500, (seed % 2 == 1) ? 700 : -1);
@@ -3409,6 +3421,55 @@ module tb_l2_slice;
     flush_codes();
     if (memory_code(a) !== `THB_ZCODE_CLEAR) begin
       $fatal(1, "MISMATCH code of the raced block %h is %0d", a, memory_code(a));
+    end
+  endtask
+
+  // A small store to a block stored compressed parks before a fast clear,
+  // because every way pair of its set has a pending line, and the pending
+  // reads end long after the walk would pass the set. The store was
+  // acknowledged before the command, so the block must end CLEAR, never
+  // filled from its old code and dirty after the walk.
+  task automatic case_clear_parked();
+    logic [  39:0] a;
+    logic [  39:0] word;
+    logic [2047:0] data;
+    logic [ 255:0] mask;
+    logic [   8:0] set;
+    zblock_t       blk;
+    int            done_before;
+    $display("case: store parked across a fast clear");
+    set = 9'd40;
+    a = block_addr(0, 21, set);
+    write_block(3, a, 1);
+    wait_idle();
+    maint_run(`THB_MAINT_FLUSH_RANGE, a, a + 40'd256, 0, "flush before the parked store");
+    check_stored(a);
+    if (memory_code(a) == `THB_ZCODE_CLEAR) $fatal(1, "MISMATCH block %h is stored CLEAR", a);
+
+    // Sixteen raw reads hold every way of the set for a while
+    hold_ways(16, set, 40, 400);
+    wait_cycles(60);
+    word = a + 40'd160;
+    data = random_data();
+    mask = '0;
+    mask[32+:32] = $urandom();
+    issue(4, `THB_XOP_WRITE, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_32, word, data, mask);
+    wait_cycles(40);
+    if (u_dut.u_trk.pne_reg == '0) $fatal(1, "MISMATCH the store to %h did not park", word);
+
+    settle_done();
+    done_before = maint_done_count;
+    maint_issue(`THB_MAINT_FAST_CLEAR, 40'd0, 40'd0, 0);
+    model_clear_surface(0);
+    model_clear_block(a);
+    maint_wait(done_before, "fast clear over a parked store");
+    wait_idle();
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a);
+    wait_idle();
+    flush_codes();
+    if (memory_code(a) !== `THB_ZCODE_CLEAR) begin
+      $fatal(1, "MISMATCH code of block %h after the parked store and the clear is %0d", a,
+             memory_code(a));
     end
   endtask
 
