@@ -56,6 +56,7 @@ rtl/l2/thb_l2_trk.v
 rtl/l2/thb_l2_atomic_alu.v
 rtl/l2/thb_l2_atomic.v
 rtl/l2/thb_l2_slice_amo.v
+rtl/l2/thb_l2_maint_sel.v
 rtl/l2/thb_l2_maint.v
 rtl/l2/thb_l2_slice_maint.v
 rtl/l2/thb_l2_evq.v

@@ -172,16 +172,6 @@ module thb_l2_maint #(
     end
   endfunction
 
-  // Line address A[39:7] of a tag entry in a set of this slice
-  function [LINE_W-1:0] line_of;
-    input [TAG_W-1:0] tag;
-    input [SET_W-1:0] set;
-    reg [KB_W-1:0] kb;
-    begin
-      kb = {tag[TAG_W-1:1], set};
-      line_of = {kb, OWN_SLICE ^ fold_of(kb), tag[0]};
-    end
-  endfunction
 
   // ===========================================================================
   // Declarations
@@ -261,18 +251,9 @@ module thb_l2_maint #(
   reg                         done_err_reg;
 
   // Decode of a probe result
-  reg     [         WAYS-1:0] way_act;
-  reg     [         WAYS-1:0] way_wait;
-  reg     [   WAYS*TAG_W-1:0] way_tags;
-  reg     [       LINE_W-1:0] way_line;
-  reg     [      BLOCK_W-1:0] way_block;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg     [         TE_W-1:0] way_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg                         way_present;
-  reg                         way_dirty;
-  reg                         way_in_range;
-  integer                     way;
+  wire    [         WAYS-1:0] way_act;
+  wire    [         WAYS-1:0] way_wait;
+  wire    [   WAYS*TAG_W-1:0] way_tags;
   integer                     slot;
 
   wire                        accept;
@@ -594,47 +575,21 @@ module thb_l2_maint #(
   end
 
   // Lines of a probed set that the command acts on, or must wait for
-  always @(*) begin
-    way_act = {WAYS{1'b0}};
-    way_wait = {WAYS{1'b0}};
-    way_tags = {WAYS * TAG_W{1'b0}};
-    way_entry = {TE_W{1'b0}};
-    way_line = {LINE_W{1'b0}};
-    way_block = {BLOCK_W{1'b0}};
-    way_present = 1'b0;
-    way_dirty = 1'b0;
-    way_in_range = 1'b0;
-    for (way = 0; way < WAYS; way = way + 1) begin
-      way_entry = rsp_entries_reg[way*TE_W+:TE_W];
-      way_tags[way*TAG_W+:TAG_W] = way_entry[`THB_TE_TAG_LSB+:TAG_W];
-      way_line = line_of(way_entry[`THB_TE_TAG_LSB+:TAG_W], rsp_set_reg);
-      way_block = way_line[LINE_W-1:1];
-      way_present = way_entry[`THB_TE_PENDING] ||
-          (way_entry[`THB_TE_VALID_LSB+:`THB_L2_SECTORS] != {`THB_L2_SECTORS{1'b0}});
-      way_dirty = (way_entry[`THB_TE_DIRTY_LSB+:`THB_L2_SECTORS] != {`THB_L2_SECTORS{1'b0}});
-
-      // A managed block is taken whole when either of its lines is in range
-      if (op_all) begin
-        way_in_range = 1'b1;
-      end else if (way_entry[`THB_TE_MANAGED] || op_decompress) begin
-        way_in_range = (way_block >= start_block_reg) && ({1'b0, way_block} < end_block_reg);
-      end else begin
-        way_in_range = (way_line >= start_line_reg) && (way_line < end_line_reg);
-      end
-      if (op_decompress) begin
-        way_in_range = way_in_range && way_entry[`THB_TE_MANAGED] &&
-            (way_dirty || way_entry[`THB_TE_PENDING]);
-      end
-
-      if (way_present && way_in_range) begin
-        if (way_entry[`THB_TE_PENDING]) begin
-          way_wait[way] = 1'b1;
-        end else begin
-          way_act[way] = 1'b1;
-        end
-      end
-    end
-  end
+  thb_l2_maint_sel #(
+      .SLICE_ID(SLICE_ID)
+  ) u_sel (
+      .op_all       (op_all),
+      .op_decompress(op_decompress),
+      .start_line   (start_line_reg),
+      .end_line     (end_line_reg),
+      .start_block  (start_block_reg),
+      .end_block    (end_block_reg),
+      .set          (rsp_set_reg),
+      .entries      (rsp_entries_reg),
+      .act_ways     (way_act),
+      .wait_ways    (way_wait),
+      .tags         (way_tags)
+  );
 
   assign rsp_probe = rsp_valid_reg && (rsp_kind_reg == KIND_PROBE);
   assign work_push = rsp_probe && (way_act != {WAYS{1'b0}});
