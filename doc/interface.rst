@@ -732,6 +732,13 @@ An invalidate drops dirty data in its range, which is the purpose of the
 command. A client write performed before the walk reaches its line may be
 dropped by it, and one performed after is kept.
 
+A write whose acknowledgement the client has received before the command is
+written to ``MAINT_CMD`` is ordered ahead of a fast clear, so its bytes are
+cleared with the rest of the surface. This holds for a write that the slice
+acknowledged and then held back behind another line, which the slice replays
+before the clear walks its cache. A read issued before the command may
+return the old value or the clear value.
+
 Errors
 ======
 

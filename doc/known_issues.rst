@@ -22,13 +22,6 @@ The units and features below are not in the shipped build yet.
 
    * - Item
      - Reason
-   * - Decompress in place in the L2 slice: the block operation and the raw
-       action of a line operation
-     - The decide stage answers a block operation done without fetching the
-       block and ignores the raw action bit, so command 6 writes back the
-       dirty blocks of its range in their compressed form and leaves stored
-       blocks as they are. It completes without an error. The slice test's
-       case for it (``l2_slice.decompress``) fails.
    * - L2 data double-bit action for a clean line (invalidate and refetch)
      - Not built yet. The reader of a clean line with a double-bit word gets
        an error response, which the interface datasheet does not allow. A
@@ -70,11 +63,6 @@ The runs below are listed in ``dv/known_failures.txt``.
        reference codec chooses P1_8X8 for the bytes the testbench wrote, so
        the compressor side saw other data or a poisoned sector. Not yet
        analysed further.
-   * - ``l2_slice.decompress``
-     - The decompress-in-place case of the slice test, alone. Blocks of the
-       range that were stored compressed and not cached keep their codes
-       after command 6, because the block operation is not built (listed
-       under features not yet built).
    * - ``top_raw.errors``
      - Seed 1, one round of 25 injections in CI (the 10,000-injection figure
        has not been run). The directed cases pass, and the run stops in its
@@ -402,8 +390,8 @@ Weaknesses and Unmeasured Figures
      - No client sees an error from it
    * - ``thb_l2_tag_decide.v`` (1,311 lines), ``thb_l2_tag.v`` (1,111),
        ``thb_l2_trk.v`` (925), ``thb_mif_rd.v`` (778), ``thb_l2_maint.v``
-       (775), ``thb_l1.v`` (766), ``thb_l1_pipe.v`` and ``thb_mif_wbb.v``
-       (744 each), ``thb_l2_slice_maint.v`` (683) and ``thb_l1_port.v``
+       (756), ``thb_l1.v`` (766), ``thb_l1_pipe.v`` and ``thb_mif_wbb.v``
+       (744 each), ``thb_l2_slice_maint.v`` (692) and ``thb_l1_port.v``
        (667) are past the 600-line split guideline
      - To be split. The testbenches and the tag checker reach into the tag
        pipeline's stage registers by name, so a split must keep those names
@@ -599,6 +587,14 @@ Weaknesses and Unmeasured Figures
      - A compressed block that is not cached can be found only from its
        address, so the rule of the interface datasheet (Section 7.1) that
        command time does not depend on the range is not met for command 6
+   * - Decompress in place fetches every managed block of its range, those
+       stored RAW included, and writes each back raw
+     - The code of a block is known only after its fetch. Memory ends the
+       same for a RAW block, at the cost of a read and a write.
+   * - A decompress whose fetch of a block fails leaves the block as it is
+       stored and reports no error
+     - ``MAINT_STATUS`` bit 2 reports failed writes only. The failed fill
+       installs nothing, so no data is lost.
    * - A client eviction of a block between the block walk and the set walk
        of a decompress writes the block raw, but the engine does not wait for
        that write's response
@@ -607,12 +603,13 @@ Weaknesses and Unmeasured Figures
        CLEAR, including codes past the surface's last block
      - CLEAR_LINE has no partial form. Those nibbles belong to no block of
        the surface.
-   * - The fast clear hold covers only the ``NEW`` arbitration. A request
-       to the surface that parked before the hold can replay after the walk
-       has passed its set and fill the block from its old code before the
-       CLEAR_LINE operations
-     - Found by reading, not by a test. The set walk waits only for lines
-       that are pending when probed.
+   * - A fast clear holds every new request of its slice until the requests
+       parked before the command have replayed, which can take a memory
+       latency or more under traffic
+     - A parked write was acknowledged at its first decide, so it must be
+       performed before the walk and dropped by it. Holding only the
+       requests of the surface would let other requests park and delay the
+       walk without a bound.
    * - The slice reports a fast clear's surface idle only when no pair
        tracker is live in the whole slice, and ends a command's walk only when
        the code queue is empty

@@ -86,6 +86,11 @@ below, grouped by partner.
      - out
      - 1, 4
      - Hold of client requests to one surface during a fast clear
+   * - ``m_hold_all``, ``s_park_idle``
+     - out, in
+     - 1, 1
+     - Hold of every new request while the requests parked before a fast
+       clear replay, and no request is parked in the slice
    * - ``s_surface_idle``
      - in
      - 1
@@ -118,6 +123,7 @@ beyond the setup.
    ``pitch * height`` is multiplied in one registered stage, and for a fast
    clear the range becomes the surface, from its base to base plus 256 bytes
    per block.
+#. Drain, fast clear only (Section 3.3).
 #. Block walk, decompress only (Section 3.4).
 #. Set walk (Section 3.2).
 #. Metadata maintenance, every command but invalidate range and fast clear.
@@ -167,9 +173,11 @@ line operation.
 Set Walk
 --------
 
-The engine probes the sets from 0 to 511. A probe result that selects lines
-enters a four-entry work queue with its set, the mask of selected ways and
-their tags, and a probe is sent only while a work entry is reserved for it.
+The engine probes the sets from 0 to 511. The rules of Section 3.1 are
+applied to a probe result by the combinational module ``thb_l2_maint_sel``.
+A probe result that selects lines enters a four-entry work queue with its
+set, the mask of selected ways and their tags, and a probe is sent only while
+a work entry is reserved for it.
 Line operations are taken from the head entry, lowest way first, ahead of
 new probes. A selected line that is pending (a fill or a refetch owns it) is
 not acted on. Its set goes to a 16-entry retry queue and is probed again
@@ -199,7 +207,21 @@ command is taken until the cycle of done. The slice holds every new request
 until the surface range is known (four cycles after the command) and then
 every request whose block lies in the surface. A request outside the
 surface can be held for one extra cycle when it reaches the head of the
-input queue, because the range test is registered. The walk invalidates every line of
+input queue, because the range test is registered.
+
+A request taken before the command can wait in a park list, behind a line
+that owns its way or its set, and replay at any later time. Its write was
+acknowledged at its first decide, so it is ordered ahead of the clear. If it
+replayed after the walk had passed its set, it would fill the block from
+its old code and leave it cached, or dirty, after the clear. The engine
+therefore drains the park lists before the walk. From setup until the drain
+ends, ``m_hold_all`` is asserted and the slice holds every new request, so
+no new request can park. The drain ends when ``s_park_idle`` is high and at
+least 15 cycles have passed since setup, so a request granted before the
+hold has been decided, one respin or tag-error replay included. Parked
+requests replay during the drain as usual.
+
+The walk then invalidates every line of
 the surface, without write-back, and waits for the surface's pending lines.
 The engine then waits for ``s_surface_idle``, so evictions of the surface
 that began before the hold have written their codes, and sends one
@@ -214,11 +236,21 @@ Decompress in Place
 Blocks that are stored compressed may not be in the cache, so the command
 first walks the range. For every aligned kilobyte of the range the engine
 computes the one block that belongs to its slice and, when the block
-overlaps the range, sends a block operation for it. The slice brings a
-managed block with a code other than RAW into the cache and marks it dirty
-and raw, and does nothing for other blocks. The set walk then writes back
-raw every managed, dirty line of the range and keeps it. A block operation
-that finds a pending line, or no way pair, comes back busy and is retried.
+overlaps the range, sends a block operation for it. The slice brings every
+managed block into the cache and marks it dirty and raw, and does nothing
+for other blocks. The code of a block is not known at the decide stage, so a
+block stored RAW is fetched and written back RAW as well, which leaves its
+bytes in memory as they were. The set walk then writes back raw every
+managed, dirty line of the range and keeps it. A block operation that finds
+a pending line, no way pair, no spare tracker or, for a dirty victim, no
+spare WBB entry comes back busy and is retried.
+
+Block operations are pipelined. They are sent at the rate of the set walk
+(at most every other slot, eight in flight), and each fetch runs on a pair
+tracker of its own, so the fetches of a range overlap in memory as client
+fills do. A block marked raw is stored raw by any write-back, including a
+client eviction before the set walk reaches it, and keeps the mark until it
+leaves the cache.
 
 Slice Connection
 ================
@@ -249,10 +281,9 @@ gives its result when it passes again. The kinds are listed below.
        applied and the result is done
    * - 2 block
      - address
-     - For a managed block whose code is not RAW: busy when a line of the
-       block is pending or no way pair is free, otherwise the block is fetched
+     - For a managed block: busy when a line of the block is pending or no
+       fetch resources are free (Section 3.4), otherwise the block is fetched
        (when absent) and marked dirty and raw. Other blocks are done at once.
-       The slice does not build this kind yet and answers done at once.
 
 The action bits of a line operation are listed below. For a managed entry
 they apply to both lines of the block.
@@ -268,7 +299,7 @@ they apply to both lines of the block.
      - Invalidate the entry
    * - 2
      - Store the block raw and set its code to RAW, whether or not it is
-       compressible (not built in the slice, so the bit is ignored)
+       compressible
 
 A line operation that writes back sets ``s_walk_rsp_write`` and gives the
 WBB entry. That entry's write response must reach ``s_wdone_*`` after the
@@ -302,6 +333,10 @@ The slice must also connect the signals listed below.
    * - ``m_hold_valid``, ``m_hold_surface``
      - ``NEW`` arbitration grants no request whose surface match is the held
        surface, so held requests stay in the input queue
+   * - ``m_hold_all``
+     - ``NEW`` arbitration grants no request at all
+   * - ``s_park_idle``
+     - No tracker has a park list, and no parked request is being replayed
    * - ``s_surface_idle``
      - No tracker, and no WBB entry with a pending code update, belongs to the
        held surface (every managed one may be counted)
@@ -337,7 +372,9 @@ between them and the slice. Its parts are listed below.
      - Eight entries of owner, report flag, kind, way, tag and action, pushed
        at grant and popped at each result. The decide stage reads its operation from the
        head, because results leave in grant order. A second queue holds the
-       block address of the engine's operations.
+       block address of the engine's operations. The tag of a block
+       operation (line 0 of the block) also goes with the grant, because the
+       surface lookup and the WBB match of the block are made in the C stage.
    * - Scrubber answer
      - A probe result for the scrubber gives the valid sectors of the queried
        way, or none when the way is pending, and the way's tag is kept.
@@ -361,7 +398,8 @@ between them and the slice. Its parts are listed below.
        surface. The hold goes to the ``NEW`` arbitration of the tag pipeline.
        The range test of the head request is registered, and the grant uses
        it only while the head's block equals the tested block. A new head
-       is therefore held for one cycle before its test is known.
+       is therefore held for one cycle before its test is known. While the
+       engine drains the park lists, every new request is held.
    * - Surface idle
      - No pair tracker is live and the code queue is empty.
    * - Code port
@@ -473,7 +511,10 @@ address hash, range and surface rules.
      - The hold rises the cycle after the command, invalidations and codes
        happen under it, codes only when the surface is idle and no line of it
        is cached, the CLEAR_LINE addresses equal the reference list, and every
-       held request is released after its code line is cleared
+       held request is released after its code line is cleared. Requests
+       parked before the command (zero to three, a model of the park lists)
+       replay only under the hold of every new request, and no operation is
+       sent while one of them waits.
    * - Metadata
      - One operation of the right kind for commands 1, 3, 4 and 6, none for
        2 and 5, and done only after its done pulse
@@ -486,12 +527,18 @@ while idle or after reset, a steady hold, codes only under the hold, and the
 bounds of the work, retry and in-flight counts.
 
 The slice testbench runs flush range, invalidate range, flush all,
-invalidate all, two fast clears and a scrubber pass against the real tag
+invalidate all, three fast clears and a scrubber pass against the real tag
 pipeline, data array and metadata cache, with expected values from its own
-memory image and reference codec (L2 Slice Datasheet, Section 14). The run
-``decompress`` of the slice test checks decompress in place against the
-reference codec. It fails, because the slice does not build the block
-operation. The engine's checker is bound in the slice and
+memory image and reference codec (L2 Slice Datasheet, Section 14). The fast
+clears cover a read and a small store to a block during its clear, an
+eviction whose metadata line is still being fetched when the clear starts,
+and a small store that parks behind sixteen pending lines before the clear
+and would replay long after the walk has passed its set. The run
+``fast_clear`` runs these three cases alone. The run ``decompress`` checks
+decompress in place against the reference codec on a 16 KB window of blocks
+stored encoded and never cached, blocks flushed by the slice, and dirty
+blocks, and checks that the blocks beside the window keep their codes. The
+engine's checker is bound in the slice and
 top-level builds, next to ``thb_l2_slice_maint_chk``, which asserts that a
 grant always finds room in the operation queue, that every result has an
 operation, that a held data array command keeps its owner, that neither the
