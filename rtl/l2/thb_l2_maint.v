@@ -54,6 +54,8 @@ module thb_l2_maint #(
     // Hold of client requests to a surface
     output wire                              m_hold_valid,
     output wire [     `THB_SURF_INDEX_W-1:0] m_hold_surface,
+    output wire                              m_hold_all,
+    input  wire                              s_park_idle,
     input  wire                              s_surface_idle,
     // Metadata cache maintenance and code operations
     output wire                              m_meta_valid,
@@ -127,6 +129,7 @@ module thb_l2_maint #(
   localparam [STATE_W-1:0] S_META = 4'd7;
   localparam [STATE_W-1:0] S_CODES = 4'd8;
   localparam [STATE_W-1:0] S_FINISH = 4'd9;
+  localparam [STATE_W-1:0] S_DRAIN = 4'd10;
 
   // Work queue of probed sets and retry queue of sets or blocks
   localparam WORK_DEPTH = 4;
@@ -138,10 +141,15 @@ module thb_l2_maint #(
   localparam INFLIGHT_MAX = 8;
   localparam INFLIGHT_W = 4;
   localparam GAP_W = 5;
+  localparam DRAIN_W = 4;
 
   // A retried set or block waits this long, so a line held pending by a fill
   // does not take every maintenance slot while it waits.
   localparam [GAP_W-1:0] RETRY_GAP = 5'd31;
+
+  // A request granted before the hold decides within this many cycles of the
+  // drain, one respin or tag-error replay included, so a park it makes is seen
+  localparam [DRAIN_W-1:0] DRAIN_CYCLES = 4'd15;
 
   localparam [RETRY_COUNT_W-1:0] RETRY_FULL = RETRY_DEPTH;
   localparam [WORK_COUNT_W-1:0] WORK_FULL = WORK_DEPTH;
@@ -164,16 +172,6 @@ module thb_l2_maint #(
     end
   endfunction
 
-  // Line address A[39:7] of a tag entry in a set of this slice
-  function [LINE_W-1:0] line_of;
-    input [TAG_W-1:0] tag;
-    input [SET_W-1:0] set;
-    reg [KB_W-1:0] kb;
-    begin
-      kb = {tag[TAG_W-1:1], set};
-      line_of = {kb, OWN_SLICE ^ fold_of(kb), tag[0]};
-    end
-  endfunction
 
   // ===========================================================================
   // Declarations
@@ -217,6 +215,7 @@ module thb_l2_maint #(
   reg     [  RETRY_PTR_W-1:0] retry_tail_reg;
   reg     [       ADDR_W-1:0] retry_addr_reg  [0:RETRY_DEPTH-1];
   reg     [        GAP_W-1:0] gap_reg;
+  reg     [      DRAIN_W-1:0] drain_reg;
   reg     [   INFLIGHT_W-1:0] inflight_reg;
 
   // Operation slot towards the tag pipeline
@@ -252,18 +251,9 @@ module thb_l2_maint #(
   reg                         done_err_reg;
 
   // Decode of a probe result
-  reg     [         WAYS-1:0] way_act;
-  reg     [         WAYS-1:0] way_wait;
-  reg     [   WAYS*TAG_W-1:0] way_tags;
-  reg     [       LINE_W-1:0] way_line;
-  reg     [      BLOCK_W-1:0] way_block;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg     [         TE_W-1:0] way_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg                         way_present;
-  reg                         way_dirty;
-  reg                         way_in_range;
-  integer                     way;
+  wire    [         WAYS-1:0] way_act;
+  wire    [         WAYS-1:0] way_wait;
+  wire    [   WAYS*TAG_W-1:0] way_tags;
   integer                     slot;
 
   wire                        accept;
@@ -372,7 +362,12 @@ module thb_l2_maint #(
       S_SETUP:  state_next = op_reserved ? S_FINISH : S_SIZE;
       S_SIZE:   state_next = S_BOUND;
       S_BOUND:  state_next = S_START;
-      S_START:  state_next = op_decompress ? S_BLOCKS : S_WALK;
+      S_START:  state_next = op_decompress ? S_BLOCKS : (op_clear ? S_DRAIN : S_WALK);
+      S_DRAIN: begin
+        if ((drain_reg == {DRAIN_W{1'b0}}) && s_park_idle) begin
+          state_next = S_WALK;
+        end
+      end
       S_BLOCKS: begin
         if (kb_done_reg && (retry_count_reg == {RETRY_COUNT_W{1'b0}}) &&
             (inflight_reg == {INFLIGHT_W{1'b0}})) begin
@@ -417,9 +412,14 @@ module thb_l2_maint #(
   assign m_surf_index = surface_reg;
   assign busy = (state_reg != S_IDLE);
 
-  // Clients of the surface wait from the first invalidation to the last code
+  // Clients of the surface wait from the first invalidation to the last code.
+  // Every new request waits until the requests parked before the command have
+  // replayed, because one of them could otherwise fill a block of the surface
+  // from its old code after the walk has passed its set.
   assign m_hold_valid = op_clear && (state_reg != S_IDLE) && (state_reg != S_FINISH);
   assign m_hold_surface = surface_reg;
+  assign m_hold_all = op_clear && ((state_reg == S_SETUP) || (state_reg == S_SIZE) ||
+      (state_reg == S_BOUND) || (state_reg == S_START) || (state_reg == S_DRAIN));
 
   // ===========================================================================
   // Operation choice
@@ -479,7 +479,7 @@ module thb_l2_maint #(
       slot_kind_reg <= (state_reg == S_BLOCKS) ? KIND_BLOCK : KIND_PROBE;
       slot_set_reg  <= retry_addr_reg[retry_head_reg][SET_LSB+:SET_W];
       slot_way_reg  <= {WAY_W{1'b0}};
-      slot_tag_reg  <= {TAG_W{1'b0}};
+      slot_tag_reg  <= {retry_addr_reg[retry_head_reg][ADDR_W-1:SET_LSB+SET_W], 1'b0};
       slot_addr_reg <= retry_addr_reg[retry_head_reg];
     end else if (load_probe) begin
       slot_kind_reg <= KIND_PROBE;
@@ -491,7 +491,7 @@ module thb_l2_maint #(
       slot_kind_reg <= KIND_BLOCK;
       slot_set_reg  <= block_addr[SET_LSB+:SET_W];
       slot_way_reg  <= {WAY_W{1'b0}};
-      slot_tag_reg  <= {TAG_W{1'b0}};
+      slot_tag_reg  <= {block_addr[ADDR_W-1:SET_LSB+SET_W], 1'b0};
       slot_addr_reg <= block_addr;
     end
   end
@@ -513,6 +513,7 @@ module thb_l2_maint #(
       probe_reg    <= {(SET_W + 1) {1'b0}};
       kb_done_reg  <= 1'b0;
       gap_reg      <= {GAP_W{1'b0}};
+      drain_reg    <= {DRAIN_W{1'b0}};
       inflight_reg <= {INFLIGHT_W{1'b0}};
     end else begin
       if (state_reg == S_START) begin
@@ -530,6 +531,12 @@ module thb_l2_maint #(
         end else begin
           kb_reg <= kb_reg + 1'b1;
         end
+      end
+
+      if (state_reg == S_START) begin
+        drain_reg <= DRAIN_CYCLES;
+      end else if (drain_reg != {DRAIN_W{1'b0}}) begin
+        drain_reg <= drain_reg - 1'b1;
       end
 
       if (load_retry) begin
@@ -568,47 +575,21 @@ module thb_l2_maint #(
   end
 
   // Lines of a probed set that the command acts on, or must wait for
-  always @(*) begin
-    way_act = {WAYS{1'b0}};
-    way_wait = {WAYS{1'b0}};
-    way_tags = {WAYS * TAG_W{1'b0}};
-    way_entry = {TE_W{1'b0}};
-    way_line = {LINE_W{1'b0}};
-    way_block = {BLOCK_W{1'b0}};
-    way_present = 1'b0;
-    way_dirty = 1'b0;
-    way_in_range = 1'b0;
-    for (way = 0; way < WAYS; way = way + 1) begin
-      way_entry = rsp_entries_reg[way*TE_W+:TE_W];
-      way_tags[way*TAG_W+:TAG_W] = way_entry[`THB_TE_TAG_LSB+:TAG_W];
-      way_line = line_of(way_entry[`THB_TE_TAG_LSB+:TAG_W], rsp_set_reg);
-      way_block = way_line[LINE_W-1:1];
-      way_present = way_entry[`THB_TE_PENDING] ||
-          (way_entry[`THB_TE_VALID_LSB+:`THB_L2_SECTORS] != {`THB_L2_SECTORS{1'b0}});
-      way_dirty = (way_entry[`THB_TE_DIRTY_LSB+:`THB_L2_SECTORS] != {`THB_L2_SECTORS{1'b0}});
-
-      // A managed block is taken whole when either of its lines is in range
-      if (op_all) begin
-        way_in_range = 1'b1;
-      end else if (way_entry[`THB_TE_MANAGED] || op_decompress) begin
-        way_in_range = (way_block >= start_block_reg) && ({1'b0, way_block} < end_block_reg);
-      end else begin
-        way_in_range = (way_line >= start_line_reg) && (way_line < end_line_reg);
-      end
-      if (op_decompress) begin
-        way_in_range = way_in_range && way_entry[`THB_TE_MANAGED] &&
-            (way_dirty || way_entry[`THB_TE_PENDING]);
-      end
-
-      if (way_present && way_in_range) begin
-        if (way_entry[`THB_TE_PENDING]) begin
-          way_wait[way] = 1'b1;
-        end else begin
-          way_act[way] = 1'b1;
-        end
-      end
-    end
-  end
+  thb_l2_maint_sel #(
+      .SLICE_ID(SLICE_ID)
+  ) u_sel (
+      .op_all       (op_all),
+      .op_decompress(op_decompress),
+      .start_line   (start_line_reg),
+      .end_line     (end_line_reg),
+      .start_block  (start_block_reg),
+      .end_block    (end_block_reg),
+      .set          (rsp_set_reg),
+      .entries      (rsp_entries_reg),
+      .act_ways     (way_act),
+      .wait_ways    (way_wait),
+      .tags         (way_tags)
+  );
 
   assign rsp_probe = rsp_valid_reg && (rsp_kind_reg == KIND_PROBE);
   assign work_push = rsp_probe && (way_act != {WAYS{1'b0}});

@@ -30,6 +30,8 @@ module thb_l2_slice_maint #(
     // Tag pipeline source
     output wire                              m_tag_valid,
     output wire [         `THB_L2_SET_W-1:0] m_tag_set,
+    output wire                              m_tag_block,
+    output wire [         `THB_L2_TAG_W-1:0] m_tag_tag,
     input  wire                              s_tag_grant,
     output wire [                       1:0] d_tag_kind,
     output wire [         `THB_L2_WAY_W-1:0] d_tag_way,
@@ -47,6 +49,7 @@ module thb_l2_slice_maint #(
     input  wire [           `THB_ADDR_W-1:0] s_new_addr,
     output wire                              m_new_hold,
     input  wire                              pair_live,
+    input  wire                              park_empty,
     input  wire [                       3:0] code_count,
     // Write responses of the memory interface
     input  wire                              s_wdone_valid,
@@ -125,6 +128,7 @@ module thb_l2_slice_maint #(
   localparam OP_DEPTH = 8;
   localparam [1:0] KIND_PROBE = 2'd0;
   localparam [1:0] KIND_LINE = 2'd1;
+  localparam [1:0] KIND_BLOCK = 2'd2;
   localparam [1:0] KIND_POISON = 2'd3;
   localparam [1:0] STATUS_BUSY = 2'd2;
   localparam [2:0] ACTION_FLUSH = 3'b011;
@@ -196,6 +200,7 @@ module thb_l2_slice_maint #(
   wire               eng_rsp_valid;
   wire               hold_valid;
   wire [INDEX_W-1:0] hold_surface;
+  wire               hold_all;
   wire               surface_idle;
   wire               evict_idle;
   wire               evict_err;
@@ -254,6 +259,8 @@ module thb_l2_slice_maint #(
       .s_evict_err       (evict_err),
       .m_hold_valid      (hold_valid),
       .m_hold_surface    (hold_surface),
+      .m_hold_all        (hold_all),
+      .s_park_idle       (park_empty),
       .s_surface_idle    (surface_idle),
       .m_meta_valid      (m_meta_valid),
       .m_meta_ready      (m_meta_ready),
@@ -345,6 +352,8 @@ module thb_l2_slice_maint #(
   assign pick_engine = walk_valid;
   assign m_tag_valid = (walk_valid || query_valid || report_ask) && ops_ready;
   assign m_tag_set = pick_engine ? walk_set : (report_ask ? result_set : query_set);
+  assign m_tag_block = pick_engine && (walk_kind == KIND_BLOCK);
+  assign m_tag_tag = walk_tag;
   assign take_engine = s_tag_grant && pick_engine;
   assign walk_ready = take_engine;
   assign query_ready = s_tag_grant && !pick_engine && !report_ask;
@@ -570,8 +579,8 @@ module thb_l2_slice_maint #(
   // test of the last cycle. A head whose block differs from the tested one is
   // held for a cycle, which holds every request of the surface and delays
   // others by one cycle at most.
-  assign m_new_hold = hold_valid &&
-      !(hold_known_reg && !hold_inside_reg && (new_block == hold_block_reg));
+  assign m_new_hold = hold_valid && (hold_all ||
+      !(hold_known_reg && !hold_inside_reg && (new_block == hold_block_reg)));
 
   // Any pair tracker and any queued code update count against the surface
   assign surface_idle = !pair_live && (code_count == 4'd0);
