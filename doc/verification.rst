@@ -238,7 +238,11 @@ Top-Level Test
 --------------
 
 ``tb_top_raw`` (``dv/top/top_raw/``) drives ``thb_top`` with eight cluster
-models, eight back-end models, the APB host and four memory models. Every
+models, eight back-end models, the APB host and four memory models. Each
+memory model holds the lines its port carries, so the testbench reads,
+writes and faults an address in the model of its port: a metadata line in
+the model of the slice that owns it, and every other line in the model of
+its slice (interface datasheet, Section 2). Every
 response goes through the reference model, and a mismatch prints the case and
 the byte's history and ends the run. Checks that leave the model sound, such
 as register values and the ready rule at reset, print ``CHECK FAILED`` and

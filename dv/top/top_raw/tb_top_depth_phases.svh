@@ -96,6 +96,13 @@ function automatic bit is_meta_line_of(addr_t addr, int port);
       (int'(addr[7:6]) == port);
 endfunction
 
+// Memory model that holds an address: a metadata line is carried by the port
+// of the slice that owns it, every other line by the port of its slice
+function automatic logic [1:0] port_of(addr_t addr);
+  if ((addr >= META_BASE) && (addr < (META_BASE + 16 * META_STRIDE))) return addr[7:6];
+  return slice_of(addr);
+endfunction
+
 // Metadata byte that holds the code of a block, and the nibble within it
 function automatic addr_t code_byte(int n, addr_t block, output int high);
   longint g;
@@ -127,7 +134,7 @@ endfunction
 
 // Metadata is written behind the block, never through the reference model
 function automatic void memory_poke(addr_t addr, logic [7:0] value);
-  case (slice_of(
+  case (port_of(
       addr
   ))
     2'd0: g_port[0].u_mem.backdoor_write(addr, value);

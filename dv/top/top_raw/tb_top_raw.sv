@@ -457,7 +457,7 @@ module tb_top_raw;
   // ===========================================================================
 
   function automatic logic [7:0] mem_read(addr_t addr);
-    case (slice_of(
+    case (port_of(
         addr
     ))
       2'd0: return g_port[0].u_mem.backdoor_read(addr);
@@ -476,7 +476,7 @@ module tb_top_raw;
   // The host writes memory directly, as another agent of the system would
   function automatic void host_write(addr_t addr, logic [7:0] value);
     if (addr == trace_addr) $display("[%0d] host writes %02h to %010h", $time, value, addr);
-    case (slice_of(
+    case (port_of(
         addr
     ))
       2'd0: g_port[0].u_mem.backdoor_write(addr, value);
@@ -506,7 +506,7 @@ module tb_top_raw;
   endtask
 
   task automatic mem_stall(addr_t addr, bit is_write, int count, int cycles);
-    case (slice_of(
+    case (port_of(
         addr
     ))
       2'd0: g_port[0].u_mem.inject_stall(addr, is_write, count, cycles);
