@@ -103,6 +103,7 @@ typedef enum int {
 } inject_kind_e;
 
 int         inject_count        [INJ_KINDS];
+bit         errors_verbose;
 int         inject_missing      [INJ_KINDS];
 int         inject_serial;
 int         surface_next_block;
@@ -445,7 +446,7 @@ endfunction
 // =============================================================================
 
 task automatic mem_error(addr_t addr, bit is_write, int count, logic [1:0] resp);
-  case (slice_of(
+  case (port_of(
       addr
   ))
     2'd0: g_port[0].u_mem.inject_error(addr, is_write, count, resp);
@@ -456,7 +457,7 @@ task automatic mem_error(addr_t addr, bit is_write, int count, logic [1:0] resp)
 endtask
 
 function automatic void mem_poison(addr_t addr);
-  case (slice_of(
+  case (port_of(
       addr
   ))
     2'd0: g_port[0].u_mem.backdoor_set_poison(addr, 1'b1);
@@ -467,7 +468,7 @@ function automatic void mem_poison(addr_t addr);
 endfunction
 
 function automatic bit mem_poisoned(addr_t addr);
-  case (slice_of(
+  case (port_of(
       addr
   ))
     2'd0: return g_port[0].u_mem.backdoor_get_poison(addr);
@@ -498,6 +499,10 @@ task automatic drain_records();
                                         status[5:0]));
     r.addr = {high[7:0], low};
     r.info = info;
+    if (errors_verbose) begin
+      $display("[%0d] record source %0d unit %0d address %010h uncorrected %0b", cycle, info[27:24],
+               info[19:16], r.addr, info[30]);
+    end
     round_records.push_back(r);
     apb_write(REG_ERRQ_POP, 32'h1, 4'h1);
   end
@@ -922,6 +927,10 @@ task automatic inject_one(inject_kind_e kind);
   c = INJECTOR;
   line = inject_line(inject_serial);
   slice = int'(slice_of(line));
+  if (errors_verbose) begin
+    $display("[%0d] injection %0d kind %s line %010h next block %0d", cycle, inject_serial,
+             kind.name(), line, surface_next_block);
+  end
   case (kind)
     INJ_L1_TAG, INJ_L1_DATA: begin
       logic [31:0] value;
@@ -1258,10 +1267,15 @@ task automatic error_run();
   int target;
   int per_round;
   int round;
+  longint run_begun;
+  int checked;
   target = 200;
   void'($value$plusargs("injections=%d", target));
   per_round = 24;
+  void'($value$plusargs("per_round=%d", per_round));
+  errors_verbose = $test$plusargs("errors_verbose");
   round = 0;
+  run_begun = cycle;
   inject_serial = 0;
   foreach (inject_count[k]) begin
     inject_count[k] = 0;
@@ -1317,6 +1331,10 @@ task automatic error_run();
     end
     memory_clear_injections();
     round++;
+    checked = 0;
+    foreach (inject_count[k]) checked += inject_count[k];
+    $display("ROUND %0d done at cycle %0d: %0d injections checked, %0d records, %0d check failures",
+             round, cycle, checked, total_records, check_errors.size());
   end
   random_setup(1'b0);
   for (int k = 0; k < INJ_KINDS; k++) begin
@@ -1325,8 +1343,8 @@ task automatic error_run();
     $display("INJECTIONS %-26s %6d, not logged %0d", kind.name(), inject_count[k],
              inject_missing[k]);
   end
-  $display("FIGURE injections %0d in %0d rounds, records read %0d", inject_serial, round,
-           total_records);
+  $display("FIGURE injections %0d in %0d rounds, records read %0d, cycles %0d", inject_serial,
+           round, total_records, cycle - run_begun);
 endtask
 
 // =============================================================================
