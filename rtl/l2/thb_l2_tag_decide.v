@@ -341,7 +341,8 @@ module thb_l2_tag_decide #(
 
   assign hit_entry = row[hit_way*TE_W+:TE_W];
   // A refetched read finds its clean sectors invalid, so they are filled again
-  assign refetch_sectors = (refetch && is_read && !managed) ?
+  assign refetch_sectors = (refetch && is_read && !managed && ((kind == KIND_NEW) ||
+                                                                (kind == KIND_PARK))) ?
       (req_sectors & ~hit_entry[`THB_TE_DIRTY_MSB:`THB_TE_DIRTY_LSB]) : 4'd0;
   assign hit_valid = hit_entry[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB] & ~refetch_sectors;
   assign hit_dirty = hit_entry[`THB_TE_DIRTY_MSB:`THB_TE_DIRTY_LSB];
