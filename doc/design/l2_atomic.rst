@@ -370,7 +370,12 @@ decide. The epoch changes when a barrier reaches the head of the slice's
 barrier queue, and the barrier is handed to the memory interface once both
 counts of the earlier epoch are zero. The memory interface then waits for
 every atomic it holds at that moment. Atomics decided after the barrier
-started are counted in the new epoch and never delay it.
+started are counted in the new epoch and never delay it. The trackers offer
+their memory reads lowest index first, so while the earlier epoch still has
+atomics at their trackers, the trackers of current-epoch atomics are masked
+out of that choice (``rd_block``). Without the mask, a steady stream of new
+atomics on low trackers kept four earlier ones waiting for 3,800 cycles in
+the ``barrier_stream`` case.
 
 An atomic whose result carries ``m_amo_lost`` (it timed out and may still
 be performed) puts its line into the quarantine table as its result is

@@ -493,6 +493,7 @@ module thb_l2_slice #(
   wire                          amo_lost_ready;
   wire                          amo_lost_valid;
   wire                          amo_mem_idle;
+  wire [  `THB_L2_TRACKERS-1:0] amo_rd_block;
   wire                          amo_busy;
   wire                          out_bar_valid;
 
@@ -966,6 +967,7 @@ module thb_l2_slice #(
       .cmd_written        (cmd_written),
       .cmd_clean_poison   (cmd_clean_poison),
       .cmd_stale          (cmd_stale),
+      .rd_block           (amo_rd_block),
       .cmd_hi             (cmd_hi),
       .cmd_trk            (cmd_trk),
       .cmd_trk2           (cmd_trk2),
@@ -1201,6 +1203,7 @@ module thb_l2_slice #(
       .m_na_data          (na_data),
       .m_na_err           (na_err),
       .mem_idle           (amo_mem_idle),
+      .rd_block           (amo_rd_block),
       .busy               (amo_busy)
   );
 

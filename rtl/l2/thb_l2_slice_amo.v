@@ -6,7 +6,8 @@
 `include "l2/thb_l2_fields.vh"
 
 module thb_l2_slice_amo #(
-    parameter DEST_W = `THB_L2_DEST_W
+    parameter DEST_W   = `THB_L2_DEST_W,
+    parameter TRACKERS = `THB_L2_TRACKERS
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -120,6 +121,7 @@ module thb_l2_slice_amo #(
     // No atomic of the earlier barrier epoch is between its tracker and the
     // memory interface
     output wire                       mem_idle,
+    output wire [       TRACKERS-1:0] rd_block,
     output wire                       busy
 );
 
@@ -552,6 +554,16 @@ module thb_l2_slice_amo #(
 
   assign mem_idle = epoch ? (pending0_reg == {PENDING_W{1'b0}}) :
       (pending1_reg == {PENDING_W{1'b0}});
+
+  // The trackers offer their reads lowest first, so atomics of the current
+  // epoch are held back until the earlier epoch has left. Otherwise steady
+  // traffic on low trackers could keep a barrier waiting.
+  genvar trk;
+  generate
+    for (trk = 0; trk < TRKS; trk = trk + 1) begin : gen_rd_block
+      assign rd_block[trk] = !mem_idle && trk_amo_reg[trk] && (trk_epoch_reg[trk] == epoch);
+    end
+  endgenerate
 
   // The old value returns to the tracker as its only fill beat
   wire              res_valid;

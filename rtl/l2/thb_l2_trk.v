@@ -5,7 +5,9 @@
 `include "thb_defs.vh"
 `include "l2/thb_l2_fields.vh"
 
-module thb_l2_trk (
+module thb_l2_trk #(
+    parameter TRACKERS = `THB_L2_TRACKERS
+) (
     input  wire                       clk,
     input  wire                       rst_n,
     // Wait entries at admission
@@ -72,6 +74,7 @@ module thb_l2_trk (
     input  wire                       cmd_written,
     input  wire [                3:0] cmd_clean_poison,
     input  wire                       cmd_stale,
+    input  wire [       TRACKERS-1:0] rd_block,
     input  wire                       cmd_hi,
     input  wire [  `THB_L2_TRK_W-1:0] cmd_trk,
     input  wire [  `THB_L2_TRK_W-1:0] cmd_trk2,
@@ -478,10 +481,11 @@ module thb_l2_trk (
   reg  [TRK_W-1:0] rd_hold_trk_reg;
   wire [TRK_W-1:0] rd_trk;
 
+  // Atomics of a later barrier epoch wait while earlier ones are still here
   thb_prio_enc #(
       .N(TRKS)
   ) u_rd_pick (
-      .in   (is_rdq),
+      .in   (is_rdq & ~rd_block),
       .index(rd_pick),
       .found(rd_found)
   );
