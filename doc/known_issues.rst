@@ -227,6 +227,13 @@ Weaknesses and Unmeasured Figures
        waits for it
      - It cannot be sent before the late responses of the line arrive. Only
        a line whose quarantine entry software cleared early reaches this.
+   * - An access of a non-allocating list that parks on its set's holder
+       rejoins the list at its tail if the holder's fill completes in the few
+       cycles before the next access of the list is decided, and that access
+       is then performed first
+     - Found by reading. Writes of a list parked this way before reads and
+       atomics did too. The window is the time from one list replay to the
+       next, and the set must hold a parked miss.
    * - The line of a timed-out AXI5 atomic is quarantined even when its
        write never left the block
      - The memory interface cannot tell whether memory took the write, so it

@@ -295,17 +295,17 @@ module thb_mif_amo #(
   assign slot_data = slot_value << (8 * slot_shift);
   assign slot_strb = slot_bytes << slot_shift;
 
-  // A waiting atomic starts to age when it launches
   always @(posedge clk) begin
-    if (launch_go) begin
-      stamp_reg[launch_entry] <= age_now;
-    end
     if (accept) begin
       pred_reg[free_entry] <= pred_entry;
     end
   end
 
   always @(posedge clk) begin
+    // A waiting atomic starts to age when it launches
+    if (launch_go) begin
+      stamp_reg[launch_entry] <= age_now;
+    end
     if (accept) begin
       addr_reg[free_entry]      <= s_amo_addr;
       stamp_reg[free_entry]     <= age_now;
