@@ -95,6 +95,7 @@ module thb_axi_mem #(
     logic [1:0]      resp;
     logic [5:0]      atop;
     bit              preset;
+    bit              early;
     logic [DATA_W-1:0]   data;
     logic [GRANULES-1:0] poison;
   } burst_t;
@@ -112,6 +113,7 @@ module thb_axi_mem #(
     int    count;
     logic [1:0] resp;
     int    cycles;
+    bit    early;
   } rule_t;
 
   logic   [7:0] memory                        [addr_t];
@@ -123,6 +125,9 @@ module thb_axi_mem #(
   burst_t       b_q                           [     $];
   rule_t        error_rules                   [     $];
   rule_t        stall_rules                   [     $];
+  bit           stall_early = 1'b0;
+  logic   [7:0] early_bytes                   [addr_t];
+  bit           early_poison                  [addr_t];
 
   int           ar_ready_pct = 100;
   int           aw_ready_pct = 100;
@@ -219,6 +224,7 @@ module thb_axi_mem #(
     rule.count = count;
     rule.resp = resp;
     rule.cycles = 0;
+    rule.early = 1'b0;
     error_rules.push_back(rule);
   endtask
 
@@ -229,12 +235,28 @@ module thb_axi_mem #(
     rule.count = count;
     rule.resp = RESP_OKAY;
     rule.cycles = cycles;
+    rule.early = 1'b0;
+    stall_rules.push_back(rule);
+  endtask
+
+  // A stalled read whose data is taken when its address is accepted, as a
+  // memory that performs the read at once and answers late
+  task automatic inject_stall_early(addr_t addr, int count, int cycles);
+    rule_t rule;
+    rule.line = addr >> LINE_LSB;
+    rule.is_write = 1'b0;
+    rule.count = count;
+    rule.resp = RESP_OKAY;
+    rule.cycles = cycles;
+    rule.early = 1'b1;
     stall_rules.push_back(rule);
   endtask
 
   task automatic clear_injections();
     error_rules.delete();
     stall_rules.delete();
+    early_bytes.delete();
+    early_poison.delete();
   endtask
 
   // ===========================================================================
@@ -265,9 +287,11 @@ module thb_axi_mem #(
   endfunction
 
   function automatic int take_stall(addr_t addr, int len, int size, bit is_write);
+    stall_early = 1'b0;
     foreach (stall_rules[i]) begin
       if ((stall_rules[i].count > 0) && touches(stall_rules[i], addr, len, size, is_write)) begin
         stall_rules[i].count--;
+        stall_early = stall_rules[i].early;
         return stall_rules[i].cycles;
       end
     end
@@ -408,6 +432,7 @@ module thb_axi_mem #(
       reply.len = 0;
       reply.beat = 0;
       reply.preset = 1'b1;
+      reply.early = 1'b0;
       reply.due = cycle + read_latency + $urandom_range(jitter);
       for (int i = 0; i < BYTES; i++) reply.data[8*i+:8] = 8'hEE;
       for (int i = 0; i < bytes; i++) reply.data[8*(lane+i)+:8] = old[8*i+:8];
@@ -512,6 +537,16 @@ module thb_axi_mem #(
         burst.resp = take_error(burst.addr, burst.len, burst.size, 1'b0);
         burst.due = cycle + read_latency + $urandom_range(jitter) +
             take_stall(burst.addr, burst.len, burst.size, 1'b0);
+        burst.early = stall_early;
+        if (burst.early) begin
+          for (int b = 0; b <= burst.len; b++) begin
+            start = (beat_addr(burst.addr, burst.size, b) >> 6) << 6;
+            for (int lane = 0; lane < BYTES; lane++) begin
+              early_bytes[start+addr_t'(lane)] = backdoor_read(start + addr_t'(lane));
+              early_poison[start+addr_t'(lane)] = backdoor_get_poison(start + addr_t'(lane));
+            end
+          end
+        end
         if (burst.resp != RESP_OKAY) read_errors++;
         read_q.push_back(burst);
       end
@@ -545,10 +580,16 @@ module thb_axi_mem #(
           for (int lane = 0; lane < BYTES; lane++) begin
             rdata[lane*8+:8] = ((lane >= first) && (lane <= last)) ?
                 backdoor_read(start + addr_t'(lane)) : 8'hEE;
+            if (burst.early && (lane >= first) && (lane <= last)) begin
+              rdata[lane*8+:8] = early_bytes[start+addr_t'(lane)];
+            end
           end
           for (int g = 0; g < GRANULES; g++) begin
             rpoison[g] = ((g * 8 + 7 >= first) && (g * 8 <= last)) ?
                 backdoor_get_poison(start + addr_t'(g * 8)) : 1'b0;
+            if (burst.early && (g * 8 + 7 >= first) && (g * 8 <= last)) begin
+              rpoison[g] = early_poison[start+addr_t'(g*8)];
+            end
           end
           if (burst.preset) begin
             rdata   = burst.data;
@@ -585,6 +626,7 @@ module thb_axi_mem #(
         burst.size = s_axi_awsize;
         burst.atop = s_axi_awatop;
         burst.preset = 1'b0;
+        burst.early = 1'b0;
         burst.resp = take_error(burst.addr, burst.len, burst.size, 1'b1);
         burst.beat = take_stall(burst.addr, burst.len, burst.size, 1'b1);
         burst.due  = 0;

@@ -298,6 +298,7 @@ module tb_l2_slice;
   int             ack_held             [CLUSTERS];
   int             open_key             [CLUSTERS];
   longint         accept_seq = 0;
+  longint         barrier_ack_cycle = 0;
   logic    [39:0] trace_line = 0;
   int             credit_delay_max = 4;
   int             wd_gap_pct = 10;
@@ -868,7 +869,10 @@ module tb_l2_slice;
       $fatal(1, "MISMATCH acknowledgement error %0d for %h, expected %0d",
              m_ack_data[`THB_XACK_ERR], e.addr, e.want_err);
     end
-    if (e.op == `THB_XOP_SYS_BARRIER) check_barrier(e.seq);
+    if (e.op == `THB_XOP_SYS_BARRIER) begin
+      check_barrier(e.seq);
+      barrier_ack_cycle = cycle;
+    end
     expect_table.delete(key);
     index_busy[c][m_ack_data[`THB_XACK_UNIT]][m_ack_data[`THB_XACK_INDEX_MSB:`THB_XACK_INDEX_LSB]] = 0;
   endtask
@@ -1681,6 +1685,248 @@ module tb_l2_slice;
     check_memory_line(u);
     read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, u);
     wait_idle();
+  endtask
+
+  // ===========================================================================
+  // Atomic and ordering hazards
+  // ===========================================================================
+
+  // Waits until no request to the address is outstanding
+  task automatic wait_addr_done(logic [39:0] a, int limit);
+    bit open;
+    for (int n = 0; n < limit; n++) begin
+      open = 1'b0;
+      foreach (expect_table[k]) if (expect_table[k].addr == a) open = 1'b1;
+      if (!open) return;
+      @(posedge clk);
+    end
+    $fatal(1, "MISMATCH request to %h still open after %0d cycles", a, limit);
+  endtask
+
+  // A system-coherent fill is read at once and answered late, while an
+  // atomic replayed from a system read's list goes to memory and responds. A
+  // load accepted after that response must return the atomic's result, not
+  // the value the fill holds.
+  task automatic case_hazard_stale_load();
+    logic [39:0] u;
+    $display("case: load after an atomic that overtook a held system-coherent fill");
+    u = make_addr(21'h7D30, 9'd404, 1'b0, 7'd0);
+    u_mem.inject_stall_early(u, 1, 900);
+    read(0, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_128, u);
+    wait_cycles(12);
+    read(1, `THB_MTYPE_SYSTEM, 1'b1, `THB_SIZE_64, u);
+    wait_cycles(12);
+    atomic(2, `THB_MTYPE_SYSTEM, 1'b1, u + 40'd8, `THB_AMO_ADD, 1'b1, 64'd13, 64'd0);
+    wait_addr_done(u + 40'd8, 800);
+    read(3, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_128, u);
+    read(4, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_64, u);
+    wait_idle();
+    u_mem.clear_injections();
+    check_memory_line(u);
+  endtask
+
+  // An agent-coherent write in an uncached read's list takes a cached
+  // tracker when it replays. The atomic behind it in the list finds that
+  // fill pending and must read the write's bytes, and the cacheable read
+  // behind the atomic must read the atomic's result.
+  task automatic case_hazard_agent_replay();
+    logic [39:0] v;
+    logic [255:0] m;
+    $display("case: atomic and cacheable read replayed onto an agent-coherent pending fill");
+    v = make_addr(21'h7D40, 9'd405, 1'b0, 7'd0);
+    u_mem.inject_stall(v, 1'b0, 2, 300);
+    read(0, `THB_MTYPE_UNCACHED, 1'b0, `THB_SIZE_64, v);
+    wait_cycles(12);
+    m = '0;
+    m[15:8] = 8'hFF;
+    issue(1, `THB_XOP_WRITE, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, v, random_data(), m);
+    wait_cycles(4);
+    atomic(2, `THB_MTYPE_UNCACHED, 1'b0, v + 40'd8, `THB_AMO_ADD, 1'b1, 64'd21, 64'd0);
+    wait_cycles(4);
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, v);
+    wait_idle();
+    u_mem.clear_injections();
+    read(4, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, v);
+    fence(5, `THB_XOP_SYS_BARRIER);
+    wait_idle();
+  endtask
+
+  // A barrier behind a steady stream of atomics bound for memory waits only
+  // for those decided before it started. Slow memory keeps atomics waiting
+  // for the memory interface in every cycle of the stream.
+  task automatic case_hazard_barrier_stream();
+    int count;
+    longint issued_all;
+    longint asked;
+    logic [39:0] a;
+    $display("case: system barrier under a steady stream of memory atomics");
+    count = 300;
+    issued_all = 0;
+    asked = 0;
+    barrier_ack_cycle = 0;
+    u_mem.set_latency(400, 400, 20);
+    fork
+      begin
+        for (int i = 0; i < count; i++) begin
+          a = make_addr(21'h7E00 + 21'(i), 9'(i * 7), 1'b0, 7'd0);
+          atomic(i % 6, `THB_MTYPE_UNCACHED, 1'b0, a + 40'd8, `THB_AMO_ADD, 1'b1, 64'(i), 64'd0);
+        end
+        issued_all = cycle;
+      end
+      begin
+        wait_cycles(300);
+        asked = cycle;
+        fence(7, `THB_XOP_SYS_BARRIER);
+        while (barrier_ack_cycle < asked) begin
+          @(posedge clk);
+          if ($test$plusargs("hazard_trace") && (cycle % 250 == 0)) begin
+            $display("%0d atomics to memory %0d %0d epoch %0d deferred %0d %0d barrier %0d %0d %0d",
+                     cycle - asked, u_dut.u_amo.pending0_reg, u_dut.u_amo.pending1_reg,
+                     u_dut.u_tag.epoch_reg, u_dut.u_tag.defer_count0_reg,
+                     u_dut.u_tag.defer_count1_reg, u_dut.out_bar_valid, u_dut.amo_mem_idle,
+                     u_dut.bar_ready);
+          end
+        end
+      end
+    join
+    wait_idle();
+    u_mem.set_latency(60, 30, 20);
+    $display("barrier acknowledged %0d cycles after it was issued, stream issued after %0d",
+             barrier_ack_cycle - asked, issued_all - asked);
+    if (barrier_ack_cycle > issued_all) begin
+      $fatal(1, "MISMATCH the barrier waited until the stream of atomics ended");
+    end
+  endtask
+
+  // An AXI5 atomic whose responses are held past the timeout may still be
+  // performed, so its line is quarantined. A later load and store fail and
+  // reach no memory.
+  task automatic case_hazard_atomic_timeout();
+    logic [39:0] z;
+    int entry;
+    int ue_before;
+    int reads_before;
+    int writes_before;
+    logic [15:0] quar_before;
+    $display("case: timed-out AXI5 atomic quarantines its line");
+    z = make_addr(21'h7D10, 9'd402, 1'b0, 7'd0);
+    quar_before = m_quar_valid;
+    ue_before = timeout_ue_events;
+    cfg_timeout = 16'd4;
+    u_mem.inject_stall(z, 1'b1, 1, 1500);
+    amo_error_lines[z] = 1'b1;
+    atomic(0, `THB_MTYPE_UNCACHED, 1'b0, z + 40'd8, `THB_AMO_ADD, 1'b1, 64'd3, 64'd0);
+    wait_idle();
+    amo_error_lines.delete(z);
+    cfg_timeout = 16'd0;
+    wait_cycles(20);
+    if (timeout_ue_events != ue_before + 1) begin
+      $fatal(1, "MISMATCH %0d timeout events, expected 1", timeout_ue_events - ue_before);
+    end
+    entry = -1;
+    for (int i = 0; i < 16; i++) if (m_quar_valid[i] && !quar_before[i]) entry = i;
+    if (entry < 0) $fatal(1, "MISMATCH timed-out atomic left no quarantine entry");
+    if (m_quar_entry[entry*35+:35] != {z[39:7], 2'b00}) begin
+      $fatal(1, "MISMATCH quarantine entry %h, expected line %h", m_quar_entry[entry*35+:35], z);
+    end
+
+    // A load and a store of the line fail without touching memory
+    quar_lines[z[39:7]] = 1'b1;
+    quar_write_lines[z[39:7]] = 1'b1;
+    reads_before = int'(u_mem.reads_done);
+    writes_before = int'(u_mem.writes_done);
+    read(1, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_64, z);
+    wait_idle();
+    write_full(2, `THB_MTYPE_SYSTEM, `THB_SIZE_64, z + 40'd64);
+    wait_idle();
+    if (int'(u_mem.reads_done) != reads_before || int'(u_mem.writes_done) != writes_before) begin
+      $fatal(1, "MISMATCH a load or store of the quarantined line reached memory");
+    end
+
+    // The late atomic lands in memory. After the clear the line is written
+    // whole, so memory and model agree again.
+    wait_cycles(1600);
+    u_mem.clear_injections();
+    clear_quarantine(16'(1) << entry, 1'b0);
+    quar_lines.delete(z[39:7]);
+    quar_write_lines.delete(z[39:7]);
+    write_full(3, `THB_MTYPE_UNCACHED, `THB_SIZE_128, z);
+    wait_idle();
+    read(4, `THB_MTYPE_UNCACHED, 1'b0, `THB_SIZE_128, z);
+    wait_idle();
+  endtask
+
+  // An atomic waits at the memory interface for a timed-out atomic of its
+  // line. Atomics to other lines must not wait behind it.
+  task automatic case_hazard_line_wait();
+    logic [39:0] x;
+    logic [39:0] y;
+    bit open;
+    int waited;
+    $display("case: atomics to other lines pass an atomic waiting for its line");
+    x = make_addr(21'h7D00, 9'd401, 1'b0, 7'd0);
+    cfg_timeout = 16'd4;
+    u_mem.inject_stall(x, 1'b1, 1, 1500);
+    amo_error_lines[x] = 1'b1;
+    atomic(0, `THB_MTYPE_UNCACHED, 1'b0, x + 40'd8, `THB_AMO_ADD, 1'b1, 64'd5, 64'd0);
+    wait_idle();
+    amo_error_lines.delete(x);
+    cfg_timeout = 16'd0;
+    for (int i = 0; i < 16; i++) begin
+      if (m_quar_valid[i] && (m_quar_entry[i*35+:35] == {x[39:7], 2'b00})) begin
+        clear_quarantine(16'(1) << i, 1'b0);
+      end
+    end
+    atomic(1, `THB_MTYPE_UNCACHED, 1'b0, x + 40'd16, `THB_AMO_ADD, 1'b1, 64'd7, 64'd0);
+    wait_cycles(20);
+    for (int i = 0; i < 8; i++) begin
+      y = make_addr(21'h7D50 + 21'(i), 9'(410 + i), 1'b0, 7'd0);
+      atomic(2 + i % 6, `THB_MTYPE_UNCACHED, 1'b0, y + 40'd8, `THB_AMO_ADD, 1'b1, 64'(i), 64'd0);
+    end
+    waited = 0;
+    open = 1'b1;
+    while (open && waited < 800) begin
+      @(posedge clk);
+      waited++;
+      open = 1'b0;
+      foreach (expect_table[k]) if (expect_table[k].addr[39:7] != x[39:7]) open = 1'b1;
+      for (int c = 0; c < CLUSTERS; c++) if (send_q[c].size() > 0) open = 1'b1;
+    end
+    if (open) $fatal(1, "MISMATCH atomics to other lines waited behind an atomic for its line");
+    $display("atomics to other lines done in %0d cycles", waited);
+    wait_idle();
+    u_mem.clear_injections();
+    write_full(0, `THB_MTYPE_UNCACHED, `THB_SIZE_128, x);
+    wait_idle();
+  endtask
+
+  // A whole-sector write waiting on a fill that returns the sector poisoned
+  // clears the poison
+  task automatic case_hazard_poison_write();
+    logic [39:0] p;
+    $display("case: whole-sector write over a poisoned fill");
+    p = make_addr(21'h7D20, 9'd403, 1'b0, 7'd0);
+    u_mem.backdoor_set_poison(p + 40'd8, 1'b1);
+    u_mem.inject_stall(p, 1'b0, 1, 200);
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, p + 40'd64);
+    wait_cycles(20);
+    write_full(1, `THB_MTYPE_AGENT, `THB_SIZE_32, p);
+    wait_idle();
+    u_mem.clear_injections();
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, p);
+    wait_idle();
+    u_mem.backdoor_set_poison(p + 40'd8, 1'b0);
+  endtask
+
+  task automatic hazard_cases();
+    string only;
+    if (!$value$plusargs("hazard_only=%s", only)) only = "";
+    if (only == "" || only == "poison_write") case_hazard_poison_write();
+    if (only == "" || only == "stale_load") case_hazard_stale_load();
+    if (only == "" || only == "agent_replay") case_hazard_agent_replay();
+    if (only == "" || only == "atomic_timeout") case_hazard_atomic_timeout();
+    if (only == "" || only == "line_wait") case_hazard_line_wait();
+    if (only == "" || only == "barrier_stream") case_hazard_barrier_stream();
   endtask
 
   task automatic case_quarantine_write();
@@ -2776,6 +3022,14 @@ module tb_l2_slice;
     if ($test$plusargs("decompress")) begin
       setup_surfaces();
       case_decompress();
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    // The atomic and ordering hazards alone
+    if ($test$plusargs("hazards")) begin
+      hazard_cases();
+      final_check();
       $display("TEST PASSED");
       $finish;
     end
