@@ -518,7 +518,9 @@ slice writes back or drops its own copy of the line. The slice holds the
 line until the atomic's response returns, so the atomic still takes its
 place in the line's order at the slice, and memory, which also holds the
 host's writes, performs it. Atomics on the L2 are ordered with stores to
-the same line.
+the same line. An atomic that waits for its line, for a fill in the L2 or
+for an earlier atomic of the line at the memory interface, holds back no
+access to another line while the slice has free wait entries.
 
 A system barrier waits for at most one deferral epoch. The epoch of a slice
 changes when a barrier reaches the head of the slice's barrier queue. The

@@ -234,6 +234,12 @@ Weaknesses and Unmeasured Figures
      - Found by reading. Writes of a list parked this way before reads and
        atomics did too. The window is the time from one list replay to the
        next, and the set must hold a parked miss.
+   * - A read of the slice gets the error flag on every beat when any
+       sector it asks for is poisoned, so an L1 line fill fails the load of
+       a clean chunk of a line with an ``RPOISON`` sector
+     - The data engine's read macro has one error bit. The interface
+       datasheet fails only reads of the poisoned sectors. Found by the
+       top-level ``poison_sector_store`` case.
    * - The line of a timed-out AXI5 atomic is quarantined even when its
        write never left the block
      - The memory interface cannot tell whether memory took the write, so it
