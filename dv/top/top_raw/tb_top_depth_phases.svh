@@ -127,7 +127,7 @@ endfunction
 
 // Metadata is written behind the block, never through the reference model
 function automatic void memory_poke(addr_t addr, logic [7:0] value);
-  case (slice_of(
+  case (mem_port(
       addr
   ))
     2'd0: g_port[0].u_mem.backdoor_write(addr, value);

@@ -456,8 +456,14 @@ module tb_top_raw;
   // Memory access through the four models
   // ===========================================================================
 
+  // A metadata line is kept by the port of the slice that owns it, not by the
+  // port its address hashes to (interface datasheet, Section 2)
+  function automatic logic [1:0] mem_port(addr_t addr);
+    return is_meta_line_of(addr, int'(addr[7:6])) ? addr[7:6] : slice_of(addr);
+  endfunction
+
   function automatic logic [7:0] mem_read(addr_t addr);
-    case (slice_of(
+    case (mem_port(
         addr
     ))
       2'd0: return g_port[0].u_mem.backdoor_read(addr);
