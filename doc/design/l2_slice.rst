@@ -1136,6 +1136,13 @@ failed.
      - A dirty block is evicted while its metadata line read is held in
        memory, and a fast clear of its surface starts meanwhile; the block
        reads as the clear value and its code in memory is CLEAR
+   * - Store parked across a fast clear
+     - A 32-byte store to a block stored compressed parks behind sixteen
+       plain lines of its set whose reads are held for 400 cycles, and a fast
+       clear of its surface starts meanwhile. The store was acknowledged
+       before the command, so the block reads as the clear value and its code
+       in memory is CLEAR. The run ``fast_clear`` runs the three fast clear
+       cases alone
    * - Managed evictions under set pressure (run ``depth``)
      - 80 blocks of a D32F and a D24 surface in four sets, written three
        times at block, line, chunk or sector grain from random clusters with
