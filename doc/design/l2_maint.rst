@@ -423,7 +423,8 @@ Budgets and Measured Figures
 Every stage is one level of logic on registered inputs. The longest paths
 are the 12 by 12 multiply of the setup and the 16 range tests of a probe
 result, each two 33-bit compares after the registered result. A generic
-Yosys synthesis without a cell library gives 20,701 cells, 3,335 flops
+Yosys synthesis without a cell library, taken before the park-list drain and
+the tags of block operations were added, gives 20,701 cells, 3,335 flops
 (3,057 of them data flops without reset), no
 latches, and a longest path of 45 two-input gate levels, through the
 multiply. No ASAP7 synthesis or timing has been run.
@@ -442,8 +443,9 @@ The walk figures were taken with every slot granted, and the fast clear with
    * - Flush all of about 2,600 present lines (3,100 operations), clients
        active
      - 6,540 to 6,681 cycles
-   * - Fast clear of a surface of 60,300 blocks (118 CLEAR_LINE operations)
-     - 1,379 to 1,698 cycles
+   * - Fast clear of a surface of 60,300 blocks (118 CLEAR_LINE operations),
+       zero to three requests parked before it
+     - 1,317 to 1,789 cycles
    * - Setup cycles before the first probe
      - 4
 
@@ -464,8 +466,14 @@ handshake to done.
      - 2,438 to 2,447 cycles
    * - Invalidate all
      - 1,699 cycles
-   * - Fast clear of a surface of 65,536 blocks (128 CLEAR_LINE operations)
-     - 1,166 to 1,190 cycles
+   * - Fast clear of a surface of 65,536 blocks (128 CLEAR_LINE operations),
+       nothing parked
+     - 1,182 to 1,206 cycles
+   * - The same with a store parked behind reads held for 400 cycles
+     - 1,573 to 1,586 cycles
+   * - Decompress in place of a 16 KB window (16 blocks of the slice, 5
+       stored encoded and not cached, 5 dirty), metadata flush included
+     - 1,896 to 1,904 cycles
    * - Scrubber, from enable to the record of the corrected word of line 16,
        interval 2
      - 233 cycles
