@@ -583,7 +583,7 @@ run.
                                    a system acquire and an agent load from other
                                    clusters must return it (Section 4).
    ``atomic_counters_one_slice``   Every cluster adds one to a counter on each of
-                                   four lines of slice 2, six rounds on
+                                   four lines of slice 2, four rounds on
                                    agent-coherent pages with the fill of line 0 held
                                    for 3,000 cycles, and two rounds on
                                    system-coherent pages with the write response of

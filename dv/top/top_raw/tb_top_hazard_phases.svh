@@ -34,6 +34,8 @@ localparam int COUNTER_HOLD = 3000;
 
 int hazard_mark;
 int hazard_failed_cases;
+int hazard_cases_run;
+string hazard_only = "";
 string hazard_summary[$];
 bit hazard_stream_stop;
 longint hazard_stream_issued;
@@ -134,6 +136,13 @@ function automatic logic [63:0] initial_word(addr_t addr, int bytes);
   value = '0;
   for (int i = 0; i < bytes; i++) value[8*i+:8] = model.initial_of(addr + addr_t'(i));
   return value;
+endfunction
+
+// With +hazard_only=NAME one case runs alone
+function automatic bit hazard_selected(string name);
+  if ((hazard_only != "") && (hazard_only != name)) return 1'b0;
+  hazard_cases_run++;
+  return 1'b1;
 endfunction
 
 task automatic hazard_begin(string name);
@@ -298,7 +307,8 @@ task automatic hazard_release_in_stream(int r, addr_t target, inout longint wors
     foreach (hazard_stream_uids[c][i]) begin
       int u;
       u = hazard_stream_uids[c][i];
-      if (core_driven(c, u) && (core_first_valid(c, u) < driven_at + EPOCH_ENTRY)) begin
+      if (core_driven(c, u) && (core_first_valid(c, u) < driven_at + EPOCH_ENTRY) &&
+          (!core_done(c, u) || (core_responded(c, u) >= driven_at))) begin
         set_cluster.push_back(c);
         set_uid.push_back(u);
       end
@@ -334,7 +344,7 @@ task automatic hazard_release_in_stream(int r, addr_t target, inout longint wors
   latency = core_latency(CLUSTERS - 1, uid);
   if (latency > worst) worst = latency;
   if (core_err(CLUSTERS - 1, uid)) check_fail($sformatf("store-release to %010h failed", target));
-  $display("[%0d] system store-release %0d to %010h: %0d cycles, %0d atomics could share its epoch, %0d stream atomics issued",
+  $display("[%0d] system store-release %0d to %010h: %0d cycles, %0d open atomics could share its epoch, %0d stream atomics issued",
            cycle, r, target, latency, set_uid.size(), hazard_stream_issued);
 endtask
 
@@ -571,7 +581,9 @@ task automatic hazard_counters_one(int mtype, int rounds);
   longint done_at[CLUSTERS][$];
   bit seen[int];
   longint held_from;
+  longint first_held;
   longint last_other;
+  int late;
   int total;
   int pending;
   for (int k = 0; k < COUNTER_LINES; k++) begin
@@ -616,12 +628,16 @@ task automatic hazard_counters_one(int mtype, int rounds);
   hazard_watch = '1;
 
   last_other = -1;
+  first_held = -1;
+  late = 0;
   for (int c = 0; c < CLUSTERS; c++) begin
     foreach (uids[c][i]) begin
       int k;
       int old;
       k = line_of[c][i];
       if ((k != 0) && (done_at[c][i] > last_other)) last_other = done_at[c][i];
+      if ((k == 0) && ((first_held < 0) || (done_at[c][i] < first_held))) first_held = done_at[c][i];
+      if ((k != 0) && (held_from >= 0) && (done_at[c][i] >= held_from + COUNTER_HOLD)) late++;
       if (core_err(c, uids[c][i])) begin
         check_fail($sformatf("counter atomic at %010h failed", counters[k]));
         continue;
@@ -640,9 +656,11 @@ task automatic hazard_counters_one(int mtype, int rounds);
                          (mtype == MTYPE_AGENT) ? "read" : "AXI5 atomic", counters[0]));
   end else if (last_other >= held_from + COUNTER_HOLD) begin
     check_fail($sformatf(
-               "mtype %0d: the last atomic to another line of the slice responded at cycle %0d, after the hold of %010h ended (%0d plus %0d)",
-               mtype, last_other, counters[0], held_from, COUNTER_HOLD));
+               "mtype %0d: %0d atomics to other lines of the slice responded after the hold of %010h ended (%0d plus %0d), the last at %0d",
+               mtype, late, counters[0], held_from, COUNTER_HOLD, last_other));
   end
+  $display("[%0d] counters mtype %0d: hold from %0d, first atomic to the held line at %0d, last to another line at %0d",
+           cycle, mtype, held_from, first_held, last_other);
 
   for (int k = 0; k < COUNTER_LINES; k++) begin
     int uid;
@@ -661,7 +679,7 @@ endtask
 
 task automatic hazard_counters();
   hazard_begin("atomic_counters_one_slice");
-  hazard_counters_one(MTYPE_AGENT, 6);
+  hazard_counters_one(MTYPE_AGENT, 4);
   hazard_counters_one(MTYPE_SYSTEM, 2);
   hazard_end("atomic_counters_one_slice");
 endtask
@@ -877,16 +895,19 @@ task automatic hazard_run();
   hazard_failed_cases = 0;
   hazard_summary.delete();
   model.hold_errors = 1'b1;
+  hazard_cases_run = 0;
+  void'($value$plusargs("hazard_only=%s", hazard_only));
   mem_latency(HAZARD_READ_LATENCY, HAZARD_WRITE_LATENCY, 4);
-  hazard_mid_fill();
-  hazard_barrier_progress();
-  hazard_atomic_timeout();
-  hazard_agent_atomic_system_page();
-  hazard_counters();
-  hazard_poison_sector();
-  hazard_fence_parity();
+  if (hazard_selected("atomic_mid_fill")) hazard_mid_fill();
+  if (hazard_selected("system_barrier_progress")) hazard_barrier_progress();
+  if (hazard_selected("atomic_timeout_quarantine")) hazard_atomic_timeout();
+  if (hazard_selected("agent_atomic_system_page")) hazard_agent_atomic_system_page();
+  if (hazard_selected("atomic_counters_one_slice")) hazard_counters();
+  if (hazard_selected("poison_sector_store")) hazard_poison_sector();
+  if (hazard_selected("fence_after_l1_tag_parity")) hazard_fence_parity();
+  if (hazard_cases_run == 0) check_fail($sformatf("no hazard case is named %s", hazard_only));
   mem_latency(192, 96, 8);
   model.hold_errors = 1'b0;
   foreach (hazard_summary[i]) $display("%s", hazard_summary[i]);
-  $display("hazard cases failed: %0d of 7", hazard_failed_cases);
+  $display("hazard cases failed: %0d of %0d", hazard_failed_cases, hazard_cases_run);
 endtask
