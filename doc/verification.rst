@@ -525,7 +525,7 @@ the fill and response holds come from the memory models' stall rules and
 channel holds. The model's mismatches are collected per case instead of
 ending the run, and the run prints ``HAZARD NAME PASSED`` or ``HAZARD NAME
 FAILED`` for each case and a summary at the end. A failed case fails the
-run.
+run. ``+hazard_only=NAME`` runs one case alone.
 
 .. table:: Cases of the hazard run
 
