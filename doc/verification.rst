@@ -536,7 +536,7 @@ the fill and response holds come from the memory models' stall rules and
 channel holds. The model's mismatches are collected per case instead of
 ending the run, and the run prints ``HAZARD NAME PASSED`` or ``HAZARD NAME
 FAILED`` for each case and a summary at the end. A failed case fails the
-run.
+run. ``+hazard_only=NAME`` runs one case alone.
 
 .. table:: Cases of the hazard run
 
@@ -594,7 +594,7 @@ run.
                                    a system acquire and an agent load from other
                                    clusters must return it (Section 4).
    ``atomic_counters_one_slice``   Every cluster adds one to a counter on each of
-                                   four lines of slice 2, six rounds on
+                                   four lines of slice 2, four rounds on
                                    agent-coherent pages with the fill of line 0 held
                                    for 3,000 cycles, and two rounds on
                                    system-coherent pages with the write response of
