@@ -729,12 +729,26 @@ module thb_l2_tag #(
 
   assign d_set = d_op_reg[OP_SET_LSB+:SET_W];
 
+  // The match of D's set with the set W writes is compared in C, where W's
+  // set is still in D. It selects every bypassed entry, so each way and the
+  // set word get their own copy, kept apart from synthesis merging.
+  reg [WAYS:0] d_same_set_reg;
+
+  generate
+    for (g = 0; g <= WAYS; g = g + 1) begin : g_same_set
+      (* keep *)
+      always @(posedge clk) begin
+        d_same_set_reg[g] <= (c_set == d_set);
+      end
+    end
+  endgenerate
+
   always @(*) begin
     for (way = 0; way < WAYS; way = way + 1) begin
-      d_row[way*TE_W+:TE_W] = (w_valid_reg && (w_set_reg == d_set) && w_way_en_reg[way]) ?
+      d_row[way*TE_W+:TE_W] = (w_valid_reg && d_same_set_reg[way] && w_way_en_reg[way]) ?
           w_row_reg[way*TE_W+:TE_W] : d_row_reg[way*TE_W+:TE_W];
     end
-    d_word = (w_valid_reg && (w_set_reg == d_set) && w_word_en_reg) ? w_word_reg : d_word_reg;
+    d_word = (w_valid_reg && d_same_set_reg[WAYS] && w_word_en_reg) ? w_word_reg : d_word_reg;
   end
 
   // Non-allocating read table
@@ -997,10 +1011,10 @@ module thb_l2_tag #(
   always @(*) begin
     for (way = 0; way < WAYS; way = way + 1) begin
       kill_row[way*TE_W+:TE_W] = (d_double_way_reg[way] &&
-          !(w_valid_reg && (w_set_reg == d_set) && w_way_en_reg[way])) ?
+          !(w_valid_reg && d_same_set_reg[way] && w_way_en_reg[way])) ?
           {TE_W{1'b0}} : d_row[way*TE_W+:TE_W];
     end
-    kill_word = (d_word_double_reg && !(w_valid_reg && (w_set_reg == d_set) && w_word_en_reg)) ?
+    kill_word = (d_word_double_reg && !(w_valid_reg && d_same_set_reg[WAYS] && w_word_en_reg)) ?
         {SW_W{1'b0}} : d_word;
   end
 
