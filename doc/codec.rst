@@ -501,8 +501,8 @@ e(7) <= 6.
 ====================
 
 The decompressor checks every block it decodes. The block is poisoned when
-any item below fails, and a poisoned block is returned with every data bit
-zero and the poison flag set on every beat.
+any item below fails. The last beat of a poisoned block carries the poison
+flag and zero data (Section 10.2).
 
 1. The code is valid for the format (Section 3). POISON always yields a
    poisoned block.
@@ -599,7 +599,7 @@ of a block.
    m_beat        2          out   block beat index of this beat
    m_last        1          out   fourth beat sent of the block
    m_data        512        out   block beat m_beat
-   m_poison      1          out   whole block poisoned, same on all beats
+   m_poison      1          out   whole block poisoned, on the last beat
    m_tag         TAG_WIDTH  out   tag of the block
    ============  =========  ====  ============================================
 
@@ -610,9 +610,12 @@ last beat and its poison bit are ignored.
 
 An output block is always four beats. Line 0 is beats 0 and 1, and line 1 is
 beats 2 and 3. With ``s_line`` = 0 the order is 0, 1, 2, 3, and with
-``s_line`` = 1 it is 2, 3, 0, 1. Every beat of a block carries the same
-``m_poison``, so the check finishes before the first beat leaves. Blocks leave
-in arrival order.
+``s_line`` = 1 it is 2, 3, 0, 1. The first three beats leave before the
+check of the block is finished, so their ``m_poison`` is zero and their data
+is undefined when the block fails. The verdict comes with the last beat,
+whose data is zero when ``m_poison`` is set. A user must therefore hold the
+block until its last beat before it uses the data. Blocks leave in arrival
+order.
 
 Let the first input beat of a block be accepted in cycle t0 and its last in
 cycle t1. With ``m_ready`` held high and no earlier block still leaving, the

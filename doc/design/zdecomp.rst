@@ -20,12 +20,14 @@ offset bounds. Then 32 pixel lanes rebuild one output beat per cycle, in
 output order, over four cycles. A block holds the decode register for exactly
 these four cycles, which sets the rate of one block every four cycles.
 
-Every check result is known when the fourth beat has been rebuilt. Beats wait
-in an 8-entry beat FIFO until the verdict of their block is known, and the
-verdict is written to a 4-entry verdict FIFO with the fourth beat. A block
-leaves only when its verdict is at the head of the verdict FIFO, so the output
-poison and the zeroing of the data of a poisoned block are driven from
-registers. A beat is issued to the lanes only when the beat FIFO has room for
+Every check result is known when the fourth beat has been rebuilt. Beats are
+written to an 8-entry beat FIFO, and the verdict is written to a 4-entry
+verdict FIFO with the fourth beat. The first three beats of a block leave as
+soon as they are in the beat FIFO, and the fourth leaves only when its verdict
+is at the head of the verdict FIFO, so the output poison and the zeroing of
+the last beat of a poisoned block are driven from registers. The L2 slice
+installs a block only after its fourth beat, so it never uses the data of a
+block that failed. A beat is issued to the lanes only when the beat FIFO has room for
 it and for every beat already in the lanes, so the lanes never stall.
 
 Every lane keeps its own copy of the beat select and the block mode, and the
@@ -146,12 +148,13 @@ below, for a block that finds the decode register free.
      - t1 + 7
      - Verdict of the block registered
    * - Output
-     - t1 + 8 to t1 + 11
-     - Four beats on consecutive cycles
+     - t1 + 5 to t1 + 8
+     - Four beats on consecutive cycles, the last with the verdict
 
-The first output beat is therefore valid in cycle t1 + 8 for every code and
-format. With input beats on consecutive cycles this is t0 + 7 plus the number
-of input beats, as listed below against the limit max(t0 + 12, t1 + 9).
+The first output beat is therefore valid in cycle t1 + 5 for every code and
+format, and the last in cycle t1 + 8. With input beats on consecutive cycles
+the first beat is valid in t0 + 4 plus the number of input beats, as listed
+below against the limit max(t0 + 12, t1 + 9).
 
 .. list-table::
    :header-rows: 1
@@ -164,24 +167,24 @@ of input beats, as listed below against the limit max(t0 + 12, t1 + 9).
      - Margin
    * - CLEAR, POISON, invalid codes, P1_8X8, P2_8X8, P1_4X4, and PX_4X4 D24
      - 1
+     - t0 + 5
+     - t0 + 12
+     - 7
+   * - PX_4X4 D16, OFS12 D24 and D32F
+     - 2
+     - t0 + 6
+     - t0 + 12
+     - 6
+   * - OFS16
+     - 3
+     - t0 + 7
+     - t0 + 12
+     - 5
+   * - RAW, OFS12 D16
+     - 4
      - t0 + 8
      - t0 + 12
      - 4
-   * - PX_4X4 D16, OFS12 D24 and D32F
-     - 2
-     - t0 + 9
-     - t0 + 12
-     - 3
-   * - OFS16
-     - 3
-     - t0 + 10
-     - t0 + 12
-     - 2
-   * - RAW, OFS12 D16
-     - 4
-     - t0 + 11
-     - t0 + 12
-     - 1
 
 4. Timing
 =========
@@ -192,7 +195,8 @@ constraints shared by the whole block. No run of the unit has finished
 yet, as the Known Issues datasheet records.
 
 ``m_poison`` and the zeroing of ``m_data`` come from the head of the verdict
-FIFO, a 4-to-1 select of registers, which drives the 512 data gates.
+FIFO, a 4-to-1 select of registers gated by the last flag of the beat FIFO
+head, which drives the 512 data gates.
 
 The lane control copies and the beat FIFO slices each hold their own copy of
 a high-fanout register. The flow flattens the design, so these copies can be

@@ -63,7 +63,6 @@ module thb_zdecomp_chk #(
 
   // Accepted beats of the block now leaving, and its first beat's fields
   logic [1:0] out_index;
-  logic       block_poison;
   logic [1:0] block_first;
 
   always @(posedge clk) begin
@@ -72,8 +71,7 @@ module thb_zdecomp_chk #(
     end else if (m_valid && m_ready) begin
       out_index <= out_index + 2'd1;
       if (out_index == 2'd0) begin
-        block_poison <= m_poison;
-        block_first  <= m_beat;
+        block_first <= m_beat;
       end
     end
   end
@@ -89,9 +87,8 @@ module thb_zdecomp_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (m_valid && out_index != 2'd0) |-> (m_beat == block_first + out_index));
 
-  a_poison_every_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (m_valid && out_index != 2'd0) |-> (m_poison == block_poison));
+  a_poison_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) (m_valid && !m_last) |-> !m_poison);
 
   a_poison_zero_data :
   assert property (@(posedge clk) disable iff (!rst_n) (m_valid && m_poison) |-> (m_data == '0));

@@ -58,14 +58,14 @@ module thb_zdecomp #(
   localparam MODE_PACK = 8;
   localparam MODE_W = 9;
 
-  // Output beat slices, with the beat index and last flag above slice 0
+  // Output beat slices, with the tag, beat index and last flag above slice 0
   localparam OUT_SLICES = 16;
   localparam SLICE_W = BEAT_W / OUT_SLICES;
   localparam OUT_LAST = 2;
+  localparam OUT_SIDE_W = TAG_WIDTH + 3;
 
   // Verdict entry
-  localparam VERDICT_POISON = TAG_WIDTH;
-  localparam VERDICT_W = TAG_WIDTH + 1;
+  localparam VERDICT_W = 1;
 
   // ===========================================================================
   // Reset release
@@ -511,20 +511,20 @@ module thb_zdecomp #(
   // hundred bits. Every slice sees the same pushes and pops, and slice 0
   // carries the beat index, the last flag and the count.
   wire [         BEAT_W-1:0] out_data;
-  wire [                2:0] out_side;
+  wire [     OUT_SIDE_W-1:0] out_side;
 
   generate
     for (c = 0; c < OUT_SLICES; c = c + 1) begin : g_out
       if (c == 0) begin : g_lead
         thb_fifo #(
-            .WIDTH(SLICE_W + 3),
+            .WIDTH(SLICE_W + OUT_SIDE_W),
             .DEPTH(OUT_DEPTH)
         ) u_fifo (
             .clk    (clk),
             .rst_n  (rst_n),
             .s_valid(e2_valid_reg),
             .s_ready(out_ready),
-            .s_data ({e2_last_reg, e2_beat_reg, packed_beat[SLICE_W-1:0]}),
+            .s_data ({e2_tag_reg, e2_last_reg, e2_beat_reg, packed_beat[SLICE_W-1:0]}),
             .m_valid(out_valid),
             .m_ready(out_pop),
             .m_data ({out_side, out_data[SLICE_W-1:0]}),
@@ -564,19 +564,21 @@ module thb_zdecomp #(
       .rst_n  (rst_n),
       .s_valid(e2_valid_reg & e2_last_reg),
       .s_ready(verdict_ready),
-      .s_data ({block_bad, e2_tag_reg}),
+      .s_data (block_bad),
       .m_valid(verdict_valid),
       .m_ready(verdict_pop),
       .m_data (verdict_entry),
       .count  (verdict_count)
   );
 
-  // A block leaves only once its verdict has been written to the verdict
-  // FIFO. Taking the verdict from the FIFO, never from the lane checks of
-  // the same cycle, keeps the 34-input check OR out of the output path.
-  wire head_poison = verdict_entry[VERDICT_POISON];
+  // The first three beats of a block leave as soon as they are packed, and
+  // the last beat waits until the verdict has been written to the verdict
+  // FIFO. This saves three cycles of fill latency. Taking the verdict from
+  // the FIFO, never from the lane checks of the same cycle, keeps the
+  // 34-input check OR out of the output path.
+  wire head_poison = verdict_entry[0] & out_side[OUT_LAST];
 
-  assign m_valid = running_reg & out_valid & verdict_valid;
+  assign m_valid = running_reg & out_valid & (verdict_valid | ~out_side[OUT_LAST]);
   assign out_pop = m_valid & m_ready;
   assign verdict_pop = out_pop & out_side[OUT_LAST];
 
@@ -584,6 +586,6 @@ module thb_zdecomp #(
   assign m_last = out_side[OUT_LAST];
   assign m_poison = head_poison;
   assign m_data = head_poison ? {BEAT_W{1'b0}} : out_data;
-  assign m_tag = verdict_entry[TAG_WIDTH-1:0];
+  assign m_tag = out_side[OUT_SIDE_W-1:3];
 
 endmodule

@@ -323,8 +323,8 @@ module tb_zdecomp;
         seen[512*want_beat+:512] = m_data;
         if (m_beat !== 2'(want_beat)) what = $sformatf("beat %0d, expected %0d", m_beat, want_beat);
         else if (m_last !== (out_beat == 3)) what = "m_last";
-        else if (m_poison !== it.want.fail) what = "poison";
-        else if (m_data !== beat_of(it.want.block, want_beat))
+        else if (m_poison !== (it.want.fail && (out_beat == 3))) what = "poison";
+        else if ((!it.want.fail || (out_beat == 3)) && (m_data !== beat_of(it.want.block, want_beat)))
           what = $sformatf("data of beat %0d", want_beat);
         else if (m_tag !== it.tag) what = "tag";
         else if (it.has_original && m_data !== beat_of(it.original, want_beat))

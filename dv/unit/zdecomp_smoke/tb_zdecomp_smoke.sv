@@ -265,8 +265,10 @@ module tb_zdecomp_smoke;
       want_beat = {c.line ^ out_beat[1], out_beat[0]};
       if (timing && out_beat == 0) out_first.push_back(cycle);
 
-      if (m_beat !== want_beat || m_last !== (out_beat == 3) || m_poison !== c.want_poison
-          || m_tag !== TAG_W'(received) || m_data !== c.want[512*want_beat+:512]) begin
+      // A poisoned block carries its poison and zero data on the last beat only
+      if (m_beat !== want_beat || m_last !== (out_beat == 3) ||
+          m_poison !== (c.want_poison && (out_beat == 3)) || m_tag !== TAG_W'(received) ||
+          ((!c.want_poison || out_beat == 3) && m_data !== c.want[512*want_beat+:512])) begin
         $display("case %s beat %0d: got beat %0d last %0d poison %0d tag %0d", c.name, out_beat,
                  m_beat, m_last, m_poison, m_tag);
         for (int w = 0; w < 16; w++) begin
