@@ -19,6 +19,7 @@ rtl/l1/thb_l1_pipe.v
 rtl/l1/thb_scope.v
 rtl/l1/thb_l1.v
 rtl/xbar/thb_xbar_alloc.v
+rtl/xbar/thb_xbar_shared_queue.v
 rtl/xbar/thb_xbar_rsp.v
 rtl/xbar/thb_xbar_req_slice.v
 rtl/xbar/thb_xbar.v
