@@ -32,28 +32,31 @@ model:
 	done
 
 # Full-length error run, outside CI
-# Ten thousand injections take hundreds of rounds, so the watchdog is lifted
-# and the runner's 600 s limit does not apply.
-ERRORS_FULL_SEEDS      ?= 1 2 3
-ERRORS_FULL_INJECTIONS ?= 10000
+# The 10,000 injections are shared by fixed seeds that run side by side, in
+# rounds of 96 injections. Each round also leaves one latent error before its
+# reset, which is not counted as checked, so a seed takes 1,270 serials. The
+# watchdog is lifted, so the runner's 600 s limit does not apply, and the hang
+# check stays.
+ERRORS_FULL_SEEDS      ?= 1 2 3 4 5 6 7 8
+ERRORS_FULL_INJECTIONS ?= 1270
+ERRORS_FULL_ROUND      ?= 96
+ERRORS_FULL_JOBS       ?= 4
 ERRORS_FULL_DIR        := build/errors_full
 
 errors-full:
 	@mkdir -p $(ERRORS_FULL_DIR)
 	@scripts/build_test.sh top_raw $(ERRORS_FULL_DIR)/obj > $(ERRORS_FULL_DIR)/build.log 2>&1 || \
 	  { echo "BUILD FAILED top_raw (see $(ERRORS_FULL_DIR)/build.log)"; exit 1; }
-	@status=0; \
-	for seed in $(ERRORS_FULL_SEEDS); do \
-	  log=$(ERRORS_FULL_DIR)/seed_$$seed.log; \
-	  $(ERRORS_FULL_DIR)/obj/Vtb_top_raw +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    +seed=$$seed +group=errors +injections=$(ERRORS_FULL_INJECTIONS) +watchdog=0 > $$log 2>&1; \
-	  if [ $$? -eq 0 ] && grep -q '^TEST PASSED' $$log; then \
-	    echo "PASS top_raw.errors_full seed $$seed"; \
+	@echo $(ERRORS_FULL_SEEDS) | tr ' ' '\n' | xargs -P $(ERRORS_FULL_JOBS) -I{} bash -c '\
+	  log=$(ERRORS_FULL_DIR)/seed_{}.log; \
+	  $(ERRORS_FULL_DIR)/obj/Vtb_top_raw +verilator+rand+reset+2 +verilator+seed+{} +seed={} \
+	    +group=errors +injections=$(ERRORS_FULL_INJECTIONS) +per_round=$(ERRORS_FULL_ROUND) \
+	    +watchdog=0 > $$log 2>&1; \
+	  if [ $$? -eq 0 ] && grep -q "^TEST PASSED" $$log; then \
+	    echo "PASS top_raw.errors_full seed {}: $$(grep "^FIGURE injections" $$log)"; \
 	  else \
-	    echo "FAIL top_raw.errors_full seed $$seed (see $$log)"; status=1; \
-	  fi; \
-	done; \
-	exit $$status
+	    echo "FAIL top_raw.errors_full seed {} (see $$log)"; exit 1; \
+	  fi'
 
 mutants:
 	scripts/mutant_run.sh -j $(JOBS)

@@ -744,13 +744,18 @@ The directed cases of the first round are listed below.
                                     be one the model allows or an error.
    ===============================  ==========================================
 
-CI runs ``errors`` with 24 injections (one round) on seed 1, because a
-round takes tens of minutes on a loaded host. The full figure of 10,000
-injections runs outside CI with ``make errors-full``, which builds the test
-in ``build/errors_full`` and runs ``+group=errors +injections=10000
-+watchdog=0`` on seeds 1, 2 and 3 (``ERRORS_FULL_SEEDS`` and
-``ERRORS_FULL_INJECTIONS`` override them) without the runner's time limit.
-It has not been run to the end (Section State).
+CI runs ``errors`` with 24 injections (one round) on seed 1. The figure of
+10,000 injections is shared by fixed seeds in ``make errors-full``, which
+builds the test in ``build/errors_full`` and runs seeds 1 to 8 side by side
+(``ERRORS_FULL_JOBS`` at a time, 4 by default), each with
+``+injections=1270 +per_round=96 +watchdog=0`` and without the runner's time
+limit. A round of 96 injections carries the same checks as the CI round: the
+model checks every response, the hang check stays, and the round ends with
+the record match, the count check and a reset in traffic. Each round prints
+a ``ROUND`` line with the injections checked so far, so a run stopped early
+still gives its count. ``ERRORS_FULL_SEEDS``, ``ERRORS_FULL_INJECTIONS`` and
+``ERRORS_FULL_ROUND`` override the defaults, and ``+errors_verbose`` prints
+every injection and record. The results are given in Section State.
 
 Targets
 =======
