@@ -145,7 +145,6 @@ module thb_mif_amo #(
 
   // Acceptance
   wire [    ENTRIES-1:0] line_match;
-  wire [    ENTRIES-1:0] line_live;
   wire [    ENTRY_W-1:0] free_entry;
   wire                   free_found;
   wire                   accept;
@@ -222,17 +221,17 @@ module thb_mif_amo #(
       .found(free_found)
   );
 
-  // An entry freed in this cycle is no longer waited for. The entries of a
-  // line free in order, so the youngest one is the one to wait for.
-  assign line_live = line_match & ~free_vec;
-  assign accept_waits = |line_live;
+  // The entries of a line free in order, so the youngest one is the one to
+  // wait for. One that frees in the same cycle wakes the new atomic at once,
+  // which keeps the result handshake off the launch path.
+  assign accept_waits = |line_match;
 
   /* verilator lint_off PINCONNECTEMPTY */
   thb_prio_enc #(
       .N      (ENTRIES),
       .INDEX_W(ENTRY_W)
   ) u_pred (
-      .in   (line_live & tail_reg),
+      .in   (line_match & tail_reg),
       .index(pred_entry),
       .found()
   );
@@ -447,8 +446,9 @@ module thb_mif_amo #(
             (s_bar_mark && (valid_reg[entry] || allocate)));
         wait_next[entry] = allocate ? accept_waits :
             (wait_reg[entry] && !(launch_go && (launch_entry == INDEX)));
-        ready_next[entry] = !allocate && !(launch_go && (launch_entry == INDEX)) &&
-            (ready_reg[entry] || (wait_reg[entry] && free_vec[pred_reg[entry]]));
+        ready_next[entry] = allocate ? (accept_waits && free_vec[pred_entry]) :
+            (!(launch_go && (launch_entry == INDEX)) &&
+             (ready_reg[entry] || (wait_reg[entry] && free_vec[pred_reg[entry]])));
         tail_next[entry] = allocate || (tail_reg[entry] && !(accept && accept_waits &&
             (pred_entry == INDEX)));
       end
