@@ -391,7 +391,7 @@ Weaknesses and Unmeasured Figures
    * - ``thb_l2_tag_decide.v`` (1,311 lines), ``thb_l2_tag.v`` (1,111),
        ``thb_l2_trk.v`` (925), ``thb_mif_rd.v`` (778), ``thb_l2_maint.v``
        (756), ``thb_l1.v`` (766), ``thb_l1_pipe.v`` and ``thb_mif_wbb.v``
-       (744 each), ``thb_l2_slice_maint.v`` (692) and ``thb_l1_port.v``
+       (744 each), ``thb_l2_slice_maint.v`` (604) and ``thb_l1_port.v``
        (667) are past the 600-line split guideline
      - To be split. The testbenches and the tag checker reach into the tag
        pipeline's stage registers by name, so a split must keep those names

@@ -80,6 +80,7 @@ rtl/l2/thb_l2_slice_amo.v
 rtl/l2/thb_l2_scrub.v
 rtl/l2/thb_l2_maint_sel.v
 rtl/l2/thb_l2_maint.v
+rtl/l2/thb_l2_maint_hold.v
 rtl/l2/thb_l2_slice_maint.v
 rtl/l2/thb_l2_evq.v
 rtl/l2/thb_l2_quar.v

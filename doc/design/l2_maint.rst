@@ -390,7 +390,8 @@ between them and the slice. Its parts are listed below.
    * - Surface table copy
      - Base, pitch, height and metadata base of the 16 surfaces, written with
        the metadata cache's table, because that table has no read port. The
-       engine reads it combinationally.
+       engine reads it combinationally. It sits in ``thb_l2_maint_hold``
+       with the fast clear hold.
    * - Fast clear hold
      - At the command the held surface's first block and size are taken from
        the copy. Two cycles later its end block is known. Until then every
@@ -549,6 +550,7 @@ blocks, and checks that the blocks beside the window keep their codes. The
 engine's checker is bound in the slice and
 top-level builds, next to ``thb_l2_slice_maint_chk``, which asserts that a
 grant always finds room in the operation queue, that every result has an
-operation, that a held data array command keeps its owner, that neither the
-scrubber nor the data engine splits the other's pair, and that new requests
-are held only during a fast clear.
+operation, that a held data array command keeps its owner, and that neither
+the scrubber nor the data engine splits the other's pair, and
+``thb_l2_maint_hold_chk``, which asserts that new requests are held only
+during a fast clear and that every request of the held surface is held.

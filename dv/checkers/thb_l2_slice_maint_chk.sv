@@ -23,11 +23,7 @@ module thb_l2_slice_maint_chk (
     input wire m_cmd_valid,
     input wire m_cmd_ready,
     input wire s_cmd_valid,
-    input wire s_cmd_pair,
-    input wire m_new_hold,
-    input wire hold_valid,
-    input wire [2:0] hold_step_reg,
-    input wire new_inside
+    input wire s_cmd_pair
 );
 
   // ===========================================================================
@@ -74,18 +70,6 @@ module thb_l2_slice_maint_chk (
   a_engine_pair_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!scrub_sel && m_cmd_valid && m_cmd_ready && s_cmd_pair) |=> !scrub_sel);
-
-  // ===========================================================================
-  // Hold
-  // ===========================================================================
-
-  a_hold_only_in_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) m_new_hold |-> hold_valid);
-
-  // The registered range test must hold every request of the surface
-  a_hold_surface :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (hold_valid && (!hold_step_reg[2] || new_inside)) |-> m_new_hold);
 
 endmodule
 

@@ -112,13 +112,7 @@ module thb_l2_slice_maint #(
   localparam TAG_W = `THB_L2_TAG_W;
   localparam TE_W = `THB_TE_W;
   localparam WBB = `THB_L2_WBB_ENTRIES;
-  localparam SURFACES = 1 << `THB_SURF_INDEX_W;
   localparam INDEX_W = `THB_SURF_INDEX_W;
-  localparam BASE_W = `THB_SURF_BASE_MSB - `THB_SURF_BASE_LSB + 1;
-  localparam META_W = `THB_SURF_META_MSB - `THB_SURF_META_LSB + 1;
-  localparam DIM_W = `THB_SURF_DIM_W;
-  localparam BLOCKS_W = 2 * DIM_W;
-  localparam BLOCK_W = ADDR_W - 8;
 
   localparam DEST_SCRUB = `THB_DEST_SCRUB;
 
@@ -143,43 +137,32 @@ module thb_l2_slice_maint #(
   `include "thb_slice_hash.vh"
 
   // ===========================================================================
-  // Surface table copy
+  // Surface table copy and fast clear hold
   // ===========================================================================
 
-  // The metadata cache keeps its table behind the lookup port, so the fields
-  // a command needs are kept here as well
-  reg     [BASE_W-1:0] base_reg  [0:SURFACES-1];
-  reg     [ DIM_W-1:0] pitch_reg [0:SURFACES-1];
-  reg     [ DIM_W-1:0] height_reg[0:SURFACES-1];
-  reg     [META_W-1:0] meta_reg  [0:SURFACES-1];
-  integer              index;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (index = 0; index < SURFACES; index = index + 1) begin
-        base_reg[index]   <= {BASE_W{1'b0}};
-        pitch_reg[index]  <= {DIM_W{1'b0}};
-        height_reg[index] <= {DIM_W{1'b0}};
-        meta_reg[index]   <= {META_W{1'b0}};
-      end
-    end else if (s_surf_wr_valid) begin
-      base_reg[s_surf_wr_index]   <= s_surf_wr_data[`THB_SURF_BASE_MSB:`THB_SURF_BASE_LSB];
-      pitch_reg[s_surf_wr_index]  <= s_surf_wr_data[`THB_SURF_PITCH_MSB:`THB_SURF_PITCH_LSB];
-      height_reg[s_surf_wr_index] <= s_surf_wr_data[`THB_SURF_HEIGHT_MSB:`THB_SURF_HEIGHT_LSB];
-      meta_reg[s_surf_wr_index]   <= s_surf_wr_data[`THB_SURF_META_MSB:`THB_SURF_META_LSB];
-    end
-  end
-
   wire [    INDEX_W-1:0] surf_index;
-  reg  [`THB_SURF_W-1:0] surf_entry;
+  wire [`THB_SURF_W-1:0] surf_entry;
+  wire                   hold_valid;
+  wire                   hold_all;
+  wire                   maint_take;
 
-  always @(*) begin
-    surf_entry = {`THB_SURF_W{1'b0}};
-    surf_entry[`THB_SURF_BASE_MSB:`THB_SURF_BASE_LSB] = base_reg[surf_index];
-    surf_entry[`THB_SURF_PITCH_MSB:`THB_SURF_PITCH_LSB] = pitch_reg[surf_index];
-    surf_entry[`THB_SURF_HEIGHT_MSB:`THB_SURF_HEIGHT_LSB] = height_reg[surf_index];
-    surf_entry[`THB_SURF_META_MSB:`THB_SURF_META_LSB] = meta_reg[surf_index];
-  end
+  assign maint_take = s_maint_valid && s_maint_ready;
+
+  thb_l2_maint_hold u_hold (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_surf_wr_valid(s_surf_wr_valid),
+      .s_surf_wr_index(s_surf_wr_index),
+      .s_surf_wr_data (s_surf_wr_data),
+      .surf_index     (surf_index),
+      .surf_entry     (surf_entry),
+      .maint_take     (maint_take),
+      .maint_surface  (s_maint_surface),
+      .hold_valid     (hold_valid),
+      .hold_all       (hold_all),
+      .s_new_addr     (s_new_addr),
+      .m_new_hold     (m_new_hold)
+  );
 
   // ===========================================================================
   // Engine
@@ -194,9 +177,7 @@ module thb_l2_slice_maint #(
   wire [        2:0] walk_action;
   wire [ ADDR_W-1:0] walk_addr;
   wire               eng_rsp_valid;
-  wire               hold_valid;
   wire [INDEX_W-1:0] hold_surface;
-  wire               hold_all;
   wire               surface_idle;
   wire               evict_idle;
   wire               evict_err;
@@ -488,74 +469,8 @@ module thb_l2_slice_maint #(
   assign result_ready = (report_reg == R_DONE);
 
   // ===========================================================================
-  // Fast clear hold
+  // Surface idle
   // ===========================================================================
-
-  reg  [ BLOCK_W-1:0] hold_first_reg;
-  reg  [ BLOCK_W-1:0] hold_end_reg;
-  reg  [   DIM_W-1:0] hold_pitch_reg;
-  reg  [   DIM_W-1:0] hold_height_reg;
-  reg  [BLOCKS_W-1:0] hold_blocks_reg;
-  reg  [         2:0] hold_step_reg;
-  wire                maint_take;
-  wire [ BLOCK_W-1:0] new_block;
-
-  assign maint_take = s_maint_valid && s_maint_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hold_step_reg <= 3'd0;
-    end else if (maint_take) begin
-      hold_step_reg <= 3'd1;
-    end else begin
-      hold_step_reg <= {hold_step_reg[1:0], 1'b0} | {hold_step_reg[2], 2'b00};
-    end
-  end
-
-  // Range of the held surface in blocks, two registered steps after the command
-  always @(posedge clk) begin
-    if (maint_take) begin
-      hold_first_reg  <= {base_reg[s_maint_surface], 8'd0};
-      hold_pitch_reg  <= pitch_reg[s_maint_surface];
-      hold_height_reg <= height_reg[s_maint_surface];
-    end
-    if (hold_step_reg[0]) begin
-      hold_blocks_reg <= hold_pitch_reg * hold_height_reg;
-    end
-    if (hold_step_reg[1]) begin
-      hold_end_reg <= hold_first_reg + {{BLOCK_W - BLOCKS_W{1'b0}}, hold_blocks_reg};
-    end
-  end
-
-  // Range test of the head request, registered
-  reg                hold_known_reg;
-  reg                hold_inside_reg;
-  reg  [BLOCK_W-1:0] hold_block_reg;
-  wire               new_inside;
-
-  assign new_block  = s_new_addr[ADDR_W-1:8];
-  assign new_inside = (new_block >= hold_first_reg) && (new_block < hold_end_reg);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hold_known_reg  <= 1'b0;
-      hold_inside_reg <= 1'b1;
-    end else begin
-      hold_known_reg  <= hold_step_reg[2] && !maint_take;
-      hold_inside_reg <= new_inside;
-    end
-  end
-
-  always @(posedge clk) begin
-    hold_block_reg <= new_block;
-  end
-
-  // The two range compares are too slow for the grant, so the grant uses the
-  // test of the last cycle. A head whose block differs from the tested one is
-  // held for a cycle, which holds every request of the surface and delays
-  // others by one cycle at most.
-  assign m_new_hold = hold_valid && (hold_all ||
-      !(hold_known_reg && !hold_inside_reg && (new_block == hold_block_reg)));
 
   // Any pair tracker and any queued code update count against the surface
   assign surface_idle = !pair_live && (code_count == 4'd0);
@@ -683,10 +598,7 @@ module thb_l2_slice_maint #(
     result_single,
     report_entry,
     partner_entry,
-    hold_surface,
-    s_new_addr[7:0],
-    s_surf_wr_data[`THB_SURF_CLEAR_MSB:`THB_SURF_CLEAR_LSB],
-    s_surf_wr_data[`THB_SURF_FMT_MSB:`THB_SURF_ENABLE]
+    hold_surface
   };
 
 endmodule

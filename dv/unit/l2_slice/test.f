@@ -9,6 +9,7 @@ dv/checkers/thb_l2_atomic_chk.sv
 dv/checkers/thb_l2_maint_chk.sv
 dv/checkers/thb_l2_scrub_chk.sv
 dv/checkers/thb_l2_slice_maint_chk.sv
+dv/checkers/thb_l2_maint_hold_chk.sv
 dv/checkers/thb_l2_evq_chk.sv
 dv/checkers/thb_l2_quar_chk.sv
 dv/checkers/thb_l2_zfill_chk.sv
