@@ -37,7 +37,9 @@ stage() {
 minutes() {
   local log=$work/logs/asap7/$1/base/$2.log
   [ -f "$log" ] || { echo "missing"; return; }
-  awk '/^Elapsed time:/ {split($3, t, ":"); m = (length(t) == 3) ? t[1] * 60 + t[2] : t[1] + t[2] / 60}
+  # The time is [h:]min:sec, followed by the unit text "[h:]min:sec."
+  awk '/^Elapsed time:/ {sub(/\[.*/, "", $3); n = split($3, t, ":")
+                         m = (n == 3) ? t[1] * 60 + t[2] + t[3] / 60 : t[1] + t[2] / 60}
        END {if (m == "") print "missing"; else printf "%.1f", m}' "$log"
 }
 
