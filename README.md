@@ -132,8 +132,10 @@ a kept module boundary.
 
 The results are listed in the following table, with the command that
 measured each. Every figure was printed by `syn/report.sh` after the flow
-steps of `make synth`, run one unit at a time on a shared 8-core host, whose
-load sets the run times. The cell counts are those after synthesis.
+steps of `make synth` on a shared 8-core host, whose load sets the run
+times. Units given a work folder (`SYNTH_WORK`) ran side by side, up to
+three flow runs at once, and the others one at a time. The cell counts are
+those after synthesis.
 
 | Unit | Command | Cells | Macros | Slack after synthesis | Slack after floorplan | Synthesis time | Floorplan time |
 |------|---------|------:|-------:|----------------------:|----------------------:|---------------:|---------------:|
@@ -141,7 +143,8 @@ load sets the run times. The cell counts are those after synthesis.
 | `thb_l2_trk_pool` | `make synth SYNTH_UNITS=thb_l2_trk_pool THB_LISTS=rtl/l2_slice.f` | 53,222 | 0 | +456 ps | +456 ps | 5.0 min | 0.5 min |
 | `thb_zcomp` | `make synth SYNTH_UNITS=thb_zcomp ABC_AREA=1` | 294,244 | 0 | +743 ps | not run | 32.2 min | not run |
 | `thb_xbar`, hierarchical | `make synth SYNTH_UNITS=thb_xbar` | 768,887 | 800 | +575 ps | stopped | 43.3 min | stopped |
-| `thb_l2_tag` | `make synth SYNTH_UNITS=thb_l2_tag THB_LISTS=rtl/l2_slice.f` | 59,001 | 68 | +21 ps | +21 ps | 19.3 min | 0.5 min |
+| `thb_l2_tag` | `make synth SYNTH_UNITS=thb_l2_tag THB_LISTS=rtl/l2_slice.f SYNTH_WORK=$PWD/build/synth_thb_l2_tag` | 61,077 | 68 | +51 ps | +51 ps | 77.7 min | 2.5 min |
+| `thb_l2_out` | `make synth SYNTH_UNITS=thb_l2_out THB_LISTS=rtl/l2_slice.f SYNTH_WORK=$PWD/build/synth_thb_l2_out` | 20,325 | 9 | +620 ps | +620 ps | 1.7 min | 0.7 min |
 | `thb_zdecomp` | `make synth SYNTH_UNITS=thb_zdecomp` | 126,506 | 0 | +868 ps | +868 ps | 11.8 min | 0.9 min |
 | `thb_l1` | `make synth SYNTH_UNITS=thb_l1 SYNTH_LIMIT=60m` | stopped | stopped | stopped | not run | stopped at 60 min | not run |
 | `thb_top`, hierarchical | `make synth SYNTH_UNITS=thb_top SYNTH_LIMIT=56m` | stopped | stopped | stopped | not run | stopped at 56 min | not run |
@@ -152,9 +155,18 @@ register has +1,146 ps of slack after floorplan (+743 ps with the full sum).
 The worst paths of the crossbar run from the head count of a response queue
 through the allocator to the pointers of another queue. Its floorplan step
 was stopped after 15 minutes in the removal of dead logic, before the
-floorplan was made. The tag pipeline meets the clock by 21 ps, on paths
-from the decide stage's operation register to the allocation fields sent to
-the trackers, a quarter of which is a chain of buffers on one select.
+floorplan was made.
+
+The tag pipeline met the clock by 21 ps, on paths from the decide stage's
+operation register `d_op_reg` to the allocation fields sent to the trackers
+(`cmd_alloc_info`). A quarter of each was a chain of buffers on the D
+stage's bypass select, the match of its set with the W stage's set, which
+chooses between the 720 bits of the row read and the row written. The match
+is now compared a cycle early, in C, and held in one kept register per way
+and one for the set word. After floorplan the paths from `d_op_reg` then
+have +640 ps of slack and those to `cmd_alloc_info` +156 ps. The worst paths
+(+51 ps) start at the W stage's valid register `w_valid_reg`, which still
+gates every bypass select, and end at the WBB allocation address.
 
 The L1 gets through the first Yosys step in 19 s. It used to stall in
 constant folding after the slang frontend, in the write-combining buffer,
