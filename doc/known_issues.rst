@@ -147,10 +147,12 @@ Weaknesses and Unmeasured Figures
        SYNTH_UNITS=thb_l1``) was stopped by a 60-minute limit after 55
        minutes in ABC's stock speed script, on a flat netlist of 179,662
        nodes
-     - The first Yosys step now takes 19 s. Before synthesis the
-       write-combining buffer holds a quarter of the L1's 200,000 generic
-       cells (its 16 lines of 1,024 bits are flops), then come the MSHRs
-       (12%), the pipeline (9%), the port (8%) and the arrays (7%).
+     - The first Yosys step took 19 s. Before synthesis the
+       write-combining buffer then held a quarter of the L1's 200,000 generic
+       cells (its 16 lines of 1,024 bits were flops), then came the MSHRs
+       (12%), the pipeline (9%), the port (8%) and the arrays (7%). The
+       buffer's data is now in a RAM macro, and the L1 has not been
+       synthesized since.
        Synthesizing the L1 with its hierarchy kept, as the crossbar is,
        would let ABC map each part alone.
    * - The full ``thb_top`` has not been synthesized. Its one run (``make
@@ -181,8 +183,8 @@ Weaknesses and Unmeasured Figures
    * - Every macro-mapped RAM holds a copy of its last read data in flops
      - The fake macros define no output between reads, and the RAM wrappers
        promise held read data
-   * - Register arrays, such as the 16 lines of 1,024 bits in the L1
-       write-combining buffer, are synthesized as flops
+   * - Register arrays, such as the eight 512-bit bypass slots of the L1,
+       are synthesized as flops
      - The flow reads the design with memory inference turned off, so only
        the RAM wrappers produce macros
    * - L2 data array read bandwidth on a random mix of halves, pairs and

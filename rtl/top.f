@@ -12,6 +12,8 @@ rtl/common/thb_ram_1r1w.v
 rtl/l1/thb_l1_array.v
 rtl/l1/thb_l1_mshr.v
 rtl/l1/thb_l1_wcb.v
+rtl/l1/thb_l1_sendq.v
+rtl/l1/thb_l1_wdata.v
 rtl/l1/thb_l1_port.v
 rtl/l1/thb_l1_events.v
 rtl/l1/thb_l1_park.v

@@ -37,10 +37,15 @@ The RTL is split into the modules below.
        install requests, answer engine
    * - ``thb_l1_wcb``
      - WCB entries, line compare, age matrix, idle timers, release and idle
-       sends
+       sends, data RAM with its merge stage
    * - ``thb_l1_port``
-     - Send queue, bypass slots, request and write-data channels with credits,
-       back-end pass-through, response and acknowledgement routing
+     - Bypass slots, request channel with credits, back-end pass-through,
+       response and acknowledgement routing
+   * - ``thb_l1_sendq``
+     - Send queue, up to three pushes a cycle
+   * - ``thb_l1_wdata``
+     - Write-data order FIFO, write-data credits, back-end write beats, beat
+       output
    * - ``thb_scope``
      - Epoch and per-wavefront counters, wavefront states, release batches,
        system acquire rounds, generation flips, acquire data RAM, responses
@@ -314,7 +319,8 @@ are done.
 
 Each entry holds a line address, memory type, epoch, 128-byte data, a
 128-bit byte mask, a 64-bit wavefront mask, an idle counter and a queued
-flag. An entry is open while it is not queued, and only an open entry of the
+flag. The data is kept in a RAM and every other field in flops. An entry is
+open while it is not queued, and only an open entry of the
 current epoch takes stores. Once queued it is closed, and a later store to
 the line opens a new entry. An entry is freed by its acknowledgement.
 
@@ -336,6 +342,88 @@ The conditions that queue an entry are listed below.
      - The WCB itself, ahead of idle entries, one a cycle
    * - A load miss, uncached access, store-release or atomic on its line
      - The decide stage, ahead of the request's own command
+
+The data of the 16 entries is kept in one ``thb_ram_1r1w`` of 512 bits by 32
+rows, one 64-byte chunk a row at row ``{entry, chunk}``. The RAM has no write
+mask, so a store is merged by a read-modify-write. A store in D that merges
+into an open entry and does not write its whole chunk reads the row. In the
+next cycle the merge stage writes the row back with the store's bytes over
+the bytes read. A store that allocates an entry or writes all 64 bytes of its
+chunk skips the read, because no byte outside its mask is valid yet or kept.
+The byte masks, the wavefront masks and the other fields are still updated
+in D, so the full-entry test, the queue decisions and the order of sends are
+those of a store written in D.
+
+A merge read of the row that the merge stage writes in the same cycle would
+return the old chunk. The merged chunk is therefore kept in a bypass register,
+which replaces the RAM output in the next cycle, and stores merge into one
+chunk one a cycle. Write-data beats of a queued entry are read from the same
+RAM port, and a merge read goes first (Section 8). An entry's last store
+writes the RAM at most one cycle after its D stage, and its first beat is
+read at least two cycles after it is queued, because the send command passes
+the send queue and the write-data order FIFO. No beat therefore reads a row
+that is being merged.
+
+The storage of the 16 entries is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Field
+     - Bits per entry
+     - Storage
+   * - Data
+     - 1,024
+     - RAM, two rows
+   * - Byte mask
+     - 128
+     - Flops
+   * - Wavefront mask
+     - 64
+     - Flops
+   * - Line, memory type, epoch, valid, queued
+     - 38
+     - Flops
+   * - Idle counter, age matrix row
+     - 32
+     - Flops
+
+The merge stage adds 578 flops (row, byte mask and data of the store) and the
+bypass 513.
+
+The buffer was synthesized alone with its data in flops, as it was built
+before, and in the RAM, each with ``make synth SYNTH_UNITS=thb_l1_wcb
+THB_LISTS=rtl/l1.f`` (ASAP7, macros on, flat). The full L1 was not run,
+because its last run was stopped in ABC. The results are listed below, as
+printed by the flow's report. Area is the Yosys area after synthesis, macros
+included, and slack is the worst setup slack after floorplan at the slow
+corner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 16 18 18
+
+   * - Data storage
+     - Cells
+     - Macros
+     - Area
+     - Slack
+   * - Flops, 16 lines of 1,024 bits
+     - 122,734
+     - 0
+     - 16,240 um\ :sup:`2`
+     - +586 ps
+   * - RAM, ``thb_ram_1r1w`` of 512 bits by 32
+     - 37,440
+     - 12 (``fakeregfile_32x46``)
+     - 5,912 um\ :sup:`2`, of which 989 in macros
+     - +544 ps
+
+With the RAM the buffer takes 36% of the area and 31% of the cells of the
+flop version. In both the worst path runs from the ``write_index`` input to
+the ``write_full`` output, through the byte mask select, and not through the
+data storage.
 
 7. Scope Unit
 =============
@@ -437,7 +525,10 @@ Every request that carries data pushes its source, slice, index and beat
 count into the eight-entry write-data order FIFO. Beats leave in that order,
 one a cycle with a write-data credit of the slice, from the WCB entry, the
 slot, or the back-end write FIFO. Write beats of one slice thus follow the
-order of its requests.
+order of its requests. A WCB beat is read from the WCB's data RAM in the
+cycle it is sent and leaves on ``m_wd_data`` from the RAM output in the next
+cycle, through a two-way select with the registered slot and back-end beats.
+It waits while a store in D reads the RAM for a merge.
 
 Response beats and acknowledgements enter two-entry FIFOs. Beats are routed by
 the unit bit and the index to a fill buffer, a slot answer or the back-end
@@ -510,7 +601,9 @@ The unit has not been synthesized, so no ASAP7 figures exist yet. The deepest
 paths are expected in S2 (tag RAM output, parity and 28-bit compare, then the
 576-bit way select) and in D (64-way one-hot merge count lookup and the
 replay decision, which fans out to the issue pointer and the S1 and S2 valid
-bits).
+bits). The WCB adds a path from its data RAM output through the bypass
+select and the 64-byte merge select to the RAM write data, and ``m_wd_data``
+leaves from that RAM output through a two-way select instead of a flop.
 
 12. Verification
 ================
@@ -520,7 +613,9 @@ bits).
 
 ``thb_l1_chk`` is bound to ``thb_l1``, ``thb_l1_pipe``, ``thb_l1_park``,
 ``thb_l1_events``, ``thb_l1_mshr`` and ``thb_l1_wcb``, and ``thb_scope_chk``
-to ``thb_scope``. Their properties are listed below.
+to ``thb_scope``. The unit test also binds the checkers of the
+common blocks, so the RAM wrappers, the WCB's data RAM among them, are checked
+for known enables and addresses in range. Their properties are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -550,6 +645,13 @@ to ``thb_scope``. Their properties are listed below.
        allocation only of a free entry, merge only into an open entry
    * - WCB
      - At most one open entry per line, acknowledgement only of a queued entry
+   * - WCB data RAM
+     - One read a cycle. A merge read is of the open entry written by the
+       store, and a merge read of the row being written in the same cycle
+       takes the bypass, which is used only after a merge read. A beat is
+       read only from a queued entry, never from a row written in the same
+       cycle or from an entry a store merges into. The RAM is written only
+       for a valid entry
    * - Fences
      - A fence in S1 reads no array, and a fence in D acts on no parity
        error
@@ -586,6 +688,10 @@ The cases are listed below, in the order run.
      - Eleven loads to one line with the read held
    * - MSHRs full
      - 72 misses with slow reads
+   * - WCB merges into one chunk
+     - Eight partial stores of four wavefronts into one chunk of a missing
+       line and two into the other chunk, back to back, sent by releases and
+       read back by two loads
    * - WCB full
      - Stores to 20 lines with the idle timer off
    * - WCB send conditions
@@ -629,7 +735,7 @@ The cases are listed below, in the order run.
        taken in the first cycle after ``init_done``, more random traffic
 
 The run fails if MSHRs, merged requests or WCB entries never reach their
-limits. Random initial state comes from ``--x-initial unique`` and
+limits, or if no store merge in the WCB takes the bypass. Random initial state comes from ``--x-initial unique`` and
 ``+verilator+rand+reset+2``. The test is built and run from the repository
 root as follows.
 
@@ -673,6 +779,9 @@ seeds 1, 2, 3, 7 and 4242.
   agent or system release replays at the head of the request queue, so the
   cluster's later requests wait behind it until the parked store is sent.
 - The response of a 128-byte fill is answered after both beats arrive.
+- A WCB write-data beat waits while a store in D reads the data RAM for a
+  merge, so a stream of partial stores into open entries delays the WCB's
+  sends. Stores keep their rate of one a cycle.
 - With both fill buffers open, a beat of a third MSHR waits in the response
   FIFO. Because slices send every response contiguously and the crossbar
   keeps a packet together, at most one buffer is filling at a time. The

@@ -254,7 +254,7 @@ module thb_l1_wcb_chk #(
     input logic [ENTRIES-1:0] valid_reg,
     input logic [ENTRIES-1:0] queued_reg,
     input logic [ENTRIES-1:0] epoch_reg,
-    input logic [ LINE_W-1:0] line_reg   [ENTRIES],
+    input logic [ LINE_W-1:0] line_reg        [ENTRIES],
     input logic               ack_en,
     input logic [        3:0] ack_index,
     input logic               push_en,
@@ -262,7 +262,15 @@ module thb_l1_wcb_chk #(
     input logic               write_en,
     input logic               write_alloc,
     input logic [        3:0] write_index,
-    input logic               free_found
+    input logic               write_chunk,
+    input logic               free_found,
+    input logic               merge_read,
+    input logic               beat_read,
+    input logic [        3:0] beat_index,
+    input logic               beat_half,
+    input logic               merge_valid_reg,
+    input logic [        4:0] merge_row_reg,
+    input logic               bypass_valid_reg
 );
 
   bit two_open;
@@ -295,6 +303,39 @@ module thb_l1_wcb_chk #(
 
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) write_en && write_alloc |-> free_found);
+
+  // Data RAM: one read a cycle, a merge read of the row being written takes
+  // the bypass, and a beat is read only from a queued entry whose last write
+  // has landed
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !(merge_read && beat_read));
+
+  a_merge_read_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_read && write_en |-> !write_alloc && valid_reg[write_index] && !queued_reg[write_index]);
+
+  a_merge_bypass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_read && merge_valid_reg && ({write_index, write_chunk} == merge_row_reg)
+      |=> bypass_valid_reg);
+
+  a_no_bypass_without_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !merge_read |=> !bypass_valid_reg);
+
+  a_beat_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_read && merge_valid_reg |-> ({beat_index, beat_half} != merge_row_reg));
+
+  a_beat_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_read |-> valid_reg[beat_index] && queued_reg[beat_index]);
+
+  a_beat_no_store :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_read |-> !(write_en && !write_alloc && write_index == beat_index));
+
+  a_ram_write_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_valid_reg |-> valid_reg[merge_row_reg[4:1]]);
 
 endmodule
 
@@ -422,19 +463,27 @@ bind thb_l1_mshr thb_l1_mshr_chk u_thb_l1_mshr_chk (
 );
 
 bind thb_l1_wcb thb_l1_wcb_chk u_thb_l1_wcb_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .cur_epoch  (cur_epoch),
-    .valid_reg  (valid_reg),
-    .queued_reg (queued_reg),
-    .epoch_reg  (epoch_reg),
-    .line_reg   (line_reg),
-    .ack_en     (ack_en),
-    .ack_index  (ack_index),
-    .push_en    (push_en),
-    .push_index (push_index),
-    .write_en   (write_en),
-    .write_alloc(write_alloc),
-    .write_index(write_index),
-    .free_found (free_found)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .cur_epoch       (cur_epoch),
+    .valid_reg       (valid_reg),
+    .queued_reg      (queued_reg),
+    .epoch_reg       (epoch_reg),
+    .line_reg        (line_reg),
+    .ack_en          (ack_en),
+    .ack_index       (ack_index),
+    .push_en         (push_en),
+    .push_index      (push_index),
+    .write_en        (write_en),
+    .write_alloc     (write_alloc),
+    .write_index     (write_index),
+    .write_chunk     (write_chunk),
+    .free_found      (free_found),
+    .merge_read      (merge_read),
+    .beat_read       (beat_read),
+    .beat_index      (beat_index),
+    .beat_half       (beat_half),
+    .merge_valid_reg (merge_valid_reg),
+    .merge_row_reg   (merge_row_reg),
+    .bypass_valid_reg(bypass_valid_reg)
 );

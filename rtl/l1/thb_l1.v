@@ -181,6 +181,7 @@ module thb_l1 (
   wire [        `THB_MASK_W-1:0] wcb_write_mask;
   wire [             BEAT_W-1:0] wcb_write_data;
   wire [        `THB_WAVE_W-1:0] wcb_write_wave;
+  wire                           wcb_merge_read;
   wire                           wcb_write_full;
   wire                           wcb_write_wave_new;
   wire                           wcb_push_en;
@@ -191,6 +192,8 @@ module thb_l1 (
   wire [      `THB_L1_WCB_W-1:0] wcb_send_index;
   wire [     `THB_L1_LINE_W-1:0] wcb_send_line;
   wire [       `THB_MTYPE_W-1:0] wcb_send_mtype;
+  wire                           wcb_beat_read;
+  wire                           wcb_beat_ready;
   wire [      `THB_L1_WCB_W-1:0] wcb_beat_index;
   wire                           wcb_beat_half;
   wire [             BEAT_W-1:0] wcb_beat_data;
@@ -385,6 +388,7 @@ module thb_l1 (
       .wcb_write_mask      (wcb_write_mask),
       .wcb_write_data      (wcb_write_data),
       .wcb_write_wave      (wcb_write_wave),
+      .wcb_merge_read      (wcb_merge_read),
       .wcb_write_full      (wcb_write_full),
       .wcb_write_wave_new  (wcb_write_wave_new),
       .wcb_push_en         (wcb_push_en),
@@ -501,6 +505,7 @@ module thb_l1 (
       .write_mask    (wcb_write_mask),
       .write_data    (wcb_write_data),
       .write_wave    (wcb_write_wave),
+      .merge_read    (wcb_merge_read),
       .write_full    (wcb_write_full),
       .write_wave_new(wcb_write_wave_new),
       .push_en       (wcb_push_en),
@@ -511,6 +516,8 @@ module thb_l1 (
       .send_index    (wcb_send_index),
       .send_line     (wcb_send_line),
       .send_mtype    (wcb_send_mtype),
+      .beat_ready    (wcb_beat_ready),
+      .beat_read     (wcb_beat_read),
       .beat_index    (wcb_beat_index),
       .beat_half     (wcb_beat_half),
       .beat_data     (wcb_beat_data),
@@ -552,6 +559,8 @@ module thb_l1 (
       .wcb_send_index    (wcb_send_index),
       .wcb_send_line     (wcb_send_line),
       .wcb_send_mtype    (wcb_send_mtype),
+      .wcb_beat_read     (wcb_beat_read),
+      .wcb_beat_ready    (wcb_beat_ready),
       .wcb_beat_index    (wcb_beat_index),
       .wcb_beat_half     (wcb_beat_half),
       .wcb_beat_data     (wcb_beat_data),

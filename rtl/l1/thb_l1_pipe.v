@@ -86,6 +86,7 @@ module thb_l1_pipe (
     output wire [        `THB_MASK_W-1:0] wcb_write_mask,
     output wire [        `THB_BEAT_W-1:0] wcb_write_data,
     output wire [        `THB_WAVE_W-1:0] wcb_write_wave,
+    output wire                           wcb_merge_read,
     input  wire                           wcb_write_full,
     input  wire                           wcb_write_wave_new,
     output wire                           wcb_push_en,
@@ -570,6 +571,9 @@ module thb_l1_pipe (
   assign wcb_write_mask = mask;
   assign wcb_write_data = wdata;
   assign wcb_write_wave = d_wave;
+
+  // The chunk is read for the merge unless the store allocates or covers it
+  assign wcb_merge_read = store_plain && !store_empty && wcb_open_found && !(&mask);
   wire wcb_send_full = store_go && wcb_write_full;
   assign wcb_push_en = wcb_ahead || wcb_send_full || wcb_evict;
   assign wcb_push_index = wcb_evict ? wcb_oldest_index : wcb_open_index;

@@ -41,6 +41,8 @@ module thb_l1_port (
     output wire [    `THB_L1_WCB_W-1:0] wcb_send_index,
     input  wire [   `THB_L1_LINE_W-1:0] wcb_send_line,
     input  wire [     `THB_MTYPE_W-1:0] wcb_send_mtype,
+    output wire                         wcb_beat_read,
+    input  wire                         wcb_beat_ready,
     output wire [    `THB_L1_WCB_W-1:0] wcb_beat_index,
     output wire                         wcb_beat_half,
     input  wire [      `THB_BEAT_W-1:0] wcb_beat_data,
@@ -76,9 +78,9 @@ module thb_l1_port (
     output reg  [     `THB_SLICE_W-1:0] m_req_slice,
     output reg  [      `THB_XREQ_W-1:0] m_req_data,
     input  wire [  `THB_NUM_SLICES-1:0] s_req_credit,
-    output reg                          m_wd_valid,
-    output reg  [     `THB_SLICE_W-1:0] m_wd_slice,
-    output reg  [       `THB_XWD_W-1:0] m_wd_data,
+    output wire                         m_wd_valid,
+    output wire [     `THB_SLICE_W-1:0] m_wd_slice,
+    output wire [       `THB_XWD_W-1:0] m_wd_data,
     input  wire [  `THB_NUM_SLICES-1:0] s_wd_credit,
     input  wire                         s_rsp_valid,
     output wire                         s_rsp_ready,
@@ -120,11 +122,6 @@ module thb_l1_port (
   localparam BEAT_W = `THB_BEAT_W;
   localparam MASK_W = `THB_MASK_W;
   localparam SC_W = `THB_SC_W;
-  localparam QDEPTH = `THB_L1_SENDQ_DEPTH;
-  localparam QPTR_W = 4;
-  localparam QCOUNT_W = `THB_L1_SENDQ_W;
-  localparam [QCOUNT_W-1:0] QDEPTH_COUNT = QDEPTH;
-  localparam [QCOUNT_W-1:0] PUSH_ROOM = 3;
   localparam [`THB_SRC_INDEX_W-1:0] SRC_MSHR = `THB_L1_SRC_MSHR;
   localparam [`THB_SRC_INDEX_W-1:0] SRC_WCB = `THB_L1_SRC_WCB;
   localparam [`THB_SRC_INDEX_W-1:0] SRC_BARRIER = `THB_L1_SRC_BARRIER;
@@ -134,67 +131,41 @@ module thb_l1_port (
   localparam [1:0] WSRC_WCB = 2'd0;
   localparam [1:0] WSRC_SLOT = 2'd1;
   localparam [1:0] WSRC_ZB = 2'd2;
-  localparam WO_W = 2 + 2 + 4 + 3;
 
   // Back-end request entry
   localparam ZQ_W = 1 + `THB_SIZE_W + `THB_ADDR_W + `THB_ZB_TAG_W;
-  localparam ZW_W = BEAT_W + MASK_W;
 
   // FIFO occupancy is not used where the handshake alone is enough
   /* verilator lint_off PINCONNECTEMPTY */
 
   // ===========================================================================
-  // Send queue, up to three pushes a cycle
+  // Send queue
   // ===========================================================================
 
-  reg  [    SC_W-1:0] sendq_reg       [0:QDEPTH-1];
-  reg  [  QPTR_W-1:0] sendq_wr_reg;
-  reg  [  QPTR_W-1:0] sendq_rd_reg;
-  reg  [QCOUNT_W-1:0] sendq_count_reg;
-  wire                sendq_pop;
-  wire                aux_push;
-  wire [    SC_W-1:0] aux_cmd;
+  wire            sendq_valid;
+  wire [SC_W-1:0] sendq_head;
+  wire            sendq_pop;
 
-  assign sendq_room = (QDEPTH_COUNT - sendq_count_reg) >= PUSH_ROOM;
-  assign aux_push = sendq_room && (scope_pkt_valid || wcb_aux_valid);
-  assign scope_pkt_take = sendq_room && scope_pkt_valid;
-  assign wcb_aux_take = sendq_room && !scope_pkt_valid && wcb_aux_valid;
-  assign aux_cmd = scope_pkt_valid ?
-      {4'd0, scope_pkt_slice, (scope_pkt_acquire ? `THB_SC_ACQUIRE : `THB_SC_BARRIER)} :
-      {2'd0, wcb_aux_index, `THB_SC_WCB};
+  thb_l1_sendq u_sendq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .push0_en         (push0_en),
+      .push0_cmd        (push0_cmd),
+      .push1_en         (push1_en),
+      .push1_cmd        (push1_cmd),
+      .room             (sendq_room),
+      .scope_pkt_valid  (scope_pkt_valid),
+      .scope_pkt_acquire(scope_pkt_acquire),
+      .scope_pkt_slice  (scope_pkt_slice),
+      .scope_pkt_take   (scope_pkt_take),
+      .wcb_aux_valid    (wcb_aux_valid),
+      .wcb_aux_index    (wcb_aux_index),
+      .wcb_aux_take     (wcb_aux_take),
+      .head_valid       (sendq_valid),
+      .head             (sendq_head),
+      .pop              (sendq_pop)
+  );
 
-  wire [QPTR_W-1:0] slot_a = sendq_wr_reg;
-  wire [QPTR_W-1:0] slot_b = sendq_wr_reg + {{(QPTR_W - 1) {1'b0}}, push0_en};
-  wire [QPTR_W-1:0] slot_c = slot_b + {{(QPTR_W - 1) {1'b0}}, push1_en};
-  wire [1:0] push_count = {1'b0, push0_en} + {1'b0, push1_en} + {1'b0, aux_push};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      sendq_wr_reg    <= {QPTR_W{1'b0}};
-      sendq_rd_reg    <= {QPTR_W{1'b0}};
-      sendq_count_reg <= {QCOUNT_W{1'b0}};
-    end else begin
-      sendq_wr_reg <= slot_c + {{(QPTR_W - 1) {1'b0}}, aux_push};
-      sendq_rd_reg <= sendq_rd_reg + {{(QPTR_W - 1) {1'b0}}, sendq_pop};
-      sendq_count_reg <= sendq_count_reg + {{(QCOUNT_W - 2) {1'b0}}, push_count} -
-          {{(QCOUNT_W - 1) {1'b0}}, sendq_pop};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (push0_en) begin
-      sendq_reg[slot_a] <= push0_cmd;
-    end
-    if (push1_en) begin
-      sendq_reg[slot_b] <= push1_cmd;
-    end
-    if (aux_push) begin
-      sendq_reg[slot_c] <= aux_cmd;
-    end
-  end
-
-  wire sendq_valid = (sendq_count_reg != {QCOUNT_W{1'b0}});
-  wire [SC_W-1:0] sendq_head = sendq_reg[sendq_rd_reg];
   wire [`THB_SC_KIND_W-1:0] head_kind = sendq_head[`THB_SC_KIND_W-1:0];
   wire [5:0] head_index = sendq_head[`THB_SC_INDEX_MSB:`THB_SC_INDEX_LSB];
 
@@ -344,9 +315,7 @@ module thb_l1_port (
 
   // Credits
   wire [SLICES-1:0] req_credit_ok;
-  wire [SLICES-1:0] wd_credit_ok;
   wire [SLICES-1:0] req_consume;
-  wire [SLICES-1:0] wd_consume;
 
   genvar g;
   generate
@@ -360,17 +329,6 @@ module thb_l1_port (
           .credit_return(s_req_credit[g]),
           .count        (),
           .available    (req_credit_ok[g])
-      );
-
-      thb_credit_cnt #(
-          .MAX(`THB_XWD_QDEPTH)
-      ) u_wd_credit (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .consume      (wd_consume[g]),
-          .credit_return(s_wd_credit[g]),
-          .count        (),
-          .available    (wd_credit_ok[g])
       );
     end
   endgenerate
@@ -411,90 +369,37 @@ module thb_l1_port (
   // Write-data channel, beats in request order
   // ===========================================================================
 
-  wire wo_valid;
-  wire wo_pop;
-  wire [WO_W-1:0] wo_head;
-  wire [WO_W-1:0] wo_push_data = pick_zb ? {WSRC_ZB, zq_slice, 4'd0, zq_beats} :
-      {l1_wsrc, l1_slice, l1_windex, l1_beats};
+  wire [SLOT_W-1:0] slot_beat_index;
   wire wo_push = req_send && (pick_zb ? (zq_beats != 3'd0) : (l1_beats != 3'd0));
 
-  thb_fifo #(
-      .WIDTH(WO_W),
-      .DEPTH(8)
-  ) u_wd_order (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(wo_push),
-      .s_ready(wo_ready),
-      .s_data (wo_push_data),
-      .m_valid(wo_valid),
-      .m_ready(wo_pop),
-      .m_data (wo_head),
-      .count  ()
+  thb_l1_wdata u_wdata (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_done      (init_done),
+      .order_push     (wo_push),
+      .order_src      (pick_zb ? WSRC_ZB : l1_wsrc),
+      .order_slice    (pick_zb ? zq_slice : l1_slice),
+      .order_index    (pick_zb ? 4'd0 : l1_windex),
+      .order_beats    (pick_zb ? zq_beats : l1_beats),
+      .order_ready    (wo_ready),
+      .wcb_beat_read  (wcb_beat_read),
+      .wcb_beat_ready (wcb_beat_ready),
+      .wcb_beat_index (wcb_beat_index),
+      .wcb_beat_half  (wcb_beat_half),
+      .wcb_beat_data  (wcb_beat_data),
+      .wcb_beat_mask  (wcb_beat_mask),
+      .slot_beat_index(slot_beat_index),
+      .slot_beat_data (slot_data_reg[slot_beat_index]),
+      .slot_beat_mask (slot_mask_reg[slot_beat_index]),
+      .s_zb_wvalid    (s_zb_wvalid),
+      .s_zb_wready    (s_zb_wready),
+      .s_zb_wdata     (s_zb_wdata),
+      .s_zb_wstrb     (s_zb_wstrb),
+      .m_wd_valid     (m_wd_valid),
+      .m_wd_slice     (m_wd_slice),
+      .m_wd_data      (m_wd_data),
+      .s_wd_credit    (s_wd_credit)
   );
-
-  wire [             1:0] wo_src = wo_head[WO_W-1:WO_W-2];
-  wire [`THB_SLICE_W-1:0] wo_slice = wo_head[WO_W-3:WO_W-4];
-  wire [             3:0] wo_index = wo_head[6:3];
-  wire [             2:0] wo_beats = wo_head[2:0];
-
-  // Back-end write beats
-  wire                    zw_valid;
-  wire                    zw_ready;
-  wire [        ZW_W-1:0] zw_head;
-  wire                    zw_pop;
-
-  thb_fifo #(
-      .WIDTH(ZW_W),
-      .DEPTH(2)
-  ) u_zb_wd_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(s_zb_wvalid && s_zb_wready),
-      .s_ready(zw_ready),
-      .s_data ({s_zb_wstrb, s_zb_wdata}),
-      .m_valid(zw_valid),
-      .m_ready(zw_pop),
-      .m_data (zw_head),
-      .count  ()
-  );
-
-  assign s_zb_wready = rst_n && init_done && zw_ready;
-
-  reg [2:0] wd_beat_reg;
-  wire wd_last = (wd_beat_reg + 1'b1 == wo_beats);
-  wire [SLOT_W-1:0] wo_slot = wo_index[SLOT_W-1:0];
-  wire wd_src_ok = (wo_src != WSRC_ZB) || zw_valid;
-  wire wd_send = wo_valid && wd_credit_ok[wo_slice] && wd_src_ok;
-  wire [    BEAT_W-1:0] wd_data = (wo_src == WSRC_ZB) ? zw_head[BEAT_W-1:0] :
-      (wo_src == WSRC_SLOT) ? slot_data_reg[wo_slot] : wcb_beat_data;
-  wire [    MASK_W-1:0] wd_mask = (wo_src == WSRC_ZB) ? zw_head[BEAT_W+:MASK_W] :
-      (wo_src == WSRC_SLOT) ? slot_mask_reg[wo_slot] : wcb_beat_mask;
-
-  assign wcb_beat_index = wo_index;
-  assign wcb_beat_half = wd_beat_reg[0];
-  assign wo_pop = wd_send && wd_last;
-  assign zw_pop = wd_send && (wo_src == WSRC_ZB);
-  assign wd_consume = {SLICES{wd_send}} & ({{(SLICES - 1) {1'b0}}, 1'b1} << wo_slice);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wd_beat_reg <= 3'd0;
-      m_wd_valid  <= 1'b0;
-    end else begin
-      m_wd_valid <= wd_send;
-      if (wd_send) begin
-        wd_beat_reg <= wd_last ? 3'd0 : wd_beat_reg + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (wd_send) begin
-      m_wd_slice <= wo_slice;
-      m_wd_data  <= {wd_last, {`THB_POISON_W{1'b0}}, wd_mask, wd_data};
-    end
-  end
 
   // ===========================================================================
   // Response beats

@@ -32,6 +32,7 @@ module thb_l1_wcb (
     input  wire [        `THB_MASK_W-1:0] write_mask,
     input  wire [        `THB_BEAT_W-1:0] write_data,
     input  wire [        `THB_WAVE_W-1:0] write_wave,
+    input  wire                           merge_read,
     output wire                           write_full,
     output wire                           write_wave_new,
     // Send from the decide stage
@@ -45,6 +46,8 @@ module thb_l1_wcb (
     input  wire [      `THB_L1_WCB_W-1:0] send_index,
     output wire [     `THB_L1_LINE_W-1:0] send_line,
     output wire [       `THB_MTYPE_W-1:0] send_mtype,
+    output wire                           beat_ready,
+    input  wire                           beat_read,
     input  wire [      `THB_L1_WCB_W-1:0] beat_index,
     input  wire                           beat_half,
     output wire [        `THB_BEAT_W-1:0] beat_data,
@@ -77,7 +80,6 @@ module thb_l1_wcb (
   reg [`THB_MTYPE_W-1:0] mtype_reg[0:ENTRIES-1];
   reg [2*MASK_W-1:0] byte_mask_reg[0:ENTRIES-1];
   reg [WAVES-1:0] waves_reg[0:ENTRIES-1];
-  reg [2*BEAT_W-1:0] data_reg[0:ENTRIES-1];
 
   wire [INDEX_W-1:0] target = write_alloc ? free_index : write_index;
   wire [    2*MASK_W-1:0] write_mask_line = write_chunk ? {write_mask, {MASK_W{1'b0}}} :
@@ -87,7 +89,6 @@ module thb_l1_wcb (
   wire [ENTRIES-1:0] open_vec = valid_reg & ~queued_reg;
   wire [ENTRIES-1:0] write_onehot = {ENTRIES{write_en}} &
       ({{(ENTRIES - 1) {1'b0}}, 1'b1} << target);
-  wire [2*BEAT_W-1:0] write_data_line = {write_data, write_data};
   wire [     ENTRIES-1:0] alloc_onehot = {ENTRIES{write_en && write_alloc}} &
       ({{(ENTRIES - 1) {1'b0}}, 1'b1} << free_index);
   wire [ENTRIES-1:0] ack_onehot = {ENTRIES{ack_en}} & ({{(ENTRIES - 1) {1'b0}}, 1'b1} << ack_index);
@@ -101,8 +102,6 @@ module thb_l1_wcb (
   assign write_wave_new = !waves_before[write_wave];
   assign send_line = line_reg[send_index];
   assign send_mtype = mtype_reg[send_index];
-  assign beat_data = beat_half ? data_reg[beat_index][2*BEAT_W-1:BEAT_W] :
-      data_reg[beat_index][BEAT_W-1:0];
   assign beat_mask = beat_half ? byte_mask_reg[beat_index][2*MASK_W-1:MASK_W] :
       byte_mask_reg[beat_index][MASK_W-1:0];
   assign ack_epoch = epoch_reg[ack_index];
@@ -191,7 +190,6 @@ module thb_l1_wcb (
     end
   end
 
-  integer b;
   always @(posedge clk) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
       if (alloc_onehot[i]) begin
@@ -205,8 +203,6 @@ module thb_l1_wcb (
         idle_reg[i] <= idle_reg[i] + 1'b1;
       end
 
-      // Every entry is written by constant index, because a byte loop under
-      // a variable entry index stalls Yosys in process lowering.
       if (write_onehot[i]) begin
         if (write_alloc) begin
           line_reg[i]  <= write_line;
@@ -215,13 +211,80 @@ module thb_l1_wcb (
         end
         byte_mask_reg[i] <= mask_before | write_mask_line;
         waves_reg[i] <= waves_before | ({{(WAVES - 1) {1'b0}}, 1'b1} << write_wave);
-        for (b = 0; b < 2 * MASK_W; b = b + 1) begin
-          if (write_mask_line[b]) begin
-            data_reg[i][8*b+:8] <= write_data_line[8*b+:8];
-          end
-        end
       end
     end
   end
+
+  // ===========================================================================
+  // Data RAM, one chunk a row, merged by read-modify-write
+  // ===========================================================================
+
+  // A store reads its chunk in D and writes the merged chunk one cycle later.
+  // The masks above are updated in D, so every decision still sees the store
+  // at once. The RAM write lands at least two cycles before a write-data beat
+  // of the entry can be read, because a send passes the send queue and the
+  // write-data order FIFO first.
+  localparam ROW_W = INDEX_W + 1;
+
+  reg                  merge_valid_reg;
+  reg     [ ROW_W-1:0] merge_row_reg;
+  reg     [MASK_W-1:0] merge_mask_reg;
+  reg     [BEAT_W-1:0] merge_data_reg;
+  reg                  bypass_valid_reg;
+  reg     [BEAT_W-1:0] bypass_data_reg;
+  reg     [BEAT_W-1:0] merged;
+  integer              b;
+
+  wire    [ ROW_W-1:0] merge_read_row = {write_index, write_chunk};
+  wire    [ ROW_W-1:0] beat_row = {beat_index, beat_half};
+  wire                 ram_rd_en = merge_read || beat_read;
+  wire    [ ROW_W-1:0] ram_rd_row = merge_read ? merge_read_row : beat_row;
+  wire    [BEAT_W-1:0] ram_rd_data;
+  wire    [BEAT_W-1:0] old_data = bypass_valid_reg ? bypass_data_reg : ram_rd_data;
+
+  // Merge reads go first, so a store never waits for a send
+  assign beat_ready = !merge_read;
+  assign beat_data  = ram_rd_data;
+
+  always @(*) begin
+    for (b = 0; b < MASK_W; b = b + 1) begin
+      merged[8*b+:8] = merge_mask_reg[b] ? merge_data_reg[8*b+:8] : old_data[8*b+:8];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      merge_valid_reg  <= 1'b0;
+      bypass_valid_reg <= 1'b0;
+    end else begin
+      merge_valid_reg  <= write_en;
+      bypass_valid_reg <= merge_read && merge_valid_reg && (merge_read_row == merge_row_reg);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (write_en) begin
+      merge_row_reg  <= {target, write_chunk};
+      merge_mask_reg <= write_mask;
+      merge_data_reg <= write_data;
+    end
+    if (merge_valid_reg) begin
+      bypass_data_reg <= merged;
+    end
+  end
+
+  thb_ram_1r1w #(
+      .WIDTH (BEAT_W),
+      .DEPTH (2 * ENTRIES),
+      .ADDR_W(ROW_W)
+  ) u_data_ram (
+      .clk    (clk),
+      .wr_en  (merge_valid_reg),
+      .wr_addr(merge_row_reg),
+      .wr_data(merged),
+      .rd_en  (ram_rd_en),
+      .rd_addr(ram_rd_row),
+      .rd_data(ram_rd_data)
+  );
 
 endmodule

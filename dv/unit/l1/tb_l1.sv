@@ -971,6 +971,8 @@ module tb_l1;
   int max_merged = 0;
   int max_wcb = 0;
   longint replays = 0;
+  longint merge_reads = 0;
+  longint merge_bypasses = 0;
   longint flips = 0;
   longint releases = 0;
   always @(posedge clk) begin
@@ -982,6 +984,8 @@ module tb_l1;
       if (dut.u_mshr.ans_state_reg == 2 && int'(dut.u_mshr.ans_count_reg) > max_merged)
         max_merged = dut.u_mshr.ans_count_reg;
       if (dut.u_pipe.replay) replays++;
+      if (dut.u_wcb.merge_read && dut.u_wcb.write_en) merge_reads++;
+      if (dut.u_wcb.bypass_valid_reg) merge_bypasses++;
       if (dut.u_scope.flip) flips++;
       if (dut.u_scope.batch_start) releases++;
     end
@@ -1234,6 +1238,21 @@ module tb_l1;
     for (int k = 0; k < 72; k++) load(k % 16, line_addr(k % 32, 20 + k / 32));
     drain(test_case);
     read_delay_extra = 0;
+  endtask
+
+  // Partial stores of four wavefronts merged into one chunk of a line that
+  // misses, sent by releases and read back from the L2 model
+  task automatic case_wcb_merge();
+    longint a = line_addr(21, 50);
+    test_case = "WCB merges into one chunk";
+    for (int k = 0; k < 8; k++) store(k % 4, a, 64'hff << (8 * k));
+    store(0, a + 64, 64'h0000_ffff_0000_ffff);
+    store(1, a + 64, 64'h00ff_0000_00ff_0000);
+    for (int w = 0; w < 4; w++) fence(w, `THB_SCOPE_AGENT, `THB_SEM_REL);
+    drain(test_case);
+    load(4, a);
+    load(5, a + 64);
+    drain(test_case);
   endtask
 
   task automatic case_wcb_full();
@@ -1692,6 +1711,7 @@ module tb_l1;
     case_latency();
     case_merge();
     case_mshr_full();
+    case_wcb_merge();
     case_wcb_full();
     case_wcb_send();
     case_wcb_idle_hold();
@@ -1729,6 +1749,8 @@ module tb_l1;
         "MSHRs in use at most %0d of 64, merged requests at most %0d of 8, WCB entries at most %0d of 16",
         max_mshrs, max_merged, max_wcb);
     $display("replays %0d, generation flips %0d, release batches %0d", replays, flips, releases);
+    $display("WCB merge reads %0d, of which bypassed %0d", merge_reads, merge_bypasses);
+    if (merge_bypasses == 0) fail("no WCB merge took the bypass");
     if (max_mshrs != 64 || max_merged != 8 || max_wcb != 16)
       fail("a resource limit was not reached");
     $display("TEST PASSED");

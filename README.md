@@ -144,6 +144,8 @@ load sets the run times. The cell counts are those after synthesis.
 | `thb_l2_tag` | `make synth SYNTH_UNITS=thb_l2_tag THB_LISTS=rtl/l2_slice.f` | 59,001 | 68 | +21 ps | +21 ps | 19.3 min | 0.5 min |
 | `thb_zdecomp` | `make synth SYNTH_UNITS=thb_zdecomp` | 126,506 | 0 | +868 ps | +868 ps | 11.8 min | 0.9 min |
 | `thb_l1` | `make synth SYNTH_UNITS=thb_l1 SYNTH_LIMIT=60m` | stopped | stopped | stopped | not run | stopped at 60 min | not run |
+| `thb_l1_wcb`, data in flops (earlier design) | `make synth SYNTH_UNITS=thb_l1_wcb THB_LISTS=rtl/l1.f` | 122,734 | 0 | +586 ps | +586 ps | 8.0 min | 1.0 min |
+| `thb_l1_wcb`, data in a RAM | `make synth SYNTH_UNITS=thb_l1_wcb THB_LISTS=rtl/l1.f` | 37,440 | 12 | +544 ps | +544 ps | 3.0 min | 0.5 min |
 | `thb_top`, hierarchical | `make synth SYNTH_UNITS=thb_top SYNTH_LIMIT=56m` | stopped | stopped | stopped | not run | stopped at 56 min | not run |
 
 The tracker pool counts its idle wait entries from the five entries that can
@@ -162,6 +164,15 @@ whose byte writes sat under a variable entry index. Each entry is now
 written by constant index, and the buffer alone takes 17 s. The L1
 was then stopped by its 60-minute limit after 55 minutes in ABC, on a flat
 netlist of 179,662 nodes, so it has no timing result yet.
+
+The L1's write-combining buffer then held its 16 lines of 1,024 bits in
+flops, a quarter of the L1's cells. Its data now sits in a RAM wrapper with a
+read-modify-write merge. Synthesized alone, the buffer went from 122,734
+cells and 16,240 um² to 37,440 cells and 12 register-file macros in
+5,912 um² (989 um² of them macros), with its worst path, from `write_index`
+to `write_full`, unchanged in kind. The two runs were made side by side, so
+their times are not those of one run alone. The L1 has not been synthesized
+again.
 
 The full `thb_top` was run once with its hierarchy kept and a 56-minute
 limit. The first Yosys step (slang frontend and cleanup) took 15.4 minutes
