@@ -693,7 +693,7 @@ Weaknesses and Unmeasured Figures
        or a busier core can stop it at the limit.
    * - ``scripts/mutant_equiv.sh`` is a bounded check of four cycles from
        reset, not a full proof
-     - Rows 24, 33 and 36 are marked equivalent on it and on their written
+     - Rows 33 and 36 are marked equivalent on it and on their written
        reason. Row 3 is in a combinational module, where the check is
        complete. An induction proof is not set up.
    * - Mutant rows 6 and 18 change a line that occurs more than once in its

@@ -8,6 +8,10 @@ rtl/l1/thb_l1_wdata.v
 rtl/l1/thb_l1_port.v
 rtl/l1/thb_l1_events.v
 rtl/l1/thb_l1_park.v
+rtl/l1/thb_l1_queue.v
+rtl/l1/thb_l1_hazard.v
+rtl/l1/thb_l1_issue.v
 rtl/l1/thb_l1_pipe.v
 rtl/l1/thb_scope.v
+rtl/l1/thb_l1_back.v
 rtl/l1/thb_l1.v

@@ -21,10 +21,17 @@ The RTL is split into the modules below.
    * - Module
      - Contents
    * - ``thb_l1``
-     - Unit top, answer arbiter, cluster response arbiter and output stage
+     - Unit top, joining the arrays, the request pipeline, the MSHRs and the
+       back end
    * - ``thb_l1_pipe``
-     - Request queue with replay, issue, compare and decide stages, hazard
-       history, hit response FIFO
+     - Decide stage and every state update made there
+   * - ``thb_l1_issue``
+     - Fill and request issue, S1 and S2 stage registers, D stage inputs
+   * - ``thb_l1_queue``
+     - Six-entry request queue with replay
+   * - ``thb_l1_hazard``
+     - Hazard history of the two previous decide cycles, store-hit
+       forwarding, previous-cycle allocations
    * - ``thb_l1_events``
      - Parity error events, with the second event of an access held one cycle
    * - ``thb_l1_park``
@@ -35,6 +42,9 @@ The RTL is split into the modules below.
    * - ``thb_l1_mshr``
      - MSHR flops and line compare, merged-request RAMs, two fill buffers,
        install requests, answer engine
+   * - ``thb_l1_back``
+     - WCB, crossbar port and scope unit, hit response FIFO, answer arbiter,
+       cluster response arbiter and output stage
    * - ``thb_l1_wcb``
      - WCB entries, line compare, age matrix, idle timers, release and idle
        sends, data RAM with its merge stage
@@ -611,9 +621,9 @@ leaves from that RAM output through a two-way select instead of a flop.
 12.1 Bound checkers
 -------------------
 
-``thb_l1_chk`` is bound to ``thb_l1``, ``thb_l1_pipe``, ``thb_l1_park``,
-``thb_l1_events``, ``thb_l1_mshr`` and ``thb_l1_wcb``, and ``thb_scope_chk``
-to ``thb_scope``. The unit test also binds the checkers of the
+``thb_l1_chk`` is bound to ``thb_l1``, ``thb_l1_pipe``, ``thb_l1_issue``,
+``thb_l1_park``, ``thb_l1_events``, ``thb_l1_mshr`` and ``thb_l1_wcb``, and
+``thb_scope_chk`` to ``thb_scope``. The unit test also binds the checkers of the
 common blocks, so the RAM wrappers, the WCB's data RAM among them, are checked
 for known enables and addresses in range. Their properties are listed below.
 

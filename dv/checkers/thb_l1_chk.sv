@@ -391,24 +391,31 @@ module thb_l1_retire_chk (
 endmodule
 
 // =============================================================================
-// Fences, checked in thb_l1_pipe
+// Fences, checked in thb_l1_issue and thb_l1_pipe
 // =============================================================================
 
 // A fence's address field is ignored, so it reads no array and acts on no
 // parity error
-module thb_l1_fence_chk (
+module thb_l1_fence_read_chk (
     input logic clk,
     input logic rst_n,
     input logic arr_rd_en,
-    input logic s1_fence,
+    input logic s1_fence
+);
+
+  a_fence_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_fence |-> !arr_rd_en);
+
+endmodule
+
+module thb_l1_fence_chk (
+    input logic clk,
+    input logic rst_n,
     input logic is_fence,
     input logic err_inval,
     input logic tag_err,
     input logic data_err
 );
-
-  a_fence_no_read :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_fence |-> !arr_rd_en);
 
   a_fence_no_error :
   assert property (@(posedge clk) disable iff (!rst_n) is_fence |-> !(err_inval || tag_err || data_err));
@@ -442,6 +449,8 @@ bind thb_l1_park thb_l1_park_chk u_thb_l1_park_chk (.*);
 bind thb_l1_pipe thb_l1_retire_chk u_thb_l1_retire_chk (.*);
 
 bind thb_l1_events thb_l1_event_chk u_thb_l1_event_chk (.*);
+
+bind thb_l1_issue thb_l1_fence_read_chk u_thb_l1_fence_read_chk (.*);
 
 bind thb_l1_pipe thb_l1_fence_chk u_thb_l1_fence_chk (.*);
 

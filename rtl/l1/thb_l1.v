@@ -76,10 +76,6 @@ module thb_l1 (
   localparam TAG_W = `THB_CORE_TAG_W;
   localparam WAVES = `THB_WAVES;
   localparam MR_W = `THB_MR_W;
-  localparam RSP_W = TAG_W + BEAT_W + 1;
-
-  // The response stage's occupancy is not needed
-  /* verilator lint_off PINCONNECTEMPTY */
 
   // ===========================================================================
   // Interconnect
@@ -186,22 +182,6 @@ module thb_l1 (
   wire                           wcb_write_wave_new;
   wire                           wcb_push_en;
   wire [      `THB_L1_WCB_W-1:0] wcb_push_index;
-  wire                           wcb_aux_valid;
-  wire [      `THB_L1_WCB_W-1:0] wcb_aux_index;
-  wire                           wcb_aux_take;
-  wire [      `THB_L1_WCB_W-1:0] wcb_send_index;
-  wire [     `THB_L1_LINE_W-1:0] wcb_send_line;
-  wire [       `THB_MTYPE_W-1:0] wcb_send_mtype;
-  wire                           wcb_beat_read;
-  wire                           wcb_beat_ready;
-  wire [      `THB_L1_WCB_W-1:0] wcb_beat_index;
-  wire                           wcb_beat_half;
-  wire [             BEAT_W-1:0] wcb_beat_data;
-  wire [        `THB_MASK_W-1:0] wcb_beat_mask;
-  wire                           wcb_ack_en;
-  wire [      `THB_L1_WCB_W-1:0] wcb_ack_index;
-  wire                           wcb_ack_epoch;
-  wire [              WAVES-1:0] wcb_ack_waves;
 
   // Port
   wire                           push0_en;
@@ -217,19 +197,6 @@ module thb_l1 (
   wire                           slot_alloc_respond;
   wire [     `THB_L1_SLOT_W-1:0] slot_free_index;
   wire                           slot_free_found;
-  wire                           atom_ans_valid;
-  wire                           atom_ans_ready;
-  wire [               MR_W-1:0] atom_ans_entry;
-  wire [             BEAT_W-1:0] atom_ans_data;
-  wire                           atom_ans_err;
-  wire                           slot_ack_en;
-  wire                           slot_ack_epoch;
-  wire [        `THB_WAVE_W-1:0] slot_ack_wave;
-  wire                           barrier_ack;
-  wire                           acquire_ack;
-  wire                           rel_rsp_valid;
-  wire                           rel_rsp_ready;
-  wire [              TAG_W-1:0] rel_rsp_tag;
 
   // Scope unit
   wire                           scope_start_en;
@@ -246,20 +213,10 @@ module thb_l1 (
   wire                           ld_inc_en;
   wire [        `THB_WAVE_W-1:0] d_wave;
   wire [              TAG_W-1:0] d_tag;
-  wire                           scope_pkt_valid;
-  wire                           scope_pkt_acquire;
-  wire [       `THB_SLICE_W-1:0] scope_pkt_slice;
-  wire                           scope_pkt_take;
-  wire                           scope_rsp_valid;
-  wire                           scope_rsp_ready;
-  wire [              TAG_W-1:0] scope_rsp_tag;
-  wire [             BEAT_W-1:0] scope_rsp_data;
-  wire                           scope_rsp_err;
 
   // Hits
-  wire                           hit_valid;
-  wire                           hit_ready;
-  wire [              TAG_W-1:0] hit_tag;
+  wire                           hit_push;
+  wire                           hit_push_ready;
   wire [             BEAT_W-1:0] hit_data;
 
   // ===========================================================================
@@ -422,9 +379,8 @@ module thb_l1 (
       .ld_inc_en           (ld_inc_en),
       .d_wave              (d_wave),
       .d_tag               (d_tag),
-      .hit_valid           (hit_valid),
-      .hit_ready           (hit_ready),
-      .hit_tag             (hit_tag),
+      .hit_push            (hit_push),
+      .hit_push_ready      (hit_push_ready),
       .hit_data            (hit_data),
       .m_evt_valid         (m_evt_valid),
       .m_evt_data          (m_evt_data)
@@ -482,294 +438,125 @@ module thb_l1 (
       .ans_err         (mshr_ans_err)
   );
 
-  thb_l1_wcb u_wcb (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cur_epoch     (cur_epoch),
-      .cfg_wcb_idle  (cfg_wcb_idle),
-      .cam_line      (wcb_cam_line),
-      .cam_match     (wcb_cam_match),
-      .valid_vec     (wcb_valid_vec),
-      .queued_vec    (wcb_queued_vec),
-      .epoch_vec     (wcb_epoch_vec),
-      .free_index    (wcb_free_index),
-      .free_found    (wcb_free_found),
-      .oldest_index  (wcb_oldest_index),
-      .oldest_found  (wcb_oldest_found),
-      .write_en      (wcb_write_en),
-      .write_alloc   (wcb_write_alloc),
-      .write_index   (wcb_write_index),
-      .write_line    (wcb_write_line),
-      .write_mtype   (wcb_write_mtype),
-      .write_chunk   (wcb_write_chunk),
-      .write_mask    (wcb_write_mask),
-      .write_data    (wcb_write_data),
-      .write_wave    (wcb_write_wave),
-      .merge_read    (wcb_merge_read),
-      .write_full    (wcb_write_full),
-      .write_wave_new(wcb_write_wave_new),
-      .push_en       (wcb_push_en),
-      .push_index    (wcb_push_index),
-      .aux_valid     (wcb_aux_valid),
-      .aux_index     (wcb_aux_index),
-      .aux_take      (wcb_aux_take),
-      .send_index    (wcb_send_index),
-      .send_line     (wcb_send_line),
-      .send_mtype    (wcb_send_mtype),
-      .beat_ready    (wcb_beat_ready),
-      .beat_read     (wcb_beat_read),
-      .beat_index    (wcb_beat_index),
-      .beat_half     (wcb_beat_half),
-      .beat_data     (wcb_beat_data),
-      .beat_mask     (wcb_beat_mask),
-      .ack_en        (wcb_ack_en),
-      .ack_index     (wcb_ack_index),
-      .ack_epoch     (wcb_ack_epoch),
-      .ack_waves     (wcb_ack_waves)
-  );
-
-  thb_l1_port u_port (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .init_done         (init_done),
-      .push0_en          (push0_en),
-      .push0_cmd         (push0_cmd),
-      .push1_en          (push1_en),
-      .push1_cmd         (push1_cmd),
-      .sendq_room        (sendq_room),
-      .wcb_aux_valid     (wcb_aux_valid),
-      .wcb_aux_index     (wcb_aux_index),
-      .wcb_aux_take      (wcb_aux_take),
-      .scope_pkt_valid   (scope_pkt_valid),
-      .scope_pkt_acquire (scope_pkt_acquire),
-      .scope_pkt_slice   (scope_pkt_slice),
-      .scope_pkt_take    (scope_pkt_take),
-      .slot_alloc_en     (slot_alloc_en),
-      .slot_alloc_req    (slot_alloc_req),
-      .slot_alloc_data   (slot_alloc_data),
-      .slot_alloc_mask   (slot_alloc_mask),
-      .slot_alloc_entry  (slot_alloc_entry),
-      .slot_alloc_respond(slot_alloc_respond),
-      .slot_free_index   (slot_free_index),
-      .slot_free_found   (slot_free_found),
-      .mshr_send_index   (mshr_send_index),
-      .mshr_send_line    (mshr_send_line),
-      .mshr_send_mtype   (mshr_send_mtype),
-      .mshr_send_sysscope(mshr_send_sysscope),
-      .wcb_send_index    (wcb_send_index),
-      .wcb_send_line     (wcb_send_line),
-      .wcb_send_mtype    (wcb_send_mtype),
-      .wcb_beat_read     (wcb_beat_read),
-      .wcb_beat_ready    (wcb_beat_ready),
-      .wcb_beat_index    (wcb_beat_index),
-      .wcb_beat_half     (wcb_beat_half),
-      .wcb_beat_data     (wcb_beat_data),
-      .wcb_beat_mask     (wcb_beat_mask),
-      .fill_beat_valid   (fill_beat_valid),
-      .fill_beat_ready   (fill_beat_ready),
-      .fill_beat_index   (fill_beat_index),
-      .fill_beat_chunk   (fill_beat_chunk),
-      .fill_beat_last    (fill_beat_last),
-      .fill_beat_err     (fill_beat_err),
-      .fill_beat_data    (fill_beat_data),
-      .atom_ans_valid    (atom_ans_valid),
-      .atom_ans_ready    (atom_ans_ready),
-      .atom_ans_entry    (atom_ans_entry),
-      .atom_ans_data     (atom_ans_data),
-      .atom_ans_err      (atom_ans_err),
-      .wcb_ack_en        (wcb_ack_en),
-      .wcb_ack_index     (wcb_ack_index),
-      .slot_ack_en       (slot_ack_en),
-      .slot_ack_epoch    (slot_ack_epoch),
-      .slot_ack_wave     (slot_ack_wave),
-      .barrier_ack       (barrier_ack),
-      .acquire_ack       (acquire_ack),
-      .rel_rsp_valid     (rel_rsp_valid),
-      .rel_rsp_ready     (rel_rsp_ready),
-      .rel_rsp_tag       (rel_rsp_tag),
-      .m_req_valid       (m_req_valid),
-      .m_req_slice       (m_req_slice),
-      .m_req_data        (m_req_data),
-      .s_req_credit      (s_req_credit),
-      .m_wd_valid        (m_wd_valid),
-      .m_wd_slice        (m_wd_slice),
-      .m_wd_data         (m_wd_data),
-      .s_wd_credit       (s_wd_credit),
-      .s_rsp_valid       (s_rsp_valid),
-      .s_rsp_ready       (s_rsp_ready),
-      .s_rsp_data        (s_rsp_data),
-      .s_ack_valid       (s_ack_valid),
-      .s_ack_ready       (s_ack_ready),
-      .s_ack_data        (s_ack_data),
-      .s_zb_valid        (s_zb_valid),
-      .s_zb_ready        (s_zb_ready),
-      .s_zb_write        (s_zb_write),
-      .s_zb_size         (s_zb_size),
-      .s_zb_addr         (s_zb_addr),
-      .s_zb_tag          (s_zb_tag),
-      .s_zb_wvalid       (s_zb_wvalid),
-      .s_zb_wready       (s_zb_wready),
-      .s_zb_wdata        (s_zb_wdata),
-      .s_zb_wstrb        (s_zb_wstrb),
-      .s_zb_wlast        (s_zb_wlast),
-      .s_zb_rsp_valid    (s_zb_rsp_valid),
-      .s_zb_rsp_ready    (s_zb_rsp_ready),
-      .s_zb_rsp_tag      (s_zb_rsp_tag),
-      .s_zb_rsp_write    (s_zb_rsp_write),
-      .s_zb_rsp_data     (s_zb_rsp_data),
-      .s_zb_rsp_beat     (s_zb_rsp_beat),
-      .s_zb_rsp_last     (s_zb_rsp_last),
-      .s_zb_rsp_err      (s_zb_rsp_err)
-  );
-
   // ===========================================================================
-  // Answers of fills and atomics
+  // Write buffer, crossbar port, scope unit and responses
   // ===========================================================================
 
-  wire [1:0] ans_req = {atom_ans_valid, mshr_ans_valid};
-  wire [1:0] ans_grant;
-  wire       ans_pick_valid;
-  wire       ans_grant_index;
-  wire       ans_take;
-  wire       rsp_ans_ready;
-
-  thb_rr_arb #(
-      .N(2)
-  ) u_ans_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (ans_req),
-      .advance    (ans_take),
-      .grant      (ans_grant),
-      .grant_index(ans_grant_index),
-      .grant_valid(ans_pick_valid)
+  thb_l1_back u_back (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .init_done          (init_done),
+      .cfg_wcb_idle       (cfg_wcb_idle),
+      .wcb_cam_line       (wcb_cam_line),
+      .wcb_cam_match      (wcb_cam_match),
+      .wcb_valid_vec      (wcb_valid_vec),
+      .wcb_queued_vec     (wcb_queued_vec),
+      .wcb_epoch_vec      (wcb_epoch_vec),
+      .wcb_free_index     (wcb_free_index),
+      .wcb_free_found     (wcb_free_found),
+      .wcb_oldest_index   (wcb_oldest_index),
+      .wcb_oldest_found   (wcb_oldest_found),
+      .wcb_write_en       (wcb_write_en),
+      .wcb_write_alloc    (wcb_write_alloc),
+      .wcb_write_index    (wcb_write_index),
+      .wcb_write_line     (wcb_write_line),
+      .wcb_write_mtype    (wcb_write_mtype),
+      .wcb_write_chunk    (wcb_write_chunk),
+      .wcb_write_mask     (wcb_write_mask),
+      .wcb_write_data     (wcb_write_data),
+      .wcb_write_wave     (wcb_write_wave),
+      .wcb_merge_read     (wcb_merge_read),
+      .wcb_write_full     (wcb_write_full),
+      .wcb_write_wave_new (wcb_write_wave_new),
+      .wcb_push_en        (wcb_push_en),
+      .wcb_push_index     (wcb_push_index),
+      .push0_en           (push0_en),
+      .push0_cmd          (push0_cmd),
+      .push1_en           (push1_en),
+      .push1_cmd          (push1_cmd),
+      .sendq_room         (sendq_room),
+      .slot_alloc_en      (slot_alloc_en),
+      .slot_alloc_req     (slot_alloc_req),
+      .slot_alloc_data    (slot_alloc_data),
+      .slot_alloc_mask    (slot_alloc_mask),
+      .slot_alloc_entry   (slot_alloc_entry),
+      .slot_alloc_respond (slot_alloc_respond),
+      .slot_free_index    (slot_free_index),
+      .slot_free_found    (slot_free_found),
+      .mshr_send_index    (mshr_send_index),
+      .mshr_send_line     (mshr_send_line),
+      .mshr_send_mtype    (mshr_send_mtype),
+      .mshr_send_sysscope (mshr_send_sysscope),
+      .fill_beat_valid    (fill_beat_valid),
+      .fill_beat_ready    (fill_beat_ready),
+      .fill_beat_index    (fill_beat_index),
+      .fill_beat_chunk    (fill_beat_chunk),
+      .fill_beat_last     (fill_beat_last),
+      .fill_beat_err      (fill_beat_err),
+      .fill_beat_data     (fill_beat_data),
+      .mshr_ans_valid     (mshr_ans_valid),
+      .mshr_ans_ready     (mshr_ans_ready),
+      .mshr_ans_entry     (mshr_ans_entry),
+      .mshr_ans_data      (mshr_ans_data),
+      .mshr_ans_err       (mshr_ans_err),
+      .cur_epoch          (cur_epoch),
+      .flip               (flip),
+      .flip_allowed       (init_done && sweep_done && !mshr_old_gen_live),
+      .scope_start_en     (scope_start_en),
+      .scope_start_kind   (scope_start_kind),
+      .scope_start_rel    (scope_start_rel),
+      .scope_start_rel_sys(scope_start_rel_sys),
+      .scope_start_acq    (scope_start_acq),
+      .scope_start_acq_sys(scope_start_acq_sys),
+      .scope_rel_done_vec (scope_rel_done_vec),
+      .scope_idle_vec     (scope_idle_vec),
+      .scope_rel_clear_en (scope_rel_clear_en),
+      .item_inc_en        (item_inc_en),
+      .wave_wr_inc_en     (wave_wr_inc_en),
+      .ld_inc_en          (ld_inc_en),
+      .d_wave             (d_wave),
+      .d_tag              (d_tag),
+      .hit_push           (hit_push),
+      .hit_push_ready     (hit_push_ready),
+      .hit_push_data      (hit_data),
+      .s_core_rsp_valid   (s_core_rsp_valid),
+      .s_core_rsp_ready   (s_core_rsp_ready),
+      .s_core_rsp_tag     (s_core_rsp_tag),
+      .s_core_rsp_data    (s_core_rsp_data),
+      .s_core_rsp_err     (s_core_rsp_err),
+      .s_zb_valid         (s_zb_valid),
+      .s_zb_ready         (s_zb_ready),
+      .s_zb_write         (s_zb_write),
+      .s_zb_size          (s_zb_size),
+      .s_zb_addr          (s_zb_addr),
+      .s_zb_tag           (s_zb_tag),
+      .s_zb_wvalid        (s_zb_wvalid),
+      .s_zb_wready        (s_zb_wready),
+      .s_zb_wdata         (s_zb_wdata),
+      .s_zb_wstrb         (s_zb_wstrb),
+      .s_zb_wlast         (s_zb_wlast),
+      .s_zb_rsp_valid     (s_zb_rsp_valid),
+      .s_zb_rsp_ready     (s_zb_rsp_ready),
+      .s_zb_rsp_tag       (s_zb_rsp_tag),
+      .s_zb_rsp_write     (s_zb_rsp_write),
+      .s_zb_rsp_data      (s_zb_rsp_data),
+      .s_zb_rsp_beat      (s_zb_rsp_beat),
+      .s_zb_rsp_last      (s_zb_rsp_last),
+      .s_zb_rsp_err       (s_zb_rsp_err),
+      .m_req_valid        (m_req_valid),
+      .m_req_slice        (m_req_slice),
+      .m_req_data         (m_req_data),
+      .s_req_credit       (s_req_credit),
+      .m_wd_valid         (m_wd_valid),
+      .m_wd_slice         (m_wd_slice),
+      .m_wd_data          (m_wd_data),
+      .s_wd_credit        (s_wd_credit),
+      .s_rsp_valid        (s_rsp_valid),
+      .s_rsp_ready        (s_rsp_ready),
+      .s_rsp_data         (s_rsp_data),
+      .s_ack_valid        (s_ack_valid),
+      .s_ack_ready        (s_ack_ready),
+      .s_ack_data         (s_ack_data)
   );
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The chunk field is used only inside the MSHR file
-  wire [  MR_W-1:0] ans_entry = ans_grant_index ? atom_ans_entry : mshr_ans_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [BEAT_W-1:0] ans_data = ans_grant_index ? atom_ans_data : mshr_ans_data;
-  wire              ans_err = ans_grant_index ? atom_ans_err : mshr_ans_err;
-  wire              ans_acq = ans_entry[`THB_MR_ACQ];
-
-  // Acquire answers park in the scope unit until the acquire action is done
-  assign ans_take = ans_pick_valid && (ans_acq || rsp_ans_ready);
-  assign mshr_ans_ready = ans_take && ans_grant[0];
-  assign atom_ans_ready = ans_take && ans_grant[1];
-
-  // ===========================================================================
-  // Scope unit
-  // ===========================================================================
-
-  thb_scope u_scope (
-      .clk(clk),
-      .rst_n(rst_n),
-      .start_en(scope_start_en),
-      .start_kind(scope_start_kind),
-      .start_wave(d_wave),
-      .start_tag(d_tag),
-      .start_rel(scope_start_rel),
-      .start_rel_sys(scope_start_rel_sys),
-      .start_acq(scope_start_acq),
-      .start_acq_sys(scope_start_acq_sys),
-      .rel_done_vec(scope_rel_done_vec),
-      .idle_vec(scope_idle_vec),
-      .rel_clear_en(scope_rel_clear_en),
-      .rel_clear_wave(d_wave),
-      .cur_epoch(cur_epoch),
-      .item_inc_en(item_inc_en),
-      .item_inc_epoch(cur_epoch),
-      .wave_wr_inc_en(wave_wr_inc_en),
-      .wave_wr_inc_wave(d_wave),
-      .ld_inc_en(ld_inc_en),
-      .ld_inc_epoch(cur_epoch),
-      .ld_inc_wave(d_wave),
-      .ack_dec_en(wcb_ack_en || slot_ack_en),
-      .ack_dec_epoch(wcb_ack_en ? wcb_ack_epoch : slot_ack_epoch),
-      .ack_dec_waves(wcb_ack_en ? wcb_ack_waves : ({{(WAVES - 1) {1'b0}}, 1'b1} << slot_ack_wave)),
-      .ans_en(ans_take),
-      .ans_write(ans_grant_index),
-      .ans_epoch(ans_entry[`THB_MR_EPOCH]),
-      .ans_wave(ans_entry[`THB_MR_WAVE_MSB:`THB_MR_WAVE_LSB]),
-      .acq_data_en(ans_take && ans_acq),
-      .acq_data_wave(ans_entry[`THB_MR_WAVE_MSB:`THB_MR_WAVE_LSB]),
-      .acq_data(ans_data),
-      .acq_data_err(ans_err),
-      .flip(flip),
-      .flip_allowed(init_done && sweep_done && !mshr_old_gen_live),
-      .pkt_valid(scope_pkt_valid),
-      .pkt_acquire(scope_pkt_acquire),
-      .pkt_slice(scope_pkt_slice),
-      .pkt_take(scope_pkt_take),
-      .barrier_ack(barrier_ack),
-      .acquire_ack(acquire_ack),
-      .rsp_valid(scope_rsp_valid),
-      .rsp_ready(scope_rsp_ready),
-      .rsp_tag(scope_rsp_tag),
-      .rsp_data(scope_rsp_data),
-      .rsp_err(scope_rsp_err)
-  );
-
-  // ===========================================================================
-  // Cluster responses
-  // ===========================================================================
-
-  wire [3:0] rsp_req = {rel_rsp_valid, scope_rsp_valid, ans_pick_valid && !ans_acq, hit_valid};
-  wire [3:0] rsp_grant;
-  wire [1:0] rsp_grant_index;
-  wire rsp_grant_valid;
-  wire out_ready;
-  wire out_valid;
-  wire [RSP_W-1:0] out_head;
-  reg [RSP_W-1:0] rsp_pick;
-
-  thb_rr_arb #(
-      .N(4)
-  ) u_rsp_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (rsp_req),
-      .advance    (out_ready),
-      .grant      (rsp_grant),
-      .grant_index(rsp_grant_index),
-      .grant_valid(rsp_grant_valid)
-  );
-
-  always @(*) begin
-    case (rsp_grant_index)
-      2'd0: rsp_pick = {hit_tag, hit_data, 1'b0};
-      2'd1: rsp_pick = {ans_entry[`THB_MR_TAG_MSB:`THB_MR_TAG_LSB], ans_data, ans_err};
-      2'd2: rsp_pick = {scope_rsp_tag, scope_rsp_data, scope_rsp_err};
-      default: rsp_pick = {rel_rsp_tag, {BEAT_W{1'b0}}, 1'b0};
-    endcase
-  end
-
-  assign hit_ready = out_ready && rsp_grant[0];
-  assign rsp_ans_ready = out_ready && rsp_grant[1];
-  assign scope_rsp_ready = out_ready && rsp_grant[2];
-  assign rel_rsp_ready = out_ready && rsp_grant[3];
-
-  thb_fifo #(
-      .WIDTH(RSP_W),
-      .DEPTH(2)
-  ) u_rsp_out (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(rsp_grant_valid),
-      .s_ready(out_ready),
-      .s_data (rsp_pick),
-      .m_valid(out_valid),
-      .m_ready(s_core_rsp_ready),
-      .m_data (out_head),
-      .count  ()
-  );
-
-  assign s_core_rsp_valid = rst_n && out_valid;
-  assign s_core_rsp_tag   = out_head[RSP_W-1:BEAT_W+1];
-  assign s_core_rsp_data  = out_head[BEAT_W:1];
-  assign s_core_rsp_err   = out_head[0];
-
-  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

@@ -915,13 +915,13 @@ module tb_l1;
       if (s_ack_valid && s_ack_ready) $display("%0d xack index %0d", cycle, s_ack_data[8:2]);
       if (s_core_rsp_valid && s_core_rsp_ready)
         $display("%0d core rsp tag %0d", cycle, s_core_rsp_tag);
-      if (dut.u_pipe.d_valid_reg)
+      if (dut.u_pipe.d_valid)
         $display(
             "%0d D fill %0d replay %0d hit %b miss %0d alloc %0d merge %0d tag %0d",
             cycle,
-            dut.u_pipe.d_fill_reg,
+            dut.u_pipe.d_fill,
             dut.u_pipe.replay,
-            dut.u_pipe.d_hit_reg,
+            dut.u_pipe.d_hit,
             dut.u_pipe.load_miss,
             dut.u_pipe.load_alloc,
             dut.u_pipe.load_merge,
@@ -936,16 +936,16 @@ module tb_l1;
             dut.u_mshr.ans_slot_reg,
             dut.u_mshr.ans_count_reg
         );
-      if (dut.u_scope.batch_start || dut.u_scope.batch_done)
+      if (dut.u_back.u_scope.batch_start || dut.u_back.u_scope.batch_done)
         $display(
             "%0d batch start %0d done %0d wr %0d %0d ld %0d %0d",
             cycle,
-            dut.u_scope.batch_start,
-            dut.u_scope.batch_done,
-            dut.u_scope.wr_count_reg[0],
-            dut.u_scope.wr_count_reg[1],
-            dut.u_scope.ld_count_reg[0],
-            dut.u_scope.ld_count_reg[1]
+            dut.u_back.u_scope.batch_start,
+            dut.u_back.u_scope.batch_done,
+            dut.u_back.u_scope.wr_count_reg[0],
+            dut.u_back.u_scope.wr_count_reg[1],
+            dut.u_back.u_scope.ld_count_reg[0],
+            dut.u_back.u_scope.ld_count_reg[1]
         );
       if (dut.u_mshr.beat_valid)
         $display(
@@ -978,16 +978,16 @@ module tb_l1;
   always @(posedge clk) begin
     if (rst_n && init_done) begin
       automatic int n = $countones(dut.u_mshr.valid_reg);
-      automatic int m = $countones(dut.u_wcb.valid_reg);
+      automatic int m = $countones(dut.u_back.u_wcb.valid_reg);
       if (n > max_mshrs) max_mshrs = n;
       if (m > max_wcb) max_wcb = m;
       if (dut.u_mshr.ans_state_reg == 2 && int'(dut.u_mshr.ans_count_reg) > max_merged)
         max_merged = dut.u_mshr.ans_count_reg;
       if (dut.u_pipe.replay) replays++;
-      if (dut.u_wcb.merge_read && dut.u_wcb.write_en) merge_reads++;
-      if (dut.u_wcb.bypass_valid_reg) merge_bypasses++;
-      if (dut.u_scope.flip) flips++;
-      if (dut.u_scope.batch_start) releases++;
+      if (dut.u_back.u_wcb.merge_read && dut.u_back.u_wcb.write_en) merge_reads++;
+      if (dut.u_back.u_wcb.bypass_valid_reg) merge_bypasses++;
+      if (dut.u_back.u_scope.flip) flips++;
+      if (dut.u_back.u_scope.batch_start) releases++;
     end
   end
 
