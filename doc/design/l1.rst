@@ -399,11 +399,11 @@ The storage of the 16 entries is listed below.
      - 32
      - Flops
 
-The merge stage adds 578 flops (row, byte mask and data of the store) and the
-bypass 513.
+The merge stage adds 582 flops (valid, row, byte mask and data of the store)
+and the bypass 513.
 
-The buffer was synthesized alone with its data in flops, as it was built
-before, and in the RAM, each with ``make synth SYNTH_UNITS=thb_l1_wcb
+The buffer was synthesized alone twice, with its data in flops as it was
+built before and with the RAM, each by ``make synth SYNTH_UNITS=thb_l1_wcb
 THB_LISTS=rtl/l1.f`` (ASAP7, macros on, flat). The full L1 was not run,
 because its last run was stopped in ABC. The results are listed below, as
 printed by the flow's report. Area is the Yosys area after synthesis, macros
