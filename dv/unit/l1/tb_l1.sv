@@ -915,13 +915,13 @@ module tb_l1;
       if (s_ack_valid && s_ack_ready) $display("%0d xack index %0d", cycle, s_ack_data[8:2]);
       if (s_core_rsp_valid && s_core_rsp_ready)
         $display("%0d core rsp tag %0d", cycle, s_core_rsp_tag);
-      if (dut.u_pipe.d_valid_reg)
+      if (dut.u_pipe.d_valid)
         $display(
             "%0d D fill %0d replay %0d hit %b miss %0d alloc %0d merge %0d tag %0d",
             cycle,
-            dut.u_pipe.d_fill_reg,
+            dut.u_pipe.d_fill,
             dut.u_pipe.replay,
-            dut.u_pipe.d_hit_reg,
+            dut.u_pipe.d_hit,
             dut.u_pipe.load_miss,
             dut.u_pipe.load_alloc,
             dut.u_pipe.load_merge,
@@ -936,16 +936,16 @@ module tb_l1;
             dut.u_mshr.ans_slot_reg,
             dut.u_mshr.ans_count_reg
         );
-      if (dut.u_scope.batch_start || dut.u_scope.batch_done)
+      if (dut.u_back.u_scope.batch_start || dut.u_back.u_scope.batch_done)
         $display(
             "%0d batch start %0d done %0d wr %0d %0d ld %0d %0d",
             cycle,
-            dut.u_scope.batch_start,
-            dut.u_scope.batch_done,
-            dut.u_scope.wr_count_reg[0],
-            dut.u_scope.wr_count_reg[1],
-            dut.u_scope.ld_count_reg[0],
-            dut.u_scope.ld_count_reg[1]
+            dut.u_back.u_scope.batch_start,
+            dut.u_back.u_scope.batch_done,
+            dut.u_back.u_scope.wr_count_reg[0],
+            dut.u_back.u_scope.wr_count_reg[1],
+            dut.u_back.u_scope.ld_count_reg[0],
+            dut.u_back.u_scope.ld_count_reg[1]
         );
       if (dut.u_mshr.beat_valid)
         $display(
@@ -971,19 +971,23 @@ module tb_l1;
   int max_merged = 0;
   int max_wcb = 0;
   longint replays = 0;
+  longint merge_reads = 0;
+  longint merge_bypasses = 0;
   longint flips = 0;
   longint releases = 0;
   always @(posedge clk) begin
     if (rst_n && init_done) begin
       automatic int n = $countones(dut.u_mshr.valid_reg);
-      automatic int m = $countones(dut.u_wcb.valid_reg);
+      automatic int m = $countones(dut.u_back.u_wcb.valid_reg);
       if (n > max_mshrs) max_mshrs = n;
       if (m > max_wcb) max_wcb = m;
       if (dut.u_mshr.ans_state_reg == 2 && int'(dut.u_mshr.ans_count_reg) > max_merged)
         max_merged = dut.u_mshr.ans_count_reg;
       if (dut.u_pipe.replay) replays++;
-      if (dut.u_scope.flip) flips++;
-      if (dut.u_scope.batch_start) releases++;
+      if (dut.u_back.u_wcb.merge_read && dut.u_back.u_wcb.write_en) merge_reads++;
+      if (dut.u_back.u_wcb.bypass_valid_reg) merge_bypasses++;
+      if (dut.u_back.u_scope.flip) flips++;
+      if (dut.u_back.u_scope.batch_start) releases++;
     end
   end
 
@@ -1234,6 +1238,21 @@ module tb_l1;
     for (int k = 0; k < 72; k++) load(k % 16, line_addr(k % 32, 20 + k / 32));
     drain(test_case);
     read_delay_extra = 0;
+  endtask
+
+  // Partial stores of four wavefronts merged into one chunk of a line that
+  // misses, sent by releases and read back from the L2 model
+  task automatic case_wcb_merge();
+    longint a = line_addr(21, 50);
+    test_case = "WCB merges into one chunk";
+    for (int k = 0; k < 8; k++) store(k % 4, a, 64'hff << (8 * k));
+    store(0, a + 64, 64'h0000_ffff_0000_ffff);
+    store(1, a + 64, 64'h00ff_0000_00ff_0000);
+    for (int w = 0; w < 4; w++) fence(w, `THB_SCOPE_AGENT, `THB_SEM_REL);
+    drain(test_case);
+    load(4, a);
+    load(5, a + 64);
+    drain(test_case);
   endtask
 
   task automatic case_wcb_full();
@@ -1692,6 +1711,7 @@ module tb_l1;
     case_latency();
     case_merge();
     case_mshr_full();
+    case_wcb_merge();
     case_wcb_full();
     case_wcb_send();
     case_wcb_idle_hold();
@@ -1729,6 +1749,8 @@ module tb_l1;
         "MSHRs in use at most %0d of 64, merged requests at most %0d of 8, WCB entries at most %0d of 16",
         max_mshrs, max_merged, max_wcb);
     $display("replays %0d, generation flips %0d, release batches %0d", replays, flips, releases);
+    $display("WCB merge reads %0d, of which bypassed %0d", merge_reads, merge_bypasses);
+    if (merge_bypasses == 0) fail("no WCB merge took the bypass");
     if (max_mshrs != 64 || max_merged != 8 || max_wcb != 16)
       fail("a resource limit was not reached");
     $display("TEST PASSED");
