@@ -697,7 +697,12 @@ half ``b[0]`` of the WBB entry of line ``b[1]``, with only the payload
 sectors enabled, and an entry that receives no payload is closed with an
 empty write. With compression disabled, or when the surface is gone, the
 beats are written raw. The code then returns to the code queue, which writes
-it to ``thb_meta``. The unit handles one block at a time.
+it to ``thb_meta``. The beats of the next block enter the compressor while
+the payload of earlier blocks is still being written, so blocks pass at the
+compressor's rate. An eight-entry FIFO carries the two WBB entries of each
+block from the input side to the output side. A raw block waits until no
+compressed block is in flight, so the WBB writes and the codes stay in
+eviction order.
 
 The WBB write port is shared in this priority: the data engine, the
 compressor, a metadata line.
@@ -737,13 +742,22 @@ A pair tracker takes its steps in the order below.
    decompressor straight from the fill beat when the decompressor takes it
    at once.
 #. The decoded beats go to the data array as whole-half fill writes, ahead of
-   raw fill beats, and the fourth one completes the fill.
+   raw fill beats, and the fourth one completes the fill. The decompressor
+   sends the verdict of a block with its fourth beat.
+#. A RAW block enters the decompressor without its sector poison, which
+   travels beside it in ``thb_l2_zfill`` and comes out with each decoded
+   beat (``m_beat_sectors``). The tracker poisons those sectors of the line
+   alone, so a block stored raw with a poisoned sector is read back with an
+   error in that sector only, as the interface datasheet requires.
 
 The ``FILL`` and ``LINE`` operations of the block use the way of the
 request's own line, and the operation that closes the tracker writes both
 entries. A block that fails a consistency check, or whose code is POISON,
 comes out of the decoder poisoned. It is then installed valid and poisoned in
-all eight sectors, and every read of it is answered with an error.
+all eight sectors, except the sectors that waiting writes merged into the
+block wrote whole, and every read of a poisoned sector is answered with an
+error. The tracker of a pair keeps the poison of each line on its own, so a
+full-sector write clears only its own line's sector.
 
 A failed pair fill installs nothing when no waiting write was merged, and
 otherwise installs both lines valid, dirty and poisoned in all eight

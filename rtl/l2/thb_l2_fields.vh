@@ -155,7 +155,9 @@
 `define THB_TI_PAIR           55
 `define THB_TI_WRITTEN_HI_LSB 56
 `define THB_TI_WRITTEN_HI_MSB 59
-`define THB_TI_W              60
+`define THB_TI_POISON_HI_LSB  60
+`define THB_TI_POISON_HI_MSB  63
+`define THB_TI_W              64
 
 // =============================================================================
 // Tracker allocation, decide stage to trackers

@@ -198,6 +198,7 @@ module thb_l2_slice #(
   wire [             TRK_W-1:0] cmd_trk2;
   wire [            WAIT_W-1:0] cmd_entry;
   wire [                   3:0] cmd_sectors;
+  wire [                   3:0] cmd_full;
   wire                          cmd_set_wbb;
   wire [     `THB_L2_WBB_W-1:0] cmd_wbb_id;
   wire                          cmd_part_done;
@@ -427,6 +428,7 @@ module thb_l2_slice #(
   wire [                   1:0] dec_index;
   wire [       `THB_BEAT_W-1:0] dec_data;
   wire                          dec_poison;
+  wire [                   1:0] dec_sectors;
   wire                          dec_last;
 
   wire                          zev_beat;
@@ -635,6 +637,7 @@ module thb_l2_slice #(
       .dec_index(dec_index),
       .dec_data(dec_data),
       .dec_poison(dec_poison),
+      .dec_sectors(dec_sectors),
       .dec_last(dec_last),
       .zev_beat(zev_beat),
       .zev_wbb_valid(zev_wbb_valid),
@@ -838,6 +841,7 @@ module thb_l2_slice #(
       .cmd_trk2         (cmd_trk2),
       .cmd_entry        (cmd_entry),
       .cmd_sectors      (cmd_sectors),
+      .cmd_full         (cmd_full),
       .cmd_set_wbb      (cmd_set_wbb),
       .cmd_wbb_id       (cmd_wbb_id),
       .cmd_defer        (cmd_defer),
@@ -959,6 +963,7 @@ module thb_l2_slice #(
       .cmd_trk2           (cmd_trk2),
       .cmd_entry          (cmd_entry),
       .cmd_sectors        (cmd_sectors),
+      .cmd_full           (cmd_full),
       .cmd_set_wbb        (cmd_set_wbb),
       .cmd_wbb_id         (cmd_wbb_id),
       .cmd_defer          (cmd_defer),
@@ -1016,6 +1021,7 @@ module thb_l2_slice #(
       .s_dec_index        (dec_index),
       .s_dec_data         (dec_data),
       .s_dec_poison       (dec_poison),
+      .s_dec_sectors      (dec_sectors),
       .s_dec_last         (dec_last),
       .mem_wdone_valid    (wdone_mem_valid),
       .mem_wdone_id       (wdone_mem_id),

@@ -76,6 +76,7 @@ module thb_l2_tag_decide #(
     output reg  [         `THB_L2_TRK_W-1:0] cmd_trk,
     output reg  [         `THB_L2_TRK_W-1:0] cmd_trk2,
     output reg  [                       3:0] cmd_sectors,
+    output reg  [                       3:0] cmd_full,
     output reg                               cmd_set_wbb,
     output reg  [         `THB_L2_WBB_W-1:0] cmd_wbb_id,
     output reg                               cmd_defer,
@@ -760,6 +761,18 @@ module thb_l2_tag_decide #(
       ((serve_agent_write && req_addr[7]) ? eff_touched : 4'd0);
   assign pair_written = (written_lo != 4'd0) || (written_hi != 4'd0);
 
+  // Poison of each line of a pair, with the full sectors of this write cleared
+  wire [3:0] pair_poison_lo;
+  wire [3:0] pair_poison_hi;
+  wire [3:0] line_poison;
+
+  assign pair_poison_lo = ti[`THB_TI_POISON_MSB:`THB_TI_POISON_LSB] &
+      ~((serve_agent_write && !req_addr[7]) ? eff_full : 4'd0);
+  assign pair_poison_hi = ti[`THB_TI_POISON_HI_MSB:`THB_TI_POISON_HI_LSB] &
+      ~((serve_agent_write && req_addr[7]) ? eff_full : 4'd0);
+  assign line_poison = (pair_op && req_addr[7]) ? ti[`THB_TI_POISON_HI_MSB:`THB_TI_POISON_HI_LSB] :
+      ti[`THB_TI_POISON_MSB:`THB_TI_POISON_LSB];
+
   // A failed fill under acknowledged writes keeps the block, every sector
   // poisoned. A block that failed its decode comes with every sector poisoned.
   function [TE_W-1:0] pair_final;
@@ -771,7 +784,7 @@ module thb_l2_tag_decide #(
           1'b0,
           1'b1,
           2'b00,
-          ti[`THB_TI_POISON_MSB:`THB_TI_POISON_LSB],
+          half ? pair_poison_hi : pair_poison_lo,
           pair_written ? 4'hF : 4'd0,
           4'hF,
           ti[`THB_TI_TAG_MSB:`THB_TI_TAG_LSB+1],
@@ -854,6 +867,7 @@ module thb_l2_tag_decide #(
     cmd_trk = trk;
     cmd_trk2 = park_target;
     cmd_sectors = eff_touched;
+    cmd_full = eff_full;
     cmd_set_wbb = 1'b0;
     cmd_wbb_id = wbb_alloc_id;
     cmd_defer = 1'b0;
@@ -1200,14 +1214,12 @@ module thb_l2_tag_decide #(
       if (is_read) begin
         mac[`THB_MAC_RD] = 1'b1;
         mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = req_halves;
-        mac[`THB_MAC_ERR] = ti[`THB_TI_ERR] ||
-            |(ti[`THB_TI_POISON_MSB:`THB_TI_POISON_LSB] & req_sectors);
+        mac[`THB_MAC_ERR] = ti[`THB_TI_ERR] || |(line_poison & req_sectors);
       end else if (amo_l2) begin
         mac[`THB_MAC_RD] = 1'b1;
         mac[`THB_MAC_AMO] = 1'b1;
         mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = req_halves;
-        mac[`THB_MAC_ERR] = ti[`THB_TI_ERR] ||
-            |(ti[`THB_TI_POISON_MSB:`THB_TI_POISON_LSB] & amo_sector);
+        mac[`THB_MAC_ERR] = ti[`THB_TI_ERR] || |(line_poison & amo_sector);
         cmd_written = serve_agent_write;
       end else if (is_write) begin
         mac[`THB_MAC_WR] = 1'b1;

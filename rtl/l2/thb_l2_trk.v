@@ -75,6 +75,7 @@ module thb_l2_trk (
     input  wire [  `THB_L2_TRK_W-1:0] cmd_trk2,
     input  wire [ `THB_L2_WAIT_W-1:0] cmd_entry,
     input  wire [                3:0] cmd_sectors,
+    input  wire [                3:0] cmd_full,
     input  wire                       cmd_set_wbb,
     input  wire [  `THB_L2_WBB_W-1:0] cmd_wbb_id,
     input  wire                       cmd_defer,
@@ -136,6 +137,7 @@ module thb_l2_trk (
     input  wire [                1:0] s_dec_index,
     input  wire [    `THB_BEAT_W-1:0] s_dec_data,
     input  wire                       s_dec_poison,
+    input  wire [                1:0] s_dec_sectors,
     input  wire                       s_dec_last,
     input  wire                       mem_wdone_valid,
     input  wire [  `THB_L2_WBB_W-1:0] mem_wdone_id,
@@ -194,6 +196,7 @@ module thb_l2_trk (
   reg  [       3:0] valid_reg     [0:TRKS-1];
   reg  [       3:0] dirty_reg     [0:TRKS-1];
   reg  [       3:0] poison_reg    [0:TRKS-1];
+  reg  [       3:0] poison_hi_reg [0:TRKS-1];
   reg  [       3:0] written_reg   [0:TRKS-1];
   reg  [       3:0] written_hi_reg[0:TRKS-1];
   reg  [ WBB_W-1:0] wbb2_reg      [0:TRKS-1];
@@ -447,6 +450,7 @@ module thb_l2_trk (
   // ===========================================================================
 
   assign d_trk_info = {
+    poison_hi_reg[d_trk],
     written_hi_reg[d_trk],
     pair_reg[d_trk],
     pne_reg[d_trk] && (phead_reg[d_trk] == ptail_reg[d_trk]),
@@ -876,6 +880,7 @@ module thb_l2_trk (
         valid_reg[t]      <= alloc_valid_copy;
         dirty_reg[t]      <= cmd_alloc_info[`THB_TA_DIRTY_MSB:`THB_TA_DIRTY_LSB];
         poison_reg[t]     <= alloc_poison_copy;
+        poison_hi_reg[t]  <= alloc_poison_copy;
         written_reg[t]    <= 4'd0;
         written_hi_reg[t] <= 4'd0;
         pair_reg[t]       <= cmd_alloc_info[`THB_TA_PAIR];
@@ -887,6 +892,12 @@ module thb_l2_trk (
           written_hi_reg[t] <= written_hi_reg[t] | cmd_sectors;
         end else begin
           written_reg[t] <= written_reg[t] | cmd_sectors;
+        end
+        // A full-sector write clears the poison of a failed block decode
+        if (pair_reg[t] && cmd_hi) begin
+          poison_hi_reg[t] <= poison_hi_reg[t] & ~cmd_full;
+        end else if (pair_reg[t]) begin
+          poison_reg[t] <= poison_reg[t] & ~cmd_full;
         end
       end
       if (state_reg[t] == ST_SIBR) begin
@@ -900,8 +911,15 @@ module thb_l2_trk (
         slot_reg[t] <= slot_id;
       end
       // A block that fails its checks is installed poisoned
+      if (s_dec_valid && s_dec_ready && (s_dec_trk == t[TRK_W-1:0]) && !s_dec_index[1]) begin
+        poison_reg[t] <= poison_reg[t] | ({2'b00, s_dec_sectors} << {s_dec_index[0], 1'b0});
+      end
+      if (s_dec_valid && s_dec_ready && (s_dec_trk == t[TRK_W-1:0]) && s_dec_index[1]) begin
+        poison_hi_reg[t] <= poison_hi_reg[t] | ({2'b00, s_dec_sectors} << {s_dec_index[0], 1'b0});
+      end
       if (s_dec_valid && s_dec_ready && s_dec_poison && (s_dec_trk == t[TRK_W-1:0])) begin
-        poison_reg[t] <= 4'hF;
+        poison_reg[t]    <= 4'hF;
+        poison_hi_reg[t] <= 4'hF;
       end
       if (fill_take && (fill_trk == t[TRK_W-1:0]) && !fill_na && !fill_pair) begin
         poison_reg[t] <= poison_reg[t] | fill_poison_sectors;

@@ -31,6 +31,7 @@ module thb_l2_zfill (
     output wire [                1:0] m_beat_index,
     output wire [    `THB_BEAT_W-1:0] m_beat_data,
     output wire                       m_beat_poison,
+    output wire [                1:0] m_beat_sectors,
     output wire                       m_beat_last
 );
 
@@ -213,8 +214,13 @@ module thb_l2_zfill (
     end
   end
 
+  reg [1:0] pres_beat_reg;
+  reg       pres_last_reg;
+
   always @(posedge clk) begin
     if (issue) begin
+      pres_beat_reg   <= beat_reg;
+      pres_last_reg   <= issue_last;
       pres_nodata_reg <= head_nodata;
       if (beat_reg == 2'd0) begin
         pres_block_reg <= head;
@@ -234,6 +240,60 @@ module thb_l2_zfill (
   assign feed_poison = pres_reg ?
       (pres_nodata_reg ? 2'b00 : {rd_row[2*ROW_W-1], rd_row[ROW_W-1]}) :
       (head_nodata ? 2'b00 : s_wr_poison);
+
+  // ===========================================================================
+  // Sector poison of raw blocks
+  // ===========================================================================
+
+  // A raw block stored with a poisoned sector must be read back with only
+  // that sector poisoned. The decompressor would fail the whole block, so a
+  // raw block enters it without poison, and the poison of each sector is
+  // carried alongside to its output beat.
+  wire       feed_take;
+  wire       feed_raw;
+  wire [1:0] feed_beat;
+  wire       feed_last;
+  wire [7:0] raw_poison_next;
+  reg  [7:0] raw_poison_reg;
+  wire       raw_valid;
+  wire [8:0] raw_head;
+  wire [7:0] raw_sectors;
+  wire       raw_pop;
+
+  assign feed_take = (pres_reg || direct) && dec_ready;
+  assign feed_raw = (feed_block[`THB_ZB_CODE_MSB:`THB_ZB_CODE_LSB] == `THB_ZCODE_RAW) &&
+      !feed_block[`THB_ZB_NODATA];
+  assign feed_beat = pres_reg ? pres_beat_reg : 2'd0;
+  assign feed_last = pres_reg ? pres_last_reg : 1'b1;
+  assign raw_poison_next = ((feed_beat == 2'd0) ? 8'd0 : raw_poison_reg) |
+      ({6'd0, feed_poison} << {feed_beat, 1'b0});
+
+  always @(posedge clk) begin
+    if (feed_take) begin
+      raw_poison_reg <= raw_poison_next;
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  thb_fifo #(
+      .WIDTH(9),
+      .DEPTH(8)
+  ) u_raw_poison (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(feed_take && feed_last),
+      .s_ready(),
+      .s_data ({feed_raw, raw_poison_next}),
+      .m_valid(raw_valid),
+      .m_ready(raw_pop),
+      .m_data (raw_head),
+      .count  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign raw_pop = m_beat_valid && m_beat_ready && m_beat_last;
+  assign raw_sectors = raw_head[7:0];
+  assign m_beat_sectors = (raw_valid && raw_head[8]) ? raw_sectors[{m_beat_index, 1'b0}+:2] : 2'b00;
 
   // ===========================================================================
   // Decompressor
@@ -256,7 +316,7 @@ module thb_l2_zfill (
       .s_line(feed_block[`THB_ZB_LINE]),
       .s_tag(feed_block[`THB_ZB_TRK_MSB:`THB_ZB_TRK_LSB]),
       .s_data(feed_data),
-      .s_poison(feed_poison),
+      .s_poison(feed_raw ? 2'b00 : feed_poison),
       .m_valid(dec_valid),
       .m_ready(m_beat_ready),
       .m_beat(dec_beat),
