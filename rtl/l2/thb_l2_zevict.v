@@ -39,12 +39,10 @@ module thb_l2_zevict (
   localparam SURF_W = 1 + `THB_ZFMT_W + 32;
   localparam SECTOR_BYTES = `THB_SECTOR_BYTES;
 
-  localparam ST_IDLE = 3'd0;
-  localparam ST_FEED = 3'd1;
-  localparam ST_PACK = 3'd2;
-  localparam ST_CLOSE = 3'd3;
-  localparam ST_RAW = 3'd4;
-  localparam ST_CODE = 3'd5;
+  localparam MODE_IDLE = 2'd0;
+  localparam MODE_FEED = 2'd1;
+  localparam MODE_RAW = 2'd2;
+  localparam INFO_W = 2 * WBB_W;
 
   // ===========================================================================
   // Queues
@@ -56,7 +54,6 @@ module thb_l2_zevict (
   wire                  beat_valid;
   wire [BEAT_ROW_W-1:0] beat_row;
   wire                  beat_pop;
-  wire [           6:0] beat_count;
   wire                  surf_valid;
   wire [    SURF_W-1:0] surf_row;
   wire                  surf_pop;
@@ -76,7 +73,7 @@ module thb_l2_zevict (
       .m_valid(beat_valid),
       .m_ready(beat_pop),
       .m_data (beat_row),
-      .count  (beat_count)
+      .count  ()
   );
 
   thb_fifo #(
@@ -117,15 +114,90 @@ module thb_l2_zevict (
   assign {beat_wbb, beat_poison, beat_data} = beat_row;
 
   // ===========================================================================
-  // Block sequence
+  // Feed side: beats of one block into the compressor, or raw to the WBB
   // ===========================================================================
 
-  reg  [       2:0] state_reg;
+  // A raw block is written only when no compressed block is in flight, so
+  // the WBB writes and the codes of all blocks stay in eviction order
+  reg  [       1:0] mode_reg;
   reg  [       1:0] index_reg;
   reg  [ WBB_W-1:0] entry0_reg;
-  reg  [ WBB_W-1:0] entry1_reg;
-  wire              start;
+  reg  [       3:0] inflight_reg;
+  wire              start_feed;
+  wire              start_raw;
+  wire              feed_last;
+  wire              raw_last;
   wire              comp_ready;
+  wire              info_push;
+  wire              info_valid;
+  wire [INFO_W-1:0] info_row;
+  wire              info_pop;
+  wire [ WBB_W-1:0] info_entry0;
+  wire [ WBB_W-1:0] info_entry1;
+  wire              block_done;
+  reg               close_reg;
+  reg  [       3:0] code_reg;
+
+  assign start_feed = (mode_reg == MODE_IDLE) && surf_valid && surf_row[SURF_W-1];
+  assign start_raw = (mode_reg == MODE_IDLE) && surf_valid && !surf_row[SURF_W-1] &&
+      (inflight_reg == 4'd0);
+  assign beat_pop = beat_valid && (((mode_reg == MODE_FEED) && comp_ready) ||
+      ((mode_reg == MODE_RAW) && m_wbb_ready));
+  assign feed_last = (mode_reg == MODE_FEED) && beat_pop && (index_reg == 2'd3);
+  assign raw_last = (mode_reg == MODE_RAW) && beat_pop && (index_reg == 2'd3);
+  assign surf_pop = feed_last || raw_last;
+  assign info_push = feed_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mode_reg     <= MODE_IDLE;
+      index_reg    <= 2'd0;
+      inflight_reg <= 4'd0;
+    end else begin
+      if (start_feed) begin
+        mode_reg <= MODE_FEED;
+      end else if (start_raw) begin
+        mode_reg <= MODE_RAW;
+      end else if (feed_last || raw_last) begin
+        mode_reg <= MODE_IDLE;
+      end
+      if (beat_pop) begin
+        index_reg <= index_reg + 2'd1;
+      end
+      inflight_reg <= inflight_reg + {3'd0, start_feed} - {3'd0, block_done};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat_pop && (index_reg == 2'd0)) begin
+      entry0_reg <= beat_wbb;
+    end
+  end
+
+  // WBB entries of each block in the compressor
+  /* verilator lint_off PINCONNECTEMPTY */
+  thb_fifo #(
+      .WIDTH(INFO_W),
+      .DEPTH(8)
+  ) u_info (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(info_push),
+      .s_ready(),
+      .s_data ({entry0_reg, beat_wbb}),
+      .m_valid(info_valid),
+      .m_ready(info_pop),
+      .m_data (info_row),
+      .count  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign {info_entry0, info_entry1} = info_row;
+
+  // ===========================================================================
+  // Compressor
+  // ===========================================================================
+
   wire              comp_valid;
   wire [       3:0] comp_code;
   wire [       3:0] comp_sectors;
@@ -136,92 +208,13 @@ module thb_l2_zevict (
   wire              comp_take;
   wire [       2:0] comp_beats;
 
-  assign start = (state_reg == ST_IDLE) && surf_valid && (beat_count >= 7'd4);
-  assign beat_pop = beat_valid && (((state_reg == ST_FEED) && comp_ready) ||
-      ((state_reg == ST_RAW) && m_wbb_ready));
-  assign surf_pop = code_push;
-  assign comp_take = (state_reg == ST_PACK) && comp_valid && m_wbb_ready;
-  assign comp_beats = (comp_sectors <= 4'd2) ? 3'd1 : (comp_sectors[3:1] + {2'd0, comp_sectors[0]});
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      state_reg <= ST_IDLE;
-      index_reg <= 2'd0;
-    end else begin
-      case (state_reg)
-        ST_IDLE: begin
-          if (start) begin
-            state_reg <= surf_row[SURF_W-1] ? ST_FEED : ST_RAW;
-            index_reg <= 2'd0;
-          end
-        end
-        ST_FEED: begin
-          if (beat_pop) begin
-            index_reg <= index_reg + 2'd1;
-            if (index_reg == 2'd3) begin
-              state_reg <= ST_PACK;
-            end
-          end
-        end
-        ST_PACK: begin
-          if (comp_take && comp_last) begin
-            state_reg <= (comp_beats <= 3'd2) ? ST_CLOSE : ST_CODE;
-          end
-        end
-        ST_CLOSE: begin
-          if (m_wbb_ready) begin
-            state_reg <= ST_CODE;
-          end
-        end
-        ST_RAW: begin
-          if (beat_pop) begin
-            index_reg <= index_reg + 2'd1;
-            if (index_reg == 2'd3) begin
-              state_reg <= ST_CODE;
-            end
-          end
-        end
-        default: begin
-          state_reg <= ST_IDLE;
-        end
-      endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    if (beat_pop && (index_reg == 2'd0)) begin
-      entry0_reg <= beat_wbb;
-    end
-    if (beat_pop && (index_reg == 2'd2)) begin
-      entry1_reg <= beat_wbb;
-    end
-  end
-
-  // The code of a compressed block is kept until the block is written
-  reg [3:0] code_reg;
-
-  always @(posedge clk) begin
-    if (comp_take && comp_last) begin
-      code_reg <= comp_code;
-    end else if ((state_reg == ST_RAW) && (index_reg == 2'd0)) begin
-      code_reg <= `THB_ZCODE_RAW;
-    end
-  end
-
-  assign code_push  = (state_reg == ST_CODE);
-  assign code_value = code_reg;
-
-  // ===========================================================================
-  // Compressor
-  // ===========================================================================
-
   /* verilator lint_off PINCONNECTEMPTY */
   thb_zcomp #(
       .TAG_WIDTH(1)
   ) u_zcomp (
       .clk      (clk),
       .rst_n    (rst_n),
-      .s_valid  ((state_reg == ST_FEED) && beat_valid),
+      .s_valid  ((mode_reg == MODE_FEED) && beat_valid),
       .s_ready  (comp_ready),
       .s_data   (beat_data),
       .s_poison ({|beat_poison[7:4], |beat_poison[3:0]}),
@@ -229,7 +222,7 @@ module thb_l2_zevict (
       .s_clear  (surf_row[31:0]),
       .s_tag    (1'b0),
       .m_valid  (comp_valid),
-      .m_ready  ((state_reg == ST_PACK) && m_wbb_ready),
+      .m_ready  (m_wbb_ready && !close_reg),
       .m_code   (comp_code),
       .m_sectors(comp_sectors),
       .m_beat   (comp_beat),
@@ -241,36 +234,65 @@ module thb_l2_zevict (
   /* verilator lint_on PINCONNECTEMPTY */
 
   // ===========================================================================
+  // Output side: payload beats to the WBB, then the code
+  // ===========================================================================
+
+  // An entry of line 1 that receives no payload is closed with an empty
+  // write in the cycle after the last payload beat
+  assign comp_take = comp_valid && m_wbb_ready && !close_reg;
+  assign comp_beats = (comp_sectors <= 4'd2) ? 3'd1 : (comp_sectors[3:1] + {2'd0, comp_sectors[0]});
+  assign block_done = (comp_take && comp_last && (comp_beats > 3'd2)) || (close_reg && m_wbb_ready);
+  assign info_pop = block_done;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      close_reg <= 1'b0;
+    end else if (comp_take && comp_last && (comp_beats <= 3'd2)) begin
+      close_reg <= 1'b1;
+    end else if (m_wbb_ready) begin
+      close_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (comp_take && comp_last) begin
+      code_reg <= comp_code;
+    end
+  end
+
+  assign code_push  = block_done || raw_last;
+  assign code_value = raw_last ? `THB_ZCODE_RAW : close_reg ? code_reg : comp_code;
+
+  // ===========================================================================
   // Write-back buffer writes
   // ===========================================================================
 
   // Payload beat b goes to half b[0] of the entry of line b[1]. Sectors past
-  // the payload are not written, and an entry with no payload is closed with
-  // an empty write.
+  // the payload are not written.
   wire [1:0] comp_valid_sectors;
   wire       comp_entry_last;
+  wire       raw_now;
 
   assign comp_valid_sectors = {
     ({1'b0, comp_beat, 1'b1} < comp_sectors), ({1'b0, comp_beat, 1'b0} < comp_sectors)
   };
   assign comp_entry_last = (comp_beat == 2'd1) || ((comp_beat == 2'd0) && (comp_beats == 3'd1)) ||
       ((comp_beat[1]) && comp_last);
+  assign raw_now = (mode_reg == MODE_RAW);
 
-  assign m_wbb_valid = ((state_reg == ST_PACK) && comp_valid) || (state_reg == ST_CLOSE) ||
-      ((state_reg == ST_RAW) && beat_valid);
-  assign m_wbb_id = (state_reg == ST_PACK) ? (comp_beat[1] ? entry1_reg : entry0_reg) :
-      (state_reg == ST_CLOSE) ? entry1_reg : beat_wbb;
-  assign m_wbb_half = (state_reg == ST_PACK) ? comp_beat[0] :
-      (state_reg == ST_CLOSE) ? 1'b0 : index_reg[0];
-  assign m_wbb_data = (state_reg == ST_PACK) ? comp_data : beat_data;
-  assign m_wbb_mask = (state_reg == ST_PACK) ?
-      {{SECTOR_BYTES{comp_valid_sectors[1]}}, {SECTOR_BYTES{comp_valid_sectors[0]}}} :
-      (state_reg == ST_CLOSE) ? {`THB_MASK_W{1'b0}} : {`THB_MASK_W{1'b1}};
-  assign m_wbb_poison = (state_reg == ST_PACK) ?
+  assign m_wbb_valid = close_reg || comp_valid || (raw_now && beat_valid);
+  assign m_wbb_id = close_reg ? info_entry1 : raw_now ? beat_wbb :
+      (comp_beat[1] ? info_entry1 : info_entry0);
+  assign m_wbb_half = close_reg ? 1'b0 : raw_now ? index_reg[0] : comp_beat[0];
+  assign m_wbb_data = raw_now ? beat_data : comp_data;
+  assign m_wbb_mask = close_reg ? {`THB_MASK_W{1'b0}} : raw_now ? {`THB_MASK_W{1'b1}} :
+      {{SECTOR_BYTES{comp_valid_sectors[1]}}, {SECTOR_BYTES{comp_valid_sectors[0]}}};
+  assign m_wbb_poison = close_reg ? {`THB_POISON_W{1'b0}} : raw_now ? beat_poison :
       ({{4{comp_poison[1]}}, {4{comp_poison[0]}}} &
-       {{4{comp_valid_sectors[1]}}, {4{comp_valid_sectors[0]}}}) :
-      (state_reg == ST_CLOSE) ? {`THB_POISON_W{1'b0}} : beat_poison;
-  assign m_wbb_last = (state_reg == ST_PACK) ? comp_entry_last :
-      (state_reg == ST_CLOSE) ? 1'b1 : index_reg[0];
+       {{4{comp_valid_sectors[1]}}, {4{comp_valid_sectors[0]}}});
+  assign m_wbb_last = close_reg ? 1'b1 : raw_now ? index_reg[0] : comp_entry_last;
+
+  wire unused_ok;
+  assign unused_ok = &{1'b0, info_valid};
 
 endmodule

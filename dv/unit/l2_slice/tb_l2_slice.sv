@@ -2197,6 +2197,7 @@ module tb_l2_slice;
   // Line address of every WBB entry, from the allocation port
   logic [39:0] wbb_line_of[128];
   logic [39:0] zev_block;
+  logic [39:0] zev_order[$];
   int          zev_blocks = 0;
 
   always @(posedge clk) begin
@@ -2213,6 +2214,7 @@ module tb_l2_slice;
       line = wbb_line_of[u_dut.u_zpath.u_zevict.beat_wbb];
       if (u_dut.u_zpath.u_zevict.index_reg == 2'd0) begin
         zev_block = {line[39:8], 8'd0};
+        zev_order.push_back(zev_block);
         zev_blocks++;
       end
       if (({line[39:8], 8'd0} != zev_block) || (line[7] != u_dut.u_zpath.u_zevict.index_reg[1])) begin
@@ -2246,7 +2248,8 @@ module tb_l2_slice;
       if (u_dut.code_push) $display("[%0d] code push %h", cycle, u_dut.code_push_addr);
       if (u_dut.u_zpath.zev_surf_valid) $display("[%0d] zev surface compress %b", cycle, u_dut.u_zpath.zev_surf_compress);
       if (u_dut.u_zpath.u_zevict.code_push) begin
-        $display("[%0d] zev code %0d block %h", cycle, u_dut.u_zpath.u_zevict.code_value, zev_block);
+        $display("[%0d] zev code %0d block %h", cycle, u_dut.u_zpath.u_zevict.code_value,
+                 zev_order.size() != 0 ? zev_order[0] : 40'hx);
       end
     end
   end
@@ -2260,7 +2263,10 @@ module tb_l2_slice;
         (u_dut.meta_code_in_op == `THB_META_OP_WRITE) && (u_dut.u_zpath.u_code.state_reg == 2'd2)) begin
       code_written[u_dut.u_zpath.u_code.head_block] = u_dut.code_value;
     end
-    if (rst_n && u_dut.u_zpath.u_zevict.code_push) code_packed[zev_block] = u_dut.u_zpath.u_zevict.code_value;
+    // Blocks leave the compressor side in the order their first beats entered
+    if (rst_n && u_dut.u_zpath.u_zevict.code_push && (zev_order.size() != 0)) begin
+      code_packed[zev_order.pop_front()] = u_dut.u_zpath.u_zevict.code_value;
+    end
   end
 
   // Block of surface s at a grain: 0 block, 1 lines, 2 chunks, 3 sectors
