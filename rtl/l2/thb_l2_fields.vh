@@ -158,8 +158,10 @@
 `define THB_TI_PAIR           55
 `define THB_TI_WRITTEN_HI_LSB 56
 `define THB_TI_WRITTEN_HI_MSB 59
-`define THB_TI_BLOCK          60
-`define THB_TI_W              61
+`define THB_TI_POISON_HI_LSB  60
+`define THB_TI_POISON_HI_MSB  63
+`define THB_TI_BLOCK          64
+`define THB_TI_W              65
 
 // =============================================================================
 // Tracker allocation, decide stage to trackers
