@@ -400,9 +400,8 @@ Weaknesses and Unmeasured Figures
      - No client sees an error from it
    * - ``thb_l2_tag_decide.v`` (1,311 lines), ``thb_l2_tag.v`` (1,111),
        ``thb_l2_trk.v`` (925), ``thb_mif_rd.v`` (778), ``thb_l2_maint.v``
-       (775), ``thb_l1.v`` (766), ``thb_l1_pipe.v`` and ``thb_mif_wbb.v``
-       (744 each), ``thb_l2_slice_maint.v`` (683) and ``thb_l1_port.v``
-       (667) are past the 600-line split guideline
+       (775), ``thb_mif_wbb.v`` (744) and ``thb_l2_slice_maint.v`` (683)
+       are past the 600-line split guideline
      - To be split. The testbenches and the tag checker reach into the tag
        pipeline's stage registers by name, so a split must keep those names
        or move the paths with it.
