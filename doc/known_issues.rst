@@ -92,6 +92,28 @@ The runs below are listed in ``dv/known_failures.txt``.
        ``depth`` run), and decompress in place, which is not built, leaves
        blocks with their compressed codes. 33 checks fail. The run takes
        421 s of the 600 s run limit.
+   * - ``top_raw.hazards``, case ``atomic_timeout_quarantine``
+     - Seed 1. On main the line of a timed-out AXI5 atomic is not
+       quarantined: the later loads, store-release and atomic to it succeed
+       and no quarantine entry is found. With the slice fixes of the hazard
+       review merged, the line is quarantined, but a store-release to it is
+       acknowledged without an error and its bytes are lost (a later load
+       after an acquire reads memory's old value), and three uncorrected L2
+       data records name the line although no data word was injected.
+   * - ``top_raw.hazards``, case ``poison_sector_store``
+     - Seed 1. On main a whole-sector store that waits on a fill with
+       ``RPOISON`` in that sector keeps the poison: the later load fails and
+       the write-back carries ``WPOISON``. With the slice fixes merged that
+       passes, and what remains is the L1 fill of a line with one
+       ``RPOISON`` sector: the slice flags the whole 128-byte read, so the
+       load of the line's clean chunk gets an error.
+   * - ``top_raw.hazards``, case ``fence_after_l1_tag_parity``
+     - Seed 1, on main and with the slice fixes merged. A fence whose
+       ignored address names the L1 set of a line with bad tag parity logs
+       the error under the fence's address (another line, or address 0) and
+       the line is then dropped with no record of its own, in 9 of 10 runs.
+       The L1 fix (fences read no L1 array) has not been run at the top
+       level.
 
 Weaknesses and Unmeasured Figures
 ---------------------------------
@@ -101,6 +123,12 @@ Weaknesses and Unmeasured Figures
 
    * - Item
      - Reason
+   * - The system barrier bound of the ``hazards`` run is derived, not a
+       datasheet figure
+     - The interface datasheet bounds a barrier by one deferral epoch and
+       gives no cycle count. The run allows 200 cycles for an atomic to join
+       the epoch and 400 for the acknowledgement after the epoch's last
+       atomic, both chosen by the testbench.
    * - ``top_raw.atomic`` spends about 108,000 cycles (about 400 s on two
        cores) in its directed phases before the random traffic, so it takes
        about three quarters of the run limit of 600 s at any length

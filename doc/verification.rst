@@ -525,7 +525,9 @@ the fill and response holds come from the memory models' stall rules and
 channel holds. The model's mismatches are collected per case instead of
 ending the run, and the run prints ``HAZARD NAME PASSED`` or ``HAZARD NAME
 FAILED`` for each case and a summary at the end. A failed case fails the
-run. ``+hazard_only=NAME`` runs one case alone.
+run. ``+hazard_only=NAME`` runs one case alone. CI runs seed 1 of the
+whole group, which took about 54,000 cycles and 136 s and 162 s of
+processor time in two runs on a loaded host.
 
 .. table:: Cases of the hazard run
 
@@ -968,6 +970,9 @@ described in the depth codec verification plan.
                        on decompress in place (known failure).
    ``tb_top_raw``,     Passes on seeds 1 and 2. The run does not print
    ``release_race``    which of the two orders each case took.
+   ``tb_top_raw``,     Run on seed 1 against main, and against main with the
+   ``hazards``         slice fixes of the hazard review merged. The state of
+                       each case is listed in the known issues.
    ``tb_top_raw``,     Outside CI (``make errors-full``). The target builds
    full ``errors``     the test and runs ``+injections=10000`` on three
                        seeds, which has not been done.

@@ -65,6 +65,7 @@ The top-level test is built once and run once for each line of
 | `maint_cmds` | `+group=maint_cmds` | known failure: flush and invalidate by range and whole pass under traffic; after a fast clear 11 blocks hold code RAW, and decompress in place is not built |
 | `litmus_delays` | `+group=litmus +litmus_rounds=2 +litmus_delays` | passes: every pattern at every scope and memory type, random delays on every port |
 | `release_race` | `+group=release_race` | passes (seeds 1 and 2): a system-scope release and an agent-scope atomic on one line, 0 to 5 cycles apart, on agent-coherent and system-coherent pages |
+| `hazards` | `+group=hazards` | known failure: four of the seven directed hazard cases pass; the atomic timeout, poisoned sector and fence parity cases fail (listed in the known issues) |
 
 CI runs seed 1 of each line. Its random phases are shorter than the
 defaults (4,000, 3,000, 1,500 and 600 requests per cluster), with the same
