@@ -592,9 +592,12 @@ processor time in two runs on a loaded host.
                                    the first atomic to line 0 held as long. Every
                                    reply must be unique and every counter must end
                                    exact (Section 5.3), and every atomic to lines 1
-                                   to 3 must respond before the hold ends. The
-                                   interface datasheet states no cycle bound for
-                                   atomics, so none is checked.
+                                   to 3 must respond before the hold ends, because
+                                   an atomic waiting for its line holds back no
+                                   other line (Section 4). Each cluster has at
+                                   most four atomics waiting on line 0, inside
+                                   that rule. No cycle bound is checked, because
+                                   the datasheet gives none.
    ``poison_sector_store``         A line whose memory holds ``RPOISON`` in one
                                    granule of one sector has its fill held for 400
                                    cycles. A store of the whole sector (or of its
