@@ -536,7 +536,9 @@ the fill and response holds come from the memory models' stall rules and
 channel holds. The model's mismatches are collected per case instead of
 ending the run, and the run prints ``HAZARD NAME PASSED`` or ``HAZARD NAME
 FAILED`` for each case and a summary at the end. A failed case fails the
-run. ``+hazard_only=NAME`` runs one case alone.
+run. ``+hazard_only=NAME`` runs one case alone. CI runs seed 1 of the
+whole group, which took about 54,000 cycles and 136 s and 162 s of
+processor time in two runs on a loaded host.
 
 .. table:: Cases of the hazard run
 
@@ -601,9 +603,12 @@ run. ``+hazard_only=NAME`` runs one case alone.
                                    the first atomic to line 0 held as long. Every
                                    reply must be unique and every counter must end
                                    exact (Section 5.3), and every atomic to lines 1
-                                   to 3 must respond before the hold ends. The
-                                   interface datasheet states no cycle bound for
-                                   atomics, so none is checked.
+                                   to 3 must respond before the hold ends, because
+                                   an atomic waiting for its line holds back no
+                                   other line (Section 4). Each cluster has at
+                                   most four atomics waiting on line 0, inside
+                                   that rule. No cycle bound is checked, because
+                                   the datasheet gives none.
    ``poison_sector_store``         A line whose memory holds ``RPOISON`` in one
                                    granule of one sector has its fill held for 400
                                    cycles. A store of the whole sector (or of its
@@ -984,6 +989,9 @@ described in the depth codec verification plan.
                        on decompress in place (known failure).
    ``tb_top_raw``,     Passes on seeds 1 and 2. The run does not print
    ``release_race``    which of the two orders each case took.
+   ``tb_top_raw``,     Run on seed 1 against main, and against main with the
+   ``hazards``         slice fixes of the hazard review merged. The state of
+                       each case is listed in the known issues.
    ``tb_top_raw``,     Outside CI (``make errors-full``). The target builds
    full ``errors``     the test and runs ``+injections=10000`` on three
                        seeds, which has not been done.
