@@ -70,13 +70,20 @@ The runs below are listed in ``dv/known_failures.txt``.
        after command 6, because the block operation is not built (listed
        under features not yet built).
    * - ``top_raw.errors``
-     - Seed 1, one round of 25 injections in CI (the 10,000-injection figure
-       has not been run). The directed cases pass, and the run stops in its
-       first round of random injections at cycle 41,293 on a back-end read
-       of ``0x00_7000_0300`` answered with an error that the reference model
-       does not expect. Not yet analysed. The raw-fill ``RPOISON`` fault and
-       the L2 data records without their line, which stopped the run before,
-       are fixed at the slice (``l2_slice.poison_read`` passes).
+     - Seed 1, one round of 24 injections in CI. The directed cases pass.
+       The first round of random injections stopped at cycle 41,293 on the
+       first read of a fresh block of the injection surface
+       (``0x00_7000_0300``), answered with an error while no memory port
+       saw a read of the block. Seeds 2 and 3 stopped earlier, on a clean
+       line with a double-bit word whose reader got an error. The refetch of
+       clean sectors is now built and passes in the slice test. The
+       testbench also reached every metadata line in the memory model of
+       the data slice its address hashes to, while the interface datasheet
+       (Section 2) places it on the port of the slice that owns it, so a
+       slice whose metadata line hashes elsewhere read codes that the test
+       had never written. That is
+       fixed, but the top-level run has not been built and run again since,
+       so whether the block read is explained by it is not known.
    * - ``top_raw.maint_cmds``
      - Seed 1. Flush and invalidate, by range and whole, during random
        traffic from all clusters and back ends pass with the memory image

@@ -846,13 +846,12 @@ described in the depth codec verification plan.
                        passes on seed 1 (1,588 s on a loaded host). The
                        others are listed in the known failures until they
                        pass, with their results in the known issues.
-   ``tb_top_raw``,     ``regs``, ``errors``, ``scrub`` and ``resets`` were
-   RAS runs            each run once on seed 1 and fail where the quarantine
-                       table, the double-bit actions, the maintenance engine
-                       and the scrubber are missing from the slice. No
-                       ``errors`` run has reached its random injections, so
-                       neither the CI count of 24 nor the figure of 10,000
-                       has been measured.
+   ``tb_top_raw``,     ``errors`` passed its directed cases on seeds 1 to
+   run ``errors``      3 and stopped in its first round of random injections
+                       (known failure), before the refetch of clean sectors
+                       and the routing of metadata lines to their ports were
+                       fixed. Neither the CI count of 24 nor the figure of
+                       10,000 has been reached.
    ``tb_top_raw``,     Runs against ``thb_top`` in about five minutes on a
    run ``depth``       loaded host (seed 1, 8,192 lines of pressure) and
                        fails. At that revision the slice had no
@@ -867,9 +866,10 @@ described in the depth codec verification plan.
                        on decompress in place (known failure).
    ``tb_top_raw``,     Passes on seeds 1 and 2. The run does not print
    ``release_race``    which of the two orders each case took.
-   ``tb_top_raw``,     Outside CI (``make errors-full``). The target builds
-   full ``errors``     the test and runs ``+injections=10000`` on three
-                       seeds, which has not been done.
+   ``tb_top_raw``,     Outside CI (``make errors-full``): eight seeds of
+   full ``errors``     1,270 injections each in rounds of 96. Not run, because
+                       the CI round does not pass yet. All 10,000 injections
+                       remain.
    ==================  =========================================================
 
 Planned Cases for Units Not Yet Built

@@ -59,7 +59,7 @@ The top-level test is built once and run once for each line of
 | `maint` | `+group=maint +traffic=150` | passes |
 | `depth` | `+group=depth +depth_pressure=8192` | known failure: 20 surface blocks are stored with code RAW where the reference codec chooses CLEAR or a compressed mode, and do not decode to their data; a later load gets an error |
 | `regs` | `+group=regs` | passes |
-| `errors` | `+group=errors +injections=24` | known failure: the directed cases pass; the first round of random injections stops on a back-end read answered with an error the model does not expect |
+| `errors` | `+group=errors +injections=24` | known failure: the directed cases pass; the first round of random injections stopped on a back-end read answered with an error the model does not expect; the refetch of clean sectors and the testbench's routing of metadata lines to their ports are fixed since, not yet run at the top level |
 | `scrub` | `+group=scrub` | passes: 16 of 16 injected words corrected, each with its record |
 | `resets` | `+group=resets +traffic=150` | passes |
 | `maint_cmds` | `+group=maint_cmds` | known failure: flush and invalidate by range and whole pass under traffic; after a fast clear 11 blocks hold code RAW, and decompress in place is not built |
