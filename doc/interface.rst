@@ -520,7 +520,11 @@ place in the line's order at the slice, and memory, which also holds the
 host's writes, performs it. Atomics on the L2 are ordered with stores to
 the same line. An atomic that waits for its line, for a fill in the L2 or
 for an earlier atomic of the line at the memory interface, holds back no
-access to another line while the slice has free wait entries.
+access to another line while the slice has at least two of its 64 wait
+entries free and the requesting cluster waits for at most four responses
+from that slice. A slice admits a request of a cluster only with room for
+the largest response (four beats) among the eight response slots it keeps
+for the cluster.
 
 A system barrier waits for at most one deferral epoch. The epoch of a slice
 changes when a barrier reaches the head of the slice's barrier queue. The
