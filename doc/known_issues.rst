@@ -240,6 +240,12 @@ Weaknesses and Unmeasured Figures
      - The data engine's read macro has one error bit. The interface
        datasheet fails only reads of the poisoned sectors. Found by the
        top-level ``poison_sector_store`` case.
+   * - A cluster with five responses outstanding at a slice, such as five
+       atomics waiting for one held line, has every later request to that
+       slice held at admission
+     - The slice admits a cluster's request only with room for the largest
+       response (four beats) among the cluster's eight response slots,
+       because the admit signal is given before the request is seen
    * - The line of a timed-out AXI5 atomic is quarantined even when its
        write never left the block
      - The memory interface cannot tell whether memory took the write, so it
