@@ -72,14 +72,17 @@ The runs below are listed in ``dv/known_failures.txt``.
        the L2 data records without their line, which stopped the run before,
        are fixed at the slice (``l2_slice.poison_read`` passes).
    * - ``top_raw.maint_cmds``
-     - Seed 1. Flush and invalidate, by range and whole, during random
-       traffic from all clusters and back ends pass with the memory image
-       compared after each command. After the fast clear 11 blocks of the
-       D24 surface hold code RAW where every code must be CLEAR, with
-       stored bytes that do not decode to the block (the symptom of the
-       ``depth`` run), and decompress in place, which is not built, leaves
-       blocks with their compressed codes. 33 checks fail. The run takes
-       421 s of the 600 s run limit.
+     - Seed 1, before decompress in place was built. Flush and invalidate,
+       by range and whole, during random traffic from all clusters and back
+       ends pass with the memory image compared after each command. After
+       the fast clear 11 blocks read code RAW, all of slices 1 to 3, and the
+       four of slice 0 read CLEAR, because the testbench read and preset
+       every metadata line through the port its address hashes to, while a
+       slice keeps its metadata lines on its own port. The testbench now
+       uses the owner's port, and a write parked before a fast clear is now
+       replayed before its walk, but the run has not been repeated at the
+       top level with these changes. It took 575 s of CPU time on a loaded
+       host, against the 600 s run limit.
 
 Weaknesses and Unmeasured Figures
 ---------------------------------
