@@ -855,7 +855,9 @@ described in the depth codec verification plan.
    ``tb_top_raw``,     Run on seed 1 in the merged block. ``litmus_delays``
    ``maint_cmds``,     passes. ``maint_cmds`` passes flush and invalidate by
    ``litmus_delays``   range and whole and fails after the fast clear and
-                       on decompress in place (known failure).
+                       on decompress in place (known failure). Not rerun
+                       since decompress in place was built and the test
+                       reads metadata through the owner's port.
    ``tb_top_raw``,     Passes on seeds 1 and 2. The run does not print
    ``release_race``    which of the two orders each case took.
    ``tb_top_raw``,     Outside CI (``make errors-full``). The target builds

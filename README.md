@@ -62,7 +62,7 @@ The top-level test is built once and run once for each line of
 | `errors` | `+group=errors +injections=24` | known failure: the directed cases pass; the first round of random injections stops on a back-end read answered with an error the model does not expect |
 | `scrub` | `+group=scrub` | passes: 16 of 16 injected words corrected, each with its record |
 | `resets` | `+group=resets +traffic=150` | passes |
-| `maint_cmds` | `+group=maint_cmds` | known failure: flush and invalidate by range and whole pass under traffic; after a fast clear 11 blocks hold code RAW, and decompress in place is not built |
+| `maint_cmds` | `+group=maint_cmds` | known failure: flush and invalidate by range and whole pass under traffic; the fast clear and decompress checks failed before decompress in place, the park-list drain and the testbench's metadata port fix, and have not been rerun since |
 | `litmus_delays` | `+group=litmus +litmus_rounds=2 +litmus_delays` | passes: every pattern at every scope and memory type, random delays on every port |
 | `release_race` | `+group=release_race` | passes (seeds 1 and 2): a system-scope release and an agent-scope atomic on one line, 0 to 5 cycles apart, on agent-coherent and system-coherent pages |
 
