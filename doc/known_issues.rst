@@ -139,20 +139,24 @@ Weaknesses and Unmeasured Figures
        (+456 ps), the compressor (+743 ps), the crossbar (+575 ps), the tag
        pipeline (+21 ps) and the decompressor (+868 ps) have results. No
        failing path is known, because none of the other units was timed.
-   * - The tag pipeline meets 2.083 ns by 21 ps before placement
-     - The worst paths run from ``d_op_reg`` to the ``cmd_alloc_info``
-       port, and 350 ps of them is a buffer chain on one select. Placement
-       wires will take more than the margin.
-   * - The L1 has no timing result. Its synthesis (``make synth
-       SYNTH_UNITS=thb_l1``) was stopped by a 60-minute limit after 55
-       minutes in ABC's stock speed script, on a flat netlist of 179,662
-       nodes
-     - The first Yosys step now takes 19 s. Before synthesis the
-       write-combining buffer holds a quarter of the L1's 200,000 generic
-       cells (its 16 lines of 1,024 bits are flops), then come the MSHRs
-       (12%), the pipeline (9%), the port (8%) and the arrays (7%).
-       Synthesizing the L1 with its hierarchy kept, as the crossbar is,
-       would let ABC map each part alone.
+   * - The tag pipeline meets 2.083 ns by 51 ps before placement
+     - The worst paths run from the W stage's valid register
+       ``w_valid_reg``, which gates every bypass select of the decide stage
+       through four levels of buffers, to the WBB allocation address. The
+       paths from ``d_op_reg`` have +640 ps and those to
+       ``cmd_alloc_info`` +156 ps. Placement wires will take more than the
+       margin.
+   * - The L1 fails 2.083 ns by 1,947 ps after synthesis (``make synth
+       SYNTH_UNITS=thb_l1``, hierarchy kept), and its floorplan step was
+       stopped after 29 minutes before the floorplan was made
+     - Each worst path runs from the pipeline's ``fill_buf`` register
+       through the MSHRs to the array's valid bits. Of it, 2,326 ps is one
+       1x gate in the pipeline driving ``arr_data_wr_set`` to 74 loads in
+       the array, unbuffered because ABC maps each kept module alone and
+       nothing buffers a net before placement. After OpenROAD's
+       ``repair_design`` (23 cells resized, no buffer added) the path has
+       -489 ps. It is not fixed in the RTL. Registering the write set, or
+       a copy of it for the valid bits, is the likely fix.
    * - The full ``thb_top`` has not been synthesized. Its one run (``make
        synth SYNTH_UNITS=thb_top SYNTH_LIMIT=56m``, hierarchy kept) was
        stopped by the limit after 40 minutes of the synthesis step, in its
@@ -165,11 +169,6 @@ Weaknesses and Unmeasured Figures
        (``thb_l2_trk``) has not been run
      - Yosys elaboration (``proc`` and ``check -assert``) now passes, since
        each loop integer of the tracker pool is written by one block only
-   * - The flow appears to merge the decompressor's duplicated lane
-       control registers
-     - Its worst path (+868 ps) starts at the control register of lane 19
-       and ends in lane 3, so the copies meant to split the fanout are
-       likely shared after the flow flattens the design.
    * - Every slack from ``make synth`` is taken before placement, with an
        ideal clock and no wire parasitics
      - Macro placement, placement and clock tree synthesis have not been
@@ -693,11 +692,13 @@ Weaknesses and Unmeasured Figures
        (123,000 cycles), 71% of the 600 s run limit
      - At 200 requests a cluster it took 515 s on two cores. A slower host
        or a busier core can stop it at the limit.
-   * - ``scripts/mutant_equiv.sh`` is a bounded check of four cycles from
-       reset, not a full proof
-     - Rows 24, 33 and 36 are marked equivalent on it and on their written
-       reason. Row 3 is in a combinational module, where the check is
-       complete. An induction proof is not set up.
+   * - Mutant row 33 (``thb_l2_maint.v``, a reset value of one for
+       ``meta_sent_reg``) is marked equivalent without a proof
+     - Induction with ``scripts/mutant_equiv.sh`` cannot prove it, because
+       the walk state before the metadata state lasts any number of
+       cycles. A model-checker run on a miter of both copies stopped at 30
+       minutes. It rests on its written reason and a four-cycle bounded
+       check, and no test can kill it.
    * - Mutant rows 6 and 18 change a line that occurs more than once in its
        file
      - Once lines above them move, these rows report ``line-gone`` and must

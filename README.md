@@ -122,13 +122,14 @@ placement, so the clock is ideal and wires have no parasitics. Paths from
 
 A unit that is not a shipped build is run with its file list named, for
 example `make synth SYNTH_UNITS=thb_l2_trk_pool THB_LISTS=rtl/l2_slice.f`.
-Every unit is flattened except the crossbar and the full `thb_top`, which
-are synthesized with their hierarchy kept (`SYNTH_HIERARCHICAL = 1`). ABC
-then maps each of the crossbar's 177 queues, ends and channels as a module
-of its own. Flat, the crossbar ran for 67 minutes in ABC with the stock
-speed script and was stopped, and the stock area script (`ABC_AREA=1`) was
-killed by the out-of-memory killer at 9.4 GB. No logic is optimized across
-a kept module boundary.
+Every unit is flattened except the crossbar, the L1 and the full
+`thb_top`, which are synthesized with their hierarchy kept
+(`SYNTH_HIERARCHICAL = 1`). ABC then maps each of the crossbar's 177
+queues, ends and channels as a module of its own. Flat, the crossbar ran
+for 67 minutes in ABC with the stock speed script and was stopped, and the
+stock area script (`ABC_AREA=1`) was killed by the out-of-memory killer at
+9.4 GB. No logic is optimized across a kept module boundary, and no net
+that crosses one is buffered before placement.
 
 The results are listed in the following table, with the command that
 measured each. Every figure was printed by `syn/report.sh` after the flow
@@ -145,8 +146,8 @@ those after synthesis.
 | `thb_xbar`, hierarchical | `make synth SYNTH_UNITS=thb_xbar` | 768,887 | 800 | +575 ps | stopped | 43.3 min | stopped |
 | `thb_l2_tag` | `make synth SYNTH_UNITS=thb_l2_tag THB_LISTS=rtl/l2_slice.f SYNTH_WORK=$PWD/build/synth_thb_l2_tag` | 61,077 | 68 | +51 ps | +51 ps | 77.7 min | 2.5 min |
 | `thb_l2_out` | `make synth SYNTH_UNITS=thb_l2_out THB_LISTS=rtl/l2_slice.f SYNTH_WORK=$PWD/build/synth_thb_l2_out` | 20,325 | 9 | +620 ps | +620 ps | 1.7 min | 0.7 min |
-| `thb_zdecomp` | `make synth SYNTH_UNITS=thb_zdecomp` | 126,506 | 0 | +868 ps | +868 ps | 11.8 min | 0.9 min |
-| `thb_l1` | `make synth SYNTH_UNITS=thb_l1 SYNTH_LIMIT=60m` | stopped | stopped | stopped | not run | stopped at 60 min | not run |
+| `thb_zdecomp` | `make synth SYNTH_UNITS=thb_zdecomp SYNTH_WORK=$PWD/build/synth_thb_zdecomp` | 137,292 | 0 | +906 ps | +906 ps | 35.9 min | 2.4 min |
+| `thb_l1`, hierarchical | `make synth SYNTH_UNITS=thb_l1 SYNTH_WORK=$PWD/build/synth_thb_l1` | 396,254 | 81 | -1,947 ps | stopped | 80.1 min | stopped |
 | `thb_top`, hierarchical | `make synth SYNTH_UNITS=thb_top SYNTH_LIMIT=56m` | stopped | stopped | stopped | not run | stopped at 56 min | not run |
 
 The tracker pool counts its idle wait entries from the five entries that can
@@ -168,12 +169,27 @@ have +640 ps of slack and those to `cmd_alloc_info` +156 ps. The worst paths
 (+51 ps) start at the W stage's valid register `w_valid_reg`, which still
 gates every bypass select, and end at the WBB allocation address.
 
-The L1 gets through the first Yosys step in 19 s. It used to stall in
-constant folding after the slang frontend, in the write-combining buffer,
-whose byte writes sat under a variable entry index. Each entry is now
-written by constant index, and the buffer alone takes 17 s. The L1
-was then stopped by its 60-minute limit after 55 minutes in ABC, on a flat
-netlist of 179,662 nodes, so it has no timing result yet.
+Each of the decompressor's 32 lanes keeps its own copy of the beat select
+and the block mode. The copies sit in one module instance a lane, and a
+`keep` attribute on the block that loads them stops the flow from merging
+the identical registers once the design is flattened. All 32 copies of each
+bit are in the netlist, and the worst path (+906 ps) now starts at the
+control register of lane 5 and ends in lane 5. Before, with the copies
+merged, it started at lane 19 and ended in lane 3.
+
+The L1 gets through the first Yosys step in 19 s. Flat, it was stopped by a
+60-minute limit after 55 minutes in ABC, on a netlist of 179,662 nodes. It
+is now synthesized with its hierarchy kept, and its synthesis step took 80
+minutes on the loaded host (17 minutes of CPU time). Its floorplan step was
+stopped after 29 minutes, before the floorplan was made, as the crossbar's
+was. The L1 fails the clock by 1,947 ps after synthesis. Each of its worst
+paths runs from the pipeline's fill buffer register (`fill_buf`) through the
+MSHRs to the valid bits of the array, and 2,326 ps of it is one 1x AND-OR
+gate driving the array's write set (`arr_data_wr_set`) to 74 loads in
+another module. ABC maps each kept module without the load outside it, and
+nothing buffers a net before placement. With OpenROAD's `repair_design` run
+on the synthesized netlist, which resized 23 cells and added no buffer, the
+same path has -489 ps of slack.
 
 The full `thb_top` was run once with its hierarchy kept and a 56-minute
 limit. The first Yosys step (slang frontend and cleanup) took 15.4 minutes
