@@ -1,40 +1,83 @@
 #!/usr/bin/env bash
 # =============================================================================
-# mutant_equiv.sh : bounded equivalence check of a surviving mutant
+# mutant_equiv.sh : induction proof that a surviving mutant is equivalent
 # =============================================================================
-# Usage: scripts/mutant_equiv.sh ID MODULE [PARAM=VALUE...]
-# Builds a miter of the original module and the mutant copy made by
-# mutant_run.sh and asks the Yosys SAT solver for a difference within four
-# cycles of an all-zero start. For a sequential module that is not a proof.
+# Usage: scripts/mutant_equiv.sh ID MODULE [--mem2reg] [PARAM=VALUE...] [REGISTER...]
+# Runs eqy on the original module and a mutant copy of its file. Signals of
+# the same name are matched, and each partition between matched signals is
+# proved by k-induction (strategy sby, engine smtbmc, up to EQUIV_DEPTH
+# steps), so the two agree in every state in which their matched registers
+# agree. A REGISTER argument (a name pattern) is left unmatched, for a mutant
+# that changes a value no output reads. Its partition then holds both copies
+# of it, which must agree again within EQUIV_DEPTH cycles. With --mem2reg,
+# register arrays are read as named registers, so their entries are matched.
+# Exits non-zero unless every partition is proved.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 id=$1
 module=$2
 shift 2
-file=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id { print $3 }' dv/mutants/mutants.tsv)
-mutant=build/mutants/$id/$file
-[ -f "$mutant" ] || { echo "mutant_equiv: run scripts/mutant_run.sh $id first" >&2; exit 2; }
+
+row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' dv/mutants/mutants.tsv)
+[ -n "$row" ] || { echo "mutant_equiv: no row $id" >&2; exit 2; }
+IFS=$'\t' read -r _ _ file line _ old new _ <<<"$row"
 
 params=""
-for setting in "$@"; do
-  params="$params -set ${setting%%=*} ${setting#*=}"
+unmatched=""
+read_options=""
+for word in "$@"; do
+  case $word in
+    --mem2reg) read_options="-mem2reg" ;;
+    *=*) params="$params -set ${word%%=*} ${word#*=}" ;;
+    *) unmatched="$unmatched $word" ;;
+  esac
 done
+
+# Mutant copy of the one file
+dir=build/mutants/$id/equiv
+rm -rf "$dir"
+mkdir -p "$dir/$(dirname "$file")"
+mutant=$dir/$file
+cp "$file" "$mutant"
+python3 scripts/mutant_apply.py replace "$mutant" "$line" "$old" "$new" >/dev/null
 
 # The mutated file, the other files of its folder and the common blocks
 others=$(ls "$(dirname "$file")"/*.v rtl/common/*.v | sort -u | grep -v -x "$file" | tr '\n' ' ')
 
-load() {
-  echo "read_verilog -Irtl -I$(dirname "$file") $others $1; chparam $params $module;"
-  echo "prep -flatten -top $module; memory; opt_clean; rename $module $2; design -stash $2;"
+design() {
+  echo "read_verilog $read_options -Irtl -I$(dirname "$file") $others $1"
+  echo "chparam $params $module"
+  echo "prep -flatten -top $module"
+  echo "memory"
 }
 
-script="$(load "$file" gold) $(load "$mutant" gate)
-design -copy-from gold -as gold gold; design -copy-from gate -as gate gate;
-miter -equiv -flatten -make_assert gold gate miter; hierarchy -top miter;
-sat -verify -prove-asserts -set-init-zero -seq 4 miter"
-if TMPDIR=/tmp yosys -q -p "$script" >"build/mutants/$id/equiv.log" 2>&1; then
-  echo "mutant $id: no difference within four cycles ($module$params)"
+# =============================================================================
+# Proof
+# =============================================================================
+
+{
+  echo "[gold]"
+  design "$file"
+  echo
+  echo "[gate]"
+  design "$mutant"
+  echo
+  echo "[match $module]"
+  for name in $unmatched; do
+    echo "gold-nomatch $name"
+    echo "gate-nomatch $name"
+  done
+  echo
+  echo "[strategy induct]"
+  echo "use sby"
+  echo "engine smtbmc"
+  echo "depth ${EQUIV_DEPTH:-10}"
+} >"$dir/equiv.eqy"
+
+if TMPDIR=/tmp timeout "${EQUIV_TIMEOUT:-3600}" eqy -f "$dir/equiv.eqy" -d "$dir/work" -j "${EQUIV_JOBS:-3}" \
+  >"$dir/equiv.log" 2>&1 && grep -q 'Successfully proved designs equivalent' "$dir/equiv.log"; then
+  echo "mutant $id: proved equivalent by induction ($module$params${unmatched:+, unmatched$unmatched})"
 else
-  echo "mutant $id: a difference was found or the check failed (see build/mutants/$id/equiv.log)"
+  echo "mutant $id: not proved (see $dir/equiv.log)"
   exit 1
 fi
