@@ -136,7 +136,7 @@ Weaknesses and Unmeasured Figures
      - Flow runs are made one at a time on the shared host. The L1 was
        stopped in ABC and the full block in synthesis, and the other units
        were not started. Only the RAS unit (+787 ps), the tracker pool
-       (+456 ps), the compressor (+743 ps), the crossbar (+575 ps), the tag
+       (+456 ps), the compressor (+743 ps), the crossbar (+335 ps), the tag
        pipeline (+21 ps) and the decompressor (+868 ps) have results. No
        failing path is known, because none of the other units was timed.
    * - The tag pipeline meets 2.083 ns by 21 ps before placement
@@ -159,8 +159,8 @@ Weaknesses and Unmeasured Figures
        coarse passes (the simple optimization pass after FSM extraction)
      - The first Yosys step alone took 15.4 minutes and 3.5 GB, and the
        synthesis step used 2.1 GB when stopped. The units alone suggest a
-       run of several hours, since the crossbar took 43 minutes and the L1
-       was stopped after 55 minutes in ABC.
+       run of several hours, since the crossbar's synthesis step took 17
+       minutes and the L1 was stopped after 55 minutes in ABC.
    * - Whether the synthesis flow gets through the trackers
        (``thb_l2_trk``) has not been run
      - Yosys elaboration (``proc`` and ``check -assert``) now passes, since
@@ -174,6 +174,14 @@ Weaknesses and Unmeasured Figures
        ideal clock and no wire parasitics
      - Macro placement, placement and clock tree synthesis have not been
        run
+   * - Write beats per slice fall to 66.7% of cycles on seeds 1 and 11 of
+       the crossbar test's window of 256-byte writes from every cluster
+       (100% on seeds 2, 3 and 4242)
+     - The write-data queues of a cluster share one RAM read port. Two
+       slices that drain one cluster at once take turns at it by beat,
+       which gives each two beats in three cycles. Why the slices stay
+       paired has not been traced. Handing the read port over by write
+       instead of by beat is the likely fix and has not been run.
    * - Every macro-mapped RAM holds a copy of its last read data in flops
      - The fake macros define no output between reads, and the RAM wrappers
        promise held read data
@@ -476,12 +484,13 @@ Weaknesses and Unmeasured Figures
        has since run to the end on the RAS unit, the tracker pool and the
        crossbar. Only the compressor was synthesized with the stock area
        script (``ABC_AREA=1``).
-   * - The crossbar is synthesized with its hierarchy kept, and its
-       floorplan step has not finished
-     - Flat, ABC ran past an hour with the speed script and out of memory
-       with the area script. Kept, no logic is optimized across its 177
-       modules. The floorplan step was stopped after 15 minutes in the
-       removal of dead logic from 768,887 cells.
+   * - The crossbar is synthesized with its hierarchy kept
+     - Flat, an earlier crossbar with one RAM per queue ran past an hour in
+       ABC with the speed script and out of memory with the area script.
+       Kept, no logic is optimized across its 73 modules, and the worst path
+       (+335 ps) ends at the read address of a slice's response RAM, driven
+       across the module boundary by gates that ABC sized without seeing the
+       nine macros they drive.
    * - A store-release or atomic with release holds the whole cluster's
        request stream until its release drain ends
      - Correct but slow under release-heavy traffic; fence releases do not

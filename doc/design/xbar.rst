@@ -317,8 +317,8 @@ queue that drives ``m_wd``, and it is popped with the last beat. The beats of
 one request therefore leave in grant order, and the first of them can leave
 in the cycle after the request was accepted. The following beats leave back
 to back unless another slice drains the same cluster's RAM, in which case
-``m_wd_valid`` can fall for a cycle between them (Section 3.1).
-``THB_XWD_LAST`` is passed through unchanged and is not used for framing.
+``m_wd_valid`` can fall for a cycle between them (Section 3.1). ``THB_XWD_LAST`` is passed through unchanged and is not used
+for framing.
 
 5. Response and acknowledgement channels
 ========================================
@@ -411,9 +411,7 @@ is accepted.
 8. Timing
 =========
 
-The paths that cross a port in one cycle are listed below. No synthesis or
-static timing run has been made on this unit yet, so the figures of the ASAP7
-slow corner are not yet known.
+The paths that cross a port in one cycle are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -436,6 +434,15 @@ slow corner are not yet known.
 The allocator path (queue head valid, four-way grant, eight-way accept, output
 stage write and queue pop) starts at registers inside the unit and ends at
 registers and at the read address of the slice's response RAM.
+
+The unit is synthesized with its hierarchy kept (``make synth
+SYNTH_UNITS=thb_xbar``). After synthesis it has 478,322 cells and 140 macros
+(36 ``fakeregfile_64x64`` and 104 ``fakeregfile_32x46``), and the worst
+setup slack at the ASAP7 slow corner is +335 ps after synthesis and after
+floorplan, before placement. The worst path runs from the read flag of one
+slice's response queue through the allocator to the read address of another
+slice's response RAM. About a third of it is two gates that drive the read
+address of the nine macros across the module boundary.
 
 9. Verification
 ===============
@@ -557,15 +564,32 @@ The figures below were printed by the unit test with the commands above.
      - 99.86% to 99.92%
    * - Response beats per slice and cycle, interleaved packets
      - at least 90%
+     - 99.83% to 99.99%
+   * - Response beats per slice and cycle, requests and write data stalled
+     - at least 90%
+     - 99.60% to 99.92%
+   * - Acknowledgements per slice and cycle, requests and write data stalled
+     - at least 90%
      - 99.86% to 99.98%
+   * - Reads accepted per slice and cycle, responses stalled
+     - at least 90%
+     - 100.00%
+   * - Acknowledgements per slice and cycle, responses stalled
+     - at least 90%
+     - 99.88% to 100.00%
+   * - Write beats per slice and cycle, 256-byte writes from every cluster
+     - none
+     - 66.66% (seeds 1 and 11) to 100.00%
    * - Mean request latency under random back-pressure
      - none
-     - 67 to 79 cycles
+     - 74 to 82 cycles
    * - Mean response latency under random back-pressure
      - none
-     - 59 to 74 cycles
+     - 57 to 71 cycles
 
 The mean latencies include the time spent waiting for the random ready and
-admit inputs, and are given for reference only. Each run takes about ten
-seconds. Synthesis, static timing and formal proofs have not been run on this
-unit.
+admit inputs, and are given for reference only. On seeds 1 and 11 the
+write-beat rate of every slice settles at two beats in three cycles, the rate
+that two slices reach when they drain one cluster's write-data RAM at once
+and take turns at its read port by beat. Each run takes about 30 seconds. Formal proofs have
+not been run on this unit.

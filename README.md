@@ -124,11 +124,11 @@ A unit that is not a shipped build is run with its file list named, for
 example `make synth SYNTH_UNITS=thb_l2_trk_pool THB_LISTS=rtl/l2_slice.f`.
 Every unit is flattened except the crossbar and the full `thb_top`, which
 are synthesized with their hierarchy kept (`SYNTH_HIERARCHICAL = 1`). ABC
-then maps each of the crossbar's 177 queues, ends and channels as a module
-of its own. Flat, the crossbar ran for 67 minutes in ABC with the stock
-speed script and was stopped, and the stock area script (`ABC_AREA=1`) was
-killed by the out-of-memory killer at 9.4 GB. No logic is optimized across
-a kept module boundary.
+then maps each of the crossbar's 73 queues, RAMs, ends and channels as a
+module of its own. Flat, an earlier crossbar with a RAM per queue ran for 67
+minutes in ABC with the stock speed script and was stopped, and the stock
+area script (`ABC_AREA=1`) was killed by the out-of-memory killer at 9.4 GB.
+No logic is optimized across a kept module boundary.
 
 The results are listed in the following table, with the command that
 measured each. Every figure was printed by `syn/report.sh` after the flow
@@ -140,7 +140,7 @@ load sets the run times. The cell counts are those after synthesis.
 | `thb_ras` | `make synth SYNTH_UNITS=thb_ras` | 45,131 | 0 | +787 ps | +787 ps | 24.7 min | 6.8 min |
 | `thb_l2_trk_pool` | `make synth SYNTH_UNITS=thb_l2_trk_pool THB_LISTS=rtl/l2_slice.f` | 53,222 | 0 | +456 ps | +456 ps | 5.0 min | 0.5 min |
 | `thb_zcomp` | `make synth SYNTH_UNITS=thb_zcomp ABC_AREA=1` | 294,244 | 0 | +743 ps | not run | 32.2 min | not run |
-| `thb_xbar`, hierarchical | `make synth SYNTH_UNITS=thb_xbar` | 768,887 | 800 | +575 ps | stopped | 43.3 min | stopped |
+| `thb_xbar`, hierarchical | `make synth SYNTH_UNITS=thb_xbar` | 478,322 | 140 | +335 ps | +335 ps | 16.9 min | 18.6 min |
 | `thb_l2_tag` | `make synth SYNTH_UNITS=thb_l2_tag THB_LISTS=rtl/l2_slice.f` | 59,001 | 68 | +21 ps | +21 ps | 19.3 min | 0.5 min |
 | `thb_zdecomp` | `make synth SYNTH_UNITS=thb_zdecomp` | 126,506 | 0 | +868 ps | +868 ps | 11.8 min | 0.9 min |
 | `thb_l1` | `make synth SYNTH_UNITS=thb_l1 SYNTH_LIMIT=60m` | stopped | stopped | stopped | not run | stopped at 60 min | not run |
@@ -149,10 +149,10 @@ load sets the run times. The cell counts are those after synthesis.
 The tracker pool counts its idle wait entries from the five entries that can
 free in a cycle, instead of summing the free flags of all 64. Its idle count
 register has +1,146 ps of slack after floorplan (+743 ps with the full sum).
-The worst paths of the crossbar run from the head count of a response queue
-through the allocator to the pointers of another queue. Its floorplan step
-was stopped after 15 minutes in the removal of dead logic, before the
-floorplan was made. The tag pipeline meets the clock by 21 ps, on paths
+The crossbar's queues of one port share a one-read one-write RAM, which
+takes it from 800 macros to 140. Its worst path runs from the read flag of
+a response queue through the allocator to the read address of another
+slice's response RAM. The tag pipeline meets the clock by 21 ps, on paths
 from the decide stage's operation register to the allocation fields sent to
 the trackers, a quarter of which is a chain of buffers on one select.
 
