@@ -399,11 +399,11 @@ drain the same cluster.
 7. Reset
 ========
 
-All control state (queue pointers and counts, arbiter pointers, unclaimed beat
-counters, packet holds, edge and credit registers) is reset synchronously by
-``rst_n``. Every ``*_valid`` and ``*_credit`` output is forced low while
-``rst_n`` is low, including the first reset cycle from random state, and no
-input is captured while ``rst_n`` is low. The senders reset their credit
+All control state (queue pointers and counts, head and read flags, arbiter
+pointers, unclaimed beat counters, packet holds, edge and credit registers) is
+reset synchronously by ``rst_n``. Every ``*_valid`` and ``*_credit`` output is
+forced low while ``rst_n`` is low, including the first reset cycle from random
+state, and no input is captured while ``rst_n`` is low. The senders reset their credit
 counters to the queue depths at the same time. Packets in flight at reset are
 dropped on both sides. A packet sent in the first cycle after ``rst_n`` rises
 is accepted.
