@@ -125,12 +125,12 @@ A unit that is not a shipped build is run with its file list named, for
 example `make synth SYNTH_UNITS=thb_l2_trk_pool THB_LISTS=rtl/l2_slice.f`.
 Every unit is flattened except the crossbar, the L1 and the full
 `thb_top`, which are synthesized with their hierarchy kept
-(`SYNTH_HIERARCHICAL = 1`). ABC then maps each of the crossbar's 177
-queues, ends and channels as a module of its own. Flat, the crossbar ran
-for 67 minutes in ABC with the stock speed script and was stopped, and the
-stock area script (`ABC_AREA=1`) was killed by the out-of-memory killer at
-9.4 GB. No logic is optimized across a kept module boundary, and no net
-that crosses one is buffered before placement.
+(`SYNTH_HIERARCHICAL = 1`). ABC then maps each of the crossbar's 73
+queues, RAMs, ends and channels as a module of its own. Flat, an earlier
+crossbar with a RAM per queue ran for 67 minutes in ABC with the stock speed
+script and was stopped, and the stock area script (`ABC_AREA=1`) was killed
+by the out-of-memory killer at 9.4 GB. No logic is optimized across a kept
+module boundary, and no net that crosses one is buffered before placement.
 
 The results are listed in the following table, with the command that
 measured each. Every figure was printed by `syn/report.sh` after the flow
@@ -144,22 +144,19 @@ those after synthesis.
 | `thb_ras` | `make synth SYNTH_UNITS=thb_ras` | 45,131 | 0 | +787 ps | +787 ps | 24.7 min | 6.8 min |
 | `thb_l2_trk_pool` | `make synth SYNTH_UNITS=thb_l2_trk_pool THB_LISTS=rtl/l2_slice.f` | 53,222 | 0 | +456 ps | +456 ps | 5.0 min | 0.5 min |
 | `thb_zcomp` | `make synth SYNTH_UNITS=thb_zcomp ABC_AREA=1` | 294,244 | 0 | +743 ps | not run | 32.2 min | not run |
-| `thb_xbar`, hierarchical | `make synth SYNTH_UNITS=thb_xbar` | 768,887 | 800 | +575 ps | stopped | 43.3 min | stopped |
-| `thb_l2_tag` | `make synth SYNTH_UNITS=thb_l2_tag THB_LISTS=rtl/l2_slice.f SYNTH_WORK=$PWD/build/synth_thb_l2_tag` | 61,077 | 68 | +51 ps | +51 ps | 77.7 min | 2.5 min |
-| `thb_l2_out` | `make synth SYNTH_UNITS=thb_l2_out THB_LISTS=rtl/l2_slice.f SYNTH_WORK=$PWD/build/synth_thb_l2_out` | 20,325 | 9 | +620 ps | +620 ps | 1.7 min | 0.7 min |
-| `thb_zdecomp` | `make synth SYNTH_UNITS=thb_zdecomp SYNTH_WORK=$PWD/build/synth_thb_zdecomp` | 137,292 | 0 | +906 ps | +906 ps | 35.9 min | 2.4 min |
-| `thb_l1`, hierarchical, before the buffer RAM and the file split | `make synth SYNTH_UNITS=thb_l1 SYNTH_WORK=$PWD/build/synth_thb_l1` | 396,254 | 81 | -1,947 ps | stopped | 80.1 min | stopped |
-| `thb_l1_wcb`, data in flops (earlier design) | `make synth SYNTH_UNITS=thb_l1_wcb THB_LISTS=rtl/l1.f` | 122,734 | 0 | +586 ps | +586 ps | 8.0 min | 1.0 min |
-| `thb_l1_wcb`, data in a RAM | `make synth SYNTH_UNITS=thb_l1_wcb THB_LISTS=rtl/l1.f` | 37,440 | 12 | +544 ps | +544 ps | 3.0 min | 0.5 min |
+| `thb_xbar`, hierarchical | `make synth SYNTH_UNITS=thb_xbar` | 478,322 | 140 | +335 ps | +335 ps | 16.9 min | 18.6 min |
+| `thb_l2_tag` | `make synth SYNTH_UNITS=thb_l2_tag THB_LISTS=rtl/l2_slice.f` | 59,001 | 68 | +21 ps | +21 ps | 19.3 min | 0.5 min |
+| `thb_zdecomp` | `make synth SYNTH_UNITS=thb_zdecomp` | 126,506 | 0 | +868 ps | +868 ps | 11.8 min | 0.9 min |
+| `thb_l1` | `make synth SYNTH_UNITS=thb_l1 SYNTH_LIMIT=60m` | stopped | stopped | stopped | not run | stopped at 60 min | not run |
 | `thb_top`, hierarchical | `make synth SYNTH_UNITS=thb_top SYNTH_LIMIT=56m` | stopped | stopped | stopped | not run | stopped at 56 min | not run |
 
 The tracker pool counts its idle wait entries from the five entries that can
 free in a cycle, instead of summing the free flags of all 64. Its idle count
 register has +1,146 ps of slack after floorplan (+743 ps with the full sum).
-The worst paths of the crossbar run from the head count of a response queue
-through the allocator to the pointers of another queue. Its floorplan step
-was stopped after 15 minutes in the removal of dead logic, before the
-floorplan was made.
+The crossbar's queues of one port share a one-read one-write RAM, which
+takes it from 800 macros to 140. Its worst path runs from the read flag of
+a response queue through the allocator to the read address of another
+slice's response RAM.
 
 The tag pipeline met the clock by 21 ps, on paths from the decide stage's
 operation register `d_op_reg` to the allocation fields sent to the trackers
