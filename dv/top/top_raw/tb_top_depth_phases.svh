@@ -635,35 +635,49 @@ endtask
 // =============================================================================
 
 // An edge along the tile diagonal from UL to LR puts both d = 0 reference
-// pixels in one plane, so only d = 1 has monotone break points.
-task automatic case_corner_edge();
+// pixels in one plane, so only d = 1 has monotone break points. The mirror
+// image, an edge from UR to LL, leaves only d = 0.
+task automatic case_corner_edge(bit mirror);
   zblock_t blk;
   zenc_t enc;
+  thb_zcodec_ref_pkg::region_t region;
+  thb_zcodec_ref_pkg::two_fit_t other;
   logic [25:0] field;
   addr_t block;
   int uid;
-  phase = "depth corner edge";
+  int x;
+  bit want_d;
+  phase = mirror ? "depth corner edge d0" : "depth corner edge";
   blk = '0;
   for (int j = 0; j < 8; j++) begin
     for (int i = 0; i < 8; i++) begin
       longint z;
-      if (i <= j) z = 24'hE8_0000 + 300 * i + 500 * j;
-      else z = 24'hF0_0000 - 700 * i + 200 * j;
+      x = mirror ? 7 - i : i;
+      if (x <= j) z = 24'hE8_0000 + 300 * x + 500 * j;
+      else z = 24'hF0_0000 - 700 * x + 200 * j;
       thb_zcodec_ref_pkg::set_word(blk, `THB_ZFMT_D24, i, j, longint'(z));
     end
   end
 
-  // Hand derivation: P2_8X8, d = 1, a(j) = 7 - j stored by rows
-  field = '0;
+  // Hand derivation: P2_8X8, a(j) = 7 - j stored by rows, d = 1, or d = 0
+  // for the mirror image. The reference codec must agree, and its fit with
+  // the other diagonal must fail.
+  want_d = !mirror;
+  field  = '0;
   for (int k = 0; k < 8; k++) field[3*k+1+:3] = 3'(7 - k);
   enc = thb_zcodec_ref_pkg::encode(blk, `THB_ZFMT_D24, depth_clear[LATENCY_SURFACE + 1], 8'h00);
-  if ((enc.code != `THB_ZCODE_P2_8X8) || (enc.payload[0] != 1'b1) ||
+  if ((enc.code != `THB_ZCODE_P2_8X8) || (enc.payload[0] != want_d) ||
       (enc.payload[26:1] != field)) begin
-    $fatal(1, "corner edge block: reference codec gives %s d %0d field %07h, built for P2_8X8 d 1 field %07h",
-           thb_zcodec_ref_pkg::code_name(enc.code), enc.payload[0], enc.payload[26:1], field);
+    $fatal(1, "corner edge block: reference codec gives %s d %0d field %07h, built for P2_8X8 d %0d field %07h",
+           thb_zcodec_ref_pkg::code_name(enc.code), enc.payload[0], enc.payload[26:1], want_d,
+           field);
   end
+  region = thb_zcodec_ref_pkg::get_region(blk, `THB_ZFMT_D24, 0, 0, 8);
+  other = thb_zcodec_ref_pkg::fit_two(region, 8, thb_zcodec_ref_pkg::value_width(`THB_ZFMT_D24),
+                                      int'(!want_d), 22, 21, 15);
+  if (other.ok) $fatal(1, "corner edge block: the reference codec also fits d %0d", !want_d);
 
-  block = surface_block(LATENCY_SURFACE + 1, 15, 1);
+  block = surface_block(LATENCY_SURFACE + 1, mirror ? 14 : 15, 1);
   write_block(3, block, blk, 0);
   wait_all_idle();
   flush_range(block, block + 256);
@@ -672,7 +686,7 @@ task automatic case_corner_edge();
   uid = core_load(6, 0, block + 40'h40, MTYPE_AGENT);
   core_wait(6, uid);
   if (core_chunk(6, uid) != blk[512+:512]) depth_fail("corner edge block reads back wrong");
-  depth_hit("depth.corner_edge");
+  depth_hit(mirror ? "depth.corner_edge_d0" : "depth.corner_edge");
 endtask
 
 // The metadata read of the super-tile is held while its dirty block is flushed
@@ -1138,6 +1152,7 @@ function automatic void depth_report();
       "depth.grain3",
       "depth.read_back",
       "depth.corner_edge",
+      "depth.corner_edge_d0",
       "depth.evict_during_meta_miss",
       "depth.replace_meta_miss",
       "depth.meta_timeout_done",
@@ -1198,7 +1213,8 @@ task automatic depth_run();
   depth_reset();
   depth_setup();
   depth_round_trip(pressure_lines);
-  case_corner_edge();
+  case_corner_edge(1'b0);
+  case_corner_edge(1'b1);
   case_evict_meta_miss();
   case_replace_meta_miss();
   case_meta_timeout();
