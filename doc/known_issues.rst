@@ -37,18 +37,43 @@ The units and features below are not in the shipped build yet.
        with ``WPOISON``, but the tag's poison bits are not set.
    * - Figures at the cluster ports: compressed against raw fill, codec rate
        with all depth traffic missing
-     - Measured at the slice only; the top-level depth run is not yet green
+     - Printed by ``top_raw.depth`` on seed 1 and missed. The worst
+       compressed fill is 21 cycles slower than a raw one (D16 OFS12, target
+       12). Codes with a one-beat payload are 11 cycles slower, and every
+       further payload beat adds about three and a half cycles, because the
+       decoder starts only after the last payload beat and a RAW block also
+       passes through it. The decompressor rate is 0.081 to 0.087 blocks a
+       cycle per slice and the compressor rate 0.050 (target 0.25). A
+       256-byte read of a missing block takes four fill writes and four
+       reads of the data array, which takes one command a cycle, so eight
+       cycles a block is its bound. Forwarding decoded beats to the
+       response, and a raw path past the decoder, are needed. The write
+       figure is taken on the write-backs of a flush all, whose managed
+       evictions each wait for the previous one's beats.
    * - Depth run of the top-level test (``top_raw.depth``) fails
-     - Seed 1 runs through the round trip, the eviction pressure and the
-       flush. In the code check, 20 blocks hold code RAW where the reference
-       codec chooses CLEAR or a compressed mode, and their stored bytes do
-       not decode to the block. The read-back then stops on a load of
-       ``0x00_7004_0600`` answered with an error. A metadata FLUSH that
-       skipped the ways whose code writes still waited on a metadata miss
-       was found by the slice test and fixed, and the managed eviction beats
-       are now kept in order, but the top-level symptom stays, and the
-       slice test's own ``depth`` run still fails (listed below). The
-       ``maint_cmds`` run shows the same symptom after a fast clear.
+     - Seed 1 runs to the end and reports 2,198 failed checks. In the first
+       code check, after the round trip and a flush all, 18 blocks of the
+       three D16 surfaces (11, 5 and 2 of 16) hold code RAW where the
+       reference codec chooses CLEAR or a compressed mode, and their stored
+       bytes do not decode to the block. The D24 and D32F surfaces of the
+       round trip are stored as the reference codec chooses. The second
+       pass of the round trip skips sectors whose bytes do not change,
+       which is common on the D16 surfaces, so a sector left wrong by the
+       first pass stays so. The read-back and both corner edges then pass.
+       Later phases fail: the rate set-up and the final code checks find
+       many more RAW blocks of every format (452 and 1,050 checks), the two
+       eviction cases during a metadata miss see no metadata read within
+       3,000 cycles, nine back-end reads of the metadata timeout get no
+       error, and the figures above miss. By reading, the three metadata
+       cases start with a flush all, which writes the metadata lines back
+       but leaves them cached, so no metadata read may follow. Not yet
+       analysed further. The poison of a rewritten pair and of
+       a raw block with a poisoned sector, found by the slice test, is
+       fixed. The ``maint_cmds`` run showed the RAW symptom after a fast
+       clear.
+   * - The depth run's eviction during a metadata miss has no fast clear in
+       flight, where the requirements name both
+     - The case flushes the block's range while its metadata read is held.
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
 
@@ -63,13 +88,15 @@ The runs below are listed in ``dv/known_failures.txt``.
    * - Run
      - Reason
    * - ``l2_slice.depth``
-     - Seeds 1 to 3. In the managed eviction pressure case, a 256-byte read
-       of a surface block written three times at mixed grains is answered
-       with an error before the flush. Before that read was added, the
-       code check of seed 1 found one such block stored as RAW where the
-       reference codec chooses P1_8X8 for the bytes the testbench wrote, so
-       the compressor side saw other data or a poisoned sector. Not yet
-       analysed further.
+     - Seeds 1 to 3. Traces of seed 1 found two causes of the read answered
+       with an error in the managed eviction pressure case, both fixed. A
+       pair fill whose decode failed (a block never written, whose code and
+       payload in memory disagree) kept every sector poisoned although the
+       waiting writes rewrote it, so it was evicted RAW with ``WPOISON``.
+       Such a RAW block then came back with all eight sectors poisoned
+       instead of only the poisoned one. With the first fix alone seed 1
+       still failed on the second cause. The build with both fixes has not
+       been run on this test yet, because no build slot came free in time.
    * - ``l2_slice.decompress``
      - The decompress-in-place case of the slice test, alone. Blocks of the
        range that were stored compressed and not cached keep their codes
@@ -512,18 +539,7 @@ Weaknesses and Unmeasured Figures
        per line) is exercised only by the metadata flush of the managed
        eviction case
      - No test evicts a dirty metadata line yet
-   * - A compressed fill's first response beat is 14 cycles behind a
-       raw one (limit 12), in ``case_fill_latency`` of the ``l2_slice``
-       test, seeds 1 to 3
-     - The pair tracker issues its memory read four cycles after a raw tracker
-       would, because its code arrives from the metadata cache four cycles
-       after the tracker starts. After the payload, the decoder needs eight
-       cycles, one more than before its verdict was registered, and all four
-       decoded beats are written before the fill completes. Letting the match
-       step go straight to the code wait did not move the figure, since the
-       code arrives later. Forwarding decoded beats to the response is
-       needed for the limit.
-   * - The decoder rate with every depth read missing is 4.98 to 5.05
+   * - The decoder rate with every depth read missing is 4.98 to 5.02
        cycles a block (target 4), in ``case_codec_rate`` of the ``l2_slice``
        test, seeds 1 to 3
      - The unit alone takes one block every four cycles for every code and
@@ -550,10 +566,6 @@ Weaknesses and Unmeasured Figures
        managed eviction beat has come back from the data array
      - Keeps the lines of a block in order for the compressor side. The cost
        to the eviction rate of compressed blocks is not measured.
-   * - The eviction compressor side handles one block at a time, from its
-       first beat to its code
-     - Simple and deadlock free; the eviction rate of compressed blocks is
-       not measured
    * - A WBB entry that receives no payload is closed with an empty write,
        which still issues an AXI write without strobes
      - The WBB has no way to drop an allocated entry

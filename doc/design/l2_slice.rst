@@ -979,11 +979,10 @@ command of the repository conventions and run with
      - 3
    * - First response beat of a 64-byte read miss, compressed block (P1_8X8,
        D16) against a plain line, 60-cycle memory latency
-     - 103 against 89 cycles, 14 behind, before the data-array command
-       stage joined; not measured since
+     - 102 against 91 cycles, 11 behind, seeds 1 to 3
      - 12 behind
    * - Decoder rate with every depth read missing, seeds 1 to 3
-     - 4.98 to 5.05 cycles a block
+     - 4.98 to 5.02 cycles a block
      - 4 cycles a block
    * - Cycles from the end of reset to ``init_done``
      - 513

@@ -57,7 +57,7 @@ The top-level test is built once and run once for each line of
 | `litmus` | `+group=litmus +litmus_rounds=2` | passes; four rounds (the default) also passed once |
 | `atomic` | `+group=atomic +traffic=50` | passes |
 | `maint` | `+group=maint +traffic=150` | passes |
-| `depth` | `+group=depth +depth_pressure=8192` | known failure: 20 surface blocks are stored with code RAW where the reference codec chooses CLEAR or a compressed mode, and do not decode to their data; a later load gets an error |
+| `depth` | `+group=depth +depth_pressure=8192` | known failure: runs to the end; 18 blocks of the D16 surfaces, and many blocks of the later phases, are stored with code RAW where the reference codec chooses CLEAR or a compressed mode, and do not decode to their data; the fill and codec-rate figures miss |
 | `regs` | `+group=regs` | passes |
 | `errors` | `+group=errors +injections=24` | known failure: the directed cases pass; the first round of random injections stops on a back-end read answered with an error the model does not expect |
 | `scrub` | `+group=scrub` | passes: 16 of 16 injected words corrected, each with its record |
@@ -88,23 +88,24 @@ Each figure below was printed by the named test, run by `make test`.
 | L2 slice hit bandwidth, eight clusters streaming 64-byte reads | 64 bytes a cycle | 64.0 | `l2_slice` |
 | Tag accesses for a line read miss | at most 3 | 3 | `l2_slice` |
 | Tag accesses for a managed block read miss | at most 3 | 4 (missed) | `l2_slice` |
-| Compressed (P1_8X8, D16) against raw fill at the slice, first response beat | at most 12 cycles slower | 14 slower, 105 against 91 cycles (missed) | `l2_slice` |
-| Decompressor rate at the slice, every depth read missing | one block every 4 cycles | 4.98 cycles a block on seeds 1 to 3 (missed) | `l2_slice` |
+| Compressed (P1_8X8, D16) against raw fill at the slice, first response beat | at most 12 cycles slower | 11 slower, 102 against 91 cycles, seeds 1 to 3 | `l2_slice` |
+| Decompressor rate at the slice, every depth read missing | one block every 4 cycles | 4.98 to 5.02 cycles a block on seeds 1 to 3 (missed) | `l2_slice` |
+| Compressed against raw fill at the cluster port, worst code, seed 1 | at most 12 cycles slower | 21 slower, D16 OFS12 (missed) | `top_raw.depth` |
+| Decompressor and compressor rate at the memory port, every depth access missing, seed 1 | 0.25 blocks a cycle per slice | 0.081 to 0.087, and 0.050 (missed) | `top_raw.depth` |
 | Reset to `init_done`, slice | within 1,024 cycles | 513 | `l2_slice` |
 | L2 atomics to different lines, unloaded array | one a cycle | 1.000 | `l2_atomic` |
 | Memory reads in flight per slice, line stream | at least 96 | 126 on average, 128 at most | `mif` |
 | Memory read bandwidth per slice | 64 bytes a cycle | 64.00 | `mif` |
 | Compressor throughput, every format, back to back | one block every 4 cycles | 0.2500 blocks a cycle | `zcomp` |
 | Decompressor throughput, every code and format | one block every 4 cycles | 0.2500 blocks a cycle | `zdecomp` |
-| Decompressor first beat after the first payload beat, worst code (RAW and D16 OFS12) | at most 12 cycles | 11 | `zdecomp` |
+| Decompressor first beat after the first payload beat, worst code (RAW and D16 OFS12) | at most 12 cycles | 8 | `zdecomp` |
 | Compressed size of 18 rasterized surfaces against raw, seed 1 | none | 52.4% | `zcodec_rt` |
 
 The three figures at the block's ports were printed on seed 1. The
 bandwidth figure moves 1,048,576 bytes and varies by a few bytes a cycle
 between revisions. The compressed-fill and codec-rate targets at the cluster
-port are measured by `top_raw.depth`, which does not pass yet, so only the
-slice's own figures are given. They miss their targets and are listed in the
-known issues.
+port were printed by `top_raw.depth`, which does not pass yet. They miss
+their targets and are listed in the known issues.
 
 ## Synthesis
 
