@@ -554,9 +554,12 @@ the run goes through the phases below and does not run the raw-path phases.
                            checked by the model and against the block.
    Corner edge             A D24 tile split along its diagonal from UL to LR,
                            built by hand so that only d = 1 gives monotone
-                           break points. The reference codec must choose
-                           P2_8X8 with d = 1 and break points a(j) = 7 - j.
-                           Written, flushed by range and read back.
+                           break points, and its mirror image, split from UR
+                           to LL, where only d = 0 does. The reference codec
+                           must choose P2_8X8 with that d and break points
+                           a(j) = 7 - j, and its fit with the other d must
+                           fail. Each is written, flushed by range and read
+                           back.
    Metadata miss           The metadata read of a super-tile held 2,500 cycles
                            in the memory model, a whole-block write to one of
                            its blocks and a read of another, and a flush of
@@ -601,6 +604,8 @@ of the cover points below was not hit, and at once on a model mismatch.
                                      and changed sectors (G = 0 to 3)
    ``depth.read_back``               a block read back both ways
    ``depth.corner_edge``             the corner edge block written and read
+   ``depth.corner_edge_d0``          the mirror corner edge block written and
+                                     read
    ``depth.evict_during_meta_miss``  a flush started while the held metadata
                                      read was outstanding
    ``depth.replace_meta_miss``       the set loads taken while the held
