@@ -130,15 +130,12 @@ Weaknesses and Unmeasured Figures
    * - The slice response port queues finished responses in a 64-deep flop
        FIFO with no assertion that it never fills
      - One item per wait entry bounds it. A RAM FIFO would be smaller.
-   * - The L1, the L2 slice, the trackers, the L2 data array, the memory
-       interface core, the response port (``thb_l2_out``) and the full
+   * - The L2 slice, the trackers, the memory interface core and the full
        ``thb_top`` have no timing result from ``make synth``
-     - Flow runs are made one at a time on the shared host. The L1 was
-       stopped in ABC and the full block in synthesis, and the other units
-       were not started. Only the RAS unit (+787 ps), the tracker pool
-       (+456 ps), the compressor (+743 ps), the crossbar (+575 ps), the tag
-       pipeline (+21 ps) and the decompressor (+868 ps) have results. No
-       failing path is known, because none of the other units was timed.
+     - The memory interface core was stopped by a 17-minute limit in ABC and
+       the trackers by a 9-minute limit in their coarse passes, both started
+       late beside other runs on the loaded host. The L1 fails the clock
+       (below). The other units meet it before placement.
    * - The tag pipeline meets 2.083 ns by 51 ps before placement
      - The worst paths run from the W stage's valid register
        ``w_valid_reg``, which gates every bypass select of the decide stage
@@ -157,18 +154,19 @@ Weaknesses and Unmeasured Figures
        ``repair_design`` (23 cells resized, no buffer added) the path has
        -489 ps. It is not fixed in the RTL. Registering the write set, or
        a copy of it for the valid bits, is the likely fix.
-   * - The full ``thb_top`` has not been synthesized. Its one run (``make
-       synth SYNTH_UNITS=thb_top SYNTH_LIMIT=56m``, hierarchy kept) was
-       stopped by the limit after 40 minutes of the synthesis step, in its
-       coarse passes (the simple optimization pass after FSM extraction)
-     - The first Yosys step alone took 15.4 minutes and 3.5 GB, and the
-       synthesis step used 2.1 GB when stopped. The units alone suggest a
-       run of several hours, since the crossbar took 43 minutes and the L1
-       was stopped after 55 minutes in ABC.
+   * - The full ``thb_top`` has not been synthesized. A run with a
+       215-minute limit (``make synth SYNTH_UNITS=thb_top
+       SYNTH_LIMIT=215m``, hierarchy kept) was in the fine passes, before
+       ABC, after 130 minutes of the synthesis step
+     - With the hierarchy kept, the flow runs the coarse script of Yosys
+       twice, and on the full block it took 76 and 44 minutes, each pass
+       taking minutes. The first Yosys step took 21.9 minutes and 3.5 GB. A
+       flat run that names the modules to keep in ``SYNTH_KEEP_MODULES``
+       would run the coarse script once. It has not been tried.
    * - Whether the synthesis flow gets through the trackers
-       (``thb_l2_trk``) has not been run
-     - Yosys elaboration (``proc`` and ``check -assert``) now passes, since
-       each loop integer of the tracker pool is written by one block only
+       (``thb_l2_trk``) is not known
+     - Yosys elaboration (``proc`` and ``check -assert``) passes, and a
+       9-minute run got into the coarse passes of synthesis
    * - Every slack from ``make synth`` is taken before placement, with an
        ideal clock and no wire parasitics
      - Macro placement, placement and clock tree synthesis have not been
@@ -276,12 +274,6 @@ Weaknesses and Unmeasured Figures
        not been synthesized or timed at 2.083 ns
      - No synthesis run yet. The expected longest paths are given in the
        L2 Atomic Unit Datasheet.
-   * - Mutant 33 (``thb_l2_atomic.v``, ones instead of zeros above a 32-bit
-       old word) is waived as equivalent on a bounded proof
-     - ``scripts/mutant_equiv.sh`` checks four cycles from reset, which is
-       enough for one atomic to reach the outputs. A run with eight cycles
-       stopped at a 20-minute limit. No output of a 32-bit atomic reads those
-       bits.
    * - The slice response port holds every beat until its response is
        complete, which adds two cycles to every response beat and a
        128-row RAM of 526 bits to each slice
@@ -692,13 +684,15 @@ Weaknesses and Unmeasured Figures
        (123,000 cycles), 71% of the 600 s run limit
      - At 200 requests a cluster it took 515 s on two cores. A slower host
        or a busier core can stop it at the limit.
-   * - Mutant row 33 (``thb_l2_maint.v``, a reset value of one for
-       ``meta_sent_reg``) is marked equivalent without a proof
-     - Induction with ``scripts/mutant_equiv.sh`` cannot prove it, because
-       the walk state before the metadata state lasts any number of
-       cycles. A model-checker run on a miter of both copies stopped at 30
-       minutes. It rests on its written reason and a four-cycle bounded
-       check, and no test can kill it.
+   * - Mutant rows 24, 33 and 36 are marked equivalent without an
+       induction proof
+     - Row 33 (a reset value of one for ``meta_sent_reg``) cannot be shown
+       by k-induction, because the walk state before the metadata state
+       lasts any number of cycles, and a model-checker run on a miter of
+       both copies of ``thb_l2_maint`` stopped at 30 minutes. The k-induction
+       runs of ``scripts/mutant_equiv.sh`` on rows 24 and 36 had not
+       finished. The rows rest on their written reasons and a four-cycle
+       bounded check from reset.
    * - Mutant rows 6 and 18 change a line that occurs more than once in its
        file
      - Once lines above them move, these rows report ``line-gone`` and must

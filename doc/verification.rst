@@ -863,6 +863,65 @@ described in the depth codec verification plan.
                        seeds, which has not been done.
    ==================  =========================================================
 
+Mutant Equivalence
+==================
+
+A mutant of ``dv/mutants/mutants.tsv`` that survives its test is killed by a
+new test, waived with a written reason, or marked equivalent. A row is
+marked equivalent when ``scripts/mutant_equiv.sh`` proves it. The script
+runs eqy on the original module and a copy of its file with the one line
+changed. Signals of the same name in both are matched, and each partition
+between matched signals is proved by k-induction (strategy ``sby``, engine
+``smtbmc``, up to ten steps). The two copies therefore agree in every state
+in which their matched registers agree, reset included, and not only
+within a bound from reset. A register whose value the mutant changes where
+no output reads it can be named on the command line and left unmatched.
+Its partition then holds both copies of it, which must agree again within
+ten cycles. With ``--mem2reg`` the register arrays are read as named
+registers, so that their entries are matched as well.
+
+Mutant 2, which its test kills, is reported as not proved by the script,
+on the partition of the arbiter's priority mask. The eqy strategy ``sat``
+is not used, because it reported a test design equivalent whose register
+took a different value on one input, which it is not.
+
+The rows marked equivalent and the command run for each are listed in the
+table below.
+
+.. table:: Equivalent mutants
+
+   ====  ==============================================  ==================
+   Row   Command                                         Result
+   ====  ==============================================  ==================
+   3     ``scripts/mutant_equiv.sh 3 thb_secded_enc      Proved at both
+         DATA_W=64 CHECK_W=8``, and again with           sizes
+         ``DATA_W=45 CHECK_W=7``
+   24    ``scripts/mutant_equiv.sh 24 thb_l1_pipe``      Not finished
+   36    ``scripts/mutant_equiv.sh 36 thb_l2_atomic      Not finished
+         --mem2reg in_upper '*old*' 'u_alu.*'
+         'result_*'``
+   33    none                                            Not proved
+   ====  ==============================================  ==================
+
+Row 33 gives ``meta_sent_reg`` a reset value of one instead of zero. The
+register is read only in the metadata state, and every path from reset to
+that state passes the setup state, which clears it. K-induction cannot show
+this, because the walk state before the metadata state lasts any number of
+cycles while the register holds its value. A proof from reset needs a
+model checker that finds the invariant. SymbiYosys with engine ``abc pdr``,
+run on a miter of both copies of the maintenance engine (6,096 flops)
+started from the all-zero state, stopped at its 30-minute limit. The row
+stays marked equivalent on its written reason and a four-cycle bounded
+check from reset, and the Known Issues datasheet lists it.
+
+Rows 24 and 36 have 5,253 and 981 partitions, and the ``sby`` strategy
+runs one SymbiYosys job for each, at about ten seconds a partition on a
+loaded host. Neither run has finished. Until they do, both rows stay marked
+equivalent on their written reasons and a four-cycle bounded check from
+reset.
+
+Rows 17 and 21, in the depth codec, are waived with their written reasons.
+
 Planned Cases for Units Not Yet Built
 =====================================
 

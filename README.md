@@ -146,6 +146,7 @@ those after synthesis.
 | `thb_xbar`, hierarchical | `make synth SYNTH_UNITS=thb_xbar` | 768,887 | 800 | +575 ps | stopped | 43.3 min | stopped |
 | `thb_l2_tag` | `make synth SYNTH_UNITS=thb_l2_tag THB_LISTS=rtl/l2_slice.f SYNTH_WORK=$PWD/build/synth_thb_l2_tag` | 61,077 | 68 | +51 ps | +51 ps | 77.7 min | 2.5 min |
 | `thb_l2_out` | `make synth SYNTH_UNITS=thb_l2_out THB_LISTS=rtl/l2_slice.f SYNTH_WORK=$PWD/build/synth_thb_l2_out` | 20,325 | 9 | +620 ps | +620 ps | 1.7 min | 0.7 min |
+| `thb_l2_data` | `make synth SYNTH_UNITS=thb_l2_data SYNTH_WORK=$PWD/build/synth_thb_l2_data` | 96,889 | 128 | +928 ps | +928 ps | 5.7 min | 3.6 min |
 | `thb_zdecomp` | `make synth SYNTH_UNITS=thb_zdecomp SYNTH_WORK=$PWD/build/synth_thb_zdecomp` | 137,292 | 0 | +906 ps | +906 ps | 35.9 min | 2.4 min |
 | `thb_l1`, hierarchical | `make synth SYNTH_UNITS=thb_l1 SYNTH_WORK=$PWD/build/synth_thb_l1` | 396,254 | 81 | -1,947 ps | stopped | 80.1 min | stopped |
 | `thb_top`, hierarchical | `make synth SYNTH_UNITS=thb_top SYNTH_LIMIT=56m` | stopped | stopped | stopped | not run | stopped at 56 min | not run |
@@ -194,13 +195,31 @@ same path has -489 ps of slack.
 The full `thb_top` was run once with its hierarchy kept and a 56-minute
 limit. The first Yosys step (slang frontend and cleanup) took 15.4 minutes
 with a peak of 3.5 GB. The limit then stopped the synthesis step after 40
-minutes in its coarse passes (the simple optimization pass after FSM
-extraction), before the hierarchy was chosen and before ABC, at 2.1 GB.
+minutes in its coarse passes, before the hierarchy was chosen and before
+ABC, at 2.1 GB.
 
-The trackers now pass Yosys elaboration. The slice, the memory interface
-core (`thb_mif_core`), the L2 data array and the response port
-(`thb_l2_out`) have not been run, because flow runs are made one at a time
-on the shared host and the L1 and the full block took the time.
+A second run (`make synth SYNTH_UNITS=thb_top SYNTH_LIMIT=215m`) shows that
+no single pass is slow. The first Yosys step took 21.9 minutes. With the
+hierarchy kept, the flow's synthesis script runs the whole coarse script of
+Yosys twice, once before it chooses the modules to keep and again with
+flattening, and on the full block each pass takes minutes: a removal of
+unused cells 1.5 to 3.5 minutes, a check 3 to 4.5 minutes and the merge of
+memory flip-flops 5.5 minutes. The first coarse run took 76 minutes and the
+second 44 minutes. After 130 minutes the step was in the fine passes, before
+ABC. In the flow's flat script the coarse script runs once, and its
+flattening keeps any module named in `SYNTH_KEEP_MODULES`, so a flat run
+that names the modules to keep would avoid the second run. That has not
+been tried. The slang frontend names each module after its instance path
+(for example `thb_l1_pipe$thb_l1.u_pipe`), and the list would use those
+names.
+
+The L2 data array and the response port (`thb_l2_out`) meet the clock with
+more than 600 ps to spare. The memory interface core (`make synth
+SYNTH_UNITS=thb_mif_core SYNTH_LIMIT=17m`) was stopped by its limit six
+minutes into ABC, and the trackers (`make synth SYNTH_UNITS=thb_l2_trk
+THB_LISTS=rtl/l2_slice.f SYNTH_LIMIT=9m`) in their coarse passes, both
+started late beside other runs. They and the slice as a whole have no
+timing result.
 
 ## Test command
 
