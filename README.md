@@ -173,9 +173,10 @@ gates every bypass select, and end at the WBB allocation address.
 Each of the decompressor's 32 lanes keeps its own copy of the beat select
 and the block mode. The copies sit in one module instance a lane, and a
 `keep` attribute on the block that loads them stops the flow from merging
-the identical registers once the design is flattened. All 32 copies of each
-bit are in the netlist, and the worst path (+906 ps) now starts at the
-control register of lane 5 and ends in lane 5. Before, with the copies
+the identical registers once the design is flattened. The netlist holds
+410 lane control flops, 32 copies of each beat select and mode bit but the
+last mode bit, and the worst path (+906 ps) now starts at the control
+register of lane 5 and ends in lane 5. Before, with the copies
 merged, it started at lane 19 and ended in lane 3.
 
 The L1 gets through the first Yosys step in 19 s. Flat, it was stopped by a
