@@ -88,15 +88,17 @@ The runs below are listed in ``dv/known_failures.txt``.
    * - Run
      - Reason
    * - ``l2_slice.depth``
-     - Seeds 1 to 3. Traces of seed 1 found two causes of the read answered
-       with an error in the managed eviction pressure case, both fixed. A
-       pair fill whose decode failed (a block never written, whose code and
-       payload in memory disagree) kept every sector poisoned although the
-       waiting writes rewrote it, so it was evicted RAW with ``WPOISON``.
-       Such a RAW block then came back with all eight sectors poisoned
-       instead of only the poisoned one. With the first fix alone seed 1
-       still failed on the second cause. The build with both fixes has not
-       been run on this test yet, because no build slot came free in time.
+     - Seeds 1 to 3. The managed eviction pressure case now passes on all
+       three seeds, with all 80 blocks stored as the reference codec chooses.
+       Traces of seed 1 had found two causes of its failure, both fixed: a
+       pair fill whose decode failed kept every sector poisoned although the
+       waiting writes rewrote it, and a RAW block with one poisoned sector
+       came back with all eight poisoned. The metadata timeout case after it
+       then failed on its last read, of a block never written whose code
+       and payload in memory disagree, which is answered with an error as
+       the interface datasheet requires. The testbench now stores those
+       blocks encoded by the reference codec first. That change has not
+       been run yet.
    * - ``l2_slice.decompress``
      - The decompress-in-place case of the slice test, alone. Blocks of the
        range that were stored compressed and not cached keep their codes

@@ -2607,6 +2607,8 @@ module tb_l2_slice;
     // Four ticks of 64 cycles, far below the held response
     cfg_timeout = 16'd4;
     u_mem.inject_stall(code_line, 1'b0, 1, 1500);
+    // The blocks are stored encoded, so the read after the timeout decodes
+    for (int n = 0; n < 6; n++) void'(store_encoded(block_addr(2, 21, 9'(8 + n)), random_data()));
     for (int n = 0; n < 6; n++) begin
       a = block_addr(2, 21, 9'(8 + n));
       error_blocks[a] = 1'b1;
