@@ -241,8 +241,9 @@ exists yet and the case stands in the known-issues list.
        accesses park until its fill is done. An atomic onto an
        agent-coherent pending fill parks on it, and the rest of its list
        parks behind it in order.
-     - ``l2_slice`` run ``hazards``, cases ``stale_load`` and
-       ``agent_replay``
+     - ``l2_slice`` run ``hazards``, case ``agent_replay``. Its case
+       ``stale_load`` also passes without the fix, so the system-coherent
+       part has no failing test yet (listed in the known issues)
    * - 22
      - A system barrier waits until no atomic holding a tracker is on its way
        to the memory interface, so atomics decided after the barrier hold it

@@ -240,6 +240,13 @@ Weaknesses and Unmeasured Figures
      - The data engine's read macro has one error bit. The interface
        datasheet fails only reads of the poisoned sectors. Found by the
        top-level ``poison_sector_store`` case.
+   * - The ``stale_load`` case of the slice test's ``hazards`` run passes
+       on the code before the fix of a load joining a fill that an atomic
+       overtook
+     - The case does not check that the atomic was replayed while the fill
+       was pending. The tracker read order may send the list's read first,
+       so the fill lands early. It needs the stale-mark count that the
+       ``atomic_replay_pending`` case checks.
    * - A cluster with five responses outstanding at a slice, such as five
        atomics waiting for one held line, has every later request to that
        slice held at admission
