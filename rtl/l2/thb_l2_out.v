@@ -21,7 +21,6 @@ module thb_l2_out #(
     input  wire                      m_refetch_ready,
     output wire [`THB_L2_WAIT_W-1:0] m_refetch_entry,
     output wire [     `THB_WD_W-1:0] m_refetch_desc,
-    output wire                      refetch_beat,
     output wire                      drop_beat,
     output wire [ `THB_L2_WAITS-1:0] refetch_entries,
     // Fill beats of non-allocating reads
@@ -91,6 +90,7 @@ module thb_l2_out #(
   wire                     take_na;
   wire                     beat_valid;
   wire                     skip_beat;
+  wire                     refetch_beat;
   wire [       BEAT_W-1:0] beat_data;
   wire [              1:0] beat_chunk;
   wire                     beat_half;

@@ -170,7 +170,6 @@ module thb_l2_slice #(
   wire                          refetch_ready;
   wire [            WAIT_W-1:0] refetch_entry;
   wire [            DESC_W-1:0] refetch_desc;
-  wire                          refetch_beat;
   wire                          drop_beat;
   wire [     `THB_L2_WAITS-1:0] refetch_entries;
   wire [            DESC_W-1:0] c_desc;
@@ -1285,7 +1284,6 @@ module thb_l2_slice #(
       .m_refetch_ready (refetch_ready),
       .m_refetch_entry (refetch_entry),
       .m_refetch_desc  (refetch_desc),
-      .refetch_beat    (refetch_beat),
       .drop_beat       (drop_beat),
       .refetch_entries (refetch_entries),
       .s_na_valid      (na_valid),
