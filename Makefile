@@ -45,17 +45,17 @@ ERRORS_FULL_DIR        := build/errors_full
 
 errors-full:
 	@mkdir -p $(ERRORS_FULL_DIR)
-	@scripts/build_test.sh top_raw $(ERRORS_FULL_DIR)/obj > $(ERRORS_FULL_DIR)/build.log 2>&1 || \
-	  { echo "BUILD FAILED top_raw (see $(ERRORS_FULL_DIR)/build.log)"; exit 1; }
+	@scripts/build_test.sh top $(ERRORS_FULL_DIR)/obj > $(ERRORS_FULL_DIR)/build.log 2>&1 || \
+	  { echo "BUILD FAILED top (see $(ERRORS_FULL_DIR)/build.log)"; exit 1; }
 	@echo $(ERRORS_FULL_SEEDS) | tr ' ' '\n' | xargs -P $(ERRORS_FULL_JOBS) -I{} bash -c '\
 	  log=$(ERRORS_FULL_DIR)/seed_{}.log; \
-	  $(ERRORS_FULL_DIR)/obj/Vtb_top_raw +verilator+rand+reset+2 +verilator+seed+{} +seed={} \
+	  $(ERRORS_FULL_DIR)/obj/Vtb_top +verilator+rand+reset+2 +verilator+seed+{} +seed={} \
 	    +group=errors +injections=$(ERRORS_FULL_INJECTIONS) +per_round=$(ERRORS_FULL_ROUND) \
 	    +watchdog=0 > $$log 2>&1; \
 	  if [ $$? -eq 0 ] && grep -q "^TEST PASSED" $$log; then \
-	    echo "PASS top_raw.errors_full seed {}: $$(grep "^FIGURE injections" $$log)"; \
+	    echo "PASS top.errors_full seed {}: $$(grep "^FIGURE injections" $$log)"; \
 	  else \
-	    echo "FAIL top_raw.errors_full seed {} (see $$log)"; exit 1; \
+	    echo "FAIL top.errors_full seed {} (see $$log)"; exit 1; \
 	  fi'
 
 mutants:

@@ -38,7 +38,7 @@ exists yet and the case stands in the known-issues list.
      - ``make model``: the tag-pipeline model catches a planted missing WBB
        match (case ``l2tag_victim_wbb_match``); ``l2_slice`` test (a dirty
        eviction under a full write-back buffer with an immediate re-read);
-       ``top_raw`` run ``raw`` (the same case through the clusters)
+       ``top`` run ``raw`` (the same case through the clusters)
    * - 2
      - L1 line X misses; the wavefront stores X (the MSHR becomes no-install)
        and loads X again; the load merges into the old MSHR and returns the old
@@ -70,7 +70,7 @@ exists yet and the case stands in the known-issues list.
        atomics.
      - ``make model``: the scope model catches a release that waits only for
        WCB entries (case ``scope_release_atomic``); ``l1`` test (the same case);
-       ``top_raw`` run ``litmus`` (atomic counters at each scope)
+       ``top`` run ``litmus`` (atomic counters at each scope)
    * - 5
      - An atomic on X is in the ALU; a younger load of X hits and reads the
        row before the ALU writes it, and the L1 installs the stale value.
@@ -78,7 +78,7 @@ exists yet and the case stands in the known-issues list.
      - Every younger access to a line with an atomic in the ALU is held or
        given the ALU result.
      - ``l2_slice`` test, ``case_atomics`` (younger stores and loads held
-       behind an atomic on a hit and on a pending miss); ``top_raw`` run
+       behind an atomic on a hit and on a pending miss); ``top`` run
        ``atomic``
    * - 6
      - A dirty metadata line's write gets one SLVERR; it is not retried, memory
@@ -197,7 +197,7 @@ exists yet and the case stands in the known-issues list.
        its codes are CLEAR, and pending fills and evictions finish first.
      - ``l2_slice`` test, ``case_fast_clear`` (a read and a small store
        during the clear) and ``case_clear_race`` (an eviction under a
-       metadata miss while the clear starts); the ``top_raw`` run
+       metadata miss while the clear starts); the ``top`` run
        ``maint_cmds`` (the same read and store through the clusters, during
        random traffic), which fails on stored codes after the clear and is
        listed in the known issues
@@ -216,7 +216,7 @@ exists yet and the case stands in the known-issues list.
        the whole block and installs line 0's stale memory copy as valid.
      - major
      - A managed block's failed write quarantines the whole 256-byte block.
-     - ``l2_quar`` unit test (block entries); the ``top_raw`` run ``errors``
+     - ``l2_quar`` unit test (block entries); the ``top`` run ``errors``
        (the case of a write that fails on one half of a block passes, and
        the run stops later in its random injections, listed in the known
        issues)
@@ -269,7 +269,7 @@ exists yet and the case stands in the known-issues list.
      - minor
      - Every atomic on a system-coherent page is performed in memory, in the
        datasheet, the slice and the reference model.
-     - ``top_raw`` runs ``atomic`` and ``litmus`` (the reference model checks
+     - ``top`` runs ``atomic`` and ``litmus`` (the reference model checks
        such atomics as performed in memory)
    * - 25
      - An atomic timed out and still holds its line at the memory

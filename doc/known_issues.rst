@@ -24,7 +24,7 @@ The units and features below are not in the shipped build yet.
      - Reason
    * - Figures at the cluster ports: compressed against raw fill, codec rate
        with all depth traffic missing
-     - Printed by ``top_raw.depth`` on seed 1 and missed. The worst
+     - Printed by ``top.depth`` on seed 1 and missed. The worst
        compressed fill is 21 cycles slower than a raw one (D16 OFS12, target
        12). Codes with a one-beat payload are 11 cycles slower, and every
        further payload beat adds about three and a half cycles, because the
@@ -37,7 +37,7 @@ The units and features below are not in the shipped build yet.
        response, and a raw path past the decoder, are needed. The write
        figure is taken on the write-backs of a flush all, whose managed
        evictions each wait for the previous one's beats.
-   * - Depth run of the top-level test (``top_raw.depth``) fails
+   * - Depth run of the top-level test (``top.depth``) fails
      - Seed 1 runs to the end and reports 2,198 failed checks. In the first
        code check, after the round trip and a flush all, 18 blocks of the
        three D16 surfaces (11, 5 and 2 of 16) hold code RAW where the
@@ -86,7 +86,7 @@ The runs below are listed in ``dv/known_failures.txt``.
        the interface datasheet requires. The testbench now stores those
        blocks encoded by the reference codec first. That change has not
        been run yet.
-   * - ``top_raw.errors``
+   * - ``top.errors``
      - Seed 1, one round of 24 injections in CI. The directed cases pass.
        The first round of random injections stopped at cycle 41,293 on the
        first read of a fresh block of the injection surface
@@ -101,7 +101,7 @@ The runs below are listed in ``dv/known_failures.txt``.
        had never written. That is
        fixed, but the top-level run has not been built and run again since,
        so whether the block read is explained by it is not known.
-   * - ``top_raw.maint_cmds``
+   * - ``top.maint_cmds``
      - Seed 1, before decompress in place was built. Flush and invalidate,
        by range and whole, during random traffic from all clusters and back
        ends pass with the memory image compared after each command. After
@@ -113,7 +113,7 @@ The runs below are listed in ``dv/known_failures.txt``.
        replayed before its walk, but the run has not been repeated at the
        top level with these changes. It took 575 s of CPU time on a loaded
        host, against the 600 s run limit.
-   * - ``top_raw.hazards``, case ``atomic_timeout_quarantine``
+   * - ``top.hazards``, case ``atomic_timeout_quarantine``
      - Seed 1. On main the line of a timed-out AXI5 atomic is not
        quarantined: the later loads, store-release and atomic to it succeed
        and no quarantine entry is found. With the slice fixes of the hazard
@@ -121,14 +121,14 @@ The runs below are listed in ``dv/known_failures.txt``.
        acknowledged without an error and its bytes are lost (a later load
        after an acquire reads memory's old value), and three uncorrected L2
        data records name the line although no data word was injected.
-   * - ``top_raw.hazards``, case ``poison_sector_store``
+   * - ``top.hazards``, case ``poison_sector_store``
      - Seed 1. On main a whole-sector store that waits on a fill with
        ``RPOISON`` in that sector keeps the poison: the later load fails and
        the write-back carries ``WPOISON``. With the slice fixes merged that
        passes, and what remains is the L1 fill of a line with one
        ``RPOISON`` sector: the slice flags the whole 128-byte read, so the
        load of the line's clean chunk gets an error.
-   * - ``top_raw.hazards``, case ``fence_after_l1_tag_parity``
+   * - ``top.hazards``, case ``fence_after_l1_tag_parity``
      - Seed 1, on main and with the slice fixes merged. A fence whose
        ignored address names the L1 set of a line with bad tag parity logs
        the error under the fence's address (another line, or address 0) and
@@ -150,7 +150,7 @@ Weaknesses and Unmeasured Figures
        gives no cycle count. The run allows 200 cycles for an atomic to join
        the epoch and 400 for the acknowledgement after the epoch's last
        atomic, both chosen by the testbench.
-   * - ``top_raw.atomic`` spends about 108,000 cycles (about 400 s on two
+   * - ``top.atomic`` spends about 108,000 cycles (about 400 s on two
        cores) in its directed phases before the random traffic, so it takes
        about three quarters of the run limit of 600 s at any length
      - At 300 requests a cluster it was stopped at the limit on two cores.
@@ -160,7 +160,7 @@ Weaknesses and Unmeasured Figures
        with the response hold RAM, where the slice datasheet gives two
        cycles for it, and to 31 with the data-array command stage
      - The third cycle of the hold is not yet explained. The figure still
-       meets its limit of 36 (``top_raw.targets``).
+       meets its limit of 36 (``top.targets``).
    * - A clean sector of a managed block with a double-bit word is not
        refetched, and its reader gets an error response
      - A sector refetch would read the compressed block raw. The plan of
@@ -315,7 +315,7 @@ Weaknesses and Unmeasured Figures
        write never left the block
      - The memory interface cannot tell whether memory took the write, so it
        treats every timeout as possibly performed
-   * - The top-level ``atomic`` run of ``top_raw`` had not finished on seed
+   * - The top-level ``atomic`` run of ``top`` had not finished on seed
        1 with the data-array command stage and the replay rules for atomics
        when they were committed (``litmus`` passed)
      - The ``-O0`` build took 39 minutes on a shared host. The slice test
@@ -715,7 +715,7 @@ Weaknesses and Unmeasured Figures
        functions (41 files hold half of it in a profile of ``regs``), so no
        small set of files carries the gain. The two files of the
        testbench's initial blocks (71 and 20 MB of C++) stay at ``-O0``.
-   * - ``top_raw.maint`` has not been run on seeds 2 and 3
+   * - ``top.maint`` has not been run on seeds 2 and 3
      - It passed on seed 1 in 152 s on two cores at its CI length
    * - CI runs seed 1 of each top-level run, with the random phases of
        ``raw`` and ``resets`` cut to 150 requests a cluster, ``maint`` to 150
@@ -727,7 +727,7 @@ Weaknesses and Unmeasured Figures
        seed 2 (``l2_hit_cycles`` 30 on both seeds, ``l2_hit_bytes_per_cycle``
        245.8 and 252.7). ``atomic`` on seed 3 and ``maint``, ``depth``,
        ``errors`` and ``scrub`` on seeds 2 and 3 were not run.
-   * - ``top_raw.raw`` at ``+traffic=100`` hung on seed 1 in its read-back
+   * - ``top.raw`` at ``+traffic=100`` hung on seed 1 in its read-back
        image phase on an earlier revision (no response from cycle 87,140,
        19 requests open)
      - It does not reproduce on the revision "Flip the double-bit data word
@@ -735,7 +735,7 @@ Weaknesses and Unmeasured Figures
        where the run passes (read-back image from cycle 79,259, 370 chunks).
        Its cause was never found. A hang now lists every open request with
        its cluster, address and slice.
-   * - ``top_raw.raw`` at its CI length took 428 s of CPU time on seed 1
+   * - ``top.raw`` at its CI length took 428 s of CPU time on seed 1
        (123,000 cycles), 71% of the 600 s run limit
      - At 200 requests a cluster it took 515 s on two cores. A slower host
        or a busier core can stop it at the limit.

@@ -237,7 +237,7 @@ sizes, the store-buffering rule and the slice hash.
 Top-Level Test
 --------------
 
-``tb_top_raw`` (``dv/top/top_raw/``) drives ``thb_top`` with eight cluster
+``tb_top`` (``dv/top/top/``) drives ``thb_top`` with eight cluster
 models, eight back-end models, the APB host and four memory models. Each
 memory model holds the lines its port carries, so the testbench reads,
 writes and faults an address in the model of its port: a metadata line in
@@ -251,7 +251,7 @@ fail the run at its end, so the later phases still run.
 The test is built once and run in groups of phases chosen with
 ``+group=NAME`` (several may be given, separated by commas). Every group
 starts with the reset phase. The file ``runs`` beside the test names one run
-per group, and the test runner reports each as ``top_raw.LABEL``. The
+per group, and the test runner reports each as ``top.LABEL``. The
 plusarg ``+trace=ADDR`` (hexadecimal) prints every cluster request accepted
 to the chunk of that byte, the memory value read at its first touch, and
 every AXI write and read beat that covers it.
@@ -969,36 +969,36 @@ described in the depth codec verification plan.
    Test                State
    ==================  =========================================================
    ``tb_ref_model``    Runs today and passes on seed 1 (101 cases).
-   ``tb_top_raw``      Runs against ``thb_top`` in ten runs. ``targets``
+   ``tb_top``      Runs against ``thb_top`` in ten runs. ``targets``
                        passes on seed 1 (1,588 s on a loaded host). The
                        others are listed in the known failures until they
                        pass, with their results in the known issues.
-   ``tb_top_raw``,     ``errors`` passed its directed cases on seeds 1 to
+   ``tb_top``,     ``errors`` passed its directed cases on seeds 1 to
    run ``errors``      3 and stopped in its first round of random injections
                        (known failure), before the refetch of clean sectors
                        and the routing of metadata lines to their ports were
                        fixed. Neither the CI count of 24 nor the figure of
                        10,000 has been reached.
-   ``tb_top_raw``,     Runs against ``thb_top`` in about five minutes on a
+   ``tb_top``,     Runs against ``thb_top`` in about five minutes on a
    run ``depth``       loaded host (seed 1, 8,192 lines of pressure) and
                        fails. At that revision the slice had no
                        compression path and no maintenance engine. Every
                        code in memory reads RAW, no block reaches memory, the
                        fill samples hit in the L2 and the codec rate windows
                        read no surface at the memory ports. Listed in the
-                       known failures as ``top_raw.depth``.
-   ``tb_top_raw``,     Run on seed 1 in the merged block. ``litmus_delays``
+                       known failures as ``top.depth``.
+   ``tb_top``,     Run on seed 1 in the merged block. ``litmus_delays``
    ``maint_cmds``,     passes. ``maint_cmds`` passes flush and invalidate by
    ``litmus_delays``   range and whole and fails after the fast clear and
                        on decompress in place (known failure). Not rerun
                        since decompress in place was built and the test
                        reads metadata through the owner's port.
-   ``tb_top_raw``,     Passes on seeds 1 and 2. The run does not print
+   ``tb_top``,     Passes on seeds 1 and 2. The run does not print
    ``release_race``    which of the two orders each case took.
-   ``tb_top_raw``,     Run on seed 1 against main, and against main with the
+   ``tb_top``,     Run on seed 1 against main, and against main with the
    ``hazards``         slice fixes of the hazard review merged. The state of
                        each case is listed in the known issues.
-   ``tb_top_raw``,     Outside CI (``make errors-full``): eight seeds of
+   ``tb_top``,     Outside CI (``make errors-full``): eight seeds of
    full ``errors``     1,270 injections each in rounds of 96. Not run, because
                        the CI round does not pass yet. All 10,000 injections
                        remain.

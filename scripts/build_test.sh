@@ -21,7 +21,7 @@ dir=dv/unit/$name
 # its raw run inside the run limit. Elsewhere -O1 costs as much compile time
 # as it saves.
 case $name in
-  xbar | top_raw) opt=-O1 ;;
+  xbar | top) opt=-O1 ;;
   *) opt=-O0 ;;
 esac
 opt=${BUILD_OPT:-$opt}

@@ -94,7 +94,7 @@ Measured Figures
 ================
 
 The figures below were printed by the ``targets`` run of the top-level test
-(``top_raw.targets``), seed 1, with ``+verilator+rand+reset+2``. The L1 hit
+(``top.targets``), seed 1, with ``+verilator+rand+reset+2``. The L1 hit
 is timed from acceptance to the response, and the L2 hit from acceptance at
 a cluster that never held the line to its response. The bandwidth run
 streams 1 MB of 64-byte loads from all eight clusters over lines already in

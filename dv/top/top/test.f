@@ -10,5 +10,5 @@ dv/top/bfm/thb_zb_bfm.sv
 dv/top/bfm/thb_apb_bfm.sv
 dv/top/bfm/thb_core_port_chk.sv
 dv/top/bfm/thb_zb_port_chk.sv
-+incdir+dv/top/top_raw
-dv/top/top_raw/tb_top_raw.sv
++incdir+dv/top/top
+dv/top/top/tb_top.sv

@@ -1,11 +1,11 @@
 // =============================================================================
-// tb_top_raw.sv : top-level raw-path test of thb_top
+// tb_top.sv : top-level raw-path test of thb_top
 // =============================================================================
 
 `timescale 1ns / 1ps
 `include "thb_defs.vh"
 
-module tb_top_raw;
+module tb_top;
 
   import thb_ref_pkg::*;
 
@@ -768,13 +768,13 @@ module tb_top_raw;
     if (violations != 0) $fatal(1, "%0d port rule violations by the drivers", violations);
   endfunction
 
-  `include "tb_top_raw_access.svh"
+  `include "tb_top_access.svh"
 
   // ===========================================================================
   // Phases
   // ===========================================================================
 
-  `include "tb_top_raw_phases.svh"
+  `include "tb_top_phases.svh"
   `include "tb_top_depth_phases.svh"
   `include "tb_top_ras_phases.svh"
   `include "tb_top_maint_phases.svh"

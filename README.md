@@ -8,7 +8,7 @@ and an APB4 RAS port, on one 480 MHz clock (ASAP7).
 
 The block is under construction. The units below that are marked built have
 their own tests in `make ci`. The top level runs under its own test
-`top_raw`, whose runs are listed below with their state, and
+`top`, whose runs are listed below with their state, and
 `doc/known_issues.rst` lists every failing run, missed target and feature not
 yet built.
 
@@ -44,11 +44,11 @@ yet built.
 | Maintenance engine `thb_l2_maint` | built | unit test, slice test, lint, elab, mutants |
 | Depth compressor `thb_zcomp`, decompressor `thb_zdecomp` | built | reference-codec tests, round trip, slice test, lint, elab, mutants |
 | RAS unit `thb_ras` | built | unit test, lint, elab, mutants |
-| Top level `thb_top` | built | top-level test `top_raw` (runs below), lint, elab |
+| Top level `thb_top` | built | top-level test `top` (runs below), lint, elab |
 | Reference model, cluster, back-end, AXI memory and APB models | written | model self-test `ref_model`, top-level test |
 
 The top-level test is built once and run once for each line of
-`dv/top/top_raw/runs`. Its state on seed 1 is listed below.
+`dv/top/top/runs`. Its state on seed 1 is listed below.
 
 | Run | Plus-arguments | State on seed 1 |
 |-----|----------------|-----------------|
@@ -78,9 +78,9 @@ Each figure below was printed by the named test, run by `make test`.
 
 | Figure | Target | Measured | Test |
 |--------|--------|----------|------|
-| L1 hit, cluster request to response, at the block's ports | at most 8 cycles | 6 | `top_raw.targets` |
-| Unloaded L2 hit, cluster request to first data beat, worst slice | at most 36 cycles | 31 | `top_raw.targets` |
-| Aggregate L2 hit bandwidth, eight clusters streaming reads across the slices | at least 230.4 bytes a cycle (90% of 256) | 244.9 | `top_raw.targets` |
+| L1 hit, cluster request to response, at the block's ports | at most 8 cycles | 6 | `top.targets` |
+| Unloaded L2 hit, cluster request to first data beat, worst slice | at most 36 cycles | 31 | `top.targets` |
+| Aggregate L2 hit bandwidth, eight clusters streaming reads across the slices | at least 230.4 bytes a cycle (90% of 256) | 244.9 | `top.targets` |
 | L1 hit, acceptance to response, at the cluster port of the L1 | at most 8 cycles | 6 | `l1` |
 | Crossbar latency, request and response, idle | at most 2 cycles each way | 2 and 2 | `xbar` |
 | Response beats per slice per cycle, every queue busy | at least 90% | 99.86% to 99.92% | `xbar` |
@@ -91,8 +91,8 @@ Each figure below was printed by the named test, run by `make test`.
 | Tag accesses for a managed block read miss | at most 3 | 4 (missed) | `l2_slice` |
 | Compressed (P1_8X8, D16) against raw fill at the slice, first response beat | at most 12 cycles slower | 11 slower, 102 against 91 cycles, seeds 1 to 3 | `l2_slice` |
 | Decompressor rate at the slice, every depth read missing | one block every 4 cycles | 4.98 to 5.02 cycles a block on seeds 1 to 3 (missed) | `l2_slice` |
-| Compressed against raw fill at the cluster port, worst code, seed 1 | at most 12 cycles slower | 21 slower, D16 OFS12 (missed) | `top_raw.depth` |
-| Decompressor and compressor rate at the memory port, every depth access missing, seed 1 | 0.25 blocks a cycle per slice | 0.081 to 0.087, and 0.050 (missed) | `top_raw.depth` |
+| Compressed against raw fill at the cluster port, worst code, seed 1 | at most 12 cycles slower | 21 slower, D16 OFS12 (missed) | `top.depth` |
+| Decompressor and compressor rate at the memory port, every depth access missing, seed 1 | 0.25 blocks a cycle per slice | 0.081 to 0.087, and 0.050 (missed) | `top.depth` |
 | Reset to `init_done`, slice | within 1,024 cycles | 513 | `l2_slice` |
 | L2 atomics to different lines, unloaded array | one a cycle | 1.000 | `l2_atomic` |
 | Memory reads in flight per slice, line stream | at least 96 | 126 on average, 128 at most | `mif` |
@@ -105,7 +105,7 @@ Each figure below was printed by the named test, run by `make test`.
 The three figures at the block's ports were printed on seed 1. The
 bandwidth figure moves 1,048,576 bytes and varies by a few bytes a cycle
 between revisions. The compressed-fill and codec-rate targets at the cluster
-port were printed by `top_raw.depth`, which does not pass yet. They miss
+port were printed by `top.depth`, which does not pass yet. They miss
 their targets and are listed in the known issues.
 
 ## Synthesis
@@ -285,7 +285,7 @@ on its other six cores. Commit `ba9342c` is the block before the changes
 above, and commit `7a2cc74` carries them. On `7a2cc74`, `.ci/run` took
 64.1 minutes and ended with `187 passed, 0 failed` and six known failing
 runs. On `ba9342c` it took 105.4 minutes and ended with 186 passed, one
-failed and six known failing runs. The failure was `top_raw.atomic`, stopped
+failed and six known failing runs. The failure was `top.atomic`, stopped
 at the 600 s limit at its earlier length of 300 requests a cluster. The
 pieces took the times listed below.
 
