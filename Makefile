@@ -1,5 +1,6 @@
 # =============================================================================
-# Makefile : lint, test, elab, model, mutants, ci and synth targets
+# Makefile
+# Lint, test, elab, model, mutants, ci and synth targets
 # =============================================================================
 
 SHELL      := /bin/bash

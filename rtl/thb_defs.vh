@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_defs.vh : shared widths, encodings and packet fields
+// thb_defs.vh
+// Shared widths, encodings and packet fields
 // =============================================================================
 
 `ifndef THB_DEFS_VH

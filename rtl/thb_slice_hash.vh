@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_slice_hash.vh : address to slice hash function
+// thb_slice_hash.vh
+// Address to slice hash function
 // =============================================================================
 
 // Included inside a module body. Both lines of a 256-byte block map to one

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # =============================================================================
-# build_test.sh : Verilator build of one testbench
+# build_test.sh
+# Verilator build of one testbench
 # =============================================================================
 # Usage: scripts/build_test.sh NAME OBJ_DIR
 # Runs in the current folder, which holds rtl/ and dv/ (the repository or a

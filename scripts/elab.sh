@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # =============================================================================
-# elab.sh : Yosys elaboration checks on each shipped build
+# elab.sh
+# Yosys elaboration checks on each shipped build
 # =============================================================================
 # Usage: scripts/elab.sh   (JOBS builds at once, default nproc)
 set -u

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # =============================================================================
-# lint.sh : Verilator -Wall and slang on each shipped build
+# lint.sh
+# Verilator -Wall and slang on each shipped build
 # =============================================================================
 # Usage: scripts/lint.sh   (JOBS builds at once, default nproc)
 set -u

@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
-# -----------------------------------------------------------------------------
+# =============================================================================
 # mutant_apply.py
 # Mutation operators and line replacement for mutants
-# -----------------------------------------------------------------------------
+# =============================================================================
 """mutant_apply.py mutate        reads lines on stdin, prints the mutated line or ''
    mutant_apply.py replace FILE LINE OLD NEW   prints the line replaced, exits 3
                                                if OLD is gone or not unique"""

@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
-# -----------------------------------------------------------------------------
+# =============================================================================
 # mutant_draw.sh
 # Draw mutant lines and append them to the table
-# -----------------------------------------------------------------------------
+# =============================================================================
 #
 # Usage: scripts/mutant_draw.sh UNIT TEST COUNT FILE...
 # Half the rows (rounded up) come from control lines, half from other logic.

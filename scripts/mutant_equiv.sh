@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # =============================================================================
-# mutant_equiv.sh : induction proof that a surviving mutant is equivalent
+# mutant_equiv.sh
+# Induction proof that a surviving mutant is equivalent
 # =============================================================================
 # Usage: scripts/mutant_equiv.sh ID MODULE [--mem2reg] [PARAM=VALUE...] [REGISTER...]
 # Runs eqy on the original module and a mutant copy of its file. Signals of

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run_tests.sh : build and run the Verilator testbenches
+# run_tests.sh
+# Build and run the Verilator testbenches
 # =============================================================================
 # Usage: scripts/run_tests.sh [TEST...]   (default: every dv/unit/* and dv/top/*)
 #

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # =============================================================================
-# summary.sh : count the results of every check
+# summary.sh
+# Count the results of every check
 # =============================================================================
 set -u
 cd "$(dirname "$0")/.."

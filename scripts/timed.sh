@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # =============================================================================
-# timed.sh : run one CI step and print its wall time
+# timed.sh
+# Run one CI step and print its wall time
 # =============================================================================
 # Usage: scripts/timed.sh LABEL COMMAND...
 set -u

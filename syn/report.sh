@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
-# -----------------------------------------------------------------------------
+# =============================================================================
 # report.sh
 # Cell, macro and slack summary of synthesized units
-# -----------------------------------------------------------------------------
+# =============================================================================
 # Usage: syn/report.sh WORK_HOME UNIT...
 # Exits non-zero when any unit lacks a figure, which is printed as "missing".
 set -u

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_l2_maint_hold_chk.sv : Checker of the fast clear hold
+// thb_l2_maint_hold_chk.sv
+// Checker of the fast clear hold
 // =============================================================================
 
 `include "thb_defs.vh"

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_l2_slice_amo_chk.sv : bound checker of the slice atomic paths
+// thb_l2_slice_amo_chk.sv
+// Bound checker of the slice atomic paths
 // =============================================================================
 
 `include "thb_defs.vh"

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_l2_slice_maint_chk.sv : Checker of the slice maintenance glue
+// thb_l2_slice_maint_chk.sv
+// Checker of the slice maintenance glue
 // =============================================================================
 
 `include "thb_defs.vh"

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_l2_tag_chk.sv : bound checker for the L2 tag pipeline
+// thb_l2_tag_chk.sv
+// Bound checker for the L2 tag pipeline
 // =============================================================================
 
 `include "thb_defs.vh"

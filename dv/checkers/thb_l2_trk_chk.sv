@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_l2_trk_chk.sv : bound checker for the L2 trackers and wait lists
+// thb_l2_trk_chk.sv
+// Bound checker for the L2 trackers and wait lists
 // =============================================================================
 
 `include "thb_defs.vh"

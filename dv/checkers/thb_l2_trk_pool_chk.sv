@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_l2_trk_pool_chk.sv : bound checker for the L2 wait-entry pool
+// thb_l2_trk_pool_chk.sv
+// Bound checker for the L2 wait-entry pool
 // =============================================================================
 
 `include "thb_defs.vh"

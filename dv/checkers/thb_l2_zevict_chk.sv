@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_l2_zevict_chk.sv : eviction compressor side checks
+// thb_l2_zevict_chk.sv
+// Eviction compressor side checks
 // =============================================================================
 
 `include "thb_defs.vh"

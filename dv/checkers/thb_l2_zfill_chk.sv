@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_l2_zfill_chk.sv : staging slot and feeder checks
+// thb_l2_zfill_chk.sv
+// Staging slot and feeder checks
 // =============================================================================
 
 `include "thb_defs.vh"

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_zcomp_chk.sv : bound checker for thb_zcomp
+// thb_zcomp_chk.sv
+// Bound checker for thb_zcomp
 // =============================================================================
 
 module thb_zcomp_chk #(

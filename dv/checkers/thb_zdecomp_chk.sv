@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_zdecomp_chk.sv : bound checker for thb_zdecomp
+// thb_zdecomp_chk.sv
+// Bound checker for thb_zdecomp
 // =============================================================================
 
 module thb_zdecomp_chk #(

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_axi_mem.sv : AXI memory model with atomics, poison and faults
+// thb_axi_mem.sv
+// AXI memory model with atomics, poison and faults
 // =============================================================================
 //
 // Bytes never written read back as pattern_byte(address). A write changes

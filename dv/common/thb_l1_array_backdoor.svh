@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_l1_array_backdoor.svh : L1 tag and data RAM peek and poke
+// thb_l1_array_backdoor.svh
+// L1 tag and data RAM peek and poke
 // =============================================================================
 
 // Included inside a testbench module that defines L1A_WAY(way) as the path to

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_l2_data_backdoor.svh : word RAM peek and poke for data array tests
+// thb_l2_data_backdoor.svh
+// Word RAM peek and poke for data array tests
 // =============================================================================
 
 // Included inside a testbench module that defines L2D_MEM(bank, word) as the

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_zraster_pkg.sv : triangle rasterizer for depth test surfaces
+// thb_zraster_pkg.sv
+// Triangle rasterizer for depth test surfaces
 // =============================================================================
 
 `include "thb_defs.vh"

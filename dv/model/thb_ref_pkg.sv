@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_ref_pkg.sv : transaction-level reference model of the block
+// thb_ref_pkg.sv
+// Transaction-level reference model of the block
 // =============================================================================
 //
 // Readings chosen where the interface datasheet leaves a question open:

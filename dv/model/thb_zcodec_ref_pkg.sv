@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_zcodec_ref_pkg.sv : reference depth codec model
+// thb_zcodec_ref_pkg.sv
+// Reference depth codec model
 // =============================================================================
 //
 // Readings chosen where the codec specification leaves a question open:

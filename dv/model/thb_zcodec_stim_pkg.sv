@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_zcodec_stim_pkg.sv : depth codec test blocks and corrupted payloads
+// thb_zcodec_stim_pkg.sv
+// Depth codec test blocks and corrupted payloads
 // =============================================================================
 
 `include "thb_defs.vh"

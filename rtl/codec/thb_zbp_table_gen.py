@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # =============================================================================
-# thb_zbp_table_gen.py : writes the subtile break-point tables
+# thb_zbp_table_gen.py
+# Writes the subtile break-point tables
 # =============================================================================
 """Write thb_zbp_decode.v and thb_zbp_encode.v beside this script.
 

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_zcomp_fit.v : one-plane and two-plane fit of one region
+// thb_zcomp_fit.v
+// One-plane and two-plane fit of one region
 // =============================================================================
 
 module thb_zcomp_fit #(

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_zcomp_lane.v : plane modes of one 8 by 8 tile
+// thb_zcomp_lane.v
+// Plane modes of one 8 by 8 tile
 // =============================================================================
 
 module thb_zcomp_lane #(

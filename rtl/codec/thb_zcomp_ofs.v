@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_zcomp_ofs.v : depth-offset codes of one beat
+// thb_zcomp_ofs.v
+// Depth-offset codes of one beat
 // =============================================================================
 
 `include "thb_defs.vh"

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_zcomp_pack.v : mode choice and payload assembly
+// thb_zcomp_pack.v
+// Mode choice and payload assembly
 // =============================================================================
 
 `include "thb_defs.vh"

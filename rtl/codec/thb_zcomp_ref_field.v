@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_zcomp_ref_field.v : reference value to stored field
+// thb_zcomp_ref_field.v
+// Reference value to stored field
 // =============================================================================
 
 module thb_zcomp_ref_field #(

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_zcomp_region.v : plane classification and fit of one region
+// thb_zcomp_region.v
+// Plane classification and fit of one region
 // =============================================================================
 
 module thb_zcomp_region #(

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_zcomp_stats.v : block minimum, maximum and clear match
+// thb_zcomp_stats.v
+// Block minimum, maximum and clear match
 // =============================================================================
 
 `include "thb_defs.vh"

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_zdecomp.v : depth block decompressor with consistency check
+// thb_zdecomp.v
+// Depth block decompressor with consistency check
 // =============================================================================
 
 `include "thb_defs.vh"

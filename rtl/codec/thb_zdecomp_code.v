@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_zdecomp_code.v : block code to sector count and beats
+// thb_zdecomp_code.v
+// Block code to sector count and beats
 // =============================================================================
 
 `include "thb_defs.vh"

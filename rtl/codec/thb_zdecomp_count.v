@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_zdecomp_count.v : correction bit sums along plane traversals
+// thb_zdecomp_count.v
+// Correction bit sums along plane traversals
 // =============================================================================
 
 module thb_zdecomp_count #(

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_zdecomp_decode.v : block fields, plane maps and block checks
+// thb_zdecomp_decode.v
+// Block fields, plane maps and block checks
 // =============================================================================
 
 `include "thb_defs.vh"

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_zdecomp_lane.v : one pixel of a decoded beat
+// thb_zdecomp_lane.v
+// One pixel of a decoded beat
 // =============================================================================
 
 module thb_zdecomp_lane (

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_zdecomp_lane_ctl.v : per-lane copies of the lane controls
+// thb_zdecomp_lane_ctl.v
+// Per-lane copies of the lane controls
 // =============================================================================
 
 module thb_zdecomp_lane_ctl #(

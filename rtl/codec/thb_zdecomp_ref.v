@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_zdecomp_ref.v : stored reference field to depth value
+// thb_zdecomp_ref.v
+// Stored reference field to depth value
 // =============================================================================
 
 module thb_zdecomp_ref #(

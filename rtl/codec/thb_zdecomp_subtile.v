@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_zdecomp_subtile.v : 4 by 4 subtile record and slot decode
+// thb_zdecomp_subtile.v
+// 4 by 4 subtile record and slot decode
 // =============================================================================
 
 module thb_zdecomp_subtile (

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_zdecomp_tile.v : 8 by 8 tile record decode
+// thb_zdecomp_tile.v
+// 8 by 8 tile record decode
 // =============================================================================
 
 module thb_zdecomp_tile (

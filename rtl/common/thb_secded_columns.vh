@@ -1,7 +1,7 @@
-// -----------------------------------------------------------------------------
+// =============================================================================
 // thb_secded_columns.vh
 // Hsiao SECDED data columns, shared by encoder and decoder
-// -----------------------------------------------------------------------------
+// =============================================================================
 
 // Data bit i takes the i-th odd-weight next_column of weight three or more, in order
 // of weight and then of value. Check bit j has the weight-one next_column (1 << j).

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_l2_adm.v : L2 slice admission, credits and write-data landing
+// thb_l2_adm.v
+// L2 slice admission, credits and write-data landing
 // =============================================================================
 
 `include "thb_defs.vh"

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_l2_code.v : L2 slice code reads and writes, in decide order
+// thb_l2_code.v
+// L2 slice code reads and writes, in decide order
 // =============================================================================
 
 `include "thb_defs.vh"

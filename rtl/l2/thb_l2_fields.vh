@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_l2_fields.vh : L2 slice internal field layouts
+// thb_l2_fields.vh
+// L2 slice internal field layouts
 // =============================================================================
 
 `ifndef THB_L2_FIELDS_VH

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_l2_maint_hold.v : Surface table copy and fast clear hold
+// thb_l2_maint_hold.v
+// Surface table copy and fast clear hold
 // =============================================================================
 
 `include "thb_defs.vh"

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_l2_maint_sel.v : Lines of a probed set that a command takes
+// thb_l2_maint_sel.v
+// Lines of a probed set that a command takes
 // =============================================================================
 
 `include "thb_defs.vh"

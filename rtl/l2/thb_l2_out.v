@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_l2_out.v : L2 slice response beats and acknowledgements
+// thb_l2_out.v
+// L2 slice response beats and acknowledgements
 // =============================================================================
 
 `include "thb_defs.vh"

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_l2_slice_amo.v : atomic paths of the L2 slice
+// thb_l2_slice_amo.v
+// Atomic paths of the L2 slice
 // =============================================================================
 
 `include "thb_defs.vh"

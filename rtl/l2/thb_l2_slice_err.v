@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_l2_slice_err.v : L2 slice quarantine and error events
+// thb_l2_slice_err.v
+// L2 slice quarantine and error events
 // =============================================================================
 
 `include "thb_defs.vh"

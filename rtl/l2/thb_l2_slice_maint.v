@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_l2_slice_maint.v : Maintenance engine and scrubber glue of a slice
+// thb_l2_slice_maint.v
+// Maintenance engine and scrubber glue of a slice
 // =============================================================================
 
 `include "thb_defs.vh"

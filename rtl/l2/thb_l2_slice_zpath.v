@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_l2_slice_zpath.v : L2 slice depth code and compression glue
+// thb_l2_slice_zpath.v
+// L2 slice depth code and compression glue
 // =============================================================================
 
 `include "thb_defs.vh"

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_l2_tag_decide.v : L2 tag pipeline decide stage
+// thb_l2_tag_decide.v
+// L2 tag pipeline decide stage
 // =============================================================================
 
 `include "thb_defs.vh"

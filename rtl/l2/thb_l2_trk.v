@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_l2_trk.v : L2 slice trackers, wait and park lists, memory reads
+// thb_l2_trk.v
+// L2 slice trackers, wait and park lists, memory reads
 // =============================================================================
 
 `include "thb_defs.vh"

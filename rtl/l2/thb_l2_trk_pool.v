@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_l2_trk_pool.v : L2 wait-entry pool and list links
+// thb_l2_trk_pool.v
+// L2 wait-entry pool and list links
 // =============================================================================
 
 `include "thb_defs.vh"

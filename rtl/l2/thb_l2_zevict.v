@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_l2_zevict.v : L2 slice compressor on the eviction path
+// thb_l2_zevict.v
+// L2 slice compressor on the eviction path
 // =============================================================================
 
 `include "thb_defs.vh"

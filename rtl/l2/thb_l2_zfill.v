@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_l2_zfill.v : L2 slice payload staging and decompressor
+// thb_l2_zfill.v
+// L2 slice payload staging and decompressor
 // =============================================================================
 
 `include "thb_defs.vh"

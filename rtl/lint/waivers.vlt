@@ -1,5 +1,6 @@
 // =============================================================================
-// waivers.vlt : Verilator lint waivers, each with its reason
+// waivers.vlt
+// Verilator lint waivers, each with its reason
 // =============================================================================
 `verilator_config
 

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_ras_count.v : Error counters per source group
+// thb_ras_count.v
+// Error counters per source group
 // =============================================================================
 
 `include "thb_defs.vh"

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_core_bfm.sv : shader cluster request and response driver
+// thb_core_bfm.sv
+// Shader cluster request and response driver
 // =============================================================================
 
 module thb_core_bfm #(

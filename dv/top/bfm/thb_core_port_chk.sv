@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_core_port_chk.sv : cluster port rules kept by the driver
+// thb_core_port_chk.sv
+// Cluster port rules kept by the driver
 // =============================================================================
 
 `timescale 1ns / 1ps

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_zb_bfm.sv : depth back-end request, write and response driver
+// thb_zb_bfm.sv
+// Depth back-end request, write and response driver
 // =============================================================================
 
 module thb_zb_bfm #(

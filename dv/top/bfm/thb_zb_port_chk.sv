@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_zb_port_chk.sv : back-end port rules kept by the driver
+// thb_zb_port_chk.sv
+// Back-end port rules kept by the driver
 // =============================================================================
 
 `timescale 1ns / 1ps

@@ -1,5 +1,6 @@
 // =============================================================================
-// tb_top_access.svh : cluster and back-end calls by index
+// tb_top_access.svh
+// Cluster and back-end calls by index
 // =============================================================================
 
 `define THB_CORE(C, CALL)                 \

@@ -1,5 +1,6 @@
 // =============================================================================
-// tb_top_backdoor.svh : SRAM peek and poke through the RAM wrappers
+// tb_top_backdoor.svh
+// SRAM peek and poke through the RAM wrappers
 // =============================================================================
 
 `define THB_L2_TAG_MEM(S, B, W) u_dut.g_slice[S].u_slice.u_tag.u_ram.gen_bank[B].gen_way[W].u_ram.mem_reg

@@ -1,5 +1,6 @@
 // =============================================================================
-// tb_top_maint_phases.svh : maintenance commands during live traffic
+// tb_top_maint_phases.svh
+// Maintenance commands during live traffic
 // =============================================================================
 
 localparam int MAINT_SURFACE          = 0;

@@ -1,5 +1,6 @@
 // =============================================================================
-// tb_l2_slice.sv : L2 slice raw-path testbench and reference model
+// tb_l2_slice.sv
+// L2 slice raw-path testbench and reference model
 // =============================================================================
 
 `timescale 1ns / 1ps

@@ -1,5 +1,6 @@
 // =============================================================================
-// thb_regs.svh : register map values mirrored from the C header
+// thb_regs.svh
+// Register map values mirrored from the C header
 // =============================================================================
 
 // Kept by hand line for line with include/thb_regs.h, so the testbench can

@@ -1,5 +1,6 @@
 // =============================================================================
-// tb_ref_model.sv : scripted histories against the reference model
+// tb_ref_model.sv
+// Scripted histories against the reference model
 // =============================================================================
 
 module tb_ref_model;

@@ -1,5 +1,6 @@
 // =============================================================================
-// tb_zcodec_rt.sv : depth compressor to decompressor round trip
+// tb_zcodec_rt.sv
+// Depth compressor to decompressor round trip
 // =============================================================================
 
 `include "thb_defs.vh"

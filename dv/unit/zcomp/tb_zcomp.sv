@@ -1,5 +1,6 @@
 // =============================================================================
-// tb_zcomp.sv : depth compressor unit testbench
+// tb_zcomp.sv
+// Depth compressor unit testbench
 // =============================================================================
 
 `include "thb_defs.vh"

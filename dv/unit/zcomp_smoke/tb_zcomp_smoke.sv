@@ -1,5 +1,6 @@
 // =============================================================================
-// tb_zcomp_smoke.sv : directed smoke test of the depth compressor
+// tb_zcomp_smoke.sv
+// Directed smoke test of the depth compressor
 // =============================================================================
 
 

@@ -1,5 +1,6 @@
 // =============================================================================
-// tb_zdecomp.sv : depth decompressor unit testbench
+// tb_zdecomp.sv
+// Depth decompressor unit testbench
 // =============================================================================
 
 `include "thb_defs.vh"

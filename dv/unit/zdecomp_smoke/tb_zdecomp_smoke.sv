@@ -1,5 +1,6 @@
 // =============================================================================
-// tb_zdecomp_smoke.sv : directed bring-up test of thb_zdecomp
+// tb_zdecomp_smoke.sv
+// Directed bring-up test of thb_zdecomp
 // =============================================================================
 
 `include "thb_defs.vh"
