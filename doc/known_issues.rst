@@ -452,14 +452,15 @@ Weaknesses and Unmeasured Figures
    * - The slice's data array checks whole halves, so a never-written word
        beside a valid sector can log a spurious data error event
      - No client sees an error from it
-   * - ``thb_l2_tag_decide.v`` (1,311 lines), ``thb_l2_tag.v`` (1,111),
-       ``thb_l2_trk.v`` (925), ``thb_mif_rd.v`` (778), ``thb_l2_maint.v``
-       (756), ``thb_mif_wbb.v`` (744) and ``thb_l2_slice_maint.v`` (604)
-       are past the 600-line split guideline
+   * - ``thb_l2_tag_decide.v`` (1,496 lines), ``thb_l2_tag.v`` (1,162),
+       ``thb_l2_trk.v`` (970), ``thb_mif_rd.v`` (778), ``thb_l2_maint.v``
+       (756), ``thb_mif_wbb.v`` (752), ``thb_mif_core.v`` (662),
+       ``thb_l2_slice_maint.v`` (630) and ``thb_l2_slice_amo.v`` (626) are
+       past the 600-line split guideline
      - To be split. The testbenches and the tag checker reach into the tag
        pipeline's stage registers by name, so a split must keep those names
        or move the paths with it.
-   * - ``thb_l2_slice.v`` is still 1,550 lines long after the code, compression,
+   * - ``thb_l2_slice.v`` is still 1,624 lines long after the code, compression,
        quarantine and error event units moved to ``thb_l2_slice_zpath`` and
        ``thb_l2_slice_err``
      - About 1,220 of its lines are net declarations and port connections.
@@ -481,21 +482,12 @@ Weaknesses and Unmeasured Figures
        tested block (32-bit equality) in front of the new-request grant
      - The range compares were registered, the equality was not. A flag
        from the input queue that its head changed would remove it.
-   * - ``thb_ras.v`` (636 lines) is past the 600-line split guideline
+   * - ``thb_ras.v`` (640 lines) is past the 600-line split guideline
      - The group counters were placed in their own module, but their window
        decode and read mux were added to the unit's address decode
    * - The group counters are not checked at the top level
      - The scrub run expects source 13 for the scrubber's records, but no
        top-level run reads the group counters yet
-   * - A load that hits a line whose pending cached tracker was marked stale
-       by an atomic replayed to memory joins that tracker and can return the
-       value from before the atomic
-     - Found by reading the decide stage, not simulated. The stale mark is
-       seen only for the operation's own tracker, so a later request that
-       hits the pending entry is not parked. The window opens when the
-       atomic's non-allocating tracker retires and closes when the stale
-       fill lands. Rewriting the entry's generation bit when the mark is set
-       would park such requests.
    * - An AXI5 atomic answered with ``RPOISON`` and ``OKAY`` is logged with
        source 7 (AXI read error) instead of 12
      - The memory interface folds the poison flag into the read error of
@@ -739,15 +731,18 @@ Weaknesses and Unmeasured Figures
        (123,000 cycles), 71% of the 600 s run limit
      - At 200 requests a cluster it took 515 s on two cores. A slower host
        or a busier core can stop it at the limit.
-   * - Mutant rows 24, 33 and 36 are marked equivalent without an
-       induction proof
+   * - Mutant rows 33 and 36 are marked equivalent without an induction
+       proof, so under the mutant rules they count as waivers, and with
+       the two rows waived before the table holds four against the limit
+       of two
      - Row 33 (a reset value of one for ``meta_sent_reg``) cannot be shown
        by k-induction, because the walk state before the metadata state
        lasts any number of cycles, and a model-checker run on a miter of
-       both copies of ``thb_l2_maint`` stopped at 30 minutes. The k-induction
-       runs of ``scripts/mutant_equiv.sh`` on rows 24 and 36 had not
-       finished. The rows rest on their written reasons and a four-cycle
-       bounded check from reset.
+       both copies of ``thb_l2_maint`` stopped at 30 minutes. The
+       k-induction run of ``scripts/mutant_equiv.sh`` on row 36 did not
+       finish. Both rest on their written reasons and a four-cycle bounded
+       check from reset, and no test can kill either. Row 24 left the table
+       when its line left ``thb_l1_pipe.v`` in the L1 split.
    * - Mutant rows 6 and 18 change a line that occurs more than once in its
        file
      - Once lines above them move, these rows report ``line-gone`` and must

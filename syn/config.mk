@@ -35,7 +35,7 @@ export ADDER_MAP_FILE     =
 export TMPDIR             = /tmp
 export NUM_CORES          = 3
 
-# Register arrays (the L1 write-combining buffer holds 16 lines of 1,024 bits)
+# Register arrays (the tracker and wait-entry fields, for example)
 # are kept as flops instead of being inferred as memories. Yosys spends tens of
 # minutes on the many write ports of the tracker arrays otherwise, and the RAM
 # wrappers already map every array over 4,096 bits to macros.

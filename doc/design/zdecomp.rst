@@ -199,6 +199,6 @@ FIFO, a 4-to-1 select of registers gated by the last flag of the beat FIFO
 head, which drives the 512 data gates.
 
 The lane control copies and the beat FIFO slices each hold their own copy of
-a high-fanout register. The flow flattens the design, so these copies can be
-merged back into one register, and any path through them must be read with
-that in mind.
+a high-fanout register. The block that loads the lane control copies carries
+a ``keep`` attribute, so the flow keeps all 32 copies when it flattens the
+design (``make synth SYNTH_UNITS=thb_zdecomp``).
