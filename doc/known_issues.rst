@@ -74,18 +74,6 @@ The runs below are listed in ``dv/known_failures.txt``.
 
    * - Run
      - Reason
-   * - ``l2_slice.depth``
-     - Seeds 1 to 3. The managed eviction pressure case now passes on all
-       three seeds, with all 80 blocks stored as the reference codec chooses.
-       Traces of seed 1 had found two causes of its failure, both fixed: a
-       pair fill whose decode failed kept every sector poisoned although the
-       waiting writes rewrote it, and a RAW block with one poisoned sector
-       came back with all eight poisoned. The metadata timeout case after it
-       then failed on its last read, of a block never written whose code
-       and payload in memory disagree, which is answered with an error as
-       the interface datasheet requires. The testbench now stores those
-       blocks encoded by the reference codec first. That change has not
-       been run yet.
    * - ``top.errors``
      - Seed 1, one round of 24 injections in CI. The directed cases pass.
        The first round of random injections stopped at cycle 41,293 on the

@@ -2938,9 +2938,12 @@ module tb_l2_slice;
     wait_cycles(1600);
     cfg_timeout = 16'd0;
     u_mem.clear_injections();
-    for (int n = 0; n < 6; n++) error_blocks.delete(block_addr(2, 21, 9'(8 + n)));
+
+    // The failed metadata line stays cached with every code POISON, so the
+    // block still reads as poisoned once memory is healthy again
     read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, block_addr(2, 21, 9'd8));
     wait_idle();
+    for (int n = 0; n < 6; n++) error_blocks.delete(block_addr(2, 21, 9'(8 + n)));
   endtask
 
   // A failed block fill under an acknowledged write installs the block dirty
