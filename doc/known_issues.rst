@@ -38,26 +38,18 @@ The units and features below are not in the shipped build yet.
        figure is taken on the write-backs of a flush all, whose managed
        evictions each wait for the previous one's beats.
    * - Depth run of the top-level test (``top.depth``) fails
-     - Seed 1 runs to the end and reports 2,198 failed checks. In the first
-       code check, after the round trip and a flush all, 18 blocks of the
-       three D16 surfaces (11, 5 and 2 of 16) hold code RAW where the
-       reference codec chooses CLEAR or a compressed mode, and their stored
-       bytes do not decode to the block. The D24 and D32F surfaces of the
-       round trip are stored as the reference codec chooses. The second
-       pass of the round trip skips sectors whose bytes do not change,
-       which is common on the D16 surfaces, so a sector left wrong by the
-       first pass stays so. The read-back and both corner edges then pass.
-       Later phases fail: the rate set-up and the final code checks find
-       many more RAW blocks of every format (452 and 1,050 checks), the two
-       eviction cases during a metadata miss see no metadata read within
-       3,000 cycles, nine back-end reads of the metadata timeout get no
-       error, and the figures above miss. By reading, the three metadata
-       cases start with a flush all, which writes the metadata lines back
-       but leaves them cached, so no metadata read may follow. Not yet
-       analysed further. The poison of a rewritten pair and of
-       a raw block with a poisoned sector, found by the slice test, is
-       fixed. The ``maint_cmds`` run showed the RAW symptom after a fast
-       clear.
+     - Seed 1 runs to the end with 32 failed checks, none of them in the
+       round trip. Every block of the round trip, the eviction pressure and
+       the final code checks is stored with the code the reference codec
+       chooses and decodes to its data, and the read-back and both corner
+       edges pass. What fails: the fill latency of 18 codes (listed with the
+       figures above), the codec rate of the flush, the two eviction cases
+       during a metadata miss and the replacement during a metadata miss
+       (no metadata read within 3,000 cycles), and the metadata timeout
+       (nine back-end reads get no error). By reading, the metadata cases
+       start with a flush all, which writes the metadata lines back but
+       leaves them cached, so no metadata read follows; an invalidate all
+       after the flush is the likely fix of the test.
    * - The depth run's eviction during a metadata miss has no fast clear in
        flight, where the requirements name both
      - The case flushes the block's range while its metadata read is held.
@@ -75,20 +67,16 @@ The runs below are listed in ``dv/known_failures.txt``.
    * - Run
      - Reason
    * - ``top.errors``
-     - Seed 1, one round of 24 injections in CI. The directed cases pass.
-       The first round of random injections stopped at cycle 41,293 on the
-       first read of a fresh block of the injection surface
-       (``0x00_7000_0300``), answered with an error while no memory port
-       saw a read of the block. Seeds 2 and 3 stopped earlier, on a clean
-       line with a double-bit word whose reader got an error. The refetch of
-       clean sectors is now built and passes in the slice test. The
-       testbench also reached every metadata line in the memory model of
-       the data slice its address hashes to, while the interface datasheet
-       (Section 2) places it on the port of the slice that owns it, so a
-       slice whose metadata line hashes elsewhere read codes that the test
-       had never written. That is
-       fixed, but the top-level run has not been built and run again since,
-       so whether the block read is explained by it is not known.
+     - Seed 1, one round of 24 injections in CI. The directed cases pass,
+       and the first round of random injections now runs to its checks
+       (cycle 40,912), where three injections have no error record: two
+       metadata injections (kind 9, at ``0x00_7800_0000`` and
+       ``0x00_7800_00C0``, source 5, slices 0 and 3) and one of kind 11 (at
+       ``0x00_9001_5A80``, source 6, slice 2). Not yet analysed. The earlier
+       stop on an unexpected error at ``0x00_7000_0300`` no longer occurs,
+       after the testbench was made to reach every metadata line through
+       the port of the slice that owns it (interface datasheet, Section 2)
+       and the refetch of clean sectors was built.
    * - ``top.maint_cmds``
      - Seed 1, before decompress in place was built. Flush and invalidate,
        by range and whole, during random traffic from all clusters and back
@@ -102,27 +90,16 @@ The runs below are listed in ``dv/known_failures.txt``.
        top level with these changes. It took 575 s of CPU time on a loaded
        host, against the 600 s run limit.
    * - ``top.hazards``, case ``atomic_timeout_quarantine``
-     - Seed 1. On main the line of a timed-out AXI5 atomic is not
-       quarantined: the later loads, store-release and atomic to it succeed
-       and no quarantine entry is found. With the slice fixes of the hazard
-       review merged, the line is quarantined, but a store-release to it is
-       acknowledged without an error and its bytes are lost (a later load
-       after an acquire reads memory's old value), and three uncorrected L2
-       data records name the line although no data word was injected.
+     - Seed 1. The line of a timed-out AXI5 atomic is quarantined, but a
+       store-release to it is acknowledged without an error and its bytes
+       are lost (a later load after an acquire reads memory's old value),
+       and three uncorrected L2 data records name the line although no data
+       word was injected.
    * - ``top.hazards``, case ``poison_sector_store``
-     - Seed 1. On main a whole-sector store that waits on a fill with
-       ``RPOISON`` in that sector keeps the poison: the later load fails and
-       the write-back carries ``WPOISON``. With the slice fixes merged that
-       passes, and what remains is the L1 fill of a line with one
-       ``RPOISON`` sector: the slice flags the whole 128-byte read, so the
-       load of the line's clean chunk gets an error.
-   * - ``top.hazards``, case ``fence_after_l1_tag_parity``
-     - Seed 1, on main and with the slice fixes merged. A fence whose
-       ignored address names the L1 set of a line with bad tag parity logs
-       the error under the fence's address (another line, or address 0) and
-       the line is then dropped with no record of its own, in 9 of 10 runs.
-       The L1 fix (fences read no L1 array) has not been run at the top
-       level.
+     - Seed 1. The whole-sector store now clears the sector's poison. What
+       fails is the L1 fill of a line with one ``RPOISON`` sector: the slice
+       flags the whole 128-byte read, so the load of the line's clean chunk
+       gets an error.
 
 Weaknesses and Unmeasured Figures
 ---------------------------------
@@ -205,9 +182,10 @@ Weaknesses and Unmeasured Figures
        a copy of it for the valid bits, is the likely fix.
    * - The full ``thb_top`` has not been synthesized. A run with a
        215-minute limit (``make synth SYNTH_UNITS=thb_top
-       SYNTH_LIMIT=215m``, hierarchy kept) was in the fine passes, before
-       ABC, after 130 minutes of the synthesis step
-     - With the hierarchy kept, the flow runs the coarse script of Yosys
+       SYNTH_LIMIT=215m``, hierarchy kept) was killed by the out-of-memory
+       killer after 159 minutes of the synthesis step, in the technology
+       mapping before ABC, at 16.8 GB
+     - Other builds shared the 23 GB host. With the hierarchy kept, the flow runs the coarse script of Yosys
        twice, and on the full block it took 76 and 44 minutes, each pass
        taking minutes. The first Yosys step took 21.9 minutes and 3.5 GB. A
        flat run that names the modules to keep in ``SYNTH_KEEP_MODULES``

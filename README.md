@@ -57,15 +57,15 @@ The top-level test is built once and run once for each line of
 | `litmus` | `+group=litmus +litmus_rounds=2` | passes; four rounds (the default) also passed once |
 | `atomic` | `+group=atomic +traffic=50` | passes |
 | `maint` | `+group=maint +traffic=150` | passes |
-| `depth` | `+group=depth +depth_pressure=8192` | known failure: runs to the end; 18 blocks of the D16 surfaces, and many blocks of the later phases, are stored with code RAW where the reference codec chooses CLEAR or a compressed mode, and do not decode to their data; the fill and codec-rate figures miss |
+| `depth` | `+group=depth +depth_pressure=8192` | known failure: the round trip passes, with every block stored with the reference codec's code and read back exactly; the fill-latency and codec-rate figures miss, and the three metadata-miss and timeout cases fail (32 checks) |
 | `regs` | `+group=regs` | passes |
-| `errors` | `+group=errors +injections=24` | known failure: the directed cases pass; the first round of random injections stopped on a back-end read answered with an error the model does not expect; the refetch of clean sectors and the testbench's routing of metadata lines to their ports are fixed since, not yet run at the top level |
+| `errors` | `+group=errors +injections=24` | known failure: the directed cases pass; the first round of random injections runs to its checks, where three of 24 injections (two in metadata, one of kind 11) have no error record |
 | `scrub` | `+group=scrub` | passes: 16 of 16 injected words corrected, each with its record |
 | `resets` | `+group=resets +traffic=150` | passes |
 | `maint_cmds` | `+group=maint_cmds` | known failure: flush and invalidate by range and whole pass under traffic; the fast clear and decompress checks failed before decompress in place, the park-list drain and the testbench's metadata port fix, and have not been rerun since |
 | `litmus_delays` | `+group=litmus +litmus_rounds=2 +litmus_delays` | passes: every pattern at every scope and memory type, random delays on every port |
 | `release_race` | `+group=release_race` | passes (seeds 1 and 2): a system-scope release and an agent-scope atomic on one line, 0 to 5 cycles apart, on agent-coherent and system-coherent pages |
-| `hazards` | `+group=hazards` | known failure: four of the seven directed hazard cases pass; the atomic timeout, poisoned sector and fence parity cases fail (listed in the known issues) |
+| `hazards` | `+group=hazards` | known failure: five of the seven directed hazard cases pass; the atomic timeout (a store-release to the quarantined line is acknowledged) and the poisoned sector (a clean chunk of the line gets an error) cases fail |
 
 CI runs seed 1 of each line. Its random phases are shorter than the
 defaults (4,000, 3,000, 1,500 and 600 requests per cluster), with the same
@@ -220,7 +220,10 @@ flattening, and on the full block each pass takes minutes: a removal of
 unused cells 1.5 to 3.5 minutes, a check 3 to 4.5 minutes and the merge of
 memory flip-flops 5.5 minutes. The first coarse run took 76 minutes and the
 second 44 minutes. After 130 minutes the step was in the fine passes, before
-ABC. In the flow's flat script the coarse script runs once, and its
+ABC. After 159 minutes it was killed by the out-of-memory killer in the
+technology mapping that precedes ABC, at 16.8 GB, while the CI tests ran
+beside it on the same 23 GB host, so the block has no synthesis result. In
+the flow's flat script the coarse script runs once, and its
 flattening keeps any module named in `SYNTH_KEEP_MODULES`, so a flat run
 that names the modules to keep would avoid the second run. That has not
 been tried. The slang frontend names each module after its instance path
