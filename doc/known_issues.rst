@@ -77,18 +77,6 @@ The runs below are listed in ``dv/known_failures.txt``.
        after the testbench was made to reach every metadata line through
        the port of the slice that owns it (interface datasheet, Section 2)
        and the refetch of clean sectors was built.
-   * - ``top.maint_cmds``
-     - Seed 1, before decompress in place was built. Flush and invalidate,
-       by range and whole, during random traffic from all clusters and back
-       ends pass with the memory image compared after each command. After
-       the fast clear 11 blocks read code RAW, all of slices 1 to 3, and the
-       four of slice 0 read CLEAR, because the testbench read and preset
-       every metadata line through the port its address hashes to, while a
-       slice keeps its metadata lines on its own port. The testbench now
-       uses the owner's port, and a write parked before a fast clear is now
-       replayed before its walk, but the run has not been repeated at the
-       top level with these changes. It took 575 s of CPU time on a loaded
-       host, against the 600 s run limit.
    * - ``top.hazards``, case ``atomic_timeout_quarantine``
      - Seed 1. The line of a timed-out AXI5 atomic is quarantined, but a
        store-release to it is acknowledged without an error and its bytes
@@ -448,6 +436,11 @@ Weaknesses and Unmeasured Figures
        tested block (32-bit equality) in front of the new-request grant
      - The range compares were registered, the equality was not. A flag
        from the input queue that its head changed would remove it.
+   * - The decide stage tells the trackers of a whole-sector write twice:
+       ``cmd_full`` clears the poison of a line of a pair, and
+       ``cmd_clean_poison`` that of a single line
+     - The two rules were fixed side by side. One port with the pair flag
+       in the tracker would serve both.
    * - ``thb_ras.v`` (640 lines) is past the 600-line split guideline
      - The group counters were placed in their own module, but their window
        decode and read mux were added to the unit's address decode
@@ -653,16 +646,16 @@ Weaknesses and Unmeasured Figures
      - The slice build elaborates ``SLICE_ID`` 0. The parameter sets only
        constants in the tag decide stage, the surface table and the
        maintenance engine, and Verilator and slang lint the whole top level.
-   * - ``.ci/run`` took 64.1 minutes on two cores (commit ``7a2cc74``,
-       fresh clone under ``taskset -c 0,1`` on a shared eight-core host),
-       against the 90-minute limit
-     - The largest pieces were the tests (48.3 minutes, of which the
-       top-level build took 26.8) and the mutants (12.5). Lint and the
-       elaborations run beside the tests at the lowest priority, but the
-       elaborations wait for lint and took another 2.6 minutes after the
-       tests. The merged block adds the ``maint_cmds`` and ``litmus_delays``
-       runs (421 s and 203 s on one core each) and has not been timed on two
-       cores; on eight cores it took 22.7 minutes (commit ``4703bb9``).
+   * - The present block has not been timed on two cores. ``.ci/run`` took
+       64.1 minutes there on commit ``7a2cc74`` (fresh clone under
+       ``taskset -c 0,1`` on a shared eight-core host), against the
+       90-minute limit, and the estimate for the present block is about 71
+       minutes
+     - The fourteen top-level runs add up to 31.9 minutes on one core each,
+       against 19.3 minutes for the ten runs of ``7a2cc74``. The largest
+       pieces on ``7a2cc74`` were the tests (48.3 minutes, of which the
+       top-level build took 26.8) and the mutants (12.5). A slower host or
+       a longer top-level run can take it past the limit.
    * - The top-level build at ``-O1`` takes about 19 minutes more CPU time
        than at ``-O0``, against top-level runs that simulate about 220 to
        280 cycles a second at ``-O1``. The speed of the same runs at

@@ -1,6 +1,6 @@
 // =============================================================================
 // waivers.vlt
-// Verilator lint waivers, each with its reason
+// Lint waivers, each with its reason
 // =============================================================================
 `verilator_config
 

@@ -62,7 +62,7 @@ The top-level test is built once and run once for each line of
 | `errors` | `+group=errors +injections=24` | known failure: the directed cases pass; the first round of random injections runs to its checks, where three of 24 injections (two in metadata, one of kind 11) have no error record |
 | `scrub` | `+group=scrub` | passes: 16 of 16 injected words corrected, each with its record |
 | `resets` | `+group=resets +traffic=150` | passes |
-| `maint_cmds` | `+group=maint_cmds` | known failure: flush and invalidate by range and whole pass under traffic; the fast clear and decompress checks failed before decompress in place, the park-list drain and the testbench's metadata port fix, and have not been rerun since |
+| `maint_cmds` | `+group=maint_cmds` | passes: flush and invalidate by range and whole, fast clear and decompress in place during random traffic from every cluster and back end, with the memory image compared after each command |
 | `litmus_delays` | `+group=litmus +litmus_rounds=2 +litmus_delays` | passes: every pattern at every scope and memory type, random delays on every port |
 | `release_race` | `+group=release_race` | passes (seeds 1 and 2): a system-scope release and an agent-scope atomic on one line, 0 to 5 cycles apart, on agent-coherent and system-coherent pages |
 | `hazards` | `+group=hazards` | known failure: five of the seven directed hazard cases pass; the atomic timeout (a store-release to the quarantined line is acknowledged) and the poisoned sector (a clean chunk of the line gets an error) cases fail |
@@ -309,14 +309,20 @@ likely because the unit builds, now at a lower priority, no longer took part
 of their cores.
 
 On eight cores, `.ci/run` took 22.7 minutes on a fresh clone of commit
-`4703bb9`, the merged block with every change above, with the host
-otherwise idle. It ended with `192 passed, 0 failed` and nine known failing
-runs: test 18.3 minutes (the top-level build 9.7 minutes, the longest
-top-level run, `maint_cmds`, 445 s), lint 15.3 minutes beside the tests,
-elab 2.4 and mutants 4.3. Before these changes it took 45.2 minutes on
-commit `dba3e36`. The merged block, with its two new top-level runs
-(`maint_cmds` and `litmus_delays`, 421 s and 203 s on one core each), has
-not been timed on two cores.
+`4703bb9`, with the host otherwise idle. On a fresh clone of the present
+block, before its last documentation, mutant-line and lint-waiver commits,
+it took 31 minutes while a synthesis run of the full block shared the host:
+`test` 28.2 minutes (the top-level build 20.3 minutes, the longest
+top-level run, `maint_cmds`, 392 s), `elab` 12.1 minutes beside the tests
+and `mutants` 2.9 minutes. Its lint step stopped at once on a banner line of
+the waiver file that Verilator read as a directive, and two mutant rows
+named lines that the new banners had moved by one. Both are fixed, `make
+lint` then passed on its own, and the two mutants were run again and
+killed. The fourteen top-level runs now add up to 31.9 minutes on one core
+each, against 19.3 minutes for the ten runs of `7a2cc74`. Adding half the
+difference to the 64.1 minutes of `7a2cc74` gives about 71 minutes on two
+cores. That is an estimate, because the present block has not been timed
+on two cores.
 
 ## Layout
 
