@@ -441,6 +441,14 @@ Weaknesses and Unmeasured Figures
        ``cmd_clean_poison`` that of a single line
      - The two rules were fixed side by side. One port with the pair flag
        in the tracker would serve both.
+   * - In the trackers, a whole-sector write's poison clear of a pair line
+       and a decoded beat's poison update are separate assignments to one
+       register, so if both reach one tracker in one cycle the clear is lost
+     - Found by reading; whether the pipeline can bring the two together
+       was not checked
+   * - The decompress-in-place block operation of the decide stage repeats
+       the eviction fields of the allocation path
+     - One eviction step entered from both would remove the copy
    * - ``thb_ras.v`` (640 lines) is past the 600-line split guideline
      - The group counters were placed in their own module, but their window
        decode and read mux were added to the unit's address decode
