@@ -406,14 +406,16 @@ Weaknesses and Unmeasured Figures
    * - The slice's data array checks whole halves, so a never-written word
        beside a valid sector can log a spurious data error event
      - No client sees an error from it
-   * - ``thb_l2_tag_decide.v`` (1,496 lines), ``thb_l2_tag.v`` (1,162),
-       ``thb_l2_trk.v`` (970), ``thb_mif_rd.v`` (778), ``thb_l2_maint.v``
-       (756), ``thb_mif_wbb.v`` (752), ``thb_mif_core.v`` (662),
-       ``thb_l2_slice_maint.v`` (630) and ``thb_l2_slice_amo.v`` (626) are
-       past the 600-line split guideline
-     - To be split. The testbenches and the tag checker reach into the tag
-       pipeline's stage registers by name, so a split must keep those names
-       or move the paths with it.
+   * - ``thb_mif_rd.v`` (778 lines), ``thb_mif_wbb.v`` (752),
+       ``thb_mif_core.v`` (662) and ``thb_l2_slice_amo.v`` (626) are past
+       the 600-line split guideline
+     - To be split
+   * - ``thb_l2_tag.v`` (924 lines) and ``thb_l2_trk.v`` (976) are still
+       long after their split
+     - Past the port list they hold 443 and 540 lines of logic. The rest are
+       the port connections of their submodules. The tracker state arrays
+       stay in ``thb_l2_trk`` because the testbenches read them by name and
+       Verilog-2005 passes no array through a port.
    * - ``thb_l2_slice.v`` is still 1,624 lines long after the code, compression,
        quarantine and error event units moved to ``thb_l2_slice_zpath`` and
        ``thb_l2_slice_err``

@@ -49,16 +49,27 @@ rtl/l2/thb_l2_code.v
 rtl/l2/thb_l2_zfill.v
 rtl/l2/thb_l2_zevict.v
 rtl/l2/thb_l2_tag_ram.v
+rtl/l2/thb_l2_tag_lookup.v
+rtl/l2/thb_l2_tag_final.v
+rtl/l2/thb_l2_tag_maint_act.v
+rtl/l2/thb_l2_tag_act.v
 rtl/l2/thb_l2_tag_decide.v
+rtl/l2/thb_l2_tag_gen.v
+rtl/l2/thb_l2_tag_check.v
+rtl/l2/thb_l2_tag_write.v
+rtl/l2/thb_l2_tag_na.v
 rtl/l2/thb_l2_tag.v
 rtl/l2/thb_l2_trk_pool.v
+rtl/l2/thb_l2_trk_fill.v
 rtl/l2/thb_l2_trk.v
 rtl/l2/thb_l2_atomic_alu.v
 rtl/l2/thb_l2_atomic.v
 rtl/l2/thb_l2_slice_amo.v
 rtl/l2/thb_l2_maint_sel.v
+rtl/l2/thb_l2_maint_meta.v
 rtl/l2/thb_l2_maint.v
 rtl/l2/thb_l2_maint_hold.v
+rtl/l2/thb_l2_slice_maint_report.v
 rtl/l2/thb_l2_slice_maint.v
 rtl/l2/thb_l2_evq.v
 rtl/l2/thb_l2_quar.v

@@ -20,6 +20,10 @@ of a fast clear and the metadata cache.
 Every control register is reset. After a reset in the middle of a command
 the engine is idle and ready, and nothing of the old command is reported.
 
+The engine holds two submodules. ``thb_l2_maint_sel`` picks the lines of a
+probed set, and ``thb_l2_maint_meta`` runs the metadata cache flush or
+invalidation and the code clears that end a command.
+
 Ports
 =====
 

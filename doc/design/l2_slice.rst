@@ -18,13 +18,36 @@ The slice ``thb_l2_slice`` serves one quarter of the physical address space
    * - ``thb_l2_adm``
      - Admission, response credits, input queue, write-data landing
    * - ``thb_l2_tag``
-     - Tag pipeline: arbitrate, tag read, check, decide, tag write
+     - Tag pipeline: arbitrate, tag read, kill replay buffer, D-stage
+       registers and the bypass from the W stage
+   * - ``thb_l2_tag_gen``
+     - Generation sweep, system acquire queue and deferred write counts
    * - ``thb_l2_tag_ram``
      - Four tag banks of one-way RAMs and the set-word RAM
+   * - ``thb_l2_tag_check``
+     - C stage: SECDED check of the row and the bypass from the last three
+       writes
+   * - ``thb_l2_tag_na``
+     - Table of the 32 non-allocating reads in flight
    * - ``thb_l2_tag_decide``
-     - Decide stage: lookup, victim, actions
+     - Decide stage: request fields and the decision
+   * - ``thb_l2_tag_lookup``
+     - Decide stage: hit, victim, way pair and eviction choice, maintenance
+       line and block lookup
+   * - ``thb_l2_tag_final``
+     - Decide stage: final tag entries of a tracker's line
+   * - ``thb_l2_tag_act``
+     - Decide stage: tag, data and tracker actions of a decision
+   * - ``thb_l2_tag_maint_act``
+     - Decide stage: actions of a maintenance operation
+   * - ``thb_l2_tag_write``
+     - W stage: tag write, write history, RAM write port and tag error
+       events
    * - ``thb_l2_trk``
-     - 128 trackers, wait and park lists, memory reads, fill routing
+     - 128 trackers, wait and park lists, memory reads
+   * - ``thb_l2_trk_fill``
+     - Routing of fill and decoded beats to the array, the staging slots
+       and the non-allocating read beats
    * - ``thb_l2_trk_pool``
      - 64 wait entries and their list links
    * - ``thb_l2_dq``
@@ -52,8 +75,12 @@ The slice ``thb_l2_slice`` serves one quarter of the physical address space
      - Holds ``thb_l2_code``, ``thb_l2_zfill`` and ``thb_l2_zevict`` with
        their connections to the slice
    * - ``thb_l2_slice_maint``
-     - Maintenance engine ``thb_l2_maint``, scrubber ``thb_l2_scrub`` and
-       their connections to the slice
+     - Maintenance engine ``thb_l2_maint`` (with ``thb_l2_maint_sel`` and
+       ``thb_l2_maint_meta``), scrubber ``thb_l2_scrub`` and their
+       connections to the slice
+   * - ``thb_l2_slice_maint_report``
+     - Check of a scrubber result against a new probe, its report
+       operations and its error event
    * - ``thb_l2_quar``
      - Quarantine table of 16 entries
    * - ``thb_l2_qgate``

@@ -97,11 +97,8 @@ module thb_l2_maint #(
   localparam SET_LSB = `THB_L2_SET_LSB;
 
   // Metadata: one 64-byte line per slice in every 256 bytes, 512 blocks each
-  localparam META_STRIDE_LSB = 8;
-  localparam META_SLICE_LSB = 6;
   localparam META_BLOCKS_LSB = 9;
   localparam META_LINES_W = BLOCKS_W - META_BLOCKS_LSB + 1;
-  localparam [ADDR_W-1:0] META_STRIDE = 1 << META_STRIDE_LSB;
 
   localparam [1:0] KIND_PROBE = 2'd0;
   localparam [1:0] KIND_LINE = 2'd1;
@@ -114,9 +111,6 @@ module thb_l2_maint #(
   localparam ACTION_INVALIDATE = 1;
   localparam ACTION_RAW = 2;
 
-  localparam [1:0] META_FLUSH = 2'd1;
-  localparam [1:0] META_INVALIDATE = 2'd2;
-  localparam [1:0] CODE_CLEAR_LINE = 2'd2;
 
   localparam STATE_W = 4;
   localparam [STATE_W-1:0] S_IDLE = 4'd0;
@@ -240,12 +234,8 @@ module thb_l2_maint #(
   reg     [          WBB-1:0] owed_reg;
 
   // Metadata
-  reg                         meta_sent_reg;
-  reg                         meta_done_reg;
-  reg                         idle_seen_reg;
-  reg     [ META_LINES_W-1:0] code_left_reg;
-  reg     [       ADDR_W-1:0] code_addr_reg;
-  reg                         code_valid_reg;
+  wire                        meta_done_reg;
+  wire    [ META_LINES_W-1:0] code_left_reg;
 
   reg                         done_reg;
   reg                         done_err_reg;
@@ -291,7 +281,6 @@ module thb_l2_maint #(
   wire                        owe_clear;
   wire                        owe_fail;
   wire                        walk_idle;
-  wire                        code_fire;
 
   // ===========================================================================
   // Command decode
@@ -687,70 +676,28 @@ module thb_l2_maint #(
     end
   end
 
-  // ===========================================================================
-  // Metadata cache
-  // ===========================================================================
 
-  assign code_fire = code_valid_reg && m_code_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      meta_sent_reg  <= 1'b0;
-      meta_done_reg  <= 1'b0;
-      idle_seen_reg  <= 1'b0;
-      code_valid_reg <= 1'b0;
-      code_left_reg  <= {META_LINES_W{1'b0}};
-    end else begin
-      if (state_reg == S_SETUP) begin
-        meta_sent_reg <= 1'b0;
-        meta_done_reg <= 1'b0;
-        idle_seen_reg <= 1'b0;
-      end else if (state_reg == S_META) begin
-        if (m_meta_ready) begin
-          meta_sent_reg <= 1'b1;
-        end
-        if (s_meta_done && (meta_sent_reg || m_meta_ready)) begin
-          meta_done_reg <= 1'b1;
-        end
-      end
-
-      // One CLEAR_LINE per 512 blocks, the last line taken whole
-      if (state_reg == S_START) begin
-        if (op_clear) begin
-          code_left_reg <= {1'b0, blocks_reg[BLOCKS_W-1:META_BLOCKS_LSB]} +
-              {{META_LINES_W - 1{1'b0}}, (blocks_reg[META_BLOCKS_LSB-1:0] != {META_BLOCKS_LSB{1'b0}})};
-        end else begin
-          code_left_reg <= {META_LINES_W{1'b0}};
-        end
-      end else if (code_fire) begin
-        code_left_reg <= code_left_reg - 1'b1;
-      end
-
-      if ((state_reg == S_CODES) && s_surface_idle) begin
-        idle_seen_reg <= 1'b1;
-      end
-
-      if (code_fire) begin
-        code_valid_reg <= (code_left_reg != {{META_LINES_W - 1{1'b0}}, 1'b1});
-      end else if ((state_reg == S_CODES) && (idle_seen_reg || s_surface_idle) &&
-                   (code_left_reg != {META_LINES_W{1'b0}})) begin
-        code_valid_reg <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (state_reg == S_START) begin
-      code_addr_reg <= {surf_meta_reg, OWN_SLICE, {META_SLICE_LSB{1'b0}}};
-    end else if (code_fire) begin
-      code_addr_reg <= code_addr_reg + META_STRIDE;
-    end
-  end
-
-  assign m_meta_valid = (state_reg == S_META) && !meta_sent_reg;
-  assign m_meta_op = (op_reg == `THB_MAINT_INVAL_ALL) ? META_INVALIDATE : META_FLUSH;
-  assign m_code_valid = code_valid_reg;
-  assign m_code_op = CODE_CLEAR_LINE;
-  assign m_code_addr = code_addr_reg;
+  thb_l2_maint_meta #(
+      .SLICE_ID(SLICE_ID)
+  ) u_meta (
+      .clk(clk),
+      .rst_n(rst_n),
+      .blocks_reg(blocks_reg),
+      .m_code_ready(m_code_ready),
+      .m_meta_ready(m_meta_ready),
+      .op_clear(op_clear),
+      .op_reg(op_reg),
+      .s_meta_done(s_meta_done),
+      .s_surface_idle(s_surface_idle),
+      .state_reg(state_reg),
+      .surf_meta_reg(surf_meta_reg),
+      .code_left_reg(code_left_reg),
+      .m_code_addr(m_code_addr),
+      .m_code_op(m_code_op),
+      .m_code_valid(m_code_valid),
+      .m_meta_op(m_meta_op),
+      .m_meta_valid(m_meta_valid),
+      .meta_done_reg(meta_done_reg)
+  );
 
 endmodule

@@ -156,15 +156,12 @@ module thb_l2_tag #(
   localparam SETS = `THB_L2_SETS;
   localparam SET_W = `THB_L2_SET_W;
   localparam TE_W = `THB_TE_W;
-  localparam CHECK_W = `THB_TE_CHECK_W;
   localparam CODED_W = `THB_TE_CODED_W;
   localparam SW_W = `THB_L2_SETWORD_W;
   localparam SW_CHECK_W = `THB_L2_SETWORD_CHECK;
   localparam ROW_W = WAYS * TE_W;
   localparam TRK_W = `THB_L2_TRK_W;
   localparam WAIT_W = `THB_L2_WAIT_W;
-  localparam NA_ENTRIES = 32;
-  localparam NA_W = 5;
   localparam MAC_DEPTH = 8;
 
   localparam KIND_NEW = 3'd0;
@@ -231,62 +228,64 @@ module thb_l2_tag #(
   // Declarations of the stages
   // ===========================================================================
 
-  reg                        r_valid_reg;
-  reg  [           OP_W-1:0] r_op_reg;
-  reg                        c_valid_reg;
-  reg  [           OP_W-1:0] c_op_reg;
-  reg  [   WAYS*CODED_W-1:0] c_row_reg;
-  reg  [SW_W+SW_CHECK_W-1:0] c_word_reg;
-  reg                        d_valid_reg;
-  reg  [           OP_W-1:0] d_op_reg;
-  reg  [          ROW_W-1:0] d_row_reg;
-  reg  [           SW_W-1:0] d_word_reg;
-  reg                        d_err_reg;
-  reg                        d_double_reg;
-  reg  [           WAYS-1:0] d_double_way_reg;
-  reg                        d_word_double_reg;
-  reg  [                7:0] d_syn_reg;
-  reg  [      `THB_WD_W-1:0] d_desc_reg;
-  reg  [                3:0] d_touched_reg;
-  reg                        d_refetch_reg;
-  reg  [                3:0] d_full_reg;
-  reg                        d_wbbv_reg;
-  reg  [  `THB_L2_WBB_W-1:0] d_wbb_reg;
-  reg                        d_defer_reg;
-  reg                        d_defer_epoch_reg;
-  reg                        w_valid_reg;
-  reg  [          SET_W-1:0] w_set_reg;
-  reg  [           WAYS-1:0] w_way_en_reg;
-  reg  [          ROW_W-1:0] w_row_reg;
-  reg                        w_word_en_reg;
-  reg  [           SW_W-1:0] w_word_reg;
-  reg                        h1_valid_reg;
-  reg  [          SET_W-1:0] h1_set_reg;
-  reg  [           WAYS-1:0] h1_way_en_reg;
-  reg  [          ROW_W-1:0] h1_row_reg;
-  reg                        h1_word_en_reg;
-  reg  [           SW_W-1:0] h1_word_reg;
-  reg                        h2_valid_reg;
-  reg  [          SET_W-1:0] h2_set_reg;
-  reg  [           WAYS-1:0] h2_way_en_reg;
-  reg  [          ROW_W-1:0] h2_row_reg;
-  reg                        h2_word_en_reg;
-  reg  [           SW_W-1:0] h2_word_reg;
+  reg                           r_valid_reg;
+  reg     [           OP_W-1:0] r_op_reg;
+  reg                           c_valid_reg;
+  reg     [           OP_W-1:0] c_op_reg;
+  reg     [   WAYS*CODED_W-1:0] c_row_reg;
+  reg     [SW_W+SW_CHECK_W-1:0] c_word_reg;
+  reg                           d_valid_reg;
+  reg     [           OP_W-1:0] d_op_reg;
+  reg     [          ROW_W-1:0] d_row_reg;
+  reg     [           SW_W-1:0] d_word_reg;
+  reg                           d_err_reg;
+  reg                           d_double_reg;
+  reg     [           WAYS-1:0] d_double_way_reg;
+  reg                           d_word_double_reg;
+  reg     [                7:0] d_syn_reg;
+  reg     [      `THB_WD_W-1:0] d_desc_reg;
+  reg     [                3:0] d_touched_reg;
+  reg                           d_refetch_reg;
+  reg     [                3:0] d_full_reg;
+  reg                           d_wbbv_reg;
+  reg     [  `THB_L2_WBB_W-1:0] d_wbb_reg;
+  reg                           d_defer_reg;
+  reg                           d_defer_epoch_reg;
+  wire                          w_valid_reg;
+  wire    [          SET_W-1:0] w_set_reg;
+  wire    [           WAYS-1:0] w_way_en_reg;
+  wire    [          ROW_W-1:0] w_row_reg;
+  wire                          w_word_en_reg;
+  wire    [           SW_W-1:0] w_word_reg;
+  wire                          h1_valid_reg;
+  wire    [          SET_W-1:0] h1_set_reg;
+  wire    [           WAYS-1:0] h1_way_en_reg;
+  wire    [          ROW_W-1:0] h1_row_reg;
+  wire                          h1_word_en_reg;
+  wire    [           SW_W-1:0] h1_word_reg;
+  wire                          h2_valid_reg;
+  wire    [          SET_W-1:0] h2_set_reg;
+  wire    [           WAYS-1:0] h2_way_en_reg;
+  wire    [          ROW_W-1:0] h2_row_reg;
+  wire                          h2_word_en_reg;
+  wire    [           SW_W-1:0] h2_word_reg;
 
-  wire                       kill;
-  wire [           OP_W-1:0] a_op;
-  wire                       a_grant;
-  reg                        cur_gen_reg;
+  wire                          kill;
+  wire    [           OP_W-1:0] a_op;
+  integer                       way;
+  genvar g;
+  wire              a_grant;
+  wire              cur_gen_reg;
 
   // ===========================================================================
   // Kill replay buffer
   // ===========================================================================
 
-  reg  [         3*OP_W-1:0] kb_reg;
-  reg  [                1:0] kb_count_reg;
-  wire                       kb_pop;
-  reg  [         3*OP_W-1:0] kb_next;
-  reg  [                1:0] kb_count_next;
+  reg  [3*OP_W-1:0] kb_reg;
+  reg  [       1:0] kb_count_reg;
+  wire              kb_pop;
+  reg  [3*OP_W-1:0] kb_next;
+  reg  [       1:0] kb_count_next;
 
   // Squashed operations keep their order ahead of anything still buffered
   always @(*) begin
@@ -331,117 +330,48 @@ module thb_l2_tag #(
     kb_reg <= kb_next;
   end
 
-  // ===========================================================================
-  // Sweep and system acquire
-  // ===========================================================================
-
-  reg  [SET_W:0] sweep_ptr_reg;
-  reg            sweep_active_reg;
-  wire           sweep_in_flight;
-  wire           acq_head_valid;
-  wire [   10:0] acq_head;
-  wire           flip;
-  wire           sweep_grant;
-  wire           acq_push;
+  wire  acq_push;
+  wire  defer_dec;
+  wire  defer_inc;
+  wire  sweep_grant;
+  wire  epoch_reg;
+  wire  sweep_active_reg;
+  wire [SET_W:0] sweep_ptr_reg;
   wire [   10:0] d_info;
+  wire  flip;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // Each acquire holds an acknowledgement credit, so the queue never fills
-  thb_fifo #(
-      .WIDTH(11),
-      .DEPTH(`THB_NUM_CLUSTERS * `THB_XACK_QDEPTH)
-  ) u_acquires (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(acq_push),
-      .s_ready(),
-      .s_data (d_info),
-      .m_valid(acq_head_valid),
-      .m_ready(flip),
-      .m_data (acq_head),
-      .count  ()
+  thb_l2_tag_gen #(
+      .OP_W(OP_W)
+  ) u_gen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .acq_push(acq_push),
+      .c_op_reg(c_op_reg),
+      .c_valid_reg(c_valid_reg),
+      .d_defer_epoch_reg(d_defer_epoch_reg),
+      .d_op_reg(d_op_reg),
+      .d_valid_reg(d_valid_reg),
+      .defer_dec(defer_dec),
+      .defer_inc(defer_inc),
+      .gen_live(gen_live),
+      .kb_count_reg(kb_count_reg),
+      .kb_reg(kb_reg),
+      .r_op_reg(r_op_reg),
+      .r_valid_reg(r_valid_reg),
+      .s_bar_start(s_bar_start),
+      .sweep_grant(sweep_grant),
+      .cur_gen(cur_gen),
+      .cur_gen_reg(cur_gen_reg),
+      .defer_epoch(defer_epoch),
+      .epoch_reg(epoch_reg),
+      .m_acq_info(m_acq_info),
+      .m_acq_valid(m_acq_valid),
+      .m_defer_clear(m_defer_clear),
+      .sweep_active_reg(sweep_active_reg),
+      .sweep_ptr_reg(sweep_ptr_reg),
+      .d_info(d_info),
+      .flip(flip)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  function is_sweep;
-    input valid;
-    input [2:0] kind;
-    begin
-      is_sweep = valid && (kind == KIND_SWEEP);
-    end
-  endfunction
-
-  assign sweep_in_flight = is_sweep(
-      r_valid_reg, r_op_reg[OP_KIND_LSB+:3]
-  ) || is_sweep(
-      c_valid_reg, c_op_reg[OP_KIND_LSB+:3]
-  ) || is_sweep(
-      d_valid_reg, d_op_reg[OP_KIND_LSB+:3]
-  ) || is_sweep(
-      kb_count_reg != 2'd0, kb_reg[OP_KIND_LSB+:3]
-  ) || is_sweep(
-      kb_count_reg > 2'd1, kb_reg[OP_W+OP_KIND_LSB+:3]
-  ) || is_sweep(
-      kb_count_reg > 2'd2, kb_reg[2*OP_W+OP_KIND_LSB+:3]
-  );
-
-  // A flip waits for the sweep and for every older-generation tracker
-  assign flip = acq_head_valid && !sweep_active_reg && !gen_live[!cur_gen_reg];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cur_gen_reg      <= 1'b0;
-      sweep_active_reg <= 1'b0;
-      sweep_ptr_reg    <= {(SET_W + 1) {1'b0}};
-    end else begin
-      if (flip) begin
-        cur_gen_reg      <= !cur_gen_reg;
-        sweep_active_reg <= 1'b1;
-        sweep_ptr_reg    <= {(SET_W + 1) {1'b0}};
-      end else begin
-        if (sweep_grant) begin
-          sweep_ptr_reg <= sweep_ptr_reg + 1'b1;
-        end
-        if (sweep_active_reg && sweep_ptr_reg[SET_W] && !sweep_in_flight) begin
-          sweep_active_reg <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign cur_gen = cur_gen_reg;
-  assign m_acq_valid = flip;
-  assign m_acq_info = acq_head;
-
-  // ===========================================================================
-  // Deferred writes and the system barrier
-  // ===========================================================================
-
-  reg        epoch_reg;
-  reg  [6:0] defer_count0_reg;
-  reg  [6:0] defer_count1_reg;
-  wire       defer_inc;
-  wire       defer_dec;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      epoch_reg        <= 1'b0;
-      defer_count0_reg <= 7'd0;
-      defer_count1_reg <= 7'd0;
-    end else begin
-      if (s_bar_start) begin
-        epoch_reg <= !epoch_reg;
-      end
-      defer_count0_reg <= defer_count0_reg + {6'd0, defer_inc && !epoch_reg} -
-          {6'd0, defer_dec && !d_defer_epoch_reg};
-      defer_count1_reg <= defer_count1_reg + {6'd0, defer_inc && epoch_reg} -
-          {6'd0, defer_dec && d_defer_epoch_reg};
-    end
-  end
-
-  assign defer_epoch   = epoch_reg;
-  assign m_defer_clear = epoch_reg ? (defer_count0_reg == 7'd0) : (defer_count1_reg == 7'd0);
-
   // ===========================================================================
   // A: arbitration and tag read
   // ===========================================================================
@@ -585,103 +515,55 @@ module thb_l2_tag #(
   // C: check and row bypass
   // ===========================================================================
 
-  wire    [       ROW_W-1:0] c_row_fixed;
-  wire    [        WAYS-1:0] c_err_way;
-  wire    [        WAYS-1:0] c_double_way;
-  wire    [WAYS*CHECK_W-1:0] c_syn;
-  wire    [        SW_W-1:0] c_word_fixed;
-  wire    [  SW_CHECK_W-1:0] c_word_syn;
-  wire                       c_word_err;
-  wire                       c_word_double;
-  wire    [       SET_W-1:0] c_set;
-  reg     [       ROW_W-1:0] c_row;
-  reg     [        WAYS-1:0] c_from_ram;
-  reg     [        SW_W-1:0] c_word;
-  reg                        c_word_from_ram;
-  wire                       c_err;
-  wire                       c_double;
-  reg     [             7:0] c_first_syn;
-  integer                    way;
+  wire [SET_W-1:0] c_set;
+  wire             c_rd;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // Any nonzero syndrome kills the operation, so the single flag is not used
-  genvar g;
-  generate
-    for (g = 0; g < WAYS; g = g + 1) begin : gen_check
-      wire [CHECK_W-1:0] unused_check;
-      thb_secded_dec #(
-          .DATA_W (TE_W),
-          .CHECK_W(CHECK_W)
-      ) u_dec (
-          .data      (c_row_reg[g*CODED_W+:TE_W]),
-          .check     (c_row_reg[g*CODED_W+TE_W+:CHECK_W]),
-          .data_out  (c_row_fixed[g*TE_W+:TE_W]),
-          .check_out (unused_check),
-          .syndrome  (c_syn[g*CHECK_W+:CHECK_W]),
-          .err_single(),
-          .err_double(c_double_way[g])
-      );
-      assign c_err_way[g] = (c_syn[g*CHECK_W+:CHECK_W] != {CHECK_W{1'b0}});
-    end
-  endgenerate
-
-  thb_secded_dec #(
-      .DATA_W (SW_W),
-      .CHECK_W(SW_CHECK_W)
-  ) u_word_dec (
-      .data      (c_word_reg[SW_W-1:0]),
-      .check     (c_word_reg[SW_W+:SW_CHECK_W]),
-      .data_out  (c_word_fixed),
-      .check_out (),
-      .syndrome  (c_word_syn),
-      .err_single(),
-      .err_double(c_word_double)
-  );
-
-  assign c_word_err = (c_word_syn != {SW_CHECK_W{1'b0}});
   assign c_set = c_op_reg[OP_SET_LSB+:SET_W];
+  assign c_rd  = c_op_reg[OP_RD];
 
-  // Newest write of each entry wins: W stage, then one and two cycles ago
-  always @(*) begin
-    for (way = 0; way < WAYS; way = way + 1) begin
-      c_from_ram[way] = 1'b0;
-      if (w_valid_reg && (w_set_reg == c_set) && w_way_en_reg[way]) begin
-        c_row[way*TE_W+:TE_W] = w_row_reg[way*TE_W+:TE_W];
-      end else if (h1_valid_reg && (h1_set_reg == c_set) && h1_way_en_reg[way]) begin
-        c_row[way*TE_W+:TE_W] = h1_row_reg[way*TE_W+:TE_W];
-      end else if (h2_valid_reg && (h2_set_reg == c_set) && h2_way_en_reg[way]) begin
-        c_row[way*TE_W+:TE_W] = h2_row_reg[way*TE_W+:TE_W];
-      end else begin
-        c_row[way*TE_W+:TE_W] = c_row_fixed[way*TE_W+:TE_W];
-        c_from_ram[way] = 1'b1;
-      end
-    end
-    c_word_from_ram = 1'b0;
-    if (w_valid_reg && (w_set_reg == c_set) && w_word_en_reg) begin
-      c_word = w_word_reg;
-    end else if (h1_valid_reg && (h1_set_reg == c_set) && h1_word_en_reg) begin
-      c_word = h1_word_reg;
-    end else if (h2_valid_reg && (h2_set_reg == c_set) && h2_word_en_reg) begin
-      c_word = h2_word_reg;
-    end else begin
-      c_word = c_word_fixed;
-      c_word_from_ram = 1'b1;
-    end
-  end
+  wire             c_double;
+  wire             c_err;
+  wire [      7:0] c_first_syn;
+  wire [ WAYS-1:0] c_from_ram;
+  wire [ROW_W-1:0] c_row;
+  wire [ SW_W-1:0] c_word;
+  wire             c_word_from_ram;
+  wire [ WAYS-1:0] c_double_way;
+  wire             c_word_double;
 
-  assign c_err = c_op_reg[OP_RD] && ((|(c_err_way & c_from_ram)) || (c_word_err && c_word_from_ram));
-  assign c_double = c_op_reg[OP_RD] &&
-      ((|(c_double_way & c_from_ram)) || (c_word_double && c_word_from_ram));
-
-  always @(*) begin
-    c_first_syn = {1'b0, c_word_syn, 1'b0};
-    for (way = WAYS - 1; way >= 0; way = way - 1) begin
-      if (c_err_way[way] && c_from_ram[way]) begin
-        c_first_syn = {1'b0, c_syn[way*CHECK_W+:CHECK_W]};
-      end
-    end
-  end
-
+  thb_l2_tag_check u_check (
+      .c_rd(c_rd),
+      .c_row_reg(c_row_reg),
+      .c_set(c_set),
+      .c_word_reg(c_word_reg),
+      .h1_row_reg(h1_row_reg),
+      .h1_set_reg(h1_set_reg),
+      .h1_valid_reg(h1_valid_reg),
+      .h1_way_en_reg(h1_way_en_reg),
+      .h1_word_en_reg(h1_word_en_reg),
+      .h1_word_reg(h1_word_reg),
+      .h2_row_reg(h2_row_reg),
+      .h2_set_reg(h2_set_reg),
+      .h2_valid_reg(h2_valid_reg),
+      .h2_way_en_reg(h2_way_en_reg),
+      .h2_word_en_reg(h2_word_en_reg),
+      .h2_word_reg(h2_word_reg),
+      .w_row_reg(w_row_reg),
+      .w_set_reg(w_set_reg),
+      .w_valid_reg(w_valid_reg),
+      .w_way_en_reg(w_way_en_reg),
+      .w_word_en_reg(w_word_en_reg),
+      .w_word_reg(w_word_reg),
+      .c_double(c_double),
+      .c_err(c_err),
+      .c_first_syn(c_first_syn),
+      .c_from_ram(c_from_ram),
+      .c_row(c_row),
+      .c_word(c_word),
+      .c_word_from_ram(c_word_from_ram),
+      .c_double_way(c_double_way),
+      .c_word_double(c_word_double)
+  );
   // Lookups of the request and the WBB match of its line. A maintenance
   // block operation looks up line 0 of its block.
   wire                   c_lookup;
@@ -777,25 +659,11 @@ module thb_l2_tag #(
     d_word = (w_valid_reg && d_same_set_reg[WAYS] && w_word_en_reg) ? w_word_reg : d_word_reg;
   end
 
-  // Non-allocating read table
-  reg     [      NA_ENTRIES-1:0] na_valid_reg;
-  reg     [   NA_ENTRIES*33-1:0] na_line_reg;
-  reg     [NA_ENTRIES*TRK_W-1:0] na_trk_reg;
-  reg                            na_hit;
-  reg     [           TRK_W-1:0] na_hit_trk;
-  wire    [                32:0] d_line;
-  integer                        slot;
 
-  always @(*) begin
-    na_hit = 1'b0;
-    na_hit_trk = {TRK_W{1'b0}};
-    for (slot = 0; slot < NA_ENTRIES; slot = slot + 1) begin
-      if (na_valid_reg[slot] && (na_line_reg[slot*33+:33] == d_line)) begin
-        na_hit = 1'b1;
-        na_hit_trk = na_trk_reg[slot*TRK_W+:TRK_W];
-      end
-    end
-  end
+  // Non-allocating read table
+  wire             na_hit;
+  wire [TRK_W-1:0] na_hit_trk;
+  wire [     32:0] d_line;
 
   wire [ WAYS-1:0] dec_row_we;
   wire [ROW_W-1:0] dec_row_new;
@@ -983,180 +851,74 @@ module thb_l2_tag #(
   assign m_maint_rsp_wbb   = wbb_alloc_id;
   assign m_maint_respin    = respin_now && d_maint && dec_wbb_alloc;
 
-  // Table updates
-  wire [      NA_W-1:0] na_free_slot;
-  wire                  na_any_free;
-  reg  [           5:0] na_count_reg;
-  wire                  na_insert;
-  wire [NA_ENTRIES-1:0] na_remove_hit;
 
-  thb_prio_enc #(
-      .N(NA_ENTRIES)
-  ) u_na_free (
-      .in   (~na_valid_reg),
-      .index(na_free_slot),
-      .found(na_any_free)
+  thb_l2_tag_na u_na (
+      .rst_n(rst_n),
+      .clk(clk),
+      .d_trk(d_trk),
+      .dec_na_insert(dec_na_insert),
+      .dec_na_remove(dec_na_remove),
+      .decided(decided),
+      .free_trk(free_trk),
+      .na_done_trk(na_done_trk),
+      .na_done_valid(na_done_valid),
+      .na_hit(na_hit),
+      .na_hit_trk(na_hit_trk),
+      .na_room(na_room),
+      .d_line(d_line)
   );
 
-  assign na_insert = decided && dec_na_insert;
 
-  generate
-    for (g = 0; g < NA_ENTRIES; g = g + 1) begin : gen_na_remove
-      assign na_remove_hit[g] = na_valid_reg[g] &&
-          ((decided && dec_na_remove && (na_trk_reg[g*TRK_W+:TRK_W] == d_trk)) ||
-           (na_done_valid && (na_trk_reg[g*TRK_W+:TRK_W] == na_done_trk)));
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      na_valid_reg <= {NA_ENTRIES{1'b0}};
-      na_count_reg <= 6'd0;
-    end else begin
-      na_valid_reg <= (na_valid_reg & ~na_remove_hit) |
-          ({{(NA_ENTRIES - 1) {1'b0}}, na_insert && na_any_free} << na_free_slot);
-      na_count_reg <= na_count_reg + {5'd0, na_insert && na_any_free} -
-          ({5'd0, |(na_remove_hit & ~(na_remove_hit - 1'b1))} +
-           {5'd0, (na_remove_hit & (na_remove_hit - 1'b1)) != {NA_ENTRIES{1'b0}}});
-    end
-  end
-
-  always @(posedge clk) begin
-    if (na_insert) begin
-      na_line_reg[na_free_slot*33+:33] <= d_line;
-      na_trk_reg[na_free_slot*TRK_W+:TRK_W] <= free_trk;
-    end
-  end
-
-  assign na_room = 6'd32 - na_count_reg;
-
-  // ===========================================================================
-  // W: tag write
-  // ===========================================================================
-
-  wire [ WAYS-1:0] w_way_en_next;
-  wire             w_word_en_next;
-  wire [ROW_W-1:0] w_row_next;
-  wire [ SW_W-1:0] w_word_next;
-
-  // A killed operation writes back its corrected row. An entry or set word
-  // with a double-bit error is written as zero instead, because the decoder's
-  // output for it may name another line.
-  reg  [ROW_W-1:0] kill_row;
-  reg  [ SW_W-1:0] kill_word;
-
-  always @(*) begin
-    for (way = 0; way < WAYS; way = way + 1) begin
-      kill_row[way*TE_W+:TE_W] = (d_double_way_reg[way] &&
-          !(w_valid_reg && d_same_set_reg[way] && w_way_en_reg[way])) ?
-          {TE_W{1'b0}} : d_row[way*TE_W+:TE_W];
-    end
-    kill_word = (d_word_double_reg && !(w_valid_reg && d_same_set_reg[WAYS] && w_word_en_reg)) ?
-        {SW_W{1'b0}} : d_word;
-  end
-
-  assign w_way_en_next = kill_err ? {WAYS{1'b1}} :
-      ((decided || respin_now) ? dec_row_we : {WAYS{1'b0}});
-  assign w_word_en_next = kill_err ? 1'b1 : (decided && dec_word_we);
-  assign w_row_next = kill_err ? kill_row : dec_row_new;
-  assign w_word_next = kill_err ? kill_word : dec_word_new;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      w_valid_reg  <= 1'b0;
-      h1_valid_reg <= 1'b0;
-      h2_valid_reg <= 1'b0;
-    end else begin
-      w_valid_reg  <= (w_way_en_next != {WAYS{1'b0}}) || w_word_en_next;
-      h1_valid_reg <= w_valid_reg;
-      h2_valid_reg <= h1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    w_set_reg      <= d_set;
-    w_way_en_reg   <= w_way_en_next;
-    w_row_reg      <= w_row_next;
-    w_word_en_reg  <= w_word_en_next;
-    w_word_reg     <= w_word_next;
-    h1_set_reg     <= w_set_reg;
-    h1_way_en_reg  <= w_way_en_reg;
-    h1_row_reg     <= w_row_reg;
-    h1_word_en_reg <= w_word_en_reg;
-    h1_word_reg    <= w_word_reg;
-    h2_set_reg     <= h1_set_reg;
-    h2_way_en_reg  <= h1_way_en_reg;
-    h2_row_reg     <= h1_row_reg;
-    h2_word_en_reg <= h1_word_en_reg;
-    h2_word_reg    <= h1_word_reg;
-  end
-
-  // Encode the written entries
-  wire [WAYS*CODED_W-1:0] w_coded;
-  wire [  SW_CHECK_W-1:0] w_word_check;
-
-  generate
-    for (g = 0; g < WAYS; g = g + 1) begin : gen_encode
-      thb_secded_enc #(
-          .DATA_W (TE_W),
-          .CHECK_W(CHECK_W)
-      ) u_enc (
-          .data (w_row_reg[g*TE_W+:TE_W]),
-          .check(w_coded[g*CODED_W+TE_W+:CHECK_W])
-      );
-      assign w_coded[g*CODED_W+:TE_W] = w_row_reg[g*TE_W+:TE_W];
-    end
-  endgenerate
-
-  thb_secded_enc #(
-      .DATA_W (SW_W),
-      .CHECK_W(SW_CHECK_W)
-  ) u_word_enc (
-      .data (w_word_reg),
-      .check(w_word_check)
+  thb_l2_tag_write u_write (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d_double_reg(d_double_reg),
+      .d_double_way_reg(d_double_way_reg),
+      .d_row(d_row),
+      .d_same_set_reg(d_same_set_reg),
+      .d_set(d_set),
+      .d_syn_reg(d_syn_reg),
+      .d_word(d_word),
+      .d_word_double_reg(d_word_double_reg),
+      .dec_row_new(dec_row_new),
+      .dec_row_we(dec_row_we),
+      .dec_word_new(dec_word_new),
+      .dec_word_we(dec_word_we),
+      .decided(decided),
+      .init_done_reg(init_done_reg),
+      .init_ptr_reg(init_ptr_reg),
+      .kill_err(kill_err),
+      .respin_now(respin_now),
+      .h1_row_reg(h1_row_reg),
+      .h1_set_reg(h1_set_reg),
+      .h1_valid_reg(h1_valid_reg),
+      .h1_way_en_reg(h1_way_en_reg),
+      .h1_word_en_reg(h1_word_en_reg),
+      .h1_word_reg(h1_word_reg),
+      .h2_row_reg(h2_row_reg),
+      .h2_set_reg(h2_set_reg),
+      .h2_valid_reg(h2_valid_reg),
+      .h2_way_en_reg(h2_way_en_reg),
+      .h2_word_en_reg(h2_word_en_reg),
+      .h2_word_reg(h2_word_reg),
+      .m_evt_data(m_evt_data),
+      .m_evt_valid(m_evt_valid),
+      .ram_wr_row(ram_wr_row),
+      .ram_wr_set(ram_wr_set),
+      .ram_wr_way_en(ram_wr_way_en),
+      .ram_wr_word(ram_wr_word),
+      .ram_wr_word_en(ram_wr_word_en),
+      .ram_write_fire(ram_write_fire),
+      .ram_write_set(ram_write_set),
+      .w_row_reg(w_row_reg),
+      .w_set_reg(w_set_reg),
+      .w_valid_reg(w_valid_reg),
+      .w_way_en_reg(w_way_en_reg),
+      .w_word_en_reg(w_word_en_reg),
+      .w_word_reg(w_word_reg)
   );
-
-  // The initialization walk writes zero entries, whose code is zero
-  assign ram_wr_way_en = init_done_reg ? (w_valid_reg ? w_way_en_reg : {WAYS{1'b0}}) : {WAYS{1'b1}};
-  assign ram_wr_word_en = init_done_reg ? (w_valid_reg && w_word_en_reg) : 1'b1;
-  assign ram_wr_set = init_done_reg ? w_set_reg : init_ptr_reg[SET_W-1:0];
-  assign ram_wr_row = init_done_reg ? w_coded : {WAYS * CODED_W{1'b0}};
-  assign ram_wr_word = init_done_reg ? {w_word_check, w_word_reg} : {(SW_W + SW_CHECK_W) {1'b0}};
-  assign ram_write_fire = init_done_reg && w_valid_reg && (w_way_en_reg != {WAYS{1'b0}});
-  assign ram_write_set = w_set_reg;
-
-  // ===========================================================================
-  // Error events
-  // ===========================================================================
-
-  reg                  evt_valid_reg;
-  reg [`THB_EVT_W-1:0] evt_data_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      evt_valid_reg <= 1'b0;
-    end else begin
-      evt_valid_reg <= kill_err;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (kill_err) begin
-      evt_data_reg <= {
-        d_syn_reg,
-        {(`THB_ADDR_W - SET_W - `THB_L2_SET_LSB) {1'b0}},
-        d_set,
-        {`THB_L2_SET_LSB{1'b0}},
-        `THB_EVT_L2_TAG,
-        d_double_reg ? `THB_EVT_SEV_UNCORRECTED : `THB_EVT_SEV_CORRECTED
-      };
-    end
-  end
-
-  assign m_evt_valid = evt_valid_reg;
-  assign m_evt_data  = evt_data_reg;
 
   wire unused_ok;
-  assign unused_ok = &{1'b0, ram_write_set, ram_write_fire, s_in_desc, d_desc_reg};
+  assign unused_ok = &{1'b0, ram_write_set, ram_write_fire, s_in_desc, d_desc_reg, flip};
 
 endmodule

@@ -175,7 +175,6 @@ module thb_l2_trk #(
   localparam WAIT_W = `THB_L2_WAIT_W;
   localparam WBB_W = `THB_L2_WBB_W;
   localparam SLOT_W = `THB_L2_ZSLOT_W;
-  localparam SECTOR_BYTES = `THB_SECTOR_BYTES;
 
   localparam ST_FREE = 4'd0;
   localparam ST_START = 4'd1;
@@ -529,107 +528,114 @@ module thb_l2_trk #(
   // Fill beats
   // ===========================================================================
 
-  wire [TRK_W-1:0] fill_trk;
-  wire             fill_na;
-  wire [      3:0] fill_fetch;
-  wire [      1:0] fill_half_fetch;
-  wire [      1:0] fill_sectors;
-  wire [      1:0] na_left;
-  wire             na_data_beat;
-  wire             na_err_beat;
-  wire             na_chunk_bit;
-  wire             fill_take;
-  wire             fill_done_here;
+  wire [ TRK_W-1:0] fill_trk;
+  wire              fill_na;
+  wire [       3:0] fill_fetch;
+  wire              fill_pair;
+  wire [       1:0] na_left;
+  wire [       2:0] dec_way;
+  wire [       8:0] dec_set;
+  wire [       3:0] fill_way;
+  wire [       8:0] fill_set;
+  wire              fill_hi;
+  wire [      31:0] fill_zclear;
+  wire [       1:0] fill_zfmt;
+  wire [       3:0] fill_zcode;
+  wire [SLOT_W-1:0] fill_slot;
+  wire [WAIT_W-1:0] fill_own;
+  wire              nodata_hi;
+  wire [      31:0] nodata_zclear;
+  wire [       1:0] nodata_zfmt;
+  wire [       3:0] nodata_zcode;
 
+  // Fields of the filled, decoded and no-data trackers
   assign fill_trk = s_fill_tag[TRK_W-1:0];
   assign fill_na = na_reg[fill_trk];
   assign fill_fetch = ~valid_reg[fill_trk];
-  assign fill_half_fetch = s_fill_chunk[0] ? fill_fetch[3:2] : fill_fetch[1:0];
-  assign fill_sectors = s_fill_sector_valid & fill_half_fetch;
-
-  // Poisoned granules of a raw fill
-  wire [1:0] fill_poison_half;
-  wire [3:0] fill_poison_sectors;
-  wire       fill_poison_asked;
-
-  assign fill_poison_half = fill_sectors & {|s_fill_poison[7:4], |s_fill_poison[3:0]};
-  assign fill_poison_sectors = s_fill_chunk[0] ? {fill_poison_half, 2'b00} :
-      {2'b00, fill_poison_half};
-  assign fill_poison_asked = |(s_fill_poison &
-      {{4{s_fill_sector_valid[1]}}, {4{s_fill_sector_valid[0]}}});
-
-  // Cached fill: masked array write of the fetched sectors. Decoded beats of
-  // a pair go first.
-  wire fill_pair;
-  wire fill_push;
-  wire pair_ready;
-
   assign fill_pair = pair_reg[fill_trk];
-  assign m_fw_valid = s_dec_valid || (s_fill_valid && !fill_na && !fill_pair);
-  assign m_fw_data = s_dec_valid ? {
-    s_dec_last,
-    s_dec_trk,
-    s_dec_index[0],
-    way_reg[s_dec_trk][3:1],
-    s_dec_index[1],
-    line_reg[s_dec_trk][11:3],
-    {`THB_MASK_W{1'b1}},
-    s_dec_data
-  } : {
-    s_fill_last,
-    fill_trk,
-    s_fill_chunk[0],
-    way_reg[fill_trk],
-    line_reg[fill_trk][11:3],
-    {{SECTOR_BYTES{fill_sectors[1]}}, {SECTOR_BYTES{fill_sectors[0]}}},
-    s_fill_data
-  };
-  assign s_dec_ready = m_fw_ready;
-
-  // Payload of a pair into its staging slot; the last beat queues the block
-  assign fill_push = s_fill_valid && fill_pair && s_fill_last && !s_fill_err;
-  assign pair_ready = !fill_push || m_block_ready;
-  assign m_zwr_valid = (s_fill_valid && fill_pair && pair_ready) ? s_fill_sector_valid : 2'b00;
-  assign m_zwr_slot = slot_reg[fill_trk];
-  assign m_zwr_beat = s_fill_chunk;
-  assign m_zwr_poison = {|s_fill_poison[7:4], |s_fill_poison[3:0]};
-  assign m_free_valid = s_fill_valid && fill_pair && s_fill_last && s_fill_err;
-  assign m_free_slot = slot_reg[fill_trk];
-  assign nodata_push = nodata_valid && !fill_push && m_block_ready;
-  assign m_block_valid = fill_push || nodata_valid;
-  assign m_block_data = fill_push ? {
-    1'b0,
-    line_reg[fill_trk][0],
-    zclear_reg[fill_trk],
-    zfmt_reg[fill_trk],
-    zcode_reg[fill_trk],
-    slot_reg[fill_trk],
-    fill_trk
-  } : {
-    1'b1,
-    line_reg[nodata_trk][0],
-    zclear_reg[nodata_trk],
-    zfmt_reg[nodata_trk],
-    zcode_reg[nodata_trk],
-    {SLOT_W{1'b0}},
-    nodata_trk
-  };
-
-  // Non-allocating fill: a beat per chunk, and error beats for chunks never sent
   assign na_left = need_reg[fill_trk] & ~sent_reg[fill_trk];
-  assign na_data_beat = (s_fill_sector_valid != 2'b00);
-  assign na_err_beat = !na_data_beat && s_fill_last && s_fill_err && (na_left != 2'b00);
-  assign na_chunk_bit = na_data_beat ? s_fill_chunk[0] : !na_left[0];
-  assign m_na_valid = s_fill_valid && fill_na && (na_data_beat || na_err_beat);
-  assign m_na_entry = own_reg[fill_trk];
-  assign m_na_chunk = {line_reg[fill_trk][0], na_chunk_bit};
-  assign m_na_data = s_fill_data;
-  assign m_na_err = na_err_beat || (na_data_beat && fill_poison_asked);
+  assign dec_way = way_reg[s_dec_trk][3:1];
+  assign dec_set = line_reg[s_dec_trk][11:3];
+  assign fill_way = way_reg[fill_trk];
+  assign fill_set = line_reg[fill_trk][11:3];
+  assign fill_hi = line_reg[fill_trk][0];
+  assign fill_zclear = zclear_reg[fill_trk];
+  assign fill_zfmt = zfmt_reg[fill_trk];
+  assign fill_zcode = zcode_reg[fill_trk];
+  assign fill_slot = slot_reg[fill_trk];
+  assign fill_own = own_reg[fill_trk];
+  assign nodata_hi = line_reg[nodata_trk][0];
+  assign nodata_zclear = zclear_reg[nodata_trk];
+  assign nodata_zfmt = zfmt_reg[nodata_trk];
+  assign nodata_zcode = zcode_reg[nodata_trk];
 
-  assign s_fill_ready = fill_na ? (na_err_beat ? 1'b0 : (!na_data_beat || m_na_ready)) :
-      (fill_pair ? pair_ready : (m_fw_ready && !s_dec_valid));
-  assign fill_take = s_fill_valid && s_fill_ready;
-  assign fill_done_here = fill_take && s_fill_last && fill_na;
+  wire fill_done_here;
+  wire [3:0] fill_poison_sectors;
+  wire fill_take;
+  wire na_chunk_bit;
+  wire na_err_beat;
+
+  thb_l2_trk_fill u_fill (
+      .dec_set(dec_set),
+      .dec_way(dec_way),
+      .fill_fetch(fill_fetch),
+      .fill_hi(fill_hi),
+      .fill_na(fill_na),
+      .fill_own(fill_own),
+      .fill_pair(fill_pair),
+      .fill_set(fill_set),
+      .fill_slot(fill_slot),
+      .fill_trk(fill_trk),
+      .fill_way(fill_way),
+      .fill_zclear(fill_zclear),
+      .fill_zcode(fill_zcode),
+      .fill_zfmt(fill_zfmt),
+      .m_block_ready(m_block_ready),
+      .m_fw_ready(m_fw_ready),
+      .m_na_ready(m_na_ready),
+      .na_left(na_left),
+      .nodata_hi(nodata_hi),
+      .nodata_trk(nodata_trk),
+      .nodata_valid(nodata_valid),
+      .nodata_zclear(nodata_zclear),
+      .nodata_zcode(nodata_zcode),
+      .nodata_zfmt(nodata_zfmt),
+      .s_dec_data(s_dec_data),
+      .s_dec_index(s_dec_index),
+      .s_dec_last(s_dec_last),
+      .s_dec_trk(s_dec_trk),
+      .s_dec_valid(s_dec_valid),
+      .s_fill_chunk(s_fill_chunk),
+      .s_fill_data(s_fill_data),
+      .s_fill_err(s_fill_err),
+      .s_fill_last(s_fill_last),
+      .s_fill_poison(s_fill_poison),
+      .s_fill_sector_valid(s_fill_sector_valid),
+      .s_fill_valid(s_fill_valid),
+      .fill_done_here(fill_done_here),
+      .fill_poison_sectors(fill_poison_sectors),
+      .fill_take(fill_take),
+      .m_block_data(m_block_data),
+      .m_block_valid(m_block_valid),
+      .m_free_slot(m_free_slot),
+      .m_free_valid(m_free_valid),
+      .m_fw_data(m_fw_data),
+      .m_fw_valid(m_fw_valid),
+      .m_na_chunk(m_na_chunk),
+      .m_na_data(m_na_data),
+      .m_na_entry(m_na_entry),
+      .m_na_err(m_na_err),
+      .m_na_valid(m_na_valid),
+      .m_zwr_beat(m_zwr_beat),
+      .m_zwr_poison(m_zwr_poison),
+      .m_zwr_slot(m_zwr_slot),
+      .m_zwr_valid(m_zwr_valid),
+      .na_chunk_bit(na_chunk_bit),
+      .na_err_beat(na_err_beat),
+      .nodata_push(nodata_push),
+      .s_dec_ready(s_dec_ready),
+      .s_fill_ready(s_fill_ready)
+  );
 
   // A finished non-allocating read retires unless requests wait on its line
   wire join_now_fill;

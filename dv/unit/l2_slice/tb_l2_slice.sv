@@ -1790,8 +1790,8 @@ module tb_l2_slice;
           if ($test$plusargs("hazard_trace") && (cycle % 250 == 0)) begin
             $display("%0d atomics to memory %0d %0d epoch %0d deferred %0d %0d barrier %0d %0d %0d",
                      cycle - asked, u_dut.u_amo.pending0_reg, u_dut.u_amo.pending1_reg,
-                     u_dut.u_tag.epoch_reg, u_dut.u_tag.defer_count0_reg,
-                     u_dut.u_tag.defer_count1_reg, u_dut.out_bar_valid, u_dut.amo_mem_idle,
+                     u_dut.u_tag.epoch_reg, u_dut.u_tag.u_gen.defer_count0_reg,
+                     u_dut.u_tag.u_gen.defer_count1_reg, u_dut.out_bar_valid, u_dut.amo_mem_idle,
                      u_dut.bar_ready);
           end
         end

@@ -1,0 +1,739 @@
+// =============================================================================
+// thb_l2_tag_act.v
+// Tag and tracker actions of a decision
+// =============================================================================
+
+`include "thb_defs.vh"
+`include "l2/thb_l2_fields.vh"
+
+module thb_l2_tag_act (
+    input  wire [          `THB_L2_WAYS-1:0] maint_row_we,
+    input  wire [`THB_L2_WAYS*`THB_TE_W-1:0] maint_row_new,
+    input  wire                              maint_setword_we,
+    input  wire [     `THB_L2_SETWORD_W-1:0] maint_setword_new,
+    input  wire                              maint_mac_valid,
+    input  wire [            `THB_MAC_W-1:0] maint_mac,
+    input  wire                              maint_wbb_alloc,
+    input  wire [           `THB_ADDR_W-1:0] maint_wbb_addr,
+    input  wire                              maint_cmd_alloc,
+    input  wire [             `THB_TA_W-1:0] maint_alloc_info,
+    input  wire                              maint_code_push,
+    input  wire                              maint_code_raw,
+    input  wire                              maint_code_read,
+    input  wire                              maint_respin,
+    input  wire                              amo_l2,
+    input  wire                              amo_mem,
+    input  wire [                       3:0] amo_sector,
+    input  wire                              block_evicted,
+    input  wire                              cur_gen,
+    input  wire [                       4:0] decision,
+    input  wire                              deferred,
+    input  wire [                       3:0] eff_full,
+    input  wire [                       3:0] eff_touched,
+    input  wire                              empty_write,
+    input  wire [        `THB_L2_WAIT_W-1:0] entry,
+    input  wire [           `THB_ADDR_W-1:0] ev_addr,
+    input  wire [           `THB_ADDR_W-1:0] ev_addr0,
+    input  wire [                       3:0] ev_dirty,
+    input  wire [                       3:0] ev_dirty0,
+    input  wire [             `THB_TE_W-1:0] ev_entry,
+    input  wire [             `THB_TE_W-1:0] ev_entry0,
+    input  wire                              ev_hidden,
+    input  wire                              ev_pair_mode,
+    input  wire [                       3:0] ev_way,
+    input  wire [                       3:0] ev_way0,
+    input  wire [                       3:0] ev_way1,
+    input  wire [             `THB_TE_W-1:0] final_entry,
+    input  wire                              final_op,
+    input  wire                              first_pass,
+    input  wire [         `THB_L2_TRK_W-1:0] free_trk,
+    input  wire [                       3:0] full,
+    input  wire                              hit,
+    input  wire [                       3:0] hit_dirty,
+    input  wire [             `THB_TE_W-1:0] hit_entry,
+    input  wire [                       3:0] hit_partner,
+    input  wire [                       3:0] hit_partner_dirty,
+    input  wire                              hit_pending,
+    input  wire [                       3:0] hit_poison,
+    input  wire [         `THB_L2_TRK_W-1:0] hit_trk,
+    input  wire [                       3:0] hit_valid,
+    input  wire [                       3:0] hit_way,
+    input  wire [         `THB_L2_TRK_W-1:0] holder,
+    input  wire                              is_read,
+    input  wire                              is_write,
+    input  wire [                       2:0] kind,
+    input  wire [                       2:0] left,
+    input  wire [                      32:0] line,
+    input  wire [                       3:0] line_poison,
+    input  wire [                      31:0] look_clear,
+    input  wire [           `THB_ZFMT_W-1:0] look_format,
+    input  wire [         `THB_L2_LRU_W-1:0] lru,
+    input  wire                              managed,
+    input  wire [         `THB_L2_WBB_W-1:0] match_id,
+    input  wire                              na_line,
+    input  wire [         `THB_L2_TRK_W-1:0] na_trk,
+    input  wire [                       2:0] new_pair,
+    input  wire                              nonalloc_write,
+    input  wire [             `THB_TE_W-1:0] pair_final0,
+    input  wire [             `THB_TE_W-1:0] pair_final1,
+    input  wire                              pair_op,
+    input  wire [                       3:0] pair_op_way,
+    input  wire [         `THB_L2_TRK_W-1:0] park_target,
+    input  wire [                       3:0] partner_way,
+    input  wire [           `THB_ADDR_W-1:0] req_addr,
+    input  wire [                       1:0] req_halves,
+    input  wire [                       3:0] req_sectors,
+    input  wire [         `THB_L2_TAG_W-1:0] req_tag,
+    input  wire                              reuse_short,
+    input  wire                              reuse_stale,
+    input  wire [`THB_L2_WAYS*`THB_TE_W-1:0] row,
+    input  wire                              serve_agent_write,
+    input  wire [         `THB_L2_SET_W-1:0] set,
+    input  wire                              set_parked,
+    input  wire [     `THB_L2_SETWORD_W-1:0] setword,
+    input  wire [           `THB_SIZE_W-1:0] size,
+    input  wire [          `THB_L2_WAYS-1:0] stale,
+    input  wire                              syscoh,
+    input  wire [             `THB_TI_W-1:0] ti,
+    input  wire [                       3:0] touched,
+    input  wire [         `THB_L2_TRK_W-1:0] trk,
+    input  wire [                       3:0] victim,
+    input  wire [          `THB_L2_WAYS-1:0] way_managed,
+    input  wire [         `THB_L2_WBB_W-1:0] wbb_alloc_id,
+    input  wire [         `THB_L2_WBB_W-1:0] wbb_id,
+    input  wire                              wbb_spare,
+    input  wire                              wbb_valid,
+    input  wire [                       3:0] write_clean,
+    input  wire [                       1:0] write_halves,
+    input  wire                              write_wait,
+    output reg                               acq_push,
+    output reg  [             `THB_TA_W-1:0] alloc_info,
+    output reg                               bar_push,
+    output reg                               cmd_alloc,
+    output reg  [                       3:0] cmd_clean_poison,
+    output reg                               cmd_defer,
+    output reg  [                       3:0] cmd_full,
+    output reg                               cmd_inflight_dec,
+    output reg                               cmd_join,
+    output reg                               cmd_line_done,
+    output reg                               cmd_own_done,
+    output reg                               cmd_park,
+    output reg                               cmd_park_move,
+    output reg                               cmd_park_pop,
+    output reg                               cmd_part_done,
+    output reg                               cmd_reuse,
+    output reg  [                       3:0] cmd_sectors,
+    output reg                               cmd_set_wbb,
+    output reg                               cmd_stale,
+    output reg  [         `THB_L2_TRK_W-1:0] cmd_trk,
+    output reg  [         `THB_L2_TRK_W-1:0] cmd_trk2,
+    output reg  [         `THB_L2_WBB_W-1:0] cmd_wbb_id,
+    output reg                               cmd_written,
+    output reg                               code_push,
+    output reg                               code_raw,
+    output reg                               code_read,
+    output reg                               defer_dec,
+    output reg                               defer_inc,
+    output reg  [            `THB_MAC_W-1:0] mac,
+    output reg                               mac_valid,
+    output reg                               na_insert,
+    output reg                               na_remove,
+    output reg                               release_resv,
+    output reg                               respin,
+    output reg  [`THB_L2_WAYS*`THB_TE_W-1:0] row_new,
+    output reg  [          `THB_L2_WAYS-1:0] row_we,
+    output reg  [     `THB_L2_SETWORD_W-1:0] setword_new,
+    output reg                               setword_we,
+    output reg                               wack,
+    output reg                               wack_err,
+    output reg  [           `THB_ADDR_W-1:0] wbb_addr,
+    output reg                               wbb_alloc
+);
+
+  localparam WAYS = `THB_L2_WAYS;
+  localparam TE_W = `THB_TE_W;
+  localparam TRK_W = `THB_L2_TRK_W;
+  localparam KIND_NEW = 3'd0;
+  localparam KIND_PARK = 3'd1;
+  localparam KIND_FILL = 3'd2;
+  localparam KIND_LINE = 3'd3;
+  localparam KIND_SWEEP = 3'd4;
+  localparam KIND_MAINT = 3'd5;
+  localparam D_EMPTY = 5'd1;
+  localparam D_JOIN_NA = 5'd2;
+  localparam D_ALLOC_NA = 5'd3;
+  localparam D_REUSE_NA = 5'd4;
+  localparam D_UNC_WRITE = 5'd5;
+  localparam D_PARK_SET = 5'd6;
+  localparam D_PARK_ON = 5'd7;
+  localparam D_JOIN = 5'd8;
+  localparam D_HIT_READ = 5'd9;
+  localparam D_HIT_WRITE = 5'd10;
+  localparam D_HIT_WT = 5'd11;
+  localparam D_SECTOR_MISS = 5'd12;
+  localparam D_WT_MISS = 5'd13;
+  localparam D_ALLOC_NOFILL = 5'd14;
+  localparam D_ALLOC_FILL = 5'd15;
+  localparam D_ATOMIC = 5'd16;
+  localparam D_BARRIER = 5'd17;
+  localparam D_ACQUIRE = 5'd18;
+  localparam D_MANAGED_ERR = 5'd19;
+  localparam D_PAIR_FILL = 5'd20;
+  localparam D_PAIR_NOFILL = 5'd21;
+  localparam D_RESPIN = 5'd22;
+
+  `include "l2/thb_l2_plru.vh"
+
+  // ===========================================================================
+  // Actions
+  // ===========================================================================
+
+  wire               parks;
+  wire               defers;
+  wire               lookup_kind;
+  wire    [TE_W-1:0] fresh_entry;
+  wire    [     3:0] span_first;
+  wire    [     3:0] span_last;
+  wire               unused_span;
+  wire    [     3:0] invalid_sectors;
+  reg     [     1:0] first_sector;
+  reg     [     2:0] sector_count;
+  integer            w;
+
+  assign lookup_kind = (kind == KIND_NEW) || (kind == KIND_PARK) || (kind == KIND_LINE && na_line);
+  assign parks = (decision == D_PARK_SET) || (decision == D_PARK_ON);
+
+  // A write to memory that waits behind other requests of its line takes its
+  // WBB entry when it replays, so a read reissued ahead of it never waits on it
+  assign defers = parks || (decision == D_JOIN_NA);
+  assign invalid_sectors = ~hit_valid;
+
+  // First and last invalid sector of a partly valid line
+  thb_prio_enc #(
+      .N(4)
+  ) u_first_invalid (
+      .in   (invalid_sectors),
+      .index(span_first[1:0]),
+      .found(unused_span)
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Found is the same as for the first invalid sector
+  thb_prio_enc #(
+      .N(4)
+  ) u_last_invalid (
+      .in   ({invalid_sectors[0], invalid_sectors[1], invalid_sectors[2], invalid_sectors[3]}),
+      .index(span_last[1:0]),
+      .found()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign span_first[3:2] = 2'b00;
+  assign span_last[3:2]  = 2'b00;
+
+  // Sectors a non-allocating read brings from memory
+  always @(*) begin
+    case (size)
+      `THB_SIZE_32: begin
+        first_sector = req_addr[6:5];
+        sector_count = 3'd1;
+      end
+      `THB_SIZE_64: begin
+        first_sector = {req_addr[6], 1'b0};
+        sector_count = 3'd2;
+      end
+      default: begin
+        first_sector = 2'd0;
+        sector_count = 3'd4;
+      end
+    endcase
+  end
+
+  assign fresh_entry = {{TRK_W{1'b0}}, 1'b0, 1'b0, cur_gen, syscoh, 4'd0, 4'd0, 4'd0, req_tag};
+
+  // Fresh entries of a pair
+  function [TE_W-1:0] pair_fresh;
+    input half;
+    input fill;
+    begin
+      pair_fresh = {
+        fill ? free_trk : {TRK_W{1'b0}},
+        fill,
+        1'b1,
+        2'b00,
+        4'd0,
+        fill ? 4'd0 : 4'hF,
+        fill ? 4'd0 : 4'hF,
+        req_tag[`THB_L2_TAG_W-1:1],
+        half
+      };
+    end
+  endfunction
+
+  // WBB entry of a write that goes to memory: taken now unless held already
+  wire use_stored_wbb;
+  wire [`THB_L2_WBB_W-1:0] write_wbb;
+
+  assign use_stored_wbb = wbb_valid;
+  assign write_wbb = use_stored_wbb ? wbb_id : wbb_alloc_id;
+
+  always @(*) begin
+    row_we = {WAYS{1'b0}};
+    row_new = row;
+    setword_we = 1'b0;
+    setword_new = setword;
+    mac_valid = 1'b0;
+    mac = {`THB_MAC_W{1'b0}};
+    mac[`THB_MAC_SET_MSB:`THB_MAC_SET_LSB] = set;
+    mac[`THB_MAC_ENTRY_MSB:`THB_MAC_ENTRY_LSB] = entry;
+    wbb_alloc = 1'b0;
+    wbb_addr = {req_addr[`THB_ADDR_W-1:7], 7'd0};
+    cmd_alloc = 1'b0;
+    cmd_reuse = 1'b0;
+    alloc_info = {`THB_TA_W{1'b0}};
+    alloc_info[`THB_TA_LINE_MSB:`THB_TA_LINE_LSB] = line;
+    alloc_info[`THB_TA_GEN] = cur_gen;
+    alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB] = entry;
+    alloc_info[`THB_TA_WAIT] = write_wait;
+    alloc_info[`THB_TA_WBB_MSB:`THB_TA_WBB_LSB] = match_id;
+    cmd_join = 1'b0;
+    cmd_park = 1'b0;
+    cmd_park_pop = 1'b0;
+    cmd_park_move = 1'b0;
+    cmd_line_done = 1'b0;
+    cmd_inflight_dec = 1'b0;
+    cmd_written = 1'b0;
+    cmd_stale = 1'b0;
+    cmd_clean_poison = 4'd0;
+    cmd_trk = trk;
+    cmd_trk2 = park_target;
+    cmd_sectors = eff_touched;
+    cmd_full = eff_full;
+    cmd_set_wbb = 1'b0;
+    cmd_wbb_id = wbb_alloc_id;
+    cmd_defer = 1'b0;
+    cmd_part_done = 1'b0;
+    cmd_own_done = 1'b0;
+    defer_inc = 1'b0;
+    defer_dec = 1'b0;
+    wack = 1'b0;
+    bar_push = 1'b0;
+    acq_push = 1'b0;
+    na_insert = 1'b0;
+    na_remove = 1'b0;
+    release_resv = (kind == KIND_NEW) || (kind == KIND_PARK);
+    respin = 1'b0;
+    wack_err = 1'b0;
+    code_push = 1'b0;
+    code_raw = 1'b0;
+    code_read = 1'b0;
+
+    // ---- Requests: first decide and replays that look up the set
+    if (lookup_kind) begin
+
+      // Every write is ordered and acknowledged at its first decide
+      if (first_pass && is_write) begin
+        cmd_part_done = 1'b1;
+        wack = (left == 3'd1);
+      end
+
+      // A write to memory takes its WBB entry unless it parks or is refused
+      if (nonalloc_write && !empty_write && !defers && !use_stored_wbb) begin
+        if (decision != D_MANAGED_ERR) begin
+          wbb_alloc = 1'b1;
+          if (decision != D_UNC_WRITE && decision != D_WT_MISS && decision != D_HIT_WT) begin
+            cmd_set_wbb = 1'b1;
+          end
+        end
+        if (deferred) begin
+          defer_dec = 1'b1;
+        end
+      end
+      if (nonalloc_write && !empty_write && defers && first_pass) begin
+        cmd_defer = 1'b1;
+        defer_inc = 1'b1;
+      end
+
+      // An atomic bound for memory that waits behind its line is counted as
+      // a deferred write until it holds a tracker, so a barrier waits for it
+      if (amo_mem && defers && first_pass) begin
+        cmd_defer = 1'b1;
+        defer_inc = 1'b1;
+      end
+      if (amo_mem && deferred && !defers) begin
+        defer_dec = 1'b1;
+      end
+
+      // A parked replay that does not park again leaves its list
+      if (kind == KIND_PARK && !(decision == D_PARK_ON)) begin
+        cmd_park_pop = 1'b1;
+        if (ti[`THB_TI_PARK_LAST] && set_parked && (holder == trk)) begin
+          setword_we = 1'b1;
+          setword_new[`THB_L2_LRU_W] = 1'b0;
+        end
+      end
+
+      // A replay of a non-allocating tracker's list
+      if (kind == KIND_LINE) begin
+        cmd_inflight_dec = 1'b1;
+        if (decision != D_REUSE_NA && final_op) begin
+          cmd_line_done = 1'b1;
+          na_remove = 1'b1;
+        end
+      end
+
+      case (decision)
+        D_EMPTY: begin
+          cmd_own_done = 1'b1;
+        end
+        D_MANAGED_ERR: begin
+          if (is_write) begin
+            cmd_own_done = 1'b1;
+            wack_err = 1'b1;
+          end else begin
+            mac_valid = 1'b1;
+            mac[`THB_MAC_RD] = 1'b1;
+            mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = req_halves;
+            mac[`THB_MAC_ERR] = 1'b1;
+          end
+        end
+        D_RESPIN: begin
+          // Only one eviction fits a decide, so the even line is written back
+          // now and left clean, and the operation is replayed
+          respin = 1'b1;
+          if (wbb_spare) begin
+            wbb_alloc = 1'b1;
+            wbb_addr = ev_addr0;
+            row_we[ev_way0] = 1'b1;
+            row_new[ev_way0*TE_W+`THB_TE_DIRTY_LSB+:4] = 4'd0;
+            mac_valid = 1'b1;
+            mac[`THB_MAC_EV] = 1'b1;
+            mac[`THB_MAC_EV_WAY_MSB:`THB_MAC_EV_WAY_LSB] = ev_way0;
+            mac[`THB_MAC_EV_HALF_MSB:`THB_MAC_EV_HALF_LSB] = {|ev_dirty0[3:2], |ev_dirty0[1:0]};
+            mac[`THB_MAC_EV_WBB_MSB:`THB_MAC_EV_WBB_LSB] = wbb_alloc_id;
+            mac[`THB_MAC_EV_DIRTY_MSB:`THB_MAC_EV_DIRTY_LSB] = ev_dirty0;
+            mac[`THB_MAC_EV_POIS_MSB:`THB_MAC_EV_POIS_LSB] =
+                ev_entry0[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB];
+            mac[`THB_MAC_EV_MANAGED] = way_managed[ev_way0];
+          end
+        end
+        D_PAIR_FILL, D_PAIR_NOFILL: begin
+          row_we[ev_way0] = 1'b1;
+          row_we[ev_way1] = 1'b1;
+          row_new[ev_way0*TE_W+:TE_W] = pair_fresh(1'b0, decision == D_PAIR_FILL);
+          row_new[ev_way1*TE_W+:TE_W] = pair_fresh(1'b1, decision == D_PAIR_FILL);
+          setword_we = 1'b1;
+          setword_new[`THB_L2_LRU_W-1:0] = plru_touch(lru, {new_pair, req_addr[7]});
+          mac_valid = 1'b1;
+          if (decision == D_PAIR_NOFILL) begin
+            mac[`THB_MAC_WR] = 1'b1;
+            mac[`THB_MAC_ARRAY] = 1'b1;
+            mac[`THB_MAC_WAY_MSB:`THB_MAC_WAY_LSB] = {new_pair, req_addr[7]};
+            mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = write_halves;
+            mac[`THB_MAC_SECT_MSB:`THB_MAC_SECT_LSB] = 4'hF;
+          end else begin
+            cmd_alloc = 1'b1;
+            alloc_info[`THB_TA_WAY_MSB:`THB_TA_WAY_LSB] = {new_pair, 1'b0};
+            alloc_info[`THB_TA_FIRST_MSB:`THB_TA_FIRST_LSB] = 2'd0;
+            alloc_info[`THB_TA_COUNT_MSB:`THB_TA_COUNT_LSB] = 3'd4;
+            alloc_info[`THB_TA_PAIR] = 1'b1;
+            alloc_info[`THB_TA_FMT_MSB:`THB_TA_FMT_LSB] = look_format;
+            alloc_info[`THB_TA_CLEAR_MSB:`THB_TA_CLEAR_LSB] = look_clear;
+            code_read = 1'b1;
+            mac[`THB_MAC_START] = 1'b1;
+            mac[`THB_MAC_TRK_MSB:`THB_MAC_TRK_LSB] = free_trk;
+          end
+        end
+        D_JOIN_NA: begin
+          cmd_join = 1'b1;
+          cmd_trk2 = na_trk;
+        end
+        D_ALLOC_NA, D_REUSE_NA: begin
+          // A replay from a list holds no WBB reservation, so a drop that
+          // writes back dirty sectors waits for a spare entry
+          if (reuse_short) begin
+            respin = 1'b1;
+          end else begin
+            cmd_alloc = (decision == D_ALLOC_NA);
+            cmd_reuse = (decision == D_REUSE_NA);
+            alloc_info[`THB_TA_NA] = 1'b1;
+            alloc_info[`THB_TA_FIRST_MSB:`THB_TA_FIRST_LSB] = first_sector;
+            alloc_info[`THB_TA_COUNT_MSB:`THB_TA_COUNT_LSB] = sector_count;
+            na_insert = (decision == D_ALLOC_NA);
+            mac_valid = 1'b1;
+            mac[`THB_MAC_START] = 1'b1;
+            mac[`THB_MAC_TRK_MSB:`THB_MAC_TRK_LSB] = cmd_alloc ? free_trk : trk;
+
+            // An atomic sent to memory drops the cached copy and writes back its
+            // dirty sectors first. The tracker then waits for that write.
+            if (amo_mem && hit && !hit_pending) begin
+              row_we[hit_way] = 1'b1;
+              row_new[hit_way*TE_W+:TE_W] = {TE_W{1'b0}};
+              if ((hit_dirty & hit_valid) != 4'd0) begin
+                wbb_alloc = 1'b1;
+                alloc_info[`THB_TA_WAIT] = 1'b1;
+                alloc_info[`THB_TA_WBB_MSB:`THB_TA_WBB_LSB] = wbb_alloc_id;
+                mac[`THB_MAC_EV] = 1'b1;
+                mac[`THB_MAC_EV_WAY_MSB:`THB_MAC_EV_WAY_LSB] = hit_way;
+                mac[`THB_MAC_EV_HALF_MSB:`THB_MAC_EV_HALF_LSB] = {
+                  |(hit_dirty[3:2] & hit_valid[3:2]), |(hit_dirty[1:0] & hit_valid[1:0])
+                };
+                mac[`THB_MAC_EV_WBB_MSB:`THB_MAC_EV_WBB_LSB] = wbb_alloc_id;
+                mac[`THB_MAC_EV_DIRTY_MSB:`THB_MAC_EV_DIRTY_LSB] = hit_dirty & hit_valid;
+                mac[`THB_MAC_EV_POIS_MSB:`THB_MAC_EV_POIS_LSB] = hit_poison;
+              end
+            end
+
+            // The cached tracker that still owns the line read it before the
+            // atomic, so its fill installs nothing. Parking here would let
+            // the reads behind the atomic in the list overtake it.
+            if (reuse_stale) begin
+              cmd_stale = 1'b1;
+              cmd_trk2 = hit_trk;
+              // Later accesses park until the fill is done, as for a fill of
+              // an older generation
+              row_we[hit_way] = 1'b1;
+              row_new[hit_way*TE_W+`THB_TE_SYSGEN] = !cur_gen;
+            end
+          end
+        end
+        D_UNC_WRITE, D_WT_MISS: begin
+          mac_valid = 1'b1;
+          mac[`THB_MAC_WR] = 1'b1;
+          mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = write_halves;
+          mac[`THB_MAC_WBB] = 1'b1;
+          mac[`THB_MAC_WBB_MSB:`THB_MAC_WBB_LSB] = write_wbb;
+        end
+        D_PARK_SET: begin
+          cmd_park = 1'b1;
+          cmd_trk2 = holder;
+        end
+        D_PARK_ON: begin
+          if (kind == KIND_PARK) begin
+            cmd_park_move = 1'b1;
+          end else begin
+            cmd_park = 1'b1;
+          end
+          setword_we = 1'b1;
+          setword_new[`THB_L2_LRU_W] = 1'b1;
+          setword_new[`THB_L2_SETWORD_W-1:`THB_L2_LRU_W+1] = park_target;
+        end
+        D_JOIN: begin
+          cmd_join = 1'b1;
+          cmd_trk2 = hit_trk;
+        end
+        D_HIT_READ: begin
+          mac_valid = 1'b1;
+          mac[`THB_MAC_RD] = 1'b1;
+          mac[`THB_MAC_WAY_MSB:`THB_MAC_WAY_LSB] = hit_way;
+          mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = req_halves;
+          mac[`THB_MAC_ERR] = |(hit_poison & req_sectors);
+          mac[`THB_MAC_CLEAN] = !managed && ((hit_dirty & req_sectors) == 4'd0);
+          setword_we = 1'b1;
+          setword_new[`THB_L2_LRU_W-1:0] = plru_touch(lru, hit_way);
+        end
+        D_HIT_WRITE, D_HIT_WT: begin
+          mac_valid = 1'b1;
+          mac[`THB_MAC_WR] = !amo_l2;
+          mac[`THB_MAC_RD] = amo_l2;
+          mac[`THB_MAC_AMO] = amo_l2;
+          mac[`THB_MAC_ERR] = amo_l2 && |(hit_poison & amo_sector);
+          mac[`THB_MAC_ARRAY] = 1'b1;
+          mac[`THB_MAC_WAY_MSB:`THB_MAC_WAY_LSB] = hit_way;
+          mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = amo_l2 ? req_halves : write_halves;
+          mac[`THB_MAC_SECT_MSB:`THB_MAC_SECT_LSB] = (decision == D_HIT_WT) ? hit_valid : 4'hF;
+          mac[`THB_MAC_WBB] = (decision == D_HIT_WT);
+          mac[`THB_MAC_WBB_MSB:`THB_MAC_WBB_LSB] = write_wbb;
+          setword_we = 1'b1;
+          setword_new[`THB_L2_LRU_W-1:0] = plru_touch(lru, hit_way);
+          if (decision == D_HIT_WRITE && way_managed[hit_way]) begin
+            row_new[hit_way*TE_W+`THB_TE_DIRTY_LSB+:4] = 4'hF;
+            row_new[hit_partner*TE_W+`THB_TE_DIRTY_LSB+:4] = 4'hF;
+            row_new[hit_way*TE_W+`THB_TE_POISON_LSB+:4] = hit_poison & ~eff_full;
+            row_we[hit_way] = (hit_dirty != 4'hF) || ((hit_poison & eff_full) != 4'd0);
+            row_we[hit_partner] = (hit_partner_dirty != 4'hF);
+          end else if (decision == D_HIT_WRITE && amo_l2) begin
+            // An atomic on a poisoned word fails and leaves the sector clean
+            row_new[hit_way*TE_W+`THB_TE_DIRTY_LSB+:4] = hit_dirty | (amo_sector & ~hit_poison);
+            row_we[hit_way] = ((amo_sector & ~hit_poison & ~hit_dirty) != 4'd0);
+          end else if (decision == D_HIT_WRITE) begin
+            row_new[hit_way*TE_W+`THB_TE_DIRTY_LSB+:4] = hit_dirty | touched;
+            row_new[hit_way*TE_W+`THB_TE_VALID_LSB+:4] = hit_valid | full;
+            row_new[hit_way*TE_W+`THB_TE_POISON_LSB+:4] = hit_poison & ~full;
+            row_we[hit_way] = ((hit_dirty | touched) != hit_dirty) ||
+                ((hit_valid | full) != hit_valid) || ((hit_poison & full) != 4'd0);
+          end
+        end
+        D_SECTOR_MISS: begin
+          cmd_alloc = 1'b1;
+          alloc_info[`THB_TA_WAY_MSB:`THB_TA_WAY_LSB] = hit_way;
+          alloc_info[`THB_TA_FIRST_MSB:`THB_TA_FIRST_LSB] = span_first[1:0];
+          alloc_info[`THB_TA_COUNT_MSB:`THB_TA_COUNT_LSB] =
+              {1'b0, 2'd3 - span_last[1:0]} - {1'b0, span_first[1:0]} + 3'd1;
+          alloc_info[`THB_TA_SYSCOH] = hit_entry[`THB_TE_SYSCOH];
+          alloc_info[`THB_TA_VALID_MSB:`THB_TA_VALID_LSB] = hit_valid;
+          alloc_info[`THB_TA_DIRTY_MSB:`THB_TA_DIRTY_LSB] = hit_dirty;
+          alloc_info[`THB_TA_POISON_MSB:`THB_TA_POISON_LSB] = hit_poison;
+          row_new[hit_way*TE_W+`THB_TE_PENDING] = 1'b1;
+          row_new[hit_way*TE_W+`THB_TE_TRK_LSB+:TRK_W] = free_trk;
+          row_we[hit_way] = 1'b1;
+          setword_we = 1'b1;
+          setword_new[`THB_L2_LRU_W-1:0] = plru_touch(lru, hit_way);
+          mac_valid = 1'b1;
+          mac[`THB_MAC_START] = 1'b1;
+          mac[`THB_MAC_TRK_MSB:`THB_MAC_TRK_LSB] = free_trk;
+        end
+        D_ALLOC_NOFILL, D_ALLOC_FILL: begin
+          // A managed victim takes its partner with it
+          if (ev_pair_mode) begin
+            row_we[partner_way] = 1'b1;
+            row_new[partner_way*TE_W+:TE_W] = {TE_W{1'b0}};
+          end
+          row_we[victim] = 1'b1;
+          row_new[victim*TE_W+:TE_W] = fresh_entry;
+          setword_we = 1'b1;
+          setword_new[`THB_L2_LRU_W-1:0] = plru_touch(lru, victim);
+          mac_valid = 1'b1;
+          if (decision == D_ALLOC_NOFILL) begin
+            row_new[victim*TE_W+`THB_TE_VALID_LSB+:4] = full;
+            row_new[victim*TE_W+`THB_TE_DIRTY_LSB+:4] = touched;
+            row_new[victim*TE_W+`THB_TE_SYSCOH] = 1'b0;
+            mac[`THB_MAC_WR] = 1'b1;
+            mac[`THB_MAC_ARRAY] = 1'b1;
+            mac[`THB_MAC_WAY_MSB:`THB_MAC_WAY_LSB] = victim;
+            mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = write_halves;
+            mac[`THB_MAC_SECT_MSB:`THB_MAC_SECT_LSB] = 4'hF;
+          end else begin
+            cmd_alloc = 1'b1;
+            alloc_info[`THB_TA_WAY_MSB:`THB_TA_WAY_LSB] = victim;
+            alloc_info[`THB_TA_FIRST_MSB:`THB_TA_FIRST_LSB] = 2'd0;
+            alloc_info[`THB_TA_COUNT_MSB:`THB_TA_COUNT_LSB] = 3'd4;
+            alloc_info[`THB_TA_SYSCOH] = syscoh;
+            row_new[victim*TE_W+`THB_TE_PENDING] = 1'b1;
+            row_new[victim*TE_W+`THB_TE_TRK_LSB+:TRK_W] = free_trk;
+            mac[`THB_MAC_START] = 1'b1;
+            mac[`THB_MAC_TRK_MSB:`THB_MAC_TRK_LSB] = free_trk;
+          end
+        end
+        D_ATOMIC: begin
+          mac_valid = 1'b1;
+          mac[`THB_MAC_RD] = 1'b1;
+          mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = req_addr[6] ? 2'b10 : 2'b01;
+          mac[`THB_MAC_ERR] = 1'b1;
+        end
+        D_BARRIER: begin
+          bar_push = 1'b1;
+          cmd_own_done = 1'b1;
+        end
+        D_ACQUIRE: begin
+          acq_push = 1'b1;
+          cmd_own_done = 1'b1;
+        end
+        default: ;
+      endcase
+
+      // Eviction of the ways an allocation gives up
+      if (((decision == D_ALLOC_NOFILL) || (decision == D_ALLOC_FILL) ||
+           (decision == D_PAIR_FILL) || (decision == D_PAIR_NOFILL)) && ev_hidden) begin
+        wbb_alloc = 1'b1;
+        wbb_addr = ev_addr;
+        code_push = block_evicted;
+        code_raw = ev_entry[`THB_TE_RAW];
+        mac[`THB_MAC_EV] = 1'b1;
+        mac[`THB_MAC_EV_WAY_MSB:`THB_MAC_EV_WAY_LSB] = ev_way;
+        mac[`THB_MAC_EV_HALF_MSB:`THB_MAC_EV_HALF_LSB] = {|ev_dirty[3:2], |ev_dirty[1:0]};
+        mac[`THB_MAC_EV_WBB_MSB:`THB_MAC_EV_WBB_LSB] = wbb_alloc_id;
+        mac[`THB_MAC_EV_DIRTY_MSB:`THB_MAC_EV_DIRTY_LSB] = ev_dirty;
+        mac[`THB_MAC_EV_POIS_MSB:`THB_MAC_EV_POIS_LSB] =
+            ev_entry[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB];
+        mac[`THB_MAC_EV_MANAGED] = way_managed[ev_way];
+      end
+    end
+
+    // ---- Fill completion and line replays of a cached tracker
+    if ((kind == KIND_FILL) || (kind == KIND_LINE && !na_line)) begin
+      release_resv = 1'b0;
+      cmd_inflight_dec = 1'b1;
+      mac_valid = 1'b1;
+      mac[`THB_MAC_WAY_MSB:`THB_MAC_WAY_LSB] = pair_op ? pair_op_way :
+          ti[`THB_TI_WAY_MSB:`THB_TI_WAY_LSB];
+      if ((kind == KIND_FILL) && na_line) begin
+        mac_valid = 1'b0;
+      end else if (is_read) begin
+        mac[`THB_MAC_RD] = 1'b1;
+        mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = req_halves;
+        mac[`THB_MAC_ERR] = ti[`THB_TI_ERR] || |(line_poison & req_sectors);
+      end else if (amo_l2) begin
+        mac[`THB_MAC_RD] = 1'b1;
+        mac[`THB_MAC_AMO] = 1'b1;
+        mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = req_halves;
+        mac[`THB_MAC_ERR] = ti[`THB_TI_ERR] || |(line_poison & amo_sector);
+        cmd_written = serve_agent_write;
+      end else if (is_write) begin
+        mac[`THB_MAC_WR] = 1'b1;
+        mac[`THB_MAC_ARRAY] = 1'b1;
+        mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = write_halves;
+        mac[`THB_MAC_SECT_MSB:`THB_MAC_SECT_LSB] = 4'hF;
+        mac[`THB_MAC_WBB] = syscoh;
+        mac[`THB_MAC_WBB_MSB:`THB_MAC_WBB_LSB] = wbb_id;
+        cmd_written = serve_agent_write;
+        cmd_clean_poison = write_clean;
+      end
+      if (final_op && pair_op) begin
+        cmd_line_done = 1'b1;
+        row_we[{pair_op_way[3:1], 1'b0}] = 1'b1;
+        row_we[{pair_op_way[3:1], 1'b1}] = 1'b1;
+        row_new[{pair_op_way[3:1], 1'b0}*TE_W+:TE_W] = pair_final0;
+        row_new[{pair_op_way[3:1], 1'b1}*TE_W+:TE_W] = pair_final1;
+      end else if (final_op) begin
+        cmd_line_done = 1'b1;
+        row_we[ti[`THB_TI_WAY_MSB:`THB_TI_WAY_LSB]] = 1'b1;
+        row_new[ti[`THB_TI_WAY_MSB:`THB_TI_WAY_LSB]*TE_W+:TE_W] = final_entry;
+      end
+    end
+
+    // ---- Maintenance operations
+    if (kind == KIND_MAINT) begin
+      release_resv = 1'b0;
+      row_we = maint_row_we;
+      row_new = maint_row_new;
+      setword_we = maint_setword_we;
+      setword_new = maint_setword_new;
+      mac_valid = maint_mac_valid;
+      mac = maint_mac;
+      wbb_alloc = maint_wbb_alloc;
+      wbb_addr = maint_wbb_addr;
+      cmd_alloc = maint_cmd_alloc;
+      alloc_info = maint_alloc_info;
+      code_push = maint_code_push;
+      code_raw = maint_code_raw;
+      code_read = maint_code_read;
+      respin = maint_respin;
+    end
+
+    // ---- Generation sweep clears stale lines
+    if (kind == KIND_SWEEP) begin
+      release_resv = 1'b0;
+      for (w = 0; w < WAYS; w = w + 1) begin
+        if (stale[w] && (|row[w*TE_W+`THB_TE_VALID_LSB+:4])) begin
+          row_we[w] = 1'b1;
+          row_new[w*TE_W+:TE_W] = {TE_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  wire unused_ok;
+  assign unused_ok = &{
+    1'b0,
+    unused_span,
+    span_first[3:2],
+    span_last[3:2],
+    req_addr,
+    ti,
+    hit_entry,
+    ev_entry,
+    ev_entry0
+  };
+
+endmodule

@@ -1,0 +1,199 @@
+// =============================================================================
+// thb_l2_tag_write.v
+// Tag write stage, write history and error events
+// =============================================================================
+
+`include "thb_defs.vh"
+`include "l2/thb_l2_fields.vh"
+
+module thb_l2_tag_write (
+    input  wire                                               clk,
+    input  wire                                               rst_n,
+    input  wire                                               d_double_reg,
+    input  wire [                           `THB_L2_WAYS-1:0] d_double_way_reg,
+    input  wire [                 `THB_L2_WAYS*`THB_TE_W-1:0] d_row,
+    input  wire [                             `THB_L2_WAYS:0] d_same_set_reg,
+    input  wire [                          `THB_L2_SET_W-1:0] d_set,
+    input  wire [                                        7:0] d_syn_reg,
+    input  wire [                      `THB_L2_SETWORD_W-1:0] d_word,
+    input  wire                                               d_word_double_reg,
+    input  wire [                 `THB_L2_WAYS*`THB_TE_W-1:0] dec_row_new,
+    input  wire [                           `THB_L2_WAYS-1:0] dec_row_we,
+    input  wire [                      `THB_L2_SETWORD_W-1:0] dec_word_new,
+    input  wire                                               dec_word_we,
+    input  wire                                               decided,
+    input  wire                                               init_done_reg,
+    input  wire [                            `THB_L2_SET_W:0] init_ptr_reg,
+    input  wire                                               kill_err,
+    input  wire                                               respin_now,
+    output reg  [                 `THB_L2_WAYS*`THB_TE_W-1:0] h1_row_reg,
+    output reg  [                          `THB_L2_SET_W-1:0] h1_set_reg,
+    output reg                                                h1_valid_reg,
+    output reg  [                           `THB_L2_WAYS-1:0] h1_way_en_reg,
+    output reg                                                h1_word_en_reg,
+    output reg  [                      `THB_L2_SETWORD_W-1:0] h1_word_reg,
+    output reg  [                 `THB_L2_WAYS*`THB_TE_W-1:0] h2_row_reg,
+    output reg  [                          `THB_L2_SET_W-1:0] h2_set_reg,
+    output reg                                                h2_valid_reg,
+    output reg  [                           `THB_L2_WAYS-1:0] h2_way_en_reg,
+    output reg                                                h2_word_en_reg,
+    output reg  [                      `THB_L2_SETWORD_W-1:0] h2_word_reg,
+    output wire [                             `THB_EVT_W-1:0] m_evt_data,
+    output wire                                               m_evt_valid,
+    output wire [           `THB_L2_WAYS*`THB_TE_CODED_W-1:0] ram_wr_row,
+    output wire [                          `THB_L2_SET_W-1:0] ram_wr_set,
+    output wire [                           `THB_L2_WAYS-1:0] ram_wr_way_en,
+    output wire [`THB_L2_SETWORD_W+`THB_L2_SETWORD_CHECK-1:0] ram_wr_word,
+    output wire                                               ram_wr_word_en,
+    output wire                                               ram_write_fire,
+    output wire [                          `THB_L2_SET_W-1:0] ram_write_set,
+    output reg  [                 `THB_L2_WAYS*`THB_TE_W-1:0] w_row_reg,
+    output reg  [                          `THB_L2_SET_W-1:0] w_set_reg,
+    output reg                                                w_valid_reg,
+    output reg  [                           `THB_L2_WAYS-1:0] w_way_en_reg,
+    output reg                                                w_word_en_reg,
+    output reg  [                      `THB_L2_SETWORD_W-1:0] w_word_reg
+);
+
+  localparam WAYS = `THB_L2_WAYS;
+  localparam SET_W = `THB_L2_SET_W;
+  localparam TE_W = `THB_TE_W;
+  localparam CHECK_W = `THB_TE_CHECK_W;
+  localparam CODED_W = `THB_TE_CODED_W;
+  localparam SW_W = `THB_L2_SETWORD_W;
+  localparam SW_CHECK_W = `THB_L2_SETWORD_CHECK;
+  localparam ROW_W = WAYS * TE_W;
+
+  integer way;
+  genvar g;
+
+  // ===========================================================================
+  // W: tag write
+  // ===========================================================================
+
+  wire [ WAYS-1:0] w_way_en_next;
+  wire             w_word_en_next;
+  wire [ROW_W-1:0] w_row_next;
+  wire [ SW_W-1:0] w_word_next;
+
+  // A killed operation writes back its corrected row. An entry or set word
+  // with a double-bit error is written as zero instead, because the decoder's
+  // output for it may name another line.
+  reg  [ROW_W-1:0] kill_row;
+  reg  [ SW_W-1:0] kill_word;
+
+  always @(*) begin
+    for (way = 0; way < WAYS; way = way + 1) begin
+      kill_row[way*TE_W+:TE_W] = (d_double_way_reg[way] &&
+          !(w_valid_reg && d_same_set_reg[way] && w_way_en_reg[way])) ?
+          {TE_W{1'b0}} : d_row[way*TE_W+:TE_W];
+    end
+    kill_word = (d_word_double_reg && !(w_valid_reg && d_same_set_reg[WAYS] && w_word_en_reg)) ?
+        {SW_W{1'b0}} : d_word;
+  end
+
+  assign w_way_en_next = kill_err ? {WAYS{1'b1}} :
+      ((decided || respin_now) ? dec_row_we : {WAYS{1'b0}});
+  assign w_word_en_next = kill_err ? 1'b1 : (decided && dec_word_we);
+  assign w_row_next = kill_err ? kill_row : dec_row_new;
+  assign w_word_next = kill_err ? kill_word : dec_word_new;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_valid_reg  <= 1'b0;
+      h1_valid_reg <= 1'b0;
+      h2_valid_reg <= 1'b0;
+    end else begin
+      w_valid_reg  <= (w_way_en_next != {WAYS{1'b0}}) || w_word_en_next;
+      h1_valid_reg <= w_valid_reg;
+      h2_valid_reg <= h1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    w_set_reg      <= d_set;
+    w_way_en_reg   <= w_way_en_next;
+    w_row_reg      <= w_row_next;
+    w_word_en_reg  <= w_word_en_next;
+    w_word_reg     <= w_word_next;
+    h1_set_reg     <= w_set_reg;
+    h1_way_en_reg  <= w_way_en_reg;
+    h1_row_reg     <= w_row_reg;
+    h1_word_en_reg <= w_word_en_reg;
+    h1_word_reg    <= w_word_reg;
+    h2_set_reg     <= h1_set_reg;
+    h2_way_en_reg  <= h1_way_en_reg;
+    h2_row_reg     <= h1_row_reg;
+    h2_word_en_reg <= h1_word_en_reg;
+    h2_word_reg    <= h1_word_reg;
+  end
+
+  // Encode the written entries
+  wire [WAYS*CODED_W-1:0] w_coded;
+  wire [  SW_CHECK_W-1:0] w_word_check;
+
+  generate
+    for (g = 0; g < WAYS; g = g + 1) begin : gen_encode
+      thb_secded_enc #(
+          .DATA_W (TE_W),
+          .CHECK_W(CHECK_W)
+      ) u_enc (
+          .data (w_row_reg[g*TE_W+:TE_W]),
+          .check(w_coded[g*CODED_W+TE_W+:CHECK_W])
+      );
+      assign w_coded[g*CODED_W+:TE_W] = w_row_reg[g*TE_W+:TE_W];
+    end
+  endgenerate
+
+  thb_secded_enc #(
+      .DATA_W (SW_W),
+      .CHECK_W(SW_CHECK_W)
+  ) u_word_enc (
+      .data (w_word_reg),
+      .check(w_word_check)
+  );
+
+  // The initialization walk writes zero entries, whose code is zero
+  assign ram_wr_way_en = init_done_reg ? (w_valid_reg ? w_way_en_reg : {WAYS{1'b0}}) : {WAYS{1'b1}};
+  assign ram_wr_word_en = init_done_reg ? (w_valid_reg && w_word_en_reg) : 1'b1;
+  assign ram_wr_set = init_done_reg ? w_set_reg : init_ptr_reg[SET_W-1:0];
+  assign ram_wr_row = init_done_reg ? w_coded : {WAYS * CODED_W{1'b0}};
+  assign ram_wr_word = init_done_reg ? {w_word_check, w_word_reg} : {(SW_W + SW_CHECK_W) {1'b0}};
+  assign ram_write_fire = init_done_reg && w_valid_reg && (w_way_en_reg != {WAYS{1'b0}});
+  assign ram_write_set = w_set_reg;
+
+  // ===========================================================================
+  // Error events
+  // ===========================================================================
+
+  reg                  evt_valid_reg;
+  reg [`THB_EVT_W-1:0] evt_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      evt_valid_reg <= 1'b0;
+    end else begin
+      evt_valid_reg <= kill_err;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (kill_err) begin
+      evt_data_reg <= {
+        d_syn_reg,
+        {(`THB_ADDR_W - SET_W - `THB_L2_SET_LSB) {1'b0}},
+        d_set,
+        {`THB_L2_SET_LSB{1'b0}},
+        `THB_EVT_L2_TAG,
+        d_double_reg ? `THB_EVT_SEV_UNCORRECTED : `THB_EVT_SEV_CORRECTED
+      };
+    end
+  end
+
+  assign m_evt_valid = evt_valid_reg;
+  assign m_evt_data  = evt_data_reg;
+
+  wire unused_ok;
+  assign unused_ok = &{1'b0, init_ptr_reg[SET_W]};
+
+endmodule
