@@ -273,19 +273,18 @@ module thb_l2_tag #(
   wire                          kill;
   wire    [           OP_W-1:0] a_op;
   integer                       way;
-  genvar g;
-  wire              a_grant;
-  wire              cur_gen_reg;
+  wire                          a_grant;
+  wire                          cur_gen_reg;
 
   // ===========================================================================
   // Kill replay buffer
   // ===========================================================================
 
-  reg  [3*OP_W-1:0] kb_reg;
-  reg  [       1:0] kb_count_reg;
-  wire              kb_pop;
-  reg  [3*OP_W-1:0] kb_next;
-  reg  [       1:0] kb_count_next;
+  reg     [         3*OP_W-1:0] kb_reg;
+  reg     [                1:0] kb_count_reg;
+  wire                          kb_pop;
+  reg     [         3*OP_W-1:0] kb_next;
+  reg     [                1:0] kb_count_next;
 
   // Squashed operations keep their order ahead of anything still buffered
   always @(*) begin
@@ -637,26 +636,16 @@ module thb_l2_tag #(
 
   assign d_set = d_op_reg[OP_SET_LSB+:SET_W];
 
-  // The match of D's set with the set W writes is compared in C, where W's
-  // set is still in D. It selects every bypassed entry, so each way and the
-  // set word get their own copy, kept apart from synthesis merging.
-  reg [WAYS:0] d_same_set_reg;
-
-  generate
-    for (g = 0; g <= WAYS; g = g + 1) begin : g_same_set
-      (* keep *)
-      always @(posedge clk) begin
-        d_same_set_reg[g] <= (c_set == d_set);
-      end
-    end
-  endgenerate
+  // The bypass selects come from the W stage's kept registers (see
+  // thb_l2_tag_write), so no valid flag or write enable gates them here
+  wire [WAYS:0] d_bypass_reg;
 
   always @(*) begin
     for (way = 0; way < WAYS; way = way + 1) begin
-      d_row[way*TE_W+:TE_W] = (w_valid_reg && d_same_set_reg[way] && w_way_en_reg[way]) ?
+      d_row[way*TE_W+:TE_W] = d_bypass_reg[way] ?
           w_row_reg[way*TE_W+:TE_W] : d_row_reg[way*TE_W+:TE_W];
     end
-    d_word = (w_valid_reg && d_same_set_reg[WAYS] && w_word_en_reg) ? w_word_reg : d_word_reg;
+    d_word = d_bypass_reg[WAYS] ? w_word_reg : d_word_reg;
   end
 
 
@@ -875,7 +864,8 @@ module thb_l2_tag #(
       .d_double_reg(d_double_reg),
       .d_double_way_reg(d_double_way_reg),
       .d_row(d_row),
-      .d_same_set_reg(d_same_set_reg),
+      .c_set(c_set),
+      .d_bypass_reg(d_bypass_reg),
       .d_set(d_set),
       .d_syn_reg(d_syn_reg),
       .d_word(d_word),

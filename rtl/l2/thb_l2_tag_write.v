@@ -12,7 +12,7 @@ module thb_l2_tag_write (
     input  wire                                               d_double_reg,
     input  wire [                           `THB_L2_WAYS-1:0] d_double_way_reg,
     input  wire [                 `THB_L2_WAYS*`THB_TE_W-1:0] d_row,
-    input  wire [                             `THB_L2_WAYS:0] d_same_set_reg,
+    input  wire [                          `THB_L2_SET_W-1:0] c_set,
     input  wire [                          `THB_L2_SET_W-1:0] d_set,
     input  wire [                                        7:0] d_syn_reg,
     input  wire [                      `THB_L2_SETWORD_W-1:0] d_word,
@@ -49,6 +49,7 @@ module thb_l2_tag_write (
     output wire [                          `THB_L2_SET_W-1:0] ram_write_set,
     output reg  [                 `THB_L2_WAYS*`THB_TE_W-1:0] w_row_reg,
     output reg  [                          `THB_L2_SET_W-1:0] w_set_reg,
+    output reg  [                             `THB_L2_WAYS:0] d_bypass_reg,
     output reg                                                w_valid_reg,
     output reg  [                           `THB_L2_WAYS-1:0] w_way_en_reg,
     output reg                                                w_word_en_reg,
@@ -85,11 +86,10 @@ module thb_l2_tag_write (
   always @(*) begin
     for (way = 0; way < WAYS; way = way + 1) begin
       kill_row[way*TE_W+:TE_W] = (d_double_way_reg[way] &&
-          !(w_valid_reg && d_same_set_reg[way] && w_way_en_reg[way])) ?
+          !kill_bypass_reg[way]) ?
           {TE_W{1'b0}} : d_row[way*TE_W+:TE_W];
     end
-    kill_word = (d_word_double_reg && !(w_valid_reg && d_same_set_reg[WAYS] && w_word_en_reg)) ?
-        {SW_W{1'b0}} : d_word;
+    kill_word = (d_word_double_reg && !kill_bypass_reg[WAYS]) ? {SW_W{1'b0}} : d_word;
   end
 
   assign w_way_en_next = kill_err ? {WAYS{1'b1}} :
@@ -97,6 +97,31 @@ module thb_l2_tag_write (
   assign w_word_en_next = kill_err ? 1'b1 : (decided && dec_word_we);
   assign w_row_next = kill_err ? kill_row : dec_row_new;
   assign w_word_next = kill_err ? kill_word : dec_word_new;
+
+  // Bypass selects of the next D stage. The operation now in C is in D when
+  // this write is in W, so its set match is folded with the write enables
+  // here and each select of the D stage's row bypass is one register. Each
+  // way and the set word have a kept copy, and the kill row a second one, so
+  // the selects share no fanout tree with the write enables.
+  reg  [WAYS:0] kill_bypass_reg;
+  wire [WAYS:0] bypass_next;
+
+  assign bypass_next = {w_word_en_next, w_way_en_next} & {(WAYS + 1) {c_set == d_set}};
+
+  generate
+    for (g = 0; g <= WAYS; g = g + 1) begin : g_bypass
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          d_bypass_reg[g]    <= 1'b0;
+          kill_bypass_reg[g] <= 1'b0;
+        end else begin
+          d_bypass_reg[g]    <= bypass_next[g];
+          kill_bypass_reg[g] <= bypass_next[g];
+        end
+      end
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
