@@ -438,19 +438,6 @@ Weaknesses and Unmeasured Figures
        tested block (32-bit equality) in front of the new-request grant
      - The range compares were registered, the equality was not. A flag
        from the input queue that its head changed would remove it.
-   * - The decide stage tells the trackers of a whole-sector write twice:
-       ``cmd_full`` clears the poison of a line of a pair, and
-       ``cmd_clean_poison`` that of a single line
-     - The two rules were fixed side by side. One port with the pair flag
-       in the tracker would serve both.
-   * - In the trackers, a whole-sector write's poison clear of a pair line
-       and a decoded beat's poison update are separate assignments to one
-       register, so if both reach one tracker in one cycle the clear is lost
-     - Found by reading; whether the pipeline can bring the two together
-       was not checked
-   * - The decompress-in-place block operation of the decide stage repeats
-       the eviction fields of the allocation path
-     - One eviction step entered from both would remove the copy
    * - ``thb_ras.v`` (640 lines) is past the 600-line split guideline
      - The group counters were placed in their own module, but their window
        decode and read mux were added to the unit's address decode

@@ -784,7 +784,16 @@ comes out of the decoder poisoned. It is then installed valid and poisoned in
 all eight sectors, except the sectors that waiting writes merged into the
 block wrote whole, and every read of a poisoned sector is answered with an
 error. The tracker of a pair keeps the poison of each line on its own, so a
-full-sector write clears only its own line's sector.
+full-sector write clears only its own line's sector. The decide stage sends
+that clear on ``cmd_clean_poison`` for a single line and a pair alike, and
+the tracker applies it to the line named by ``cmd_hi``.
+
+The clear and the poison of a decoded beat are separate updates of one
+tracker register, and they never fall in one cycle. The fill of a pair is
+done only once its fourth decoded beat is in the data array's queue, and the
+``FILL`` and ``LINE`` operations that write to the line are granted after
+that, so every decoded beat of a tracker is taken at least four cycles
+before the first clear is decided.
 
 A failed pair fill installs nothing when no waiting write was merged, and
 otherwise installs both lines valid, dirty and poisoned in all eight

@@ -208,7 +208,6 @@ module thb_l2_slice #(
   wire [             TRK_W-1:0] cmd_trk2;
   wire [            WAIT_W-1:0] cmd_entry;
   wire [                   3:0] cmd_sectors;
-  wire [                   3:0] cmd_full;
   wire                          cmd_set_wbb;
   wire [     `THB_L2_WBB_W-1:0] cmd_wbb_id;
   wire                          cmd_part_done;
@@ -877,7 +876,6 @@ module thb_l2_slice #(
       .cmd_trk2         (cmd_trk2),
       .cmd_entry        (cmd_entry),
       .cmd_sectors      (cmd_sectors),
-      .cmd_full         (cmd_full),
       .cmd_set_wbb      (cmd_set_wbb),
       .cmd_wbb_id       (cmd_wbb_id),
       .cmd_defer        (cmd_defer),
@@ -1005,7 +1003,6 @@ module thb_l2_slice #(
       .cmd_trk2           (cmd_trk2),
       .cmd_entry          (cmd_entry),
       .cmd_sectors        (cmd_sectors),
-      .cmd_full           (cmd_full),
       .cmd_set_wbb        (cmd_set_wbb),
       .cmd_wbb_id         (cmd_wbb_id),
       .cmd_defer          (cmd_defer),

@@ -112,7 +112,6 @@ module thb_l2_tag_act (
     output reg                               cmd_alloc,
     output reg  [                       3:0] cmd_clean_poison,
     output reg                               cmd_defer,
-    output reg  [                       3:0] cmd_full,
     output reg                               cmd_inflight_dec,
     output reg                               cmd_join,
     output reg                               cmd_line_done,
@@ -183,6 +182,7 @@ module thb_l2_tag_act (
   localparam D_RESPIN = 5'd22;
 
   `include "l2/thb_l2_plru.vh"
+  `include "l2/thb_l2_evict.vh"
 
   // ===========================================================================
   // Actions
@@ -308,7 +308,6 @@ module thb_l2_tag_act (
     cmd_trk = trk;
     cmd_trk2 = park_target;
     cmd_sectors = eff_touched;
-    cmd_full = eff_full;
     cmd_set_wbb = 1'b0;
     cmd_wbb_id = wbb_alloc_id;
     cmd_defer = 1'b0;
@@ -407,14 +406,14 @@ module thb_l2_tag_act (
             row_we[ev_way0] = 1'b1;
             row_new[ev_way0*TE_W+`THB_TE_DIRTY_LSB+:4] = 4'd0;
             mac_valid = 1'b1;
-            mac[`THB_MAC_EV] = 1'b1;
-            mac[`THB_MAC_EV_WAY_MSB:`THB_MAC_EV_WAY_LSB] = ev_way0;
-            mac[`THB_MAC_EV_HALF_MSB:`THB_MAC_EV_HALF_LSB] = {|ev_dirty0[3:2], |ev_dirty0[1:0]};
-            mac[`THB_MAC_EV_WBB_MSB:`THB_MAC_EV_WBB_LSB] = wbb_alloc_id;
-            mac[`THB_MAC_EV_DIRTY_MSB:`THB_MAC_EV_DIRTY_LSB] = ev_dirty0;
-            mac[`THB_MAC_EV_POIS_MSB:`THB_MAC_EV_POIS_LSB] =
-                ev_entry0[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB];
-            mac[`THB_MAC_EV_MANAGED] = way_managed[ev_way0];
+            mac = with_eviction(
+              mac,
+              ev_way0,
+              ev_dirty0,
+              ev_entry0[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB],
+              way_managed[ev_way0],
+              wbb_alloc_id
+            );
           end
         end
         D_PAIR_FILL, D_PAIR_NOFILL: begin
@@ -473,14 +472,8 @@ module thb_l2_tag_act (
                 wbb_alloc = 1'b1;
                 alloc_info[`THB_TA_WAIT] = 1'b1;
                 alloc_info[`THB_TA_WBB_MSB:`THB_TA_WBB_LSB] = wbb_alloc_id;
-                mac[`THB_MAC_EV] = 1'b1;
-                mac[`THB_MAC_EV_WAY_MSB:`THB_MAC_EV_WAY_LSB] = hit_way;
-                mac[`THB_MAC_EV_HALF_MSB:`THB_MAC_EV_HALF_LSB] = {
-                  |(hit_dirty[3:2] & hit_valid[3:2]), |(hit_dirty[1:0] & hit_valid[1:0])
-                };
-                mac[`THB_MAC_EV_WBB_MSB:`THB_MAC_EV_WBB_LSB] = wbb_alloc_id;
-                mac[`THB_MAC_EV_DIRTY_MSB:`THB_MAC_EV_DIRTY_LSB] = hit_dirty & hit_valid;
-                mac[`THB_MAC_EV_POIS_MSB:`THB_MAC_EV_POIS_LSB] = hit_poison;
+                mac = with_eviction(mac, hit_way, hit_dirty & hit_valid, hit_poison, 1'b0,
+                                    wbb_alloc_id);
               end
             end
 
@@ -639,14 +632,14 @@ module thb_l2_tag_act (
         wbb_addr = ev_addr;
         code_push = block_evicted;
         code_raw = ev_entry[`THB_TE_RAW];
-        mac[`THB_MAC_EV] = 1'b1;
-        mac[`THB_MAC_EV_WAY_MSB:`THB_MAC_EV_WAY_LSB] = ev_way;
-        mac[`THB_MAC_EV_HALF_MSB:`THB_MAC_EV_HALF_LSB] = {|ev_dirty[3:2], |ev_dirty[1:0]};
-        mac[`THB_MAC_EV_WBB_MSB:`THB_MAC_EV_WBB_LSB] = wbb_alloc_id;
-        mac[`THB_MAC_EV_DIRTY_MSB:`THB_MAC_EV_DIRTY_LSB] = ev_dirty;
-        mac[`THB_MAC_EV_POIS_MSB:`THB_MAC_EV_POIS_LSB] =
-            ev_entry[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB];
-        mac[`THB_MAC_EV_MANAGED] = way_managed[ev_way];
+        mac = with_eviction(
+          mac,
+          ev_way,
+          ev_dirty,
+          ev_entry[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB],
+          way_managed[ev_way],
+          wbb_alloc_id
+        );
       end
     end
 
@@ -677,7 +670,7 @@ module thb_l2_tag_act (
         mac[`THB_MAC_WBB] = syscoh;
         mac[`THB_MAC_WBB_MSB:`THB_MAC_WBB_LSB] = wbb_id;
         cmd_written = serve_agent_write;
-        cmd_clean_poison = write_clean;
+        cmd_clean_poison = pair_op ? (serve_agent_write ? full : 4'd0) : write_clean;
       end
       if (final_op && pair_op) begin
         cmd_line_done = 1'b1;

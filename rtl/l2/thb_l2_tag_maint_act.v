@@ -93,6 +93,7 @@ module thb_l2_tag_maint_act (
   localparam ACTION_RAW = 2;
 
   `include "l2/thb_l2_plru.vh"
+  `include "l2/thb_l2_evict.vh"
 
   always @(*) begin
     row_we = {WAYS{1'b0}};
@@ -132,14 +133,14 @@ module thb_l2_tag_maint_act (
           code_raw = maint_action[ACTION_RAW] || mt_ev_entry[`THB_TE_RAW];
           maint_write = !mt_two;
           mac_valid = 1'b1;
-          mac[`THB_MAC_EV] = 1'b1;
-          mac[`THB_MAC_EV_WAY_MSB:`THB_MAC_EV_WAY_LSB] = mt_ev_way;
-          mac[`THB_MAC_EV_HALF_MSB:`THB_MAC_EV_HALF_LSB] = {|mt_ev_dirty[3:2], |mt_ev_dirty[1:0]};
-          mac[`THB_MAC_EV_WBB_MSB:`THB_MAC_EV_WBB_LSB] = wbb_alloc_id;
-          mac[`THB_MAC_EV_DIRTY_MSB:`THB_MAC_EV_DIRTY_LSB] = mt_ev_dirty;
-          mac[`THB_MAC_EV_POIS_MSB:`THB_MAC_EV_POIS_LSB] =
-              mt_ev_entry[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB];
-          mac[`THB_MAC_EV_MANAGED] = mt_managed;
+          mac = with_eviction(
+            mac,
+            mt_ev_way,
+            mt_ev_dirty,
+            mt_ev_entry[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB],
+            mt_managed,
+            wbb_alloc_id
+          );
         end
 
         // Both lines of a dirty block cannot leave in one decide, so the even
@@ -200,14 +201,14 @@ module thb_l2_tag_maint_act (
         row_we[ev_way0] = 1'b1;
         row_new[ev_way0*TE_W+`THB_TE_DIRTY_LSB+:4] = 4'd0;
         mac_valid = 1'b1;
-        mac[`THB_MAC_EV] = 1'b1;
-        mac[`THB_MAC_EV_WAY_MSB:`THB_MAC_EV_WAY_LSB] = ev_way0;
-        mac[`THB_MAC_EV_HALF_MSB:`THB_MAC_EV_HALF_LSB] = {|ev_dirty0[3:2], |ev_dirty0[1:0]};
-        mac[`THB_MAC_EV_WBB_MSB:`THB_MAC_EV_WBB_LSB] = wbb_alloc_id;
-        mac[`THB_MAC_EV_DIRTY_MSB:`THB_MAC_EV_DIRTY_LSB] = ev_dirty0;
-        mac[`THB_MAC_EV_POIS_MSB:`THB_MAC_EV_POIS_LSB] =
-            ev_entry0[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB];
-        mac[`THB_MAC_EV_MANAGED] = way_managed[ev_way0];
+        mac = with_eviction(
+          mac,
+          ev_way0,
+          ev_dirty0,
+          ev_entry0[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB],
+          way_managed[ev_way0],
+          wbb_alloc_id
+        );
       end else begin
         row_we[ev_way0] = 1'b1;
         row_we[ev_way1] = 1'b1;
@@ -237,14 +238,14 @@ module thb_l2_tag_maint_act (
           wbb_addr = ev_addr;
           code_push = block_evicted;
           code_raw = ev_entry[`THB_TE_RAW];
-          mac[`THB_MAC_EV] = 1'b1;
-          mac[`THB_MAC_EV_WAY_MSB:`THB_MAC_EV_WAY_LSB] = ev_way;
-          mac[`THB_MAC_EV_HALF_MSB:`THB_MAC_EV_HALF_LSB] = {|ev_dirty[3:2], |ev_dirty[1:0]};
-          mac[`THB_MAC_EV_WBB_MSB:`THB_MAC_EV_WBB_LSB] = wbb_alloc_id;
-          mac[`THB_MAC_EV_DIRTY_MSB:`THB_MAC_EV_DIRTY_LSB] = ev_dirty;
-          mac[`THB_MAC_EV_POIS_MSB:`THB_MAC_EV_POIS_LSB] =
-              ev_entry[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB];
-          mac[`THB_MAC_EV_MANAGED] = way_managed[ev_way];
+          mac = with_eviction(
+            mac,
+            ev_way,
+            ev_dirty,
+            ev_entry[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB],
+            way_managed[ev_way],
+            wbb_alloc_id
+          );
         end
       end
     end

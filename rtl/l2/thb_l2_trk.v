@@ -82,7 +82,6 @@ module thb_l2_trk #(
     input  wire [  `THB_L2_TRK_W-1:0] cmd_trk2,
     input  wire [ `THB_L2_WAIT_W-1:0] cmd_entry,
     input  wire [                3:0] cmd_sectors,
-    input  wire [                3:0] cmd_full,
     input  wire                       cmd_set_wbb,
     input  wire [  `THB_L2_WBB_W-1:0] cmd_wbb_id,
     input  wire                       cmd_defer,
@@ -922,12 +921,6 @@ module thb_l2_trk #(
         end else begin
           written_reg[t] <= written_reg[t] | cmd_sectors;
         end
-        // A full-sector write clears the poison of a failed block decode
-        if (pair_reg[t] && cmd_hi) begin
-          poison_hi_reg[t] <= poison_hi_reg[t] & ~cmd_full;
-        end else if (pair_reg[t]) begin
-          poison_reg[t] <= poison_reg[t] & ~cmd_full;
-        end
       end
       if (state_reg[t] == ST_SIBR) begin
         wbb2_reg[t] <= sib_id;
@@ -950,8 +943,14 @@ module thb_l2_trk #(
         poison_reg[t]    <= 4'hF;
         poison_hi_reg[t] <= 4'hF;
       end
+      // A whole-sector write clears its poison, in the addressed line of a
+      // pair. No decoded beat reaches a tracker once its fill is decided on.
       if ((cmd_clean_poison != 4'd0) && (cmd_trk == t[TRK_W-1:0])) begin
-        poison_reg[t] <= poison_reg[t] & ~cmd_clean_poison;
+        if (pair_reg[t] && cmd_hi) begin
+          poison_hi_reg[t] <= poison_hi_reg[t] & ~cmd_clean_poison;
+        end else begin
+          poison_reg[t] <= poison_reg[t] & ~cmd_clean_poison;
+        end
       end
       if (fill_take && (fill_trk == t[TRK_W-1:0]) && !fill_na && !fill_pair) begin
         poison_reg[t] <= (poison_reg[t] & ~((cmd_trk == t[TRK_W-1:0]) ? cmd_clean_poison : 4'd0)) |
