@@ -407,10 +407,8 @@ Weaknesses and Unmeasured Figures
        beside a valid sector can log a spurious data error event
      - No client sees an error from it
    * - ``thb_l2_tag_decide.v`` (1,496 lines), ``thb_l2_tag.v`` (1,162),
-       ``thb_l2_trk.v`` (970), ``thb_mif_rd.v`` (778), ``thb_l2_maint.v``
-       (756), ``thb_mif_wbb.v`` (752), ``thb_mif_core.v`` (662),
-       ``thb_l2_slice_maint.v`` (630) and ``thb_l2_slice_amo.v`` (626) are
-       past the 600-line split guideline
+       ``thb_l2_trk.v`` (970), ``thb_l2_maint.v`` (756) and
+       ``thb_l2_slice_maint.v`` (630) are past the 600-line split guideline
      - To be split. The testbenches and the tag checker reach into the tag
        pipeline's stage registers by name, so a split must keep those names
        or move the paths with it.
@@ -449,9 +447,6 @@ Weaknesses and Unmeasured Figures
    * - The decompress-in-place block operation of the decide stage repeats
        the eviction fields of the allocation path
      - One eviction step entered from both would remove the copy
-   * - ``thb_ras.v`` (640 lines) is past the 600-line split guideline
-     - The group counters were placed in their own module, but their window
-       decode and read mux were added to the unit's address decode
    * - The group counters are not checked at the top level
      - The scrub run expects source 13 for the scrubber's records, but no
        top-level run reads the group counters yet

@@ -8,11 +8,17 @@ rtl/l2/thb_l2_data_sched.v
 rtl/l2/thb_l2_data.v
 rtl/l2/thb_l2_scrub.v
 rtl/l2/thb_mif_free_list.v
+rtl/l2/thb_mif_rd_queues.v
+rtl/l2/thb_mif_rd_ar.v
 rtl/l2/thb_mif_rd.v
 rtl/l2/thb_mif_wbeat.v
+rtl/l2/thb_mif_wbb_write.v
+rtl/l2/thb_mif_wbb_alloc.v
+rtl/l2/thb_mif_wbb_issue.v
 rtl/l2/thb_mif_wbb.v
 rtl/l2/thb_mif_wr.v
 rtl/l2/thb_mif_amo.v
+rtl/l2/thb_mif_wport.v
 rtl/l2/thb_mif_core.v
 rtl/l2/thb_l2_adm.v
 rtl/l2/thb_l2_dq.v
@@ -55,6 +61,7 @@ rtl/l2/thb_l2_trk_pool.v
 rtl/l2/thb_l2_trk.v
 rtl/l2/thb_l2_atomic_alu.v
 rtl/l2/thb_l2_atomic.v
+rtl/l2/thb_l2_slice_amo_result.v
 rtl/l2/thb_l2_slice_amo.v
 rtl/l2/thb_l2_maint_sel.v
 rtl/l2/thb_l2_maint.v

@@ -36,8 +36,11 @@ The slice ``thb_l2_slice`` serves one quarter of the physical address space
    * - ``thb_l2_atomic``
      - Atomics on cached lines and the line hazard table
    * - ``thb_l2_slice_amo``
-     - Atomic fields of the wait entries, array command gate, result queue,
-       AXI5 atomics of the trackers
+     - Atomic fields of the wait entries, array command gate, AXI5 atomics
+       of the trackers
+   * - ``thb_l2_slice_amo_result``
+     - Atomic result queue, its credits and the merge with non-allocating
+       fill beats
    * - ``thb_mif_core``
      - AXI master, read queues, write-back buffer (WBB) and AXI5 atomics
    * - ``thb_meta``

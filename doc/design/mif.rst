@@ -16,13 +16,20 @@ port with the AXI5 poison signals, and returns fill data beats and write
 completions. It also sends AXI5 atomic transactions for the slice. It
 contains four units.
 
-- ``thb_mif_rd`` holds the read queues, 144 read slots, the read ID pools,
-  the AR register, the R stage and the fill queue.
+- ``thb_mif_rd`` holds 144 read slots, the R stage, the timeout scan and
+  the fill records. Its input, issue and fill queues and the slot pools are
+  ``thb_mif_rd_queues``, and its read ID pools, ID table and AR register are
+  ``thb_mif_rd_ar``.
 - ``thb_mif_wbb`` is the 16 KB write-back buffer (WBB). It holds the entry
-  table, the SECDED-protected data RAM, the per-line ordering chains, the
-  ready queues, the line match and the barrier. Its W beat path (command
-  queue, row reads, correction and beat queue) is ``thb_mif_wbeat``.
-- ``thb_mif_wr`` holds the write ID pools, the AW register and the B stage.
+  table, the SECDED-protected data RAM, the per-line ordering chains and the
+  barrier. The write stage and its SECDED encoders are ``thb_mif_wbb_write``,
+  the entry pools and the line match are ``thb_mif_wbb_alloc``, and the ready
+  queues and issue order are ``thb_mif_wbb_issue``. The W beat path (command
+  queue, row reads, correction and beat queue) is ``thb_mif_wbeat``, placed
+  in ``thb_mif_wbb_issue``.
+- ``thb_mif_wport`` holds ``thb_mif_wr`` (the write ID pools, the AW register
+  and the B stage) and the merge of the write-back and atomic AW and W
+  channels.
 - ``thb_mif_amo`` holds 16 atomic entries, one per atomic ID, with their
   AW and W queues and the result register.
 
@@ -603,7 +610,7 @@ other half of the pair. The W beat carries the value copied to every
 -----------------
 
 The AW register of ``thb_mif_wr`` and the atomic AW queue share the AW
-channel. When both have an address, they take turns. An address stays on the
+channel in ``thb_mif_wport``. When both have an address, they take turns. An address stays on the
 channel from its first cycle until it is taken, and its source is written in
 that cycle to an eight-entry W order queue. The W channel serves the source
 at the head of that queue until ``wlast``, so W beats keep the AW order

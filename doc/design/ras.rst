@@ -23,8 +23,11 @@ The unit is split into the modules listed below.
    * - Module
      - Contents
    * - ``thb_ras``
-     - APB timing, address decode, read data, configuration, maintenance,
-       quarantine window and interrupt registers
+     - APB timing, address decode, read data, configuration, quarantine
+       window and interrupt registers
+   * - ``thb_ras_maint``
+     - Maintenance command and range registers, status and the handshake
+       with the slices
    * - ``thb_ras_surf``
      - The 16 surface entries and the broadcast register
    * - ``thb_ras_err``

@@ -144,7 +144,6 @@ module thb_l2_slice_amo #(
   localparam TAG_W = 5 + WAIT_W;
   localparam PLACE_W = `THB_L2_SET_W + `THB_L2_WAY_W + 1;
   localparam RESULT_DEPTH = 16;
-  localparam RESULT_W = WAIT_W + 5 + DATA_W + 1;
   localparam CREDIT_W = 5;
   localparam PENDING_W = TRK_W + 1;
 
@@ -275,7 +274,7 @@ module thb_l2_slice_amo #(
   wire                   stage_offered;
   reg                    pair_open_reg;
   reg                    stage_held_reg;
-  reg  [   CREDIT_W-1:0] credit_reg;
+  wire [   CREDIT_W-1:0] credit_reg;
   reg  [     DEST_W-1:0] amo_dest;
 
   assign acc_atomic = stage_dest[`THB_DEST_ATOMIC] && !stage_dest[`THB_DEST_EVICT] && !stage_write;
@@ -382,65 +381,37 @@ module thb_l2_slice_amo #(
   // Result queue
   // ===========================================================================
 
-  // The result port has no back-pressure. An atomic enters the unit only
-  // with a free slot in this queue, so the queue never overflows.
-  wire                result_head_valid;
-  wire                result_pop;
-  wire [RESULT_W-1:0] result_head;
-  wire [  WAIT_W-1:0] head_entry;
-  wire [         4:0] head_offset;
-  wire [  DATA_W-1:0] head_word;
-  wire                head_err;
-  wire [  DATA_W-1:0] result_word;
-  wire                unused_result_ready;
+  wire result_head_valid;
+  wire unused_result_ready;
 
-  assign result_word = result_data[result_tag[WAIT_W+2:WAIT_W]*DATA_W+:DATA_W];
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  thb_fifo #(
-      .WIDTH(RESULT_W),
-      .DEPTH(RESULT_DEPTH)
-  ) u_result_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(result_valid),
-      .s_ready(unused_result_ready),
-      .s_data ({result_err, result_word, result_tag}),
-      .m_valid(result_head_valid),
-      .m_ready(result_pop),
-      .m_data (result_head),
-      .count  ()
+  thb_l2_slice_amo_result #(
+      .RESULT_DEPTH(RESULT_DEPTH),
+      .CREDIT_W    (CREDIT_W)
+  ) u_result (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .result_valid       (result_valid),
+      .result_tag         (result_tag),
+      .result_data        (result_data),
+      .result_err         (result_err),
+      .unused_result_ready(unused_result_ready),
+      .result_head_valid  (result_head_valid),
+      .cmd_take           (cmd_take),
+      .acc_atomic         (acc_atomic),
+      .credit_reg         (credit_reg),
+      .s_na_valid         (s_na_valid),
+      .s_na_ready         (s_na_ready),
+      .s_na_entry         (s_na_entry),
+      .s_na_chunk         (s_na_chunk),
+      .s_na_data          (s_na_data),
+      .s_na_err           (s_na_err),
+      .m_na_valid         (m_na_valid),
+      .m_na_ready         (m_na_ready),
+      .m_na_entry         (m_na_entry),
+      .m_na_chunk         (m_na_chunk),
+      .m_na_data          (m_na_data),
+      .m_na_err           (m_na_err)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign {head_err, head_word, head_offset, head_entry} = result_head;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      credit_reg <= RESULT_DEPTH[CREDIT_W-1:0];
-    end else begin
-      credit_reg <= credit_reg - {{(CREDIT_W - 1) {1'b0}}, cmd_take && acc_atomic} +
-          {{(CREDIT_W - 1) {1'b0}}, result_pop};
-    end
-  end
-
-  // Results ahead of non-allocating fill beats
-  genvar word;
-  generate
-    for (word = 0; word < `THB_POISON_W; word = word + 1) begin : gen_result_word
-      localparam [2:0] WORD_INDEX = word;
-      assign m_na_data[DATA_W*word+:DATA_W] = result_head_valid ?
-          ((head_offset[2:0] == WORD_INDEX) ? head_word : {DATA_W{1'b0}}) :
-          s_na_data[DATA_W*word+:DATA_W];
-    end
-  endgenerate
-
-  assign result_pop = result_head_valid && m_na_ready;
-  assign m_na_valid = result_head_valid || s_na_valid;
-  assign m_na_entry = result_head_valid ? head_entry : s_na_entry;
-  assign m_na_chunk = result_head_valid ? head_offset[4:3] : s_na_chunk;
-  assign m_na_err   = result_head_valid ? head_err : s_na_err;
-  assign s_na_ready = m_na_ready && !result_head_valid;
 
   // ===========================================================================
   // AXI5 atomics

@@ -186,15 +186,6 @@ module thb_mif_core #(
   wire [  `THB_L2_WBB_W-1:0] abandon_entry;
 
   // Write-back side of the AXI write channels
-  wire [  `THB_AXI_ID_W-1:0] wr_aw_id;
-  wire [    `THB_ADDR_W-1:0] wr_aw_addr;
-  wire [ `THB_AXI_LEN_W-1:0] wr_aw_len;
-  wire [                2:0] wr_aw_size;
-  wire [                1:0] wr_aw_burst;
-  wire [                3:0] wr_aw_qos;
-  wire [`THB_AXI_ATOP_W-1:0] wr_aw_atop;
-  wire                       wr_aw_valid;
-  wire                       wr_aw_ready;
   wire [    `THB_BEAT_W-1:0] wbb_w_data;
   wire [    `THB_MASK_W-1:0] wbb_w_strb;
   wire                       wbb_w_last;
@@ -225,19 +216,8 @@ module thb_mif_core #(
   wire                       rid_atomic;
   wire                       bid_atomic;
 
-  // Write address merge
-  reg                        aw_lock_reg;
-  reg                        aw_lock_atomic_reg;
-  reg                        aw_prefer_atomic_reg;
-  wire                       aw_pick_atomic;
-  wire                       aw_offer;
-  wire                       aw_first;
-  wire                       aw_fire;
-  wire                       worder_ready;
+  // Write port
   wire                       worder_valid;
-  wire                       worder_atomic;
-  wire [                3:0] worder_count;
-  wire                       w_fire_last;
 
   // Barrier
   wire                       bar_accept;
@@ -250,10 +230,10 @@ module thb_mif_core #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [    EVT_SOURCES-1:0] evt_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [          EVT_W-1:0] evt_push_data        [0:EVT_SOURCES-1];
+  wire [          EVT_W-1:0] evt_push_data    [0:EVT_SOURCES-1];
   wire [    EVT_SOURCES-1:0] evt_head_valid;
-  wire [          EVT_W-1:0] evt_head_data        [0:EVT_SOURCES-1];
-  wire [    EVT_COUNT_W-1:0] evt_count            [0:EVT_SOURCES-1];
+  wire [          EVT_W-1:0] evt_head_data    [0:EVT_SOURCES-1];
+  wire [    EVT_COUNT_W-1:0] evt_count        [0:EVT_SOURCES-1];
   wire [    EVT_SOURCES-1:0] evt_grant;
   wire [                1:0] evt_grant_index;
   wire                       evt_grant_valid;
@@ -411,46 +391,70 @@ module thb_mif_core #(
   );
 
   // ===========================================================================
-  // Write side
+  // Write port
   // ===========================================================================
 
-  thb_mif_wr #(
+  thb_mif_wport #(
       .DATA_IDS(DATA_IDS),
       .META_IDS(META_IDS)
-  ) u_wr (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .m_aw_can_load  (aw_can_load),
-      .m_id_avail_data(id_avail_data),
-      .m_id_avail_meta(id_avail_meta),
-      .s_issue_valid  (issue_valid),
-      .s_issue_entry  (issue_entry),
-      .s_issue_addr   (issue_addr),
-      .s_issue_two    (issue_two),
-      .s_issue_meta   (issue_meta),
-      .m_axi_awid     (wr_aw_id),
-      .m_axi_awaddr   (wr_aw_addr),
-      .m_axi_awlen    (wr_aw_len),
-      .m_axi_awsize   (wr_aw_size),
-      .m_axi_awburst  (wr_aw_burst),
-      .m_axi_awlock   (m_axi_awlock),
-      .m_axi_awcache  (m_axi_awcache),
-      .m_axi_awprot   (m_axi_awprot),
-      .m_axi_awqos    (wr_aw_qos),
-      .m_axi_awatop   (wr_aw_atop),
-      .m_axi_awvalid  (wr_aw_valid),
-      .m_axi_awready  (wr_aw_ready),
-      .m_axi_bid      (m_axi_bid),
-      .m_axi_bresp    (m_axi_bresp),
-      .m_axi_bvalid   (wr_b_valid),
-      .m_axi_bready   (b_ready),
-      .m_resp_valid   (resp_valid),
-      .m_resp_ready   (resp_ready),
-      .m_resp_entry   (resp_entry),
-      .m_resp_code    (resp_code),
-      .s_abandon_valid(abandon_valid),
-      .s_abandon_entry(abandon_entry),
-      .busy           (wr_busy)
+  ) u_wport (
+      .clk(clk),
+      .rst_n(rst_n),
+      .aw_can_load(aw_can_load),
+      .id_avail_data(id_avail_data),
+      .id_avail_meta(id_avail_meta),
+      .issue_valid(issue_valid),
+      .issue_entry(issue_entry),
+      .issue_addr(issue_addr),
+      .issue_two(issue_two),
+      .issue_meta(issue_meta),
+      .resp_valid(resp_valid),
+      .resp_ready(resp_ready),
+      .resp_entry(resp_entry),
+      .resp_code(resp_code),
+      .abandon_valid(abandon_valid),
+      .abandon_entry(abandon_entry),
+      .wr_b_valid(wr_b_valid),
+      .b_ready(b_ready),
+      .wr_busy(wr_busy),
+      .amo_aw_valid(amo_aw_valid),
+      .amo_aw_ready(amo_aw_ready),
+      .amo_aw_id(amo_aw_id),
+      .amo_aw_addr(amo_aw_addr),
+      .amo_aw_size(amo_aw_size),
+      .amo_aw_burst(amo_aw_burst),
+      .amo_aw_atop(amo_aw_atop),
+      .amo_w_valid(amo_w_valid),
+      .amo_w_ready(amo_w_ready),
+      .amo_w_data(amo_w_data),
+      .amo_w_strb(amo_w_strb),
+      .wbb_w_data(wbb_w_data),
+      .wbb_w_strb(wbb_w_strb),
+      .wbb_w_last(wbb_w_last),
+      .wbb_w_poison(wbb_w_poison),
+      .wbb_w_valid(wbb_w_valid),
+      .wbb_w_ready(wbb_w_ready),
+      .worder_valid(worder_valid),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock(m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot(m_axi_awprot),
+      .m_axi_awqos(m_axi_awqos),
+      .m_axi_awatop(m_axi_awatop),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_wpoison(m_axi_wpoison),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp)
   );
 
   // ===========================================================================
@@ -517,72 +521,6 @@ module thb_mif_core #(
   );
 
   // ===========================================================================
-  // Write address merge
-  // ===========================================================================
-
-  // Once an address is offered it stays at the port until taken, and its
-  // source is queued for the data channel in the same cycle, so W beats follow
-  // the AW order without waiting for AWREADY.
-  assign aw_pick_atomic = aw_lock_reg ? aw_lock_atomic_reg :
-      (amo_aw_valid && (!wr_aw_valid || aw_prefer_atomic_reg));
-  assign aw_first = !aw_lock_reg && (aw_pick_atomic ? amo_aw_valid : wr_aw_valid) && worder_ready;
-  assign aw_offer = aw_lock_reg || aw_first;
-  assign aw_fire = aw_offer && m_axi_awready;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      aw_lock_reg          <= 1'b0;
-      aw_lock_atomic_reg   <= 1'b0;
-      aw_prefer_atomic_reg <= 1'b0;
-    end else begin
-      if (aw_first && !m_axi_awready) begin
-        aw_lock_reg        <= 1'b1;
-        aw_lock_atomic_reg <= aw_pick_atomic;
-      end else if (aw_fire) begin
-        aw_lock_reg <= 1'b0;
-      end
-      if (aw_fire) begin
-        aw_prefer_atomic_reg <= !aw_pick_atomic;
-      end
-    end
-  end
-
-  assign m_axi_awvalid = aw_offer;
-  assign m_axi_awid = aw_pick_atomic ? amo_aw_id : wr_aw_id;
-  assign m_axi_awaddr = aw_pick_atomic ? amo_aw_addr : wr_aw_addr;
-  assign m_axi_awlen = aw_pick_atomic ? {`THB_AXI_LEN_W{1'b0}} : wr_aw_len;
-  assign m_axi_awsize = aw_pick_atomic ? amo_aw_size : wr_aw_size;
-  assign m_axi_awburst = aw_pick_atomic ? amo_aw_burst : wr_aw_burst;
-  assign m_axi_awqos = aw_pick_atomic ? 4'd0 : wr_aw_qos;
-  assign m_axi_awatop = aw_pick_atomic ? amo_aw_atop : wr_aw_atop;
-  assign wr_aw_ready = m_axi_awready && aw_offer && !aw_pick_atomic;
-  assign amo_aw_ready = m_axi_awready && aw_offer && aw_pick_atomic;
-
-  thb_fifo #(
-      .WIDTH(1),
-      .DEPTH(8)
-  ) u_w_order (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(aw_first),
-      .s_ready(worder_ready),
-      .s_data (aw_pick_atomic),
-      .m_valid(worder_valid),
-      .m_ready(w_fire_last),
-      .m_data (worder_atomic),
-      .count  (worder_count)
-  );
-
-  assign m_axi_wvalid = worder_valid && (worder_atomic ? amo_w_valid : wbb_w_valid);
-  assign m_axi_wdata = worder_atomic ? amo_w_data : wbb_w_data;
-  assign m_axi_wstrb = worder_atomic ? amo_w_strb : wbb_w_strb;
-  assign m_axi_wlast = worder_atomic ? 1'b1 : wbb_w_last;
-  assign m_axi_wpoison = worder_atomic ? {`THB_POISON_W{1'b0}} : wbb_w_poison;
-  assign amo_w_ready = worder_valid && worder_atomic && m_axi_wready;
-  assign wbb_w_ready = worder_valid && !worder_atomic && m_axi_wready;
-  assign w_fire_last = m_axi_wvalid && m_axi_wready && m_axi_wlast;
-
-  // ===========================================================================
   // System barrier
   // ===========================================================================
 
@@ -647,14 +585,11 @@ module thb_mif_core #(
   );
 
   assign m_evt_valid = evt_grant_valid;
-  assign m_evt_data  = evt_head_data[evt_grant_index];
+  assign m_evt_data = evt_head_data[evt_grant_index];
 
   // ===========================================================================
   // Status
   // ===========================================================================
-
-  wire unused_ok;
-  assign unused_ok = &{1'b0, worder_count};
 
   assign busy = rd_busy || wbb_busy || wr_busy || amo_busy || bar_pending_reg ||
       (|evt_head_valid) || worder_valid;

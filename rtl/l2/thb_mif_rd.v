@@ -68,7 +68,6 @@ module thb_mif_rd #(
   localparam BEAT_W = 3;
   localparam BEATS = 8;
   localparam ID_W = `THB_AXI_ID_W;
-  localparam IDS = 1 << ID_W;
   localparam SLOTS = DATA_SLOTS + META_SLOTS;
   localparam SLOT_W = $clog2(SLOTS);
   localparam DATA_SLOT_COUNT_W = $clog2(DATA_SLOTS + 1);
@@ -78,16 +77,11 @@ module thb_mif_rd #(
   localparam AGE_W = `THB_CFG_TIMEOUT_W;
   localparam RETRY_W = `THB_CFG_RETRY_W;
   localparam REQ_W = SADDR_W + SECTORS_W + RD_TAG_W;
-  localparam IN_DEPTH = 2;
-  localparam IN_COUNT_W = 2;
-  localparam FILL_DEPTH = 4;
-  localparam FILL_COUNT_W = 3;
   localparam FILL_W = `THB_BEAT_W + 2 + 2 + `THB_POISON_W + RD_TAG_W + 3;
 
   localparam integer DATA_SLOTS_VALUE = DATA_SLOTS;
   localparam [SLOT_W-1:0] FIRST_META_SLOT = DATA_SLOTS_VALUE[SLOT_W-1:0];
   localparam integer DATA_IDS_VALUE = DATA_IDS;
-  localparam [ID_W-1:0] FIRST_META_ID = DATA_IDS_VALUE[ID_W-1:0];
   localparam [DATA_SLOT_COUNT_W-1:0] DATA_SLOTS_FULL = DATA_SLOTS_VALUE[DATA_SLOT_COUNT_W-1:0];
   localparam integer META_SLOTS_VALUE = META_SLOTS;
   localparam [META_SLOT_COUNT_W-1:0] META_SLOTS_FULL = META_SLOTS_VALUE[META_SLOT_COUNT_W-1:0];
@@ -107,17 +101,7 @@ module thb_mif_rd #(
 
   // ID states
   localparam ID_STATE_W = 2;
-  localparam [ID_STATE_W-1:0] ID_FREE = 2'd0;
   localparam [ID_STATE_W-1:0] ID_BUSY = 2'd1;
-  localparam [ID_STATE_W-1:0] ID_HELD = 2'd2;
-
-  // AR attributes
-  localparam [1:0] BURST_INCR = 2'b01;
-  localparam [2:0] SIZE_SECTOR = 3'd5;
-  localparam [2:0] SIZE_BEAT = 3'd6;
-  localparam [3:0] CACHE_NORMAL = 4'b0011;
-  localparam [2:0] PROT_DATA = 3'b000;
-  localparam [3:0] QOS_NONE = 4'd0;
 
   // ===========================================================================
   // Declarations
@@ -132,16 +116,6 @@ module thb_mif_rd #(
   wire                         meta_in_valid;
   wire [            REQ_W-1:0] data_in_data;
   wire [            REQ_W-1:0] meta_in_data;
-  // Queue counts are not needed, and the issue queues hold every slot
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [       IN_COUNT_W-1:0] data_in_count;
-  wire [       IN_COUNT_W-1:0] meta_in_count;
-  wire                         data_issue_push_ready;
-  wire                         meta_issue_push_ready;
-  wire [           SLOT_W-1:0] data_issue_count;
-  wire [                  4:0] meta_issue_count;
-  wire [     FILL_COUNT_W-1:0] fill_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Slot pools
   wire                         data_alloc;
@@ -166,49 +140,25 @@ module thb_mif_rd #(
   wire [           SLOT_W-1:0] data_head_slot;
   wire [           SLOT_W-1:0] meta_head_slot;
 
-  // ID pools
-  wire [             ID_W-1:0] data_id_alloc;
-  wire [             ID_W-1:0] meta_id_alloc;
-  wire                         data_id_avail;
-  wire                         meta_id_avail;
-  wire [  DATA_ID_COUNT_W-1:0] data_id_count;
-  wire [  META_ID_COUNT_W-1:0] meta_id_count;
-  wire                         id_release;
-  wire                         id_release_meta;
-  wire                         id_release_data;
-
   // Slot context
-  reg  [          STATE_W-1:0] slot_state_reg        [0:SLOTS-1];
-  reg  [          SADDR_W-1:0] slot_addr_reg         [0:SLOTS-1];
-  reg  [        SECTORS_W-1:0] slot_sectors_reg      [0:SLOTS-1];
-  reg  [         RD_TAG_W-1:0] slot_tag_reg          [0:SLOTS-1];
-  reg  [            AGE_W-1:0] slot_stamp_reg        [0:SLOTS-1];
-  reg  [          RETRY_W-1:0] slot_retry_reg        [0:SLOTS-1];
-  reg  [             ID_W-1:0] slot_id_reg           [0:SLOTS-1];
-  reg  [           BEAT_W-1:0] slot_beat_reg         [0:SLOTS-1];
-  reg                          slot_error_reg        [0:SLOTS-1];
-  reg  [                  1:0] slot_err_resp_reg     [0:SLOTS-1];
-  reg  [            BEATS-1:0] slot_delivered_reg    [0:SLOTS-1];
-
-  // ID context
-  reg  [       ID_STATE_W-1:0] id_state_reg          [  0:IDS-1];
-  reg  [           SLOT_W-1:0] id_slot_reg           [  0:IDS-1];
-
-  // AR register
-  reg                          ar_valid_reg;
-  reg  [             ID_W-1:0] ar_id_reg;
-  reg  [           ADDR_W-1:0] ar_addr_reg;
-  reg  [   `THB_AXI_LEN_W-1:0] ar_len_reg;
-  reg  [                  2:0] ar_size_reg;
+  reg  [          STATE_W-1:0] slot_state_reg       [0:SLOTS-1];
+  reg  [          SADDR_W-1:0] slot_addr_reg        [0:SLOTS-1];
+  reg  [        SECTORS_W-1:0] slot_sectors_reg     [0:SLOTS-1];
+  reg  [         RD_TAG_W-1:0] slot_tag_reg         [0:SLOTS-1];
+  reg  [            AGE_W-1:0] slot_stamp_reg       [0:SLOTS-1];
+  reg  [          RETRY_W-1:0] slot_retry_reg       [0:SLOTS-1];
+  reg  [             ID_W-1:0] slot_id_reg          [0:SLOTS-1];
+  reg  [           BEAT_W-1:0] slot_beat_reg        [0:SLOTS-1];
+  reg                          slot_error_reg       [0:SLOTS-1];
+  reg  [                  1:0] slot_err_resp_reg    [0:SLOTS-1];
+  reg  [            BEATS-1:0] slot_delivered_reg   [0:SLOTS-1];
 
   // Issue selection
+  wire [  DATA_ID_COUNT_W-1:0] data_id_count;
+  wire [  META_ID_COUNT_W-1:0] meta_id_count;
+  wire                         ar_valid_reg;
   wire [          STATE_W-1:0] data_head_state;
   wire [          STATE_W-1:0] meta_head_state;
-  wire                         ar_can_load;
-  wire                         data_cancel;
-  wire                         meta_cancel;
-  wire                         data_go;
-  wire                         meta_go;
   wire                         pop_meta;
   wire                         pop_data;
   wire                         issue_fire;
@@ -217,9 +167,6 @@ module thb_mif_rd #(
   wire [             ID_W-1:0] issue_id;
   wire [          SADDR_W-1:0] head_addr;
   wire [        SECTORS_W-1:0] head_sectors;
-  wire                         head_narrow;
-  wire [           ADDR_W-1:0] head_araddr;
-  wire [   `THB_AXI_LEN_W-1:0] head_arlen;
 
   // R stage
   reg                          r_valid_reg;
@@ -295,117 +242,17 @@ module thb_mif_rd #(
   assign unused_offset = s_rd_addr[SECTOR_LSB-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  thb_fifo #(
-      .WIDTH  (REQ_W),
-      .DEPTH  (IN_DEPTH),
-      .COUNT_W(IN_COUNT_W)
-  ) u_data_in (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(s_rd_valid && !s_rd_meta),
-      .s_ready(data_in_s_ready),
-      .s_data (request),
-      .m_valid(data_in_valid),
-      .m_ready(data_alloc),
-      .m_data (data_in_data),
-      .count  (data_in_count)
-  );
-
-  thb_fifo #(
-      .WIDTH  (REQ_W),
-      .DEPTH  (IN_DEPTH),
-      .COUNT_W(IN_COUNT_W)
-  ) u_meta_in (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(s_rd_valid && s_rd_meta),
-      .s_ready(meta_in_s_ready),
-      .s_data (request),
-      .m_valid(meta_in_valid),
-      .m_ready(meta_alloc),
-      .m_data (meta_in_data),
-      .count  (meta_in_count)
-  );
-
   // A retry takes the issue queue push port, so a new request waits a cycle
   assign data_alloc = data_in_valid && data_slot_avail && !(r_retry && r_step && !r_slot_meta);
   assign meta_alloc = meta_in_valid && meta_slot_avail && !(r_retry && r_step && r_slot_meta);
 
   // ===========================================================================
-  // Slot and ID pools
+  // Slot pools
   // ===========================================================================
 
   assign slot_release = (r_step && r_done) || scan_free;
   assign slot_release_index = scan_act ? scan_ptr_reg : r_slot;
   assign slot_release_meta = (slot_release_index >= FIRST_META_SLOT);
-
-  thb_mif_free_list #(
-      .COUNT  (DATA_SLOTS),
-      .BASE   (0),
-      .INDEX_W(SLOT_W),
-      .COUNT_W(DATA_SLOT_COUNT_W)
-  ) u_data_slots (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .alloc        (data_alloc),
-      .alloc_index  (data_alloc_slot),
-      .available    (data_slot_avail),
-      .release_valid(slot_release && !slot_release_meta),
-      .release_index(slot_release_index),
-      .free_count   (data_slot_count)
-  );
-
-  thb_mif_free_list #(
-      .COUNT  (META_SLOTS),
-      .BASE   (DATA_SLOTS),
-      .INDEX_W(SLOT_W),
-      .COUNT_W(META_SLOT_COUNT_W)
-  ) u_meta_slots (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .alloc        (meta_alloc),
-      .alloc_index  (meta_alloc_slot),
-      .available    (meta_slot_avail),
-      .release_valid(slot_release && slot_release_meta),
-      .release_index(slot_release_index),
-      .free_count   (meta_slot_count)
-  );
-
-  assign id_release = r_step && r_last_reg && (r_id_state != ID_FREE);
-  assign id_release_meta = id_release && (r_id_reg >= FIRST_META_ID);
-  assign id_release_data = id_release && (r_id_reg < FIRST_META_ID);
-
-  thb_mif_free_list #(
-      .COUNT  (DATA_IDS),
-      .BASE   (0),
-      .INDEX_W(ID_W),
-      .COUNT_W(DATA_ID_COUNT_W)
-  ) u_data_ids (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .alloc        (issue_fire && !pop_meta),
-      .alloc_index  (data_id_alloc),
-      .available    (data_id_avail),
-      .release_valid(id_release_data),
-      .release_index(r_id_reg),
-      .free_count   (data_id_count)
-  );
-
-  thb_mif_free_list #(
-      .COUNT  (META_IDS),
-      .BASE   (DATA_IDS),
-      .INDEX_W(ID_W),
-      .COUNT_W(META_ID_COUNT_W)
-  ) u_meta_ids (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .alloc        (issue_fire && pop_meta),
-      .alloc_index  (meta_id_alloc),
-      .available    (meta_id_avail),
-      .release_valid(id_release_meta),
-      .release_index(r_id_reg),
-      .free_count   (meta_id_count)
-  );
 
   // ===========================================================================
   // Issue queues
@@ -416,36 +263,57 @@ module thb_mif_rd #(
   assign data_issue_push_slot = data_alloc ? data_alloc_slot : r_slot;
   assign meta_issue_push_slot = meta_alloc ? meta_alloc_slot : r_slot;
 
-  thb_fifo #(
-      .WIDTH  (SLOT_W),
-      .DEPTH  (DATA_SLOTS),
-      .COUNT_W(SLOT_W)
-  ) u_data_issue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(data_issue_push),
-      .s_ready(data_issue_push_ready),
-      .s_data (data_issue_push_slot),
-      .m_valid(data_head_valid),
-      .m_ready(pop_data),
-      .m_data (data_head_slot),
-      .count  (data_issue_count)
-  );
+  // ===========================================================================
+  // Queues and pools
+  // ===========================================================================
 
-  thb_fifo #(
-      .WIDTH  (SLOT_W),
-      .DEPTH  (META_SLOTS),
-      .COUNT_W(5)
-  ) u_meta_issue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(meta_issue_push),
-      .s_ready(meta_issue_push_ready),
-      .s_data (meta_issue_push_slot),
-      .m_valid(meta_head_valid),
-      .m_ready(pop_meta),
-      .m_data (meta_head_slot),
-      .count  (meta_issue_count)
+  thb_mif_rd_queues #(
+      .DATA_SLOTS       (DATA_SLOTS),
+      .META_SLOTS       (META_SLOTS),
+      .SLOT_W           (SLOT_W),
+      .REQ_W            (REQ_W),
+      .FILL_W           (FILL_W),
+      .DATA_SLOT_COUNT_W(DATA_SLOT_COUNT_W),
+      .META_SLOT_COUNT_W(META_SLOT_COUNT_W)
+  ) u_queues (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_rd_valid          (s_rd_valid),
+      .s_rd_meta           (s_rd_meta),
+      .request             (request),
+      .data_in_s_ready     (data_in_s_ready),
+      .meta_in_s_ready     (meta_in_s_ready),
+      .data_in_valid       (data_in_valid),
+      .meta_in_valid       (meta_in_valid),
+      .data_in_data        (data_in_data),
+      .meta_in_data        (meta_in_data),
+      .data_alloc          (data_alloc),
+      .meta_alloc          (meta_alloc),
+      .data_alloc_slot     (data_alloc_slot),
+      .meta_alloc_slot     (meta_alloc_slot),
+      .data_slot_avail     (data_slot_avail),
+      .meta_slot_avail     (meta_slot_avail),
+      .data_slot_count     (data_slot_count),
+      .meta_slot_count     (meta_slot_count),
+      .slot_release        (slot_release),
+      .slot_release_index  (slot_release_index),
+      .slot_release_meta   (slot_release_meta),
+      .pop_meta            (pop_meta),
+      .pop_data            (pop_data),
+      .data_issue_push     (data_issue_push),
+      .meta_issue_push     (meta_issue_push),
+      .data_issue_push_slot(data_issue_push_slot),
+      .meta_issue_push_slot(meta_issue_push_slot),
+      .data_head_valid     (data_head_valid),
+      .meta_head_valid     (meta_head_valid),
+      .data_head_slot      (data_head_slot),
+      .meta_head_slot      (meta_head_slot),
+      .fill_push           (fill_push),
+      .fill_s_ready        (fill_s_ready),
+      .fill_push_data      (fill_push_data),
+      .m_fill_valid        (m_fill_valid),
+      .m_fill_ready        (m_fill_ready),
+      .fill_head           (fill_head)
   );
 
   // ===========================================================================
@@ -454,60 +322,56 @@ module thb_mif_rd #(
 
   assign data_head_state = slot_state_reg[data_head_slot];
   assign meta_head_state = slot_state_reg[meta_head_slot];
-  assign ar_can_load = !ar_valid_reg || m_axi_arready;
-
-  // A timed-out head leaves the queue without the AR channel, so a stalled
-  // channel cannot pin cancelled slots.
-  assign meta_cancel = meta_head_valid && (meta_head_state == SLOT_CANCELLED);
-  assign data_cancel = data_head_valid && (data_head_state == SLOT_CANCELLED);
-  assign meta_go = meta_head_valid && (meta_head_state == SLOT_QUEUED) && meta_id_avail && ar_can_load;
-  assign data_go = data_head_valid && (data_head_state == SLOT_QUEUED) && data_id_avail && ar_can_load;
-
-  assign pop_meta = !scan_act && (meta_cancel || meta_go);
-  assign pop_data = !scan_act && !pop_meta && (data_cancel || data_go);
-  assign issue_fire = (pop_meta && meta_go) || (pop_data && data_go);
-  assign cancel_pop = (pop_meta && meta_cancel) || (pop_data && data_cancel);
-  assign head_slot = pop_meta ? meta_head_slot : data_head_slot;
-  assign issue_id = pop_meta ? meta_id_alloc : data_id_alloc;
-
-  // Burst shape: whole 64-byte beats when the range is chunk aligned,
-  // otherwise one 32-byte narrow beat per sector so nothing past the last
-  // requested sector is read.
   assign head_addr = slot_addr_reg[head_slot];
   assign head_sectors = slot_sectors_reg[head_slot];
-  assign head_narrow = head_addr[0] || head_sectors[0];
-  assign head_araddr = head_narrow ? {head_addr, 5'b0} : {head_addr[SADDR_W-1:1], 6'b0};
-  assign head_arlen = head_narrow ? {4'b0, head_sectors - 1'b1} : {5'b0, head_sectors[3:1] - 1'b1};
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ar_valid_reg <= 1'b0;
-    end else if (issue_fire) begin
-      ar_valid_reg <= 1'b1;
-    end else if (m_axi_arready) begin
-      ar_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (issue_fire) begin
-      ar_id_reg   <= issue_id;
-      ar_addr_reg <= head_araddr;
-      ar_len_reg  <= head_arlen;
-      ar_size_reg <= head_narrow ? SIZE_SECTOR : SIZE_BEAT;
-    end
-  end
-
-  assign m_axi_arvalid = ar_valid_reg;
-  assign m_axi_arid = ar_id_reg;
-  assign m_axi_araddr = ar_addr_reg;
-  assign m_axi_arlen = ar_len_reg;
-  assign m_axi_arsize = ar_size_reg;
-  assign m_axi_arburst = BURST_INCR;
-  assign m_axi_arlock = 1'b0;
-  assign m_axi_arcache = CACHE_NORMAL;
-  assign m_axi_arprot = PROT_DATA;
-  assign m_axi_arqos = QOS_NONE;
+  thb_mif_rd_ar #(
+      .DATA_IDS       (DATA_IDS),
+      .META_IDS       (META_IDS),
+      .SLOT_W         (SLOT_W),
+      .SADDR_W        (SADDR_W),
+      .DATA_ID_COUNT_W(DATA_ID_COUNT_W),
+      .META_ID_COUNT_W(META_ID_COUNT_W)
+  ) u_ar (
+      .clk(clk),
+      .rst_n(rst_n),
+      .data_head_valid(data_head_valid),
+      .meta_head_valid(meta_head_valid),
+      .data_head_slot(data_head_slot),
+      .meta_head_slot(meta_head_slot),
+      .data_head_state(data_head_state),
+      .meta_head_state(meta_head_state),
+      .head_addr(head_addr),
+      .head_sectors(head_sectors),
+      .scan_act(scan_act),
+      .scan_hold(scan_hold),
+      .scan_id(scan_id),
+      .pop_meta(pop_meta),
+      .pop_data(pop_data),
+      .issue_fire(issue_fire),
+      .cancel_pop(cancel_pop),
+      .head_slot(head_slot),
+      .issue_id(issue_id),
+      .data_id_count(data_id_count),
+      .meta_id_count(meta_id_count),
+      .r_step(r_step),
+      .r_last_reg(r_last_reg),
+      .r_id_reg(r_id_reg),
+      .r_id_state(r_id_state),
+      .r_slot(r_slot),
+      .ar_valid_reg(ar_valid_reg),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock(m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_arqos(m_axi_arqos),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready)
+  );
 
   // ===========================================================================
   // R stage
@@ -536,8 +400,6 @@ module thb_mif_rd #(
   end
 
   // Beats of a held ID, or of an ID not in use, are dropped
-  assign r_id_state = id_state_reg[r_id_reg];
-  assign r_slot = id_slot_reg[r_id_reg];
   assign r_live = (r_id_state == ID_BUSY);
   assign r_slot_meta = (r_slot >= FIRST_META_SLOT);
 
@@ -676,32 +538,6 @@ module thb_mif_rd #(
   endgenerate
 
   // ===========================================================================
-  // ID context
-  // ===========================================================================
-
-  generate
-    for (index = 0; index < IDS; index = index + 1) begin : gen_id
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          id_state_reg[index] <= ID_FREE;
-        end else if (issue_fire && (issue_id == index)) begin
-          id_state_reg[index] <= ID_BUSY;
-        end else if (id_release && (r_id_reg == index)) begin
-          id_state_reg[index] <= ID_FREE;
-        end else if (scan_hold && (scan_id == index)) begin
-          id_state_reg[index] <= ID_HELD;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (issue_fire && (issue_id == index)) begin
-          id_slot_reg[index] <= head_slot;
-        end
-      end
-    end
-  endgenerate
-
-  // ===========================================================================
   // Fill queue and events
   // ===========================================================================
 
@@ -724,22 +560,6 @@ module thb_mif_rd #(
     fill_last,
     fill_err
   };
-
-  thb_fifo #(
-      .WIDTH  (FILL_W),
-      .DEPTH  (FILL_DEPTH),
-      .COUNT_W(FILL_COUNT_W)
-  ) u_fill (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(fill_push),
-      .s_ready(fill_s_ready),
-      .s_data (fill_push_data),
-      .m_valid(m_fill_valid),
-      .m_ready(m_fill_ready),
-      .m_data (fill_head),
-      .count  (fill_count)
-  );
 
   assign {
     m_fill_data,

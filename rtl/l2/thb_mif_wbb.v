@@ -88,7 +88,6 @@ module thb_mif_wbb (
   localparam ROW_W = BEAT_W + WORDS * CHECK_W + SIDE_W + CHECK_W;
   localparam ROWS = ENTRIES * 2;
   localparam ROW_ADDR_W = ENTRY_W + 1;
-  localparam QUEUES = 4;
 
   localparam integer DATA_ENTRIES_VALUE = DATA_ENTRIES;
   localparam [ENTRY_W-1:0] FIRST_META_ENTRY = DATA_ENTRIES_VALUE[ENTRY_W-1:0];
@@ -106,183 +105,125 @@ module thb_mif_wbb (
   localparam [STATE_W-1:0] ENTRY_ISSUED = 3'd3;
   localparam [STATE_W-1:0] ENTRY_ZOMBIE = 3'd4;
 
-  // Ready queues, in issue priority
-  localparam Q_META_RSP = 0;
-  localparam Q_META_WR = 1;
-  localparam Q_DATA_RSP = 2;
-  localparam Q_DATA_WR = 3;
-
   // ===========================================================================
   // Declarations
   // ===========================================================================
 
   // Entry table
-  reg  [      STATE_W-1:0] state_reg          [0:ENTRIES-1];
-  reg  [       LINE_W-1:0] line_reg           [0:ENTRIES-1];
-  reg  [      ENTRY_W-1:0] next_ptr_reg       [0:ENTRIES-1];
-  reg  [        AGE_W-1:0] stamp_reg          [0:ENTRIES-1];
-  reg  [      RETRY_W-1:0] retry_reg          [0:ENTRIES-1];
-  reg  [              1:0] chunk_used_reg     [0:ENTRIES-1];
-  reg  [      ENTRIES-1:0] complete_reg;
-  reg  [      ENTRIES-1:0] blocked_reg;
-  reg  [      ENTRIES-1:0] tail_reg;
-  reg  [      ENTRIES-1:0] next_valid_reg;
-  reg  [      ENTRIES-1:0] in_queue_reg;
-  reg  [      ENTRIES-1:0] w_pending_reg;
-  wire [      ENTRIES-1:0] listed;
-  wire [      ENTRIES-1:0] alloc_match;
-  wire [      ENTRIES-1:0] query_match;
+  reg  [        STATE_W-1:0] state_reg       [0:ENTRIES-1];
+  reg  [         LINE_W-1:0] line_reg        [0:ENTRIES-1];
+  reg  [        ENTRY_W-1:0] next_ptr_reg    [0:ENTRIES-1];
+  reg  [          AGE_W-1:0] stamp_reg       [0:ENTRIES-1];
+  reg  [        RETRY_W-1:0] retry_reg       [0:ENTRIES-1];
+  reg  [                1:0] chunk_used_reg  [0:ENTRIES-1];
+  reg  [        ENTRIES-1:0] complete_reg;
+  reg  [        ENTRIES-1:0] blocked_reg;
+  reg  [        ENTRIES-1:0] tail_reg;
+  reg  [        ENTRIES-1:0] next_valid_reg;
+  reg  [        ENTRIES-1:0] in_queue_reg;
+  reg  [        ENTRIES-1:0] w_pending_reg;
+  wire [        ENTRIES-1:0] listed;
+  wire [        ENTRIES-1:0] alloc_match;
+  wire [        ENTRIES-1:0] query_match;
 
   // Allocation
-  wire                     alloc_data;
-  wire                     alloc_meta;
-  wire [      ENTRY_W-1:0] data_alloc_entry;
-  wire [      ENTRY_W-1:0] meta_alloc_entry;
-  // The caller checks room before it allocates
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                     data_avail;
-  wire                     meta_avail;
-  wire [     LINE_LSB-1:0] unused_offset;
+  wire [       LINE_LSB-1:0] unused_offset;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ DATA_COUNT_W-1:0] data_free_count;
-  wire [ META_COUNT_W-1:0] meta_free_count;
-  wire [       LINE_W-1:0] alloc_line;
-  wire                     alloc_blocked;
-  wire [      ENTRIES-1:0] alloc_onehot;
+  wire [   DATA_COUNT_W-1:0] data_free_count;
+  wire [   META_COUNT_W-1:0] meta_free_count;
+  wire [         LINE_W-1:0] alloc_line;
+  wire                       alloc_blocked;
+  wire [        ENTRIES-1:0] alloc_onehot;
 
   // Write stage
-  reg                      wr_valid_reg;
-  reg  [      ENTRY_W-1:0] wr_entry_reg;
-  reg                      wr_half_reg;
-  reg  [       BEAT_W-1:0] wr_data_reg;
-  reg  [       MASK_W-1:0] wr_mask_reg;
-  reg  [     POISON_W-1:0] wr_poison_reg;
-  reg                      wr_last_reg;
-  wire                     wr_complete;
-  wire                     wr_blocked;
-  wire                     wr_ready;
-  wire                     wr_entry_meta;
-  wire [        ROW_W-1:0] wr_row;
-  wire [WORDS*CHECK_W-1:0] wr_check;
-  wire [      CHECK_W-1:0] wr_side_check;
+  wire                       wr_valid_reg;
+  wire [        ENTRY_W-1:0] wr_entry_reg;
+  wire                       wr_half_reg;
+  wire [         MASK_W-1:0] wr_mask_reg;
+  wire                       wr_last_reg;
+  wire                       wr_complete;
+  wire                       wr_blocked;
+  wire                       wr_ready;
+  wire                       wr_entry_meta;
+  wire [          ROW_W-1:0] wr_row;
 
   // Service stage
-  reg                      resp_valid_reg;
-  reg  [      ENTRY_W-1:0] resp_entry_reg;
-  reg  [              1:0] resp_code_reg;
-  wire                     resp_take;
-  wire                     resp_live;
-  wire                     resp_ok;
-  wire                     resp_retry_left;
-  wire                     resp_free;
-  wire                     resp_retry;
-  wire                     resp_event;
-  reg  [      ENTRY_W-1:0] scan_ptr_reg;
-  wire [      STATE_W-1:0] scan_state;
-  wire [        AGE_W-1:0] scan_elapsed;
-  wire                     scan_expired;
-  wire                     scan_release;
-  wire                     scan_timeout;
-  wire                     scan_act;
-  wire                     logical_free;
-  wire [      ENTRY_W-1:0] free_entry;
-  wire [      ENTRIES-1:0] free_onehot;
-  wire                     free_err;
-  wire                     physical_free;
-  wire                     physical_free_meta;
-  wire                     unblock;
-  wire [      ENTRY_W-1:0] unblock_entry;
-  wire                     unblock_ready;
-  wire                     rsp_push;
-  wire [      ENTRY_W-1:0] rsp_push_entry;
-  wire                     rsp_push_meta;
+  reg                        resp_valid_reg;
+  reg  [        ENTRY_W-1:0] resp_entry_reg;
+  reg  [                1:0] resp_code_reg;
+  wire                       resp_take;
+  wire                       resp_live;
+  wire                       resp_ok;
+  wire                       resp_retry_left;
+  wire                       resp_free;
+  wire                       resp_retry;
+  wire                       resp_event;
+  reg  [        ENTRY_W-1:0] scan_ptr_reg;
+  wire [        STATE_W-1:0] scan_state;
+  wire [          AGE_W-1:0] scan_elapsed;
+  wire                       scan_expired;
+  wire                       scan_release;
+  wire                       scan_timeout;
+  wire                       scan_act;
+  wire                       logical_free;
+  wire [        ENTRY_W-1:0] free_entry;
+  wire [        ENTRIES-1:0] free_onehot;
+  wire                       free_err;
+  wire                       physical_free;
+  wire                       unblock;
+  wire [        ENTRY_W-1:0] unblock_entry;
+  wire                       unblock_ready;
+  wire                       rsp_push;
+  wire [        ENTRY_W-1:0] rsp_push_entry;
+  wire                       rsp_push_meta;
 
-  // Ready queues and issue
-  wire [       QUEUES-1:0] q_push;
-  wire [      ENTRY_W-1:0] q_push_entry       [ 0:QUEUES-1];
-  wire [       QUEUES-1:0] q_valid;
-  wire [      ENTRY_W-1:0] q_head             [ 0:QUEUES-1];
-  wire [       QUEUES-1:0] q_pop;
-  wire [       QUEUES-1:0] q_zombie;
-  wire [       QUEUES-1:0] q_issue;
-  wire [       QUEUES-1:0] q_act;
-  wire [       QUEUES-1:0] q_order_act;
-  wire [       QUEUES-1:0] q_order_grant;
-  wire [       QUEUES-1:0] q_grant;
-  reg                      data_rsp_first_reg;
-  wire                     issue_fire;
-  wire                     zombie_pop;
-  wire                     pop_any;
-  wire [      ENTRY_W-1:0] pick_entry;
-  wire [              1:0] pick_chunks;
-  wire                     wcmd_s_ready;
-
-  // W engine
-  wire                     w_read;
-  wire                     w_read_last;
-  wire [      ENTRY_W-1:0] wcmd_entry;
-  wire [   ROW_ADDR_W-1:0] w_row_addr;
-  wire [        ROW_W-1:0] rd_row;
-  wire                     wbeat_busy;
-  wire                     fix_valid;
-  wire [   ROW_ADDR_W-1:0] fix_row;
-  wire [        ROW_W-1:0] fix_data;
+  // Issue and W engine
+  wire                       issue_fire;
+  wire                       pop_any;
+  wire [        ENTRY_W-1:0] pick_entry;
+  wire [                1:0] pick_chunks;
+  wire                       w_read;
+  wire                       w_read_last;
+  wire [        ENTRY_W-1:0] wcmd_entry;
+  wire [     ROW_ADDR_W-1:0] w_row_addr;
+  wire [          ROW_W-1:0] rd_row;
+  wire                       wbeat_busy;
+  wire                       fix_valid;
+  wire [     ROW_ADDR_W-1:0] fix_row;
+  wire [          ROW_W-1:0] fix_data;
+  wire [ENTRIES*STATE_W-1:0] entry_state;
+  wire [         LINE_W-1:0] wcmd_line;
 
   // Barrier
-  reg                      bar_busy_reg;
-  reg  [      ENTRIES-1:0] bar_pending_reg;
-  reg                      bar_done_reg;
-
-  // Match
-  reg                      match_hit_reg;
-  reg  [      ENTRY_W-1:0] match_id_reg;
-  reg  [      ENTRY_W-1:0] query_index;
-  wire                     query_bypass;
+  reg                        bar_busy_reg;
+  reg  [        ENTRIES-1:0] bar_pending_reg;
+  reg                        bar_done_reg;
 
   genvar index;
-  integer position;
 
   // ===========================================================================
   // Allocation
   // ===========================================================================
 
-  assign alloc_data = s_wbb_alloc_valid && !s_wbb_alloc_meta;
-  assign alloc_meta = s_wbb_alloc_valid && s_wbb_alloc_meta;
-  assign m_wbb_alloc_id = s_wbb_alloc_meta ? meta_alloc_entry : data_alloc_entry;
-  assign m_wbb_room_data = {{(8 - DATA_COUNT_W) {1'b0}}, data_free_count};
-  assign m_wbb_room_meta = meta_free_count;
-  assign physical_free_meta = (free_entry >= FIRST_META_ENTRY);
-
-  thb_mif_free_list #(
-      .COUNT  (DATA_ENTRIES),
-      .BASE   (0),
-      .INDEX_W(ENTRY_W),
-      .COUNT_W(DATA_COUNT_W)
-  ) u_data_free (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .alloc        (alloc_data),
-      .alloc_index  (data_alloc_entry),
-      .available    (data_avail),
-      .release_valid(physical_free && !physical_free_meta),
-      .release_index(free_entry),
-      .free_count   (data_free_count)
-  );
-
-  thb_mif_free_list #(
-      .COUNT  (META_ENTRIES),
-      .BASE   (DATA_ENTRIES),
-      .INDEX_W(ENTRY_W),
-      .COUNT_W(META_COUNT_W)
-  ) u_meta_free (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .alloc        (alloc_meta),
-      .alloc_index  (meta_alloc_entry),
-      .available    (meta_avail),
-      .release_valid(physical_free && physical_free_meta),
-      .release_index(free_entry),
-      .free_count   (meta_free_count)
+  thb_mif_wbb_alloc u_alloc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_wbb_alloc_valid(s_wbb_alloc_valid),
+      .s_wbb_alloc_meta(s_wbb_alloc_meta),
+      .m_wbb_alloc_id(m_wbb_alloc_id),
+      .m_wbb_room_data(m_wbb_room_data),
+      .m_wbb_room_meta(m_wbb_room_meta),
+      .data_free_count(data_free_count),
+      .meta_free_count(meta_free_count),
+      .physical_free(physical_free),
+      .free_entry(free_entry),
+      .alloc_line(alloc_line),
+      .s_match_valid(s_match_valid),
+      .s_match_line(s_match_line),
+      .query_match(query_match),
+      .m_match_hit(m_match_hit),
+      .m_match_id(m_match_id)
   );
 
   // Entries of one line form a chain from oldest to youngest. Only the
@@ -308,47 +249,25 @@ module thb_mif_wbb (
   // Data write
   // ===========================================================================
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wr_valid_reg <= 1'b0;
-    end else begin
-      wr_valid_reg <= s_wbb_wr_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s_wbb_wr_valid) begin
-      wr_entry_reg  <= s_wbb_wr_id;
-      wr_half_reg   <= s_wbb_wr_half;
-      wr_data_reg   <= s_wbb_wr_data;
-      wr_mask_reg   <= s_wbb_wr_mask;
-      wr_poison_reg <= s_wbb_wr_poison;
-      wr_last_reg   <= s_wbb_wr_last;
-    end
-  end
-
-  // SECDED per 64-bit word, and one code over mask and poison
-  generate
-    for (index = 0; index < WORDS; index = index + 1) begin : gen_encode
-      thb_secded_enc #(
-          .DATA_W (64),
-          .CHECK_W(CHECK_W)
-      ) u_enc (
-          .data (wr_data_reg[index*64+:64]),
-          .check(wr_check[index*CHECK_W+:CHECK_W])
-      );
-    end
-  endgenerate
-
-  thb_secded_enc #(
-      .DATA_W (SIDE_W),
-      .CHECK_W(CHECK_W)
-  ) u_side_enc (
-      .data ({wr_poison_reg, wr_mask_reg}),
-      .check(wr_side_check)
+  thb_mif_wbb_write #(
+      .ROW_W(ROW_W)
+  ) u_write (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_wbb_wr_valid(s_wbb_wr_valid),
+      .s_wbb_wr_id(s_wbb_wr_id),
+      .s_wbb_wr_half(s_wbb_wr_half),
+      .s_wbb_wr_data(s_wbb_wr_data),
+      .s_wbb_wr_mask(s_wbb_wr_mask),
+      .s_wbb_wr_poison(s_wbb_wr_poison),
+      .s_wbb_wr_last(s_wbb_wr_last),
+      .wr_valid_reg(wr_valid_reg),
+      .wr_entry_reg(wr_entry_reg),
+      .wr_half_reg(wr_half_reg),
+      .wr_mask_reg(wr_mask_reg),
+      .wr_last_reg(wr_last_reg),
+      .wr_row(wr_row)
   );
-
-  assign wr_row = {wr_side_check, wr_poison_reg, wr_mask_reg, wr_check, wr_data_reg};
 
   thb_ram_1r1w #(
       .WIDTH (ROW_W),
@@ -564,132 +483,74 @@ module thb_mif_wbb (
   endgenerate
 
   // ===========================================================================
-  // Ready queues and issue
+  // Ready queues, issue and W beats
   // ===========================================================================
 
-  assign q_push[Q_META_RSP] = rsp_push && rsp_push_meta;
-  assign q_push[Q_META_WR] = wr_ready && wr_entry_meta;
-  assign q_push[Q_DATA_RSP] = rsp_push && !rsp_push_meta;
-  assign q_push[Q_DATA_WR] = wr_ready && !wr_entry_meta;
-  assign q_push_entry[Q_META_RSP] = rsp_push_entry;
-  assign q_push_entry[Q_META_WR] = wr_entry_reg;
-  assign q_push_entry[Q_DATA_RSP] = rsp_push_entry;
-  assign q_push_entry[Q_DATA_WR] = wr_entry_reg;
-
   generate
-    for (index = 0; index < QUEUES; index = index + 1) begin : gen_queue
-      localparam QUEUE_DEPTH = (index < Q_DATA_RSP) ? META_ENTRIES : DATA_ENTRIES;
-      localparam QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
-
-      // Each queue is as deep as its entry pool
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire                     push_ready;
-      wire [QUEUE_COUNT_W-1:0] count;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [      STATE_W-1:0] head_state;
-      wire                     id_avail;
-
-      thb_fifo #(
-          .WIDTH  (ENTRY_W),
-          .DEPTH  (QUEUE_DEPTH),
-          .COUNT_W(QUEUE_COUNT_W)
-      ) u_queue (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .s_valid(q_push[index]),
-          .s_ready(push_ready),
-          .s_data (q_push_entry[index]),
-          .m_valid(q_valid[index]),
-          .m_ready(q_pop[index]),
-          .m_data (q_head[index]),
-          .count  (count)
-      );
-
-      assign head_state = state_reg[q_head[index]];
-      assign id_avail = (index < Q_DATA_RSP) ? s_id_avail_meta : s_id_avail_data;
-      assign q_zombie[index] = q_valid[index] && (head_state == ENTRY_ZOMBIE);
-      assign q_issue[index] = q_valid[index] && (head_state == ENTRY_READY) && id_avail &&
-          s_aw_can_load && wcmd_s_ready;
-      assign q_act[index] = q_zombie[index] || q_issue[index];
+    for (index = 0; index < ENTRIES; index = index + 1) begin : gen_state
+      assign entry_state[index*STATE_W+:STATE_W] = state_reg[index];
     end
   endgenerate
 
-  // Metadata first, then the two data queues in turn
-  assign q_order_act = data_rsp_first_reg ? q_act :
-      {q_act[Q_DATA_RSP], q_act[Q_DATA_WR], q_act[Q_META_WR], q_act[Q_META_RSP]};
-  assign q_order_grant[0] = q_order_act[0];
-  assign q_order_grant[1] = q_order_act[1] && !q_order_act[0];
-  assign q_order_grant[2] = q_order_act[2] && !(|q_order_act[1:0]);
-  assign q_order_grant[3] = q_order_act[3] && !(|q_order_act[2:0]);
-  assign q_grant = data_rsp_first_reg ? q_order_grant :
-      {q_order_grant[2], q_order_grant[3], q_order_grant[1], q_order_grant[0]};
-  assign q_pop = scan_act ? {QUEUES{1'b0}} : q_grant;
+  assign wcmd_line = line_reg[wcmd_entry];
 
-  assign pop_any = |q_pop;
-  assign pick_entry = q_pop[Q_META_RSP] ? q_head[Q_META_RSP] :
-      q_pop[Q_META_WR] ? q_head[Q_META_WR] :
-      q_pop[Q_DATA_RSP] ? q_head[Q_DATA_RSP] : q_head[Q_DATA_WR];
-  assign zombie_pop = |(q_pop & q_zombie);
-  assign issue_fire = pop_any && !zombie_pop;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      data_rsp_first_reg <= 1'b1;
-    end else if (q_pop[Q_DATA_RSP] || q_pop[Q_DATA_WR]) begin
-      data_rsp_first_reg <= q_pop[Q_DATA_WR];
-    end
-  end
+  thb_mif_wbb_issue #(
+      .ROW_W(ROW_W)
+  ) u_issue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rsp_push(rsp_push),
+      .rsp_push_meta(rsp_push_meta),
+      .rsp_push_entry(rsp_push_entry),
+      .wr_ready(wr_ready),
+      .wr_entry_meta(wr_entry_meta),
+      .wr_entry_reg(wr_entry_reg),
+      .wr_half_reg(wr_half_reg),
+      .wr_valid_reg(wr_valid_reg),
+      .entry_state(entry_state),
+      .s_id_avail_meta(s_id_avail_meta),
+      .s_id_avail_data(s_id_avail_data),
+      .s_aw_can_load(s_aw_can_load),
+      .scan_act(scan_act),
+      .pop_any(pop_any),
+      .pick_entry(pick_entry),
+      .pick_chunks(pick_chunks),
+      .issue_fire(issue_fire),
+      .w_read(w_read),
+      .w_read_last(w_read_last),
+      .wcmd_entry(wcmd_entry),
+      .w_row_addr(w_row_addr),
+      .wcmd_line(wcmd_line),
+      .rd_row(rd_row),
+      .fix_valid(fix_valid),
+      .fix_row(fix_row),
+      .fix_data(fix_data),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_wpoison(m_axi_wpoison),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .ecc_evt_valid(ecc_evt_valid),
+      .ecc_evt_data(ecc_evt_data),
+      .ecc_evt_room(ecc_evt_room),
+      .wbeat_busy(wbeat_busy)
+  );
 
   // Shortest burst over the chunks that hold masked bytes
-  assign pick_chunks   = chunk_used_reg[pick_entry];
+  assign pick_chunks = chunk_used_reg[pick_entry];
   assign m_issue_valid = issue_fire;
   assign m_issue_entry = pick_entry;
-  assign m_issue_addr  = {line_reg[pick_entry], (pick_chunks == 2'b10), {(LINE_LSB - 1) {1'b0}}};
-  assign m_issue_two   = (pick_chunks == 2'b11);
-  assign m_issue_meta  = (pick_entry >= FIRST_META_ENTRY);
-
-  // ===========================================================================
-  // W beats
-  // ===========================================================================
-
-  thb_mif_wbeat #(
-      .ROW_W(ROW_W)
-  ) u_wbeat (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_cmd_valid  (issue_fire),
-      .s_cmd_ready  (wcmd_s_ready),
-      .s_cmd_entry  (pick_entry),
-      .s_cmd_chunks (pick_chunks),
-      .m_read_valid (w_read),
-      .m_read_last  (w_read_last),
-      .m_read_entry (wcmd_entry),
-      .m_read_row   (w_row_addr),
-      .s_read_line  (line_reg[wcmd_entry]),
-      .s_row        (rd_row),
-      .s_wr_valid   (wr_valid_reg),
-      .s_wr_row     ({wr_entry_reg, wr_half_reg}),
-      .m_fix_valid  (fix_valid),
-      .m_fix_row    (fix_row),
-      .m_fix_data   (fix_data),
-      .m_axi_wdata  (m_axi_wdata),
-      .m_axi_wstrb  (m_axi_wstrb),
-      .m_axi_wlast  (m_axi_wlast),
-      .m_axi_wpoison(m_axi_wpoison),
-      .m_axi_wvalid (m_axi_wvalid),
-      .m_axi_wready (m_axi_wready),
-      .ecc_evt_valid(ecc_evt_valid),
-      .ecc_evt_data (ecc_evt_data),
-      .ecc_evt_room (ecc_evt_room),
-      .busy         (wbeat_busy)
-  );
+  assign m_issue_addr = {line_reg[pick_entry], (pick_chunks == 2'b10), {(LINE_LSB - 1) {1'b0}}};
+  assign m_issue_two = (pick_chunks == 2'b11);
+  assign m_issue_meta = (pick_entry >= FIRST_META_ENTRY);
 
   // ===========================================================================
   // Barrier
   // ===========================================================================
 
   assign s_bar_ready = !bar_busy_reg;
-  assign m_bar_done  = bar_done_reg;
+  assign m_bar_done = bar_done_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -710,37 +571,6 @@ module thb_mif_wbb (
       end
     end
   end
-
-  // ===========================================================================
-  // Line match
-  // ===========================================================================
-
-  // An allocation in the query's own cycle is the youngest entry of its line
-  assign query_bypass = s_wbb_alloc_valid && (alloc_line == s_match_line);
-
-  always @(*) begin
-    query_index = {ENTRY_W{1'b0}};
-    for (position = 0; position < ENTRIES; position = position + 1) begin
-      query_index = query_index | (query_match[position] ? position[ENTRY_W-1:0] : {ENTRY_W{1'b0}});
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      match_hit_reg <= 1'b0;
-    end else begin
-      match_hit_reg <= s_match_valid && (query_bypass || (|query_match));
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s_match_valid) begin
-      match_id_reg <= query_bypass ? m_wbb_alloc_id : query_index;
-    end
-  end
-
-  assign m_match_hit = match_hit_reg;
-  assign m_match_id = match_id_reg;
 
   // ===========================================================================
   // Status

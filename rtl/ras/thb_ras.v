@@ -73,8 +73,6 @@ module thb_ras #(
   localparam RETRY_W = `THB_CFG_RETRY_W;
   localparam TIMEOUT_W = `THB_CFG_TIMEOUT_W;
   localparam SCRUB_W = `THB_CFG_SCRUB_W;
-  localparam OP_W = `THB_MAINT_OP_W;
-  localparam INDEX_W = `THB_SURF_INDEX_W;
   localparam WORD_W = APB_ADDR_W - 2;
 
   // Maintenance range registers hold address bits 31:7 and 39:32
@@ -141,9 +139,7 @@ module thb_ras #(
   localparam COUNT_WINDOW_LSB = 6;
   localparam [APB_ADDR_W-1:COUNT_WINDOW_LSB] COUNT_WINDOW = 10'h00D;
 
-  // MAINT_CMD, MAINT_STATUS and QUAR_CLEAR bits
-  localparam CMD_SURFACE_LSB = 8;
-  localparam CMD_START = 31;
+  // MAINT_STATUS and QUAR_CLEAR bits
   localparam STATUS_BUSY = 0;
   localparam STATUS_DONE = 1;
   localparam STATUS_ERR = 2;
@@ -165,23 +161,14 @@ module thb_ras #(
   reg                              scrub_enable_reg;
   reg     [           SCRUB_W-1:0] scrub_interval_reg;
 
-  // Maintenance registers and the command in flight
-  reg     [              OP_W-1:0] cmd_op_reg;
-  reg     [           INDEX_W-1:0] cmd_surface_reg;
-  reg     [        RANGE_LO_W-1:0] start_lo_reg;
-  reg     [        RANGE_HI_W-1:0] start_hi_reg;
-  reg     [        RANGE_LO_W-1:0] end_lo_reg;
-  reg     [        RANGE_HI_W-1:0] end_hi_reg;
-  reg                              busy_reg;
-  reg     [            SLICES-1:0] pending_reg;
-  reg     [            SLICES-1:0] finished_reg;
-  reg                              failed_reg;
-  reg                              status_done_reg;
-  reg                              status_err_reg;
-  reg     [              OP_W-1:0] run_op_reg;
-  reg     [           INDEX_W-1:0] run_surface_reg;
-  reg     [            ADDR_W-1:0] run_start_reg;
-  reg     [            ADDR_W-1:0] run_end_reg;
+  // Maintenance registers
+  wire    [        RANGE_LO_W-1:0] start_lo_reg;
+  wire    [        RANGE_HI_W-1:0] start_hi_reg;
+  wire    [        RANGE_LO_W-1:0] end_lo_reg;
+  wire    [        RANGE_HI_W-1:0] end_hi_reg;
+  wire                             busy_reg;
+  wire                             status_done_reg;
+  wire                             status_err_reg;
 
   // Interrupts
   reg     [             IRQ_W-1:0] irq_status_reg;
@@ -225,9 +212,6 @@ module thb_ras #(
   wire                             write_hit;
   wire    [            DATA_W-1:0] cmd_image;
   wire    [            DATA_W-1:0] control_merged;
-  wire                             start_request;
-  wire                             start;
-  wire    [            SLICES-1:0] finished_all;
   wire                             complete;
 
   // Error log
@@ -424,106 +408,31 @@ module thb_ras #(
   // Maintenance
   // ===========================================================================
 
-  assign cmd_image = {
-    {DATA_W - CMD_SURFACE_LSB - INDEX_W{1'b0}},
-    cmd_surface_reg,
-    {CMD_SURFACE_LSB - OP_W{1'b0}},
-    cmd_op_reg
-  };
-  assign start_request = write_hit && (word == ADDR_MAINT_CMD[APB_ADDR_W-1:2]) && write_ones[CMD_START];
-
-  // A start while a command runs is dropped together with its fields
-  assign start = start_request && !busy_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cmd_op_reg      <= {OP_W{1'b0}};
-      cmd_surface_reg <= {INDEX_W{1'b0}};
-      start_lo_reg    <= {RANGE_LO_W{1'b0}};
-      start_hi_reg    <= {RANGE_HI_W{1'b0}};
-      end_lo_reg      <= {RANGE_LO_W{1'b0}};
-      end_hi_reg      <= {RANGE_HI_W{1'b0}};
-    end else if (write_hit) begin
-      case (word)
-        ADDR_MAINT_CMD[APB_ADDR_W-1:2]: begin
-          if (!(start_request && busy_reg)) begin
-            cmd_op_reg      <= control_merged[0+:OP_W];
-            cmd_surface_reg <= control_merged[CMD_SURFACE_LSB+:INDEX_W];
-          end
-        end
-        ADDR_MAINT_START_LO[APB_ADDR_W-1:2]: begin
-          start_lo_reg <= control_merged[LINE_LSB+:RANGE_LO_W];
-        end
-        ADDR_MAINT_START_HI[APB_ADDR_W-1:2]: begin
-          start_hi_reg <= control_merged[0+:RANGE_HI_W];
-        end
-        ADDR_MAINT_END_LO[APB_ADDR_W-1:2]: begin
-          end_lo_reg <= control_merged[LINE_LSB+:RANGE_LO_W];
-        end
-        ADDR_MAINT_END_HI[APB_ADDR_W-1:2]: begin
-          end_hi_reg <= control_merged[0+:RANGE_HI_W];
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  // A slice may report done in the cycle it accepts, or any time after
-  assign finished_all = finished_reg | s_maint_done;
-  assign complete = busy_reg && (finished_all == {SLICES{1'b1}});
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      busy_reg        <= 1'b0;
-      pending_reg     <= {SLICES{1'b0}};
-      finished_reg    <= {SLICES{1'b0}};
-      failed_reg      <= 1'b0;
-      status_done_reg <= 1'b0;
-      status_err_reg  <= 1'b0;
-    end else begin
-      if (start) begin
-        busy_reg     <= 1'b1;
-        pending_reg  <= {SLICES{1'b1}};
-        finished_reg <= {SLICES{1'b0}};
-        failed_reg   <= 1'b0;
-      end else if (busy_reg) begin
-        pending_reg  <= pending_reg & ~s_maint_ready;
-        finished_reg <= finished_all;
-        failed_reg   <= failed_reg || (s_maint_err != {SLICES{1'b0}});
-        if (complete) begin
-          busy_reg <= 1'b0;
-        end
-      end
-
-      // Completion sets a status bit even when the same write clears it
-      if (complete) begin
-        status_done_reg <= 1'b1;
-      end else if (write_hit && (word == ADDR_MAINT_STATUS[APB_ADDR_W-1:2]) && write_ones[STATUS_DONE]) begin
-        status_done_reg <= 1'b0;
-      end
-      if (complete && (failed_reg || (s_maint_err != {SLICES{1'b0}}))) begin
-        status_err_reg <= 1'b1;
-      end else if (write_hit && (word == ADDR_MAINT_STATUS[APB_ADDR_W-1:2]) && write_ones[STATUS_ERR]) begin
-        status_err_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (start) begin
-      run_op_reg      <= control_merged[0+:OP_W];
-      run_surface_reg <= control_merged[CMD_SURFACE_LSB+:INDEX_W];
-      run_start_reg   <= {start_hi_reg, start_lo_reg, {LINE_LSB{1'b0}}};
-      run_end_reg     <= {end_hi_reg, end_lo_reg, {LINE_LSB{1'b0}}};
-    end
-  end
-
-  assign m_maint_valid = pending_reg;
-  assign m_maint_op = run_op_reg;
-  assign m_maint_start = run_start_reg;
-  assign m_maint_end = run_end_reg;
-  assign m_maint_surface = run_surface_reg;
+  thb_ras_maint u_maint (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .write_hit      (write_hit),
+      .word           (word),
+      .write_ones     (write_ones),
+      .control_merged (control_merged),
+      .cmd_image      (cmd_image),
+      .start_lo_reg   (start_lo_reg),
+      .start_hi_reg   (start_hi_reg),
+      .end_lo_reg     (end_lo_reg),
+      .end_hi_reg     (end_hi_reg),
+      .busy_reg       (busy_reg),
+      .status_done_reg(status_done_reg),
+      .status_err_reg (status_err_reg),
+      .complete       (complete),
+      .m_maint_valid  (m_maint_valid),
+      .s_maint_ready  (s_maint_ready),
+      .m_maint_op     (m_maint_op),
+      .m_maint_start  (m_maint_start),
+      .m_maint_end    (m_maint_end),
+      .m_maint_surface(m_maint_surface),
+      .s_maint_done   (s_maint_done),
+      .s_maint_err    (s_maint_err)
+  );
 
   // ===========================================================================
   // Quarantine clear
