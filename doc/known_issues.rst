@@ -406,10 +406,6 @@ Weaknesses and Unmeasured Figures
    * - The slice's data array checks whole halves, so a never-written word
        beside a valid sector can log a spurious data error event
      - No client sees an error from it
-   * - ``thb_mif_rd.v`` (778 lines), ``thb_mif_wbb.v`` (752),
-       ``thb_mif_core.v`` (662) and ``thb_l2_slice_amo.v`` (626) are past
-       the 600-line split guideline
-     - To be split
    * - ``thb_l2_tag.v`` (924 lines) and ``thb_l2_trk.v`` (976) are still
        long after their split
      - Past the port list they hold 443 and 540 lines of logic. The rest are
@@ -451,9 +447,6 @@ Weaknesses and Unmeasured Figures
    * - The decompress-in-place block operation of the decide stage repeats
        the eviction fields of the allocation path
      - One eviction step entered from both would remove the copy
-   * - ``thb_ras.v`` (640 lines) is past the 600-line split guideline
-     - The group counters were placed in their own module, but their window
-       decode and read mux were added to the unit's address decode
    * - The group counters are not checked at the top level
      - The scrub run expects source 13 for the scrubber's records, but no
        top-level run reads the group counters yet
