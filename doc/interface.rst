@@ -814,6 +814,12 @@ or reaches the requester as an error response and is logged.
      - Reads of the poisoned sectors get an error response
      - uncorrected
 
+An error is found, and logged, when the block reads the damaged word or
+entry: on a client access, a write-back, a memory write or its retry, or a
+scrubber read. An error in a word that is overwritten, or dropped from a
+clean line, before anything reads it is never found and is not logged,
+and no data depends on it.
+
 A write from a client always completes: a posted store is never reported
 back to the client, and a store-release or back-end write is acknowledged
 once the L2 has ordered it. A write that later fails in memory is reported

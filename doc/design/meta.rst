@@ -350,10 +350,10 @@ syndrome of the first erroneous word or entry.
      - The 16 codes of the word installed as POISON
      - none
    * - Data single-bit, on an access
-     - Word corrected and written back
+     - Every failing word of the line corrected and written back
      - ``THB_EVT_META_DATA``, corrected
    * - Data double-bit, on an access
-     - The 16 codes of the word become POISON and are written back
+     - The 16 codes of every such word become POISON and are written back
      - ``THB_EVT_META_DATA``, uncorrected
    * - Data single-bit, on a write-back read
      - Corrected in the written line
@@ -367,6 +367,12 @@ syndrome of the first erroneous word or entry.
    * - Tag double-bit
      - Way invalidated, line refetched on its next access
      - ``THB_EVT_META_TAG``, uncorrected
+
+An access reads all eight words of its line, so it checks and repairs the
+whole line, not only the word it uses. One event is raised per access, with
+the syndrome of the lowest failing word, uncorrected when any word has a
+double-bit error. A word that is overwritten by a fill or a clear before
+any access reads it is never checked.
 
 A tag event carries the address of the accessed line, not the one held in
 the failing entry. A replay that finds a double-bit error on its own way

@@ -110,7 +110,6 @@ module thb_meta_data (
   wire    [  WORD_W-1:0] sel_word;
   wire    [  WORD_W-1:0] new_word;
   wire    [  CODE_W-1:0] read_value;
-  wire                   sel_error;
   wire                   access;
   wire    [   WORDS-1:0] check_mask;
   wire    [   WORDS-1:0] err_words;
@@ -198,7 +197,6 @@ module thb_meta_data (
 
   // A word with a double-bit error reads as 16 POISON codes
   assign sel_word = double[word_index] ? POISON_WORD : word[word_index];
-  assign sel_error = single[word_index] || double[word_index];
   assign read_value = sel_word[nibble_index*CODE_W+:CODE_W];
   assign access = (e_action_reg == `THB_META_ACT_READ) || (e_action_reg == `THB_META_ACT_WRITE);
 
@@ -221,15 +219,15 @@ module thb_meta_data (
 
       assign line_write = (e_action_reg == `THB_META_ACT_FILL) ||
           (e_action_reg == `THB_META_ACT_CLEAR);
-      assign word_write = (word_index == index_word) &&
-          ((e_action_reg == `THB_META_ACT_WRITE) ||
-           ((e_action_reg == `THB_META_ACT_READ) && sel_error));
+      assign word_write = access && (((word_index == index_word) &&
+          (e_action_reg == `THB_META_ACT_WRITE)) || single[index_word] || double[index_word]);
       assign wr_en[index_word] = e_valid_reg && (line_write || word_write);
 
       assign wr_word = (e_action_reg == `THB_META_ACT_FILL) ?
           ((fill_err_reg || fill_poison_reg[index_word]) ? POISON_WORD :
            fill_data_reg[index_word*WORD_W+:WORD_W]) :
-          (e_action_reg == `THB_META_ACT_CLEAR) ? CLEAR_WORD : new_word;
+          (e_action_reg == `THB_META_ACT_CLEAR) ? CLEAR_WORD :
+          (word_index == index_word) ? new_word : evict_data[index_word*WORD_W+:WORD_W];
 
       thb_secded_enc #(
           .DATA_W (WORD_W),
@@ -308,8 +306,10 @@ module thb_meta_data (
   assign push_poison = double;
   assign push_maint = e_maint_reg;
 
-  // An eviction checks the whole line, an access only its own word
-  assign check_mask = e_evict_reg ? {WORDS{1'b1}} : access ? (8'd1 << word_index) : {WORDS{1'b0}};
+  // Every word of the row is read, so an access checks and repairs all eight.
+  // A word that is never read, or is overwritten by a fill or a clear first,
+  // is never checked.
+  assign check_mask = (e_evict_reg || access) ? {WORDS{1'b1}} : {WORDS{1'b0}};
   assign err_words = (single | double) & check_mask;
 
   always @(*) begin
