@@ -33,6 +33,7 @@ module thb_l2_quar #(
     // Lookup of a write or atomic in the tag pipeline
     input  wire [    `THB_ADDR_W-1:0] look_req_addr,
     output wire                       look_req_hit,
+    output wire                       look_req_set_hit,
     // Table towards the RAS unit
     output wire [        ENTRIES-1:0] m_quar_valid,
     output wire                       m_quar_whole,
@@ -80,6 +81,7 @@ module thb_l2_quar #(
   reg     [    ENTRIES-1:0] set_same;
   reg     [    ENTRIES-1:0] look_match;
   reg     [    ENTRIES-1:0] req_match;
+  reg     [    ENTRIES-1:0] req_set_match;
   wire                      line_insert;
   wire                      set_insert;
   wire    [    INDEX_W-1:0] low_free;
@@ -269,6 +271,17 @@ module thb_l2_quar #(
   end
 
   assign look_req_hit = whole_reg || (req_match != {ENTRIES{1'b0}});
+
+  // A miss to a quarantined set must not take a way, because a way dropped
+  // by the tag error may still belong to a tracker
+  always @(*) begin
+    for (index = 0; index < ENTRIES; index = index + 1) begin
+      req_set_match[index] = valid_reg[index] && entry_reg[index][E_SET] &&
+          entry_covers(entry_reg[index], look_req_addr[ADDR_W-1:LINE_LSB]);
+    end
+  end
+
+  assign look_req_set_hit = whole_reg || (req_set_match != {ENTRIES{1'b0}});
 
   // ===========================================================================
   // Overflow event

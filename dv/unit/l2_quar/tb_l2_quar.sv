@@ -32,6 +32,7 @@ module tb_l2_quar;
   logic                       look_hit;
   logic [               39:0] look_req_addr;
   logic                       look_req_hit;
+  logic                       look_req_set_hit;
   logic [        ENTRIES-1:0] quar_valid;
   logic                       quar_whole;
   logic [ENTRIES*ENTRY_W-1:0] quar_entry;
@@ -60,6 +61,7 @@ module tb_l2_quar;
       .look_hit        (look_hit),
       .look_req_addr   (look_req_addr),
       .look_req_hit    (look_req_hit),
+      .look_req_set_hit(look_req_set_hit),
       .m_quar_valid    (quar_valid),
       .m_quar_whole    (quar_whole),
       .m_quar_entry    (quar_entry),
@@ -96,6 +98,7 @@ module tb_l2_quar;
   int     overflows = 0;
   int     kept_with_clear = 0;
   int     req_hits = 0;
+  int     req_set_hits = 0;
   int     cycles = 0;
 
   logic [39:0] pool [POOL];
@@ -110,6 +113,13 @@ module tb_l2_quar;
   function automatic bit model_req_hit(logic [39:0] a);
     if (model_whole) return 1'b1;
     foreach (model_q[i]) if (!model_q[i].is_set && covers(model_q[i], a)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Misses of the tag pipeline fail on set entries and in whole mode
+  function automatic bit model_req_set_hit(logic [39:0] a);
+    if (model_whole) return 1'b1;
+    foreach (model_q[i]) if (model_q[i].is_set && covers(model_q[i], a)) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -221,7 +231,13 @@ module tb_l2_quar;
         $error("MISMATCH write lookup %h hit %b expected %b", look_req_addr, look_req_hit,
                model_req_hit(look_req_addr));
       end
+      if (look_req_set_hit !== model_req_set_hit(look_req_addr)) begin
+        errors++;
+        $error("MISMATCH set lookup %h hit %b expected %b", look_req_addr, look_req_set_hit,
+               model_req_set_hit(look_req_addr));
+      end
       if (look_req_hit) req_hits++;
+      if (look_req_set_hit && !model_whole) req_set_hits++;
       if (look_hit) hits++;
       else misses++;
       if (quar_whole !== model_whole) begin
@@ -367,7 +383,8 @@ module tb_l2_quar;
 
     $display("%0d cycles, %0d hits, %0d misses, %0d overflows, %0d kept with a clear", cycles, hits,
              misses, overflows, kept_with_clear);
-    if (hits == 0 || misses == 0 || overflows == 0 || kept_with_clear == 0 || req_hits == 0) begin
+    if (hits == 0 || misses == 0 || overflows == 0 || kept_with_clear == 0 || req_hits == 0 ||
+        req_set_hits == 0) begin
       $fatal(1, "FAIL a case did not run");
     end
     if (dut_events != model_events) begin
