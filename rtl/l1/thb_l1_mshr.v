@@ -183,6 +183,7 @@ module thb_l1_mshr (
 
   reg  [         1:0] buf_state_reg                                         [0:BUFS-1];
   reg  [  MSHR_W-1:0] buf_mshr_reg                                          [0:BUFS-1];
+  reg  [  LINE_W-1:0] buf_line_reg                                          [0:BUFS-1];
   reg  [2*BEAT_W-1:0] buf_data_reg                                          [0:BUFS-1];
   reg  [    BUFS-1:0] buf_err_reg;
   reg  [    BUFS-1:0] buf_issued_reg;
@@ -221,7 +222,9 @@ module thb_l1_mshr (
   assign fill_req_buf = !(buf_full[0] && !buf_issued_reg[0]);
   assign fill_data = fill_chunk ? buf_data_reg[fill_buf][2*BEAT_W-1:BEAT_W] :
       buf_data_reg[fill_buf][BEAT_W-1:0];
-  assign fill_line = line_reg[buf_mshr_reg[fill_buf]];
+  // The install line is a copy taken with the first beat, so the array's
+  // write and invalidate set comes from a flop instead of the 64-entry select.
+  assign fill_line = buf_line_reg[fill_buf];
   assign fill_installable = valid_reg[buf_mshr_reg[fill_buf]] &&
       !noinstall_reg[buf_mshr_reg[fill_buf]] &&
       (gen_reg[buf_mshr_reg[fill_buf]] == cur_gen) && !buf_err_reg[fill_buf];
@@ -322,6 +325,9 @@ module thb_l1_mshr (
   // Beat data
   always @(posedge clk) begin
     if (beat_take) begin
+      if (!match_any) begin
+        buf_line_reg[fill_target] <= line_reg[beat_index];
+      end
       if (beat_chunk) begin
         buf_data_reg[fill_target][2*BEAT_W-1:BEAT_W] <= beat_data;
       end else begin
