@@ -406,13 +406,9 @@ Weaknesses and Unmeasured Figures
    * - The slice's data array checks whole halves, so a never-written word
        beside a valid sector can log a spurious data error event
      - No client sees an error from it
-   * - ``thb_mif_rd.v`` (778 lines), ``thb_mif_wbb.v`` (752),
-       ``thb_mif_core.v`` (662) and ``thb_l2_slice_amo.v`` (626) are past
-       the 600-line split guideline
-     - To be split
-   * - ``thb_l2_tag.v`` (924 lines) and ``thb_l2_trk.v`` (976) are still
+   * - ``thb_l2_tag.v`` (912 lines) and ``thb_l2_trk.v`` (975) are still
        long after their split
-     - Past the port list they hold 443 and 540 lines of logic. The rest are
+     - Past the port list they hold 434 and 539 lines of logic. The rest are
        the port connections of their submodules. The tracker state arrays
        stay in ``thb_l2_trk`` because the testbenches read them by name and
        Verilog-2005 passes no array through a port.
@@ -438,9 +434,6 @@ Weaknesses and Unmeasured Figures
        tested block (32-bit equality) in front of the new-request grant
      - The range compares were registered, the equality was not. A flag
        from the input queue that its head changed would remove it.
-   * - ``thb_ras.v`` (640 lines) is past the 600-line split guideline
-     - The group counters were placed in their own module, but their window
-       decode and read mux were added to the unit's address decode
    * - The group counters are not checked at the top level
      - The scrub run expects source 13 for the scrubber's records, but no
        top-level run reads the group counters yet
