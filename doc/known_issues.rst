@@ -186,14 +186,6 @@ Weaknesses and Unmeasured Figures
        ideal clock and no wire parasitics
      - Macro placement, placement and clock tree synthesis have not been
        run
-   * - Write beats per slice fall to 66.7% of cycles on seeds 1 and 11 of
-       the crossbar test's window of 256-byte writes from every cluster
-       (100% on seeds 2, 3 and 4242)
-     - The write-data queues of a cluster share one RAM read port. Two
-       slices that drain one cluster at once take turns at it by beat,
-       which gives each two beats in three cycles. Why the slices stay
-       paired has not been traced. Handing the read port over by write
-       instead of by beat is the likely fix and has not been run.
    * - Every macro-mapped RAM holds a copy of its last read data in flops
      - The fake macros define no output between reads, and the RAM wrappers
        promise held read data

@@ -40,7 +40,8 @@ The RTL is split into five modules, listed below.
    * - ``thb_xbar_shared_queue``
      - 12
      - Queues of one port sharing one RAM, with a head register per queue
-       (eight write-data sets of four queues, four response sets of eight)
+       and, for write data, the read port held for a whole write (eight
+       write-data sets of four queues, four response sets of eight)
 
 The data flow is drawn below. Request queues and response queues are placed
 at the slice end of the crossbar. Write-data queues and the response output
@@ -238,8 +239,11 @@ response beat, so each RAM needs one write port. Each queue also has a head
 register in flops that holds its oldest word. A word that arrives while its
 queue has nothing in the RAM and a free head (empty, or leaving in this
 cycle) is written straight into the head. Any other word is written into the
-queue's partition of the RAM. At most seven words of a queue are therefore
-in the RAM, and a read never meets a write to the same word.
+queue's partition of the RAM. A queue holds at most eight words (its
+credits), so its partition of eight words never overflows, and a read never
+meets a write to the same word. A response queue keeps at most seven words in
+the RAM. A write-data queue can store all eight while it waits for the read
+port.
 
 When a head leaves, or is empty, and its queue has words in the RAM, the
 queue asks for a read. The word comes out of the RAM in the next cycle and
@@ -251,8 +255,14 @@ The allocator of a response channel takes at most one beat from a slice in
 a cycle, so at most one response queue of a RAM asks for a read, and it is
 served without arbitration. The four slices can take the write-data heads of
 one cluster in the same cycle. Their refills then take turns at the read
-port of the cluster's RAM under a four-way round-robin arbiter, and a head
-that lost is offered one or more cycles later.
+port of the cluster's RAM by write. The port is given under a four-way
+round-robin arbiter, and a queue that reads a word without the last flag
+(``THB_XWD_LAST``) keeps priority at the port until it reads the last word of
+that write. A 32-bit register beside the RAM holds the last flag of every
+word, so the hold is decided without the RAM's read data. A holder with no
+word to read leaves the port to the other queues for that cycle, so a write
+whose beats are still on their way never blocks another slice. A head that
+waits is offered one or more cycles later.
 
 The acknowledgement queues (4 x 9 bits) and the request queues (4 x 125
 bits) stay in flops, and so do the grant order queues and the output stages.
@@ -497,8 +507,8 @@ checks the properties below.
        push goes into the head only when the queue has no word in the RAM
    * - Partitions
      - No queue holds more than its eight credits, no partition more than
-       seven words, and the head, the read in flight and the partition
-       together hold exactly the queue's words
+       seven words (eight in a write-data set), and the head, the read in
+       flight and the partition together hold exactly the queue's words
    * - RAM ports
      - A write lands in its queue's partition on a word that holds no live
        entry, a read returns a written word of the queue it refills, reads
@@ -561,35 +571,36 @@ The figures below were printed by the unit test with the commands above.
      - 2 cycles
    * - Response beats per slice and cycle, whole packets
      - at least 90%
-     - 99.86% to 99.92%
+     - 99.85% to 99.92%
    * - Response beats per slice and cycle, interleaved packets
      - at least 90%
-     - 99.83% to 99.99%
+     - 99.89% to 100.00%
    * - Response beats per slice and cycle, requests and write data stalled
      - at least 90%
-     - 99.60% to 99.92%
+     - 99.56% to 99.94%
    * - Acknowledgements per slice and cycle, requests and write data stalled
      - at least 90%
-     - 99.86% to 99.98%
+     - 99.86% to 99.96%
    * - Reads accepted per slice and cycle, responses stalled
      - at least 90%
      - 100.00%
    * - Acknowledgements per slice and cycle, responses stalled
      - at least 90%
-     - 99.88% to 100.00%
+     - 99.88% to 99.98%
    * - Write beats per slice and cycle, 256-byte writes from every cluster
      - none
-     - 66.66% (seeds 1 and 11) to 100.00%
+     - 100.00%
    * - Mean request latency under random back-pressure
      - none
-     - 74 to 82 cycles
+     - 72 to 89 cycles
    * - Mean response latency under random back-pressure
      - none
-     - 57 to 71 cycles
+     - 60 to 77 cycles
 
 The mean latencies include the time spent waiting for the random ready and
-admit inputs, and are given for reference only. On seeds 1 and 11 the
-write-beat rate of every slice settles at two beats in three cycles, the rate
-that two slices reach when they drain one cluster's write-data RAM at once
-and take turns at its read port by beat. Each run takes about 30 seconds. Formal proofs have
-not been run on this unit.
+admit inputs, and are given for reference only. Before the read port of a
+write-data RAM was held for a whole write, the write-beat rate of every slice
+settled at two beats in three cycles on seeds 1 and 11, where two slices
+drained one cluster's RAM at once and took turns at its read port by beat.
+Each run takes about 30 seconds. Formal proofs have not been run on this
+unit.

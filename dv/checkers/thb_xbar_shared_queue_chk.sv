@@ -8,6 +8,7 @@ module thb_xbar_shared_queue_chk #(
     parameter int QUEUES   = 8,
     parameter int DEPTH    = 8,
     parameter int ONE_POP  = 1,
+    parameter int HOLD     = 0,
     parameter int QUEUE_W  = 3,
     parameter int SLOT_W   = 3,
     parameter int STORED_W = 4,
@@ -118,13 +119,14 @@ module thb_xbar_shared_queue_chk #(
       // ---------------------------------------------------------------------
 
       // No queue holds more than its credits, and its RAM partition never
-      // holds more than the depth less the head
+      // holds more than the depth less the head. With the read port held
+      // for a packet, a queue waiting for the port can store all its words.
       a_queue_bound :
       assert property (@(posedge clk) disable iff (!rst_n) occupancy[gq] <= DEPTH);
 
       a_partition_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
-          32'(stored_reg[gq*STORED_W+:STORED_W]) <= DEPTH - 1);
+          32'(stored_reg[gq*STORED_W+:STORED_W]) <= ((HOLD != 0) ? DEPTH : DEPTH - 1));
 
       a_partition_fill :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -187,6 +189,7 @@ bind thb_xbar_shared_queue thb_xbar_shared_queue_chk #(
     .QUEUES  (QUEUES),
     .DEPTH   (DEPTH),
     .ONE_POP (ONE_POP),
+    .HOLD    (HOLD),
     .QUEUE_W (QUEUE_W),
     .SLOT_W  (SLOT_W),
     .STORED_W(STORED_W),

@@ -92,7 +92,8 @@ module thb_xbar (
 
   // A cluster sends at most one beat a cycle, so its queues to the four
   // slices share one write port. Several slices can take a head in the same
-  // cycle, and the refills of the heads then take turns at the read port.
+  // cycle, and the refills of the heads then take turns at the read port by
+  // write, so one slice takes a whole write at one beat a cycle.
   wire [     PAIRS-1:0] req_pop;
   wire [     PAIRS-1:0] wd_pop;
   wire [     PAIRS-1:0] wd_head_valid;
@@ -107,10 +108,12 @@ module thb_xbar (
       wire [SLICES*WD_W-1:0] head_data;
 
       thb_xbar_shared_queue #(
-          .WIDTH  (WD_W),
-          .QUEUES (SLICES),
-          .DEPTH  (WD_DEPTH),
-          .ONE_POP(0)
+          .WIDTH   (WD_W),
+          .QUEUES  (SLICES),
+          .DEPTH   (WD_DEPTH),
+          .ONE_POP (0),
+          .HOLD    (1),
+          .LAST_BIT(`THB_XWD_LAST)
       ) u_wd_queue (
           .clk       (clk),
           .rst_n     (rst_n),

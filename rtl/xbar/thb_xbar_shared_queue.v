@@ -8,6 +8,9 @@ module thb_xbar_shared_queue #(
     parameter QUEUES  = 8,
     parameter DEPTH   = 8,
     parameter ONE_POP = 1,
+    // Keep the read port with a queue until it reads a word with this bit set
+    parameter HOLD    = 0,
+    parameter LAST_BIT = 0,
     parameter QUEUE_W = (QUEUES > 1) ? $clog2(QUEUES) : 1
 ) (
     input  wire                    clk,
@@ -91,7 +94,7 @@ module thb_xbar_shared_queue #(
       assign read_grant = want_read;
       assign read_queue = index;
       assign read_valid = |want_read;
-    end else begin : gen_read_arb
+    end else if (HOLD == 0) begin : gen_read_arb
       thb_rr_arb #(
           .N(QUEUES)
       ) u_read_arb (
@@ -103,6 +106,56 @@ module thb_xbar_shared_queue #(
           .grant_index(read_queue),
           .grant_valid(read_valid)
       );
+    end else begin : gen_read_hold
+      // The port stays with the queue that read the first word of a packet
+      // until it reads the last one, so two heads that drain at once take
+      // turns by packet. The holder only has priority, so a holder with no
+      // word to read never blocks the others.
+      reg  [RAM_DEPTH-1:0] last_reg;
+      reg  [   QUEUES-1:0] hold_reg;
+      wire [   QUEUES-1:0] next_last;
+      wire [   QUEUES-1:0] hold_want;
+      wire [   QUEUES-1:0] arb_req;
+      wire                 read_last;
+      wire                 hold_update;
+
+      for (q = 0; q < QUEUES; q = q + 1) begin : gen_next_last
+        localparam [QUEUE_W-1:0] QUEUE_INDEX = q;
+        assign next_last[q] = last_reg[{QUEUE_INDEX, rd_slot_reg[q*SLOT_W+:SLOT_W]}];
+      end
+
+      assign hold_want = want_read & hold_reg;
+      assign arb_req = (hold_want != {QUEUES{1'b0}}) ? hold_want : want_read;
+      assign read_last = |(read_grant & next_last);
+      assign hold_update = read_valid && ((hold_reg == {QUEUES{1'b0}}) || (|(read_grant & hold_reg)));
+
+      thb_rr_arb #(
+          .N(QUEUES)
+      ) u_read_arb (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .req        (arb_req),
+          .advance    (read_valid),
+          .grant      (read_grant),
+          .grant_index(read_queue),
+          .grant_valid(read_valid)
+      );
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          last_reg <= {RAM_DEPTH{1'b0}};
+        end else if (ram_wr_en) begin
+          last_reg[ram_wr_addr] <= s_data[LAST_BIT];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          hold_reg <= {QUEUES{1'b0}};
+        end else if (hold_update) begin
+          hold_reg <= read_last ? {QUEUES{1'b0}} : read_grant;
+        end
+      end
     end
   endgenerate
 
