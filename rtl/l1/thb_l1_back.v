@@ -177,6 +177,7 @@ module thb_l1_back (
   wire                      rel_rsp_valid;
   wire                      rel_rsp_ready;
   wire [         TAG_W-1:0] rel_rsp_tag;
+  wire                      rel_rsp_err;
   wire                      scope_pkt_valid;
   wire                      scope_pkt_acquire;
   wire [  `THB_SLICE_W-1:0] scope_pkt_slice;
@@ -302,6 +303,7 @@ module thb_l1_back (
       .rel_rsp_valid     (rel_rsp_valid),
       .rel_rsp_ready     (rel_rsp_ready),
       .rel_rsp_tag       (rel_rsp_tag),
+      .rel_rsp_err       (rel_rsp_err),
       .m_req_valid       (m_req_valid),
       .m_req_slice       (m_req_slice),
       .m_req_data        (m_req_data),
@@ -480,7 +482,7 @@ module thb_l1_back (
       2'd0: rsp_pick = {hit_tag, hit_data, 1'b0};
       2'd1: rsp_pick = {ans_entry[`THB_MR_TAG_MSB:`THB_MR_TAG_LSB], ans_data, ans_err};
       2'd2: rsp_pick = {scope_rsp_tag, scope_rsp_data, scope_rsp_err};
-      default: rsp_pick = {rel_rsp_tag, {BEAT_W{1'b0}}, 1'b0};
+      default: rsp_pick = {rel_rsp_tag, {BEAT_W{1'b0}}, rel_rsp_err};
     endcase
   end
 

@@ -73,6 +73,7 @@ module thb_l1_port (
     output wire                         rel_rsp_valid,
     input  wire                         rel_rsp_ready,
     output wire [  `THB_CORE_TAG_W-1:0] rel_rsp_tag,
+    output wire                         rel_rsp_err,
     // Crossbar
     output reg                          m_req_valid,
     output reg  [     `THB_SLICE_W-1:0] m_req_slice,
@@ -479,18 +480,20 @@ module thb_l1_port (
   assign barrier_ack = aq_l1 && (aq_index == SRC_BARRIER);
   assign acquire_ack = aq_l1 && (aq_index == SRC_ACQUIRE);
 
+  // A store-release to a quarantined line is answered with the error of its
+  // acknowledgement
   thb_fifo #(
-      .WIDTH(`THB_CORE_TAG_W),
+      .WIDTH(`THB_CORE_TAG_W + 1),
       .DEPTH(SLOTS)
   ) u_rel_rsp_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(slot_ack_en && slot_respond_reg[aq_slot]),
       .s_ready(rel_fifo_ready),
-      .s_data (slot_entry_reg[aq_slot][`THB_MR_TAG_MSB:`THB_MR_TAG_LSB]),
+      .s_data ({slot_entry_reg[aq_slot][`THB_MR_TAG_MSB:`THB_MR_TAG_LSB], aq_head[`THB_XACK_ERR]}),
       .m_valid(rel_rsp_valid),
       .m_ready(rel_rsp_ready),
-      .m_data (rel_rsp_tag),
+      .m_data ({rel_rsp_tag, rel_rsp_err}),
       .count  ()
   );
 
