@@ -317,12 +317,14 @@ beats of every response back to back, so a second buffer is used only while
 the first waits for its install operations. A complete buffer requests two
 install operations, issued back to back ahead of core requests. The first
 checks in D that the MSHR is valid, installable, of the current generation
-and free of errors, invalidates the victim and writes chunk 0. The second
-checks again, writes chunk 1 and the tag, and sets valid with the current
-generation. Beside the installs the answer engine reads the merged requests
+and free of errors in both chunks, invalidates the victim and writes chunk 0.
+The second checks again, writes chunk 1 and the tag, and sets valid with the
+current generation. Beside the installs the answer engine reads the merged requests
 and sends one answer a cycle. An answer with the acquire flag goes to the
 scope unit instead of the cluster. The MSHR and its buffer are freed when both
-are done.
+are done. A buffer keeps the error of each chunk, and an answer carries the
+error of its own chunk, so a load of a clean chunk is served when the other
+chunk of the line failed. Such a line is not installed.
 
 6. Write-Combining Buffer
 =========================
@@ -483,7 +485,8 @@ actions are listed below.
    * - Store-release, atomic with release
      - The request starts the release and parks (Section 7.3). Once the
        wavefront's release has finished it is sent through a slot. A
-       store-release responds on its acknowledgement
+       store-release responds on its acknowledgement, with the
+       acknowledgement's error
 
 Only one batch drains at a time. Releases that arrive during a batch join
 the next one, which flips the epoch again as soon as the current batch ends.

@@ -184,7 +184,7 @@ module thb_l1_mshr (
   reg  [         1:0] buf_state_reg                                         [0:BUFS-1];
   reg  [  MSHR_W-1:0] buf_mshr_reg                                          [0:BUFS-1];
   reg  [2*BEAT_W-1:0] buf_data_reg                                          [0:BUFS-1];
-  reg  [    BUFS-1:0] buf_err_reg;
+  reg  [  2*BUFS-1:0] buf_err_reg;
   reg  [    BUFS-1:0] buf_issued_reg;
   reg  [    BUFS-1:0] buf_installed_reg;
   reg  [    BUFS-1:0] buf_answered_reg;
@@ -216,7 +216,7 @@ module thb_l1_mshr (
   assign retire_vec = ({MSHRS{buf_retire[0]}} & ({{(MSHRS - 1) {1'b0}}, 1'b1} << buf_mshr_reg[0])) |
       ({MSHRS{buf_retire[1]}} & ({{(MSHRS - 1) {1'b0}}, 1'b1} << buf_mshr_reg[1]));
 
-  // Install requests
+  // Install requests, none for a line with a failed chunk
   assign fill_req_valid = (buf_full[0] && !buf_issued_reg[0]) || (buf_full[1] && !buf_issued_reg[1]);
   assign fill_req_buf = !(buf_full[0] && !buf_issued_reg[0]);
   assign fill_data = fill_chunk ? buf_data_reg[fill_buf][2*BEAT_W-1:BEAT_W] :
@@ -224,7 +224,7 @@ module thb_l1_mshr (
   assign fill_line = line_reg[buf_mshr_reg[fill_buf]];
   assign fill_installable = valid_reg[buf_mshr_reg[fill_buf]] &&
       !noinstall_reg[buf_mshr_reg[fill_buf]] &&
-      (gen_reg[buf_mshr_reg[fill_buf]] == cur_gen) && !buf_err_reg[fill_buf];
+      (gen_reg[buf_mshr_reg[fill_buf]] == cur_gen) && !(|buf_err_reg[{fill_buf, 1'b0}+:2]);
 
   // Answer engine
   reg [1:0] ans_state_reg;
@@ -242,7 +242,7 @@ module thb_l1_mshr (
   assign ans_entry = slot_rdata[ans_slot_reg[`THB_L1_MERGE_W-1:0]];
   assign ans_data = ans_entry[`THB_MR_CHUNK] ? buf_data_reg[ans_buf_reg][2*BEAT_W-1:BEAT_W] :
       buf_data_reg[ans_buf_reg][BEAT_W-1:0];
-  assign ans_err = buf_err_reg[ans_buf_reg];
+  assign ans_err = buf_err_reg[{ans_buf_reg, ans_entry[`THB_MR_CHUNK]}];
 
   integer b;
   always @(posedge clk) begin
@@ -253,7 +253,7 @@ module thb_l1_mshr (
       buf_issued_reg    <= {BUFS{1'b0}};
       buf_installed_reg <= {BUFS{1'b0}};
       buf_answered_reg  <= {BUFS{1'b0}};
-      buf_err_reg       <= {BUFS{1'b0}};
+      buf_err_reg       <= {2 * BUFS{1'b0}};
       ans_state_reg     <= ANS_IDLE;
       ans_buf_reg       <= 1'b0;
       ans_slot_reg      <= {COUNT_W{1'b0}};
@@ -264,13 +264,13 @@ module thb_l1_mshr (
       if (beat_take) begin
         if (!match_any) begin
           buf_state_reg[fill_target] <= beat_last ? BUF_FULL : BUF_FILLING;
-          buf_mshr_reg[fill_target]  <= beat_index;
-          buf_err_reg[fill_target]   <= beat_err;
+          buf_mshr_reg[fill_target] <= beat_index;
+          buf_err_reg[{fill_target, 1'b0}+:2] <= {beat_err && beat_chunk, beat_err && !beat_chunk};
         end else begin
           if (beat_last) begin
             buf_state_reg[fill_target] <= BUF_FULL;
           end
-          buf_err_reg[fill_target] <= buf_err_reg[fill_target] | beat_err;
+          buf_err_reg[{fill_target, beat_chunk}] <= beat_err;
         end
       end
 
