@@ -341,7 +341,8 @@ channels: requests, write data and responses.
    * - ``s_zb_rsp_err``
      - out
      - 1
-     - The access failed (Section 8)
+     - The access failed (Section 8). A read that fails only on poisoned
+       sectors marks only the beats that hold them.
 
 A write of ``n`` chunks (1 for sector and chunk, 2 for line, 4 for block)
 sends ``n`` beats in address order, the last with ``s_zb_wlast``. A sector

@@ -483,7 +483,9 @@ A raw fill beat whose ``m_fill_poison`` marks a granule of a fetched sector
 sets that sector's poison bit in the tracker's copy, and the final entry is
 written with it. Every read of the sector, including the waiting requests
 served by ``FILL`` and ``LINE``, is then answered with an error response
-until a whole-sector write clears the bit. The tag holds poison per 32-byte
+until a whole-sector write clears the bit. Only the response beats of the
+halves that hold a poisoned asked sector carry the error, so the other half
+of a line read is served. The tag holds poison per 32-byte
 sector, so one poisoned granule fails reads of its whole sector, and a dirty
 eviction of the sector sends all four of its granules with ``WPOISON``. A
 tracker copies the poison bits of the entry only for sectors that are valid,
@@ -538,8 +540,16 @@ take priority between macros, but a waiting macro takes the cycle after each
 fill beat, and a macro with no command retires at once. Decoded blocks write
 a fill beat every cycle, and the reads that answer them would otherwise wait
 until the decoder stops. Array read data returns with a destination
-tag: a response beat (wait entry, error) or an eviction beat (WBB entry, last,
-dirty and poisoned sectors of the half).
+tag: a response beat (wait entry, error, error-only) or an eviction beat (WBB
+entry, last, dirty and poisoned sectors of the half).
+
+A read macro either fails the whole read or names the poisoned sectors among
+those it asks for, and the engine sets the error of each half's beat from
+them. A whole read fails after a failed fill, on a write or atomic to a
+quarantined line and on a managed block accessed at the wrong memory type.
+Such an error-only read still takes an array read to carry its response
+beats, but the row it reads holds none of its line, so its check result is
+not logged.
 
 The data array can return the reads of two macros out of order when they go
 to different banks. ``thb_l2_zevict`` takes the eviction beats of a managed
@@ -851,6 +861,9 @@ Each error also enters the event queue as one record.
      - Beat answered with an error when the word is in an asked sector,
        eviction sends the word with ``WPOISON``
      - uncorrected, line of the response
+   * - Data error on an error-only read beat
+     - Beat answered with an error, as it would be without the data error
+     - none
    * - ``RPOISON`` on a raw fill
      - Poison bit of the sector set in the entry, non-allocating beat answered
        with an error

@@ -259,6 +259,7 @@ module thb_l2_dq #(
   wire [  DEST_W-1:0] rd_dest;
   wire [         1:0] ev_dirty_half;
   wire [         1:0] ev_pois_half;
+  wire [         1:0] rd_pois_half;
 
   assign step_ev = (step == STEP_EV0[1:0]) || (step == STEP_EV1[1:0]);
   assign step_half = step[0];
@@ -271,6 +272,8 @@ module thb_l2_dq #(
       mac[`THB_MAC_EV_DIRTY_LSB+1:`THB_MAC_EV_DIRTY_LSB];
   assign ev_pois_half = step_half ? mac[`THB_MAC_EV_POIS_LSB+3:`THB_MAC_EV_POIS_LSB+2] :
       mac[`THB_MAC_EV_POIS_LSB+1:`THB_MAC_EV_POIS_LSB];
+  assign rd_pois_half = step_half ? mac[`THB_MAC_POIS_LSB+3:`THB_MAC_POIS_LSB+2] :
+      mac[`THB_MAC_POIS_LSB+1:`THB_MAC_POIS_LSB];
 
   generate
     if (1) begin : gen_dest
@@ -286,8 +289,9 @@ module thb_l2_dq #(
         evd[`THB_DEST_ZCOMP] = mac[`THB_MAC_EV_MANAGED];
         rdd = {DEST_W{1'b0}};
         rdd[`THB_DEST_ENTRY_MSB:`THB_DEST_ENTRY_LSB] = mac[`THB_MAC_ENTRY_MSB:`THB_MAC_ENTRY_LSB];
-        rdd[`THB_DEST_ERR] = mac[`THB_MAC_ERR];
+        rdd[`THB_DEST_ERR] = mac[`THB_MAC_ERR] || (|rd_pois_half);
         rdd[`THB_DEST_CLEAN] = mac[`THB_MAC_CLEAN];
+        rdd[`THB_DEST_NODATA] = mac[`THB_MAC_ERR];
         rdd[`THB_DEST_ATOMIC] = mac[`THB_MAC_AMO];
       end
       assign ev_dest = evd;

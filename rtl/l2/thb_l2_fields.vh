@@ -82,7 +82,10 @@
 `define THB_MAC_AMO           68
 // Read hit whose asked sectors are clean and not managed
 `define THB_MAC_CLEAN         69
-`define THB_MAC_W             70
+// Read: poisoned sectors among those asked, failing only the beats that hold them
+`define THB_MAC_POIS_LSB      70
+`define THB_MAC_POIS_MSB      73
+`define THB_MAC_W             74
 
 // =============================================================================
 // Data array destination tag
@@ -95,6 +98,8 @@
 `define THB_DEST_CHUNK_MSB    7
 `define THB_DEST_ERR          8
 `define THB_DEST_CLEAN        9
+// Error-only read: the row holds no data of the line, so its check is not logged
+`define THB_DEST_NODATA       10
 `define THB_DEST_WBB_LSB      0
 `define THB_DEST_WBB_MSB      6
 `define THB_DEST_LAST         7

@@ -310,6 +310,7 @@ module thb_l2_slice_amo #(
     amo_dest[`THB_DEST_ATOMIC] = 1'b1;
     amo_dest[`THB_DEST_AWORD_MSB:`THB_DEST_AWORD_LSB] = stage_offset[5:3];
     amo_dest[`THB_DEST_AENTRY_MSB:`THB_DEST_AENTRY_LSB] = acc_entry;
+    amo_dest[`THB_DEST_NODATA] = stage_dest[`THB_DEST_NODATA];
   end
 
   assign m_cmd_valid = write_turn || stage_offered;

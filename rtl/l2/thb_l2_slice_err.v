@@ -178,13 +178,15 @@ module thb_l2_slice_err (
   // The array reports no address. A response beat takes the address of its
   // wait entry, and eviction, atomic and scrub beats carry zero. A beat
   // dropped for a refetch reaches no client, so its uncorrectable word
-  // counts as corrected.
+  // counts as corrected. An error-only read of a failed access reads a row
+  // that holds none of its line, so its check is not logged.
   assign data_rsp_beat = !rd_dest[`THB_DEST_EVICT] && !rd_dest[`THB_DEST_ATOMIC] &&
       !rd_dest[`THB_DEST_SCRUB];
   assign data_evt_addr = data_rsp_beat ? {rsp_addr[`THB_ADDR_W-1:7], rd_half, 6'd0} :
       {`THB_ADDR_W{1'b0}};
 
-  assign data_evt_valid = rd_client_valid && (rd_single || rd_double);
+  assign data_evt_valid = rd_client_valid && (rd_single || rd_double) &&
+      !(!rd_dest[`THB_DEST_EVICT] && rd_dest[`THB_DEST_NODATA]);
   assign data_evt_data = {
     {(`THB_EVT_SYN_MSB - `THB_EVT_SYN_LSB + 1) {1'b0}},
     data_evt_addr,

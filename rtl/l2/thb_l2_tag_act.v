@@ -527,7 +527,7 @@ module thb_l2_tag_act (
           mac[`THB_MAC_RD] = 1'b1;
           mac[`THB_MAC_WAY_MSB:`THB_MAC_WAY_LSB] = hit_way;
           mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = req_halves;
-          mac[`THB_MAC_ERR] = |(hit_poison & req_sectors);
+          mac[`THB_MAC_POIS_MSB:`THB_MAC_POIS_LSB] = hit_poison & req_sectors;
           mac[`THB_MAC_CLEAN] = !managed && ((hit_dirty & req_sectors) == 4'd0);
           setword_we = 1'b1;
           setword_new[`THB_L2_LRU_W-1:0] = plru_touch(lru, hit_way);
@@ -537,7 +537,7 @@ module thb_l2_tag_act (
           mac[`THB_MAC_WR] = !amo_l2;
           mac[`THB_MAC_RD] = amo_l2;
           mac[`THB_MAC_AMO] = amo_l2;
-          mac[`THB_MAC_ERR] = amo_l2 && |(hit_poison & amo_sector);
+          mac[`THB_MAC_POIS_MSB:`THB_MAC_POIS_LSB] = amo_l2 ? (hit_poison & amo_sector) : 4'd0;
           mac[`THB_MAC_ARRAY] = 1'b1;
           mac[`THB_MAC_WAY_MSB:`THB_MAC_WAY_LSB] = hit_way;
           mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = amo_l2 ? req_halves : write_halves;
@@ -662,12 +662,14 @@ module thb_l2_tag_act (
       end else if (is_read) begin
         mac[`THB_MAC_RD] = 1'b1;
         mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = req_halves;
-        mac[`THB_MAC_ERR] = ti[`THB_TI_ERR] || |(line_poison & req_sectors);
+        mac[`THB_MAC_ERR] = ti[`THB_TI_ERR];
+        mac[`THB_MAC_POIS_MSB:`THB_MAC_POIS_LSB] = line_poison & req_sectors;
       end else if (amo_l2) begin
         mac[`THB_MAC_RD] = 1'b1;
         mac[`THB_MAC_AMO] = 1'b1;
         mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = req_halves;
-        mac[`THB_MAC_ERR] = ti[`THB_TI_ERR] || |(line_poison & amo_sector);
+        mac[`THB_MAC_ERR] = ti[`THB_TI_ERR];
+        mac[`THB_MAC_POIS_MSB:`THB_MAC_POIS_LSB] = line_poison & amo_sector;
         cmd_written = serve_agent_write;
       end else if (is_write) begin
         mac[`THB_MAC_WR] = 1'b1;
