@@ -782,6 +782,40 @@ task automatic hazard_poison_sector_one(int k, int sector, int miss_kind, bit re
   end
 endtask
 
+// Loads of both chunks of a line with one RPOISON sector, merged into one L1
+// fill: only the poisoned chunk fails, and the clean chunk is served again
+// once the line is fetched anew
+task automatic hazard_poison_chunk_loads(int k, int sector);
+  addr_t x;
+  addr_t poisoned;
+  addr_t clean;
+  int first;
+  int second;
+  int again;
+  x = line_in_slice(HAZARD_AGENT_BASE + 40'h580_0000, k % 4, k);
+  poisoned = x + addr_t'(64 * (sector / 2));
+  clean = x + addr_t'(64 * (1 - sector / 2));
+  model.taint_line(x);
+  mem_poison(x + addr_t'(32 * sector + 8 * $urandom_range(3)));
+  first = core_load(3, 0, clean, MTYPE_AGENT);
+  second = core_load(3, 1, poisoned, MTYPE_AGENT);
+  core_wait(3, first);
+  core_wait(3, second);
+  if (core_err(3, first)) begin
+    check_fail($sformatf("load of the clean chunk %010h failed beside RPOISON sector %0d", clean,
+                         sector));
+  end
+  if (!core_err(3, second)) begin
+    check_fail($sformatf("load of %010h with RPOISON sector %0d returned no error", poisoned,
+                         sector));
+  end
+  again = core_load(3, 2, clean, MTYPE_AGENT);
+  core_wait(3, again);
+  if (core_err(3, again)) begin
+    check_fail($sformatf("second load of the clean chunk %010h failed", clean));
+  end
+endtask
+
 task automatic hazard_poison_sector();
   hazard_begin("poison_sector_store");
   hazard_poison_sector_one(0, 0, MISS_OTHER, 1'b1, 1'b0);
@@ -791,6 +825,8 @@ task automatic hazard_poison_sector();
   hazard_poison_sector_one(4, 1, MISS_NONE, 1'b1, 1'b0);
   hazard_poison_sector_one(5, 2, MISS_NONE, 1'b0, 1'b0);
   hazard_poison_sector_one(6, 1, MISS_OTHER, 1'b1, 1'b1);
+  hazard_poison_chunk_loads(7, 1);
+  hazard_poison_chunk_loads(8, 2);
   hazard_take_records();
   hazard_end("poison_sector_store");
 endtask

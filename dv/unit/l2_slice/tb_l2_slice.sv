@@ -279,6 +279,7 @@ module tb_l2_slice;
     longint        seq;
     logic [2:0]    op;
     logic          want_err;
+    logic [3:0]    err_chunks;
   } expect_t;
 
   typedef struct packed {
@@ -519,9 +520,6 @@ module tb_l2_slice;
     if (r.op == `THB_XOP_READ && quar_lines.exists(r.addr[39:7])) begin
       e.want_err = 1'b1;
     end
-    if (r.op == `THB_XOP_READ && error_chunks.exists(r.addr[39:6])) begin
-      e.want_err = 1'b1;
-    end
     case (r.op)
       `THB_XOP_READ: begin
         e.is_read = 1'b1;
@@ -530,6 +528,10 @@ module tb_l2_slice;
         e.beats_left = 3'(chunks);
         for (int c = 0; c < chunks; c++) begin
           e.chunks_left[first_chunk+c] = 1'b1;
+          // Only the beats of poisoned chunks fail
+          if (error_chunks.exists({r.addr[39:8], 2'(first_chunk + c)})) begin
+            e.err_chunks[first_chunk+c] = 1'b1;
+          end
           lo = 0;
           hi = 63;
           if (r.size == `THB_SIZE_32) begin
@@ -806,8 +808,8 @@ module tb_l2_slice;
     if (!e.chunks_left[chunk]) begin
       $fatal(1, "MISMATCH response chunk %0d of %h sent twice or not asked", chunk, e.addr);
     end
-    if (e.want_err) begin
-      if (!err) $fatal(1, "MISMATCH read of %h answered without error", e.addr);
+    if (e.want_err || e.err_chunks[chunk]) begin
+      if (!err) $fatal(1, "MISMATCH read of %h chunk %0d answered without error", e.addr, chunk);
     end else begin
       if (err) begin
         $fatal(1, "MISMATCH %s of %h chunk %0d answered with error",
@@ -1714,18 +1716,27 @@ module tb_l2_slice;
   // A system-coherent fill is read at once and answered late, while an
   // atomic replayed from a system read's list goes to memory and responds. A
   // load accepted after that response must return the atomic's result, not
-  // the value the fill holds.
+  // the value the fill holds. The atomic must have marked the pending fill
+  // stale, or the case never met the hazard.
   task automatic case_hazard_stale_load();
     logic [39:0] u;
+    longint stale_before;
     $display("case: load after an atomic that overtook a held system-coherent fill");
     u = make_addr(21'h7D30, 9'd404, 1'b0, 7'd0);
+    stale_before = amo_replay_stale;
     u_mem.inject_stall_early(u, 1, 900);
     read(0, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_128, u);
     wait_cycles(12);
     read(1, `THB_MTYPE_SYSTEM, 1'b1, `THB_SIZE_64, u);
     wait_cycles(12);
     atomic(2, `THB_MTYPE_SYSTEM, 1'b1, u + 40'd8, `THB_AMO_ADD, 1'b1, 64'd13, 64'd0);
+    // The atomic is in the table only once the slice has taken it
+    while (send_q[2].size() > 0) @(posedge clk);
     wait_addr_done(u + 40'd8, 800);
+    if (amo_replay_stale != stale_before + 1) begin
+      $fatal(1, "MISMATCH %0d pending fills marked stale, expected 1",
+             amo_replay_stale - stale_before);
+    end
     read(3, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_128, u);
     read(4, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_64, u);
     wait_idle();
@@ -1807,14 +1818,17 @@ module tb_l2_slice;
   endtask
 
   // An AXI5 atomic whose responses are held past the timeout may still be
-  // performed, so its line is quarantined. A later load and store fail and
-  // reach no memory.
+  // performed, so its line is quarantined. A later load, store and atomic
+  // fail, reach no memory and raise no data error record.
   task automatic case_hazard_atomic_timeout();
     logic [39:0] z;
     int entry;
     int ue_before;
     int reads_before;
     int writes_before;
+    int atomics_before;
+    int data_ue_before;
+    int data_ce_before;
     logic [15:0] quar_before;
     $display("case: timed-out AXI5 atomic quarantines its line");
     z = make_addr(21'h7D10, 9'd402, 1'b0, 7'd0);
@@ -1843,12 +1857,22 @@ module tb_l2_slice;
     quar_write_lines[z[39:7]] = 1'b1;
     reads_before = int'(u_mem.reads_done);
     writes_before = int'(u_mem.writes_done);
+    atomics_before = int'(u_mem.atomics_done);
+    data_ue_before = data_ue_events;
+    data_ce_before = data_ce_events;
     read(1, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_64, z);
     wait_idle();
     write_full(2, `THB_MTYPE_SYSTEM, `THB_SIZE_64, z + 40'd64);
     wait_idle();
-    if (int'(u_mem.reads_done) != reads_before || int'(u_mem.writes_done) != writes_before) begin
-      $fatal(1, "MISMATCH a load or store of the quarantined line reached memory");
+    atomic(5, `THB_MTYPE_UNCACHED, 1'b0, z + 40'd16, `THB_AMO_ADD, 1'b1, 64'd9, 64'd0);
+    wait_idle();
+    if (int'(u_mem.reads_done) != reads_before || int'(u_mem.writes_done) != writes_before ||
+        int'(u_mem.atomics_done) != atomics_before) begin
+      $fatal(1, "MISMATCH a load, store or atomic of the quarantined line reached memory");
+    end
+    if ((data_ue_events != data_ue_before) || (data_ce_events != data_ce_before)) begin
+      $fatal(1, "MISMATCH %0d uncorrected and %0d corrected data records for the quarantined line",
+             data_ue_events - data_ue_before, data_ce_events - data_ce_before);
     end
 
     // The late atomic lands in memory. After the clear the line is written
@@ -1926,10 +1950,33 @@ module tb_l2_slice;
     u_mem.backdoor_set_poison(p + 40'd8, 1'b0);
   endtask
 
+  // A line filled with one poisoned sector fails only the beat that holds it,
+  // on the fill and on a later hit, and a read of the clean sector beside it
+  // is served
+  task automatic case_hazard_poison_chunk();
+    logic [39:0] p;
+    $display("case: line read with one poisoned sector");
+    p = make_addr(21'h7D60, 9'd406, 1'b0, 7'd0);
+    u_mem.backdoor_set_poison(p + 40'd40, 1'b1);
+    error_chunks[p[39:6]] = 1'b1;
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, p);
+    wait_idle();
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, p);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, p + 40'd64);
+    wait_idle();
+    error_chunks.delete(p[39:6]);
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_32, p);
+    wait_idle();
+    write_full(4, `THB_MTYPE_AGENT, `THB_SIZE_128, p);
+    wait_idle();
+    u_mem.backdoor_set_poison(p + 40'd40, 1'b0);
+  endtask
+
   task automatic hazard_cases();
     string only;
     if (!$value$plusargs("hazard_only=%s", only)) only = "";
     if (only == "" || only == "poison_write") case_hazard_poison_write();
+    if (only == "" || only == "poison_chunk") case_hazard_poison_chunk();
     if (only == "" || only == "stale_load") case_hazard_stale_load();
     if (only == "" || only == "agent_replay") case_hazard_agent_replay();
     if (only == "" || only == "atomic_timeout") case_hazard_atomic_timeout();
