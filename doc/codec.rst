@@ -574,9 +574,8 @@ reset ``s_ready`` and ``m_valid`` are low.
 10.2 Decompressor
 -----------------
 
-``thb_zdecomp`` has one parameter, ``TAG_WIDTH`` (default 8). Its ports are
-listed below. Fields marked "first beat" are sampled with the first input beat
-of a block.
+``thb_zdecomp`` has one parameter, ``TAG_WIDTH`` (default 8). It takes a
+whole block in one transfer. Its ports are listed below.
 
 .. table:: thb_zdecomp ports
 
@@ -585,15 +584,15 @@ of a block.
    ============  =========  ====  ============================================
    clk           1          in    clock
    rst_n         1          in    synchronous reset, active low
-   s_valid       1          in    input beat valid
-   s_ready       1          out   input beat accepted when both are high
-   s_code        4          in    block code, first beat
-   s_format      2          in    format, first beat
-   s_clear       32         in    clear value, first beat
-   s_line        1          in    line wanted first, first beat
-   s_tag         TAG_WIDTH  in    opaque tag, first beat
-   s_data        512        in    payload beat, payload bits 512b upward
-   s_poison      2          in    poison of payload sectors 2b and 2b+1
+   s_valid       1          in    input block valid
+   s_ready       1          out   input block accepted when both are high
+   s_code        4          in    block code
+   s_format      2          in    format
+   s_clear       32         in    clear value
+   s_line        1          in    line wanted first
+   s_tag         TAG_WIDTH  in    opaque tag
+   s_data        2048       in    payload, payload bit i on bit i
+   s_poison      8          in    poison of payload sector s on bit s
    m_valid       1          out   output beat valid
    m_ready       1          in    output beat accepted when both are high
    m_beat        2          out   block beat index of this beat
@@ -603,10 +602,8 @@ of a block.
    m_tag         TAG_WIDTH  out   tag of the block
    ============  =========  ====  ============================================
 
-An input block is max(1, ceil(k/2)) beats with k from Section 3, using k = 0
-for an invalid code. A block with k = 0 (CLEAR, POISON, invalid) is one beat
-whose data and poison are ignored. When k is odd, the upper sector of the
-last beat and its poison bit are ignored.
+Only the first k sectors of ``s_data`` and ``s_poison`` are used, with k from
+Section 3 and k = 0 for an invalid code. The rest is ignored.
 
 An output block is always four beats. Line 0 is beats 0 and 1, and line 1 is
 beats 2 and 3. With ``s_line`` = 0 the order is 0, 1, 2, 3, and with
@@ -617,12 +614,12 @@ whose data is zero when ``m_poison`` is set. A user must therefore hold the
 block until its last beat before it uses the data. Blocks leave in arrival
 order.
 
-Let the first input beat of a block be accepted in cycle t0 and its last in
-cycle t1. With ``m_ready`` held high and no earlier block still leaving, the
-first output beat must be valid in a cycle no later than max(t0 + 12,
-t1 + 9), and the four beats leave on consecutive cycles. With input beats on
-every cycle and ``m_ready`` held high, one block leaves every four cycles for
-every code and format. During reset ``s_ready`` and ``m_valid`` are low.
+Let a block be accepted in cycle t1. With ``m_ready`` held high and no
+earlier block still leaving, the first output beat must be valid in a cycle
+no later than t1 + 9, and the four beats leave on consecutive cycles. With a
+block offered on every cycle and ``m_ready`` held high, one block leaves every
+four cycles for every code and format. During reset ``s_ready`` and
+``m_valid`` are low.
 
 11. Compressor implementation
 =============================

@@ -733,20 +733,24 @@ A pair tracker takes its steps in the order below.
    by chunk, so beats of different reads may interleave. The last beat queues
    the block for the decoder. A code without a payload (CLEAR, POISON, an
    invalid code) queues the block at once with no memory read.
-#. The feeder reads the payload beats of the oldest queued block in order
-   into ``thb_zdecomp``, with the line of the allocating request first, and
-   frees the slot with the last beat. A block queued while the queue is
-   empty is read from the cycle it is queued, except that a row is never
-   read in the cycle it is written, because the RAM returns old data then.
-   A one-row block whose row is written whole in that cycle goes to the
-   decompressor straight from the fill beat when the decompressor takes it
-   at once.
-#. The decoded beats go to the data array as whole-half fill writes, ahead of
-   raw fill beats, and the fourth one completes the fill. The decompressor
-   sends the verdict of a block with its fourth beat.
-#. A RAW block enters the decompressor without its sector poison, which
-   travels beside it in ``thb_l2_zfill`` and comes out with each decoded
-   beat (``m_beat_sectors``). The tracker poisons those sectors of the line
+#. The payload RAM holds one RAM per row and sector, so the feeder reads
+   all eight sectors of the oldest queued block in one cycle and frees the
+   slot. A block queued while the queue is empty is read in the cycle it is
+   queued. A sector written in the cycle it is read comes from the fill beat,
+   because the RAM returns old data then. A one-row block whose row is
+   written whole in that cycle goes to the decompressor straight from the
+   fill beat when the decompressor takes it at once.
+#. A coded block enters ``thb_zdecomp`` whole, one cycle after its read.
+   The decoded beats go to the data array as whole-half fill writes, with
+   the line of the allocating request first, ahead of raw fill beats, and
+   the fourth one completes the fill. The decompressor sends the verdict of
+   a block with its fourth beat.
+#. A RAW block has no code to check, so it passes the decompressor. Its
+   four rows leave from the RAM output on consecutive cycles, the line of
+   the allocating request first, each with the poison of its own sectors
+   (``m_beat_sectors``). A RAW block waits while a decoded block is leaving,
+   and once its first beat is offered it leaves whole, so the beats of two
+   blocks never interleave. The tracker poisons those sectors of the line
    alone, so a block stored raw with a poisoned sector is read back with an
    error in that sector only, as the interface datasheet requires.
 

@@ -11,8 +11,8 @@ ports, latency limit and rate are those of the depth codec specification,
 Section 10.2. The unit runs on ``clk`` and resets synchronously on ``rst_n``.
 Only the handshake and pipeline valid state is reset.
 
-A block passes through three stages. The input stage collects the payload
-beats into one 2048-bit register. The decode stage reads the whole payload in
+A block passes through three stages. The input stage takes the whole
+payload of a block in one cycle into one 2048-bit register. The decode stage reads the whole payload in
 one cycle and stores the block in a form that every pixel can use directly:
 the reference values and differentials of up to eight tiles or subtiles, a
 plane-B bit and a correction sum for each of the 128 pixel positions, and the
@@ -119,8 +119,8 @@ Each consistency check is made in the stage listed below.
 3. Pipeline and latency
 =======================
 
-The stages of a block whose last beat is accepted in cycle t1 are listed
-below, for a block that finds the decode register free.
+The stages of a block accepted in cycle t1 are listed below, for a block
+that finds the decode register free.
 
 .. list-table::
    :header-rows: 1
@@ -131,7 +131,7 @@ below, for a block that finds the decode register free.
      - Work
    * - Input
      - t1
-     - Beat written into the payload register
+     - Block written into the payload register
    * - Decode
      - t1 + 1
      - Fields, break points, correction sums, block checks
@@ -152,39 +152,8 @@ below, for a block that finds the decode register free.
      - Four beats on consecutive cycles, the last with the verdict
 
 The first output beat is therefore valid in cycle t1 + 5 for every code and
-format, and the last in cycle t1 + 8. With input beats on consecutive cycles
-the first beat is valid in t0 + 4 plus the number of input beats, as listed
-below against the limit max(t0 + 12, t1 + 9).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 46 12 14 14 14
-
-   * - Codes and formats
-     - Beats
-     - First beat
-     - Limit
-     - Margin
-   * - CLEAR, POISON, invalid codes, P1_8X8, P2_8X8, P1_4X4, and PX_4X4 D24
-     - 1
-     - t0 + 5
-     - t0 + 12
-     - 7
-   * - PX_4X4 D16, OFS12 D24 and D32F
-     - 2
-     - t0 + 6
-     - t0 + 12
-     - 6
-   * - OFS16
-     - 3
-     - t0 + 7
-     - t0 + 12
-     - 5
-   * - RAW, OFS12 D16
-     - 4
-     - t0 + 8
-     - t0 + 12
-     - 4
+format, and the last in cycle t1 + 8, against the limit of t1 + 9 set by the
+depth codec specification.
 
 4. Timing
 =========

@@ -17,9 +17,10 @@ module thb_l2_zfill_chk (
     input logic [                1:0] wr_valid,
     input logic [`THB_L2_ZSLOT_W-1:0] wr_slot,
     input logic [                1:0] wr_beat,
-    input logic                       rd_en,
-    input logic [`THB_L2_ZSLOT_W+1:0] rd_addr,
     input logic                       pres,
+    input logic                       pres_raw,
+    input logic [                1:0] raw_beat,
+    input logic                       raw_turn,
     input logic                       direct,
     input logic                       dec_ready
 );
@@ -34,14 +35,14 @@ module thb_l2_zfill_chk (
   a_write_busy :
   assert property (@(posedge clk) disable iff (!rst_n) (wr_valid != 2'b00) |-> busy[wr_slot]);
 
-  // The payload RAM returns old data on a same-row write
-  a_no_row_read_on_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(rd_en && (wr_valid != 2'b00) && (rd_addr == {wr_slot, wr_beat})));
-
   // Feeder
   a_direct_alone :
   assert property (@(posedge clk) disable iff (!rst_n) direct |-> (!pres && dec_ready));
+
+  // A raw block leaves whole once started
+  a_raw_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pres && pres_raw && (raw_beat != 2'd0)) |-> raw_turn);
 
 endmodule
 
@@ -56,9 +57,10 @@ bind thb_l2_zfill thb_l2_zfill_chk u_chk (
     .wr_valid  (s_wr_valid),
     .wr_slot   (s_wr_slot),
     .wr_beat   (s_wr_beat),
-    .rd_en     (rd_en),
-    .rd_addr   (rd_addr),
     .pres      (pres_reg),
+    .pres_raw  (pres_raw_reg),
+    .raw_beat  (raw_beat_reg),
+    .raw_turn  (raw_turn),
     .direct    (direct),
     .dec_ready (dec_ready)
 );

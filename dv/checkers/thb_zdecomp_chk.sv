@@ -168,7 +168,7 @@ bind thb_zdecomp thb_zdecomp_chk #(
     .m_data         (m_data),
     .m_poison       (m_poison),
     .m_tag          (m_tag),
-    .first_beat     (first_beat),
+    .first_beat     (1'b1),
     .e2_valid_reg   (e2_valid_reg),
     .e2_last_reg    (e2_last_reg),
     .out_ready      (out_ready),

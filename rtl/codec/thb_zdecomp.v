@@ -17,8 +17,8 @@ module thb_zdecomp #(
     input  wire [         31:0] s_clear,
     input  wire                 s_line,
     input  wire [TAG_WIDTH-1:0] s_tag,
-    input  wire [        511:0] s_data,
-    input  wire [          1:0] s_poison,
+    input  wire [       2047:0] s_data,
+    input  wire [          7:0] s_poison,
     output wire                 m_valid,
     input  wire                 m_ready,
     output wire [          1:0] m_beat,
@@ -95,49 +95,41 @@ module thb_zdecomp #(
   reg  [   TAG_WIDTH-1:0] asm_tag_reg;
   reg                     asm_code_valid_reg;
   reg  [             3:0] asm_sectors_reg;
-  reg  [             1:0] asm_last_reg;
-  reg  [             1:0] asm_beat_reg;
   reg                     asm_full_reg;
 
   wire                    in_code_valid;
   wire [             3:0] in_sectors;
-  wire [             1:0] in_last;
+  wire [             1:0] unused_last;
   wire                    d_load;
+  wire                    accept;
 
   thb_zdecomp_code u_code (
       .code     (s_code),
       .format   (s_format),
       .valid    (in_code_valid),
       .sectors  (in_sectors),
-      .last_beat(in_last)
+      .last_beat(unused_last)
   );
 
-  wire       first_beat = (asm_beat_reg == 2'd0);
-  wire [1:0] last_beat = first_beat ? in_last : asm_last_reg;
-  wire       accept = s_valid & s_ready;
-  wire       accept_last = accept & (asm_beat_reg == last_beat);
-
-  // A finished block waits here until the decode register takes it
+  // A whole block is taken in one cycle. It waits here until the decode
+  // register takes it.
   assign s_ready = running_reg & (~asm_full_reg | d_load);
+  assign accept  = s_valid & s_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      asm_beat_reg <= 2'd0;
       asm_full_reg <= 1'b0;
-    end else begin
-      if (accept) begin
-        asm_beat_reg <= accept_last ? 2'd0 : asm_beat_reg + 2'd1;
-      end
-      if (accept_last) begin
-        asm_full_reg <= 1'b1;
-      end else if (d_load) begin
-        asm_full_reg <= 1'b0;
-      end
+    end else if (accept) begin
+      asm_full_reg <= 1'b1;
+    end else if (d_load) begin
+      asm_full_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    if (accept && first_beat) begin
+    if (accept) begin
+      asm_payload_reg    <= s_data;
+      asm_poison_reg     <= s_poison;
       asm_code_reg       <= s_code;
       asm_format_reg     <= s_format;
       asm_clear_reg      <= s_clear;
@@ -145,27 +137,6 @@ module thb_zdecomp #(
       asm_tag_reg        <= s_tag;
       asm_code_valid_reg <= in_code_valid;
       asm_sectors_reg    <= in_sectors;
-      asm_last_reg       <= in_last;
-    end
-    if (accept) begin
-      case (asm_beat_reg)
-        2'd0: begin
-          asm_payload_reg[0*BEAT_W+:BEAT_W] <= s_data;
-          asm_poison_reg[1:0] <= s_poison;
-        end
-        2'd1: begin
-          asm_payload_reg[1*BEAT_W+:BEAT_W] <= s_data;
-          asm_poison_reg[3:2] <= s_poison;
-        end
-        2'd2: begin
-          asm_payload_reg[2*BEAT_W+:BEAT_W] <= s_data;
-          asm_poison_reg[5:4] <= s_poison;
-        end
-        default: begin
-          asm_payload_reg[3*BEAT_W+:BEAT_W] <= s_data;
-          asm_poison_reg[7:6] <= s_poison;
-        end
-      endcase
     end
   end
 

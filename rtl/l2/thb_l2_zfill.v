@@ -75,30 +75,34 @@ module thb_l2_zfill (
   end
 
   // ===========================================================================
-  // Payload RAM, four rows a slot, one RAM per sector of a beat
+  // Payload RAM, one RAM per row and sector, addressed by slot
   // ===========================================================================
 
   // A read of an odd sector count arrives in 32-byte beats, so each sector
-  // of a row is written on its own
+  // of a row is written on its own. All eight sectors of a slot are read in
+  // one cycle.
   wire               rd_en;
-  wire [ SLOT_W+1:0] rd_addr;
-  wire [2*ROW_W-1:0] rd_row;
+  wire [ SLOT_W-1:0] rd_slot;
+  wire [8*ROW_W-1:0] ram_rows;
 
+  genvar r;
   genvar h;
   generate
-    for (h = 0; h < 2; h = h + 1) begin : gen_half
-      thb_ram_1r1w #(
-          .WIDTH(ROW_W),
-          .DEPTH(SLOTS * 4)
-      ) u_payload (
-          .clk    (clk),
-          .wr_en  (s_wr_valid[h]),
-          .wr_addr({s_wr_slot, s_wr_beat}),
-          .wr_data({s_wr_poison[h], s_wr_data[h*HALF_W+:HALF_W]}),
-          .rd_en  (rd_en),
-          .rd_addr(rd_addr),
-          .rd_data(rd_row[h*ROW_W+:ROW_W])
-      );
+    for (r = 0; r < 4; r = r + 1) begin : gen_row
+      for (h = 0; h < 2; h = h + 1) begin : gen_half
+        thb_ram_1r1w #(
+            .WIDTH(ROW_W),
+            .DEPTH(SLOTS)
+        ) u_payload (
+            .clk    (clk),
+            .wr_en  (s_wr_valid[h] && (s_wr_beat == r)),
+            .wr_addr(s_wr_slot),
+            .wr_data({s_wr_poison[h], s_wr_data[h*HALF_W+:HALF_W]}),
+            .rd_en  (rd_en),
+            .rd_addr(rd_slot),
+            .rd_data(ram_rows[(2*r+h)*ROW_W+:ROW_W])
+        );
+      end
     end
   endgenerate
 
@@ -137,7 +141,7 @@ module thb_l2_zfill (
   assign head = queue_valid ? queue_head : s_block_data;
 
   // ===========================================================================
-  // Feeder: payload beats in order into the decompressor
+  // Feeder: whole blocks, read from the RAM in one cycle
   // ===========================================================================
 
   wire [`THB_ZCODE_W-1:0] head_code;
@@ -147,11 +151,13 @@ module thb_l2_zfill (
   wire [             1:0] head_last_beat;
   wire                    unused_valid;
   wire [             3:0] head_sectors;
+  wire                    head_raw;
 
   assign head_code   = head[`THB_ZB_CODE_MSB:`THB_ZB_CODE_LSB];
   assign head_format = head[`THB_ZB_FMT_MSB:`THB_ZB_FMT_LSB];
   assign head_nodata = head[`THB_ZB_NODATA];
   assign head_slot   = head[`THB_ZB_SLOT_MSB:`THB_ZB_SLOT_LSB];
+  assign head_raw    = (head_code == `THB_ZCODE_RAW) && !head_nodata;
 
   thb_zdecomp_code u_code (
       .code     (head_code),
@@ -161,155 +167,165 @@ module thb_l2_zfill (
       .last_beat(head_last_beat)
   );
 
-  reg  [          1:0] beat_reg;
   reg                  pres_reg;
+  reg                  pres_raw_reg;
   reg                  pres_nodata_reg;
   reg  [`THB_ZB_W-1:0] pres_block_reg;
   wire                 dec_ready;
+  wire                 pres_leave;
   wire                 block_now;
   wire                 head_single;
   wire [          1:0] head_halves;
   wire                 row_written;
   wire                 direct;
   wire                 issue;
-  wire                 issue_last;
 
   assign block_now = !queue_valid && s_block_valid;
   assign head_single = head_nodata || (head_last_beat == 2'd0);
   assign head_halves = (head_sectors > 4'd1) ? 2'b11 : 2'b01;
 
-  // The RAM returns old data on a same-row write, so a row is never read in
-  // the cycle it is written. A one-row block whose row is written whole in
-  // the cycle it is queued goes to the decompressor straight from the fill
-  // beat instead, when the decompressor takes it at once.
+  // A one-row block whose row is written whole in the cycle it is queued
+  // goes to the decompressor straight from the fill beat, when the
+  // decompressor takes it at once. This saves the RAM read.
   assign row_written = (s_wr_valid != 2'b00) && !head_nodata &&
-      ({s_wr_slot, s_wr_beat} == {head_slot, beat_reg});
-  assign direct = block_now && head_single && !pres_reg && dec_ready &&
+      ({s_wr_slot, s_wr_beat} == {head_slot, 2'd0});
+  assign direct = block_now && head_single && !head_raw && !pres_reg && dec_ready &&
       (head_nodata || (row_written && ((s_wr_valid & head_halves) == head_halves)));
 
-  // A beat is read when the one on show leaves, so the RAM output register
-  // doubles as the skid stage
-  assign issue = head_valid && !direct && !row_written && (!pres_reg || dec_ready);
-  assign issue_last = head_nodata || (beat_reg == head_last_beat);
-  assign queue_pop = issue && issue_last && queue_valid;
-  assign queue_push = s_block_valid && s_block_ready &&
-      (queue_valid || !((issue && issue_last) || direct));
+  // The RAM output register holds the block on show, so a new read waits
+  // until that block leaves
+  assign issue = head_valid && !direct && (!pres_reg || pres_leave);
+  assign queue_pop = issue && queue_valid;
+  assign queue_push = s_block_valid && s_block_ready && (queue_valid || !(issue || direct));
   assign rd_en = issue && !head_nodata;
-  assign rd_addr = {head_slot, beat_reg};
-  assign slot_done = ((issue && issue_last) || direct) && !head_nodata;
+  assign rd_slot = head_slot;
+  assign slot_done = (issue || direct) && !head_nodata;
   assign done_slot = head_slot;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      beat_reg <= 2'd0;
       pres_reg <= 1'b0;
-    end else begin
-      if (issue) begin
-        beat_reg <= issue_last ? 2'd0 : beat_reg + 2'd1;
-      end
-      if (issue) begin
-        pres_reg <= 1'b1;
-      end else if (dec_ready) begin
-        pres_reg <= 1'b0;
-      end
+    end else if (issue) begin
+      pres_reg <= 1'b1;
+    end else if (pres_leave) begin
+      pres_reg <= 1'b0;
     end
   end
-
-  reg [1:0] pres_beat_reg;
-  reg       pres_last_reg;
 
   always @(posedge clk) begin
     if (issue) begin
-      pres_beat_reg   <= beat_reg;
-      pres_last_reg   <= issue_last;
+      pres_block_reg  <= head;
+      pres_raw_reg    <= head_raw;
       pres_nodata_reg <= head_nodata;
-      if (beat_reg == 2'd0) begin
-        pres_block_reg <= head;
+    end
+  end
+
+  // ===========================================================================
+  // Write forwarding
+  // ===========================================================================
+
+  // The RAM returns old data for a sector written in the cycle it is read,
+  // which happens when a block is read as its last beat arrives. That
+  // sector is taken from the fill beat instead.
+  reg  [        1:0] fwd_half_reg;
+  reg  [        1:0] fwd_row_reg;
+  reg  [2*ROW_W-1:0] fwd_data_reg;
+  wire [8*ROW_W-1:0] image_rows;
+
+  always @(posedge clk) begin
+    if (issue) begin
+      fwd_half_reg <= (s_wr_slot == head_slot) ? s_wr_valid : 2'b00;
+      fwd_row_reg <= s_wr_beat;
+      fwd_data_reg <= {
+        s_wr_poison[1], s_wr_data[HALF_W+:HALF_W], s_wr_poison[0], s_wr_data[0+:HALF_W]
+      };
+    end
+  end
+
+  generate
+    for (r = 0; r < 4; r = r + 1) begin : gen_image
+      for (h = 0; h < 2; h = h + 1) begin : gen_half
+        assign image_rows[(2*r+h)*ROW_W+:ROW_W] = pres_nodata_reg ? {ROW_W{1'b0}} :
+            (fwd_half_reg[h] && (fwd_row_reg == r)) ? fwd_data_reg[h*ROW_W+:ROW_W] :
+            ram_rows[(2*r+h)*ROW_W+:ROW_W];
+      end
+    end
+  endgenerate
+
+  // Payload and sector poison of the block on show
+  wire [4*`THB_BEAT_W-1:0] image_data;
+  wire [              7:0] image_poison;
+
+  generate
+    for (r = 0; r < 8; r = r + 1) begin : gen_split
+      assign image_data[r*HALF_W+:HALF_W] = image_rows[r*ROW_W+:HALF_W];
+      assign image_poison[r] = image_rows[r*ROW_W+HALF_W];
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Raw path past the decompressor
+  // ===========================================================================
+
+  // A raw block holds no code to check, so its rows leave straight from the
+  // RAM output, the requested line first, each with the poison of its own
+  // sectors. A raw block waits while a decoded block is leaving, and once
+  // its first beat is on offer it leaves whole.
+  reg  [1:0] raw_beat_reg;
+  reg        raw_lock_reg;
+  reg        dec_mid_reg;
+  wire       dec_valid;
+  wire       dec_last;
+  wire       raw_turn;
+  wire       raw_take;
+  wire       raw_last;
+  wire [1:0] raw_row;
+
+  assign raw_turn = pres_reg && pres_raw_reg && (raw_lock_reg || (!dec_mid_reg && !dec_valid));
+  assign raw_take = raw_turn && m_beat_ready;
+  assign raw_last = (raw_beat_reg == 2'd3);
+  assign raw_row = {raw_beat_reg[1] ^ pres_block_reg[`THB_ZB_LINE], raw_beat_reg[0]};
+  assign pres_leave = pres_reg && (pres_raw_reg ? (raw_take && raw_last) : dec_ready);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      raw_beat_reg <= 2'd0;
+      raw_lock_reg <= 1'b0;
+      dec_mid_reg  <= 1'b0;
+    end else begin
+      if (raw_take) begin
+        raw_beat_reg <= raw_beat_reg + 2'd1;
+      end
+      raw_lock_reg <= raw_turn && !(raw_take && raw_last);
+      if (dec_valid && m_beat_ready && !raw_turn) begin
+        dec_mid_reg <= !dec_last;
       end
     end
   end
-
-  // Beat on offer
-  wire [  `THB_ZB_W-1:0] feed_block;
-  wire [`THB_BEAT_W-1:0] feed_data;
-  wire [            1:0] feed_poison;
-
-  assign feed_block = pres_reg ? pres_block_reg : head;
-  assign feed_data = pres_reg ?
-      (pres_nodata_reg ? {`THB_BEAT_W{1'b0}} : {rd_row[ROW_W+:HALF_W], rd_row[0+:HALF_W]}) :
-      (head_nodata ? {`THB_BEAT_W{1'b0}} : s_wr_data);
-  assign feed_poison = pres_reg ?
-      (pres_nodata_reg ? 2'b00 : {rd_row[2*ROW_W-1], rd_row[ROW_W-1]}) :
-      (head_nodata ? 2'b00 : s_wr_poison);
-
-  // ===========================================================================
-  // Sector poison of raw blocks
-  // ===========================================================================
-
-  // A raw block stored with a poisoned sector must be read back with only
-  // that sector poisoned. The decompressor would fail the whole block, so a
-  // raw block enters it without poison, and the poison of each sector is
-  // carried alongside to its output beat.
-  wire       feed_take;
-  wire       feed_raw;
-  wire [1:0] feed_beat;
-  wire       feed_last;
-  wire [7:0] raw_poison_next;
-  reg  [7:0] raw_poison_reg;
-  wire       raw_valid;
-  wire [8:0] raw_head;
-  wire [7:0] raw_sectors;
-  wire       raw_pop;
-
-  assign feed_take = (pres_reg || direct) && dec_ready;
-  assign feed_raw = (feed_block[`THB_ZB_CODE_MSB:`THB_ZB_CODE_LSB] == `THB_ZCODE_RAW) &&
-      !feed_block[`THB_ZB_NODATA];
-  assign feed_beat = pres_reg ? pres_beat_reg : 2'd0;
-  assign feed_last = pres_reg ? pres_last_reg : 1'b1;
-  assign raw_poison_next = ((feed_beat == 2'd0) ? 8'd0 : raw_poison_reg) |
-      ({6'd0, feed_poison} << {feed_beat, 1'b0});
-
-  always @(posedge clk) begin
-    if (feed_take) begin
-      raw_poison_reg <= raw_poison_next;
-    end
-  end
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  thb_fifo #(
-      .WIDTH(9),
-      .DEPTH(8)
-  ) u_raw_poison (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(feed_take && feed_last),
-      .s_ready(),
-      .s_data ({feed_raw, raw_poison_next}),
-      .m_valid(raw_valid),
-      .m_ready(raw_pop),
-      .m_data (raw_head),
-      .count  ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign raw_pop = m_beat_valid && m_beat_ready && m_beat_last;
-  assign raw_sectors = raw_head[7:0];
-  assign m_beat_sectors = (raw_valid && raw_head[8]) ? raw_sectors[{m_beat_index, 1'b0}+:2] : 2'b00;
 
   // ===========================================================================
   // Decompressor
   // ===========================================================================
 
-  wire             dec_valid;
-  wire [      1:0] dec_beat;
-  wire [TRK_W-1:0] dec_tag;
+  wire [              1:0] dec_beat;
+  wire [        TRK_W-1:0] dec_tag;
+  wire [  `THB_BEAT_W-1:0] dec_data;
+  wire                     dec_poison;
+  wire [    `THB_ZB_W-1:0] feed_block;
+  wire [4*`THB_BEAT_W-1:0] feed_data;
+  wire [              7:0] feed_poison;
+
+  assign feed_block = pres_reg ? pres_block_reg : head;
+  assign feed_data = pres_reg ? image_data :
+      {{(3 * `THB_BEAT_W) {1'b0}}, head_nodata ? {`THB_BEAT_W{1'b0}} : s_wr_data};
+  assign feed_poison = pres_reg ? image_poison : {6'd0, head_nodata ? 2'b00 : s_wr_poison};
 
   thb_zdecomp #(
       .TAG_WIDTH(TRK_W)
   ) u_zdecomp (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(pres_reg || direct),
+      .s_valid((pres_reg && !pres_raw_reg) || direct),
       .s_ready(dec_ready),
       .s_code(feed_block[`THB_ZB_CODE_MSB:`THB_ZB_CODE_LSB]),
       .s_format(feed_block[`THB_ZB_FMT_MSB:`THB_ZB_FMT_LSB]),
@@ -317,19 +333,27 @@ module thb_l2_zfill (
       .s_line(feed_block[`THB_ZB_LINE]),
       .s_tag(feed_block[`THB_ZB_TRK_MSB:`THB_ZB_TRK_LSB]),
       .s_data(feed_data),
-      .s_poison(feed_raw ? 2'b00 : feed_poison),
+      .s_poison(feed_poison),
       .m_valid(dec_valid),
-      .m_ready(m_beat_ready),
+      .m_ready(m_beat_ready && !raw_turn),
       .m_beat(dec_beat),
-      .m_last(m_beat_last),
-      .m_data(m_beat_data),
-      .m_poison(m_beat_poison),
+      .m_last(dec_last),
+      .m_data(dec_data),
+      .m_poison(dec_poison),
       .m_tag(dec_tag)
   );
 
-  assign m_beat_valid = dec_valid;
-  assign m_beat_index = dec_beat;
-  assign m_beat_trk   = dec_tag;
+  // ===========================================================================
+  // Output
+  // ===========================================================================
+
+  assign m_beat_valid = raw_turn || dec_valid;
+  assign m_beat_trk = raw_turn ? pres_block_reg[`THB_ZB_TRK_MSB:`THB_ZB_TRK_LSB] : dec_tag;
+  assign m_beat_index = raw_turn ? raw_row : dec_beat;
+  assign m_beat_data = raw_turn ? image_data[raw_row*`THB_BEAT_W+:`THB_BEAT_W] : dec_data;
+  assign m_beat_poison = raw_turn ? 1'b0 : dec_poison;
+  assign m_beat_sectors = raw_turn ? image_poison[{raw_row, 1'b0}+:2] : 2'b00;
+  assign m_beat_last = raw_turn ? raw_last : dec_last;
 
   wire unused_ok;
   assign unused_ok = &{

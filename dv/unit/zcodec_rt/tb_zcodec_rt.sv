@@ -45,8 +45,14 @@ module tb_zcodec_rt;
   logic [      1:0] z_poison;
   logic [TAG_W-1:0] z_tag;
   logic [      1:0] z_format;
-  logic [     31:0] z_clear;
-  logic             z_line;
+
+  // Whole blocks into the decompressor
+  logic             b_valid;
+  logic             b_ready;
+  logic [      3:0] b_code;
+  logic [TAG_W-1:0] b_tag;
+  logic [   2047:0] b_data;
+  logic [      7:0] b_poison;
 
   // Decompressor output
   logic             d_valid;
@@ -85,15 +91,15 @@ module tb_zcodec_rt;
   ) u_decomp (
       .clk     (clk),
       .rst_n   (rst_n),
-      .s_valid (z_valid),
-      .s_ready (z_ready),
-      .s_code  (z_code),
-      .s_format(z_format),
-      .s_clear (z_clear),
-      .s_line  (z_line),
-      .s_tag   (z_tag),
-      .s_data  (z_data),
-      .s_poison(z_poison),
+      .s_valid (b_valid),
+      .s_ready (b_ready),
+      .s_code  (b_code),
+      .s_format(tag_format[b_tag]),
+      .s_clear (tag_clear[b_tag]),
+      .s_line  (tag_line[b_tag]),
+      .s_tag   (b_tag),
+      .s_data  (b_data),
+      .s_poison(b_poison),
       .m_valid (d_valid),
       .m_ready (d_ready),
       .m_beat  (d_beat),
@@ -109,8 +115,28 @@ module tb_zcodec_rt;
   logic tag_line[TAGS];
 
   assign z_format = tag_format[z_tag];
-  assign z_clear  = tag_clear[z_tag];
-  assign z_line   = tag_line[z_tag];
+
+  // Compressed beats are gathered into a whole block, which is offered to the
+  // decompressor from the cycle after its last beat
+  assign z_ready  = !b_valid || b_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid <= 1'b0;
+    end else begin
+      if (b_valid && b_ready) b_valid <= 1'b0;
+      if (z_valid && z_ready) begin
+        if (z_beat == 2'd0) begin
+          b_code   <= z_code;
+          b_tag    <= z_tag;
+          b_poison <= '0;
+        end
+        b_data[512*z_beat+:512] <= z_data;
+        b_poison[2*z_beat+:2] <= z_poison;
+        if (z_last) b_valid <= 1'b1;
+      end
+    end
+  end
 
   // ===========================================================================
   // Clock, cycle count and watchdog

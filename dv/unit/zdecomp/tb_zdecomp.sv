@@ -34,8 +34,8 @@ module tb_zdecomp;
   logic [     31:0] s_clear;
   logic             s_line;
   logic [TAG_W-1:0] s_tag;
-  logic [    511:0] s_data;
-  logic [      1:0] s_poison;
+  logic [   2047:0] s_data;
+  logic [      7:0] s_poison;
   logic             m_valid;
   logic             m_ready;
   logic [      1:0] m_beat;
@@ -274,7 +274,7 @@ module tb_zdecomp;
       if (send_q.size() == 0)
         $fatal(1, "zdecomp: input beat accepted with no block driven at cycle %0d", cycle);
       it = items[send_q[0]];
-      beats = payload_beats(code_sectors(it.code, it.fmt));
+      beats = 1;
       in_fires <= in_fires + 1;
       if (in_beat == 0) in_first <= cycle;
       if (in_beat == beats - 1) begin
@@ -337,14 +337,12 @@ module tb_zdecomp;
           if (check_latency) begin
             code  = int'(it.code);
             fmt   = int'(it.fmt);
-            limit = (e.first_in + 12 > e.last_in + 9) ? e.first_in + 12 : e.last_in + 9;
+            limit = e.last_in + 9;
             if (latency_blocks[code][fmt] == 0 || int'(t_first - e.first_in) > worst_t0[code][fmt])
               worst_t0[code][fmt] = int'(t_first - e.first_in);
             if (latency_blocks[code][fmt] == 0 || int'(t_first - e.last_in) > worst_t1[code][fmt])
               worst_t1[code][fmt] = int'(t_first - e.last_in);
-            if (e.last_in - e.first_in == longint'(payload_beats(
-                    code_sectors(it.code, it.fmt)
-                ) - 1)) begin
+            if (e.last_in == e.first_in) begin
               if (dense_blocks[code][fmt] == 0 || int'(t_first - e.first_in) > worst_dense[code][fmt])
                 worst_dense[code][fmt] = int'(t_first - e.first_in);
               dense_blocks[code][fmt]++;
@@ -354,9 +352,8 @@ module tb_zdecomp;
             latency_blocks[code][fmt]++;
             if (t_first > limit) begin
               latency_fail++;
-              $display("zdecomp: %s %s first beat at t0+%0d, t1+%0d, limit max(t0+12, t1+9)",
-                       code_name(it.code), format_name(it.fmt), t_first - e.first_in,
-                       t_first - e.last_in);
+              $display("zdecomp: %s %s first beat at t1+%0d, limit t1+9", code_name(it.code),
+                       format_name(it.fmt), t_first - e.last_in);
             end
             if (t_first != cycle) what = "first beat not taken with m_ready high";
           end
@@ -430,51 +427,45 @@ module tb_zdecomp;
     else m_ready <= ($urandom_range(0, 99) < ready_percent);
   end
 
-  // Sectors past the payload carry noise, and so do the first-beat fields on later beats
+  // Sectors past the payload carry noise
   task automatic send_item(int index);
     item_t it;
     int k;
-    int beats;
     int accepted;
     zblock_t noise;
     logic [7:0] noise_poison;
     it = items[index];
     k = code_sectors(it.code, it.fmt);
-    beats = payload_beats(k);
     noise_poison = 8'($urandom);
     for (int i = 0; i < 64; i++) noise[32*i+:32] = $urandom;
     send_q.push_back(index);
-    for (int b = 0; b < beats; b++) begin
-      while (gap_percent > 0 && $urandom_range(
-          0, 99
-      ) < gap_percent) begin
-        s_valid = 1'b0;
-        s_data  = {16{$urandom}};
-        @(negedge clk);
-        if (abort_send) return;
-      end
-      s_valid = 1'b1;
-      for (int s = 0; s < 2; s++) begin
-        if (2 * b + s < k) begin
-          s_data[256*s+:256] = it.payload[256*(2*b+s)+:256];
-          s_poison[s] = it.poison[2*b+s];
-        end else begin
-          s_data[256*s+:256] = noise[256*(2*b+s)+:256];
-          s_poison[s] = noise_poison[2*b+s];
-        end
-      end
-      s_code   = (b == 0) ? it.code : 4'($urandom);
-      s_format = (b == 0) ? it.fmt : 2'($urandom);
-      s_clear  = (b == 0) ? it.clear : $urandom;
-      s_line   = (b == 0) ? it.line : 1'($urandom);
-      s_tag    = (b == 0) ? it.tag : TAG_W'($urandom);
-      accepted = in_fires;
-      do begin
-        @(negedge clk);
-        if (abort_send) return;
-      end while (in_fires == accepted);
+    while (gap_percent > 0 && $urandom_range(0, 99) < gap_percent) begin
       s_valid = 1'b0;
+      s_data  = {64{$urandom}};
+      @(negedge clk);
+      if (abort_send) return;
     end
+    s_valid = 1'b1;
+    for (int s = 0; s < 8; s++) begin
+      if (s < k) begin
+        s_data[256*s+:256] = it.payload[256*s+:256];
+        s_poison[s] = it.poison[s];
+      end else begin
+        s_data[256*s+:256] = noise[256*s+:256];
+        s_poison[s] = noise_poison[s];
+      end
+    end
+    s_code   = it.code;
+    s_format = it.fmt;
+    s_clear  = it.clear;
+    s_line   = it.line;
+    s_tag    = it.tag;
+    accepted = in_fires;
+    do begin
+      @(negedge clk);
+      if (abort_send) return;
+    end while (in_fires == accepted);
+    s_valid = 1'b0;
   endtask
 
   task automatic idle_inputs();
@@ -794,7 +785,7 @@ module tb_zdecomp;
     if (corrupt_count[t] == 0) $fatal(1, "zdecomp: no corrupted payload for target %0d", t);
     if (errors != 0) $fatal(1, "zdecomp: %0d mismatches", errors);
     if (latency_fail != 0)
-      $fatal(1, "zdecomp: %0d blocks later than max(t0+12, t1+9)", latency_fail);
+      $fatal(1, "zdecomp: %0d blocks later than t1+9", latency_fail);
     for (int code = 0; code < 16; code++)
     for (int fmt = 0; fmt < 4; fmt++)
     if (rate_done[code][fmt] && rate[code][fmt] < TARGET_RATE)

@@ -23,8 +23,8 @@ module tb_zdecomp_smoke;
   logic [     31:0] s_clear;
   logic             s_line;
   logic [TAG_W-1:0] s_tag;
-  logic [    511:0] s_data;
-  logic [      1:0] s_poison;
+  logic [   2047:0] s_data;
+  logic [      7:0] s_poison;
   logic             m_valid;
   logic             m_ready;
   logic [      1:0] m_beat;
@@ -214,23 +214,21 @@ module tb_zdecomp_smoke;
 
   // Inputs change at the falling edge, so s_ready is settled when sampled
   task automatic send(case_t c, logic [TAG_W-1:0] tag);
-    for (int b = 0; b < c.beats; b++) begin
-      @(negedge clk);
-      s_valid = 1'b0;
-      while (random_gaps && ($urandom_range(0, 3) == 0)) @(negedge clk);
-      s_valid     = 1'b1;
-      s_code      = (b == 0) ? c.code : 4'hx;
-      s_format    = (b == 0) ? c.fmt : 2'bx;
-      s_clear     = (b == 0) ? c.clear : 32'hx;
-      s_line      = (b == 0) ? c.line : 1'bx;
-      s_tag       = (b == 0) ? tag : 'x;
-      s_data      = c.payload[512*b+:512];
-      s_poison    = c.poison[2*b+:2];
-      drive_first = (b == 0);
-      drive_last  = (b == c.beats - 1);
-      while (!s_ready) @(negedge clk);
-      @(posedge clk);
-    end
+    @(negedge clk);
+    s_valid = 1'b0;
+    while (random_gaps && ($urandom_range(0, 3) == 0)) @(negedge clk);
+    s_valid     = 1'b1;
+    s_code      = c.code;
+    s_format    = c.fmt;
+    s_clear     = c.clear;
+    s_line      = c.line;
+    s_tag       = tag;
+    s_data      = c.payload;
+    s_poison    = c.poison;
+    drive_first = 1'b1;
+    drive_last  = 1'b1;
+    while (!s_ready) @(negedge clk);
+    @(posedge clk);
     @(negedge clk);
     s_valid = 1'b0;
     sent++;
@@ -321,7 +319,7 @@ module tb_zdecomp_smoke;
     s_line   = 1'b0;
     s_tag    = '0;
     s_data   = '0;
-    s_poison = 2'd0;
+    s_poison = '0;
     m_ready  = 1'b1;
     rst_n    = 1'b0;
     drive_first = 1'b0;
@@ -337,8 +335,7 @@ module tb_zdecomp_smoke;
     drain();
     timing = 0;
     for (int n = 0; n < out_first.size(); n++) begin
-      automatic longint bound = first_in[n] + 12;
-      if (last_in[n] + 9 > bound) bound = last_in[n] + 9;
+      automatic longint bound = last_in[n] + 9;
       if (n > 0 && out_first[n-1] + 4 > bound) bound = out_first[n-1] + 4;
       if (n < cases.size()) begin
         $display("%-20s first beat at t0+%0d, t1+%0d", cases[n].name, out_first[n] - first_in[n],
