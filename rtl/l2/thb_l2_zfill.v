@@ -171,12 +171,16 @@ module thb_l2_zfill (
   reg                  pres_raw_reg;
   reg                  pres_nodata_reg;
   reg  [`THB_ZB_W-1:0] pres_block_reg;
+  reg                  shadow_reg;
+  reg  [   SLOT_W-1:0] shadow_slot_reg;
   wire                 dec_ready;
   wire                 pres_leave;
   wire                 block_now;
   wire                 head_single;
   wire [          1:0] head_halves;
   wire                 row_written;
+  wire                 shadow_hit;
+  wire                 shadow_read;
   wire                 direct;
   wire                 issue;
 
@@ -184,23 +188,44 @@ module thb_l2_zfill (
   assign head_single = head_nodata || (head_last_beat == 2'd0);
   assign head_halves = (head_sectors > 4'd1) ? 2'b11 : 2'b01;
 
-  // A one-row block whose row is written whole in the cycle it is queued
-  // goes to the decompressor straight from the fill beat, when the
-  // decompressor takes it at once. This saves the RAM read.
+  // While the RAM output is free, every fill write also reads its slot, so
+  // the RAM output and the forwarded sector hold the slot as it was before
+  // the current cycle. A coded block then goes to the decompressor in the
+  // cycle it is queued, built from that image and the fill beat of the
+  // cycle, when the decompressor takes it at once. A one-row block whose row
+  // is written whole in that cycle needs no image.
   assign row_written = (s_wr_valid != 2'b00) && !head_nodata &&
       ({s_wr_slot, s_wr_beat} == {head_slot, 2'd0});
-  assign direct = block_now && head_single && !head_raw && !pres_reg && dec_ready &&
-      (head_nodata || (row_written && ((s_wr_valid & head_halves) == head_halves)));
+  assign shadow_hit = shadow_reg && (shadow_slot_reg == head_slot);
+  assign direct = block_now && !head_raw && !pres_reg && dec_ready && (head_nodata || shadow_hit ||
+      (head_single && row_written && ((s_wr_valid & head_halves) == head_halves)));
 
   // The RAM output register holds the block on show, so a new read waits
   // until that block leaves
   assign issue = head_valid && !direct && (!pres_reg || pres_leave);
+  assign shadow_read = !issue && !pres_reg && (s_wr_valid != 2'b00);
   assign queue_pop = issue && queue_valid;
   assign queue_push = s_block_valid && s_block_ready && (queue_valid || !(issue || direct));
-  assign rd_en = issue && !head_nodata;
-  assign rd_slot = head_slot;
+  assign rd_en = (issue && !head_nodata) || shadow_read;
+  assign rd_slot = issue ? head_slot : s_wr_slot;
   assign slot_done = (issue || direct) && !head_nodata;
   assign done_slot = head_slot;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_reg <= 1'b0;
+    end else if (shadow_read) begin
+      shadow_reg <= 1'b1;
+    end else if (issue || (s_wr_valid != 2'b00)) begin
+      shadow_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (shadow_read) begin
+      shadow_slot_reg <= s_wr_slot;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -225,16 +250,17 @@ module thb_l2_zfill (
   // ===========================================================================
 
   // The RAM returns old data for a sector written in the cycle it is read,
-  // which happens when a block is read as its last beat arrives. That
-  // sector is taken from the fill beat instead.
+  // so that sector is taken from the fill beat instead
   reg  [        1:0] fwd_half_reg;
   reg  [        1:0] fwd_row_reg;
   reg  [2*ROW_W-1:0] fwd_data_reg;
   wire [8*ROW_W-1:0] image_rows;
+  wire [8*ROW_W-1:0] stored_rows;
+  wire [8*ROW_W-1:0] direct_rows;
 
   always @(posedge clk) begin
-    if (issue) begin
-      fwd_half_reg <= (s_wr_slot == head_slot) ? s_wr_valid : 2'b00;
+    if (rd_en) begin
+      fwd_half_reg <= (s_wr_slot == rd_slot) ? s_wr_valid : 2'b00;
       fwd_row_reg <= s_wr_beat;
       fwd_data_reg <= {
         s_wr_poison[1], s_wr_data[HALF_W+:HALF_W], s_wr_poison[0], s_wr_data[0+:HALF_W]
@@ -245,9 +271,15 @@ module thb_l2_zfill (
   generate
     for (r = 0; r < 4; r = r + 1) begin : gen_image
       for (h = 0; h < 2; h = h + 1) begin : gen_half
-        assign image_rows[(2*r+h)*ROW_W+:ROW_W] = pres_nodata_reg ? {ROW_W{1'b0}} :
+        assign stored_rows[(2*r+h)*ROW_W+:ROW_W] =
             (fwd_half_reg[h] && (fwd_row_reg == r)) ? fwd_data_reg[h*ROW_W+:ROW_W] :
             ram_rows[(2*r+h)*ROW_W+:ROW_W];
+        assign image_rows[(2*r+h)*ROW_W+:ROW_W] = pres_nodata_reg ? {ROW_W{1'b0}} :
+            stored_rows[(2*r+h)*ROW_W+:ROW_W];
+        assign direct_rows[(2*r+h)*ROW_W+:ROW_W] = head_nodata ? {ROW_W{1'b0}} :
+            (s_wr_valid[h] && (s_wr_beat == r)) ?
+            {s_wr_poison[h], s_wr_data[h*HALF_W+:HALF_W]} :
+            (shadow_hit ? stored_rows[(2*r+h)*ROW_W+:ROW_W] : {ROW_W{1'b0}});
       end
     end
   endgenerate
@@ -255,11 +287,15 @@ module thb_l2_zfill (
   // Payload and sector poison of the block on show
   wire [4*`THB_BEAT_W-1:0] image_data;
   wire [              7:0] image_poison;
+  wire [4*`THB_BEAT_W-1:0] direct_data;
+  wire [              7:0] direct_poison;
 
   generate
     for (r = 0; r < 8; r = r + 1) begin : gen_split
       assign image_data[r*HALF_W+:HALF_W] = image_rows[r*ROW_W+:HALF_W];
       assign image_poison[r] = image_rows[r*ROW_W+HALF_W];
+      assign direct_data[r*HALF_W+:HALF_W] = direct_rows[r*ROW_W+:HALF_W];
+      assign direct_poison[r] = direct_rows[r*ROW_W+HALF_W];
     end
   endgenerate
 
@@ -315,10 +351,9 @@ module thb_l2_zfill (
   wire [4*`THB_BEAT_W-1:0] feed_data;
   wire [              7:0] feed_poison;
 
-  assign feed_block = pres_reg ? pres_block_reg : head;
-  assign feed_data = pres_reg ? image_data :
-      {{(3 * `THB_BEAT_W) {1'b0}}, head_nodata ? {`THB_BEAT_W{1'b0}} : s_wr_data};
-  assign feed_poison = pres_reg ? image_poison : {6'd0, head_nodata ? 2'b00 : s_wr_poison};
+  assign feed_block  = pres_reg ? pres_block_reg : head;
+  assign feed_data   = pres_reg ? image_data : direct_data;
+  assign feed_poison = pres_reg ? image_poison : direct_poison;
 
   thb_zdecomp #(
       .TAG_WIDTH(TRK_W)
