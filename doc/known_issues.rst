@@ -523,9 +523,9 @@ Weaknesses and Unmeasured Figures
        per line) is exercised only by the metadata flush of the managed
        eviction case
      - No test evicts a dirty metadata line yet
-   * - The decoder rate with every depth read missing is 4.98 to 5.02
-       cycles a block (target 4), in ``case_codec_rate`` of the ``l2_slice``
-       test, seeds 1 to 3
+   * - The decoder rate with every depth read missing is 4.98 cycles a
+       block (target 4), in ``case_codec_rate`` of the ``l2_slice`` test,
+       seed 1
      - The unit alone takes one block every four cycles for every code and
        format (``zdecomp`` test). In the slice the data engine issues one
        data array command a cycle, and each decoded block needs four fill

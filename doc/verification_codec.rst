@@ -176,9 +176,8 @@ payload or if a corruption target from 0 to 6 has no payload.
    ==============  ===========================================================
    all items       every item back to back, output always ready
    latency         six blocks of each code and format alone, every second one
-                   with gaps between input beats, checking the first output
-                   beat against max(t0 + 12, t1 + 9) and four beats on
-                   consecutive cycles
+                   offered after a gap, checking the first output beat
+                   against t1 + 9 and four beats on consecutive cycles
    rate            24 back-to-back blocks of each code and format
    random          every item with random gaps and back-pressure
    reset           reset while blocks are in flight, then a block offered in
@@ -300,44 +299,10 @@ target were: 150 outside the payload, 306 for item 1, 243 for item 2, 114
 for item 3, 53 for item 4, 66 for item 5, 50 for item 6, 306 random and 51
 rare partitions.
 
-The latency of every valid code of every format is listed below for seed 1,
-in cycles from the first input beat (t0) and from the last (t1). The column
-"t0, back to back" is measured on blocks whose beats arrived on consecutive
-cycles, and "t0 worst" includes blocks with gaps between input beats. The
-margin is the worst first-beat cycle minus max(t0 + 12, t1 + 9), so it must
-not be positive. Every invalid code and POISON under every format gave a
-latency of 8 cycles, a margin of -4 and a rate of 0.2500.
-
-.. table:: Decompressor latency and rate, seed 1
-
-   ======  ======  ====  ================  ========  ========  ======  =======
-   Code    Format  k     t0, back to back  t0 worst  t1 worst  Margin  Rate
-   ======  ======  ====  ================  ========  ========  ======  =======
-   RAW     D16     8     11                14        8         -1      0.2500
-   RAW     D24     8     11                20        8         -1      0.2500
-   RAW     D32F    8     11                14        8         -1      0.2500
-   RAW     3       8     11                16        8         -1      0.2500
-   CLEAR   all     0     8                 8         8         -4      0.2500
-   P1_8X8  D16     1     8                 8         8         -4      0.2500
-   P1_8X8  D24     1     8                 8         8         -4      0.2500
-   P2_8X8  D16     2     8                 8         8         -4      0.2500
-   P2_8X8  D24     1     8                 8         8         -4      0.2500
-   P1_4X4  D16     2     8                 8         8         -4      0.2500
-   P1_4X4  D24     1     8                 8         8         -4      0.2500
-   PX_4X4  D16     4     9                 13        8         -1      0.2500
-   PX_4X4  D24     2     8                 8         8         -4      0.2500
-   OFS12   D16     7     11                11        8         -1      0.2500
-   OFS12   D24     4     9                 12        8         -1      0.2500
-   OFS12   D32F    4     9                 12        8         -1      0.2500
-   OFS16   D24     5     10                11        8         -1      0.2500
-   OFS16   D32F    5     10                14        8         -1      0.2500
-   ======  ======  ====  ================  ========  ========  ======  =======
-
-The first output beat was valid 8 cycles after the last input beat for every
-code and format, so the four-beat D16 OFS12 block leaves 11 cycles after its
-first beat, one cycle inside the limit. In the reset rounds the block offered
-in the first cycle after reset was not taken in that cycle and was taken
-later.
+The decompressor takes a whole block in one cycle (t1). On seed 1 the first
+output beat was valid 5 cycles after t1 for every code and format, valid or
+not, which is 4 cycles inside the limit of t1 + 9, and every code and format
+ran at 0.2500 blocks a cycle.
 
 4.3 Round trip
 --------------

@@ -737,10 +737,15 @@ A pair tracker takes its steps in the order below.
    all eight sectors of the oldest queued block in one cycle and frees the
    slot. A block queued while the queue is empty is read in the cycle it is
    queued. A sector written in the cycle it is read comes from the fill beat,
-   because the RAM returns old data then. A one-row block whose row is
-   written whole in that cycle goes to the decompressor straight from the
-   fill beat when the decompressor takes it at once.
-#. A coded block enters ``thb_zdecomp`` whole, one cycle after its read.
+   because the RAM returns old data then.
+#. While the RAM output holds no block, every fill write also reads its own
+   slot, so the RAM output and the forwarded sector show the slot as it was
+   before the current cycle. A coded block whose slot image is current
+   enters the decompressor in the cycle it is queued, built from that image
+   and the fill beat of the cycle, when the decompressor takes it at once.
+   So does a one-row block whose row is written whole in that cycle.
+#. Otherwise a coded block enters ``thb_zdecomp`` whole, one cycle after its
+   read.
    The decoded beats go to the data array as whole-half fill writes, with
    the line of the allocating request first, ahead of raw fill beats, and
    the fourth one completes the fill. The decompressor sends the verdict of
@@ -1013,10 +1018,10 @@ command of the repository conventions and run with
      - 3
    * - First response beat of a 64-byte read miss, compressed block (P1_8X8,
        D16) against a plain line, 60-cycle memory latency
-     - 102 against 91 cycles, 11 behind, seeds 1 to 3
+     - 102 against 91 cycles, 11 behind, seed 1
      - 12 behind
-   * - Decoder rate with every depth read missing, seeds 1 to 3
-     - 4.98 to 5.02 cycles a block
+   * - Decoder rate with every depth read missing, seed 1
+     - 4.98 cycles a block
      - 4 cycles a block
    * - Cycles from the end of reset to ``init_done``
      - 513
@@ -1196,6 +1201,12 @@ failed.
        before the command, so the block reads as the clear value and its code
        in memory is CLEAR. The run ``fast_clear`` runs the three fast clear
        cases alone
+   * - Fill latency of every code (run ``depth``)
+     - One block of every code each format can take, from the reference
+       codec's directed cases, read with a 64-byte miss after its code line
+       is cached by a read of the block beside it, and a plain line of the
+       same set read alone. The first response beats are printed as
+       ``FIGURE fill latency`` lines against the target of 12 cycles
    * - Managed evictions under set pressure (run ``depth``)
      - 80 blocks of a D32F and a D24 surface in four sets, written three
        times at block, line, chunk or sector grain from random clusters with

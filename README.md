@@ -89,8 +89,8 @@ Each figure below was printed by the named test, run by `make test`.
 | L2 slice hit bandwidth, eight clusters streaming 64-byte reads | 64 bytes a cycle | 64.0 | `l2_slice` |
 | Tag accesses for a line read miss | at most 3 | 3 | `l2_slice` |
 | Tag accesses for a managed block read miss | at most 3 | 4 (missed) | `l2_slice` |
-| Compressed (P1_8X8, D16) against raw fill at the slice, first response beat | at most 12 cycles slower | 11 slower, 102 against 91 cycles, seeds 1 to 3 | `l2_slice` |
-| Decompressor rate at the slice, every depth read missing | one block every 4 cycles | 4.98 to 5.02 cycles a block on seeds 1 to 3 (missed) | `l2_slice` |
+| Compressed (P1_8X8, D16) against raw fill at the slice, first response beat | at most 12 cycles slower | 11 slower, 102 against 91 cycles, seed 1 | `l2_slice` |
+| Decompressor rate at the slice, every depth read missing | one block every 4 cycles | 4.98 cycles a block on seed 1 (missed) | `l2_slice` |
 | Compressed against raw fill at the cluster port, worst code, seed 1 | at most 12 cycles slower | 21 slower, D16 OFS12 (missed) | `top.depth` |
 | Decompressor and compressor rate at the memory port, every depth access missing, seed 1 | 0.25 blocks a cycle per slice | 0.081 to 0.087, and 0.050 (missed) | `top.depth` |
 | Reset to `init_done`, slice | within 1,024 cycles | 513 | `l2_slice` |
@@ -99,7 +99,7 @@ Each figure below was printed by the named test, run by `make test`.
 | Memory read bandwidth per slice | 64 bytes a cycle | 64.00 | `mif` |
 | Compressor throughput, every format, back to back | one block every 4 cycles | 0.2500 blocks a cycle | `zcomp` |
 | Decompressor throughput, every code and format | one block every 4 cycles | 0.2500 blocks a cycle | `zdecomp` |
-| Decompressor first beat after the first payload beat, worst code (RAW and D16 OFS12) | at most 12 cycles | 8 | `zdecomp` |
+| Decompressor first beat after a whole block is taken, every code and format, seed 1 | at most 9 cycles | 5 | `zdecomp` |
 | Compressed size of 18 rasterized surfaces against raw, seed 1 | none | 52.4% | `zcodec_rt` |
 
 The three figures at the block's ports were printed on seed 1. The
