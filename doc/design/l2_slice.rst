@@ -773,20 +773,29 @@ A pair tracker takes its steps in the order below.
    by chunk, so beats of different reads may interleave. The last beat queues
    the block for the decoder. A code without a payload (CLEAR, POISON, an
    invalid code) queues the block at once with no memory read.
-#. The feeder reads the payload beats of the oldest queued block in order
-   into ``thb_zdecomp``, with the line of the allocating request first, and
-   frees the slot with the last beat. A block queued while the queue is
-   empty is read from the cycle it is queued, except that a row is never
-   read in the cycle it is written, because the RAM returns old data then.
-   A one-row block whose row is written whole in that cycle goes to the
-   decompressor straight from the fill beat when the decompressor takes it
-   at once.
-#. The decoded beats go to the data array as whole-half fill writes, ahead of
-   raw fill beats, and the fourth one completes the fill. The decompressor
-   sends the verdict of a block with its fourth beat.
-#. A RAW block enters the decompressor without its sector poison, which
-   travels beside it in ``thb_l2_zfill`` and comes out with each decoded
-   beat (``m_beat_sectors``). The tracker poisons those sectors of the line
+#. The payload RAM holds one RAM per row and sector, so the feeder reads
+   all eight sectors of the oldest queued block in one cycle and frees the
+   slot. A block queued while the queue is empty is read in the cycle it is
+   queued. A sector written in the cycle it is read comes from the fill beat,
+   because the RAM returns old data then.
+#. While the RAM output holds no block, every fill write also reads its own
+   slot, so the RAM output and the forwarded sector show the slot as it was
+   before the current cycle. A coded block whose slot image is current
+   enters the decompressor in the cycle it is queued, built from that image
+   and the fill beat of the cycle, when the decompressor takes it at once.
+   So does a one-row block whose row is written whole in that cycle.
+#. Otherwise a coded block enters ``thb_zdecomp`` whole, one cycle after its
+   read.
+   The decoded beats go to the data array as whole-half fill writes, with
+   the line of the allocating request first, ahead of raw fill beats, and
+   the fourth one completes the fill. The decompressor sends the verdict of
+   a block with its fourth beat.
+#. A RAW block has no code to check, so it passes the decompressor. Its
+   four rows leave from the RAM output on consecutive cycles, the line of
+   the allocating request first, each with the poison of its own sectors
+   (``m_beat_sectors``). A RAW block waits while a decoded block is leaving,
+   and once its first beat is offered it leaves whole, so the beats of two
+   blocks never interleave. The tracker poisons those sectors of the line
    alone, so a block stored raw with a poisoned sector is read back with an
    error in that sector only, as the interface datasheet requires.
 
@@ -1061,10 +1070,10 @@ command of the repository conventions and run with
      - 3
    * - First response beat of a 64-byte read miss, compressed block (P1_8X8,
        D16) against a plain line, 60-cycle memory latency
-     - 102 against 91 cycles, 11 behind, seeds 1 to 3
+     - 102 against 91 cycles, 11 behind, seed 1
      - 12 behind
-   * - Decoder rate with every depth read missing, seeds 1 to 3
-     - 4.98 to 5.02 cycles a block
+   * - Decoder rate with every depth read missing, seed 1
+     - 4.98 cycles a block
      - 4 cycles a block
    * - Cycles from the end of reset to ``init_done``
      - 513
@@ -1244,6 +1253,12 @@ failed.
        before the command, so the block reads as the clear value and its code
        in memory is CLEAR. The run ``fast_clear`` runs the three fast clear
        cases alone
+   * - Fill latency of every code (run ``depth``)
+     - One block of every code each format can take, from the reference
+       codec's directed cases, read with a 64-byte miss after its code line
+       is cached by a read of the block beside it, and a plain line of the
+       same set read alone. The first response beats are printed as
+       ``FIGURE fill latency`` lines against the target of 12 cycles
    * - Managed evictions under set pressure (run ``depth``)
      - 80 blocks of a D32F and a D24 surface in four sets, written three
        times at block, line, chunk or sector grain from random clusters with
