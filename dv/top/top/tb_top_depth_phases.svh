@@ -201,6 +201,10 @@ bit     held_armed;
 bit     held_seen;
 bit     held_open;
 logic   [7:0] held_id;
+longint held_return;
+addr_t  watch_block;
+longint watch_writes;
+longint watch_first;
 
 always @(posedge clk) begin
   if (rst_n) begin
@@ -213,6 +217,10 @@ always @(posedge clk) begin
         if (n >= 0) begin
           depth_write_bytes[n] += (longint'(m_axi_awlen[8*p+:8]) + 1) << m_axi_awsize[3*p+:3];
           if (a[7:0] == 8'h00 && count_evictions) evicted_blocks++;
+          if (held_armed && ((a >> 8) == (watch_block >> 8))) begin
+            if (watch_writes == 0) watch_first = cycle;
+            watch_writes++;
+          end
           if (a[7:0] == 8'h00 && rate_window && (n == RATE_WRITE)) begin
             if (rate_writes[p] == 0) rate_write_first[p] = cycle;
             rate_write_last[p] = cycle;
@@ -239,7 +247,8 @@ always @(posedge clk) begin
       end
       if (held_open && m_axi_rvalid[p] && m_axi_rready[p] && m_axi_rlast[p] &&
           (m_axi_rid[8*p+:8] == held_id) && (p == int'(slice_of(held_line)))) begin
-        held_open = 1'b0;
+        held_open   = 1'b0;
+        held_return = cycle;
       end
     end
   end
@@ -344,6 +353,16 @@ task automatic flush_all();
   apb_write(REG_MAINT_CMD, 32'h8000_0003);
   maint_wait("flush all");
   model.flush_done(flush_stamp, stamp());
+endtask
+
+// A case that must miss in the metadata cache flushes and then invalidates.
+// Flush all leaves the metadata lines cached and clean (metadata cache
+// datasheet, Section 5), and invalidate all drops them (interface datasheet,
+// Section 7.1). Nothing is dirty by then, so the invalidate drops no data.
+task automatic flush_drop_all();
+  flush_all();
+  apb_write(REG_MAINT_CMD, 32'h8000_0004);
+  maint_wait("invalidate all");
 endtask
 
 task automatic flush_range(addr_t start, addr_t stop);
@@ -694,8 +713,33 @@ task automatic case_corner_edge(bit mirror);
   uid = core_load(6, 0, block + 40'h40, MTYPE_AGENT);
   core_wait(6, uid);
   if (core_chunk(6, uid) != blk[512+:512]) depth_fail("corner edge block reads back wrong");
+
+  // Code and payload in memory against the reference codec
+  flush_all();
+  check_block(LATENCY_SURFACE + 1, block);
   depth_hit(mirror ? "depth.corner_edge_d0" : "depth.corner_edge");
 endtask
+
+// Holds the next read of the block's metadata line for 2,500 cycles and
+// watches the block's write-backs
+task automatic hold_meta(int n, addr_t block);
+  held_line    = code_line(n, block);
+  held_armed   = 1'b1;
+  held_seen    = 1'b0;
+  held_open    = 1'b0;
+  held_return  = 0;
+  watch_block  = block;
+  watch_writes = 0;
+  watch_first  = 0;
+  mem_stall(held_line, 1'b0, 1, 2500);
+endtask
+
+// The eviction is known only by its write-back at the memory port
+function automatic void expect_write_back(string name);
+  $display("[%0d] depth: %s: metadata read returned at %0d, %0d write-backs of %010h from %0d",
+           cycle, name, held_return, watch_writes, watch_block, watch_first);
+  if (watch_writes == 0) depth_fail($sformatf("%s: no write-back of %010h", name, watch_block));
+endfunction
 
 // The metadata read of the super-tile is held while its dirty block is flushed
 task automatic case_evict_meta_miss();
@@ -707,7 +751,7 @@ task automatic case_evict_meta_miss();
   longint start;
   phase = "depth eviction during metadata miss";
   n = 4;
-  flush_all();
+  flush_drop_all();
   mem_latency(60, 30, 0);
   block = surface_base(n) + 40'h100;
   other = '0;
@@ -721,11 +765,7 @@ task automatic case_evict_meta_miss();
   end
   if (other == '0) $fatal(1, "no second block shares the metadata line of %010h", block);
 
-  held_line  = code_line(n, block);
-  held_armed = 1'b1;
-  held_seen  = 1'b0;
-  held_open  = 1'b0;
-  mem_stall(held_line, 1'b0, 1, 2500);
+  hold_meta(n, block);
   data = depth_expect[block];
   for (int i = 0; i < 64; i++) data[32*i+:32] = 32'h0040_0000 + 32'(3 * i);
   write_block(2, block, data, 0);
@@ -747,6 +787,7 @@ task automatic case_evict_meta_miss();
     depth_fail($sformatf("read of %010h while its metadata was held returns other data", other));
   end
   wait_all_idle();
+  expect_write_back("eviction during metadata miss");
   held_armed = 1'b0;
   memory_clear_injections();
   mem_latency(192, 96, 8);
@@ -766,7 +807,7 @@ task automatic case_replace_meta_miss();
   bit open_at_last;
   phase = "depth replacement during metadata miss";
   n = 5;
-  flush_all();
+  flush_drop_all();
   mem_latency(60, 30, 0);
   block = surface_base(n) + 40'h200;
   other = '0;
@@ -780,11 +821,7 @@ task automatic case_replace_meta_miss();
   end
   if (other == '0) $fatal(1, "no second block shares the metadata line of %010h", block);
 
-  held_line  = code_line(n, block);
-  held_armed = 1'b1;
-  held_seen  = 1'b0;
-  held_open  = 1'b0;
-  mem_stall(held_line, 1'b0, 1, 2500);
+  hold_meta(n, block);
   data = depth_expect[block];
   for (int i = 0; i < 64; i++) data[32*i+:32] = 32'h0050_0000 + 32'(5 * i);
   write_block(2, block, data, 0);
@@ -816,6 +853,7 @@ task automatic case_replace_meta_miss();
     depth_fail($sformatf("read of %010h while its metadata was held returns other data", other));
   end
   wait_all_idle();
+  expect_write_back("replacement during metadata miss");
   held_armed = 1'b0;
   memory_clear_injections();
   mem_latency(192, 96, 8);
@@ -823,6 +861,151 @@ task automatic case_replace_meta_miss();
   check_block(n, block);
   acquire_all();
   read_back(block);
+endtask
+
+// An eviction by replacement while the metadata read of its super-tile is
+// held, and a fast clear of the surface started behind both. The eviction
+// and its code update complete before the clear writes the code (interface
+// datasheet, Section 5.3), so every block ends CLEAR. A read taken before
+// the command may see the old data or the clear value, and requests taken
+// after it see the cleared surface (Section 7.2).
+task automatic case_evict_meta_miss_clear();
+  int n;
+  addr_t block;
+  addr_t other;
+  zblock_t data;
+  zblock_t old_other;
+  zblock_t cleared;
+  zblock_t written;
+  int before_uid;
+  int after_uid;
+  addr_t third;
+  int load_uid[$];
+  int load_owner[$];
+  longint start;
+  longint clear_start;
+  block_t seen;
+  bit busy;
+  phase = "depth eviction during metadata miss and fast clear";
+  n = LATENCY_SURFACE + 2;
+  flush_drop_all();
+  mem_latency(60, 30, 0);
+  block = surface_block(n, 5, 1);
+  other = '0;
+  for (int b = 0; b < surface_blocks(n); b++) begin
+    addr_t a;
+    a = surface_base(n) + (addr_t'(b) << 8);
+    if ((a != block) && (slice_of(a) == slice_of(block)) &&
+        (code_line(n, a) == code_line(n, block))) begin
+      other = a;
+    end
+  end
+  if (other == '0) $fatal(1, "no second block shares the metadata line of %010h", block);
+  third = surface_block(n, 9, 1);
+
+  // Both blocks hold data of their own before the case
+  for (int i = 0; i < 64; i++) data[32*i+:32] = 32'h3F00_0000 + 32'(7 * i);
+  write_block(1, other, data, 0);
+  wait_all_idle();
+  flush_drop_all();
+  old_other = depth_expect[other];
+
+  hold_meta(n, block);
+  for (int i = 0; i < 64; i++) data[32*i+:32] = 32'h3F10_0000 + 32'(5 * i);
+  write_block(2, block, data, 0);
+  before_uid = zb_read(5, 3, other);
+
+  start = cycle;
+  while (!held_seen && (cycle - start < 3000)) @(posedge clk);
+  if (!held_seen) begin
+    depth_fail($sformatf("no metadata read of %010h within 3000 cycles", held_line));
+    zb_wait(5, before_uid);
+  end else begin
+    // More lines of the block's set and slice than the L2 has ways
+    for (int k = 0; k < 2 * `THB_L2_WAYS; k++) begin
+      addr_t a;
+      int c;
+      a = PRESSURE_BASE + 40'h0200_0000 + (addr_t'(k) << 19) + (addr_t'(block[18:10]) << 10);
+      a[9:8] = a[9:8] ^ slice_of(a) ^ slice_of(block);
+      c = k % CLUSTERS;
+      load_uid.push_back(core_load(c, k % 16, a, MTYPE_AGENT));
+      load_owner.push_back(c);
+    end
+
+    // The clear starts once the set loads are done, while the read is held
+    busy = 1'b1;
+    while (busy && held_open) begin
+      @(posedge clk);
+      busy = 1'b0;
+      for (int c = 0; c < CLUSTERS; c++) if (!core_idle(c)) busy = 1'b1;
+    end
+
+    // The model sees the clear as a write of every byte at the command
+    cleared = clear_block(n);
+    for (int b = 0; b < surface_blocks(n); b++) begin
+      addr_t each;
+      each = surface_base(n) + (addr_t'(b) << 8);
+      for (int k = 0; k < 4; k++) begin
+        addr_t chunk;
+        chunk = each + addr_t'(64 * k);
+        if (model.needs_chunk(chunk)) model.touch_chunk(chunk, cleared[512*k+:512]);
+        else begin
+          for (int i = 0; i < 64; i++) begin
+            model.host_write(chunk + addr_t'(i), cleared[512*k+8*i+:8], stamp());
+          end
+        end
+      end
+      depth_expect[each] = cleared;
+    end
+    clear_start = cycle;
+    apb_write(REG_MAINT_CMD, 32'h8000_0000 | (32'(n) << 8) | 32'd5);
+    $display("[%0d] depth: fast clear of surface %0d started, %0d write-backs of %010h so far",
+             cycle, n, watch_writes, block);
+    if (held_open) depth_hit("depth.evict_meta_miss_fast_clear");
+    else depth_fail("the held metadata read returned before the fast clear started");
+
+    // Taken after the command: a read of the evicted block and a one-sector
+    // write to a third block
+    after_uid = zb_read(6, 3, block);
+    written = cleared;
+    written[255:0] = {8{32'h3F20_0000}};
+    write_block(7, third, written, 3);
+    maint_wait("fast clear");
+    $display("[%0d] depth: fast clear from %0d done, metadata read returned at %0d", cycle,
+             clear_start, held_return);
+    foreach (load_uid[i]) core_wait(load_owner[i], load_uid[i]);
+
+    zb_wait(5, before_uid);
+    seen = zb_data(5, before_uid);
+    if (zb_error(5, before_uid)) begin
+      depth_fail($sformatf("read of %010h before the fast clear: error response", other));
+    end else begin
+      for (int i = 0; i < 256; i++) begin
+        if ((seen[8*i+:8] != old_other[8*i+:8]) && (seen[8*i+:8] != cleared[8*i+:8])) begin
+          depth_fail($sformatf("read of %010h before the fast clear: byte %0d is %02h, not the old data or the clear value",
+                               other, i, seen[8*i+:8]));
+          break;
+        end
+      end
+    end
+    zb_wait(6, after_uid);
+    if (zb_error(6, after_uid) || (zb_data(6, after_uid) != cleared)) begin
+      depth_fail($sformatf("read of %010h after the fast clear is not the clear value", block));
+    end
+  end
+  wait_all_idle();
+  expect_write_back("eviction during metadata miss and fast clear");
+  held_armed = 1'b0;
+  memory_clear_injections();
+  mem_latency(192, 96, 8);
+
+  // Every block CLEAR but the one written after the command
+  flush_all();
+  check_surface(n);
+  acquire_all();
+  read_back(block);
+  read_back(other);
+  read_back(third);
 endtask
 
 // Data requests park on a metadata read that times out
@@ -836,7 +1019,7 @@ task automatic case_meta_timeout();
   bit found;
   phase = "depth metadata timeout";
   n = 7;
-  flush_all();
+  flush_drop_all();
   line = '0;
   for (int b = 0; b < surface_blocks(n); b++) begin
     addr_t a;
@@ -1163,6 +1346,7 @@ function automatic void depth_report();
       "depth.corner_edge_d0",
       "depth.evict_during_meta_miss",
       "depth.replace_meta_miss",
+      "depth.evict_meta_miss_fast_clear",
       "depth.meta_timeout_done",
       "depth.fill_latency",
       "depth.d16_jump",
@@ -1225,6 +1409,7 @@ task automatic depth_run();
   case_corner_edge(1'b1);
   case_evict_meta_miss();
   case_replace_meta_miss();
+  case_evict_meta_miss_clear();
   case_meta_timeout();
   measure_fill_latency();
   measure_codec_rate();
