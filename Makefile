@@ -41,16 +41,20 @@ model:
 ERRORS_FULL_SEEDS      ?= 1 2 3 4 5 6 7 8
 ERRORS_FULL_INJECTIONS ?= 1270
 ERRORS_FULL_ROUND      ?= 96
-ERRORS_FULL_JOBS       ?= 4
+ERRORS_FULL_JOBS       ?= 3
 ERRORS_FULL_DIR        := build/errors_full
+# A finished build of the same sources may be named instead, which skips the
+# build (for example ERRORS_FULL_OBJ=build/unit/top/obj)
+ERRORS_FULL_OBJ        ?=
 
 errors-full:
 	@mkdir -p $(ERRORS_FULL_DIR)
-	@scripts/build_test.sh top $(ERRORS_FULL_DIR)/obj > $(ERRORS_FULL_DIR)/build.log 2>&1 || \
-	  { echo "BUILD FAILED top (see $(ERRORS_FULL_DIR)/build.log)"; exit 1; }
+	@if [ -z "$(ERRORS_FULL_OBJ)" ]; then \
+	  scripts/build_test.sh top $(ERRORS_FULL_DIR)/obj > $(ERRORS_FULL_DIR)/build.log 2>&1 || \
+	  { echo "BUILD FAILED top (see $(ERRORS_FULL_DIR)/build.log)"; exit 1; }; fi
 	@echo $(ERRORS_FULL_SEEDS) | tr ' ' '\n' | xargs -P $(ERRORS_FULL_JOBS) -I{} bash -c '\
 	  log=$(ERRORS_FULL_DIR)/seed_{}.log; \
-	  $(ERRORS_FULL_DIR)/obj/Vtb_top +verilator+rand+reset+2 +verilator+seed+{} +seed={} \
+	  $(or $(ERRORS_FULL_OBJ),$(ERRORS_FULL_DIR)/obj)/Vtb_top +verilator+rand+reset+2 +verilator+seed+{} +seed={} \
 	    +group=errors +injections=$(ERRORS_FULL_INJECTIONS) +per_round=$(ERRORS_FULL_ROUND) \
 	    +watchdog=0 > $$log 2>&1; \
 	  if [ $$? -eq 0 ] && grep -q "^TEST PASSED" $$log; then \

@@ -760,8 +760,14 @@ Errors are injected through the RAM wrappers. The test finds the entry of a
 line from the field layouts of the unit datasheets (L1 tag and data, L2 tag
 bank and row of a set, L2 data bank ``{way[0], A[6]}`` and row
 ``{set, way[3:1]}``, metadata tag and data row ``{set, way}``) and flips one
-or two bits of one codeword. A write-back buffer entry is found by comparing
-its RAM before and after a flush that is held at the AW channel. Memory faults
+or two bits of one codeword. A metadata data flip goes into the word that
+holds the code of the block that the probe reads, so the probe reads the
+damaged word. A write-back
+buffer row is found by its line's data among the rows written since a
+snapshot, during a flush of both lines of a block that is held at the AW
+channel. The flip goes into a line whose write is not the one waiting in the
+AW register, because the W path has already read the rows of that write
+(memory interface datasheet, Section 4.3). Memory faults
 come from the memory models: ``SLVERR`` and ``DECERR`` on every attempt
 (``MEM_RETRY`` plus one), ``RPOISON`` from stored poison, a stall of three
 timeouts, and a reserved code written into a block's metadata. A line that
@@ -797,7 +803,7 @@ The groups are listed below.
                sets 64 to 511, away from the random pool. Each injection is
                followed by a read of the line. Corrected kinds must not reach
                the client, and the uncorrected kinds of Section 8 must. The
-               first round also runs the three directed cases below. At the
+               first round also runs the four directed cases below. At the
                end of a round the record queue is drained over APB, every
                injection must have a record of its source, unit and address
                (the set for tag errors), and ``CE_COUNT`` plus ``UE_COUNT``
@@ -869,19 +875,32 @@ The directed cases of the first round are listed below.
                                     cluster to the line 200 cycles after the
                                     flush starts. Every value read later must
                                     be one the model allows or an error.
+   Tag double-bit on a pending way  A read whose fill is stalled for 600
+   and in a set word                cycles, and a second read waiting on it.
+                                    Two bits of the pending way's tag entry
+                                    flip, then a read of the other line of
+                                    its block reads the set. The same again
+                                    in another set with two bits of the set
+                                    word. Each must leave an uncorrected
+                                    record with the set and a set entry in
+                                    the quarantine, and after the quarantine
+                                    is cleared all three chunks must read
+                                    back without an error.
    ===============================  ==========================================
 
 CI runs ``errors`` with 24 injections (one round) on seed 1. The figure of
 10,000 injections is shared by fixed seeds in ``make errors-full``, which
 builds the test in ``build/errors_full`` and runs seeds 1 to 8 side by side
-(``ERRORS_FULL_JOBS`` at a time, 4 by default), each with
+(``ERRORS_FULL_JOBS`` at a time, 3 by default), each with
 ``+injections=1270 +per_round=96 +watchdog=0`` and without the runner's time
 limit. A round of 96 injections carries the same checks as the CI round: the
 model checks every response, the hang check stays, and the round ends with
 the record match, the count check and a reset in traffic. Each round prints
 a ``ROUND`` line with the injections checked so far, so a run stopped early
 still gives its count. ``ERRORS_FULL_SEEDS``, ``ERRORS_FULL_INJECTIONS`` and
-``ERRORS_FULL_ROUND`` override the defaults, and ``+errors_verbose`` prints
+``ERRORS_FULL_ROUND`` override the defaults, ``ERRORS_FULL_OBJ`` names a
+finished build of the same sources to run instead of building, and
+``+errors_verbose`` prints
 every injection and record. The results are given in Section State.
 
 Targets

@@ -11,6 +11,7 @@
 `define THB_META_TAG_MEM(S, W) u_dut.g_slice[S].u_slice.u_meta.u_pipe.gen_way[W].u_ram.mem_reg
 `define THB_META_DATA_MEM(S, W) u_dut.g_slice[S].u_slice.u_meta.u_data.gen_word[W].u_ram.mem_reg
 `define THB_WBB_MEM(S) u_dut.g_slice[S].u_slice.u_mif.u_wbb.u_data.mem_reg
+`define THB_L2_SET_WORD_MEM(S) u_dut.g_slice[S].u_slice.u_tag.u_ram.u_words.mem_reg
 
 localparam int L2_TAG_CODED_W = `THB_TE_CODED_W;
 localparam int L2_WORD_W = `THB_ECC64_CODED_W;
@@ -18,6 +19,7 @@ localparam int L1_TAG_W = 29;
 localparam int L1_DATA_W = 576;
 localparam int META_TAG_W = 37;
 localparam int WBB_ROW_W = 656;
+localparam int L2_SET_WORD_CODED_W = 29;
 
 // =============================================================================
 // L2 tag banks, 4 slices by 4 banks by 16 ways
@@ -546,6 +548,20 @@ function automatic void l2_tag_poke(int slice, int bank, int way, int row,
     253: `THB_L2_TAG_MEM(3, 3, 13) [row] = value;
     254: `THB_L2_TAG_MEM(3, 3, 14) [row] = value;
     255: `THB_L2_TAG_MEM(3, 3, 15) [row] = value;
+    default: ;
+  endcase
+endfunction
+
+// =============================================================================
+// L2 set words, one RAM of 512 words a slice
+// =============================================================================
+
+function automatic void l2_set_word_flip(int slice, int set, int position);
+  case (slice)
+    0: `THB_L2_SET_WORD_MEM(0) [set][position] ^= 1'b1;
+    1: `THB_L2_SET_WORD_MEM(1) [set][position] ^= 1'b1;
+    2: `THB_L2_SET_WORD_MEM(2) [set][position] ^= 1'b1;
+    3: `THB_L2_SET_WORD_MEM(3) [set][position] ^= 1'b1;
     default: ;
   endcase
 endfunction

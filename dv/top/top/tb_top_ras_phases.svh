@@ -48,6 +48,11 @@ localparam int TIMEOUT_UNITS = 16;
 localparam int TIMEOUT_STALL = 3 * TIMEOUT_UNITS * 64;
 localparam int RETRIES = 3;
 localparam int MAINT_BUDGET = 200_000;
+localparam int WBB_ROWS = 256;
+
+// A fill held well inside the memory timeout
+localparam int PENDING_STALL = 600;
+localparam int WBB_FIND_BUDGET = 4000;
 
 // A load can be answered from the fill buffer before the line is installed
 localparam int L1_INSTALL_WAIT = 32;
@@ -424,9 +429,9 @@ function automatic int meta_find_way(addr_t line);
   return -1;
 endfunction
 
-function automatic bit meta_inject(addr_t line, bit data, bit two);
+// Data flips go into the given word, which the probe reads
+function automatic bit meta_inject(addr_t line, int word, bit data, bit two);
   int way;
-  int word;
   logic [71:0] mask;
   way = meta_find_way(line);
   if (way < 0) return 1'b0;
@@ -435,11 +440,25 @@ function automatic bit meta_inject(addr_t line, bit data, bit two);
     return 1'b1;
   end
   mask = flip_mask(L2_WORD_W, two);
-  word = $urandom_range(7);
   for (int b = 0; b < L2_WORD_W; b++) begin
     if (mask[b]) meta_data_flip(int'(line[7:6]), word, int'(line[13:8]) * 4 + way, b);
   end
   return 1'b1;
+endfunction
+
+logic [WBB_ROW_W-1:0] wbb_snapshot[WBB_ROWS];
+
+// First row written since the snapshot that holds a half of the fill pattern
+// of store_line, or -1
+function automatic int wbb_find_row(int slice, logic [7:0] fill);
+  logic [511:0] half;
+  for (int i = 0; i < 64; i++) half[8*i+:8] = fill ^ 8'(i);
+  for (int r = 0; r < WBB_ROWS; r++) begin
+    logic [WBB_ROW_W-1:0] value;
+    value = wbb_peek(slice, r);
+    if ((value != wbb_snapshot[r]) && (value[511:0] == half)) return r;
+  end
+  return -1;
 endfunction
 
 // =============================================================================
@@ -979,6 +998,8 @@ task automatic inject_one(inject_kind_e kind);
     INJ_META_TAG_SINGLE, INJ_META_DATA_SINGLE, INJ_META_DATA_DOUBLE: begin
       addr_t other;
       addr_t meta;
+      addr_t code;
+      int high;
       block = fresh_block(-1);
       if (block == '1) begin
         inject_serial++;
@@ -990,6 +1011,10 @@ task automatic inject_one(inject_kind_e kind);
         return;
       end
       meta = meta_line_of(block);
+      if (meta_line_of(other) != meta) begin
+        check_fail($sformatf("blocks %010h and %010h of one slice have different metadata lines",
+                             block, other));
+      end
       load_line_clean(c, block);
       if (kind == INJ_META_DATA_DOUBLE) begin
         for (int n = 0; n < RAS_PITCH * RAS_HEIGHT; n++) begin
@@ -998,7 +1023,9 @@ task automatic inject_one(inject_kind_e kind);
           if (slice_of(b) == slice_of(block)) taint_block(b);
         end
       end
-      ok = meta_inject(meta, kind != INJ_META_TAG_SINGLE, kind == INJ_META_DATA_DOUBLE);
+      code = code_byte(RAS_SURFACE, other, high);
+      ok = meta_inject(meta, int'(code[5:3]), kind != INJ_META_TAG_SINGLE,
+                       kind == INJ_META_DATA_DOUBLE);
       probe_chunk(c, other, err);
       if ((kind != INJ_META_DATA_DOUBLE) && err) begin
         check_fail($sformatf("metadata single-bit error at %010h reached the client", meta));
@@ -1007,42 +1034,64 @@ task automatic inject_one(inject_kind_e kind);
                     int'(slice_of(block)), meta, 6, 39, 1'b1, kind == INJ_META_DATA_DOUBLE);
     end
     INJ_WBB_SINGLE, INJ_WBB_DOUBLE: begin
-      logic [WBB_ROW_W-1:0] snapshot[256];
-      int row;
-      bit done;
-      bit failed;
-      store_line_dirty(c, line);
-      for (int r = 0; r < 256; r++) snapshot[r] = wbb_peek(slice, r);
+      logic [7:0] fill[2];
+      addr_t pair[2];
+      int rows[2];
+      int target;
+      longint begun;
+
+      // Both lines of a block, so one flush writes both and one of them is
+      // still unread while the other waits in the held AW register
+      pair[0] = {line[39:8], 8'd0};
+      pair[1] = pair[0] + 128;
+      fill[0] = 8'($urandom);
+      fill[1] = fill[0] ^ 8'h5A;
+      for (int k = 0; k < 2; k++) store_line(c, 1, pair[k], fill[k], MTYPE_AGENT);
+      fence_wait(c, 1, SCOPE_AGENT, 2);
+      for (int r = 0; r < WBB_ROWS; r++) wbb_snapshot[r] = wbb_peek(slice, r);
       mem_hold(slice, "aw", 1'b1);
-      apb_write(REG_MAINT_START_LO, {line[31:7], 7'd0});
-      apb_write(REG_MAINT_START_HI, {24'd0, line[39:32]});
-      apb_write(REG_MAINT_END_LO, {line[31:7] + 25'd1, 7'd0});
-      apb_write(REG_MAINT_END_HI, {24'd0, line[39:32]});
+      apb_write(REG_MAINT_START_LO, {pair[0][31:7], 7'd0});
+      apb_write(REG_MAINT_START_HI, {24'd0, pair[0][39:32]});
+      apb_write(REG_MAINT_END_LO, {pair[0][31:7] + 25'd2, 7'd0});
+      apb_write(REG_MAINT_END_HI, {24'd0, pair[0][39:32]});
       apb_write(REG_MAINT_CMD, 32'h8000_0001);
-      wait_cycles(400);
-      row = -1;
-      for (int r = 0; r < 256; r++) if ((row < 0) && (wbb_peek(slice, r) != snapshot[r])) row = r;
-      ok = (row >= 0);
+      begun = cycle;
+      rows = '{-1, -1};
+      while (((rows[0] < 0) || (rows[1] < 0)) && (cycle - begun < WBB_FIND_BUDGET)) begin
+        wait_cycles(20);
+        for (int k = 0; k < 2; k++) rows[k] = wbb_find_row(slice, fill[k]);
+      end
+
+      // A line whose write sits in the AW register has had its rows read
+      target = -1;
+      for (int k = 1; k >= 0; k--) begin
+        if ((rows[k] >= 0) && !(m_axi_awvalid[slice] &&
+                                (m_axi_awaddr[40*slice+7+:33] == pair[k][39:7]))) begin
+          target = k;
+        end
+      end
+      ok = (target >= 0);
       if (ok) begin
         int w;
         int first;
+        line = pair[target];
         w = $urandom_range(7);
         first = $urandom_range(63);
-        wbb_flip(slice, row, 64 * w + first);
-        if (kind == INJ_WBB_DOUBLE) wbb_flip(slice, row, 64 * w + ((first + 1 + $urandom_range(62)) % 64));
-        if (kind == INJ_WBB_DOUBLE) model.taint_line(line);
+        wbb_flip(slice, rows[target], 64 * w + first);
+        if (kind == INJ_WBB_DOUBLE) begin
+          wbb_flip(slice, rows[target], 64 * w + ((first + 1 + $urandom_range(62)) % 64));
+          model.taint_line(line);
+        end
       end
       mem_hold(slice, "aw", 1'b0);
       begin
         logic [31:0] data;
-        longint begun;
-        begun = cycle;
         data = '0;
         while (!data[1] && (cycle - begun < MAINT_BUDGET)) begin
           apb_read(REG_MAINT_STATUS, data);
           last_progress = cycle;
         end
-        if (!data[1]) check_fail($sformatf("flush of %010h not done", line));
+        if (!data[1]) check_fail($sformatf("flush of %010h not done", pair[0]));
         apb_write(REG_MAINT_STATUS, 32'h6);
         apb_write(REG_IRQ_STATUS, 32'h8);
       end
@@ -1254,6 +1303,62 @@ task automatic case_timeout_then_store();
   expect_record(INJ_TIMEOUT, SOURCE_TIMEOUT, int'(slice_of(line)), line, 7, 39, 1'b1, 1'b1);
 endtask
 
+// A double-bit tag error on a pending way, then in a set word. Each set holds
+// a line whose fill is stalled, with a second read waiting on it, when a read
+// of the other line of its block reads the set. After the quarantine is
+// cleared every line of the case must read back without an error.
+task automatic case_tag_double_pending();
+  for (int step = 0; step < 2; step++) begin
+    addr_t line;
+    addr_t other;
+    int set;
+    int way;
+    int uid[3];
+    bit err;
+    int index;
+    bit whole;
+    logic [L2_TAG_CODED_W-1:0] entry;
+    phase = step ? "case set word double-bit" : "case tag double-bit on a pending way";
+    line = inject_line(inject_serial);
+    inject_serial++;
+    other = line ^ addr_t'(128);
+    set = int'(line[18:10]);
+    model.taint_set(line);
+    mem_stall(line, 1'b0, 1, PENDING_STALL);
+    uid[0] = zb_read(INJECTOR, 1, line);
+    wait_cycles(60);
+    uid[1] = zb_read(INJECTOR, 1, line + 64);
+    wait_cycles(20);
+    way = l2_find_way(line);
+    if (way >= 0) entry = l2_tag_peek(int'(slice_of(line)), l2_bank_of(set[8:0]), way, set / 4);
+    if ((way < 0) || !entry[37]) begin
+      check_fail($sformatf("line %010h is not pending when its set is corrupted", line));
+    end else if (step == 0) begin
+      void'(l2_tag_inject(line, 1'b1));
+    end else begin
+      logic [71:0] mask;
+      mask = flip_mask(L2_SET_WORD_CODED_W, 1'b1);
+      for (int b = 0; b < L2_SET_WORD_CODED_W; b++) begin
+        if (mask[b]) l2_set_word_flip(int'(slice_of(line)), set, b);
+      end
+    end
+    uid[2] = zb_read(INJECTOR, 1, other);
+    for (int i = 0; i < 3; i++) zb_wait(INJECTOR, uid[i]);
+    quarantine_find(line, 1'b1, index, whole);
+    if (index < 0) check_fail($sformatf("no quarantine set entry for %010h", line));
+    quarantine_clear_all();
+    foreach (uid[i]) begin
+      probe_chunk(INJECTOR, (i == 2) ? other : line + addr_t'(64 * i), err);
+      if (err) begin
+        check_fail($sformatf("read of %010h after the quarantine was cleared failed",
+                             (i == 2) ? other : line + addr_t'(64 * i)));
+      end
+    end
+    expect_record(INJ_L2_TAG_DOUBLE, SOURCE_L2_TAG, int'(slice_of(line)), line, 10, 18, 1'b1,
+                  1'b1);
+  end
+endtask
+
 // =============================================================================
 // Error run
 // =============================================================================
@@ -1305,6 +1410,7 @@ task automatic error_run();
       case_dirty_block_double();
       case_block_half_fails();
       case_timeout_then_store();
+      case_tag_double_pending();
     end
     phase = $sformatf("errors round %0d injections", round);
     for (int i = 0; (i < per_round) && (inject_serial < target); i++) begin
