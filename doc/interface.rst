@@ -780,8 +780,9 @@ or reaches the requester as an error response and is logged.
        write-back carries ``WPOISON``
      - uncorrected
    * - L2 tag double-bit
-     - Reads of the set's lines that are not in the cache get an error
-       response until software clears the quarantine
+     - Reads, writes and atomics of the set's lines that are not in the
+       cache complete with an error and change nothing until software clears
+       the quarantine
      - uncorrected
    * - Metadata double-bit
      - Reads of the blocks whose codes were lost get an error response

@@ -72,9 +72,16 @@ The runs below are listed in ``dv/known_failures.txt``.
        (cycle 40,912), where three injections have no error record: two
        metadata injections (kind 9, at ``0x00_7800_0000`` and
        ``0x00_7800_00C0``, source 5, slices 0 and 3) and one of kind 11 (at
-       ``0x00_9001_5A80``, source 6, slice 2). Not yet analysed. The earlier
-       stop on an unexpected error at ``0x00_7000_0300`` no longer occurs,
-       after the testbench was made to reach every metadata line through
+       ``0x00_9001_5A80``, source 6, slice 2). The metadata cache checked
+       only the word an access used, while the case flips any word of the
+       line, and it now checks all eight (not yet run at the top level).
+       The write-back buffer case flips a
+       row after the W beat path has read it: holding AW does not hold the
+       row reads of the entry the buffer issues first, so the flipped bit is
+       never read and nothing is found, which the interface datasheet allows
+       (Section Errors). The case must flip an entry not yet issued. The
+       earlier stop on an unexpected error at ``0x00_7000_0300`` no longer
+       occurs, after the testbench was made to reach every metadata line through
        the port of the slice that owns it (interface datasheet, Section 2)
        and the refetch of clean sectors was built.
    * - ``top.hazards``, case ``atomic_timeout_quarantine``
@@ -365,20 +372,23 @@ Weaknesses and Unmeasured Figures
        is a generate block with clocked processes of its own, and all of them
        are evaluated every cycle. The RAM wrappers take 2 to 3%. At ``-O0``
        the L1 checker's pairwise MSHR compare (``thb_l1_chk``) also took 8%.
-   * - A double-bit tag error frees its way even when the entry was pending,
-       while the owning tracker may still fill that way
-     - The tracker field is part of the failed entry, and the trackers are not
-       searched for the set. Another miss can take the way before the fill
-       lands. Not tested.
-   * - A double-bit error in the set word clears the park state of the set
-     - A request parked on the set may then wait for a release that never
-       comes. The slice test flips entry bits only, not the set word.
-   * - A write or atomic to a line of a set entry of the quarantine is
-       performed, and no quarantine event is logged for a failed write or
-       atomic
-     - Set entries stand for lines lost from the cache, and the interface
-       datasheet names only quarantined lines. The write check has no event
-       port.
+   * - A set entry of the quarantine cleared while the tracker of a way
+       dropped by its double-bit tag error is still pending lets a later miss
+       take that way, so two trackers close one way
+     - Found by reading. The dropped entry cannot name its tracker, and the
+       trackers are not searched for the set. Software clears the entry only
+       after reading the record, long after a fill normally lands.
+   * - A double-bit error in the set word clears the park state of the set,
+       so a new request that hits a cached line of the set is decided at once
+       instead of parking behind the requests parked before the error
+     - Found by reading. The parked requests still replay when their
+       holders finish. The slice test flips the set word of a set with no
+       parked request.
+   * - No quarantine event is logged for a request refused in the tag
+       pipeline: a write or atomic matching a line or block entry, or a miss
+       in a quarantined set
+     - The decide stage has no event port. Only memory reads failed by the
+       quarantine gate raise one.
    * - An event that finds the eight-record FIFO of its source full is
        counted on an overflow lane and repeats that lane's record, losing its
        own address and syndrome

@@ -214,7 +214,17 @@ the decoder's output, so the way becomes free and the set word loses its LRU
 and park state. The dirty data of a dropped way is lost. The uncorrected event
 also enters a set entry in the quarantine table, so every later miss to the
 set fails until software clears it, while lines still cached in the set hit
-as before.
+as before. The kill raises the event once, and the replayed operations find
+the row rewritten with clean codes.
+
+A miss to a quarantined set (a read, write or atomic that matches no present
+entry) is decided like a refused managed access: it completes with an error
+and takes no way, no tracker and no memory access. A way dropped while
+pending still belongs to its tracker, whose closing operation writes the
+entry again from the tracker's own copy, so no other line may take the way
+before then. A request joined to that tracker completes as before. The
+quarantine test of the tag pipeline (``look_req_set_hit``) matches set entries
+and a slice quarantined whole.
 
 Tables and Field Layouts
 ========================
@@ -838,7 +848,8 @@ Each error also enters the event queue as one record.
      - Request killed, entry corrected, request replayed
      - corrected, set address
    * - Tag double-bit
-     - Way dropped, set entry in the quarantine table
+     - Way or set word dropped, set entry in the quarantine table, every
+       later miss to the set refused
      - uncorrected, set address
    * - Data single-bit on a read beat
      - Word corrected on the beat and written back
@@ -863,6 +874,10 @@ Each error also enters the event queue as one record.
      - uncorrected, read address
    * - Write or atomic matching a line or block entry
      - Fails with an error and changes nothing
+     - none
+   * - Read, write or atomic missing in a set of a set entry, or in a slice
+       quarantined whole
+     - Fails with an error at decide and changes nothing
      - none
 
 Refetch of a clean sector
@@ -983,9 +998,10 @@ of the table (``look_req_addr``), and the result is registered into D. A
 write or atomic that matches, or any write or atomic while the slice is
 quarantined whole, is decided like a refused managed access: a write is
 acknowledged with an error, an atomic gets an error response, and neither
-changes the array, the tag or memory. Set entries do not stop writes,
-because they stand for lines lost from the cache. An entry written in the
-cycle of the compare is seen only by later operations.
+changes the array, the tag or memory. A set entry stops the misses of its
+set only (Section SECDED check and replay), so writes that hit a line still
+cached in the set are performed. An entry written in the cycle of the compare
+is seen only by later operations.
 
 Later Work
 ==========
@@ -1135,6 +1151,15 @@ failed.
      - Two bits flipped in a dirty way: one uncorrected tag event, one set
        entry, the dirty line and a line not in the cache failing without a
        memory read, another line of the set still hit, then cleared
+   * - Double-bit tag error in a pending entry
+     - Two bits flipped in the entry of a miss whose read data is held: one
+       uncorrected tag event, one set entry, a whole-line write and a read
+       of other lines of the set failing without taking a way, and the held
+       fill closing its own way
+   * - Double-bit error in the set word
+     - One uncorrected tag event and one set entry, the cached lines of the
+       set still read and written, a whole-line write and a read of a
+       missing line failing, no further event
    * - Double-bit data error in a dirty line
      - Two bits flipped in one word: two reads of its chunk fail with two
        uncorrected events while the other half is served, the eviction

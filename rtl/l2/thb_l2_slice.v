@@ -301,6 +301,7 @@ module thb_l2_slice #(
   wire [                   7:0] mif_rd_tag;
   wire                          mif_rd_meta;
   wire                          quar_req_hit;
+  wire                          quar_req_set_hit;
   wire                          mif_fill_valid;
   wire                          mif_fill_ready;
   wire [       `THB_BEAT_W-1:0] mif_fill_data;
@@ -915,6 +916,7 @@ module thb_l2_slice #(
       .m_look_valid     (tag_look_valid),
       .m_look_addr      (tag_look_addr),
       .s_quar_hit       (quar_req_hit),
+      .s_quar_set_hit   (quar_req_set_hit),
       .look_managed     (look_managed),
       .look_format      (look_format),
       .look_clear       (look_clear),
@@ -1459,6 +1461,7 @@ module thb_l2_slice #(
       .rd_double(rd_double),
       .quar_req_addr(tag_look_addr),
       .quar_req_hit(quar_req_hit),
+      .quar_req_set_hit(quar_req_set_hit),
       .amo_lost_valid(amo_lost_valid),
       .amo_lost_ready(amo_lost_ready),
       .amo_lost_addr(amo_lost_addr),

@@ -135,6 +135,7 @@ module thb_l2_tag #(
     output wire                      m_look_valid,
     output wire [   `THB_ADDR_W-1:0] m_look_addr,
     input  wire                      s_quar_hit,
+    input  wire                      s_quar_set_hit,
     input  wire                      look_managed,
     input  wire [   `THB_ZFMT_W-1:0] look_format,
     input  wire [              31:0] look_clear,
@@ -590,6 +591,7 @@ module thb_l2_tag #(
 
   reg d_look_reg;
   reg d_quar_reg;
+  reg d_quar_set_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -618,6 +620,7 @@ module thb_l2_tag #(
     d_syn_reg         <= c_first_syn;
     d_desc_reg        <= c_desc;
     d_quar_reg        <= s_quar_hit;
+    d_quar_set_reg    <= s_quar_set_hit;
     d_touched_reg     <= c_touched;
     d_refetch_reg     <= c_refetch;
     d_full_reg        <= c_full;
@@ -738,6 +741,7 @@ module thb_l2_tag #(
       .look_format     (look_format),
       .look_clear      (look_clear),
       .quar_hit        (d_quar_reg),
+      .quar_set_hit    (d_quar_set_reg),
       .refetch         (d_refetch_reg),
       .maint_kind      (d_maint_kind),
       .maint_way       (d_maint_way),

@@ -46,6 +46,7 @@ module thb_l2_tag_decide #(
     input  wire [           `THB_ZFMT_W-1:0] look_format,
     input  wire [                      31:0] look_clear,
     input  wire                              quar_hit,
+    input  wire                              quar_set_hit,
     // Read replayed for an uncorrectable word in a clean sector
     input  wire                              refetch,
     // Maintenance operation
@@ -385,6 +386,11 @@ module thb_l2_tag_decide #(
                  (is_write || is_amo) && !empty_write) begin
       // A write or atomic to a quarantined line fails and changes nothing,
       // and so does an atomic replayed from a list after its line failed
+      decision = D_MANAGED_ERR;
+    end else if (quar_set_hit && (kind == KIND_NEW || kind == KIND_PARK) && !hit &&
+                 (is_read || is_write || is_amo) && !empty_write) begin
+      // A miss to a quarantined set fails and takes no way, because a way
+      // dropped by the tag error may still be filled by its tracker
       decision = D_MANAGED_ERR;
     end else if (empty_write) begin
       decision = D_EMPTY;

@@ -2316,6 +2316,151 @@ module tb_l2_slice;
     wait_idle();
   endtask
 
+  // Index of the one quarantine entry, which must name the set
+  function automatic int quarantine_set_entry(logic [8:0] set);
+    int entry;
+    entry = -1;
+    for (int i = 0; i < 16; i++) begin
+      if (m_quar_valid[i]) begin
+        if (entry >= 0) $fatal(1, "MISMATCH more than one quarantine entry");
+        entry = i;
+      end
+    end
+    if (entry < 0) $fatal(1, "MISMATCH double-bit tag error left no quarantine entry");
+    if (!m_quar_entry[entry*35] || m_quar_entry[entry*35+2+3+:9] != set) begin
+      $fatal(1, "MISMATCH quarantine entry %h, expected set %0d", m_quar_entry[entry*35+:35], set);
+    end
+    return entry;
+  endfunction
+
+  // Entries of set 250, for the case below
+  logic [`THB_TE_CODED_W-1:0] set250_entry[16];
+  for (genvar w = 0; w < 16; w++) begin : gen_set250
+    assign set250_entry[w] = u_dut.u_tag.u_ram.gen_bank[0].gen_way[w].u_ram.mem_reg[62];
+  end
+
+  // The tracker of a pending way still fills it after a double-bit error
+  // drops the entry, so a miss of the quarantined set must not take the way.
+  // Set 250 sits in bank 0, row 62.
+  task automatic case_tag_double_pending();
+    logic [39:0] a;
+    logic [39:0] c;
+    logic [39:0] d;
+    logic [`THB_TE_CODED_W-1:0] entry_now;
+    int entry;
+    int ue_before;
+    int waited;
+    $display("case: double-bit tag error in a pending entry");
+    a = make_addr(21'h6100, 9'd250, 1'b0, 7'd0);
+    c = make_addr(21'h6101, 9'd250, 1'b0, 7'd0);
+    d = make_addr(21'h6102, 9'd250, 1'b1, 7'd0);
+    ue_before = tag_ue_events;
+    u_mem.hold_channel("r", 1'b1);
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    waited = 0;
+    while (!u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[62][`THB_TE_PENDING] &&
+           (waited < 400)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 400) $fatal(1, "MISMATCH the miss of set 250 left way 0 not pending");
+    repeat (10) @(posedge clk);
+    @(negedge clk);
+    u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[62][5] =
+        !u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[62][5];
+    u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[62][9] =
+        !u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[62][9];
+
+    // A whole-line write would take the dropped way without a fill
+    quar_write_lines[c[39:7]] = 1'b1;
+    quar_lines[c[39:7]] = 1'b1;
+    quar_lines[d[39:7]] = 1'b1;
+    write_full(2, `THB_MTYPE_AGENT, `THB_SIZE_128, c);
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d);
+    repeat (300) @(posedge clk);
+    u_mem.hold_channel("r", 1'b0);
+    wait_idle();
+    if (tag_ue_events != ue_before + 1) begin
+      $fatal(1, "MISMATCH %0d uncorrected tag events, expected 1", tag_ue_events - ue_before);
+    end
+    entry = quarantine_set_entry(9'd250);
+
+    // The fill closed its own way, and no way of the set holds the write
+    entry_now = u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[62];
+    if (entry_now[`THB_TE_PENDING] || entry_now[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB] == 4'd0 ||
+        entry_now[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB] != {a[39:19], a[7]}) begin
+      $fatal(1, "MISMATCH way 0 of set 250 holds %h, not the filled line", entry_now);
+    end
+    for (int w = 0; w < 16; w++) begin
+      logic [`THB_TE_CODED_W-1:0] e;
+      e = set250_entry[w];
+      if (e[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB] != 4'd0 &&
+          e[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB] == {c[39:19], c[7]}) begin
+        $fatal(1, "MISMATCH way %0d of the quarantined set took the failed write", w);
+      end
+    end
+    read(4, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    wait_idle();
+
+    clear_quarantine(16'(1) << entry, 1'b0);
+    quar_write_lines.delete(c[39:7]);
+    quar_lines.delete(c[39:7]);
+    quar_lines.delete(d[39:7]);
+    write_full(5, `THB_MTYPE_AGENT, `THB_SIZE_128, c);
+    read(6, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, c);
+    read(7, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d);
+    wait_idle();
+  endtask
+
+  // A double-bit error in the set word quarantines the set as one in an entry
+  // does. Set 260 sits in bank 0, row 65.
+  task automatic case_tag_double_setword();
+    logic [39:0] a;
+    logic [39:0] b;
+    logic [39:0] c;
+    int entry;
+    int ue_before;
+    $display("case: double-bit error in the set word");
+    a = make_addr(21'h6200, 9'd260, 1'b0, 7'd0);
+    b = make_addr(21'h6201, 9'd260, 1'b1, 7'd0);
+    c = make_addr(21'h6202, 9'd260, 1'b0, 7'd0);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    write_full(1, `THB_MTYPE_AGENT, `THB_SIZE_128, b);
+    wait_idle();
+    ue_before = tag_ue_events;
+    @(negedge clk);
+    u_dut.u_tag.u_ram.u_words.mem_reg[260][3] = !u_dut.u_tag.u_ram.u_words.mem_reg[260][3];
+    u_dut.u_tag.u_ram.u_words.mem_reg[260][17] = !u_dut.u_tag.u_ram.u_words.mem_reg[260][17];
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, b);
+    wait_idle();
+    if (tag_ue_events != ue_before + 1) begin
+      $fatal(1, "MISMATCH %0d uncorrected tag events, expected 1", tag_ue_events - ue_before);
+    end
+    entry = quarantine_set_entry(9'd260);
+
+    // Cached lines still hit, a write and a read of a missing line fail
+    quar_write_lines[c[39:7]] = 1'b1;
+    quar_lines[c[39:7]] = 1'b1;
+    write_full(3, `THB_MTYPE_AGENT, `THB_SIZE_128, c);
+    read(4, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, c);
+    read(5, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a);
+    write_partial(6, `THB_MTYPE_AGENT, `THB_SIZE_64, b + 64);
+    wait_idle();
+    read(7, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, b);
+    wait_idle();
+    if (tag_ue_events != ue_before + 1) begin
+      $fatal(1, "MISMATCH %0d uncorrected tag events after the set word was rewritten",
+             tag_ue_events - ue_before);
+    end
+
+    clear_quarantine(16'(1) << entry, 1'b0);
+    quar_write_lines.delete(c[39:7]);
+    quar_lines.delete(c[39:7]);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, c);
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, c);
+    wait_idle();
+  endtask
+
   // ===========================================================================
   // Managed blocks
   // ===========================================================================
@@ -3171,6 +3316,8 @@ module tb_l2_slice;
     case_quarantine_write();
     case_quarantine_timeout();
     case_tag_double();
+    case_tag_double_pending();
+    case_tag_double_setword();
     case_data_double_dirty();
     case_data_double_clean();
     case_poison_fill();
