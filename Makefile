@@ -82,22 +82,28 @@ ci:
 summary:
 	@scripts/summary.sh
 
-# Synthesis and floorplan of each unit with the OpenROAD flow, then the report
-SYNTH_UNITS ?= thb_l1 thb_xbar thb_l2_slice thb_ras thb_zcomp thb_zdecomp
-SYNTH_WORK  ?= $(CURDIR)/build/synth
-SYNTH_LIMIT ?= 2h
-SYNTH_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-               DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_WORK)
+# Synthesis and floorplan of each unit with the OpenROAD flow, then the report.
+# thb_top is run bottom-up by syn/top.sh: each unit it instantiates once, then
+# the top level with the units as black boxes, timed with their models.
+SYNTH_UNITS     ?= thb_l1 thb_xbar thb_l2_slice thb_ras thb_zcomp thb_zdecomp
+SYNTH_TOP_UNITS ?= thb_l1 thb_xbar thb_l2_slice thb_ras
+SYNTH_WORK      ?= $(CURDIR)/build/synth
+SYNTH_LIMIT     ?= 120
+SYNTH_MAX_RSS   ?= 9000000
+SYNTH_TOP_RUN   ?= 1
+export SYNTH_LIMIT SYNTH_MAX_RSS SYNTH_TOP_RUN
 
-.PHONY: synth
+.PHONY: synth synth-top
 synth:
 	@mkdir -p $(SYNTH_WORK)
-	@for unit in $(SYNTH_UNITS); do \
-	  timeout $(SYNTH_LIMIT) $(SYNTH_FLOW) THB_UNIT=$$unit \
-	    $(SYNTH_WORK)/results/asap7/$$unit/base/2_1_floorplan.odb \
-	    > $(SYNTH_WORK)/$$unit.log 2>&1 || echo "FAIL synth $$unit"; \
+	@for unit in $(filter-out thb_top,$(SYNTH_UNITS)); do \
+	  syn/run_unit.sh $(SYNTH_WORK) $$unit 2_1_floorplan.odb || echo "FAIL synth $$unit"; \
 	done
-	@syn/report.sh $(SYNTH_WORK) $(SYNTH_UNITS)
+	@$(if $(filter-out thb_top,$(SYNTH_UNITS)),syn/report.sh $(SYNTH_WORK) $(filter-out thb_top,$(SYNTH_UNITS)))
+	@$(if $(filter thb_top,$(SYNTH_UNITS)),syn/top.sh $(SYNTH_WORK) $(SYNTH_TOP_UNITS))
+
+synth-top:
+	@$(MAKE) --no-print-directory synth SYNTH_UNITS=thb_top
 
 clean:
 	rm -rf build

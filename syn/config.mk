@@ -46,7 +46,14 @@ export SYNTH_SLANG_ARGS = --no-implicit-memories
 # hour and its area script ran out of memory. The L1 and the full block keep
 # their hierarchy for the same reason.
 ifneq ($(filter $(THB_UNIT),thb_xbar thb_l1 thb_top),)
+ifeq ($(THB_BLACKBOXES),)
 export SYNTH_HIERARCHICAL = 1
+endif
+endif
+
+# Units synthesized on their own are black boxes here (syn/top.sh)
+ifneq ($(THB_BLACKBOXES),)
+export SYNTH_BLACKBOXES = $(THB_BLACKBOXES)
 endif
 
 # =============================================================================
