@@ -80,6 +80,7 @@ module thb_l2_tag_write (
   // A killed operation writes back its corrected row. An entry or set word
   // with a double-bit error is written as zero instead, because the decoder's
   // output for it may name another line.
+  reg  [   WAYS:0] kill_bypass_reg;
   reg  [ROW_W-1:0] kill_row;
   reg  [ SW_W-1:0] kill_word;
 
@@ -103,7 +104,6 @@ module thb_l2_tag_write (
   // here and each select of the D stage's row bypass is one register. Each
   // way and the set word have a kept copy, and the kill row a second one, so
   // the selects share no fanout tree with the write enables.
-  reg  [WAYS:0] kill_bypass_reg;
   wire [WAYS:0] bypass_next;
 
   assign bypass_next = {w_word_en_next, w_way_en_next} & {(WAYS + 1) {c_set == d_set}};
