@@ -732,12 +732,16 @@ Weaknesses and Unmeasured Figures
        codeword, L2 data word ``A[5:3]``, L1 data row ``A[11:6]``, metadata
        data row ``{set, way}``
      - A wrong layout shows as an injection whose line is not found or has
-       no record, never as a pass. The write-back buffer entry is found by
-       comparing its RAM before and after a held flush.
+       no record, never as a pass. A write-back buffer row is found by its
+       line's data among the rows written during a flush held at the AW
+       channel.
    * - The ``errors`` run does not inject into the L1 MSHR slot RAM, the L2
        wait-data RAM, the depth fill payload RAM or the scope acquire RAM
      - The interface datasheet names no protection for them, so a flip there
        would be silent data that the specification does not rule out
+   * - The set-word case of the ``errors`` run corrupts a set that holds a
+       pending line with a waiting read, not a set with a parked list
+     - A parked list needs every way of the set pending at once
    * - The ``errors`` run injects no double-bit L1 parity errors and no
        double-bit metadata tag errors
      - Parity cannot see two flips. The metadata tag case needs the set

@@ -758,22 +758,22 @@ of the interface datasheet, and every data value from the reference model.
 
 Errors are injected through the RAM wrappers. The test finds the entry of a
 line from the field layouts of the unit datasheets (L1 tag and data, L2 tag
-bank and row of a set, L2 data bank ``{way[0], A[6]}`` and row
-``{set, way[3:1]}``, metadata tag and data row ``{set, way}``) and flips one
-or two bits of one codeword. A metadata data flip goes into the word that
-holds the code of the block that the probe reads, so the probe reads the
-damaged word. A write-back
-buffer row is found by its line's data among the rows written since a
-snapshot, during a flush of both lines of a block that is held at the AW
+bank and row of a set, L2 data bank ``{way[0], A[6]}`` and row ``{set,
+way[3:1]}``, metadata tag and data row ``{set, way}``) and flips one or two
+bits of one codeword. A metadata data flip goes into any word of a line, and
+the probe reads another block whose code is in the same line, because an
+access checks all eight words (metadata cache datasheet, Section Errors). A
+write-back buffer row is found by its line's data among the rows written since
+a snapshot, during a flush of both lines of a block that is held at the AW
 channel. The flip goes into a line whose write is not the one waiting in the
 AW register, because the W path has already read the rows of that write
-(memory interface datasheet, Section 4.3). Memory faults
-come from the memory models: ``SLVERR`` and ``DECERR`` on every attempt
-(``MEM_RETRY`` plus one), ``RPOISON`` from stored poison, a stall of three
-timeouts, and a reserved code written into a block's metadata. A line that
-may legitimately fail is marked in the model, which then accepts an error
-response for it but still checks every value returned without one. A tag
-double-bit error marks its L2 set and an overflow its slice.
+(memory interface datasheet, Section 4.3). Memory faults come from the memory
+models: ``SLVERR`` and ``DECERR`` on every attempt (``MEM_RETRY`` plus one),
+``RPOISON`` from stored poison, a stall of three timeouts, and a reserved code
+written into a block's metadata. A line that may legitimately fail is marked
+in the model, which then accepts an error response for it but still checks
+every value returned without one. A tag double-bit error marks its L2 set and
+an overflow its slice.
 
 The groups are listed below.
 

@@ -998,8 +998,6 @@ task automatic inject_one(inject_kind_e kind);
     INJ_META_TAG_SINGLE, INJ_META_DATA_SINGLE, INJ_META_DATA_DOUBLE: begin
       addr_t other;
       addr_t meta;
-      addr_t code;
-      int high;
       block = fresh_block(-1);
       if (block == '1) begin
         inject_serial++;
@@ -1023,8 +1021,7 @@ task automatic inject_one(inject_kind_e kind);
           if (slice_of(b) == slice_of(block)) taint_block(b);
         end
       end
-      code = code_byte(RAS_SURFACE, other, high);
-      ok = meta_inject(meta, int'(code[5:3]), kind != INJ_META_TAG_SINGLE,
+      ok = meta_inject(meta, $urandom_range(7), kind != INJ_META_TAG_SINGLE,
                        kind == INJ_META_DATA_DOUBLE);
       probe_chunk(c, other, err);
       if ((kind != INJ_META_DATA_DOUBLE) && err) begin
