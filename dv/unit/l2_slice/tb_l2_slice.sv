@@ -2850,6 +2850,79 @@ module tb_l2_slice;
     u_mem.set_backpressure(90, 90, 90, 90, 90);
   endtask
 
+  // The same figure for one block of every code each format can take. Each
+  // block's code line is warmed by a read of the block beside it, and each
+  // raw read goes to a plain line of the same set.
+  localparam int FILL_TARGET = 12;
+  int fill_worst = -1000;
+
+  task automatic case_fill_latency_codes();
+    logic [3:0] codes[8];
+    logic [39:0] blocks[$];
+    logic [3:0] block_codes[$];
+    logic [39:0] a;
+    longint t0;
+    int packed_cycles;
+    int raw_cycles;
+    $display("case: compressed against raw fill latency of every code");
+    codes = '{`THB_ZCODE_RAW, `THB_ZCODE_CLEAR, `THB_ZCODE_P1_8X8, `THB_ZCODE_P2_8X8,
+              `THB_ZCODE_P1_4X4, `THB_ZCODE_PX_4X4, `THB_ZCODE_OFS12, `THB_ZCODE_OFS16};
+    u_mem.set_latency(60, 30, 0);
+    u_mem.set_backpressure(100, 100, 100, 100, 100);
+    thb_zcodec_stim_pkg::cases.delete();
+    thb_zcodec_stim_pkg::build_directed();
+
+    // Every block and its code are in memory before the first read caches
+    // the code line of the blocks
+    for (int s = 0; s < 3; s++) begin
+      foreach (codes[c]) begin
+        foreach (thb_zcodec_stim_pkg::cases[i]) begin
+          zenc_t enc;
+          if ((thb_zcodec_stim_pkg::cases[i].fmt != surfaces[s].format) ||
+              (thb_zcodec_stim_pkg::cases[i].poison != 0)) begin
+            continue;
+          end
+          enc = encode(thb_zcodec_stim_pkg::cases[i].block, surfaces[s].format, surfaces[s].clear,
+                       8'h00);
+          if (enc.code != codes[c]) continue;
+          a = block_addr(s, 19, 9'(2 * blocks.size() + 1));
+          void'(store_encoded(a, thb_zcodec_stim_pkg::cases[i].block));
+          void'(store_encoded(a - 40'h400, clear_block(s)));
+          blocks.push_back(a);
+          block_codes.push_back(enc.code);
+          break;
+        end
+      end
+    end
+
+    // The block beside each one warms its code line
+    foreach (blocks[k]) begin
+      read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, blocks[k] - 40'h400);
+      wait_idle();
+      wait_cycles(20);
+      t0 = cycle;
+      first_rsp_cycle = 0;
+      read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, blocks[k]);
+      wait_idle();
+      packed_cycles = int'(first_rsp_cycle - t0);
+      wait_cycles(20);
+      t0 = cycle;
+      first_rsp_cycle = 0;
+      read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, make_addr(21'h0e40, blocks[k][18:10], 1'b0, 7'd0));
+      wait_idle();
+      raw_cycles = int'(first_rsp_cycle - t0);
+      $display("FIGURE fill latency %-4s %-6s: compressed %0d cycles, raw %0d, difference %0d (target at most %0d)",
+               format_name(surfaces[surface_of(blocks[k])].format), code_name(block_codes[k]),
+               packed_cycles, raw_cycles, packed_cycles - raw_cycles, FILL_TARGET);
+      if (packed_cycles - raw_cycles > fill_worst) fill_worst = packed_cycles - raw_cycles;
+    end
+    $display("FIGURE fill latency, worst: %0d cycles over raw over %0d codes (target at most %0d)",
+             fill_worst, blocks.size(), FILL_TARGET);
+    if (blocks.size() == 0) $fatal(1, "MISMATCH no block reached the fill latency measurement");
+    u_mem.set_latency(60, 30, 20);
+    u_mem.set_backpressure(90, 90, 90, 90, 90);
+  endtask
+
   // Decoded blocks a cycle with every depth read missing
   longint dec_blocks = 0;
   longint dec_first = 0;
@@ -3139,6 +3212,7 @@ module tb_l2_slice;
 
     if ($test$plusargs("depth")) begin
       setup_surfaces();
+      case_fill_latency_codes();
       case_evict_pressure();
       case_code_read_timeout();
       final_check();
