@@ -24,26 +24,32 @@ The units and features below are not in the shipped build yet.
      - Reason
    * - Figures at the cluster ports: compressed against raw fill, codec rate
        with all depth traffic missing
-     - Printed by ``top.depth`` on seed 1 and missed. The worst
-       compressed fill is 21 cycles slower than a raw one (D16 OFS12, target
-       12). Codes with a one-beat payload are 11 cycles slower, and every
-       further payload beat adds about three and a half cycles, because the
-       decoder starts only after the last payload beat and a RAW block also
-       passes through it. The decompressor rate is 0.081 to 0.087 blocks a
-       cycle per slice and the compressor rate 0.050 (target 0.25). A
-       256-byte read of a missing block takes four fill writes and four
-       reads of the data array, which takes one command a cycle, so eight
-       cycles a block is its bound. Forwarding decoded beats to the
-       response, and a raw path past the decoder, are needed. The write
-       figure is taken on the write-backs of a flush all, whose managed
-       evictions each wait for the previous one's beats.
+     - Printed by ``top.depth`` on seed 1 and missed, before the decoder
+       took whole blocks: the worst compressed fill was 21 cycles slower
+       than a raw one (D16 OFS12, target 12), the decompressor rate 0.081 to
+       0.087 blocks a cycle per slice and the compressor rate 0.050 (target
+       0.25). ``top.depth`` has not been run since. At the slice (``depth``
+       run of ``l2_slice``, seed 1) RAW is now 10 cycles slower than raw,
+       one-beat codes 11, two-beat codes 12, OFS16 15 and D16 OFS12 17. The
+       codes that miss have an odd sector count, which memory returns in
+       32-byte beats, so each payload sector past the first costs a cycle.
+       Reading the next even count, or forwarding decoded beats to the
+       response with the last one held for the verdict, is the remaining
+       step. A 256-byte read of a missing block takes four fill writes and
+       four reads of the data array, which takes one command a cycle, so
+       eight cycles a block bounds the decompressor rate. The compressor
+       rate is taken on the write-backs of a flush all, whose managed
+       evictions each wait for the previous one's beats, because the data
+       array returns reads of different banks out of order and
+       ``thb_l2_zevict`` takes the beats of a block in order.
    * - Depth run of the top-level test (``top.depth``) fails
      - Seed 1 runs to the end with 32 failed checks, none of them in the
        round trip. Every block of the round trip, the eviction pressure and
        the final code checks is stored with the code the reference codec
        chooses and decodes to its data, and the read-back and both corner
        edges pass. What fails: the fill latency of 18 codes (listed with the
-       figures above), the codec rate of the flush, the two eviction cases
+       figures above, printed before the decoder took whole blocks), the
+       codec rate of the flush, the two eviction cases
        during a metadata miss and the replacement during a metadata miss
        (no metadata read within 3,000 cycles), and the metadata timeout
        (nine back-end reads get no error). By reading, the metadata cases

@@ -1050,6 +1050,12 @@ command of the repository conventions and run with
        D16) against a plain line, 60-cycle memory latency
      - 102 against 91 cycles, 11 behind, seed 1
      - 12 behind
+   * - First response beat of a 64-byte read miss, every code of every
+       format against a plain line, 60-cycle memory latency (run ``depth``),
+       seed 1
+     - RAW 10 behind, one-beat codes 11, two-beat codes 12, OFS16 15,
+       D16 OFS12 17
+     - 12 behind
    * - Decoder rate with every depth read missing, seed 1
      - 4.98 cycles a block
      - 4 cycles a block
