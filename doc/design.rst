@@ -212,7 +212,9 @@ been measured names the make target that measured it, in the README.
      - four slices at one beat a cycle through the response allocator
    * - Compressed fill against raw fill
      - at most 12 cycles more
-     - first decoded beat at most 12 cycles after the first payload beat
+     - whole block into the decoder as early as the cycle its last payload beat
+       arrives, first decoded beat 5 cycles later, RAW blocks past the
+       decoder
    * - Compressor and decompressor throughput with all depth traffic missing
      - one block every four cycles per slice
      - two lanes of two rows a cycle, four data banks each touched once per

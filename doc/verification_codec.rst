@@ -308,7 +308,9 @@ ran at 0.2500 blocks a cycle.
 --------------
 
 Every compressed block of seeds 1 to 3 carried the model's code and payload,
-and every decoded block equalled the original, in both passes. With
+and every decoded block equalled the original, in both passes. The
+testbench gathers the compressed beats of a block and offers the whole block
+to the decompressor from the next cycle. With
 back-to-back input neither the compressor input nor the decompressor input
 stalled, so the pair sustained one block every four cycles. The first
 decoded beats of the 288 blocks of the first pass were 0.2493 blocks per
