@@ -246,7 +246,7 @@ always @(posedge clk) begin
         end
       end
       if (held_open && m_axi_rvalid[p] && m_axi_rready[p] && m_axi_rlast[p] &&
-          (m_axi_rid[8*p+:8] == held_id) && (p == int'(slice_of(held_line)))) begin
+          (m_axi_rid[8*p+:8] == held_id) && (p == int'(port_of(held_line)))) begin
         held_open   = 1'b0;
         held_return = cycle;
       end
