@@ -41,16 +41,20 @@ model:
 ERRORS_FULL_SEEDS      ?= 1 2 3 4 5 6 7 8
 ERRORS_FULL_INJECTIONS ?= 1270
 ERRORS_FULL_ROUND      ?= 96
-ERRORS_FULL_JOBS       ?= 4
+ERRORS_FULL_JOBS       ?= 3
 ERRORS_FULL_DIR        := build/errors_full
+# A finished build of the same sources may be named instead, which skips the
+# build (for example ERRORS_FULL_OBJ=build/unit/top/obj)
+ERRORS_FULL_OBJ        ?=
 
 errors-full:
 	@mkdir -p $(ERRORS_FULL_DIR)
-	@scripts/build_test.sh top $(ERRORS_FULL_DIR)/obj > $(ERRORS_FULL_DIR)/build.log 2>&1 || \
-	  { echo "BUILD FAILED top (see $(ERRORS_FULL_DIR)/build.log)"; exit 1; }
+	@if [ -z "$(ERRORS_FULL_OBJ)" ]; then \
+	  scripts/build_test.sh top $(ERRORS_FULL_DIR)/obj > $(ERRORS_FULL_DIR)/build.log 2>&1 || \
+	  { echo "BUILD FAILED top (see $(ERRORS_FULL_DIR)/build.log)"; exit 1; }; fi
 	@echo $(ERRORS_FULL_SEEDS) | tr ' ' '\n' | xargs -P $(ERRORS_FULL_JOBS) -I{} bash -c '\
 	  log=$(ERRORS_FULL_DIR)/seed_{}.log; \
-	  $(ERRORS_FULL_DIR)/obj/Vtb_top +verilator+rand+reset+2 +verilator+seed+{} +seed={} \
+	  $(or $(ERRORS_FULL_OBJ),$(ERRORS_FULL_DIR)/obj)/Vtb_top +verilator+rand+reset+2 +verilator+seed+{} +seed={} \
 	    +group=errors +injections=$(ERRORS_FULL_INJECTIONS) +per_round=$(ERRORS_FULL_ROUND) \
 	    +watchdog=0 > $$log 2>&1; \
 	  if [ $$? -eq 0 ] && grep -q "^TEST PASSED" $$log; then \
@@ -82,22 +86,28 @@ ci:
 summary:
 	@scripts/summary.sh
 
-# Synthesis and floorplan of each unit with the OpenROAD flow, then the report
-SYNTH_UNITS ?= thb_l1 thb_xbar thb_l2_slice thb_ras thb_zcomp thb_zdecomp
-SYNTH_WORK  ?= $(CURDIR)/build/synth
-SYNTH_LIMIT ?= 2h
-SYNTH_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-               DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_WORK)
+# Synthesis and floorplan of each unit with the OpenROAD flow, then the report.
+# thb_top is run bottom-up by syn/top.sh: each unit it instantiates once, then
+# the top level with the units as black boxes, timed with their models.
+SYNTH_UNITS     ?= thb_l1 thb_xbar thb_l2_slice thb_ras thb_zcomp thb_zdecomp
+SYNTH_TOP_UNITS ?= thb_l1 thb_xbar thb_l2_slice thb_ras
+SYNTH_WORK      ?= $(CURDIR)/build/synth
+SYNTH_LIMIT     ?= 120
+SYNTH_MAX_RSS   ?= 9000000
+SYNTH_TOP_RUN   ?= 1
+export SYNTH_LIMIT SYNTH_MAX_RSS SYNTH_TOP_RUN
 
-.PHONY: synth
+.PHONY: synth synth-top
 synth:
 	@mkdir -p $(SYNTH_WORK)
-	@for unit in $(SYNTH_UNITS); do \
-	  timeout $(SYNTH_LIMIT) $(SYNTH_FLOW) THB_UNIT=$$unit \
-	    $(SYNTH_WORK)/results/asap7/$$unit/base/2_1_floorplan.odb \
-	    > $(SYNTH_WORK)/$$unit.log 2>&1 || echo "FAIL synth $$unit"; \
+	@for unit in $(filter-out thb_top,$(SYNTH_UNITS)); do \
+	  syn/run_unit.sh $(SYNTH_WORK) $$unit 2_1_floorplan.odb || echo "FAIL synth $$unit"; \
 	done
-	@syn/report.sh $(SYNTH_WORK) $(SYNTH_UNITS)
+	@$(if $(filter-out thb_top,$(SYNTH_UNITS)),syn/report.sh $(SYNTH_WORK) $(filter-out thb_top,$(SYNTH_UNITS)))
+	@$(if $(filter thb_top,$(SYNTH_UNITS)),syn/top.sh $(SYNTH_WORK) $(SYNTH_TOP_UNITS))
+
+synth-top:
+	@$(MAKE) --no-print-directory synth SYNTH_UNITS=thb_top
 
 clean:
 	rm -rf build

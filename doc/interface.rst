@@ -341,7 +341,8 @@ channels: requests, write data and responses.
    * - ``s_zb_rsp_err``
      - out
      - 1
-     - The access failed (Section 8)
+     - The access failed (Section 8). A read that fails only on poisoned
+       sectors marks only the beats that hold them.
 
 A write of ``n`` chunks (1 for sector and chunk, 2 for line, 4 for block)
 sends ``n`` beats in address order, the last with ``s_zb_wlast``. A sector
@@ -780,8 +781,9 @@ or reaches the requester as an error response and is logged.
        write-back carries ``WPOISON``
      - uncorrected
    * - L2 tag double-bit
-     - Reads of the set's lines that are not in the cache get an error
-       response until software clears the quarantine
+     - Reads, writes and atomics of the set's lines that are not in the
+       cache complete with an error and change nothing until software clears
+       the quarantine
      - uncorrected
    * - Metadata double-bit
      - Reads of the blocks whose codes were lost get an error response
@@ -813,6 +815,12 @@ or reaches the requester as an error response and is logged.
    * - ``RPOISON`` on read data
      - Reads of the poisoned sectors get an error response
      - uncorrected
+
+An error is found, and logged, when the block reads the damaged word or
+entry: on a client access, a write-back, a memory write or its retry, or a
+scrubber read. An error in a word that is overwritten, or dropped from a
+clean line, before anything reads it is never found and is not logged,
+and no data depends on it.
 
 A write from a client always completes: a posted store is never reported
 back to the client, and a store-release or back-end write is acknowledged

@@ -18,13 +18,36 @@ The slice ``thb_l2_slice`` serves one quarter of the physical address space
    * - ``thb_l2_adm``
      - Admission, response credits, input queue, write-data landing
    * - ``thb_l2_tag``
-     - Tag pipeline: arbitrate, tag read, check, decide, tag write
+     - Tag pipeline: arbitrate, tag read, kill replay buffer, D-stage
+       registers and the bypass from the W stage
+   * - ``thb_l2_tag_gen``
+     - Generation sweep, system acquire queue and deferred write counts
    * - ``thb_l2_tag_ram``
      - Four tag banks of one-way RAMs and the set-word RAM
+   * - ``thb_l2_tag_check``
+     - C stage: SECDED check of the row and the bypass from the last three
+       writes
+   * - ``thb_l2_tag_na``
+     - Table of the 32 non-allocating reads in flight
    * - ``thb_l2_tag_decide``
-     - Decide stage: lookup, victim, actions
+     - Decide stage: request fields and the decision
+   * - ``thb_l2_tag_lookup``
+     - Decide stage: hit, victim, way pair and eviction choice, maintenance
+       line and block lookup
+   * - ``thb_l2_tag_final``
+     - Decide stage: final tag entries of a tracker's line
+   * - ``thb_l2_tag_act``
+     - Decide stage: tag, data and tracker actions of a decision
+   * - ``thb_l2_tag_maint_act``
+     - Decide stage: actions of a maintenance operation
+   * - ``thb_l2_tag_write``
+     - W stage: tag write, write history, RAM write port and tag error
+       events
    * - ``thb_l2_trk``
-     - 128 trackers, wait and park lists, memory reads, fill routing
+     - 128 trackers, wait and park lists, memory reads
+   * - ``thb_l2_trk_fill``
+     - Routing of fill and decoded beats to the array, the staging slots
+       and the non-allocating read beats
    * - ``thb_l2_trk_pool``
      - 64 wait entries and their list links
    * - ``thb_l2_dq``
@@ -36,8 +59,11 @@ The slice ``thb_l2_slice`` serves one quarter of the physical address space
    * - ``thb_l2_atomic``
      - Atomics on cached lines and the line hazard table
    * - ``thb_l2_slice_amo``
-     - Atomic fields of the wait entries, array command gate, result queue,
-       AXI5 atomics of the trackers
+     - Atomic fields of the wait entries, array command gate, AXI5 atomics
+       of the trackers
+   * - ``thb_l2_slice_amo_result``
+     - Atomic result queue, its credits and the merge with non-allocating
+       fill beats
    * - ``thb_mif_core``
      - AXI master, read queues, write-back buffer (WBB) and AXI5 atomics
    * - ``thb_meta``
@@ -52,8 +78,12 @@ The slice ``thb_l2_slice`` serves one quarter of the physical address space
      - Holds ``thb_l2_code``, ``thb_l2_zfill`` and ``thb_l2_zevict`` with
        their connections to the slice
    * - ``thb_l2_slice_maint``
-     - Maintenance engine ``thb_l2_maint``, scrubber ``thb_l2_scrub`` and
-       their connections to the slice
+     - Maintenance engine ``thb_l2_maint`` (with ``thb_l2_maint_sel`` and
+       ``thb_l2_maint_meta``), scrubber ``thb_l2_scrub`` and their
+       connections to the slice
+   * - ``thb_l2_slice_maint_report``
+     - Check of a scrubber result against a new probe, its report
+       operations and its error event
    * - ``thb_l2_quar``
      - Quarantine table of 16 entries
    * - ``thb_l2_qgate``
@@ -184,7 +214,17 @@ the decoder's output, so the way becomes free and the set word loses its LRU
 and park state. The dirty data of a dropped way is lost. The uncorrected event
 also enters a set entry in the quarantine table, so every later miss to the
 set fails until software clears it, while lines still cached in the set hit
-as before.
+as before. The kill raises the event once, and the replayed operations find
+the row rewritten with clean codes.
+
+A miss to a quarantined set (a read, write or atomic that matches no present
+entry) is decided like a refused managed access: it completes with an error
+and takes no way, no tracker and no memory access. A way dropped while
+pending still belongs to its tracker, whose closing operation writes the
+entry again from the tracker's own copy, so no other line may take the way
+before then. A request joined to that tracker completes as before. The
+quarantine test of the tag pipeline (``look_req_set_hit``) matches set entries
+and a slice quarantined whole.
 
 Tables and Field Layouts
 ========================
@@ -453,7 +493,9 @@ A raw fill beat whose ``m_fill_poison`` marks a granule of a fetched sector
 sets that sector's poison bit in the tracker's copy, and the final entry is
 written with it. Every read of the sector, including the waiting requests
 served by ``FILL`` and ``LINE``, is then answered with an error response
-until a whole-sector write clears the bit. The tag holds poison per 32-byte
+until a whole-sector write clears the bit. Only the response beats of the
+halves that hold a poisoned asked sector carry the error, so the other half
+of a line read is served. The tag holds poison per 32-byte
 sector, so one poisoned granule fails reads of its whole sector, and a dirty
 eviction of the sector sends all four of its granules with ``WPOISON``. A
 tracker copies the poison bits of the entry only for sectors that are valid,
@@ -508,8 +550,16 @@ take priority between macros, but a waiting macro takes the cycle after each
 fill beat, and a macro with no command retires at once. Decoded blocks write
 a fill beat every cycle, and the reads that answer them would otherwise wait
 until the decoder stops. Array read data returns with a destination
-tag: a response beat (wait entry, error) or an eviction beat (WBB entry, last,
-dirty and poisoned sectors of the half).
+tag: a response beat (wait entry, error, error-only) or an eviction beat (WBB
+entry, last, dirty and poisoned sectors of the half).
+
+A read macro either fails the whole read or names the poisoned sectors among
+those it asks for, and the engine sets the error of each half's beat from
+them. A whole read fails after a failed fill, on a write or atomic to a
+quarantined line and on a managed block accessed at the wrong memory type.
+Such an error-only read still takes an array read to carry its response
+beats, but the row it reads holds none of its line, so its check result is
+not logged.
 
 The data array can return the reads of two macros out of order when they go
 to different banks. ``thb_l2_zevict`` takes the eviction beats of a managed
@@ -733,20 +783,29 @@ A pair tracker takes its steps in the order below.
    by chunk, so beats of different reads may interleave. The last beat queues
    the block for the decoder. A code without a payload (CLEAR, POISON, an
    invalid code) queues the block at once with no memory read.
-#. The feeder reads the payload beats of the oldest queued block in order
-   into ``thb_zdecomp``, with the line of the allocating request first, and
-   frees the slot with the last beat. A block queued while the queue is
-   empty is read from the cycle it is queued, except that a row is never
-   read in the cycle it is written, because the RAM returns old data then.
-   A one-row block whose row is written whole in that cycle goes to the
-   decompressor straight from the fill beat when the decompressor takes it
-   at once.
-#. The decoded beats go to the data array as whole-half fill writes, ahead of
-   raw fill beats, and the fourth one completes the fill. The decompressor
-   sends the verdict of a block with its fourth beat.
-#. A RAW block enters the decompressor without its sector poison, which
-   travels beside it in ``thb_l2_zfill`` and comes out with each decoded
-   beat (``m_beat_sectors``). The tracker poisons those sectors of the line
+#. The payload RAM holds one RAM per row and sector, so the feeder reads
+   all eight sectors of the oldest queued block in one cycle and frees the
+   slot. A block queued while the queue is empty is read in the cycle it is
+   queued. A sector written in the cycle it is read comes from the fill beat,
+   because the RAM returns old data then.
+#. While the RAM output holds no block, every fill write also reads its own
+   slot, so the RAM output and the forwarded sector show the slot as it was
+   before the current cycle. A coded block whose slot image is current
+   enters the decompressor in the cycle it is queued, built from that image
+   and the fill beat of the cycle, when the decompressor takes it at once.
+   So does a one-row block whose row is written whole in that cycle.
+#. Otherwise a coded block enters ``thb_zdecomp`` whole, one cycle after its
+   read.
+   The decoded beats go to the data array as whole-half fill writes, with
+   the line of the allocating request first, ahead of raw fill beats, and
+   the fourth one completes the fill. The decompressor sends the verdict of
+   a block with its fourth beat.
+#. A RAW block has no code to check, so it passes the decompressor. Its
+   four rows leave from the RAM output on consecutive cycles, the line of
+   the allocating request first, each with the poison of its own sectors
+   (``m_beat_sectors``). A RAW block waits while a decoded block is leaving,
+   and once its first beat is offered it leaves whole, so the beats of two
+   blocks never interleave. The tracker poisons those sectors of the line
    alone, so a block stored raw with a poisoned sector is read back with an
    error in that sector only, as the interface datasheet requires.
 
@@ -757,7 +816,16 @@ comes out of the decoder poisoned. It is then installed valid and poisoned in
 all eight sectors, except the sectors that waiting writes merged into the
 block wrote whole, and every read of a poisoned sector is answered with an
 error. The tracker of a pair keeps the poison of each line on its own, so a
-full-sector write clears only its own line's sector.
+full-sector write clears only its own line's sector. The decide stage sends
+that clear on ``cmd_clean_poison`` for a single line and a pair alike, and
+the tracker applies it to the line named by ``cmd_hi``.
+
+The clear and the poison of a decoded beat are separate updates of one
+tracker register, and they never fall in one cycle. The fill of a pair is
+done only once its fourth decoded beat is in the data array's queue, and the
+``FILL`` and ``LINE`` operations that write to the line are granted after
+that, so every decoded beat of a tracker is taken at least four cycles
+before the first clear is decided.
 
 A failed pair fill installs nothing when no waiting write was merged, and
 otherwise installs both lines valid, dirty and poisoned in all eight
@@ -808,7 +876,8 @@ Each error also enters the event queue as one record.
      - Request killed, entry corrected, request replayed
      - corrected, set address
    * - Tag double-bit
-     - Way dropped, set entry in the quarantine table
+     - Way or set word dropped, set entry in the quarantine table, every
+       later miss to the set refused
      - uncorrected, set address
    * - Data single-bit on a read beat
      - Word corrected on the beat and written back
@@ -821,6 +890,9 @@ Each error also enters the event queue as one record.
      - Beat answered with an error when the word is in an asked sector,
        eviction sends the word with ``WPOISON``
      - uncorrected, line of the response
+   * - Data error on an error-only read beat
+     - Beat answered with an error, as it would be without the data error
+     - none
    * - ``RPOISON`` on a raw fill
      - Poison bit of the sector set in the entry, non-allocating beat answered
        with an error
@@ -833,6 +905,10 @@ Each error also enters the event queue as one record.
      - uncorrected, read address
    * - Write or atomic matching a line or block entry
      - Fails with an error and changes nothing
+     - none
+   * - Read, write or atomic missing in a set of a set entry, or in a slice
+       quarantined whole
+     - Fails with an error at decide and changes nothing
      - none
 
 Refetch of a clean sector
@@ -953,9 +1029,10 @@ of the table (``look_req_addr``), and the result is registered into D. A
 write or atomic that matches, or any write or atomic while the slice is
 quarantined whole, is decided like a refused managed access: a write is
 acknowledged with an error, an atomic gets an error response, and neither
-changes the array, the tag or memory. Set entries do not stop writes,
-because they stand for lines lost from the cache. An entry written in the
-cycle of the compare is seen only by later operations.
+changes the array, the tag or memory. A set entry stops the misses of its
+set only (Section SECDED check and replay), so writes that hit a line still
+cached in the set are performed. An entry written in the cycle of the compare
+is seen only by later operations.
 
 Later Work
 ==========
@@ -1009,10 +1086,10 @@ command of the repository conventions and run with
      - 3
    * - First response beat of a 64-byte read miss, compressed block (P1_8X8,
        D16) against a plain line, 60-cycle memory latency
-     - 102 against 91 cycles, 11 behind, seeds 1 to 3
+     - 102 against 91 cycles, 11 behind, seed 1
      - 12 behind
-   * - Decoder rate with every depth read missing, seeds 1 to 3
-     - 4.98 to 5.02 cycles a block
+   * - Decoder rate with every depth read missing, seed 1
+     - 4.98 cycles a block
      - 4 cycles a block
    * - Cycles from the end of reset to ``init_done``
      - 513
@@ -1105,6 +1182,15 @@ failed.
      - Two bits flipped in a dirty way: one uncorrected tag event, one set
        entry, the dirty line and a line not in the cache failing without a
        memory read, another line of the set still hit, then cleared
+   * - Double-bit tag error in a pending entry
+     - Two bits flipped in the entry of a miss whose read data is held: one
+       uncorrected tag event, one set entry, a whole-line write and a read
+       of other lines of the set failing without taking a way, and the held
+       fill closing its own way
+   * - Double-bit error in the set word
+     - One uncorrected tag event and one set entry, the cached lines of the
+       set still read and written, a whole-line write and a read of a
+       missing line failing, no further event
    * - Double-bit data error in a dirty line
      - Two bits flipped in one word: two reads of its chunk fail with two
        uncorrected events while the other half is served, the eviction
@@ -1192,6 +1278,12 @@ failed.
        before the command, so the block reads as the clear value and its code
        in memory is CLEAR. The run ``fast_clear`` runs the three fast clear
        cases alone
+   * - Fill latency of every code (run ``depth``)
+     - One block of every code each format can take, from the reference
+       codec's directed cases, read with a 64-byte miss after its code line
+       is cached by a read of the block beside it, and a plain line of the
+       same set read alone. The first response beats are printed as
+       ``FIGURE fill latency`` lines against the target of 12 cycles
    * - Managed evictions under set pressure (run ``depth``)
      - 80 blocks of a D32F and a D24 surface in four sets, written three
        times at block, line, chunk or sector grain from random clusters with
