@@ -685,18 +685,12 @@ Weaknesses and Unmeasured Figures
        (123,000 cycles), 71% of the 600 s run limit
      - At 200 requests a cluster it took 515 s on two cores. A slower host
        or a busier core can stop it at the limit.
-   * - Mutant rows 33 and 36 are marked equivalent without an induction
-       proof, so under the mutant rules they count as waivers, and with
-       the two rows waived before the table holds four against the limit
-       of two
-     - Row 33 (a reset value of one for ``meta_sent_reg``) cannot be shown
-       by k-induction, because the walk state before the metadata state
-       lasts any number of cycles, and a model-checker run on a miter of
-       both copies of ``thb_l2_maint`` stopped at 30 minutes. The
-       k-induction run of ``scripts/mutant_equiv.sh`` on row 36 did not
-       finish. Both rest on their written reasons and a four-cycle bounded
-       check from reset, and no test can kill either. Row 24 left the table
-       when its line left ``thb_l1_pipe.v`` in the L1 split.
+   * - Mutant row 36 is marked equivalent without an induction proof, so
+       under the mutant rules it counts as a waiver, and with the two rows
+       waived before the table holds three against the limit of two
+     - The k-induction run of ``scripts/mutant_equiv.sh`` on row 36 did not
+       finish. The row rests on its written reason and a four-cycle bounded
+       check from reset, and no test can kill it.
    * - Mutant rows 6 and 18 change a line that occurs more than once in its
        file
      - Once lines above them move, these rows report ``line-gone`` and must

@@ -1009,9 +1009,10 @@ Mutant Equivalence
 
 A mutant of ``dv/mutants/mutants.tsv`` that survives its test is killed by a
 new test, waived with a written reason, or marked equivalent. A row is
-marked equivalent when ``scripts/mutant_equiv.sh`` proves it. The script
-runs eqy on the original module and a copy of its file with the one line
-changed. Signals of the same name in both are matched, and each partition
+marked equivalent when ``scripts/mutant_equiv.sh`` proves it, or, for a mutant
+of one register's updates, ``scripts/mutant_shadow.sh`` (below). The first
+script runs eqy on the original module and a copy of its file with the one
+line changed. Signals of the same name in both are matched, and each partition
 between matched signals is proved by k-induction (strategy ``sby``, engine
 ``smtbmc``, up to ten steps). The two copies therefore agree in every state
 in which their matched registers agree, reset included, and not only
@@ -1037,29 +1038,34 @@ table below.
    3     ``scripts/mutant_equiv.sh 3 thb_secded_enc      Proved at both
          DATA_W=64 CHECK_W=8``, and again with           sizes
          ``DATA_W=45 CHECK_W=7``
-   24    ``scripts/mutant_equiv.sh 24 thb_l1_pipe``      Not finished
+   33    ``scripts/mutant_shadow.sh 33 thb_l2_maint      Proved
+         meta_sent_reg '(state_reg != S_IDLE) &&
+         (state_reg != S_SETUP)'``
    36    ``scripts/mutant_equiv.sh 36 thb_l2_atomic      Not finished
          --mem2reg in_upper '*old*' 'u_alu.*'
          'result_*'``
-   33    none                                            Not proved
    ====  ==============================================  ==================
 
 Row 33 gives ``meta_sent_reg`` a reset value of one instead of zero. The
 register is read only in the metadata state, and every path from reset to
-that state passes the setup state, which clears it. K-induction cannot show
-this, because the walk state before the metadata state lasts any number of
-cycles while the register holds its value. A proof from reset needs a
-model checker that finds the invariant. SymbiYosys with engine ``abc pdr``,
-run on a miter of both copies of the maintenance engine (6,096 flops)
-started from the all-zero state, stopped at its 30-minute limit. The row
-stays marked equivalent on its written reason and a four-cycle bounded
-check from reset, and the Known Issues datasheet lists it.
+that state passes the setup state, which clears it. K-induction on a miter
+cannot show this, because the walk state before the metadata state lasts any
+number of cycles while the register holds its value. ``scripts/mutant_shadow.sh``
+proves it on one copy of the design instead. It places a shadow register
+beside ``meta_sent_reg``, repeats each of the register's one-line updates for
+the shadow with the mutant's line in place of the original, and proves by
+k-induction (SymbiYosys, engine ``smtbmc``, depth 2) from a reset in the first
+cycle that the two are equal outside the idle and setup states. The script
+lists the lines that read the register (the metadata request valid and the
+metadata done update), and both are read only in the metadata state, so the
+mutant cannot change any other signal. The script took 9 minutes 27 seconds
+on a loaded host. A variant with the shadow's clear in the setup state
+removed failed its base case three cycles after reset.
 
-Rows 24 and 36 have 5,253 and 981 partitions, and the ``sby`` strategy
-runs one SymbiYosys job for each, at about ten seconds a partition on a
-loaded host. Neither run has finished. Until they do, both rows stay marked
-equivalent on their written reasons and a four-cycle bounded check from
-reset.
+Row 36 has 981 partitions, and the ``sby`` strategy runs one SymbiYosys job
+for each, at about ten seconds a partition on a loaded host. The run has not
+finished. Until it does, the row stays marked equivalent on its written
+reason and a four-cycle bounded check from reset.
 
 Rows 17 and 21, in the depth codec, are waived with their written reasons.
 
