@@ -72,9 +72,16 @@ The runs below are listed in ``dv/known_failures.txt``.
        (cycle 40,912), where three injections have no error record: two
        metadata injections (kind 9, at ``0x00_7800_0000`` and
        ``0x00_7800_00C0``, source 5, slices 0 and 3) and one of kind 11 (at
-       ``0x00_9001_5A80``, source 6, slice 2). Not yet analysed. The earlier
-       stop on an unexpected error at ``0x00_7000_0300`` no longer occurs,
-       after the testbench was made to reach every metadata line through
+       ``0x00_9001_5A80``, source 6, slice 2). The metadata cache checked
+       only the word an access used, while the case flips any word of the
+       line, and it now checks all eight (not yet run at the top level).
+       The write-back buffer case flips a
+       row after the W beat path has read it: holding AW does not hold the
+       row reads of the entry the buffer issues first, so the flipped bit is
+       never read and nothing is found, which the interface datasheet allows
+       (Section Errors). The case must flip an entry not yet issued. The
+       earlier stop on an unexpected error at ``0x00_7000_0300`` no longer
+       occurs, after the testbench was made to reach every metadata line through
        the port of the slice that owns it (interface datasheet, Section 2)
        and the refetch of clean sectors was built.
    * - ``top.hazards``, case ``atomic_timeout_quarantine``
@@ -357,20 +364,23 @@ Weaknesses and Unmeasured Figures
        is a generate block with clocked processes of its own, and all of them
        are evaluated every cycle. The RAM wrappers take 2 to 3%. At ``-O0``
        the L1 checker's pairwise MSHR compare (``thb_l1_chk``) also took 8%.
-   * - A double-bit tag error frees its way even when the entry was pending,
-       while the owning tracker may still fill that way
-     - The tracker field is part of the failed entry, and the trackers are not
-       searched for the set. Another miss can take the way before the fill
-       lands. Not tested.
-   * - A double-bit error in the set word clears the park state of the set
-     - A request parked on the set may then wait for a release that never
-       comes. The slice test flips entry bits only, not the set word.
-   * - A write or atomic to a line of a set entry of the quarantine is
-       performed, and no quarantine event is logged for a failed write or
-       atomic
-     - Set entries stand for lines lost from the cache, and the interface
-       datasheet names only quarantined lines. The write check has no event
-       port.
+   * - A set entry of the quarantine cleared while the tracker of a way
+       dropped by its double-bit tag error is still pending lets a later miss
+       take that way, so two trackers close one way
+     - Found by reading. The dropped entry cannot name its tracker, and the
+       trackers are not searched for the set. Software clears the entry only
+       after reading the record, long after a fill normally lands.
+   * - A double-bit error in the set word clears the park state of the set,
+       so a new request that hits a cached line of the set is decided at once
+       instead of parking behind the requests parked before the error
+     - Found by reading. The parked requests still replay when their
+       holders finish. The slice test flips the set word of a set with no
+       parked request.
+   * - No quarantine event is logged for a request refused in the tag
+       pipeline: a write or atomic matching a line or block entry, or a miss
+       in a quarantined set
+     - The decide stage has no event port. Only memory reads failed by the
+       quarantine gate raise one.
    * - An event that finds the eight-record FIFO of its source full is
        counted on an overflow lane and repeats that lane's record, losing its
        own address and syndrome
@@ -398,12 +408,12 @@ Weaknesses and Unmeasured Figures
    * - The slice's data array checks whole halves, so a never-written word
        beside a valid sector can log a spurious data error event
      - No client sees an error from it
-   * - ``thb_l2_tag_decide.v`` (1,496 lines), ``thb_l2_tag.v`` (1,162),
-       ``thb_l2_trk.v`` (970), ``thb_l2_maint.v`` (756) and
-       ``thb_l2_slice_maint.v`` (630) are past the 600-line split guideline
-     - To be split. The testbenches and the tag checker reach into the tag
-       pipeline's stage registers by name, so a split must keep those names
-       or move the paths with it.
+   * - ``thb_l2_tag.v`` (912 lines) and ``thb_l2_trk.v`` (975) are still
+       long after their split
+     - Past the port list they hold 434 and 539 lines of logic. The rest are
+       the port connections of their submodules. The tracker state arrays
+       stay in ``thb_l2_trk`` because the testbenches read them by name and
+       Verilog-2005 passes no array through a port.
    * - ``thb_l2_slice.v`` is still 1,624 lines long after the code, compression,
        quarantine and error event units moved to ``thb_l2_slice_zpath`` and
        ``thb_l2_slice_err``
@@ -426,19 +436,6 @@ Weaknesses and Unmeasured Figures
        tested block (32-bit equality) in front of the new-request grant
      - The range compares were registered, the equality was not. A flag
        from the input queue that its head changed would remove it.
-   * - The decide stage tells the trackers of a whole-sector write twice:
-       ``cmd_full`` clears the poison of a line of a pair, and
-       ``cmd_clean_poison`` that of a single line
-     - The two rules were fixed side by side. One port with the pair flag
-       in the tracker would serve both.
-   * - In the trackers, a whole-sector write's poison clear of a pair line
-       and a decoded beat's poison update are separate assignments to one
-       register, so if both reach one tracker in one cycle the clear is lost
-     - Found by reading; whether the pipeline can bring the two together
-       was not checked
-   * - The decompress-in-place block operation of the decide stage repeats
-       the eviction fields of the allocation path
-     - One eviction step entered from both would remove the copy
    * - The group counters are not checked at the top level
      - The scrub run expects source 13 for the scrubber's records, but no
        top-level run reads the group counters yet
@@ -510,9 +507,9 @@ Weaknesses and Unmeasured Figures
        per line) is exercised only by the metadata flush of the managed
        eviction case
      - No test evicts a dirty metadata line yet
-   * - The decoder rate with every depth read missing is 4.98 to 5.02
-       cycles a block (target 4), in ``case_codec_rate`` of the ``l2_slice``
-       test, seeds 1 to 3
+   * - The decoder rate with every depth read missing is 4.98 cycles a
+       block (target 4), in ``case_codec_rate`` of the ``l2_slice`` test,
+       seed 1
      - The unit alone takes one block every four cycles for every code and
        format (``zdecomp`` test). In the slice the data engine issues one
        data array command a cycle, and each decoded block needs four fill

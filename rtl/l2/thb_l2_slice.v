@@ -208,7 +208,6 @@ module thb_l2_slice #(
   wire [             TRK_W-1:0] cmd_trk2;
   wire [            WAIT_W-1:0] cmd_entry;
   wire [                   3:0] cmd_sectors;
-  wire [                   3:0] cmd_full;
   wire                          cmd_set_wbb;
   wire [     `THB_L2_WBB_W-1:0] cmd_wbb_id;
   wire                          cmd_part_done;
@@ -301,6 +300,7 @@ module thb_l2_slice #(
   wire [                   7:0] mif_rd_tag;
   wire                          mif_rd_meta;
   wire                          quar_req_hit;
+  wire                          quar_req_set_hit;
   wire                          mif_fill_valid;
   wire                          mif_fill_ready;
   wire [       `THB_BEAT_W-1:0] mif_fill_data;
@@ -877,7 +877,6 @@ module thb_l2_slice #(
       .cmd_trk2         (cmd_trk2),
       .cmd_entry        (cmd_entry),
       .cmd_sectors      (cmd_sectors),
-      .cmd_full         (cmd_full),
       .cmd_set_wbb      (cmd_set_wbb),
       .cmd_wbb_id       (cmd_wbb_id),
       .cmd_defer        (cmd_defer),
@@ -915,6 +914,7 @@ module thb_l2_slice #(
       .m_look_valid     (tag_look_valid),
       .m_look_addr      (tag_look_addr),
       .s_quar_hit       (quar_req_hit),
+      .s_quar_set_hit   (quar_req_set_hit),
       .look_managed     (look_managed),
       .look_format      (look_format),
       .look_clear       (look_clear),
@@ -1005,7 +1005,6 @@ module thb_l2_slice #(
       .cmd_trk2           (cmd_trk2),
       .cmd_entry          (cmd_entry),
       .cmd_sectors        (cmd_sectors),
-      .cmd_full           (cmd_full),
       .cmd_set_wbb        (cmd_set_wbb),
       .cmd_wbb_id         (cmd_wbb_id),
       .cmd_defer          (cmd_defer),
@@ -1459,6 +1458,7 @@ module thb_l2_slice #(
       .rd_double(rd_double),
       .quar_req_addr(tag_look_addr),
       .quar_req_hit(quar_req_hit),
+      .quar_req_set_hit(quar_req_set_hit),
       .amo_lost_valid(amo_lost_valid),
       .amo_lost_ready(amo_lost_ready),
       .amo_lost_addr(amo_lost_addr),

@@ -21,6 +21,7 @@ module thb_l2_slice_err (
     input  wire                            rd_double,
     input  wire [         `THB_ADDR_W-1:0] quar_req_addr,
     output wire                            quar_req_hit,
+    output wire                            quar_req_set_hit,
     input  wire                            amo_lost_valid,
     output wire                            amo_lost_ready,
     input  wire [         `THB_ADDR_W-1:0] amo_lost_addr,
@@ -114,6 +115,7 @@ module thb_l2_slice_err (
       .look_hit        (quar_look_hit),
       .look_req_addr   (quar_req_addr),
       .look_req_hit    (quar_req_hit),
+      .look_req_set_hit(quar_req_set_hit),
       .m_quar_valid    (m_quar_valid),
       .m_quar_whole    (m_quar_whole),
       .m_quar_entry    (m_quar_entry),
@@ -178,13 +180,15 @@ module thb_l2_slice_err (
   // The array reports no address. A response beat takes the address of its
   // wait entry, and eviction, atomic and scrub beats carry zero. A beat
   // dropped for a refetch reaches no client, so its uncorrectable word
-  // counts as corrected.
+  // counts as corrected. An error-only read of a failed access reads a row
+  // that holds none of its line, so its check is not logged.
   assign data_rsp_beat = !rd_dest[`THB_DEST_EVICT] && !rd_dest[`THB_DEST_ATOMIC] &&
       !rd_dest[`THB_DEST_SCRUB];
   assign data_evt_addr = data_rsp_beat ? {rsp_addr[`THB_ADDR_W-1:7], rd_half, 6'd0} :
       {`THB_ADDR_W{1'b0}};
 
-  assign data_evt_valid = rd_client_valid && (rd_single || rd_double);
+  assign data_evt_valid = rd_client_valid && (rd_single || rd_double) &&
+      !(!rd_dest[`THB_DEST_EVICT] && rd_dest[`THB_DEST_NODATA]);
   assign data_evt_data = {
     {(`THB_EVT_SYN_MSB - `THB_EVT_SYN_LSB + 1) {1'b0}},
     data_evt_addr,

@@ -279,6 +279,7 @@ module tb_l2_slice;
     longint        seq;
     logic [2:0]    op;
     logic          want_err;
+    logic [3:0]    err_chunks;
   } expect_t;
 
   typedef struct packed {
@@ -519,9 +520,6 @@ module tb_l2_slice;
     if (r.op == `THB_XOP_READ && quar_lines.exists(r.addr[39:7])) begin
       e.want_err = 1'b1;
     end
-    if (r.op == `THB_XOP_READ && error_chunks.exists(r.addr[39:6])) begin
-      e.want_err = 1'b1;
-    end
     case (r.op)
       `THB_XOP_READ: begin
         e.is_read = 1'b1;
@@ -530,6 +528,10 @@ module tb_l2_slice;
         e.beats_left = 3'(chunks);
         for (int c = 0; c < chunks; c++) begin
           e.chunks_left[first_chunk+c] = 1'b1;
+          // Only the beats of poisoned chunks fail
+          if (error_chunks.exists({r.addr[39:8], 2'(first_chunk + c)})) begin
+            e.err_chunks[first_chunk+c] = 1'b1;
+          end
           lo = 0;
           hi = 63;
           if (r.size == `THB_SIZE_32) begin
@@ -806,8 +808,8 @@ module tb_l2_slice;
     if (!e.chunks_left[chunk]) begin
       $fatal(1, "MISMATCH response chunk %0d of %h sent twice or not asked", chunk, e.addr);
     end
-    if (e.want_err) begin
-      if (!err) $fatal(1, "MISMATCH read of %h answered without error", e.addr);
+    if (e.want_err || e.err_chunks[chunk]) begin
+      if (!err) $fatal(1, "MISMATCH read of %h chunk %0d answered without error", e.addr, chunk);
     end else begin
       if (err) begin
         $fatal(1, "MISMATCH %s of %h chunk %0d answered with error",
@@ -1714,18 +1716,27 @@ module tb_l2_slice;
   // A system-coherent fill is read at once and answered late, while an
   // atomic replayed from a system read's list goes to memory and responds. A
   // load accepted after that response must return the atomic's result, not
-  // the value the fill holds.
+  // the value the fill holds. The atomic must have marked the pending fill
+  // stale, or the case never met the hazard.
   task automatic case_hazard_stale_load();
     logic [39:0] u;
+    longint stale_before;
     $display("case: load after an atomic that overtook a held system-coherent fill");
     u = make_addr(21'h7D30, 9'd404, 1'b0, 7'd0);
+    stale_before = amo_replay_stale;
     u_mem.inject_stall_early(u, 1, 900);
     read(0, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_128, u);
     wait_cycles(12);
     read(1, `THB_MTYPE_SYSTEM, 1'b1, `THB_SIZE_64, u);
     wait_cycles(12);
     atomic(2, `THB_MTYPE_SYSTEM, 1'b1, u + 40'd8, `THB_AMO_ADD, 1'b1, 64'd13, 64'd0);
+    // The atomic is in the table only once the slice has taken it
+    while (send_q[2].size() > 0) @(posedge clk);
     wait_addr_done(u + 40'd8, 800);
+    if (amo_replay_stale != stale_before + 1) begin
+      $fatal(1, "MISMATCH %0d pending fills marked stale, expected 1",
+             amo_replay_stale - stale_before);
+    end
     read(3, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_128, u);
     read(4, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_64, u);
     wait_idle();
@@ -1790,8 +1801,8 @@ module tb_l2_slice;
           if ($test$plusargs("hazard_trace") && (cycle % 250 == 0)) begin
             $display("%0d atomics to memory %0d %0d epoch %0d deferred %0d %0d barrier %0d %0d %0d",
                      cycle - asked, u_dut.u_amo.pending0_reg, u_dut.u_amo.pending1_reg,
-                     u_dut.u_tag.epoch_reg, u_dut.u_tag.defer_count0_reg,
-                     u_dut.u_tag.defer_count1_reg, u_dut.out_bar_valid, u_dut.amo_mem_idle,
+                     u_dut.u_tag.epoch_reg, u_dut.u_tag.u_gen.defer_count0_reg,
+                     u_dut.u_tag.u_gen.defer_count1_reg, u_dut.out_bar_valid, u_dut.amo_mem_idle,
                      u_dut.bar_ready);
           end
         end
@@ -1807,14 +1818,17 @@ module tb_l2_slice;
   endtask
 
   // An AXI5 atomic whose responses are held past the timeout may still be
-  // performed, so its line is quarantined. A later load and store fail and
-  // reach no memory.
+  // performed, so its line is quarantined. A later load, store and atomic
+  // fail, reach no memory and raise no data error record.
   task automatic case_hazard_atomic_timeout();
     logic [39:0] z;
     int entry;
     int ue_before;
     int reads_before;
     int writes_before;
+    int atomics_before;
+    int data_ue_before;
+    int data_ce_before;
     logic [15:0] quar_before;
     $display("case: timed-out AXI5 atomic quarantines its line");
     z = make_addr(21'h7D10, 9'd402, 1'b0, 7'd0);
@@ -1843,12 +1857,22 @@ module tb_l2_slice;
     quar_write_lines[z[39:7]] = 1'b1;
     reads_before = int'(u_mem.reads_done);
     writes_before = int'(u_mem.writes_done);
+    atomics_before = int'(u_mem.atomics_done);
+    data_ue_before = data_ue_events;
+    data_ce_before = data_ce_events;
     read(1, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_64, z);
     wait_idle();
     write_full(2, `THB_MTYPE_SYSTEM, `THB_SIZE_64, z + 40'd64);
     wait_idle();
-    if (int'(u_mem.reads_done) != reads_before || int'(u_mem.writes_done) != writes_before) begin
-      $fatal(1, "MISMATCH a load or store of the quarantined line reached memory");
+    atomic(5, `THB_MTYPE_UNCACHED, 1'b0, z + 40'd16, `THB_AMO_ADD, 1'b1, 64'd9, 64'd0);
+    wait_idle();
+    if (int'(u_mem.reads_done) != reads_before || int'(u_mem.writes_done) != writes_before ||
+        int'(u_mem.atomics_done) != atomics_before) begin
+      $fatal(1, "MISMATCH a load, store or atomic of the quarantined line reached memory");
+    end
+    if ((data_ue_events != data_ue_before) || (data_ce_events != data_ce_before)) begin
+      $fatal(1, "MISMATCH %0d uncorrected and %0d corrected data records for the quarantined line",
+             data_ue_events - data_ue_before, data_ce_events - data_ce_before);
     end
 
     // The late atomic lands in memory. After the clear the line is written
@@ -1926,10 +1950,33 @@ module tb_l2_slice;
     u_mem.backdoor_set_poison(p + 40'd8, 1'b0);
   endtask
 
+  // A line filled with one poisoned sector fails only the beat that holds it,
+  // on the fill and on a later hit, and a read of the clean sector beside it
+  // is served
+  task automatic case_hazard_poison_chunk();
+    logic [39:0] p;
+    $display("case: line read with one poisoned sector");
+    p = make_addr(21'h7D60, 9'd406, 1'b0, 7'd0);
+    u_mem.backdoor_set_poison(p + 40'd40, 1'b1);
+    error_chunks[p[39:6]] = 1'b1;
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, p);
+    wait_idle();
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, p);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, p + 40'd64);
+    wait_idle();
+    error_chunks.delete(p[39:6]);
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_32, p);
+    wait_idle();
+    write_full(4, `THB_MTYPE_AGENT, `THB_SIZE_128, p);
+    wait_idle();
+    u_mem.backdoor_set_poison(p + 40'd40, 1'b0);
+  endtask
+
   task automatic hazard_cases();
     string only;
     if (!$value$plusargs("hazard_only=%s", only)) only = "";
     if (only == "" || only == "poison_write") case_hazard_poison_write();
+    if (only == "" || only == "poison_chunk") case_hazard_poison_chunk();
     if (only == "" || only == "stale_load") case_hazard_stale_load();
     if (only == "" || only == "agent_replay") case_hazard_agent_replay();
     if (only == "" || only == "atomic_timeout") case_hazard_atomic_timeout();
@@ -2313,6 +2360,151 @@ module tb_l2_slice;
     write_full(6, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
     read(7, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a);
     read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, c);
+    wait_idle();
+  endtask
+
+  // Index of the one quarantine entry, which must name the set
+  function automatic int quarantine_set_entry(logic [8:0] set);
+    int entry;
+    entry = -1;
+    for (int i = 0; i < 16; i++) begin
+      if (m_quar_valid[i]) begin
+        if (entry >= 0) $fatal(1, "MISMATCH more than one quarantine entry");
+        entry = i;
+      end
+    end
+    if (entry < 0) $fatal(1, "MISMATCH double-bit tag error left no quarantine entry");
+    if (!m_quar_entry[entry*35] || m_quar_entry[entry*35+2+3+:9] != set) begin
+      $fatal(1, "MISMATCH quarantine entry %h, expected set %0d", m_quar_entry[entry*35+:35], set);
+    end
+    return entry;
+  endfunction
+
+  // Entries of set 250, for the case below
+  logic [`THB_TE_CODED_W-1:0] set250_entry[16];
+  for (genvar w = 0; w < 16; w++) begin : gen_set250
+    assign set250_entry[w] = u_dut.u_tag.u_ram.gen_bank[0].gen_way[w].u_ram.mem_reg[62];
+  end
+
+  // The tracker of a pending way still fills it after a double-bit error
+  // drops the entry, so a miss of the quarantined set must not take the way.
+  // Set 250 sits in bank 0, row 62.
+  task automatic case_tag_double_pending();
+    logic [39:0] a;
+    logic [39:0] c;
+    logic [39:0] d;
+    logic [`THB_TE_CODED_W-1:0] entry_now;
+    int entry;
+    int ue_before;
+    int waited;
+    $display("case: double-bit tag error in a pending entry");
+    a = make_addr(21'h6100, 9'd250, 1'b0, 7'd0);
+    c = make_addr(21'h6101, 9'd250, 1'b0, 7'd0);
+    d = make_addr(21'h6102, 9'd250, 1'b1, 7'd0);
+    ue_before = tag_ue_events;
+    u_mem.hold_channel("r", 1'b1);
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    waited = 0;
+    while (!u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[62][`THB_TE_PENDING] &&
+           (waited < 400)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 400) $fatal(1, "MISMATCH the miss of set 250 left way 0 not pending");
+    repeat (10) @(posedge clk);
+    @(negedge clk);
+    u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[62][5] =
+        !u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[62][5];
+    u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[62][9] =
+        !u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[62][9];
+
+    // A whole-line write would take the dropped way without a fill
+    quar_write_lines[c[39:7]] = 1'b1;
+    quar_lines[c[39:7]] = 1'b1;
+    quar_lines[d[39:7]] = 1'b1;
+    write_full(2, `THB_MTYPE_AGENT, `THB_SIZE_128, c);
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d);
+    repeat (300) @(posedge clk);
+    u_mem.hold_channel("r", 1'b0);
+    wait_idle();
+    if (tag_ue_events != ue_before + 1) begin
+      $fatal(1, "MISMATCH %0d uncorrected tag events, expected 1", tag_ue_events - ue_before);
+    end
+    entry = quarantine_set_entry(9'd250);
+
+    // The fill closed its own way, and no way of the set holds the write
+    entry_now = u_dut.u_tag.u_ram.gen_bank[0].gen_way[0].u_ram.mem_reg[62];
+    if (entry_now[`THB_TE_PENDING] || entry_now[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB] == 4'd0 ||
+        entry_now[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB] != {a[39:19], a[7]}) begin
+      $fatal(1, "MISMATCH way 0 of set 250 holds %h, not the filled line", entry_now);
+    end
+    for (int w = 0; w < 16; w++) begin
+      logic [`THB_TE_CODED_W-1:0] e;
+      e = set250_entry[w];
+      if (e[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB] != 4'd0 &&
+          e[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB] == {c[39:19], c[7]}) begin
+        $fatal(1, "MISMATCH way %0d of the quarantined set took the failed write", w);
+      end
+    end
+    read(4, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    wait_idle();
+
+    clear_quarantine(16'(1) << entry, 1'b0);
+    quar_write_lines.delete(c[39:7]);
+    quar_lines.delete(c[39:7]);
+    quar_lines.delete(d[39:7]);
+    write_full(5, `THB_MTYPE_AGENT, `THB_SIZE_128, c);
+    read(6, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, c);
+    read(7, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d);
+    wait_idle();
+  endtask
+
+  // A double-bit error in the set word quarantines the set as one in an entry
+  // does. Set 260 sits in bank 0, row 65.
+  task automatic case_tag_double_setword();
+    logic [39:0] a;
+    logic [39:0] b;
+    logic [39:0] c;
+    int entry;
+    int ue_before;
+    $display("case: double-bit error in the set word");
+    a = make_addr(21'h6200, 9'd260, 1'b0, 7'd0);
+    b = make_addr(21'h6201, 9'd260, 1'b1, 7'd0);
+    c = make_addr(21'h6202, 9'd260, 1'b0, 7'd0);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    write_full(1, `THB_MTYPE_AGENT, `THB_SIZE_128, b);
+    wait_idle();
+    ue_before = tag_ue_events;
+    @(negedge clk);
+    u_dut.u_tag.u_ram.u_words.mem_reg[260][3] = !u_dut.u_tag.u_ram.u_words.mem_reg[260][3];
+    u_dut.u_tag.u_ram.u_words.mem_reg[260][17] = !u_dut.u_tag.u_ram.u_words.mem_reg[260][17];
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, b);
+    wait_idle();
+    if (tag_ue_events != ue_before + 1) begin
+      $fatal(1, "MISMATCH %0d uncorrected tag events, expected 1", tag_ue_events - ue_before);
+    end
+    entry = quarantine_set_entry(9'd260);
+
+    // Cached lines still hit, a write and a read of a missing line fail
+    quar_write_lines[c[39:7]] = 1'b1;
+    quar_lines[c[39:7]] = 1'b1;
+    write_full(3, `THB_MTYPE_AGENT, `THB_SIZE_128, c);
+    read(4, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, c);
+    read(5, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a);
+    write_partial(6, `THB_MTYPE_AGENT, `THB_SIZE_64, b + 64);
+    wait_idle();
+    read(7, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, b);
+    wait_idle();
+    if (tag_ue_events != ue_before + 1) begin
+      $fatal(1, "MISMATCH %0d uncorrected tag events after the set word was rewritten",
+             tag_ue_events - ue_before);
+    end
+
+    clear_quarantine(16'(1) << entry, 1'b0);
+    quar_write_lines.delete(c[39:7]);
+    quar_lines.delete(c[39:7]);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, c);
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, c);
     wait_idle();
   endtask
 
@@ -3171,6 +3363,8 @@ module tb_l2_slice;
     case_quarantine_write();
     case_quarantine_timeout();
     case_tag_double();
+    case_tag_double_pending();
+    case_tag_double_setword();
     case_data_double_dirty();
     case_data_double_clean();
     case_poison_fill();
