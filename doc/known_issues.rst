@@ -414,12 +414,6 @@ Weaknesses and Unmeasured Figures
    * - The slice's data array checks whole halves, so a never-written word
        beside a valid sector can log a spurious data error event
      - No client sees an error from it
-   * - ``thb_l2_tag.v`` (912 lines) and ``thb_l2_trk.v`` (975) are still
-       long after their split
-     - Past the port list they hold 434 and 539 lines of logic. The rest are
-       the port connections of their submodules. The tracker state arrays
-       stay in ``thb_l2_trk`` because the testbenches read them by name and
-       Verilog-2005 passes no array through a port.
    * - ``thb_l2_slice.v`` is still 1,624 lines long after the code, compression,
        quarantine and error event units moved to ``thb_l2_slice_zpath`` and
        ``thb_l2_slice_err``

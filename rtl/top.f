@@ -86,7 +86,9 @@ rtl/l2/thb_l2_tag_lookup.v
 rtl/l2/thb_l2_tag_final.v
 rtl/l2/thb_l2_tag_maint_act.v
 rtl/l2/thb_l2_tag_act.v
+rtl/l2/thb_l2_tag_choose.v
 rtl/l2/thb_l2_tag_decide.v
+rtl/l2/thb_l2_tag_arb.v
 rtl/l2/thb_l2_tag_ram.v
 rtl/l2/thb_l2_tag_gen.v
 rtl/l2/thb_l2_tag_check.v
@@ -95,6 +97,9 @@ rtl/l2/thb_l2_tag_na.v
 rtl/l2/thb_l2_tag.v
 rtl/l2/thb_l2_trk_pool.v
 rtl/l2/thb_l2_trk_fill.v
+rtl/l2/thb_l2_trk_line.v
+rtl/l2/thb_l2_trk_pick.v
+rtl/l2/thb_l2_trk_work.v
 rtl/l2/thb_l2_trk.v
 rtl/l2/thb_l2_atomic_alu.v
 rtl/l2/thb_l2_atomic.v

@@ -18,8 +18,11 @@ The slice ``thb_l2_slice`` serves one quarter of the physical address space
    * - ``thb_l2_adm``
      - Admission, response credits, input queue, write-data landing
    * - ``thb_l2_tag``
-     - Tag pipeline: arbitrate, tag read, kill replay buffer, D-stage
-       registers and the bypass from the W stage
+     - Tag pipeline: R, C and D stage registers, C-stage lookups, kill and
+       respin
+   * - ``thb_l2_tag_arb``
+     - A stage: initialization walk, kill replay buffer, source priority and
+       grant
    * - ``thb_l2_tag_gen``
      - Generation sweep, system acquire queue and deferred write counts
    * - ``thb_l2_tag_ram``
@@ -30,21 +33,32 @@ The slice ``thb_l2_slice`` serves one quarter of the physical address space
    * - ``thb_l2_tag_na``
      - Table of the 32 non-allocating reads in flight
    * - ``thb_l2_tag_decide``
-     - Decide stage: request fields and the decision
+     - Decide stage: connects the lookup, decision and action modules below
+   * - ``thb_l2_tag_choose``
+     - Decide stage: request fields, the decision and the fresh tag entries
    * - ``thb_l2_tag_lookup``
-     - Decide stage: hit, victim, way pair and eviction choice, maintenance
-       line and block lookup
+     - Decide stage: hit, invalid sector span, victim, way pair and eviction
+       choice, maintenance line and block lookup
    * - ``thb_l2_tag_final``
      - Decide stage: final tag entries of a tracker's line
    * - ``thb_l2_tag_act``
-     - Decide stage: tag, data and tracker actions of a decision
+     - Decide stage: tag, data and tracker actions of a decision, the
+       eviction step and the issue of the results
    * - ``thb_l2_tag_maint_act``
-     - Decide stage: actions of a maintenance operation
+     - Decide stage: actions of a maintenance operation and of the sweep
    * - ``thb_l2_tag_write``
      - W stage: tag write, write history, RAM write port and tag error
-       events
+       events, with the C-stage check and the D-stage bypass that read the
+       history
    * - ``thb_l2_trk``
-     - 128 trackers, wait and park lists, memory reads
+     - 128 trackers: state, wait and park list heads, decide commands
+   * - ``thb_l2_trk_work``
+     - Line work steps of each tracker state
+   * - ``thb_l2_trk_pick``
+     - Priority picks among the trackers and the memory read offer
+   * - ``thb_l2_trk_line``
+     - Line fields of the trackers (way, sectors, poison, code, staging
+       slot), their decide-stage view and the memory read address
    * - ``thb_l2_trk_fill``
      - Routing of fill and decoded beats to the array, the staging slots
        and the non-allocating read beats
@@ -730,6 +744,10 @@ error event. The replay then evicts the odd line alone. A respin takes a WBB
 entry outside the admission reservation, so it is made only while the free
 WBB entries exceed the reservations by three (``wbb_spare``), and otherwise
 the operation is replayed unchanged.
+
+The fetch of a block by the maintenance engine gives up a way pair in the same
+way, and it takes the eviction and the respin of an allocation from the same
+eviction step of the decide stage.
 
 Both eviction passes of a managed block mark their macro
 (``THB_MAC_EV_MANAGED``), and the data engine carries the mark into the

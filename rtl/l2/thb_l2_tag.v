@@ -153,7 +153,6 @@ module thb_l2_tag #(
 );
 
   localparam WAYS = `THB_L2_WAYS;
-  localparam SETS = `THB_L2_SETS;
   localparam SET_W = `THB_L2_SET_W;
   localparam TE_W = `THB_TE_W;
   localparam CODED_W = `THB_TE_CODED_W;
@@ -162,182 +161,64 @@ module thb_l2_tag #(
   localparam ROW_W = WAYS * TE_W;
   localparam TRK_W = `THB_L2_TRK_W;
   localparam WAIT_W = `THB_L2_WAIT_W;
-  localparam MAC_DEPTH = 8;
 
-  localparam KIND_NEW = 3'd0;
-  localparam KIND_PARK = 3'd1;
-  localparam KIND_FILL = 3'd2;
-  localparam KIND_LINE = 3'd3;
-  localparam KIND_SWEEP = 3'd4;
-  localparam KIND_MAINT = 3'd5;
+  `include "l2/thb_l2_tag_codes.vh"
 
-  // Operation word: {maintenance tag, blk, set, trk, entry, na, rd, kind}
-  localparam OP_KIND_LSB = 0;
-  localparam OP_RD = 3;
-  localparam OP_NA = 4;
-  localparam OP_ENTRY_LSB = 5;
-  localparam OP_TRK_LSB = OP_ENTRY_LSB + WAIT_W;
-  localparam OP_SET_LSB = OP_TRK_LSB + TRK_W;
-  localparam OP_BLK = OP_SET_LSB + SET_W;
-  localparam OP_TAG_LSB = OP_BLK + 1;
   localparam OP_W = OP_TAG_LSB + `THB_L2_TAG_W;
-  localparam CODE_DEPTH = 8;
 
   `include "thb_slice_hash.vh"
-
-  function [1:0] bank_of;
-    input [SET_W-1:0] set;
-    begin
-      bank_of = set[1:0] ^ set[3:2] ^ set[5:4] ^ set[7:6] ^ {1'b0, set[8]};
-    end
-  endfunction
-
-  function [OP_W-1:0] make_op;
-    input [2:0] kind;
-    input rd;
-    input na;
-    input [WAIT_W-1:0] entry;
-    input [TRK_W-1:0] trk;
-    input [SET_W-1:0] set;
-    input blk;
-    begin
-      make_op = {{`THB_L2_TAG_W{1'b0}}, blk, set, trk, entry, na, rd, kind};
-    end
-  endfunction
-
-  // ===========================================================================
-  // Initialization walk
-  // ===========================================================================
-
-  reg [SET_W:0] init_ptr_reg;
-  reg           init_done_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      init_ptr_reg  <= {(SET_W + 1) {1'b0}};
-      init_done_reg <= 1'b0;
-    end else if (!init_done_reg) begin
-      init_ptr_reg  <= init_ptr_reg + 1'b1;
-      init_done_reg <= (init_ptr_reg == SETS - 1);
-    end
-  end
-
-  assign init_done = init_done_reg;
 
   // ===========================================================================
   // Declarations of the stages
   // ===========================================================================
 
-  reg                           r_valid_reg;
-  reg     [           OP_W-1:0] r_op_reg;
-  reg                           c_valid_reg;
-  reg     [           OP_W-1:0] c_op_reg;
-  reg     [   WAYS*CODED_W-1:0] c_row_reg;
-  reg     [SW_W+SW_CHECK_W-1:0] c_word_reg;
-  reg                           d_valid_reg;
-  reg     [           OP_W-1:0] d_op_reg;
-  reg     [          ROW_W-1:0] d_row_reg;
-  reg     [           SW_W-1:0] d_word_reg;
-  reg                           d_err_reg;
-  reg                           d_double_reg;
-  reg     [           WAYS-1:0] d_double_way_reg;
-  reg                           d_word_double_reg;
-  reg     [                7:0] d_syn_reg;
-  reg     [      `THB_WD_W-1:0] d_desc_reg;
-  reg     [                3:0] d_touched_reg;
-  reg                           d_refetch_reg;
-  reg     [                3:0] d_full_reg;
-  reg                           d_wbbv_reg;
-  reg     [  `THB_L2_WBB_W-1:0] d_wbb_reg;
-  reg                           d_defer_reg;
-  reg                           d_defer_epoch_reg;
-  wire                          w_valid_reg;
-  wire    [          SET_W-1:0] w_set_reg;
-  wire    [           WAYS-1:0] w_way_en_reg;
-  wire    [          ROW_W-1:0] w_row_reg;
-  wire                          w_word_en_reg;
-  wire    [           SW_W-1:0] w_word_reg;
-  wire                          h1_valid_reg;
-  wire    [          SET_W-1:0] h1_set_reg;
-  wire    [           WAYS-1:0] h1_way_en_reg;
-  wire    [          ROW_W-1:0] h1_row_reg;
-  wire                          h1_word_en_reg;
-  wire    [           SW_W-1:0] h1_word_reg;
-  wire                          h2_valid_reg;
-  wire    [          SET_W-1:0] h2_set_reg;
-  wire    [           WAYS-1:0] h2_way_en_reg;
-  wire    [          ROW_W-1:0] h2_row_reg;
-  wire                          h2_word_en_reg;
-  wire    [           SW_W-1:0] h2_word_reg;
+  reg                        r_valid_reg;
+  reg  [           OP_W-1:0] r_op_reg;
+  reg                        c_valid_reg;
+  reg  [           OP_W-1:0] c_op_reg;
+  reg  [   WAYS*CODED_W-1:0] c_row_reg;
+  reg  [SW_W+SW_CHECK_W-1:0] c_word_reg;
+  reg                        d_valid_reg;
+  reg  [           OP_W-1:0] d_op_reg;
+  reg  [          ROW_W-1:0] d_row_reg;
+  reg  [           SW_W-1:0] d_word_reg;
+  reg                        d_err_reg;
+  reg                        d_double_reg;
+  reg  [           WAYS-1:0] d_double_way_reg;
+  reg                        d_word_double_reg;
+  reg  [                7:0] d_syn_reg;
+  reg  [      `THB_WD_W-1:0] d_desc_reg;
+  reg  [                3:0] d_touched_reg;
+  reg                        d_refetch_reg;
+  reg  [                3:0] d_full_reg;
+  reg                        d_wbbv_reg;
+  reg  [  `THB_L2_WBB_W-1:0] d_wbb_reg;
+  reg                        d_defer_reg;
+  reg                        d_defer_epoch_reg;
+  wire                       w_valid_reg;
+  wire [          SET_W-1:0] w_set_reg;
+  wire [           WAYS-1:0] w_way_en_reg;
 
-  wire                          kill;
-  wire    [           OP_W-1:0] a_op;
-  integer                       way;
-  wire                          a_grant;
-  wire                          cur_gen_reg;
+  wire                       kill;
+  wire [           OP_W-1:0] a_op;
+  wire                       a_grant;
+  wire                       cur_gen_reg;
+  wire [            SET_W:0] init_ptr;
 
-  // ===========================================================================
-  // Kill replay buffer
-  // ===========================================================================
+  // The replay buffer count keeps its register name here, where the
+  // testbench and the bound checker read it
+  wire [         3*OP_W-1:0] kb_reg;
+  wire [                1:0] kb_count_reg;
 
-  reg     [         3*OP_W-1:0] kb_reg;
-  reg     [                1:0] kb_count_reg;
-  wire                          kb_pop;
-  reg     [         3*OP_W-1:0] kb_next;
-  reg     [                1:0] kb_count_next;
-
-  // Squashed operations keep their order ahead of anything still buffered
-  always @(*) begin
-    kb_next = kb_reg;
-    kb_count_next = kb_count_reg;
-    if (kill) begin
-      kb_next = {3 * OP_W{1'b0}};
-      kb_count_next = 2'd0;
-      kb_next[0+:OP_W] = d_op_reg;
-      kb_count_next = 2'd1;
-      if (c_valid_reg) begin
-        kb_next[kb_count_next*OP_W+:OP_W] = c_op_reg;
-        kb_count_next = kb_count_next + 2'd1;
-      end
-      if (r_valid_reg) begin
-        kb_next[kb_count_next*OP_W+:OP_W] = r_op_reg;
-        kb_count_next = kb_count_next + 2'd1;
-      end
-      if (kb_count_reg != 2'd0 && kb_count_next != 2'd3) begin
-        kb_next[kb_count_next*OP_W+:OP_W] = kb_reg[0+:OP_W];
-        kb_count_next = kb_count_next + 2'd1;
-      end
-      if (kb_count_reg == 2'd2 && kb_count_next != 2'd3) begin
-        kb_next[kb_count_next*OP_W+:OP_W] = kb_reg[OP_W+:OP_W];
-        kb_count_next = kb_count_next + 2'd1;
-      end
-    end else if (kb_pop) begin
-      kb_next = {{OP_W{1'b0}}, kb_reg[3*OP_W-1:OP_W]};
-      kb_count_next = kb_count_reg - 2'd1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      kb_count_reg <= 2'd0;
-    end else begin
-      kb_count_reg <= kb_count_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    kb_reg <= kb_next;
-  end
-
-  wire  acq_push;
-  wire  defer_dec;
-  wire  defer_inc;
-  wire  sweep_grant;
-  wire  epoch_reg;
-  wire  sweep_active_reg;
-  wire [SET_W:0] sweep_ptr_reg;
-  wire [   10:0] d_info;
-  wire  flip;
+  wire                       acq_push;
+  wire                       defer_dec;
+  wire                       defer_inc;
+  wire                       sweep_grant;
+  wire                       epoch_reg;
+  wire                       sweep_active_reg;
+  wire [            SET_W:0] sweep_ptr_reg;
+  wire [               10:0] d_info;
+  wire                       flip;
 
   thb_l2_tag_gen #(
       .OP_W(OP_W)
@@ -371,91 +252,71 @@ module thb_l2_tag #(
       .d_info(d_info),
       .flip(flip)
   );
+
   // ===========================================================================
-  // A: arbitration and tag read
+  // A: arbitration
   // ===========================================================================
 
-  wire             in_line_op;
-  wire             in_needs_data;
-  wire             new_ok;
-  wire [SET_W-1:0] in_set;
-  wire             sel_kb;
-  wire             sel_fill;
-  wire             sel_line;
-  wire             sel_park;
-  wire             sel_maint;
-  wire             sel_sweep;
-  wire             sel_new;
-  wire             a_valid;
-  wire             bank_busy;
-  wire             mac_room;
-  wire             code_room;
-  wire [      4:0] ops_ahead;
-
-  assign in_line_op = (s_in_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_READ) ||
-      (s_in_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_WRITE) ||
-      (s_in_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_ATOMIC);
-  assign in_needs_data = (s_in_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_WRITE) ||
-      (s_in_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_ATOMIC);
-  assign in_set = s_in_desc[`THB_WD_ADDR_LSB+`THB_L2_SET_LSB+:SET_W];
-  // Both parts of a block write land before the first is decided, so the
-  // decide stage can see a whole-block write
-  assign new_ok = s_in_valid && !new_hold &&
-      (!in_needs_data || (in_entry_ready && (!in_pair || in_pair_ready)));
-
-  assign sel_kb = (kb_count_reg != 2'd0);
-  assign sel_fill = !sel_kb && fill_cand_valid;
-  assign sel_line = !sel_kb && !fill_cand_valid && line_cand_valid;
-  assign sel_park = !sel_kb && !fill_cand_valid && !line_cand_valid && park_cand_valid && park_ok;
-  assign sel_maint = !sel_kb && !fill_cand_valid && !line_cand_valid &&
-      !(park_cand_valid && park_ok) && maint_cand_valid;
-  assign sel_sweep = !sel_kb && !fill_cand_valid && !line_cand_valid &&
-      !(park_cand_valid && park_ok) && !maint_cand_valid && sweep_active_reg &&
-      !sweep_ptr_reg[SET_W];
-  assign sel_new = !sel_kb && !fill_cand_valid && !line_cand_valid &&
-      !(park_cand_valid && park_ok) && !maint_cand_valid &&
-      !(sweep_active_reg && !sweep_ptr_reg[SET_W]) && new_ok;
-
-  assign a_op = sel_kb ? kb_reg[0+:OP_W] : sel_fill ? make_op(
-      KIND_FILL, 1'b0, fill_cand_none, fill_cand_entry, fill_cand_trk, fill_cand_set, 1'b0
-  ) : sel_line ? make_op(
-      KIND_LINE, line_cand_na, line_cand_na, line_cand_entry, line_cand_trk, line_cand_set, 1'b0
-  ) : sel_park ? make_op(
-      KIND_PARK, 1'b1, 1'b0, park_cand_entry, park_cand_trk, park_cand_set, 1'b0
-  ) : sel_maint ? (make_op(
-      KIND_MAINT, 1'b1, 1'b0, {WAIT_W{1'b0}}, {TRK_W{1'b0}}, maint_cand_set, maint_cand_block
-  ) | {maint_cand_tag, {OP_TAG_LSB{1'b0}}}) : sel_sweep ? make_op(
-      KIND_SWEEP, 1'b1, 1'b0, {WAIT_W{1'b0}}, {TRK_W{1'b0}}, sweep_ptr_reg[SET_W-1:0], 1'b0
-  ) : make_op(
-      KIND_NEW, in_line_op, 1'b0, s_in_entry, {TRK_W{1'b0}}, in_set, in_pair && in_pair_full
+  thb_l2_tag_arb #(
+      .OP_W(OP_W)
+  ) u_arb (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_done       (init_done),
+      .init_ptr        (init_ptr),
+      .s_in_valid      (s_in_valid),
+      .s_in_ready      (s_in_ready),
+      .s_in_desc       (s_in_desc),
+      .s_in_entry      (s_in_entry),
+      .in_entry_ready  (in_entry_ready),
+      .in_pair         (in_pair),
+      .in_pair_ready   (in_pair_ready),
+      .in_pair_full    (in_pair_full),
+      .new_hold        (new_hold),
+      .fill_cand_valid (fill_cand_valid),
+      .fill_cand_trk   (fill_cand_trk),
+      .fill_cand_entry (fill_cand_entry),
+      .fill_cand_set   (fill_cand_set),
+      .fill_cand_none  (fill_cand_none),
+      .line_cand_valid (line_cand_valid),
+      .line_cand_trk   (line_cand_trk),
+      .line_cand_entry (line_cand_entry),
+      .line_cand_set   (line_cand_set),
+      .line_cand_na    (line_cand_na),
+      .park_cand_valid (park_cand_valid),
+      .park_cand_trk   (park_cand_trk),
+      .park_cand_entry (park_cand_entry),
+      .park_cand_set   (park_cand_set),
+      .park_ok         (park_ok),
+      .grant_fill      (grant_fill),
+      .grant_line      (grant_line),
+      .grant_park      (grant_park),
+      .grant_trk       (grant_trk),
+      .maint_cand_valid(maint_cand_valid),
+      .maint_cand_set  (maint_cand_set),
+      .maint_cand_block(maint_cand_block),
+      .maint_cand_tag  (maint_cand_tag),
+      .grant_maint     (grant_maint),
+      .sweep_active    (sweep_active_reg),
+      .sweep_ptr       (sweep_ptr_reg),
+      .sweep_grant     (sweep_grant),
+      .kill            (kill),
+      .r_valid         (r_valid_reg),
+      .r_op            (r_op_reg),
+      .c_valid         (c_valid_reg),
+      .c_op            (c_op_reg),
+      .d_valid         (d_valid_reg),
+      .d_op            (d_op_reg),
+      .kb_reg          (kb_reg),
+      .kb_count_reg    (kb_count_reg),
+      .w_valid         (w_valid_reg),
+      .w_set           (w_set_reg),
+      .w_way_en        (w_way_en_reg),
+      .mac_count       (mac_count),
+      .code_count      (code_count),
+      .a_grant         (a_grant),
+      .a_op            (a_op)
   );
-
-  assign a_valid = sel_kb || sel_fill || sel_line || sel_park || sel_maint || sel_sweep || sel_new;
-
-  // The W stage owns its tag bank this cycle
-  assign bank_busy = a_op[OP_RD] && w_valid_reg && (w_way_en_reg != {WAYS{1'b0}}) && (bank_of(
-      a_op[OP_SET_LSB+:SET_W]
-  ) == bank_of(
-      w_set_reg
-  ));
-
-  // Every operation between A and D may queue one data macro
-  assign ops_ahead = {4'd0, r_valid_reg} + {4'd0, c_valid_reg} + {4'd0, d_valid_reg} +
-      {3'd0, kb_count_reg};
-  assign mac_room = ({1'b0, mac_count} + ops_ahead) < MAC_DEPTH;
-  assign code_room = ({1'b0, code_count} + ops_ahead) < CODE_DEPTH;
-
-  assign a_grant = init_done_reg && a_valid && !kill && !bank_busy && mac_room && code_room;
-  assign kb_pop = a_grant && sel_kb;
-
-  assign grant_fill = a_grant && sel_fill;
-  assign grant_line = a_grant && sel_line;
-  assign grant_park = a_grant && sel_park;
-  assign grant_trk = sel_fill ? fill_cand_trk : (sel_line ? line_cand_trk : park_cand_trk);
-  assign sweep_grant = a_grant && sel_sweep;
-  assign grant_maint = a_grant && sel_maint;
-  assign s_in_ready = a_grant && sel_new;
-  assign res_park = grant_park;
 
   // ===========================================================================
   // Tag RAM
@@ -473,6 +334,7 @@ module thb_l2_tag #(
   wire                       ram_write_fire;
   wire [          SET_W-1:0] ram_write_set;
 
+  assign res_park      = grant_park;
   assign ram_read_fire = a_grant && a_op[OP_RD];
   assign ram_read_set  = a_op[OP_SET_LSB+:SET_W];
 
@@ -520,49 +382,16 @@ module thb_l2_tag #(
   assign c_set = c_op_reg[OP_SET_LSB+:SET_W];
   assign c_rd  = c_op_reg[OP_RD];
 
-  wire             c_double;
-  wire             c_err;
-  wire [      7:0] c_first_syn;
-  wire [ WAYS-1:0] c_from_ram;
-  wire [ROW_W-1:0] c_row;
-  wire [ SW_W-1:0] c_word;
-  wire             c_word_from_ram;
-  wire [ WAYS-1:0] c_double_way;
-  wire             c_word_double;
+  wire                   c_double;
+  wire                   c_err;
+  wire [            7:0] c_first_syn;
+  wire [       WAYS-1:0] c_from_ram;
+  wire [      ROW_W-1:0] c_row;
+  wire [       SW_W-1:0] c_word;
+  wire                   c_word_from_ram;
+  wire [       WAYS-1:0] c_double_way;
+  wire                   c_word_double;
 
-  thb_l2_tag_check u_check (
-      .c_rd(c_rd),
-      .c_row_reg(c_row_reg),
-      .c_set(c_set),
-      .c_word_reg(c_word_reg),
-      .h1_row_reg(h1_row_reg),
-      .h1_set_reg(h1_set_reg),
-      .h1_valid_reg(h1_valid_reg),
-      .h1_way_en_reg(h1_way_en_reg),
-      .h1_word_en_reg(h1_word_en_reg),
-      .h1_word_reg(h1_word_reg),
-      .h2_row_reg(h2_row_reg),
-      .h2_set_reg(h2_set_reg),
-      .h2_valid_reg(h2_valid_reg),
-      .h2_way_en_reg(h2_way_en_reg),
-      .h2_word_en_reg(h2_word_en_reg),
-      .h2_word_reg(h2_word_reg),
-      .w_row_reg(w_row_reg),
-      .w_set_reg(w_set_reg),
-      .w_valid_reg(w_valid_reg),
-      .w_way_en_reg(w_way_en_reg),
-      .w_word_en_reg(w_word_en_reg),
-      .w_word_reg(w_word_reg),
-      .c_double(c_double),
-      .c_err(c_err),
-      .c_first_syn(c_first_syn),
-      .c_from_ram(c_from_ram),
-      .c_row(c_row),
-      .c_word(c_word),
-      .c_word_from_ram(c_word_from_ram),
-      .c_double_way(c_double_way),
-      .c_word_double(c_word_double)
-  );
   // Lookups of the request and the WBB match of its line. A maintenance
   // block operation looks up line 0 of its block.
   wire                   c_lookup;
@@ -633,22 +462,10 @@ module thb_l2_tag #(
   // ===========================================================================
 
   wire [SET_W-1:0] d_set;
-  reg  [ROW_W-1:0] d_row;
-  reg  [ SW_W-1:0] d_word;
+  wire [ROW_W-1:0] d_row;
+  wire [ SW_W-1:0] d_word;
 
   assign d_set = d_op_reg[OP_SET_LSB+:SET_W];
-
-  // The bypass selects come from the W stage's kept registers (see
-  // thb_l2_tag_write), so no valid flag or write enable gates them here
-  wire [WAYS:0] d_bypass_reg;
-
-  always @(*) begin
-    for (way = 0; way < WAYS; way = way + 1) begin
-      d_row[way*TE_W+:TE_W] = d_bypass_reg[way] ?
-          w_row_reg[way*TE_W+:TE_W] : d_row_reg[way*TE_W+:TE_W];
-    end
-    d_word = d_bypass_reg[WAYS] ? w_word_reg : d_word_reg;
-  end
 
 
   // Non-allocating read table
@@ -660,41 +477,15 @@ module thb_l2_tag #(
   wire [ROW_W-1:0] dec_row_new;
   wire             dec_word_we;
   wire [ SW_W-1:0] dec_word_new;
-  wire             dec_mac_valid;
-  wire             dec_wbb_alloc;
-  wire             dec_cmd_alloc;
-  wire             dec_cmd_reuse;
-  wire             dec_cmd_join;
-  wire             dec_cmd_park;
-  wire             dec_cmd_park_pop;
-  wire             dec_cmd_park_move;
-  wire             dec_cmd_line_done;
-  wire             dec_cmd_inflight_dec;
-  wire             dec_cmd_written;
-  wire             dec_cmd_stale;
-  wire [      3:0] dec_cmd_clean_poison;
-  wire             dec_cmd_set_wbb;
-  wire             dec_cmd_defer;
-  wire             dec_cmd_part_done;
-  wire             dec_cmd_own_done;
-  wire             dec_defer_inc;
-  wire             dec_defer_dec;
-  wire             dec_wack;
-  wire             dec_bar_push;
-  wire             dec_acq_push;
   wire             dec_na_insert;
   wire             dec_na_remove;
-  wire             dec_release;
   wire             dec_respin;
-  wire             dec_wack_err;
-  wire             dec_code_push;
-  wire             dec_code_read;
-  wire [      1:0] dec_maint_status;
-  wire             dec_maint_write;
 
   thb_l2_tag_decide #(
       .SLICE_ID(SLICE_ID)
   ) u_decide (
+      .valid           (d_valid_reg),
+      .err             (d_err_reg),
       .kind            (d_op_reg[OP_KIND_LSB+:3]),
       .na_line         (d_op_reg[OP_NA]),
       .entry           (d_op_reg[OP_ENTRY_LSB+:WAIT_W]),
@@ -736,52 +527,52 @@ module thb_l2_tag #(
       .maint_tag       (d_maint_tag),
       .maint_action    (d_maint_action),
       .maint_sectors   (d_maint_sectors),
-      .maint_status    (dec_maint_status),
-      .maint_write     (dec_maint_write),
+      .maint_status    (m_maint_status),
+      .maint_write     (m_maint_rsp_write),
       .row_we          (dec_row_we),
       .row_new         (dec_row_new),
       .setword_we      (dec_word_we),
       .setword_new     (dec_word_new),
-      .mac_valid       (dec_mac_valid),
+      .mac_valid       (m_mac_valid),
       .mac             (m_mac_data),
-      .wbb_alloc       (dec_wbb_alloc),
+      .wbb_alloc       (m_wbb_alloc_valid),
       .wbb_addr        (m_wbb_alloc_addr),
-      .cmd_alloc       (dec_cmd_alloc),
-      .cmd_reuse       (dec_cmd_reuse),
+      .cmd_alloc       (cmd_alloc),
+      .cmd_reuse       (cmd_reuse),
       .alloc_info      (cmd_alloc_info),
-      .cmd_join        (dec_cmd_join),
-      .cmd_park        (dec_cmd_park),
-      .cmd_park_pop    (dec_cmd_park_pop),
-      .cmd_park_move   (dec_cmd_park_move),
-      .cmd_line_done   (dec_cmd_line_done),
-      .cmd_inflight_dec(dec_cmd_inflight_dec),
-      .cmd_written     (dec_cmd_written),
-      .cmd_stale       (dec_cmd_stale),
-      .cmd_clean_poison(dec_cmd_clean_poison),
+      .cmd_join        (cmd_join),
+      .cmd_park        (cmd_park),
+      .cmd_park_pop    (cmd_park_pop),
+      .cmd_park_move   (cmd_park_move),
+      .cmd_line_done   (cmd_line_done),
+      .cmd_inflight_dec(cmd_inflight_dec),
+      .cmd_written     (cmd_written),
+      .cmd_stale       (cmd_stale),
+      .cmd_clean_poison(cmd_clean_poison),
       .cmd_trk         (cmd_trk),
       .cmd_trk2        (cmd_trk2),
       .cmd_sectors     (cmd_sectors),
-      .cmd_set_wbb     (dec_cmd_set_wbb),
+      .cmd_set_wbb     (cmd_set_wbb),
       .cmd_wbb_id      (cmd_wbb_id),
-      .cmd_defer       (dec_cmd_defer),
-      .cmd_part_done   (dec_cmd_part_done),
-      .cmd_own_done    (dec_cmd_own_done),
-      .defer_inc       (dec_defer_inc),
-      .defer_dec       (dec_defer_dec),
-      .wack            (dec_wack),
-      .bar_push        (dec_bar_push),
-      .acq_push        (dec_acq_push),
+      .cmd_defer       (cmd_defer),
+      .cmd_part_done   (cmd_part_done),
+      .cmd_own_done    (cmd_own_done),
+      .defer_inc       (defer_inc),
+      .defer_dec       (defer_dec),
+      .wack            (m_wack_valid),
+      .bar_push        (m_bar_push),
+      .acq_push        (acq_push),
       .info            (d_info),
       .na_insert       (dec_na_insert),
       .na_remove       (dec_na_remove),
       .line            (d_line),
-      .release_resv    (dec_release),
+      .release_resv    (res_release),
       .respin          (dec_respin),
-      .wack_err        (dec_wack_err),
+      .wack_err        (m_wack_err),
       .cmd_hi          (cmd_hi),
-      .code_push       (dec_code_push),
+      .code_push       (m_code_push),
       .code_raw        (m_code_raw),
-      .code_read       (dec_code_read),
+      .code_read       (m_code_read),
       .code_addr       (m_code_addr)
   );
 
@@ -797,35 +588,8 @@ module thb_l2_tag #(
   assign kill              = kill_err || respin_now;
   assign decided           = d_valid_reg && !d_err_reg && !dec_respin;
 
-  assign m_mac_valid       = (decided || respin_now) && dec_mac_valid;
-  assign m_wbb_alloc_valid = (decided || respin_now) && dec_wbb_alloc;
-  assign m_wack_err        = dec_wack_err;
-  assign m_code_push       = decided && dec_code_push;
-  assign m_code_read       = decided && dec_code_read;
-  assign cmd_alloc         = decided && dec_cmd_alloc;
-  assign cmd_reuse         = decided && dec_cmd_reuse;
-  assign cmd_join          = decided && dec_cmd_join;
-  assign cmd_park          = decided && dec_cmd_park;
-  assign cmd_park_pop      = decided && dec_cmd_park_pop;
-  assign cmd_park_move     = decided && dec_cmd_park_move;
-  assign cmd_line_done     = decided && dec_cmd_line_done;
-  assign cmd_inflight_dec  = decided && dec_cmd_inflight_dec;
-  assign cmd_written       = decided && dec_cmd_written;
-  assign cmd_stale         = decided && dec_cmd_stale;
-  assign cmd_clean_poison  = decided ? dec_cmd_clean_poison : 4'd0;
-
   // Barrier epoch of the operation in decide: its own if it was deferred
   assign cmd_epoch         = d_defer_reg ? d_defer_epoch_reg : epoch_reg;
-  assign cmd_set_wbb       = decided && dec_cmd_set_wbb;
-  assign cmd_defer         = decided && dec_cmd_defer;
-  assign cmd_part_done     = decided && dec_cmd_part_done;
-  assign cmd_own_done      = decided && dec_cmd_own_done;
-  assign defer_inc         = decided && dec_defer_inc;
-  assign defer_dec         = decided && dec_defer_dec;
-  assign m_wack_valid      = decided && dec_wack;
-  assign m_bar_push        = decided && dec_bar_push;
-  assign acq_push          = decided && dec_acq_push;
-  assign res_release       = decided && dec_release;
   assign cmd_entry         = d_op_reg[OP_ENTRY_LSB+:WAIT_W];
   assign m_wack_info       = d_info;
   assign m_bar_info        = d_info;
@@ -836,11 +600,9 @@ module thb_l2_tag #(
   assign d_maint           = d_op_reg[OP_KIND_LSB+:3] == KIND_MAINT;
   assign m_maint_rsp_valid = decided && d_maint;
   assign m_maint_rsp_set   = d_set;
-  assign m_maint_status    = dec_maint_status;
   assign m_maint_entries   = d_row;
-  assign m_maint_rsp_write = dec_maint_write;
   assign m_maint_rsp_wbb   = wbb_alloc_id;
-  assign m_maint_respin    = respin_now && d_maint && dec_wbb_alloc;
+  assign m_maint_respin    = respin_now && d_maint && m_wbb_alloc_valid;
 
 
   thb_l2_tag_na u_na (
@@ -861,56 +623,54 @@ module thb_l2_tag #(
 
 
   thb_l2_tag_write u_write (
-      .clk(clk),
-      .rst_n(rst_n),
-      .d_double_reg(d_double_reg),
-      .d_double_way_reg(d_double_way_reg),
-      .d_row(d_row),
-      .c_set(c_set),
-      .d_bypass_reg(d_bypass_reg),
-      .d_set(d_set),
-      .d_syn_reg(d_syn_reg),
-      .d_word(d_word),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .c_rd             (c_rd),
+      .c_set            (c_set),
+      .c_row_reg        (c_row_reg),
+      .c_word_reg       (c_word_reg),
+      .c_double         (c_double),
+      .c_err            (c_err),
+      .c_first_syn      (c_first_syn),
+      .c_from_ram       (c_from_ram),
+      .c_row            (c_row),
+      .c_word           (c_word),
+      .c_word_from_ram  (c_word_from_ram),
+      .c_double_way     (c_double_way),
+      .c_word_double    (c_word_double),
+      .d_set            (d_set),
+      .d_row_reg        (d_row_reg),
+      .d_word_reg       (d_word_reg),
+      .d_row            (d_row),
+      .d_word           (d_word),
+      .d_double_reg     (d_double_reg),
+      .d_double_way_reg (d_double_way_reg),
       .d_word_double_reg(d_word_double_reg),
-      .dec_row_new(dec_row_new),
-      .dec_row_we(dec_row_we),
-      .dec_word_new(dec_word_new),
-      .dec_word_we(dec_word_we),
-      .decided(decided),
-      .init_done_reg(init_done_reg),
-      .init_ptr_reg(init_ptr_reg),
-      .kill_err(kill_err),
-      .respin_now(respin_now),
-      .h1_row_reg(h1_row_reg),
-      .h1_set_reg(h1_set_reg),
-      .h1_valid_reg(h1_valid_reg),
-      .h1_way_en_reg(h1_way_en_reg),
-      .h1_word_en_reg(h1_word_en_reg),
-      .h1_word_reg(h1_word_reg),
-      .h2_row_reg(h2_row_reg),
-      .h2_set_reg(h2_set_reg),
-      .h2_valid_reg(h2_valid_reg),
-      .h2_way_en_reg(h2_way_en_reg),
-      .h2_word_en_reg(h2_word_en_reg),
-      .h2_word_reg(h2_word_reg),
-      .m_evt_data(m_evt_data),
-      .m_evt_valid(m_evt_valid),
-      .ram_wr_row(ram_wr_row),
-      .ram_wr_set(ram_wr_set),
-      .ram_wr_way_en(ram_wr_way_en),
-      .ram_wr_word(ram_wr_word),
-      .ram_wr_word_en(ram_wr_word_en),
-      .ram_write_fire(ram_write_fire),
-      .ram_write_set(ram_write_set),
-      .w_row_reg(w_row_reg),
-      .w_set_reg(w_set_reg),
-      .w_valid_reg(w_valid_reg),
-      .w_way_en_reg(w_way_en_reg),
-      .w_word_en_reg(w_word_en_reg),
-      .w_word_reg(w_word_reg)
+      .d_syn_reg        (d_syn_reg),
+      .dec_row_new      (dec_row_new),
+      .dec_row_we       (dec_row_we),
+      .dec_word_new     (dec_word_new),
+      .dec_word_we      (dec_word_we),
+      .decided          (decided),
+      .kill_err         (kill_err),
+      .respin_now       (respin_now),
+      .init_done_reg    (init_done),
+      .init_ptr_reg     (init_ptr),
+      .w_valid_reg      (w_valid_reg),
+      .w_set_reg        (w_set_reg),
+      .w_way_en_reg     (w_way_en_reg),
+      .ram_wr_row       (ram_wr_row),
+      .ram_wr_set       (ram_wr_set),
+      .ram_wr_way_en    (ram_wr_way_en),
+      .ram_wr_word      (ram_wr_word),
+      .ram_wr_word_en   (ram_wr_word_en),
+      .ram_write_fire   (ram_write_fire),
+      .ram_write_set    (ram_write_set),
+      .m_evt_data       (m_evt_data),
+      .m_evt_valid      (m_evt_valid)
   );
 
   wire unused_ok;
-  assign unused_ok = &{1'b0, ram_write_set, ram_write_fire, s_in_desc, d_desc_reg, flip};
+  assign unused_ok = &{1'b0, ram_write_set, ram_write_fire, d_desc_reg, flip};
 
 endmodule

@@ -7,6 +7,8 @@
 `include "l2/thb_l2_fields.vh"
 
 module thb_l2_tag_act (
+    input  wire                              valid,
+    input  wire                              err,
     input  wire [          `THB_L2_WAYS-1:0] maint_row_we,
     input  wire [`THB_L2_WAYS*`THB_TE_W-1:0] maint_row_new,
     input  wire                              maint_setword_we,
@@ -21,6 +23,8 @@ module thb_l2_tag_act (
     input  wire                              maint_code_raw,
     input  wire                              maint_code_read,
     input  wire                              maint_respin,
+    input  wire                              maint_evict_alloc,
+    input  wire                              maint_evict_even,
     input  wire                              amo_l2,
     input  wire                              amo_mem,
     input  wire [                       3:0] amo_sector,
@@ -46,6 +50,11 @@ module thb_l2_tag_act (
     input  wire [             `THB_TE_W-1:0] final_entry,
     input  wire                              final_op,
     input  wire                              first_pass,
+    input  wire [                       1:0] first_sector,
+    input  wire [                       2:0] sector_count,
+    input  wire [             `THB_TE_W-1:0] fresh_entry,
+    input  wire [             `THB_TE_W-1:0] pair_entry0,
+    input  wire [             `THB_TE_W-1:0] pair_entry1,
     input  wire [         `THB_L2_TRK_W-1:0] free_trk,
     input  wire [                       3:0] full,
     input  wire                              hit,
@@ -58,6 +67,8 @@ module thb_l2_tag_act (
     input  wire [         `THB_L2_TRK_W-1:0] hit_trk,
     input  wire [                       3:0] hit_valid,
     input  wire [                       3:0] hit_way,
+    input  wire [                       1:0] span_first,
+    input  wire [                       1:0] span_last,
     input  wire [         `THB_L2_TRK_W-1:0] holder,
     input  wire                              is_read,
     input  wire                              is_write,
@@ -83,7 +94,6 @@ module thb_l2_tag_act (
     input  wire [           `THB_ADDR_W-1:0] req_addr,
     input  wire [                       1:0] req_halves,
     input  wire [                       3:0] req_sectors,
-    input  wire [         `THB_L2_TAG_W-1:0] req_tag,
     input  wire                              reuse_short,
     input  wire                              reuse_stale,
     input  wire [`THB_L2_WAYS*`THB_TE_W-1:0] row,
@@ -91,8 +101,6 @@ module thb_l2_tag_act (
     input  wire [         `THB_L2_SET_W-1:0] set,
     input  wire                              set_parked,
     input  wire [     `THB_L2_SETWORD_W-1:0] setword,
-    input  wire [           `THB_SIZE_W-1:0] size,
-    input  wire [          `THB_L2_WAYS-1:0] stale,
     input  wire                              syscoh,
     input  wire [             `THB_TI_W-1:0] ti,
     input  wire [                       3:0] touched,
@@ -152,34 +160,8 @@ module thb_l2_tag_act (
   localparam WAYS = `THB_L2_WAYS;
   localparam TE_W = `THB_TE_W;
   localparam TRK_W = `THB_L2_TRK_W;
-  localparam KIND_NEW = 3'd0;
-  localparam KIND_PARK = 3'd1;
-  localparam KIND_FILL = 3'd2;
-  localparam KIND_LINE = 3'd3;
-  localparam KIND_SWEEP = 3'd4;
-  localparam KIND_MAINT = 3'd5;
-  localparam D_EMPTY = 5'd1;
-  localparam D_JOIN_NA = 5'd2;
-  localparam D_ALLOC_NA = 5'd3;
-  localparam D_REUSE_NA = 5'd4;
-  localparam D_UNC_WRITE = 5'd5;
-  localparam D_PARK_SET = 5'd6;
-  localparam D_PARK_ON = 5'd7;
-  localparam D_JOIN = 5'd8;
-  localparam D_HIT_READ = 5'd9;
-  localparam D_HIT_WRITE = 5'd10;
-  localparam D_HIT_WT = 5'd11;
-  localparam D_SECTOR_MISS = 5'd12;
-  localparam D_WT_MISS = 5'd13;
-  localparam D_ALLOC_NOFILL = 5'd14;
-  localparam D_ALLOC_FILL = 5'd15;
-  localparam D_ATOMIC = 5'd16;
-  localparam D_BARRIER = 5'd17;
-  localparam D_ACQUIRE = 5'd18;
-  localparam D_MANAGED_ERR = 5'd19;
-  localparam D_PAIR_FILL = 5'd20;
-  localparam D_PAIR_NOFILL = 5'd21;
-  localparam D_RESPIN = 5'd22;
+
+  `include "l2/thb_l2_tag_codes.vh"
 
   `include "l2/thb_l2_plru.vh"
   `include "l2/thb_l2_evict.vh"
@@ -188,17 +170,11 @@ module thb_l2_tag_act (
   // Actions
   // ===========================================================================
 
-  wire               parks;
-  wire               defers;
-  wire               lookup_kind;
-  wire    [TE_W-1:0] fresh_entry;
-  wire    [     3:0] span_first;
-  wire    [     3:0] span_last;
-  wire               unused_span;
-  wire    [     3:0] invalid_sectors;
-  reg     [     1:0] first_sector;
-  reg     [     2:0] sector_count;
-  integer            w;
+  wire parks;
+  wire defers;
+  wire lookup_kind;
+  wire evict_alloc;
+  wire evict_even;
 
   assign lookup_kind = (kind == KIND_NEW) || (kind == KIND_PARK) || (kind == KIND_LINE && na_line);
   assign parks = (decision == D_PARK_SET) || (decision == D_PARK_ON);
@@ -206,69 +182,14 @@ module thb_l2_tag_act (
   // A write to memory that waits behind other requests of its line takes its
   // WBB entry when it replays, so a read reissued ahead of it never waits on it
   assign defers = parks || (decision == D_JOIN_NA);
-  assign invalid_sectors = ~hit_valid;
 
-  // First and last invalid sector of a partly valid line
-  thb_prio_enc #(
-      .N(4)
-  ) u_first_invalid (
-      .in   (invalid_sectors),
-      .index(span_first[1:0]),
-      .found(unused_span)
-  );
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  // Found is the same as for the first invalid sector
-  thb_prio_enc #(
-      .N(4)
-  ) u_last_invalid (
-      .in   ({invalid_sectors[0], invalid_sectors[1], invalid_sectors[2], invalid_sectors[3]}),
-      .index(span_last[1:0]),
-      .found()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign span_first[3:2] = 2'b00;
-  assign span_last[3:2]  = 2'b00;
-
-  // Sectors a non-allocating read brings from memory
-  always @(*) begin
-    case (size)
-      `THB_SIZE_32: begin
-        first_sector = req_addr[6:5];
-        sector_count = 3'd1;
-      end
-      `THB_SIZE_64: begin
-        first_sector = {req_addr[6], 1'b0};
-        sector_count = 3'd2;
-      end
-      default: begin
-        first_sector = 2'd0;
-        sector_count = 3'd4;
-      end
-    endcase
-  end
-
-  assign fresh_entry = {{TRK_W{1'b0}}, 1'b0, 1'b0, cur_gen, syscoh, 4'd0, 4'd0, 4'd0, req_tag};
-
-  // Fresh entries of a pair
-  function [TE_W-1:0] pair_fresh;
-    input half;
-    input fill;
-    begin
-      pair_fresh = {
-        fill ? free_trk : {TRK_W{1'b0}},
-        fill,
-        1'b1,
-        2'b00,
-        4'd0,
-        fill ? 4'd0 : 4'hF,
-        fill ? 4'd0 : 4'hF,
-        req_tag[`THB_L2_TAG_W-1:1],
-        half
-      };
-    end
-  endfunction
+  // Evictions of an allocation, and of the block fetch of a maintenance
+  // operation, which ends in the same pair fill
+  assign evict_alloc = (lookup_kind && ((decision == D_ALLOC_NOFILL) ||
+                                        (decision == D_ALLOC_FILL) ||
+                                        (decision == D_PAIR_FILL) ||
+                                        (decision == D_PAIR_NOFILL))) || maint_evict_alloc;
+  assign evict_even = (lookup_kind && (decision == D_RESPIN) && wbb_spare) || maint_evict_even;
 
   // WBB entry of a write that goes to memory: taken now unless held already
   wire use_stored_wbb;
@@ -400,27 +321,12 @@ module thb_l2_tag_act (
           // Only one eviction fits a decide, so the even line is written back
           // now and left clean, and the operation is replayed
           respin = 1'b1;
-          if (wbb_spare) begin
-            wbb_alloc = 1'b1;
-            wbb_addr = ev_addr0;
-            row_we[ev_way0] = 1'b1;
-            row_new[ev_way0*TE_W+`THB_TE_DIRTY_LSB+:4] = 4'd0;
-            mac_valid = 1'b1;
-            mac = with_eviction(
-              mac,
-              ev_way0,
-              ev_dirty0,
-              ev_entry0[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB],
-              way_managed[ev_way0],
-              wbb_alloc_id
-            );
-          end
         end
         D_PAIR_FILL, D_PAIR_NOFILL: begin
           row_we[ev_way0] = 1'b1;
           row_we[ev_way1] = 1'b1;
-          row_new[ev_way0*TE_W+:TE_W] = pair_fresh(1'b0, decision == D_PAIR_FILL);
-          row_new[ev_way1*TE_W+:TE_W] = pair_fresh(1'b1, decision == D_PAIR_FILL);
+          row_new[ev_way0*TE_W+:TE_W] = pair_entry0;
+          row_new[ev_way1*TE_W+:TE_W] = pair_entry1;
           setword_we = 1'b1;
           setword_new[`THB_L2_LRU_W-1:0] = plru_touch(lru, {new_pair, req_addr[7]});
           mac_valid = 1'b1;
@@ -560,9 +466,9 @@ module thb_l2_tag_act (
         D_SECTOR_MISS: begin
           cmd_alloc = 1'b1;
           alloc_info[`THB_TA_WAY_MSB:`THB_TA_WAY_LSB] = hit_way;
-          alloc_info[`THB_TA_FIRST_MSB:`THB_TA_FIRST_LSB] = span_first[1:0];
+          alloc_info[`THB_TA_FIRST_MSB:`THB_TA_FIRST_LSB] = span_first;
           alloc_info[`THB_TA_COUNT_MSB:`THB_TA_COUNT_LSB] =
-              {1'b0, 2'd3 - span_last[1:0]} - {1'b0, span_first[1:0]} + 3'd1;
+              {1'b0, 2'd3 - span_last} - {1'b0, span_first} + 3'd1;
           alloc_info[`THB_TA_SYSCOH] = hit_entry[`THB_TE_SYSCOH];
           alloc_info[`THB_TA_VALID_MSB:`THB_TA_VALID_LSB] = hit_valid;
           alloc_info[`THB_TA_DIRTY_MSB:`THB_TA_DIRTY_LSB] = hit_dirty;
@@ -624,23 +530,6 @@ module thb_l2_tag_act (
         end
         default: ;
       endcase
-
-      // Eviction of the ways an allocation gives up
-      if (((decision == D_ALLOC_NOFILL) || (decision == D_ALLOC_FILL) ||
-           (decision == D_PAIR_FILL) || (decision == D_PAIR_NOFILL)) && ev_hidden) begin
-        wbb_alloc = 1'b1;
-        wbb_addr = ev_addr;
-        code_push = block_evicted;
-        code_raw = ev_entry[`THB_TE_RAW];
-        mac = with_eviction(
-          mac,
-          ev_way,
-          ev_dirty,
-          ev_entry[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB],
-          way_managed[ev_way],
-          wbb_alloc_id
-        );
-      end
     end
 
     // ---- Fill completion and line replays of a cached tracker
@@ -687,8 +576,8 @@ module thb_l2_tag_act (
       end
     end
 
-    // ---- Maintenance operations
-    if (kind == KIND_MAINT) begin
+    // ---- Maintenance operations and the generation sweep
+    if ((kind == KIND_MAINT) || (kind == KIND_SWEEP)) begin
       release_resv = 1'b0;
       row_we = maint_row_we;
       row_new = maint_row_new;
@@ -706,29 +595,72 @@ module thb_l2_tag_act (
       respin = maint_respin;
     end
 
-    // ---- Generation sweep clears stale lines
-    if (kind == KIND_SWEEP) begin
+    // ---- Eviction step
+    // The ways an allocation gives up are written back. When two dirty lines
+    // must go, the even one leaves now, clean, and the operation is replayed.
+    if (evict_even) begin
+      wbb_alloc = 1'b1;
+      wbb_addr = ev_addr0;
+      row_we[ev_way0] = 1'b1;
+      row_new[ev_way0*TE_W+`THB_TE_DIRTY_LSB+:4] = 4'd0;
+      mac_valid = 1'b1;
+      mac = with_eviction(
+        mac,
+        ev_way0,
+        ev_dirty0,
+        ev_entry0[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB],
+        way_managed[ev_way0],
+        wbb_alloc_id
+      );
+    end else if (evict_alloc && ev_hidden) begin
+      wbb_alloc = 1'b1;
+      wbb_addr = ev_addr;
+      code_push = block_evicted;
+      code_raw = ev_entry[`THB_TE_RAW];
+      mac = with_eviction(
+        mac,
+        ev_way,
+        ev_dirty,
+        ev_entry[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB],
+        way_managed[ev_way],
+        wbb_alloc_id
+      );
+    end
+
+    // ---- Issue
+    // A killed operation issues nothing, and a respin only its eviction
+    if (!valid || err) begin
+      mac_valid = 1'b0;
+      wbb_alloc = 1'b0;
+    end
+    if (!valid || err || respin) begin
+      cmd_alloc = 1'b0;
+      cmd_reuse = 1'b0;
+      cmd_join = 1'b0;
+      cmd_park = 1'b0;
+      cmd_park_pop = 1'b0;
+      cmd_park_move = 1'b0;
+      cmd_line_done = 1'b0;
+      cmd_inflight_dec = 1'b0;
+      cmd_written = 1'b0;
+      cmd_stale = 1'b0;
+      cmd_clean_poison = 4'd0;
+      cmd_set_wbb = 1'b0;
+      cmd_defer = 1'b0;
+      cmd_part_done = 1'b0;
+      cmd_own_done = 1'b0;
+      defer_inc = 1'b0;
+      defer_dec = 1'b0;
+      wack = 1'b0;
+      bar_push = 1'b0;
+      acq_push = 1'b0;
       release_resv = 1'b0;
-      for (w = 0; w < WAYS; w = w + 1) begin
-        if (stale[w] && (|row[w*TE_W+`THB_TE_VALID_LSB+:4])) begin
-          row_we[w] = 1'b1;
-          row_new[w*TE_W+:TE_W] = {TE_W{1'b0}};
-        end
-      end
+      code_push = 1'b0;
+      code_read = 1'b0;
     end
   end
 
   wire unused_ok;
-  assign unused_ok = &{
-    1'b0,
-    unused_span,
-    span_first[3:2],
-    span_last[3:2],
-    req_addr,
-    ti,
-    hit_entry,
-    ev_entry,
-    ev_entry0
-  };
+  assign unused_ok = &{1'b0, req_addr, ti, hit_entry, ev_entry, ev_entry0};
 
 endmodule

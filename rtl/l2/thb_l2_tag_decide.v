@@ -10,6 +10,8 @@ module thb_l2_tag_decide #(
     parameter SLICE_ID = 0
 ) (
     // Operation
+    input  wire                              valid,
+    input  wire                              err,
     input  wire [                       2:0] kind,
     input  wire                              na_line,
     input  wire [        `THB_L2_WAIT_W-1:0] entry,
@@ -111,115 +113,40 @@ module thb_l2_tag_decide #(
     output wire [           `THB_ADDR_W-1:0] code_addr
 );
 
-
   localparam WAYS = `THB_L2_WAYS;
   localparam TE_W = `THB_TE_W;
   localparam TRK_W = `THB_L2_TRK_W;
 
-  localparam KIND_NEW = 3'd0;
-  localparam KIND_PARK = 3'd1;
-  localparam KIND_LINE = 3'd3;
-  localparam KIND_MAINT = 3'd5;
-
   localparam [1:0] MAINT_LINE = 2'd1;
 
-  // Decisions of a lookup
-  localparam D_NONE = 5'd0;
-  localparam D_EMPTY = 5'd1;
-  localparam D_JOIN_NA = 5'd2;
-  localparam D_ALLOC_NA = 5'd3;
-  localparam D_REUSE_NA = 5'd4;
-  localparam D_UNC_WRITE = 5'd5;
-  localparam D_PARK_SET = 5'd6;
-  localparam D_PARK_ON = 5'd7;
-  localparam D_JOIN = 5'd8;
-  localparam D_HIT_READ = 5'd9;
-  localparam D_HIT_WRITE = 5'd10;
-  localparam D_HIT_WT = 5'd11;
-  localparam D_SECTOR_MISS = 5'd12;
-  localparam D_WT_MISS = 5'd13;
-  localparam D_ALLOC_NOFILL = 5'd14;
-  localparam D_ALLOC_FILL = 5'd15;
-  localparam D_ATOMIC = 5'd16;
-  localparam D_BARRIER = 5'd17;
-  localparam D_ACQUIRE = 5'd18;
-  localparam D_MANAGED_ERR = 5'd19;
-  localparam D_PAIR_FILL = 5'd20;
-  localparam D_PAIR_NOFILL = 5'd21;
-  localparam D_RESPIN = 5'd22;
+  `include "l2/thb_l2_tag_codes.vh"
 
   // ===========================================================================
-  // Request fields
+  // Lookup
   // ===========================================================================
 
-  wire [   `THB_XOP_W-1:0] op;
-  wire [ `THB_MTYPE_W-1:0] mtype;
   wire [  `THB_ADDR_W-1:0] req_addr;
-  wire [  `THB_SIZE_W-1:0] size;
+  wire [`THB_L2_TAG_W-1:0] req_tag;
   wire                     is_read;
   wire                     is_write;
-  wire                     na_read;
-  wire                     unc_write;
   wire                     syscoh;
   wire                     empty_write;
-  wire [`THB_L2_TAG_W-1:0] req_tag;
-  reg  [              3:0] req_sectors;
-  reg  [              1:0] req_halves;
-  wire [              1:0] write_halves;
-  wire                     first_pass;
   wire                     nonalloc_write;
-  wire                     write_wait;
-  wire                     is_amo;
+  wire                     first_pass;
   wire                     amo_mem;
   wire                     amo_l2;
   wire [              3:0] amo_sector;
   wire [              3:0] eff_touched;
   wire [              3:0] eff_full;
-
-  assign op = desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB];
-  assign mtype = desc[`THB_WD_MTYPE_MSB:`THB_WD_MTYPE_LSB];
-  assign req_addr = desc[`THB_WD_ADDR_MSB:`THB_WD_ADDR_LSB];
-  assign size = desc[`THB_WD_SIZE_MSB:`THB_WD_SIZE_LSB];
-  assign is_read = (op == `THB_XOP_READ);
-  assign is_write = (op == `THB_XOP_WRITE);
-  assign syscoh = (mtype == `THB_MTYPE_SYSTEM);
-  assign na_read   = is_read && ((mtype == `THB_MTYPE_UNCACHED) ||
-                                 (syscoh && desc[`THB_WD_SYSSCOPE]));
-  assign unc_write = is_write && (mtype == `THB_MTYPE_UNCACHED);
-  assign empty_write = is_write && (touched == 4'd0);
-  assign nonalloc_write = is_write && (mtype != `THB_MTYPE_AGENT);
-  assign req_tag = {req_addr[`THB_ADDR_W-1:`THB_L2_TAG_HI_LSB], req_addr[7]};
-  assign line = req_addr[`THB_ADDR_W-1:7];
-  assign cmd_hi = req_addr[7];
-  assign first_pass = (kind == KIND_NEW);
-  assign write_halves = {|touched[3:2], |touched[1:0]};
-
-  // Atomics: a one-word write in the L2, or an AXI5 atomic off a system or
-  // uncached page
-  assign is_amo = (op == `THB_XOP_ATOMIC);
-  assign amo_mem = is_amo && (mtype != `THB_MTYPE_AGENT);
-  assign amo_l2 = is_amo && (mtype == `THB_MTYPE_AGENT);
-  assign amo_sector = 4'b0001 << req_addr[6:5];
-  assign eff_touched = amo_l2 ? amo_sector : touched;
-  assign eff_full = amo_l2 ? 4'd0 : full;
-  assign info = {
-    desc[`THB_WD_CLUSTER_MSB:`THB_WD_CLUSTER_LSB],
-    desc[`THB_WD_UNIT],
-    desc[`THB_WD_INDEX_MSB:`THB_WD_INDEX_LSB]
-  };
-
-  always @(*) begin
-    case (size)
-      `THB_SIZE_32: req_sectors = 4'b0001 << req_addr[6:5];
-      `THB_SIZE_64: req_sectors = req_addr[6] ? 4'b1100 : 4'b0011;
-      default:      req_sectors = 4'b1111;
-    endcase
-    req_halves = (size == `THB_SIZE_32 || size == `THB_SIZE_64) ? (req_addr[6] ? 2'b10 : 2'b01) : 2'b11;
-  end
-
-  // A miss waits for the youngest WBB entry of its line, unless it completes now
-  assign write_wait = match_hit && !(wdone_valid && (wdone_id == match_id));
-
+  wire [              3:0] req_sectors;
+  wire [              1:0] req_halves;
+  wire [              1:0] write_halves;
+  wire [              1:0] first_sector;
+  wire [              2:0] sector_count;
+  wire                     write_wait;
+  wire [         TE_W-1:0] fresh_entry;
+  wire [         TE_W-1:0] pair_entry0;
+  wire [         TE_W-1:0] pair_entry1;
   wire [  `THB_ADDR_W-1:0] bk_addr;
   wire [              3:0] bk_even;
   wire                     bk_fetch;
@@ -252,6 +179,8 @@ module thb_l2_tag_decide #(
   wire [        TRK_W-1:0] hit_trk;
   wire [              3:0] hit_valid;
   wire [              3:0] hit_way;
+  wire [              1:0] span_first;
+  wire [              1:0] span_last;
   wire [        TRK_W-1:0] holder;
   wire [`THB_L2_LRU_W-1:0] lru;
   wire [         TE_W-1:0] mt_entry;
@@ -326,6 +255,8 @@ module thb_l2_tag_decide #(
       .hit_trk(hit_trk),
       .hit_valid(hit_valid),
       .hit_way(hit_way),
+      .span_first(span_first),
+      .span_last(span_last),
       .holder(holder),
       .lru(lru),
       .mt_entry(mt_entry),
@@ -359,104 +290,72 @@ module thb_l2_tag_decide #(
   // Decision
   // ===========================================================================
 
-  reg [4:0] decision;
-  reg [TRK_W-1:0] park_target;
+  wire [      4:0] decision;
+  wire [TRK_W-1:0] park_target;
+  wire             reuse_short;
+  wire             reuse_stale;
 
-  // An atomic replayed from a list onto a line pending on an agent-coherent
-  // cached tracker parks on it, because writes merged into that fill come
-  // before the atomic. The rest of the list then parks behind it in order.
-  wire reuse_wait;
-
-  assign reuse_wait = amo_mem && hit && hit_pending && !hit_entry[`THB_TE_SYSCOH];
-
-  always @(*) begin
-    decision = D_NONE;
-    park_target = plru_trk;
-    if (is_amo && managed && (mtype != `THB_MTYPE_AGENT)) begin
-      decision = D_ATOMIC;
-    end else if (kind == KIND_NEW && op == `THB_XOP_SYS_BARRIER) begin
-      decision = D_BARRIER;
-    end else if (kind == KIND_NEW && op == `THB_XOP_SYS_ACQUIRE) begin
-      decision = D_ACQUIRE;
-    end else if (managed && (mtype != `THB_MTYPE_AGENT) && (is_read || is_write)) begin
-      decision = D_MANAGED_ERR;
-    end else if (quar_hit && (kind == KIND_NEW || kind == KIND_PARK ||
-                              (kind == KIND_LINE && na_line && amo_mem)) &&
-                 (is_write || is_amo) && !empty_write) begin
-      // A write or atomic to a quarantined line fails and changes nothing,
-      // and so does an atomic replayed from a list after its line failed
-      decision = D_MANAGED_ERR;
-    end else if (quar_set_hit && (kind == KIND_NEW || kind == KIND_PARK) && !hit &&
-                 (is_read || is_write || is_amo) && !empty_write) begin
-      // A miss to a quarantined set fails and takes no way, because a way
-      // dropped by the tag error may still be filled by its tracker
-      decision = D_MANAGED_ERR;
-    end else if (empty_write) begin
-      decision = D_EMPTY;
-    end else if ((kind == KIND_NEW || kind == KIND_PARK) && na_hit) begin
-      decision = D_JOIN_NA;
-    end else if (kind == KIND_LINE && na_line && (is_read || amo_mem) && !set_parked &&
-                 !reuse_wait) begin
-      // Every read and atomic of the list stays on the tracker, so none
-      // installs the line ahead of an atomic behind it
-      decision = D_REUSE_NA;
-    end else if (kind == KIND_NEW && set_parked) begin
-      decision = D_PARK_SET;
-    end else if (kind == KIND_LINE && na_line && set_parked) begin
-      decision = D_PARK_SET;
-    end else if (amo_mem && hit && hit_pending) begin
-      decision = D_PARK_ON;
-      park_target = hit_trk;
-    end else if (na_read || amo_mem) begin
-      decision = D_ALLOC_NA;
-    end else if (unc_write) begin
-      decision = D_UNC_WRITE;
-    end else if (hit && hit_older) begin
-      decision = D_PARK_ON;
-      park_target = hit_trk;
-    end else if (hit && hit_pending) begin
-      decision = D_JOIN;
-    end else if (hit) begin
-      if (is_read) begin
-        decision = ((req_sectors & ~hit_valid) == 4'd0) ? D_HIT_READ : D_SECTOR_MISS;
-      end else if (syscoh) begin
-        decision = D_HIT_WT;
-      end else begin
-        decision = (((eff_touched & ~eff_full) & ~hit_valid) == 4'd0) ? D_HIT_WRITE : D_SECTOR_MISS;
-      end
-    end else if (managed) begin
-      if (!have_pair) begin
-        decision = D_PARK_ON;
-        park_target = pair_park_trk;
-      end else if (two_evictions) begin
-        decision = D_RESPIN;
-      end else if (is_write && blk_full && (full == 4'hF) && !req_addr[7]) begin
-        decision = D_PAIR_NOFILL;
-      end else begin
-        decision = D_PAIR_FILL;
-      end
-    end else if (is_write && syscoh) begin
-      decision = D_WT_MISS;
-    end else if (!have_victim) begin
-      decision = D_PARK_ON;
-      park_target = plru_trk;
-    end else if (two_evictions) begin
-      decision = D_RESPIN;
-    end else if (is_write && (touched == full)) begin
-      decision = D_ALLOC_NOFILL;
-    end else begin
-      decision = D_ALLOC_FILL;
-    end
-  end
-
-  // Atomics replayed from a non-allocating list onto a line still cached
-  wire reuse_short;
-  wire reuse_stale;
-
-  assign reuse_short = (decision == D_REUSE_NA) && amo_mem && hit && !hit_pending &&
-      ((hit_dirty & hit_valid) != 4'd0) && !wbb_spare;
-  assign reuse_stale = (decision == D_REUSE_NA) && amo_mem && hit && hit_pending &&
-      hit_entry[`THB_TE_SYSCOH];
+  thb_l2_tag_choose u_choose (
+      .kind          (kind),
+      .na_line       (na_line),
+      .desc          (desc),
+      .touched       (touched),
+      .full          (full),
+      .cur_gen       (cur_gen),
+      .managed       (managed),
+      .blk_full      (blk_full),
+      .quar_hit      (quar_hit),
+      .quar_set_hit  (quar_set_hit),
+      .na_hit        (na_hit),
+      .wbb_spare     (wbb_spare),
+      .free_trk      (free_trk),
+      .match_hit     (match_hit),
+      .match_id      (match_id),
+      .wdone_valid   (wdone_valid),
+      .wdone_id      (wdone_id),
+      .hit           (hit),
+      .hit_pending   (hit_pending),
+      .hit_older     (hit_older),
+      .hit_syscoh    (hit_entry[`THB_TE_SYSCOH]),
+      .hit_valid     (hit_valid),
+      .hit_dirty     (hit_dirty),
+      .hit_trk       (hit_trk),
+      .set_parked    (set_parked),
+      .have_pair     (have_pair),
+      .have_victim   (have_victim),
+      .two_evictions (two_evictions),
+      .plru_trk      (plru_trk),
+      .pair_park_trk (pair_park_trk),
+      .req_addr      (req_addr),
+      .req_tag       (req_tag),
+      .line          (line),
+      .cmd_hi        (cmd_hi),
+      .info          (info),
+      .is_read       (is_read),
+      .is_write      (is_write),
+      .syscoh        (syscoh),
+      .empty_write   (empty_write),
+      .nonalloc_write(nonalloc_write),
+      .first_pass    (first_pass),
+      .amo_mem       (amo_mem),
+      .amo_l2        (amo_l2),
+      .amo_sector    (amo_sector),
+      .eff_touched   (eff_touched),
+      .eff_full      (eff_full),
+      .req_sectors   (req_sectors),
+      .req_halves    (req_halves),
+      .write_halves  (write_halves),
+      .first_sector  (first_sector),
+      .sector_count  (sector_count),
+      .write_wait    (write_wait),
+      .fresh_entry   (fresh_entry),
+      .pair_entry0   (pair_entry0),
+      .pair_entry1   (pair_entry1),
+      .decision      (decision),
+      .park_target   (park_target),
+      .reuse_short   (reuse_short),
+      .reuse_stale   (reuse_stale)
+  );
 
   // ===========================================================================
   // Actions
@@ -512,9 +411,12 @@ module thb_l2_tag_decide #(
   wire maint_code_raw;
   wire maint_code_read;
   wire maint_respin;
+  wire maint_evict_alloc;
+  wire maint_evict_even;
 
   thb_l2_tag_maint_act u_maint_act (
       .kind(kind),
+      .stale(stale),
       .maint_kind(maint_kind),
       .maint_action(maint_action),
       .maint_sectors(maint_sectors),
@@ -558,17 +460,8 @@ module thb_l2_tag_decide #(
       .bk_addr(bk_addr),
       .bk_fetch(bk_fetch),
       .two_evictions(two_evictions),
-      .block_evicted(block_evicted),
-      .ev_way(ev_way),
       .ev_way0(ev_way0),
       .ev_way1(ev_way1),
-      .ev_entry(ev_entry),
-      .ev_entry0(ev_entry0),
-      .ev_dirty(ev_dirty),
-      .ev_dirty0(ev_dirty0),
-      .ev_hidden(ev_hidden),
-      .ev_addr(ev_addr),
-      .ev_addr0(ev_addr0),
       .row_we(maint_row_we),
       .row_new(maint_row_new),
       .setword_we(maint_setword_we),
@@ -583,11 +476,15 @@ module thb_l2_tag_decide #(
       .code_raw(maint_code_raw),
       .code_read(maint_code_read),
       .respin(maint_respin),
+      .evict_alloc(maint_evict_alloc),
+      .evict_even(maint_evict_even),
       .maint_status(maint_status),
       .maint_write(maint_write)
   );
 
   thb_l2_tag_act u_act (
+      .valid(valid),
+      .err(err),
       .maint_row_we(maint_row_we),
       .maint_row_new(maint_row_new),
       .maint_setword_we(maint_setword_we),
@@ -602,6 +499,8 @@ module thb_l2_tag_decide #(
       .maint_code_raw(maint_code_raw),
       .maint_code_read(maint_code_read),
       .maint_respin(maint_respin),
+      .maint_evict_alloc(maint_evict_alloc),
+      .maint_evict_even(maint_evict_even),
       .amo_l2(amo_l2),
       .amo_mem(amo_mem),
       .amo_sector(amo_sector),
@@ -627,6 +526,11 @@ module thb_l2_tag_decide #(
       .final_entry(final_entry),
       .final_op(final_op),
       .first_pass(first_pass),
+      .first_sector(first_sector),
+      .sector_count(sector_count),
+      .fresh_entry(fresh_entry),
+      .pair_entry0(pair_entry0),
+      .pair_entry1(pair_entry1),
       .free_trk(free_trk),
       .full(full),
       .hit(hit),
@@ -639,6 +543,8 @@ module thb_l2_tag_decide #(
       .hit_trk(hit_trk),
       .hit_valid(hit_valid),
       .hit_way(hit_way),
+      .span_first(span_first),
+      .span_last(span_last),
       .holder(holder),
       .is_read(is_read),
       .is_write(is_write),
@@ -664,7 +570,6 @@ module thb_l2_tag_decide #(
       .req_addr(req_addr),
       .req_halves(req_halves),
       .req_sectors(req_sectors),
-      .req_tag(req_tag),
       .reuse_short(reuse_short),
       .reuse_stale(reuse_stale),
       .row(row),
@@ -672,8 +577,6 @@ module thb_l2_tag_decide #(
       .set(set),
       .set_parked(set_parked),
       .setword(setword),
-      .size(size),
-      .stale(stale),
       .syscoh(syscoh),
       .ti(ti),
       .touched(touched),
@@ -731,6 +634,6 @@ module thb_l2_tag_decide #(
   );
 
   wire unused_ok;
-  assign unused_ok = &{1'b0, deferred_epoch, epoch, full, desc, req_addr};
+  assign unused_ok = &{1'b0, deferred_epoch, epoch, req_addr};
 
 endmodule

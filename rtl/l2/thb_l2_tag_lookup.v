@@ -56,6 +56,8 @@ module thb_l2_tag_lookup #(
     output wire [         `THB_L2_TRK_W-1:0] hit_trk,
     output wire [                       3:0] hit_valid,
     output wire [                       3:0] hit_way,
+    output wire [                       1:0] span_first,
+    output wire [                       1:0] span_last,
     output wire [         `THB_L2_TRK_W-1:0] holder,
     output wire [         `THB_L2_LRU_W-1:0] lru,
     output wire [             `THB_TE_W-1:0] mt_entry,
@@ -168,6 +170,31 @@ module thb_l2_tag_lookup #(
   assign hit_trk = hit_entry[`THB_TE_TRK_MSB:`THB_TE_TRK_LSB];
   assign hit_older   = hit_pending && hit_entry[`THB_TE_SYSCOH] &&
       (hit_entry[`THB_TE_SYSGEN] != cur_gen);
+
+  // First and last invalid sector of a partly valid line
+  wire [3:0] invalid_sectors;
+  wire       unused_span;
+
+  assign invalid_sectors = ~hit_valid;
+
+  thb_prio_enc #(
+      .N(4)
+  ) u_first_invalid (
+      .in   (invalid_sectors),
+      .index(span_first),
+      .found(unused_span)
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Found is the same as for the first invalid sector
+  thb_prio_enc #(
+      .N(4)
+  ) u_last_invalid (
+      .in   ({invalid_sectors[0], invalid_sectors[1], invalid_sectors[2], invalid_sectors[3]}),
+      .index(span_last),
+      .found()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign plru_way = plru_victim(lru);
   assign hit_partner = {hit_way[3:1], !hit_way[0]};
@@ -385,6 +412,6 @@ module thb_l2_tag_lookup #(
   assign bk_fetch = have_pair && trk_spare && (!ev_hidden || wbb_spare);
 
   wire unused_ok;
-  assign unused_ok = &{1'b0, way_entry, victim_entry};
+  assign unused_ok = &{1'b0, way_entry, victim_entry, unused_span};
 
 endmodule

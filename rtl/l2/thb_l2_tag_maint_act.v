@@ -1,6 +1,6 @@
 // =============================================================================
 // thb_l2_tag_maint_act.v
-// Tag actions of a maintenance operation
+// Tag actions of maintenance and the generation sweep
 // =============================================================================
 
 `include "thb_defs.vh"
@@ -17,6 +17,7 @@ module thb_l2_tag_maint_act (
     input  wire [`THB_L2_WAYS*`THB_TE_W-1:0] row,
     input  wire [     `THB_L2_SETWORD_W-1:0] setword,
     input  wire [         `THB_L2_SET_W-1:0] set,
+    input  wire [          `THB_L2_WAYS-1:0] stale,
     input  wire [        `THB_L2_WAIT_W-1:0] entry,
     input  wire [           `THB_ADDR_W-1:0] req_addr,
     input  wire [                      32:0] line,
@@ -51,17 +52,8 @@ module thb_l2_tag_maint_act (
     input  wire [           `THB_ADDR_W-1:0] bk_addr,
     input  wire                              bk_fetch,
     input  wire                              two_evictions,
-    input  wire                              block_evicted,
-    input  wire [                       3:0] ev_way,
     input  wire [                       3:0] ev_way0,
     input  wire [                       3:0] ev_way1,
-    input  wire [             `THB_TE_W-1:0] ev_entry,
-    input  wire [             `THB_TE_W-1:0] ev_entry0,
-    input  wire [                       3:0] ev_dirty,
-    input  wire [                       3:0] ev_dirty0,
-    input  wire                              ev_hidden,
-    input  wire [           `THB_ADDR_W-1:0] ev_addr,
-    input  wire [           `THB_ADDR_W-1:0] ev_addr0,
     output reg  [          `THB_L2_WAYS-1:0] row_we,
     output reg  [`THB_L2_WAYS*`THB_TE_W-1:0] row_new,
     output reg                               setword_we,
@@ -76,12 +68,15 @@ module thb_l2_tag_maint_act (
     output reg                               code_raw,
     output reg                               code_read,
     output reg                               respin,
+    output reg                               evict_alloc,
+    output reg                               evict_even,
     output reg  [                       1:0] maint_status,
     output reg                               maint_write
 );
 
   localparam WAYS = `THB_L2_WAYS;
   localparam TE_W = `THB_TE_W;
+  localparam KIND_SWEEP = 3'd4;
   localparam KIND_MAINT = 3'd5;
   localparam [1:0] MAINT_LINE = 2'd1;
   localparam [1:0] MAINT_BLOCK = 2'd2;
@@ -94,6 +89,8 @@ module thb_l2_tag_maint_act (
 
   `include "l2/thb_l2_plru.vh"
   `include "l2/thb_l2_evict.vh"
+
+  integer w;
 
   always @(*) begin
     row_we = {WAYS{1'b0}};
@@ -114,6 +111,8 @@ module thb_l2_tag_maint_act (
     alloc_info[`THB_TA_WAIT] = write_wait;
     alloc_info[`THB_TA_WBB_MSB:`THB_TA_WBB_LSB] = match_id;
     respin = 1'b0;
+    evict_alloc = 1'b0;
+    evict_even = 1'b0;
     code_push = 1'b0;
     code_raw = 1'b0;
     code_read = 1'b0;
@@ -195,20 +194,9 @@ module thb_l2_tag_maint_act (
       end else if (!bk_fetch || (two_evictions && !wbb_spare)) begin
         maint_status = STATUS_BUSY;
       end else if (two_evictions) begin
+        // The eviction step of the allocation path writes back the even line
         respin = 1'b1;
-        wbb_alloc = 1'b1;
-        wbb_addr = ev_addr0;
-        row_we[ev_way0] = 1'b1;
-        row_new[ev_way0*TE_W+`THB_TE_DIRTY_LSB+:4] = 4'd0;
-        mac_valid = 1'b1;
-        mac = with_eviction(
-          mac,
-          ev_way0,
-          ev_dirty0,
-          ev_entry0[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB],
-          way_managed[ev_way0],
-          wbb_alloc_id
-        );
+        evict_even = 1'b1;
       end else begin
         row_we[ev_way0] = 1'b1;
         row_we[ev_way1] = 1'b1;
@@ -233,19 +221,16 @@ module thb_l2_tag_maint_act (
         mac_valid = 1'b1;
         mac[`THB_MAC_START] = 1'b1;
         mac[`THB_MAC_TRK_MSB:`THB_MAC_TRK_LSB] = free_trk;
-        if (ev_hidden) begin
-          wbb_alloc = 1'b1;
-          wbb_addr = ev_addr;
-          code_push = block_evicted;
-          code_raw = ev_entry[`THB_TE_RAW];
-          mac = with_eviction(
-            mac,
-            ev_way,
-            ev_dirty,
-            ev_entry[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB],
-            way_managed[ev_way],
-            wbb_alloc_id
-          );
+        evict_alloc = 1'b1;
+      end
+    end
+
+    // ---- Generation sweep clears stale lines
+    if (kind == KIND_SWEEP) begin
+      for (w = 0; w < WAYS; w = w + 1) begin
+        if (stale[w] && (|row[w*TE_W+`THB_TE_VALID_LSB+:4])) begin
+          row_we[w] = 1'b1;
+          row_new[w*TE_W+:TE_W] = {TE_W{1'b0}};
         end
       end
     end
@@ -253,6 +238,6 @@ module thb_l2_tag_maint_act (
   end
 
   wire unused_ok;
-  assign unused_ok = &{1'b0, maint_tag, req_addr, mt_entry, mt_ev_entry, bk_addr, ev_entry, ev_entry0};
+  assign unused_ok = &{1'b0, maint_tag, req_addr, mt_entry, mt_ev_entry, bk_addr};
 
 endmodule

@@ -9,37 +9,43 @@
 module thb_l2_tag_write (
     input  wire                                               clk,
     input  wire                                               rst_n,
+    // C stage
+    input  wire                                               c_rd,
+    input  wire [                          `THB_L2_SET_W-1:0] c_set,
+    input  wire [           `THB_L2_WAYS*`THB_TE_CODED_W-1:0] c_row_reg,
+    input  wire [`THB_L2_SETWORD_W+`THB_L2_SETWORD_CHECK-1:0] c_word_reg,
+    output wire                                               c_double,
+    output wire                                               c_err,
+    output wire [                                        7:0] c_first_syn,
+    output wire [                           `THB_L2_WAYS-1:0] c_from_ram,
+    output wire [                 `THB_L2_WAYS*`THB_TE_W-1:0] c_row,
+    output wire [                      `THB_L2_SETWORD_W-1:0] c_word,
+    output wire                                               c_word_from_ram,
+    output wire [                           `THB_L2_WAYS-1:0] c_double_way,
+    output wire                                               c_word_double,
+    // D stage
+    input  wire [                          `THB_L2_SET_W-1:0] d_set,
+    input  wire [                 `THB_L2_WAYS*`THB_TE_W-1:0] d_row_reg,
+    input  wire [                      `THB_L2_SETWORD_W-1:0] d_word_reg,
+    output reg  [                 `THB_L2_WAYS*`THB_TE_W-1:0] d_row,
+    output reg  [                      `THB_L2_SETWORD_W-1:0] d_word,
     input  wire                                               d_double_reg,
     input  wire [                           `THB_L2_WAYS-1:0] d_double_way_reg,
-    input  wire [                 `THB_L2_WAYS*`THB_TE_W-1:0] d_row,
-    input  wire [                          `THB_L2_SET_W-1:0] c_set,
-    input  wire [                          `THB_L2_SET_W-1:0] d_set,
-    input  wire [                                        7:0] d_syn_reg,
-    input  wire [                      `THB_L2_SETWORD_W-1:0] d_word,
     input  wire                                               d_word_double_reg,
+    input  wire [                                        7:0] d_syn_reg,
     input  wire [                 `THB_L2_WAYS*`THB_TE_W-1:0] dec_row_new,
     input  wire [                           `THB_L2_WAYS-1:0] dec_row_we,
     input  wire [                      `THB_L2_SETWORD_W-1:0] dec_word_new,
     input  wire                                               dec_word_we,
     input  wire                                               decided,
-    input  wire                                               init_done_reg,
-    input  wire [                            `THB_L2_SET_W:0] init_ptr_reg,
     input  wire                                               kill_err,
     input  wire                                               respin_now,
-    output reg  [                 `THB_L2_WAYS*`THB_TE_W-1:0] h1_row_reg,
-    output reg  [                          `THB_L2_SET_W-1:0] h1_set_reg,
-    output reg                                                h1_valid_reg,
-    output reg  [                           `THB_L2_WAYS-1:0] h1_way_en_reg,
-    output reg                                                h1_word_en_reg,
-    output reg  [                      `THB_L2_SETWORD_W-1:0] h1_word_reg,
-    output reg  [                 `THB_L2_WAYS*`THB_TE_W-1:0] h2_row_reg,
-    output reg  [                          `THB_L2_SET_W-1:0] h2_set_reg,
-    output reg                                                h2_valid_reg,
-    output reg  [                           `THB_L2_WAYS-1:0] h2_way_en_reg,
-    output reg                                                h2_word_en_reg,
-    output reg  [                      `THB_L2_SETWORD_W-1:0] h2_word_reg,
-    output wire [                             `THB_EVT_W-1:0] m_evt_data,
-    output wire                                               m_evt_valid,
+    // W stage and tag RAM write
+    input  wire                                               init_done_reg,
+    input  wire [                            `THB_L2_SET_W:0] init_ptr_reg,
+    output reg                                                w_valid_reg,
+    output reg  [                          `THB_L2_SET_W-1:0] w_set_reg,
+    output reg  [                           `THB_L2_WAYS-1:0] w_way_en_reg,
     output wire [           `THB_L2_WAYS*`THB_TE_CODED_W-1:0] ram_wr_row,
     output wire [                          `THB_L2_SET_W-1:0] ram_wr_set,
     output wire [                           `THB_L2_WAYS-1:0] ram_wr_way_en,
@@ -47,13 +53,9 @@ module thb_l2_tag_write (
     output wire                                               ram_wr_word_en,
     output wire                                               ram_write_fire,
     output wire [                          `THB_L2_SET_W-1:0] ram_write_set,
-    output reg  [                 `THB_L2_WAYS*`THB_TE_W-1:0] w_row_reg,
-    output reg  [                          `THB_L2_SET_W-1:0] w_set_reg,
-    output reg  [                             `THB_L2_WAYS:0] d_bypass_reg,
-    output reg                                                w_valid_reg,
-    output reg  [                           `THB_L2_WAYS-1:0] w_way_en_reg,
-    output reg                                                w_word_en_reg,
-    output reg  [                      `THB_L2_SETWORD_W-1:0] w_word_reg
+    // Error events
+    output wire [                             `THB_EVT_W-1:0] m_evt_data,
+    output wire                                               m_evt_valid
 );
 
   localparam WAYS = `THB_L2_WAYS;
@@ -67,6 +69,79 @@ module thb_l2_tag_write (
 
   integer way;
   genvar g;
+
+  // ===========================================================================
+  // Write history
+  // ===========================================================================
+
+  reg [ROW_W-1:0] w_row_reg;
+  reg             w_word_en_reg;
+  reg [ SW_W-1:0] w_word_reg;
+  reg             h1_valid_reg;
+  reg [SET_W-1:0] h1_set_reg;
+  reg [ WAYS-1:0] h1_way_en_reg;
+  reg [ROW_W-1:0] h1_row_reg;
+  reg             h1_word_en_reg;
+  reg [ SW_W-1:0] h1_word_reg;
+  reg             h2_valid_reg;
+  reg [SET_W-1:0] h2_set_reg;
+  reg [ WAYS-1:0] h2_way_en_reg;
+  reg [ROW_W-1:0] h2_row_reg;
+  reg             h2_word_en_reg;
+  reg [ SW_W-1:0] h2_word_reg;
+  reg [   WAYS:0] d_bypass_reg;
+
+  // ===========================================================================
+  // C: check and row bypass
+  // ===========================================================================
+
+  thb_l2_tag_check u_check (
+      .c_rd           (c_rd),
+      .c_row_reg      (c_row_reg),
+      .c_set          (c_set),
+      .c_word_reg     (c_word_reg),
+      .h1_row_reg     (h1_row_reg),
+      .h1_set_reg     (h1_set_reg),
+      .h1_valid_reg   (h1_valid_reg),
+      .h1_way_en_reg  (h1_way_en_reg),
+      .h1_word_en_reg (h1_word_en_reg),
+      .h1_word_reg    (h1_word_reg),
+      .h2_row_reg     (h2_row_reg),
+      .h2_set_reg     (h2_set_reg),
+      .h2_valid_reg   (h2_valid_reg),
+      .h2_way_en_reg  (h2_way_en_reg),
+      .h2_word_en_reg (h2_word_en_reg),
+      .h2_word_reg    (h2_word_reg),
+      .w_row_reg      (w_row_reg),
+      .w_set_reg      (w_set_reg),
+      .w_valid_reg    (w_valid_reg),
+      .w_way_en_reg   (w_way_en_reg),
+      .w_word_en_reg  (w_word_en_reg),
+      .w_word_reg     (w_word_reg),
+      .c_double       (c_double),
+      .c_err          (c_err),
+      .c_first_syn    (c_first_syn),
+      .c_from_ram     (c_from_ram),
+      .c_row          (c_row),
+      .c_word         (c_word),
+      .c_word_from_ram(c_word_from_ram),
+      .c_double_way   (c_double_way),
+      .c_word_double  (c_word_double)
+  );
+
+  // ===========================================================================
+  // D: row bypass
+  // ===========================================================================
+
+  // The bypass selects are kept registers of this stage, so no valid flag or
+  // write enable gates them
+  always @(*) begin
+    for (way = 0; way < WAYS; way = way + 1) begin
+      d_row[way*TE_W+:TE_W] = d_bypass_reg[way] ?
+          w_row_reg[way*TE_W+:TE_W] : d_row_reg[way*TE_W+:TE_W];
+    end
+    d_word = d_bypass_reg[WAYS] ? w_word_reg : d_word_reg;
+  end
 
   // ===========================================================================
   // W: tag write

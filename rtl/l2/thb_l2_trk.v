@@ -173,22 +173,8 @@ module thb_l2_trk #(
   localparam TRK_W = `THB_L2_TRK_W;
   localparam WAIT_W = `THB_L2_WAIT_W;
   localparam WBB_W = `THB_L2_WBB_W;
-  localparam SLOT_W = `THB_L2_ZSLOT_W;
 
-  localparam ST_FREE = 4'd0;
-  localparam ST_START = 4'd1;
-  localparam ST_WAITW = 4'd2;
-  localparam ST_RDQ = 4'd3;
-  localparam ST_READ = 4'd4;
-  localparam ST_FILLQ = 4'd5;
-  localparam ST_FILLED = 4'd6;
-  localparam ST_DRAIN = 4'd7;
-  localparam ST_PARKING = 4'd8;
-  localparam ST_SIB = 4'd9;
-  localparam ST_SIBR = 4'd10;
-  localparam ST_CODE = 4'd11;
-  localparam ST_SLOT = 4'd12;
-  localparam ST_NODATA = 4'd13;
+  `include "l2/thb_l2_trk_states.vh"
 
   // ===========================================================================
   // Tracker state
@@ -196,42 +182,24 @@ module thb_l2_trk #(
 
   reg  [       3:0] state_reg     [0:TRKS-1];
   reg  [      32:0] line_reg      [0:TRKS-1];
-  reg  [       3:0] way_reg       [0:TRKS-1];
-  reg  [       1:0] first_reg     [0:TRKS-1];
-  reg  [       2:0] count_reg     [0:TRKS-1];
-  reg  [       3:0] valid_reg     [0:TRKS-1];
-  reg  [       3:0] dirty_reg     [0:TRKS-1];
-  reg  [       3:0] poison_reg    [0:TRKS-1];
-  reg  [       3:0] poison_hi_reg [0:TRKS-1];
-  reg  [       3:0] written_reg   [0:TRKS-1];
-  reg  [       3:0] written_hi_reg[0:TRKS-1];
-  reg  [ WBB_W-1:0] wbb2_reg      [0:TRKS-1];
-  reg  [       3:0] zcode_reg     [0:TRKS-1];
-  reg  [       3:0] zsect_reg     [0:TRKS-1];
-  reg  [       1:0] zfmt_reg      [0:TRKS-1];
-  reg  [      31:0] zclear_reg    [0:TRKS-1];
-  reg  [SLOT_W-1:0] slot_reg      [0:TRKS-1];
   reg  [ WBB_W-1:0] wbb_reg       [0:TRKS-1];
-  reg  [WAIT_W-1:0] own_reg       [0:TRKS-1];
-  reg  [       1:0] need_reg      [0:TRKS-1];
-  reg  [       1:0] sent_reg      [0:TRKS-1];
   reg  [WAIT_W-1:0] lhead_reg     [0:TRKS-1];
   reg  [WAIT_W-1:0] ltail_reg     [0:TRKS-1];
   reg  [WAIT_W-1:0] phead_reg     [0:TRKS-1];
   reg  [WAIT_W-1:0] ptail_reg     [0:TRKS-1];
   reg  [       2:0] infl_reg      [0:TRKS-1];
   reg  [  TRKS-1:0] na_reg;
-  reg  [  TRKS-1:0] gen_reg;
-  reg  [  TRKS-1:0] syscoh_reg;
   reg  [  TRKS-1:0] err_reg;
   reg  [  TRKS-1:0] wwait_reg;
-  reg  [  TRKS-1:0] wwait2_reg;
-  reg  [  TRKS-1:0] pair_reg;
-  reg  [  TRKS-1:0] zok_reg;
+  wire [  TRKS-1:0] sib_wait;
+  wire [  TRKS-1:0] code_ok;
   reg  [  TRKS-1:0] lne_reg;
   reg  [  TRKS-1:0] pne_reg;
   reg  [  TRKS-1:0] pinfl_reg;
-  reg  [  TRKS-1:0] block_reg;
+  wire [  TRKS-1:0] trk_pair;
+  wire [  TRKS-1:0] trk_gen;
+  wire [  TRKS-1:0] trk_syscoh;
+  wire [  TRKS-1:0] code_empty;
 
   // ===========================================================================
   // Wait-entry pool
@@ -305,17 +273,20 @@ module thb_l2_trk #(
   // Per-tracker flags
   // ===========================================================================
 
-  wire [TRKS-1:0] is_free;
-  wire [TRKS-1:0] is_filled;
-  wire [TRKS-1:0] can_line;
-  wire [TRKS-1:0] can_park;
-  wire [TRKS-1:0] is_rdq;
-  wire [TRKS-1:0] is_sib;
-  wire [TRKS-1:0] is_slot;
-  wire [TRKS-1:0] is_nodata;
-  wire [TRKS-1:0] live_gen0;
-  wire [TRKS-1:0] live_gen1;
-  wire [TRKS-1:0] holds_line;
+  wire [  TRKS-1:0] is_free;
+  wire [  TRKS-1:0] is_filled;
+  wire [  TRKS-1:0] can_line;
+  wire [  TRKS-1:0] can_park;
+  wire [  TRKS-1:0] is_rdq;
+  wire [  TRKS-1:0] is_sib;
+  wire [  TRKS-1:0] is_sibr;
+  wire [  TRKS-1:0] is_slot;
+  wire [  TRKS-1:0] is_nodata;
+  wire [  TRKS-1:0] live_gen0;
+  wire [  TRKS-1:0] live_gen1;
+  wire [  TRKS-1:0] holds_line;
+  wire [  TRKS-1:0] wbb_done;
+  wire [TRKS*4-1:0] state_flat;
 
   genvar g;
   generate
@@ -324,123 +295,72 @@ module thb_l2_trk #(
       assign is_filled[g] = (state_reg[g] == ST_FILLED);
       assign is_rdq[g] = (state_reg[g] == ST_RDQ);
       assign is_sib[g] = (state_reg[g] == ST_SIB);
+      assign is_sibr[g] = (state_reg[g] == ST_SIBR);
       assign is_slot[g] = (state_reg[g] == ST_SLOT) ||
-          ((state_reg[g] == ST_CODE) && zok_reg[g] && (zsect_reg[g] != 4'd0));
+          ((state_reg[g] == ST_CODE) && code_ok[g] && !code_empty[g]);
       assign is_nodata[g] = (state_reg[g] == ST_NODATA);
       assign can_line[g] = (state_reg[g] == ST_DRAIN) && lne_reg[g] &&
           (na_reg[g] ? (infl_reg[g] == 3'd0) : (infl_reg[g] < 3'd4));
       assign can_park[g] = (state_reg[g] == ST_PARKING) && pne_reg[g] && !pinfl_reg[g];
       assign holds_line[g] = !is_free[g] && (state_reg[g] != ST_PARKING) && !na_reg[g];
-      assign live_gen0[g] = holds_line[g] && syscoh_reg[g] && !gen_reg[g];
-      assign live_gen1[g] = holds_line[g] && syscoh_reg[g] && gen_reg[g];
+      assign live_gen0[g] = holds_line[g] && trk_syscoh[g] && !trk_gen[g];
+      assign live_gen1[g] = holds_line[g] && trk_syscoh[g] && trk_gen[g];
+      assign wbb_done[g] = mem_wdone_valid && (mem_wdone_id == wbb_reg[g]);
+      assign state_flat[g*4+:4] = state_reg[g];
     end
   endgenerate
 
   assign gen_live  = {|live_gen1, |live_gen0};
-  assign pair_live = |(pair_reg & ~is_free);
+  assign pair_live = |(trk_pair & ~is_free);
 
-  // Pair trackers match the other line's write-backs before reading
   wire [TRK_W-1:0] sib_trk;
-
-  thb_prio_enc #(
-      .N(TRKS)
-  ) u_sib_pick (
-      .in   (is_sib),
-      .index(sib_trk),
-      .found(m_sib_valid)
-  );
-
-  assign m_sib_line = {line_reg[sib_trk][32:1], !line_reg[sib_trk][0]};
-
-  // Pair trackers take a staging slot, or go straight to the decoder when the
-  // code needs no payload
   wire [TRK_W-1:0] slot_trk;
   wire [TRK_W-1:0] nodata_trk;
   wire             nodata_valid;
   wire             nodata_push;
+  wire             free_found;
+  wire [TRK_W-1:0] rd_trk;
 
-  thb_prio_enc #(
-      .N(TRKS)
-  ) u_slot_pick (
-      .in   (is_slot),
-      .index(slot_trk),
-      .found(m_slot_valid)
+  thb_l2_trk_pick #(
+      .TRKS(TRKS)
+  ) u_pick (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .is_free     (is_free),
+      .free_trk    (free_trk),
+      .free_found  (free_found),
+      .free_count  (trk_free_count),
+      .is_filled   (is_filled),
+      .fill_trk    (fill_cand_trk),
+      .fill_found  (fill_cand_valid),
+      .can_line    (can_line),
+      .line_trk    (line_cand_trk),
+      .line_found  (line_cand_valid),
+      .can_park    (can_park),
+      .park_trk    (park_cand_trk),
+      .park_found  (park_cand_valid),
+      .is_sib      (is_sib),
+      .sib_trk     (sib_trk),
+      .sib_found   (m_sib_valid),
+      .is_slot     (is_slot),
+      .slot_trk    (slot_trk),
+      .slot_found  (m_slot_valid),
+      .is_nodata   (is_nodata),
+      .nodata_trk  (nodata_trk),
+      .nodata_found(nodata_valid),
+      .is_rdq      (is_rdq),
+      .rd_block    (rd_block),
+      .rd_trk      (rd_trk),
+      .m_rd_valid  (m_rd_valid),
+      .m_rd_ready  (m_rd_ready)
   );
 
-  thb_prio_enc #(
-      .N(TRKS)
-  ) u_nodata_pick (
-      .in   (is_nodata),
-      .index(nodata_trk),
-      .found(nodata_valid)
-  );
-
-  // Payload sectors of each code, taken when the code arrives
-  wire [3:0] code_sectors;
-  wire       unused_code_valid;
-  wire [1:0] unused_code_beat;
-
-  thb_zdecomp_code u_code_size (
-      .code     (s_code_value),
-      .format   (zfmt_reg[s_code_tag]),
-      .valid    (unused_code_valid),
-      .sectors  (code_sectors),
-      .last_beat(unused_code_beat)
-  );
-
-  // Free trackers
-  wire free_found;
-  reg [TRK_W:0] free_count;
-
-  thb_prio_enc #(
-      .N(TRKS)
-  ) u_free (
-      .in   (is_free),
-      .index(free_trk),
-      .found(free_found)
-  );
-
-  always @(*) begin : free_counter
-    integer t;
-
-    free_count = {(TRK_W + 1) {1'b0}};
-    for (t = 0; t < TRKS; t = t + 1) begin
-      free_count = free_count + {{TRK_W{1'b0}}, is_free[t]};
-    end
-  end
-
-  assign trk_free_count = free_count;
+  assign m_sib_line = {line_reg[sib_trk][32:1], !line_reg[sib_trk][0]};
+  assign m_rd_tag = {1'b0, rd_trk};
 
   // ===========================================================================
   // Sources for the tag pipeline
   // ===========================================================================
-
-  wire line_found;
-  wire park_found;
-
-  thb_prio_enc #(
-      .N(TRKS)
-  ) u_fill_pick (
-      .in   (is_filled),
-      .index(fill_cand_trk),
-      .found(fill_cand_valid)
-  );
-
-  thb_prio_enc #(
-      .N(TRKS)
-  ) u_line_pick (
-      .in   (can_line),
-      .index(line_cand_trk),
-      .found(line_found)
-  );
-
-  thb_prio_enc #(
-      .N(TRKS)
-  ) u_park_pick (
-      .in   (can_park),
-      .index(park_cand_trk),
-      .found(park_found)
-  );
 
   assign fill_cand_entry = lhead_reg[fill_cand_trk];
   assign fill_cand_set = line_reg[fill_cand_trk][11:3];
@@ -450,190 +370,115 @@ module thb_l2_trk #(
 
   // No request is parked, and none is being replayed from a park list
   assign park_empty = (pne_reg == {TRKS{1'b0}});
-  assign line_cand_valid = line_found;
   assign line_cand_entry = lhead_reg[line_cand_trk];
   assign line_cand_set = line_reg[line_cand_trk][11:3];
   assign line_cand_na = na_reg[line_cand_trk];
-  assign park_cand_valid = park_found;
   assign park_cand_entry = phead_reg[park_cand_trk];
   assign park_cand_set = line_reg[park_cand_trk][11:3];
-
-  // ===========================================================================
-  // Decide-stage view of a tracker
-  // ===========================================================================
-
-  assign d_trk_info = {
-    block_reg[d_trk],
-    poison_hi_reg[d_trk],
-    written_hi_reg[d_trk],
-    pair_reg[d_trk],
-    pne_reg[d_trk] && (phead_reg[d_trk] == ptail_reg[d_trk]),
-    infl_reg[d_trk],
-    lne_reg[d_trk],
-    na_reg[d_trk],
-    err_reg[d_trk],
-    syscoh_reg[d_trk],
-    gen_reg[d_trk],
-    ~valid_reg[d_trk],
-    written_reg[d_trk],
-    poison_reg[d_trk],
-    dirty_reg[d_trk],
-    valid_reg[d_trk],
-    line_reg[d_trk][32:12],
-    line_reg[d_trk][0],
-    way_reg[d_trk]
-  };
-
-  // ===========================================================================
-  // Memory read issue
-  // ===========================================================================
-
-  wire [TRK_W-1:0] rd_pick;
-  wire             rd_found;
-  reg              rd_hold_reg;
-  reg  [TRK_W-1:0] rd_hold_trk_reg;
-  wire [TRK_W-1:0] rd_trk;
-
-  // Atomics of a later barrier epoch wait while earlier ones are still here
-  thb_prio_enc #(
-      .N(TRKS)
-  ) u_rd_pick (
-      .in   (is_rdq & ~rd_block),
-      .index(rd_pick),
-      .found(rd_found)
-  );
-
-  // An offered read stays on the port until it is taken
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rd_hold_reg <= 1'b0;
-    end else begin
-      rd_hold_reg <= m_rd_valid && !m_rd_ready;
-    end
-  end
-
-  always @(posedge clk) begin
-    rd_hold_trk_reg <= rd_trk;
-  end
-
-  assign rd_trk = rd_hold_reg ? rd_hold_trk_reg : rd_pick;
-  assign m_rd_valid = rd_hold_reg || rd_found;
-  assign m_rd_addr    = pair_reg[rd_trk] ? {line_reg[rd_trk][32:1], 8'd0} :
-      {line_reg[rd_trk], first_reg[rd_trk], 5'd0};
-  assign m_rd_sectors = pair_reg[rd_trk] ? zsect_reg[rd_trk] : {1'b0, count_reg[rd_trk]};
-  assign m_rd_tag = {1'b0, rd_trk};
 
   // ===========================================================================
   // Fill beats
   // ===========================================================================
 
-  wire [ TRK_W-1:0] fill_trk;
-  wire              fill_na;
-  wire [       3:0] fill_fetch;
-  wire              fill_pair;
-  wire [       1:0] na_left;
-  wire [       2:0] dec_way;
-  wire [       8:0] dec_set;
-  wire [       3:0] fill_way;
-  wire [       8:0] fill_set;
-  wire              fill_hi;
-  wire [      31:0] fill_zclear;
-  wire [       1:0] fill_zfmt;
-  wire [       3:0] fill_zcode;
-  wire [SLOT_W-1:0] fill_slot;
-  wire [WAIT_W-1:0] fill_own;
-  wire              nodata_hi;
-  wire [      31:0] nodata_zclear;
-  wire [       1:0] nodata_zfmt;
-  wire [       3:0] nodata_zcode;
+  wire [TRK_W-1:0] fill_trk;
+  wire             fill_take;
+  wire             fill_done_here;
+  wire [TRK_W-1:0] alloc_trk;
 
-  // Fields of the filled, decoded and no-data trackers
-  assign fill_trk = s_fill_tag[TRK_W-1:0];
-  assign fill_na = na_reg[fill_trk];
-  assign fill_fetch = ~valid_reg[fill_trk];
-  assign fill_pair = pair_reg[fill_trk];
-  assign na_left = need_reg[fill_trk] & ~sent_reg[fill_trk];
-  assign dec_way = way_reg[s_dec_trk][3:1];
-  assign dec_set = line_reg[s_dec_trk][11:3];
-  assign fill_way = way_reg[fill_trk];
-  assign fill_set = line_reg[fill_trk][11:3];
-  assign fill_hi = line_reg[fill_trk][0];
-  assign fill_zclear = zclear_reg[fill_trk];
-  assign fill_zfmt = zfmt_reg[fill_trk];
-  assign fill_zcode = zcode_reg[fill_trk];
-  assign fill_slot = slot_reg[fill_trk];
-  assign fill_own = own_reg[fill_trk];
-  assign nodata_hi = line_reg[nodata_trk][0];
-  assign nodata_zclear = zclear_reg[nodata_trk];
-  assign nodata_zfmt = zfmt_reg[nodata_trk];
-  assign nodata_zcode = zcode_reg[nodata_trk];
+  assign fill_trk  = s_fill_tag[TRK_W-1:0];
+  assign alloc_trk = free_trk;
 
-  wire fill_done_here;
-  wire [3:0] fill_poison_sectors;
-  wire fill_take;
-  wire na_chunk_bit;
-  wire na_err_beat;
-
-  thb_l2_trk_fill u_fill (
-      .dec_set(dec_set),
-      .dec_way(dec_way),
-      .fill_fetch(fill_fetch),
-      .fill_hi(fill_hi),
-      .fill_na(fill_na),
-      .fill_own(fill_own),
-      .fill_pair(fill_pair),
-      .fill_set(fill_set),
-      .fill_slot(fill_slot),
-      .fill_trk(fill_trk),
-      .fill_way(fill_way),
-      .fill_zclear(fill_zclear),
-      .fill_zcode(fill_zcode),
-      .fill_zfmt(fill_zfmt),
-      .m_block_ready(m_block_ready),
-      .m_fw_ready(m_fw_ready),
-      .m_na_ready(m_na_ready),
-      .na_left(na_left),
-      .nodata_hi(nodata_hi),
-      .nodata_trk(nodata_trk),
-      .nodata_valid(nodata_valid),
-      .nodata_zclear(nodata_zclear),
-      .nodata_zcode(nodata_zcode),
-      .nodata_zfmt(nodata_zfmt),
-      .s_dec_data(s_dec_data),
-      .s_dec_index(s_dec_index),
-      .s_dec_last(s_dec_last),
-      .s_dec_trk(s_dec_trk),
-      .s_dec_valid(s_dec_valid),
-      .s_fill_chunk(s_fill_chunk),
-      .s_fill_data(s_fill_data),
-      .s_fill_err(s_fill_err),
-      .s_fill_last(s_fill_last),
-      .s_fill_poison(s_fill_poison),
+  thb_l2_trk_line #(
+      .TRKS(TRKS)
+  ) u_line (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cmd_alloc          (cmd_alloc),
+      .alloc_trk          (alloc_trk),
+      .cmd_reuse          (cmd_reuse),
+      .cmd_alloc_info     (cmd_alloc_info),
+      .cmd_trk            (cmd_trk),
+      .cmd_trk2           (cmd_trk2),
+      .cmd_stale          (cmd_stale),
+      .cur_gen            (cur_gen),
+      .cmd_written        (cmd_written),
+      .cmd_hi             (cmd_hi),
+      .cmd_sectors        (cmd_sectors),
+      .cmd_clean_poison   (cmd_clean_poison),
+      .pair_reg           (trk_pair),
+      .gen_reg            (trk_gen),
+      .syscoh_reg         (trk_syscoh),
+      .code_empty         (code_empty),
+      .zok_reg            (code_ok),
+      .wwait2_reg         (sib_wait),
+      .d_trk              (d_trk),
+      .d_line             (line_reg[d_trk]),
+      .d_park_last        (pne_reg[d_trk] && (phead_reg[d_trk] == ptail_reg[d_trk])),
+      .d_infl             (infl_reg[d_trk]),
+      .d_lne              (lne_reg[d_trk]),
+      .d_na               (na_reg[d_trk]),
+      .d_err              (err_reg[d_trk]),
+      .d_trk_info         (d_trk_info),
+      .is_sibr            (is_sibr),
+      .sib_hit            (sib_hit),
+      .sib_id             (sib_id),
+      .mem_wdone_valid    (mem_wdone_valid),
+      .mem_wdone_id       (mem_wdone_id),
+      .s_code_valid       (s_code_valid),
+      .s_code_tag         (s_code_tag),
+      .s_code_value       (s_code_value),
+      .slot_grant         (slot_grant),
+      .slot_trk           (slot_trk),
+      .slot_id            (slot_id),
+      .nodata_trk         (nodata_trk),
+      .nodata_valid       (nodata_valid),
+      .nodata_hi          (line_reg[nodata_trk][0]),
+      .nodata_push        (nodata_push),
+      .rd_trk             (rd_trk),
+      .rd_line            (line_reg[rd_trk]),
+      .m_rd_addr          (m_rd_addr),
+      .m_rd_sectors       (m_rd_sectors),
+      .fill_trk           (fill_trk),
+      .fill_na            (na_reg[fill_trk]),
+      .fill_set           (line_reg[fill_trk][11:3]),
+      .fill_hi            (line_reg[fill_trk][0]),
+      .fill_take          (fill_take),
+      .fill_done_here     (fill_done_here),
+      .s_fill_valid       (s_fill_valid),
+      .s_fill_ready       (s_fill_ready),
+      .s_fill_data        (s_fill_data),
+      .s_fill_chunk       (s_fill_chunk),
       .s_fill_sector_valid(s_fill_sector_valid),
-      .s_fill_valid(s_fill_valid),
-      .fill_done_here(fill_done_here),
-      .fill_poison_sectors(fill_poison_sectors),
-      .fill_take(fill_take),
-      .m_block_data(m_block_data),
-      .m_block_valid(m_block_valid),
-      .m_free_slot(m_free_slot),
-      .m_free_valid(m_free_valid),
-      .m_fw_data(m_fw_data),
-      .m_fw_valid(m_fw_valid),
-      .m_na_chunk(m_na_chunk),
-      .m_na_data(m_na_data),
-      .m_na_entry(m_na_entry),
-      .m_na_err(m_na_err),
-      .m_na_valid(m_na_valid),
-      .m_zwr_beat(m_zwr_beat),
-      .m_zwr_poison(m_zwr_poison),
-      .m_zwr_slot(m_zwr_slot),
-      .m_zwr_valid(m_zwr_valid),
-      .na_chunk_bit(na_chunk_bit),
-      .na_err_beat(na_err_beat),
-      .nodata_push(nodata_push),
-      .s_dec_ready(s_dec_ready),
-      .s_fill_ready(s_fill_ready)
+      .s_fill_last        (s_fill_last),
+      .s_fill_err         (s_fill_err),
+      .s_fill_poison      (s_fill_poison),
+      .m_fw_valid         (m_fw_valid),
+      .m_fw_ready         (m_fw_ready),
+      .m_fw_data          (m_fw_data),
+      .m_free_valid       (m_free_valid),
+      .m_free_slot        (m_free_slot),
+      .m_zwr_valid        (m_zwr_valid),
+      .m_zwr_slot         (m_zwr_slot),
+      .m_zwr_beat         (m_zwr_beat),
+      .m_zwr_poison       (m_zwr_poison),
+      .m_block_valid      (m_block_valid),
+      .m_block_ready      (m_block_ready),
+      .m_block_data       (m_block_data),
+      .s_dec_valid        (s_dec_valid),
+      .s_dec_ready        (s_dec_ready),
+      .s_dec_trk          (s_dec_trk),
+      .s_dec_index        (s_dec_index),
+      .s_dec_data         (s_dec_data),
+      .s_dec_poison       (s_dec_poison),
+      .s_dec_sectors      (s_dec_sectors),
+      .s_dec_last         (s_dec_last),
+      .dec_set            (line_reg[s_dec_trk][11:3]),
+      .m_na_valid         (m_na_valid),
+      .m_na_ready         (m_na_ready),
+      .m_na_entry         (m_na_entry),
+      .m_na_chunk         (m_na_chunk),
+      .m_na_data          (m_na_data),
+      .m_na_err           (m_na_err)
   );
 
   // A finished non-allocating read retires unless requests wait on its line
@@ -647,16 +492,48 @@ module thb_l2_trk #(
   // Next state
   // ===========================================================================
 
-  wire [TRK_W-1:0] alloc_trk;
-  wire [      3:0] alloc_valid_copy;
-  wire [      3:0] alloc_poison_copy;
+  wire [TRKS*4-1:0] state_next;
+  wire [  TRKS-1:0] work_done;
+  wire [  TRKS-1:0] err_load;
 
-  assign alloc_trk = free_trk;
-  assign alloc_valid_copy = cmd_alloc_info[`THB_TA_VALID_MSB:`THB_TA_VALID_LSB];
-
-  // Poison of a sector that is not valid is stale and would outlive a refetch
-  assign alloc_poison_copy = cmd_alloc_info[`THB_TA_POISON_MSB:`THB_TA_POISON_LSB] &
-      alloc_valid_copy;
+  thb_l2_trk_work #(
+      .TRKS(TRKS)
+  ) u_work (
+      .state          (state_flat),
+      .pair           (trk_pair),
+      .na             (na_reg),
+      .lne            (lne_reg),
+      .wwait          (wwait_reg),
+      .wwait2         (sib_wait),
+      .wbb_done       (wbb_done),
+      .zok            (code_ok),
+      .code_empty     (code_empty),
+      .start_valid    (start_valid),
+      .start_trk      (start_trk),
+      .sib_grant      (sib_grant),
+      .sib_trk        (sib_trk),
+      .slot_grant     (slot_grant),
+      .slot_trk       (slot_trk),
+      .nodata_push    (nodata_push),
+      .nodata_trk     (nodata_trk),
+      .m_rd_ready     (m_rd_ready),
+      .rd_trk         (rd_trk),
+      .fill_take      (fill_take),
+      .fill_trk       (fill_trk),
+      .s_fill_last    (s_fill_last),
+      .s_fill_err     (s_fill_err),
+      .fill_done_valid(fill_done_valid),
+      .fill_done_trk  (fill_done_trk),
+      .grant_fill     (grant_fill),
+      .grant_trk      (grant_trk),
+      .cmd_line_done  (cmd_line_done),
+      .cmd_join       (cmd_join),
+      .cmd_trk        (cmd_trk),
+      .cmd_trk2       (cmd_trk2),
+      .state_next     (state_next),
+      .work_done      (work_done),
+      .err_load       (err_load)
+  );
 
   always @(posedge clk) begin : tracker_state
     integer t;
@@ -666,13 +543,11 @@ module thb_l2_trk #(
         state_reg[t] <= ST_FREE;
         infl_reg[t]  <= 3'd0;
       end
-      lne_reg <= {TRKS{1'b0}};
-      pne_reg <= {TRKS{1'b0}};
+      lne_reg   <= {TRKS{1'b0}};
+      pne_reg   <= {TRKS{1'b0}};
       pinfl_reg <= {TRKS{1'b0}};
       wwait_reg <= {TRKS{1'b0}};
-      wwait2_reg <= {TRKS{1'b0}};
-      zok_reg <= {TRKS{1'b0}};
-      err_reg <= {TRKS{1'b0}};
+      err_reg   <= {TRKS{1'b0}};
     end else begin
       for (t = 0; t < TRKS; t = t + 1) begin : per_tracker
         reg line_pop;
@@ -767,83 +642,11 @@ module thb_l2_trk #(
           end
 
           // ---- Line work
-          case (state_reg[t])
-            ST_START: begin
-              if (start_valid && (start_trk == t[TRK_W-1:0])) begin
-                if (pair_reg[t]) begin
-                  state_reg[t] <= ST_SIB;
-                end else begin
-                  state_reg[t] <= (wwait_reg[t] && !(mem_wdone_valid && (mem_wdone_id == wbb_reg[t]))) ?
-                      ST_WAITW : ST_RDQ;
-                end
-              end
-            end
-            ST_SIB: begin
-              if (sib_grant && (sib_trk == t[TRK_W-1:0])) begin
-                state_reg[t] <= ST_SIBR;
-              end
-            end
-            ST_SIBR: begin
-              state_reg[t] <= ST_WAITW;
-            end
-            ST_WAITW: begin
-              if (!wwait_reg[t] && !wwait2_reg[t]) begin
-                state_reg[t] <= pair_reg[t] ? ST_CODE : ST_RDQ;
-              end
-            end
-            ST_CODE: begin
-              if (zok_reg[t]) begin
-                state_reg[t] <= (zsect_reg[t] == 4'd0) ? ST_NODATA :
-                    (slot_grant && (slot_trk == t[TRK_W-1:0])) ? ST_RDQ : ST_SLOT;
-              end
-            end
-            ST_SLOT: begin
-              if (slot_grant && (slot_trk == t[TRK_W-1:0])) begin
-                state_reg[t] <= ST_RDQ;
-              end
-            end
-            ST_NODATA: begin
-              if (nodata_push && (nodata_trk == t[TRK_W-1:0])) begin
-                state_reg[t] <= ST_FILLQ;
-              end
-            end
-            ST_RDQ: begin
-              if (m_rd_ready && (rd_trk == t[TRK_W-1:0])) begin
-                state_reg[t] <= ST_READ;
-              end
-            end
-            ST_READ: begin
-              if (fill_take && (fill_trk == t[TRK_W-1:0]) && s_fill_last) begin
-                if (na_reg[t]) begin
-                  if (lne_reg[t] || line_app) begin
-                    state_reg[t] <= ST_DRAIN;
-                  end else begin
-                    line_free = 1'b1;
-                  end
-                end else begin
-                  // A failed pair read skips the decoder
-                  state_reg[t] <= (pair_reg[t] && s_fill_err) ? ST_FILLED : ST_FILLQ;
-                  err_reg[t]   <= s_fill_err;
-                end
-              end
-            end
-            ST_FILLQ: begin
-              if (fill_done_valid && (fill_done_trk == t[TRK_W-1:0])) begin
-                state_reg[t] <= ST_FILLED;
-              end
-            end
-            ST_FILLED: begin
-              if (grant_fill && (grant_trk == t[TRK_W-1:0])) begin
-                state_reg[t] <= ST_DRAIN;
-              end
-            end
-            ST_DRAIN: begin
-              if (cmd_line_done && (cmd_trk == t[TRK_W-1:0])) begin
-                line_free = 1'b1;
-              end
-            end
-            default: ;
-          endcase
+          state_reg[t] <= state_next[t*4+:4];
+          if (err_load[t]) begin
+            err_reg[t] <= s_fill_err;
+          end
+          line_free = line_free || work_done[t];
 
           // Line work over: park list next, or free
           if (line_free) begin
@@ -855,21 +658,9 @@ module thb_l2_trk #(
           end
         end
 
-        // ---- Code of a pair
-        if (cmd_alloc && (alloc_trk == t[TRK_W-1:0])) begin
-          zok_reg[t] <= 1'b0;
-        end else if (s_code_valid && (s_code_tag == t[TRK_W-1:0])) begin
-          zok_reg[t] <= 1'b1;
-        end
-
         // ---- Write-back wait
-        if (mem_wdone_valid && (mem_wdone_id == wbb_reg[t])) begin
+        if (wbb_done[t]) begin
           wwait_reg[t] <= 1'b0;
-        end
-        if (state_reg[t] == ST_SIBR) begin
-          wwait2_reg[t] <= sib_hit && !(mem_wdone_valid && (mem_wdone_id == sib_id));
-        end else if (mem_wdone_valid && (mem_wdone_id == wbb2_reg[t])) begin
-          wwait2_reg[t] <= 1'b0;
         end
         if ((cmd_alloc && (alloc_trk == t[TRK_W-1:0])) || (cmd_reuse && (cmd_trk == t[TRK_W-1:0]))) begin
           wwait_reg[t] <= cmd_alloc_info[`THB_TA_WAIT] &&
@@ -885,91 +676,16 @@ module thb_l2_trk #(
 
     for (t = 0; t < TRKS; t = t + 1) begin
       if ((cmd_alloc && (alloc_trk == t[TRK_W-1:0])) || (cmd_reuse && (cmd_trk == t[TRK_W-1:0]))) begin
-        first_reg[t] <= cmd_alloc_info[`THB_TA_FIRST_MSB:`THB_TA_FIRST_LSB];
-        count_reg[t] <= cmd_alloc_info[`THB_TA_COUNT_MSB:`THB_TA_COUNT_LSB];
         wbb_reg[t] <= cmd_alloc_info[`THB_TA_WBB_MSB:`THB_TA_WBB_LSB];
-        own_reg[t] <= cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB];
-        sent_reg[t] <= 2'b00;
-        need_reg[t]  <= (cmd_alloc_info[`THB_TA_COUNT_MSB:`THB_TA_COUNT_LSB] > 3'd2) ? 2'b11 :
-            (cmd_alloc_info[`THB_TA_FIRST_LSB+1] ? 2'b10 : 2'b01);
       end
       if (cmd_alloc && (alloc_trk == t[TRK_W-1:0])) begin
-        na_reg[t]         <= cmd_alloc_info[`THB_TA_NA];
-        line_reg[t]       <= cmd_alloc_info[`THB_TA_LINE_MSB:`THB_TA_LINE_LSB];
-        way_reg[t]        <= cmd_alloc_info[`THB_TA_WAY_MSB:`THB_TA_WAY_LSB];
-        gen_reg[t]        <= cmd_alloc_info[`THB_TA_GEN];
-        syscoh_reg[t]     <= cmd_alloc_info[`THB_TA_SYSCOH];
-        valid_reg[t]      <= alloc_valid_copy;
-        dirty_reg[t]      <= cmd_alloc_info[`THB_TA_DIRTY_MSB:`THB_TA_DIRTY_LSB];
-        poison_reg[t]     <= alloc_poison_copy;
-        poison_hi_reg[t]  <= alloc_poison_copy;
-        written_reg[t]    <= 4'd0;
-        written_hi_reg[t] <= 4'd0;
-        pair_reg[t]       <= cmd_alloc_info[`THB_TA_PAIR];
-        block_reg[t]      <= cmd_alloc_info[`THB_TA_BLOCK];
-        zfmt_reg[t]       <= cmd_alloc_info[`THB_TA_FMT_MSB:`THB_TA_FMT_LSB];
-        zclear_reg[t]     <= cmd_alloc_info[`THB_TA_CLEAR_MSB:`THB_TA_CLEAR_LSB];
-      end
-      // A stale fill counts as one of the older generation, so it installs
-      // nothing and a generation flip waits for it
-      if (cmd_stale && (cmd_trk2 == t[TRK_W-1:0])) begin
-        gen_reg[t] <= !cur_gen;
-      end
-      if (cmd_written && (cmd_trk == t[TRK_W-1:0])) begin
-        if (pair_reg[t] && cmd_hi) begin
-          written_hi_reg[t] <= written_hi_reg[t] | cmd_sectors;
-        end else begin
-          written_reg[t] <= written_reg[t] | cmd_sectors;
-        end
-      end
-      if (state_reg[t] == ST_SIBR) begin
-        wbb2_reg[t] <= sib_id;
-      end
-      if (s_code_valid && (s_code_tag == t[TRK_W-1:0])) begin
-        zcode_reg[t] <= s_code_value;
-        zsect_reg[t] <= code_sectors;
-      end
-      if (slot_grant && (slot_trk == t[TRK_W-1:0])) begin
-        slot_reg[t] <= slot_id;
-      end
-      // A block that fails its checks is installed poisoned
-      if (s_dec_valid && s_dec_ready && (s_dec_trk == t[TRK_W-1:0]) && !s_dec_index[1]) begin
-        poison_reg[t] <= poison_reg[t] | ({2'b00, s_dec_sectors} << {s_dec_index[0], 1'b0});
-      end
-      if (s_dec_valid && s_dec_ready && (s_dec_trk == t[TRK_W-1:0]) && s_dec_index[1]) begin
-        poison_hi_reg[t] <= poison_hi_reg[t] | ({2'b00, s_dec_sectors} << {s_dec_index[0], 1'b0});
-      end
-      if (s_dec_valid && s_dec_ready && s_dec_poison && (s_dec_trk == t[TRK_W-1:0])) begin
-        poison_reg[t]    <= 4'hF;
-        poison_hi_reg[t] <= 4'hF;
-      end
-      // A whole-sector write clears its poison, in the addressed line of a
-      // pair. No decoded beat reaches a tracker once its fill is decided on.
-      if ((cmd_clean_poison != 4'd0) && (cmd_trk == t[TRK_W-1:0])) begin
-        if (pair_reg[t] && cmd_hi) begin
-          poison_hi_reg[t] <= poison_hi_reg[t] & ~cmd_clean_poison;
-        end else begin
-          poison_reg[t] <= poison_reg[t] & ~cmd_clean_poison;
-        end
-      end
-      if (fill_take && (fill_trk == t[TRK_W-1:0]) && !fill_na && !fill_pair) begin
-        poison_reg[t] <= (poison_reg[t] & ~((cmd_trk == t[TRK_W-1:0]) ? cmd_clean_poison : 4'd0)) |
-            fill_poison_sectors;
-      end
-      if (fill_take && (fill_trk == t[TRK_W-1:0]) && fill_na) begin
-        if (m_na_valid) begin
-          sent_reg[t] <= sent_reg[t] | (na_chunk_bit ? 2'b10 : 2'b01);
-        end
-      end
-      if (s_fill_valid && (fill_trk == t[TRK_W-1:0]) && fill_na && na_err_beat && m_na_ready) begin
-        sent_reg[t] <= sent_reg[t] | (na_chunk_bit ? 2'b10 : 2'b01);
+        na_reg[t]   <= cmd_alloc_info[`THB_TA_NA];
+        line_reg[t] <= cmd_alloc_info[`THB_TA_LINE_MSB:`THB_TA_LINE_LSB];
       end
     end
   end
 
   wire unused_ok;
-  assign unused_ok = &{
-    1'b0, s_fill_tag[7], free_found, alloc_valid_copy, unused_code_valid, unused_code_beat
-  };
+  assign unused_ok = &{1'b0, s_fill_tag[7], free_found};
 
 endmodule

@@ -1,0 +1,390 @@
+// =============================================================================
+// thb_l2_trk_line.v
+// Line fields of the trackers and their fill routing
+// =============================================================================
+
+`include "thb_defs.vh"
+`include "l2/thb_l2_fields.vh"
+
+module thb_l2_trk_line #(
+    parameter TRKS = `THB_L2_TRACKERS
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    // Commands of the decide stage
+    input  wire                       cmd_alloc,
+    input  wire [  `THB_L2_TRK_W-1:0] alloc_trk,
+    input  wire                       cmd_reuse,
+    input  wire [      `THB_TA_W-1:0] cmd_alloc_info,
+    input  wire [  `THB_L2_TRK_W-1:0] cmd_trk,
+    input  wire [  `THB_L2_TRK_W-1:0] cmd_trk2,
+    input  wire                       cmd_stale,
+    input  wire                       cur_gen,
+    input  wire                       cmd_written,
+    input  wire                       cmd_hi,
+    input  wire [                3:0] cmd_sectors,
+    input  wire [                3:0] cmd_clean_poison,
+    // Tracker views
+    output reg  [           TRKS-1:0] pair_reg,
+    output reg  [           TRKS-1:0] gen_reg,
+    output reg  [           TRKS-1:0] syscoh_reg,
+    output wire [           TRKS-1:0] code_empty,
+    output reg  [           TRKS-1:0] zok_reg,
+    output reg  [           TRKS-1:0] wwait2_reg,
+    input  wire [  `THB_L2_TRK_W-1:0] d_trk,
+    input  wire [               32:0] d_line,
+    input  wire                       d_park_last,
+    input  wire [                2:0] d_infl,
+    input  wire                       d_lne,
+    input  wire                       d_na,
+    input  wire                       d_err,
+    output wire [      `THB_TI_W-1:0] d_trk_info,
+    // Write-back match of the other line of a pair
+    input  wire [           TRKS-1:0] is_sibr,
+    input  wire                       sib_hit,
+    input  wire [  `THB_L2_WBB_W-1:0] sib_id,
+    input  wire                       mem_wdone_valid,
+    input  wire [  `THB_L2_WBB_W-1:0] mem_wdone_id,
+    // Code and staging slot of a pair
+    input  wire                       s_code_valid,
+    input  wire [`THB_META_TAG_W-1:0] s_code_tag,
+    input  wire [   `THB_ZCODE_W-1:0] s_code_value,
+    input  wire                       slot_grant,
+    input  wire [  `THB_L2_TRK_W-1:0] slot_trk,
+    input  wire [`THB_L2_ZSLOT_W-1:0] slot_id,
+    input  wire [  `THB_L2_TRK_W-1:0] nodata_trk,
+    input  wire                       nodata_valid,
+    input  wire                       nodata_hi,
+    output wire                       nodata_push,
+    // Memory read
+    input  wire [  `THB_L2_TRK_W-1:0] rd_trk,
+    input  wire [               32:0] rd_line,
+    output wire [    `THB_ADDR_W-1:0] m_rd_addr,
+    output wire [                3:0] m_rd_sectors,
+    // Fill beats
+    input  wire [  `THB_L2_TRK_W-1:0] fill_trk,
+    input  wire                       fill_na,
+    input  wire [                8:0] fill_set,
+    input  wire                       fill_hi,
+    output wire                       fill_take,
+    output wire                       fill_done_here,
+    input  wire                       s_fill_valid,
+    output wire                       s_fill_ready,
+    input  wire [    `THB_BEAT_W-1:0] s_fill_data,
+    input  wire [                1:0] s_fill_chunk,
+    input  wire [                1:0] s_fill_sector_valid,
+    input  wire                       s_fill_last,
+    input  wire                       s_fill_err,
+    input  wire [  `THB_POISON_W-1:0] s_fill_poison,
+    output wire                       m_fw_valid,
+    input  wire                       m_fw_ready,
+    output wire [      `THB_FW_W-1:0] m_fw_data,
+    // Payload staging and decoded beats
+    output wire                       m_free_valid,
+    output wire [`THB_L2_ZSLOT_W-1:0] m_free_slot,
+    output wire [                1:0] m_zwr_valid,
+    output wire [`THB_L2_ZSLOT_W-1:0] m_zwr_slot,
+    output wire [                1:0] m_zwr_beat,
+    output wire [                1:0] m_zwr_poison,
+    output wire                       m_block_valid,
+    input  wire                       m_block_ready,
+    output wire [      `THB_ZB_W-1:0] m_block_data,
+    input  wire                       s_dec_valid,
+    output wire                       s_dec_ready,
+    input  wire [  `THB_L2_TRK_W-1:0] s_dec_trk,
+    input  wire [                1:0] s_dec_index,
+    input  wire [    `THB_BEAT_W-1:0] s_dec_data,
+    input  wire                       s_dec_poison,
+    input  wire [                1:0] s_dec_sectors,
+    input  wire                       s_dec_last,
+    input  wire [                8:0] dec_set,
+    // Non-allocating read beats
+    output wire                       m_na_valid,
+    input  wire                       m_na_ready,
+    output wire [ `THB_L2_WAIT_W-1:0] m_na_entry,
+    output wire [                1:0] m_na_chunk,
+    output wire [    `THB_BEAT_W-1:0] m_na_data,
+    output wire                       m_na_err
+);
+
+  localparam TRK_W = `THB_L2_TRK_W;
+  localparam WAIT_W = `THB_L2_WAIT_W;
+  localparam WBB_W = `THB_L2_WBB_W;
+  localparam SLOT_W = `THB_L2_ZSLOT_W;
+
+  // ===========================================================================
+  // Line fields
+  // ===========================================================================
+
+  reg  [       3:0] way_reg       [0:TRKS-1];
+  reg  [       1:0] first_reg     [0:TRKS-1];
+  reg  [       2:0] count_reg     [0:TRKS-1];
+  reg  [       3:0] valid_reg     [0:TRKS-1];
+  reg  [       3:0] dirty_reg     [0:TRKS-1];
+  reg  [       3:0] poison_reg    [0:TRKS-1];
+  reg  [       3:0] poison_hi_reg [0:TRKS-1];
+  reg  [       3:0] written_reg   [0:TRKS-1];
+  reg  [       3:0] written_hi_reg[0:TRKS-1];
+  reg  [ WBB_W-1:0] wbb2_reg      [0:TRKS-1];
+  reg  [       3:0] zcode_reg     [0:TRKS-1];
+  reg  [       3:0] zsect_reg     [0:TRKS-1];
+  reg  [       1:0] zfmt_reg      [0:TRKS-1];
+  reg  [      31:0] zclear_reg    [0:TRKS-1];
+  reg  [SLOT_W-1:0] slot_reg      [0:TRKS-1];
+  reg  [WAIT_W-1:0] own_reg       [0:TRKS-1];
+  reg  [       1:0] need_reg      [0:TRKS-1];
+  reg  [       1:0] sent_reg      [0:TRKS-1];
+  reg  [  TRKS-1:0] block_reg;
+  wire [  TRKS-1:0] sib_wdone;
+
+  genvar g;
+  generate
+    for (g = 0; g < TRKS; g = g + 1) begin : gen_views
+      assign code_empty[g] = (zsect_reg[g] == 4'd0);
+      assign sib_wdone[g]  = mem_wdone_valid && (mem_wdone_id == wbb2_reg[g]);
+    end
+  endgenerate
+
+  // Payload sectors of each code, taken when the code arrives
+  wire [3:0] code_sectors;
+  wire       unused_code_valid;
+  wire [1:0] unused_code_beat;
+
+  thb_zdecomp_code u_code_size (
+      .code     (s_code_value),
+      .format   (zfmt_reg[s_code_tag]),
+      .valid    (unused_code_valid),
+      .sectors  (code_sectors),
+      .last_beat(unused_code_beat)
+  );
+
+  // ===========================================================================
+  // Decide-stage view of a tracker
+  // ===========================================================================
+
+  assign d_trk_info = {
+    block_reg[d_trk],
+    poison_hi_reg[d_trk],
+    written_hi_reg[d_trk],
+    pair_reg[d_trk],
+    d_park_last,
+    d_infl,
+    d_lne,
+    d_na,
+    d_err,
+    syscoh_reg[d_trk],
+    gen_reg[d_trk],
+    ~valid_reg[d_trk],
+    written_reg[d_trk],
+    poison_reg[d_trk],
+    dirty_reg[d_trk],
+    valid_reg[d_trk],
+    d_line[32:12],
+    d_line[0],
+    way_reg[d_trk]
+  };
+
+  // ===========================================================================
+  // Memory read
+  // ===========================================================================
+
+  assign m_rd_addr = pair_reg[rd_trk] ? {rd_line[32:1], 8'd0} : {rd_line, first_reg[rd_trk], 5'd0};
+  assign m_rd_sectors = pair_reg[rd_trk] ? zsect_reg[rd_trk] : {1'b0, count_reg[rd_trk]};
+
+  // ===========================================================================
+  // Fill beats
+  // ===========================================================================
+
+  wire [3:0] fill_poison_sectors;
+  wire       na_chunk_bit;
+  wire       na_err_beat;
+
+  thb_l2_trk_fill u_fill (
+      .dec_set            (dec_set),
+      .dec_way            (way_reg[s_dec_trk][3:1]),
+      .fill_fetch         (~valid_reg[fill_trk]),
+      .fill_hi            (fill_hi),
+      .fill_na            (fill_na),
+      .fill_own           (own_reg[fill_trk]),
+      .fill_pair          (pair_reg[fill_trk]),
+      .fill_set           (fill_set),
+      .fill_slot          (slot_reg[fill_trk]),
+      .fill_trk           (fill_trk),
+      .fill_way           (way_reg[fill_trk]),
+      .fill_zclear        (zclear_reg[fill_trk]),
+      .fill_zcode         (zcode_reg[fill_trk]),
+      .fill_zfmt          (zfmt_reg[fill_trk]),
+      .m_block_ready      (m_block_ready),
+      .m_fw_ready         (m_fw_ready),
+      .m_na_ready         (m_na_ready),
+      .na_left            (need_reg[fill_trk] & ~sent_reg[fill_trk]),
+      .nodata_hi          (nodata_hi),
+      .nodata_trk         (nodata_trk),
+      .nodata_valid       (nodata_valid),
+      .nodata_zclear      (zclear_reg[nodata_trk]),
+      .nodata_zcode       (zcode_reg[nodata_trk]),
+      .nodata_zfmt        (zfmt_reg[nodata_trk]),
+      .s_dec_data         (s_dec_data),
+      .s_dec_index        (s_dec_index),
+      .s_dec_last         (s_dec_last),
+      .s_dec_trk          (s_dec_trk),
+      .s_dec_valid        (s_dec_valid),
+      .s_fill_chunk       (s_fill_chunk),
+      .s_fill_data        (s_fill_data),
+      .s_fill_err         (s_fill_err),
+      .s_fill_last        (s_fill_last),
+      .s_fill_poison      (s_fill_poison),
+      .s_fill_sector_valid(s_fill_sector_valid),
+      .s_fill_valid       (s_fill_valid),
+      .fill_done_here     (fill_done_here),
+      .fill_poison_sectors(fill_poison_sectors),
+      .fill_take          (fill_take),
+      .m_block_data       (m_block_data),
+      .m_block_valid      (m_block_valid),
+      .m_free_slot        (m_free_slot),
+      .m_free_valid       (m_free_valid),
+      .m_fw_data          (m_fw_data),
+      .m_fw_valid         (m_fw_valid),
+      .m_na_chunk         (m_na_chunk),
+      .m_na_data          (m_na_data),
+      .m_na_entry         (m_na_entry),
+      .m_na_err           (m_na_err),
+      .m_na_valid         (m_na_valid),
+      .m_zwr_beat         (m_zwr_beat),
+      .m_zwr_poison       (m_zwr_poison),
+      .m_zwr_slot         (m_zwr_slot),
+      .m_zwr_valid        (m_zwr_valid),
+      .na_chunk_bit       (na_chunk_bit),
+      .na_err_beat        (na_err_beat),
+      .nodata_push        (nodata_push),
+      .s_dec_ready        (s_dec_ready),
+      .s_fill_ready       (s_fill_ready)
+  );
+
+  // ===========================================================================
+  // Field updates
+  // ===========================================================================
+
+  // Code arrival and the write-back wait on the other line of a pair
+  always @(posedge clk) begin : pair_waits
+    integer t;
+
+    if (!rst_n) begin
+      zok_reg    <= {TRKS{1'b0}};
+      wwait2_reg <= {TRKS{1'b0}};
+    end else begin
+      for (t = 0; t < TRKS; t = t + 1) begin
+        if (cmd_alloc && (alloc_trk == t[TRK_W-1:0])) begin
+          zok_reg[t] <= 1'b0;
+        end else if (s_code_valid && (s_code_tag == t[TRK_W-1:0])) begin
+          zok_reg[t] <= 1'b1;
+        end
+        if (is_sibr[t]) begin
+          wwait2_reg[t] <= sib_hit && !(mem_wdone_valid && (mem_wdone_id == sib_id));
+        end else if (sib_wdone[t]) begin
+          wwait2_reg[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  wire [3:0] alloc_valid_copy;
+  wire [3:0] alloc_poison_copy;
+
+  assign alloc_valid_copy = cmd_alloc_info[`THB_TA_VALID_MSB:`THB_TA_VALID_LSB];
+
+  // Poison of a sector that is not valid is stale and would outlive a refetch
+  assign alloc_poison_copy = cmd_alloc_info[`THB_TA_POISON_MSB:`THB_TA_POISON_LSB] &
+      alloc_valid_copy;
+
+  // Fields without reset, written before use
+  always @(posedge clk) begin : tracker_fields
+    integer t;
+
+    for (t = 0; t < TRKS; t = t + 1) begin
+      if ((cmd_alloc && (alloc_trk == t[TRK_W-1:0])) || (cmd_reuse && (cmd_trk == t[TRK_W-1:0]))) begin
+        first_reg[t] <= cmd_alloc_info[`THB_TA_FIRST_MSB:`THB_TA_FIRST_LSB];
+        count_reg[t] <= cmd_alloc_info[`THB_TA_COUNT_MSB:`THB_TA_COUNT_LSB];
+        own_reg[t] <= cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB];
+        sent_reg[t] <= 2'b00;
+        need_reg[t]  <= (cmd_alloc_info[`THB_TA_COUNT_MSB:`THB_TA_COUNT_LSB] > 3'd2) ? 2'b11 :
+            (cmd_alloc_info[`THB_TA_FIRST_LSB+1] ? 2'b10 : 2'b01);
+      end
+      if (cmd_alloc && (alloc_trk == t[TRK_W-1:0])) begin
+        way_reg[t]        <= cmd_alloc_info[`THB_TA_WAY_MSB:`THB_TA_WAY_LSB];
+        gen_reg[t]        <= cmd_alloc_info[`THB_TA_GEN];
+        syscoh_reg[t]     <= cmd_alloc_info[`THB_TA_SYSCOH];
+        valid_reg[t]      <= alloc_valid_copy;
+        dirty_reg[t]      <= cmd_alloc_info[`THB_TA_DIRTY_MSB:`THB_TA_DIRTY_LSB];
+        poison_reg[t]     <= alloc_poison_copy;
+        poison_hi_reg[t]  <= alloc_poison_copy;
+        written_reg[t]    <= 4'd0;
+        written_hi_reg[t] <= 4'd0;
+        pair_reg[t]       <= cmd_alloc_info[`THB_TA_PAIR];
+        block_reg[t]      <= cmd_alloc_info[`THB_TA_BLOCK];
+        zfmt_reg[t]       <= cmd_alloc_info[`THB_TA_FMT_MSB:`THB_TA_FMT_LSB];
+        zclear_reg[t]     <= cmd_alloc_info[`THB_TA_CLEAR_MSB:`THB_TA_CLEAR_LSB];
+      end
+      // A stale fill counts as one of the older generation, so it installs
+      // nothing and a generation flip waits for it
+      if (cmd_stale && (cmd_trk2 == t[TRK_W-1:0])) begin
+        gen_reg[t] <= !cur_gen;
+      end
+      if (cmd_written && (cmd_trk == t[TRK_W-1:0])) begin
+        if (pair_reg[t] && cmd_hi) begin
+          written_hi_reg[t] <= written_hi_reg[t] | cmd_sectors;
+        end else begin
+          written_reg[t] <= written_reg[t] | cmd_sectors;
+        end
+      end
+      if (is_sibr[t]) begin
+        wbb2_reg[t] <= sib_id;
+      end
+      if (s_code_valid && (s_code_tag == t[TRK_W-1:0])) begin
+        zcode_reg[t] <= s_code_value;
+        zsect_reg[t] <= code_sectors;
+      end
+      if (slot_grant && (slot_trk == t[TRK_W-1:0])) begin
+        slot_reg[t] <= slot_id;
+      end
+      // A block that fails its checks is installed poisoned
+      if (s_dec_valid && s_dec_ready && (s_dec_trk == t[TRK_W-1:0]) && !s_dec_index[1]) begin
+        poison_reg[t] <= poison_reg[t] | ({2'b00, s_dec_sectors} << {s_dec_index[0], 1'b0});
+      end
+      if (s_dec_valid && s_dec_ready && (s_dec_trk == t[TRK_W-1:0]) && s_dec_index[1]) begin
+        poison_hi_reg[t] <= poison_hi_reg[t] | ({2'b00, s_dec_sectors} << {s_dec_index[0], 1'b0});
+      end
+      if (s_dec_valid && s_dec_ready && s_dec_poison && (s_dec_trk == t[TRK_W-1:0])) begin
+        poison_reg[t]    <= 4'hF;
+        poison_hi_reg[t] <= 4'hF;
+      end
+      // A whole-sector write clears its poison, in the addressed line of a
+      // pair. No decoded beat reaches a tracker once its fill is decided on.
+      if ((cmd_clean_poison != 4'd0) && (cmd_trk == t[TRK_W-1:0])) begin
+        if (pair_reg[t] && cmd_hi) begin
+          poison_hi_reg[t] <= poison_hi_reg[t] & ~cmd_clean_poison;
+        end else begin
+          poison_reg[t] <= poison_reg[t] & ~cmd_clean_poison;
+        end
+      end
+      if (fill_take && (fill_trk == t[TRK_W-1:0]) && !fill_na && !pair_reg[fill_trk]) begin
+        poison_reg[t] <= (poison_reg[t] & ~((cmd_trk == t[TRK_W-1:0]) ? cmd_clean_poison : 4'd0)) |
+            fill_poison_sectors;
+      end
+      if (fill_take && (fill_trk == t[TRK_W-1:0]) && fill_na) begin
+        if (m_na_valid) begin
+          sent_reg[t] <= sent_reg[t] | (na_chunk_bit ? 2'b10 : 2'b01);
+        end
+      end
+      if (s_fill_valid && (fill_trk == t[TRK_W-1:0]) && fill_na && na_err_beat && m_na_ready) begin
+        sent_reg[t] <= sent_reg[t] | (na_chunk_bit ? 2'b10 : 2'b01);
+      end
+    end
+  end
+
+  wire unused_ok;
+  assign unused_ok = &{
+    1'b0, cmd_alloc_info, d_line[11:1], alloc_valid_copy, unused_code_valid, unused_code_beat
+  };
+
+endmodule
