@@ -838,12 +838,16 @@ full-sector write clears only its own line's sector. The decide stage sends
 that clear on ``cmd_clean_poison`` for a single line and a pair alike, and
 the tracker applies it to the line named by ``cmd_hi``.
 
-The clear and the poison of a decoded beat are separate updates of one
-tracker register, and they never fall in one cycle. The fill of a pair is
+The tracker forms the next poison of each line in one update, in which the
+poison of a fill or decoded beat is applied first and the clear of a
+whole-sector write after it, because the write reaches the data array after
+the beats of its line. The two do not fall in one cycle. The fill of a pair is
 done only once its fourth decoded beat is in the data array's queue, and the
 ``FILL`` and ``LINE`` operations that write to the line are granted after
 that, so every decoded beat of a tracker is taken at least four cycles
-before the first clear is decided.
+before the first clear is decided. A raw fill beat is likewise taken before
+its tracker offers ``FILL``. The tracker checker asserts both
+(``a_clean_apart_from_decode`` and ``a_clean_apart_from_fill``).
 
 A failed pair fill installs nothing when no waiting write was merged, and
 otherwise installs both lines valid, dirty and poisoned in all eight

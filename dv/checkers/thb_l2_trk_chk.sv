@@ -48,6 +48,8 @@ module thb_l2_trk_chk (
     input logic                        s_dec_ready,
     input logic [   `THB_L2_TRK_W-1:0] s_dec_trk,
     input logic [                 3:0] cmd_clean_poison,
+    input logic                        fill_take,
+    input logic [   `THB_L2_TRK_W-1:0] fill_trk,
     input logic                        m_na_valid,
     input logic                        m_na_ready
 );
@@ -199,6 +201,14 @@ module thb_l2_trk_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (cmd_clean_poison != 4'd0) |-> !(s_dec_valid && s_dec_ready && (s_dec_trk == cmd_trk)));
 
+  // Nor does a raw fill beat, which is taken only before the tracker's FILL
+  a_clean_apart_from_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cmd_clean_poison != 4'd0) |-> !(fill_take && (fill_trk == cmd_trk)));
+
+  c_clean_poison :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_clean_poison != 4'd0);
+
 endmodule
 
 bind thb_l2_trk thb_l2_trk_chk u_thb_l2_trk_chk (
@@ -243,6 +253,8 @@ bind thb_l2_trk thb_l2_trk_chk u_thb_l2_trk_chk (
     .s_dec_ready     (s_dec_ready),
     .s_dec_trk       (s_dec_trk),
     .cmd_clean_poison(cmd_clean_poison),
+    .fill_take       (fill_take),
+    .fill_trk        (fill_trk),
     .m_na_valid      (m_na_valid),
     .m_na_ready      (m_na_ready)
 );

@@ -297,6 +297,53 @@ module thb_l2_trk_line #(
   assign alloc_poison_copy = cmd_alloc_info[`THB_TA_POISON_MSB:`THB_TA_POISON_LSB] &
       alloc_valid_copy;
 
+  // Poison of each line
+  // A whole-sector write reaches the data array after every fill and decoded
+  // beat of its line, so its clear is applied after their poison. The
+  // checker asserts that the two never meet in one cycle.
+  reg [3:0] poison_next   [0:TRKS-1];
+  reg [3:0] poison_hi_next[0:TRKS-1];
+  reg [3:0] dec_poison;
+
+  always @(*) begin : poison_update
+    integer t;
+
+    dec_poison = {2'b00, s_dec_sectors} << {s_dec_index[0], 1'b0};
+    for (t = 0; t < TRKS; t = t + 1) begin
+      poison_next[t]    = poison_reg[t];
+      poison_hi_next[t] = poison_hi_reg[t];
+
+      // A block that fails its checks is installed poisoned
+      if (s_dec_valid && s_dec_ready && (s_dec_trk == t[TRK_W-1:0])) begin
+        if (s_dec_poison) begin
+          poison_next[t]    = 4'hF;
+          poison_hi_next[t] = 4'hF;
+        end else if (s_dec_index[1]) begin
+          poison_hi_next[t] = poison_hi_next[t] | dec_poison;
+        end else begin
+          poison_next[t] = poison_next[t] | dec_poison;
+        end
+      end
+      if (fill_take && (fill_trk == t[TRK_W-1:0]) && !fill_na && !pair_reg[fill_trk]) begin
+        poison_next[t] = poison_next[t] | fill_poison_sectors;
+      end
+
+      // Whole-sector write, in the addressed line of a pair
+      if (cmd_trk == t[TRK_W-1:0]) begin
+        if (pair_reg[t] && cmd_hi) begin
+          poison_hi_next[t] = poison_hi_next[t] & ~cmd_clean_poison;
+        end else begin
+          poison_next[t] = poison_next[t] & ~cmd_clean_poison;
+        end
+      end
+
+      if (cmd_alloc && (alloc_trk == t[TRK_W-1:0])) begin
+        poison_next[t]    = alloc_poison_copy;
+        poison_hi_next[t] = alloc_poison_copy;
+      end
+    end
+  end
+
   // Fields without reset, written before use
   always @(posedge clk) begin : tracker_fields
     integer t;
@@ -316,8 +363,6 @@ module thb_l2_trk_line #(
         syscoh_reg[t]     <= cmd_alloc_info[`THB_TA_SYSCOH];
         valid_reg[t]      <= alloc_valid_copy;
         dirty_reg[t]      <= cmd_alloc_info[`THB_TA_DIRTY_MSB:`THB_TA_DIRTY_LSB];
-        poison_reg[t]     <= alloc_poison_copy;
-        poison_hi_reg[t]  <= alloc_poison_copy;
         written_reg[t]    <= 4'd0;
         written_hi_reg[t] <= 4'd0;
         pair_reg[t]       <= cmd_alloc_info[`THB_TA_PAIR];
@@ -347,30 +392,8 @@ module thb_l2_trk_line #(
       if (slot_grant && (slot_trk == t[TRK_W-1:0])) begin
         slot_reg[t] <= slot_id;
       end
-      // A block that fails its checks is installed poisoned
-      if (s_dec_valid && s_dec_ready && (s_dec_trk == t[TRK_W-1:0]) && !s_dec_index[1]) begin
-        poison_reg[t] <= poison_reg[t] | ({2'b00, s_dec_sectors} << {s_dec_index[0], 1'b0});
-      end
-      if (s_dec_valid && s_dec_ready && (s_dec_trk == t[TRK_W-1:0]) && s_dec_index[1]) begin
-        poison_hi_reg[t] <= poison_hi_reg[t] | ({2'b00, s_dec_sectors} << {s_dec_index[0], 1'b0});
-      end
-      if (s_dec_valid && s_dec_ready && s_dec_poison && (s_dec_trk == t[TRK_W-1:0])) begin
-        poison_reg[t]    <= 4'hF;
-        poison_hi_reg[t] <= 4'hF;
-      end
-      // A whole-sector write clears its poison, in the addressed line of a
-      // pair. No decoded beat reaches a tracker once its fill is decided on.
-      if ((cmd_clean_poison != 4'd0) && (cmd_trk == t[TRK_W-1:0])) begin
-        if (pair_reg[t] && cmd_hi) begin
-          poison_hi_reg[t] <= poison_hi_reg[t] & ~cmd_clean_poison;
-        end else begin
-          poison_reg[t] <= poison_reg[t] & ~cmd_clean_poison;
-        end
-      end
-      if (fill_take && (fill_trk == t[TRK_W-1:0]) && !fill_na && !pair_reg[fill_trk]) begin
-        poison_reg[t] <= (poison_reg[t] & ~((cmd_trk == t[TRK_W-1:0]) ? cmd_clean_poison : 4'd0)) |
-            fill_poison_sectors;
-      end
+      poison_reg[t]    <= poison_next[t];
+      poison_hi_reg[t] <= poison_hi_next[t];
       if (fill_take && (fill_trk == t[TRK_W-1:0]) && fill_na) begin
         if (m_na_valid) begin
           sent_reg[t] <= sent_reg[t] | (na_chunk_bit ? 2'b10 : 2'b01);
