@@ -1058,8 +1058,8 @@ table below.
          DATA_W=64 CHECK_W=8``, and again with           sizes
          ``DATA_W=45 CHECK_W=7``
    33    ``scripts/mutant_shadow.sh 33 thb_l2_maint      Proved
-         meta_sent_reg '(state_reg != S_IDLE) &&
-         (state_reg != S_SETUP)'``
+         meta_sent_reg "(state_reg != 4'd0) &&
+         (state_reg != S_SETUP)"``
    36    ``scripts/mutant_equiv.sh 36 thb_l2_atomic      Not finished
          --mem2reg in_upper '*old*' 'u_alu.*'
          'result_*'``
@@ -1070,16 +1070,19 @@ register is read only in the metadata state, and every path from reset to
 that state passes the setup state, which clears it. K-induction on a miter
 cannot show this, because the walk state before the metadata state lasts any
 number of cycles while the register holds its value. ``scripts/mutant_shadow.sh``
-proves it on one copy of the design instead. It places a shadow register
-beside ``meta_sent_reg``, repeats each of the register's one-line updates for
-the shadow with the mutant's line in place of the original, and proves by
-k-induction (SymbiYosys, engine ``smtbmc``, depth 2) from a reset in the first
-cycle that the two are equal outside the idle and setup states. The script
-lists the lines that read the register (the metadata request valid and the
-metadata done update), and both are read only in the metadata state, so the
-mutant cannot change any other signal. The script took 9 minutes 27 seconds
-on a loaded host. A variant with the shadow's clear in the setup state
-removed failed its base case three cycles after reset.
+proves it on one copy of the maintenance engine instead. It places a shadow
+register beside ``meta_sent_reg`` in ``thb_l2_maint_meta``, repeats each of
+the register's one-line updates for the shadow with the mutant's line in
+place of the original, and proves by k-induction (SymbiYosys, engine
+``smtbmc``, depth 2) from a reset in the first cycle that the two are equal
+outside the idle and setup states. The guard names the idle state by its
+value (``4'd0``), because ``thb_l2_maint_meta`` receives the state register
+as a port and declares only the states it uses. The script lists the lines
+that read the register (the metadata request valid and the metadata done
+update), and both are read only in the metadata state, so the mutant cannot
+change any other signal. The script took 6 minutes 13 seconds on a loaded
+host. A variant with the shadow's clear in the setup state removed failed
+its base case three cycles after reset.
 
 Row 36 has 981 partitions, and the ``sby`` strategy runs one SymbiYosys job
 for each, at about ten seconds a partition on a loaded host. The run has not
