@@ -1028,26 +1028,38 @@ Mutant Equivalence
 
 A mutant of ``dv/mutants/mutants.tsv`` that survives its test is killed by a
 new test, waived with a written reason, or marked equivalent. A row is
-marked equivalent when ``scripts/mutant_equiv.sh`` proves it, or, for a mutant
-of one register's updates, ``scripts/mutant_shadow.sh`` (below). The first
-script runs eqy on the original module and a copy of its file with the one
-line changed. Signals of the same name in both are matched, and each partition
-between matched signals is proved by k-induction (strategy ``sby``, engine
-``smtbmc``, up to ten steps). The two copies therefore agree in every state
-in which their matched registers agree, reset included, and not only
-within a bound from reset. A register whose value the mutant changes where
-no output reads it can be named on the command line and left unmatched.
-Its partition then holds both copies of it, which must agree again within
-ten cycles. With ``--mem2reg`` the register arrays are read as named
-registers, so that their entries are matched as well.
+marked equivalent only when one of three scripts proves it by induction with
+SymbiYosys (engine ``smtbmc``). A bounded check from reset is not accepted.
 
-Mutant 2, which its test kills, is reported as not proved by the script,
-on the partition of the arbiter's priority mask. The eqy strategy ``sat``
-is not used, because it reported a test design equivalent whose register
-took a different value on one input, which it is not.
+``scripts/mutant_equiv.sh`` runs eqy on the original module and a copy of
+its file with the one line changed. Signals of the same name in both are
+matched, and each partition between matched signals is proved by
+k-induction (strategy ``sby``, up to ten steps). The two copies therefore
+agree in every state in which their matched registers agree, reset included,
+and not only within a bound from reset. A register whose value the mutant
+changes where no output reads it can be named on the command line and left
+unmatched. Its partition then holds both copies of it, which must agree
+again within ten cycles. With ``--mem2reg`` the register arrays are read as
+named registers, so that their entries are matched as well. With
+``--miter``, for a module without state, the script proves one miter of the
+two flattened copies instead, whose outputs must agree for every input. It
+maps read-only tables to logic first and stops if either copy still holds a
+flip-flop, latch or memory.
+
+``scripts/mutant_shadow.sh`` proves a mutant of one register's updates, and
+``scripts/mutant_cone.sh`` a mutant of a wire that one instance reads. Both
+work on one copy of the design, beside which they place the mutant's version
+of the register or of the instance, so that k-induction needs no invariant
+between two copies of the rest of the design. The rows below give each case.
+
+Mutant 2, which its test kills, is reported as not proved by
+``scripts/mutant_equiv.sh``, on the partition of the arbiter's priority
+mask. The eqy strategy ``sat`` is not used, because it reported a test design
+equivalent whose register took a different value on one input, which it is
+not.
 
 The rows marked equivalent and the command run for each are listed in the
-table below.
+table below. Every command passed on the present RTL.
 
 .. table:: Equivalent mutants
 
@@ -1055,15 +1067,34 @@ table below.
    Row   Command                                         Result
    ====  ==============================================  ==================
    3     ``scripts/mutant_equiv.sh 3 thb_secded_enc      Proved at both
-         DATA_W=64 CHECK_W=8``, and again with           sizes
+         --miter DATA_W=64 CHECK_W=8``, and again with   sizes
          ``DATA_W=45 CHECK_W=7``
+   21    ``scripts/mutant_equiv.sh 21                    Proved for both
+         thb_zdecomp_tile --miter``, and again for       modules
+         ``thb_zdecomp_subtile``
    33    ``scripts/mutant_shadow.sh 33 thb_l2_maint      Proved
          meta_sent_reg "(state_reg != 4'd0) &&
          (state_reg != S_SETUP)"``
-   36    ``scripts/mutant_equiv.sh 36 thb_l2_atomic      Not finished
-         --mem2reg in_upper '*old*' 'u_alu.*'
-         'result_*'``
+   36    ``scripts/mutant_cone.sh 36 thb_l2_atomic       Proved
+         u_alu alu_valid result_entry alu_size
+         alu_fail alu_write alu_new 'alu_size ?
+         alu_old : {alu_old[HALF_W-1:0],
+         alu_old[HALF_W-1:0]}'``
    ====  ==============================================  ==================
+
+Row 3 changes the guard that stops elaboration at illegal code sizes, and
+is proved with ``--miter`` at the two sizes the design uses (2 minutes 8
+seconds and 28 seconds on a loaded host).
+
+Row 21 sets the stored bit of the reference pixel to one in
+``thb_zdecomp_count``. The bit enters only the sums of plane B and of the
+diagonal plane A, and a one-plane tile has neither, because
+``thb_zdecomp_tile`` and ``thb_zdecomp_subtile`` clear ``diagonal`` and
+``plane_b`` with ``two_plane``. Those two modules are the only users of
+``thb_zdecomp_count`` and hold no state, so a miter of each with its mutant
+covers every use. eqy was not used, because it cut the tile into 3,892
+partitions. On a loaded host the tile miter took 2 minutes 55 seconds and the
+subtile miter 9 minutes 5 seconds.
 
 Row 33 gives ``meta_sent_reg`` a reset value of one instead of zero. The
 register is read only in the metadata state, and every path from reset to
@@ -1073,23 +1104,39 @@ number of cycles while the register holds its value. ``scripts/mutant_shadow.sh`
 proves it on one copy of the maintenance engine instead. It places a shadow
 register beside ``meta_sent_reg`` in ``thb_l2_maint_meta``, repeats each of
 the register's one-line updates for the shadow with the mutant's line in
-place of the original, and proves by k-induction (SymbiYosys, engine
-``smtbmc``, depth 2) from a reset in the first cycle that the two are equal
-outside the idle and setup states. The guard names the idle state by its
-value (``4'd0``), because ``thb_l2_maint_meta`` receives the state register
-as a port and declares only the states it uses. The script lists the lines
-that read the register (the metadata request valid and the metadata done
-update), and both are read only in the metadata state, so the mutant cannot
-change any other signal. The script took 6 minutes 13 seconds on a loaded
-host. A variant with the shadow's clear in the setup state removed failed
-its base case three cycles after reset.
+place of the original, and proves by k-induction (depth 2) from a reset in
+the first cycle that the two are equal outside the idle and setup states.
+The guard names the idle state by its value (``4'd0``), because
+``thb_l2_maint_meta`` receives the state register as a port and declares
+only the states it uses. The script lists the lines that read the register
+(the metadata request valid and the metadata done update), and both are read
+only in the metadata state, so the mutant cannot change any other signal.
+The script took 6 minutes 13 seconds on a loaded host. A variant with the
+shadow's clear in the setup state removed failed its base case three cycles
+after reset.
 
-Row 36 has 981 partitions, and the ``sby`` strategy runs one SymbiYosys job
-for each, at about ten seconds a partition on a loaded host. The run has not
-finished. Until it does, the row stays marked equivalent on its written
-reason and a four-cycle bounded check from reset.
+Row 36 fills the upper half of the aligned old word of a 32-bit atomic in
+the upper lanes with ones instead of zeros. ``in_old`` is read only by the
+ALU (``u_alu``), whose two stages carry the upper half into the 64-bit
+sums, compares and logic results and into ``m_old``. Every one of them is
+selected away for a 32-bit operation. ``scripts/mutant_cone.sh`` copies the
+module with a shadow of ``in_old`` driven by the mutant's line and a shadow
+ALU that reads it, and proves by k-induction (depth 4) that each expression
+through which the module reads the ALU equals its shadow, whenever
+``rst_n`` is high after a reset held for the first three cycles. The reset
+lets the ALU registers without a reset load the same values in both copies,
+as they would in the design and its mutant, which start from one state. The
+script lists the lines that read the ALU outputs, and each reads them only
+through one of the checked expressions (``m_old`` only through the result
+word). The proof took 42 seconds on a loaded host. A run that checked all
+of ``alu_old`` instead of the result word failed, as it must.
+eqy was stopped after the first partitions of 981, at about three a minute.
 
-Rows 17 and 21, in the depth codec, are waived with their written reasons.
+Row 17, in the depth compressor, is the only waiver. Its all-ones default
+reaches only the slots of unused subtiles, which lie beyond the two payload
+sectors of a D24 block and never leave the unit. An induction proof needs an
+invariant on the output buffers (a buffer is read only up to its last beat),
+which is not written yet.
 
 Planned Cases for Units Not Yet Built
 =====================================

@@ -3,7 +3,7 @@
 # mutant_equiv.sh
 # Induction proof that a surviving mutant is equivalent
 # =============================================================================
-# Usage: scripts/mutant_equiv.sh ID MODULE [--mem2reg] [PARAM=VALUE...] [REGISTER...]
+# Usage: scripts/mutant_equiv.sh ID MODULE [--mem2reg | --miter] [PARAM=VALUE...] [REGISTER...]
 # Runs eqy on the original module and a mutant copy of its file. Signals of
 # the same name are matched, and each partition between matched signals is
 # proved by k-induction (strategy sby, engine smtbmc, up to EQUIV_DEPTH
@@ -12,7 +12,11 @@
 # that changes a value no output reads. Its partition then holds both copies
 # of it, which must agree again within EQUIV_DEPTH cycles. With --mem2reg,
 # register arrays are read as named registers, so their entries are matched.
-# Exits non-zero unless every partition is proved.
+# With --miter, for a module without state, SymbiYosys proves one miter of
+# the two flattened copies instead, whose outputs must agree for every input.
+# Read-only tables are mapped to logic, and the script stops if either copy
+# still holds a flip-flop, latch or memory.
+# Exits non-zero unless every partition, or the miter, is proved.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 id=$1
@@ -26,9 +30,11 @@ IFS=$'\t' read -r _ _ file line _ old new _ <<<"$row"
 params=""
 unmatched=""
 read_options=""
+miter=no
 for word in "$@"; do
   case $word in
     --mem2reg) read_options="-mem2reg" ;;
+    --miter) miter=yes ;;
     *=*) params="$params -set ${word%%=*} ${word#*=}" ;;
     *) unmatched="$unmatched $word" ;;
   esac
@@ -51,6 +57,47 @@ design() {
   echo "prep -flatten -top $module"
   echo "memory"
 }
+
+# =============================================================================
+# Miter of a module without state
+# =============================================================================
+
+if [ $miter = yes ]; then
+  here=$(pwd)
+  copy() {
+    echo "read_verilog -I$here/rtl -I$here/$(dirname "$file") $(echo $others | sed "s#\(^\| \)rtl/#\1$here/rtl/#g") $here/$1"
+    echo "chparam $params $module"
+    echo "prep -flatten -top $module"
+    echo "memory_map"
+    echo "select -assert-none t:\$*ff* t:\$*latch* t:\$mem*"
+    echo "rename $module $2"
+    echo "design -stash $2"
+  }
+  {
+    echo "[options]"
+    echo "mode prove"
+    echo "depth 1"
+    echo
+    echo "[engines]"
+    echo "smtbmc"
+    echo
+    echo "[script]"
+    copy "$file" gold
+    copy "$mutant" gate
+    echo "design -copy-from gold -as gold gold"
+    echo "design -copy-from gate -as gate gate"
+    echo "miter -equiv -flatten -make_assert gold gate miter"
+    echo "hierarchy -top miter"
+  } >"$dir/miter.sby"
+  if (cd "$dir" && TMPDIR=/tmp timeout "${EQUIV_TIMEOUT:-3600}" sby -f miter.sby >miter.log 2>&1) &&
+    grep -q 'DONE (PASS' "$dir/miter.log"; then
+    echo "mutant $id: miter proved equal for every input ($module$params)"
+  else
+    echo "mutant $id: not proved (see $dir/miter.log)"
+    exit 1
+  fi
+  exit 0
+fi
 
 # =============================================================================
 # Proof
