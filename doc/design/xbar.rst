@@ -537,8 +537,10 @@ from the scoreboard, never from the design. The run covers:
   at every slice, in which responses and acknowledgements must still reach
   the target rate, and one with ``m_rsp_ready`` held low at every cluster,
   in which reads and acknowledgements must,
-- a window of 5,000 cycles of 256-byte writes from every cluster, whose write
-  beats per slice are printed for reference.
+- a window of 5,000 cycles of 256-byte writes from every cluster, and one of
+  256-byte writes from clusters 0 and 1 to slices 0 and 1 only, in which the
+  two slices drain the same two write-data RAMs. The write beats per slice of
+  both are printed for reference.
 
 It is built and run from the repository root as follows.
 
@@ -554,7 +556,8 @@ The seeds of the regression are listed in ``dv/unit/xbar/seeds``.
 9.3 Measured figures
 --------------------
 
-The figures below were printed by the unit test with the commands above.
+The figures below were printed by the unit test (``make test TESTS=xbar``,
+or the commands above for one seed).
 
 .. list-table::
    :header-rows: 1
@@ -590,6 +593,11 @@ The figures below were printed by the unit test with the commands above.
    * - Write beats per slice and cycle, 256-byte writes from every cluster
      - none
      - 100.00%
+   * - Write beats per slice and cycle, 256-byte writes from two clusters to
+       two slices
+     - none
+     - 100.00% on seeds 1, 2 and 4242, 99.86% on seed 3, 72.70% to 72.76%
+       on seed 11
    * - Mean request latency under random back-pressure
      - none
      - 72 to 89 cycles
@@ -598,9 +606,20 @@ The figures below were printed by the unit test with the commands above.
      - 60 to 77 cycles
 
 The mean latencies include the time spent waiting for the random ready and
-admit inputs, and are given for reference only. Before the read port of a
-write-data RAM was held for a whole write, the write-beat rate of every slice
-settled at two beats in three cycles on seeds 1 and 11, where two slices
-drained one cluster's RAM at once and took turns at its read port by beat.
-Each run takes about 30 seconds. Formal proofs have not been run on this
-unit.
+admit inputs, and are given for reference only.
+
+The write-beat figures were also taken with the read port shared by beat
+(the RTL before the port was held for a whole write) on seeds 1 and 11. With
+256-byte writes from every cluster, every slice then moved a write beat in
+66.66% to 66.68% of cycles on both seeds, against 100.00% with the held port
+on all five seeds. Two slices that drained one cluster's RAM at once took
+turns at its read port by beat, two beats in three cycles each. With two
+clusters writing to two slices, the shared port gave 66.66% on seed 1 and
+100.00% on seed 11, and the held port gives 100.00% on seed 1 and 72.70% to
+72.76% on seed 11. The loss on seed 11 has not been traced. While one slice
+holds a RAM's port for a whole write, another slice that drains the same RAM
+sends only its head beat, which is the likely cause. No target is set for
+write beats, and the arbitration has not been changed for it.
+
+Each run takes about 30 seconds on an idle host. Formal proofs have not been
+run on this unit.

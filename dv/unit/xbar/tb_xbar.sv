@@ -134,6 +134,8 @@ module tb_xbar;
   bit                      whole_packets;
   bit                      reads_only;
   bit                      long_writes;
+  int                      active_clusters;
+  int                      active_slices;
 
   // ===========================================================================
   // Scoreboard state
@@ -548,11 +550,11 @@ module tb_xbar;
 
   // Each sender picks a random target among those it holds a credit for
   task automatic drive_traffic();
-    for (int c = 0; c < CLUSTERS; c++) begin
-      int start = $urandom_range(SLICES - 1);
+    for (int c = 0; c < active_clusters; c++) begin
+      int start = $urandom_range(active_slices - 1);
       if (chance(p_req)) begin
-        for (int k = 0; k < SLICES; k++) begin
-          int s = (start + k) % SLICES;
+        for (int k = 0; k < active_slices; k++) begin
+          int s = (start + k) % active_slices;
           if (req_credit[c*SLICES+s] > 0) begin
             send_req(c, s, -1);
             break;
@@ -807,6 +809,8 @@ module tb_xbar;
     whole_packets   = 1'b0;
     reads_only      = 1'b0;
     long_writes     = 1'b0;
+    active_clusters = CLUSTERS;
+    active_slices   = SLICES;
     req_lat_min     = 1000;
     rsp_lat_min     = 1000;
     ack_lat_min     = 1000;
@@ -947,6 +951,23 @@ module tb_xbar;
     drain("long writes");
     for (int s = 0; s < SLICES; s++) begin
       check_rate("write beats, 256-byte writes", s, beats_delivered[s], 1'b0);
+    end
+
+    // Two slices that drain the same two clusters, whose write-data RAMs
+    // then serve two slices at once
+    set_knobs(100, 100, 100);
+    p_rsp           = 0;
+    p_ack           = 0;
+    long_writes     = 1'b1;
+    active_clusters = 2;
+    active_slices   = 2;
+    stall_window();
+    long_writes     = 1'b0;
+    active_clusters = CLUSTERS;
+    active_slices   = SLICES;
+    drain("shared writes");
+    for (int s = 0; s < 2; s++) begin
+      check_rate("write beats, two clusters to two slices", s, beats_delivered[s], 1'b0);
     end
 
     $display("TRAFFIC requests %0d write beats %0d response beats %0d acknowledgements %0d",
