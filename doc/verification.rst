@@ -1059,7 +1059,10 @@ equivalent whose register took a different value on one input, which it is
 not.
 
 The rows marked equivalent and the command run for each are listed in the
-table below. Every command passed on the present RTL.
+table below. Every command passed on the present RTL. Each of these rows and
+row 17 also survives its unit test on seed 1
+(``scripts/mutant_run.sh 3 17 21 33 36``), which reports rows 3, 21, 33 and
+36 as equivalent and row 17 as waived.
 
 .. table:: Equivalent mutants
 
