@@ -125,8 +125,16 @@ Weaknesses and Unmeasured Figures
    * - The unloaded L2 hit at the block's ports rose from 27 to 30 cycles
        with the response hold RAM, where the slice datasheet gives two
        cycles for it, and to 31 with the data-array command stage
-     - The third cycle of the hold is not yet explained. The figure still
-       meets its limit of 36 (``top.targets``).
+       (``top.targets``, limit 36)
+     - An L1 miss reads a 128-byte line. Its two halves are separate
+       data-array commands (not a pair), one a cycle, so on an unloaded slice
+       the second half reaches the response port a cycle after the first,
+       and the response is queued only when it is held. The first beat
+       therefore leaves three cycles later than without the hold: one for
+       the second half, then the two of the datasheet (the response queue
+       and the hold RAM read). A single-beat response pays only the two.
+       Skipping the queue for a line completed while the queue is empty
+       would remove one cycle. It is not built.
    * - A clean sector of a managed block with a double-bit word is not
        refetched, and its reader gets an error response
      - A sector refetch would read the compressed block raw. The plan of
@@ -275,7 +283,11 @@ Weaknesses and Unmeasured Figures
        slice held at admission
      - The slice admits a cluster's request only with room for the largest
        response (four beats) among the cluster's eight response slots,
-       because the admit signal is given before the request is seen
+       because the admit signal is given before the request is seen. A
+       write or a one-beat read of that cluster waits too. The crossbar
+       knows each head request's response size, so an admit level per size
+       on the slice port would remove the hold. No run measures how often
+       it happens.
    * - The line of a timed-out AXI5 atomic is quarantined even when its
        write never left the block
      - The memory interface cannot tell whether memory took the write, so it
