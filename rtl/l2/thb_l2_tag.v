@@ -195,9 +195,7 @@ module thb_l2_tag #(
   reg  [  `THB_L2_WBB_W-1:0] d_wbb_reg;
   reg                        d_defer_reg;
   reg                        d_defer_epoch_reg;
-  wire                       w_valid_reg;
-  wire [          SET_W-1:0] w_set_reg;
-  wire [           WAYS-1:0] w_way_en_reg;
+  wire [                3:0] w_bank_busy;
 
   wire                       kill;
   wire [           OP_W-1:0] a_op;
@@ -309,9 +307,7 @@ module thb_l2_tag #(
       .d_op            (d_op_reg),
       .kb_reg          (kb_reg),
       .kb_count_reg    (kb_count_reg),
-      .w_valid         (w_valid_reg),
-      .w_set           (w_set_reg),
-      .w_way_en        (w_way_en_reg),
+      .w_bank_busy     (w_bank_busy),
       .mac_count       (mac_count),
       .code_count      (code_count),
       .a_grant         (a_grant),
@@ -626,6 +622,7 @@ module thb_l2_tag #(
       .clk              (clk),
       .rst_n            (rst_n),
       .c_rd             (c_rd),
+      .r_set            (r_op_reg[OP_SET_LSB+:SET_W]),
       .c_set            (c_set),
       .c_row_reg        (c_row_reg),
       .c_word_reg       (c_word_reg),
@@ -656,9 +653,7 @@ module thb_l2_tag #(
       .respin_now       (respin_now),
       .init_done_reg    (init_done),
       .init_ptr_reg     (init_ptr),
-      .w_valid_reg      (w_valid_reg),
-      .w_set_reg        (w_set_reg),
-      .w_way_en_reg     (w_way_en_reg),
+      .w_bank_busy_reg  (w_bank_busy),
       .ram_wr_row       (ram_wr_row),
       .ram_wr_set       (ram_wr_set),
       .ram_wr_way_en    (ram_wr_way_en),

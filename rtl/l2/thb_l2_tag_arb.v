@@ -62,9 +62,7 @@ module thb_l2_tag_arb #(
     input  wire [          OP_W-1:0] d_op,
     output reg  [        3*OP_W-1:0] kb_reg,
     output reg  [               1:0] kb_count_reg,
-    input  wire                      w_valid,
-    input  wire [ `THB_L2_SET_W-1:0] w_set,
-    input  wire [  `THB_L2_WAYS-1:0] w_way_en,
+    input  wire [               3:0] w_bank_busy,
     input  wire [               3:0] mac_count,
     input  wire [               3:0] code_count,
     // Grant
@@ -72,7 +70,6 @@ module thb_l2_tag_arb #(
     output wire [          OP_W-1:0] a_op
 );
 
-  localparam WAYS = `THB_L2_WAYS;
   localparam SETS = `THB_L2_SETS;
   localparam SET_W = `THB_L2_SET_W;
   localparam TRK_W = `THB_L2_TRK_W;
@@ -234,11 +231,7 @@ module thb_l2_tag_arb #(
   assign a_valid = sel_kb || sel_fill || sel_line || sel_park || sel_maint || sel_sweep || sel_new;
 
   // The W stage owns its tag bank this cycle
-  assign bank_busy = a_op[OP_RD] && w_valid && (w_way_en != {WAYS{1'b0}}) && (bank_of(
-      a_op[OP_SET_LSB+:SET_W]
-  ) == bank_of(
-      w_set
-  ));
+  assign bank_busy = a_op[OP_RD] && w_bank_busy[bank_of(a_op[OP_SET_LSB+:SET_W])];
 
   // Every operation between A and D may queue one data macro
   assign ops_ahead = {4'd0, r_valid} + {4'd0, c_valid} + {4'd0, d_valid} + {3'd0, kb_count_reg};

@@ -9,26 +9,16 @@
 module thb_l2_tag_check (
     input  wire                                               c_rd,
     input  wire [           `THB_L2_WAYS*`THB_TE_CODED_W-1:0] c_row_reg,
-    input  wire [                          `THB_L2_SET_W-1:0] c_set,
     input  wire [`THB_L2_SETWORD_W+`THB_L2_SETWORD_CHECK-1:0] c_word_reg,
-    input  wire [                 `THB_L2_WAYS*`THB_TE_W-1:0] h1_row_reg,
-    input  wire [                          `THB_L2_SET_W-1:0] h1_set_reg,
-    input  wire                                               h1_valid_reg,
-    input  wire [                           `THB_L2_WAYS-1:0] h1_way_en_reg,
-    input  wire                                               h1_word_en_reg,
-    input  wire [                      `THB_L2_SETWORD_W-1:0] h1_word_reg,
-    input  wire [                 `THB_L2_WAYS*`THB_TE_W-1:0] h2_row_reg,
-    input  wire [                          `THB_L2_SET_W-1:0] h2_set_reg,
-    input  wire                                               h2_valid_reg,
-    input  wire [                           `THB_L2_WAYS-1:0] h2_way_en_reg,
-    input  wire                                               h2_word_en_reg,
-    input  wire [                      `THB_L2_SETWORD_W-1:0] h2_word_reg,
+    input  wire [                             `THB_L2_WAYS:0] w_sel_reg,
     input  wire [                 `THB_L2_WAYS*`THB_TE_W-1:0] w_row_reg,
-    input  wire [                          `THB_L2_SET_W-1:0] w_set_reg,
-    input  wire                                               w_valid_reg,
-    input  wire [                           `THB_L2_WAYS-1:0] w_way_en_reg,
-    input  wire                                               w_word_en_reg,
     input  wire [                      `THB_L2_SETWORD_W-1:0] w_word_reg,
+    input  wire [                             `THB_L2_WAYS:0] h1_sel_reg,
+    input  wire [                 `THB_L2_WAYS*`THB_TE_W-1:0] h1_row_reg,
+    input  wire [                      `THB_L2_SETWORD_W-1:0] h1_word_reg,
+    input  wire [                             `THB_L2_WAYS:0] h2_sel_reg,
+    input  wire [                 `THB_L2_WAYS*`THB_TE_W-1:0] h2_row_reg,
+    input  wire [                      `THB_L2_SETWORD_W-1:0] h2_word_reg,
     output wire                                               c_double,
     output wire                                               c_err,
     output reg  [                                        7:0] c_first_syn,
@@ -98,15 +88,16 @@ module thb_l2_tag_check (
 
   assign c_word_err = (c_word_syn != {SW_CHECK_W{1'b0}});
 
-  // Newest write of each entry wins: W stage, then one and two cycles ago
+  // Newest write of each entry wins: W stage, then one and two cycles ago.
+  // The selects are registers of the W stage, one per way and set word.
   always @(*) begin
     for (way = 0; way < WAYS; way = way + 1) begin
       c_from_ram[way] = 1'b0;
-      if (w_valid_reg && (w_set_reg == c_set) && w_way_en_reg[way]) begin
+      if (w_sel_reg[way]) begin
         c_row[way*TE_W+:TE_W] = w_row_reg[way*TE_W+:TE_W];
-      end else if (h1_valid_reg && (h1_set_reg == c_set) && h1_way_en_reg[way]) begin
+      end else if (h1_sel_reg[way]) begin
         c_row[way*TE_W+:TE_W] = h1_row_reg[way*TE_W+:TE_W];
-      end else if (h2_valid_reg && (h2_set_reg == c_set) && h2_way_en_reg[way]) begin
+      end else if (h2_sel_reg[way]) begin
         c_row[way*TE_W+:TE_W] = h2_row_reg[way*TE_W+:TE_W];
       end else begin
         c_row[way*TE_W+:TE_W] = c_row_fixed[way*TE_W+:TE_W];
@@ -114,11 +105,11 @@ module thb_l2_tag_check (
       end
     end
     c_word_from_ram = 1'b0;
-    if (w_valid_reg && (w_set_reg == c_set) && w_word_en_reg) begin
+    if (w_sel_reg[WAYS]) begin
       c_word = w_word_reg;
-    end else if (h1_valid_reg && (h1_set_reg == c_set) && h1_word_en_reg) begin
+    end else if (h1_sel_reg[WAYS]) begin
       c_word = h1_word_reg;
-    end else if (h2_valid_reg && (h2_set_reg == c_set) && h2_word_en_reg) begin
+    end else if (h2_sel_reg[WAYS]) begin
       c_word = h2_word_reg;
     end else begin
       c_word = c_word_fixed;

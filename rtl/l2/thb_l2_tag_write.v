@@ -11,6 +11,7 @@ module thb_l2_tag_write (
     input  wire                                               rst_n,
     // C stage
     input  wire                                               c_rd,
+    input  wire [                          `THB_L2_SET_W-1:0] r_set,
     input  wire [                          `THB_L2_SET_W-1:0] c_set,
     input  wire [           `THB_L2_WAYS*`THB_TE_CODED_W-1:0] c_row_reg,
     input  wire [`THB_L2_SETWORD_W+`THB_L2_SETWORD_CHECK-1:0] c_word_reg,
@@ -43,9 +44,7 @@ module thb_l2_tag_write (
     // W stage and tag RAM write
     input  wire                                               init_done_reg,
     input  wire [                            `THB_L2_SET_W:0] init_ptr_reg,
-    output reg                                                w_valid_reg,
-    output reg  [                          `THB_L2_SET_W-1:0] w_set_reg,
-    output reg  [                           `THB_L2_WAYS-1:0] w_way_en_reg,
+    output reg  [                                        3:0] w_bank_busy_reg,
     output wire [           `THB_L2_WAYS*`THB_TE_CODED_W-1:0] ram_wr_row,
     output wire [                          `THB_L2_SET_W-1:0] ram_wr_set,
     output wire [                           `THB_L2_WAYS-1:0] ram_wr_way_en,
@@ -74,6 +73,9 @@ module thb_l2_tag_write (
   // Write history
   // ===========================================================================
 
+  reg             w_valid_reg;
+  reg [SET_W-1:0] w_set_reg;
+  reg [ WAYS-1:0] w_way_en_reg;
   reg [ROW_W-1:0] w_row_reg;
   reg             w_word_en_reg;
   reg [ SW_W-1:0] w_word_reg;
@@ -83,12 +85,11 @@ module thb_l2_tag_write (
   reg [ROW_W-1:0] h1_row_reg;
   reg             h1_word_en_reg;
   reg [ SW_W-1:0] h1_word_reg;
-  reg             h2_valid_reg;
-  reg [SET_W-1:0] h2_set_reg;
-  reg [ WAYS-1:0] h2_way_en_reg;
   reg [ROW_W-1:0] h2_row_reg;
-  reg             h2_word_en_reg;
   reg [ SW_W-1:0] h2_word_reg;
+  reg [   WAYS:0] w_sel_reg;
+  reg [   WAYS:0] h1_sel_reg;
+  reg [   WAYS:0] h2_sel_reg;
   reg [   WAYS:0] d_bypass_reg;
 
   // ===========================================================================
@@ -98,26 +99,16 @@ module thb_l2_tag_write (
   thb_l2_tag_check u_check (
       .c_rd           (c_rd),
       .c_row_reg      (c_row_reg),
-      .c_set          (c_set),
       .c_word_reg     (c_word_reg),
-      .h1_row_reg     (h1_row_reg),
-      .h1_set_reg     (h1_set_reg),
-      .h1_valid_reg   (h1_valid_reg),
-      .h1_way_en_reg  (h1_way_en_reg),
-      .h1_word_en_reg (h1_word_en_reg),
-      .h1_word_reg    (h1_word_reg),
-      .h2_row_reg     (h2_row_reg),
-      .h2_set_reg     (h2_set_reg),
-      .h2_valid_reg   (h2_valid_reg),
-      .h2_way_en_reg  (h2_way_en_reg),
-      .h2_word_en_reg (h2_word_en_reg),
-      .h2_word_reg    (h2_word_reg),
+      .w_sel_reg      (w_sel_reg),
       .w_row_reg      (w_row_reg),
-      .w_set_reg      (w_set_reg),
-      .w_valid_reg    (w_valid_reg),
-      .w_way_en_reg   (w_way_en_reg),
-      .w_word_en_reg  (w_word_en_reg),
       .w_word_reg     (w_word_reg),
+      .h1_sel_reg     (h1_sel_reg),
+      .h1_row_reg     (h1_row_reg),
+      .h1_word_reg    (h1_word_reg),
+      .h2_sel_reg     (h2_sel_reg),
+      .h2_row_reg     (h2_row_reg),
+      .h2_word_reg    (h2_word_reg),
       .c_double       (c_double),
       .c_err          (c_err),
       .c_first_syn    (c_first_syn),
@@ -198,15 +189,42 @@ module thb_l2_tag_write (
     end
   endgenerate
 
+  // Bypass selects of the next C stage. The operation now in R is in C when
+  // the write now formed is in W and the writes in W and H1 have moved on one
+  // stage, so each select is folded here and the C stage reads one register.
+  wire [WAYS:0] w_sel_next;
+  wire [WAYS:0] h1_sel_next;
+  wire [WAYS:0] h2_sel_next;
+
+  assign w_sel_next = {w_word_en_next, w_way_en_next} & {(WAYS + 1) {d_set == r_set}};
+  assign h1_sel_next = {w_word_en_reg, w_way_en_reg} &
+      {(WAYS + 1) {w_valid_reg && (w_set_reg == r_set)}};
+  assign h2_sel_next = {h1_word_en_reg, h1_way_en_reg} &
+      {(WAYS + 1) {h1_valid_reg && (h1_set_reg == r_set)}};
+
+  // Tag banks written by the next W stage, so arbitration compares no set
+  function [1:0] bank_of;
+    input [SET_W-1:0] set;
+    begin
+      bank_of = set[1:0] ^ set[3:2] ^ set[5:4] ^ set[7:6] ^ {1'b0, set[8]};
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      w_valid_reg  <= 1'b0;
-      h1_valid_reg <= 1'b0;
-      h2_valid_reg <= 1'b0;
+      w_valid_reg     <= 1'b0;
+      h1_valid_reg    <= 1'b0;
+      w_sel_reg       <= {(WAYS + 1) {1'b0}};
+      h1_sel_reg      <= {(WAYS + 1) {1'b0}};
+      h2_sel_reg      <= {(WAYS + 1) {1'b0}};
+      w_bank_busy_reg <= 4'd0;
     end else begin
-      w_valid_reg  <= (w_way_en_next != {WAYS{1'b0}}) || w_word_en_next;
-      h1_valid_reg <= w_valid_reg;
-      h2_valid_reg <= h1_valid_reg;
+      w_valid_reg     <= (w_way_en_next != {WAYS{1'b0}}) || w_word_en_next;
+      h1_valid_reg    <= w_valid_reg;
+      w_sel_reg       <= w_sel_next;
+      h1_sel_reg      <= h1_sel_next;
+      h2_sel_reg      <= h2_sel_next;
+      w_bank_busy_reg <= (w_way_en_next != {WAYS{1'b0}}) ? (4'b0001 << bank_of(d_set)) : 4'd0;
     end
   end
 
@@ -221,10 +239,7 @@ module thb_l2_tag_write (
     h1_row_reg     <= w_row_reg;
     h1_word_en_reg <= w_word_en_reg;
     h1_word_reg    <= w_word_reg;
-    h2_set_reg     <= h1_set_reg;
-    h2_way_en_reg  <= h1_way_en_reg;
     h2_row_reg     <= h1_row_reg;
-    h2_word_en_reg <= h1_word_en_reg;
     h2_word_reg    <= h1_word_reg;
   end
 
