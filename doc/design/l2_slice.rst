@@ -212,6 +212,14 @@ A row read in cycle ``t`` misses the writes of cycles ``t`` to ``t + 3``. The
 tag banks never write the row read in cycle ``t`` (rule 1), but the set-word
 RAM can, so the C stage covers ``t`` to ``t + 2`` and the D stage ``t + 3``.
 
+No bypass select or bank check is formed in the stage that uses it. The W
+stage compares each write with the set of the operation one stage ahead of
+the one that will use it and keeps the result in a register per way and set
+word: three sets of selects for the C stage (the write entering W, and the
+writes in W and one cycle older, against the set in R) and one for the D
+stage (the write entering W against the set in C). It also keeps a flag per
+tag bank that its next write takes, which rule 1 reads.
+
 SECDED check and replay
 -----------------------
 
