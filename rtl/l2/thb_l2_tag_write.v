@@ -65,6 +65,8 @@ module thb_l2_tag_write (
   localparam SW_W = `THB_L2_SETWORD_W;
   localparam SW_CHECK_W = `THB_L2_SETWORD_CHECK;
   localparam ROW_W = WAYS * TE_W;
+  localparam TAG_BITS = `THB_TE_TAG_MSB - `THB_TE_TAG_LSB + 1;
+  localparam STATE_BITS = `THB_TE_PENDING - `THB_TE_SYSCOH + 1;
 
   integer way;
   genvar g;
@@ -91,6 +93,8 @@ module thb_l2_tag_write (
   reg [   WAYS:0] h1_sel_reg;
   reg [   WAYS:0] h2_sel_reg;
   reg [   WAYS:0] d_bypass_reg;
+  reg [ WAYS-1:0] d_tag_bypass_reg;
+  reg [ WAYS-1:0] d_state_bypass_reg;
 
   // ===========================================================================
   // C: check and row bypass
@@ -125,11 +129,21 @@ module thb_l2_tag_write (
   // ===========================================================================
 
   // The bypass selects are kept registers of this stage, so no valid flag or
-  // write enable gates them
+  // write enable gates them. The tag and the valid and state bits, which the
+  // tag compare reads, take their own copies of each way's select, so the
+  // compare does not wait for the buffer tree of the whole entry.
   always @(*) begin
     for (way = 0; way < WAYS; way = way + 1) begin
       d_row[way*TE_W+:TE_W] = d_bypass_reg[way] ?
           w_row_reg[way*TE_W+:TE_W] : d_row_reg[way*TE_W+:TE_W];
+      d_row[way*TE_W+`THB_TE_TAG_LSB+:TAG_BITS] = d_tag_bypass_reg[way] ?
+          w_row_reg[way*TE_W+`THB_TE_TAG_LSB+:TAG_BITS] :
+          d_row_reg[way*TE_W+`THB_TE_TAG_LSB+:TAG_BITS];
+      d_row[way*TE_W+`THB_TE_VALID_LSB+:4] = d_state_bypass_reg[way] ?
+          w_row_reg[way*TE_W+`THB_TE_VALID_LSB+:4] : d_row_reg[way*TE_W+`THB_TE_VALID_LSB+:4];
+      d_row[way*TE_W+`THB_TE_SYSCOH+:STATE_BITS] = d_state_bypass_reg[way] ?
+          w_row_reg[way*TE_W+`THB_TE_SYSCOH+:STATE_BITS] :
+          d_row_reg[way*TE_W+`THB_TE_SYSCOH+:STATE_BITS];
     end
     d_word = d_bypass_reg[WAYS] ? w_word_reg : d_word_reg;
   end
@@ -184,6 +198,19 @@ module thb_l2_tag_write (
         end else begin
           d_bypass_reg[g]    <= bypass_next[g];
           kill_bypass_reg[g] <= bypass_next[g];
+        end
+      end
+    end
+
+    for (g = 0; g < WAYS; g = g + 1) begin : g_compare_bypass
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          d_tag_bypass_reg[g]   <= 1'b0;
+          d_state_bypass_reg[g] <= 1'b0;
+        end else begin
+          d_tag_bypass_reg[g]   <= bypass_next[g];
+          d_state_bypass_reg[g] <= bypass_next[g];
         end
       end
     end
