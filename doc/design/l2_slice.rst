@@ -217,8 +217,11 @@ stage compares each write with the set of the operation one stage ahead of
 the one that will use it and keeps the result in a register per way and set
 word: three sets of selects for the C stage (the write entering W, and the
 writes in W and one cycle older, against the set in R) and one for the D
-stage (the write entering W against the set in C). It also keeps a flag per
-tag bank that its next write takes, which rule 1 reads.
+stage (the write entering W against the set in C). The D-stage select of each
+way is kept in three copies, one for the tag, one for the valid and state
+bits that the tag compare reads, and one for the rest of the entry. The W
+stage also keeps a flag per tag bank that its next write takes, which rule 1
+reads.
 
 SECDED check and replay
 -----------------------
