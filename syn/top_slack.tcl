@@ -38,9 +38,9 @@ puts "THB_GLUE $glue"
 # =============================================================================
 
 # Every input of thb_top feeds a unit port, timed against the input delay in
-# that unit's own run. OpenSTA did not finish a search from the input delays
-# of the top level in 10 minutes, so they are removed here and only the
-# paths between units and to the outputs are timed.
+# that unit's own run. OpenSTA had not finished a search from the input
+# delays of the top level after four minutes, so they are removed here and
+# only the paths between units and to the outputs are timed.
 unset_input_delay -clock clk [all_inputs]
 
 set worst [sta::worst_slack -max]

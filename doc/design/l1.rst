@@ -314,7 +314,10 @@ line.
 Response beats fill one of two fill buffers. A beat joins the buffer that is
 filling for its MSHR, and any other beat opens a free buffer. Slices send the
 beats of every response back to back, so a second buffer is used only while
-the first waits for its install operations. A complete buffer requests two
+the first waits for its install operations. A buffer copies the line of its
+MSHR when its first beat arrives, and the install operations take their set
+and tag from that copy, so the array's write and invalidate set comes from a
+flop and a two-way select instead of the 64-entry MSHR select. A complete buffer requests two
 install operations, issued back to back ahead of core requests. The first
 checks in D that the MSHR is valid, installable, of the current generation
 and free of errors in both chunks, invalidates the victim and writes chunk 0.

@@ -397,11 +397,13 @@ endmodule
 // A fence's address field is ignored, so it reads no array and acts on no
 // parity error
 module thb_l1_fence_read_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic arr_rd_en,
-    input logic s1_fence
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 arr_rd_en,
+    input logic [`THB_CR_W-1:0] s1_req_reg
 );
+
+  wire s1_fence = s1_req_reg[`THB_CR_OP_MSB:`THB_CR_OP_LSB] == `THB_OP_FENCE;
 
   a_fence_no_read :
   assert property (@(posedge clk) disable iff (!rst_n) s1_fence |-> !arr_rd_en);
@@ -419,6 +421,49 @@ module thb_l1_fence_chk (
 
   a_fence_no_error :
   assert property (@(posedge clk) disable iff (!rst_n) is_fence |-> !(err_inval || tag_err || data_err));
+
+endmodule
+
+// =============================================================================
+// Array controls taken from flops, checked in thb_l1_issue and thb_l1_pipe
+// =============================================================================
+
+// The read enable flop matches the S1 operation it was issued with
+module thb_l1_read_en_chk (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 arr_rd_en,
+    input logic                 s1_valid_reg,
+    input logic                 s1_fill_reg,
+    input logic [`THB_CR_W-1:0] s1_req_reg
+);
+
+  wire s1_fence = s1_req_reg[`THB_CR_OP_MSB:`THB_CR_OP_LSB] == `THB_OP_FENCE;
+
+  a_read_en_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arr_rd_en == (s1_valid_reg && !s1_fill_reg && !s1_fence));
+
+endmodule
+
+// The write set chosen in S2 is that of the fill buffer or request in D
+module thb_l1_wr_set_chk (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      d_valid,
+    input logic                      d_fill,
+    input logic [     `THB_CR_W-1:0] d_req,
+    input logic [`THB_L1_LINE_W-1:0] fill_line,
+    input logic [ `THB_L1_SET_W-1:0] d_wr_set
+);
+
+  localparam int S_SET = `THB_CR_ADDR_LSB + `THB_ADDR_LINE_LSB;
+
+  wire [`THB_L1_SET_W-1:0] expected = d_fill ? fill_line[`THB_L1_SET_W-1:0] :
+      d_req[S_SET+:`THB_L1_SET_W];
+
+  a_wr_set_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid |-> d_wr_set == expected);
 
 endmodule
 
@@ -453,6 +498,10 @@ bind thb_l1_events thb_l1_event_chk u_thb_l1_event_chk (.*);
 bind thb_l1_issue thb_l1_fence_read_chk u_thb_l1_fence_read_chk (.*);
 
 bind thb_l1_pipe thb_l1_fence_chk u_thb_l1_fence_chk (.*);
+
+bind thb_l1_issue thb_l1_read_en_chk u_thb_l1_read_en_chk (.*);
+
+bind thb_l1_pipe thb_l1_wr_set_chk u_thb_l1_wr_set_chk (.*);
 
 bind thb_l1_mshr thb_l1_mshr_chk u_thb_l1_mshr_chk (
     .clk          (clk),

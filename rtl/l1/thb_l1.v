@@ -81,143 +81,144 @@ module thb_l1 (
   // Interconnect
   // ===========================================================================
 
-  wire                           cur_gen;
-  wire                           cur_epoch;
-  wire                           sweep_done;
-  wire                           flip;
+  wire                                      cur_gen;
+  wire                                      cur_epoch;
+  wire                                      sweep_done;
+  wire                                      flip;
 
   // Arrays
-  wire                           arr_rd_en;
-  wire [      `THB_L1_SET_W-1:0] arr_rd_set;
-  wire                           arr_rd_chunk;
-  wire [      `THB_L1_TAG_W-1:0] arr_cmp_tag;
-  wire [      `THB_L1_SET_W-1:0] arr_cmp_set;
-  wire [       `THB_L1_WAYS-1:0] arr_cmp_hit;
-  wire [       `THB_L1_WAYS-1:0] arr_cmp_tag_err;
-  wire [    `THB_L1_DATAE_W-1:0] arr_cmp_data;
-  wire [      `THB_L1_SET_W-1:0] arr_victim_set;
-  wire [      `THB_L1_WAY_W-1:0] arr_victim_way;
-  wire                           arr_tag_wr_en;
-  wire [      `THB_L1_SET_W-1:0] arr_tag_wr_set;
-  wire [      `THB_L1_WAY_W-1:0] arr_tag_wr_way;
-  wire [      `THB_L1_TAG_W-1:0] arr_tag_wr_tag;
-  wire                           arr_inv_en;
-  wire [      `THB_L1_SET_W-1:0] arr_inv_set;
-  wire [       `THB_L1_WAYS-1:0] arr_inv_ways;
-  wire                           arr_data_wr_en;
-  wire [      `THB_L1_SET_W-1:0] arr_data_wr_set;
-  wire [      `THB_L1_WAY_W-1:0] arr_data_wr_way;
-  wire                           arr_data_wr_chunk;
-  wire [             BEAT_W-1:0] arr_data_wr_data;
+  wire                                      arr_rd_en;
+  wire [                 `THB_L1_SET_W-1:0] arr_rd_set;
+  wire                                      arr_rd_chunk;
+  wire [                 `THB_L1_TAG_W-1:0] arr_cmp_tag;
+  wire [                 `THB_L1_SET_W-1:0] arr_cmp_set;
+  wire [                  `THB_L1_WAYS-1:0] arr_cmp_hit;
+  wire [                  `THB_L1_WAYS-1:0] arr_cmp_tag_err;
+  wire [               `THB_L1_DATAE_W-1:0] arr_cmp_data;
+  wire [                 `THB_L1_SET_W-1:0] arr_victim_set;
+  wire [                 `THB_L1_WAY_W-1:0] arr_victim_way;
+  wire                                      arr_tag_wr_en;
+  wire [                 `THB_L1_SET_W-1:0] arr_tag_wr_set;
+  wire [                 `THB_L1_WAY_W-1:0] arr_tag_wr_way;
+  wire [                 `THB_L1_TAG_W-1:0] arr_tag_wr_tag;
+  wire                                      arr_inv_en;
+  wire [                 `THB_L1_SET_W-1:0] arr_inv_set;
+  wire [                  `THB_L1_WAYS-1:0] arr_inv_ways;
+  wire                                      arr_data_wr_en;
+  wire [                 `THB_L1_SET_W-1:0] arr_data_wr_set;
+  wire [                 `THB_L1_WAY_W-1:0] arr_data_wr_way;
+  wire                                      arr_data_wr_chunk;
+  wire [                        BEAT_W-1:0] arr_data_wr_data;
 
   // MSHRs
-  wire [     `THB_L1_LINE_W-1:0] mshr_cam_line;
-  wire [      `THB_L1_MSHRS-1:0] mshr_cam_match;
-  wire [      `THB_L1_MSHRS-1:0] mshr_valid_vec;
-  wire [      `THB_L1_MSHRS-1:0] mshr_noinstall_vec;
-  wire [      `THB_L1_MSHRS-1:0] mshr_filled_vec;
-  wire [      `THB_L1_MSHRS-1:0] mshr_gen_vec;
-  wire                           mshr_old_gen_live;
-  wire [     `THB_L1_MSHR_W-1:0] mshr_free_index;
-  wire                           mshr_free_found;
-  wire [     `THB_L1_MSHR_W-1:0] mshr_count_index;
-  wire [    `THB_L1_COUNT_W-1:0] mshr_count_value;
-  wire                           mshr_alloc_en;
-  wire [     `THB_L1_LINE_W-1:0] mshr_alloc_line;
-  wire [       `THB_MTYPE_W-1:0] mshr_alloc_mtype;
-  wire                           mshr_alloc_sysscope;
-  wire                           mshr_alloc_noinstall;
-  wire                           mshr_merge_en;
-  wire [     `THB_L1_MSHR_W-1:0] mshr_merge_index;
-  wire [               MR_W-1:0] mshr_entry;
-  wire                           mshr_mark_en;
-  wire [      `THB_L1_MSHRS-1:0] mshr_mark_vec;
-  wire [     `THB_L1_MSHR_W-1:0] mshr_send_index;
-  wire [     `THB_L1_LINE_W-1:0] mshr_send_line;
-  wire [       `THB_MTYPE_W-1:0] mshr_send_mtype;
-  wire                           mshr_send_sysscope;
-  wire                           fill_beat_valid;
-  wire                           fill_beat_ready;
-  wire [     `THB_L1_MSHR_W-1:0] fill_beat_index;
-  wire                           fill_beat_chunk;
-  wire                           fill_beat_last;
-  wire                           fill_beat_err;
-  wire [             BEAT_W-1:0] fill_beat_data;
-  wire                           fill_req_valid;
-  wire                           fill_req_buf;
-  wire                           fill_req_take;
-  wire                           fill_buf;
-  wire                           fill_chunk;
-  wire [             BEAT_W-1:0] fill_data;
-  wire [     `THB_L1_LINE_W-1:0] fill_line;
-  wire                           fill_installable;
-  wire                           fill_done;
-  wire                           mshr_ans_valid;
-  wire                           mshr_ans_ready;
-  wire [               MR_W-1:0] mshr_ans_entry;
-  wire [             BEAT_W-1:0] mshr_ans_data;
-  wire                           mshr_ans_err;
+  wire [                `THB_L1_LINE_W-1:0] mshr_cam_line;
+  wire [                 `THB_L1_MSHRS-1:0] mshr_cam_match;
+  wire [                 `THB_L1_MSHRS-1:0] mshr_valid_vec;
+  wire [                 `THB_L1_MSHRS-1:0] mshr_noinstall_vec;
+  wire [                 `THB_L1_MSHRS-1:0] mshr_filled_vec;
+  wire [                 `THB_L1_MSHRS-1:0] mshr_gen_vec;
+  wire                                      mshr_old_gen_live;
+  wire [                `THB_L1_MSHR_W-1:0] mshr_free_index;
+  wire                                      mshr_free_found;
+  wire [                `THB_L1_MSHR_W-1:0] mshr_count_index;
+  wire [               `THB_L1_COUNT_W-1:0] mshr_count_value;
+  wire                                      mshr_alloc_en;
+  wire [                `THB_L1_LINE_W-1:0] mshr_alloc_line;
+  wire [                  `THB_MTYPE_W-1:0] mshr_alloc_mtype;
+  wire                                      mshr_alloc_sysscope;
+  wire                                      mshr_alloc_noinstall;
+  wire                                      mshr_merge_en;
+  wire [                `THB_L1_MSHR_W-1:0] mshr_merge_index;
+  wire [                          MR_W-1:0] mshr_entry;
+  wire                                      mshr_mark_en;
+  wire [                 `THB_L1_MSHRS-1:0] mshr_mark_vec;
+  wire [                `THB_L1_MSHR_W-1:0] mshr_send_index;
+  wire [                `THB_L1_LINE_W-1:0] mshr_send_line;
+  wire [                  `THB_MTYPE_W-1:0] mshr_send_mtype;
+  wire                                      mshr_send_sysscope;
+  wire                                      fill_beat_valid;
+  wire                                      fill_beat_ready;
+  wire [                `THB_L1_MSHR_W-1:0] fill_beat_index;
+  wire                                      fill_beat_chunk;
+  wire                                      fill_beat_last;
+  wire                                      fill_beat_err;
+  wire [                        BEAT_W-1:0] fill_beat_data;
+  wire                                      fill_req_valid;
+  wire                                      fill_req_buf;
+  wire                                      fill_req_take;
+  wire                                      fill_buf;
+  wire                                      fill_chunk;
+  wire [                        BEAT_W-1:0] fill_data;
+  wire [                `THB_L1_LINE_W-1:0] fill_line;
+  wire [`THB_L1_SET_W*`THB_L1_FILLBUFS-1:0] fill_buf_sets;
+  wire                                      fill_installable;
+  wire                                      fill_done;
+  wire                                      mshr_ans_valid;
+  wire                                      mshr_ans_ready;
+  wire [                          MR_W-1:0] mshr_ans_entry;
+  wire [                        BEAT_W-1:0] mshr_ans_data;
+  wire                                      mshr_ans_err;
 
   // WCB
-  wire [     `THB_L1_LINE_W-1:0] wcb_cam_line;
-  wire [`THB_L1_WCB_ENTRIES-1:0] wcb_cam_match;
-  wire [`THB_L1_WCB_ENTRIES-1:0] wcb_valid_vec;
-  wire [`THB_L1_WCB_ENTRIES-1:0] wcb_queued_vec;
-  wire [`THB_L1_WCB_ENTRIES-1:0] wcb_epoch_vec;
-  wire [      `THB_L1_WCB_W-1:0] wcb_free_index;
-  wire                           wcb_free_found;
-  wire [      `THB_L1_WCB_W-1:0] wcb_oldest_index;
-  wire                           wcb_oldest_found;
-  wire                           wcb_write_en;
-  wire                           wcb_write_alloc;
-  wire [      `THB_L1_WCB_W-1:0] wcb_write_index;
-  wire [     `THB_L1_LINE_W-1:0] wcb_write_line;
-  wire [       `THB_MTYPE_W-1:0] wcb_write_mtype;
-  wire                           wcb_write_chunk;
-  wire [        `THB_MASK_W-1:0] wcb_write_mask;
-  wire [             BEAT_W-1:0] wcb_write_data;
-  wire [        `THB_WAVE_W-1:0] wcb_write_wave;
-  wire                           wcb_merge_read;
-  wire                           wcb_write_full;
-  wire                           wcb_write_wave_new;
-  wire                           wcb_push_en;
-  wire [      `THB_L1_WCB_W-1:0] wcb_push_index;
+  wire [                `THB_L1_LINE_W-1:0] wcb_cam_line;
+  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_cam_match;
+  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_valid_vec;
+  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_queued_vec;
+  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_epoch_vec;
+  wire [                 `THB_L1_WCB_W-1:0] wcb_free_index;
+  wire                                      wcb_free_found;
+  wire [                 `THB_L1_WCB_W-1:0] wcb_oldest_index;
+  wire                                      wcb_oldest_found;
+  wire                                      wcb_write_en;
+  wire                                      wcb_write_alloc;
+  wire [                 `THB_L1_WCB_W-1:0] wcb_write_index;
+  wire [                `THB_L1_LINE_W-1:0] wcb_write_line;
+  wire [                  `THB_MTYPE_W-1:0] wcb_write_mtype;
+  wire                                      wcb_write_chunk;
+  wire [                   `THB_MASK_W-1:0] wcb_write_mask;
+  wire [                        BEAT_W-1:0] wcb_write_data;
+  wire [                   `THB_WAVE_W-1:0] wcb_write_wave;
+  wire                                      wcb_merge_read;
+  wire                                      wcb_write_full;
+  wire                                      wcb_write_wave_new;
+  wire                                      wcb_push_en;
+  wire [                 `THB_L1_WCB_W-1:0] wcb_push_index;
 
   // Port
-  wire                           push0_en;
-  wire [          `THB_SC_W-1:0] push0_cmd;
-  wire                           push1_en;
-  wire [          `THB_SC_W-1:0] push1_cmd;
-  wire                           sendq_room;
-  wire                           slot_alloc_en;
-  wire [        `THB_XREQ_W-1:0] slot_alloc_req;
-  wire [             BEAT_W-1:0] slot_alloc_data;
-  wire [        `THB_MASK_W-1:0] slot_alloc_mask;
-  wire [               MR_W-1:0] slot_alloc_entry;
-  wire                           slot_alloc_respond;
-  wire [     `THB_L1_SLOT_W-1:0] slot_free_index;
-  wire                           slot_free_found;
+  wire                                      push0_en;
+  wire [                     `THB_SC_W-1:0] push0_cmd;
+  wire                                      push1_en;
+  wire [                     `THB_SC_W-1:0] push1_cmd;
+  wire                                      sendq_room;
+  wire                                      slot_alloc_en;
+  wire [                   `THB_XREQ_W-1:0] slot_alloc_req;
+  wire [                        BEAT_W-1:0] slot_alloc_data;
+  wire [                   `THB_MASK_W-1:0] slot_alloc_mask;
+  wire [                          MR_W-1:0] slot_alloc_entry;
+  wire                                      slot_alloc_respond;
+  wire [                `THB_L1_SLOT_W-1:0] slot_free_index;
+  wire                                      slot_free_found;
 
   // Scope unit
-  wire                           scope_start_en;
-  wire [                    1:0] scope_start_kind;
-  wire                           scope_start_rel;
-  wire                           scope_start_rel_sys;
-  wire                           scope_start_acq;
-  wire                           scope_start_acq_sys;
-  wire [              WAVES-1:0] scope_rel_done_vec;
-  wire [              WAVES-1:0] scope_idle_vec;
-  wire                           scope_rel_clear_en;
-  wire                           item_inc_en;
-  wire                           wave_wr_inc_en;
-  wire                           ld_inc_en;
-  wire [        `THB_WAVE_W-1:0] d_wave;
-  wire [              TAG_W-1:0] d_tag;
+  wire                                      scope_start_en;
+  wire [                               1:0] scope_start_kind;
+  wire                                      scope_start_rel;
+  wire                                      scope_start_rel_sys;
+  wire                                      scope_start_acq;
+  wire                                      scope_start_acq_sys;
+  wire [                         WAVES-1:0] scope_rel_done_vec;
+  wire [                         WAVES-1:0] scope_idle_vec;
+  wire                                      scope_rel_clear_en;
+  wire                                      item_inc_en;
+  wire                                      wave_wr_inc_en;
+  wire                                      ld_inc_en;
+  wire [                   `THB_WAVE_W-1:0] d_wave;
+  wire [                         TAG_W-1:0] d_tag;
 
   // Hits
-  wire                           hit_push;
-  wire                           hit_push_ready;
-  wire [             BEAT_W-1:0] hit_data;
+  wire                                      hit_push;
+  wire                                      hit_push_ready;
+  wire [                        BEAT_W-1:0] hit_data;
 
   // ===========================================================================
   // Units
@@ -325,6 +326,7 @@ module thb_l1 (
       .fill_chunk          (fill_chunk),
       .fill_data           (fill_data),
       .fill_line           (fill_line),
+      .fill_buf_sets       (fill_buf_sets),
       .fill_installable    (fill_installable),
       .fill_done           (fill_done),
       .wcb_cam_line        (wcb_cam_line),
@@ -429,6 +431,7 @@ module thb_l1 (
       .fill_chunk      (fill_chunk),
       .fill_data       (fill_data),
       .fill_line       (fill_line),
+      .fill_buf_sets   (fill_buf_sets),
       .fill_installable(fill_installable),
       .fill_done       (fill_done),
       .ans_valid       (mshr_ans_valid),

@@ -7,47 +7,49 @@
 `include "l1/thb_l1_fields.vh"
 
 module thb_l1_issue (
-    input  wire                           clk,
-    input  wire                           rst_n,
-    input  wire                           init_done,
+    input  wire                                      clk,
+    input  wire                                      rst_n,
+    input  wire                                      init_done,
     // Core requests
-    input  wire                           s_core_valid,
-    output wire                           s_core_ready,
-    input  wire [          `THB_CR_W-1:0] s_core_req,
+    input  wire                                      s_core_valid,
+    output wire                                      s_core_ready,
+    input  wire [                     `THB_CR_W-1:0] s_core_req,
     // Install requests of complete fills
-    input  wire                           fill_req_valid,
-    input  wire                           fill_req_buf,
-    output wire                           fill_req_take,
+    input  wire                                      fill_req_valid,
+    input  wire                                      fill_req_buf,
+    output wire                                      fill_req_take,
     // Decide stage results
-    input  wire                           replay,
-    input  wire                           retire,
-    input  wire                           park_take,
-    input  wire                           park_leave,
-    output wire                           park_valid,
-    input  wire [         `THB_WAVES-1:0] rel_done_vec,
+    input  wire                                      replay,
+    input  wire                                      retire,
+    input  wire                                      park_take,
+    input  wire                                      park_leave,
+    output wire                                      park_valid,
+    input  wire [                    `THB_WAVES-1:0] rel_done_vec,
     // Arrays and compares
-    output wire                           arr_rd_en,
-    output wire [      `THB_L1_SET_W-1:0] arr_rd_set,
-    output wire                           arr_rd_chunk,
-    output wire [     `THB_L1_LINE_W-1:0] s2_line,
-    input  wire [       `THB_L1_WAYS-1:0] arr_cmp_hit,
-    input  wire [       `THB_L1_WAYS-1:0] arr_cmp_tag_err,
-    input  wire [    `THB_L1_DATAE_W-1:0] arr_cmp_data,
-    input  wire [      `THB_L1_MSHRS-1:0] mshr_cam_match,
-    input  wire [`THB_L1_WCB_ENTRIES-1:0] wcb_cam_match,
+    output wire                                      arr_rd_en,
+    output wire [                 `THB_L1_SET_W-1:0] arr_rd_set,
+    output wire                                      arr_rd_chunk,
+    output wire [                `THB_L1_LINE_W-1:0] s2_line,
+    input  wire [                  `THB_L1_WAYS-1:0] arr_cmp_hit,
+    input  wire [                  `THB_L1_WAYS-1:0] arr_cmp_tag_err,
+    input  wire [               `THB_L1_DATAE_W-1:0] arr_cmp_data,
+    input  wire [                 `THB_L1_MSHRS-1:0] mshr_cam_match,
+    input  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_cam_match,
     // Decide stage
-    output reg                            d_valid,
-    output reg                            d_fill,
-    output reg                            d_park,
-    output reg                            d_park_line,
-    output reg                            d_fill_buf,
-    output reg                            d_fill_chunk,
-    output reg  [          `THB_CR_W-1:0] d_req,
-    output reg  [       `THB_L1_WAYS-1:0] d_hit,
-    output reg  [       `THB_L1_WAYS-1:0] d_tag_err,
-    output reg  [    `THB_L1_DATAE_W-1:0] d_data,
-    output reg  [      `THB_L1_MSHRS-1:0] d_mshr_match,
-    output reg  [`THB_L1_WCB_ENTRIES-1:0] d_wcb_match
+    output reg                                       d_valid,
+    output reg                                       d_fill,
+    output reg                                       d_park,
+    output reg                                       d_park_line,
+    output reg                                       d_fill_buf,
+    output reg                                       d_fill_chunk,
+    input  wire [`THB_L1_SET_W*`THB_L1_FILLBUFS-1:0] fill_buf_sets,
+    output reg  [                 `THB_L1_SET_W-1:0] d_wr_set,
+    output reg  [                     `THB_CR_W-1:0] d_req,
+    output reg  [                  `THB_L1_WAYS-1:0] d_hit,
+    output reg  [                  `THB_L1_WAYS-1:0] d_tag_err,
+    output reg  [               `THB_L1_DATAE_W-1:0] d_data,
+    output reg  [                 `THB_L1_MSHRS-1:0] d_mshr_match,
+    output reg  [           `THB_L1_WCB_ENTRIES-1:0] d_wcb_match
 );
 
   localparam CR_W = `THB_CR_W;
@@ -64,6 +66,7 @@ module thb_l1_issue (
   reg             s1_fill_buf_reg;
   reg             s1_fill_chunk_reg;
   reg  [CR_W-1:0] s1_req_reg;
+  reg             s1_rd_en_reg;
   reg             s2_valid_reg;
   reg             s2_fill_reg;
   reg             s2_fill_buf_reg;
@@ -131,20 +134,25 @@ module thb_l1_issue (
   // Stage 1, array read, and stage 2, compare
   // ===========================================================================
 
-  // A fence's address field is ignored, so it reads no array
-  wire s1_fence = s1_req_reg[`THB_CR_OP_MSB:`THB_CR_OP_LSB] == `THB_OP_FENCE;
+  // A fence's address field is ignored, so it reads no array. The read enable
+  // is a flop of its own because it fans out to every tag and data RAM.
+  wire [CR_W-1:0] issue_req = park_issue ? park_req : queue_req;
+  wire issue_fence = issue_req[`THB_CR_OP_MSB:`THB_CR_OP_LSB] == `THB_OP_FENCE;
+  wire issue_read = (core_issue || park_issue) && !(fill_issue0 || fill_f1_reg) && !issue_fence;
 
   assign s2_line = s2_req_reg[`THB_CR_ADDR_MSB:S_LINE];
-  assign arr_rd_en = s1_valid_reg && !s1_fill_reg && !s1_fence;
+  assign arr_rd_en = s1_rd_en_reg;
   assign arr_rd_set = s1_req_reg[S_LINE+:SET_W];
   assign arr_rd_chunk = s1_req_reg[S_CHUNK];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       s1_valid_reg <= 1'b0;
+      s1_rd_en_reg <= 1'b0;
       s2_valid_reg <= 1'b0;
     end else begin
       s1_valid_reg <= fill_issue0 || fill_f1_reg || core_issue || park_issue;
+      s1_rd_en_reg <= issue_read;
       s2_valid_reg <= s1_valid_reg && (s1_fill_reg || !replay);
     end
   end
@@ -153,7 +161,7 @@ module thb_l1_issue (
     s1_fill_reg       <= fill_issue0 || fill_f1_reg;
     s1_fill_buf_reg   <= fill_f1_reg ? fill_f1_buf_reg : fill_req_buf;
     s1_fill_chunk_reg <= fill_f1_reg;
-    s1_req_reg        <= park_issue ? park_req : queue_req;
+    s1_req_reg        <= issue_req;
     s1_park_reg       <= park_issue;
     s2_park_reg       <= s1_park_reg;
     s2_fill_reg       <= s1_fill_reg;
@@ -161,6 +169,13 @@ module thb_l1_issue (
     s2_fill_chunk_reg <= s1_fill_chunk_reg;
     s2_req_reg        <= s1_req_reg;
   end
+
+  // The set that D writes and invalidates is chosen here, a stage early, so it
+  // leaves a flop. It drives the address of every data RAM and every valid bit
+  // compare. A fill buffer's line does not change while its installs are in
+  // flight.
+  wire [SET_W-1:0] s2_wr_set = (s2_valid_reg && s2_fill_reg) ?
+      fill_buf_sets[s2_fill_buf_reg*SET_W+:SET_W] : s2_req_reg[S_LINE+:SET_W];
 
   // ===========================================================================
   // Decide stage registers
@@ -180,6 +195,7 @@ module thb_l1_issue (
     d_park_line  <= park_line_s2;
     d_fill_buf   <= s2_fill_buf_reg;
     d_fill_chunk <= s2_fill_chunk_reg;
+    d_wr_set     <= s2_wr_set;
     d_req        <= s2_req_reg;
     d_hit        <= arr_cmp_hit;
     d_tag_err    <= arr_cmp_tag_err;

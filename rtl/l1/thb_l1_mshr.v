@@ -7,62 +7,63 @@
 `include "l1/thb_l1_fields.vh"
 
 module thb_l1_mshr (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       cur_gen,
+    input  wire                                      clk,
+    input  wire                                      rst_n,
+    input  wire                                      cur_gen,
     // Compare, second stage
-    input  wire [ `THB_L1_LINE_W-1:0] cam_line,
-    output wire [  `THB_L1_MSHRS-1:0] cam_match,
+    input  wire [                `THB_L1_LINE_W-1:0] cam_line,
+    output wire [                 `THB_L1_MSHRS-1:0] cam_match,
     // State seen by the decide stage
-    output wire [  `THB_L1_MSHRS-1:0] valid_vec,
-    output wire [  `THB_L1_MSHRS-1:0] noinstall_vec,
-    output wire [  `THB_L1_MSHRS-1:0] filled_vec,
-    output wire [  `THB_L1_MSHRS-1:0] gen_vec,
-    output wire                       old_gen_live,
-    output wire [ `THB_L1_MSHR_W-1:0] free_index,
-    output wire                       free_found,
-    input  wire [ `THB_L1_MSHR_W-1:0] count_index,
-    output wire [`THB_L1_COUNT_W-1:0] count_value,
+    output wire [                 `THB_L1_MSHRS-1:0] valid_vec,
+    output wire [                 `THB_L1_MSHRS-1:0] noinstall_vec,
+    output wire [                 `THB_L1_MSHRS-1:0] filled_vec,
+    output wire [                 `THB_L1_MSHRS-1:0] gen_vec,
+    output wire                                      old_gen_live,
+    output wire [                `THB_L1_MSHR_W-1:0] free_index,
+    output wire                                      free_found,
+    input  wire [                `THB_L1_MSHR_W-1:0] count_index,
+    output wire [               `THB_L1_COUNT_W-1:0] count_value,
     // Decide stage commands
-    input  wire                       alloc_en,
-    input  wire [ `THB_L1_LINE_W-1:0] alloc_line,
-    input  wire [   `THB_MTYPE_W-1:0] alloc_mtype,
-    input  wire                       alloc_sysscope,
-    input  wire                       alloc_noinstall,
-    input  wire                       merge_en,
-    input  wire [ `THB_L1_MSHR_W-1:0] merge_index,
-    input  wire [      `THB_MR_W-1:0] entry,
-    input  wire                       mark_en,
-    input  wire [  `THB_L1_MSHRS-1:0] mark_vec,
+    input  wire                                      alloc_en,
+    input  wire [                `THB_L1_LINE_W-1:0] alloc_line,
+    input  wire [                  `THB_MTYPE_W-1:0] alloc_mtype,
+    input  wire                                      alloc_sysscope,
+    input  wire                                      alloc_noinstall,
+    input  wire                                      merge_en,
+    input  wire [                `THB_L1_MSHR_W-1:0] merge_index,
+    input  wire [                     `THB_MR_W-1:0] entry,
+    input  wire                                      mark_en,
+    input  wire [                 `THB_L1_MSHRS-1:0] mark_vec,
     // Crossbar port lookup
-    input  wire [ `THB_L1_MSHR_W-1:0] send_index,
-    output wire [ `THB_L1_LINE_W-1:0] send_line,
-    output wire [   `THB_MTYPE_W-1:0] send_mtype,
-    output wire                       send_sysscope,
+    input  wire [                `THB_L1_MSHR_W-1:0] send_index,
+    output wire [                `THB_L1_LINE_W-1:0] send_line,
+    output wire [                  `THB_MTYPE_W-1:0] send_mtype,
+    output wire                                      send_sysscope,
     // Response beats
-    input  wire                       beat_valid,
-    output wire                       beat_ready,
-    input  wire [ `THB_L1_MSHR_W-1:0] beat_index,
-    input  wire                       beat_chunk,
-    input  wire                       beat_last,
-    input  wire                       beat_err,
-    input  wire [    `THB_BEAT_W-1:0] beat_data,
+    input  wire                                      beat_valid,
+    output wire                                      beat_ready,
+    input  wire [                `THB_L1_MSHR_W-1:0] beat_index,
+    input  wire                                      beat_chunk,
+    input  wire                                      beat_last,
+    input  wire                                      beat_err,
+    input  wire [                   `THB_BEAT_W-1:0] beat_data,
     // Install operations
-    output wire                       fill_req_valid,
-    output wire                       fill_req_buf,
-    input  wire                       fill_req_take,
-    input  wire                       fill_buf,
-    input  wire                       fill_chunk,
-    output wire [    `THB_BEAT_W-1:0] fill_data,
-    output wire [ `THB_L1_LINE_W-1:0] fill_line,
-    output wire                       fill_installable,
-    input  wire                       fill_done,
+    output wire                                      fill_req_valid,
+    output wire                                      fill_req_buf,
+    input  wire                                      fill_req_take,
+    input  wire                                      fill_buf,
+    input  wire                                      fill_chunk,
+    output wire [                   `THB_BEAT_W-1:0] fill_data,
+    output wire [                `THB_L1_LINE_W-1:0] fill_line,
+    output wire [`THB_L1_SET_W*`THB_L1_FILLBUFS-1:0] fill_buf_sets,
+    output wire                                      fill_installable,
+    input  wire                                      fill_done,
     // Answers
-    output wire                       ans_valid,
-    input  wire                       ans_ready,
-    output wire [      `THB_MR_W-1:0] ans_entry,
-    output wire [    `THB_BEAT_W-1:0] ans_data,
-    output wire                       ans_err
+    output wire                                      ans_valid,
+    input  wire                                      ans_ready,
+    output wire [                     `THB_MR_W-1:0] ans_entry,
+    output wire [                   `THB_BEAT_W-1:0] ans_data,
+    output wire                                      ans_err
 );
 
   localparam MSHRS = `THB_L1_MSHRS;
@@ -225,6 +226,12 @@ module thb_l1_mshr (
   // The install line is a copy taken with the first beat, so the array's
   // write and invalidate set comes from a flop instead of the 64-entry select.
   assign fill_line = buf_line_reg[fill_buf];
+
+  generate
+    for (g = 0; g < BUFS; g = g + 1) begin : gen_buf_set
+      assign fill_buf_sets[g*`THB_L1_SET_W+:`THB_L1_SET_W] = buf_line_reg[g][`THB_L1_SET_W-1:0];
+    end
+  endgenerate
   assign fill_installable = valid_reg[buf_mshr_reg[fill_buf]] &&
       !noinstall_reg[buf_mshr_reg[fill_buf]] &&
       (gen_reg[buf_mshr_reg[fill_buf]] == cur_gen) && !(|buf_err_reg[{fill_buf, 1'b0}+:2]);

@@ -115,8 +115,11 @@ since. They miss their targets and are listed in the known issues.
 `make synth` runs the stock OpenROAD flow on ASAP7 for each unit in
 `SYNTH_UNITS`, through synthesis and the first floorplan step, with the
 settings in `syn/config.mk` and the constraints in `syn/thb.sdc`. Each unit
-is stopped after `SYNTH_LIMIT` (two hours unless given). It then prints the
-summary of `syn/report.sh`, which gives the cell count, the macro count and
+runs under `syn/run_unit.sh`, which stops it after `SYNTH_LIMIT` minutes (120
+unless given) or when the resident memory of its processes passes
+`SYNTH_MAX_RSS` kB (9,000,000 unless given), and writes the peak to
+`UNIT.rss` in the work folder. It then prints the summary of
+`syn/report.sh`, which gives the cell count, the macro count and
 the worst setup slack of each unit after synthesis and after floorplan. A
 figure that the flow did not produce is printed as `missing`, and the report
 then exits with an error. Slack is the worst setup slack at the slow corner
@@ -134,6 +137,26 @@ crossbar with a RAM per queue ran for 67 minutes in ABC with the stock speed
 script and was stopped, and the stock area script (`ABC_AREA=1`) was killed
 by the out-of-memory killer at 9.4 GB. No logic is optimized across a kept
 module boundary, and no net that crosses one is buffered before placement.
+
+The full block is synthesized bottom-up by `make synth SYNTH_UNITS=thb_top`
+(also `make synth-top`), through `syn/top.sh`. Each unit that `thb_top`
+instantiates (`SYNTH_TOP_UNITS`: the L1, the crossbar, the L2 slice and the
+RAS unit) is run once as above, into the same work folder, unless the folder
+already holds its floorplan or the record of a stopped run (`UNIT.rss`), or
+`SYNTH_TOP_RUN=0` is given. OpenROAD writes a timing model in Liberty form of
+each unit result after synthesis and after floorplan (`syn/model.tcl`). The
+top level is then synthesized with the four units as black boxes
+(`SYNTH_BLACKBOXES`), which leaves 63 cells of glue, and OpenSTA times it with
+the unit models (`syn/top_slack.tcl`). A unit without a result is linked as a
+cell with its ports and no timing arcs (`syn/shell_lib.py`), so no path into
+or out of it is timed. The summary counts the cells and macros of each unit
+once per instance (eight L1s and four slices) and gives the worst slack over
+the units and the top level. The slice is synthesized with `SLICE_ID` 0 and
+stands for all four. The top level is timed without input delays, because
+OpenSTA had not finished a search from the input delays of the top level's
+ports after four minutes, where it takes seven seconds without them. Every input of `thb_top` feeds a unit port, which is
+timed against the input delay in that unit's own run, so the top level adds
+the paths between units and from units to the outputs.
 
 The results are listed in the following table, with the command that
 measured each. Every figure was printed by `syn/report.sh` after the flow
@@ -153,9 +176,13 @@ those after synthesis.
 | `thb_l2_data` | `make synth SYNTH_UNITS=thb_l2_data SYNTH_WORK=$PWD/build/synth_thb_l2_data` | 96,889 | 128 | +928 ps | +928 ps | 5.7 min | 3.6 min |
 | `thb_zdecomp` | `make synth SYNTH_UNITS=thb_zdecomp SYNTH_WORK=$PWD/build/synth_thb_zdecomp` | 137,292 | 0 | +906 ps | +906 ps | 35.9 min | 2.4 min |
 | `thb_l1`, hierarchical, before the buffer RAM and the file split | `make synth SYNTH_UNITS=thb_l1 SYNTH_WORK=$PWD/build/synth_thb_l1` | 396,254 | 81 | -1,947 ps | stopped | 80.1 min | stopped |
+| `thb_l1`, hierarchical, install line copied per fill buffer | `make synth SYNTH_UNITS=thb_l1 SYNTH_LIMIT=100` | 312,162 | 93 | -2,711 ps | stopped | 34.1 min | stopped |
+| `thb_l1`, hierarchical, read enable and write set from flops | `make synth SYNTH_UNITS=thb_l1 SYNTH_LIMIT=55` | 312,227 | 93 | -542 ps | FPSLACK | 15.0 min | FPTIME |
+| `thb_l2_trk` | `make synth SYNTH_UNITS=thb_l2_trk THB_LISTS=rtl/l2_slice.f SYNTH_LIMIT=40m` | stopped | stopped | stopped | not run | stopped at 26 min | not run |
 | `thb_l1_wcb`, data in flops (earlier design) | `make synth SYNTH_UNITS=thb_l1_wcb THB_LISTS=rtl/l1.f` | 122,734 | 0 | +586 ps | +586 ps | 8.0 min | 1.0 min |
 | `thb_l1_wcb`, data in a RAM | `make synth SYNTH_UNITS=thb_l1_wcb THB_LISTS=rtl/l1.f` | 37,440 | 12 | +544 ps | +544 ps | 3.0 min | 0.5 min |
 | `thb_top`, hierarchical | `make synth SYNTH_UNITS=thb_top SYNTH_LIMIT=56m` | stopped | stopped | stopped | not run | stopped at 56 min | not run |
+| `thb_top` glue, units as black boxes | `make synth SYNTH_UNITS=thb_top SYNTH_TOP_RUN=0` | 63 | 0 | TOPSYN | TOPFP | 0.2 min | not run |
 
 The tracker pool counts its idle wait entries from the five entries that can
 free in a cycle, instead of summing the free flags of all 64. Its idle count
