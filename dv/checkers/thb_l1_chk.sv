@@ -428,15 +428,20 @@ endmodule
 // Array controls taken from flops, checked in thb_l1_issue and thb_l1_pipe
 // =============================================================================
 
-// The read enable flop matches the S1 operation it was issued with
+// The read flops match the S1 operation they were issued with
 module thb_l1_read_en_chk (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 arr_rd_en,
-    input logic                 s1_valid_reg,
-    input logic                 s1_fill_reg,
-    input logic [`THB_CR_W-1:0] s1_req_reg
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     arr_rd_en,
+    input logic [`THB_L1_SET_W-1:0] arr_rd_set,
+    input logic                     arr_rd_chunk,
+    input logic                     s1_valid_reg,
+    input logic                     s1_fill_reg,
+    input logic [    `THB_CR_W-1:0] s1_req_reg
 );
+
+  localparam int S_CHUNK = `THB_CR_ADDR_LSB + `THB_ADDR_CHUNK_LSB;
+  localparam int S_SET = `THB_CR_ADDR_LSB + `THB_ADDR_LINE_LSB;
 
   wire s1_fence = s1_req_reg[`THB_CR_OP_MSB:`THB_CR_OP_LSB] == `THB_OP_FENCE;
 
@@ -444,26 +449,53 @@ module thb_l1_read_en_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       arr_rd_en == (s1_valid_reg && !s1_fill_reg && !s1_fence));
 
+  a_read_addr_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arr_rd_en |-> arr_rd_set == s1_req_reg[S_SET+:`THB_L1_SET_W] &&
+      arr_rd_chunk == s1_req_reg[S_CHUNK]);
+
 endmodule
 
-// The write set chosen in S2 is that of the fill buffer or request in D
+// The write set and chunk chosen in S2 are those of the fill buffer or
+// request in D
 module thb_l1_wr_set_chk (
     input logic                      clk,
     input logic                      rst_n,
     input logic                      d_valid,
     input logic                      d_fill,
+    input logic                      d_fill_chunk,
     input logic [     `THB_CR_W-1:0] d_req,
     input logic [`THB_L1_LINE_W-1:0] fill_line,
-    input logic [ `THB_L1_SET_W-1:0] d_wr_set
+    input logic [ `THB_L1_SET_W-1:0] d_wr_set,
+    input logic                      d_wr_chunk
 );
 
+  localparam int S_CHUNK = `THB_CR_ADDR_LSB + `THB_ADDR_CHUNK_LSB;
   localparam int S_SET = `THB_CR_ADDR_LSB + `THB_ADDR_LINE_LSB;
 
-  wire [`THB_L1_SET_W-1:0] expected = d_fill ? fill_line[`THB_L1_SET_W-1:0] :
+  wire [`THB_L1_SET_W-1:0] expected_set = d_fill ? fill_line[`THB_L1_SET_W-1:0] :
       d_req[S_SET+:`THB_L1_SET_W];
+  wire expected_chunk = d_fill ? d_fill_chunk : d_req[S_CHUNK];
 
   a_wr_set_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) d_valid |-> d_wr_set == expected);
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid |-> d_wr_set == expected_set);
+
+  a_wr_chunk_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid |-> d_wr_chunk == expected_chunk);
+
+endmodule
+
+// The merge-full flag is an AND-OR of the open vector, so at most one MSHR
+// may be open for the line in D
+module thb_l1_merge_chk (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     d_valid,
+    input logic [`THB_L1_MSHRS-1:0] mshr_open
+);
+
+  a_one_open_mshr :
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid |-> $onehot0(mshr_open));
 
 endmodule
 
@@ -502,6 +534,8 @@ bind thb_l1_pipe thb_l1_fence_chk u_thb_l1_fence_chk (.*);
 bind thb_l1_issue thb_l1_read_en_chk u_thb_l1_read_en_chk (.*);
 
 bind thb_l1_pipe thb_l1_wr_set_chk u_thb_l1_wr_set_chk (.*);
+
+bind thb_l1_pipe thb_l1_merge_chk u_thb_l1_merge_chk (.*);
 
 bind thb_l1_mshr thb_l1_mshr_chk u_thb_l1_mshr_chk (
     .clk          (clk),

@@ -120,8 +120,7 @@ module thb_l1 (
   wire                                      mshr_old_gen_live;
   wire [                `THB_L1_MSHR_W-1:0] mshr_free_index;
   wire                                      mshr_free_found;
-  wire [                `THB_L1_MSHR_W-1:0] mshr_count_index;
-  wire [               `THB_L1_COUNT_W-1:0] mshr_count_value;
+  wire [                 `THB_L1_MSHRS-1:0] mshr_full_vec;
   wire                                      mshr_alloc_en;
   wire [                `THB_L1_LINE_W-1:0] mshr_alloc_line;
   wire [                  `THB_MTYPE_W-1:0] mshr_alloc_mtype;
@@ -307,8 +306,7 @@ module thb_l1 (
       .mshr_gen_vec        (mshr_gen_vec),
       .mshr_free_index     (mshr_free_index),
       .mshr_free_found     (mshr_free_found),
-      .mshr_count_index    (mshr_count_index),
-      .mshr_count_value    (mshr_count_value),
+      .mshr_full_vec       (mshr_full_vec),
       .mshr_alloc_en       (mshr_alloc_en),
       .mshr_alloc_line     (mshr_alloc_line),
       .mshr_alloc_mtype    (mshr_alloc_mtype),
@@ -401,8 +399,7 @@ module thb_l1 (
       .old_gen_live    (mshr_old_gen_live),
       .free_index      (mshr_free_index),
       .free_found      (mshr_free_found),
-      .count_index     (mshr_count_index),
-      .count_value     (mshr_count_value),
+      .full_vec        (mshr_full_vec),
       .alloc_en        (mshr_alloc_en),
       .alloc_line      (mshr_alloc_line),
       .alloc_mtype     (mshr_alloc_mtype),

@@ -44,6 +44,7 @@ module thb_l1_issue (
     output reg                                       d_fill_chunk,
     input  wire [`THB_L1_SET_W*`THB_L1_FILLBUFS-1:0] fill_buf_sets,
     output reg  [                 `THB_L1_SET_W-1:0] d_wr_set,
+    output reg                                       d_wr_chunk,
     output reg  [                     `THB_CR_W-1:0] d_req,
     output reg  [                  `THB_L1_WAYS-1:0] d_hit,
     output reg  [                  `THB_L1_WAYS-1:0] d_tag_err,
@@ -57,33 +58,35 @@ module thb_l1_issue (
   localparam S_CHUNK = `THB_CR_ADDR_LSB + `THB_ADDR_CHUNK_LSB;
   localparam S_LINE = `THB_CR_ADDR_LSB + `THB_ADDR_LINE_LSB;
 
-  reg             fill_f1_reg;
-  reg             fill_f1_buf_reg;
-  reg             s1_valid_reg;
-  reg             s1_park_reg;
-  reg             s2_park_reg;
-  reg             s1_fill_reg;
-  reg             s1_fill_buf_reg;
-  reg             s1_fill_chunk_reg;
-  reg  [CR_W-1:0] s1_req_reg;
-  reg             s1_rd_en_reg;
-  reg             s2_valid_reg;
-  reg             s2_fill_reg;
-  reg             s2_fill_buf_reg;
-  reg             s2_fill_chunk_reg;
-  reg  [CR_W-1:0] s2_req_reg;
+  reg              fill_f1_reg;
+  reg              fill_f1_buf_reg;
+  reg              s1_valid_reg;
+  reg              s1_park_reg;
+  reg              s2_park_reg;
+  reg              s1_fill_reg;
+  reg              s1_fill_buf_reg;
+  reg              s1_fill_chunk_reg;
+  reg  [ CR_W-1:0] s1_req_reg;
+  reg              s1_rd_en_reg;
+  reg  [SET_W-1:0] s1_rd_set_reg;
+  reg              s1_rd_chunk_reg;
+  reg              s2_valid_reg;
+  reg              s2_fill_reg;
+  reg              s2_fill_buf_reg;
+  reg              s2_fill_chunk_reg;
+  reg  [ CR_W-1:0] s2_req_reg;
 
   // ===========================================================================
   // Issue
   // ===========================================================================
 
-  wire            core_issue;
-  wire            queue_unissued;
-  wire [CR_W-1:0] queue_req;
-  wire            park_issue;
-  wire [CR_W-1:0] park_req;
-  wire            park_line_s2;
-  wire            fill_issue0;
+  wire             core_issue;
+  wire             queue_unissued;
+  wire [ CR_W-1:0] queue_req;
+  wire             park_issue;
+  wire [ CR_W-1:0] park_req;
+  wire             park_line_s2;
+  wire             fill_issue0;
 
   thb_l1_queue u_queue (
       .clk         (clk),
@@ -135,15 +138,16 @@ module thb_l1_issue (
   // ===========================================================================
 
   // A fence's address field is ignored, so it reads no array. The read enable
-  // is a flop of its own because it fans out to every tag and data RAM.
+  // and address are flops of their own, loaded only for a read, because they
+  // drive every tag RAM and the 72 data macros.
   wire [CR_W-1:0] issue_req = park_issue ? park_req : queue_req;
   wire issue_fence = issue_req[`THB_CR_OP_MSB:`THB_CR_OP_LSB] == `THB_OP_FENCE;
   wire issue_read = (core_issue || park_issue) && !(fill_issue0 || fill_f1_reg) && !issue_fence;
 
   assign s2_line = s2_req_reg[`THB_CR_ADDR_MSB:S_LINE];
   assign arr_rd_en = s1_rd_en_reg;
-  assign arr_rd_set = s1_req_reg[S_LINE+:SET_W];
-  assign arr_rd_chunk = s1_req_reg[S_CHUNK];
+  assign arr_rd_set = s1_rd_set_reg;
+  assign arr_rd_chunk = s1_rd_chunk_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -170,12 +174,21 @@ module thb_l1_issue (
     s2_req_reg        <= s1_req_reg;
   end
 
-  // The set that D writes and invalidates is chosen here, a stage early, so it
-  // leaves a flop. It drives the address of every data RAM and every valid bit
-  // compare. A fill buffer's line does not change while its installs are in
-  // flight.
-  wire [SET_W-1:0] s2_wr_set = (s2_valid_reg && s2_fill_reg) ?
-      fill_buf_sets[s2_fill_buf_reg*SET_W+:SET_W] : s2_req_reg[S_LINE+:SET_W];
+  always @(posedge clk) begin
+    if (issue_read) begin
+      s1_rd_set_reg   <= issue_req[S_LINE+:SET_W];
+      s1_rd_chunk_reg <= issue_req[S_CHUNK];
+    end
+  end
+
+  // The set and chunk that D writes are chosen here, a stage early, so they
+  // leave flops. They drive the address of every data macro and every valid
+  // bit compare. A fill buffer's line does not change while its installs are
+  // in flight.
+  wire s2_fill_op = s2_valid_reg && s2_fill_reg;
+  wire [SET_W-1:0] s2_wr_set = s2_fill_op ? fill_buf_sets[s2_fill_buf_reg*SET_W+:SET_W] :
+      s2_req_reg[S_LINE+:SET_W];
+  wire s2_wr_chunk = s2_fill_op ? s2_fill_chunk_reg : s2_req_reg[S_CHUNK];
 
   // ===========================================================================
   // Decide stage registers
@@ -196,6 +209,7 @@ module thb_l1_issue (
     d_fill_buf   <= s2_fill_buf_reg;
     d_fill_chunk <= s2_fill_chunk_reg;
     d_wr_set     <= s2_wr_set;
+    d_wr_chunk   <= s2_wr_chunk;
     d_req        <= s2_req_reg;
     d_hit        <= arr_cmp_hit;
     d_tag_err    <= arr_cmp_tag_err;

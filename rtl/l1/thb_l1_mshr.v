@@ -21,8 +21,7 @@ module thb_l1_mshr (
     output wire                                      old_gen_live,
     output wire [                `THB_L1_MSHR_W-1:0] free_index,
     output wire                                      free_found,
-    input  wire [                `THB_L1_MSHR_W-1:0] count_index,
-    output wire [               `THB_L1_COUNT_W-1:0] count_value,
+    output wire [                 `THB_L1_MSHRS-1:0] full_vec,
     // Decide stage commands
     input  wire                                      alloc_en,
     input  wire [                `THB_L1_LINE_W-1:0] alloc_line,
@@ -71,6 +70,8 @@ module thb_l1_mshr (
   localparam LINE_W = `THB_L1_LINE_W;
   localparam MERGE = `THB_L1_MERGE;
   localparam COUNT_W = `THB_L1_COUNT_W;
+  localparam integer FULL_VALUE = MERGE;
+  localparam [COUNT_W-1:0] FULL_COUNT = FULL_VALUE[COUNT_W-1:0];
   localparam BUFS = `THB_L1_FILLBUFS;
   localparam BEAT_W = `THB_BEAT_W;
 
@@ -104,7 +105,6 @@ module thb_l1_mshr (
   assign filled_vec = filled_reg;
   assign gen_vec = gen_reg;
   assign old_gen_live = |(valid_reg & (gen_reg ^{MSHRS{cur_gen}}));
-  assign count_value = count_reg[count_index];
   assign send_line = line_reg[send_index];
   assign send_mtype = mtype_reg[send_index];
   assign send_sysscope = sysscope_reg[send_index];
@@ -113,6 +113,7 @@ module thb_l1_mshr (
   generate
     for (g = 0; g < MSHRS; g = g + 1) begin : gen_cam
       assign cam_match[g] = valid_reg[g] && (line_reg[g] == cam_line);
+      assign full_vec[g]  = (count_reg[g] == FULL_COUNT);
     end
   endgenerate
 

@@ -46,8 +46,7 @@ module thb_l1_pipe (
     input  wire [                 `THB_L1_MSHRS-1:0] mshr_gen_vec,
     input  wire [                `THB_L1_MSHR_W-1:0] mshr_free_index,
     input  wire                                      mshr_free_found,
-    output wire [                `THB_L1_MSHR_W-1:0] mshr_count_index,
-    input  wire [               `THB_L1_COUNT_W-1:0] mshr_count_value,
+    input  wire [                 `THB_L1_MSHRS-1:0] mshr_full_vec,
     output wire                                      mshr_alloc_en,
     output wire [                `THB_L1_LINE_W-1:0] mshr_alloc_line,
     output wire [                  `THB_MTYPE_W-1:0] mshr_alloc_mtype,
@@ -169,6 +168,7 @@ module thb_l1_pipe (
   wire                       d_fill_chunk;
   wire [           CR_W-1:0] d_req;
   wire [          SET_W-1:0] d_wr_set;
+  wire                       d_wr_chunk;
   wire [           WAYS-1:0] d_hit;
   wire [           WAYS-1:0] d_tag_err;
   wire [`THB_L1_DATAE_W-1:0] d_data;
@@ -208,6 +208,7 @@ module thb_l1_pipe (
       .d_fill_chunk   (d_fill_chunk),
       .fill_buf_sets  (fill_buf_sets),
       .d_wr_set       (d_wr_set),
+      .d_wr_chunk     (d_wr_chunk),
       .d_req          (d_req),
       .d_hit          (d_hit),
       .d_tag_err      (d_tag_err),
@@ -332,8 +333,10 @@ module thb_l1_pipe (
       .found(wcb_open_found)
   );
 
-  assign mshr_count_index = mshr_open_index;
-  wire merge_full = (mshr_count_value == `THB_L1_MERGE);
+  // At most one open MSHR exists per line, so its full flag is taken by an
+  // AND-OR of the open vector. A select by the encoded index would put the
+  // 64-way encoder and a 64-way select on the replay path.
+  wire merge_full = |(mshr_open & mshr_full_vec);
 
   // ===========================================================================
   // Decide
@@ -542,7 +545,7 @@ module thb_l1_pipe (
   assign arr_data_wr_en = fill_install0 || fill_install1 || store_hit;
   assign arr_data_wr_set = d_wr_set;
   assign arr_data_wr_way = fill_install0 ? arr_victim_way : fill_op ? fill_way_reg : hit_way;
-  assign arr_data_wr_chunk = fill_op ? d_fill_chunk : chunk;
+  assign arr_data_wr_chunk = d_wr_chunk;
   assign arr_data_wr_data = fill_op ? fill_data : store_merged;
 
   assign tag_change = arr_inv_en || arr_tag_wr_en;
