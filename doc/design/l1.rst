@@ -227,6 +227,13 @@ and one parity bit per byte). The tag is address bits 39 to 12, the set bits
 11 to 7 and the chunk bit 6. Valid and generation bits are kept in flops so
 that the sweep and the compare read them without a RAM port.
 
+The read enable, set and chunk of S1 and the write set and chunk of D come
+straight from flops, because each of them drives the eight tag RAMs or the
+72 data macros, and the write set also drives the 32 valid-bit compares. The
+read address flops are loaded only for a read. The write set and chunk are
+chosen in S2, from the request or from the fill buffer's copy of its line,
+which does not change while the buffer's installs are in flight.
+
 The valid bits are not reset. After ``rst_n`` rises a walk clears one set a
 cycle for 32 cycles and then raises ``init_done``. A generation flip starts a
 sweep that clears, one set a cycle, every valid line whose generation bit
@@ -316,9 +323,9 @@ filling for its MSHR, and any other beat opens a free buffer. Slices send the
 beats of every response back to back, so a second buffer is used only while
 the first waits for its install operations. A buffer copies the line of its
 MSHR when its first beat arrives, and the install operations take their set
-and tag from that copy, so the array's write and invalidate set comes from a
-flop and a two-way select instead of the 64-entry MSHR select. A complete buffer requests two
-install operations, issued back to back ahead of core requests. The first
+and tag from that copy instead of from the 64-entry MSHR select. A complete
+buffer requests two install operations, issued back to back ahead of core
+requests. The first
 checks in D that the MSHR is valid, installable, of the current generation
 and free of errors in both chunks, invalidates the victim and writes chunk 0.
 The second checks again, writes chunk 1 and the tag, and sets valid with the

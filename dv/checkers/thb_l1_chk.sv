@@ -485,17 +485,51 @@ module thb_l1_wr_set_chk (
 
 endmodule
 
-// The merge-full flag is an AND-OR of the open vector, so at most one MSHR
-// may be open for the line in D
+// The merge-full and WCB flags are AND-ORs of the open vectors, so at most
+// one MSHR and one WCB entry may be open for the line in D
 module thb_l1_merge_chk (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     d_valid,
-    input logic [`THB_L1_MSHRS-1:0] mshr_open
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           d_valid,
+    input logic [      `THB_L1_MSHRS-1:0] mshr_open,
+    input logic [`THB_L1_WCB_ENTRIES-1:0] wcb_open
 );
 
   a_one_open_mshr :
   assert property (@(posedge clk) disable iff (!rst_n) d_valid |-> $onehot0(mshr_open));
+
+  a_one_open_wcb :
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid |-> $onehot0(wcb_open));
+
+endmodule
+
+// The WCB flags picked by the one-hot open entry match the indexed entry
+module thb_l1_wcb_flags_chk (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           write_en,
+    input logic                           write_alloc,
+    input logic [      `THB_L1_WCB_W-1:0] write_index,
+    input logic [`THB_L1_WCB_ENTRIES-1:0] write_select,
+    input logic [        `THB_WAVE_W-1:0] write_wave,
+    input logic [      2*`THB_MASK_W-1:0] mask_before,
+    input logic [      2*`THB_MASK_W-1:0] write_mask_line,
+    input logic [         `THB_WAVES-1:0] waves_before,
+    input logic                           write_full,
+    input logic                           write_wave_new
+);
+
+  a_select_matches_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_en |-> write_select == (write_alloc ? '0 : (`THB_L1_WCB_ENTRIES'(1) << write_index)));
+
+  a_full_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_en |-> write_full == &(mask_before | write_mask_line));
+
+  a_wave_new_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_en |-> write_wave_new == !waves_before[write_wave]);
 
 endmodule
 
@@ -536,6 +570,8 @@ bind thb_l1_issue thb_l1_read_en_chk u_thb_l1_read_en_chk (.*);
 bind thb_l1_pipe thb_l1_wr_set_chk u_thb_l1_wr_set_chk (.*);
 
 bind thb_l1_pipe thb_l1_merge_chk u_thb_l1_merge_chk (.*);
+
+bind thb_l1_wcb thb_l1_wcb_flags_chk u_thb_l1_wcb_flags_chk (.*);
 
 bind thb_l1_mshr thb_l1_mshr_chk u_thb_l1_mshr_chk (
     .clk          (clk),

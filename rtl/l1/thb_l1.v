@@ -171,6 +171,7 @@ module thb_l1 (
   wire                                      wcb_write_en;
   wire                                      wcb_write_alloc;
   wire [                 `THB_L1_WCB_W-1:0] wcb_write_index;
+  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_write_select;
   wire [                `THB_L1_LINE_W-1:0] wcb_write_line;
   wire [                  `THB_MTYPE_W-1:0] wcb_write_mtype;
   wire                                      wcb_write_chunk;
@@ -339,6 +340,7 @@ module thb_l1 (
       .wcb_write_en        (wcb_write_en),
       .wcb_write_alloc     (wcb_write_alloc),
       .wcb_write_index     (wcb_write_index),
+      .wcb_write_select    (wcb_write_select),
       .wcb_write_line      (wcb_write_line),
       .wcb_write_mtype     (wcb_write_mtype),
       .wcb_write_chunk     (wcb_write_chunk),
@@ -459,6 +461,7 @@ module thb_l1 (
       .wcb_write_en       (wcb_write_en),
       .wcb_write_alloc    (wcb_write_alloc),
       .wcb_write_index    (wcb_write_index),
+      .wcb_write_select   (wcb_write_select),
       .wcb_write_line     (wcb_write_line),
       .wcb_write_mtype    (wcb_write_mtype),
       .wcb_write_chunk    (wcb_write_chunk),

@@ -80,6 +80,7 @@ module thb_l1_pipe (
     output wire                                      wcb_write_en,
     output wire                                      wcb_write_alloc,
     output wire [                 `THB_L1_WCB_W-1:0] wcb_write_index,
+    output wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_write_select,
     output wire [                `THB_L1_LINE_W-1:0] wcb_write_line,
     output wire [                  `THB_MTYPE_W-1:0] wcb_write_mtype,
     output wire                                      wcb_write_chunk,
@@ -439,6 +440,7 @@ module thb_l1_pipe (
   assign wcb_write_en = store_go;
   assign wcb_write_alloc = !wcb_open_found;
   assign wcb_write_index = wcb_open_index;
+  assign wcb_write_select = wcb_open;
   assign wcb_write_line = line;
   assign wcb_write_mtype = mtype;
   assign wcb_write_chunk = chunk;

@@ -26,6 +26,7 @@ module thb_l1_wcb (
     input  wire                           write_en,
     input  wire                           write_alloc,
     input  wire [      `THB_L1_WCB_W-1:0] write_index,
+    input  wire [`THB_L1_WCB_ENTRIES-1:0] write_select,
     input  wire [     `THB_L1_LINE_W-1:0] write_line,
     input  wire [       `THB_MTYPE_W-1:0] write_mtype,
     input  wire                           write_chunk,
@@ -98,8 +99,6 @@ module thb_l1_wcb (
   assign valid_vec = valid_reg;
   assign queued_vec = queued_reg;
   assign epoch_vec = epoch_reg;
-  assign write_full = &(mask_before | write_mask_line);
-  assign write_wave_new = !waves_before[write_wave];
   assign send_line = line_reg[send_index];
   assign send_mtype = mtype_reg[send_index];
   assign beat_mask = beat_half ? byte_mask_reg[beat_index][2*MASK_W-1:MASK_W] :
@@ -107,10 +106,21 @@ module thb_l1_wcb (
   assign ack_epoch = epoch_reg[ack_index];
   assign ack_waves = waves_reg[ack_index];
 
+  // The full and new-wavefront flags are found for every entry and picked by
+  // the one-hot open entry. That keeps the index encoder and the 128-bit mask
+  // select off the path to the send queue.
+  wire [ENTRIES-1:0] full_if_written;
+  wire [ENTRIES-1:0] wave_seen;
+
+  assign write_full = |(write_select & full_if_written);
+  assign write_wave_new = !(|(write_select & wave_seen));
+
   genvar g;
   generate
     for (g = 0; g < ENTRIES; g = g + 1) begin : gen_cam
       assign cam_match[g] = valid_reg[g] && (line_reg[g] == cam_line);
+      assign full_if_written[g] = &(byte_mask_reg[g] | write_mask_line);
+      assign wave_seen[g] = waves_reg[g][write_wave];
     end
   endgenerate
 
