@@ -224,8 +224,9 @@ module thb_l1_mshr (
   assign fill_req_buf = !(buf_full[0] && !buf_issued_reg[0]);
   assign fill_data = fill_chunk ? buf_data_reg[fill_buf][2*BEAT_W-1:BEAT_W] :
       buf_data_reg[fill_buf][BEAT_W-1:0];
-  // The install line is a copy taken with the first beat, so the array's
-  // write and invalidate set comes from a flop instead of the 64-entry select.
+  // The install line is a copy taken with the first beat, so the tag and the
+  // sets of the installs do not pass the 64-entry MSHR select. The issue stage
+  // picks the write set from the sets of both buffers a stage ahead of D.
   assign fill_line = buf_line_reg[fill_buf];
 
   generate
@@ -233,6 +234,7 @@ module thb_l1_mshr (
       assign fill_buf_sets[g*`THB_L1_SET_W+:`THB_L1_SET_W] = buf_line_reg[g][`THB_L1_SET_W-1:0];
     end
   endgenerate
+
   assign fill_installable = valid_reg[buf_mshr_reg[fill_buf]] &&
       !noinstall_reg[buf_mshr_reg[fill_buf]] &&
       (gen_reg[buf_mshr_reg[fill_buf]] == cur_gen) && !(|buf_err_reg[{fill_buf, 1'b0}+:2]);
