@@ -158,8 +158,8 @@ Weaknesses and Unmeasured Figures
        ``thb_top`` have no timing result from ``make synth``
      - The memory interface core was stopped by a 17-minute limit in ABC and
        the trackers by a 9-minute limit in their coarse passes, both started
-       late beside other runs on the loaded host. The L1 fails the clock
-       (below). The other units meet it before placement.
+       late beside other runs on the loaded host. The other units, the L1
+       among them, meet it before placement.
    * - The tag pipeline meets 2.083 ns by 51 ps before placement
      - The worst paths run from the W stage's valid register
        ``w_valid_reg``, which gates every bypass select of the decide stage
@@ -167,20 +167,15 @@ Weaknesses and Unmeasured Figures
        paths from ``d_op_reg`` have +640 ps and those to
        ``cmd_alloc_info`` +156 ps. Placement wires will take more than the
        margin.
-   * - The L1 fails 2.083 ns by 1,947 ps after synthesis (``make synth
-       SYNTH_UNITS=thb_l1``, hierarchy kept), and its floorplan step was
-       stopped after 29 minutes before the floorplan was made. That run
-       was made on the L1 before its write-combining buffer data moved into
-       a RAM and its files were split, and the L1 has not been synthesized
-       since
-     - Each worst path runs from the pipeline's ``fill_buf`` register
-       through the MSHRs to the array's valid bits. Of it, 2,326 ps is one
-       1x gate in the pipeline driving ``arr_data_wr_set`` to 74 loads in
-       the array, unbuffered because ABC maps each kept module alone and
-       nothing buffers a net before placement. After OpenROAD's
-       ``repair_design`` (23 cells resized, no buffer added) the path has
-       -489 ps. It is not fixed in the RTL. Registering the write set, or
-       a copy of it for the valid bits, is the likely fix.
+   * - The L1 meets 2.083 ns by 357 ps after synthesis and by 364 ps after
+       floorplan, before placement (``make synth SYNTH_UNITS=thb_l1``,
+       hierarchy kept)
+     - The worst paths run from the decide stage's request register
+       ``d_req`` through the compare with the previous cycle's allocations
+       in ``thb_l1_hazard`` and the replay decision to the send queue. No
+       net that crosses a kept module boundary is buffered before placement,
+       so every array control that drives many RAM pins comes from a flop.
+       Placement wires will take part of the margin.
    * - The full ``thb_top`` has not been synthesized. A run with a
        215-minute limit (``make synth SYNTH_UNITS=thb_top
        SYNTH_LIMIT=215m``, hierarchy kept) was killed by the out-of-memory

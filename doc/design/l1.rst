@@ -416,8 +416,8 @@ and the bypass 513.
 
 The buffer was synthesized alone twice, with its data in flops as it was
 built before and with the RAM, each by ``make synth SYNTH_UNITS=thb_l1_wcb
-THB_LISTS=rtl/l1.f`` (ASAP7, macros on, flat). The full L1 was not run,
-because its last run was stopped in ABC. The results are listed below, as
+THB_LISTS=rtl/l1.f`` (ASAP7, macros on, flat). The full L1 is timed in
+Section 11. The results are listed below, as
 printed by the flow's report. Area is the Yosys area after synthesis, macros
 included, and slack is the worst setup slack after floorplan at the slow
 corner.
@@ -620,13 +620,57 @@ The scope protocol model fixes the rules below. Each is implemented as stated.
 11. Timing
 ==========
 
-The unit has not been synthesized, so no ASAP7 figures exist yet. The deepest
-paths are expected in S2 (tag RAM output, parity and 28-bit compare, then the
-576-bit way select) and in D (64-way one-hot merge count lookup and the
-replay decision, which fans out to the issue pointer and the S1 and S2 valid
-bits). The WCB adds a path from its data RAM output through the bypass
-select and the 64-byte merge select to the RAM write data, and ``m_wd_data``
-leaves from that RAM output through a two-way select instead of a flop.
+The L1 is synthesized with its hierarchy kept. ABC maps each kept module
+without the loads outside it, and no net that crosses a module boundary is
+buffered before placement. Every array control that drives many RAM pins in
+another module therefore comes straight from a flop (Section 4).
+
+The decide stage takes three flags of the open MSHR or WCB entry of its line
+by an AND-OR of the one-hot open vector: the MSHR's merge-full flag and the
+WCB entry's full and new-wavefront flags. The index encoders are then
+needed only for the entry addresses, which are not on the replay decision's
+path. At most one MSHR and one WCB entry can be open for a line, and the
+checker asserts it.
+
+The runs are listed in the table below. Each was made by ``make synth
+SYNTH_UNITS=thb_l1 SYNTH_LIMIT=70 SYNTH_MAX_RSS=7000000`` on ASAP7 with
+macros. Slack is the worst setup slack at the slow corner before placement,
+and cells are counted after synthesis.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 14 10 15 15
+
+   * - Design
+     - Cells
+     - Macros
+     - Slack after synthesis
+     - Slack after floorplan
+   * - Write set and read enable from flops
+     - 312,468
+     - 93
+     - -542 ps
+     - stopped
+   * - Write chunk and read address from flops, merge-full flag by AND-OR
+     - 312,735
+     - 93
+     - -227 ps
+     - -30 ps
+   * - WCB flags by AND-OR (this design)
+     - 316,733
+     - 93
+     - +357 ps
+     - +364 ps
+
+In this design the worst paths start at the line bits of the D stage's
+request register (``d_req``). They pass the compare with the previous
+cycle's allocations in ``thb_l1_hazard``, the replay decision (settled
+890 ps after the clock) and the WCB push, and end at the send queue's count
+and entry registers.
+In the first run the write chunk was chosen in D, and one 1x AND-OR gate
+drove it to the 72 data macros (-542 ps). In the second the WCB's full flag
+was taken through the index encoder and the 128-bit byte mask select
+(-227 ps).
 
 12. Verification
 ================

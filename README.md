@@ -177,12 +177,12 @@ those after synthesis.
 | `thb_zdecomp` | `make synth SYNTH_UNITS=thb_zdecomp SYNTH_WORK=$PWD/build/synth_thb_zdecomp` | 137,292 | 0 | +906 ps | +906 ps | 35.9 min | 2.4 min |
 | `thb_l1`, hierarchical, before the buffer RAM and the file split | `make synth SYNTH_UNITS=thb_l1 SYNTH_WORK=$PWD/build/synth_thb_l1` | 396,254 | 81 | -1,947 ps | stopped | 80.1 min | stopped |
 | `thb_l1`, hierarchical, install line copied per fill buffer | `make synth SYNTH_UNITS=thb_l1 SYNTH_LIMIT=100` | 312,162 | 93 | -2,711 ps | stopped | 34.1 min | stopped |
-| `thb_l1`, hierarchical, read enable and write set from flops | `make synth SYNTH_UNITS=thb_l1 SYNTH_LIMIT=55` | 312,227 | 93 | -542 ps | FPSLACK | 15.0 min | FPTIME |
-| `thb_l2_trk` | `make synth SYNTH_UNITS=thb_l2_trk THB_LISTS=rtl/l2_slice.f SYNTH_LIMIT=40m` | stopped | stopped | stopped | not run | stopped at 26 min | not run |
+| `thb_l1`, hierarchical, read enable and write set from flops | `make synth SYNTH_UNITS=thb_l1 SYNTH_LIMIT=70 SYNTH_MAX_RSS=7000000` | 312,468 | 93 | -542 ps | stopped | 28.2 min | stopped at 27 min |
+| `thb_l1`, hierarchical, write chunk and read address from flops, merge-full flag by AND-OR | `make synth SYNTH_UNITS=thb_l1 SYNTH_LIMIT=70 SYNTH_MAX_RSS=7000000` | 312,735 | 93 | -227 ps | -30 ps | 30.6 min | 29.3 min |
+| `thb_l1`, hierarchical, WCB flags by AND-OR | `make synth SYNTH_UNITS=thb_l1 SYNTH_LIMIT=70 SYNTH_MAX_RSS=7000000` | 316,733 | 93 | +357 ps | +364 ps | 17.3 min | 9.3 min |
 | `thb_l1_wcb`, data in flops (earlier design) | `make synth SYNTH_UNITS=thb_l1_wcb THB_LISTS=rtl/l1.f` | 122,734 | 0 | +586 ps | +586 ps | 8.0 min | 1.0 min |
 | `thb_l1_wcb`, data in a RAM | `make synth SYNTH_UNITS=thb_l1_wcb THB_LISTS=rtl/l1.f` | 37,440 | 12 | +544 ps | +544 ps | 3.0 min | 0.5 min |
 | `thb_top`, hierarchical | `make synth SYNTH_UNITS=thb_top SYNTH_LIMIT=56m` | stopped | stopped | stopped | not run | stopped at 56 min | not run |
-| `thb_top` glue, units as black boxes | `make synth SYNTH_UNITS=thb_top SYNTH_TOP_RUN=0` | 63 | 0 | TOPSYN | TOPFP | 0.2 min | not run |
 
 The tracker pool counts its idle wait entries from the five entries that can
 free in a cycle, instead of summing the free flags of all 64. Its idle count
@@ -212,19 +212,24 @@ last mode bit, and the worst path (+906 ps) now starts at the control
 register of lane 5 and ends in lane 5. Before, with the copies
 merged, it started at lane 19 and ended in lane 3.
 
-The L1 gets through the first Yosys step in 19 s. Flat, it was stopped by a
-60-minute limit after 55 minutes in ABC, on a netlist of 179,662 nodes. It
-is now synthesized with its hierarchy kept, and its synthesis step took 80
-minutes on the loaded host (17 minutes of CPU time). Its floorplan step was
-stopped after 29 minutes, before the floorplan was made, as the crossbar's
-was. The L1 fails the clock by 1,947 ps after synthesis. Each of its worst
-paths runs from the pipeline's fill buffer register (`fill_buf`) through the
-MSHRs to the valid bits of the array, and 2,326 ps of it is one 1x AND-OR
-gate driving the array's write set (`arr_data_wr_set`) to 74 loads in
-another module. ABC maps each kept module without the load outside it, and
-nothing buffers a net before placement. With OpenROAD's `repair_design` run
-on the synthesized netlist, which resized 23 cells and added no buffer, the
-same path has -489 ps of slack.
+The L1 gets through the first Yosys step in 12 s. Flat, it was stopped by a
+60-minute limit after 55 minutes in ABC, on a netlist of 179,662 nodes, so
+it is synthesized with its hierarchy kept. The first hierarchical run failed
+the clock by 1,947 ps. On its worst paths one 1x AND-OR gate drove the
+array's write set (`arr_data_wr_set`) to 74 loads in another module,
+because ABC maps each kept module without the load outside it and nothing
+buffers a net before placement. Every array control that drives many RAM
+pins now comes straight from a flop: the read enable, set and chunk, and the
+write set and chunk, which are chosen a stage early. The decide stage takes
+the merge-full flag of the open MSHR and the full and new-wavefront flags of
+the open WCB entry by an AND-OR of the one-hot open vector, instead of
+through an index encoder and a select. The L1 now meets the clock by 357 ps
+after synthesis and by 364 ps after floorplan. Its worst paths run from the
+decide stage's request register (`d_req`) through the compare with the
+previous cycle's allocations and the replay decision to the send queue. The
+last three L1 runs in the table were made on the loaded host, the second and
+third partly side by side, and the floorplan step of the first was stopped
+by hand after 27 minutes to free memory.
 
 The L1's write-combining buffer then held its 16 lines of 1,024 bits in
 flops, a quarter of the L1's cells. Its data now sits in a RAM wrapper with a
@@ -232,8 +237,7 @@ read-modify-write merge. Synthesized alone, the buffer went from 122,734
 cells and 16,240 um² to 37,440 cells and 12 register-file macros in
 5,912 um² (989 um² of them macros), with its worst path, from `write_index`
 to `write_full`, unchanged in kind. The two runs were made side by side, so
-their times are not those of one run alone. The L1 has not been synthesized
-again.
+their times are not those of one run alone.
 
 The full `thb_top` was run once with its hierarchy kept and a 56-minute
 limit. The first Yosys step (slang frontend and cleanup) took 15.4 minutes
