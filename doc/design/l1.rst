@@ -666,11 +666,10 @@ In this design the worst paths start at the line bits of the D stage's
 request register (``d_req``). They pass the compare with the previous
 cycle's allocations in ``thb_l1_hazard``, the replay decision (settled
 890 ps after the clock) and the WCB push, and end at the send queue's count
-and entry registers.
-In the first run the write chunk was chosen in D, and one 1x AND-OR gate
-drove it to the 72 data macros (-542 ps). In the second the WCB's full flag
-was taken through the index encoder and the 128-bit byte mask select
-(-227 ps).
+and entry registers. In the first run the write chunk was chosen in D, and
+one 1x AND-OR gate drove it to the 72 data macros (-542 ps). In the second
+the WCB's full flag was taken through the index encoder and the 128-bit
+byte mask select (-227 ps).
 
 12. Verification
 ================
