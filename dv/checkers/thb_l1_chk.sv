@@ -397,11 +397,13 @@ endmodule
 // A fence's address field is ignored, so it reads no array and acts on no
 // parity error
 module thb_l1_fence_read_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic arr_rd_en,
-    input logic s1_fence
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 arr_rd_en,
+    input logic [`THB_CR_W-1:0] s1_req_reg
 );
+
+  wire s1_fence = s1_req_reg[`THB_CR_OP_MSB:`THB_CR_OP_LSB] == `THB_OP_FENCE;
 
   a_fence_no_read :
   assert property (@(posedge clk) disable iff (!rst_n) s1_fence |-> !arr_rd_en);
@@ -419,6 +421,115 @@ module thb_l1_fence_chk (
 
   a_fence_no_error :
   assert property (@(posedge clk) disable iff (!rst_n) is_fence |-> !(err_inval || tag_err || data_err));
+
+endmodule
+
+// =============================================================================
+// Array controls taken from flops, checked in thb_l1_issue and thb_l1_pipe
+// =============================================================================
+
+// The read flops match the S1 operation they were issued with
+module thb_l1_read_en_chk (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     arr_rd_en,
+    input logic [`THB_L1_SET_W-1:0] arr_rd_set,
+    input logic                     arr_rd_chunk,
+    input logic                     s1_valid_reg,
+    input logic                     s1_fill_reg,
+    input logic [    `THB_CR_W-1:0] s1_req_reg
+);
+
+  localparam int S_CHUNK = `THB_CR_ADDR_LSB + `THB_ADDR_CHUNK_LSB;
+  localparam int S_SET = `THB_CR_ADDR_LSB + `THB_ADDR_LINE_LSB;
+
+  wire s1_fence = s1_req_reg[`THB_CR_OP_MSB:`THB_CR_OP_LSB] == `THB_OP_FENCE;
+
+  a_read_en_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arr_rd_en == (s1_valid_reg && !s1_fill_reg && !s1_fence));
+
+  a_read_addr_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arr_rd_en |-> arr_rd_set == s1_req_reg[S_SET+:`THB_L1_SET_W] &&
+      arr_rd_chunk == s1_req_reg[S_CHUNK]);
+
+endmodule
+
+// The write set and chunk chosen in S2 are those of the fill buffer or
+// request in D
+module thb_l1_wr_set_chk (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      d_valid,
+    input logic                      d_fill,
+    input logic                      d_fill_chunk,
+    input logic [     `THB_CR_W-1:0] d_req,
+    input logic [`THB_L1_LINE_W-1:0] fill_line,
+    input logic [ `THB_L1_SET_W-1:0] d_wr_set,
+    input logic                      d_wr_chunk
+);
+
+  localparam int S_CHUNK = `THB_CR_ADDR_LSB + `THB_ADDR_CHUNK_LSB;
+  localparam int S_SET = `THB_CR_ADDR_LSB + `THB_ADDR_LINE_LSB;
+
+  wire [`THB_L1_SET_W-1:0] expected_set = d_fill ? fill_line[`THB_L1_SET_W-1:0] :
+      d_req[S_SET+:`THB_L1_SET_W];
+  wire expected_chunk = d_fill ? d_fill_chunk : d_req[S_CHUNK];
+
+  a_wr_set_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid |-> d_wr_set == expected_set);
+
+  a_wr_chunk_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid |-> d_wr_chunk == expected_chunk);
+
+endmodule
+
+// The merge-full and WCB flags are AND-ORs of the open vectors, so at most
+// one MSHR and one WCB entry may be open for the line in D
+module thb_l1_merge_chk (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           d_valid,
+    input logic [      `THB_L1_MSHRS-1:0] mshr_open,
+    input logic [`THB_L1_WCB_ENTRIES-1:0] wcb_open
+);
+
+  a_one_open_mshr :
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid |-> $onehot0(mshr_open));
+
+  a_one_open_wcb :
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid |-> $onehot0(wcb_open));
+
+endmodule
+
+// The WCB flags picked by the one-hot open entry match the indexed entry
+module thb_l1_wcb_flags_chk (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           write_en,
+    input logic                           write_alloc,
+    input logic [      `THB_L1_WCB_W-1:0] write_index,
+    input logic [`THB_L1_WCB_ENTRIES-1:0] write_select,
+    input logic [        `THB_WAVE_W-1:0] write_wave,
+    input logic [      2*`THB_MASK_W-1:0] mask_before,
+    input logic [      2*`THB_MASK_W-1:0] write_mask_line,
+    input logic [         `THB_WAVES-1:0] waves_before,
+    input logic                           write_full,
+    input logic                           write_wave_new
+);
+
+  a_select_matches_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_en |-> write_select == (write_alloc ? '0 : (`THB_L1_WCB_ENTRIES'(1) << write_index)));
+
+  a_full_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_en |-> write_full == &(mask_before | write_mask_line));
+
+  a_wave_new_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_en |-> write_wave_new == !waves_before[write_wave]);
 
 endmodule
 
@@ -453,6 +564,14 @@ bind thb_l1_events thb_l1_event_chk u_thb_l1_event_chk (.*);
 bind thb_l1_issue thb_l1_fence_read_chk u_thb_l1_fence_read_chk (.*);
 
 bind thb_l1_pipe thb_l1_fence_chk u_thb_l1_fence_chk (.*);
+
+bind thb_l1_issue thb_l1_read_en_chk u_thb_l1_read_en_chk (.*);
+
+bind thb_l1_pipe thb_l1_wr_set_chk u_thb_l1_wr_set_chk (.*);
+
+bind thb_l1_pipe thb_l1_merge_chk u_thb_l1_merge_chk (.*);
+
+bind thb_l1_wcb thb_l1_wcb_flags_chk u_thb_l1_wcb_flags_chk (.*);
 
 bind thb_l1_mshr thb_l1_mshr_chk u_thb_l1_mshr_chk (
     .clk          (clk),

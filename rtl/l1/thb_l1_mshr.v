@@ -7,62 +7,62 @@
 `include "l1/thb_l1_fields.vh"
 
 module thb_l1_mshr (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       cur_gen,
+    input  wire                                      clk,
+    input  wire                                      rst_n,
+    input  wire                                      cur_gen,
     // Compare, second stage
-    input  wire [ `THB_L1_LINE_W-1:0] cam_line,
-    output wire [  `THB_L1_MSHRS-1:0] cam_match,
+    input  wire [                `THB_L1_LINE_W-1:0] cam_line,
+    output wire [                 `THB_L1_MSHRS-1:0] cam_match,
     // State seen by the decide stage
-    output wire [  `THB_L1_MSHRS-1:0] valid_vec,
-    output wire [  `THB_L1_MSHRS-1:0] noinstall_vec,
-    output wire [  `THB_L1_MSHRS-1:0] filled_vec,
-    output wire [  `THB_L1_MSHRS-1:0] gen_vec,
-    output wire                       old_gen_live,
-    output wire [ `THB_L1_MSHR_W-1:0] free_index,
-    output wire                       free_found,
-    input  wire [ `THB_L1_MSHR_W-1:0] count_index,
-    output wire [`THB_L1_COUNT_W-1:0] count_value,
+    output wire [                 `THB_L1_MSHRS-1:0] valid_vec,
+    output wire [                 `THB_L1_MSHRS-1:0] noinstall_vec,
+    output wire [                 `THB_L1_MSHRS-1:0] filled_vec,
+    output wire [                 `THB_L1_MSHRS-1:0] gen_vec,
+    output wire                                      old_gen_live,
+    output wire [                `THB_L1_MSHR_W-1:0] free_index,
+    output wire                                      free_found,
+    output wire [                 `THB_L1_MSHRS-1:0] full_vec,
     // Decide stage commands
-    input  wire                       alloc_en,
-    input  wire [ `THB_L1_LINE_W-1:0] alloc_line,
-    input  wire [   `THB_MTYPE_W-1:0] alloc_mtype,
-    input  wire                       alloc_sysscope,
-    input  wire                       alloc_noinstall,
-    input  wire                       merge_en,
-    input  wire [ `THB_L1_MSHR_W-1:0] merge_index,
-    input  wire [      `THB_MR_W-1:0] entry,
-    input  wire                       mark_en,
-    input  wire [  `THB_L1_MSHRS-1:0] mark_vec,
+    input  wire                                      alloc_en,
+    input  wire [                `THB_L1_LINE_W-1:0] alloc_line,
+    input  wire [                  `THB_MTYPE_W-1:0] alloc_mtype,
+    input  wire                                      alloc_sysscope,
+    input  wire                                      alloc_noinstall,
+    input  wire                                      merge_en,
+    input  wire [                `THB_L1_MSHR_W-1:0] merge_index,
+    input  wire [                     `THB_MR_W-1:0] entry,
+    input  wire                                      mark_en,
+    input  wire [                 `THB_L1_MSHRS-1:0] mark_vec,
     // Crossbar port lookup
-    input  wire [ `THB_L1_MSHR_W-1:0] send_index,
-    output wire [ `THB_L1_LINE_W-1:0] send_line,
-    output wire [   `THB_MTYPE_W-1:0] send_mtype,
-    output wire                       send_sysscope,
+    input  wire [                `THB_L1_MSHR_W-1:0] send_index,
+    output wire [                `THB_L1_LINE_W-1:0] send_line,
+    output wire [                  `THB_MTYPE_W-1:0] send_mtype,
+    output wire                                      send_sysscope,
     // Response beats
-    input  wire                       beat_valid,
-    output wire                       beat_ready,
-    input  wire [ `THB_L1_MSHR_W-1:0] beat_index,
-    input  wire                       beat_chunk,
-    input  wire                       beat_last,
-    input  wire                       beat_err,
-    input  wire [    `THB_BEAT_W-1:0] beat_data,
+    input  wire                                      beat_valid,
+    output wire                                      beat_ready,
+    input  wire [                `THB_L1_MSHR_W-1:0] beat_index,
+    input  wire                                      beat_chunk,
+    input  wire                                      beat_last,
+    input  wire                                      beat_err,
+    input  wire [                   `THB_BEAT_W-1:0] beat_data,
     // Install operations
-    output wire                       fill_req_valid,
-    output wire                       fill_req_buf,
-    input  wire                       fill_req_take,
-    input  wire                       fill_buf,
-    input  wire                       fill_chunk,
-    output wire [    `THB_BEAT_W-1:0] fill_data,
-    output wire [ `THB_L1_LINE_W-1:0] fill_line,
-    output wire                       fill_installable,
-    input  wire                       fill_done,
+    output wire                                      fill_req_valid,
+    output wire                                      fill_req_buf,
+    input  wire                                      fill_req_take,
+    input  wire                                      fill_buf,
+    input  wire                                      fill_chunk,
+    output wire [                   `THB_BEAT_W-1:0] fill_data,
+    output wire [                `THB_L1_LINE_W-1:0] fill_line,
+    output wire [`THB_L1_SET_W*`THB_L1_FILLBUFS-1:0] fill_buf_sets,
+    output wire                                      fill_installable,
+    input  wire                                      fill_done,
     // Answers
-    output wire                       ans_valid,
-    input  wire                       ans_ready,
-    output wire [      `THB_MR_W-1:0] ans_entry,
-    output wire [    `THB_BEAT_W-1:0] ans_data,
-    output wire                       ans_err
+    output wire                                      ans_valid,
+    input  wire                                      ans_ready,
+    output wire [                     `THB_MR_W-1:0] ans_entry,
+    output wire [                   `THB_BEAT_W-1:0] ans_data,
+    output wire                                      ans_err
 );
 
   localparam MSHRS = `THB_L1_MSHRS;
@@ -70,6 +70,8 @@ module thb_l1_mshr (
   localparam LINE_W = `THB_L1_LINE_W;
   localparam MERGE = `THB_L1_MERGE;
   localparam COUNT_W = `THB_L1_COUNT_W;
+  localparam integer FULL_VALUE = MERGE;
+  localparam [COUNT_W-1:0] FULL_COUNT = FULL_VALUE[COUNT_W-1:0];
   localparam BUFS = `THB_L1_FILLBUFS;
   localparam BEAT_W = `THB_BEAT_W;
 
@@ -103,7 +105,6 @@ module thb_l1_mshr (
   assign filled_vec = filled_reg;
   assign gen_vec = gen_reg;
   assign old_gen_live = |(valid_reg & (gen_reg ^{MSHRS{cur_gen}}));
-  assign count_value = count_reg[count_index];
   assign send_line = line_reg[send_index];
   assign send_mtype = mtype_reg[send_index];
   assign send_sysscope = sysscope_reg[send_index];
@@ -112,6 +113,7 @@ module thb_l1_mshr (
   generate
     for (g = 0; g < MSHRS; g = g + 1) begin : gen_cam
       assign cam_match[g] = valid_reg[g] && (line_reg[g] == cam_line);
+      assign full_vec[g]  = (count_reg[g] == FULL_COUNT);
     end
   endgenerate
 
@@ -222,9 +224,17 @@ module thb_l1_mshr (
   assign fill_req_buf = !(buf_full[0] && !buf_issued_reg[0]);
   assign fill_data = fill_chunk ? buf_data_reg[fill_buf][2*BEAT_W-1:BEAT_W] :
       buf_data_reg[fill_buf][BEAT_W-1:0];
-  // The install line is a copy taken with the first beat, so the array's
-  // write and invalidate set comes from a flop instead of the 64-entry select.
+  // The install line is a copy taken with the first beat, so the tag and the
+  // sets of the installs do not pass the 64-entry MSHR select. The issue stage
+  // picks the write set from the sets of both buffers a stage ahead of D.
   assign fill_line = buf_line_reg[fill_buf];
+
+  generate
+    for (g = 0; g < BUFS; g = g + 1) begin : gen_buf_set
+      assign fill_buf_sets[g*`THB_L1_SET_W+:`THB_L1_SET_W] = buf_line_reg[g][`THB_L1_SET_W-1:0];
+    end
+  endgenerate
+
   assign fill_installable = valid_reg[buf_mshr_reg[fill_buf]] &&
       !noinstall_reg[buf_mshr_reg[fill_buf]] &&
       (gen_reg[buf_mshr_reg[fill_buf]] == cur_gen) && !(|buf_err_reg[{fill_buf, 1'b0}+:2]);

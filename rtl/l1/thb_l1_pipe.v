@@ -7,128 +7,129 @@
 `include "l1/thb_l1_fields.vh"
 
 module thb_l1_pipe (
-    input  wire                           clk,
-    input  wire                           rst_n,
-    input  wire                           init_done,
+    input  wire                                      clk,
+    input  wire                                      rst_n,
+    input  wire                                      init_done,
     // Core requests
-    input  wire                           s_core_valid,
-    output wire                           s_core_ready,
-    input  wire [          `THB_CR_W-1:0] s_core_req,
+    input  wire                                      s_core_valid,
+    output wire                                      s_core_ready,
+    input  wire [                     `THB_CR_W-1:0] s_core_req,
     // Arrays
-    output wire                           arr_rd_en,
-    output wire [      `THB_L1_SET_W-1:0] arr_rd_set,
-    output wire                           arr_rd_chunk,
-    output wire [      `THB_L1_TAG_W-1:0] arr_cmp_tag,
-    output wire [      `THB_L1_SET_W-1:0] arr_cmp_set,
-    input  wire [       `THB_L1_WAYS-1:0] arr_cmp_hit,
-    input  wire [       `THB_L1_WAYS-1:0] arr_cmp_tag_err,
-    input  wire [    `THB_L1_DATAE_W-1:0] arr_cmp_data,
-    output wire [      `THB_L1_SET_W-1:0] arr_victim_set,
-    input  wire [      `THB_L1_WAY_W-1:0] arr_victim_way,
-    output wire                           arr_tag_wr_en,
-    output wire [      `THB_L1_SET_W-1:0] arr_tag_wr_set,
-    output wire [      `THB_L1_WAY_W-1:0] arr_tag_wr_way,
-    output wire [      `THB_L1_TAG_W-1:0] arr_tag_wr_tag,
-    output wire                           arr_inv_en,
-    output wire [      `THB_L1_SET_W-1:0] arr_inv_set,
-    output wire [       `THB_L1_WAYS-1:0] arr_inv_ways,
-    output wire                           arr_data_wr_en,
-    output wire [      `THB_L1_SET_W-1:0] arr_data_wr_set,
-    output wire [      `THB_L1_WAY_W-1:0] arr_data_wr_way,
-    output wire                           arr_data_wr_chunk,
-    output wire [        `THB_BEAT_W-1:0] arr_data_wr_data,
+    output wire                                      arr_rd_en,
+    output wire [                 `THB_L1_SET_W-1:0] arr_rd_set,
+    output wire                                      arr_rd_chunk,
+    output wire [                 `THB_L1_TAG_W-1:0] arr_cmp_tag,
+    output wire [                 `THB_L1_SET_W-1:0] arr_cmp_set,
+    input  wire [                  `THB_L1_WAYS-1:0] arr_cmp_hit,
+    input  wire [                  `THB_L1_WAYS-1:0] arr_cmp_tag_err,
+    input  wire [               `THB_L1_DATAE_W-1:0] arr_cmp_data,
+    output wire [                 `THB_L1_SET_W-1:0] arr_victim_set,
+    input  wire [                 `THB_L1_WAY_W-1:0] arr_victim_way,
+    output wire                                      arr_tag_wr_en,
+    output wire [                 `THB_L1_SET_W-1:0] arr_tag_wr_set,
+    output wire [                 `THB_L1_WAY_W-1:0] arr_tag_wr_way,
+    output wire [                 `THB_L1_TAG_W-1:0] arr_tag_wr_tag,
+    output wire                                      arr_inv_en,
+    output wire [                 `THB_L1_SET_W-1:0] arr_inv_set,
+    output wire [                  `THB_L1_WAYS-1:0] arr_inv_ways,
+    output wire                                      arr_data_wr_en,
+    output wire [                 `THB_L1_SET_W-1:0] arr_data_wr_set,
+    output wire [                 `THB_L1_WAY_W-1:0] arr_data_wr_way,
+    output wire                                      arr_data_wr_chunk,
+    output wire [                   `THB_BEAT_W-1:0] arr_data_wr_data,
     // MSHRs
-    output wire [     `THB_L1_LINE_W-1:0] mshr_cam_line,
-    input  wire [      `THB_L1_MSHRS-1:0] mshr_cam_match,
-    input  wire [      `THB_L1_MSHRS-1:0] mshr_valid_vec,
-    input  wire [      `THB_L1_MSHRS-1:0] mshr_noinstall_vec,
-    input  wire [      `THB_L1_MSHRS-1:0] mshr_filled_vec,
-    input  wire [      `THB_L1_MSHRS-1:0] mshr_gen_vec,
-    input  wire [     `THB_L1_MSHR_W-1:0] mshr_free_index,
-    input  wire                           mshr_free_found,
-    output wire [     `THB_L1_MSHR_W-1:0] mshr_count_index,
-    input  wire [    `THB_L1_COUNT_W-1:0] mshr_count_value,
-    output wire                           mshr_alloc_en,
-    output wire [     `THB_L1_LINE_W-1:0] mshr_alloc_line,
-    output wire [       `THB_MTYPE_W-1:0] mshr_alloc_mtype,
-    output wire                           mshr_alloc_sysscope,
-    output wire                           mshr_alloc_noinstall,
-    output wire                           mshr_merge_en,
-    output wire [     `THB_L1_MSHR_W-1:0] mshr_merge_index,
-    output wire [          `THB_MR_W-1:0] mshr_entry,
-    output wire                           mshr_mark_en,
-    output wire [      `THB_L1_MSHRS-1:0] mshr_mark_vec,
-    input  wire                           fill_req_valid,
-    input  wire                           fill_req_buf,
-    output wire                           fill_req_take,
-    output wire                           fill_buf,
-    output wire                           fill_chunk,
-    input  wire [        `THB_BEAT_W-1:0] fill_data,
-    input  wire [     `THB_L1_LINE_W-1:0] fill_line,
-    input  wire                           fill_installable,
-    output wire                           fill_done,
+    output wire [                `THB_L1_LINE_W-1:0] mshr_cam_line,
+    input  wire [                 `THB_L1_MSHRS-1:0] mshr_cam_match,
+    input  wire [                 `THB_L1_MSHRS-1:0] mshr_valid_vec,
+    input  wire [                 `THB_L1_MSHRS-1:0] mshr_noinstall_vec,
+    input  wire [                 `THB_L1_MSHRS-1:0] mshr_filled_vec,
+    input  wire [                 `THB_L1_MSHRS-1:0] mshr_gen_vec,
+    input  wire [                `THB_L1_MSHR_W-1:0] mshr_free_index,
+    input  wire                                      mshr_free_found,
+    input  wire [                 `THB_L1_MSHRS-1:0] mshr_full_vec,
+    output wire                                      mshr_alloc_en,
+    output wire [                `THB_L1_LINE_W-1:0] mshr_alloc_line,
+    output wire [                  `THB_MTYPE_W-1:0] mshr_alloc_mtype,
+    output wire                                      mshr_alloc_sysscope,
+    output wire                                      mshr_alloc_noinstall,
+    output wire                                      mshr_merge_en,
+    output wire [                `THB_L1_MSHR_W-1:0] mshr_merge_index,
+    output wire [                     `THB_MR_W-1:0] mshr_entry,
+    output wire                                      mshr_mark_en,
+    output wire [                 `THB_L1_MSHRS-1:0] mshr_mark_vec,
+    input  wire                                      fill_req_valid,
+    input  wire                                      fill_req_buf,
+    output wire                                      fill_req_take,
+    output wire                                      fill_buf,
+    output wire                                      fill_chunk,
+    input  wire [                   `THB_BEAT_W-1:0] fill_data,
+    input  wire [                `THB_L1_LINE_W-1:0] fill_line,
+    input  wire [`THB_L1_SET_W*`THB_L1_FILLBUFS-1:0] fill_buf_sets,
+    input  wire                                      fill_installable,
+    output wire                                      fill_done,
     // Write-combining buffer
-    output wire [     `THB_L1_LINE_W-1:0] wcb_cam_line,
-    input  wire [`THB_L1_WCB_ENTRIES-1:0] wcb_cam_match,
-    input  wire [`THB_L1_WCB_ENTRIES-1:0] wcb_valid_vec,
-    input  wire [`THB_L1_WCB_ENTRIES-1:0] wcb_queued_vec,
-    input  wire [`THB_L1_WCB_ENTRIES-1:0] wcb_epoch_vec,
-    input  wire [      `THB_L1_WCB_W-1:0] wcb_free_index,
-    input  wire                           wcb_free_found,
-    input  wire [      `THB_L1_WCB_W-1:0] wcb_oldest_index,
-    input  wire                           wcb_oldest_found,
-    output wire                           wcb_write_en,
-    output wire                           wcb_write_alloc,
-    output wire [      `THB_L1_WCB_W-1:0] wcb_write_index,
-    output wire [     `THB_L1_LINE_W-1:0] wcb_write_line,
-    output wire [       `THB_MTYPE_W-1:0] wcb_write_mtype,
-    output wire                           wcb_write_chunk,
-    output wire [        `THB_MASK_W-1:0] wcb_write_mask,
-    output wire [        `THB_BEAT_W-1:0] wcb_write_data,
-    output wire [        `THB_WAVE_W-1:0] wcb_write_wave,
-    output wire                           wcb_merge_read,
-    input  wire                           wcb_write_full,
-    input  wire                           wcb_write_wave_new,
-    output wire                           wcb_push_en,
-    output wire [      `THB_L1_WCB_W-1:0] wcb_push_index,
+    output wire [                `THB_L1_LINE_W-1:0] wcb_cam_line,
+    input  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_cam_match,
+    input  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_valid_vec,
+    input  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_queued_vec,
+    input  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_epoch_vec,
+    input  wire [                 `THB_L1_WCB_W-1:0] wcb_free_index,
+    input  wire                                      wcb_free_found,
+    input  wire [                 `THB_L1_WCB_W-1:0] wcb_oldest_index,
+    input  wire                                      wcb_oldest_found,
+    output wire                                      wcb_write_en,
+    output wire                                      wcb_write_alloc,
+    output wire [                 `THB_L1_WCB_W-1:0] wcb_write_index,
+    output wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_write_select,
+    output wire [                `THB_L1_LINE_W-1:0] wcb_write_line,
+    output wire [                  `THB_MTYPE_W-1:0] wcb_write_mtype,
+    output wire                                      wcb_write_chunk,
+    output wire [                   `THB_MASK_W-1:0] wcb_write_mask,
+    output wire [                   `THB_BEAT_W-1:0] wcb_write_data,
+    output wire [                   `THB_WAVE_W-1:0] wcb_write_wave,
+    output wire                                      wcb_merge_read,
+    input  wire                                      wcb_write_full,
+    input  wire                                      wcb_write_wave_new,
+    output wire                                      wcb_push_en,
+    output wire [                 `THB_L1_WCB_W-1:0] wcb_push_index,
     // Crossbar port
-    output wire                           push0_en,
-    output wire [          `THB_SC_W-1:0] push0_cmd,
-    output wire                           push1_en,
-    output wire [          `THB_SC_W-1:0] push1_cmd,
-    input  wire                           sendq_room,
-    output wire                           slot_alloc_en,
-    output wire [        `THB_XREQ_W-1:0] slot_alloc_req,
-    output wire [        `THB_BEAT_W-1:0] slot_alloc_data,
-    output wire [        `THB_MASK_W-1:0] slot_alloc_mask,
-    output wire [          `THB_MR_W-1:0] slot_alloc_entry,
-    output wire                           slot_alloc_respond,
-    input  wire [     `THB_L1_SLOT_W-1:0] slot_free_index,
-    input  wire                           slot_free_found,
+    output wire                                      push0_en,
+    output wire [                     `THB_SC_W-1:0] push0_cmd,
+    output wire                                      push1_en,
+    output wire [                     `THB_SC_W-1:0] push1_cmd,
+    input  wire                                      sendq_room,
+    output wire                                      slot_alloc_en,
+    output wire [                   `THB_XREQ_W-1:0] slot_alloc_req,
+    output wire [                   `THB_BEAT_W-1:0] slot_alloc_data,
+    output wire [                   `THB_MASK_W-1:0] slot_alloc_mask,
+    output wire [                     `THB_MR_W-1:0] slot_alloc_entry,
+    output wire                                      slot_alloc_respond,
+    input  wire [                `THB_L1_SLOT_W-1:0] slot_free_index,
+    input  wire                                      slot_free_found,
     // Scope unit
-    input  wire                           cur_gen,
-    input  wire                           cur_epoch,
-    output wire                           scope_start_en,
-    output wire [                    1:0] scope_start_kind,
-    output wire                           scope_start_rel,
-    output wire                           scope_start_rel_sys,
-    output wire                           scope_start_acq,
-    output wire                           scope_start_acq_sys,
-    input  wire [         `THB_WAVES-1:0] scope_rel_done_vec,
-    input  wire [         `THB_WAVES-1:0] scope_idle_vec,
-    output wire                           scope_rel_clear_en,
-    output wire                           item_inc_en,
-    output wire                           wave_wr_inc_en,
-    output wire                           ld_inc_en,
-    output wire [        `THB_WAVE_W-1:0] d_wave,
-    output wire [    `THB_CORE_TAG_W-1:0] d_tag,
+    input  wire                                      cur_gen,
+    input  wire                                      cur_epoch,
+    output wire                                      scope_start_en,
+    output wire [                               1:0] scope_start_kind,
+    output wire                                      scope_start_rel,
+    output wire                                      scope_start_rel_sys,
+    output wire                                      scope_start_acq,
+    output wire                                      scope_start_acq_sys,
+    input  wire [                    `THB_WAVES-1:0] scope_rel_done_vec,
+    input  wire [                    `THB_WAVES-1:0] scope_idle_vec,
+    output wire                                      scope_rel_clear_en,
+    output wire                                      item_inc_en,
+    output wire                                      wave_wr_inc_en,
+    output wire                                      ld_inc_en,
+    output wire [                   `THB_WAVE_W-1:0] d_wave,
+    output wire [               `THB_CORE_TAG_W-1:0] d_tag,
     // Load hits
-    output wire                           hit_push,
-    input  wire                           hit_push_ready,
-    output wire [        `THB_BEAT_W-1:0] hit_data,
+    output wire                                      hit_push,
+    input  wire                                      hit_push_ready,
+    output wire [                   `THB_BEAT_W-1:0] hit_data,
     // Error events
-    output wire                           m_evt_valid,
-    output wire [         `THB_EVT_W-1:0] m_evt_data
+    output wire                                      m_evt_valid,
+    output wire [                    `THB_EVT_W-1:0] m_evt_data
 );
 
 
@@ -167,6 +168,8 @@ module thb_l1_pipe (
   wire                       d_fill_buf;
   wire                       d_fill_chunk;
   wire [           CR_W-1:0] d_req;
+  wire [          SET_W-1:0] d_wr_set;
+  wire                       d_wr_chunk;
   wire [           WAYS-1:0] d_hit;
   wire [           WAYS-1:0] d_tag_err;
   wire [`THB_L1_DATAE_W-1:0] d_data;
@@ -204,6 +207,9 @@ module thb_l1_pipe (
       .d_park_line    (d_park_line),
       .d_fill_buf     (d_fill_buf),
       .d_fill_chunk   (d_fill_chunk),
+      .fill_buf_sets  (fill_buf_sets),
+      .d_wr_set       (d_wr_set),
+      .d_wr_chunk     (d_wr_chunk),
       .d_req          (d_req),
       .d_hit          (d_hit),
       .d_tag_err      (d_tag_err),
@@ -328,8 +334,10 @@ module thb_l1_pipe (
       .found(wcb_open_found)
   );
 
-  assign mshr_count_index = mshr_open_index;
-  wire merge_full = (mshr_count_value == `THB_L1_MERGE);
+  // At most one open MSHR exists per line, so its full flag is taken by an
+  // AND-OR of the open vector. A select by the encoded index would put the
+  // 64-way encoder and a 64-way select on the replay path.
+  wire merge_full = |(mshr_open & mshr_full_vec);
 
   // ===========================================================================
   // Decide
@@ -432,6 +440,7 @@ module thb_l1_pipe (
   assign wcb_write_en = store_go;
   assign wcb_write_alloc = !wcb_open_found;
   assign wcb_write_index = wcb_open_index;
+  assign wcb_write_select = wcb_open;
   assign wcb_write_line = line;
   assign wcb_write_mtype = mtype;
   assign wcb_write_chunk = chunk;
@@ -525,7 +534,7 @@ module thb_l1_pipe (
   end
 
   assign arr_inv_en = err_inval || bypass_inval || fill_install0;
-  assign arr_inv_set = fill_op ? fill_set : set;
+  assign arr_inv_set = d_wr_set;
   assign arr_inv_ways = fill_op ? ({{(WAYS - 1) {1'b0}}, 1'b1} << arr_victim_way) :
       ((d_tag_err | (data_err ? d_hit : {WAYS{1'b0}})) & {WAYS{err_inval}}) |
       (d_hit & {WAYS{bypass_inval}});
@@ -536,9 +545,9 @@ module thb_l1_pipe (
   assign arr_tag_wr_tag = fill_line[LINE_W-1:SET_W];
 
   assign arr_data_wr_en = fill_install0 || fill_install1 || store_hit;
-  assign arr_data_wr_set = fill_op ? fill_set : set;
+  assign arr_data_wr_set = d_wr_set;
   assign arr_data_wr_way = fill_install0 ? arr_victim_way : fill_op ? fill_way_reg : hit_way;
-  assign arr_data_wr_chunk = fill_op ? d_fill_chunk : chunk;
+  assign arr_data_wr_chunk = d_wr_chunk;
   assign arr_data_wr_data = fill_op ? fill_data : store_merged;
 
   assign tag_change = arr_inv_en || arr_tag_wr_en;
