@@ -527,19 +527,14 @@ Weaknesses and Unmeasured Figures
      - Without it a stream of decoded blocks held back every answering read
        until the decoder stopped, and the codec rate case ran at 6.2 cycles
        a block. No figure of raw fill bandwidth has been taken since.
-   * - ``thb_l2_zevict`` takes the next four eviction beats as one block,
-       line 0 from the respin and line 1 from its replay. The replay can
-       pick another victim, and the beats of two blocks would then be
-       compressed together
-     - Found by reading, not seen by the slice test's beat monitor. The
-       monitor did find the data array returning line 1 of a block before
-       line 0, which the data engine now prevents. Recording the line of
-       every WBB entry in ``thb_l2_zevict`` and holding line 0 until line 1
-       of the same block arrives is the planned fix.
-   * - A managed eviction macro waits in the data engine until every earlier
-       managed eviction beat has come back from the data array
-     - Keeps the lines of a block in order for the compressor side. The cost
-       to the eviction rate of compressed blocks is not measured.
+   * - ``thb_l2_zevict`` pairs the head of its line 0 queue with the head
+       of its line 1 queue, line 0 from the respin and line 1 from its
+       replay. The replay can pick another victim, and a line 0 would then
+       be left without its line 1, so the beats of two blocks would be
+       compressed together from then on
+     - Found by reading, not seen by the slice test's beat monitor. Holding
+       the block address with each queued line and checking it at the pair
+       would catch it.
    * - A WBB entry that receives no payload is closed with an empty write,
        which still issues an AXI write without strobes
      - The WBB has no way to drop an allocated entry

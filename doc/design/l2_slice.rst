@@ -562,10 +562,10 @@ beats, but the row it reads holds none of its line, so its check result is
 not logged.
 
 The data array can return the reads of two macros out of order when they go
-to different banks. ``thb_l2_zevict`` takes the eviction beats of a managed
-block as line 0 then line 1, so a managed eviction macro starts only when
-every earlier managed eviction beat has come back. A counter of managed
-eviction reads in flight holds it.
+to different banks. The two lines of a managed block sit in different banks,
+so the engine marks each managed eviction beat with its line
+(``THB_DEST_LINE``, in place of the last flag) and ``thb_l2_zevict`` puts
+them back in order. Managed evictions issue back to back.
 
 
 Every engine command enters a two-entry command stage in
@@ -732,12 +732,16 @@ WBB entries exceed the reservations by three (``wbb_spare``), and otherwise
 the operation is replayed unchanged.
 
 Both eviction passes of a managed block mark their macro
-(``THB_MAC_EV_MANAGED``), and the data engine carries the mark into the
-destination tag of the array reads (``THB_DEST_ZCOMP``). Those beats go to
-``thb_l2_zevict`` instead of the WBB, line 0 first. The final eviction of the
-block also pushes the block address into the code queue, and arbitration
-grants an operation only while the queue has a slot for it and for every
-operation between A and D.
+(``THB_MAC_EV_MANAGED``), and the data engine carries the mark and the line
+of the block into the destination tag of the array reads
+(``THB_DEST_ZCOMP``, ``THB_DEST_LINE``). Those beats go to
+``thb_l2_zevict`` instead of the WBB, into one queue per line. Line 0 of
+every block sits in banks 0 and 1 and line 1 in banks 2 and 3, so the beats
+of each queue arrive in eviction order, and the compressor side takes two
+beats of line 0 and then two of line 1. The final eviction of the block also
+pushes the block address into the code queue, and arbitration grants an
+operation only while the queue has a slot for it and for every operation
+between A and D.
 
 The code queue looks the block up and passes its format, clear value and
 compress enable to ``thb_l2_zevict``. With compression enabled, the four

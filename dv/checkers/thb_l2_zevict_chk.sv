@@ -10,7 +10,8 @@ module thb_l2_zevict_chk (
     input logic                     clk,
     input logic                     rst_n,
     input logic                     s_beat_valid,
-    input logic                     beat_queue_ready,
+    input logic                     s_beat_line,
+    input logic [              1:0] line_queue_ready,
     input logic                     s_surf_valid,
     input logic                     surf_queue_ready,
     input logic                     code_push,
@@ -23,7 +24,7 @@ module thb_l2_zevict_chk (
 
   // Queues have no back-pressure, so they must never overflow
   a_beat_room :
-  assert property (@(posedge clk) disable iff (!rst_n) s_beat_valid |-> beat_queue_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) s_beat_valid |-> line_queue_ready[s_beat_line]);
 
   a_surf_room :
   assert property (@(posedge clk) disable iff (!rst_n) s_surf_valid |-> surf_queue_ready);
@@ -42,7 +43,8 @@ bind thb_l2_zevict thb_l2_zevict_chk u_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .s_beat_valid    (s_beat_valid),
-    .beat_queue_ready(u_beats.s_ready),
+    .s_beat_line     (s_beat_line),
+    .line_queue_ready(line_ready),
     .s_surf_valid    (s_surf_valid),
     .surf_queue_ready(u_surfaces.s_ready),
     .code_push       (code_push),

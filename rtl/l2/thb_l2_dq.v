@@ -178,32 +178,6 @@ module thb_l2_dq #(
 
   assign steps_left = steps & ~(4'b0001 << step);
 
-  // Managed eviction order
-  // The data array can return the reads of two macros out of order, and the
-  // compressor side takes the lines of a block in eviction order. A managed
-  // eviction therefore starts only once every earlier managed eviction beat
-  // has come back.
-  reg  [2:0] zev_out_reg;
-  wire       zev_wait;
-  wire       zev_issue;
-  wire       zev_return;
-
-  assign zev_wait = mac_valid && mac_ev && mac[`THB_MAC_EV_MANAGED] && !steps_loaded_reg &&
-      (zev_out_reg != 3'd0);
-  assign zev_issue = e1_from_mac && advance && mac_ev && mac[`THB_MAC_EV_MANAGED] &&
-      ((step == STEP_EV0[1:0]) || (step == STEP_EV1[1:0]));
-  assign zev_return = s_rd_valid && s_rd_dest[`THB_DEST_EVICT] && s_rd_dest[`THB_DEST_ZCOMP];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      zev_out_reg <= 3'd0;
-    end else if (zev_issue && !zev_return) begin
-      zev_out_reg <= zev_out_reg + 3'd1;
-    end else if (zev_return && !zev_issue) begin
-      zev_out_reg <= zev_out_reg - 3'd1;
-    end
-  end
-
   // Fill beats first, except inside a macro, so the two halves of an
   // eviction stay adjacent as the data array requires of a pair. A macro with
   // nothing left to issue retires at once. A waiting macro also takes the
@@ -213,10 +187,10 @@ module thb_l2_dq #(
   wire mac_turn;
   wire mac_first;
 
-  assign mac_turn = mac_turn_reg && mac_valid && (steps != 4'd0) && !zev_wait;
+  assign mac_turn = mac_turn_reg && mac_valid && (steps != 4'd0);
   assign mac_first = steps_loaded_reg || !fill_valid || mac_turn;
-  assign e1_from_fill = fill_valid && (!mac_first || zev_wait);
-  assign e1_from_mac = mac_first && mac_valid && (steps != 4'd0) && !zev_wait;
+  assign e1_from_fill = fill_valid && !mac_first;
+  assign e1_from_mac = mac_first && mac_valid && (steps != 4'd0);
   assign e1_valid = e1_from_fill || e1_from_mac;
   assign fill_pop = e1_from_fill && advance;
   assign mac_pop = mac_valid && ((steps == 4'd0) || (mac_first && advance && (steps_left == 4'd0)));
@@ -284,6 +258,9 @@ module thb_l2_dq #(
         evd[`THB_DEST_EVICT] = 1'b1;
         evd[`THB_DEST_WBB_MSB:`THB_DEST_WBB_LSB] = mac[`THB_MAC_EV_WBB_MSB:`THB_MAC_EV_WBB_LSB];
         evd[`THB_DEST_LAST] = step_last_half;
+        if (mac[`THB_MAC_EV_MANAGED]) begin
+          evd[`THB_DEST_LINE] = mac[`THB_MAC_EV_WAY_LSB];
+        end
         evd[`THB_DEST_DIRTY_MSB:`THB_DEST_DIRTY_LSB] = ev_dirty_half;
         evd[`THB_DEST_POIS_MSB:`THB_DEST_POIS_LSB] = ev_pois_half;
         evd[`THB_DEST_ZCOMP] = mac[`THB_MAC_EV_MANAGED];

@@ -103,6 +103,9 @@
 `define THB_DEST_WBB_LSB      0
 `define THB_DEST_WBB_MSB      6
 `define THB_DEST_LAST         7
+// Managed eviction beat: line of the block, which takes the place of the last
+// flag because the compressor writes the WBB itself
+`define THB_DEST_LINE         7
 `define THB_DEST_DIRTY_LSB    8
 `define THB_DEST_DIRTY_MSB    9
 `define THB_DEST_POIS_LSB     10

@@ -120,6 +120,7 @@ module thb_l2_slice_zpath (
       .clk(clk),
       .rst_n(rst_n),
       .s_beat_valid(zev_beat),
+      .s_beat_line(rd_dest[`THB_DEST_LINE]),
       .s_beat_wbb(rd_dest[`THB_DEST_WBB_MSB:`THB_DEST_WBB_LSB]),
       .s_beat_data(rd_data),
       .s_beat_poison  ({{4{rd_dest[`THB_DEST_POIS_LSB+1]}}, {4{rd_dest[`THB_DEST_POIS_LSB]}}} |

@@ -9,8 +9,9 @@
 module thb_l2_zevict (
     input  wire                     clk,
     input  wire                     rst_n,
-    // Eviction beats of managed blocks, line 0 then line 1
+    // Eviction beats of managed blocks, both halves of a line in order
     input  wire                     s_beat_valid,
+    input  wire                     s_beat_line,
     input  wire [`THB_L2_WBB_W-1:0] s_beat_wbb,
     input  wire [  `THB_BEAT_W-1:0] s_beat_data,
     input  wire [`THB_POISON_W-1:0] s_beat_poison,
@@ -44,14 +45,22 @@ module thb_l2_zevict (
   localparam MODE_FEED = 2'd1;
   localparam MODE_RAW = 2'd2;
   localparam INFO_W = 2 * WBB_W;
+  localparam LINE_DEPTH = 32;
 
   // ===========================================================================
   // Queues
   // ===========================================================================
 
-  // At most eight blocks sit between the decide stage and their code write,
-  // because the code queue holds eight entries, and the first line of a ninth
-  // block can arrive before its entry is queued
+  // The two lines of a block sit in different banks, so the data array can
+  // return them in either order. Each line has its own queue, and the line
+  // reads of one queue come back in eviction order because they share their
+  // banks. At most eight blocks sit between the decide stage and their code
+  // write, because the code queue holds eight entries, and a few more can
+  // have line 0 evicted ahead of their entry.
+  wire [           1:0] line_valid;
+  wire [           1:0] line_ready;
+  wire [BEAT_ROW_W-1:0] line_row  [0:1];
+  wire [           1:0] line_pop;
   wire                  beat_valid;
   wire [BEAT_ROW_W-1:0] beat_row;
   wire                  beat_pop;
@@ -60,23 +69,37 @@ module thb_l2_zevict (
   wire                  surf_pop;
   wire                  code_push;
   wire [           3:0] code_value;
+  reg  [           1:0] index_reg;
+
+  genvar l;
+  generate
+    for (l = 0; l < 2; l = l + 1) begin : gen_line
+      /* verilator lint_off PINCONNECTEMPTY */
+      thb_fifo_ram #(
+          .WIDTH(BEAT_ROW_W),
+          .DEPTH(LINE_DEPTH)
+      ) u_beats (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(s_beat_valid && (s_beat_line == l)),
+          .s_ready(line_ready[l]),
+          .s_data ({s_beat_wbb, s_beat_poison, s_beat_data}),
+          .m_valid(line_valid[l]),
+          .m_ready(line_pop[l]),
+          .m_data (line_row[l]),
+          .count  ()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+
+      assign line_pop[l] = beat_pop && (index_reg[1] == l);
+    end
+  endgenerate
+
+  // Line 0 of a block first, then line 1
+  assign beat_valid = line_valid[index_reg[1]];
+  assign beat_row   = line_row[index_reg[1]];
 
   /* verilator lint_off PINCONNECTEMPTY */
-  thb_fifo_ram #(
-      .WIDTH(BEAT_ROW_W),
-      .DEPTH(64)
-  ) u_beats (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(s_beat_valid),
-      .s_ready(),
-      .s_data ({s_beat_wbb, s_beat_poison, s_beat_data}),
-      .m_valid(beat_valid),
-      .m_ready(beat_pop),
-      .m_data (beat_row),
-      .count  ()
-  );
-
   thb_fifo #(
       .WIDTH(SURF_W),
       .DEPTH(8)
@@ -121,7 +144,6 @@ module thb_l2_zevict (
   // A raw block is written only when no compressed block is in flight, so
   // the WBB writes and the codes of all blocks stay in eviction order
   reg  [       1:0] mode_reg;
-  reg  [       1:0] index_reg;
   reg  [ WBB_W-1:0] entry0_reg;
   reg  [       3:0] inflight_reg;
   wire              start_feed;
@@ -294,6 +316,6 @@ module thb_l2_zevict (
   assign m_wbb_last = close_reg ? 1'b1 : raw_now ? index_reg[0] : comp_entry_last;
 
   wire unused_ok;
-  assign unused_ok = &{1'b0, info_valid};
+  assign unused_ok = &{1'b0, info_valid, line_ready};
 
 endmodule
