@@ -764,9 +764,20 @@ compressor, a metadata line.
 Code queue
 ----------
 
-The code queue (``thb_l2_code``, 8 entries) takes at most one entry a decide.
+The code queue (``thb_l2_code``) takes at most one entry a decide.
 An entry holds the code write of an evicted block and the code read of a pair
-fill decided in the same pass, and the write is sent first. Because reads and
+fill decided in the same pass, and the write is sent first. An entry passes
+two stages. The look stage finds the surface of an evicted block through the
+lookup port, which the tag pipeline owns whenever it needs it, passes the
+surface to ``thb_l2_zevict`` and moves the entry to the issue queue. It takes
+one entry every two cycles. The issue stage sends the code write once the
+compressor returns the block's code, then the read. The surfaces of later
+blocks are therefore looked up while earlier blocks are still being
+compressed, and blocks pass at the compressor's rate. A read with no entry
+ahead of it goes to the metadata cache straight from the decide queue.
+
+Both queues hold 8 entries, and ``code_count`` is the sum of their
+occupancies, which the decide stage keeps at 8 or less. Because reads and
 writes leave in decide order, a fill that follows the eviction of its own
 block reads the code the eviction wrote. The read carries the tracker index
 as its tag, and the response is stored in the tracker. The slice always

@@ -2769,10 +2769,21 @@ module tb_l2_slice;
   logic [3:0] code_written [logic [39:0]];
   logic [3:0] code_packed  [logic [39:0]];
 
+  // Blocks whose surface was looked up, waiting for their code write
+  logic [39:0] code_looked[$];
+
   always @(posedge clk) begin
-    if (rst_n && u_dut.meta_code_in_valid && u_dut.meta_code_in_ready &&
-        (u_dut.meta_code_in_op == `THB_META_OP_WRITE) && (u_dut.u_zpath.u_code.state_reg == 2'd2)) begin
-      code_written[u_dut.u_zpath.u_code.head_block] = u_dut.code_value;
+    if (!rst_n) code_looked.delete();
+    if (rst_n && u_dut.u_zpath.u_code.look_done) begin
+      code_looked.push_back(u_dut.u_zpath.u_code.head_block);
+    end
+    if (rst_n && u_dut.u_zpath.u_code.write_done && (code_looked.size() != 0)) begin
+      logic [39:0] block;
+      block = code_looked.pop_front();
+      if (u_dut.meta_code_in_valid && u_dut.meta_code_in_ready &&
+          (u_dut.meta_code_in_op == `THB_META_OP_WRITE)) begin
+        code_written[block] = u_dut.code_value;
+      end
     end
     // Blocks leave the compressor side in the order their first beats entered
     if (rst_n && u_dut.u_zpath.u_zevict.code_push && (zev_order.size() != 0)) begin

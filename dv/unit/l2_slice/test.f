@@ -14,6 +14,7 @@ dv/checkers/thb_l2_evq_chk.sv
 dv/checkers/thb_l2_quar_chk.sv
 dv/checkers/thb_l2_zfill_chk.sv
 dv/checkers/thb_l2_zevict_chk.sv
+dv/checkers/thb_l2_code_chk.sv
 dv/checkers/thb_zdecomp_chk.sv
 dv/checkers/thb_l2_slice_amo_chk.sv
 dv/common/thb_axi_mem.sv
