@@ -398,6 +398,7 @@ module thb_l2_slice #(
   wire                          trk_rd_ready;
   wire [       `THB_ADDR_W-1:0] trk_rd_addr;
   wire [                   3:0] trk_rd_sectors;
+  wire [                   3:0] trk_rd_even;
   wire [                   7:0] trk_rd_tag;
   wire                          trk_fill_ready;
   wire                          rd_req_meta;
@@ -728,11 +729,17 @@ module thb_l2_slice #(
   assign match_line = tag_match_valid ? tag_match_line : sib_line;
   assign sib_grant = sib_valid && !tag_match_valid;
 
+  // Only a block payload reads more than four sectors. An odd count of those
+  // is rounded up to whole 64-byte beats, because memory returns an odd
+  // count in 32-byte beats.
+  assign trk_rd_even = (trk_rd_sectors > 4'd4) ? (trk_rd_sectors + {3'd0, trk_rd_sectors[0]}) :
+      trk_rd_sectors;
+
   // Memory reads: metadata lines first, since data trackers may wait on them
   assign rd_req_meta = meta_rd_valid;
   assign rd_req_valid = meta_rd_valid || trk_rd_valid;
   assign rd_req_addr = meta_rd_valid ? meta_rd_addr : trk_rd_addr;
-  assign rd_req_sectors = meta_rd_valid ? 4'd2 : trk_rd_sectors;
+  assign rd_req_sectors = meta_rd_valid ? 4'd2 : trk_rd_even;
   assign rd_req_tag = meta_rd_valid ? {{(8 - `THB_META_TRK_W) {1'b0}}, meta_rd_tag} : trk_rd_tag;
   assign meta_rd_ready = rd_req_ready;
   assign trk_rd_ready = rd_req_ready && !meta_rd_valid;
