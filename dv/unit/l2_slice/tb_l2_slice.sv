@@ -3164,8 +3164,55 @@ module tb_l2_slice;
     end
     wait_idle();
     cycles_per_block = real'(dec_last - dec_first) / real'(dec_blocks - blocks0 - 1);
-    $display("decoder rate: %0.2f cycles a block over %0d blocks (target 4)", cycles_per_block,
+    $display("FIGURE decoder rate: %0.2f cycles a block over %0d blocks (target 4)", cycles_per_block,
              dec_blocks - blocks0);
+    credit_delay_max = 4;
+    u_mem.set_backpressure(90, 90, 90, 90, 90);
+  endtask
+
+  // Blocks through the compressor on the write-backs of a flush all
+  longint comp_blocks = 0;
+  longint comp_first = 0;
+  longint comp_last = 0;
+  bit     comp_window = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && comp_window && u_dut.u_zpath.u_zevict.code_push) begin
+      comp_blocks++;
+      if (comp_first == 0) comp_first = cycle;
+      comp_last = cycle;
+    end
+  end
+
+  task automatic case_compressor_rate();
+    logic [39:0] blocks[$];
+    real cycles_per_block;
+    $display("case: compressor rate on the write-backs of a flush all");
+    u_mem.set_backpressure(100, 100, 100, 100, 100);
+    credit_delay_max = 1;
+    thb_zcodec_stim_pkg::cases.delete();
+    thb_zcodec_stim_pkg::add_planes(`THB_ZFMT_D24);
+    thb_zcodec_stim_pkg::add_two_planes(`THB_ZFMT_D24);
+    for (int n = 0; n < 64; n++) begin
+      logic [39:0] a;
+      a = block_addr(2, 24 + n / 32, 9'(n % 32));
+      issue(n % 8, `THB_XOP_WRITE, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a,
+            thb_zcodec_stim_pkg::cases[n%thb_zcodec_stim_pkg::cases.size()].block, {256{1'b1}});
+      blocks.push_back(a);
+    end
+    wait_idle();
+    comp_blocks = 0;
+    comp_first  = 0;
+    comp_window = 1'b1;
+    flush_codes();
+    wait_idle();
+    comp_window = 1'b0;
+    foreach (blocks[i]) check_stored_full(blocks[i]);
+    if (comp_blocks < 2) $fatal(1, "MISMATCH the flush passed %0d blocks through the compressor",
+                                comp_blocks);
+    cycles_per_block = real'(comp_last - comp_first) / real'(comp_blocks - 1);
+    $display("FIGURE compressor rate: %0.2f cycles a block over %0d blocks (target 4)",
+             cycles_per_block, comp_blocks);
     credit_delay_max = 4;
     u_mem.set_backpressure(90, 90, 90, 90, 90);
   endtask
@@ -3417,6 +3464,8 @@ module tb_l2_slice;
       setup_surfaces();
       case_fill_latency_codes();
       case_evict_pressure();
+      case_codec_rate();
+      case_compressor_rate();
       case_code_read_timeout();
       final_check();
       $display("TEST PASSED");
