@@ -513,15 +513,16 @@ Weaknesses and Unmeasured Figures
        per line) is exercised only by the metadata flush of the managed
        eviction case
      - No test evicts a dirty metadata line yet
-   * - The decoder rate with every depth read missing is 4.98 cycles a
-       block (target 4), in ``case_codec_rate`` of the ``l2_slice`` test,
-       seed 1
-     - The unit alone takes one block every four cycles for every code and
-       format (``zdecomp`` test). In the slice the data engine issues one
-       data array command a cycle, and each decoded block needs four fill
-       writes and the read that answers it, so five cycles a block is its
-       bound. Forwarding decoded beats to the response, or a data array that
-       takes a read beside a write, is needed for four.
+   * - The decoder rate with every depth read missing is 4.49 cycles a
+       block (target 4), in ``case_codec_rate`` of the ``l2_slice`` test's
+       ``depth`` run, seed 1
+     - A decoded block now takes two data array commands, one block write
+       and the read that answers it, so the array no longer bounds the rate.
+       The decoder takes one block every four cycles whenever a block is
+       waiting. About the first half of the case's blocks reach it further
+       apart than that, as their payload reads return with the memory
+       model's random latency, and the figure is taken from the first block
+       to the last.
    * - A waiting data macro takes the cycle after each fill beat, so raw
        fill beats can be slowed to one every other cycle while macros wait
      - Without it a stream of decoded blocks held back every answering read

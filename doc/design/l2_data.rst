@@ -62,7 +62,8 @@ Ports
 =====
 
 The ports are listed below. ``DEST_W`` is a parameter (default 16).
-``QUEUE_DEPTH`` (default 4) sets the depth of each bank queue.
+``QUEUE_DEPTH`` (default 4) sets the depth of each bank queue and
+``SIDE_DEPTH`` (default 2) the depth of each side queue.
 
 .. list-table:: Ports
    :header-rows: 1
@@ -115,6 +116,28 @@ The ports are listed below. ``DEST_W`` is a parameter (default 16).
      - in
      - ``DEST_W``
      - Returned with the read data
+   * - ``s_cmd_block``
+     - in
+     - 1
+     - On a write, write the four halves of the way pair of ``s_cmd_way``
+       from the side queues
+   * - ``s_side_write``
+     - in
+     - 1
+     - Write of one half of a block into a side queue, only while
+       ``side_room`` is high
+   * - ``s_side_bank``
+     - in
+     - 2
+     - Bank of the half, ``{way[0], half}``
+   * - ``s_side_data``
+     - in
+     - 512
+     - Data of the half
+   * - ``side_room``
+     - out
+     - 1
+     - The side queue of ``s_side_bank`` has room
    * - ``m_rd_valid``
      - out
      - 1
@@ -149,7 +172,8 @@ The ports are listed below. ``DEST_W`` is a parameter (default 16).
      - A command, read or write back is in flight
 
 ``s_cmd_ready`` depends on the bank of the offered command, because it is
-the ready of that bank's queue. It is low while ``rst_n`` is low, and so is
+the ready of that bank's queue. For a block write it is the ready of all
+four queues. It is low while ``rst_n`` is low, and so is
 ``m_rd_valid``. The issuer must reserve room for every read beat before it
 sends the read.
 
@@ -242,6 +266,17 @@ A write whose byte enables cover each word either fully or not at all is a
 whole-word write. It is written in one bank cycle to the word RAMs it covers,
 with check bits computed at acceptance.
 
+A block write fills a whole managed block, the two lines of a way pair, with
+one command. Its four halves are written beforehand into the side queues,
+one per bank, one half a cycle, with their check bits computed as they are
+written. The block write then enters all four bank queues in one cycle with
+the row ``{set, way[3:1]}`` and every byte enabled, taking the head of each
+side queue. The side queues are therefore read in the order in which block
+writes arrive, and every block write must find all four of its halves
+there. ``s_cmd_way[0]``, ``s_cmd_half``, ``s_cmd_mask`` and ``s_cmd_data``
+are ignored, and ``s_cmd_block`` is ignored on a read. A block write is
+never one half of a pair.
+
 A write that covers part of any word is a merge. It reads the row through the
 read pipeline, without a read beat, and stays at the head of its bank queue
 until the data-out stage merges its bytes into the corrected row, re-encodes
@@ -277,8 +312,8 @@ uncorrectable word found by a merge is not reported at the ports.
 Reset
 =====
 
-The queues, the pipeline valids, the pair state and the bank access
-registers are reset. The arrays are not reset and come up random. A command
+The queues, the side queues, the pipeline valids, the pair state and the
+bank access registers are reset. The arrays are not reset and come up random. A command
 offered during reset is taken in the first cycle after ``rst_n`` rises. A
 reset discards queued commands and reads in flight. A write accepted shortly
 before reset may or may not have reached the array.
@@ -404,10 +439,14 @@ for bandwidth; single-bit and double-bit flips through ``mem_reg``, including
 flips raced by writes to the same row; and resets in mid-traffic followed by
 more traffic.
 
+The random traffic includes block writes (one command in 16), whose halves
+are written to the side queues in a random bank order before the command.
+
 The checker asserts one access per bank per cycle, one read issue per cycle,
 no command in a bank during a merge, adjacent issue of pair halves, the
 fixed read latency, per-bank order against a reference queue, a stable held
-command, and that every read beat is returned exactly once.
+command, that every read beat is returned exactly once, and that a block
+write finds its four halves and a side write finds room.
 
 The test is built and run from the repository root as follows.
 
@@ -455,7 +494,7 @@ stream of 2000 read beats of known rows, offered back to back.
      - 64.00 bytes a cycle on every seed
    * - Read bandwidth, random halves, pairs and singles
      - none
-     - 62.30 to 62.48 bytes a cycle
+     - 61.72 to 62.29 bytes a cycle
 
 The highest read latency seen over a whole run, with queueing, was 19
 cycles. Each seed runs in about 1.5 seconds after a build of about two

@@ -547,9 +547,12 @@ tracker's memory read. The engine expands a macro into half-line commands,
 reads the wait-data RAM one cycle ahead, and sends each half to the data array
 and, for a write to memory, to the WBB. Fill beats enter a separate queue and
 take priority between macros, but a waiting macro takes the cycle after each
-fill beat, and a macro with no command retires at once. Decoded blocks write
-a fill beat every cycle, and the reads that answer them would otherwise wait
-until the decoder stops. Array read data returns with a destination
+fill write, and a macro with no command retires at once. Raw fills can write
+every cycle, and the reads that answer them would otherwise wait. The four
+beats of a whole block from ``thb_l2_zfill`` (decoded, or RAW past the
+decompressor) go to the data array's side queues without a command, and the
+fourth also sends one block write (``THB_DEST_BLOCK`` on a write), so a block
+takes one command instead of four. Array read data returns with a destination
 tag: a response beat (wait entry, error, error-only) or an eviction beat (WBB
 entry, last, dirty and poisoned sectors of the half).
 
@@ -811,9 +814,9 @@ A pair tracker takes its steps in the order below.
    So does a one-row block whose row is written whole in that cycle.
 #. Otherwise a coded block enters ``thb_zdecomp`` whole, one cycle after its
    read.
-   The decoded beats go to the data array as whole-half fill writes, with
-   the line of the allocating request first, ahead of raw fill beats, and
-   the fourth one completes the fill. The decompressor sends the verdict of
+   The decoded beats go to the data array's side queues, with the line of
+   the allocating request first, ahead of raw fill beats, and the fourth
+   one sends the block write, which completes the fill. The decompressor sends the verdict of
    a block with its fourth beat.
 #. A RAW block has no code to check, so it passes the decompressor. Its
    four rows leave from the RAM output on consecutive cycles, the line of

@@ -23,6 +23,11 @@ module thb_l2_data_chk #(
     input wire [  `THB_BEAT_W-1:0] s_cmd_data,
     input wire                     s_cmd_pair,
     input wire [       DEST_W-1:0] s_cmd_dest,
+    input wire                     s_cmd_block,
+    input wire                     s_side_write,
+    input wire                     side_room,
+    input wire [        BANKS-1:0] side_valid,
+    input wire                     block_accept,
     input wire                     m_rd_valid,
     input wire                     busy,
     input wire                     cmd_accept,
@@ -53,7 +58,7 @@ module thb_l2_data_chk #(
   property p_cmd_stable;
     @(posedge clk) disable iff (!rst_n) (s_cmd_valid && !s_cmd_ready) |=> (s_cmd_valid && $stable(
         {s_cmd_write, s_cmd_set, s_cmd_way, s_cmd_half, s_cmd_mask,
-                                 s_cmd_data, s_cmd_pair, s_cmd_dest}
+                                 s_cmd_data, s_cmd_pair, s_cmd_dest, s_cmd_block}
     ));
   endproperty
   a_cmd_stable :
@@ -161,9 +166,29 @@ module thb_l2_data_chk #(
           end
         end
       end
-      if (cmd_accept) order_queue[cmd_bank].push_back({cmd_rmw, cmd_row});
+      if (block_accept) begin
+        for (int b = 0; b < BANKS; b++) order_queue[b].push_back({1'b0, cmd_row});
+      end else if (cmd_accept) begin
+        order_queue[cmd_bank].push_back({cmd_rmw, cmd_row});
+      end
     end
   end
+
+  // ===========================================================================
+  // Block writes
+  // ===========================================================================
+
+  // A block write is a write, never part of a pair, and finds all four of
+  // its halves in the side queues
+  a_block_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_cmd_valid && s_cmd_block) |-> (s_cmd_write && !pair_open_reg));
+
+  a_block_halves :
+  assert property (@(posedge clk) disable iff (!rst_n) block_accept |-> (&side_valid));
+
+  a_side_room :
+  assert property (@(posedge clk) disable iff (!rst_n) s_side_write |-> side_room);
 
   a_bank_order :
   assert property (@(posedge clk) disable iff (!rst_n) !order_error_reg);

@@ -7,7 +7,8 @@
 
 module thb_l2_data #(
     parameter DEST_W      = 16,
-    parameter QUEUE_DEPTH = 4
+    parameter QUEUE_DEPTH = 4,
+    parameter SIDE_DEPTH  = 2
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -22,6 +23,12 @@ module thb_l2_data #(
     input  wire [  `THB_BEAT_W-1:0] s_cmd_data,
     input  wire                     s_cmd_pair,
     input  wire [       DEST_W-1:0] s_cmd_dest,
+    input  wire                     s_cmd_block,
+    // Side queues of whole-block fills, one half per bank
+    input  wire                     s_side_write,
+    input  wire [              1:0] s_side_bank,
+    input  wire [  `THB_BEAT_W-1:0] s_side_data,
+    output wire                     side_room,
     // Read data
     output wire                     m_rd_valid,
     output wire [  `THB_BEAT_W-1:0] m_rd_data,
@@ -81,6 +88,7 @@ module thb_l2_data #(
   wire [         CHECKS_W-1:0] cmd_check;
   wire [          ENTRY_W-1:0] cmd_entry;
   wire                         cmd_accept;
+  wire                         block_accept;
   reg                          pair_open_reg;
 
   // Bank queues
@@ -97,6 +105,11 @@ module thb_l2_data #(
   wire [      BANKS*WORDS-1:0] head_full_words;
   wire [BANKS*ROW_CODED_W-1:0] head_coded;
   wire [            BANKS-1:0] partner_incoming;
+
+  // Side queues
+  wire [            BANKS-1:0] side_ready;
+  wire [            BANKS-1:0] side_valid;
+  wire [         CHECKS_W-1:0] side_in_check;
 
   // Scheduler
   wire [            BANKS-1:0] bank_hold;
@@ -200,9 +213,11 @@ module thb_l2_data #(
     s_cmd_write
   };
 
-  // No transfer is taken while the unit is in reset
-  assign s_cmd_ready = rst_n && queue_ready[cmd_bank];
+  // A block write enters all four bank queues at once. Its halves were
+  // written to the side queues beforehand, so it waits for nothing else.
+  assign s_cmd_ready = rst_n && (s_cmd_block ? (&queue_ready) : queue_ready[cmd_bank]);
   assign cmd_accept = s_cmd_valid && s_cmd_ready;
+  assign block_accept = cmd_accept && s_cmd_block;
 
   // The command after the first half of a pair is its second half
   always @(posedge clk) begin
@@ -212,6 +227,23 @@ module thb_l2_data #(
       pair_open_reg <= cmd_pair_first;
     end
   end
+
+  // ===========================================================================
+  // Side queues
+  // ===========================================================================
+
+  // A whole-block fill writes its four halves here, one a cycle, with their
+  // check bits, and then sends one block write on the command port
+  thb_l2_data_enc #(
+      .WORDS  (WORDS),
+      .WORD_W (WORD_W),
+      .CHECK_W(CHECK_W)
+  ) u_side_enc (
+      .data (s_side_data),
+      .check(side_in_check)
+  );
+
+  assign side_room = rst_n && side_ready[s_side_bank];
 
   // ===========================================================================
   // Bank queues
@@ -228,7 +260,39 @@ module thb_l2_data #(
       wire [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign push[bank] = cmd_accept && (cmd_bank == BANK_ID);
+      wire [DATA_W+CHECKS_W-1:0] side_head;
+      wire [        ENTRY_W-1:0] block_entry;
+      wire [        ENTRY_W-1:0] queue_entry;
+
+      /* verilator lint_off PINCONNECTEMPTY */
+      thb_fifo #(
+          .WIDTH(DATA_W + CHECKS_W),
+          .DEPTH(SIDE_DEPTH)
+      ) u_side (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(s_side_write && (s_side_bank == BANK_ID)),
+          .s_ready(side_ready[bank]),
+          .s_data ({side_in_check, s_side_data}),
+          .m_valid(side_valid[bank]),
+          .m_ready(block_accept),
+          .m_data (side_head),
+          .count  ()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+
+      assign block_entry = {
+        side_head[DATA_W+:CHECKS_W],
+        side_head[0+:DATA_W],
+        {MASK_W{1'b1}},
+        s_cmd_dest,
+        cmd_row,
+        BANK_ID[0],
+        3'b000,
+        1'b1
+      };
+      assign queue_entry = s_cmd_block ? block_entry : cmd_entry;
+      assign push[bank] = cmd_accept && (s_cmd_block || (cmd_bank == BANK_ID));
 
       thb_fifo #(
           .WIDTH(ENTRY_W),
@@ -238,7 +302,7 @@ module thb_l2_data #(
           .rst_n  (rst_n),
           .s_valid(push[bank]),
           .s_ready(queue_ready[bank]),
-          .s_data (cmd_entry),
+          .s_data (queue_entry),
           .m_valid(head_valid[bank]),
           .m_ready(pop[bank]),
           .m_data (head_entry[HEAD+:ENTRY_W]),
@@ -464,5 +528,9 @@ module thb_l2_data #(
   assign m_rd_word_double = d_double_reg;
 
   assign busy = (|head_valid) || i_valid_reg || r_valid_reg || d_valid_reg || (|bank_active);
+
+  // Side queue heads are checked by the bound checker only
+  wire unused_ok;
+  assign unused_ok = &{1'b0, side_valid};
 
 endmodule

@@ -20,6 +20,7 @@ module thb_l2_dq #(
     input  wire                       s_fill_valid,
     output wire                       s_fill_ready,
     input  wire [      `THB_FW_W-1:0] s_fill_data,
+    input  wire                       s_fill_block,
     // Wait-data RAM write port
     input  wire                       land_valid,
     input  wire [ `THB_L2_WAIT_W-1:0] land_entry,
@@ -36,6 +37,11 @@ module thb_l2_dq #(
     output wire [    `THB_BEAT_W-1:0] m_cmd_data,
     output wire [         DEST_W-1:0] m_cmd_dest,
     output wire                       m_cmd_pair,
+    // Side queues of the data array, halves of whole-block fills
+    output wire                       m_side_write,
+    output wire [                1:0] m_side_bank,
+    output wire [    `THB_BEAT_W-1:0] m_side_data,
+    input  wire                       side_room,
     // Array read data, eviction beats only
     input  wire                       s_rd_valid,
     input  wire [    `THB_BEAT_W-1:0] s_rd_data,
@@ -84,6 +90,7 @@ module thb_l2_dq #(
   wire             mac_pop;
   wire             fill_valid;
   wire [ FW_W-1:0] fill;
+  wire             fill_block;
   wire             fill_pop;
   wire             mac_push_ready;
 
@@ -104,17 +111,17 @@ module thb_l2_dq #(
 
   /* verilator lint_off PINCONNECTEMPTY */
   thb_fifo #(
-      .WIDTH(FW_W),
+      .WIDTH(FW_W + 1),
       .DEPTH(2)
   ) u_fill_queue (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(s_fill_valid),
       .s_ready(s_fill_ready),
-      .s_data (s_fill_data),
+      .s_data ({s_fill_block, s_fill_data}),
       .m_valid(fill_valid),
       .m_ready(fill_pop),
-      .m_data (fill),
+      .m_data ({fill_block, fill}),
       .count  ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -178,28 +185,40 @@ module thb_l2_dq #(
 
   assign steps_left = steps & ~(4'b0001 << step);
 
-  // Fill beats first, except inside a macro, so the two halves of an
+  // Halves of a whole block
+  // Each half goes to its bank's side queue in the data array without using
+  // the command port, and the last one also sends the block write, which
+  // takes all four halves in one command.
+  wire fill_last;
+  wire side_only;
+  wire fill_cmd;
+
+  assign fill_last = fill[`THB_FW_LAST];
+  assign side_only = fill_valid && fill_block && !fill_last;
+  assign fill_cmd = fill_valid && !side_only && (!fill_block || side_room);
+
+  // Fill writes first, except inside a macro, so the two halves of an
   // eviction stay adjacent as the data array requires of a pair. A macro with
   // nothing left to issue retires at once. A waiting macro also takes the
-  // cycle after every fill beat, because decoded blocks fill every cycle
+  // cycle after every fill write, because raw fills can write every cycle
   // and would otherwise hold back the reads that answer them.
   reg  mac_turn_reg;
   wire mac_turn;
   wire mac_first;
 
   assign mac_turn = mac_turn_reg && mac_valid && (steps != 4'd0);
-  assign mac_first = steps_loaded_reg || !fill_valid || mac_turn;
-  assign e1_from_fill = fill_valid && !mac_first;
+  assign mac_first = steps_loaded_reg || !fill_cmd || mac_turn;
+  assign e1_from_fill = fill_cmd && !mac_first;
   assign e1_from_mac = mac_first && mac_valid && (steps != 4'd0);
   assign e1_valid = e1_from_fill || e1_from_mac;
-  assign fill_pop = e1_from_fill && advance;
+  assign fill_pop = (e1_from_fill && advance) || (side_only && side_room);
   assign mac_pop = mac_valid && ((steps == 4'd0) || (mac_first && advance && (steps_left == 4'd0)));
 
   always @(posedge clk) begin
     if (!rst_n) begin
       mac_turn_reg <= 1'b0;
     end else begin
-      mac_turn_reg <= fill_pop;
+      mac_turn_reg <= e1_from_fill && advance;
     end
   end
 
@@ -275,6 +294,11 @@ module thb_l2_dq #(
       assign rd_dest = rdd;
     end
   endgenerate
+
+  // A fill write is marked as a block write when it closes a whole block
+  wire [DEST_W-1:0] fill_dest;
+
+  assign fill_dest = {{(DEST_W - 1) {1'b0}}, fill_block} << `THB_DEST_BLOCK;
 
   assign ev_mask   = sect_mask;
   assign ev_poison = {POISON_W{1'b0}};
@@ -353,7 +377,7 @@ module thb_l2_dq #(
       e2_filter_reg <= step_ev ? ev_mask : sect_mask;
       e2_data_reg <= fill[`THB_FW_DATA_MSB:`THB_FW_DATA_LSB];
       e2_mask_reg <= fill[`THB_FW_MASK_MSB:`THB_FW_MASK_LSB];
-      e2_dest_reg <= step_ev ? ev_dest : rd_dest;
+      e2_dest_reg <= e1_from_fill ? fill_dest : (step_ev ? ev_dest : rd_dest);
       e2_wbb_id_reg <= mac[`THB_MAC_WBB_MSB:`THB_MAC_WBB_LSB];
       e2_wbb_last_reg <= step_last_half;
       e2_fill_last_reg <= e1_from_fill && fill[`THB_FW_LAST];
@@ -375,6 +399,11 @@ module thb_l2_dq #(
   assign m_cmd_data = e2_data;
   assign m_cmd_dest = e2_dest_reg;
   assign m_cmd_pair = e2_pair_reg;
+
+  // Side queue writes
+  assign m_side_write = fill_valid && fill_block && side_room && (side_only || (e1_from_fill && advance));
+  assign m_side_bank = {fill[`THB_FW_WAY_LSB], fill[`THB_FW_HALF]};
+  assign m_side_data = fill[`THB_FW_DATA_MSB:`THB_FW_DATA_LSB];
 
   // A fill's last beat is reported once it is in the data array's queue
   assign fill_done_valid = e2_done && e2_fill_last_reg;

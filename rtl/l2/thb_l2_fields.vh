@@ -92,6 +92,9 @@
 // =============================================================================
 
 `define THB_DEST_EVICT        15
+// Write: whole-block fill from the data array's side queues. It shares the
+// bit of THB_DEST_EVICT, which only reads carry.
+`define THB_DEST_BLOCK        15
 `define THB_DEST_ENTRY_LSB    0
 `define THB_DEST_ENTRY_MSB    5
 `define THB_DEST_CHUNK_LSB    6

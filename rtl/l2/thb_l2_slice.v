@@ -466,6 +466,11 @@ module thb_l2_slice #(
   wire [       `THB_BEAT_W-1:0] dq_cmd_data;
   wire [            DEST_W-1:0] dq_cmd_dest;
   wire                          dq_cmd_pair;
+  wire                          side_write;
+  wire [                   1:0] side_bank;
+  wire [       `THB_BEAT_W-1:0] side_data;
+  wire                          side_room;
+  wire                          arr_cmd_block;
   wire                          trk_out_rd_valid;
   wire                          trk_out_rd_ready;
   wire [       `THB_ADDR_W-1:0] trk_out_rd_addr;
@@ -1107,6 +1112,7 @@ module thb_l2_slice #(
       .s_fill_valid    (fw_valid),
       .s_fill_ready    (fw_ready),
       .s_fill_data     (fw_data),
+      .s_fill_block    (dec_valid),
       .land_valid      (land_valid),
       .land_entry      (land_entry),
       .land_slot       (land_slot),
@@ -1121,6 +1127,10 @@ module thb_l2_slice #(
       .m_cmd_data      (dq_cmd_data),
       .m_cmd_dest      (dq_cmd_dest),
       .m_cmd_pair      (dq_cmd_pair),
+      .m_side_write    (side_write),
+      .m_side_bank     (side_bank),
+      .m_side_data     (side_data),
+      .side_room       (side_room),
       .s_rd_valid      (rd_client_valid),
       .s_rd_data       (rd_data),
       .s_rd_dest       (rd_dest),
@@ -1248,6 +1258,9 @@ module thb_l2_slice #(
       .busy               (amo_busy)
   );
 
+  // Only the data engine marks a write as a whole-block fill
+  assign arr_cmd_block = arr_cmd_write && arr_cmd_dest[`THB_DEST_BLOCK];
+
   thb_l2_data #(
       .DEST_W(DEST_W)
   ) u_data (
@@ -1263,6 +1276,11 @@ module thb_l2_slice #(
       .s_cmd_data      (arr_cmd_data),
       .s_cmd_pair      (arr_cmd_pair),
       .s_cmd_dest      (arr_cmd_dest),
+      .s_cmd_block     (arr_cmd_block),
+      .s_side_write    (side_write),
+      .s_side_bank     (side_bank),
+      .s_side_data     (side_data),
+      .side_room       (side_room),
       .m_rd_valid      (rd_valid),
       .m_rd_data       (rd_data),
       .m_rd_dest       (rd_dest),

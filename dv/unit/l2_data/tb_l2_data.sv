@@ -41,6 +41,11 @@ module tb_l2_data;
   logic [  `THB_BEAT_W-1:0] s_cmd_data;
   logic                     s_cmd_pair;
   logic [       DEST_W-1:0] s_cmd_dest;
+  logic                     s_cmd_block;
+  logic                     s_side_write;
+  logic [              1:0] s_side_bank;
+  logic [  `THB_BEAT_W-1:0] s_side_data;
+  logic                     side_room;
   logic                     m_rd_valid;
   logic [  `THB_BEAT_W-1:0] m_rd_data;
   logic [       DEST_W-1:0] m_rd_dest;
@@ -65,6 +70,11 @@ module tb_l2_data;
       .s_cmd_data      (s_cmd_data),
       .s_cmd_pair      (s_cmd_pair),
       .s_cmd_dest      (s_cmd_dest),
+      .s_cmd_block     (s_cmd_block),
+      .s_side_write    (s_side_write),
+      .s_side_bank     (s_side_bank),
+      .s_side_data     (s_side_data),
+      .side_room       (side_room),
       .m_rd_valid      (m_rd_valid),
       .m_rd_data       (m_rd_data),
       .m_rd_dest       (m_rd_dest),
@@ -98,6 +108,8 @@ module tb_l2_data;
     bit [63:0]  mask;
     bit [511:0] data;
     bit         pair;
+    bit         block;
+    bit [2047:0] block_data;
     int         single_rule;
     int         gap_before;
   } cmd_t;
@@ -184,7 +196,22 @@ module tb_l2_data;
     bank = bank_of(command.way, command.half);
     row = row_of(command.set, command.way);
     last_accept_cycle = cycle;
-    if (command.write) begin
+    if (command.block) begin
+      if (open_pair >= 0) $fatal(1, "block write accepted as the second half of a pair");
+      for (int b = 0; b < BANKS; b++) begin
+        recent_t entry;
+        entry.bank  = b;
+        entry.row   = row;
+        entry.words = '1;
+        entry.cycle = cycle;
+        for (int w = 0; w < WORDS; w++) begin
+          ref_data[b][row][w]   = command.block_data[b*512+w*64+:64];
+          ref_known[b][row][w]  = 1'b1;
+          ref_poison[b][row][w] = 1'b0;
+        end
+        recent_writes.push_back(entry);
+      end
+    end else if (command.write) begin
       recent_t entry;
       if (open_pair >= 0) $fatal(1, "write accepted as the second half of a pair");
       entry.bank  = bank;
@@ -244,9 +271,11 @@ module tb_l2_data;
   // ===========================================================================
 
   task automatic idle_port();
-    s_cmd_valid <= 1'b0;
-    s_cmd_write <= 1'b0;
-    s_cmd_pair  <= 1'b0;
+    s_cmd_valid  <= 1'b0;
+    s_cmd_write  <= 1'b0;
+    s_cmd_pair   <= 1'b0;
+    s_cmd_block  <= 1'b0;
+    s_side_write <= 1'b0;
   endtask
 
   // The only process that drives the command port
@@ -262,6 +291,34 @@ module tb_l2_data;
       command = cmd_queue.pop_front();
       driving = 1'b1;
       repeat (command.gap_before) @(posedge clk);
+
+      // The halves of a block write go to the side queues first, from a
+      // random first bank
+      if (command.block) begin
+        int first;
+        first = $urandom_range(3, 0);
+        s_cmd_valid <= 1'b0;
+        for (int i = 0; i < BANKS; i++) begin
+          int bank;
+          bank = (first + i) % BANKS;
+          s_side_write <= 1'b1;
+          s_side_bank  <= 2'(bank);
+          s_side_data  <= command.block_data[bank*512+:512];
+          forever begin
+            @(posedge clk);
+            if ((s_side_write && side_room) || abort_traffic) break;
+          end
+          if (abort_traffic) break;
+        end
+        s_side_write <= 1'b0;
+
+        // A reset empties the side queues, so a block cut off by it is dropped
+        if (abort_traffic) begin
+          idle_port();
+          driving = 1'b0;
+          continue;
+        end
+      end
       dest = dest_count;
       dest_count = (dest_count + 1) % (1 << DEST_W);
       s_cmd_valid <= 1'b1;
@@ -272,6 +329,7 @@ module tb_l2_data;
       s_cmd_mask  <= command.mask;
       s_cmd_data  <= command.data;
       s_cmd_pair  <= command.pair;
+      s_cmd_block <= command.block;
       s_cmd_dest  <= DEST_W'(dest);
       forever begin
         @(posedge clk);
@@ -325,6 +383,8 @@ module tb_l2_data;
         mask: '0,
         data: '0,
         pair: pair,
+        block: 1'b0,
+        block_data: '0,
         single_rule: single_rule,
         gap_before: $urandom_range(max_gap, 0)
     };
@@ -348,6 +408,27 @@ module tb_l2_data;
         mask: mask,
         data: data,
         pair: 1'b0,
+        block: 1'b0,
+        block_data: '0,
+        single_rule: 0,
+        gap_before: $urandom_range(max_gap, 0)
+    };
+    cmd_queue.push_back(command);
+  endfunction
+
+  // Whole-block write of the way pair that holds way
+  function automatic void queue_block(bit [8:0] set, bit [3:0] way, int max_gap);
+    cmd_t command;
+    command = '{
+        write: 1'b1,
+        set: set,
+        way: {way[3:1], 1'b0},
+        half: 1'b0,
+        mask: '1,
+        data: '0,
+        pair: 1'b0,
+        block: 1'b1,
+        block_data: {random_beat(), random_beat(), random_beat(), random_beat()},
         single_rule: 0,
         gap_before: $urandom_range(max_gap, 0)
     };
@@ -484,7 +565,9 @@ module tb_l2_data;
         way[0] = 1'(bank_only >> 1);
         half   = 1'(bank_only);
       end
-      if ($urandom_range(1, 0) != 0) begin
+      if ((bank_only < 0) && ($urandom_range(15, 0) == 0)) begin
+        queue_block(set, way, max_gap);
+      end else if ($urandom_range(1, 0) != 0) begin
         queue_read(set, way, half, (bank_only < 0) && ($urandom_range(2, 0) == 0), 0, max_gap);
       end else begin
         queue_write(set, way, half, random_mask(), random_beat(), max_gap);
