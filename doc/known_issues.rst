@@ -28,20 +28,21 @@ The units and features below are not in the shipped build yet.
        took whole blocks: the worst compressed fill was 21 cycles slower
        than a raw one (D16 OFS12, target 12), the decompressor rate 0.081 to
        0.087 blocks a cycle per slice and the compressor rate 0.050 (target
-       0.25). ``top.depth`` has not been run since. At the slice (``depth``
-       run of ``l2_slice``, seed 1) RAW is now 10 cycles slower than raw,
-       one-beat codes 11, two-beat codes 12, OFS16 15 and D16 OFS12 17. The
-       codes that miss have an odd sector count, which memory returns in
-       32-byte beats, so each payload sector past the first costs a cycle.
-       Reading the next even count, or forwarding decoded beats to the
-       response with the last one held for the verdict, is the remaining
-       step. A 256-byte read of a missing block takes four fill writes and
-       four reads of the data array, which takes one command a cycle, so
-       eight cycles a block bounds the decompressor rate. The compressor
-       rate is taken on the write-backs of a flush all, whose managed
-       evictions each wait for the previous one's beats, because the data
-       array returns reads of different banks out of order and
-       ``thb_l2_zevict`` takes the beats of a block in order.
+       0.25). At the slice (``depth`` run of ``l2_slice``, seed 1) RAW is
+       now 10 cycles slower than raw, one-beat codes 11, two-beat codes 12,
+       OFS16 13 and D16 OFS12 14, the decoder rate 4.49 cycles a block and
+       the compressor rate 13.37 (target 4). A compressed fill waits about
+       four cycles for its code before the payload read, and eight for the
+       decoder, against a raw fill. Forwarding the decoded beats of the
+       requested line to the response, with the response held for the
+       verdict, would remove the array write and read that follow and bring
+       every code within the target. The compressor side no longer limits
+       the flush: each dirty managed block takes two decide passes of the
+       walk (the even line by a respin, the odd one 5 cycles later), and
+       about 11 cycles pass between one set's last eviction and the next
+       set's first. The top-level decompressor figure counts 256-byte reads,
+       and 0.25 blocks a cycle of them is the whole of a slice's response
+       port (one 64-byte beat a cycle).
    * - Depth run of the top-level test (``top.depth``) fails
      - Seed 1 runs to the end with 32 failed checks, none of them in the
        round trip. Every block of the round trip, the eviction pressure and

@@ -1109,11 +1109,15 @@ command of the repository conventions and run with
    * - First response beat of a 64-byte read miss, every code of every
        format against a plain line, 60-cycle memory latency (run ``depth``),
        seed 1
-     - RAW 10 behind, one-beat codes 11, two-beat codes 12, OFS16 15,
-       D16 OFS12 17
+     - RAW 10 behind, one-beat codes 11, two-beat codes 12, OFS16 13,
+       D16 OFS12 14
      - 12 behind
-   * - Decoder rate with every depth read missing, seed 1
-     - 4.98 cycles a block
+   * - Decoder rate with every depth read missing (run ``depth``), seed 1
+     - 4.49 cycles a block
+     - 4 cycles a block
+   * - Compressor rate on the write-backs of a flush all of 64 dirty blocks
+       (run ``depth``), seed 1
+     - 13.37 cycles a block
      - 4 cycles a block
    * - Cycles from the end of reset to ``init_done``
      - 513
@@ -1250,7 +1254,13 @@ failed.
        to a plain line, with a fixed memory latency and the code line cached
    * - Decoder rate
      - 62 compressed blocks read with every read missing, decoded blocks a
-       cycle measured at the decoder output
+       cycle measured at the decoder output, in the default and ``depth``
+       runs
+   * - Compressor rate (run ``depth``)
+     - 64 dirty blocks of a D24 surface written whole, then a flush all.
+       Blocks a cycle are counted at the code output of the compressor side,
+       and the code, payload and decode of every block in memory must match
+       the reference codec
    * - Metadata read failing
      - The code line read fails while six fills wait on its codes; every
        read completes with an error
