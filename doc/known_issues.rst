@@ -524,11 +524,12 @@ Weaknesses and Unmeasured Figures
        apart than that, as their payload reads return with the memory
        model's random latency, and the figure is taken from the first block
        to the last.
-   * - A waiting data macro takes the cycle after each fill beat, so raw
+   * - A waiting data macro takes the cycle after each fill write, so raw
        fill beats can be slowed to one every other cycle while macros wait
      - Without it a stream of decoded blocks held back every answering read
-       until the decoder stopped, and the codec rate case ran at 6.2 cycles
-       a block. No figure of raw fill bandwidth has been taken since.
+       until the decoder stopped, when each decoded half was its own write.
+       A decoded block now takes one block write, so the rule matters for
+       raw fills only. No figure of raw fill bandwidth has been taken since.
    * - ``thb_l2_zevict`` pairs the head of its line 0 queue with the head
        of its line 1 queue, line 0 from the respin and line 1 from its
        replay. The replay can pick another victim, and a line 0 would then
