@@ -30,8 +30,8 @@ The units and features below are not in the shipped build yet.
        0.087 blocks a cycle per slice and the compressor rate 0.050 (target
        0.25). At the slice (``depth`` run of ``l2_slice``, seed 1) RAW is
        now 10 cycles slower than raw, one-beat codes 11, two-beat codes 12,
-       OFS16 13 and D16 OFS12 14, the decoder rate 4.49 cycles a block and
-       the compressor rate 13.37 (target 4). A compressed fill waits about
+       OFS16 13 and D16 OFS12 14, the decoder rate 4.49 cycles a block
+       (4.00 in the default run) and the compressor rate 13.37 (target 4). A compressed fill waits about
        four cycles for its code before the payload read, and eight for the
        decoder, against a raw fill. Forwarding the decoded beats of the
        requested line to the response, with the response held for the
@@ -515,15 +515,15 @@ Weaknesses and Unmeasured Figures
        eviction case
      - No test evicts a dirty metadata line yet
    * - The decoder rate with every depth read missing is 4.49 cycles a
-       block (target 4), in ``case_codec_rate`` of the ``l2_slice`` test's
-       ``depth`` run, seed 1
-     - A decoded block now takes two data array commands, one block write
-       and the read that answers it, so the array no longer bounds the rate.
+       block (target 4) in ``case_codec_rate`` of the ``l2_slice`` test's
+       ``depth`` run, seed 1, and 4.00 in the same case of the default run
+     - A decoded block takes two data array commands, one block write and
+       the read that answers it, so the array no longer bounds the rate.
        The decoder takes one block every four cycles whenever a block is
-       waiting. About the first half of the case's blocks reach it further
-       apart than that, as their payload reads return with the memory
-       model's random latency, and the figure is taken from the first block
-       to the last.
+       waiting. In the ``depth`` run about the first half of the case's
+       blocks reach it further apart than that, as their payload reads
+       return with the memory model's random latency, and the figure is
+       taken from the first block to the last.
    * - A waiting data macro takes the cycle after each fill write, so raw
        fill beats can be slowed to one every other cycle while macros wait
      - Without it a stream of decoded blocks held back every answering read

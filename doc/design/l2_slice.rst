@@ -1112,8 +1112,8 @@ command of the repository conventions and run with
      - RAW 10 behind, one-beat codes 11, two-beat codes 12, OFS16 13,
        D16 OFS12 14
      - 12 behind
-   * - Decoder rate with every depth read missing (run ``depth``), seed 1
-     - 4.49 cycles a block
+   * - Decoder rate with every depth read missing, seed 1
+     - 4.00 cycles a block in the default run, 4.49 in run ``depth``
      - 4 cycles a block
    * - Compressor rate on the write-backs of a flush all of 64 dirty blocks
        (run ``depth``), seed 1

@@ -90,7 +90,8 @@ Each figure below was printed by the named test, run by `make test`.
 | Tag accesses for a line read miss | at most 3 | 3 | `l2_slice` |
 | Tag accesses for a managed block read miss | at most 3 | 4 (missed) | `l2_slice` |
 | Compressed (P1_8X8, D16) against raw fill at the slice, first response beat | at most 12 cycles slower | 11 slower, 102 against 91 cycles, seed 1 | `l2_slice` |
-| Decompressor rate at the slice, every depth read missing | one block every 4 cycles | 4.49 cycles a block on seed 1 (missed) | `l2_slice.depth` |
+| Decompressor rate at the slice, every depth read missing | one block every 4 cycles | 4.00 cycles a block on seed 1 | `l2_slice` |
+| Decompressor rate at the slice, every depth read missing, depth run | one block every 4 cycles | 4.49 cycles a block on seed 1 (missed) | `l2_slice.depth` |
 | Compressor rate at the slice, write-backs of a flush all | one block every 4 cycles | 13.37 cycles a block on seed 1 (missed) | `l2_slice.depth` |
 | Compressed against raw fill at the slice, every code of every format, first response beat, seed 1 | at most 12 cycles slower | RAW 10, one- and two-beat codes 11 and 12, OFS16 13, D16 OFS12 14 (missed) | `l2_slice.depth` |
 | Compressed against raw fill at the cluster port, worst code, seed 1, before the decoder took whole blocks | at most 12 cycles slower | 21 slower, D16 OFS12 (missed) | `top.depth` |
