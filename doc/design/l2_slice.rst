@@ -797,7 +797,11 @@ A pair tracker takes its steps in the order below.
 #. It waits for its code. The payload size comes from the code and the
    surface format (``thb_zdecomp_code``).
 #. A code with a payload takes one of the 32 staging slots and reads only the
-   payload sectors from the block base. Fill beats are written into the slot
+   payload sectors from the block base. A payload of five or seven sectors
+   is read as six or eight, because memory returns an odd count in 32-byte
+   beats. The extra sector is written to the slot and not decoded, and its
+   poison is ignored. An error response on its beat fails the fill, as it
+   does for the payload sector beside it. Fill beats are written into the slot
    by chunk, so beats of different reads may interleave. The last beat queues
    the block for the decoder. A code without a payload (CLEAR, POISON, an
    invalid code) queues the block at once with no memory read.
