@@ -173,7 +173,7 @@ The ports are listed below. ``DEST_W`` is a parameter (default 16).
 
 ``s_cmd_ready`` depends on the bank of the offered command, because it is
 the ready of that bank's queue. For a block write it is the ready of all
-four queues. It is low while ``rst_n`` is low, and so is
+four queues. It is low while ``rst_n`` is low, and so are ``side_room`` and
 ``m_rd_valid``. The issuer must reserve room for every read beat before it
 sends the read.
 
@@ -439,8 +439,9 @@ for bandwidth; single-bit and double-bit flips through ``mem_reg``, including
 flips raced by writes to the same row; and resets in mid-traffic followed by
 more traffic.
 
-The random traffic includes block writes (one command in 16), whose halves
-are written to the side queues in a random bank order before the command.
+The random traffic over all banks includes block writes (one command in
+16), whose halves are written to the side queues from a random first bank
+before the command. A block cut off by a reset is dropped.
 
 The checker asserts one access per bank per cycle, one read issue per cycle,
 no command in a bank during a merge, adjacent issue of pair halves, the
