@@ -28,20 +28,21 @@ The units and features below are not in the shipped build yet.
        took whole blocks: the worst compressed fill was 21 cycles slower
        than a raw one (D16 OFS12, target 12), the decompressor rate 0.081 to
        0.087 blocks a cycle per slice and the compressor rate 0.050 (target
-       0.25). ``top.depth`` has not been run since. At the slice (``depth``
-       run of ``l2_slice``, seed 1) RAW is now 10 cycles slower than raw,
-       one-beat codes 11, two-beat codes 12, OFS16 15 and D16 OFS12 17. The
-       codes that miss have an odd sector count, which memory returns in
-       32-byte beats, so each payload sector past the first costs a cycle.
-       Reading the next even count, or forwarding decoded beats to the
-       response with the last one held for the verdict, is the remaining
-       step. A 256-byte read of a missing block takes four fill writes and
-       four reads of the data array, which takes one command a cycle, so
-       eight cycles a block bounds the decompressor rate. The compressor
-       rate is taken on the write-backs of a flush all, whose managed
-       evictions each wait for the previous one's beats, because the data
-       array returns reads of different banks out of order and
-       ``thb_l2_zevict`` takes the beats of a block in order.
+       0.25). At the slice (``depth`` run of ``l2_slice``, seed 1) RAW is
+       now 10 cycles slower than raw, one-beat codes 11, two-beat codes 12,
+       OFS16 13 and D16 OFS12 14, the decoder rate 4.49 cycles a block
+       (4.00 in the default run) and the compressor rate 13.37 (target 4). A compressed fill waits about
+       four cycles for its code before the payload read, and eight for the
+       decoder, against a raw fill. Forwarding the decoded beats of the
+       requested line to the response, with the response held for the
+       verdict, would remove the array write and read that follow and bring
+       every code within the target. The compressor side no longer limits
+       the flush: each dirty managed block takes two decide passes of the
+       walk (the even line by a respin, the odd one 5 cycles later), and
+       about 11 cycles pass between one set's last eviction and the next
+       set's first. The top-level decompressor figure counts 256-byte reads,
+       and 0.25 blocks a cycle of them is the whole of a slice's response
+       port (one 64-byte beat a cycle).
    * - Depth run of the top-level test (``top.depth``) fails
      - Seed 1 runs to the end with 32 failed checks, none of them in the
        round trip. Every block of the round trip, the eviction pressure and
@@ -520,33 +521,30 @@ Weaknesses and Unmeasured Figures
        per line) is exercised only by the metadata flush of the managed
        eviction case
      - No test evicts a dirty metadata line yet
-   * - The decoder rate with every depth read missing is 4.98 cycles a
-       block (target 4), in ``case_codec_rate`` of the ``l2_slice`` test,
-       seed 1
-     - The unit alone takes one block every four cycles for every code and
-       format (``zdecomp`` test). In the slice the data engine issues one
-       data array command a cycle, and each decoded block needs four fill
-       writes and the read that answers it, so five cycles a block is its
-       bound. Forwarding decoded beats to the response, or a data array that
-       takes a read beside a write, is needed for four.
-   * - A waiting data macro takes the cycle after each fill beat, so raw
+   * - The decoder rate with every depth read missing is 4.49 cycles a
+       block (target 4) in ``case_codec_rate`` of the ``l2_slice`` test's
+       ``depth`` run, seed 1, and 4.00 in the same case of the default run
+     - A decoded block takes two data array commands, one block write and
+       the read that answers it, so the array no longer bounds the rate.
+       The decoder takes one block every four cycles whenever a block is
+       waiting. In the ``depth`` run about the first half of the case's
+       blocks reach it further apart than that, as their payload reads
+       return with the memory model's random latency, and the figure is
+       taken from the first block to the last.
+   * - A waiting data macro takes the cycle after each fill write, so raw
        fill beats can be slowed to one every other cycle while macros wait
      - Without it a stream of decoded blocks held back every answering read
-       until the decoder stopped, and the codec rate case ran at 6.2 cycles
-       a block. No figure of raw fill bandwidth has been taken since.
-   * - ``thb_l2_zevict`` takes the next four eviction beats as one block,
-       line 0 from the respin and line 1 from its replay. The replay can
-       pick another victim, and the beats of two blocks would then be
-       compressed together
-     - Found by reading, not seen by the slice test's beat monitor. The
-       monitor did find the data array returning line 1 of a block before
-       line 0, which the data engine now prevents. Recording the line of
-       every WBB entry in ``thb_l2_zevict`` and holding line 0 until line 1
-       of the same block arrives is the planned fix.
-   * - A managed eviction macro waits in the data engine until every earlier
-       managed eviction beat has come back from the data array
-     - Keeps the lines of a block in order for the compressor side. The cost
-       to the eviction rate of compressed blocks is not measured.
+       until the decoder stopped, when each decoded half was its own write.
+       A decoded block now takes one block write, so the rule matters for
+       raw fills only. No figure of raw fill bandwidth has been taken since.
+   * - ``thb_l2_zevict`` pairs the head of its line 0 queue with the head
+       of its line 1 queue, line 0 from the respin and line 1 from its
+       replay. The replay can pick another victim, and a line 0 would then
+       be left without its line 1, so the beats of two blocks would be
+       compressed together from then on
+     - Found by reading, not seen by the slice test's beat monitor. Holding
+       the block address with each queued line and checking it at the pair
+       would catch it.
    * - A WBB entry that receives no payload is closed with an empty write,
        which still issues an AXI write without strobes
      - The WBB has no way to drop an allocated entry

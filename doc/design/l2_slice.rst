@@ -572,9 +572,12 @@ tracker's memory read. The engine expands a macro into half-line commands,
 reads the wait-data RAM one cycle ahead, and sends each half to the data array
 and, for a write to memory, to the WBB. Fill beats enter a separate queue and
 take priority between macros, but a waiting macro takes the cycle after each
-fill beat, and a macro with no command retires at once. Decoded blocks write
-a fill beat every cycle, and the reads that answer them would otherwise wait
-until the decoder stops. Array read data returns with a destination
+fill write, and a macro with no command retires at once. Raw fills can write
+every cycle, and the reads that answer them would otherwise wait. The four
+beats of a whole block from ``thb_l2_zfill`` (decoded, or RAW past the
+decompressor) go to the data array's side queues without a command, and the
+fourth also sends one block write (``THB_DEST_BLOCK`` on a write), so a block
+takes one command instead of four. Array read data returns with a destination
 tag: a response beat (wait entry, error, error-only) or an eviction beat (WBB
 entry, last, dirty and poisoned sectors of the half).
 
@@ -587,10 +590,10 @@ beats, but the row it reads holds none of its line, so its check result is
 not logged.
 
 The data array can return the reads of two macros out of order when they go
-to different banks. ``thb_l2_zevict`` takes the eviction beats of a managed
-block as line 0 then line 1, so a managed eviction macro starts only when
-every earlier managed eviction beat has come back. A counter of managed
-eviction reads in flight holds it.
+to different banks. The two lines of a managed block sit in different banks,
+so the engine marks each managed eviction beat with its line
+(``THB_DEST_LINE``, in place of the last flag) and ``thb_l2_zevict`` puts
+them back in order. Managed evictions issue back to back.
 
 
 Every engine command enters a two-entry command stage in
@@ -761,12 +764,16 @@ way, and it takes the eviction and the respin of an allocation from the same
 eviction step of the decide stage.
 
 Both eviction passes of a managed block mark their macro
-(``THB_MAC_EV_MANAGED``), and the data engine carries the mark into the
-destination tag of the array reads (``THB_DEST_ZCOMP``). Those beats go to
-``thb_l2_zevict`` instead of the WBB, line 0 first. The final eviction of the
-block also pushes the block address into the code queue, and arbitration
-grants an operation only while the queue has a slot for it and for every
-operation between A and D.
+(``THB_MAC_EV_MANAGED``), and the data engine carries the mark and the line
+of the block into the destination tag of the array reads
+(``THB_DEST_ZCOMP``, ``THB_DEST_LINE``). Those beats go to
+``thb_l2_zevict`` instead of the WBB, into one queue per line. Line 0 of
+every block sits in banks 0 and 1 and line 1 in banks 2 and 3, so the beats
+of each queue arrive in eviction order, and the compressor side takes two
+beats of line 0 and then two of line 1. The final eviction of the block also
+pushes the block address into the code queue, and arbitration grants an
+operation only while the queue has a slot for it and for every operation
+between A and D.
 
 The code queue looks the block up and passes its format, clear value and
 compress enable to ``thb_l2_zevict``. With compression enabled, the four
@@ -789,9 +796,20 @@ compressor, a metadata line.
 Code queue
 ----------
 
-The code queue (``thb_l2_code``, 8 entries) takes at most one entry a decide.
+The code queue (``thb_l2_code``) takes at most one entry a decide.
 An entry holds the code write of an evicted block and the code read of a pair
-fill decided in the same pass, and the write is sent first. Because reads and
+fill decided in the same pass, and the write is sent first. An entry passes
+two stages. The look stage finds the surface of an evicted block through the
+lookup port, which the tag pipeline owns whenever it needs it, passes the
+surface to ``thb_l2_zevict`` and moves the entry to the issue queue. It takes
+one entry every two cycles. The issue stage sends the code write once the
+compressor returns the block's code, then the read. The surfaces of later
+blocks are therefore looked up while earlier blocks are still being
+compressed, and blocks pass at the compressor's rate. A read with no entry
+ahead of it goes to the metadata cache straight from the decide queue.
+
+Both queues hold 8 entries, and ``code_count`` is the sum of their
+occupancies, which the decide stage keeps at 8 or less. Because reads and
 writes leave in decide order, a fill that follows the eviction of its own
 block reads the code the eviction wrote. The read carries the tracker index
 as its tag, and the response is stored in the tracker. The slice always
@@ -808,7 +826,11 @@ A pair tracker takes its steps in the order below.
 #. It waits for its code. The payload size comes from the code and the
    surface format (``thb_zdecomp_code``).
 #. A code with a payload takes one of the 32 staging slots and reads only the
-   payload sectors from the block base. Fill beats are written into the slot
+   payload sectors from the block base. A payload of five or seven sectors
+   is read as six or eight, because memory returns an odd count in 32-byte
+   beats. The extra sector is written to the slot and not decoded, and its
+   poison is ignored. An error response on its beat fails the fill, as it
+   does for the payload sector beside it. Fill beats are written into the slot
    by chunk, so beats of different reads may interleave. The last beat queues
    the block for the decoder. A code without a payload (CLEAR, POISON, an
    invalid code) queues the block at once with no memory read.
@@ -825,9 +847,9 @@ A pair tracker takes its steps in the order below.
    So does a one-row block whose row is written whole in that cycle.
 #. Otherwise a coded block enters ``thb_zdecomp`` whole, one cycle after its
    read.
-   The decoded beats go to the data array as whole-half fill writes, with
-   the line of the allocating request first, ahead of raw fill beats, and
-   the fourth one completes the fill. The decompressor sends the verdict of
+   The decoded beats go to the data array's side queues, with the line of
+   the allocating request first, ahead of raw fill beats, and the fourth
+   one sends the block write, which completes the fill. The decompressor sends the verdict of
    a block with its fourth beat.
 #. A RAW block has no code to check, so it passes the decompressor. Its
    four rows leave from the RAM output on consecutive cycles, the line of
@@ -1124,11 +1146,15 @@ command of the repository conventions and run with
    * - First response beat of a 64-byte read miss, every code of every
        format against a plain line, 60-cycle memory latency (run ``depth``),
        seed 1
-     - RAW 10 behind, one-beat codes 11, two-beat codes 12, OFS16 15,
-       D16 OFS12 17
+     - RAW 10 behind, one-beat codes 11, two-beat codes 12, OFS16 13,
+       D16 OFS12 14
      - 12 behind
    * - Decoder rate with every depth read missing, seed 1
-     - 4.98 cycles a block
+     - 4.00 cycles a block in the default run, 4.49 in run ``depth``
+     - 4 cycles a block
+   * - Compressor rate on the write-backs of a flush all of 64 dirty blocks
+       (run ``depth``), seed 1
+     - 13.37 cycles a block
      - 4 cycles a block
    * - Cycles from the end of reset to ``init_done``
      - 513
@@ -1265,7 +1291,13 @@ failed.
        to a plain line, with a fixed memory latency and the code line cached
    * - Decoder rate
      - 62 compressed blocks read with every read missing, decoded blocks a
-       cycle measured at the decoder output
+       cycle measured at the decoder output, in the default and ``depth``
+       runs
+   * - Compressor rate (run ``depth``)
+     - 64 dirty blocks of a D24 surface written whole, then a flush all.
+       Blocks a cycle are counted at the code output of the compressor side,
+       and the code, payload and decode of every block in memory must match
+       the reference codec
    * - Metadata read failing
      - The code line read fails while six fills wait on its codes; every
        read completes with an error

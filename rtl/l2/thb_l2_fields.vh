@@ -92,6 +92,9 @@
 // =============================================================================
 
 `define THB_DEST_EVICT        15
+// Write: whole-block fill from the data array's side queues. It shares the
+// bit of THB_DEST_EVICT, which only reads carry.
+`define THB_DEST_BLOCK        15
 `define THB_DEST_ENTRY_LSB    0
 `define THB_DEST_ENTRY_MSB    5
 `define THB_DEST_CHUNK_LSB    6
@@ -103,6 +106,9 @@
 `define THB_DEST_WBB_LSB      0
 `define THB_DEST_WBB_MSB      6
 `define THB_DEST_LAST         7
+// Managed eviction beat: line of the block, which takes the place of the last
+// flag because the compressor writes the WBB itself
+`define THB_DEST_LINE         7
 `define THB_DEST_DIRTY_LSB    8
 `define THB_DEST_DIRTY_MSB    9
 `define THB_DEST_POIS_LSB     10
