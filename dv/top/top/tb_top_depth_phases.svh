@@ -15,7 +15,7 @@ localparam int SURFACES = 16;
 localparam addr_t SURFACE_BASE = 40'h00_7000_0000;
 localparam addr_t SURFACE_STRIDE = 40'h00_0004_0000;
 localparam addr_t META_BASE = 40'h00_7800_0000;
-localparam addr_t META_STRIDE = 40'h00_0000_1000;
+localparam addr_t META_STRIDE = 40'h00_0000_2000;
 localparam addr_t PLAIN_BASE = 40'h00_7C00_0000;
 localparam addr_t PRESSURE_BASE = 40'h00_8000_0000;
 localparam int PRESSURE_LINES = 36_864;
@@ -37,6 +37,15 @@ localparam int FILL_TARGET = 12;
 localparam real CODEC_RATE_TARGET = 0.25;
 localparam int ERROR_SOURCE_TIMEOUT = 9;
 
+// Codec rate walk
+localparam addr_t RATE_BASE = 40'h00_7100_0000;
+localparam addr_t RATE_STRIDE = 40'h00_0040_0000;
+localparam int RATE_PITCH = 16;
+localparam int RATE_READ_ROWS = 352;
+localparam int RATE_WRITE_ROWS = 704;
+localparam int RATE_SETTLE = 128;
+localparam int L2_BLOCKS = `THB_L2_SETS * `THB_L2_WAYS * PORTS / 2;
+
 // Entry roles
 localparam int ROUND_TRIP_SURFACES = 10;
 localparam int RAW_SURFACE = 9;
@@ -45,6 +54,7 @@ localparam int RATE_READ_A = 13;
 localparam int RATE_WRITE = 14;
 localparam int RATE_READ_B = 15;
 
+addr_t         depth_base      [SURFACES];
 logic   [ 1:0] depth_format    [SURFACES];
 bit            depth_compress  [SURFACES];
 int            depth_pitch     [SURFACES];
@@ -63,7 +73,7 @@ string         phase_first     [string];
 int            depth_pressure_next;
 
 function automatic addr_t surface_base(int n);
-  return SURFACE_BASE + addr_t'(n) * SURFACE_STRIDE;
+  return depth_base[n];
 endfunction
 
 function automatic addr_t surface_meta(int n);
@@ -187,13 +197,12 @@ endfunction
 // Memory port monitor
 // =============================================================================
 
+bit     rate_walk;
 bit     rate_window;
 longint rate_reads          [PORTS];
-longint rate_read_first     [PORTS];
-longint rate_read_last      [PORTS];
 longint rate_writes         [PORTS];
-longint rate_write_first    [PORTS];
-longint rate_write_last     [PORTS];
+bit     rate_fetched        [addr_t];
+longint meta_reads;
 longint evicted_blocks;
 bit     count_evictions;
 addr_t  held_line;
@@ -221,11 +230,7 @@ always @(posedge clk) begin
             if (watch_writes == 0) watch_first = cycle;
             watch_writes++;
           end
-          if (a[7:0] == 8'h00 && rate_window && (n == RATE_WRITE)) begin
-            if (rate_writes[p] == 0) rate_write_first[p] = cycle;
-            rate_write_last[p] = cycle;
-            rate_writes[p]++;
-          end
+          if (a[7:0] == 8'h00 && rate_window && (n == RATE_WRITE)) rate_writes[p]++;
         end
       end
       if (m_axi_arvalid[p] && m_axi_arready[p]) begin
@@ -233,13 +238,13 @@ always @(posedge clk) begin
         n = surface_of(a);
         if (n >= 0) begin
           depth_read_bytes[n] += (longint'(m_axi_arlen[8*p+:8]) + 1) << m_axi_arsize[3*p+:3];
+          if (rate_walk && (n == RATE_READ_A || n == RATE_READ_B)) rate_fetched[a>>8] = 1'b1;
           if (a[7:0] == 8'h00 && rate_window && (n == RATE_READ_A || n == RATE_READ_B)) begin
-            if (rate_reads[p] == 0) rate_read_first[p] = cycle;
-            rate_read_last[p] = cycle;
             rate_reads[p]++;
           end
         end
-        if (held_armed && ((a >> 7) == (held_line >> 7))) begin
+        if ((a >= META_BASE) && (a < (META_BASE + 16 * META_STRIDE))) meta_reads++;
+        if (held_armed && ((a >> 7) == (held_line >> 7)) && (p == int'(port_of(held_line)))) begin
           held_seen = 1'b1;
           held_open = 1'b1;
           held_id   = m_axi_arid[8*p+:8];
@@ -260,6 +265,7 @@ end
 
 task automatic describe_surface(int n, logic [1:0] fmt, bit compress, int pitch, int height,
                                 int tri_size);
+  depth_base[n] = SURFACE_BASE + addr_t'(n) * SURFACE_STRIDE;
   depth_format[n] = fmt;
   depth_compress[n] = compress;
   depth_pitch[n] = pitch;
@@ -318,10 +324,13 @@ task automatic depth_setup();
   // Latency and corner blocks
   for (int f = 0; f < 3; f++) describe_surface(LATENCY_SURFACE + f, 2'(f), 1'b1, 16, 2, -1);
 
-  // Codec rate, pitch of 16 blocks
-  describe_surface(RATE_READ_A, `THB_ZFMT_D24, 1'b1, 16, 32, -1);
-  describe_surface(RATE_WRITE, `THB_ZFMT_D16, 1'b1, 16, 32, -1);
-  describe_surface(RATE_READ_B, `THB_ZFMT_D32F, 1'b1, 16, 32, -1);
+  // Codec rate, pitch of 16 blocks, placed past the other surfaces
+  describe_surface(RATE_READ_A, `THB_ZFMT_D24, 1'b1, RATE_PITCH, RATE_READ_ROWS, -1);
+  describe_surface(RATE_WRITE, `THB_ZFMT_D16, 1'b1, RATE_PITCH, RATE_WRITE_ROWS, -1);
+  describe_surface(RATE_READ_B, `THB_ZFMT_D32F, 1'b1, RATE_PITCH, RATE_READ_ROWS, -1);
+  depth_base[RATE_READ_A] = RATE_BASE;
+  depth_base[RATE_WRITE]  = RATE_BASE + RATE_STRIDE;
+  depth_base[RATE_READ_B] = RATE_BASE + 2 * RATE_STRIDE;
 
   for (int n = 0; n < SURFACES; n++) program_surface(n);
   depth_hit("depth.setup");
@@ -932,11 +941,13 @@ task automatic case_evict_meta_miss_clear();
       load_owner.push_back(c);
     end
 
-    // The clear starts once the set loads are done, while the read is held
+    // The clear starts once the set loads are done and the block's write is
+    // acknowledged, while the read is held. An unacknowledged write could be
+    // ordered on either side of the clear.
     busy = 1'b1;
     while (busy && held_open) begin
       @(posedge clk);
-      busy = 1'b0;
+      busy = !zb_idle(2);
       for (int c = 0; c < CLUSTERS; c++) if (!core_idle(c)) busy = 1'b1;
     end
 
@@ -1164,6 +1175,7 @@ task automatic measure_fill_latency();
       longint raw;
       longint packed_fill;
       longint memory_bytes;
+      longint code_reads;
       int n;
       n = surface_of(blocks[i]);
       a = blocks[i] + addr_t'(128 * line);
@@ -1174,13 +1186,20 @@ task automatic measure_fill_latency();
       raw = core_latency(c, uid);
       wait_cycles(20);
       memory_bytes = depth_read_bytes[n];
+      code_reads = meta_reads;
       uid = core_load(c, 2, a, MTYPE_AGENT);
       core_wait(c, uid);
       packed_fill = core_latency(c, uid);
 
-      // A load that reads no memory measures no fill
+      // A load that reads no memory measures no fill, and one that reads its
+      // metadata line measures a metadata miss as well
       if (depth_read_bytes[n] == memory_bytes) begin
         depth_fail($sformatf("load of %010h read no memory, so it is not a fill", a));
+        continue;
+      end
+      if (meta_reads != code_reads) begin
+        depth_fail($sformatf("load of %010h read its metadata line, so it is not a fill from a cached code",
+                             a));
         continue;
       end
       if (core_chunk(c, uid) != depth_expect[blocks[i]][1024*line+:512]) begin
@@ -1207,19 +1226,76 @@ task automatic measure_fill_latency();
   mem_latency(192, 96, 8);
 endtask
 
-// Whole blocks of compressible content, each 4 by 4 patch rasterized alone
+// A plane of random gradients, which every format stores compressed
+function automatic zblock_t plane_block(logic [1:0] fmt);
+  zblock_t blk;
+  longint unsigned origin;
+  longint step_x;
+  longint step_y;
+  blk = '0;
+  case (fmt)
+    `THB_ZFMT_D16: origin = 64'h4000 + longint'($urandom_range(16'h7FFF));
+    `THB_ZFMT_D24: origin = 64'h40_0000 + longint'($urandom_range(24'h3F_FFFF));
+    default:       origin = 64'h3F00_0000 + longint'($urandom_range(24'h3F_FFFF));
+  endcase
+  step_x = longint'($urandom_range(1, 60));
+  step_y = longint'($urandom_range(1, 60));
+  for (int y = 0; y < 8; y++) begin
+    for (int x = 0; x < thb_zraster_pkg::block_w(fmt); x++) begin
+      thb_zcodec_ref_pkg::set_word(blk, fmt, x, y, origin + step_x * x + step_y * y);
+    end
+  end
+  return blk;
+endfunction
+
+// Large triangles, each 4 by 4 patch rasterized alone. A block that the
+// reference codec stores RAW or CLEAR is replaced by a plane, because a RAW
+// block bypasses the decoder and a CLEAR one reads no memory.
 function automatic void rate_content(int n, ref zblock_t content[addr_t]);
   for (int py = 0; py < depth_height[n] / 4; py++) begin
     for (int px = 0; px < depth_pitch[n] / 4; px++) begin
-      raster_patch(n, 1);
+      thb_zraster_pkg::random_surface(depth_format[n], (depth_format[n] == `THB_ZFMT_D16) ?
+                                      64'hFFFF : longint'(depth_clear[n]), 2 + $urandom_range(2),
+                                      thb_zraster_pkg::TRI_LARGE);
       for (int by = 0; by < 4; by++) begin
         for (int bx = 0; bx < 4; bx++) begin
-          content[surface_block(n, 4 * px + bx, 4 * py + by)] =
-              thb_zraster_pkg::surface_block(bx, by);
+          zblock_t blk;
+          zenc_t enc;
+          blk = thb_zraster_pkg::surface_block(bx, by);
+          enc = thb_zcodec_ref_pkg::encode(blk, depth_format[n], depth_clear[n], 8'h00);
+          while ((enc.code == `THB_ZCODE_RAW) || (enc.code == `THB_ZCODE_CLEAR)) begin
+            blk = plane_block(depth_format[n]);
+            enc = thb_zcodec_ref_pkg::encode(blk, depth_format[n], depth_clear[n], 8'h00);
+          end
+          content[surface_block(n, 4 * px + bx, 4 * py + by)] = blk;
         end
       end
     end
   end
+endfunction
+
+// A block as the block would store it: the reference payload in its first
+// sectors and the reference code in its metadata nibble
+function automatic void store_encoded(int n, addr_t block, zblock_t data);
+  zenc_t enc;
+  addr_t code_addr;
+  logic [7:0] code_value;
+  int high;
+  enc = thb_zcodec_ref_pkg::encode(data, depth_format[n], depth_clear[n], 8'h00);
+  for (int i = 0; i < 32 * int'(enc.sectors); i++) begin
+    memory_poke(block + addr_t'(i), enc.payload[8*i+:8]);
+  end
+  code_addr  = code_byte(n, block, high);
+  code_value = mem_read(code_addr);
+  if (high) code_value[7:4] = enc.code;
+  else code_value[3:0] = enc.code;
+  memory_poke(code_addr, code_value);
+  for (int k = 0; k < 4; k++) begin
+    if (model.needs_chunk(block + addr_t'(64 * k))) begin
+      model.touch_chunk(block + addr_t'(64 * k), data[512*k+:512]);
+    end
+  end
+  depth_expect[block] = data;
 endfunction
 
 // Part q of a surface cut into bands of rows, walked by rows or by columns
@@ -1239,43 +1315,52 @@ function automatic block_list_t walk(int n, int q, int parts, bit vertical);
   return order;
 endfunction
 
-function automatic real port_rate(longint count, longint first, longint last);
-  if (count < 2 || last <= first) return 0.0;
-  return real'(count - 1) / real'(last - first);
-endfunction
-
+// Every back end alternates whole-block reads of a compressed surface and
+// whole-block writes of another, so the read data and write data channels of
+// every slice can run at one block every four cycles. Nothing of the three
+// surfaces is cached at the start, so every read fetches and decodes its
+// block. The window opens a little after the walk has brought in as many
+// blocks as the L2 holds, so from then on the reads and writes evict the
+// dirty blocks of the write walk through the compressors.
 task automatic measure_codec_rate();
   zblock_t content[addr_t];
   addr_t reads[CLUSTERS][$];
   addr_t writes[CLUSTERS][$];
+  int issued[CLUSTERS];
+  int warm;
+  int total_reads;
   int done;
   longint start;
+  longint window_open;
+  longint window_close;
+  longint window;
   real rate;
   real lowest;
   phase = "depth codec rate set-up";
 
-  // Read surfaces go to memory compressed first
+  // Read surfaces stored compressed through the memory backdoor
   rate_content(RATE_READ_A, content);
   rate_content(RATE_READ_B, content);
-  foreach (content[block]) begin
-    int c;
-    c = $urandom_range(CLUSTERS - 1);
-    wait_zb_room(c, 1'b0);
-    write_block(c, block, content[block], 0);
-  end
-  wait_all_idle();
-  flush_all();
-  check_surface(RATE_READ_A);
-  check_surface(RATE_READ_B);
+  foreach (content[block]) store_encoded(surface_of(block), block, content[block]);
   content.delete();
   rate_content(RATE_WRITE, content);
 
   // Even back ends walk rows, odd ones walk columns
+  total_reads = 0;
   for (int c = 0; c < CLUSTERS; c++) begin
     reads[c]  = walk((c < 4) ? RATE_READ_A : RATE_READ_B, c % 4, 4, c % 2);
     writes[c] = walk(RATE_WRITE, c, CLUSTERS, c % 2);
+    issued[c] = 0;
+    total_reads += reads[c].size();
+  end
+  warm = L2_BLOCKS / CLUSTERS + RATE_SETTLE;
+  if (reads[0].size() + writes[0].size() < warm + 512) begin
+    $fatal(1, "codec rate walk of %0d blocks a back end leaves no window past the L2 fill",
+           reads[0].size() + writes[0].size());
   end
 
+  // Nothing cached, nothing dirty
+  flush_all();
   phase = "depth codec rate";
   random_setup(1'b0);
   mem_latency(40, 20, 0);
@@ -1283,48 +1368,71 @@ task automatic measure_codec_rate();
     rate_reads[p]  = 0;
     rate_writes[p] = 0;
   end
-  rate_window = 1'b1;
+  rate_fetched.delete();
+  rate_walk = 1'b1;
   start = cycle;
+  window_open = 0;
+  window_close = 0;
   done = 0;
   while (done < CLUSTERS) begin
+    bit filled;
     done = 0;
+    filled = 1'b1;
     for (int c = 0; c < CLUSTERS; c++) begin
+      if (issued[c] < warm) filled = 1'b0;
       if ((reads[c].size() == 0) && (writes[c].size() == 0)) begin
-        done++;
+        if (zb_queued(c) == 0) done++;
         continue;
       end
       if (zb_queued(c) >= 4) continue;
-      if (reads[c].size() >= 2 * writes[c].size()) begin
+      if (reads[c].size() >= writes[c].size()) begin
         void'(zb_read(c, 3, reads[c].pop_front()));
       end else begin
         addr_t block;
         block = writes[c].pop_front();
         write_block(c, block, content[block], 0);
       end
+      issued[c]++;
+    end
+    if (filled && (window_open == 0)) begin
+      rate_window = 1'b1;
+      window_open = cycle;
+    end
+
+    // The window closes when the first back end runs out of blocks
+    if (rate_window && (done != 0)) begin
+      rate_window  = 1'b0;
+      window_close = cycle;
     end
     @(posedge clk);
   end
   wait_all_idle();
-  $display("[%0d] depth: read and write walks took %0d cycles", cycle, cycle - start);
+  rate_walk = 1'b0;
+  $display("[%0d] depth: codec rate walk of %0d block reads and %0d block writes took %0d cycles, window %0d to %0d, %0d reads fetched from memory",
+           cycle, total_reads, total_reads, cycle - start, window_open, window_close,
+           rate_fetched.size());
 
-  // Dirty blocks of the write walk leave through the compressors
-  phase = "depth codec rate flush";
-  flush_all();
-  rate_window = 1'b0;
+  // Both figures over one window, per slice
+  if (rate_fetched.size() != total_reads) begin
+    depth_fail($sformatf("%0d of the %0d block reads of the codec rate walk fetched no block, so not all depth traffic missed",
+                         total_reads - rate_fetched.size(), total_reads));
+  end
+  window = window_close - window_open;
+  if (window < 256) depth_fail($sformatf("codec rate window of %0d cycles is too short", window));
+  if (window < 1) window = 1;
   lowest = 1.0;
   for (int p = 0; p < PORTS; p++) begin
-    rate = port_rate(rate_reads[p], rate_read_first[p], rate_read_last[p]);
-    $display("FIGURE decompressor rate, slice %0d: %0.3f blocks a cycle over %0d blocks (target at least %0.2f)",
-             p, rate, rate_reads[p], CODEC_RATE_TARGET);
+    rate = real'(rate_reads[p]) / real'(window);
+    $display("FIGURE decompressor rate, slice %0d: %0.3f blocks a cycle, %0d blocks in %0d cycles (target at least %0.2f)",
+             p, rate, rate_reads[p], window, CODEC_RATE_TARGET);
     if (rate < lowest) lowest = rate;
-    rate = port_rate(rate_writes[p], rate_write_first[p], rate_write_last[p]);
-    $display("FIGURE compressor rate, slice %0d: %0.3f blocks a cycle over %0d blocks (target at least %0.2f)",
-             p, rate, rate_writes[p], CODEC_RATE_TARGET);
+    rate = real'(rate_writes[p]) / real'(window);
+    $display("FIGURE compressor rate, slice %0d: %0.3f blocks a cycle, %0d blocks in %0d cycles (target at least %0.2f)",
+             p, rate, rate_writes[p], window, CODEC_RATE_TARGET);
     if (rate < lowest) lowest = rate;
   end
   if (lowest < CODEC_RATE_TARGET) depth_fail($sformatf("codec rate %0.3f under target", lowest));
   depth_hit("depth.codec_rate");
-  check_surface(RATE_WRITE);
   mem_latency(192, 96, 8);
 endtask
 
