@@ -28,37 +28,36 @@ The units and features below are not in the shipped build yet.
        took whole blocks: the worst compressed fill was 21 cycles slower
        than a raw one (D16 OFS12, target 12), the decompressor rate 0.081 to
        0.087 blocks a cycle per slice and the compressor rate 0.050 (target
-       0.25). ``top.depth`` has not been run since. At the slice (``depth``
-       run of ``l2_slice``, seed 1) RAW is now 10 cycles slower than raw,
-       one-beat codes 11, two-beat codes 12, OFS16 15 and D16 OFS12 17. The
-       codes that miss have an odd sector count, which memory returns in
-       32-byte beats, so each payload sector past the first costs a cycle.
-       Reading the next even count, or forwarding decoded beats to the
-       response with the last one held for the verdict, is the remaining
-       step. A 256-byte read of a missing block takes four fill writes and
-       four reads of the data array, which takes one command a cycle, so
-       eight cycles a block bounds the decompressor rate. The compressor
-       rate is taken on the write-backs of a flush all, whose managed
+       0.25). The codec rate was then taken on a walk that evicted nothing
+       and on the flush after it, and is now taken in a window where the L2
+       is full and every read and write misses (verification plan, Section
+       Targets). ``top.depth`` has not been run with that window. At the
+       slice (``depth`` run of ``l2_slice``, seed 1) RAW is 10 cycles slower
+       than raw, one-beat codes 11, two-beat codes 12, OFS16 15 and D16
+       OFS12 17. The codes that miss have an odd sector count, which memory
+       returns in 32-byte beats, so each payload sector past the first costs
+       a cycle. Reading the next even count, or forwarding decoded beats to
+       the response with the last one held for the verdict, is the
+       remaining step. A 256-byte read of a missing block takes four fill
+       writes and four reads of the data array, which takes one command a
+       cycle, so eight cycles a block bounds the decompressor rate. Managed
        evictions each wait for the previous one's beats, because the data
        array returns reads of different banks out of order and
        ``thb_l2_zevict`` takes the beats of a block in order.
    * - Depth run of the top-level test (``top.depth``) fails
-     - Seed 1 runs to the end with 32 failed checks, none of them in the
-       round trip. Every block of the round trip, the eviction pressure and
-       the final code checks is stored with the code the reference codec
-       chooses and decodes to its data, and the read-back and both corner
-       edges pass. What fails: the fill latency of 18 codes (listed with the
-       figures above, printed before the decoder took whole blocks), the
-       codec rate of the flush, the two eviction cases
-       during a metadata miss and the replacement during a metadata miss
-       (no metadata read within 3,000 cycles), and the metadata timeout
-       (nine back-end reads get no error). By reading, the metadata cases
-       start with a flush all, which writes the metadata lines back but
-       leaves them cached, so no metadata read follows; an invalidate all
-       after the flush is the likely fix of the test.
-   * - The depth run's eviction during a metadata miss has no fast clear in
-       flight, where the requirements name both
-     - The case flushes the block's range while its metadata read is held.
+     - Last run on seed 1 before the metadata-miss cases invalidated the
+       metadata cache, with 32 failed checks, none of them in the round
+       trip. Every block of the round trip, the eviction pressure and the
+       final code checks was stored with the code the reference codec
+       chooses and decoded to its data, and the read-back and both corner
+       edges passed. What failed: the fill latency of 18 codes (listed with
+       the figures above), the codec rate, the two eviction cases during a
+       metadata miss and the replacement during a metadata miss (no
+       metadata read within 3,000 cycles, because a flush all leaves the
+       metadata lines cached), and the metadata timeout (nine back-end reads
+       got no error). The run has not been repeated since the cases gained
+       an invalidate all after the flush, the fast clear case was added and
+       the codec rate window changed.
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
 
@@ -329,24 +328,23 @@ Weaknesses and Unmeasured Figures
        nibble
      - The depth run takes the low half, as the codec datasheet numbers
        payload bits
-   * - The depth run measures the compressor rate on the write-backs of a
-       flush all after the write walk, not on evictions during the walk
-     - Its surfaces are smaller than the L2, so the walk alone evicts
-       nothing. The figure can be held down by the flush's cache walk.
+   * - The depth run's compressor rate assumes that replacement in a full
+       L2 picks dirty and clean blocks in the order the walk brought them
+       in, so about one eviction in two writes back a block
+     - Tree pseudo-LRU only approximates that order. A design that prefers
+       clean victims shows a lower compressor rate in the window and a
+       longer flush after it.
    * - The depth run cannot see when the slice evicts a block, so the
-       eviction during a metadata miss is only known to start with a flush
-       of its range while the metadata read is held
-     - The ports give no earlier sign of the eviction
+       evictions during a metadata miss are known only from the block's
+       write-back at the memory port
+     - The ports give no earlier sign of the eviction. The run prints the
+       cycle of the first write-back against the return of the held
+       metadata read.
    * - The depth run's eviction pressure does not evict every surface
        block, and the flush all writes back the rest. The suite run uses
        8,192 lines (a quarter of the L2) against a default of 36,864
      - The default takes about 20 minutes on a loaded host, past the run
        time limit. The count of blocks written back by eviction is printed.
-   * - The depth run has not yet produced a compressed-fill or codec-rate
-       figure
-     - Without a compression path and a maintenance engine in the slice,
-       every sample hits in the L2 or reads nothing at the memory ports, and
-       the run reports that as a failure
    * - The random phase with atomics and the final image have not yet run
        against the RTL
      - The ``atomic`` and ``maint`` runs stop on units not yet built. Every

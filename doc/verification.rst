@@ -654,10 +654,13 @@ the run goes through the phases below and does not run the raw-path phases.
                            back. Nine compressed round-trip surfaces of 4 by 4
                            blocks (D16, D24 and D32F, each with small, medium
                            and large triangles), one D24 surface with
-                           compression disabled, three latency surfaces and
-                           three codec-rate surfaces of pitch 16. The
-                           metadata of every surface is zeroed in memory
-                           before first use, so every block starts as RAW.
+                           compression disabled, three latency surfaces of
+                           16 by 2 blocks and three codec-rate surfaces of
+                           pitch 16, placed apart from the others: D24 and
+                           D32F read surfaces of 5,632 blocks and a D16 write
+                           surface of 11,264. The metadata of every surface
+                           is zeroed in memory before first use, so every
+                           block starts as RAW.
    Round trip              Two layers of triangles rasterized by
                            ``thb_zraster_pkg`` and written by random back ends
                            as blocks, lines, chunks or changed sectors, the
@@ -685,18 +688,37 @@ the run goes through the phases below and does not run the raw-path phases.
                            must choose P2_8X8 with that d and break points
                            a(j) = 7 - j, and its fit with the other d must
                            fail. Each is written, flushed by range and read
-                           back.
-   Metadata miss           The metadata read of a super-tile held 2,500 cycles
-                           in the memory model, a whole-block write to one of
-                           its blocks and a read of another, and a flush of
-                           the written block's range started while the read
-                           is held.
+                           back, and after a flush all its code and payload
+                           in memory are checked.
+   Metadata miss           A flush all and an invalidate all, so that the
+                           metadata cache holds no line. Then the metadata
+                           read of a super-tile held 2,500 cycles in the
+                           memory model, a whole-block write to one of its
+                           blocks and a read of another, and a flush of the
+                           written block's range started while the read is
+                           held. The block's write-back must reach memory.
    Replacement during      As above on another surface, but 32 cluster loads
    metadata miss           to lines of the block's L2 set and slice push the
                            dirty block out while the metadata read is held.
-                           The block's code and payload after a flush all,
-                           and a read back.
-   Metadata timeout        ``MEM_TIMEOUT`` of 4 units and no retry, the
+                           The block's write-back must reach memory. The
+                           block's code and payload after a flush all, and a
+                           read back.
+   Eviction during         As the replacement case on a D32F latency
+   metadata miss and       surface. Once the set loads are done and the
+   fast clear              block's write is acknowledged, with the metadata
+                           read still held, a fast clear of the surface.
+                           Then a back-end read of the evicted block
+                           and a one-sector write to a third block. The
+                           evicted block's write-back must reach memory, the
+                           read taken before the command must return the old
+                           data or the clear value in every byte, the read
+                           taken after it the clear value. After a flush all
+                           every block of the surface must be CLEAR but the
+                           written one, which must hold the reference code of
+                           the cleared block with its sector, and the three
+                           blocks are read back.
+   Metadata timeout        A flush all and an invalidate all. Then
+                           ``MEM_TIMEOUT`` of 4 units and no retry, the
                            metadata read of a super-tile held 3,000 cycles,
                            back-end reads and cluster loads of four of its
                            blocks. Every request must end with an error, and
@@ -712,7 +734,8 @@ the run goes through the phases below and does not run the raw-path phases.
    ======================  ====================================================
 
 A compressed fill sample counts only when the load read the block's surface
-at a memory port, so a fill that hits in the L2 is a failure, not a figure.
+at a memory port and did not read its metadata line, so a fill that hits in
+the L2 or misses in the metadata cache is a failure, not a figure.
 The suite runs the depth phases with 8,192 lines of pressure to stay within
 its run time limit.
 
@@ -723,27 +746,30 @@ of the cover points below was not hit, and at once on a model mismatch.
 
 .. table:: Depth cover points
 
-   ================================  ==========================================
-   Name                              Meaning
-   ================================  ==========================================
-   ``depth.grainG``                  blocks written as blocks, lines, chunks
-                                     and changed sectors (G = 0 to 3)
-   ``depth.read_back``               a block read back both ways
-   ``depth.corner_edge``             the corner edge block written and read
-   ``depth.corner_edge_d0``          the mirror corner edge block written and
-                                     read
-   ``depth.evict_during_meta_miss``  a flush started while the held metadata
-                                     read was outstanding
-   ``depth.replace_meta_miss``       the set loads taken while the held
-                                     metadata read was outstanding
-   ``depth.meta_timeout_done``       every request of the timeout case done
-   ``depth.d16_jump``                D16 blocks with full-range jumps in each
-                                     half written and checked
-   ``depth.fill_latency``            a compressed fill measured
-   ``depth.codec_rate``              the codec rate measured
-   ``depth.code.F.C``                the reference chose code C for a block
-                                     of format F (reported, not required)
-   ================================  ==========================================
+   ====================================  ==========================================
+   Name                                  Meaning
+   ====================================  ==========================================
+   ``depth.grainG``                      blocks written as blocks, lines, chunks
+                                         and changed sectors (G = 0 to 3)
+   ``depth.read_back``                   a block read back both ways
+   ``depth.corner_edge``                 the corner edge block written and read
+   ``depth.corner_edge_d0``              the mirror corner edge block written and
+                                         read
+   ``depth.evict_during_meta_miss``      a flush started while the held metadata
+                                         read was outstanding
+   ``depth.replace_meta_miss``           the set loads taken while the held
+                                         metadata read was outstanding
+   ``depth.evict_meta_miss_fast_clear``  the fast clear started after the set
+                                         loads, while the held metadata read was
+                                         outstanding
+   ``depth.meta_timeout_done``           every request of the timeout case done
+   ``depth.d16_jump``                    D16 blocks with full-range jumps in each
+                                         half written and checked
+   ``depth.fill_latency``                a compressed fill measured
+   ``depth.codec_rate``                  the codec rate measured
+   ``depth.code.F.C``                    the reference chose code C for a block
+                                         of format F (reported, not required)
+   ====================================  ==========================================
 
 Every format must also have at least one round-trip block whose reference
 code is not RAW, so a run on blocks that do not compress cannot pass.
@@ -951,10 +977,25 @@ revisions gave 4,147, 4,279 and 4,321 cycles for the same pass. ``l2_hit_cycles`
 rose from 27 to 30 when the slice response hold, which adds two cycles to
 every beat, was merged with the atomic, maintenance and error paths.
 
-The ``depth`` run measures the two codec figures below, printed in the same
-way. The codec rate is taken while every back end walks the pitch-16 surfaces
-with whole-block requests that all miss, two reads for each write, even back
-ends by rows and odd ones by columns (review finding 11).
+The ``depth`` run measures the codec figures below, printed in the same way.
+Compressed fills are taken one load at a time with a fixed memory latency of
+120 cycles, after a flush all, so the block misses in the L2 while its code
+stays in the metadata cache.
+
+The codec rate is taken with whole-block back-end traffic that all misses.
+Every back end alternates whole-block reads of a compressed surface with
+whole-block writes of another, so the read data and write data channels of
+each slice can each carry one block every four cycles. Even back ends walk by
+rows and odd ones by columns, on surfaces of pitch 16 (review finding 11).
+The read surfaces are stored through the memory backdoor with the reference
+codec's code and payload, and hold no RAW or CLEAR block, so every read is
+decoded. The walk starts after a flush all, so every read fetches its block
+and every write allocates. The window opens once each back end has issued
+its share of the L2's 16,384 blocks and 128 more, and closes when the first
+back end has issued its last request. From then on the L2 is full, and on
+average every write evicts one dirty block of the write surface through the
+compressor. Both rates are counted at each memory port over this one window.
+The run also fails when a read of the walk does not fetch its block.
 
 .. table:: Measured codec targets
 
@@ -967,13 +1008,15 @@ ends by rows and odd ones by columns (review finding 11).
                                of the same slice and offset, for
                                every code of every format and
                                both lines
-   Codec rate                  blocks a cycle per slice at the     at least
-                               memory ports: reads of the read     0.25
-                               walks, and write-backs of the
-                               write walk in the flush after it
+   Decompressor rate           block reads of the read surfaces    at least
+                               per cycle at each memory port, in   0.25
+                               the window
+   Compressor rate             block write-backs of the write      at least
+                               surface per cycle at each memory    0.25
+                               port, in the window
    ==========================  ==================================  ===========
 
-Neither figure has been measured yet (Section State).
+No figure has been measured with this window yet (Section State).
 
 State
 =====
@@ -988,36 +1031,34 @@ described in the depth codec verification plan.
    Test                State
    ==================  =========================================================
    ``tb_ref_model``    Runs today and passes on seed 1 (101 cases).
-   ``tb_top``      Runs against ``thb_top`` in ten runs. ``targets``
+   ``tb_top``          Runs against ``thb_top`` in ten runs. ``targets``
                        passes on seed 1 (1,588 s on a loaded host). The
                        others are listed in the known failures until they
                        pass, with their results in the known issues.
-   ``tb_top``,     ``errors`` passed its directed cases on seeds 1 to
+   ``tb_top``,         ``errors`` passed its directed cases on seeds 1 to
    run ``errors``      3 and stopped in its first round of random injections
                        (known failure), before the refetch of clean sectors
                        and the routing of metadata lines to their ports were
                        fixed. Neither the CI count of 24 nor the figure of
                        10,000 has been reached.
-   ``tb_top``,     Runs against ``thb_top`` in about five minutes on a
-   run ``depth``       loaded host (seed 1, 8,192 lines of pressure) and
-                       fails. At that revision the slice had no
-                       compression path and no maintenance engine. Every
-                       code in memory reads RAW, no block reaches memory, the
-                       fill samples hit in the L2 and the codec rate windows
-                       read no surface at the memory ports. Listed in the
-                       known failures as ``top.depth``.
-   ``tb_top``,     Run on seed 1 in the merged block. ``litmus_delays``
+   ``tb_top``,         Last run on seed 1 (8,192 lines of pressure) before
+   run ``depth``       the metadata-miss cases invalidated the metadata
+                       cache and the codec rate window was changed, with 32
+                       failed checks, none in the round trip. Not run
+                       since. Listed in the known failures as
+                       ``top.depth``, with its failures in the known issues.
+   ``tb_top``,         Run on seed 1 in the merged block. ``litmus_delays``
    ``maint_cmds``,     passes. ``maint_cmds`` passes flush and invalidate by
    ``litmus_delays``   range and whole and fails after the fast clear and
                        on decompress in place (known failure). Not rerun
                        since decompress in place was built and the test
                        reads metadata through the owner's port.
-   ``tb_top``,     Passes on seeds 1 and 2. The run does not print
+   ``tb_top``,         Passes on seeds 1 and 2. The run does not print
    ``release_race``    which of the two orders each case took.
-   ``tb_top``,     Run on seed 1 against main, and against main with the
+   ``tb_top``,         Run on seed 1 against main, and against main with the
    ``hazards``         slice fixes of the hazard review merged. The state of
                        each case is listed in the known issues.
-   ``tb_top``,     Outside CI (``make errors-full``): eight seeds of
+   ``tb_top``,         Outside CI (``make errors-full``): eight seeds of
    full ``errors``     1,270 injections each in rounds of 96. Not run, because
                        the CI round does not pass yet. All 10,000 injections
                        remain.
