@@ -920,7 +920,10 @@ not managed. When such a beat has an uncorrectable word in an asked sector,
 ``thb_l2_out`` drops it instead of answering. A two-beat part drops its
 other half as well: a half already held is forgotten, and a half still in
 the data array is skipped when it arrives. The wait entry and its
-descriptor enter a four-deep refetch queue, and the entry is marked.
+descriptor enter the refetch queue, and the entry is marked. The queue has
+one RAM row for each wait entry. An entry is queued again only after its
+replay, so the queue never fills, and a beat is never refused for want of
+room.
 ``thb_l2_adm`` offers the queue head to the tag pipeline ahead of new
 requests, between request pairs only, when a parked replay could be taken
 (``park_ok``), and reserves a tracker and a WBB entry for it. The read then
@@ -929,9 +932,8 @@ re-enters as a new operation with its own wait entry.
 At decide a marked read sees its clean asked sectors as invalid, so it is a
 sector miss into the same way. The fill writes those sectors with fresh
 check bits, and the read is answered from them. The mark is cleared when a
-beat of the entry is accepted. A beat that finds the refetch queue full,
-and every beat of a dirty or managed asked sector, is answered with an
-error as before. The data event of a dropped beat is logged as corrected.
+beat of the entry is accepted. Every beat of a dirty or managed asked
+sector is answered with an error as before. The data event of a dropped beat is logged as corrected.
 
 The replayed read is decided after requests that arrived while its beat
 was in flight. A later write to the same sector makes it dirty, and the

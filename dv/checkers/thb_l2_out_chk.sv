@@ -13,6 +13,7 @@ module thb_l2_out_chk #(
     input logic            rst_n,
     input logic            beat_valid,
     input logic            refetch_beat,
+    input logic            refetch_room,
     input logic [WAIT_W-1:0] rsp_entry,
     input logic [WAIT_W:0] hold_wr_addr,
     input logic            item_valid,
@@ -51,6 +52,10 @@ module thb_l2_out_chk #(
 
   a_item_room :
   assert property (@(posedge clk) disable iff (!rst_n) item_push |-> item_room);
+
+  // Each wait entry is queued at most once, so the queue never fills
+  a_refetch_room :
+  assert property (@(posedge clk) disable iff (!rst_n) refetch_beat |-> refetch_room);
 
   a_send_pipe :
   assert property (@(posedge clk) disable iff (!rst_n) item_valid |=> send_reg ##1 rsp_valid_reg);

@@ -217,7 +217,7 @@ module thb_l2_out #(
 
   assign skip_beat = rd_beat && skip_reg[rsp_entry] && (skip_half_reg[rsp_entry] == s_rd_half);
   assign refetch_beat = rd_beat && !skip_beat && !is_atomic && s_rd_dest[`THB_DEST_CLEAN] &&
-      !s_rd_dest[`THB_DEST_ERR] && (|(s_rd_word_double & asked_words)) && refetch_room;
+      !s_rd_dest[`THB_DEST_ERR] && (|(s_rd_word_double & asked_words));
 
   integer r;
   always @(posedge clk) begin
@@ -245,9 +245,11 @@ module thb_l2_out #(
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
-  thb_fifo #(
+  // A wait entry is queued at most once until its replay, so a queue of one
+  // row per entry never fills, however long the replays wait for room
+  thb_fifo_ram #(
       .WIDTH(REFETCH_W),
-      .DEPTH(4)
+      .DEPTH(WAITS)
   ) u_refetch (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -500,6 +502,6 @@ module thb_l2_out #(
   assign m_ack_data = ack_data_reg;
 
   wire unused_ok;
-  assign unused_ok = &{1'b0, s_rd_dest, rsp_desc, rsp_left, item_room};
+  assign unused_ok = &{1'b0, s_rd_dest, rsp_desc, rsp_left, item_room, refetch_room};
 
 endmodule
