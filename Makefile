@@ -34,12 +34,13 @@ model:
 
 # Full-length error run, outside CI
 # The 10,000 injections are shared by fixed seeds that run side by side, in
-# rounds of 96 injections. Each round also leaves one latent error before its
-# reset, which is not counted as checked, so a seed takes 1,270 serials. The
-# watchdog is lifted, so the runner's 600 s limit does not apply, and the hang
-# check stays.
+# rounds of 96 injections. Each round also leaves a latent error and a stalled
+# read across its reset, which are not counted as checked, and the first round
+# adds the directed cases, so a seed takes 1,290 serials for at least 1,250
+# checked injections. The watchdog is lifted, so the runner's 600 s limit does
+# not apply, and the hang checks stay.
 ERRORS_FULL_SEEDS      ?= 1 2 3 4 5 6 7 8
-ERRORS_FULL_INJECTIONS ?= 1270
+ERRORS_FULL_INJECTIONS ?= 1290
 ERRORS_FULL_ROUND      ?= 96
 ERRORS_FULL_JOBS       ?= 3
 ERRORS_FULL_DIR        := build/errors_full
@@ -54,13 +55,16 @@ errors-full:
 	  { echo "BUILD FAILED top (see $(ERRORS_FULL_DIR)/build.log)"; exit 1; }; fi
 	@echo $(ERRORS_FULL_SEEDS) | tr ' ' '\n' | xargs -P $(ERRORS_FULL_JOBS) -I{} bash -c '\
 	  log=$(ERRORS_FULL_DIR)/seed_{}.log; \
-	  $(or $(ERRORS_FULL_OBJ),$(ERRORS_FULL_DIR)/obj)/Vtb_top +verilator+rand+reset+2 +verilator+seed+{} +seed={} \
+	  start=$$(date +%s); \
+	  stdbuf -oL $(or $(ERRORS_FULL_OBJ),$(ERRORS_FULL_DIR)/obj)/Vtb_top +verilator+rand+reset+2 +verilator+seed+{} +seed={} \
 	    +group=errors +injections=$(ERRORS_FULL_INJECTIONS) +per_round=$(ERRORS_FULL_ROUND) \
 	    +watchdog=0 > $$log 2>&1; \
-	  if [ $$? -eq 0 ] && grep -q "^TEST PASSED" $$log; then \
-	    echo "PASS top.errors_full seed {}: $$(grep "^FIGURE injections" $$log)"; \
+	  rc=$$?; \
+	  wall="$$(($$(date +%s) - start)) s"; \
+	  if [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$log; then \
+	    echo "PASS top.errors_full seed {} in $$wall: $$(grep "^FIGURE injections" $$log)"; \
 	  else \
-	    echo "FAIL top.errors_full seed {} (see $$log)"; exit 1; \
+	    echo "FAIL top.errors_full seed {} in $$wall (see $$log): $$(grep "^ROUND" $$log | tail -1)"; exit 1; \
 	  fi'
 
 mutants:

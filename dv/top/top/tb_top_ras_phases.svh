@@ -43,6 +43,12 @@ localparam int INJECT_SETS = 448;
 localparam int RAS_SURFACE = 0;
 localparam int RAS_PITCH = 16;
 localparam int RAS_HEIGHT = 16;
+
+// Eight metadata groups of four lines, so that every reserved code of a round
+// goes into a line that the metadata cache has not yet fetched
+localparam int CORRUPT_SURFACE = 1;
+localparam int CORRUPT_PITCH = 64;
+localparam int CORRUPT_HEIGHT = 64;
 localparam int INJECTOR = 7;
 localparam int TIMEOUT_UNITS = 16;
 localparam int TIMEOUT_STALL = 3 * TIMEOUT_UNITS * 64;
@@ -105,6 +111,7 @@ typedef enum int {
   INJ_RPOISON,
   INJ_TIMEOUT,
   INJ_META_CORRUPT,
+  INJ_META_TAG_DOUBLE,
   INJ_KINDS
 } inject_kind_e;
 
@@ -114,7 +121,10 @@ int         inject_missing      [INJ_KINDS];
 int         inject_serial;
 int         surface_next_block;
 bit         surface_block_used  [int];
+bit         corrupt_line_used   [addr_t];
 bit         traffic_stop;
+int         silent_count;
+int         false_error_count;
 injection_t round_injections    [$];
 record_t    round_records       [$];
 longint     round_dropped;
@@ -436,7 +446,8 @@ function automatic bit meta_inject(addr_t line, int word, bit data, bit two);
   way = meta_find_way(line);
   if (way < 0) return 1'b0;
   if (!data) begin
-    meta_tag_flip(int'(line[7:6]), way, int'(line[13:8]), $urandom_range(META_TAG_W - 1));
+    mask = flip_mask(META_TAG_W, two);
+    for (int b = 0; b < META_TAG_W; b++) if (mask[b]) meta_tag_flip(int'(line[7:6]), way, int'(line[13:8]), b);
     return 1'b1;
   end
   mask = flip_mask(L2_WORD_W, two);
@@ -897,7 +908,8 @@ function automatic inject_kind_e random_kind();
   if (pick < 44) return INJ_L2_DATA_SINGLE_DIRTY;
   if (pick < 50) return INJ_L2_DATA_DOUBLE_CLEAN;
   if (pick < 56) return INJ_L2_DATA_DOUBLE_DIRTY;
-  if (pick < 61) return INJ_META_TAG_SINGLE;
+  if (pick < 59) return INJ_META_TAG_SINGLE;
+  if (pick < 61) return INJ_META_TAG_DOUBLE;
   if (pick < 66) return INJ_META_DATA_SINGLE;
   if (pick < 69) return INJ_META_DATA_DOUBLE;
   if (pick < 73) return INJ_WBB_SINGLE;
@@ -922,6 +934,22 @@ function automatic addr_t fresh_block(int slice);
     if (surface_block_used.exists(n)) continue;
     if ((slice >= 0) && (int'(slice_of(block)) != slice)) continue;
     surface_block_used[n] = 1'b1;
+    return block;
+  end
+  return '1;
+endfunction
+
+// A block of the corrupt surface whose metadata line no access has fetched
+// since the last reset
+function automatic addr_t corrupt_block();
+  for (int tries = 0; tries < 64; tries++) begin
+    addr_t block;
+    addr_t line;
+    block = surface_base(CORRUPT_SURFACE) +
+        (addr_t'($urandom_range(CORRUPT_PITCH * CORRUPT_HEIGHT - 1)) << 8);
+    line = code_line(CORRUPT_SURFACE, block);
+    if (corrupt_line_used.exists(line)) continue;
+    corrupt_line_used[line] = 1'b1;
     return block;
   end
   return '1;
@@ -995,9 +1023,13 @@ task automatic inject_one(inject_kind_e kind);
       end
       expect_record(kind, SOURCE_L2_DATA, slice, word, 7, 39, 1'b1, dirty && two);
     end
-    INJ_META_TAG_SINGLE, INJ_META_DATA_SINGLE, INJ_META_DATA_DOUBLE: begin
+    INJ_META_TAG_SINGLE, INJ_META_DATA_SINGLE, INJ_META_DATA_DOUBLE, INJ_META_TAG_DOUBLE: begin
       addr_t other;
       addr_t meta;
+      bit two;
+      bit data;
+      two = (kind == INJ_META_DATA_DOUBLE) || (kind == INJ_META_TAG_DOUBLE);
+      data = (kind == INJ_META_DATA_SINGLE) || (kind == INJ_META_DATA_DOUBLE);
       block = fresh_block(-1);
       if (block == '1) begin
         inject_serial++;
@@ -1013,22 +1045,39 @@ task automatic inject_one(inject_kind_e kind);
         check_fail($sformatf("blocks %010h and %010h of one slice have different metadata lines",
                              block, other));
       end
-      load_line_clean(c, block);
-      if (kind == INJ_META_DATA_DOUBLE) begin
+      if (two) begin
         for (int n = 0; n < RAS_PITCH * RAS_HEIGHT; n++) begin
           addr_t b;
           b = surface_base(RAS_SURFACE) + (addr_t'(n) << 8);
           if (slice_of(b) == slice_of(block)) taint_block(b);
         end
       end
-      ok = meta_inject(meta, $urandom_range(7), kind != INJ_META_TAG_SINGLE,
-                       kind == INJ_META_DATA_DOUBLE);
+
+      // A tag double-bit drops the way, so its line is made dirty first. The
+      // flushed block is one depth value, so it is stored compressed and its
+      // new code is only in the metadata cache.
+      if (kind == INJ_META_TAG_DOUBLE) begin
+        int uid;
+        bit done;
+        bit failed;
+        block_t flat;
+        logic [31:0] depth;
+        depth = 32'h3F00_0000 | ($urandom & 32'h0000_FFFF);
+        for (int i = 0; i < 64; i++) flat[32*i+:32] = depth;
+        uid = zb_write(c, 3, block, flat, '1);
+        zb_wait(c, uid);
+        maint_range(1, block, block + 256, done, failed);
+      end else begin
+        load_line_clean(c, block);
+      end
+      ok = meta_inject(meta, $urandom_range(7), data, two);
       probe_chunk(c, other, err);
-      if ((kind != INJ_META_DATA_DOUBLE) && err) begin
+      if (!two && err) begin
         check_fail($sformatf("metadata single-bit error at %010h reached the client", meta));
       end
-      expect_record(kind, (kind == INJ_META_TAG_SINGLE) ? SOURCE_META_TAG : SOURCE_META_DATA,
-                    int'(slice_of(block)), meta, 6, 39, 1'b1, kind == INJ_META_DATA_DOUBLE);
+      if (kind == INJ_META_TAG_DOUBLE) probe_chunk(c, block, err);
+      expect_record(kind, data ? SOURCE_META_DATA : SOURCE_META_TAG, int'(slice_of(block)), meta, 6,
+                    39, 1'b1, two);
     end
     INJ_WBB_SINGLE, INJ_WBB_DOUBLE: begin
       logic [7:0] fill[2];
@@ -1140,13 +1189,13 @@ task automatic inject_one(inject_kind_e kind);
       int high;
       addr_t code;
       logic [7:0] value;
-      block = fresh_block(-1);
+      block = corrupt_block();
       if (block == '1) begin
         inject_serial++;
         return;
       end
       taint_block(block);
-      code = code_byte(RAS_SURFACE, block, high);
+      code = code_byte(CORRUPT_SURFACE, block, high);
       value = mem_read(code);
       if (high) value[7:4] = 4'h8 + 4'($urandom_range(6));
       else value[3:0] = 4'h8 + 4'($urandom_range(6));
@@ -1176,7 +1225,10 @@ endtask
 task automatic program_ras_surface();
   describe_surface(RAS_SURFACE, `THB_ZFMT_D32F, 1'b1, RAS_PITCH, RAS_HEIGHT, -1);
   program_surface(RAS_SURFACE);
+  describe_surface(CORRUPT_SURFACE, `THB_ZFMT_D32F, 1'b1, CORRUPT_PITCH, CORRUPT_HEIGHT, -1);
+  program_surface(CORRUPT_SURFACE);
   surface_block_used.delete();
+  corrupt_line_used.delete();
   surface_next_block = 0;
 endtask
 
@@ -1360,6 +1412,50 @@ endtask
 // Error run
 // =============================================================================
 
+// The model holds its mismatches during the error run, so that a long run
+// counts every silent corruption instead of stopping at the first. A missing
+// error response returned data where none was allowed, so it counts as one.
+function automatic void collect_model_errors();
+  foreach (model.held_errors[i]) begin
+    string text;
+    bit false_error;
+    false_error = (model.held_errors[i].substr(0, 24) == "unexpected error response");
+    if (false_error) begin
+      false_error_count++;
+      text = {"error response the model does not allow: ", model.held_errors[i]};
+    end else begin
+      silent_count++;
+      text = {"silent corruption: ", model.held_errors[i]};
+    end
+    if (silent_count + false_error_count <= 20) check_fail(text);
+    else check_errors.push_back(text);
+  end
+  model.held_errors.delete();
+endfunction
+
+// The hang check of the testbench counts any response as progress, so an
+// injector request that never completes would go unseen while the random
+// traffic runs. Every open request is held to the same bound instead.
+task automatic request_age_watch();
+  longint first_open[int];
+  forever begin
+    int closed[$];
+    wait_cycles(1000);
+    foreach (first_open[uid]) if (!model.open.exists(uid)) closed.push_back(uid);
+    foreach (closed[i]) first_open.delete(closed[i]);
+    foreach (model.open[uid]) begin
+      if (!first_open.exists(uid)) begin
+        first_open[uid] = cycle;
+      end else if (cycle - first_open[uid] > HANG_CYCLES) begin
+        $display("OPEN slice %0d %s", slice_of(model.open[uid].addr),
+                 model.describe(model.open[uid]));
+        $fatal(1, "hang: request %0d open for %0d cycles in phase %s", uid,
+               cycle - first_open[uid], phase);
+      end
+    end
+  end
+endtask
+
 task automatic error_round_setup();
   apb_write(REG_MEM_TIMEOUT, 32'(TIMEOUT_UNITS));
   apb_write(REG_IRQ_ENABLE, 32'h1F);
@@ -1371,7 +1467,10 @@ task automatic error_run();
   int per_round;
   int round;
   longint run_begun;
-  int checked;
+  int checked = 0;
+  int unlogged = 0;
+  addr_t latent;
+  addr_t stalled;
   target = 200;
   void'($value$plusargs("injections=%d", target));
   per_round = 24;
@@ -1384,6 +1483,12 @@ task automatic error_run();
     inject_count[k] = 0;
     inject_missing[k] = 0;
   end
+  silent_count = 0;
+  false_error_count = 0;
+  model.hold_errors = 1'b1;
+  fork
+    request_age_watch();
+  join_none
   while (inject_serial < target) begin
     phase = $sformatf("errors round %0d", round);
     error_round_setup();
@@ -1408,24 +1513,34 @@ task automatic error_run();
       case_block_half_fails();
       case_timeout_then_store();
       case_tag_double_pending();
+      collect_model_errors();
     end
     phase = $sformatf("errors round %0d injections", round);
     for (int i = 0; (i < per_round) && (inject_serial < target); i++) begin
       inject_one(random_kind());
+      collect_model_errors();
       drain_records();
       last_progress = cycle;
     end
     traffic_stop = 1'b1;
     wait_all_idle();
     wait_cycles(100);
+    collect_model_errors();
     match_records();
 
-    // A latent error in a dirty line, then a reset in traffic
-    store_line_dirty(INJECTOR, inject_line(inject_serial));
-    void'(l2_data_inject(inject_line(inject_serial), 1'b1));
+    // A latent error in a dirty line and a read stalled past the timeout,
+    // then a reset in traffic
+    latent = inject_line(inject_serial);
     inject_serial++;
+    store_line_dirty(INJECTOR, latent);
+    void'(l2_data_inject(latent, 1'b1));
+    stalled = inject_line(inject_serial);
+    inject_serial++;
+    mem_stall(stalled, 1'b0, 1, TIMEOUT_STALL);
+    void'(core_load(INJECTOR, 3, stalled, MTYPE_AGENT, SCOPE_AGENT));
     for (int c = 0; c < CLUSTERS; c++) if (core_queued(c) < 4) random_core_op(c, 1'b0);
-    wait_cycles($urandom_range(40));
+    wait_cycles(100 + $urandom_range(40));
+    collect_model_errors();
     reset_block(1 + $urandom_range(20), 1'b1, 1'b1);
     expect_named(REG_CE_COUNT, 32'hFFFF_FFFF, 32'h0, "CE_COUNT after reset");
     expect_named(REG_UE_COUNT, 32'hFFFF_FFFF, 32'h0, "UE_COUNT after reset");
@@ -1434,21 +1549,51 @@ task automatic error_run();
       expect_named(REG_QUAR_BASE + 16'(s * 256), 32'hFFFF_FFFF, 32'h0, "QUAR_VALID after reset");
     end
     memory_clear_injections();
+
+    // The reset dropped both, so each line reads memory's value and nothing
+    // is logged. A write-back of the latent line before the reset would have
+    // stored its poison, which then fails the read.
+    begin
+      bit err;
+      for (int k = 0; k < 16; k++) if (mem_poisoned(latent + addr_t'(8 * k))) model.taint_line(latent);
+      probe_load(INJECTOR, latent, err);
+      if (err && !model.may_fail(latent)) begin
+        check_fail($sformatf("read of %010h after a reset dropped its dirty double-bit failed",
+                             latent));
+      end
+      probe_load(INJECTOR, stalled, err);
+      if (err) check_fail($sformatf("read of %010h after a reset dropped its stalled fill failed",
+                                    stalled));
+      wait_cycles(8);
+      expect_named(REG_CE_COUNT, 32'hFFFF_FFFF, 32'h0, "CE_COUNT after the reads across reset");
+      if (!model.may_fail(latent)) begin
+        expect_named(REG_UE_COUNT, 32'hFFFF_FFFF, 32'h0, "UE_COUNT after the reads across reset");
+      end
+      collect_model_errors();
+    end
     round++;
     checked = 0;
-    foreach (inject_count[k]) checked += inject_count[k];
-    $display("ROUND %0d done at cycle %0d: %0d injections checked, %0d records, %0d check failures",
-             round, cycle, checked, total_records, check_errors.size());
+    unlogged = 0;
+    foreach (inject_count[k]) begin
+      checked += inject_count[k];
+      unlogged += inject_missing[k];
+    end
+    $display("ROUND %0d done at cycle %0d: %0d injections checked, %0d silent corruptions, %0d false errors, %0d not logged, %0d records, %0d check failures",
+             round, cycle, checked, silent_count, false_error_count, unlogged, total_records,
+             check_errors.size());
   end
   random_setup(1'b0);
+  collect_model_errors();
+  model.hold_errors = 1'b0;
   for (int k = 0; k < INJ_KINDS; k++) begin
     inject_kind_e kind;
     kind = inject_kind_e'(k);
     $display("INJECTIONS %-26s %6d, not logged %0d", kind.name(), inject_count[k],
              inject_missing[k]);
   end
-  $display("FIGURE injections %0d in %0d rounds, records read %0d, cycles %0d", inject_serial,
-           round, total_records, cycle - run_begun);
+  $display("FIGURE injections %0d checked of %0d serials in %0d rounds, silent corruptions %0d, false errors %0d, not logged %0d, records read %0d, cycles %0d",
+           checked, inject_serial, round, silent_count, false_error_count, unlogged, total_records,
+           cycle - run_begun);
 endtask
 
 // =============================================================================
