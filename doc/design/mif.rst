@@ -630,9 +630,11 @@ to the result register, and the entry and its ID are free from then on. The
 result holds the old value at the lanes of the address and zero elsewhere. An
 entry completes with ``m_amo_err`` when ``bresp`` or ``rresp`` is not OKAY,
 or when ``rpoison`` is set for the granule of the address. A failed atomic
-logs one uncorrected event (``THB_EVT_AXI_WRITE`` for a failed B, else
-``THB_EVT_AXI_READ``, with the response in the syndrome). It waits for room
-in its event queue before it completes.
+logs one uncorrected event: ``THB_EVT_AXI_WRITE`` for a failed B,
+``THB_EVT_AXI_READ`` for a failed R, each with the response in the
+syndrome, and ``THB_EVT_POISON_READ`` for an R beat answered OKAY with
+poison, with the beat's ``rpoison`` in the syndrome. It waits for room in
+its event queue before it completes.
 
 Atomics are not retried, because a retry could perform the operation twice.
 A scan examines one atomic entry a cycle, and an atomic whose age reaches

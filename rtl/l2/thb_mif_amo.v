@@ -136,6 +136,7 @@ module thb_mif_amo #(
   reg  [ SLOT_BYTES-1:0] slot_strb_reg    [0:ENTRIES-1];
   reg  [     DATA_W-1:0] old_reg          [0:ENTRIES-1];
   reg  [            1:0] resp_reg         [0:ENTRIES-1];
+  reg  [      WORDS-1:0] rpoison_reg      [0:ENTRIES-1];
   reg  [      AGE_W-1:0] stamp_reg        [0:ENTRIES-1];
 
   // Timeout scan
@@ -381,7 +382,8 @@ module thb_mif_amo #(
 
   always @(posedge clk) begin
     if (s_r_valid) begin
-      old_reg[s_r_entry] <= read_word;
+      old_reg[s_r_entry]     <= read_word;
+      rpoison_reg[s_r_entry] <= s_r_poison;
     end
   end
 
@@ -573,13 +575,20 @@ module thb_mif_amo #(
   // Events, barrier and status
   // ===========================================================================
 
+  // A read answered OKAY failed on its poison alone
+  wire done_poison_only;
+
+  assign done_poison_only = !expired_reg[done_entry] && !write_err_reg[done_entry] &&
+      (resp_reg[done_entry] == `THB_AXI_RESP_OKAY);
+
   assign evt_valid = result_load && done_err;
   assign evt_data[`THB_EVT_SEV] = `THB_EVT_SEV_UNCORRECTED;
   assign evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] = expired_reg[done_entry] ? `THB_EVT_TIMEOUT :
-      write_err_reg[done_entry] ? `THB_EVT_AXI_WRITE : `THB_EVT_AXI_READ;
+      write_err_reg[done_entry] ? `THB_EVT_AXI_WRITE :
+      done_poison_only ? `THB_EVT_POISON_READ : `THB_EVT_AXI_READ;
   assign evt_data[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB] = done_addr;
   assign evt_data[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] = expired_reg[done_entry] ? 8'd0 :
-      {6'd0, resp_reg[done_entry]};
+      done_poison_only ? rpoison_reg[done_entry] : {6'd0, resp_reg[done_entry]};
 
   assign m_bar_clear = !(|marked_reg);
   assign busy = (|valid_reg) || result_valid_reg;

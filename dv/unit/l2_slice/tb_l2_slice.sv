@@ -1492,7 +1492,9 @@ module tb_l2_slice;
   int timeout_ue_events;
   int data_ue_events;
   int poison_ue_events;
+  int axi_read_ue_events;
   int data_ce_events;
+  logic [`THB_EVT_W-1:0] poison_last_event;
   always @(posedge clk) begin
     if (rst_n && m_evt_valid && (m_evt_data[`THB_EVT_SEV] == `THB_EVT_SEV_CORRECTED) &&
         (m_evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] == `THB_EVT_L2_DATA)) begin
@@ -1507,7 +1509,11 @@ module tb_l2_slice;
         `THB_EVT_L2_TAG: tag_ue_events++;
         `THB_EVT_TIMEOUT: timeout_ue_events++;
         `THB_EVT_L2_DATA: data_ue_events++;
-        `THB_EVT_POISON_READ: poison_ue_events++;
+        `THB_EVT_POISON_READ: begin
+          poison_ue_events++;
+          poison_last_event = m_evt_data;
+        end
+        `THB_EVT_AXI_READ: axi_read_ue_events++;
         default: ;
       endcase
     end
@@ -1972,6 +1978,36 @@ module tb_l2_slice;
     u_mem.backdoor_set_poison(p + 40'd40, 1'b0);
   endtask
 
+  // An AXI5 atomic answered OKAY with RPOISON on its word fails, and its
+  // record is one of poisoned read data, not of an error response
+  task automatic case_hazard_atomic_poison();
+    logic [39:0] p;
+    int poison_before;
+    int read_before;
+    $display("case: AXI5 atomic on a poisoned word");
+    p = make_addr(21'h7D70, 9'd420, 1'b0, 7'd0);
+    poison_before = poison_ue_events;
+    read_before = axi_read_ue_events;
+    u_mem.backdoor_set_poison(p + 40'd8, 1'b1);
+    amo_error_lines[p] = 1'b1;
+    // Adding zero leaves memory as the model holds it, performed or not
+    atomic(0, `THB_MTYPE_UNCACHED, 1'b0, p + 40'd8, `THB_AMO_ADD, 1'b1, 64'd0, 64'd0);
+    wait_idle();
+    wait_cycles(20);
+    amo_error_lines.delete(p);
+    u_mem.backdoor_set_poison(p + 40'd8, 1'b0);
+    if ((poison_ue_events != poison_before + 1) || (axi_read_ue_events != read_before)) begin
+      $fatal(1, "MISMATCH %0d poison and %0d AXI read error records for a poisoned atomic, expected 1 and 0",
+             poison_ue_events - poison_before, axi_read_ue_events - read_before);
+    end
+    if ((poison_last_event[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB] != p + 40'd8) ||
+        (poison_last_event[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] != 8'h02)) begin
+      $fatal(1, "MISMATCH poisoned atomic record address %h syndrome %h, expected %h and 02",
+             poison_last_event[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB],
+             poison_last_event[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB], p + 40'd8);
+    end
+  endtask
+
   task automatic hazard_cases();
     string only;
     if (!$value$plusargs("hazard_only=%s", only)) only = "";
@@ -1982,6 +2018,7 @@ module tb_l2_slice;
     if (only == "" || only == "atomic_timeout") case_hazard_atomic_timeout();
     if (only == "" || only == "line_wait") case_hazard_line_wait();
     if (only == "" || only == "barrier_stream") case_hazard_barrier_stream();
+    if (only == "" || only == "atomic_poison") case_hazard_atomic_poison();
   endtask
 
   task automatic case_quarantine_write();

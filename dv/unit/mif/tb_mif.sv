@@ -1694,7 +1694,7 @@ module tb_mif;
       end
       wait_idle(20000);
       expect_events("atomic write error", `THB_EVT_AXI_WRITE, 0, 4);
-      expect_events("atomic poison", `THB_EVT_AXI_READ, 0, 3);
+      expect_events("atomic poison", `THB_EVT_POISON_READ, 0, 3);
       amem_fail_addr.delete();
 
       // An atomic answered after its timeout completes with an error, and its
