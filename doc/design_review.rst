@@ -11,10 +11,11 @@ The plan of record was reviewed before design work by reviewers who had only
 the requirements and the plan. Each finding below came with a failing case,
 and the plan was fixed before any RTL was written. A second reading of the
 fixed plan found cases 15 to 20, a reading of the slice and memory
-interface RTL found cases 21 to 26, and a reading of the L1 RTL found case
-27. The last column names the test, model run or check that covers each
-case today. Where that column says "planned", no test
-exists yet and the case stands in the known-issues list.
+interface RTL found cases 21 to 26, a reading of the L1 RTL found case
+27, and the top-level ``hazards`` run found cases 28 to 30. The last column
+names the test, model run or check that covers each case today. Where that
+column says "planned", no test exists yet and the case stands in the
+known-issues list.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -242,9 +243,9 @@ exists yet and the case stands in the known-issues list.
        accesses park until its fill is done. An atomic onto an
        agent-coherent pending fill parks on it, and the rest of its list
        parks behind it in order.
-     - ``l2_slice`` run ``hazards``, case ``agent_replay``. Its case
-       ``stale_load`` also passes without the fix, so the system-coherent
-       part has no failing test yet (listed in the known issues)
+     - ``l2_slice`` run ``hazards``, cases ``stale_load`` (with the
+       older-generation mark removed, a load after the atomic returns the
+       value from before it) and ``agent_replay``
    * - 22
      - A system barrier waits until no atomic holding a tracker is on its way
        to the memory interface, so atomics decided after the barrier hold it
@@ -300,3 +301,39 @@ exists yet and the case stands in the known-issues list.
        address fields name the set of a line with a flipped tag bit give no
        event, and the line's next load gives one event with its own address
        and way); the ``thb_l1_chk`` fence assertions
+   * - 28
+     - A timed-out AXI5 atomic has quarantined its line. A store-release to
+       the line fails in the slice and changes nothing, but the L1 answers
+       the store-release from its acknowledgement without the error, so the
+       cluster takes the store as done and a later acquire reads memory's
+       old value.
+     - major
+     - The L1 answers a store-release with the error of its
+       acknowledgement.
+     - ``top`` run ``hazards``, case ``atomic_timeout_quarantine``
+   * - 29
+     - A load or atomic that fails on a quarantined line, or a read or
+       atomic after a failed fill, is answered through an array read of a
+       row that holds none of its line. Its check result was logged as an
+       uncorrected L2 data error under the line, where no data word had
+       failed.
+     - minor
+     - A read that fails whole is marked error-only on its way to the data
+       array, and the check result of an error-only beat is not logged.
+     - ``l2_slice`` run ``hazards``, case ``atomic_timeout`` (no data
+       record for a load, store and atomic of the quarantined line);
+       ``top`` run ``hazards``, case ``atomic_timeout_quarantine``
+   * - 30
+     - A line holds one sector poisoned by ``RPOISON``. Its read macro had
+       one error bit for the whole read, so both beats of a line read
+       failed, and the L1 fill buffer kept one error for both chunks, so a
+       load of the clean chunk got an error.
+     - major
+     - The read macro names the poisoned sectors it asks for and the data
+       engine sets the error of each half's beat. The L1 fill buffer keeps
+       an error per chunk, answers each load with its own chunk's error and
+       installs no line with a failed chunk.
+     - ``l2_slice`` run ``hazards``, case ``poison_chunk`` (a line read
+       fails only on the poisoned chunk, on the fill and on a hit);
+       ``top`` run ``hazards``, case ``poison_sector_store`` (loads of both
+       chunks of such a line merged into one L1 fill)

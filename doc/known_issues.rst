@@ -251,19 +251,10 @@ Weaknesses and Unmeasured Figures
      - Found by reading. Writes of a list parked this way before reads and
        atomics did too. The window is the time from one list replay to the
        next, and the set must hold a parked miss.
-   * - A read of the slice gets the error flag on every beat when any
-       sector it asks for is poisoned, so an L1 line fill fails the load of
-       a clean chunk of a line with an ``RPOISON`` sector
-     - The data engine's read macro has one error bit. The interface
-       datasheet fails only reads of the poisoned sectors. Found by the
-       top-level ``poison_sector_store`` case.
-   * - The ``stale_load`` case of the slice test's ``hazards`` run passes
-       on the code before the fix of a load joining a fill that an atomic
-       overtook
-     - The case does not check that the atomic was replayed while the fill
-       was pending. The tracker read order may send the list's read first,
-       so the fill lands early. It needs the stale-mark count that the
-       ``atomic_replay_pending`` case checks.
+   * - A line with a poisoned chunk is not installed in the L1, so every
+       load of its clean chunk fetches the line from the L2 again
+     - The L1 line has no poison state. The clean chunk is served without
+       an error each time.
    * - A cluster with five responses outstanding at a slice, such as five
        atomics waiting for one held line, has every later request to that
        slice held at admission
@@ -445,10 +436,6 @@ Weaknesses and Unmeasured Figures
    * - The group counters are not checked at the top level
      - The scrub run expects source 13 for the scrubber's records, but no
        top-level run reads the group counters yet
-   * - An AXI5 atomic answered with ``RPOISON`` and ``OKAY`` is logged with
-       source 7 (AXI read error) instead of 12
-     - The memory interface folds the poison flag into the read error of
-       the atomic. The counts of its group are right.
    * - A ``RPOISON`` record of a narrow (32-byte) read beat uses the poison
        bits of both halves of the beat
      - A memory that returns poison on inactive byte lanes would log an

@@ -440,8 +440,9 @@ The ``hazards`` run of the slice test holds the cases below.
      - Checks
    * - ``stale_load``
      - A system-coherent fill held 900 cycles while an atomic from a
-       system read's list goes to memory and responds. Loads accepted after
-       the response return the atomic's result.
+       system read's list goes to memory and responds. The atomic marks the
+       pending fill stale exactly once, and loads accepted after the
+       response return the atomic's result.
    * - ``agent_replay``
      - An agent-coherent write, an uncached atomic on the written word and a
        cacheable read in an uncached read's list, with the fill the write
@@ -455,8 +456,8 @@ The ``hazards`` run of the slice test holds the cases below.
    * - ``atomic_timeout``
      - An uncached atomic whose responses are held 1,500 cycles with a
        timeout of four ticks. One timeout event, a quarantine entry for the
-       line, and a later load and store of the line fail without reaching
-       memory.
+       line, and a later load, store and atomic of the line fail without
+       reaching memory or logging an L2 data record.
    * - ``line_wait``
      - An atomic waits at the memory interface behind a timed-out atomic of
        its line. Eight atomics to other lines complete within 800 cycles.
@@ -464,6 +465,15 @@ The ``hazards`` run of the slice test holds the cases below.
      - A whole-sector write waits on a fill whose sector returns with
        ``RPOISON``. A later read of the sector returns the write's bytes
        without an error.
+   * - ``poison_chunk``
+     - A line filled with one ``RPOISON`` sector. Line reads fail only the
+       beat of that sector, on the fill and on a hit, and a read of the
+       clean sector beside it is served.
+   * - ``atomic_poison``
+     - An uncached atomic answered OKAY with ``RPOISON`` on its word fails.
+       One ``RPOISON`` record (source 12) is logged with the atomic's
+       address and the beat's ``rpoison`` as syndrome, and no AXI read
+       error record.
 
 The figures below were measured with the unit testbench.
 
