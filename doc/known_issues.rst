@@ -125,8 +125,16 @@ Weaknesses and Unmeasured Figures
    * - The unloaded L2 hit at the block's ports rose from 27 to 30 cycles
        with the response hold RAM, where the slice datasheet gives two
        cycles for it, and to 31 with the data-array command stage
-     - The third cycle of the hold is not yet explained. The figure still
-       meets its limit of 36 (``top.targets``).
+       (``top.targets``, limit 36)
+     - An L1 miss reads a 128-byte line. Its two halves are separate
+       data-array commands (not a pair), one a cycle, so on an unloaded slice
+       the second half reaches the response port a cycle after the first,
+       and the response is queued only when it is held. The first beat
+       therefore leaves three cycles later than without the hold: one for
+       the second half, then the two of the datasheet (the response queue
+       and the hold RAM read). A single-beat response pays only the two.
+       Skipping the queue for a line completed while the queue is empty
+       would remove one cycle. It is not built.
    * - A clean sector of a managed block with a double-bit word is not
        refetched, and its reader gets an error response
      - A sector refetch would read the compressed block raw. The plan of
@@ -255,12 +263,22 @@ Weaknesses and Unmeasured Figures
        load of its clean chunk fetches the line from the L2 again
      - The L1 line has no poison state. The clean chunk is served without
        an error each time.
+   * - With two clusters sending 256-byte writes to two slices, each slice
+       moved a write beat in 72.70% to 72.76% of cycles on seed 11 of the
+       ``xbar`` test, against 99.86% to 100.00% on seeds 1, 2, 3 and 4242
+     - Not traced. While one slice holds a write-data RAM's read port for a
+       whole write, another slice that drains the same RAM sends only its
+       head beat. No target is set for write beats.
    * - A cluster with five responses outstanding at a slice, such as five
        atomics waiting for one held line, has every later request to that
        slice held at admission
      - The slice admits a cluster's request only with room for the largest
        response (four beats) among the cluster's eight response slots,
-       because the admit signal is given before the request is seen
+       because the admit signal is given before the request is seen. A
+       write or a one-beat read of that cluster waits too. The crossbar
+       knows each head request's response size, so an admit level per size
+       on the slice port would remove the hold. No run measures how often
+       it happens.
    * - The line of a timed-out AXI5 atomic is quarantined even when its
        write never left the block
      - The memory interface cannot tell whether memory took the write, so it
@@ -405,12 +423,6 @@ Weaknesses and Unmeasured Figures
    * - The slice's data array checks whole halves, so a never-written word
        beside a valid sector can log a spurious data error event
      - No client sees an error from it
-   * - ``thb_l2_tag.v`` (912 lines) and ``thb_l2_trk.v`` (975) are still
-       long after their split
-     - Past the port list they hold 434 and 539 lines of logic. The rest are
-       the port connections of their submodules. The tracker state arrays
-       stay in ``thb_l2_trk`` because the testbenches read them by name and
-       Verilog-2005 passes no array through a port.
    * - ``thb_l2_slice.v`` is still 1,624 lines long after the code, compression,
        quarantine and error event units moved to ``thb_l2_slice_zpath`` and
        ``thb_l2_slice_err``
