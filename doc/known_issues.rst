@@ -275,9 +275,10 @@ Weaknesses and Unmeasured Figures
    * - With two clusters sending 256-byte writes to two slices, each slice
        moved a write beat in 72.70% to 72.76% of cycles on seed 11 of the
        ``xbar`` test, against 99.86% to 100.00% on seeds 1, 2, 3 and 4242
-     - Not traced. While one slice holds a write-data RAM's read port for a
-       whole write, another slice that drains the same RAM sends only its
-       head beat. No target is set for write beats.
+     - The two slices lock in step on the same cluster, and while one holds
+       that cluster's read port for a whole write the other waits three
+       cycles after its head beat, so each moves eight beats in 11 cycles
+       (trace of the seed 11 window). No target is set for write beats.
    * - A cluster with five responses outstanding at a slice, such as five
        atomics waiting for one held line, has every later request to that
        slice held at admission

@@ -616,10 +616,13 @@ on all five seeds. Two slices that drained one cluster's RAM at once took
 turns at its read port by beat, two beats in three cycles each. With two
 clusters writing to two slices, the shared port gave 66.66% on seed 1 and
 100.00% on seed 11, and the held port gives 100.00% on seed 1 and 72.70% to
-72.76% on seed 11. The loss on seed 11 has not been traced. While one slice
-holds a RAM's port for a whole write, another slice that drains the same RAM
-sends only its head beat, which is the likely cause. No target is set for
-write beats, and the arbitration has not been changed for it.
+72.76% on seed 11. A per-cycle trace of the seed 11 window shows the cause.
+The two slices take their writes from the same cluster in step, both from
+cluster 1 and then both from cluster 0, in a cycle of 11 clock cycles. While
+one slice holds the cluster's read port for its write, the other sends its
+head beat and then waits three cycles, so each slice moves eight beats in 11
+cycles. No target is set for write beats, and the arbitration has not been
+changed for it.
 
 Each run takes about 30 seconds on an idle host. Formal proofs have not been
 run on this unit.
