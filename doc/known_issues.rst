@@ -278,7 +278,10 @@ Weaknesses and Unmeasured Figures
      - The two slices lock in step on the same cluster, and while one holds
        that cluster's read port for a whole write the other waits three
        cycles after its head beat, so each moves eight beats in 11 cycles
-       (trace of the seed 11 window). No target is set for write beats.
+       (trace of the seed 11 window). Letting only a queue whose head leaves
+       in the same cycle take the port gave 100.00% on seeds 1, 3 and 11
+       but 80.00% on seeds 2 and 4242, so it was not kept. No target is set
+       for write beats.
    * - A cluster with five responses outstanding at a slice, such as five
        atomics waiting for one held line, has every later request to that
        slice held at admission
