@@ -160,13 +160,20 @@ Weaknesses and Unmeasured Figures
        the trackers by a 9-minute limit in their coarse passes, both started
        late beside other runs on the loaded host. The L1 fails the clock
        (below). The other units meet it before placement.
-   * - The tag pipeline meets 2.083 ns by 51 ps before placement
-     - The worst paths run from the W stage's valid register
-       ``w_valid_reg``, which gates every bypass select of the decide stage
-       through four levels of buffers, to the WBB allocation address. The
-       paths from ``d_op_reg`` have +640 ps and those to
-       ``cmd_alloc_info`` +156 ps. Placement wires will take more than the
-       margin.
+   * - The tag pipeline (``make synth SYNTH_UNITS=thb_l2_tag`` with
+       ``ABC_AREA=1``) misses 2.083 ns by 260 ps after synthesis
+     - The run with the default speed script was stopped by the 40-minute
+       limit inside ABC on the loaded host, so the area script was used,
+       and its figures are not comparable with the earlier +51 ps of the
+       speed script. With the area script the tree before the registered
+       C-stage selects, bank flags and select copies had -238 ps (72,470
+       cells) and the tree with them -260 ps (70,064 cells). Before them the
+       worst paths ran from an entry's D-stage bypass select through four
+       buffers into the tag compare. Now they run from the set word's
+       select (``d_bypass_reg[16]``) through the pseudo-LRU victim to the
+       non-allocating read table count and to ``m_wbb_alloc_addr`` and
+       ``m_mac_data``. A copy of the set-word select for the LRU bits is the
+       next step. Neither run finished the floorplan stage.
    * - The L1 fails 2.083 ns by 1,947 ps after synthesis (``make synth
        SYNTH_UNITS=thb_l1``, hierarchy kept), and its floorplan step was
        stopped after 29 minutes before the floorplan was made. That run
