@@ -154,9 +154,10 @@ once per instance (eight L1s and four slices) and gives the worst slack over
 the units and the top level. The slice is synthesized with `SLICE_ID` 0 and
 stands for all four. The top level is timed without input delays, because
 OpenSTA had not finished a search from the input delays of the top level's
-ports after four minutes, where it takes seven seconds without them. Every input of `thb_top` feeds a unit port, which is
-timed against the input delay in that unit's own run, so the top level adds
-the paths between units and from units to the outputs.
+ports after four minutes, where it takes seven seconds without them. Every
+input of `thb_top` feeds a unit port, which is timed against the input delay
+in that unit's own run, so the top level adds the paths between units and
+from units to the outputs.
 
 The results are listed in the following table, with the command that
 measured each. Every figure was printed by `syn/report.sh` after the flow
