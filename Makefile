@@ -34,13 +34,13 @@ model:
 
 # Full-length error run, outside CI
 # The 10,000 injections are shared by fixed seeds that run side by side, in
-# rounds of 96 injections. Each round also leaves a latent error and a stalled
-# read across its reset, which are not counted as checked, and the first round
-# adds the directed cases, so a seed takes 1,290 serials for at least 1,250
-# checked injections. The watchdog is lifted, so the runner's 600 s limit does
-# not apply, and the hang checks stay.
+# rounds of 96 injections. A random injection takes two serials, the two
+# lines left across each reset one each, and the directed cases of the first
+# round eight, so a seed takes 2,560 serials for about 1,260 checked
+# injections. The watchdog is lifted, so the runner's 600 s limit does not
+# apply, and the hang checks stay.
 ERRORS_FULL_SEEDS      ?= 1 2 3 4 5 6 7 8
-ERRORS_FULL_INJECTIONS ?= 1290
+ERRORS_FULL_INJECTIONS ?= 2560
 ERRORS_FULL_ROUND      ?= 96
 ERRORS_FULL_JOBS       ?= 3
 ERRORS_FULL_DIR        := build/errors_full

@@ -73,23 +73,26 @@ The runs below are listed in ``dv/known_failures.txt``.
    * - Run
      - Reason
    * - ``top.errors``
-     - Seed 1, one round of 24 injections in CI. The directed cases pass,
-       and the first round of random injections now runs to its checks
-       (cycle 40,912), where three injections have no error record: two
-       metadata injections (kind 9, at ``0x00_7800_0000`` and
-       ``0x00_7800_00C0``, source 5, slices 0 and 3) and one of kind 11 (at
-       ``0x00_9001_5A80``, source 6, slice 2). The metadata cache checked
-       only the word an access used, while the case flips any word of the
-       line, and it now checks all eight (not yet run at the top level).
-       The write-back buffer case flips a
-       row after the W beat path has read it: holding AW does not hold the
-       row reads of the entry the buffer issues first, so the flipped bit is
-       never read and nothing is found, which the interface datasheet allows
-       (Section Errors). The case must flip an entry not yet issued. The
-       earlier stop on an unexpected error at ``0x00_7000_0300`` no longer
-       occurs, after the testbench was made to reach every metadata line through
-       the port of the slice that owns it (interface datasheet, Section 2)
-       and the refetch of clean sectors was built.
+     - Seeds 1, 2 and 3, one round of 24 serials (five directed cases and
+       eight random injections each). No seed shows a silent corruption, a
+       false error or a hang, and the lines left across each reset read
+       back clean with nothing logged. The metadata data single-bit and
+       write-back buffer injections that had no record before are now
+       logged. What fails: both tag double-bit cases (pending way, set
+       word) find no pending line 80 cycles after the first read on every
+       seed, so they flip nothing and have no record. The case checks at a
+       fixed time and does not tell a line not yet looked up from one
+       already filled, so this is not yet classified. On seed 3 two
+       reserved metadata codes (blocks ``0x00_700D_F600`` and
+       ``0x00_7006_8200``) give an error response without any record or
+       count, against the interface datasheet (Section Errors), and one
+       dirty double-bit (``0x00_9001_51E8``) gives neither an error nor a
+       record, most likely because the flip came before the store's own
+       data-array write, which the datasheet allows.
+   * - ``top.errors``, directed dirty-block case
+     - On every seed the flush of the block with a double-bit word logs a
+       second L2 data record, uncorrected, with address 0 instead of the
+       line. The test only reports it as an unmatched record.
    * - ``top.hazards``, case ``atomic_timeout_quarantine``
      - Seed 1. The line of a timed-out AXI5 atomic is quarantined, but a
        store-release to it is acknowledged without an error and its bytes
@@ -735,17 +738,24 @@ Weaknesses and Unmeasured Figures
        no record, never as a pass. A write-back buffer row is found by its
        line's data among the rows written during a flush held at the AW
        channel.
-   * - The ``errors`` run does not inject into the L1 MSHR slot RAM, the L2
-       wait-data RAM, the depth fill payload RAM or the scope acquire RAM
-     - The interface datasheet names no protection for them, so a flip there
-       would be silent data that the specification does not rule out
+   * - The ``errors`` run does not inject into the L1 MSHR slot RAMs, the L1
+       write-combining buffer data RAM, the scope acquire RAM, the L2
+       wait-data RAM, the response hold RAM or the depth fill payload RAM
+     - The datasheets give them no parity or ECC, so a flip there is silent
+       data. The requirement of recovery under traffic asks for flipped SRAM
+       bits without silent corruption, and the interface datasheet does not
+       say whether it covers only the protected arrays.
+   * - The ``errors`` run has no random kind for an error response, poison
+       or timeout of an AXI5 atomic, for an error or timeout of a metadata
+       fill, or for a write-back that times out
+     - The atomic timeout is a case of the ``hazards`` run, the metadata
+       timeout a case of the ``depth`` run, and the timed-out write-back a
+       directed case of the first error round
    * - The set-word case of the ``errors`` run corrupts a set that holds a
        pending line with a waiting read, not a set with a parked list
      - A parked list needs every way of the set pending at once
-   * - The ``errors`` run injects no double-bit L1 parity errors and no
-       double-bit metadata tag errors
-     - Parity cannot see two flips. The metadata tag case needs the set
-       quarantine, which is not built.
+   * - The ``errors`` run injects no double-bit L1 parity errors
+     - Parity cannot see two flips
    * - Tag error records are matched on the set bits only (L1 ``A[11:7]``,
        L2 ``A[18:10]``)
      - The recorded tag may be the corrupted field
@@ -757,10 +767,12 @@ Weaknesses and Unmeasured Figures
        and probes; random traffic runs on clusters 0 to 6 only
      - An L1 line under injection must not be dropped by another wave's
        acquire before its probe
-   * - The full figure of 10,000 injections has not been run
-     - A run of 200 takes longer than the CI limit on a loaded host. The
-       ``make errors-full`` target runs it on seeds 1 to 3 outside CI, at
-       hundreds of rounds a seed, and has not been run to the end.
+   * - The full figure of 10,000 injections has not been reached
+     - ``make errors-full`` was started once, on a host loaded by two other
+       builds and the CI timing run, and stopped before its first round of
+       96 injections ended (results in the test plan, Section State). A
+       round of the CI length takes about 23 minutes of wall time at
+       ``-O0`` there, so the full run takes many hours on three jobs.
    * - Error counters per source group and the scrubber's own source code
        are not checked at the top level
      - The interface datasheet on main does not have them yet. The

@@ -770,10 +770,28 @@ AW register, because the W path has already read the rows of that write
 (memory interface datasheet, Section 4.3). Memory faults come from the memory
 models: ``SLVERR`` and ``DECERR`` on every attempt (``MEM_RETRY`` plus one),
 ``RPOISON`` from stored poison, a stall of three timeouts, and a reserved code
-written into a block's metadata. A line that may legitimately fail is marked
-in the model, which then accepts an error response for it but still checks
-every value returned without one. A tag double-bit error marks its L2 set and
-an overflow its slice.
+written into a block's metadata in memory. The reserved code goes into a
+second surface of 4,096 blocks (eight metadata groups), into a metadata line
+that no access has fetched since the last reset, because a line already in
+the metadata cache would never read it. A line that may legitimately fail is
+marked in the model, which then accepts an error response for it but still
+checks every value returned without one. A tag double-bit error marks its L2
+set and an overflow its slice, and a metadata double-bit error marks every
+block of its slice.
+
+A metadata tag double-bit error drops the way (metadata cache datasheet,
+Section Errors). The case therefore first writes one block with a single
+depth value and flushes it, so that its compressed code is held only in the
+dirty metadata line, and then reads that block after the flip. The model
+accepts an error for it but fails any value other than the written one.
+
+During the error run the model holds its mismatches instead of ending the
+run. Each one is reported as a silent corruption (a value the model does not
+allow, or data where an error response was required) or as a false error (an
+error response on a line the test did not mark), and the run goes on. The
+hang check of the test sees any response as progress, which the random
+traffic always supplies, so the error run also fails any request that stays
+open for more than 50,000 cycles.
 
 The groups are listed below.
 
@@ -808,10 +826,14 @@ The groups are listed below.
                injection must have a record of its source, unit and address
                (the set for tag errors), and ``CE_COUNT`` plus ``UE_COUNT``
                must equal the records read plus those dropped. A round then
-               leaves a double-bit error in a dirty line and is reset in
-               traffic, after which the counters, queue and quarantine read
-               zero. ``MEM_TIMEOUT`` is 16 units. ``+injections=N`` sets the
-               count (default 200).
+               leaves a double-bit error in a dirty line and a read stalled
+               at memory, and is reset in traffic. After the reset the
+               counters, queue and quarantine read zero, both lines read
+               memory's value without an error, and nothing is counted.
+               ``MEM_TIMEOUT`` is 16 units. ``+injections=N`` sets the count
+               of serials (default 200) and ``+per_round=N`` the injections
+               of a round (default 24). A random injection takes two serials
+               and a line across reset one.
    ``scrub``   Sixteen lines in four slices, half dirty, each with a
                single-bit error in one data word and no client access. The
                scrubber runs with an interval of 4 while other lines carry
@@ -841,7 +863,9 @@ The injection kinds and their expected views are listed below.
    dirty line
    L2 data double-bit, clean line   3             nothing          6 %
    L2 data double-bit, dirty line   3             error            6 %
-   Metadata tag or data single-bit  4, 5          nothing          10 %
+   Metadata tag or data single-bit  4, 5          nothing          8 %
+   Metadata tag double-bit, dirty   4             allowed          2 %
+   line
    Metadata data double-bit         5             allowed          3 %
    Write-back buffer single-bit     6             nothing          4 %
    Write-back buffer double-bit     6             allowed          2 %
@@ -888,20 +912,23 @@ The directed cases of the first round are listed below.
                                     back without an error.
    ===============================  ==========================================
 
-CI runs ``errors`` with 24 injections (one round) on seed 1. The figure of
-10,000 injections is shared by fixed seeds in ``make errors-full``, which
-builds the test in ``build/errors_full`` and runs seeds 1 to 8 side by side
-(``ERRORS_FULL_JOBS`` at a time, 3 by default), each with
-``+injections=1270 +per_round=96 +watchdog=0`` and without the runner's time
-limit. A round of 96 injections carries the same checks as the CI round: the
-model checks every response, the hang check stays, and the round ends with
-the record match, the count check and a reset in traffic. Each round prints
-a ``ROUND`` line with the injections checked so far, so a run stopped early
-still gives its count. ``ERRORS_FULL_SEEDS``, ``ERRORS_FULL_INJECTIONS`` and
-``ERRORS_FULL_ROUND`` override the defaults, ``ERRORS_FULL_OBJ`` names a
-finished build of the same sources to run instead of building, and
-``+errors_verbose`` prints
-every injection and record. The results are given in Section State.
+CI runs ``errors`` with 24 serials (one round, the five directed cases and
+eight random injections) on seed 1. The figure of 10,000 injections is shared
+by fixed seeds in ``make errors-full``, which builds the test in
+``build/errors_full`` and runs seeds 1 to 8 side by side
+(``ERRORS_FULL_JOBS`` at a time, 3 by default), each with ``+injections=2560
++per_round=96 +watchdog=0`` and without the runner's time limit, so a seed
+checks about 1,260 injections in 14 rounds. A round of 96 injections carries
+the same checks as the CI round: the model checks every response, both hang
+checks stay, and the round ends with the record match, the count check and a
+reset in traffic. Each round prints a ``ROUND`` line with the injections
+checked so far and the silent corruptions, false errors and unlogged
+injections among them, so a run stopped early still gives its counts. The
+target prints one line per seed with its wall time. ``ERRORS_FULL_SEEDS``,
+``ERRORS_FULL_INJECTIONS`` and ``ERRORS_FULL_ROUND`` override the defaults,
+``ERRORS_FULL_OBJ`` names a finished build of the same sources to run instead
+of building, and ``+errors_verbose`` prints every injection and record. The
+results are given in Section State.
 
 Targets
 =======
@@ -988,17 +1015,20 @@ described in the depth codec verification plan.
    Test                State
    ==================  =========================================================
    ``tb_ref_model``    Runs today and passes on seed 1 (101 cases).
-   ``tb_top``      Runs against ``thb_top`` in ten runs. ``targets``
+   ``tb_top``          Runs against ``thb_top`` in ten runs. ``targets``
                        passes on seed 1 (1,588 s on a loaded host). The
                        others are listed in the known failures until they
                        pass, with their results in the known issues.
-   ``tb_top``,     ``errors`` passed its directed cases on seeds 1 to
-   run ``errors``      3 and stopped in its first round of random injections
-                       (known failure), before the refetch of clean sectors
-                       and the routing of metadata lines to their ports were
-                       fixed. Neither the CI count of 24 nor the figure of
-                       10,000 has been reached.
-   ``tb_top``,     Runs against ``thb_top`` in about five minutes on a
+   ``tb_top``,         Run on seeds 1, 2 and 3 at the CI length against
+   run ``errors``      main with the checks above, and fails (known
+                       failure). Each seed checked 13 injections with no
+                       silent corruption, no false error and no hang. Both
+                       tag double-bit cases find no pending line on every
+                       seed, so they inject nothing and leave no record.
+                       Seed 3 also leaves two reserved codes and one dirty
+                       double-bit without a record. The results are listed
+                       in the known issues.
+   ``tb_top``,         Runs against ``thb_top`` in about five minutes on a
    run ``depth``       loaded host (seed 1, 8,192 lines of pressure) and
                        fails. At that revision the slice had no
                        compression path and no maintenance engine. Every
@@ -1006,18 +1036,18 @@ described in the depth codec verification plan.
                        fill samples hit in the L2 and the codec rate windows
                        read no surface at the memory ports. Listed in the
                        known failures as ``top.depth``.
-   ``tb_top``,     Run on seed 1 in the merged block. ``litmus_delays``
+   ``tb_top``,         Run on seed 1 in the merged block. ``litmus_delays``
    ``maint_cmds``,     passes. ``maint_cmds`` passes flush and invalidate by
    ``litmus_delays``   range and whole and fails after the fast clear and
                        on decompress in place (known failure). Not rerun
                        since decompress in place was built and the test
                        reads metadata through the owner's port.
-   ``tb_top``,     Passes on seeds 1 and 2. The run does not print
+   ``tb_top``,         Passes on seeds 1 and 2. The run does not print
    ``release_race``    which of the two orders each case took.
-   ``tb_top``,     Run on seed 1 against main, and against main with the
+   ``tb_top``,         Run on seed 1 against main, and against main with the
    ``hazards``         slice fixes of the hazard review merged. The state of
                        each case is listed in the known issues.
-   ``tb_top``,     Outside CI (``make errors-full``): eight seeds of
+   ``tb_top``,         Outside CI (``make errors-full``): eight seeds of
    full ``errors``     1,270 injections each in rounds of 96. Not run, because
                        the CI round does not pass yet. All 10,000 injections
                        remain.
