@@ -80,9 +80,12 @@ The runs below are listed in ``dv/known_failures.txt``.
        write-back buffer injections that had no record before are now
        logged. What fails: both tag double-bit cases (pending way, set
        word) find no pending line 80 cycles after the first read on every
-       seed, so they flip nothing and have no record. The case checks at a
-       fixed time and does not tell a line not yet looked up from one
-       already filled, so this is not yet classified. On seed 3 two
+       seed, so they flip nothing and have no record. A memory trace of
+       seed 1 shows the line's fill returned about 1,750 cycles after the
+       first read (600 of them the injected stall), so the miss was most
+       likely still on its way to a tracker under the random traffic. The
+       case must poll for the pending entry instead of looking once at a
+       fixed time, and tell a missing entry from a filled one. On seed 3 two
        reserved metadata codes (blocks ``0x00_700D_F600`` and
        ``0x00_7006_8200``) give an error response without any record or
        count, against the interface datasheet (Section Errors), and one
@@ -768,10 +771,10 @@ Weaknesses and Unmeasured Figures
      - An L1 line under injection must not be dropped by another wave's
        acquire before its probe
    * - The full figure of 10,000 injections has not been reached
-     - ``make errors-full`` was started once, on a host loaded by two other
-       builds and the CI timing run, and stopped before its first round of
-       96 injections ended (results in the test plan, Section State). A
-       round of the CI length takes about 23 minutes of wall time at
+     - ``make errors-full`` was started once, on a host loaded by other
+       builds and the CI timing run, and no seed had ended its first round
+       of 96 injections when it was last read (test plan, Section State).
+       A round of the CI length took 23 to 26 minutes of wall time at
        ``-O0`` there, so the full run takes many hours on three jobs.
    * - Error counters per source group and the scrubber's own source code
        are not checked at the top level

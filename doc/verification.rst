@@ -1047,10 +1047,15 @@ described in the depth codec verification plan.
    ``tb_top``,         Run on seed 1 against main, and against main with the
    ``hazards``         slice fixes of the hazard review merged. The state of
                        each case is listed in the known issues.
-   ``tb_top``,         Outside CI (``make errors-full``): eight seeds of
-   full ``errors``     1,270 injections each in rounds of 96. Not run, because
-                       the CI round does not pass yet. All 10,000 injections
-                       remain.
+   ``tb_top``,         Outside CI (``make errors-full``), started once on
+   full ``errors``     a loaded host with the build of the error checks
+                       above at ``-O0``, seeds 1 to 3 side by side. After 15
+                       minutes every seed was in the random injections of
+                       its first round (seed 3 at cycle 32,065) with the
+                       same failures as its CI run, no silent corruption,
+                       no false error and no hang. No round had ended, so
+                       no injection is counted yet and the figure of 10,000
+                       is not reached.
    ==================  =========================================================
 
 Mutant Equivalence
