@@ -1049,7 +1049,7 @@ described in the depth codec verification plan.
                        each case is listed in the known issues.
    ``tb_top``,         Outside CI (``make errors-full``), started once on
    full ``errors``     a loaded host with the build of the error checks
-                       above at ``-O0``, seeds 1 to 3 side by side. After 15
+                       above at ``-O0``, seeds 1 to 3 side by side. After 21
                        minutes every seed was in the random injections of
                        its first round (seed 3 at cycle 32,065) with the
                        same failures as its CI run, no silent corruption,
