@@ -90,17 +90,17 @@ The runs below are listed in ``dv/known_failures.txt``.
        occurs, after the testbench was made to reach every metadata line through
        the port of the slice that owns it (interface datasheet, Section 2)
        and the refetch of clean sectors was built.
-   * - ``top.hazards``, case ``atomic_timeout_quarantine``
-     - Seed 1. The line of a timed-out AXI5 atomic is quarantined, but a
-       store-release to it is acknowledged without an error and its bytes
-       are lost (a later load after an acquire reads memory's old value),
-       and three uncorrected L2 data records name the line although no data
-       word was injected.
-   * - ``top.hazards``, case ``poison_sector_store``
-     - Seed 1. The whole-sector store now clears the sector's poison. What
-       fails is the L1 fill of a line with one ``RPOISON`` sector: the slice
-       flags the whole 128-byte read, so the load of the line's clean chunk
-       gets an error.
+   * - ``top.hazards``, cases ``atomic_timeout_quarantine`` and
+       ``poison_sector_store``
+     - Failed on seed 1. In the first, a store-release to the quarantined
+       line of a timed-out AXI5 atomic was answered without an error, and
+       three uncorrected L2 data records named the line. In the second, the
+       L1 fill of a line with one ``RPOISON`` sector failed the load of the
+       line's clean chunk. The L1 now answers a store-release with the error
+       of its acknowledgement and keeps a fill error per chunk, the slice
+       fails only the beats of poisoned sectors and logs no check of an
+       error-only read, and the slice test's ``hazards`` run passes with
+       these changes. The top-level run has not been repeated with them.
 
 Weaknesses and Unmeasured Figures
 ---------------------------------

@@ -65,7 +65,7 @@ The top-level test is built once and run once for each line of
 | `maint_cmds` | `+group=maint_cmds` | passes: flush and invalidate by range and whole, fast clear and decompress in place during random traffic from every cluster and back end, with the memory image compared after each command |
 | `litmus_delays` | `+group=litmus +litmus_rounds=2 +litmus_delays` | passes: every pattern at every scope and memory type, random delays on every port |
 | `release_race` | `+group=release_race` | passes (seeds 1 and 2): a system-scope release and an agent-scope atomic on one line, 0 to 5 cycles apart, on agent-coherent and system-coherent pages |
-| `hazards` | `+group=hazards` | known failure: five of the seven directed hazard cases pass; the atomic timeout (a store-release to the quarantined line is acknowledged) and the poisoned sector (a clean chunk of the line gets an error) cases fail |
+| `hazards` | `+group=hazards` | known failure: five of the seven directed hazard cases pass; the atomic timeout (a store-release to the quarantined line is acknowledged) and the poisoned sector (a clean chunk of the line gets an error) cases failed on seed 1, and their fixes pass the slice test but have not been run at the top level |
 
 CI runs seed 1 of each line. Its random phases are shorter than the
 defaults (4,000, 3,000, 1,500 and 600 requests per cluster), with the same
