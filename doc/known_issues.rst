@@ -140,13 +140,13 @@ Weaknesses and Unmeasured Figures
      - A sector refetch would read the compressed block raw. The plan of
        the design review (finding 9) refetches the clean line of the pair
        from a fresh decode, which is not built.
-   * - A read beat with a double-bit word in a clean sector that finds the
-       four-deep refetch queue full is answered with an error
-     - Needs five such beats in flight in one slice. Not tested.
-   * - A refetched read is decided after the requests that reached the tag
-       pipeline while its beat was in flight
-     - A younger write that covers the uncorrectable word and is decided
-       first is returned by the replayed read. Not tested.
+   * - A refetched read of a system-coherent line can return the bytes of a
+       younger write-through store decided while its beat was in flight
+     - A written-through sector stays clean, so the replay refills it from
+       memory, which may already hold the store. A refetch that finds an
+       asked sector dirty reads memory instead (slice test
+       ``refetch_order``), and an agent-coherent line changes memory only
+       when it is written back. Not tested.
    * - A line replaced after the scrubber's read but before its report probe
        is not logged
      - The report probe cannot tell it from a line replaced before the read.

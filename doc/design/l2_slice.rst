@@ -936,17 +936,18 @@ Each error also enters the event queue as one record.
 Refetch of a clean sector
 -------------------------
 
-A read hit marks its data-array reads clean (``THB_MAC_CLEAN``, then
+A read marks its data-array reads clean (``THB_MAC_CLEAN``, then
 ``THB_DEST_CLEAN``) when none of its asked sectors is dirty and the line is
-not managed. When such a beat has an uncorrectable word in an asked sector,
+not managed. This holds for a hit and for a read replayed from the list of
+a line fill, whose asked sectors may include valid ones that the fill did
+not fetch. When such a beat has an uncorrectable word in an asked sector,
 ``thb_l2_out`` drops it instead of answering. A two-beat part drops its
 other half as well: a half already held is forgotten, and a half still in
 the data array is skipped when it arrives. The wait entry and its
 descriptor enter the refetch queue, and the entry is marked. The queue has
 one RAM row for each wait entry. An entry is queued again only after its
 replay, so the queue never fills, and a beat is never refused for want of
-room.
-``thb_l2_adm`` offers the queue head to the tag pipeline ahead of new
+room. ``thb_l2_adm`` offers the queue head to the tag pipeline ahead of new
 requests, between request pairs only, when a parked replay could be taken
 (``park_ok``), and reserves a tracker and a WBB entry for it. The read then
 re-enters as a new operation with its own wait entry.
@@ -955,11 +956,19 @@ At decide a marked read sees its clean asked sectors as invalid, so it is a
 sector miss into the same way. The fill writes those sectors with fresh
 check bits, and the read is answered from them. The mark is cleared when a
 beat of the entry is accepted. Every beat of a dirty or managed asked
-sector is answered with an error as before. The data event of a dropped beat is logged as corrected.
+sector is answered with an error as before. The data event of a dropped
+beat is logged as corrected.
 
 The replayed read is decided after requests that arrived while its beat
-was in flight. A later write to the same sector makes it dirty, and the
-replay then reads the array again and answers with an error.
+was in flight. A later write can make an asked sector dirty in that time,
+and the array then holds bytes newer than the read may return. Such a
+replay (an asked sector dirty, although the first decide saw none) is
+decided as a non-allocating read of memory, which still holds the values
+of the clean sectors as they were at the first decide. Its tracker is not
+entered in the table of non-allocating reads, so later requests to the
+line are served from the cache and never wait for it. The bad word stays
+in its clean sector until the line is replaced or the next refetch fills
+it.
 
 Event queue
 -----------

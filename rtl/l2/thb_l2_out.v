@@ -209,6 +209,7 @@ module thb_l2_out #(
   // The other half of a two-beat part is dropped too: the held one is
   // forgotten, and one still in the array is skipped when it arrives.
   localparam REFETCH_W = WAIT_W + `THB_WD_W;
+  localparam REFETCH_DEPTH = WAITS;
 
   reg  [WAITS-1:0] refetch_reg;
   reg  [WAITS-1:0] skip_reg;
@@ -249,7 +250,7 @@ module thb_l2_out #(
   // row per entry never fills, however long the replays wait for room
   thb_fifo_ram #(
       .WIDTH(REFETCH_W),
-      .DEPTH(WAITS)
+      .DEPTH(REFETCH_DEPTH)
   ) u_refetch (
       .clk    (clk),
       .rst_n  (rst_n),

@@ -96,6 +96,7 @@ module thb_l2_tag_act (
     input  wire [                       3:0] req_sectors,
     input  wire                              reuse_short,
     input  wire                              reuse_stale,
+    input  wire                              refetch_stale,
     input  wire [`THB_L2_WAYS*`THB_TE_W-1:0] row,
     input  wire                              serve_agent_write,
     input  wire [         `THB_L2_SET_W-1:0] set,
@@ -364,7 +365,9 @@ module thb_l2_tag_act (
             alloc_info[`THB_TA_NA] = 1'b1;
             alloc_info[`THB_TA_FIRST_MSB:`THB_TA_FIRST_LSB] = first_sector;
             alloc_info[`THB_TA_COUNT_MSB:`THB_TA_COUNT_LSB] = sector_count;
-            na_insert = (decision == D_ALLOC_NA);
+            // A stale refetch reads memory for itself alone, so no later
+            // request of the cached line joins it
+            na_insert = (decision == D_ALLOC_NA) && !refetch_stale;
             mac_valid = 1'b1;
             mac[`THB_MAC_START] = 1'b1;
             mac[`THB_MAC_TRK_MSB:`THB_MAC_TRK_LSB] = cmd_alloc ? free_trk : trk;
@@ -546,6 +549,10 @@ module thb_l2_tag_act (
         mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = req_halves;
         mac[`THB_MAC_ERR] = ti[`THB_TI_ERR];
         mac[`THB_MAC_POIS_MSB:`THB_MAC_POIS_LSB] = line_poison & req_sectors;
+        // Sectors valid before the fill may hold a bad word, which is
+        // refetched as for a hit when none of the asked sectors is dirty
+        mac[`THB_MAC_CLEAN] = !pair_op && (((ti[`THB_TI_DIRTY_MSB:`THB_TI_DIRTY_LSB] |
+            ti[`THB_TI_WRITTEN_MSB:`THB_TI_WRITTEN_LSB]) & req_sectors) == 4'd0);
       end else if (amo_l2) begin
         mac[`THB_MAC_RD] = 1'b1;
         mac[`THB_MAC_AMO] = 1'b1;

@@ -19,6 +19,7 @@ module thb_l2_tag_choose (
     input  wire                     quar_hit,
     input  wire                     quar_set_hit,
     input  wire                     na_hit,
+    input  wire                     refetch,
     input  wire                     wbb_spare,
     input  wire [`THB_L2_TRK_W-1:0] free_trk,
     input  wire                     match_hit,
@@ -70,7 +71,8 @@ module thb_l2_tag_choose (
     output reg  [              4:0] decision,
     output reg  [`THB_L2_TRK_W-1:0] park_target,
     output wire                     reuse_short,
-    output wire                     reuse_stale
+    output wire                     reuse_stale,
+    output wire                     refetch_stale
 );
 
   localparam TRK_W = `THB_L2_TRK_W;
@@ -98,6 +100,15 @@ module thb_l2_tag_choose (
   assign na_read   = is_read && ((mtype == `THB_MTYPE_UNCACHED) ||
                                  (syscoh && desc[`THB_WD_SYSSCOPE]));
   assign unc_write = is_write && (mtype == `THB_MTYPE_UNCACHED);
+
+  // A refetched read finds an asked sector dirty when a younger write was
+  // decided while its beat was in flight. The array then holds bytes the
+  // read must not return, so it reads memory, where the sectors are as the
+  // first decide saw them.
+  assign refetch_stale = refetch && is_read && !managed &&
+      ((kind == KIND_NEW) || (kind == KIND_PARK)) && hit &&
+      ((hit_dirty & hit_valid & req_sectors) != 4'd0);
+
   assign empty_write = is_write && (touched == 4'd0);
   assign nonalloc_write = is_write && (mtype != `THB_MTYPE_AGENT);
   assign req_tag = {req_addr[`THB_ADDR_W-1:`THB_L2_TAG_HI_LSB], req_addr[7]};
@@ -227,7 +238,7 @@ module thb_l2_tag_choose (
     end else if (amo_mem && hit && hit_pending) begin
       decision = D_PARK_ON;
       park_target = hit_trk;
-    end else if (na_read || amo_mem) begin
+    end else if (na_read || amo_mem || refetch_stale) begin
       decision = D_ALLOC_NA;
     end else if (unc_write) begin
       decision = D_UNC_WRITE;

@@ -294,6 +294,7 @@ module thb_l2_tag_decide #(
   wire [TRK_W-1:0] park_target;
   wire             reuse_short;
   wire             reuse_stale;
+  wire             refetch_stale;
 
   thb_l2_tag_choose u_choose (
       .kind          (kind),
@@ -307,6 +308,7 @@ module thb_l2_tag_decide #(
       .quar_hit      (quar_hit),
       .quar_set_hit  (quar_set_hit),
       .na_hit        (na_hit),
+      .refetch       (refetch),
       .wbb_spare     (wbb_spare),
       .free_trk      (free_trk),
       .match_hit     (match_hit),
@@ -354,7 +356,8 @@ module thb_l2_tag_decide #(
       .decision      (decision),
       .park_target   (park_target),
       .reuse_short   (reuse_short),
-      .reuse_stale   (reuse_stale)
+      .reuse_stale   (reuse_stale),
+      .refetch_stale (refetch_stale)
   );
 
   // ===========================================================================
@@ -572,6 +575,7 @@ module thb_l2_tag_decide #(
       .req_sectors(req_sectors),
       .reuse_short(reuse_short),
       .reuse_stale(reuse_stale),
+      .refetch_stale(refetch_stale),
       .row(row),
       .serve_agent_write(serve_agent_write),
       .set(set),

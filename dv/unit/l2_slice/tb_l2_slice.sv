@@ -2246,6 +2246,92 @@ module tb_l2_slice;
     end
   endtask
 
+  // Many refetches at once. A clean line has a double-bit word in each half.
+  // A read of the second half refetches it, and while memory holds the
+  // refetch back, reads of the whole line join its fill. They replay back
+  // to back when it lands, and every replay finds the bad word of the first
+  // half. The replays hold the tag pipeline, so the refetches wait in their
+  // queue, which must take them all. No read may get an error.
+  int refetch_depth_max;
+  always @(posedge clk) begin
+    if (rst_n && (int'(u_dut.u_out.u_refetch.count) > refetch_depth_max)) begin
+      refetch_depth_max = int'(u_dut.u_out.u_refetch.count);
+    end
+  end
+
+  task automatic case_refetch_queue_full();
+    localparam int READERS = 32;
+    logic [39:0] d;
+    int ue_before;
+    int ce_before;
+    $display("case: refetch of a clean half by many replayed reads");
+    d = make_addr(21'h7C00, 9'd370, 1'b0, 7'd0);
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, d);
+    wait_idle();
+    wait_cycles(50);
+    flip_double(d);
+    flip_double(d + 40'd64);
+
+    ue_before = data_ue_events;
+    ce_before = data_ce_events;
+    u_mem.hold_channel("r", 1'b1);
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d + 40'd64);
+    wait_cycles(100);
+    for (int k = 0; k < READERS; k++) read(k % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, d);
+    wait_cycles(300);
+    refetch_depth_max = 0;
+    u_mem.hold_channel("r", 1'b0);
+    wait_idle();
+    $display("refetch queue held at most %0d reads", refetch_depth_max);
+    if (data_ue_events != ue_before) begin
+      $fatal(1, "MISMATCH %0d uncorrected data events for a clean line",
+             data_ue_events - ue_before);
+    end
+    if (data_ce_events < ce_before + 2) begin
+      $fatal(1, "MISMATCH %0d corrected data events for the two bad words of %h",
+             data_ce_events - ce_before, d);
+    end
+    if (refetch_depth_max <= 4) begin
+      $fatal(1, "MISMATCH the refetch queue held at most %0d reads", refetch_depth_max);
+    end
+  endtask
+
+  // A read refetched for a double-bit word in a clean sector must not return
+  // a store of its own cluster accepted after it. The store covers the bad
+  // word and is decided while the read's beat is in flight, so the sector is
+  // dirty with the newer bytes when the read is replayed.
+  task automatic case_refetch_younger_write();
+    logic [39:0] d;
+    int ue_before;
+    int ce_before;
+    $display("case: refetched read with a younger store to the word");
+    d = make_addr(21'h7C01, 9'd371, 1'b0, 7'd0);
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, d);
+    wait_idle();
+    wait_cycles(50);
+    flip_double(d);
+
+    ue_before = data_ue_events;
+    ce_before = data_ce_events;
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d);
+    issue(1, `THB_XOP_WRITE, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_32, d, random_data(), 256'hFF);
+    // A read after the store, while the refetch reads memory, sees the store
+    wait_cycles(20);
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, d);
+    wait_idle();
+    if (data_ue_events != ue_before) begin
+      $fatal(1, "MISMATCH %0d uncorrected data events for a clean line",
+             data_ue_events - ue_before);
+    end
+    if (data_ce_events != ce_before + 1) begin
+      $fatal(1, "MISMATCH %0d corrected data events, expected 1", data_ce_events - ce_before);
+    end
+
+    // Later reads see the store
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, d);
+    wait_idle();
+  endtask
+
   // Poisoned granules from memory: a cached line keeps the poison of its
   // sector and an uncached read fails on its chunk, while the other chunk of
   // each line is served. A whole-line write clears the cached poison.
@@ -3394,6 +3480,20 @@ module tb_l2_slice;
       $finish;
     end
 
+    if ($test$plusargs("refetch_queue")) begin
+      case_refetch_queue_full();
+      final_check();
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    if ($test$plusargs("refetch_order")) begin
+      case_refetch_younger_write();
+      final_check();
+      $display("TEST PASSED");
+      $finish;
+    end
+
     // The poisoned refetch alone
     if ($test$plusargs("poison_refetch_read")) begin
       case_data_double_dirty();
@@ -3441,6 +3541,8 @@ module tb_l2_slice;
     case_tag_double_setword();
     case_data_double_dirty();
     case_data_double_clean();
+    case_refetch_queue_full();
+    case_refetch_younger_write();
     case_poison_fill();
     setup_surfaces();
     case_managed_pairs();
@@ -3846,17 +3948,18 @@ module tb_l2_slice;
     first_row = int'(a[18:10]) * 8;
     found = 0;
     for (int row = first_row; row < first_row + 8; row++) begin
-      for (int bank = 0; bank < 4; bank += 2) begin
-        stored = peek(bank, 0, row);
+      // The half picks the bank within its way parity
+      for (int bank = int'(a[6]); bank < 4; bank += 2) begin
+        stored = peek(bank, int'(a[5:3]), row);
         if (stored[63:0] == word) begin
           stored[5]  = !stored[5];
           stored[44] = !stored[44];
-          poke(bank, 0, row, stored);
+          poke(bank, int'(a[5:3]), row, stored);
           found++;
         end
       end
     end
-    if (found != 1) $fatal(1, "MISMATCH first word of %h found %0d times in its set", a, found);
+    if (found != 1) $fatal(1, "MISMATCH word %h found %0d times in its set", a, found);
   endtask
 
   // The scrubber finds a double-bit word in a clean line, which is dropped
