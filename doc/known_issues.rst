@@ -147,6 +147,18 @@ Weaknesses and Unmeasured Figures
        asked sector dirty reads memory instead (slice test
        ``refetch_order``), and an agent-coherent line changes memory only
        when it is written back. Not tested.
+   * - A decompressor consistency failure (a reserved code, for example) is
+       answered with an error and never logged
+     - No unit raises source 10 (``THB_EVT_DECOMP`` is defined but never
+       driven), and the slice event queue has no input for it. Found by the
+       top-level ``errors`` run (seed 3, a reserved code poked into the
+       nibble of a block whose metadata line was not cached).
+   * - A double-bit word that a write-back reads is logged with address zero
+     - The data array reports no address, and only response beats take one
+       from their wait entry. The eviction beat carries its WBB entry, whose
+       line address the slice does not keep. A word already in a poisoned
+       sector is logged again by the write-back. Found by the top-level
+       ``errors`` run (dirty block case, seeds 1 to 3).
    * - A line replaced after the scrubber's read but before its report probe
        is not logged
      - The report probe cannot tell it from a line replaced before the read.
