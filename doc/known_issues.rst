@@ -146,13 +146,25 @@ Weaknesses and Unmeasured Figures
      - A sector refetch would read the compressed block raw. The plan of
        the design review (finding 9) refetches the clean line of the pair
        from a fresh decode, which is not built.
-   * - A read beat with a double-bit word in a clean sector that finds the
-       four-deep refetch queue full is answered with an error
-     - Needs five such beats in flight in one slice. Not tested.
-   * - A refetched read is decided after the requests that reached the tag
-       pipeline while its beat was in flight
-     - A younger write that covers the uncorrectable word and is decided
-       first is returned by the replayed read. Not tested.
+   * - A refetched read of a system-coherent line can return the bytes of a
+       younger write-through store decided while its beat was in flight
+     - A written-through sector stays clean, so the replay refills it from
+       memory, which may already hold the store. A refetch that finds an
+       asked sector dirty reads memory instead (slice test
+       ``refetch_order``), and an agent-coherent line changes memory only
+       when it is written back. Not tested.
+   * - A decompressor consistency failure (a reserved code, for example) is
+       answered with an error and never logged
+     - No unit raises source 10 (``THB_EVT_DECOMP`` is defined but never
+       driven), and the slice event queue has no input for it. Found by the
+       top-level ``errors`` run (seed 3, a reserved code poked into the
+       nibble of a block whose metadata line was not cached).
+   * - A double-bit word that a write-back reads is logged with address zero
+     - The data array reports no address, and only response beats take one
+       from their wait entry. The eviction beat carries its WBB entry, whose
+       line address the slice does not keep. A word already in a poisoned
+       sector is logged again by the write-back. Found by the top-level
+       ``errors`` run (dirty block case, seeds 1 to 3).
    * - A line replaced after the scrubber's read but before its report probe
        is not logged
      - The report probe cannot tell it from a line replaced before the read.
