@@ -45,19 +45,20 @@ The units and features below are not in the shipped build yet.
        array returns reads of different banks out of order and
        ``thb_l2_zevict`` takes the beats of a block in order.
    * - Depth run of the top-level test (``top.depth``) fails
-     - Last run on seed 1 before the metadata-miss cases invalidated the
-       metadata cache, with 32 failed checks, none of them in the round
-       trip. Every block of the round trip, the eviction pressure and the
-       final code checks was stored with the code the reference codec
-       chooses and decoded to its data, and the read-back and both corner
-       edges passed. What failed: the fill latency of 18 codes (listed with
-       the figures above), the codec rate, the two eviction cases during a
-       metadata miss and the replacement during a metadata miss (no
-       metadata read within 3,000 cycles, because a flush all leaves the
-       metadata lines cached), and the metadata timeout (nine back-end reads
-       got no error). The run has not been repeated since the cases gained
-       an invalidate all after the flush, the fast clear case was added and
-       the codec rate window changed.
+     - Seeds 1 and 2 on a build at ``-O0`` were stopped at the deadline in
+       the metadata timeout case (cycle 60,316 on seed 1), with no failed
+       check up to there. The round trip, the codes after the flush, the
+       read back, both corner edges and the three metadata-miss cases pass.
+       In each of these cases the block's write-back reached memory while
+       the held metadata read was out (seed 1: from cycle 37,328, 43,985
+       and 55,514, against returns at 39,828, 46,476 and 58,004), and the
+       fast clear started at cycle 55,889 with the read still held. The
+       metadata timeout, the figures, the final codes and the wrong memory
+       type have not been run since the metadata-miss cases gained an
+       invalidate all after the flush. On the run before, they failed in
+       the timeout case (nine back-end reads got no error) and in the
+       figures (above). The eviction pressure of 8,192 lines wrote back no
+       surface block on seed 1.
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
 

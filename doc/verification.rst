@@ -1041,12 +1041,13 @@ described in the depth codec verification plan.
                        and the routing of metadata lines to their ports were
                        fixed. Neither the CI count of 24 nor the figure of
                        10,000 has been reached.
-   ``tb_top``,         Last run on seed 1 (8,192 lines of pressure) before
-   run ``depth``       the metadata-miss cases invalidated the metadata
-                       cache and the codec rate window was changed, with 32
-                       failed checks, none in the round trip. Not run
-                       since. Listed in the known failures as
-                       ``top.depth``, with its failures in the known issues.
+   ``tb_top``,         Seeds 1 and 2 (8,192 lines of pressure, build at
+   run ``depth``       ``-O0``, about 55 cycles a second) ran without a
+                       failed check up to the metadata timeout case, where
+                       they were stopped. The metadata timeout, the figures
+                       with the present codec rate window and the last
+                       phases have not been run. Listed in the known
+                       failures as ``top.depth``.
    ``tb_top``,         Run on seed 1 in the merged block. ``litmus_delays``
    ``maint_cmds``,     passes. ``maint_cmds`` passes flush and invalidate by
    ``litmus_delays``   range and whole and fails after the fast clear and
