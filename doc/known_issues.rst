@@ -45,9 +45,9 @@ The units and features below are not in the shipped build yet.
        array returns reads of different banks out of order and
        ``thb_l2_zevict`` takes the beats of a block in order.
    * - Depth run of the top-level test (``top.depth``) fails
-     - Seeds 1 and 2 on a build at ``-O0`` were stopped at the deadline in
-       the metadata timeout case (cycle 60,316 on seed 1), with no failed
-       check up to there. The round trip, the codes after the flush, the
+     - Seeds 1 and 2 on a build at ``-O0`` had reached the metadata
+       timeout case (cycle 60,316 on seed 1) when their results were
+       recorded, with no failed check up to there. The round trip, the codes after the flush, the
        read back, both corner edges and the three metadata-miss cases pass.
        In each of these cases the block's write-back reached memory while
        the held metadata read was out (seed 1: from cycle 37,328, 43,985

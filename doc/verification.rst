@@ -1043,10 +1043,11 @@ described in the depth codec verification plan.
                        10,000 has been reached.
    ``tb_top``,         Seeds 1 and 2 (8,192 lines of pressure, build at
    run ``depth``       ``-O0``, about 55 cycles a second) ran without a
-                       failed check up to the metadata timeout case, where
-                       they were stopped. The metadata timeout, the figures
-                       with the present codec rate window and the last
-                       phases have not been run. Listed in the known
+                       failed check up to the metadata timeout case, which
+                       they had reached when their results were recorded.
+                       The metadata timeout, the figures with the present
+                       codec rate window and the last phases have not been
+                       run to the end. Listed in the known
                        failures as ``top.depth``.
    ``tb_top``,         Run on seed 1 in the merged block. ``litmus_delays``
    ``maint_cmds``,     passes. ``maint_cmds`` passes flush and invalidate by
