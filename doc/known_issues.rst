@@ -45,20 +45,21 @@ The units and features below are not in the shipped build yet.
        array returns reads of different banks out of order and
        ``thb_l2_zevict`` takes the beats of a block in order.
    * - Depth run of the top-level test (``top.depth``) fails
-     - Seeds 1 and 2 on a build at ``-O0`` had reached the metadata
-       timeout case (cycle 60,316 on seed 1) when their results were
-       recorded, with no failed check up to there. The round trip, the codes after the flush, the
-       read back, both corner edges and the three metadata-miss cases pass.
-       In each of these cases the block's write-back reached memory while
-       the held metadata read was out (seed 1: from cycle 37,328, 43,985
-       and 55,514, against returns at 39,828, 46,476 and 58,004), and the
-       fast clear started at cycle 55,889 with the read still held. The
-       metadata timeout, the figures, the final codes and the wrong memory
-       type have not been run since the metadata-miss cases gained an
-       invalidate all after the flush. On the run before, they failed in
-       the timeout case (nine back-end reads got no error) and in the
-       figures (above). The eviction pressure of 8,192 lines wrote back no
-       surface block on seed 1.
+     - Seeds 1 and 2 on a build at ``-O0`` had reached the codec rate walk
+       when their results were recorded. Every phase before it passes but
+       the compressed fill: the round trip, the codes after the flush, the
+       read back, both corner edges, the three metadata-miss cases and the
+       metadata timeout. In the metadata-miss cases the block's write-back
+       reached memory while the held metadata read was out (seed 1: from
+       cycle 37,328, 43,985 and 55,514, against returns at 39,828, 46,476
+       and 58,004), and the fast clear started at cycle 55,889 with the
+       read still held. The compressed fill fails six samples on both
+       seeds, the same on each: D16 OFS12 17 cycles over raw (raw fill 167
+       cycles), D24 and D32F OFS16 15, on both lines. RAW is 10 cycles
+       over, the one-beat codes 11, D16 PX_4X4 and every OFS12 but D16's
+       12. The codec rate window, the final codes and the wrong memory type
+       have not been run to the end. The eviction pressure of 8,192 lines
+       wrote back no surface block on seed 1.
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
 
