@@ -1042,13 +1042,13 @@ described in the depth codec verification plan.
                        fixed. Neither the CI count of 24 nor the figure of
                        10,000 has been reached.
    ``tb_top``,         Seeds 1 and 2 (8,192 lines of pressure, build at
-   run ``depth``       ``-O0``, about 55 cycles a second) ran without a
-                       failed check up to the metadata timeout case, which
-                       they had reached when their results were recorded.
-                       The metadata timeout, the figures with the present
-                       codec rate window and the last phases have not been
-                       run to the end. Listed in the known
-                       failures as ``top.depth``.
+   run ``depth``       ``-O0``, about 55 cycles a second) had reached the
+                       codec rate walk when their results were recorded,
+                       with six compressed fill samples over the target
+                       and no other failed check (known issues). The codec
+                       rate window and the last phases have not been run
+                       to the end. Listed in the known failures as
+                       ``top.depth``.
    ``tb_top``,         Run on seed 1 in the merged block. ``litmus_delays``
    ``maint_cmds``,     passes. ``maint_cmds`` passes flush and invalidate by
    ``litmus_delays``   range and whole and fails after the fast clear and
