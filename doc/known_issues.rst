@@ -46,19 +46,21 @@ The units and features below are not in the shipped build yet.
        window where the L2 is full and every read and write misses
        (verification plan, Section Targets).
    * - Depth run of the top-level test (``top.depth``) fails
-     - Last run on seed 1 before the metadata-miss cases invalidated the
-       metadata cache, with 32 failed checks, none of them in the round
-       trip. Every block of the round trip, the eviction pressure and the
-       final code checks was stored with the code the reference codec
-       chooses and decoded to its data, and the read-back and both corner
-       edges passed. What failed: the fill latency of 18 codes (listed with
-       the figures above), the codec rate, the two eviction cases during a
-       metadata miss and the replacement during a metadata miss (no
-       metadata read within 3,000 cycles, because a flush all leaves the
-       metadata lines cached), and the metadata timeout (nine back-end reads
-       got no error). The run has not been repeated since the cases gained
-       an invalidate all after the flush, the fast clear case was added and
-       the codec rate window changed.
+     - Seeds 1 and 2 on a build at ``-O0`` had reached the codec rate walk
+       when their results were recorded. Every phase before it passes but
+       the compressed fill: the round trip, the codes after the flush, the
+       read back, both corner edges, the three metadata-miss cases and the
+       metadata timeout. In the metadata-miss cases the block's write-back
+       reached memory while the held metadata read was out (seed 1: from
+       cycle 37,328, 43,985 and 55,514, against returns at 39,828, 46,476
+       and 58,004), and the fast clear started at cycle 55,889 with the
+       read still held. The compressed fill fails six samples on both
+       seeds, the same on each: D16 OFS12 17 cycles over raw (raw fill 167
+       cycles), D24 and D32F OFS16 15, on both lines. RAW is 10 cycles
+       over, the one-beat codes 11, D16 PX_4X4 and every OFS12 but D16's
+       12. The codec rate window, the final codes and the wrong memory type
+       have not been run to the end. The eviction pressure of 8,192 lines
+       wrote back no surface block on seed 1.
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
 

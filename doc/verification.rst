@@ -1071,12 +1071,14 @@ described in the depth codec verification plan.
                        Seed 3 also leaves two reserved codes and one dirty
                        double-bit without a record. The results are listed
                        in the known issues.
-   ``tb_top``,         Last run on seed 1 (8,192 lines of pressure) before
-   run ``depth``       the metadata-miss cases invalidated the metadata
-                       cache and the codec rate window was changed, with 32
-                       failed checks, none in the round trip. Not run
-                       since. Listed in the known failures as
-                       ``top.depth``, with its failures in the known issues.
+   ``tb_top``,         Seeds 1 and 2 (8,192 lines of pressure, build at
+   run ``depth``       ``-O0``, about 55 cycles a second) had reached the
+                       codec rate walk when their results were recorded,
+                       with six compressed fill samples over the target
+                       and no other failed check (known issues). The codec
+                       rate window and the last phases have not been run
+                       to the end. Listed in the known failures as
+                       ``top.depth``.
    ``tb_top``,         Run on seed 1 in the merged block. ``litmus_delays``
    ``maint_cmds``,     passes. ``maint_cmds`` passes flush and invalidate by
    ``litmus_delays``   range and whole and fails after the fast clear and
