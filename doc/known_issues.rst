@@ -785,334 +785,7 @@ Weaknesses and Unmeasured Figures
        26 minutes of wall time at ``-O0`` there, and 104 s at ``-O1`` in
        the last CI rehearsal on an idle host. At the second rate 10,000
        injections need about 22 hours of one core, or about three hours on
-       eight cores, which no session has had free.
-   * - The group counters are not checked at the top level
-     - The scrub run expects source 13 for the scrubber's records, but no
-       top-level run reads the group counters yet
-   * - A ``RPOISON`` record of a narrow (32-byte) read beat uses the poison
-       bits of both halves of the beat
-     - A memory that returns poison on inactive byte lanes would log an
-       uncorrected record for a read that returned clean data
-   * - Once a source's event FIFO is full, its overflow lane can deliver a
-       record ahead of older records of that source
-     - The counts stay exact, but the first-error registers can name a later
-       error of that source
-   * - While a fast clear holds a surface, a stream of new requests to other
-       blocks is accepted every other cycle
-     - A new head request waits one cycle for its registered range test.
-       Testing the range as entries are written into the input queue would
-       keep the full rate.
-   * - The top-level scrub run logged 17 records for 16 injected single-bit
-       words, and the slice test's double-bit scrub case does not count
-       records per line
-     - The extra record has not been identified. A repeated report of one
-       finding would pass the slice test.
-   * - The ``release_race`` run does not report which order each of its
-       twelve cases took
-     - It checks that the atomic's old value and the final value agree with
-       one order, but does not show that both orders occur
-   * - Mutant rows 31 and 44 name the same line and change
-     - Row 31's line moved onto the line of row 44 as the maintenance
-       engine changed. One of them should be redrawn.
-   * - The installed ``yosys-abc`` crashed before in ``&nf``, ``stime``,
-       ``buffer``, ``upsize`` and ``amap`` with the ASAP7 libraries
-     - The flow's stock speed script, which uses all of them but ``amap``,
-       has since run to the end on the RAS unit, the tracker pool and the
-       crossbar. Only the compressor was synthesized with the stock area
-       script (``ABC_AREA=1``).
-   * - The crossbar is synthesized with its hierarchy kept
-     - Flat, an earlier crossbar with one RAM per queue ran past an hour in
-       ABC with the speed script and out of memory with the area script.
-       Kept, no logic is optimized across its 73 modules, and the worst path
-       (+335 ps) ends at the read address of a slice's response RAM, driven
-       across the module boundary by gates that ABC sized without seeing the
-       nine macros they drive.
-   * - A store-release or atomic with release holds the whole cluster's
-       request stream until its release drain ends
-     - Correct but slow under release-heavy traffic; fence releases do not
-       block other wavefronts
-   * - A block read miss of a managed block costs four tag accesses (limit
-       three, review finding 11)
-     - The second line part looks up the set again before it joins the
-       pair tracker. A whole-block write costs three.
-   * - The respin of a pair eviction kills the operation from a decide-stage
-       decision, so the decide logic now drives arbitration in the same
-       cycle
-     - Not synthesized. The raw path's kill came from a register.
-   * - A pair eviction with two dirty lines takes two decide passes and one
-       WBB entry beyond the admission reservation
-     - Bounded by the ``wbb_spare`` condition; the operation spins through
-       the kill replay buffer while the WBB is short
-   * - The first part of a whole-block write that parks is not known as
-       whole when it replays, so it fills the block first
-     - Correct but slower; the flag comes from the input queue only
-   * - Error beats of a refused managed read carry array data of way 0 of
-       the set
-     - The error flag is set on every beat; the data should be zeroed
-   * - The slice's metadata write-back path (reserved WBB entries, one half
-       per line) is exercised only by the metadata flush of the managed
-       eviction case
-     - No test evicts a dirty metadata line yet
-   * - The decoder rate with every depth read missing is 4.49 cycles a
-       block (target 4) in ``case_codec_rate`` of the ``l2_slice`` test's
-       ``depth`` run, seed 1, and 4.00 in the same case of the default run
-     - A decoded block takes two data array commands, one block write and
-       the read that answers it, so the array no longer bounds the rate.
-       The decoder takes one block every four cycles whenever a block is
-       waiting. In the ``depth`` run about the first half of the case's
-       blocks reach it further apart than that, as their payload reads
-       return with the memory model's random latency, and the figure is
-       taken from the first block to the last.
-   * - A waiting data macro takes the cycle after each fill write, so raw
-       fill beats can be slowed to one every other cycle while macros wait
-     - Without it a stream of decoded blocks held back every answering read
-       until the decoder stopped, when each decoded half was its own write.
-       A decoded block now takes one block write, so the rule matters for
-       raw fills only. No figure of raw fill bandwidth has been taken since.
-   * - ``thb_l2_zevict`` pairs the head of its line 0 queue with the head
-       of its line 1 queue, line 0 from the respin and line 1 from its
-       replay. The replay can pick another victim, and a line 0 would then
-       be left without its line 1, so the beats of two blocks would be
-       compressed together from then on
-     - Found by reading, not seen by the slice test's beat monitor. Holding
-       the block address with each queued line and checking it at the pair
-       would catch it.
-   * - A WBB entry that receives no payload is closed with an empty write,
-       which still issues an AXI write without strobes
-     - The WBB has no way to drop an allocated entry
-   * - Thirty-two staging slots bound the compressed fills whose payload is
-       in flight in one slice
-     - A pair tracker waits for a slot before its memory read and holds it
-       until its payload enters the decoder, 67 cycles in the fill latency
-       case. At one block every four cycles that keeps 17 slots busy.
-   * - A metadata READ answers from the E stage straight into the slice's
-       128 trackers
-     - It saves a cycle of compressed fill latency. The path has not been
-       timed with the slice, which has no synthesis result.
-   * - The decompressor and the metadata cache's split tag pipeline have not
-       been synthesized since the verdict was registered and the tracker
-       compares were moved ahead of the source select
-     - Their timing is known from reading only
-   * - A read of a managed block is served from the data array after the
-       decoded block is written, as a raw line fill is, not forwarded from
-       the fill data
-     - The slice has no fill forwarding on the raw path either
-   * - The eviction of a block with a poisoned sector (stored raw with
-       poison, code RAW, by ``thb_zcomp``) is not exercised by the slice test
-     - The failed-fill case installs such a block but never evicts it
-   * - The old-generation rule for managed fills is not applied
-     - Managed blocks are agent-coherent only, so a pair tracker never has
-       an older generation
-   * - The random traffic of the slice test does not touch managed blocks
-     - Managed blocks are covered by the directed cases only
-   * - While a store-release or atomic with release is parked in the L1,
-       younger requests to its line and every other agent or system release
-       of the cluster replay at the head of the request queue
-     - One request parks at a time. The line rule keeps the cluster's writes
-       to a byte in acceptance order, and the release rule lets the next
-       drain cover the parked store, which is counted only when it is sent.
-   * - The L1 unit test's L2 model keeps no system-coherent generation, so
-       system barriers and acquires are checked there only as four
-       acknowledgements
-     - The slice side is tested with the slice
-   * - The RAM checkers' unknown-value assertions never fire under Verilator
-     - Verilator simulates two states. The address range checks do run.
-   * - Decompress in place takes time in proportion to its range (one block
-       operation per kilobyte in each slice)
-     - A compressed block that is not cached can be found only from its
-       address, so the rule of the interface datasheet (Section 7.1) that
-       command time does not depend on the range is not met for command 6
-   * - Decompress in place fetches every managed block of its range, those
-       stored RAW included, and writes each back raw
-     - The code of a block is known only after its fetch. Memory ends the
-       same for a RAW block, at the cost of a read and a write.
-   * - A decompress whose fetch of a block fails leaves the block as it is
-       stored and reports no error
-     - ``MAINT_STATUS`` bit 2 reports failed writes only. The failed fill
-       installs nothing, so no data is lost.
-   * - A client eviction of a block between the block walk and the set walk
-       of a decompress writes the block raw, but the engine does not wait for
-       that write's response
-     - The command can report done before that write has its response
-   * - A fast clear sets the whole last metadata line of its surface to
-       CLEAR, including codes past the surface's last block
-     - CLEAR_LINE has no partial form. Those nibbles belong to no block of
-       the surface.
-   * - A fast clear holds every new request of its slice until the requests
-       parked before the command have replayed, which can take a memory
-       latency or more under traffic
-     - A parked write was acknowledged at its first decide, so it must be
-       performed before the walk and dropped by it. Holding only the
-       requests of the surface would let other requests park and delay the
-       walk without a bound.
-   * - The slice reports a fast clear's surface idle only when no pair
-       tracker is live in the whole slice, and ends a command's walk only when
-       the code queue is empty
-     - Both are allowed by the Maintenance Engine Datasheet, but managed
-       traffic to other surfaces can delay a command with no bound
-   * - The slice keeps a second copy of the surface fields a command needs
-       (80 bits for each of 16 surfaces)
-     - The metadata cache's surface table has no read port
-   * - The slice test runs its maintenance commands without client traffic
-       in the walk (except the fast clear case), with no reset during a
-       command and no error response to a write-back
-     - The engine's unit test covers those cases against a model of the
-       pipeline only
-   * - The slice test's metadata flush task raises valid at once, so when
-       it is called on a falling edge with the engine idle it hands over two
-       flush commands
-     - Its callers start it on a rising edge; the task itself is unchanged
-   * - Metadata cache maintenance reports no error to the engine
-     - A failed metadata write-back during a flush or a decompress is not in
-       ``MAINT_STATUS`` bit 2
-   * - A line that stays pending forever stops a maintenance command
-     - The engine retries the set every 32 cycles and has no timeout
-   * - The maintenance unit test models the tag pipeline with a fixed latency,
-       without kills, replays or a real decide stage
-     - The slice test covers the real pipeline with directed cases only
-   * - The elaboration of ``thb_top`` reads its L1s, crossbar, slices and
-       RAS unit as black boxes, so a combinational loop that runs through
-       two units is found by no elaboration
-     - Each unit is elaborated as a build of its own, which finds loops
-       within it. The flattened top level took 12.6 minutes of CPU time and
-       8.6 GB, most of the elaboration step on two cores.
-   * - The slices of ``thb_top`` with ``SLICE_ID`` 1 to 3 are not elaborated
-       by Yosys
-     - The slice build elaborates ``SLICE_ID`` 0. The parameter sets only
-       constants in the tag decide stage, the surface table and the
-       maintenance engine, and Verilator and slang lint the whole top level.
-   * - The present block has not been timed on two cores. ``.ci/run`` took
-       64.1 minutes there on commit ``7a2cc74`` (fresh clone under
-       ``taskset -c 0,1`` on a shared eight-core host), against the
-       90-minute limit
-     - Two attempts on the present block under ``taskset -c 0,1`` were
-       stopped: the first when the out-of-memory killer ended its top-level
-       compile, the second after 40 minutes, because with the other six
-       cores fully loaded its top-level build had only the memory for one
-       compile job and a slice run reached the 600 s run limit, so its
-       time would not have stood for a two-core machine. The fourteen
-       top-level runs add up to 31.9 minutes on one core each, against 19.3
-       minutes for the ten runs of ``7a2cc74``, so the present block takes
-       longer than 64.1 minutes on two cores. A slower host or a longer
-       top-level run can take it past the limit.
-   * - The top-level build at ``-O1`` takes about 19 minutes more CPU time
-       than at ``-O0``, against top-level runs that simulate about 220 to
-       280 cycles a second at ``-O1``. The speed of the same runs at
-       ``-O0`` has not been measured on one commit.
-     - On 12 of the per-cycle files (19.6 MB of the 193 MB compiled at
-       ``-O1``) the compiles took 159 s of CPU time at ``-O1`` and 46 s at
-       ``-O0``. The run time is spread over the design's evaluation
-       functions (41 files hold half of it in a profile of ``regs``), so no
-       small set of files carries the gain. The two files of the
-       testbench's initial blocks (71 and 20 MB of C++) stay at ``-O0``.
-   * - ``top.maint`` has not been run on seeds 2 and 3
-     - It passed on seed 1 in 152 s on two cores at its CI length
-   * - CI runs seed 1 of each top-level run, with the random phases of
-       ``raw`` and ``resets`` cut to 150 requests a cluster, ``maint`` to 150
-       and ``atomic`` to 50
-     - Seeds 2 and 3 and the default lengths (4,000, 3,000, 1,500 and 600
-       requests) are not run in CI, for time. At the earlier CI lengths
-       (``raw`` 200, ``atomic`` 300) ``raw``, ``regs``, ``litmus``,
-       ``targets`` and ``resets`` passed on seeds 2 and 3 and ``atomic`` on
-       seed 2 (``l2_hit_cycles`` 30 on both seeds, ``l2_hit_bytes_per_cycle``
-       245.8 and 252.7). ``atomic`` on seed 3 and ``maint``, ``depth``,
-       ``errors`` and ``scrub`` on seeds 2 and 3 were not run.
-   * - ``top.raw`` at ``+traffic=100`` hung on seed 1 in its read-back
-       image phase on an earlier revision (no response from cycle 87,140,
-       19 requests open)
-     - It does not reproduce on the revision "Flip the double-bit data word
-       through the data array backdoor instead of repeating its RAM paths",
-       where the run passes (read-back image from cycle 79,259, 370 chunks).
-       Its cause was never found. A hang now lists every open request with
-       its cluster, address and slice.
-   * - ``top.raw`` at its CI length took 428 s of CPU time on seed 1
-       (123,000 cycles), 71% of the 600 s run limit
-     - At 200 requests a cluster it took 515 s on two cores. A slower host
-       or a busier core can stop it at the limit.
-   * - Mutant rows 6 and 18 change a line that occurs more than once in its
-       file
-     - Once lines above them move, these rows report ``line-gone`` and must
-       be drawn again
-   * - ``thb_meta`` is timed only before placement: +232 ps at 2.083 ns
-       after synthesis and after floorplan (``make synth
-       SYNTH_UNITS=thb_meta``), worst path from the D stage into the wait
-       list heads of the trackers
-     - Placement and clock tree synthesis have not been run. The earlier
-       -94 ps came from a unit-alone script with the RAMs replaced by
-       registers and is not comparable.
-   * - The metadata cache takes one operation per set every three cycles
-     - The set interlock replaces bypasses. A depth stream that needs more
-       than one code operation per block on one metadata line is slowed.
-   * - A metadata miss that finds all four ways owned by trackers stops new
-       code operations until a way is released
-     - Rare (four lines of one set pending at once); the held miss retries
-   * - FLUSH and INVALIDATE of the metadata cache close the code port while
-       the operations accepted before them finish
-     - Client code operations wait for the slowest metadata miss in flight
-       (one memory read) before the walk starts
-   * - A double-bit metadata tag error on a way owned by a draining tracker
-       drops the line when the tracker finishes, with its dirty codes
-     - Logged uncorrected; the metadata cache does not enter the quarantine
-       table
-   * - A metadata tag event carries the address of the accessed line, not
-       the line of the failing entry
-     - The failing entry's tag may be the corrupted field
-   * - The metadata random test phase injects only single-bit flips and
-       FLUSH; fill errors, poison, double-bit flips and INVALIDATE are
-       covered by directed cases only
-     - The reference model cannot predict which lines are resident when
-       those happen
-   * - The top-level error runs find RAM entries from layouts taken from the
-       unit datasheets and unit tests: tag fields in bits 44:0 of an L2 tag
-       codeword, L2 data word ``A[5:3]``, L1 data row ``A[11:6]``, metadata
-       data row ``{set, way}``
-     - A wrong layout shows as an injection whose line is not found or has
-       no record, never as a pass. A write-back buffer row is found by its
-       line's data among the rows written during a flush held at the AW
-       channel.
-   * - The ``errors`` run does not inject into the L1 MSHR slot RAMs, the L1
-       write-combining buffer data RAM, the scope acquire RAM, the L2
-       wait-data RAM, the response hold RAM or the depth fill payload RAM
-     - The datasheets give them no parity or ECC, so a flip there is silent
-       data. The requirement of recovery under traffic asks for flipped SRAM
-       bits without silent corruption, and the interface datasheet does not
-       say whether it covers only the protected arrays.
-   * - The ``errors`` run has no random kind for an error response, poison
-       or timeout of an AXI5 atomic, for an error or timeout of a metadata
-       fill, or for a write-back that times out
-     - The atomic timeout is a case of the ``hazards`` run, the metadata
-       timeout a case of the ``depth`` run, and the timed-out write-back a
-       directed case of the first error round
-   * - The set-word case of the ``errors`` run corrupts a set that holds a
-       pending line with a waiting read, not a set with a parked list
-     - A parked list needs every way of the set pending at once
-   * - The ``errors`` run injects no double-bit L1 parity errors
-     - Parity cannot see two flips
-   * - Tag error records are matched on the set bits only (L1 ``A[11:7]``,
-       L2 ``A[18:10]``)
-     - The recorded tag may be the corrupted field
-   * - In the failed-half case the whole-block write-back may be one
-       256-byte burst, so the fault can hit both halves
-     - The memory model fails whole bursts; the outcome required (the whole
-       block quarantined) is the same
-   * - The ``errors`` run keeps cluster 7 and its back end for injections
-       and probes; random traffic runs on clusters 0 to 6 only
-     - An L1 line under injection must not be dropped by another wave's
-       acquire before its probe
-   * - The full figure of 10,000 injections has not been reached
-     - ``make errors-full`` was started once, on a host loaded by other
-       builds and the CI timing run, and no seed had ended its first round
-       of 96 injections when it was last read (test plan, Section State).
-       A round of the CI length, which checks 13 injections, took 23 to
-       26 minutes of wall time at ``-O0`` there, and 104 s at ``-O1`` in
-       the last CI rehearsal on an idle host. At the second rate 10,000
-       injections need about 22 hours of one core, or about three hours on
-       eight cores, which no session has had free.
-   * - Error counters per source group and the scrubber's own source code
-       are not checked at the top level
-     - The interface datasheet on main does not have them yet. The
-       ``regs``, ``scrub`` and ``errors`` checks follow once the change
-       reaches it.
+       eight cores, and no run of that length has been made.
    * - The ``maint_cmds`` run does not check an invalidate that drops dirty
        data in traffic
      - The model cannot tell which writes the command drops, so both
