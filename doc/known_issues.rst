@@ -170,6 +170,11 @@ Weaknesses and Unmeasured Figures
        the response hold's two dependent 64:1 selects
      - Not synthesized with today's changes. Carrying the part size and
        primary entry with the data-array destination is the planned fix.
+   * - An allocation of a tracker now takes priority over a fill beat, a
+       poison clear or a fill of the same tracker in the same cycle
+     - Found by reading the one-step poison update. Such a meeting is most
+       likely unreachable, because a tracker is allocated only when free, but
+       no assertion in the tracker checker rules it out yet.
    * - The slice response port queues finished responses in a 64-deep flop
        FIFO with no assertion that it never fills
      - One item per wait entry bounds it. A RAM FIFO would be smaller.
