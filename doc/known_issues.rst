@@ -175,6 +175,12 @@ Weaknesses and Unmeasured Figures
      - Found by reading the one-step poison update. Such a meeting is most
        likely unreachable, because a tracker is allocated only when free, but
        no assertion in the tracker checker rules it out yet.
+   * - The free-tracker count that admission compares is a combinational
+       sum of 128 free flags (``thb_l2_trk_pick``), with no timing result
+     - The wait-entry pool keeps its count from the entries that can free in
+       a cycle. The tracker count was moved unchanged in the file split. A
+       counter updated on allocate and free is the planned change, and it
+       needs the slice's synthesis to show whether it is required.
    * - The slice response port queues finished responses in a 64-deep flop
        FIFO with no assertion that it never fills
      - One item per wait entry bounds it. A RAM FIFO would be smaller.
