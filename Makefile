@@ -1,6 +1,6 @@
 # =============================================================================
 # Makefile
-# Lint, test, elab, model, mutants, ci and synth targets
+# Lint, test, elab, model, mutants, mutant proofs, ci and synth targets
 # =============================================================================
 
 SHELL      := /bin/bash
@@ -9,7 +9,7 @@ TESTS      ?=
 RUMUR_CC   := cc -O2 -mcx16
 MODELS     := $(basename $(notdir $(wildcard model/*.m)))
 
-.PHONY: all lint test elab model mutants ci summary clean errors-full
+.PHONY: all lint test elab model mutants mutant-proofs ci summary clean errors-full
 
 all: lint test elab
 
@@ -69,6 +69,10 @@ errors-full:
 
 mutants:
 	scripts/mutant_run.sh -j $(JOBS)
+
+# Induction proofs of the equivalent mutants, one after the other (not in ci)
+mutant-proofs:
+	scripts/mutant_proofs.sh
 
 # Every check of the per-landing CI, then one closing line. Lint and the
 # elaborations run beside the tests at the lowest priority, so they take only

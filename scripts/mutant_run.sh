@@ -159,7 +159,9 @@ table_waivers=$(awk -F'\t' 'NR > 1 && $9 != "" && $9 !~ /^equivalent:/' "$table"
 
 echo "mutants: $killed killed, $survived survived, $waived waived, $equivalent equivalent, $no_build no-build" \
   "($timed_out timeout, $gone line-gone, $known_survivors known survivors)"
-if [ "$survived" -gt 0 ] || [ "$timed_out" -gt 0 ] || [ "$table_waivers" -gt 2 ]; then
+# A row that cannot be applied or built is a check that did not run
+if [ "$survived" -gt 0 ] || [ "$timed_out" -gt 0 ] || [ "$no_build" -gt 0 ] || [ "$gone" -gt 0 ] ||
+  [ "$table_waivers" -gt 2 ]; then
   exit 1
 fi
 exit 0
