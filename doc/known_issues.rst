@@ -494,8 +494,9 @@ Weaknesses and Unmeasured Figures
      - It checks that the atomic's old value and the final value agree with
        one order, but does not show that both orders occur
    * - Mutant rows 31 and 44 name the same line and change
-     - Row 31's line moved onto the line of row 44 as the maintenance
-       engine changed. One of them should be redrawn.
+     - Row 44 was drawn after row 31 had moved onto its line, so the mutant
+       counts hold this fault twice. Both rows are kept, because present
+       rows are never removed.
    * - The installed ``yosys-abc`` crashed before in ``&nf``, ``stime``,
        ``buffer``, ``upsize`` and ``amap`` with the ASAP7 libraries
      - The flow's stock speed script, which uses all of them but ``amap``,
@@ -718,10 +719,11 @@ Weaknesses and Unmeasured Figures
        (123,000 cycles), 71% of the 600 s run limit
      - At 200 requests a cluster it took 515 s on two cores. A slower host
        or a busier core can stop it at the limit.
-   * - Mutant rows 6 and 18 change a line that occurs more than once in its
-       file
-     - Once lines above them move, these rows report ``line-gone`` and must
-       be drawn again
+   * - Mutant rows 6, 18, 35, 39, 42, 53 and 57 change a line that occurs
+       more than once in its file
+     - They are found by their recorded line number alone. Once lines above
+       them move, they report ``line-gone`` and fail the table run until
+       they are pointed at their line again.
    * - ``thb_meta`` is timed only before placement: +232 ps at 2.083 ns
        after synthesis and after floorplan (``make synth
        SYNTH_UNITS=thb_meta``), worst path from the D stage into the wait
