@@ -12,14 +12,14 @@
 # the shadow of whatever the outputs feed, the check that the module's
 # outputs equal their shadows, and the invariants the induction needs, each
 # of them an assertion that is proved too. SymbiYosys proves every assertion
-# in every state reachable from a reset in the first cycle, by property
-# directed reachability (engine abc pdr, or CHILD_ENGINE), which bit-blasts
-# the wide payload words that slow the SMT solvers. Each CUT is a module, read as a black box whose
-# instances are cut, or a cell or wire of MODULE (a Yosys selection inside
-# it). Its outputs or driver are replaced by free values, which only adds
-# behaviours and so keeps the proof sound. The lines that read the
-# instance outputs are printed, and each must be covered by the shadow file
-# for the mutant to be equivalent. Exits non-zero unless the proof passes.
+# by k-induction (engine smtbmc with bitwuzla, or CHILD_ENGINE, to depth
+# CHILD_DEPTH, 1 unless given) from a reset in the first cycle. Each CUT is
+# a module, read as a black box whose instances are cut, or a cell or wire
+# of MODULE (a Yosys selection inside it). Its outputs or driver are
+# replaced by free values, which only adds behaviours and so keeps the
+# proof sound. The lines that read the instance outputs are printed, and
+# each must be covered by the shadow file for the mutant to be equivalent.
+# Exits non-zero unless the proof passes.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 id=$1
@@ -171,11 +171,11 @@ fi
   echo "[options]"
   echo "mode prove"
   echo "contract: depth 1"
-  echo "parent: depth ${CHILD_DEPTH:-2}"
+  echo "parent: depth ${CHILD_DEPTH:-1}"
   echo
   echo "[engines]"
   echo "contract: abc pdr"
-  echo "parent: ${CHILD_ENGINE:-abc pdr}"
+  echo "parent: ${CHILD_ENGINE:-smtbmc bitwuzla}"
   echo
   echo "[script]"
   echo "contract: read_verilog -D CHILD_CONTRACT -defer -formal -mem2reg -I$here/rtl $here/$dir/*.v"
