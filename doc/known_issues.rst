@@ -494,7 +494,7 @@ Weaknesses and Unmeasured Figures
      - It checks that the atomic's old value and the final value agree with
        one order, but does not show that both orders occur
    * - Mutant rows 31 and 44 name the same line and change
-     - Row 44 was drawn after row 31 had moved onto its line, so the mutant
+     - Row 44 was drawn on the line that row 31 had moved to, so the mutant
        counts hold this fault twice. Both rows are kept, because present
        rows are never removed.
    * - The installed ``yosys-abc`` crashed before in ``&nf``, ``stime``,

@@ -1104,10 +1104,55 @@ described in the depth codec verification plan.
 Mutant Equivalence
 ==================
 
-A mutant of ``dv/mutants/mutants.tsv`` that survives its test is killed by a
-new test, waived with a written reason, or marked equivalent. A row is
-marked equivalent only when one of three scripts proves it by induction with
-SymbiYosys (engine ``smtbmc``). A bounded check from reset is not accepted.
+Every row of ``dv/mutants/mutants.tsv`` is run by ``make mutants``, which
+``make ci`` calls after the tests, and the run ends with one line that gives
+the number of rows of each result. A mutant that survives its test is
+killed by a new test, waived with a written reason (two rows at most), or
+marked equivalent. A row is marked equivalent only when a SymbiYosys proof
+covers every reachable state, by k-induction (engine ``smtbmc``) or by
+property directed reachability (engine ``abc pdr``). A bounded check from
+reset is not accepted. A row leaves the table only when its logic has left
+the design. A row whose line moves is pointed at the line that now does its
+job, with its fault unchanged, and the table's README lists the rows that
+were pointed at moved lines.
+
+Restored Rows
+-------------
+
+Seven faults had left the table while their logic stayed in the design.
+Four were dropped or retired when their lines moved (rows 9, 10, 16 and 27),
+one was replaced by a new draw (the metadata row 31), one was retired when
+its line was no longer unique (row 32), and one left in the L1 split after
+it had been marked equivalent on a bounded check only (row 24). Each came
+back with its first fault, on the line that now does its job, and was run
+on seed 1 with ``scripts/mutant_run.sh -j 3 52 53 54 55 56 57 58``. The
+results are listed in the table below.
+
+.. table:: Restored rows
+
+   ====  ====  =============================================  ===========
+   Row   Was   Line                                           Result
+   ====  ====  =============================================  ===========
+   52    9     ``thb_mif_wbeat.v``, W beat read                Killed
+   53    10    ``thb_mif_wbb.v``, timeout scan pointer reset    Killed
+   54    16    ``thb_zcomp.v``, output buffer head reset        Killed
+   55    24    ``thb_l1_queue.v``, queue count update           Equivalent
+   56    27    ``thb_l2_trk.v``, tracker allocation compare     Killed
+   57    31    ``thb_meta_surf.v``, lookup stage reset          Killed
+   58    32    ``thb_l2_maint_meta.v``, metadata step reset     Killed
+   ====  ====  =============================================  ===========
+
+Row 56 first stopped at the build limit of 900 s, because the compiler
+cache of the slice test was empty, and was killed when run again with the
+cache filled. No restored row needed a new test case.
+
+Rows 31 and 44 change the same line of ``thb_l2_maint.v`` in the same way.
+Row 44 was drawn on the line that row 31 had moved to, while row 31 still
+recorded its old line number, and repeats it. Both rows are kept, because
+present rows are never removed.
+
+Proof Scripts
+-------------
 
 ``scripts/mutant_equiv.sh`` runs eqy on the original module and a copy of
 its file with the one line changed. Signals of the same name in both are
@@ -1128,7 +1173,18 @@ flip-flop, latch or memory.
 ``scripts/mutant_cone.sh`` a mutant of a wire that one instance reads. Both
 work on one copy of the design, beside which they place the mutant's version
 of the register or of the instance, so that k-induction needs no invariant
-between two copies of the rest of the design. The rows below give each case.
+between two copies of the rest of the design.
+
+``scripts/mutant_child.sh`` proves a mutant inside a child module. It places
+a shadow of the instance, built from a mutant copy of the child, in a copy
+of the parent, and adds the file ``dv/mutants/shadow_<row>.vh``. That file
+holds the shadow of the registers the instance feeds, the check that the
+parent's outputs equal their shadows, and the invariants the proof needs,
+each of which is proved as well. Where the file states a contract between
+the instance and its shadow, a first task proves the contract for every
+input, and a second task assumes it with both instances replaced by free
+outputs. Modules and registers named on the command line are replaced by
+free values, which can only add behaviour.
 
 Mutant 2, which its test kills, is reported as not proved by
 ``scripts/mutant_equiv.sh``, on the partition of the arbiter's priority
@@ -1136,36 +1192,72 @@ mask. The eqy strategy ``sat`` is not used, because it reported a test design
 equivalent whose register took a different value on one input, which it is
 not.
 
-The rows marked equivalent and the command run for each are listed in the
-table below. Every command passed on the present RTL. Each of these rows and
-row 17 also survives its unit test on seed 1
-(``scripts/mutant_run.sh 3 17 21 33 36``), which reports rows 3, 21, 33 and
-36 as equivalent and row 17 as waived.
+Proved Rows
+-----------
+
+Every proof command is listed in ``dv/mutants/proofs.tsv``, and
+``make mutant-proofs`` (``scripts/mutant_proofs.sh``) runs them one after the
+other and prints one PASS or FAIL line with its wall time for each. A row
+marked equivalent without a command, or a command that cannot run, fails.
+The target is not part of ``make ci``. The commands and their times, each
+on one core of a loaded host (``taskset -c 5``, and ``taskset -c 7`` for row
+17), are listed in the table below.
 
 .. table:: Equivalent mutants
 
-   ====  ==============================================  ==================
-   Row   Command                                         Result
-   ====  ==============================================  ==================
-   3     ``scripts/mutant_equiv.sh 3 thb_secded_enc      Proved at both
-         --miter DATA_W=64 CHECK_W=8``, and again with   sizes
-         ``DATA_W=45 CHECK_W=7``
-   21    ``scripts/mutant_equiv.sh 21                    Proved for both
-         thb_zdecomp_tile --miter``, and again for       modules
-         ``thb_zdecomp_subtile``
-   33    ``scripts/mutant_shadow.sh 33 thb_l2_maint      Proved
+   ====  ==============================================  ==========
+   Row   Command                                         Time
+   ====  ==============================================  ==========
+   3     ``scripts/mutant_equiv.sh 3 thb_secded_enc      21 s
+         --miter DATA_W=64 CHECK_W=8``
+   3     The same with ``DATA_W=45 CHECK_W=7``           20 s
+   17    ``scripts/mutant_child.sh 17 thb_zcomp u_pack   568 s
+         thb_zcomp_lane thb_zcomp_stats thb_zcomp_ofs
+         f1_info_reg f1_raw_reg f1_ofs12_reg
+         f1_ofs16_reg f1_fit12_reg f1_fit16_reg``
+   21    ``scripts/mutant_equiv.sh 21                    170 s
+         thb_zdecomp_tile --miter``
+   21    The same for ``thb_zdecomp_subtile``            179 s
+   33    ``scripts/mutant_shadow.sh 33 thb_l2_maint      299 s
          meta_sent_reg "(state_reg != 4'd0) &&
          (state_reg != S_SETUP)"``
-   36    ``scripts/mutant_cone.sh 36 thb_l2_atomic       Proved
+   36    ``scripts/mutant_cone.sh 36 thb_l2_atomic       81 s
          u_alu alu_valid result_entry alu_size
          alu_fail alu_write alu_new 'alu_size ?
          alu_old : {alu_old[HALF_W-1:0],
          alu_old[HALF_W-1:0]}'``
-   ====  ==============================================  ==================
+   55    ``scripts/mutant_shadow.sh 55 thb_l1_queue      27 s
+         count_reg "1'b1"``
+   ====  ==============================================  ==========
+
+The rows other than 17 took 798 s in one run of the target, and row 17
+took 568 s in a second run (``scripts/mutant_proofs.sh 17``), so the whole
+target takes about 23 minutes.
 
 Row 3 changes the guard that stops elaboration at illegal code sizes, and
-is proved with ``--miter`` at the two sizes the design uses (2 minutes 8
-seconds and 28 seconds on a loaded host).
+is proved with ``--miter`` at the two sizes the design uses.
+
+Row 17 sets the default of the PX_4X4 payload in ``thb_zcomp_pack`` to ones
+instead of zeros. The default survives only in the slots of unused
+subtiles, which lie beyond the two payload sectors of a D24 block and the
+four of a D16 block. ``scripts/mutant_child.sh`` proves in its first task
+(engine ``abc pdr``) that the shadow packer gives the same code and sector
+count as the original for every input, and the same payload in every beat
+up to the block's last. Its second task (``smtbmc`` with bitwuzla,
+k-induction of depth 1) proves, with that contract assumed, that
+``m_data`` equals the data of a shadow of the output buffers filled by the
+shadow packer. The
+invariants that carry it state that the free credits, the blocks between the
+read stage and the buffers and the full buffers always add up to four, that
+the full buffers run from the head to the tail, that a block is never
+written into a full buffer, and that the output beat never passes the head
+buffer's last beat. The payload is read only by the output buffers, and the
+code and sector count are equal, so no other register of the two designs
+can differ. The lanes, the statistics, the offset coder and the final
+stage's data registers are replaced by free values. A variant of the
+contract that also compared the beat after the last failed in its first
+frame, as it must. The second task with yices instead of bitwuzla, and with
+``abc pdr``, ran past ten minutes without a result and was stopped.
 
 Row 21 sets the stored bit of the reference pixel to one in
 ``thb_zdecomp_count``. The bit enters only the sums of plane B and of the
@@ -1174,8 +1266,7 @@ diagonal plane A, and a one-plane tile has neither, because
 ``plane_b`` with ``two_plane``. Those two modules are the only users of
 ``thb_zdecomp_count`` and hold no state, so a miter of each with its mutant
 covers every use. eqy was not used, because it cut the tile into 3,892
-partitions. On a loaded host the tile miter took 2 minutes 55 seconds and the
-subtile miter 9 minutes 5 seconds.
+partitions.
 
 Row 33 gives ``meta_sent_reg`` a reset value of one instead of zero. The
 register is read only in the metadata state, and every path from reset to
@@ -1192,9 +1283,8 @@ The guard names the idle state by its value (``4'd0``), because
 only the states it uses. The script lists the lines that read the register
 (the metadata request valid and the metadata done update), and both are read
 only in the metadata state, so the mutant cannot change any other signal.
-The script took 6 minutes 13 seconds on a loaded host. A variant with the
-shadow's clear in the setup state removed failed its base case three cycles
-after reset.
+A variant with the shadow's clear in the setup state removed failed its base
+case three cycles after reset.
 
 Row 36 fills the upper half of the aligned old word of a 32-bit atomic in
 the upper lanes with ones instead of zeros. ``in_old`` is read only by the
@@ -1209,15 +1299,18 @@ lets the ALU registers without a reset load the same values in both copies,
 as they would in the design and its mutant, which start from one state. The
 script lists the lines that read the ALU outputs, and each reads them only
 through one of the checked expressions (``m_old`` only through the result
-word). The proof took 42 seconds on a loaded host. A run that checked all
-of ``alu_old`` instead of the result word failed, as it must.
-eqy was stopped after the first partitions of 981, at about three a minute.
+word). A run that checked all of ``alu_old`` instead of the result word
+failed, as it must. eqy was stopped after the first partitions of 981, at
+about three a minute.
 
-Row 17, in the depth compressor, is the only waiver. Its all-ones default
-reaches only the slots of unused subtiles, which lie beyond the two payload
-sectors of a D24 block and never leave the unit. An induction proof needs an
-invariant on the output buffers (a buffer is read only up to its last beat),
-which is not written yet.
+Row 55 widens the zero fill of the push term in the queue count update of
+``thb_l1_queue`` by two bits. The sum is cut back to the three bits of
+``count_reg``, so its value cannot change. ``scripts/mutant_shadow.sh``
+proves by induction that ``count_reg`` equals a shadow register updated by
+the mutant's line in every state. An eqy run of the same row was stopped
+after ten minutes on the partitions of the queue entries, which the mutant
+does not touch. The row had once been marked equivalent on a bounded check
+alone, and this is its first proof.
 
 Planned Cases for Units Not Yet Built
 =====================================
