@@ -23,6 +23,8 @@ module thb_l2_evq_chk #(
     input logic [`THB_EVT_W-1:0] s_quar_evt_data,
     input logic                  s_qhit_evt_valid,
     input logic [`THB_EVT_W-1:0] s_qhit_evt_data,
+    input logic                  s_decomp_evt_valid,
+    input logic [`THB_EVT_W-1:0] s_decomp_evt_data,
     input logic                  m_evt_valid,
     input logic [`THB_EVT_W-1:0] m_evt_data,
     input logic                  overrun
@@ -34,12 +36,16 @@ module thb_l2_evq_chk #(
 
   // Events taken minus records sent. The FIFOs, the overflow lanes and the
   // output register hold the rest.
-  logic [6:0] source_valid;
+  localparam int SOURCES = 8;
+  localparam int LANES = 2 * SOURCES;
+
+  logic [SOURCES-1:0] source_valid;
   longint     held;
   longint     stored;
   int         taken;
 
   assign source_valid = {
+    s_decomp_evt_valid,
     s_qhit_evt_valid,
     s_quar_evt_valid,
     s_scrub_evt_valid,
@@ -53,10 +59,10 @@ module thb_l2_evq_chk #(
 
   always_comb begin
     stored = 0;
-    for (int lane = 0; lane < 14; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       stored += longint'(64'(thb_l2_evq.lane_count_reg[lane]));
     end
-    for (int s = 0; s < 7; s++) begin
+    for (int s = 0; s < SOURCES; s++) begin
       stored += longint'(64'(thb_l2_evq.fifo_count[s*$clog2(DEPTH+1)+:$clog2(DEPTH+1)]));
     end
   end
@@ -74,10 +80,10 @@ module thb_l2_evq_chk #(
       held == stored + (m_evt_valid ? 1 : 0));
 
   // An event reaches its overflow lane only while its FIFO is full
-  logic [13:0] lane_fifo_full;
+  logic [LANES-1:0] lane_fifo_full;
 
   always_comb begin
-    for (int lane = 0; lane < 14; lane++) lane_fifo_full[lane] = !thb_l2_evq.fifo_ready[lane/2];
+    for (int lane = 0; lane < LANES; lane++) lane_fifo_full[lane] = !thb_l2_evq.fifo_ready[lane/2];
   end
 
   a_lane_only_when_full :

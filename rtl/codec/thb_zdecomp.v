@@ -25,6 +25,7 @@ module thb_zdecomp #(
     output wire                 m_last,
     output wire [        511:0] m_data,
     output wire                 m_poison,
+    output wire                 m_check_fail,
     output wire [TAG_WIDTH-1:0] m_tag
 );
 
@@ -66,7 +67,9 @@ module thb_zdecomp #(
   localparam OUT_SIDE_W = TAG_WIDTH + 3;
 
   // Verdict entry
-  localparam VERDICT_W = 1;
+  localparam VERDICT_W = 2;
+  localparam VERDICT_BAD = 0;
+  localparam VERDICT_POISONED = 1;
 
   // ===========================================================================
   // Reset release
@@ -145,6 +148,7 @@ module thb_zdecomp #(
   // ===========================================================================
 
   wire                     dec_bad;
+  wire                     dec_poisoned;
   wire [SLOTS*VALUE_W-1:0] dec_ref_a;
   wire [SLOTS*VALUE_W-1:0] dec_ref_b;
   wire [ SLOTS*DIFF_W-1:0] dec_dx_a;
@@ -166,6 +170,7 @@ module thb_zdecomp #(
       .sectors   (asm_sectors_reg),
       .poison    (asm_poison_reg),
       .bad       (dec_bad),
+      .poisoned  (dec_poisoned),
       .ref_a     (dec_ref_a),
       .ref_b     (dec_ref_b),
       .dx_a      (dec_dx_a),
@@ -191,6 +196,7 @@ module thb_zdecomp #(
   reg                      d_line_reg;
   reg  [    TAG_WIDTH-1:0] d_tag_reg;
   reg                      d_bad_reg;
+  reg                      d_poisoned_reg;
   reg  [SLOTS*VALUE_W-1:0] d_ref_a_reg;
   reg  [SLOTS*VALUE_W-1:0] d_ref_b_reg;
   reg  [ SLOTS*DIFF_W-1:0] d_dx_a_reg;
@@ -239,6 +245,7 @@ module thb_zdecomp #(
       d_line_reg     <= asm_line_reg;
       d_tag_reg      <= asm_tag_reg;
       d_bad_reg      <= dec_bad;
+      d_poisoned_reg <= dec_poisoned;
       d_ref_a_reg    <= dec_ref_a;
       d_ref_b_reg    <= dec_ref_b;
       d_dx_a_reg     <= dec_dx_a;
@@ -405,10 +412,12 @@ module thb_zdecomp #(
   reg [          1:0] e1_beat_reg;
   reg                 e1_last_reg;
   reg                 e1_bad_reg;
+  reg                 e1_poisoned_reg;
   reg [TAG_WIDTH-1:0] e1_tag_reg;
   reg [          1:0] e2_beat_reg;
   reg                 e2_last_reg;
   reg                 e2_bad_reg;
+  reg                 e2_poisoned_reg;
   reg [TAG_WIDTH-1:0] e2_tag_reg;
 
   always @(posedge clk) begin
@@ -422,14 +431,16 @@ module thb_zdecomp #(
   end
 
   always @(posedge clk) begin
-    e1_beat_reg <= issue_beat;
-    e1_last_reg <= (d_beat_reg == 2'd3);
-    e1_bad_reg  <= d_bad_reg;
-    e1_tag_reg  <= d_tag_reg;
-    e2_beat_reg <= e1_beat_reg;
-    e2_last_reg <= e1_last_reg;
-    e2_bad_reg  <= e1_bad_reg;
-    e2_tag_reg  <= e1_tag_reg;
+    e1_beat_reg     <= issue_beat;
+    e1_last_reg     <= (d_beat_reg == 2'd3);
+    e1_bad_reg      <= d_bad_reg;
+    e1_poisoned_reg <= d_poisoned_reg;
+    e1_tag_reg      <= d_tag_reg;
+    e2_beat_reg     <= e1_beat_reg;
+    e2_last_reg     <= e1_last_reg;
+    e2_bad_reg      <= e1_bad_reg;
+    e2_poisoned_reg <= e1_poisoned_reg;
+    e2_tag_reg      <= e1_tag_reg;
   end
 
   // ===========================================================================
@@ -536,7 +547,7 @@ module thb_zdecomp #(
       .rst_n  (rst_n),
       .s_valid(e2_valid_reg & e2_last_reg),
       .s_ready(verdict_ready),
-      .s_data (block_bad),
+      .s_data ({e2_poisoned_reg, block_bad}),
       .m_valid(verdict_valid),
       .m_ready(verdict_pop),
       .m_data (verdict_entry),
@@ -548,7 +559,7 @@ module thb_zdecomp #(
   // FIFO. This saves three cycles of fill latency. Taking the verdict from
   // the FIFO, never from the lane checks of the same cycle, keeps the
   // 34-input check OR out of the output path.
-  wire head_poison = verdict_entry[0] & out_side[OUT_LAST];
+  wire head_poison = verdict_entry[VERDICT_BAD] & out_side[OUT_LAST];
 
   assign m_valid = running_reg & out_valid & (verdict_valid | ~out_side[OUT_LAST]);
   assign out_pop = m_valid & m_ready;
@@ -557,6 +568,10 @@ module thb_zdecomp #(
   assign m_beat = out_side[1:0];
   assign m_last = out_side[OUT_LAST];
   assign m_poison = head_poison;
+
+  // A block whose payload came poisoned was logged when memory returned it,
+  // so only a failed check of a clean payload is reported as a new error
+  assign m_check_fail = head_poison & ~verdict_entry[VERDICT_POISONED];
   assign m_data = head_poison ? {BEAT_W{1'b0}} : out_data;
   assign m_tag = out_side[OUT_SIDE_W-1:3];
 

@@ -16,6 +16,7 @@ module thb_zdecomp_decode (
     input  wire [             3:0] sectors,
     input  wire [             7:0] poison,
     output wire                    bad,
+    output wire                    poisoned,
     output wire [        8*24-1:0] ref_a,
     output wire [        8*24-1:0] ref_b,
     output wire [        8*20-1:0] dx_a,
@@ -220,5 +221,6 @@ module thb_zdecomp_decode (
   wire span_bad = (ofs12 | ofs16) & difference[32];
 
   assign bad = ~code_valid | poison_bad | pad_bad | record_bad | span_bad;
+  assign poisoned = poison_bad;
 
 endmodule

@@ -32,6 +32,9 @@ module thb_l2_evq #(
     // Quarantine hits
     input  wire                  s_qhit_evt_valid,
     input  wire [`THB_EVT_W-1:0] s_qhit_evt_data,
+    // Decompressor consistency checks
+    input  wire                  s_decomp_evt_valid,
+    input  wire [`THB_EVT_W-1:0] s_decomp_evt_data,
     // Towards the RAS unit, one record a cycle
     output wire                  m_evt_valid,
     output wire [`THB_EVT_W-1:0] m_evt_data,
@@ -44,7 +47,7 @@ module thb_l2_evq #(
   // ===========================================================================
 
   localparam EVT_W = `THB_EVT_W;
-  localparam SOURCES = 7;
+  localparam SOURCES = 8;
   localparam LANES = 2 * SOURCES;
   localparam REQUESTS = SOURCES + LANES;
   localparam REQUEST_W = 5;
@@ -89,6 +92,7 @@ module thb_l2_evq #(
   // ===========================================================================
 
   assign source_valid = {
+    s_decomp_evt_valid,
     s_qhit_evt_valid,
     s_quar_evt_valid,
     s_scrub_evt_valid,
@@ -98,6 +102,7 @@ module thb_l2_evq #(
     s_tag_evt_valid
   };
   assign source_data = {
+    s_decomp_evt_data,
     s_qhit_evt_data,
     s_quar_evt_data,
     s_scrub_evt_data,

@@ -443,6 +443,8 @@ module thb_l2_slice #(
   wire                          dec_poison;
   wire [                   1:0] dec_sectors;
   wire                          dec_last;
+  wire                          dec_check_fail;
+  wire [                  32:0] dec_line;
 
   wire                          zev_beat;
   wire                          zev_wbb_valid;
@@ -669,6 +671,7 @@ module thb_l2_slice #(
       .dec_poison(dec_poison),
       .dec_sectors(dec_sectors),
       .dec_last(dec_last),
+      .dec_check_fail(dec_check_fail),
       .zev_beat(zev_beat),
       .zev_wbb_valid(zev_wbb_valid),
       .zev_wbb_ready(zev_wbb_ready),
@@ -1077,6 +1080,7 @@ module thb_l2_slice #(
       .s_dec_poison       (dec_poison),
       .s_dec_sectors      (dec_sectors),
       .s_dec_last         (dec_last),
+      .dec_line           (dec_line),
       .mem_wdone_valid    (wdone_mem_valid),
       .mem_wdone_id       (wdone_mem_id),
       .m_sib_valid        (sib_valid),
@@ -1539,7 +1543,12 @@ module thb_l2_slice #(
       .rd_half(rd_half),
       .rsp_addr(rsp_desc[`THB_WD_ADDR_MSB:`THB_WD_ADDR_LSB]),
       .scrub_evt_valid(scrub_evt_valid),
-      .scrub_evt_data(scrub_evt_data)
+      .scrub_evt_data(scrub_evt_data),
+      .dec_valid(dec_valid),
+      .dec_ready(dec_ready),
+      .dec_last(dec_last),
+      .dec_check_fail(dec_check_fail),
+      .dec_line(dec_line)
   );
 
   // ===========================================================================

@@ -77,7 +77,12 @@ module thb_l2_slice_err (
     input  wire                            rd_half,
     input  wire [         `THB_ADDR_W-1:0] rsp_addr,
     input  wire                            scrub_evt_valid,
-    input  wire [          `THB_EVT_W-1:0] scrub_evt_data
+    input  wire [          `THB_EVT_W-1:0] scrub_evt_data,
+    input  wire                            dec_valid,
+    input  wire                            dec_ready,
+    input  wire                            dec_last,
+    input  wire                            dec_check_fail,
+    input  wire [                    32:0] dec_line
 );
 
   wire [`THB_ADDR_W-1:0] quar_look_addr;
@@ -196,28 +201,65 @@ module thb_l2_slice_err (
     (rd_double && !rd_dropped) ? `THB_EVT_SEV_UNCORRECTED : `THB_EVT_SEV_CORRECTED
   };
 
+  // ===========================================================================
+  // Decompressor events
+  // ===========================================================================
+
+  localparam LINE_W = `THB_ADDR_W - `THB_ADDR_LINE_LSB;
+  localparam SYN_W = `THB_EVT_SYN_MSB - `THB_EVT_SYN_LSB + 1;
+
+  // One record for each block whose consistency check fails, at its block
+  // address, when the last beat of the block leaves the decompressor
+  reg                   decomp_valid_reg;
+  reg  [    LINE_W-2:0] decomp_block_reg;
+  wire [`THB_EVT_W-1:0] decomp_evt_data;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      decomp_valid_reg <= 1'b0;
+    end else begin
+      decomp_valid_reg <= dec_valid && dec_ready && dec_last && dec_check_fail;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dec_valid && dec_ready && dec_last) begin
+      decomp_block_reg <= dec_line[LINE_W-1:1];
+    end
+  end
+
+  assign decomp_evt_data = {
+    {SYN_W{1'b0}},
+    decomp_block_reg,
+    {(`THB_ADDR_LINE_LSB + 1) {1'b0}},
+    `THB_EVT_DECOMP,
+    `THB_EVT_SEV_UNCORRECTED
+  };
+
   thb_l2_evq u_evq (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_tag_evt_valid  (tag_evt_valid),
-      .s_tag_evt_data   (tag_evt_data),
-      .s_data_evt_valid (data_evt_valid),
-      .s_data_evt_data  (data_evt_data),
-      .s_meta_evt_valid (meta_evt_valid),
-      .s_meta_evt_data  (meta_evt_data),
-      .s_mif_evt_valid  (mif_evt_valid),
-      .s_mif_evt_data   (mif_evt_data),
-      .s_scrub_evt_valid(scrub_evt_valid),
-      .s_scrub_evt_data (scrub_evt_data),
-      .s_quar_evt_valid (quar_over_evt_valid),
-      .s_quar_evt_data  (quar_over_evt_data),
-      .s_qhit_evt_valid (quar_hit_evt_valid),
-      .s_qhit_evt_data  (quar_hit_evt_data),
-      .m_evt_valid      (m_evt_valid),
-      .m_evt_data       (m_evt_data),
-      .overrun          (evt_overrun)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_tag_evt_valid   (tag_evt_valid),
+      .s_tag_evt_data    (tag_evt_data),
+      .s_data_evt_valid  (data_evt_valid),
+      .s_data_evt_data   (data_evt_data),
+      .s_meta_evt_valid  (meta_evt_valid),
+      .s_meta_evt_data   (meta_evt_data),
+      .s_mif_evt_valid   (mif_evt_valid),
+      .s_mif_evt_data    (mif_evt_data),
+      .s_scrub_evt_valid (scrub_evt_valid),
+      .s_scrub_evt_data  (scrub_evt_data),
+      .s_quar_evt_valid  (quar_over_evt_valid),
+      .s_quar_evt_data   (quar_over_evt_data),
+      .s_qhit_evt_valid  (quar_hit_evt_valid),
+      .s_qhit_evt_data   (quar_hit_evt_data),
+      .s_decomp_evt_valid(decomp_valid_reg),
+      .s_decomp_evt_data (decomp_evt_data),
+      .m_evt_valid       (m_evt_valid),
+      .m_evt_data        (m_evt_data),
+      .overrun           (evt_overrun)
   );
   wire unused_ok;
-  assign unused_ok = &{1'b0, evt_overrun, rsp_addr[6:0], rd_dest[`THB_DEST_ZCOMP:0]};
+  assign unused_ok = &{1'b0, evt_overrun, rsp_addr[6:0], rd_dest[`THB_DEST_ZCOMP:0], dec_line[0]};
 
 endmodule

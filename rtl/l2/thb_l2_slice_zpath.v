@@ -56,6 +56,7 @@ module thb_l2_slice_zpath (
     output wire                          dec_poison,
     output wire [                   1:0] dec_sectors,
     output wire                          dec_last,
+    output wire                          dec_check_fail,
     output wire                          zev_beat,
     output wire                          zev_wbb_valid,
     input  wire                          zev_wbb_ready,
@@ -166,7 +167,8 @@ module thb_l2_slice_zpath (
       .m_beat_data   (dec_data),
       .m_beat_poison (dec_poison),
       .m_beat_sectors(dec_sectors),
-      .m_beat_last   (dec_last)
+      .m_beat_last   (dec_last),
+      .m_beat_corrupt(dec_check_fail)
   );
 
   wire unused_ok;

@@ -146,6 +146,7 @@ module thb_l2_trk #(
     input  wire                       s_dec_poison,
     input  wire [                1:0] s_dec_sectors,
     input  wire                       s_dec_last,
+    output wire [               32:0] dec_line,
     input  wire                       mem_wdone_valid,
     input  wire [  `THB_L2_WBB_W-1:0] mem_wdone_id,
     // Write-back match of the other line of a pair
@@ -472,7 +473,7 @@ module thb_l2_trk #(
       .s_dec_poison       (s_dec_poison),
       .s_dec_sectors      (s_dec_sectors),
       .s_dec_last         (s_dec_last),
-      .dec_set            (line_reg[s_dec_trk][11:3]),
+      .dec_set            (dec_line[11:3]),
       .m_na_valid         (m_na_valid),
       .m_na_ready         (m_na_ready),
       .m_na_entry         (m_na_entry),
@@ -480,6 +481,8 @@ module thb_l2_trk #(
       .m_na_data          (m_na_data),
       .m_na_err           (m_na_err)
   );
+
+  assign dec_line = line_reg[s_dec_trk];
 
   // A finished non-allocating read retires unless requests wait on its line
   wire join_now_fill;

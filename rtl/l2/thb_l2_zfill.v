@@ -33,7 +33,8 @@ module thb_l2_zfill (
     output wire [    `THB_BEAT_W-1:0] m_beat_data,
     output wire                       m_beat_poison,
     output wire [                1:0] m_beat_sectors,
-    output wire                       m_beat_last
+    output wire                       m_beat_last,
+    output wire                       m_beat_corrupt
 );
 
   localparam SLOTS = `THB_L2_ZSLOTS;
@@ -347,6 +348,7 @@ module thb_l2_zfill (
   wire [        TRK_W-1:0] dec_tag;
   wire [  `THB_BEAT_W-1:0] dec_data;
   wire                     dec_poison;
+  wire                     dec_check_fail;
   wire [    `THB_ZB_W-1:0] feed_block;
   wire [4*`THB_BEAT_W-1:0] feed_data;
   wire [              7:0] feed_poison;
@@ -375,6 +377,7 @@ module thb_l2_zfill (
       .m_last(dec_last),
       .m_data(dec_data),
       .m_poison(dec_poison),
+      .m_check_fail(dec_check_fail),
       .m_tag(dec_tag)
   );
 
@@ -389,6 +392,7 @@ module thb_l2_zfill (
   assign m_beat_poison = raw_turn ? 1'b0 : dec_poison;
   assign m_beat_sectors = raw_turn ? image_poison[{raw_row, 1'b0}+:2] : 2'b00;
   assign m_beat_last = raw_turn ? raw_last : dec_last;
+  assign m_beat_corrupt = !raw_turn && dec_check_fail;
 
   wire unused_ok;
   assign unused_ok = &{

@@ -11,7 +11,7 @@ module tb_l2_evq;
   // Parameters and DUT
   // ===========================================================================
 
-  localparam SOURCES = 7;
+  localparam SOURCES = 8;
   localparam EVT_W = `THB_EVT_W;
   localparam WATCHDOG_CYCLES = 200000;
   localparam FIFO_DEPTH = 8;
@@ -41,6 +41,8 @@ module tb_l2_evq;
       .s_quar_evt_data  (in_data[5]),
       .s_qhit_evt_valid (in_valid[6]),
       .s_qhit_evt_data  (in_data[6]),
+      .s_decomp_evt_valid(in_valid[7]),
+      .s_decomp_evt_data (in_data[7]),
       .m_evt_valid      (m_evt_valid),
       .m_evt_data       (m_evt_data),
       .overrun          (overrun)
@@ -172,7 +174,7 @@ module tb_l2_evq;
     drain();
   endtask
 
-  // Seven sources at once, each on its own lane, keep every record
+  // Every source at once, each on its own lane, keep every record
   task automatic case_burst();
     logic [EVT_W-1:0] expect_q[$];
     $display("case: all sources in one cycle");
