@@ -948,10 +948,22 @@ Each error also enters the event queue as one record.
    * - Data error on an error-only read beat
      - Beat answered with an error, as it would be without the data error
      - none
+   * - Data double-bit on an eviction beat, in a dirty sector without
+       poison
+     - Word sent with ``WPOISON``
+     - uncorrected, line of the WBB entry
+   * - Data double-bit on an eviction beat, in a clean sector or a sector
+       already poisoned
+     - Word not written (clean) or sent with ``WPOISON`` as before (poisoned)
+     - corrected (clean), none (poisoned)
    * - ``RPOISON`` on a raw fill
      - Poison bit of the sector set in the entry, non-allocating beat answered
        with an error
      - uncorrected, 64-byte beat (memory interface)
+   * - Consistency check of a compressed block fails (reserved code, padding,
+       record or span check) with an unpoisoned payload
+     - Block installs nothing, every waiting read answered with an error
+     - uncorrected, block address, source 10
    * - Failed or timed-out data write
      - Line or block entry in the quarantine table
      - from the memory interface
@@ -1029,12 +1041,14 @@ every source may report in every cycle.
      - Quarantine table overflow
    * - ``s_qhit_evt_*``
      - Memory reads failed by the quarantine
+   * - ``s_decomp_evt_*``
+     - Decompressor: one record per block that fails its consistency check
 
 Each source writes its records into a FIFO of eight entries
 (``thb_fifo``). A round-robin arbiter sends the head of one FIFO a cycle
 from a register, so a record leaves the slice two cycles after its event
 when no other source is waiting, and every record keeps its own address and
-syndrome. Seven sources reporting in one cycle leave over the next seven
+syndrome. Eight sources reporting in one cycle leave over the next eight
 cycles.
 
 An event whose FIFO is full goes to an overflow lane of its source and
@@ -1044,6 +1058,31 @@ the count and repeats the lane's record, so the RAS counters still see every
 event, and only the address and syndrome of the later event are lost. The
 lane count saturates after 255 pending events, which the bound checker flags
 as an overrun.
+
+Record addresses
+----------------
+
+The data array reports no address with its check results, so
+``thb_l2_slice_err`` registers every data event for one cycle and adds the
+address there. A response beat takes the line and half of its wait entry.
+An eviction beat carries its WBB entry, and a table of 128 line addresses
+(``thb_ram_1r1w``), written when the decide stage or the metadata cache
+allocates the entry, gives its line. A managed eviction beat takes the block
+from the table and the line from ``THB_DEST_LINE``. Atomic beats carry no
+line and are logged at address zero.
+
+An eviction writes only its dirty sectors, with the poison bits of the tag
+entry (``THB_DEST_POIS``) and the uncorrectable words of the beat. A double-bit
+word in a poisoned sector was logged when its poison was set, so it adds no
+record. One in a clean sector is never written and is logged as corrected.
+
+The decompressor keeps a second verdict bit per block, set when the payload
+arrived poisoned. A block that fails its checks with an unpoisoned payload
+leaves a record of source 10 (``THB_EVT_DECOMP``) with the block address,
+taken from the line register of the block's tracker when the last beat
+leaves the decompressor. A poisoned payload fails the same checks, but it
+was logged as ``RPOISON`` by the memory interface and adds no record. At most
+one block leaves the decompressor every four cycles.
 
 Quarantine table
 ----------------
@@ -1382,6 +1421,28 @@ failed.
        flushed, and dirty blocks, with stored blocks on both sides of it.
        After command 6 every block of the range is RAW in memory with the
        bytes the model holds, and the blocks beside it keep their codes
+   * - Decompressor records (run ``decomp_errors``, alone)
+     - Six blocks of a D24 surface, their metadata not cached, hold reserved
+       codes 8 to 13 in memory and are read together at 64 and 256 bytes.
+       Every read fails, and each block has exactly one uncorrected record of
+       source 10 at its block address. A second read of a failed block fails
+       from the poison it was installed with and adds no record. A coded
+       block whose payload sector is poisoned in memory has one ``RPOISON``
+       record and no decompressor record
+   * - Write-back records (run ``wbb_lines``, alone)
+     - A dirty line with a double-bit word that no read finds is evicted by
+       twenty reads of its set. The word reaches memory poisoned, and the
+       slice logs exactly one uncorrected data record at the line. A line
+       whose sector was filled with ``RPOISON`` and then written in part is
+       evicted with the sector poisoned and no data record
+   * - Double-bit words in a dirty managed pair (run ``managed_double``,
+       alone, fails)
+     - Review finding 9: a D24 block stored as a plane, line 0 written whole
+       and line 1 read. A double-bit word in line 1 must be read back as
+       memory holds it with one corrected record, then a double-bit word in
+       line 0 must fail its read with one uncorrected record, and the flush
+       must store the block raw with the word poisoned and line 1 intact.
+       The read of line 1 gets an error today (Known Issues)
 
 The managed cases run after the ``l2tag_*`` cases with three surfaces
 enabled above ``A[39]``, outside the random traffic. The testbench keeps its
@@ -1402,7 +1463,7 @@ write never splits an eviction pair, and that fill beats from the memory
 interface are never held for an atomic result.
 
 The event queue and the quarantine table have unit tests of their own.
-``dv/unit/l2_evq`` drives seven sources with sparse events, which must leave
+``dv/unit/l2_evq`` drives eight sources with sparse events, which must leave
 unchanged and in order, bursts from every source in one cycle, which must
 all leave, and random loads above one event a cycle, checked by counts per
 lane and by the record of each lane. ``dv/unit/l2_quar`` compares lookups,

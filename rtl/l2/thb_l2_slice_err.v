@@ -19,6 +19,7 @@ module thb_l2_slice_err (
     input  wire                            s_quar_clear_whole,
     input  wire                            rd_single,
     input  wire                            rd_double,
+    input  wire [       `THB_POISON_W-1:0] rd_word_double,
     input  wire [         `THB_ADDR_W-1:0] quar_req_addr,
     output wire                            quar_req_hit,
     output wire                            quar_req_set_hit,
@@ -56,6 +57,9 @@ module thb_l2_slice_err (
     input  wire                            mif_fill_meta,
     input  wire                            mif_fill_last,
     input  wire                            mif_fill_err,
+    input  wire                            wbb_alloc_valid,
+    input  wire [       `THB_L2_WBB_W-1:0] wbb_alloc_id,
+    input  wire [         `THB_ADDR_W-1:0] wbb_alloc_addr,
     input  wire                            wbb_wr_valid,
     input  wire [       `THB_L2_WBB_W-1:0] wbb_wr_id,
     input  wire                            wdone_mem_valid,
@@ -173,40 +177,120 @@ module thb_l2_slice_err (
   );
 
   // ===========================================================================
-  // Error events
+  // Write-back line table
   // ===========================================================================
 
+  localparam LINE_W = `THB_ADDR_W - `THB_ADDR_LINE_LSB;
+  localparam SYN_W = `THB_EVT_SYN_MSB - `THB_EVT_SYN_LSB + 1;
+
+  wire              evict_beat;
+  wire              evict_managed;
+  wire [LINE_W-1:0] evict_table_line;
+
+  // The array reports no address, so an eviction beat finds its line from
+  // the WBB entry it carries. The table row is written when the entry is
+  // allocated, long before the beat is read.
+  thb_ram_1r1w #(
+      .WIDTH(LINE_W),
+      .DEPTH(`THB_L2_WBB_ENTRIES)
+  ) u_wbb_line (
+      .clk    (clk),
+      .wr_en  (wbb_alloc_valid),
+      .wr_addr(wbb_alloc_id),
+      .wr_data(wbb_alloc_addr[`THB_ADDR_W-1:`THB_ADDR_LINE_LSB]),
+      .rd_en  (evict_beat),
+      .rd_addr(rd_dest[`THB_DEST_WBB_MSB:`THB_DEST_WBB_LSB]),
+      .rd_data(evict_table_line)
+  );
+
+  // ===========================================================================
+  // Data array events
+  // ===========================================================================
+
+  wire                   data_rsp_beat;
+  wire [`THB_ADDR_W-1:0] data_rsp_addr;
+  wire [            7:0] evict_dirty_words;
+  wire [            7:0] evict_poison_words;
+  wire                   evict_new_double;
+  wire                   evict_logged;
+  wire                   data_logged;
+  wire                   data_uncorrected;
+  reg                    data_valid_reg;
+  reg                    data_uncorrected_reg;
+  reg                    data_evict_reg;
+  reg                    data_managed_reg;
+  reg                    data_line_bit_reg;
+  reg  [`THB_ADDR_W-1:0] data_rsp_addr_reg;
+  wire [     LINE_W-1:0] evict_line;
+  wire [`THB_ADDR_W-1:0] data_evt_addr;
   wire                   data_evt_valid;
   wire [ `THB_EVT_W-1:0] data_evt_data;
-  wire                   data_rsp_beat;
-  wire [`THB_ADDR_W-1:0] data_evt_addr;
-  wire                   evt_overrun;
 
-  // The array reports no address. A response beat takes the address of its
-  // wait entry, and eviction, atomic and scrub beats carry zero. A beat
-  // dropped for a refetch reaches no client, so its uncorrectable word
-  // counts as corrected. An error-only read of a failed access reads a row
-  // that holds none of its line, so its check is not logged.
+  // A beat dropped for a refetch reaches no client, so its uncorrectable
+  // word counts as corrected. An error-only read of a failed access reads a
+  // row that holds none of its line, so its check is not logged. Atomic and
+  // scrub beats carry no line and are logged with address zero.
   assign data_rsp_beat = !rd_dest[`THB_DEST_EVICT] && !rd_dest[`THB_DEST_ATOMIC] &&
       !rd_dest[`THB_DEST_SCRUB];
-  assign data_evt_addr = data_rsp_beat ? {rsp_addr[`THB_ADDR_W-1:7], rd_half, 6'd0} :
+  assign evict_beat = rd_client_valid && rd_dest[`THB_DEST_EVICT];
+  assign evict_managed = rd_dest[`THB_DEST_ZCOMP];
+
+  // An eviction writes only its dirty sectors. A word of a sector that was
+  // poisoned before it reached the write-back was logged when its error was
+  // found, so only a new uncorrectable word of an unpoisoned dirty sector
+  // is logged as uncorrected. One in a clean sector is never written.
+  assign evict_dirty_words = {
+    {4{rd_dest[`THB_DEST_DIRTY_LSB+1]}}, {4{rd_dest[`THB_DEST_DIRTY_LSB]}}
+  };
+  assign evict_poison_words = {
+    {4{rd_dest[`THB_DEST_POIS_LSB+1]}}, {4{rd_dest[`THB_DEST_POIS_LSB]}}
+  };
+  assign evict_new_double = |(rd_word_double & evict_dirty_words & ~evict_poison_words);
+  assign evict_logged = rd_single || (|(rd_word_double & ~evict_poison_words));
+
+  assign data_logged = rd_dest[`THB_DEST_EVICT] ? evict_logged :
+      ((rd_single || rd_double) && !rd_dest[`THB_DEST_NODATA]);
+  assign data_uncorrected = rd_dest[`THB_DEST_EVICT] ? evict_new_double :
+      (rd_double && !rd_dropped);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      data_valid_reg <= 1'b0;
+    end else begin
+      data_valid_reg <= rd_client_valid && data_logged;
+    end
+  end
+
+  assign data_rsp_addr = data_rsp_beat ? {rsp_addr[`THB_ADDR_W-1:7], rd_half, 6'd0} :
       {`THB_ADDR_W{1'b0}};
 
-  assign data_evt_valid = rd_client_valid && (rd_single || rd_double) &&
-      !(!rd_dest[`THB_DEST_EVICT] && rd_dest[`THB_DEST_NODATA]);
+  always @(posedge clk) begin
+    if (rd_client_valid) begin
+      data_uncorrected_reg <= data_uncorrected;
+      data_evict_reg       <= rd_dest[`THB_DEST_EVICT];
+      data_managed_reg     <= evict_managed;
+      data_line_bit_reg    <= rd_dest[`THB_DEST_LINE];
+      data_rsp_addr_reg    <= data_rsp_addr;
+    end
+  end
+
+  // A managed eviction beat names the line of its block's entry
+  assign evict_line = data_managed_reg ? {evict_table_line[LINE_W-1:1], data_line_bit_reg} :
+      evict_table_line;
+  assign data_evt_addr = data_evict_reg ? {evict_line, {`THB_ADDR_LINE_LSB{1'b0}}} :
+      data_rsp_addr_reg;
+
+  assign data_evt_valid = data_valid_reg;
   assign data_evt_data = {
-    {(`THB_EVT_SYN_MSB - `THB_EVT_SYN_LSB + 1) {1'b0}},
+    {SYN_W{1'b0}},
     data_evt_addr,
     `THB_EVT_L2_DATA,
-    (rd_double && !rd_dropped) ? `THB_EVT_SEV_UNCORRECTED : `THB_EVT_SEV_CORRECTED
+    data_uncorrected_reg ? `THB_EVT_SEV_UNCORRECTED : `THB_EVT_SEV_CORRECTED
   };
 
   // ===========================================================================
   // Decompressor events
   // ===========================================================================
-
-  localparam LINE_W = `THB_ADDR_W - `THB_ADDR_LINE_LSB;
-  localparam SYN_W = `THB_EVT_SYN_MSB - `THB_EVT_SYN_LSB + 1;
 
   // One record for each block whose consistency check fails, at its block
   // address, when the last beat of the block leaves the decompressor
@@ -236,6 +320,12 @@ module thb_l2_slice_err (
     `THB_EVT_SEV_UNCORRECTED
   };
 
+  // ===========================================================================
+  // Event queue
+  // ===========================================================================
+
+  wire evt_overrun;
+
   thb_l2_evq u_evq (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -260,6 +350,8 @@ module thb_l2_slice_err (
       .overrun           (evt_overrun)
   );
   wire unused_ok;
-  assign unused_ok = &{1'b0, evt_overrun, rsp_addr[6:0], rd_dest[`THB_DEST_ZCOMP:0], dec_line[0]};
+  assign unused_ok = &{
+    1'b0, evt_overrun, rsp_addr[6:0], wbb_alloc_addr[`THB_ADDR_LINE_LSB-1:0], dec_line[0], rd_dest
+  };
 
 endmodule
