@@ -599,8 +599,8 @@ whole block in one transfer. Its ports are listed below.
    m_last        1          out   fourth beat sent of the block
    m_data        512        out   block beat m_beat
    m_poison      1          out   whole block poisoned, on the last beat
-   m_check_fail  1          out   block failed a check with a clean payload,
-                                  on the last beat
+   m_check_fail  1          out   block failed a check, its payload clean and
+                                  its code not POISON, on the last beat
    m_tag         TAG_WIDTH  out   tag of the block
    ============  =========  ====  ============================================
 

@@ -1091,6 +1091,13 @@ when a slice becomes quarantined whole. The error sources are listed below.
    * - 13
      - L2 data ECC found by the scrubber
 
+A record of source 10 carries the address of the failing block, with bits
+7:0 zero, and is raised once for each fill of the block that fails its
+checks. A block whose payload arrived with ``RPOISON`` or whose code is
+``POISON`` fails the same checks but is not logged again under source 10. An
+L2 data record of a write-back carries the line address, and a word of a
+sector that was already poisoned is not logged again when it is written back.
+
 Every error is also counted in the counters of its source group, listed
 below. Sources 10 and 11 belong to no group and are counted in the totals
 only, so the groups add up to ``CE_COUNT`` and ``UE_COUNT`` only when no such

@@ -28,8 +28,8 @@ is at the head of the verdict FIFO, so the output poison and the zeroing of
 the last beat of a poisoned block are driven from registers. The L2 slice
 installs a block only after its fourth beat, so it never uses the data of a
 block that failed. The verdict also records whether any payload sector
-arrived poisoned, and ``m_check_fail`` is raised with the last beat of a
-failed block whose payload was clean. The slice logs such a block as a
+arrived poisoned or the code is ``POISON``, and ``m_check_fail`` is raised
+with the last beat of a failed block without either. The slice logs such a block as a
 decompressor error, while a poisoned payload was already logged by the memory
 interface. A beat is issued to the lanes only when the beat FIFO has room for
 it and for every beat already in the lanes, so the lanes never stall.

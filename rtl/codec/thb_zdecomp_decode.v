@@ -221,6 +221,8 @@ module thb_zdecomp_decode (
   wire span_bad = (ofs12 | ofs16) & difference[32];
 
   assign bad = ~code_valid | poison_bad | pad_bad | record_bad | span_bad;
-  assign poisoned = poison_bad;
+
+  // A POISON code and a poisoned payload were logged where the poison was set
+  assign poisoned = poison_bad | (code == `THB_ZCODE_POISON);
 
 endmodule
