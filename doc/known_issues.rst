@@ -92,14 +92,22 @@ The runs below are listed in ``dv/known_failures.txt``.
        fixed time, and tell a missing entry from a filled one. On seed 3 two
        reserved metadata codes (blocks ``0x00_700D_F600`` and
        ``0x00_7006_8200``) give an error response without any record or
-       count, against the interface datasheet (Section Errors), and one
+       count, against the interface datasheet (Section Errors); the slice
+       now logs them as source 10 (slice run ``decomp_errors``), not yet
+       run at the top level, and one
        dirty double-bit (``0x00_9001_51E8``) gives neither an error nor a
        record, most likely because the flip came before the store's own
        data-array write, which the datasheet allows.
    * - ``top.errors``, directed dirty-block case
      - On every seed the flush of the block with a double-bit word logs a
        second L2 data record, uncorrected, with address 0 instead of the
-       line. The test only reports it as an unmatched record.
+       line. The test only reports it as an unmatched record. The record now
+       carries the line (slice run ``wbb_lines``), but the top-level run has
+       not been repeated on that build.
+   * - ``l2_slice.managed_double``
+     - Review finding 9 is not built: the read of the line of a dirty
+       managed pair that no client wrote, with a double-bit word, gets an
+       error response instead of the data memory holds (Weaknesses).
 
 Weaknesses and Unmeasured Figures
 ---------------------------------
@@ -136,9 +144,16 @@ Weaknesses and Unmeasured Figures
        would remove one cycle. It is not built.
    * - A clean sector of a managed block with a double-bit word is not
        refetched, and its reader gets an error response
-     - A sector refetch would read the compressed block raw. The plan of
-       the design review (finding 9) refetches the clean line of the pair
-       from a fresh decode, which is not built.
+     - A sector refetch would read the compressed block raw. A write to
+       either line of a pair marks all eight sectors of both lines dirty, so
+       a double-bit word in the line no client wrote is treated as dirty:
+       its reader gets an error, and the write-back stores the block raw
+       with the word poisoned, although memory held its value. The plan of
+       the design review (finding 9) keeps the pair resident, marks that
+       line pending and refetches it alone from a fresh decode of the block.
+       It needs a written mark per line in the tag entry, a pair fill that
+       installs one line, and a relaxed whole-pair assertion, and is not
+       built. Slice run ``managed_double`` fails on its first read for it.
    * - A refetched read of a system-coherent line can return the bytes of a
        younger write-through store decided while its beat was in flight
      - A written-through sector stays clean, so the replay refills it from
@@ -146,18 +161,13 @@ Weaknesses and Unmeasured Figures
        asked sector dirty reads memory instead (slice test
        ``refetch_order``), and an agent-coherent line changes memory only
        when it is written back. Not tested.
-   * - A decompressor consistency failure (a reserved code, for example) is
-       answered with an error and never logged
-     - No unit raises source 10 (``THB_EVT_DECOMP`` is defined but never
-       driven), and the slice event queue has no input for it. Found by the
-       top-level ``errors`` run (seed 3, a reserved code poked into the
-       nibble of a block whose metadata line was not cached).
-   * - A double-bit word that a write-back reads is logged with address zero
-     - The data array reports no address, and only response beats take one
-       from their wait entry. The eviction beat carries its WBB entry, whose
-       line address the slice does not keep. A word already in a poisoned
-       sector is logged again by the write-back. Found by the top-level
-       ``errors`` run (dirty block case, seeds 1 to 3).
+   * - A double-bit word of a dirty sector is logged by every read that
+       finds it and once more by the write-back of its line
+     - A read that finds the word answers with an error but does not set the
+       sector's poison bit in the tag entry, so the eviction cannot tell the
+       word from a new error. A word in a sector whose poison bit is set
+       (from ``RPOISON`` or the scrubber) is not logged again. Each record
+       carries the line address.
    * - A line replaced after the scrubber's read but before its report probe
        is not logged
      - The report probe cannot tell it from a line replaced before the read.

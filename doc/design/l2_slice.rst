@@ -1081,7 +1081,9 @@ arrived poisoned. A block that fails its checks with an unpoisoned payload
 leaves a record of source 10 (``THB_EVT_DECOMP``) with the block address,
 taken from the line register of the block's tracker when the last beat
 leaves the decompressor. A poisoned payload fails the same checks, but it
-was logged as ``RPOISON`` by the memory interface and adds no record. At most
+was logged as ``RPOISON`` by the memory interface and adds no record. A
+``POISON`` code was logged by the metadata cache or the memory interface when
+it was set, so it adds none either. At most
 one block leaves the decompressor every four cycles.
 
 Quarantine table
@@ -1428,7 +1430,8 @@ failed.
        source 10 at its block address. A second read of a failed block fails
        from the poison it was installed with and adds no record. A coded
        block whose payload sector is poisoned in memory has one ``RPOISON``
-       record and no decompressor record
+       record and no decompressor record, and a block whose code is
+       ``POISON`` fails its read with no decompressor record
    * - Write-back records (run ``wbb_lines``, alone)
      - A dirty line with a double-bit word that no read finds is evicted by
        twenty reads of its set. The word reaches memory poisoned, and the

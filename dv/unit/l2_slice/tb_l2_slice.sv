@@ -2410,6 +2410,288 @@ module tb_l2_slice;
     error_chunks.delete(q[39:6] + 34'd1);
   endtask
 
+  // ===========================================================================
+  // Error record cases
+  // ===========================================================================
+
+  // Every record of the slice while a case listens
+  bit                    evt_listen = 1'b0;
+  logic [`THB_EVT_W-1:0] evt_heard        [$];
+
+  always @(posedge clk) begin
+    if (rst_n && evt_listen && m_evt_valid) evt_heard.push_back(m_evt_data);
+  end
+
+  function automatic logic [39:0] evt_addr(logic [`THB_EVT_W-1:0] r);
+    return r[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB];
+  endfunction
+
+  // Records heard of one source whose address matches from bit lsb up
+  function automatic int heard_count(logic [3:0] source, logic [39:0] a, int lsb);
+    int n;
+    n = 0;
+    foreach (evt_heard[i]) begin
+      if ((evt_heard[i][`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] == source) &&
+          ((evt_addr(evt_heard[i]) >> lsb) == (a >> lsb))) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  function automatic int heard_source(logic [3:0] source);
+    int n;
+    n = 0;
+    foreach (evt_heard[i]) if (evt_heard[i][`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] == source) n++;
+    return n;
+  endfunction
+
+  function automatic int heard_uncorrected(logic [3:0] source);
+    int n;
+    n = 0;
+    foreach (evt_heard[i]) begin
+      if ((evt_heard[i][`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] == source) &&
+          (evt_heard[i][`THB_EVT_SEV] == `THB_EVT_SEV_UNCORRECTED)) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  task automatic show_heard();
+    foreach (evt_heard[i]) begin
+      $display("record: source %0d address %h uncorrected %0b",
+               evt_heard[i][`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB], evt_addr(evt_heard[i]),
+               evt_heard[i][`THB_EVT_SEV]);
+    end
+  endtask
+
+  // Reserved codes in memory for blocks whose metadata is not cached. Every
+  // read of such a block fails, and every failed decode is one uncorrected
+  // decompressor record at the block address. A block whose payload comes
+  // back poisoned fails its decode too, but is logged once, as RPOISON, and
+  // a block whose code is POISON is not logged again.
+  task automatic case_decomp_errors();
+    localparam int BLOCKS = 6;
+    logic [39:0] a[BLOCKS];
+    logic [39:0] b;
+    logic [39:0] p;
+    logic [3:0] code;
+    $display("case: reserved codes and a poisoned payload of compressed blocks");
+    evt_heard.delete();
+    evt_listen = 1'b1;
+    for (int n = 0; n < BLOCKS; n++) begin
+      a[n] = block_addr(2, 26, 9'(60 + 7 * n));
+      preset_code(a[n], 4'h8 + 4'(n));
+      error_blocks[a[n]] = 1'b1;
+    end
+
+    // All reads in flight together, so the failures meet in the event queue
+    for (int n = 0; n < BLOCKS; n++) begin
+      if (n % 2 == 1) read(n, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a[n]);
+      else read(n, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a[n] + ((n == 2) ? 40'd128 : 40'd0));
+    end
+    wait_idle();
+    wait_cycles(40);
+    for (int n = 0; n < BLOCKS; n++) begin
+      if (heard_count(`THB_EVT_DECOMP, a[n], 8) != 1) begin
+        show_heard();
+        $fatal(1, "MISMATCH %0d decompressor records for block %h with code %0d, expected 1",
+               heard_count(`THB_EVT_DECOMP, a[n], 8), a[n], 8 + n);
+      end
+    end
+    foreach (evt_heard[i]) begin
+      if ((evt_heard[i][`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] == `THB_EVT_DECOMP) &&
+          (evt_heard[i][`THB_EVT_SEV] != `THB_EVT_SEV_UNCORRECTED ||
+           evt_addr(evt_heard[i]) != {evt_addr(evt_heard[i])[39:8], 8'd0})) begin
+        $fatal(1, "MISMATCH decompressor record %h is not uncorrected at a block address",
+               evt_heard[i]);
+      end
+    end
+
+    // The failed block is installed with every sector poisoned, so a second
+    // read fails from the poison and adds no record
+    read(7, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a[0] + 40'd128);
+    wait_idle();
+    wait_cycles(40);
+    if (heard_count(`THB_EVT_DECOMP, a[0], 8) != 1) begin
+      show_heard();
+      $fatal(1, "MISMATCH %0d decompressor records after a second read of %h, expected 1",
+             heard_count(`THB_EVT_DECOMP, a[0], 8), a[0]);
+    end
+
+    // A coded block whose payload is poisoned in memory, and a block of the
+    // same metadata line whose code is POISON, both set before the line is read
+    b = block_addr(2, 27, 9'd90);
+    p = block_addr(2, 27, 9'd95);
+    code = store_encoded(b, constant_block(2, 64'h0012_3456));
+    if (code == `THB_ZCODE_RAW) $fatal(1, "MISMATCH constant block %h stored raw", b);
+    u_mem.backdoor_set_poison(b, 1'b1);
+    error_blocks[b] = 1'b1;
+    preset_code(p, `THB_ZCODE_POISON);
+    error_blocks[p] = 1'b1;
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, b);
+    wait_idle();
+    wait_cycles(40);
+    if ((heard_count(`THB_EVT_POISON_READ, b, 8) != 1) || (heard_count(`THB_EVT_DECOMP, b, 8) != 0))
+        begin
+      show_heard();
+      $fatal(1, "MISMATCH poisoned payload of %h: %0d poison and %0d decompressor records", b,
+             heard_count(`THB_EVT_POISON_READ, b, 8), heard_count(`THB_EVT_DECOMP, b, 8));
+    end
+
+    // A POISON code was logged when it was set, so its block fails with no
+    // record of its own
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, p + 40'd128);
+    wait_idle();
+    wait_cycles(40);
+    if (heard_count(`THB_EVT_DECOMP, p, 8) != 0) begin
+      show_heard();
+      $fatal(1, "MISMATCH block %h with a POISON code has a decompressor record", p);
+    end
+
+    if (heard_source(`THB_EVT_DECOMP) != BLOCKS) begin
+      show_heard();
+      $fatal(1, "MISMATCH %0d decompressor records, expected %0d", heard_source(`THB_EVT_DECOMP),
+             BLOCKS);
+    end
+    $display("decompressor records %0d, poison records %0d", heard_source(`THB_EVT_DECOMP),
+             heard_source(`THB_EVT_POISON_READ));
+    u_mem.backdoor_set_poison(b, 1'b0);
+    evt_listen = 1'b0;
+  endtask
+
+  // Write-back of a dirty line with a double-bit word that no read found: one
+  // uncorrected record at the line. A dirty line whose sector came poisoned
+  // from memory is written back poisoned with no record of its own.
+  task automatic case_wbb_line_records();
+    logic [39:0] d;
+    logic [39:0] p;
+    logic [255:0] mask;
+    $display("case: write-back records carry their line");
+    evt_heard.delete();
+    evt_listen = 1'b1;
+    d = make_addr(21'h7C00, 9'd313, 1'b0, 7'd0);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, d);
+    wait_idle();
+    wait_cycles(50);
+    flip_double(d + 40'd72);
+    error_chunks[d[39:6]+34'd1] = 1'b1;
+    for (int t = 0; t < 20; t++) begin
+      read(t % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, make_addr(21'h7D00 + 21'(t), 9'd313, 1'b0,
+                                                                  7'd0));
+    end
+    wait_idle();
+    wait_cycles(200);
+    if (!u_mem.backdoor_get_poison(d + 40'd72)) begin
+      $fatal(1, "MISMATCH the write-back of %h carried no poison", d + 40'd72);
+    end
+    if ((heard_source(`THB_EVT_L2_DATA) != 1) || (heard_count(`THB_EVT_L2_DATA, d, 7) != 1) ||
+        (heard_uncorrected(`THB_EVT_L2_DATA) != 1)) begin
+      show_heard();
+      $fatal(1, "MISMATCH write-back of %h: %0d data records, %0d at its line, expected one", d,
+             heard_source(`THB_EVT_L2_DATA), heard_count(`THB_EVT_L2_DATA, d, 7));
+    end
+
+    // A sector filled poisoned, then written in part, keeps its poison
+    evt_heard.delete();
+    p = make_addr(21'h7C01, 9'd314, 1'b0, 7'd0);
+    u_mem.backdoor_set_poison(p + 40'd24, 1'b1);
+    error_chunks[p[39:6]] = 1'b1;
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, p);
+    wait_idle();
+    mask = '0;
+    mask[3:0] = 4'hf;
+    issue(1, `THB_XOP_WRITE, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_32, p, random_data(), mask);
+    wait_idle();
+    for (int t = 0; t < 20; t++) begin
+      read(t % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, make_addr(21'h7E00 + 21'(t), 9'd314, 1'b0,
+                                                                  7'd0));
+    end
+    wait_idle();
+    wait_cycles(200);
+    if (!u_mem.backdoor_get_poison(p + 40'd24)) begin
+      $fatal(1, "MISMATCH the write-back of %h carried no poison", p + 40'd24);
+    end
+    if ((heard_source(`THB_EVT_L2_DATA) != 0) || (heard_source(`THB_EVT_POISON_READ) != 1)) begin
+      show_heard();
+      $fatal(1, "MISMATCH poisoned sector of %h: %0d data and %0d poison records, expected 0 and 1",
+             p, heard_source(`THB_EVT_L2_DATA), heard_source(`THB_EVT_POISON_READ));
+    end
+    error_chunks.delete(d[39:6] + 34'd1);
+    error_chunks.delete(p[39:6]);
+    u_mem.backdoor_set_poison(d + 40'd72, 1'b0);
+    u_mem.backdoor_set_poison(p + 40'd24, 1'b0);
+    evt_listen = 1'b0;
+  endtask
+
+  // A double-bit word in each line of a dirty managed pair. In the clean
+  // line the reader gets memory's data from a fresh decode of the block, the
+  // pair stays resident and the dirty line keeps its bytes. In the dirty
+  // line the reader gets an error, and the block is stored raw with the
+  // word poisoned.
+  task automatic case_managed_double();
+    logic [39:0] a;
+    logic [39:0] c;
+    zblock_t blk;
+    logic [3:0] code;
+    int ue_before;
+    int ce_before;
+    $display("case: double-bit words in a dirty managed pair");
+    a = block_addr(2, 28, 9'd120);
+    // A depth ramp encodes as a plane and has no repeated word
+    blk = '0;
+    for (int p = 0; p < pixel_count(surfaces[2].format); p++) begin
+      set_raster(blk, surfaces[2].format, p, 64'(24'h10_0000 + 24'(p * 37)));
+    end
+    code = store_encoded(a, blk);
+    if (code == `THB_ZCODE_RAW) $fatal(1, "MISMATCH ramp block %h stored raw", a);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a + 40'd128);
+    wait_idle();
+    wait_cycles(50);
+
+    // Clean line
+    ue_before = data_ue_events;
+    ce_before = data_ce_events;
+    flip_double(a + 40'd128);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a + 40'd128);
+    wait_idle();
+    if (data_ue_events != ue_before || data_ce_events != ce_before + 1) begin
+      $fatal(1, "MISMATCH clean line of %h: %0d uncorrected and %0d corrected records", a,
+             data_ue_events - ue_before, data_ce_events - ce_before);
+    end
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a);
+    wait_idle();
+
+    // Dirty line
+    c = a + 40'd8;
+    flip_double(c);
+    error_chunks[c[39:6]] = 1'b1;
+    read(4, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    wait_idle();
+    if (data_ue_events != ue_before + 1) begin
+      $fatal(1, "MISMATCH dirty line of %h: %0d uncorrected records, expected 1", a,
+             data_ue_events - ue_before);
+    end
+    maint_run(`THB_MAINT_FLUSH_RANGE, a, a + 40'd256, 0, "flush of the managed pair");
+    if (memory_code(a) != `THB_ZCODE_RAW) begin
+      $fatal(1, "MISMATCH block %h with a poisoned word stored with code %0d", a, memory_code(a));
+    end
+    if (!u_mem.backdoor_get_poison(c)) $fatal(1, "MISMATCH the write-back of %h carried no poison", c);
+    for (int i = 0; i < 256; i++) begin
+      if ((i / 32 != 0) && (u_mem.backdoor_read(a + 40'(i)) !== image[a+40'(i)])) begin
+        $fatal(1, "MISMATCH byte %h of the flushed block holds %h, expected %h", a + 40'(i),
+               u_mem.backdoor_read(a + 40'(i)), image[a+40'(i)]);
+      end
+    end
+    read(5, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    read(6, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a + 40'd128);
+    wait_idle();
+    error_chunks.delete(c[39:6]);
+    u_mem.backdoor_set_poison(c, 1'b0);
+  endtask
+
   // Double-bit tag error: the entry is dropped, never replayed as decoded, and
   // the set is quarantined. A line still in the set is served, the lost dirty
   // line and every other line that must come from memory fail.
@@ -3592,6 +3874,29 @@ module tb_l2_slice;
     // The poisoned refetch alone
     if ($test$plusargs("poison_refetch_read")) begin
       case_data_double_dirty();
+      final_check();
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    if ($test$plusargs("decomp_errors")) begin
+      setup_surfaces();
+      case_decomp_errors();
+      final_check();
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    if ($test$plusargs("wbb_lines")) begin
+      case_wbb_line_records();
+      final_check();
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    if ($test$plusargs("managed_double")) begin
+      setup_surfaces();
+      case_managed_double();
       final_check();
       $display("TEST PASSED");
       $finish;
