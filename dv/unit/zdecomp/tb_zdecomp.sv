@@ -42,29 +42,31 @@ module tb_zdecomp;
   logic             m_last;
   logic [    511:0] m_data;
   logic             m_poison;
+  logic             m_check_fail;
   logic [TAG_W-1:0] m_tag;
 
   thb_zdecomp #(
       .TAG_WIDTH(TAG_W)
   ) dut (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .s_valid (s_valid),
-      .s_ready (s_ready),
-      .s_code  (s_code),
-      .s_format(s_format),
-      .s_clear (s_clear),
-      .s_line  (s_line),
-      .s_tag   (s_tag),
-      .s_data  (s_data),
-      .s_poison(s_poison),
-      .m_valid (m_valid),
-      .m_ready (m_ready),
-      .m_beat  (m_beat),
-      .m_last  (m_last),
-      .m_data  (m_data),
-      .m_poison(m_poison),
-      .m_tag   (m_tag)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_valid     (s_valid),
+      .s_ready     (s_ready),
+      .s_code      (s_code),
+      .s_format    (s_format),
+      .s_clear     (s_clear),
+      .s_line      (s_line),
+      .s_tag       (s_tag),
+      .s_data      (s_data),
+      .s_poison    (s_poison),
+      .m_valid     (m_valid),
+      .m_ready     (m_ready),
+      .m_beat      (m_beat),
+      .m_last      (m_last),
+      .m_data      (m_data),
+      .m_poison    (m_poison),
+      .m_check_fail(m_check_fail),
+      .m_tag       (m_tag)
   );
 
   // ===========================================================================
@@ -115,6 +117,14 @@ module tb_zdecomp;
 
   item_t items[$];
   int    model_items;
+
+  // A failure of a block whose payload sectors or code were poisoned on
+  // arrival is not a check failure of its own
+  function automatic bit arrived_poisoned(item_t it);
+    logic [7:0] in_payload;
+    in_payload = 8'((9'd1 << code_sectors(it.code, it.fmt)) - 9'd1);
+    return ((it.poison & in_payload) != 8'd0) || (it.code == `THB_ZCODE_POISON);
+  endfunction
 
   function automatic item_t make_item(logic [3:0] code, logic [1:0] fmt, logic [31:0] clear,
                                       zblock_t payload, logic [7:0] poison, string name);
@@ -325,6 +335,8 @@ module tb_zdecomp;
         if (m_beat !== 2'(want_beat)) what = $sformatf("beat %0d, expected %0d", m_beat, want_beat);
         else if (m_last !== (out_beat == 3)) what = "m_last";
         else if (m_poison !== (it.want.fail && (out_beat == 3))) what = "poison";
+        else if (m_check_fail !== (it.want.fail && !arrived_poisoned(it) && (out_beat == 3)))
+          what = "check fail";
         else if ((!it.want.fail || (out_beat == 3)) && (m_data !== beat_of(it.want.block, want_beat)))
           what = $sformatf("data of beat %0d", want_beat);
         else if (m_tag !== it.tag) what = "tag";
