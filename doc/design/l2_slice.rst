@@ -1077,14 +1077,14 @@ word in a poisoned sector was logged when its poison was set, so it adds no
 record. One in a clean sector is never written and is logged as corrected.
 
 The decompressor keeps a second verdict bit per block, set when the payload
-arrived poisoned. A block that fails its checks with an unpoisoned payload
-leaves a record of source 10 (``THB_EVT_DECOMP``) with the block address,
-taken from the line register of the block's tracker when the last beat
-leaves the decompressor. A poisoned payload fails the same checks, but it
-was logged as ``RPOISON`` by the memory interface and adds no record. A
-``POISON`` code was logged by the metadata cache or the memory interface when
-it was set, so it adds none either. At most
-one block leaves the decompressor every four cycles.
+arrived poisoned or the code is ``POISON``. A block that fails its checks
+without either leaves a record of source 10 (``THB_EVT_DECOMP``) with the
+block address, taken from the line register of the block's tracker when the
+last beat leaves the decompressor. A poisoned payload fails the same checks,
+but it was logged as ``RPOISON`` by the memory interface and adds no record.
+A ``POISON`` code was logged by the metadata cache or the memory interface
+when it was set, so it adds none either. At most one block leaves the
+decompressor every four cycles.
 
 Quarantine table
 ----------------
