@@ -153,7 +153,9 @@ Weaknesses and Unmeasured Figures
        line pending and refetches it alone from a fresh decode of the block.
        It needs a written mark per line in the tag entry, a pair fill that
        installs one line, and a relaxed whole-pair assertion, and is not
-       built. Slice run ``managed_double`` fails on its first read for it.
+       built. Slice run ``managed_double`` fails on its first read for it,
+       and so does the directed clean-block double-bit case of the
+       top-level ``errors`` run (seed 1, both lines of a clean block).
    * - A refetched read of a system-coherent line can return the bytes of a
        younger write-through store decided while its beat was in flight
      - A written-through sector stays clean, so the replay refills it from
