@@ -58,6 +58,8 @@ localparam int WBB_ROWS = 256;
 
 // A fill held well inside the memory timeout
 localparam int PENDING_STALL = 600;
+localparam int PENDING_FIND_STEPS = 40;
+localparam int STORE_SETTLE = 64;
 localparam int WBB_FIND_BUDGET = 4000;
 
 // A load can be answered from the fill buffer before the line is installed
@@ -1011,6 +1013,11 @@ task automatic inject_one(inject_kind_e kind);
       if (dirty) store_line_dirty(c, line);
       else load_line_clean(c, line);
       word = line + addr_t'(8 * $urandom_range(15));
+
+      // The release is acknowledged once the L2 has ordered the stores, which
+      // can be before the data array is written, and that write would cover
+      // the flip
+      if (dirty) wait_cycles(STORE_SETTLE);
       if (dirty && two) model.taint_line(line);
       ok = l2_data_inject(word, two);
       probe_chunk(c, word, err);
@@ -1377,11 +1384,22 @@ task automatic case_tag_double_pending();
     uid[0] = zb_read(INJECTOR, 1, line);
     wait_cycles(60);
     uid[1] = zb_read(INJECTOR, 1, line + 64);
-    wait_cycles(20);
-    way = l2_find_way(line);
-    if (way >= 0) entry = l2_tag_peek(int'(slice_of(line)), l2_bank_of(set[8:0]), way, set / 4);
-    if ((way < 0) || !entry[37]) begin
-      check_fail($sformatf("line %010h is not pending when its set is corrupted", line));
+
+    // Random traffic can hold the miss behind busy trackers, so the line is
+    // polled until a tracker owns it
+    way = -1;
+    entry = '0;
+    for (int wait_step = 0; (wait_step < PENDING_FIND_STEPS) && ((way < 0) || !entry[37]); wait_step++) begin
+      wait_cycles(10);
+      way = l2_find_way(line);
+      if (way >= 0) entry = l2_tag_peek(int'(slice_of(line)), l2_bank_of(set[8:0]), way, set / 4);
+    end
+    if (way < 0) begin
+      check_fail($sformatf("line %010h has no tag entry %0d cycles after its read", line,
+                           10 * PENDING_FIND_STEPS + 60));
+    end else if (!entry[37]) begin
+      check_fail($sformatf("line %010h is not pending when its set is corrupted (valid %04b)", line,
+                           entry[25:22]));
     end else if (step == 0) begin
       void'(l2_tag_inject(line, 1'b1));
     end else begin
