@@ -33,16 +33,15 @@ model:
 	done
 
 # Full-length error run, outside CI
-# The 10,000 injections are shared by fixed seeds that run side by side, in
-# rounds of 96 injections. A random injection takes two serials, the two
-# lines left across each reset one each, and the directed cases of the first
-# round eight, so a seed takes 2,560 serials for about 1,260 checked
-# injections. The watchdog is lifted, so the runner's 600 s limit does not
-# apply, and the hang checks stay.
-ERRORS_FULL_SEEDS      ?= 1 2 3 4 5 6 7 8
-ERRORS_FULL_INJECTIONS ?= 2560
+# The 10,000 checked injections are shared by fixed seeds that run side by
+# side, each in rounds of 96 injections from four lanes at once. The
+# watchdog is lifted, so the runner's 600 s limit does not apply, and both
+# hang checks stay.
+ERRORS_FULL_SEEDS      ?= 1 2 3 4
+ERRORS_FULL_INJECTIONS ?= 2500
 ERRORS_FULL_ROUND      ?= 96
-ERRORS_FULL_JOBS       ?= 3
+ERRORS_FULL_LANES      ?= 4
+ERRORS_FULL_JOBS       ?= 4
 ERRORS_FULL_DIR        := build/errors_full
 # A finished build of the same sources may be named instead, which skips the
 # build (for example ERRORS_FULL_OBJ=build/unit/top/obj)
@@ -51,21 +50,12 @@ ERRORS_FULL_OBJ        ?=
 errors-full:
 	@mkdir -p $(ERRORS_FULL_DIR)
 	@if [ -z "$(ERRORS_FULL_OBJ)" ]; then \
-	  scripts/build_test.sh top $(ERRORS_FULL_DIR)/obj > $(ERRORS_FULL_DIR)/build.log 2>&1 || \
-	  { echo "BUILD FAILED top (see $(ERRORS_FULL_DIR)/build.log)"; exit 1; }; fi
-	@echo $(ERRORS_FULL_SEEDS) | tr ' ' '\n' | xargs -P $(ERRORS_FULL_JOBS) -I{} bash -c '\
-	  log=$(ERRORS_FULL_DIR)/seed_{}.log; \
-	  start=$$(date +%s); \
-	  stdbuf -oL $(or $(ERRORS_FULL_OBJ),$(ERRORS_FULL_DIR)/obj)/Vtb_top +verilator+rand+reset+2 +verilator+seed+{} +seed={} \
-	    +group=errors +injections=$(ERRORS_FULL_INJECTIONS) +per_round=$(ERRORS_FULL_ROUND) \
-	    +watchdog=0 > $$log 2>&1; \
-	  rc=$$?; \
-	  wall="$$(($$(date +%s) - start)) s"; \
-	  if [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$log; then \
-	    echo "PASS top.errors_full seed {} in $$wall: $$(grep "^FIGURE injections" $$log)"; \
-	  else \
-	    echo "FAIL top.errors_full seed {} in $$wall (see $$log): $$(grep "^ROUND" $$log | tail -1)"; exit 1; \
-	  fi'
+	  scripts/timed.sh build scripts/build_test.sh top $(ERRORS_FULL_DIR)/obj > $(ERRORS_FULL_DIR)/build.log 2>&1 || \
+	  { echo "BUILD FAILED top (see $(ERRORS_FULL_DIR)/build.log)"; exit 1; }; \
+	  tail -1 $(ERRORS_FULL_DIR)/build.log; fi
+	@SEEDS="$(ERRORS_FULL_SEEDS)" INJECTIONS=$(ERRORS_FULL_INJECTIONS) ROUND=$(ERRORS_FULL_ROUND) \
+	  LANES=$(ERRORS_FULL_LANES) JOBS=$(ERRORS_FULL_JOBS) \
+	  scripts/errors_full.sh $(or $(ERRORS_FULL_OBJ),$(ERRORS_FULL_DIR)/obj) $(ERRORS_FULL_DIR)
 
 mutants:
 	scripts/mutant_run.sh -j $(JOBS)

@@ -52,6 +52,10 @@ localparam int CORRUPT_HEIGHT = 64;
 localparam int INJECTOR = 7;
 localparam int TIMEOUT_UNITS = 16;
 localparam int TIMEOUT_STALL = 3 * TIMEOUT_UNITS * 64;
+
+// An atomic is never retried, so one stall of two timeouts is enough
+localparam int ATOMIC_STALL = 2 * TIMEOUT_UNITS * 64;
+localparam int RECORD_POLL = 64;
 localparam int RETRIES = 3;
 localparam int MAINT_BUDGET = 200_000;
 localparam int WBB_ROWS = 256;
@@ -81,6 +85,7 @@ typedef struct {
   addr_t addr;
   int    match_lsb;
   int    match_msb;
+  int    alt_source;
   bit    uncorrected;
   bit    check_severity;
   bit    found;
@@ -114,8 +119,21 @@ typedef enum int {
   INJ_TIMEOUT,
   INJ_META_CORRUPT,
   INJ_META_TAG_DOUBLE,
+  INJ_ATOMIC_SLVERR,
+  INJ_ATOMIC_DECERR,
+  INJ_ATOMIC_POISON,
+  INJ_ATOMIC_TIMEOUT,
+  INJ_META_FILL_ERROR,
+  INJ_META_FILL_TIMEOUT,
+  INJ_WRITE_TIMEOUT,
   INJ_KINDS
 } inject_kind_e;
+
+// Locks of the shared engines, for injections that run side by side
+localparam int LOCK_MAINT = 0;
+localparam int LOCK_META = 1;
+localparam int LOCK_RECORDS = 2;
+localparam int LOCKS = 3;
 
 int         inject_count        [INJ_KINDS];
 bit         errors_verbose;
@@ -131,6 +149,14 @@ injection_t round_injections    [$];
 record_t    round_records       [$];
 longint     round_dropped;
 longint     total_records;
+int         inject_lost;
+int         inject_skipped;
+bit         lock_held           [LOCKS];
+int         record_generation;
+int         round_claimed;
+int         run_claimed;
+int         lanes_running;
+int         lane_next;
 
 // =============================================================================
 // Register table, from the register header
@@ -512,6 +538,21 @@ function automatic bit mem_poisoned(addr_t addr);
 endfunction
 
 // =============================================================================
+// Locks
+// =============================================================================
+
+// The simulator runs one process at a time, so a test and set with no time
+// between them cannot be interleaved
+task automatic lock_take(int id);
+  while (lock_held[id]) @(posedge clk);
+  lock_held[id] = 1'b1;
+endtask
+
+function automatic void lock_give(int id);
+  lock_held[id] = 1'b0;
+endfunction
+
+// =============================================================================
 // Error log over APB
 // =============================================================================
 
@@ -521,6 +562,7 @@ task automatic drain_records();
   logic [31:0] low;
   logic [31:0] high;
   logic [31:0] info;
+  lock_take(LOCK_RECORDS);
   apb_read(REG_ERRQ_STATUS, status);
   round_dropped += longint'(status[31:16]);
   for (int i = 0; i < int'(status[5:0]); i++) begin
@@ -542,13 +584,28 @@ task automatic drain_records();
   if (status[31:16] != 0) begin
     apb_write(REG_ERRQ_POP, 32'h1, 4'h1);
   end
+  lock_give(LOCK_RECORDS);
+endtask
+
+// Drains the queue while injections run, so that records from several lanes
+// never fill it
+task automatic record_poll();
+  int generation;
+  generation = record_generation;
+  forever begin
+    wait_cycles(RECORD_POLL);
+    if (generation != record_generation) break;
+    drain_records();
+  end
 endtask
 
 function automatic void expect_record(int kind, int source, int unit, addr_t addr, int lsb,
-                                      int msb, bit check_severity, bit uncorrected);
+                                      int msb, bit check_severity, bit uncorrected,
+                                      int alt_source = -1);
   injection_t e;
   e.kind = kind;
   e.source = source;
+  e.alt_source = alt_source;
   e.unit = unit;
   e.addr = addr;
   e.match_lsb = lsb;
@@ -558,7 +615,6 @@ function automatic void expect_record(int kind, int source, int unit, addr_t add
   e.found = 1'b0;
   round_injections.push_back(e);
   inject_count[kind]++;
-  inject_serial++;
 endfunction
 
 function automatic bit address_match(addr_t a, addr_t b, int lsb, int msb);
@@ -585,7 +641,8 @@ task automatic match_records();
     foreach (round_records[j]) begin
       record_t r;
       r = round_records[j];
-      if ((int'(r.info[27:24]) == e.source) && (int'(r.info[19:16]) == e.unit) &&
+      if (((int'(r.info[27:24]) == e.source) || (int'(r.info[27:24]) == e.alt_source)) &&
+          (int'(r.info[19:16]) == e.unit) &&
           address_match(r.addr, e.addr, e.match_lsb, e.match_msb) &&
           (!e.check_severity || (r.info[30] == e.uncorrected))) begin
         e.found = 1'b1;
@@ -648,6 +705,29 @@ task automatic quarantine_clear_all();
   for (int s = 0; s < 4; s++) apb_write(REG_QUAR_BASE + 16'(s * 256) + 16'h04, 32'h8000_FFFF);
 endtask
 
+// Clears only the entry of the address, which leaves the entries of other
+// injections in place
+task automatic quarantine_take(addr_t addr, bit set_entry, output bit found);
+  int index;
+  bit whole;
+  quarantine_find(addr, set_entry, index, whole);
+  found = (index >= 0);
+  if (found) apb_write(REG_QUAR_BASE + 16'(int'(slice_of(addr)) * 256) + 16'h04, 32'(1) << index);
+endtask
+
+// Entries that no injection took are reported and cleared at the end of a
+// round
+task automatic quarantine_sweep();
+  for (int s = 0; s < 4; s++) begin
+    logic [31:0] valid;
+    apb_read(REG_QUAR_BASE + 16'(s * 256), valid);
+    if (valid != 0) begin
+      $display("[%0d] QUARANTINE LEFT slice %0d valid %08h", cycle, s, valid);
+      apb_write(REG_QUAR_BASE + 16'(s * 256) + 16'h04, 32'h8000_FFFF);
+    end
+  end
+endtask
+
 // =============================================================================
 // Maintenance with a budget
 // =============================================================================
@@ -656,6 +736,7 @@ task automatic maint_range(int op, addr_t start, addr_t stop, output bit done,
                            output bit write_failed);
   logic [31:0] data;
   longint begun;
+  lock_take(LOCK_MAINT);
   apb_write(REG_MAINT_START_LO, {start[31:7], 7'd0});
   apb_write(REG_MAINT_START_HI, {24'd0, start[39:32]});
   apb_write(REG_MAINT_END_LO, {stop[31:7], 7'd0});
@@ -672,10 +753,12 @@ task automatic maint_range(int op, addr_t start, addr_t stop, output bit done,
   if (!done) begin
     check_fail($sformatf("maintenance command %0d on %010h not done in %0d cycles", op, start,
                          MAINT_BUDGET));
+    lock_give(LOCK_MAINT);
     return;
   end
   apb_write(REG_MAINT_STATUS, 32'h6);
   apb_write(REG_IRQ_STATUS, 32'h8);
+  lock_give(LOCK_MAINT);
 endtask
 
 // =============================================================================
@@ -902,27 +985,34 @@ endtask
 function automatic inject_kind_e random_kind();
   int pick;
   pick = $urandom_range(99);
-  if (pick < 8) return INJ_L1_TAG;
-  if (pick < 16) return INJ_L1_DATA;
-  if (pick < 24) return INJ_L2_TAG_SINGLE;
-  if (pick < 28) return INJ_L2_TAG_DOUBLE;
-  if (pick < 36) return INJ_L2_DATA_SINGLE_CLEAN;
-  if (pick < 44) return INJ_L2_DATA_SINGLE_DIRTY;
-  if (pick < 50) return INJ_L2_DATA_DOUBLE_CLEAN;
-  if (pick < 56) return INJ_L2_DATA_DOUBLE_DIRTY;
-  if (pick < 59) return INJ_META_TAG_SINGLE;
-  if (pick < 61) return INJ_META_TAG_DOUBLE;
-  if (pick < 66) return INJ_META_DATA_SINGLE;
-  if (pick < 69) return INJ_META_DATA_DOUBLE;
-  if (pick < 73) return INJ_WBB_SINGLE;
-  if (pick < 75) return INJ_WBB_DOUBLE;
-  if (pick < 79) return INJ_AXI_READ_SLVERR;
-  if (pick < 83) return INJ_AXI_READ_DECERR;
-  if (pick < 86) return INJ_AXI_WRITE_SLVERR;
-  if (pick < 89) return INJ_AXI_WRITE_DECERR;
-  if (pick < 94) return INJ_RPOISON;
-  if (pick < 97) return INJ_TIMEOUT;
-  return INJ_META_CORRUPT;
+  if (pick < 6) return INJ_L1_TAG;
+  if (pick < 12) return INJ_L1_DATA;
+  if (pick < 18) return INJ_L2_TAG_SINGLE;
+  if (pick < 22) return INJ_L2_TAG_DOUBLE;
+  if (pick < 28) return INJ_L2_DATA_SINGLE_CLEAN;
+  if (pick < 34) return INJ_L2_DATA_SINGLE_DIRTY;
+  if (pick < 39) return INJ_L2_DATA_DOUBLE_CLEAN;
+  if (pick < 44) return INJ_L2_DATA_DOUBLE_DIRTY;
+  if (pick < 47) return INJ_META_TAG_SINGLE;
+  if (pick < 49) return INJ_META_TAG_DOUBLE;
+  if (pick < 53) return INJ_META_DATA_SINGLE;
+  if (pick < 56) return INJ_META_DATA_DOUBLE;
+  if (pick < 59) return INJ_WBB_SINGLE;
+  if (pick < 61) return INJ_WBB_DOUBLE;
+  if (pick < 64) return INJ_AXI_READ_SLVERR;
+  if (pick < 67) return INJ_AXI_READ_DECERR;
+  if (pick < 70) return INJ_AXI_WRITE_SLVERR;
+  if (pick < 73) return INJ_AXI_WRITE_DECERR;
+  if (pick < 77) return INJ_RPOISON;
+  if (pick < 80) return INJ_TIMEOUT;
+  if (pick < 83) return INJ_META_CORRUPT;
+  if (pick < 86) return INJ_ATOMIC_SLVERR;
+  if (pick < 88) return INJ_ATOMIC_DECERR;
+  if (pick < 91) return INJ_ATOMIC_POISON;
+  if (pick < 93) return INJ_ATOMIC_TIMEOUT;
+  if (pick < 95) return INJ_META_FILL_ERROR;
+  if (pick < 97) return INJ_META_FILL_TIMEOUT;
+  return INJ_WRITE_TIMEOUT;
 endfunction
 
 // A block of the injection surface that this round has not read
@@ -967,19 +1057,64 @@ function automatic addr_t meta_line_of(addr_t block);
   return code_line(RAS_SURFACE, block);
 endfunction
 
-task automatic inject_one(inject_kind_e kind);
+// Every block of a surface whose code is held in the given metadata line
+function automatic void taint_meta_line(int n, addr_t meta);
+  for (int b = 0; b < surface_blocks(n); b++) begin
+    addr_t block;
+    block = surface_base(n) + (addr_t'(b) << 8);
+    if (code_line(n, block) == meta) taint_block(block);
+  end
+endfunction
+
+// An aligned atomic target of 4 or 8 bytes in the line
+function automatic addr_t atomic_target(addr_t line, int size);
+  return line + addr_t'((4 << size) * $urandom_range((128 >> (2 + size)) - 1));
+endfunction
+
+task automatic probe_system(int c, addr_t addr, output bit err);
+  int uid;
+  uid = core_load(c, 2, (addr >> 6) << 6, MTYPE_SYSTEM, SCOPE_SYSTEM);
+  core_wait(c, uid);
+  err = core_err(c, uid);
+endtask
+
+// Memory may have performed a failed atomic. Its bytes are told to the model
+// as a write by another agent.
+function automatic void atomic_performed(addr_t addr, int size);
+  for (int i = 0; i < (4 << size); i++) host_write(addr + addr_t'(i), mem_read(addr + addr_t'(i)));
+endfunction
+
+// One injection from cluster c and its back end into a fresh line, then the
+// read that must find it. The expected record is kept for the round's match.
+task automatic inject_one(inject_kind_e kind, int c);
   addr_t line;
   addr_t block;
+  addr_t where;
   bit err;
   bit ok;
-  int c;
+  bit skip;
   int slice;
-  c = INJECTOR;
+  int source;
+  int alt_source;
+  int unit;
+  int lsb;
+  int msb;
+  bit uncorrected;
   line = inject_line(inject_serial);
+  inject_serial++;
   slice = int'(slice_of(line));
+  where = line;
+  source = -1;
+  alt_source = -1;
+  unit = slice;
+  lsb = 7;
+  msb = 39;
+  uncorrected = 1'b1;
+  ok = 1'b0;
+  skip = 1'b0;
   if (errors_verbose) begin
-    $display("[%0d] injection %0d kind %s line %010h next block %0d", cycle, inject_serial,
-             kind.name(), line, surface_next_block);
+    $display("[%0d] injection %0d cluster %0d kind %s line %010h next block %0d", cycle,
+             inject_serial - 1, c, kind.name(), line, surface_next_block);
   end
   case (kind)
     INJ_L1_TAG, INJ_L1_DATA: begin
@@ -989,46 +1124,57 @@ task automatic inject_one(inject_kind_e kind);
       ok = l1_inject(c, line, kind == INJ_L1_TAG);
       probe_load(c, line, err, SCOPE_WG);
       if (err) check_fail($sformatf("L1 parity error at %010h reached the client", line));
-      if (kind == INJ_L1_TAG) expect_record(kind, SOURCE_L1_TAG, 8 + c, line, 7, 11, 1'b1, 1'b0);
-      else expect_record(kind, SOURCE_L1_DATA, 8 + c, line, 7, 39, 1'b1, 1'b0);
+      source = (kind == INJ_L1_TAG) ? SOURCE_L1_TAG : SOURCE_L1_DATA;
+      unit = 8 + c;
+      msb = (kind == INJ_L1_TAG) ? 11 : 39;
+      uncorrected = 1'b0;
     end
     INJ_L2_TAG_SINGLE, INJ_L2_TAG_DOUBLE: begin
+      bit two;
+      bit found;
+      two = (kind == INJ_L2_TAG_DOUBLE);
       load_line_clean(c, line);
-      if (kind == INJ_L2_TAG_DOUBLE) model.taint_set(line);
-      ok = l2_tag_inject(line, kind == INJ_L2_TAG_DOUBLE);
+      if (two) model.taint_set(line);
+      ok = l2_tag_inject(line, two);
       probe_chunk(c, line, err);
-      if ((kind == INJ_L2_TAG_SINGLE) && err) begin
+      if (!two && err) begin
         check_fail($sformatf("L2 tag single-bit error at %010h reached the client", line));
       end
-      expect_record(kind, SOURCE_L2_TAG, slice, line, 10, 18, 1'b1, kind == INJ_L2_TAG_DOUBLE);
-      if (kind == INJ_L2_TAG_DOUBLE) quarantine_clear_all();
+      if (two && ok) begin
+        quarantine_take(line, 1'b1, found);
+        if (!found) check_fail($sformatf("no quarantine set entry for %010h after its tag double-bit", line));
+      end
+      source = SOURCE_L2_TAG;
+      lsb = 10;
+      msb = 18;
+      uncorrected = two;
     end
     INJ_L2_DATA_SINGLE_CLEAN, INJ_L2_DATA_SINGLE_DIRTY, INJ_L2_DATA_DOUBLE_CLEAN,
         INJ_L2_DATA_DOUBLE_DIRTY: begin
       bit dirty;
       bit two;
-      addr_t word;
       dirty = (kind == INJ_L2_DATA_SINGLE_DIRTY) || (kind == INJ_L2_DATA_DOUBLE_DIRTY);
       two = (kind == INJ_L2_DATA_DOUBLE_CLEAN) || (kind == INJ_L2_DATA_DOUBLE_DIRTY);
       if (dirty) store_line_dirty(c, line);
       else load_line_clean(c, line);
-      word = line + addr_t'(8 * $urandom_range(15));
+      where = line + addr_t'(8 * $urandom_range(15));
 
       // The release is acknowledged once the L2 has ordered the stores, which
       // can be before the data array is written, and that write would cover
       // the flip
       if (dirty) wait_cycles(STORE_SETTLE);
       if (dirty && two) model.taint_line(line);
-      ok = l2_data_inject(word, two);
-      probe_chunk(c, word, err);
+      ok = l2_data_inject(where, two);
+      probe_chunk(c, where, err);
       if (dirty && two && !err) begin
         check_fail($sformatf("read of a sector with a dirty double-bit error at %010h succeeded",
-                             word));
+                             where));
       end
       if (!(dirty && two) && err) begin
-        check_fail($sformatf("L2 data error (kind %0d) at %010h reached the client", kind, word));
+        check_fail($sformatf("L2 data error (kind %0d) at %010h reached the client", kind, where));
       end
-      expect_record(kind, SOURCE_L2_DATA, slice, word, 7, 39, 1'b1, dirty && two);
+      source = SOURCE_L2_DATA;
+      uncorrected = dirty && two;
     end
     INJ_META_TAG_SINGLE, INJ_META_DATA_SINGLE, INJ_META_DATA_DOUBLE, INJ_META_TAG_DOUBLE: begin
       addr_t other;
@@ -1037,54 +1183,58 @@ task automatic inject_one(inject_kind_e kind);
       bit data;
       two = (kind == INJ_META_DATA_DOUBLE) || (kind == INJ_META_TAG_DOUBLE);
       data = (kind == INJ_META_DATA_SINGLE) || (kind == INJ_META_DATA_DOUBLE);
-      block = fresh_block(-1);
-      if (block == '1) begin
-        inject_serial++;
-        return;
-      end
-      other = fresh_block(int'(slice_of(block)));
-      if (other == '1) begin
-        inject_serial++;
-        return;
-      end
-      meta = meta_line_of(block);
-      if (meta_line_of(other) != meta) begin
-        check_fail($sformatf("blocks %010h and %010h of one slice have different metadata lines",
-                             block, other));
-      end
-      if (two) begin
-        for (int n = 0; n < RAS_PITCH * RAS_HEIGHT; n++) begin
-          addr_t b;
-          b = surface_base(RAS_SURFACE) + (addr_t'(n) << 8);
-          if (slice_of(b) == slice_of(block)) taint_block(b);
-        end
-      end
 
-      // A tag double-bit drops the way, so its line is made dirty first. The
-      // flushed block is one depth value, so it is stored compressed and its
-      // new code is only in the metadata cache.
-      if (kind == INJ_META_TAG_DOUBLE) begin
-        int uid;
-        bit done;
-        bit failed;
-        block_t flat;
-        logic [31:0] depth;
-        depth = 32'h3F00_0000 | ($urandom & 32'h0000_FFFF);
-        for (int i = 0; i < 64; i++) flat[32*i+:32] = depth;
-        uid = zb_write(c, 3, block, flat, '1);
-        zb_wait(c, uid);
-        maint_range(1, block, block + 256, done, failed);
-      end else begin
-        load_line_clean(c, block);
+      // The blocks of a slice share one metadata line, so these kinds take
+      // turns
+      lock_take(LOCK_META);
+      block = fresh_block(-1);
+      other = '1;
+      if (block != '1) other = fresh_block(int'(slice_of(block)));
+      skip = (other == '1);
+      if (!skip) begin
+        meta = meta_line_of(block);
+        if (meta_line_of(other) != meta) begin
+          check_fail($sformatf("blocks %010h and %010h of one slice have different metadata lines",
+                               block, other));
+        end
+        if (two) begin
+          for (int n = 0; n < RAS_PITCH * RAS_HEIGHT; n++) begin
+            addr_t b;
+            b = surface_base(RAS_SURFACE) + (addr_t'(n) << 8);
+            if (slice_of(b) == slice_of(block)) taint_block(b);
+          end
+        end
+
+        // A tag double-bit drops the way, so its line is made dirty first. The
+        // flushed block is one depth value, so it is stored compressed and its
+        // new code is only in the metadata cache.
+        if (kind == INJ_META_TAG_DOUBLE) begin
+          int uid;
+          bit done;
+          bit failed;
+          block_t flat;
+          logic [31:0] depth;
+          depth = 32'h3F00_0000 | ($urandom & 32'h0000_FFFF);
+          for (int i = 0; i < 64; i++) flat[32*i+:32] = depth;
+          uid = zb_write(c, 3, block, flat, '1);
+          zb_wait(c, uid);
+          maint_range(1, block, block + 256, done, failed);
+        end else begin
+          load_line_clean(c, block);
+        end
+        ok = meta_inject(meta, $urandom_range(7), data, two);
+        probe_chunk(c, other, err);
+        if (!two && err) begin
+          check_fail($sformatf("metadata single-bit error at %010h reached the client", meta));
+        end
+        if (kind == INJ_META_TAG_DOUBLE) probe_chunk(c, block, err);
+        source = data ? SOURCE_META_DATA : SOURCE_META_TAG;
+        unit = int'(slice_of(block));
+        where = meta;
+        lsb = 6;
+        uncorrected = two;
       end
-      ok = meta_inject(meta, $urandom_range(7), data, two);
-      probe_chunk(c, other, err);
-      if (!two && err) begin
-        check_fail($sformatf("metadata single-bit error at %010h reached the client", meta));
-      end
-      if (kind == INJ_META_TAG_DOUBLE) probe_chunk(c, block, err);
-      expect_record(kind, data ? SOURCE_META_DATA : SOURCE_META_TAG, int'(slice_of(block)), meta, 6,
-                    39, 1'b1, two);
+      lock_give(LOCK_META);
     end
     INJ_WBB_SINGLE, INJ_WBB_DOUBLE: begin
       logic [7:0] fill[2];
@@ -1092,15 +1242,18 @@ task automatic inject_one(inject_kind_e kind);
       int rows[2];
       int target;
       longint begun;
+      logic [31:0] data;
 
       // Both lines of a block, so one flush writes both and one of them is
-      // still unread while the other waits in the held AW register
+      // still unread while the other waits in the held AW register. The
+      // maintenance lock also keeps atomics off the held AW channel.
       pair[0] = {line[39:8], 8'd0};
       pair[1] = pair[0] + 128;
       fill[0] = 8'($urandom);
       fill[1] = fill[0] ^ 8'h5A;
       for (int k = 0; k < 2; k++) store_line(c, 1, pair[k], fill[k], MTYPE_AGENT);
       fence_wait(c, 1, SCOPE_AGENT, 2);
+      lock_take(LOCK_MAINT);
       for (int r = 0; r < WBB_ROWS; r++) wbb_snapshot[r] = wbb_peek(slice, r);
       mem_hold(slice, "aw", 1'b1);
       apb_write(REG_MAINT_START_LO, {pair[0][31:7], 7'd0});
@@ -1137,20 +1290,20 @@ task automatic inject_one(inject_kind_e kind);
         end
       end
       mem_hold(slice, "aw", 1'b0);
-      begin
-        logic [31:0] data;
-        data = '0;
-        while (!data[1] && (cycle - begun < MAINT_BUDGET)) begin
-          apb_read(REG_MAINT_STATUS, data);
-          last_progress = cycle;
-        end
-        if (!data[1]) check_fail($sformatf("flush of %010h not done", pair[0]));
-        apb_write(REG_MAINT_STATUS, 32'h6);
-        apb_write(REG_IRQ_STATUS, 32'h8);
+      data = '0;
+      while (!data[1] && (cycle - begun < MAINT_BUDGET)) begin
+        apb_read(REG_MAINT_STATUS, data);
+        last_progress = cycle;
       end
+      if (!data[1]) check_fail($sformatf("flush of %010h not done", pair[0]));
+      apb_write(REG_MAINT_STATUS, 32'h6);
+      apb_write(REG_IRQ_STATUS, 32'h8);
+      lock_give(LOCK_MAINT);
       probe_chunk(c, line, err);
       if ((kind == INJ_WBB_SINGLE) && err) check_fail($sformatf("WBB single-bit at %010h failed a read", line));
-      expect_record(kind, SOURCE_WBB, slice, line, 7, 39, 1'b1, kind == INJ_WBB_DOUBLE);
+      source = SOURCE_WBB;
+      where = line;
+      uncorrected = (kind == INJ_WBB_DOUBLE);
     end
     INJ_AXI_READ_SLVERR, INJ_AXI_READ_DECERR, INJ_RPOISON, INJ_TIMEOUT: begin
       model.taint_line(line);
@@ -1170,59 +1323,149 @@ task automatic inject_one(inject_kind_e kind);
       end
       if (!err) check_fail($sformatf("read fault (kind %0d) at %010h returned no error", kind, line));
       ok = 1'b1;
-      expect_record(kind, (kind == INJ_AXI_READ_SLVERR || kind == INJ_AXI_READ_DECERR) ?
-                    SOURCE_AXI_READ : ((kind == INJ_RPOISON) ? SOURCE_POISON : SOURCE_TIMEOUT),
-                    slice, line, 7, 39, 1'b1, 1'b1);
+      source = (kind == INJ_AXI_READ_SLVERR || kind == INJ_AXI_READ_DECERR) ? SOURCE_AXI_READ :
+          ((kind == INJ_RPOISON) ? SOURCE_POISON : SOURCE_TIMEOUT);
     end
-    INJ_AXI_WRITE_SLVERR, INJ_AXI_WRITE_DECERR: begin
+    INJ_AXI_WRITE_SLVERR, INJ_AXI_WRITE_DECERR, INJ_WRITE_TIMEOUT: begin
       bit done;
       bit failed;
-      int index;
-      bit whole;
+      bit found;
       store_line_dirty(c, line);
       model.taint_line(line);
-      mem_error(line, 1'b1, RETRIES + 1, (kind == INJ_AXI_WRITE_SLVERR) ? 2'b10 : 2'b11);
+      if (kind == INJ_WRITE_TIMEOUT) mem_stall(line, 1'b1, RETRIES + 1, TIMEOUT_STALL);
+      else mem_error(line, 1'b1, RETRIES + 1, (kind == INJ_AXI_WRITE_SLVERR) ? 2'b10 : 2'b11);
       maint_range(1, line, line + 128, done, failed);
-      if (done && !failed) check_fail($sformatf("flush of %010h with a failing write reported no failure", line));
-      probe_chunk(c, line, err);
-      if (!err) check_fail($sformatf("read of %010h after its write failed returned no error", line));
-      quarantine_find(line, 1'b0, index, whole);
-      if (index < 0) check_fail($sformatf("no quarantine entry for %010h after its write failed", line));
-      quarantine_clear_all();
-      ok = 1'b1;
-      expect_record(kind, SOURCE_AXI_WRITE, slice, line, 7, 39, 1'b1, 1'b1);
-    end
-    default: begin
-      int high;
-      addr_t code;
-      logic [7:0] value;
-      block = corrupt_block();
-      if (block == '1) begin
-        inject_serial++;
-        return;
+      if (done && !failed) begin
+        check_fail($sformatf("flush of %010h with a failing write (kind %0d) reported no failure",
+                             line, kind));
       end
-      taint_block(block);
-      code = code_byte(CORRUPT_SURFACE, block, high);
-      value = mem_read(code);
-      if (high) value[7:4] = 4'h8 + 4'($urandom_range(6));
-      else value[3:0] = 4'h8 + 4'($urandom_range(6));
-      memory_poke(code, value);
-      begin
-        int uid;
+      probe_chunk(c, line, err);
+      if (!err) begin
+        check_fail($sformatf("read of %010h after its write failed (kind %0d) returned no error",
+                             line, kind));
+      end
+      quarantine_take(line, 1'b0, found);
+      if (!found) begin
+        check_fail($sformatf("no quarantine entry for %010h after its write failed (kind %0d)",
+                             line, kind));
+      end
+      ok = 1'b1;
+      source = (kind == INJ_WRITE_TIMEOUT) ? SOURCE_TIMEOUT : SOURCE_AXI_WRITE;
+    end
+    INJ_ATOMIC_SLVERR, INJ_ATOMIC_DECERR, INJ_ATOMIC_POISON, INJ_ATOMIC_TIMEOUT: begin
+      addr_t x;
+      int size;
+      int op;
+      int uid;
+      bit found;
+
+      // A system-scope atomic on a system-coherent page is performed by memory
+      size = $urandom_range(1);
+      x = atomic_target(line, size);
+      op = (kind == INJ_ATOMIC_POISON) ? AMO_SWAP : $urandom_range(AMO_CAS);
+      model.taint_line(x);
+      lock_take(LOCK_MAINT);
+      case (kind)
+        INJ_ATOMIC_SLVERR: mem_error(x, 1'b1, 1, 2'b10);
+        INJ_ATOMIC_DECERR: mem_error(x, 1'b1, 1, 2'b11);
+        INJ_ATOMIC_POISON: mem_poison(x);
+        default: mem_stall(x, 1'b1, 1, ATOMIC_STALL);
+      endcase
+      uid = core_atomic(c, 0, x, op, size, {$urandom, $urandom}, {$urandom, $urandom},
+                        MTYPE_SYSTEM, SCOPE_SYSTEM, 0);
+      core_wait(c, uid);
+      lock_give(LOCK_MAINT);
+      if (!core_err(c, uid)) begin
+        check_fail($sformatf("atomic (kind %0d) at %010h returned no error", kind, x));
+      end
+      case (kind)
+        INJ_ATOMIC_SLVERR, INJ_ATOMIC_DECERR: begin
+          probe_system(c, x, err);
+          if (err) check_fail($sformatf("read of %010h after its failed atomic returned an error", x));
+          source = SOURCE_AXI_WRITE;
+          alt_source = SOURCE_AXI_READ;
+        end
+        INJ_ATOMIC_POISON: begin
+          atomic_performed(x, size);
+          source = SOURCE_POISON;
+          lsb = 6;
+        end
+        default: begin
+          wait_cycles(ATOMIC_STALL);
+          atomic_performed(x, size);
+          probe_system(c, x, err);
+          if (!err) check_fail($sformatf("read of %010h after its atomic timed out returned no error", x));
+          quarantine_take(line, 1'b0, found);
+          if (!found) check_fail($sformatf("no quarantine entry for %010h after its atomic timed out", x));
+          probe_system(c, x, err);
+          if (err) check_fail($sformatf("read of %010h failed after its quarantine entry was cleared", x));
+          source = SOURCE_TIMEOUT;
+        end
+      endcase
+      where = x;
+      ok = 1'b1;
+    end
+    INJ_META_FILL_ERROR, INJ_META_FILL_TIMEOUT: begin
+      addr_t meta;
+      int uid;
+      block = corrupt_block();
+      skip = (block == '1);
+      if (!skip) begin
+        meta = code_line(CORRUPT_SURFACE, block);
+        taint_meta_line(CORRUPT_SURFACE, meta);
+        if (kind == INJ_META_FILL_ERROR) begin
+          mem_error(meta, 1'b0, RETRIES + 1, $urandom_range(1) ? 2'b10 : 2'b11);
+        end else begin
+          mem_stall(meta, 1'b0, RETRIES + 1, TIMEOUT_STALL);
+        end
         uid = zb_read(c, 3, block);
         zb_wait(c, uid);
         err = zb_error(c, uid);
+        if (!err) begin
+          check_fail($sformatf("read of %010h whose metadata fill failed (kind %0d) returned no error",
+                               block, kind));
+        end
+        source = (kind == INJ_META_FILL_ERROR) ? SOURCE_AXI_READ : SOURCE_TIMEOUT;
+        unit = int'(slice_of(block));
+        where = meta;
+        lsb = 6;
+        ok = 1'b1;
       end
-      if (!err) check_fail($sformatf("read of %010h with a reserved code returned no error", block));
-      expect_record(kind, SOURCE_DECOMP, int'(slice_of(block)), block, 8, 39, 1'b1, 1'b1);
-      ok = 1'b1;
+    end
+    default: begin
+      int high;
+      int uid;
+      addr_t code;
+      logic [7:0] value;
+      block = corrupt_block();
+      skip = (block == '1);
+      if (!skip) begin
+        taint_block(block);
+        code = code_byte(CORRUPT_SURFACE, block, high);
+        value = mem_read(code);
+        if (high) value[7:4] = 4'h8 + 4'($urandom_range(6));
+        else value[3:0] = 4'h8 + 4'($urandom_range(6));
+        memory_poke(code, value);
+        uid = zb_read(c, 3, block);
+        zb_wait(c, uid);
+        err = zb_error(c, uid);
+        if (!err) check_fail($sformatf("read of %010h with a reserved code returned no error", block));
+        source = SOURCE_DECOMP;
+        unit = int'(slice_of(block));
+        where = block;
+        lsb = 8;
+        ok = 1'b1;
+      end
     end
   endcase
-  if (!ok) begin
+  if (skip) begin
+    inject_skipped++;
+  end else if (!ok) begin
+    inject_lost++;
     check_fail($sformatf("injection kind %0d at %010h: no array entry holds the line", kind, line));
-    void'(round_injections.pop_back());
+  end else begin
+    expect_record(kind, source, unit, where, lsb, msb, 1'b1, uncorrected, alt_source);
   end
-  inject_serial++;
 endtask
 
 // =============================================================================
@@ -1245,40 +1488,56 @@ function automatic block_t random_full_block();
   return data;
 endfunction
 
-// Double-bit error in one line of a dirty managed block
-task automatic case_dirty_block_double();
+// Double-bit error in one line of a managed block, dirty or clean
+task automatic case_block_double(bit dirty, int half);
   addr_t block;
   addr_t word;
+  addr_t other;
   int uid;
   bit err;
   bit done;
   bit failed;
-  phase = "case dirty block double-bit";
+  phase = $sformatf("case %s block double-bit, line %0d", dirty ? "dirty" : "clean", half);
   block = fresh_block(-1);
-  uid = zb_write(INJECTOR, 3, block, random_full_block(), '1);
+  if (dirty) uid = zb_write(INJECTOR, 3, block, random_full_block(), '1);
+  else uid = zb_read(INJECTOR, 3, block);
   zb_wait(INJECTOR, uid);
-  word = block + addr_t'(8 * $urandom_range(15));
-  taint_block(block);
+  word = block + addr_t'(128 * half + 8 * $urandom_range(15));
+  other = block + addr_t'(128 * (1 - half));
+
+  // A clean line is refetched, so only the dirty block may fail its reads
+  if (dirty) begin
+    taint_block(block);
+    wait_cycles(STORE_SETTLE);
+  end
   if (!l2_data_inject(word, 1'b1)) begin
     check_fail($sformatf("block %010h not found in the L2 tags", block));
     return;
   end
   probe_chunk(INJECTOR, word, err);
-  if (!err) check_fail($sformatf("read of the poisoned sector at %010h succeeded", word));
-  probe_chunk(INJECTOR, block + 128, err);
-  if (err) check_fail($sformatf("read of the clean line %010h of the block failed", block + 128));
-  maint_range(1, block, block + 256, done, failed);
-  if (done) begin
-    if (code_in_memory(RAS_SURFACE, block) != `THB_ZCODE_RAW) begin
-      check_fail($sformatf("block %010h with a poisoned sector stored with code %0h", block,
-                           code_in_memory(RAS_SURFACE, block)));
-    end
-    if (!mem_poisoned(word)) check_fail($sformatf("write-back of %010h carried no poison", word));
+  if (dirty && !err) check_fail($sformatf("read of the poisoned sector at %010h succeeded", word));
+  if (!dirty && err) begin
+    check_fail($sformatf("read of %010h with a double-bit word in a clean managed block failed",
+                         word));
   end
-  probe_chunk(INJECTOR, word, err);
-  if (!err) check_fail($sformatf("read of the poisoned sector at %010h after the flush succeeded", word));
-  expect_record(INJ_L2_DATA_DOUBLE_DIRTY, SOURCE_L2_DATA, int'(slice_of(block)), word, 7, 39, 1'b1,
-                1'b1);
+  probe_chunk(INJECTOR, other, err);
+  if (err) check_fail($sformatf("read of the other line %010h of the block failed", other));
+  if (dirty) begin
+    maint_range(1, block, block + 256, done, failed);
+    if (done) begin
+      if (code_in_memory(RAS_SURFACE, block) != `THB_ZCODE_RAW) begin
+        check_fail($sformatf("block %010h with a poisoned sector stored with code %0h", block,
+                             code_in_memory(RAS_SURFACE, block)));
+      end
+      if (!mem_poisoned(word)) check_fail($sformatf("write-back of %010h carried no poison", word));
+    end
+    probe_chunk(INJECTOR, word, err);
+    if (!err) begin
+      check_fail($sformatf("read of the poisoned sector at %010h after the flush succeeded", word));
+    end
+  end
+  expect_record(dirty ? INJ_L2_DATA_DOUBLE_DIRTY : INJ_L2_DATA_DOUBLE_CLEAN, SOURCE_L2_DATA,
+                int'(slice_of(block)), word, 7, 39, 1'b1, dirty);
 endtask
 
 // A write of one half of a managed block fails, so the whole block is quarantined
@@ -1467,6 +1726,7 @@ task automatic request_age_watch();
       end else if (cycle - first_open[uid] > HANG_CYCLES) begin
         $display("OPEN slice %0d %s", slice_of(model.open[uid].addr),
                  model.describe(model.open[uid]));
+        error_figures(1);
         $fatal(1, "hang: request %0d open for %0d cycles in phase %s", uid,
                cycle - first_open[uid], phase);
       end
@@ -1474,77 +1734,151 @@ task automatic request_age_watch();
   end
 endtask
 
+function automatic int checked_total();
+  int total;
+  total = 0;
+  foreach (inject_count[k]) total += inject_count[k];
+  return total;
+endfunction
+
+function automatic int unlogged_total();
+  int total;
+  total = 0;
+  foreach (inject_missing[k]) total += inject_missing[k];
+  return total;
+endfunction
+
+function automatic void error_figures(int hangs);
+  $display("FIGURE errors.injections_checked %0d", checked_total());
+  $display("FIGURE errors.silent_corruptions %0d", silent_count);
+  $display("FIGURE errors.false_errors %0d", false_error_count);
+  $display("FIGURE errors.unlogged %0d", unlogged_total());
+  $display("FIGURE errors.hangs %0d", hangs);
+  $display("FIGURE errors.not_injected %0d", inject_lost);
+endfunction
+
 task automatic error_round_setup();
   apb_write(REG_MEM_TIMEOUT, 32'(TIMEOUT_UNITS));
   apb_write(REG_IRQ_ENABLE, 32'h1F);
   program_ras_surface();
 endtask
 
+// One lane injects until the round or the run has its share
+task automatic injection_lane(int c, int target, int per_round);
+  while ((round_claimed < per_round) && (run_claimed < target)) begin
+    round_claimed++;
+    run_claimed++;
+    inject_one(random_kind(), c);
+    collect_model_errors();
+    last_progress = cycle;
+  end
+  lanes_running--;
+endtask
+
+// Rounds of random traffic on the low clusters while each of the top `lanes`
+// clusters injects into its own fresh lines, so several injections are in
+// flight on different sets. Each round ends with the record match and a reset
+// in traffic.
 task automatic error_run();
   int target;
   int per_round;
+  int lanes;
+  int depth;
+  int first_lane;
   int round;
   longint run_begun;
-  int checked = 0;
-  int unlogged = 0;
   addr_t latent;
   addr_t stalled;
   target = 200;
   void'($value$plusargs("injections=%d", target));
-  per_round = 24;
+  per_round = 96;
   void'($value$plusargs("per_round=%d", per_round));
+  lanes = 4;
+  void'($value$plusargs("lanes=%d", lanes));
+  depth = 2;
+  void'($value$plusargs("traffic_depth=%d", depth));
+  if ((lanes < 1) || (lanes > CLUSTERS - 1)) $fatal(1, "+lanes=%0d out of 1 to %0d", lanes, CLUSTERS - 1);
+  first_lane = CLUSTERS - lanes;
   errors_verbose = $test$plusargs("errors_verbose");
   round = 0;
   run_begun = cycle;
   inject_serial = 0;
+  inject_lost = 0;
+  inject_skipped = 0;
   foreach (inject_count[k]) begin
     inject_count[k] = 0;
     inject_missing[k] = 0;
   end
+  foreach (lock_held[i]) lock_held[i] = 1'b0;
   silent_count = 0;
   false_error_count = 0;
   model.hold_errors = 1'b1;
+  $display("[%0d] error run: %0d injections, %0d a round, lanes on clusters %0d to %0d, traffic depth %0d",
+           cycle, target, per_round, first_lane, CLUSTERS - 1, depth);
   fork
     request_age_watch();
   join_none
-  while (inject_serial < target) begin
+  while (checked_total() < target) begin
     phase = $sformatf("errors round %0d", round);
     error_round_setup();
     random_setup(1'b1);
-    for (int c = 0; c < INJECTOR; c++) core_knobs(c, $urandom_range(50), 50 + $urandom_range(50));
-    core_knobs(INJECTOR, 0, 100);
-    zb_knobs(INJECTOR, 0, 0, 100);
+    for (int c = 0; c < first_lane; c++) core_knobs(c, $urandom_range(50), 50 + $urandom_range(50));
+    for (int c = first_lane; c < CLUSTERS; c++) begin
+      core_knobs(c, 0, 100);
+      zb_knobs(c, 0, 0, 100);
+    end
     traffic_stop = 1'b0;
     fork
       begin
         while (!traffic_stop) begin
           @(posedge clk);
-          for (int c = 0; c < INJECTOR; c++) begin
-            if (core_queued(c) < 4) random_core_op(c, 1'b0);
+          for (int c = 0; c < first_lane; c++) begin
+            if (core_queued(c) < depth) random_core_op(c, 1'b0);
             if ((zb_queued(c) < 2) && ($urandom_range(3) == 0)) random_zb_op(c);
           end
         end
       end
     join_none
     if (round == 0) begin
-      case_dirty_block_double();
+      case_block_double(1'b1, 0);
+      case_block_double(1'b1, 1);
+      case_block_double(1'b0, 0);
+      case_block_double(1'b0, 1);
       case_block_half_fails();
       case_timeout_then_store();
       case_tag_double_pending();
       collect_model_errors();
-    end
-    phase = $sformatf("errors round %0d injections", round);
-    for (int i = 0; (i < per_round) && (inject_serial < target); i++) begin
-      inject_one(random_kind());
-      collect_model_errors();
       drain_records();
-      last_progress = cycle;
     end
+
+    // Lanes take their clusters in turn when they start
+    phase = $sformatf("errors round %0d injections", round);
+    round_claimed = 0;
+    run_claimed = checked_total();
+    lane_next = first_lane;
+    lanes_running = lanes;
+    record_generation++;
+    fork
+      record_poll();
+    join_none
+    for (int l = 0; l < lanes; l++) begin
+      fork
+        begin
+          int c;
+          c = lane_next;
+          lane_next++;
+          injection_lane(c, target, per_round);
+        end
+      join_none
+    end
+    while (lanes_running > 0) @(posedge clk);
+    record_generation++;
     traffic_stop = 1'b1;
     wait_all_idle();
     wait_cycles(100);
     collect_model_errors();
     match_records();
+    quarantine_sweep();
 
     // A latent error in a dirty line and a read stalled past the timeout,
     // then a reset in traffic
@@ -1590,15 +1924,9 @@ task automatic error_run();
       collect_model_errors();
     end
     round++;
-    checked = 0;
-    unlogged = 0;
-    foreach (inject_count[k]) begin
-      checked += inject_count[k];
-      unlogged += inject_missing[k];
-    end
-    $display("ROUND %0d done at cycle %0d: %0d injections checked, %0d silent corruptions, %0d false errors, %0d not logged, %0d records, %0d check failures",
-             round, cycle, checked, silent_count, false_error_count, unlogged, total_records,
-             check_errors.size());
+    $display("ROUND %0d done at cycle %0d: %0d injections checked, %0d silent corruptions, %0d false errors, %0d not logged, %0d not injected, %0d records, %0d check failures",
+             round, cycle, checked_total(), silent_count, false_error_count, unlogged_total(),
+             inject_lost, total_records, check_errors.size());
   end
   random_setup(1'b0);
   collect_model_errors();
@@ -1609,9 +1937,9 @@ task automatic error_run();
     $display("INJECTIONS %-26s %6d, not logged %0d", kind.name(), inject_count[k],
              inject_missing[k]);
   end
-  $display("FIGURE injections %0d checked of %0d serials in %0d rounds, silent corruptions %0d, false errors %0d, not logged %0d, records read %0d, cycles %0d",
-           checked, inject_serial, round, silent_count, false_error_count, unlogged, total_records,
-           cycle - run_begun);
+  $display("[%0d] error run: %0d rounds, %0d cycles, %0d serials, %0d skipped for want of a fresh block, %0d records read",
+           cycle, round, cycle - run_begun, inject_serial, inject_skipped, total_records);
+  error_figures(0);
 endtask
 
 // =============================================================================
