@@ -25,10 +25,30 @@ written to an 8-entry beat FIFO, and the verdict is written to a 4-entry
 verdict FIFO with the fourth beat. The first three beats of a block leave as
 soon as they are in the beat FIFO, and the fourth leaves only when its verdict
 is at the head of the verdict FIFO, so the output poison and the zeroing of
-the last beat of a poisoned block are driven from registers. The L2 slice
-installs a block only after its fourth beat, so it never uses the data of a
-block that failed. A beat is issued to the lanes only when the beat FIFO has room for
-it and for every beat already in the lanes, so the lanes never stall.
+the last beat of a poisoned block are driven from registers. A beat is issued
+to the lanes only when the beat FIFO has room for it and for every beat
+already in the lanes, so the lanes never stall.
+
+With the parameter ``WHOLE_VERDICT`` set, every beat of a block waits until
+the verdict of its block is at the head of the verdict FIFO, and every beat
+carries the verdict on ``m_poison`` and is zero when the block failed. The L2
+slice sets it, because it answers the read that caused a fill from the first
+two beats before the fourth one leaves. The parameters are listed below.
+
+.. list-table:: Parameters
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``TAG_WIDTH``
+     - 8
+     - Width of the tag carried from ``s_tag`` to ``m_tag``
+   * - ``WHOLE_VERDICT``
+     - 0
+     - 0: only the fourth beat waits for the verdict and carries it.
+       1: every beat waits for the verdict and carries it
 
 Every lane keeps its own copy of the beat select and the block mode, and the
 beat FIFO is split into 16 slices of 32 bits with their own pointers. A single
@@ -153,7 +173,9 @@ that finds the decode register free.
 
 The first output beat is therefore valid in cycle t1 + 5 for every code and
 format, and the last in cycle t1 + 8, against the limit of t1 + 9 set by the
-depth codec specification.
+depth codec specification. With ``WHOLE_VERDICT`` set, the four beats leave
+in cycles t1 + 8 to t1 + 11, the first one with the verdict of the block, which
+is still within the limit.
 
 4. Timing
 =========

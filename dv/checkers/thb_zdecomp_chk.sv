@@ -4,7 +4,8 @@
 // =============================================================================
 
 module thb_zdecomp_chk #(
-    parameter int TAG_WIDTH = 8
+    parameter int TAG_WIDTH     = 8,
+    parameter int WHOLE_VERDICT = 0
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -89,7 +90,8 @@ module thb_zdecomp_chk #(
       (m_valid && out_index != 2'd0) |-> (m_beat == block_first + out_index));
 
   a_poison_last_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) (m_valid && !m_last) |-> !m_poison);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_valid && !m_last && (WHOLE_VERDICT == 0)) |-> !m_poison);
 
   a_poison_zero_data :
   assert property (@(posedge clk) disable iff (!rst_n) (m_valid && m_poison) |-> (m_data == '0));
@@ -150,7 +152,8 @@ module thb_zdecomp_chk #(
 endmodule
 
 bind thb_zdecomp thb_zdecomp_chk #(
-    .TAG_WIDTH(TAG_WIDTH)
+    .TAG_WIDTH    (TAG_WIDTH),
+    .WHOLE_VERDICT(WHOLE_VERDICT)
 ) u_thb_zdecomp_chk (
     .clk            (clk),
     .rst_n          (rst_n),

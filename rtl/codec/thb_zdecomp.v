@@ -6,7 +6,8 @@
 `include "thb_defs.vh"
 
 module thb_zdecomp #(
-    parameter TAG_WIDTH = 8
+    parameter TAG_WIDTH     = 8,
+    parameter WHOLE_VERDICT = 0
 ) (
     input  wire                 clk,
     input  wire                 rst_n,
@@ -547,10 +548,13 @@ module thb_zdecomp #(
   // the last beat waits until the verdict has been written to the verdict
   // FIFO. This saves three cycles of fill latency. Taking the verdict from
   // the FIFO, never from the lane checks of the same cycle, keeps the
-  // 34-input check OR out of the output path.
-  wire head_poison = verdict_entry[0] & out_side[OUT_LAST];
+  // 34-input check OR out of the output path. With WHOLE_VERDICT set, every
+  // beat waits for the verdict and carries it, so a user can forward the
+  // first beats of a block before the last one leaves.
+  wire hold_beat = (WHOLE_VERDICT != 0) | out_side[OUT_LAST];
+  wire head_poison = verdict_entry[0] & hold_beat;
 
-  assign m_valid = running_reg & out_valid & (verdict_valid | ~out_side[OUT_LAST]);
+  assign m_valid = running_reg & out_valid & (verdict_valid | ~hold_beat);
   assign out_pop = m_valid & m_ready;
   assign verdict_pop = out_pop & out_side[OUT_LAST];
 
