@@ -60,14 +60,15 @@ The slice ``thb_l2_slice`` serves one quarter of the physical address space
      - Line fields of the trackers (way, sectors, poison, code, staging
        slot), their decide-stage view and the memory read address
    * - ``thb_l2_trk_fill``
-     - Routing of fill and decoded beats to the array, the staging slots
-       and the non-allocating read beats
+     - Routing of fill and decoded beats to the array, the staging slots,
+       the non-allocating read beats and the forwarded decoded beats
    * - ``thb_l2_trk_pool``
      - 64 wait entries and their list links
    * - ``thb_l2_dq``
      - Data command engine and wait-data RAM
    * - ``thb_l2_out``
-     - Response hold RAM and beats, acknowledgements, system barrier queue
+     - Response hold RAM and beats (array, forwarded decoded, atomic and
+       non-allocating fill beats), acknowledgements, system barrier queue
    * - ``thb_l2_data``
      - Data array, four banks with SECDED
    * - ``thb_l2_atomic``
@@ -386,8 +387,9 @@ Its states are listed below.
 Each tracker also holds its line address and way, the fetched sector span,
 the generation and page type, a fill error flag, the copy of the pending
 entry's valid, dirty and poison bits, the sectors written by its waiters, the
-head and tail of its wait and park lists, and the count of its ``FILL`` and
-``LINE`` operations between A and D.
+head and tail of its wait and park lists, the count of its ``FILL`` and
+``LINE`` operations between A and D, and for a pair fill whether its
+allocating read was answered from the decoded beats.
 
 Non-allocating read table
 -------------------------
@@ -506,7 +508,9 @@ array before any later reader of the line, and costs no tag access. The
 operation that leaves the list empty, with no other ``FILL`` or ``LINE`` of
 the tracker between A and D, writes the final entry from the tracker's copy
 and clears pending. A line read miss costs three tag accesses (read, pending
-write, final write) and a whole-line write miss two.
+write, final write) and a whole-line write miss two. A pair fill whose
+allocating read was answered from the decoded beats queues no array read
+for it (Section Forwarding).
 
 A fill from an older generation serves its waiters from the array and then
 clears the entry, so it never sets valid. A fill with ``m_fill_err`` answers
@@ -606,7 +610,8 @@ command of the stage offered in the previous cycle still waits for the
 array.
 
 The response port (``thb_l2_out``) takes one beat a cycle: an array read beat
-first, then an atomic result, then a fill beat of a non-allocating read. It writes the beat
+first, then a forwarded beat of a pair fill, then an atomic result, then a
+fill beat of a non-allocating read. It writes the beat
 into a hold RAM of two rows per wait entry (``thb_ram_1r1w``, 128 rows of 526
 bits) and sends a response only when all of its beats are held, so the beats
 of one response leave back to back. This is needed because the two halves of
@@ -849,12 +854,17 @@ A pair tracker takes its steps in the order below.
    read.
    The decoded beats go to the data array's side queues, with the line of
    the allocating request first, ahead of raw fill beats, and the fourth
-   one sends the block write, which completes the fill. The decompressor sends the verdict of
-   a block with its fourth beat.
+   one sends the block write, which completes the fill. The decompressor
+   runs with ``WHOLE_VERDICT`` set, so every beat leaves only once the
+   verdict of its block is known and carries it.
+#. The two beats of the allocating request's line also go to the response
+   port (forwarding below), so that request does not wait for the block
+   write, the ``FILL`` operation and the array read.
 #. A RAW block has no code to check, so it passes the decompressor. Its
    four rows leave from the RAM output on consecutive cycles, the line of
    the allocating request first, each with the poison of its own sectors
-   (``m_beat_sectors``). A RAW block waits while a decoded block is leaving,
+   (``m_beat_sectors``), and its first two beats are forwarded in the same
+   way. A RAW block waits while a decoded block is leaving,
    and once its first beat is offered it leaves whole, so the beats of two
    blocks never interleave. The tracker poisons those sectors of the line
    alone, so a block stored raw with a poisoned sector is read back with an
@@ -885,6 +895,60 @@ its tracker offers ``FILL``. The tracker checker asserts both
 A failed pair fill installs nothing when no waiting write was merged, and
 otherwise installs both lines valid, dirty and poisoned in all eight
 sectors.
+
+Forwarding
+----------
+
+A pair tracker allocated by a client request keeps that request's wait
+entry. Each decoded or RAW beat of the request's line is offered to the
+response port together with its array write, and leaves only when both can
+take it. The response port looks up the entry and takes the beat when the
+request is a read, is not the second part of a 256-byte read, and asks for
+the beat's half. It then writes the beat into the hold RAM as it would an
+array read beat, with an error when the block failed its checks or, for a
+RAW block, when an asked sector of the half is poisoned. The beats of a
+failed block are zero. Because the decompressor sends every beat with the
+verdict, the response of a block that fails is never sent without its error.
+Beats that are not taken (a write or atomic, the other half of a 64-byte read)
+are dropped, and the array write still takes them.
+
+A taken beat sets the tracker's ``served`` flag, which the decide stage sees
+in the tracker information (``THB_TI_SERVED``). The ``FILL`` operation of a
+served tracker queues no array read and marks the entry's own work done,
+and the rest of the operation (final entry, ``LINE`` operations of the other
+waiters) is unchanged. The read-out of a forwarded beat counts the beat but
+does not finish the entry, because the ``FILL`` operation may still have to
+read the entry's list link. The entry is freed once both have happened.
+Every later waiter of the block, including the second part of a 256-byte
+read, is still served from the array behind the block write.
+
+The response of a forwarded 64-byte read leaves three cycles after the
+decompressor's first beat: the hold RAM write, the read of the response
+queue and hold RAM, and the output register. The cycles between the last
+payload beat and the first response beat of a coded block are listed below,
+for a block that enters the decompressor in the cycle of its last payload
+beat with the response queue empty.
+
+.. list-table:: Cycles from the last payload beat to the response
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Cycle
+     - Step
+   * - t
+     - Last payload beat written to the staging slot; the block enters
+       the decompressor (``direct``)
+   * - t + 1 to t + 7
+     - Decode, lane operands, lane sums, beat FIFO, verdict FIFO
+   * - t + 8
+     - First beat and verdict leave the decompressor, hold RAM write, item
+       queued
+   * - t + 9
+     - Response queue head, hold RAM read
+   * - t + 10
+     - Response register
+   * - t + 11
+     - Response beat on ``m_rsp_*``
 
 Metadata cache connections
 --------------------------
@@ -1366,6 +1430,14 @@ failed.
        is cached by a read of the block beside it, and a plain line of the
        same set read alone. The first response beats are printed as
        ``FIGURE fill latency`` lines against the target of 12 cycles
+   * - Reads answered from decoded beats (run ``depth``)
+     - One miss of each size (32, 64, 128 and 256 bytes) to blocks with a
+       reserved code and to coded blocks with a poisoned payload granule,
+       each answered with an error, to RAW blocks with one poisoned sector,
+       where only the chunk of that sector fails, and to good blocks with a
+       partial write waiting behind the read and a 256-byte read after it.
+       The run fails when fewer than 16 beats were taken from the decoded
+       beats
    * - Managed evictions under set pressure (run ``depth``)
      - 80 blocks of a D32F and a D24 surface in four sets, written three
        times at block, line, chunk or sector grain from random clusters with

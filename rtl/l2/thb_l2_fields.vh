@@ -173,7 +173,8 @@
 `define THB_TI_POISON_HI_LSB  60
 `define THB_TI_POISON_HI_MSB  63
 `define THB_TI_BLOCK          64
-`define THB_TI_W              65
+`define THB_TI_SERVED         65
+`define THB_TI_W              66
 
 // =============================================================================
 // Tracker allocation, decide stage to trackers

@@ -31,12 +31,22 @@ module thb_l2_out #(
     input  wire [               1:0] s_na_chunk,
     input  wire [   `THB_BEAT_W-1:0] s_na_data,
     input  wire                      s_na_err,
+    // Decoded beats of the line asked by a pair fill's first request
+    input  wire                      s_fwd_valid,
+    output wire                      s_fwd_ready,
+    input  wire [`THB_L2_WAIT_W-1:0] s_fwd_entry,
+    input  wire [               1:0] s_fwd_chunk,
+    input  wire [   `THB_BEAT_W-1:0] s_fwd_data,
+    input  wire                      s_fwd_err,
+    input  wire [               1:0] s_fwd_sectors,
+    output wire                      fwd_taken,
     // Wait entry lookup
     output wire [`THB_L2_WAIT_W-1:0] rsp_entry,
     input  wire [     `THB_WD_W-1:0] rsp_desc,
     input  wire [               2:0] rsp_left,
     output wire                      beat_done_valid,
     output wire [`THB_L2_WAIT_W-1:0] beat_done_entry,
+    output wire                      beat_done_fwd,
     // Acknowledgement sources
     input  wire                      s_wack_valid,
     input  wire [              10:0] s_wack_info,
@@ -88,6 +98,8 @@ module thb_l2_out #(
   // ===========================================================================
 
   wire                     rd_beat;
+  wire                     take_fwd;
+  wire                     fwd_want;
   wire                     take_na;
   wire                     beat_valid;
   wire                     skip_beat;
@@ -101,19 +113,24 @@ module thb_l2_out #(
   wire                     is_atomic;
   wire [`THB_POISON_W-1:0] asked_words;
 
-  // The old word of an atomic goes to the atomic unit, not to a response
+  // The old word of an atomic goes to the atomic unit, not to a response.
+  // Array beats come first, then decoded beats, then the other port.
   assign rd_beat = s_rd_valid && !s_rd_dest[`THB_DEST_EVICT] && !s_rd_dest[`THB_DEST_ATOMIC];
-  assign s_na_ready = !rd_beat;
-  assign take_na = s_na_valid && !rd_beat;
-  assign beat_valid = (rd_beat && !refetch_beat && !skip_beat) || take_na;
-  assign rsp_entry = rd_beat ? s_rd_dest[`THB_DEST_ENTRY_MSB:`THB_DEST_ENTRY_LSB] : s_na_entry;
+  assign s_fwd_ready = !rd_beat;
+  assign take_fwd = s_fwd_valid && !rd_beat;
+  assign s_na_ready = !rd_beat && !s_fwd_valid;
+  assign take_na = s_na_valid && s_na_ready;
+  assign beat_valid = (rd_beat && !refetch_beat && !skip_beat) || (take_fwd && fwd_want) || take_na;
+  assign rsp_entry = rd_beat ? s_rd_dest[`THB_DEST_ENTRY_MSB:`THB_DEST_ENTRY_LSB] :
+      (s_fwd_valid ? s_fwd_entry : s_na_entry);
 
   assign is_atomic = (rsp_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_ATOMIC);
-  assign beat_data = rd_beat ? s_rd_data : s_na_data;
-  assign beat_half = rd_beat ? s_rd_half : s_na_chunk[0];
-  assign beat_chunk = rd_beat ? {rsp_desc[`THB_WD_ADDR_LSB+7], s_rd_half} : s_na_chunk;
+  assign beat_data = rd_beat ? s_rd_data : (s_fwd_valid ? s_fwd_data : s_na_data);
+  assign beat_half = rd_beat ? s_rd_half : (s_fwd_valid ? s_fwd_chunk[0] : s_na_chunk[0]);
+  assign beat_chunk = rd_beat ? {rsp_desc[`THB_WD_ADDR_LSB+7], s_rd_half} :
+      (s_fwd_valid ? s_fwd_chunk : s_na_chunk);
   assign beat_err = rd_beat ? (s_rd_dest[`THB_DEST_ERR] || (|(s_rd_word_double & asked_words))) :
-      s_na_err;
+      (s_fwd_valid ? (s_fwd_err || (|(s_fwd_sectors & asked_sectors))) : s_na_err);
 
   // A sector read returns its sector and zero in the other half
   assign sector_read = (rsp_desc[`THB_WD_SIZE_MSB:`THB_WD_SIZE_LSB] == `THB_SIZE_32);
@@ -153,6 +170,22 @@ module thb_l2_out #(
   assign block = (part_size == `THB_SIZE_256);
   assign second_part = rsp_desc[`THB_WD_PART];
   assign primary = rsp_desc[`THB_WD_PRIMARY_MSB:`THB_WD_PRIMARY_LSB];
+
+  // Decoded beats
+  // A decoded beat answers the request only when that request is a read,
+  // not the second part of a 256-byte read, and asks for the beat's half.
+  // Other beats are taken and dropped, and the fill operation then serves
+  // the request from the array as before.
+  wire       fwd_read;
+  wire       fwd_half_asked;
+  wire [1:0] asked_sectors;
+
+  assign fwd_read = (rsp_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_READ) &&
+      !rsp_desc[`THB_WD_PART];
+  assign fwd_half_asked = two_beats || (rsp_desc[`THB_WD_ADDR_LSB+6] == s_fwd_chunk[0]);
+  assign fwd_want = fwd_read && fwd_half_asked;
+  assign fwd_taken = take_fwd && fwd_want;
+  assign asked_sectors = !sector_read ? 2'b11 : (rsp_desc[`THB_WD_ADDR_LSB+5] ? 2'b10 : 2'b01);
 
   assign part_done = beat_valid && (!two_beats || half_seen_reg[rsp_entry]);
   assign block_other_done = block_seen_reg[primary];
@@ -326,9 +359,27 @@ module thb_l2_out #(
   assign send_entry = ((item_kind == ITEM_BLOCK) && step_reg[1]) ? item_second : item_first;
   assign hold_rd_addr = {send_entry, (item_kind != ITEM_BEAT) && step_reg[0]};
 
-  // The wait entry stays allocated until its last beat is read out
+  // The wait entry stays allocated until its last beat is read out. A part
+  // answered by decoded beats is also finished by its fill operation, which
+  // may come before or after the read-out, so its beats do not finish it.
+  reg [WAITS-1:0] fwd_entry_reg;
+
+  integer d;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fwd_entry_reg <= {WAITS{1'b0}};
+    end else begin
+      for (d = 0; d < WAITS; d = d + 1) begin
+        if (beat_valid && (rsp_entry == d[WAIT_W-1:0])) begin
+          fwd_entry_reg[d] <= !rd_beat && s_fwd_valid;
+        end
+      end
+    end
+  end
+
   assign beat_done_valid = item_valid;
   assign beat_done_entry = send_entry;
+  assign beat_done_fwd   = fwd_entry_reg[send_entry];
 
   reg send_reg;
   reg send_last_reg;

@@ -244,6 +244,15 @@ module thb_l2_slice #(
   wire [                   2:0] rsp_left;
   wire                          beat_done_valid;
   wire [            WAIT_W-1:0] beat_done_entry;
+  wire                          beat_done_fwd;
+  wire                          fwd_valid;
+  wire                          fwd_ready;
+  wire [            WAIT_W-1:0] fwd_entry;
+  wire [                   1:0] fwd_chunk;
+  wire [       `THB_BEAT_W-1:0] fwd_data;
+  wire                          fwd_err;
+  wire [                   1:0] fwd_sectors;
+  wire                          fwd_taken;
   wire                          wack_valid;
   wire [            INFO_W-1:0] wack_info;
   wire                          bar_push;
@@ -1084,6 +1093,14 @@ module thb_l2_slice #(
       .sib_grant          (sib_grant),
       .sib_hit            (match_hit),
       .sib_id             (match_id),
+      .m_fwd_valid        (fwd_valid),
+      .m_fwd_ready        (fwd_ready),
+      .m_fwd_entry        (fwd_entry),
+      .m_fwd_chunk        (fwd_chunk),
+      .m_fwd_data         (fwd_data),
+      .m_fwd_err          (fwd_err),
+      .m_fwd_sectors      (fwd_sectors),
+      .fwd_taken          (fwd_taken),
       .m_na_valid         (trk_na_valid),
       .m_na_ready         (trk_na_ready),
       .m_na_entry         (trk_na_entry),
@@ -1094,7 +1111,8 @@ module thb_l2_slice #(
       .rsp_desc           (rsp_desc),
       .rsp_left           (rsp_left),
       .beat_done_valid    (beat_done_valid),
-      .beat_done_entry    (beat_done_entry)
+      .beat_done_entry    (beat_done_entry),
+      .beat_done_fwd      (beat_done_fwd)
   );
 
   // ===========================================================================
@@ -1317,11 +1335,20 @@ module thb_l2_slice #(
       .s_na_chunk      (na_chunk),
       .s_na_data       (na_data),
       .s_na_err        (na_err),
+      .s_fwd_valid     (fwd_valid),
+      .s_fwd_ready     (fwd_ready),
+      .s_fwd_entry     (fwd_entry),
+      .s_fwd_chunk     (fwd_chunk),
+      .s_fwd_data      (fwd_data),
+      .s_fwd_err       (fwd_err),
+      .s_fwd_sectors   (fwd_sectors),
+      .fwd_taken       (fwd_taken),
       .rsp_entry       (rsp_entry),
       .rsp_desc        (rsp_desc),
       .rsp_left        (rsp_left),
       .beat_done_valid (beat_done_valid),
       .beat_done_entry (beat_done_entry),
+      .beat_done_fwd   (beat_done_fwd),
       .s_wack_valid    (wack_valid),
       .s_wack_info     (wack_info),
       .s_wack_err      (wack_err),

@@ -544,6 +544,10 @@ module thb_l2_tag_act (
           ti[`THB_TI_WAY_MSB:`THB_TI_WAY_LSB];
       if ((kind == KIND_FILL) && na_line) begin
         mac_valid = 1'b0;
+      end else if ((kind == KIND_FILL) && ti[`THB_TI_SERVED]) begin
+        // Answered by the decoded beats already
+        mac_valid = 1'b0;
+        cmd_own_done = 1'b1;
       end else if (is_read) begin
         mac[`THB_MAC_RD] = 1'b1;
         mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = req_halves;

@@ -154,6 +154,15 @@ module thb_l2_trk #(
     input  wire                       sib_grant,
     input  wire                       sib_hit,
     input  wire [  `THB_L2_WBB_W-1:0] sib_id,
+    // Decoded beats that answer the first request of a pair fill
+    output wire                       m_fwd_valid,
+    input  wire                       m_fwd_ready,
+    output wire [ `THB_L2_WAIT_W-1:0] m_fwd_entry,
+    output wire [                1:0] m_fwd_chunk,
+    output wire [    `THB_BEAT_W-1:0] m_fwd_data,
+    output wire                       m_fwd_err,
+    output wire [                1:0] m_fwd_sectors,
+    input  wire                       fwd_taken,
     // Non-allocating read beats
     output wire                       m_na_valid,
     input  wire                       m_na_ready,
@@ -166,7 +175,8 @@ module thb_l2_trk #(
     output wire [      `THB_WD_W-1:0] rsp_desc,
     output wire [                2:0] rsp_left,
     input  wire                       beat_done_valid,
-    input  wire [ `THB_L2_WAIT_W-1:0] beat_done_entry
+    input  wire [ `THB_L2_WAIT_W-1:0] beat_done_entry,
+    input  wire                       beat_done_fwd
 );
 
   localparam TRKS = `THB_L2_TRACKERS;
@@ -254,6 +264,7 @@ module thb_l2_trk #(
       .own_done        (cmd_own_done),
       .beat_done       (beat_done_valid),
       .beat_done_entry (beat_done_entry),
+      .beat_done_fwd   (beat_done_fwd),
       .wdone           (wdone_valid),
       .wdone_entry     (wdone_entry),
       .next_we         (next_we),
@@ -473,6 +484,15 @@ module thb_l2_trk #(
       .s_dec_sectors      (s_dec_sectors),
       .s_dec_last         (s_dec_last),
       .dec_set            (line_reg[s_dec_trk][11:3]),
+      .dec_hi             (line_reg[s_dec_trk][0]),
+      .m_fwd_valid        (m_fwd_valid),
+      .m_fwd_ready        (m_fwd_ready),
+      .m_fwd_entry        (m_fwd_entry),
+      .m_fwd_chunk        (m_fwd_chunk),
+      .m_fwd_data         (m_fwd_data),
+      .m_fwd_err          (m_fwd_err),
+      .m_fwd_sectors      (m_fwd_sectors),
+      .fwd_taken          (fwd_taken),
       .m_na_valid         (m_na_valid),
       .m_na_ready         (m_na_ready),
       .m_na_entry         (m_na_entry),

@@ -7,6 +7,8 @@
 `include "l2/thb_l2_fields.vh"
 
 module thb_l2_trk_fill (
+    input  wire                       dec_fwd,
+    input  wire [ `THB_L2_WAIT_W-1:0] dec_own,
     input  wire [                8:0] dec_set,
     input  wire [                2:0] dec_way,
     input  wire [                3:0] fill_fetch,
@@ -23,6 +25,7 @@ module thb_l2_trk_fill (
     input  wire [                1:0] fill_zfmt,
     input  wire                       m_block_ready,
     input  wire                       m_fw_ready,
+    input  wire                       m_fwd_ready,
     input  wire                       m_na_ready,
     input  wire [                1:0] na_left,
     input  wire                       nodata_hi,
@@ -34,6 +37,8 @@ module thb_l2_trk_fill (
     input  wire [    `THB_BEAT_W-1:0] s_dec_data,
     input  wire [                1:0] s_dec_index,
     input  wire                       s_dec_last,
+    input  wire                       s_dec_poison,
+    input  wire [                1:0] s_dec_sectors,
     input  wire [  `THB_L2_TRK_W-1:0] s_dec_trk,
     input  wire                       s_dec_valid,
     input  wire [                1:0] s_fill_chunk,
@@ -52,6 +57,12 @@ module thb_l2_trk_fill (
     output wire                       m_free_valid,
     output wire [      `THB_FW_W-1:0] m_fw_data,
     output wire                       m_fw_valid,
+    output wire [                1:0] m_fwd_chunk,
+    output wire [    `THB_BEAT_W-1:0] m_fwd_data,
+    output wire [ `THB_L2_WAIT_W-1:0] m_fwd_entry,
+    output wire                       m_fwd_err,
+    output wire [                1:0] m_fwd_sectors,
+    output wire                       m_fwd_valid,
     output wire [                1:0] m_na_chunk,
     output wire [    `THB_BEAT_W-1:0] m_na_data,
     output wire [ `THB_L2_WAIT_W-1:0] m_na_entry,
@@ -89,11 +100,21 @@ module thb_l2_trk_fill (
       {{4{s_fill_sector_valid[1]}}, {4{s_fill_sector_valid[0]}}});
 
   // Cached fill: masked array write of the fetched sectors. Decoded beats of
-  // a pair go first.
+  // a pair go first. A decoded beat of the asked line also goes to the
+  // response port, so it leaves only when both can take it.
   wire fill_push;
   wire pair_ready;
+  wire dec_go;
 
-  assign m_fw_valid = s_dec_valid || (s_fill_valid && !fill_na && !fill_pair);
+  assign dec_go = s_dec_valid && (!dec_fwd || m_fwd_ready);
+  assign m_fwd_valid = s_dec_valid && dec_fwd && m_fw_ready;
+  assign m_fwd_entry = dec_own;
+  assign m_fwd_chunk = s_dec_index;
+  assign m_fwd_data = s_dec_data;
+  assign m_fwd_err = s_dec_poison;
+  assign m_fwd_sectors = s_dec_sectors;
+
+  assign m_fw_valid = dec_go || (!s_dec_valid && s_fill_valid && !fill_na && !fill_pair);
   assign m_fw_data = s_dec_valid ? {
     s_dec_last,
     s_dec_trk,
@@ -112,7 +133,7 @@ module thb_l2_trk_fill (
     {{SECTOR_BYTES{fill_sectors[1]}}, {SECTOR_BYTES{fill_sectors[0]}}},
     s_fill_data
   };
-  assign s_dec_ready = m_fw_ready;
+  assign s_dec_ready = m_fw_ready && (!dec_fwd || m_fwd_ready);
 
   // Payload of a pair into its staging slot; the last beat queues the block
   assign fill_push = s_fill_valid && fill_pair && s_fill_last && !s_fill_err;

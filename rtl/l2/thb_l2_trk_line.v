@@ -98,6 +98,16 @@ module thb_l2_trk_line #(
     input  wire [                1:0] s_dec_sectors,
     input  wire                       s_dec_last,
     input  wire [                8:0] dec_set,
+    input  wire                       dec_hi,
+    // Decoded beats that answer the first request of a pair fill
+    output wire                       m_fwd_valid,
+    input  wire                       m_fwd_ready,
+    output wire [ `THB_L2_WAIT_W-1:0] m_fwd_entry,
+    output wire [                1:0] m_fwd_chunk,
+    output wire [    `THB_BEAT_W-1:0] m_fwd_data,
+    output wire                       m_fwd_err,
+    output wire [                1:0] m_fwd_sectors,
+    input  wire                       fwd_taken,
     // Non-allocating read beats
     output wire                       m_na_valid,
     input  wire                       m_na_ready,
@@ -135,6 +145,8 @@ module thb_l2_trk_line #(
   reg  [       1:0] need_reg      [0:TRKS-1];
   reg  [       1:0] sent_reg      [0:TRKS-1];
   reg  [  TRKS-1:0] block_reg;
+  reg  [  TRKS-1:0] fwd_ok_reg;
+  reg  [  TRKS-1:0] served_reg;
   wire [  TRKS-1:0] sib_wdone;
 
   genvar g;
@@ -163,6 +175,7 @@ module thb_l2_trk_line #(
   // ===========================================================================
 
   assign d_trk_info = {
+    served_reg[d_trk],
     block_reg[d_trk],
     poison_hi_reg[d_trk],
     written_hi_reg[d_trk],
@@ -202,6 +215,8 @@ module thb_l2_trk_line #(
   thb_l2_trk_fill u_fill (
       .dec_set            (dec_set),
       .dec_way            (way_reg[s_dec_trk][3:1]),
+      .dec_fwd            (fwd_ok_reg[s_dec_trk] && (s_dec_index[1] == dec_hi)),
+      .dec_own            (own_reg[s_dec_trk]),
       .fill_fetch         (~valid_reg[fill_trk]),
       .fill_hi            (fill_hi),
       .fill_na            (fill_na),
@@ -227,6 +242,8 @@ module thb_l2_trk_line #(
       .s_dec_data         (s_dec_data),
       .s_dec_index        (s_dec_index),
       .s_dec_last         (s_dec_last),
+      .s_dec_poison       (s_dec_poison),
+      .s_dec_sectors      (s_dec_sectors),
       .s_dec_trk          (s_dec_trk),
       .s_dec_valid        (s_dec_valid),
       .s_fill_chunk       (s_fill_chunk),
@@ -245,6 +262,13 @@ module thb_l2_trk_line #(
       .m_free_valid       (m_free_valid),
       .m_fw_data          (m_fw_data),
       .m_fw_valid         (m_fw_valid),
+      .m_fwd_chunk        (m_fwd_chunk),
+      .m_fwd_data         (m_fwd_data),
+      .m_fwd_entry        (m_fwd_entry),
+      .m_fwd_err          (m_fwd_err),
+      .m_fwd_ready        (m_fwd_ready),
+      .m_fwd_sectors      (m_fwd_sectors),
+      .m_fwd_valid        (m_fwd_valid),
       .m_na_chunk         (m_na_chunk),
       .m_na_data          (m_na_data),
       .m_na_entry         (m_na_entry),
@@ -283,6 +307,28 @@ module thb_l2_trk_line #(
           wwait2_reg[t] <= sib_hit && !(mem_wdone_valid && (mem_wdone_id == sib_id));
         end else if (sib_wdone[t]) begin
           wwait2_reg[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // A pair fill whose first request is a client's may answer it from the
+  // decoded beats. The fill operation then skips the array read.
+  always @(posedge clk) begin : forward_state
+    integer t;
+
+    if (!rst_n) begin
+      fwd_ok_reg <= {TRKS{1'b0}};
+      served_reg <= {TRKS{1'b0}};
+    end else begin
+      for (t = 0; t < TRKS; t = t + 1) begin
+        if ((cmd_alloc && (alloc_trk == t[TRK_W-1:0])) ||
+            (cmd_reuse && (cmd_trk == t[TRK_W-1:0]))) begin
+          fwd_ok_reg[t] <= cmd_alloc && cmd_alloc_info[`THB_TA_PAIR] &&
+              !cmd_alloc_info[`THB_TA_BLOCK] && !cmd_alloc_info[`THB_TA_NA];
+          served_reg[t] <= 1'b0;
+        end else if (fwd_taken && (s_dec_trk == t[TRK_W-1:0])) begin
+          served_reg[t] <= 1'b1;
         end
       end
     end

@@ -54,6 +54,7 @@ module thb_l2_trk_pool (
     input  wire                      own_done,
     input  wire                      beat_done,
     input  wire [`THB_L2_WAIT_W-1:0] beat_done_entry,
+    input  wire                      beat_done_fwd,
     input  wire                      wdone,
     input  wire [`THB_L2_WAIT_W-1:0] wdone_entry,
     // List links
@@ -273,7 +274,9 @@ module thb_l2_trk_pool (
         if (wdone && (wdone_entry == e[WAIT_W-1:0])) begin
           own_done_reg[e] <= 1'b1;
         end
-        if (beat_done && (beat_done_entry == e[WAIT_W-1:0]) && (part_left_reg[e] == 2'd1)) begin
+        // A part answered by decoded beats is finished by its fill operation
+        if (beat_done && !beat_done_fwd && (beat_done_entry == e[WAIT_W-1:0]) &&
+            (part_left_reg[e] == 2'd1)) begin
           own_done_reg[e] <= 1'b1;
         end
       end

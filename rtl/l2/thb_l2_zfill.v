@@ -356,7 +356,8 @@ module thb_l2_zfill (
   assign feed_poison = pres_reg ? image_poison : direct_poison;
 
   thb_zdecomp #(
-      .TAG_WIDTH(TRK_W)
+      .TAG_WIDTH    (TRK_W),
+      .WHOLE_VERDICT(1)
   ) u_zdecomp (
       .clk(clk),
       .rst_n(rst_n),
