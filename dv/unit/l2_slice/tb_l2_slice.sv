@@ -2858,6 +2858,32 @@ module tb_l2_slice;
     end
   end
 
+  // Fill path trace, with +fill_trace: memory read requests, fill beats,
+  // decompressor input and output, forwarded beats, data commands and
+  // response beats
+  bit fill_trace = 1'b0;
+
+  initial fill_trace = $test$plusargs("fill_trace");
+
+  always @(posedge clk) begin
+    if (rst_n && fill_trace) begin
+      if (u_dut.trk_out_rd_valid) $display("[%0d] trace memory read", cycle);
+      if (u_dut.trk_in_fill_valid && u_dut.trk_in_fill_ready) begin
+        $display("[%0d] trace fill beat chunk %0d last %b", cycle, u_dut.trk_in_fill_chunk,
+                 u_dut.trk_in_fill_last);
+      end
+      if (u_dut.u_zpath.u_zfill.u_zdecomp.s_valid && u_dut.u_zpath.u_zfill.u_zdecomp.s_ready) begin
+        $display("[%0d] trace decoder in", cycle);
+      end
+      if (u_dut.dec_valid && u_dut.dec_ready) begin
+        $display("[%0d] trace decoded beat %0d", cycle, u_dut.dec_index);
+      end
+      if (u_dut.fwd_taken) $display("[%0d] trace forwarded beat", cycle);
+      if (u_dut.fill_done_valid) $display("[%0d] trace fill done", cycle);
+      if (m_rsp_valid) $display("[%0d] trace response beat", cycle);
+    end
+  end
+
   // Eviction trace of the managed path, with +zev_trace
   bit zev_trace = 1'b0;
 
@@ -3249,6 +3275,102 @@ module tb_l2_slice;
     u_mem.set_backpressure(90, 90, 90, 90, 90);
   endtask
 
+  // Reads answered from the decoded beats of a pair fill. Each block is read
+  // once, by a miss of one size: a reserved code, a coded block with a
+  // poisoned payload granule and a RAW block with one poisoned sector, then
+  // good blocks with a write waiting behind the first read.
+  longint fwd_beats = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.fwd_taken) fwd_beats++;
+  end
+
+  function automatic logic [39:0] size_offset(logic [1:0] size);
+    case (size)
+      `THB_SIZE_32: return 40'd160;
+      `THB_SIZE_64: return 40'd64;
+      `THB_SIZE_128: return 40'd128;
+      default: return 40'd0;
+    endcase
+  endfunction
+
+  task automatic case_fill_forward();
+    logic [39:0] a;
+    logic [3:0] code;
+    logic [1:0] sizes[4];
+    longint beats0;
+    $display("case: reads answered from decoded beats");
+    sizes  = '{`THB_SIZE_32, `THB_SIZE_64, `THB_SIZE_128, `THB_SIZE_256};
+    beats0 = fwd_beats;
+    thb_zcodec_stim_pkg::cases.delete();
+    thb_zcodec_stim_pkg::add_planes(`THB_ZFMT_D24);
+
+    // Every block and its code are in memory before the first read caches
+    // their code line. Sets 300 to 303 hold a reserved code, 310 to 313 a
+    // coded block with a poisoned payload granule, 320 to 323 a RAW block
+    // with sector 1 poisoned and 330 to 333 good blocks.
+    foreach (sizes[k]) begin
+      a = block_addr(2, 14, 9'(300 + k));
+      preset_code(a, 4'h9);
+      error_blocks[a] = 1'b1;
+
+      a = block_addr(2, 14, 9'(310 + k));
+      code = store_encoded(a, thb_zcodec_stim_pkg::cases[0].block);
+      if (code == `THB_ZCODE_RAW || code == `THB_ZCODE_CLEAR) begin
+        $fatal(1, "MISMATCH forward case block stored with code %0d", code);
+      end
+      u_mem.backdoor_set_poison(a + 40'd8, 1'b1);
+      error_blocks[a] = 1'b1;
+
+      a = block_addr(2, 14, 9'(320 + k));
+      code = store_encoded(a, random_data());
+      if (code != `THB_ZCODE_RAW) $fatal(1, "MISMATCH random block stored with code %0d", code);
+      u_mem.backdoor_set_poison(a + 40'd40, 1'b1);
+      error_chunks[a[39:6]] = 1'b1;
+
+      a = block_addr(2, 14, 9'(330 + k));
+      void'(store_encoded(a, thb_zcodec_stim_pkg::cases[k%thb_zcodec_stim_pkg::cases.size()].block));
+    end
+
+    // A block that fails its checks answers every read with an error
+    foreach (sizes[k]) begin
+      a = block_addr(2, 14, 9'(300 + k));
+      read(k, `THB_MTYPE_AGENT, 1'b0, sizes[k], a + size_offset(sizes[k]));
+      a = block_addr(2, 14, 9'(310 + k));
+      read(k + 4, `THB_MTYPE_AGENT, 1'b0, sizes[k], a + size_offset(sizes[k]));
+    end
+    wait_idle();
+
+    // A RAW block fails only in the chunk of its poisoned sector
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_32, block_addr(2, 14, 9'd320) + 40'd32);
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, block_addr(2, 14, 9'd321) + 40'd64);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, block_addr(2, 14, 9'd322));
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, block_addr(2, 14, 9'd323));
+    wait_idle();
+
+    // Good blocks: a write waits behind the first read, then the whole block
+    // is read again
+    foreach (sizes[k]) begin
+      a = block_addr(2, 14, 9'(330 + k));
+      read(k, `THB_MTYPE_AGENT, 1'b0, sizes[k], a + size_offset(sizes[k]));
+      write_partial(k + 4, `THB_MTYPE_AGENT, `THB_SIZE_64, a + (size_offset(sizes[k]) & ~40'd63));
+    end
+    wait_idle();
+    foreach (sizes[k]) begin
+      read(k, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, block_addr(2, 14, 9'(330 + k)));
+    end
+    wait_idle();
+
+    for (int k = 0; k < 4; k++) begin
+      u_mem.backdoor_set_poison(block_addr(2, 14, 9'(310 + k)) + 40'd8, 1'b0);
+      u_mem.backdoor_set_poison(block_addr(2, 14, 9'(320 + k)) + 40'd40, 1'b0);
+    end
+    $display("reads answered from decoded beats: %0d beats", fwd_beats - beats0);
+    if (fwd_beats - beats0 < 16) begin
+      $fatal(1, "MISMATCH only %0d beats answered from decoded beats", fwd_beats - beats0);
+    end
+  endtask
+
   // Decoded blocks a cycle with every depth read missing
   longint dec_blocks = 0;
   longint dec_first = 0;
@@ -3600,6 +3722,7 @@ module tb_l2_slice;
     if ($test$plusargs("depth")) begin
       setup_surfaces();
       case_fill_latency_codes();
+      case_fill_forward();
       case_evict_pressure();
       case_codec_rate();
       case_compressor_rate();
