@@ -21,6 +21,8 @@ module thb_l2_tag_chk (
     input logic                              r_valid_reg,
     input logic [                       1:0] kb_count_reg,
     input logic                              m_mac_valid,
+    input logic [              `THB_MAC_W-1:0] m_mac_data,
+    input logic                              respin_now,
     input logic [                       3:0] mac_count,
     input logic [`THB_L2_WAYS*`THB_TE_W-1:0] d_row,
     input logic                              decided,
@@ -146,6 +148,36 @@ module thb_l2_tag_chk (
   a_managed_pairs_whole :
   assert property (@(posedge clk) disable iff (!rst_n) (decided && d_read) |-> pairs_ok);
 
+  // The compressor side pairs managed eviction beats by their order, so the
+  // line 0 written back by a respin must be followed by line 1 of the same
+  // block before any other managed eviction of the slice
+  logic                     managed_ev;
+  logic                     half_open_reg;
+  logic [`THB_L2_SET_W-1:0] half_set_reg;
+  logic [              2:0] half_pair_reg;
+
+  always_comb managed_ev = m_mac_valid && m_mac_data[`THB_MAC_EV] && m_mac_data[`THB_MAC_EV_MANAGED];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      half_open_reg <= 1'b0;
+    end else if (managed_ev) begin
+      half_open_reg <= respin_now;
+      half_set_reg  <= m_mac_data[`THB_MAC_SET_MSB:`THB_MAC_SET_LSB];
+      half_pair_reg <= m_mac_data[`THB_MAC_EV_WAY_MSB:`THB_MAC_EV_WAY_LSB+1];
+    end
+  end
+
+  a_respin_line0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (managed_ev && respin_now) |-> !m_mac_data[`THB_MAC_EV_WAY_LSB]);
+
+  a_respin_completed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (managed_ev && half_open_reg) |->
+      (!respin_now && m_mac_data[`THB_MAC_SET_MSB:`THB_MAC_SET_LSB] == half_set_reg &&
+       m_mac_data[`THB_MAC_EV_WAY_MSB:`THB_MAC_EV_WAY_LSB] == {half_pair_reg, 1'b1}));
+
   a_request_hold :
   assert property (@(posedge clk) disable iff (!rst_n) (s_in_valid && !s_in_ready) |=> s_in_valid);
 
@@ -175,6 +207,8 @@ bind thb_l2_tag thb_l2_tag_chk u_thb_l2_tag_chk (
     .r_valid_reg      (r_valid_reg),
     .kb_count_reg     (kb_count_reg),
     .m_mac_valid      (m_mac_valid),
+    .m_mac_data       (m_mac_data),
+    .respin_now       (respin_now),
     .mac_count        (mac_count),
     .d_row            (d_row),
     .decided          (decided),
