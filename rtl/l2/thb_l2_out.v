@@ -100,6 +100,7 @@ module thb_l2_out #(
   wire                     rd_beat;
   wire                     take_fwd;
   wire                     fwd_want;
+  wire [              1:0] asked_sectors;
   wire                     take_na;
   wire                     beat_valid;
   wire                     skip_beat;
@@ -176,9 +177,8 @@ module thb_l2_out #(
   // not the second part of a 256-byte read, and asks for the beat's half.
   // Other beats are taken and dropped, and the fill operation then serves
   // the request from the array as before.
-  wire       fwd_read;
-  wire       fwd_half_asked;
-  wire [1:0] asked_sectors;
+  wire fwd_read;
+  wire fwd_half_asked;
 
   assign fwd_read = (rsp_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_READ) &&
       !rsp_desc[`THB_WD_PART];
