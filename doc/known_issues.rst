@@ -25,27 +25,25 @@ The units and features below are not in the shipped build yet.
    * - Figures at the cluster ports: compressed against raw fill, codec rate
        with all depth traffic missing
      - Printed by ``top.depth`` on seed 1 in the last CI rehearsal and
-       missed. The compressed fill is 10 cycles slower than a raw one
+       missed. The compressed fill was 10 cycles slower than a raw one
        (167 cycles) for RAW, 11 for the one-beat codes, 11 and 12 for
-       PX_4X4 and OFS12, 13 for OFS16 and 14 for D16 OFS12 (target 12). In
-       the window of a full L2 with every block read and write missing, the
-       decompressor rate is 0.080 to 0.082 blocks a cycle per slice and the
-       compressor rate 0.047 to 0.048 (target 0.25). At the slice
-       (``depth`` run of ``l2_slice``, seed 1) the fill figures are the same
-       and the decoder takes 4.49 cycles a block (4.00 in the default run),
-       the compressor 13.37 on a flush all. A compressed fill waits about
-       four cycles for its code before the payload read, and eight for the
-       decoder, against a raw fill. Forwarding the decoded beats of the
-       requested line to the response, with the response held for the
-       verdict, would remove the array write and read that follow and bring
-       every code within the target. On the compressor side each dirty
-       managed block takes two decide passes of the walk (the even line by
-       a respin, the odd one 5 cycles later), and about 11 cycles pass
-       between one set's last eviction and the next set's first. The
-       top-level decompressor figure counts 256-byte reads, and 0.25 blocks
-       a cycle of them is the whole of a slice's response port (one 64-byte
-       beat a cycle), so the decoder rate there is also bound by the
-       response port.
+       PX_4X4 and OFS12, 13 for OFS16 and 14 for D16 OFS12 (target 12).
+       The read that starts a pair fill is now answered from the decoded
+       beats of its line, and at the slice (``depth`` run of ``l2_slice``,
+       seeds 1 to 3) every code is within 1 cycle of a plain line (RAW 6
+       cycles faster, D16 OFS12 1 slower). The top-level figure has not been
+       measured on this revision. In the window of a full L2 with every
+       block read and write missing, the decompressor rate is 0.080 to 0.082
+       blocks a cycle per slice and the compressor rate 0.047 to 0.048
+       (target 0.25). At the slice the decoder takes 4.38 cycles a block in
+       the ``depth`` run (4.00 in the default run) and the compressor 13.37
+       on a flush all. On the compressor side each dirty managed block takes
+       two decide passes of the walk (the even line by a respin, the odd one
+       5 cycles later), and about 11 cycles pass between one set's last
+       eviction and the next set's first. The top-level decompressor figure
+       counts 256-byte reads, and 0.25 blocks a cycle of them is the whole of
+       a slice's response port (one 64-byte beat a cycle), so the decoder
+       rate there is also bound by the response port.
    * - Depth run of the top-level test (``top.depth``) fails
      - Seed 1 in the last CI rehearsal (400 s at ``-O1``) runs every phase
        to its end with seven failed checks: the six compressed fill samples
@@ -809,6 +807,10 @@ Weaknesses and Unmeasured Figures
    * - The corner edge case covers the diagonal where only d = 1 gives
        monotone break points, not its mirror where only d = 0 does
      - The mirrored block has not been derived by hand
+   * - The decompressor unit test runs with ``WHOLE_VERDICT`` at 0 only
+     - The slice sets it to 1, and that mode (every beat held for the
+       verdict and poisoned with it) is checked by the slice test and the
+       bound checker only
    * - ``thb_meta_chk``, ``thb_zcomp_chk`` and the common checkers
        (``dv/checkers/common.f``) are not bound in the top-level test
      - Not in the top-level checker list. Binding them may show assertion

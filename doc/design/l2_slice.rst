@@ -759,7 +759,13 @@ The decide stage allocates one WBB entry and orders one eviction. When the
 two ways given up both hold dirty lines, the operation is respun: the even
 line is written back and left valid and clean, and the operation and those
 behind it in R and C are replayed through the kill replay buffer without an
-error event. The replay then evicts the odd line alone. A respin takes a WBB
+error event. The replay then evicts the odd line alone. The kill replay
+buffer is granted ahead of every other source, so no operation is decided
+between the respin and its replay, which sees the same row, pseudo-LRU state
+and surface and therefore gives up the same pair. The compressor side relies
+on this, because it pairs the two lines of a block by their order, and the
+tag checker asserts that the next managed eviction after a respin is line 1
+of the same block (``a_respin_completed``). A respin takes a WBB
 entry outside the admission reservation, so it is made only while the free
 WBB entries exceed the reservations by three (``wbb_spare``), and otherwise
 the operation is replayed unchanged.
@@ -1186,9 +1192,9 @@ The decide stage holds the longest path: a 2-to-1 entry mux, 16 tag compares,
 a 16-way priority choice and the new-row mux. The pipeline adds four cycles
 from arbitration to the data macro. No synthesis has been run.
 
-The figures below were measured with the slice testbench, built with the
-command of the repository conventions and run with
-``+verilator+rand+reset+2 +verilator+seed+N``.
+The figures below were measured with the slice testbench
+(``make test TESTS=l2_slice``), built with the command of the repository
+conventions and run with ``+verilator+rand+reset+2 +verilator+seed+N``.
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -1216,16 +1222,17 @@ command of the repository conventions and run with
      - 3
    * - First response beat of a 64-byte read miss, compressed block (P1_8X8,
        D16) against a plain line, 60-cycle memory latency
-     - 102 against 91 cycles, 11 behind, seed 1
+     - 89 against 91 cycles, 2 ahead, seed 1
      - 12 behind
    * - First response beat of a 64-byte read miss, every code of every
        format against a plain line, 60-cycle memory latency (run ``depth``),
        seed 1
-     - RAW 10 behind, one-beat codes 11, two-beat codes 12, OFS16 13,
-       D16 OFS12 14
+     - Against 91 cycles: RAW 6 ahead, one-beat codes 2 ahead, PX_4X4 1 or
+       2 ahead, OFS12 1 ahead (D16 1 behind), OFS16 even. Worst 1 behind,
+       seeds 1 to 3
      - 12 behind
    * - Decoder rate with every depth read missing, seed 1
-     - 4.00 cycles a block in the default run, 4.49 in run ``depth``
+     - 4.00 cycles a block in the default run, 4.38 in run ``depth``
      - 4 cycles a block
    * - Compressor rate on the write-backs of a flush all of 64 dirty blocks
        (run ``depth``), seed 1

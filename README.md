@@ -89,11 +89,11 @@ Each figure below was printed by the named test, run by `make test`.
 | L2 slice hit bandwidth, eight clusters streaming 64-byte reads | 64 bytes a cycle | 64.0 | `l2_slice` |
 | Tag accesses for a line read miss | at most 3 | 3 | `l2_slice` |
 | Tag accesses for a managed block read miss | at most 3 | 4 (missed) | `l2_slice` |
-| Compressed (P1_8X8, D16) against raw fill at the slice, first response beat | at most 12 cycles slower | 11 slower, 102 against 91 cycles, seed 1 | `l2_slice` |
+| Compressed (P1_8X8, D16) against raw fill at the slice, first response beat | at most 12 cycles slower | 2 faster, 89 against 91 cycles, seed 1 | `l2_slice` |
 | Decompressor rate at the slice, every depth read missing | one block every 4 cycles | 4.00 cycles a block on seed 1 | `l2_slice` |
-| Decompressor rate at the slice, every depth read missing, depth run | one block every 4 cycles | 4.49 cycles a block on seed 1 (missed) | `l2_slice.depth` |
+| Decompressor rate at the slice, every depth read missing, depth run | one block every 4 cycles | 4.38 cycles a block on seed 1 (missed) | `l2_slice.depth` |
 | Compressor rate at the slice, write-backs of a flush all | one block every 4 cycles | 13.37 cycles a block on seed 1 (missed) | `l2_slice.depth` |
-| Compressed against raw fill at the slice, every code of every format, first response beat, seed 1 | at most 12 cycles slower | RAW 10, one- and two-beat codes 11 and 12, OFS16 13, D16 OFS12 14 (missed) | `l2_slice.depth` |
+| Compressed against raw fill at the slice, every code of every format, first response beat, seed 1 | at most 12 cycles slower | RAW 6 faster, one-beat codes 2 faster, PX_4X4 and OFS12 1 or 2 faster, OFS16 even, D16 OFS12 1 slower | `l2_slice.depth` |
 | Compressed against raw fill at the cluster port, every code of every format, first response beat, seed 1 | at most 12 cycles slower | RAW 10, one-beat codes 11, PX_4X4 and OFS12 11 and 12, OFS16 13, D16 OFS12 14 (missed) | `top.depth` |
 | Decompressor and compressor rate per slice, L2 full and every depth access missing, seed 1 | 0.25 blocks a cycle | 0.080 to 0.082, and 0.047 to 0.048 (missed) | `top.depth` |
 | Reset to `init_done`, slice | within 1,024 cycles | 513 | `l2_slice` |
