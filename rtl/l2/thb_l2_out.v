@@ -175,8 +175,8 @@ module thb_l2_out #(
   // Decoded beats
   // A decoded beat answers the request only when that request is a read,
   // not the second part of a 256-byte read, and asks for the beat's half.
-  // Other beats are taken and dropped, and the fill operation then serves
-  // the request from the array as before.
+  // Other beats are taken and dropped. A request that takes none of them is
+  // served by its fill operation from the array as before.
   wire fwd_read;
   wire fwd_half_asked;
 
