@@ -942,7 +942,7 @@ beat with the response queue empty.
    * - Cycle
      - Step
    * - t
-     - Last payload beat written to the staging slot; the block enters
+     - Last payload beat written to the staging slot, and the block enters
        the decompressor (``direct``)
    * - t + 1 to t + 7
      - Decode, lane operands, lane sums, beat FIFO, verdict FIFO
