@@ -5,7 +5,10 @@
 
 `include "thb_defs.vh"
 
-module tb_zdecomp;
+// WHOLE_VERDICT is set by the zdecomp_whole test, which wraps this one
+module tb_zdecomp #(
+    parameter int WHOLE_VERDICT = 0
+);
 
   import thb_zcodec_ref_pkg::*;
   import thb_zcodec_stim_pkg::*;
@@ -24,6 +27,7 @@ module tb_zdecomp;
   localparam int CORRUPT_TRIES = 8;
   localparam int CORRUPT_TARGETS = 9;
   localparam real TARGET_RATE = 0.25;
+  localparam string CASE_PREFIX = (WHOLE_VERDICT != 0) ? "zdecomp_whole" : "zdecomp";
 
   logic             clk;
   logic             rst_n;
@@ -45,7 +49,8 @@ module tb_zdecomp;
   logic [TAG_W-1:0] m_tag;
 
   thb_zdecomp #(
-      .TAG_WIDTH(TAG_W)
+      .TAG_WIDTH    (TAG_W),
+      .WHOLE_VERDICT(WHOLE_VERDICT)
   ) dut (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -248,7 +253,7 @@ module tb_zdecomp;
     };
     $display("MISMATCH at cycle %0d\n%s", cycle, text);
     if (case_file_count == 0) void'($system("mkdir -p build/zcodec/cases"));
-    path = $sformatf("build/zcodec/cases/zdecomp_%0d.txt", case_file_count);
+    path = $sformatf("build/zcodec/cases/%s_%0d.txt", CASE_PREFIX, case_file_count);
     fd   = $fopen(path, "w");
     if (fd != 0) begin
       $fwrite(fd, "%s", text);
@@ -310,6 +315,7 @@ module tb_zdecomp;
         longint  limit;
         int      code;
         int      fmt;
+        bit      verdict_beat;
 
         if (expect_q.size() == 0)
           $fatal(1, "zdecomp: output beat with no block sent at cycle %0d", cycle);
@@ -319,13 +325,17 @@ module tb_zdecomp;
         seen = seen_block;
         t_first = (first_valid_cycle < 0) ? cycle : first_valid_cycle;
 
-        // Beat order, data and poison
+        // Beat order, data and poison. The beats that carry the verdict (the
+        // fourth, or all four with WHOLE_VERDICT) must be poisoned and zero
+        // exactly when the model fails the block.
         want_beat = it.line ? (out_beat + 2) % 4 : out_beat;
+        verdict_beat = (WHOLE_VERDICT != 0) || (out_beat == 3);
         seen[512*want_beat+:512] = m_data;
         if (m_beat !== 2'(want_beat)) what = $sformatf("beat %0d, expected %0d", m_beat, want_beat);
         else if (m_last !== (out_beat == 3)) what = "m_last";
-        else if (m_poison !== (it.want.fail && (out_beat == 3))) what = "poison";
-        else if ((!it.want.fail || (out_beat == 3)) && (m_data !== beat_of(it.want.block, want_beat)))
+        else if (m_poison !== (it.want.fail && verdict_beat))
+          what = $sformatf("poison on output beat %0d", out_beat);
+        else if ((!it.want.fail || verdict_beat) && (m_data !== beat_of(it.want.block, want_beat)))
           what = $sformatf("data of beat %0d", want_beat);
         else if (m_tag !== it.tag) what = "tag";
         else if (it.has_original && m_data !== beat_of(it.original, want_beat))
@@ -741,8 +751,8 @@ module tb_zdecomp;
     build_corrupt_items();
     build_invalid_items();
     if (missing_pairs() != 0) $fatal(1, "zdecomp: a code and format has no model payload");
-    $display("zdecomp: %0d model payloads, %0d corrupted or invalid", model_items,
-             items.size() - model_items);
+    $display("zdecomp: WHOLE_VERDICT %0d, %0d model payloads, %0d corrupted or invalid",
+             WHOLE_VERDICT, model_items, items.size() - model_items);
 
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
