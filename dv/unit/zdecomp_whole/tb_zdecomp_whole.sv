@@ -5,8 +5,6 @@
 
 module tb_zdecomp_whole;
 
-  tb_zdecomp #(
-      .WHOLE_VERDICT(1)
-  ) u_test ();
+  tb_zdecomp #(.WHOLE_VERDICT(1)) u_test ();
 
 endmodule
