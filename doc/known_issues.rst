@@ -807,10 +807,6 @@ Weaknesses and Unmeasured Figures
    * - The corner edge case covers the diagonal where only d = 1 gives
        monotone break points, not its mirror where only d = 0 does
      - The mirrored block has not been derived by hand
-   * - The decompressor unit test runs with ``WHOLE_VERDICT`` at 0 only
-     - The slice sets it to 1, and that mode (every beat held for the
-       verdict and poisoned with it) is checked by the slice test and the
-       bound checker only
    * - ``thb_meta_chk``, ``thb_zcomp_chk`` and the common checkers
        (``dv/checkers/common.f``) are not bound in the top-level test
      - Not in the top-level checker list. Binding them may show assertion

@@ -1052,54 +1052,73 @@ The table below gives the state of each test of this plan. The codec tests
 ``tb_zcomp``, ``tb_zdecomp``, ``tb_zcomp_smoke`` and ``tb_zdecomp_smoke`` are
 described in the depth codec verification plan.
 
+``tb_zdecomp_whole`` (``dv/unit/zdecomp_whole/``) runs the ``tb_zdecomp``
+testbench with ``WHOLE_VERDICT`` set on ``thb_zdecomp`` and on its bound
+checker, the mode in which the L2 slice uses the decompressor. The items,
+phases and checks are those of ``tb_zdecomp``, except that every beat carries
+the verdict. Every beat of a block that the reference codec fails must be
+poisoned with zero data, and every beat of a block that it passes must be
+clean and equal to the reference. Beat order, the t1 + 9 latency limit and
+the rate of one block every four cycles are checked as in the default mode.
+
 .. table:: Test state
 
-   ==================  =========================================================
-   Test                State
-   ==================  =========================================================
-   ``tb_ref_model``    Runs today and passes on seed 1 (101 cases).
-   ``tb_top``          Runs against ``thb_top`` in ten runs. ``targets``
-                       passes on seed 1 (1,588 s on a loaded host). The
-                       others are listed in the known failures until they
-                       pass, with their results in the known issues.
-   ``tb_top``,         Run on seeds 1, 2 and 3 at the CI length against
-   run ``errors``      main with the checks above, and fails (known
-                       failure). Each seed checked 13 injections with no
-                       silent corruption, no false error and no hang. Both
-                       tag double-bit cases find no pending line on every
-                       seed, so they inject nothing and leave no record.
-                       Seed 3 also leaves two reserved codes and one dirty
-                       double-bit without a record. The results are listed
-                       in the known issues.
-   ``tb_top``,         Seeds 1 and 2 (8,192 lines of pressure, build at
-   run ``depth``       ``-O0``, about 55 cycles a second) had reached the
-                       codec rate walk when their results were recorded,
-                       with six compressed fill samples over the target
-                       and no other failed check (known issues). The codec
-                       rate window and the last phases have not been run
-                       to the end. Listed in the known failures as
-                       ``top.depth``.
-   ``tb_top``,         Run on seed 1 in the merged block. ``litmus_delays``
-   ``maint_cmds``,     passes. ``maint_cmds`` passes flush and invalidate by
-   ``litmus_delays``   range and whole and fails after the fast clear and
-                       on decompress in place (known failure). Not rerun
-                       since decompress in place was built and the test
-                       reads metadata through the owner's port.
-   ``tb_top``,         Passes on seeds 1 and 2. The run does not print
-   ``release_race``    which of the two orders each case took.
-   ``tb_top``,         Run on seed 1 against main, and against main with the
-   ``hazards``         slice fixes of the hazard review merged. The state of
-                       each case is listed in the known issues.
-   ``tb_top``,         Outside CI (``make errors-full``), started once on
-   full ``errors``     a loaded host with the build of the error checks
-                       above at ``-O0``, seeds 1 to 3 side by side. After 21
-                       minutes every seed was in the random injections of
-                       its first round (seed 3 at cycle 32,065) with the
-                       same failures as its CI run, no silent corruption,
-                       no false error and no hang. No round had ended, so
-                       no injection is counted yet and the figure of 10,000
-                       is not reached.
-   ==================  =========================================================
+   ====================  =========================================================
+   Test                  State
+   ====================  =========================================================
+   ``tb_ref_model``      Runs today and passes on seed 1 (101 cases).
+   ``tb_zdecomp_whole``  Passes on seeds 1 to 5 (5,848 to 5,949 blocks a
+                         seed, 3,206 to 3,344 of them poisoned). The first
+                         beat left at t1 + 8 for every code and format, and
+                         every code and format ran at 0.2500 blocks a cycle.
+                         Two planted faults in copies of the RTL fail on
+                         seed 1 at the first poisoned block. With only the
+                         fourth beat poisoned, the testbench's poison check
+                         fails. With only the fourth beat zeroed,
+                         ``a_poison_zero_data`` fails, and with assertions
+                         off the testbench's data check does.
+   ``tb_top``            Runs against ``thb_top`` in ten runs. ``targets``
+                         passes on seed 1 (1,588 s on a loaded host). The
+                         others are listed in the known failures until they
+                         pass, with their results in the known issues.
+   ``tb_top``,           Run on seeds 1, 2 and 3 at the CI length against
+   run ``errors``        main with the checks above, and fails (known
+                         failure). Each seed checked 13 injections with no
+                         silent corruption, no false error and no hang. Both
+                         tag double-bit cases find no pending line on every
+                         seed, so they inject nothing and leave no record.
+                         Seed 3 also leaves two reserved codes and one dirty
+                         double-bit without a record. The results are listed
+                         in the known issues.
+   ``tb_top``,           Seeds 1 and 2 (8,192 lines of pressure, build at
+   run ``depth``         ``-O0``, about 55 cycles a second) had reached the
+                         codec rate walk when their results were recorded,
+                         with six compressed fill samples over the target
+                         and no other failed check (known issues). The codec
+                         rate window and the last phases have not been run
+                         to the end. Listed in the known failures as
+                         ``top.depth``.
+   ``tb_top``,           Run on seed 1 in the merged block. ``litmus_delays``
+   ``maint_cmds``,       passes. ``maint_cmds`` passes flush and invalidate by
+   ``litmus_delays``     range and whole and fails after the fast clear and
+                         on decompress in place (known failure). Not rerun
+                         since decompress in place was built and the test
+                         reads metadata through the owner's port.
+   ``tb_top``,           Passes on seeds 1 and 2. The run does not print
+   ``release_race``      which of the two orders each case took.
+   ``tb_top``,           Run on seed 1 against main, and against main with the
+   ``hazards``           slice fixes of the hazard review merged. The state of
+                         each case is listed in the known issues.
+   ``tb_top``,           Outside CI (``make errors-full``), started once on
+   full ``errors``       a loaded host with the build of the error checks
+                         above at ``-O0``, seeds 1 to 3 side by side. After 21
+                         minutes every seed was in the random injections of
+                         its first round (seed 3 at cycle 32,065) with the
+                         same failures as its CI run, no silent corruption,
+                         no false error and no hang. No round had ended, so
+                         no injection is counted yet and the figure of 10,000
+                         is not reached.
+   ====================  =========================================================
 
 Mutant Equivalence
 ==================
