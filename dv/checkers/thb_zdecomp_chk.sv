@@ -67,13 +67,16 @@ module thb_zdecomp_chk #(
   logic [1:0] out_index;
   logic [1:0] block_first;
 
+  logic       block_poison;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       out_index <= 2'd0;
     end else if (m_valid && m_ready) begin
       out_index <= out_index + 2'd1;
       if (out_index == 2'd0) begin
-        block_first <= m_beat;
+        block_first  <= m_beat;
+        block_poison <= m_poison;
       end
     end
   end
@@ -92,6 +95,11 @@ module thb_zdecomp_chk #(
   a_poison_last_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
       (m_valid && !m_last && (WHOLE_VERDICT == 0)) |-> !m_poison);
+
+  // With the whole-block verdict every beat of a block carries its verdict
+  a_poison_whole_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_valid && out_index != 2'd0 && (WHOLE_VERDICT != 0)) |-> (m_poison == block_poison));
 
   a_poison_zero_data :
   assert property (@(posedge clk) disable iff (!rst_n) (m_valid && m_poison) |-> (m_data == '0));
