@@ -6,7 +6,8 @@
 `include "thb_defs.vh"
 
 module thb_zdecomp #(
-    parameter TAG_WIDTH = 8
+    parameter TAG_WIDTH     = 8,
+    parameter WHOLE_VERDICT = 0
 ) (
     input  wire                 clk,
     input  wire                 rst_n,
@@ -558,10 +559,13 @@ module thb_zdecomp #(
   // the last beat waits until the verdict has been written to the verdict
   // FIFO. This saves three cycles of fill latency. Taking the verdict from
   // the FIFO, never from the lane checks of the same cycle, keeps the
-  // 34-input check OR out of the output path.
-  wire head_poison = verdict_entry[VERDICT_BAD] & out_side[OUT_LAST];
+  // 34-input check OR out of the output path. With WHOLE_VERDICT set, every
+  // beat waits for the verdict and carries it, so a user can forward the
+  // first beats of a block before the last one leaves.
+  wire hold_beat = (WHOLE_VERDICT != 0) | out_side[OUT_LAST];
+  wire head_poison = verdict_entry[VERDICT_BAD] & hold_beat;
 
-  assign m_valid = running_reg & out_valid & (verdict_valid | ~out_side[OUT_LAST]);
+  assign m_valid = running_reg & out_valid & (verdict_valid | ~hold_beat);
   assign out_pop = m_valid & m_ready;
   assign verdict_pop = out_pop & out_side[OUT_LAST];
 
@@ -571,7 +575,7 @@ module thb_zdecomp #(
 
   // A block whose payload came poisoned was logged when memory returned it,
   // so only a failed check of a clean payload is reported as a new error
-  assign m_check_fail = head_poison & ~verdict_entry[VERDICT_POISONED];
+  assign m_check_fail = head_poison & out_side[OUT_LAST] & ~verdict_entry[VERDICT_POISONED];
   assign m_data = head_poison ? {BEAT_W{1'b0}} : out_data;
   assign m_tag = out_side[OUT_SIDE_W-1:3];
 
