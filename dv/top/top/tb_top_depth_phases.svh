@@ -260,6 +260,65 @@ always @(posedge clk) begin
 end
 
 // =============================================================================
+// Back-end port monitor
+// =============================================================================
+
+// Both codec figures are also counted where the clusters see them: block
+// read responses and write acknowledgements of the walk, by the slice of the
+// block. The stall and idle counts show whether the back ends or the block
+// set the pace.
+addr_t  zb_tag_addr         [CLUSTERS][64];
+int     zb_open             [CLUSTERS];
+longint rate_read_done      [PORTS];
+longint rate_write_acks     [PORTS];
+longint rate_offered        [CLUSTERS];
+longint rate_req_stall      [CLUSTERS];
+longint rate_beat_stall     [CLUSTERS];
+longint rate_req_idle       [CLUSTERS];
+longint rate_rsp_beats      [CLUSTERS];
+int     rate_open_max       [CLUSTERS];
+longint rate_mem_r_beats    [PORTS];
+longint rate_mem_w_beats    [PORTS];
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    foreach (zb_open[c]) zb_open[c] = 0;
+  end else begin
+    for (int c = 0; c < CLUSTERS; c++) begin
+      addr_t a;
+      int n;
+      if (s_zb_valid[c] && s_zb_ready[c]) begin
+        zb_tag_addr[c][int'(s_zb_tag[6*c+:6])] = s_zb_addr[40*c+:40];
+        zb_open[c]++;
+      end
+      if (s_zb_rsp_valid[c] && s_zb_rsp_ready[c] && s_zb_rsp_last[c]) begin
+        zb_open[c]--;
+        a = zb_tag_addr[c][int'(s_zb_rsp_tag[6*c+:6])];
+        n = surface_of(a);
+        if (rate_window && s_zb_rsp_write[c] && (n == RATE_WRITE)) rate_write_acks[slice_of(a)]++;
+        if (rate_window && !s_zb_rsp_write[c] && ((n == RATE_READ_A) || (n == RATE_READ_B))) begin
+          rate_read_done[slice_of(a)]++;
+        end
+      end
+      if (rate_window) begin
+        if (s_zb_valid[c] && s_zb_ready[c]) rate_offered[c]++;
+        if (s_zb_valid[c] && !s_zb_ready[c]) rate_req_stall[c]++;
+        if (s_zb_wvalid[c] && !s_zb_wready[c]) rate_beat_stall[c]++;
+        if (!s_zb_valid[c]) rate_req_idle[c]++;
+        if (s_zb_rsp_valid[c] && s_zb_rsp_ready[c]) rate_rsp_beats[c]++;
+        if (zb_open[c] > rate_open_max[c]) rate_open_max[c] = zb_open[c];
+      end
+    end
+    if (rate_window) begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (m_axi_rvalid[p] && m_axi_rready[p]) rate_mem_r_beats[p]++;
+        if (m_axi_wvalid[p] && m_axi_wready[p]) rate_mem_w_beats[p]++;
+      end
+    end
+  end
+end
+
+// =============================================================================
 // Surface set-up
 // =============================================================================
 
@@ -278,6 +337,27 @@ task automatic describe_surface(int n, logic [1:0] fmt, bit compress, int pitch,
   endcase
 endtask
 
+function automatic logic [31:0] surface_ctrl(int n);
+  return {26'd0, depth_format[n], 2'b00, depth_compress[n], 1'b1};
+endfunction
+
+// Every register of the entry, control last
+task automatic write_entry(int n);
+  addr_t base;
+  addr_t meta;
+  logic [15:0] entry;
+  base  = surface_base(n);
+  meta  = surface_meta(n);
+  entry = REG_SURFACE + 16'(n * 32);
+  apb_write(entry + 16'h04, {base[31:16], 16'h0000});
+  apb_write(entry + 16'h08, {24'd0, base[39:32]});
+  apb_write(entry + 16'h0C, {4'd0, 12'(depth_height[n]), 4'd0, 12'(depth_pitch[n])});
+  apb_write(entry + 16'h10, depth_clear[n]);
+  apb_write(entry + 16'h14, {meta[31:8], 8'h00});
+  apb_write(entry + 16'h18, {24'd0, meta[39:32]});
+  apb_write(entry + 16'h00, surface_ctrl(n));
+endtask
+
 task automatic program_surface(int n);
   addr_t base;
   addr_t meta;
@@ -288,20 +368,14 @@ task automatic program_surface(int n);
   base  = surface_base(n);
   meta  = surface_meta(n);
   entry = REG_SURFACE + 16'(n * 32);
-  ctrl  = {26'd0, depth_format[n], 2'b00, depth_compress[n], 1'b1};
+  ctrl  = surface_ctrl(n);
   size  = {4'd0, 12'(depth_height[n]), 4'd0, 12'(depth_pitch[n])};
 
   // Codes of every super-tile start as RAW
   groups = (surface_blocks(n) + 511) / 512;
   for (int i = 0; i < 256 * groups; i++) memory_poke(meta + addr_t'(i), 8'h00);
 
-  apb_write(entry + 16'h04, {base[31:16], 16'h0000});
-  apb_write(entry + 16'h08, {24'd0, base[39:32]});
-  apb_write(entry + 16'h0C, size);
-  apb_write(entry + 16'h10, depth_clear[n]);
-  apb_write(entry + 16'h14, {meta[31:8], 8'h00});
-  apb_write(entry + 16'h18, {24'd0, meta[39:32]});
-  apb_write(entry + 16'h00, ctrl);
+  write_entry(n);
   expect_register(entry + 16'h00, 32'hFFFF_FFFF, ctrl);
   expect_register(entry + 16'h04, 32'hFFFF_FFFF, {base[31:16], 16'h0000});
   expect_register(entry + 16'h08, 32'hFFFF_FFFF, {24'd0, base[39:32]});
@@ -1100,6 +1174,67 @@ task automatic case_wrong_type();
   depth_hit("depth.wrong_type");
 endtask
 
+// A new layer of every block of the surface, dirty in the L2 and acknowledged
+task automatic rewrite_layer(int n);
+  raster_patch(n, depth_tri_size[n]);
+  for (int by = 0; by < depth_height[n]; by++) begin
+    for (int bx = 0; bx < depth_pitch[n]; bx++) begin
+      int c;
+      c = $urandom_range(CLUSTERS - 1);
+      wait_zb_room(c, 1'b0);
+      write_block(c, surface_block(n, bx, by), thb_zraster_pkg::surface_block(bx, by),
+                  $urandom_range(3));
+    end
+  end
+  wait_all_idle();
+endtask
+
+// Flush of the surface, then its codes and payloads against the reference
+// codec and every block read back through the L1s
+task automatic flush_check_surface(int n, string name);
+  flush_range(surface_base(n), surface_base(n) + (addr_t'(surface_blocks(n)) << 8));
+  maint_wait(name);
+  check_surface(n);
+  acquire_all();
+  for (int b = 0; b < surface_blocks(n); b++) read_back_issue(surface_base(n) + (addr_t'(b) << 8));
+  read_back_check();
+endtask
+
+// Entry writes while dirty lines of the surface sit in the L2, with no
+// traffic in flight. A write of the entry's own values changes nothing, so
+// the flush stores the codes the reference codec chooses. With compress
+// enable cleared the blocks stay managed and every eviction stores them raw
+// with code RAW, and with it set again they are compressed on their next
+// eviction (interface datasheet, Surface Table and Depth Surfaces).
+task automatic case_surface_rewrite();
+  int n;
+  int raw_blocks;
+  n = 3;
+  phase = "depth surface entry rewrite";
+
+  rewrite_layer(n);
+  write_entry(n);
+  flush_check_surface(n, "flush after the same entry");
+  depth_hit("depth.rewrite_same");
+
+  rewrite_layer(n);
+  depth_compress[n] = 1'b0;
+  apb_write(REG_SURFACE + 16'(n * 32), surface_ctrl(n));
+  flush_check_surface(n, "flush with compression off");
+  depth_hit("depth.rewrite_raw");
+
+  rewrite_layer(n);
+  depth_compress[n] = 1'b1;
+  apb_write(REG_SURFACE + 16'(n * 32), surface_ctrl(n));
+  flush_check_surface(n, "flush with compression on again");
+  raw_blocks = depth_code_count[n][`THB_ZCODE_RAW];
+  if (raw_blocks == surface_blocks(n)) begin
+    depth_fail($sformatf("surface %0d with compression on again: the reference codec stores every block RAW, so the case shows nothing",
+                         n));
+  end
+  depth_hit("depth.rewrite_compress");
+endtask
+
 // =============================================================================
 // Figures
 // =============================================================================
@@ -1364,9 +1499,21 @@ task automatic measure_codec_rate();
   phase = "depth codec rate";
   random_setup(1'b0);
   mem_latency(40, 20, 0);
-  foreach (rate_reads[p]) begin
-    rate_reads[p]  = 0;
+  for (int p = 0; p < PORTS; p++) begin
+    rate_reads[p] = 0;
     rate_writes[p] = 0;
+    rate_read_done[p] = 0;
+    rate_write_acks[p] = 0;
+    rate_mem_r_beats[p] = 0;
+    rate_mem_w_beats[p] = 0;
+  end
+  for (int c = 0; c < CLUSTERS; c++) begin
+    rate_offered[c] = 0;
+    rate_req_stall[c] = 0;
+    rate_beat_stall[c] = 0;
+    rate_req_idle[c] = 0;
+    rate_rsp_beats[c] = 0;
+    rate_open_max[c] = 0;
   end
   rate_fetched.delete();
   rate_walk = 1'b1;
@@ -1420,18 +1567,51 @@ task automatic measure_codec_rate();
   window = window_close - window_open;
   if (window < 256) depth_fail($sformatf("codec rate window of %0d cycles is too short", window));
   if (window < 1) window = 1;
+
+  // What the back ends offered, and where they waited
+  for (int c = 0; c < CLUSTERS; c++) begin
+    $display("RATE back end %0d: %0d requests taken in %0d cycles, request held %0d, write beat held %0d, no request %0d, %0d response beats, at most %0d of 64 tags open",
+             c, rate_offered[c], window, rate_req_stall[c], rate_beat_stall[c], rate_req_idle[c],
+             rate_rsp_beats[c], rate_open_max[c]);
+  end
+  for (int p = 0; p < PORTS; p++) begin
+    $display("RATE memory port %0d: %0.3f read beats and %0.3f write beats a cycle, %0d payload reads and %0d payload writes of the walk",
+             p, real'(rate_mem_r_beats[p]) / real'(window), real'(rate_mem_w_beats[p]) /
+             real'(window), rate_reads[p], rate_writes[p]);
+  end
+
+  // Cluster port figures, and the blocks through each codec at the memory
+  // port. A count within one block of the target rate passes, because the
+  // window edges cut a full channel's blocks.
   lowest = 1.0;
   for (int p = 0; p < PORTS; p++) begin
-    rate = real'(rate_reads[p]) / real'(window);
-    $display("FIGURE decompressor rate, slice %0d: %0.3f blocks a cycle, %0d blocks in %0d cycles (target at least %0.2f)",
-             p, rate, rate_reads[p], window, CODEC_RATE_TARGET);
+    rate = real'(rate_read_done[p]) / real'(window);
+    $display("FIGURE decompressor rate, slice %0d: %0.3f blocks a cycle at the cluster ports, %0d block reads in %0d cycles, %0d payload reads at the memory port (target at least %0.2f)",
+             p, rate, rate_read_done[p], window, rate_reads[p], CODEC_RATE_TARGET);
+    if (real'(rate_read_done[p] + 1) < CODEC_RATE_TARGET * real'(window)) begin
+      depth_fail($sformatf("decompressor rate of slice %0d at the cluster ports %0.3f under target",
+                           p, rate));
+    end
+    if (real'(rate_reads[p] + 1) < CODEC_RATE_TARGET * real'(window)) begin
+      depth_fail($sformatf("decompressor rate of slice %0d at the memory port %0.3f under target",
+                           p, real'(rate_reads[p]) / real'(window)));
+    end
     if (rate < lowest) lowest = rate;
-    rate = real'(rate_writes[p]) / real'(window);
-    $display("FIGURE compressor rate, slice %0d: %0.3f blocks a cycle, %0d blocks in %0d cycles (target at least %0.2f)",
-             p, rate, rate_writes[p], window, CODEC_RATE_TARGET);
+    rate = real'(rate_write_acks[p]) / real'(window);
+    $display("FIGURE compressor rate, slice %0d: %0.3f blocks a cycle at the cluster ports, %0d block writes in %0d cycles, %0d write-backs at the memory port (target at least %0.2f)",
+             p, rate, rate_write_acks[p], window, rate_writes[p], CODEC_RATE_TARGET);
+    if (real'(rate_write_acks[p] + 1) < CODEC_RATE_TARGET * real'(window)) begin
+      depth_fail($sformatf("compressor rate of slice %0d at the cluster ports %0.3f under target",
+                           p, rate));
+    end
+    if (real'(rate_writes[p] + 1) < CODEC_RATE_TARGET * real'(window)) begin
+      depth_fail($sformatf("compressor rate of slice %0d at the memory port %0.3f under target",
+                           p, real'(rate_writes[p]) / real'(window)));
+    end
     if (rate < lowest) lowest = rate;
   end
-  if (lowest < CODEC_RATE_TARGET) depth_fail($sformatf("codec rate %0.3f under target", lowest));
+  $display("FIGURE codec rate, lowest at the cluster ports: %0.3f blocks a cycle (target at least %0.2f)",
+           lowest, CODEC_RATE_TARGET);
   depth_hit("depth.codec_rate");
   mem_latency(192, 96, 8);
 endtask
@@ -1440,26 +1620,37 @@ endtask
 // Run
 // =============================================================================
 
-function automatic void depth_report();
+// A run of one phase (+depth_only) checks only the cover points of that phase
+function automatic void depth_report(string only);
   string names[$];
   bit missed;
-  names = '{
-      "depth.setup",
-      "depth.grain0",
-      "depth.grain1",
-      "depth.grain2",
-      "depth.grain3",
-      "depth.read_back",
-      "depth.corner_edge",
-      "depth.corner_edge_d0",
-      "depth.evict_during_meta_miss",
-      "depth.replace_meta_miss",
-      "depth.evict_meta_miss_fast_clear",
-      "depth.meta_timeout_done",
-      "depth.fill_latency",
-      "depth.d16_jump",
-      "depth.codec_rate"
-  };
+  case (only)
+    "rate": names = '{"depth.setup", "depth.codec_rate"};
+    "fill": names = '{"depth.setup", "depth.fill_latency", "depth.d16_jump"};
+    "rewrite":
+    names = '{"depth.setup", "depth.rewrite_same", "depth.rewrite_raw", "depth.rewrite_compress"};
+    default:
+    names = '{
+        "depth.setup",
+        "depth.grain0",
+        "depth.grain1",
+        "depth.grain2",
+        "depth.grain3",
+        "depth.read_back",
+        "depth.corner_edge",
+        "depth.corner_edge_d0",
+        "depth.evict_during_meta_miss",
+        "depth.replace_meta_miss",
+        "depth.evict_meta_miss_fast_clear",
+        "depth.meta_timeout_done",
+        "depth.rewrite_same",
+        "depth.rewrite_raw",
+        "depth.rewrite_compress",
+        "depth.fill_latency",
+        "depth.d16_jump",
+        "depth.codec_rate"
+    };
+  endcase
   foreach (names[i]) begin
     $display("COVER %-32s %0d", names[i], depth_cover.exists(names[i]) ? depth_cover[names[i]] : 0);
     if (!depth_cover.exists(names[i])) depth_fail($sformatf("cover point %s missed", names[i]));
@@ -1470,6 +1661,7 @@ function automatic void depth_report();
 
   // Every format must have compressed blocks to check, or the run proves nothing
   for (int f = 0; f < 3; f++) begin
+    if (only != "") break;
     missed = 1;
     for (int n = 0; n < ROUND_TRIP_SURFACES; n++) begin
       if (depth_format[n] != 2'(f) || !depth_compress[n]) continue;
@@ -1505,38 +1697,48 @@ task automatic depth_reset();
   last_progress = cycle;
 endtask
 
+// +depth_only=rate, fill or rewrite runs the set-up and that phase alone
 task automatic depth_run();
   int pressure_lines;
+  string only;
   if (!$value$plusargs("depth_pressure=%d", pressure_lines)) pressure_lines = PRESSURE_LINES;
+  if (!$value$plusargs("depth_only=%s", only)) only = "";
+  if ((only != "") && (only != "rate") && (only != "fill") && (only != "rewrite")) begin
+    $fatal(1, "unknown depth phase %s: +depth_only=rate, fill or rewrite", only);
+  end
   depth_errors = 0;
   depth_pressure_next = 0;
   depth_reset();
   depth_setup();
-  depth_round_trip(pressure_lines);
-  case_corner_edge(1'b0);
-  case_corner_edge(1'b1);
-  case_evict_meta_miss();
-  case_replace_meta_miss();
-  case_evict_meta_miss_clear();
-  case_meta_timeout();
-  measure_fill_latency();
-  measure_codec_rate();
+  if (only == "") begin
+    depth_round_trip(pressure_lines);
+    case_corner_edge(1'b0);
+    case_corner_edge(1'b1);
+    case_evict_meta_miss();
+    case_replace_meta_miss();
+    case_evict_meta_miss_clear();
+    case_meta_timeout();
+  end
+  if ((only == "") || (only == "rewrite")) case_surface_rewrite();
+  if ((only == "") || (only == "fill")) measure_fill_latency();
+  if ((only == "") || (only == "rate")) measure_codec_rate();
 
   phase = "depth final codes";
   flush_all();
   for (int n = ROUND_TRIP_SURFACES; n < SURFACES; n++) check_surface(n);
-  check_surface(4);
+  if (only == "") check_surface(4);
   check_port_rules();
   foreach (check_errors[i]) depth_fail({"port rule: ", check_errors[i]});
   check_errors.delete();
-  depth_report();
+  depth_report(only);
   if (depth_errors != 0) $fatal(1, "depth: %0d checks failed", depth_errors);
 
-  case_wrong_type();
+  if (only == "") case_wrong_type();
   if (depth_errors != 0) $fatal(1, "depth: %0d checks failed", depth_errors);
   model.drain();
   $display("checks %0d, bytes checked %0d, accepted requests %0d", model.checks_done,
            model.bytes_checked, handshakes);
+  if (only != "") $display("only the %s phase of the depth run was run", only);
   $display("TEST PASSED");
   $finish;
 endtask
