@@ -723,6 +723,15 @@ the run goes through the phases below and does not run the raw-path phases.
                            back-end reads and cluster loads of four of its
                            blocks. Every request must end with an error, and
                            the error queue must hold a memory timeout record.
+   Surface entry rewrite   A new layer of a D24 surface written and
+                           acknowledged, so its blocks are dirty in the L2
+                           with no traffic in flight, then each register of
+                           its entry written again with its own value, a
+                           flush of the surface range, the code check and a
+                           read back. The same with compress enable cleared,
+                           where every block must be stored RAW with code
+                           RAW, and again with it set, where every block must
+                           take the reference codec's code.
    Figures                 Compressed fill latency and codec rate, as given in
                            the targets table.
    Final codes             Flush all, then the code check of every surface
@@ -763,6 +772,13 @@ of the cover points below was not hit, and at once on a model mismatch.
                                          loads, while the held metadata read was
                                          outstanding
    ``depth.meta_timeout_done``           every request of the timeout case done
+   ``depth.rewrite_same``                the surface flushed and checked after
+                                         its entry was written with its own
+                                         values
+   ``depth.rewrite_raw``                 the surface flushed and checked after
+                                         compress enable was cleared
+   ``depth.rewrite_compress``            the surface flushed and checked after
+                                         compress enable was set again
    ``depth.d16_jump``                    D16 blocks with full-range jumps in each
                                          half written and checked
    ``depth.fill_latency``                a compressed fill measured
@@ -773,6 +789,17 @@ of the cover points below was not hit, and at once on a model mismatch.
 
 Every format must also have at least one round-trip block whose reference
 code is not RAW, so a run on blocks that do not compress cannot pass.
+
+A designer can run the set-up and one phase alone with ``+depth_only``:
+``rate`` for the codec rate walk, ``fill`` for the compressed fill samples
+and ``rewrite`` for the surface entry rewrite. Such a run checks the codes of
+the surfaces it wrote and the cover points of its phase, and prints which
+phase it ran before its result. The suite always runs every phase.
+
+.. code-block:: sh
+
+   build/top/obj/Vtb_top +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
+       +group=depth +depth_only=rate
 
 Error, Register, Scrubber and Reset Runs
 ----------------------------------------
@@ -1021,8 +1048,28 @@ and every write allocates. The window opens once each back end has issued
 its share of the L2's 16,384 blocks and 128 more, and closes when the first
 back end has issued its last request. From then on the L2 is full, and on
 average every write evicts one dirty block of the write surface through the
-compressor. Both rates are counted at each memory port over this one window.
-The run also fails when a read of the walk does not fetch its block.
+compressor. Both rates are counted over this one window in two places. At the
+cluster ports, the block read responses and write acknowledgements of the
+walk are counted by the slice of their block. At each memory port, the
+payload reads of the read surfaces count the blocks that enter the
+decompressor and the write-backs of the write surface the blocks that leave
+the compressor. Every count must reach the target. A count one block short
+of the target rate still passes, because the window's two edges cut the
+blocks of a channel that runs at its full rate. The run also fails when a
+read of the walk does not fetch its block.
+
+The testbench offers more than the target. A back end offers one request a
+cycle and one write beat a cycle, keeps up to four requests queued and up to
+64 outstanding (its tags), and takes every response beat at once. Its
+response port carries read beats and write acknowledgements alike, so it
+can complete one block read and one block write every five cycles, and the
+eight back ends can bring 0.4 blocks a cycle each way to every slice. The memory
+models answer reads after 40 cycles and writes after 20, with no jitter and
+no back-pressure, and hold up to 256 reads and 256 writes. For each back end
+the run prints the requests taken in the window, the cycles its request or
+write beat waited for the block, the cycles it offered no request, its
+response beats and its most outstanding requests, and for each memory port
+its read and write beats a cycle (lines beginning with ``RATE``).
 
 .. table:: Measured codec targets
 
@@ -1036,11 +1083,15 @@ The run also fails when a read of the walk does not fetch its block.
                                every code of every format and
                                both lines
    Decompressor rate           block reads of the read surfaces    at least
-                               per cycle at each memory port, in   0.25
-                               the window
-   Compressor rate             block write-backs of the write      at least
-                               surface per cycle at each memory    0.25
-                               port, in the window
+                               answered per cycle for each slice   0.25
+                               at the cluster ports, and payload
+                               reads per cycle at its memory port,
+                               in the window
+   Compressor rate             block writes of the write surface   at least
+                               acknowledged per cycle for each     0.25
+                               slice at the cluster ports, and
+                               write-backs per cycle at its
+                               memory port, in the window
    ==========================  ==================================  ===========
 
 No figure has been measured with this window yet (Section State).

@@ -1190,10 +1190,12 @@ task automatic rewrite_layer(int n);
 endtask
 
 // Flush of the surface, then its codes and payloads against the reference
-// codec and every block read back through the L1s
+// codec and every block read back through the L1s. The flush all that
+// follows the range flush writes back the metadata lines.
 task automatic flush_check_surface(int n, string name);
   flush_range(surface_base(n), surface_base(n) + (addr_t'(surface_blocks(n)) << 8));
   maint_wait(name);
+  flush_all();
   check_surface(n);
   acquire_all();
   for (int b = 0; b < surface_blocks(n); b++) read_back_issue(surface_base(n) + (addr_t'(b) << 8));
