@@ -293,11 +293,13 @@ always @(posedge clk) begin
       end
       if (s_zb_rsp_valid[c] && s_zb_rsp_ready[c] && s_zb_rsp_last[c]) begin
         zb_open[c]--;
-        a = zb_tag_addr[c][int'(s_zb_rsp_tag[6*c+:6])];
-        n = surface_of(a);
-        if (rate_window && s_zb_rsp_write[c] && (n == RATE_WRITE)) rate_write_acks[slice_of(a)]++;
-        if (rate_window && !s_zb_rsp_write[c] && ((n == RATE_READ_A) || (n == RATE_READ_B))) begin
-          rate_read_done[slice_of(a)]++;
+        if (rate_window) begin
+          a = zb_tag_addr[c][int'(s_zb_rsp_tag[6*c+:6])];
+          n = surface_of(a);
+          if (s_zb_rsp_write[c] && (n == RATE_WRITE)) rate_write_acks[slice_of(a)]++;
+          if (!s_zb_rsp_write[c] && ((n == RATE_READ_A) || (n == RATE_READ_B))) begin
+            rate_read_done[slice_of(a)]++;
+          end
         end
       end
       if (rate_window) begin
