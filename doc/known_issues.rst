@@ -42,10 +42,11 @@ The units and features below are not in the shipped build yet.
        managed block takes two decide passes of the walk (the even line by
        a respin, the odd one 5 cycles later), and about 11 cycles pass
        between one set's last eviction and the next set's first. The
-       top-level decompressor figure counts 256-byte reads, and 0.25 blocks
-       a cycle of them is the whole of a slice's response port (one 64-byte
-       beat a cycle), so the decoder rate there is also bound by the
-       response port.
+       specification measures the rate with whole-block back-end reads and
+       writes, so at 0.25 blocks a cycle a slice keeps its response-data and
+       write-data channels busy every cycle. The testbench offers 0.4 blocks
+       a cycle each way to every slice and does not limit the walk
+       (verification plan, Section Targets).
    * - Depth run of the top-level test (``top.depth``) fails
      - Seed 1 in the last CI rehearsal (400 s at ``-O1``) runs every phase
        to its end with seven failed checks: the six compressed fill samples
