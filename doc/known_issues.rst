@@ -27,10 +27,17 @@ The units and features below are not in the shipped build yet.
      - Printed by ``top.depth`` on seed 1 in the last CI rehearsal and
        missed. The compressed fill is 10 cycles slower than a raw one
        (167 cycles) for RAW, 11 for the one-beat codes, 11 and 12 for
-       PX_4X4 and OFS12, 13 for OFS16 and 14 for D16 OFS12 (target 12). In
-       the window of a full L2 with every block read and write missing, the
-       decompressor rate is 0.080 to 0.082 blocks a cycle per slice and the
-       compressor rate 0.047 to 0.048 (target 0.25). At the slice
+       PX_4X4 and OFS12, 13 for OFS16 and 14 for D16 OFS12 (target 12), and
+       the same in ``top.depth`` with ``+depth_only=fill`` on seed 1 of the
+       current testbench. In the window of a full L2 with every block read
+       and write missing, the decompressor rate is 0.080 to 0.082 blocks a
+       cycle per slice and the compressor rate 0.047 to 0.048 at the memory
+       ports (target 0.25). With ``+depth_only=rate`` on seed 2 of the
+       current testbench both rates are 0.080 to 0.081 per slice at the
+       cluster ports, the decompressor rate the same at the memory ports and
+       the compressor rate 0.049 to 0.053 there. Every back end found its
+       request held by the block in about 92% of the window and had at most
+       29 of its 64 tags open. At the slice
        (``depth`` run of ``l2_slice``, seed 1) the fill figures are the same
        and the decoder takes 4.49 cycles a block (4.00 in the default run),
        the compressor 13.37 on a flush all. A compressed fill waits about
@@ -58,7 +65,11 @@ The units and features below are not in the shipped build yet.
        block's write-back reached memory while the held metadata read was
        out, and the fast clear started with the read still held. The
        eviction pressure of 8,192 lines wrote back no surface block on
-       seed 1.
+       seed 1. The codec rate now fails 16 checks (both rates of every
+       slice at the cluster ports and at the memory ports), and the surface
+       entry rewrite case passes on its own (``+depth_only=rewrite``,
+       seed 1). The whole run has not yet been run with the current
+       testbench.
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
 
@@ -363,12 +374,20 @@ Weaknesses and Unmeasured Figures
        nibble
      - The depth run takes the low half, as the codec datasheet numbers
        payload bits
-   * - The depth run's compressor rate assumes that replacement in a full
-       L2 picks dirty and clean blocks in the order the walk brought them
-       in, so about one eviction in two writes back a block
+   * - The depth run's compressor rate at the memory ports assumes that
+       replacement in a full L2 picks dirty and clean blocks in the order
+       the walk brought them in, so about one eviction in two writes back a
+       block
      - Tree pseudo-LRU only approximates that order. A design that prefers
-       clean victims shows a lower compressor rate in the window and a
-       longer flush after it.
+       clean victims shows a lower compressor rate there and a longer flush
+       after the window. The rate at the cluster ports does not depend on
+       it. On seed 2 each slice wrote back 356 to 381 blocks against 580 to
+       589 writes acknowledged in the window.
+   * - The layers of the surface entry rewrite case are rasterized at
+       random, so a layer can hold only CLEAR blocks
+     - On seed 1 the layer written after compression was set again was all
+       CLEAR, so that step showed CLEAR codes against RAW, not plane
+       codes. The first step stored P1_8X8, P2_8X8 and OFS16 blocks.
    * - The depth run cannot see when the slice evicts a block, so the
        evictions during a metadata miss are known only from the block's
        write-back at the memory port

@@ -1094,7 +1094,23 @@ its read and write beats a cycle (lines beginning with ``RATE``).
                                memory port, in the window
    ==========================  ==================================  ===========
 
-No figure has been measured with this window yet (Section State).
+The codec rates below were measured in the window of ``top.depth`` run with
+``+depth_only=rate`` on seed 2, on a ``-O0`` build of the main branch's RTL.
+The window ran from cycle 26,376 to 33,624 (7,248 cycles). Every back end
+found its request held by the block in 6,650 to 6,687 of those cycles and
+its write beat in 6,052 to 6,124, always had a request to offer, and had at
+most 29 of its 64 tags open, so the block set the pace.
+
+.. table:: Codec rates, seed 2
+
+   ==========================  ====================  ====================  ===========
+   Figure                      Cluster ports         Memory port           Target
+   ==========================  ====================  ====================  ===========
+   Decompressor rate           0.080 to 0.081        0.080 to 0.081        at least
+                                                                           0.25
+   Compressor rate             0.080 to 0.081        0.049 to 0.053        at least
+                                                                           0.25
+   ==========================  ====================  ====================  ===========
 
 State
 =====
@@ -1122,14 +1138,17 @@ described in the depth codec verification plan.
                        Seed 3 also leaves two reserved codes and one dirty
                        double-bit without a record. The results are listed
                        in the known issues.
-   ``tb_top``,         Seeds 1 and 2 (8,192 lines of pressure, build at
-   run ``depth``       ``-O0``, about 55 cycles a second) had reached the
-                       codec rate walk when their results were recorded,
-                       with six compressed fill samples over the target
-                       and no other failed check (known issues). The codec
-                       rate window and the last phases have not been run
-                       to the end. Listed in the known failures as
-                       ``top.depth``.
+   ``tb_top``,         Seed 1 of the previous testbench ran every phase in
+   run ``depth``       the last CI rehearsal (400 s at ``-O1``) and failed
+                       seven checks, six compressed fill samples and the
+                       codec rate (known issues). With the current
+                       testbench, on a ``-O0`` build of the main branch's
+                       RTL, ``+depth_only=fill`` on seed 1 gives the same
+                       six samples, ``+depth_only=rate`` on seed 2 fails
+                       the 16 rate checks, and ``+depth_only=rewrite`` on
+                       seed 1 passes. The whole run has not been run to
+                       the end with the current testbench. Listed in the
+                       known failures as ``top.depth``.
    ``tb_top``,         Run on seed 1 in the merged block. ``litmus_delays``
    ``maint_cmds``,     passes. ``maint_cmds`` passes flush and invalidate by
    ``litmus_delays``   range and whole and fails after the fast clear and
