@@ -1085,8 +1085,8 @@ its read and write beats a cycle (lines beginning with ``RATE``).
    Decompressor rate           block reads of the read surfaces    at least
                                answered per cycle for each slice   0.25
                                at the cluster ports, and payload
-                               reads per cycle at its memory port,
-                               in the window
+                               reads per cycle at its memory
+                               port, in the window
    Compressor rate             block writes of the write surface   at least
                                acknowledged per cycle for each     0.25
                                slice at the cluster ports, and
