@@ -28,9 +28,10 @@ esac
 opt=${BUILD_OPT:-$opt}
 
 # Compile jobs
-# The count is bounded by the free memory as well as by the cores. The
-# top-level file of initial blocks takes about 3.5 GB and every other file
-# under 0.6 GB, so 2 GB a job (BUILD_JOB_GB) leaves room for both.
+# The count is bounded by the free memory as well as by the cores. A file
+# of testbench code inlined into one initial block took up to 3.5 GB and a
+# file of design code takes under 0.6 GB, so 2 GB a job (BUILD_JOB_GB)
+# leaves room for both.
 job_gb=${BUILD_JOB_GB:-2}
 available_kb=$(awk '/^MemAvailable:/ { print $2 }' /proc/meminfo)
 jobs=$((available_kb / (job_gb * 1024 * 1024)))
@@ -41,7 +42,8 @@ echo "compile jobs: $jobs"
 
 # Files of more than this many bytes compile at -O0. Such a file holds one
 # huge function of testbench code inlined into an initial block, on which the
-# optimiser spends many minutes for no gain at run time.
+# optimiser spends many minutes for no gain at run time. The top-level
+# testbench keeps its tasks out of line, so none of its files is that large.
 large_file=${BUILD_LARGE_FILE:-8000000}
 
 # Compiler cache
@@ -67,8 +69,13 @@ fast_flags="$opt -DTHB_FAST_PATH"
 # ===========================================================================
 
 # Output grouping is off, because a group that holds one changed file is
-# compiled again as a whole.
-verilator --cc --exe --main --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+# compiled again as a whole. The top-level testbench keeps its tasks out of
+# line (no_inline_task), and Verilator reports each of them as IMPURE because
+# it reads and writes module variables. The timing scheduler follows these
+# calls from the initial process and its forks, so the warning is waived.
+# A function that an always block calls must stay inline, because the
+# ordering of clocked logic does not see into such calls.
+verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-IMPURE --x-assign unique --x-initial unique \
   +incdir+rtl -f "$dir/test.f" --top-module "tb_$name" -Mdir "$obj" \
   --output-groups 0 --verilate-jobs "$jobs" ${BUILD_SPLIT:-} || exit 1
 

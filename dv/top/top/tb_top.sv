@@ -476,6 +476,7 @@ module tb_top;
 
   // The host writes memory directly, as another agent of the system would
   function automatic void host_write(addr_t addr, logic [7:0] value);
+    /*verilator no_inline_task*/
     if (addr == trace_addr) $display("[%0d] host writes %02h to %010h", $time, value, addr);
     case (port_of(
         addr
@@ -493,6 +494,7 @@ module tb_top;
   endfunction
 
   task automatic mem_backpressure(int ar, int aw, int w, int r, int b);
+    /*verilator no_inline_task*/
     g_port[0].u_mem.set_backpressure(ar, aw, w, r, b);
     g_port[1].u_mem.set_backpressure(ar, aw, w, r, b);
     g_port[2].u_mem.set_backpressure(ar, aw, w, r, b);
@@ -500,6 +502,7 @@ module tb_top;
   endtask
 
   task automatic mem_latency(int read, int write, int jitter);
+    /*verilator no_inline_task*/
     g_port[0].u_mem.set_latency(read, write, jitter);
     g_port[1].u_mem.set_latency(read, write, jitter);
     g_port[2].u_mem.set_latency(read, write, jitter);
@@ -507,6 +510,7 @@ module tb_top;
   endtask
 
   task automatic mem_stall(addr_t addr, bit is_write, int count, int cycles);
+    /*verilator no_inline_task*/
     case (port_of(
         addr
     ))
@@ -518,6 +522,7 @@ module tb_top;
   endtask
 
   task automatic mem_hold(int port, string channel, bit hold);
+    /*verilator no_inline_task*/
     case (port)
       0: g_port[0].u_mem.hold_channel(channel, hold);
       1: g_port[1].u_mem.hold_channel(channel, hold);
@@ -653,6 +658,7 @@ module tb_top;
   // A failed check that leaves the model sound is reported at once and fails
   // the run at its end, so later phases still run
   function automatic void check_fail(string text);
+    /*verilator no_inline_task*/
     $display("CHECK FAILED [%0d] phase %s: %s", cycle, phase, text);
     check_errors.push_back(text);
   endfunction
@@ -727,6 +733,7 @@ module tb_top;
   endfunction
 
   function automatic int port_violations(int c);
+    /*verilator no_inline_task*/
     int count;
     case (c)
       0: count = g_cluster[0].u_core.u_port_chk.violations + g_cluster[0].u_zb.u_port_chk.violations;
@@ -743,6 +750,7 @@ module tb_top;
   endfunction
 
   function automatic longint stalled_ready(int c);
+    /*verilator no_inline_task*/
     case (c)
       0: return g_cluster[0].u_core.u_port_chk.stalled_ready;
       1: return g_cluster[1].u_core.u_port_chk.stalled_ready;
@@ -757,6 +765,7 @@ module tb_top;
 
   // The drivers keep the port rules the block relies on
   function automatic void check_port_rules();
+    /*verilator no_inline_task*/
     int violations;
     longint stalled;
     violations = 0;
@@ -794,6 +803,7 @@ module tb_top;
   endfunction
 
   task automatic run_group(string group);
+    /*verilator no_inline_task*/
     case (group)
       "raw": begin
         check_registers();

@@ -26,6 +26,7 @@ localparam int L2_SET_WORD_CODED_W = 29;
 // =============================================================================
 
 function automatic logic [L2_TAG_CODED_W-1:0] l2_tag_peek(int slice, int bank, int way, int row);
+  /*verilator no_inline_task*/
   logic [L2_TAG_CODED_W-1:0] value;
   case (slice * 64 + bank * 16 + way)
     0: value = `THB_L2_TAG_MEM(0, 0, 0) [row];
@@ -291,6 +292,7 @@ endfunction
 
 function automatic void l2_tag_poke(int slice, int bank, int way, int row,
                                     logic [L2_TAG_CODED_W-1:0] value);
+  /*verilator no_inline_task*/
   case (slice * 64 + bank * 16 + way)
     0: `THB_L2_TAG_MEM(0, 0, 0) [row] = value;
     1: `THB_L2_TAG_MEM(0, 0, 1) [row] = value;
@@ -557,6 +559,7 @@ endfunction
 // =============================================================================
 
 function automatic void l2_set_word_flip(int slice, int set, int position);
+  /*verilator no_inline_task*/
   case (slice)
     0: `THB_L2_SET_WORD_MEM(0) [set][position] ^= 1'b1;
     1: `THB_L2_SET_WORD_MEM(1) [set][position] ^= 1'b1;
@@ -571,6 +574,7 @@ endfunction
 // =============================================================================
 
 function automatic logic [L2_WORD_W-1:0] l2_data_peek(int slice, int bank, int word, int row);
+  /*verilator no_inline_task*/
   logic [L2_WORD_W-1:0] value;
   case (slice * 32 + bank * 8 + word)
     0: value = `THB_L2_DATA_MEM(0, 0, 0) [row];
@@ -708,6 +712,7 @@ endfunction
 
 function automatic void l2_data_poke(int slice, int bank, int word, int row,
                                      logic [L2_WORD_W-1:0] value);
+  /*verilator no_inline_task*/
   case (slice * 32 + bank * 8 + word)
     0: `THB_L2_DATA_MEM(0, 0, 0) [row] = value;
     1: `THB_L2_DATA_MEM(0, 0, 1) [row] = value;
@@ -846,6 +851,7 @@ endfunction
 // =============================================================================
 
 function automatic logic [L1_TAG_W-1:0] l1_tag_peek(int c, int way, int set);
+  /*verilator no_inline_task*/
   logic [L1_TAG_W-1:0] value;
   case (c * 8 + way)
     0: value = `THB_L1_TAG_MEM(0, 0) [set];
@@ -918,6 +924,7 @@ function automatic logic [L1_TAG_W-1:0] l1_tag_peek(int c, int way, int set);
 endfunction
 
 function automatic bit l1_valid(int c, int way, int set);
+  /*verilator no_inline_task*/
   bit value;
   case (c)
     0: value = `THB_L1_VALID(0) [set][way];
@@ -934,6 +941,7 @@ function automatic bit l1_valid(int c, int way, int set);
 endfunction
 
 function automatic void l1_tag_flip(int c, int way, int set, int position);
+  /*verilator no_inline_task*/
   case (c * 8 + way)
     0: `THB_L1_TAG_MEM(0, 0) [set][position] ^= 1'b1;
     1: `THB_L1_TAG_MEM(0, 1) [set][position] ^= 1'b1;
@@ -1004,6 +1012,7 @@ function automatic void l1_tag_flip(int c, int way, int set, int position);
 endfunction
 
 function automatic void l1_data_flip(int c, int way, int row, int position);
+  /*verilator no_inline_task*/
   case (c * 8 + way)
     0: `THB_L1_DATA_MEM(0, 0) [row][position] ^= 1'b1;
     1: `THB_L1_DATA_MEM(0, 1) [row][position] ^= 1'b1;
@@ -1078,6 +1087,7 @@ endfunction
 // =============================================================================
 
 function automatic logic [META_TAG_W-1:0] meta_tag_peek(int slice, int way, int set);
+  /*verilator no_inline_task*/
   logic [META_TAG_W-1:0] value;
   case (slice * 4 + way)
     0: value = `THB_META_TAG_MEM(0, 0) [set];
@@ -1102,6 +1112,7 @@ function automatic logic [META_TAG_W-1:0] meta_tag_peek(int slice, int way, int 
 endfunction
 
 function automatic void meta_tag_flip(int slice, int way, int set, int position);
+  /*verilator no_inline_task*/
   case (slice * 4 + way)
     0: `THB_META_TAG_MEM(0, 0) [set][position] ^= 1'b1;
     1: `THB_META_TAG_MEM(0, 1) [set][position] ^= 1'b1;
@@ -1124,6 +1135,7 @@ function automatic void meta_tag_flip(int slice, int way, int set, int position)
 endfunction
 
 function automatic void meta_data_flip(int slice, int word, int row, int position);
+  /*verilator no_inline_task*/
   case (slice * 8 + word)
     0: `THB_META_DATA_MEM(0, 0) [row][position] ^= 1'b1;
     1: `THB_META_DATA_MEM(0, 1) [row][position] ^= 1'b1;
@@ -1166,6 +1178,7 @@ endfunction
 // =============================================================================
 
 function automatic logic [WBB_ROW_W-1:0] wbb_peek(int slice, int row);
+  /*verilator no_inline_task*/
   logic [WBB_ROW_W-1:0] value;
   case (slice)
     0: value = `THB_WBB_MEM(0) [row];
@@ -1178,6 +1191,7 @@ function automatic logic [WBB_ROW_W-1:0] wbb_peek(int slice, int row);
 endfunction
 
 function automatic void wbb_flip(int slice, int row, int position);
+  /*verilator no_inline_task*/
   case (slice)
     0: `THB_WBB_MEM(0) [row][position] ^= 1'b1;
     1: `THB_WBB_MEM(1) [row][position] ^= 1'b1;

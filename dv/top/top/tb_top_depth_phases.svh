@@ -116,6 +116,7 @@ endfunction
 
 // Metadata byte that holds the code of a block, and the nibble within it
 function automatic addr_t code_byte(int n, addr_t block, output int high);
+  /*verilator no_inline_task*/
   longint g;
   longint j;
   g = longint'(block - surface_base(n)) >> 8;
@@ -131,6 +132,7 @@ function automatic addr_t code_line(int n, addr_t block);
 endfunction
 
 function automatic logic [3:0] code_in_memory(int n, addr_t block);
+  /*verilator no_inline_task*/
   int high;
   logic [7:0] value;
   value = mem_read(code_byte(n, block, high));
@@ -138,6 +140,7 @@ function automatic logic [3:0] code_in_memory(int n, addr_t block);
 endfunction
 
 function automatic zblock_t memory_block(addr_t block);
+  /*verilator no_inline_task*/
   zblock_t data;
   for (int i = 0; i < 256; i++) data[8*i+:8] = mem_read(block + addr_t'(i));
   return data;
@@ -145,6 +148,7 @@ endfunction
 
 // Metadata is written behind the block, never through the reference model
 function automatic void memory_poke(addr_t addr, logic [7:0] value);
+  /*verilator no_inline_task*/
   case (port_of(
       addr
   ))
@@ -156,6 +160,7 @@ function automatic void memory_poke(addr_t addr, logic [7:0] value);
 endfunction
 
 task automatic memory_clear_injections();
+  /*verilator no_inline_task*/
   g_port[0].u_mem.clear_injections();
   g_port[1].u_mem.clear_injections();
   g_port[2].u_mem.clear_injections();
@@ -163,11 +168,13 @@ task automatic memory_clear_injections();
 endtask
 
 function automatic void depth_hit(string name);
+  /*verilator no_inline_task*/
   if (depth_cover.exists(name)) depth_cover[name]++;
   else depth_cover[name] = 1;
 endfunction
 
 function automatic void depth_fail(string text);
+  /*verilator no_inline_task*/
   depth_errors++;
   if (depth_errors <= 40) $display("[%0d] DEPTH MISMATCH %s", cycle, text);
   if (!phase_errors.exists(phase)) begin
@@ -178,12 +185,14 @@ function automatic void depth_fail(string text);
 endfunction
 
 function automatic bit zb_error(int c, int uid);
+  /*verilator no_inline_task*/
   bit err;
   `THB_ZB_GET(c, err, result_err[uid])
   return err;
 endfunction
 
 function automatic block_t zb_data(int c, int uid);
+  /*verilator no_inline_task*/
   block_t data;
   `THB_ZB_GET(c, data, result_data[uid])
   return data;
@@ -265,6 +274,7 @@ end
 
 task automatic describe_surface(int n, logic [1:0] fmt, bit compress, int pitch, int height,
                                 int tri_size);
+  /*verilator no_inline_task*/
   depth_base[n] = SURFACE_BASE + addr_t'(n) * SURFACE_STRIDE;
   depth_format[n] = fmt;
   depth_compress[n] = compress;
@@ -279,6 +289,7 @@ task automatic describe_surface(int n, logic [1:0] fmt, bit compress, int pitch,
 endtask
 
 task automatic program_surface(int n);
+  /*verilator no_inline_task*/
   addr_t base;
   addr_t meta;
   logic [15:0] entry;
@@ -313,6 +324,7 @@ task automatic program_surface(int n);
 endtask
 
 task automatic depth_setup();
+  /*verilator no_inline_task*/
   phase = "depth set-up";
 
   // Round trip: three triangle sizes in each format, one uncompressed
@@ -341,6 +353,7 @@ endtask
 // =============================================================================
 
 task automatic maint_wait(string name);
+  /*verilator no_inline_task*/
   logic [31:0] data;
   longint start;
   start = cycle;
@@ -356,6 +369,7 @@ task automatic maint_wait(string name);
 endtask
 
 task automatic flush_all();
+  /*verilator no_inline_task*/
   longint flush_stamp;
   wait_all_idle();
   flush_stamp = stamp();
@@ -369,12 +383,14 @@ endtask
 // datasheet, Section 5), and invalidate all drops them (interface datasheet,
 // Section 7.1). Nothing is dirty by then, so the invalidate drops no data.
 task automatic flush_drop_all();
+  /*verilator no_inline_task*/
   flush_all();
   apb_write(REG_MAINT_CMD, 32'h8000_0004);
   maint_wait("invalidate all");
 endtask
 
 task automatic flush_range(addr_t start, addr_t stop);
+  /*verilator no_inline_task*/
   apb_write(REG_MAINT_START_LO, {start[31:7], 7'd0});
   apb_write(REG_MAINT_START_HI, {24'd0, start[39:32]});
   apb_write(REG_MAINT_END_LO, {stop[31:7], 7'd0});
@@ -389,6 +405,7 @@ endtask
 // Grain 0 block, 1 lines, 2 chunks, 3 sectors. Sector writes skip sectors
 // that already hold the new bytes, as a back end with per-sector dirty bits.
 function automatic void write_block(int c, addr_t block, zblock_t data, int grain);
+  /*verilator no_inline_task*/
   zblock_t previous;
   bit known;
   known  = depth_expect.exists(block);
@@ -409,6 +426,7 @@ endfunction
 
 // Loads of other lines keep the memory ports and the L2 busy
 function automatic void pressure_step(int per_cluster);
+  /*verilator no_inline_task*/
   for (int c = 0; c < CLUSTERS; c++) begin
     if (core_queued(c) < per_cluster) begin
       void'(core_load(c, depth_pressure_next % 16, PRESSURE_BASE +
@@ -419,6 +437,7 @@ function automatic void pressure_step(int per_cluster);
 endfunction
 
 task automatic wait_zb_room(int c, bit pressure);
+  /*verilator no_inline_task*/
   while (zb_queued(c) > 8) begin
     @(posedge clk);
     if (pressure) pressure_step(2);
@@ -427,6 +446,7 @@ endtask
 
 // Every cluster acquires at agent scope on wave 0, so acknowledged writes bind
 task automatic acquire_all();
+  /*verilator no_inline_task*/
   int uid[CLUSTERS];
   wait_all_idle();
   for (int c = 0; c < CLUSTERS; c++) uid[c] = core_fence(c, 0, SCOPE_AGENT, 1);
@@ -446,6 +466,7 @@ read_t reads_open[$];
 
 // One back-end size per block, and every chunk through a random cluster's L1
 task automatic read_back_issue(addr_t block);
+  /*verilator no_inline_task*/
   read_t r;
   int size;
   r.block = block;
@@ -472,6 +493,7 @@ task automatic read_back_issue(addr_t block);
 endtask
 
 task automatic read_back_check();
+  /*verilator no_inline_task*/
   wait_all_idle();
   foreach (reads_open[i]) begin
     read_t r;
@@ -502,6 +524,7 @@ task automatic read_back_check();
 endtask
 
 task automatic read_back(addr_t block);
+  /*verilator no_inline_task*/
   read_back_issue(block);
   read_back_check();
 endtask
@@ -512,6 +535,7 @@ endtask
 
 // Code, payload and decode of one block against the reference codec
 function automatic void check_block(int n, addr_t block);
+  /*verilator no_inline_task*/
   zenc_t want;
   zdec_t decoded;
   zblock_t stored;
@@ -553,6 +577,7 @@ function automatic void check_block(int n, addr_t block);
 endfunction
 
 function automatic void check_surface(int n);
+  /*verilator no_inline_task*/
   depth_stored[n] = 0;
   for (int k = 0; k < 16; k++) depth_code_count[n][k] = 0;
   for (int b = 0; b < surface_blocks(n); b++) begin
@@ -563,6 +588,7 @@ function automatic void check_surface(int n);
 endfunction
 
 function automatic void print_surface(int n);
+  /*verilator no_inline_task*/
   string codes;
   int blocks;
   longint raw;
@@ -587,6 +613,7 @@ endfunction
 // =============================================================================
 
 function automatic void raster_patch(int n, int tri_size);
+  /*verilator no_inline_task*/
   int triangles;
   thb_zraster_pkg::tri_size_t size;
   size = thb_zraster_pkg::tri_size_t'(tri_size);
@@ -601,6 +628,7 @@ endfunction
 
 // Both layers cover every block, the second over the first once it is acknowledged
 task automatic depth_round_trip(int pressure_lines);
+  /*verilator no_inline_task*/
   zblock_t layer[addr_t];
   int grain_count[4];
   phase = "depth round trip";
@@ -674,6 +702,7 @@ endtask
 // pixels in one plane, so only d = 1 has monotone break points. The mirror
 // image, an edge from UR to LL, leaves only d = 0.
 task automatic case_corner_edge(bit mirror);
+  /*verilator no_inline_task*/
   zblock_t blk;
   zenc_t enc;
   thb_zcodec_ref_pkg::region_t region;
@@ -732,6 +761,7 @@ endtask
 // Holds the next read of the block's metadata line for 2,500 cycles and
 // watches the block's write-backs
 task automatic hold_meta(int n, addr_t block);
+  /*verilator no_inline_task*/
   held_line    = code_line(n, block);
   held_armed   = 1'b1;
   held_seen    = 1'b0;
@@ -745,6 +775,7 @@ endtask
 
 // The eviction is known only by its write-back at the memory port
 function automatic void expect_write_back(string name);
+  /*verilator no_inline_task*/
   $display("[%0d] depth: %s: metadata read returned at %0d, %0d write-backs of %010h from %0d",
            cycle, name, held_return, watch_writes, watch_block, watch_first);
   if (watch_writes == 0) depth_fail($sformatf("%s: no write-back of %010h", name, watch_block));
@@ -752,6 +783,7 @@ endfunction
 
 // The metadata read of the super-tile is held while its dirty block is flushed
 task automatic case_evict_meta_miss();
+  /*verilator no_inline_task*/
   int n;
   addr_t block;
   addr_t other;
@@ -805,6 +837,7 @@ endtask
 // The metadata read of the super-tile is held while loads to the block's L2
 // set push the dirty block out by replacement
 task automatic case_replace_meta_miss();
+  /*verilator no_inline_task*/
   int n;
   addr_t block;
   addr_t other;
@@ -879,6 +912,7 @@ endtask
 // the command may see the old data or the clear value, and requests taken
 // after it see the cleared surface (Section 7.2).
 task automatic case_evict_meta_miss_clear();
+  /*verilator no_inline_task*/
   int n;
   addr_t block;
   addr_t other;
@@ -1021,6 +1055,7 @@ endtask
 
 // Data requests park on a metadata read that times out
 task automatic case_meta_timeout();
+  /*verilator no_inline_task*/
   int n;
   addr_t blocks[$];
   addr_t line;
@@ -1079,6 +1114,7 @@ endtask
 
 // System-coherent and uncached accesses to a managed block fail and change nothing
 task automatic case_wrong_type();
+  /*verilator no_inline_task*/
   addr_t block;
   int uid[$];
   int owner[$];
@@ -1106,6 +1142,7 @@ endtask
 
 // A line of an unmanaged page in the slice of the block, at the same offset
 function automatic addr_t plain_twin(addr_t block);
+  /*verilator no_inline_task*/
   addr_t a;
   a = PLAIN_BASE + (block & 40'hF_FFFF);
   a[9:8] = a[9:8] ^ slice_of(a) ^ slice_of(block);
@@ -1113,6 +1150,7 @@ function automatic addr_t plain_twin(addr_t block);
 endfunction
 
 task automatic measure_fill_latency();
+  /*verilator no_inline_task*/
   logic [3:0] codes[$];
   addr_t blocks[$];
   int worst;
@@ -1228,6 +1266,7 @@ endtask
 
 // A plane of random gradients, which every format stores compressed
 function automatic zblock_t plane_block(logic [1:0] fmt);
+  /*verilator no_inline_task*/
   zblock_t blk;
   longint unsigned origin;
   longint step_x;
@@ -1252,6 +1291,7 @@ endfunction
 // reference codec stores RAW or CLEAR is replaced by a plane, because a RAW
 // block bypasses the decoder and a CLEAR one reads no memory.
 function automatic void rate_content(int n, ref zblock_t content[addr_t]);
+  /*verilator no_inline_task*/
   for (int py = 0; py < depth_height[n] / 4; py++) begin
     for (int px = 0; px < depth_pitch[n] / 4; px++) begin
       thb_zraster_pkg::random_surface(depth_format[n], (depth_format[n] == `THB_ZFMT_D16) ?
@@ -1277,6 +1317,7 @@ endfunction
 // A block as the block would store it: the reference payload in its first
 // sectors and the reference code in its metadata nibble
 function automatic void store_encoded(int n, addr_t block, zblock_t data);
+  /*verilator no_inline_task*/
   zenc_t enc;
   addr_t code_addr;
   logic [7:0] code_value;
@@ -1302,6 +1343,7 @@ endfunction
 typedef addr_t block_list_t[$];
 
 function automatic block_list_t walk(int n, int q, int parts, bit vertical);
+  /*verilator no_inline_task*/
   block_list_t order;
   int rows;
   rows = depth_height[n] / parts;
@@ -1323,6 +1365,7 @@ endfunction
 // blocks as the L2 holds, so from then on the reads and writes evict the
 // dirty blocks of the write walk through the compressors.
 task automatic measure_codec_rate();
+  /*verilator no_inline_task*/
   zblock_t content[addr_t];
   addr_t reads[CLUSTERS][$];
   addr_t writes[CLUSTERS][$];
@@ -1441,6 +1484,7 @@ endtask
 // =============================================================================
 
 function automatic void depth_report();
+  /*verilator no_inline_task*/
   string names[$];
   bit missed;
   names = '{
@@ -1486,6 +1530,7 @@ endfunction
 
 // Plain reset. The first-cycle and ready checks belong to the raw-path run.
 task automatic depth_reset();
+  /*verilator no_inline_task*/
   logic [31:0] data;
   longint released;
   phase = "depth reset";
@@ -1506,6 +1551,7 @@ task automatic depth_reset();
 endtask
 
 task automatic depth_run();
+  /*verilator no_inline_task*/
   int pressure_lines;
   if (!$value$plusargs("depth_pressure=%d", pressure_lines)) pressure_lines = PRESSURE_LINES;
   depth_errors = 0;

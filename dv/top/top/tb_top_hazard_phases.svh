@@ -72,6 +72,7 @@ always @(posedge clk) begin
 end
 
 function automatic void hazard_watch_line(addr_t addr);
+  /*verilator no_inline_task*/
   hazard_watch = addr[39:7];
   hazard_watch_reads = 0;
   hazard_watch_writes = 0;
@@ -86,6 +87,7 @@ endfunction
 // =============================================================================
 
 function automatic bit core_done(int c, int uid);
+  /*verilator no_inline_task*/
   bit done;
   `THB_CORE_GET(c, done, result_done.exists(uid))
   return done;
@@ -93,12 +95,14 @@ endfunction
 
 // A fence whose ignored address field names a chosen line
 function automatic int core_fence_at(int c, int wave, int scope, int sem, addr_t addr);
+  /*verilator no_inline_task*/
   int uid;
   `THB_CORE_GET(c, uid, send(OP_FENCE, scope, sem, MTYPE_AGENT, wave, addr, '0, '0))
   return uid;
 endfunction
 
 function automatic bit core_driven(int c, int uid);
+  /*verilator no_inline_task*/
   bit driven;
   `THB_CORE_GET(c, driven, first_valid.exists(uid))
   return driven;
@@ -106,12 +110,14 @@ endfunction
 
 // Cycle counts of the cluster models, which all count the same cycles
 function automatic longint core_first_valid(int c, int uid);
+  /*verilator no_inline_task*/
   longint value;
   `THB_CORE_GET(c, value, first_valid[uid])
   return value;
 endfunction
 
 function automatic longint core_now(int c);
+  /*verilator no_inline_task*/
   longint value;
   `THB_CORE_GET(c, value, cycle)
   return value;
@@ -126,6 +132,7 @@ function automatic addr_t hazard_base(int mtype);
 endfunction
 
 function automatic logic [63:0] memory_word(addr_t addr, int bytes);
+  /*verilator no_inline_task*/
   logic [63:0] value;
   value = '0;
   for (int i = 0; i < bytes; i++) value[8*i+:8] = mem_read(addr + addr_t'(i));
@@ -133,6 +140,7 @@ function automatic logic [63:0] memory_word(addr_t addr, int bytes);
 endfunction
 
 function automatic logic [63:0] initial_word(addr_t addr, int bytes);
+  /*verilator no_inline_task*/
   logic [63:0] value;
   value = '0;
   for (int i = 0; i < bytes; i++) value[8*i+:8] = model.initial_of(addr + addr_t'(i));
@@ -141,12 +149,14 @@ endfunction
 
 // With +hazard_only=NAME one case runs alone
 function automatic bit hazard_selected(string name);
+  /*verilator no_inline_task*/
   if ((hazard_only != "") && (hazard_only != name)) return 1'b0;
   hazard_cases_run++;
   return 1'b1;
 endfunction
 
 task automatic hazard_begin(string name);
+  /*verilator no_inline_task*/
   wait_all_idle();
   phase = {"hazard ", name};
   hazard_mark = check_errors.size();
@@ -154,6 +164,7 @@ task automatic hazard_begin(string name);
 endtask
 
 task automatic hazard_end(string name);
+  /*verilator no_inline_task*/
   int failed;
   wait_all_idle();
   wait_cycles(4);
@@ -168,6 +179,7 @@ endtask
 
 // Every record in the queue, read and popped
 task automatic hazard_take_records();
+  /*verilator no_inline_task*/
   round_records.delete();
   round_dropped = 0;
   drain_records();
@@ -187,6 +199,7 @@ endtask
 // and cluster 3 after a system acquire; both acquired loads must return the
 // two sums.
 task automatic hazard_mid_fill_one(int mtype, int miss_scope, int delay, int k);
+  /*verilator no_inline_task*/
   addr_t x;
   int miss;
   int first;
@@ -234,6 +247,7 @@ task automatic hazard_mid_fill_one(int mtype, int miss_scope, int delay, int k);
 endtask
 
 task automatic hazard_mid_fill();
+  /*verilator no_inline_task*/
   int k;
   int delays[3];
   delays = '{4, 40, 160};
@@ -258,6 +272,7 @@ endtask
 // slice 1 on system-coherent pages, at agent and system scope, every one of
 // them an AXI5 atomic
 task automatic hazard_atomic_stream();
+  /*verilator no_inline_task*/
   fork
     begin
       int outstanding[CLUSTERS][$];
@@ -290,6 +305,7 @@ endtask
 // ends at the release's response, or once every stream atomic of the
 // release's epoch has responded and ACK_ALLOWANCE cycles have passed.
 task automatic hazard_release_in_stream(int r, addr_t target, inout longint worst);
+  /*verilator no_inline_task*/
   int uid;
   int set_cluster[$];
   int set_uid[$];
@@ -350,6 +366,7 @@ task automatic hazard_release_in_stream(int r, addr_t target, inout longint wors
 endtask
 
 task automatic hazard_barrier_progress();
+  /*verilator no_inline_task*/
   addr_t targets[BARRIER_RELEASES];
   longint worst;
   hazard_begin("system_barrier_progress");
@@ -382,6 +399,7 @@ endtask
 // =============================================================================
 
 task automatic hazard_atomic_timeout();
+  /*verilator no_inline_task*/
   addr_t x;
   addr_t line;
   int slice;
@@ -493,6 +511,7 @@ endtask
 // Performed in memory as one AXI5 atomic: memory holds the result when the
 // atomic responds, and another cluster's system acquire and loads return it
 task automatic hazard_agent_atomic_one(int variant, int op, int size, int sem, bit cached);
+  /*verilator no_inline_task*/
   addr_t x;
   int bytes;
   int amo;
@@ -554,6 +573,7 @@ task automatic hazard_agent_atomic_one(int variant, int op, int size, int sem, b
 endtask
 
 task automatic hazard_agent_atomic_system_page();
+  /*verilator no_inline_task*/
   hazard_begin("agent_atomic_system_page");
   hazard_agent_atomic_one(0, AMO_ADD, 0, 0, 1'b0);
   hazard_agent_atomic_one(1, AMO_SWAP, 1, 0, 1'b1);
@@ -575,6 +595,7 @@ endtask
 // response of the first atomic to line 0 is. The atomics to the other lines
 // must all respond before that hold ends, and every counter ends exact.
 task automatic hazard_counters_one(int mtype, int rounds);
+  /*verilator no_inline_task*/
   addr_t counters[COUNTER_LINES];
   logic [31:0] start[COUNTER_LINES];
   int uids[CLUSTERS][$];
@@ -679,6 +700,7 @@ task automatic hazard_counters_one(int mtype, int rounds);
 endtask
 
 task automatic hazard_counters();
+  /*verilator no_inline_task*/
   hazard_begin("atomic_counters_one_slice");
   hazard_counters_one(MTYPE_AGENT, 4);
   hazard_counters_one(MTYPE_SYSTEM, 2);
@@ -700,6 +722,7 @@ localparam int MISS_SAME = 2;
 
 task automatic hazard_poison_sector_one(int k, int sector, int miss_kind, bit release_store,
                                         bit whole_chunk);
+  /*verilator no_inline_task*/
   addr_t x;
   addr_t sector_addr;
   addr_t chunk_addr;
@@ -786,6 +809,7 @@ endtask
 // fill: only the poisoned chunk fails, and the clean chunk is served again
 // once the line is fetched anew
 task automatic hazard_poison_chunk_loads(int k, int sector);
+  /*verilator no_inline_task*/
   addr_t x;
   addr_t poisoned;
   addr_t clean;
@@ -817,6 +841,7 @@ task automatic hazard_poison_chunk_loads(int k, int sector);
 endtask
 
 task automatic hazard_poison_sector();
+  /*verilator no_inline_task*/
   hazard_begin("poison_sector_store");
   hazard_poison_sector_one(0, 0, MISS_OTHER, 1'b1, 1'b0);
   hazard_poison_sector_one(1, 3, MISS_OTHER, 1'b0, 1'b0);
@@ -841,6 +866,7 @@ endtask
 // L1 tag record of cluster 5 with the line's set, and with its whole address
 // when the tag itself is intact.
 task automatic hazard_fence_parity_one(int k, int scope, int sem, bit tag_bit, bit default_fence);
+  /*verilator no_inline_task*/
   addr_t x;
   addr_t other;
   int c;
@@ -911,6 +937,7 @@ task automatic hazard_fence_parity_one(int k, int scope, int sem, bit tag_bit, b
 endtask
 
 task automatic hazard_fence_parity();
+  /*verilator no_inline_task*/
   int k;
   hazard_begin("fence_after_l1_tag_parity");
   k = 0;
@@ -929,6 +956,7 @@ endtask
 // =============================================================================
 
 task automatic hazard_run();
+  /*verilator no_inline_task*/
   hazard_failed_cases = 0;
   hazard_summary.delete();
   model.hold_errors = 1'b1;

@@ -22,6 +22,7 @@ int maint_compared;
 // =============================================================================
 
 function automatic void random_load(int c);
+  /*verilator no_inline_task*/
   int mtype;
   addr_t a;
   a = random_address(mtype);
@@ -36,6 +37,7 @@ endfunction
 
 // Every cluster and back end keeps its queue topped up until stopped
 task automatic live_traffic_start(bit loads_only);
+  /*verilator no_inline_task*/
   random_setup(1'b1);
   maint_loads_only = loads_only;
   traffic_stop = 1'b0;
@@ -57,6 +59,7 @@ endtask
 
 // The issuing thread may add one more request in the cycle it sees the stop
 task automatic live_traffic_stop();
+  /*verilator no_inline_task*/
   traffic_stop = 1'b1;
   wait_cycles(2);
   wait_all_idle();
@@ -69,6 +72,7 @@ endtask
 
 // No write of the byte was accepted or became visible at or after the stamp
 function automatic bit quiet_since(addr_t addr, longint start);
+  /*verilator no_inline_task*/
   for (int i = model.first_live(addr); i < model.hist[addr].size(); i++) begin
     write_t w;
     if (model.hist[addr][i].wid == 0) continue;
@@ -82,6 +86,7 @@ endfunction
 // Memory against the model for every unmanaged byte of [low, high) with no
 // write since the stamp
 task automatic compare_image(string name, addr_t low, addr_t high, longint start);
+  /*verilator no_inline_task*/
   addr_t known[$];
   int compared;
   int skipped;
@@ -112,6 +117,7 @@ endtask
 // compared are those written before a system release on every cluster.
 // Traffic then starts again and the command is given inside it.
 task automatic live_command(string name, int op, addr_t low, addr_t high, bit loads_only);
+  /*verilator no_inline_task*/
   longint start;
   longint finish;
   bit done;
@@ -137,6 +143,7 @@ endtask
 // Dirty data from earlier rounds must be in memory before an invalidate,
 // because the model cannot tell which of its writes the command drops
 task automatic quiet_flush_all();
+  /*verilator no_inline_task*/
   longint start;
   phase = "maint quiet flush all";
   settle(SCOPE_SYSTEM);
@@ -150,6 +157,7 @@ endtask
 // =============================================================================
 
 function automatic zblock_t clear_block(int n);
+  /*verilator no_inline_task*/
   zblock_t data;
   for (int w = 0; w < 64; w++) begin
     if (depth_format[n] == `THB_ZFMT_D16) begin
@@ -162,6 +170,7 @@ function automatic zblock_t clear_block(int n);
 endfunction
 
 task automatic write_layer(int n);
+  /*verilator no_inline_task*/
   raster_patch(n, depth_tri_size[n]);
   for (int by = 0; by < depth_height[n]; by++) begin
     for (int bx = 0; bx < depth_pitch[n]; bx++) begin
@@ -180,6 +189,7 @@ function automatic addr_t surface_end(int n);
 endfunction
 
 task automatic read_back_surface(int n);
+  /*verilator no_inline_task*/
   acquire_all();
   for (int b = 0; b < surface_blocks(n); b++) read_back_issue(surface_base(n) + (addr_t'(b) << 8));
   read_back_check();
@@ -187,6 +197,7 @@ endtask
 
 // Every block must be stored raw with its own data
 task automatic check_surface_raw(int n);
+  /*verilator no_inline_task*/
   for (int b = 0; b < surface_blocks(n); b++) begin
     addr_t block;
     logic [3:0] code;
@@ -202,6 +213,7 @@ task automatic check_surface_raw(int n);
 endtask
 
 task automatic live_decompress(int n);
+  /*verilator no_inline_task*/
   bit done;
   bit failed;
   phase = "maint decompress in place";
@@ -223,6 +235,7 @@ endtask
 // A read and a small store to one block while its surface is cleared. The
 // read may see the clear value or the store, never the old data.
 task automatic live_fast_clear(int n);
+  /*verilator no_inline_task*/
   addr_t block;
   addr_t word;
   logic [31:0] value;
@@ -296,6 +309,7 @@ endtask
 // =============================================================================
 
 task automatic maint_commands_run();
+  /*verilator no_inline_task*/
   addr_t pool;
   int rounds;
   if (!$value$plusargs("maint_rounds=%d", rounds)) rounds = 2;
@@ -333,6 +347,7 @@ endtask
 // The final image of final_image() without the managed blocks, whose memory
 // holds their stored form
 task automatic final_image_unmanaged();
+  /*verilator no_inline_task*/
   longint start;
   phase = "maint final image";
   settle(SCOPE_SYSTEM);

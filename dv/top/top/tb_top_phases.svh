@@ -8,6 +8,7 @@
 // =============================================================================
 
 function automatic logic [31:0] reset_value(logic [15:0] addr);
+  /*verilator no_inline_task*/
   case (addr)
     16'h0000: return 32'h5448_4232;
     16'h0004: return 32'h0000_0100;
@@ -19,6 +20,7 @@ function automatic logic [31:0] reset_value(logic [15:0] addr);
 endfunction
 
 task automatic apb_read(logic [15:0] addr, output logic [31:0] data, input bit expect_err = 0);
+  /*verilator no_inline_task*/
   bit slverr;
   u_apb.read(addr, data, slverr);
   if (slverr != expect_err) check_fail($sformatf("APB read of %04h: PSLVERR %0d", addr, slverr));
@@ -26,12 +28,14 @@ endtask
 
 task automatic apb_write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF,
                          input bit expect_err = 0);
+  /*verilator no_inline_task*/
   bit slverr;
   u_apb.write(addr, data, strb, slverr);
   if (slverr != expect_err) check_fail($sformatf("APB write of %04h: PSLVERR %0d", addr, slverr));
 endtask
 
 task automatic expect_register(logic [15:0] addr, logic [31:0] mask, logic [31:0] value);
+  /*verilator no_inline_task*/
   logic [31:0] data;
   apb_read(addr, data);
   if ((data & mask) != (value & mask)) begin
@@ -43,6 +47,7 @@ endtask
 // Reset with random memory state, then an access in the first cycle after it,
 // at two client ports or at every one
 task automatic reset_block(int low_cycles, bit first_access, bit every_port = 1'b0);
+  /*verilator no_inline_task*/
   logic [31:0] data;
   longint released;
   int core_uid;
@@ -115,6 +120,7 @@ task automatic reset_block(int low_cycles, bit first_access, bit every_port = 1'
 endtask
 
 task automatic check_registers();
+  /*verilator no_inline_task*/
   logic [31:0] data;
   logic [15:0] plain[$];
   phase = "registers";
@@ -177,6 +183,7 @@ endtask
 // =============================================================================
 
 function automatic addr_t region_of(int mtype);
+  /*verilator no_inline_task*/
   case (mtype)
     MTYPE_AGENT:  return AGENT_BASE;
     MTYPE_SYSTEM: return SYSTEM_BASE;
@@ -186,6 +193,7 @@ endfunction
 
 // Line k of L2 set `set` in slice `slice`, all under CASE_BASE
 function automatic addr_t set_line(int slice, int set, int k);
+  /*verilator no_inline_task*/
   addr_t a;
   a = CASE_BASE + (addr_t'(k) << 19) + (addr_t'(set) << 10);
   a[9:8] = 2'(slice) ^ slice_of(a);
@@ -194,6 +202,7 @@ endfunction
 
 // Line of a given slice near a base
 function automatic addr_t line_in_slice(addr_t base, int slice, int k);
+  /*verilator no_inline_task*/
   addr_t a;
   a = base + (addr_t'(k) << 10);
   a[9:8] = 2'(slice) ^ slice_of(a & ~addr_t'(40'h300));
@@ -201,12 +210,14 @@ function automatic addr_t line_in_slice(addr_t base, int slice, int k);
 endfunction
 
 function automatic chunk_t random_chunk();
+  /*verilator no_inline_task*/
   chunk_t data;
   for (int i = 0; i < 16; i++) data[32*i+:32] = $urandom;
   return data;
 endfunction
 
 function automatic mask_t random_mask();
+  /*verilator no_inline_task*/
   mask_t mask;
   case ($urandom_range(
       3
@@ -221,6 +232,7 @@ endfunction
 
 // Full-line store as two chunk stores
 task automatic store_line(int c, int wave, addr_t line, logic [7:0] fill, int mtype);
+  /*verilator no_inline_task*/
   chunk_t data;
   for (int i = 0; i < 64; i++) data[8*i+:8] = fill ^ 8'(i);
   void'(core_store(c, wave, line, '1, data, mtype));
@@ -229,6 +241,7 @@ endtask
 
 task automatic load_wait(int c, int wave, addr_t addr, int mtype, output logic [31:0] value,
                          input int scope = SCOPE_AGENT, int sem = 0);
+  /*verilator no_inline_task*/
   int uid;
   uid = core_load(c, wave, addr, mtype, scope, sem);
   core_wait(c, uid);
@@ -236,6 +249,7 @@ task automatic load_wait(int c, int wave, addr_t addr, int mtype, output logic [
 endtask
 
 task automatic fence_wait(int c, int wave, int scope, int sem);
+  /*verilator no_inline_task*/
   int uid;
   uid = core_fence(c, wave, scope, sem);
   core_wait(c, uid);
@@ -246,6 +260,7 @@ endtask
 // =============================================================================
 
 task automatic directed_operations();
+  /*verilator no_inline_task*/
   int uid;
   phase = "directed";
   for (int mtype = 0; mtype < 3; mtype++) begin
@@ -277,6 +292,7 @@ endtask
 
 // Atomics performed in the L2, every opcode at both sizes
 task automatic directed_atomics();
+  /*verilator no_inline_task*/
   int uid;
   phase = "directed atomics";
   for (int mtype = 0; mtype < 2; mtype++) begin
@@ -310,6 +326,7 @@ endtask
 task automatic spare_write(logic [7:0] id, addr_t addr, int size, logic [5:0] atop, chunk_t data,
                            mask_t strb, logic [7:0] poison, bit expect_read,
                            output chunk_t rdata, output logic [7:0] rpoison);
+  /*verilator no_inline_task*/
   bit b_seen;
   bit r_seen;
   int waited;
@@ -352,6 +369,7 @@ endtask
 
 // AXI5 form of a cluster opcode, and the operand the block would send with it
 function automatic logic [5:0] atop_of(int op, bit store_form, ref logic [63:0] operand);
+  /*verilator no_inline_task*/
   logic [5:0] atop;
   atop = store_form ? 6'b010000 : 6'b100000;
   case (op)
@@ -375,6 +393,7 @@ endfunction
 // Every AXI5 atomic form at both sizes on the spare memory, against the
 // reference model's own atomic arithmetic, then poison through plain writes
 task automatic memory_model_atomics();
+  /*verilator no_inline_task*/
   int checked;
   phase = "memory model atomics";
   checked = 0;
@@ -479,6 +498,7 @@ endtask
 
 // Atomics sent to memory as AXI5 atomics: every opcode and a counter
 task automatic memory_atomics();
+  /*verilator no_inline_task*/
   int uid;
   int uids[$];
   logic [63:0] olds[$];
@@ -520,6 +540,7 @@ endtask
 
 // Dirty victim re-read while its write-back waits for its response
 task automatic case_victim_rereads(int slice, int set);
+  /*verilator no_inline_task*/
   addr_t lines[$];
   logic [31:0] value;
   int port;
@@ -544,6 +565,7 @@ endtask
 
 // A load merging into a no-install MSHR must see its own store
 task automatic case_noinstall_merge(int delay);
+  /*verilator no_inline_task*/
   addr_t x;
   int uid;
   logic [31:0] value;
@@ -561,6 +583,7 @@ endtask
 
 // Release waits for an atomic whose fill is delayed
 task automatic case_release_atomic(int delay);
+  /*verilator no_inline_task*/
   addr_t x;
   addr_t f;
   int uid;
@@ -585,6 +608,7 @@ endtask
 
 // Agent release sends the WCB entries of every wavefront
 task automatic case_release_other_wave();
+  /*verilator no_inline_task*/
   addr_t x;
   addr_t f;
   logic [31:0] value;
@@ -613,6 +637,7 @@ endtask
 
 // System acquire, with a load of another wavefront near it
 task automatic case_acquire_flip(int offset);
+  /*verilator no_inline_task*/
   addr_t x;
   addr_t f;
   logic [31:0] value;
@@ -636,6 +661,7 @@ endtask
 // reads its data when the beat leaves, so the held fill returns the host's
 // new value; the case still checks the ordering around two flips.
 task automatic case_old_generation(int offset);
+  /*verilator no_inline_task*/
   addr_t x;
   addr_t f;
   logic [31:0] value;
@@ -657,6 +683,7 @@ endtask
 
 // Fill merges the full-line store that joined its tracker
 task automatic case_fill_merge();
+  /*verilator no_inline_task*/
   addr_t a;
   logic [31:0] value;
   phase = "case fill merge";
@@ -672,6 +699,7 @@ endtask
 
 // Seventeen misses to one set: the last parks and everything completes
 task automatic case_no_way(int slice, int set, bit store_behind);
+  /*verilator no_inline_task*/
   addr_t lines[$];
   int uid;
   logic [31:0] value;
@@ -703,6 +731,7 @@ endtask
 
 // Uncached load, then a store to the same line in the next cycle
 task automatic case_uncached_read_visible();
+  /*verilator no_inline_task*/
   addr_t u;
   int uid;
   phase = "case uncached read visible";
@@ -716,6 +745,7 @@ endtask
 
 // Uncached store, then a load while the write response is held
 task automatic case_uncached_write_match();
+  /*verilator no_inline_task*/
   addr_t u;
   logic [31:0] value;
   phase = "case uncached write wbb match";
@@ -736,6 +766,7 @@ endtask
 // System release against an agent atomic on one line. Either order is
 // allowed, and the final value must match the old value the atomic returned.
 task automatic case_release_atomic_race(int mtype, int offset);
+  /*verilator no_inline_task*/
   addr_t x;
   int atomic_uid;
   int release_uid;
@@ -766,16 +797,19 @@ task automatic case_release_atomic_race(int mtype, int offset);
 endtask
 
 task automatic case_release_atomic_race_sweep();
+  /*verilator no_inline_task*/
   for (int mtype = 0; mtype < 2; mtype++) begin
     for (int offset = 0; offset < 6; offset++) case_release_atomic_race(mtype, offset);
   end
 endtask
 
 task automatic case_release_atomic_sweep();
+  /*verilator no_inline_task*/
   for (int d = 0; d < 3; d++) case_release_atomic(d);
 endtask
 
 task automatic review_cases();
+  /*verilator no_inline_task*/
   case_victim_rereads(2, 37);
   for (int d = 0; d < 4; d++) case_noinstall_merge(d);
   case_release_other_wave();
@@ -796,11 +830,13 @@ endtask
 bit litmus_delays;
 
 function automatic void litmus_knobs(int c, int idle_pct);
+  /*verilator no_inline_task*/
   if (litmus_delays) core_knobs(c, $urandom_range(60), 30 + $urandom_range(70));
   else core_knobs(c, $urandom_range(idle_pct), 100);
 endfunction
 
 task automatic litmus_port_delays();
+  /*verilator no_inline_task*/
   for (int c = 0; c < CLUSTERS; c++) begin
     core_knobs(c, $urandom_range(60), 30 + $urandom_range(70));
     zb_knobs(c, $urandom_range(60), $urandom_range(60), 30 + $urandom_range(70));
@@ -813,6 +849,7 @@ endtask
 // Writer stores data then store-releases the flag; reader spins with
 // load-acquires on the flag, then loads the data. The model bounds the data.
 task automatic litmus_mp(int scope, int mtype, int round);
+  /*verilator no_inline_task*/
   int writer;
   int reader;
   addr_t data;
@@ -845,6 +882,7 @@ endtask
 
 // Fenced store buffering between two clusters
 task automatic litmus_sb(int scope, int mtype, int round);
+  /*verilator no_inline_task*/
   int c0;
   int c1;
   addr_t x;
@@ -878,6 +916,7 @@ endtask
 
 // Every cluster adds one, many times; the counter and the replies are exact
 task automatic atomic_counter(addr_t counter, int mtype, int scope, int per_cluster);
+  /*verilator no_inline_task*/
   int uids[CLUSTERS][$];
   logic [63:0] start;
   bit seen[int];
@@ -913,6 +952,7 @@ task automatic atomic_counter(addr_t counter, int mtype, int scope, int per_clus
 endtask
 
 task automatic litmus();
+  /*verilator no_inline_task*/
   int round;
   int rounds;
   phase = "litmus";
@@ -953,6 +993,7 @@ endtask
 // =============================================================================
 
 function automatic addr_t random_address(output int mtype);
+  /*verilator no_inline_task*/
   int pick;
   pick  = $urandom_range(9);
   mtype = (pick < 5) ? MTYPE_AGENT : ((pick < 8) ? MTYPE_SYSTEM : MTYPE_UNCACHED);
@@ -966,6 +1007,7 @@ function automatic addr_t random_address(output int mtype);
 endfunction
 
 function automatic void random_core_op(int c, bit with_atomics);
+  /*verilator no_inline_task*/
   int mtype;
   addr_t a;
   int pick;
@@ -1013,6 +1055,7 @@ function automatic void random_core_op(int c, bit with_atomics);
 endfunction
 
 function automatic void random_zb_op(int c);
+  /*verilator no_inline_task*/
   int size;
   addr_t a;
   block_t data;
@@ -1030,6 +1073,7 @@ function automatic void random_zb_op(int c);
 endfunction
 
 task automatic random_setup(bit backpressure);
+  /*verilator no_inline_task*/
   for (int c = 0; c < CLUSTERS; c++) begin
     if (backpressure) begin
       core_knobs(c, $urandom_range(50), 30 + $urandom_range(70));
@@ -1051,6 +1095,7 @@ endtask
 
 // Keeps every queue topped up until each cluster has issued its share
 task automatic random_traffic(int per_cluster, bit backpressure, bit with_atomics);
+  /*verilator no_inline_task*/
   int issued[CLUSTERS];
   bit more;
   phase = backpressure ? "random with back-pressure" : "random";
@@ -1077,6 +1122,7 @@ endtask
 
 // Reset while traffic is in flight, then traffic from the first cycle
 task automatic reset_in_traffic();
+  /*verilator no_inline_task*/
   int cycles;
   for (int round = 0; round < 3; round++) begin
     phase = "reset in traffic";
@@ -1101,6 +1147,7 @@ endtask
 
 // One figure against its target, kept for the verdict at the end of the group
 function automatic bit figure(string name, real value, string relation, real target);
+  /*verilator no_inline_task*/
   bit met;
   string shown;
   met   = (relation == "<=") ? (value <= target) : (value >= target);
@@ -1114,6 +1161,7 @@ endfunction
 
 // Largest latency of one load at each slice, from the cycle it is offered
 task automatic hit_latency(int first, int second, addr_t base, output longint worst);
+  /*verilator no_inline_task*/
   int uid;
   worst = 0;
   for (int slice = 0; slice < 4; slice++) begin
@@ -1132,6 +1180,7 @@ endtask
 // Every cluster reads a region that its own L1 never held, warmed into the L2
 // by another cluster, so every load is an L1 miss and an L2 hit
 task automatic stream_regions(int shift, int chunks, output longint bytes, output longint cycles);
+  /*verilator no_inline_task*/
   longint bytes_start;
   longint bytes_end;
   longint start;
@@ -1153,6 +1202,7 @@ task automatic stream_regions(int shift, int chunks, output longint bytes, outpu
 endtask
 
 task automatic measure_targets();
+  /*verilator no_inline_task*/
   addr_t a;
   int uid;
   longint l1_latency;
@@ -1195,12 +1245,14 @@ endtask
 // =============================================================================
 
 function automatic block_t random_block();
+  /*verilator no_inline_task*/
   block_t data;
   for (int i = 0; i < 64; i++) data[32*i+:32] = $urandom;
   return data;
 endfunction
 
 function automatic block_mask_t random_strobes();
+  /*verilator no_inline_task*/
   block_mask_t strb;
   for (int i = 0; i < 8; i++) strb[32*i+:32] = ($urandom_range(2) == 0) ? $urandom : '1;
   return strb;
@@ -1209,6 +1261,7 @@ endfunction
 // Sector, chunk, line and block reads and writes outside every surface, with
 // cluster stores and loads on the same blocks
 task automatic depth_operations();
+  /*verilator no_inline_task*/
   int uid;
   int uids[$];
   logic [31:0] value;
@@ -1277,6 +1330,7 @@ endtask
 // must hold a write that no other write is known to follow. Bytes written
 // through to memory are also compared in memory.
 task automatic readback_image();
+  /*verilator no_inline_task*/
   addr_t known[$];
   addr_t chunks[$];
   bit seen[addr_t];
@@ -1330,6 +1384,7 @@ endtask
 // =============================================================================
 
 task automatic final_image();
+  /*verilator no_inline_task*/
   logic [31:0] data;
   longint start;
   longint flush_stamp;
@@ -1366,6 +1421,7 @@ function automatic int cover_count(string name);
 endfunction
 
 function automatic void op_cover(ref string names[$], input int op);
+  /*verilator no_inline_task*/
   for (int scope = 0; scope < 3; scope++) begin
     for (int mtype = 0; mtype < ((op == OP_FENCE) ? 1 : 3); mtype++) begin
       names.push_back($sformatf("op%0d.scope%0d.mtype%0d", op, scope, mtype));
@@ -1379,6 +1435,7 @@ function automatic void list_cover(ref string names[$], input string more[$]);
 endfunction
 
 function automatic string_queue_t raw_cover();
+  /*verilator no_inline_task*/
   string names[$];
   op_cover(names, OP_LOAD);
   op_cover(names, OP_STORE);
@@ -1398,6 +1455,7 @@ function automatic string_queue_t raw_cover();
 endfunction
 
 function automatic string_queue_t litmus_cover();
+  /*verilator no_inline_task*/
   string names[$];
   list_cover(names, '{
              "rule.message_passing",
@@ -1411,6 +1469,7 @@ function automatic string_queue_t litmus_cover();
 endfunction
 
 function automatic string_queue_t atomic_cover();
+  /*verilator no_inline_task*/
   string names[$];
   op_cover(names, OP_ATOMIC);
   for (int op = 0; op < 16; op++) begin
@@ -1430,6 +1489,7 @@ endfunction
 
 // Every bin must be hit, or the run did not do what it claims
 function automatic void report_cover(string_queue_t names);
+  /*verilator no_inline_task*/
   int missed;
   missed = 0;
   foreach (names[i]) begin

@@ -136,6 +136,7 @@ longint     total_records;
 
 function automatic void add_reg(ref reg_t regs_list[$], input logic [15:0] addr, int access,
                                 logic [31:0] reset, logic [31:0] mask, string name);
+  /*verilator no_inline_task*/
   reg_t r;
   r.addr = addr;
   r.access = access;
@@ -146,6 +147,7 @@ function automatic void add_reg(ref reg_t regs_list[$], input logic [15:0] addr,
 endfunction
 
 function automatic void register_table(ref reg_t regs_list[$]);
+  /*verilator no_inline_task*/
   add_reg(regs_list, 16'h0000, ACCESS_RO, 32'h5448_4232, 32'h0, "ID");
   add_reg(regs_list, 16'h0004, ACCESS_RO, 32'h0000_0100, 32'h0, "VERSION");
   add_reg(regs_list, 16'h0008, ACCESS_RO, 32'h0000_0001, 32'h0, "STATUS");
@@ -198,6 +200,7 @@ endfunction
 
 // Addresses between and around the mapped ones
 function automatic void unmapped_addresses(ref logic [15:0] list[$]);
+  /*verilator no_inline_task*/
   list = '{
       16'h000C,
       16'h00FC,
@@ -223,6 +226,7 @@ function automatic void unmapped_addresses(ref logic [15:0] list[$]);
 endfunction
 
 task automatic expect_named(logic [15:0] addr, logic [31:0] mask, logic [31:0] value, string name);
+  /*verilator no_inline_task*/
   logic [31:0] data;
   apb_read(addr, data);
   if ((data & mask) != (value & mask)) begin
@@ -232,6 +236,7 @@ task automatic expect_named(logic [15:0] addr, logic [31:0] mask, logic [31:0] v
 endtask
 
 task automatic sweep_values(ref reg_t regs_list[$], input bit use_reset, logic [31:0] rw_value);
+  /*verilator no_inline_task*/
   foreach (regs_list[i]) begin
     if (regs_list[i].access == ACCESS_RW) begin
       expect_named(regs_list[i].addr, 32'hFFFF_FFFF, use_reset ? regs_list[i].reset : (rw_value & regs_list[i].mask),
@@ -244,6 +249,7 @@ endtask
 
 // Every register's reset value, access type, reserved bits and strobes
 task automatic register_access();
+  /*verilator no_inline_task*/
   reg_t regs_list[$];
   logic [15:0] unmapped[$];
   logic [31:0] data;
@@ -303,6 +309,7 @@ endtask
 
 // Entry n of the surface regs_list holds distinct values, read back whole
 task automatic surface_readback();
+  /*verilator no_inline_task*/
   logic [31:0] values[16][7];
   logic [31:0] masks[7];
   phase = "surface regs_list";
@@ -354,6 +361,7 @@ endfunction
 
 // Way of the L2 entry that holds the line, or -1
 function automatic int l2_find_way(addr_t addr);
+  /*verilator no_inline_task*/
   logic [8:0] set;
   logic [21:0] tag;
   set = addr[18:10];
@@ -368,6 +376,7 @@ endfunction
 
 // Flip one or two bits of one codeword
 function automatic logic [71:0] flip_mask(int width, bit two);
+  /*verilator no_inline_task*/
   logic [71:0] mask;
   int first;
   int second;
@@ -383,6 +392,7 @@ function automatic logic [71:0] flip_mask(int width, bit two);
 endfunction
 
 function automatic bit l2_tag_inject(addr_t addr, bit two);
+  /*verilator no_inline_task*/
   int way;
   logic [8:0] set;
   set = addr[18:10];
@@ -396,6 +406,7 @@ endfunction
 
 // The 64-bit word of the address, in bank {way[0], A[6]} at row {set, way[3:1]}
 function automatic bit l2_data_inject(addr_t addr, bit two);
+  /*verilator no_inline_task*/
   int way;
   int bank;
   int row;
@@ -412,6 +423,7 @@ function automatic bit l2_data_inject(addr_t addr, bit two);
 endfunction
 
 function automatic int l1_find_way(int c, addr_t addr);
+  /*verilator no_inline_task*/
   for (int way = 0; way < 8; way++) begin
     logic [L1_TAG_W-1:0] entry;
     entry = l1_tag_peek(c, way, int'(addr[11:7]));
@@ -421,6 +433,7 @@ function automatic int l1_find_way(int c, addr_t addr);
 endfunction
 
 function automatic bit l1_inject(int c, addr_t addr, bit tag);
+  /*verilator no_inline_task*/
   int way;
   way = l1_find_way(c, addr);
   if (way < 0) return 1'b0;
@@ -431,6 +444,7 @@ endfunction
 
 // Metadata line: set A[13:8], tag {A[39:14], A[7:6]} in entry bits 29:2
 function automatic int meta_find_way(addr_t line);
+  /*verilator no_inline_task*/
   for (int way = 0; way < 4; way++) begin
     logic [META_TAG_W-1:0] entry;
     entry = meta_tag_peek(int'(line[7:6]), way, int'(line[13:8]));
@@ -441,6 +455,7 @@ endfunction
 
 // Data flips go into the given word, which the probe reads
 function automatic bit meta_inject(addr_t line, int word, bit data, bit two);
+  /*verilator no_inline_task*/
   int way;
   logic [71:0] mask;
   way = meta_find_way(line);
@@ -462,6 +477,7 @@ logic [WBB_ROW_W-1:0] wbb_snapshot[WBB_ROWS];
 // First row written since the snapshot that holds a half of the fill pattern
 // of store_line, or -1
 function automatic int wbb_find_row(int slice, logic [7:0] fill);
+  /*verilator no_inline_task*/
   logic [511:0] half;
   for (int i = 0; i < 64; i++) half[8*i+:8] = fill ^ 8'(i);
   for (int r = 0; r < WBB_ROWS; r++) begin
@@ -477,6 +493,7 @@ endfunction
 // =============================================================================
 
 task automatic mem_error(addr_t addr, bit is_write, int count, logic [1:0] resp);
+  /*verilator no_inline_task*/
   case (port_of(
       addr
   ))
@@ -488,6 +505,7 @@ task automatic mem_error(addr_t addr, bit is_write, int count, logic [1:0] resp)
 endtask
 
 function automatic void mem_poison(addr_t addr);
+  /*verilator no_inline_task*/
   case (port_of(
       addr
   ))
@@ -499,6 +517,7 @@ function automatic void mem_poison(addr_t addr);
 endfunction
 
 function automatic bit mem_poisoned(addr_t addr);
+  /*verilator no_inline_task*/
   case (port_of(
       addr
   ))
@@ -515,6 +534,7 @@ endfunction
 
 // Every record in the queue is read and popped
 task automatic drain_records();
+  /*verilator no_inline_task*/
   logic [31:0] status;
   logic [31:0] low;
   logic [31:0] high;
@@ -544,6 +564,7 @@ endtask
 
 function automatic void expect_record(int kind, int source, int unit, addr_t addr, int lsb,
                                       int msb, bit check_severity, bit uncorrected);
+  /*verilator no_inline_task*/
   injection_t e;
   e.kind = kind;
   e.source = source;
@@ -566,6 +587,7 @@ endfunction
 
 // Each injection of the round must have a record of its source, unit and address
 task automatic match_records();
+  /*verilator no_inline_task*/
   logic [31:0] ce;
   logic [31:0] ue;
   bit matched[int];
@@ -624,6 +646,7 @@ endtask
 
 // Index of the entry of a slice that names the address, or -1
 task automatic quarantine_find(addr_t addr, bit set_entry, output int index, output bit whole);
+  /*verilator no_inline_task*/
   logic [31:0] valid;
   logic [15:0] base;
   base = REG_QUAR_BASE + 16'(int'(slice_of(addr)) * 256);
@@ -643,6 +666,7 @@ task automatic quarantine_find(addr_t addr, bit set_entry, output int index, out
 endtask
 
 task automatic quarantine_clear_all();
+  /*verilator no_inline_task*/
   for (int s = 0; s < 4; s++) apb_write(REG_QUAR_BASE + 16'(s * 256) + 16'h04, 32'h8000_FFFF);
 endtask
 
@@ -652,6 +676,7 @@ endtask
 
 task automatic maint_range(int op, addr_t start, addr_t stop, output bit done,
                            output bit write_failed);
+  /*verilator no_inline_task*/
   logic [31:0] data;
   longint begun;
   apb_write(REG_MAINT_START_LO, {start[31:7], 7'd0});
@@ -681,12 +706,14 @@ endtask
 // =============================================================================
 
 task automatic expect_irq(bit value, string what);
+  /*verilator no_inline_task*/
   wait_cycles(2);
   if (irq !== value) check_fail($sformatf("irq is %0b %s", irq, what));
 endtask
 
 // A fresh agent line of the injector, away from the sets of the random pool
 function automatic addr_t inject_line(int serial);
+  /*verilator no_inline_task*/
   addr_t a;
   int set;
   set = INJECT_FIRST_SET + (serial % INJECT_SETS);
@@ -696,6 +723,7 @@ function automatic addr_t inject_line(int serial);
 endfunction
 
 function automatic addr_t inject_line_in_slice(int serial, int slice);
+  /*verilator no_inline_task*/
   addr_t a;
   a = inject_line(serial);
   a[9:8] = 2'(slice) ^ slice_of(a & ~addr_t'(40'h300));
@@ -703,18 +731,21 @@ function automatic addr_t inject_line_in_slice(int serial, int slice);
 endfunction
 
 task automatic load_line_clean(int c, addr_t line);
+  /*verilator no_inline_task*/
   int uid;
   uid = zb_read(c, 2, line);
   zb_wait(c, uid);
 endtask
 
 task automatic store_line_dirty(int c, addr_t line);
+  /*verilator no_inline_task*/
   store_line(c, 1, line, 8'($urandom), MTYPE_AGENT);
   fence_wait(c, 1, SCOPE_AGENT, 2);
 endtask
 
 // Error response of a back-end chunk read; the model checks any data
 task automatic probe_chunk(int c, addr_t addr, output bit err);
+  /*verilator no_inline_task*/
   int uid;
   uid = zb_read(c, 1, (addr >> 6) << 6);
   zb_wait(c, uid);
@@ -722,6 +753,7 @@ task automatic probe_chunk(int c, addr_t addr, output bit err);
 endtask
 
 task automatic probe_load(int c, addr_t addr, output bit err, input int scope = SCOPE_AGENT);
+  /*verilator no_inline_task*/
   int uid;
   uid = core_load(c, 2, (addr >> 6) << 6, MTYPE_AGENT, scope);
   core_wait(c, uid);
@@ -729,6 +761,7 @@ task automatic probe_load(int c, addr_t addr, output bit err, input int scope = 
 endtask
 
 task automatic error_registers();
+  /*verilator no_inline_task*/
   logic [31:0] data;
   logic [31:0] status;
   addr_t line;
@@ -898,6 +931,7 @@ endtask
 // =============================================================================
 
 function automatic inject_kind_e random_kind();
+  /*verilator no_inline_task*/
   int pick;
   pick = $urandom_range(99);
   if (pick < 8) return INJ_L1_TAG;
@@ -925,6 +959,7 @@ endfunction
 
 // A block of the injection surface that this round has not read
 function automatic addr_t fresh_block(int slice);
+  /*verilator no_inline_task*/
   for (int tries = 0; tries < RAS_PITCH * RAS_HEIGHT; tries++) begin
     int n;
     addr_t block;
@@ -942,6 +977,7 @@ endfunction
 // A block of the corrupt surface whose metadata line no access has fetched
 // since the last reset
 function automatic addr_t corrupt_block();
+  /*verilator no_inline_task*/
   for (int tries = 0; tries < 64; tries++) begin
     addr_t block;
     addr_t line;
@@ -966,6 +1002,7 @@ function automatic addr_t meta_line_of(addr_t block);
 endfunction
 
 task automatic inject_one(inject_kind_e kind);
+  /*verilator no_inline_task*/
   addr_t line;
   addr_t block;
   bit err;
@@ -1223,6 +1260,7 @@ endtask
 // =============================================================================
 
 task automatic program_ras_surface();
+  /*verilator no_inline_task*/
   describe_surface(RAS_SURFACE, `THB_ZFMT_D32F, 1'b1, RAS_PITCH, RAS_HEIGHT, -1);
   program_surface(RAS_SURFACE);
   describe_surface(CORRUPT_SURFACE, `THB_ZFMT_D32F, 1'b1, CORRUPT_PITCH, CORRUPT_HEIGHT, -1);
@@ -1233,6 +1271,7 @@ task automatic program_ras_surface();
 endtask
 
 function automatic block_t random_full_block();
+  /*verilator no_inline_task*/
   block_t data;
   for (int i = 0; i < 64; i++) data[32*i+:32] = $urandom;
   return data;
@@ -1240,6 +1279,7 @@ endfunction
 
 // Double-bit error in one line of a dirty managed block
 task automatic case_dirty_block_double();
+  /*verilator no_inline_task*/
   addr_t block;
   addr_t word;
   int uid;
@@ -1276,6 +1316,7 @@ endtask
 
 // A write of one half of a managed block fails, so the whole block is quarantined
 task automatic case_block_half_fails();
+  /*verilator no_inline_task*/
   addr_t block;
   int uid;
   bit err;
@@ -1313,6 +1354,7 @@ endtask
 
 // A write-back times out after issue, then a younger store to its line
 task automatic case_timeout_then_store();
+  /*verilator no_inline_task*/
   addr_t line;
   bit done;
   bit failed;
@@ -1357,6 +1399,7 @@ endtask
 // of the other line of its block reads the set. After the quarantine is
 // cleared every line of the case must read back without an error.
 task automatic case_tag_double_pending();
+  /*verilator no_inline_task*/
   for (int step = 0; step < 2; step++) begin
     addr_t line;
     addr_t other;
@@ -1416,6 +1459,7 @@ endtask
 // counts every silent corruption instead of stopping at the first. A missing
 // error response returned data where none was allowed, so it counts as one.
 function automatic void collect_model_errors();
+  /*verilator no_inline_task*/
   foreach (model.held_errors[i]) begin
     string text;
     bit false_error;
@@ -1437,6 +1481,7 @@ endfunction
 // injector request that never completes would go unseen while the random
 // traffic runs. Every open request is held to the same bound instead.
 task automatic request_age_watch();
+  /*verilator no_inline_task*/
   longint first_open[int];
   forever begin
     int closed[$];
@@ -1457,12 +1502,14 @@ task automatic request_age_watch();
 endtask
 
 task automatic error_round_setup();
+  /*verilator no_inline_task*/
   apb_write(REG_MEM_TIMEOUT, 32'(TIMEOUT_UNITS));
   apb_write(REG_IRQ_ENABLE, 32'h1F);
   program_ras_surface();
 endtask
 
 task automatic error_run();
+  /*verilator no_inline_task*/
   int target;
   int per_round;
   int round;
@@ -1601,6 +1648,7 @@ endtask
 // =============================================================================
 
 task automatic scrub_run();
+  /*verilator no_inline_task*/
   addr_t lines[$];
   logic [L2_WORD_W-1:0] clean[$];
   logic [31:0] ce;
@@ -1674,6 +1722,7 @@ endtask
 // =============================================================================
 
 task automatic reset_run();
+  /*verilator no_inline_task*/
   logic [31:0] data;
   for (int round = 0; round < 4; round++) begin
     int cycles;
