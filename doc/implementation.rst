@@ -376,15 +376,121 @@ of free memory where that is fewer. Unit builds keep two jobs each and run
 at a lower priority (``nice -n 10``) than the top-level build and every run,
 because a run's limit is in wall-clock time. Within a build the largest
 generated files are compiled first. The top-level test and the crossbar test
-are compiled at ``-O1``, except the two files that hold the top-level
-testbench's initial blocks, which stay at ``-O0``. Every other test is
-compiled at ``-O0``. One run is stopped after 600 s and then fails.
+are compiled at ``-O1``, except any generated file of more than 8 MB, which
+stays at ``-O0``. No file of the present top level is that large. Every other
+test is compiled at ``-O0``. One run is stopped after 600 s and then fails.
 
 The elaboration of ``thb_top`` reads its units (``thb_l1``, ``thb_xbar``,
 ``thb_l2_slice`` and ``thb_ras``) as black boxes, because each of them is a
 build of its own. It checks the top level's own logic, its hierarchy and the
 drivers of every unit port in 12 s of CPU time and 1 GB, where the flattened
 design took 12.6 minutes and 8.6 GB.
+
+Top-Level Build
+---------------
+
+Verilator inlines every task and function at each of its calls unless told
+otherwise. The top-level testbench runs all its phases from one initial
+block, and each cluster wrapper (``core_load``, ``core_wait``, ``zb_write``
+and the like) selects one of eight bus models with a case statement, so
+every call received eight copies of the bus model's code. The phase groups
+thus became one coroutine of 1.28 million lines, 126 MB of C++ in
+``Vtb_top___024root__2.cpp``, and the depth run another of 30 MB. A
+coroutine is not split across files, so each was one compile job at
+``-O0``. The larger one took 21 minutes on a core of its own in the two-core
+CI timing of ``b5dc93e``.
+
+Every task of the top-level testbench and every function of four lines or
+more carries the metacomment ``/*verilator no_inline_task*/`` as the first
+line of its declarations. Each of them is then emitted once as a function of
+its own, and Verilator places those functions in ordinary files. A new task
+must carry the metacomment as well. Functions that an always block calls
+stay inline, because Verilator orders clocked logic without looking into
+calls that are not inlined. These are ``mem_read``, ``mem_chunk``,
+``check_burst``, ``port_upper_compare``, ``core_bad``, ``core_text``,
+``zb_bad``, ``zb_text`` and ``surface_of``. Verilator reports every task
+that is not inlined and touches a module variable as ``IMPURE``. Its timing
+scheduler does follow such calls from the initial process and its forks, so
+``scripts/build_test.sh`` waives the warning.
+
+The two builds are compared in the following table. The figures after the
+change were measured with ``scripts/build_test.sh top build/ct/obj_new_j2`` and
+``BUILD_JOBS=2`` on the shared host under a load of about 25, with the
+compiler cache off and each compile timed by ``/usr/bin/time``. Those of
+``b5dc93e`` are from the two-core CI timing (``taskset -c 0,1``) and from
+the eight-core rehearsal of ``31195a3``, whose RTL and testbench are those
+of ``b5dc93e``, because no top-level build slot was free for a second
+build. The CPU time of ``b5dc93e`` adds its verilation and the compile
+times of its two testbench files in those builds to the design files of the
+new build, which hold the same code, and is therefore an estimate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``b5dc93e``
+     - Tasks not inlined
+   * - Generated C++
+     - 454 MB in 225 files
+     - 294 MB in 228 files
+   * - Largest file
+     - 126 MB (testbench)
+     - 5.4 MB (design)
+   * - Largest testbench function
+     - 126 MB
+     - 0.49 MB (``measure_fill_latency``)
+   * - Testbench files, compile CPU time
+     - about 1,670 s at ``-O0`` (two files, 157 MB)
+     - 70 s at ``-O1`` (nine files, 5.6 MB)
+   * - Verilation, CPU time
+     - 280 s
+     - 241 s
+   * - Build, CPU time
+     - about 3,900 s
+     - 2,246 s
+   * - Build, wall time with ``BUILD_JOBS=2``
+     - 43.2 min (two cores, beside the unit builds)
+     - 43.1 min (shared host, load 25)
+   * - Build, wall time with ``BUILD_JOBS=1``
+     - about 65 min (sum)
+     - about 38 min (sum)
+   * - Executable
+     - 52.8 MB
+     - 25.1 MB
+
+On two free cores the new build needs about 5 minutes of verilation and
+2,000 s of compile CPU time shared by two jobs, so about 22 minutes, and no
+compile is longer than one minute. The wall times with ``BUILD_JOBS=1`` are
+the sums of the verilation and of every compile's CPU time, not a run of
+their own.
+
+The new build ran ``regs``, ``litmus`` (``+litmus_rounds=2``) and ``raw``
+(``+traffic=150``) on seed 1 with the plusargs of ``dv/top/top/runs``, side
+by side with the same runs of the rehearsal's executable. All
+six passed. The logs of each pair are identical line for line, apart from the
+source line of the closing ``$finish``, and equal to the rehearsal's own
+logs. The runs took the CPU times in the following table. Their wall times
+on the loaded host were four to six times as long and are not compared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - ``b5dc93e``
+     - Tasks not inlined
+   * - ``regs``
+     - 120.7 s
+     - 123.5 s
+   * - ``litmus``
+     - 227.0 s
+     - 230.0 s
+   * - ``raw``
+     - 408.3 s
+     - 416.7 s
+
+The runs take about 2% more CPU time with the tasks out of line. The
+longest top-level run of the rehearsal, ``depth`` at 400 s, stays well inside
+the 600 s limit with 2% more.
 
 Measured Times
 --------------
@@ -468,3 +574,58 @@ top-level compile to the out-of-memory killer. The second was stopped after
 job and a slice run reached the 600 s limit, so its time would not have
 stood for a two-core machine. The present block therefore has no two-core
 figure.
+
+A two-core timing of ``b5dc93e`` under ``taskset -c 0,1``, made while the
+other six cores were fully loaded, spent 86.8 minutes in ``test``, of which
+the top-level build took 43.2 minutes. ``lint`` and ``elab`` took 78 and
+10.2 minutes beside it at the lowest priority. Its ``mutants`` step had not
+ended when this was written.
+
+The two-core time of the present block is estimated from the CPU time of
+each step, as the following table shows. The top-level build, ``lint`` and
+``elab`` were measured with ``/usr/bin/time`` (``BUILD_JOBS=2`` and
+``JOBS=2``). The other steps are the sums of the wall times of their builds,
+runs and mutant rows in the rehearsal on the quiet eight-core host. Each run
+and mutant row uses one thread, so its wall time there stands for its CPU
+time. A unit build uses two compile jobs, so its CPU time can be up to twice
+the figure given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - CPU time
+     - Share
+   * - Top-level build
+     - 2,246 s (about 3,900 s on ``b5dc93e``)
+     - 18%
+   * - Unit builds, 23
+     - at least 1,752 s
+     - 14%
+   * - Top-level runs, 14
+     - 2,457 s
+     - 20%
+   * - Unit runs, 78
+     - 1,072 s
+     - 9%
+   * - ``lint``
+     - 229 s
+     - 2%
+   * - ``elab``
+     - 185 s
+     - 1%
+   * - ``mutants``, 45 rows
+     - 4,435 s
+     - 36%
+   * - Sum
+     - about 12,400 s
+     - 100%
+
+Shared by two cores, the sum gives about 103 minutes for the present block
+and about 117 minutes for ``b5dc93e``, so the change takes about 14 minutes
+off the two-core time but leaves it above the 90-minute limit. The
+``mutants`` step is now the largest. Its ten ``l2_slice`` rows rebuild the
+slice test at ``-O0`` with one compile job and run it, and six of them took
+about 480 s each. The top-level runs and the top-level build follow. In the
+two-core timing the fourteen top-level runs took 42% longer in all than in
+the rehearsal, because of the load on the host.
