@@ -700,13 +700,6 @@ Weaknesses and Unmeasured Figures
        minutes for the ten runs of ``7a2cc74``, so the present block takes
        longer than 64.1 minutes on two cores. A slower host or a longer
        top-level run can take it past the limit.
-   * - The testbench's initial blocks compile as one 126 MB C++ file, whose
-       compile at ``-O0`` took most of the 23.7-minute top-level build in
-       the last CI rehearsal
-     - One compile job takes the file, so more cores do not shorten it, and
-       it grows with every top-level phase. Splitting the phases of the
-       testbench into tasks that Verilator emits as functions of their own
-       is the likely fix.
    * - The top-level build at ``-O1`` takes about 19 minutes more CPU time
        than at ``-O0``, against top-level runs that simulate about 220 to
        280 cycles a second at ``-O1``. The speed of the same runs at
@@ -715,8 +708,7 @@ Weaknesses and Unmeasured Figures
        ``-O1``) the compiles took 159 s of CPU time at ``-O1`` and 46 s at
        ``-O0``. The run time is spread over the design's evaluation
        functions (41 files hold half of it in a profile of ``regs``), so no
-       small set of files carries the gain. The two files of the
-       testbench's initial blocks (71 and 20 MB of C++) stay at ``-O0``.
+       small set of files carries the gain.
    * - ``top.maint`` has not been run on seeds 2 and 3
      - It passed on seed 1 in 152 s on two cores at its CI length
    * - CI runs seed 1 of each top-level run, with the random phases of
