@@ -66,10 +66,14 @@ The units and features below are not in the shipped build yet.
        out, and the fast clear started with the read still held. The
        eviction pressure of 8,192 lines wrote back no surface block on
        seed 1. The codec rate now fails 16 checks (both rates of every
-       slice at the cluster ports and at the memory ports), and the surface
-       entry rewrite case passes on its own (``+depth_only=rewrite``,
-       seed 1). The whole run has not yet been run with the current
-       testbench.
+       slice at the cluster ports and at the memory ports). The surface
+       entry rewrite case passed on its own (``+depth_only=rewrite``) on
+       seed 1 and failed six checks on seed 2. Those six blocks received
+       sector writes that matched their old bytes, so they stayed clean and
+       kept their old codes, which is correct, while the testbench expected
+       new ones. The case now writes whole blocks, lines or chunks only.
+       That change has passed Verilator lint and has not been run. The
+       whole run has not yet been run with the current testbench.
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
 

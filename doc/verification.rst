@@ -723,9 +723,10 @@ the run goes through the phases below and does not run the raw-path phases.
                            back-end reads and cluster loads of four of its
                            blocks. Every request must end with an error, and
                            the error queue must hold a memory timeout record.
-   Surface entry rewrite   A new layer of a D24 surface written and
-                           acknowledged, so its blocks are dirty in the L2
-                           with no traffic in flight, then each register of
+   Surface entry rewrite   A new layer of a D24 surface written as blocks,
+                           lines or chunks and acknowledged, so every block
+                           is dirty in the L2 with no traffic in flight,
+                           then each register of
                            its entry written again with its own value, a
                            flush of the surface range, the code check and a
                            read back. The same with compress enable cleared,
@@ -1145,10 +1146,12 @@ described in the depth codec verification plan.
                        testbench, on a ``-O0`` build of the main branch's
                        RTL, ``+depth_only=fill`` on seed 1 gives the same
                        six samples, ``+depth_only=rate`` on seed 2 fails
-                       the 16 rate checks, and ``+depth_only=rewrite`` on
-                       seed 1 passes. The whole run has not been run to
-                       the end with the current testbench. Listed in the
-                       known failures as ``top.depth``.
+                       the 16 rate checks, and ``+depth_only=rewrite``
+                       passes on seed 1 and fails on seed 2 through a
+                       testbench fault that has since been fixed but not
+                       run (known issues). The whole run has not been run
+                       to the end with the current testbench. Listed in
+                       the known failures as ``top.depth``.
    ``tb_top``,         Run on seed 1 in the merged block. ``litmus_delays``
    ``maint_cmds``,     passes. ``maint_cmds`` passes flush and invalidate by
    ``litmus_delays``   range and whole and fails after the fast clear and

@@ -1176,7 +1176,9 @@ task automatic case_wrong_type();
   depth_hit("depth.wrong_type");
 endtask
 
-// A new layer of every block of the surface, dirty in the L2 and acknowledged
+// A new layer of every block of the surface, dirty in the L2 and acknowledged.
+// Sector writes are left out, because they skip sectors that already hold the
+// new bytes and can leave a block clean with its old code.
 task automatic rewrite_layer(int n);
   raster_patch(n, depth_tri_size[n]);
   for (int by = 0; by < depth_height[n]; by++) begin
@@ -1185,7 +1187,7 @@ task automatic rewrite_layer(int n);
       c = $urandom_range(CLUSTERS - 1);
       wait_zb_room(c, 1'b0);
       write_block(c, surface_block(n, bx, by), thb_zraster_pkg::surface_block(bx, by),
-                  $urandom_range(3));
+                  $urandom_range(2));
     end
   end
   wait_all_idle();
