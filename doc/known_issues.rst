@@ -73,7 +73,10 @@ The units and features below are not in the shipped build yet.
        kept their old codes, which is correct, while the testbench expected
        new ones. The case now writes whole blocks, lines or chunks only.
        That change has passed Verilator lint and has not been run. The
-       whole run has not yet been run with the current testbench.
+       whole run on seed 1 (``-O0``, before that change) passed every
+       phase up to the codec rate but the fill samples and the rewrite
+       case (five blocks of the same kind) and was stopped by its 40-minute
+       limit in the final code check.
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
 

@@ -1149,9 +1149,10 @@ described in the depth codec verification plan.
                        the 16 rate checks, and ``+depth_only=rewrite``
                        passes on seed 1 and fails on seed 2 through a
                        testbench fault that has since been fixed but not
-                       run (known issues). The whole run has not been run
-                       to the end with the current testbench. Listed in
-                       the known failures as ``top.depth``.
+                       run (known issues). The whole run on seed 1 reached
+                       the final code check with the same failures and was
+                       stopped there by its time limit. Listed in the
+                       known failures as ``top.depth``.
    ``tb_top``,         Run on seed 1 in the merged block. ``litmus_delays``
    ``maint_cmds``,     passes. ``maint_cmds`` passes flush and invalidate by
    ``litmus_delays``   range and whole and fails after the fast clear and
