@@ -723,9 +723,10 @@ the run goes through the phases below and does not run the raw-path phases.
                            back-end reads and cluster loads of four of its
                            blocks. Every request must end with an error, and
                            the error queue must hold a memory timeout record.
-   Surface entry rewrite   A new layer of a D24 surface written and
-                           acknowledged, so its blocks are dirty in the L2
-                           with no traffic in flight, then each register of
+   Surface entry rewrite   A new layer of a D24 surface written as blocks,
+                           lines or chunks and acknowledged, so every block
+                           is dirty in the L2 with no traffic in flight,
+                           then each register of
                            its entry written again with its own value, a
                            flush of the surface range, the code check and a
                            read back. The same with compress enable cleared,
@@ -1130,7 +1131,69 @@ the rate of one block every four cycles are checked as in the default mode.
 
 .. table:: Test state
 
-   ====================  ==================================================
+   ====================  =========================================================
+   Test                  State
+   ====================  =========================================================
+   ``tb_ref_model``      Runs today and passes on seed 1 (101 cases).
+   ``tb_zdecomp_whole``  Passes on seeds 1 to 5 (5,848 to 5,949 blocks a
+                         seed, 3,206 to 3,344 of them poisoned). The first
+                         beat left at t1 + 8 for every code and format, and
+                         every code and format ran at 0.2500 blocks a cycle.
+                         Two planted faults in copies of the RTL fail on
+                         seed 1 at the first poisoned block. With only the
+                         fourth beat poisoned, the testbench's poison check
+                         fails. With only the fourth beat zeroed,
+                         ``a_poison_zero_data`` fails, and with assertions
+                         off the testbench's data check does.
+   ``tb_top``            Runs against ``thb_top`` in ten runs. ``targets``
+                         passes on seed 1 (1,588 s on a loaded host). The
+                         others are listed in the known failures until they
+                         pass, with their results in the known issues.
+   ``tb_top``,           Run on seeds 1, 2 and 3 at the CI length against
+   run ``errors``        main with the checks above, and fails (known
+                         failure). Each seed checked 13 injections with no
+                         silent corruption, no false error and no hang. Both
+                         tag double-bit cases find no pending line on every
+                         seed, so they inject nothing and leave no record.
+                         Seed 3 also leaves two reserved codes and one dirty
+                         double-bit without a record. The results are listed
+                         in the known issues.
+   ``tb_top``,           Seed 1 of the previous testbench ran every phase in
+   run ``depth``         the last CI rehearsal (400 s at ``-O1``) and failed
+                         seven checks, six compressed fill samples and the
+                         codec rate (known issues). With the current
+                         testbench, on a ``-O0`` build of the main branch's
+                         RTL, ``+depth_only=fill`` on seed 1 gives the same
+                         six samples, ``+depth_only=rate`` on seed 2 fails
+                         the 16 rate checks, and ``+depth_only=rewrite``
+                         passes on seed 1 and fails on seed 2 through a
+                         testbench fault that has since been fixed but not
+                         run (known issues). The whole run on seed 1 reached
+                         the final code check with the same failures and was
+                         stopped there by its time limit. Listed in the
+                         known failures as ``top.depth``.
+   ``tb_top``,           Run on seed 1 in the merged block. ``litmus_delays``
+   ``maint_cmds``,       passes. ``maint_cmds`` passes flush and invalidate by
+   ``litmus_delays``     range and whole and fails after the fast clear and
+                         on decompress in place (known failure). Not rerun
+                         since decompress in place was built and the test
+                         reads metadata through the owner's port.
+   ``tb_top``,           Passes on seeds 1 and 2. The run does not print
+   ``release_race``      which of the two orders each case took.
+   ``tb_top``,           Run on seed 1 against main, and against main with the
+   ``hazards``           slice fixes of the hazard review merged. The state of
+                         each case is listed in the known issues.
+   ``tb_top``,           Outside CI (``make errors-full``), started once on
+   full ``errors``       a loaded host with the build of the error checks
+                         above at ``-O0``, seeds 1 to 3 side by side. After 21
+                         minutes every seed was in the random injections of
+                         its first round (seed 3 at cycle 32,065) with the
+                         same failures as its CI run, no silent corruption,
+                         no false error and no hang. No round had ended, so
+                         no injection is counted yet and the figure of 10,000
+                         is not reached.
+   ====================  =========================================================
+
 Mutant Equivalence
 ==================
 
