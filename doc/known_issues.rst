@@ -72,34 +72,24 @@ The runs below are listed in ``dv/known_failures.txt``.
    * - Run
      - Reason
    * - ``top.errors``
-     - In the last CI rehearsal seed 1 checked 13 injections with no silent
-       corruption, no false error and no hang, and failed seven checks: the
-       two tag double-bit cases (no pending line when the set is corrupted,
-       so no quarantine entry and no record) and a reserved metadata code at
-       ``0x00_7013_8100`` with no record (source 10). Earlier, on a build at
-       ``-O0``: seeds 1, 2 and 3, one round of 24 serials (five directed cases and
-       eight random injections each). No seed shows a silent corruption, a
-       false error or a hang, and the lines left across each reset read
-       back clean with nothing logged. The metadata data single-bit and
-       write-back buffer injections that had no record before are now
-       logged. What fails: both tag double-bit cases (pending way, set
-       word) find no pending line 80 cycles after the first read on every
-       seed, so they flip nothing and have no record. A memory trace of
-       seed 1 shows the line's fill returned about 1,750 cycles after the
-       first read (600 of them the injected stall), so the miss was most
-       likely still on its way to a tracker under the random traffic. The
-       case must poll for the pending entry instead of looking once at a
-       fixed time, and tell a missing entry from a filled one. On seed 3 two
-       reserved metadata codes (blocks ``0x00_700D_F600`` and
-       ``0x00_7006_8200``) give an error response without any record or
-       count, against the interface datasheet (Section Errors), and one
-       dirty double-bit (``0x00_9001_51E8``) gives neither an error nor a
-       record, most likely because the flip came before the store's own
-       data-array write, which the datasheet allows.
-   * - ``top.errors``, directed dirty-block case
-     - On every seed the flush of the block with a double-bit word logs a
-       second L2 data record, uncorrected, with address 0 instead of the
-       line. The test only reports it as an unmatched record.
+     - Run on seed 1 at the CI length with four injection lanes, on a
+       build at ``-O0`` that holds the error designer's decompressor and
+       write-back record fixes (test plan, Section State). The dirty block
+       cases in each line, the failed half, and the timed-out write with a
+       younger store pass. Both clean block cases fail: a double-bit word
+       in a clean line of a managed block gives the reader an error
+       response instead of a refetch (the weakness below), which also
+       counts as two false errors. Both tag double-bit cases still find no
+       pending entry for the line, now after polling every 10 cycles up to
+       460 cycles after the read at light traffic, so they flip nothing and
+       leave no record or quarantine entry. The slice datasheet marks a
+       read miss pending when its tracker is allocated, before the fetch,
+       so the line should be found. The run prints 40 injections checked,
+       0 silent corruptions, 2 false errors, 5 unlogged and 0 hangs.
+   * - ``top.errors``, random metadata tag single-bit
+     - On seed 1 at the CI length a metadata tag single-bit error is
+       corrected but logged with address zero instead of its metadata line,
+       so the injection counts as not logged.
 
 Weaknesses and Unmeasured Figures
 ---------------------------------
@@ -759,19 +749,20 @@ Weaknesses and Unmeasured Figures
        no record, never as a pass. A write-back buffer row is found by its
        line's data among the rows written during a flush held at the AW
        channel.
-   * - The ``errors`` run does not inject into the L1 MSHR slot RAMs, the L1
-       write-combining buffer data RAM, the scope acquire RAM, the L2
-       wait-data RAM, the response hold RAM or the depth fill payload RAM
-     - The datasheets give them no parity or ECC, so a flip there is silent
-       data. The requirement of recovery under traffic asks for flipped SRAM
-       bits without silent corruption, and the interface datasheet does not
-       say whether it covers only the protected arrays.
-   * - The ``errors`` run has no random kind for an error response, poison
-       or timeout of an AXI5 atomic, for an error or timeout of a metadata
-       fill, or for a write-back that times out
-     - The atomic timeout is a case of the ``hazards`` run, the metadata
-       timeout a case of the ``depth`` run, and the timed-out write-back a
-       directed case of the first error round
+   * - The L1 MSHR merged-request RAMs, the L1 write-combining buffer data
+       RAM, the scope acquire RAM, the L2 wait-data RAM, the response hold
+       RAM and the depth fill payload RAM have no parity or ECC, and the
+       ``errors`` run does not inject into them
+     - No datasheet or other document claims protection for them, so a flip
+       there is silent data. The acceptance of recovery under traffic asks
+       for flips in every SRAM, tracker and MSHR RAMs included, without
+       silent corruption, so these arrays fall short of it. The L2 trackers
+       and the L1 MSHR entries are flops.
+   * - The atomic kinds of the ``errors`` run use only system-scope atomics
+       on system-coherent lines, one fault per atomic
+     - An uncached atomic takes the same memory path. Memory may perform an
+       atomic that timed out or returned poison, so the test reads the bytes
+       back from memory and tells the model of them as another agent's write.
    * - The set-word case of the ``errors`` run corrupts a set that holds a
        pending line with a waiting read, not a set with a parked list
      - A parked list needs every way of the set pending at once
@@ -784,19 +775,28 @@ Weaknesses and Unmeasured Figures
        256-byte burst, so the fault can hit both halves
      - The memory model fails whole bursts; the outcome required (the whole
        block quarantined) is the same
-   * - The ``errors`` run keeps cluster 7 and its back end for injections
-       and probes; random traffic runs on clusters 0 to 6 only
+   * - The ``errors`` run keeps the top four clusters and their back ends
+       for injections and probes; random traffic runs on clusters 0 to 3
+       only, with two requests open a cluster
      - An L1 line under injection must not be dropped by another wave's
-       acquire before its probe
+       acquire before its probe. Lighter traffic shortens each injection,
+       which is what bounds the length of the full run.
    * - The full figure of 10,000 injections has not been reached
-     - ``make errors-full`` was started once, on a host loaded by other
-       builds and the CI timing run, and no seed had ended its first round
-       of 96 injections when it was last read (test plan, Section State).
-       A round of the CI length, which checks 13 injections, took 23 to
-       26 minutes of wall time at ``-O0`` there, and 104 s at ``-O1`` in
-       the last CI rehearsal on an idle host. At the second rate 10,000
-       injections need about 22 hours of one core, or about three hours on
-       eight cores, and no run of that length has been made.
+     - ``make errors-full`` (seeds 1 to 4, 2,500 injections each) was run
+       for 33 minutes on a host with a load of about 20, at ``-O0`` and
+       about 40 cycles a second per seed, and stopped before any seed ended
+       its first round. With four lanes a random injection took 500 to 850
+       cycles of the run (CI-length run, seed 1), and the directed cases
+       of the first round about 22,500. At 2,500 injections a seed that is
+       about 1.3 to 2.1 million cycles, or 9 to 15 hours at that rate, and
+       50 to 80 minutes at the 430 cycles a second of the CI host at
+       ``-O1``.
+   * - A write-back buffer injection finds its row by the data pattern of
+       its line, and the dirty kinds of other lanes store lines of the same
+       pattern family
+     - A row of another lane's line in the same slice, written back during
+       the held flush with the same fill byte (one chance in 256), would
+       take the flip instead. Neither record nor data would then match.
    * - The ``maint_cmds`` run does not check an invalidate that drops dirty
        data in traffic
      - The model cannot tell which writes the command drops, so both

@@ -272,7 +272,7 @@ cluster. The lengths are listed in the following table.
    ``atomic``   ``+traffic``              50          1,500
    ``maint``    ``+traffic``              150         1,500
    ``depth``    ``+depth_pressure``       8,192       36,864
-   ``errors``   ``+injections``           24          200
+   ``errors``   ``+injections``           40          200
    ``resets``   ``+traffic``              150         600
    ===========  ========================  ==========  ===============
 
@@ -796,7 +796,11 @@ AW register, because the W path has already read the rows of that write
 (memory interface datasheet, Section 4.3). Memory faults come from the memory
 models: ``SLVERR`` and ``DECERR`` on every attempt (``MEM_RETRY`` plus one),
 ``RPOISON`` from stored poison, a stall of three timeouts, and a reserved code
-written into a block's metadata in memory. The reserved code goes into a
+written into a block's metadata in memory. The same faults hit the reads of a
+metadata line, the write-back of a dirty line, and a system-scope atomic on
+a system-coherent line, which memory performs as an AXI5 atomic. An atomic
+fault hits its one attempt, and an atomic timeout is a write response held
+for two timeouts. A reserved code or a metadata read fault goes into a
 second surface of 4,096 blocks (eight metadata groups), into a metadata line
 that no access has fetched since the last reset, because a line already in
 the metadata cache would never read it. A line that may legitimately fail is
@@ -804,6 +808,17 @@ marked in the model, which then accepts an error response for it but still
 checks every value returned without one. A tag double-bit error marks its L2
 set and an overflow its slice, and a metadata double-bit error marks every
 block of its slice.
+
+Memory may have performed an atomic that timed out or returned poison, so
+the test then tells the model the atomic's bytes in memory as a write by
+another agent.
+
+The arrays without parity or ECC are not injected: the L1 MSHR
+merged-request RAMs, the L1 write-combining buffer data RAM, the scope
+acquire RAM, the L2 wait-data RAM, the response hold RAM and the depth fill
+payload RAM. No datasheet claims protection for them, and a flip there would
+be silent data. The L2 trackers and the L1 MSHR entries themselves are
+flops.
 
 A metadata tag double-bit error drops the way (metadata cache datasheet,
 Section Errors). The case therefore first writes one block with a single
@@ -842,24 +857,29 @@ The groups are listed below.
                seventeenth for the whole-slice state, ``STATUS`` bits 7:4 and
                ``IRQ_STATUS`` bit 4, then ``QUAR_CLEAR`` of one entry and of
                the slice.
-   ``errors``  Rounds of random traffic on clusters 0 to 6, while cluster 7
-               and its back end inject into fresh agent-coherent lines in L2
-               sets 64 to 511, away from the random pool. Each injection is
-               followed by a read of the line. Corrected kinds must not reach
-               the client, and the uncorrected kinds of Section 8 must. The
-               first round also runs the four directed cases below. At the
-               end of a round the record queue is drained over APB, every
-               injection must have a record of its source, unit and address
-               (the set for tag errors), and ``CE_COUNT`` plus ``UE_COUNT``
-               must equal the records read plus those dropped. A round then
-               leaves a double-bit error in a dirty line and a read stalled
-               at memory, and is reset in traffic. After the reset the
-               counters, queue and quarantine read zero, both lines read
-               memory's value without an error, and nothing is counted.
-               ``MEM_TIMEOUT`` is 16 units. ``+injections=N`` sets the count
-               of serials (default 200) and ``+per_round=N`` the injections
-               of a round (default 24). A random injection takes two serials
-               and a line across reset one.
+   ``errors``  Rounds of random traffic on the low clusters, while each of
+               the top four clusters (``+lanes=N``) and its back end injects
+               into fresh agent-coherent lines in L2 sets 64 to 511, away
+               from the random pool. Lanes take fresh serials, so the lines in
+               flight are in different sets. Each injection is followed by a
+               read of the line. Corrected kinds must not reach the client,
+               and the uncorrected kinds of Section 8 must. A kind that
+               quarantines must leave an entry, which the lane then clears
+               alone. The first round also runs the directed cases below.
+               The record queue is drained over APB every 64 cycles. At the
+               end of a round every injection must have a record of its
+               source, unit and address (the set for tag errors), and
+               ``CE_COUNT`` plus ``UE_COUNT`` must equal the records read
+               plus those dropped. A round then leaves a double-bit error in
+               a dirty line and a read stalled at memory, and is reset in
+               traffic. After the reset the counters, queue and quarantine
+               read zero, both lines read memory's value without an error,
+               and nothing is counted. ``MEM_TIMEOUT`` is 16 units.
+               ``+injections=N`` sets the checked injections of the run
+               (default 200, directed cases included), ``+per_round=N`` the
+               random injections of a round (default 96) and
+               ``+traffic_depth=N`` the requests each traffic cluster keeps
+               open (default 2).
    ``scrub``   Sixteen lines in four slices, half dirty, each with a
                single-bit error in one data word and no client access. The
                scrubber runs with an interval of 4 while other lines carry
@@ -882,24 +902,31 @@ The injection kinds and their expected views are listed below.
    ===============================  ============  ===============  =========
    Kind                             Source        Client sees      Share
    ===============================  ============  ===============  =========
-   L1 tag or data parity            0, 1          nothing          16 %
-   L2 tag single-bit                2             nothing          8 %
+   L1 tag or data parity            0, 1          nothing          12 %
+   L2 tag single-bit                2             nothing          6 %
    L2 tag double-bit                2             error (set)      4 %
-   L2 data single-bit, clean or     3             nothing          16 %
+   L2 data single-bit, clean or     3             nothing          12 %
    dirty line
-   L2 data double-bit, clean line   3             nothing          6 %
-   L2 data double-bit, dirty line   3             error            6 %
-   Metadata tag or data single-bit  4, 5          nothing          8 %
+   L2 data double-bit, clean line   3             nothing          5 %
+   L2 data double-bit, dirty line   3             error            5 %
+   Metadata tag or data single-bit  4, 5          nothing          7 %
    Metadata tag double-bit, dirty   4             allowed          2 %
    line
    Metadata data double-bit         5             allowed          3 %
-   Write-back buffer single-bit     6             nothing          4 %
+   Write-back buffer single-bit     6             nothing          3 %
    Write-back buffer double-bit     6             allowed          2 %
-   Read ``SLVERR``, ``DECERR``      7             error            8 %
+   Read ``SLVERR``, ``DECERR``      7             error            6 %
    Write ``SLVERR``, ``DECERR``     8             error, entry     6 %
-   ``RPOISON``                      12            error            5 %
+   Write-back timeout               9             error, entry     3 %
+   ``RPOISON``                      12            error            4 %
    Read timeout                     9             error            3 %
    Reserved metadata code           10            error            3 %
+   Atomic ``SLVERR``, ``DECERR``    7 or 8        error            5 %
+   Atomic ``RPOISON``               12            error            3 %
+   Atomic timeout                   9             error, entry     2 %
+   Metadata read ``SLVERR``,        7             error            2 %
+   ``DECERR``
+   Metadata read timeout            9             error            2 %
    ===============================  ============  ===============  =========
 
 The directed cases of the first round are listed below.
@@ -910,11 +937,19 @@ The directed cases of the first round are listed below.
    Case                             Stimulus and check
    ===============================  ==========================================
    Double-bit in a dirty managed    A whole-block back-end write, a double-bit
-   block                            error in one word, then a read of that
-                                    chunk (error) and of the other line (its
-                                    data). A flush of the block must store it
-                                    with code RAW and poison on the word, and
-                                    the chunk still reads as an error.
+   block, in each line              error in one word of line 0, then a read
+                                    of that chunk (error) and of the other
+                                    line (its data). A flush of the block
+                                    must store it with code RAW and poison on
+                                    the word, and the chunk still reads as an
+                                    error. The same again in line 1 of
+                                    another block.
+   Double-bit in a clean managed    A whole-block back-end read, a double-bit
+   block, in each line              error in one word of line 0, then reads
+                                    of that chunk and of the other line, both
+                                    with the model's data and no error, and a
+                                    corrected record. The same again in line
+                                    1 of another block.
    Failed half of a managed block   Compression disabled, a whole-block write
                                     and a flush whose writes of line 0 fail
                                     every retry. The flush reports the failed
@@ -938,23 +973,41 @@ The directed cases of the first round are listed below.
                                     back without an error.
    ===============================  ==========================================
 
-CI runs ``errors`` with 24 serials (one round, the five directed cases and
-eight random injections) on seed 1. The figure of 10,000 injections is shared
-by fixed seeds in ``make errors-full``, which builds the test in
-``build/errors_full`` and runs seeds 1 to 8 side by side
-(``ERRORS_FULL_JOBS`` at a time, 3 by default), each with ``+injections=2560
-+per_round=96 +watchdog=0`` and without the runner's time limit, so a seed
-checks about 1,260 injections in 14 rounds. A round of 96 injections carries
-the same checks as the CI round: the model checks every response, both hang
-checks stay, and the round ends with the record match, the count check and a
-reset in traffic. Each round prints a ``ROUND`` line with the injections
-checked so far and the silent corruptions, false errors and unlogged
-injections among them, so a run stopped early still gives its counts. The
-target prints one line per seed with its wall time. ``ERRORS_FULL_SEEDS``,
-``ERRORS_FULL_INJECTIONS`` and ``ERRORS_FULL_ROUND`` override the defaults,
-``ERRORS_FULL_OBJ`` names a finished build of the same sources to run instead
-of building, and ``+errors_verbose`` prints every injection and record. The
-results are given in Section State.
+The error run is made in two places with the same test and seeds, listed
+below.
+
+.. table:: Where the error run is made
+
+   ====================  ===============================  ========================
+   Run                   Where                            Length
+   ====================  ===============================  ========================
+   ``top.errors``        CI (``make test``), seed 1       40 checked injections,
+                                                          16 a round: the eight
+                                                          directed checks and
+                                                          32 random injections
+                                                          in two rounds
+   ``top.errors_full``   ``make errors-full``, outside    2,500 checked
+                         CI, seeds 1 to 4 side by side    injections a seed, 96
+                                                          a round, watchdog
+                                                          off: 10,000 in all
+   ====================  ===============================  ========================
+
+``make errors-full`` builds the test in ``build/errors_full`` and runs the
+seeds through ``scripts/errors_full.sh``, ``ERRORS_FULL_JOBS`` (4) at a time
+and without the runner's time limit. A round of 96 injections carries the
+same checks as a CI round: the model checks every response, both hang checks
+stay, and the round ends with the record match, the count check and a reset
+in traffic. Each round prints a ``ROUND`` line with the injections checked so
+far and the silent corruptions, false errors and unlogged injections among
+them, so a run stopped early still gives its counts. Each seed ends with
+``FIGURE errors.*`` lines (injections checked, silent corruptions, false
+errors, unlogged, hangs, and injections whose array entry was not found),
+and the target prints one line per seed with its wall time, then the sums
+as ``FIGURE errors_full.*`` lines. ``ERRORS_FULL_SEEDS``,
+``ERRORS_FULL_INJECTIONS``, ``ERRORS_FULL_ROUND`` and ``ERRORS_FULL_LANES``
+override the defaults, ``ERRORS_FULL_OBJ`` names a finished build of the
+same sources to run instead of building, and ``+errors_verbose`` prints
+every injection and record. The results are given in Section State.
 
 Targets
 =======
@@ -1062,15 +1115,24 @@ described in the depth codec verification plan.
                        passes on seed 1 (1,588 s on a loaded host). The
                        others are listed in the known failures until they
                        pass, with their results in the known issues.
-   ``tb_top``,         Run on seeds 1, 2 and 3 at the CI length against
-   run ``errors``      main with the checks above, and fails (known
-                       failure). Each seed checked 13 injections with no
-                       silent corruption, no false error and no hang. Both
-                       tag double-bit cases find no pending line on every
-                       seed, so they inject nothing and leave no record.
-                       Seed 3 also leaves two reserved codes and one dirty
-                       double-bit without a record. The results are listed
-                       in the known issues.
+   ``tb_top``,         Run on seed 1 at the CI length with the four
+   run ``errors``      lanes, against main with the error designer's
+                       decompressor and write-back record fixes merged,
+                       at ``-O0`` on a host with a load of about 20 (about
+                       40 cycles a second), and fails (known failure).
+                       Both dirty block cases, the failed half, the
+                       timed-out write and the younger store pass. Both
+                       clean block cases get an error response, and both
+                       tag double-bit cases find no pending entry in 460
+                       cycles of polling. The run prints 40 injections
+                       checked, 0 silent corruptions, 2 false errors (the
+                       clean block cases), 5 unlogged (those four and a
+                       metadata tag single-bit logged with address zero),
+                       0 hangs, in 48,023 cycles and 22 minutes of wall
+                       time. The 32 random injections took 13,600 cycles
+                       in the first round and 8,000 in the second, against
+                       about 2,000 cycles for each injection of the one
+                       injector used before.
    ``tb_top``,         Seeds 1 and 2 (8,192 lines of pressure, build at
    run ``depth``       ``-O0``, about 55 cycles a second) had reached the
                        codec rate walk when their results were recorded,
@@ -1090,15 +1152,15 @@ described in the depth codec verification plan.
    ``tb_top``,         Run on seed 1 against main, and against main with the
    ``hazards``         slice fixes of the hazard review merged. The state of
                        each case is listed in the known issues.
-   ``tb_top``,         Outside CI (``make errors-full``), started once on
-   full ``errors``     a loaded host with the build of the error checks
-                       above at ``-O0``, seeds 1 to 3 side by side. After 21
-                       minutes every seed was in the random injections of
-                       its first round (seed 3 at cycle 32,065) with the
-                       same failures as its CI run, no silent corruption,
-                       no false error and no hang. No round had ended, so
-                       no injection is counted yet and the figure of 10,000
-                       is not reached.
+   ``tb_top``,         ``make errors-full`` (seeds 1 to 4, 2,500
+   full ``errors``     injections each, four at a time) from the same
+                       build, started beside the CI-length run on the
+                       loaded host at 18:27 and stopped at 19:00, while
+                       every seed was still in the random injections of
+                       its first round of 96, so no round ended and no
+                       injection is counted. Up to then the seeds had the
+                       same failed directed checks as the CI-length run and
+                       no hang. The figure of 10,000 has not been reached.
    ==================  =========================================================
 
 Mutant Equivalence
@@ -1245,13 +1307,12 @@ unit lands. The rule each one checks is stated in the interface datasheet.
                                                parked on a metadata read that
                                                times out; the eviction's code
                                                lands, waiting reads get errors
-   Review 9, double-bit in a dirty pair        Partly in the ``errors`` run (one
-                                               line of a dirty block). A
+   Review 9, double-bit in a dirty pair        In the ``errors`` run. A
                                                double-bit error in each line
-                                               of a dirty managed block, clean
+                                               of a managed block, clean
                                                and dirty; no line is lost and
-                                               the poisoned sector reads as an
-                                               error
+                                               only a dirty poisoned sector
+                                               reads as an error
    Review 17, read during fast clear           A read and a small store to a
                                                block of the surface in the
                                                window between invalidation and
