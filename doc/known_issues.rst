@@ -791,6 +791,11 @@ Weaknesses and Unmeasured Figures
        about 1.3 to 2.1 million cycles, or 9 to 15 hours at that rate, and
        50 to 80 minutes at the 430 cycles a second of the CI host at
        ``-O1``.
+   * - The ``errors`` run logs uncorrected L2 data records for lines of the
+       random-traffic pool where nothing was injected
+     - Seen twice on seed 1 at the CI length (``0x00_1000_1140`` and
+       ``0x00_1000_2880``). No client got an error response and the model
+       found no silent data. The test reports them as unmatched records only.
    * - A write-back buffer injection finds its row by the data pattern of
        its line, and the dirty kinds of other lanes store lines of the same
        pattern family
