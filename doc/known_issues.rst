@@ -84,7 +84,9 @@ The runs below are listed in ``dv/known_failures.txt``.
        460 cycles after the read at light traffic, so they flip nothing and
        leave no record or quarantine entry. The slice datasheet marks a
        read miss pending when its tracker is allocated, before the fetch,
-       so the line should be found. The run prints 40 injections checked,
+       so the line should be found. On seed 4 of the full run both cases
+       found their pending entry and passed, so the time from the read to
+       the allocation varies. The run prints 40 injections checked,
        0 silent corruptions, 2 false errors, 5 unlogged and 0 hangs.
    * - ``top.errors``, random metadata tag single-bit
      - On seed 1 at the CI length a metadata tag single-bit error is
@@ -784,13 +786,20 @@ Weaknesses and Unmeasured Figures
    * - The full figure of 10,000 injections has not been reached
      - ``make errors-full`` (seeds 1 to 4, 2,500 injections each) was run
        for 33 minutes on a host with a load of about 20, at ``-O0`` and
-       about 40 cycles a second per seed, and stopped before any seed ended
-       its first round. With four lanes a random injection took 500 to 850
-       cycles of the run (CI-length run, seed 1), and the directed cases
+       about 40 cycles a second per seed, and stopped with 208 injections
+       counted (test plan, Section State). With four lanes a random
+       injection took 390 to 850 cycles of the run, and the directed cases
        of the first round about 22,500. At 2,500 injections a seed that is
        about 1.3 to 2.1 million cycles, or 9 to 15 hours at that rate, and
        50 to 80 minutes at the 430 cycles a second of the CI host at
        ``-O1``.
+   * - The metadata single-bit check of the ``errors`` run fails when an
+       earlier metadata double-bit of the same slice and round has left
+       POISON codes in the line
+     - The probe then reads a block whose code is POISON, which the model
+       accepts as an error, but the check requires no error. Seen three
+       times on seed 4 of the full run. The check must also accept an error
+       on a block the model marks.
    * - The ``errors`` run logs uncorrected L2 data records for lines of the
        random-traffic pool where nothing was injected
      - Seen twice on seed 1 at the CI length (``0x00_1000_1140`` and

@@ -1155,12 +1155,19 @@ described in the depth codec verification plan.
    ``tb_top``,         ``make errors-full`` (seeds 1 to 4, 2,500
    full ``errors``     injections each, four at a time) from the same
                        build, started beside the CI-length run on the
-                       loaded host at 18:27 and stopped at 19:00, while
-                       every seed was still in the random injections of
-                       its first round of 96, so no round ended and no
-                       injection is counted. Up to then the seeds had the
-                       same failed directed checks as the CI-length run and
-                       no hang. The figure of 10,000 has not been reached.
+                       loaded host, stopped after 33 minutes. Seeds 3 and
+                       4 had ended their first round (104 injections each,
+                       96 of them random, about 390 random injections per
+                       38,000 cycles), and seeds 1 and 2 had not. The two
+                       rounds give 208 injections checked, 0 silent
+                       corruptions, 4 false errors and 6 unlogged (the
+                       clean block cases, and on seed 3 the tag double-bit
+                       cases), 0 hangs. On seed 4 both tag double-bit
+                       cases find their pending entry and pass. Seed 4
+                       also fails three metadata single-bit checks, where
+                       an earlier double-bit of the same slice in the
+                       round had left POISON codes in the line (known
+                       issues). The figure of 10,000 has not been reached.
    ==================  =========================================================
 
 Mutant Equivalence
