@@ -790,8 +790,8 @@ Weaknesses and Unmeasured Figures
        counted (test plan, Section State). With four lanes a random
        injection took 390 to 850 cycles of the run, and the directed cases
        of the first round about 22,500. At 2,500 injections a seed that is
-       about 1.3 to 2.1 million cycles, or 9 to 15 hours at that rate, and
-       50 to 80 minutes at the 430 cycles a second of the CI host at
+       about 1.0 to 2.1 million cycles, or 7 to 15 hours at that rate, and
+       40 to 80 minutes at the 430 cycles a second of the CI host at
        ``-O1``.
    * - The metadata single-bit check of the ``errors`` run fails when an
        earlier metadata double-bit of the same slice and round has left
