@@ -786,8 +786,8 @@ Weaknesses and Unmeasured Figures
    * - The full figure of 10,000 injections has not been reached
      - ``make errors-full`` (seeds 1 to 4, 2,500 injections each) was run
        for 33 minutes on a host with a load of about 20, at ``-O0`` and
-       about 40 cycles a second per seed, and stopped with 208 injections
-       counted (test plan, Section State). With four lanes a random
+       about 40 cycles a second per seed, and stopped with 416 injections
+       counted, one round a seed (test plan, Section State). With four lanes a random
        injection took 390 to 850 cycles of the run, and the directed cases
        of the first round about 22,500. At 2,500 injections a seed that is
        about 1.0 to 2.1 million cycles, or 7 to 15 hours at that rate, and

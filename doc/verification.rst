@@ -1155,17 +1155,18 @@ described in the depth codec verification plan.
    ``tb_top``,         ``make errors-full`` (seeds 1 to 4, 2,500
    full ``errors``     injections each, four at a time) from the same
                        build, started beside the CI-length run on the
-                       loaded host, stopped after 33 minutes. Seeds 3 and
-                       4 had ended their first round (104 injections each,
-                       96 of them random, about 390 random injections per
-                       38,000 cycles), and seeds 1 and 2 had not. The two
-                       rounds give 208 injections checked, 0 silent
-                       corruptions, 4 false errors and 6 unlogged (the
-                       clean block cases, and on seed 3 the tag double-bit
-                       cases), 0 hangs. On seed 4 both tag double-bit
-                       cases find their pending entry and pass. Seed 4
-                       also fails three metadata single-bit checks, where
-                       an earlier double-bit of the same slice in the
+                       loaded host, stopped after 33 minutes, once every
+                       seed had ended its first round (104 injections
+                       each, 96 of them random, 390 to 520 cycles a random
+                       injection). The four rounds give 416 injections
+                       checked, 0 silent corruptions, 8 false errors (the
+                       clean block cases), 14 unlogged (those, the tag
+                       double-bit cases that found no pending entry on
+                       seeds 1, 2 and 3, and one metadata tag single-bit
+                       on seed 1) and 0 hangs. On seed 4 both tag
+                       double-bit cases find their pending entry and pass.
+                       Seed 4 also fails three metadata single-bit checks,
+                       where an earlier double-bit of the same slice in the
                        round had left POISON codes in the line (known
                        issues). The figure of 10,000 has not been reached.
    ==================  =========================================================
