@@ -788,7 +788,7 @@ Weaknesses and Unmeasured Figures
        for 33 minutes on a host with a load of about 20, at ``-O0`` and
        about 40 cycles a second per seed, and stopped with 416 injections
        counted, one round a seed (test plan, Section State). With four lanes a random
-       injection took 390 to 850 cycles of the run, and the directed cases
+       injection took 380 to 850 cycles of the run, and the directed cases
        of the first round about 22,500. At 2,500 injections a seed that is
        about 1.0 to 2.1 million cycles, or 7 to 15 hours at that rate, and
        40 to 80 minutes at the 430 cycles a second of the CI host at

@@ -1157,7 +1157,7 @@ described in the depth codec verification plan.
                        build, started beside the CI-length run on the
                        loaded host, stopped after 33 minutes, once every
                        seed had ended its first round (104 injections
-                       each, 96 of them random, 390 to 520 cycles a random
+                       each, 96 of them random, 380 to 530 cycles a random
                        injection). The four rounds give 416 injections
                        checked, 0 silent corruptions, 8 false errors (the
                        clean block cases), 14 unlogged (those, the tag
