@@ -82,7 +82,7 @@ The runs below are listed in ``dv/known_failures.txt``.
      - Reason
    * - ``top.errors``
      - Run on seed 1 at the CI length with four injection lanes, on a
-       build at ``-O0`` that holds the error designer's decompressor and
+       build at ``-O0`` that holds the decompressor and
        write-back record fixes (test plan, Section State). The dirty block
        cases in each line, the failed half, and the timed-out write with a
        younger store pass. Both clean block cases fail: a double-bit word

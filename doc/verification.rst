@@ -791,7 +791,7 @@ of the cover points below was not hit, and at once on a model mismatch.
 Every format must also have at least one round-trip block whose reference
 code is not RAW, so a run on blocks that do not compress cannot pass.
 
-A designer can run the set-up and one phase alone with ``+depth_only``:
+The set-up and one phase can be run alone with ``+depth_only``:
 ``rate`` for the codec rate walk, ``fill`` for the compressed fill samples
 and ``rewrite`` for the surface entry rewrite. Such a run checks the codes of
 the surfaces it wrote and the cover points of its phase, and prints which
@@ -1203,7 +1203,7 @@ the rate of one block every four cycles are checked as in the default mode.
                          others are listed in the known failures until they
                          pass, with their results in the known issues.
    ``tb_top``,           Run on seed 1 at the CI length with the four
-   run ``errors``        lanes, against main with the error designer's
+   run ``errors``        lanes, against main with the
                          decompressor and write-back record fixes merged,
                          at ``-O0`` on a host with a load of about 20 (about
                          40 cycles a second), and fails (known failure).
