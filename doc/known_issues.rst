@@ -719,6 +719,12 @@ Weaknesses and Unmeasured Figures
        (123,000 cycles), 71% of the 600 s run limit
      - At 200 requests a cluster it took 515 s on two cores. A slower host
        or a busier core can stop it at the limit.
+   * - The whole mutant table run on a loaded host timed out in the builds
+       of slice rows 29, 47, 48 and 49
+     - A change in one of their modules recompiles most of the slice
+       test's files, with one compile job per mutant, and passed the build
+       limit of 900 s at a load average near 20. A run on a quiet host, or
+       a longer ``MUTANTS_TIMEOUT``, is needed for a passing table run.
    * - Mutant rows 6, 18, 35, 39, 42, 53 and 57 change a line that occurs
        more than once in its file
      - They are found by their recorded line number alone. Once lines above

@@ -1312,6 +1312,22 @@ after ten minutes on the partitions of the queue entries, which the mutant
 does not touch. The row had once been marked equivalent on a bounded check
 alone, and this is its first proof.
 
+Table Run
+---------
+
+The whole table of 52 rows was run once on seed 1 with
+``scripts/mutant_run.sh -j 3`` on cores 2 to 7 of a host loaded by other
+builds (load average 14 to 21 on eight cores), with the compiler cache of
+every unit test filled. It took 56 minutes and printed
+``mutants: 42 killed, 0 survived, 0 waived, 6 equivalent, 0 no-build (4
+timeout, 0 line-gone, 0 known survivors)``, and so failed. The rows marked
+equivalent are 3, 17, 21, 33, 36 and 55. The four timeouts are slice rows
+29, 47, 48 and 49, whose builds passed the limit of 900 s because the
+change of one of their modules recompiles most of the slice test's files,
+with one compile job each. They were run again with ``MUTANTS_TIMEOUT=2400``,
+one at a time, and row 29 was killed. Rows 47, 48 and 49 had not finished
+again when this section was written.
+
 Planned Cases for Units Not Yet Built
 =====================================
 
