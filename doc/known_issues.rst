@@ -733,9 +733,9 @@ Weaknesses and Unmeasured Figures
      - A change in one of their modules recompiles most of the slice
        test's files, with one compile job per mutant, and passed the build
        limit of 900 s at a load average near 20. Run again with
-       ``MUTANTS_TIMEOUT=2400``, rows 29, 47 and 48 were killed and row 49
-       was still building. A run on a quiet host, or a longer
-       ``MUTANTS_TIMEOUT``, is needed for a passing table run.
+       ``MUTANTS_TIMEOUT=2400``, one at a time, all four were killed. A run
+       on a quiet host, or a longer ``MUTANTS_TIMEOUT``, is needed for a
+       passing table run.
    * - Mutant rows 6, 18, 35, 39, 42, 53 and 57 change a line that occurs
        more than once in its file
      - They are found by their recorded line number alone. Once lines above

@@ -1488,8 +1488,7 @@ equivalent are 3, 17, 21, 33, 36 and 55. The four timeouts are slice rows
 29, 47, 48 and 49, whose builds passed the limit of 900 s because the
 change of one of their modules recompiles most of the slice test's files,
 with one compile job each. They were run again with ``MUTANTS_TIMEOUT=2400``,
-one at a time, and rows 29, 47 and 48 were killed. Row 49 had not finished
-again when this section was written.
+one at a time, and all four were killed.
 
 Planned Cases for Units Not Yet Built
 =====================================
