@@ -530,7 +530,7 @@ pieces took the times listed below.
    * - ``elab``
      - 15.8 min
      - 2.6 min
-   * - ``mutants`` (40 rows)
+   * - ``mutants`` (40 rows then)
      - 16.9 min
      - 12.5 min
    * - ``.ci/run`` in all
@@ -559,13 +559,22 @@ difference to the 64.1 minutes of ``7a2cc74`` gives about 71 minutes on two
 cores. That is an estimate, because that block was not timed on two cores.
 
 The last rehearsal of ``.ci/run``, on a fresh clone of the present block on
-the eight-core host with no other work, took 40.6 minutes and ended
-with ``216 passed, 0 failed`` and the two known failing runs ``top.depth`` and ``top.errors``. ``test`` took 30.9 minutes, of which the top-level build
-took 23.7. Most of that build is one compile at ``-O0`` of the file that
-holds the testbench's initial blocks, 126 MB of C++, which no number of
-cores shortens. The longest top-level runs at ``-O1`` were ``maint_cmds``,
-``depth`` (400 s) and ``atomic``. ``lint`` took 11.8 minutes and ``elab``
-2.2 minutes beside the tests, and ``mutants`` 9.6 minutes.
+the eight-core host with no other work and an empty home folder, took 28.5
+minutes and ended with ``234 passed, 0 failed`` and five known failing runs
+(``top.depth``, ``top.errors`` and seeds 1 to 3 of
+``l2_slice.managed_double``). ``test`` took 17.9 minutes, of which the
+top-level build took 8.8, against 23.7 in the rehearsal before the
+testbench's tasks were kept out of line. The longest top-level runs at
+``-O1`` were ``maint_cmds`` (437 s), ``depth`` (372 s) and ``atomic``
+(276 s). ``lint`` took 16.6 minutes and ``elab`` 2.0 minutes beside the
+tests, and ``mutants`` 9.9 minutes for 52 rows (``46 killed, 0 survived, 0
+waived, 6 equivalent``). The run used 12,091 s of CPU time (user and
+system, ``/usr/bin/time``), which on two fully used cores is about 101
+minutes.
+
+The rehearsal before it, of ``b5dc93e``, took 40.6 minutes with ``test``
+30.9 minutes (the top-level build 23.7), ``lint`` 11.8 and ``elab`` 2.2
+minutes beside the tests, and ``mutants`` 9.6 minutes.
 
 Two timings of the present block under ``taskset -c 0,1`` were started on the
 same host while six other cores ran builds of other work. The first lost its
@@ -578,8 +587,12 @@ figure.
 A two-core timing of ``b5dc93e`` under ``taskset -c 0,1``, made while the
 other six cores were fully loaded, spent 86.8 minutes in ``test``, of which
 the top-level build took 43.2 minutes. ``lint`` and ``elab`` took 78 and
-10.2 minutes beside it at the lowest priority. Its ``mutants`` step had not
-ended when this was written.
+10.2 minutes beside it at the lowest priority, and ``mutants`` (45 rows)
+37.4 minutes. ``.ci/run`` passed in 125.7 minutes in all (``216 passed, 0
+failed`` and the two known failing runs) with 13,187 s of CPU time
+(``/usr/bin/time``, user and system). The load on the host stretched every
+step, so this is an upper figure for that block, but it is above both the
+90-minute aim and the 120-minute limit.
 
 The two-core time of the present block is estimated from the CPU time of
 each step, as the following table shows. The top-level build, ``lint`` and

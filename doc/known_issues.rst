@@ -22,51 +22,52 @@ The units and features below are not in the shipped build yet.
 
    * - Item
      - Reason
-   * - Figures at the cluster ports: compressed against raw fill, codec rate
-       with all depth traffic missing
-     - Printed by ``top.depth`` on seed 1 in the last CI rehearsal and
-       missed. The compressed fill was 10 cycles slower than a raw one
-       (167 cycles) for RAW, 11 for the one-beat codes, 11 and 12 for
-       PX_4X4 and OFS12, 13 for OFS16 and 14 for D16 OFS12 (target 12).
-       The read that starts a pair fill is now answered from the decoded
-       beats of its line, and at the slice (``depth`` run of ``l2_slice``,
-       seeds 1 to 3) every code is within 1 cycle of a plain line (RAW 6
-       cycles faster, D16 OFS12 1 slower). The top-level figure has not been
-       measured on this revision. In the window of a full L2 with every
-       block read and write missing, the decompressor rate is 0.080 to 0.082
-       blocks a cycle per slice and the compressor rate 0.047 to 0.048
-       (target 0.25). At the slice the decoder takes 4.38 cycles a block in
-       the ``depth`` run (4.00 in the default run) and the compressor 13.37
-       on a flush all. On the compressor side each dirty managed block takes
-       two decide passes of the walk (the even line by a respin, the odd one
-       5 cycles later), and about 11 cycles pass between one set's last
-       eviction and the next set's first. The top-level decompressor figure
-       counts 256-byte reads, and 0.25 blocks a cycle of them is the whole of
-       a slice's response port (one 64-byte beat a cycle), so the decoder
-       rate there is also bound by the response port.
+   * - Codec rate per slice at the cluster ports with all depth traffic
+       missing (target one block every four cycles, 0.25 blocks a cycle)
+     - Printed by ``top.depth`` and missed. In the window of a full L2 with
+       every block read and write missing, seed 1 of the merged block gave
+       0.094 to 0.095 blocks a cycle per slice through the decompressor and
+       0.093 to 0.094 through the compressor at the cluster ports (0.080 to 0.082
+       and 0.047 to 0.048 before the read that starts a pair fill was
+       answered from the decoded beats). The testbench does not set the
+       pace: every back end found its request held by the block in about 92%
+       of the window and had at most 29 of its 64 tags open. The tag
+       pipeline of each slice is the bound. A run of the window alone on a
+       copy with 32-beat crossbar response queues and added counters (seed
+       1, ``-O0``, a change not in the shipped build) gave the same rates.
+       The input queue of every slice was full in 84% of its cycles, so
+       admission stayed closed, and the arbiter granted an operation in 61%
+       of cycles (new requests 32%, kill-buffer replays 12%, ``FILL`` and
+       ``LINE`` 8% each). It refused one mostly because the data macro queue
+       had no room for the operations already in flight (26% of cycles),
+       then for a busy bank (10%) and a kill (5%). Trackers (8 of 128 busy),
+       wait entries (29 of 64), WBB entries and memory (3.4 reads
+       outstanding a slice) did not limit. A block read miss takes four tag
+       operations and a whole-block write three, plus a respin and its
+       replay over a dirty pair, so one of each every four cycles needs more
+       than 1.75 operations a cycle from a pipeline that grants one. With
+       the 8-beat response queues of the shipped build a cluster also has at
+       most two block reads in flight at a slice. At the slice the decoder
+       takes 4.38 cycles a block in the ``depth`` run (4.00 in the default
+       run) and the compressor 13.37 on a flush all, where each dirty managed
+       block takes two decide passes of the walk (the even line by a respin,
+       the odd one 5 cycles later) and about 11 cycles pass between one
+       set's last eviction and the next set's first. One decide pass per
+       block, one-pass pair eviction in the walk, a review of the macro-room
+       rule and deeper response queues are needed, and none is built.
    * - Depth run of the top-level test (``top.depth``) fails
-     - Seed 1 in the last CI rehearsal (400 s at ``-O1``) runs every phase
-       to its end with seven failed checks: the six compressed fill samples
-       over 12 cycles (D16 OFS12, D24 and D32F OFS16, both lines) and the
-       codec rate. The round trip, the codes after the flush, the read back,
-       both corner edges, the three metadata-miss cases (one with a fast
-       clear in flight), the metadata timeout and the final codes pass. In
+     - Seed 1 in the CI rehearsal of the merged block (372 s at ``-O1``)
+       runs every phase to its end and fails only the 16 codec rate checks
+       (both rates of every slice, at the cluster ports and at the memory
+       ports, row above). The round trip, the codes after the flush, the
+       read back, both corner edges, the three metadata-miss cases (one with
+       a fast clear in flight), the metadata timeout, the surface entry
+       rewrite, the 32 compressed fill samples and the final codes pass. In
        the metadata-miss cases on seeds 1 and 2 of an earlier build the
        block's write-back reached memory while the held metadata read was
        out, and the fast clear started with the read still held. The
        eviction pressure of 8,192 lines wrote back no surface block on
-       seed 1. The codec rate now fails 16 checks (both rates of every
-       slice at the cluster ports and at the memory ports). The surface
-       entry rewrite case passed on its own (``+depth_only=rewrite``) on
-       seed 1 and failed six checks on seed 2. Those six blocks received
-       sector writes that matched their old bytes, so they stayed clean and
-       kept their old codes, which is correct, while the testbench expected
-       new ones. The case now writes whole blocks, lines or chunks only.
-       That change has passed Verilator lint and has not been run. The
-       whole run on seed 1 (``-O0``, before that change) passed every
-       phase up to the codec rate but the fill samples and the rewrite
-       case (five blocks of the same kind) and was stopped by its 40-minute
-       limit in the final code check.
+       seed 1.
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
 
@@ -81,9 +82,17 @@ The runs below are listed in ``dv/known_failures.txt``.
    * - Run
      - Reason
    * - ``top.errors``
-     - Run on seed 1 at the CI length with four injection lanes, on a
-       build at ``-O0`` that holds the decompressor and
-       write-back record fixes (test plan, Section State). The dirty block
+     - In the CI rehearsal of the merged block, seed 1 at the CI length
+       (102 s at ``-O1``, 50,249 cycles) printed 40 injections checked,
+       0 silent corruptions, 2 false errors, 4 unlogged and 0 hangs, and
+       failed 12 checks: the two clean block cases (error response, no
+       matching record, and two later reads of those blocks answered with
+       an error the model does not allow) and the two tag double-bit cases
+       (no tag entry for the line 460 cycles after its read, so no
+       quarantine entry and no record). The reserved metadata code and the
+       write-back record address no longer fail. Earlier, on a build at
+       ``-O0`` that held the decompressor and write-back record fixes
+       (test plan, Section State), the same run gave 5 unlogged. The dirty block
        cases in each line, the failed half, and the timed-out write with a
        younger store pass. Both clean block cases fail: a double-bit word
        in a clean line of a managed block gives the reader an error
@@ -98,9 +107,10 @@ The runs below are listed in ``dv/known_failures.txt``.
        the allocation varies. The run prints 40 injections checked,
        0 silent corruptions, 2 false errors, 5 unlogged and 0 hangs.
    * - ``top.errors``, random metadata tag single-bit
-     - On seed 1 at the CI length a metadata tag single-bit error is
-       corrected but logged with address zero instead of its metadata line,
-       so the injection counts as not logged.
+     - On seed 1 at the CI length on the ``-O0`` build above, a metadata tag
+       single-bit error was corrected but logged with address zero instead
+       of its metadata line, so the injection counted as not logged. The
+       rehearsal's run drew no such injection.
    * - ``l2_slice.managed_double``
      - Review finding 9 is not built: the read of the line of a dirty
        managed pair that no client wrote, with a double-bit word, gets an
@@ -681,20 +691,19 @@ Weaknesses and Unmeasured Figures
      - The slice build elaborates ``SLICE_ID`` 0. The parameter sets only
        constants in the tag decide stage, the surface table and the
        maintenance engine, and Verilator and slang lint the whole top level.
-   * - The present block has not been timed on two cores. ``.ci/run`` took
-       64.1 minutes there on commit ``7a2cc74`` (fresh clone under
-       ``taskset -c 0,1`` on a shared eight-core host), against the
-       90-minute limit
-     - Two attempts on the present block under ``taskset -c 0,1`` were
-       stopped: the first when the out-of-memory killer ended its top-level
-       compile, the second after 40 minutes, because with the other six
-       cores fully loaded its top-level build had only the memory for one
-       compile job and a slice run reached the 600 s run limit, so its
-       time would not have stood for a two-core machine. The fourteen
-       top-level runs add up to 31.9 minutes on one core each, against 19.3
-       minutes for the ten runs of ``7a2cc74``, so the present block takes
-       longer than 64.1 minutes on two cores. A slower host or a longer
-       top-level run can take it past the limit.
+   * - ``.ci/run`` takes longer than 90 minutes on two cores
+     - A fresh clone of commit ``b5dc93e`` under ``taskset -c 0,1``, on a
+       host whose other six cores ran builds and simulations and whose
+       memory was nearly full, passed in 125.7 minutes (``test`` 86.8,
+       ``lint`` 78.1 beside the tests, ``elab`` 10.2 and ``mutants``
+       37.4 minutes) with 13,187 s of CPU time. The out-of-line testbench
+       tasks since then take about 1,650 s of CPU time off the top-level
+       build, and the mutant table has grown from 45 to 52 rows. The CPU
+       time of the last eight-core rehearsal, 12,091 s, puts the two-core
+       time at about 101 minutes or more. The largest parts are the
+       mutants (the slice rows rebuild most of the slice test with one
+       compile job each), the fourteen top-level runs and the top-level
+       build.
    * - The top-level build at ``-O1`` takes about 19 minutes more CPU time
        than at ``-O0``, against top-level runs that simulate about 220 to
        280 cycles a second at ``-O1``. The speed of the same runs at
@@ -735,7 +744,8 @@ Weaknesses and Unmeasured Figures
        limit of 900 s at a load average near 20. Run again with
        ``MUTANTS_TIMEOUT=2400``, one at a time, all four were killed. A run
        on a quiet host, or a longer ``MUTANTS_TIMEOUT``, is needed for a
-       passing table run.
+       passing table run. The CI rehearsal of the merged block on the quiet
+       eight-core host ran all 52 rows in 9.9 minutes with no timeout.
    * - Mutant rows 6, 18, 35, 39, 42, 53 and 57 change a line that occurs
        more than once in its file
      - They are found by their recorded line number alone. Once lines above

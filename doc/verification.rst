@@ -1198,10 +1198,12 @@ the rate of one block every four cycles are checked as in the default mode.
                          fails. With only the fourth beat zeroed,
                          ``a_poison_zero_data`` fails, and with assertions
                          off the testbench's data check does.
-   ``tb_top``            Runs against ``thb_top`` in ten runs. ``targets``
-                         passes on seed 1 (1,588 s on a loaded host). The
-                         others are listed in the known failures until they
-                         pass, with their results in the known issues.
+   ``tb_top``            Runs against ``thb_top`` in the fourteen runs of
+                         ``dv/top/top/runs``. In the CI rehearsal of the
+                         merged block every run passes on seed 1 except
+                         ``depth`` and ``errors``, which are listed in the
+                         known failures with their results in the known
+                         issues.
    ``tb_top``,           Run on seed 1 at the CI length with the four
    run ``errors``        lanes, against main with the
                          decompressor and write-back record fixes merged,
@@ -1220,26 +1222,16 @@ the rate of one block every four cycles are checked as in the default mode.
                          in the first round and 8,000 in the second, against
                          about 2,000 cycles for each injection of the one
                          injector used before.
-   ``tb_top``,           Seed 1 of the previous testbench ran every phase in
-   run ``depth``         the last CI rehearsal (400 s at ``-O1``) and failed
-                         seven checks, six compressed fill samples and the
-                         codec rate (known issues). With the current
-                         testbench, on a ``-O0`` build of the main branch's
-                         RTL, ``+depth_only=fill`` on seed 1 gives the same
-                         six samples, ``+depth_only=rate`` on seed 2 fails
-                         the 16 rate checks, and ``+depth_only=rewrite``
-                         passes on seed 1 and fails on seed 2 through a
-                         testbench fault that has since been fixed but not
-                         run (known issues). The whole run on seed 1 reached
-                         the final code check with the same failures and was
-                         stopped there by its time limit. Listed in the
-                         known failures as ``top.depth``.
-   ``tb_top``,           Run on seed 1 in the merged block. ``litmus_delays``
-   ``maint_cmds``,       passes. ``maint_cmds`` passes flush and invalidate by
-   ``litmus_delays``     range and whole and fails after the fast clear and
-                         on decompress in place (known failure). Not rerun
-                         since decompress in place was built and the test
-                         reads metadata through the owner's port.
+   ``tb_top``,           Seed 1 in the CI rehearsal of the merged block
+   run ``depth``         (372 s at ``-O1``) runs every phase and fails only
+                         the 16 codec rate checks (0.093 to 0.095 blocks a
+                         cycle per slice at the cluster ports, target 0.25).
+                         Every compressed fill sample is within 1 cycle of a
+                         raw fill, and the surface entry rewrite passes.
+                         Listed in the known failures as ``top.depth``.
+   ``tb_top``,           Both pass on seed 1 in the CI rehearsal of the
+   ``maint_cmds``,       merged block (``maint_cmds`` 437 s at ``-O1``).
+   ``litmus_delays``
    ``tb_top``,           Passes on seeds 1 and 2. The run does not print
    ``release_race``      which of the two orders each case took.
    ``tb_top``,           Run on seed 1 against main, and against main with the

@@ -57,9 +57,9 @@ The top-level test is built once and run once for each line of
 | `litmus` | `+group=litmus +litmus_rounds=2` | passes; four rounds (the default) also passed once |
 | `atomic` | `+group=atomic +traffic=50` | passes |
 | `maint` | `+group=maint +traffic=150` | passes |
-| `depth` | `+group=depth +depth_pressure=8192` | known failure: the round trip, the three metadata-miss cases (one with a fast clear in flight), the metadata timeout and the final codes pass; six compressed-fill samples and the codec rates miss their figures |
+| `depth` | `+group=depth +depth_pressure=8192` | known failure: every phase passes (round trip, codes, corner edges, metadata-miss cases, metadata timeout, surface entry rewrite, compressed fill samples) except the codec rates, which miss their figure |
 | `regs` | `+group=regs` | passes |
-| `errors` | `+group=errors +injections=24` | known failure: no silent corruption, false error or hang on seeds 1 to 3, but some injections have no error record (the two tag double-bit cases find no pending line, a reserved metadata code is not logged) |
+| `errors` | `+group=errors +injections=40 +per_round=16` | known failure: 40 injections from four lanes with no silent corruption and no hang; the two clean managed-block cases get an error response instead of a refetch (review finding 9 not built), and the two tag double-bit cases find no pending line to corrupt, so four injections have no record |
 | `scrub` | `+group=scrub` | passes: 16 of 16 injected words corrected, each with its record |
 | `resets` | `+group=resets +traffic=150` | passes |
 | `maint_cmds` | `+group=maint_cmds` | passes: flush and invalidate by range and whole, fast clear and decompress in place during random traffic from every cluster and back end, with the memory image compared after each command |
@@ -94,8 +94,8 @@ Each figure below was printed by the named test, run by `make test`.
 | Decompressor rate at the slice, every depth read missing, depth run | one block every 4 cycles | 4.38 cycles a block on seed 1 (missed) | `l2_slice.depth` |
 | Compressor rate at the slice, write-backs of a flush all | one block every 4 cycles | 13.37 cycles a block on seed 1 (missed) | `l2_slice.depth` |
 | Compressed against raw fill at the slice, every code of every format, first response beat, seed 1 | at most 12 cycles slower | RAW 6 faster, one-beat codes 2 faster, PX_4X4 and OFS12 1 or 2 faster, OFS16 even, D16 OFS12 1 slower | `l2_slice.depth` |
-| Compressed against raw fill at the cluster port, every code of every format, first response beat, seed 1 | at most 12 cycles slower | RAW 10, one-beat codes 11, PX_4X4 and OFS12 11 and 12, OFS16 13, D16 OFS12 14 (missed) | `top.depth` |
-| Decompressor and compressor rate per slice, L2 full and every depth access missing, seed 1 | 0.25 blocks a cycle | 0.080 to 0.082, and 0.047 to 0.048 (missed) | `top.depth` |
+| Compressed against raw fill at the cluster port, every code of every format, first response beat, seed 1 | at most 12 cycles slower | RAW 6 faster, one-beat codes 2 faster, PX_4X4 and OFS12 1 or 2 faster (D16 OFS12 1 slower), OFS16 even; raw fill 167 cycles | `top.depth` |
+| Decompressor and compressor rate per slice at the cluster ports, L2 full and every depth access missing, seed 1 | 0.25 blocks a cycle | 0.094 to 0.095 through the decompressor, 0.093 to 0.094 through the compressor (missed) | `top.depth` |
 | Reset to `init_done`, slice | within 1,024 cycles | 513 | `l2_slice` |
 | L2 atomics to different lines, unloaded array | one a cycle | 1.000 | `l2_atomic` |
 | Memory reads in flight per slice, line stream | at least 96 | 126 on average, 128 at most | `mif` |
@@ -154,14 +154,16 @@ with rumur outside CI, and `make errors-full` the long error-injection run.
 
 `.ci/run` must finish within 90 minutes on two cores. The last rehearsal,
 on a fresh clone of this block on the eight-core host with an empty home
-folder, took 40.6 minutes: `test` 30.9 minutes (the top-level build
-23.7 minutes, most of it one compile of the 126 MB file of the testbench's
-initial blocks), `lint` 11.8 and `elab` 2.2 minutes beside the tests, and
-`mutants` 9.6 minutes. The present block has not been timed on two
-cores; the last two-core figure, 64.1 minutes, is of an earlier block with
-fewer top-level runs. The history and the pieces of each figure are in
+folder, took 28.5 minutes: `test` 17.9 minutes (the top-level build
+8.8 minutes), `lint` 16.6 and `elab` 2.0 minutes beside the tests, and
+`mutants` 9.9 minutes for 52 rows. Its CPU time, 12,091 s, shared by two
+cores gives about 101 minutes, above the 90-minute aim. An earlier
+block, `b5dc93e`, passed in 125.7 minutes on two cores of a heavily loaded
+host. The history and the pieces of each figure are in
 `doc/implementation.rst`, and the two-core gap is listed in
-`doc/known_issues.rst`.
+`doc/known_issues.rst`. `make mutant-proofs` reruns the induction proofs of
+the mutant rows marked equivalent (about 23 minutes on one core) outside
+CI.
 
 ## Layout
 
