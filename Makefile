@@ -60,14 +60,15 @@ errors-full:
 mutants:
 	scripts/mutant_run.sh -j $(JOBS)
 
-# Induction proofs of the equivalent mutants, one after the other (not in ci)
+# Induction proofs of the equivalent mutants, one after the other
 mutant-proofs:
 	scripts/mutant_proofs.sh
 
 # Every check of the per-landing CI, then one closing line. Lint and the
 # elaborations run beside the tests at the lowest priority, so they take only
 # the cores that the tests leave idle, and their output follows the tests'.
-# The mutants come last, because their builds reuse the test builds' objects.
+# The mutants come last, because their builds reuse the test builds' objects,
+# and the proofs of the rows marked equivalent follow them.
 ci:
 	@rm -rf build/results build/ci
 	@mkdir -p build/ci
@@ -78,6 +79,7 @@ ci:
 	  wait; \
 	  cat build/ci/background.log; \
 	  scripts/timed.sh mutants $(MAKE) --no-print-directory mutants; \
+	  scripts/timed.sh mutant-proofs $(MAKE) --no-print-directory mutant-proofs; \
 	  echo "time ci $$(($$(date +%s) - start)) s"
 	@$(MAKE) --no-print-directory summary
 

@@ -6,7 +6,7 @@
 set -u
 cd "$(dirname "$0")/.."
 results=build/results
-for check in lint test elab mutants; do
+for check in lint test elab mutants mutant_proofs; do
   if [ ! -s "$results/$check.txt" ]; then
     echo "FAIL $check (no results: the check did not run)" >> "$results/missing.txt"
   fi
