@@ -1354,9 +1354,9 @@ Every proof command is listed in ``dv/mutants/proofs.tsv``, and
 ``make mutant-proofs`` (``scripts/mutant_proofs.sh``) runs them one after the
 other and prints one PASS or FAIL line with its wall time for each. A row
 marked equivalent without a command, or a command that cannot run, fails.
-The target is not part of ``make ci``. The commands and their times, each
-on one core of a loaded host (``taskset -c 5``, and ``taskset -c 7`` for row
-17), are listed in the table below.
+``make ci`` runs the target after the mutant table. The commands and their
+times, each on one core of a loaded host (``taskset -c 5``, and ``taskset -c
+7`` for row 17), are listed in the table below.
 
 .. table:: Equivalent mutants
 
@@ -1387,7 +1387,10 @@ on one core of a loaded host (``taskset -c 5``, and ``taskset -c 7`` for row
 
 The rows other than 17 took 798 s in one run of the target, and row 17
 took 568 s in a second run (``scripts/mutant_proofs.sh 17``), so the whole
-target takes about 23 minutes.
+target took about 23 minutes there. On the merged block, with the host
+otherwise idle, the commands of each row passed in 14 s (row 3), 87 s (17),
+62 s (21), 44 s (33), 5 s (36) and 5 s (55), run one row to a clone side
+by side.
 
 Row 3 changes the guard that stops elaboration at illegal code sizes, and
 is proved with ``--miter`` at the two sizes the design uses.

@@ -145,8 +145,9 @@ make ci
 `make ci` runs `lint` (Verilator `-Wall` and slang on each shipped build),
 `test` (every unit test and every run of the top-level test, fixed seeds,
 assertions on, random initial state), `elab` (Yosys checks for latches,
-loops, undriven and multiply driven nets) and `mutants` (one-line faults from
-`dv/mutants/mutants.tsv`), and ends with a line `N passed, N failed`.
+loops, undriven and multiply driven nets), `mutants` (one-line faults from
+`dv/mutants/mutants.tsv`) and `mutant-proofs` (the induction proof of every
+mutant row marked equivalent), and ends with a line `N passed, N failed`.
 `.ci/run` installs what it needs (Debian packages, `ccache` among them) and
 runs `make ci`. Runs listed in `dv/known_failures.txt` are reported as known
 failures and do not fail CI. `make model` runs the Murphi protocol models
@@ -161,9 +162,7 @@ cores gives about 101 minutes, above the 90-minute aim. An earlier
 block, `b5dc93e`, passed in 125.7 minutes on two cores of a heavily loaded
 host. The history and the pieces of each figure are in
 `doc/implementation.rst`, and the two-core gap is listed in
-`doc/known_issues.rst`. `make mutant-proofs` reruns the induction proofs of
-the mutant rows marked equivalent (about 23 minutes on one core) outside
-CI.
+`doc/known_issues.rst`.
 
 ## Layout
 
