@@ -572,7 +572,13 @@ waived, 6 equivalent``). The run used 12,091 s of CPU time (user and
 system, ``/usr/bin/time``), which on two fully used cores is about 101
 minutes.
 
-The rehearsal before it, of ``b5dc93e``, took 40.6 minutes with ``test``
+A second rehearsal, after the proofs of the equivalent mutant rows joined
+``make ci``, took 34.1 minutes and ended with ``242 passed, 0 failed``:
+``test`` 20.5 minutes, ``lint`` 18.5 and ``elab`` 1.6 minutes beside the
+tests, ``mutants`` 9.9 minutes and ``mutant-proofs`` 3.6 minutes, with
+13,100 s of CPU time, about 109 minutes on two fully used cores.
+
+The rehearsal before these, of ``b5dc93e``, took 40.6 minutes with ``test``
 30.9 minutes (the top-level build 23.7), ``lint`` 11.8 and ``elab`` 2.2
 minutes beside the tests, and ``mutants`` 9.6 minutes.
 

@@ -699,8 +699,8 @@ Weaknesses and Unmeasured Figures
        37.4 minutes) with 13,187 s of CPU time. The out-of-line testbench
        tasks since then take about 1,650 s of CPU time off the top-level
        build, and the mutant table has grown from 45 to 52 rows. The CPU
-       time of the last eight-core rehearsal, 12,091 s, puts the two-core
-       time at about 101 minutes or more. The largest parts are the
+       time of the last eight-core rehearsal, 13,100 s with the mutant proofs,
+       puts the two-core time at about 109 minutes or more. The largest parts are the
        mutants (the slice rows rebuild most of the slice test with one
        compile job each), the fourteen top-level runs and the top-level
        build.

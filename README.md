@@ -155,10 +155,11 @@ with rumur outside CI, and `make errors-full` the long error-injection run.
 
 `.ci/run` must finish within 90 minutes on two cores. The last rehearsal,
 on a fresh clone of this block on the eight-core host with an empty home
-folder, took 28.5 minutes: `test` 17.9 minutes (the top-level build
-8.8 minutes), `lint` 16.6 and `elab` 2.0 minutes beside the tests, and
-`mutants` 9.9 minutes for 52 rows. Its CPU time, 12,091 s, shared by two
-cores gives about 101 minutes, above the 90-minute aim. An earlier
+folder, took 34.1 minutes and ended with `242 passed, 0 failed`: `test`
+20.5 minutes, `lint` 18.5 and `elab` 1.6 minutes beside the tests,
+`mutants` 9.9 minutes for 52 rows and `mutant-proofs` 3.6 minutes. Its CPU
+time, 13,100 s, shared by two cores gives about 109 minutes, above the
+90-minute aim. An earlier
 block, `b5dc93e`, passed in 125.7 minutes on two cores of a heavily loaded
 host. The history and the pieces of each figure are in
 `doc/implementation.rst`, and the two-core gap is listed in
