@@ -815,6 +815,67 @@ or reaches the requester as an error response and is logged.
    * - ``RPOISON`` on read data
      - Reads of the poisoned sectors get an error response
      - uncorrected
+   * - Transit RAM single-bit, data or control field
+     - Nothing; the word is corrected as it is read
+     - corrected, source 14
+   * - Transit RAM double-bit or parity error in a data field
+     - The data it carries is poisoned (a load or fill beat answers with an
+       error, a write is stored with its bytes poisoned), and the request
+       completes
+     - uncorrected, source 14
+   * - Transit RAM double-bit error in a control field
+     - Fatal error of the unit: ``IRQ_STATUS`` bit 5 is set, every request
+       the unit can still identify completes with an error, and the block
+       must be reset. The request whose fields were lost may never complete.
+     - uncorrected, source 15
+
+Transit and staging RAMs hold requests and data on their way through a unit.
+A field that identifies or orders a request (address, source, tag, byte
+mask, list link, counter) is a control field and carries SECDED in code words
+of its own, because it cannot be poisoned. Data that cannot be fetched again
+(write data, merged or dirty bytes) carries SECDED per 64 bits, and other
+data carries SECDED or parity. A record of source 14 or 15 carries the
+transit RAM identifier below in its syndrome field, and the request's line
+address where the control fields were readable, otherwise the RAM row in
+address bits 15:0. Crossbar records carry unit 4.
+
+.. list-table:: Transit RAM identifiers
+   :header-rows: 1
+
+   * - Identifier
+     - RAM
+   * - 0x01
+     - L1 MSHR merged-request RAM
+   * - 0x02
+     - L1 write-combining buffer data
+   * - 0x03
+     - L1 write-combining buffer control fields
+   * - 0x04
+     - L1 fill buffer
+   * - 0x05
+     - Scope unit table
+   * - 0x10
+     - Crossbar request queues
+   * - 0x11
+     - Crossbar write-data queues
+   * - 0x12
+     - Crossbar response data queues
+   * - 0x13
+     - Crossbar acknowledgement queues
+   * - 0x20
+     - Slice wait-data RAM
+   * - 0x21
+     - Slice wait-entry control fields
+   * - 0x22
+     - Slice response hold RAM
+   * - 0x23
+     - Slice response queue RAM
+   * - 0x24
+     - Slice fill payload staging
+   * - 0x25
+     - Slice eviction beat queue
+   * - 0x26
+     - Other slice staging RAMs
 
 An error is found, and logged, when the block reads the damaged word or
 entry: on a client access, a write-back, a memory write or its retry, or a
@@ -975,7 +1036,8 @@ Errors and Interrupts
      - W1C
      - 0
      - bit 0 corrected error, bit 1 uncorrected error, bit 2 error record
-       queue overflow, bit 3 maintenance done, bit 4 quarantine overflow
+       queue overflow, bit 3 maintenance done, bit 4 quarantine overflow,
+       bit 5 fatal unit error (a record of source 15)
    * - 0x0304
      - ``IRQ_ENABLE``
      - RW
@@ -1041,7 +1103,7 @@ Errors and Interrupts
      - ``GROUP_CE_COUNT``
      - RW
      - 0
-     - corrected errors of source group ``g`` (0 to 6), saturating; cleared as
+     - corrected errors of source group ``g`` (0 to 7), saturating; cleared as
        ``CE_COUNT``
    * - 0x0344 + 8 * g
      - ``GROUP_UE_COUNT``
@@ -1090,6 +1152,10 @@ when a slice becomes quarantined whole. The error sources are listed below.
      - ``RPOISON`` on read data
    * - 13
      - L2 data ECC found by the scrubber
+   * - 14
+     - Transit RAM ECC or parity
+   * - 15
+     - Transit RAM control field, uncorrectable (fatal)
 
 A record of source 10 carries the address of the failing block, with bits
 7:0 zero, and is raised once for each fill of the block that fails its
@@ -1130,6 +1196,9 @@ error occurred and no counter has saturated.
    * - 6
      - Scrubber
      - 13
+   * - 7
+     - Transit RAMs
+     - 14, 15
 
 Quarantine
 ----------

@@ -79,7 +79,7 @@
 #define THB_ERRQ_INFO               0x032Cu
 #define THB_ERRQ_POP                0x0330u
 
-#define THB_ERR_GROUPS              7u
+#define THB_ERR_GROUPS              8u
 #define THB_GROUP_CE_COUNT(group)   (0x0340u + (uint32_t)(group) * 8u)
 #define THB_GROUP_UE_COUNT(group)   (0x0344u + (uint32_t)(group) * 8u)
 
@@ -88,6 +88,7 @@
 #define THB_IRQ_ERRQ_OVERFLOW       (1u << 2)
 #define THB_IRQ_MAINT_DONE          (1u << 3)
 #define THB_IRQ_QUAR_OVERFLOW       (1u << 4)
+#define THB_IRQ_FATAL               (1u << 5)
 
 #define THB_ERR_INFO_VALID          (1u << 31)
 #define THB_ERR_INFO_UNCORRECTED    (1u << 30)
@@ -116,6 +117,29 @@
 #define THB_ERR_SRC_QUARANTINE      11u
 #define THB_ERR_SRC_POISON_READ     12u
 #define THB_ERR_SRC_SCRUB           13u
+#define THB_ERR_SRC_TRANSIT         14u
+#define THB_ERR_SRC_FATAL           15u
+
+/* Transit RAM identifiers, in the syndrome field of sources 14 and 15 */
+#define THB_TRAM_L1_MSHR            0x01u
+#define THB_TRAM_L1_WCB_DATA        0x02u
+#define THB_TRAM_L1_WCB_CTRL        0x03u
+#define THB_TRAM_L1_FILL            0x04u
+#define THB_TRAM_SCOPE              0x05u
+#define THB_TRAM_XBAR_REQ           0x10u
+#define THB_TRAM_XBAR_WDATA         0x11u
+#define THB_TRAM_XBAR_RSP           0x12u
+#define THB_TRAM_XBAR_ACK           0x13u
+#define THB_TRAM_L2_WAIT_DATA       0x20u
+#define THB_TRAM_L2_WAIT_CTRL       0x21u
+#define THB_TRAM_L2_RSP_HOLD        0x22u
+#define THB_TRAM_L2_RSP_QUEUE       0x23u
+#define THB_TRAM_L2_FILL_PAYLOAD    0x24u
+#define THB_TRAM_L2_EVICT_QUEUE     0x25u
+#define THB_TRAM_L2_OTHER           0x26u
+
+/* Unit field of a crossbar record */
+#define THB_ERR_UNIT_XBAR           4u
 
 /* Source groups of the counters */
 #define THB_ERR_GROUP_L1            0u
@@ -125,6 +149,7 @@
 #define THB_ERR_GROUP_WBB           4u
 #define THB_ERR_GROUP_MEMORY        5u
 #define THB_ERR_GROUP_SCRUB         6u
+#define THB_ERR_GROUP_TRANSIT       7u
 
 /* ========================================================================== */
 /* Quarantine, per slice                                                      */

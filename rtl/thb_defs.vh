@@ -337,6 +337,30 @@
 `define THB_EVT_QUARANTINE    4'd11
 `define THB_EVT_POISON_READ   4'd12
 `define THB_EVT_SCRUB         4'd13
+`define THB_EVT_TRANSIT       4'd14
+`define THB_EVT_FATAL         4'd15
+
+// Transit RAM identifiers, carried in the syndrome field of sources 14 and 15
+`define THB_TRAM_ID_W              8
+`define THB_TRAM_L1_MSHR           8'h01
+`define THB_TRAM_L1_WCB_DATA       8'h02
+`define THB_TRAM_L1_WCB_CTRL       8'h03
+`define THB_TRAM_L1_FILL           8'h04
+`define THB_TRAM_SCOPE             8'h05
+`define THB_TRAM_XBAR_REQ          8'h10
+`define THB_TRAM_XBAR_WDATA        8'h11
+`define THB_TRAM_XBAR_RSP          8'h12
+`define THB_TRAM_XBAR_ACK          8'h13
+`define THB_TRAM_L2_WAIT_DATA      8'h20
+`define THB_TRAM_L2_WAIT_CTRL      8'h21
+`define THB_TRAM_L2_RSP_HOLD       8'h22
+`define THB_TRAM_L2_RSP_QUEUE      8'h23
+`define THB_TRAM_L2_FILL_PAYLOAD   8'h24
+`define THB_TRAM_L2_EVICT_QUEUE    8'h25
+`define THB_TRAM_L2_OTHER          8'h26
+
+// Unit field of a crossbar record (slices are 0 to 3, clusters 8 to 15)
+`define THB_EVT_UNIT_XBAR      4'd4
 
 `define THB_EVT_SEV           0
 `define THB_EVT_SRC_LSB       1
