@@ -10,12 +10,15 @@ rtl/common/thb_parity.v
 rtl/common/thb_ram_sp.v
 rtl/common/thb_ram_1r1w.v
 rtl/l1/thb_l1_array.v
+rtl/l1/thb_l1_beat_enc.v
+rtl/l1/thb_l1_beat_dec.v
 rtl/l1/thb_l1_mshr.v
 rtl/l1/thb_l1_wcb.v
 rtl/l1/thb_l1_sendq.v
 rtl/l1/thb_l1_wdata.v
 rtl/l1/thb_l1_port.v
 rtl/l1/thb_l1_events.v
+rtl/l1/thb_l1_evq.v
 rtl/l1/thb_l1_park.v
 rtl/l1/thb_l1_queue.v
 rtl/l1/thb_l1_hazard.v

@@ -553,7 +553,75 @@ module thb_l1_event_chk (
 
 endmodule
 
+// =============================================================================
+// Transit RAM error records
+// =============================================================================
+
+// Every record offered by a transit RAM finds room, and the fatal state
+// holds until reset
+module thb_l1_evq_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic wcb_evt_valid,
+    input logic wcb_ready,
+    input logic scope_evt_valid,
+    input logic scope_ready,
+    input logic mshr_evt_valid,
+    input logic mshr_evt_ready,
+    input logic mshr_fatal,
+    input logic pipe_evt_valid,
+    input logic m_evt_valid,
+    input logic fatal
+);
+
+  a_wcb_record_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wcb_evt_valid |-> wcb_ready);
+
+  a_scope_record_room :
+  assert property (@(posedge clk) disable iff (!rst_n) scope_evt_valid |-> scope_ready);
+
+  a_fatal_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_fatal |-> mshr_evt_valid && mshr_evt_ready);
+
+  a_fatal_held :
+  assert property (@(posedge clk) disable iff (!rst_n) fatal |=> fatal);
+
+  a_fatal_set :
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_fatal |=> fatal);
+
+  a_pipe_record_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_evt_valid |=> m_evt_valid);
+
+endmodule
+
+// An answer never leaves for a merged request that could not be corrected
+module thb_l1_mshr_ans_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic ans_valid,
+    input logic slot_lost,
+    input logic evt_valid,
+    input logic evt_ready,
+    input logic slot_bad,
+    input logic ans_logged_reg
+);
+
+  a_no_answer_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) ans_valid |-> !slot_lost);
+
+  a_logged_before_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) ans_valid && slot_bad |-> ans_logged_reg);
+
+  a_record_held :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_valid && !evt_ready |=> evt_valid);
+
+endmodule
+
 bind thb_l1 thb_l1_chk u_thb_l1_chk (.*);
+
+bind thb_l1_evq thb_l1_evq_chk u_thb_l1_evq_chk (.*);
+
+bind thb_l1_mshr thb_l1_mshr_ans_chk u_thb_l1_mshr_ans_chk (.*);
 
 bind thb_l1_park thb_l1_park_chk u_thb_l1_park_chk (.*);
 

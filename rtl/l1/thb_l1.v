@@ -215,6 +215,21 @@ module thb_l1 (
   wire [                   `THB_WAVE_W-1:0] d_wave;
   wire [                         TAG_W-1:0] d_tag;
 
+  // Errors
+  wire                                      pipe_evt_valid;
+  wire [                    `THB_EVT_W-1:0] pipe_evt_data;
+  wire                                      mshr_evt_valid;
+  wire                                      mshr_evt_ready;
+  wire [                    `THB_EVT_W-1:0] mshr_evt_data;
+  wire                                      mshr_fatal;
+  wire                                      wcb_evt_valid;
+  wire [                    `THB_EVT_W-1:0] wcb_evt_data;
+  wire                                      wcb_evt_hold;
+  wire                                      scope_evt_valid;
+  wire [                    `THB_EVT_W-1:0] scope_evt_data;
+  wire                                      scope_evt_room;
+  wire                                      fatal;
+
   // Hits
   wire                                      hit_push;
   wire                                      hit_push_ready;
@@ -348,6 +363,7 @@ module thb_l1 (
       .wcb_write_data      (wcb_write_data),
       .wcb_write_wave      (wcb_write_wave),
       .wcb_merge_read      (wcb_merge_read),
+      .wcb_evt_hold        (wcb_evt_hold),
       .wcb_write_full      (wcb_write_full),
       .wcb_write_wave_new  (wcb_write_wave_new),
       .wcb_push_en         (wcb_push_en),
@@ -384,8 +400,8 @@ module thb_l1 (
       .hit_push            (hit_push),
       .hit_push_ready      (hit_push_ready),
       .hit_data            (hit_data),
-      .m_evt_valid         (m_evt_valid),
-      .m_evt_data          (m_evt_data)
+      .m_evt_valid         (pipe_evt_valid),
+      .m_evt_data          (pipe_evt_data)
   );
 
   thb_l1_mshr u_mshr (
@@ -437,7 +453,11 @@ module thb_l1 (
       .ans_ready       (mshr_ans_ready),
       .ans_entry       (mshr_ans_entry),
       .ans_data        (mshr_ans_data),
-      .ans_err         (mshr_ans_err)
+      .ans_err         (mshr_ans_err),
+      .evt_valid       (mshr_evt_valid),
+      .evt_ready       (mshr_evt_ready),
+      .evt_data        (mshr_evt_data),
+      .fatal           (mshr_fatal)
   );
 
   // ===========================================================================
@@ -559,7 +579,38 @@ module thb_l1 (
       .s_rsp_data         (s_rsp_data),
       .s_ack_valid        (s_ack_valid),
       .s_ack_ready        (s_ack_ready),
-      .s_ack_data         (s_ack_data)
+      .s_ack_data         (s_ack_data),
+      .fatal              (fatal),
+      .wcb_evt_hold       (wcb_evt_hold),
+      .wcb_evt_valid      (wcb_evt_valid),
+      .wcb_evt_data       (wcb_evt_data),
+      .scope_evt_room     (scope_evt_room),
+      .scope_evt_valid    (scope_evt_valid),
+      .scope_evt_data     (scope_evt_data)
+  );
+
+  // ===========================================================================
+  // Error records
+  // ===========================================================================
+
+  thb_l1_evq u_evq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pipe_evt_valid (pipe_evt_valid),
+      .pipe_evt_data  (pipe_evt_data),
+      .mshr_evt_valid (mshr_evt_valid),
+      .mshr_evt_ready (mshr_evt_ready),
+      .mshr_evt_data  (mshr_evt_data),
+      .mshr_fatal     (mshr_fatal),
+      .wcb_evt_valid  (wcb_evt_valid),
+      .wcb_evt_data   (wcb_evt_data),
+      .wcb_evt_hold   (wcb_evt_hold),
+      .scope_evt_valid(scope_evt_valid),
+      .scope_evt_data (scope_evt_data),
+      .scope_evt_room (scope_evt_room),
+      .m_evt_valid    (m_evt_valid),
+      .m_evt_data     (m_evt_data),
+      .fatal          (fatal)
   );
 
 endmodule

@@ -129,7 +129,15 @@ module thb_l1_back (
     input  wire [        `THB_XRSP_W-1:0] s_rsp_data,
     input  wire                           s_ack_valid,
     output wire                           s_ack_ready,
-    input  wire [        `THB_XACK_W-1:0] s_ack_data
+    input  wire [        `THB_XACK_W-1:0] s_ack_data,
+    // Transit RAM errors
+    input  wire                           fatal,
+    input  wire                           wcb_evt_hold,
+    output wire                           wcb_evt_valid,
+    output wire [         `THB_EVT_W-1:0] wcb_evt_data,
+    input  wire                           scope_evt_room,
+    output wire                           scope_evt_valid,
+    output wire [         `THB_EVT_W-1:0] scope_evt_data
 );
 
   localparam BEAT_W = `THB_BEAT_W;
@@ -147,53 +155,55 @@ module thb_l1_back (
   // ===========================================================================
 
   // WCB and port
-  wire                      wcb_aux_valid;
-  wire [ `THB_L1_WCB_W-1:0] wcb_aux_index;
-  wire                      wcb_aux_take;
-  wire [ `THB_L1_WCB_W-1:0] wcb_send_index;
-  wire [`THB_L1_LINE_W-1:0] wcb_send_line;
-  wire [  `THB_MTYPE_W-1:0] wcb_send_mtype;
-  wire                      wcb_beat_read;
-  wire                      wcb_beat_ready;
-  wire [ `THB_L1_WCB_W-1:0] wcb_beat_index;
-  wire                      wcb_beat_half;
-  wire [        BEAT_W-1:0] wcb_beat_data;
-  wire [   `THB_MASK_W-1:0] wcb_beat_mask;
-  wire                      wcb_ack_en;
-  wire [ `THB_L1_WCB_W-1:0] wcb_ack_index;
-  wire                      wcb_ack_epoch;
-  wire [         WAVES-1:0] wcb_ack_waves;
+  wire                        wcb_aux_valid;
+  wire [   `THB_L1_WCB_W-1:0] wcb_aux_index;
+  wire                        wcb_aux_take;
+  wire [   `THB_L1_WCB_W-1:0] wcb_send_index;
+  wire [  `THB_L1_LINE_W-1:0] wcb_send_line;
+  wire [    `THB_MTYPE_W-1:0] wcb_send_mtype;
+  wire                        wcb_beat_read;
+  wire                        wcb_beat_ready;
+  wire [   `THB_L1_WCB_W-1:0] wcb_beat_index;
+  wire                        wcb_beat_half;
+  wire [          BEAT_W-1:0] wcb_beat_data;
+  wire [`THB_TB_GRANULES-1:0] wcb_beat_poison;
+  wire                        zb_rsp_err;
+  wire [     `THB_MASK_W-1:0] wcb_beat_mask;
+  wire                        wcb_ack_en;
+  wire [   `THB_L1_WCB_W-1:0] wcb_ack_index;
+  wire                        wcb_ack_epoch;
+  wire [           WAVES-1:0] wcb_ack_waves;
 
   // Port and scope unit
-  wire                      atom_ans_valid;
-  wire                      atom_ans_ready;
-  wire [          MR_W-1:0] atom_ans_entry;
-  wire [        BEAT_W-1:0] atom_ans_data;
-  wire                      atom_ans_err;
-  wire                      slot_ack_en;
-  wire                      slot_ack_epoch;
-  wire [   `THB_WAVE_W-1:0] slot_ack_wave;
-  wire                      barrier_ack;
-  wire                      acquire_ack;
-  wire                      rel_rsp_valid;
-  wire                      rel_rsp_ready;
-  wire [         TAG_W-1:0] rel_rsp_tag;
-  wire                      rel_rsp_err;
-  wire                      scope_pkt_valid;
-  wire                      scope_pkt_acquire;
-  wire [  `THB_SLICE_W-1:0] scope_pkt_slice;
-  wire                      scope_pkt_take;
-  wire                      scope_rsp_valid;
-  wire                      scope_rsp_ready;
-  wire [         TAG_W-1:0] scope_rsp_tag;
-  wire [        BEAT_W-1:0] scope_rsp_data;
-  wire                      scope_rsp_err;
+  wire                        atom_ans_valid;
+  wire                        atom_ans_ready;
+  wire [            MR_W-1:0] atom_ans_entry;
+  wire [          BEAT_W-1:0] atom_ans_data;
+  wire                        atom_ans_err;
+  wire                        slot_ack_en;
+  wire                        slot_ack_epoch;
+  wire [     `THB_WAVE_W-1:0] slot_ack_wave;
+  wire                        barrier_ack;
+  wire                        acquire_ack;
+  wire                        rel_rsp_valid;
+  wire                        rel_rsp_ready;
+  wire [           TAG_W-1:0] rel_rsp_tag;
+  wire                        rel_rsp_err;
+  wire                        scope_pkt_valid;
+  wire                        scope_pkt_acquire;
+  wire [    `THB_SLICE_W-1:0] scope_pkt_slice;
+  wire                        scope_pkt_take;
+  wire                        scope_rsp_valid;
+  wire                        scope_rsp_ready;
+  wire [           TAG_W-1:0] scope_rsp_tag;
+  wire [          BEAT_W-1:0] scope_rsp_data;
+  wire                        scope_rsp_err;
 
   // Hits
-  wire                      hit_valid;
-  wire                      hit_ready;
-  wire [         TAG_W-1:0] hit_tag;
-  wire [        BEAT_W-1:0] hit_data;
+  wire                        hit_valid;
+  wire                        hit_ready;
+  wire [           TAG_W-1:0] hit_tag;
+  wire [          BEAT_W-1:0] hit_data;
 
   // ===========================================================================
   // Write-combining buffer and crossbar port
@@ -239,11 +249,15 @@ module thb_l1_back (
       .beat_index    (wcb_beat_index),
       .beat_half     (wcb_beat_half),
       .beat_data     (wcb_beat_data),
+      .beat_poison   (wcb_beat_poison),
       .beat_mask     (wcb_beat_mask),
       .ack_en        (wcb_ack_en),
       .ack_index     (wcb_ack_index),
       .ack_epoch     (wcb_ack_epoch),
-      .ack_waves     (wcb_ack_waves)
+      .ack_waves     (wcb_ack_waves),
+      .evt_hold      (wcb_evt_hold),
+      .evt_valid     (wcb_evt_valid),
+      .evt_data      (wcb_evt_data)
   );
 
   thb_l1_port u_port (
@@ -282,6 +296,7 @@ module thb_l1_back (
       .wcb_beat_index    (wcb_beat_index),
       .wcb_beat_half     (wcb_beat_half),
       .wcb_beat_data     (wcb_beat_data),
+      .wcb_beat_poison   (wcb_beat_poison),
       .wcb_beat_mask     (wcb_beat_mask),
       .fill_beat_valid   (fill_beat_valid),
       .fill_beat_ready   (fill_beat_ready),
@@ -338,8 +353,10 @@ module thb_l1_back (
       .s_zb_rsp_data     (s_zb_rsp_data),
       .s_zb_rsp_beat     (s_zb_rsp_beat),
       .s_zb_rsp_last     (s_zb_rsp_last),
-      .s_zb_rsp_err      (s_zb_rsp_err)
+      .s_zb_rsp_err      (zb_rsp_err)
   );
+
+  assign s_zb_rsp_err = zb_rsp_err || fatal;
 
   // ===========================================================================
   // Load hits
@@ -451,7 +468,11 @@ module thb_l1_back (
       .rsp_ready(scope_rsp_ready),
       .rsp_tag(scope_rsp_tag),
       .rsp_data(scope_rsp_data),
-      .rsp_err(scope_rsp_err)
+      .rsp_err(scope_rsp_err),
+      .fatal(fatal),
+      .evt_room(scope_evt_room),
+      .evt_valid(scope_evt_valid),
+      .evt_data(scope_evt_data)
   );
 
   // ===========================================================================
@@ -511,7 +532,7 @@ module thb_l1_back (
   assign s_core_rsp_valid = rst_n && out_valid;
   assign s_core_rsp_tag   = out_head[RSP_W-1:BEAT_W+1];
   assign s_core_rsp_data  = out_head[BEAT_W:1];
-  assign s_core_rsp_err   = out_head[0];
+  assign s_core_rsp_err   = out_head[0] || fatal;
 
   /* verilator lint_on PINCONNECTEMPTY */
 

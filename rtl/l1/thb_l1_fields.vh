@@ -66,6 +66,22 @@
 `define THB_MR_ACQ             17
 `define THB_MR_W               18
 
+// Merged-request RAM word: the entry, then its SECDED check bits
+`define THB_MR_CHECK_W         6
+`define THB_MR_CODE_W          24
+
+// =============================================================================
+// Transit beat code word (WCB data RAM, scope acquire RAM)
+// =============================================================================
+
+// Each 64-bit granule carries a poison bit and SECDED over both. A row holds
+// eight granules of {check, poison, data}.
+`define THB_TB_GRANULES        8
+`define THB_TB_DATA_W          64
+`define THB_TB_CHECK_W         8
+`define THB_TB_GRANULE_W       73
+`define THB_TB_W               584
+
 // =============================================================================
 // Send queue command
 // =============================================================================

@@ -62,7 +62,12 @@ module thb_l1_mshr (
     input  wire                                      ans_ready,
     output wire [                     `THB_MR_W-1:0] ans_entry,
     output wire [                   `THB_BEAT_W-1:0] ans_data,
-    output wire                                      ans_err
+    output wire                                      ans_err,
+    // Merged-request RAM errors
+    output wire                                      evt_valid,
+    input  wire                                      evt_ready,
+    output wire [                    `THB_EVT_W-1:0] evt_data,
+    output wire                                      fatal
 );
 
   localparam MSHRS = `THB_L1_MSHRS;
@@ -81,7 +86,12 @@ module thb_l1_mshr (
 
   localparam [1:0] ANS_IDLE = 2'd0;
   localparam [1:0] ANS_READ = 2'd1;
-  localparam [1:0] ANS_EMIT = 2'd2;
+  localparam [1:0] ANS_CHECK = 2'd2;
+  localparam [1:0] ANS_EMIT = 2'd3;
+
+  localparam CODE_W = `THB_MR_CODE_W;
+  localparam CHECK_W = `THB_MR_CHECK_W;
+  localparam EVT_W = `THB_EVT_W;
 
   // ===========================================================================
   // Entries
@@ -156,28 +166,66 @@ module thb_l1_mshr (
   // Merged requests, one RAM per slot
   // ===========================================================================
 
+  // Every field of a merged request identifies it, so the whole word is one
+  // SECDED control word. The answer engine checks all slots in a stage of
+  // their own before the first answer leaves.
   reg  [   MSHR_W-1:0] ans_mshr_reg;
-  wire [`THB_MR_W-1:0] slot_rdata                          [0:MERGE-1];
+  reg  [`THB_MR_W-1:0] slot_entry_reg                      [0:MERGE-1];
+  reg  [    MERGE-1:0] slot_single_reg;
+  reg  [    MERGE-1:0] slot_double_reg;
+  wire [   CODE_W-1:0] slot_rdata                          [0:MERGE-1];
+  wire [`THB_MR_W-1:0] slot_fixed                          [0:MERGE-1];
+  wire [    MERGE-1:0] slot_single;
+  wire [    MERGE-1:0] slot_double;
+  wire [    MERGE-1:0] slot_used;
+  wire [  CHECK_W-1:0] entry_check;
   wire [  COUNT_W-1:0] merge_slot = count_reg[merge_index];
   wire                 slot_rd_en;
+  reg  [  COUNT_W-1:0] ans_count_reg;
 
+  thb_secded_enc #(
+      .DATA_W (`THB_MR_W),
+      .CHECK_W(CHECK_W)
+  ) u_entry_enc (
+      .data (entry),
+      .check(entry_check)
+  );
+
+  // Corrected check bits and syndromes are not used
+  /* verilator lint_off PINCONNECTEMPTY */
   generate
     for (g = 0; g < MERGE; g = g + 1) begin : gen_slot
       thb_ram_1r1w #(
-          .WIDTH (`THB_MR_W),
+          .WIDTH (CODE_W),
           .DEPTH (MSHRS),
           .ADDR_W(MSHR_W)
       ) u_slot_ram (
           .clk    (clk),
           .wr_en  ((alloc_en && g == 0) || (merge_en && merge_slot == g)),
           .wr_addr(alloc_en ? free_index : merge_index),
-          .wr_data(entry),
+          .wr_data({entry_check, entry}),
           .rd_en  (slot_rd_en),
           .rd_addr(ans_mshr_reg),
           .rd_data(slot_rdata[g])
       );
+
+      thb_secded_dec #(
+          .DATA_W (`THB_MR_W),
+          .CHECK_W(CHECK_W)
+      ) u_slot_dec (
+          .data      (slot_rdata[g][`THB_MR_W-1:0]),
+          .check     (slot_rdata[g][CODE_W-1:`THB_MR_W]),
+          .data_out  (slot_fixed[g]),
+          .check_out (),
+          .syndrome  (),
+          .err_single(slot_single[g]),
+          .err_double(slot_double[g])
+      );
+
+      assign slot_used[g] = (g < ans_count_reg);
     end
   endgenerate
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ===========================================================================
   // Fill buffers
@@ -242,20 +290,44 @@ module thb_l1_mshr (
   // Answer engine
   reg [1:0] ans_state_reg;
   reg ans_buf_reg;
-  reg [COUNT_W-1:0] ans_count_reg;
   reg [COUNT_W-1:0] ans_slot_reg;
+  reg ans_logged_reg;
   wire              ans_pick_valid = (buf_full[0] && !buf_answered_reg[0]) ||
       (buf_full[1] && !buf_answered_reg[1]);
   wire ans_pick_buf = !(buf_full[0] && !buf_answered_reg[0]);
-  wire ans_take = ans_valid && ans_ready;
   wire ans_last = (ans_slot_reg + 1'b1 == ans_count_reg);
+  wire [`THB_L1_MERGE_W-1:0] ans_slot = ans_slot_reg[`THB_L1_MERGE_W-1:0];
+  wire ans_emit = (ans_state_reg == ANS_EMIT);
+  wire slot_bad = slot_single_reg[ans_slot] || slot_double_reg[ans_slot];
+  wire slot_lost = slot_double_reg[ans_slot];
+
+  // A slot with an error is logged before it is answered. A slot whose
+  // entry cannot be corrected is fatal and gets no answer, because its tag
+  // and wavefront are unknown.
+  wire evt_need = ans_emit && slot_bad && !ans_logged_reg;
+  wire slot_done = ans_emit && !evt_need && (slot_lost || ans_ready);
 
   assign slot_rd_en = (ans_state_reg == ANS_READ);
-  assign ans_valid = (ans_state_reg == ANS_EMIT);
-  assign ans_entry = slot_rdata[ans_slot_reg[`THB_L1_MERGE_W-1:0]];
+  assign ans_valid = ans_emit && !evt_need && !slot_lost;
+  assign ans_entry = slot_entry_reg[ans_slot];
   assign ans_data = ans_entry[`THB_MR_CHUNK] ? buf_data_reg[ans_buf_reg][2*BEAT_W-1:BEAT_W] :
       buf_data_reg[ans_buf_reg][BEAT_W-1:0];
   assign ans_err = buf_err_reg[{ans_buf_reg, ans_entry[`THB_MR_CHUNK]}];
+
+  // Error record
+  reg [EVT_W-1:0] evt_record;
+
+  always @(*) begin
+    evt_record = {EVT_W{1'b0}};
+    evt_record[`THB_EVT_SEV] = slot_lost;
+    evt_record[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] = slot_lost ? `THB_EVT_FATAL : `THB_EVT_TRANSIT;
+    evt_record[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB] = {buf_line_reg[ans_buf_reg], 7'd0};
+    evt_record[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] = `THB_TRAM_L1_MSHR;
+  end
+
+  assign evt_valid = evt_need;
+  assign evt_data  = evt_record;
+  assign fatal     = evt_need && evt_ready && slot_lost;
 
   integer b;
   always @(posedge clk) begin
@@ -272,6 +344,7 @@ module thb_l1_mshr (
       ans_slot_reg      <= {COUNT_W{1'b0}};
       ans_count_reg     <= {COUNT_W{1'b0}};
       ans_mshr_reg      <= {MSHR_W{1'b0}};
+      ans_logged_reg    <= 1'b0;
     end else begin
       // Beats
       if (beat_take) begin
@@ -306,12 +379,20 @@ module thb_l1_mshr (
           end
         end
         ANS_READ: begin
-          ans_state_reg <= ANS_EMIT;
+          ans_state_reg <= ANS_CHECK;
           ans_count_reg <= count_reg[ans_mshr_reg];
         end
+        ANS_CHECK: begin
+          ans_state_reg  <= ANS_EMIT;
+          ans_logged_reg <= 1'b0;
+        end
         default: begin
-          if (ans_take) begin
-            ans_slot_reg <= ans_slot_reg + 1'b1;
+          if (evt_need && evt_ready) begin
+            ans_logged_reg <= 1'b1;
+          end
+          if (slot_done) begin
+            ans_slot_reg   <= ans_slot_reg + 1'b1;
+            ans_logged_reg <= 1'b0;
             if (ans_last) begin
               ans_state_reg <= ANS_IDLE;
               buf_answered_reg[ans_buf_reg] <= 1'b1;
@@ -328,6 +409,26 @@ module thb_l1_mshr (
           buf_installed_reg[b] <= 1'b0;
           buf_answered_reg[b]  <= 1'b0;
         end
+      end
+    end
+  end
+
+  // Checked merged requests
+  integer k;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_single_reg <= {MERGE{1'b0}};
+      slot_double_reg <= {MERGE{1'b0}};
+    end else if (ans_state_reg == ANS_CHECK) begin
+      slot_single_reg <= slot_single & slot_used;
+      slot_double_reg <= slot_double & slot_used;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ans_state_reg == ANS_CHECK) begin
+      for (k = 0; k < MERGE; k = k + 1) begin
+        slot_entry_reg[k] <= slot_fixed[k];
       end
     end
   end

@@ -88,6 +88,7 @@ module thb_l1_pipe (
     output wire [                   `THB_BEAT_W-1:0] wcb_write_data,
     output wire [                   `THB_WAVE_W-1:0] wcb_write_wave,
     output wire                                      wcb_merge_read,
+    input  wire                                      wcb_evt_hold,
     input  wire                                      wcb_write_full,
     input  wire                                      wcb_write_wave_new,
     output wire                                      wcb_push_en,
@@ -375,7 +376,7 @@ module thb_l1_pipe (
       mshr_filled_wait ? 1'b1 :
       mshr_open_found ? merge_full : (!mshr_free_found || !sendq_room));
   wire block_store = store_plain && !store_empty &&
-      (!sendq_room || (!wcb_open_found && wcb_full_wait));
+      (!sendq_room || (!wcb_open_found && wcb_full_wait) || wcb_evt_hold);
   wire block_bypass = (store_bypass || is_atomic) && (!slot_free_found || !sendq_room);
 
   // Another release waits for the parked one, because its drain must cover

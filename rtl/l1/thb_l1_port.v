@@ -46,6 +46,7 @@ module thb_l1_port (
     output wire [    `THB_L1_WCB_W-1:0] wcb_beat_index,
     output wire                         wcb_beat_half,
     input  wire [      `THB_BEAT_W-1:0] wcb_beat_data,
+    input  wire [ `THB_TB_GRANULES-1:0] wcb_beat_poison,
     input  wire [      `THB_MASK_W-1:0] wcb_beat_mask,
     // Fill beats to the MSHRs
     output wire                         fill_beat_valid,
@@ -388,6 +389,7 @@ module thb_l1_port (
       .wcb_beat_index (wcb_beat_index),
       .wcb_beat_half  (wcb_beat_half),
       .wcb_beat_data  (wcb_beat_data),
+      .wcb_beat_poison(wcb_beat_poison),
       .wcb_beat_mask  (wcb_beat_mask),
       .slot_beat_index(slot_beat_index),
       .slot_beat_data (slot_data_reg[slot_beat_index]),

@@ -52,12 +52,17 @@ module thb_l1_wcb (
     input  wire [      `THB_L1_WCB_W-1:0] beat_index,
     input  wire                           beat_half,
     output wire [        `THB_BEAT_W-1:0] beat_data,
+    output wire [   `THB_TB_GRANULES-1:0] beat_poison,
     output wire [        `THB_MASK_W-1:0] beat_mask,
     // Acknowledgement
     input  wire                           ack_en,
     input  wire [      `THB_L1_WCB_W-1:0] ack_index,
     output wire                           ack_epoch,
-    output wire [         `THB_WAVES-1:0] ack_waves
+    output wire [         `THB_WAVES-1:0] ack_waves,
+    // Data RAM errors
+    input  wire                           evt_hold,
+    output reg                            evt_valid,
+    output reg  [         `THB_EVT_W-1:0] evt_data
 );
 
   localparam ENTRIES = `THB_L1_WCB_ENTRIES;
@@ -96,15 +101,13 @@ module thb_l1_wcb (
   wire [     ENTRIES-1:0] push_onehot = {ENTRIES{push_en}} & ({{(ENTRIES - 1) {1'b0}}, 1'b1} << push_index);
   wire [     ENTRIES-1:0] aux_onehot = {ENTRIES{aux_take}} & ({{(ENTRIES - 1) {1'b0}}, 1'b1} << aux_index);
 
-  assign valid_vec = valid_reg;
+  assign valid_vec  = valid_reg;
   assign queued_vec = queued_reg;
-  assign epoch_vec = epoch_reg;
-  assign send_line = line_reg[send_index];
+  assign epoch_vec  = epoch_reg;
+  assign send_line  = line_reg[send_index];
   assign send_mtype = mtype_reg[send_index];
-  assign beat_mask = beat_half ? byte_mask_reg[beat_index][2*MASK_W-1:MASK_W] :
-      byte_mask_reg[beat_index][MASK_W-1:0];
-  assign ack_epoch = epoch_reg[ack_index];
-  assign ack_waves = waves_reg[ack_index];
+  assign ack_epoch  = epoch_reg[ack_index];
+  assign ack_waves  = waves_reg[ack_index];
 
   // The full and new-wavefront flags are found for every entry and picked by
   // the one-hot open entry. That keeps the index encoder and the 128-bit mask
@@ -234,31 +237,68 @@ module thb_l1_wcb (
   // at once. The RAM write lands at least two cycles before a write-data beat
   // of the entry can be read, because a send passes the send queue and the
   // write-data order FIFO first.
+  //
+  // Each 64-bit granule of a row carries a poison bit and SECDED over both.
+  // The merge corrects the old chunk before it merges and encodes again. A
+  // granule that cannot be corrected stays poisoned unless the store writes
+  // all its bytes. Errors count only in granules that hold bytes of the
+  // entry, because the other granules of a row are left from earlier entries.
   localparam ROW_W = INDEX_W + 1;
+  localparam GRANULES = `THB_TB_GRANULES;
+  localparam CODE_W = `THB_TB_W;
+  localparam EVT_W = `THB_EVT_W;
 
-  reg                  merge_valid_reg;
-  reg     [ ROW_W-1:0] merge_row_reg;
-  reg     [MASK_W-1:0] merge_mask_reg;
-  reg     [BEAT_W-1:0] merge_data_reg;
-  reg                  bypass_valid_reg;
-  reg     [BEAT_W-1:0] bypass_data_reg;
-  reg     [BEAT_W-1:0] merged;
-  integer              b;
+  reg merge_valid_reg;
+  reg merge_read_reg;
+  reg [ROW_W-1:0] merge_row_reg;
+  reg [MASK_W-1:0] merge_mask_reg;
+  reg [BEAT_W-1:0] merge_data_reg;
+  reg [GRANULES-1:0] merge_have_reg;
+  reg bypass_valid_reg;
+  reg [BEAT_W-1:0] bypass_data_reg;
+  reg [GRANULES-1:0] bypass_poison_reg;
+  reg [BEAT_W-1:0] merged;
+  reg [GRANULES-1:0] merged_poison;
+  integer b;
 
-  wire    [ ROW_W-1:0] merge_read_row = {write_index, write_chunk};
-  wire    [ ROW_W-1:0] beat_row = {beat_index, beat_half};
-  wire                 ram_rd_en = merge_read || beat_read;
-  wire    [ ROW_W-1:0] ram_rd_row = merge_read ? merge_read_row : beat_row;
-  wire    [BEAT_W-1:0] ram_rd_data;
-  wire    [BEAT_W-1:0] old_data = bypass_valid_reg ? bypass_data_reg : ram_rd_data;
+  wire [ROW_W-1:0] merge_read_row = {write_index, write_chunk};
+  wire [ROW_W-1:0] beat_row = {beat_index, beat_half};
+  wire ram_rd_en = merge_read || beat_read;
+  wire [ROW_W-1:0] ram_rd_row = merge_read ? merge_read_row : beat_row;
+  wire [CODE_W-1:0] ram_rd_code;
+  wire [CODE_W-1:0] ram_wr_code;
+  wire [BEAT_W-1:0] ram_rd_data;
+  wire [GRANULES-1:0] ram_rd_poison;
+  wire [GRANULES-1:0] ram_rd_single;
+  wire [GRANULES-1:0] ram_rd_double;
+  wire    [  MASK_W-1:0] chunk_before = write_chunk ? mask_before[2*MASK_W-1:MASK_W] :
+      mask_before[MASK_W-1:0];
+  wire    [  MASK_W-1:0] beat_mask_now = beat_half ? byte_mask_reg[beat_index][2*MASK_W-1:MASK_W] :
+      byte_mask_reg[beat_index][MASK_W-1:0];
+  wire [BEAT_W-1:0] old_data = bypass_valid_reg ? bypass_data_reg : ram_rd_data;
+  wire    [GRANULES-1:0] old_poison = bypass_valid_reg ? bypass_poison_reg :
+      {GRANULES{merge_read_reg}} & (ram_rd_poison | ram_rd_double);
+  wire [GRANULES-1:0] chunk_have;
+  wire [GRANULES-1:0] beat_have;
 
   // Merge reads go first, so a store never waits for a send
-  assign beat_ready = !merge_read;
-  assign beat_data  = ram_rd_data;
+  assign beat_ready = !merge_read && !evt_hold;
+  assign beat_mask  = beat_mask_now;
+
+  genvar k;
+  generate
+    for (k = 0; k < GRANULES; k = k + 1) begin : gen_have
+      assign chunk_have[k] = |chunk_before[8*k+:8];
+      assign beat_have[k]  = |beat_mask_now[8*k+:8];
+    end
+  endgenerate
 
   always @(*) begin
     for (b = 0; b < MASK_W; b = b + 1) begin
       merged[8*b+:8] = merge_mask_reg[b] ? merge_data_reg[8*b+:8] : old_data[8*b+:8];
+    end
+    for (b = 0; b < GRANULES; b = b + 1) begin
+      merged_poison[b] = merge_have_reg[b] && old_poison[b] && !(&merge_mask_reg[8*b+:8]);
     end
   end
 
@@ -277,24 +317,102 @@ module thb_l1_wcb (
       merge_row_reg  <= {target, write_chunk};
       merge_mask_reg <= write_mask;
       merge_data_reg <= write_data;
+      merge_read_reg <= merge_read;
+      merge_have_reg <= chunk_have;
     end
     if (merge_valid_reg) begin
-      bypass_data_reg <= merged;
+      bypass_data_reg   <= merged;
+      bypass_poison_reg <= merged_poison;
     end
   end
 
+  thb_l1_beat_enc u_merge_enc (
+      .data  (merged),
+      .poison(merged_poison),
+      .code  (ram_wr_code)
+  );
+
   thb_ram_1r1w #(
-      .WIDTH (BEAT_W),
+      .WIDTH (CODE_W),
       .DEPTH (2 * ENTRIES),
       .ADDR_W(ROW_W)
   ) u_data_ram (
       .clk    (clk),
       .wr_en  (merge_valid_reg),
       .wr_addr(merge_row_reg),
-      .wr_data(merged),
+      .wr_data(ram_wr_code),
       .rd_en  (ram_rd_en),
       .rd_addr(ram_rd_row),
-      .rd_data(ram_rd_data)
+      .rd_data(ram_rd_code)
   );
+
+  thb_l1_beat_dec u_read_dec (
+      .code      (ram_rd_code),
+      .data      (ram_rd_data),
+      .poison    (ram_rd_poison),
+      .err_single(ram_rd_single),
+      .err_double(ram_rd_double)
+  );
+
+  // ===========================================================================
+  // Write-data beats
+  // ===========================================================================
+
+  reg                beat_check_reg;
+  reg [GRANULES-1:0] beat_have_reg;
+  reg [  LINE_W-1:0] beat_line_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_check_reg <= 1'b0;
+    end else begin
+      beat_check_reg <= beat_read && !merge_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat_read) begin
+      beat_have_reg <= beat_have;
+      beat_line_reg <= line_reg[beat_index];
+    end
+  end
+
+  assign beat_data   = ram_rd_data;
+  assign beat_poison = beat_have_reg & (ram_rd_poison | ram_rd_double);
+
+  // ===========================================================================
+  // Error records
+  // ===========================================================================
+
+  // One RAM read a cycle, so at most one record a cycle. The record leaves a
+  // cycle after the read data, and the L1 holds stores and beat reads while
+  // its record queue is short of room.
+  wire merge_checked = merge_valid_reg && merge_read_reg && !bypass_valid_reg;
+  wire [GRANULES-1:0] check_have = merge_checked ? merge_have_reg :
+      beat_check_reg ? beat_have_reg : {GRANULES{1'b0}};
+  wire found_single = |(check_have & ram_rd_single);
+  wire found_double = |(check_have & ram_rd_double);
+  wire [LINE_W-1:0] found_line = merge_checked ? line_reg[merge_row_reg[ROW_W-1:1]] : beat_line_reg;
+  reg [EVT_W-1:0] found_record;
+
+  always @(*) begin
+    found_record = {EVT_W{1'b0}};
+    found_record[`THB_EVT_SEV] = found_double;
+    found_record[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] = `THB_EVT_TRANSIT;
+    found_record[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB] = {found_line, 7'd0};
+    found_record[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] = `THB_TRAM_L1_WCB_DATA;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      evt_valid <= 1'b0;
+    end else begin
+      evt_valid <= found_single || found_double;
+    end
+  end
+
+  always @(posedge clk) begin
+    evt_data <= found_record;
+  end
 
 endmodule

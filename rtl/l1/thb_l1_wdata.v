@@ -7,36 +7,37 @@
 `include "l1/thb_l1_fields.vh"
 
 module thb_l1_wdata (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       init_done,
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        init_done,
     // Order entries from the request channel
-    input  wire                       order_push,
-    input  wire [                1:0] order_src,
-    input  wire [   `THB_SLICE_W-1:0] order_slice,
-    input  wire [                3:0] order_index,
-    input  wire [                2:0] order_beats,
-    output wire                       order_ready,
+    input  wire                        order_push,
+    input  wire [                 1:0] order_src,
+    input  wire [    `THB_SLICE_W-1:0] order_slice,
+    input  wire [                 3:0] order_index,
+    input  wire [                 2:0] order_beats,
+    output wire                        order_ready,
     // Beat sources
-    output wire                       wcb_beat_read,
-    input  wire                       wcb_beat_ready,
-    output wire [  `THB_L1_WCB_W-1:0] wcb_beat_index,
-    output wire                       wcb_beat_half,
-    input  wire [    `THB_BEAT_W-1:0] wcb_beat_data,
-    input  wire [    `THB_MASK_W-1:0] wcb_beat_mask,
-    output wire [ `THB_L1_SLOT_W-1:0] slot_beat_index,
-    input  wire [    `THB_BEAT_W-1:0] slot_beat_data,
-    input  wire [    `THB_MASK_W-1:0] slot_beat_mask,
+    output wire                        wcb_beat_read,
+    input  wire                        wcb_beat_ready,
+    output wire [   `THB_L1_WCB_W-1:0] wcb_beat_index,
+    output wire                        wcb_beat_half,
+    input  wire [     `THB_BEAT_W-1:0] wcb_beat_data,
+    input  wire [`THB_TB_GRANULES-1:0] wcb_beat_poison,
+    input  wire [     `THB_MASK_W-1:0] wcb_beat_mask,
+    output wire [  `THB_L1_SLOT_W-1:0] slot_beat_index,
+    input  wire [     `THB_BEAT_W-1:0] slot_beat_data,
+    input  wire [     `THB_MASK_W-1:0] slot_beat_mask,
     // Depth back-end write beats
-    input  wire                       s_zb_wvalid,
-    output wire                       s_zb_wready,
-    input  wire [    `THB_BEAT_W-1:0] s_zb_wdata,
-    input  wire [    `THB_MASK_W-1:0] s_zb_wstrb,
+    input  wire                        s_zb_wvalid,
+    output wire                        s_zb_wready,
+    input  wire [     `THB_BEAT_W-1:0] s_zb_wdata,
+    input  wire [     `THB_MASK_W-1:0] s_zb_wstrb,
     // Crossbar
-    output reg                        m_wd_valid,
-    output reg  [   `THB_SLICE_W-1:0] m_wd_slice,
-    output wire [     `THB_XWD_W-1:0] m_wd_data,
-    input  wire [`THB_NUM_SLICES-1:0] s_wd_credit
+    output reg                         m_wd_valid,
+    output reg  [    `THB_SLICE_W-1:0] m_wd_slice,
+    output reg  [      `THB_XWD_W-1:0] m_wd_data,
+    input  wire [ `THB_NUM_SLICES-1:0] s_wd_credit
 );
 
   localparam SLICES = `THB_NUM_SLICES;
@@ -44,7 +45,6 @@ module thb_l1_wdata (
   localparam MASK_W = `THB_MASK_W;
   localparam WO_W = 2 + `THB_SLICE_W + 4 + 3;
   localparam ZW_W = BEAT_W + MASK_W;
-  localparam HEAD_W = `THB_XWD_W - BEAT_W;
 
   // Sources, as in the port's order entries
   localparam [1:0] WSRC_WCB = 2'd0;
@@ -131,12 +131,16 @@ module thb_l1_wdata (
   // Beats, one a cycle in request order
   // ===========================================================================
 
-  // A WCB beat is read from the WCB's RAM in the send cycle and leaves from
-  // the RAM output in the next, so it waits while a store merge holds the
-  // RAM's read port.
+  // A WCB beat is read from the WCB's RAM in the send cycle and is checked
+  // and corrected in the next, so it waits while a store merge holds the
+  // RAM's read port. Every beat then takes one more register stage to the
+  // crossbar, so beats of all sources stay in order.
   reg [2:0] beat_reg;
+  reg stage_valid_reg;
+  reg [`THB_SLICE_W-1:0] stage_slice_reg;
   reg from_wcb_reg;
-  reg [HEAD_W-1:0] head_reg;
+  reg stage_last_reg;
+  reg [MASK_W-1:0] stage_mask_reg;
   reg [BEAT_W-1:0] data_reg;
 
   wire last = (beat_reg + 1'b1 == wo_beats);
@@ -145,6 +149,7 @@ module thb_l1_wdata (
   wire [BEAT_W-1:0] data = (wo_src == WSRC_ZB) ? zw_head[BEAT_W-1:0] : slot_beat_data;
   wire [MASK_W-1:0] mask = (wo_src == WSRC_ZB) ? zw_head[BEAT_W+:MASK_W] :
       (wo_src == WSRC_SLOT) ? slot_beat_mask : wcb_beat_mask;
+  wire [`THB_POISON_W-1:0] stage_poison = from_wcb_reg ? wcb_beat_poison : {`THB_POISON_W{1'b0}};
 
   assign wcb_beat_read = send && (wo_src == WSRC_WCB);
   assign wcb_beat_index = wo_index;
@@ -153,14 +158,15 @@ module thb_l1_wdata (
   assign wo_pop = send && last;
   assign zw_pop = send && (wo_src == WSRC_ZB);
   assign consume = {SLICES{send}} & ({{(SLICES - 1) {1'b0}}, 1'b1} << wo_slice);
-  assign m_wd_data = {head_reg, from_wcb_reg ? wcb_beat_data : data_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      beat_reg   <= 3'd0;
-      m_wd_valid <= 1'b0;
+      beat_reg        <= 3'd0;
+      stage_valid_reg <= 1'b0;
+      m_wd_valid      <= 1'b0;
     end else begin
-      m_wd_valid <= send;
+      stage_valid_reg <= send;
+      m_wd_valid      <= stage_valid_reg;
       if (send) begin
         beat_reg <= last ? 3'd0 : beat_reg + 1'b1;
       end
@@ -169,10 +175,17 @@ module thb_l1_wdata (
 
   always @(posedge clk) begin
     if (send) begin
-      m_wd_slice   <= wo_slice;
-      from_wcb_reg <= (wo_src == WSRC_WCB);
-      head_reg     <= {last, {`THB_POISON_W{1'b0}}, mask};
-      data_reg     <= data;
+      stage_slice_reg <= wo_slice;
+      from_wcb_reg    <= (wo_src == WSRC_WCB);
+      stage_last_reg  <= last;
+      stage_mask_reg  <= mask;
+      data_reg        <= data;
+    end
+    if (stage_valid_reg) begin
+      m_wd_slice <= stage_slice_reg;
+      m_wd_data <= {
+        stage_last_reg, stage_poison, stage_mask_reg, from_wcb_reg ? wcb_beat_data : data_reg
+      };
     end
   end
 

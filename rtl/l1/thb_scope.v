@@ -58,7 +58,12 @@ module thb_scope (
     input  wire                       rsp_ready,
     output wire [`THB_CORE_TAG_W-1:0] rsp_tag,
     output wire [    `THB_BEAT_W-1:0] rsp_data,
-    output wire                       rsp_err
+    output wire                       rsp_err,
+    // Errors
+    input  wire                       fatal,
+    input  wire                       evt_room,
+    output wire                       evt_valid,
+    output wire [     `THB_EVT_W-1:0] evt_data
 );
 
   localparam WAVES = `THB_WAVES;
@@ -291,8 +296,10 @@ module thb_scope (
   reg [2:0] bar_sent_reg;
   reg [2:0] bar_acks_reg;
   wire drain_epoch = ~epoch_reg;
-  wire       drained = (wr_count_reg[drain_epoch] == {WR_W{1'b0}}) &&
-      (ld_count_reg[drain_epoch] == {LD_W{1'b0}});
+  // After a fatal error a lost answer may never come back to its counter,
+  // so drains end at once and every release completes with an error.
+  wire       drained = fatal || ((wr_count_reg[drain_epoch] == {WR_W{1'b0}}) &&
+      (ld_count_reg[drain_epoch] == {LD_W{1'b0}}));
   wire bar_pkt = (batch_state_reg == B_SEND);
 
   assign batch_start = (batch_state_reg == B_IDLE) && (|rel_vec);
@@ -405,8 +412,23 @@ module thb_scope (
   // Responses
   // ===========================================================================
 
-  reg                  rsp_busy_reg;
-  wire [`THB_BEAT_W:0] ram_rdata;
+  // The acquire data cannot be fetched again (an atomic was performed), so
+  // each granule carries SECDED, with the error bit of the answer as its
+  // poison bit. A read starts only with room for its error record.
+  localparam GRANULES = `THB_TB_GRANULES;
+  localparam EVT_W = `THB_EVT_W;
+
+  reg                    rsp_busy_reg;
+  reg                    rsp_check_reg;
+  wire [  `THB_TB_W-1:0] ram_code;
+  wire [  `THB_TB_W-1:0] ram_rdata;
+  wire [`THB_BEAT_W-1:0] ram_data;
+  wire [   GRANULES-1:0] ram_poison;
+  wire [   GRANULES-1:0] ram_single;
+  wire [   GRANULES-1:0] ram_double;
+  wire                   rsp_start = rsp_pick && !rsp_busy_reg && evt_room;
+  wire                   rsp_has_data = has_data_reg[rsp_wave_reg];
+  reg  [      EVT_W-1:0] evt_record;
 
   thb_prio_enc #(
       .N(WAVES)
@@ -416,37 +438,67 @@ module thb_scope (
       .found(rsp_pick)
   );
 
+  thb_l1_beat_enc u_acq_enc (
+      .data  (acq_data),
+      .poison({GRANULES{acq_data_err}}),
+      .code  (ram_code)
+  );
+
   thb_ram_1r1w #(
-      .WIDTH (`THB_BEAT_W + 1),
+      .WIDTH (`THB_TB_W),
       .DEPTH (WAVES),
       .ADDR_W(WAVE_W)
   ) u_acq_ram (
       .clk    (clk),
       .wr_en  (acq_data_en),
       .wr_addr(acq_data_wave),
-      .wr_data({acq_data_err, acq_data}),
-      .rd_en  (rsp_pick && !rsp_busy_reg),
+      .wr_data(ram_code),
+      .rd_en  (rsp_start),
       .rd_addr(rsp_pick_wave),
       .rd_data(ram_rdata)
+  );
+
+  thb_l1_beat_dec u_acq_dec (
+      .code      (ram_rdata),
+      .data      (ram_data),
+      .poison    (ram_poison),
+      .err_single(ram_single),
+      .err_double(ram_double)
   );
 
   assign rsp_valid = rsp_busy_reg;
   assign rsp_take  = rsp_valid && rsp_ready;
   assign rsp_tag   = tag_reg[rsp_wave_reg];
-  assign rsp_data  = has_data_reg[rsp_wave_reg] ? ram_rdata[`THB_BEAT_W-1:0] : {`THB_BEAT_W{1'b0}};
-  assign rsp_err   = has_data_reg[rsp_wave_reg] && ram_rdata[`THB_BEAT_W];
+  assign rsp_data  = rsp_has_data ? ram_data : {`THB_BEAT_W{1'b0}};
+  assign rsp_err   = rsp_has_data && (|(ram_poison | ram_double));
+
+  // Error record, once in the cycle after the read
+  always @(*) begin
+    evt_record = {EVT_W{1'b0}};
+    evt_record[`THB_EVT_SEV] = |ram_double;
+    evt_record[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] = `THB_EVT_TRANSIT;
+    evt_record[`THB_EVT_ADDR_LSB+:WAVE_W] = rsp_wave_reg;
+    evt_record[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] = `THB_TRAM_SCOPE;
+  end
+
+  assign evt_valid = rsp_check_reg && rsp_has_data && (|(ram_single | ram_double));
+  assign evt_data  = evt_record;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rsp_busy_reg <= 1'b0;
-      rsp_wave_reg <= {WAVE_W{1'b0}};
-    end else if (!rsp_busy_reg) begin
-      if (rsp_pick) begin
-        rsp_busy_reg <= 1'b1;
-        rsp_wave_reg <= rsp_pick_wave;
+      rsp_busy_reg  <= 1'b0;
+      rsp_check_reg <= 1'b0;
+      rsp_wave_reg  <= {WAVE_W{1'b0}};
+    end else begin
+      rsp_check_reg <= rsp_start;
+      if (!rsp_busy_reg) begin
+        if (rsp_start) begin
+          rsp_busy_reg <= 1'b1;
+          rsp_wave_reg <= rsp_pick_wave;
+        end
+      end else if (rsp_take) begin
+        rsp_busy_reg <= 1'b0;
       end
-    end else if (rsp_take) begin
-      rsp_busy_reg <= 1'b0;
     end
   end
 

@@ -101,6 +101,16 @@ module tb_l1;
   longint events_seen = 0;
   longint events_tag = 0;
   longint events_data = 0;
+  longint events_transit = 0;
+  longint events_fatal = 0;
+
+  // Error responses allowed for one wavefront or for all, and required for
+  // all once a fatal record is seen
+  int     err_ok_wave = -1;
+  bit     err_all = 0;
+  bit     err_required = 0;
+  longint err_responses = 0;
+  longint poisoned_beats = 0;
 
   task automatic fail(string msg);
     $display("MISMATCH case %s cycle %0d: %s", test_case, cycle, msg);
@@ -182,6 +192,24 @@ module tb_l1;
           return;
         end
       end
+    end
+  endfunction
+
+  // A poisoned byte written at the L2 model: it retires the cluster stores
+  // that it carries, whatever its value
+  bit poisoned_addr[longint];
+
+  function automatic void mem_write_poisoned(longint a, byte unsigned v);
+    hist_t h;
+    touch(a);
+    h.val = v;
+    h.seq = write_seq++;
+    hist[a].push_back(h);
+    poisoned_addr[a] = 1;
+    if (!pend.exists(a)) return;
+    while (pend[a].size() != 0 && !pend[a][0].atomic) begin
+      wr_pos[pend[a][0].id] = hist[a].size() - 1;
+      void'(pend[a].pop_front());
     end
   endfunction
 
@@ -401,8 +429,14 @@ module tb_l1;
         hit_latency = cycle - o.accept;
         latency_tag = -1;
       end
-      if (s_core_rsp_err) fail($sformatf("error response for tag %0d", t));
-      case (o.r.op)
+      if (s_core_rsp_err) begin
+        if (!err_all && o.r.wave != err_ok_wave)
+          fail($sformatf("error response for tag %0d", t));
+        err_responses++;
+      end else if (err_required) begin
+        fail($sformatf("response for tag %0d without an error after a fatal error", t));
+      end
+      if (!s_core_rsp_err) case (o.r.op)
         `THB_OP_LOAD:  check_load(o, s_core_rsp_data);
         `THB_OP_ATOMIC: begin
           automatic int n = o.r.amo_size ? 8 : 4;
@@ -601,8 +635,11 @@ module tb_l1;
           logic [WD_W-1:0] w = wd_q[s].pop_front();
           longint cbase = (size == `THB_SIZE_128 || size == `THB_SIZE_256) ? (addr & ~((64 * nb) - 1)) + 64 * k :
               {addr[39:6], 6'd0};
+          if (w[`THB_XWD_POISON_MSB:`THB_XWD_POISON_LSB] != 0) poisoned_beats++;
           for (int b = 0; b < 64; b++) begin
-            if (w[`THB_XWD_MASK_LSB+b]) mem_write(cbase + b, w[8*b+:8], !unit, 0);
+            if (!w[`THB_XWD_MASK_LSB+b]) continue;
+            if (w[`THB_XWD_POISON_LSB+b/8]) mem_write_poisoned(cbase + b, w[8*b+:8]);
+            else mem_write(cbase + b, w[8*b+:8], !unit, 0);
           end
           perform_seq[cbase>>7] = write_seq;
         end
@@ -874,9 +911,19 @@ module tb_l1;
       events_seen++;
       last_event = m_evt_data;
       event_log.push_back(m_evt_data);
-      if (m_evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] == `THB_EVT_L1_TAG) events_tag++;
-      else events_data++;
-      if (m_evt_data[`THB_EVT_SEV] != `THB_EVT_SEV_CORRECTED) fail("L1 parity event not corrected");
+      case (m_evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB])
+        `THB_EVT_L1_TAG:  events_tag++;
+        `THB_EVT_L1_DATA: events_data++;
+        `THB_EVT_TRANSIT: events_transit++;
+        `THB_EVT_FATAL: begin
+          events_fatal++;
+          if (err_all) err_required = 1;
+        end
+        default: fail("L1 event of an unknown source");
+      endcase
+      if (m_evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] <= `THB_EVT_L1_DATA &&
+          m_evt_data[`THB_EVT_SEV] != `THB_EVT_SEV_CORRECTED)
+        fail("L1 parity event not corrected");
     end
   end
 
@@ -981,7 +1028,7 @@ module tb_l1;
       automatic int m = $countones(dut.u_back.u_wcb.valid_reg);
       if (n > max_mshrs) max_mshrs = n;
       if (m > max_wcb) max_wcb = m;
-      if (dut.u_mshr.ans_state_reg == 2 && int'(dut.u_mshr.ans_count_reg) > max_merged)
+      if (dut.u_mshr.ans_state_reg == 3 && int'(dut.u_mshr.ans_count_reg) > max_merged)
         max_merged = dut.u_mshr.ans_count_reg;
       if (dut.u_pipe.replay) replays++;
       if (dut.u_back.u_wcb.merge_read && dut.u_back.u_wcb.write_en) merge_reads++;
@@ -1465,7 +1512,9 @@ module tb_l1;
     check_event(event_log[0], `THB_EVT_L1_TAG, d, w_other);
     check_event(event_log[1], `THB_EVT_L1_DATA, d, w);
     if (reads_of(d >> 7) != reads_before + 1) fail("line not refetched once");
-    if (dut.u_array.valid_reg[e[11:7]][w_other]) fail("way with the tag error still valid");
+    // The refetch of d may take the freed way again
+    if (dut.u_array.valid_reg[e[11:7]][w_other] && find_way(d) != w_other)
+      fail("way with the tag error still valid");
   endtask
 
   // Fences whose ignored address field names the set of a line with a bad
@@ -1637,6 +1686,237 @@ module tb_l1;
     drain(test_case);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Transit RAM errors
+  // ---------------------------------------------------------------------------
+
+  `define L1T_UNIT dut
+  `include "thb_l1_transit_backdoor.svh"
+  `undef L1T_UNIT
+
+  localparam int WAVE_DATA = 2;
+  localparam int TRANSIT_LIMIT = 2000;
+
+  function automatic int find_mshr(longint addr);
+    for (int m = 0; m < 64; m++)
+      if (dut.u_mshr.valid_reg[m] && dut.u_mshr.line_reg[m] == 33'(addr >> 7)) return m;
+    return -1;
+  endfunction
+
+  function automatic int find_wcb(longint addr);
+    for (int i = 0; i < 16; i++)
+      if (dut.u_back.u_wcb.valid_reg[i] && dut.u_back.u_wcb.line_reg[i] == 33'(addr >> 7)) return i;
+    return -1;
+  endfunction
+
+  // Exactly one record since the log was cleared, with the source, severity,
+  // RAM identifier and address that the interface datasheet gives
+  task automatic check_transit(int source, bit uncorrected, int ram, longint addr);
+    logic [`THB_EVT_W-1:0] e;
+    if (event_log.size() != 1) begin
+      fail($sformatf("%0d records, expected one", event_log.size()));
+      return;
+    end
+    e = event_log[0];
+    if (e[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] != 4'(source))
+      fail($sformatf("record source %0d, expected %0d", e[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB], source));
+    if (e[`THB_EVT_SEV] != uncorrected) fail("wrong record severity");
+    if (e[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] != 8'(ram))
+      fail($sformatf("record RAM %0h, expected %0h", e[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB], ram));
+    if (e[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB] != 40'(addr))
+      fail($sformatf("record address %h, expected %h", e[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB], addr));
+  endtask
+
+  // Three loads of one line held at the L2 model, merged into one MSHR
+  task automatic hold_three_loads(longint a, output int m);
+    longint start = cycle;
+    line_hold[a>>7] = -1;
+    load(0, a);
+    load(1, a + 64);
+    load(2, a);
+    m = -1;
+    while (m < 0 || dut.u_mshr.count_reg[m] != 3) begin
+      @(negedge clk);
+      m = find_mshr(a);
+      if (cycle - start > TRANSIT_LIMIT) fail("three loads did not merge into one MSHR");
+    end
+  endtask
+
+  task automatic case_mshr_transit();
+    longint a = line_addr(24, 70);
+    longint b = line_addr(26, 70);
+    longint start;
+    longint err_before;
+    int m;
+
+    // Tag bit of the second merged request
+    test_case = "MSHR merged request single-bit error";
+    hold_three_loads(a, m);
+    event_log.delete();
+    mshr_slot_flip(1, m, 4);
+    line_hold.delete(a >> 7);
+    drain(test_case);
+    wait_cycles(5);
+    check_transit(`THB_EVT_TRANSIT, 0, `THB_TRAM_L1_MSHR, {a[39:7], 7'd0});
+
+    // Tag and wavefront bits of the second request: the other two loads and
+    // every later request complete with an error, and only the lost load
+    // stays open
+    test_case = "MSHR merged request double-bit error, fatal";
+    a = line_addr(25, 70);
+    hold_three_loads(a, m);
+    event_log.delete();
+    err_before = err_responses;
+    mshr_slot_flip(1, m, 3, 12);
+    err_all = 1;
+    line_hold.delete(a >> 7);
+    start = cycle;
+    while (outstanding.size() != 1) begin
+      @(posedge clk);
+      if (cycle - start > DRAIN_LIMIT) fail("loads beside the lost one did not complete");
+    end
+    foreach (outstanding[t])
+      if (outstanding[t].r.wave != 1) fail("the open load is not the one whose entry was lost");
+    wait_cycles(5);
+    check_transit(`THB_EVT_FATAL, 1, `THB_TRAM_L1_MSHR, {a[39:7], 7'd0});
+    if (!err_required) fail("no fatal record seen");
+
+    // Answers leave in merge order, so the first load may complete cleanly
+    // before the lost entry is reached, and the third completes with an error
+    if (err_responses < err_before + 1)
+      fail("load merged after the lost entry completed without an error");
+    err_before = err_responses;
+
+    // A hit, a miss and a release of the lost load's wavefront
+    load(3, a);
+    load(4, b);
+    fence(1, `THB_SCOPE_AGENT, `THB_SEM_REL);
+    start = cycle;
+    while (outstanding.size() != 1 || wave_q[1].size() != 0 || wave_q[3].size() != 0 ||
+           wave_q[4].size() != 0 || s_core_valid) begin
+      @(posedge clk);
+      if (cycle - start > DRAIN_LIMIT) fail("requests after the fatal error did not complete");
+    end
+    if (err_responses != err_before + 3)
+      fail($sformatf("%0d error responses, expected three", err_responses - err_before));
+    do_reset();
+    err_all = 0;
+    err_required = 0;
+    wait_init();
+  endtask
+
+  task automatic case_wcb_transit();
+    longint a = line_addr(27, 70);
+    longint poisoned_before;
+    int i;
+
+    // Written granule, found when the entry is sent
+    test_case = "WCB data single-bit error on the send";
+    cfg_wcb_idle = 16'hffff;
+    store(0, a, 64'h0000_0000_ffff_ffff);
+    drain(test_case);
+    wait_cycles(5);
+    i = find_wcb(a);
+    if (i < 0) fail("store not held in the WCB");
+    event_log.delete();
+    poisoned_before = poisoned_beats;
+    wcb_data_flip(2 * i, transit_bit(1, 17));
+    fence(0, `THB_SCOPE_AGENT, `THB_SEM_REL);
+    drain(test_case);
+    wait_cycles(5);
+    check_transit(`THB_EVT_TRANSIT, 0, `THB_TRAM_L1_WCB_DATA, {a[39:7], 7'd0});
+    if (poisoned_beats != poisoned_before) fail("corrected beat sent with poison");
+    load(1, a);
+    drain(test_case);
+
+    // Found by the merge of a later store, which writes the row back
+    // corrected, so the send finds nothing more
+    test_case = "WCB data single-bit error on a merge";
+    a = line_addr(28, 70);
+    store(0, a, 64'h0000_0000_0000_00ff);
+    drain(test_case);
+    wait_cycles(5);
+    i = find_wcb(a);
+    if (i < 0) fail("store not held in the WCB");
+    event_log.delete();
+    wcb_data_flip(2 * i, transit_bit(0, 3));
+    store(1, a, 64'h0000_0000_0000_ff00);
+    drain(test_case);
+    wait_cycles(5);
+    fence(0, `THB_SCOPE_AGENT, `THB_SEM_REL);
+    fence(1, `THB_SCOPE_AGENT, `THB_SEM_REL);
+    drain(test_case);
+    wait_cycles(5);
+    check_transit(`THB_EVT_TRANSIT, 0, `THB_TRAM_L1_WCB_DATA, {a[39:7], 7'd0});
+    load(2, a);
+    drain(test_case);
+
+    // Two bits of granule 2: its eight bytes reach the L2 poisoned, the
+    // other granules clean
+    test_case = "WCB data double-bit error";
+    a = line_addr(29, 70);
+    store(0, a, '1);
+    drain(test_case);
+    wait_cycles(5);
+    i = find_wcb(a);
+    if (i < 0) fail("store not held in the WCB");
+    event_log.delete();
+    poisoned_before = poisoned_beats;
+    wcb_data_flip(2 * i, transit_bit(2, 5), transit_bit(2, 30));
+    fence(0, `THB_SCOPE_AGENT, `THB_SEM_REL);
+    drain(test_case);
+    wait_cycles(5);
+    check_transit(`THB_EVT_TRANSIT, 1, `THB_TRAM_L1_WCB_DATA, {a[39:7], 7'd0});
+    if (poisoned_beats != poisoned_before + 1) fail("write beat not poisoned");
+    for (int b = 0; b < 64; b++) begin
+      if (poisoned_addr.exists(a + b) != (b / 8 == 2))
+        fail($sformatf("byte %0d poisoned %0d at the L2", b, poisoned_addr.exists(a + b)));
+    end
+    cfg_wcb_idle = 16'd64;
+  endtask
+
+  // Flips the parked acquire data of a wavefront after it is written and
+  // before its response reads it
+  task automatic flip_parked_acquire(int wave, int first, int second);
+    longint start = cycle;
+    while (dut.u_back.u_scope.state_reg[wave] != WAVE_DATA) begin
+      @(negedge clk);
+      if (cycle - start > TRANSIT_LIMIT) fail("load-acquire did not wait for its data");
+    end
+    while (dut.u_back.u_scope.state_reg[wave] == WAVE_DATA) begin
+      @(negedge clk);
+      if (cycle - start > TRANSIT_LIMIT) fail("load-acquire data did not arrive");
+    end
+    if (dut.u_back.u_scope.rsp_busy_reg) fail("acquire data read before the flip");
+    scope_acq_flip(wave, first, second);
+  endtask
+
+  task automatic case_scope_transit();
+    longint a = line_addr(30, 71);
+    longint err_before;
+
+    test_case = "scope acquire RAM single-bit error";
+    event_log.delete();
+    load(3, a, `THB_SCOPE_SYSTEM, `THB_SEM_ACQ);
+    flip_parked_acquire(3, transit_bit(5, 9), -1);
+    drain(test_case);
+    wait_cycles(5);
+    check_transit(`THB_EVT_TRANSIT, 0, `THB_TRAM_SCOPE, 3);
+
+    test_case = "scope acquire RAM double-bit error";
+    a = line_addr(31, 71);
+    event_log.delete();
+    err_before = err_responses;
+    err_ok_wave = 5;
+    load(5, a, `THB_SCOPE_SYSTEM, `THB_SEM_ACQ);
+    flip_parked_acquire(5, transit_bit(6, 1), transit_bit(6, 60));
+    drain(test_case);
+    wait_cycles(5);
+    err_ok_wave = -1;
+    check_transit(`THB_EVT_TRANSIT, 1, `THB_TRAM_SCOPE, 5);
+    if (err_responses != err_before + 1) fail("load-acquire with lost data answered without error");
+  endtask
+
   // Random traffic over a small pool of lines, with back-end traffic beside it
   task automatic case_random(int count, bit with_zb, bit stop_midway);
     longint pool[16];
@@ -1725,6 +2005,9 @@ module tb_l1;
     case_release_other_wave();
     case_acquire_flip_order();
     case_old_generation_fill();
+    case_wcb_transit();
+    case_scope_transit();
+    case_mshr_transit();
     test_case = "random traffic with back-end traffic";
     max_delay = 20;
     case_random(3000, 1, 0);
@@ -1744,7 +2027,9 @@ module tb_l1;
     run_cases();
     $display("L1 hit latency: %0d cycles (limit %0d)", hit_latency, HIT_LIMIT);
     $display("responses %0d, back-end transfers %0d, parity events %0d (tag %0d, data %0d)",
-             responses, zb_done, events_seen, events_tag, events_data);
+             responses, zb_done, events_tag + events_data, events_tag, events_data);
+    $display("transit RAM records %0d, fatal records %0d, error responses %0d, poisoned write beats %0d",
+             events_transit, events_fatal, err_responses, poisoned_beats);
     $display(
         "MSHRs in use at most %0d of 64, merged requests at most %0d of 8, WCB entries at most %0d of 16",
         max_mshrs, max_merged, max_wcb);
