@@ -12,7 +12,9 @@ the requirements and the plan. Each finding below came with a failing case,
 and the plan was fixed before any RTL was written. A second reading of the
 fixed plan found cases 15 to 20, a reading of the slice and memory
 interface RTL found cases 21 to 26, a reading of the L1 RTL found case
-27, and the top-level ``hazards`` run found cases 28 to 30. The last column
+27, and the top-level ``hazards`` run found cases 28 to 30. Case 31 comes
+from the review of the plan's change that protects every transit RAM, and
+is listed as it applies to the L1. The last column
 names the test, model run or check that covers each case today. Where that
 column says "planned", no test exists yet and the case stands in the
 known-issues list.
@@ -337,3 +339,21 @@ known-issues list.
        fails only on the poisoned chunk, on the fill and on a hit);
        ``top`` run ``hazards``, case ``poison_sector_store`` (loads of both
        chunks of such a line merged into one L1 fill)
+   * - 31
+     - A flipped bit in the source field of a queued request sends its error
+       response to another request, and a double-bit error in a posted
+       store's address can be neither placed nor poisoned. In the L1, a
+       flipped tag or wavefront bit of a merged request answered the wrong
+       request or none, and a flipped bit of WCB data or of parked acquire
+       data left the L1 as good data.
+     - major
+     - Fields that identify or order a request carry SECDED in code words of
+       their own, and a double-bit error there is a fatal error of the unit
+       (uncorrected record of source 15, every request still identifiable
+       completed with an error, block reset). In the L1 each merged request
+       is one SECDED word, and the WCB data and the scope unit's acquire
+       data carry SECDED and a poison bit per 64 bits.
+     - ``l1`` unit test, the transit RAM cases of the WCB, the scope unit
+       and the MSHRs (single-bit and double-bit flips, fatal with a reset);
+       the top-level ``errors`` run does not inject into these RAMs (known
+       issues)

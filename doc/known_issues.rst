@@ -788,15 +788,34 @@ Weaknesses and Unmeasured Figures
        no record, never as a pass. A write-back buffer row is found by its
        line's data among the rows written during a flush held at the AW
        channel.
-   * - The L1 MSHR merged-request RAMs, the L1 write-combining buffer data
-       RAM, the scope acquire RAM, the L2 wait-data RAM, the response hold
-       RAM and the depth fill payload RAM have no parity or ECC, and the
-       ``errors`` run does not inject into them
-     - No datasheet or other document claims protection for them, so a flip
-       there is silent data. The acceptance of recovery under traffic asks
-       for flips in every SRAM, tracker and MSHR RAMs included, without
-       silent corruption, so these arrays fall short of it. The L2 trackers
-       and the L1 MSHR entries are flops.
+   * - The L2 wait-data RAM, the response hold RAM and the depth fill
+       payload RAM have no parity or ECC, and the ``errors`` run does not
+       inject into them
+     - A flip there is silent data. The acceptance of recovery under
+       traffic asks for flips in every SRAM, tracker and MSHR RAMs included,
+       without silent corruption, so these arrays fall short of it. The L2
+       trackers are flops.
+   * - The L1 transit RAMs (MSHR merged requests, WCB data, scope acquire
+       data) are coded, but the ``errors`` run does not inject into them
+     - Their flips are covered by the ``l1`` unit test only. The backdoor
+       tasks for a top-level run are in ``thb_l1_transit_backdoor.svh``.
+   * - The control fields of the L1 MSHRs and WCB entries, the WCB byte and
+       wavefront masks, the two L1 fill buffers and the scope unit's
+       counters and tags carry no parity or ECC
+     - They are flops, not RAM. A flip there is not detected, so the L1's
+       protection covers its RAMs only. The fill buffers hold data that the
+       L2 can return again.
+   * - The L1 WCB merge path (RAM read, SECDED check and correction, byte
+       merge and encoding in one cycle) and the scope unit's acquire data
+       check have not been synthesized
+     - The L1 synthesis figures predate the transit RAM codes, so the slack
+       of these paths at 2.083 ns is unknown. A check stage of their own
+       would add a cycle to every store merge.
+   * - A load whose L1 merged request takes a double-bit error never
+       completes
+     - Its tag and wavefront are lost. The L1 enters its fatal state, every
+       other request completes with an error, and software must reset the
+       block, as the interface datasheet states.
    * - The atomic kinds of the ``errors`` run use only system-scope atomics
        on system-coherent lines, one fault per atomic
      - An uncached atomic takes the same memory path. Memory may perform an

@@ -34,6 +34,12 @@ The RTL is split into the modules below.
        forwarding, previous-cycle allocations
    * - ``thb_l1_events``
      - Parity error events, with the second event of an access held one cycle
+   * - ``thb_l1_evq``
+     - Merge of parity and transit RAM error records onto one output, fatal
+       state
+   * - ``thb_l1_beat_enc``, ``thb_l1_beat_dec``
+     - SECDED code of a 64-byte transit beat, per 64-bit granule with a
+       poison bit
    * - ``thb_l1_park``
      - Release park entry, its issue and its line compare in S2
    * - ``thb_l1_array``
@@ -109,7 +115,8 @@ crossbar section of the design datasheet.
    * - ``m_evt_valid``, ``m_evt_data``
      - out
      - 1, ``THB_EVT_W``
-     - Parity error event, corrected, source L1 tag or L1 data
+     - Error record: parity (sources 0 and 1, corrected) and transit RAM
+       (sources 14 and 15), one a cycle (Section 11)
    * - ``init_done``
      - out
      - 1
@@ -277,7 +284,8 @@ event. While that second event waits, an access with a parity error replays.
 ========
 
 Each of the 64 MSHRs holds the fields below in flops. The merged requests are
-kept in eight ``thb_ram_1r1w`` RAMs of 18 bits by 64, one per slot.
+kept in eight ``thb_ram_1r1w`` RAMs of 24 bits by 64, one per slot, each word
+an 18-bit entry and its six SECDED check bits (Section 11).
 
 .. list-table::
    :header-rows: 1
@@ -309,8 +317,8 @@ kept in eight ``thb_ram_1r1w`` RAMs of 18 bits by 64, one per slot.
      - 4
      - Merged requests, 1 to 8
    * - merged request
-     - 8 x 18
-     - Tag, wavefront, chunk, epoch, acquire flag
+     - 8 x 24
+     - Tag, wavefront, chunk, epoch, acquire flag, check bits
 
 A load merges only into an MSHR of its line that is valid, installable, of
 the current generation, not filled and not full. At most one such MSHR
@@ -329,8 +337,9 @@ requests. The first
 checks in D that the MSHR is valid, installable, of the current generation
 and free of errors in both chunks, invalidates the victim and writes chunk 0.
 The second checks again, writes chunk 1 and the tag, and sets valid with the
-current generation. Beside the installs the answer engine reads the merged requests
-and sends one answer a cycle. An answer with the acquire flag goes to the
+current generation. Beside the installs the answer engine reads the merged
+requests, checks and corrects all eight in the next cycle into a register,
+and then sends one answer a cycle in merge order. An answer with the acquire flag goes to the
 scope unit instead of the cluster. The MSHR and its buffer are freed when both
 are done. A buffer keeps the error of each chunk, and an answer carries the
 error of its own chunk, so a load of a clean chunk is served when the other
@@ -365,12 +374,14 @@ The conditions that queue an entry are listed below.
    * - A load miss, uncached access, store-release or atomic on its line
      - The decide stage, ahead of the request's own command
 
-The data of the 16 entries is kept in one ``thb_ram_1r1w`` of 512 bits by 32
-rows, one 64-byte chunk a row at row ``{entry, chunk}``. The RAM has no write
+The data of the 16 entries is kept in one ``thb_ram_1r1w`` of 584 bits by 32
+rows, one 64-byte chunk a row at row ``{entry, chunk}``, coded as in
+Section 11. The RAM has no write
 mask, so a store is merged by a read-modify-write. A store in D that merges
 into an open entry and does not write its whole chunk reads the row. In the
 next cycle the merge stage writes the row back with the store's bytes over
-the bytes read. A store that allocates an entry or writes all 64 bytes of its
+the bytes read, after the row has been checked and corrected, and encodes the
+result again. A store that allocates an entry or writes all 64 bytes of its
 chunk skips the read, because no byte outside its mask is valid yet or kept.
 The byte masks, the wavefront masks and the other fields are still updated
 in D, so the full-entry test, the queue decisions and the order of sends are
@@ -396,7 +407,7 @@ The storage of the 16 entries is listed below.
      - Bits per entry
      - Storage
    * - Data
-     - 1,024
+     - 1,024 and 144 check and poison bits
      - RAM, two rows
    * - Byte mask
      - 128
@@ -411,13 +422,13 @@ The storage of the 16 entries is listed below.
      - 32
      - Flops
 
-The merge stage adds 582 flops (valid, row, byte mask and data of the store)
-and the bypass 513.
+The merge stage adds 591 flops (valid, read flag, row, byte mask, data and
+granule flags of the store) and the bypass 520, with its poison bits.
 
-The buffer was synthesized alone twice, with its data in flops as it was
+The buffer was synthesized alone twice, before its RAM was coded, with its data in flops as it was
 built before and with the RAM, each by ``make synth SYNTH_UNITS=thb_l1_wcb
 THB_LISTS=rtl/l1.f`` (ASAP7, macros on, flat). The full L1 is timed in
-Section 11. The results are listed below, as
+Section 12. The results are listed below, as
 printed by the flow's report. Area is the Yosys area after synthesis, macros
 included, and slack is the worst setup slack after floorplan at the slow
 corner.
@@ -491,7 +502,8 @@ actions are listed below.
      - Release, then acquire
    * - Load-acquire, atomic with acquire
      - Performed at the L2 as a no-install access. The answer data waits in
-       a 64-entry RAM indexed by wavefront while the acquire action runs
+       a 64-entry RAM indexed by wavefront while the acquire action runs,
+       coded as in Section 11
    * - Store-release, atomic with release
      - The request starts the release and parks (Section 7.3). Once the
        wavefront's release has finished it is sent through a slot. A
@@ -549,9 +561,11 @@ count into the eight-entry write-data order FIFO. Beats leave in that order,
 one a cycle with a write-data credit of the slice, from the WCB entry, the
 slot, or the back-end write FIFO. Write beats of one slice thus follow the
 order of its requests. A WCB beat is read from the WCB's data RAM in the
-cycle it is sent and leaves on ``m_wd_data`` from the RAM output in the next
-cycle, through a two-way select with the registered slot and back-end beats.
-It waits while a store in D reads the RAM for a merge.
+cycle it is sent, is checked and corrected in the next cycle, and leaves on
+``m_wd_data`` from a register one cycle later, with its poison bits. Slot and
+back-end beats pass the same two registers, so beats stay in order. A WCB
+beat waits while a store in D reads the RAM for a merge, and while the WCB's
+error record queue is short of room.
 
 Response beats and acknowledgements enter two-entry FIFOs. Beats are routed by
 the unit bit and the index to a fill buffer, a slot answer or the back-end
@@ -617,7 +631,113 @@ The scope protocol model fixes the rules below. Each is implemented as stated.
        acknowledgement per slice
      - Four packets, four acknowledgements
 
-11. Timing
+11. Transit RAM Errors
+======================
+
+11.1 Codes
+----------
+
+Every RAM of the L1 that carries requests or data on their way through the
+unit is coded, with its check bits stored beside the data in a wider RAM
+word. The RAMs and their codes are listed below. The identifier goes into
+the syndrome field of each record, as the interface datasheet lists them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 30 26
+
+   * - RAM
+     - Identifier
+     - Word
+     - Fields
+   * - MSHR merged requests, eight of 24 bits by 64
+     - ``THB_TRAM_L1_MSHR``
+     - 18 bits and 6 SECDED check bits
+     - Control only (tag, wavefront, chunk, epoch, acquire flag)
+   * - WCB data, 584 bits by 32
+     - ``THB_TRAM_L1_WCB_DATA``
+     - Eight granules of 64 data bits, a poison bit and 8 SECDED check bits
+     - Data only
+   * - Scope acquire data, 584 bits by 64
+     - ``THB_TRAM_SCOPE``
+     - As the WCB data, the answer's error bit in every poison bit
+     - Data only
+
+Granule ``g`` of a coded beat holds data bits ``64g+63`` to ``64g`` in row
+bits ``73g+63`` to ``73g``, its poison bit in row bit ``73g+64`` and its
+check bits in row bits ``73g+72`` to ``73g+65``. The code of a granule
+covers its data and poison bits. The control fields of the MSHRs and WCB
+entries, the WCB byte and wavefront masks, the two fill buffers and the scope
+unit's counters and tags are flops, not RAM, and carry no code.
+
+11.2 Actions
+------------
+
+A word is checked when it is read. A single-bit error is corrected in the
+word that is used, and one corrected record of source 14 is sent. The other
+actions are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Error
+     - Action
+     - Record
+   * - MSHR merged request, double-bit
+     - The entry is lost, so it gets no answer. The L1 enters its fatal
+       state, and every later response at the cluster and back-end ports
+       carries an error until reset. Drains of releases end at once, because
+       the lost load never reaches its counters. The other requests of the
+       MSHR are answered in merge order
+     - uncorrected, source 15
+   * - WCB data granule, double-bit, found by a merge
+     - The merged chunk is written back with the granule's poison bit set,
+       unless the store writes all eight bytes of the granule
+     - uncorrected, source 14
+   * - WCB data granule, double-bit or poisoned, on a send
+     - The beat goes to the L2 with the granule's poison bit set on
+       ``m_wd_data``
+     - uncorrected, source 14, unless the granule was already poisoned
+   * - Scope acquire data, double-bit
+     - The load-acquire or atomic with acquire completes with an error
+       response
+     - uncorrected, source 14
+
+The records of the MSHR and WCB RAMs carry the line address of the MSHR or
+entry, bits 6 to 0 zero. A record of the scope RAM carries the wavefront, the
+RAM row, in address bits 5 to 0. An MSHR answer with an error is held until
+its record is queued. A WCB row is checked only in the granules that hold
+bytes of the entry, because the other granules are left from earlier
+entries, and an answer of the scope RAM only when it carries data.
+
+11.3 Records
+------------
+
+``thb_l1_evq`` merges the parity records of the decide stage and the
+records of the three RAMs onto ``m_evt_*`` through a register, one record a
+cycle. Parity records go first, because the decide stage cannot wait, and
+each RAM has its own record queue, served round-robin in the other cycles:
+two places for the MSHRs, eight for the WCB and two for the scope unit. No
+record is dropped. The answer engine waits for room, the scope unit starts a
+response read only with room, and the WCB record leaves two cycles after its
+read, so stores in D replay and WCB beats wait while four or more places are
+taken. A parity record leaves one cycle later than before the merge was
+added.
+
+11.4 Timing
+-----------
+
+The merged-request check has its own stage, which adds one cycle to every
+fill answer and none to a hit. The WCB beat check has its own stage, which
+adds one cycle to every write beat. The merge of a store is done in one
+cycle, as before: the RAM read, the check and correction of the old chunk,
+the byte select and the encoding of the new chunk. The check of the scope
+unit's acquire data lies between its RAM and the response arbiter. Neither
+of these two paths has been synthesized since the codes were added
+(Section 14).
+
+12. Timing
 ==========
 
 The L1 is synthesized with its hierarchy kept. ABC maps each kept module
@@ -671,14 +791,15 @@ one 1x AND-OR gate drove it to the 72 data macros (-542 ps). In the second
 the WCB's full flag was taken through the index encoder and the 128-bit
 byte mask select (-227 ps).
 
-12. Verification
+13. Verification
 ================
 
-12.1 Bound checkers
+13.1 Bound checkers
 -------------------
 
 ``thb_l1_chk`` is bound to ``thb_l1``, ``thb_l1_pipe``, ``thb_l1_issue``,
-``thb_l1_park``, ``thb_l1_events``, ``thb_l1_mshr`` and ``thb_l1_wcb``, and
+``thb_l1_park``, ``thb_l1_events``, ``thb_l1_evq``, ``thb_l1_mshr`` and
+``thb_l1_wcb``, and
 ``thb_scope_chk`` to ``thb_scope``. The unit test also binds the checkers of the
 common blocks, so the RAM wrappers, the WCB's data RAM among them, are checked
 for known enables and addresses in range. Their properties are listed below.
@@ -701,7 +822,11 @@ for known enables and addresses in range. Their properties are listed below.
        of one crossbar response packet arrive back to back
    * - Error events
      - No parity error is acted on while a second event waits, and a waiting
-       event is sent
+       event is sent. A parity record reaches the output in the next cycle,
+       a WCB or scope record always finds room in its queue, an MSHR record
+       is held until taken, the fatal state is set by a fatal record and
+       held until reset, and no answer leaves for a lost merged request or
+       before its record
    * - Release park
      - Busy only while valid, taken only when free and without a replay,
        issued only when ready, left only from a busy entry, and the queue
@@ -726,7 +851,7 @@ for known enables and addresses in range. Their properties are listed below.
        epoch being drained, flips only when allowed, responses only from
        finished wavefronts
 
-12.2 Unit test
+13.2 Unit test
 --------------
 
 ``tb_l1`` drives one ``thb_l1`` with a cluster model that obeys the wavefront
@@ -792,6 +917,26 @@ The cases are listed below, in the order run.
    * - ``scope_old_generation_fill``
      - An old-generation fill held across two system acquires (the L1 side of
        the slice case)
+   * - Transit RAM errors, WCB
+     - Through the transit backdoor: a single-bit flip in a written granule
+       found on the send, and one found by the merge of a later store, each
+       with one corrected record of its line and the bytes right at the L2
+       model; a double-bit flip in granule 2 of a full chunk, with one
+       uncorrected record, one write beat with poison, and exactly the eight
+       bytes of granule 2 poisoned at the L2 model
+   * - Transit RAM errors, scope unit
+     - Single-bit and double-bit flips in the parked data of a system-scope
+       load-acquire: one corrected record and the right data, then one
+       uncorrected record and an error response, each record carrying the
+       wavefront
+   * - Transit RAM errors, MSHRs
+     - Three loads merged into one MSHR with their read held. A single-bit
+       flip in the tag of the second gives one corrected record with the
+       line and three right answers. A double-bit flip in its tag and
+       wavefront gives one fatal record with the line, the third load's
+       answer with an error, and no answer for the second. A hit, a miss and
+       a release of the second load's wavefront then complete with errors,
+       and the L1 is reset
    * - Random traffic
      - 3,000 requests of eight wavefronts over 16 lines of every memory type,
        random scopes and semantics, a second agent's writes, back-end reads
@@ -812,7 +957,7 @@ root as follows.
      --top-module tb_l1 -Mdir build/l1/obj
    build/l1/obj/Vtb_l1 +verilator+rand+reset+2 +verilator+seed+1
 
-12.3 Measured figures
+13.3 Measured figures
 ---------------------
 
 The figures below were printed by the unit test with the commands above, on
@@ -837,8 +982,12 @@ seeds 1, 2, 3, 7 and 4242.
    * - WCB entries in use at once
      - 16
      - 16
+   * - Transit RAM records, fatal records, error responses, poisoned write
+       beats
+     - 6, 1, 5, 1 (testbench model)
+     - 6, 1, 5, 1
 
-13. Limitations
+14. Limitations
 ===============
 
 - While a release is parked, a younger request to its line or a younger
@@ -853,6 +1002,19 @@ seeds 1, 2, 3, 7 and 4242.
   keeps a packet together, at most one buffer is filling at a time. The
   filing by MSHR is kept, and ``thb_l1_chk`` checks that response packets
   arrive back to back.
+- The flop fields of the MSHRs, WCB entries and scope unit and the two fill
+  buffers carry no code, so a flip there is not detected. Their storage is
+  flops rather than RAM, and the fill buffers hold data that the L2 can
+  return again.
+- The WCB merge path (RAM read, check, correction, merge and encoding in one
+  cycle) and the scope unit's check before the response arbiter have not
+  been synthesized since the codes were added, so their slack at 2.083 ns is
+  not known. The synthesis figures of Section 12 are from before the codes.
+- A load whose merged request is lost to a double-bit error never completes.
+  The interface datasheet allows this for a fatal error, and software must
+  reset the block.
+- The fatal state is raised only by the merged-request RAM, the only L1 RAM
+  with control fields.
 - The L2 model does not keep the slices' system-coherent generation, so the
   slice side of system acquires and barriers is checked only as four
   acknowledgements.
