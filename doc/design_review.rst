@@ -351,9 +351,10 @@ known-issues list.
        their own, and a double-bit error there is a fatal error of the unit
        (uncorrected record of source 15, every request still identifiable
        completed with an error, block reset). In the L1 each merged request
-       is one SECDED word, and the WCB data and the scope unit's acquire
-       data carry SECDED and a poison bit per 64 bits.
-     - ``l1`` unit test, the transit RAM cases of the WCB, the scope unit
-       and the MSHRs (single-bit and double-bit flips, fatal with a reset);
+       is one SECDED word, the WCB data and the scope unit's acquire data
+       carry SECDED and a poison bit per 64 bits, and the fill buffers carry
+       byte parity into the data array.
+     - ``l1`` unit test, the transit RAM cases of the WCB, the fill
+       buffers, the scope unit and the MSHRs (single-bit and double-bit flips, fatal with a reset);
        the top-level ``errors`` run does not inject into these RAMs (known
        issues)

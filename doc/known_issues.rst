@@ -795,16 +795,17 @@ Weaknesses and Unmeasured Figures
        traffic asks for flips in every SRAM, tracker and MSHR RAMs included,
        without silent corruption, so these arrays fall short of it. The L2
        trackers are flops.
-   * - The L1 transit RAMs (MSHR merged requests, WCB data, scope acquire
-       data) are coded, but the ``errors`` run does not inject into them
+   * - The L1 transit RAMs (MSHR merged requests, WCB data, fill buffers,
+       scope acquire data) are coded, but the ``errors`` run does not inject
+       into them
      - Their flips are covered by the ``l1`` unit test only. The backdoor
        tasks for a top-level run are in ``thb_l1_transit_backdoor.svh``.
    * - The control fields of the L1 MSHRs and WCB entries, the WCB byte and
-       wavefront masks, the two L1 fill buffers and the scope unit's
-       counters and tags carry no parity or ECC
-     - They are flops, not RAM. A flip there is not detected, so the L1's
-       protection covers its RAMs only. The fill buffers hold data that the
-       L2 can return again.
+       wavefront masks and the scope unit's counters and tags carry no
+       parity or ECC
+     - They are flops, read by the line compares and the decide stage every
+       cycle, and a check there was not built. A flip there is not detected,
+       so identifier ``THB_TRAM_L1_WCB_CTRL`` is never reported.
    * - The L1 WCB merge path (RAM read, SECDED check and correction, byte
        merge and encoding in one cycle) and the scope unit's acquire data
        check have not been synthesized

@@ -662,13 +662,18 @@ the syndrome field of each record, as the interface datasheet lists them.
      - ``THB_TRAM_SCOPE``
      - As the WCB data, the answer's error bit in every poison bit
      - Data only
+   * - Fill buffers, two lines in flops
+     - ``THB_TRAM_L1_FILL``
+     - 1,024 data bits and one even parity bit per byte
+     - Data only
 
 Granule ``g`` of a coded beat holds data bits ``64g+63`` to ``64g`` in row
 bits ``73g+63`` to ``73g``, its poison bit in row bit ``73g+64`` and its
 check bits in row bits ``73g+72`` to ``73g+65``. The code of a granule
-covers its data and poison bits. The control fields of the MSHRs and WCB
-entries, the WCB byte and wavefront masks, the two fill buffers and the scope
-unit's counters and tags are flops, not RAM, and carry no code.
+covers its data and poison bits. The fill buffers take byte parity as a
+response beat arrives, because their data can be read from the L2 again.
+The control fields of the MSHRs and WCB entries, the WCB byte and wavefront
+masks and the scope unit's counters and tags are flops and carry no code.
 
 11.2 Actions
 ------------
@@ -703,20 +708,29 @@ actions are listed below.
      - The load-acquire or atomic with acquire completes with an error
        response
      - uncorrected, source 14
+   * - Fill buffer chunk, parity
+     - Every answer of that chunk carries an error, and the line is not
+       installed. A chunk installed before its check has caught the error
+       keeps the buffer's parity in the data array, so the array finds it
+       as a data parity error, invalidates the way and refetches
+     - uncorrected, source 14, once per chunk and only when a request of the
+       chunk is answered
 
-The records of the MSHR and WCB RAMs carry the line address of the MSHR or
-entry, bits 6 to 0 zero. A record of the scope RAM carries the wavefront, the
+The records of the MSHR, fill buffer and WCB RAMs carry the line address of
+the MSHR or entry, bits 6 to 0 zero. A record of the scope RAM carries the wavefront, the
 RAM row, in address bits 5 to 0. An MSHR answer with an error is held until
 its record is queued. A WCB row is checked only in the granules that hold
 bytes of the entry, because the other granules are left from earlier
-entries, and an answer of the scope RAM only when it carries data.
+entries, and an answer of the scope RAM only when it carries data. The
+parity of both chunks of both fill buffers is checked every cycle into a
+register, which the answers and the install operations use.
 
 11.3 Records
 ------------
 
 ``thb_l1_evq`` merges the parity records of the decide stage and the
-records of the three RAMs onto ``m_evt_*`` through a register, one record a
-cycle. Parity records go first, because the decide stage cannot wait, and
+records of the coded RAMs onto ``m_evt_*`` through a register, one record a
+cycle. The MSHR queue takes the merged-request and fill buffer records. Parity records go first, because the decide stage cannot wait, and
 each RAM has its own record queue, served round-robin in the other cycles:
 two places for the MSHRs, eight for the WCB and two for the scope unit. No
 record is dropped. The answer engine waits for room, the scope unit starts a
@@ -730,7 +744,8 @@ added.
 
 The merged-request check has its own stage, which adds one cycle to every
 fill answer and none to a hit. The WCB beat check has its own stage, which
-adds one cycle to every write beat. The merge of a store is done in one
+adds one cycle to every write beat. The fill buffer check is registered
+and adds nothing to the answers or installs. The merge of a store is done in one
 cycle, as before: the RAM read, the check and correction of the old chunk,
 the byte select and the encoding of the new chunk. The check of the scope
 unit's acquire data lies between its RAM and the response arbiter. Neither
@@ -924,6 +939,12 @@ The cases are listed below, in the order run.
        model; a double-bit flip in granule 2 of a full chunk, with one
        uncorrected record, one write beat with poison, and exactly the eight
        bytes of granule 2 poisoned at the L2 model
+   * - Fill buffer parity error
+     - Two loads of chunk 1 merged with their read held, responses held
+       while a data bit of the full buffer is flipped: one uncorrected
+       record of the line, both loads answered with an error, and the next
+       load of the chunk reads the L2 again, with no record other than a
+       data parity record
    * - Transit RAM errors, scope unit
      - Single-bit and double-bit flips in the parked data of a system-scope
        load-acquire: one corrected record and the right data, then one
@@ -984,8 +1005,8 @@ seeds 1, 2, 3, 7 and 4242.
      - 16
    * - Transit RAM records, fatal records, error responses, poisoned write
        beats
-     - 6, 1, 5, 1 (testbench model)
-     - 6, 1, 5, 1
+     - 7, 1, 7, 1 (testbench model)
+     - 7, 1, 7, 1
 
 14. Limitations
 ===============
@@ -1002,10 +1023,13 @@ seeds 1, 2, 3, 7 and 4242.
   keeps a packet together, at most one buffer is filling at a time. The
   filing by MSHR is kept, and ``thb_l1_chk`` checks that response packets
   arrive back to back.
-- The flop fields of the MSHRs, WCB entries and scope unit and the two fill
-  buffers carry no code, so a flip there is not detected. Their storage is
-  flops rather than RAM, and the fill buffers hold data that the L2 can
-  return again.
+- The flop fields of the MSHRs, WCB entries and scope unit carry no code,
+  so a flip there is not detected.
+- The fill buffer check is registered, so a flip in the cycle before a
+  chunk is answered leaves with that answer unseen. A chunk installed in
+  that cycle still carries the buffer's parity into the array. In the unit
+  test the flip always came before the install, which was then withheld, so
+  the carried parity is not exercised by any test.
 - The WCB merge path (RAM read, check, correction, merge and encoding in one
   cycle) and the scope unit's check before the response arbiter have not
   been synthesized since the codes were added, so their slack at 2.083 ns is

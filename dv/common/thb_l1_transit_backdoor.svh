@@ -75,3 +75,12 @@ function automatic void scope_acq_flip(int wave, int first, int second = -1);
   if (second >= 0) value[second] = !value[second];
   `L1T_UNIT.u_back.u_scope.u_acq_ram.mem_reg[wave] = value;
 endfunction
+
+// Fill buffer data, flops: chunk c at bits 512c+511 to 512c, byte parity
+// kept beside it
+function automatic void fill_buffer_flip(int buffer, int first, int second = -1);
+  logic [1023:0] value = `L1T_UNIT.u_mshr.buf_data_reg[buffer];
+  value[first] = !value[first];
+  if (second >= 0) value[second] = !value[second];
+  `L1T_UNIT.u_mshr.buf_data_reg[buffer] = value;
+endfunction

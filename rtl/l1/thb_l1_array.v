@@ -41,7 +41,9 @@ module thb_l1_array (
     input  wire [  `THB_L1_SET_W-1:0] data_wr_set,
     input  wire [  `THB_L1_WAY_W-1:0] data_wr_way,
     input  wire                       data_wr_chunk,
-    input  wire [    `THB_BEAT_W-1:0] data_wr_data
+    input  wire [    `THB_BEAT_W-1:0] data_wr_data,
+    input  wire                       data_wr_keep_parity,
+    input  wire [    `THB_MASK_W-1:0] data_wr_parity_in
 );
 
   localparam WAYS = `THB_L1_WAYS;
@@ -182,7 +184,7 @@ module thb_l1_array (
           .clk    (clk),
           .wr_en  (data_wr_en && (data_wr_way == g)),
           .wr_addr({data_wr_set, data_wr_chunk}),
-          .wr_data({data_wr_parity, data_wr_data}),
+          .wr_data({data_wr_keep_parity ? data_wr_parity_in : data_wr_parity, data_wr_data}),
           .rd_en  (rd_en),
           .rd_addr({rd_set, rd_chunk}),
           .rd_data(data_rdata[g])

@@ -53,6 +53,7 @@ module thb_l1_mshr (
     input  wire                                      fill_buf,
     input  wire                                      fill_chunk,
     output wire [                   `THB_BEAT_W-1:0] fill_data,
+    output wire [                   `THB_MASK_W-1:0] fill_parity,
     output wire [                `THB_L1_LINE_W-1:0] fill_line,
     output wire [`THB_L1_SET_W*`THB_L1_FILLBUFS-1:0] fill_buf_sets,
     output wire                                      fill_installable,
@@ -79,6 +80,7 @@ module thb_l1_mshr (
   localparam [COUNT_W-1:0] FULL_COUNT = FULL_VALUE[COUNT_W-1:0];
   localparam BUFS = `THB_L1_FILLBUFS;
   localparam BEAT_W = `THB_BEAT_W;
+  localparam MASK_W = `THB_MASK_W;
 
   localparam [1:0] BUF_FREE = 2'd0;
   localparam [1:0] BUF_FILLING = 2'd1;
@@ -120,6 +122,7 @@ module thb_l1_mshr (
   assign send_sysscope = sysscope_reg[send_index];
 
   genvar g;
+  genvar n;
   generate
     for (g = 0; g < MSHRS; g = g + 1) begin : gen_cam
       assign cam_match[g] = valid_reg[g] && (line_reg[g] == cam_line);
@@ -236,6 +239,9 @@ module thb_l1_mshr (
   reg  [  LINE_W-1:0] buf_line_reg                                          [0:BUFS-1];
   reg  [2*BEAT_W-1:0] buf_data_reg                                          [0:BUFS-1];
   reg  [  2*BUFS-1:0] buf_err_reg;
+  reg  [2*MASK_W-1:0] buf_parity_reg                                        [0:BUFS-1];
+  reg  [  2*BUFS-1:0] buf_bad_reg;
+  reg  [  2*BUFS-1:0] buf_logged_reg;
   reg  [    BUFS-1:0] buf_issued_reg;
   reg  [    BUFS-1:0] buf_installed_reg;
   reg  [    BUFS-1:0] buf_answered_reg;
@@ -267,11 +273,40 @@ module thb_l1_mshr (
   assign retire_vec = ({MSHRS{buf_retire[0]}} & ({{(MSHRS - 1) {1'b0}}, 1'b1} << buf_mshr_reg[0])) |
       ({MSHRS{buf_retire[1]}} & ({{(MSHRS - 1) {1'b0}}, 1'b1} << buf_mshr_reg[1]));
 
+  // Byte parity is taken as a beat arrives and goes with the chunk into the
+  // data array, so a flip in a buffer is caught there as a data parity
+  // error. The answers use a check of every held chunk, registered, which
+  // also stops the install of a line with a bad chunk.
+  wire [MASK_W-1:0] beat_parity;
+  wire [2*BUFS-1:0] chunk_bad;
+
+  generate
+    for (g = 0; g < MASK_W; g = g + 1) begin : gen_beat_parity
+      thb_parity #(
+          .WIDTH(8)
+      ) u_parity (
+          .data  (beat_data[8*g+:8]),
+          .parity(beat_parity[g])
+      );
+    end
+    for (g = 0; g < 2 * BUFS; g = g + 1) begin : gen_chunk_check
+      wire [BEAT_W-1:0] held_data = buf_data_reg[g/2][(g%2)*BEAT_W+:BEAT_W];
+      wire [MASK_W-1:0] held_parity = buf_parity_reg[g/2][(g%2)*MASK_W+:MASK_W];
+      wire [MASK_W-1:0] byte_bad;
+      for (n = 0; n < MASK_W; n = n + 1) begin : gen_byte
+        assign byte_bad[n] = (^held_data[8*n+:8]) ^ held_parity[n];
+      end
+      assign chunk_bad[g] = |byte_bad;
+    end
+  endgenerate
+
   // Install requests, none for a line with a failed chunk
   assign fill_req_valid = (buf_full[0] && !buf_issued_reg[0]) || (buf_full[1] && !buf_issued_reg[1]);
   assign fill_req_buf = !(buf_full[0] && !buf_issued_reg[0]);
   assign fill_data = fill_chunk ? buf_data_reg[fill_buf][2*BEAT_W-1:BEAT_W] :
       buf_data_reg[fill_buf][BEAT_W-1:0];
+  assign fill_parity = fill_chunk ? buf_parity_reg[fill_buf][2*MASK_W-1:MASK_W] :
+      buf_parity_reg[fill_buf][MASK_W-1:0];
   // The install line is a copy taken with the first beat, so the tag and the
   // sets of the installs do not pass the 64-entry MSHR select. The issue stage
   // picks the write set from the sets of both buffers a stage ahead of D.
@@ -285,7 +320,8 @@ module thb_l1_mshr (
 
   assign fill_installable = valid_reg[buf_mshr_reg[fill_buf]] &&
       !noinstall_reg[buf_mshr_reg[fill_buf]] &&
-      (gen_reg[buf_mshr_reg[fill_buf]] == cur_gen) && !(|buf_err_reg[{fill_buf, 1'b0}+:2]);
+      (gen_reg[buf_mshr_reg[fill_buf]] == cur_gen) && !(|buf_err_reg[{fill_buf, 1'b0}+:2]) &&
+      !(|buf_bad_reg[{fill_buf, 1'b0}+:2]);
 
   // Answer engine
   reg [1:0] ans_state_reg;
@@ -304,7 +340,11 @@ module thb_l1_mshr (
   // A slot with an error is logged before it is answered. A slot whose
   // entry cannot be corrected is fatal and gets no answer, because its tag
   // and wavefront are unknown.
-  wire evt_need = ans_emit && slot_bad && !ans_logged_reg;
+  wire [1:0] ans_chunk_index = {ans_buf_reg, ans_entry[`THB_MR_CHUNK]};
+  wire slot_need = ans_emit && slot_bad && !ans_logged_reg;
+  wire chunk_need = ans_emit && !slot_lost && buf_bad_reg[ans_chunk_index] &&
+      !buf_logged_reg[ans_chunk_index];
+  wire evt_need = slot_need || chunk_need;
   wire slot_done = ans_emit && !evt_need && (slot_lost || ans_ready);
 
   assign slot_rd_en = (ans_state_reg == ANS_READ);
@@ -312,22 +352,22 @@ module thb_l1_mshr (
   assign ans_entry = slot_entry_reg[ans_slot];
   assign ans_data = ans_entry[`THB_MR_CHUNK] ? buf_data_reg[ans_buf_reg][2*BEAT_W-1:BEAT_W] :
       buf_data_reg[ans_buf_reg][BEAT_W-1:0];
-  assign ans_err = buf_err_reg[{ans_buf_reg, ans_entry[`THB_MR_CHUNK]}];
+  assign ans_err = buf_err_reg[ans_chunk_index] || buf_bad_reg[ans_chunk_index];
 
   // Error record
   reg [EVT_W-1:0] evt_record;
 
   always @(*) begin
     evt_record = {EVT_W{1'b0}};
-    evt_record[`THB_EVT_SEV] = slot_lost;
+    evt_record[`THB_EVT_SEV] = slot_lost || !slot_need;
     evt_record[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] = slot_lost ? `THB_EVT_FATAL : `THB_EVT_TRANSIT;
     evt_record[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB] = {buf_line_reg[ans_buf_reg], 7'd0};
-    evt_record[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] = `THB_TRAM_L1_MSHR;
+    evt_record[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] = slot_need ? `THB_TRAM_L1_MSHR : `THB_TRAM_L1_FILL;
   end
 
   assign evt_valid = evt_need;
   assign evt_data  = evt_record;
-  assign fatal     = evt_need && evt_ready && slot_lost;
+  assign fatal     = slot_need && evt_ready && slot_lost;
 
   integer b;
   always @(posedge clk) begin
@@ -339,6 +379,8 @@ module thb_l1_mshr (
       buf_installed_reg <= {BUFS{1'b0}};
       buf_answered_reg  <= {BUFS{1'b0}};
       buf_err_reg       <= {2 * BUFS{1'b0}};
+      buf_bad_reg       <= {2 * BUFS{1'b0}};
+      buf_logged_reg    <= {2 * BUFS{1'b0}};
       ans_state_reg     <= ANS_IDLE;
       ans_buf_reg       <= 1'b0;
       ans_slot_reg      <= {COUNT_W{1'b0}};
@@ -352,6 +394,7 @@ module thb_l1_mshr (
           buf_state_reg[fill_target] <= beat_last ? BUF_FULL : BUF_FILLING;
           buf_mshr_reg[fill_target] <= beat_index;
           buf_err_reg[{fill_target, 1'b0}+:2] <= {beat_err && beat_chunk, beat_err && !beat_chunk};
+          buf_logged_reg[{fill_target, 1'b0}+:2] <= 2'b00;
         end else begin
           if (beat_last) begin
             buf_state_reg[fill_target] <= BUF_FULL;
@@ -387,8 +430,11 @@ module thb_l1_mshr (
           ans_logged_reg <= 1'b0;
         end
         default: begin
-          if (evt_need && evt_ready) begin
+          if (slot_need && evt_ready) begin
             ans_logged_reg <= 1'b1;
+          end
+          if (chunk_need && !slot_need && evt_ready) begin
+            buf_logged_reg[ans_chunk_index] <= 1'b1;
           end
           if (slot_done) begin
             ans_slot_reg   <= ans_slot_reg + 1'b1;
@@ -400,6 +446,9 @@ module thb_l1_mshr (
           end
         end
       endcase
+
+      // Parity of the held chunks, checked every cycle
+      buf_bad_reg <= chunk_bad;
 
       // Retire
       for (b = 0; b < BUFS; b = b + 1) begin
@@ -440,9 +489,11 @@ module thb_l1_mshr (
         buf_line_reg[fill_target] <= line_reg[beat_index];
       end
       if (beat_chunk) begin
-        buf_data_reg[fill_target][2*BEAT_W-1:BEAT_W] <= beat_data;
+        buf_data_reg[fill_target][2*BEAT_W-1:BEAT_W]   <= beat_data;
+        buf_parity_reg[fill_target][2*MASK_W-1:MASK_W] <= beat_parity;
       end else begin
-        buf_data_reg[fill_target][BEAT_W-1:0] <= beat_data;
+        buf_data_reg[fill_target][BEAT_W-1:0]   <= beat_data;
+        buf_parity_reg[fill_target][MASK_W-1:0] <= beat_parity;
       end
     end
   end

@@ -37,6 +37,8 @@ module thb_l1_pipe (
     output wire [                 `THB_L1_WAY_W-1:0] arr_data_wr_way,
     output wire                                      arr_data_wr_chunk,
     output wire [                   `THB_BEAT_W-1:0] arr_data_wr_data,
+    output wire                                      arr_data_wr_keep_parity,
+    output wire [                   `THB_MASK_W-1:0] arr_data_wr_parity,
     // MSHRs
     output wire [                `THB_L1_LINE_W-1:0] mshr_cam_line,
     input  wire [                 `THB_L1_MSHRS-1:0] mshr_cam_match,
@@ -63,6 +65,7 @@ module thb_l1_pipe (
     output wire                                      fill_buf,
     output wire                                      fill_chunk,
     input  wire [                   `THB_BEAT_W-1:0] fill_data,
+    input  wire [                   `THB_MASK_W-1:0] fill_parity,
     input  wire [                `THB_L1_LINE_W-1:0] fill_line,
     input  wire [`THB_L1_SET_W*`THB_L1_FILLBUFS-1:0] fill_buf_sets,
     input  wire                                      fill_installable,
@@ -550,6 +553,10 @@ module thb_l1_pipe (
   assign arr_data_wr_way = fill_install0 ? arr_victim_way : fill_op ? fill_way_reg : hit_way;
   assign arr_data_wr_chunk = d_wr_chunk;
   assign arr_data_wr_data = fill_op ? fill_data : store_merged;
+
+  // Fills keep the parity taken at the fill buffer
+  assign arr_data_wr_keep_parity = fill_op;
+  assign arr_data_wr_parity = fill_parity;
 
   assign tag_change = arr_inv_en || arr_tag_wr_en;
 

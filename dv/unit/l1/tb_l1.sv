@@ -478,6 +478,7 @@ module tb_l1;
   creq_t cur_req;
   int    cur_tag;
   bit    rsp_throttle = 0;
+  bit    rsp_hold = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -522,7 +523,7 @@ module tb_l1;
           s_core_amo_cmp <= cur_req.amo_cmp;
         end
       end
-      s_core_rsp_ready <= rsp_throttle ? ($urandom % 4 != 0) : 1'b1;
+      s_core_rsp_ready <= rsp_hold ? 1'b0 : rsp_throttle ? ($urandom % 4 != 0) : 1'b1;
     end
   end
 
@@ -1875,6 +1876,63 @@ module tb_l1;
     cfg_wcb_idle = 16'd64;
   endtask
 
+  // A data bit of chunk 1 flipped while the buffer waits for its answers:
+  // both loads answered with an error, one record, and a later load of the
+  // chunk reads the L2 again with the right data
+  task automatic case_fill_transit();
+    longint a = line_addr(27, 72);
+    longint start;
+    longint err_before;
+    int reads_before;
+    int m;
+    int b;
+
+    test_case = "fill buffer parity error";
+    line_hold[a>>7] = -1;
+    load(0, a + 64);
+    load(1, a + 64);
+    start = cycle;
+    m = -1;
+    while (m < 0 || dut.u_mshr.count_reg[m] != 2) begin
+      @(negedge clk);
+      m = find_mshr(a);
+      if (cycle - start > TRANSIT_LIMIT) fail("two loads did not merge into one MSHR");
+    end
+    rsp_hold = 1;
+    line_hold.delete(a >> 7);
+    b = -1;
+    while (b < 0) begin
+      @(negedge clk);
+      for (int k = 0; k < 2; k++)
+        if (dut.u_mshr.buf_state_reg[k] == 2 && dut.u_mshr.buf_mshr_reg[k] == 6'(m)) b = k;
+      if (cycle - start > TRANSIT_LIMIT) fail("fill buffer did not fill");
+    end
+    event_log.delete();
+    err_before = err_responses;
+    err_all = 1;
+    fill_buffer_flip(b, 512 + 77);
+    rsp_hold = 0;
+    drain(test_case);
+    wait_cycles(5);
+    err_all = 0;
+    check_transit(`THB_EVT_TRANSIT, 1, `THB_TRAM_L1_FILL, {a[39:7], 7'd0});
+    if (err_responses != err_before + 2)
+      fail($sformatf("%0d error responses, expected two", err_responses - err_before));
+
+    // Either the line was not installed, or it was installed with the
+    // buffer's parity and the array finds the error: one read either way
+    $display("fill buffer parity error: line %s installed", find_way(a) >= 0 ? "was" : "was not");
+    event_log.delete();
+    reads_before = reads_of(a >> 7);
+    load(2, a + 64);
+    drain(test_case);
+    wait_cycles(5);
+    if (reads_of(a >> 7) != reads_before + 1) fail("chunk with the flipped bit was not read again");
+    foreach (event_log[k])
+      if (event_log[k][`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] != `THB_EVT_L1_DATA)
+        fail("record other than a data parity record on the reread");
+  endtask
+
   // Flips the parked acquire data of a wavefront after it is written and
   // before its response reads it
   task automatic flip_parked_acquire(int wave, int first, int second);
@@ -2006,6 +2064,7 @@ module tb_l1;
     case_acquire_flip_order();
     case_old_generation_fill();
     case_wcb_transit();
+    case_fill_transit();
     case_scope_transit();
     case_mshr_transit();
     test_case = "random traffic with back-end traffic";
