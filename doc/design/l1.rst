@@ -691,8 +691,8 @@ actions are listed below.
      - Record
    * - MSHR merged request, double-bit
      - The entry is lost, so it gets no answer. The L1 enters its fatal
-       state, and every later response at the cluster and back-end ports
-       carries an error until reset. Drains of releases end at once, because
+       state, and every response that enters the cluster or back-end
+       response queue after that carries an error until reset. Drains of releases end at once, because
        the lost load never reaches its counters. The other requests of the
        MSHR are answered in merge order
      - uncorrected, source 15

@@ -167,7 +167,6 @@ module thb_l1_back (
   wire                        wcb_beat_half;
   wire [          BEAT_W-1:0] wcb_beat_data;
   wire [`THB_TB_GRANULES-1:0] wcb_beat_poison;
-  wire                        zb_rsp_err;
   wire [     `THB_MASK_W-1:0] wcb_beat_mask;
   wire                        wcb_ack_en;
   wire [   `THB_L1_WCB_W-1:0] wcb_ack_index;
@@ -353,10 +352,9 @@ module thb_l1_back (
       .s_zb_rsp_data     (s_zb_rsp_data),
       .s_zb_rsp_beat     (s_zb_rsp_beat),
       .s_zb_rsp_last     (s_zb_rsp_last),
-      .s_zb_rsp_err      (zb_rsp_err)
+      .s_zb_rsp_err      (s_zb_rsp_err),
+      .fatal             (fatal)
   );
-
-  assign s_zb_rsp_err = zb_rsp_err || fatal;
 
   // ===========================================================================
   // Load hits
@@ -502,10 +500,10 @@ module thb_l1_back (
 
   always @(*) begin
     case (rsp_grant_index)
-      2'd0: rsp_pick = {hit_tag, hit_data, 1'b0};
-      2'd1: rsp_pick = {ans_entry[`THB_MR_TAG_MSB:`THB_MR_TAG_LSB], ans_data, ans_err};
-      2'd2: rsp_pick = {scope_rsp_tag, scope_rsp_data, scope_rsp_err};
-      default: rsp_pick = {rel_rsp_tag, {BEAT_W{1'b0}}, rel_rsp_err};
+      2'd0: rsp_pick = {hit_tag, hit_data, fatal};
+      2'd1: rsp_pick = {ans_entry[`THB_MR_TAG_MSB:`THB_MR_TAG_LSB], ans_data, ans_err || fatal};
+      2'd2: rsp_pick = {scope_rsp_tag, scope_rsp_data, scope_rsp_err || fatal};
+      default: rsp_pick = {rel_rsp_tag, {BEAT_W{1'b0}}, rel_rsp_err || fatal};
     endcase
   end
 
@@ -532,7 +530,7 @@ module thb_l1_back (
   assign s_core_rsp_valid = rst_n && out_valid;
   assign s_core_rsp_tag   = out_head[RSP_W-1:BEAT_W+1];
   assign s_core_rsp_data  = out_head[BEAT_W:1];
-  assign s_core_rsp_err   = out_head[0] || fatal;
+  assign s_core_rsp_err   = out_head[0];
 
   /* verilator lint_on PINCONNECTEMPTY */
 

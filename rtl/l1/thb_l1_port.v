@@ -112,7 +112,9 @@ module thb_l1_port (
     output wire [      `THB_BEAT_W-1:0] s_zb_rsp_data,
     output wire [`THB_BEAT_INDEX_W-1:0] s_zb_rsp_beat,
     output wire                         s_zb_rsp_last,
-    output wire                         s_zb_rsp_err
+    output wire                         s_zb_rsp_err,
+    // Fatal state, every later response with an error
+    input  wire                         fatal
 );
 
   `include "thb_slice_hash.vh"
@@ -509,10 +511,10 @@ module thb_l1_port (
   wire zr_ack = aq_valid && aq_zb;
   wire zr_beat = rq_valid && rq_zb && !zr_ack;
   wire [ZR_W-1:0] zr_push_data = zr_ack ?
-      {aq_index[`THB_ZB_TAG_W-1:0], 1'b1, {BEAT_W{1'b0}}, 2'd0, 1'b1, aq_head[`THB_XACK_ERR]} :
+      {aq_index[`THB_ZB_TAG_W-1:0], 1'b1, {BEAT_W{1'b0}}, 2'd0, 1'b1, aq_head[`THB_XACK_ERR] || fatal} :
       {rq_index[`THB_ZB_TAG_W-1:0], 1'b0, rq_head[`THB_XRSP_DATA_MSB:`THB_XRSP_DATA_LSB],
        rq_head[`THB_XRSP_BEAT_MSB:`THB_XRSP_BEAT_LSB], rq_head[`THB_XRSP_LAST],
-       rq_head[`THB_XRSP_ERR]};
+       rq_head[`THB_XRSP_ERR] || fatal};
   wire [ZR_W-1:0] zr_head;
   wire zr_valid;
 

@@ -105,10 +105,11 @@ module tb_l1;
   longint events_fatal = 0;
 
   // Error responses allowed for one wavefront or for all, and required for
-  // all once a fatal record is seen
+  // every request accepted after a fatal record
   int     err_ok_wave = -1;
   bit     err_all = 0;
   bit     err_required = 0;
+  longint fatal_cycle = 0;
   longint err_responses = 0;
   longint poisoned_beats = 0;
 
@@ -433,8 +434,8 @@ module tb_l1;
         if (!err_all && o.r.wave != err_ok_wave)
           fail($sformatf("error response for tag %0d", t));
         err_responses++;
-      end else if (err_required) begin
-        fail($sformatf("response for tag %0d without an error after a fatal error", t));
+      end else if (err_required && o.accept > fatal_cycle) begin
+        fail($sformatf("request with tag %0d accepted after a fatal error completed without one", t));
       end
       if (!s_core_rsp_err) case (o.r.op)
         `THB_OP_LOAD:  check_load(o, s_core_rsp_data);
@@ -918,7 +919,10 @@ module tb_l1;
         `THB_EVT_TRANSIT: events_transit++;
         `THB_EVT_FATAL: begin
           events_fatal++;
-          if (err_all) err_required = 1;
+          if (err_all && !err_required) begin
+            err_required = 1;
+            fatal_cycle  = cycle;
+          end
         end
         default: fail("L1 event of an unknown source");
       endcase
