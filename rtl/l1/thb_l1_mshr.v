@@ -331,6 +331,10 @@ module thb_l1_mshr (
   wire              ans_pick_valid = (buf_full[0] && !buf_answered_reg[0]) ||
       (buf_full[1] && !buf_answered_reg[1]);
   wire ans_pick_buf = !(buf_full[0] && !buf_answered_reg[0]);
+
+  // The other buffer is read straight after the last answer, so a stream of
+  // fills keeps the answer rate it had before the check stage was added
+  wire next_pick_valid = buf_full[!ans_buf_reg] && !buf_answered_reg[!ans_buf_reg];
   wire ans_last = (ans_slot_reg + 1'b1 == ans_count_reg);
   wire [`THB_L1_MERGE_W-1:0] ans_slot = ans_slot_reg[`THB_L1_MERGE_W-1:0];
   wire ans_emit = (ans_state_reg == ANS_EMIT);
@@ -440,8 +444,15 @@ module thb_l1_mshr (
             ans_slot_reg   <= ans_slot_reg + 1'b1;
             ans_logged_reg <= 1'b0;
             if (ans_last) begin
-              ans_state_reg <= ANS_IDLE;
               buf_answered_reg[ans_buf_reg] <= 1'b1;
+              if (next_pick_valid) begin
+                ans_state_reg <= ANS_READ;
+                ans_buf_reg   <= !ans_buf_reg;
+                ans_mshr_reg  <= buf_mshr_reg[!ans_buf_reg];
+                ans_slot_reg  <= {COUNT_W{1'b0}};
+              end else begin
+                ans_state_reg <= ANS_IDLE;
+              end
             end
           end
         end
