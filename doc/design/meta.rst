@@ -374,8 +374,11 @@ the syndrome of the lowest failing word, uncorrected when any word has a
 double-bit error. A word that is overwritten by a fill or a clear before
 any access reads it is never checked.
 
-A tag event carries the address of the accessed line, not the one held in
-the failing entry. A replay that finds a double-bit error on its own way
+A single-bit tag event carries the line held in the corrected entry, which
+is the accessed line, another line of the set or a line met by the
+maintenance walk. When the corrected entry is not valid, or any way of the
+set has a double-bit error, the event carries the accessed line instead (the
+walk's address holds only the set). A replay that finds a double-bit error on its own way
 writes the entry valid and dirty, because the dirty bit is lost.
 
 Maintenance
@@ -424,6 +427,10 @@ fill errors and poison. The cases are listed below.
    * - SECDED
      - Single- and double-bit flips in data and tags by backdoor, events
        and write-back poison checked
+   * - Tag event line
+     - A single-bit flip in the tag of a resident line, found first by a
+       read of another line of the set and then by the FLUSH walk, each
+       logged under the flipped line, with no refetch
    * - Flush, invalidate
      - Memory equals the model after FLUSH, INVALIDATE drops dirty lines
    * - Reset and first cycle

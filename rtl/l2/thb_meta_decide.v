@@ -40,6 +40,7 @@ module thb_meta_decide (
     output reg  [                 `THB_META_WAYS-1:0] tag_we,
     output reg  [      `THB_META_WAYS*`THB_MTE_W-1:0] tag_entry_flat,
     output reg                                        evt_valid,
+    output reg  [                                1:0] evt_way,
     output reg  [               `THB_MTE_CHECK_W-1:0] evt_syndrome
 );
 
@@ -193,6 +194,7 @@ module thb_meta_decide (
   // Own way and every corrected or dropped way
   always @(*) begin
     evt_valid    = 1'b0;
+    evt_way      = 2'd0;
     evt_syndrome = {CHECK_W{1'b0}};
     for (index = WAYS - 1; index >= 0; index = index - 1) begin
       tag_we[index] = single[index] || double[index];
@@ -204,6 +206,7 @@ module thb_meta_decide (
       end
       if (single[index] || double[index]) begin
         evt_valid    = 1'b1;
+        evt_way      = index[1:0];
         evt_syndrome = syndrome_flat[index*CHECK_W+:CHECK_W];
       end
     end

@@ -208,7 +208,10 @@ module thb_meta_pipe (
   wire    [        WAYS-1:0] tag_we;
   wire    [   WAYS*TE_W-1:0] tag_entry_flat;
   wire                       evt_valid;
+  wire    [             1:0] evt_way;
   wire    [     CHECK_W-1:0] evt_syndrome;
+  wire    [        TE_W-1:0] evt_entry;
+  wire    [      LINE_W-1:0] evt_line;
 
   // ===========================================================================
   // Arbitration
@@ -403,8 +406,18 @@ module thb_meta_pipe (
       .tag_we        (tag_we),
       .tag_entry_flat(tag_entry_flat),
       .evt_valid     (evt_valid),
+      .evt_way       (evt_way),
       .evt_syndrome  (evt_syndrome)
   );
+
+  // Event line
+  // A corrected entry names its own line, which need not be the accessed one
+  // (another line of the set, or a maintenance walk that carries only the
+  // set). A double-bit entry names nothing, so the accessed line is logged.
+  assign evt_entry = entry[evt_way];
+  assign evt_line = (single[evt_way] && (double == {WAYS{1'b0}}) && evt_entry[`THB_MTE_VALID]) ? {
+    evt_entry[`THB_MTE_TAG_MSB:`THB_MTE_TAG_LSB+2], t_set, evt_entry[`THB_MTE_TAG_LSB+1:`THB_MTE_TAG_LSB]
+  } : t_line_reg;
 
   // ===========================================================================
   // Stage registers
@@ -480,7 +493,7 @@ module thb_meta_pipe (
         d_evt_data_reg <= {
           {(`THB_EVT_SYN_MSB - `THB_EVT_SYN_LSB + 1 - CHECK_W) {1'b0}},
           evt_syndrome,
-          t_line_reg,
+          evt_line,
           6'd0,
           `THB_EVT_META_TAG,
           (double != {WAYS{1'b0}})
@@ -584,6 +597,6 @@ module thb_meta_pipe (
   assign tag_evt_data = d_evt_data_reg;
 
   wire unused_ok;
-  assign unused_ok = &{1'b0, t_trk_reg};
+  assign unused_ok = &{1'b0, t_trk_reg, evt_entry[`THB_MTE_DIRTY]};
 
 endmodule

@@ -844,6 +844,43 @@ module tb_meta;
     $display("ecc: single-bit errors corrected, double-bit errors poisoned or dropped");
   endtask
 
+  // A corrected tag entry is logged under its own line, whoever reads it
+  task automatic test_tag_event_line();
+    line_t line;
+    line_t other;
+    int way;
+    int reads;
+    invalidate_all();
+    evt_q.delete();
+    line  = make_line(54, 540);
+    other = make_line(54, 541);
+    issue(OP_READ, line, 0);
+    issue(OP_READ, other, 0);
+    wait_quiet();
+    way = find_way(line);
+    if ((way < 0) || (find_way(other) < 0)) $fatal(1, "tag event line: lines not resident");
+    reads = reads_of[line];
+
+    // Found by an access to another line of the set
+    flip_tag(54, way, 9);
+    issue(OP_READ, other, 1);
+    wait_quiet();
+    expect_event(`THB_EVT_META_TAG, 1'b0, line, "tag single-bit met by another line");
+    issue(OP_READ, line, 1);
+    wait_quiet();
+    if (evt_q.size() != 0) $fatal(1, "tag event line: entry not written back");
+    if (reads_of[line] != reads) $fatal(1, "tag event line: corrected line refetched");
+
+    // Found by the flush walk, which carries only the set
+    flip_tag(54, way, 21);
+    flush_and_compare("tag event line walk");
+    expect_event(`THB_EVT_META_TAG, 1'b0, line, "tag single-bit met by the flush walk");
+    issue(OP_READ, line, 2);
+    wait_quiet();
+    if (reads_of[line] != reads) $fatal(1, "tag event line: line refetched after the walk");
+    $display("tag event line: a corrected entry is logged under its own line");
+  endtask
+
   task automatic test_flush_invalidate();
     for (int i = 0; i < 40; i++) begin
       issue(OP_WRITE, make_line(i, 600 + i % 3), $urandom_range(127, 0), 4'($urandom()));
@@ -992,6 +1029,7 @@ module tb_meta;
     test_clear_meets_fill();
     test_failed_fill();
     test_ecc();
+    test_tag_event_line();
     test_flush_invalidate();
     random_phase(RANDOM_OPS / 2, 1'b0);
     test_first_cycle();
