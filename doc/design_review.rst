@@ -12,7 +12,9 @@ the requirements and the plan. Each finding below came with a failing case,
 and the plan was fixed before any RTL was written. A second reading of the
 fixed plan found cases 15 to 20, a reading of the slice and memory
 interface RTL found cases 21 to 26, a reading of the L1 RTL found case
-27, and the top-level ``hazards`` run found cases 28 to 30. The last column
+27, the top-level ``hazards`` run found cases 28 to 30, and the review of
+the changed plan (misses in flight and transit RAM protection) found case
+31. The last column
 names the test, model run or check that covers each case today. Where that
 column says "planned", no test exists yet and the case stands in the
 known-issues list.
@@ -337,3 +339,23 @@ known-issues list.
        fails only on the poisoned chunk, on the fill and on a hit);
        ``top`` run ``hazards``, case ``poison_sector_store`` (loads of both
        chunks of such a line merged into one L1 fill)
+   * - 31
+     - A write-back times out. Its WBB entry, freed only by a successful
+       response, would leave every later system barrier and flush that
+       counts it waiting forever and a later miss on its line hanging, and
+       the entry would leak.
+     - critical
+     - The entry retires on its final outcome (success, last failed retry
+       or timeout) in the cycle its line enters the quarantine table, and
+       only the AXI ID waits for the late response. A barrier or flush that
+       counts the entry ends at that retirement, the flush with an error and
+       the memory interface's barrier with ``m_bar_err``. A miss that finds
+       the entry waits for the retirement and then fails on the quarantine,
+       and a later miss finds the quarantine and no entry. The barrier
+       acknowledgement does not yet carry the error (known issues).
+     - ``mif`` test, timeout phase (a write held on AW past the timeout with
+       a barrier behind it, which ends with ``m_bar_err`` before the late
+       response, and the buffer idle after it); ``l2_slice`` run
+       ``wb_timeout`` (flush, system barrier and two misses on the line of a
+       write-back held 4,000 cycles with ``cfg_timeout`` 4, every WBB entry
+       free at the end)

@@ -55,6 +55,14 @@ The units and features below are not in the shipped build yet.
        set's last eviction and the next set's first. One decide pass per
        block, one-pass pair eviction in the walk, a review of the macro-room
        rule and deeper response queues are needed, and none is built.
+   * - The acknowledgement of a system barrier does not carry the error of
+       a write-back that failed or timed out
+     - The memory interface ends such a barrier at the entry's retirement
+       and raises ``m_bar_err`` with its done (``mif`` test,
+       ``l2_slice.wb_timeout``), but ``thb_l2_out`` acknowledges the barrier
+       without ``THB_XACK_ERR`` and the interface datasheet does not yet give
+       the release's response an error. The failed write is reported
+       through its record and the quarantine.
    * - Depth run of the top-level test (``top.depth``) fails
      - Seed 1 in the CI rehearsal of the merged block (372 s at ``-O1``)
        runs every phase to its end and fails only the 16 codec rate checks

@@ -555,7 +555,11 @@ A system barrier decided in D enters the barrier queue. When it reaches the
 head, the slice flips its deferral epoch and waits until every write deferred
 in the old epoch has taken its WBB entry. It then hands the barrier to the
 memory interface (``s_bar_*``), which counts every WBB entry, and sends the
-acknowledgement on ``m_bar_done``. Barriers complete in order.
+acknowledgement on ``m_bar_done``. Barriers complete in order. A WBB entry
+retires on its final outcome, so a barrier that counts a write that failed
+or timed out ends at that retirement and the memory interface raises
+``m_bar_err`` with its done. The acknowledgement does not yet carry that
+error, and the write is reported through its record and the quarantine.
 
 A system acquire decided in D enters the acquire queue. The head acquire
 flips the slice generation when no sweep is running and no system-coherent
@@ -1366,6 +1370,15 @@ failed.
        timeout: one timeout event, one line entry, a read of the line
        failing without a memory read, and the late write read back after
        the clear
+   * - Write-back held past the timeout (run ``wb_timeout``)
+     - A dirty line flushed while its write response is held 4,000 cycles
+       with ``cfg_timeout`` 4. A system barrier and a read of the line are
+       issued behind the write. The flush must end with an error, the
+       barrier and the read (with an error response) must complete within
+       2,000 cycles, and the memory interface must end the barrier with
+       ``m_bar_err``. A second read must fail without a memory read, and
+       after the late response the memory interface must be idle with every
+       WBB entry free
    * - Double-bit tag error
      - Two bits flipped in a dirty way: one uncorrected tag event, one set
        entry, the dirty line and a line not in the cache failing without a

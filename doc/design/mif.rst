@@ -212,10 +212,11 @@ valid/ready unless noted.
      - out
      - 1, 40
      - the atomic timed out and may still be performed, and its address
-   * - ``s_bar_valid``, ``s_bar_ready``, ``m_bar_done``
-     - in, out, out
+   * - ``s_bar_valid``, ``s_bar_ready``, ``m_bar_done``, ``m_bar_err``
+     - in, out, out, out
      - 1
-     - system barrier, one at a time
+     - system barrier, one at a time, and with ``m_bar_done`` whether a
+       write it counted retired with an error
    * - ``cfg_retry``, ``cfg_timeout``
      - in
      - 4, 16
@@ -439,7 +440,9 @@ A barrier is accepted when no barrier is pending. It records every entry
 allocated before or in its cycle that is not answered in its cycle, and every
 atomic accepted before or in its cycle. ``m_bar_done`` pulses once every
 recorded entry has been answered and every recorded atomic has handed its
-result to the result register.
+result to the result register. ``m_bar_err`` is set with it when a recorded
+entry retired with ``m_wdone_err`` (its last failed attempt or its timeout),
+so a barrier never waits for a late response.
 
 5. Retry
 ========
@@ -681,7 +684,12 @@ are listed below.
        and metadata, and one error with ``cfg_retry`` 0
    * - Timeouts
      - AR and AW held past ``cfg_timeout`` 4, then a read and a write answered
-       1200 cycles late
+       1200 cycles late, then a write held on AW past the timeout with a
+       barrier behind it, which must end with ``m_bar_err`` before the AW
+       channel is released, and the buffer idle after the late response
+   * - Barrier errors
+     - in every phase, ``m_bar_err`` must equal whether an entry recorded by
+       the barrier completed with ``m_wdone_err``
    * - Metadata queue
      - a metadata read is accepted while 130 data reads fill the data queue
    * - WBB ECC

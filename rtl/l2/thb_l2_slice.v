@@ -262,6 +262,7 @@ module thb_l2_slice #(
   wire                          bar_valid;
   wire                          bar_ready;
   wire                          bar_done;
+  wire                          bar_err;
   wire                          bar_idle;
 
   // Data array
@@ -1488,6 +1489,7 @@ module thb_l2_slice #(
       .s_bar_valid        (bar_valid),
       .s_bar_ready        (bar_ready),
       .m_bar_done         (bar_done),
+      .m_bar_err          (bar_err),
       .cfg_retry          (cfg_retry),
       .cfg_timeout        (cfg_timeout),
       .m_evt_valid        (mif_evt_valid),
@@ -1683,6 +1685,7 @@ module thb_l2_slice #(
     mif_busy,
     data_busy,
     bar_idle,
+    bar_err,
     amo_busy
   };
 

@@ -119,6 +119,7 @@ module thb_mif_core #(
     input  wire                          s_bar_valid,
     output wire                          s_bar_ready,
     output wire                          m_bar_done,
+    output wire                          m_bar_err,
     // Configuration and status
     input  wire [  `THB_CFG_RETRY_W-1:0] cfg_retry,
     input  wire [`THB_CFG_TIMEOUT_W-1:0] cfg_timeout,
@@ -195,6 +196,8 @@ module thb_mif_core #(
   wire                       wr_b_valid;
   wire                       wbb_bar_ready;
   wire                       wbb_bar_done;
+  wire                       wbb_bar_err;
+  reg                        bar_wbb_err_reg;
 
   // Atomic side
   wire                       amo_aw_valid;
@@ -361,6 +364,7 @@ module thb_mif_core #(
       .s_bar_valid      (s_bar_valid && !bar_pending_reg),
       .s_bar_ready      (wbb_bar_ready),
       .m_bar_done       (wbb_bar_done),
+      .m_bar_err        (wbb_bar_err),
       .s_aw_can_load    (aw_can_load),
       .s_id_avail_data  (id_avail_data),
       .s_id_avail_meta  (id_avail_meta),
@@ -530,20 +534,24 @@ module thb_mif_core #(
   assign bar_accept = s_bar_valid && s_bar_ready;
   assign bar_wbb_seen = bar_wbb_done_reg || wbb_bar_done;
   assign m_bar_done = bar_pending_reg && bar_wbb_seen && amo_bar_clear;
+  assign m_bar_err = bar_wbb_done_reg ? bar_wbb_err_reg : wbb_bar_err;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       bar_pending_reg  <= 1'b0;
       bar_wbb_done_reg <= 1'b0;
+      bar_wbb_err_reg  <= 1'b0;
     end else if (m_bar_done) begin
       bar_pending_reg  <= 1'b0;
       bar_wbb_done_reg <= 1'b0;
+      bar_wbb_err_reg  <= 1'b0;
     end else begin
       if (bar_accept) begin
         bar_pending_reg <= 1'b1;
       end
       if ((bar_pending_reg || bar_accept) && wbb_bar_done) begin
         bar_wbb_done_reg <= 1'b1;
+        bar_wbb_err_reg  <= wbb_bar_err;
       end
     end
   end

@@ -35,6 +35,7 @@ module thb_mif_wbb (
     input  wire                          s_bar_valid,
     output wire                          s_bar_ready,
     output wire                          m_bar_done,
+    output wire                          m_bar_err,
     input  wire                          s_aw_can_load,
     input  wire                          s_id_avail_data,
     input  wire                          s_id_avail_meta,
@@ -199,6 +200,7 @@ module thb_mif_wbb (
   reg                        bar_busy_reg;
   reg  [        ENTRIES-1:0] bar_pending_reg;
   reg                        bar_done_reg;
+  reg                        bar_err_reg;
 
   genvar index;
 
@@ -551,21 +553,29 @@ module thb_mif_wbb (
 
   assign s_bar_ready = !bar_busy_reg;
   assign m_bar_done = bar_done_reg;
+  assign m_bar_err = bar_err_reg;
 
+  // A recorded entry that retires with a failure or a timeout fails the
+  // barrier, which still ends at that retirement
   always @(posedge clk) begin
     if (!rst_n) begin
       bar_busy_reg    <= 1'b0;
       bar_pending_reg <= {ENTRIES{1'b0}};
       bar_done_reg    <= 1'b0;
+      bar_err_reg     <= 1'b0;
     end else begin
       bar_done_reg <= 1'b0;
       if (s_bar_valid && !bar_busy_reg) begin
         bar_busy_reg    <= 1'b1;
         bar_pending_reg <= (listed | alloc_onehot) & ~free_onehot;
+        bar_err_reg     <= 1'b0;
       end else if (bar_busy_reg) begin
         if (bar_pending_reg == {ENTRIES{1'b0}}) begin
           bar_busy_reg <= 1'b0;
           bar_done_reg <= 1'b1;
+        end
+        if (((bar_pending_reg & free_onehot) != {ENTRIES{1'b0}}) && free_err) begin
+          bar_err_reg <= 1'b1;
         end
         bar_pending_reg <= bar_pending_reg & ~free_onehot;
       end

@@ -2156,6 +2156,114 @@ module tb_l2_slice;
     wait_idle();
   endtask
 
+  // ===========================================================================
+  // Write-back held past the timeout
+  // ===========================================================================
+
+  int mif_bar_done_count = 0;
+  int mif_bar_err_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_mif.m_bar_done) begin
+      mif_bar_done_count++;
+      if (u_dut.u_mif.m_bar_err) mif_bar_err_count++;
+    end
+  end
+
+  // The entry retires at the timeout once its line is quarantined. A system
+  // barrier, a flush and misses on the line complete long before the late
+  // response, and every entry and write ID is free once it has come back.
+  task automatic case_wb_timeout();
+    localparam int STALL = 4000;
+    logic [39:0] a;
+    longint start;
+    longint took;
+    int done_before;
+    int err_before;
+    int ue_before;
+    int bar_err_before;
+    int reads_before;
+    int entry;
+    $display("case: write-back held past the timeout");
+    a = make_addr(21'h7500, 9'd303, 1'b0, 7'd0);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    wait_idle();
+    ue_before = timeout_ue_events;
+    bar_err_before = mif_bar_err_count;
+    cfg_timeout = 16'd4;
+    u_mem.inject_stall(a, 1'b1, 1, STALL);
+
+    // Flush, then a system barrier and a miss while the write is held
+    settle_done();
+    done_before = maint_done_count;
+    err_before = maint_err_count;
+    start = cycle;
+    maint_issue(`THB_MAINT_FLUSH_RANGE, a, a + 40'd128, 0);
+
+    // The flush drops the line as it allocates the write-back, so the read
+    // below misses and finds the WBB entry
+    @(negedge clk);
+    while (!(u_dut.u_err.wbb_alloc_valid && (u_dut.u_err.wbb_alloc_addr[39:7] == a[39:7]))) begin
+      @(negedge clk);
+    end
+    wait_cycles(4);
+    fence(1, `THB_XOP_SYS_BARRIER);
+    quar_lines[a[39:7]] = 1'b1;
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    while (maint_done_count == done_before) begin
+      @(posedge clk);
+      if (cycle - start > STALL / 2) $fatal(1, "MISMATCH flush still waiting on the held write");
+    end
+    if (maint_err_count != err_before + 1) $fatal(1, "MISMATCH flush of a timed-out write without error");
+    maint_err_count = err_before;
+    wait_idle();
+    took = cycle - start;
+    if (took > STALL / 2) begin
+      $fatal(1, "MISMATCH barrier or miss done %0d cycles after the flush, past the timeout", took);
+    end
+    if (mif_bar_err_count != bar_err_before + 1) begin
+      $fatal(1, "MISMATCH memory interface barrier ended without the write's error");
+    end
+    if (timeout_ue_events != ue_before + 1) begin
+      $fatal(1, "MISMATCH %0d timeout events, expected 1", timeout_ue_events - ue_before);
+    end
+    entry = -1;
+    for (int i = 0; i < 16; i++) begin
+      if (m_quar_valid[i] && (m_quar_entry[i*35+:35] == {a[39:7], 2'b00})) entry = i;
+    end
+    if (entry < 0) $fatal(1, "MISMATCH timed-out write-back left no quarantine entry");
+
+    // A later miss finds the quarantine, not the retired entry
+    reads_before = int'(u_mem.reads_done);
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a);
+    wait_idle();
+    if (int'(u_mem.reads_done) != reads_before) begin
+      $fatal(1, "MISMATCH a quarantined line was read from memory");
+    end
+
+    // Late response, then every entry and ID is free
+    while (cycle - start < STALL) @(posedge clk);
+    while (u_dut.mif_busy && (cycle - start < 2 * STALL)) @(posedge clk);
+    if (u_dut.mif_busy) begin
+      $fatal(1, "MISMATCH memory interface busy %0d cycles after the flush: rd %0b wbb %0b wr %0b amo %0b",
+             cycle - start, u_dut.u_mif.rd_busy, u_dut.u_mif.wbb_busy, u_dut.u_mif.wr_busy,
+             u_dut.u_mif.amo_busy);
+    end
+    if ((u_dut.u_mif.u_wbb.data_free_count != u_dut.u_mif.u_wbb.DATA_FULL) ||
+        (u_dut.u_mif.u_wbb.meta_free_count != u_dut.u_mif.u_wbb.META_FULL)) begin
+      $fatal(1, "MISMATCH free WBB entries %0d data, %0d metadata after the late response",
+             u_dut.u_mif.u_wbb.data_free_count, u_dut.u_mif.u_wbb.meta_free_count);
+    end
+    $display("wb timeout: flush, barrier and miss done in %0d cycles, idle after %0d, response held %0d",
+             took, cycle - start, STALL);
+    cfg_timeout = 16'd0;
+    u_mem.clear_injections();
+    clear_quarantine(16'(1) << entry, 1'b0);
+    quar_lines.delete(a[39:7]);
+    read(4, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a);
+    wait_idle();
+  endtask
+
   // Double-bit data error in a dirty line: every read of the word fails, and
   // the write-back carries the poison
   task automatic case_data_double_dirty();
@@ -4011,6 +4119,13 @@ module tb_l2_slice;
 
     if ($test$plusargs("wbb_lines")) begin
       case_wbb_line_records();
+      final_check();
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    if ($test$plusargs("wb_timeout")) begin
+      case_wb_timeout();
       final_check();
       $display("TEST PASSED");
       $finish;

@@ -162,7 +162,7 @@ module tb_mif;
   logic match_valid = 1'b0, match_hit;
   logic [32:0] match_line = '0;
   logic [ 6:0] match_id;
-  logic bar_valid = 1'b0, bar_ready, bar_done;
+  logic bar_valid = 1'b0, bar_ready, bar_done, bar_err;
   logic [ 3:0] cfg_retry = 4'd2;
   logic [15:0] cfg_timeout = 16'd0;
   logic evt_valid, busy;
@@ -290,6 +290,7 @@ module tb_mif;
       .s_bar_valid        (bar_valid),
       .s_bar_ready        (bar_ready),
       .m_bar_done         (bar_done),
+      .m_bar_err          (bar_err),
       .cfg_retry          (cfg_retry),
       .cfg_timeout        (cfg_timeout),
       .m_evt_valid        (evt_valid),
@@ -379,6 +380,9 @@ module tb_mif;
 
   entry_t entries[ENTRIES];
   int entry_seq = 0;
+  // Allocations whose write retired with an error, and barriers so failed
+  bit failed_seq[int];
+  int bars_failed = 0;
   int line_order[addr_t][$];
   alloc_req_t alloc_pending[$];
   wr_item_t wr_pending[$];
@@ -895,6 +899,7 @@ module tb_mif;
     if (line_order[line].size() == 0) line_order.delete(line);
     if (wdone_err) begin
       if (!entry.any_err) fail($sformatf("entry %0d failed, line %h", id, line));
+      failed_seq[entry.seq] = 1'b1;
       if (entry.timeout_ok) unknown_line[line] = 1'b1;
       wdones_err++;
     end else begin
@@ -1093,6 +1098,13 @@ module tb_mif;
               fail($sformatf("barrier done before the atomic at %h", amo_snapshot[i].addr));
             end
           end
+        end
+        begin
+          bit failed;
+          failed = 1'b0;
+          foreach (snapshot[i]) if (failed_seq.exists(snapshot[i].seq)) failed = 1'b1;
+          if (bar_err !== failed) fail($sformatf("barrier error %b, expected %b", bar_err, failed));
+          if (failed) bars_failed++;
         end
         foreach (snapshot[i]) begin
           if (entries[snapshot[i].id].active && (entries[snapshot[i].id].seq == snapshot[i].seq)) begin
@@ -1591,9 +1603,29 @@ module tb_mif;
     expect_events("late response timeout", `THB_EVT_TIMEOUT, 0, 2);
     if (!busy) fail("held IDs not reported busy");
     check_quiet(2000);
+
+    // A write held past its timeout retires at the timeout, and a barrier
+    // that counts it ends there with an error, before the late response
+    begin
+      int failed_before;
+      clear_events();
+      failed_before = bars_failed;
+      u_mem.hold_channel("aw", 1'b1);
+      line = random_block(7) >> 7;
+      queue_write(line, 1'b0, 1'b1, 1'b1);
+      while (entries_outstanding == 0) @(posedge clk);
+      @(negedge clk);
+      bar_valid = 1'b1;
+      wait_idle(4 * PRESCALE + 2 * 128 + 200);
+      if (bars_failed != failed_before + 1) fail("barrier behind a timed-out write without error");
+      expect_events("held write timeout", `THB_EVT_TIMEOUT, 0, 1);
+      if (!busy) fail("write ID held for the late response not reported busy");
+      u_mem.hold_channel("aw", 1'b0);
+      check_quiet(2000);
+    end
     cfg_timeout = 16'd0;
     u_mem.clear_injections();
-    $display("tb_mif: timeouts passed");
+    $display("tb_mif: timeouts passed, %0d barriers ended with an error", bars_failed);
 
     // Metadata reads pass a full data queue
     phase = "metadata queue";
