@@ -55,6 +55,14 @@ The units and features below are not in the shipped build yet.
        set's last eviction and the next set's first. One decide pass per
        block, one-pass pair eviction in the walk, a review of the macro-room
        rule and deeper response queues are needed, and none is built.
+   * - Protection of the slice's wait-data RAM (``thb_l2_dq``, transit
+       RAM identifier 0x20)
+     - The write data of a store waits there unprotected. SECDED per 64
+       bits fits the RAM as it does the WBB, but an uncorrectable word must
+       then poison the bytes it carries into the data array, and the array
+       command has no poison input to mark them, so a later reader would get
+       the damaged bytes without an error. The poison path through
+       ``thb_l2_data`` is not built.
    * - The acknowledgement of a system barrier does not carry the error of
        a write-back that failed or timed out
      - The memory interface ends such a barrier at the entry's retirement
@@ -132,6 +140,20 @@ Weaknesses and Unmeasured Figures
 
    * - Item
      - Reason
+   * - A two-bit flip in one 64-bit word of the fill payload staging is not
+       detected
+     - The staged payload carries parity per 64 bits, which the transit RAM
+       rules allow because the payload can be read again from memory. An
+       even number of flips in one word passes, and the decompressor's
+       consistency check is then the only guard for a compressed block.
+   * - A failing row of the WBB line table is logged by every eviction beat
+       that reads it
+     - A corrected row is not written back, so each beat of the entry
+       (usually two) logs it until the entry is allocated again.
+   * - The record of a lost control field of an eviction beat names the
+       beat's position in its queue, not the RAM row
+     - The queue's first entries bypass the RAM into the FIFO's output
+       stage, so a position counter stands in for the row.
    * - The system barrier bound of the ``hazards`` run is derived, not a
        datasheet figure
      - The interface datasheet bounds a barrier by one deferral epoch and

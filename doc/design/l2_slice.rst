@@ -1117,12 +1117,15 @@ every source may report in every cycle.
      - Memory reads failed by the quarantine
    * - ``s_decomp_evt_*``
      - Decompressor: one record per block that fails its consistency check
+   * - ``s_transit_evt_*``
+     - Staging RAMs, one input each: the WBB line table, the eviction beat
+       queues, the fill payload staging and the copy of the line table
 
 Each source writes its records into a FIFO of eight entries
 (``thb_fifo``). A round-robin arbiter sends the head of one FIFO a cycle
 from a register, so a record leaves the slice two cycles after its event
 when no other source is waiting, and every record keeps its own address and
-syndrome. Eight sources reporting in one cycle leave over the next eight
+syndrome. Twelve sources reporting in one cycle leave over the next twelve
 cycles.
 
 An event whose FIFO is full goes to an overflow lane of its source and
@@ -1159,6 +1162,56 @@ but it was logged as ``RPOISON`` by the memory interface and adds no record.
 A ``POISON`` code was logged by the metadata cache or the memory interface
 when it was set, so it adds none either. At most one block leaves the
 decompressor every four cycles.
+
+Staging RAM protection
+----------------------
+
+Three staging RAMs of the slice carry their check bits in the same
+``thb_ram_1r1w`` rows as their contents, encoded and checked with the
+common SECDED and parity blocks. Each check is made where the row is read,
+and its record goes through the event queue with the RAM identifier of the
+interface datasheet in the syndrome field. The actions are listed below.
+
+.. list-table:: Staging RAM checks
+   :header-rows: 1
+
+   * - RAM
+     - Code
+     - One bit
+     - Uncorrectable
+   * - WBB line table and its copy (128 lines, identifier 0x26)
+     - SECDED, 7 bits per 33-bit line
+     - corrected in the record that names the line, source 14 corrected
+     - fatal, source 15 with the row in address bits 15:0; the data record
+       that needed the line is logged at address zero
+   * - Eviction beat queues (2 x 32 beats, identifier 0x25)
+     - SECDED per 64 data bits, and 6 bits over the WBB entry and the
+       eight poison bits
+     - corrected, source 14 corrected at the line of the beat's entry
+     - a data word is poisoned, so the block is written raw with that
+       sector poisoned (source 14 uncorrected); a lost entry or poison field
+       poisons the whole beat (source 15 with the queue and position)
+   * - Fill payload staging (8 x 32 sectors, identifier 0x24)
+     - parity per 64 bits, the sector's poison bit in the last word
+     - the whole block is poisoned, one record of source 14 uncorrected at
+       the block address
+     - two flips in one word are not detected
+
+The line table and the beat queues hold fields that name a write, so they
+use SECDED. The eviction beats are dirty data and cannot be fetched again.
+The staged payload can be read again from memory, so parity is enough, and
+only the sectors of the block's payload are checked, because the other rows
+of a slot hold older payloads. The parity result travels with the block
+through the decompressor's tag, and the record is raised when the block's
+last beat leaves, as for a consistency failure. The line table is read by
+every eviction beat, so each read of a failing row logs it again. A
+corrected row is not written back; the next allocation of its entry
+rewrites it.
+
+An eviction beat is checked as it leaves its queue, long after the line
+table was read for it, so a second copy of the table, written with the
+first, gives the line of its record. The wait-data RAM of ``thb_l2_dq`` is
+not yet protected (known issues).
 
 Quarantine table
 ----------------
@@ -1370,6 +1423,13 @@ failed.
        timeout: one timeout event, one line entry, a read of the line
        failing without a memory read, and the late write read back after
        the clear
+   * - Staging RAM errors (run ``staging``)
+     - By backdoor (``thb_l2_staging_backdoor.svh``): one and two bits in the
+       WBB line table row of a dirty line's write-back, which also carries a
+       double-bit data word; one and two bits in the first data word of a
+       compressed block's first eviction beat; one bit in sector 0 of a
+       staged raw fill. The records, the stored code, payload and poison,
+       and the reads that follow are checked, and every command completes
    * - Write-back held past the timeout (run ``wb_timeout``)
      - A dirty line flushed while its write response is held 4,000 cycles
        with ``cfg_timeout`` 4. A system barrier and a read of the line are

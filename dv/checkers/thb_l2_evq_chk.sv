@@ -4,30 +4,33 @@
 // =============================================================================
 
 module thb_l2_evq_chk #(
-    parameter int COUNT_W = 8,
-    parameter int DEPTH   = 8
+    parameter int COUNT_W  = 8,
+    parameter int DEPTH    = 8,
+    parameter int TRANSITS = 3
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  s_tag_evt_valid,
-    input logic [`THB_EVT_W-1:0] s_tag_evt_data,
-    input logic                  s_data_evt_valid,
-    input logic [`THB_EVT_W-1:0] s_data_evt_data,
-    input logic                  s_meta_evt_valid,
-    input logic [`THB_EVT_W-1:0] s_meta_evt_data,
-    input logic                  s_mif_evt_valid,
-    input logic [`THB_EVT_W-1:0] s_mif_evt_data,
-    input logic                  s_scrub_evt_valid,
-    input logic [`THB_EVT_W-1:0] s_scrub_evt_data,
-    input logic                  s_quar_evt_valid,
-    input logic [`THB_EVT_W-1:0] s_quar_evt_data,
-    input logic                  s_qhit_evt_valid,
-    input logic [`THB_EVT_W-1:0] s_qhit_evt_data,
-    input logic                  s_decomp_evt_valid,
-    input logic [`THB_EVT_W-1:0] s_decomp_evt_data,
-    input logic                  m_evt_valid,
-    input logic [`THB_EVT_W-1:0] m_evt_data,
-    input logic                  overrun
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           s_tag_evt_valid,
+    input logic [         `THB_EVT_W-1:0] s_tag_evt_data,
+    input logic                           s_data_evt_valid,
+    input logic [         `THB_EVT_W-1:0] s_data_evt_data,
+    input logic                           s_meta_evt_valid,
+    input logic [         `THB_EVT_W-1:0] s_meta_evt_data,
+    input logic                           s_mif_evt_valid,
+    input logic [         `THB_EVT_W-1:0] s_mif_evt_data,
+    input logic                           s_scrub_evt_valid,
+    input logic [         `THB_EVT_W-1:0] s_scrub_evt_data,
+    input logic                           s_quar_evt_valid,
+    input logic [         `THB_EVT_W-1:0] s_quar_evt_data,
+    input logic                           s_qhit_evt_valid,
+    input logic [         `THB_EVT_W-1:0] s_qhit_evt_data,
+    input logic                           s_decomp_evt_valid,
+    input logic [         `THB_EVT_W-1:0] s_decomp_evt_data,
+    input logic [           TRANSITS-1:0] s_transit_evt_valid,
+    input logic [TRANSITS*`THB_EVT_W-1:0] s_transit_evt_data,
+    input logic                           m_evt_valid,
+    input logic [         `THB_EVT_W-1:0] m_evt_data,
+    input logic                           overrun
 );
 
   // ---------------------------------------------------------------------------
@@ -36,15 +39,16 @@ module thb_l2_evq_chk #(
 
   // Events taken minus records sent. The FIFOs, the overflow lanes and the
   // output register hold the rest.
-  localparam int SOURCES = 8;
+  localparam int SOURCES = 8 + TRANSITS;
   localparam int LANES = 2 * SOURCES;
 
-  logic [SOURCES-1:0] source_valid;
-  longint     held;
-  longint     stored;
-  int         taken;
+  logic   [SOURCES-1:0] source_valid;
+  longint               held;
+  longint               stored;
+  int                   taken;
 
   assign source_valid = {
+    s_transit_evt_valid,
     s_decomp_evt_valid,
     s_qhit_evt_valid,
     s_quar_evt_valid,
@@ -76,8 +80,7 @@ module thb_l2_evq_chk #(
   end
 
   a_balance :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      held == stored + (m_evt_valid ? 1 : 0));
+  assert property (@(posedge clk) disable iff (!rst_n) held == stored + (m_evt_valid ? 1 : 0));
 
   // An event reaches its overflow lane only while its FIFO is full
   logic [LANES-1:0] lane_fifo_full;
@@ -106,6 +109,7 @@ module thb_l2_evq_chk #(
 endmodule
 
 bind thb_l2_evq thb_l2_evq_chk #(
-    .COUNT_W(COUNT_W),
-    .DEPTH  (DEPTH)
+    .COUNT_W (COUNT_W),
+    .DEPTH   (DEPTH),
+    .TRANSITS(TRANSITS)
 ) u_chk (.*);

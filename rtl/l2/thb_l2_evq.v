@@ -6,40 +6,44 @@
 `include "thb_defs.vh"
 
 module thb_l2_evq #(
-    parameter COUNT_W = 8,
-    parameter DEPTH   = 8
+    parameter COUNT_W  = 8,
+    parameter DEPTH    = 8,
+    parameter TRANSITS = 3
 ) (
-    input  wire                  clk,
-    input  wire                  rst_n,
+    input  wire                           clk,
+    input  wire                           rst_n,
     // Tag pipeline
-    input  wire                  s_tag_evt_valid,
-    input  wire [`THB_EVT_W-1:0] s_tag_evt_data,
+    input  wire                           s_tag_evt_valid,
+    input  wire [         `THB_EVT_W-1:0] s_tag_evt_data,
     // Data array
-    input  wire                  s_data_evt_valid,
-    input  wire [`THB_EVT_W-1:0] s_data_evt_data,
+    input  wire                           s_data_evt_valid,
+    input  wire [         `THB_EVT_W-1:0] s_data_evt_data,
     // Metadata cache
-    input  wire                  s_meta_evt_valid,
-    input  wire [`THB_EVT_W-1:0] s_meta_evt_data,
+    input  wire                           s_meta_evt_valid,
+    input  wire [         `THB_EVT_W-1:0] s_meta_evt_data,
     // Memory interface (AXI, timeout and write-back buffer)
-    input  wire                  s_mif_evt_valid,
-    input  wire [`THB_EVT_W-1:0] s_mif_evt_data,
+    input  wire                           s_mif_evt_valid,
+    input  wire [         `THB_EVT_W-1:0] s_mif_evt_data,
     // Scrubber
-    input  wire                  s_scrub_evt_valid,
-    input  wire [`THB_EVT_W-1:0] s_scrub_evt_data,
+    input  wire                           s_scrub_evt_valid,
+    input  wire [         `THB_EVT_W-1:0] s_scrub_evt_data,
     // Quarantine overflow
-    input  wire                  s_quar_evt_valid,
-    input  wire [`THB_EVT_W-1:0] s_quar_evt_data,
+    input  wire                           s_quar_evt_valid,
+    input  wire [         `THB_EVT_W-1:0] s_quar_evt_data,
     // Quarantine hits
-    input  wire                  s_qhit_evt_valid,
-    input  wire [`THB_EVT_W-1:0] s_qhit_evt_data,
+    input  wire                           s_qhit_evt_valid,
+    input  wire [         `THB_EVT_W-1:0] s_qhit_evt_data,
     // Decompressor consistency checks
-    input  wire                  s_decomp_evt_valid,
-    input  wire [`THB_EVT_W-1:0] s_decomp_evt_data,
+    input  wire                           s_decomp_evt_valid,
+    input  wire [         `THB_EVT_W-1:0] s_decomp_evt_data,
+    // Transit and staging RAMs, one source each
+    input  wire [           TRANSITS-1:0] s_transit_evt_valid,
+    input  wire [TRANSITS*`THB_EVT_W-1:0] s_transit_evt_data,
     // Towards the RAS unit, one record a cycle
-    output wire                  m_evt_valid,
-    output wire [`THB_EVT_W-1:0] m_evt_data,
+    output wire                           m_evt_valid,
+    output wire [         `THB_EVT_W-1:0] m_evt_data,
     // A lane counter was full when another event arrived
-    output wire                  overrun
+    output wire                           overrun
 );
 
   // ===========================================================================
@@ -47,11 +51,11 @@ module thb_l2_evq #(
   // ===========================================================================
 
   localparam EVT_W = `THB_EVT_W;
-  localparam SOURCES = 8;
+  localparam SOURCES = 8 + TRANSITS;
   localparam LANES = 2 * SOURCES;
   localparam REQUESTS = SOURCES + LANES;
-  localparam REQUEST_W = 5;
-  localparam LANE_W = 4;
+  localparam REQUEST_W = $clog2(REQUESTS);
+  localparam LANE_W = $clog2(LANES);
   localparam FIFO_COUNT_W = $clog2(DEPTH + 1);
 
   localparam [COUNT_W-1:0] COUNT_ZERO = {COUNT_W{1'b0}};
@@ -92,6 +96,7 @@ module thb_l2_evq #(
   // ===========================================================================
 
   assign source_valid = {
+    s_transit_evt_valid,
     s_decomp_evt_valid,
     s_qhit_evt_valid,
     s_quar_evt_valid,
@@ -102,6 +107,7 @@ module thb_l2_evq #(
     s_tag_evt_valid
   };
   assign source_data = {
+    s_transit_evt_data,
     s_decomp_evt_data,
     s_qhit_evt_data,
     s_quar_evt_data,

@@ -455,6 +455,12 @@ module thb_l2_slice #(
   wire                          dec_last;
   wire                          dec_check_fail;
   wire [                  32:0] dec_line;
+  wire                          dec_transit;
+  wire                          zev_evt_valid;
+  wire                          zev_evt_double;
+  wire                          zev_evt_fatal;
+  wire [        `THB_L2_WBB_W-1:0] zev_evt_wbb;
+  wire [                     5:0] zev_evt_row;
 
   wire                          zev_beat;
   wire                          zev_wbb_valid;
@@ -682,6 +688,7 @@ module thb_l2_slice #(
       .dec_sectors(dec_sectors),
       .dec_last(dec_last),
       .dec_check_fail(dec_check_fail),
+      .dec_transit(dec_transit),
       .zev_beat(zev_beat),
       .zev_wbb_valid(zev_wbb_valid),
       .zev_wbb_ready(zev_wbb_ready),
@@ -691,6 +698,11 @@ module thb_l2_slice #(
       .zev_wbb_mask(zev_wbb_mask),
       .zev_wbb_poison(zev_wbb_poison),
       .zev_wbb_last(zev_wbb_last),
+      .zev_evt_valid(zev_evt_valid),
+      .zev_evt_double(zev_evt_double),
+      .zev_evt_fatal(zev_evt_fatal),
+      .zev_evt_wbb(zev_evt_wbb),
+      .zev_evt_row(zev_evt_row),
       .rd_client_valid(rd_client_valid)
   );
 
@@ -1581,7 +1593,13 @@ module thb_l2_slice #(
       .dec_ready(dec_ready),
       .dec_last(dec_last),
       .dec_check_fail(dec_check_fail),
-      .dec_line(dec_line)
+      .dec_line(dec_line),
+      .dec_transit(dec_transit),
+      .zev_evt_valid(zev_evt_valid),
+      .zev_evt_double(zev_evt_double),
+      .zev_evt_fatal(zev_evt_fatal),
+      .zev_evt_wbb(zev_evt_wbb),
+      .zev_evt_row(zev_evt_row)
   );
 
   // ===========================================================================

@@ -86,7 +86,13 @@ module thb_l2_slice_err (
     input  wire                            dec_ready,
     input  wire                            dec_last,
     input  wire                            dec_check_fail,
-    input  wire [                    32:0] dec_line
+    input  wire [                    32:0] dec_line,
+    input  wire                            zev_evt_valid,
+    input  wire                            zev_evt_double,
+    input  wire                            zev_evt_fatal,
+    input  wire [       `THB_L2_WBB_W-1:0] zev_evt_wbb,
+    input  wire [                     5:0] zev_evt_row,
+    input  wire                            dec_transit
 );
 
   wire [`THB_ADDR_W-1:0] quar_look_addr;
@@ -181,27 +187,191 @@ module thb_l2_slice_err (
   // ===========================================================================
 
   localparam LINE_W = `THB_ADDR_W - `THB_ADDR_LINE_LSB;
+  localparam LINE_CHECK_W = 7;
+  localparam LINE_CODED_W = LINE_W + LINE_CHECK_W;
   localparam SYN_W = `THB_EVT_SYN_MSB - `THB_EVT_SYN_LSB + 1;
+  localparam ROW_W = `THB_L2_WBB_W;
 
-  wire              evict_beat;
-  wire              evict_managed;
-  wire [LINE_W-1:0] evict_table_line;
+  wire                    evict_beat;
+  wire                    evict_managed;
+  wire [      LINE_W-1:0] evict_table_line;
+  wire [LINE_CHECK_W-1:0] alloc_line_check;
+  wire [LINE_CODED_W-1:0] table_rd_data;
+  wire                    table_single;
+  wire                    table_double;
+  reg                     table_read_reg;
+  reg  [       ROW_W-1:0] table_row_reg;
 
   // The array reports no address, so an eviction beat finds its line from
   // the WBB entry it carries. The table row is written when the entry is
   // allocated, long before the beat is read.
+  thb_secded_enc #(
+      .DATA_W (LINE_W),
+      .CHECK_W(LINE_CHECK_W)
+  ) u_line_enc (
+      .data (wbb_alloc_addr[`THB_ADDR_W-1:`THB_ADDR_LINE_LSB]),
+      .check(alloc_line_check)
+  );
+
   thb_ram_1r1w #(
-      .WIDTH(LINE_W),
+      .WIDTH(LINE_CODED_W),
       .DEPTH(`THB_L2_WBB_ENTRIES)
   ) u_wbb_line (
       .clk    (clk),
       .wr_en  (wbb_alloc_valid),
       .wr_addr(wbb_alloc_id),
-      .wr_data(wbb_alloc_addr[`THB_ADDR_W-1:`THB_ADDR_LINE_LSB]),
+      .wr_data({alloc_line_check, wbb_alloc_addr[`THB_ADDR_W-1:`THB_ADDR_LINE_LSB]}),
       .rd_en  (evict_beat),
       .rd_addr(rd_dest[`THB_DEST_WBB_MSB:`THB_DEST_WBB_LSB]),
-      .rd_data(evict_table_line)
+      .rd_data(table_rd_data)
   );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  thb_secded_dec #(
+      .DATA_W (LINE_W),
+      .CHECK_W(LINE_CHECK_W)
+  ) u_line_dec (
+      .data      (table_rd_data[LINE_W-1:0]),
+      .check     (table_rd_data[LINE_CODED_W-1:LINE_W]),
+      .data_out  (evict_table_line),
+      .check_out (),
+      .syndrome  (),
+      .err_single(table_single),
+      .err_double(table_double)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      table_read_reg <= 1'b0;
+    end else begin
+      table_read_reg <= evict_beat;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (evict_beat) begin
+      table_row_reg <= rd_dest[`THB_DEST_WBB_MSB:`THB_DEST_WBB_LSB];
+    end
+  end
+
+  // Line table records
+  // The line is a control field, so a double-bit row is a fatal error logged
+  // with its row. Every read of a failing row logs it, because a corrected
+  // row is not written back and stays until the entry is allocated again.
+  wire                  table_evt_valid;
+  wire [`THB_EVT_W-1:0] table_evt_data;
+
+  assign table_evt_valid = table_read_reg && (table_single || table_double);
+  assign table_evt_data = {
+    `THB_TRAM_L2_OTHER,
+    table_double ? {{(`THB_ADDR_W - 16) {1'b0}}, {(16 - ROW_W) {1'b0}}, table_row_reg} :
+        {evict_table_line, {`THB_ADDR_LINE_LSB{1'b0}}},
+    table_double ? `THB_EVT_FATAL : `THB_EVT_TRANSIT,
+    table_double ? `THB_EVT_SEV_UNCORRECTED : `THB_EVT_SEV_CORRECTED
+  };
+
+  // ===========================================================================
+  // Eviction beat queue records
+  // ===========================================================================
+
+  // A beat that leaves the compressor's queue with a failing word is logged
+  // under the line of its WBB entry. The beat is long past the line table's
+  // eviction read by then, so a second copy of the table answers it.
+  reg                     zev_valid_reg;
+  reg                     zev_double_reg;
+  reg                     zev_fatal_reg;
+  reg  [       ROW_W-1:0] zev_wbb_reg;
+  reg  [             5:0] zev_row_reg;
+  reg                     zev_look_reg;
+  reg                     zev_look_double_reg;
+  reg                     zev_look_fatal_reg;
+  reg  [       ROW_W-1:0] zev_look_wbb_reg;
+  reg  [             5:0] zev_look_row_reg;
+  wire [LINE_CODED_W-1:0] copy_rd_data;
+  wire [      LINE_W-1:0] copy_line;
+  wire                    copy_single;
+  wire                    copy_double;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      zev_valid_reg <= 1'b0;
+      zev_look_reg  <= 1'b0;
+    end else begin
+      zev_valid_reg <= zev_evt_valid;
+      zev_look_reg  <= zev_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (zev_evt_valid) begin
+      zev_double_reg <= zev_evt_double;
+      zev_fatal_reg  <= zev_evt_fatal;
+      zev_wbb_reg    <= zev_evt_wbb;
+      zev_row_reg    <= zev_evt_row;
+    end
+    if (zev_valid_reg) begin
+      zev_look_double_reg <= zev_double_reg;
+      zev_look_fatal_reg  <= zev_fatal_reg;
+      zev_look_wbb_reg    <= zev_wbb_reg;
+      zev_look_row_reg    <= zev_row_reg;
+    end
+  end
+
+  thb_ram_1r1w #(
+      .WIDTH(LINE_CODED_W),
+      .DEPTH(`THB_L2_WBB_ENTRIES)
+  ) u_wbb_line_copy (
+      .clk    (clk),
+      .wr_en  (wbb_alloc_valid),
+      .wr_addr(wbb_alloc_id),
+      .wr_data({alloc_line_check, wbb_alloc_addr[`THB_ADDR_W-1:`THB_ADDR_LINE_LSB]}),
+      .rd_en  (zev_valid_reg),
+      .rd_addr(zev_wbb_reg),
+      .rd_data(copy_rd_data)
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  thb_secded_dec #(
+      .DATA_W (LINE_W),
+      .CHECK_W(LINE_CHECK_W)
+  ) u_copy_dec (
+      .data      (copy_rd_data[LINE_W-1:0]),
+      .check     (copy_rd_data[LINE_CODED_W-1:LINE_W]),
+      .data_out  (copy_line),
+      .check_out (),
+      .syndrome  (),
+      .err_single(copy_single),
+      .err_double(copy_double)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // The record names the queue position when the beat's own entry field was
+  // lost, and the table row when the copy's line was lost
+  wire                   zev_record_valid;
+  wire [ `THB_EVT_W-1:0] zev_record_data;
+  wire                   copy_record_valid;
+  wire [ `THB_EVT_W-1:0] copy_record_data;
+  wire [`THB_ADDR_W-1:0] zev_record_addr;
+
+  assign zev_record_addr = zev_look_fatal_reg ? {{(`THB_ADDR_W - 6) {1'b0}}, zev_look_row_reg} :
+      copy_double ? {`THB_ADDR_W{1'b0}} : {copy_line, {`THB_ADDR_LINE_LSB{1'b0}}};
+  assign zev_record_valid = zev_look_reg;
+  assign zev_record_data = {
+    `THB_TRAM_L2_EVICT_QUEUE,
+    zev_record_addr,
+    zev_look_fatal_reg ? `THB_EVT_FATAL : `THB_EVT_TRANSIT,
+    (zev_look_fatal_reg || zev_look_double_reg) ? `THB_EVT_SEV_UNCORRECTED : `THB_EVT_SEV_CORRECTED
+  };
+
+  assign copy_record_valid = zev_look_reg && !zev_look_fatal_reg && (copy_single || copy_double);
+  assign copy_record_data = {
+    `THB_TRAM_L2_OTHER,
+    copy_double ? {{(`THB_ADDR_W - ROW_W) {1'b0}}, zev_look_wbb_reg} :
+        {copy_line, {`THB_ADDR_LINE_LSB{1'b0}}},
+    copy_double ? `THB_EVT_FATAL : `THB_EVT_TRANSIT,
+    copy_double ? `THB_EVT_SEV_UNCORRECTED : `THB_EVT_SEV_CORRECTED
+  };
 
   // ===========================================================================
   // Data array events
@@ -277,8 +447,8 @@ module thb_l2_slice_err (
   // A managed eviction beat names the line of its block's entry
   assign evict_line = data_managed_reg ? {evict_table_line[LINE_W-1:1], data_line_bit_reg} :
       evict_table_line;
-  assign data_evt_addr = data_evict_reg ? {evict_line, {`THB_ADDR_LINE_LSB{1'b0}}} :
-      data_rsp_addr_reg;
+  assign data_evt_addr = !data_evict_reg ? data_rsp_addr_reg :
+      table_double ? {`THB_ADDR_W{1'b0}} : {evict_line, {`THB_ADDR_LINE_LSB{1'b0}}};
 
   assign data_evt_valid = data_valid_reg;
   assign data_evt_data = {
@@ -312,6 +482,28 @@ module thb_l2_slice_err (
     end
   end
 
+  // A block whose staged payload failed its parity is poisoned whole by the
+  // fill path and logged once under the payload RAM
+  reg zfill_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      zfill_valid_reg <= 1'b0;
+    end else begin
+      zfill_valid_reg <= dec_valid && dec_ready && dec_last && dec_transit;
+    end
+  end
+
+  wire [`THB_EVT_W-1:0] zfill_evt_data;
+
+  assign zfill_evt_data = {
+    `THB_TRAM_L2_FILL_PAYLOAD,
+    decomp_block_reg,
+    {(`THB_ADDR_LINE_LSB + 1) {1'b0}},
+    `THB_EVT_TRANSIT,
+    `THB_EVT_SEV_UNCORRECTED
+  };
+
   assign decomp_evt_data = {
     {SYN_W{1'b0}},
     decomp_block_reg,
@@ -326,28 +518,32 @@ module thb_l2_slice_err (
 
   wire evt_overrun;
 
-  thb_l2_evq u_evq (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .s_tag_evt_valid   (tag_evt_valid),
-      .s_tag_evt_data    (tag_evt_data),
-      .s_data_evt_valid  (data_evt_valid),
-      .s_data_evt_data   (data_evt_data),
-      .s_meta_evt_valid  (meta_evt_valid),
-      .s_meta_evt_data   (meta_evt_data),
-      .s_mif_evt_valid   (mif_evt_valid),
-      .s_mif_evt_data    (mif_evt_data),
-      .s_scrub_evt_valid (scrub_evt_valid),
-      .s_scrub_evt_data  (scrub_evt_data),
-      .s_quar_evt_valid  (quar_over_evt_valid),
-      .s_quar_evt_data   (quar_over_evt_data),
-      .s_qhit_evt_valid  (quar_hit_evt_valid),
-      .s_qhit_evt_data   (quar_hit_evt_data),
+  thb_l2_evq #(
+      .TRANSITS(4)
+  ) u_evq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_tag_evt_valid(tag_evt_valid),
+      .s_tag_evt_data(tag_evt_data),
+      .s_data_evt_valid(data_evt_valid),
+      .s_data_evt_data(data_evt_data),
+      .s_meta_evt_valid(meta_evt_valid),
+      .s_meta_evt_data(meta_evt_data),
+      .s_mif_evt_valid(mif_evt_valid),
+      .s_mif_evt_data(mif_evt_data),
+      .s_scrub_evt_valid(scrub_evt_valid),
+      .s_scrub_evt_data(scrub_evt_data),
+      .s_quar_evt_valid(quar_over_evt_valid),
+      .s_quar_evt_data(quar_over_evt_data),
+      .s_qhit_evt_valid(quar_hit_evt_valid),
+      .s_qhit_evt_data(quar_hit_evt_data),
       .s_decomp_evt_valid(decomp_valid_reg),
-      .s_decomp_evt_data (decomp_evt_data),
-      .m_evt_valid       (m_evt_valid),
-      .m_evt_data        (m_evt_data),
-      .overrun           (evt_overrun)
+      .s_decomp_evt_data(decomp_evt_data),
+      .s_transit_evt_valid({copy_record_valid, zfill_valid_reg, zev_record_valid, table_evt_valid}),
+      .s_transit_evt_data({copy_record_data, zfill_evt_data, zev_record_data, table_evt_data}),
+      .m_evt_valid(m_evt_valid),
+      .m_evt_data(m_evt_data),
+      .overrun(evt_overrun)
   );
   wire unused_ok;
   assign unused_ok = &{

@@ -57,6 +57,7 @@ module thb_l2_slice_zpath (
     output wire [                   1:0] dec_sectors,
     output wire                          dec_last,
     output wire                          dec_check_fail,
+    output wire                          dec_transit,
     output wire                          zev_beat,
     output wire                          zev_wbb_valid,
     input  wire                          zev_wbb_ready,
@@ -66,6 +67,11 @@ module thb_l2_slice_zpath (
     output wire [       `THB_MASK_W-1:0] zev_wbb_mask,
     output wire [     `THB_POISON_W-1:0] zev_wbb_poison,
     output wire                          zev_wbb_last,
+    output wire                          zev_evt_valid,
+    output wire                          zev_evt_double,
+    output wire                          zev_evt_fatal,
+    output wire [     `THB_L2_WBB_W-1:0] zev_evt_wbb,
+    output wire [                   5:0] zev_evt_row,
     input  wire                          rd_client_valid
 );
   wire                    zev_surf_valid;
@@ -140,7 +146,12 @@ module thb_l2_slice_zpath (
       .m_wbb_data(zev_wbb_data),
       .m_wbb_mask(zev_wbb_mask),
       .m_wbb_poison(zev_wbb_poison),
-      .m_wbb_last(zev_wbb_last)
+      .m_wbb_last(zev_wbb_last),
+      .m_evt_valid(zev_evt_valid),
+      .m_evt_double(zev_evt_double),
+      .m_evt_fatal(zev_evt_fatal),
+      .m_evt_wbb(zev_evt_wbb),
+      .m_evt_row(zev_evt_row)
   );
 
   // ---- Payload staging and decompressor of pair fills
@@ -168,7 +179,8 @@ module thb_l2_slice_zpath (
       .m_beat_poison (dec_poison),
       .m_beat_sectors(dec_sectors),
       .m_beat_last   (dec_last),
-      .m_beat_corrupt(dec_check_fail)
+      .m_beat_corrupt(dec_check_fail),
+      .m_beat_transit(dec_transit)
   );
 
   wire unused_ok;

@@ -32,12 +32,22 @@ module thb_l2_zevict (
     output wire [  `THB_BEAT_W-1:0] m_wbb_data,
     output wire [  `THB_MASK_W-1:0] m_wbb_mask,
     output wire [`THB_POISON_W-1:0] m_wbb_poison,
-    output wire                     m_wbb_last
+    output wire                     m_wbb_last,
+    // Beat queue check of each beat that leaves
+    output wire                     m_evt_valid,
+    output wire                     m_evt_double,
+    output wire                     m_evt_fatal,
+    output wire [`THB_L2_WBB_W-1:0] m_evt_wbb,
+    output wire [              5:0] m_evt_row
 );
 
   localparam WBB_W = `THB_L2_WBB_W;
   localparam BEAT_W = `THB_BEAT_W;
-  localparam BEAT_ROW_W = WBB_W + `THB_POISON_W + BEAT_W;
+  localparam WORDS = BEAT_W / 64;
+  localparam WORD_CHECK_W = 8;
+  localparam CTRL_W = WBB_W + `THB_POISON_W;
+  localparam CTRL_CHECK_W = 6;
+  localparam BEAT_ROW_W = CTRL_CHECK_W + CTRL_W + WORDS * WORD_CHECK_W + BEAT_W;
   localparam SURF_W = 1 + `THB_ZFMT_W + 32;
   localparam SECTOR_BYTES = `THB_SECTOR_BYTES;
 
@@ -57,19 +67,46 @@ module thb_l2_zevict (
   // banks. At most eight blocks sit between the decide stage and their code
   // write, because the code queue holds eight entries, and a few more can
   // have line 0 evicted ahead of their entry.
-  wire [           1:0] line_valid;
-  wire [           1:0] line_ready;
-  wire [BEAT_ROW_W-1:0] line_row  [0:1];
-  wire [           1:0] line_pop;
-  wire                  beat_valid;
-  wire [BEAT_ROW_W-1:0] beat_row;
-  wire                  beat_pop;
-  wire                  surf_valid;
-  wire [    SURF_W-1:0] surf_row;
-  wire                  surf_pop;
-  wire                  code_push;
-  wire [           3:0] code_value;
-  reg  [           1:0] index_reg;
+  wire [                   1:0] line_valid;
+  wire [                   1:0] line_ready;
+  wire [        BEAT_ROW_W-1:0] line_row      [0:1];
+  wire [                   1:0] line_pop;
+  wire                          beat_valid;
+  wire [        BEAT_ROW_W-1:0] beat_row;
+  wire                          beat_pop;
+  wire                          surf_valid;
+  wire [            SURF_W-1:0] surf_row;
+  wire                          surf_pop;
+  wire                          code_push;
+  wire [                   3:0] code_value;
+  reg  [                   1:0] index_reg;
+
+  // Check bits
+  // The dirty data carries SECDED per 64 bits and the WBB entry and poison,
+  // which name the write, a code word of their own
+  wire [WORDS*WORD_CHECK_W-1:0] in_data_check;
+  wire [      CTRL_CHECK_W-1:0] in_ctrl_check;
+
+  genvar w;
+  generate
+    for (w = 0; w < WORDS; w = w + 1) begin : gen_enc
+      thb_secded_enc #(
+          .DATA_W (64),
+          .CHECK_W(WORD_CHECK_W)
+      ) u_enc (
+          .data (s_beat_data[w*64+:64]),
+          .check(in_data_check[w*WORD_CHECK_W+:WORD_CHECK_W])
+      );
+    end
+  endgenerate
+
+  thb_secded_enc #(
+      .DATA_W (CTRL_W),
+      .CHECK_W(CTRL_CHECK_W)
+  ) u_ctrl_enc (
+      .data ({s_beat_wbb, s_beat_poison}),
+      .check(in_ctrl_check)
+  );
 
   genvar l;
   generate
@@ -83,7 +120,7 @@ module thb_l2_zevict (
           .rst_n  (rst_n),
           .s_valid(s_beat_valid && (s_beat_line == l)),
           .s_ready(line_ready[l]),
-          .s_data ({s_beat_wbb, s_beat_poison, s_beat_data}),
+          .s_data ({in_ctrl_check, s_beat_wbb, s_beat_poison, in_data_check, s_beat_data}),
           .m_valid(line_valid[l]),
           .m_ready(line_pop[l]),
           .m_data (line_row[l]),
@@ -131,11 +168,88 @@ module thb_l2_zevict (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  wire [ WBB_W-1:0] beat_wbb;
-  wire [       7:0] beat_poison;
-  wire [BEAT_W-1:0] beat_data;
+  // ===========================================================================
+  // Beat check
+  // ===========================================================================
 
-  assign {beat_wbb, beat_poison, beat_data} = beat_row;
+  wire [      CTRL_CHECK_W-1:0] row_ctrl_check;
+  wire [            CTRL_W-1:0] row_ctrl;
+  wire [WORDS*WORD_CHECK_W-1:0] row_data_check;
+  wire [            BEAT_W-1:0] row_data;
+  wire [            CTRL_W-1:0] ctrl_fixed;
+  wire                          ctrl_single;
+  wire                          ctrl_double;
+  wire [             WORDS-1:0] word_single;
+  wire [             WORDS-1:0] word_double;
+  wire [             WBB_W-1:0] beat_wbb;
+  wire [                   7:0] beat_poison;
+  wire [            BEAT_W-1:0] beat_data;
+  wire [                   7:0] fixed_poison;
+
+  assign {row_ctrl_check, row_ctrl, row_data_check, row_data} = beat_row;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  generate
+    for (w = 0; w < WORDS; w = w + 1) begin : gen_dec
+      thb_secded_dec #(
+          .DATA_W (64),
+          .CHECK_W(WORD_CHECK_W)
+      ) u_dec (
+          .data      (row_data[w*64+:64]),
+          .check     (row_data_check[w*WORD_CHECK_W+:WORD_CHECK_W]),
+          .data_out  (beat_data[w*64+:64]),
+          .check_out (),
+          .syndrome  (),
+          .err_single(word_single[w]),
+          .err_double(word_double[w])
+      );
+    end
+  endgenerate
+
+  thb_secded_dec #(
+      .DATA_W (CTRL_W),
+      .CHECK_W(CTRL_CHECK_W)
+  ) u_ctrl_dec (
+      .data      (row_ctrl),
+      .check     (row_ctrl_check),
+      .data_out  (ctrl_fixed),
+      .check_out (),
+      .syndrome  (),
+      .err_single(ctrl_single),
+      .err_double(ctrl_double)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // An uncorrectable word is poisoned, so its block goes raw with poison as
+  // a poisoned sector does. A lost entry or poison field poisons the whole
+  // beat, because the write it lands in is not known.
+  assign beat_wbb = ctrl_fixed[CTRL_W-1:`THB_POISON_W];
+  assign fixed_poison = ctrl_fixed[`THB_POISON_W-1:0];
+  assign beat_poison = ctrl_double ? {`THB_POISON_W{1'b1}} : (fixed_poison | word_double);
+
+  // Row of the head of each queue, for the record of a lost control word
+  reg [4:0] head_row_reg[0:1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_row_reg[0] <= 5'd0;
+      head_row_reg[1] <= 5'd0;
+    end else begin
+      if (line_pop[0]) begin
+        head_row_reg[0] <= head_row_reg[0] + 5'd1;
+      end
+      if (line_pop[1]) begin
+        head_row_reg[1] <= head_row_reg[1] + 5'd1;
+      end
+    end
+  end
+
+  assign m_evt_valid = beat_pop && (ctrl_single || ctrl_double || (word_single != {WORDS{1'b0}}) ||
+      (word_double != {WORDS{1'b0}}));
+  assign m_evt_double = (word_double != {WORDS{1'b0}});
+  assign m_evt_fatal = ctrl_double;
+  assign m_evt_wbb = beat_wbb;
+  assign m_evt_row = {index_reg[1], head_row_reg[index_reg[1]]};
 
   // ===========================================================================
   // Feed side: beats of one block into the compressor, or raw to the WBB

@@ -34,7 +34,8 @@ module thb_l2_zfill (
     output wire                       m_beat_poison,
     output wire [                1:0] m_beat_sectors,
     output wire                       m_beat_last,
-    output wire                       m_beat_corrupt
+    output wire                       m_beat_corrupt,
+    output wire                       m_beat_transit
 );
 
   localparam SLOTS = `THB_L2_ZSLOTS;
@@ -43,6 +44,8 @@ module thb_l2_zfill (
   localparam TRK_W = `THB_L2_TRK_W;
   localparam HALF_W = `THB_BEAT_W / 2;
   localparam ROW_W = HALF_W + 1;
+  localparam PARITY_W = HALF_W / 64;
+  localparam CODED_W = PARITY_W + ROW_W;
 
   // ===========================================================================
   // Slots
@@ -82,27 +85,78 @@ module thb_l2_zfill (
   // A read of an odd sector count arrives in 32-byte beats, so each sector
   // of a row is written on its own. All eight sectors of a slot are read in
   // one cycle.
-  wire               rd_en;
-  wire [ SLOT_W-1:0] rd_slot;
-  wire [8*ROW_W-1:0] ram_rows;
+  wire                  rd_en;
+  wire [    SLOT_W-1:0] rd_slot;
+  wire [   8*ROW_W-1:0] ram_rows;
+  wire [           7:0] ram_bad;
+  wire [2*PARITY_W-1:0] wr_parity;
 
+  // Parity per 64 bits of a sector, the poison bit taken with the last word.
+  // A staged payload can be read again from memory, so parity is enough.
   genvar r;
   genvar h;
+  genvar k;
   generate
+    for (h = 0; h < 2; h = h + 1) begin : gen_parity
+      for (k = 0; k < PARITY_W; k = k + 1) begin : gen_word
+        if (k == PARITY_W - 1) begin : gen_last
+          thb_parity #(
+              .WIDTH(65)
+          ) u_parity (
+              .data  ({s_wr_poison[h], s_wr_data[h*HALF_W+k*64+:64]}),
+              .parity(wr_parity[h*PARITY_W+k])
+          );
+        end else begin : gen_other
+          thb_parity #(
+              .WIDTH(64)
+          ) u_parity (
+              .data  (s_wr_data[h*HALF_W+k*64+:64]),
+              .parity(wr_parity[h*PARITY_W+k])
+          );
+        end
+      end
+    end
+
     for (r = 0; r < 4; r = r + 1) begin : gen_row
       for (h = 0; h < 2; h = h + 1) begin : gen_half
+        wire [ CODED_W-1:0] coded;
+        wire [PARITY_W-1:0] parity;
+
         thb_ram_1r1w #(
-            .WIDTH(ROW_W),
+            .WIDTH(CODED_W),
             .DEPTH(SLOTS)
         ) u_payload (
-            .clk    (clk),
-            .wr_en  (s_wr_valid[h] && (s_wr_beat == r)),
+            .clk(clk),
+            .wr_en(s_wr_valid[h] && (s_wr_beat == r)),
             .wr_addr(s_wr_slot),
-            .wr_data({s_wr_poison[h], s_wr_data[h*HALF_W+:HALF_W]}),
-            .rd_en  (rd_en),
+            .wr_data({
+              wr_parity[h*PARITY_W+:PARITY_W], s_wr_poison[h], s_wr_data[h*HALF_W+:HALF_W]
+            }),
+            .rd_en(rd_en),
             .rd_addr(rd_slot),
-            .rd_data(ram_rows[(2*r+h)*ROW_W+:ROW_W])
+            .rd_data(coded)
         );
+
+        for (k = 0; k < PARITY_W; k = k + 1) begin : gen_check
+          if (k == PARITY_W - 1) begin : gen_last
+            thb_parity #(
+                .WIDTH(65)
+            ) u_parity (
+                .data  ({coded[HALF_W], coded[k*64+:64]}),
+                .parity(parity[k])
+            );
+          end else begin : gen_other
+            thb_parity #(
+                .WIDTH(64)
+            ) u_parity (
+                .data  (coded[k*64+:64]),
+                .parity(parity[k])
+            );
+          end
+        end
+
+        assign ram_rows[(2*r+h)*ROW_W+:ROW_W] = coded[ROW_W-1:0];
+        assign ram_bad[2*r+h] = (parity != coded[CODED_W-1:ROW_W]);
       end
     end
   endgenerate
@@ -171,6 +225,7 @@ module thb_l2_zfill (
   reg                  pres_reg;
   reg                  pres_raw_reg;
   reg                  pres_nodata_reg;
+  reg  [          3:0] pres_sectors_reg;
   reg  [`THB_ZB_W-1:0] pres_block_reg;
   reg                  shadow_reg;
   reg  [   SLOT_W-1:0] shadow_slot_reg;
@@ -240,9 +295,10 @@ module thb_l2_zfill (
 
   always @(posedge clk) begin
     if (issue) begin
-      pres_block_reg  <= head;
-      pres_raw_reg    <= head_raw;
-      pres_nodata_reg <= head_nodata;
+      pres_block_reg   <= head;
+      pres_raw_reg     <= head_raw;
+      pres_nodata_reg  <= head_nodata;
+      pres_sectors_reg <= head_sectors;
     end
   end
 
@@ -285,6 +341,32 @@ module thb_l2_zfill (
     end
   endgenerate
 
+  // Parity of the stored rows
+  // Only the sectors of the block's payload are checked, because the other
+  // rows of the slot hold older payloads or were never written. A failing
+  // row poisons the whole block.
+  wire [7:0] stored_bad;
+  wire [7:0] pres_used;
+  wire [7:0] head_used;
+  wire [7:0] written_now;
+  wire       image_bad;
+  wire       direct_bad;
+
+  generate
+    for (r = 0; r < 4; r = r + 1) begin : gen_bad
+      for (h = 0; h < 2; h = h + 1) begin : gen_half
+        assign stored_bad[2*r+h]  = ram_bad[2*r+h] && !(fwd_half_reg[h] && (fwd_row_reg == r));
+        assign pres_used[2*r+h]   = ((2 * r + h) < pres_sectors_reg);
+        assign head_used[2*r+h]   = ((2 * r + h) < head_sectors);
+        assign written_now[2*r+h] = s_wr_valid[h] && (s_wr_beat == r);
+      end
+    end
+  endgenerate
+
+  assign image_bad = !pres_nodata_reg && ((stored_bad & pres_used) != 8'd0);
+  assign direct_bad = !head_nodata && shadow_hit &&
+      ((stored_bad & head_used & ~written_now) != 8'd0);
+
   // Payload and sector poison of the block on show
   wire [4*`THB_BEAT_W-1:0] image_data;
   wire [              7:0] image_poison;
@@ -294,9 +376,9 @@ module thb_l2_zfill (
   generate
     for (r = 0; r < 8; r = r + 1) begin : gen_split
       assign image_data[r*HALF_W+:HALF_W] = image_rows[r*ROW_W+:HALF_W];
-      assign image_poison[r] = image_rows[r*ROW_W+HALF_W];
+      assign image_poison[r] = image_rows[r*ROW_W+HALF_W] || image_bad;
       assign direct_data[r*HALF_W+:HALF_W] = direct_rows[r*ROW_W+:HALF_W];
-      assign direct_poison[r] = direct_rows[r*ROW_W+HALF_W];
+      assign direct_poison[r] = direct_rows[r*ROW_W+HALF_W] || direct_bad;
     end
   endgenerate
 
@@ -345,7 +427,7 @@ module thb_l2_zfill (
   // ===========================================================================
 
   wire [              1:0] dec_beat;
-  wire [        TRK_W-1:0] dec_tag;
+  wire [          TRK_W:0] dec_tag;
   wire [  `THB_BEAT_W-1:0] dec_data;
   wire                     dec_poison;
   wire                     dec_check_fail;
@@ -358,7 +440,7 @@ module thb_l2_zfill (
   assign feed_poison = pres_reg ? image_poison : direct_poison;
 
   thb_zdecomp #(
-      .TAG_WIDTH    (TRK_W),
+      .TAG_WIDTH    (TRK_W + 1),
       .WHOLE_VERDICT(1)
   ) u_zdecomp (
       .clk(clk),
@@ -369,7 +451,7 @@ module thb_l2_zfill (
       .s_format(feed_block[`THB_ZB_FMT_MSB:`THB_ZB_FMT_LSB]),
       .s_clear(feed_block[`THB_ZB_CLEAR_MSB:`THB_ZB_CLEAR_LSB]),
       .s_line(feed_block[`THB_ZB_LINE]),
-      .s_tag(feed_block[`THB_ZB_TRK_MSB:`THB_ZB_TRK_LSB]),
+      .s_tag({pres_reg ? image_bad : direct_bad, feed_block[`THB_ZB_TRK_MSB:`THB_ZB_TRK_LSB]}),
       .s_data(feed_data),
       .s_poison(feed_poison),
       .m_valid(dec_valid),
@@ -387,13 +469,15 @@ module thb_l2_zfill (
   // ===========================================================================
 
   assign m_beat_valid = raw_turn || dec_valid;
-  assign m_beat_trk = raw_turn ? pres_block_reg[`THB_ZB_TRK_MSB:`THB_ZB_TRK_LSB] : dec_tag;
+  assign m_beat_trk = raw_turn ? pres_block_reg[`THB_ZB_TRK_MSB:`THB_ZB_TRK_LSB] :
+      dec_tag[TRK_W-1:0];
   assign m_beat_index = raw_turn ? raw_row : dec_beat;
   assign m_beat_data = raw_turn ? image_data[raw_row*`THB_BEAT_W+:`THB_BEAT_W] : dec_data;
   assign m_beat_poison = raw_turn ? 1'b0 : dec_poison;
   assign m_beat_sectors = raw_turn ? image_poison[{raw_row, 1'b0}+:2] : 2'b00;
   assign m_beat_last = raw_turn ? raw_last : dec_last;
   assign m_beat_corrupt = !raw_turn && dec_check_fail;
+  assign m_beat_transit = raw_turn ? image_bad : dec_tag[TRK_W];
 
   wire unused_ok;
   assign unused_ok = &{

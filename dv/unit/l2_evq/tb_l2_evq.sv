@@ -11,42 +11,52 @@ module tb_l2_evq;
   // Parameters and DUT
   // ===========================================================================
 
-  localparam SOURCES = 8;
+  localparam TRANSITS = 3;
+  localparam SOURCES = 8 + TRANSITS;
   localparam EVT_W = `THB_EVT_W;
   localparam WATCHDOG_CYCLES = 200000;
   localparam FIFO_DEPTH = 8;
 
-  logic             clk;
-  logic             rst_n;
-  logic [SOURCES-1:0] in_valid;
-  logic [EVT_W-1:0] in_data   [SOURCES];
-  logic             m_evt_valid;
-  logic [EVT_W-1:0] m_evt_data;
-  logic             overrun;
+  logic                      clk;
+  logic                      rst_n;
+  logic [       SOURCES-1:0] in_valid;
+  logic [         EVT_W-1:0] in_data      [SOURCES];
+  logic [TRANSITS*EVT_W-1:0] transit_data;
+  logic                      m_evt_valid;
+  logic [         EVT_W-1:0] m_evt_data;
+  logic                      overrun;
 
-  thb_l2_evq u_dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_tag_evt_valid  (in_valid[0]),
-      .s_tag_evt_data   (in_data[0]),
-      .s_data_evt_valid (in_valid[1]),
-      .s_data_evt_data  (in_data[1]),
-      .s_meta_evt_valid (in_valid[2]),
-      .s_meta_evt_data  (in_data[2]),
-      .s_mif_evt_valid  (in_valid[3]),
-      .s_mif_evt_data   (in_data[3]),
-      .s_scrub_evt_valid(in_valid[4]),
-      .s_scrub_evt_data (in_data[4]),
-      .s_quar_evt_valid (in_valid[5]),
-      .s_quar_evt_data  (in_data[5]),
-      .s_qhit_evt_valid (in_valid[6]),
-      .s_qhit_evt_data  (in_data[6]),
-      .s_decomp_evt_valid(in_valid[7]),
-      .s_decomp_evt_data (in_data[7]),
-      .m_evt_valid      (m_evt_valid),
-      .m_evt_data       (m_evt_data),
-      .overrun          (overrun)
+  thb_l2_evq #(
+      .TRANSITS(TRANSITS)
+  ) u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_tag_evt_valid    (in_valid[0]),
+      .s_tag_evt_data     (in_data[0]),
+      .s_data_evt_valid   (in_valid[1]),
+      .s_data_evt_data    (in_data[1]),
+      .s_meta_evt_valid   (in_valid[2]),
+      .s_meta_evt_data    (in_data[2]),
+      .s_mif_evt_valid    (in_valid[3]),
+      .s_mif_evt_data     (in_data[3]),
+      .s_scrub_evt_valid  (in_valid[4]),
+      .s_scrub_evt_data   (in_data[4]),
+      .s_quar_evt_valid   (in_valid[5]),
+      .s_quar_evt_data    (in_data[5]),
+      .s_qhit_evt_valid   (in_valid[6]),
+      .s_qhit_evt_data    (in_data[6]),
+      .s_decomp_evt_valid (in_valid[7]),
+      .s_decomp_evt_data  (in_data[7]),
+      .s_transit_evt_valid(in_valid[SOURCES-1:8]),
+      .s_transit_evt_data (transit_data),
+      .m_evt_valid        (m_evt_valid),
+      .m_evt_data         (m_evt_data),
+      .overrun            (overrun)
   );
+
+  always_comb begin
+    for (int t = 0; t < TRANSITS; t++) transit_data[t*EVT_W+:EVT_W] = in_data[8+t];
+  end
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -59,16 +69,16 @@ module tb_l2_evq;
   // one of the records sent on its lane, and the counts must match once the
   // queue drains. An event that found its source FIFO full repeats the record
   // of its overflow lane, so a record seen again is counted as a repeat.
-  logic [EVT_W-1:0] sent_q [SOURCES*2][$];
-  bit   ever_sent [SOURCES*2][logic [EVT_W-1:0]];
-  int   sent_count [SOURCES*2];
-  int   received_count [SOURCES*2];
-  int   repeats = 0;
-  int   errors = 0;
-  int   cycles = 0;
+  logic [EVT_W-1:0] sent_q[SOURCES*2][$];
+  bit ever_sent[SOURCES*2][logic [EVT_W-1:0]];
+  int sent_count[SOURCES*2];
+  int received_count[SOURCES*2];
+  int repeats = 0;
+  int errors = 0;
+  int cycles = 0;
 
   function automatic int port_of(logic [EVT_W-1:0] data);
-    return int'(data[`THB_EVT_SYN_LSB+:3]);
+    return int'(data[`THB_EVT_SYN_LSB+:4]);
   endfunction
 
   function automatic logic [EVT_W-1:0] make_event(int port, bit uncorrected);
@@ -78,8 +88,8 @@ module tb_l2_evq;
     data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] = 4'($urandom_range(0, 12));
     data[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB] = {$urandom(), 8'($urandom())};
     // The port number rides in the syndrome so the checker can find the lane
-    data[`THB_EVT_SYN_LSB+:3] = 3'(port);
-    data[`THB_EVT_SYN_LSB+3+:5] = 5'($urandom());
+    data[`THB_EVT_SYN_LSB+:4] = 4'(port);
+    data[`THB_EVT_SYN_LSB+4+:4] = 4'($urandom());
     return data;
   endfunction
 
@@ -124,8 +134,17 @@ module tb_l2_evq;
   endtask
 
   task automatic drain();
+    int quiet;
+    int waited;
     idle_inputs();
-    repeat (40) @(posedge clk);
+    // Eleven busy sources can leave a backlog of more than 40 records
+    quiet = 0;
+    waited = 0;
+    while ((quiet < 40) && (waited < 20000)) begin
+      @(posedge clk);
+      quiet = m_evt_valid ? 0 : quiet + 1;
+      waited++;
+    end
     for (int lane = 0; lane < SOURCES * 2; lane++) begin
       if (sent_count[lane] != received_count[lane]) begin
         errors++;
@@ -138,7 +157,7 @@ module tb_l2_evq;
   // Every record of a sparse stream leaves unchanged and in order
   task automatic case_sparse();
     logic [EVT_W-1:0] expect_q[$];
-    int   got;
+    int got;
     $display("case: one event at a time");
     got = 0;
     fork
@@ -214,8 +233,8 @@ module tb_l2_evq;
   // with its own address, in order per source, and none repeats
   task automatic case_deep_burst();
     logic [EVT_W-1:0] expect_q[SOURCES][$];
-    int   got;
-    int   start_repeats;
+    int got;
+    int start_repeats;
     $display("case: all sources for %0d cycles", FIFO_DEPTH);
     start_repeats = repeats;
     for (int round = 0; round < 20; round++) begin

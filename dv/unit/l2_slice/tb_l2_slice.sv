@@ -2264,6 +2264,165 @@ module tb_l2_slice;
     wait_idle();
   endtask
 
+  // ===========================================================================
+  // Staging RAM errors
+  // ===========================================================================
+
+`define THB_STG u_dut
+  `include "thb_l2_staging_backdoor.svh"
+`undef THB_STG
+
+  int staging_row;
+  int staging_slot;
+
+  // Records of one source whose identifier, severity and address match
+  function automatic int heard_staging(logic [3:0] source, logic [7:0] ram, bit uncorrected,
+                                       logic [39:0] a, int lsb);
+    int n;
+    n = 0;
+    foreach (evt_heard[i]) begin
+      if ((evt_heard[i][`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] == source) &&
+          (evt_heard[i][`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] == ram) &&
+          (evt_heard[i][`THB_EVT_SEV] == uncorrected) &&
+          ((evt_addr(evt_heard[i]) >> lsb) == (a >> lsb))) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // WBB line table: one flipped bit is corrected in every record that names
+  // the line, and two flipped bits are a fatal record with the row. The
+  // write-back itself never depends on the table.
+  task automatic case_staging_line_table(bit two);
+    logic [39:0] d;
+    int records;
+    $display("case: WBB line table, %0d flipped bits", two ? 2 : 1);
+    evt_heard.delete();
+    evt_listen = 1'b1;
+    d = make_addr(two ? 21'h7C21 : 21'h7C11, two ? 9'd316 : 9'd315, 1'b0, 7'd0);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, d);
+    wait_idle();
+    wait_cycles(50);
+    flip_double(d + 40'd72);
+    error_chunks[d[39:6]+34'd1] = 1'b1;
+    fork
+      staging_line_arm(1'b0, d[39:7], 5, two ? 21 : -1, staging_row);
+    join_none
+    for (int t = 0; t < 20; t++) begin
+      read(t % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, make_addr(21'h7D40 + 21'(t), d[18:10],
+                                                                  1'b0, 7'd0));
+    end
+    wait fork;
+    wait_idle();
+    wait_cycles(200);
+    if (!u_mem.backdoor_get_poison(d + 40'd72)) begin
+      $fatal(1, "MISMATCH the write-back of %h carried no poison", d + 40'd72);
+    end
+    if (!two) begin
+      records = heard_staging(`THB_EVT_TRANSIT, `THB_TRAM_L2_OTHER, 1'b0, d, 7);
+      if ((records == 0) || (records != heard_source(`THB_EVT_TRANSIT)) ||
+          (heard_count(`THB_EVT_L2_DATA, d, 7) != 1)) begin
+        show_heard();
+        $fatal(1, "MISMATCH line table single-bit: %0d corrected records at %h, %0d data records",
+               records, d, heard_count(`THB_EVT_L2_DATA, d, 7));
+      end
+    end else begin
+      records = heard_staging(`THB_EVT_FATAL, `THB_TRAM_L2_OTHER, 1'b1, 40'(staging_row), 0);
+      if ((records == 0) || (records != heard_source(`THB_EVT_FATAL)) ||
+          (heard_count(`THB_EVT_L2_DATA, 40'd0, 0) != 1)) begin
+        show_heard();
+        $fatal(1, "MISMATCH line table double-bit: %0d fatal records at row %0d, %0d data records",
+               records, staging_row, heard_count(`THB_EVT_L2_DATA, 40'd0, 0));
+      end
+    end
+    $display("line table: %0d records of row %0d", records, staging_row);
+    staging_line_flip(1'b0, staging_row, 5, two ? 21 : -1);
+    error_chunks.delete(d[39:6] + 34'd1);
+    u_mem.backdoor_set_poison(d + 40'd72, 1'b0);
+    evt_listen = 1'b0;
+  endtask
+
+  // Eviction beat queue: the first beat of a compressed block leaves the
+  // queue with one or two flipped bits in its first data word. One bit is
+  // corrected and the block is stored as the reference encodes it. Two bits
+  // poison the word, so the block is stored raw with that sector poisoned
+  // and a later read of it gets an error.
+  task automatic case_staging_evict_queue(bit two);
+    logic [39:0] a;
+    zblock_t blk;
+    $display("case: eviction beat queue, %0d flipped bits", two ? 2 : 1);
+    a = block_addr(0, two ? 25 : 24, two ? 9'd72 : 9'd71);
+
+    // Small offsets from one D32F pattern, so the block compresses and no
+    // two beats are equal
+    blk = '0;
+    for (int p = 0; p < pixel_count(surfaces[0].format); p++) begin
+      set_raster(blk, surfaces[0].format, p, longint'(32'h3F00_0000 + 32'(p)));
+    end
+    issue(0, `THB_XOP_WRITE, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a, blk, {256{1'b1}});
+    wait_idle();
+    evt_heard.delete();
+    evt_listen = 1'b1;
+    fork
+      staging_beats_flip(0, 3, two ? 17 : -1);
+    join_none
+    maint_run(`THB_MAINT_FLUSH_RANGE, a, a + 40'd256, 0, "staging flush");
+    wait fork;
+    flush_codes();
+    wait_idle();
+    wait_cycles(100);
+    if ((heard_staging(`THB_EVT_TRANSIT, `THB_TRAM_L2_EVICT_QUEUE, two, a, 7) != 1) ||
+        (heard_source(`THB_EVT_TRANSIT) != 1)) begin
+      show_heard();
+      $fatal(1, "MISMATCH eviction queue: %0d records, expected one at %h", heard_source(
+             `THB_EVT_TRANSIT), a);
+    end
+    if (!two) begin
+      check_stored(a);
+    end else begin
+      if (memory_code(a) !== `THB_ZCODE_RAW) begin
+        $fatal(1, "MISMATCH block %h with a poisoned word stored with code %0d", a, memory_code(a));
+      end
+      if (!u_mem.backdoor_get_poison(a)) begin
+        $fatal(1, "MISMATCH block %h stored raw without poison on its first sector", a);
+      end
+      error_chunks[a[39:6]] = 1'b1;
+      read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+      wait_idle();
+    end
+    evt_listen = 1'b0;
+  endtask
+
+  // Fill payload staging: a flipped bit in sector 0 of a staged raw block
+  // fails its parity, so the block is poisoned whole and logged once
+  task automatic case_staging_fill_payload();
+    logic [39:0] b;
+    logic [3:0] code;
+    $display("case: fill payload staging, one flipped bit");
+    b = block_addr(2, 29, 9'd93);
+    code = store_encoded(b, random_data());
+    evt_heard.delete();
+    evt_listen = 1'b1;
+    error_blocks[b] = 1'b1;
+    fork
+      staging_payload_flip(40, -1, staging_slot);
+    join_none
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, b);
+    wait fork;
+    wait_idle();
+    wait_cycles(40);
+    if ((heard_staging(`THB_EVT_TRANSIT, `THB_TRAM_L2_FILL_PAYLOAD, 1'b1, b, 8) != 1) ||
+        (heard_source(`THB_EVT_TRANSIT) != 1) || (heard_source(`THB_EVT_DECOMP) != 0)) begin
+      show_heard();
+      $fatal(1, "MISMATCH fill payload: %0d transit records, expected one at %h (code %0d)",
+             heard_source(`THB_EVT_TRANSIT), b, code);
+    end
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, b + 40'd128);
+    wait_idle();
+    evt_listen = 1'b0;
+  endtask
+
   // Double-bit data error in a dirty line: every read of the word fails, and
   // the write-back carries the poison
   task automatic case_data_double_dirty();
@@ -4126,6 +4285,18 @@ module tb_l2_slice;
 
     if ($test$plusargs("wb_timeout")) begin
       case_wb_timeout();
+      final_check();
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    if ($test$plusargs("staging")) begin
+      case_staging_line_table(1'b0);
+      case_staging_line_table(1'b1);
+      setup_surfaces();
+      case_staging_evict_queue(1'b0);
+      case_staging_evict_queue(1'b1);
+      case_staging_fill_payload();
       final_check();
       $display("TEST PASSED");
       $finish;
