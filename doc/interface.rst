@@ -640,6 +640,11 @@ Requests can meet on one address or resource in the cases below.
      - The fill serves the loads waiting on it but installs nothing in the L2
    * - Uncached load then store to one address
      - The load returns the value before the store
+   * - Load of a system-coherent line that is refetched after a double-bit
+       error, and a younger write-through store to it
+     - The load returns the value before the store when the store comes
+       from the load's own cluster. A store of another cluster may be
+       returned, because it was performed before the response left
    * - Back-end write and cluster load of one block
      - Order is free; the coherence order at the slice decides
    * - Maintenance command and client traffic on its range

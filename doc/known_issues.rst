@@ -199,7 +199,10 @@ Weaknesses and Unmeasured Figures
        memory, which may already hold the store. A refetch that finds an
        asked sector dirty reads memory instead (slice test
        ``refetch_order``), and an agent-coherent line changes memory only
-       when it is written back. Not tested.
+       when it is written back. The interface datasheet (Same-Address Cases)
+       allows the younger value only when the store came from another
+       cluster, so a store of the load's own cluster breaks the rule. Found
+       by reading, not tested, and the replay path is not changed.
    * - A double-bit word of a dirty sector is logged by every read that
        finds it and once more by the write-back of its line
      - A read that finds the word answers with an error but does not set the
