@@ -5,6 +5,8 @@
 # =============================================================================
 """mutant_apply.py mutate        reads lines on stdin, prints the mutated line or ''
    mutant_apply.py replace FILE LINE OLD NEW   prints the line replaced, exits 3
+                                               if OLD is gone or not unique
+   mutant_apply.py locate FILE LINE OLD        prints the line of OLD, exits 3
                                                if OLD is gone or not unique"""
 
 import re
@@ -77,15 +79,25 @@ def find_line(lines, line_no, old):
     return None
 
 
+def read_lines(path):
+    with open(path) as handle:
+        return handle.read().split("\n")
+
+
 def main():
     if len(sys.argv) >= 2 and sys.argv[1] == "mutate":
         for line in sys.stdin:
             print(mutate(line.rstrip("\n")))
         return 0
+    if len(sys.argv) == 5 and sys.argv[1] == "locate":
+        found = find_line(read_lines(sys.argv[2]), int(sys.argv[3]), sys.argv[4])
+        if found is None:
+            return 3
+        print(found)
+        return 0
     if len(sys.argv) == 6 and sys.argv[1] == "replace":
         path, line_no, old, new = sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5]
-        with open(path) as handle:
-            lines = handle.read().split("\n")
+        lines = read_lines(path)
         found = find_line(lines, line_no, old)
         if found is None:
             return 3

@@ -30,6 +30,8 @@ shift 3
 row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' dv/mutants/mutants.tsv)
 [ -n "$row" ] || { echo "mutant_child: no row $id" >&2; exit 2; }
 IFS=$'\t' read -r _ _ file line _ old new _ <<<"$row"
+line=$(scripts/mutant_apply.py locate "$file" "$line" "$old") ||
+  { echo "mutant_child: the row's line is gone" >&2; exit 2; }
 
 fragment=dv/mutants/shadow_$id.vh
 [ -f "$fragment" ] || { echo "mutant_child: no $fragment" >&2; exit 2; }
@@ -56,14 +58,9 @@ def fail(text):
     sys.exit("mutant_child: " + text)
 
 
-# The mutated line is found as the mutant tools find it
+# Mutant line, as located by mutant_apply.py
 lines = open(child_file).read().split("\n")
 index = int(line_no) - 1
-if not (0 <= index < len(lines) and lines[index] == old):
-    matches = [i for i, text in enumerate(lines) if text == old]
-    if len(matches) != 1:
-        fail("the row's line is gone")
-    index = matches[0]
 lines[index] = new
 modules = [i for i, text in enumerate(lines) if re.match(r"^\s*module\s+\w+", text)]
 if len(modules) != 1:

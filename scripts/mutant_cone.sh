@@ -28,6 +28,8 @@ shift 3
 row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' dv/mutants/mutants.tsv)
 [ -n "$row" ] || { echo "mutant_cone: no row $id" >&2; exit 2; }
 IFS=$'\t' read -r _ _ file line _ old new _ <<<"$row"
+line=$(scripts/mutant_apply.py locate "$file" "$line" "$old") ||
+  { echo "mutant_cone: the row's line is gone" >&2; exit 2; }
 
 dir=build/mutants/$id/cone
 rm -rf "$dir"
@@ -53,13 +55,8 @@ def fail(text):
     sys.exit("mutant_cone: " + text)
 
 
-# The mutated line is found as the mutant tools find it
+# Mutant line, as located by mutant_apply.py
 index = int(line_no) - 1
-if not (0 <= index < len(lines) and lines[index] == old):
-    matches = [i for i, text in enumerate(lines) if text == old]
-    if len(matches) != 1:
-        fail("the row's line is gone")
-    index = matches[0]
 
 assign = re.compile(r"^(\s*)assign\s+(\w+)(\s*=.*;)\s*$")
 old_match = assign.match(old)

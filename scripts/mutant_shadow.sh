@@ -24,6 +24,8 @@ guard=$4
 row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' dv/mutants/mutants.tsv)
 [ -n "$row" ] || { echo "mutant_shadow: no row $id" >&2; exit 2; }
 IFS=$'\t' read -r _ _ file line _ old new _ <<<"$row"
+line=$(scripts/mutant_apply.py locate "$file" "$line" "$old") ||
+  { echo "mutant_shadow: the row's line is gone" >&2; exit 2; }
 
 dir=build/mutants/$id/shadow
 rm -rf "$dir"
@@ -44,13 +46,8 @@ shadow = "shadow_" + register
 update = re.compile(r"^(\s*)" + re.escape(register) + r"(\s*<=.*;)\s*$")
 declare = re.compile(r"^(\s*)reg(\s.*\s|\s+)" + re.escape(register) + r";\s*$")
 
-# The mutated line is found as the mutant tools find it
+# Mutant line, as located by mutant_apply.py
 index = int(line_no) - 1
-if not (0 <= index < len(lines) and lines[index] == old):
-    matches = [i for i, text in enumerate(lines) if text == old]
-    if len(matches) != 1:
-        sys.exit("mutant_shadow: the row's line is gone")
-    index = matches[0]
 
 out = []
 copies = 0
