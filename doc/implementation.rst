@@ -386,6 +386,70 @@ build of its own. It checks the top level's own logic, its hierarchy and the
 drivers of every unit port in 12 s of CPU time and 1 GB, where the flattened
 design took 12.6 minutes and 8.6 GB.
 
+Lint
+----
+
+``make lint`` runs one Verilator pass (``--lint-only -Wall``) and one slang
+pass on each of the 27 shipped builds. Its time is almost all in one of
+them. Verilator's pass over ``thb_top`` took 98 s of CPU time alone, out of
+about 120 s for the whole of ``make lint``, because Verilator still orders
+and optimizes the whole flattened block (four slices, eight L1s and the
+crossbar) to find combinational loops. Its slang pass takes about 1 s, and
+Verilator's pass over ``thb_l2_slice``, the next largest, 24 s. Lowering the
+optimization does not help. With ``-O0`` or ``-fno-dfg`` the pass took 55 s
+and 82 s but reported circular logic that the optimized pass resolves (in
+``thb_l2_tag_decide`` and ``thb_zcomp_region``), so lint would fail. No
+other build covers a combinational loop through two units, because the
+elaboration reads the units of ``thb_top`` as black boxes, so the pass is
+kept whole.
+
+The builds were started in the order of ``rtl/builds.txt``, which put the
+``thb_top`` pass 23rd of 27. It then ran alone at the end, and in CI, where
+lint runs at the lowest priority beside the tests, it waited for idle
+cores the longest. ``scripts/lint.sh`` now starts the builds with the largest
+sources first, so that pass starts at once, and still prints the results in
+the order of ``rtl/builds.txt``. Every check and waiver is unchanged, and the
+54 results were the same before and after. The following table gives the
+wall times of ``make lint JOBS=2`` (``/usr/bin/time``) on the shared 8-core
+host, whose load average is given with each run, so the figures vary with
+the load more than with the change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Build order
+     - Wall time
+     - User CPU time
+     - Load average
+   * - 1
+     - ``rtl/builds.txt``
+     - 116 s
+     - 120 s
+     - about 6
+   * - 2
+     - largest first
+     - 143 s
+     - 136 s
+     - about 22
+   * - 3
+     - ``rtl/builds.txt``
+     - 151 s
+     - 132 s
+     - about 25
+   * - 4
+     - largest first
+     - 135 s
+     - 134 s
+     - about 20
+
+With two jobs the wall time cannot fall below that of the ``thb_top`` pass,
+and the other 26 builds fit beside it on the second job. In CI the change
+ends lint sooner only where its last pass waited for a core. The 16.6 and
+18.5 minutes of the rehearsals above are wall times at the lowest priority
+beside the tests, not lint's own work, which is about 2 minutes of CPU time
+and about 2% of the two-core CPU budget. No CI run was made after the change.
+
 Top-Level Build
 ---------------
 

@@ -38,10 +38,22 @@ lint_one() {
 }
 export -f lint_one
 
-# Results are gathered per build and listed in the order of builds.txt
+# Source bytes of one build's file lists
+source_bytes() {
+  local lists=${1//,/ }
+  awk '/^-f /{while ((getline line < $2) > 0) if (line !~ /^[-+]/) print line; next}
+    !/^[-+]/' $lists | sort -u | xargs cat | wc -c
+}
+
+# The builds start largest first. Verilator's pass over thb_top takes most
+# of lint's time, and started late in the list it ran on alone at the end.
+# Results are gathered per build and listed in the order of builds.txt.
 builds=$(grep -v -e '^#' -e '^$' rtl/builds.txt)
+order=$(echo "$builds" | while read -r lists top; do
+  echo "$(source_bytes "$lists") $lists $top"
+done | sort -s -k1,1nr | cut -d' ' -f2-)
 rm -f build/lint/*.result
-echo "$builds" | xargs -P "$jobs" -L 1 bash -c 'lint_one "$0" "$1" >"build/lint/$1.result"'
+echo "$order" | xargs -P "$jobs" -L 1 bash -c 'lint_one "$0" "$1" >"build/lint/$1.result"'
 for top in $(echo "$builds" | awk '{ print $2 }'); do
   if [ -s "build/lint/$top.result" ]; then
     cat "build/lint/$top.result"
