@@ -87,27 +87,39 @@ summary:
 	@scripts/summary.sh
 
 # Synthesis and floorplan of each unit with the OpenROAD flow, then the report.
-# thb_top is run bottom-up by syn/top.sh: each unit it instantiates once, then
-# the top level with the units as black boxes, timed with their models.
-SYNTH_UNITS     ?= thb_l1 thb_xbar thb_l2_slice thb_ras thb_zcomp thb_zdecomp
-SYNTH_TOP_UNITS ?= thb_l1 thb_xbar thb_l2_slice thb_ras
-SYNTH_WORK      ?= $(CURDIR)/build/synth
-SYNTH_LIMIT     ?= 120
-SYNTH_MAX_RSS   ?= 9000000
-SYNTH_TOP_RUN   ?= 1
-export SYNTH_LIMIT SYNTH_MAX_RSS SYNTH_TOP_RUN
+# The L2 slice and thb_top are run bottom-up by syn/top.sh: each unit they
+# instantiate once, then the parent with the units as black boxes, timed with
+# their models. thb_top takes the slice's own bottom-up result.
+SYNTH_UNITS       ?= thb_l1 thb_xbar thb_l2_slice thb_ras thb_zcomp thb_zdecomp
+SYNTH_TOP_UNITS   ?= thb_l1 thb_xbar thb_l2_slice thb_ras
+SYNTH_SLICE_UNITS ?= thb_l2_adm thb_l2_tag thb_l2_trk thb_l2_dq thb_l2_slice_amo \
+                     thb_l2_data thb_l2_out thb_meta thb_mif_core thb_l2_slice_err \
+                     thb_l2_slice_maint thb_zcomp thb_zdecomp
+SYNTH_WORK        ?= $(CURDIR)/build/synth
+SYNTH_LIMIT       ?= 120
+SYNTH_MAX_RSS     ?= 9000000
+SYNTH_TOP_RUN     ?= 1
+export SYNTH_LIMIT SYNTH_MAX_RSS SYNTH_TOP_RUN SYNTH_SLICE_UNITS
 
-.PHONY: synth synth-top
+SYNTH_FLAT := $(filter-out thb_top thb_l2_slice,$(SYNTH_UNITS))
+
+.PHONY: synth synth-top synth-stat
 synth:
 	@mkdir -p $(SYNTH_WORK)
-	@for unit in $(filter-out thb_top,$(SYNTH_UNITS)); do \
+	@for unit in $(SYNTH_FLAT); do \
 	  syn/run_unit.sh $(SYNTH_WORK) $$unit 2_1_floorplan.odb || echo "FAIL synth $$unit"; \
 	done
-	@$(if $(filter-out thb_top,$(SYNTH_UNITS)),syn/report.sh $(SYNTH_WORK) $(filter-out thb_top,$(SYNTH_UNITS)))
-	@$(if $(filter thb_top,$(SYNTH_UNITS)),syn/top.sh $(SYNTH_WORK) $(SYNTH_TOP_UNITS))
+	@$(if $(SYNTH_FLAT),syn/report.sh $(SYNTH_WORK) $(SYNTH_FLAT))
+	@$(if $(filter thb_l2_slice,$(SYNTH_UNITS)),set -o pipefail; syn/top.sh $(SYNTH_WORK) \
+	  thb_l2_slice $(SYNTH_SLICE_UNITS) | tee $(SYNTH_WORK)/thb_l2_slice.summary)
+	@$(if $(filter thb_top,$(SYNTH_UNITS)),syn/top.sh $(SYNTH_WORK) thb_top $(SYNTH_TOP_UNITS))
 
 synth-top:
 	@$(MAKE) --no-print-directory synth SYNTH_UNITS=thb_top
+
+# Flop, multiplexer and adder bits per submodule, before technology mapping
+synth-stat:
+	@syn/stat.sh $(SYNTH_WORK) $(SYNTH_UNITS)
 
 clean:
 	rm -rf build

@@ -17,8 +17,9 @@ runs under ``syn/run_unit.sh``, which stops it after ``SYNTH_LIMIT`` minutes (12
 unless given) or when the resident memory of its processes passes
 ``SYNTH_MAX_RSS`` kB (9,000,000 unless given), and writes the peak to
 ``UNIT.rss`` in the work folder. It then prints the summary of
-``syn/report.sh``, which gives the cell count, the macro count and
-the worst setup slack of each unit after synthesis and after floorplan. A
+``syn/report.sh``, which gives the cell count, the macro count, the area of
+the standard cells and of the macros (after synthesis, from the LEF sizes)
+and the worst setup slack of each unit after synthesis and after floorplan. A
 figure that the flow did not produce is printed as ``missing``, and the report
 then exits with an error. Slack is the worst setup slack at the slow corner
 (RVT SS, 0.63 V, 100 C) against the 2083 ps clock. It is taken before
@@ -35,6 +36,26 @@ crossbar with a RAM per queue ran for 67 minutes in ABC with the stock speed
 script and was stopped, and the stock area script (``ABC_AREA=1``) was killed
 by the out-of-memory killer at 9.4 GB. No logic is optimized across a kept
 module boundary, and no net that crosses one is buffered before placement.
+
+The L2 slice is synthesized bottom-up by ``make synth
+SYNTH_UNITS=thb_l2_slice``, through ``syn/top.sh`` as below, with the units
+in ``SYNTH_SLICE_UNITS``: the admission unit, the tag pipeline, the
+trackers, the data queue, the atomics, the data array, the output stage,
+the metadata cache, the memory interface core, the error path, the
+maintenance unit, the compressor and the decompressor. The compressor and
+the decompressor sit two levels down, in the codec path, and are black
+boxes there too. The rest of the codec path (its FIFOs, staging RAMs and
+control) is synthesized with the slice's own logic. A unit that is not a
+shipped build is read from the slice's file list. The compressor and the
+decompressor are synthesized with the parameters the slice gives them
+(``TAG_WIDTH`` 1, and ``TAG_WIDTH`` 7 with ``WHOLE_VERDICT`` 1), set in
+``syn/config.mk``. The tag pipeline and the compressor are mapped with the
+area script of ABC (``ABC_AREA = 1``), because a tag pipeline run with the
+speed script was stopped after 40 minutes in ABC. The slice level is timed
+with its input delays, because its inputs also feed its own logic. When
+every unit has a model, OpenSTA writes a timing model of the whole slice
+from that timing, and ``make synth SYNTH_UNITS=thb_top`` uses it and the
+slice's totals in place of a flat slice run.
 
 The full block is synthesized bottom-up by ``make synth SYNTH_UNITS=thb_top``
 (also ``make synth-top``), through ``syn/top.sh``. Each unit that ``thb_top``
@@ -355,6 +376,136 @@ started late beside other runs. They and the slice as a whole have no
 timing result.
 
 
+
+Cell Accounts
+-------------
+
+``make synth-stat SYNTH_UNITS="thb_zcomp thb_xbar thb_l1"`` runs
+``syn/stat.sh``, which elaborates each unit as the flow reads it, keeps its
+hierarchy and counts the word-level cells of every submodule after the
+Yosys passes ``proc``, ``opt`` and ``wreduce``. The counts come before
+technology mapping, so they show where the bits go rather than the mapped
+cells. After mapping each flop bit is one cell, and a 2:1 multiplexer bit
+is about one cell. The compressor, the crossbar and the L1 are the units
+whose cell counts (294,244, 478,322 and 316,733 in the table above) look
+largest for their work. Their largest parts are listed in the following
+table, with every instance counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Part
+     - Flop bits
+     - Multiplexer bits
+     - Adder bits
+   * - ``thb_zcomp``
+     - whole unit
+     - 41,818
+     - 128,422
+     - 31,260
+   * - ``thb_zcomp``
+     - top level: input slots, beat pipeline, results, final stage, output buffers
+     - 23,735
+     - 41,647
+     - 184
+   * - ``thb_zcomp``
+     - two plane lanes (24-bit and 16-bit), each one tile and four subtiles
+     - 16,656
+     - 53,978
+     - 29,022
+   * - ``thb_zcomp``
+     - packer
+     - 0
+     - 25,242
+     - 0
+   * - ``thb_xbar``
+     - whole unit
+     - 75,864
+     - 180,976
+     - 2,040
+   * - ``thb_xbar``
+     - response path: four slice queues of eight cluster queues each
+     - 19,252
+     - 70,192
+     - 488
+   * - ``thb_xbar``
+     - response path: eight output FIFOs
+     - 8,416
+     - 12,704
+     - 48
+   * - ``thb_xbar``
+     - eight write-data queues of four slice queues each
+     - 24,112
+     - 81,320
+     - 512
+   * - ``thb_xbar``
+     - four request ends
+     - 16,500
+     - 13,960
+     - 624
+   * - ``thb_l1``
+     - whole unit
+     - 57,161
+     - 58,831
+     - 557
+   * - ``thb_l1``
+     - back end: port slots, write-combining buffer, scope unit, FIFOs
+     - 21,032
+     - 33,789
+     - 512
+   * - ``thb_l1``
+     - MSHRs: eight slot RAMs of 1,170 bits in flops, and the entries
+     - 14,333
+     - 12,793
+     - 12
+   * - ``thb_l1``
+     - array: tag RAMs in flops and the read copies of the data RAMs
+     - 12,795
+     - 6,962
+     - 8
+   * - ``thb_l1``
+     - pipeline: issue stages and hazard compare
+     - 9,001
+     - 5,287
+     - 25
+
+The compressor holds a block of 2,048 bits in flops at four points: the two
+input slots, the result registers, the final-stage copy and the four output
+buffers. With the 12-bit and 16-bit offset codes, which are held twice,
+that is about 23,000 of its 41,818 flop bits, and their load and beat
+selects are most of the top level's multiplexers. The final-stage copy is
+the one spent without need. The next block's beats 1 to 3 overwrite the
+result registers no earlier than the cycle in which the output buffer is
+loaded, so only beat 0's quarter (512 data bits and 640 code bits) needs a
+copy. That would save 3,456 flops and their load multiplexers, about 2% of the
+cells. It has not been made, because the proof of mutant row 17
+cuts the final-stage registers by name and would have to change with them.
+The rest of the compressor is the plane fit: ten regions of differences,
+classes and records over two lanes, and the packer's choice of payload
+among the encodings. These follow from the format and are not spare.
+
+The crossbar keeps the head of every queue in a flop register of the full
+entry width, so that each head can be offered to the allocator at once.
+The 32 cluster queues of the response path hold 32 heads of about 600 bits.
+Each slice queue pops at most one cluster queue a cycle (``ONE_POP``), so
+its heads need only the header bits in flops for the allocator, and the
+payload can be read from the queue's RAM after the grant, at the cost of one
+cycle of latency. That saves most of the 19,252 flops and 70,192 multiplexer
+bits of those queues. The write-data queues pop several slice queues in one
+cycle and need their full heads. The eight output FIFOs hold two full
+entries each in flops. The response path's own 29,408 bits of AND-OR logic
+are the switch itself.
+
+The L1 spends flops on storage that sits below the 4,096-bit threshold at
+which the RAM wrappers use a macro. The eight MSHR slot RAMs (1,170 bits
+each) and the eight tag RAMs are flops, and each macro-mapped data RAM
+keeps a 577-bit copy of its last read in flops. The back end's port holds
+eight bypass slots of a full 512-bit beat with its mask and request. A
+wrapper that places small arrays in a register-file macro would take most
+of the 9,360 MSHR and 7,656 tag flops out. The scope unit has 1,403
+comparators for 1,851 flops, a search of every entry in parallel, which its
+function needs.
 
 CI Time
 =======

@@ -33,7 +33,7 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 export TMPDIR             = /tmp
-export NUM_CORES          = 3
+export NUM_CORES         ?= 3
 
 # Register arrays (the tracker and wait-entry fields, for example)
 # are kept as flops instead of being inferred as memories. Yosys spends tens of
@@ -49,6 +49,22 @@ ifneq ($(filter $(THB_UNIT),thb_xbar thb_l1 thb_top),)
 ifeq ($(THB_BLACKBOXES),)
 export SYNTH_HIERARCHICAL = 1
 endif
+endif
+
+# The slice's codec units take the parameters the slice gives them, so
+# their figures and timing models stand for the instances in the slice
+THB_PARAMS_thb_zcomp   = TAG_WIDTH 1
+THB_PARAMS_thb_zdecomp = TAG_WIDTH 7 WHOLE_VERDICT 1
+ifneq ($(THB_PARAMS_$(THB_UNIT)),)
+export VERILOG_TOP_PARAMS = $(THB_PARAMS_$(THB_UNIT))
+endif
+
+# Runs of the tag pipeline and the memory interface core with ABC's speed
+# script were stopped after 40 and 36 minutes in ABC on the shared host.
+# Both are mapped with the area script, and so is the compressor, whose
+# earlier figures were made with it.
+ifneq ($(filter $(THB_UNIT),thb_l2_tag thb_mif_core thb_zcomp),)
+export ABC_AREA = 1
 endif
 
 # Units synthesized on their own are black boxes here (syn/top.sh)

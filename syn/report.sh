@@ -25,12 +25,13 @@ stage() {
     out=$(THB_LIBS="$libs" THB_ODB="$base/$stage.odb" THB_SDC="$base/1_synth.sdc" \
       THB_PATHS="$work/reports/asap7/$unit/base/thb_${stage}_paths.txt" \
       openroad -no_init -no_splash -exit syn/slack.tcl 2>/dev/null |
-      awk '/^THB_(CELLS|MACROS|SLACK)/ {v[$1] = $2}
-           END {printf "%s %s %s", v["THB_CELLS"], v["THB_MACROS"], v["THB_SLACK"]}')
+      awk '/^THB_(CELLS|MACROS|CELL_AREA|MACRO_AREA|SLACK)/ {v[$1] = $2}
+           END {printf "%s %s %s %s %s", v["THB_CELLS"], v["THB_MACROS"],
+                v["THB_CELL_AREA"], v["THB_MACRO_AREA"], v["THB_SLACK"]}')
   fi
   set -- $out
-  [ $# -eq 3 ] || set -- missing missing missing
-  echo "$1 $2 $3"
+  [ $# -eq 5 ] || set -- missing missing missing missing missing
+  echo "$1 $2 $3 $4 $5"
 }
 
 # Elapsed minutes of one flow log
@@ -47,17 +48,26 @@ minutes() {
 # Summary
 # =============================================================================
 
-format="%-16s %10s %7s %9s %10s %7s %9s %9s %7s\n"
-printf "$format" unit syn_cells syn_mac syn_ps fp_cells fp_mac fp_ps syn_min fp_min
+# Areas are those after synthesis, in square micrometres
+format="%-20s %10s %7s %9s %9s %9s %10s %7s %9s %9s %7s\n"
+printf "$format" unit syn_cells syn_mac cell_um2 macro_um2 syn_ps fp_cells fp_mac fp_ps \
+  syn_min fp_min
 for unit in "$@"; do
-  read -r syn_cells syn_macros syn_slack <<<"$(stage "$unit" 1_synth)"
-  read -r fp_cells fp_macros fp_slack <<<"$(stage "$unit" 2_1_floorplan)"
+  read -r syn_cells syn_macros cell_area macro_area syn_slack <<<"$(stage "$unit" 1_synth)"
+  read -r fp_cells fp_macros _ _ fp_slack <<<"$(stage "$unit" 2_1_floorplan)"
   syn_min=$(minutes "$unit" 1_2_yosys)
   fp_min=$(minutes "$unit" 2_1_floorplan)
-  line="$syn_cells $syn_macros $syn_slack $fp_cells $fp_macros $fp_slack $syn_min $fp_min"
+  line="$syn_cells $syn_macros $cell_area $macro_area $syn_slack $fp_cells $fp_macros $fp_slack"
+  line="$line $syn_min $fp_min"
   case " $line " in
     *" missing "*) status=1 ;;
   esac
   printf "$format" "$unit" $line
+done
+
+# Failing paths of each unit after floorplan, grouped by start and end
+for unit in "$@"; do
+  fails=$work/reports/asap7/$unit/base/thb_2_1_floorplan_paths.txt.fail
+  [ -f "$fails" ] && awk -v label="FAIL_PATH $unit" -f syn/fails.awk "$fails" | sort -t' ' -k3n
 done
 exit $status
