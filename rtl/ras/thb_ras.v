@@ -45,9 +45,9 @@ module thb_ras #(
     output wire [                             `THB_SURF_INDEX_W-1:0] m_maint_surface,
     input  wire [                               `THB_NUM_SLICES-1:0] s_maint_done,
     input  wire [                               `THB_NUM_SLICES-1:0] s_maint_err,
-    // Error events, slices 0 to 3 then clusters 0 to 7
-    input  wire [             `THB_NUM_SLICES+`THB_NUM_CLUSTERS-1:0] s_evt_valid,
-    input  wire [`THB_EVT_W*(`THB_NUM_SLICES+`THB_NUM_CLUSTERS)-1:0] s_evt_data,
+    // Error events, slices 0 to 3, clusters 0 to 7, then the crossbar
+    input  wire [               `THB_NUM_SLICES+`THB_NUM_CLUSTERS:0] s_evt_valid,
+    input  wire [`THB_EVT_W*(`THB_NUM_SLICES+`THB_NUM_CLUSTERS+1)-1:0] s_evt_data,
     // Quarantine tables of the slices
     input  wire [                  `THB_NUM_SLICES*QUAR_ENTRIES-1:0] s_quar_valid,
     input  wire [                               `THB_NUM_SLICES-1:0] s_quar_whole,
@@ -68,7 +68,7 @@ module thb_ras #(
   localparam ADDR_W = `THB_ADDR_W;
   localparam SLICES = `THB_NUM_SLICES;
   localparam SLICE_W = `THB_SLICE_W;
-  localparam SOURCES = `THB_NUM_SLICES + `THB_NUM_CLUSTERS;
+  localparam SOURCES = `THB_NUM_SLICES + `THB_NUM_CLUSTERS + 1;
   localparam IDLE_W = `THB_CFG_IDLE_W;
   localparam RETRY_W = `THB_CFG_RETRY_W;
   localparam TIMEOUT_W = `THB_CFG_TIMEOUT_W;
@@ -86,12 +86,13 @@ module thb_ras #(
   localparam QUAR_BLOCK = 1;
   localparam QUAR_ADDR_LSB = 2;
 
-  localparam IRQ_W = 5;
+  localparam IRQ_W = 6;
   localparam IRQ_CORRECTED = 0;
   localparam IRQ_UNCORRECTED = 1;
   localparam IRQ_OVERFLOW = 2;
   localparam IRQ_MAINT_DONE = 3;
   localparam IRQ_QUARANTINE = 4;
+  localparam IRQ_FATAL = 5;
 
   localparam [DATA_W-1:0] ID_VALUE = 32'h5448_4232;
   localparam [DATA_W-1:0] VERSION_VALUE = 32'h0000_0100;
@@ -135,7 +136,7 @@ module thb_ras #(
   localparam [APB_ADDR_W-1:SURF_WINDOW_LSB] SURF_WINDOW = 7'b0001000;
   localparam [2:0] SURF_UNMAPPED = 3'd7;
 
-  // Counters per source group, 0x0340 to 0x0377
+  // Counters per source group, 0x0340 to 0x037F
   localparam COUNT_WINDOW_LSB = 6;
   localparam [APB_ADDR_W-1:COUNT_WINDOW_LSB] COUNT_WINDOW = 10'h00D;
 
@@ -226,6 +227,7 @@ module thb_ras #(
   wire                             corrected_seen;
   wire                             uncorrected_seen;
   wire                             overflow_seen;
+  wire                             fatal_seen;
   wire    [             IRQ_W-1:0] irq_set;
 
   integer                          entry;
@@ -469,6 +471,7 @@ module thb_ras #(
   assign irq_set[IRQ_OVERFLOW] = overflow_seen;
   assign irq_set[IRQ_MAINT_DONE] = complete;
   assign irq_set[IRQ_QUARANTINE] = (s_quar_whole & ~whole_prev_reg) != {SLICES{1'b0}};
+  assign irq_set[IRQ_FATAL] = fatal_seen;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -528,6 +531,7 @@ module thb_ras #(
       .corrected_seen(corrected_seen),
       .uncorrected_seen(uncorrected_seen),
       .overflow_seen(overflow_seen),
+      .fatal_seen(fatal_seen),
       .m_evt_valid(held_evt_valid),
       .m_evt_data(held_evt_data)
   );

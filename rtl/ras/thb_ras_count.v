@@ -6,7 +6,7 @@
 `include "thb_defs.vh"
 
 module thb_ras_count #(
-    parameter SOURCES = `THB_NUM_SLICES + `THB_NUM_CLUSTERS
+    parameter SOURCES = `THB_NUM_SLICES + `THB_NUM_CLUSTERS + 1
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
@@ -28,7 +28,7 @@ module thb_ras_count #(
   localparam EVT_W = `THB_EVT_W;
   localparam DATA_W = `THB_APB_DATA_W;
   localparam SRC_W = `THB_EVT_SRC_W;
-  localparam GROUPS = 7;
+  localparam GROUPS = 8;
   localparam COUNTERS = 2 * GROUPS;
   localparam SUM_W = 4;
 
@@ -40,6 +40,7 @@ module thb_ras_count #(
   localparam GROUP_WBB = 4;
   localparam GROUP_MEMORY = 5;
   localparam GROUP_SCRUB = 6;
+  localparam GROUP_TRANSIT = 7;
 
   // ===========================================================================
   // Events per counter
@@ -59,6 +60,7 @@ module thb_ras_count #(
         `THB_EVT_AXI_READ, `THB_EVT_AXI_WRITE, `THB_EVT_TIMEOUT, `THB_EVT_POISON_READ:
         group_of[GROUP_MEMORY] = 1'b1;
         `THB_EVT_SCRUB: group_of[GROUP_SCRUB] = 1'b1;
+        `THB_EVT_TRANSIT, `THB_EVT_FATAL: group_of[GROUP_TRANSIT] = 1'b1;
         default: group_of = {GROUPS{1'b0}};
       endcase
     end
@@ -117,7 +119,8 @@ module thb_ras_count #(
   // Read port
   // ===========================================================================
 
-  assign rd_hit  = (rd_index < COUNTERS);
+  // Every word of the window holds a counter
+  assign rd_hit  = 1'b1;
   assign rd_data = rd_hit ? count_reg[rd_index] : {DATA_W{1'b0}};
 
 endmodule

@@ -6,11 +6,11 @@
 `include "thb_defs.vh"
 
 module thb_ras_err #(
-    parameter SOURCES = `THB_NUM_SLICES + `THB_NUM_CLUSTERS
+    parameter SOURCES = `THB_NUM_SLICES + `THB_NUM_CLUSTERS + 1
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
-    // Events, slices first, then clusters
+    // Events, slices first, then clusters, then the crossbar
     input  wire [           SOURCES-1:0] s_evt_valid,
     input  wire [SOURCES*`THB_EVT_W-1:0] s_evt_data,
     // Register side effects
@@ -31,6 +31,7 @@ module thb_ras_err #(
     output wire                          corrected_seen,
     output wire                          uncorrected_seen,
     output wire                          overflow_seen,
+    output wire                          fatal_seen,
     // Registered events, shared with the group counters
     output wire [           SOURCES-1:0] m_evt_valid,
     output wire [SOURCES*`THB_EVT_W-1:0] m_evt_data
@@ -47,6 +48,7 @@ module thb_ras_err #(
   localparam SYN_W = `THB_EVT_SYN_MSB - `THB_EVT_SYN_LSB + 1;
   localparam UNIT_W = 4;
   localparam SLICES = `THB_NUM_SLICES;
+  localparam CLUSTERS = `THB_NUM_CLUSTERS;
   localparam CLUSTER_UNIT_BASE = 8;
 
   localparam DEPTH = 32;
@@ -95,6 +97,7 @@ module thb_ras_err #(
   reg     [         SUM_W-1:0] total;
   reg     [         SUM_W-1:0] corrected_total;
   reg     [         SUM_W-1:0] uncorrected_total;
+  reg                          fatal_found;
   reg     [       SOURCES-1:0] accept;
   reg     [         REC_W-1:0] first_pick;
   reg                          first_found;
@@ -143,7 +146,13 @@ module thb_ras_err #(
   function automatic [UNIT_W-1:0] unit_of;
     input [UNIT_W-1:0] index;
     begin
-      unit_of = (index < SLICES) ? index : index + CLUSTER_UNIT_OFFSET;
+      if (index < SLICES) begin
+        unit_of = index;
+      end else if (index < SLICES + CLUSTERS) begin
+        unit_of = index + CLUSTER_UNIT_OFFSET;
+      end else begin
+        unit_of = `THB_EVT_UNIT_XBAR;
+      end
     end
   endfunction
 
@@ -153,6 +162,7 @@ module thb_ras_err #(
     total = {SUM_W{1'b0}};
     corrected_total = {SUM_W{1'b0}};
     uncorrected_total = {SUM_W{1'b0}};
+    fatal_found = 1'b0;
     first_pick = {REC_W{1'b0}};
     first_found = 1'b0;
     for (source = 0; source < SOURCES; source = source + 1) begin
@@ -170,6 +180,9 @@ module thb_ras_err #(
 
       if (evt_valid_reg[source]) begin
         total = total + 1'b1;
+        if (evt_data_reg[source*EVT_W+`THB_EVT_SRC_LSB+:SRC_W] == `THB_EVT_FATAL) begin
+          fatal_found = 1'b1;
+        end
         if (evt_data_reg[source*EVT_W+`THB_EVT_SEV] == `THB_EVT_SEV_UNCORRECTED) begin
           uncorrected_total = uncorrected_total + 1'b1;
         end else begin
@@ -309,6 +322,7 @@ module thb_ras_err #(
   assign corrected_seen = (corrected_total != {SUM_W{1'b0}});
   assign uncorrected_seen = (uncorrected_total != {SUM_W{1'b0}});
   assign overflow_seen = (dropped_now != {COUNT_W{1'b0}});
+  assign fatal_seen = fatal_found;
 
   assign m_evt_valid = evt_valid_reg;
   assign m_evt_data = evt_data_reg;

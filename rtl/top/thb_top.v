@@ -206,6 +206,8 @@ module thb_top (
   wire [           SOURCES-1:0] evt_valid;
   wire [     SOURCES*EVT_W-1:0] evt_data;
   wire [           SOURCES-1:0] unit_init_done;
+  wire                          xbar_evt_valid;
+  wire [             EVT_W-1:0] xbar_evt_data;
   reg                           init_done_reg;
   wire                          client_open;
 
@@ -359,6 +361,10 @@ module thb_top (
       .m_ack_credit (slice_ack_credit)
   );
 
+  // No crossbar record source yet
+  assign xbar_evt_valid = 1'b0;
+  assign xbar_evt_data  = {EVT_W{1'b0}};
+
   // ===========================================================================
   // L2 slices
   // ===========================================================================
@@ -491,8 +497,8 @@ module thb_top (
       .m_maint_surface     (maint_surface),
       .s_maint_done        (maint_done),
       .s_maint_err         (maint_err),
-      .s_evt_valid         (evt_valid),
-      .s_evt_data          (evt_data),
+      .s_evt_valid         ({xbar_evt_valid, evt_valid}),
+      .s_evt_data          ({xbar_evt_data, evt_data}),
       .s_quar_valid        (quar_valid),
       .s_quar_whole        (quar_whole),
       .s_quar_entry        (quar_entry),

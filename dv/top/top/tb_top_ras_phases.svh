@@ -190,7 +190,7 @@ function automatic void register_table(ref reg_t regs_list[$]);
   add_reg(regs_list, 16'h0210, ACCESS_RW, 32'h0, 32'h0000_00FF, "MAINT_END_HI");
   add_reg(regs_list, 16'h0214, ACCESS_W1C, 32'h0, 32'h0, "MAINT_STATUS");
   add_reg(regs_list, 16'h0300, ACCESS_W1C, 32'h0, 32'h0, "IRQ_STATUS");
-  add_reg(regs_list, 16'h0304, ACCESS_RW, 32'h0, 32'h0000_001F, "IRQ_ENABLE");
+  add_reg(regs_list, 16'h0304, ACCESS_RW, 32'h0, 32'h0000_003F, "IRQ_ENABLE");
   add_reg(regs_list, 16'h0308, ACCESS_RO, 32'h0, 32'h0, "FIRST_ERR_ADDR_LO");
   add_reg(regs_list, 16'h030C, ACCESS_RO, 32'h0, 32'h0, "FIRST_ERR_ADDR_HI");
   add_reg(regs_list, 16'h0310, ACCESS_W1C, 32'h0, 32'h0, "FIRST_ERR_INFO");

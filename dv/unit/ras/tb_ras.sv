@@ -9,14 +9,14 @@
 module tb_ras;
 
   localparam int SLICES = `THB_NUM_SLICES;
-  localparam int SOURCES = `THB_NUM_SLICES + `THB_NUM_CLUSTERS;
+  localparam int SOURCES = `THB_NUM_SLICES + `THB_NUM_CLUSTERS + 1;
   localparam int EVT_W = `THB_EVT_W;
   localparam int SURF_W = `THB_SURF_W;
   localparam int QUAR_ENTRIES = 16;
   localparam int QUAR_ENTRY_W = 35;
   localparam int QUEUE_DEPTH = 32;
   localparam int EPOCHS = 6;
-  localparam int GROUPS = 7;
+  localparam int GROUPS = 8;
   localparam int TRANSFERS = 1500;
   localparam longint WATCHDOG_CYCLES = 400_000;
 
@@ -81,7 +81,7 @@ module tb_ras;
   localparam logic [15:0] A_ERRQ_INFO = 16'h032C;
   localparam logic [15:0] A_ERRQ_POP = 16'h0330;
   localparam logic [15:0] A_GROUP_COUNT = 16'h0340;
-  localparam logic [15:0] A_GROUP_END = 16'h0378;
+  localparam logic [15:0] A_GROUP_END = 16'h0380;
 
   // Counter registers of a source group, corrected at +0 and uncorrected at +4
   function automatic logic [15:0] group_addr(int group, bit uncorrected);
@@ -98,6 +98,7 @@ module tb_ras;
       4'd6: return 4;
       4'd7, 4'd8, 4'd9, 4'd12: return 5;
       4'd13: return 6;
+      4'd14, 4'd15: return 7;
       default: return -1;
     endcase
   endfunction
@@ -125,8 +126,8 @@ module tb_ras;
     add_reg(A_MAINT_END_LO, "MAINT_END_LO", ACC_RW, 32'h0, 32'hFFFF_FF80, '0);
     add_reg(A_MAINT_END_HI, "MAINT_END_HI", ACC_RW, 32'h0, 32'h0000_00FF, '0);
     add_reg(A_MAINT_STATUS, "MAINT_STATUS", ACC_RO_W1C, 32'h0, '0, 32'h0000_0006);
-    add_reg(A_IRQ_STATUS, "IRQ_STATUS", ACC_W1C, 32'h0, '0, 32'h0000_001F);
-    add_reg(A_IRQ_ENABLE, "IRQ_ENABLE", ACC_RW, 32'h0, 32'h0000_001F, '0);
+    add_reg(A_IRQ_STATUS, "IRQ_STATUS", ACC_W1C, 32'h0, '0, 32'h0000_003F);
+    add_reg(A_IRQ_ENABLE, "IRQ_ENABLE", ACC_RW, 32'h0, 32'h0000_003F, '0);
     add_reg(A_FIRST_ADDR_LO, "FIRST_ERR_ADDR_LO", ACC_RO, 32'h0, '0, '0);
     add_reg(A_FIRST_ADDR_HI, "FIRST_ERR_ADDR_HI", ACC_RO, 32'h0, '0, '0);
     add_reg(A_FIRST_INFO, "FIRST_ERR_INFO", ACC_RO_W1C, 32'h0, '0, 32'h8000_0000);
@@ -285,7 +286,7 @@ module tb_ras;
   logic    [              3:0] run_surface;
   logic    [             39:0] run_start;
   logic    [             39:0] run_end;
-  logic    [              4:0] irq_status;
+  logic    [              5:0] irq_status;
   logic    [              3:0] whole_prev;
   logic    [             31:0] ce_count;
   logic    [             31:0] ue_count;
@@ -318,6 +319,7 @@ module tb_ras;
   int                          stat_broadcasts;
   int                          stat_mid_resets;
   int                          stat_first_cycle;
+  int                          stat_transit;
 
   function automatic void model_reset();
     rw_value.delete();
@@ -368,7 +370,7 @@ module tb_ras;
       A_VERSION: data = 32'h0000_0100;
       A_STATUS: data = {24'h0, s_quar_whole, 2'b00, maint_busy, init_done};
       A_MAINT_STATUS: data = {29'h0, maint_err, maint_done, maint_busy};
-      A_IRQ_STATUS: data = {27'h0, irq_status};
+      A_IRQ_STATUS: data = {26'h0, irq_status};
       A_FIRST_ADDR_LO: data = first_valid ? first_record.addr[31:0] : 32'h0;
       A_FIRST_ADDR_HI: data = first_valid ? {24'h0, first_record.addr[39:32]} : 32'h0;
       A_FIRST_INFO: data = info_word(first_valid, first_record);
@@ -480,6 +482,8 @@ module tb_ras;
     header_value("ERR_GROUP_WBB", `THB_HDR_ERR_GROUP_WBB, group_of(`THB_EVT_WBB));
     header_value("ERR_GROUP_MEMORY", `THB_HDR_ERR_GROUP_MEMORY, group_of(`THB_EVT_AXI_READ));
     header_value("ERR_GROUP_SCRUB", `THB_HDR_ERR_GROUP_SCRUB, group_of(`THB_EVT_SCRUB));
+    header_value("ERR_GROUP_TRANSIT", `THB_HDR_ERR_GROUP_TRANSIT, group_of(`THB_EVT_TRANSIT));
+    header_value("ERR_GROUP_TRANSIT", `THB_HDR_ERR_GROUP_TRANSIT, group_of(`THB_EVT_FATAL));
     header_value("QUAR_ENTRIES", `THB_HDR_QUAR_ENTRIES, QUAR_ENTRIES);
     header_value("SURFACES", `THB_HDR_SURFACES, `THB_SURFACES);
     for (int s = 0; s < SLICES; s++) begin
@@ -512,10 +516,10 @@ module tb_ras;
                 `THB_HDR_MAINT_STATUS_DONE | `THB_HDR_MAINT_STATUS_WRITE_ERR);
     header_mask(A_IRQ_STATUS, "w1c",
                 `THB_HDR_IRQ_CORRECTED | `THB_HDR_IRQ_UNCORRECTED | `THB_HDR_IRQ_ERRQ_OVERFLOW |
-                    `THB_HDR_IRQ_MAINT_DONE | `THB_HDR_IRQ_QUAR_OVERFLOW);
+                    `THB_HDR_IRQ_MAINT_DONE | `THB_HDR_IRQ_QUAR_OVERFLOW | `THB_HDR_IRQ_FATAL);
     header_mask(A_IRQ_ENABLE, "rw",
                 `THB_HDR_IRQ_CORRECTED | `THB_HDR_IRQ_UNCORRECTED | `THB_HDR_IRQ_ERRQ_OVERFLOW |
-                    `THB_HDR_IRQ_MAINT_DONE | `THB_HDR_IRQ_QUAR_OVERFLOW);
+                    `THB_HDR_IRQ_MAINT_DONE | `THB_HDR_IRQ_QUAR_OVERFLOW | `THB_HDR_IRQ_FATAL);
     header_mask(A_FIRST_INFO, "w1c", `THB_HDR_ERR_INFO_VALID);
     header_mask(
         surf_addr(0, 'h00), "rw",
@@ -561,6 +565,25 @@ module tb_ras;
     header_value("ERR_SRC_QUARANTINE", `THB_HDR_ERR_SRC_QUARANTINE, `THB_EVT_QUARANTINE);
     header_value("ERR_SRC_POISON_READ", `THB_HDR_ERR_SRC_POISON_READ, `THB_EVT_POISON_READ);
     header_value("ERR_SRC_SCRUB", `THB_HDR_ERR_SRC_SCRUB, `THB_EVT_SCRUB);
+    header_value("ERR_SRC_TRANSIT", `THB_HDR_ERR_SRC_TRANSIT, `THB_EVT_TRANSIT);
+    header_value("ERR_SRC_FATAL", `THB_HDR_ERR_SRC_FATAL, `THB_EVT_FATAL);
+    header_value("ERR_UNIT_XBAR", `THB_HDR_ERR_UNIT_XBAR, `THB_EVT_UNIT_XBAR);
+    header_value("TRAM_L1_MSHR", `THB_HDR_TRAM_L1_MSHR, `THB_TRAM_L1_MSHR);
+    header_value("TRAM_L1_WCB_DATA", `THB_HDR_TRAM_L1_WCB_DATA, `THB_TRAM_L1_WCB_DATA);
+    header_value("TRAM_L1_WCB_CTRL", `THB_HDR_TRAM_L1_WCB_CTRL, `THB_TRAM_L1_WCB_CTRL);
+    header_value("TRAM_L1_FILL", `THB_HDR_TRAM_L1_FILL, `THB_TRAM_L1_FILL);
+    header_value("TRAM_SCOPE", `THB_HDR_TRAM_SCOPE, `THB_TRAM_SCOPE);
+    header_value("TRAM_XBAR_REQ", `THB_HDR_TRAM_XBAR_REQ, `THB_TRAM_XBAR_REQ);
+    header_value("TRAM_XBAR_WDATA", `THB_HDR_TRAM_XBAR_WDATA, `THB_TRAM_XBAR_WDATA);
+    header_value("TRAM_XBAR_RSP", `THB_HDR_TRAM_XBAR_RSP, `THB_TRAM_XBAR_RSP);
+    header_value("TRAM_XBAR_ACK", `THB_HDR_TRAM_XBAR_ACK, `THB_TRAM_XBAR_ACK);
+    header_value("TRAM_L2_WAIT_DATA", `THB_HDR_TRAM_L2_WAIT_DATA, `THB_TRAM_L2_WAIT_DATA);
+    header_value("TRAM_L2_WAIT_CTRL", `THB_HDR_TRAM_L2_WAIT_CTRL, `THB_TRAM_L2_WAIT_CTRL);
+    header_value("TRAM_L2_RSP_HOLD", `THB_HDR_TRAM_L2_RSP_HOLD, `THB_TRAM_L2_RSP_HOLD);
+    header_value("TRAM_L2_RSP_QUEUE", `THB_HDR_TRAM_L2_RSP_QUEUE, `THB_TRAM_L2_RSP_QUEUE);
+    header_value("TRAM_L2_FILL_PAYLOAD", `THB_HDR_TRAM_L2_FILL_PAYLOAD, `THB_TRAM_L2_FILL_PAYLOAD);
+    header_value("TRAM_L2_EVICT_QUEUE", `THB_HDR_TRAM_L2_EVICT_QUEUE, `THB_TRAM_L2_EVICT_QUEUE);
+    header_value("TRAM_L2_OTHER", `THB_HDR_TRAM_L2_OTHER, `THB_TRAM_L2_OTHER);
     header_value("SURF_FMT_D16", `THB_HDR_SURF_FMT_D16, `THB_ZFMT_D16);
     header_value("SURF_FMT_D24", `THB_HDR_SURF_FMT_D24, `THB_ZFMT_D24);
     header_value("SURF_FMT_D32F", `THB_HDR_SURF_FMT_D32F, `THB_ZFMT_D32F);
@@ -596,8 +619,8 @@ module tb_ras;
       bit          first_clear;
       bit          pop;
       bit          start;
-      logic [ 4:0] irq_clear;
-      logic [ 4:0] irq_set;
+      logic [ 5:0] irq_clear;
+      logic [ 5:0] irq_set;
       int          space;
       int          k;
 
@@ -642,7 +665,7 @@ module tb_ras;
               if (ones[1]) maint_done = 0;
               if (ones[2]) maint_err = 0;
             end
-            A_IRQ_STATUS: irq_clear = ones[4:0];
+            A_IRQ_STATUS: irq_clear = ones[5:0];
             A_FIRST_INFO: first_clear = ones[31];
             A_CE_COUNT:   ce_clear = (s_apb_pstrb != 0);
             A_UE_COUNT:   ue_clear = (s_apb_pstrb != 0);
@@ -703,13 +726,17 @@ module tb_ras;
           r.addr = d[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB];
           r.sev = d[`THB_EVT_SEV];
           r.src = d[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB];
-          r.unit = (i < SLICES) ? 4'(i) : 4'(8 + i - SLICES);
+          // Slices are units 0 to 3, clusters 8 to 15 and the crossbar 4
+          if (i < SLICES) r.unit = 4'(i);
+          else if (i < SLICES + `THB_NUM_CLUSTERS) r.unit = 4'(8 + i - SLICES);
+          else r.unit = 4'(`THB_EVT_UNIT_XBAR);
           r.syn = d[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB];
           if (group_of(r.src) >= 0) begin
             int c;
             c = 2 * group_of(r.src) + int'(r.sev);
             if (group_count[c] != 32'hFFFF_FFFF) group_count[c]++;
           end
+          if (r.src == `THB_EVT_FATAL) irq_set[5] = 1;
           if (r.sev) begin
             if (ue_count != 32'hFFFF_FFFF) ue_count++;
             irq_set[1] = 1;
@@ -749,8 +776,8 @@ module tb_ras;
 
   always @(negedge clk) begin
     if (rst_n) begin
-      if (irq !== ((irq_status & rw_value[A_IRQ_ENABLE][4:0]) != 0))
-        fail($sformatf("irq %b, status %b enable %b", irq, irq_status, rw_value[A_IRQ_ENABLE][4:0]
+      if (irq !== ((irq_status & rw_value[A_IRQ_ENABLE][5:0]) != 0))
+        fail($sformatf("irq %b, status %b enable %b", irq, irq_status, rw_value[A_IRQ_ENABLE][5:0]
              ));
       if (cfg_wcb_idle !== rw_value[A_WCB_IDLE][15:0]) fail("cfg_wcb_idle");
       if (cfg_retry !== rw_value[A_MEM_RETRY][3:0]) fail("cfg_retry");
@@ -900,6 +927,84 @@ module tb_ras;
   // Event sources: 0 quiet, 1 sparse, 2 bursts, 3 every source every cycle
   int evt_mode = 0;
 
+  // One directed record, presented in the next cycle
+  bit               directed_pending = 1'b0;
+  int               directed_source;
+  logic [EVT_W-1:0] directed_event;
+
+  task automatic send_event(int source, bit sev, logic [3:0] src, logic [39:0] addr,
+                            logic [7:0] syn);
+    directed_event = '0;
+    directed_event[`THB_EVT_SEV] = sev;
+    directed_event[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] = src;
+    directed_event[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB] = addr;
+    directed_event[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] = syn;
+    directed_source = source;
+    directed_pending = 1'b1;
+    @(negedge clk);
+    while (directed_pending) @(negedge clk);
+    repeat (4) @(negedge clk);
+  endtask
+
+  // Expected register values here are the datasheet's, written out by hand
+  task automatic expect_reg(logic [15:0] addr, logic [31:0] mask, logic [31:0] value,
+                            string what);
+    logic [31:0] data;
+    apb_read(addr, data);
+    if ((data & mask) !== value) fail($sformatf("%s: %h reads %h, expected %h under %h", what,
+                                                addr, data, value, mask));
+  endtask
+
+  // Transit RAM records of the crossbar, source group 7 and the fatal bit
+  task automatic transit_records();
+    // The quarantine and maintenance bits move on their own in this phase
+    localparam logic [31:0] IRQ_ERRORS = 32'h23;
+    drain_queue();
+    apb_write(A_IRQ_STATUS, 32'h3F);
+    apb_write(group_addr(7, 1'b0), 32'h0);
+    apb_write(group_addr(7, 1'b1), 32'h0);
+    expect_reg(A_IRQ_STATUS, IRQ_ERRORS, 32'h0, "IRQ_STATUS cleared");
+
+    send_event(SOURCES - 1, 1'b0, `THB_EVT_TRANSIT, 40'h00_0000_0123, `THB_TRAM_XBAR_WDATA);
+    expect_reg(group_addr(7, 1'b0), '1, 32'd1, "GROUP_CE_COUNT[7] after one corrected record");
+    expect_reg(group_addr(7, 1'b1), '1, 32'd0, "GROUP_UE_COUNT[7] after one corrected record");
+    expect_reg(A_IRQ_STATUS, IRQ_ERRORS, 32'h01, "IRQ_STATUS after a corrected transit record");
+    expect_reg(A_ERRQ_INFO, '1, 32'h8E04_0011, "ERRQ_INFO of a crossbar corrected record");
+    expect_reg(A_ERRQ_ADDR_LO, '1, 32'h0000_0123, "ERRQ_ADDR_LO of a crossbar record");
+    apb_write(A_ERRQ_POP, 32'h0);
+
+    send_event(SOURCES - 1, 1'b1, `THB_EVT_TRANSIT, 40'h00_0000_0045, `THB_TRAM_XBAR_RSP);
+    expect_reg(group_addr(7, 1'b1), '1, 32'd1, "GROUP_UE_COUNT[7] after an uncorrected record");
+    expect_reg(A_IRQ_STATUS, IRQ_ERRORS, 32'h03, "IRQ_STATUS after an uncorrected transit record");
+    expect_reg(A_ERRQ_INFO, '1, 32'hCE04_0012, "ERRQ_INFO of a crossbar uncorrected record");
+    apb_write(A_ERRQ_POP, 32'h0);
+
+    send_event(SOURCES - 1, 1'b1, `THB_EVT_FATAL, 40'h12_3456_7880, `THB_TRAM_XBAR_REQ);
+    expect_reg(group_addr(7, 1'b1), '1, 32'd2, "GROUP_UE_COUNT[7] after a fatal record");
+    expect_reg(A_IRQ_STATUS, IRQ_ERRORS, 32'h23, "IRQ_STATUS after a fatal record");
+    expect_reg(A_ERRQ_INFO, '1, 32'hCF04_0010, "ERRQ_INFO of a crossbar fatal record");
+    expect_reg(A_ERRQ_ADDR_HI, '1, 32'h0000_0012, "ERRQ_ADDR_HI of a crossbar fatal record");
+    if (irq !== 1'b1) fail("irq low after a fatal record with every cause enabled");
+    apb_write(A_IRQ_ENABLE, 32'h20);
+    @(negedge clk);
+    if (irq !== 1'b1) fail("irq low with only the fatal cause enabled");
+    apb_write(A_IRQ_STATUS, 32'h20);
+    expect_reg(A_IRQ_STATUS, IRQ_ERRORS, 32'h03, "IRQ_STATUS after the fatal bit is cleared");
+    @(negedge clk);
+    if (irq !== 1'b0) fail("irq high after the fatal bit is cleared");
+    apb_write(A_ERRQ_POP, 32'h0);
+
+    // A fatal record from a slice sets the same bit, with its own unit
+    send_event(2, 1'b1, `THB_EVT_FATAL, 40'h00_0000_0200, `THB_TRAM_L2_WAIT_CTRL);
+    expect_reg(A_IRQ_STATUS, IRQ_ERRORS, 32'h23, "IRQ_STATUS after a slice fatal record");
+    expect_reg(A_ERRQ_INFO, '1, 32'hCF02_0021, "ERRQ_INFO of a slice fatal record");
+    expect_reg(group_addr(7, 1'b1), '1, 32'd3, "GROUP_UE_COUNT[7] after a slice fatal record");
+    apb_write(A_ERRQ_POP, 32'h0);
+    apb_write(A_IRQ_ENABLE, 32'h3F);
+    apb_write(A_IRQ_STATUS, 32'h3F);
+    stat_transit++;
+  endtask
+
   function automatic logic [EVT_W-1:0] random_event();
     logic [EVT_W-1:0] d;
     d = '0;
@@ -927,6 +1032,11 @@ module tb_ras;
       if (evt_mode == 2 && $urandom_range(7) == 0) v = '1;
       s_evt_valid <= v;
       for (int i = 0; i < SOURCES; i++) s_evt_data[i*EVT_W+:EVT_W] <= random_event();
+      if (directed_pending) begin
+        s_evt_valid[directed_source] <= 1'b1;
+        s_evt_data[directed_source*EVT_W+:EVT_W] <= directed_event;
+        directed_pending = 1'b0;
+      end
     end
   end
 
@@ -971,8 +1081,7 @@ module tb_ras;
       16'h02FC,
       16'h031C,
       16'h0334,
-      16'h0378,
-      16'h037C,
+      16'h0380,
       16'h03FC,
       16'h0408,
       16'h047C,
@@ -1119,7 +1228,7 @@ module tb_ras;
 
       // Random traffic with events from every source
       p_maint_ready = $urandom_range(10, 90);
-      apb_write(A_IRQ_ENABLE, 32'h1F);
+      apb_write(A_IRQ_ENABLE, 32'h3F);
       fork
         begin
           for (int phase = 0; phase < 8; phase++) begin
@@ -1149,6 +1258,9 @@ module tb_ras;
       evt_mode = 0;
       repeat (4) @(negedge clk);
       read_error_state();
+
+      // Directed transit RAM records
+      if (epoch == 0) transit_records();
 
       // Directed maintenance: a start while busy is ignored
       apb_write(A_MAINT_START_LO, $urandom);
@@ -1230,7 +1342,9 @@ module tb_ras;
              stat_broadcasts);
     $display("resets in traffic %0d, accesses in the first cycle after reset %0d", stat_mid_resets,
              stat_first_cycle);
-    if (stat_commands == 0 || stat_broadcasts == 0 || stat_dropped < 65535 || stat_slverr == 0)
+    $display("directed transit RAM record sets %0d", stat_transit);
+    if (stat_commands == 0 || stat_broadcasts == 0 || stat_dropped < 65535 || stat_slverr == 0 ||
+        stat_transit == 0)
       fail("stimulus did not reach every case");
     $display("TEST PASSED");
     $finish;

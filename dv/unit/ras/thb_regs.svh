@@ -81,7 +81,7 @@
 `define THB_HDR_ERRQ_INFO               16'h032C
 `define THB_HDR_ERRQ_POP                16'h0330
 
-`define THB_HDR_ERR_GROUPS              7
+`define THB_HDR_ERR_GROUPS              8
 `define THB_HDR_GROUP_CE_COUNT(group)   (16'h0340 + (group) * 8)
 `define THB_HDR_GROUP_UE_COUNT(group)   (16'h0344 + (group) * 8)
 
@@ -90,6 +90,7 @@
 `define THB_HDR_IRQ_ERRQ_OVERFLOW       (32'h1 << 2)
 `define THB_HDR_IRQ_MAINT_DONE          (32'h1 << 3)
 `define THB_HDR_IRQ_QUAR_OVERFLOW       (32'h1 << 4)
+`define THB_HDR_IRQ_FATAL               (32'h1 << 5)
 
 `define THB_HDR_ERR_INFO_VALID          (32'h1 << 31)
 `define THB_HDR_ERR_INFO_UNCORRECTED    (32'h1 << 30)
@@ -118,6 +119,29 @@
 `define THB_HDR_ERR_SRC_QUARANTINE      11
 `define THB_HDR_ERR_SRC_POISON_READ     12
 `define THB_HDR_ERR_SRC_SCRUB           13
+`define THB_HDR_ERR_SRC_TRANSIT         14
+`define THB_HDR_ERR_SRC_FATAL           15
+
+// Transit RAM identifiers, in the syndrome field of sources 14 and 15
+`define THB_HDR_TRAM_L1_MSHR            8'h01
+`define THB_HDR_TRAM_L1_WCB_DATA        8'h02
+`define THB_HDR_TRAM_L1_WCB_CTRL        8'h03
+`define THB_HDR_TRAM_L1_FILL            8'h04
+`define THB_HDR_TRAM_SCOPE              8'h05
+`define THB_HDR_TRAM_XBAR_REQ           8'h10
+`define THB_HDR_TRAM_XBAR_WDATA         8'h11
+`define THB_HDR_TRAM_XBAR_RSP           8'h12
+`define THB_HDR_TRAM_XBAR_ACK           8'h13
+`define THB_HDR_TRAM_L2_WAIT_DATA       8'h20
+`define THB_HDR_TRAM_L2_WAIT_CTRL       8'h21
+`define THB_HDR_TRAM_L2_RSP_HOLD        8'h22
+`define THB_HDR_TRAM_L2_RSP_QUEUE       8'h23
+`define THB_HDR_TRAM_L2_FILL_PAYLOAD    8'h24
+`define THB_HDR_TRAM_L2_EVICT_QUEUE     8'h25
+`define THB_HDR_TRAM_L2_OTHER           8'h26
+
+// Unit field of a crossbar record
+`define THB_HDR_ERR_UNIT_XBAR           4
 
 // Source groups of the counters
 `define THB_HDR_ERR_GROUP_L1            0
@@ -127,6 +151,7 @@
 `define THB_HDR_ERR_GROUP_WBB           4
 `define THB_HDR_ERR_GROUP_MEMORY        5
 `define THB_HDR_ERR_GROUP_SCRUB         6
+`define THB_HDR_ERR_GROUP_TRANSIT       7
 
 // =============================================================================
 // Quarantine, per slice
