@@ -34,7 +34,7 @@ The unit is split into the modules listed below.
      - Event capture, corrected and uncorrected counters, first-error record
        and the 32-entry record queue
    * - ``thb_ras_count``
-     - The 14 counters of the source groups (``GROUP_CE_COUNT``,
+     - The 16 counters of the source groups (``GROUP_CE_COUNT``,
        ``GROUP_UE_COUNT``)
 
 Ports
@@ -78,9 +78,9 @@ of ``rtl/thb_defs.vh``.
      - One-cycle completion of a slice, and a failed write of the command
    * - ``s_evt_valid``, ``s_evt_data``
      - in
-     - 12, 12 x ``THB_EVT_W``
-     - Error events, slices 0 to 3 at indices 0 to 3 and clusters 0 to 7 at
-       indices 4 to 11
+     - 13, 13 x ``THB_EVT_W``
+     - Error events, slices 0 to 3 at indices 0 to 3, clusters 0 to 7 at
+       indices 4 to 11 and the crossbar at index 12
    * - ``s_quar_valid``, ``s_quar_whole``, ``s_quar_entry``
      - in
      - 4 x 16, 4, 4 x 16 x 35
@@ -163,18 +163,23 @@ takes the lowest-index event when it is empty. The queue accepts as many
 events as it has free entries at the start of the cycle. An entry freed by a
 pop at the same edge is offered in the next cycle. The remaining events are
 added to the saturating dropped count and set ``IRQ_STATUS`` bit 2. The unit
-field of a record is the slice number for indices 0 to 3 and 8 plus the
-cluster number for indices 4 to 11. ``ERRQ_ADDR_*`` and ``ERRQ_INFO`` read
-zero while the queue is empty.
+field of a record is the slice number for indices 0 to 3, 8 plus the
+cluster number for indices 4 to 11, and 4 for the crossbar at index 12.
+``ERRQ_ADDR_*`` and ``ERRQ_INFO`` read zero while the queue is empty. Any
+registered event of source 15 (transit RAM control field, fatal) sets
+``IRQ_STATUS`` bit 5 at the same edge as the counters, whichever input it
+came from and whether or not the queue had room for it.
 
 The counter adders take a 4-bit count of the registered events, so each
 counter update is a 4-bit add and a 28-bit increment. The group counters
 in ``thb_ras_count`` take the events from the capture registers of
 ``thb_ras_err``, so they are updated at the same edge as the totals. Each group counter takes the count of the events
 whose source code decodes to its group and severity, and a write with any
-strobe set to one counter clears that counter only. The queue write is a
-prefix count of the valid events, a 5-bit add to the tail pointer and a
-12-input select per entry.
+strobe set to one counter clears that counter only. Sources 14 and 15 count
+in group 7, whose counters are the last two words of the counter window
+(0x0378 and 0x037C), so every word of the window is mapped. The queue write
+is a prefix count of the valid events, a 5-bit add to the tail pointer and a
+13-input select per entry.
 
 Quarantine
 ==========
@@ -196,12 +201,17 @@ built from a register table written from the interface datasheet. It covers
 reset values in random order, access types (all ones then zeros to every
 register), unmapped addresses in both directions, surface broadcasts,
 quarantine reads and clears, maintenance with four slice models of random
-readiness, latency and error, and event bursts on all twelve event inputs
+readiness, latency and error, and event bursts on all thirteen event inputs
 with the counters, group counters, first-error record, queue contents,
 dropped count and ``irq`` checked. The source codes of the events are drawn
 from all 16 values, so codes without a group are included. It runs six reset
 epochs with a reset in the middle of traffic and an access in the first
-cycle after every reset. The dropped count is driven to saturation, and the
+cycle after every reset. A directed set of records then checks group 7 and
+``IRQ_STATUS`` bit 5 against values written out from the datasheet: a
+corrected and an uncorrected record of source 14 and a record of source 15
+from the crossbar input (unit 4, with its ``GROUP_CE_COUNT``,
+``GROUP_UE_COUNT``, ``ERRQ_INFO`` and ``irq`` with only bit 5 enabled), and a
+record of source 15 from a slice. The dropped count is driven to saturation, and the
 event counters and group counters are preset close to saturation through
 the hierarchy. The bound checker ``thb_ras_chk`` asserts the APB rules and
 the maintenance handshake.

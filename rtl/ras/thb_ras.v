@@ -9,54 +9,54 @@ module thb_ras #(
     parameter QUAR_ENTRIES = 16,
     parameter QUAR_ENTRY_W = 35
 ) (
-    input  wire                                                      clk,
-    input  wire                                                      rst_n,
+    input  wire                                                        clk,
+    input  wire                                                        rst_n,
     // APB4
-    input  wire                                                      s_apb_psel,
-    input  wire                                                      s_apb_penable,
-    input  wire                                                      s_apb_pwrite,
-    input  wire [                               `THB_APB_ADDR_W-1:0] s_apb_paddr,
-    input  wire [                               `THB_APB_DATA_W-1:0] s_apb_pwdata,
-    input  wire [                                               3:0] s_apb_pstrb,
+    input  wire                                                        s_apb_psel,
+    input  wire                                                        s_apb_penable,
+    input  wire                                                        s_apb_pwrite,
+    input  wire [                                 `THB_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [                                 `THB_APB_DATA_W-1:0] s_apb_pwdata,
+    input  wire [                                                 3:0] s_apb_pstrb,
     // Protection attributes are ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [                                               2:0] s_apb_pprot,
+    input  wire [                                                 2:0] s_apb_pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                                                      s_apb_pready,
-    output wire [                               `THB_APB_DATA_W-1:0] s_apb_prdata,
-    output wire                                                      s_apb_pslverr,
-    output wire                                                      irq,
+    output wire                                                        s_apb_pready,
+    output wire [                                 `THB_APB_DATA_W-1:0] s_apb_prdata,
+    output wire                                                        s_apb_pslverr,
+    output wire                                                        irq,
     // Configuration
-    output wire [                               `THB_CFG_IDLE_W-1:0] cfg_wcb_idle,
-    output wire [                              `THB_CFG_RETRY_W-1:0] cfg_retry,
-    output wire [                            `THB_CFG_TIMEOUT_W-1:0] cfg_timeout,
-    output wire                                                      cfg_scrub_enable,
-    output wire [                              `THB_CFG_SCRUB_W-1:0] cfg_scrub_interval,
+    output wire [                                 `THB_CFG_IDLE_W-1:0] cfg_wcb_idle,
+    output wire [                                `THB_CFG_RETRY_W-1:0] cfg_retry,
+    output wire [                              `THB_CFG_TIMEOUT_W-1:0] cfg_timeout,
+    output wire                                                        cfg_scrub_enable,
+    output wire [                                `THB_CFG_SCRUB_W-1:0] cfg_scrub_interval,
     // Surface table broadcast
-    output wire                                                      m_surf_wr_valid,
-    output wire [                             `THB_SURF_INDEX_W-1:0] m_surf_wr_index,
-    output wire [                                   `THB_SURF_W-1:0] m_surf_wr_data,
+    output wire                                                        m_surf_wr_valid,
+    output wire [                               `THB_SURF_INDEX_W-1:0] m_surf_wr_index,
+    output wire [                                     `THB_SURF_W-1:0] m_surf_wr_data,
     // Maintenance
-    output wire [                               `THB_NUM_SLICES-1:0] m_maint_valid,
-    input  wire [                               `THB_NUM_SLICES-1:0] s_maint_ready,
-    output wire [                               `THB_MAINT_OP_W-1:0] m_maint_op,
-    output wire [                                   `THB_ADDR_W-1:0] m_maint_start,
-    output wire [                                   `THB_ADDR_W-1:0] m_maint_end,
-    output wire [                             `THB_SURF_INDEX_W-1:0] m_maint_surface,
-    input  wire [                               `THB_NUM_SLICES-1:0] s_maint_done,
-    input  wire [                               `THB_NUM_SLICES-1:0] s_maint_err,
+    output wire [                                 `THB_NUM_SLICES-1:0] m_maint_valid,
+    input  wire [                                 `THB_NUM_SLICES-1:0] s_maint_ready,
+    output wire [                                 `THB_MAINT_OP_W-1:0] m_maint_op,
+    output wire [                                     `THB_ADDR_W-1:0] m_maint_start,
+    output wire [                                     `THB_ADDR_W-1:0] m_maint_end,
+    output wire [                               `THB_SURF_INDEX_W-1:0] m_maint_surface,
+    input  wire [                                 `THB_NUM_SLICES-1:0] s_maint_done,
+    input  wire [                                 `THB_NUM_SLICES-1:0] s_maint_err,
     // Error events, slices 0 to 3, clusters 0 to 7, then the crossbar
-    input  wire [               `THB_NUM_SLICES+`THB_NUM_CLUSTERS:0] s_evt_valid,
+    input  wire [                 `THB_NUM_SLICES+`THB_NUM_CLUSTERS:0] s_evt_valid,
     input  wire [`THB_EVT_W*(`THB_NUM_SLICES+`THB_NUM_CLUSTERS+1)-1:0] s_evt_data,
     // Quarantine tables of the slices
-    input  wire [                  `THB_NUM_SLICES*QUAR_ENTRIES-1:0] s_quar_valid,
-    input  wire [                               `THB_NUM_SLICES-1:0] s_quar_whole,
-    input  wire [     `THB_NUM_SLICES*QUAR_ENTRIES*QUAR_ENTRY_W-1:0] s_quar_entry,
-    output wire [                               `THB_NUM_SLICES-1:0] m_quar_clear_valid,
-    output wire [                                  QUAR_ENTRIES-1:0] m_quar_clear_entries,
-    output wire                                                      m_quar_clear_whole,
+    input  wire [                    `THB_NUM_SLICES*QUAR_ENTRIES-1:0] s_quar_valid,
+    input  wire [                                 `THB_NUM_SLICES-1:0] s_quar_whole,
+    input  wire [       `THB_NUM_SLICES*QUAR_ENTRIES*QUAR_ENTRY_W-1:0] s_quar_entry,
+    output wire [                                 `THB_NUM_SLICES-1:0] m_quar_clear_valid,
+    output wire [                                    QUAR_ENTRIES-1:0] m_quar_clear_entries,
+    output wire                                                        m_quar_clear_whole,
     // Status
-    input  wire                                                      init_done
+    input  wire                                                        init_done
 );
 
   // ===========================================================================
