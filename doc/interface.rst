@@ -877,6 +877,58 @@ address bits 15:0. Crossbar records carry unit 4.
    * - 0x26
      - Other slice staging RAMs
 
+The crossbar queues are protected as listed below. A check runs when a word
+leaves its RAM (write data and response data) or reaches the head of its
+queue (requests and acknowledgements), so it adds no cycle to any path. The
+row in address bits 15:0 of a crossbar record is the queue word, with the
+fields given from the most significant end.
+
+.. list-table:: Crossbar queue protection
+   :header-rows: 1
+
+   * - Queue (identifier)
+     - Code words
+     - Double-bit error in the payload
+     - Double-bit error in the control field
+     - Row
+   * - Requests (0x10)
+     - The whole 125-bit packet is one control word (9 check bits)
+     - none
+     - The request is dropped at the head of its queue and its credit is
+       returned
+     - slice, cluster, slot (2 + 3 + 2 bits)
+   * - Write data (0x11)
+     - Eight 64-bit data words (8 check bits each), and the byte mask,
+       poison and last bits as one control word (8 check bits)
+     - The beat goes on with the poison bit of each damaged 64-bit word set
+     - The beat goes on with every poison bit set
+     - cluster, slice, slot (3 + 2 + 3 bits)
+   * - Response data (0x12)
+     - Eight 64-bit data words (8 check bits each), and the error, last,
+       beat, unit and index fields as one control word (6 check bits)
+     - The beat goes on with its error bit set
+     - The beat is dropped and its credit is returned. It ends any packet
+       it was part of, so the cluster is not held.
+     - slice, cluster, slot (2 + 3 + 3 bits)
+   * - Acknowledgements (0x13)
+     - The whole 9-bit packet is one control word (5 check bits)
+     - none
+     - The acknowledgement is dropped and its credit is returned
+     - slice, cluster, slot (2 + 3 + 2 bits)
+
+A corrected request is logged with its line address (bits 6:0 zero) in
+place of the row. The first control field lost in the crossbar makes it
+fatal until reset: every write beat it sends from then on carries all
+eight poison bits, and every response beat and acknowledgement has its
+error bit set. A dropped write can leave its data beats to the writes
+behind it, and the poison keeps them from being stored as good data.
+Requests still pass unchanged, so each of them completes with an error.
+The crossbar sends at most one record a cycle. It keeps one pending record
+for each queue check (eight write-data RAMs, two checks at each slice's
+request end, and one per slice for response data and for
+acknowledgements), and a second error at the same check while its record
+still waits is not logged.
+
 An error is found, and logged, when the block reads the damaged word or
 entry: on a client access, a write-back, a memory write or its retry, or a
 scrubber read. An error in a word that is overwritten, or dropped from a
@@ -1058,8 +1110,9 @@ Errors and Interrupts
      - RO, W1C
      - 0
      - bit 31 valid (W1C, clears the first-error record), bit 30 uncorrected,
-       bits 27:24 source (error source table), bits 19:16 unit (slice 0 to 3, or
-       cluster 8 to 15), bits 7:0 syndrome
+       bits 27:24 source (error source table), bits 19:16 unit (slice 0 to 3,
+       crossbar 4, or cluster 8 to 15), bits 7:0 syndrome (the transit RAM
+       identifier for sources 14 and 15)
    * - 0x0314
      - ``CE_COUNT``
      - RW

@@ -124,6 +124,29 @@ Weaknesses and Unmeasured Figures
 
    * - Item
      - Reason
+   * - The crossbar has not been synthesized or timed since its queue codes
+       were added
+     - The SECDED checks sit on the write-data RAM read path to
+       ``m_wd_data``, on the response RAM read path to the output stages and
+       in the eligibility path of every request head. The last synthesis,
+       without them, had +335 ps of slack.
+   * - The top-level ``errors`` run does not inject into the crossbar queues
+     - The backdoor tasks of ``thb_xbar_backdoor.svh`` are used by the
+       crossbar unit test only
+   * - A second crossbar queue error at the same check while the first
+       record still waits for the merge is not logged
+     - Each of the 24 checks keeps one pending record, and one record leaves
+       a cycle, so a check waits at most 23 cycles
+   * - The crossbar checker stops its data, order and occupancy checks at
+       the first uncorrectable queue record until the next reset
+     - A poisoned, marked or dropped packet no longer matches its models. The
+       unit test checks the damaged packets and the traffic after them
+       itself.
+   * - The crossbar's queue head registers, output stages, grant order
+       queues and the last-flag register of the write-data RAMs are flops
+       without codes
+     - Only the RAM words and the request and acknowledgement queue entries
+       are coded
    * - The system barrier bound of the ``hazards`` run is derived, not a
        datasheet figure
      - The interface datasheet bounds a barrier by one deferral epoch and

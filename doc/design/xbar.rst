@@ -12,7 +12,7 @@ queues, arbiters and credits, so a packet never waits behind a packet of
 another channel. The whole unit runs on ``clk`` and resets synchronously on
 ``rst_n``.
 
-The RTL is split into five modules, listed below.
+The RTL is split into six modules, listed below.
 
 .. list-table::
    :header-rows: 1
@@ -41,7 +41,12 @@ The RTL is split into five modules, listed below.
      - 12
      - Queues of one port sharing one RAM, with a head register per queue
        and, for write data, the read port held for a whole write (eight
-       write-data sets of four queues, four response sets of eight)
+       write-data sets of four queues, four response sets of eight), and
+       the codes of the RAM words
+   * - ``thb_xbar_err``
+     - 1
+     - Pending error record of every queue check, the merge to one record a
+       cycle, and the fatal state
 
 The data flow is drawn below. Request queues and response queues are placed
 at the slice end of the crossbar. Write-data queues and the response output
@@ -152,6 +157,22 @@ The slice-side ports are listed below.
      - 4 x 8
      - One acknowledgement credit of (s, c) returned, index ``s*8+c``
 
+The error record port is listed below. Its records have the ``THB_EVT_*``
+layout of the slices and L1s, and the RAS unit gives them unit 4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 22 48
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``m_evt_valid``, ``m_evt_data``
+     - out
+     - 1, ``THB_EVT_W``
+     - At most one error record a cycle, from a register (Section 6)
+
 3. Queues and credits
 =====================
 
@@ -175,22 +196,22 @@ The queues are listed below.
    * - Request, per (c, s)
      - 32
      - 4 packets
-     - 125
+     - 125 + 9 check
      - ``thb_fifo`` (flops)
    * - Write data, per (c, s)
      - 32
      - 8 beats
-     - 585
+     - 585 + 72 check
      - Head register, and a partition of the write-data RAM of cluster c
    * - Response data, per (s, c)
      - 32
      - 8 beats
-     - 524
+     - 524 + 70 check
      - Head register, and a partition of the response RAM of slice s
    * - Acknowledgement, per (s, c)
      - 32
      - 4
-     - 9
+     - 9 + 5 check
      - ``thb_fifo`` (flops)
    * - Grant order, per slice
      - 4
@@ -226,13 +247,13 @@ partition of eight words per queue. The RAMs are listed below.
    * - Write data, per cluster
      - 8
      - 4, by slice
-     - 32 x 585
-     - 13 ``fakeregfile_32x46`` each
+     - 32 x 657
+     - 15 ``fakeregfile_32x46`` each
    * - Response data, per slice
      - 4
      - 8, by cluster
-     - 64 x 524
-     - 9 ``fakeregfile_64x64`` each
+     - 64 x 594
+     - 10 ``fakeregfile_64x64`` each
 
 A cluster sends at most one write beat a cycle, and a slice at most one
 response beat, so each RAM needs one write port. Each queue also has a head
@@ -264,8 +285,66 @@ word to read leaves the port to the other queues for that cycle, so a write
 whose beats are still on their way never blocks another slice. A head that
 waits is offered one or more cycles later.
 
-The acknowledgement queues (4 x 9 bits) and the request queues (4 x 125
+The acknowledgement queues (4 x 14 bits) and the request queues (4 x 134
 bits) stay in flops, and so do the grant order queues and the output stages.
+
+3.2 Queue protection
+--------------------
+
+Every queue word is stored with SECDED codes (Hsiao, ``thb_secded_enc`` and
+``thb_secded_dec``). Fields that identify or order a packet form one control
+code word, and data that cannot be fetched again is coded per 64 bits. The
+code words of each queue are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Queue
+     - Code words
+     - Coded and checked
+   * - Request
+     - The whole packet, 125 bits and 9 check bits
+     - Coded at the cluster port, before the edge register. Checked at the
+       head of each of the 32 queues.
+   * - Write data
+     - Data bits 511:0 as eight 64-bit words (8 check bits each), and bits
+       584:512 (byte mask, poison, last) with 8 check bits
+     - Coded on the RAM write, checked on the RAM read
+   * - Response data
+     - Data bits 511:0 as eight 64-bit words, and bits 523:512 (error, last,
+       beat, unit, index) with 6 check bits
+     - Coded on the RAM write, checked on the RAM read
+   * - Acknowledgement
+     - The whole packet, 9 bits and 5 check bits
+     - Coded at the slice port, checked at the head of each of the 32 queues
+
+A single-bit error is corrected in the word that is offered, and a corrected
+record is sent. The actions on an uncorrectable error are given in the
+interface datasheet (Section Errors). In short, a damaged data word sets the
+poison bit of its 64-bit word (write data) or the error bit of the beat
+(response data), a write beat with its control word lost goes on with all
+poison bits set, and a request, response beat or acknowledgement with its
+control word lost is dropped, with its credit returned. A dropped response
+beat is taken as the last beat of its packet, so the allocator never holds a
+cluster for it. A dropped request claims no write beats.
+
+Words that bypass a RAM into a head register are not coded, because they
+never sit in a RAM. A word read from a RAM is checked in the cycle in which
+it is offered as the head, and a word that stays in the head is kept there
+corrected, with its lost flag. The check of a RAM read reports once, in the
+cycle after the read. The check of a request or acknowledgement head reports
+when the entry leaves its queue (taken by the slice or the allocator, or
+dropped), so a word that waits at a head is reported once.
+
+Each check has a pending record in ``thb_xbar_err``. A round-robin arbiter
+over the 24 pending records (eight write-data RAMs, two checks at each
+request end, four response RAMs and four acknowledgement checks) sends one
+a cycle from a register. A second error of a check while its record still
+waits is not logged. The first lost control field sets the fatal state,
+which lasts until reset. From then on every write beat leaves with all
+eight poison bits set, and every response beat and acknowledgement with its
+error bit set, on its way into the output stage.
 
 4. Request and write-data channels
 ==================================
@@ -401,7 +480,9 @@ the cycle of ``s_req_valid`` to the first cycle it is presented on
      - Credit register
 
 On an idle crossbar every word is written into its queue's head register,
-and the RAMs are not on these paths. Each slice can deliver one response beat
+and the RAMs are not on these paths. The codes add no cycle to any path. An
+error record leaves on ``m_evt_valid`` two cycles after the check that found
+it when no other record waits (pending register, output register). Each slice can deliver one response beat
 and one acknowledgement per cycle. Each slice end can pass one request and
 one write beat per cycle, less the refill turns of Section 3.1 when slices
 drain the same cluster.
@@ -409,9 +490,10 @@ drain the same cluster.
 7. Reset
 ========
 
-All control state (queue pointers and counts, head and read flags, arbiter
-pointers, unclaimed beat counters, packet holds, edge and credit registers) is
-reset synchronously by ``rst_n``. Every ``*_valid`` and ``*_credit`` output is
+All control state (queue pointers and counts, head, lost and read flags,
+arbiter pointers, unclaimed beat counters, packet holds, edge and credit
+registers, pending records and the fatal state) is reset synchronously by
+``rst_n``. Every ``*_valid`` and ``*_credit`` output is
 forced low while ``rst_n`` is low, including the first reset cycle from random
 state, and no input is captured while ``rst_n`` is low. The senders reset their credit
 counters to the queue depths at the same time. Packets in flight at reset are
@@ -439,14 +521,25 @@ The paths that cross a port in one cycle are listed below.
      - Write queue pop, refill arbiter of the cluster's RAM, RAM read
        address, beat counter, grant order pop
    * - Write-data RAM read data and head registers
-     - 8:1 selection of the 585-bit ``m_wd_data``
+     - SECDED check and correction of the RAM word, 8:1 selection of the
+       585-bit ``m_wd_data``, poison of the fatal state
+   * - ``s_rsp_data``, ``s_ack_data``
+     - Code bits of the response RAM write and of the acknowledgement queue
+       write
 
 The allocator path (queue head valid, four-way grant, eight-way accept, output
 stage write and queue pop) starts at registers inside the unit and ends at
-registers and at the read address of the slice's response RAM.
+registers and at the read address of the slice's response RAM. The check of
+a request head (a 4:1 read of the queue, the syndrome of 134 bits and the
+correction) runs from registers in parallel with ``s_req_admit``, and its
+result feeds the eligibility and the ``m_req_data`` multiplexer. The check of
+an acknowledgement head and its lost flag feed the output stage write.
 
 The unit is synthesized with its hierarchy kept (``make synth
-SYNTH_UNITS=thb_xbar``). After synthesis it has 478,322 cells and 140 macros
+SYNTH_UNITS=thb_xbar``). The figures below were taken before the queue codes
+were added and have not been taken again since. The codes add a SECDED check
+to the RAM read paths, to the request heads and to the acknowledgement heads,
+and 20 macros. After synthesis it had 478,322 cells and 140 macros
 (36 ``fakeregfile_64x64`` and 104 ``fakeregfile_32x46``), and the worst
 setup slack at the ASAP7 slow corner is +335 ps after synthesis and after
 floorplan, before placement. The worst path runs from the read flag of one
@@ -489,6 +582,11 @@ concurrent assertions. The checkers of ``thb_fifo``, ``thb_ram_1r1w`` and
    * - Packets
      - A cluster holding an open packet takes beats from no other slice
 
+The checks of data, order and occupancy stop at the first uncorrectable
+queue record (taken from the record inputs of ``thb_xbar_err``) until the
+next reset, because a poisoned, marked or dropped packet no longer matches
+the models. The credit timing of the response channels is still checked.
+
 The shared-RAM queue checker keeps a model of every queue of its set and
 checks the properties below.
 
@@ -513,6 +611,9 @@ checks the properties below.
      - A write lands in its queue's partition on a word that holds no live
        entry, a read returns a written word of the queue it refills, reads
        are one-hot, and a read and a write never meet on one word
+
+The head contents are not compared after an uncorrectable RAM word until
+the next reset.
 
 9.2 Unit test
 -------------
@@ -540,7 +641,49 @@ from the scoreboard, never from the design. The run covers:
 - a window of 5,000 cycles of 256-byte writes from every cluster, and one of
   256-byte writes from clusters 0 and 1 to slices 0 and 1 only, in which the
   two slices drain the same two write-data RAMs. The write beats per slice of
-  both are printed for reference.
+  both are printed for reference,
+- twelve directed error cases, each after its own reset, with bits flipped
+  through the backdoor tasks of ``dv/common/thb_xbar_backdoor.svh`` in a
+  word held in its queue by a stalled consumer.
+
+The error cases are listed below. In each, the damaged packet and the
+record are predicted by the testbench from the packet it sent and the word
+it flipped (the row layouts and actions of the interface datasheet), every
+other packet must pass unchanged, and exactly one record must arrive. After
+each case with a lost control field, one write, one response beat and one
+acknowledgement are sent on the same pair and must leave marked (all poison
+bits set, error bit set), with no further record. The request and
+acknowledgement queues are ``thb_fifo`` instances whose own checker compares
+each stored word with the word pushed, so every assertion is switched off
+from the flip in those cases until their drain ends (Verilator's
+``$assertoff`` has no scope), and the testbench's own checks run alone there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 36 38
+
+   * - Queue
+     - Flips
+     - Expected
+   * - Write data
+     - One data bit; one mask bit; two bits of data word 5; two mask bits
+     - Beat unchanged and a corrected record (twice); beat with the two
+       flips and poison bit 5 and an uncorrected record of source 14; beat
+       with the two flips and every poison bit and a record of source 15
+   * - Response data
+     - One data bit; one index bit; two bits of data word 2; the last and
+       unit bits
+     - Beat unchanged and a corrected record (twice); beat with the two
+       flips and its error bit and an uncorrected record of source 14; beat
+       dropped and a record of source 15
+   * - Request
+     - One address bit; an index bit and a check bit
+     - Request unchanged and a corrected record with its line address;
+       request dropped and a record of source 15
+   * - Acknowledgement
+     - The unit bit; the error and an index bit
+     - Acknowledgement unchanged and a corrected record; acknowledgement
+       dropped and a record of source 15
 
 It is built and run from the repository root as follows.
 
@@ -557,7 +700,9 @@ The seeds of the regression are listed in ``dv/unit/xbar/seeds``.
 --------------------
 
 The figures below were printed by the unit test (``make test TESTS=xbar``,
-or the commands above for one seed).
+or the commands above for one seed), with the queue codes in place. They are
+the same, seed by seed, as before the codes were added, because the checks
+add no cycle. Every seed also passed the twelve error cases of Section 9.2.
 
 .. list-table::
    :header-rows: 1
@@ -625,4 +770,7 @@ cycles. No target is set for write beats, and the arbitration has not been
 changed for it.
 
 Each run takes about 30 seconds on an idle host. Formal proofs have not been
-run on this unit.
+run on this unit. The error cases inject into one queue of each kind
+(write data of cluster 2 to slice 1, response data of slice 2 to cluster 5,
+requests of cluster 3 to slice 2, acknowledgements of slice 1 to cluster 6),
+not into every instance.

@@ -14,7 +14,10 @@ module thb_xbar_chk #(
     parameter int WD_W      = `THB_XWD_W,
     parameter int RSP_W     = `THB_XRSP_W,
     parameter int ACK_W     = `THB_XACK_W,
-    parameter int PAIRS     = CLUSTERS * SLICES
+    parameter int PAIRS     = CLUSTERS * SLICES,
+    parameter int EVT_W     = `THB_EVT_W,
+    // Write data per cluster, two per request end, responses and acknowledgements per slice
+    parameter int ERR_SOURCES = CLUSTERS + 4 * SLICES
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -51,8 +54,35 @@ module thb_xbar_chk #(
     // Internal, slice-major
     input logic [           PAIRS-1:0] req_grant,
     input logic [           PAIRS-1:0] rsp_match,
-    input logic [           PAIRS-1:0] ack_match
+    input logic [           PAIRS-1:0] ack_match,
+    // Records of the queue checks, before the merge
+    input logic [      ERR_SOURCES-1:0] err_valid,
+    input logic [ERR_SOURCES*EVT_W-1:0] err_data
 );
+
+  // ---------------------------------------------------------------------------
+  // Damage from an uncorrectable queue word
+  // ---------------------------------------------------------------------------
+
+  // A poisoned, marked or dropped packet no longer matches the models, so the
+  // checks of data, order and occupancy stop at the first uncorrectable record
+  // until the next reset. The testbench checks the damaged packets itself.
+  logic damaged_reg;
+  logic damaged_now;
+
+  always_comb begin
+    damaged_now = 1'b0;
+    for (int i = 0; i < ERR_SOURCES; i++) begin
+      if (err_valid[i] && err_data[i*EVT_W+`THB_EVT_SEV]) damaged_now = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) damaged_reg <= 1'b0;
+    else if (damaged_now) damaged_reg <= 1'b1;
+  end
+
+  wire damaged = damaged_reg || damaged_now;
 
   localparam int REQ_DEPTH = `THB_XREQ_QDEPTH;
   localparam int WD_DEPTH = `THB_XWD_QDEPTH;
@@ -290,7 +320,7 @@ module thb_xbar_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) m_ack_credit == $past(ack_match));
 
   a_wd_credit_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> (m_wd_credit == wd_left));
+  assert property (@(posedge clk) disable iff (!rst_n || damaged) $past(rst_n) |-> (m_wd_credit == wd_left));
 
   genvar gc;
   genvar gs;
@@ -301,7 +331,7 @@ module thb_xbar_chk #(
         localparam int P = gs * CLUSTERS + gc;
 
         a_req_credit_timing :
-        assert property (@(posedge clk) disable iff (!rst_n) m_req_credit[Q] == $past(
+        assert property (@(posedge clk) disable iff (!rst_n || damaged) m_req_credit[Q] == $past(
             m_req_valid[gs] && m_req_ready[gs] &&
                                      (int'(m_req_cluster[gs*CLUSTER_W+:CLUSTER_W]) == gc)
         ));
@@ -309,16 +339,16 @@ module thb_xbar_chk #(
         // No sender holds more than the depth, and no credit comes back
         // that was not taken
         a_req_no_overflow :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff (!rst_n || damaged)
             (req_held_q[Q] >= 0) && (req_held_q[Q] <= REQ_DEPTH));
         a_wd_no_overflow :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff (!rst_n || damaged)
             (wd_held_q[Q] >= 0) && (wd_held_q[Q] <= WD_DEPTH));
         a_rsp_no_overflow :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff (!rst_n || damaged)
             (rsp_held_q[P] >= 0) && (rsp_held_q[P] <= RSP_DEPTH));
         a_ack_no_overflow :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff (!rst_n || damaged)
             (ack_held_q[P] >= 0) && (ack_held_q[P] <= ACK_DEPTH));
       end
     end
@@ -336,27 +366,27 @@ module thb_xbar_chk #(
       assign q       = int'(cluster) * SLICES + gs;
 
       a_grant_onehot :
-      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      assert property (@(posedge clk) disable iff (!rst_n || damaged) $onehot0(
           req_grant[gs*CLUSTERS+:CLUSTERS]
       ));
 
       a_grant_matches_cluster :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || damaged)
           m_req_valid[gs] |-> req_grant[gs*CLUSTERS+int'(cluster)]);
 
       a_req_admitted :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || damaged)
           m_req_valid[gs] |-> s_req_admit[gs*CLUSTERS+int'(cluster)]);
 
       // Order per cluster and slice, against the model of what went in
       a_req_in_order :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || damaged)
           (m_req_valid[gs] && m_req_ready[gs]) |->
           (req_head_valid[q] && (m_req_data[gs*REQ_W+:REQ_W] == req_head[q])));
 
       // Every beat of a granted request is already in its queue
       a_req_data_complete :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || damaged)
           (m_req_valid[gs] && m_req_ready[gs]) |->
           (wd_ready_beats[q] >= beats_for(
           m_req_data[gs*REQ_W+:REQ_W]
@@ -364,7 +394,7 @@ module thb_xbar_chk #(
 
       // Beats leave in grant order, whole requests at a time
       a_wd_in_order :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || damaged)
           (m_wd_valid[gs] && m_wd_ready[gs]) |->
           (wd_expected_ok[gs] && (m_wd_data[gs*WD_W+:WD_W] == wd_expected[gs])));
     end
@@ -377,11 +407,11 @@ module thb_xbar_chk #(
   generate
     for (gs = 0; gs < SLICES; gs++) begin : gen_row
       a_rsp_row_onehot :
-      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      assert property (@(posedge clk) disable iff (!rst_n || damaged) $onehot0(
           rsp_match[gs*CLUSTERS+:CLUSTERS]
       ));
       a_ack_row_onehot :
-      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      assert property (@(posedge clk) disable iff (!rst_n || damaged) $onehot0(
           ack_match[gs*CLUSTERS+:CLUSTERS]
       ));
     end
@@ -395,38 +425,38 @@ module thb_xbar_chk #(
 
         // Only a queue holding a beat is matched
         a_rsp_match_queued :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff (!rst_n || damaged)
             rsp_match[gs*CLUSTERS+gc] |-> rsp_queued[gs*CLUSTERS+gc]);
         a_ack_match_queued :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff (!rst_n || damaged)
             ack_match[gs*CLUSTERS+gc] |-> ack_queued[gs*CLUSTERS+gc]);
       end
 
       a_rsp_column_onehot :
-      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rsp_column));
+      assert property (@(posedge clk) disable iff (!rst_n || damaged) $onehot0(rsp_column));
       a_ack_column_onehot :
-      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ack_column));
+      assert property (@(posedge clk) disable iff (!rst_n || damaged) $onehot0(ack_column));
 
       // Once a packet has started, its cluster takes beats from no other slice
       a_rsp_packet_atomic :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || damaged)
           (open_valid[gc] && (rsp_column != '0)) |-> rsp_column[open_slice[gc]]);
 
       a_rsp_out_in_order :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || damaged)
           (m_rsp_valid[gc] && m_rsp_ready[gc]) |->
           (rsp_out_ok[gc] && (m_rsp_data[gc*RSP_W+:RSP_W] == rsp_out_head[gc])));
       a_ack_out_in_order :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || damaged)
           (m_ack_valid[gc] && m_ack_ready[gc]) |->
           (ack_out_ok[gc] && (m_ack_data[gc*ACK_W+:ACK_W] == ack_out_head[gc])));
 
       // Beats between the allocator and the port never exceed the stage
       a_rsp_stage_bound :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || damaged)
           (rsp_out_count[gc] <= OUT_DEPTH) && (m_rsp_valid[gc] == (rsp_out_count[gc] != 0)));
       a_ack_stage_bound :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || damaged)
           (ack_out_count[gc] <= OUT_DEPTH) && (m_ack_valid[gc] == (ack_out_count[gc] != 0)));
     end
   endgenerate
@@ -468,5 +498,7 @@ bind thb_xbar thb_xbar_chk u_thb_xbar_chk (
     .m_ack_credit (m_ack_credit),
     .req_grant    (req_grant),
     .rsp_match    (rsp_match),
-    .ack_match    (ack_match)
+    .ack_match    (ack_match),
+    .err_valid    (err_valid),
+    .err_data     (err_data)
 );

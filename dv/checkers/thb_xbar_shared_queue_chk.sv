@@ -30,8 +30,21 @@ module thb_xbar_shared_queue_chk #(
     input logic                       ram_wr_en,
     input logic [         ADDR_W-1:0] ram_wr_addr,
     input logic                       read_valid,
-    input logic [         ADDR_W-1:0] ram_rd_addr
+    input logic [         ADDR_W-1:0] ram_rd_addr,
+    input logic                       ecc_payload,
+    input logic                       ecc_control
 );
+
+  // An uncorrectable word no longer matches the model, so the checks of
+  // head contents stop at the first one until the next reset
+  logic damaged_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) damaged_reg <= 1'b0;
+    else if (ecc_payload || ecc_control) damaged_reg <= 1'b1;
+  end
+
+  wire damaged = damaged_reg || ecc_payload || ecc_control;
 
   localparam int WORDS = QUEUES * (1 << SLOT_W);
 
@@ -101,7 +114,7 @@ module thb_xbar_shared_queue_chk #(
       assert property (@(posedge clk) disable iff (!rst_n) pop[gq] |-> head_valid[gq]);
 
       a_head_in_order :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || damaged)
           head_valid[gq] |-> (head_ok[gq] && (head_data[gq*WIDTH+:WIDTH] == head_model[gq])));
 
       // A valid head is never hidden while the queue holds a word, unless
@@ -211,5 +224,7 @@ bind thb_xbar_shared_queue thb_xbar_shared_queue_chk #(
     .ram_wr_en      (ram_wr_en),
     .ram_wr_addr    (ram_wr_addr),
     .read_valid     (read_valid),
-    .ram_rd_addr    (ram_rd_addr)
+    .ram_rd_addr    (ram_rd_addr),
+    .ecc_payload    (ecc_payload),
+    .ecc_control    (ecc_control)
 );

@@ -358,12 +358,10 @@ module thb_top (
       .s_ack_valid  (slice_ack_valid),
       .s_ack_cluster(slice_ack_cluster),
       .s_ack_data   (slice_ack_data),
-      .m_ack_credit (slice_ack_credit)
+      .m_ack_credit (slice_ack_credit),
+      .m_evt_valid  (xbar_evt_valid),
+      .m_evt_data   (xbar_evt_data)
   );
-
-  // No crossbar record source yet
-  assign xbar_evt_valid = 1'b0;
-  assign xbar_evt_data  = {EVT_W{1'b0}};
 
   // ===========================================================================
   // L2 slices

@@ -43,7 +43,10 @@ module thb_xbar (
     input  wire [                  `THB_NUM_SLICES-1:0] s_ack_valid,
     input  wire [   `THB_NUM_SLICES*`THB_CLUSTER_W-1:0] s_ack_cluster,
     input  wire [      `THB_NUM_SLICES*`THB_XACK_W-1:0] s_ack_data,
-    output wire [`THB_NUM_SLICES*`THB_NUM_CLUSTERS-1:0] m_ack_credit
+    output wire [`THB_NUM_SLICES*`THB_NUM_CLUSTERS-1:0] m_ack_credit,
+    // Error records to the RAS unit
+    output wire                                         m_evt_valid,
+    output wire [                       `THB_EVT_W-1:0] m_evt_data
 );
 
   localparam CLUSTERS = `THB_NUM_CLUSTERS;
@@ -54,6 +57,28 @@ module thb_xbar (
   localparam WD_W = `THB_XWD_W;
   localparam WD_DEPTH = `THB_XWD_QDEPTH;
   localparam PAIRS = SLICES * CLUSTERS;
+  localparam EVT_W = `THB_EVT_W;
+
+  // Code words of the queues
+  localparam REQ_CHECK_W = 9;
+  localparam REQ_CODED_W = REQ_W + REQ_CHECK_W;
+  localparam PAYLOAD_WORDS = 8;
+  localparam WD_CHECK_W = 8;
+  localparam RSP_CHECK_W = 6;
+  localparam ACK_CHECK_W = 5;
+  localparam WD_ROW_W = SLICE_W + $clog2(WD_DEPTH);
+
+  // Error record sources: write data per cluster, two per request end,
+  // response data and acknowledgements per slice
+  localparam WD_SOURCE = 0;
+  localparam REQ_SOURCE = WD_SOURCE + CLUSTERS;
+  localparam RSP_SOURCE = REQ_SOURCE + 2 * SLICES;
+  localparam ACK_SOURCE = RSP_SOURCE + SLICES;
+  localparam ERR_SOURCES = ACK_SOURCE + SLICES;
+
+  wire [         ERR_SOURCES-1:0] err_valid;
+  wire [   ERR_SOURCES*EVT_W-1:0] err_data;
+  wire                            fatal;
 
   // ===========================================================================
   // Cluster edge registers
@@ -62,12 +87,13 @@ module thb_xbar (
   // Every packet is registered where it enters, and the slice-end queue is
   // written one cycle later, so the route across the crossbar gets a whole
   // cycle.
-  reg [        CLUSTERS-1:0] req_in_valid_reg;
-  reg [CLUSTERS*SLICE_W-1:0] req_in_slice_reg;
-  reg [  CLUSTERS*REQ_W-1:0] req_in_data_reg;
-  reg [        CLUSTERS-1:0] wd_in_valid_reg;
-  reg [CLUSTERS*SLICE_W-1:0] wd_in_slice_reg;
-  reg [   CLUSTERS*WD_W-1:0] wd_in_data_reg;
+  reg  [            CLUSTERS-1:0] req_in_valid_reg;
+  reg  [    CLUSTERS*SLICE_W-1:0] req_in_slice_reg;
+  reg  [CLUSTERS*REQ_CODED_W-1:0] req_in_data_reg;
+  wire [CLUSTERS*REQ_CODED_W-1:0] req_coded;
+  reg  [            CLUSTERS-1:0] wd_in_valid_reg;
+  reg  [    CLUSTERS*SLICE_W-1:0] wd_in_slice_reg;
+  reg  [       CLUSTERS*WD_W-1:0] wd_in_data_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -79,9 +105,26 @@ module thb_xbar (
     end
   end
 
+  // Requests are coded as they enter, and checked at the head of their queue
+  genvar s;
+  genvar c;
+  generate
+    for (c = 0; c < CLUSTERS; c = c + 1) begin : gen_req_code
+      assign req_coded[c*REQ_CODED_W+:REQ_W] = s_req_data[c*REQ_W+:REQ_W];
+
+      thb_secded_enc #(
+          .DATA_W (REQ_W),
+          .CHECK_W(REQ_CHECK_W)
+      ) u_enc (
+          .data (s_req_data[c*REQ_W+:REQ_W]),
+          .check(req_coded[c*REQ_CODED_W+REQ_W+:REQ_CHECK_W])
+      );
+    end
+  endgenerate
+
   always @(posedge clk) begin
     req_in_slice_reg <= s_req_slice;
-    req_in_data_reg  <= s_req_data;
+    req_in_data_reg  <= req_coded;
     wd_in_slice_reg  <= s_wd_slice;
     wd_in_data_reg   <= s_wd_data;
   end
@@ -99,31 +142,56 @@ module thb_xbar (
   wire [     PAIRS-1:0] wd_head_valid;
   wire [PAIRS*WD_W-1:0] wd_head_data;
 
-  genvar s;
-  genvar c;
   generate
     for (c = 0; c < CLUSTERS; c = c + 1) begin : gen_wd_cluster
+      localparam [CLUSTER_W-1:0] CLUSTER_INDEX = c;
       wire [     SLICES-1:0] pop;
       wire [     SLICES-1:0] head_valid;
       wire [SLICES*WD_W-1:0] head_data;
+      wire                   corrected;
+      wire                   payload;
+      wire                   control;
+      wire [   WD_ROW_W-1:0] row;
 
+      /* verilator lint_off PINCONNECTEMPTY */
+      // A beat that lost its control fields goes on with every poison bit set
       thb_xbar_shared_queue #(
-          .WIDTH   (WD_W),
-          .QUEUES  (SLICES),
-          .DEPTH   (WD_DEPTH),
-          .ONE_POP (0),
-          .HOLD    (1),
-          .LAST_BIT(`THB_XWD_LAST)
+          .WIDTH          (WD_W),
+          .QUEUES         (SLICES),
+          .DEPTH          (WD_DEPTH),
+          .ONE_POP        (0),
+          .HOLD           (1),
+          .LAST_BIT       (`THB_XWD_LAST),
+          .PAYLOAD_WORDS  (PAYLOAD_WORDS),
+          .CONTROL_CHECK_W(WD_CHECK_W),
+          .MARK_LSB       (`THB_XWD_POISON_LSB),
+          .MARK_W         (`THB_POISON_W)
       ) u_wd_queue (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .s_valid   (wd_in_valid_reg[c]),
-          .s_queue   (wd_in_slice_reg[c*SLICE_W+:SLICE_W]),
-          .s_data    (wd_in_data_reg[c*WD_W+:WD_W]),
-          .pop       (pop),
-          .head_valid(head_valid),
-          .head_data (head_data)
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .s_valid      (wd_in_valid_reg[c]),
+          .s_queue      (wd_in_slice_reg[c*SLICE_W+:SLICE_W]),
+          .s_data       (wd_in_data_reg[c*WD_W+:WD_W]),
+          .pop          (pop),
+          .head_valid   (head_valid),
+          .head_data    (head_data),
+          .head_lost    (),
+          .ecc_corrected(corrected),
+          .ecc_payload  (payload),
+          .ecc_control  (control),
+          .ecc_row      (row)
       );
+      /* verilator lint_on PINCONNECTEMPTY */
+
+      assign err_valid[WD_SOURCE+c] = corrected || payload || control;
+      assign err_data[(WD_SOURCE+c)*EVT_W+:EVT_W] = {
+        `THB_TRAM_XBAR_WDATA,
+        {(`THB_ADDR_W - CLUSTER_W - WD_ROW_W) {1'b0}},
+        CLUSTER_INDEX,
+        row,
+        control ? `THB_EVT_FATAL : `THB_EVT_TRANSIT,
+        payload || control
+      };
 
       // Heads are passed slice-major to the slice ends
       for (s = 0; s < SLICES; s = s + 1) begin : gen_wd_head
@@ -155,7 +223,10 @@ module thb_xbar (
         assign wd_push[c]  = wd_in_valid_reg[c] && (wd_in_slice_reg[c*SLICE_W+:SLICE_W] == s);
       end
 
-      thb_xbar_req_slice u_req_slice (
+      thb_xbar_req_slice #(
+          .SLICE_ID(s),
+          .CHECK_W (REQ_CHECK_W)
+      ) u_req_slice (
           .clk          (clk),
           .rst_n        (rst_n),
           .s_req_valid  (req_push),
@@ -173,7 +244,10 @@ module thb_xbar (
           .m_wd_valid   (m_wd_valid[s]),
           .m_wd_ready   (m_wd_ready[s]),
           .m_wd_data    (m_wd_data[s*WD_W+:WD_W]),
-          .req_grant    (req_grant[s*CLUSTERS+:CLUSTERS])
+          .req_grant    (req_grant[s*CLUSTERS+:CLUSTERS]),
+          .fatal        (fatal),
+          .m_evt_valid  (err_valid[REQ_SOURCE+2*s+:2]),
+          .m_evt_data   (err_data[(REQ_SOURCE+2*s)*EVT_W+:2*EVT_W])
       );
     end
   endgenerate
@@ -219,18 +293,25 @@ module thb_xbar (
       .DEPTH   (`THB_XRSP_QDEPTH),
       .PACKET  (1),
       .LAST_BIT(`THB_XRSP_LAST),
-      .USE_RAM (1)
+      .USE_RAM (1),
+      .PAYLOAD_WORDS(PAYLOAD_WORDS),
+      .CONTROL_CHECK_W(RSP_CHECK_W),
+      .ERROR_BIT(`THB_XRSP_ERR),
+      .RAM_ID(`THB_TRAM_XBAR_RSP)
   ) u_rsp (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .s_valid  (s_rsp_valid),
-      .s_cluster(s_rsp_cluster),
-      .s_data   (s_rsp_data),
-      .m_credit (m_rsp_credit),
-      .m_valid  (m_rsp_valid),
-      .m_ready  (m_rsp_ready),
-      .m_data   (m_rsp_data),
-      .match    (rsp_match)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_valid    (s_rsp_valid),
+      .s_cluster  (s_rsp_cluster),
+      .s_data     (s_rsp_data),
+      .m_credit   (m_rsp_credit),
+      .m_valid    (m_rsp_valid),
+      .m_ready    (m_rsp_ready),
+      .m_data     (m_rsp_data),
+      .match      (rsp_match),
+      .fatal      (fatal),
+      .m_evt_valid(err_valid[RSP_SOURCE+:SLICES]),
+      .m_evt_data (err_data[RSP_SOURCE*EVT_W+:SLICES*EVT_W])
   );
 
   // Acknowledgements are single beats, so no packet is ever held open
@@ -239,18 +320,41 @@ module thb_xbar (
       .DEPTH   (`THB_XACK_QDEPTH),
       .PACKET  (0),
       .LAST_BIT(0),
-      .USE_RAM (0)
+      .USE_RAM (0),
+      .PAYLOAD_WORDS(0),
+      .CONTROL_CHECK_W(ACK_CHECK_W),
+      .ERROR_BIT(`THB_XACK_ERR),
+      .RAM_ID(`THB_TRAM_XBAR_ACK)
   ) u_ack (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .s_valid  (s_ack_valid),
-      .s_cluster(s_ack_cluster),
-      .s_data   (s_ack_data),
-      .m_credit (m_ack_credit),
-      .m_valid  (m_ack_valid),
-      .m_ready  (m_ack_ready),
-      .m_data   (m_ack_data),
-      .match    (ack_match)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_valid    (s_ack_valid),
+      .s_cluster  (s_ack_cluster),
+      .s_data     (s_ack_data),
+      .m_credit   (m_ack_credit),
+      .m_valid    (m_ack_valid),
+      .m_ready    (m_ack_ready),
+      .m_data     (m_ack_data),
+      .match      (ack_match),
+      .fatal      (fatal),
+      .m_evt_valid(err_valid[ACK_SOURCE+:SLICES]),
+      .m_evt_data (err_data[ACK_SOURCE*EVT_W+:SLICES*EVT_W])
+  );
+
+  // ===========================================================================
+  // Error records
+  // ===========================================================================
+
+  thb_xbar_err #(
+      .SOURCES(ERR_SOURCES)
+  ) u_err (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_evt_valid(err_valid),
+      .s_evt_data (err_data),
+      .m_evt_valid(m_evt_valid),
+      .m_evt_data (m_evt_data),
+      .fatal      (fatal)
   );
 
 endmodule

@@ -5,28 +5,35 @@
 
 `include "thb_defs.vh"
 
-module thb_xbar_req_slice (
-    input  wire                                     clk,
-    input  wire                                     rst_n,
-    // Cluster edge, already registered
-    input  wire [            `THB_NUM_CLUSTERS-1:0] s_req_valid,
-    input  wire [`THB_NUM_CLUSTERS*`THB_XREQ_W-1:0] s_req_data,
-    output wire [            `THB_NUM_CLUSTERS-1:0] req_pop,
-    input  wire [            `THB_NUM_CLUSTERS-1:0] s_wd_valid,
+module thb_xbar_req_slice #(
+    parameter SLICE_ID = 0,
+    parameter CHECK_W  = 9
+) (
+    input  wire                                               clk,
+    input  wire                                               rst_n,
+    // Cluster edge, already registered and coded
+    input  wire [                      `THB_NUM_CLUSTERS-1:0] s_req_valid,
+    input  wire [`THB_NUM_CLUSTERS*(`THB_XREQ_W+CHECK_W)-1:0] s_req_data,
+    output wire [                      `THB_NUM_CLUSTERS-1:0] req_pop,
+    input  wire [                      `THB_NUM_CLUSTERS-1:0] s_wd_valid,
     // Write-data queue heads, held at the cluster end
-    input  wire [            `THB_NUM_CLUSTERS-1:0] wd_head_valid,
-    input  wire [ `THB_NUM_CLUSTERS*`THB_XWD_W-1:0] wd_head_data,
-    output wire [            `THB_NUM_CLUSTERS-1:0] wd_pop,
+    input  wire [                      `THB_NUM_CLUSTERS-1:0] wd_head_valid,
+    input  wire [           `THB_NUM_CLUSTERS*`THB_XWD_W-1:0] wd_head_data,
+    output wire [                      `THB_NUM_CLUSTERS-1:0] wd_pop,
     // Slice port
-    input  wire [            `THB_NUM_CLUSTERS-1:0] s_req_admit,
-    output wire                                     m_req_valid,
-    input  wire                                     m_req_ready,
-    output reg  [                  `THB_XREQ_W-1:0] m_req_data,
-    output wire [               `THB_CLUSTER_W-1:0] m_req_cluster,
-    output wire                                     m_wd_valid,
-    input  wire                                     m_wd_ready,
-    output reg  [                   `THB_XWD_W-1:0] m_wd_data,
-    output wire [            `THB_NUM_CLUSTERS-1:0] req_grant
+    input  wire [                      `THB_NUM_CLUSTERS-1:0] s_req_admit,
+    output wire                                               m_req_valid,
+    input  wire                                               m_req_ready,
+    output reg  [                            `THB_XREQ_W-1:0] m_req_data,
+    output wire [                         `THB_CLUSTER_W-1:0] m_req_cluster,
+    output wire                                               m_wd_valid,
+    input  wire                                               m_wd_ready,
+    output reg  [                             `THB_XWD_W-1:0] m_wd_data,
+    output wire [                      `THB_NUM_CLUSTERS-1:0] req_grant,
+    // Errors: a corrected request taken, and a lost one dropped
+    input  wire                                               fatal,
+    output wire [                                        1:0] m_evt_valid,
+    output wire [                           2*`THB_EVT_W-1:0] m_evt_data
 );
 
   localparam CLUSTERS = `THB_NUM_CLUSTERS;
@@ -39,6 +46,13 @@ module thb_xbar_req_slice (
   localparam LAST_W = `THB_BEAT_INDEX_W;
   localparam GRANT_W = CLUSTER_W + LAST_W;
   localparam GRANT_DEPTH = 4;
+  localparam CODED_W = REQ_W + CHECK_W;
+  localparam SLOT_W = (REQ_DEPTH > 1) ? $clog2(REQ_DEPTH) : 1;
+  localparam EVT_W = `THB_EVT_W;
+  localparam ADDR_W = `THB_ADDR_W;
+  localparam LINE_LSB = `THB_ADDR_LINE_LSB;
+  localparam ROW_W = `THB_SLICE_W + CLUSTER_W + SLOT_W;
+  localparam [`THB_SLICE_W-1:0] SLICE_INDEX = SLICE_ID;
 
   // ===========================================================================
   // Beats carried by a request
@@ -69,6 +83,10 @@ module thb_xbar_req_slice (
   wire [  CLUSTERS*REQ_W-1:0] req_head_data;
   wire [CLUSTERS*BEATS_W-1:0] head_beats;
   wire [        CLUSTERS-1:0] eligible;
+  wire [        CLUSTERS-1:0] head_single;
+  wire [        CLUSTERS-1:0] head_double;
+  wire [        CLUSTERS-1:0] lost;
+  wire [        CLUSTERS-1:0] discard;
   wire                        grant_room;
   wire                        req_accept;
 
@@ -78,25 +96,43 @@ module thb_xbar_req_slice (
   genvar c;
   generate
     for (c = 0; c < CLUSTERS; c = c + 1) begin : gen_cluster
-      wire [REQ_W-1:0] head;
+      wire [CODED_W-1:0] coded_head;
+      wire [  REQ_W-1:0] head;
 
       /* verilator lint_off PINCONNECTEMPTY */
       // Credits bound the occupancy, so ready and count are not needed
       thb_fifo #(
-          .WIDTH(REQ_W),
+          .WIDTH(CODED_W),
           .DEPTH(REQ_DEPTH)
       ) u_req_queue (
           .clk    (clk),
           .rst_n  (rst_n),
           .s_valid(s_req_valid[c]),
           .s_ready(),
-          .s_data (s_req_data[c*REQ_W+:REQ_W]),
+          .s_data (s_req_data[c*CODED_W+:CODED_W]),
           .m_valid(req_head_valid[c]),
           .m_ready(req_pop[c]),
-          .m_data (head),
+          .m_data (coded_head),
           .count  ()
       );
+
+      // Every field of a request identifies or orders it, so the whole
+      // packet is one control code word, checked at the head
+      thb_secded_dec #(
+          .DATA_W (REQ_W),
+          .CHECK_W(CHECK_W)
+      ) u_dec (
+          .data      (coded_head[0+:REQ_W]),
+          .check     (coded_head[REQ_W+:CHECK_W]),
+          .data_out  (head),
+          .check_out (),
+          .syndrome  (),
+          .err_single(head_single[c]),
+          .err_double(head_double[c])
+      );
       /* verilator lint_on PINCONNECTEMPTY */
+
+      assign lost[c] = req_head_valid[c] && head_double[c];
 
       assign req_head_data[c*REQ_W+:REQ_W] = head;
       assign head_beats[c*BEATS_W+:BEATS_W] = beats_of(
@@ -104,13 +140,16 @@ module thb_xbar_req_slice (
       );
 
       // A request competes once its beats are all queued
-      assign eligible[c] = req_head_valid[c] && s_req_admit[c] &&
+      assign eligible[c] = req_head_valid[c] && !head_double[c] && s_req_admit[c] &&
           ({1'b0, wd_free_reg[c*FREE_W+:FREE_W]} >= {2'b00, head_beats[c*BEATS_W+:BEATS_W]}) &&
           (grant_room || (head_beats[c*BEATS_W+:BEATS_W] == {BEATS_W{1'b0}}));
 
-      assign req_pop[c] = req_accept && req_grant[c];
+      assign req_pop[c] = (req_accept && req_grant[c]) || discard[c];
     end
   endgenerate
+
+  // A request whose fields were lost is dropped from the head, one a cycle
+  assign discard = lost & ~(lost - 1'b1);
 
   // ===========================================================================
   // Request arbiter
@@ -149,10 +188,12 @@ module thb_xbar_req_slice (
   // Unclaimed write beats per cluster
   // ===========================================================================
 
+  // A dropped request claims no beats, because its size was lost with it
+
   always @(*) begin
     for (i = 0; i < CLUSTERS; i = i + 1) begin
       wd_free_next[i*FREE_W+:FREE_W] = wd_free_reg[i*FREE_W+:FREE_W] + {{(FREE_W - 1) {1'b0}}, s_wd_valid[i]};
-      if (req_pop[i]) begin
+      if (req_accept && req_grant[i]) begin
         wd_free_next[i*FREE_W+:FREE_W] = wd_free_next[i*FREE_W+:FREE_W] -
             {{(FREE_W - BEATS_W) {1'b0}}, head_beats[i*BEATS_W+:BEATS_W]};
       end
@@ -228,11 +269,15 @@ module thb_xbar_req_slice (
   assign beat_last  = (beat_reg == head_last);
   assign grant_pop  = wd_accept && beat_last;
 
+  // After a fatal error every write beat leaves poisoned whole, because a
+  // dropped write can leave its beats to the requests behind it
   always @(*) begin
     m_wd_data = {WD_W{1'b0}};
     for (i = 0; i < CLUSTERS; i = i + 1) begin
       m_wd_data = m_wd_data | ({WD_W{wd_select[i]}} & wd_head_data[i*WD_W+:WD_W]);
     end
+    m_wd_data[`THB_XWD_POISON_MSB:`THB_XWD_POISON_LSB] =
+        m_wd_data[`THB_XWD_POISON_MSB:`THB_XWD_POISON_LSB] | {`THB_POISON_W{fatal}};
   end
 
   always @(*) begin
@@ -249,5 +294,63 @@ module thb_xbar_req_slice (
       beat_reg <= beat_next;
     end
   end
+
+  // ===========================================================================
+  // Error records
+  // ===========================================================================
+
+  reg  [CLUSTERS*SLOT_W-1:0] slot_reg;
+  reg                        granted_single;
+  reg  [         SLOT_W-1:0] discard_slot;
+  reg  [      CLUSTER_W-1:0] discard_cluster;
+  wire [         ADDR_W-1:0] granted_line;
+  wire [          ROW_W-1:0] discard_row;
+
+  // Queue slot of each head, for the record's row
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_reg <= {(CLUSTERS * SLOT_W) {1'b0}};
+    end else begin
+      for (i = 0; i < CLUSTERS; i = i + 1) begin
+        if (req_pop[i]) begin
+          slot_reg[i*SLOT_W+:SLOT_W] <= slot_reg[i*SLOT_W+:SLOT_W] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+    granted_single  = 1'b0;
+    discard_slot    = {SLOT_W{1'b0}};
+    discard_cluster = {CLUSTER_W{1'b0}};
+    for (i = 0; i < CLUSTERS; i = i + 1) begin
+      granted_single = granted_single || (req_grant[i] && head_single[i]);
+      if (discard[i]) begin
+        discard_slot    = slot_reg[i*SLOT_W+:SLOT_W];
+        discard_cluster = i[CLUSTER_W-1:0];
+      end
+    end
+  end
+
+  assign granted_line = {
+    m_req_data[`THB_XREQ_ADDR_MSB:`THB_XREQ_ADDR_LSB+LINE_LSB], {LINE_LSB{1'b0}}
+  };
+  assign discard_row = {SLICE_INDEX, discard_cluster, discard_slot};
+
+  // Corrected request, with its line address
+  assign m_evt_valid[0] = req_accept && granted_single;
+  assign m_evt_data[0+:EVT_W] = {
+    `THB_TRAM_XBAR_REQ, granted_line, `THB_EVT_TRANSIT, `THB_EVT_SEV_CORRECTED
+  };
+
+  // Dropped request, with its queue row
+  assign m_evt_valid[1] = |discard;
+  assign m_evt_data[EVT_W+:EVT_W] = {
+    `THB_TRAM_XBAR_REQ,
+    {(ADDR_W - ROW_W) {1'b0}},
+    discard_row,
+    `THB_EVT_FATAL,
+    `THB_EVT_SEV_UNCORRECTED
+  };
 
 endmodule

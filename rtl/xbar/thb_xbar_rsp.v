@@ -6,11 +6,16 @@
 `include "thb_defs.vh"
 
 module thb_xbar_rsp #(
-    parameter WIDTH    = `THB_XRSP_W,
-    parameter DEPTH    = `THB_XRSP_QDEPTH,
-    parameter PACKET   = 1,
-    parameter LAST_BIT = `THB_XRSP_LAST,
-    parameter USE_RAM  = 1
+    parameter WIDTH           = `THB_XRSP_W,
+    parameter DEPTH           = `THB_XRSP_QDEPTH,
+    parameter PACKET          = 1,
+    parameter LAST_BIT        = `THB_XRSP_LAST,
+    parameter USE_RAM         = 1,
+    // Codes: 64-bit payload words at the bottom, then one control code word
+    parameter PAYLOAD_WORDS   = 8,
+    parameter CONTROL_CHECK_W = 6,
+    parameter ERROR_BIT       = `THB_XRSP_ERR,
+    parameter RAM_ID          = `THB_TRAM_XBAR_RSP
 ) (
     input  wire                                         clk,
     input  wire                                         rst_n,
@@ -24,7 +29,11 @@ module thb_xbar_rsp #(
     input  wire [                `THB_NUM_CLUSTERS-1:0] m_ready,
     output wire [          `THB_NUM_CLUSTERS*WIDTH-1:0] m_data,
     // Allocation, observed by the checker
-    output wire [`THB_NUM_SLICES*`THB_NUM_CLUSTERS-1:0] match
+    output wire [`THB_NUM_SLICES*`THB_NUM_CLUSTERS-1:0] match,
+    // Errors: one record per slice, and every beat marked after a fatal one
+    input  wire                                         fatal,
+    output wire [                  `THB_NUM_SLICES-1:0] m_evt_valid,
+    output wire [       `THB_NUM_SLICES*`THB_EVT_W-1:0] m_evt_data
 );
 
   localparam SLICES = `THB_NUM_SLICES;
@@ -32,11 +41,31 @@ module thb_xbar_rsp #(
   localparam CLUSTER_W = `THB_CLUSTER_W;
   localparam PAIRS = SLICES * CLUSTERS;
   localparam OUT_DEPTH = 2;
+  localparam EVT_W = `THB_EVT_W;
+  localparam ADDR_W = `THB_ADDR_W;
+  localparam SLOT_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam ROW_W = `THB_SLICE_W + CLUSTER_W + SLOT_W;
+  localparam CODED_W = WIDTH + CONTROL_CHECK_W;
 
   wire [      PAIRS-1:0] head_valid;
   wire [      PAIRS-1:0] head_last;
+  wire [      PAIRS-1:0] head_lost;
   wire [PAIRS*WIDTH-1:0] head_data;
   wire [   CLUSTERS-1:0] room;
+
+  // Error record of a transit RAM
+  function [EVT_W-1:0] record_of;
+    input payload;
+    input control;
+    input [ROW_W-1:0] row;
+    begin
+      record_of = {EVT_W{1'b0}};
+      record_of[`THB_EVT_SEV] = payload || control;
+      record_of[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] = control ? `THB_EVT_FATAL : `THB_EVT_TRANSIT;
+      record_of[`THB_EVT_ADDR_LSB+:ADDR_W] = {{(ADDR_W - ROW_W) {1'b0}}, row};
+      record_of[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] = RAM_ID;
+    end
+  endfunction
 
   // ===========================================================================
   // Virtual output queues, one per slice and cluster
@@ -48,52 +77,144 @@ module thb_xbar_rsp #(
   genvar c;
   generate
     for (s = 0; s < SLICES; s = s + 1) begin : gen_voq_slice
+      localparam [`THB_SLICE_W-1:0] SLICE_INDEX = s;
+
       if (USE_RAM != 0) begin : gen_ram
+        wire                        corrected;
+        wire                        payload;
+        wire                        control;
+        wire [CLUSTER_W+SLOT_W-1:0] row;
+
         thb_xbar_shared_queue #(
-            .WIDTH  (WIDTH),
-            .QUEUES (CLUSTERS),
-            .DEPTH  (DEPTH),
-            .ONE_POP(1)
+            .WIDTH          (WIDTH),
+            .QUEUES         (CLUSTERS),
+            .DEPTH          (DEPTH),
+            .ONE_POP        (1),
+            .PAYLOAD_WORDS  (PAYLOAD_WORDS),
+            .CONTROL_CHECK_W(CONTROL_CHECK_W),
+            .MARK_LSB       (ERROR_BIT),
+            .MARK_W         (1)
         ) u_voq (
-            .clk       (clk),
-            .rst_n     (rst_n),
-            .s_valid   (s_valid[s]),
-            .s_queue   (s_cluster[s*CLUSTER_W+:CLUSTER_W]),
-            .s_data    (s_data[s*WIDTH+:WIDTH]),
-            .pop       (match[s*CLUSTERS+:CLUSTERS]),
-            .head_valid(head_valid[s*CLUSTERS+:CLUSTERS]),
-            .head_data (head_data[s*CLUSTERS*WIDTH+:CLUSTERS*WIDTH])
+            .clk          (clk),
+            .rst_n        (rst_n),
+            .s_valid      (s_valid[s]),
+            .s_queue      (s_cluster[s*CLUSTER_W+:CLUSTER_W]),
+            .s_data       (s_data[s*WIDTH+:WIDTH]),
+            .pop          (match[s*CLUSTERS+:CLUSTERS]),
+            .head_valid   (head_valid[s*CLUSTERS+:CLUSTERS]),
+            .head_data    (head_data[s*CLUSTERS*WIDTH+:CLUSTERS*WIDTH]),
+            .head_lost    (head_lost[s*CLUSTERS+:CLUSTERS]),
+            .ecc_corrected(corrected),
+            .ecc_payload  (payload),
+            .ecc_control  (control),
+            .ecc_row      (row)
         );
+
+        assign m_evt_valid[s] = corrected || payload || control;
+        assign m_evt_data[s*EVT_W+:EVT_W] = record_of(payload, control, {SLICE_INDEX, row});
       end else begin : gen_flop
+        // Every word is coded as a whole at the slice port and checked at
+        // the head of its queue
+        wire    [        CODED_W-1:0] coded;
+        wire    [       CLUSTERS-1:0] single;
+        wire    [       CLUSTERS-1:0] double;
+        reg     [CLUSTERS*SLOT_W-1:0] slot_reg;
+        reg                           taken_single;
+        reg                           taken_double;
+        reg     [      CLUSTER_W-1:0] taken_cluster;
+        reg     [         SLOT_W-1:0] taken_slot;
+        integer                       k;
+
+        assign coded[0+:WIDTH] = s_data[s*WIDTH+:WIDTH];
+
+        thb_secded_enc #(
+            .DATA_W (WIDTH),
+            .CHECK_W(CONTROL_CHECK_W)
+        ) u_enc (
+            .data (s_data[s*WIDTH+:WIDTH]),
+            .check(coded[WIDTH+:CONTROL_CHECK_W])
+        );
+
         for (c = 0; c < CLUSTERS; c = c + 1) begin : gen_voq_cluster
           localparam Q = s * CLUSTERS + c;
-          wire push;
+          wire               push;
+          wire [CODED_W-1:0] head;
 
           assign push = s_valid[s] && (s_cluster[s*CLUSTER_W+:CLUSTER_W] == c);
 
           /* verilator lint_off PINCONNECTEMPTY */
           // Credits bound the occupancy, so ready and count are not needed
           thb_fifo #(
-              .WIDTH(WIDTH),
+              .WIDTH(CODED_W),
               .DEPTH(DEPTH)
           ) u_voq (
               .clk    (clk),
               .rst_n  (rst_n),
               .s_valid(push),
               .s_ready(),
-              .s_data (s_data[s*WIDTH+:WIDTH]),
+              .s_data (coded),
               .m_valid(head_valid[Q]),
               .m_ready(match[Q]),
-              .m_data (head_data[Q*WIDTH+:WIDTH]),
+              .m_data (head),
               .count  ()
           );
+
+          thb_secded_dec #(
+              .DATA_W (WIDTH),
+              .CHECK_W(CONTROL_CHECK_W)
+          ) u_dec (
+              .data      (head[0+:WIDTH]),
+              .check     (head[WIDTH+:CONTROL_CHECK_W]),
+              .data_out  (head_data[Q*WIDTH+:WIDTH]),
+              .check_out (),
+              .syndrome  (),
+              .err_single(single[c]),
+              .err_double(double[c])
+          );
           /* verilator lint_on PINCONNECTEMPTY */
+
+          assign head_lost[Q] = double[c];
         end
+
+        // Queue slot of each head, for the record's row
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            slot_reg <= {(CLUSTERS * SLOT_W) {1'b0}};
+          end else begin
+            for (k = 0; k < CLUSTERS; k = k + 1) begin
+              if (match[s*CLUSTERS+k]) begin
+                slot_reg[k*SLOT_W+:SLOT_W] <= slot_reg[k*SLOT_W+:SLOT_W] + 1'b1;
+              end
+            end
+          end
+        end
+
+        // The head taken by the allocator in this cycle
+        always @(*) begin
+          taken_single  = 1'b0;
+          taken_double  = 1'b0;
+          taken_cluster = {CLUSTER_W{1'b0}};
+          taken_slot    = {SLOT_W{1'b0}};
+          for (k = 0; k < CLUSTERS; k = k + 1) begin
+            if (match[s*CLUSTERS+k]) begin
+              taken_single  = single[k];
+              taken_double  = double[k];
+              taken_cluster = k[CLUSTER_W-1:0];
+              taken_slot    = slot_reg[k*SLOT_W+:SLOT_W];
+            end
+          end
+        end
+
+        assign m_evt_valid[s] = taken_single || taken_double;
+        assign m_evt_data[s*EVT_W+:EVT_W] = record_of(
+            1'b0, taken_double, {SLICE_INDEX, taken_cluster, taken_slot}
+        );
       end
 
+      // A beat that lost its control fields closes any packet it was in
       for (c = 0; c < CLUSTERS; c = c + 1) begin : gen_last
         localparam Q = s * CLUSTERS + c;
-        assign head_last[Q] = (PACKET != 0) ? head_data[Q*WIDTH+LAST_BIT] : 1'b1;
+        assign head_last[Q] = (PACKET != 0) ? (head_data[Q*WIDTH+LAST_BIT] || head_lost[Q]) : 1'b1;
       end
     end
   endgenerate
@@ -116,7 +237,9 @@ module thb_xbar_rsp #(
   // ===========================================================================
 
   // Room is the registered not-full flag of a two-entry stage, so the
-  // cluster's ready never reaches the allocator.
+  // cluster's ready never reaches the allocator. A beat that lost its control
+  // fields cannot be delivered and is dropped here, its credit returned.
+  // After a fatal error every beat leaves with its error bit set.
   generate
     for (c = 0; c < CLUSTERS; c = c + 1) begin : gen_out
       reg     [WIDTH-1:0] beat;
@@ -129,8 +252,9 @@ module thb_xbar_rsp #(
         push = 1'b0;
         for (k = 0; k < SLICES; k = k + 1) begin
           beat = beat | ({WIDTH{match[k*CLUSTERS+c]}} & head_data[(k*CLUSTERS+c)*WIDTH+:WIDTH]);
-          push = push | match[k*CLUSTERS+c];
+          push = push | (match[k*CLUSTERS+c] && !head_lost[k*CLUSTERS+c]);
         end
+        beat[ERROR_BIT] = beat[ERROR_BIT] || fatal;
       end
 
       /* verilator lint_off PINCONNECTEMPTY */

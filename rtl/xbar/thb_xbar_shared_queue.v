@@ -3,6 +3,8 @@
 // Credited queues sharing one RAM with head registers
 // =============================================================================
 
+`include "thb_defs.vh"
+
 module thb_xbar_shared_queue #(
     parameter WIDTH   = 524,
     parameter QUEUES  = 8,
@@ -11,7 +13,15 @@ module thb_xbar_shared_queue #(
     // Keep the read port with a queue until it reads a word with this bit set
     parameter HOLD    = 0,
     parameter LAST_BIT = 0,
-    parameter QUEUE_W = (QUEUES > 1) ? $clog2(QUEUES) : 1
+    // 64-bit payload words at the bottom of the word, each with its own code;
+    // the bits above them form one control code word
+    parameter PAYLOAD_WORDS = 8,
+    parameter CONTROL_CHECK_W = 8,
+    // Bits set on a damaged payload word, spread evenly over the words
+    parameter MARK_LSB = 512,
+    parameter MARK_W = 1,
+    parameter QUEUE_W = (QUEUES > 1) ? $clog2(QUEUES) : 1,
+    parameter ADDR_W = QUEUE_W + ((DEPTH > 1) ? $clog2(DEPTH) : 1)
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -22,18 +32,33 @@ module thb_xbar_shared_queue #(
     // Heads
     input  wire [      QUEUES-1:0] pop,
     output wire [      QUEUES-1:0] head_valid,
-    output wire [QUEUES*WIDTH-1:0] head_data
+    output wire [QUEUES*WIDTH-1:0] head_data,
+    // The control fields of the head were lost
+    output wire [      QUEUES-1:0] head_lost,
+    // Code check of the word read in the previous cycle
+    output wire                    ecc_corrected,
+    output wire                    ecc_payload,
+    output wire                    ecc_control,
+    output wire [      ADDR_W-1:0] ecc_row
 );
 
   localparam SLOT_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam STORED_W = SLOT_W + 1;
-  localparam ADDR_W = QUEUE_W + SLOT_W;
   localparam RAM_DEPTH = QUEUES * (1 << SLOT_W);
+  localparam WORD_W = 64;
+  localparam WORD_CHECK_W = `THB_ECC64_CHECK_W;
+  localparam PAYLOAD_W = PAYLOAD_WORDS * WORD_W;
+  localparam CONTROL_W = WIDTH - PAYLOAD_W;
+  localparam CODED_W = WIDTH + PAYLOAD_WORDS * WORD_CHECK_W + CONTROL_CHECK_W;
+  localparam CHECK_LSB = WIDTH;
+  localparam CONTROL_CHECK_LSB = WIDTH + PAYLOAD_WORDS * WORD_CHECK_W;
 
   // Head register per queue, filled by bypass or from the RAM
   reg  [          WIDTH-1:0] stage_reg       [0:QUEUES-1];
   reg  [         QUEUES-1:0] stage_valid_reg;
+  reg  [         QUEUES-1:0] stage_lost_reg;
   reg  [         QUEUES-1:0] fetch_reg;
+  reg  [         ADDR_W-1:0] fetch_addr_reg;
 
   // Partition pointers and fill
   reg  [  QUEUES*SLOT_W-1:0] wr_slot_reg;
@@ -51,7 +76,10 @@ module thb_xbar_shared_queue #(
   wire                       ram_wr_en;
   wire [         ADDR_W-1:0] ram_wr_addr;
   wire [         ADDR_W-1:0] ram_rd_addr;
-  wire [          WIDTH-1:0] ram_rd_data;
+  wire [        CODED_W-1:0] ram_wr_data;
+  wire [        CODED_W-1:0] ram_rd_data;
+  wire [          WIDTH-1:0] read_data;
+  wire                       read_lost;
 
   // ===========================================================================
   // Heads and refill requests
@@ -69,7 +97,8 @@ module thb_xbar_shared_queue #(
       assign head_free[q]              = !head_valid[q] || pop[q];
       assign want_read[q]              = head_free[q] && !stored_empty[q];
       assign bypass[q]                 = push[q] && stored_empty[q] && head_free[q];
-      assign head_data[q*WIDTH+:WIDTH] = fetch_reg[q] ? ram_rd_data : stage_reg[q];
+      assign head_data[q*WIDTH+:WIDTH] = fetch_reg[q] ? read_data : stage_reg[q];
+      assign head_lost[q]              = fetch_reg[q] ? read_lost : stage_lost_reg[q];
     end
   endgenerate
 
@@ -180,7 +209,21 @@ module thb_xbar_shared_queue #(
       if (bypass[i]) begin
         stage_reg[i] <= s_data;
       end else if (fetch_reg[i] && !pop[i]) begin
-        stage_reg[i] <= ram_rd_data;
+        stage_reg[i] <= read_data;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_lost_reg <= {QUEUES{1'b0}};
+    end else begin
+      for (i = 0; i < QUEUES; i = i + 1) begin
+        if (bypass[i]) begin
+          stage_lost_reg[i] <= 1'b0;
+        end else if (fetch_reg[i] && !pop[i]) begin
+          stage_lost_reg[i] <= read_lost;
+        end
       end
     end
   end
@@ -189,9 +232,13 @@ module thb_xbar_shared_queue #(
     if (!rst_n) begin
       stage_valid_reg <= {QUEUES{1'b0}};
       fetch_reg       <= {QUEUES{1'b0}};
+      fetch_addr_reg  <= {ADDR_W{1'b0}};
     end else begin
       stage_valid_reg <= bypass | (stage_valid_reg & ~pop) | (fetch_reg & ~pop);
       fetch_reg       <= read_grant;
+      if (read_valid) begin
+        fetch_addr_reg <= ram_rd_addr;
+      end
     end
   end
 
@@ -222,18 +269,111 @@ module thb_xbar_shared_queue #(
   end
 
   // ===========================================================================
+  // Codes
+  // ===========================================================================
+
+  // Only words that pass through the RAM are coded. The check runs in the
+  // cycle the word is offered as the head, so a refill still takes one cycle.
+  wire [PAYLOAD_WORDS-1:0] word_single;
+  wire [PAYLOAD_WORDS-1:0] word_double;
+  wire [       MARK_W-1:0] word_marks;
+  wire [        WIDTH-1:0] corrected;
+  wire                     control_single;
+  wire                     control_double;
+
+  genvar w;
+  generate
+    for (w = 0; w < PAYLOAD_WORDS; w = w + 1) begin : gen_word
+      /* verilator lint_off PINCONNECTEMPTY */
+      thb_secded_enc #(
+          .DATA_W (WORD_W),
+          .CHECK_W(WORD_CHECK_W)
+      ) u_enc (
+          .data (s_data[w*WORD_W+:WORD_W]),
+          .check(ram_wr_data[CHECK_LSB+w*WORD_CHECK_W+:WORD_CHECK_W])
+      );
+
+      thb_secded_dec #(
+          .DATA_W (WORD_W),
+          .CHECK_W(WORD_CHECK_W)
+      ) u_dec (
+          .data      (ram_rd_data[w*WORD_W+:WORD_W]),
+          .check     (ram_rd_data[CHECK_LSB+w*WORD_CHECK_W+:WORD_CHECK_W]),
+          .data_out  (corrected[w*WORD_W+:WORD_W]),
+          .check_out (),
+          .syndrome  (),
+          .err_single(word_single[w]),
+          .err_double(word_double[w])
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
+
+    // Mark bit of each damaged word
+    for (w = 0; w < MARK_W; w = w + 1) begin : gen_mark
+      localparam FIRST = w * PAYLOAD_WORDS / MARK_W;
+      localparam COUNT = PAYLOAD_WORDS / MARK_W;
+      assign word_marks[w] = |word_double[FIRST+:COUNT];
+    end
+  endgenerate
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  thb_secded_enc #(
+      .DATA_W (CONTROL_W),
+      .CHECK_W(CONTROL_CHECK_W)
+  ) u_control_enc (
+      .data (s_data[PAYLOAD_W+:CONTROL_W]),
+      .check(ram_wr_data[CONTROL_CHECK_LSB+:CONTROL_CHECK_W])
+  );
+
+  thb_secded_dec #(
+      .DATA_W (CONTROL_W),
+      .CHECK_W(CONTROL_CHECK_W)
+  ) u_control_dec (
+      .data      (ram_rd_data[PAYLOAD_W+:CONTROL_W]),
+      .check     (ram_rd_data[CONTROL_CHECK_LSB+:CONTROL_CHECK_W]),
+      .data_out  (corrected[PAYLOAD_W+:CONTROL_W]),
+      .check_out (),
+      .syndrome  (),
+      .err_single(control_single),
+      .err_double(control_double)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign ram_wr_data[0+:WIDTH] = s_data;
+
+  // A word whose control fields are lost carries every mark
+  reg [WIDTH-1:0] marked;
+
+  always @(*) begin
+    marked = corrected;
+    if (control_double) begin
+      marked[MARK_LSB+:MARK_W] = {MARK_W{1'b1}};
+    end else begin
+      marked[MARK_LSB+:MARK_W] = corrected[MARK_LSB+:MARK_W] | word_marks;
+    end
+  end
+
+  assign read_data = marked;
+  assign read_lost = control_double;
+
+  assign ecc_corrected = (|fetch_reg) && ((|word_single) || control_single);
+  assign ecc_payload = (|fetch_reg) && (|word_double);
+  assign ecc_control = (|fetch_reg) && control_double;
+  assign ecc_row = fetch_addr_reg;
+
+  // ===========================================================================
   // Storage
   // ===========================================================================
 
   thb_ram_1r1w #(
-      .WIDTH (WIDTH),
+      .WIDTH (CODED_W),
       .DEPTH (RAM_DEPTH),
       .ADDR_W(ADDR_W)
   ) u_ram (
       .clk    (clk),
       .wr_en  (ram_wr_en),
       .wr_addr(ram_wr_addr),
-      .wr_data(s_data),
+      .wr_data(ram_wr_data),
       .rd_en  (read_valid),
       .rd_addr(ram_rd_addr),
       .rd_data(ram_rd_data)

@@ -16,6 +16,7 @@ module tb_xbar;
   localparam int RSP_W = `THB_XRSP_W;
   localparam int ACK_W = `THB_XACK_W;
   localparam int PAIRS = CLUSTERS * SLICES;
+  localparam int EVT_W = `THB_EVT_W;
 
   localparam int REQ_DEPTH = `THB_XREQ_QDEPTH;
   localparam int WD_DEPTH = `THB_XWD_QDEPTH;
@@ -69,6 +70,8 @@ module tb_xbar;
   logic [SLICES*CLUSTER_W-1:0] s_ack_cluster;
   logic [    SLICES*ACK_W-1:0] s_ack_data;
   logic [           PAIRS-1:0] m_ack_credit;
+  logic                        m_evt_valid;
+  logic [               EVT_W-1:0] m_evt_data;
 
   initial begin
     clk = 1'b0;
@@ -107,7 +110,9 @@ module tb_xbar;
       .s_ack_valid  (s_ack_valid),
       .s_ack_cluster(s_ack_cluster),
       .s_ack_data   (s_ack_data),
-      .m_ack_credit (m_ack_credit)
+      .m_ack_credit (m_ack_credit),
+      .m_evt_valid  (m_evt_valid),
+      .m_evt_data   (m_evt_data)
   );
 
   // ===========================================================================
@@ -136,6 +141,16 @@ module tb_xbar;
   bit                      long_writes;
   int                      active_clusters;
   int                      active_slices;
+
+  // Directed error cases
+  bit                      single_beats;
+  bit                      fatal_expected;
+  int                      inject_op;
+  int                      inject_req         [   PAIRS];
+  int                      inject_rsp         [   PAIRS];
+  int                      inject_ack         [   PAIRS];
+  logic        [EVT_W-1:0] records            [$];
+  int                      error_cases_run;
 
   // ===========================================================================
   // Scoreboard state
@@ -285,7 +300,7 @@ module tb_xbar;
     int length;
     q = s * CLUSTERS + c;
     if (rsp_beats_left[q] == 0) begin
-      length = 1 << $urandom_range(2);
+      length = single_beats ? 1 : 1 << $urandom_range(2);
       rsp_beats_left[q] = length;
       rsp_beat_index[q] = 0;
     end
@@ -341,6 +356,11 @@ module tb_xbar;
     end
     for (int s = 0; s < SLICES; s++) exp_mwd[s].delete();
     for (int c = 0; c < CLUSTERS; c++) open_source[c] = -1;
+    for (int q = 0; q < PAIRS; q++) begin
+      inject_req[q] = 0;
+      inject_rsp[q] = 0;
+      inject_ack[q] = 0;
+    end
     for (int s = 0; s < SLICES; s++) slice_target[s] = -1;
   endtask
 
@@ -454,6 +474,7 @@ module tb_xbar;
       if (!(m_wd_valid[s] && m_wd_ready[s])) continue;
       if (exp_mwd[s].size() == 0) fail($sformatf("unexpected write beat at slice %0d", s));
       expected = exp_mwd[s].pop_front();
+      if (fatal_expected) expected[`THB_XWD_POISON_MSB:`THB_XWD_POISON_LSB] = '1;
       if (m_wd_data[s*WD_W+:WD_W] !== expected) begin
         fail($sformatf(
              "write beat at slice %0d: got %h expected %h", s, m_wd_data[s*WD_W+:WD_W], expected));
@@ -476,6 +497,7 @@ module tb_xbar;
       if (exp_rsp[q].size() == 0)
         fail($sformatf("unexpected response beat at cluster %0d from slice %0d", c, s));
       expected = exp_rsp[q].pop_front();
+      if (fatal_expected) expected[`THB_XRSP_ERR] = 1'b1;
       if (beat !== expected) begin
         fail($sformatf("response s%0d c%0d: got %h expected %h", s, c, beat, expected));
       end
@@ -505,6 +527,7 @@ module tb_xbar;
       if (exp_ack[q].size() == 0)
         fail($sformatf("unexpected acknowledgement at cluster %0d from slice %0d", c, s));
       expected = exp_ack[q].pop_front();
+      if (fatal_expected) expected[`THB_XACK_ERR] = 1'b1;
       if (ack !== expected)
         fail($sformatf("acknowledgement s%0d c%0d: got %h expected %h", s, c, ack, expected));
       note_latency("ack", int'(cycle - exp_ack_cycle[q].pop_front()));
@@ -628,6 +651,35 @@ module tb_xbar;
     end
   endtask
 
+  // Packets asked for by the directed error cases, one per port and cycle
+  task automatic drive_injections();
+    for (int c = 0; c < CLUSTERS; c++) begin
+      for (int s = 0; s < SLICES; s++) begin
+        if (inject_req[c*SLICES+s] > 0 && req_credit[c*SLICES+s] > 0) begin
+          send_req(c, s, inject_op);
+          inject_req[c*SLICES+s]--;
+          break;
+        end
+      end
+    end
+    for (int s = 0; s < SLICES; s++) begin
+      for (int c = 0; c < CLUSTERS; c++) begin
+        if (inject_rsp[s*CLUSTERS+c] > 0 && rsp_credit[s*CLUSTERS+c] > 0) begin
+          send_rsp(s, c);
+          inject_rsp[s*CLUSTERS+c]--;
+          break;
+        end
+      end
+      for (int c = 0; c < CLUSTERS; c++) begin
+        if (inject_ack[s*CLUSTERS+c] > 0 && ack_credit[s*CLUSTERS+c] > 0) begin
+          send_ack(s, c);
+          inject_ack[s*CLUSTERS+c]--;
+          break;
+        end
+      end
+    end
+  endtask
+
   // Finish response packets that were started, so no cluster stays held
   task automatic drive_open_packets();
     for (int s = 0; s < SLICES; s++) begin
@@ -698,6 +750,7 @@ module tb_xbar;
       end else if (generating) begin
         drive_traffic();
       end else begin
+        drive_injections();
         drive_owed_beats();
         drive_open_packets();
       end
@@ -796,6 +849,262 @@ module tb_xbar;
     measuring = 1'b0;
   endtask
 
+  // ===========================================================================
+  // Directed error cases
+  // ===========================================================================
+
+`define XBAR_PATH u_dut
+`include "thb_xbar_backdoor.svh"
+
+  // Records as the crossbar sends them
+  always @(posedge clk) begin
+    if (rst_n && m_evt_valid) records.push_back(m_evt_data);
+  end
+
+  // Record of the interface datasheet's layout
+  function automatic logic [EVT_W-1:0] record_of(bit uncorrected, logic [3:0] src,
+                                                 logic [39:0] addr, logic [7:0] ram);
+    return {ram, addr, src, uncorrected};
+  endfunction
+
+  task automatic case_reset();
+    reset_cycles = 3;
+    first_access = 1'b0;
+    wait (rst_n === 1'b0);
+    wait (rst_n === 1'b1);
+    wait_cycles(4);
+    fatal_expected = 1'b0;
+    single_beats   = 1'b1;
+    records.delete();
+  endtask
+
+  task automatic expect_records(string label, logic [EVT_W-1:0] expected);
+    if (records.size() != 1) begin
+      foreach (records[i]) $display("  record %0d: %h", i, records[i]);
+      fail($sformatf("%s: %0d records, expected one", label, records.size()));
+    end
+    if (records[0] !== expected) begin
+      fail($sformatf("%s: record %h, expected %h", label, records[0], expected));
+    end
+    $display("ERROR CASE %s: packet as expected, one record sev %0d source %0d row or line %h",
+             label, expected[`THB_EVT_SEV], expected[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB],
+             expected[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB]);
+    records.delete();
+    error_cases_run++;
+  endtask
+
+  // After a fatal record every later packet must leave marked with an error
+  task automatic expect_marked_after_fatal(string label, int c, int s);
+    fatal_expected = 1'b1;
+    inject_op = 3;
+    inject_req[c*SLICES+s] = 1;
+    inject_rsp[s*CLUSTERS+c] = 1;
+    inject_ack[s*CLUSTERS+c] = 1;
+    wait_cycles(12);
+    drain({label, ", marked packets after the fatal record"});
+    if (records.size() != 0) fail($sformatf("%s: records after the fatal one", label));
+  endtask
+
+  // Kind 0 single-bit data, 1 single-bit control, 2 double-bit payload,
+  // 3 double-bit control
+  task automatic wd_case(int kind);
+    int c = 2;
+    int s = 1;
+    int q = c * SLICES + s;
+    int word;
+    int bit_a;
+    int bit_b;
+    string label;
+    logic [WD_W-1:0] beat;
+    case_reset();
+    set_knobs(0, 100, 0);
+    inject_op = 3;
+    inject_req[q] = 3;
+    wait_cycles(16);
+    word = xbar_wd_newest(c, s);
+    if (word < 0 || wd_sent[q].size() != 3) fail("write-data case: third beat not in the RAM");
+    beat = wd_sent[q][2];
+    case (kind)
+      0: begin
+        label = "write data, single-bit data";
+        xbar_wd_flip(c, word, 300);
+      end
+      1: begin
+        label = "write data, single-bit control";
+        xbar_wd_flip(c, word, `THB_XWD_MASK_LSB + 9);
+      end
+      2: begin
+        label = "write data, double-bit payload";
+        bit_a = 64 * 5 + 3;
+        bit_b = 64 * 5 + 40;
+        xbar_wd_flip(c, word, bit_a);
+        xbar_wd_flip(c, word, bit_b);
+        beat[bit_a] = ~beat[bit_a];
+        beat[bit_b] = ~beat[bit_b];
+        beat[`THB_XWD_POISON_LSB+5] = 1'b1;
+      end
+      default: begin
+        label = "write data, double-bit control";
+        bit_a = `THB_XWD_MASK_LSB + 2;
+        bit_b = `THB_XWD_MASK_LSB + 50;
+        xbar_wd_flip(c, word, bit_a);
+        xbar_wd_flip(c, word, bit_b);
+        beat[bit_a] = ~beat[bit_a];
+        beat[bit_b] = ~beat[bit_b];
+        beat[`THB_XWD_POISON_MSB:`THB_XWD_POISON_LSB] = '1;
+      end
+    endcase
+    wd_sent[q][2] = beat;
+    p_admit = 100;
+    drain(label);
+    expect_records(label, record_of(kind >= 2, (kind == 3) ? `THB_EVT_FATAL : `THB_EVT_TRANSIT,
+                                    (40'(c) << 5) | 40'(word), `THB_TRAM_XBAR_WDATA));
+    if (kind == 3) expect_marked_after_fatal(label, c, s);
+  endtask
+
+  task automatic rsp_case(int kind);
+    int s = 2;
+    int c = 5;
+    int q = s * CLUSTERS + c;
+    int word;
+    int bit_a;
+    int bit_b;
+    int last;
+    string label;
+    logic [RSP_W-1:0] beat;
+    case_reset();
+    set_knobs(0, 100, 100);
+    p_rsp_ready = 0;
+    inject_rsp[q] = 6;
+    wait_cycles(16);
+    word = xbar_rsp_newest(s, c);
+    last = exp_rsp[q].size() - 1;
+    if (word < 0 || last < 0) fail("response case: last beat not in the RAM");
+    beat = exp_rsp[q][last];
+    case (kind)
+      0: begin
+        label = "response data, single-bit data";
+        xbar_rsp_flip(s, word, 200);
+      end
+      1: begin
+        label = "response data, single-bit control";
+        xbar_rsp_flip(s, word, `THB_XRSP_INDEX_LSB + 1);
+      end
+      2: begin
+        label = "response data, double-bit payload";
+        bit_a = 64 * 2 + 7;
+        bit_b = 64 * 2 + 8;
+        xbar_rsp_flip(s, word, bit_a);
+        xbar_rsp_flip(s, word, bit_b);
+        beat[bit_a] = ~beat[bit_a];
+        beat[bit_b] = ~beat[bit_b];
+        beat[`THB_XRSP_ERR] = 1'b1;
+        exp_rsp[q][last] = beat;
+      end
+      default: begin
+        // The beat cannot be delivered, so it is dropped and its credit returned
+        label = "response data, double-bit control";
+        xbar_rsp_flip(s, word, `THB_XRSP_LAST);
+        xbar_rsp_flip(s, word, `THB_XRSP_UNIT);
+        exp_rsp[q].delete(last);
+        exp_rsp_cycle[q].delete(last);
+      end
+    endcase
+    p_rsp_ready = 100;
+    drain(label);
+    expect_records(label, record_of(kind >= 2, (kind == 3) ? `THB_EVT_FATAL : `THB_EVT_TRANSIT,
+                                    (40'(s) << 6) | 40'(word), `THB_TRAM_XBAR_RSP));
+    if (kind == 3) expect_marked_after_fatal(label, c, s);
+  endtask
+
+  // Kind 0 single-bit, 1 double-bit; every request field is a control field
+  task automatic req_case(int kind);
+    int c = 3;
+    int s = 2;
+    int q = c * SLICES + s;
+    int slot;
+    int last;
+    string label;
+    logic [REQ_W-1:0] packet;
+    logic [39:0] line;
+    case_reset();
+    set_knobs(0, 100, 0);
+    inject_op = 0;
+    inject_req[q] = 3;
+    wait_cycles(12);
+    slot = xbar_req_newest(c, s);
+    last = exp_req[q].size() - 1;
+    if (slot < 0 || last != 2) fail("request case: third request not queued");
+    packet = exp_req[q][last];
+    line = {packet[`THB_XREQ_ADDR_MSB:`THB_XREQ_ADDR_LSB+7], 7'h00};
+    // The queue's own checker compares the stored word with what was pushed,
+    // and Verilator switches assertions off only as a whole
+    $assertoff;
+    if (kind == 0) begin
+      label = "request, single-bit";
+      xbar_req_flip(c, s, slot, `THB_XREQ_ADDR_LSB + 20);
+    end else begin
+      // The request cannot be identified, so it is dropped at the head
+      label = "request, double-bit";
+      xbar_req_flip(c, s, slot, `THB_XREQ_INDEX_LSB);
+      xbar_req_flip(c, s, slot, REQ_W + 2);
+      exp_req[q].delete(last);
+      exp_req_cycle[q].delete(last);
+    end
+    p_admit = 100;
+    drain(label);
+    $asserton;
+    expect_records(label, (kind == 0) ?
+                   record_of(1'b0, `THB_EVT_TRANSIT, line, `THB_TRAM_XBAR_REQ) :
+                   record_of(1'b1, `THB_EVT_FATAL, (40'(s) << 5) | (40'(c) << 2) | 40'(slot),
+                             `THB_TRAM_XBAR_REQ));
+    if (kind == 1) expect_marked_after_fatal(label, c, s);
+  endtask
+
+  task automatic ack_case(int kind);
+    int s = 1;
+    int c = 6;
+    int q = s * CLUSTERS + c;
+    int slot;
+    int last;
+    string label;
+    case_reset();
+    set_knobs(0, 100, 100);
+    p_ack_ready = 0;
+    inject_ack[q] = 5;
+    wait_cycles(12);
+    slot = xbar_ack_newest(s, c);
+    last = exp_ack[q].size() - 1;
+    if (slot < 0 || last != 4) fail("acknowledgement case: fifth acknowledgement not queued");
+    $assertoff;
+    if (kind == 0) begin
+      label = "acknowledgement, single-bit";
+      xbar_ack_flip(s, c, slot, `THB_XACK_UNIT);
+    end else begin
+      label = "acknowledgement, double-bit";
+      xbar_ack_flip(s, c, slot, `THB_XACK_ERR);
+      xbar_ack_flip(s, c, slot, `THB_XACK_INDEX_MSB);
+      exp_ack[q].delete(last);
+      exp_ack_cycle[q].delete(last);
+    end
+    p_ack_ready = 100;
+    drain(label);
+    $asserton;
+    expect_records(label, record_of(kind == 1, (kind == 1) ? `THB_EVT_FATAL : `THB_EVT_TRANSIT,
+                                    (40'(s) << 5) | (40'(c) << 2) | 40'(slot), `THB_TRAM_XBAR_ACK));
+    if (kind == 1) expect_marked_after_fatal(label, c, s);
+  endtask
+
+  task automatic error_cases();
+    for (int kind = 0; kind < 4; kind++) wd_case(kind);
+    for (int kind = 0; kind < 4; kind++) rsp_case(kind);
+    for (int kind = 0; kind < 2; kind++) req_case(kind);
+    for (int kind = 0; kind < 2; kind++) ack_case(kind);
+    case_reset();
+    single_beats = 1'b0;
+    $display("ERROR CASES: %0d passed", error_cases_run);
+  endtask
+
   int seed;
 
   initial begin
@@ -809,6 +1118,10 @@ module tb_xbar;
     whole_packets   = 1'b0;
     reads_only      = 1'b0;
     long_writes     = 1'b0;
+    single_beats    = 1'b0;
+    fatal_expected  = 1'b0;
+    inject_op       = 0;
+    error_cases_run = 0;
     active_clusters = CLUSTERS;
     active_slices   = SLICES;
     req_lat_min     = 1000;
@@ -969,6 +1282,8 @@ module tb_xbar;
     for (int s = 0; s < 2; s++) begin
       check_rate("write beats, two clusters to two slices", s, beats_delivered[s], 1'b0);
     end
+
+    error_cases();
 
     $display("TRAFFIC requests %0d write beats %0d response beats %0d acknowledgements %0d",
              count_req, count_wd, count_rsp, count_ack);

@@ -1,3 +1,4 @@
++incdir+dv/common
 -f rtl/xbar.f
 -f dv/checkers/common.f
 dv/checkers/thb_xbar_chk.sv

@@ -34,7 +34,7 @@ yet built.
 | Shared definitions, interface datasheet, register header | written | review |
 | Common blocks (FIFOs, arbiter, credit counter, SECDED, parity, RAM wrappers) | built | unit tests, lint, elab, mutants |
 | Scope protocol model, L2 tag pipeline model | checked, no error; planted faults caught | `make model` |
-| Crossbar `thb_xbar` | built | unit test, lint, elab, mutants |
+| Crossbar `thb_xbar`, with SECDED on every queue word and an error record port | built | unit test with directed error cases, lint, elab, mutants |
 | L2 data array `thb_l2_data`, scrubber `thb_l2_scrub` | built | unit tests, slice test, lint, elab, mutants |
 | L1 data cache `thb_l1` with scope and fence unit `thb_scope` | built | unit test with the scope-model cases, lint, elab, mutants |
 | L2 slice: tag pipeline `thb_l2_tag`, trackers `thb_l2_trk`, managed way pairs, compressed fills and evictions, slice `thb_l2_slice` with atomics `thb_l2_slice_amo`, maintenance and scrubber `thb_l2_slice_maint`, quarantine `thb_l2_quar` and `thb_l2_qgate`, error event queue `thb_l2_evq`, double-bit tag actions, poison from raw fills, quarantine checks of writes and atomics, refetch of clean sectors with a double-bit word, decompress in place | built | slice test with the tag-model cases, unit tests of the queue and the table, lint, elab, mutants |
@@ -43,7 +43,7 @@ yet built.
 | L2 atomic unit `thb_l2_atomic` | built | unit test, lint, elab, mutants |
 | Maintenance engine `thb_l2_maint` | built | unit test, slice test, lint, elab, mutants |
 | Depth compressor `thb_zcomp`, decompressor `thb_zdecomp` | built | reference-codec tests, round trip, slice test, lint, elab, mutants |
-| RAS unit `thb_ras` | built | unit test, lint, elab, mutants |
+| RAS unit `thb_ras`, with the crossbar as its thirteenth event source and source group 7 | built | unit test, lint, elab, mutants |
 | Top level `thb_top` | built | top-level test `top` (runs below), lint, elab |
 | Reference model, cluster, back-end, AXI memory and APB models | written | model self-test `ref_model`, top-level test |
 
@@ -83,7 +83,7 @@ Each figure below was printed by the named test, run by `make test`.
 | Aggregate L2 hit bandwidth, eight clusters streaming reads across the slices | at least 230.4 bytes a cycle (90% of 256) | 244.9 | `top.targets` |
 | L1 hit, acceptance to response, at the cluster port of the L1 | at most 8 cycles | 6 | `l1` |
 | Crossbar latency, request and response, idle | at most 2 cycles each way | 2 and 2 | `xbar` |
-| Response beats per slice per cycle, every queue busy | at least 90% | 99.86% to 99.92% | `xbar` |
+| Response beats per slice per cycle, every queue busy | at least 90% | 99.85% to 99.92% (seeds 1, 2, 3, 11, 4242) | `xbar` |
 | L2 data array read bandwidth, hit stream | 64 bytes a cycle | 64.00 | `l2_data` |
 | L2 data array read latency | 4 cycles (plan) | 4 | `l2_data` |
 | L2 slice hit bandwidth, eight clusters streaming 64-byte reads | 64 bytes a cycle | 64.0 | `l2_slice` |
@@ -130,6 +130,10 @@ runs are given in `doc/implementation.rst`.
 | `thb_l1` | 8 | 316,733 | 93 | +357 ps | +364 ps |
 | `thb_l2_slice` | 4 | stopped at 8 GB | stopped | missing | missing |
 | top level, units as black boxes | 1 | 63 | 0 | +1,102 ps | +1,102 ps |
+
+The crossbar and RAS rows were taken before the crossbar queues got their
+SECDED codes and the RAS unit its crossbar event input, and have not been
+taken again since.
 
 The slice has no synthesis result, so the block has no total count and no
 worst slack over every path. The tag pipeline alone misses 2.083 ns by
