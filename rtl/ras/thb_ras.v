@@ -9,54 +9,54 @@ module thb_ras #(
     parameter QUAR_ENTRIES = 16,
     parameter QUAR_ENTRY_W = 35
 ) (
-    input  wire                                                      clk,
-    input  wire                                                      rst_n,
+    input  wire                                                        clk,
+    input  wire                                                        rst_n,
     // APB4
-    input  wire                                                      s_apb_psel,
-    input  wire                                                      s_apb_penable,
-    input  wire                                                      s_apb_pwrite,
-    input  wire [                               `THB_APB_ADDR_W-1:0] s_apb_paddr,
-    input  wire [                               `THB_APB_DATA_W-1:0] s_apb_pwdata,
-    input  wire [                                               3:0] s_apb_pstrb,
+    input  wire                                                        s_apb_psel,
+    input  wire                                                        s_apb_penable,
+    input  wire                                                        s_apb_pwrite,
+    input  wire [                                 `THB_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [                                 `THB_APB_DATA_W-1:0] s_apb_pwdata,
+    input  wire [                                                 3:0] s_apb_pstrb,
     // Protection attributes are ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [                                               2:0] s_apb_pprot,
+    input  wire [                                                 2:0] s_apb_pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                                                      s_apb_pready,
-    output wire [                               `THB_APB_DATA_W-1:0] s_apb_prdata,
-    output wire                                                      s_apb_pslverr,
-    output wire                                                      irq,
+    output wire                                                        s_apb_pready,
+    output wire [                                 `THB_APB_DATA_W-1:0] s_apb_prdata,
+    output wire                                                        s_apb_pslverr,
+    output wire                                                        irq,
     // Configuration
-    output wire [                               `THB_CFG_IDLE_W-1:0] cfg_wcb_idle,
-    output wire [                              `THB_CFG_RETRY_W-1:0] cfg_retry,
-    output wire [                            `THB_CFG_TIMEOUT_W-1:0] cfg_timeout,
-    output wire                                                      cfg_scrub_enable,
-    output wire [                              `THB_CFG_SCRUB_W-1:0] cfg_scrub_interval,
+    output wire [                                 `THB_CFG_IDLE_W-1:0] cfg_wcb_idle,
+    output wire [                                `THB_CFG_RETRY_W-1:0] cfg_retry,
+    output wire [                              `THB_CFG_TIMEOUT_W-1:0] cfg_timeout,
+    output wire                                                        cfg_scrub_enable,
+    output wire [                                `THB_CFG_SCRUB_W-1:0] cfg_scrub_interval,
     // Surface table broadcast
-    output wire                                                      m_surf_wr_valid,
-    output wire [                             `THB_SURF_INDEX_W-1:0] m_surf_wr_index,
-    output wire [                                   `THB_SURF_W-1:0] m_surf_wr_data,
+    output wire                                                        m_surf_wr_valid,
+    output wire [                               `THB_SURF_INDEX_W-1:0] m_surf_wr_index,
+    output wire [                                     `THB_SURF_W-1:0] m_surf_wr_data,
     // Maintenance
-    output wire [                               `THB_NUM_SLICES-1:0] m_maint_valid,
-    input  wire [                               `THB_NUM_SLICES-1:0] s_maint_ready,
-    output wire [                               `THB_MAINT_OP_W-1:0] m_maint_op,
-    output wire [                                   `THB_ADDR_W-1:0] m_maint_start,
-    output wire [                                   `THB_ADDR_W-1:0] m_maint_end,
-    output wire [                             `THB_SURF_INDEX_W-1:0] m_maint_surface,
-    input  wire [                               `THB_NUM_SLICES-1:0] s_maint_done,
-    input  wire [                               `THB_NUM_SLICES-1:0] s_maint_err,
-    // Error events, slices 0 to 3 then clusters 0 to 7
-    input  wire [             `THB_NUM_SLICES+`THB_NUM_CLUSTERS-1:0] s_evt_valid,
-    input  wire [`THB_EVT_W*(`THB_NUM_SLICES+`THB_NUM_CLUSTERS)-1:0] s_evt_data,
+    output wire [                                 `THB_NUM_SLICES-1:0] m_maint_valid,
+    input  wire [                                 `THB_NUM_SLICES-1:0] s_maint_ready,
+    output wire [                                 `THB_MAINT_OP_W-1:0] m_maint_op,
+    output wire [                                     `THB_ADDR_W-1:0] m_maint_start,
+    output wire [                                     `THB_ADDR_W-1:0] m_maint_end,
+    output wire [                               `THB_SURF_INDEX_W-1:0] m_maint_surface,
+    input  wire [                                 `THB_NUM_SLICES-1:0] s_maint_done,
+    input  wire [                                 `THB_NUM_SLICES-1:0] s_maint_err,
+    // Error events, slices 0 to 3, clusters 0 to 7, then the crossbar
+    input  wire [                 `THB_NUM_SLICES+`THB_NUM_CLUSTERS:0] s_evt_valid,
+    input  wire [`THB_EVT_W*(`THB_NUM_SLICES+`THB_NUM_CLUSTERS+1)-1:0] s_evt_data,
     // Quarantine tables of the slices
-    input  wire [                  `THB_NUM_SLICES*QUAR_ENTRIES-1:0] s_quar_valid,
-    input  wire [                               `THB_NUM_SLICES-1:0] s_quar_whole,
-    input  wire [     `THB_NUM_SLICES*QUAR_ENTRIES*QUAR_ENTRY_W-1:0] s_quar_entry,
-    output wire [                               `THB_NUM_SLICES-1:0] m_quar_clear_valid,
-    output wire [                                  QUAR_ENTRIES-1:0] m_quar_clear_entries,
-    output wire                                                      m_quar_clear_whole,
+    input  wire [                    `THB_NUM_SLICES*QUAR_ENTRIES-1:0] s_quar_valid,
+    input  wire [                                 `THB_NUM_SLICES-1:0] s_quar_whole,
+    input  wire [       `THB_NUM_SLICES*QUAR_ENTRIES*QUAR_ENTRY_W-1:0] s_quar_entry,
+    output wire [                                 `THB_NUM_SLICES-1:0] m_quar_clear_valid,
+    output wire [                                    QUAR_ENTRIES-1:0] m_quar_clear_entries,
+    output wire                                                        m_quar_clear_whole,
     // Status
-    input  wire                                                      init_done
+    input  wire                                                        init_done
 );
 
   // ===========================================================================
@@ -68,7 +68,7 @@ module thb_ras #(
   localparam ADDR_W = `THB_ADDR_W;
   localparam SLICES = `THB_NUM_SLICES;
   localparam SLICE_W = `THB_SLICE_W;
-  localparam SOURCES = `THB_NUM_SLICES + `THB_NUM_CLUSTERS;
+  localparam SOURCES = `THB_NUM_SLICES + `THB_NUM_CLUSTERS + 1;
   localparam IDLE_W = `THB_CFG_IDLE_W;
   localparam RETRY_W = `THB_CFG_RETRY_W;
   localparam TIMEOUT_W = `THB_CFG_TIMEOUT_W;
@@ -86,12 +86,13 @@ module thb_ras #(
   localparam QUAR_BLOCK = 1;
   localparam QUAR_ADDR_LSB = 2;
 
-  localparam IRQ_W = 5;
+  localparam IRQ_W = 6;
   localparam IRQ_CORRECTED = 0;
   localparam IRQ_UNCORRECTED = 1;
   localparam IRQ_OVERFLOW = 2;
   localparam IRQ_MAINT_DONE = 3;
   localparam IRQ_QUARANTINE = 4;
+  localparam IRQ_FATAL = 5;
 
   localparam [DATA_W-1:0] ID_VALUE = 32'h5448_4232;
   localparam [DATA_W-1:0] VERSION_VALUE = 32'h0000_0100;
@@ -135,7 +136,7 @@ module thb_ras #(
   localparam [APB_ADDR_W-1:SURF_WINDOW_LSB] SURF_WINDOW = 7'b0001000;
   localparam [2:0] SURF_UNMAPPED = 3'd7;
 
-  // Counters per source group, 0x0340 to 0x0377
+  // Counters per source group, 0x0340 to 0x037F
   localparam COUNT_WINDOW_LSB = 6;
   localparam [APB_ADDR_W-1:COUNT_WINDOW_LSB] COUNT_WINDOW = 10'h00D;
 
@@ -226,6 +227,7 @@ module thb_ras #(
   wire                             corrected_seen;
   wire                             uncorrected_seen;
   wire                             overflow_seen;
+  wire                             fatal_seen;
   wire    [             IRQ_W-1:0] irq_set;
 
   integer                          entry;
@@ -469,6 +471,7 @@ module thb_ras #(
   assign irq_set[IRQ_OVERFLOW] = overflow_seen;
   assign irq_set[IRQ_MAINT_DONE] = complete;
   assign irq_set[IRQ_QUARANTINE] = (s_quar_whole & ~whole_prev_reg) != {SLICES{1'b0}};
+  assign irq_set[IRQ_FATAL] = fatal_seen;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -528,6 +531,7 @@ module thb_ras #(
       .corrected_seen(corrected_seen),
       .uncorrected_seen(uncorrected_seen),
       .overflow_seen(overflow_seen),
+      .fatal_seen(fatal_seen),
       .m_evt_valid(held_evt_valid),
       .m_evt_data(held_evt_data)
   );

@@ -206,6 +206,8 @@ module thb_top (
   wire [           SOURCES-1:0] evt_valid;
   wire [     SOURCES*EVT_W-1:0] evt_data;
   wire [           SOURCES-1:0] unit_init_done;
+  wire                          xbar_evt_valid;
+  wire [             EVT_W-1:0] xbar_evt_data;
   reg                           init_done_reg;
   wire                          client_open;
 
@@ -356,7 +358,9 @@ module thb_top (
       .s_ack_valid  (slice_ack_valid),
       .s_ack_cluster(slice_ack_cluster),
       .s_ack_data   (slice_ack_data),
-      .m_ack_credit (slice_ack_credit)
+      .m_ack_credit (slice_ack_credit),
+      .m_evt_valid  (xbar_evt_valid),
+      .m_evt_data   (xbar_evt_data)
   );
 
   // ===========================================================================
@@ -491,8 +495,8 @@ module thb_top (
       .m_maint_surface     (maint_surface),
       .s_maint_done        (maint_done),
       .s_maint_err         (maint_err),
-      .s_evt_valid         (evt_valid),
-      .s_evt_data          (evt_data),
+      .s_evt_valid         ({xbar_evt_valid, evt_valid}),
+      .s_evt_data          ({xbar_evt_data, evt_data}),
       .s_quar_valid        (quar_valid),
       .s_quar_whole        (quar_whole),
       .s_quar_entry        (quar_entry),
