@@ -120,13 +120,15 @@ The runs below are listed in ``dv/known_failures.txt``.
        read miss pending when its tracker is allocated, before the fetch,
        so the line should be found. On seed 4 of the full run both cases
        found their pending entry and passed, so the time from the read to
-       the allocation varies. The run prints 40 injections checked,
-       0 silent corruptions, 2 false errors, 5 unlogged and 0 hangs.
-   * - ``top.errors``, random metadata tag single-bit
-     - On seed 1 at the CI length on the ``-O0`` build above, a metadata tag
-       single-bit error was corrected but logged with address zero instead
-       of its metadata line, so the injection counted as not logged. The
-       rehearsal's run drew no such injection.
+       the allocation varies. On the build with the staging RAM checks and
+       the barrier error (seed 1, CI length, ``-O1``, 141 s on a loaded
+       host) the run printed 40 injections checked, 0 silent corruptions,
+       3 false errors, 3 unlogged and 0 hangs, and failed 10 checks: the
+       two clean block cases (with three later back-end reads of those
+       blocks answered with an error the model does not allow) and the tag
+       double-bit case on a pending way. Its three metadata tag single-bit injections were each
+       logged under their line, which an earlier ``-O0`` build had logged
+       at address zero (fixed, ``meta`` test case of the tag event line).
    * - ``l2_slice.managed_double``
      - Review finding 9 is not built: the read of the line of a dirty
        managed pair that no client wrote, with a double-bit word, gets an
