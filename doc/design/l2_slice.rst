@@ -1436,7 +1436,12 @@ failed.
        issued behind the write. The flush must end with an error, the
        barrier and the read (with an error response) must complete within
        2,000 cycles, and the memory interface must end the barrier with
-       ``m_bar_err``. A second read must fail without a memory read, and
+       ``m_bar_err``. The entry must retire within ``4 * 64 + 128`` cycles
+       of its allocation (with 100 cycles for the array read) and the
+       barrier be acknowledged within 100 cycles of the retirement. Seeds 1
+       to 3 retire it 253 to 256 cycles after allocation and acknowledge the
+       barrier 4 cycles later. The flush ends about 1,700 cycles after its
+       start, the time of its walk over the 512 sets. A second read must fail without a memory read, and
        after the late response the memory interface must be idle with every
        WBB entry free
    * - Double-bit tag error

@@ -2162,11 +2162,17 @@ module tb_l2_slice;
 
   int mif_bar_done_count = 0;
   int mif_bar_err_count = 0;
+  logic [32:0] retire_watch_line = '1;
+  longint retire_cycle = 0;
 
   always @(posedge clk) begin
     if (rst_n && u_dut.u_mif.m_bar_done) begin
       mif_bar_done_count++;
       if (u_dut.u_mif.m_bar_err) mif_bar_err_count++;
+    end
+    if (rst_n && u_dut.u_mif.m_wdone_valid && u_dut.u_mif.m_wdone_err &&
+        (u_dut.u_mif.m_wdone_addr[39:7] == retire_watch_line)) begin
+      retire_cycle = cycle;
     end
   end
 
@@ -2178,6 +2184,7 @@ module tb_l2_slice;
     logic [39:0] a;
     longint start;
     longint took;
+    longint alloc_cycle;
     int done_before;
     int err_before;
     int ue_before;
@@ -2206,6 +2213,10 @@ module tb_l2_slice;
     while (!(u_dut.u_err.wbb_alloc_valid && (u_dut.u_err.wbb_alloc_addr[39:7] == a[39:7]))) begin
       @(negedge clk);
     end
+    alloc_cycle = cycle;
+    retire_watch_line = a[39:7];
+    retire_cycle = 0;
+    barrier_ack_cycle = 0;
     wait_cycles(4);
     fence(1, `THB_XOP_SYS_BARRIER);
     quar_lines[a[39:7]] = 1'b1;
@@ -2221,6 +2232,20 @@ module tb_l2_slice;
     if (took > STALL / 2) begin
       $fatal(1, "MISMATCH barrier or miss done %0d cycles after the flush, past the timeout", took);
     end
+
+    // The memory interface datasheet bounds the timeout by cfg_timeout ticks
+    // of 64 cycles and one scan of 128 entries from the write's queueing,
+    // which follows the allocation by the array read of the line
+    if ((retire_cycle == 0) || (retire_cycle - alloc_cycle > 4 * 64 + 128 + 100)) begin
+      $fatal(1, "MISMATCH write-back retired %0d cycles after its allocation",
+             retire_cycle - alloc_cycle);
+    end
+    if ((barrier_ack_cycle < retire_cycle) || (barrier_ack_cycle - retire_cycle > 100)) begin
+      $fatal(1, "MISMATCH barrier acknowledged %0d cycles after the retirement",
+             barrier_ack_cycle - retire_cycle);
+    end
+    $display("wb timeout: allocated at %0d, retired at %0d, barrier at %0d, flush done by %0d",
+             alloc_cycle - start, retire_cycle - start, barrier_ack_cycle - start, took);
     if (mif_bar_err_count != bar_err_before + 1) begin
       $fatal(1, "MISMATCH memory interface barrier ended without the write's error");
     end
