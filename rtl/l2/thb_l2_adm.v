@@ -21,6 +21,27 @@ module thb_l2_adm (
     input  wire [       `THB_XWD_W-1:0] s_wd_data,
     input  wire [`THB_NUM_CLUSTERS-1:0] s_rsp_credit,
     input  wire [`THB_NUM_CLUSTERS-1:0] s_ack_credit,
+    // Response room
+    input  wire                         room_release,
+    input  wire [   `THB_CLUSTER_W-1:0] room_cluster,
+    input  wire                         room_two,
+    input  wire [        `THB_RI_W-1:0] fill_cand_room,
+    input  wire [        `THB_RI_W-1:0] line_cand_room,
+    input  wire [        `THB_RI_W-1:0] park_cand_room,
+    output wire                         fill_room_ok,
+    output wire                         line_room_ok,
+    output wire                         park_room_ok,
+    input  wire                         grant_fill,
+    input  wire                         grant_line,
+    input  wire                         grant_park,
+    input  wire                         fwd_claim,
+    input  wire [   `THB_CLUSTER_W-1:0] fwd_cluster,
+    input  wire                         fwd_two,
+    input  wire                         fwd_room,
+    input  wire [`THB_NUM_CLUSTERS-1:0] replay_wait,
+    output wire [`THB_NUM_CLUSTERS-1:0] fwd_room_one,
+    output wire [`THB_NUM_CLUSTERS-1:0] fwd_room_two,
+    output wire [`THB_NUM_CLUSTERS-1:0] fwd_room_four,
     // Slice resources
     input  wire [     `THB_L2_WAIT_W:0] wait_free_count,
     input  wire [   `THB_L2_WAIT_W-1:0] wait_free0,
@@ -74,6 +95,9 @@ module thb_l2_adm (
   localparam [RSP_CREDIT_W-1:0] RSP_FULL = RSP_CREDITS[RSP_CREDIT_W-1:0];
   localparam [ACK_CREDIT_W-1:0] ACK_FULL = ACK_CREDITS[ACK_CREDIT_W-1:0];
   localparam [RSP_CREDIT_W-1:0] LARGEST_RESPONSE = 4;
+  localparam [WAIT_W:0] TWO_WAITS = 2;
+  localparam [RSP_CREDIT_W-1:0] ONE_BEAT = 1;
+  localparam [RSP_CREDIT_W-1:0] TWO_BEATS = 2;
 
   // ===========================================================================
   // Request decode
@@ -137,10 +161,19 @@ module thb_l2_adm (
   endgenerate
 
   // ===========================================================================
-  // Response credits per cluster
+  // Response room per cluster
   // ===========================================================================
 
+  // Room counts the free slots of the cluster's response queue at the
+  // crossbar that no request holds. Admission takes it from the registered
+  // count, so the crossbar sees no late path. Forwarded fill beats then
+  // take what admission left, and tracker replays what both left.
   reg  [CLUSTERS*RSP_CREDIT_W-1:0] rsp_credit_reg;
+  wire [             CLUSTERS-1:0] replay_room_one;
+  wire [             CLUSTERS-1:0] replay_room_two;
+  wire [             CLUSTERS-1:0] replay_room_four;
+  wire                             grant_room;
+  wire [            `THB_RI_W-1:0] grant_info;
   reg  [CLUSTERS*ACK_CREDIT_W-1:0] ack_credit_reg;
   wire [             CLUSTERS-1:0] credit_ok;
 
@@ -152,6 +185,11 @@ module thb_l2_adm (
       wire [ACK_CREDIT_W-1:0] ack_take;
       wire [RSP_CREDIT_W-1:0] rsp_now;
       wire [ACK_CREDIT_W-1:0] ack_now;
+      wire [RSP_CREDIT_W-1:0] after_admit;
+      wire [RSP_CREDIT_W-1:0] claim_here;
+      wire [RSP_CREDIT_W-1:0] fwd_take;
+      wire [RSP_CREDIT_W-1:0] grant_take;
+      wire [RSP_CREDIT_W-1:0] release_here;
 
       assign take_here = accept && (s_req_cluster == c);
       assign rsp_take = (take_here && req_is_read) ? {1'b0, req_beats} :
@@ -159,7 +197,27 @@ module thb_l2_adm (
       assign ack_take = {{(ACK_CREDIT_W - 1) {1'b0}}, take_here && !req_is_read && !req_is_atomic};
       assign rsp_now = rsp_credit_reg[c*RSP_CREDIT_W+:RSP_CREDIT_W];
       assign ack_now = ack_credit_reg[c*ACK_CREDIT_W+:ACK_CREDIT_W];
-      assign credit_ok[c] = (rsp_now >= LARGEST_RESPONSE) && (ack_now != {ACK_CREDIT_W{1'b0}});
+
+      // A replay waiting for room of this cluster goes ahead of its admissions
+      assign credit_ok[c] = (rsp_now >= LARGEST_RESPONSE) && (ack_now != {ACK_CREDIT_W{1'b0}}) &&
+          !replay_wait[c];
+
+      assign after_admit = rsp_now - rsp_take;
+      assign claim_here = (fwd_claim && (fwd_cluster == c)) ?
+          (fwd_two ? TWO_BEATS : ONE_BEAT) : {RSP_CREDIT_W{1'b0}};
+      assign fwd_take = fwd_room ? claim_here : {RSP_CREDIT_W{1'b0}};
+      assign grant_take = (grant_room &&
+          (grant_info[`THB_RI_CLUSTER_MSB:`THB_RI_CLUSTER_LSB] == c)) ?
+          (grant_info[`THB_RI_TWO] ? TWO_BEATS : ONE_BEAT) : {RSP_CREDIT_W{1'b0}};
+      assign release_here = (room_release && (room_cluster == c)) ?
+          (room_two ? TWO_BEATS : ONE_BEAT) : {RSP_CREDIT_W{1'b0}};
+
+      assign fwd_room_one[c] = (after_admit >= ONE_BEAT);
+      assign fwd_room_two[c] = (after_admit >= TWO_BEATS);
+      assign fwd_room_four[c] = (after_admit >= LARGEST_RESPONSE);
+      assign replay_room_one[c] = (after_admit >= claim_here + ONE_BEAT);
+      assign replay_room_two[c] = (after_admit >= claim_here + TWO_BEATS);
+      assign replay_room_four[c] = (after_admit >= claim_here + LARGEST_RESPONSE);
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -167,13 +225,43 @@ module thb_l2_adm (
           ack_credit_reg[c*ACK_CREDIT_W+:ACK_CREDIT_W] <= ACK_FULL;
         end else begin
           rsp_credit_reg[c*RSP_CREDIT_W+:RSP_CREDIT_W] <=
-              rsp_now - rsp_take + {{(RSP_CREDIT_W - 1) {1'b0}}, s_rsp_credit[c]};
+              after_admit - fwd_take - grant_take + release_here +
+              {{(RSP_CREDIT_W - 1) {1'b0}}, s_rsp_credit[c]};
           ack_credit_reg[c*ACK_CREDIT_W+:ACK_CREDIT_W] <=
               ack_now - ack_take + {{(ACK_CREDIT_W - 1) {1'b0}}, s_ack_credit[c]};
         end
       end
     end
   endgenerate
+
+  // Room of the tracker replays
+  // A replayed read or atomic is granted only with room for its part, and
+  // takes it at the grant
+  function room_fits;
+    input [`THB_RI_W-1:0] info;
+    input [CLUSTERS-1:0] one;
+    input [CLUSTERS-1:0] two;
+    input [CLUSTERS-1:0] four;
+    reg [`THB_CLUSTER_W-1:0] cluster;
+    begin
+      cluster = info[`THB_RI_CLUSTER_MSB:`THB_RI_CLUSTER_LSB];
+      room_fits = !info[`THB_RI_NEED] || (info[`THB_RI_FOUR] ? four[cluster] :
+          (info[`THB_RI_TWO] ? two[cluster] : one[cluster]));
+    end
+  endfunction
+
+  assign fill_room_ok = room_fits(
+      fill_cand_room, replay_room_one, replay_room_two, replay_room_four
+  );
+  assign line_room_ok = room_fits(
+      line_cand_room, replay_room_one, replay_room_two, replay_room_four
+  );
+  assign park_room_ok = room_fits(
+      park_cand_room, replay_room_one, replay_room_two, replay_room_four
+  );
+
+  assign grant_info = grant_fill ? fill_cand_room : (grant_line ? line_cand_room : park_cand_room);
+  assign grant_room = (grant_fill || grant_line || grant_park) && grant_info[`THB_RI_NEED];
 
   // ===========================================================================
   // Reservations and admission
@@ -202,7 +290,7 @@ module thb_l2_adm (
   end
 
   assign common_ok = init_done && in_room && land_room &&
-      (wait_free_count >= 7'd2) &&
+      (wait_free_count >= TWO_WAITS) &&
       ({1'b0, trk_free_count} >= need) &&
       ({1'b0, wbb_room} >= need) &&
       ({3'd0, na_room} >= need);
@@ -355,7 +443,8 @@ module thb_l2_adm (
   assign unused_ok = &{
     1'b0,
     s_req_data[`THB_XREQ_AMO_CMP_MSB:`THB_XREQ_AMO_OP_LSB],
-    s_wd_data[`THB_XWD_LAST]
+    s_wd_data[`THB_XWD_LAST],
+    grant_info[`THB_RI_FOUR]
   };
 
 endmodule

@@ -10,8 +10,8 @@
 // Sizes
 // =============================================================================
 
-`define THB_L2_WAITS          64
-`define THB_L2_WAIT_W         6
+`define THB_L2_WAITS          128
+`define THB_L2_WAIT_W         7
 `define THB_L2_NA_ENTRIES     16
 `define THB_L2_DEST_W         16
 `define THB_L2_SETWORD_W      23
@@ -40,8 +40,8 @@
 `define THB_WD_CLUSTER_MSB    58
 `define THB_WD_PART           59
 `define THB_WD_PRIMARY_LSB    60
-`define THB_WD_PRIMARY_MSB    65
-`define THB_WD_W              66
+`define THB_WD_PRIMARY_MSB    66
+`define THB_WD_W              67
 
 // =============================================================================
 // Data macro, decide stage to data engine
@@ -67,25 +67,38 @@
 `define THB_MAC_HALF_LSB      37
 `define THB_MAC_HALF_MSB      38
 `define THB_MAC_ENTRY_LSB     39
-`define THB_MAC_ENTRY_MSB     44
-`define THB_MAC_ERR           45
-`define THB_MAC_ARRAY         46
-`define THB_MAC_WBB           47
-`define THB_MAC_WBB_LSB       48
-`define THB_MAC_WBB_MSB       54
-`define THB_MAC_SECT_LSB      55
-`define THB_MAC_SECT_MSB      58
-`define THB_MAC_START         59
-`define THB_MAC_TRK_LSB       60
-`define THB_MAC_TRK_MSB       66
-`define THB_MAC_EV_MANAGED    67
-`define THB_MAC_AMO           68
+`define THB_MAC_ENTRY_MSB     45
+`define THB_MAC_ERR           46
+`define THB_MAC_ARRAY         47
+`define THB_MAC_WBB           48
+`define THB_MAC_WBB_LSB       49
+`define THB_MAC_WBB_MSB       55
+`define THB_MAC_SECT_LSB      56
+`define THB_MAC_SECT_MSB      59
+`define THB_MAC_START         60
+`define THB_MAC_TRK_LSB       61
+`define THB_MAC_TRK_MSB       67
+`define THB_MAC_EV_MANAGED    68
+`define THB_MAC_AMO           69
 // Read hit whose asked sectors are clean and not managed
-`define THB_MAC_CLEAN         69
+`define THB_MAC_CLEAN         70
 // Read: poisoned sectors among those asked, failing only the beats that hold them
-`define THB_MAC_POIS_LSB      70
-`define THB_MAC_POIS_MSB      73
-`define THB_MAC_W             74
+`define THB_MAC_POIS_LSB      71
+`define THB_MAC_POIS_MSB      74
+`define THB_MAC_W             75
+
+// =============================================================================
+// Response room of a wait entry's part, trackers to the tag arbiter
+// =============================================================================
+
+`define THB_RI_CLUSTER_LSB    0
+`define THB_RI_CLUSTER_MSB    2
+// Two beats: a 128-byte read or a line of a 256-byte read
+`define THB_RI_TWO            3
+// A line of a 256-byte read whose other line is not held yet needs four
+`define THB_RI_FOUR           4
+`define THB_RI_NEED           5
+`define THB_RI_W              6
 
 // =============================================================================
 // Data array destination tag
@@ -96,13 +109,13 @@
 // bit of THB_DEST_EVICT, which only reads carry.
 `define THB_DEST_BLOCK        15
 `define THB_DEST_ENTRY_LSB    0
-`define THB_DEST_ENTRY_MSB    5
-`define THB_DEST_CHUNK_LSB    6
-`define THB_DEST_CHUNK_MSB    7
-`define THB_DEST_ERR          8
-`define THB_DEST_CLEAN        9
+`define THB_DEST_ENTRY_MSB    6
+`define THB_DEST_CHUNK_LSB    7
+`define THB_DEST_CHUNK_MSB    8
+`define THB_DEST_ERR          9
+`define THB_DEST_CLEAN        10
 // Error-only read: the row holds no data of the line, so its check is not logged
-`define THB_DEST_NODATA       10
+`define THB_DEST_NODATA       11
 `define THB_DEST_WBB_LSB      0
 `define THB_DEST_WBB_MSB      6
 `define THB_DEST_LAST         7
@@ -198,17 +211,17 @@
 `define THB_TA_POISON_LSB     53
 `define THB_TA_POISON_MSB     56
 `define THB_TA_ENTRY_LSB      57
-`define THB_TA_ENTRY_MSB      62
-`define THB_TA_WAIT           63
-`define THB_TA_WBB_LSB        64
-`define THB_TA_WBB_MSB        70
-`define THB_TA_PAIR           71
-`define THB_TA_FMT_LSB        72
-`define THB_TA_FMT_MSB        73
-`define THB_TA_CLEAR_LSB      74
-`define THB_TA_CLEAR_MSB      105
-`define THB_TA_BLOCK          106
-`define THB_TA_W              107
+`define THB_TA_ENTRY_MSB      63
+`define THB_TA_WAIT           64
+`define THB_TA_WBB_LSB        65
+`define THB_TA_WBB_MSB        71
+`define THB_TA_PAIR           72
+`define THB_TA_FMT_LSB        73
+`define THB_TA_FMT_MSB        74
+`define THB_TA_CLEAR_LSB      75
+`define THB_TA_CLEAR_MSB      106
+`define THB_TA_BLOCK          107
+`define THB_TA_W              108
 
 // =============================================================================
 // Block to decode, trackers to the decompressor feeder

@@ -9,66 +9,76 @@
 module thb_l2_out #(
     parameter DEST_W = `THB_L2_DEST_W
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
+    input  wire                         clk,
+    input  wire                         rst_n,
     // Array read data
-    input  wire                      s_rd_valid,
-    input  wire [   `THB_BEAT_W-1:0] s_rd_data,
-    input  wire [        DEST_W-1:0] s_rd_dest,
-    input  wire                      s_rd_half,
-    input  wire [ `THB_POISON_W-1:0] s_rd_word_double,
+    input  wire                         s_rd_valid,
+    input  wire [      `THB_BEAT_W-1:0] s_rd_data,
+    input  wire [           DEST_W-1:0] s_rd_dest,
+    input  wire                         s_rd_half,
+    input  wire [    `THB_POISON_W-1:0] s_rd_word_double,
     // Reads to replay for an uncorrectable word in a clean sector
-    output wire                      m_refetch_valid,
-    input  wire                      m_refetch_ready,
-    output wire [`THB_L2_WAIT_W-1:0] m_refetch_entry,
-    output wire [     `THB_WD_W-1:0] m_refetch_desc,
-    output wire                      drop_beat,
-    output wire [ `THB_L2_WAITS-1:0] refetch_entries,
+    output wire                         m_refetch_valid,
+    input  wire                         m_refetch_ready,
+    output wire [   `THB_L2_WAIT_W-1:0] m_refetch_entry,
+    output wire [        `THB_WD_W-1:0] m_refetch_desc,
+    output wire                         drop_beat,
+    output wire [    `THB_L2_WAITS-1:0] refetch_entries,
     // Fill beats of non-allocating reads
-    input  wire                      s_na_valid,
-    output wire                      s_na_ready,
-    input  wire [`THB_L2_WAIT_W-1:0] s_na_entry,
-    input  wire [               1:0] s_na_chunk,
-    input  wire [   `THB_BEAT_W-1:0] s_na_data,
-    input  wire                      s_na_err,
+    input  wire                         s_na_valid,
+    output wire                         s_na_ready,
+    input  wire [   `THB_L2_WAIT_W-1:0] s_na_entry,
+    input  wire [                  1:0] s_na_chunk,
+    input  wire [      `THB_BEAT_W-1:0] s_na_data,
+    input  wire                         s_na_err,
     // Decoded beats of the line asked by a pair fill's first request
-    input  wire                      s_fwd_valid,
-    output wire                      s_fwd_ready,
-    input  wire [`THB_L2_WAIT_W-1:0] s_fwd_entry,
-    input  wire [               1:0] s_fwd_chunk,
-    input  wire [   `THB_BEAT_W-1:0] s_fwd_data,
-    input  wire                      s_fwd_err,
-    input  wire [               1:0] s_fwd_sectors,
-    output wire                      fwd_taken,
+    input  wire                         s_fwd_valid,
+    output wire                         s_fwd_ready,
+    input  wire [   `THB_L2_WAIT_W-1:0] s_fwd_entry,
+    input  wire [                  1:0] s_fwd_chunk,
+    input  wire [      `THB_BEAT_W-1:0] s_fwd_data,
+    input  wire                         s_fwd_err,
+    input  wire [                  1:0] s_fwd_sectors,
+    output wire                         fwd_taken,
+    // Response room of forwarded beats
+    input  wire [`THB_NUM_CLUSTERS-1:0] fwd_room_one,
+    input  wire [`THB_NUM_CLUSTERS-1:0] fwd_room_two,
+    input  wire [`THB_NUM_CLUSTERS-1:0] fwd_room_four,
+    output wire                         fwd_claim,
+    output wire [   `THB_CLUSTER_W-1:0] fwd_cluster,
+    output wire                         fwd_two,
+    output wire                         fwd_room,
+    output wire [    `THB_L2_WAITS-1:0] block_held,
     // Wait entry lookup
-    output wire [`THB_L2_WAIT_W-1:0] rsp_entry,
-    input  wire [     `THB_WD_W-1:0] rsp_desc,
-    input  wire [               2:0] rsp_left,
-    output wire                      beat_done_valid,
-    output wire [`THB_L2_WAIT_W-1:0] beat_done_entry,
-    output wire                      beat_done_fwd,
+    output wire [   `THB_L2_WAIT_W-1:0] rsp_entry,
+    input  wire [        `THB_WD_W-1:0] rsp_desc,
+    input  wire [                  2:0] rsp_left,
+    output wire                         beat_done_valid,
+    output wire [   `THB_L2_WAIT_W-1:0] beat_done_entry,
+    output wire                         beat_done_fwd,
     // Acknowledgement sources
-    input  wire                      s_wack_valid,
-    input  wire [              10:0] s_wack_info,
-    input  wire                      s_wack_err,
-    input  wire                      s_bar_push,
-    input  wire [              10:0] s_bar_info,
-    input  wire                      s_acq_valid,
-    input  wire [              10:0] s_acq_info,
+    input  wire                         s_wack_valid,
+    input  wire [                 10:0] s_wack_info,
+    input  wire                         s_wack_err,
+    input  wire                         s_bar_push,
+    input  wire [                 10:0] s_bar_info,
+    input  wire                         s_acq_valid,
+    input  wire [                 10:0] s_acq_info,
     // System barrier at the memory interface
-    output wire                      m_bar_start,
-    input  wire                      s_defer_clear,
-    output wire                      m_bar_valid,
-    input  wire                      m_bar_ready,
-    input  wire                      s_bar_done,
-    output wire                      bar_idle,
+    output wire                         m_bar_start,
+    input  wire                         s_defer_clear,
+    output wire                         m_bar_valid,
+    input  wire                         m_bar_ready,
+    input  wire                         s_bar_done,
+    input  wire                         s_bar_err,
+    output wire                         bar_idle,
     // Crossbar
-    output wire                      m_rsp_valid,
-    output wire [`THB_CLUSTER_W-1:0] m_rsp_cluster,
-    output wire [   `THB_XRSP_W-1:0] m_rsp_data,
-    output wire                      m_ack_valid,
-    output wire [`THB_CLUSTER_W-1:0] m_ack_cluster,
-    output wire [   `THB_XACK_W-1:0] m_ack_data
+    output wire                         m_rsp_valid,
+    output wire [   `THB_CLUSTER_W-1:0] m_rsp_cluster,
+    output wire [      `THB_XRSP_W-1:0] m_rsp_data,
+    output wire                         m_ack_valid,
+    output wire [   `THB_CLUSTER_W-1:0] m_ack_cluster,
+    output wire [      `THB_XACK_W-1:0] m_ack_data
 );
 
   localparam BEAT_W = `THB_BEAT_W;
@@ -177,14 +187,47 @@ module thb_l2_out #(
   // not the second part of a 256-byte read, and asks for the beat's half.
   // Other beats are taken and dropped. A request that takes none of them is
   // served by its fill operation from the array as before.
-  wire fwd_read;
-  wire fwd_half_asked;
+  wire             fwd_read;
+  wire             fwd_half_asked;
+  reg  [WAITS-1:0] declined_reg;
+  wire             fwd_room_ok;
 
   assign fwd_read = (rsp_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_READ) &&
       !rsp_desc[`THB_WD_PART];
   assign fwd_half_asked = two_beats || (rsp_desc[`THB_WD_ADDR_LSB+6] == s_fwd_chunk[0]);
-  assign fwd_want = fwd_read && fwd_half_asked;
+  assign fwd_want = fwd_read && fwd_half_asked && !declined_reg[rsp_entry] &&
+      ((two_beats && half_seen_reg[rsp_entry]) || fwd_room_ok);
   assign fwd_taken = take_fwd && fwd_want;
+
+  // Response room of a forwarded part
+  // The first asked beat takes the room of the whole part. Without room the
+  // part declines every beat, and its FILL replay reads the array instead. A
+  // block line whose other line is not held needs room for four, so a line
+  // waiting in the hold RAM always leaves room for another part.
+  assign fwd_cluster = rsp_desc[`THB_WD_CLUSTER_MSB:`THB_WD_CLUSTER_LSB];
+  assign fwd_claim = take_fwd && fwd_read && fwd_half_asked && !declined_reg[rsp_entry] &&
+      !(two_beats && half_seen_reg[rsp_entry]);
+  assign fwd_room_ok = (block && !block_seen_reg[primary]) ? fwd_room_four[fwd_cluster] :
+      (two_beats ? fwd_room_two[fwd_cluster] : fwd_room_one[fwd_cluster]);
+  assign fwd_room = fwd_claim && fwd_room_ok;
+  assign fwd_two = two_beats;
+  assign block_held = block_seen_reg;
+
+  integer q;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      declined_reg <= {WAITS{1'b0}};
+    end else begin
+      for (q = 0; q < WAITS; q = q + 1) begin
+        if (fwd_claim && !fwd_room_ok && (rsp_entry == q[WAIT_W-1:0])) begin
+          declined_reg[q] <= 1'b1;
+        end else if (rd_beat && (rsp_entry == q[WAIT_W-1:0])) begin
+          declined_reg[q] <= 1'b0;
+        end
+      end
+    end
+  end
+
   assign asked_sectors = !sector_read ? 2'b11 : (rsp_desc[`THB_WD_ADDR_LSB+5] ? 2'b10 : 2'b01);
 
   assign part_done = beat_valid && (!two_beats || half_seen_reg[rsp_entry]);
@@ -488,6 +531,7 @@ module thb_l2_out #(
   reg bar_started_reg;
   reg bar_issued_reg;
   reg bar_done_reg;
+  reg bar_err_reg;
 
   assign m_bar_start = bar_head_valid && !bar_started_reg;
   assign m_bar_valid = bar_head_valid && bar_started_reg && !bar_issued_reg && s_defer_clear;
@@ -498,10 +542,12 @@ module thb_l2_out #(
       bar_started_reg <= 1'b0;
       bar_issued_reg  <= 1'b0;
       bar_done_reg    <= 1'b0;
+      bar_err_reg     <= 1'b0;
     end else if (bar_pop) begin
       bar_started_reg <= 1'b0;
       bar_issued_reg  <= 1'b0;
       bar_done_reg    <= 1'b0;
+      bar_err_reg     <= 1'b0;
     end else begin
       if (m_bar_start) begin
         bar_started_reg <= 1'b1;
@@ -511,6 +557,7 @@ module thb_l2_out #(
       end
       if (s_bar_done && bar_issued_reg) begin
         bar_done_reg <= 1'b1;
+        bar_err_reg  <= s_bar_err;
       end
     end
   end
@@ -543,7 +590,7 @@ module thb_l2_out #(
   always @(posedge clk) begin
     if (ack_valid) begin
       ack_cluster_reg <= ack_info[10:8];
-      ack_data_reg[`THB_XACK_ERR] <= !acq_head_valid && !bar_ready && wack_head_err;
+      ack_data_reg[`THB_XACK_ERR] <= !acq_head_valid && (bar_ready ? bar_err_reg : wack_head_err);
       ack_data_reg[`THB_XACK_UNIT] <= ack_info[7];
       ack_data_reg[`THB_XACK_INDEX_MSB:`THB_XACK_INDEX_LSB] <= ack_info[6:0];
     end

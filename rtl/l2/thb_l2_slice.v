@@ -766,6 +766,29 @@ module thb_l2_slice #(
   // Admission
   // ===========================================================================
 
+  // ===========================================================================
+  // Response room
+  // ===========================================================================
+
+  wire                         room_release;
+  wire [   `THB_CLUSTER_W-1:0] room_cluster;
+  wire                         room_two;
+  wire [        `THB_RI_W-1:0] fill_cand_room;
+  wire [        `THB_RI_W-1:0] line_cand_room;
+  wire [        `THB_RI_W-1:0] park_cand_room;
+  wire                         fill_room_ok;
+  wire                         line_room_ok;
+  wire                         park_room_ok;
+  wire                         fwd_claim;
+  wire [   `THB_CLUSTER_W-1:0] fwd_cluster;
+  wire                         fwd_two;
+  wire                         fwd_room;
+  wire [`THB_NUM_CLUSTERS-1:0] replay_wait;
+  wire [`THB_NUM_CLUSTERS-1:0] fwd_room_one;
+  wire [`THB_NUM_CLUSTERS-1:0] fwd_room_two;
+  wire [`THB_NUM_CLUSTERS-1:0] fwd_room_four;
+  wire [    `THB_L2_WAITS-1:0] block_held;
+
   thb_l2_adm u_adm (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -780,6 +803,26 @@ module thb_l2_slice #(
       .s_wd_data      (s_wd_data),
       .s_rsp_credit   (s_rsp_credit),
       .s_ack_credit   (s_ack_credit),
+      .room_release   (room_release),
+      .room_cluster   (room_cluster),
+      .room_two       (room_two),
+      .fill_cand_room (fill_cand_room),
+      .line_cand_room (line_cand_room),
+      .park_cand_room (park_cand_room),
+      .fill_room_ok   (fill_room_ok),
+      .line_room_ok   (line_room_ok),
+      .park_room_ok   (park_room_ok),
+      .grant_fill     (grant_fill),
+      .grant_line     (grant_line),
+      .grant_park     (grant_park),
+      .fwd_claim      (fwd_claim),
+      .fwd_cluster    (fwd_cluster),
+      .fwd_two        (fwd_two),
+      .fwd_room       (fwd_room),
+      .replay_wait    (replay_wait),
+      .fwd_room_one   (fwd_room_one),
+      .fwd_room_two   (fwd_room_two),
+      .fwd_room_four  (fwd_room_four),
       .wait_free_count(wait_free_count),
       .wait_free0     (wait_free0),
       .wait_free1     (wait_free1),
@@ -852,6 +895,9 @@ module thb_l2_slice #(
       .grant_line       (grant_line),
       .grant_park       (grant_park),
       .grant_trk        (grant_trk),
+      .fill_room_ok     (fill_room_ok),
+      .line_room_ok     (line_room_ok),
+      .park_room_ok     (park_room_ok),
       .maint_cand_valid (maint_cand_valid),
       .maint_cand_set   (maint_cand_set),
       .maint_cand_block (maint_cand_block),
@@ -915,6 +961,9 @@ module thb_l2_slice #(
       .na_room          (na_room),
       .res_park         (res_park),
       .res_release      (res_release),
+      .room_release     (room_release),
+      .room_cluster     (room_cluster),
+      .room_two         (room_two),
       .m_mac_valid      (mac_valid),
       .m_mac_data       (mac_data),
       .mac_count        (mac_count),
@@ -999,6 +1048,14 @@ module thb_l2_slice #(
       .grant_line         (grant_line),
       .grant_park         (grant_park),
       .grant_trk          (grant_trk),
+      .block_held         (block_held),
+      .fill_cand_room     (fill_cand_room),
+      .line_cand_room     (line_cand_room),
+      .park_cand_room     (park_cand_room),
+      .fill_room_ok       (fill_room_ok),
+      .line_room_ok       (line_room_ok),
+      .park_room_ok       (park_room_ok),
+      .replay_wait        (replay_wait),
       .c_entry            (c_entry),
       .c_desc             (c_desc),
       .c_touched          (c_touched),
@@ -1347,6 +1404,14 @@ module thb_l2_slice #(
       .s_fwd_err       (fwd_err),
       .s_fwd_sectors   (fwd_sectors),
       .fwd_taken       (fwd_taken),
+      .fwd_room_one    (fwd_room_one),
+      .fwd_room_two    (fwd_room_two),
+      .fwd_room_four   (fwd_room_four),
+      .fwd_claim       (fwd_claim),
+      .fwd_cluster     (fwd_cluster),
+      .fwd_two         (fwd_two),
+      .fwd_room        (fwd_room),
+      .block_held      (block_held),
       .rsp_entry       (rsp_entry),
       .rsp_desc        (rsp_desc),
       .rsp_left        (rsp_left),
@@ -1365,6 +1430,7 @@ module thb_l2_slice #(
       .m_bar_valid     (out_bar_valid),
       .m_bar_ready     (bar_ready && amo_mem_idle),
       .s_bar_done      (bar_done),
+      .s_bar_err       (1'b0),
       .bar_idle        (bar_idle),
       .m_rsp_valid     (m_rsp_valid),
       .m_rsp_cluster   (m_rsp_cluster),

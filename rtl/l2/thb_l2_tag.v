@@ -41,6 +41,9 @@ module thb_l2_tag #(
     output wire                      grant_line,
     output wire                      grant_park,
     output wire [ `THB_L2_TRK_W-1:0] grant_trk,
+    input  wire                      fill_room_ok,
+    input  wire                      line_room_ok,
+    input  wire                      park_room_ok,
     // Maintenance and scrub source
     input  wire                      maint_cand_valid,
     input  wire [ `THB_L2_SET_W-1:0] maint_cand_set,
@@ -107,6 +110,9 @@ module thb_l2_tag #(
     output wire [               5:0] na_room,
     output wire                      res_park,
     output wire                      res_release,
+    output wire                      room_release,
+    output wire [`THB_CLUSTER_W-1:0] room_cluster,
+    output wire                      room_two,
     // Data engine
     output wire                      m_mac_valid,
     output wire [    `THB_MAC_W-1:0] m_mac_data,
@@ -290,6 +296,9 @@ module thb_l2_tag #(
       .grant_line      (grant_line),
       .grant_park      (grant_park),
       .grant_trk       (grant_trk),
+      .fill_room_ok    (fill_room_ok),
+      .line_room_ok    (line_room_ok),
+      .park_room_ok    (park_room_ok),
       .maint_cand_valid(maint_cand_valid),
       .maint_cand_set  (maint_cand_set),
       .maint_cand_block(maint_cand_block),
@@ -664,6 +673,30 @@ module thb_l2_tag #(
       .m_evt_data       (m_evt_data),
       .m_evt_valid      (m_evt_valid)
   );
+
+  // ===========================================================================
+  // Response room
+  // ===========================================================================
+
+  // A read or atomic holds response room from admission or its replay grant
+  // to this pass, and keeps it only when the pass queues its response read
+  // or the memory read of a non-allocating fetch
+  wire [`THB_XOP_W-1:0] d_req_op;
+  wire                  d_holds_room;
+  wire                  d_answers;
+
+  assign d_req_op = d_desc_reg[`THB_WD_OP_MSB:`THB_WD_OP_LSB];
+  assign d_holds_room = ((d_req_op == `THB_XOP_READ) || (d_req_op == `THB_XOP_ATOMIC)) &&
+      ((d_op_reg[OP_KIND_LSB+:3] == KIND_NEW) || (d_op_reg[OP_KIND_LSB+:3] == KIND_PARK) ||
+       (d_op_reg[OP_KIND_LSB+:3] == KIND_LINE) ||
+       ((d_op_reg[OP_KIND_LSB+:3] == KIND_FILL) && !d_op_reg[OP_NA]));
+  assign d_answers = (m_mac_valid && m_mac_data[`THB_MAC_RD]) ||
+      ((cmd_alloc || cmd_reuse) && cmd_alloc_info[`THB_TA_NA]);
+  assign room_release = decided && d_holds_room && !d_answers;
+  assign room_cluster = d_desc_reg[`THB_WD_CLUSTER_MSB:`THB_WD_CLUSTER_LSB];
+  assign room_two = (d_req_op == `THB_XOP_READ) &&
+      ((d_desc_reg[`THB_WD_SIZE_MSB:`THB_WD_SIZE_LSB] == `THB_SIZE_128) ||
+       (d_desc_reg[`THB_WD_SIZE_MSB:`THB_WD_SIZE_LSB] == `THB_SIZE_256));
 
   wire unused_ok;
   assign unused_ok = &{1'b0, ram_write_set, ram_write_fire, d_desc_reg, flip};

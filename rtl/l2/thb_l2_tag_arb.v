@@ -43,6 +43,9 @@ module thb_l2_tag_arb #(
     output wire                      grant_line,
     output wire                      grant_park,
     output wire [ `THB_L2_TRK_W-1:0] grant_trk,
+    input  wire                      fill_room_ok,
+    input  wire                      line_room_ok,
+    input  wire                      park_room_ok,
     // Maintenance and sweep sources
     input  wire                      maint_cand_valid,
     input  wire [ `THB_L2_SET_W-1:0] maint_cand_set,
@@ -202,16 +205,23 @@ module thb_l2_tag_arb #(
   assign new_ok = s_in_valid && !new_hold &&
       (!in_needs_data || (in_entry_ready && (!in_pair || in_pair_ready)));
 
+  // A replayed read or atomic needs response room for its part
+  wire fill_go;
+  wire line_go;
+  wire park_go;
+
+  assign fill_go = fill_cand_valid && fill_room_ok;
+  assign line_go = line_cand_valid && line_room_ok;
+  assign park_go = park_cand_valid && park_ok && park_room_ok;
+
   assign sel_kb = (kb_count_reg != 2'd0);
-  assign sel_fill = !sel_kb && fill_cand_valid;
-  assign sel_line = !sel_kb && !fill_cand_valid && line_cand_valid;
-  assign sel_park = !sel_kb && !fill_cand_valid && !line_cand_valid && park_cand_valid && park_ok;
-  assign sel_maint = !sel_kb && !fill_cand_valid && !line_cand_valid &&
-      !(park_cand_valid && park_ok) && maint_cand_valid;
-  assign sel_sweep = !sel_kb && !fill_cand_valid && !line_cand_valid &&
-      !(park_cand_valid && park_ok) && !maint_cand_valid && sweep_active && !sweep_ptr[SET_W];
-  assign sel_new = !sel_kb && !fill_cand_valid && !line_cand_valid &&
-      !(park_cand_valid && park_ok) && !maint_cand_valid &&
+  assign sel_fill = !sel_kb && fill_go;
+  assign sel_line = !sel_kb && !fill_go && line_go;
+  assign sel_park = !sel_kb && !fill_go && !line_go && park_go;
+  assign sel_maint = !sel_kb && !fill_go && !line_go && !park_go && maint_cand_valid;
+  assign sel_sweep = !sel_kb && !fill_go && !line_go && !park_go && !maint_cand_valid &&
+      sweep_active && !sweep_ptr[SET_W];
+  assign sel_new = !sel_kb && !fill_go && !line_go && !park_go && !maint_cand_valid &&
       !(sweep_active && !sweep_ptr[SET_W]) && new_ok;
 
   assign a_op = sel_kb ? kb_reg[0+:OP_W] : sel_fill ? make_op(

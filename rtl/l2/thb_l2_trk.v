@@ -7,7 +7,8 @@
 `include "l2/thb_l2_fields.vh"
 
 module thb_l2_trk #(
-    parameter TRACKERS = `THB_L2_TRACKERS
+    parameter TRACKERS = `THB_L2_TRACKERS,
+    parameter CLUSTERS = `THB_NUM_CLUSTERS
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -50,6 +51,15 @@ module thb_l2_trk #(
     input  wire                       grant_line,
     input  wire                       grant_park,
     input  wire [  `THB_L2_TRK_W-1:0] grant_trk,
+    // Response room of the candidates
+    input  wire [  `THB_L2_WAITS-1:0] block_held,
+    output wire [      `THB_RI_W-1:0] fill_cand_room,
+    output wire [      `THB_RI_W-1:0] line_cand_room,
+    output wire [      `THB_RI_W-1:0] park_cand_room,
+    input  wire                       fill_room_ok,
+    input  wire                       line_room_ok,
+    input  wire                       park_room_ok,
+    output wire [       CLUSTERS-1:0] replay_wait,
     // Lookups
     input  wire [ `THB_L2_WAIT_W-1:0] c_entry,
     output wire [      `THB_WD_W-1:0] c_desc,
@@ -184,6 +194,7 @@ module thb_l2_trk #(
   localparam TRK_W = `THB_L2_TRK_W;
   localparam WAIT_W = `THB_L2_WAIT_W;
   localparam WBB_W = `THB_L2_WBB_W;
+  localparam RI_W = `THB_RI_W;
 
   `include "l2/thb_l2_trk_states.vh"
 
@@ -191,14 +202,14 @@ module thb_l2_trk #(
   // Tracker state
   // ===========================================================================
 
-  reg  [       3:0] state_reg     [0:TRKS-1];
-  reg  [      32:0] line_reg      [0:TRKS-1];
-  reg  [ WBB_W-1:0] wbb_reg       [0:TRKS-1];
-  reg  [WAIT_W-1:0] lhead_reg     [0:TRKS-1];
-  reg  [WAIT_W-1:0] ltail_reg     [0:TRKS-1];
-  reg  [WAIT_W-1:0] phead_reg     [0:TRKS-1];
-  reg  [WAIT_W-1:0] ptail_reg     [0:TRKS-1];
-  reg  [       2:0] infl_reg      [0:TRKS-1];
+  reg  [       3:0] state_reg      [0:TRKS-1];
+  reg  [      32:0] line_reg       [0:TRKS-1];
+  reg  [ WBB_W-1:0] wbb_reg        [0:TRKS-1];
+  reg  [WAIT_W-1:0] lhead_reg      [0:TRKS-1];
+  reg  [WAIT_W-1:0] ltail_reg      [0:TRKS-1];
+  reg  [WAIT_W-1:0] phead_reg      [0:TRKS-1];
+  reg  [WAIT_W-1:0] ptail_reg      [0:TRKS-1];
+  reg  [       2:0] infl_reg       [0:TRKS-1];
   reg  [  TRKS-1:0] na_reg;
   reg  [  TRKS-1:0] err_reg;
   reg  [  TRKS-1:0] wwait_reg;
@@ -220,6 +231,7 @@ module thb_l2_trk #(
   wire [WAIT_W-1:0] next_at;
   wire [WAIT_W-1:0] line_pop_next;
   wire [WAIT_W-1:0] park_pop_next;
+  wire [  RI_W-1:0] fill_room_info;
 
   thb_l2_trk_pool u_pool (
       .clk             (clk),
@@ -256,6 +268,13 @@ module thb_l2_trk #(
       .rsp_entry       (rsp_entry),
       .rsp_desc        (rsp_desc),
       .rsp_left        (rsp_left),
+      .block_held      (block_held),
+      .fill_room_at    (fill_cand_entry),
+      .fill_room_info  (fill_room_info),
+      .line_room_at    (line_cand_entry),
+      .line_room_info  (line_cand_room),
+      .park_room_at    (park_cand_entry),
+      .park_room_info  (park_cand_room),
       .set_wbb         (cmd_set_wbb),
       .defer           (cmd_defer),
       .defer_epoch     (defer_epoch),
@@ -342,15 +361,29 @@ module thb_l2_trk #(
       .free_trk    (free_trk),
       .free_found  (free_found),
       .free_count  (trk_free_count),
+      .alloc       (cmd_alloc),
+      .cmd_trk     (cmd_trk),
+      .fill_trk_in (s_fill_tag[TRK_W-1:0]),
       .is_filled   (is_filled),
       .fill_trk    (fill_cand_trk),
       .fill_found  (fill_cand_valid),
+      .fill_grant  (grant_fill),
       .can_line    (can_line),
       .line_trk    (line_cand_trk),
       .line_found  (line_cand_valid),
+      .line_grant  (grant_line),
       .can_park    (can_park),
       .park_trk    (park_cand_trk),
       .park_found  (park_cand_valid),
+      .park_grant  (grant_park),
+      .grant_trk   (grant_trk),
+      .fill_room_ok(fill_room_ok),
+      .line_room_ok(line_room_ok),
+      .park_room_ok(park_room_ok),
+      .fill_room   (fill_cand_room),
+      .line_room   (line_cand_room),
+      .park_room   (park_cand_room),
+      .replay_wait (replay_wait),
       .is_sib      (is_sib),
       .sib_trk     (sib_trk),
       .sib_found   (m_sib_valid),
@@ -379,6 +412,9 @@ module thb_l2_trk #(
 
   // A block fetched by maintenance with no request waiting finishes alone
   assign fill_cand_none = !lne_reg[fill_cand_trk];
+
+  // A fill with no waiting request needs no response room
+  assign fill_cand_room = fill_cand_none ? {RI_W{1'b0}} : fill_room_info;
 
   // No request is parked, and none is being replayed from a park list
   assign park_empty = (pne_reg == {TRKS{1'b0}});

@@ -44,6 +44,14 @@ module thb_l2_trk_pool (
     input  wire [`THB_L2_WAIT_W-1:0] rsp_entry,
     output wire [     `THB_WD_W-1:0] rsp_desc,
     output wire [               2:0] rsp_left,
+    // Response room of the tracker candidates
+    input  wire [ `THB_L2_WAITS-1:0] block_held,
+    input  wire [`THB_L2_WAIT_W-1:0] fill_room_at,
+    output wire [     `THB_RI_W-1:0] fill_room_info,
+    input  wire [`THB_L2_WAIT_W-1:0] line_room_at,
+    output wire [     `THB_RI_W-1:0] line_room_info,
+    input  wire [`THB_L2_WAIT_W-1:0] park_room_at,
+    output wire [     `THB_RI_W-1:0] park_room_info,
     // Updates
     input  wire                      set_wbb,
     input  wire                      defer,
@@ -345,6 +353,40 @@ module thb_l2_trk_pool (
   assign rsp_left         = left_reg[rsp_desc[`THB_WD_PRIMARY_MSB:`THB_WD_PRIMARY_LSB]];
   assign next_rd0         = next_reg[next_rd0_at];
   assign next_rd1         = next_reg[next_rd1_at];
+
+  // Response room of a read or atomic part
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [`THB_RI_W-1:0] room_info;
+    input [DESC_W-1:0] desc;
+    input [WAITS-1:0] held;
+    reg [`THB_XOP_W-1:0] op;
+    reg [`THB_SIZE_W-1:0] size;
+    reg is_read;
+    begin
+      op = desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB];
+      size = desc[`THB_WD_SIZE_MSB:`THB_WD_SIZE_LSB];
+      is_read = (op == `THB_XOP_READ);
+      room_info = {`THB_RI_W{1'b0}};
+      room_info[`THB_RI_CLUSTER_MSB:`THB_RI_CLUSTER_LSB] =
+          desc[`THB_WD_CLUSTER_MSB:`THB_WD_CLUSTER_LSB];
+      room_info[`THB_RI_TWO] = is_read && ((size == `THB_SIZE_128) || (size == `THB_SIZE_256));
+      room_info[`THB_RI_FOUR] = is_read && (size == `THB_SIZE_256) &&
+          !held[desc[`THB_WD_PRIMARY_MSB:`THB_WD_PRIMARY_LSB]];
+      room_info[`THB_RI_NEED] = is_read || (op == `THB_XOP_ATOMIC);
+    end
+  endfunction
+
+  wire [DESC_W-1:0] fill_room_desc;
+  wire [DESC_W-1:0] line_room_desc;
+  wire [DESC_W-1:0] park_room_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign fill_room_desc = desc_reg[fill_room_at];
+  assign line_room_desc = desc_reg[line_room_at];
+  assign park_room_desc = desc_reg[park_room_at];
+  assign fill_room_info = room_info(fill_room_desc, block_held);
+  assign line_room_info = room_info(line_room_desc, block_held);
+  assign park_room_info = room_info(park_room_desc, block_held);
 
   wire unused_ok;
   assign unused_ok = &{1'b0, found0, found1, beat_desc};

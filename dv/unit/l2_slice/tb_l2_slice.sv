@@ -313,6 +313,14 @@ module tb_l2_slice;
   longint         amo_l2_done = 0;
   longint         amo_mem_done = 0;
   longint         amo_errors = 0;
+  // Response room cases: withheld credits, reads open, completion order
+  bit             credit_hold          [CLUSTERS];
+  longint         reads_open = 0;
+  longint         reads_done           [CLUSTERS];
+  longint         done_seq             [CLUSTERS]          [$];
+  logic    [39:0] done_addr            [CLUSTERS]          [$];
+  longint         axi_reads_open = 0;
+  int             send_limit = 6;
 
   // ===========================================================================
   // Depth surfaces
@@ -655,6 +663,7 @@ module tb_l2_slice;
       open_key[c] = -1;
       for (int u = 0; u < 2; u++) for (int i = 0; i < 128; i++) index_busy[c][u][i] = 1'b0;
     end
+    reads_open = 0;
     wd_q.delete();
     foreach (u_mem.memory[a]) image[a] = u_mem.memory[a];
   endtask
@@ -719,6 +728,7 @@ module tb_l2_slice;
         if (!init_done) $fatal(1, "MISMATCH request accepted before init_done");
         model_accept(it);
         accepted++;
+        if (it.req.op == `THB_XOP_READ) reads_open++;
         last_progress = cycle;
         for (int b = 0; b < int'(it.beats); b++) begin
           item_t beat;
@@ -756,7 +766,7 @@ module tb_l2_slice;
       for (int c = 0; c < CLUSTERS; c++) begin
         s_rsp_credit[c] <= 1'b0;
         s_ack_credit[c] <= 1'b0;
-        if ((rsp_credit_q[c].size() > 0) && (rsp_credit_q[c][0] <= cycle)) begin
+        if ((rsp_credit_q[c].size() > 0) && (rsp_credit_q[c][0] <= cycle) && !credit_hold[c]) begin
           void'(rsp_credit_q[c].pop_front());
           s_rsp_credit[c] <= 1'b1;
           rsp_held[c]--;
@@ -830,6 +840,12 @@ module tb_l2_slice;
     e.chunks_left[chunk] = 1'b0;
     e.beats_left--;
     if (e.beats_left == 0) begin
+      if (e.is_read && !e.is_atomic) begin
+        reads_open--;
+        reads_done[c]++;
+        done_seq[c].push_back(e.seq);
+        done_addr[c].push_back(e.addr);
+      end
       expect_table.delete(key);
       index_busy[c][m_rsp_data[`THB_XRSP_UNIT]][m_rsp_data[`THB_XRSP_INDEX_MSB:`THB_XRSP_INDEX_LSB]] = 0;
     end else begin
@@ -907,8 +923,8 @@ module tb_l2_slice;
          u_dut.u_tag.d_set == trace_line[18:10])) begin
       $display(
           "%0t D kind %0d kill %0d entry %0d trk %0d set %0d addr %h decision %0d hit %0d way %0d victim %0d touched %b full %b mac %0d",
-          $time, u_dut.u_tag.d_op_reg[2:0], u_dut.u_tag.kill, u_dut.u_tag.d_op_reg[10:5],
-          u_dut.u_tag.d_op_reg[17:11], u_dut.u_tag.d_set, u_dut.u_tag.d_desc_reg[47:8],
+          $time, u_dut.u_tag.d_op_reg[2:0], u_dut.u_tag.kill, u_dut.u_tag.d_op_reg[11:5],
+          u_dut.u_tag.d_op_reg[18:12], u_dut.u_tag.d_set, u_dut.u_tag.d_desc_reg[47:8],
           u_dut.u_tag.u_decide.decision, u_dut.u_tag.u_decide.hit, u_dut.u_tag.u_decide.hit_way,
           u_dut.u_tag.u_decide.victim, u_dut.u_tag.d_touched_reg, u_dut.u_tag.d_full_reg,
           u_dut.u_tag.m_mac_valid);
@@ -973,7 +989,7 @@ module tb_l2_slice;
     int index;
     unit  = $urandom_range(1);
     index = free_index(c, unit);
-    while ((index < 0) || (send_q[c].size() >= 6)) begin
+    while ((index < 0) || (send_q[c].size() >= send_limit)) begin
       @(posedge clk);
       index = free_index(c, unit);
     end
@@ -3926,6 +3942,213 @@ module tb_l2_slice;
   endtask
 
   // ===========================================================================
+  // Response room
+  // ===========================================================================
+
+  // Reads between their AR handshake and their last R beat
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      axi_reads_open <= 0;
+    end else begin
+      axi_reads_open <= axi_reads_open + longint'(arvalid && arready) -
+          longint'(rvalid && rready && rlast);
+    end
+  end
+
+  // Clusters 1 to 7 send hits on the resident lines and misses on fresh
+  // lines, back to back; returns their response bytes a cycle
+  task automatic others_stream(logic [39:0] hot[32], int count, int fresh_base, output real rate);
+    longint start;
+    longint stop;
+    longint done0[CLUSTERS];
+    int target;
+    for (int c = 0; c < CLUSTERS; c++) done0[c] = reads_done[c];
+    start = cycle;
+    fork
+      for (int c = 1; c < CLUSTERS; c++) begin
+        automatic int cc = c;
+        fork
+          for (int n = 0; n < count; n++) begin
+            if (n % 4 == 3) begin
+              read(cc, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128,
+                   make_addr(21'h0_8000 + 21'(fresh_base + n * 8 + cc), 9'($urandom_range(511)),
+                             1'($urandom()), 7'd0));
+            end else begin
+              read(cc, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, hot[$urandom_range(31)]);
+            end
+          end
+        join_none
+      end
+    join
+    wait fork;
+    // Every read of clusters 1 to 7 answered
+    target = 0;
+    while (target == 0) begin
+      target = 1;
+      for (int c = 1; c < CLUSTERS; c++) begin
+        if (reads_done[c] - done0[c] < longint'(count)) target = 0;
+      end
+      if (target == 0) @(posedge clk);
+    end
+    stop = cycle;
+    rate = 128.0 * real'(7 * count) / real'(stop - start);
+  endtask
+
+  // One cluster withholds its response credits for thousands of cycles
+  task automatic case_stalled_cluster();
+    logic [39:0] hot[32];
+    logic [39:0] own[4];
+    logic [39:0] shared;
+    real base_rate;
+    real held_rate;
+    int shared_open;
+    longint c0_done0;
+    longint held_cycles;
+    $display("case: cluster 0 withholds its response credits");
+    u_mem.set_latency(100, 30, 10);
+    credit_delay_max = 1;
+    for (int i = 0; i < 32; i++) begin
+      hot[i] = make_addr(21'h6000 + 21'(i), 9'(200 + i), 1'($urandom()), 7'd0);
+      read(1 + i % 7, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, hot[i]);
+    end
+    for (int i = 0; i < 4; i++) begin
+      own[i] = make_addr(21'h6100 + 21'(i), 9'(240 + i), 1'b0, 7'd0);
+      read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, own[i]);
+    end
+    wait_idle();
+    others_stream(hot, 300, 0, base_rate);
+    $display("others alone: %0.1f bytes a cycle", base_rate);
+
+    // Cluster 0 misses on the shared line, then uses up its room with two
+    // block hits, so the fill finds no room for its read
+    credit_hold[0] = 1'b1;
+    held_cycles = cycle;
+    c0_done0 = reads_done[0];
+    done_seq[0].delete();
+    done_addr[0].delete();
+    // Cluster 0's requests wait in its queue while it has no room
+    send_limit = 64;
+    shared = make_addr(21'h6200, 9'd260, 1'b0, 7'd0);
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, shared);
+    for (int i = 0; i < 2; i++) read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, own[i]);
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, shared + 64);
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, shared);
+    for (int i = 2; i < 4; i++) read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, own[i]);
+    wait_cycles(40);
+    for (int c = 1; c < 4; c++) read(c, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, shared);
+    write_full(4, `THB_MTYPE_AGENT, `THB_SIZE_64, shared + 64);
+    read(5, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, shared + 64);
+
+    // The others keep their rate on other lines while cluster 0 holds
+    others_stream(hot, 300, 4000, held_rate);
+    $display("others while cluster 0 holds its credits: %0.1f bytes a cycle", held_rate);
+    wait_cycles(3000);
+    shared_open = 0;
+    foreach (expect_table[k]) begin
+      if (expect_table[k].addr[39:7] == shared[39:7]) shared_open++;
+    end
+    $display("after %0d cycles held: cluster 0 answered %0d reads, %0d requests of its line open",
+             cycle - held_cycles, reads_done[0] - c0_done0, shared_open);
+    if (held_rate < 0.9 * base_rate) begin
+      $fatal(1, "MISMATCH others fell to %0.1f bytes a cycle from %0.1f while cluster 0 held",
+             held_rate, base_rate);
+    end
+
+    // Credits return; every request completes and cluster 0 in order
+    credit_hold[0] = 1'b0;
+    wait_idle();
+    if (reads_done[0] - c0_done0 != 7) begin
+      $fatal(1, "MISMATCH cluster 0 answered %0d of its 7 reads", reads_done[0] - c0_done0);
+    end
+    for (int i = 1; i < done_seq[0].size(); i++) begin
+      for (int j = 0; j < i; j++) begin
+        if ((done_addr[0][i][39:7] == done_addr[0][j][39:7]) && (done_seq[0][i] < done_seq[0][j])) begin
+          $fatal(1, "MISMATCH cluster 0 reads of %h answered out of order", done_addr[0][i]);
+        end
+      end
+    end
+    $display("cluster 0: every read answered, reads of one line in order");
+    send_limit = 6;
+    u_mem.set_latency(60, 30, 20);
+    credit_delay_max = 4;
+  endtask
+
+  // Every read misses at 192 cycles of memory latency
+  task automatic case_reads_in_flight();
+    longint window_start;
+    longint window_stop;
+    longint open_sum;
+    longint axi_sum;
+    longint lines0;
+    longint done_total;
+    real in_flight;
+    real bandwidth;
+    int count;
+    count = 250;
+    $display("case: line reads in flight, every read missing");
+    u_mem.set_latency(192, 30, 0);
+    u_mem.set_backpressure(100, 100, 100, 100, 100);
+    credit_delay_max = 1;
+    open_sum = 0;
+    axi_sum = 0;
+    window_start = 0;
+    window_stop = 0;
+    fork
+      begin
+        for (int c = 0; c < CLUSTERS; c++) begin
+          automatic int cc = c;
+          fork
+            for (int n = 0; n < count; n++) begin
+              read(cc, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128,
+                   make_addr(21'h1_0000 + 21'(n * CLUSTERS + cc), 9'($urandom_range(511)),
+                             1'($urandom()), 7'd0));
+            end
+          join_none
+        end
+        wait fork;
+      end
+      // Window: from 400 cycles in to the last request sent
+      begin
+        wait_cycles(400);
+        window_start = cycle;
+        lines0 = 0;
+        for (int c = 0; c < CLUSTERS; c++) lines0 += reads_done[c];
+        while (reads_left_to_send()) begin
+          @(posedge clk);
+          open_sum += reads_open;
+          axi_sum += axi_reads_open;
+        end
+        window_stop = cycle;
+        done_total = 0;
+        for (int c = 0; c < CLUSTERS; c++) done_total += reads_done[c];
+      end
+    join
+    wait_idle();
+    in_flight = real'(open_sum) / real'(window_stop - window_start);
+    bandwidth = 128.0 * real'(done_total - lines0) / real'(window_stop - window_start);
+    $display("reads in flight: %0.1f on average over %0d cycles (target at least 96)", in_flight,
+             window_stop - window_start);
+    $display("read bandwidth: %0.1f bytes a cycle against 64 (one line every two cycles)",
+             bandwidth);
+    $display("reads at the memory port: %0.1f on average",
+             real'(axi_sum) / real'(window_stop - window_start));
+    u_mem.set_latency(60, 30, 20);
+    u_mem.set_backpressure(90, 90, 90, 90, 90);
+    credit_delay_max = 4;
+    if (in_flight < 96.0) begin
+      $fatal(1, "MISMATCH %0.1f reads in flight on average, fewer than 96", in_flight);
+    end
+  endtask
+
+  // True while some cluster still has reads of the window to send
+  function automatic bit reads_left_to_send();
+    for (int c = 0; c < CLUSTERS; c++) begin
+      if (send_q[c].size() > 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // ===========================================================================
   // Main sequence
   // ===========================================================================
 
@@ -4019,6 +4242,20 @@ module tb_l2_slice;
     if ($test$plusargs("managed_double")) begin
       setup_surfaces();
       case_managed_double();
+      final_check();
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    if ($test$plusargs("stalled")) begin
+      case_stalled_cluster();
+      final_check();
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    if ($test$plusargs("in_flight")) begin
+      case_reads_in_flight();
       final_check();
       $display("TEST PASSED");
       $finish;

@@ -5,6 +5,8 @@ dv/checkers/thb_l2_tag_chk.sv
 dv/checkers/thb_l2_trk_chk.sv
 dv/checkers/thb_l2_out_chk.sv
 dv/checkers/thb_l2_trk_pool_chk.sv
+dv/checkers/thb_l2_trk_pick_chk.sv
+dv/checkers/thb_l2_adm_chk.sv
 dv/checkers/thb_l2_atomic_chk.sv
 dv/checkers/thb_l2_maint_chk.sv
 dv/checkers/thb_l2_scrub_chk.sv
