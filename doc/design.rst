@@ -152,14 +152,19 @@ arrive on the slice's write-data stream in the order of accepted requests.
 Responses leave the slice into per-cluster virtual output queues in the
 crossbar. The slice holds a credit counter per cluster for data beats (8) and
 for acknowledgements (4), and admits a request of a cluster only while it
-holds credits for the largest response that request can need.
+holds credits for the largest response that request can need. A cached read
+keeps its data-beat credits only until its tag pass, and a read that misses
+takes them again when its data can be read, so it holds no credit across a
+memory access.
 
 Resource Order
 --------------
 
 Resources are taken in one order, so no wait can close a cycle. A client
 request waits only for crossbar credits, then inside the slice for a
-tracker, a wait entry and write-back buffer room, and response credits. The
+tracker, a wait entry and write-back buffer room, and response credits from
+admission to its tag pass. A read that misses takes response credits again
+only after every resource of its fill is held. The
 write-back buffer is freed by memory responses alone. A data tracker waits
 for a metadata tracker and for memory. A metadata tracker waits only for
 memory and for its reserved write-back buffer entries. Responses wait only

@@ -12,7 +12,9 @@ the requirements and the plan. Each finding below came with a failing case,
 and the plan was fixed before any RTL was written. A second reading of the
 fixed plan found cases 15 to 20, a reading of the slice and memory
 interface RTL found cases 21 to 26, a reading of the L1 RTL found case
-27, and the top-level ``hazards`` run found cases 28 to 30. The last column
+27, and the top-level ``hazards`` run found cases 28 to 30. A review of
+the plan's change that no longer holds response room across a memory
+access found case 31. The last column
 names the test, model run or check that covers each case today. Where that
 column says "planned", no test exists yet and the case stands in the
 known-issues list.
@@ -337,3 +339,20 @@ known-issues list.
        fails only on the poisoned chunk, on the fill and on a hit);
        ``top`` run ``hazards``, case ``poison_sector_store`` (loads of both
        chunks of such a line merged into one L1 fill)
+   * - 31
+     - Cluster A withholds its response credits. The fill of line X lands,
+       A's read of X has no room and its replay waits. B's read and write of
+       X wait behind it in the wait list of X's tracker, and a system acquire
+       that waits for the tracker waits too.
+     - major
+     - The stall is limited to requests that wait behind the slow cluster's
+       read on the same line, for as long as that cluster withholds its
+       credits. Every client must take responses in a bounded time that does
+       not depend on its own requests. Room freed for a cluster goes to its
+       waiting replays before its new admissions, and a replay without room
+       is passed over so it never blocks other trackers.
+     - ``l2_slice`` run ``stalled`` (cluster 0 withholds its credits for
+       thousands of cycles while clusters 1 to 7 stream hits and misses on
+       other lines at their rate alone, and read and write cluster 0's
+       missing line, which complete once the credits return, with cluster
+       0's reads of one line answered in order)

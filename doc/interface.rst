@@ -521,11 +521,20 @@ place in the line's order at the slice, and memory, which also holds the
 host's writes, performs it. Atomics on the L2 are ordered with stores to
 the same line. An atomic that waits for its line, for a fill in the L2 or
 for an earlier atomic of the line at the memory interface, holds back no
-access to another line while the slice has at least two of its 64 wait
-entries free and the requesting cluster waits for at most four responses
-from that slice. A slice admits a request of a cluster only with room for
-the largest response (four beats) among the eight response slots it keeps
-for the cluster.
+access to another line while the slice has at least two of its 128 wait
+entries free and the requesting cluster has at most four beats of responses
+or atomics outstanding at that slice.
+
+A slice admits a request of a cluster only with room for the largest
+response (four beats) among the eight response slots it keeps for the
+cluster, and holds that room for a read only until the read's tag pass. A
+read that misses waits for its line without room, and takes room again when
+its data can be read. A cluster that is slow to take its response beats
+therefore delays its own reads, and the requests of any cluster that wait
+behind one of its reads on the same line, by as long as it withholds them.
+Requests to other lines are not delayed. The order of such requests on one
+line is unchanged. A cluster must take every response beat within a time
+that does not depend on any of its own requests being accepted.
 
 A system barrier waits for at most one deferral epoch. The epoch of a slice
 changes when a barrier reaches the head of the slice's barrier queue. The

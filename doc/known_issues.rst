@@ -45,16 +45,29 @@ The units and features below are not in the shipped build yet.
        outstanding a slice) did not limit. A block read miss takes four tag
        operations and a whole-block write three, plus a respin and its
        replay over a dirty pair, so one of each every four cycles needs more
-       than 1.75 operations a cycle from a pipeline that grants one. With
-       the 8-beat response queues of the shipped build a cluster also has at
-       most two block reads in flight at a slice. At the slice the decoder
+       than 1.75 operations a cycle from a pipeline that grants one. These
+       figures were taken while a read held its response room across its
+       memory access, which limited a cluster to two block reads in flight
+       at a slice. A read miss now gives its room back at decide, and the
+       rates have not been measured again since. At the slice the decoder
        takes 4.38 cycles a block in the ``depth`` run (4.00 in the default
        run) and the compressor 13.37 on a flush all, where each dirty managed
        block takes two decide passes of the walk (the even line by a respin,
        the odd one 5 cycles later) and about 11 cycles pass between one
        set's last eviction and the next set's first. One decide pass per
-       block, one-pass pair eviction in the walk, a review of the macro-room
-       rule and deeper response queues are needed, and none is built.
+       block, one-pass pair eviction in the walk and a review of the macro-room
+       rule are needed, and none is built.
+   * - Line read bandwidth of a slice with every read missing (target one
+       128-byte line every two cycles, 64 bytes a cycle)
+     - Printed by ``l2_slice.in_flight`` and missed: 32.0 bytes a cycle on
+       seeds 1 to 3, with 127.0 reads open on average and 116.0 of them at
+       the AXI port, so neither the wait entries nor the trackers limit it.
+       By reading, the data engine gives a waiting macro the cycle after
+       each fill write, so fill beats enter the array at one every two
+       cycles while the response reads of earlier fills wait, and a line
+       read miss takes four engine cycles. This was not traced. Forwarding
+       the first waiting read from a raw fill, as pair fills do, would take
+       the response reads off the engine
    * - Depth run of the top-level test (``top.depth``) fails
      - Seed 1 in the CI rehearsal of the merged block (372 s at ``-O1``)
        runs every phase to its end and fails only the 16 codec rate checks
@@ -70,6 +83,11 @@ The units and features below are not in the shipped build yet.
        seed 1.
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
+   * - Protection of the slice response hold RAM and response queue
+       (transit RAMs ``THB_TRAM_L2_RSP_HOLD`` and ``THB_TRAM_L2_RSP_QUEUE``)
+     - Neither carries a code yet. The interface datasheet's transit RAM
+       rules (control fields SECDED in their own code words, data SECDED or
+       parity) are not built for them
 
 Failing Tests
 -------------
@@ -124,6 +142,28 @@ Weaknesses and Unmeasured Figures
 
    * - Item
      - Reason
+   * - The response room check of a tracker replay is one long path in the
+       A stage, with no timing result
+     - The round-robin pick, the wait-entry descriptor of the picked head,
+       the room compare of its cluster and the grant follow each other in
+       one cycle, and a forwarded beat's claim of the same cycle enters the
+       compare. The slice has no synthesis result (a row of this list).
+       Registering a room flag per wait entry is the change if it fails
+   * - Atomics sent to memory and non-allocating reads keep their response
+       room across their memory access
+     - Their beats come straight from the memory interface, which cannot
+       wait for room. A cluster with five beats of
+       them outstanding at a slice admits nothing more there until one
+       answers
+   * - A replay waiting for response room holds back every new request of
+       its cluster at that slice, writes included
+     - The mark is kept per cluster, because the admit level is given
+       before the request is seen. The mark is registered, so one admission
+       can still take room in the cycle a replay is first passed over
+   * - The round-robin bound of the tracker picks is checked by reading and
+       by the pick assertions, not by a proof or a directed starvation case
+     - The slice checker checks that each pick and grant names a tracker
+       that offers the operation, not the bound
    * - The system barrier bound of the ``hazards`` run is derived, not a
        datasheet figure
      - The interface datasheet bounds a barrier by one deferral epoch and
@@ -194,13 +234,7 @@ Weaknesses and Unmeasured Figures
      - Found by reading the one-step poison update. Such a meeting is most
        likely unreachable, because a tracker is allocated only when free, but
        no assertion in the tracker checker rules it out yet.
-   * - The free-tracker count that admission compares is a combinational
-       sum of 128 free flags (``thb_l2_trk_pick``), with no timing result
-     - The wait-entry pool keeps its count from the entries that can free in
-       a cycle. The tracker count was moved unchanged in the file split. A
-       counter updated on allocate and free is the planned change, and it
-       needs the slice's synthesis to show whether it is required.
-   * - The slice response port queues finished responses in a 64-deep flop
+   * - The slice response port queues finished responses in a 128-deep flop
        FIFO with no assertion that it never fills
      - One item per wait entry bounds it. A RAM FIFO would be smaller.
    * - The L2 slice has no synthesis result, so the full block has no
@@ -266,9 +300,9 @@ Weaknesses and Unmeasured Figures
        single-beat WRAP burst
      - The AXI5 layout of compare and swap values requires it, while the
        interface datasheet says every burst is INCR
-   * - The slice keeps the atomic fields of its 64 wait entries (opcode,
-       size, compare value, ``A[7:0]`` and the operand word) in about 9,000
-       flops
+   * - The slice keeps the atomic fields of its 128 wait entries (opcode,
+       size, compare value, ``A[7:0]`` and the operand word) in about 18,000
+       flops, twice the figure for 64 entries (not synthesized again)
      - The operand is taken when the beat lands, because the memory path
        has no read of the wait-data RAM. A second small RAM would be smaller.
    * - An atomic sent to memory whose line is pending on a cached tracker
@@ -312,13 +346,14 @@ Weaknesses and Unmeasured Figures
        in the same cycle take the port gave 100.00% on seeds 1, 3 and 11
        but 80.00% on seeds 2 and 4242, so it was not kept. No target is set
        for write beats.
-   * - A cluster with five responses outstanding at a slice, such as five
-       atomics waiting for one held line, has every later request to that
-       slice held at admission
+   * - A cluster with five beats of responses held at a slice, such as five
+       non-allocating reads waiting for memory, or responses it has not
+       taken, has every later request to that slice held at admission
      - The slice admits a cluster's request only with room for the largest
        response (four beats) among the cluster's eight response slots,
        because the admit signal is given before the request is seen. A
-       write or a one-beat read of that cluster waits too. The crossbar
+       write or a one-beat read of that cluster waits too. Cached reads and
+       atomics that miss give their room back at decide. The crossbar
        knows each head request's response size, so an admit level per size
        on the slice port would remove the hold. No run measures how often
        it happens.
@@ -485,7 +520,7 @@ Weaknesses and Unmeasured Figures
      - Correct; a bandwidth limit for uncached traffic only
    * - The L2 slice unit test takes about ten minutes to build on a loaded
        host (9 min 54 s measured with both codec units in it)
-     - Unrolled loops over 128 trackers and 64 wait entries, and the
+     - Unrolled loops over 128 trackers and 128 wait entries, and the
        compressor and decompressor
    * - The compressor is timed only after synthesis (+743 ps, stock area
        ABC script), not after floorplan or placement

@@ -266,7 +266,7 @@ The connections are listed below.
    * - ``s_access_through``
      - Zero
    * - ``s_access_tag``
-     - ``{A[7:3], wait entry}`` (``TAG_W`` 11)
+     - ``{A[7:3], wait entry}`` (``TAG_W`` 12)
    * - ``s_access_place``
      - ``{set, way, half}``
    * - ``m_access_entry``, ``s_old_*``

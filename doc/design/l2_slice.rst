@@ -55,7 +55,9 @@ The slice ``thb_l2_slice`` serves one quarter of the physical address space
    * - ``thb_l2_trk_work``
      - Line work steps of each tracker state
    * - ``thb_l2_trk_pick``
-     - Priority picks among the trackers and the memory read offer
+     - Round-robin picks of the tag pipeline sources, priority picks of the
+       pair steps, the free-tracker count, the replays waiting for response
+       room and the memory read offer
    * - ``thb_l2_trk_line``
      - Line fields of the trackers (way, sectors, poison, code, staging
        slot), their decide-stage view and the memory read address
@@ -63,7 +65,8 @@ The slice ``thb_l2_slice`` serves one quarter of the physical address space
      - Routing of fill and decoded beats to the array, the staging slots,
        the non-allocating read beats and the forwarded decoded beats
    * - ``thb_l2_trk_pool``
-     - 64 wait entries and their list links
+     - 128 wait entries, their list links and the response room of the
+       tracker candidates
    * - ``thb_l2_dq``
      - Data command engine and wait-data RAM
    * - ``thb_l2_out``
@@ -328,7 +331,7 @@ Wait entry
 
 A wait entry holds one line part of one request from admission until its
 work is done. A request of 256 bytes takes two entries, every other request
-one. The descriptor (66 bits, ``THB_WD_*``) is written at admission and kept
+one. The descriptor (67 bits, ``THB_WD_*``) is written at admission and kept
 in flops with the fields below. The write data sits in the wait-data RAM,
 two 584-bit rows per entry (data, byte mask and poison of each 64-byte half).
 
@@ -494,6 +497,23 @@ one park-list head a cycle. A request finds its tracker through the pending
 tag entry, the set word or the non-allocating read table, never by a search
 of the trackers.
 
+Picks
+-----
+
+Each tracker source of the tag pipeline (``FILL``, ``LINE`` and ``PARK``)
+is picked round-robin. Trackers above the one last granted from the source
+are searched first, then the rest from tracker 0, so a tracker that keeps
+offering an operation, with the response room it needs, is granted before
+any other tracker of that source is granted twice. A candidate that lacks response room (Section Response Room) is
+passed over in the same way, and the source offers the next tracker in the
+same cycle. The pair steps and the memory read offer keep a lowest-index
+priority pick, because they do not take a tag pipeline grant.
+
+The free-tracker count is a register. It is decreased by an allocation and
+increased by a free one cycle after it, because a tracker frees only in the
+cycle after a decide command or a last fill beat that names it. Those two
+trackers are watched for one cycle instead of summing every free flag.
+
 Fill
 ----
 
@@ -612,13 +632,13 @@ array.
 The response port (``thb_l2_out``) takes one beat a cycle: an array read beat
 first, then a forwarded beat of a pair fill, then an atomic result, then a
 fill beat of a non-allocating read. It writes the beat
-into a hold RAM of two rows per wait entry (``thb_ram_1r1w``, 128 rows of 526
+into a hold RAM of two rows per wait entry (``thb_ram_1r1w``, 256 rows of 526
 bits) and sends a response only when all of its beats are held, so the beats
 of one response leave back to back. This is needed because the two halves of
 a line read are separate data array commands that can return out of order
 across banks, fill beats of different memory IDs interleave, and the two parts
 of a 256-byte read are served independently. A 256-byte response waits for
-both of its parts. Complete responses queue in a 64-entry FIFO in the order
+both of its parts. Complete responses queue in a 128-entry FIFO in the order
 in which they were completed and leave at one beat a cycle. A wait entry
 counts a beat as done when the beat is read from the hold RAM, so the entry
 and its row stay allocated until then. The port adds two cycles to every
@@ -643,16 +663,97 @@ hold.
 * Free trackers, free WBB data entries (``m_wbb_room_data``) and free table
   entries each exceed by at least two the number reserved by operations
   between admission and decide.
-* The slice holds four data-beat credits and one acknowledgement credit of
-  cluster ``c``.
+* The slice holds four beats of response room and one acknowledgement
+  credit of cluster ``c``, and no replay of cluster ``c`` is waiting for
+  response room.
 
 At admission the request reserves its response exactly (one to four beats,
 or one acknowledgement) and one tracker, one WBB entry and one table entry per
-line part. A ``PARK`` operation reserves the same at arbitration. Reservations
-are released in the D stage. A request therefore waits only for credits and
-slice resources before admission, and the decide stage never lacks a tracker,
-a wait entry or WBB room. Responses wait for nothing, because their credits
-are held. WBB entries are freed by memory responses alone.
+line part. A ``PARK`` operation reserves the same trackers, WBB entries and
+table entries at arbitration. These reservations are released in the D
+stage, so the decide stage never lacks a tracker, a wait entry or WBB room.
+WBB entries are freed by memory responses alone.
+
+Response Room
+-------------
+
+The slice counts, per cluster, the free slots of the cluster's response
+queue at the crossbar (eight beats) that no request holds. A beat leaves the
+count when a request takes room for it and returns with the crossbar's
+credit once the cluster has taken the beat. Every beat that enters the hold
+RAM has its room, so completed responses wait for nothing but the cluster.
+Room is held only for a response that the slice is about to read, as the
+table below gives.
+
+.. list-table:: Response room of a read or atomic part
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Room
+   * - Admission
+     - Taken for every part of a read (one beat for 32 and 64 bytes, two
+       for each 128-byte line) and one beat for an atomic
+   * - D stage, response read or atomic queued, or a non-allocating fetch
+       issued
+     - Kept until the beats have left
+   * - D stage, any other outcome (joins a wait list, parks, allocates a
+       tracker, a ``FILL`` answered by forwarded beats)
+     - Given back
+   * - Grant of a ``FILL``, ``LINE`` or ``PARK`` operation whose list head
+       is a read or atomic
+     - Taken at the grant. A candidate without room is not granted and
+       keeps its line pending, and the arbiter grants another source
+   * - Forwarded beat of a pair fill
+     - Taken when the first asked beat is taken, else the part declines
+       the block (Section Forwarding)
+
+The order of the takes in one cycle is fixed. Admission uses the registered
+count, so the crossbar sees no late path. Forwarded beats use what admission
+left. Tracker replays use what both left, counting a forwarded beat's claim
+whether or not it was taken. A tracker passed over for room is marked with
+its cluster until it is granted, and that cluster admits nothing new while a
+mark stands, so freed room goes to the waiting replays first. The marks are
+registered, so one admission may still take room in the cycle a replay is
+first passed over.
+
+A cluster that withholds its credits therefore stalls its own reads, and any
+request that waits behind one of its reads in the wait list of the same line,
+for as long as it withholds them. Requests of other clusters to other lines
+go on (run ``stalled`` of the slice test). Atomics sent to memory and
+non-allocating reads keep their room across the memory access, because
+their beats come straight from the memory interface.
+
+A line of a 256-byte read holds its room while it waits in the hold RAM for
+the other line. Such a line is granted, or takes forwarded beats, only with
+room for four beats unless the other line is already held, and an admission
+needs four beats. Each line that waits this way therefore leaves room for at
+least two beats behind it, so room for the other line, and for every one-
+and two-beat part, always frees once the beats in flight leave. Without this
+rule, four 256-byte reads of one cluster that all miss could each hold the
+room of their first line and wait forever for room for their second.
+
+Resource order
+--------------
+
+Resources are taken in the order below, and no wait in it depends on a
+resource taken later, so no wait can close a cycle.
+
+#. Crossbar request credit of the slice input queue.
+#. Admission: wait entries, response room, and the reservation of a
+   tracker, WBB entry and table entry per line part.
+#. D stage: tracker, WBB entry, non-allocating table entry. A read or
+   atomic that does not read the array now gives its response room back.
+#. Memory read, fill beats into the array, ``FILL``.
+#. Response room of a replay, taken at its grant once every resource of its
+   fill is held.
+#. Response beats, which wait only for the cluster to take them.
+
+The wait entries (128), trackers (128) and the non-allocating table (32,
+reserved only from admission to decide for cached reads) let a slice keep at
+least 96 line reads in flight besides writes. The hold RAM has two rows per
+wait entry and the response FIFO one row per wait entry, so neither bounds
+the reads in flight.
 
 Reset and Initialization
 ========================
@@ -917,6 +1018,15 @@ failed block are zero. Because the decompressor sends every beat with the
 verdict, the response of a block that fails is never sent without its error.
 Beats that are not taken (a write or atomic, the other half of a 64-byte read)
 are dropped, and the array write still takes them.
+
+A forwarded beat is taken only when the request's cluster has response room
+for the whole part at that moment, after the room taken by admissions in the
+same cycle. The first asked beat of the part takes the room, and the second
+beat of a two-beat part follows it. A part whose first asked beat finds no
+room declines every beat of the block, and its ``FILL`` operation reads it
+from the array with room taken at the grant, so a fill never waits for
+response room. A line of a 256-byte read whose other line is not held yet
+takes its beats only with room for four.
 
 A taken beat sets the tracker's ``served`` flag, which the decide stage sees
 in the tracker information (``THB_TI_SERVED``). The ``FILL`` operation of a
@@ -1279,6 +1389,19 @@ conventions and run with ``+verilator+rand+reset+2 +verilator+seed+N``.
        (run ``depth``), seed 1
      - 13.37 cycles a block
      - 4 cycles a block
+   * - Line reads open between acceptance and last response beat, every
+       read missing at 192 cycles of read latency (run ``in_flight``)
+     - 127.0 on average (116.0 at the AXI port), seeds 1 to 3
+     - at least 96
+   * - Read bandwidth of the same window
+     - 32.0 bytes a cycle, seeds 1 to 3
+     - 64 bytes a cycle
+   * - Line read rate of clusters 1 to 7, three hits to one miss, while
+       cluster 0 withholds its credits, against the same traffic alone (run
+       ``stalled``)
+     - 47.4 against 47.5, 47.5 against 47.6, 47.4 against 47.4 bytes a
+       cycle, seeds 1 to 3
+     - at least 90% of the rate alone
    * - Cycles from the end of reset to ``init_done``
      - 513
      - 1,024
@@ -1525,6 +1648,24 @@ failed.
        line 0 must fail its read with one uncorrected record, and the flush
        must store the block raw with the word poisoned and line 1 intact.
        The read of line 1 gets an error today (Known Issues)
+   * - A cluster that withholds its credits (run ``stalled``, alone)
+     - Clusters 1 to 7 stream 300 line reads each, three hits on resident
+       lines to one miss on a fresh line, once alone and once while
+       cluster 0 takes no credits back. Cluster 0 first misses on line X and
+       then uses up its room with two 256-byte hits, so the fill of X finds
+       no room for its read. Clusters 1 to 3 read X, cluster 4 writes it and
+       cluster 5 reads it, and all of them wait behind cluster 0's read.
+       The run fails when the others' rate while cluster 0 holds falls
+       below 90% of their rate alone. After 3,000 more cycles the credits
+       return, every request must complete with the model's data, and
+       cluster 0's reads of one line must be answered in their order
+   * - Line reads in flight (run ``in_flight``, alone)
+     - Every cluster sends 250 line reads of fresh lines in random sets at
+       192 cycles of read latency, with no memory back-pressure. From 400
+       cycles in to the last request sent, the run prints the reads open
+       between acceptance and last response beat on average, and the read
+       bandwidth against 64 bytes a cycle (one line every two cycles). It
+       fails below 96 reads in flight
 
 The managed cases run after the ``l2tag_*`` cases with three surfaces
 enabled above ``A[39]``, outside the random traffic. The testbench keeps its

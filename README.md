@@ -96,6 +96,8 @@ Each figure below was printed by the named test, run by `make test`.
 | Compressed against raw fill at the slice, every code of every format, first response beat, seed 1 | at most 12 cycles slower | RAW 6 faster, one-beat codes 2 faster, PX_4X4 and OFS12 1 or 2 faster, OFS16 even, D16 OFS12 1 slower | `l2_slice.depth` |
 | Compressed against raw fill at the cluster port, every code of every format, first response beat, seed 1 | at most 12 cycles slower | RAW 6 faster, one-beat codes 2 faster, PX_4X4 and OFS12 1 or 2 faster (D16 OFS12 1 slower), OFS16 even; raw fill 167 cycles | `top.depth` |
 | Decompressor and compressor rate per slice at the cluster ports, L2 full and every depth access missing, seed 1 | 0.25 blocks a cycle | 0.094 to 0.095 through the decompressor, 0.093 to 0.094 through the compressor (missed) | `top.depth` |
+| Line reads in flight per slice, every read missing at 192 cycles of memory latency | at least 96 | 127.0 on seeds 1 to 3 | `l2_slice.in_flight` |
+| Line read bandwidth per slice, every read missing at 192 cycles of memory latency | 64 bytes a cycle (one 128-byte line every two cycles) | 32.0 on seeds 1 to 3 (missed) | `l2_slice.in_flight` |
 | Reset to `init_done`, slice | within 1,024 cycles | 513 | `l2_slice` |
 | L2 atomics to different lines, unloaded array | one a cycle | 1.000 | `l2_atomic` |
 | Memory reads in flight per slice, line stream | at least 96 | 126 on average, 128 at most | `mif` |
