@@ -1399,7 +1399,7 @@ conventions and run with ``+verilator+rand+reset+2 +verilator+seed+N``.
    * - Line read rate of clusters 1 to 7, three hits to one miss, while
        cluster 0 withholds its credits, against the same traffic alone (run
        ``stalled``)
-     - 47.4 against 47.5, 47.5 against 47.6, 47.4 against 47.4 bytes a
+     - 47.4 against 47.3, 47.4 against 47.4, 47.4 against 47.5 bytes a
        cycle, seeds 1 to 3
      - at least 90% of the rate alone
    * - Cycles from the end of reset to ``init_done``
@@ -1648,6 +1648,14 @@ failed.
        line 0 must fail its read with one uncorrected record, and the flush
        must store the block raw with the word poisoned and line 1 intact.
        The read of line 1 gets an error today (Known Issues)
+   * - Block reads waiting for their second lines (run ``stalled``)
+     - Cluster 1 misses on the second line of four blocks and then uses up
+       its room with two 256-byte hits while it withholds its credits.
+       Cluster 0 reads the four blocks whole, so each first line fills and
+       waits in the hold RAM while its second line waits behind cluster 1.
+       After 600 cycles cluster 1 takes its credits again, and every read
+       must complete. Without the four-beat rule for such a line the first
+       lines would take all of cluster 0's room and the run would hang
    * - A cluster that withholds its credits (run ``stalled``, alone)
      - Clusters 1 to 7 stream 300 line reads each, three hits on resident
        lines to one miss on a fresh line, once alone and once while

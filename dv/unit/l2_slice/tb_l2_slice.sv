@@ -4073,6 +4073,36 @@ module tb_l2_slice;
     credit_delay_max = 4;
   endtask
 
+  // Four 256-byte reads of cluster 0 miss while the second line of each
+  // waits behind a read of cluster 1, which withholds its credits. The
+  // first lines fill and wait in the hold RAM for their second lines, so
+  // they alone must not take all of cluster 0's room.
+  task automatic case_block_misses();
+    logic [39:0] block[4];
+    logic [39:0] own[2];
+    $display("case: block reads of one cluster waiting for their second lines");
+    u_mem.set_latency(100, 30, 0);
+    for (int i = 0; i < 2; i++) begin
+      own[i] = make_addr(21'h6400 + 21'(i), 9'(300 + i), 1'b0, 7'd0);
+      read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, own[i]);
+    end
+    wait_idle();
+    send_limit = 64;
+    credit_hold[1] = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      block[i] = make_addr(21'h6300 + 21'(i), 9'(280 + i), 1'b0, 7'd0);
+      read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, block[i] + 128);
+    end
+    for (int i = 0; i < 2; i++) read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, own[i]);
+    wait_cycles(30);
+    for (int i = 0; i < 4; i++) read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, block[i]);
+    wait_cycles(600);
+    credit_hold[1] = 1'b0;
+    wait_idle();
+    send_limit = 6;
+    u_mem.set_latency(60, 30, 20);
+  endtask
+
   // Every read misses at 192 cycles of memory latency
   task automatic case_reads_in_flight();
     longint window_start;
@@ -4248,6 +4278,7 @@ module tb_l2_slice;
     end
 
     if ($test$plusargs("stalled")) begin
+      case_block_misses();
       case_stalled_cluster();
       final_check();
       $display("TEST PASSED");
