@@ -155,6 +155,11 @@ Weaknesses and Unmeasured Figures
        wait for room. A cluster with five beats of
        them outstanding at a slice admits nothing more there until one
        answers
+   * - Room freed for a cluster goes to its waiting replays before its new
+       requests, but among those replays in round-robin tracker order, not
+       strictly to the oldest
+     - The picks keep no age. A replay passed over is offered again within
+       one round of its source's candidates
    * - A replay waiting for response room holds back every new request of
        its cluster at that slice, writes included
      - The mark is kept per cluster, because the admit level is given
