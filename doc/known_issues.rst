@@ -111,6 +111,17 @@ The runs below are listed in ``dv/known_failures.txt``.
        single-bit error was corrected but logged with address zero instead
        of its metadata line, so the injection counted as not logged. The
        rehearsal's run drew no such injection.
+   * - ``top.misses``
+     - Misses in flight are capped by response room. On seed 1 (39 s) the
+       eight line streams held 20.3 to 20.4 reads in flight per slice at the
+       memory ports (target at least 96) and moved 13.3 to 13.4 bytes a
+       cycle per slice at both the memory and the cluster ports (target at
+       least 57.6), with every request held at ``s_core_ready`` while the
+       drivers had loads queued. A slice keeps a read's response room from
+       admission until its data is sent, across the memory access, so each
+       cluster has at most a few line reads in flight at a slice. Every value
+       matched the model and every line was read from memory once. The run
+       passes once room is held only to decide and from data read to send.
    * - ``l2_slice.managed_double``
      - Review finding 9 is not built: the read of the line of a dirty
        managed pair that no client wrote, with a double-bit word, gets an
@@ -871,3 +882,25 @@ Weaknesses and Unmeasured Figures
    * - The dirty-block case of the ``errors`` run checks the stored code and
        poison after its flush, not the flush's failed-write bit
      - A flush that writes nothing fails the poison check instead
+   * - The ``stall`` and ``fill_order`` runs pass without reaching the
+       replay they are written for
+     - A slice keeps a read's response room until its data is sent, so a
+       fill always finds room for its first read and a held cluster's read
+       never replays. The runs check the outcomes the interface datasheet
+       gives, and reach the replay only once room is given back at decide.
+       From the ports they check only that the held cluster's shared reads
+       were fetched before the other clusters' requests and that the store
+       of the load then store case was accepted during the hold.
+   * - The read, read, write case of the ``fill_order`` run does not hold a
+       read to the writes that reached the slice before it
+     - The interface datasheet (Section 5.2) lets a read return any write
+       performed before its response leaves the block, so another cluster's
+       read may return the write even when the write reached the slice after
+       the read. The run checks each read against the model and prints which
+       value it returned. A read that returns a younger write at the slice is
+       caught only where the slice's own order is visible.
+   * - The held cluster of the ``stall`` and ``fill_order`` runs keeps
+       response ready low past the port checkers' limit
+     - The 64-cycle limit is the testbench's own driver rule, not a
+       datasheet figure. The runs clear the checkers' count for the held
+       cluster only, and only while the hold lasts.

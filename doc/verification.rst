@@ -636,6 +636,102 @@ processor time in two runs on a loaded host.
                                    must leave at least one such record.
    ==============================  ===================================================
 
+Miss Runs of the Top-Level Test
+-------------------------------
+
+The runs ``misses``, ``stall`` and ``fill_order`` check misses in flight at
+the block's ports. Memory answers reads after 192 cycles without jitter, the
+latency of the memory the requirements name, and writes after 96. Every
+response goes through the reference model as in every other run. The
+``stall`` and ``fill_order`` runs also hold every open request to the
+50,000-cycle bound of the error run's age watch.
+
+The ``misses`` run streams line reads from all eight clusters and nothing
+else. Each cluster loads both chunks of fresh agent-coherent lines and keeps
+eight loads queued, so every line is one L1 miss and one L2 miss. The streams
+of the clusters start 64 sets apart, so they never keep every way of one set
+pending together. After a ramp of 1,500 cycles the run takes one window of
+6,000 cycles (``+miss_window=N``) and prints three figures for each slice,
+given in the table below, followed by ``MISSED`` where a figure falls short.
+Every figure is printed before any check fails. The run also fails unless
+every line was read from memory exactly once.
+
+.. table:: Figures of the misses run
+
+   ========================  ==============================================  =============
+   Figure                    Measurement                                     Target
+   ========================  ==============================================  =============
+   Reads in flight           reads in flight at the slice's memory port, AR  at least 96
+                             accepted to last R beat, averaged over the
+                             window (``misses.reads_in_flight``)
+   Memory port bandwidth     R beats of the slice's memory port times 64,    at least 57.6
+                             per cycle of the window                         (90% of 64)
+                             (``misses.memory_bytes_per_cycle``)
+   Cluster port bandwidth    load response bytes at the cluster ports for    at least 57.6
+                             lines of the slice, per cycle of the window
+                             (``misses.cluster_bytes_per_cycle``)
+   ========================  ==============================================  =============
+
+The ``stall`` run holds the response ready of cluster 0, at ``s_core_rsp``
+and at ``s_zb_rsp``, for about 2,900 cycles. The other clusters each keep four
+loads queued, alternating a fresh line (an L2 miss) with one of 512 lines
+that another cluster read before (an L2 hit, and an L1 miss because the
+lines are twice the L1's size). Cluster 0 streams fresh lines of its own.
+The run measures the other clusters' loads of their own lines in a window
+of 2,500 cycles (``+stall_window=N``) before the hold and in one of the same
+length during it. As the hold starts, cluster 0 loads eight shared lines and
+its back end reads eight blocks. Once at least one shared line has been
+fetched for cluster 0 (the run fails otherwise), every other cluster loads
+one shared line and store-releases a word of another. The checks are listed
+below.
+
+.. table:: Checks of the stall run
+
+   ================================  ============================================
+   Check                             Rule
+   ================================  ============================================
+   ``stall.throughput_share``        loads of their own lines completed by the
+                                     other clusters in the held window, at least
+                                     0.9 of those in the free window
+   Shared requests                   complete within 20,000 cycles of the
+                                     release
+   Held cluster                      its loads and block reads complete, with
+                                     the model's data and no error, and take no
+                                     response during the hold
+   ================================  ============================================
+
+The port checkers allow response ready low for at most 64 cycles while a
+response waits. The held cluster breaks that rule on purpose, so the run
+clears the checkers' count for that cluster while the hold lasts. The
+interface datasheet lets responses return in any order, so the run checks
+the values of the held cluster's reads and not their order.
+
+The ``fill_order`` run takes two cases in each round, on a slice that
+changes every round (``+fill_rounds=N``, four in CI, eight by default).
+
+.. table:: Cases of the fill order run
+
+   ========================  ====================================================
+   Case                      Stimulus and checks
+   ========================  ====================================================
+   Load then store           A cluster with its response port held loads a
+                             missing line and then stores to it from the same
+                             wavefront, and loads 24 lines of the same slice
+                             that another cluster brought into the L2, to use
+                             up its response room. After 1,500 cycles the hold
+                             ends. The load must return the line as memory held
+                             it before the store (Section 5.2, a load never
+                             returns a later store of its own cluster), and the
+                             store must have been accepted during the hold.
+   Read, read, write         Two clusters load one missing line, the second
+                             with its response port held and its room used up
+                             as above, and a third store-releases a word of the
+                             line 20 cycles later. Each read must return a value
+                             the model allows. The run prints which value each
+                             read returned and whether the write was
+                             acknowledged during the hold.
+   ========================  ====================================================
+
 Depth Run of the Top-Level Test
 -------------------------------
 
@@ -1254,6 +1350,26 @@ the rate of one block every four cycles are checked as in the default mode.
                          where an earlier double-bit of the same slice in the
                          round had left POISON codes in the line (known
                          issues). The figure of 10,000 has not been reached.
+   ``tb_top``,           Seed 1 fails (known failure, 28 to 66 s on a loaded
+   run ``misses``        host). Each slice held 20.3 to 20.4 reads in flight
+                         on average and moved 13.3 to 13.4 bytes a cycle at
+                         its memory port and at the cluster ports, against 96
+                         and 57.6. Every value matched the model and every
+                         line was read from memory once.
+   ``tb_top``,           Seed 1 passes (47 s on a loaded host). All
+   run ``stall``         eight shared lines were fetched for cluster 0 before
+                         the other clusters' requests, which all completed
+                         during the 2,900-cycle hold. The other clusters
+                         completed 1,564 loads of their own lines in the free
+                         window and 1,618 in the held one (share 1.03), and
+                         cluster 0's requests completed 289 cycles after the
+                         release.
+   ``tb_top``,           Seed 1 passes with four rounds (60 to 138 s on a
+   run ``fill_order``    loaded host) and with eight (118 s). In every round
+                         the load returned the line before its own store, and
+                         both reads of the read, read, write case returned the
+                         old value, with the write acknowledged during the
+                         hold.
    ====================  =========================================================
 
 Mutant Equivalence

@@ -789,6 +789,7 @@ module tb_top;
   `include "tb_top_ras_phases.svh"
   `include "tb_top_maint_phases.svh"
   `include "tb_top_hazard_phases.svh"
+  `include "tb_top_miss_phases.svh"
 
   // ===========================================================================
   // Phase groups
@@ -846,6 +847,9 @@ module tb_top;
       "errors": error_run();
       "scrub": scrub_run();
       "resets": reset_run();
+      "misses": misses_run();
+      "stall": stall_run();
+      "fill_order": fill_order_run();
       default: $fatal(1, "unknown phase group %s", group);
     endcase
   endtask
@@ -867,7 +871,7 @@ module tb_top;
       g_port[3].u_mem.trace_addr = trace_addr;
     end
     if (!$value$plusargs("group=%s", groups)) begin
-      $fatal(1, "no phase group given: +group=raw, targets, litmus, atomic, release_race, hazards, maint, maint_cmds, regs, errors, scrub or resets");
+      $fatal(1, "no phase group given: +group=raw, targets, litmus, atomic, release_race, hazards, maint, maint_cmds, regs, errors, scrub, resets, misses, stall or fill_order");
     end
 
     if (groups == "depth") depth_run();
