@@ -24,14 +24,25 @@ The units and features below are not in the shipped build yet.
      - Reason
    * - Codec rate per slice at the cluster ports with all depth traffic
        missing (target one block every four cycles, 0.25 blocks a cycle)
-     - Printed by ``top.depth`` and missed. In the window of a full L2 with
-       every block read and write missing, seed 1 of the merged block gave
-       0.094 to 0.095 blocks a cycle per slice through the decompressor and
-       0.093 to 0.094 through the compressor at the cluster ports (0.080 to 0.082
-       and 0.047 to 0.048 before the read that starts a pair fill was
-       answered from the decoded beats). The testbench does not set the
-       pace: every back end found its request held by the block in about 92%
-       of the window and had at most 29 of its 64 tags open. The tag
+     - Printed by ``top.depth`` and missed. The window now opens only when
+       every set of every slice holds eight blocks of the walk, and memory
+       answers reads after 192 cycles. Seed 1 gave 0.056 blocks a cycle per
+       slice through both codecs at the cluster ports (0.060 to 0.062
+       write-backs a cycle at the memory ports), with every back end's
+       request held by the block in 94% of the window and at most 30 of its
+       64 tags open. The earlier window opened when the walk had issued as
+       many blocks as the L2 holds, but its three surfaces covered the sets
+       unevenly. Counted from the walk's addresses in issue order, 692 of
+       the 2,048 sets of the four slices held fewer than eight blocks at the
+       opening and about two accesses in five of the window found a free way
+       pair. Memory answered after 40 cycles. In that window
+       seed 1 of the merged block gave 0.094 to 0.095 blocks a cycle per
+       slice through the decompressor and 0.093 to 0.094 through the
+       compressor at the cluster ports (0.080 to 0.082 and 0.047 to 0.048
+       before the read that starts a pair fill was answered from the decoded
+       beats). The testbench does not set the pace: every back end found its
+       request held by the block in about 92% of the window and had at most
+       29 of its 64 tags open. The tag
        pipeline of each slice is the bound. A run of the window alone on a
        copy with 32-beat crossbar response queues and added counters (seed
        1, ``-O0``, a change not in the shipped build) gave the same rates.

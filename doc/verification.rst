@@ -1194,11 +1194,17 @@ rows and odd ones by columns, on surfaces of pitch 16 (review finding 11).
 The read surfaces are stored through the memory backdoor with the reference
 codec's code and payload, and hold no RAW or CLEAR block, so every read is
 decoded. The walk starts after a flush all, so every read fetches its block
-and every write allocates. The window opens once each back end has issued
-its share of the L2's 16,384 blocks and 128 more, and closes when the first
-back end has issued its last request. From then on the L2 is full, and on
-average every write evicts one dirty block of the write surface through the
-compressor. Both rates are counted over this one window in two places. At the
+and every write allocates. Each back end reads 1,280 blocks of one band of
+512 KB of a read surface and writes 1,280 blocks of one band of the write
+surface. A band holds one block of every set of every slice, and the sixteen
+walks start at eight evenly spaced points of their bands for each direction,
+so every set fills at the same pace. The testbench counts the completed
+blocks of the walk in each set of each slice (set ``A[18:10]``), and the
+window opens once every set holds eight, as many as it has way pairs. It
+closes when the first back end has issued its last request. In the window
+the L2 is full, so every read and every write evicts a block, and the dirty
+blocks of the write surface leave through the compressor. The run fails if
+the L2 never fills. Both rates are counted over this one window in two places. At the
 cluster ports, the block read responses and write acknowledgements of the
 walk are counted by the slice of their block. At each memory port, the
 payload reads of the read surfaces count the blocks that enter the
@@ -1214,8 +1220,9 @@ cycle and one write beat a cycle, keeps up to four requests queued and up to
 response port carries read beats and write acknowledgements alike, so it
 can complete one block read and one block write every five cycles, and the
 eight back ends can bring 0.4 blocks a cycle each way to every slice. The memory
-models answer reads after 40 cycles and writes after 20, with no jitter and
-no back-pressure, and hold up to 256 reads and 256 writes. For each back end
+models answer reads after 192 cycles, the latency of the memory the
+requirements name, and writes after 96, with no jitter and no
+back-pressure, and hold up to 256 reads and 256 writes. For each back end
 the run prints the requests taken in the window, the cycles its request or
 write beat waited for the block, the cycles it offered no request, its
 response beats and its most outstanding requests, and for each memory port
@@ -1244,21 +1251,24 @@ its read and write beats a cycle (lines beginning with ``RATE``).
                                memory port, in the window
    ==========================  ==================================  ===========
 
-The codec rates below were measured in the window of ``top.depth`` run with
-``+depth_only=rate`` on seed 2, on a ``-O0`` build of the main branch's RTL.
-The window ran from cycle 26,376 to 33,624 (7,248 cycles). Every back end
-found its request held by the block in 6,650 to 6,687 of those cycles and
-its write beat in 6,052 to 6,124, always had a request to offer, and had at
-most 29 of its 64 tags open, so the block set the pace.
+The codec rates below were printed by ``top.depth`` on seed 1 at the CI
+length, on an ``-O1`` build of the main branch's RTL (295 s on a loaded
+host). The walk took 43,116 cycles and the window ran from cycle 129,337,
+when every set of every slice held eight blocks of the walk, to 137,635
+(8,298 cycles). Every back end found its request held by the block in 7,826
+to 7,834 of those cycles and its write beat in 7,357 to 7,374, always had a
+request to offer, and had at most 30 of its 64 tags open, so the block set
+the pace. Each memory port wrote back 495 to 517 blocks of the write surface
+in the window, about one for every block write, as a full L2 gives.
 
-.. table:: Codec rates, seed 2
+.. table:: Codec rates, seed 1
 
    ==========================  ====================  ====================  ===========
    Figure                      Cluster ports         Memory port           Target
    ==========================  ====================  ====================  ===========
-   Decompressor rate           0.080 to 0.081        0.080 to 0.081        at least
+   Decompressor rate           0.056                 0.056                 at least
                                                                            0.25
-   Compressor rate             0.080 to 0.081        0.049 to 0.053        at least
+   Compressor rate             0.056                 0.060 to 0.062        at least
                                                                            0.25
    ==========================  ====================  ====================  ===========
 
@@ -1321,7 +1331,11 @@ the rate of one block every four cycles are checked as in the default mode.
    ``tb_top``,           Seed 1 in the CI rehearsal of the merged block
    run ``depth``         (372 s at ``-O1``) runs every phase and fails only
                          the 16 codec rate checks (0.093 to 0.095 blocks a
-                         cycle per slice at the cluster ports, target 0.25).
+                         cycle per slice at the cluster ports, target 0.25,
+                         in the earlier window). With the full-L2 window at
+                         a memory latency of 192 cycles, seed 1 (295 s on a
+                         loaded host) again fails only those 16 checks, at
+                         0.056 blocks a cycle.
                          Every compressed fill sample is within 1 cycle of a
                          raw fill, and the surface entry rewrite passes.
                          Listed in the known failures as ``top.depth``.

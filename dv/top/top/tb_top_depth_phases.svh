@@ -41,10 +41,13 @@ localparam int ERROR_SOURCE_TIMEOUT = 9;
 localparam addr_t RATE_BASE = 40'h00_7100_0000;
 localparam addr_t RATE_STRIDE = 40'h00_0040_0000;
 localparam int RATE_PITCH = 16;
-localparam int RATE_READ_ROWS = 352;
-localparam int RATE_WRITE_ROWS = 704;
-localparam int RATE_SETTLE = 128;
+localparam int RATE_READ_ROWS = 512;
+localparam int RATE_WRITE_ROWS = 1024;
+localparam int RATE_WALK_BLOCKS = 1280;
+localparam int RATE_READ_LATENCY = 192;
+localparam int RATE_WRITE_LATENCY = 96;
 localparam int L2_BLOCKS = `THB_L2_SETS * `THB_L2_WAYS * PORTS / 2;
+localparam int L2_SET_BLOCKS = `THB_L2_WAYS / 2;
 
 // Entry roles
 localparam int ROUND_TRIP_SURFACES = 10;
@@ -288,6 +291,8 @@ longint rate_rsp_beats      [CLUSTERS];
 int     rate_open_max       [CLUSTERS];
 longint rate_mem_r_beats    [PORTS];
 longint rate_mem_w_beats    [PORTS];
+int     rate_set_blocks     [PORTS * `THB_L2_SETS];
+int     rate_full_sets;
 
 always @(posedge clk) begin
   if (!rst_n) begin
@@ -302,6 +307,16 @@ always @(posedge clk) begin
       end
       if (s_zb_rsp_valid[c] && s_zb_rsp_ready[c] && s_zb_rsp_last[c]) begin
         zb_open[c]--;
+
+        // Blocks of the walk completed in each set of each slice
+        a = zb_tag_addr[c][int'(s_zb_rsp_tag[6*c+:6])];
+        n = surface_of(a);
+        if (rate_walk && ((n == RATE_READ_A) || (n == RATE_READ_B) || (n == RATE_WRITE))) begin
+          int set;
+          set = int'(slice_of(a)) * `THB_L2_SETS + int'((a >> 10) % `THB_L2_SETS);
+          rate_set_blocks[set]++;
+          if (rate_set_blocks[set] == L2_SET_BLOCKS) rate_full_sets++;
+        end
         if (rate_window) begin
           a = zb_tag_addr[c][int'(s_zb_rsp_tag[6*c+:6])];
           n = surface_of(a);
@@ -1498,20 +1513,32 @@ function automatic block_list_t walk(int n, int q, int parts, bit vertical);
   return order;
 endfunction
 
+// Part of a band of 512 KB, which holds one block of every set of every
+// slice, from one of eight starting points. With sixteen walks starting at
+// the eight points of each walk direction, every set fills at the same pace.
+function automatic block_list_t band_part(block_list_t band, int start);
+  /*verilator no_inline_task*/
+  block_list_t part;
+  for (int i = 0; i < RATE_WALK_BLOCKS; i++) begin
+    part.push_back(band[(start * band.size() / 8 + i) % band.size()]);
+  end
+  return part;
+endfunction
+
 // Every back end alternates whole-block reads of a compressed surface and
 // whole-block writes of another, so the read data and write data channels of
 // every slice can run at one block every four cycles. Nothing of the three
 // surfaces is cached at the start, so every read fetches and decodes its
-// block. The window opens a little after the walk has brought in as many
-// blocks as the L2 holds, so from then on the reads and writes evict the
-// dirty blocks of the write walk through the compressors.
+// block. The window opens once every set of every slice holds as many
+// completed blocks of the walk as it has way pairs, so from then on every
+// read and write evicts a block, and the dirty ones go through the
+// compressors.
 task automatic measure_codec_rate();
   /*verilator no_inline_task*/
   zblock_t content[addr_t];
   addr_t reads[CLUSTERS][$];
   addr_t writes[CLUSTERS][$];
-  int issued[CLUSTERS];
-  int warm;
+  bit walked[addr_t];
   int total_reads;
   int done;
   longint start;
@@ -1522,32 +1549,35 @@ task automatic measure_codec_rate();
   real lowest;
   phase = "depth codec rate set-up";
 
-  // Read surfaces stored compressed through the memory backdoor
-  rate_content(RATE_READ_A, content);
-  rate_content(RATE_READ_B, content);
-  foreach (content[block]) store_encoded(surface_of(block), block, content[block]);
-  content.delete();
-  rate_content(RATE_WRITE, content);
-
-  // Even back ends walk rows, odd ones walk columns
+  // Even back ends walk rows, odd ones walk columns, each in a band of 512 KB
   total_reads = 0;
   for (int c = 0; c < CLUSTERS; c++) begin
-    reads[c]  = walk((c < 4) ? RATE_READ_A : RATE_READ_B, c % 4, 4, c % 2);
-    writes[c] = walk(RATE_WRITE, c, CLUSTERS, c % 2);
-    issued[c] = 0;
+    reads[c] = band_part(walk((c < 4) ? RATE_READ_A : RATE_READ_B, c % 4, 4, c % 2), c / 2);
+    writes[c] = band_part(walk(RATE_WRITE, c, CLUSTERS, c % 2), c / 2 + 4);
     total_reads += reads[c].size();
+    foreach (reads[c][i]) walked[reads[c][i]] = 1'b1;
   end
-  warm = L2_BLOCKS / CLUSTERS + RATE_SETTLE;
-  if (reads[0].size() + writes[0].size() < warm + 512) begin
-    $fatal(1, "codec rate walk of %0d blocks a back end leaves no window past the L2 fill",
-           reads[0].size() + writes[0].size());
+  if (2 * CLUSTERS * RATE_WALK_BLOCKS < L2_BLOCKS + 2048) begin
+    $fatal(1, "codec rate walk of %0d blocks leaves no window past the L2 fill",
+           2 * CLUSTERS * RATE_WALK_BLOCKS);
   end
+
+  // Read blocks stored compressed through the memory backdoor
+  rate_content(RATE_READ_A, content);
+  rate_content(RATE_READ_B, content);
+  foreach (content[block]) begin
+    if (walked.exists(block)) store_encoded(surface_of(block), block, content[block]);
+  end
+  content.delete();
+  rate_content(RATE_WRITE, content);
 
   // Nothing cached, nothing dirty
   flush_all();
   phase = "depth codec rate";
   random_setup(1'b0);
-  mem_latency(40, 20, 0);
+  mem_latency(RATE_READ_LATENCY, RATE_WRITE_LATENCY, 0);
+  foreach (rate_set_blocks[set]) rate_set_blocks[set] = 0;
+  rate_full_sets = 0;
   for (int p = 0; p < PORTS; p++) begin
     rate_reads[p] = 0;
     rate_writes[p] = 0;
@@ -1571,11 +1601,8 @@ task automatic measure_codec_rate();
   window_close = 0;
   done = 0;
   while (done < CLUSTERS) begin
-    bit filled;
     done = 0;
-    filled = 1'b1;
     for (int c = 0; c < CLUSTERS; c++) begin
-      if (issued[c] < warm) filled = 1'b0;
       if ((reads[c].size() == 0) && (writes[c].size() == 0)) begin
         if (zb_queued(c) == 0) done++;
         continue;
@@ -1588,9 +1615,8 @@ task automatic measure_codec_rate();
         block = writes[c].pop_front();
         write_block(c, block, content[block], 0);
       end
-      issued[c]++;
     end
-    if (filled && (window_open == 0)) begin
+    if ((window_open == 0) && (rate_full_sets == PORTS * `THB_L2_SETS)) begin
       rate_window = 1'b1;
       window_open = cycle;
     end
@@ -1604,9 +1630,11 @@ task automatic measure_codec_rate();
   end
   wait_all_idle();
   rate_walk = 1'b0;
-  $display("[%0d] depth: codec rate walk of %0d block reads and %0d block writes took %0d cycles, window %0d to %0d, %0d reads fetched from memory",
+  $display("[%0d] depth: codec rate walk of %0d block reads and %0d block writes took %0d cycles, window %0d to %0d, %0d reads fetched from memory, %0d of %0d sets full when the window opened",
            cycle, total_reads, total_reads, cycle - start, window_open, window_close,
-           rate_fetched.size());
+           rate_fetched.size(), (window_open == 0) ? rate_full_sets : PORTS * `THB_L2_SETS,
+           PORTS * `THB_L2_SETS);
+  if (window_open == 0) depth_fail("the L2 never filled with blocks of the codec rate walk");
 
   // Both figures over one window, per slice
   if (rate_fetched.size() != total_reads) begin

@@ -98,7 +98,7 @@ Each figure below was printed by the named test, run by `make test`.
 | Compressor rate at the slice, write-backs of a flush all | one block every 4 cycles | 13.37 cycles a block on seed 1 (missed) | `l2_slice.depth` |
 | Compressed against raw fill at the slice, every code of every format, first response beat, seed 1 | at most 12 cycles slower | RAW 6 faster, one-beat codes 2 faster, PX_4X4 and OFS12 1 or 2 faster, OFS16 even, D16 OFS12 1 slower | `l2_slice.depth` |
 | Compressed against raw fill at the cluster port, every code of every format, first response beat, seed 1 | at most 12 cycles slower | RAW 6 faster, one-beat codes 2 faster, PX_4X4 and OFS12 1 or 2 faster (D16 OFS12 1 slower), OFS16 even; raw fill 167 cycles | `top.depth` |
-| Decompressor and compressor rate per slice at the cluster ports, L2 full and every depth access missing, seed 1 | 0.25 blocks a cycle | 0.094 to 0.095 through the decompressor, 0.093 to 0.094 through the compressor (missed) | `top.depth` |
+| Decompressor and compressor rate per slice at the cluster ports, L2 full and every depth access missing, memory latency 192 cycles, seed 1 | 0.25 blocks a cycle | 0.056 through each (missed) | `top.depth` |
 | Reset to `init_done`, slice | within 1,024 cycles | 513 | `l2_slice` |
 | L2 atomics to different lines, unloaded array | one a cycle | 1.000 | `l2_atomic` |
 | Memory reads in flight per slice, line stream | at least 96 | 126 on average, 128 at most | `mif` |
@@ -113,8 +113,9 @@ Each figure below was printed by the named test, run by `make test`.
 The three figures at the block's ports were printed on seed 1. The
 bandwidth figure moves 1,048,576 bytes and varies by a few bytes a cycle
 between revisions. The depth figures at the cluster ports were printed by
-`top.depth` in the last CI rehearsal. The codec rates are taken in one
-window of a full L2 in which every block read and write misses.
+`top.depth` in the last CI rehearsal, and the codec rates on seed 1 after
+the window was changed. The codec rates are taken in one window of a full
+L2 in which every block read and write misses.
 
 ## Synthesis
 
