@@ -24,14 +24,25 @@ The units and features below are not in the shipped build yet.
      - Reason
    * - Codec rate per slice at the cluster ports with all depth traffic
        missing (target one block every four cycles, 0.25 blocks a cycle)
-     - Printed by ``top.depth`` and missed. In the window of a full L2 with
-       every block read and write missing, seed 1 of the merged block gave
-       0.094 to 0.095 blocks a cycle per slice through the decompressor and
-       0.093 to 0.094 through the compressor at the cluster ports (0.080 to 0.082
-       and 0.047 to 0.048 before the read that starts a pair fill was
-       answered from the decoded beats). The testbench does not set the
-       pace: every back end found its request held by the block in about 92%
-       of the window and had at most 29 of its 64 tags open. The tag
+     - Printed by ``top.depth`` and missed. The window now opens only when
+       every set of every slice holds eight blocks of the walk, and memory
+       answers reads after 192 cycles. Seed 1 gave 0.056 blocks a cycle per
+       slice through both codecs at the cluster ports (0.060 to 0.062
+       write-backs a cycle at the memory ports), with every back end's
+       request held by the block in 94% of the window and at most 30 of its
+       64 tags open. The earlier window opened when the walk had issued as
+       many blocks as the L2 holds, but its three surfaces covered the sets
+       unevenly. Counted from the walk's addresses in issue order, 692 of
+       the 2,048 sets of the four slices held fewer than eight blocks at the
+       opening and about two accesses in five of the window found a free way
+       pair. Memory answered after 40 cycles. In that window
+       seed 1 of the merged block gave 0.094 to 0.095 blocks a cycle per
+       slice through the decompressor and 0.093 to 0.094 through the
+       compressor at the cluster ports (0.080 to 0.082 and 0.047 to 0.048
+       before the read that starts a pair fill was answered from the decoded
+       beats). The testbench does not set the pace: every back end found its
+       request held by the block in about 92% of the window and had at most
+       29 of its 64 tags open. The tag
        pipeline of each slice is the bound. A run of the window alone on a
        copy with 32-beat crossbar response queues and added counters (seed
        1, ``-O0``, a change not in the shipped build) gave the same rates.
@@ -150,6 +161,17 @@ The runs below are listed in ``dv/known_failures.txt``.
        double-bit case on a pending way. Its three metadata tag single-bit injections were each
        logged under their line, which an earlier ``-O0`` build had logged
        at address zero (fixed, ``meta`` test case of the tag event line).
+   * - ``top.misses``
+     - Misses in flight are capped by response room. On seed 1 (39 s) the
+       eight line streams held 20.3 to 20.4 reads in flight per slice at the
+       memory ports (target at least 96) and moved 13.3 to 13.4 bytes a
+       cycle per slice at both the memory and the cluster ports (target at
+       least 57.6), with every request held at ``s_core_ready`` while the
+       drivers had loads queued. A slice keeps a read's response room from
+       admission until its data is sent, across the memory access, so each
+       cluster has at most a few line reads in flight at a slice. Every value
+       matched the model and every line was read from memory once. The run
+       passes once room is held only to decide and from data read to send.
    * - ``l2_slice.managed_double``
      - Review finding 9 is not built: the read of the line of a dirty
        managed pair that no client wrote, with a double-bit word, gets an
@@ -992,3 +1014,25 @@ Weaknesses and Unmeasured Figures
    * - The dirty-block case of the ``errors`` run checks the stored code and
        poison after its flush, not the flush's failed-write bit
      - A flush that writes nothing fails the poison check instead
+   * - The ``stall`` and ``fill_order`` runs pass without reaching the
+       replay they are written for
+     - A slice keeps a read's response room until its data is sent, so a
+       fill always finds room for its first read and a held cluster's read
+       never replays. The runs check the outcomes the interface datasheet
+       gives, and reach the replay only once room is given back at decide.
+       From the ports they check only that the held cluster's shared reads
+       were fetched before the other clusters' requests and that the store
+       of the load then store case was accepted during the hold.
+   * - The read, read, write case of the ``fill_order`` run does not hold a
+       read to the writes that reached the slice before it
+     - The interface datasheet (Section 5.2) lets a read return any write
+       performed before its response leaves the block, so another cluster's
+       read may return the write even when the write reached the slice after
+       the read. The run checks each read against the model and prints which
+       value it returned. A read that returns a younger write at the slice is
+       caught only where the slice's own order is visible.
+   * - The held cluster of the ``stall`` and ``fill_order`` runs keeps
+       response ready low past the port checkers' limit
+     - The 64-cycle limit is the testbench's own driver rule, not a
+       datasheet figure. The runs clear the checkers' count for the held
+       cluster only, and only while the hold lasts.
