@@ -138,8 +138,9 @@ Weaknesses and Unmeasured Figures
        CI length of 50 in 457 s (129,500 cycles).
    * - The unloaded L2 hit at the block's ports rose from 27 to 30 cycles
        with the response hold RAM, where the slice datasheet gives two
-       cycles for it, and to 31 with the data-array command stage
-       (``top.targets``, limit 36)
+       cycles for it, to 31 with the data-array command stage, and to 32
+       with the L1's check stage of its merged requests (``top.targets``,
+       limit 36)
      - An L1 miss reads a 128-byte line. Its two halves are separate
        data-array commands (not a pair), one a cycle, so on an unloaded slice
        the second half reaches the response port a cycle after the first,

@@ -339,7 +339,9 @@ and free of errors in both chunks, invalidates the victim and writes chunk 0.
 The second checks again, writes chunk 1 and the tag, and sets valid with the
 current generation. Beside the installs the answer engine reads the merged
 requests, checks and corrects all eight in the next cycle into a register,
-and then sends one answer a cycle in merge order. An answer with the acquire flag goes to the
+and then sends one answer a cycle in merge order. After the last answer of
+one buffer it reads the merged requests of the other buffer at once if that
+buffer is full, so a line with two merged loads takes four cycles. An answer with the acquire flag goes to the
 scope unit instead of the cluster. The MSHR and its buffer are freed when both
 are done. A buffer keeps the error of each chunk, and an answer carries the
 error of its own chunk, so a load of a clean chunk is served when the other
@@ -742,8 +744,10 @@ added.
 11.4 Timing
 -----------
 
-The merged-request check has its own stage, which adds one cycle to every
-fill answer and none to a hit. The WCB beat check has its own stage, which
+The merged-request check has its own stage, which adds one cycle to the
+first answer of every fill and none to a hit. The answer rate of a stream of
+fills is kept because the engine moves to the next full buffer without an
+idle cycle. The WCB beat check has its own stage, which
 adds one cycle to every write beat. The fill buffer check is registered
 and adds nothing to the answers or installs. The merge of a store is done in one
 cycle, as before: the RAM read, the check and correction of the old chunk,
