@@ -641,7 +641,8 @@ The scope protocol model fixes the rules below. Each is implemented as stated.
 
 Every RAM of the L1 that carries requests or data on their way through the
 unit is coded, with its check bits stored beside the data in a wider RAM
-word. The RAMs and their codes are listed below. The identifier goes into
+word, and so are the two fill buffers. The RAMs and their codes are listed
+below. The identifier goes into
 the syndrome field of each record, as the interface datasheet lists them.
 
 .. list-table::
@@ -694,9 +695,9 @@ actions are listed below.
    * - MSHR merged request, double-bit
      - The entry is lost, so it gets no answer. The L1 enters its fatal
        state, and every response that enters the cluster or back-end
-       response queue after that carries an error until reset. Drains of releases end at once, because
-       the lost load never reaches its counters. The other requests of the
-       MSHR are answered in merge order
+       response queue after that carries an error until reset. Drains of
+       releases end at once, because the lost load never reaches its
+       counters. The other requests of the MSHR are answered in merge order
      - uncorrected, source 15
    * - WCB data granule, double-bit, found by a merge
      - The merged chunk is written back with the granule's poison bit set,
@@ -705,22 +706,23 @@ actions are listed below.
    * - WCB data granule, double-bit or poisoned, on a send
      - The beat goes to the L2 with the granule's poison bit set on
        ``m_wd_data``
-     - uncorrected, source 14, unless the granule was already poisoned
+     - uncorrected, source 14, for a double-bit error only
    * - Scope acquire data, double-bit
      - The load-acquire or atomic with acquire completes with an error
        response
      - uncorrected, source 14
    * - Fill buffer chunk, parity
      - Every answer of that chunk carries an error, and the line is not
-       installed. A chunk installed before its check has caught the error
-       keeps the buffer's parity in the data array, so the array finds it
-       as a data parity error, invalidates the way and refetches
+       installed. A chunk installed before the registered check sees the
+       error keeps the buffer's parity in the data array, so the array
+       finds a data parity error on its next read, invalidates the way and
+       refetches
      - uncorrected, source 14, once per chunk and only when a request of the
        chunk is answered
 
 The records of the MSHR, fill buffer and WCB RAMs carry the line address of
-the MSHR or entry, bits 6 to 0 zero. A record of the scope RAM carries the wavefront, the
-RAM row, in address bits 5 to 0. An MSHR answer with an error is held until
+the MSHR or entry, bits 6 to 0 zero. A record of the scope RAM carries the
+wavefront, which is the RAM row, in address bits 5 to 0. An MSHR answer with an error is held until
 its record is queued. A WCB row is checked only in the granules that hold
 bytes of the entry, because the other granules are left from earlier
 entries, and an answer of the scope RAM only when it carries data. The
@@ -732,10 +734,11 @@ register, which the answers and the install operations use.
 
 ``thb_l1_evq`` merges the parity records of the decide stage and the
 records of the coded RAMs onto ``m_evt_*`` through a register, one record a
-cycle. The MSHR queue takes the merged-request and fill buffer records. Parity records go first, because the decide stage cannot wait, and
-each RAM has its own record queue, served round-robin in the other cycles:
-two places for the MSHRs, eight for the WCB and two for the scope unit. No
-record is dropped. The answer engine waits for room, the scope unit starts a
+cycle. Parity records go first, because the decide stage cannot wait, and
+each source has its own record queue, served round-robin in the other
+cycles: two places for the answer engine (merged-request and fill buffer
+records), eight for the WCB and two for the scope unit. No record is
+dropped. The answer engine waits for room, the scope unit starts a
 response read only with room, and the WCB record leaves two cycles after its
 read, so stores in D replay and WCB beats wait while four or more places are
 taken. A parity record leaves one cycle later than before the merge was
@@ -747,10 +750,10 @@ added.
 The merged-request check has its own stage, which adds one cycle to the
 first answer of every fill and none to a hit. The answer rate of a stream of
 fills is kept because the engine moves to the next full buffer without an
-idle cycle. The WCB beat check has its own stage, which
-adds one cycle to every write beat. The fill buffer check is registered
-and adds nothing to the answers or installs. The merge of a store is done in one
-cycle, as before: the RAM read, the check and correction of the old chunk,
+idle cycle. The WCB beat check has its own stage, which adds one cycle to
+every write beat. The fill buffer check is registered and adds nothing to
+the answers or installs. The merge of a store is done in one cycle, as
+before: the RAM read, the check and correction of the old chunk,
 the byte select and the encoding of the new chunk. The check of the scope
 unit's acquire data lies between its RAM and the response arbiter. Neither
 of these two paths has been synthesized since the codes were added
