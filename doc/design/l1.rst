@@ -969,6 +969,15 @@ The cases are listed below, in the order run.
      - 3,000 requests of eight wavefronts over 16 lines of every memory type,
        random scopes and semantics, a second agent's writes, back-end reads
        and writes beside them, random response back-pressure and idle time
+   * - Random traffic with transit RAM flips
+     - 1,500 more random requests while single-bit flips land every 20
+       cycles or so in a written WCB granule, a used slot of a live MSHR or
+       parked acquire data not yet read, never twice within 3,000 cycles in
+       one word. Every record must be corrected, there must be no more
+       records than flips and at least one record, every response and every
+       byte at the L2 model must match the model, and no response may carry
+       an error. A flip that the design overwrites before reading leaves no
+       record
    * - Reset in mid-traffic
      - Reset during random traffic, an access presented during the walk and
        taken in the first cycle after ``init_done``, more random traffic
@@ -1011,9 +1020,13 @@ seeds 1, 2, 3, 7 and 4242.
      - 16
      - 16
    * - Transit RAM records, fatal records, error responses, poisoned write
-       beats
+       beats of the directed cases
      - 7, 1, 7, 1 (testbench model)
      - 7, 1, 7, 1
+   * - Single-bit flips in the random phase (WCB, MSHR, scope) and their
+       corrected records
+     - every record corrected, at most one a flip
+     - 32 to 51, 9 to 15 and 61 to 78 flips; 67 to 84 records
 
 14. Limitations
 ===============

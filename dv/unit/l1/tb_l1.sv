@@ -1979,6 +1979,117 @@ module tb_l1;
     if (err_responses != err_before + 1) fail("load-acquire with lost data answered without error");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Single-bit flips in the transit RAMs during random traffic
+  // ---------------------------------------------------------------------------
+
+  // A flip lands in a word that holds live data: a written granule of a WCB
+  // entry, a used slot of a live MSHR, or parked acquire data not yet read.
+  // A flip that the design overwrites before reading it leaves no record, so
+  // the run checks that every record is corrected, that there are no more
+  // records than flips, and that no response and no L2 byte differs from the
+  // model.
+  // A word is not flipped again within REFLIP_CYCLES, so two flips never
+  // meet in one live word and make a double-bit error.
+  localparam longint REFLIP_CYCLES = 3000;
+
+  bit inject_on = 0;
+  int injected[3];
+  longint transit_before;
+  longint flipped_at[int];
+
+  function automatic bit may_flip(int key);
+    if (flipped_at.exists(key) && cycle - flipped_at[key] < REFLIP_CYCLES) return 0;
+    flipped_at[key] = cycle;
+    return 1;
+  endfunction
+
+  function automatic bit inject_wcb();
+    int i = $urandom % 16;
+    int start = $urandom % 16;
+    logic [127:0] mask;
+    if (!dut.u_back.u_wcb.valid_reg[i]) return 0;
+    mask = dut.u_back.u_wcb.byte_mask_reg[i];
+    for (int k = 0; k < 16; k++) begin
+      automatic int g = (k + start) % 16;
+      if (mask[8*g+:8] != 0) begin
+        if (!may_flip(16 * i + g)) return 0;
+        wcb_data_flip(2 * i + g / 8, transit_bit(g % 8, $urandom % 73));
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic bit inject_mshr();
+    int m = $urandom % 64;
+    int n;
+    int slot;
+    if (!dut.u_mshr.valid_reg[m]) return 0;
+    n = dut.u_mshr.count_reg[m];
+    if (n == 0) return 0;
+    slot = $urandom % n;
+    if (!may_flip(1000 + 8 * m + slot)) return 0;
+    mshr_slot_flip(slot, m, $urandom % 24);
+    return 1;
+  endfunction
+
+  function automatic bit inject_scope();
+    for (int w = 0; w < WAVES; w++) begin
+      automatic int st = dut.u_back.u_scope.state_reg[w];
+      if (st > WAVE_DATA && dut.u_back.u_scope.has_data_reg[w] &&
+          !(dut.u_back.u_scope.rsp_busy_reg && dut.u_back.u_scope.rsp_wave_reg == 6'(w))) begin
+        automatic int g = $urandom % 8;
+        if (!may_flip(2000 + 8 * w + g)) continue;
+        scope_acq_flip(w, transit_bit(g, $urandom % 73));
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  task automatic transit_injector();
+    while (inject_on) begin
+      @(negedge clk);
+      if (inject_on && $urandom % 20 == 0) begin
+        automatic int kind = $urandom % 3;
+        automatic bit done = (kind == 0) ? inject_wcb() : (kind == 1) ? inject_mshr() :
+            inject_scope();
+        if (done) injected[kind]++;
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && m_evt_valid && inject_on &&
+        (m_evt_data[`THB_EVT_SEV] != `THB_EVT_SEV_CORRECTED ||
+         m_evt_data[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] == `THB_EVT_FATAL))
+      fail("uncorrected record from a single-bit flip");
+  end
+
+  task automatic case_random_transit(int count);
+    longint records;
+    test_case = "random traffic with single-bit transit RAM flips";
+    injected = '{0, 0, 0};
+    flipped_at.delete();
+    transit_before = events_transit;
+    inject_on = 1;
+    fork
+      transit_injector();
+    join_none
+    max_delay = 20;
+    case_random(count, 1, 0);
+    max_delay = 8;
+    inject_on = 0;
+    wait_cycles(20);
+    records = events_transit - transit_before;
+    $display("transit flips: WCB %0d, MSHR %0d, scope %0d; corrected records %0d", injected[0],
+             injected[1], injected[2], records);
+    if (injected[0] == 0 || injected[1] == 0) fail("no flip injected into the WCB or the MSHRs");
+    if (records == 0) fail("no flip was found");
+    if (records > injected[0] + injected[1] + injected[2]) fail("more records than flips");
+  endtask
+
   // Random traffic over a small pool of lines, with back-end traffic beside it
   task automatic case_random(int count, bit with_zb, bit stop_midway);
     longint pool[16];
@@ -2075,6 +2186,7 @@ module tb_l1;
     max_delay = 20;
     case_random(3000, 1, 0);
     max_delay = 8;
+    case_random_transit(1500);
     case_reset();
   endtask
 
