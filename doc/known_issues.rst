@@ -105,7 +105,13 @@ The runs below are listed in ``dv/known_failures.txt``.
        so the line should be found. On seed 4 of the full run both cases
        found their pending entry and passed, so the time from the read to
        the allocation varies. The run prints 40 injections checked,
-       0 silent corruptions, 2 false errors, 5 unlogged and 0 hangs.
+       0 silent corruptions, 2 false errors, 5 unlogged and 0 hangs. On the
+       build with the L1 transit RAM codes, seed 1 at the CI length (``-O1``)
+       printed 40 injections checked, 0 silent corruptions, 2 false errors,
+       4 unlogged and 0 hangs, and failed 10 checks: both clean block cases
+       as above, one of the two tag double-bit cases as above, and a random
+       metadata tag single-bit injection with no record (the row below). Its
+       four L1 data parity injections were all logged.
    * - ``top.errors``, random metadata tag single-bit
      - On seed 1 at the CI length on the ``-O0`` build above, a metadata tag
        single-bit error was corrected but logged with address zero instead
