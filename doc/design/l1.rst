@@ -871,7 +871,8 @@ for known enables and addresses in range. Their properties are listed below.
    * - Scope unit
      - Epoch and wavefront counters within bounds, nothing counted into the
        epoch being drained, flips only when allowed, responses only from
-       finished wavefronts
+       finished wavefronts, an acquire data record only in the cycle after
+       its read and a read only with room for its record
 
 13.2 Unit test
 --------------

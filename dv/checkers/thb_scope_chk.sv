@@ -27,7 +27,10 @@ module thb_scope_chk #(
     input logic [5:0] rsp_wave_reg,
     input logic [2:0] state_reg      [WAVES],
     input logic       pkt_valid,
-    input logic       pkt_take
+    input logic       pkt_take,
+    input logic       rsp_check_reg,
+    input logic       evt_valid,
+    input logic       evt_room
 );
 
   localparam logic [1:0] B_IDLE = 2'd0;
@@ -81,6 +84,14 @@ module thb_scope_chk #(
   a_pkt_take :
   assert property (@(posedge clk) disable iff (!rst_n) pkt_take |-> pkt_valid);
 
+  // An acquire data record comes only in the cycle after its read, which
+  // starts only with room for it
+  a_record_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_valid |-> rsp_check_reg && rsp_valid);
+
+  a_read_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_check_reg |-> $past(evt_room));
+
 endmodule
 
 bind thb_scope thb_scope_chk u_thb_scope_chk (
@@ -103,5 +114,8 @@ bind thb_scope thb_scope_chk u_thb_scope_chk (
     .rsp_wave_reg   (rsp_wave_reg),
     .state_reg      (state_reg),
     .pkt_valid      (pkt_valid),
-    .pkt_take       (pkt_take)
+    .pkt_take       (pkt_take),
+    .rsp_check_reg  (rsp_check_reg),
+    .evt_valid      (evt_valid),
+    .evt_room       (evt_room)
 );
