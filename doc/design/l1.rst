@@ -339,7 +339,9 @@ and free of errors in both chunks, invalidates the victim and writes chunk 0.
 The second checks again, writes chunk 1 and the tag, and sets valid with the
 current generation. Beside the installs the answer engine reads the merged
 requests, checks and corrects all eight in the next cycle into a register,
-and then sends one answer a cycle in merge order. An answer with the acquire flag goes to the
+and then sends one answer a cycle in merge order. After the last answer of
+one buffer it reads the merged requests of the other buffer at once if that
+buffer is full, so a line with two merged loads takes four cycles. An answer with the acquire flag goes to the
 scope unit instead of the cluster. The MSHR and its buffer are freed when both
 are done. A buffer keeps the error of each chunk, and an answer carries the
 error of its own chunk, so a load of a clean chunk is served when the other
@@ -639,7 +641,8 @@ The scope protocol model fixes the rules below. Each is implemented as stated.
 
 Every RAM of the L1 that carries requests or data on their way through the
 unit is coded, with its check bits stored beside the data in a wider RAM
-word. The RAMs and their codes are listed below. The identifier goes into
+word, and so are the two fill buffers. The RAMs and their codes are listed
+below. The identifier goes into
 the syndrome field of each record, as the interface datasheet lists them.
 
 .. list-table::
@@ -692,9 +695,9 @@ actions are listed below.
    * - MSHR merged request, double-bit
      - The entry is lost, so it gets no answer. The L1 enters its fatal
        state, and every response that enters the cluster or back-end
-       response queue after that carries an error until reset. Drains of releases end at once, because
-       the lost load never reaches its counters. The other requests of the
-       MSHR are answered in merge order
+       response queue after that carries an error until reset. Drains of
+       releases end at once, because the lost load never reaches its
+       counters. The other requests of the MSHR are answered in merge order
      - uncorrected, source 15
    * - WCB data granule, double-bit, found by a merge
      - The merged chunk is written back with the granule's poison bit set,
@@ -703,22 +706,23 @@ actions are listed below.
    * - WCB data granule, double-bit or poisoned, on a send
      - The beat goes to the L2 with the granule's poison bit set on
        ``m_wd_data``
-     - uncorrected, source 14, unless the granule was already poisoned
+     - uncorrected, source 14, for a double-bit error only
    * - Scope acquire data, double-bit
      - The load-acquire or atomic with acquire completes with an error
        response
      - uncorrected, source 14
    * - Fill buffer chunk, parity
      - Every answer of that chunk carries an error, and the line is not
-       installed. A chunk installed before its check has caught the error
-       keeps the buffer's parity in the data array, so the array finds it
-       as a data parity error, invalidates the way and refetches
+       installed. A chunk installed before the registered check sees the
+       error keeps the buffer's parity in the data array, so the array
+       finds a data parity error on its next read, invalidates the way and
+       refetches
      - uncorrected, source 14, once per chunk and only when a request of the
        chunk is answered
 
 The records of the MSHR, fill buffer and WCB RAMs carry the line address of
-the MSHR or entry, bits 6 to 0 zero. A record of the scope RAM carries the wavefront, the
-RAM row, in address bits 5 to 0. An MSHR answer with an error is held until
+the MSHR or entry, bits 6 to 0 zero. A record of the scope RAM carries the
+wavefront, which is the RAM row, in address bits 5 to 0. An MSHR answer with an error is held until
 its record is queued. A WCB row is checked only in the granules that hold
 bytes of the entry, because the other granules are left from earlier
 entries, and an answer of the scope RAM only when it carries data. The
@@ -730,10 +734,11 @@ register, which the answers and the install operations use.
 
 ``thb_l1_evq`` merges the parity records of the decide stage and the
 records of the coded RAMs onto ``m_evt_*`` through a register, one record a
-cycle. The MSHR queue takes the merged-request and fill buffer records. Parity records go first, because the decide stage cannot wait, and
-each RAM has its own record queue, served round-robin in the other cycles:
-two places for the MSHRs, eight for the WCB and two for the scope unit. No
-record is dropped. The answer engine waits for room, the scope unit starts a
+cycle. Parity records go first, because the decide stage cannot wait, and
+each source has its own record queue, served round-robin in the other
+cycles: two places for the answer engine (merged-request and fill buffer
+records), eight for the WCB and two for the scope unit. No record is
+dropped. The answer engine waits for room, the scope unit starts a
 response read only with room, and the WCB record leaves two cycles after its
 read, so stores in D replay and WCB beats wait while four or more places are
 taken. A parity record leaves one cycle later than before the merge was
@@ -742,11 +747,13 @@ added.
 11.4 Timing
 -----------
 
-The merged-request check has its own stage, which adds one cycle to every
-fill answer and none to a hit. The WCB beat check has its own stage, which
-adds one cycle to every write beat. The fill buffer check is registered
-and adds nothing to the answers or installs. The merge of a store is done in one
-cycle, as before: the RAM read, the check and correction of the old chunk,
+The merged-request check has its own stage, which adds one cycle to the
+first answer of every fill and none to a hit. The answer rate of a stream of
+fills is kept because the engine moves to the next full buffer without an
+idle cycle. The WCB beat check has its own stage, which adds one cycle to
+every write beat. The fill buffer check is registered and adds nothing to
+the answers or installs. The merge of a store is done in one cycle, as
+before: the RAM read, the check and correction of the old chunk,
 the byte select and the encoding of the new chunk. The check of the scope
 unit's acquire data lies between its RAM and the response arbiter. Neither
 of these two paths has been synthesized since the codes were added
@@ -864,7 +871,8 @@ for known enables and addresses in range. Their properties are listed below.
    * - Scope unit
      - Epoch and wavefront counters within bounds, nothing counted into the
        epoch being drained, flips only when allowed, responses only from
-       finished wavefronts
+       finished wavefronts, an acquire data record only in the cycle after
+       its read and a read only with room for its record
 
 13.2 Unit test
 --------------
@@ -962,6 +970,15 @@ The cases are listed below, in the order run.
      - 3,000 requests of eight wavefronts over 16 lines of every memory type,
        random scopes and semantics, a second agent's writes, back-end reads
        and writes beside them, random response back-pressure and idle time
+   * - Random traffic with transit RAM flips
+     - 1,500 more random requests while single-bit flips land every 20
+       cycles or so in a written WCB granule, a used slot of a live MSHR or
+       parked acquire data not yet read, never twice within 3,000 cycles in
+       one word. Every record must be corrected, there must be no more
+       records than flips and at least one record, every response and every
+       byte at the L2 model must match the model, and no response may carry
+       an error. A flip that the design overwrites before reading leaves no
+       record
    * - Reset in mid-traffic
      - Reset during random traffic, an access presented during the walk and
        taken in the first cycle after ``init_done``, more random traffic
@@ -1004,9 +1021,13 @@ seeds 1, 2, 3, 7 and 4242.
      - 16
      - 16
    * - Transit RAM records, fatal records, error responses, poisoned write
-       beats
+       beats of the directed cases
      - 7, 1, 7, 1 (testbench model)
      - 7, 1, 7, 1
+   * - Single-bit flips in the random phase (WCB, MSHR, scope) and their
+       corrected records
+     - every record corrected, at most one a flip
+     - 32 to 51, 9 to 15 and 61 to 78 flips; 67 to 84 records
 
 14. Limitations
 ===============
