@@ -69,6 +69,7 @@ module thb_axi_mem #(
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [1:0] BURST_WRAP = 2'b10;
   localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam longint HELD_DUE = 64'h7FFF_FFFF_FFFF_FFFF;
 
   // AWATOP fields
   localparam logic [1:0] ATOP_STORE = 2'b01;
@@ -97,6 +98,7 @@ module thb_axi_mem #(
     logic [5:0]      atop;
     bit              preset;
     bit              early;
+    bit              held;
     logic [DATA_W-1:0]   data;
     logic [GRANULES-1:0] poison;
   } burst_t;
@@ -126,6 +128,7 @@ module thb_axi_mem #(
   burst_t       b_q                           [     $];
   rule_t        error_rules                   [     $];
   rule_t        stall_rules                   [     $];
+  addr_t        hold_lines                    [     $];
   bit           stall_early = 1'b0;
   logic   [7:0] early_bytes                   [addr_t];
   bit           early_poison                  [addr_t];
@@ -253,9 +256,32 @@ module thb_axi_mem #(
     stall_rules.push_back(rule);
   endtask
 
+  // Every read of the line waits at the R channel until it is released, with
+  // no time limit
+  task automatic hold_read(addr_t addr);
+    hold_lines.push_back(addr >> LINE_LSB);
+  endtask
+
+  task automatic release_read(addr_t addr);
+    addr_t kept[$];
+    rule_t rule;
+    foreach (hold_lines[i]) if (hold_lines[i] != (addr >> LINE_LSB)) kept.push_back(hold_lines[i]);
+    hold_lines = kept;
+    rule.line = addr >> LINE_LSB;
+    rule.is_write = 1'b0;
+    foreach (read_q[i]) begin
+      if (read_q[i].held &&
+          touches(rule, read_q[i].addr, read_q[i].len, read_q[i].size, 1'b0)) begin
+        read_q[i].held = 1'b0;
+        read_q[i].due  = cycle + read_latency + $urandom_range(jitter);
+      end
+    end
+  endtask
+
   task automatic clear_injections();
     error_rules.delete();
     stall_rules.delete();
+    hold_lines.delete();
     early_bytes.delete();
     early_poison.delete();
   endtask
@@ -434,6 +460,7 @@ module thb_axi_mem #(
       reply.beat = 0;
       reply.preset = 1'b1;
       reply.early = 1'b0;
+      reply.held = 1'b0;
       reply.due = cycle + read_latency + $urandom_range(jitter);
       for (int i = 0; i < BYTES; i++) reply.data[8*i+:8] = 8'hEE;
       for (int i = 0; i < bytes; i++) reply.data[8*(lane+i)+:8] = old[8*i+:8];
@@ -539,6 +566,14 @@ module thb_axi_mem #(
         burst.due = cycle + read_latency + $urandom_range(jitter) +
             take_stall(burst.addr, burst.len, burst.size, 1'b0);
         burst.early = stall_early;
+        burst.held = 1'b0;
+        foreach (hold_lines[i]) begin
+          rule_t rule;
+          rule.line = hold_lines[i];
+          rule.is_write = 1'b0;
+          if (touches(rule, burst.addr, burst.len, burst.size, 1'b0)) burst.held = 1'b1;
+        end
+        if (burst.held) burst.due = HELD_DUE;
         if (burst.early) begin
           for (int b = 0; b <= burst.len; b++) begin
             start = (beat_addr(burst.addr, burst.size, b) >> 6) << 6;
@@ -628,6 +663,7 @@ module thb_axi_mem #(
         burst.atop = s_axi_awatop;
         burst.preset = 1'b0;
         burst.early = 1'b0;
+        burst.held = 1'b0;
         burst.resp = take_error(burst.addr, burst.len, burst.size, 1'b1);
         burst.beat = take_stall(burst.addr, burst.len, burst.size, 1'b1);
         burst.due  = 0;
