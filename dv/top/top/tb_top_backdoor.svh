@@ -1200,3 +1200,24 @@ function automatic void wbb_flip(int slice, int row, int position);
     default: ;
   endcase
 endfunction
+
+// =============================================================================
+// Transit RAMs
+// =============================================================================
+
+// The units that protect their transit RAMs bring the backdoors of those
+// RAMs. Until the testbench holds them, no transit RAM can be reached and a
+// run that asks for transit injections fails at its start.
+localparam bit TRANSIT_BACKDOORS = 1'b0;
+
+// Catches a request of cluster c to the line in a transit RAM of its path
+// (a store when write is set, else a load) and flips one bit, or two bits of
+// one code word, in a data or a control field. Returns the RAM identifier of
+// the interface datasheet and the unit of its records, or -1 when nothing
+// was flipped.
+task automatic transit_inject(int c, addr_t line, bit write, bit control, bit two,
+                              output int ram, output int unit);
+  /*verilator no_inline_task*/
+  ram  = -1;
+  unit = -1;
+endtask

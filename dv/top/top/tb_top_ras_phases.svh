@@ -35,6 +35,8 @@ localparam int SOURCE_TIMEOUT = 9;
 localparam int SOURCE_DECOMP = 10;
 localparam int SOURCE_POISON = 12;
 localparam int SOURCE_SCRUB = 13;
+localparam int SOURCE_TRANSIT = 14;
+localparam int SOURCE_TRANSIT_FATAL = 15;
 
 localparam addr_t INJECT_BASE = 40'h00_9000_0000;
 localparam addr_t SCRUB_BASE = 40'h00_A000_0000;
@@ -51,20 +53,21 @@ localparam int CORRUPT_PITCH = 64;
 localparam int CORRUPT_HEIGHT = 64;
 localparam int INJECTOR = 7;
 localparam int TIMEOUT_UNITS = 16;
-localparam int TIMEOUT_STALL = 3 * TIMEOUT_UNITS * 64;
-
-// An atomic is never retried, so one stall of two timeouts is enough
-localparam int ATOMIC_STALL = 2 * TIMEOUT_UNITS * 64;
 localparam int RECORD_POLL = 64;
 localparam int RETRIES = 3;
 localparam int MAINT_BUDGET = 200_000;
 localparam int WBB_ROWS = 256;
 
-// A fill held well inside the memory timeout
-localparam int PENDING_STALL = 600;
-localparam int PENDING_FIND_STEPS = 40;
+localparam int PENDING_FIND_BUDGET = 20_000;
 localparam int STORE_SETTLE = 64;
 localparam int WBB_FIND_BUDGET = 4000;
+
+// Write-back buffer entries of each class (memory interface datasheet,
+// Section 4.1), and the bound of a case that leaves a request open
+localparam int WBB_DATA_ENTRIES = 124;
+localparam int WBB_META_ENTRIES = 4;
+localparam int RECOVER_BUDGET = 20_000;
+localparam int FATAL_BUDGET = 2000;
 
 // A load can be answered from the fill buffer before the line is installed
 localparam int L1_INSTALL_WAIT = 32;
@@ -88,6 +91,7 @@ typedef struct {
   int    alt_source;
   bit    uncorrected;
   bit    check_severity;
+  int    syndrome;
   bit    found;
 } injection_t;
 
@@ -126,14 +130,22 @@ typedef enum int {
   INJ_META_FILL_ERROR,
   INJ_META_FILL_TIMEOUT,
   INJ_WRITE_TIMEOUT,
+  INJ_RESET_DIRTY_DOUBLE,
+  INJ_RESET_READ_TIMEOUT,
+  INJ_TRANSIT_SINGLE,
+  INJ_TRANSIT_DATA_DOUBLE,
+  INJ_TRANSIT_CONTROL_DOUBLE,
   INJ_KINDS
 } inject_kind_e;
 
-// Locks of the shared engines, for injections that run side by side
+// Locks of the shared engines, for injections that run side by side. A
+// write-back buffer injection holds the AW channel of its port, which would
+// time out an atomic on that port, so each port has a lock of its own.
 localparam int LOCK_MAINT = 0;
 localparam int LOCK_META = 1;
 localparam int LOCK_RECORDS = 2;
-localparam int LOCKS = 3;
+localparam int LOCK_PORT = 3;
+localparam int LOCKS = 7;
 
 int         inject_count        [INJ_KINDS];
 bit         errors_verbose;
@@ -157,6 +169,14 @@ int         round_claimed;
 int         run_claimed;
 int         lanes_running;
 int         lane_next;
+int         timeout_units = TIMEOUT_UNITS;
+bit         transit_on;
+
+// A stall of three timeouts outlasts every retry of a read or write. An
+// atomic is never retried, so its stall is two timeouts.
+function automatic int timeout_cycles(int count);
+  return count * timeout_units * 64;
+endfunction
 
 // =============================================================================
 // Register table, from the register header
@@ -502,16 +522,28 @@ endfunction
 
 logic [WBB_ROW_W-1:0] wbb_snapshot[WBB_ROWS];
 
-// First row written since the snapshot that holds a half of the fill pattern
-// of store_line, or -1
-function automatic int wbb_find_row(int slice, logic [7:0] fill);
+// Data of one 64-byte half of a line under a write-back buffer injection.
+// Every word holds its own address and the injection serial, so no other
+// line in the buffer can hold the same half.
+function automatic chunk_t wbb_half_data(addr_t line, int half, int serial);
+  chunk_t data;
+  for (int w = 0; w < 8; w++) begin
+    data[64*w+:64] = {24'(serial), line + addr_t'(64 * half + 8 * w)};
+  end
+  return data;
+endfunction
+
+// First row written since the snapshot that holds either half of the line, or
+// -1
+function automatic int wbb_find_row(int slice, addr_t line, int serial);
   /*verilator no_inline_task*/
-  logic [511:0] half;
-  for (int i = 0; i < 64; i++) half[8*i+:8] = fill ^ 8'(i);
   for (int r = 0; r < WBB_ROWS; r++) begin
     logic [WBB_ROW_W-1:0] value;
     value = wbb_peek(slice, r);
-    if ((value != wbb_snapshot[r]) && (value[511:0] == half)) return r;
+    if (value == wbb_snapshot[r]) continue;
+    for (int half = 0; half < 2; half++) begin
+      if (value[511:0] == wbb_half_data(line, half, serial)) return r;
+    end
   end
   return -1;
 endfunction
@@ -543,6 +575,23 @@ function automatic void mem_poison(addr_t addr);
     default: g_port[3].u_mem.backdoor_set_poison(addr, 1'b1);
   endcase
 endfunction
+
+// Reads of the line wait at memory until released
+task automatic mem_hold_read(addr_t addr, bit hold);
+  /*verilator no_inline_task*/
+  case ({
+    port_of(addr), hold
+  })
+    3'b00_1: g_port[0].u_mem.hold_read(addr);
+    3'b01_1: g_port[1].u_mem.hold_read(addr);
+    3'b10_1: g_port[2].u_mem.hold_read(addr);
+    3'b11_1: g_port[3].u_mem.hold_read(addr);
+    3'b00_0: g_port[0].u_mem.release_read(addr);
+    3'b01_0: g_port[1].u_mem.release_read(addr);
+    3'b10_0: g_port[2].u_mem.release_read(addr);
+    default: g_port[3].u_mem.release_read(addr);
+  endcase
+endtask
 
 function automatic bit mem_poisoned(addr_t addr);
   /*verilator no_inline_task*/
@@ -621,7 +670,7 @@ endtask
 
 function automatic void expect_record(int kind, int source, int unit, addr_t addr, int lsb,
                                       int msb, bit check_severity, bit uncorrected,
-                                      int alt_source = -1);
+                                      int alt_source = -1, int syndrome = -1);
   /*verilator no_inline_task*/
   injection_t e;
   e.kind = kind;
@@ -633,6 +682,7 @@ function automatic void expect_record(int kind, int source, int unit, addr_t add
   e.match_msb = msb;
   e.check_severity = check_severity;
   e.uncorrected = uncorrected;
+  e.syndrome = syndrome;
   e.found = 1'b0;
   round_injections.push_back(e);
   inject_count[kind]++;
@@ -666,6 +716,7 @@ task automatic match_records();
       if (((int'(r.info[27:24]) == e.source) || (int'(r.info[27:24]) == e.alt_source)) &&
           (int'(r.info[19:16]) == e.unit) &&
           address_match(r.addr, e.addr, e.match_lsb, e.match_msb) &&
+          ((e.syndrome < 0) || (int'(r.info[7:0]) == e.syndrome)) &&
           (!e.check_severity || (r.info[30] == e.uncorrected))) begin
         e.found = 1'b1;
         matched[j] = 1'b1;
@@ -827,6 +878,13 @@ task automatic store_line_dirty(int c, addr_t line);
   store_line(c, 1, line, 8'($urandom), MTYPE_AGENT);
   fence_wait(c, 1, SCOPE_AGENT, 2);
 endtask
+
+function automatic bit zb_done(int c, int uid);
+  /*verilator no_inline_task*/
+  bit done;
+  `THB_ZB_GET(c, done, result_done.exists(uid))
+  return done;
+endfunction
 
 // Error response of a back-end chunk read; the model checks any data
 task automatic probe_chunk(int c, addr_t addr, output bit err);
@@ -1018,6 +1076,9 @@ endtask
 function automatic inject_kind_e random_kind();
   /*verilator no_inline_task*/
   int pick;
+  if (transit_on && ($urandom_range(99) < 8)) begin
+    return $urandom_range(1) ? INJ_TRANSIT_SINGLE : INJ_TRANSIT_DATA_DOUBLE;
+  end
   pick = $urandom_range(99);
   if (pick < 6) return INJ_L1_TAG;
   if (pick < 12) return INJ_L1_DATA;
@@ -1137,12 +1198,16 @@ task automatic inject_one(inject_kind_e kind, int c);
   int lsb;
   int msb;
   bit uncorrected;
-  line = inject_line(inject_serial);
+  int serial;
+  int ram;
+  serial = inject_serial;
+  line = inject_line(serial);
   inject_serial++;
   slice = int'(slice_of(line));
   where = line;
   source = -1;
   alt_source = -1;
+  ram = -1;
   unit = slice;
   lsb = 7;
   msb = 39;
@@ -1261,7 +1326,10 @@ task automatic inject_one(inject_kind_e kind, int c);
         end
         ok = meta_inject(meta, $urandom_range(7), data, two);
         probe_chunk(c, other, err);
-        if (!two && err) begin
+
+        // An earlier double-bit of the round may have left POISON codes in
+        // the line, and the model marks the blocks of such codes
+        if (!two && err && !model.may_fail(other)) begin
           check_fail($sformatf("metadata single-bit error at %010h reached the client", meta));
         end
         if (kind == INJ_META_TAG_DOUBLE) probe_chunk(c, block, err);
@@ -1274,7 +1342,6 @@ task automatic inject_one(inject_kind_e kind, int c);
       lock_give(LOCK_META);
     end
     INJ_WBB_SINGLE, INJ_WBB_DOUBLE: begin
-      logic [7:0] fill[2];
       addr_t pair[2];
       int rows[2];
       int target;
@@ -1282,15 +1349,18 @@ task automatic inject_one(inject_kind_e kind, int c);
       logic [31:0] data;
 
       // Both lines of a block, so one flush writes both and one of them is
-      // still unread while the other waits in the held AW register. The
-      // maintenance lock also keeps atomics off the held AW channel.
+      // still unread while the other waits in the held AW register
       pair[0] = {line[39:8], 8'd0};
       pair[1] = pair[0] + 128;
-      fill[0] = 8'($urandom);
-      fill[1] = fill[0] ^ 8'h5A;
-      for (int k = 0; k < 2; k++) store_line(c, 1, pair[k], fill[k], MTYPE_AGENT);
+      for (int k = 0; k < 2; k++) begin
+        for (int half = 0; half < 2; half++) begin
+          void'(core_store(c, 1, pair[k] + addr_t'(64 * half), '1,
+                           wbb_half_data(pair[k], half, serial), MTYPE_AGENT));
+        end
+      end
       fence_wait(c, 1, SCOPE_AGENT, 2);
       lock_take(LOCK_MAINT);
+      lock_take(LOCK_PORT + slice);
       for (int r = 0; r < WBB_ROWS; r++) wbb_snapshot[r] = wbb_peek(slice, r);
       mem_hold(slice, "aw", 1'b1);
       apb_write(REG_MAINT_START_LO, {pair[0][31:7], 7'd0});
@@ -1302,7 +1372,7 @@ task automatic inject_one(inject_kind_e kind, int c);
       rows = '{-1, -1};
       while (((rows[0] < 0) || (rows[1] < 0)) && (cycle - begun < WBB_FIND_BUDGET)) begin
         wait_cycles(20);
-        for (int k = 0; k < 2; k++) rows[k] = wbb_find_row(slice, fill[k]);
+        for (int k = 0; k < 2; k++) rows[k] = wbb_find_row(slice, pair[k], serial);
       end
 
       // A line whose write sits in the AW register has had its rows read
@@ -1327,6 +1397,7 @@ task automatic inject_one(inject_kind_e kind, int c);
         end
       end
       mem_hold(slice, "aw", 1'b0);
+      lock_give(LOCK_PORT + slice);
       data = '0;
       while (!data[1] && (cycle - begun < MAINT_BUDGET)) begin
         apb_read(REG_MAINT_STATUS, data);
@@ -1348,7 +1419,7 @@ task automatic inject_one(inject_kind_e kind, int c);
         INJ_AXI_READ_SLVERR: mem_error(line, 1'b0, RETRIES + 1, 2'b10);
         INJ_AXI_READ_DECERR: mem_error(line, 1'b0, RETRIES + 1, 2'b11);
         INJ_RPOISON: mem_poison(line + addr_t'(8 * $urandom_range(15)));
-        default: mem_stall(line, 1'b0, RETRIES + 1, TIMEOUT_STALL);
+        default: mem_stall(line, 1'b0, RETRIES + 1, timeout_cycles(3));
       endcase
       if (kind == INJ_RPOISON) begin
         int uid;
@@ -1369,7 +1440,7 @@ task automatic inject_one(inject_kind_e kind, int c);
       bit found;
       store_line_dirty(c, line);
       model.taint_line(line);
-      if (kind == INJ_WRITE_TIMEOUT) mem_stall(line, 1'b1, RETRIES + 1, TIMEOUT_STALL);
+      if (kind == INJ_WRITE_TIMEOUT) mem_stall(line, 1'b1, RETRIES + 1, timeout_cycles(3));
       else mem_error(line, 1'b1, RETRIES + 1, (kind == INJ_AXI_WRITE_SLVERR) ? 2'b10 : 2'b11);
       maint_range(1, line, line + 128, done, failed);
       if (done && !failed) begin
@@ -1401,17 +1472,17 @@ task automatic inject_one(inject_kind_e kind, int c);
       x = atomic_target(line, size);
       op = (kind == INJ_ATOMIC_POISON) ? AMO_SWAP : $urandom_range(AMO_CAS);
       model.taint_line(x);
-      lock_take(LOCK_MAINT);
+      lock_take(LOCK_PORT + int'(port_of(x)));
       case (kind)
         INJ_ATOMIC_SLVERR: mem_error(x, 1'b1, 1, 2'b10);
         INJ_ATOMIC_DECERR: mem_error(x, 1'b1, 1, 2'b11);
         INJ_ATOMIC_POISON: mem_poison(x);
-        default: mem_stall(x, 1'b1, 1, ATOMIC_STALL);
+        default: mem_stall(x, 1'b1, 1, timeout_cycles(2));
       endcase
       uid = core_atomic(c, 0, x, op, size, {$urandom, $urandom}, {$urandom, $urandom},
                         MTYPE_SYSTEM, SCOPE_SYSTEM, 0);
       core_wait(c, uid);
-      lock_give(LOCK_MAINT);
+      lock_give(LOCK_PORT + int'(port_of(x)));
       if (!core_err(c, uid)) begin
         check_fail($sformatf("atomic (kind %0d) at %010h returned no error", kind, x));
       end
@@ -1428,7 +1499,7 @@ task automatic inject_one(inject_kind_e kind, int c);
           lsb = 6;
         end
         default: begin
-          wait_cycles(ATOMIC_STALL);
+          wait_cycles(timeout_cycles(2));
           atomic_performed(x, size);
           probe_system(c, x, err);
           if (!err) check_fail($sformatf("read of %010h after its atomic timed out returned no error", x));
@@ -1442,6 +1513,39 @@ task automatic inject_one(inject_kind_e kind, int c);
       where = x;
       ok = 1'b1;
     end
+    INJ_TRANSIT_SINGLE, INJ_TRANSIT_DATA_DOUBLE: begin
+      bit write;
+      bit two;
+      int uid;
+      write = $urandom_range(1);
+      two = (kind == INJ_TRANSIT_DATA_DOUBLE);
+      if (two) model.taint_line(line);
+
+      // A poisoned store completes, and a later read of its bytes fails
+      if (write) begin
+        chunk_t data;
+        for (int i = 0; i < 64; i++) data[8*i+:8] = 8'($urandom);
+        void'(core_store(c, 1, line, '1, data, MTYPE_AGENT));
+        transit_inject(c, line, 1'b1, !two && $urandom_range(1), two, ram, unit);
+        fence_wait(c, 1, SCOPE_AGENT, 2);
+        probe_load(c, line, err);
+      end else begin
+        uid = core_load(c, 2, line, MTYPE_AGENT, SCOPE_AGENT);
+        transit_inject(c, line, 1'b0, !two && $urandom_range(1), two, ram, unit);
+        core_wait(c, uid);
+        err = core_err(c, uid);
+      end
+      if (two && !err) begin
+        check_fail($sformatf("transit RAM %02h double-bit in the data of %010h returned no error",
+                             ram, line));
+      end
+      if (!two && err) begin
+        check_fail($sformatf("transit RAM %02h single-bit on %010h reached the client", ram, line));
+      end
+      ok = (ram >= 0);
+      source = SOURCE_TRANSIT;
+      uncorrected = two;
+    end
     INJ_META_FILL_ERROR, INJ_META_FILL_TIMEOUT: begin
       addr_t meta;
       int uid;
@@ -1453,7 +1557,7 @@ task automatic inject_one(inject_kind_e kind, int c);
         if (kind == INJ_META_FILL_ERROR) begin
           mem_error(meta, 1'b0, RETRIES + 1, $urandom_range(1) ? 2'b10 : 2'b11);
         end else begin
-          mem_stall(meta, 1'b0, RETRIES + 1, TIMEOUT_STALL);
+          mem_stall(meta, 1'b0, RETRIES + 1, timeout_cycles(3));
         end
         uid = zb_read(c, 3, block);
         zb_wait(c, uid);
@@ -1501,7 +1605,7 @@ task automatic inject_one(inject_kind_e kind, int c);
     inject_lost++;
     check_fail($sformatf("injection kind %0d at %010h: no array entry holds the line", kind, line));
   end else begin
-    expect_record(kind, source, unit, where, lsb, msb, 1'b1, uncorrected, alt_source);
+    expect_record(kind, source, unit, where, lsb, msb, 1'b1, uncorrected, alt_source, ram);
   end
 endtask
 
@@ -1633,7 +1737,7 @@ task automatic case_timeout_then_store();
   inject_serial++;
   store_line_dirty(INJECTOR, line);
   model.taint_line(line);
-  mem_stall(line, 1'b1, RETRIES + 1, TIMEOUT_STALL);
+  mem_stall(line, 1'b1, RETRIES + 1, timeout_cycles(3));
   apb_write(REG_MAINT_START_LO, {line[31:7], 7'd0});
   apb_write(REG_MAINT_START_HI, {24'd0, line[39:32]});
   apb_write(REG_MAINT_END_LO, {line[31:7] + 25'd1, 7'd0});
@@ -1654,16 +1758,184 @@ task automatic case_timeout_then_store();
 
   // Random traffic keeps the other clusters busy, so only the store is awaited
   core_wait(INJECTOR - 1, younger);
-  wait_cycles(TIMEOUT_STALL);
+  wait_cycles(timeout_cycles(3));
   probe_chunk(INJECTOR, line, err);
   quarantine_clear_all();
   expect_record(INJ_TIMEOUT, SOURCE_TIMEOUT, int'(slice_of(line)), line, 7, 39, 1'b1, 1'b1);
 endtask
 
+// The maintenance engine takes a range command without waiting for it
+task automatic maint_start(int op, addr_t start, addr_t stop);
+  /*verilator no_inline_task*/
+  apb_write(REG_MAINT_START_LO, {start[31:7], 7'd0});
+  apb_write(REG_MAINT_START_HI, {24'd0, start[39:32]});
+  apb_write(REG_MAINT_END_LO, {stop[31:7], 7'd0});
+  apb_write(REG_MAINT_END_HI, {24'd0, stop[39:32]});
+  apb_write(REG_MAINT_CMD, 32'h8000_0000 | 32'(op));
+endtask
+
+// MAINT_STATUS once the command is done or the cycle is reached
+task automatic maint_poll(longint deadline, output logic [31:0] data);
+  /*verilator no_inline_task*/
+  data = '0;
+  while (!data[1] && (cycle < deadline)) begin
+    apb_read(REG_MAINT_STATUS, data);
+    last_progress = cycle;
+  end
+endtask
+
+// Free write-back buffer entries of a slice, read at the memory interface
+// because no register holds them
+function automatic int wbb_room(int slice, bit meta);
+  /*verilator no_inline_task*/
+  case (slice)
+    0: return meta ? int'(u_dut.g_slice[0].u_slice.u_mif.m_wbb_room_meta) :
+                     int'(u_dut.g_slice[0].u_slice.u_mif.m_wbb_room_data);
+    1: return meta ? int'(u_dut.g_slice[1].u_slice.u_mif.m_wbb_room_meta) :
+                     int'(u_dut.g_slice[1].u_slice.u_mif.m_wbb_room_data);
+    2: return meta ? int'(u_dut.g_slice[2].u_slice.u_mif.m_wbb_room_meta) :
+                     int'(u_dut.g_slice[2].u_slice.u_mif.m_wbb_room_data);
+    default: return meta ? int'(u_dut.g_slice[3].u_slice.u_mif.m_wbb_room_meta) :
+                           int'(u_dut.g_slice[3].u_slice.u_mif.m_wbb_room_data);
+  endcase
+endfunction
+
+// Once the block is idle, every write-back buffer entry must be free within
+// four memory timeouts, the longest a held write response is kept
+task automatic wbb_room_check(string when);
+  /*verilator no_inline_task*/
+  longint begun;
+  bit full;
+  begun = cycle;
+  full = 1'b0;
+  while (!full && (cycle - begun < timeout_cycles(4))) begin
+    full = 1'b1;
+    for (int s = 0; s < 4; s++) begin
+      if ((wbb_room(s, 1'b0) != WBB_DATA_ENTRIES) || (wbb_room(s, 1'b1) != WBB_META_ENTRIES)) begin
+        full = 1'b0;
+      end
+    end
+    if (!full) wait_cycles(16);
+  end
+  for (int s = 0; s < 4; s++) begin
+    if ((wbb_room(s, 1'b0) != WBB_DATA_ENTRIES) || (wbb_room(s, 1'b1) != WBB_META_ENTRIES)) begin
+      check_fail($sformatf(
+                 "slice %0d has %0d of %0d data and %0d of %0d metadata WBB entries free %s", s,
+                 wbb_room(s, 1'b0), WBB_DATA_ENTRIES, wbb_room(s, 1'b1), WBB_META_ENTRIES, when));
+    end
+  end
+endtask
+
+// A case that leaves a request open past its bound is failed, and a reset
+// then drops it, so that the run goes on. The records logged so far are
+// matched first, because the reset clears the queue and the counters.
+task automatic recover_by_reset();
+  /*verilator no_inline_task*/
+  collect_model_errors();
+  match_records();
+  reset_block(1 + $urandom_range(20), 1'b1, 1'b1);
+  memory_clear_injections();
+  foreach (lock_held[i]) lock_held[i] = 1'b0;
+  error_round_setup();
+endtask
+
+// A write-back whose response is held past the memory timeout and then
+// answered with SLVERR, then a system release, a second flush and a miss on
+// its line. The entry retires at the timeout, so the release and both flushes
+// end before the late response, the first flush with its failed-write bit,
+// and the miss fails on the quarantine entry of the line. The free WBB
+// entries are counted at the end of the round.
+task automatic case_timeout_release_flush_miss();
+  /*verilator no_inline_task*/
+  addr_t line;
+  longint begun;
+  logic [31:0] data;
+  int release_uid;
+  int miss_uid;
+  bit found;
+  bit stuck;
+  phase = "case write-back timeout, release, flush and miss";
+  line = inject_line(inject_serial);
+  inject_serial++;
+  store_line_dirty(INJECTOR, line);
+  model.taint_line(line);
+  mem_stall(line, 1'b1, 1, timeout_cycles(3));
+  mem_error(line, 1'b1, 1, 2'b10);
+  lock_take(LOCK_MAINT);
+  maint_start(1, line, line + 128);
+  begun = cycle;
+  wait_cycles(200);
+  release_uid = core_fence(INJECTOR - 1, 1, SCOPE_SYSTEM, 2);
+
+  // Both end at the retirement, well before the late response
+  maint_poll(begun + timeout_cycles(2), data);
+  if (!data[1]) begin
+    check_fail($sformatf("flush of %010h not done %0d cycles after its write-back was held", line,
+                         timeout_cycles(2)));
+  end else if (!data[2]) begin
+    check_fail($sformatf("flush of %010h whose write-back timed out reported no failure", line));
+  end
+  while (!core_done(INJECTOR - 1, release_uid) && (cycle - begun < timeout_cycles(2))) begin
+    wait_cycles(1);
+  end
+  if (!core_done(INJECTOR - 1, release_uid)) begin
+    check_fail($sformatf(
+               "system release not done %0d cycles after the write-back of %010h was held",
+               timeout_cycles(2), line));
+  end
+
+  // The rest of the case waits up to the recovery bound
+  maint_poll(begun + RECOVER_BUDGET, data);
+  stuck = !data[1];
+  apb_write(REG_MAINT_STATUS, 32'h6);
+  apb_write(REG_IRQ_STATUS, 32'h8);
+  while (!stuck && !core_done(INJECTOR - 1, release_uid)) begin
+    wait_cycles(1);
+    stuck = (cycle - begun >= RECOVER_BUDGET);
+  end
+  if (!stuck) begin
+    begun = cycle;
+    maint_start(1, line, line + 128);
+    maint_poll(begun + timeout_cycles(2), data);
+    stuck = !data[1];
+    if (stuck) begin
+      check_fail($sformatf("second flush of %010h not done in %0d cycles", line,
+                           timeout_cycles(2)));
+    end
+    apb_write(REG_MAINT_STATUS, 32'h6);
+    apb_write(REG_IRQ_STATUS, 32'h8);
+  end
+  lock_give(LOCK_MAINT);
+  if (!stuck) begin
+    begun = cycle;
+    miss_uid = zb_read(INJECTOR, 1, line);
+    while (!zb_done(INJECTOR, miss_uid) && (cycle - begun < timeout_cycles(2))) wait_cycles(1);
+    stuck = !zb_done(INJECTOR, miss_uid);
+    if (stuck) begin
+      check_fail($sformatf("miss on %010h after its write-back timed out not done in %0d cycles",
+                           line, timeout_cycles(2)));
+    end else if (!zb_error(INJECTOR, miss_uid)) begin
+      check_fail($sformatf("miss on %010h after its write-back timed out returned no error", line));
+    end
+  end
+  if (stuck) begin
+    check_fail($sformatf("the write-back timeout case on %010h left a request open; reset", line));
+    recover_by_reset();
+    return;
+  end
+  quarantine_take(line, 1'b0, found);
+  if (!found) begin
+    check_fail($sformatf("no quarantine entry for %010h after its write-back timed out", line));
+  end
+  expect_record(INJ_WRITE_TIMEOUT, SOURCE_TIMEOUT, int'(slice_of(line)), line, 7, 39, 1'b1, 1'b1);
+endtask
+
 // A double-bit tag error on a pending way, then in a set word. Each set holds
-// a line whose fill is stalled, with a second read waiting on it, when a read
-// of the other line of its block reads the set. After the quarantine is
-// cleared every line of the case must read back without an error.
+// a line whose fill is held at memory, with a second read waiting on it, when
+// a read of the other line of its block reads the set. The memory timeout is
+// off while the fill is held, so the line stays pending however long the miss
+// waits for a tracker. After the quarantine is cleared every line of the case
+// must read back without an error.
 task automatic case_tag_double_pending();
   /*verilator no_inline_task*/
   for (int step = 0; step < 2; step++) begin
@@ -1675,6 +1947,7 @@ task automatic case_tag_double_pending();
     bit err;
     int index;
     bit whole;
+    longint begun;
     logic [L2_TAG_CODED_W-1:0] entry;
     phase = step ? "case set word double-bit" : "case tag double-bit on a pending way";
     line = inject_line(inject_serial);
@@ -1682,7 +1955,8 @@ task automatic case_tag_double_pending();
     other = line ^ addr_t'(128);
     set = int'(line[18:10]);
     model.taint_set(line);
-    mem_stall(line, 1'b0, 1, PENDING_STALL);
+    apb_write(REG_MEM_TIMEOUT, 32'h0);
+    mem_hold_read(line, 1'b1);
     uid[0] = zb_read(INJECTOR, 1, line);
     wait_cycles(60);
     uid[1] = zb_read(INJECTOR, 1, line + 64);
@@ -1691,17 +1965,19 @@ task automatic case_tag_double_pending();
     // polled until a tracker owns it
     way = -1;
     entry = '0;
-    for (int wait_step = 0; (wait_step < PENDING_FIND_STEPS) && ((way < 0) || !entry[37]); wait_step++) begin
+    begun = cycle;
+    while (((way < 0) || !entry[37]) && (cycle - begun < PENDING_FIND_BUDGET)) begin
       wait_cycles(10);
       way = l2_find_way(line);
       if (way >= 0) entry = l2_tag_peek(int'(slice_of(line)), l2_bank_of(set[8:0]), way, set / 4);
     end
-    if (way < 0) begin
-      check_fail($sformatf("line %010h has no tag entry %0d cycles after its read", line,
-                           10 * PENDING_FIND_STEPS + 60));
-    end else if (!entry[37]) begin
-      check_fail($sformatf("line %010h is not pending when its set is corrupted (valid %04b)", line,
-                           entry[25:22]));
+    if ((way < 0) || !entry[37]) begin
+      for (int w = 0; w < 16; w++) begin
+        $display("set %0d way %0d entry %h", set, w,
+                 l2_tag_peek(int'(slice_of(line)), l2_bank_of(set[8:0]), w, set / 4));
+      end
+      check_fail($sformatf("line %010h is not pending %0d cycles after its read (way %0d)", line,
+                           cycle - begun + 60, way));
     end else if (step == 0) begin
       void'(l2_tag_inject(line, 1'b1));
     end else begin
@@ -1711,7 +1987,18 @@ task automatic case_tag_double_pending();
         if (mask[b]) l2_set_word_flip(int'(slice_of(line)), set, b);
       end
     end
+
+    // The read of the other line must fail on the quarantined set without
+    // waiting for the held fill
     uid[2] = zb_read(INJECTOR, 1, other);
+    begun = cycle;
+    while (!zb_done(INJECTOR, uid[2]) && (cycle - begun < PENDING_FIND_BUDGET)) wait_cycles(1);
+    if (!zb_done(INJECTOR, uid[2])) begin
+      check_fail($sformatf("read of %010h in a set with a double-bit error waited for a held fill",
+                           other));
+    end
+    mem_hold_read(line, 1'b0);
+    apb_write(REG_MEM_TIMEOUT, 32'(timeout_units));
     for (int i = 0; i < 3; i++) zb_wait(INJECTOR, uid[i]);
     quarantine_find(line, 1'b1, index, whole);
     if (index < 0) check_fail($sformatf("no quarantine set entry for %010h", line));
@@ -1802,11 +2089,27 @@ function automatic void error_figures(int hangs);
   $display("FIGURE errors.not_injected %0d", inject_lost);
 endfunction
 
+// Memory keeps its poison and its codes across a reset, which clears the
+// marks of the model, so a block of the injection surface that an earlier
+// round stored with poison, or with a POISON or reserved code, is marked again
+function automatic void taint_failed_blocks();
+  /*verilator no_inline_task*/
+  for (int n = 0; n < RAS_PITCH * RAS_HEIGHT; n++) begin
+    addr_t block;
+    bit failed;
+    block = surface_base(RAS_SURFACE) + (addr_t'(n) << 8);
+    failed = (code_in_memory(RAS_SURFACE, block) >= 4'h8);
+    for (int g = 0; g < 32; g++) if (mem_poisoned(block + addr_t'(8 * g))) failed = 1'b1;
+    if (failed) taint_block(block);
+  end
+endfunction
+
 task automatic error_round_setup();
   /*verilator no_inline_task*/
-  apb_write(REG_MEM_TIMEOUT, 32'(TIMEOUT_UNITS));
+  apb_write(REG_MEM_TIMEOUT, 32'(timeout_units));
   apb_write(REG_IRQ_ENABLE, 32'h1F);
   program_ras_surface();
+  taint_failed_blocks();
 endtask
 
 // One lane injects until the round or the run has its share
@@ -1835,6 +2138,7 @@ task automatic error_run();
   int round;
   longint run_begun;
   addr_t latent;
+  addr_t latent_word;
   addr_t stalled;
   target = 200;
   void'($value$plusargs("injections=%d", target));
@@ -1844,6 +2148,12 @@ task automatic error_run();
   void'($value$plusargs("lanes=%d", lanes));
   depth = 2;
   void'($value$plusargs("traffic_depth=%d", depth));
+  timeout_units = TIMEOUT_UNITS;
+  void'($value$plusargs("timeout_units=%d", timeout_units));
+  transit_on = $test$plusargs("transit");
+  if (transit_on && !TRANSIT_BACKDOORS) begin
+    $fatal(1, "+transit needs the transit RAM backdoors, which this testbench does not hold");
+  end
   if ((lanes < 1) || (lanes > CLUSTERS - 1)) $fatal(1, "+lanes=%0d out of 1 to %0d", lanes, CLUSTERS - 1);
   first_lane = CLUSTERS - lanes;
   errors_verbose = $test$plusargs("errors_verbose");
@@ -1860,8 +2170,9 @@ task automatic error_run();
   silent_count = 0;
   false_error_count = 0;
   model.hold_errors = 1'b1;
-  $display("[%0d] error run: %0d injections, %0d a round, lanes on clusters %0d to %0d, traffic depth %0d",
-           cycle, target, per_round, first_lane, CLUSTERS - 1, depth);
+  $display("[%0d] error run: %0d injections, %0d a round, lanes on clusters %0d to %0d, traffic depth %0d, timeout %0d units, transit RAMs %0s",
+           cycle, target, per_round, first_lane, CLUSTERS - 1, depth, timeout_units,
+           transit_on ? "on" : "off");
   fork
     request_age_watch();
   join_none
@@ -1893,6 +2204,7 @@ task automatic error_run();
       case_block_double(1'b0, 1);
       case_block_half_fails();
       case_timeout_then_store();
+      case_timeout_release_flush_miss();
       case_tag_double_pending();
       collect_model_errors();
       drain_records();
@@ -1919,24 +2231,91 @@ task automatic error_run();
       join_none
     end
     while (lanes_running > 0) @(posedge clk);
+
+    // Two injections that the reset at the end of the round crosses, both
+    // logged before it: a double-bit error in a dirty line, read once and
+    // left in the line, and a read held at memory past its timeout, whose
+    // response is still held when the reset comes
+    phase = $sformatf("errors round %0d across reset", round);
+    latent = inject_line(inject_serial);
+    inject_serial++;
+    store_line_dirty(INJECTOR, latent);
+    wait_cycles(STORE_SETTLE);
+    model.taint_line(latent);
+    latent_word = latent + addr_t'(8 * $urandom_range(15));
+    if (l2_data_inject(latent_word, 1'b1)) begin
+      bit err;
+      probe_chunk(INJECTOR, latent_word, err);
+      if (!err) begin
+        check_fail($sformatf("read of a sector with a dirty double-bit error at %010h succeeded",
+                             latent_word));
+      end
+      expect_record(INJ_RESET_DIRTY_DOUBLE, SOURCE_L2_DATA, int'(slice_of(latent)), latent_word, 7,
+                    39, 1'b1, 1'b1);
+    end else begin
+      inject_lost++;
+      check_fail($sformatf("injection across reset at %010h: no L2 entry holds the line", latent));
+    end
+    stalled = inject_line(inject_serial);
+    inject_serial++;
+    model.taint_line(stalled);
+    mem_hold_read(stalled, 1'b1);
+    begin
+      bit err;
+      probe_load(INJECTOR, stalled, err);
+      if (!err) begin
+        check_fail($sformatf("read of %010h held past the timeout returned no error", stalled));
+      end
+    end
+    expect_record(INJ_RESET_READ_TIMEOUT, SOURCE_TIMEOUT, int'(slice_of(stalled)), stalled, 7, 39,
+                  1'b1, 1'b1);
+    collect_model_errors();
+    phase = $sformatf("errors round %0d records", round);
     record_generation++;
     traffic_stop = 1'b1;
     wait_all_idle();
     wait_cycles(100);
+    wbb_room_check("at the end of the round");
     collect_model_errors();
     match_records();
     quarantine_sweep();
 
-    // A latent error in a dirty line and a read stalled past the timeout,
-    // then a reset in traffic
-    latent = inject_line(inject_serial);
-    inject_serial++;
-    store_line_dirty(INJECTOR, latent);
-    void'(l2_data_inject(latent, 1'b1));
-    stalled = inject_line(inject_serial);
-    inject_serial++;
-    mem_stall(stalled, 1'b0, 1, TIMEOUT_STALL);
-    void'(core_load(INJECTOR, 3, stalled, MTYPE_AGENT, SCOPE_AGENT));
+    // A double-bit error in a control field is fatal to its unit, so it comes
+    // last and the reset below is the block reset that it needs. Every
+    // request the unit can still identify may fail, and the one whose fields
+    // were lost may never complete.
+    if (transit_on) begin
+      addr_t fatal_line;
+      int ram;
+      int unit;
+      logic [31:0] status;
+      longint begun;
+      phase = $sformatf("errors round %0d fatal transit error", round);
+      fatal_line = inject_line(inject_serial);
+      inject_serial++;
+      for (int s = 0; s < 4; s++) model.taint_slice(inject_line_in_slice(0, s));
+      void'(core_load(INJECTOR, 2, fatal_line, MTYPE_AGENT, SCOPE_AGENT));
+      transit_inject(INJECTOR, fatal_line, 1'b0, 1'b1, 1'b1, ram, unit);
+      if (ram < 0) begin
+        inject_lost++;
+        check_fail($sformatf("fatal transit injection on %010h: no transit RAM held the request",
+                             fatal_line));
+      end else begin
+        begun = cycle;
+        status = '0;
+        while (!status[5] && (cycle - begun < FATAL_BUDGET)) apb_read(REG_IRQ_STATUS, status);
+        if (!status[5]) begin
+          check_fail($sformatf(
+                     "IRQ_STATUS bit 5 not set %0d cycles after a control double-bit in RAM %02h",
+                     FATAL_BUDGET, ram));
+        end
+        expect_record(INJ_TRANSIT_CONTROL_DOUBLE, SOURCE_TRANSIT_FATAL, unit, fatal_line, 40, 39,
+                      1'b1, 1'b1, -1, ram);
+        match_records();
+      end
+    end
+
+    // Reset in traffic
     for (int c = 0; c < CLUSTERS; c++) if (core_queued(c) < 4) random_core_op(c, 1'b0);
     wait_cycles(100 + $urandom_range(40));
     collect_model_errors();
@@ -1949,9 +2328,10 @@ task automatic error_run();
     end
     memory_clear_injections();
 
-    // The reset dropped both, so each line reads memory's value and nothing
-    // is logged. A write-back of the latent line before the reset would have
-    // stored its poison, which then fails the read.
+    // The reset dropped the poisoned line and the held response, so each
+    // line reads memory's value and nothing is logged. A write-back of the
+    // poisoned line before the reset would have stored its poison, which
+    // then fails the read.
     begin
       bit err;
       for (int k = 0; k < 16; k++) if (mem_poisoned(latent + addr_t'(8 * k))) model.taint_line(latent);
