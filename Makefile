@@ -34,14 +34,16 @@ model:
 
 # Full-length error run, outside CI
 # The 10,000 checked injections are shared by fixed seeds that run side by
-# side, each in rounds of 96 injections from four lanes at once. The
-# watchdog is lifted, so the runner's 600 s limit does not apply, and both
-# hang checks stay.
-ERRORS_FULL_SEEDS      ?= 1 2 3 4
-ERRORS_FULL_INJECTIONS ?= 2500
+# side, each in rounds of 96 injections from four lanes at once. The build
+# takes the optimisation of ERRORS_FULL_OPT. The watchdog is lifted, so the
+# runner's 600 s limit does not apply, and both hang checks stay.
+ERRORS_FULL_SEEDS      ?= 1 2 3 4 5 6 7 8
+ERRORS_FULL_INJECTIONS ?= 1250
 ERRORS_FULL_ROUND      ?= 96
 ERRORS_FULL_LANES      ?= 4
-ERRORS_FULL_JOBS       ?= 4
+ERRORS_FULL_TIMEOUT    ?= 16
+ERRORS_FULL_JOBS       ?= 8
+ERRORS_FULL_OPT        ?= -O1
 ERRORS_FULL_DIR        := build/errors_full
 # A finished build of the same sources may be named instead, which skips the
 # build (for example ERRORS_FULL_OBJ=build/unit/top/obj)
@@ -50,11 +52,11 @@ ERRORS_FULL_OBJ        ?=
 errors-full:
 	@mkdir -p $(ERRORS_FULL_DIR)
 	@if [ -z "$(ERRORS_FULL_OBJ)" ]; then \
-	  scripts/timed.sh build scripts/build_test.sh top $(ERRORS_FULL_DIR)/obj > $(ERRORS_FULL_DIR)/build.log 2>&1 || \
+	  BUILD_OPT=$(ERRORS_FULL_OPT) scripts/timed.sh build scripts/build_test.sh top $(ERRORS_FULL_DIR)/obj > $(ERRORS_FULL_DIR)/build.log 2>&1 || \
 	  { echo "BUILD FAILED top (see $(ERRORS_FULL_DIR)/build.log)"; exit 1; }; \
 	  tail -1 $(ERRORS_FULL_DIR)/build.log; fi
 	@SEEDS="$(ERRORS_FULL_SEEDS)" INJECTIONS=$(ERRORS_FULL_INJECTIONS) ROUND=$(ERRORS_FULL_ROUND) \
-	  LANES=$(ERRORS_FULL_LANES) JOBS=$(ERRORS_FULL_JOBS) \
+	  LANES=$(ERRORS_FULL_LANES) TIMEOUT_UNITS=$(ERRORS_FULL_TIMEOUT) JOBS=$(ERRORS_FULL_JOBS) \
 	  scripts/errors_full.sh $(or $(ERRORS_FULL_OBJ),$(ERRORS_FULL_DIR)/obj) $(ERRORS_FULL_DIR)
 
 mutants:
