@@ -82,35 +82,23 @@ The runs below are listed in ``dv/known_failures.txt``.
    * - Run
      - Reason
    * - ``top.errors``
-     - In the CI rehearsal of the merged block, seed 1 at the CI length
-       (102 s at ``-O1``, 50,249 cycles) printed 40 injections checked,
-       0 silent corruptions, 2 false errors, 4 unlogged and 0 hangs, and
-       failed 12 checks: the two clean block cases (error response, no
-       matching record, and two later reads of those blocks answered with
-       an error the model does not allow) and the two tag double-bit cases
-       (no tag entry for the line 460 cycles after its read, so no
-       quarantine entry and no record). The reserved metadata code and the
-       write-back record address no longer fail. Earlier, on a build at
-       ``-O0`` that held the decompressor and write-back record fixes
-       (test plan, Section State), the same run gave 5 unlogged. The dirty block
-       cases in each line, the failed half, and the timed-out write with a
-       younger store pass. Both clean block cases fail: a double-bit word
-       in a clean line of a managed block gives the reader an error
-       response instead of a refetch (the weakness below), which also
-       counts as two false errors. Both tag double-bit cases still find no
-       pending entry for the line, now after polling every 10 cycles up to
-       460 cycles after the read at light traffic, so they flip nothing and
-       leave no record or quarantine entry. The slice datasheet marks a
-       read miss pending when its tracker is allocated, before the fetch,
-       so the line should be found. On seed 4 of the full run both cases
-       found their pending entry and passed, so the time from the read to
-       the allocation varies. The run prints 40 injections checked,
-       0 silent corruptions, 2 false errors, 5 unlogged and 0 hangs.
+     - Seed 1 at the CI length (160 s at ``-O1``, 52,862 cycles) printed
+       42 injections checked, 0 silent corruptions, 2 false errors,
+       2 unlogged and 0 hangs, and failed 6 checks, all from the two clean
+       block cases: a double-bit word in a clean line of a managed block
+       gives the reader an error response instead of a refetch (the
+       weakness below), which counts as two false errors and leaves no
+       corrected record. Both tag double-bit cases, which hold the fill at
+       memory until the flip is done, find their pending entry and pass on
+       seeds 1, 2 and 3, as does the write-back timeout case with its
+       release, flush and miss.
    * - ``top.errors``, random metadata tag single-bit
-     - On seed 1 at the CI length on the ``-O0`` build above, a metadata tag
-       single-bit error was corrected but logged with address zero instead
-       of its metadata line, so the injection counted as not logged. The
-       rehearsal's run drew no such injection.
+     - On seed 1 at the CI length on an earlier ``-O0`` build, a metadata
+       tag single-bit error was corrected but logged with address zero
+       instead of its metadata line, so the injection counted as not
+       logged. The rate run of the full settings on seed 1 saw it again in
+       its second round, and a run with ``MEM_TIMEOUT`` at 8 units saw two
+       metadata tag double-bit records with address zero.
    * - ``l2_slice.managed_double``
      - Review finding 9 is not built: the read of the line of a dirty
        managed pair that no client wrote, with a double-bit word, gets an
@@ -787,7 +775,8 @@ Weaknesses and Unmeasured Figures
      - A wrong layout shows as an injection whose line is not found or has
        no record, never as a pass. A write-back buffer row is found by its
        line's data among the rows written during a flush held at the AW
-       channel.
+       channel. Every word of that data holds its address and the injection
+       serial, so no other line matches.
    * - The L1 MSHR merged-request RAMs, the L1 write-combining buffer data
        RAM, the scope acquire RAM, the L2 wait-data RAM, the response hold
        RAM and the depth fill payload RAM have no parity or ECC, and the
@@ -821,33 +810,45 @@ Weaknesses and Unmeasured Figures
        acquire before its probe. Lighter traffic shortens each injection,
        which is what bounds the length of the full run.
    * - The full figure of 10,000 injections has not been reached
-     - ``make errors-full`` (seeds 1 to 4, 2,500 injections each) was run
-       for 33 minutes on a host with a load of about 20, at ``-O0`` and
-       about 40 cycles a second per seed, and stopped with 416 injections
-       counted, one round a seed (test plan, Section State). With four lanes a random
-       injection took 380 to 850 cycles of the run, and the directed cases
-       of the first round about 22,500. At 2,500 injections a seed that is
-       about 1.0 to 2.1 million cycles, or 7 to 15 hours at that rate, and
-       40 to 80 minutes at the 430 cycles a second of the CI host at
-       ``-O1``.
-   * - The metadata single-bit check of the ``errors`` run fails when an
-       earlier metadata double-bit of the same slice and round has left
-       POISON codes in the line
-     - The probe then reads a block whose code is POISON, which the model
-       accepts as an error, but the check requires no error. Seen three
-       times on seed 4 of the full run. The check must also accept an error
-       on a block the model marks.
+     - ``make errors-full`` (seeds 1 to 8, 1,250 injections each) has not
+       been run. A rate run of 300 injections on seed 1 with its settings,
+       at ``-O1`` on a host with a load of about 20, took 476 s for
+       179,951 cycles, and the random rounds took 491 cycles an injection,
+       which projects about 29 minutes a seed and about 30 minutes for the
+       eight seeds on eight free cores (test plan, Section State).
+   * - Each lane of the ``errors`` run injects about once every 1,870
+       cycles, not every few hundred
+     - Measured on seed 2 with four lanes, under memory back-pressure and
+       random latency. An L1 parity injection (a load, the flip and a
+       reload) took 1,150 cycles on average and an L2 tag single-bit (a
+       back-end read and a probe) 1,580. A timeout kind lasts one to three
+       timeouts, and the flush kinds take turns on the one maintenance
+       engine.
+   * - The write-back timeout case fails with ``MEM_TIMEOUT`` at 8 units
+     - On seed 1 with ``+timeout_units=8`` the flush and the system release
+       were not done within two timeouts (1,024 cycles) of a write-back
+       whose response was held for three and then answered ``SLVERR``. The
+       flush ended near the late response, and a second flush of the line
+       was not done within 1,024 cycles, so the case reset the block. At
+       16 units (CI and ``make errors-full``) the case passes on seeds 1, 2
+       and 3.
+   * - The free WBB entries are read at the memory interface of each slice
+     - No register holds them. The test reads ``m_wbb_room_data`` and
+       ``m_wbb_room_meta`` (memory interface datasheet, Section 2) through
+       the hierarchy and requires 124 and 4 once the block is idle.
+   * - The transit RAM kinds of the ``errors`` run have not run
+     - The testbench does not hold the transit RAM backdoors yet, so
+       ``+transit`` fails at the start of a run. The catching of a request
+       in a transit RAM is left to those backdoors.
+   * - At 8 units of ``MEM_TIMEOUT`` a read answered with ``SLVERR`` on
+       every attempt ends on a timeout
+     - Its four attempts outlast 512 cycles, so the record is a timeout and
+       the injection counts as not logged. The error run keeps 16 units.
    * - The ``errors`` run logs uncorrected L2 data records for lines of the
        random-traffic pool where nothing was injected
      - Seen twice on seed 1 at the CI length (``0x00_1000_1140`` and
        ``0x00_1000_2880``). No client got an error response and the model
        found no silent data. The test reports them as unmatched records only.
-   * - A write-back buffer injection finds its row by the data pattern of
-       its line, and the dirty kinds of other lanes store lines of the same
-       pattern family
-     - A row of another lane's line in the same slice, written back during
-       the held flush with the same fill byte (one chance in 256), would
-       take the flip instead. Neither record nor data would then match.
    * - The ``maint_cmds`` run does not check an invalidate that drops dirty
        data in traffic
      - The model cannot tell which writes the command drops, so both

@@ -819,12 +819,14 @@ the probe reads another block whose code is in the same line, because an
 access checks all eight words (metadata cache datasheet, Section Errors). A
 write-back buffer row is found by its line's data among the rows written since
 a snapshot, during a flush of both lines of a block that is held at the AW
-channel. The flip goes into a line whose write is not the one waiting in the
+channel. Every 64-bit word of such a line holds its own address and the
+serial of the injection, so no row of another line can match. The flip goes into a line whose write is not the one waiting in the
 AW register, because the W path has already read the rows of that write
 (memory interface datasheet, Section 4.3). Memory faults come from the memory
 models: ``SLVERR`` and ``DECERR`` on every attempt (``MEM_RETRY`` plus one),
 ``RPOISON`` from stored poison, a stall of three timeouts, and a reserved code
-written into a block's metadata in memory. The same faults hit the reads of a
+written into a block's metadata in memory. A fill can also be held at
+memory until the test releases it. The same faults hit the reads of a
 metadata line, the write-back of a dirty line, and a system-scope atomic on
 a system-coherent line, which memory performs as an AXI5 atomic. An atomic
 fault hits its one attempt, and an atomic timeout is a write response held
@@ -898,16 +900,24 @@ The groups are listed below.
                end of a round every injection must have a record of its
                source, unit and address (the set for tag errors), and
                ``CE_COUNT`` plus ``UE_COUNT`` must equal the records read
-               plus those dropped. A round then leaves a double-bit error in
-               a dirty line and a read stalled at memory, and is reset in
-               traffic. After the reset the counters, queue and quarantine
-               read zero, both lines read memory's value without an error,
-               and nothing is counted. ``MEM_TIMEOUT`` is 16 units.
+               plus those dropped. Before that match, each round makes two
+               injections that its closing reset crosses, both counted and
+               logged: a double-bit error in a dirty line, read once with an
+               error and left in the line, and a read held at memory past
+               its timeout, which fails and whose response is still held
+               when the reset comes. Once the block is idle, every
+               write-back buffer entry of every slice must be free (124 data
+               and 4 metadata entries) within four timeouts. The round is
+               then reset in traffic. After the reset the counters, queue
+               and quarantine read zero, both lines read memory's value
+               without an error, and nothing is counted.
                ``+injections=N`` sets the checked injections of the run
-               (default 200, directed cases included), ``+per_round=N`` the
-               random injections of a round (default 96) and
-               ``+traffic_depth=N`` the requests each traffic cluster keeps
-               open (default 2).
+               (default 200, directed cases and injections across reset
+               included), ``+per_round=N`` the random injections of a round
+               (default 96), ``+traffic_depth=N`` the requests each traffic
+               cluster keeps open (default 2), ``+timeout_units=N`` the
+               ``MEM_TIMEOUT`` of the run (default 16) and ``+transit`` the
+               transit RAM kinds (off by default).
    ``scrub``   Sixteen lines in four slices, half dirty, each with a
                single-bit error in one data word and no client access. The
                scrubber runs with an interval of 4 while other lines carry
@@ -955,7 +965,27 @@ The injection kinds and their expected views are listed below.
    Metadata read ``SLVERR``,        7             error            2 %
    ``DECERR``
    Metadata read timeout            9             error            2 %
+   Dirty double-bit across reset    3             error            each round
+   Read timeout across reset        9             error            each round
+   Transit RAM single-bit, data or  14            nothing          4 % with
+   control field                                                   ``+transit``
+   Transit RAM double-bit, data     14            error            4 % with
+   field                                                           ``+transit``
+   Transit RAM double-bit, control  15            fatal, then      each round
+   field                                          reset            with
+                                                                   ``+transit``
    ===============================  ============  ===============  =========
+
+The transit RAM kinds follow the Errors section of the interface datasheet.
+A load or a store of a lane is caught in a transit RAM of its path and one or
+two bits of one code word flip. A single-bit error must not reach the
+client, a data double-bit must fail the load or a later read of the stored
+bytes, and each must leave a record of source 14 whose syndrome field is the
+RAM identifier. A control double-bit comes after the record match of a
+round, sets ``IRQ_STATUS`` bit 5 and leaves a record of source 15, and the
+reset that closes the round is the block reset it needs. These kinds need
+the backdoors of the transit RAMs, which the testbench does not hold yet, so
+``+transit`` is off in every run and a run that sets it fails at its start.
 
 The directed cases of the first round are listed below.
 
@@ -988,17 +1018,35 @@ The directed cases of the first round are listed below.
                                     cluster to the line 200 cycles after the
                                     flush starts. Every value read later must
                                     be one the model allows or an error.
-   Tag double-bit on a pending way  A read whose fill is stalled for 600
-   and in a set word                cycles, and a second read waiting on it.
-                                    Two bits of the pending way's tag entry
-                                    flip, then a read of the other line of
-                                    its block reads the set. The same again
-                                    in another set with two bits of the set
-                                    word. Each must leave an uncorrected
-                                    record with the set and a set entry in
-                                    the quarantine, and after the quarantine
-                                    is cleared all three chunks must read
-                                    back without an error.
+   Timed-out write-back, then a     A flush whose write-back response is held
+   system release, a flush and a    for three timeouts and then answered with
+   miss                             ``SLVERR``, and a system release of
+                                    another cluster 200 cycles after the
+                                    flush starts. The flush must be done with
+                                    its failed-write bit and the release must
+                                    respond within two timeouts, before the
+                                    late response. A second flush of the line
+                                    must be done within two timeouts, and a
+                                    miss on the line must then fail on its
+                                    quarantine entry. A request left open for
+                                    20,000 cycles fails the case, and a reset
+                                    then drops it. The free entries are
+                                    counted at the end of the round (the WBB
+                                    check above).
+   Tag double-bit on a pending way  A read whose fill is held at memory, with
+   and in a set word                ``MEM_TIMEOUT`` off, and a second read
+                                    waiting on it. The line is polled until
+                                    its entry is pending (at most 20,000
+                                    cycles). Two bits of the pending way's
+                                    tag entry flip, then a read of the other
+                                    line of its block reads the set and must
+                                    complete before the fill is released. The
+                                    same again in another set with two bits
+                                    of the set word. Each must leave an
+                                    uncorrected record with the set and a set
+                                    entry in the quarantine, and after the
+                                    quarantine is cleared all three chunks
+                                    must read back without an error.
    ===============================  ==========================================
 
 The error run is made in two places with the same test and seeds, listed
@@ -1014,28 +1062,31 @@ below.
                                                           directed checks and
                                                           32 random injections
                                                           in two rounds
-   ``top.errors_full``   ``make errors-full``, outside    2,500 checked
-                         CI, seeds 1 to 4 side by side    injections a seed, 96
+   ``top.errors_full``   ``make errors-full``, outside    1,250 checked
+                         CI, seeds 1 to 8 side by side    injections a seed, 96
                                                           a round, watchdog
                                                           off: 10,000 in all
    ====================  ===============================  ========================
 
-``make errors-full`` builds the test in ``build/errors_full`` and runs the
-seeds through ``scripts/errors_full.sh``, ``ERRORS_FULL_JOBS`` (4) at a time
-and without the runner's time limit. A round of 96 injections carries the
-same checks as a CI round: the model checks every response, both hang checks
-stay, and the round ends with the record match, the count check and a reset
-in traffic. Each round prints a ``ROUND`` line with the injections checked so
+``make errors-full`` builds the test at ``-O1`` (``ERRORS_FULL_OPT``) in
+``build/errors_full`` and runs the seeds through ``scripts/errors_full.sh``,
+``ERRORS_FULL_JOBS`` (8) at a time and without the runner's time limit. The
+run keeps ``MEM_TIMEOUT`` at 16 units (``ERRORS_FULL_TIMEOUT``). At 8 units
+the four attempts of a read answered with ``SLVERR`` outlast the timeout, so
+the read ends on a timeout record instead of its error response record. A
+round of 96 injections carries the same checks as a CI round: the model
+checks every response, both hang checks stay, and the round ends with the
+record match, the count check and a reset in traffic. Each round prints a ``ROUND`` line with the injections checked so
 far and the silent corruptions, false errors and unlogged injections among
 them, so a run stopped early still gives its counts. Each seed ends with
 ``FIGURE errors.*`` lines (injections checked, silent corruptions, false
 errors, unlogged, hangs, and injections whose array entry was not found),
 and the target prints one line per seed with its wall time, then the sums
 as ``FIGURE errors_full.*`` lines. ``ERRORS_FULL_SEEDS``,
-``ERRORS_FULL_INJECTIONS``, ``ERRORS_FULL_ROUND`` and ``ERRORS_FULL_LANES``
-override the defaults, ``ERRORS_FULL_OBJ`` names a finished build of the
-same sources to run instead of building, and ``+errors_verbose`` prints
-every injection and record. The results are given in Section State.
+``ERRORS_FULL_INJECTIONS``, ``ERRORS_FULL_ROUND``, ``ERRORS_FULL_LANES`` and
+``ERRORS_FULL_TIMEOUT`` override the defaults, ``ERRORS_FULL_OBJ`` names a
+finished build of the same sources to run instead of building, and
+``+errors_verbose`` prints every injection and record. The results are given in Section State.
 
 Targets
 =======
@@ -1204,24 +1255,22 @@ the rate of one block every four cycles are checked as in the default mode.
                          ``depth`` and ``errors``, which are listed in the
                          known failures with their results in the known
                          issues.
-   ``tb_top``,           Run on seed 1 at the CI length with the four
-   run ``errors``        lanes, against main with the
-                         decompressor and write-back record fixes merged,
-                         at ``-O0`` on a host with a load of about 20 (about
-                         40 cycles a second), and fails (known failure).
-                         Both dirty block cases, the failed half, the
-                         timed-out write and the younger store pass. Both
-                         clean block cases get an error response, and both
-                         tag double-bit cases find no pending entry in 460
-                         cycles of polling. The run prints 40 injections
-                         checked, 0 silent corruptions, 2 false errors (the
-                         clean block cases), 5 unlogged (those four and a
-                         metadata tag single-bit logged with address zero),
-                         0 hangs, in 48,023 cycles and 22 minutes of wall
-                         time. The 32 random injections took 13,600 cycles
-                         in the first round and 8,000 in the second, against
-                         about 2,000 cycles for each injection of the one
-                         injector used before.
+   ``tb_top``,           Run on seed 1 at the CI length (``-O1``, 160 s
+   run ``errors``        on a host with a load of about 20, 52,862 cycles)
+                         and fails (known failure) on the two clean managed
+                         block cases only, which get an error response
+                         instead of a refetch. Both tag double-bit cases find
+                         their pending entry and pass, as do the write-back
+                         timeout case with the release, flush and miss, the
+                         free WBB count at the end of both rounds, and the
+                         four injections across reset. The run prints 42
+                         injections checked, 0 silent corruptions, 2 false
+                         errors and 2 unlogged (the clean block cases), 0
+                         hangs and 0 not injected. The same directed cases
+                         pass on seeds 2 and 3 (a run of 120 injections on
+                         seed 2 stopped after its first round, and a
+                         30-injection run of ``make errors-full`` on seed
+                         3).
    ``tb_top``,           Seed 1 in the CI rehearsal of the merged block
    run ``depth``         (372 s at ``-O1``) runs every phase and fails only
                          the 16 codec rate checks (0.093 to 0.095 blocks a
@@ -1237,23 +1286,26 @@ the rate of one block every four cycles are checked as in the default mode.
    ``tb_top``,           Run on seed 1 against main, and against main with the
    ``hazards``           slice fixes of the hazard review merged. The state of
                          each case is listed in the known issues.
-   ``tb_top``,           ``make errors-full`` (seeds 1 to 4, 2,500
-   full ``errors``       injections each, four at a time) from the same
-                         build, started beside the CI-length run on the
-                         loaded host, stopped after 33 minutes, once every
-                         seed had ended its first round (104 injections
-                         each, 96 of them random, 380 to 530 cycles a random
-                         injection). The four rounds give 416 injections
-                         checked, 0 silent corruptions, 8 false errors (the
-                         clean block cases), 14 unlogged (those, the tag
-                         double-bit cases that found no pending entry on
-                         seeds 1, 2 and 3, and one metadata tag single-bit
-                         on seed 1) and 0 hangs. On seed 4 both tag
-                         double-bit cases find their pending entry and pass.
-                         Seed 4 also fails three metadata single-bit checks,
-                         where an earlier double-bit of the same slice in the
-                         round had left POISON codes in the line (known
-                         issues). The figure of 10,000 has not been reached.
+   ``tb_top``,           Not run at full length. A rate run on seed 1 with
+   full ``errors``       the settings of ``make errors-full`` (300
+                         injections, 96 a round, four lanes, ``-O1``) on the
+                         host above gives 302 injections checked, 0 silent
+                         corruptions, 2 false errors, 3 unlogged (the clean
+                         block cases and a metadata tag single-bit logged
+                         with address zero), 0 hangs and 0 not injected, in
+                         179,951 cycles and 476 s (378 cycles a second). The
+                         first round, directed cases included, took 84,924
+                         cycles for 107 injections, and the two random rounds
+                         491 cycles an injection. A seed of 1,250 injections
+                         is then about 650,000 cycles, or 29 minutes at that
+                         rate, so the eight seeds of ``make errors-full``
+                         take about 30 minutes on eight free cores. Each
+                         lane took 1,870 cycles an injection on average
+                         (seed 2, first round), from 120 for ``RPOISON`` to
+                         5,200 for an atomic timeout. An ``-O2`` build was
+                         started and stopped after 8 minutes with 22 of its
+                         about 240 files compiled, so its speed is not
+                         known.
    ====================  =========================================================
 
 Mutant Equivalence

@@ -59,7 +59,7 @@ The top-level test is built once and run once for each line of
 | `maint` | `+group=maint +traffic=150` | passes |
 | `depth` | `+group=depth +depth_pressure=8192` | known failure: every phase passes (round trip, codes, corner edges, metadata-miss cases, metadata timeout, surface entry rewrite, compressed fill samples) except the codec rates, which miss their figure |
 | `regs` | `+group=regs` | passes |
-| `errors` | `+group=errors +injections=40 +per_round=16` | known failure: 40 injections from four lanes with no silent corruption and no hang; the two clean managed-block cases get an error response instead of a refetch (review finding 9 not built), and the two tag double-bit cases find no pending line to corrupt, so four injections have no record |
+| `errors` | `+group=errors +injections=40 +per_round=16` | known failure: 42 injections from four lanes, across two resets, with no silent corruption and no hang; the two clean managed-block cases get an error response instead of a refetch (review finding 9 not built), so two injections have no record |
 | `scrub` | `+group=scrub` | passes: 16 of 16 injected words corrected, each with its record |
 | `resets` | `+group=resets +traffic=150` | passes |
 | `maint_cmds` | `+group=maint_cmds` | passes: flush and invalidate by range and whole, fast clear and decompress in place during random traffic from every cluster and back end, with the memory image compared after each command |
