@@ -34,13 +34,15 @@ model:
 
 # Full-length error run, outside CI
 # The 10,000 checked injections are shared by fixed seeds that run side by
-# side, each in rounds of 96 injections from four lanes at once. The build
+# side, each in rounds of 96 injections from four lane clusters at once,
+# ERRORS_FULL_DEPTH lanes a cluster. The build
 # takes the optimisation of ERRORS_FULL_OPT. The watchdog is lifted, so the
 # runner's 600 s limit does not apply, and both hang checks stay.
 ERRORS_FULL_SEEDS      ?= 1 2 3 4 5 6 7 8
 ERRORS_FULL_INJECTIONS ?= 1250
 ERRORS_FULL_ROUND      ?= 96
 ERRORS_FULL_LANES      ?= 4
+ERRORS_FULL_DEPTH      ?= 2
 ERRORS_FULL_TIMEOUT    ?= 16
 ERRORS_FULL_JOBS       ?= 8
 ERRORS_FULL_OPT        ?= -O1
@@ -56,7 +58,8 @@ errors-full:
 	  { echo "BUILD FAILED top (see $(ERRORS_FULL_DIR)/build.log)"; exit 1; }; \
 	  tail -1 $(ERRORS_FULL_DIR)/build.log; fi
 	@SEEDS="$(ERRORS_FULL_SEEDS)" INJECTIONS=$(ERRORS_FULL_INJECTIONS) ROUND=$(ERRORS_FULL_ROUND) \
-	  LANES=$(ERRORS_FULL_LANES) TIMEOUT_UNITS=$(ERRORS_FULL_TIMEOUT) JOBS=$(ERRORS_FULL_JOBS) \
+	  LANES=$(ERRORS_FULL_LANES) LANE_DEPTH=$(ERRORS_FULL_DEPTH) TIMEOUT_UNITS=$(ERRORS_FULL_TIMEOUT) \
+	  JOBS=$(ERRORS_FULL_JOBS) \
 	  scripts/errors_full.sh $(or $(ERRORS_FULL_OBJ),$(ERRORS_FULL_DIR)/obj) $(ERRORS_FULL_DIR)
 
 mutants:

@@ -4,9 +4,10 @@
 # Full-length error run over fixed seeds
 # =============================================================================
 # Usage: scripts/errors_full.sh OBJ_DIR LOG_DIR
-# SEEDS, INJECTIONS (checked injections a seed), ROUND, LANES, TIMEOUT_UNITS
-# (MEM_TIMEOUT of the run) and JOBS come from the environment. Prints one line
-# per seed, then the totals as FIGURE lines, and fails when any seed fails.
+# SEEDS, INJECTIONS (checked injections a seed), ROUND, LANES, LANE_DEPTH
+# (lanes a cluster), TIMEOUT_UNITS (MEM_TIMEOUT of the run) and JOBS come from
+# the environment. Prints one line per seed, then the totals as FIGURE lines,
+# and fails when any seed fails.
 set -u
 obj=$1
 dir=$2
@@ -14,6 +15,7 @@ export OBJ=$obj DIR=$dir
 export INJECTIONS=${INJECTIONS:-1250}
 export ROUND=${ROUND:-96}
 export LANES=${LANES:-4}
+export LANE_DEPTH=${LANE_DEPTH:-2}
 export TIMEOUT_UNITS=${TIMEOUT_UNITS:-16}
 seeds=${SEEDS:-1 2 3 4 5 6 7 8}
 jobs=${JOBS:-8}
@@ -28,7 +30,7 @@ run_seed() {
   start=$(date +%s)
   stdbuf -oL "$OBJ/Vtb_top" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \
     +group=errors +injections="$INJECTIONS" +per_round="$ROUND" +lanes="$LANES" \
-    +timeout_units="$TIMEOUT_UNITS" +watchdog=0 >"$log" 2>&1
+    +lane_depth="$LANE_DEPTH" +timeout_units="$TIMEOUT_UNITS" +watchdog=0 >"$log" 2>&1
   status=$?
   echo "$(($(date +%s) - start))" >"$DIR/seed_$seed.wall"
   if [ $status -eq 0 ] && grep -q "^TEST PASSED" "$log"; then

@@ -69,6 +69,9 @@ localparam int WBB_META_ENTRIES = 4;
 localparam int RECOVER_BUDGET = 20_000;
 localparam int FATAL_BUDGET = 2000;
 
+// Lanes of one cluster, each on three waves of its own
+localparam int LANE_DEPTH_MAX = 4;
+
 // A load can be answered from the fill buffer before the line is installed
 localparam int L1_INSTALL_WAIT = 32;
 localparam int SCRUB_BUDGET = 600_000;
@@ -873,10 +876,10 @@ task automatic load_line_clean(int c, addr_t line);
   zb_wait(c, uid);
 endtask
 
-task automatic store_line_dirty(int c, addr_t line);
+task automatic store_line_dirty(int c, addr_t line, int wave = 1);
   /*verilator no_inline_task*/
-  store_line(c, 1, line, 8'($urandom), MTYPE_AGENT);
-  fence_wait(c, 1, SCOPE_AGENT, 2);
+  store_line(c, wave, line, 8'($urandom), MTYPE_AGENT);
+  fence_wait(c, wave, SCOPE_AGENT, 2);
 endtask
 
 function automatic bit zb_done(int c, int uid);
@@ -895,10 +898,11 @@ task automatic probe_chunk(int c, addr_t addr, output bit err);
   err = zb_error(c, uid);
 endtask
 
-task automatic probe_load(int c, addr_t addr, output bit err, input int scope = SCOPE_AGENT);
+task automatic probe_load(int c, addr_t addr, output bit err, input int scope = SCOPE_AGENT,
+                          int wave = 2);
   /*verilator no_inline_task*/
   int uid;
-  uid = core_load(c, 2, (addr >> 6) << 6, MTYPE_AGENT, scope);
+  uid = core_load(c, wave, (addr >> 6) << 6, MTYPE_AGENT, scope);
   core_wait(c, uid);
   err = core_err(c, uid);
 endtask
@@ -1168,9 +1172,9 @@ function automatic addr_t atomic_target(addr_t line, int size);
   return line + addr_t'((4 << size) * $urandom_range((128 >> (2 + size)) - 1));
 endfunction
 
-task automatic probe_system(int c, addr_t addr, output bit err);
+task automatic probe_system(int c, addr_t addr, output bit err, input int wave = 2);
   int uid;
-  uid = core_load(c, 2, (addr >> 6) << 6, MTYPE_SYSTEM, SCOPE_SYSTEM);
+  uid = core_load(c, wave, (addr >> 6) << 6, MTYPE_SYSTEM, SCOPE_SYSTEM);
   core_wait(c, uid);
   err = core_err(c, uid);
 endtask
@@ -1183,7 +1187,7 @@ endfunction
 
 // One injection from cluster c and its back end into a fresh line, then the
 // read that must find it. The expected record is kept for the round's match.
-task automatic inject_one(inject_kind_e kind, int c);
+task automatic inject_one(inject_kind_e kind, int c, int thread = 0);
   /*verilator no_inline_task*/
   addr_t line;
   addr_t block;
@@ -1200,6 +1204,8 @@ task automatic inject_one(inject_kind_e kind, int c);
   bit uncorrected;
   int serial;
   int ram;
+  int w;
+  w = 3 * thread;
   serial = inject_serial;
   line = inject_line(serial);
   inject_serial++;
@@ -1221,10 +1227,10 @@ task automatic inject_one(inject_kind_e kind, int c);
   case (kind)
     INJ_L1_TAG, INJ_L1_DATA: begin
       logic [31:0] value;
-      load_wait(c, 0, line, MTYPE_AGENT, value, SCOPE_WG);
+      load_wait(c, w, line, MTYPE_AGENT, value, SCOPE_WG);
       wait_cycles(L1_INSTALL_WAIT);
       ok = l1_inject(c, line, kind == INJ_L1_TAG);
-      probe_load(c, line, err, SCOPE_WG);
+      probe_load(c, line, err, SCOPE_WG, w + 2);
       if (err) check_fail($sformatf("L1 parity error at %010h reached the client", line));
       source = (kind == INJ_L1_TAG) ? SOURCE_L1_TAG : SOURCE_L1_DATA;
       unit = 8 + c;
@@ -1257,7 +1263,7 @@ task automatic inject_one(inject_kind_e kind, int c);
       bit two;
       dirty = (kind == INJ_L2_DATA_SINGLE_DIRTY) || (kind == INJ_L2_DATA_DOUBLE_DIRTY);
       two = (kind == INJ_L2_DATA_DOUBLE_CLEAN) || (kind == INJ_L2_DATA_DOUBLE_DIRTY);
-      if (dirty) store_line_dirty(c, line);
+      if (dirty) store_line_dirty(c, line, w + 1);
       else load_line_clean(c, line);
       where = line + addr_t'(8 * $urandom_range(15));
 
@@ -1354,11 +1360,11 @@ task automatic inject_one(inject_kind_e kind, int c);
       pair[1] = pair[0] + 128;
       for (int k = 0; k < 2; k++) begin
         for (int half = 0; half < 2; half++) begin
-          void'(core_store(c, 1, pair[k] + addr_t'(64 * half), '1,
+          void'(core_store(c, w + 1, pair[k] + addr_t'(64 * half), '1,
                            wbb_half_data(pair[k], half, serial), MTYPE_AGENT));
         end
       end
-      fence_wait(c, 1, SCOPE_AGENT, 2);
+      fence_wait(c, w + 1, SCOPE_AGENT, 2);
       lock_take(LOCK_MAINT);
       lock_take(LOCK_PORT + slice);
       for (int r = 0; r < WBB_ROWS; r++) wbb_snapshot[r] = wbb_peek(slice, r);
@@ -1427,7 +1433,7 @@ task automatic inject_one(inject_kind_e kind, int c);
         zb_wait(c, uid);
         err = zb_error(c, uid);
       end else begin
-        probe_load(c, line, err);
+        probe_load(c, line, err, SCOPE_AGENT, w + 2);
       end
       if (!err) check_fail($sformatf("read fault (kind %0d) at %010h returned no error", kind, line));
       ok = 1'b1;
@@ -1438,7 +1444,7 @@ task automatic inject_one(inject_kind_e kind, int c);
       bit done;
       bit failed;
       bit found;
-      store_line_dirty(c, line);
+      store_line_dirty(c, line, w + 1);
       model.taint_line(line);
       if (kind == INJ_WRITE_TIMEOUT) mem_stall(line, 1'b1, RETRIES + 1, timeout_cycles(3));
       else mem_error(line, 1'b1, RETRIES + 1, (kind == INJ_AXI_WRITE_SLVERR) ? 2'b10 : 2'b11);
@@ -1479,7 +1485,7 @@ task automatic inject_one(inject_kind_e kind, int c);
         INJ_ATOMIC_POISON: mem_poison(x);
         default: mem_stall(x, 1'b1, 1, timeout_cycles(2));
       endcase
-      uid = core_atomic(c, 0, x, op, size, {$urandom, $urandom}, {$urandom, $urandom},
+      uid = core_atomic(c, w, x, op, size, {$urandom, $urandom}, {$urandom, $urandom},
                         MTYPE_SYSTEM, SCOPE_SYSTEM, 0);
       core_wait(c, uid);
       lock_give(LOCK_PORT + int'(port_of(x)));
@@ -1488,7 +1494,7 @@ task automatic inject_one(inject_kind_e kind, int c);
       end
       case (kind)
         INJ_ATOMIC_SLVERR, INJ_ATOMIC_DECERR: begin
-          probe_system(c, x, err);
+          probe_system(c, x, err, w + 2);
           if (err) check_fail($sformatf("read of %010h after its failed atomic returned an error", x));
           source = SOURCE_AXI_WRITE;
           alt_source = SOURCE_AXI_READ;
@@ -1501,11 +1507,11 @@ task automatic inject_one(inject_kind_e kind, int c);
         default: begin
           wait_cycles(timeout_cycles(2));
           atomic_performed(x, size);
-          probe_system(c, x, err);
+          probe_system(c, x, err, w + 2);
           if (!err) check_fail($sformatf("read of %010h after its atomic timed out returned no error", x));
           quarantine_take(line, 1'b0, found);
           if (!found) check_fail($sformatf("no quarantine entry for %010h after its atomic timed out", x));
-          probe_system(c, x, err);
+          probe_system(c, x, err, w + 2);
           if (err) check_fail($sformatf("read of %010h failed after its quarantine entry was cleared", x));
           source = SOURCE_TIMEOUT;
         end
@@ -1525,12 +1531,12 @@ task automatic inject_one(inject_kind_e kind, int c);
       if (write) begin
         chunk_t data;
         for (int i = 0; i < 64; i++) data[8*i+:8] = 8'($urandom);
-        void'(core_store(c, 1, line, '1, data, MTYPE_AGENT));
+        void'(core_store(c, w + 1, line, '1, data, MTYPE_AGENT));
         transit_inject(c, line, 1'b1, !two && $urandom_range(1), two, ram, unit);
-        fence_wait(c, 1, SCOPE_AGENT, 2);
-        probe_load(c, line, err);
+        fence_wait(c, w + 1, SCOPE_AGENT, 2);
+        probe_load(c, line, err, SCOPE_AGENT, w + 2);
       end else begin
-        uid = core_load(c, 2, line, MTYPE_AGENT, SCOPE_AGENT);
+        uid = core_load(c, w + 2, line, MTYPE_AGENT, SCOPE_AGENT);
         transit_inject(c, line, 1'b0, !two && $urandom_range(1), two, ram, unit);
         core_wait(c, uid);
         err = core_err(c, uid);
@@ -2113,11 +2119,11 @@ task automatic error_round_setup();
 endtask
 
 // One lane injects until the round or the run has its share
-task automatic injection_lane(int c, int target, int per_round);
+task automatic injection_lane(int c, int thread, int target, int per_round);
   while ((round_claimed < per_round) && (run_claimed < target)) begin
     round_claimed++;
     run_claimed++;
-    inject_one(random_kind(), c);
+    inject_one(random_kind(), c, thread);
     collect_model_errors();
     last_progress = cycle;
   end
@@ -2133,6 +2139,7 @@ task automatic error_run();
   int target;
   int per_round;
   int lanes;
+  int lane_depth;
   int depth;
   int first_lane;
   int round;
@@ -2146,6 +2153,11 @@ task automatic error_run();
   void'($value$plusargs("per_round=%d", per_round));
   lanes = 4;
   void'($value$plusargs("lanes=%d", lanes));
+  lane_depth = 1;
+  void'($value$plusargs("lane_depth=%d", lane_depth));
+  if ((lane_depth < 1) || (lane_depth > LANE_DEPTH_MAX)) begin
+    $fatal(1, "+lane_depth=%0d out of 1 to %0d", lane_depth, LANE_DEPTH_MAX);
+  end
   depth = 2;
   void'($value$plusargs("traffic_depth=%d", depth));
   timeout_units = TIMEOUT_UNITS;
@@ -2170,8 +2182,8 @@ task automatic error_run();
   silent_count = 0;
   false_error_count = 0;
   model.hold_errors = 1'b1;
-  $display("[%0d] error run: %0d injections, %0d a round, lanes on clusters %0d to %0d, traffic depth %0d, timeout %0d units, transit RAMs %0s",
-           cycle, target, per_round, first_lane, CLUSTERS - 1, depth, timeout_units,
+  $display("[%0d] error run: %0d injections, %0d a round, lanes on clusters %0d to %0d, %0d a cluster, traffic depth %0d, timeout %0d units, transit RAMs %0s",
+           cycle, target, per_round, first_lane, CLUSTERS - 1, lane_depth, depth, timeout_units,
            transit_on ? "on" : "off");
   fork
     request_age_watch();
@@ -2210,23 +2222,24 @@ task automatic error_run();
       drain_records();
     end
 
-    // Lanes take their clusters in turn when they start
+    // Lanes take their clusters in turn when they start, and each cluster
+    // runs `lane_depth` lanes on waves of their own
     phase = $sformatf("errors round %0d injections", round);
     round_claimed = 0;
     run_claimed = checked_total();
-    lane_next = first_lane;
-    lanes_running = lanes;
+    lane_next = 0;
+    lanes_running = lanes * lane_depth;
     record_generation++;
     fork
       record_poll();
     join_none
-    for (int l = 0; l < lanes; l++) begin
+    for (int l = 0; l < lanes * lane_depth; l++) begin
       fork
         begin
-          int c;
-          c = lane_next;
+          int n;
+          n = lane_next;
           lane_next++;
-          injection_lane(c, target, per_round);
+          injection_lane(first_lane + n % lanes, n / lanes, target, per_round);
         end
       join_none
     end
