@@ -810,20 +810,21 @@ Weaknesses and Unmeasured Figures
        acquire before its probe. Lighter traffic shortens each injection,
        which is what bounds the length of the full run.
    * - The full figure of 10,000 injections has not been reached
-     - ``make errors-full`` (seeds 1 to 8, 1,250 injections each) has not
-       been run. A rate run of 300 injections on seed 1 with its settings,
-       at ``-O1`` on a host with a load of about 20, took 476 s for
-       179,951 cycles, and the random rounds took 491 cycles an injection,
-       which projects about 29 minutes a seed and about 30 minutes for the
-       eight seeds on eight free cores (test plan, Section State).
+     - ``make errors-full`` (seeds 1 to 8, 1,250 injections each, two lanes
+       on each injecting cluster) has not been run. A rate run of 300
+       injections on seed 1 with its settings, at ``-O1`` on a shared host,
+       took 224 s for 137,307 cycles, and its random rounds 302 cycles an
+       injection, which projects 12 to 19 minutes for the eight seeds on
+       eight free cores (test plan, Section State).
    * - Each lane of the ``errors`` run injects about once every 1,870
        cycles, not every few hundred
-     - Measured on seed 2 with four lanes, under memory back-pressure and
-       random latency. An L1 parity injection (a load, the flip and a
-       reload) took 1,150 cycles on average and an L2 tag single-bit (a
-       back-end read and a probe) 1,580. A timeout kind lasts one to three
-       timeouts, and the flush kinds take turns on the one maintenance
-       engine.
+     - Measured on seed 2 with one lane on each of four clusters, under
+       memory back-pressure and random latency. An L1 parity injection (a
+       load, the flip and a reload) took 1,150 cycles on average and an L2
+       tag single-bit (a back-end read and a probe) 1,580. A timeout kind
+       lasts one to three timeouts, and the flush kinds take turns on the
+       one maintenance engine. Two lanes a cluster bring the run to one
+       injection every 302 cycles, and four lanes do not go faster.
    * - The write-back timeout case fails with ``MEM_TIMEOUT`` at 8 units
      - On seed 1 with ``+timeout_units=8`` the flush and the system release
        were not done within two timeouts (1,024 cycles) of a write-back

@@ -914,8 +914,10 @@ The groups are listed below.
                ``+injections=N`` sets the checked injections of the run
                (default 200, directed cases and injections across reset
                included), ``+per_round=N`` the random injections of a round
-               (default 96), ``+traffic_depth=N`` the requests each traffic
-               cluster keeps open (default 2), ``+timeout_units=N`` the
+               (default 96), ``+lane_depth=N`` the lanes of each injecting
+               cluster, each on waves of its own (default 1),
+               ``+traffic_depth=N`` the requests each traffic cluster keeps
+               open (default 2), ``+timeout_units=N`` the
                ``MEM_TIMEOUT`` of the run (default 16) and ``+transit`` the
                transit RAM kinds (off by default).
    ``scrub``   Sixteen lines in four slices, half dirty, each with a
@@ -1064,7 +1066,9 @@ below.
                                                           in two rounds
    ``top.errors_full``   ``make errors-full``, outside    1,250 checked
                          CI, seeds 1 to 8 side by side    injections a seed, 96
-                                                          a round, watchdog
+                                                          a round, two lanes
+                                                          on each injecting
+                                                          cluster, watchdog
                                                           off: 10,000 in all
    ====================  ===============================  ========================
 
@@ -1083,8 +1087,8 @@ them, so a run stopped early still gives its counts. Each seed ends with
 errors, unlogged, hangs, and injections whose array entry was not found),
 and the target prints one line per seed with its wall time, then the sums
 as ``FIGURE errors_full.*`` lines. ``ERRORS_FULL_SEEDS``,
-``ERRORS_FULL_INJECTIONS``, ``ERRORS_FULL_ROUND``, ``ERRORS_FULL_LANES`` and
-``ERRORS_FULL_TIMEOUT`` override the defaults, ``ERRORS_FULL_OBJ`` names a
+``ERRORS_FULL_INJECTIONS``, ``ERRORS_FULL_ROUND``, ``ERRORS_FULL_LANES``,
+``ERRORS_FULL_DEPTH`` and ``ERRORS_FULL_TIMEOUT`` override the defaults, ``ERRORS_FULL_OBJ`` names a
 finished build of the same sources to run instead of building, and
 ``+errors_verbose`` prints every injection and record. The results are given in Section State.
 
@@ -1286,26 +1290,36 @@ the rate of one block every four cycles are checked as in the default mode.
    ``tb_top``,           Run on seed 1 against main, and against main with the
    ``hazards``           slice fixes of the hazard review merged. The state of
                          each case is listed in the known issues.
-   ``tb_top``,           Not run at full length. A rate run on seed 1 with
-   full ``errors``       the settings of ``make errors-full`` (300
-                         injections, 96 a round, four lanes, ``-O1``) on the
-                         host above gives 302 injections checked, 0 silent
-                         corruptions, 2 false errors, 3 unlogged (the clean
-                         block cases and a metadata tag single-bit logged
-                         with address zero), 0 hangs and 0 not injected, in
-                         179,951 cycles and 476 s (378 cycles a second). The
-                         first round, directed cases included, took 84,924
-                         cycles for 107 injections, and the two random rounds
-                         491 cycles an injection. A seed of 1,250 injections
-                         is then about 650,000 cycles, or 29 minutes at that
-                         rate, so the eight seeds of ``make errors-full``
-                         take about 30 minutes on eight free cores. Each
-                         lane took 1,870 cycles an injection on average
-                         (seed 2, first round), from 120 for ``RPOISON`` to
-                         5,200 for an atomic timeout. An ``-O2`` build was
-                         started and stopped after 8 minutes with 22 of its
-                         about 240 files compiled, so its speed is not
-                         known.
+   ``tb_top``,           Not run at full length. Three rate runs on seed 1
+   full ``errors``       with the settings of ``make errors-full`` (300
+                         injections, 96 a round, four lane clusters,
+                         ``-O1``) were made on a host shared with other
+                         runs. Each printed 302 injections checked, 0
+                         silent corruptions, 2 false errors (the clean
+                         block cases), 0 hangs and 0 not injected, and its
+                         other unlogged injections are metadata tag records
+                         with address zero. With one lane a cluster the run
+                         took 179,951 cycles and 476 s (3 unlogged), and
+                         each random round 491 cycles an injection. With
+                         two it took 137,307 cycles and 224 s (5 unlogged),
+                         302 cycles an injection, and with four 146,722
+                         cycles and 235 s (4 unlogged), 387 cycles an
+                         injection. The first round, with the directed
+                         cases and 107 injections, took 78,488 cycles with
+                         two lanes a cluster. A seed of 1,250 injections
+                         is then about 425,000 cycles, which is 12 minutes
+                         at the 613 cycles a second of that run and 19
+                         minutes at the 378 of the first, so the eight
+                         seeds of ``make errors-full`` take 12 to 19
+                         minutes on eight free cores. With one lane a
+                         cluster each lane took 1,870 cycles an injection
+                         on average (seed 2, first round), from 120 for
+                         ``RPOISON`` to 5,200 for an atomic timeout. Seed 4
+                         with one lane a cluster (202 injections) printed 0
+                         silent corruptions, 2 false errors, 2 unlogged and
+                         0 hangs. An ``-O2`` build was started and stopped
+                         after 8 minutes with 22 of its about 240 files
+                         compiled, so its speed is not known.
    ====================  =========================================================
 
 Mutant Equivalence
