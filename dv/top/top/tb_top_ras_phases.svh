@@ -175,8 +175,8 @@ int         lane_next;
 int         timeout_units = TIMEOUT_UNITS;
 bit         transit_on;
 
-// A stall of three timeouts outlasts every retry of a read or write. An
-// atomic is never retried, so its stall is two timeouts.
+// Stalls and bounds in memory timeouts. A timeout kind stalls its read or
+// write for three, and an atomic, which is never retried, for two.
 function automatic int timeout_cycles(int count);
   return count * timeout_units * 64;
 endfunction
