@@ -90,8 +90,8 @@ The runs below are listed in ``dv/known_failures.txt``.
        weakness below), which counts as two false errors and leaves no
        corrected record. Both tag double-bit cases, which hold the fill at
        memory until the flip is done, find their pending entry and pass on
-       seeds 1, 2 and 3, as does the write-back timeout case with its
-       release, flush and miss.
+       seeds 1 to 5, as does the write-back timeout case with its release,
+       flush and miss.
    * - ``top.errors``, random metadata tag single-bit
      - On seed 1 at the CI length on an earlier ``-O0`` build, a metadata
        tag single-bit error was corrected but logged with address zero
@@ -831,8 +831,8 @@ Weaknesses and Unmeasured Figures
        whose response was held for three and then answered ``SLVERR``. The
        flush ended near the late response, and a second flush of the line
        was not done within 1,024 cycles, so the case reset the block. At
-       16 units (CI and ``make errors-full``) the case passes on seeds 1, 2
-       and 3.
+       16 units (CI and ``make errors-full``) the case passes on seeds 1 to
+       5.
    * - The free WBB entries are read at the memory interface of each slice
      - No register holds them. The test reads ``m_wbb_room_data`` and
        ``m_wbb_room_meta`` (memory interface datasheet, Section 2) through

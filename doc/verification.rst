@@ -1271,10 +1271,10 @@ the rate of one block every four cycles are checked as in the default mode.
                          injections checked, 0 silent corruptions, 2 false
                          errors and 2 unlogged (the clean block cases), 0
                          hangs and 0 not injected. The same directed cases
-                         pass on seeds 2 and 3 (a run of 120 injections on
-                         seed 2 stopped after its first round, and a
-                         30-injection run of ``make errors-full`` on seed
-                         3).
+                         pass on seeds 2 to 5 (a run of 120 injections on
+                         seed 2 stopped after its first round, 30-injection
+                         runs of ``make errors-full`` on seeds 3 and 5, and
+                         a 200-injection run on seed 4).
    ``tb_top``,           Seed 1 in the CI rehearsal of the merged block
    run ``depth``         (372 s at ``-O1``) runs every phase and fails only
                          the 16 codec rate checks (0.093 to 0.095 blocks a
