@@ -6,25 +6,42 @@ L2 Tag Pipeline Protocol Model
 =========
 
 ``model/l2_tag.m`` is a cycle-by-cycle Murphi model of one set of one L2
-slice's tag pipeline, checked with rumur before the tag and tracker RTL is
-written. It holds the tag entries (present, line, filled, dirty, pending and
-tracker index), the tree pseudo-LRU bit, the data trackers, the per-tracker
-wait lists drawn from a shared pool of wait entries, the write-back buffer
-(WBB) with line addresses, and a memory that answers reads and writes in any
-order after any delay. Two sources issue requests. ``make model`` generates
-the verifier, compiles it with ``-O2 -mcx16`` and runs it.
+slice's tag pipeline. It was first checked with rumur before the tag and
+tracker RTL was written, and again with the block operations and the bypass
+rule before their RTL. It holds the tag entries (present, line, filled,
+dirty, pending and tracker index), the pseudo-LRU bit, the data trackers, the
+per-tracker wait lists drawn from a shared pool of wait entries, the
+write-back buffer (WBB) with line addresses, and a memory that answers reads
+and writes in any order after any delay. Two sources issue requests. ``make
+model`` generates the verifier, compiles it with ``-O2 -mcx16`` and runs it.
 
-The pipeline has a tag read, compare and decide stage register. Arbitration
-fills the read stage every cycle from the sources in this priority: fill
-completions, tracker replays (line waiters, then parked requests), new
-requests. The tag write is done in the decide stage, because the
-decide-to-write bypass makes that write visible to the next decide. The
-model has no system barrier, acquire, maintenance or scrub source.
+The two ways of the set form one way pair. Lines 0 and 1 form one managed
+block, held with line 0 in way 0 and line 1 in way 1, both or neither. Line 2
+is a plain agent-coherent line and line 3 is uncached. A request names one
+line or the whole block, so a 256-byte request is one operation.
+
+The pipeline has ``STAGE_COUNT`` stage registers (3: tag read, compare and
+decide). Arbitration fills the read stage every cycle from the sources in
+this priority: fill completions, tracker replays (line waiters, then parked
+requests), new requests. A lookup (a new request or a parked replay) takes a
+copy of the tag entries, the pseudo-LRU bit and the park state of its set when
+it is granted, and its decide works on that copy. The decide stage then writes
+the entries it changes. Each write is forwarded into the copy of every later
+lookup that read the set before it, up to ``BYPASS_WRITES`` writes back from
+that lookup's decide, so the model checks the bypass rather than assuming it.
+The model has no system barrier, acquire, maintenance or scrub source.
 
 Every operation that can take a resource in decide holds it from
-arbitration. A new request is granted only while a tracker, a wait entry and a
-WBB entry are free beyond those held by operations already in the pipeline,
-so a decide never runs out and never bounces a request.
+arbitration. A new request is granted only while a tracker, a wait entry and
+WBB room for the eviction of a pair with two dirty lines are free beyond
+those held by operations already in the pipeline, so a decide never runs out
+and never bounces a request.
+
+Two choices of the environment are taken at decide. A fill finds response
+room for a number of waiting reads (any number, none included), which stands
+for the response room rule of the slice. A read that hits the clean line of a
+pair whose other line is dirty may find a double-bit word, once a run, and
+then refetches that line alone.
 
 The operations are listed below. A line is one sector, and every write is a
 full-line write.
@@ -33,23 +50,36 @@ full-line write.
    :header-rows: 1
 
    * - Operation
-     - Line type
+     - Target
      - Hit
      - Miss
    * - Read
-     - Agent-coherent
+     - Plain line
      - Data from the line
      - Allocates a way and a tracker, reads memory
    * - Write
-     - Agent-coherent
+     - Plain line
      - Updates the line, dirty
      - Allocates a way without a fill, dirty
+   * - Read, or write of one line
+     - Line of the managed block
+     - Data from the line, or updates it
+     - Gives up both ways in one pass, installs both lines pending on one
+       tracker, which reads both lines
    * - Read
-     - Uncached
+     - Whole managed block
+     - Data of both lines
+     - As above
+   * - Write
+     - Whole managed block
+     - Updates both lines
+     - Gives up both ways in one pass, installs both lines dirty, no fill
+   * - Read
+     - Uncached line
      - Not cached
      - Allocates a tracker, reads memory, keeps the line visible
    * - Write
-     - Uncached
+     - Uncached line
      - Not cached
      - Takes a WBB entry and is acknowledged
 
@@ -57,7 +87,11 @@ full-line write.
 ========
 
 The sizes below are the smallest at which a miss finds every way pending
-and still has a tracker, wait entry and WBB entry to enter with.
+and still has a tracker, wait entry and WBB room to enter with, and at which
+two lookups of one block are in the pipeline together. A pair fill makes both
+ways pending with one tracker, so two trackers are enough for a miss to find
+no replaceable way and still enter. Four WBB entries let two lookups hold the
+room of a pair eviction each.
 
 .. list-table::
    :header-rows: 1
@@ -69,19 +103,19 @@ and still has a tracker, wait entry and WBB entry to enter with.
      - 1
      - 512
    * - Ways
-     - 2
-     - 16
+     - 2 (one pair)
+     - 16 (eight pairs)
    * - Lines mapping to the set
-     - 3 agent-coherent, 1 uncached
+     - one managed block of 2 lines, 1 plain, 1 uncached
      - any
    * - Data trackers
-     - 3
+     - 2
      - 128
    * - Wait entries
      - 3
      - shared pool
    * - WBB entries
-     - 2
+     - 4
      - 128
    * - Sources
      - 2
@@ -122,15 +156,19 @@ are listed below.
      - Assertion at completion
    * - Every request is answered
      - Assertion at completion, and invariant on an idle slice
+   * - A block read returns the latest write of each of its lines
+     - Assertion at every response
    * - A line sits in at most one way
      - Invariant
-   * - A pending way names a live tracker of its line, and a cached tracker owns exactly its pending way
+   * - A managed line sits in its own way of the pair, and the block holds both ways or neither
+     - Invariant
+   * - A pending way names a live tracker that fetches it, and a cached tracker owns exactly its pending ways
      - Invariant
    * - An unfilled way is pending
      - Invariant
    * - Trackers are conserved (free count equals idle trackers)
      - Invariant
-   * - Wait entries are conserved (free, listed and in the pipeline sum to the pool)
+   * - Wait entries are conserved (free, listed, in the pipeline and held by a tracker's allocating request sum to the pool)
      - Invariant
    * - Parked requests sit on the park holder only
      - Invariant
@@ -150,10 +188,13 @@ The model leaves out the following, which the slice tests must cover:
 * system-coherent pages, the system generation and its flip, the sweep, and
   the system barrier and acquire source
 * maintenance, scrub, and the SECDED kill and replay of the compare stage
-* sectors, partial writes and the sector fill, managed blocks and way pairs
+* sectors, partial writes and the sector fill, more than one way pair, and
+  the code, payload and decoder of a managed block (a pair fill reads both
+  lines as they are in memory)
 * atomics and the atomic unit hold
 * metadata, error responses, retries, poison, timeouts and quarantine
-* response queue back-pressure (responses are always accepted)
+* response back-pressure outside a fill (a replayed or hitting read always
+  has room)
 * tag bank conflicts of the single-ported array
 * more than one set, and more than two requests per source
 
@@ -164,7 +205,8 @@ outstanding, so this loses no behaviour there.
 5. States and run time
 ======================
 
-The runs below were made with rumur v2025.02.02 on 8 threads.
+The runs below were made with rumur v2025.02.02 on 8 threads, on a machine
+shared with other jobs (load average about 20 on 8 cores).
 
 .. list-table::
    :header-rows: 1
@@ -174,22 +216,23 @@ The runs below were made with rumur v2025.02.02 on 8 threads.
      - Rules fired
      - Time
      - Result
-   * - ``model/l2_tag.m``
-     - 2,310,495
-     - 4,117,754
-     - 51 s to 91 s
+   * - ``model/l2_tag.m`` (``make model``)
+     - 2,864,040
+     - 6,118,789
+     - 291 s and 294 s
      - No error
-   * - Same model with a liveness property (every run can complete)
-     - 2,310,495
-     - 4,117,754
-     - 192 s
+   * - Same model with three trackers
+     - 4,940,284
+     - 11,043,949
+     - 522 s
      - No error
 
-The search time varied with the load on the machine. Generating, compiling
-and running the model as ``make model`` does took 109 s and 139 s in two
-runs, most of the rest being the C compile. The liveness property is not
-kept in the model because it nearly quadruples the run time. The state is
-446 bits.
+The three-tracker run is past the five-minute limit, so the model keeps two
+trackers (Section 2). The run times are those of a loaded machine, and a
+run on an idle one will be shorter. The earlier model without block
+operations (2,310,495 states) also passed with a liveness property (every run
+can complete), which was not run again because it nearly quadruples the run
+time. The state is 527 bits.
 
 6. What it found
 ================
@@ -197,8 +240,18 @@ kept in the model because it nearly quadruples the run time. The state is
 The fault variants of Section 8 were each caught. Beyond them, building the
 model showed that the plan leaves the rules of Section 7 open. The model
 passes with every one of them in place. Rules 4, 7 and 8 close holes that
-were worked by hand and were not run as fault variants, because rule 4 needs
-five requests and rule 8 needs a second tag snapshot per stage.
+were first worked by hand. Rule 4 needs five requests and was not run as a
+fault variant. Rule 8 is now checked, because each lookup decides on its own
+copy of the set.
+
+The block operations forced four more decisions. The first run with them
+failed on rule 13: with one line of a pair refetched, a whole-block write
+joined the refetch tracker and a later read of the other line hit and
+returned an older value, so a pending line now makes the whole block join.
+A pair given up in one pass can write back two dirty lines, so rule 9 holds
+two WBB entries for every lookup. The response room of a fill became a
+choice at decide (rule 6), and a fill of one refetched line writes that line
+only (rule 14).
 
 7. Rules the specification must state
 =====================================
@@ -229,28 +282,33 @@ five requests and rule 8 needs a second tag snapshot per stage.
    parked read that misses needs a free tracker. The holder retires when its
    parked list is empty.
 
-6. A fill serves the tracker's own read from the fill data, then merges the
-   waiting writes up to the first waiting read, and writes the line. The
-   remaining waiters replay in order while the line stays pending on the
-   tracker.
+6. A fill serves the tracker's own request and then the waiting reads it
+   has response room for, in arrival order, from the fill data with the
+   writes ahead of each read merged into it. It merges the waiting writes
+   only up to the first read it does not serve. That read and every request
+   after it, writes included, replay in arrival order while the line stays
+   pending on the tracker. An allocating read without room goes back to the
+   head of the list. The allocating request keeps its wait entry until the
+   fill.
 
 7. Pending is cleared, and the tracker retired or moved to its parked list,
    only when its line list is empty and no replay of it is in the pipeline,
    counting a replay granted in the same cycle. Otherwise a request that
    joins behind the last replay is left on a retired tracker.
 
-8. The decide stage must see every tag write to its set made after its own
-   tag read. The tag is read two stages ahead of decide, so a single
-   decide-to-write bypass misses the write made one cycle earlier, and two
-   misses to one line two cycles apart would both allocate. Either compare
-   and decide both bypass from the write stage, or decide compares against
-   the last two writes. The model assumes this.
+8. The decide stage must see every tag and set-word write made after its
+   own tag read, whatever the number of stages. The tag is read
+   ``STAGE_COUNT`` cycles ahead of decide, so that many writes must be
+   forwarded. With only the newest write forwarded, two reads of one line
+   of a missing block two grants apart both allocate the pair, and with the
+   two newest, the same reads three grants apart do (Section 8).
 
 9. Each operation holds its resources from arbitration to decide: a new
-   request one tracker, one wait entry and one WBB entry, a parked replay a
-   WBB entry and, for a read, a tracker, and an uncached write replay a WBB
-   entry. A source is granted only while the free count exceeds what the
-   pipeline holds.
+   request one tracker, one wait entry and the WBB room of a pair eviction
+   (two entries, one for an uncached request), a parked replay the same
+   WBB room and, when it may allocate, a tracker, and an uncached write
+   replay a WBB entry. A source is granted only while the free count
+   covers what the pipeline holds and its own need.
 
 10. A miss counts the WBB entries that match its line at decide, and its
     memory read issues after that many write responses for the line. Writes
@@ -261,6 +319,25 @@ five requests and rule 8 needs a second tag snapshot per stage.
     included. When the response arrives the list replays in order. A waiting
     write takes a WBB entry at replay. A waiting read reuses the tracker, and
     replay stops until its own response.
+
+12. A managed block is one operation wherever the operation covers the
+    whole block. A request for the whole block is one grant. A miss that
+    takes the pair, or a plain miss whose victim is a managed line, gives
+    up both ways and writes back both dirty lines in one decide pass. The
+    fill of a pair is one ``FILL`` that writes both entries.
+
+13. While either line of a managed pair is pending, every request to
+    either line of the block joins that line's tracker. Otherwise, with one
+    line refetched, a whole-block write joins the refetch tracker and a
+    later read of the other line hits and misses that write.
+
+14. A ``FILL`` writes the fill data only into the lines its tracker
+    fetched. The other line of the pair takes only the merged writes that
+    cover it.
+
+15. A read that finds a double-bit word in the clean line of a dirty pair
+    keeps the pair resident, marks that line pending on a new tracker whose
+    own request is the read, and refetches that line alone.
 
 8. Counterexamples
 ==================
@@ -307,4 +384,48 @@ one cycle is one rule. Each counterexample is kept as a directed case in
 
 The shortest trace for the missing WBB match uses an uncached write. A
 multithreaded run of the same fault gave a 15-rule trace through a dirty
-victim, kept as ``l2tag_victim_wbb_match.txt``.
+victim, kept as ``l2tag_victim_wbb_match.txt``. These five faults were run
+on the model before the block operations were added, and not again since.
+
+The faults below were run on the model with the block operations. Each is
+one constant of the model set against the specification (``BYPASS_WRITES``,
+``FILL_FETCHED_ONLY``, ``MERGE_PAST_UNSERVED``, ``PAIR_PENDING_JOINS``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Result
+     - States
+     - Trace
+     - Case
+   * - Only the newest tag write is bypassed into decide
+     - Pair allocated twice (tracker invariant)
+     - 8,785
+     - 6
+     - ``l2tag_bypass_two_apart.txt``
+   * - Only the two newest tag writes are bypassed
+     - Pair allocated twice (tracker invariant)
+     - 27,455
+     - 7
+     - ``l2tag_bypass_three_apart.txt``
+   * - Fill merges writes behind a read it does not serve
+     - Read out of order
+     - 668,043
+     - 13
+     - ``l2tag_fill_room_merge.txt``
+   * - Refetch fill of one line writes both lines of the pair
+     - Final memory differs from the order
+     - 1,373,594
+     - 16
+     - ``l2tag_fill_fetched_only.txt``
+   * - A request to the line that is not pending hits while the other line
+       of the pair is refetched
+     - Read out of order
+     - 1,658,423
+     - 17
+     - ``l2tag_pair_pending_join.txt``
+
+The first three are run in the slice as ``l2_slice`` runs ``grant_spacing``
+and ``fill_room``. The last two need the refetch of one line of a pair,
+which the slice does not have yet, so they have no slice test.

@@ -7,21 +7,34 @@
 -- Sizes
 -- ============================================================================
 
+-- Lines 0 and 1 form one managed block held in the way pair, line 2 is a
+-- plain agent-coherent line and line 3 is uncached. A request names a line
+-- or the whole block.
 const
   SOURCE_COUNT        : 2;
   REQUESTS_PER_SOURCE : 2;
   REQUEST_COUNT       : 4;
   WAY_COUNT           : 2;
   LINE_COUNT          : 4;
+  PLAIN_LINE          : 2;
   UNCACHED_LINE       : 3;
-  TRACKER_COUNT       : 3;
+  BLOCK_TARGET        : 4;
+  TARGET_COUNT        : 5;
+  TRACKER_COUNT       : 2;
   WAIT_COUNT          : 3;
-  WBB_COUNT           : 2;
+  WBB_COUNT           : 4;
+  PAIR_RESERVE        : 2;
   STAGE_COUNT         : 3;
 
   READ_STAGE          : 0;
-  COMPARE_STAGE       : 1;
-  DECIDE_STAGE        : 2;
+  DECIDE_STAGE        : STAGE_COUNT - 1;
+
+  -- Protocol choices, each set to the rule of the specification. The fault
+  -- variants of the model datasheet change one of them.
+  BYPASS_WRITES       : STAGE_COUNT;
+  FILL_FETCHED_ONLY   : true;
+  MERGE_PAST_UNSERVED : false;
+  PAIR_PENDING_JOINS  : true;
 
 type
   source_t       : 0 .. SOURCE_COUNT - 1;
@@ -29,6 +42,7 @@ type
   request_t      : 0 .. REQUEST_COUNT - 1;
   value_t        : 0 .. REQUEST_COUNT;
   line_t         : 0 .. LINE_COUNT - 1;
+  target_t       : 0 .. TARGET_COUNT - 1;
   way_t          : 0 .. WAY_COUNT - 1;
   victim_t       : 0 .. WAY_COUNT;
   tracker_t      : 0 .. TRACKER_COUNT - 1;
@@ -38,15 +52,19 @@ type
   wbb_slot_t     : 0 .. WBB_COUNT - 1;
   wbb_size_t     : 0 .. WBB_COUNT;
   stage_t        : 0 .. STAGE_COUNT - 1;
+  depth_t        : 0 .. STAGE_COUNT;
+  choice_t       : 0 .. WAIT_COUNT;
 
   operation_t : enum { READ, WRITE };
 
-  -- expect is the value a read must return, fixed where the read is ordered
+  -- expect is the value a read must return, fixed where the read is ordered,
+  -- and expect_hi the value of line 1 for a block read
   request_info : record
     id        : request_t;
     operation : operation_t;
-    line      : line_t;
+    target    : target_t;
     expect    : value_t;
+    expect_hi : value_t;
   end;
 
   wait_list : record
@@ -56,11 +74,33 @@ type
 
   op_kind_t : enum { NEW_REQUEST, FILL, LINE_REPLAY, PARK_REPLAY };
 
+  tracker_ref : record
+    valid   : boolean;
+    tracker : tracker_t;
+  end;
+
+  -- Tag and set-word fields as one operation sees them
+  tag_view : record
+    present : boolean;
+    line    : line_t;
+    filled  : boolean;
+    dirty   : boolean;
+    pending : boolean;
+    tracker : tracker_t;
+  end;
+
+  set_view : record
+    tags : array [way_t] of tag_view;
+    lru  : way_t;
+    park : tracker_ref;
+  end;
+
   pipe_op : record
     valid   : boolean;
     kind    : op_kind_t;
     request : request_info;
     tracker : tracker_t;
+    view    : set_view;
   end;
 
   tag_entry : record
@@ -75,13 +115,18 @@ type
 
   tracker_state_t : enum { FREE, READING, FILLED, FILLING, REPLAYING, REISSUE, PARKING };
 
+  tracker_kind_t : enum { PLAIN, PAIR, UNCACHED };
+
+  -- ways are the pending ways the tracker fetches, data is indexed by way
+  -- (an uncached tracker uses data[0])
   tracker_entry : record
     state        : tracker_state_t;
+    kind         : tracker_kind_t;
     line         : line_t;
-    way          : way_t;
+    ways         : array [way_t] of boolean;
     own          : request_info;
-    wbb_wait     : wbb_size_t;
-    data         : value_t;
+    wbb_wait     : 0 .. 2 * WBB_COUNT;
+    data         : array [way_t] of value_t;
     waiters      : wait_list;
     parked       : wait_list;
     park_blocked : boolean;
@@ -90,11 +135,6 @@ type
   wbb_entry : record
     line  : line_t;
     value : value_t;
-  end;
-
-  tracker_ref : record
-    valid   : boolean;
-    tracker : tracker_t;
   end;
 
 -- ============================================================================
@@ -118,6 +158,7 @@ var
   issued         : array [source_t] of issued_t;
   responded      : array [request_t] of boolean;
   latest         : array [line_t] of value_t;
+  error_used     : boolean;
 
 -- ============================================================================
 -- Helpers
@@ -131,6 +172,19 @@ end;
 function other_way(w : way_t) : way_t;
 begin
   return (w + 1) % WAY_COUNT;
+end;
+
+function is_managed(target : target_t) : boolean;
+begin
+  return target = 0 | target = 1 | target = BLOCK_TARGET;
+end;
+
+function covers(target : target_t; line : line_t) : boolean;
+begin
+  if target = BLOCK_TARGET then
+    return line = 0 | line = 1;
+  endif;
+  return target = line;
 end;
 
 function is_issued(id : request_t) : boolean;
@@ -180,6 +234,20 @@ begin
   return count;
 end;
 
+-- The request that allocated a tracker keeps its wait entry until its fill
+function owned_waits() : tracker_size_t;
+var count : tracker_size_t;
+begin
+  count := 0;
+  for t : tracker_t do
+    if trackers[t].state = READING | trackers[t].state = FILLED
+       | trackers[t].state = FILLING then
+      count := count + 1;
+    endif;
+  endfor;
+  return count;
+end;
+
 function listed_waits() : 0 .. 2 * TRACKER_COUNT * WAIT_COUNT;
 var count : 0 .. 2 * TRACKER_COUNT * WAIT_COUNT;
 begin
@@ -202,12 +270,100 @@ begin
   return count;
 end;
 
+-- Line held by way w of a tracker
+function tracker_line(t : tracker_t; w : way_t) : line_t;
+begin
+  if trackers[t].kind = PAIR then
+    return w;
+  endif;
+  return trackers[t].line;
+end;
+
+-- ============================================================================
+-- Views and bypass
+-- ============================================================================
+
+function entry_view(w : way_t) : tag_view;
+var v : tag_view;
+begin
+  undefine v;
+  v.present := tags[w].present;
+  if tags[w].present then
+    v.line := tags[w].line;
+    v.filled := tags[w].filled;
+    v.dirty := tags[w].dirty;
+    v.pending := tags[w].pending;
+    if tags[w].pending then
+      v.tracker := tags[w].tracker;
+    endif;
+  endif;
+  return v;
+end;
+
+function current_view() : set_view;
+var v : set_view;
+begin
+  for w : way_t do
+    v.tags[w] := entry_view(w);
+  endfor;
+  v.lru := lru_victim;
+  v.park := park_holder;
+  return v;
+end;
+
+function same_entry(a : tag_view; b : tag_view) : boolean;
+begin
+  if a.present != b.present then
+    return false;
+  endif;
+  if !a.present then
+    return true;
+  endif;
+  if a.line != b.line | a.filled != b.filled | a.dirty != b.dirty | a.pending != b.pending then
+    return false;
+  endif;
+  return !a.pending | a.tracker = b.tracker;
+end;
+
+function same_park(a : tracker_ref; b : tracker_ref) : boolean;
+begin
+  if a.valid != b.valid then
+    return false;
+  endif;
+  return !a.valid | a.tracker = b.tracker;
+end;
+
+-- Forward the entries and set word that one decide wrote into the view of a
+-- later operation that read the set before that write.
+procedure bypass(var op : pipe_op; before : set_view; after : set_view; depth : depth_t);
+begin
+  if op.valid & (op.kind = NEW_REQUEST | op.kind = PARK_REPLAY) & depth <= BYPASS_WRITES then
+    for w : way_t do
+      if !same_entry(before.tags[w], after.tags[w]) then
+        op.view.tags[w] := after.tags[w];
+      endif;
+    endfor;
+    if before.lru != after.lru then
+      op.view.lru := after.lru;
+    endif;
+    if !same_park(before.park, after.park) then
+      op.view.park := after.park;
+    endif;
+  endif;
+end;
+
 -- ============================================================================
 -- Resource reservations
 -- ============================================================================
 
 -- Every operation in flight holds what its decide stage may take, so a
--- decide never runs out of trackers, wait entries or WBB room.
+-- decide never runs out of trackers, wait entries or WBB room. A cacheable
+-- operation may give up a pair with two dirty lines in one pass.
+
+function needs_tracker(r : request_info) : boolean;
+begin
+  return r.operation = READ | r.target = 0 | r.target = 1;
+end;
 
 function reserved_trackers() : tracker_size_t;
 var count : tracker_size_t;
@@ -216,7 +372,7 @@ begin
   for s : stage_t do
     if pipe[s].valid then
       if pipe[s].kind = NEW_REQUEST
-         | (pipe[s].kind = PARK_REPLAY & pipe[s].request.operation = READ) then
+         | (pipe[s].kind = PARK_REPLAY & needs_tracker(pipe[s].request)) then
         count := count + 1;
       endif;
     endif;
@@ -236,17 +392,33 @@ begin
   return count;
 end;
 
-function reserved_wbb() : 0 .. STAGE_COUNT;
-var count : 0 .. STAGE_COUNT;
+function wbb_need(kind : op_kind_t; r : request_info) : 0 .. PAIR_RESERVE;
+begin
+  switch kind
+  case NEW_REQUEST:
+    if r.target = UNCACHED_LINE then
+      return 1;
+    endif;
+    return PAIR_RESERVE;
+  case PARK_REPLAY:
+    return PAIR_RESERVE;
+  case LINE_REPLAY:
+    if r.target = UNCACHED_LINE & r.operation = WRITE then
+      return 1;
+    endif;
+    return 0;
+  else
+    return 0;
+  endswitch;
+end;
+
+function reserved_wbb() : 0 .. STAGE_COUNT * PAIR_RESERVE;
+var count : 0 .. STAGE_COUNT * PAIR_RESERVE;
 begin
   count := 0;
   for s : stage_t do
     if pipe[s].valid then
-      if pipe[s].kind = NEW_REQUEST | pipe[s].kind = PARK_REPLAY
-         | (pipe[s].kind = LINE_REPLAY & pipe[s].request.line = UNCACHED_LINE
-            & pipe[s].request.operation = WRITE) then
-        count := count + 1;
-      endif;
+      count := count + wbb_need(pipe[s].kind, pipe[s].request);
     endif;
   endfor;
   return count;
@@ -257,9 +429,9 @@ begin
   return free_trackers > reserved_trackers();
 end;
 
-function wbb_room() : boolean;
+function wbb_room(need : 0 .. PAIR_RESERVE) : boolean;
 begin
-  return WBB_COUNT - wbb_used > reserved_wbb();
+  return WBB_COUNT - wbb_used >= reserved_wbb() + need;
 end;
 
 -- ============================================================================
@@ -276,10 +448,7 @@ begin
   if trackers[t].state != REPLAYING | trackers[t].waiters.count = 0 then
     return false;
   endif;
-  if trackers[t].line = UNCACHED_LINE & trackers[t].waiters.entry[0].operation = WRITE then
-    return wbb_room();
-  endif;
-  return true;
+  return wbb_room(wbb_need(LINE_REPLAY, trackers[t].waiters.entry[0]));
 end;
 
 function park_replay_ready(t : tracker_t) : boolean;
@@ -294,10 +463,10 @@ begin
      & pipe[DECIDE_STAGE].tracker = t then
     return false;
   endif;
-  if trackers[t].parked.entry[0].operation = READ & !tracker_room() then
+  if needs_tracker(trackers[t].parked.entry[0]) & !tracker_room() then
     return false;
   endif;
-  return wbb_room();
+  return wbb_room(PAIR_RESERVE);
 end;
 
 function priority_ready() : boolean;
@@ -307,25 +476,63 @@ begin
          | (exists t : tracker_t do park_replay_ready(t) endexists);
 end;
 
-function new_ready(s : source_t) : boolean;
+function new_ready(s : source_t; target : target_t) : boolean;
+var need : 0 .. PAIR_RESERVE;
 begin
+  if target = UNCACHED_LINE then
+    need := 1;
+  else
+    need := PAIR_RESERVE;
+  endif;
   return issued[s] < REQUESTS_PER_SOURCE
          & tracker_room()
          & free_waits > reserved_waits()
-         & wbb_room();
+         & wbb_room(need);
+end;
+
+-- A choice other than the last is taken by the environment at decide: the
+-- number of waiting reads a fill finds response room for, or a double-bit
+-- word in the line a read hits.
+function choice_allowed(c : choice_t) : boolean;
+var op : pipe_op;
+begin
+  if c = WAIT_COUNT then
+    return true;
+  endif;
+  op := pipe[DECIDE_STAGE];
+  if !op.valid then
+    return false;
+  endif;
+  if op.kind = FILL then
+    return trackers[op.tracker].kind != UNCACHED;
+  endif;
+  return c = 0 & !error_used
+         & (op.kind = NEW_REQUEST | op.kind = PARK_REPLAY)
+         & op.request.operation = READ
+         & (op.request.target = 0 | op.request.target = 1);
 end;
 
 -- ============================================================================
 -- Table updates
 -- ============================================================================
 
-procedure respond(r : request_info; value : value_t);
+procedure respond(r : request_info; value : value_t; value_hi : value_t);
 begin
   assert !responded[r.id] "request answered twice";
   responded[r.id] := true;
   if r.operation = READ then
     assert value = r.expect "read returned a value out of order";
+    if r.target = BLOCK_TARGET then
+      assert value_hi = r.expect_hi "block read returned a value out of order";
+    endif;
   endif;
+end;
+
+procedure acknowledge(r : request_info);
+begin
+  assert r.operation = WRITE "acknowledge of a read";
+  assert !responded[r.id] "request answered twice";
+  responded[r.id] := true;
 end;
 
 -- Reads take their expected value and writes are acknowledged where the
@@ -333,10 +540,19 @@ end;
 procedure order_request(var r : request_info);
 begin
   if r.operation = READ then
-    r.expect := latest[r.line];
+    if r.target = BLOCK_TARGET then
+      r.expect := latest[0];
+      r.expect_hi := latest[1];
+    else
+      r.expect := latest[r.target];
+    endif;
   else
-    latest[r.line] := write_value(r.id);
-    respond(r, 0);
+    for l : line_t do
+      if covers(r.target, l) then
+        latest[l] := write_value(r.id);
+      endif;
+    endfor;
+    acknowledge(r);
   endif;
 end;
 
@@ -344,6 +560,18 @@ procedure push(var list : wait_list; r : request_info);
 begin
   assert list.count < WAIT_COUNT "wait list overflow";
   list.entry[list.count] := r;
+  list.count := list.count + 1;
+end;
+
+procedure push_front(var list : wait_list; r : request_info);
+begin
+  assert list.count < WAIT_COUNT "wait list overflow";
+  for i : wait_slot_t do
+    if list.count - i > 0 & list.count - i < WAIT_COUNT then
+      list.entry[list.count - i] := list.entry[list.count - i - 1];
+    endif;
+  endfor;
+  list.entry[0] := r;
   list.count := list.count + 1;
 end;
 
@@ -406,30 +634,32 @@ begin
 end;
 
 procedure start_read(t : tracker_t; r : request_info);
+var count : 0 .. 2 * WBB_COUNT;
 begin
   trackers[t].own := r;
-  trackers[t].line := r.line;
-  trackers[t].wbb_wait := wbb_matches(r.line);
+  count := 0;
+  if trackers[t].kind = UNCACHED then
+    count := wbb_matches(UNCACHED_LINE);
+  else
+    for w : way_t do
+      if trackers[t].ways[w] then
+        count := count + wbb_matches(tracker_line(t, w));
+      endif;
+    endfor;
+  endif;
+  trackers[t].wbb_wait := count;
   trackers[t].state := READING;
   undefine trackers[t].data;
 end;
 
-function find_victim() : victim_t;
+procedure new_tracker(var t : tracker_t; kind : tracker_kind_t; line : line_t);
 begin
+  allocate_tracker(t);
+  trackers[t].kind := kind;
+  trackers[t].line := line;
   for w : way_t do
-    if !tags[w].present then
-      return w;
-    endif;
+    trackers[t].ways[w] := false;
   endfor;
-  if !tags[lru_victim].pending then
-    return lru_victim;
-  endif;
-  for w : way_t do
-    if !tags[w].pending then
-      return w;
-    endif;
-  endfor;
-  return WAY_COUNT;
 end;
 
 procedure evict(w : way_t);
@@ -441,14 +671,39 @@ begin
   tags[w].present := false;
 end;
 
--- The tracker's line list is empty and nothing of it is in the pipeline.
--- Clearing pending frees a way, so every blocked parked list may retry.
-procedure line_done(t : tracker_t);
-var w : way_t;
+procedure install_pending(w : way_t; line : line_t; t : tracker_t);
 begin
-  w := trackers[t].way;
+  tags[w].present := true;
+  tags[w].line := line;
+  tags[w].filled := false;
+  tags[w].dirty := false;
+  tags[w].pending := true;
+  tags[w].tracker := t;
+  undefine tags[w].data;
+  trackers[t].ways[w] := true;
+end;
+
+procedure install_written(w : way_t; line : line_t; value : value_t);
+begin
+  tags[w].present := true;
+  tags[w].line := line;
+  tags[w].filled := true;
+  tags[w].dirty := true;
   tags[w].pending := false;
   undefine tags[w].tracker;
+  tags[w].data := value;
+end;
+
+-- The tracker's line list is empty and nothing of it is in the pipeline.
+-- Clearing pending frees its ways, so every blocked parked list may retry.
+procedure line_done(t : tracker_t);
+begin
+  for w : way_t do
+    if trackers[t].ways[w] then
+      tags[w].pending := false;
+      undefine tags[w].tracker;
+    endif;
+  endfor;
   for i : tracker_t do
     trackers[i].park_blocked := false;
   endfor;
@@ -461,101 +716,285 @@ begin
   endif;
 end;
 
+-- Wait entry of a request at its decide: a new request took none yet, a
+-- parked one holds its own
+procedure keep_entry(is_new : boolean);
+begin
+  if is_new then
+    free_waits := free_waits - 1;
+  endif;
+end;
+
+procedure drop_entry(is_new : boolean);
+begin
+  if !is_new then
+    free_waits := free_waits + 1;
+  endif;
+end;
+
+-- Data of the ways of a target, read from the data array
+procedure serve(r : request_info; w : way_t);
+begin
+  if r.target = BLOCK_TARGET then
+    respond(r, tags[0].data, tags[1].data);
+  else
+    respond(r, tags[w].data, 0);
+  endif;
+end;
+
+procedure write_ways(r : request_info; w : way_t);
+begin
+  if r.target = BLOCK_TARGET then
+    for v : way_t do
+      tags[v].data := write_value(r.id);
+      tags[v].dirty := true;
+    endfor;
+  else
+    tags[w].data := write_value(r.id);
+    tags[w].dirty := true;
+  endif;
+end;
+
+-- ============================================================================
+-- Lookup on the operation's view
+-- ============================================================================
+
+function view_way(v : set_view; line : line_t) : victim_t;
+begin
+  for w : way_t do
+    if v.tags[w].present & v.tags[w].line = line then
+      return w;
+    endif;
+  endfor;
+  return WAY_COUNT;
+end;
+
+function is_pending(v : set_view; w : way_t) : boolean;
+begin
+  return v.tags[w].present & v.tags[w].pending;
+end;
+
+-- A managed way goes only with its partner
+function replaceable(v : set_view; w : way_t) : boolean;
+begin
+  if !v.tags[w].present then
+    return true;
+  endif;
+  if v.tags[w].pending then
+    return false;
+  endif;
+  if v.tags[w].line != PLAIN_LINE then
+    return !is_pending(v, other_way(w));
+  endif;
+  return true;
+end;
+
+function plain_victim(v : set_view) : victim_t;
+begin
+  for w : way_t do
+    if !v.tags[w].present then
+      return w;
+    endif;
+  endfor;
+  if replaceable(v, v.lru) then
+    return v.lru;
+  endif;
+  for w : way_t do
+    if replaceable(v, w) then
+      return w;
+    endif;
+  endfor;
+  return WAY_COUNT;
+end;
+
+function pair_free(v : set_view) : boolean;
+begin
+  return forall w : way_t do !is_pending(v, w) endforall;
+end;
+
+-- Tracker to park on: the pseudo-LRU way's, or its partner's
+function park_tracker(v : set_view) : tracker_t;
+begin
+  if v.park.valid then
+    return v.park.tracker;
+  endif;
+  if is_pending(v, v.lru) then
+    return v.tags[v.lru].tracker;
+  endif;
+  return v.tags[other_way(v.lru)].tracker;
+end;
+
+procedure park_request(r : request_info; v : set_view);
+var t : tracker_t;
+begin
+  t := park_tracker(v);
+  push(trackers[t].parked, r);
+  park_holder.valid := true;
+  park_holder.tracker := t;
+end;
+
 -- ============================================================================
 -- Decide and tag write
 -- ============================================================================
 
--- Lookup of a cacheable request. A new request is ordered here and takes a
--- wait entry when it joins or parks. A parked replay is already ordered,
--- keeps its wait entry when it joins, and returns it otherwise.
-procedure cached_access(r_in : request_info; is_new : boolean; var done : boolean);
-var r : request_info;
-    found : boolean;
-    hit_way : way_t;
-    victim : victim_t;
-    t : tracker_t;
+-- Lookup of a managed line or block. The pair holds line 0 in way 0 and
+-- line 1 in way 1, both or neither.
+procedure managed_access(r : request_info; is_new : boolean; v : set_view; c : choice_t;
+                         var done : boolean);
+var t : tracker_t;
+    w : way_t;
+    joined : boolean;
 begin
-  r := r_in;
-  done := true;
-  found := false;
-  for w : way_t do
-    if tags[w].present & tags[w].line = r.line then
-      found := true;
-      hit_way := w;
-    endif;
-  endfor;
+  if r.target = BLOCK_TARGET then
+    w := 0;
+  else
+    w := r.target;
+  endif;
 
-  -- pending line joins its tracker
-  if found & tags[hit_way].pending then
-    if is_new then
-      order_request(r);
-      free_waits := free_waits - 1;
+  -- A pending line of the pair joins its tracker, also for a request to
+  -- the other line, so every request to the block keeps its order while
+  -- one line is refetched.
+  if view_way(v, 0) = 0 then
+    joined := false;
+    for u : way_t do
+      if !joined & is_pending(v, u) & (PAIR_PENDING_JOINS | covers(r.target, u)) then
+        keep_entry(is_new);
+        push(trackers[v.tags[u].tracker].waiters, r);
+        joined := true;
+      endif;
+    endfor;
+    if joined then
+      return;
     endif;
-    push(trackers[tags[hit_way].tracker].waiters, r);
+
+    -- a double-bit word in a clean line of a dirty pair refetches that line
+    if c = 0 & !error_used & r.operation = READ & r.target != BLOCK_TARGET
+       & !v.tags[w].dirty & v.tags[other_way(w)].dirty then
+      error_used := true;
+      keep_entry(is_new);
+      new_tracker(t, PAIR, 0);
+      install_pending(w, w, t);
+      start_read(t, r);
+      return;
+    endif;
+
+    -- hit
+    drop_entry(is_new);
+    if r.operation = READ then
+      serve(r, w);
+    else
+      write_ways(r, w);
+    endif;
     return;
   endif;
 
-  -- hit
-  if found then
-    if is_new then
-      order_request(r);
-    else
-      free_waits := free_waits + 1;
+  -- miss with a pending way parks
+  if !pair_free(v) then
+    if !is_new then
+      done := false;
+      return;
     endif;
+    keep_entry(true);
+    park_request(r, v);
+    return;
+  endif;
+
+  -- miss gives up both ways in one pass
+  evict(0);
+  evict(1);
+  if r.operation = WRITE & r.target = BLOCK_TARGET then
+    drop_entry(is_new);
+    for u : way_t do
+      install_written(u, u, write_value(r.id));
+    endfor;
+  else
+    keep_entry(is_new);
+    new_tracker(t, PAIR, 0);
+    for u : way_t do
+      install_pending(u, u, t);
+    endfor;
+    start_read(t, r);
+  endif;
+end;
+
+procedure plain_access(r : request_info; is_new : boolean; v : set_view; var done : boolean);
+var t : tracker_t;
+    hit_way : victim_t;
+    victim : victim_t;
+begin
+  hit_way := view_way(v, PLAIN_LINE);
+
+  -- pending line joins its tracker
+  if hit_way != WAY_COUNT then
+    if v.tags[hit_way].pending then
+      keep_entry(is_new);
+      push(trackers[v.tags[hit_way].tracker].waiters, r);
+      return;
+    endif;
+
+    -- hit
+    drop_entry(is_new);
     if r.operation = READ then
-      respond(r, tags[hit_way].data);
+      serve(r, hit_way);
     else
-      tags[hit_way].data := write_value(r.id);
-      tags[hit_way].dirty := true;
+      write_ways(r, hit_way);
     endif;
     lru_victim := other_way(hit_way);
     return;
   endif;
 
   -- no replaceable way parks on the victim's tracker
-  victim := find_victim();
+  victim := plain_victim(v);
   if victim = WAY_COUNT then
     if !is_new then
       done := false;
       return;
     endif;
-    order_request(r);
-    free_waits := free_waits - 1;
-    if park_holder.valid then
-      t := park_holder.tracker;
-    else
-      t := tags[lru_victim].tracker;
-    endif;
-    push(trackers[t].parked, r);
-    park_holder.valid := true;
-    park_holder.tracker := t;
+    keep_entry(true);
+    park_request(r, v);
     return;
   endif;
 
-  -- miss with a victim
-  evict(victim);
-  if is_new then
-    order_request(r);
+  -- a managed victim gives up its partner in the same pass
+  if v.tags[victim].present & v.tags[victim].line != PLAIN_LINE then
+    evict(0);
+    evict(1);
   else
-    free_waits := free_waits + 1;
+    evict(victim);
   endif;
-  tags[victim].present := true;
-  tags[victim].line := r.line;
   if r.operation = WRITE then
-    tags[victim].filled := true;
-    tags[victim].dirty := true;
-    tags[victim].pending := false;
-    tags[victim].data := write_value(r.id);
+    drop_entry(is_new);
+    install_written(victim, PLAIN_LINE, write_value(r.id));
   else
-    allocate_tracker(t);
+    keep_entry(is_new);
+    new_tracker(t, PLAIN, PLAIN_LINE);
+    install_pending(victim, PLAIN_LINE, t);
     start_read(t, r);
-    trackers[t].way := victim;
-    tags[victim].filled := false;
-    tags[victim].dirty := false;
-    tags[victim].pending := true;
-    tags[victim].tracker := t;
   endif;
   lru_victim := other_way(victim);
+end;
+
+-- A new request is ordered here. A parked replay is already ordered.
+procedure cached_access(r_in : request_info; is_new : boolean; v : set_view; c : choice_t;
+                        var done : boolean);
+var r : request_info;
+begin
+  r := r_in;
+  done := true;
+  if is_new then
+    order_request(r);
+    if v.park.valid then
+      -- every later request of the set parks behind a parked miss
+      keep_entry(true);
+      park_request(r, v);
+      return;
+    endif;
+  endif;
+  if is_managed(r.target) then
+    managed_access(r, is_new, v, c, done);
+  else
+    plain_access(r, is_new, v, done);
+  endif;
 end;
 
 -- Lookup of an uncached request. Only a read that goes to memory keeps its
@@ -570,41 +1009,78 @@ begin
     free_waits := free_waits - 1;
     push(trackers[uncached_owner.tracker].waiters, r);
   elsif r.operation = READ then
-    allocate_tracker(t);
+    free_waits := free_waits - 1;
+    new_tracker(t, UNCACHED, UNCACHED_LINE);
     start_read(t, r);
     uncached_owner.valid := true;
     uncached_owner.tracker := t;
   else
-    wbb_push(r.line, write_value(r.id));
+    wbb_push(UNCACHED_LINE, write_value(r.id));
   endif;
 end;
 
-procedure decide_new(r : request_info);
+procedure decide_new(r : request_info; v : set_view; c : choice_t);
 var done : boolean;
-    parked_request : request_info;
 begin
-  if r.line = UNCACHED_LINE then
+  if r.target = UNCACHED_LINE then
     uncached_access(r);
-  elsif park_holder.valid then
-    -- every later request of the set parks behind a parked miss
-    parked_request := r;
-    order_request(parked_request);
-    free_waits := free_waits - 1;
-    push(trackers[park_holder.tracker].parked, parked_request);
   else
-    cached_access(r, true, done);
+    cached_access(r, true, v, c, done);
   endif;
 end;
 
-procedure decide_fill(t : tracker_t);
-var w : way_t;
-    data : value_t;
-    head : request_info;
-    merging : boolean;
+-- A fill serves its own request and the waiting reads it has response room
+-- for, in order, and merges the writes ahead of the first read it does not
+-- serve. That read and everything after it replay in order. Only the ways
+-- the tracker fetched take the fill data.
+procedure fill_entry(t : tracker_t; e : request_info; room : choice_t;
+                     var work : array [way_t] of value_t;
+                     var merged : array [way_t] of boolean;
+                     var served : choice_t; var stopped : boolean;
+                     var rest : wait_list);
 begin
-  data := trackers[t].data;
-  respond(trackers[t].own, data);
-  if trackers[t].line = UNCACHED_LINE then
+  if e.operation = WRITE & (!stopped | MERGE_PAST_UNSERVED) then
+    for w : way_t do
+      if covers(e.target, tracker_line(t, w))
+         & (trackers[t].ways[w] | trackers[t].kind = PAIR) then
+        work[w] := write_value(e.id);
+        merged[w] := true;
+      endif;
+    endfor;
+    free_waits := free_waits + 1;
+  elsif e.operation = READ & !stopped & served < room then
+    if e.target = BLOCK_TARGET then
+      respond(e, work[0], work[1]);
+    else
+      for w : way_t do
+        if covers(e.target, tracker_line(t, w))
+           & (trackers[t].ways[w] | trackers[t].kind = PAIR) then
+          respond(e, work[w], 0);
+        endif;
+      endfor;
+    endif;
+    served := served + 1;
+    free_waits := free_waits + 1;
+  else
+    stopped := true;
+    push(rest, e);
+  endif;
+end;
+
+-- A fill serves its own request and the waiting reads it has response room
+-- for, in order, and merges the writes ahead of the first read it does not
+-- serve. That read and everything after it replay in order. Only the ways
+-- the tracker fetched take the fill data.
+procedure decide_fill(t : tracker_t; room : choice_t);
+var work : array [way_t] of value_t;
+    merged : array [way_t] of boolean;
+    served : choice_t;
+    stopped : boolean;
+    rest : wait_list;
+begin
+  if trackers[t].kind = UNCACHED then
+    respond(trackers[t].own, trackers[t].data[0], 0);
+    free_waits := free_waits + 1;
     if trackers[t].waiters.count = 0 then
       retire(t);
     else
@@ -615,26 +1091,48 @@ begin
     return;
   endif;
 
-  -- merge writes ahead of the next waiting read
-  w := trackers[t].way;
-  tags[w].filled := true;
-  tags[w].data := data;
-  merging := true;
-  while merging do
-    if trackers[t].waiters.count > 0 then
-      head := trackers[t].waiters.entry[0];
-      if head.operation = WRITE then
-        tags[w].data := write_value(head.id);
-        tags[w].dirty := true;
-        pop(trackers[t].waiters);
-        free_waits := free_waits + 1;
-      else
-        merging := false;
-      endif;
+  for w : way_t do
+    merged[w] := false;
+    if trackers[t].ways[w] then
+      work[w] := trackers[t].data[w];
+    elsif trackers[t].kind = PAIR then
+      work[w] := tags[w].data;
     else
-      merging := false;
+      undefine work[w];
     endif;
-  endwhile;
+  endfor;
+
+  -- own request first, then the list in order
+  served := 0;
+  stopped := false;
+  undefine rest;
+  rest.count := 0;
+  fill_entry(t, trackers[t].own, room, work, merged, served, stopped, rest);
+  for i : wait_slot_t do
+    if i < trackers[t].waiters.count then
+      fill_entry(t, trackers[t].waiters.entry[i], room, work, merged, served, stopped, rest);
+    endif;
+  endfor;
+  trackers[t].waiters := rest;
+
+  -- tag and data write of the fetched ways and of the merged ones
+  for w : way_t do
+    if trackers[t].ways[w] then
+      tags[w].filled := true;
+      tags[w].data := work[w];
+      tags[w].dirty := merged[w];
+    elsif !FILL_FETCHED_ONLY & trackers[t].kind = PAIR then
+      -- fault variant: the partner line takes memory's data
+      tags[w].data := memory[w];
+      tags[w].dirty := merged[w];
+      if merged[w] then
+        tags[w].data := work[w];
+      endif;
+    elsif merged[w] then
+      tags[w].data := work[w];
+      tags[w].dirty := true;
+    endif;
+  endfor;
 
   if trackers[t].waiters.count = 0 then
     line_done(t);
@@ -648,14 +1146,14 @@ end;
 procedure decide_line_replay(t : tracker_t; r : request_info; granted : pipe_op);
 var w : way_t;
 begin
-  free_waits := free_waits + 1;
-
   -- uncached list
-  if r.line = UNCACHED_LINE then
+  if trackers[t].kind = UNCACHED then
     if r.operation = READ then
+      -- the read keeps its entry as the tracker's own request
       start_read(t, r);
     else
-      wbb_push(r.line, write_value(r.id));
+      free_waits := free_waits + 1;
+      wbb_push(UNCACHED_LINE, write_value(r.id));
       if trackers[t].waiters.count = 0 & !in_flight(t, LINE_REPLAY, granted) then
         retire(t);
       endif;
@@ -664,23 +1162,36 @@ begin
   endif;
 
   -- cached list hits the line its tracker filled
-  w := trackers[t].way;
-  if r.operation = READ then
-    respond(r, tags[w].data);
+  free_waits := free_waits + 1;
+  if r.target = BLOCK_TARGET | r.target != PLAIN_LINE then
+    if r.target = BLOCK_TARGET then
+      w := 0;
+    else
+      w := r.target;
+    endif;
   else
-    tags[w].data := write_value(r.id);
-    tags[w].dirty := true;
+    w := 0;
+    for u : way_t do
+      if trackers[t].ways[u] then
+        w := u;
+      endif;
+    endfor;
+  endif;
+  if r.operation = READ then
+    serve(r, w);
+  else
+    write_ways(r, w);
   endif;
   if trackers[t].waiters.count = 0 & !in_flight(t, LINE_REPLAY, granted) then
     line_done(t);
   endif;
 end;
 
-procedure decide_park_replay(t : tracker_t; r : request_info);
+procedure decide_park_replay(t : tracker_t; r : request_info; v : set_view; c : choice_t);
 var done : boolean;
 begin
   assert trackers[t].parked.count > 0 & trackers[t].parked.entry[0].id = r.id "parked replay out of order";
-  cached_access(r, false, done);
+  cached_access(r, false, v, c, done);
   if done then
     pop(trackers[t].parked);
     if trackers[t].parked.count = 0 then
@@ -695,20 +1206,22 @@ end;
 -- Pipeline cycle
 -- ============================================================================
 
--- Arbitration sees the state at the start of the cycle. The decide stage
--- then runs with the write of the op ahead of it already visible, and the
--- stages shift by one.
-procedure cycle(grant_new : boolean; s : source_t; operation : operation_t; line : line_t);
+-- Arbitration sees the state at the start of the cycle, and a granted
+-- lookup reads the set then. The decide stage writes its entries, and each
+-- write is forwarded into the view of every later lookup that read the set
+-- before it, up to BYPASS_WRITES writes back from that lookup's decide.
+procedure cycle(grant_new : boolean; s : source_t; operation : operation_t; target : target_t;
+                c : choice_t);
 var granted : pipe_op;
     decided : pipe_op;
     chosen : boolean;
     head : request_info;
+    before : set_view;
+    after : set_view;
 begin
   -- arbitrate
+  undefine granted;
   granted.valid := false;
-  undefine granted.kind;
-  undefine granted.request;
-  undefine granted.tracker;
   chosen := false;
 
   for t : tracker_t do
@@ -725,7 +1238,7 @@ begin
     if !chosen & line_replay_ready(t) then
       head := trackers[t].waiters.entry[0];
       pop(trackers[t].waiters);
-      if head.line = UNCACHED_LINE & head.operation = READ then
+      if trackers[t].kind = UNCACHED & head.operation = READ then
         trackers[t].state := REISSUE;
       endif;
       granted.valid := true;
@@ -742,6 +1255,7 @@ begin
       granted.kind := PARK_REPLAY;
       granted.tracker := t;
       granted.request := trackers[t].parked.entry[0];
+      granted.view := current_view();
       chosen := true;
     endif;
   endfor;
@@ -751,33 +1265,44 @@ begin
     granted.kind := NEW_REQUEST;
     granted.request.id := s * REQUESTS_PER_SOURCE + issued[s];
     granted.request.operation := operation;
-    granted.request.line := line;
-    undefine granted.request.expect;
+    granted.request.target := target;
+    granted.view := current_view();
     issued[s] := issued[s] + 1;
   endif;
 
   -- decide and tag write
+  before := current_view();
   decided := pipe[DECIDE_STAGE];
+  undefine pipe[DECIDE_STAGE];
   pipe[DECIDE_STAGE].valid := false;
-  undefine pipe[DECIDE_STAGE].kind;
-  undefine pipe[DECIDE_STAGE].request;
-  undefine pipe[DECIDE_STAGE].tracker;
   if decided.valid then
     switch decided.kind
     case NEW_REQUEST:
-      decide_new(decided.request);
+      decide_new(decided.request, decided.view, c);
     case FILL:
-      decide_fill(decided.tracker);
+      decide_fill(decided.tracker, c);
     case LINE_REPLAY:
       decide_line_replay(decided.tracker, decided.request, granted);
     case PARK_REPLAY:
-      decide_park_replay(decided.tracker, decided.request);
+      decide_park_replay(decided.tracker, decided.request, decided.view, c);
     endswitch;
   endif;
 
+  -- bypass into the lookups that read the set before this write
+  after := current_view();
+  for st : stage_t do
+    if st != DECIDE_STAGE then
+      bypass(pipe[st], before, after, DECIDE_STAGE - st);
+    endif;
+  endfor;
+  bypass(granted, before, after, STAGE_COUNT);
+
   -- shift
-  pipe[DECIDE_STAGE] := pipe[COMPARE_STAGE];
-  pipe[COMPARE_STAGE] := pipe[READ_STAGE];
+  for i : stage_t do
+    if DECIDE_STAGE - i > 0 then
+      pipe[DECIDE_STAGE - i] := pipe[DECIDE_STAGE - i - 1];
+    endif;
+  endfor;
   pipe[READ_STAGE] := granted;
 end;
 
@@ -821,6 +1346,7 @@ begin
   for r : request_t do
     responded[r] := false;
   endfor;
+  error_used := false;
 end;
 
 -- ============================================================================
@@ -831,28 +1357,38 @@ startstate "reset"
   reset_model();
 endstartstate;
 
-ruleset s : source_t; operation : operation_t; line : line_t do
+ruleset s : source_t; operation : operation_t; target : target_t; c : choice_t do
   rule "cycle with a new request"
-    !priority_ready() & new_ready(s)
+    !priority_ready() & new_ready(s, target) & choice_allowed(c)
   ==>
   begin
-    cycle(true, s, operation, line);
+    cycle(true, s, operation, target, c);
   endrule;
 endruleset;
 
-rule "cycle"
-  priority_ready() | pipe_busy()
-==>
-begin
-  cycle(false, 0, READ, 0);
-endrule;
+ruleset c : choice_t do
+  rule "cycle"
+    (priority_ready() | pipe_busy()) & choice_allowed(c)
+  ==>
+  begin
+    cycle(false, 0, READ, 0, c);
+  endrule;
+endruleset;
 
 ruleset t : tracker_t do
   rule "memory answers a read"
     trackers[t].state = READING & trackers[t].wbb_wait = 0
   ==>
   begin
-    trackers[t].data := memory[trackers[t].line];
+    if trackers[t].kind = UNCACHED then
+      trackers[t].data[0] := memory[UNCACHED_LINE];
+    else
+      for w : way_t do
+        if trackers[t].ways[w] then
+          trackers[t].data[w] := memory[tracker_line(t, w)];
+        endif;
+      endfor;
+    endif;
     trackers[t].state := FILLED;
   endrule;
 endruleset;
@@ -875,8 +1411,12 @@ ruleset e : wbb_slot_t do
     wbb_used := wbb_used - 1;
     undefine wbb[wbb_used];
     for t : tracker_t do
-      if trackers[t].state = READING & trackers[t].line = line & trackers[t].wbb_wait > 0 then
-        trackers[t].wbb_wait := trackers[t].wbb_wait - 1;
+      if trackers[t].state = READING & trackers[t].wbb_wait > 0 then
+        if (trackers[t].kind = UNCACHED & line = UNCACHED_LINE)
+           | (trackers[t].kind != UNCACHED
+              & exists w : way_t do trackers[t].ways[w] & tracker_line(t, w) = line endexists) then
+          trackers[t].wbb_wait := trackers[t].wbb_wait - 1;
+        endif;
       endif;
     endfor;
   endrule;
@@ -919,21 +1459,33 @@ invariant "a line sits in at most one way"
     (w != v & tags[w].present & tags[v].present) -> tags[w].line != tags[v].line
   endforall endforall;
 
-invariant "a pending way names a live tracker of its line"
+invariant "a managed line sits in its own way of the pair"
+  forall w : way_t do
+    (tags[w].present & tags[w].line != PLAIN_LINE) -> tags[w].line = w
+  endforall;
+
+invariant "a managed block holds both ways of the pair or neither"
+  (tags[0].present & tags[0].line = 0) = (tags[1].present & tags[1].line = 1);
+
+invariant "a pending way names a live tracker that fetches it"
   forall w : way_t do
     (tags[w].present & tags[w].pending) ->
       (trackers[tags[w].tracker].state != FREE
        & trackers[tags[w].tracker].state != PARKING
-       & trackers[tags[w].tracker].line = tags[w].line
-       & trackers[tags[w].tracker].way = w)
+       & trackers[tags[w].tracker].kind != UNCACHED
+       & trackers[tags[w].tracker].ways[w]
+       & tracker_line(tags[w].tracker, w) = tags[w].line)
   endforall;
 
-invariant "a cached tracker owns exactly its pending way"
+invariant "a cached tracker owns exactly its pending ways"
   forall t : tracker_t do
     (trackers[t].state != FREE & trackers[t].state != PARKING
-     & trackers[t].line != UNCACHED_LINE) ->
-      (tags[trackers[t].way].present & tags[trackers[t].way].pending
-       & tags[trackers[t].way].tracker = t)
+     & trackers[t].kind != UNCACHED) ->
+      ((exists w : way_t do trackers[t].ways[w] endexists)
+       & forall w : way_t do
+           trackers[t].ways[w] ->
+             (tags[w].present & tags[w].pending & tags[w].tracker = t)
+         endforall)
   endforall;
 
 invariant "an unfilled way is pending"
@@ -945,7 +1497,7 @@ invariant "trackers are conserved"
   free_trackers = idle_trackers();
 
 invariant "wait entries are conserved"
-  free_waits + line_replays_in_pipe() + listed_waits() = WAIT_COUNT;
+  free_waits + line_replays_in_pipe() + listed_waits() + owned_waits() = WAIT_COUNT;
 
 invariant "parked requests sit on the park holder only"
   forall t : tracker_t do
@@ -955,7 +1507,7 @@ invariant "parked requests sit on the park holder only"
 invariant "the uncached owner is a live uncached tracker"
   uncached_owner.valid ->
     (trackers[uncached_owner.tracker].state != FREE
-     & trackers[uncached_owner.tracker].line = UNCACHED_LINE);
+     & trackers[uncached_owner.tracker].kind = UNCACHED);
 
 invariant "an idle slice has answered every request"
   (!pipe_busy() & forall t : tracker_t do trackers[t].state = FREE endforall) ->
