@@ -23,7 +23,7 @@ module thb_l2_tag_chk (
     input logic                              m_mac_valid,
     input logic [              `THB_MAC_W-1:0] m_mac_data,
     input logic                              respin_now,
-    input logic [                       3:0] mac_count,
+    input logic [        `THB_L2_MACQ_W-1:0] mac_count,
     input logic [`THB_L2_WAYS*`THB_TE_W-1:0] d_row,
     input logic                              decided,
     input logic                              d_read,
@@ -140,7 +140,7 @@ module thb_l2_tag_chk (
       kill |-> (32'(kb_count_reg) + 1 + 32'(c_valid_reg) + 32'(r_valid_reg)) <= 3);
 
   a_macro_room :
-  assert property (@(posedge clk) disable iff (!rst_n) m_mac_valid |-> mac_count < 4'd8);
+  assert property (@(posedge clk) disable iff (!rst_n) m_mac_valid |-> mac_count < `THB_L2_MAC_DEPTH);
 
   a_line_in_one_way :
   assert property (@(posedge clk) disable iff (!rst_n) (decided && d_read) |-> unique_ok);

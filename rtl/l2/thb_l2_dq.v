@@ -8,14 +8,14 @@
 
 module thb_l2_dq #(
     parameter DEST_W    = `THB_L2_DEST_W,
-    parameter MAC_DEPTH = 8
+    parameter MAC_DEPTH = `THB_L2_MAC_DEPTH
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
     // Macros from the decide stage
     input  wire                       s_mac_valid,
     input  wire [     `THB_MAC_W-1:0] s_mac_data,
-    output wire [                3:0] mac_count,
+    output wire [ `THB_L2_MACQ_W-1:0] mac_count,
     // Fill writes
     input  wire                       s_fill_valid,
     output wire                       s_fill_ready,

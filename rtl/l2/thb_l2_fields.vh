@@ -86,6 +86,9 @@
 `define THB_MAC_POIS_LSB      70
 `define THB_MAC_POIS_MSB      73
 `define THB_MAC_W             74
+// Macro queue, deep enough for every operation between A and D with slack
+`define THB_L2_MAC_DEPTH      16
+`define THB_L2_MACQ_W         5
 
 // =============================================================================
 // Data array destination tag

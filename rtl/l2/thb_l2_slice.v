@@ -221,7 +221,7 @@ module thb_l2_slice #(
   // Data engine
   wire                          mac_valid;
   wire [        `THB_MAC_W-1:0] mac_data;
-  wire [                   3:0] mac_count;
+  wire [    `THB_L2_MACQ_W-1:0] mac_count;
   wire                          start_valid;
   wire [             TRK_W-1:0] start_trk;
   wire                          fill_done_valid;

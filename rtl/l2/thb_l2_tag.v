@@ -110,7 +110,7 @@ module thb_l2_tag #(
     // Data engine
     output wire                      m_mac_valid,
     output wire [    `THB_MAC_W-1:0] m_mac_data,
-    input  wire [               3:0] mac_count,
+    input  wire [`THB_L2_MACQ_W-1:0] mac_count,
     // Write-back buffer
     output wire                      m_wbb_alloc_valid,
     output wire [   `THB_ADDR_W-1:0] m_wbb_alloc_addr,

@@ -63,7 +63,7 @@ module thb_l2_tag_arb #(
     output reg  [        3*OP_W-1:0] kb_reg,
     output reg  [               1:0] kb_count_reg,
     input  wire [               3:0] w_bank_busy,
-    input  wire [               3:0] mac_count,
+    input  wire [`THB_L2_MACQ_W-1:0] mac_count,
     input  wire [               3:0] code_count,
     // Grant
     output wire                      a_grant,
@@ -74,7 +74,7 @@ module thb_l2_tag_arb #(
   localparam SET_W = `THB_L2_SET_W;
   localparam TRK_W = `THB_L2_TRK_W;
   localparam WAIT_W = `THB_L2_WAIT_W;
-  localparam MAC_DEPTH = 8;
+  localparam MAC_DEPTH = `THB_L2_MAC_DEPTH;
   localparam CODE_DEPTH = 8;
 
   `include "l2/thb_l2_tag_codes.vh"
@@ -235,7 +235,7 @@ module thb_l2_tag_arb #(
 
   // Every operation between A and D may queue one data macro
   assign ops_ahead = {4'd0, r_valid} + {4'd0, c_valid} + {4'd0, d_valid} + {3'd0, kb_count_reg};
-  assign mac_room = ({1'b0, mac_count} + ops_ahead) < MAC_DEPTH;
+  assign mac_room = ({1'b0, mac_count} + {1'b0, ops_ahead}) < MAC_DEPTH;
   assign code_room = ({1'b0, code_count} + ops_ahead) < CODE_DEPTH;
 
   assign a_grant = init_done_reg && a_valid && !kill && !bank_busy && mac_room && code_room;
