@@ -12,7 +12,9 @@ the requirements and the plan. Each finding below came with a failing case,
 and the plan was fixed before any RTL was written. A second reading of the
 fixed plan found cases 15 to 20, a reading of the slice and memory
 interface RTL found cases 21 to 26, a reading of the L1 RTL found case
-27, and the top-level ``hazards`` run found cases 28 to 30. The last column
+27, the top-level ``hazards`` run found cases 28 to 30, and a review of the
+changed plan for block tag operations and response room found cases 31 to
+33. The last column
 names the test, model run or check that covers each case today. Where that
 column says "planned", no test exists yet and the case stands in the
 known-issues list.
@@ -337,3 +339,48 @@ known-issues list.
        fails only on the poisoned chunk, on the fill and on a hit);
        ``top`` run ``hazards``, case ``poison_sector_store`` (loads of both
        chunks of such a line merged into one L1 fill)
+   * - 31
+     - A reads line 0 of missing block X and allocates a pair. Two grants
+       later C reads line 1 of X in the same set. C read the tag before A
+       wrote it, and A has left the write stage when C decides, so C
+       allocates a second pair: the block is cached twice, or C joins a
+       retired tracker and hangs. A decide split over two stages widens the
+       gap.
+     - critical
+     - Every tag or set-word write made after an operation's tag read and
+       before its own decide is bypassed into it, whatever the number of
+       stages.
+     - ``make model``: the tag-pipeline model with a bypass one or two
+       writes short allocates the pair twice (two reads of one line two and
+       three grants apart, cases ``l2tag_bypass_two_apart`` and
+       ``l2tag_bypass_three_apart``); ``l2_slice`` run ``grant_spacing``
+       (line reads of one block 1, 2 and 3 grants apart, both lines first,
+       then writes and reads of the block). Not run with a split decide,
+       which is not built
+   * - 32
+     - A wavefront loads X (miss), then stores X. The fill lands while the
+       load has no response room, merges the store and writes the array, so
+       the load's replay returns its own younger store. The same happens
+       with two reads ahead of a write when the fill serves only the first.
+     - critical
+     - A fill merges only the writes ahead of the first waiting read it does
+       not complete. That read and everything after it replay in arrival
+       order.
+     - ``make model``: the tag-pipeline model with the room choice at each
+       fill, and a fault variant that merges past an unserved read (case
+       ``l2tag_fill_room_merge``); ``l2_slice`` run ``fill_room`` (load then
+       store from one cluster with its response credits held, and read,
+       read, write from three clusters, plain line and managed block). The
+       slice's ``FILL`` merges no write today, and until the response room
+       change lands every read admitted has its room, so the run checks the
+       order but cannot yet reach the replay of an unserved read
+   * - 33
+     - A managed ``FILL`` that writes both entries, used for the refetch of
+       one clean line of a dirty pair after a double-bit word, overwrites
+       the dirty line with the old data from memory.
+     - minor
+     - A ``FILL`` writes only the lines its tracker fetched.
+     - ``make model``: the tag-pipeline model with the refetch of one line,
+       and a fault variant whose fill writes the other line too (case
+       ``l2tag_fill_fetched_only``). The refetch of one line is not built in
+       the slice (known issues list), so no slice test reaches it

@@ -52,9 +52,26 @@ The units and features below are not in the shipped build yet.
        run) and the compressor 13.37 on a flush all, where each dirty managed
        block takes two decide passes of the walk (the even line by a respin,
        the odd one 5 cycles later) and about 11 cycles pass between one
-       set's last eviction and the next set's first. One decide pass per
-       block, one-pass pair eviction in the walk, a review of the macro-room
-       rule and deeper response queues are needed, and none is built.
+       set's last eviction and the next set's first. The data macro queue
+       now has 16 entries, so the room rule refuses a grant only while ten
+       or more macros wait for the data array (rule 3 of the slice
+       datasheet). With it, seed 1 of ``top.depth`` gave 0.096 to 0.097
+       blocks a cycle per slice through each codec at the cluster ports,
+       and the slice's ``depth`` run printed the same 4.38 and 13.37 cycles
+       a block as before, so the macro room was not the main bound. One
+       grant per 256-byte request, one ``FILL`` per pair fill that serves
+       the waiting reads it has room for, and the eviction of a pair in one
+       decide pass (in a miss and in the walk) are checked in the
+       tag-pipeline model (rules 6 and 12 to 15 of its datasheet) but not
+       built, and neither are deeper response queues.
+   * - Block tag operations (``l2_slice.block_grants``): at most two for a
+       managed block read miss and one for a whole-block write, victim pair
+       eviction included
+     - Not built. On seed 1 the run counts six operations for a block read miss and four for a whole-block write, each over a dirty victim pair,
+       and fails. A 256-byte request takes one grant per line part, a pair
+       fill a ``FILL`` and a ``LINE`` operation, and a pair with two dirty
+       lines a respin and its replay. The run is listed in
+       ``dv/known_failures.txt``.
    * - Depth run of the top-level test (``top.depth``) fails
      - Seed 1 in the CI rehearsal of the merged block (372 s at ``-O1``)
        runs every phase to its end and fails only the 16 codec rate checks
@@ -67,7 +84,8 @@ The units and features below are not in the shipped build yet.
        block's write-back reached memory while the held metadata read was
        out, and the fast clear started with the read still held. The
        eviction pressure of 8,192 lines wrote back no surface block on
-       seed 1.
+       seed 1. Seed 1 with the 16-entry data macro queue (435 s) again
+       failed only the 16 codec rate checks.
    * - Coverage, formal and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
 
@@ -111,6 +129,10 @@ The runs below are listed in ``dv/known_failures.txt``.
        single-bit error was corrected but logged with address zero instead
        of its metadata line, so the injection counted as not logged. The
        rehearsal's run drew no such injection.
+   * - ``l2_slice.block_grants``
+     - Counts the tag operations of a managed block read miss and a
+       whole-block write over dirty victim pairs against the budget of two
+       and one (Features Not Yet Built).
    * - ``l2_slice.managed_double``
      - Review finding 9 is not built: the read of the line of a dirty
        managed pair that no client wrote, with a double-bit word, gets an
@@ -124,6 +146,31 @@ Weaknesses and Unmeasured Figures
 
    * - Item
      - Reason
+   * - ``l2_slice.fill_room`` cannot yet reach a read that its fill does
+       not serve
+     - The run holds the response credits of one cluster across the fill of
+       a line with a waiting load and store, and of a line with two reads
+       and a write from three clusters. Every read admitted today holds its
+       response room from admission, so the fill serves it, and the run
+       checks only that the order holds. It reaches the replay of an
+       unserved read once response room is no longer held across a memory
+       access.
+   * - The tag-pipeline model serves every waiting read with room in one
+       ``FILL`` pass
+     - The model walks the whole wait list in one decide pass. A slice with
+       singly linked lists reaches one list entry a cycle, so the one-pass
+       fill of the plan must serve the reads it reaches through the
+       forwarded beats or further passes, and the model does not show which.
+       The rule it checks (merge no write behind an unserved read) holds for
+       either.
+   * - Two fault variants of the tag-pipeline model have no slice test
+     - The refetch of one line of a pair (``l2tag_fill_fetched_only`` and
+       ``l2tag_pair_pending_join``) is not built in the slice. The five
+       older fault variants of the model were not run again on the model
+       with block operations.
+   * - The bypass window with a split decide stage is not run
+     - The model and ``l2_slice.grant_spacing`` use the built stage count.
+       The decide split that the plan allows for timing is not built.
    * - The system barrier bound of the ``hazards`` run is derived, not a
        datasheet figure
      - The interface datasheet bounds a barrier by one deferral epoch and

@@ -319,6 +319,12 @@ the replay evicts the odd line, pushes the code update and gives the result.
 The even line's WBB entry is not in any result, so the glue keeps it until
 its write response.
 
+The respin costs a dirty managed block two decide passes, and the
+architecture asks for one. Evicting the pair in one pass needs the decide
+stage to take two WBB entries and order both evictions at once, and is not
+built (known issues list). The tag-pipeline protocol model already checks
+the one-pass eviction (rule 12 of its datasheet).
+
 Other Signals
 -------------
 

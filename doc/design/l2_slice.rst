@@ -199,9 +199,11 @@ The rules below are the only stalls and bypasses of the pipeline.
    stage writes in the same cycle.
 #. Arbitration grants nothing in the cycle of a decide-stage kill, and only
    from the kill replay buffer while it holds an operation.
-#. Arbitration grants an operation only while the data macro queue (8
+#. Arbitration grants an operation only while the data macro queue (16
    entries) has a slot for it and for every operation between A and D or in
-   the kill replay buffer.
+   the kill replay buffer. At most six operations can be ahead, so a grant
+   is refused only while the queue holds ten or more macros that the data
+   array has not taken.
 #. The C stage replaces each entry read from the RAM by the newest write of
    that entry made in the W stage in the same cycle or in the two cycles
    before, when the set matches. The set word is bypassed the same way. A
@@ -665,8 +667,9 @@ is low. Every control register is reset. The RAM contents are not.
 Protocol Model Rules
 ====================
 
-The tag-pipeline protocol model states eleven rules. The table below gives
-where each is met, and the two points where the slice is stricter.
+The tag-pipeline protocol model states fifteen rules. The table below gives
+where each is met, the two points where the slice is stricter, and the rules
+of managed blocks that the slice does not meet yet.
 
 .. list-table:: Model rules in the slice
    :header-rows: 1
@@ -697,6 +700,37 @@ where each is met, and the two points where the slice is stricter.
      - Match at C, youngest entry at D, wait for its response
    * - 11. Non-allocating read keeps its line visible
      - Table, wait list replay, tracker reuse
+   * - 12. A managed block is one operation where the operation covers it
+     - Not met. A 256-byte request takes one grant per line part, a pair
+       fill a ``FILL`` and a ``LINE``, and a pair with two dirty lines a
+       respin
+   * - 13. Either line pending makes the block join its tracker
+     - Met while both lines are pending together, the only case the slice
+       has. The refetch of one line is not built
+   * - 14. A ``FILL`` writes only the lines its tracker fetched
+     - The closing operation writes both entries of a pair. Only whole
+       pair fills are built, so both lines are always fetched
+   * - 15. Refetch of one clean line of a dirty pair
+     - Not built (a double-bit word in a clean line of a managed block gets
+       an error response)
+
+The model also fixes the three rules below, which every later change of the
+block operations must keep.
+
+* The window of rule 8 runs from the tag read to the tag write, so with four
+  stage registers the bypass covers four writes (stall and bypass rules 4
+  and 5). The model runs the rule with its own stage count, and a bypass one
+  or two writes short lets two reads of one missing block, two or three
+  grants apart, each allocate a pair. Slice run ``grant_spacing`` issues two
+  line reads of one block 1, 2 and 3 grants apart.
+* A fill that finds no response room for a waiting read stops there. The
+  writes behind that read are not merged, and the read and everything after
+  it replay in arrival order. The slice meets this today because its
+  ``FILL`` merges no write (waiting writes replay as ``LINE`` operations).
+  Slice run ``fill_room`` holds the response credits of one cluster across
+  a fill.
+* A request that may give up a pair holds the WBB room of two dirty lines
+  from arbitration to decide, because the pair is given up in one pass.
 
 Managed Blocks
 ==============
@@ -1525,6 +1559,24 @@ failed.
        line 0 must fail its read with one uncorrected record, and the flush
        must store the block raw with the word poisoned and line 1 intact.
        The read of line 1 gets an error today (Known Issues)
+   * - Block tag operations (run ``block_grants``, alone, fails)
+     - Eight whole-block writes make every pair of a set dirty. The grants of
+       the set are then counted for a block read miss and for a whole-block
+       write, each giving up a dirty pair, against the budget of two and
+       one. The run prints six and four today (Known Issues)
+   * - Grant distance of two reads of one block (run ``grant_spacing``,
+       alone)
+     - Line 0 then line 1 of a missing block, and line 1 then line 0, from
+       two clusters with 0 to 5 cycles between them. The run prints the
+       distance between the two grants of the set and fails unless
+       distances 1, 2 and 3 each occur. Both lines are then written and read
+       again, so a block cached twice would answer a read stale
+   * - Fill without response room (run ``fill_room``, alone)
+     - A load and a store of one missing line from one cluster, and reads
+       from two clusters and a write from a third on one missing line, each
+       with a plain line and a managed block, while the response credits of
+       one reading cluster are held for 600 cycles across the fill. Every
+       read must return the value ordered before it
 
 The managed cases run after the ``l2tag_*`` cases with three surfaces
 enabled above ``A[39]``, outside the random traffic. The testbench keeps its

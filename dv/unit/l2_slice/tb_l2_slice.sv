@@ -303,6 +303,7 @@ module tb_l2_slice;
   longint         barrier_ack_cycle = 0;
   logic    [39:0] trace_line = 0;
   int             credit_delay_max = 4;
+  bit             credit_hold          [CLUSTERS];
   int             wd_gap_pct = 10;
   longint         rsp_beats = 0;
   longint         first_rsp_cycle = 0;
@@ -756,7 +757,7 @@ module tb_l2_slice;
       for (int c = 0; c < CLUSTERS; c++) begin
         s_rsp_credit[c] <= 1'b0;
         s_ack_credit[c] <= 1'b0;
-        if ((rsp_credit_q[c].size() > 0) && (rsp_credit_q[c][0] <= cycle)) begin
+        if (!credit_hold[c] && (rsp_credit_q[c].size() > 0) && (rsp_credit_q[c][0] <= cycle)) begin
           void'(rsp_credit_q[c].pop_front());
           s_rsp_credit[c] <= 1'b1;
           rsp_held[c]--;
@@ -1120,6 +1121,16 @@ module tb_l2_slice;
     if (rst_n && u_dut.u_tag.ram_read_fire && (u_dut.u_tag.ram_read_set == count_set)) tag_reads++;
     if (rst_n && u_dut.u_tag.ram_write_fire && (u_dut.u_tag.ram_write_set == count_set))
       tag_writes++;
+  end
+
+  // Tag operations (grants) of one set, with the cycle of each
+  int set_grants;
+  longint set_grant_cycles[$];
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_tag.a_grant && (u_dut.u_tag.ram_read_set == count_set)) begin
+      set_grants++;
+      set_grant_cycles.push_back(cycle);
+    end
   end
 
   task automatic case_basic();
@@ -3926,6 +3937,150 @@ module tb_l2_slice;
   endtask
 
   // ===========================================================================
+  // Block tag operations
+  // ===========================================================================
+
+  // Every grant of the set counts, respins and their replays included. Both
+  // misses give up a dirty pair.
+  task automatic case_block_grants();
+    logic [39:0] a;
+    logic [ 8:0] set;
+    int          read_miss;
+    int          write_miss;
+    $display("case: tag operations of managed block misses over dirty pairs");
+    set = 9'd62;
+    a   = block_addr(0, 12, set);
+    preset_code(a, `THB_ZCODE_RAW);
+    for (int n = 0; n < 8; n++) begin
+      write_full(n, `THB_MTYPE_AGENT, `THB_SIZE_256, block_addr(n % 3, n, set));
+    end
+    wait_idle();
+
+    count_set  = set;
+    set_grants = 0;
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a);
+    wait_idle();
+    read_miss  = set_grants;
+
+    set_grants = 0;
+    write_full(1, `THB_MTYPE_AGENT, `THB_SIZE_256, block_addr(2, 13, set));
+    wait_idle();
+    write_miss = set_grants;
+    count_set  = 9'h1ff;
+
+    $display("tag operations: managed block read miss %0d (at most 2), whole-block write %0d (at most 1)",
+             read_miss, write_miss);
+    if (read_miss > 2 || write_miss > 1) begin
+      $fatal(1, "MISMATCH block tag operations above the budget");
+    end
+  endtask
+
+  // Line reads of one missing block from two clusters, with the grant
+  // distance measured; distances 1, 2 and 3 must each occur
+  task automatic case_grant_spacing();
+    logic   [39:0] a;
+    logic   [ 8:0] set;
+    longint        distance;
+    bit            seen    [8];
+    $display("case: two line reads of one block 1, 2 and 3 grants apart");
+    foreach (seen[d]) seen[d] = 1'b0;
+    for (int round = 0; round < 2; round++) begin
+      for (int delay = 0; delay < 6; delay++) begin
+        preset_code(block_addr(round, 20 + delay, 9'(100 + round * 8 + delay)), `THB_ZCODE_RAW);
+      end
+    end
+    for (int round = 0; round < 2; round++) begin
+      for (int delay = 0; delay < 6; delay++) begin
+        set = 9'(100 + round * 8 + delay);
+        a   = block_addr(round, 20 + delay, set);
+        wait_idle();
+        count_set = set;
+        set_grant_cycles.delete();
+        read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a + 40'(128 * round));
+        wait_cycles(delay);
+        read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a + 40'(128 * (1 - round)));
+        wait_idle();
+        count_set = 9'h1ff;
+        if (set_grant_cycles.size() < 2) $fatal(1, "MISMATCH fewer than two grants of set %0d", set);
+        distance = set_grant_cycles[1] - set_grant_cycles[0];
+        $display("block %h: second line read %0d grants after the first", a, distance);
+        if (distance < 8) seen[distance] = 1'b1;
+
+        // A second copy of the block would answer one of these reads stale
+        write_full(3, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+        write_full(4, `THB_MTYPE_AGENT, `THB_SIZE_128, a + 128);
+        read(5, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a);
+        read(6, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a + 128);
+        wait_idle();
+      end
+    end
+    if (!seen[1] || !seen[2] || !seen[3]) begin
+      $fatal(1, "MISMATCH grant distances 1, 2 and 3 not all taken (%0b %0b %0b)", seen[1],
+             seen[2], seen[3]);
+    end
+  endtask
+
+  // Hits that use up the response credits of a cluster
+  task automatic use_credits(int c, logic [39:0] line_addr, int reads);
+    for (int n = 0; n < reads; n++) read(c, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, line_addr);
+  endtask
+
+  // A fill that finds no response room for a waiting read must not merge the
+  // writes behind that read
+  task automatic case_fill_room();
+    logic [39:0] a;
+    logic [39:0] hot;
+    logic [ 8:0] set;
+
+    // Codes first, because a metadata line read for one block holds the next
+    preset_code(block_addr(0, 4, 9'd141), `THB_ZCODE_RAW);
+    for (int held = 0; held < 2; held++) preset_code(block_addr(1, 5, 9'(152 + held)), `THB_ZCODE_RAW);
+
+    $display("case: load then store of one line, response credits held");
+    for (int managed = 0; managed < 2; managed++) begin
+      set = 9'(140 + managed);
+      hot = case_line(7, set);
+      read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, hot);
+      wait_idle();
+      a = (managed == 1) ? block_addr(0, 4, set) : case_line(8, set);
+      u_mem.inject_stall(a, 1'b0, 1, 200);
+      credit_hold[0] = 1'b1;
+      read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+      write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_64, a);
+      use_credits(0, hot, 4);
+      wait_cycles(600);
+      credit_hold[0] = 1'b0;
+      wait_idle();
+      read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+      wait_idle();
+    end
+
+    $display("case: read, read, write from three clusters on one missing line");
+    for (int managed = 0; managed < 2; managed++) begin
+      for (int held = 0; held < 2; held++) begin
+        set = 9'(150 + managed * 2 + held);
+        hot = case_line(7, set);
+        read(held + 1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, hot);
+        wait_idle();
+        a = (managed == 1) ? block_addr(1, 5, set) : case_line(9, set);
+        u_mem.inject_stall(a, 1'b0, 1, 200);
+        credit_hold[held+1] = 1'b1;
+        read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+        wait_cycles(1);
+        read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+        wait_cycles(1);
+        write_full(3, `THB_MTYPE_AGENT, `THB_SIZE_64, a);
+        use_credits(held + 1, hot, 4);
+        wait_cycles(600);
+        credit_hold[held+1] = 1'b0;
+        wait_idle();
+        read(4, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+        wait_idle();
+      end
+    end
+  endtask
+
+  // ===========================================================================
   // Main sequence
   // ===========================================================================
 
@@ -4019,6 +4174,30 @@ module tb_l2_slice;
     if ($test$plusargs("managed_double")) begin
       setup_surfaces();
       case_managed_double();
+      final_check();
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    if ($test$plusargs("block_grants")) begin
+      setup_surfaces();
+      case_block_grants();
+      final_check();
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    if ($test$plusargs("grant_spacing")) begin
+      setup_surfaces();
+      case_grant_spacing();
+      final_check();
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    if ($test$plusargs("fill_room")) begin
+      setup_surfaces();
+      case_fill_room();
       final_check();
       $display("TEST PASSED");
       $finish;

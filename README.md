@@ -88,14 +88,15 @@ Each figure below was printed by the named test, run by `make test`.
 | L2 data array read latency | 4 cycles (plan) | 4 | `l2_data` |
 | L2 slice hit bandwidth, eight clusters streaming 64-byte reads | 64 bytes a cycle | 64.0 | `l2_slice` |
 | Tag accesses for a line read miss | at most 3 | 3 | `l2_slice` |
-| Tag accesses for a managed block read miss | at most 3 | 4 (missed) | `l2_slice` |
+| Tag operations (grants) for a managed block read miss over a dirty victim pair | at most 2 | 6 on seed 1 (missed) | `l2_slice.block_grants` |
+| Tag operations (grants) for a whole-block write over a dirty victim pair | at most 1 | 4 on seed 1 (missed) | `l2_slice.block_grants` |
 | Compressed (P1_8X8, D16) against raw fill at the slice, first response beat | at most 12 cycles slower | 2 faster, 89 against 91 cycles, seed 1 | `l2_slice` |
 | Decompressor rate at the slice, every depth read missing | one block every 4 cycles | 4.00 cycles a block on seed 1 | `l2_slice` |
 | Decompressor rate at the slice, every depth read missing, depth run | one block every 4 cycles | 4.38 cycles a block on seed 1 (missed) | `l2_slice.depth` |
 | Compressor rate at the slice, write-backs of a flush all | one block every 4 cycles | 13.37 cycles a block on seed 1 (missed) | `l2_slice.depth` |
 | Compressed against raw fill at the slice, every code of every format, first response beat, seed 1 | at most 12 cycles slower | RAW 6 faster, one-beat codes 2 faster, PX_4X4 and OFS12 1 or 2 faster, OFS16 even, D16 OFS12 1 slower | `l2_slice.depth` |
 | Compressed against raw fill at the cluster port, every code of every format, first response beat, seed 1 | at most 12 cycles slower | RAW 6 faster, one-beat codes 2 faster, PX_4X4 and OFS12 1 or 2 faster (D16 OFS12 1 slower), OFS16 even; raw fill 167 cycles | `top.depth` |
-| Decompressor and compressor rate per slice at the cluster ports, L2 full and every depth access missing, seed 1 | 0.25 blocks a cycle | 0.094 to 0.095 through the decompressor, 0.093 to 0.094 through the compressor (missed) | `top.depth` |
+| Decompressor and compressor rate per slice at the cluster ports, L2 full and every depth access missing, seed 1 | 0.25 blocks a cycle | 0.096 to 0.097 through each of the decompressor and the compressor (missed) | `top.depth` |
 | Reset to `init_done`, slice | within 1,024 cycles | 513 | `l2_slice` |
 | L2 atomics to different lines, unloaded array | one a cycle | 1.000 | `l2_atomic` |
 | Memory reads in flight per slice, line stream | at least 96 | 126 on average, 128 at most | `mif` |
@@ -107,8 +108,9 @@ Each figure below was printed by the named test, run by `make test`.
 
 The three figures at the block's ports were printed on seed 1. The
 bandwidth figure moves 1,048,576 bytes and varies by a few bytes a cycle
-between revisions. The depth figures at the cluster ports were printed by
-`top.depth` in the last CI rehearsal. The codec rates are taken in one
+between revisions. The codec rates at the cluster ports were printed by
+`top.depth` on seed 1 with the 16-entry data macro queue, and the other
+depth figures at the cluster ports in the last CI rehearsal. The codec rates are taken in one
 window of a full L2 in which every block read and write misses.
 
 ## Synthesis
