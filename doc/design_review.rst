@@ -355,8 +355,9 @@ known-issues list.
        three grants apart, cases ``l2tag_bypass_two_apart`` and
        ``l2tag_bypass_three_apart``); ``l2_slice`` run ``grant_spacing``
        (line reads of one block 1, 2 and 3 grants apart, both lines first,
-       then writes and reads of the block). Not run with a split decide,
-       which is not built
+       then writes and reads of the block). The model with four stage
+       registers, as for a split decide, passes with the same bypass rule.
+       The split decide is not built in the slice
    * - 32
      - A wavefront loads X (miss), then stores X. The fill lands while the
        load has no response room, merges the store and writes the array, so

@@ -168,9 +168,12 @@ Weaknesses and Unmeasured Figures
        ``l2tag_pair_pending_join``) is not built in the slice. The five
        older fault variants of the model were not run again on the model
        with block operations.
-   * - The bypass window with a split decide stage is not run
-     - The model and ``l2_slice.grant_spacing`` use the built stage count.
-       The decide split that the plan allows for timing is not built.
+   * - The bypass window with a split decide stage is checked only in the
+       model
+     - The tag-pipeline model with four stage registers passes with every
+       write of the window bypassed (490 s, outside ``make model``).
+       ``l2_slice.grant_spacing`` runs the built pipeline only, because the
+       decide split that the plan allows for timing is not built.
    * - The system barrier bound of the ``hazards`` run is derived, not a
        datasheet figure
      - The interface datasheet bounds a barrier by one deferral epoch and

@@ -226,9 +226,16 @@ shared with other jobs (load average about 20 on 8 cores).
      - 11,043,949
      - 522 s
      - No error
+   * - Same model with four stage registers (``STAGE_COUNT`` 4, a decide
+       split over two stages) and the bypass of rule 8
+     - 4,415,852
+     - 8,841,405
+     - 490 s
+     - No error
 
 The three-tracker run is past the five-minute limit, so the model keeps two
-trackers (Section 2). The run times are those of a loaded machine, and a
+trackers (Section 2). The four-stage run is also past it and is not part of
+``make model``, which checks the stage count of the built pipeline. The run times are those of a loaded machine, and a
 run on an idle one will be shorter. The earlier model without block
 operations (2,310,495 states) also passed with a liveness property (every run
 can complete), which was not run again because it nearly quadruples the run
