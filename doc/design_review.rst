@@ -355,7 +355,9 @@ known-issues list.
        three grants apart, cases ``l2tag_bypass_two_apart`` and
        ``l2tag_bypass_three_apart``); ``l2_slice`` run ``grant_spacing``
        (line reads of one block 1, 2 and 3 grants apart, both lines first,
-       then writes and reads of the block). The model with four stage
+       then writes and reads of the block). On a copy of the slice with
+       the D-stage bypass removed the run failed on seeds 1 and 2 with a
+       stale read. The model with four stage
        registers, as for a split decide, passes with the same bypass rule.
        The split decide is not built in the slice
    * - 32
