@@ -91,7 +91,8 @@ Each figure below was printed by the named test, run by `make test`.
 | L2 data array read latency | 4 cycles (plan) | 4 | `l2_data` |
 | L2 slice hit bandwidth, eight clusters streaming 64-byte reads | 64 bytes a cycle | 64.0 | `l2_slice` |
 | Tag accesses for a line read miss | at most 3 | 3 | `l2_slice` |
-| Tag accesses for a managed block read miss | at most 3 | 4 (missed) | `l2_slice` |
+| Tag operations (grants) for a managed block read miss over a dirty victim pair | at most 2 | 6 on seed 1 (missed) | `l2_slice.block_grants` |
+| Tag operations (grants) for a whole-block write over a dirty victim pair | at most 1 | 4 on seed 1 (missed) | `l2_slice.block_grants` |
 | Compressed (P1_8X8, D16) against raw fill at the slice, first response beat | at most 12 cycles slower | 2 faster, 89 against 91 cycles, seed 1 | `l2_slice` |
 | Decompressor rate at the slice, every depth read missing | one block every 4 cycles | 4.00 cycles a block on seed 1 | `l2_slice` |
 | Decompressor rate at the slice, every depth read missing, depth run | one block every 4 cycles | 4.38 cycles a block on seed 1 (missed) | `l2_slice.depth` |
