@@ -173,6 +173,13 @@ function automatic int zb_write(int c, int size, addr_t addr, block_t data, bloc
   return uid;
 endfunction
 
+function automatic bit zb_done(int c, int uid);
+  /*verilator no_inline_task*/
+  bit done;
+  `THB_ZB_GET(c, done, result_done.exists(uid))
+  return done;
+endfunction
+
 task automatic zb_wait(int c, int uid);
   /*verilator no_inline_task*/
   `THB_ZB(c, wait_done(uid))

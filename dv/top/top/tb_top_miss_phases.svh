@@ -128,13 +128,6 @@ always @(negedge clk) begin
   end
 end
 
-function automatic bit zb_done(int c, int uid);
-  /*verilator no_inline_task*/
-  bit done;
-  `THB_ZB_GET(c, done, result_done.exists(uid))
-  return done;
-endfunction
-
 function automatic void hold_responses(int c, bit hold);
   /*verilator no_inline_task*/
   core_knobs(c, 0, hold ? 0 : 100);

@@ -882,13 +882,6 @@ task automatic store_line_dirty(int c, addr_t line, int wave = 1);
   fence_wait(c, wave, SCOPE_AGENT, 2);
 endtask
 
-function automatic bit zb_done(int c, int uid);
-  /*verilator no_inline_task*/
-  bit done;
-  `THB_ZB_GET(c, done, result_done.exists(uid))
-  return done;
-endfunction
-
 // Error response of a back-end chunk read; the model checks any data
 task automatic probe_chunk(int c, addr_t addr, output bit err);
   /*verilator no_inline_task*/
