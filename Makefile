@@ -1,6 +1,6 @@
 # =============================================================================
 # Makefile
-# Lint, test, elab, model, mutants, mutant proofs, ci and synth targets
+# Lint, test, elab, model, mutants, proofs, ci and synth targets
 # =============================================================================
 
 SHELL      := /bin/bash
@@ -9,7 +9,7 @@ TESTS      ?=
 RUMUR_CC   := cc -O2 -mcx16
 MODELS     := $(basename $(notdir $(wildcard model/*.m)))
 
-.PHONY: all lint test elab model mutants mutant-proofs ci summary clean errors-full
+.PHONY: all lint test elab model mutants mutant-proofs formal ci summary clean errors-full
 
 all: lint test elab
 
@@ -64,11 +64,16 @@ mutants:
 mutant-proofs:
 	scripts/mutant_proofs.sh
 
+# SymbiYosys proofs of the common blocks and crossbar queues at small sizes
+formal:
+	JOBS=$(JOBS) scripts/formal.sh
+
 # Every check of the per-landing CI, then one closing line. Lint and the
 # elaborations run beside the tests at the lowest priority, so they take only
 # the cores that the tests leave idle, and their output follows the tests'.
 # The mutants come last, because their builds reuse the test builds' objects,
-# and the proofs of the rows marked equivalent follow them.
+# and the proofs of the rows marked equivalent follow them, then the formal
+# proofs.
 ci:
 	@rm -rf build/results build/ci
 	@mkdir -p build/ci
@@ -80,6 +85,7 @@ ci:
 	  cat build/ci/background.log; \
 	  scripts/timed.sh mutants $(MAKE) --no-print-directory mutants; \
 	  scripts/timed.sh mutant-proofs $(MAKE) --no-print-directory mutant-proofs; \
+	  scripts/timed.sh formal $(MAKE) --no-print-directory formal; \
 	  echo "time ci $$(($$(date +%s) - start)) s"
 	@$(MAKE) --no-print-directory summary
 

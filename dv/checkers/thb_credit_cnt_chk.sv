@@ -15,6 +15,20 @@ module thb_credit_cnt_chk #(
     input logic               available
 );
 
+  // Credits held by the sender, taken less returned
+  int outstanding;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= 0;
+    end else begin
+      outstanding <= outstanding + int'(consume) - int'(credit_return);
+    end
+  end
+
+  a_count_balance :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(count) + outstanding == MAX);
+
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= MAX);
 
