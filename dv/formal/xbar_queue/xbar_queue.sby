@@ -1,0 +1,25 @@
+# Per-queue order, loss and duplication of thb_xbar_shared_queue with one pop
+# a cycle, QUEUES = 2, DEPTH = 2, a 64-bit payload word held at zero and four
+# free control bits
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_verilog thb_secded_enc.v thb_secded_dec.v thb_prio_enc.v thb_rr_arb.v thb_ram_1r1w.v thb_xbar_shared_queue.v
+read -formal thb_xbar_queue_formal.sv
+chparam -set ONE_POP 1 -set HOLD 0 -set FREE_W 0 thb_xbar_queue_formal
+prep -top thb_xbar_queue_formal
+
+[files]
+rtl/thb_defs.vh
+common/thb_secded_columns.vh rtl/common/thb_secded_columns.vh
+rtl/common/thb_secded_enc.v
+rtl/common/thb_secded_dec.v
+rtl/common/thb_prio_enc.v
+rtl/common/thb_rr_arb.v
+rtl/common/thb_ram_1r1w.v
+rtl/xbar/thb_xbar_shared_queue.v
+dv/formal/xbar_queue/thb_xbar_queue_formal.sv
