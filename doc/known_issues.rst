@@ -84,8 +84,12 @@ The units and features below are not in the shipped build yet.
        out, and the fast clear started with the read still held. The
        eviction pressure of 8,192 lines wrote back no surface block on
        seed 1.
-   * - Coverage, formal and ``make pnr`` and ``make synth`` targets
+   * - Coverage and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
+   * - Formal proofs of the write-back buffer's same-line write order and of
+       the L1 MSHR merge
+     - Not written yet. ``make formal`` covers the credit counter, both
+       FIFOs, the round-robin arbiter and the crossbar queues only.
 
 Failing Tests
 -------------
@@ -163,6 +167,18 @@ Weaknesses and Unmeasured Figures
    * - The top-level ``errors`` run does not inject into the crossbar queues
      - The backdoor tasks of ``thb_xbar_backdoor.svh`` are used by the
        crossbar unit test only
+   * - The formal proofs of the crossbar queues hold the 64-bit payload word
+       at zero
+     - With a free payload word the proof did not close (abc pdr) or reached
+       only a few steps from reset (smtbmc). The order, loss and duplication
+       properties are proved with words that differ in the control bits, and
+       the payload codes of arbitrary words are checked only by simulation.
+   * - With the read port held per packet, the formal proof of a crossbar
+       queue shows that no word is lost only while the queue keeps draining
+     - A head waiting for the read port is allowed, and the proof has no
+       bound on that wait, because a packet without a last word can hold the
+       port for ever. A lost word would appear as the wrong word at the head
+       once the queue drains.
    * - A second crossbar queue error at the same check while the first
        record still waits for the merge is not logged
      - Each of the 24 checks keeps one pending record, and one record leaves

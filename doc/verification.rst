@@ -1485,6 +1485,83 @@ change of one of their modules recompiles most of the slice test's files,
 with one compile job each. They were run again with ``MUTANTS_TIMEOUT=2400``,
 one at a time, and all four were killed.
 
+Formal Proofs
+=============
+
+``make formal`` runs the SymbiYosys proofs under ``dv/formal``, which
+``make ci`` calls after the mutant proofs. Each proof is one harness module
+that drives its unit at a small size from reset, constrains the inputs by
+the unit's handshake rules and states each property as a one-expression
+assertion. The same properties are written as concurrent assertions in the
+unit's bound checker, so they also run in every Verilator test of the unit.
+``scripts/formal.sh`` runs the proofs ``JOBS`` at a time, each within
+``FORMAL_LIMIT`` seconds (150 by default), and writes one line per proof to
+``build/results/formal.txt``. A proof in prove mode passes only when it
+holds in every reachable state. A time-out, an error, a counterexample or an
+undecided proof fails. A proof listed as ``formal NAME`` in
+``dv/known_failures.txt`` is reported as a known failure.
+
+Order, loss and duplication are proved with two tagged words. The harness
+picks two distinct arbitrary words, lets each enter at most once and the
+first before the second, and counts the words ahead of each. It asserts that
+a tagged word is the head exactly when the words ahead of it have left, and
+that a word equal to a tagged one leaves only from that position, so a lost,
+duplicated or reordered word fails.
+
+The proofs are listed in the table below with their times from one run of
+``make formal JOBS=2``, which took 98 s.
+
+.. table:: Formal proofs (``make formal``)
+
+   ===================  ================================  ================  =======  =========  ====
+   Proof                Property                          Size              Engine   Depth      Time
+   ===================  ================================  ================  =======  =========  ====
+   ``credit_cnt``       count in range, count plus        ``MAX`` 5         abc pdr  unbounded  0 s
+                        credits held equals ``MAX``
+   ``fifo``             two tagged words in order, once   ``DEPTH`` 3,      abc pdr  unbounded  5 s
+                        each, count, no push when full,   4-bit words
+                        no pop when empty
+   ``fifo_ram``         as ``fifo``, with the RAM model   ``DEPTH`` 5,      abc pdr  unbounded  32 s
+                                                          4-bit words
+   ``rr_arb``           one-hot grant to a requester, a   ``N`` 4           abc pdr  unbounded  1 s
+                        held request granted by its
+                        ``N``\ th round
+   ``xbar_queue``       per queue, two tagged words in    2 queues of 2,    abc pdr  unbounded  45 s
+                        order, once each, no code error   one pop a cycle
+                        reported
+   ``xbar_queue_hold``  as ``xbar_queue``                 2 queues of 2,    abc pdr  unbounded  66 s
+                                                          read port held
+                                                          per packet
+   ===================  ================================  ================  =======  =========  ====
+
+A round of the arbiter is a cycle with ``advance`` and a grant, so with
+``advance`` held high a waiting request is granted within ``N`` cycles. The
+credit harness allows a return only while the sender holds a credit and a
+take only while one is available, as the credit protocol requires.
+
+The crossbar queue proofs run with one 64-bit payload word and four control
+bits (``WIDTH`` 68, ``CONTROL_CHECK_W`` 4) and the RAM model, which injects
+no error. A push into a queue with no credit left and the pop of an empty
+head are excluded. The payload word is held at zero and the tagged words
+differ in the four control bits. With a free payload word abc pdr had not
+closed after two and a half minutes, and a bounded smtbmc check had not
+passed step 5 with yices after 40 s, nor step 6 with bitwuzla after 80 s. With two free payload bits the one-pop proof
+closed in 108 s, above the time this target allows. The payload codes of
+arbitrary words are therefore checked by simulation only.
+
+With the read port held per packet a head may wait for its refill while
+another queue holds the port, and a packet without a last word can hold it
+for ever. That proof therefore allows a tagged word at the head position to
+be not yet valid, and a lost word is caught only once the queue drains and
+the wrong word reaches the head. The one-pop proof requires the head to be
+valid.
+
+Each harness was checked once against a deliberately broken copy of its
+unit, outside the repository. A read pointer of ``thb_fifo`` that skips an
+entry at the wrap, a fixed-priority ``thb_rr_arb``, a RAM model that flips a
+bit of one address (``fifo_ram`` and ``xbar_queue``) and a crossbar bypass
+that passes words stored in the RAM were each found with a counterexample.
+
 Planned Cases for Units Not Yet Built
 =====================================
 

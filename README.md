@@ -150,11 +150,14 @@ make ci
 `test` (every unit test and every run of the top-level test, fixed seeds,
 assertions on, random initial state), `elab` (Yosys checks for latches,
 loops, undriven and multiply driven nets), `mutants` (one-line faults from
-`dv/mutants/mutants.tsv`) and `mutant-proofs` (the induction proof of every
-mutant row marked equivalent), and ends with a line `N passed, N failed`.
+`dv/mutants/mutants.tsv`), `mutant-proofs` (the induction proof of every
+mutant row marked equivalent) and `formal` (SymbiYosys proofs of the credit
+counter, FIFOs, round-robin arbiter and crossbar queues at small sizes, one
+line each in `build/results/formal.txt`), and ends with a line `N passed, N
+failed`.
 `.ci/run` installs what it needs (Debian packages, `ccache` among them) and
-runs `make ci`. Runs listed in `dv/known_failures.txt` are reported as known
-failures and do not fail CI. `make model` runs the Murphi protocol models
+runs `make ci`. Runs and proofs listed in `dv/known_failures.txt` are reported
+as known failures and do not fail CI. `make model` runs the Murphi protocol models
 with rumur outside CI, and `make errors-full` the long error-injection run.
 
 `.ci/run` must finish within 90 minutes on two cores. The last rehearsal,
