@@ -34,7 +34,7 @@ fi
 # =============================================================================
 
 prove() {
-  local name=$1 sby=dv/formal/$1/$1.sby dir=$work/$1 start seconds engine mode depth verdict
+  local name=$1 sby=dv/formal/$1/$1.sby dir=$work/$1 start seconds engine mode depth rc status verdict
   if [ ! -f "$sby" ]; then
     echo "FAIL formal $name (no $sby)" >"$dir.line"
     return
@@ -45,6 +45,7 @@ prove() {
   depth=$(awk '$1 == "depth" { print $2; exit }' "$sby")
   start=$(date +%s)
   timeout "$limit" sby -f "$sby" -d "$dir" >"$dir.log" 2>&1
+  rc=$?
   seconds=$(($(date +%s) - start))
   if grep -q 'DONE (PASS' "$dir.log"; then
     case $mode in
@@ -54,10 +55,11 @@ prove() {
     esac
   elif grep -q -e 'DONE (FAIL' -e 'returned FAIL' "$dir.log"; then
     verdict="FAIL formal $name (counterexample, see $dir/logfile.txt)"
-  elif [ "$seconds" -ge "$limit" ]; then
+  elif [ "$rc" -eq 124 ]; then
     verdict="FAIL formal $name (undecided after the $limit s limit)"
   else
-    verdict="FAIL formal $name ($(grep -m1 -o 'DONE ([A-Z]*' "$dir.log" | sed 's/DONE (//' || echo error), see $dir.log)"
+    status=$(grep -m1 -o 'DONE ([A-Z]*' "$dir.log" | sed 's/DONE (//')
+    verdict="FAIL formal $name (${status:-no verdict}, see $dir.log)"
   fi
   if [[ $verdict == FAIL* ]] && grep -qx "formal $name" dv/known_failures.txt 2>/dev/null; then
     verdict="KNOWN-FAIL ${verdict#FAIL }"
