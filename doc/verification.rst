@@ -1509,27 +1509,27 @@ that a word equal to a tagged one leaves only from that position, so a lost,
 duplicated or reordered word fails.
 
 The proofs are listed in the table below with their times from one run of
-``make formal JOBS=2``, which took 98 s.
+``make formal JOBS=2``, which took 83 s.
 
 .. table:: Formal proofs (``make formal``)
 
    ===================  ================================  ================  =======  =========  ====
    Proof                Property                          Size              Engine   Depth      Time
    ===================  ================================  ================  =======  =========  ====
-   ``credit_cnt``       count in range, count plus        ``MAX`` 5         abc pdr  unbounded  0 s
+   ``credit_cnt``       count in range, count plus        ``MAX`` 5         abc pdr  unbounded  1 s
                         credits held equals ``MAX``
    ``fifo``             two tagged words in order, once   ``DEPTH`` 3,      abc pdr  unbounded  5 s
                         each, count, no push when full,   4-bit words
                         no pop when empty
-   ``fifo_ram``         as ``fifo``, with the RAM model   ``DEPTH`` 5,      abc pdr  unbounded  32 s
+   ``fifo_ram``         as ``fifo``, with the RAM model   ``DEPTH`` 5,      abc pdr  unbounded  25 s
                                                           4-bit words
-   ``rr_arb``           one-hot grant to a requester, a   ``N`` 4           abc pdr  unbounded  1 s
+   ``rr_arb``           one-hot grant to a requester, a   ``N`` 4           abc pdr  unbounded  0 s
                         held request granted by its
                         ``N``\ th round
-   ``xbar_queue``       per queue, two tagged words in    2 queues of 2,    abc pdr  unbounded  45 s
+   ``xbar_queue``       per queue, two tagged words in    2 queues of 2,    abc pdr  unbounded  37 s
                         order, once each, no code error   one pop a cycle
                         reported
-   ``xbar_queue_hold``  as ``xbar_queue``                 2 queues of 2,    abc pdr  unbounded  66 s
+   ``xbar_queue_hold``  as ``xbar_queue``                 2 queues of 2,    abc pdr  unbounded  57 s
                                                           read port held
                                                           per packet
    ===================  ================================  ================  =======  =========  ====
@@ -1545,8 +1545,9 @@ no error. A push into a queue with no credit left and the pop of an empty
 head are excluded. The payload word is held at zero and the tagged words
 differ in the four control bits. With a free payload word abc pdr had not
 closed after two and a half minutes, and a bounded smtbmc check had not
-passed step 5 with yices after 40 s, nor step 6 with bitwuzla after 80 s. With two free payload bits the one-pop proof
-closed in 108 s, above the time this target allows. The payload codes of
+passed step 5 with yices after 40 s, nor step 6 with bitwuzla after 80 s.
+With two free payload bits the one-pop proof closed in 108 s, above the
+time this target allows. The payload codes of
 arbitrary words are therefore checked by simulation only.
 
 With the read port held per packet a head may wait for its refill while
@@ -1557,10 +1558,13 @@ the wrong word reaches the head. The one-pop proof requires the head to be
 valid.
 
 Each harness was checked once against a deliberately broken copy of its
-unit, outside the repository. A read pointer of ``thb_fifo`` that skips an
-entry at the wrap, a fixed-priority ``thb_rr_arb``, a RAM model that flips a
-bit of one address (``fifo_ram`` and ``xbar_queue``) and a crossbar bypass
-that passes words stored in the RAM were each found with a counterexample.
+unit, outside the repository, and every fault below was found with a
+counterexample. The faults were a credit counter that counts up when a
+credit is taken and returned in one cycle, a ``thb_fifo`` read pointer that
+skips an entry at the wrap, a fixed-priority ``thb_rr_arb``, a RAM model that
+flips a bit of one address (``fifo_ram``), and a crossbar bypass that passes
+words stored in the RAM (``xbar_queue_hold`` alone, and ``xbar_queue``
+together with the RAM fault).
 
 Planned Cases for Units Not Yet Built
 =====================================

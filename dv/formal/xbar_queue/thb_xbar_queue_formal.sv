@@ -29,6 +29,7 @@ module thb_xbar_queue_formal #(
 
   localparam OCC_W = $clog2(DEPTH + 1);
   localparam integer DEPTH_VALUE = DEPTH;
+  localparam [63:0] FREE_MASK = (FREE_W >= 64) ? {64{1'b1}} : ((64'd1 << FREE_W) - 64'd1);
 
   wire [      QUEUES-1:0] head_valid;
   wire [QUEUES*WIDTH-1:0] head_data;
@@ -160,7 +161,7 @@ module thb_xbar_queue_formal #(
     if (rst_n) begin
       assume (!s_valid || (s_queue < QUEUES));
       for (i = 0; i < PAYLOAD_WORDS; i = i + 1) begin
-        assume ((s_data[i*64+:64] >> FREE_W) == 64'd0);
+        assume ((s_data[i*64+:64] & ~FREE_MASK) == 64'd0);
       end
       assume (!s_valid || (occupancy_reg[s_queue*OCC_W+:OCC_W] != DEPTH_VALUE));
       assume ((pop & ~head_valid) == {QUEUES{1'b0}});
