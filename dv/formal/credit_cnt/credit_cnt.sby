@@ -1,4 +1,8 @@
-# Credit count against credits taken and returned, at MAX = 5
+# =============================================================================
+# credit_cnt.sby
+# Credit count balance of thb_credit_cnt at MAX 5
+# =============================================================================
+
 [options]
 mode prove
 

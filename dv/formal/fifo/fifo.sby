@@ -1,4 +1,8 @@
-# Order, loss and duplication of thb_fifo, WIDTH = 4, DEPTH = 3
+# =============================================================================
+# fifo.sby
+# Order, loss and duplication of thb_fifo at DEPTH 3
+# =============================================================================
+
 [options]
 mode prove
 

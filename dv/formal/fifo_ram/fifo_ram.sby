@@ -1,4 +1,8 @@
-# Order, loss and duplication of thb_fifo_ram with its RAM model, WIDTH = 4, DEPTH = 5
+# =============================================================================
+# fifo_ram.sby
+# Order, loss and duplication of thb_fifo_ram at DEPTH 5
+# =============================================================================
+
 [options]
 mode prove
 

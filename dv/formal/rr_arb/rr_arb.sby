@@ -1,4 +1,8 @@
-# One-hot grant and a grant within N rounds for thb_rr_arb, N = 4
+# =============================================================================
+# rr_arb.sby
+# One-hot grant and bounded wait of thb_rr_arb
+# =============================================================================
+
 [options]
 mode prove
 

@@ -1,6 +1,8 @@
-# Per-queue order, loss and duplication of thb_xbar_shared_queue with one pop
-# a cycle, QUEUES = 2, DEPTH = 2, a 64-bit payload word held at zero and four
-# free control bits
+# =============================================================================
+# xbar_queue.sby
+# Crossbar queue order with one pop a cycle
+# =============================================================================
+
 [options]
 mode prove
 

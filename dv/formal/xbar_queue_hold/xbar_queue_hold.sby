@@ -1,6 +1,8 @@
-# Per-queue order, loss and duplication of thb_xbar_shared_queue with the read
-# port held for a packet, QUEUES = 2, DEPTH = 2, a 64-bit payload word held at
-# zero and four free control bits
+# =============================================================================
+# xbar_queue_hold.sby
+# Crossbar queue order with the read port held
+# =============================================================================
+
 [options]
 mode prove
 
