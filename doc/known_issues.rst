@@ -173,12 +173,10 @@ Weaknesses and Unmeasured Figures
        only a few steps from reset (smtbmc). The order, loss and duplication
        properties are proved with words that differ in the control bits, and
        the payload codes of arbitrary words are checked only by simulation.
-   * - With the read port held per packet, the formal proof of a crossbar
-       queue shows that no word is lost only while the queue keeps draining
-     - A head waiting for the read port is allowed, and the proof has no
-       bound on that wait, because a packet without a last word can hold the
-       port for ever. A lost word would appear as the wrong word at the head
-       once the queue drains.
+   * - The formal proof of a crossbar queue with the read port held per
+       packet covers packets of at most two words
+     - Longer packets were not tried, and the bound the proof gives on a
+       head's wait for its refill (two cycles) holds for that length only.
    * - A second crossbar queue error at the same check while the first
        record still waits for the merge is not logged
      - Each of the 24 checks keeps one pending record, and one record leaves

@@ -1509,7 +1509,7 @@ that a word equal to a tagged one leaves only from that position, so a lost,
 duplicated or reordered word fails.
 
 The proofs are listed in the table below with their times from one run of
-``make formal JOBS=2``, which took 83 s.
+``make formal JOBS=2``, which took 84 s.
 
 .. table:: Formal proofs (``make formal``)
 
@@ -1518,20 +1518,21 @@ The proofs are listed in the table below with their times from one run of
    ===================  ================================  ================  =======  =========  ====
    ``credit_cnt``       count in range, count plus        ``MAX`` 5         abc pdr  unbounded  1 s
                         credits held equals ``MAX``
-   ``fifo``             two tagged words in order, once   ``DEPTH`` 3,      abc pdr  unbounded  5 s
+   ``fifo``             two tagged words in order, once   ``DEPTH`` 3,      abc pdr  unbounded  4 s
                         each, count, no push when full,   4-bit words
                         no pop when empty
    ``fifo_ram``         as ``fifo``, with the RAM model   ``DEPTH`` 5,      abc pdr  unbounded  25 s
                                                           4-bit words
-   ``rr_arb``           one-hot grant to a requester, a   ``N`` 4           abc pdr  unbounded  0 s
+   ``rr_arb``           one-hot grant to a requester, a   ``N`` 4           abc pdr  unbounded  1 s
                         held request granted by its
                         ``N``\ th round
-   ``xbar_queue``       per queue, two tagged words in    2 queues of 2,    abc pdr  unbounded  37 s
+   ``xbar_queue``       per queue, two tagged words in    2 queues of 2,    abc pdr  unbounded  36 s
                         order, once each, no code error   one pop a cycle
                         reported
-   ``xbar_queue_hold``  as ``xbar_queue``                 2 queues of 2,    abc pdr  unbounded  57 s
-                                                          read port held
-                                                          per packet
+   ``xbar_queue_hold``  as ``xbar_queue``, and an empty   2 queues of 2,    abc pdr  unbounded  58 s
+                        head of a queue holding words     read port held
+                        waits at most two cycles          per packet of
+                                                          at most 2 words
    ===================  ================================  ================  =======  =========  ====
 
 A round of the arbiter is a cycle with ``advance`` and a grant, so with
@@ -1551,11 +1552,11 @@ time this target allows. The payload codes of
 arbitrary words are therefore checked by simulation only.
 
 With the read port held per packet a head may wait for its refill while
-another queue holds the port, and a packet without a last word can hold it
-for ever. That proof therefore allows a tagged word at the head position to
-be not yet valid, and a lost word is caught only once the queue drains and
-the wrong word reaches the head. The one-pop proof requires the head to be
-valid.
+another queue holds the port. That proof lets every packet end within two
+words and requires an empty head of a queue that holds words to be refilled
+within two cycles, so a lost word is caught as a wait past the bound or as
+the wrong word at the head. The one-pop proof requires the head to be valid
+whenever the queue holds a word.
 
 Each harness was checked once against a deliberately broken copy of its
 unit, outside the repository, and every fault below was found with a

@@ -14,6 +14,9 @@ module thb_xbar_queue_formal #(
     parameter WIDTH           = PAYLOAD_WORDS * 64 + CONTROL_W,
     parameter LAST_BIT        = WIDTH - 1,
     parameter MARK_LSB        = PAYLOAD_WORDS * 64,
+    // Longest packet in words, and the bound on a head's wait for a refill
+    parameter PACKET          = 2,
+    parameter WAIT_LIMIT      = 2,
     // Low bits of each payload word left free, the others held at zero
     parameter FREE_W          = 64,
     parameter QUEUE_W         = (QUEUES > 1) ? $clog2(QUEUES) : 1,
@@ -28,6 +31,10 @@ module thb_xbar_queue_formal #(
 );
 
   localparam OCC_W = $clog2(DEPTH + 1);
+  localparam PACKET_W = $clog2(PACKET + 1);
+  localparam WAIT_W = $clog2(WAIT_LIMIT + 1);
+  localparam integer WAIT_LIMIT_VALUE = WAIT_LIMIT;
+  localparam integer PACKET_LAST_VALUE = PACKET - 1;
   localparam integer DEPTH_VALUE = DEPTH;
   localparam [63:0] FREE_MASK = (FREE_W >= 64) ? {64{1'b1}} : ((64'd1 << FREE_W) - 64'd1);
 
@@ -86,6 +93,31 @@ module thb_xbar_queue_formal #(
         occupancy_reg[i*OCC_W+:OCC_W] <= occupancy_reg[i*OCC_W+:OCC_W] +
             (s_valid && (s_queue == i)) - pop[i];
       end
+    end
+  end
+
+  // ===========================================================================
+  // Packets and refill wait
+  // ===========================================================================
+
+  // Words pushed into each queue since the last word of a packet, and the
+  // cycles the tagged queue's head has been empty while the queue holds words
+  reg [QUEUES*PACKET_W-1:0] packet_reg;
+  reg [         WAIT_W-1:0] wait_reg;
+
+  always @(posedge clk) begin
+    for (i = 0; i < QUEUES; i = i + 1) begin
+      if (!rst_n) begin
+        packet_reg[i*PACKET_W+:PACKET_W] <= {PACKET_W{1'b0}};
+      end else if (s_valid && (s_queue == i)) begin
+        packet_reg[i*PACKET_W+:PACKET_W] <= s_data[LAST_BIT] ? {PACKET_W{1'b0}} :
+            packet_reg[i*PACKET_W+:PACKET_W] + 1'b1;
+      end
+    end
+    if (!rst_n || tag_valid || (tag_occupancy == {OCC_W{1'b0}})) begin
+      wait_reg <= {WAIT_W{1'b0}};
+    end else if (wait_reg != WAIT_LIMIT_VALUE) begin
+      wait_reg <= wait_reg + 1'b1;
     end
   end
 
@@ -152,7 +184,8 @@ module thb_xbar_queue_formal #(
   // Senders and receivers
   // ===========================================================================
 
-  // A push needs a credit of its queue, and a head leaves only when valid
+  // A push needs a credit of its queue, and a head leaves only when valid.
+  // With the read port held per packet, every packet ends within PACKET words.
   always @(*) begin
     if (!started_reg) begin
       assume (!rst_n);
@@ -167,6 +200,9 @@ module thb_xbar_queue_formal #(
       assume ((pop & ~head_valid) == {QUEUES{1'b0}});
       if (ONE_POP != 0) begin
         assume ((pop & (pop - 1'b1)) == {QUEUES{1'b0}});
+      end
+      if ((HOLD != 0) && s_valid && (packet_reg[s_queue*PACKET_W+:PACKET_W] == PACKET_LAST_VALUE)) begin
+        assume (s_data[LAST_BIT]);
       end
       if (push_first) begin
         assume (first_state_reg == TAG_OUT);
@@ -192,6 +228,7 @@ module thb_xbar_queue_formal #(
       assert (!first_at_head || (tag_valid ? (tag_head == first_word) : (ONE_POP == 0)));
       a_second_shown :
       assert (!second_at_head || (tag_valid ? (tag_head == second_word) : (ONE_POP == 0)));
+      a_refill_bound : assert (wait_reg < WAIT_LIMIT_VALUE);
       a_head_held : assert (!tag_valid || (tag_occupancy != {OCC_W{1'b0}}));
 
       // A tagged word leaves once, from the head, and second after first
