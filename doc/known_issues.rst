@@ -177,6 +177,12 @@ Weaknesses and Unmeasured Figures
        packet covers packets of at most two words
      - Longer packets were not tried, and the bound the proof gives on a
        head's wait for its refill (two cycles) holds for that length only.
+   * - The crossbar queue checker has no concurrent form of two formal
+       properties, no code error without injection and the bound on a head's
+       refill wait
+     - The unit test injects code errors, and the wait bound is proved for
+       two queues and packets of two words only, so neither holds as stated
+       in the unit test.
    * - A second crossbar queue error at the same check while the first
        record still waits for the merge is not logged
      - Each of the 24 checks keeps one pending record, and one record leaves

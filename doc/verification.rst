@@ -1492,8 +1492,14 @@ Formal Proofs
 ``make ci`` calls after the mutant proofs. Each proof is one harness module
 that drives its unit at a small size from reset, constrains the inputs by
 the unit's handshake rules and states each property as a one-expression
-assertion. The same properties are written as concurrent assertions in the
-unit's bound checker, so they also run in every Verilator test of the unit.
+assertion. The bound checker of each unit states the same properties as
+concurrent assertions, which run in every Verilator test of the unit. There
+the order checks compare every word with a model queue instead of two
+tagged words. Two crossbar queue properties are stated in the harness only.
+These are that no code error is reported, because the unit test injects
+errors, and the bound on a head's wait for its refill, which is proved for
+two queues and packets of two words only.
+
 ``scripts/formal.sh`` runs the proofs ``JOBS`` at a time, each within
 ``FORMAL_LIMIT`` seconds (150 by default), and writes one line per proof to
 ``build/results/formal.txt``. A proof in prove mode passes only when it
