@@ -181,8 +181,8 @@ Weaknesses and Unmeasured Figures
        properties, no code error without injection and the bound on a head's
        refill wait
      - The unit test injects code errors, and the wait bound is proved for
-       two queues and packets of two words only, so neither holds as stated
-       in the unit test.
+       two queues and packets of two words only, so neither can be asserted
+       as stated in the unit test.
    * - A second crossbar queue error at the same check while the first
        record still waits for the merge is not logged
      - Each of the 24 checks keeps one pending record, and one record leaves
