@@ -127,8 +127,12 @@ The units and features below are not in the shipped build yet.
        eviction pressure of 8,192 lines wrote back no surface block on
        seed 1. Seed 1 with the 16-entry data macro queue (435 s) again
        failed only the 16 codec rate checks.
-   * - Coverage, formal and ``make pnr`` and ``make synth`` targets
+   * - Coverage and ``make pnr`` and ``make synth`` targets
      - Join CI once every unit runs at the top level
+   * - Formal proofs of the write-back buffer's same-line write order and of
+       the L1 MSHR merge
+     - Not written yet. ``make formal`` covers the credit counter, both
+       FIFOs, the round-robin arbiter and the crossbar queues only.
    * - Protection of the slice response hold RAM and response queue
        (transit RAMs ``THB_TRAM_L2_RSP_HOLD`` and ``THB_TRAM_L2_RSP_QUEUE``)
      - Neither carries a code yet. The interface datasheet's transit RAM
@@ -207,6 +211,22 @@ Weaknesses and Unmeasured Figures
    * - The top-level ``errors`` run does not inject into the crossbar queues
      - The backdoor tasks of ``thb_xbar_backdoor.svh`` are used by the
        crossbar unit test only
+   * - The formal proofs of the crossbar queues hold the 64-bit payload word
+       at zero
+     - With a free payload word the proof did not close (abc pdr) or reached
+       only a few steps from reset (smtbmc). The order, loss and duplication
+       properties are proved with words that differ in the control bits, and
+       the payload codes of arbitrary words are checked only by simulation.
+   * - The formal proof of a crossbar queue with the read port held per
+       packet covers packets of at most two words
+     - Longer packets were not tried, and the bound the proof gives on a
+       head's wait for its refill (two cycles) holds for that length only.
+   * - The crossbar queue checker has no concurrent form of two formal
+       properties, no code error without injection and the bound on a head's
+       refill wait
+     - The unit test injects code errors, and the wait bound is proved for
+       two queues and packets of two words only, so neither can be asserted
+       as stated in the unit test.
    * - A second crossbar queue error at the same check while the first
        record still waits for the merge is not logged
      - Each of the 24 checks keeps one pending record, and one record leaves
