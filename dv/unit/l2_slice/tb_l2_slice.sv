@@ -321,6 +321,7 @@ module tb_l2_slice;
   logic    [39:0] done_addr            [CLUSTERS]          [$];
   longint         axi_reads_open = 0;
   int             send_limit = 6;
+  bit             barrier_write_failed = 1'b0;
 
   // ===========================================================================
   // Depth surfaces
@@ -528,6 +529,8 @@ module tb_l2_slice;
     if (r.op == `THB_XOP_READ && quar_lines.exists(r.addr[39:7])) begin
       e.want_err = 1'b1;
     end
+    // A barrier that counts a failed memory write ends with an error
+    if (r.op == `THB_XOP_SYS_BARRIER) e.want_err = barrier_write_failed;
     case (r.op)
       `THB_XOP_READ: begin
         e.is_read = 1'b1;
@@ -2244,6 +2247,7 @@ module tb_l2_slice;
     retire_cycle = 0;
     barrier_ack_cycle = 0;
     wait_cycles(4);
+    barrier_write_failed = 1'b1;
     fence(1, `THB_XOP_SYS_BARRIER);
     quar_lines[a[39:7]] = 1'b1;
     read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
@@ -2254,6 +2258,7 @@ module tb_l2_slice;
     if (maint_err_count != err_before + 1) $fatal(1, "MISMATCH flush of a timed-out write without error");
     maint_err_count = err_before;
     wait_idle();
+    barrier_write_failed = 1'b0;
     took = cycle - start;
     if (took > STALL / 2) begin
       $fatal(1, "MISMATCH barrier or miss done %0d cycles after the flush, past the timeout", took);
