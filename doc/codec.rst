@@ -36,14 +36,14 @@ The surface format travels with every block as a 2-bit field.
 
 .. table:: Formats
 
-   =========  =====  ===========  =========================================
-   Name       Value  Value width  Pixel
-   =========  =====  ===========  =========================================
-   D16        2'd0   16           16-bit word, 16 by 8 pixels
-   D24        2'd1   24           low 24 bits of a 32-bit word, 8 by 8
-   D32F       2'd2   32           32-bit word taken as an unsigned integer
-   (reserved) 2'd3   none         block is always stored raw
-   =========  =====  ===========  =========================================
+   ==========  =====  ===========  =========================================
+   Name        Value  Value width  Pixel
+   ==========  =====  ===========  =========================================
+   D16         2'd0   16           16-bit word, 16 by 8 pixels
+   D24         2'd1   24           low 24 bits of a 32-bit word, 8 by 8
+   D32F        2'd2   32           32-bit word taken as an unsigned integer
+   (reserved)  2'd3   none         block is always stored raw
+   ==========  =====  ===========  =========================================
 
 The value width W is 16, 24 or 32. A D24 word whose upper byte is not zero
 can only be stored as CLEAR or RAW.

@@ -1,6 +1,6 @@
-============================
+=============================
 Thornbury-L2 Design Datasheet
-============================
+=============================
 
 .. sectnum::
 
