@@ -24,7 +24,12 @@ The units and features below are not in the shipped build yet.
      - Reason
    * - Codec rate per slice at the cluster ports with all depth traffic
        missing (target one block every four cycles, 0.25 blocks a cycle)
-     - Printed by ``top.depth`` and missed. The window now opens only when
+     - Printed by ``top.depth`` and missed. With response room held only to
+       decide, 128 wait entries and the 16-entry data macro queue, seed 1
+       gave 0.082 blocks a cycle per slice through each codec at the
+       cluster ports, with every back end's request held by the block in
+       92% of the window and at most 36 of its 64 tags open. Before those
+       changes the same window gave the figures below. The window now opens only when
        every set of every slice holds eight blocks of the walk, and memory
        answers reads after 192 cycles. Seed 1 gave 0.056 blocks a cycle per
        slice through both codecs at the cluster ports (0.060 to 0.062
@@ -161,16 +166,16 @@ The runs below are listed in ``dv/known_failures.txt``.
        seeds 1 to 5, as does the write-back timeout case with its release,
        flush and miss.
    * - ``top.misses``
-     - Misses in flight are capped by response room. On seed 1 (39 s) the
-       eight line streams held 20.3 to 20.4 reads in flight per slice at the
-       memory ports (target at least 96) and moved 13.3 to 13.4 bytes a
-       cycle per slice at both the memory and the cluster ports (target at
-       least 57.6), with every request held at ``s_core_ready`` while the
-       drivers had loads queued. A slice keeps a read's response room from
-       admission until its data is sent, across the memory access, so each
-       cluster has at most a few line reads in flight at a slice. Every value
-       matched the model and every line was read from memory once. The run
-       passes once room is held only to decide and from data read to send.
+     - The line read bandwidth is missed. On seed 1 with response room held
+       only to decide and 128 wait entries per slice, the eight line streams
+       held 110.4 to 113.5 reads in flight per slice at the memory ports
+       (target at least 96, met) and moved 32.0 to 32.1 bytes a cycle per
+       slice at both the memory and the cluster ports (target at least
+       57.6), the same 32.0 as the slice's ``in_flight`` run. Every value
+       matched the model. Before the room change the run held 20.3 to 20.4
+       reads in flight and moved 13.3 to 13.4 bytes a cycle. The slice's
+       fill and response reads share the data engine (Features Not Yet
+       Built, line read bandwidth).
    * - ``l2_slice.block_grants``
      - Counts the tag operations of a managed block read miss and a
        whole-block write over dirty victim pairs against the budget of two

@@ -66,7 +66,7 @@ The top-level test is built once and run once for each line of
 | `litmus_delays` | `+group=litmus +litmus_rounds=2 +litmus_delays` | passes: every pattern at every scope and memory type, random delays on every port |
 | `release_race` | `+group=release_race` | passes (seeds 1 and 2): a system-scope release and an agent-scope atomic on one line, 0 to 5 cycles apart, on agent-coherent and system-coherent pages |
 | `hazards` | `+group=hazards` | passes: the seven directed hazard cases of the design review (atomic during a fill, system barrier progress, timed-out atomic quarantine, agent atomic on a system page, atomic counters on one slice, whole-sector store over a poisoned fill, fence after an L1 tag parity error) |
-| `misses` | `+group=misses` | known failure: eight clusters streaming line reads that all miss hold about 20 reads in flight per slice (target 96), because response room is held across the memory access |
+| `misses` | `+group=misses` | known failure: eight clusters streaming line reads that all miss hold 110 to 114 reads in flight per slice (target 96, met) but move 32 bytes a cycle per slice (target 57.6) |
 | `stall` | `+group=stall` | passes: one cluster and its back end withhold responses for 2,900 cycles while the others keep their throughput on their own lines and complete reads and writes on lines it has reads outstanding on |
 | `fill_order` | `+group=fill_order +fill_rounds=4` | passes: a load then a store of one wavefront with its response port held, and read, read, write from three clusters on one missing line |
 
@@ -99,15 +99,15 @@ Each figure below was printed by the named test, run by `make test`.
 | Compressor rate at the slice, write-backs of a flush all | one block every 4 cycles | 13.37 cycles a block on seed 1 (missed) | `l2_slice.depth` |
 | Compressed against raw fill at the slice, every code of every format, first response beat, seed 1 | at most 12 cycles slower | RAW 6 faster, one-beat codes 2 faster, PX_4X4 and OFS12 1 or 2 faster, OFS16 even, D16 OFS12 1 slower | `l2_slice.depth` |
 | Compressed against raw fill at the cluster port, every code of every format, first response beat, seed 1 | at most 12 cycles slower | RAW 6 faster, one-beat codes 2 faster, PX_4X4 and OFS12 1 or 2 faster (D16 OFS12 1 slower), OFS16 even; raw fill 167 cycles | `top.depth` |
-| Decompressor and compressor rate per slice at the cluster ports, L2 full and every depth access missing, memory latency 192 cycles, seed 1 | 0.25 blocks a cycle | 0.056 through each (missed) | `top.depth` |
+| Decompressor and compressor rate per slice at the cluster ports, L2 full and every depth access missing, memory latency 192 cycles, seed 1 | 0.25 blocks a cycle | 0.082 through each (missed) | `top.depth` |
 | Line reads in flight per slice, every read missing at 192 cycles of memory latency | at least 96 | 127.0 on seeds 1 to 3 | `l2_slice.in_flight` |
 | Line read bandwidth per slice, every read missing at 192 cycles of memory latency | 64 bytes a cycle (one 128-byte line every two cycles) | 32.0 on seeds 1 to 3 (missed) | `l2_slice.in_flight` |
 | Reset to `init_done`, slice | within 1,024 cycles | 513 | `l2_slice` |
 | L2 atomics to different lines, unloaded array | one a cycle | 1.000 | `l2_atomic` |
 | Memory reads in flight per slice, line stream | at least 96 | 126 on average, 128 at most | `mif` |
 | Memory read bandwidth per slice | 64 bytes a cycle | 64.00 | `mif` |
-| Memory reads in flight per slice at the block's ports, eight clusters streaming line reads that all miss, seed 1 | at least 96 | 20.3 to 20.4 (missed) | `top.misses` |
-| Line read bandwidth per slice at the memory and cluster ports, same stream, seed 1 | at least 57.6 bytes a cycle (90% of 64) | 13.3 to 13.4 (missed) | `top.misses` |
+| Memory reads in flight per slice at the block's ports, eight clusters streaming line reads that all miss, seed 1 | at least 96 | 110.4 to 113.5 | `top.misses` |
+| Line read bandwidth per slice at the memory and cluster ports, same stream, seed 1 | at least 57.6 bytes a cycle (90% of 64) | 32.0 to 32.1 (missed) | `top.misses` |
 | Compressor throughput, every format, back to back | one block every 4 cycles | 0.2500 blocks a cycle | `zcomp` |
 | Decompressor throughput, every code and format | one block every 4 cycles | 0.2500 blocks a cycle | `zdecomp` |
 | Decompressor first beat after a whole block is taken, every code and format, seed 1 | at most 9 cycles | 5 | `zdecomp` |
