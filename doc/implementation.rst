@@ -478,9 +478,13 @@ selects are most of the top level's multiplexers. The final-stage copy is
 the one spent without need. The next block's beats 1 to 3 overwrite the
 result registers no earlier than the cycle in which the output buffer is
 loaded, so only beat 0's quarter (512 data bits and 640 code bits) needs a
-copy. That would save 3,456 flops and their load multiplexers, about 2% of the
-cells. It has not been made, because the proof of mutant row 17
-cuts the final-stage registers by name and would have to change with them.
+copy, and the packer now reads beats 1 to 3 from the result registers. The
+compressor's counts in the table are from before this change, which takes
+3,456 flop bits and 3,456 multiplexer bits out (38,362 and 124,966 with
+``make synth-stat``), about 2% of its cells. The codec tests (``make test
+TESTS="zcomp zdecomp zcodec_rt zcomp_smoke zdecomp_smoke zdecomp_whole"``,
+20 runs) and the proof of mutant row 17, which cuts the final-stage
+registers, pass after it.
 The rest of the compressor is the plane fit: ten regions of differences,
 classes and records over two lanes, and the packer's choice of payload
 among the encodings. These follow from the format and are not spare.

@@ -398,11 +398,15 @@ module thb_zcomp #(
   // Final stage
   // ===========================================================================
 
+  // Only beat 0 of the results is copied. The next block writes beat 0 in
+  // the cycle the copy is loaded at the earliest, and beat 1 no earlier than
+  // the cycle the output buffer takes the packed block, so the packer reads
+  // beats 1 to 3 straight from the result registers.
   reg                  f1_valid_reg;
   reg [    INFO_W-1:0] f1_info_reg;
-  reg [   BLOCK_W-1:0] f1_raw_reg;
-  reg [     4*384-1:0] f1_ofs12_reg;
-  reg [     4*256-1:0] f1_ofs16_reg;
+  reg [    BEAT_W-1:0] f1_raw_reg;
+  reg [         383:0] f1_ofs12_reg;
+  reg [         255:0] f1_ofs16_reg;
   reg                  f1_fit12_reg;
   reg                  f1_fit16_reg;
 
@@ -422,9 +426,9 @@ module thb_zcomp #(
   always @(posedge clk) begin
     if (f1_load) begin
       f1_info_reg  <= res_info_reg;
-      f1_raw_reg   <= res_raw_reg;
-      f1_ofs12_reg <= res_ofs12_reg;
-      f1_ofs16_reg <= res_ofs16_reg;
+      f1_raw_reg   <= res_raw_reg[0+:BEAT_W];
+      f1_ofs12_reg <= res_ofs12_reg[0+:384];
+      f1_ofs16_reg <= res_ofs16_reg[0+:256];
       f1_fit12_reg <= &res_fit12_reg;
       f1_fit16_reg <= &res_fit16_reg;
     end
@@ -441,9 +445,9 @@ module thb_zcomp #(
       .upper_zero    (f1_info_reg[INFO_UPPER_ZERO]),
       .block_min     (f1_info_reg[INFO_MIN+:32]),
       .block_max     (f1_info_reg[INFO_MAX+:32]),
-      .raw           (f1_raw_reg),
-      .ofs12         (f1_ofs12_reg),
-      .ofs16         (f1_ofs16_reg),
+      .raw           ({res_raw_reg[BLOCK_W-1:BEAT_W], f1_raw_reg}),
+      .ofs12         ({res_ofs12_reg[4*384-1:384], f1_ofs12_reg}),
+      .ofs16         ({res_ofs16_reg[4*256-1:256], f1_ofs16_reg}),
       .fit12         (f1_fit12_reg),
       .fit16         (f1_fit16_reg),
       .tile_p1_ok    (tile_p1_ok),
