@@ -78,6 +78,249 @@ input of ``thb_top`` feeds a unit port, which is timed against the input delay
 in that unit's own run, so the top level adds the paths between units and
 from units to the outputs.
 
+L2 Slice
+--------
+
+The slice's first bottom-up run (``make synth SYNTH_UNITS=thb_l2_slice
+SYNTH_MAX_RSS=10000000 NUM_CORES=4``) was made on a copy of commit
+``d72e24e``, one unit at a time, on the shared 8-core host with a load
+average of about 20 from other work. The compressor run took the RTL of the
+final-stage change described under Cell Accounts. The results printed by
+``syn/report.sh`` and ``syn/top.sh`` are given in the following table, with
+areas in square micrometres after synthesis. Every unit has one instance in
+the slice. The synthesis time is that of the flow's synthesis step
+(``1_2_yosys``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Function
+     - Cells
+     - Macros
+     - Cell area
+     - Macro area
+     - Slack after synthesis
+     - Slack after floorplan
+     - Synthesis time
+   * - ``thb_l2_adm``
+     - admission
+     - 3,759
+     - 0
+     - 455
+     - 0
+     - +679 ps
+     - +679 ps
+     - 0.1 min
+   * - ``thb_l2_tag``
+     - tag pipeline
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``thb_l2_trk``
+     - trackers
+     - 273,758
+     - 0
+     - 32,848
+     - 0
+     - +270 ps
+     - +270 ps
+     - 9.1 min
+   * - ``thb_l2_dq``
+     - data queue
+     - 15,579
+     - 10
+     - 2,184
+     - 2,809
+     - +828 ps
+     - +828 ps
+     - 0.2 min
+   * - ``thb_l2_slice_amo``
+     - atomics
+     - 117,801
+     - 0
+     - 15,026
+     - 0
+     - +203 ps
+     - +203 ps
+     - 2.4 min
+   * - ``thb_l2_data``
+     - data array
+     - 121,914
+     - 128
+     - 17,032
+     - 433,533
+     - +963 ps
+     - +963 ps
+     - 2.2 min
+   * - ``thb_l2_out``
+     - output stage
+     - 24,080
+     - 11
+     - 3,279
+     - 2,996
+     - +390 ps
+     - +390 ps
+     - 0.5 min
+   * - ``thb_meta``
+     - metadata cache
+     - 137,293
+     - 32
+     - 18,412
+     - 8,989
+     - +274 ps
+     - +274 ps
+     - 3.9 min
+   * - ``thb_mif_core``
+     - memory interface core
+     - 306,774
+     - 22
+     - 43,599
+     - 6,180
+     - +316 ps
+     - +316 ps
+     - 12.9 min
+   * - ``thb_l2_slice_err``
+     - error path
+     - 30,950
+     - 1
+     - 4,245
+     - 281
+     - +824 ps
+     - +824 ps
+     - 0.7 min
+   * - ``thb_l2_slice_maint``
+     - maintenance
+     - 40,992
+     - 0
+     - 5,271
+     - 0
+     - +666 ps
+     - +666 ps
+     - 1.2 min
+   * - ``thb_zcomp``
+     - compressor
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+   * - ``thb_zdecomp``
+     - decompressor
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - slice level
+     - own logic and codec path, units as black boxes
+     - 63,851
+     - 72
+     - 8,269
+     - 5,934
+     - -2,410 ps
+     - -2,410 ps
+     - 
+
+The tag pipeline, the compressor and the decompressor had no result when
+the run was stopped, so the slice has no total, and the slice level timed
+them as cells without arcs. The ten units and the slice level add up to
+1,136,751 cells and 276 macros, without the tag pipeline and the
+codec. The memory interface core was first run with ABC's speed
+script, which was stopped after 36 minutes in ABC. With the area script it
+took 12.9 minutes. Every unit that finished meets 2.083 ns on its own,
+the atomics by the least (+203 ps).
+
+The slice level fails 2.083 ns by 2,410 ps after synthesis and after
+floorplan. Its 1,405 failing endpoints fall in the groups below, each named
+by its start and end and given with its worst slack. A start or end that is
+a unit is a port of that unit's timing model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Paths
+     - Worst slack
+   * - ``u_err``
+     - the codec fill path's payload RAMs (``u_zpath.u_zfill...u_payload``)
+     - 528
+     - -2,410 ps
+   * - ``u_err``
+     - ``u_out``
+     - 72
+     - -1,595 ps
+   * - ``u_err``
+     - fill path forward registers (``fwd_data_reg``, ``fwd_row_reg``)
+     - 516
+     - -1,568 ps
+   * - ``u_err``
+     - payload RAM read register
+     - 1
+     - -1,528 ps
+   * - ``u_err``
+     - ``u_err``
+     - 34
+     - -1,482 ps
+   * - ``u_err``
+     - ``u_trk``
+     - 1
+     - -1,325 ps
+   * - ``u_err``
+     - fill path presentation and shadow registers (``pres_*``,
+       ``shadow_*``, ``fwd_half_reg``)
+     - 57
+     - -924 ps
+   * - ``u_amo``
+     - ``u_mif``
+     - 174
+     - -886 ps
+   * - ``u_amo``
+     - ``u_trk``
+     - 1
+     - -374 ps
+   * - ``u_trk``
+     - ``u_maint``
+     - 17
+     - -315 ps
+   * - ``u_amo``
+     - ``u_amo``
+     - 3
+     - -84 ps
+   * - ``u_amo``
+     - ``u_err``
+     - 1
+     - -27 ps
+
+Every one of these paths runs through several units' combinational arcs in
+one cycle. The worst starts at the error path's ``amo_lost_ready``, goes
+through the atomics to ``m_fill_tag``, through the trackers to
+``m_na_entry``, back through the atomics and the output stage to
+``rsp_entry``, through the trackers to ``rsp_desc``, and ends at the read
+address of the fill path's payload RAMs. Each unit's own run gives such an
+arc 60% of the cycle, because its ports carry a fifth of the cycle as input
+and output delay, and a chain of four or five of them cannot fit. Part of
+each arc is an unbuffered load before placement (the trackers' ``m_zwr_slot``
+drives 51 loads in 1,727 ps), but most is logic. The path from
+``u_amo`` to ``u_mif`` runs from ``rd_block`` through the trackers'
+``m_rd_tag`` to the atomics' ``m_amo_addr``, and the one from ``u_trk`` to
+``u_maint`` from ``trk_free_count`` through the admission unit to
+``s_new_addr``. With only six unit models, in an earlier slice-level run,
+the worst path was the fill path's own read address (-233 ps): the block
+queue's read pointer through the issue logic to one gate that drives the
+48 address pins of the payload macros (1,551 ps). None of these paths lies
+in the codec or in ``rtl/common``, so none was changed here. They are
+listed in the known issues.
+
 Full Block
 ----------
 
@@ -136,6 +379,12 @@ with ports and no arcs. The crossbar's synthesis took 32.7 minutes and its
 floorplan step was stopped by the limit. The block therefore has no total
 cell count and no worst slack over every path. The units that did finish
 meet 2.083 ns before placement.
+
+The slice is now synthesized bottom-up (see L2 Slice above), and a run of
+``thb_top`` takes the slice's totals and timing model in place of a flat
+slice run. The slice's own run has not yet covered all its units, and
+neither the full block nor the crossbar's floorplan step has been run again
+since, so the block still has no total.
 
 Units
 -----

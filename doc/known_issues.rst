@@ -203,22 +203,56 @@ Weaknesses and Unmeasured Figures
    * - The slice response port queues finished responses in a 64-deep flop
        FIFO with no assertion that it never fills
      - One item per wait entry bounds it. A RAM FIFO would be smaller.
-   * - The L2 slice has no synthesis result, so the full block has no
-       total cell count and no worst slack over every path. The bottom-up
-       run of ``thb_top`` (``make synth SYNTH_UNITS=thb_top``, limits of 50
-       minutes and 8 GB a unit) stopped the slice at 8 GB after 23 minutes
-       in Yosys
-     - Three full-block attempts have failed on run time or memory: with
-       the hierarchy kept, a 56-minute limit stopped the coarse passes and
-       a 215-minute run was killed by the out-of-memory killer at 16.8 GB;
-       bottom-up, the slice reached the 8 GB limit. Every run shared the
-       23 GB host with test builds. In the bottom-up run the RAS unit
-       (+799 ps), the crossbar (+280 ps after synthesis, its floorplan step
-       stopped at the limit), the L1 (+357 ps, +364 ps after floorplan) and
-       the top-level glue (+1,102 ps, the slice timed as a cell without arcs)
-       meet 2.083 ns before placement. The trackers and the memory interface
-       core have no result of their own either. Synthesizing the slice's
-       units one by one, as the block is, is the next step.
+   * - The full block has no total cell count and no worst slack over every
+       path. The slice's bottom-up run (``make synth
+       SYNTH_UNITS=thb_l2_slice``) is not complete either
+     - The runs are made one at a time on the shared host. Ten of the
+       slice's thirteen units and the slice level have results (1,136,751
+       cells and 276 macros). The tag pipeline, the compressor and the
+       decompressor had none when the run was stopped, so the slice level
+       timed them as cells without arcs. The L1, the RAS unit and the
+       crossbar were not run again for the block, and the crossbar's
+       floorplan step, stopped at the limit in the last block run, has not
+       been repeated
+   * - The slice level fails 2.083 ns by up to 2,410 ps after synthesis and
+       after floorplan, on 1,405 endpoints, through chains of combinational
+       arcs across units in one cycle. The worst runs from the error path's
+       ``amo_lost_ready`` through the atomics (``m_fill_tag``), the trackers
+       (``m_na_entry``), the atomics and the output stage (``rsp_entry``)
+       and the trackers again (``rsp_desc``) to the read address of the
+       codec fill path's payload RAMs. Others end in the output stage
+       (-1,595 ps), the error path (-1,482 ps), the trackers (-1,325 ps),
+       the memory interface core (``u_amo`` to ``u_mif`` through the
+       trackers' ``m_rd_tag``, -886 ps) and the maintenance unit
+       (``trk_free_count`` through admission, -315 ps)
+     - Each unit's run gives an arc from an input to an output 60% of the
+       cycle, and four or five of them are chained here. The groups and
+       the worst path are given in the implementation document (L2 Slice).
+       The fix belongs to the units' owners, by registering the lookups
+       that the atomics, the trackers and the output stage answer for each
+       other in the same cycle
+   * - The codec fill path fails 2.083 ns by 233 ps within the slice level
+       on 96 paths from the read pointer of its block queue
+       (``u_zpath.u_zfill.u_blocks.rd_ptr_reg``) to the read address of its
+       eight payload RAMs (``u_payload``, 48 register-file macros), the
+       worst path of a slice-level run with six unit models
+     - The read slot is chosen from the queue head and the issue logic in
+       the cycle of the read, and one gate then drives 48 macro address
+       pins (1,551 ps). ABC does not see the load of a macro pin, and no net
+       is buffered before placement. Placement buffering would likely
+       recover it, but the L1's practice is to drive every address that
+       fans out to many macros from a flop, so the fill path's read slot
+       should be registered or chosen a cycle early
+   * - The crossbar keeps a full head register of about 600 bits for each
+       of its 32 response cluster queues (19,252 flop bits), and the L1's
+       eight MSHR slot RAMs and eight tag RAMs are flops (9,360 and 7,656
+       bits)
+     - A response head needs only its header bits in flops, because each
+       slice queue pops one cluster queue a cycle, and the payload can be
+       read from the queue RAM after the grant. The L1 arrays are below the
+       4,096-bit macro threshold of the RAM wrappers. The counts are from
+       ``make synth-stat``, and the implementation document gives the
+       account (Cell Accounts)
    * - The tag pipeline (``make synth SYNTH_UNITS=thb_l2_tag`` with
        ``ABC_AREA=1``) misses 2.083 ns by 260 ps after synthesis
      - The run with the default speed script was stopped by the 40-minute

@@ -59,12 +59,14 @@ done
 # Timing models of the units after synthesis and after floorplan
 # =============================================================================
 
-# A unit built bottom-up has written its own models
+# A unit built bottom-up has written its own models, and a model newer
+# than its unit result is kept
 for unit in $units; do
   [ -n "$(parts "$unit")" ] && continue
   base=$work/results/asap7/$unit/base
   for stage in 1_synth 2_1_floorplan; do
     model=$models/${unit}_$stage.lib
+    [ -f "$base/$stage.odb" ] && [ "$model" -nt "$base/$stage.odb" ] && continue
     rm -f "$model"
     [ -f "$base/$stage.odb" ] || continue
     THB_LIBS="$libs" THB_ODB="$base/$stage.odb" THB_SDC="$base/1_synth.sdc" \

@@ -116,12 +116,46 @@ window of a full L2 in which every block read and write misses.
 `make synth` runs the stock OpenROAD flow on ASAP7 (`syn/config.mk`,
 `syn/thb.sdc`) through synthesis and the first floorplan step for each unit
 in `SYNTH_UNITS`, under a time and memory limit per unit, and prints the cell
-count, macro count and worst setup slack at the slow corner of each unit
-before placement. `make synth SYNTH_UNITS=thb_top` runs the full block
-bottom-up: each unit that `thb_top` instantiates once, then the top level
-with the units as black boxes, timed with their models. Its last run gave the
-figures below. The flow, every unit run and the history of the full-block
-runs are given in `doc/implementation.rst`.
+count, macro count, cell and macro area and worst setup slack at the slow
+corner of each unit before placement, with every failing path grouped by
+start and end. `make synth SYNTH_UNITS=thb_l2_slice` runs the L2 slice
+bottom-up: each of its thirteen units once, then the slice's own logic with
+the units as black boxes, timed with their models. `make synth
+SYNTH_UNITS=thb_top` does the same for the full block and takes the slice's
+result. `make synth-stat` counts flop and multiplexer bits per submodule.
+The flow, every unit run and the history of the full-block runs are given in
+`doc/implementation.rst`.
+
+The slice's first bottom-up run (`make synth SYNTH_UNITS=thb_l2_slice`) gave
+the figures below (areas in um² after
+synthesis, one instance of each unit in a slice).
+
+| Unit | Function | Cells | Macros | Cell area | Macro area | Slack after synthesis | Slack after floorplan |
+|------|----------|------:|-------:|----------:|-----------:|----------------------:|----------------------:|
+| `thb_l2_adm` | admission | 3,759 | 0 | 455 | 0 | +679 ps | +679 ps |
+| `thb_l2_tag` | tag pipeline | not run | not run | not run | not run | not run | not run |
+| `thb_l2_trk` | trackers | 273,758 | 0 | 32,848 | 0 | +270 ps | +270 ps |
+| `thb_l2_dq` | data queue | 15,579 | 10 | 2,184 | 2,809 | +828 ps | +828 ps |
+| `thb_l2_slice_amo` | atomics | 117,801 | 0 | 15,026 | 0 | +203 ps | +203 ps |
+| `thb_l2_data` | data array | 121,914 | 128 | 17,032 | 433,533 | +963 ps | +963 ps |
+| `thb_l2_out` | output stage | 24,080 | 11 | 3,279 | 2,996 | +390 ps | +390 ps |
+| `thb_meta` | metadata cache | 137,293 | 32 | 18,412 | 8,989 | +274 ps | +274 ps |
+| `thb_mif_core` | memory interface core | 306,774 | 22 | 43,599 | 6,180 | +316 ps | +316 ps |
+| `thb_l2_slice_err` | error path | 30,950 | 1 | 4,245 | 281 | +824 ps | +824 ps |
+| `thb_l2_slice_maint` | maintenance | 40,992 | 0 | 5,271 | 0 | +666 ps | +666 ps |
+| `thb_zcomp` | compressor | not finished | not finished | not finished | not finished | not finished | not finished |
+| `thb_zdecomp` | decompressor | not run | not run | not run | not run | not run | not run |
+| slice level | own logic and codec path, units as black boxes | 63,851 | 72 | 8,269 | 5,934 | -2,410 ps | -2,410 ps |
+
+The ten units that finished add up, with the slice level, to 1,136,751 cells
+and 276 macros. Each meets 2.083 ns on its own, but the slice level fails by
+up to 2,410 ps, on paths that chain combinational arcs of several units
+(error path, atomics, trackers, output stage) in one cycle. The tag
+pipeline alone misses 2.083 ns by 260 ps with the area script (`make synth
+SYNTH_UNITS=thb_l2_tag ABC_AREA=1`).
+
+The last bottom-up run of the full block (`make synth SYNTH_UNITS=thb_top`,
+before the slice was built bottom-up) gave the figures below.
 
 | Unit | Instances | Cells after synthesis | Macros | Slack after synthesis | Slack after floorplan |
 |------|----------:|----------------------:|-------:|----------------------:|----------------------:|
@@ -131,10 +165,8 @@ runs are given in `doc/implementation.rst`.
 | `thb_l2_slice` | 4 | stopped at 8 GB | stopped | missing | missing |
 | top level, units as black boxes | 1 | 63 | 0 | +1,102 ps | +1,102 ps |
 
-The slice has no synthesis result, so the block has no total count and no
-worst slack over every path. The tag pipeline alone misses 2.083 ns by
-260 ps with the area script (`make synth SYNTH_UNITS=thb_l2_tag
-ABC_AREA=1`). Both are listed in `doc/known_issues.rst`.
+The block therefore has no total cell count and no worst slack over every
+path yet. These items are listed in `doc/known_issues.rst`.
 
 ## Test command
 
