@@ -127,8 +127,8 @@ The flow, every unit run and the history of the full-block runs are given in
 `doc/implementation.rst`.
 
 The slice's first bottom-up run (`make synth SYNTH_UNITS=thb_l2_slice`) gave
-the figures below (areas in um² after
-synthesis, one instance of each unit in a slice).
+the figures below (areas in um² after synthesis, one instance of each unit in
+a slice).
 
 | Unit | Function | Cells | Macros | Cell area | Macro area | Slack after synthesis | Slack after floorplan |
 |------|----------|------:|-------:|----------:|-----------:|----------------------:|----------------------:|
