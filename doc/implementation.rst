@@ -846,9 +846,16 @@ the load more than with the change.
      - 135 s
      - 134 s
      - about 20
+   * - 5
+     - largest first
+     - 87 s
+     - 122 s
+     - about 7
 
 With two jobs the wall time cannot fall below that of the ``thb_top`` pass,
-and the other 26 builds fit beside it on the second job. In CI the change
+and the other 26 builds fit beside it on the second job. Runs 1 and 5 had
+the lightest loads, and their difference (116 s against 87 s) is about the
+time the builds ahead of the ``thb_top`` pass took before. In CI the change
 ends lint sooner only where its last pass waited for a core. The 16.6 and
 18.5 minutes of the rehearsals above are wall times at the lowest priority
 beside the tests, not lint's own work, which is about 2 minutes of CPU time
