@@ -204,13 +204,13 @@ the slice. The synthesis time is that of the flow's synthesis step
      - 1.2 min
    * - ``thb_zcomp``
      - compressor
-     - not finished
-     - not finished
-     - not finished
-     - not finished
-     - not finished
-     - not finished
-     - not finished
+     - 281,223
+     - 0
+     - 36,688
+     - 0
+     - +777 ps
+     - +777 ps
+     - 9.4 min
    * - ``thb_zdecomp``
      - decompressor
      - not run
@@ -230,17 +230,17 @@ the slice. The synthesis time is that of the flow's synthesis step
      - -2,410 ps
      - 
 
-The tag pipeline, the compressor and the decompressor had no result when
-the run was stopped, so the slice has no total, and the slice level timed
-them as cells without arcs. The ten units and the slice level add up to
-1,136,751 cells and 276 macros, without the tag pipeline and the
-codec. The memory interface core was first run with ABC's speed
+The tag pipeline and the decompressor had no result when the run was
+stopped, so the slice has no total, and the slice level timed them as cells
+without arcs. The eleven units and the slice level add up to 1,417,974
+cells and 276 macros, without the tag pipeline and the decompressor. The memory interface core was first run with ABC's speed
 script, which was stopped after 36 minutes in ABC. With the area script it
 took 12.9 minutes. Every unit that finished meets 2.083 ns on its own,
 the atomics by the least (+203 ps).
 
 The slice level fails 2.083 ns by 2,410 ps after synthesis and after
-floorplan. Its 1,405 failing endpoints fall in the groups below, each named
+floorplan, with the same failing paths whether or not the compressor's
+model is linked. Its 1,405 failing endpoints fall in the groups below, each named
 by its start and end and given with its worst slack. A start or end that is
 a unit is a port of that unit's timing model.
 
@@ -728,9 +728,11 @@ the one spent without need. The next block's beats 1 to 3 overwrite the
 result registers no earlier than the cycle in which the output buffer is
 loaded, so only beat 0's quarter (512 data bits and 640 code bits) needs a
 copy, and the packer now reads beats 1 to 3 from the result registers. The
-compressor's counts in the table are from before this change, which takes
-3,456 flop bits and 3,456 multiplexer bits out (38,362 and 124,966 with
-``make synth-stat``), about 2% of its cells. The codec tests (``make test
+compressor's counts in the unit table are from before this change, which
+takes 3,456 flop bits and 3,456 multiplexer bits out (38,362 and 124,966
+with ``make synth-stat``). In the slice's run (L2 Slice above, with the
+slice's ``TAG_WIDTH`` of 1 in place of 8) the compressor has 281,223 cells
+against 294,244 before, and +777 ps of slack after floorplan. The codec tests (``make test
 TESTS="zcomp zdecomp zcodec_rt zcomp_smoke zdecomp_smoke zdecomp_whole"``,
 20 runs) and the proof of mutant row 17, which cuts the final-stage
 registers, pass after it.

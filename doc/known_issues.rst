@@ -206,11 +206,11 @@ Weaknesses and Unmeasured Figures
    * - The full block has no total cell count and no worst slack over every
        path. The slice's bottom-up run (``make synth
        SYNTH_UNITS=thb_l2_slice``) is not complete either
-     - The runs are made one at a time on the shared host. Ten of the
-       slice's thirteen units and the slice level have results (1,136,751
-       cells and 276 macros). The tag pipeline, the compressor and the
-       decompressor had none when the run was stopped, so the slice level
-       timed them as cells without arcs. The L1, the RAS unit and the
+     - The runs are made one at a time on the shared host. Eleven of the
+       slice's thirteen units and the slice level have results (1,417,974
+       cells and 276 macros). The tag pipeline and the decompressor had
+       none when the run was stopped, so the slice level timed them as
+       cells without arcs. The L1, the RAS unit and the
        crossbar were not run again for the block, and the crossbar's
        floorplan step, stopped at the limit in the last block run, has not
        been repeated
@@ -521,9 +521,9 @@ Weaknesses and Unmeasured Figures
        host (9 min 54 s measured with both codec units in it)
      - Unrolled loops over 128 trackers and 64 wait entries, and the
        compressor and decompressor
-   * - The compressor is timed only after synthesis (+743 ps, stock area
-       ABC script), not after floorplan or placement
-     - The floorplan step did not fit in the time available. Its output
+   * - The compressor meets 2.083 ns by 777 ps after synthesis and after
+       floorplan (area script, ``TAG_WIDTH`` 1), but has not been placed
+     - Placement and clock tree synthesis have not been run. Its output
        credits add two output buffers of 2,048 bits each.
    * - The fast clear hold still compares the head request's block with the
        tested block (32-bit equality) in front of the new-request grant
