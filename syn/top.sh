@@ -12,7 +12,7 @@
 # are taken instead. A timing model is written from each unit result. The
 # parent is then synthesized with the units as black boxes and timed with
 # the models, a unit without a result being linked as a port-only cell. The
-# summary counts every unit once per instance and ends with the total row,
+# summary counts every unit once per instance and gives a total row,
 # which the level above reads. Exits non-zero when a figure is missing.
 set -u
 cd "$(dirname "$0")/.."
