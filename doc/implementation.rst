@@ -213,13 +213,13 @@ the slice. The synthesis time is that of the flow's synthesis step
      - 9.4 min
    * - ``thb_zdecomp``
      - decompressor
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 136,506
+     - 0
+     - 17,005
+     - 0
+     - +855 ps
+     - +855 ps
+     - 4.0 min
    * - slice level
      - own logic and codec path, units as black boxes
      - 63,851
@@ -230,10 +230,9 @@ the slice. The synthesis time is that of the flow's synthesis step
      - -2,410 ps
      - 
 
-The tag pipeline and the decompressor had no result when the run was
-stopped, so the slice has no total, and the slice level timed them as cells
-without arcs. The eleven units and the slice level add up to 1,417,974
-cells and 276 macros, without the tag pipeline and the decompressor. The memory interface core was first run with ABC's speed
+The tag pipeline had no result when the run was stopped, so the slice has
+no total, and the slice level timed it as a cell without arcs. The twelve
+other units and the slice level add up to 1,554,480 cells and 276 macros. The memory interface core was first run with ABC's speed
 script, which was stopped after 36 minutes in ABC. With the area script it
 took 12.9 minutes. Every unit that finished meets 2.083 ns on its own,
 the atomics by the least (+203 ps).

@@ -144,11 +144,11 @@ a slice).
 | `thb_l2_slice_err` | error path | 30,950 | 1 | 4,245 | 281 | +824 ps | +824 ps |
 | `thb_l2_slice_maint` | maintenance | 40,992 | 0 | 5,271 | 0 | +666 ps | +666 ps |
 | `thb_zcomp` | compressor | 281,223 | 0 | 36,688 | 0 | +777 ps | +777 ps |
-| `thb_zdecomp` | decompressor | not run | not run | not run | not run | not run | not run |
+| `thb_zdecomp` | decompressor | 136,506 | 0 | 17,005 | 0 | +855 ps | +855 ps |
 | slice level | own logic and codec path, units as black boxes | 63,851 | 72 | 8,269 | 5,934 | -2,410 ps | -2,410 ps |
 
-The eleven units that finished add up, with the slice level, to 1,417,974
-cells and 276 macros, without the tag pipeline and the decompressor. Each meets 2.083 ns on its own, but the slice level fails by
+The twelve units that finished add up, with the slice level, to 1,554,480
+cells and 276 macros, without the tag pipeline. Each meets 2.083 ns on its own, but the slice level fails by
 up to 2,410 ps, on paths that chain combinational arcs of several units
 (error path, atomics, trackers, output stage) in one cycle. The tag
 pipeline alone misses 2.083 ns by 260 ps with the area script (`make synth
