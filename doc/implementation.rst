@@ -238,10 +238,11 @@ took 12.9 minutes. Every unit that finished meets 2.083 ns on its own,
 the atomics by the least (+203 ps).
 
 The slice level fails 2.083 ns by 2,410 ps after synthesis and after
-floorplan, with the same failing paths whether or not the compressor's
-model is linked. Its 1,405 failing endpoints fall in the groups below, each named
-by its start and end and given with its worst slack. A start or end that is
-a unit is a port of that unit's timing model.
+floorplan, with the models of twelve units linked. Its 3,471 failing
+endpoints fall in the groups below, each named by its start and end and
+given with its worst slack. Each endpoint is counted once, under the start
+of its worst path. A start or end that is a unit is a port of that unit's
+timing model.
 
 .. list-table::
    :header-rows: 1
@@ -275,6 +276,10 @@ a unit is a port of that unit's timing model.
      - 1
      - -1,325 ps
    * - ``u_err``
+     - the decompressor's inputs (``u_zpath.u_zfill.u_zdecomp``)
+     - 2,062
+     - -1,126 ps
+   * - ``u_err``
      - fill path presentation and shadow registers (``pres_*``,
        ``shadow_*``, ``fwd_half_reg``)
      - 57
@@ -295,6 +300,10 @@ a unit is a port of that unit's timing model.
      - ``u_amo``
      - 3
      - -84 ps
+   * - the decompressor (``u_zpath.u_zfill.u_zdecomp``)
+     - ``u_out``
+     - 4
+     - -48 ps
    * - ``u_amo``
      - ``u_err``
      - 1
@@ -313,7 +322,10 @@ drives 51 loads in 1,727 ps), but most is logic. The path from
 ``u_amo`` to ``u_mif`` runs from ``rd_block`` through the trackers'
 ``m_rd_tag`` to the atomics' ``m_amo_addr``, and the one from ``u_trk`` to
 ``u_maint`` from ``trk_free_count`` through the admission unit to
-``s_new_addr``. With only six unit models, in an earlier slice-level run,
+``s_new_addr``. The decompressor's output ``m_valid`` leaves it 277 ps
+after the clock, and its paths then pass through the trackers
+(``m_fwd_entry``) and the output stage, so the codec adds little to them.
+With only six unit models, in an earlier slice-level run,
 the worst path was the fill path's own read address (-233 ps): the block
 queue's read pointer through the issue logic to one gate that drives the
 48 address pins of the payload macros (1,551 ps). None of these paths lies

@@ -214,13 +214,14 @@ Weaknesses and Unmeasured Figures
        floorplan step, stopped at the limit in the last block run, has not
        been repeated
    * - The slice level fails 2.083 ns by up to 2,410 ps after synthesis and
-       after floorplan, on 1,405 endpoints, through chains of combinational
+       after floorplan, on 3,471 endpoints, through chains of combinational
        arcs across units in one cycle. The worst runs from the error path's
        ``amo_lost_ready`` through the atomics (``m_fill_tag``), the trackers
        (``m_na_entry``), the atomics and the output stage (``rsp_entry``)
        and the trackers again (``rsp_desc``) to the read address of the
        codec fill path's payload RAMs. Others end in the output stage
        (-1,595 ps), the error path (-1,482 ps), the trackers (-1,325 ps),
+       the decompressor's inputs (-1,126 ps),
        the memory interface core (``u_amo`` to ``u_mif`` through the
        trackers' ``m_rd_tag``, -886 ps) and the maintenance unit
        (``trk_free_count`` through admission, -315 ps)
