@@ -114,13 +114,13 @@ the slice. The synthesis time is that of the flow's synthesis step
      - 0.1 min
    * - ``thb_l2_tag``
      - tag pipeline
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - 71,047
+     - 68
+     - 9,498
+     - 24,237
+     - -286 ps
+     - not finished
+     - 4.6 min
    * - ``thb_l2_trk``
      - trackers
      - 273,758
@@ -230,9 +230,19 @@ the slice. The synthesis time is that of the flow's synthesis step
      - -2,410 ps
      - 
 
-The tag pipeline had no result when the run was stopped, so the slice has
-no total, and the slice level timed it as a cell without arcs. The twelve
-other units and the slice level add up to 1,554,480 cells and 276 macros. The memory interface core was first run with ABC's speed
+The tag pipeline was synthesized last, and its floorplan step had not
+finished when the run was stopped, so the slice level timed it as a cell
+without arcs. The thirteen units and the slice level add up to
+1,625,527 cells and 344 macros after synthesis, the slice's total. Its
+worst slack over every path is not known, because the slice level has not
+been timed with the tag pipeline's model. After synthesis the tag pipeline
+misses 2.083 ns by 286 ps on 501 endpoints, every one of them on a path
+from the D stage's bypass selects (``u_write.d_bypass_reg``,
+``d_state_bypass_reg`` and ``d_tag_bypass_reg``), to ``m_wbb_alloc_addr``
+(-286 ps), ``m_mac_data`` (-216 ps), ``cmd_alloc_info`` (-167 ps), the
+non-allocating read count (-139 ps), ``cmd_trk2`` (-96 ps), the W stage's
+row register (-68 ps, 331 paths) and a few single outputs. The tag
+pipeline is being redesigned, so it is only reported here. The memory interface core was first run with ABC's speed
 script, which was stopped after 36 minutes in ABC. With the area script it
 took 12.9 minutes. Every unit that finished meets 2.083 ns on its own,
 the atomics by the least (+203 ps).

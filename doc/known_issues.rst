@@ -206,10 +206,12 @@ Weaknesses and Unmeasured Figures
    * - The full block has no total cell count and no worst slack over every
        path. The slice's bottom-up run (``make synth
        SYNTH_UNITS=thb_l2_slice``) is not complete either
-     - The runs are made one at a time on the shared host. Twelve of the
-       slice's thirteen units and the slice level have results (1,554,480
-       cells and 276 macros). The tag pipeline had none when the run was
-       stopped, so the slice level timed it as a cell without arcs. The L1, the RAS unit and the
+     - The runs are made one at a time on the shared host. Every unit of
+       the slice and the slice level have results after synthesis
+       (1,625,527 cells and 344 macros a slice), but the tag
+       pipeline's floorplan step had not finished when the run was
+       stopped, so the slice level timed it as a cell without arcs and the
+       slice has no worst slack over every path. The L1, the RAS unit and the
        crossbar were not run again for the block, and the crossbar's
        floorplan step, stopped at the limit in the last block run, has not
        been repeated

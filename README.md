@@ -133,7 +133,7 @@ a slice).
 | Unit | Function | Cells | Macros | Cell area | Macro area | Slack after synthesis | Slack after floorplan |
 |------|----------|------:|-------:|----------:|-----------:|----------------------:|----------------------:|
 | `thb_l2_adm` | admission | 3,759 | 0 | 455 | 0 | +679 ps | +679 ps |
-| `thb_l2_tag` | tag pipeline | not run | not run | not run | not run | not run | not run |
+| `thb_l2_tag` | tag pipeline | 71,047 | 68 | 9,498 | 24,237 | -286 ps | not finished |
 | `thb_l2_trk` | trackers | 273,758 | 0 | 32,848 | 0 | +270 ps | +270 ps |
 | `thb_l2_dq` | data queue | 15,579 | 10 | 2,184 | 2,809 | +828 ps | +828 ps |
 | `thb_l2_slice_amo` | atomics | 117,801 | 0 | 15,026 | 0 | +203 ps | +203 ps |
@@ -147,12 +147,11 @@ a slice).
 | `thb_zdecomp` | decompressor | 136,506 | 0 | 17,005 | 0 | +855 ps | +855 ps |
 | slice level | own logic and codec path, units as black boxes | 63,851 | 72 | 8,269 | 5,934 | -2,410 ps | -2,410 ps |
 
-The twelve units that finished add up, with the slice level, to 1,554,480
-cells and 276 macros, without the tag pipeline. Each meets 2.083 ns on its own, but the slice level fails by
+The thirteen units add up, with the slice level, to 1,625,527 cells and
+344 macros a slice after synthesis. Each meets 2.083 ns on its own, but the slice level fails by
 up to 2,410 ps, on paths that chain combinational arcs of several units
-(error path, atomics, trackers, output stage) in one cycle. The tag
-pipeline alone misses 2.083 ns by 260 ps with the area script (`make synth
-SYNTH_UNITS=thb_l2_tag ABC_AREA=1`).
+(error path, atomics, trackers, output stage) in one cycle, and the tag
+pipeline misses by 286 ps after synthesis with ABC's area script.
 
 The last bottom-up run of the full block (`make synth SYNTH_UNITS=thb_top`,
 before the slice was built bottom-up) gave the figures below.
