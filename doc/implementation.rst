@@ -244,8 +244,8 @@ non-allocating read count (-139 ps), ``cmd_trk2`` (-96 ps), the W stage's
 row register (-68 ps, 331 paths) and a few single outputs. The tag
 pipeline is being redesigned, so it is only reported here. The memory interface core was first run with ABC's speed
 script, which was stopped after 36 minutes in ABC. With the area script it
-took 12.9 minutes. Every unit that finished meets 2.083 ns on its own,
-the atomics by the least (+203 ps).
+took 12.9 minutes. Every unit but the tag pipeline meets 2.083 ns on its
+own, the atomics by the least (+203 ps).
 
 The slice level fails 2.083 ns by 2,410 ps after synthesis and after
 floorplan, with the models of twelve units linked. Its 3,471 failing

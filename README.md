@@ -148,10 +148,11 @@ a slice).
 | slice level | own logic and codec path, units as black boxes | 63,851 | 72 | 8,269 | 5,934 | -2,410 ps | -2,410 ps |
 
 The thirteen units add up, with the slice level, to 1,625,527 cells and
-344 macros a slice after synthesis. Each meets 2.083 ns on its own, but the slice level fails by
-up to 2,410 ps, on paths that chain combinational arcs of several units
-(error path, atomics, trackers, output stage) in one cycle, and the tag
-pipeline misses by 286 ps after synthesis with ABC's area script.
+344 macros a slice after synthesis. Every unit but the tag pipeline meets
+2.083 ns on its own. The tag pipeline misses by 286 ps after synthesis with
+ABC's area script, and the slice level fails by up to 2,410 ps, on paths
+that chain combinational arcs of several units (error path, atomics,
+trackers, output stage) in one cycle.
 
 The last bottom-up run of the full block (`make synth SYNTH_UNITS=thb_top`,
 before the slice was built bottom-up) gave the figures below.
