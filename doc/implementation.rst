@@ -84,7 +84,7 @@ L2 Slice
 The slice's first bottom-up run (``make synth SYNTH_UNITS=thb_l2_slice
 SYNTH_MAX_RSS=10000000 NUM_CORES=4``) was made on a copy of commit
 ``d72e24e``, one unit at a time, on the shared 8-core host with a load
-average of about 20 from other work. The compressor run took the RTL of the
+average between about 7 and 25 from other work. The compressor run took the RTL of the
 final-stage change described under Cell Accounts. The results printed by
 ``syn/report.sh`` and ``syn/top.sh`` are given in the following table, with
 areas in square micrometres after synthesis. Every unit has one instance in
@@ -228,7 +228,7 @@ the slice. The synthesis time is that of the flow's synthesis step
      - 5,934
      - -2,410 ps
      - -2,410 ps
-     - 
+     - 0.9 min
 
 The tag pipeline was synthesized last, and its floorplan step had not
 finished when the run was stopped, so the slice level timed it as a cell
@@ -242,9 +242,11 @@ from the D stage's bypass selects (``u_write.d_bypass_reg``,
 (-286 ps), ``m_mac_data`` (-216 ps), ``cmd_alloc_info`` (-167 ps), the
 non-allocating read count (-139 ps), ``cmd_trk2`` (-96 ps), the W stage's
 row register (-68 ps, 331 paths) and a few single outputs. The tag
-pipeline is being redesigned, so it is only reported here. The memory interface core was first run with ABC's speed
-script, which was stopped after 36 minutes in ABC. With the area script it
-took 12.9 minutes. Every unit but the tag pipeline meets 2.083 ns on its
+pipeline is being redesigned, so it is only reported here.
+
+The memory interface core was first run with ABC's speed script, which was
+stopped after 36 minutes in ABC. With the area script it took 12.9
+minutes. Every unit but the tag pipeline meets 2.083 ns on its
 own, the atomics by the least (+203 ps).
 
 The slice level fails 2.083 ns by 2,410 ps after synthesis and after
