@@ -119,7 +119,7 @@ the slice. The synthesis time is that of the flow's synthesis step
      - 9,498
      - 24,237
      - -286 ps
-     - not finished
+     - -97 ps
      - 4.6 min
    * - ``thb_l2_trk``
      - trackers
@@ -230,19 +230,18 @@ the slice. The synthesis time is that of the flow's synthesis step
      - -2,410 ps
      - 0.9 min
 
-The tag pipeline was synthesized last, and its floorplan step had not
-finished when the run was stopped, so the slice level timed it as a cell
-without arcs. The thirteen units and the slice level add up to
-1,625,527 cells and 344 macros after synthesis, the slice's total. Its
-worst slack over every path is not known, because the slice level has not
-been timed with the tag pipeline's model. After synthesis the tag pipeline
+The thirteen units and the slice level add up to 1,625,527 cells and 344
+macros after synthesis, the slice's total. With every unit's model linked,
+the slice's worst slack over every path is -2,410 ps after synthesis and
+after floorplan, on the slice level. After synthesis the tag pipeline
 misses 2.083 ns by 286 ps on 501 endpoints, every one of them on a path
 from the D stage's bypass selects (``u_write.d_bypass_reg``,
 ``d_state_bypass_reg`` and ``d_tag_bypass_reg``), to ``m_wbb_alloc_addr``
 (-286 ps), ``m_mac_data`` (-216 ps), ``cmd_alloc_info`` (-167 ps), the
 non-allocating read count (-139 ps), ``cmd_trk2`` (-96 ps), the W stage's
-row register (-68 ps, 331 paths) and a few single outputs. The tag
-pipeline is being redesigned, so it is only reported here.
+row register (-68 ps, 331 paths) and a few single outputs. The floorplan
+step's timing repair leaves -97 ps on 89 endpoints with the same starts.
+The tag pipeline is being redesigned, so it is only reported here.
 
 The memory interface core was first run with ABC's speed script, which was
 stopped after 36 minutes in ABC. With the area script it took 12.9
@@ -250,8 +249,8 @@ minutes. Every unit but the tag pipeline meets 2.083 ns on its
 own, the atomics by the least (+203 ps).
 
 The slice level fails 2.083 ns by 2,410 ps after synthesis and after
-floorplan, with the models of twelve units linked. Its 3,471 failing
-endpoints fall in the groups below, each named by its start and end and
+floorplan. With the models of twelve units linked (all but the tag
+pipeline), its 3,471 failing endpoints fall in the groups below, each named by its start and end and
 given with its worst slack. Each endpoint is counted once, under the start
 of its worst path. A start or end that is a unit is a port of that unit's
 timing model.
@@ -320,6 +319,16 @@ timing model.
      - ``u_err``
      - 1
      - -27 ps
+
+With the tag pipeline's model linked as well, 5,104 endpoints fail, with the
+same worst path. The added groups start at the trackers and end at the
+output stage (-1,086 ps), the trackers (-892 ps), the maintenance unit
+(-875 ps), admission (-828 ps), the memory interface core (-822 ps), the
+tag pipeline (-677 ps), the slice's metadata write-back and hold registers
+(-598 ps), the data queue (-506 ps), the error path (-382 ps) and the codec
+path's code queue (-179 ps, 776 paths). Others run from the tag pipeline to
+itself (-908 ps) and to the trackers (-440 ps), and from the maintenance
+unit to the tag pipeline (-227 ps).
 
 Every one of these paths runs through several units' combinational arcs in
 one cycle. The worst starts at the error path's ``amo_lost_ready``, goes

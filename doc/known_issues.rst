@@ -204,19 +204,17 @@ Weaknesses and Unmeasured Figures
        FIFO with no assertion that it never fills
      - One item per wait entry bounds it. A RAM FIFO would be smaller.
    * - The full block has no total cell count and no worst slack over every
-       path. The slice's bottom-up run (``make synth
-       SYNTH_UNITS=thb_l2_slice``) is not complete either
-     - The runs are made one at a time on the shared host. Every unit of
-       the slice and the slice level have results after synthesis
-       (1,625,527 cells and 344 macros a slice), but the tag
-       pipeline's floorplan step had not finished when the run was
-       stopped, so the slice level timed it as a cell without arcs and the
-       slice has no worst slack over every path. The L1, the RAS unit and the
-       crossbar were not run again for the block, and the crossbar's
-       floorplan step, stopped at the limit in the last block run, has not
-       been repeated
+       path
+     - The slice's bottom-up run (``make synth SYNTH_UNITS=thb_l2_slice``)
+       now gives the slice's total (1,625,527 cells and 344 macros) and
+       worst slack (-2,410 ps), and writes its timing model for
+       ``thb_top``. The L1, the RAS unit and the crossbar were not run
+       again for the block, the crossbar's floorplan step, stopped at the
+       limit in the last block run, has not been repeated, and ``make
+       synth SYNTH_UNITS=thb_top`` has not been run with the slice's
+       result. The runs are made one at a time on the shared host
    * - The slice level fails 2.083 ns by up to 2,410 ps after synthesis and
-       after floorplan, on 3,471 endpoints, through chains of combinational
+       after floorplan, on 5,104 endpoints, through chains of combinational
        arcs across units in one cycle. The worst runs from the error path's
        ``amo_lost_ready`` through the atomics (``m_fill_tag``), the trackers
        (``m_na_entry``), the atomics and the output stage (``rsp_entry``)

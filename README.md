@@ -133,7 +133,7 @@ a slice).
 | Unit | Function | Cells | Macros | Cell area | Macro area | Slack after synthesis | Slack after floorplan |
 |------|----------|------:|-------:|----------:|-----------:|----------------------:|----------------------:|
 | `thb_l2_adm` | admission | 3,759 | 0 | 455 | 0 | +679 ps | +679 ps |
-| `thb_l2_tag` | tag pipeline | 71,047 | 68 | 9,498 | 24,237 | -286 ps | not finished |
+| `thb_l2_tag` | tag pipeline | 71,047 | 68 | 9,498 | 24,237 | -286 ps | -97 ps |
 | `thb_l2_trk` | trackers | 273,758 | 0 | 32,848 | 0 | +270 ps | +270 ps |
 | `thb_l2_dq` | data queue | 15,579 | 10 | 2,184 | 2,809 | +828 ps | +828 ps |
 | `thb_l2_slice_amo` | atomics | 117,801 | 0 | 15,026 | 0 | +203 ps | +203 ps |
@@ -152,7 +152,8 @@ The thirteen units add up, with the slice level, to 1,625,527 cells and
 2.083 ns on its own. The tag pipeline misses by 286 ps after synthesis with
 ABC's area script, and the slice level fails by up to 2,410 ps, on paths
 that chain combinational arcs of several units (error path, atomics,
-trackers, output stage) in one cycle.
+trackers, output stage) in one cycle. The slice's worst slack over every
+path is therefore -2,410 ps.
 
 The last bottom-up run of the full block (`make synth SYNTH_UNITS=thb_top`,
 before the slice was built bottom-up) gave the figures below.
