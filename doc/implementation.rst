@@ -414,9 +414,8 @@ meet 2.083 ns before placement.
 
 The slice is now synthesized bottom-up (see L2 Slice above), and a run of
 ``thb_top`` takes the slice's totals and timing model in place of a flat
-slice run. The slice's own run has not yet covered all its units, and
-neither the full block nor the crossbar's floorplan step has been run again
-since, so the block still has no total.
+slice run. Neither the full block nor the crossbar's floorplan step has
+been run again since, so the block still has no total.
 
 Units
 -----
