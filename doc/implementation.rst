@@ -231,7 +231,8 @@ the slice. The synthesis time is that of the flow's synthesis step
      - 0.9 min
 
 The thirteen units and the slice level add up to 1,625,527 cells and 344
-macros after synthesis, the slice's total. With every unit's model linked,
+macros after synthesis (213,811 um² of cells and 484,959 um² of macros),
+the slice's total as ``syn/top.sh`` prints it. With every unit's model linked,
 the slice's worst slack over every path is -2,410 ps after synthesis and
 after floorplan, on the slice level. After synthesis the tag pipeline
 misses 2.083 ns by 286 ps on 501 endpoints, every one of them on a path

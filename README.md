@@ -148,7 +148,8 @@ a slice).
 | slice level | own logic and codec path, units as black boxes | 63,851 | 72 | 8,269 | 5,934 | -2,410 ps | -2,410 ps |
 
 The thirteen units add up, with the slice level, to 1,625,527 cells and
-344 macros a slice after synthesis. Every unit but the tag pipeline meets
+344 macros a slice after synthesis (213,811 um² of cells, 484,959 um² of
+macros). Every unit but the tag pipeline meets
 2.083 ns on its own. The tag pipeline misses by 286 ps after synthesis with
 ABC's area script, and the slice level fails by up to 2,410 ps, on paths
 that chain combinational arcs of several units (error path, atomics,
