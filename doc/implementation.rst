@@ -78,6 +78,282 @@ input of ``thb_top`` feeds a unit port, which is timed against the input delay
 in that unit's own run, so the top level adds the paths between units and
 from units to the outputs.
 
+L2 Slice
+--------
+
+The slice's first bottom-up run (``make synth SYNTH_UNITS=thb_l2_slice
+SYNTH_MAX_RSS=10000000 NUM_CORES=4``) was made on a copy of commit
+``d72e24e``, one unit at a time, on the shared 8-core host with a load
+average between about 7 and 25 from other work. The compressor run took the RTL of the
+final-stage change described under Cell Accounts. The results printed by
+``syn/report.sh`` and ``syn/top.sh`` are given in the following table, with
+areas in square micrometres after synthesis. Every unit has one instance in
+the slice. The synthesis time is that of the flow's synthesis step
+(``1_2_yosys``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Function
+     - Cells
+     - Macros
+     - Cell area
+     - Macro area
+     - Slack after synthesis
+     - Slack after floorplan
+     - Synthesis time
+   * - ``thb_l2_adm``
+     - admission
+     - 3,759
+     - 0
+     - 455
+     - 0
+     - +679 ps
+     - +679 ps
+     - 0.1 min
+   * - ``thb_l2_tag``
+     - tag pipeline
+     - 71,047
+     - 68
+     - 9,498
+     - 24,237
+     - -286 ps
+     - -97 ps
+     - 4.6 min
+   * - ``thb_l2_trk``
+     - trackers
+     - 273,758
+     - 0
+     - 32,848
+     - 0
+     - +270 ps
+     - +270 ps
+     - 9.1 min
+   * - ``thb_l2_dq``
+     - data queue
+     - 15,579
+     - 10
+     - 2,184
+     - 2,809
+     - +828 ps
+     - +828 ps
+     - 0.2 min
+   * - ``thb_l2_slice_amo``
+     - atomics
+     - 117,801
+     - 0
+     - 15,026
+     - 0
+     - +203 ps
+     - +203 ps
+     - 2.4 min
+   * - ``thb_l2_data``
+     - data array
+     - 121,914
+     - 128
+     - 17,032
+     - 433,533
+     - +963 ps
+     - +963 ps
+     - 2.2 min
+   * - ``thb_l2_out``
+     - output stage
+     - 24,080
+     - 11
+     - 3,279
+     - 2,996
+     - +390 ps
+     - +390 ps
+     - 0.5 min
+   * - ``thb_meta``
+     - metadata cache
+     - 137,293
+     - 32
+     - 18,412
+     - 8,989
+     - +274 ps
+     - +274 ps
+     - 3.9 min
+   * - ``thb_mif_core``
+     - memory interface core
+     - 306,774
+     - 22
+     - 43,599
+     - 6,180
+     - +316 ps
+     - +316 ps
+     - 12.9 min
+   * - ``thb_l2_slice_err``
+     - error path
+     - 30,950
+     - 1
+     - 4,245
+     - 281
+     - +824 ps
+     - +824 ps
+     - 0.7 min
+   * - ``thb_l2_slice_maint``
+     - maintenance
+     - 40,992
+     - 0
+     - 5,271
+     - 0
+     - +666 ps
+     - +666 ps
+     - 1.2 min
+   * - ``thb_zcomp``
+     - compressor
+     - 281,223
+     - 0
+     - 36,688
+     - 0
+     - +777 ps
+     - +777 ps
+     - 9.4 min
+   * - ``thb_zdecomp``
+     - decompressor
+     - 136,506
+     - 0
+     - 17,005
+     - 0
+     - +855 ps
+     - +855 ps
+     - 4.0 min
+   * - slice level
+     - own logic and codec path, units as black boxes
+     - 63,851
+     - 72
+     - 8,269
+     - 5,934
+     - -2,410 ps
+     - -2,410 ps
+     - 0.9 min
+
+The thirteen units and the slice level add up to 1,625,527 cells and 344
+macros after synthesis (213,811 um² of cells and 484,959 um² of macros),
+the slice's total as ``syn/top.sh`` prints it. With every unit's model linked,
+the slice's worst slack over every path is -2,410 ps after synthesis and
+after floorplan, on the slice level. After synthesis the tag pipeline
+misses 2.083 ns by 286 ps on 501 endpoints, every one of them on a path
+from the D stage's bypass selects (``u_write.d_bypass_reg``,
+``d_state_bypass_reg`` and ``d_tag_bypass_reg``), to ``m_wbb_alloc_addr``
+(-286 ps), ``m_mac_data`` (-216 ps), ``cmd_alloc_info`` (-167 ps), the
+non-allocating read count (-139 ps), ``cmd_trk2`` (-96 ps), the W stage's
+row register (-68 ps, 331 paths) and a few single outputs. The floorplan
+step's timing repair leaves -97 ps on 89 endpoints with the same starts.
+The tag pipeline is being redesigned, so it is only reported here.
+
+The memory interface core was first run with ABC's speed script, which was
+stopped after 36 minutes in ABC. With the area script it took 12.9
+minutes. Every unit but the tag pipeline meets 2.083 ns on its
+own, the atomics by the least (+203 ps).
+
+The slice level fails 2.083 ns by 2,410 ps after synthesis and after
+floorplan. With the models of twelve units linked (all but the tag
+pipeline), its 3,471 failing endpoints fall in the groups below, each named by its start and end and
+given with its worst slack. Each endpoint is counted once, under the start
+of its worst path. A start or end that is a unit is a port of that unit's
+timing model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Paths
+     - Worst slack
+   * - ``u_err``
+     - the codec fill path's payload RAMs (``u_zpath.u_zfill...u_payload``)
+     - 528
+     - -2,410 ps
+   * - ``u_err``
+     - ``u_out``
+     - 72
+     - -1,595 ps
+   * - ``u_err``
+     - fill path forward registers (``fwd_data_reg``, ``fwd_row_reg``)
+     - 516
+     - -1,568 ps
+   * - ``u_err``
+     - payload RAM read register
+     - 1
+     - -1,528 ps
+   * - ``u_err``
+     - ``u_err``
+     - 34
+     - -1,482 ps
+   * - ``u_err``
+     - ``u_trk``
+     - 1
+     - -1,325 ps
+   * - ``u_err``
+     - the decompressor's inputs (``u_zpath.u_zfill.u_zdecomp``)
+     - 2,062
+     - -1,126 ps
+   * - ``u_err``
+     - fill path presentation and shadow registers (``pres_*``,
+       ``shadow_*``, ``fwd_half_reg``)
+     - 57
+     - -924 ps
+   * - ``u_amo``
+     - ``u_mif``
+     - 174
+     - -886 ps
+   * - ``u_amo``
+     - ``u_trk``
+     - 1
+     - -374 ps
+   * - ``u_trk``
+     - ``u_maint``
+     - 17
+     - -315 ps
+   * - ``u_amo``
+     - ``u_amo``
+     - 3
+     - -84 ps
+   * - the decompressor (``u_zpath.u_zfill.u_zdecomp``)
+     - ``u_out``
+     - 4
+     - -48 ps
+   * - ``u_amo``
+     - ``u_err``
+     - 1
+     - -27 ps
+
+With the tag pipeline's model linked as well, 5,104 endpoints fail, with the
+same worst path. The added groups start at the trackers and end at the
+output stage (-1,086 ps), the trackers (-892 ps), the maintenance unit
+(-875 ps), admission (-828 ps), the memory interface core (-822 ps), the
+tag pipeline (-677 ps), the slice's metadata write-back and hold registers
+(-598 ps), the data queue (-506 ps), the error path (-382 ps) and the codec
+path's code queue (-179 ps, 776 paths). Others run from the tag pipeline to
+itself (-908 ps) and to the trackers (-440 ps), and from the maintenance
+unit to the tag pipeline (-227 ps).
+
+Every one of these paths runs through several units' combinational arcs in
+one cycle. The worst starts at the error path's ``amo_lost_ready``, goes
+through the atomics to ``m_fill_tag``, through the trackers to
+``m_na_entry``, back through the atomics and the output stage to
+``rsp_entry``, through the trackers to ``rsp_desc``, and ends at the read
+address of the fill path's payload RAMs. Each unit's own run gives such an
+arc 60% of the cycle, because its ports carry a fifth of the cycle as input
+and output delay, and a chain of four or five of them cannot fit. Part of
+each arc is an unbuffered load before placement (the trackers' ``m_zwr_slot``
+drives 51 loads in 1,727 ps), but most is logic. The path from
+``u_amo`` to ``u_mif`` runs from ``rd_block`` through the trackers'
+``m_rd_tag`` to the atomics' ``m_amo_addr``, and the one from ``u_trk`` to
+``u_maint`` from ``trk_free_count`` through the admission unit to
+``s_new_addr``. The decompressor's output ``m_valid`` leaves it 277 ps
+after the clock, and its paths then pass through the trackers
+(``m_fwd_entry``) and the output stage, so the codec adds little to them.
+With only six unit models, in an earlier slice-level run,
+the worst path was the fill path's own read address (-233 ps): the block
+queue's read pointer through the issue logic to one gate that drives the
+48 address pins of the payload macros (1,551 ps). None of these paths lies
+in the codec or in ``rtl/common``, so none was changed here. They are
+listed in the known issues.
+
 Full Block
 ----------
 
@@ -136,6 +412,11 @@ with ports and no arcs. The crossbar's synthesis took 32.7 minutes and its
 floorplan step was stopped by the limit. The block therefore has no total
 cell count and no worst slack over every path. The units that did finish
 meet 2.083 ns before placement.
+
+The slice is now synthesized bottom-up (see L2 Slice above), and a run of
+``thb_top`` takes the slice's totals and timing model in place of a flat
+slice run. Neither the full block nor the crossbar's floorplan step has
+been run again since, so the block still has no total.
 
 Units
 -----
@@ -478,9 +759,15 @@ selects are most of the top level's multiplexers. The final-stage copy is
 the one spent without need. The next block's beats 1 to 3 overwrite the
 result registers no earlier than the cycle in which the output buffer is
 loaded, so only beat 0's quarter (512 data bits and 640 code bits) needs a
-copy. That would save 3,456 flops and their load multiplexers, about 2% of the
-cells. It has not been made, because the proof of mutant row 17
-cuts the final-stage registers by name and would have to change with them.
+copy, and the packer now reads beats 1 to 3 from the result registers. The
+compressor's counts in the unit table are from before this change, which
+takes 3,456 flop bits and 3,456 multiplexer bits out (38,362 and 124,966
+with ``make synth-stat``). In the slice's run (L2 Slice above, with the
+slice's ``TAG_WIDTH`` of 1 in place of 8) the compressor has 281,223 cells
+against 294,244 before, and +777 ps of slack after floorplan. The codec tests (``make test
+TESTS="zcomp zdecomp zcodec_rt zcomp_smoke zdecomp_smoke zdecomp_whole"``,
+20 runs) and the proof of mutant row 17, which cuts the final-stage
+registers, pass after it.
 The rest of the compressor is the plane fit: ten regions of differences,
 classes and records over two lanes, and the packer's choice of payload
 among the encodings. These follow from the format and are not spare.
@@ -593,9 +880,16 @@ the load more than with the change.
      - 135 s
      - 134 s
      - about 20
+   * - 5
+     - largest first
+     - 87 s
+     - 122 s
+     - about 7
 
 With two jobs the wall time cannot fall below that of the ``thb_top`` pass,
-and the other 26 builds fit beside it on the second job. In CI the change
+and the other 26 builds fit beside it on the second job. Runs 1 and 5 had
+the lightest loads, and their difference (116 s against 87 s) is about the
+time the builds ahead of the ``thb_top`` pass took before. In CI the change
 ends lint sooner only where its last pass waited for a core. The 16.6 and
 18.5 minutes of the rehearsals above are wall times at the lowest priority
 beside the tests, not lint's own work, which is about 2 minutes of CPU time
