@@ -68,6 +68,11 @@ fast_flags="$opt -DTHB_FAST_PATH"
 # Verilate
 # ===========================================================================
 
+# Large functions are split into pieces of at most 2,000 statements
+# (BUILD_SPLIT overrides it). Unsplit, one evaluation function of the
+# crossbar's queue checks took 5 GB to compile at -O1, and two such compiles
+# beside the other builds of make test ran the host out of memory.
+#
 # Output grouping is off, because a group that holds one changed file is
 # compiled again as a whole. The top-level testbench keeps its tasks out of
 # line (no_inline_task), and Verilator reports each of them as IMPURE because
@@ -77,7 +82,7 @@ fast_flags="$opt -DTHB_FAST_PATH"
 # ordering of clocked logic does not see into such calls.
 verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-IMPURE --x-assign unique --x-initial unique \
   +incdir+rtl -f "$dir/test.f" --top-module "tb_$name" -Mdir "$obj" \
-  --output-groups 0 --verilate-jobs "$jobs" ${BUILD_SPLIT:-} || exit 1
+  --output-groups 0 --verilate-jobs "$jobs" ${BUILD_SPLIT:---output-split-cfuncs 2000} || exit 1
 
 # ===========================================================================
 # Compile
