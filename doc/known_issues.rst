@@ -901,8 +901,15 @@ Weaknesses and Unmeasured Figures
      - The slice build elaborates ``SLICE_ID`` 0. The parameter sets only
        constants in the tag decide stage, the surface table and the
        maintenance engine, and Verilator and slang lint the whole top level.
-   * - ``.ci/run`` takes longer than 90 minutes on two cores
-     - A fresh clone of commit ``b5dc93e`` under ``taskset -c 0,1``, on a
+   * - The two-core time of ``.ci/run`` is estimated, not measured, on
+       this block
+     - The last eight-core rehearsal used 8,860 s of CPU time, about
+       74 minutes on two fully used cores, below the 90-minute aim, after
+       the builds began splitting large functions (the crossbar build fell
+       from 349 s to under a minute). No run under ``taskset -c 0,1`` was
+       made on this block, and a two-core run does not use both cores fully
+       while the top-level build waits for its largest files. Earlier, a
+       fresh clone of commit ``b5dc93e`` under ``taskset -c 0,1``, on a
        host whose other six cores ran builds and simulations and whose
        memory was nearly full, passed in 125.7 minutes (``test`` 86.8,
        ``lint`` 78.1 beside the tests, ``elab`` 10.2 and ``mutants``

@@ -206,15 +206,13 @@ with rumur outside CI, and `make errors-full` the long error-injection run.
 
 `.ci/run` must finish within 90 minutes on two cores. The last rehearsal,
 on a fresh clone of this block on the eight-core host with an empty home
-folder, took 34.1 minutes and ended with `242 passed, 0 failed`: `test`
-20.5 minutes, `lint` 18.5 and `elab` 1.6 minutes beside the tests,
-`mutants` 9.9 minutes for 52 rows and `mutant-proofs` 3.6 minutes. Its CPU
-time, 13,100 s, shared by two cores gives about 109 minutes, above the
-90-minute aim. An earlier
-block, `b5dc93e`, passed in 125.7 minutes on two cores of a heavily loaded
-host. The history and the pieces of each figure are in
-`doc/implementation.rst`, and the two-core gap is listed in
-`doc/known_issues.rst`.
+folder, took 23.2 minutes and ended with `268 passed, 0 failed` and nine
+known failing runs: `test` 11.9 minutes, `lint` 12.5 and `elab` 1.1 minutes
+beside the tests, `mutants` 6.1 minutes for 52 rows, `mutant-proofs` 2.3
+minutes and `formal` 1.2 minutes. Its CPU time, 8,860 s, shared by two cores
+gives about 74 minutes; the two-core time itself was not measured on this
+block. The history and the pieces of each figure are in
+`doc/implementation.rst`.
 
 ## Layout
 
