@@ -1721,7 +1721,9 @@ undecided proof fails. A proof listed as ``formal NAME`` in
 
 Order, loss and duplication are proved with two tagged words. The harness
 picks two distinct arbitrary words, lets each enter at most once and the
-first before the second, and counts the words ahead of each. It asserts that
+first before the second, and counts the words ahead of each with one
+``thb_formal_tag`` instance a word (``dv/common``), shared by the FIFO and
+crossbar queue harnesses. It asserts that
 a tagged word is the head exactly when the words ahead of it have left, and
 that a word equal to a tagged one leaves only from that position, so a lost,
 duplicated or reordered word fails.

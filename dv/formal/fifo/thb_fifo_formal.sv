@@ -66,59 +66,65 @@ module thb_fifo_formal #(
   // Words first and second are arbitrary but distinct. Each enters at most
   // once, first before second, so every copy seen at the output is the one
   // pushed. The position counts the words ahead of a tagged word.
-  localparam [1:0] TAG_OUT = 2'd0;
-  localparam [1:0] TAG_IN = 2'd1;
-  localparam [1:0] TAG_GONE = 2'd2;
-
   (* anyconst *) reg [WIDTH-1:0] first_word;
   (* anyconst *) reg [WIDTH-1:0] second_word;
 
   reg started_reg = 1'b0;
   reg [COUNT_W-1:0] occupancy_reg;
-  reg [1:0] first_state_reg;
-  reg [1:0] second_state_reg;
-  reg [COUNT_W-1:0] first_ahead_reg;
-  reg [COUNT_W-1:0] second_ahead_reg;
+  wire first_out;
+  wire first_in;
+  wire first_gone;
+  wire first_at_head;
+  wire [COUNT_W-1:0] first_ahead;
+  wire second_out;
+  wire second_in;
+  wire second_gone;
+  wire second_at_head;
+  wire [COUNT_W-1:0] second_ahead;
 
   wire push = s_valid && s_ready;
   wire pop = m_valid && m_ready;
   wire push_first = push && (s_data == first_word);
   wire push_second = push && (s_data == second_word);
-  wire first_at_head = (first_state_reg == TAG_IN) && (first_ahead_reg == {COUNT_W{1'b0}});
-  wire second_at_head = (second_state_reg == TAG_IN) && (second_ahead_reg == {COUNT_W{1'b0}});
 
   always @(posedge clk) begin
     started_reg <= 1'b1;
     if (!rst_n) begin
-      occupancy_reg    <= {COUNT_W{1'b0}};
-      first_state_reg  <= TAG_OUT;
-      second_state_reg <= TAG_OUT;
-      first_ahead_reg  <= {COUNT_W{1'b0}};
-      second_ahead_reg <= {COUNT_W{1'b0}};
+      occupancy_reg <= {COUNT_W{1'b0}};
     end else begin
       occupancy_reg <= occupancy_reg + push - pop;
-
-      // First word
-      if (push_first) begin
-        first_state_reg <= TAG_IN;
-        first_ahead_reg <= occupancy_reg - pop;
-      end else if (pop && first_at_head) begin
-        first_state_reg <= TAG_GONE;
-      end else if (pop && (first_state_reg == TAG_IN)) begin
-        first_ahead_reg <= first_ahead_reg - 1'b1;
-      end
-
-      // Second word
-      if (push_second) begin
-        second_state_reg <= TAG_IN;
-        second_ahead_reg <= occupancy_reg - pop;
-      end else if (pop && second_at_head) begin
-        second_state_reg <= TAG_GONE;
-      end else if (pop && (second_state_reg == TAG_IN)) begin
-        second_ahead_reg <= second_ahead_reg - 1'b1;
-      end
     end
   end
+
+  thb_formal_tag #(
+      .COUNT_W(COUNT_W)
+  ) u_first_tag (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push_tag (push_first),
+      .pop      (pop),
+      .occupancy(occupancy_reg),
+      .is_out   (first_out),
+      .is_in    (first_in),
+      .is_gone  (first_gone),
+      .at_head  (first_at_head),
+      .ahead_reg(first_ahead)
+  );
+
+  thb_formal_tag #(
+      .COUNT_W(COUNT_W)
+  ) u_second_tag (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push_tag (push_second),
+      .pop      (pop),
+      .occupancy(occupancy_reg),
+      .is_out   (second_out),
+      .is_in    (second_in),
+      .is_gone  (second_gone),
+      .at_head  (second_at_head),
+      .ahead_reg(second_ahead)
+  );
 
   // ===========================================================================
   // Source and sink
@@ -130,10 +136,10 @@ module thb_fifo_formal #(
     end
     assume (first_word != second_word);
     if (rst_n && push_first) begin
-      assume (first_state_reg == TAG_OUT);
+      assume (first_out);
     end
     if (rst_n && push_second) begin
-      assume ((second_state_reg == TAG_OUT) && (first_state_reg != TAG_OUT));
+      assume ((second_out) && (!first_out));
     end
   end
 
@@ -158,8 +164,7 @@ module thb_fifo_formal #(
       a_first_once : assert (!(pop && (m_data == first_word)) || first_at_head);
       a_second_once : assert (!(pop && (m_data == second_word)) || second_at_head);
       a_order :
-      assert ((second_state_reg == TAG_OUT) || (first_state_reg == TAG_GONE) ||
-                        ((first_state_reg == TAG_IN) && (first_ahead_reg < second_ahead_reg)));
+      assert ((second_out) || (first_gone) || ((first_in) && (first_ahead < second_ahead)));
     end
   end
 

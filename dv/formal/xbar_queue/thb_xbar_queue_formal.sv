@@ -127,18 +127,20 @@ module thb_xbar_queue_formal #(
 
   // The queue and both words are arbitrary. Each word enters that queue at
   // most once, first before second.
-  localparam [1:0] TAG_OUT = 2'd0;
-  localparam [1:0] TAG_IN = 2'd1;
-  localparam [1:0] TAG_GONE = 2'd2;
-
   (* anyconst *) reg [QUEUE_W-1:0] tag_queue;
   (* anyconst *) reg [WIDTH-1:0] first_word;
   (* anyconst *) reg [WIDTH-1:0] second_word;
 
-  reg [1:0] first_state_reg;
-  reg [1:0] second_state_reg;
-  reg [OCC_W-1:0] first_ahead_reg;
-  reg [OCC_W-1:0] second_ahead_reg;
+  wire first_out;
+  wire first_in;
+  wire first_gone;
+  wire first_at_head;
+  wire [OCC_W-1:0] first_ahead;
+  wire second_out;
+  wire second_in;
+  wire second_gone;
+  wire second_at_head;
+  wire [OCC_W-1:0] second_ahead;
 
   wire [OCC_W-1:0] tag_occupancy = occupancy_reg[tag_queue*OCC_W+:OCC_W];
   wire [WIDTH-1:0] tag_head = head_data[tag_queue*WIDTH+:WIDTH];
@@ -148,37 +150,36 @@ module thb_xbar_queue_formal #(
   wire tag_push = s_valid && (s_queue == tag_queue);
   wire push_first = tag_push && (s_data == first_word);
   wire push_second = tag_push && (s_data == second_word);
-  wire first_at_head = (first_state_reg == TAG_IN) && (first_ahead_reg == {OCC_W{1'b0}});
-  wire second_at_head = (second_state_reg == TAG_IN) && (second_ahead_reg == {OCC_W{1'b0}});
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      first_state_reg  <= TAG_OUT;
-      second_state_reg <= TAG_OUT;
-      first_ahead_reg  <= {OCC_W{1'b0}};
-      second_ahead_reg <= {OCC_W{1'b0}};
-    end else begin
-      // First word
-      if (push_first) begin
-        first_state_reg <= TAG_IN;
-        first_ahead_reg <= tag_occupancy - tag_pop;
-      end else if (tag_pop && first_at_head) begin
-        first_state_reg <= TAG_GONE;
-      end else if (tag_pop && (first_state_reg == TAG_IN)) begin
-        first_ahead_reg <= first_ahead_reg - 1'b1;
-      end
+  thb_formal_tag #(
+      .COUNT_W(OCC_W)
+  ) u_first_tag (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push_tag (push_first),
+      .pop      (tag_pop),
+      .occupancy(tag_occupancy),
+      .is_out   (first_out),
+      .is_in    (first_in),
+      .is_gone  (first_gone),
+      .at_head  (first_at_head),
+      .ahead_reg(first_ahead)
+  );
 
-      // Second word
-      if (push_second) begin
-        second_state_reg <= TAG_IN;
-        second_ahead_reg <= tag_occupancy - tag_pop;
-      end else if (tag_pop && second_at_head) begin
-        second_state_reg <= TAG_GONE;
-      end else if (tag_pop && (second_state_reg == TAG_IN)) begin
-        second_ahead_reg <= second_ahead_reg - 1'b1;
-      end
-    end
-  end
+  thb_formal_tag #(
+      .COUNT_W(OCC_W)
+  ) u_second_tag (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push_tag (push_second),
+      .pop      (tag_pop),
+      .occupancy(tag_occupancy),
+      .is_out   (second_out),
+      .is_in    (second_in),
+      .is_gone  (second_gone),
+      .at_head  (second_at_head),
+      .ahead_reg(second_ahead)
+  );
 
   // ===========================================================================
   // Senders and receivers
@@ -205,10 +206,10 @@ module thb_xbar_queue_formal #(
         assume (s_data[LAST_BIT]);
       end
       if (push_first) begin
-        assume (first_state_reg == TAG_OUT);
+        assume (first_out);
       end
       if (push_second) begin
-        assume ((second_state_reg == TAG_OUT) && (first_state_reg != TAG_OUT));
+        assume ((second_out) && (!first_out));
       end
     end
   end
@@ -235,8 +236,7 @@ module thb_xbar_queue_formal #(
       a_first_once : assert (!(tag_pop && (tag_head == first_word)) || first_at_head);
       a_second_once : assert (!(tag_pop && (tag_head == second_word)) || second_at_head);
       a_order :
-      assert ((second_state_reg == TAG_OUT) || (first_state_reg == TAG_GONE) ||
-                        ((first_state_reg == TAG_IN) && (first_ahead_reg < second_ahead_reg)));
+      assert ((second_out) || (first_gone) || ((first_in) && (first_ahead < second_ahead)));
     end
   end
 

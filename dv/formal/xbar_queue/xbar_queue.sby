@@ -11,7 +11,7 @@ abc pdr
 
 [script]
 read_verilog thb_secded_enc.v thb_secded_dec.v thb_prio_enc.v thb_rr_arb.v thb_ram_1r1w.v thb_xbar_shared_queue.v
-read -formal thb_xbar_queue_formal.sv
+read -formal thb_formal_tag.sv thb_xbar_queue_formal.sv
 chparam -set ONE_POP 1 -set HOLD 0 -set FREE_W 0 thb_xbar_queue_formal
 prep -top thb_xbar_queue_formal
 
@@ -25,3 +25,4 @@ rtl/common/thb_rr_arb.v
 rtl/common/thb_ram_1r1w.v
 rtl/xbar/thb_xbar_shared_queue.v
 dv/formal/xbar_queue/thb_xbar_queue_formal.sv
+dv/common/thb_formal_tag.sv
