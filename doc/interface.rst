@@ -348,7 +348,9 @@ A write of ``n`` chunks (1 for sector and chunk, 2 for line, 4 for block)
 sends ``n`` beats in address order, the last with ``s_zb_wlast``. A sector
 write carries its bytes in the half of the beat given by ``A[5]`` and must
 not enable the other half. The write beats of requests are sent in request
-order. They may be sent before, with or after their request.
+order. They may be sent before, with or after their request. A back end
+must not wait for ``s_zb_wready`` before it raises ``s_zb_valid`` for the
+write, because the block may hold a write's beats until its request is taken.
 
 A read returns ``n`` beats, each with its chunk index, in any order; the
 last one sent carries ``s_zb_rsp_last``. A sector read returns one beat
@@ -675,7 +677,8 @@ managed block obey Section 5 exactly as for any other agent-coherent data.
 A surface base must be aligned to 64 KB and its metadata base to 256
 bytes. For block index ``g = (A - base) >> 8`` the slice-local index is
 ``j = g >> 2``, and the block's code is nibble ``j mod 128`` of the 64-byte
-metadata line at ``meta_base + (j >> 7) * 256 + slice * 64``. The codes, the
+metadata line at ``meta_base + (j >> 7) * 256 + slice * 64``. An
+even-numbered nibble is the low half of its byte. The codes, the
 stored layouts of every mode and the compressor's choice of mode are given
 in the depth codec specification. A memory image that holds a surface
 written through the block therefore holds, for every block, its code in the
@@ -708,15 +711,17 @@ set.
      - Effect
    * - 1
      - Flush range
-     - Dirty lines with any byte in ``[start, end)`` are written back and
-       every line in the range is invalidated
+     - Dirty lines with any byte in ``[start, end)`` and every dirty
+       metadata line are written back, and every line in the range is
+       invalidated. Metadata lines stay in the metadata cache.
    * - 2
      - Invalidate range
      - Lines in the range are dropped without write-back
    * - 3
      - Flush all
      - Every dirty line and every dirty metadata line is written back and
-       the whole cache is invalidated
+       every line of the L2 is invalidated. Metadata lines stay in the
+       metadata cache.
    * - 4
      - Invalidate all
      - The whole cache is dropped, including dirty data and metadata
@@ -726,8 +731,12 @@ set.
        reads as the surface's clear value
    * - 6
      - Decompress in place
-     - Every block of the range that is stored compressed is rewritten in
-       memory raw, with its code set to RAW
+     - Every block of the range whose code is not RAW, CLEAR included, is
+       rewritten in memory raw, with its code set to RAW
+
+A flush leaves clean metadata lines in the metadata cache. Software that
+changes metadata in memory itself must run an invalidate all after the flush
+and before the change, because the cached codes would otherwise be used.
 
 A range is given by ``MAINT_START`` and ``MAINT_END`` at line granularity.
 Commands are applied by walking the cache, not the address range, so their
@@ -811,7 +820,9 @@ or reaches the requester as an error response and is logged.
      - uncorrected
    * - ``SLVERR`` or ``DECERR`` after the programmed retries, on a write
      - Every later read of the line gets an error response (quarantine); for
-       a managed block, of the whole 256-byte block
+       a managed block, of the whole 256-byte block. For a metadata line, a
+       read of one of its blocks may return the block's data or complete with
+       an error.
      - uncorrected
    * - ``SLVERR``, ``DECERR`` or ``RPOISON`` on an AXI5 atomic
      - The atomic gets an error response at once, without a retry
@@ -821,7 +832,9 @@ or reaches the requester as an error response and is logged.
        its line is quarantined as after a write that failed.
      - uncorrected
    * - Memory timeout
-     - Every request waiting on the transaction gets an error response
+     - Every request waiting on the transaction gets an error response. A
+       write that times out is quarantined as a write that failed after its
+       retries.
      - uncorrected
    * - Decompressor consistency failure
      - Every read of the block gets an error response until it is rewritten
@@ -963,7 +976,8 @@ completes with an error and changes nothing.
 Reset and Initialization
 ========================
 
-A reset discards everything in the block: dirty lines, dirty metadata,
+A single rising edge of ``clk`` with ``rst_n`` low is a full reset. A reset
+discards everything in the block: dirty lines, dirty metadata,
 queued writes and transactions in flight. The memory is expected to be reset
 with the block, or at least to discard the block's outstanding transactions.
 Surface data and metadata written by the block since the last completed flush
@@ -987,7 +1001,8 @@ Registers
 
 All registers are 32 bits. Reserved bits read zero and ignore writes. An
 access to an address not listed completes with ``PSLVERR`` and has no
-effect. RO registers ignore writes. W1C bits are cleared by writing one.
+effect. RO registers ignore writes. WO registers (``ERRQ_POP``,
+``QUAR_CLEAR``) read zero. W1C bits are cleared by writing one.
 
 Identification and Control
 --------------------------
@@ -1271,9 +1286,10 @@ Quarantine
 ----------
 
 Each slice has a quarantine table of 16 entries. An entry holds a line
-address (a write that failed after its retries or an AXI5 atomic that timed
-out, or the whole block of a managed block) or a set (an L2 tag double-bit error). A miss that matches an
-entry completes with an error and reads no memory. When a slice's table
+address (a write that failed after its retries or timed out, or an AXI5
+atomic that timed out, or the whole block of a managed block) or a set (an
+L2 tag double-bit error). A miss that matches an entry completes with an
+error and reads no memory. When a slice's table
 overflows, the whole slice is quarantined and every miss to it completes
 with an error until software clears the table.
 
@@ -1301,7 +1317,8 @@ with an error until software clears the table.
      - RO
      - 0
      - entry ``i``: bits 31:7 address bits 31:7, bit 1 whole block, bit 0 set
-       entry (the address then names the set)
+       entry (the address then names the set). A whole-block entry holds the
+       address of the line whose write failed.
    * - +0x84 + 8 * i
      - ``QUAR_ENTRY_HI``
      - RO

@@ -16,8 +16,11 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # Ports
 # =============================================================================
 
-# Units talk to each other flop to flop, so a fifth of the cycle is left for
-# the wire and logic on the far side of each port.
+# The port delays assume that the wire and logic beyond each port take at
+# most a fifth of the cycle, which leaves 60% of it for a path from an input
+# through the unit to an output. A path that chains such arcs through several
+# units in one cycle, as in the L2 slice, breaks that assumption and is timed
+# only in the run of the level that holds the units.
 set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports clk]]
 
 set_input_delay  [expr {$clock_period * $io_fraction}] -clock clk $data_inputs

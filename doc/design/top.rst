@@ -46,10 +46,8 @@ surface entries and maintenance commands to the four slices and takes one
 handshake pair per slice. The error events enter the RAS unit with the
 slices at indices 0 to 3 and the clusters at indices 4 to 11. ``STATUS``
 ``INIT_DONE`` reads the registered AND of the twelve ``init_done`` outputs.
-
-The slices do not yet export their quarantine tables. The quarantine inputs
-of the RAS unit are tied to zero and its clear outputs are left unconnected,
-so every quarantine register reads zero and ``STATUS`` bits 7:4 stay clear.
+Each slice drives its quarantine table into the RAS unit and takes the unit's
+quarantine clear.
 
 Initialization Gate
 ===================
@@ -93,28 +91,14 @@ memory interface and the RAS unit. The common checkers come with
 Measured Figures
 ================
 
-The figures below were printed by the ``targets`` run of the top-level test
-(``top.targets``), seed 1, with ``+verilator+rand+reset+2``. The L1 hit
-is timed from acceptance to the response, and the L2 hit from acceptance at
-a cluster that never held the line to its response. The bandwidth run
-streams 1 MB of 64-byte loads from all eight clusters over lines already in
-the L2 and spread across the four slices, after a warm pass.
-
-.. list-table:: Figures at the cluster ports
-   :header-rows: 1
-
-   * - Figure
-     - Target
-     - Measured
-   * - L1 hit latency
-     - at most 8 cycles
-     - 6 cycles
-   * - Unloaded L2 hit latency
-     - at most 36 cycles
-     - 27 cycles
-   * - Aggregate L2 hit bandwidth
-     - at least 230.4 bytes a cycle (90% of 256)
-     - 245.1 bytes a cycle (1,048,576 bytes in 4,279 cycles)
+The L1 hit latency, the unloaded L2 hit latency and the aggregate L2 hit
+bandwidth at the cluster ports are measured by the ``targets`` run of the
+top-level test (``top.targets``). Their targets and measured values are
+given in the README, section Measured results. The L1 hit is timed from
+acceptance to the response, and the L2 hit from acceptance at a cluster that
+never held the line to its response. The bandwidth run streams 1 MB of
+64-byte loads from all eight clusters over lines already in the L2 and
+spread across the four slices, after a warm pass.
 
 Each cluster's L1 pipeline spends four issue slots on a streamed line (two
 loads and two install operations), so the L1s and the slices both top out
