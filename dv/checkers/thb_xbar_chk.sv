@@ -312,12 +312,16 @@ module thb_xbar_chk #(
   // Credits
   // ---------------------------------------------------------------------------
 
-  // Each credit returns exactly one cycle after its entry leaves the queue
+  // Each credit returns exactly one cycle after its entry leaves the queue.
+  // The cycle after reset looks back at a cycle sampled in reset, so no
+  // credit may return in it.
   a_rsp_credit_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) m_rsp_credit == $past(rsp_match));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rsp_credit == ($past(rst_n) ? $past(rsp_match) : '0));
 
   a_ack_credit_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) m_ack_credit == $past(ack_match));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ack_credit == ($past(rst_n) ? $past(ack_match) : '0));
 
   a_wd_credit_timing :
   assert property (@(posedge clk) disable iff (!rst_n || damaged) $past(rst_n) |-> (m_wd_credit == wd_left));

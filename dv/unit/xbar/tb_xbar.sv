@@ -1187,6 +1187,20 @@ module tb_xbar;
     $display("LATENCY loaded response: mean %0.2f cycles over %0d beats",
              real'(rsp_lat_sum) / real'(rsp_lat_count), rsp_lat_count);
 
+    // One-cycle resets at random points of random traffic, each followed by
+    // checked traffic
+    for (int r = 0; r < 4; r++) begin
+      random_phase($sformatf("before one-cycle reset %0d", r), 0);
+      wait_cycles(200 + $urandom_range(1800));
+      reset_cycles = 1;
+      first_access = 1'b1;
+      wait (rst_n === 1'b0);
+      wait (rst_n === 1'b1);
+      $display("RESET of one cycle in mid-traffic done at cycle %0d", cycle);
+    end
+    random_phase("after one-cycle resets", 2000);
+    drain("one-cycle resets");
+
     // Response throughput: every slice offers a beat every cycle
     set_knobs(100, 100, 100);
     whole_packets = 1'b1;
