@@ -680,9 +680,13 @@ Weaknesses and Unmeasured Figures
        only, not in the slice test
      - The slice test has no failing managed write-back and fills at most
        three entries
-   * - The slice's data array checks whole halves, so a never-written word
-       beside a valid sector can log a spurious data error event
-     - No client sees an error from it
+   * - A corrected or uncorrectable word in a clean sector of a half read
+       for an eviction is not logged
+     - The eviction carries the dirty sectors of its victim but not the
+       valid ones, and a sector that was never written fails its check, so
+       only dirty sectors are logged. The word is not written back. A valid
+       mask in the eviction fields of the data macro would restore the
+       record.
    * - ``thb_l2_slice.v`` is still 1,624 lines long after the code, compression,
        quarantine and error event units moved to ``thb_l2_slice_zpath`` and
        ``thb_l2_slice_err``

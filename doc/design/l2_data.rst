@@ -154,14 +154,10 @@ The ports are listed below. ``DEST_W`` is a parameter (default 16).
      - out
      - 1
      - From the command
-   * - ``m_rd_single``
+   * - ``m_rd_word_single``
      - out
-     - 1
-     - At least one word was corrected
-   * - ``m_rd_double``
-     - out
-     - 1
-     - At least one word is uncorrectable, data not usable
+     - 8
+     - Corrected words, bit ``w`` for word ``w``
    * - ``m_rd_word_double``
      - out
      - 8
@@ -290,9 +286,9 @@ Errors
 Single-bit errors
 -----------------
 
-A word with a single-bit error is corrected in the returned beat, and
-``m_rd_single`` is high. In the data-out cycle the corrected words are
-written back to the row, which takes that bank's slot for one cycle. A
+A word with a single-bit error is corrected in the returned beat, and its
+bit of ``m_rd_word_single`` is high. In the data-out cycle the corrected
+words are written back to the row, which takes that bank's slot for one cycle. A
 whole-word write to the same row that was issued after the read cancels the
 write back of the words it covers, so a write back never overwrites newer
 data. A merge into the same row cancels the whole write back, because its own
@@ -302,8 +298,8 @@ back the corrected words of its row.
 Double-bit errors
 -----------------
 
-A word with an uncorrectable error sets its bit of ``m_rd_word_double`` and
-``m_rd_double``, and its data is not usable. The word is not written back. A
+A word with an uncorrectable error sets its bit of ``m_rd_word_double``, and
+its data is not usable. The word is not written back. A
 merge into such a word writes the merged data with two check bits inverted
 (syndrome ``0x03``), so the word keeps reading as uncorrectable. A whole-word
 write replaces the word and clears the error. A merge has no read beat, so an
@@ -333,8 +329,14 @@ The slice probes the set again, logs the line with its address, and drops a
 clean line that holds an uncorrectable word, so it is refetched (Maintenance
 Engine Datasheet, Section 4.3). In a dirty line it sets the tag's poison
 bits of the dirty sectors that hold such a word, so a read of the sector
-fails and its eviction sends every granule of it with ``WPOISON``. A sector that the tag holds invalid may never have been written, so
-its uncorrectable words are ignored.
+fails and its eviction sends every granule of it with ``WPOISON``.
+
+The array checks every word of a half, but a sector that the tag holds
+invalid may never have been written and can fail its check with whatever
+the RAM held. The scrubber therefore counts corrected and uncorrectable
+words only in the sectors of the answer (``s_answer_sectors``), which it
+holds for the whole line. The data array still writes back a corrected word
+of such a sector, which changes no data that any reader uses.
 
 Lines are walked in the order of ``{set, way}``, from 0 to 8191, and the walk
 wraps. A reset starts it again at line 0 with the interval counter cleared.
@@ -385,9 +387,9 @@ The scrubber ports are listed below.
      - in
      - 1
      - Read beat of a scrubber read
-   * - ``s_rd_half``, ``s_rd_single``, ``s_rd_word_double``
+   * - ``s_rd_half``, ``s_rd_word_single``, ``s_rd_word_double``
      - in
-     - 1, 1, 8
+     - 1, 8, 8
      - From the data array read port
    * - ``m_result_valid``, ``m_result_ready``
      - out, in
@@ -400,7 +402,7 @@ The scrubber ports are listed below.
    * - ``m_result_single``
      - out
      - 1
-     - A word of the line was corrected and written back
+     - A word of a valid sector was corrected and written back
    * - ``m_result_double``
      - out
      - 4
@@ -461,8 +463,8 @@ The test is built and run from the repository root as follows.
 The scrubber test is in ``dv/unit/l2_scrub`` with the bound checker
 ``thb_l2_scrub_chk``. It connects the scrubber to a ``thb_l2_data`` and to a
 tag model that holds random sector valid bits for every line, with random
-ready and answer delays. It preloads the valid lines, injects single-bit
-flips, and double-bit flips in valid and in invalid sectors, then checks a
+ready and answer delays. It preloads the valid lines, injects single-bit and
+double-bit flips in valid and in invalid sectors, then checks a
 whole walk: the query order, the interval, no read of an invalid line, one
 read pair per valid line, and one correct result per line with an error. A
 second walk checks that every single-bit error was written back, and a reset

@@ -1170,10 +1170,13 @@ Each error also enters the event queue as one record.
        poison
      - Word sent with ``WPOISON``
      - uncorrected, line of the WBB entry
-   * - Data double-bit on an eviction beat, in a clean sector or a sector
-       already poisoned
-     - Word not written (clean) or sent with ``WPOISON`` as before (poisoned)
-     - corrected (clean), none (poisoned)
+   * - Data double-bit on an eviction beat, in a sector already poisoned
+     - Word sent with ``WPOISON`` as before
+     - none
+   * - Data error outside the sectors of a beat that are known to be
+       written (below)
+     - None, the word reaches no client and no write-back
+     - none
    * - ``RPOISON`` on a raw fill
      - Poison bit of the sector set in the entry, non-allocating beat answered
        with an error
@@ -1295,7 +1298,15 @@ line and are logged at address zero.
 An eviction writes only its dirty sectors, with the poison bits of the tag
 entry (``THB_DEST_POIS``) and the uncorrectable words of the beat. A double-bit
 word in a poisoned sector was logged when its poison was set, so it adds no
-record. One in a clean sector is never written and is logged as corrected.
+record.
+
+The data array checks every word of a half, and a sector that was never
+written fails its check with whatever the RAM held. Only words of sectors
+known to be written are logged: the dirty sectors of an eviction beat, the
+asked sectors of a response beat and the sector of an atomic's word. An
+eviction beat carries no valid mask, so an error in a clean sector of an
+evicted half is not logged. That word is not written back, and the scrubber
+checks the valid sectors of every resident line.
 
 The decompressor keeps a second verdict bit per block, set when the payload
 arrived poisoned or the code is ``POISON``. A block that fails its checks
@@ -1752,6 +1763,14 @@ failed.
        slice logs exactly one uncorrected data record at the line. A line
        whose sector was filled with ``RPOISON`` and then written in part is
        evicted with the sector poisoned and no data record
+   * - Never-written sectors (run ``unwritten_sectors``, alone)
+     - One 32-byte sector is written to a line not in the slice, and the
+       other seven sectors of the line are given words with single-bit and
+       double-bit check failures through the data array backdoor. A sector
+       read, an atomic on the sector, a scrubber pass over the set and an
+       eviction by twenty reads of the set must leave no record, and memory
+       must then hold the written sector, its old bytes elsewhere and no
+       poison
    * - Double-bit words in a dirty managed pair (run ``managed_double``,
        alone, fails)
      - Review finding 9: a D24 block stored as a plane, line 0 written whole

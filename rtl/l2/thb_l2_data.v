@@ -34,8 +34,7 @@ module thb_l2_data #(
     output wire [  `THB_BEAT_W-1:0] m_rd_data,
     output wire [       DEST_W-1:0] m_rd_dest,
     output wire                     m_rd_half,
-    output wire                     m_rd_single,
-    output wire                     m_rd_double,
+    output wire [`THB_POISON_W-1:0] m_rd_word_single,
     output wire [`THB_POISON_W-1:0] m_rd_word_double,
     output wire                     busy
 );
@@ -523,8 +522,7 @@ module thb_l2_data #(
   assign m_rd_data = d_data_reg;
   assign m_rd_dest = d_dest_reg;
   assign m_rd_half = d_half_reg;
-  assign m_rd_single = |d_single_reg;
-  assign m_rd_double = |d_double_reg;
+  assign m_rd_word_single = d_single_reg;
   assign m_rd_word_double = d_double_reg;
 
   assign busy = (|head_valid) || i_valid_reg || r_valid_reg || d_valid_reg || (|bank_active);

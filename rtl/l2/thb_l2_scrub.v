@@ -28,7 +28,7 @@ module thb_l2_scrub (
     // Read beats of the scrubber's own reads
     input  wire                        s_rd_valid,
     input  wire                        s_rd_half,
-    input  wire                        s_rd_single,
+    input  wire [   `THB_POISON_W-1:0] s_rd_word_single,
     input  wire [   `THB_POISON_W-1:0] s_rd_word_double,
     // Result to the tag pipeline
     output wire                        m_result_valid,
@@ -78,7 +78,9 @@ module thb_l2_scrub (
   reg  [   SECTORS-1:0] double_reg;
 
   wire                  line_done;
+  wire [           1:0] beat_sector_single;
   wire [           1:0] beat_sector_double;
+  wire                  beat_single;
   wire [   SECTORS-1:0] beat_double;
 
   // ===========================================================================
@@ -86,12 +88,18 @@ module thb_l2_scrub (
   // ===========================================================================
 
   // Words 0 to 3 of a beat are the lower sector of its half, words 4 to 7 the
-  // upper one. Only sectors that the tag holds valid can report an
-  // uncorrectable word, because the others may never have been written.
+  // upper one. Only sectors that the tag holds valid count, because the
+  // others may never have been written and fail their check.
+  assign beat_sector_single = {
+    |s_rd_word_single[SECTOR_WORDS+:SECTOR_WORDS], |s_rd_word_single[0+:SECTOR_WORDS]
+  };
   assign beat_sector_double = {
     |s_rd_word_double[SECTOR_WORDS+:SECTOR_WORDS], |s_rd_word_double[0+:SECTOR_WORDS]
   };
-  assign beat_double = sectors_reg & (s_rd_half ? {beat_sector_double, 2'b00} : {2'b00, beat_sector_double});
+  assign beat_single = |(sectors_reg &
+      (s_rd_half ? {beat_sector_single, 2'b00} : {2'b00, beat_sector_single}));
+  assign beat_double = sectors_reg &
+      (s_rd_half ? {beat_sector_double, 2'b00} : {2'b00, beat_sector_double});
 
   assign line_done = (state_reg == S_BEATS) && (beats_reg == LINE_BEATS);
 
@@ -177,7 +185,7 @@ module thb_l2_scrub (
       single_reg <= 1'b0;
       double_reg <= {SECTORS{1'b0}};
     end else if (s_rd_valid) begin
-      single_reg <= single_reg || s_rd_single;
+      single_reg <= single_reg || beat_single;
       double_reg <= double_reg | beat_double;
     end
   end

@@ -280,8 +280,7 @@ module thb_l2_slice #(
   wire [       `THB_BEAT_W-1:0] rd_data;
   wire [            DEST_W-1:0] rd_dest;
   wire                          rd_half;
-  wire                          rd_single;
-  wire                          rd_double;
+  wire [     `THB_POISON_W-1:0] rd_word_single;
   wire [     `THB_POISON_W-1:0] rd_word_double;
   wire                          data_busy;
 
@@ -1377,8 +1376,7 @@ module thb_l2_slice #(
       .m_rd_data       (rd_data),
       .m_rd_dest       (rd_dest),
       .m_rd_half       (rd_half),
-      .m_rd_single     (rd_single),
-      .m_rd_double     (rd_double),
+      .m_rd_word_single(rd_word_single),
       .m_rd_word_double(rd_word_double),
       .busy            (data_busy)
   );
@@ -1590,8 +1588,7 @@ module thb_l2_slice #(
       .s_quar_clear_valid(s_quar_clear_valid),
       .s_quar_clear_entries(s_quar_clear_entries),
       .s_quar_clear_whole(s_quar_clear_whole),
-      .rd_single(rd_single),
-      .rd_double(rd_double),
+      .rd_word_single(rd_word_single),
       .rd_word_double(rd_word_double),
       .quar_req_addr(tag_look_addr),
       .quar_req_hit(quar_req_hit),
@@ -1653,6 +1650,7 @@ module thb_l2_slice #(
       .rd_dest(rd_dest),
       .rd_half(rd_half),
       .rsp_addr(rsp_desc[`THB_WD_ADDR_MSB:`THB_WD_ADDR_LSB]),
+      .rsp_size(rsp_desc[`THB_WD_SIZE_MSB:`THB_WD_SIZE_LSB]),
       .scrub_evt_valid(scrub_evt_valid),
       .scrub_evt_data(scrub_evt_data),
       .dec_valid(dec_valid),
@@ -1752,7 +1750,7 @@ module thb_l2_slice #(
       .s_rd_valid        (rd_valid),
       .s_rd_dest         (rd_dest),
       .s_rd_half         (rd_half),
-      .s_rd_single       (rd_single),
+      .s_rd_word_single  (rd_word_single),
       .s_rd_word_double  (rd_word_double),
       .m_rd_valid        (rd_client_valid),
       .m_evt_valid       (scrub_evt_valid),

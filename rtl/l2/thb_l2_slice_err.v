@@ -17,8 +17,7 @@ module thb_l2_slice_err (
     input  wire                            s_quar_clear_valid,
     input  wire [`THB_L2_QUAR_ENTRIES-1:0] s_quar_clear_entries,
     input  wire                            s_quar_clear_whole,
-    input  wire                            rd_single,
-    input  wire                            rd_double,
+    input  wire [       `THB_POISON_W-1:0] rd_word_single,
     input  wire [       `THB_POISON_W-1:0] rd_word_double,
     input  wire [         `THB_ADDR_W-1:0] quar_req_addr,
     output wire                            quar_req_hit,
@@ -80,6 +79,7 @@ module thb_l2_slice_err (
     input  wire [      `THB_L2_DEST_W-1:0] rd_dest,
     input  wire                            rd_half,
     input  wire [         `THB_ADDR_W-1:0] rsp_addr,
+    input  wire [         `THB_SIZE_W-1:0] rsp_size,
     input  wire                            scrub_evt_valid,
     input  wire [          `THB_EVT_W-1:0] scrub_evt_data,
     input  wire                            dec_valid,
@@ -381,6 +381,11 @@ module thb_l2_slice_err (
   wire [`THB_ADDR_W-1:0] data_rsp_addr;
   wire [            7:0] evict_dirty_words;
   wire [            7:0] evict_poison_words;
+  wire [            7:0] rsp_asked_words;
+  wire [            7:0] atomic_words;
+  wire [            7:0] beat_words;
+  wire [            7:0] beat_single;
+  wire [            7:0] beat_double;
   wire                   evict_new_double;
   wire                   evict_logged;
   wire                   data_logged;
@@ -405,23 +410,35 @@ module thb_l2_slice_err (
   assign evict_beat = rd_client_valid && rd_dest[`THB_DEST_EVICT];
   assign evict_managed = rd_dest[`THB_DEST_ZCOMP];
 
-  // An eviction writes only its dirty sectors. A word of a sector that was
-  // poisoned before it reached the write-back was logged when its error was
-  // found, so only a new uncorrectable word of an unpoisoned dirty sector
-  // is logged as uncorrected. One in a clean sector is never written.
+  // Words of the beat that hold written data
+  // The array checks every word of a half, and a sector that was never
+  // written fails its check with whatever the RAM held. Only the words of
+  // sectors known to be valid are logged: the dirty sectors of an eviction,
+  // the asked sectors of a response, and the sector of an atomic's word.
   assign evict_dirty_words = {
     {4{rd_dest[`THB_DEST_DIRTY_LSB+1]}}, {4{rd_dest[`THB_DEST_DIRTY_LSB]}}
   };
   assign evict_poison_words = {
     {4{rd_dest[`THB_DEST_POIS_LSB+1]}}, {4{rd_dest[`THB_DEST_POIS_LSB]}}
   };
-  assign evict_new_double = |(rd_word_double & evict_dirty_words & ~evict_poison_words);
-  assign evict_logged = rd_single || (|(rd_word_double & ~evict_poison_words));
+  assign rsp_asked_words = (rsp_size != `THB_SIZE_32) ? 8'hFF :
+      (rsp_addr[5] ? 8'hF0 : 8'h0F);
+  assign atomic_words = rd_dest[`THB_DEST_AWORD_MSB] ? 8'hF0 : 8'h0F;
+  assign beat_words = rd_dest[`THB_DEST_EVICT] ? evict_dirty_words :
+      (rd_dest[`THB_DEST_ATOMIC] ? atomic_words : rsp_asked_words);
+  assign beat_single = rd_word_single & beat_words;
+  assign beat_double = rd_word_double & beat_words;
+
+  // A word of a sector that was poisoned before it reached the write-back
+  // was logged when its error was found, so only a new uncorrectable word of
+  // an unpoisoned dirty sector is logged again, as uncorrected
+  assign evict_new_double = |(beat_double & ~evict_poison_words);
+  assign evict_logged = (|beat_single) || evict_new_double;
 
   assign data_logged = rd_dest[`THB_DEST_EVICT] ? evict_logged :
-      ((rd_single || rd_double) && !rd_dest[`THB_DEST_NODATA]);
+      ((|(beat_single | beat_double)) && !rd_dest[`THB_DEST_NODATA]);
   assign data_uncorrected = rd_dest[`THB_DEST_EVICT] ? evict_new_double :
-      (rd_double && !rd_dropped);
+      ((|beat_double) && !rd_dropped);
 
   always @(posedge clk) begin
     if (!rst_n) begin

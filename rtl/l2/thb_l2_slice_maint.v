@@ -95,7 +95,7 @@ module thb_l2_slice_maint #(
     input  wire                              s_rd_valid,
     input  wire [                DEST_W-1:0] s_rd_dest,
     input  wire                              s_rd_half,
-    input  wire                              s_rd_single,
+    input  wire [         `THB_POISON_W-1:0] s_rd_word_single,
     input  wire [         `THB_POISON_W-1:0] s_rd_word_double,
     output wire                              m_rd_valid,
     // Scrubber events
@@ -291,7 +291,7 @@ module thb_l2_slice_maint #(
       .m_cmd_pair      (scrub_cmd_pair),
       .s_rd_valid      (scrub_beat),
       .s_rd_half       (s_rd_half),
-      .s_rd_single     (s_rd_single),
+      .s_rd_word_single(s_rd_word_single),
       .s_rd_word_double(s_rd_word_double),
       .m_result_valid  (result_valid),
       .m_result_ready  (result_ready),

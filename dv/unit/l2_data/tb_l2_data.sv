@@ -50,8 +50,7 @@ module tb_l2_data;
   logic [  `THB_BEAT_W-1:0] m_rd_data;
   logic [       DEST_W-1:0] m_rd_dest;
   logic                     m_rd_half;
-  logic                     m_rd_single;
-  logic                     m_rd_double;
+  logic [`THB_POISON_W-1:0] m_rd_word_single;
   logic [`THB_POISON_W-1:0] m_rd_word_double;
   logic                     busy;
 
@@ -79,8 +78,7 @@ module tb_l2_data;
       .m_rd_data       (m_rd_data),
       .m_rd_dest       (m_rd_dest),
       .m_rd_half       (m_rd_half),
-      .m_rd_single     (m_rd_single),
-      .m_rd_double     (m_rd_double),
+      .m_rd_word_single(m_rd_word_single),
       .m_rd_word_double(m_rd_word_double),
       .busy            (busy)
   );
@@ -506,13 +504,9 @@ module tb_l2_data;
       end
     end
     if (all_known) begin
-      if (m_rd_double !== (|item.poison)) begin
-        $fatal(1, "cycle %0d: bank %0d row %0d double %0d, expected %0d", cycle, item.bank,
-               item.row, m_rd_double, |item.poison);
-      end
-      if ((item.single_rule != 2) && (m_rd_single !== item.single_rule[0])) begin
-        $fatal(1, "cycle %0d: bank %0d row %0d single %0d, expected %0d", cycle, item.bank,
-               item.row, m_rd_single, item.single_rule);
+      if ((item.single_rule != 2) && ((|m_rd_word_single) !== item.single_rule[0])) begin
+        $fatal(1, "cycle %0d: bank %0d row %0d single %b, expected %0d", cycle, item.bank,
+               item.row, m_rd_word_single, item.single_rule);
       end
     end
 

@@ -20,6 +20,7 @@ module tb_l2_scrub;
   localparam SINGLE_LINES = 60;
   localparam DOUBLE_LINES = 30;
   localparam HIDDEN_LINES = 20;
+  localparam HIDDEN_SINGLE_LINES = 20;
   localparam WATCHDOG_CYCLES = 600000;
 
   logic                        clk;
@@ -58,8 +59,7 @@ module tb_l2_scrub;
   logic [     `THB_BEAT_W-1:0] rd_data;
   logic [          DEST_W-1:0] rd_dest;
   logic                        rd_half;
-  logic                        rd_single;
-  logic                        rd_double;
+  logic [   `THB_POISON_W-1:0] rd_word_single;
   logic [   `THB_POISON_W-1:0] rd_word_double;
   logic                        data_busy;
 
@@ -84,7 +84,7 @@ module tb_l2_scrub;
       .m_cmd_pair      (scrub_cmd_pair),
       .s_rd_valid      (rd_valid),
       .s_rd_half       (rd_half),
-      .s_rd_single     (rd_single),
+      .s_rd_word_single(rd_word_single),
       .s_rd_word_double(rd_word_double),
       .m_result_valid  (result_valid),
       .m_result_ready  (result_ready),
@@ -119,8 +119,7 @@ module tb_l2_scrub;
       .m_rd_data       (rd_data),
       .m_rd_dest       (rd_dest),
       .m_rd_half       (rd_half),
-      .m_rd_single     (rd_single),
-      .m_rd_double     (rd_double),
+      .m_rd_word_single(rd_word_single),
       .m_rd_word_double(rd_word_double),
       .busy            (data_busy)
   );
@@ -255,7 +254,7 @@ module tb_l2_scrub;
       bit_a  = $urandom_range(71, 0);
       if (i < SINGLE_LINES) begin
         flip(line, half, word, bit_a);
-        exp_single[line] = 1'b1;
+        exp_single[line] = line_sectors[line][sector];
       end else begin
         // Uncorrectable word in a valid sector, then in one the tag holds
         // invalid, which must not be reported
@@ -269,6 +268,19 @@ module tb_l2_scrub;
         flip(line, half, word, (bit_a + $urandom_range(71, 1)) % 72);
         if (line_sectors[line][sector]) exp_double[line][sector] = 1'b1;
       end
+    end
+
+    // Correctable word in a sector the tag holds invalid, which must not be
+    // reported either
+    for (int i = 0; i < HIDDEN_SINGLE_LINES; i++) begin
+      do
+      line = $urandom_range(LINES - 1, 0);
+      while ((line_sectors[line] == 4'd0) || (line_sectors[line] == 4'hf) || exp_single[line] ||
+             (exp_double[line] != 0));
+      do sector = $urandom_range(3, 0); while (line_sectors[line][sector]);
+      half = sector / 2;
+      word = 4 * (sector % 2) + $urandom_range(3, 0);
+      flip(line, half, word, $urandom_range(71, 0));
     end
   endtask
 

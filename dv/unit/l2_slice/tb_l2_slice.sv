@@ -4630,6 +4630,120 @@ module tb_l2_slice;
   endtask
 
   // ===========================================================================
+  // Never-written sectors
+  // ===========================================================================
+
+  // Words of a never-written sector keep whatever the RAM held, so the test
+  // writes words with failing check bits there. No read, atomic, scrub pass
+  // or eviction of the line may log them.
+  function automatic logic [71:0] spoil(logic [71:0] good, int n);
+    logic [71:0] bad;
+    bad = good;
+    bad[(n*7)%64] = !bad[(n*7)%64];
+    if (n % 2 == 0) bad[64+(n%8)] = !bad[64+(n%8)];
+    return bad;
+  endfunction
+
+  task automatic spoil_unwritten(int bank, int row);
+    logic [71:0] good;
+    good = peek(bank, 0, row);
+    for (int w = 4; w < 8; w++) poke(bank, w, row, spoil(good, w));
+    for (int w = 0; w < 8; w++) poke(bank + 1, w, row, spoil(good, w + 8));
+  endtask
+
+  int unwritten_failures;
+
+  // Each path is checked and reported before the case fails
+  task automatic expect_no_records(string what);
+    if (evt_heard.size() != 0) begin
+      show_heard();
+      $display("MISMATCH %0d records after %s of a line with never-written sectors",
+               evt_heard.size(), what);
+      unwritten_failures++;
+    end
+    evt_heard.delete();
+  endtask
+
+  task automatic case_unwritten_sectors();
+    localparam logic [8:0] SET = 9'd6;
+    logic [39:0] a;
+    logic [63:0] word;
+    logic [71:0] stored;
+    int found;
+    int found_bank;
+    int found_row;
+    longint start;
+    $display("case: one written sector beside never-written ones");
+    a = make_addr(21'h1a000, SET, 1'b0, 7'd0);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_32, a);
+    wait_idle();
+    wait_cycles(50);
+
+    // First word of the sector among the rows of its set, bank 0 or 2
+    for (int i = 0; i < 8; i++) word[i*8+:8] = image_read(a + 40'(i));
+    found = 0;
+    found_bank = 0;
+    found_row = 0;
+    for (int row = int'(SET) * 8; row < int'(SET) * 8 + 8; row++) begin
+      for (int bank = 0; bank < 4; bank += 2) begin
+        stored = peek(bank, 0, row);
+        if (stored[63:0] == word) begin
+          found_bank = bank;
+          found_row = row;
+          found++;
+        end
+      end
+    end
+    if (found != 1) $fatal(1, "MISMATCH first word of %h found %0d times in its set", a, found);
+    spoil_unwritten(found_bank, found_row);
+    evt_heard.delete();
+    evt_listen = 1'b1;
+    unwritten_failures = 0;
+
+    // Sector read and an atomic on the written sector
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_32, a);
+    wait_idle();
+    atomic(2, `THB_MTYPE_AGENT, 1'b0, a + 40'd8, `THB_AMO_ADD, 1'b1, 64'h0123_4567_89ab_cdef,
+           64'd0);
+    wait_idle();
+    wait_cycles(50);
+    expect_no_records("a read and an atomic");
+
+    // Scrub pass over the set
+    spoil_unwritten(found_bank, found_row);
+    scrub_interval <= 24'd2;
+    scrub_enable <= 1'b1;
+    start = cycle;
+    while (u_dut.u_maint.u_scrub.line_reg[`THB_L2_SET_W+`THB_L2_WAY_W-1:`THB_L2_WAY_W] != SET + 9'd1)
+    begin
+      @(posedge clk);
+      if (cycle - start > 20000) $fatal(1, "MISMATCH scrubber did not pass set %0d", SET);
+    end
+    scrub_enable <= 1'b0;
+    wait_cycles(100);
+    expect_no_records("a scrub pass");
+
+    // Eviction by 20 other lines of the set
+    spoil_unwritten(found_bank, found_row);
+    for (int t = 0; t < 20; t++) begin
+      read(t % 8, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, make_addr(21'h1a100 + 21'(t), SET, 1'b0,
+                                                                   7'd0));
+    end
+    wait_idle();
+    wait_cycles(200);
+    expect_no_records("an eviction");
+    evt_listen = 1'b0;
+    check_memory_line(a);
+    for (int g = 0; g < 16; g++) begin
+      if (u_mem.poison_memory.exists((a >> 3) + 40'(g)) && u_mem.poison_memory[(a>>3)+40'(g)]) begin
+        $fatal(1, "MISMATCH granule %0d of %h written with poison", g, a);
+      end
+    end
+    if (unwritten_failures != 0) $fatal(1, "MISMATCH records from never-written sectors");
+    $display("no records from the never-written sectors");
+  endtask
+
+  // ===========================================================================
   // Main sequence
   // ===========================================================================
 
@@ -4655,6 +4769,14 @@ module tb_l2_slice;
     read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, make_addr(21'h42, 9'd5, 1'b0, 7'd0));
     wait_init();
     wait_idle();
+
+    // Never-written sectors alone
+    if ($test$plusargs("unwritten_sectors")) begin
+      case_unwritten_sectors();
+      final_check();
+      $display("TEST PASSED");
+      $finish;
+    end
 
     // Decompress in place alone
     if ($test$plusargs("decompress")) begin
