@@ -628,6 +628,8 @@ from the scoreboard, never from the design. The run covers:
   latencies of Section 6,
 - random traffic of every opcode and size with random back-pressure on every
   ready and admit input, a reset in the middle of it, and more traffic,
+- four resets of exactly one cycle at random points of random traffic, each
+  followed by more traffic,
 - a drain after each phase, after which every queue must be empty and every
   credit back with its sender,
 - a throughput window of 20,000 cycles with every slice offering a response
