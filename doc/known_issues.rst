@@ -566,9 +566,14 @@ Weaknesses and Unmeasured Figures
      - Needed to keep responses contiguous, because the halves of a line read
        return out of order across banks and fill beats interleave across
        memory IDs. Not synthesized yet.
-   * - The first beat of a 256-byte response waits for both of its line parts
-     - The parts are served independently, and the response is sent only
-       when both are held
+   * - The first beat of a 256-byte read of a managed block waits for the
+       second part's ``LINE`` operation when that part parks, joins the pair
+       fill's wait list behind another request or after the decoder has sent
+       a beat of its line, or finds no response room for the forwarded beats
+     - The response is sent only when both parts are held, and such a part
+       is served from the array behind the block write. The second part
+       enters the tag pipeline right after the first, so it normally joins
+       long before the payload returns from memory.
    * - The L1 still files response beats by MSHR into two fill buffers
      - Redundant now that slices send each response contiguously, which the
        L1 checker asserts. It stays until the interface datasheet promises

@@ -644,7 +644,8 @@ of one response leave back to back. This is needed because the two halves of
 a line read are separate data array commands that can return out of order
 across banks, fill beats of different memory IDs interleave, and the two parts
 of a 256-byte read are served independently. A 256-byte response waits for
-both of its parts. Complete responses queue in a 128-entry FIFO in the order
+both of its parts, which a pair fill answers together from its decoded beats
+when it can (Section Forwarding). Complete responses queue in a 128-entry FIFO in the order
 in which they were completed and leave at one beat a cycle. A wait entry
 counts a beat as done when the beat is read from the hold RAM, so the entry
 and its row stay allocated until then. The port adds two cycles to every
@@ -1044,44 +1045,55 @@ sectors.
 Forwarding
 ----------
 
-A pair tracker allocated by a client request keeps that request's wait
-entry. Each decoded or RAW beat of the request's line is offered to the
-response port together with its array write, and leaves only when both can
-take it. The response port looks up the entry and takes the beat when the
-request is a read, is not the second part of a 256-byte read, and asks for
-the beat's half. It then writes the beat into the hold RAM as it would an
-array read beat, with an error when the block failed its checks or, for a
-RAW block, when an asked sector of the half is poisoned. The beats of a
-failed block are zero. Because the decompressor sends every beat with the
-verdict, the response of a block that fails is never sent without its error.
-Beats that are not taken (a write or atomic, the other half of a 64-byte read)
-are dropped, and the array write still takes them.
+A pair tracker allocated by a client request keeps that request's wait entry.
+When that request is the first part of a 256-byte read, the tracker also keeps
+the wait entry of the second part, provided the second part is the next
+request to join the wait list and joins before any beat of the other line has
+left the decoder. A request that joined in between is ordered ahead of the
+second part and may write the block. Each decoded or RAW beat of the request's
+line, and of the other line when the second part is kept, is offered to the
+response port with the entry it answers, together with its array write, and
+leaves only when both can take it. The response port looks up the entry and
+takes the beat when the request is a read and asks for the beat's half. A
+second part takes beats only when the tracker kept it as the second part, so a
+second part that allocated the tracker itself is served from the array. The
+port then writes the beat into the hold RAM as it would an array read beat,
+with an error when the block failed its checks or, for a RAW block, when an
+asked sector of the half is poisoned. The beats of a failed block are zero.
+Because the decompressor sends every beat with the verdict, the response of a
+block that fails is never sent without its error. Beats that are not taken (a
+write or atomic, the other half of a 64-byte read) are dropped, and the array
+write still takes them.
 
 A forwarded beat is taken only when the request's cluster has response room
 for the whole part at that moment, after the room taken by admissions in the
 same cycle. The first asked beat of the part takes the room, and the second
 beat of a two-beat part follows it. A part whose first asked beat finds no
-room declines every beat of the block, and its ``FILL`` operation reads it
-from the array with room taken at the grant, so a fill never waits for
-response room. A line of a 256-byte read whose other line is not held yet
+room declines every beat of the block, and its ``FILL`` or ``LINE`` operation
+reads it from the array with room taken at the grant, so a fill never waits
+for response room. A line of a 256-byte read whose other line is not held yet
 takes its beats only with room for four.
 
-A taken beat sets the tracker's ``served`` flag, which the decide stage sees
-in the tracker information (``THB_TI_SERVED``). The ``FILL`` operation of a
-served tracker queues no array read and marks the entry's own work done,
-and the rest of the operation (final entry, ``LINE`` operations of the other
-waiters) is unchanged. The read-out of a forwarded beat counts the beat but
-does not finish the entry, because the ``FILL`` operation may still have to
-read the entry's list link. The entry is freed once both have happened.
-Every later waiter of the block, including the second part of a 256-byte
-read, is still served from the array behind the block write.
+A taken beat of the request's line sets the tracker's ``served`` flag, and a
+taken beat of the other line a second flag. The decide stage sees
+``THB_TI_SERVED`` in the tracker information when the operation's entry is the
+one its flag names, the first request's for the ``FILL`` operation and the
+second part's for that part's ``LINE`` operation. Such an operation queues no
+array read and marks the entry's own work done, and the rest of the operation
+(final entry, the other waiters) is unchanged. The read-out of a forwarded
+beat counts the beat but does not finish the entry, because the operation may
+still have to read the entry's list link. The entry is freed once both have
+happened, and a second part also waits for the read-out of both of its beats.
+Every other waiter of the block, and a second part that was not kept or found
+no response room, is served from the array behind the block write.
 
 The response of a forwarded 64-byte read leaves three cycles after the
-decompressor's first beat: the hold RAM write, the read of the response
-queue and hold RAM, and the output register. The cycles between the last
-payload beat and the first response beat of a coded block are listed below,
-for a block that enters the decompressor in the cycle of its last payload
-beat with the response queue empty.
+decompressor's first beat: the hold RAM write, the read of the response queue
+and hold RAM, and the output register. A 256-byte read whose two parts are
+both forwarded leaves three cycles after the fourth beat. The cycles between
+the last payload beat and the first response beat of a coded block are listed
+below, for a block that enters the decompressor in the cycle of its last
+payload beat with the response queue empty.
 
 .. list-table:: Cycles from the last payload beat to the response
    :header-rows: 1
@@ -1713,13 +1725,13 @@ failed.
        is cached by a read of the block beside it, and a plain line of the
        same set read alone. The first response beats are printed as
        ``FIGURE fill latency`` lines against the target of 12 cycles
-   * - Reads answered from decoded beats (run ``depth``)
-     - One miss of each size (32, 64, 128 and 256 bytes) to blocks with a
-       reserved code and to coded blocks with a poisoned payload granule,
-       each answered with an error, to RAW blocks with one poisoned sector,
-       where only the chunk of that sector fails, and to good blocks with a
-       partial write waiting behind the read and a 256-byte read after it.
-       The run fails when fewer than 16 beats were taken from the decoded
+   * - Block read latency of every code (run ``block_read``, alone)
+     - One block of every code each format can take, from the reference
+       codec's directed cases and each surface's clear block, is read whole
+       by a depth back end after its code line is cached by a read of the
+       block beside it, and a plain block of the same set is read the same
+       way. Memory answers after 100 cycles. The first response beats,
+   The run fails when fewer than 16 beats were taken from the decoded
        beats
    * - Managed evictions under set pressure (run ``depth``)
      - 80 blocks of a D32F and a D24 surface in four sets, written three

@@ -47,6 +47,9 @@ module thb_l2_trk_chk (
     input logic                        s_dec_valid,
     input logic                        s_dec_ready,
     input logic [   `THB_L2_TRK_W-1:0] s_dec_trk,
+    input logic                        fwd_taken,
+    input logic                        m_fwd_second,
+    input logic [  `THB_L2_WAIT_W-1:0] m_fwd_entry,
     input logic [                 3:0] cmd_clean_poison,
     input logic                        fill_take,
     input logic [   `THB_L2_TRK_W-1:0] fill_trk,
@@ -76,21 +79,23 @@ module thb_l2_trk_chk (
   // Shadow lists: order, no lost entry, one cached tracker per line
   // ===========================================================================
 
-  int unsigned        line_q          [ TRKS] [$];
-  int unsigned        park_q          [ TRKS] [$];
-  logic        [32:0] line_of         [ TRKS];
-  bit                 cached          [ TRKS];
+  int unsigned        line_q           [ TRKS] [$];
+  int unsigned        park_q           [ TRKS] [$];
+  logic        [32:0] line_of          [ TRKS];
+  bit                 cached           [ TRKS];
   bit                 pop_order_ok;
   bit                 park_order_ok;
   bit                 line_unique_ok;
   bit                 entry_unique_ok;
-  int unsigned        listed          [WAITS];
+  bit                 second_listed_ok;
+  int unsigned        listed           [WAITS];
 
   always @(posedge clk) begin
-    pop_order_ok    <= 1'b1;
-    park_order_ok   <= 1'b1;
-    line_unique_ok  <= 1'b1;
-    entry_unique_ok <= 1'b1;
+    pop_order_ok     <= 1'b1;
+    park_order_ok    <= 1'b1;
+    line_unique_ok   <= 1'b1;
+    entry_unique_ok  <= 1'b1;
+    second_listed_ok <= 1'b1;
     if (!rst_n) begin
       for (int t = 0; t < TRKS; t++) begin
         line_q[t].delete();
@@ -99,6 +104,16 @@ module thb_l2_trk_chk (
       end
       for (int e = 0; e < WAITS; e++) listed[e] = 0;
     end else begin
+      // A second part takes beats of the other line only from the tracker
+      // whose wait list holds it
+      if (fwd_taken && m_fwd_second) begin
+        bit found;
+        found = 1'b0;
+        foreach (line_q[s_dec_trk][k]) begin
+          if (line_q[s_dec_trk][k] == m_fwd_entry) found = 1'b1;
+        end
+        if (!found) second_listed_ok <= 1'b0;
+      end
       // Pops at arbitration
       if ((grant_fill && !fill_cand_none) || grant_line) begin
         if (line_q[grant_trk].size() == 0 ||
@@ -175,6 +190,12 @@ module thb_l2_trk_chk (
 
   a_entry_in_one_list :
   assert property (@(posedge clk) disable iff (!rst_n) entry_unique_ok);
+
+  a_second_part_listed :
+  assert property (@(posedge clk) disable iff (!rst_n) second_listed_ok);
+
+  c_second_part_forwarded :
+  cover property (@(posedge clk) disable iff (!rst_n) fwd_taken && m_fwd_second);
 
   // ===========================================================================
   // Handshakes
@@ -253,6 +274,9 @@ bind thb_l2_trk thb_l2_trk_chk u_thb_l2_trk_chk (
     .s_dec_valid     (s_dec_valid),
     .s_dec_ready     (s_dec_ready),
     .s_dec_trk       (s_dec_trk),
+    .fwd_taken       (fwd_taken),
+    .m_fwd_second    (m_fwd_second),
+    .m_fwd_entry     (m_fwd_entry),
     .cmd_clean_poison(cmd_clean_poison),
     .fill_take       (fill_take),
     .fill_trk        (fill_trk),

@@ -31,7 +31,8 @@ module thb_l2_out #(
     input  wire [                  1:0] s_na_chunk,
     input  wire [      `THB_BEAT_W-1:0] s_na_data,
     input  wire                         s_na_err,
-    // Decoded beats of the line asked by a pair fill's first request
+    // Decoded beats of a pair fill's first request, and of the other line
+    // for the second part of its 256-byte read
     input  wire                         s_fwd_valid,
     output wire                         s_fwd_ready,
     input  wire [   `THB_L2_WAIT_W-1:0] s_fwd_entry,
@@ -39,6 +40,7 @@ module thb_l2_out #(
     input  wire [      `THB_BEAT_W-1:0] s_fwd_data,
     input  wire                         s_fwd_err,
     input  wire [                  1:0] s_fwd_sectors,
+    input  wire                         s_fwd_second,
     output wire                         fwd_taken,
     // Response room of forwarded beats
     input  wire [`THB_NUM_CLUSTERS-1:0] fwd_room_one,
@@ -183,17 +185,17 @@ module thb_l2_out #(
   assign primary = rsp_desc[`THB_WD_PRIMARY_MSB:`THB_WD_PRIMARY_LSB];
 
   // Decoded beats
-  // A decoded beat answers the request only when that request is a read,
-  // not the second part of a 256-byte read, and asks for the beat's half.
-  // Other beats are taken and dropped. A request that takes none of them is
-  // served by its fill operation from the array as before.
+  // A decoded beat answers the request only when that request is a read and
+  // asks for the beat's half. A second part takes only the beats of the other
+  // line of its block. Other beats are taken and dropped. A request that takes
+  // none of them is served from the array by its fill or line operation.
   wire             fwd_read;
   wire             fwd_half_asked;
   reg  [WAITS-1:0] declined_reg;
   wire             fwd_room_ok;
 
   assign fwd_read = (rsp_desc[`THB_WD_OP_MSB:`THB_WD_OP_LSB] == `THB_XOP_READ) &&
-      !rsp_desc[`THB_WD_PART];
+      (!rsp_desc[`THB_WD_PART] || s_fwd_second);
   assign fwd_half_asked = two_beats || (rsp_desc[`THB_WD_ADDR_LSB+6] == s_fwd_chunk[0]);
   assign fwd_want = fwd_read && fwd_half_asked && !declined_reg[rsp_entry] &&
       ((two_beats && half_seen_reg[rsp_entry]) || fwd_room_ok);

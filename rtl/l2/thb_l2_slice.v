@@ -252,6 +252,7 @@ module thb_l2_slice #(
   wire [       `THB_BEAT_W-1:0] fwd_data;
   wire                          fwd_err;
   wire [                   1:0] fwd_sectors;
+  wire                          fwd_second;
   wire                          fwd_taken;
   wire                          wack_valid;
   wire [            INFO_W-1:0] wack_info;
@@ -459,8 +460,8 @@ module thb_l2_slice #(
   wire                          zev_evt_valid;
   wire                          zev_evt_double;
   wire                          zev_evt_fatal;
-  wire [        `THB_L2_WBB_W-1:0] zev_evt_wbb;
-  wire [                     5:0] zev_evt_row;
+  wire [     `THB_L2_WBB_W-1:0] zev_evt_wbb;
+  wire [                   5:0] zev_evt_row;
 
   wire                          zev_beat;
   wire                          zev_wbb_valid;
@@ -1174,6 +1175,7 @@ module thb_l2_slice #(
       .m_fwd_data         (fwd_data),
       .m_fwd_err          (fwd_err),
       .m_fwd_sectors      (fwd_sectors),
+      .m_fwd_second       (fwd_second),
       .fwd_taken          (fwd_taken),
       .m_na_valid         (trk_na_valid),
       .m_na_ready         (trk_na_ready),
@@ -1416,6 +1418,7 @@ module thb_l2_slice #(
       .s_fwd_data      (fwd_data),
       .s_fwd_err       (fwd_err),
       .s_fwd_sectors   (fwd_sectors),
+      .s_fwd_second    (fwd_second),
       .fwd_taken       (fwd_taken),
       .fwd_room_one    (fwd_room_one),
       .fwd_room_two    (fwd_room_two),

@@ -544,7 +544,7 @@ module thb_l2_tag_act (
           ti[`THB_TI_WAY_MSB:`THB_TI_WAY_LSB];
       if ((kind == KIND_FILL) && na_line) begin
         mac_valid = 1'b0;
-      end else if ((kind == KIND_FILL) && ti[`THB_TI_SERVED]) begin
+      end else if (ti[`THB_TI_SERVED]) begin
         // Answered by the decoded beats already
         mac_valid = 1'b0;
         cmd_own_done = 1'b1;

@@ -173,6 +173,7 @@ module thb_l2_trk #(
     output wire [    `THB_BEAT_W-1:0] m_fwd_data,
     output wire                       m_fwd_err,
     output wire [                1:0] m_fwd_sectors,
+    output wire                       m_fwd_second,
     input  wire                       fwd_taken,
     // Non-allocating read beats
     output wire                       m_na_valid,
@@ -202,14 +203,14 @@ module thb_l2_trk #(
   // Tracker state
   // ===========================================================================
 
-  reg  [       3:0] state_reg      [0:TRKS-1];
-  reg  [      32:0] line_reg       [0:TRKS-1];
-  reg  [ WBB_W-1:0] wbb_reg        [0:TRKS-1];
-  reg  [WAIT_W-1:0] lhead_reg      [0:TRKS-1];
-  reg  [WAIT_W-1:0] ltail_reg      [0:TRKS-1];
-  reg  [WAIT_W-1:0] phead_reg      [0:TRKS-1];
-  reg  [WAIT_W-1:0] ptail_reg      [0:TRKS-1];
-  reg  [       2:0] infl_reg       [0:TRKS-1];
+  reg  [       3:0] state_reg        [0:TRKS-1];
+  reg  [      32:0] line_reg         [0:TRKS-1];
+  reg  [ WBB_W-1:0] wbb_reg          [0:TRKS-1];
+  reg  [WAIT_W-1:0] lhead_reg        [0:TRKS-1];
+  reg  [WAIT_W-1:0] ltail_reg        [0:TRKS-1];
+  reg  [WAIT_W-1:0] phead_reg        [0:TRKS-1];
+  reg  [WAIT_W-1:0] ptail_reg        [0:TRKS-1];
+  reg  [       2:0] infl_reg         [0:TRKS-1];
   reg  [  TRKS-1:0] na_reg;
   reg  [  TRKS-1:0] err_reg;
   reg  [  TRKS-1:0] wwait_reg;
@@ -232,6 +233,7 @@ module thb_l2_trk #(
   wire [WAIT_W-1:0] line_pop_next;
   wire [WAIT_W-1:0] park_pop_next;
   wire [  RI_W-1:0] fill_room_info;
+  wire              fwd_second_taken;
 
   thb_l2_trk_pool u_pool (
       .clk             (clk),
@@ -285,6 +287,8 @@ module thb_l2_trk #(
       .beat_done       (beat_done_valid),
       .beat_done_entry (beat_done_entry),
       .beat_done_fwd   (beat_done_fwd),
+      .fwd_second      (fwd_second_taken),
+      .fwd_second_entry(m_fwd_entry),
       .wdone           (wdone_valid),
       .wdone_entry     (wdone_entry),
       .next_we         (next_we),
@@ -445,6 +449,8 @@ module thb_l2_trk #(
       .alloc_trk          (alloc_trk),
       .cmd_reuse          (cmd_reuse),
       .cmd_alloc_info     (cmd_alloc_info),
+      .cmd_join           (cmd_join),
+      .cmd_entry          (cmd_entry),
       .cmd_trk            (cmd_trk),
       .cmd_trk2           (cmd_trk2),
       .cmd_stale          (cmd_stale),
@@ -460,6 +466,7 @@ module thb_l2_trk #(
       .zok_reg            (code_ok),
       .wwait2_reg         (sib_wait),
       .d_trk              (d_trk),
+      .d_primary          (d_primary),
       .d_line             (line_reg[d_trk]),
       .d_park_last        (pne_reg[d_trk] && (phead_reg[d_trk] == ptail_reg[d_trk])),
       .d_infl             (infl_reg[d_trk]),
@@ -529,7 +536,9 @@ module thb_l2_trk #(
       .m_fwd_data         (m_fwd_data),
       .m_fwd_err          (m_fwd_err),
       .m_fwd_sectors      (m_fwd_sectors),
+      .m_fwd_second       (m_fwd_second),
       .fwd_taken          (fwd_taken),
+      .fwd_second_taken   (fwd_second_taken),
       .m_na_valid         (m_na_valid),
       .m_na_ready         (m_na_ready),
       .m_na_entry         (m_na_entry),

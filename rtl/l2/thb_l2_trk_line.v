@@ -16,6 +16,8 @@ module thb_l2_trk_line #(
     input  wire [  `THB_L2_TRK_W-1:0] alloc_trk,
     input  wire                       cmd_reuse,
     input  wire [      `THB_TA_W-1:0] cmd_alloc_info,
+    input  wire                       cmd_join,
+    input  wire [ `THB_L2_WAIT_W-1:0] cmd_entry,
     input  wire [  `THB_L2_TRK_W-1:0] cmd_trk,
     input  wire [  `THB_L2_TRK_W-1:0] cmd_trk2,
     input  wire                       cmd_stale,
@@ -32,6 +34,7 @@ module thb_l2_trk_line #(
     output reg  [           TRKS-1:0] zok_reg,
     output reg  [           TRKS-1:0] wwait2_reg,
     input  wire [  `THB_L2_TRK_W-1:0] d_trk,
+    input  wire [ `THB_L2_WAIT_W-1:0] d_primary,
     input  wire [               32:0] d_line,
     input  wire                       d_park_last,
     input  wire [                2:0] d_infl,
@@ -107,7 +110,9 @@ module thb_l2_trk_line #(
     output wire [    `THB_BEAT_W-1:0] m_fwd_data,
     output wire                       m_fwd_err,
     output wire [                1:0] m_fwd_sectors,
+    output wire                       m_fwd_second,
     input  wire                       fwd_taken,
+    output wire                       fwd_second_taken,
     // Non-allocating read beats
     output wire                       m_na_valid,
     input  wire                       m_na_ready,
@@ -126,27 +131,35 @@ module thb_l2_trk_line #(
   // Line fields
   // ===========================================================================
 
-  reg  [       3:0] way_reg       [0:TRKS-1];
-  reg  [       1:0] first_reg     [0:TRKS-1];
-  reg  [       2:0] count_reg     [0:TRKS-1];
-  reg  [       3:0] valid_reg     [0:TRKS-1];
-  reg  [       3:0] dirty_reg     [0:TRKS-1];
-  reg  [       3:0] poison_reg    [0:TRKS-1];
-  reg  [       3:0] poison_hi_reg [0:TRKS-1];
-  reg  [       3:0] written_reg   [0:TRKS-1];
-  reg  [       3:0] written_hi_reg[0:TRKS-1];
-  reg  [ WBB_W-1:0] wbb2_reg      [0:TRKS-1];
-  reg  [       3:0] zcode_reg     [0:TRKS-1];
-  reg  [       3:0] zsect_reg     [0:TRKS-1];
-  reg  [       1:0] zfmt_reg      [0:TRKS-1];
-  reg  [      31:0] zclear_reg    [0:TRKS-1];
-  reg  [SLOT_W-1:0] slot_reg      [0:TRKS-1];
-  reg  [WAIT_W-1:0] own_reg       [0:TRKS-1];
-  reg  [       1:0] need_reg      [0:TRKS-1];
-  reg  [       1:0] sent_reg      [0:TRKS-1];
+  reg  [       3:0] way_reg           [0:TRKS-1];
+  reg  [       1:0] first_reg         [0:TRKS-1];
+  reg  [       2:0] count_reg         [0:TRKS-1];
+  reg  [       3:0] valid_reg         [0:TRKS-1];
+  reg  [       3:0] dirty_reg         [0:TRKS-1];
+  reg  [       3:0] poison_reg        [0:TRKS-1];
+  reg  [       3:0] poison_hi_reg     [0:TRKS-1];
+  reg  [       3:0] written_reg       [0:TRKS-1];
+  reg  [       3:0] written_hi_reg    [0:TRKS-1];
+  reg  [ WBB_W-1:0] wbb2_reg          [0:TRKS-1];
+  reg  [       3:0] zcode_reg         [0:TRKS-1];
+  reg  [       3:0] zsect_reg         [0:TRKS-1];
+  reg  [       1:0] zfmt_reg          [0:TRKS-1];
+  reg  [      31:0] zclear_reg        [0:TRKS-1];
+  reg  [SLOT_W-1:0] slot_reg          [0:TRKS-1];
+  reg  [WAIT_W-1:0] own_reg           [0:TRKS-1];
+  reg  [       1:0] need_reg          [0:TRKS-1];
+  reg  [       1:0] sent_reg          [0:TRKS-1];
   reg  [  TRKS-1:0] block_reg;
   reg  [  TRKS-1:0] fwd_ok_reg;
   reg  [  TRKS-1:0] served_reg;
+  reg  [WAIT_W-1:0] second_reg        [0:TRKS-1];
+  reg  [  TRKS-1:0] second_ok_reg;
+  reg  [  TRKS-1:0] second_served_reg;
+  reg  [  TRKS-1:0] other_started_reg;
+  wire              d_served;
+  wire              dec_own_line;
+  wire              dec_fwd;
+  wire [WAIT_W-1:0] dec_entry;
   wire [  TRKS-1:0] sib_wdone;
 
   genvar g;
@@ -174,8 +187,13 @@ module thb_l2_trk_line #(
   // Decide-stage view of a tracker
   // ===========================================================================
 
+  // The fill operation finds the first request served, a line operation the
+  // second part of its block
+  assign d_served = (served_reg[d_trk] && (cmd_entry == own_reg[d_trk])) ||
+      (second_served_reg[d_trk] && (cmd_entry == second_reg[d_trk]));
+
   assign d_trk_info = {
-    served_reg[d_trk],
+    d_served,
     block_reg[d_trk],
     poison_hi_reg[d_trk],
     written_hi_reg[d_trk],
@@ -215,8 +233,8 @@ module thb_l2_trk_line #(
   thb_l2_trk_fill u_fill (
       .dec_set            (dec_set),
       .dec_way            (way_reg[s_dec_trk][3:1]),
-      .dec_fwd            (fwd_ok_reg[s_dec_trk] && (s_dec_index[1] == dec_hi)),
-      .dec_own            (own_reg[s_dec_trk]),
+      .dec_fwd            (dec_fwd),
+      .dec_own            (dec_entry),
       .fill_fetch         (~valid_reg[fill_trk]),
       .fill_hi            (fill_hi),
       .fill_na            (fill_na),
@@ -313,24 +331,100 @@ module thb_l2_trk_line #(
   end
 
   // A pair fill whose first request is a client's may answer it from the
-  // decoded beats. The fill operation then skips the array read.
+  // decoded beats. The fill operation then skips the array read. The second
+  // part of a 256-byte read takes the beats of the other line when it is the
+  // first request to join the list after the first part, and joined before
+  // any beat of that line left the decoder. Its line operation then skips
+  // the array read too. A request that joined in between is ordered ahead of
+  // the second part and may have written the block.
+  wire alloc_fwd_ok;
+  wire dec_other_beat;
+  wire join_second;
+
+  assign alloc_fwd_ok = cmd_alloc && cmd_alloc_info[`THB_TA_PAIR] &&
+      !cmd_alloc_info[`THB_TA_BLOCK] && !cmd_alloc_info[`THB_TA_NA];
+
+  assign dec_own_line = (s_dec_index[1] == dec_hi);
+  assign dec_other_beat = s_dec_valid && !dec_own_line;
+  assign dec_fwd = dec_own_line ? fwd_ok_reg[s_dec_trk] : second_ok_reg[s_dec_trk];
+  assign dec_entry = dec_own_line ? own_reg[s_dec_trk] : second_reg[s_dec_trk];
+  assign m_fwd_second = !dec_own_line;
+  assign fwd_second_taken = fwd_taken && !dec_own_line;
+
+  // Joins are registered and matched against the tracker a cycle later, off
+  // the decide-stage path
+  reg              join_reg;
+  reg [ TRK_W-1:0] join_trk_reg;
+  reg [WAIT_W-1:0] join_entry_reg;
+  reg [WAIT_W-1:0] join_primary_reg;
+  reg [       1:0] joins_reg        [0:TRKS-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      join_reg <= 1'b0;
+    end else begin
+      join_reg <= cmd_join;
+    end
+  end
+
+  always @(posedge clk) begin
+    join_trk_reg     <= cmd_trk2;
+    join_entry_reg   <= cmd_entry;
+    join_primary_reg <= d_primary;
+  end
+
+  assign join_second = join_reg && (joins_reg[join_trk_reg] == 2'd1) &&
+      fwd_ok_reg[join_trk_reg] && !other_started_reg[join_trk_reg] &&
+      !(dec_other_beat && (s_dec_trk == join_trk_reg)) &&
+      (join_primary_reg == own_reg[join_trk_reg]) && (join_entry_reg != own_reg[join_trk_reg]);
+
   always @(posedge clk) begin : forward_state
     integer t;
 
     if (!rst_n) begin
-      fwd_ok_reg <= {TRKS{1'b0}};
-      served_reg <= {TRKS{1'b0}};
+      fwd_ok_reg        <= {TRKS{1'b0}};
+      served_reg        <= {TRKS{1'b0}};
+      second_ok_reg     <= {TRKS{1'b0}};
+      second_served_reg <= {TRKS{1'b0}};
+      other_started_reg <= {TRKS{1'b0}};
+      for (t = 0; t < TRKS; t = t + 1) begin
+        joins_reg[t] <= 2'd0;
+      end
     end else begin
       for (t = 0; t < TRKS; t = t + 1) begin
         if ((cmd_alloc && (alloc_trk == t[TRK_W-1:0])) ||
             (cmd_reuse && (cmd_trk == t[TRK_W-1:0]))) begin
-          fwd_ok_reg[t] <= cmd_alloc && cmd_alloc_info[`THB_TA_PAIR] &&
-              !cmd_alloc_info[`THB_TA_BLOCK] && !cmd_alloc_info[`THB_TA_NA];
-          served_reg[t] <= 1'b0;
-        end else if (fwd_taken && (s_dec_trk == t[TRK_W-1:0])) begin
-          served_reg[t] <= 1'b1;
+          fwd_ok_reg[t]        <= alloc_fwd_ok;
+          served_reg[t]        <= 1'b0;
+          second_ok_reg[t]     <= 1'b0;
+          second_served_reg[t] <= 1'b0;
+          other_started_reg[t] <= 1'b0;
+          joins_reg[t]         <= 2'd0;
+        end else begin
+          if (cmd_join && (cmd_trk2 == t[TRK_W-1:0]) && (joins_reg[t] != 2'd2)) begin
+            joins_reg[t] <= joins_reg[t] + 2'd1;
+          end
+          if (fwd_taken && (s_dec_trk == t[TRK_W-1:0])) begin
+            if (dec_own_line) begin
+              served_reg[t] <= 1'b1;
+            end else begin
+              second_served_reg[t] <= 1'b1;
+            end
+          end
+          if (dec_other_beat && (s_dec_trk == t[TRK_W-1:0])) begin
+            other_started_reg[t] <= 1'b1;
+          end
+          if (join_second && (join_trk_reg == t[TRK_W-1:0])) begin
+            second_ok_reg[t] <= 1'b1;
+          end
         end
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (join_second) begin
+      second_reg[join_trk_reg] <= join_entry_reg;
     end
   end
 

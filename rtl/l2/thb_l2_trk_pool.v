@@ -63,6 +63,8 @@ module thb_l2_trk_pool (
     input  wire                      beat_done,
     input  wire [`THB_L2_WAIT_W-1:0] beat_done_entry,
     input  wire                      beat_done_fwd,
+    input  wire                      fwd_second,
+    input  wire [`THB_L2_WAIT_W-1:0] fwd_second_entry,
     input  wire                      wdone,
     input  wire [`THB_L2_WAIT_W-1:0] wdone_entry,
     // List links
@@ -84,15 +86,16 @@ module thb_l2_trk_pool (
   // Entry state
   // ===========================================================================
 
-  reg  [DESC_W-1:0] desc_reg       [0:WAITS-1];
-  reg  [WAIT_W-1:0] next_reg       [0:WAITS-1];
-  reg  [ WBB_W-1:0] wbb_id_reg     [0:WAITS-1];
-  reg  [       2:0] left_reg       [0:WAITS-1];
-  reg  [       1:0] part_left_reg  [0:WAITS-1];
-  reg  [       3:0] touched_reg    [0:WAITS-1];
-  reg  [       3:0] full_reg       [0:WAITS-1];
+  reg  [DESC_W-1:0] desc_reg         [0:WAITS-1];
+  reg  [WAIT_W-1:0] next_reg         [0:WAITS-1];
+  reg  [ WBB_W-1:0] wbb_id_reg       [0:WAITS-1];
+  reg  [       2:0] left_reg         [0:WAITS-1];
+  reg  [       1:0] part_left_reg    [0:WAITS-1];
+  reg  [       3:0] touched_reg      [0:WAITS-1];
+  reg  [       3:0] full_reg         [0:WAITS-1];
   reg  [ WAITS-1:0] busy_reg;
   reg  [ WAITS-1:0] own_done_reg;
+  reg  [ WAITS-1:0] readout_wait_reg;
   reg  [ WAITS-1:0] ready_reg;
   reg  [ WAITS-1:0] wbb_valid_reg;
   reg  [ WAITS-1:0] deferred_reg;
@@ -207,11 +210,13 @@ module thb_l2_trk_pool (
   assign wait_free_count = idle_count_reg;
 
   // An entry is done when its own work is done, and a first part also waits
-  // until the whole request is done
+  // until the whole request is done. A second part answered by decoded beats
+  // also waits until both of its beats have left the hold RAM, because its
+  // line operation can pass before they do.
   genvar g;
   generate
     for (g = 0; g < WAITS; g = g + 1) begin : gen_free
-      assign free_now[g] = busy_reg[g] && own_done_reg[g] &&
+      assign free_now[g] = busy_reg[g] && own_done_reg[g] && !readout_wait_reg[g] &&
           (desc_reg[g][`THB_WD_PART] || (left_reg[g] == 3'd0));
     end
   endgenerate
@@ -234,11 +239,12 @@ module thb_l2_trk_pool (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      busy_reg      <= {WAITS{1'b0}};
-      own_done_reg  <= {WAITS{1'b0}};
-      ready_reg     <= {WAITS{1'b0}};
-      wbb_valid_reg <= {WAITS{1'b0}};
-      deferred_reg  <= {WAITS{1'b0}};
+      busy_reg         <= {WAITS{1'b0}};
+      own_done_reg     <= {WAITS{1'b0}};
+      readout_wait_reg <= {WAITS{1'b0}};
+      ready_reg        <= {WAITS{1'b0}};
+      wbb_valid_reg    <= {WAITS{1'b0}};
+      deferred_reg     <= {WAITS{1'b0}};
     end else begin
       for (e = 0; e < WAITS; e = e + 1) begin
         if (free_now[e]) begin
@@ -247,18 +253,20 @@ module thb_l2_trk_pool (
 
         // Admission
         if (alloc0 && (wait_free0 == e[WAIT_W-1:0])) begin
-          busy_reg[e]      <= 1'b1;
-          own_done_reg[e]  <= 1'b0;
-          ready_reg[e]     <= !alloc0_needs_data;
-          wbb_valid_reg[e] <= 1'b0;
-          deferred_reg[e]  <= 1'b0;
+          busy_reg[e]         <= 1'b1;
+          own_done_reg[e]     <= 1'b0;
+          readout_wait_reg[e] <= 1'b0;
+          ready_reg[e]        <= !alloc0_needs_data;
+          wbb_valid_reg[e]    <= 1'b0;
+          deferred_reg[e]     <= 1'b0;
         end
         if (alloc1 && (wait_free1 == e[WAIT_W-1:0])) begin
-          busy_reg[e]      <= 1'b1;
-          own_done_reg[e]  <= 1'b0;
-          ready_reg[e]     <= !alloc1_needs_data;
-          wbb_valid_reg[e] <= 1'b0;
-          deferred_reg[e]  <= 1'b0;
+          busy_reg[e]         <= 1'b1;
+          own_done_reg[e]     <= 1'b0;
+          readout_wait_reg[e] <= 1'b0;
+          ready_reg[e]        <= !alloc1_needs_data;
+          wbb_valid_reg[e]    <= 1'b0;
+          deferred_reg[e]     <= 1'b0;
         end
 
         // Landing
@@ -282,10 +290,17 @@ module thb_l2_trk_pool (
         if (wdone && (wdone_entry == e[WAIT_W-1:0])) begin
           own_done_reg[e] <= 1'b1;
         end
-        // A part answered by decoded beats is finished by its fill operation
+        // A part answered by decoded beats is finished by its fill or line
+        // operation
         if (beat_done && !beat_done_fwd && (beat_done_entry == e[WAIT_W-1:0]) &&
             (part_left_reg[e] == 2'd1)) begin
           own_done_reg[e] <= 1'b1;
+        end
+        if (fwd_second && (fwd_second_entry == e[WAIT_W-1:0])) begin
+          readout_wait_reg[e] <= 1'b1;
+        end else if (beat_done && (beat_done_entry == e[WAIT_W-1:0]) &&
+                     (part_left_reg[e] == 2'd1)) begin
+          readout_wait_reg[e] <= 1'b0;
         end
       end
     end
