@@ -147,43 +147,72 @@ The units and features below are not in the shipped build yet.
 Failing Tests
 -------------
 
-The runs below are listed in ``dv/known_failures.txt``.
+The checks below fail today. Each line of ``dv/known_failures.txt`` names a
+run and the checks it excuses, and the runner fails the run on any other
+failed check, a stop, a time-out or a crash (verification plan, Verdicts and
+Known Failures). Every other check of these runs is guarded by CI, with the
+exceptions listed after the table.
 
-.. list-table:: Failing runs
+.. list-table:: Failing checks
    :header-rows: 1
 
    * - Run
+     - Excused checks
      - Reason
+   * - ``top.depth``
+     - ``codec_rate.slice*``: both codec rates of every slice at the
+       cluster ports and at the memory port (16 checks)
+     - The codec rate per slice is missed (Features Not Yet Built, codec
+       rate). On seed 1 at the CI length the slices moved 0.082 to 0.083
+       blocks a cycle through each codec at the cluster ports, 0.082 to
+       0.083 through the decompressor and 0.090 to 0.091 through the
+       compressor at the memory ports, against 0.25. Every other check of
+       the run passed, the wrong memory type case included.
    * - ``top.errors``
-     - Seed 1 at the CI length (160 s at ``-O1``, 52,862 cycles) printed
-       42 injections checked, 0 silent corruptions, 2 false errors,
-       2 unlogged and 0 hangs, and failed 6 checks, all from the two clean
-       block cases: a double-bit word in a clean line of a managed block
-       gives the reader an error response instead of a refetch (the
-       weakness below), which counts as two false errors and leaves no
-       corrected record. Both tag double-bit cases, which hold the fill at
-       memory until the flip is done, find their pending entry and pass on
-       seeds 1 to 5, as does the write-back timeout case with its release,
-       flush and miss.
+     - ``errors.clean_block.*``: the failed read, the false error and the
+       missing record of each of the two clean managed-block cases (6
+       checks)
+     - A double-bit word in a clean line of a managed block gives the
+       reader an error response instead of a refetch (Weaknesses, clean
+       sector of a managed block), which also leaves no corrected record.
+       Seed 1 at the CI length (52,393 cycles) printed 42 injections
+       checked, 0 silent corruptions, 2 false errors, 2 unlogged and 0
+       hangs, and failed these 6 checks only. The silent corruption, false
+       error and record checks of every other injection keep their own
+       names and are guarded, and a hang stops the run.
    * - ``top.misses``
-     - The line read bandwidth is missed. On seed 1 with response room held
-       only to decide and 128 wait entries per slice, the eight line streams
-       held 110.4 to 113.5 reads in flight per slice at the memory ports
-       (target at least 96, met) and moved 32.0 to 32.1 bytes a cycle per
-       slice at both the memory and the cluster ports (target at least
-       57.6), the same 32.0 as the slice's ``in_flight`` run. Every value
-       matched the model. Before the room change the run held 20.3 to 20.4
-       reads in flight and moved 13.3 to 13.4 bytes a cycle. The slice's
-       fill and response reads share the data engine (Features Not Yet
-       Built, line read bandwidth).
+     - ``misses.memory_bytes_per_cycle.*`` and
+       ``misses.cluster_bytes_per_cycle.*``: the line read bandwidth of
+       every slice at its memory port and at the cluster ports (8 checks)
+     - The line read bandwidth is missed (Features Not Yet Built, line read
+       bandwidth). On seed 1 the eight line streams held 110.4 to 113.5
+       reads in flight per slice (target at least 96, met and guarded) and
+       moved 32.0 to 32.1 bytes a cycle per slice at both the memory and
+       the cluster ports (target at least 57.6). Every value matched the
+       model and every line was fetched once.
    * - ``l2_slice.block_grants``
-     - Counts the tag operations of a managed block read miss and a
-       whole-block write over dirty victim pairs against the budget of two
-       and one (Features Not Yet Built).
+     - ``block_grants.read_miss`` and ``block_grants.block_write``
+     - The tag operations of a managed block read miss and of a whole-block
+       write over dirty victim pairs exceed their budgets of two and one
+       (Features Not Yet Built, block tag operations). On seed 1 the run
+       counts six operations for the read miss and four for the write, and
+       its final read-back passes.
    * - ``l2_slice.managed_double``
+     - ``stop:MISMATCH_read_of_*_answered_with_error``: the response check
+       that stops the run when a read that must succeed gets an error
      - Review finding 9 is not built: the read of the line of a dirty
        managed pair that no client wrote, with a double-bit word, gets an
-       error response instead of the data memory holds (Weaknesses).
+       error response instead of the data memory holds (Weaknesses). The
+       run stops at that read. On seed 1 the
+       stop comes at the first read of the clean line.
+
+The checks below are not guarded by CI today:
+
+* The rest of the slice's ``managed_double`` case after its first read
+  stops the run: the record counts of the clean line, the 256-byte read of
+  the pair, the dirty line's record, the raw write-back with the poisoned
+  word, the bytes of the flushed block, the reads after the flush and the
+  final read-back.
 
 Weaknesses and Unmeasured Figures
 ---------------------------------

@@ -245,8 +245,9 @@ the model of the slice that owns it, and every other line in the model of
 its slice (interface datasheet, Section 2). Every
 response goes through the reference model, and a mismatch prints the case and
 the byte's history and ends the run. Checks that leave the model sound, such
-as register values and the ready rule at reset, print ``CHECK FAILED`` and
-fail the run at its end, so the later phases still run.
+as register values and the ready rule at reset, print ``CHECK FAILED`` with
+the check's name and fail the run at its verdict, so the later phases still
+run (Verdicts and Known Failures).
 
 The test is built once and run in groups of phases chosen with
 ``+group=NAME`` (several may be given, separated by commas). Every group
@@ -847,8 +848,9 @@ its run time limit.
 
 The run prints, for every surface, the blocks of each code, the bytes stored
 (k sectors a block) against raw and the bytes written and read at the memory
-ports. It fails at the end of its phases when any depth check failed or any
-of the cover points below was not hit, and at once on a model mismatch.
+ports. It runs every phase, the wrong memory type case included, whatever
+checks failed, and fails at its verdict when any depth check failed or any
+of the cover points below was not hit. A model mismatch stops it at once.
 
 .. table:: Depth cover points
 
@@ -1187,6 +1189,78 @@ as ``FIGURE errors_full.*`` lines. ``ERRORS_FULL_SEEDS``,
 ``ERRORS_FULL_DEPTH`` and ``ERRORS_FULL_TIMEOUT`` override the defaults, ``ERRORS_FULL_OBJ`` names a
 finished build of the same sources to run instead of building, and
 ``+errors_verbose`` prints every injection and record. The results are given in Section State.
+
+Verdicts and Known Failures
+---------------------------
+
+A run passes when it prints ``TEST PASSED`` and exits with code 0. A check
+that leaves the model sound prints a line that begins ``CHECK FAILED
+NAME:``, and the run goes on to its verdict. There it lists each failed
+check name once, prints ``TEST FAILED`` and the count of failed names, and
+stops. The top-level test reports such checks this way, and so does the
+slice test for its block tag operation budget. A model mismatch, a protocol
+fault, a hang and a check written as a ``$fatal``, as most checks of the
+unit tests are, stop the run at once. Such a run has one more failed check,
+named ``stop:`` and the message with each run of spaces replaced by an
+underscore.
+
+A check of the top-level test without a name of its own takes the name of
+its phase, in lower case with every character other than a letter, a digit,
+a dot or a hyphen replaced by an underscore (``depth_round_trip``). The
+named checks are listed in the table below (S is a slice, F a format, C a
+code and L a line of the block).
+
+.. table:: Named checks
+
+   ==========================================  ==========================================
+   Name                                        Check
+   ==========================================  ==========================================
+   ``codec_rate.sliceS.decompressor_cluster``  decompressor rate of the slice at the
+                                               cluster ports
+   ``codec_rate.sliceS.decompressor_memory``   decompressor rate of the slice at its
+                                               memory port
+   ``codec_rate.sliceS.compressor_cluster``    compressor rate of the slice at the
+                                               cluster ports
+   ``codec_rate.sliceS.compressor_memory``     compressor rate of the slice at its
+                                               memory port
+   ``fill_latency.F.C.lineL``                  compressed fill against raw fill
+   ``errors.clean_block.read``                 a read of a clean managed block with a
+                                               double-bit word that failed
+   ``errors.clean_block.false_error``          an error response in a clean managed
+                                               block case that the model does not allow
+   ``errors.clean_block.unlogged``             the injection of a clean managed block
+                                               case without its record
+   ``errors.silent_corruption``                a value the model does not allow, in the
+                                               error run
+   ``errors.false_error``                      any other error response the model does
+                                               not allow
+   ``errors.unlogged``                         any other injection without its record
+   ``misses.reads_in_flight.sliceS``           reads in flight of the slice
+   ``misses.memory_bytes_per_cycle.sliceS``    line read bandwidth of the slice at its
+                                               memory port
+   ``misses.cluster_bytes_per_cycle.sliceS``   line read bandwidth of the slice at the
+                                               cluster ports
+   ``misses.fetched_once``                     every line read of the stream fetched
+                                               once
+   ``block_grants.read_miss``                  tag operations of a managed block read
+                                               miss (slice test)
+   ``block_grants.block_write``                tag operations of a whole-block write
+                                               (slice test)
+   ==========================================  ==========================================
+
+``scripts/run_tests.sh`` gives every run one result line. A line of
+``dv/known_failures.txt`` names a run and the shell patterns of the check
+names it excuses, and the known issues give each with its reason. A run is
+reported as ``KNOWN-FAIL`` only when it reached its verdict line or its stop
+and every failed check matches a pattern of its line. It is reported as
+``FAIL`` when a failed check matches none, when the run is not listed, when
+it timed out, crashed or ended without a verdict line or a stop, and when it
+exits with code 0 without ``TEST PASSED``. An excused pattern that matches no
+failed check of a run that reached its verdict is printed on a ``NOTE``
+line, so that the list can shrink. Checks after a stop did not run, so a
+stopped run prints no such line. ``scripts/run_tests.sh --classify RUN SEED
+RC LOG`` prints the result line of one finished run from its exit code and
+log.
 
 Targets
 =======

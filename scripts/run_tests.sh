@@ -4,11 +4,110 @@
 # Build and run the Verilator testbenches
 # =============================================================================
 # Usage: scripts/run_tests.sh [TEST...]   (default: every dv/unit/* and dv/top/*)
+#        scripts/run_tests.sh --classify RUN SEED RC LOG
 #
 # A test folder may hold a runs file of lines "LABEL PLUSARGS...". The test is
 # then built once and run once per line and seed, reported as NAME.LABEL.
+# --classify prints the verdict of one finished run from its exit code and log.
 set -u
 cd "$(dirname "$0")/.."
+
+# =============================================================================
+# Verdict of one run
+# =============================================================================
+
+# A run passes with exit code 0 and a line "TEST PASSED". A failed check that
+# lets the run go on prints "CHECK FAILED NAME: ...", and such a run ends on
+# the line "TEST FAILED". A run stopped by a $fatal has one more failed check,
+# named "stop:" and the message with its spaces replaced by underscores. A
+# line of dv/known_failures.txt names a run and the shell patterns of the
+# checks it excuses. The run is a known failure only if it reached its
+# verdict or its stop and every failed check is excused. A time-out, a crash,
+# a log without a verdict or a failed check that is not excused fails.
+classify() {
+  local run=$1
+  local seed=$2
+  local rc=$3
+  local log=$4
+  local patterns=()
+  local failed=()
+  local unexcused=()
+  local verdict name pattern hit
+  read -r -a patterns <<<"$(awk -v run="$run" '$1 == run { $1 = ""; printf "%s ", $0 }' dv/known_failures.txt 2>/dev/null)"
+
+  if [ ! -f "$log" ]; then
+    echo "FAIL $run seed $seed (rc $rc, no log)"
+    return
+  fi
+  if [ "$rc" -eq 0 ] && grep -q '^TEST PASSED' "$log"; then
+    echo "PASS $run seed $seed"
+    for pattern in "${patterns[@]}"; do
+      echo "NOTE $run seed $seed: excused check $pattern passed; remove it from dv/known_failures.txt"
+    done
+    return
+  fi
+  if [ "$rc" -eq 0 ] || [ "$rc" -ge 124 ]; then
+    case $rc in
+      0) echo "FAIL $run seed $seed (rc 0 without TEST PASSED, see $log)" ;;
+      124) echo "FAIL $run seed $seed (timed out, see $log)" ;;
+      *) echo "FAIL $run seed $seed (rc $rc, crashed, see $log)" ;;
+    esac
+    return
+  fi
+
+  # Failed checks, and whether the run reached its verdict or a stop
+  verdict=none
+  grep -q '^TEST FAILED' "$log" && verdict=failed
+  mapfile -t failed < <(awk -v verdict="$verdict" '
+    /^CHECK FAILED / { name = $3; sub(/:$/, "", name); if (!(name in seen)) print name; seen[name] = 1 }
+    verdict == "none" && stop == "" && /%Fatal: / {
+      stop = $0
+      sub(/.*%Fatal: [^ ]*: Assertion failed in [^:]*: /, "", stop)
+      gsub(/[ \t]+/, "_", stop)
+      print "stop:" stop
+    }
+    END { if (verdict == "none" && stop == "") print "-" }' "$log")
+  if [ ${#failed[@]} -eq 0 ] || [ "${failed[-1]}" = - ]; then
+    echo "FAIL $run seed $seed (rc $rc, no verdict line and no stop, see $log)"
+    return
+  fi
+  if [ ${#patterns[@]} -eq 0 ]; then
+    echo "FAIL $run seed $seed (rc $rc, see $log)"
+    return
+  fi
+
+  for name in "${failed[@]}"; do
+    hit=no
+    for pattern in "${patterns[@]}"; do
+      # shellcheck disable=SC2053
+      [[ $name == $pattern ]] && hit=yes
+    done
+    [ $hit = no ] && unexcused+=("$name")
+  done
+  if [ ${#unexcused[@]} -ne 0 ]; then
+    echo "FAIL $run seed $seed (rc $rc, ${#unexcused[@]} checks not excused: ${unexcused[*]:0:5}, see $log)"
+    return
+  fi
+  echo "KNOWN-FAIL $run seed $seed (${#failed[@]} excused checks failed, see $log)"
+
+  # Checks after a stop did not run, so only a run with a verdict shows
+  # which excused checks passed
+  [ $verdict = failed ] || return
+  for pattern in "${patterns[@]}"; do
+    hit=no
+    for name in "${failed[@]}"; do
+      # shellcheck disable=SC2053
+      [[ $name == $pattern ]] && hit=yes
+    done
+    [ $hit = no ] && echo "NOTE $run seed $seed: excused check $pattern passed; remove it from dv/known_failures.txt"
+  done
+}
+
+if [ "${1:-}" = --classify ]; then
+  [ $# -eq 5 ] || { echo "usage: $0 --classify RUN SEED RC LOG" >&2; exit 2; }
+  classify "$2" "$3" "$4" "$5"
+  exit 0
+fi
 
 jobs=${JOBS:-$(nproc)}
 results=build/results
@@ -22,10 +121,6 @@ if [ $# -gt 0 ]; then
 else
   tests=$(for f in dv/top/*/test.f dv/unit/*/test.f; do [ -f "$f" ] && basename "$(dirname "$f")"; done)
 fi
-
-known_failing() {
-  grep -qx "$1" dv/known_failures.txt 2>/dev/null
-}
 
 test_dir() {
   if [ -d "dv/unit/$1" ]; then echo "dv/unit/$1"; else echo "dv/top/$1"; fi
@@ -97,11 +192,7 @@ run_one() {
   # shellcheck disable=SC2086
   timeout "${TEST_TIMEOUT:-600}" stdbuf -oL "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" $plusargs >"$log" 2>&1
   rc=$?
-  if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log"; then
-    echo "PASS $run seed $seed"
-  else
-    echo "FAIL $run seed $seed (rc $rc, see $log)"
-  fi
+  classify "$run" "$seed" "$rc" "$log"
   echo "run $run seed $seed $((SECONDS - start)) s" >>"$results/test_times.txt"
 }
 
@@ -160,15 +251,7 @@ while [ ${#builds[@]} -gt 0 ] || [ ${#ready[@]} -gt 0 ] || [ ${#running[@]} -gt 
   fi
 done
 
-# Known failures stay in the suite and are reported, not counted against CI.
-# A line may name a test or one of its runs (NAME.LABEL).
-while read -r verdict name rest; do
-  if [ "$verdict" = FAIL ] && { known_failing "$name" || known_failing "${name%%.*}"; }; then
-    echo "KNOWN-FAIL $name $rest"
-  else
-    echo "$verdict $name $rest"
-  fi
-done < "$results/test.raw" | sort > "$results/test.txt"
+sort "$results/test.raw" > "$results/test.txt"
 
 cat "$results/test.txt"
 pass=$(grep -c '^PASS' "$results/test.txt")

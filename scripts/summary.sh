@@ -21,6 +21,8 @@ pass=$(grep -c '^PASS' "$results/all.log")
 fail=$(grep -c '^FAIL' "$results/all.log")
 echo
 grep '^FAIL' "$results/all.log"
+# An excused check that passed is reported, so its line can be removed
+grep '^NOTE' "$results/all.log"
 [ "$known" -gt 0 ] && echo "known failing tests, listed in doc/known_issues.rst: $known"
 echo "$pass passed, $fail failed"
 [ "$fail" -eq 0 ]

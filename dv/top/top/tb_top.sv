@@ -656,12 +656,63 @@ module tb_top;
   endfunction
 
   // A failed check that leaves the model sound is reported at once and fails
-  // the run at its end, so later phases still run
+  // the run at its verdict, so later phases still run. dv/known_failures.txt
+  // matches the name after CHECK FAILED.
+  function automatic void check_failed(string name, string text);
+    /*verilator no_inline_task*/
+    $display("CHECK FAILED %s: [%0d] phase %s: %s", name, cycle, phase, text);
+    check_errors.push_back({name, ": ", text});
+  endfunction
+
+  // Check name of an unnamed check, from its phase
+  function automatic string phase_check_name();
+    /*verilator no_inline_task*/
+    string name;
+    name = phase.tolower();
+    for (int i = 0; i < name.len(); i++) begin
+      byte letter;
+      letter = name.getc(i);
+      if (!(((letter >= "a") && (letter <= "z")) || ((letter >= "0") && (letter <= "9")) ||
+            (letter == ".") || (letter == "-"))) begin
+        name.putc(i, "_");
+      end
+    end
+    return name;
+  endfunction
+
   function automatic void check_fail(string text);
     /*verilator no_inline_task*/
-    $display("CHECK FAILED [%0d] phase %s: %s", cycle, phase, text);
-    check_errors.push_back(text);
+    check_failed(phase_check_name(), text);
   endfunction
+
+  // Closing verdict, reached whatever checks failed. Every failed check name
+  // is listed once, ahead of the verdict line.
+  task automatic run_verdict();
+    /*verilator no_inline_task*/
+    int failures[string];
+    string first[string];
+    foreach (check_errors[i]) begin
+      int colon;
+      string name;
+      colon = 0;
+      while ((colon < check_errors[i].len()) && (check_errors[i].getc(colon) != ":")) colon++;
+      name = check_errors[i].substr(0, colon - 1);
+      if (!failures.exists(name)) begin
+        failures[name] = 0;
+        first[name] = check_errors[i];
+      end
+      failures[name]++;
+    end
+    foreach (failures[name]) begin
+      $display("CHECK FAILED %s: %0d failures, first: %s", name, failures[name], first[name]);
+    end
+    if (check_errors.size() != 0) begin
+      $display("TEST FAILED %0d checks", failures.size());
+      $fatal(1, "%0d checks failed", check_errors.size());
+    end
+    $display("TEST PASSED");
+    $finish;
+  endtask
 
   // Every model mismatch and protocol fault ends the run with its case
   always @(posedge clk) begin
@@ -887,15 +938,9 @@ module tb_top;
       end
     end
     check_port_rules();
-    if (check_errors.size() != 0) begin
-      foreach (check_errors[i]) $display("CHECK FAILED %s", check_errors[i]);
-      $fatal(1, "%0d checks failed", check_errors.size());
-    end
-
     $display("checks %0d, bytes checked %0d, history entries pruned %0d, accepted requests %0d",
              model.checks_done, model.bytes_checked, model.entries_pruned, handshakes);
-    $display("TEST PASSED");
-    $finish;
+    run_verdict();
   end
 
 endmodule

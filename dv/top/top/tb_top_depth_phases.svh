@@ -71,6 +71,7 @@ longint        depth_read_bytes[SURFACES];
 int            depth_code_count[SURFACES][16];
 int            depth_cover     [string];
 int            depth_errors;
+string         depth_failures  [$];
 int            phase_errors    [string];
 string         phase_first     [string];
 int            depth_pressure_next;
@@ -176,15 +177,22 @@ function automatic void depth_hit(string name);
   else depth_cover[name] = 1;
 endfunction
 
-function automatic void depth_fail(string text);
+// dv/known_failures.txt matches the name after CHECK FAILED
+function automatic void depth_failed(string name, string text);
   /*verilator no_inline_task*/
   depth_errors++;
-  if (depth_errors <= 40) $display("[%0d] DEPTH MISMATCH %s", cycle, text);
+  depth_failures.push_back({name, ": ", text});
+  if (depth_errors <= 40) $display("CHECK FAILED %s: [%0d] phase %s: %s", name, cycle, phase, text);
   if (!phase_errors.exists(phase)) begin
     phase_errors[phase] = 0;
     phase_first[phase]  = text;
   end
   phase_errors[phase]++;
+endfunction
+
+function automatic void depth_fail(string text);
+  /*verilator no_inline_task*/
+  depth_failed(phase_check_name(), text);
 endfunction
 
 function automatic bit zb_error(int c, int uid);
@@ -1406,7 +1414,11 @@ task automatic measure_fill_latency();
                FILL_TARGET);
       if (packed_fill - raw > worst) worst = int'(packed_fill - raw);
       if (packed_fill - raw > FILL_TARGET) begin
-        depth_fail($sformatf("fill of %010h is %0d cycles slower than raw", a, packed_fill - raw));
+        depth_failed($sformatf("fill_latency.%s.%s.line%0d", format_label(n),
+                               thb_zcodec_ref_pkg::code_name(thb_zcodec_ref_pkg::encode(
+                               depth_expect[blocks[i]], depth_format[n], depth_clear[n], 8'h00).code),
+                               line),
+                     $sformatf("fill of %010h is %0d cycles slower than raw", a, packed_fill - raw));
       end
       depth_hit("depth.fill_latency");
       wait_cycles(20);
@@ -1666,24 +1678,28 @@ task automatic measure_codec_rate();
     $display("FIGURE decompressor rate, slice %0d: %0.3f blocks a cycle at the cluster ports, %0d block reads in %0d cycles, %0d payload reads at the memory port (target at least %0.2f)",
              p, rate, rate_read_done[p], window, rate_reads[p], CODEC_RATE_TARGET);
     if (real'(rate_read_done[p] + 1) < CODEC_RATE_TARGET * real'(window)) begin
-      depth_fail($sformatf("decompressor rate of slice %0d at the cluster ports %0.3f under target",
-                           p, rate));
+      depth_failed($sformatf("codec_rate.slice%0d.decompressor_cluster", p),
+                   $sformatf("decompressor rate of slice %0d at the cluster ports %0.3f under target",
+                             p, rate));
     end
     if (real'(rate_reads[p] + 1) < CODEC_RATE_TARGET * real'(window)) begin
-      depth_fail($sformatf("decompressor rate of slice %0d at the memory port %0.3f under target",
-                           p, real'(rate_reads[p]) / real'(window)));
+      depth_failed($sformatf("codec_rate.slice%0d.decompressor_memory", p),
+                   $sformatf("decompressor rate of slice %0d at the memory port %0.3f under target",
+                             p, real'(rate_reads[p]) / real'(window)));
     end
     if (rate < lowest) lowest = rate;
     rate = real'(rate_write_acks[p]) / real'(window);
     $display("FIGURE compressor rate, slice %0d: %0.3f blocks a cycle at the cluster ports, %0d block writes in %0d cycles, %0d write-backs at the memory port (target at least %0.2f)",
              p, rate, rate_write_acks[p], window, rate_writes[p], CODEC_RATE_TARGET);
     if (real'(rate_write_acks[p] + 1) < CODEC_RATE_TARGET * real'(window)) begin
-      depth_fail($sformatf("compressor rate of slice %0d at the cluster ports %0.3f under target",
-                           p, rate));
+      depth_failed($sformatf("codec_rate.slice%0d.compressor_cluster", p),
+                   $sformatf("compressor rate of slice %0d at the cluster ports %0.3f under target",
+                             p, rate));
     end
     if (real'(rate_writes[p] + 1) < CODEC_RATE_TARGET * real'(window)) begin
-      depth_fail($sformatf("compressor rate of slice %0d at the memory port %0.3f under target",
-                           p, real'(rate_writes[p]) / real'(window)));
+      depth_failed($sformatf("codec_rate.slice%0d.compressor_memory", p),
+                   $sformatf("compressor rate of slice %0d at the memory port %0.3f under target",
+                             p, real'(rate_writes[p]) / real'(window)));
     end
     if (rate < lowest) lowest = rate;
   end
@@ -1808,17 +1824,14 @@ task automatic depth_run();
   for (int n = ROUND_TRIP_SURFACES; n < SURFACES; n++) check_surface(n);
   if (only == "") check_surface(4);
   check_port_rules();
-  foreach (check_errors[i]) depth_fail({"port rule: ", check_errors[i]});
-  check_errors.delete();
   depth_report(only);
-  if (depth_errors != 0) $fatal(1, "depth: %0d checks failed", depth_errors);
-
   if (only == "") case_wrong_type();
-  if (depth_errors != 0) $fatal(1, "depth: %0d checks failed", depth_errors);
   model.drain();
   $display("checks %0d, bytes checked %0d, accepted requests %0d", model.checks_done,
            model.bytes_checked, handshakes);
   if (only != "") $display("only the %s phase of the depth run was run", only);
-  $display("TEST PASSED");
-  $finish;
+
+  // Verdict over the depth checks and the checks of the shared tasks
+  foreach (depth_failures[i]) check_errors.push_back(depth_failures[i]);
+  run_verdict();
 endtask

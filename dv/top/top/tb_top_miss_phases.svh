@@ -158,6 +158,14 @@ endfunction
 // Every cluster streams both chunks of fresh agent-coherent lines, so every
 // line is one L1 miss and one L2 miss. The figures are taken in one window
 // after the ramp.
+// A figure under its target fails the check of the same name
+function automatic void miss_figure(string name, real value, real target);
+  /*verilator no_inline_task*/
+  if (!figure(name, value, ">=", target)) begin
+    check_failed(name, $sformatf("%0.1f under the target of %0.1f", value, target));
+  end
+endfunction
+
 task automatic misses_run();
   /*verilator no_inline_task*/
   int window_cycles;
@@ -169,7 +177,6 @@ task automatic misses_run();
   real in_flight;
   real memory_bytes;
   real core_bytes;
-  int missed;
   phase = "misses";
   if (!$value$plusargs("miss_window=%d", window_cycles)) window_cycles = MISS_WINDOW;
   random_setup(1'b0);
@@ -208,8 +215,7 @@ task automatic misses_run();
   $display("[%0d] misses: %0d line reads in %0d cycles, window %0d to %0d", cycle, total_lines,
            cycle - start, window_open, window_open + window);
 
-  // Figures of each slice
-  missed = 0;
+  // Figures of each slice, each its own check
   for (int p = 0; p < PORTS; p++) begin
     in_flight = real'(miss_open_sum[p]) / real'(window);
     memory_bytes = 64.0 * real'(miss_r_beats[p]) / real'(window);
@@ -217,39 +223,20 @@ task automatic misses_run();
     $display(
         "MISSES slice %0d: %0.1f reads in flight on average, %0.1f bytes a cycle at the memory port, %0.1f at the cluster ports, %0.2f lines a cycle",
         p, in_flight, memory_bytes, core_bytes, memory_bytes / 128.0);
-    if (!figure(
-            $sformatf("misses.reads_in_flight.slice%0d", p), in_flight, ">=", MISS_IN_FLIGHT_TARGET
-        ))
-      missed++;
-    if (!figure(
-            $sformatf(
-                "misses.memory_bytes_per_cycle.slice%0d", p
-            ),
-            memory_bytes,
-            ">=",
-            MISS_BYTES_TARGET
-        ))
-      missed++;
-    if (!figure(
-            $sformatf(
-                "misses.cluster_bytes_per_cycle.slice%0d", p
-            ),
-            core_bytes,
-            ">=",
-            MISS_BYTES_TARGET
-        ))
-      missed++;
+    miss_figure($sformatf("misses.reads_in_flight.slice%0d", p), in_flight, MISS_IN_FLIGHT_TARGET);
+    miss_figure($sformatf("misses.memory_bytes_per_cycle.slice%0d", p), memory_bytes,
+                MISS_BYTES_TARGET);
+    miss_figure($sformatf("misses.cluster_bytes_per_cycle.slice%0d", p), core_bytes,
+                MISS_BYTES_TARGET);
   end
-  if (missed != 0)
-    check_fail($sformatf("%0d figures of the misses run miss their targets", missed));
 
   // Every line read must have been fetched exactly once
   if (miss_region_bytes != 128 * total_lines) begin
-    check_fail($sformatf(
-               "%0d bytes read from memory for %0d line reads, so not every read missed once",
-               miss_region_bytes,
-               total_lines
-               ));
+    check_failed("misses.fetched_once", $sformatf(
+                 "%0d bytes read from memory for %0d line reads, so not every read missed once",
+                 miss_region_bytes,
+                 total_lines
+                 ));
   end
   mem_latency(192, 96, 8);
 endtask

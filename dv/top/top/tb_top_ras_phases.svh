@@ -153,6 +153,7 @@ localparam int LOCKS = 7;
 int         inject_count        [INJ_KINDS];
 bit         errors_verbose;
 int         inject_missing      [INJ_KINDS];
+bit         clean_block_case    [addr_t];
 int         inject_serial;
 int         surface_next_block;
 bit         surface_block_used  [int];
@@ -726,12 +727,17 @@ task automatic match_records();
       end
     end
     if (!e.found) begin
-      inject_missing[e.kind]++;
-      if (inject_missing[e.kind] <= 4) begin
-        check_fail($sformatf(
-                   "injection kind %0d at %010h (source %0d, unit %0d) has no record among %0d",
-                   e.kind, e.addr, e.source, e.unit, round_records.size()));
+      string name;
+      string text;
+      name = "errors.unlogged";
+      if ((e.kind == INJ_L2_DATA_DOUBLE_CLEAN) && clean_block_case.exists(e.addr & ~addr_t'(255))) begin
+        name = "errors.clean_block.unlogged";
       end
+      text = $sformatf("injection kind %0d at %010h (source %0d, unit %0d) has no record among %0d",
+                       e.kind, e.addr, e.source, e.unit, round_records.size());
+      inject_missing[e.kind]++;
+      if (inject_missing[e.kind] <= 4) check_failed(name, text);
+      else check_errors.push_back({name, ": ", text});
     end
   end
 
@@ -1642,6 +1648,7 @@ task automatic case_block_double(bit dirty, int half);
   bit failed;
   phase = $sformatf("case %s block double-bit, line %0d", dirty ? "dirty" : "clean", half);
   block = fresh_block(-1);
+  if (!dirty) clean_block_case[block] = 1'b1;
   if (dirty) uid = zb_write(INJECTOR, 3, block, random_full_block(), '1);
   else uid = zb_read(INJECTOR, 3, block);
   zb_wait(INJECTOR, uid);
@@ -1660,8 +1667,9 @@ task automatic case_block_double(bit dirty, int half);
   probe_chunk(INJECTOR, word, err);
   if (dirty && !err) check_fail($sformatf("read of the poisoned sector at %010h succeeded", word));
   if (!dirty && err) begin
-    check_fail($sformatf("read of %010h with a double-bit word in a clean managed block failed",
-                         word));
+    check_failed("errors.clean_block.read",
+                 $sformatf("read of %010h with a double-bit word in a clean managed block failed",
+                           word));
   end
   probe_chunk(INJECTOR, other, err);
   if (err) check_fail($sformatf("read of the other line %010h of the block failed", other));
@@ -2018,24 +2026,40 @@ endtask
 // Error run
 // =============================================================================
 
+// Block of the address in a mismatch of the model, or all ones
+function automatic addr_t held_error_block(string text);
+  /*verilator no_inline_task*/
+  addr_t a;
+  for (int i = 0; i + 16 <= text.len(); i++) begin
+    if (text.substr(i, i + 5) == " addr ") begin
+      if ($sscanf(text.substr(i + 6, i + 15), "%h", a) == 1) return a & ~addr_t'(255);
+    end
+  end
+  return '1;
+endfunction
+
 // The model holds its mismatches during the error run, so that a long run
 // counts every silent corruption instead of stopping at the first. A missing
 // error response returned data where none was allowed, so it counts as one.
 function automatic void collect_model_errors();
   /*verilator no_inline_task*/
   foreach (model.held_errors[i]) begin
+    string name;
     string text;
     bit false_error;
     false_error = (model.held_errors[i].substr(0, 24) == "unexpected error response");
     if (false_error) begin
       false_error_count++;
+      name = clean_block_case.exists(held_error_block(model.held_errors[i])) ?
+          "errors.clean_block.false_error" : "errors.false_error";
       text = {"error response the model does not allow: ", model.held_errors[i]};
     end else begin
       silent_count++;
+      name = "errors.silent_corruption";
       text = {"silent corruption: ", model.held_errors[i]};
     end
-    if (silent_count + false_error_count <= 20) check_fail(text);
-    else check_errors.push_back(text);
+    if (silent_count + false_error_count <= 20) check_failed(name, text);
+    else check_errors.push_back({name, ": ", text});
   end
   model.held_errors.delete();
 endfunction

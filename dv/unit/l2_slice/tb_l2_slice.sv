@@ -4519,8 +4519,11 @@ module tb_l2_slice;
 
     $display("tag operations: managed block read miss %0d (at most 2), whole-block write %0d (at most 1)",
              read_miss, write_miss);
-    if (read_miss > 2 || write_miss > 1) begin
-      $fatal(1, "MISMATCH block tag operations above the budget");
+    if (read_miss > 2) begin
+      check_failed("block_grants.read_miss", $sformatf("%0d tag operations, budget 2", read_miss));
+    end
+    if (write_miss > 1) begin
+      check_failed("block_grants.block_write", $sformatf("%0d tag operations, budget 1", write_miss));
     end
   endtask
 
@@ -4627,6 +4630,28 @@ module tb_l2_slice;
         wait_idle();
       end
     end
+  endtask
+
+  // ===========================================================================
+  // Verdict
+  // ===========================================================================
+
+  // A named check that lets the run go on to its verdict.
+  // dv/known_failures.txt matches the name after CHECK FAILED.
+  string check_errors[$];
+
+  function automatic void check_failed(string name, string text);
+    $display("CHECK FAILED %s: %s", name, text);
+    check_errors.push_back(name);
+  endfunction
+
+  task automatic run_verdict();
+    if (check_errors.size() != 0) begin
+      $display("TEST FAILED %0d checks", check_errors.size());
+      $fatal(1, "%0d checks failed", check_errors.size());
+    end
+    $display("TEST PASSED");
+    $finish;
   endtask
 
   // ===========================================================================
@@ -4759,8 +4784,7 @@ module tb_l2_slice;
       setup_surfaces();
       case_block_grants();
       final_check();
-      $display("TEST PASSED");
-      $finish;
+      run_verdict();
     end
 
     if ($test$plusargs("in_flight")) begin

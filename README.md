@@ -57,16 +57,16 @@ The top-level test is built once and run once for each line of
 | `litmus` | `+group=litmus +litmus_rounds=2` | passes; four rounds (the default) also passed once |
 | `atomic` | `+group=atomic +traffic=50` | passes |
 | `maint` | `+group=maint +traffic=150` | passes |
-| `depth` | `+group=depth +depth_pressure=8192` | known failure: every phase passes (round trip, codes, corner edges, metadata-miss cases, metadata timeout, surface entry rewrite, compressed fill samples) except the codec rates, which miss their figure |
+| `depth` | `+group=depth +depth_pressure=8192` | known failure: the 16 codec rate checks (`codec_rate.slice*`) miss their figure and are excused; every other check (round trip, codes, corner edges, metadata-miss cases, metadata timeout, surface entry rewrite, compressed fill samples, wrong memory type) passes and fails CI if it fails |
 | `regs` | `+group=regs` | passes |
-| `errors` | `+group=errors +injections=40 +per_round=16` | known failure: 42 injections from four lanes, across two resets, with no silent corruption and no hang; the two clean managed-block cases get an error response instead of a refetch (review finding 9 not built), so two injections have no record |
+| `errors` | `+group=errors +injections=40 +per_round=16` | known failure: 42 injections from four lanes, across two resets, with no silent corruption and no hang; the two clean managed-block cases get an error response instead of a refetch (review finding 9 not built), so two injections have no record, and only their six checks (`errors.clean_block.*`) are excused |
 | `scrub` | `+group=scrub` | passes: 16 of 16 injected words corrected, each with its record |
 | `resets` | `+group=resets +traffic=150` | passes |
 | `maint_cmds` | `+group=maint_cmds` | passes: flush and invalidate by range and whole, fast clear and decompress in place during random traffic from every cluster and back end, with the memory image compared after each command |
 | `litmus_delays` | `+group=litmus +litmus_rounds=2 +litmus_delays` | passes: every pattern at every scope and memory type, random delays on every port |
 | `release_race` | `+group=release_race` | passes (seeds 1 and 2): a system-scope release and an agent-scope atomic on one line, 0 to 5 cycles apart, on agent-coherent and system-coherent pages |
 | `hazards` | `+group=hazards` | passes: the seven directed hazard cases of the design review (atomic during a fill, system barrier progress, timed-out atomic quarantine, agent atomic on a system page, atomic counters on one slice, whole-sector store over a poisoned fill, fence after an L1 tag parity error) |
-| `misses` | `+group=misses` | known failure: eight clusters streaming line reads that all miss hold 110 to 114 reads in flight per slice (target 96, met) but move 32 bytes a cycle per slice (target 57.6) |
+| `misses` | `+group=misses` | known failure: eight clusters streaming line reads that all miss hold 110 to 114 reads in flight per slice (target 96, met) but move 32 bytes a cycle per slice (target 57.6); only the eight bandwidth checks are excused |
 | `stall` | `+group=stall` | passes: one cluster and its back end withhold responses for 2,900 cycles while the others keep their throughput on their own lines and complete reads and writes on lines it has reads outstanding on |
 | `fill_order` | `+group=fill_order +fill_rounds=4` | passes: a load then a store of one wavefront with its response port held, and read, read, write from three clusters on one missing line |
 
@@ -200,8 +200,14 @@ counter, FIFOs, round-robin arbiter and crossbar queues at small sizes, one
 line each in `build/results/formal.txt`), and ends with a line `N passed, N
 failed`.
 `.ci/run` installs what it needs (Debian packages, `ccache` among them) and
-runs `make ci`. Runs and proofs listed in `dv/known_failures.txt` are reported
-as known failures and do not fail CI. `make model` runs the Murphi protocol models
+runs `make ci`. A line of `dv/known_failures.txt` names a run and the checks
+it excuses, by the names the run prints after `CHECK FAILED`. Such a run is
+reported as a known failure, and does not fail CI, only when it reached its
+verdict and every check that failed is excused. Any other failed check, a
+stop, a time-out or a crash fails CI, and an excused check that passes is
+printed on a `NOTE` line. The known issues (Failing Tests) list the excused
+checks with their reasons, and the verification plan (Verdicts and Known
+Failures) gives the rules. A proof listed as `formal NAME` is reported as a known failure. `make model` runs the Murphi protocol models
 with rumur outside CI, and `make errors-full` the long error-injection run.
 
 `.ci/run` must finish within 90 minutes on two cores. The last rehearsal,
