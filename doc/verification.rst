@@ -830,8 +830,8 @@ the run goes through the phases below and does not run the raw-path phases.
                            where every block must be stored RAW with code
                            RAW, and again with it set, where every block must
                            take the reference codec's code.
-   Figures                 Compressed fill latency and codec rate, as given in
-                           the targets table.
+   Figures                 Compressed fill latency, block read latency and
+                           codec rate, as given in the targets table.
    Final codes             Flush all, then the code check of every surface
                            written after the round trip.
    Wrong memory type       A system-coherent load, an uncached store-release, a
@@ -842,7 +842,8 @@ the run goes through the phases below and does not run the raw-path phases.
 
 A compressed fill sample counts only when the load read the block's surface
 at a memory port and did not read its metadata line, so a fill that hits in
-the L2 or misses in the metadata cache is a failure, not a figure.
+the L2 or misses in the metadata cache is a failure, not a figure. The same
+rule holds for a block read sample.
 The suite runs the depth phases with 8,192 lines of pressure to stay within
 its run time limit.
 
@@ -881,6 +882,7 @@ of the cover points below was not hit. A model mismatch stops it at once.
    ``depth.d16_jump``                    D16 blocks with full-range jumps in each
                                          half written and checked
    ``depth.fill_latency``                a compressed fill measured
+   ``depth.block_read``                  a block read measured
    ``depth.codec_rate``                  the codec rate measured
    ``depth.code.F.C``                    the reference chose code C for a block
                                          of format F (reported, not required)
@@ -890,8 +892,8 @@ Every format must also have at least one round-trip block whose reference
 code is not RAW, so a run on blocks that do not compress cannot pass.
 
 The set-up and one phase can be run alone with ``+depth_only``:
-``rate`` for the codec rate walk, ``fill`` for the compressed fill samples
-and ``rewrite`` for the surface entry rewrite. Such a run checks the codes of
+``rate`` for the codec rate walk, ``fill`` for the compressed fill and block
+read samples and ``rewrite`` for the surface entry rewrite. Such a run checks the codes of
 the surfaces it wrote and the cover points of its phase, and prints which
 phase it ran before its result. The suite always runs every phase.
 
@@ -1224,6 +1226,10 @@ code and L a line of the block).
    ``codec_rate.sliceS.compressor_memory``     compressor rate of the slice at its
                                                memory port
    ``fill_latency.F.C.lineL``                  compressed fill against raw fill
+   ``block_read.F.C``                          block read against raw block read
+   ``block_read.sample``                       a block read that read no memory or its
+                                               metadata line
+   ``block_read.data``                         the data of a block read
    ``errors.clean_block.read``                 a read of a clean managed block with a
                                                double-bit word that failed
    ``errors.clean_block.false_error``          an error response in a clean managed
@@ -1315,6 +1321,14 @@ Compressed fills are taken one load at a time with a fixed memory latency of
 120 cycles, after a flush all, so the block misses in the L2 while its code
 stays in the metadata cache.
 
+Block reads are taken after the fills, on the same blocks (one of every code
+that each format can take), after another flush all and with a fixed memory
+latency of 100 cycles. For each block one back end reads an unmanaged block
+of the same slice and offset with a read of size 3, then the block with the
+same read. The latency of each runs from the cycle the request is accepted
+to the cycle its first response beat is taken. Each block is its own check,
+named ``block_read.F.C`` for format F and code C.
+
 The codec rate is taken with whole-block back-end traffic that all misses.
 Every back end alternates whole-block reads of a compressed surface with
 whole-block writes of another, so the read data and write data channels of
@@ -1368,6 +1382,12 @@ its read and write beats a cycle (lines beginning with ``RATE``).
                                of the same slice and offset, for
                                every code of every format and
                                both lines
+   Block read                  first response beat of a back       at most 12
+                               end's 256-byte read of a            cycles over
+                               compressed block that misses,       raw
+                               against the same read of an
+                               unmanaged block of the same slice,
+                               for every code of every format
    Decompressor rate           block reads of the read surfaces    at least
                                answered per cycle for each slice   0.25
                                at the cluster ports, and payload
@@ -1455,17 +1475,19 @@ the rate of one block every four cycles are checked as in the default mode.
                          seed 2 stopped after its first round, 30-injection
                          runs of ``make errors-full`` on seeds 3 and 5, and
                          a 200-injection run on seed 4).
-   ``tb_top``,           Seed 1 in the CI rehearsal of the merged block
-   run ``depth``         (372 s at ``-O1``) runs every phase and fails only
-                         the 16 codec rate checks (0.093 to 0.095 blocks a
-                         cycle per slice at the cluster ports, target 0.25,
-                         in the earlier window). With the full-L2 window at
-                         a memory latency of 192 cycles, seed 1 (295 s on a
-                         loaded host) again fails only those 16 checks, at
-                         0.056 blocks a cycle.
+   ``tb_top``,           Seed 1 at the CI length (``-O1``, 19 minutes on a
+   run ``depth``         host with a load of about 22, 303,593 cycles) runs
+                         every phase and the wrong memory type case, and
+                         fails the 16 codec rate checks (0.082 to 0.083
+                         blocks a cycle per slice at the cluster ports,
+                         target 0.25) and 7 of the 16 block read checks.
                          Every compressed fill sample is within 1 cycle of a
-                         raw fill, and the surface entry rewrite passes.
-                         Listed in the known failures as ``top.depth``.
+                         raw fill, and every other check passes. The block
+                         reads took 150 to 157 cycles against 141 or 142 for
+                         the raw block: RAW 8 or 9 cycles over, the one-beat
+                         codes 12 (D24 P1_4X4 13), PX_4X4 12 or 13, OFS12
+                         13 (D16 16) and OFS16 14 or 15. The codec rate
+                         checks are excused in the known failures.
    ``tb_top``,           Both pass on seed 1 in the CI rehearsal of the
    ``maint_cmds``,       merged block (``maint_cmds`` 437 s at ``-O1``).
    ``litmus_delays``

@@ -34,6 +34,7 @@ localparam logic [15:0] REG_ERRQ_POP = 16'h0330;
 localparam logic [15:0] REG_SURFACE = 16'h1000;
 
 localparam int FILL_TARGET = 12;
+localparam int BLOCK_READ_LATENCY = 100;
 localparam real CODEC_RATE_TARGET = 0.25;
 localparam int ERROR_SOURCE_TIMEOUT = 9;
 
@@ -302,6 +303,10 @@ longint rate_mem_w_beats    [PORTS];
 int     rate_set_blocks     [PORTS * `THB_L2_SETS];
 int     rate_full_sets;
 
+// Request taken and first response beat, for one request at a time
+longint zb_taken_cycle      [CLUSTERS];
+longint zb_first_beat_cycle [CLUSTERS];
+
 always @(posedge clk) begin
   if (!rst_n) begin
     foreach (zb_open[c]) zb_open[c] = 0;
@@ -312,6 +317,11 @@ always @(posedge clk) begin
       if (s_zb_valid[c] && s_zb_ready[c]) begin
         zb_tag_addr[c][int'(s_zb_tag[6*c+:6])] = s_zb_addr[40*c+:40];
         zb_open[c]++;
+        zb_taken_cycle[c] = cycle;
+        zb_first_beat_cycle[c] = 0;
+      end
+      if (s_zb_rsp_valid[c] && s_zb_rsp_ready[c] && (zb_first_beat_cycle[c] == 0)) begin
+        zb_first_beat_cycle[c] = cycle;
       end
       if (s_zb_rsp_valid[c] && s_zb_rsp_ready[c] && s_zb_rsp_last[c]) begin
         zb_open[c]--;
@@ -1429,7 +1439,76 @@ task automatic measure_fill_latency();
     $display("FIGURE compressed fill, worst: %0d cycles over raw (target at most %0d)", worst,
              FILL_TARGET);
   end
+  measure_block_read(blocks);
   mem_latency(192, 96, 8);
+endtask
+
+// A back end reads each block whole, after the same read of an unmanaged
+// block of its slice. The metadata lines stay cached from the fills above.
+task automatic measure_block_read(addr_t blocks[$]);
+  /*verilator no_inline_task*/
+  int worst;
+  phase = "depth block read";
+  mem_latency(BLOCK_READ_LATENCY, 60, 0);
+  flush_all();
+  acquire_all();
+  worst = -1000;
+  foreach (blocks[i]) begin
+    addr_t twin;
+    int c;
+    int n;
+    int uid;
+    longint raw;
+    longint packed_read;
+    longint memory_bytes;
+    longint code_reads;
+    string code;
+    n = surface_of(blocks[i]);
+    code = thb_zcodec_ref_pkg::code_name(thb_zcodec_ref_pkg::encode(
+           depth_expect[blocks[i]], depth_format[n], depth_clear[n], 8'h00).code);
+    twin = plain_twin(blocks[i]);
+    c = i % CLUSTERS;
+    uid = zb_read(c, 3, twin);
+    zb_wait(c, uid);
+    raw = zb_first_beat_cycle[c] - zb_taken_cycle[c];
+    wait_cycles(20);
+    memory_bytes = depth_read_bytes[n];
+    code_reads = meta_reads;
+    uid = zb_read(c, 3, blocks[i]);
+    zb_wait(c, uid);
+    packed_read = zb_first_beat_cycle[c] - zb_taken_cycle[c];
+
+    // Same rules for a sample as the fills above
+    if (depth_read_bytes[n] == memory_bytes) begin
+      depth_failed("block_read.sample", $sformatf("block read of %010h read no memory",
+                                                  blocks[i]));
+      continue;
+    end
+    if (meta_reads != code_reads) begin
+      depth_failed("block_read.sample", $sformatf("block read of %010h read its metadata line",
+                                                  blocks[i]));
+      continue;
+    end
+    if (zb_error(c, uid) || (zb_data(c, uid) != depth_expect[blocks[i]])) begin
+      depth_failed("block_read.data", $sformatf("block read of %010h returns other data",
+                                                blocks[i]));
+    end
+    $display("FIGURE block read %-4s %-6s: %0d cycles, raw %0d, difference %0d (target at most %0d)",
+             format_label(n), code, packed_read, raw, packed_read - raw, FILL_TARGET);
+    if (packed_read - raw > worst) worst = int'(packed_read - raw);
+    if (packed_read - raw > FILL_TARGET) begin
+      depth_failed($sformatf("block_read.%s.%s", format_label(n), code),
+                   $sformatf("256-byte read of %010h is %0d cycles slower than raw", blocks[i],
+                             packed_read - raw));
+    end
+    depth_hit("depth.block_read");
+    wait_cycles(20);
+  end
+  if (worst == -1000) $display("FIGURE block read, worst: no valid sample");
+  else begin
+    $display("FIGURE block read, worst: %0d cycles over raw at memory latency %0d (target at most %0d)",
+             worst, BLOCK_READ_LATENCY, FILL_TARGET);
+  end
 endtask
 
 // A plane of random gradients, which every format stores compressed
@@ -1720,7 +1799,7 @@ function automatic void depth_report(string only);
   bit missed;
   case (only)
     "rate": names = '{"depth.setup", "depth.codec_rate"};
-    "fill": names = '{"depth.setup", "depth.fill_latency", "depth.d16_jump"};
+    "fill": names = '{"depth.setup", "depth.fill_latency", "depth.d16_jump", "depth.block_read"};
     "rewrite":
     names = '{"depth.setup", "depth.rewrite_same", "depth.rewrite_raw", "depth.rewrite_compress"};
     default:
@@ -1742,6 +1821,7 @@ function automatic void depth_report(string only);
         "depth.rewrite_compress",
         "depth.fill_latency",
         "depth.d16_jump",
+        "depth.block_read",
         "depth.codec_rate"
     };
   endcase

@@ -57,7 +57,7 @@ The top-level test is built once and run once for each line of
 | `litmus` | `+group=litmus +litmus_rounds=2` | passes; four rounds (the default) also passed once |
 | `atomic` | `+group=atomic +traffic=50` | passes |
 | `maint` | `+group=maint +traffic=150` | passes |
-| `depth` | `+group=depth +depth_pressure=8192` | known failure: the 16 codec rate checks (`codec_rate.slice*`) miss their figure and are excused; every other check (round trip, codes, corner edges, metadata-miss cases, metadata timeout, surface entry rewrite, compressed fill samples, wrong memory type) passes and fails CI if it fails |
+| `depth` | `+group=depth +depth_pressure=8192` | fails: the 16 codec rate checks (`codec_rate.slice*`) miss their figure and are excused, and 7 of the 16 block read checks (`block_read.*`) miss theirs; every other check (round trip, codes, corner edges, metadata-miss cases, metadata timeout, surface entry rewrite, compressed fill samples, wrong memory type) passes |
 | `regs` | `+group=regs` | passes |
 | `errors` | `+group=errors +injections=40 +per_round=16` | known failure: 42 injections from four lanes, across two resets, with no silent corruption and no hang; the two clean managed-block cases get an error response instead of a refetch (review finding 9 not built), so two injections have no record, and only their six checks (`errors.clean_block.*`) are excused |
 | `scrub` | `+group=scrub` | passes: 16 of 16 injected words corrected, each with its record |
@@ -99,6 +99,7 @@ Each figure below was printed by the named test, run by `make test`.
 | Compressor rate at the slice, write-backs of a flush all | one block every 4 cycles | 13.37 cycles a block on seed 1 (missed) | `l2_slice.depth` |
 | Compressed against raw fill at the slice, every code of every format, first response beat, seed 1 | at most 12 cycles slower | RAW 6 faster, one-beat codes 2 faster, PX_4X4 and OFS12 1 or 2 faster, OFS16 even, D16 OFS12 1 slower | `l2_slice.depth` |
 | Compressed against raw fill at the cluster port, every code of every format, first response beat, seed 1 | at most 12 cycles slower | RAW 6 faster, one-beat codes 2 faster, PX_4X4 and OFS12 1 or 2 faster (D16 OFS12 1 slower), OFS16 even; raw fill 167 cycles | `top.depth` |
+| Back end's 256-byte read of a compressed block against the same read of an unmanaged block of its slice, every code of every format, first response beat, memory latency 100 cycles, seed 1 | at most 12 cycles slower | 150 to 157 cycles against 141 or 142, 8 to 16 slower (missed for D16 PX_4X4 and OFS12, D24 P1_4X4, OFS12 and OFS16, D32F OFS12 and OFS16) | `top.depth` |
 | Decompressor and compressor rate per slice at the cluster ports, L2 full and every depth access missing, memory latency 192 cycles, seed 1 | 0.25 blocks a cycle | 0.082 through each (missed) | `top.depth` |
 | Line reads in flight per slice, every read missing at 192 cycles of memory latency | at least 96 | 127.0 on seeds 1 to 3 | `l2_slice.in_flight` |
 | Line read bandwidth per slice, every read missing at 192 cycles of memory latency | 64 bytes a cycle (one 128-byte line every two cycles) | 32.0 on seeds 1 to 3 (missed) | `l2_slice.in_flight` |
