@@ -245,8 +245,9 @@ the model of the slice that owns it, and every other line in the model of
 its slice (interface datasheet, Section 2). Every
 response goes through the reference model, and a mismatch prints the case and
 the byte's history and ends the run. Checks that leave the model sound, such
-as register values and the ready rule at reset, print ``CHECK FAILED`` and
-fail the run at its end, so the later phases still run.
+as register values and the ready rule at reset, print ``CHECK FAILED`` with
+the check's name and fail the run at its verdict, so the later phases still
+run (Verdicts and Known Failures).
 
 The test is built once and run in groups of phases chosen with
 ``+group=NAME`` (several may be given, separated by commas). Every group
@@ -829,8 +830,8 @@ the run goes through the phases below and does not run the raw-path phases.
                            where every block must be stored RAW with code
                            RAW, and again with it set, where every block must
                            take the reference codec's code.
-   Figures                 Compressed fill latency and codec rate, as given in
-                           the targets table.
+   Figures                 Compressed fill latency, block read latency and
+                           codec rate, as given in the targets table.
    Final codes             Flush all, then the code check of every surface
                            written after the round trip.
    Wrong memory type       A system-coherent load, an uncached store-release, a
@@ -841,14 +842,16 @@ the run goes through the phases below and does not run the raw-path phases.
 
 A compressed fill sample counts only when the load read the block's surface
 at a memory port and did not read its metadata line, so a fill that hits in
-the L2 or misses in the metadata cache is a failure, not a figure.
+the L2 or misses in the metadata cache is a failure, not a figure. The same
+rule holds for a block read sample.
 The suite runs the depth phases with 8,192 lines of pressure to stay within
 its run time limit.
 
 The run prints, for every surface, the blocks of each code, the bytes stored
 (k sectors a block) against raw and the bytes written and read at the memory
-ports. It fails at the end of its phases when any depth check failed or any
-of the cover points below was not hit, and at once on a model mismatch.
+ports. It runs every phase, the wrong memory type case included, whatever
+checks failed, and fails at its verdict when any depth check failed or any
+of the cover points below was not hit. A model mismatch stops it at once.
 
 .. table:: Depth cover points
 
@@ -879,6 +882,7 @@ of the cover points below was not hit, and at once on a model mismatch.
    ``depth.d16_jump``                    D16 blocks with full-range jumps in each
                                          half written and checked
    ``depth.fill_latency``                a compressed fill measured
+   ``depth.block_read``                  a block read measured
    ``depth.codec_rate``                  the codec rate measured
    ``depth.code.F.C``                    the reference chose code C for a block
                                          of format F (reported, not required)
@@ -888,8 +892,8 @@ Every format must also have at least one round-trip block whose reference
 code is not RAW, so a run on blocks that do not compress cannot pass.
 
 The set-up and one phase can be run alone with ``+depth_only``:
-``rate`` for the codec rate walk, ``fill`` for the compressed fill samples
-and ``rewrite`` for the surface entry rewrite. Such a run checks the codes of
+``rate`` for the codec rate walk, ``fill`` for the compressed fill and block
+read samples and ``rewrite`` for the surface entry rewrite. Such a run checks the codes of
 the surfaces it wrote and the cover points of its phase, and prints which
 phase it ran before its result. The suite always runs every phase.
 
@@ -1188,6 +1192,82 @@ as ``FIGURE errors_full.*`` lines. ``ERRORS_FULL_SEEDS``,
 finished build of the same sources to run instead of building, and
 ``+errors_verbose`` prints every injection and record. The results are given in Section State.
 
+Verdicts and Known Failures
+---------------------------
+
+A run passes when it prints ``TEST PASSED`` and exits with code 0. A check
+that leaves the model sound prints a line that begins ``CHECK FAILED
+NAME:``, and the run goes on to its verdict. There it lists each failed
+check name once, prints ``TEST FAILED`` and the count of failed names, and
+stops. The top-level test reports such checks this way, and so does the
+slice test for its block tag operation budget. A model mismatch, a protocol
+fault, a hang and a check written as a ``$fatal``, as most checks of the
+unit tests are, stop the run at once. Such a run has one more failed check,
+named ``stop:`` and the message with each run of spaces replaced by an
+underscore.
+
+A check of the top-level test without a name of its own takes the name of
+its phase, in lower case with every character other than a letter, a digit,
+a dot or a hyphen replaced by an underscore (``depth_round_trip``). The
+named checks are listed in the table below (S is a slice, F a format, C a
+code and L a line of the block).
+
+.. table:: Named checks
+
+   ==========================================  ==========================================
+   Name                                        Check
+   ==========================================  ==========================================
+   ``codec_rate.sliceS.decompressor_cluster``  decompressor rate of the slice at the
+                                               cluster ports
+   ``codec_rate.sliceS.decompressor_memory``   decompressor rate of the slice at its
+                                               memory port
+   ``codec_rate.sliceS.compressor_cluster``    compressor rate of the slice at the
+                                               cluster ports
+   ``codec_rate.sliceS.compressor_memory``     compressor rate of the slice at its
+                                               memory port
+   ``fill_latency.F.C.lineL``                  compressed fill against raw fill
+   ``block_read.F.C``                          block read against raw block read
+   ``block_read.sample``                       a block read that read no memory or its
+                                               metadata line
+   ``block_read.data``                         the data of a block read
+   ``errors.clean_block.read``                 a read of a clean managed block with a
+                                               double-bit word that failed
+   ``errors.clean_block.false_error``          an error response in a clean managed
+                                               block case that the model does not allow
+   ``errors.clean_block.unlogged``             the injection of a clean managed block
+                                               case without its record
+   ``errors.silent_corruption``                a value the model does not allow, in the
+                                               error run
+   ``errors.false_error``                      any other error response the model does
+                                               not allow
+   ``errors.unlogged``                         any other injection without its record
+   ``misses.reads_in_flight.sliceS``           reads in flight of the slice
+   ``misses.memory_bytes_per_cycle.sliceS``    line read bandwidth of the slice at its
+                                               memory port
+   ``misses.cluster_bytes_per_cycle.sliceS``   line read bandwidth of the slice at the
+                                               cluster ports
+   ``misses.fetched_once``                     every line read of the stream fetched
+                                               once
+   ``block_grants.read_miss``                  tag operations of a managed block read
+                                               miss (slice test)
+   ``block_grants.block_write``                tag operations of a whole-block write
+                                               (slice test)
+   ==========================================  ==========================================
+
+``scripts/run_tests.sh`` gives every run one result line. A line of
+``dv/known_failures.txt`` names a run and the shell patterns of the check
+names it excuses, and the known issues give each with its reason. A run is
+reported as ``KNOWN-FAIL`` only when it reached its verdict line or its stop
+and every failed check matches a pattern of its line. It is reported as
+``FAIL`` when a failed check matches none, when the run is not listed, when
+it timed out, crashed or ended without a verdict line or a stop, and when it
+exits with code 0 without ``TEST PASSED``. An excused pattern that matches no
+failed check of a run that reached its verdict is printed on a ``NOTE``
+line, so that the list can shrink. Checks after a stop did not run, so a
+stopped run prints no such line. ``scripts/run_tests.sh --classify RUN SEED
+RC LOG`` prints the result line of one finished run from its exit code and
+log.
+
 Targets
 =======
 
@@ -1240,6 +1320,14 @@ The ``depth`` run measures the codec figures below, printed in the same way.
 Compressed fills are taken one load at a time with a fixed memory latency of
 120 cycles, after a flush all, so the block misses in the L2 while its code
 stays in the metadata cache.
+
+Block reads are taken after the fills, on the same blocks (one of every code
+that each format can take), after another flush all and with a fixed memory
+latency of 100 cycles. For each block one back end reads an unmanaged block
+of the same slice and offset with a read of size 3, then the block with the
+same read. The latency of each runs from the cycle the request is accepted
+to the cycle its first response beat is taken. Each block is its own check,
+named ``block_read.F.C`` for format F and code C.
 
 The codec rate is taken with whole-block back-end traffic that all misses.
 Every back end alternates whole-block reads of a compressed surface with
@@ -1294,6 +1382,12 @@ its read and write beats a cycle (lines beginning with ``RATE``).
                                of the same slice and offset, for
                                every code of every format and
                                both lines
+   Block read                  first response beat of a back       at most 12
+                               end's 256-byte read of a            cycles over
+                               compressed block that misses,       raw
+                               against the same read of an
+                               unmanaged block of the same slice,
+                               for every code of every format
    Decompressor rate           block reads of the read surfaces    at least
                                answered per cycle for each slice   0.25
                                at the cluster ports, and payload
@@ -1381,17 +1475,19 @@ the rate of one block every four cycles are checked as in the default mode.
                          seed 2 stopped after its first round, 30-injection
                          runs of ``make errors-full`` on seeds 3 and 5, and
                          a 200-injection run on seed 4).
-   ``tb_top``,           Seed 1 in the CI rehearsal of the merged block
-   run ``depth``         (372 s at ``-O1``) runs every phase and fails only
-                         the 16 codec rate checks (0.093 to 0.095 blocks a
-                         cycle per slice at the cluster ports, target 0.25,
-                         in the earlier window). With the full-L2 window at
-                         a memory latency of 192 cycles, seed 1 (295 s on a
-                         loaded host) again fails only those 16 checks, at
-                         0.056 blocks a cycle.
+   ``tb_top``,           Seed 1 at the CI length (``-O1``, 19 minutes on a
+   run ``depth``         host with a load of about 22, 303,593 cycles) runs
+                         every phase and the wrong memory type case, and
+                         fails the 16 codec rate checks (0.082 to 0.083
+                         blocks a cycle per slice at the cluster ports,
+                         target 0.25) and 7 of the 16 block read checks.
                          Every compressed fill sample is within 1 cycle of a
-                         raw fill, and the surface entry rewrite passes.
-                         Listed in the known failures as ``top.depth``.
+                         raw fill, and every other check passes. The block
+                         reads took 150 to 157 cycles against 141 or 142 for
+                         the raw block: RAW 8 or 9 cycles over, the one-beat
+                         codes 12 (D24 P1_4X4 13), PX_4X4 12 or 13, OFS12
+                         13 (D16 16) and OFS16 14 or 15. The codec rate
+                         checks are excused in the known failures.
    ``tb_top``,           Both pass on seed 1 in the CI rehearsal of the
    ``maint_cmds``,       merged block (``maint_cmds`` 437 s at ``-O1``).
    ``litmus_delays``

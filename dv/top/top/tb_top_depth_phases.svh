@@ -34,6 +34,7 @@ localparam logic [15:0] REG_ERRQ_POP = 16'h0330;
 localparam logic [15:0] REG_SURFACE = 16'h1000;
 
 localparam int FILL_TARGET = 12;
+localparam int BLOCK_READ_LATENCY = 100;
 localparam real CODEC_RATE_TARGET = 0.25;
 localparam int ERROR_SOURCE_TIMEOUT = 9;
 
@@ -71,6 +72,7 @@ longint        depth_read_bytes[SURFACES];
 int            depth_code_count[SURFACES][16];
 int            depth_cover     [string];
 int            depth_errors;
+string         depth_failures  [$];
 int            phase_errors    [string];
 string         phase_first     [string];
 int            depth_pressure_next;
@@ -176,15 +178,22 @@ function automatic void depth_hit(string name);
   else depth_cover[name] = 1;
 endfunction
 
-function automatic void depth_fail(string text);
+// dv/known_failures.txt matches the name after CHECK FAILED
+function automatic void depth_failed(string name, string text);
   /*verilator no_inline_task*/
   depth_errors++;
-  if (depth_errors <= 40) $display("[%0d] DEPTH MISMATCH %s", cycle, text);
+  depth_failures.push_back({name, ": ", text});
+  if (depth_errors <= 40) $display("CHECK FAILED %s: [%0d] phase %s: %s", name, cycle, phase, text);
   if (!phase_errors.exists(phase)) begin
     phase_errors[phase] = 0;
     phase_first[phase]  = text;
   end
   phase_errors[phase]++;
+endfunction
+
+function automatic void depth_fail(string text);
+  /*verilator no_inline_task*/
+  depth_failed(phase_check_name(), text);
 endfunction
 
 function automatic bit zb_error(int c, int uid);
@@ -294,6 +303,10 @@ longint rate_mem_w_beats    [PORTS];
 int     rate_set_blocks     [PORTS * `THB_L2_SETS];
 int     rate_full_sets;
 
+// Request taken and first response beat, for one request at a time
+longint zb_taken_cycle      [CLUSTERS];
+longint zb_first_beat_cycle [CLUSTERS];
+
 always @(posedge clk) begin
   if (!rst_n) begin
     foreach (zb_open[c]) zb_open[c] = 0;
@@ -304,6 +317,11 @@ always @(posedge clk) begin
       if (s_zb_valid[c] && s_zb_ready[c]) begin
         zb_tag_addr[c][int'(s_zb_tag[6*c+:6])] = s_zb_addr[40*c+:40];
         zb_open[c]++;
+        zb_taken_cycle[c] = cycle;
+        zb_first_beat_cycle[c] = 0;
+      end
+      if (s_zb_rsp_valid[c] && s_zb_rsp_ready[c] && (zb_first_beat_cycle[c] == 0)) begin
+        zb_first_beat_cycle[c] = cycle;
       end
       if (s_zb_rsp_valid[c] && s_zb_rsp_ready[c] && s_zb_rsp_last[c]) begin
         zb_open[c]--;
@@ -1406,7 +1424,11 @@ task automatic measure_fill_latency();
                FILL_TARGET);
       if (packed_fill - raw > worst) worst = int'(packed_fill - raw);
       if (packed_fill - raw > FILL_TARGET) begin
-        depth_fail($sformatf("fill of %010h is %0d cycles slower than raw", a, packed_fill - raw));
+        depth_failed($sformatf("fill_latency.%s.%s.line%0d", format_label(n),
+                               thb_zcodec_ref_pkg::code_name(thb_zcodec_ref_pkg::encode(
+                               depth_expect[blocks[i]], depth_format[n], depth_clear[n], 8'h00).code),
+                               line),
+                     $sformatf("fill of %010h is %0d cycles slower than raw", a, packed_fill - raw));
       end
       depth_hit("depth.fill_latency");
       wait_cycles(20);
@@ -1417,7 +1439,76 @@ task automatic measure_fill_latency();
     $display("FIGURE compressed fill, worst: %0d cycles over raw (target at most %0d)", worst,
              FILL_TARGET);
   end
+  measure_block_read(blocks);
   mem_latency(192, 96, 8);
+endtask
+
+// A back end reads each block whole, after the same read of an unmanaged
+// block of its slice. The metadata lines stay cached from the fills above.
+task automatic measure_block_read(addr_t blocks[$]);
+  /*verilator no_inline_task*/
+  int worst;
+  phase = "depth block read";
+  mem_latency(BLOCK_READ_LATENCY, 60, 0);
+  flush_all();
+  acquire_all();
+  worst = -1000;
+  foreach (blocks[i]) begin
+    addr_t twin;
+    int c;
+    int n;
+    int uid;
+    longint raw;
+    longint packed_read;
+    longint memory_bytes;
+    longint code_reads;
+    string code;
+    n = surface_of(blocks[i]);
+    code = thb_zcodec_ref_pkg::code_name(thb_zcodec_ref_pkg::encode(
+           depth_expect[blocks[i]], depth_format[n], depth_clear[n], 8'h00).code);
+    twin = plain_twin(blocks[i]);
+    c = i % CLUSTERS;
+    uid = zb_read(c, 3, twin);
+    zb_wait(c, uid);
+    raw = zb_first_beat_cycle[c] - zb_taken_cycle[c];
+    wait_cycles(20);
+    memory_bytes = depth_read_bytes[n];
+    code_reads = meta_reads;
+    uid = zb_read(c, 3, blocks[i]);
+    zb_wait(c, uid);
+    packed_read = zb_first_beat_cycle[c] - zb_taken_cycle[c];
+
+    // Same rules for a sample as the fills above
+    if (depth_read_bytes[n] == memory_bytes) begin
+      depth_failed("block_read.sample", $sformatf("block read of %010h read no memory",
+                                                  blocks[i]));
+      continue;
+    end
+    if (meta_reads != code_reads) begin
+      depth_failed("block_read.sample", $sformatf("block read of %010h read its metadata line",
+                                                  blocks[i]));
+      continue;
+    end
+    if (zb_error(c, uid) || (zb_data(c, uid) != depth_expect[blocks[i]])) begin
+      depth_failed("block_read.data", $sformatf("block read of %010h returns other data",
+                                                blocks[i]));
+    end
+    $display("FIGURE block read %-4s %-6s: %0d cycles, raw %0d, difference %0d (target at most %0d)",
+             format_label(n), code, packed_read, raw, packed_read - raw, FILL_TARGET);
+    if (packed_read - raw > worst) worst = int'(packed_read - raw);
+    if (packed_read - raw > FILL_TARGET) begin
+      depth_failed($sformatf("block_read.%s.%s", format_label(n), code),
+                   $sformatf("256-byte read of %010h is %0d cycles slower than raw", blocks[i],
+                             packed_read - raw));
+    end
+    depth_hit("depth.block_read");
+    wait_cycles(20);
+  end
+  if (worst == -1000) $display("FIGURE block read, worst: no valid sample");
+  else begin
+    $display("FIGURE block read, worst: %0d cycles over raw at memory latency %0d (target at most %0d)",
+             worst, BLOCK_READ_LATENCY, FILL_TARGET);
+  end
 endtask
 
 // A plane of random gradients, which every format stores compressed
@@ -1666,24 +1757,28 @@ task automatic measure_codec_rate();
     $display("FIGURE decompressor rate, slice %0d: %0.3f blocks a cycle at the cluster ports, %0d block reads in %0d cycles, %0d payload reads at the memory port (target at least %0.2f)",
              p, rate, rate_read_done[p], window, rate_reads[p], CODEC_RATE_TARGET);
     if (real'(rate_read_done[p] + 1) < CODEC_RATE_TARGET * real'(window)) begin
-      depth_fail($sformatf("decompressor rate of slice %0d at the cluster ports %0.3f under target",
-                           p, rate));
+      depth_failed($sformatf("codec_rate.slice%0d.decompressor_cluster", p),
+                   $sformatf("decompressor rate of slice %0d at the cluster ports %0.3f under target",
+                             p, rate));
     end
     if (real'(rate_reads[p] + 1) < CODEC_RATE_TARGET * real'(window)) begin
-      depth_fail($sformatf("decompressor rate of slice %0d at the memory port %0.3f under target",
-                           p, real'(rate_reads[p]) / real'(window)));
+      depth_failed($sformatf("codec_rate.slice%0d.decompressor_memory", p),
+                   $sformatf("decompressor rate of slice %0d at the memory port %0.3f under target",
+                             p, real'(rate_reads[p]) / real'(window)));
     end
     if (rate < lowest) lowest = rate;
     rate = real'(rate_write_acks[p]) / real'(window);
     $display("FIGURE compressor rate, slice %0d: %0.3f blocks a cycle at the cluster ports, %0d block writes in %0d cycles, %0d write-backs at the memory port (target at least %0.2f)",
              p, rate, rate_write_acks[p], window, rate_writes[p], CODEC_RATE_TARGET);
     if (real'(rate_write_acks[p] + 1) < CODEC_RATE_TARGET * real'(window)) begin
-      depth_fail($sformatf("compressor rate of slice %0d at the cluster ports %0.3f under target",
-                           p, rate));
+      depth_failed($sformatf("codec_rate.slice%0d.compressor_cluster", p),
+                   $sformatf("compressor rate of slice %0d at the cluster ports %0.3f under target",
+                             p, rate));
     end
     if (real'(rate_writes[p] + 1) < CODEC_RATE_TARGET * real'(window)) begin
-      depth_fail($sformatf("compressor rate of slice %0d at the memory port %0.3f under target",
-                           p, real'(rate_writes[p]) / real'(window)));
+      depth_failed($sformatf("codec_rate.slice%0d.compressor_memory", p),
+                   $sformatf("compressor rate of slice %0d at the memory port %0.3f under target",
+                             p, real'(rate_writes[p]) / real'(window)));
     end
     if (rate < lowest) lowest = rate;
   end
@@ -1704,7 +1799,7 @@ function automatic void depth_report(string only);
   bit missed;
   case (only)
     "rate": names = '{"depth.setup", "depth.codec_rate"};
-    "fill": names = '{"depth.setup", "depth.fill_latency", "depth.d16_jump"};
+    "fill": names = '{"depth.setup", "depth.fill_latency", "depth.d16_jump", "depth.block_read"};
     "rewrite":
     names = '{"depth.setup", "depth.rewrite_same", "depth.rewrite_raw", "depth.rewrite_compress"};
     default:
@@ -1726,6 +1821,7 @@ function automatic void depth_report(string only);
         "depth.rewrite_compress",
         "depth.fill_latency",
         "depth.d16_jump",
+        "depth.block_read",
         "depth.codec_rate"
     };
   endcase
@@ -1808,17 +1904,14 @@ task automatic depth_run();
   for (int n = ROUND_TRIP_SURFACES; n < SURFACES; n++) check_surface(n);
   if (only == "") check_surface(4);
   check_port_rules();
-  foreach (check_errors[i]) depth_fail({"port rule: ", check_errors[i]});
-  check_errors.delete();
   depth_report(only);
-  if (depth_errors != 0) $fatal(1, "depth: %0d checks failed", depth_errors);
-
   if (only == "") case_wrong_type();
-  if (depth_errors != 0) $fatal(1, "depth: %0d checks failed", depth_errors);
   model.drain();
   $display("checks %0d, bytes checked %0d, accepted requests %0d", model.checks_done,
            model.bytes_checked, handshakes);
   if (only != "") $display("only the %s phase of the depth run was run", only);
-  $display("TEST PASSED");
-  $finish;
+
+  // Verdict over the depth checks and the checks of the shared tasks
+  foreach (depth_failures[i]) check_errors.push_back(depth_failures[i]);
+  run_verdict();
 endtask
