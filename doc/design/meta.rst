@@ -315,6 +315,8 @@ is empty. Its states are listed below.
      - Fill data in the fill buffer
    * - DRAIN
      - Line installed, wait list replays in order
+   * - FAILED
+     - Fill failed, the operations that waited on it replay
 
 The wait list is singly linked through the 32 wait entries. A fill is taken
 into the one-entry fill buffer and installed by a fill operation, which
@@ -331,6 +333,32 @@ tail cannot be popped before its link is in place.
 A tracker waits only for memory and for its write-backs. Nothing in
 ``thb_meta`` waits for a data tracker of the slice.
 
+Failed Fill
+-----------
+
+A fill with ``s_fill_err`` fails only the operations on the tracker's wait
+list when it is installed. The fill operation writes the tag entry invalid
+and the eight words as POISON codes, and the tracker enters FAILED with the
+length of its list at that moment. That many operations replay on the way
+with the entry left invalid. A READ returns POISON, or the code that a WRITE
+earlier in the list gave the nibble. A WRITE updates its nibble and a
+CLEAR_LINE its line, and the tracker sets the nibble's bit (or all 128) in
+its known mask, a register of 128 bits per tracker that the allocation
+clears.
+
+After the last of them the tracker frees itself when no code was written
+and no operation was appended behind the failed ones, so the line is not
+cached and the next access reads memory. Otherwise it reads the line again
+and keeps the way. The fill of that read merges the two sources nibble by
+nibble: a nibble set in the known mask keeps the code in the data RAM and
+every other nibble takes memory's code. The merged line is installed valid,
+and dirty when the mask is not empty. A write-back therefore carries only
+codes that memory held or that an operation wrote, which the byte strobes of
+a write could not ensure, because two codes share a byte. A read that fails
+again repeats the same steps with the mask kept, so a written code is held
+until memory answers. A fill operation reads the data RAM in D for the
+merge, and checks the words that hold known codes as an access does.
+
 Errors
 ======
 
@@ -344,7 +372,8 @@ syndrome of the first erroneous word or entry.
      - Action
      - Event
    * - Failed fill (``s_fill_err``)
-     - Line installed with every code POISON, parked operations applied
+     - Waiting READs return POISON, waiting writes are kept and merged with
+       the next fill (Section 4.6)
      - none (logged by the memory interface)
    * - Poisoned fill word
      - The 16 codes of the word installed as POISON
@@ -421,7 +450,11 @@ fill errors and poison. The cases are listed below.
    * - CLEAR_LINE meets a fill
      - READs behind it return CLEAR and later writes
    * - Failed fill
-     - Parked READs return POISON, a parked WRITE is kept and written back
+     - Parked READs return POISON or the code a parked WRITE gave them.
+       With no WRITE the line is read again by the next access. A parked
+       WRITE is merged with memory's codes after a second read, also when
+       that read fails once more, and memory holds the old codes and the new
+       one after FLUSH
    * - Poisoned fill word
      - READs of the word return POISON
    * - SECDED

@@ -106,6 +106,7 @@ module thb_meta #(
   wire                          busy_b_valid;
   wire [             SET_W-1:0] busy_b_set;
   wire                          replay_valid;
+  wire                          replay_failed;
   wire [             TRK_W-1:0] replay_trk;
   wire [    `THB_META_OP_W-1:0] replay_op;
   wire [`THB_META_NIBBLE_W-1:0] replay_nibble;
@@ -117,6 +118,9 @@ module thb_meta #(
 
   // Fill buffer
   wire                          fill_valid;
+  wire                          fill_failed;
+  wire                          fill_merged;
+  wire [   `THB_META_CODES-1:0] fill_known;
   wire [             TRK_W-1:0] fill_trk;
   wire                          fill_accept;
   wire                          fill_release;
@@ -222,6 +226,7 @@ module thb_meta #(
       .busy_b_valid   (busy_b_valid),
       .busy_b_set     (busy_b_set),
       .replay_valid   (replay_valid),
+      .replay_failed  (replay_failed),
       .replay_trk     (replay_trk),
       .replay_op      (replay_op),
       .replay_nibble  (replay_nibble),
@@ -233,6 +238,8 @@ module thb_meta #(
       .fill_valid     (fill_valid),
       .fill_trk       (fill_trk),
       .fill_release   (fill_release),
+      .fill_err       (fill_failed),
+      .fill_merged    (fill_merged),
       .resp_free      (resp_free),
       .queue_free     (queue_free),
       .pend_free      (pend_free),
@@ -282,6 +289,7 @@ module thb_meta #(
       .busy_b_valid   (busy_b_valid),
       .busy_b_set     (busy_b_set),
       .replay_valid   (replay_valid),
+      .replay_failed  (replay_failed),
       .replay_trk     (replay_trk),
       .replay_op      (replay_op),
       .replay_nibble  (replay_nibble),
@@ -292,6 +300,9 @@ module thb_meta #(
       .fill_accept_trk(s_fill_tag),
       .fill_grant     (fill_grant),
       .fill_grant_trk (fill_grant_trk),
+      .fill_err       (fill_failed),
+      .fill_merged    (fill_merged),
+      .fill_known     (fill_known),
       .pend_valid     (pend_valid),
       .pend_line_flat (pend_line_flat),
       .m_rd_valid     (m_rd_valid),
@@ -323,7 +334,9 @@ module thb_meta #(
       .s_fill_tag    (s_fill_tag),
       .s_fill_err    (s_fill_err),
       .s_fill_poison (s_fill_poison),
+      .fill_known    (fill_known),
       .fill_valid    (fill_valid),
+      .fill_failed   (fill_failed),
       .fill_trk      (fill_trk),
       .fill_accept   (fill_accept),
       .fill_release  (fill_release),

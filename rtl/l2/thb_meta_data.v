@@ -27,7 +27,9 @@ module thb_meta_data (
     input  wire [   `THB_META_TRK_W-1:0] s_fill_tag,
     input  wire                          s_fill_err,
     input  wire [     `THB_POISON_W-1:0] s_fill_poison,
+    input  wire [    `THB_META_CODES-1:0] fill_known,
     output wire                          fill_valid,
+    output wire                          fill_failed,
     output wire [   `THB_META_TRK_W-1:0] fill_trk,
     output wire                          fill_accept,
     output wire                          fill_release,
@@ -112,6 +114,8 @@ module thb_meta_data (
   wire    [  CODE_W-1:0] read_value;
   wire                   access;
   wire    [   WORDS-1:0] check_mask;
+  wire    [   WORDS-1:0] known_words;
+  wire                   fill;
   wire    [   WORDS-1:0] err_words;
   reg     [ CHECK_W-1:0] evt_syndrome;
 
@@ -148,6 +152,7 @@ module thb_meta_data (
   end
 
   assign fill_valid = fill_valid_reg;
+  assign fill_failed = fill_err_reg;
   assign fill_trk = fill_trk_reg;
 
   // ===========================================================================
@@ -155,7 +160,7 @@ module thb_meta_data (
   // ===========================================================================
 
   assign rd_en = d_valid && (d_evict || (d_action == `THB_META_ACT_READ) ||
-                             (d_action == `THB_META_ACT_WRITE));
+                             (d_action == `THB_META_ACT_WRITE) || (d_action == `THB_META_ACT_FILL));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -199,6 +204,7 @@ module thb_meta_data (
   assign sel_word = double[word_index] ? POISON_WORD : word[word_index];
   assign read_value = sel_word[nibble_index*CODE_W+:CODE_W];
   assign access = (e_action_reg == `THB_META_ACT_READ) || (e_action_reg == `THB_META_ACT_WRITE);
+  assign fill = (e_action_reg == `THB_META_ACT_FILL);
 
   genvar nibble;
   generate
@@ -213,6 +219,9 @@ module thb_meta_data (
   generate
     for (index_word = 0; index_word < WORDS; index_word = index_word + 1) begin : gen_word
       wire [ WORD_W-1:0] wr_word;
+      wire [ WORD_W-1:0] fill_word;
+      wire [ WORD_W-1:0] memory_word;
+      wire [       15:0] word_known;
       wire [CHECK_W-1:0] wr_check;
       wire               line_write;
       wire               word_write;
@@ -223,10 +232,19 @@ module thb_meta_data (
           (e_action_reg == `THB_META_ACT_WRITE)) || single[index_word] || double[index_word]);
       assign wr_en[index_word] = e_valid_reg && (line_write || word_write);
 
-      assign wr_word = (e_action_reg == `THB_META_ACT_FILL) ?
-          ((fill_err_reg || fill_poison_reg[index_word]) ? POISON_WORD :
-           fill_data_reg[index_word*WORD_W+:WORD_W]) :
-          (e_action_reg == `THB_META_ACT_CLEAR) ? CLEAR_WORD :
+      // Fill merge, codes written since a failed fill kept
+      assign word_known = fill_known[index_word*16+:16];
+      assign known_words[index_word] = (word_known != 16'd0);
+      assign memory_word = (fill_err_reg || fill_poison_reg[index_word]) ? POISON_WORD :
+          fill_data_reg[index_word*WORD_W+:WORD_W];
+
+      for (nibble = 0; nibble < 16; nibble = nibble + 1) begin : gen_merge
+        assign fill_word[nibble*CODE_W+:CODE_W] = word_known[nibble] ?
+            evict_data[index_word*WORD_W+nibble*CODE_W+:CODE_W] :
+            memory_word[nibble*CODE_W+:CODE_W];
+      end
+
+      assign wr_word = fill ? fill_word : (e_action_reg == `THB_META_ACT_CLEAR) ? CLEAR_WORD :
           (word_index == index_word) ? new_word : evict_data[index_word*WORD_W+:WORD_W];
 
       thb_secded_enc #(
@@ -307,9 +325,11 @@ module thb_meta_data (
   assign push_maint = e_maint_reg;
 
   // Every word of the row is read, so an access checks and repairs all eight.
-  // A word that is never read, or is overwritten by a fill or a clear first,
-  // is never checked.
-  assign check_mask = (e_evict_reg || access) ? {WORDS{1'b1}} : {WORDS{1'b0}};
+  // A fill checks only the words that hold codes written after a failed
+  // fill. A word that is never read, or is overwritten by a fill or a clear
+  // first, is never checked.
+  assign check_mask = (e_evict_reg || access) ? {WORDS{1'b1}} :
+      (fill ? known_words : {WORDS{1'b0}});
   assign err_words = (single | double) & check_mask;
 
   always @(*) begin

@@ -16,6 +16,8 @@ module thb_meta_decide (
     input  wire [             `THB_META_TRACKERS-1:0] t_set_match,
     input  wire [             `THB_META_TRACKERS-1:0] t_line_match,
     input  wire [                `THB_META_TRK_W-1:0] t_line_trk,
+    input  wire                                       t_failed,
+    input  wire                                       t_merged,
     // Trackers
     input  wire [             `THB_META_TRACKERS-1:0] trk_active,
     input  wire [           `THB_META_TRACKERS*2-1:0] trk_way_flat,
@@ -158,7 +160,9 @@ module thb_meta_decide (
 
       // A replay always finds its line on the tracker's way. A READ rewrites
       // the entry only after a double-bit error, and then marks it dirty,
-      // because the lost dirty bit cannot be told from a clean one.
+      // because the lost dirty bit cannot be told from a clean one. After a
+      // failed fill the entry stays invalid, so the line is never hit or
+      // written back before the tracker reads it again.
       `THB_META_KIND_REPLAY: begin
         touch = 1'b1;
         case (t_op)
@@ -166,13 +170,15 @@ module thb_meta_decide (
           `THB_META_OP_WRITE: action = `THB_META_ACT_WRITE;
           default:            action = `THB_META_ACT_CLEAR;
         endcase
-        own_we = double[t_way] || ((t_op != `THB_META_OP_READ) && !(usable[t_way] && dirty[t_way]));
+        own_we = !t_failed && (double[t_way] ||
+            ((t_op != `THB_META_OP_READ) && !(usable[t_way] && dirty[t_way])));
       end
 
+      // Failed fill invalid, merged fill dirty
       `THB_META_KIND_FILL: begin
         action    = `THB_META_ACT_FILL;
         own_we    = 1'b1;
-        own_entry = {t_tag, 1'b0, 1'b1};
+        own_entry = t_failed ? {t_tag, 1'b0, 1'b0} : {t_tag, t_merged, 1'b1};
       end
 
       // Ways that a tracker owns are left to it

@@ -16,6 +16,7 @@
 `define THB_META_ROW_W        8
 `define THB_META_LINE_W       34
 `define THB_META_WORDS        8
+`define THB_META_CODES        128
 `define THB_META_WAIT         32
 
 // =============================================================================

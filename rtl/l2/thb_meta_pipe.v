@@ -43,6 +43,7 @@ module thb_meta_pipe (
     output wire                                           busy_b_valid,
     output wire [                    `THB_META_SET_W-1:0] busy_b_set,
     input  wire                                           replay_valid,
+    input  wire                                           replay_failed,
     input  wire [                    `THB_META_TRK_W-1:0] replay_trk,
     input  wire [                     `THB_META_OP_W-1:0] replay_op,
     input  wire [                 `THB_META_NIBBLE_W-1:0] replay_nibble,
@@ -55,6 +56,8 @@ module thb_meta_pipe (
     input  wire                                           fill_valid,
     input  wire [                    `THB_META_TRK_W-1:0] fill_trk,
     input  wire                                           fill_release,
+    input  wire                                           fill_err,
+    input  wire                                           fill_merged,
     // Room behind the pipeline
     input  wire [                                    2:0] resp_free,
     input  wire [                                    2:0] queue_free,
@@ -139,6 +142,8 @@ module thb_meta_pipe (
   reg     [    TRACKERS-1:0] t_set_match_reg;
   reg     [    TRACKERS-1:0] t_line_match_reg;
   reg     [       TRK_W-1:0] t_line_trk_reg;
+  reg                        t_failed_reg;
+  reg                        t_merged_reg;
 
   // D stage
   reg                        d_valid_reg;
@@ -387,6 +392,8 @@ module thb_meta_pipe (
       .t_set_match   (t_set_match_reg),
       .t_line_match  (t_line_match_reg),
       .t_line_trk    (t_line_trk_reg),
+      .t_failed      (t_failed_reg),
+      .t_merged      (t_merged_reg),
       .trk_active    (trk_active),
       .trk_way_flat  (trk_way_flat),
       .entry_flat    (entry_flat),
@@ -436,6 +443,8 @@ module thb_meta_pipe (
       t_way_reg        <= 2'd0;
       t_set_match_reg  <= {TRACKERS{1'b0}};
       t_line_match_reg <= {TRACKERS{1'b0}};
+      t_failed_reg     <= 1'b0;
+      t_merged_reg     <= 1'b0;
       t_line_trk_reg   <= {TRK_W{1'b0}};
       d_valid_reg      <= 1'b0;
       d_action_reg     <= `THB_META_ACT_NONE;
@@ -471,6 +480,8 @@ module thb_meta_pipe (
       t_set_match_reg  <= a_set_match;
       t_line_match_reg <= a_line_match;
       t_line_trk_reg   <= a_line_trk;
+      t_failed_reg     <= (a_kind == `THB_META_KIND_FILL) ? fill_err : replay_failed;
+      t_merged_reg     <= fill_merged;
 
       d_valid_reg      <= t_valid_reg;
       d_tag_we_reg     <= t_valid_reg ? tag_we : {WAYS{1'b0}};

@@ -4,6 +4,7 @@
 // =============================================================================
 
 `include "thb_defs.vh"
+`include "l2/thb_meta_fields.vh"
 
 module thb_meta_trk #(
     parameter WAIT_ENTRIES = 32,
@@ -34,6 +35,7 @@ module thb_meta_trk #(
     input  wire [                                   5:0] busy_b_set,
     // Replay of a wait-list head
     output wire                                          replay_valid,
+    output wire                                          replay_failed,
     output wire [                   `THB_META_TRK_W-1:0] replay_trk,
     output wire [                    `THB_META_OP_W-1:0] replay_op,
     output wire [                `THB_META_NIBBLE_W-1:0] replay_nibble,
@@ -45,6 +47,9 @@ module thb_meta_trk #(
     input  wire [                   `THB_META_TRK_W-1:0] fill_accept_trk,
     input  wire                                          fill_grant,
     input  wire [                   `THB_META_TRK_W-1:0] fill_grant_trk,
+    input  wire                                          fill_err,
+    output wire                                          fill_merged,
+    output wire [                   `THB_META_CODES-1:0] fill_known,
     // Write-backs still in flight
     input  wire [                           PENDING-1:0] pend_valid,
     input  wire [           PENDING*(`THB_ADDR_W-6)-1:0] pend_line_flat,
@@ -68,6 +73,7 @@ module thb_meta_trk #(
   localparam CODE_W = `THB_ZCODE_W;
   localparam TAG_W = `THB_META_TAG_W;
   localparam ENTRY_W = OP_W + NIBBLE_W + CODE_W + TAG_W;
+  localparam CODES = `THB_META_CODES;
 
   localparam STATE_W = 3;
   localparam [STATE_W-1:0] S_FREE = 3'd0;
@@ -76,6 +82,7 @@ module thb_meta_trk #(
   localparam [STATE_W-1:0] S_READ = 3'd3;
   localparam [STATE_W-1:0] S_FILLQ = 3'd4;
   localparam [STATE_W-1:0] S_DRAIN = 3'd5;
+  localparam [STATE_W-1:0] S_FAILED = 3'd6;
 
   localparam [TRK_W:0] ALL_TRACKERS = TRACKERS;
   localparam [WAIT_W:0] ALL_ENTRIES = WAIT_ENTRIES;
@@ -92,6 +99,9 @@ module thb_meta_trk #(
   reg     [      WAIT_W-1:0] head_reg         [    0:TRACKERS-1];
   reg     [      WAIT_W-1:0] tail_reg         [    0:TRACKERS-1];
   reg     [        WAIT_W:0] count_reg        [    0:TRACKERS-1];
+  reg     [        WAIT_W:0] fail_left_reg    [    0:TRACKERS-1];
+  reg     [       CODES-1:0] known_reg        [    0:TRACKERS-1];
+  reg     [    TRACKERS-1:0] written_reg;
   reg     [         TRK_W:0] trk_free_reg;
 
   reg     [     ENTRY_W-1:0] entry_reg        [0:WAIT_ENTRIES-1];
@@ -122,6 +132,8 @@ module thb_meta_trk #(
   wire    [     ENTRY_W-1:0] append_entry;
   wire    [     ENTRY_W-1:0] head_entry;
   wire    [    TRACKERS-1:0] retire;
+  wire    [    TRACKERS-1:0] fail_done;
+  wire                       replay_write;
 
   // ===========================================================================
   // Free pools
@@ -166,11 +178,14 @@ module thb_meta_trk #(
       assign tracker_free[trk] = (state_reg[trk] == S_FREE);
       assign wb_busy[trk] = |pend_match;
       assign read_wanted[trk] = (state_reg[trk] == S_RDQ);
-      assign replay_ready[trk] = (state_reg[trk] == S_DRAIN) &&
+      assign replay_ready[trk] = ((state_reg[trk] == S_DRAIN) ||
+          ((state_reg[trk] == S_FAILED) && (fail_left_reg[trk] != {(WAIT_W + 1) {1'b0}}))) &&
           (count_reg[trk] != {(WAIT_W + 1) {1'b0}}) &&
           !(busy_a_valid && (busy_a_set == trk_set)) &&
           !(busy_b_valid && (busy_b_set == trk_set));
-      assign retire[trk] = (state_reg[trk] == S_DRAIN) &&
+      assign fail_done[trk] = (state_reg[trk] == S_FAILED) &&
+          (fail_left_reg[trk] == {(WAIT_W + 1) {1'b0}});
+      assign retire[trk] = ((state_reg[trk] == S_DRAIN) || (fail_done[trk] && !written_reg[trk])) &&
           (count_reg[trk] == {(WAIT_W + 1) {1'b0}}) &&
           !(append_valid && (append_target == trk));
 
@@ -194,6 +209,7 @@ module thb_meta_trk #(
 
   assign head_entry = entry_reg[head_reg[replay_pick]];
   assign replay_valid = replay_found;
+  assign replay_failed = (state_reg[replay_pick] == S_FAILED);
   assign replay_trk = replay_pick;
   assign {replay_op, replay_nibble, replay_value, replay_tag} = head_entry;
 
@@ -210,6 +226,7 @@ module thb_meta_trk #(
         head_reg[index]  <= {WAIT_W{1'b0}};
         tail_reg[index]  <= {WAIT_W{1'b0}};
         count_reg[index] <= {(WAIT_W + 1) {1'b0}};
+        fail_left_reg[index] <= {(WAIT_W + 1) {1'b0}};
       end
     end else begin
       for (index = 0; index < TRACKERS; index = index + 1) begin
@@ -231,12 +248,20 @@ module thb_meta_trk #(
           end
           S_FILLQ: begin
             if (fill_grant && (fill_grant_trk == index[TRK_W-1:0])) begin
-              state_reg[index] <= S_DRAIN;
+              state_reg[index] <= fill_err ? S_FAILED : S_DRAIN;
+              fail_left_reg[index] <= count_reg[index];
             end
           end
           S_DRAIN: begin
             if (retire[index]) begin
               state_reg[index] <= S_FREE;
+            end
+          end
+          S_FAILED: begin
+            if (retire[index]) begin
+              state_reg[index] <= S_FREE;
+            end else if (fail_done[index]) begin
+              state_reg[index] <= S_WAITWB;
             end
           end
           default: ;
@@ -254,6 +279,9 @@ module thb_meta_trk #(
       if (replay_grant) begin
         head_reg[replay_pick]  <= next_reg[head_reg[replay_pick]];
         count_reg[replay_pick] <= count_reg[replay_pick] - 1'b1;
+        if (replay_failed) begin
+          fail_left_reg[replay_pick] <= fail_left_reg[replay_pick] - 1'b1;
+        end
       end
 
       // Append at the tail. A pop and an append never meet on one tracker,
@@ -267,6 +295,40 @@ module thb_meta_trk #(
       end
     end
   end
+
+  // ===========================================================================
+  // Codes written after a failed fill
+  // ===========================================================================
+
+  // A failed fill leaves the line unknown. The codes written by its waiting
+  // operations are kept under this mask, the line is read again, and the
+  // fill that succeeds keeps them over memory's codes.
+  assign replay_write = replay_grant && replay_failed && (replay_op != `THB_META_OP_READ);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      written_reg <= {TRACKERS{1'b0}};
+      for (index = 0; index < TRACKERS; index = index + 1) begin
+        known_reg[index] <= {CODES{1'b0}};
+      end
+    end else begin
+      if (replay_write) begin
+        written_reg[replay_pick] <= 1'b1;
+        if (replay_op == `THB_META_OP_WRITE) begin
+          known_reg[replay_pick][replay_nibble] <= 1'b1;
+        end else begin
+          known_reg[replay_pick] <= {CODES{1'b1}};
+        end
+      end
+      if (alloc_valid) begin
+        written_reg[free_trk] <= 1'b0;
+        known_reg[free_trk]   <= {CODES{1'b0}};
+      end
+    end
+  end
+
+  assign fill_merged = written_reg[fill_grant_trk];
+  assign fill_known  = known_reg[fill_grant_trk];
 
   // ===========================================================================
   // Wait pool

@@ -191,7 +191,8 @@ module tb_meta;
   write_t                  write_q          [     $];
   int                      reads_of         [line_t];
   int                      writes_of        [line_t];
-  bit                      fail_next        [line_t];
+  int                      fail_next        [line_t];
+  logic   [         127:0] fail_known       [line_t];
   logic   [           7:0] poison_next      [line_t];
   int                      fills_open;
   longint                  first_fill_cycle;
@@ -234,21 +235,27 @@ module tb_meta;
     return image[nibble*4+:4];
   endfunction
 
-  // Acceptance updates the model
+  // Acceptance updates the model. An operation parked on a read that fails
+  // sees only the codes written since, every other code as POISON.
   function automatic void model_accept(op_t o);
     image_t image;
-    image = logical_get(o.line);
+    bit     failing;
+    image   = logical_get(o.line);
+    failing = fail_known.exists(o.line);
     case (o.op)
       OP_READ: begin
         exp_value[o.tag] = nibble_of(image, int'(o.nibble));
-        exp_line[o.tag]  = o.line;
+        if (failing && !fail_known[o.line][o.nibble]) exp_value[o.tag] = POISON;
+        exp_line[o.tag] = o.line;
       end
       OP_WRITE: begin
         image[o.nibble*4+:4] = o.value;
         logical[o.line] = image;
+        if (failing) fail_known[o.line][o.nibble] = 1'b1;
       end
       default: begin
         logical[o.line] = {128{CLEAR}};
+        if (failing) fail_known[o.line] = '1;
       end
     endcase
   endfunction
@@ -345,7 +352,8 @@ module tb_meta;
           if (fail_next.exists(r.line)) begin
             fill_err <= 1'b1;
             for (int i = 0; i < 16; i++) fill_data[i*32+:32] <= $urandom();
-            fail_next.delete(r.line);
+            if (fail_next[r.line] > 1) fail_next[r.line]--;
+            else fail_next.delete(r.line);
           end
           if (poison_next.exists(r.line)) begin
             fill_poison <= poison_next[r.line];
@@ -744,24 +752,65 @@ module tb_meta;
     $display("CLEAR_LINE meeting a pending fill supersedes the fill data");
   endtask
 
+  // Operations issued back to back are all accepted long before the fill
+  // is due, so every one of them is parked on the read that fails
+  task automatic failed_read(line_t line, int fails);
+    fail_next[line]  = fails;
+    fail_known[line] = '0;
+  endtask
+
   task automatic test_failed_fill();
     line_t  line;
     image_t image;
     invalidate_all();
+
+    // Parked READs only: nothing is installed, the next READ reads memory
+    line = make_line(43, 430);
+    failed_read(line, 1);
+    issue(OP_READ, line, 1);
+    issue(OP_READ, line, 90);
+    wait_quiet();
+    fail_known.delete(line);
+    if (reads_of[line] != 1) $fatal(1, "failed fill: %0d reads with no code written", reads_of[line]);
+    issue(OP_READ, line, 1);
+    issue(OP_READ, line, 2);
+    wait_quiet();
+    if (reads_of[line] != 2) $fatal(1, "failed fill: line not read again, %0d reads", reads_of[line]);
+
+    // A parked WRITE is kept, the line is read again and merged under it
     line = make_line(44, 440);
-    fail_next[line] = 1'b1;
+    failed_read(line, 1);
     issue(OP_READ, line, 1);
     issue(OP_WRITE, line, 2, 4'h5);
     issue(OP_READ, line, 2);
     issue(OP_READ, line, 3);
-    // The model cannot see the failure, so the line is poisoned in it
-    // before the READs are accepted
-    logical[line] = {128{POISON}};
     wait_quiet();
-    image = {128{POISON}};
-    image[2*4+:4] = 4'h5;
-    if (logical[line] !== image) $fatal(1, "failed fill: model image %h", logical[line]);
-    flush_and_compare("failed fill");
+    fail_known.delete(line);
+    issue(OP_READ, line, 3);
+    issue(OP_READ, line, 2);
+    issue(OP_READ, line, 64);
+    wait_quiet();
+    if (reads_of[line] != 2) $fatal(1, "failed fill: %0d reads of the written line", reads_of[line]);
+    flush_and_compare("failed fill, parked write");
+
+    // The second read fails too, the third merges
+    line = make_line(46, 460);
+    failed_read(line, 2);
+    issue(OP_WRITE, line, 127, 4'h3);
+    issue(OP_READ, line, 126);
+    issue(OP_WRITE, line, 126, 4'h6);
+    wait_quiet();
+    fail_known.delete(line);
+    issue(OP_READ, line, 125);
+    issue(OP_READ, line, 126);
+    wait_quiet();
+    if (reads_of[line] != 3) $fatal(1, "failed fill: %0d reads after two failures", reads_of[line]);
+    flush_and_compare("failed fill, read failed twice");
+    image = mem_get(line);
+    if ((image[127*4+:4] !== 4'h3) || (image[126*4+:4] !== 4'h6) ||
+        (image[0+:500] !== default_image(line) [0+:500])) begin
+      $fatal(1, "failed fill: memory %h after two failures", image);
+    end
     // A poisoned word from memory
     line = make_line(45, 450);
     poison_next[line] = 8'b0000_0100;
@@ -773,7 +822,7 @@ module tb_meta;
     issue(OP_READ, line, 0);
     wait_quiet();
     invalidate_all();
-    $display("failed fill: parked READs return POISON, parked WRITEs kept");
+    $display("failed fill: parked READs return POISON, parked WRITEs merged with memory's codes");
   endtask
 
   task automatic test_ecc();
