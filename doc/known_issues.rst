@@ -882,9 +882,6 @@ Weaknesses and Unmeasured Figures
        it is called on a falling edge with the engine idle it hands over two
        flush commands
      - Its callers start it on a rising edge; the task itself is unchanged
-   * - Metadata cache maintenance reports no error to the engine
-     - A failed metadata write-back during a flush or a decompress is not in
-       ``MAINT_STATUS`` bit 2
    * - A line that stays pending forever stops a maintenance command
      - The engine retries the set every 32 cycles and has no timeout
    * - The maintenance unit test models the tag pipeline with a fixed latency,

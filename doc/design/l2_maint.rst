@@ -99,10 +99,12 @@ below, grouped by partner.
      - in
      - 1
      - No fill or eviction of the held surface is in flight
-   * - ``m_meta_valid``, ``m_meta_ready``, ``m_meta_op``, ``s_meta_done``
-     - out, in, out, in
-     - 1, 1, 2, 1
-     - Metadata cache maintenance (1 flush, 2 invalidate) and its done pulse
+   * - ``m_meta_valid``, ``m_meta_ready``, ``m_meta_op``, ``s_meta_done``,
+       ``s_meta_err``
+     - out, in, out, in, in
+     - 1, 1, 2, 1, 1
+     - Metadata cache maintenance (1 flush, 2 invalidate), its done pulse and
+       a failed write-back of its flush
    * - ``m_code_valid``, ``m_code_ready``, ``m_code_op``, ``m_code_addr``
      - out, in, out, out
      - 1, 1, 2, 40
@@ -134,7 +136,7 @@ beyond the setup.
    One operation is sent (invalidate for invalidate all, flush otherwise),
    and the engine waits for ``s_meta_done``. A flush of a range writes back
    every dirty metadata line, so memory holds the codes of the blocks it
-   wrote.
+   wrote. ``s_meta_err`` with the done pulse sets the command's error flag.
 #. Codes, fast clear only (Section 3.3).
 #. Done. ``m_maint_done`` is asserted for one cycle, with ``m_maint_err``
    when a write of the command had an error response. Codes 0 and 7 go from
@@ -356,8 +358,9 @@ The slice must also connect the signals listed below.
      - The code queue is empty and no first-line WBB entry of a respun
        operation waits for its response, and an error response on such an
        entry
-   * - ``m_meta_*``, ``s_meta_done``
-     - The metadata cache's ``s_maint_*`` port and its ``m_maint_done`` pulse
+   * - ``m_meta_*``, ``s_meta_done``, ``s_meta_err``
+     - The metadata cache's ``s_maint_*`` port, its ``m_maint_done`` pulse
+       and ``m_maint_err``
    * - ``m_code_*``
      - The metadata cache's ``s_code_*`` port, shared with the decide stage
 
@@ -540,7 +543,9 @@ address hash, range and surface rules.
        sent while one of them waits.
    * - Metadata
      - One operation of the right kind for commands 1, 3, 4 and 6, none for
-       2 and 5, and done only after its done pulse
+       2 and 5, and done only after its done pulse. A metadata flush that
+       ends with ``s_meta_err`` (some random commands, then flush all, flush
+       range and decompress once each) sets the error flag
    * - Reset
      - Ready and quiet in the first cycle after a reset
 

@@ -110,14 +110,15 @@ The ports are listed below. Widths without a number come from
      - out, in, out, out, out
      - 1, 1, 40, 512, 8
      - write-back of a dirty line
-   * - ``s_wb_done_valid``, ``s_wb_done_addr``
+   * - ``s_wb_done_valid``, ``s_wb_done_addr``, ``s_wb_done_err``
      - in
-     - 1, 40
-     - memory response of a written line
-   * - ``s_maint_valid``, ``s_maint_ready``, ``s_maint_op``, ``m_maint_done``
-     - in, out, in, out
-     - 1, 1, 2, 1
-     - 1 FLUSH, 2 INVALIDATE, done pulse
+     - 1, 40, 1
+     - memory response of a written line, error response
+   * - ``s_maint_valid``, ``s_maint_ready``, ``s_maint_op``, ``m_maint_done``,
+       ``m_maint_err``
+     - in, out, in, out, out
+     - 1, 1, 2, 1, 1
+     - 1 FLUSH, 2 INVALIDATE, done pulse, a write-back of the walk failed
    * - ``m_evt_valid``, ``m_evt_data``
      - out
      - 1, ``THB_EVT_W``
@@ -422,7 +423,8 @@ every dirty way that no tracker owns and clears its dirty bit. INVALIDATE
 clears every way that no tracker owns. A way owned during the walk carries
 traffic accepted after the command and is left to its tracker. ``m_maint_done`` is pulsed when the
 walk has left the pipeline and every write-back the walk caused has its
-``s_wb_done``. Other codes finish at once.
+``s_wb_done``. ``m_maint_err`` is asserted with it when any of those
+write-backs had ``s_wb_done_err``. Other codes finish at once.
 
 Verification
 ============
@@ -431,7 +433,7 @@ The unit test ``meta`` drives ``thb_meta`` with its own reference model, a
 flat code image per line, and a memory model with a read latency of 192 to
 216 cycles, write responses after 160 to 200 cycles, at most four
 write-backs open, random back-pressure on every handshake and injectable
-fill errors and poison. The cases are listed below.
+fill errors, write-back errors and poison. The cases are listed below.
 
 .. list-table:: Unit test cases
    :header-rows: 1
@@ -466,6 +468,9 @@ fill errors and poison. The cases are listed below.
        logged under the flipped line, with no refetch
    * - Flush, invalidate
      - Memory equals the model after FLUSH, INVALIDATE drops dirty lines
+   * - Failed write-back
+     - One FLUSH write-back answered with an error sets ``m_maint_err`` and
+       leaves memory as it was. The next FLUSH and INVALIDATE end without it
    * - Reset and first cycle
      - Random tag words during reset, an access accepted in the first cycle
        of ``init_done``, reset in mid-traffic

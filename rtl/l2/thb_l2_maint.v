@@ -62,6 +62,7 @@ module thb_l2_maint #(
     input  wire                              m_meta_ready,
     output wire [                       1:0] m_meta_op,
     input  wire                              s_meta_done,
+    input  wire                              s_meta_err,
     output wire                              m_code_valid,
     input  wire                              m_code_ready,
     output wire [                       1:0] m_code_op,
@@ -280,6 +281,7 @@ module thb_l2_maint #(
   wire                        owe_set;
   wire                        owe_clear;
   wire                        owe_fail;
+  wire                        meta_fail;
   wire                        walk_idle;
 
   // ===========================================================================
@@ -656,6 +658,7 @@ module thb_l2_maint #(
       (rsp_status_reg == STATUS_DONE) && rsp_write_reg;
   assign owe_clear = s_wdone_valid && owed_reg[s_wdone_id];
   assign owe_fail = owe_clear && s_wdone_err;
+  assign meta_fail = (state_reg == S_META) && s_meta_done && s_meta_err;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -670,7 +673,7 @@ module thb_l2_maint #(
       end
       if (state_reg == S_SETUP) begin
         err_reg <= 1'b0;
-      end else if (owe_fail || s_evict_err) begin
+      end else if (owe_fail || s_evict_err || meta_fail) begin
         err_reg <= 1'b1;
       end
     end

@@ -402,6 +402,7 @@ module thb_l2_slice #(
   wire [ `THB_META_MAINT_W-1:0] meta_maint_op;
   wire                          meta_maint_ready;
   wire                          meta_maint_done;
+  wire                          meta_maint_err;
   wire                          meta_evt_valid;
   wire [        `THB_EVT_W-1:0] meta_evt_data;
   wire                          trk_rd_valid;
@@ -625,10 +626,12 @@ module thb_l2_slice #(
       .m_wb_poison     (meta_wb_poison),
       .s_wb_done_valid (meta_wb_done),
       .s_wb_done_addr  (meta_wb_line[wdone_mem_id[1:0]]),
+      .s_wb_done_err   (wdone_mem_err),
       .s_maint_valid   (meta_maint_valid),
       .s_maint_ready   (meta_maint_ready),
       .s_maint_op      (meta_maint_op),
       .m_maint_done    (meta_maint_done),
+      .m_maint_err     (meta_maint_err),
       .m_evt_valid     (meta_evt_valid),
       .m_evt_data      (meta_evt_data),
       .init_done       (meta_init_done)
@@ -1721,6 +1724,7 @@ module thb_l2_slice #(
       .m_meta_ready      (meta_maint_ready),
       .m_meta_op         (meta_maint_op),
       .s_meta_done       (meta_maint_done),
+      .s_meta_err        (meta_maint_err),
       .s_code_valid      (code_valid),
       .s_code_ready      (code_ready),
       .s_code_op         (code_op),

@@ -61,6 +61,7 @@ module thb_l2_slice_maint #(
     input  wire                              m_meta_ready,
     output wire [     `THB_META_MAINT_W-1:0] m_meta_op,
     input  wire                              s_meta_done,
+    input  wire                              s_meta_err,
     // Code port of the metadata cache, shared with the code queue
     input  wire                              s_code_valid,
     output wire                              s_code_ready,
@@ -240,6 +241,7 @@ module thb_l2_slice_maint #(
       .m_meta_ready      (m_meta_ready),
       .m_meta_op         (m_meta_op),
       .s_meta_done       (s_meta_done),
+      .s_meta_err        (s_meta_err),
       .m_code_valid      (eng_code_valid),
       .m_code_ready      (eng_code_ready),
       .m_code_op         (eng_code_op),

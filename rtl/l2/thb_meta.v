@@ -57,11 +57,13 @@ module thb_meta #(
     output wire [     `THB_POISON_W-1:0] m_wb_poison,
     input  wire                          s_wb_done_valid,
     input  wire [       `THB_ADDR_W-1:0] s_wb_done_addr,
+    input  wire                          s_wb_done_err,
     // Maintenance
     input  wire                          s_maint_valid,
     output wire                          s_maint_ready,
     input  wire [ `THB_META_MAINT_W-1:0] s_maint_op,
     output wire                          m_maint_done,
+    output wire                          m_maint_err,
     // Error events
     output wire                          m_evt_valid,
     output wire [        `THB_EVT_W-1:0] m_evt_data,
@@ -136,6 +138,7 @@ module thb_meta #(
   wire [           PENDING-1:0] pend_valid;
   wire [    PENDING*LINE_W-1:0] pend_line_flat;
   wire                          maint_busy;
+  wire                          maint_err;
 
   // Data stage
   wire                          d_valid;
@@ -374,13 +377,16 @@ module thb_meta #(
       .pend_valid     (pend_valid),
       .pend_line_flat (pend_line_flat),
       .maint_busy     (maint_busy),
+      .maint_start    (s_maint_valid && s_maint_ready),
+      .maint_err      (maint_err),
       .m_wb_valid     (m_wb_valid),
       .m_wb_ready     (m_wb_ready),
       .m_wb_addr      (m_wb_addr),
       .m_wb_data      (m_wb_data),
       .m_wb_poison    (m_wb_poison),
       .s_wb_done_valid(s_wb_done_valid),
-      .s_wb_done_addr (s_wb_done_addr)
+      .s_wb_done_addr (s_wb_done_addr),
+      .s_wb_done_err  (s_wb_done_err)
   );
 
   // ===========================================================================
@@ -418,6 +424,8 @@ module thb_meta #(
       .m_data (data_head_data),
       .count  (data_evt_count)
   );
+
+  assign m_maint_err = m_maint_done && maint_err;
 
   assign m_evt_valid = data_head_valid || tag_head_valid;
   assign m_evt_data  = data_head_valid ? data_head_data : tag_head_data;

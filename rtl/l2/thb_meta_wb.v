@@ -23,6 +23,8 @@ module thb_meta_wb #(
     output wire [                PENDING-1:0] pend_valid,
     output wire [PENDING*(`THB_ADDR_W-6)-1:0] pend_line_flat,
     output wire                               maint_busy,
+    input  wire                               maint_start,
+    output wire                               maint_err,
     // Write-back port
     output wire                               m_wb_valid,
     input  wire                               m_wb_ready,
@@ -30,7 +32,8 @@ module thb_meta_wb #(
     output wire [            `THB_BEAT_W-1:0] m_wb_data,
     output wire [          `THB_POISON_W-1:0] m_wb_poison,
     input  wire                               s_wb_done_valid,
-    input  wire [            `THB_ADDR_W-1:0] s_wb_done_addr
+    input  wire [            `THB_ADDR_W-1:0] s_wb_done_addr,
+    input  wire                               s_wb_done_err
 );
 
   // ===========================================================================
@@ -59,6 +62,7 @@ module thb_meta_wb #(
   reg     [ PENDING-1:0] pend_maint_reg;
   reg     [  LINE_W-1:0] pend_line_reg  [0:PENDING-1];
   reg     [    PEND_W:0] pend_free_reg;
+  reg                    maint_err_reg;
 
   wire    [ PENDING-1:0] done_match;
   wire    [  PEND_W-1:0] done_slot;
@@ -150,6 +154,19 @@ module thb_meta_wb #(
   assign pend_valid = pend_valid_reg;
   assign pend_free  = pend_free_reg;
   assign maint_busy = |pend_maint_reg;
+
+  // Failed write-back of the maintenance walk
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      maint_err_reg <= 1'b0;
+    end else if (maint_start) begin
+      maint_err_reg <= 1'b0;
+    end else if (s_wb_done_valid && done_found && pend_maint_reg[done_slot] && s_wb_done_err) begin
+      maint_err_reg <= 1'b1;
+    end
+  end
+
+  assign maint_err = maint_err_reg;
 
   wire unused_ok;
   assign unused_ok = &{1'b0, queue_ready, s_wb_done_addr[5:0]};

@@ -85,6 +85,7 @@ module tb_l2_maint;
   logic                 m_meta_ready;
   logic [          1:0] m_meta_op;
   logic                 s_meta_done;
+  logic                 s_meta_err;
   logic                 m_code_valid;
   logic                 m_code_ready;
   logic [          1:0] m_code_op;
@@ -136,6 +137,7 @@ module tb_l2_maint;
       .m_meta_ready      (m_meta_ready),
       .m_meta_op         (m_meta_op),
       .s_meta_done       (s_meta_done),
+      .s_meta_err        (s_meta_err),
       .m_code_valid      (m_code_valid),
       .m_code_ready      (m_code_ready),
       .m_code_op         (m_code_op),
@@ -382,6 +384,8 @@ module tb_l2_maint;
   logic   [ 1:0] meta_op_seen;
   int            meta_done_delay;
   bit            meta_pending;
+  bit            meta_fail_next;
+  bit            meta_fail;
   int            surface_traffic;
   int            parked_left;
   logic   [39:0] held_requests       [   $];
@@ -588,6 +592,7 @@ module tb_l2_maint;
       s_walk_rsp_valid <= 1'b0;
       s_wdone_valid <= 1'b0;
       s_meta_done <= 1'b0;
+      s_meta_err <= 1'b0;
     end else begin
       // Responses and decide
       s_walk_rsp_valid <= 1'b0;
@@ -642,16 +647,21 @@ module tb_l2_maint;
         if (cycle % 16 == 0) resolve_step();
       end
 
-      // Metadata cache
+      // Metadata cache. A FLUSH can end with a failed write-back.
       s_meta_done <= 1'b0;
+      s_meta_err  <= 1'b0;
       if (m_meta_valid && m_meta_ready) begin
         meta_ops++;
         meta_op_seen = m_meta_op;
         meta_pending = 1'b1;
         meta_done_delay = $urandom_range(0, 40);
+        meta_fail = meta_fail_next && (m_meta_op == 2'd1);
+        if (meta_fail) meta_fail_next = 1'b0;
       end else if (meta_pending) begin
         if (meta_done_delay == 0) begin
           s_meta_done <= 1'b1;
+          s_meta_err  <= meta_fail;
+          if (meta_fail) engine_write_failed = 1'b1;
           meta_pending = 1'b0;
         end else begin
           meta_done_delay--;
@@ -866,6 +876,10 @@ module tb_l2_maint;
     end
   endtask
 
+  logic [2:0] meta_fail_ops[3] = '{
+      `THB_MAINT_FLUSH_ALL, `THB_MAINT_FLUSH_RANGE, `THB_MAINT_DECOMPRESS
+  };
+
   initial begin
     int seed;
     seed = 1;
@@ -886,6 +900,8 @@ module tb_l2_maint;
     s_walk_rsp_wbb = '0;
     s_wdone_id = '0;
     s_wdone_err = 1'b0;
+    meta_fail_next = 1'b0;
+    meta_fail = 1'b0;
     s_surface_idle = 1'b1;
     s_park_idle = 1'b1;
     parked_left = 0;
@@ -907,6 +923,7 @@ module tb_l2_maint;
       if (c == 6) op = 3'd0;
       if (c == 7) op = 3'd7;
       error_rate = (c % 3 == 2) ? 20 : 0;
+      meta_fail_next = (c % 3 == 2) && ($urandom_range(0, 3) == 0);
       ready_rate = $urandom_range(30, 100);
       surface = $urandom_range(0, 3);
       random_range(start_addr, end_addr);
@@ -934,6 +951,22 @@ module tb_l2_maint;
     run_command(`THB_MAINT_INVAL_RANGE, 40'h0, 40'h0, 0, 0);
     populate();
     run_command(`THB_MAINT_FLUSH_ALL, '0, '0, 0, 0);
+
+    // Every command that flushes the metadata cache reports its failed
+    // write-back
+    foreach (meta_fail_ops[i]) begin
+      logic [39:0] start_addr, end_addr;
+      meta_fail_next = 1'b1;
+      random_range(start_addr, end_addr);
+      if (meta_fail_ops[i] == `THB_MAINT_DECOMPRESS) begin
+        start_addr = surf_base(1) + 40'({$urandom_range(0, 63), 7'h0});
+        end_addr   = start_addr + 40'({$urandom_range(0, 600), 7'h0});
+      end
+      populate();
+      run_command(meta_fail_ops[i], start_addr, end_addr, 1, 0);
+      if (meta_fail_next || !err_seen)
+        fail($sformatf("op %0d: failed metadata write-back not reported", meta_fail_ops[i]));
+    end
 
     repeat (20) @(posedge clk);
     if (errors != 0) $fatal(1, "%0d errors", errors);

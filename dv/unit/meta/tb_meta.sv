@@ -95,10 +95,12 @@ module tb_meta;
   logic [     `THB_POISON_W-1:0] wb_poison;
   logic                          wb_done_valid;
   logic [       `THB_ADDR_W-1:0] wb_done_addr;
+  logic                          wb_done_err;
   logic                          maint_valid;
   logic                          maint_ready;
   logic [ `THB_META_MAINT_W-1:0] maint_op;
   logic                          maint_done;
+  logic                          maint_err;
   logic                          evt_valid;
   logic [        `THB_EVT_W-1:0] evt_data;
   logic                          init_done;
@@ -149,10 +151,12 @@ module tb_meta;
       .m_wb_poison     (wb_poison),
       .s_wb_done_valid (wb_done_valid),
       .s_wb_done_addr  (wb_done_addr),
+      .s_wb_done_err   (wb_done_err),
       .s_maint_valid   (maint_valid),
       .s_maint_ready   (maint_ready),
       .s_maint_op      (maint_op),
       .m_maint_done    (maint_done),
+      .m_maint_err     (maint_err),
       .m_evt_valid     (evt_valid),
       .m_evt_data      (evt_data),
       .init_done       (init_done)
@@ -193,6 +197,8 @@ module tb_meta;
   int                      writes_of        [line_t];
   int                      fail_next        [line_t];
   logic   [         127:0] fail_known       [line_t];
+  bit                      wb_fail_next     [line_t];
+  bit                      maint_err_seen;
   logic   [           7:0] poison_next      [line_t];
   int                      fills_open;
   longint                  first_fill_cycle;
@@ -368,6 +374,7 @@ module tb_meta;
   always @(posedge clk) begin
     wb_ready <= (write_q.size() < WB_SLOTS - 1) && ($urandom_range(99, 0) < wb_ready_pct);
     wb_done_valid <= 1'b0;
+    wb_done_err   <= 1'b0;
     if (rst_n) begin
       if (wb_valid && wb_ready) begin
         longint due;
@@ -382,8 +389,14 @@ module tb_meta;
       end
       for (int i = 0; i < write_q.size(); i++) begin
         if (write_q[i].due <= cycle) begin
-          mem_image[write_q[i].line]  = write_q[i].data;
-          mem_poison[write_q[i].line] = write_q[i].poison;
+          // A failed write leaves memory as it was
+          if (wb_fail_next.exists(write_q[i].line)) begin
+            wb_done_err <= 1'b1;
+            wb_fail_next.delete(write_q[i].line);
+          end else begin
+            mem_image[write_q[i].line]  = write_q[i].data;
+            mem_poison[write_q[i].line] = write_q[i].poison;
+          end
           wb_done_valid <= 1'b1;
           wb_done_addr  <= {write_q[i].line, 6'd0};
           write_q.delete(i);
@@ -452,8 +465,13 @@ module tb_meta;
     @(negedge clk);
     maint_valid = 1'b0;
     while (!maint_done && rst_n) @(negedge clk);
-    tb_maint_busy = 1'b0;
+    maint_err_seen = maint_err;
+    tb_maint_busy  = 1'b0;
   endtask
+
+  always @(posedge clk) begin
+    if (rst_n && maint_err && !maint_done) $fatal(1, "maintenance error without done");
+  end
 
   // Flush, then memory must hold every line of the model
   task automatic flush_and_compare(string label);
@@ -946,6 +964,33 @@ module tb_meta;
     $display("flush keeps the lines clean, invalidate drops dirty lines");
   endtask
 
+  // A failed write-back of the FLUSH walk is reported with its done
+  task automatic test_flush_write_fails();
+    line_t failed;
+    for (int i = 0; i < 6; i++) issue(OP_WRITE, make_line(50 + i, 700), i, 4'(i + 1));
+    failed = make_line(52, 700);
+    wb_fail_next[failed] = 1'b1;
+    wait_quiet();
+    maint(`THB_META_MAINT_FLUSH);
+    wait_quiet();
+    if (wb_fail_next.exists(failed)) $fatal(1, "flush write fails: the line was not written back");
+    if (!maint_err_seen) $fatal(1, "flush write fails: done without error");
+    if (mem_get(failed) !== default_image(failed))
+      $fatal(1, "flush write fails: memory changed by the failed write");
+    for (int i = 0; i < 6; i++) begin
+      if ((i != 2) && (mem_get(make_line(50 + i, 700)) !== logical[make_line(50 + i, 700)]))
+        $fatal(1, "flush write fails: line %0d not in memory", i);
+    end
+    // The cache holds the failed line clean, so the model drops it
+    invalidate_all();
+    if (maint_err_seen) $fatal(1, "flush write fails: error on invalidate");
+    // The next command starts without the error
+    issue(OP_WRITE, make_line(50, 700), 9, 4'h2);
+    flush_and_compare("flush after a failed write");
+    if (maint_err_seen) $fatal(1, "flush write fails: error kept by the next command");
+    $display("flush: a failed write-back is reported with done, the next command is clean");
+  endtask
+
   task automatic test_first_cycle();
     gap_max = 0;
     reset_dut(3, 1'b1);
@@ -1065,6 +1110,7 @@ module tb_meta;
     maint_op = '0;
     fill_valid = 1'b0;
     wb_done_valid = 1'b0;
+    wb_done_err = 1'b0;
     for (int i = 0; i < TAGS; i++) tag_busy[i] = 1'b0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -1080,6 +1126,7 @@ module tb_meta;
     test_ecc();
     test_tag_event_line();
     test_flush_invalidate();
+    test_flush_write_fails();
     random_phase(RANDOM_OPS / 2, 1'b0);
     test_first_cycle();
     random_phase(RANDOM_OPS / 2, 1'b1);
