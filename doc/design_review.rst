@@ -97,12 +97,16 @@ known-issues list.
        times out and the new code is lost. A partial store waiting on a sector
        fill that times out was lost too.
      - critical
-     - A failed metadata fill installs every code POISON, then applies the
-       parked operations. A failed data fill installs the sectors holding
+     - A failed metadata fill fails the parked reads and keeps the parked
+       code writes under a mask of known codes. The line is read again and
+       memory's other codes are merged under the mask before the line can be
+       written back. A failed data fill installs the sectors holding
        acknowledged bytes as dirty and poisoned.
      - ``l2_slice`` test, ``case_code_read_fails`` (a metadata read failing
-       under waiting fills) and ``case_failed_block_fill`` (a failed managed
-       fill with a waiting write)
+       under waiting fills), ``case_code_read_fails_later`` (an eviction's
+       code waiting on a failed metadata read lands beside memory's codes)
+       and ``case_failed_block_fill`` (a failed managed fill with a waiting
+       write)
    * - 8
      - Sixteen misses to one set leave every way pending; the seventeenth has
        no victim. Holding it in decide blocks the fills that would free a way,

@@ -1659,6 +1659,12 @@ failed.
    * - Metadata read failing
      - The code line read fails while six fills wait on its codes; every
        read completes with an error
+   * - Requests after a failed metadata read
+     - A read of a block fails on its metadata line, and later reads of other
+       blocks of the line return their data. In a second line an eviction
+       made by flush all waits on a metadata read that fails. The read
+       waiting with it fails, and memory then holds the stored codes and
+       payloads with the evicted block's new code
    * - Failed managed fill with a waiting write
      - The block read fails while a partial write waits; the write is
        acknowledged, the read fails, and after memory recovers a read of the
@@ -1730,7 +1736,8 @@ failed.
        must be line 0 and line 1 of that block
    * - Metadata read timeout under waiting fills (run ``depth``)
      - Six fills of one super-tile wait on a metadata read held past the
-       read timeout. Each completes with an error and none hangs
+       read timeout. Each completes with an error and none hangs, and a
+       later read of one of the blocks returns its data
    * - Decompress in place (run ``decompress``, alone)
      - A 16 KB range of a D32F surface holds blocks stored by the reference
        codec and never cached, blocks written whole through the slice and

@@ -4100,7 +4100,7 @@ module tb_l2_slice;
     cfg_timeout = 16'd4;
     u_mem.inject_stall(code_line, 1'b0, 1, 1500);
     // The blocks are stored encoded, so the read after the timeout decodes
-    for (int n = 0; n < 6; n++) void'(store_encoded(block_addr(2, 21, 9'(8 + n)), random_data()));
+    for (int n = 0; n < 7; n++) void'(store_encoded(block_addr(2, 21, 9'(8 + n)), random_data()));
     for (int n = 0; n < 6; n++) begin
       a = block_addr(2, 21, 9'(8 + n));
       error_blocks[a] = 1'b1;
@@ -4112,11 +4112,87 @@ module tb_l2_slice;
     cfg_timeout = 16'd0;
     u_mem.clear_injections();
 
-    // The failed metadata line stays cached with every code POISON, so the
-    // block still reads as poisoned once memory is healthy again
-    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, block_addr(2, 21, 9'd8));
-    wait_idle();
+    // Only the requests that waited on the failed read fail. With memory
+    // healthy again a block of the line that no request waited for returns
+    // its data.
     for (int n = 0; n < 6; n++) error_blocks.delete(block_addr(2, 21, 9'(8 + n)));
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, block_addr(2, 21, 9'd14));
+    wait_idle();
+  endtask
+
+  // A failed metadata read fails only the requests waiting on it. A code
+  // written while the line is unknown is merged with the codes in memory.
+  task automatic case_code_read_fails_later();
+    logic [39:0] a[4];
+    logic [39:0] b[4];
+    logic [39:0] line_a;
+    logic [39:0] line_b;
+    int wait_meta;
+    bit flush_ended;
+    $display("case: requests after a failed metadata read");
+    for (int n = 0; n < 4; n++) begin
+      a[n] = block_addr(2, 22, 9'(40 + n));
+      b[n] = block_addr(2, 23, 9'(40 + n));
+      void'(store_encoded(a[n], random_data()));
+      void'(store_encoded(b[n], random_data()));
+    end
+    line_a = 40'(code_place(a[0]) >> 7);
+    line_b = 40'(code_place(b[0]) >> 7);
+    for (int n = 1; n < 4; n++) begin
+      if ((40'(code_place(a[n]) >> 7) != line_a) || (40'(code_place(b[n]) >> 7) != line_b))
+        $fatal(1, "MISMATCH blocks of the case are not in one metadata line");
+    end
+
+    // Only the waiting read fails, later reads of the line return data
+    u_mem.inject_error(line_a, 1'b0, 12, 2'b10);
+    error_blocks[a[0]] = 1'b1;
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a[0]);
+    wait_idle();
+    u_mem.clear_injections();
+    error_blocks.delete(a[0]);
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a[1]);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a[2] + 40'd64);
+    wait_idle();
+
+    // An eviction's code waits on a read that fails. The flush leaves
+    // memory with the stored codes and the evicted block's new code.
+    write_block(3, b[3], 2);
+    wait_idle();
+    u_mem.hold_read(line_b);
+    u_mem.inject_error(line_b, 1'b0, 12, 2'b10);
+    error_blocks[b[0]] = 1'b1;
+    read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, b[0]);
+    wait_cycles(50);
+    flush_ended = 1'b0;
+    fork
+      begin
+        flush_codes();
+        flush_ended = 1'b1;
+      end
+    join_none
+    // The flush's walk waits for the read's pending lines, so the read is
+    // released once the eviction's code write has reached the metadata cache
+    wait_meta = 0;
+    while (!(u_dut.meta_code_in_valid && u_dut.meta_code_in_ready &&
+             (u_dut.meta_code_in_op == `THB_META_OP_WRITE) &&
+             (u_dut.meta_code_in_line[39:6] == line_b[39:6]))) begin
+      @(posedge clk);
+      wait_meta++;
+      if (wait_meta > 20000) $fatal(1, "MISMATCH eviction code write never sent");
+    end
+    wait_cycles(50);
+    u_mem.release_read(line_b);
+    while (!flush_ended) @(posedge clk);
+    wait_idle();
+    u_mem.clear_injections();
+    error_blocks.delete(b[0]);
+    for (int n = 0; n < 4; n++) begin
+      check_stored(a[n]);
+      check_stored(b[n]);
+    end
+    read(4, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, b[1]);
+    read(5, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, b[3]);
+    wait_idle();
   endtask
 
   // A failed block fill under an acknowledged write installs the block dirty
@@ -4840,6 +4916,7 @@ module tb_l2_slice;
     case_fill_latency();
     case_codec_rate();
     case_code_read_fails();
+    case_code_read_fails_later();
     case_failed_block_fill();
     case_fast_clear();
     case_clear_race();
