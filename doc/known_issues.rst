@@ -971,7 +971,21 @@ Weaknesses and Unmeasured Figures
        list heads of the trackers
      - Placement and clock tree synthesis have not been run. The earlier
        -94 ps came from a unit-alone script with the RAMs replaced by
-       registers and is not comparable.
+       registers and is not comparable. The figure and the unit's cell area
+       do not yet include the trackers' known masks (2,048 flops) and the
+       fill merge in E, which have not been synthesized.
+   * - A metadata line whose read fails after a waiting code write is read
+       again until a read succeeds
+     - The written code exists only in the data RAM under its tracker's
+       known mask, and the tracker keeps its way meanwhile. FLUSH and
+       INVALIDATE of the metadata cache wait for that tracker, and every
+       failed read adds a record of the memory interface.
+   * - A block whose fill waited on a failed metadata read is installed in
+       the L2 poisoned, so later reads of that block fail until its lines
+       leave the L2
+     - The slice installs a block whose code is POISON as poisoned in all
+       eight sectors. Blocks of the line that no request waited for read
+       memory again and return their data.
    * - The metadata cache takes one operation per set every three cycles
      - The set interlock replaces bypasses. A depth stream that needs more
        than one code operation per block on one metadata line is slowed.

@@ -499,10 +499,12 @@ The measured figures are listed below.
    * - ``init_done`` after reset
      - 64 cycles
    * - Unit test, three seeds, build and run with two jobs
-     - about 55 s
-   * - Worst setup slack at 2.083 ns after floorplan (``make synth``)
+     - about 65 s
+   * - Worst setup slack at 2.083 ns after floorplan (``make synth``),
+       without the known masks
      - +232 ps, D stage to the wait list heads of the trackers
-   * - Cell area with the 32 register-file macros (8,810 um\ :sup:`2`)
+   * - Cell area with the 32 register-file macros (8,810 um\ :sup:`2`),
+       without the known masks
      - 26,353 um\ :sup:`2`
 
 The timing figures come from ``make synth SYNTH_UNITS=thb_meta``, which runs

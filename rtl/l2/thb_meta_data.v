@@ -27,7 +27,7 @@ module thb_meta_data (
     input  wire [   `THB_META_TRK_W-1:0] s_fill_tag,
     input  wire                          s_fill_err,
     input  wire [     `THB_POISON_W-1:0] s_fill_poison,
-    input  wire [    `THB_META_CODES-1:0] fill_known,
+    input  wire [   `THB_META_CODES-1:0] fill_known,
     output wire                          fill_valid,
     output wire                          fill_failed,
     output wire [   `THB_META_TRK_W-1:0] fill_trk,

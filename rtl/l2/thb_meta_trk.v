@@ -221,10 +221,10 @@ module thb_meta_trk #(
     if (!rst_n) begin
       for (index = 0; index < TRACKERS; index = index + 1) begin
         state_reg[index] <= S_FREE;
-        line_reg[index]  <= {LINE_W{1'b0}};
-        way_reg[index]   <= 2'd0;
-        head_reg[index]  <= {WAIT_W{1'b0}};
-        tail_reg[index]  <= {WAIT_W{1'b0}};
+        line_reg[index] <= {LINE_W{1'b0}};
+        way_reg[index] <= 2'd0;
+        head_reg[index] <= {WAIT_W{1'b0}};
+        tail_reg[index] <= {WAIT_W{1'b0}};
         count_reg[index] <= {(WAIT_W + 1) {1'b0}};
         fail_left_reg[index] <= {(WAIT_W + 1) {1'b0}};
       end
