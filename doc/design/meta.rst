@@ -110,14 +110,15 @@ The ports are listed below. Widths without a number come from
      - out, in, out, out, out
      - 1, 1, 40, 512, 8
      - write-back of a dirty line
-   * - ``s_wb_done_valid``, ``s_wb_done_addr``
+   * - ``s_wb_done_valid``, ``s_wb_done_addr``, ``s_wb_done_err``
      - in
-     - 1, 40
-     - memory response of a written line
-   * - ``s_maint_valid``, ``s_maint_ready``, ``s_maint_op``, ``m_maint_done``
-     - in, out, in, out
-     - 1, 1, 2, 1
-     - 1 FLUSH, 2 INVALIDATE, done pulse
+     - 1, 40, 1
+     - memory response of a written line, error response
+   * - ``s_maint_valid``, ``s_maint_ready``, ``s_maint_op``, ``m_maint_done``,
+       ``m_maint_err``
+     - in, out, in, out, out
+     - 1, 1, 2, 1, 1
+     - 1 FLUSH, 2 INVALIDATE, done pulse, a write-back of the walk failed
    * - ``m_evt_valid``, ``m_evt_data``
      - out
      - 1, ``THB_EVT_W``
@@ -315,6 +316,8 @@ is empty. Its states are listed below.
      - Fill data in the fill buffer
    * - DRAIN
      - Line installed, wait list replays in order
+   * - FAILED
+     - Fill failed, the operations that waited on it replay
 
 The wait list is singly linked through the 32 wait entries. A fill is taken
 into the one-entry fill buffer and installed by a fill operation, which
@@ -331,6 +334,32 @@ tail cannot be popped before its link is in place.
 A tracker waits only for memory and for its write-backs. Nothing in
 ``thb_meta`` waits for a data tracker of the slice.
 
+Failed Fill
+-----------
+
+A fill with ``s_fill_err`` fails only the operations on the tracker's wait
+list when it is installed. The fill operation writes the tag entry invalid
+and the eight words as POISON codes, and the tracker enters FAILED with the
+length of its list at that moment. That many operations replay on the way
+with the entry left invalid. A READ returns POISON, or the code that a WRITE
+earlier in the list gave the nibble. A WRITE updates its nibble and a
+CLEAR_LINE its line, and the tracker sets the nibble's bit (or all 128) in
+its known mask, a register of 128 bits per tracker that the allocation
+clears.
+
+After the last of them the tracker frees itself when no code was written
+and no operation was appended behind the failed ones, so the line is not
+cached and the next access reads memory. Otherwise it reads the line again
+and keeps the way. The fill of that read merges the two sources nibble by
+nibble: a nibble set in the known mask keeps the code in the data RAM and
+every other nibble takes memory's code. The merged line is installed valid,
+and dirty when the mask is not empty. A write-back therefore carries only
+codes that memory held or that an operation wrote, which the byte strobes of
+a write could not ensure, because two codes share a byte. A read that fails
+again repeats the same steps with the mask kept, so a written code is held
+until memory answers. A fill operation reads the data RAM in D for the
+merge, and checks the words that hold known codes as an access does.
+
 Errors
 ======
 
@@ -344,7 +373,8 @@ syndrome of the first erroneous word or entry.
      - Action
      - Event
    * - Failed fill (``s_fill_err``)
-     - Line installed with every code POISON, parked operations applied
+     - Waiting READs return POISON, waiting writes are kept and merged with
+       the next fill (Section 4.6)
      - none (logged by the memory interface)
    * - Poisoned fill word
      - The 16 codes of the word installed as POISON
@@ -393,7 +423,8 @@ every dirty way that no tracker owns and clears its dirty bit. INVALIDATE
 clears every way that no tracker owns. A way owned during the walk carries
 traffic accepted after the command and is left to its tracker. ``m_maint_done`` is pulsed when the
 walk has left the pipeline and every write-back the walk caused has its
-``s_wb_done``. Other codes finish at once.
+``s_wb_done``. ``m_maint_err`` is asserted with it when any of those
+write-backs had ``s_wb_done_err``. Other codes finish at once.
 
 Verification
 ============
@@ -402,7 +433,7 @@ The unit test ``meta`` drives ``thb_meta`` with its own reference model, a
 flat code image per line, and a memory model with a read latency of 192 to
 216 cycles, write responses after 160 to 200 cycles, at most four
 write-backs open, random back-pressure on every handshake and injectable
-fill errors and poison. The cases are listed below.
+fill errors, write-back errors and poison. The cases are listed below.
 
 .. list-table:: Unit test cases
    :header-rows: 1
@@ -421,7 +452,11 @@ fill errors and poison. The cases are listed below.
    * - CLEAR_LINE meets a fill
      - READs behind it return CLEAR and later writes
    * - Failed fill
-     - Parked READs return POISON, a parked WRITE is kept and written back
+     - Parked READs return POISON or the code a parked WRITE gave them.
+       With no WRITE the line is read again by the next access. A parked
+       WRITE is merged with memory's codes after a second read, also when
+       that read fails once more, and memory holds the old codes and the new
+       one after FLUSH
    * - Poisoned fill word
      - READs of the word return POISON
    * - SECDED
@@ -433,6 +468,9 @@ fill errors and poison. The cases are listed below.
        logged under the flipped line, with no refetch
    * - Flush, invalidate
      - Memory equals the model after FLUSH, INVALIDATE drops dirty lines
+   * - Failed write-back
+     - One FLUSH write-back answered with an error sets ``m_maint_err`` and
+       leaves memory as it was. The next FLUSH and INVALIDATE end without it
    * - Reset and first cycle
      - Random tag words during reset, an access accepted in the first cycle
        of ``init_done``, reset in mid-traffic
@@ -461,10 +499,12 @@ The measured figures are listed below.
    * - ``init_done`` after reset
      - 64 cycles
    * - Unit test, three seeds, build and run with two jobs
-     - about 55 s
-   * - Worst setup slack at 2.083 ns after floorplan (``make synth``)
+     - about 65 s
+   * - Worst setup slack at 2.083 ns after floorplan (``make synth``),
+       without the known masks
      - +232 ps, D stage to the wait list heads of the trackers
-   * - Cell area with the 32 register-file macros (8,810 um\ :sup:`2`)
+   * - Cell area with the 32 register-file macros (8,810 um\ :sup:`2`),
+       without the known masks
      - 26,353 um\ :sup:`2`
 
 The timing figures come from ``make synth SYNTH_UNITS=thb_meta``, which runs

@@ -57,11 +57,13 @@ module thb_meta #(
     output wire [     `THB_POISON_W-1:0] m_wb_poison,
     input  wire                          s_wb_done_valid,
     input  wire [       `THB_ADDR_W-1:0] s_wb_done_addr,
+    input  wire                          s_wb_done_err,
     // Maintenance
     input  wire                          s_maint_valid,
     output wire                          s_maint_ready,
     input  wire [ `THB_META_MAINT_W-1:0] s_maint_op,
     output wire                          m_maint_done,
+    output wire                          m_maint_err,
     // Error events
     output wire                          m_evt_valid,
     output wire [        `THB_EVT_W-1:0] m_evt_data,
@@ -106,6 +108,7 @@ module thb_meta #(
   wire                          busy_b_valid;
   wire [             SET_W-1:0] busy_b_set;
   wire                          replay_valid;
+  wire                          replay_failed;
   wire [             TRK_W-1:0] replay_trk;
   wire [    `THB_META_OP_W-1:0] replay_op;
   wire [`THB_META_NIBBLE_W-1:0] replay_nibble;
@@ -117,6 +120,9 @@ module thb_meta #(
 
   // Fill buffer
   wire                          fill_valid;
+  wire                          fill_failed;
+  wire                          fill_merged;
+  wire [   `THB_META_CODES-1:0] fill_known;
   wire [             TRK_W-1:0] fill_trk;
   wire                          fill_accept;
   wire                          fill_release;
@@ -132,6 +138,7 @@ module thb_meta #(
   wire [           PENDING-1:0] pend_valid;
   wire [    PENDING*LINE_W-1:0] pend_line_flat;
   wire                          maint_busy;
+  wire                          maint_err;
 
   // Data stage
   wire                          d_valid;
@@ -222,6 +229,7 @@ module thb_meta #(
       .busy_b_valid   (busy_b_valid),
       .busy_b_set     (busy_b_set),
       .replay_valid   (replay_valid),
+      .replay_failed  (replay_failed),
       .replay_trk     (replay_trk),
       .replay_op      (replay_op),
       .replay_nibble  (replay_nibble),
@@ -233,6 +241,8 @@ module thb_meta #(
       .fill_valid     (fill_valid),
       .fill_trk       (fill_trk),
       .fill_release   (fill_release),
+      .fill_err       (fill_failed),
+      .fill_merged    (fill_merged),
       .resp_free      (resp_free),
       .queue_free     (queue_free),
       .pend_free      (pend_free),
@@ -282,6 +292,7 @@ module thb_meta #(
       .busy_b_valid   (busy_b_valid),
       .busy_b_set     (busy_b_set),
       .replay_valid   (replay_valid),
+      .replay_failed  (replay_failed),
       .replay_trk     (replay_trk),
       .replay_op      (replay_op),
       .replay_nibble  (replay_nibble),
@@ -292,6 +303,9 @@ module thb_meta #(
       .fill_accept_trk(s_fill_tag),
       .fill_grant     (fill_grant),
       .fill_grant_trk (fill_grant_trk),
+      .fill_err       (fill_failed),
+      .fill_merged    (fill_merged),
+      .fill_known     (fill_known),
       .pend_valid     (pend_valid),
       .pend_line_flat (pend_line_flat),
       .m_rd_valid     (m_rd_valid),
@@ -323,7 +337,9 @@ module thb_meta #(
       .s_fill_tag    (s_fill_tag),
       .s_fill_err    (s_fill_err),
       .s_fill_poison (s_fill_poison),
+      .fill_known    (fill_known),
       .fill_valid    (fill_valid),
+      .fill_failed   (fill_failed),
       .fill_trk      (fill_trk),
       .fill_accept   (fill_accept),
       .fill_release  (fill_release),
@@ -361,13 +377,16 @@ module thb_meta #(
       .pend_valid     (pend_valid),
       .pend_line_flat (pend_line_flat),
       .maint_busy     (maint_busy),
+      .maint_start    (s_maint_valid && s_maint_ready),
+      .maint_err      (maint_err),
       .m_wb_valid     (m_wb_valid),
       .m_wb_ready     (m_wb_ready),
       .m_wb_addr      (m_wb_addr),
       .m_wb_data      (m_wb_data),
       .m_wb_poison    (m_wb_poison),
       .s_wb_done_valid(s_wb_done_valid),
-      .s_wb_done_addr (s_wb_done_addr)
+      .s_wb_done_addr (s_wb_done_addr),
+      .s_wb_done_err  (s_wb_done_err)
   );
 
   // ===========================================================================
@@ -405,6 +424,8 @@ module thb_meta #(
       .m_data (data_head_data),
       .count  (data_evt_count)
   );
+
+  assign m_maint_err = m_maint_done && maint_err;
 
   assign m_evt_valid = data_head_valid || tag_head_valid;
   assign m_evt_data  = data_head_valid ? data_head_data : tag_head_data;
