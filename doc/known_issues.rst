@@ -206,6 +206,13 @@ exceptions listed after the table.
        run stops at that read. On seed 1 the
        stop comes at the first read of the clean line.
 
+The block read checks of ``top.depth`` (``block_read.F.C``) are not
+excused. On seed 1 of this RTL 7 or 8 of the 16 fail, with the first
+response beat at 150 to 157 cycles against 141 or 142 for the raw block (8
+to 16 cycles over, target at most 12), because the first beat of a 256-byte
+response waits for both line parts (Weaknesses). ``top.depth`` therefore
+fails CI until that response path is mended.
+
 The checks below are not guarded by CI today:
 
 * The rest of the slice's ``managed_double`` case after its first read
