@@ -1461,9 +1461,9 @@ the rate of one block every four cycles are checked as in the default mode.
                          issues.
    ``tb_top``,           Run on seed 1 at the CI length (``-O1``, 160 s
    run ``errors``        on a host with a load of about 20, 52,862 cycles)
-                         and fails (known failure) on the two clean managed
-                         block cases only, which get an error response
-                         instead of a refetch. Both tag double-bit cases find
+                         and fails (known failure) on the six checks of the
+                         two clean managed block cases only, which get an
+                         error response instead of a refetch. Both tag double-bit cases find
                          their pending entry and pass, as do the write-back
                          timeout case with the release, flush and miss, the
                          free WBB count at the end of both rounds, and the
@@ -1512,12 +1512,13 @@ the rate of one block every four cycles are checked as in the default mode.
                          where an earlier double-bit of the same slice in the
                          round had left POISON codes in the line (known
                          issues). The figure of 10,000 has not been reached.
-   ``tb_top``,           Seed 1 fails (known failure, 28 to 66 s on a loaded
-   run ``misses``        host). Each slice held 20.3 to 20.4 reads in flight
-                         on average and moved 13.3 to 13.4 bytes a cycle at
-                         its memory port and at the cluster ports, against 96
-                         and 57.6. Every value matched the model and every
-                         line was read from memory once.
+   ``tb_top``,           Seed 1 fails its eight bandwidth checks only, which
+   run ``misses``        are excused (known failure). Each slice held 110.4
+                         to 113.5 reads in flight on average and moved 32.0
+                         to 32.1 bytes a cycle at its memory port and at the
+                         cluster ports, against 96 and 57.6. Every value
+                         matched the model and every line was read from
+                         memory once.
    ``tb_top``,           Seed 1 passes (47 s on a loaded host). All
    run ``stall``         eight shared lines were fetched for cluster 0 before
                          the other clusters' requests, which all completed
