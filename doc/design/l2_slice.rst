@@ -1485,6 +1485,14 @@ conventions and run with ``+verilator+rand+reset+2 +verilator+seed+N``.
        2 ahead, OFS12 1 ahead (D16 1 behind), OFS16 even. Worst 1 behind,
        seeds 1 to 3
      - 12 behind
+   * - First response beat of a depth back end's 256-byte read miss, every
+       code of every format against a plain block of the same set,
+       100-cycle memory latency, counted from acceptance (run
+       ``block_read``), seed 1
+     - Against 133 or 134 cycles: RAW 6 or 7 ahead, CLEAR 109 or 110 ahead
+       (no payload read), plane codes and PX_4X4 2 or 3 ahead, OFS12 and
+       OFS16 0 or 1 ahead. Worst even
+     - 12 behind
    * - Decoder rate with every depth read missing, seed 1
      - 4.00 cycles a block in the default run, 4.38 in run ``depth``
      - 4 cycles a block
@@ -1731,7 +1739,16 @@ failed.
        by a depth back end after its code line is cached by a read of the
        block beside it, and a plain block of the same set is read the same
        way. Memory answers after 100 cycles. The first response beats,
-   The run fails when fewer than 16 beats were taken from the decoded
+       counted from acceptance, are printed as ``FIGURE block read
+       latency`` lines, and the run fails when a block is more than 12
+       cycles behind its plain block
+   * - Reads answered from decoded beats (run ``depth``)
+     - One miss of each size (32, 64, 128 and 256 bytes) to blocks with a
+       reserved code and to coded blocks with a poisoned payload granule,
+       each answered with an error, to RAW blocks with one poisoned sector,
+       where only the chunk of that sector fails, and to good blocks with a
+       partial write waiting behind the read and a 256-byte read after it.
+       The run fails when fewer than 16 beats were taken from the decoded
        beats
    * - Managed evictions under set pressure (run ``depth``)
      - 80 blocks of a D32F and a D24 surface in four sets, written three

@@ -982,6 +982,9 @@ module tb_l2_slice;
     return -1;
   endfunction
 
+  // Unit of the requests queued by issue, random when negative
+  int issue_unit = -1;
+
   // Queue one request; waits while the cluster has no free index
   task automatic issue(int c, logic [2:0] op, logic [1:0] mtype, logic sysscope, logic [1:0] size,
                        logic [39:0] addr, logic [2047:0] data, logic [255:0] mask,
@@ -990,7 +993,8 @@ module tb_l2_slice;
     item_t it;
     int unit;
     int index;
-    unit  = $urandom_range(1);
+    unit = $urandom_range(1);
+    if (issue_unit >= 0) unit = issue_unit;
     index = free_index(c, unit);
     while ((index < 0) || (send_q[c].size() >= send_limit)) begin
       @(posedge clk);
@@ -3880,6 +3884,112 @@ module tb_l2_slice;
     u_mem.set_backpressure(90, 90, 90, 90, 90);
   endtask
 
+  // ===========================================================================
+  // Block read latency
+  // ===========================================================================
+
+  // First response beat of a back end's 256-byte read of a managed block of
+  // every code each format can take, against the same read of a plain block
+  // of the same set. Memory answers after 100 cycles, the code line is
+  // warmed by a read of the block beside each one, and both counts start at
+  // the cycle the read is accepted.
+  localparam int BLOCK_READ_TARGET = 12;
+  longint block_accept_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && s_req_valid && s_req_ready && (block_accept_cycle == 0)) begin
+      block_accept_cycle = cycle;
+    end
+  end
+
+  task automatic timed_block_read(logic [39:0] a, output int cycles);
+    wait_cycles(20);
+    block_accept_cycle = 0;
+    first_rsp_cycle = 0;
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a);
+    wait_idle();
+    if ((block_accept_cycle == 0) || (first_rsp_cycle == 0)) begin
+      $fatal(1, "MISMATCH block read of %h was not timed", a);
+    end
+    cycles = int'(first_rsp_cycle - block_accept_cycle);
+  endtask
+
+  task automatic case_block_read_latency();
+    logic [3:0] codes[8];
+    logic [39:0] blocks[$];
+    logic [3:0] block_codes[$];
+    logic [39:0] a;
+    int packed_cycles;
+    int raw_cycles;
+    int worst;
+    $display("case: block read latency of every code against a plain block");
+    codes = '{`THB_ZCODE_RAW, `THB_ZCODE_CLEAR, `THB_ZCODE_P1_8X8, `THB_ZCODE_P2_8X8,
+              `THB_ZCODE_P1_4X4, `THB_ZCODE_PX_4X4, `THB_ZCODE_OFS12, `THB_ZCODE_OFS16};
+    u_mem.set_latency(100, 30, 0);
+    u_mem.set_backpressure(100, 100, 100, 100, 100);
+    issue_unit = `THB_UNIT_ZB;
+    thb_zcodec_stim_pkg::cases.delete();
+    thb_zcodec_stim_pkg::build_directed();
+
+    // Blocks and codes in memory before the first read caches the code line.
+    // The clear block of each surface stands in for CLEAR.
+    for (int s = 0; s < 3; s++) begin
+      foreach (codes[c]) begin
+        zblock_t blk;
+        bit found;
+        found = 1'b0;
+        if (codes[c] == `THB_ZCODE_CLEAR) begin
+          blk   = clear_block(s);
+          found = 1'b1;
+        end
+        foreach (thb_zcodec_stim_pkg::cases[i]) begin
+          zenc_t enc;
+          if (found) break;
+          if ((thb_zcodec_stim_pkg::cases[i].fmt != surfaces[s].format) ||
+              (thb_zcodec_stim_pkg::cases[i].poison != 0)) begin
+            continue;
+          end
+          enc = encode(thb_zcodec_stim_pkg::cases[i].block, surfaces[s].format, surfaces[s].clear,
+                       8'h00);
+          if (enc.code != codes[c]) continue;
+          blk   = thb_zcodec_stim_pkg::cases[i].block;
+          found = 1'b1;
+        end
+        if (!found) continue;
+        a = block_addr(s, 18, 9'(201 + 2 * blocks.size()));
+        if (store_encoded(a, blk) != codes[c]) begin
+          $fatal(1, "MISMATCH block %h stored with another code", a);
+        end
+        void'(store_encoded(a - 40'h400, clear_block(s)));
+        blocks.push_back(a);
+        block_codes.push_back(codes[c]);
+      end
+    end
+
+    // Plain block of the same set after each managed one
+    worst = -1000;
+    foreach (blocks[k]) begin
+      read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, blocks[k] - 40'h400);
+      wait_idle();
+      timed_block_read(blocks[k], packed_cycles);
+      timed_block_read(make_addr(21'h0e80, blocks[k][18:10], 1'b0, 7'd0), raw_cycles);
+      $display("FIGURE block read latency %-4s %-6s: compressed %0d cycles, raw %0d, difference %0d (target at most %0d)",
+               format_name(surfaces[surface_of(blocks[k])].format), code_name(block_codes[k]),
+               packed_cycles, raw_cycles, packed_cycles - raw_cycles, BLOCK_READ_TARGET);
+      if (packed_cycles - raw_cycles > worst) worst = packed_cycles - raw_cycles;
+    end
+    $display("FIGURE block read latency, worst: %0d cycles over raw over %0d codes (target at most %0d)",
+             worst, blocks.size(), BLOCK_READ_TARGET);
+    issue_unit = -1;
+    u_mem.set_latency(60, 30, 20);
+    u_mem.set_backpressure(90, 90, 90, 90, 90);
+    if (blocks.size() == 0) $fatal(1, "MISMATCH no block reached the block read measurement");
+    if (worst > BLOCK_READ_TARGET) begin
+      $fatal(1, "MISMATCH block read of a compressed block %0d cycles behind raw, more than %0d",
+             worst, BLOCK_READ_TARGET);
+    end
+  endtask
+
   // Reads answered from the decoded beats of a pair fill. Each block is read
   // once, by a miss of one size: a reserved code, a coded block with a
   // poisoned payload granule and a RAW block with one poisoned sector, then
@@ -4781,6 +4891,14 @@ module tb_l2_slice;
     if ($test$plusargs("fill_room")) begin
       setup_surfaces();
       case_fill_room();
+      final_check();
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    if ($test$plusargs("block_read")) begin
+      setup_surfaces();
+      case_block_read_latency();
       final_check();
       $display("TEST PASSED");
       $finish;

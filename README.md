@@ -98,6 +98,7 @@ Each figure below was printed by the named test, run by `make test`.
 | Decompressor rate at the slice, every depth read missing, depth run | one block every 4 cycles | 4.38 cycles a block on seed 1 (missed) | `l2_slice.depth` |
 | Compressor rate at the slice, write-backs of a flush all | one block every 4 cycles | 13.37 cycles a block on seed 1 (missed) | `l2_slice.depth` |
 | Compressed against raw fill at the slice, every code of every format, first response beat, seed 1 | at most 12 cycles slower | RAW 6 faster, one-beat codes 2 faster, PX_4X4 and OFS12 1 or 2 faster, OFS16 even, D16 OFS12 1 slower | `l2_slice.depth` |
+| Depth back end's 256-byte read of a compressed block against a plain block at the slice, every code of every format, first response beat from acceptance, memory at 100 cycles, seed 1 | at most 12 cycles slower | worst even, 127 to 134 cycles against 133 or 134 (CLEAR 24) | `l2_slice.block_read` |
 | Compressed against raw fill at the cluster port, every code of every format, first response beat, seed 1 | at most 12 cycles slower | RAW 6 faster, one-beat codes 2 faster, PX_4X4 and OFS12 1 or 2 faster (D16 OFS12 1 slower), OFS16 even; raw fill 167 cycles | `top.depth` |
 | Decompressor and compressor rate per slice at the cluster ports, L2 full and every depth access missing, memory latency 192 cycles, seed 1 | 0.25 blocks a cycle | 0.082 through each (missed) | `top.depth` |
 | Line reads in flight per slice, every read missing at 192 cycles of memory latency | at least 96 | 127.0 on seeds 1 to 3 | `l2_slice.in_flight` |
