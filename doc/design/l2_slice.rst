@@ -427,12 +427,13 @@ the L2 Atomic Unit Datasheet (Section "Connection to the Slice").
      - Error response
    * - Write with an empty byte mask
      - Acknowledge, nothing else
+   * - ``NEW`` and the set is parked
+     - Append to the holder's park list
    * - ``NEW`` or ``PARK``, line in the non-allocating read table
      - Append to that tracker's wait list
-   * - Read replayed from a non-allocating tracker's list
+   * - Read or atomic replayed from a non-allocating tracker's list, unless
+       the atomic finds its line pending on an agent-coherent tracker
      - Reuse the tracker for a new memory read
-   * - ``NEW``, or a non-allocating tracker's replay, and the set is parked
-     - Append to the holder's park list
    * - Non-allocating read
      - Allocate a tracker and a table entry, read the part's sectors
    * - Uncached write
@@ -474,11 +475,26 @@ system barrier counts it (Section 6). Taking it earlier would let a read that
 replays ahead of it in the same list wait for its write response.
 
 While a set has a parked request, every later new request to the set parks
-behind it, hits and pending lines included. A ``PARK`` operation that would
-park again keeps its place at the head, and the whole remaining list moves to
-the tracker of the new pseudo-LRU victim (or of the older-generation line),
-which becomes the holder. The list then waits for that way to stop being
-pending.
+behind it, hits, pending lines and lines in the non-allocating read table
+included. A ``PARK`` operation that would park again keeps its place at the
+head, and the whole remaining list moves to the tracker of the new
+pseudo-LRU victim (or of the older-generation line), which becomes the
+holder. The list then waits for that way to stop being pending.
+
+A replay from a tracker's wait list never enters a park list. A
+non-allocating tracker's replay that the table would park goes back to the
+head of its list instead, and the list offers no replay until some tracker
+closes its line, which is the only event that ends a pending line or frees a
+way. A cached tracker's replays are served on its way without a decision, so
+they never park.
+
+Requests move between lists in one direction only: from the set's park list
+to a tracker's wait list (``PARK`` operations), never back. A request joins a
+tracker's list directly only while its set has no park list, so every
+request of a line in a tracker's list is older than every request of that
+line in the park list. Each list keeps arrival order, so the line is
+performed in arrival order, and each ``PARK`` operation that does not park
+again shortens the park list, so the list drains.
 
 Every miss compares its line with the WBB. The C stage sends the line to
 ``s_match_*``, so an allocation by the operation then in D is seen, and the D
@@ -559,9 +575,10 @@ Fill beats of a non-allocating read go straight to the response port, and a
 failed read answers each chunk not yet sent with an error beat. A beat with a
 poisoned granule in its valid sectors is sent as an error beat. When the last
 beat has left, the tracker replays its wait list one entry at a time through
-the decide rules above. A waiting non-allocating read reuses the tracker and
-issues its own memory read, and the replay stops until that read has its
-response. The table entry and the tracker are freed when the list is empty.
+the decide rules above, whether or not the set is parked. A waiting
+non-allocating read or atomic reuses the tracker and issues its own memory
+read, and the replay stops until that read has its response. The table entry
+and the tracker are freed when the list is empty.
 
 Park
 ----

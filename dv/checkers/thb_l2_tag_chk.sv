@@ -34,7 +34,12 @@ module thb_l2_tag_chk (
     input logic                              s_in_ready,
     input logic                              m_wbb_alloc_valid,
     input logic                              flip,
-    input logic                              sweep_active_reg
+    input logic                              sweep_active_reg,
+    input logic [                       2:0] d_kind,
+    input logic                              d_set_parked,
+    input logic                              cmd_join,
+    input logic                              cmd_park,
+    input logic                              cmd_park_move
 );
 
   localparam int WAYS = `THB_L2_WAYS;
@@ -184,6 +189,18 @@ module thb_l2_tag_chk (
   a_flip_after_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) flip |-> !sweep_active_reg);
 
+  // Line order between a set's park list and a tracker's list
+  localparam logic [2:0] KIND_NEW = 3'd0;
+  localparam logic [2:0] KIND_LINE = 3'd3;
+
+  a_parked_set_new_parks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (decided && d_kind == KIND_NEW && d_set_parked) |-> !cmd_join);
+
+  a_list_replay_never_parks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (decided && d_kind == KIND_LINE) |-> !(cmd_park || cmd_park_move));
+
   c_kill :
   cover property (@(posedge clk) disable iff (!rst_n) kill);
 
@@ -220,5 +237,10 @@ bind thb_l2_tag thb_l2_tag_chk u_thb_l2_tag_chk (
     .s_in_ready       (s_in_ready),
     .m_wbb_alloc_valid(m_wbb_alloc_valid),
     .flip             (flip),
-    .sweep_active_reg (sweep_active_reg)
+    .sweep_active_reg (sweep_active_reg),
+    .d_kind           (d_op_reg[2:0]),
+    .d_set_parked     (d_word[`THB_L2_LRU_W]),
+    .cmd_join         (cmd_join),
+    .cmd_park         (cmd_park),
+    .cmd_park_move    (cmd_park_move)
 );

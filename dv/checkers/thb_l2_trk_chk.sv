@@ -24,6 +24,7 @@ module thb_l2_trk_chk (
     input logic                        cmd_park,
     input logic                        cmd_park_pop,
     input logic                        cmd_park_move,
+    input logic                        cmd_hold,
     input logic [   `THB_L2_TRK_W-1:0] cmd_trk,
     input logic [   `THB_L2_TRK_W-1:0] cmd_trk2,
     input logic [  `THB_L2_WAIT_W-1:0] cmd_entry,
@@ -132,6 +133,11 @@ module thb_l2_trk_chk (
         listed[cmd_entry]++;
         line_q[cmd_trk2].push_back(cmd_entry);
       end
+      if (cmd_hold) begin
+        if (listed[cmd_entry] != 0) entry_unique_ok <= 1'b0;
+        listed[cmd_entry]++;
+        line_q[cmd_trk].push_front(cmd_entry);
+      end
       // Allocation: a cached tracker owns its line alone
       if (cmd_alloc) begin
         if (!cmd_alloc_info[`THB_TA_NA]) begin
@@ -230,6 +236,7 @@ bind thb_l2_trk thb_l2_trk_chk u_thb_l2_trk_chk (
     .cmd_park        (cmd_park),
     .cmd_park_pop    (cmd_park_pop),
     .cmd_park_move   (cmd_park_move),
+    .cmd_hold        (cmd_hold),
     .cmd_trk         (cmd_trk),
     .cmd_trk2        (cmd_trk2),
     .cmd_entry       (cmd_entry),

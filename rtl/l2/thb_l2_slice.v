@@ -197,6 +197,7 @@ module thb_l2_slice #(
   wire                          cmd_park;
   wire                          cmd_park_pop;
   wire                          cmd_park_move;
+  wire                          cmd_hold;
   wire                          cmd_line_done;
   wire                          cmd_inflight_dec;
   wire                          cmd_written;
@@ -950,6 +951,7 @@ module thb_l2_slice #(
       .cmd_park         (cmd_park),
       .cmd_park_pop     (cmd_park_pop),
       .cmd_park_move    (cmd_park_move),
+      .cmd_hold         (cmd_hold),
       .cmd_line_done    (cmd_line_done),
       .cmd_inflight_dec (cmd_inflight_dec),
       .cmd_written      (cmd_written),
@@ -1088,6 +1090,7 @@ module thb_l2_slice #(
       .cmd_park           (cmd_park),
       .cmd_park_pop       (cmd_park_pop),
       .cmd_park_move      (cmd_park_move),
+      .cmd_hold           (cmd_hold),
       .cmd_line_done      (cmd_line_done),
       .cmd_inflight_dec   (cmd_inflight_dec),
       .cmd_written        (cmd_written),

@@ -127,6 +127,7 @@ module thb_l2_tag_act (
     output reg                               cmd_own_done,
     output reg                               cmd_park,
     output reg                               cmd_park_move,
+    output reg                               cmd_hold,
     output reg                               cmd_park_pop,
     output reg                               cmd_part_done,
     output reg                               cmd_reuse,
@@ -182,7 +183,7 @@ module thb_l2_tag_act (
 
   // A write to memory that waits behind other requests of its line takes its
   // WBB entry when it replays, so a read reissued ahead of it never waits on it
-  assign defers = parks || (decision == D_JOIN_NA);
+  assign defers = parks || (decision == D_JOIN_NA) || (decision == D_HOLD);
 
   // Evictions of an allocation, and of the block fetch of a maintenance
   // operation, which ends in the same pair fill
@@ -222,6 +223,7 @@ module thb_l2_tag_act (
     cmd_park = 1'b0;
     cmd_park_pop = 1'b0;
     cmd_park_move = 1'b0;
+    cmd_hold = 1'b0;
     cmd_line_done = 1'b0;
     cmd_inflight_dec = 1'b0;
     cmd_written = 1'b0;
@@ -297,7 +299,7 @@ module thb_l2_tag_act (
       // A replay of a non-allocating tracker's list
       if (kind == KIND_LINE) begin
         cmd_inflight_dec = 1'b1;
-        if (decision != D_REUSE_NA && final_op) begin
+        if (decision != D_REUSE_NA && decision != D_HOLD && final_op) begin
           cmd_line_done = 1'b1;
           na_remove = 1'b1;
         end
@@ -322,6 +324,9 @@ module thb_l2_tag_act (
           // Only one eviction fits a decide, so the even line is written back
           // now and left clean, and the operation is replayed
           respin = 1'b1;
+        end
+        D_HOLD: begin
+          cmd_hold = 1'b1;
         end
         D_PAIR_FILL, D_PAIR_NOFILL: begin
           row_we[ev_way0] = 1'b1;
@@ -651,6 +656,7 @@ module thb_l2_tag_act (
       cmd_park = 1'b0;
       cmd_park_pop = 1'b0;
       cmd_park_move = 1'b0;
+      cmd_hold = 1'b0;
       cmd_line_done = 1'b0;
       cmd_inflight_dec = 1'b0;
       cmd_written = 1'b0;

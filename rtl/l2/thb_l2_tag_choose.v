@@ -194,11 +194,18 @@ module thb_l2_tag_choose (
   // ===========================================================================
 
   // An atomic replayed from a list onto a line pending on an agent-coherent
-  // cached tracker parks on it, because writes merged into that fill come
-  // before the atomic. The rest of the list then parks behind it in order.
+  // cached tracker waits for that fill, because writes merged into it come
+  // before the atomic
   wire reuse_wait;
 
   assign reuse_wait = amo_mem && hit && hit_pending && !hit_syscoh;
+
+  // A list access never enters the park list, where younger requests of its
+  // line may wait. It keeps its place at the head of the list and is
+  // decided again.
+  wire [4:0] park_decision;
+
+  assign park_decision = (kind == KIND_LINE && na_line) ? D_HOLD : D_PARK_ON;
 
   always @(*) begin
     decision = D_NONE;
@@ -224,26 +231,25 @@ module thb_l2_tag_choose (
       decision = D_MANAGED_ERR;
     end else if (empty_write) begin
       decision = D_EMPTY;
+    end else if (kind == KIND_NEW && set_parked) begin
+      // Older requests of the line may wait in the park list, also when the
+      // line has a non-allocating list
+      decision = D_PARK_SET;
     end else if ((kind == KIND_NEW || kind == KIND_PARK) && na_hit) begin
       decision = D_JOIN_NA;
-    end else if (kind == KIND_LINE && na_line && (is_read || amo_mem) && !set_parked &&
-                 !reuse_wait) begin
+    end else if (kind == KIND_LINE && na_line && (is_read || amo_mem) && !reuse_wait) begin
       // Every read and atomic of the list stays on the tracker, so none
       // installs the line ahead of an atomic behind it
       decision = D_REUSE_NA;
-    end else if (kind == KIND_NEW && set_parked) begin
-      decision = D_PARK_SET;
-    end else if (kind == KIND_LINE && na_line && set_parked) begin
-      decision = D_PARK_SET;
     end else if (amo_mem && hit && hit_pending) begin
-      decision = D_PARK_ON;
+      decision = park_decision;
       park_target = hit_trk;
     end else if (na_read || amo_mem || refetch_stale) begin
       decision = D_ALLOC_NA;
     end else if (unc_write) begin
       decision = D_UNC_WRITE;
     end else if (hit && hit_older) begin
-      decision = D_PARK_ON;
+      decision = park_decision;
       park_target = hit_trk;
     end else if (hit && hit_pending) begin
       decision = D_JOIN;
@@ -257,7 +263,7 @@ module thb_l2_tag_choose (
       end
     end else if (managed) begin
       if (!have_pair) begin
-        decision = D_PARK_ON;
+        decision = park_decision;
         park_target = pair_park_trk;
       end else if (two_evictions) begin
         decision = D_RESPIN;
@@ -269,7 +275,7 @@ module thb_l2_tag_choose (
     end else if (is_write && syscoh) begin
       decision = D_WT_MISS;
     end else if (!have_victim) begin
-      decision = D_PARK_ON;
+      decision = park_decision;
       park_target = plru_trk;
     end else if (two_evictions) begin
       decision = D_RESPIN;

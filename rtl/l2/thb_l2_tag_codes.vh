@@ -48,4 +48,5 @@ localparam D_MANAGED_ERR = 5'd19;
 localparam D_PAIR_FILL = 5'd20;
 localparam D_PAIR_NOFILL = 5'd21;
 localparam D_RESPIN = 5'd22;
+localparam D_HOLD = 5'd23;
 /* verilator lint_on UNUSEDPARAM */

@@ -81,6 +81,7 @@ module thb_l2_trk #(
     input  wire                       cmd_park,
     input  wire                       cmd_park_pop,
     input  wire                       cmd_park_move,
+    input  wire                       cmd_hold,
     input  wire                       cmd_line_done,
     input  wire                       cmd_inflight_dec,
     input  wire                       cmd_written,
@@ -218,6 +219,7 @@ module thb_l2_trk #(
   reg  [  TRKS-1:0] lne_reg;
   reg  [  TRKS-1:0] pne_reg;
   reg  [  TRKS-1:0] pinfl_reg;
+  reg  [  TRKS-1:0] hold_reg;
   wire [  TRKS-1:0] trk_pair;
   wire [  TRKS-1:0] trk_gen;
   wire [  TRKS-1:0] trk_syscoh;
@@ -229,6 +231,7 @@ module thb_l2_trk #(
 
   wire              next_we;
   wire [WAIT_W-1:0] next_at;
+  wire [WAIT_W-1:0] next_value;
   wire [WAIT_W-1:0] line_pop_next;
   wire [WAIT_W-1:0] park_pop_next;
   wire [  RI_W-1:0] fill_room_info;
@@ -289,16 +292,19 @@ module thb_l2_trk #(
       .wdone_entry     (wdone_entry),
       .next_we         (next_we),
       .next_at         (next_at),
-      .next_value      (cmd_entry),
+      .next_value      (next_value),
       .next_rd0_at     (lhead_reg[grant_trk]),
       .next_rd0        (line_pop_next),
       .next_rd1_at     (phead_reg[cmd_trk]),
       .next_rd1        (park_pop_next)
   );
 
-  // One append a cycle, at the tail of a non-empty list
-  assign next_we = (cmd_join && lne_reg[cmd_trk2]) || (cmd_park && pne_reg[cmd_trk2]);
-  assign next_at = cmd_join ? ltail_reg[cmd_trk2] : ptail_reg[cmd_trk2];
+  // One append a cycle, at the tail of a non-empty list, or a held list
+  // access put back in front of its list's head
+  assign next_we = (cmd_join && lne_reg[cmd_trk2]) || (cmd_park && pne_reg[cmd_trk2]) ||
+      (cmd_hold && lne_reg[cmd_trk]);
+  assign next_at = cmd_hold ? cmd_entry : (cmd_join ? ltail_reg[cmd_trk2] : ptail_reg[cmd_trk2]);
+  assign next_value = cmd_hold ? lhead_reg[cmd_trk] : cmd_entry;
 
   // ===========================================================================
   // Per-tracker flags
@@ -330,7 +336,7 @@ module thb_l2_trk #(
       assign is_slot[g] = (state_reg[g] == ST_SLOT) ||
           ((state_reg[g] == ST_CODE) && code_ok[g] && !code_empty[g]);
       assign is_nodata[g] = (state_reg[g] == ST_NODATA);
-      assign can_line[g] = (state_reg[g] == ST_DRAIN) && lne_reg[g] &&
+      assign can_line[g] = (state_reg[g] == ST_DRAIN) && lne_reg[g] && !hold_reg[g] &&
           (na_reg[g] ? (infl_reg[g] == 3'd0) : (infl_reg[g] < 3'd4));
       assign can_park[g] = (state_reg[g] == ST_PARKING) && pne_reg[g] && !pinfl_reg[g];
       assign holds_line[g] = !is_free[g] && (state_reg[g] != ST_PARKING) && !na_reg[g];
@@ -605,12 +611,14 @@ module thb_l2_trk #(
       lne_reg   <= {TRKS{1'b0}};
       pne_reg   <= {TRKS{1'b0}};
       pinfl_reg <= {TRKS{1'b0}};
+      hold_reg  <= {TRKS{1'b0}};
       wwait_reg <= {TRKS{1'b0}};
       err_reg   <= {TRKS{1'b0}};
     end else begin
       for (t = 0; t < TRKS; t = t + 1) begin : per_tracker
         reg line_pop;
         reg line_app;
+        reg line_hold;
         reg park_app;
         reg park_pop;
         reg park_in;
@@ -618,6 +626,7 @@ module thb_l2_trk #(
         reg line_free;
         line_pop  = (grant_fill || grant_line) && (grant_trk == t[TRK_W-1:0]);
         line_app  = cmd_join && (cmd_trk2 == t[TRK_W-1:0]);
+        line_hold = cmd_hold && (cmd_trk == t[TRK_W-1:0]);
         park_app  = cmd_park && (cmd_trk2 == t[TRK_W-1:0]);
         park_pop  = cmd_park_pop && (cmd_trk == t[TRK_W-1:0]);
         park_in   = cmd_park_move && (cmd_trk2 == t[TRK_W-1:0]);
@@ -633,6 +642,7 @@ module thb_l2_trk #(
           lne_reg[t]   <= !cmd_alloc_info[`THB_TA_NA] && !cmd_alloc_info[`THB_TA_BLOCK];
           pne_reg[t]   <= 1'b0;
           pinfl_reg[t] <= 1'b0;
+          hold_reg[t]  <= 1'b0;
           lhead_reg[t] <= cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB];
           ltail_reg[t] <= cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB];
         end else if (cmd_reuse && (cmd_trk == t[TRK_W-1:0])) begin
@@ -666,6 +676,21 @@ module thb_l2_trk #(
             end
             ltail_reg[t] <= cmd_entry;
             lne_reg[t]   <= 1'b1;
+          end else if (line_hold) begin
+            lhead_reg[t] <= cmd_entry;
+            if (!lne_reg[t]) begin
+              ltail_reg[t] <= cmd_entry;
+            end
+            lne_reg[t] <= 1'b1;
+          end
+
+          // ---- Held list
+          // The list waits until some tracker closes its line, which is what
+          // its head waits for. A close in the same cycle wins.
+          if (cmd_line_done) begin
+            hold_reg[t] <= 1'b0;
+          end else if (line_hold) begin
+            hold_reg[t] <= 1'b1;
           end
 
           // ---- Replays in flight
