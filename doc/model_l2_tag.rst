@@ -83,6 +83,11 @@ full-line write.
      - Not cached
      - Takes a WBB entry and is acknowledged
 
+An uncached request is subject to the park rule of the set like any other
+(rule 4). Its ``PARK`` replay joins the uncached read's list when the line is
+visible, and otherwise reads memory or takes a WBB entry. The uncached list
+is the model's non-allocating list.
+
 2. Sizes
 ========
 
@@ -192,6 +197,9 @@ The model leaves out the following, which the slice tests must cover:
   the code, payload and decoder of a managed block (a pair fill reads both
   lines as they are in memory)
 * atomics and the atomic unit hold
+* a list replay that the decide rules would park, which goes back to the
+  head of its list (it needs the system generation, an atomic bound for
+  memory, or one line accessed with two page types)
 * metadata, error responses, retries, poison, timeouts and quarantine
 * response back-pressure outside a fill (a replayed or hitting read always
   has room)
@@ -217,17 +225,23 @@ shared with other jobs (load average about 20 on 8 cores).
      - Time
      - Result
    * - ``model/l2_tag.m`` (``make model``)
-     - 2,864,040
-     - 6,118,789
-     - 291 s and 294 s
+     - 2,825,490
+     - 6,021,491
+     - 385 s
      - No error
-   * - Same model with three trackers
+   * - Same model with four wait entries
+     - 3,719,394
+     - 7,995,697
+     - 573 s
+     - No error
+   * - Model before uncached requests parked, with three trackers
      - 4,940,284
      - 11,043,949
      - 522 s
      - No error
-   * - Same model with four stage registers (``STAGE_COUNT`` 4, a decide
-       split over two stages) and the bypass of rule 8
+   * - Model before uncached requests parked, with four stage registers
+       (``STAGE_COUNT`` 4, a decide split over two stages) and the bypass of
+       rule 8
      - 4,415,852
      - 8,841,405
      - 490 s
@@ -235,8 +249,11 @@ shared with other jobs (load average about 20 on 8 cores).
 
 The three-tracker run is past the five-minute limit, so the model keeps two
 trackers (Section 2). The four-stage run is also past it and is not part of
-``make model``, which checks the stage count of the built pipeline. The run times are those of a loaded machine, and a
-run on an idle one will be shorter. The earlier model without block
+``make model``, which checks the stage count of the built pipeline. The
+four-wait-entry run is past it too, and three wait entries stay the default.
+The run times are those of a loaded machine (load average 18 to 20 during
+the current runs), and a run on an idle one will be shorter. The ``make
+model`` run took 291 s before uncached requests parked (2,864,040 states). The earlier model without block
 operations (2,310,495 states) also passed with a liveness property (every run
 can complete), which was not run again because it nearly quadruples the run
 time. The state is 527 bits.
@@ -248,7 +265,8 @@ The fault variants of Section 8 were each caught. Beyond them, building the
 model showed that the plan leaves the rules of Section 7 open. The model
 passes with every one of them in place. Rules 4, 7 and 8 close holes that
 were first worked by hand. Rule 4 needs five requests and was not run as a
-fault variant. Rule 8 is now checked, because each lookup decides on its own
+fault variant. The fault of rule 16 is out of the model's reach (Section 8).
+Rule 8 is now checked, because each lookup decides on its own
 copy of the set.
 
 The block operations forced four more decisions. The first run with them
@@ -275,11 +293,13 @@ only (rule 14).
    pending, else any way that is not pending. With none, the miss parks on
    the tracker of the pseudo-LRU way, which becomes the set's park holder.
 
-4. While the set has a parked request, every later cacheable request to the
-   set parks behind it, hits and pending lines included. If only misses
-   parked, a parked miss to line C can replay and leave C pending while a
-   second parked request to C waits behind it, and a new load of C would
-   join C's tracker ahead of that older request.
+4. While the set has a parked request, every later request to the set
+   parks behind it, hits, pending lines and a line visible to an uncached
+   read included. If only misses parked, a parked miss to line C can replay
+   and leave C pending while a second parked request to C waits behind it,
+   and a new load of C would join C's tracker ahead of that older request.
+   The same holds for an uncached line whose parked read has replayed and
+   made the line visible.
 
 5. Each tracker keeps two lists from the shared pool: requests waiting on
    its line, and requests parked on it. The line list replays first. The
@@ -323,9 +343,18 @@ only (rule 14).
 
 11. An uncached read keeps its line visible from its decide until its
     response, and every later request to that line joins its tracker, reads
-    included. When the response arrives the list replays in order. A waiting
+    included, unless the set is parked (rule 4). When the response arrives
+    the list replays in order, whether or not the set is parked. A waiting
     write takes a WBB entry at replay. A waiting read reuses the tracker, and
     replay stops until its own response.
+
+16. Requests move from the park list to a tracker's list and never back.
+    Every request of a line in a tracker's list is then older than every
+    request of that line in the park list, so the line keeps arrival order,
+    and each replay that does not park again shortens the park list. If a
+    list replay parked while the set is parked, it would go behind younger
+    requests of its line, and the park replays would move it back, so the
+    same requests could alternate between the two lists.
 
 12. A managed block is one operation wherever the operation covers the
     whole block. A request for the whole block is one grant. A miss that
@@ -436,3 +465,36 @@ one constant of the model set against the specification (``BYPASS_WRITES``,
 The first three are run in the slice as ``l2_slice`` runs ``grant_spacing``
 and ``fill_room``. The last two need the refetch of one line of a pair,
 which the slice does not have yet, so they have no slice test.
+
+The old decide order of a line between the park list and the uncached list
+was run as a fault variant of the current model (``NEW_PARKS_FIRST`` false,
+so a new request joins a visible uncached line's list while the set is
+parked, and ``LIST_PARKS`` true, so an uncached list replay parks while the
+set is parked). It found no error, and it explored exactly the states of
+the correct model, so neither rule is reached at the model's size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Wait entries
+     - States
+     - Time
+     - Result
+   * - New request joins the uncached list of a parked set, and a list
+       replay parks on the set's holder
+     - 3
+     - 2,825,490
+     - 339 s
+     - No error
+   * - Same
+     - 4
+     - 3,719,394
+     - 553 s
+     - No error
+
+A new request holds a tracker from arbitration, so with two trackers the
+miss that parks the set is not granted while the pair fill and the uncached
+read hold both. The failures need at least three trackers and five requests:
+a read that fills the pair, a miss that parks the set, and three uncached
+requests. The slice covers them with the ``l2_slice`` run ``park_lists``.

@@ -35,6 +35,8 @@ const
   FILL_FETCHED_ONLY   : true;
   MERGE_PAST_UNSERVED : false;
   PAIR_PENDING_JOINS  : true;
+  NEW_PARKS_FIRST     : true;
+  LIST_PARKS          : false;
 
 type
   source_t       : 0 .. SOURCE_COUNT - 1;
@@ -998,23 +1000,33 @@ begin
 end;
 
 -- Lookup of an uncached request. Only a read that goes to memory keeps its
--- line visible, and every later request to that line joins it.
-procedure uncached_access(r_in : request_info);
+-- line visible, and every later request to that line joins it. A new
+-- request to a parked set parks, because older requests of its line may
+-- wait in the park list.
+procedure uncached_access(r_in : request_info; is_new : boolean; v : set_view);
 var r : request_info;
     t : tracker_t;
 begin
   r := r_in;
-  order_request(r);
+  if is_new then
+    order_request(r);
+    if v.park.valid & (NEW_PARKS_FIRST | !uncached_owner.valid) then
+      keep_entry(true);
+      park_request(r, v);
+      return;
+    endif;
+  endif;
   if uncached_owner.valid then
-    free_waits := free_waits - 1;
+    keep_entry(is_new);
     push(trackers[uncached_owner.tracker].waiters, r);
   elsif r.operation = READ then
-    free_waits := free_waits - 1;
+    keep_entry(is_new);
     new_tracker(t, UNCACHED, UNCACHED_LINE);
     start_read(t, r);
     uncached_owner.valid := true;
     uncached_owner.tracker := t;
   else
+    drop_entry(is_new);
     wbb_push(UNCACHED_LINE, write_value(r.id));
   endif;
 end;
@@ -1023,7 +1035,7 @@ procedure decide_new(r : request_info; v : set_view; c : choice_t);
 var done : boolean;
 begin
   if r.target = UNCACHED_LINE then
-    uncached_access(r);
+    uncached_access(r, true, v);
   else
     cached_access(r, true, v, c, done);
   endif;
@@ -1148,7 +1160,14 @@ var w : way_t;
 begin
   -- uncached list
   if trackers[t].kind = UNCACHED then
-    if r.operation = READ then
+    if LIST_PARKS & park_holder.valid then
+      -- fault variant: the access parks on the set's holder
+      push(trackers[park_holder.tracker].parked, r);
+      trackers[t].state := REPLAYING;
+      if trackers[t].waiters.count = 0 & !in_flight(t, LINE_REPLAY, granted) then
+        retire(t);
+      endif;
+    elsif r.operation = READ then
       -- the read keeps its entry as the tracker's own request
       start_read(t, r);
     else
@@ -1191,7 +1210,12 @@ procedure decide_park_replay(t : tracker_t; r : request_info; v : set_view; c : 
 var done : boolean;
 begin
   assert trackers[t].parked.count > 0 & trackers[t].parked.entry[0].id = r.id "parked replay out of order";
-  cached_access(r, false, v, c, done);
+  if r.target = UNCACHED_LINE then
+    uncached_access(r, false, v);
+    done := true;
+  else
+    cached_access(r, false, v, c, done);
+  endif;
   if done then
     pop(trackers[t].parked);
     if trackers[t].parked.count = 0 then
