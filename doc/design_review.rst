@@ -14,7 +14,8 @@ fixed plan found cases 15 to 20, a reading of the slice and memory
 interface RTL found cases 21 to 26, a reading of the L1 RTL found case
 27, and the top-level ``hazards`` run found cases 28 to 30. The review of
 the changed plan (misses in flight and transit RAM protection) found cases
-31 to 36. The last column
+31 to 36. Case 37 was found later, with legal traffic at the slice's
+ports, and fixed in the RTL. The last column
 names the test, model run or check that covers each case today. Where that
 column says "planned", no test exists yet and the case stands in the
 known-issues list.
@@ -243,8 +244,8 @@ known-issues list.
      - major
      - The overtaken tracker becomes one of the older generation, so later
        accesses park until its fill is done. An atomic onto an
-       agent-coherent pending fill parks on it, and the rest of its list
-       parks behind it in order.
+       agent-coherent pending fill goes back to the head of its list, which
+       waits until that fill's line is closed.
      - ``l2_slice`` run ``hazards``, cases ``stale_load`` (with the
        older-generation mark removed, a load after the atomic returns the
        value from before it) and ``agent_replay``
@@ -443,3 +444,25 @@ known-issues list.
        and a fault variant whose fill writes the other line too (case
        ``l2tag_fill_fetched_only``). The refetch of one line is not built in
        the slice (known issues list), so no slice test reaches it
+   * - 37
+     - A plain atomic to system-coherent line X parks on X's pending fill,
+       and later requests of X park behind it. When the fill ends, the
+       atomic's ``PARK`` replay enters X in the non-allocating read table. A
+       store of X accepted then joins that tracker's list at once, ahead of
+       an older store of X still in the park list, so memory ends with the
+       older bytes. The list's replays that find the set parked go back to
+       the park list while ``PARK`` replays move them into the list again,
+       so the requests of X alternate between the lists and are never
+       answered.
+     - critical
+     - A new request to a parked set parks, also when its line is in the
+       non-allocating read table. A replay from a tracker's list never
+       parks: a non-allocating list replays whether or not its set is
+       parked, and a replay that would park goes back to the head of its
+       list, which waits until a tracker closes its line.
+     - ``l2_slice`` run ``park_lists``, cases ``store_order`` (a store
+       accepted while the park list drains into the table's list, with a
+       load of its chunk and memory's final bytes) and ``progress`` (eight
+       bursts of 25 loads, stores and atomics behind a parked atomic, each
+       answered within 4,000 cycles); ``make model``, where uncached
+       requests park, though the fault variant is out of the model's reach

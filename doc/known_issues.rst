@@ -500,13 +500,6 @@ Weaknesses and Unmeasured Figures
        waits for it
      - It cannot be sent before the late responses of the line arrive. Only
        a line whose quarantine entry software cleared early reaches this.
-   * - An access of a non-allocating list that parks on its set's holder
-       rejoins the list at its tail if the holder's fill completes in the few
-       cycles before the next access of the list is decided, and that access
-       is then performed first
-     - Found by reading. Writes of a list parked this way before reads and
-       atomics did too. The window is the time from one list replay to the
-       next, and the set must hold a parked miss.
    * - A line with a poisoned chunk is not installed in the L1, so every
        load of its clean chunk fetches the line from the L2 again
      - The L1 line has no poison state. The clean chunk is served without
