@@ -2050,6 +2050,132 @@ module tb_l2_slice;
     if (only == "" || only == "atomic_poison") case_hazard_atomic_poison();
   endtask
 
+  // ===========================================================================
+  // Park list and non-allocating list of one line
+  // ===========================================================================
+
+  // Stimulus timing only: the line has an entry in the non-allocating read table
+  function automatic bit na_table_holds(logic [39:0] a);
+    for (int s = 0; s < 32; s++) begin
+      if (u_dut.u_tag.u_na.na_valid_reg[s] &&
+          (u_dut.u_tag.u_na.na_line_reg[s*33+:33] == a[39:7])) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  string park_only;
+
+  task automatic wait_answered(int limit, string what);
+    bit open;
+    for (int n = 0; n < limit; n++) begin
+      open = (expect_table.size() > 0) || (wd_q.size() > 0);
+      for (int c = 0; c < CLUSTERS; c++) if (send_q[c].size() > 0) open = 1'b1;
+      if (!open) return;
+      @(posedge clk);
+    end
+    $fatal(1, "MISMATCH %0d requests of %s still open after %0d cycles", expect_table.size(), what,
+           limit);
+  endtask
+
+  // Store with a fixed byte mask in one 64-byte chunk
+  task automatic store_chunk(int c, logic [39:0] a, logic [63:0] chunk_mask);
+    logic [255:0] m;
+    m = '0;
+    m[63:0] = chunk_mask;
+    issue(c, `THB_XOP_WRITE, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_64, a, random_data(), m);
+  endtask
+
+  // A plain atomic parks on the fill of its system-coherent line, and the
+  // requests behind it park too. When the fill ends, the atomic's park replay
+  // enters the line in the non-allocating read table. A store accepted then
+  // must still be performed after the older store S1 that waits in the park
+  // list, so memory ends with its bytes.
+  task automatic case_park_store_order();
+    logic [39:0] x;
+    int limit;
+    $display("case: new store to a line whose park list drains into a non-allocating list");
+    x = make_addr(21'h7E10, 9'd411, 1'b0, 7'd0);
+    u_mem.set_latency(40, 40, 0);
+    u_mem.inject_stall(x, 1'b0, 1, 100);
+    read(0, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_128, x);
+    wait_cycles(8);
+
+    // Four requests join the fill
+    read(0, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_64, x + 40'd64);
+    write_partial(0, `THB_MTYPE_SYSTEM, `THB_SIZE_32, x + 40'd32);
+    read(0, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_32, x);
+    write_partial(0, `THB_MTYPE_SYSTEM, `THB_SIZE_64, x + 40'd64);
+    wait_cycles(8);
+
+    // The atomic parks the set, and eleven requests park behind it
+    atomic(0, `THB_MTYPE_SYSTEM, 1'b0, x + 40'h78, `THB_AMO_ADD, 1'b1, 64'd5, 64'd0);
+    read(0, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_64, x);
+    write_partial(0, `THB_MTYPE_SYSTEM, `THB_SIZE_64, x + 40'd64);
+    read(0, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_128, x);
+    write_partial(0, `THB_MTYPE_SYSTEM, `THB_SIZE_64, x);
+    read(0, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_32, x + 40'd96);
+    random_atomic(0, `THB_MTYPE_SYSTEM, x);
+    read(0, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_64, x + 40'd64);
+    store_chunk(0, x, 64'h1b7c_8b0c_8a57_ec68);
+    read(0, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_64, x);
+    write_partial(0, `THB_MTYPE_SYSTEM, `THB_SIZE_32, x + 40'd96);
+    read(0, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_128, x);
+
+    // S2 and a load of its chunk as soon as the park list drains
+    limit = 2000;
+    while (!na_table_holds(x)) begin
+      limit--;
+      if (limit == 0) $fatal(1, "MISMATCH the atomic never entered %h in the table", x);
+      @(posedge clk);
+    end
+    store_chunk(0, x, 64'h666e_80d3_aa2a_5be1);
+    read(0, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_64, x);
+    wait_answered(3000, "the park-order burst");
+
+    // Every write of the line is in memory once a system barrier is done
+    fence(0, `THB_XOP_SYS_BARRIER);
+    wait_answered(3000, "the barrier after the park-order burst");
+    u_mem.clear_injections();
+    u_mem.set_latency(60, 30, 20);
+    check_memory_line(x);
+  endtask
+
+  // Bursts of loads, stores and atomics to one system-coherent line, parked
+  // behind an atomic on the line's fill. The non-allocating list fills while
+  // the park list still drains, and every request must be answered.
+  task automatic case_park_list_progress();
+    logic [39:0] y;
+    int pick;
+    $display("case: bursts that drain a park list into a non-allocating list");
+    u_mem.set_latency(40, 40, 0);
+    for (int burst = 0; burst < 8; burst++) begin
+      y = make_addr(21'h7E20 + 21'(burst), 9'(420 + burst), 1'b0, 7'd0);
+      u_mem.inject_stall(y, 1'b0, 1, 60);
+      read(0, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_128, y);
+      wait_cycles(8);
+      atomic(0, `THB_MTYPE_SYSTEM, 1'b0, y + 40'h78, `THB_AMO_ADD, 1'b1, 64'd3, 64'd0);
+      for (int i = 0; i < 24; i++) begin
+        pick = $urandom_range(99);
+        if (pick < 45) begin
+          read(0, `THB_MTYPE_SYSTEM, 1'($urandom_range(1)), `THB_SIZE_64,
+               y + 40'($urandom_range(1) * 64));
+        end else if (pick < 75) begin
+          write_partial(0, `THB_MTYPE_SYSTEM, `THB_SIZE_64, y + 40'($urandom_range(1) * 64));
+        end else begin
+          random_atomic(0, `THB_MTYPE_SYSTEM, y);
+        end
+      end
+      wait_answered(4000, $sformatf("burst %0d", burst));
+      fence(0, `THB_XOP_SYS_BARRIER);
+      wait_answered(3000, $sformatf("the barrier after burst %0d", burst));
+      u_mem.clear_injections();
+      check_memory_line(y);
+    end
+    u_mem.set_latency(60, 30, 20);
+  endtask
+
   task automatic case_quarantine_write();
     logic [39:0] a;
     logic [39:0] b;
@@ -4670,6 +4796,16 @@ module tb_l2_slice;
       case_fast_clear();
       case_clear_race();
       case_clear_parked();
+      final_check();
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    // Requests of one line between its set's park list and a tracker's list
+    if ($test$plusargs("park_lists")) begin
+      if (!$value$plusargs("park_only=%s", park_only)) park_only = "";
+      if (park_only == "" || park_only == "store_order") case_park_store_order();
+      if (park_only == "" || park_only == "progress") case_park_list_progress();
       final_check();
       $display("TEST PASSED");
       $finish;
