@@ -790,6 +790,8 @@ module tb_top;
   `include "tb_top_maint_phases.svh"
   `include "tb_top_hazard_phases.svh"
   `include "tb_top_miss_phases.svh"
+  `include "tb_top_order_phases.svh"
+  `include "tb_top_meta_fail_phases.svh"
 
   // ===========================================================================
   // Phase groups
@@ -850,6 +852,9 @@ module tb_top;
       "misses": misses_run();
       "stall": stall_run();
       "fill_order": fill_order_run();
+      "park_drain": park_drain_run();
+      "park_bursts": park_burst_run();
+      "meta_fail": meta_fail_run();
       default: $fatal(1, "unknown phase group %s", group);
     endcase
   endtask
