@@ -184,6 +184,36 @@ The runs below are listed in ``dv/known_failures.txt``.
      - Review finding 9 is not built: the read of the line of a dirty
        managed pair that no client wrote, with a double-bit word, gets an
        error response instead of the data memory holds (Weaknesses).
+   * - ``top.park_drain``
+     - Seed 1 (6,200 cycles) failed variants 2 to 5 of 8 (``WCB_IDLE`` 44
+       to 74), in which the second store to chunk 0 reaches the slice while
+       the park list of the line's set is replayed. In each, an atomic
+       returned bytes that differ from the cluster's accepted order
+       (``atomic``), and after a system release memory held 1 to 85 bytes of
+       the line that are not the last accepted write's (``memory``). The
+       slice lets a new request of the line join the non-allocating
+       tracker's list ahead of older requests still in the park list. The
+       variants whose second store arrives before or after the replay pass.
+   * - ``top.park_bursts``
+     - Seed 1 (22,000 cycles) left 14 of 26 requests unanswered in bursts 1
+       and 6 of 12, 4,000 cycles after each burst's first request, with no
+       memory transaction of the line open (check ``unanswered``). In each
+       burst a plain atomic to a system-coherent line waits for the line's
+       fill. The slice's decide rules move the same requests between the
+       set's park list and the non-allocating tracker's list for as long as
+       the set stays parked. The other ten bursts complete within 1,400
+       cycles and keep the cluster's order.
+   * - ``top.meta_fail``
+     - A metadata fill that fails in transit is installed with every code
+       POISON. Seed 1 (35,000 cycles) failed all four cases, and passed their
+       ``setup``, ``first_read`` and ``record`` checks: 2,000 cycles
+       after the failed read, the back-end read and the cluster load of
+       another block of the line get an error response and nothing is
+       logged (``later_read``, ``model``). After a code write to a third
+       block, flush all and invalidate all, the metadata line in memory
+       holds POISON (0xF) in every nibble but the third block's
+       (``codes``), and 15 of the line's 16 blocks fail when read
+       (``line_read``, ``model``).
 
 Weaknesses and Unmeasured Figures
 ---------------------------------

@@ -732,6 +732,131 @@ changes every round (``+fill_rounds=N``, four in CI, eight by default).
                              acknowledged during the hold.
    ========================  ====================================================
 
+Park Order Runs of the Top-Level Test
+-------------------------------------
+
+The runs ``park_drain`` and ``park_bursts`` check the order of the requests
+to a system-coherent line while a plain atomic to it, decided as an AXI5
+atomic, waits for the line's fill. Cluster 2 issues every request, at agent
+scope, to a fresh line of a system-coherent page, and memory answers every
+read and write after 40 cycles without jitter. The testbench logs each
+request to the line as the cluster port accepts it. With one cluster and no
+other writer that log is the line's coherence order (interface datasheet,
+Section 5.1), so the run replays the stores and atomics of the log over the
+line as memory held it before the burst. Every load and atomic also goes
+through the reference model, whose mismatches are collected per burst
+instead of ending the run. The run prints one line for each burst and fails
+at its end if any check failed.
+
+The ``park_drain`` run takes eight variants of one directed burst of 17
+requests (``+park_variants=N``). A load of chunk 0 allocates the fill, and
+three agent load-acquires and a plain store follow it. Six cycles later
+comes a plain atomic add at offset 0x78, then eleven more requests from waves
+0 to 7. Among them are a store of wave 0 to chunk 0 (byte mask
+0x1b7c8b0c8a57ec68), which the load-acquire behind it sends to the slice at
+once, and three requests later a store of wave 6 to chunk 0 (byte mask
+0x666e80d3aa2a5be1). Only plain stores follow, which merge into the second
+store's entry of the L1's write-combining buffer, so that entry waits for
+its idle time. ``WCB_IDLE`` is 24 in variant 0 and grows by 10 in each
+variant, so the second store reaches the slice at points across the replay
+of the slice's park list.
+
+The ``park_bursts`` run takes 12 random bursts (``+park_bursts=N``). Each
+burst comes from a seed of its own in a generator of the testbench, so the
+bursts are the same on every run seed. A burst is 26 requests, handed to the
+cluster model one a cycle, from waves 0 to 7: about 45% loads (a fifth of
+them agent load-acquires and a fifth system-scope loads), 30% stores (a
+quarter of them store-releases) and 25% atomics (a fifth of them with
+acquire). The first request is a load, which allocates the fill, and the
+fourth is a plain atomic. The cluster port accepts them as the L1 takes
+them, over 370 to 1,240 cycles on seed 1. The checks of both runs are listed
+below. A check prints ``CHECK FAILED`` followed by its name, with the prefix
+``park_drain`` or ``park_burst``.
+
+.. table:: Checks of the park order runs
+
+   ===============  =========================================================
+   Check            Rule
+   ===============  =========================================================
+   ``unanswered``   Every request of the burst is accepted and answered
+                    within 4,000 cycles of the burst's first request. A burst
+                    left open fails this check, is not checked further, and
+                    is cleared by a reset before the next burst
+   ``atomic``       Each atomic returns the bytes the replay holds just
+                    before it (Section 5.2, atomic)
+   ``memory``       After a system release from the cluster, memory holds
+                    the bytes of the line that the replay ends with, so no
+                    store is lost or performed out of its order
+   ``model``        The reference model allows every load and atomic value
+   ``error``        No request is answered with an error
+   ===============  =========================================================
+
+Seed 1 of ``park_drain`` takes about 6,200 cycles and 19 s of processor time
+at ``-O1``, and seed 1 of ``park_bursts`` about 22,000 cycles and 71 s, both
+on a loaded host.
+
+Metadata Failure Run of the Top-Level Test
+------------------------------------------
+
+The ``meta_fail`` run checks that a metadata read that fails in transit
+fails only the requests waiting on it (Section 8). Each of its four cases
+programs a D24 surface of 16 by 4 blocks with compress enable, in an entry
+of its own, and writes every block whole from the back ends. Most blocks are
+planes, and one block in eight is CLEAR and one RAW. The case then flushes
+all and invalidates all, so memory holds every code and the metadata cache
+holds none. The codes in memory must match the reference codec's choice
+(``setup``). Memory answers reads after 60 cycles and writes after 30.
+
+``MEM_RETRY`` is then set to 0 and ``MEM_TIMEOUT`` to 3, and a back end
+reads block B0, the first block of the surface. The read of B0's metadata
+line gets ``SLVERR`` once, or is held at memory for 1,500 cycles, past the
+timeout. B1 and B2 are the next two blocks of the same metadata line. The
+cases and their checks are listed below. A check prints ``CHECK FAILED``
+followed by its name, with the prefix ``meta_fail``.
+
+.. table:: Cases of the metadata failure run
+
+   ==========================  ================================================
+   Case                        Stimulus
+   ==========================  ================================================
+   ``SLVERR``, B1 read         2,000 cycles after the failed read, with the
+                               registers back at their reset values, a back
+                               end reads B1 whole and a cluster loads its
+                               third chunk
+   Timeout, B1 read            As above, with the read held
+   ``SLVERR``, B2 rewritten    2,000 cycles after the failed read a back end
+                               writes B2 whole with a block whose code differs
+                               from B2's old one. Flush all and invalidate all
+                               follow, and every block of the line is read
+                               whole by the back ends
+   Timeout, B2 rewritten       As above, with the read held
+   ==========================  ================================================
+
+.. table:: Checks of the metadata failure run
+
+   ================  ==========================================================
+   Check             Rule
+   ================  ==========================================================
+   ``setup``         Every code of the line in memory is the reference
+                     codec's choice for its block
+   ``first_read``    B0's read is answered with an error
+   ``record``        The failed read leaves exactly one uncorrected record,
+                     of source 7 after ``SLVERR`` or source 9 after the
+                     timeout, and nothing more is logged once memory answers
+   ``later_read``    The back-end read and the cluster load of B1 return the
+                     data last written, without an error
+   ``codes``         After the second flush the metadata line in memory holds
+                     the codes it held before the failed read, with B2's
+                     nibble replaced by the reference codec's code for B2's
+                     new data
+   ``line_read``     Every block of the line returns the data last written,
+                     without an error
+   ``model``         The reference model allows every value returned
+   ================  ==========================================================
+
+Seed 1 takes about 35,000 cycles and 113 s of processor time at ``-O1`` on a
+loaded host.
+
 Depth Run of the Top-Level Test
 -------------------------------
 

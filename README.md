@@ -69,6 +69,9 @@ The top-level test is built once and run once for each line of
 | `misses` | `+group=misses` | known failure: eight clusters streaming line reads that all miss hold 110 to 114 reads in flight per slice (target 96, met) but move 32 bytes a cycle per slice (target 57.6) |
 | `stall` | `+group=stall` | passes: one cluster and its back end withhold responses for 2,900 cycles while the others keep their throughput on their own lines and complete reads and writes on lines it has reads outstanding on |
 | `fill_order` | `+group=fill_order +fill_rounds=4` | passes: a load then a store of one wavefront with its response port held, and read, read, write from three clusters on one missing line |
+| `park_drain` | `+group=park_drain` | known failure: eight variants of a directed burst in which a plain atomic to a system-coherent line waits for the fill and two wavefronts store to one chunk; in the four variants whose second store reaches the slice while the park list is replayed (`WCB_IDLE` 44 to 74), atomics return bytes outside the accepted order and memory ends with 1 to 85 bytes of the line not those of the last store accepted |
+| `park_bursts` | `+group=park_bursts +park_bursts=12` | known failure: 12 bursts of 26 requests from one cluster to a system-coherent line whose plain atomic waits for the fill; bursts 1 and 6 leave 14 requests unanswered 4,000 cycles after their first request, and the other ten complete in order within 1,400 cycles |
+| `meta_fail` | `+group=meta_fail` | known failure: after one failed metadata read (`SLVERR` or timeout), a later back-end read and cluster load of another block of the line get an error response, and after a code write to a third block and a flush the line in memory holds POISON for every other block |
 
 CI runs seed 1 of each line. Its random phases are shorter than the
 defaults (4,000, 3,000, 1,500 and 600 requests per cluster), with the same
