@@ -737,9 +737,11 @@ Park Order Runs of the Top-Level Test
 
 The runs ``park_drain`` and ``park_bursts`` check the order of the requests
 to a system-coherent line while a plain atomic to it, decided as an AXI5
-atomic, waits for the line's fill. Cluster 2 issues every request, at agent
-scope, to a fresh line of a system-coherent page, and memory answers every
-read and write after 40 cycles without jitter. The testbench logs each
+atomic, waits for the line's fill. Cluster 2 issues every request to a
+fresh line of a system-coherent page, and memory answers every read and
+write after 40 cycles without jitter. Atomics, store-releases and loads other
+than the system-scope ones are of agent scope, and plain stores of workgroup
+scope. The testbench logs each
 request to the line as the cluster port accepts it. With one cluster and no
 other writer that log is the line's coherence order (interface datasheet,
 Section 5.1), so the run replays the stores and atomics of the log over the
