@@ -753,15 +753,16 @@ at its end if any check failed.
 The ``park_drain`` run takes eight variants of one directed burst of 17
 requests (``+park_variants=N``). A load of chunk 0 allocates the fill, and
 three agent load-acquires and a plain store follow it. Six cycles later
-comes a plain atomic add at offset 0x78, then eleven more requests from waves
-0 to 7. Among them are a store of wave 0 to chunk 0 (byte mask
+comes a plain atomic add at offset 0x78, then eleven more requests from
+waves 0 to 7. Among them are a store of wave 0 to chunk 0 (byte mask
 0x1b7c8b0c8a57ec68), which the load-acquire behind it sends to the slice at
 once, and three requests later a store of wave 6 to chunk 0 (byte mask
-0x666e80d3aa2a5be1). Only plain stores follow, which merge into the second
-store's entry of the L1's write-combining buffer, so that entry waits for
-its idle time. ``WCB_IDLE`` is 24 in variant 0 and grows by 10 in each
-variant, so the second store reaches the slice at points across the replay
-of the slice's park list.
+0x666e80d3aa2a5be1). Only plain stores follow, so no load, atomic or release
+sends the second store's entry of the L1's write-combining buffer, and the
+entry waits for its idle time. ``WCB_IDLE`` is 24 in variant 0 and grows by
+10 in each variant, so the second store reaches the slice at points across
+the replay of the slice's park list. On seed 1 the cluster port takes the
+last two stores about 500 cycles after the others.
 
 The ``park_bursts`` run takes 12 random bursts (``+park_bursts=N``). Each
 burst comes from a seed of its own in a generator of the testbench, so the
