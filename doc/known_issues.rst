@@ -176,6 +176,26 @@ The runs below are listed in ``dv/known_failures.txt``.
        reads in flight and moved 13.3 to 13.4 bytes a cycle. The slice's
        fill and response reads share the data engine (Features Not Yet
        Built, line read bandwidth).
+   * - ``top.sector_ecc``
+     - The slice checks and logs whole halves of a line, so the words of a
+       sector that was never written, which hold the array's random
+       contents, log errors. On seed 1 each of the four evicted lines left a
+       corrected L2 data record (``CE_COUNT`` 4, ``IRQ_STATUS`` 0x1), the
+       scrubber logged source 13 for all eight lines with one written
+       sector, and the flush all logged source 3 for the same eight. The
+       memory image matched the model.
+   * - ``top.sector_traffic``
+     - The same cause under random sector writes and loads: on seed 1, 40
+       corrected L2 data records, eight of them dropped from a full queue
+       (``IRQ_STATUS`` 0x5), with nothing injected. Every value and the
+       memory image matched the model.
+   * - ``top.meta_flush_fail``
+     - The maintenance command's error flag does not take the error of a
+       metadata write-back. On seed 1 the flush all ended with
+       ``MAINT_STATUS`` 0x2, with the uncorrected record of source 8 and the
+       quarantine entry of the metadata line in place.
+   * - ``top.reset_pulse``
+     - RESULT
    * - ``l2_slice.block_grants``
      - Counts the tag operations of a managed block read miss and a
        whole-block write over dirty victim pairs against the budget of two

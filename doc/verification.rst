@@ -264,20 +264,22 @@ cluster. The lengths are listed in the following table.
 
 .. table:: Run lengths of the top-level test
 
-   ===========  ========================  ==========  ===============
-   Run          Plusarg                   CI          Default
-   ===========  ========================  ==========  ===============
-   ``raw``      ``+traffic``              150         4,000 and 3,000
-   ``litmus``   ``+litmus_rounds``        2           4
-   ``atomic``   ``+traffic``              50          1,500
-   ``maint``    ``+traffic``              150         1,500
-   ``depth``    ``+depth_pressure``       8,192       36,864
-   ``errors``   ``+injections``           40          200
-   ``resets``   ``+traffic``              150         600
-   ===========  ========================  ==========  ===============
+   ==================  ========================  ==========  ===============
+   Run                 Plusarg                   CI          Default
+   ==================  ========================  ==========  ===============
+   ``raw``             ``+traffic``              150         4,000 and 3,000
+   ``litmus``          ``+litmus_rounds``        2           4
+   ``atomic``          ``+traffic``              50          1,500
+   ``maint``           ``+traffic``              150         1,500
+   ``depth``           ``+depth_pressure``       8,192       36,864
+   ``errors``          ``+injections``           40          200
+   ``resets``          ``+traffic``              150         600
+   ``sector_traffic``  ``+sector_ops``           150         300
+   ``reset_pulse``     ``+traffic``              20          150
+   ==================  ========================  ==========  ===============
 
-The runs ``targets``, ``regs``, ``scrub`` and ``hazards`` have no length
-plusarg. The groups are listed below.
+The runs ``targets``, ``regs``, ``scrub``, ``hazards``, ``sector_ecc`` and
+``meta_flush_fail`` have no length plusarg. The groups are listed below.
 
 .. table:: Phase groups of the top-level test
 
@@ -1187,6 +1189,114 @@ as ``FIGURE errors_full.*`` lines. ``ERRORS_FULL_SEEDS``,
 ``ERRORS_FULL_DEPTH`` and ``ERRORS_FULL_TIMEOUT`` override the defaults, ``ERRORS_FULL_OBJ`` names a
 finished build of the same sources to run instead of building, and
 ``+errors_verbose`` prints every injection and record. The results are given in Section State.
+
+Fault Runs of the Top-Level Test
+--------------------------------
+
+Four runs check, at the block's ports, three rules that the other runs do
+not reach: a sector that was never written logs no error, a flush all whose
+metadata write-back fails reports the failed write, and a reset that is low
+at one rising edge of ``clk`` leaves every bound assertion holding. Every
+check prints ``CHECK FAILED`` with the name given in the tables below, and
+the model's mismatches are reported under the run's ``model`` name, so the
+later checks of the run still run. The sector runs rely on the data array
+starting with random contents (``+verilator+rand+reset+2``), so the words of
+an unwritten sector carry check bits that do not match. The ``sector_ecc``
+run fails when every data word of its sets reads zero.
+
+The L2 set of a line is ``A[18:10]`` in the slice that the hash of Section 2
+of the interface datasheet gives, with ``A[39:19]`` and ``A[7]`` in the tag.
+The runs build the lines of one set by changing ``A[39:19]`` and correcting
+``A[9:8]`` so that the hash names the wanted slice.
+
+.. table:: Fault runs
+
+   ===================  ========================================================
+   Run                  Stimulus
+   ===================  ========================================================
+   ``sector_ecc``       In each slice, a back end writes one whole sector (size
+                        0) of a line that is not in the L2, and the cluster of
+                        the same index loads 20 other lines of its set (12 more
+                        if the line is still held). Then two lines of sets 2
+                        and 3 of each slice get one written sector each, and a
+                        clean line of set 6 a single-bit flip in one data word.
+                        The scrubber runs with an interval of 2 until the
+                        records of the four flipped lines arrive, which shows
+                        that it has walked the written lines before them
+                        (lines are walked in ``{set, way}`` order from 0). A
+                        flush all ends the run.
+   ``sector_traffic``   Eight clusters load and store, and eight back ends write
+                        whole and partial sectors and read sectors and lines,
+                        over two sets of each slice with 24 lines each, with
+                        back-pressure on every port, then a flush all. Nothing
+                        is injected.
+   ``meta_flush_fail``  A D32F surface of 64 blocks with compression, each
+                        block written whole by a back end with one value, so
+                        every block compresses and its code changes. Every
+                        write to the metadata line of one random slice is
+                        answered with ``SLVERR``, then flush all. Afterwards
+                        the blocks of the other slices are read back.
+   ``reset_pulse``      Four rounds of random traffic from every cluster and
+                        back end without back-pressure, each ended after 100
+                        to 1,500 cycles, in the next cycle with a response at
+                        a client port (at most 200 cycles later), by
+                        ``rst_n`` low at exactly one rising edge. Then the
+                        register values and random traffic with back-pressure.
+                        A flush all and the memory image end the run.
+   ===================  ========================================================
+
+The named checks are listed below.
+
+.. table:: Checks of the fault runs
+
+   ===================================  =========================================
+   Check                                Rule
+   ===================================  =========================================
+   ``sector_ecc.random_ram``            some data word of the test sets is not
+                                        zero before the first write
+   ``sector_ecc.install``,              each written line is in the L2 after its
+   ``sector_ecc.evicted``               write and gone after the loads of its set
+   ``sector_ecc.evict_record``,         after the evictions, no record,
+   ``sector_ecc.evict_count``,          ``CE_COUNT`` and ``UE_COUNT`` zero,
+   ``sector_ecc.evict_irq``             ``IRQ_STATUS`` zero
+   ``sector_ecc.evict_memory``          the written sector in memory holds the
+                                        model's value and the other bytes of the
+                                        line their first value
+   ``sector_ecc.canary``                a source 13 record of each flipped line
+                                        within 100,000 cycles
+   ``sector_ecc.scrub_record``,         no record beside those of the flipped
+   ``sector_ecc.scrub_count``,          lines, ``CE_COUNT`` equal to their
+   ``sector_ecc.scrub_irq``             number, ``UE_COUNT`` zero,
+                                        ``IRQ_STATUS`` bits 1 and 2 clear
+   ``sector_ecc.flush_*``,              after flush all, no record or count,
+   ``sector_traffic.*``                 ``MAINT_STATUS`` bit 2 clear, and the
+                                        memory image against the model
+   ``meta_flush_fail.status``           ``MAINT_STATUS`` reads 0x6 when the
+                                        command is done
+   ``meta_flush_fail.record``,          exactly one uncorrected record of source
+   ``meta_flush_fail.count``            8 with the slice as unit and the
+                                        metadata line's address (bits 39:7),
+                                        at most ``MEM_RETRY`` corrected ones
+                                        of the retried attempts, no other
+                                        record, ``CE_COUNT`` equal to the
+                                        corrected ones, ``UE_COUNT`` 1
+   ``meta_flush_fail.irq``              ``IRQ_STATUS`` bits 1 and 3 set, bit 2
+                                        clear
+   ``meta_flush_fail.quarantine``       an entry of the slice's quarantine
+                                        names the metadata line
+   ``reset_pulse.length``               the testbench held ``rst_n`` low at
+                                        one rising edge
+   ``reset_pulse.init_done``,           ``INIT_DONE`` within 1,024 cycles, no
+   ``reset_pulse.ready``                client port ready before it
+   ``reset_pulse.registers``            every register at its reset value and
+                                        no quarantine entry
+   ``reset_pulse.model``,               every response and the final memory
+   ``reset_pulse.memory``               image against the model, reset at the
+                                        low edge
+   ===================================  =========================================
+
+A bound assertion that fails stops the simulator with the assertion's name,
+so ``reset_pulse`` then fails without a ``CHECK FAILED`` line.
 
 Targets
 =======

@@ -790,6 +790,7 @@ module tb_top;
   `include "tb_top_maint_phases.svh"
   `include "tb_top_hazard_phases.svh"
   `include "tb_top_miss_phases.svh"
+  `include "tb_top_fault_phases.svh"
 
   // ===========================================================================
   // Phase groups
@@ -850,6 +851,10 @@ module tb_top;
       "misses": misses_run();
       "stall": stall_run();
       "fill_order": fill_order_run();
+      "sector_ecc": sector_ecc_run();
+      "sector_traffic": sector_traffic_run();
+      "meta_flush_fail": meta_flush_fail_run();
+      "reset_pulse": reset_pulse_run();
       default: $fatal(1, "unknown phase group %s", group);
     endcase
   endtask

@@ -69,6 +69,10 @@ The top-level test is built once and run once for each line of
 | `misses` | `+group=misses` | known failure: eight clusters streaming line reads that all miss hold 110 to 114 reads in flight per slice (target 96, met) but move 32 bytes a cycle per slice (target 57.6) |
 | `stall` | `+group=stall` | passes: one cluster and its back end withhold responses for 2,900 cycles while the others keep their throughput on their own lines and complete reads and writes on lines it has reads outstanding on |
 | `fill_order` | `+group=fill_order +fill_rounds=4` | passes: a load then a store of one wavefront with its response port held, and read, read, write from three clusters on one missing line |
+| `sector_ecc` | `+group=sector_ecc` | known failure: one whole sector written by a back end into a line of each slice, then the line evicted by 20 loads of its set, logs a corrected L2 data record; a scrubber walk over lines with one written sector logs source 13 for each; the memory image matches the model |
+| `sector_traffic` | `+group=sector_traffic +sector_ops=150` | known failure: sector writes and loads over two sets of each slice with nothing injected log corrected L2 data records and overflow the record queue; every value and the memory image match the model |
+| `meta_flush_fail` | `+group=meta_flush_fail` | known failure: flush all whose metadata write-back fails every retry ends with `MAINT_STATUS` 0x2 instead of 0x6; the record and the quarantine entry are right |
+| `reset_pulse` | `+group=reset_pulse +traffic=20` | RESULT |
 
 CI runs seed 1 of each line. Its random phases are shorter than the
 defaults (4,000, 3,000, 1,500 and 600 requests per cluster), with the same
