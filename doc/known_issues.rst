@@ -192,10 +192,18 @@ The runs below are listed in ``dv/known_failures.txt``.
    * - ``top.meta_flush_fail``
      - The maintenance command's error flag does not take the error of a
        metadata write-back. On seed 1 the flush all ended with
-       ``MAINT_STATUS`` 0x2, with the uncorrected record of source 8 and the
-       quarantine entry of the metadata line in place.
+       ``MAINT_STATUS`` 0x2 (check ``meta_flush_fail.status``), with the
+       uncorrected record of source 8, the corrected records of its three
+       retried attempts and the quarantine entry of the metadata line in
+       place.
    * - ``top.reset_pulse``
-     - RESULT
+     - ``a_rsp_credit_timing`` and ``a_ack_credit_timing`` of the crossbar
+       checker compare a credit output with the match of the cycle before
+       under ``disable iff (!rst_n)`` alone, so in the first cycle after a
+       one-cycle reset they sample the cycle in reset. On seed 1
+       ``a_ack_credit_timing`` failed two cycles after the first pulse and
+       stopped the run (8 s), which therefore prints no ``CHECK FAILED``
+       line.
    * - ``l2_slice.block_grants``
      - Counts the tag operations of a managed block read miss and a
        whole-block write over dirty victim pairs against the budget of two

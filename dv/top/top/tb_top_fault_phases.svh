@@ -748,6 +748,7 @@ task automatic reset_pulse_run();
   for (int round = 0; round < PULSE_ROUNDS; round++) begin
     int cycles;
     int waited;
+
     // Full-rate traffic, and the pulse in a cycle with a response at a
     // client port, so that responses and credits are in flight inside
     phase = $sformatf("reset pulse round %0d traffic", round);
@@ -764,7 +765,7 @@ task automatic reset_pulse_run();
       end
     end
     named_model_errors("reset_pulse.model");
-    $display("[%0d] reset pulse %0d after %0d cycles of traffic", cycle, round, cycles);
+    $display("[%0d] reset pulse %0d after %0d cycles of traffic", cycle, round, waited);
     reset_pulse();
     random_traffic(traffic(150), 1'b1, 1'b0);
     named_model_errors("reset_pulse.model");

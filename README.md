@@ -72,7 +72,7 @@ The top-level test is built once and run once for each line of
 | `sector_ecc` | `+group=sector_ecc` | known failure: one whole sector written by a back end into a line of each slice, then the line evicted by 20 loads of its set, logs a corrected L2 data record; a scrubber walk over lines with one written sector logs source 13 for each; the memory image matches the model |
 | `sector_traffic` | `+group=sector_traffic +sector_ops=150` | known failure: sector writes and loads over two sets of each slice with nothing injected log corrected L2 data records and overflow the record queue; every value and the memory image match the model |
 | `meta_flush_fail` | `+group=meta_flush_fail` | known failure: flush all whose metadata write-back fails every retry ends with `MAINT_STATUS` 0x2 instead of 0x6; the record and the quarantine entry are right |
-| `reset_pulse` | `+group=reset_pulse +traffic=20` | RESULT |
+| `reset_pulse` | `+group=reset_pulse +traffic=20` | known failure: the crossbar checker's `a_ack_credit_timing` fails two cycles after the first one-cycle reset and stops the run |
 
 CI runs seed 1 of each line. Its random phases are shorter than the
 defaults (4,000, 3,000, 1,500 and 600 requests per cluster), with the same
