@@ -843,6 +843,7 @@ module tb_top;
   `include "tb_top_miss_phases.svh"
   `include "tb_top_order_phases.svh"
   `include "tb_top_meta_fail_phases.svh"
+  `include "tb_top_fault_phases.svh"
 
   // ===========================================================================
   // Phase groups
@@ -906,6 +907,10 @@ module tb_top;
       "park_drain": park_drain_run();
       "park_bursts": park_burst_run();
       "meta_fail": meta_fail_run();
+      "sector_ecc": sector_ecc_run();
+      "sector_traffic": sector_traffic_run();
+      "meta_flush_fail": meta_flush_fail_run();
+      "reset_pulse": reset_pulse_run();
       default: $fatal(1, "unknown phase group %s", group);
     endcase
   endtask

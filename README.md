@@ -72,6 +72,10 @@ The top-level test is built once and run once for each line of
 | `park_drain` | `+group=park_drain` | known failure: eight variants of a directed burst in which a plain atomic to a system-coherent line waits for the fill and two wavefronts store to one chunk; in the four variants whose second store reaches the slice while the park list is replayed (`WCB_IDLE` 44 to 74), atomics return bytes outside the accepted order and memory ends with 1 to 85 bytes of the line not those of the last store accepted |
 | `park_bursts` | `+group=park_bursts +park_bursts=12` | known failure: 12 bursts of 26 requests from one cluster to a system-coherent line whose plain atomic waits for the fill; bursts 1 and 6 leave 14 requests unanswered 4,000 cycles after their first request, and the other ten complete in order within 1,400 cycles |
 | `meta_fail` | `+group=meta_fail` | known failure: after one failed metadata read (`SLVERR` or timeout), a later back-end read and cluster load of another block of the line get an error response, and after a code write to a third block and a flush the line in memory holds POISON for every other block |
+| `sector_ecc` | `+group=sector_ecc` | known failure: one whole sector written by a back end into a line of each slice, then the line evicted by 20 loads of its set, logs a corrected L2 data record; a scrubber walk over lines with one written sector logs source 13 for each; the memory image matches the model |
+| `sector_traffic` | `+group=sector_traffic +sector_ops=150` | known failure: sector writes and loads over two sets of each slice with nothing injected log corrected L2 data records and overflow the record queue; every value and the memory image match the model |
+| `meta_flush_fail` | `+group=meta_flush_fail` | known failure: flush all whose metadata write-back fails every retry ends with `MAINT_STATUS` 0x2 instead of 0x6; the record and the quarantine entry are right |
+| `reset_pulse` | `+group=reset_pulse +traffic=20` | known failure: the crossbar checker's `a_ack_credit_timing` fails two cycles after the first one-cycle reset and stops the run |
 
 CI runs seed 1 of each line. Its random phases are shorter than the
 defaults (4,000, 3,000, 1,500 and 600 requests per cluster), with the same
