@@ -21,12 +21,12 @@ localparam int    SECTOR_SCRUB_BUDGET = 100_000;
 localparam int    WRITE_BACK_WAIT = 2000;
 localparam int    ARRAY_SETTLE = 64;
 
-localparam int    META_FAIL_SURFACE = 3;
-localparam addr_t META_FAIL_BASE = 40'h00_7600_0000;
-localparam int    META_FAIL_PITCH = 16;
-localparam int    META_FAIL_HEIGHT = 4;
-localparam int    META_FAIL_CTRL = 32'h23;
-localparam int    META_FAIL_COUNT = 1000;
+localparam int    META_FLUSH_SURFACE = 3;
+localparam addr_t META_FLUSH_BASE = 40'h00_7600_0000;
+localparam int    META_FLUSH_PITCH = 16;
+localparam int    META_FLUSH_HEIGHT = 4;
+localparam int    META_FLUSH_CTRL = 32'h23;
+localparam int    META_FLUSH_COUNT = 1000;
 
 localparam int    PULSE_ROUNDS = 4;
 localparam int    PULSE_ALIGN = 200;
@@ -557,22 +557,22 @@ task automatic meta_flush_fail_run();
   error_record_t records[$];
   model.hold_errors = 1'b1;
   clear_error_log();
-  meta = META_BASE + addr_t'(META_FAIL_SURFACE) * META_STRIDE;
-  blocks = META_FAIL_PITCH * META_FAIL_HEIGHT;
+  meta = META_BASE + addr_t'(META_FLUSH_SURFACE) * META_STRIDE;
+  blocks = META_FLUSH_PITCH * META_FLUSH_HEIGHT;
 
   // Codes start as RAW, then the entry, control last
   phase = "metadata flush failure set-up";
   for (int i = 0; i < 256; i++) meta_memory_write(meta + addr_t'(i), 8'h00);
-  entry = REG_SURFACE + 16'(META_FAIL_SURFACE * 32);
-  apb_write(entry + 16'h04, {META_FAIL_BASE[31:16], 16'h0000});
-  apb_write(entry + 16'h08, {24'd0, META_FAIL_BASE[39:32]});
-  apb_write(entry + 16'h0C, {4'd0, 12'(META_FAIL_HEIGHT), 4'd0, 12'(META_FAIL_PITCH)});
+  entry = REG_SURFACE + 16'(META_FLUSH_SURFACE * 32);
+  apb_write(entry + 16'h04, {META_FLUSH_BASE[31:16], 16'h0000});
+  apb_write(entry + 16'h08, {24'd0, META_FLUSH_BASE[39:32]});
+  apb_write(entry + 16'h0C, {4'd0, 12'(META_FLUSH_HEIGHT), 4'd0, 12'(META_FLUSH_PITCH)});
   apb_write(entry + 16'h10, 32'h3F80_0000);
   apb_write(entry + 16'h14, {meta[31:8], 8'h00});
   apb_write(entry + 16'h18, {24'd0, meta[39:32]});
-  apb_write(entry + 16'h00, META_FAIL_CTRL);
-  model.set_surface(META_FAIL_SURFACE, META_FAIL_CTRL, META_FAIL_BASE, META_FAIL_PITCH,
-                    META_FAIL_HEIGHT);
+  apb_write(entry + 16'h00, META_FLUSH_CTRL);
+  model.set_surface(META_FLUSH_SURFACE, META_FLUSH_CTRL, META_FLUSH_BASE, META_FLUSH_PITCH,
+                    META_FLUSH_HEIGHT);
 
   phase = "metadata flush failure writes";
   for (int b = 0; b < blocks; b++) begin
@@ -580,7 +580,7 @@ task automatic meta_flush_fail_run();
     logic [31:0] word;
     word = 32'h3E80_0000 + 32'($urandom_range(32'h00FF_FFFF));
     for (int i = 0; i < 64; i++) value[32*i+:32] = word;
-    uid.push_back(zb_write(b % CLUSTERS, 3, META_FAIL_BASE + (addr_t'(b) << 8), value, '1));
+    uid.push_back(zb_write(b % CLUSTERS, 3, META_FLUSH_BASE + (addr_t'(b) << 8), value, '1));
     owner.push_back(b % CLUSTERS);
   end
   foreach (uid[i]) zb_wait(owner[i], uid[i]);
@@ -591,10 +591,10 @@ task automatic meta_flush_fail_run();
   // meta + slice * 64 (interface datasheet, Depth Surfaces)
   slice = $urandom_range(PORTS - 1);
   line = meta + addr_t'(64 * slice);
-  meta_write_errors(slice, line, META_FAIL_COUNT);
+  meta_write_errors(slice, line, META_FLUSH_COUNT);
   for (int b = 0; b < blocks; b++) begin
     addr_t block;
-    block = META_FAIL_BASE + (addr_t'(b) << 8);
+    block = META_FLUSH_BASE + (addr_t'(b) << 8);
     if (int'(slice_of(block)) == slice) begin
       model.taint_line(block);
       model.taint_line(block + 128);
@@ -662,7 +662,7 @@ task automatic meta_flush_fail_run();
   phase = "metadata flush failure read-back";
   for (int b = 0; b < blocks; b++) begin
     addr_t block;
-    block = META_FAIL_BASE + (addr_t'(b) << 8);
+    block = META_FLUSH_BASE + (addr_t'(b) << 8);
     if (int'(slice_of(block)) == slice) continue;
     uid.push_back(zb_read(b % CLUSTERS, 3, block));
     owner.push_back(b % CLUSTERS);
