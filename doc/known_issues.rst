@@ -203,15 +203,8 @@ exceptions listed after the table.
      - Review finding 9 is not built: the read of the line of a dirty
        managed pair that no client wrote, with a double-bit word, gets an
        error response instead of the data memory holds (Weaknesses). The
-       run stops at that read. On seed 1 the
-       stop comes at the first read of the clean line.
-
-The block read checks of ``top.depth`` (``block_read.F.C``) are not
-excused. On seed 1 of this RTL 7 or 8 of the 16 fail, with the first
-response beat at 150 to 157 cycles against 141 or 142 for the raw block (8
-to 16 cycles over, target at most 12), because the first beat of a 256-byte
-response waits for both line parts (Weaknesses). ``top.depth`` therefore
-fails CI until that response path is mended.
+       run stops at that read, which on seed 1 is the first read of the
+       clean line.
 
 The checks below are not guarded by CI today:
 

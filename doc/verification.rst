@@ -1711,19 +1711,17 @@ the rate of one block every four cycles are checked as in the default mode.
                          seed 2 stopped after its first round, 30-injection
                          runs of ``make errors-full`` on seeds 3 and 5, and
                          a 200-injection run on seed 4).
-   ``tb_top``,           Seed 1 at the CI length (``-O1``, 19 minutes on a
-   run ``depth``         host with a load of about 22, 303,593 cycles) runs
-                         every phase and the wrong memory type case, and
-                         fails the 16 codec rate checks (0.082 to 0.083
+   ``tb_top``,           Seed 1 at the CI length (``-O1``, 303,593 cycles)
+   run ``depth``         runs every phase and the wrong memory type case, and
+                         fails the 16 codec rate checks only (0.083 to 0.085
                          blocks a cycle per slice at the cluster ports,
-                         target 0.25) and 7 of the 16 block read checks.
-                         Every compressed fill sample is within 1 cycle of a
-                         raw fill, and every other check passes. The block
-                         reads took 150 to 157 cycles against 141 or 142 for
-                         the raw block: RAW 8 or 9 cycles over, the one-beat
-                         codes 12 (D24 P1_4X4 13), PX_4X4 12 or 13, OFS12
-                         13 (D16 16) and OFS16 14 or 15. The codec rate
-                         checks are excused in the known failures.
+                         target 0.25), which are excused in the known
+                         failures. Every compressed fill sample is within 1
+                         cycle of a raw fill. The block reads took 135 to
+                         142 cycles against 141 or 142 for the raw block,
+                         worst 1 cycle over (RAW 6 or 7 under, the one-beat
+                         codes 2 or 3 under, OFS12 and OFS16 1 under to 1
+                         over). Every other check passes.
    ``tb_top``,           Both pass on seed 1 in the CI rehearsal of the
    ``maint_cmds``,       merged block (``maint_cmds`` 437 s at ``-O1``).
    ``litmus_delays``

@@ -8,9 +8,8 @@ and an APB4 RAS port, on one 480 MHz clock (ASAP7).
 
 The block is under construction. The units below that are marked built have
 their own tests in `make ci`. The top level runs under its own test
-`top`, whose runs are listed below with their state, and
-`doc/known_issues.rst` lists every failing run, missed target and feature not
-yet built.
+`top`, whose runs are listed below with their state, and the Known Issues
+document lists every failing run, missed target and feature not yet built.
 
 ```
    cluster 0..7                                          memory port 0..3
@@ -57,7 +56,7 @@ The top-level test is built once and run once for each line of
 | `litmus` | `+group=litmus +litmus_rounds=2` | passes; four rounds (the default) also passed once |
 | `atomic` | `+group=atomic +traffic=50` | passes |
 | `maint` | `+group=maint +traffic=150` | passes |
-| `depth` | `+group=depth +depth_pressure=8192` | fails: the 16 codec rate checks (`codec_rate.slice*`) miss their figure and are excused, and 7 of the 16 block read checks (`block_read.*`) miss theirs; every other check (round trip, codes, corner edges, metadata-miss cases, metadata timeout, surface entry rewrite, compressed fill samples, wrong memory type) passes |
+| `depth` | `+group=depth +depth_pressure=8192` | known failure: the 16 codec rate checks (`codec_rate.slice*`) miss their figure and are excused; every other check (round trip, codes, corner edges, metadata-miss cases, metadata timeout, surface entry rewrite, compressed fill samples, block reads, wrong memory type) passes |
 | `regs` | `+group=regs` | passes |
 | `errors` | `+group=errors +injections=40 +per_round=16` | known failure: 42 injections from four lanes, across two resets, with no silent corruption and no hang; the two clean managed-block cases get an error response instead of a refetch (review finding 9 not built), so two injections have no record, and only their six checks (`errors.clean_block.*`) are excused |
 | `scrub` | `+group=scrub` | passes: 16 of 16 injected words corrected, each with its record |
@@ -69,13 +68,13 @@ The top-level test is built once and run once for each line of
 | `misses` | `+group=misses` | known failure: eight clusters streaming line reads that all miss hold 110 to 114 reads in flight per slice (target 96, met) but move 32 bytes a cycle per slice (target 57.6); only the eight bandwidth checks are excused |
 | `stall` | `+group=stall` | passes: one cluster and its back end withhold responses for 2,900 cycles while the others keep their throughput on their own lines and complete reads and writes on lines it has reads outstanding on |
 | `fill_order` | `+group=fill_order +fill_rounds=4` | passes: a load then a store of one wavefront with its response port held, and read, read, write from three clusters on one missing line |
-| `park_drain` | `+group=park_drain` | known failure: eight variants of a directed burst in which a plain atomic to a system-coherent line waits for the fill and two wavefronts store to one chunk; in the four variants whose second store reaches the slice while the park list is replayed (`WCB_IDLE` 44 to 74), atomics return bytes outside the accepted order and memory ends with 1 to 85 bytes of the line not those of the last store accepted |
-| `park_bursts` | `+group=park_bursts +park_bursts=12` | known failure: 12 bursts of 26 requests from one cluster to a system-coherent line whose plain atomic waits for the fill; bursts 1 and 6 leave 14 requests unanswered 4,000 cycles after their first request, and the other ten complete in order within 1,400 cycles |
-| `meta_fail` | `+group=meta_fail` | known failure: after one failed metadata read (`SLVERR` or timeout), a later back-end read and cluster load of another block of the line get an error response, and after a code write to a third block and a flush the line in memory holds POISON for every other block |
-| `sector_ecc` | `+group=sector_ecc` | known failure: one whole sector written by a back end into a line of each slice, then the line evicted by 20 loads of its set, logs a corrected L2 data record; a scrubber walk over lines with one written sector logs source 13 for each; the memory image matches the model |
-| `sector_traffic` | `+group=sector_traffic +sector_ops=150` | known failure: sector writes and loads over two sets of each slice with nothing injected log corrected L2 data records and overflow the record queue; every value and the memory image match the model |
-| `meta_flush_fail` | `+group=meta_flush_fail` | known failure: flush all whose metadata write-back fails every retry ends with `MAINT_STATUS` 0x2 instead of 0x6; the record and the quarantine entry are right |
-| `reset_pulse` | `+group=reset_pulse +traffic=20` | known failure: the crossbar checker's `a_ack_credit_timing` fails two cycles after the first one-cycle reset and stops the run |
+| `park_drain` | `+group=park_drain` | passes: eight variants of a directed burst in which a plain atomic to a system-coherent line waits for the fill and two wavefronts store to one chunk while the park list drains; every atomic's old value and memory's final bytes follow the order the cluster accepted the stores |
+| `park_bursts` | `+group=park_bursts +park_bursts=12` | passes: 12 bursts of 26 loads, stores and atomics from one cluster to a system-coherent line whose plain atomic waits for the fill; every request is answered within 4,000 cycles and in order |
+| `meta_fail` | `+group=meta_fail` | passes: after one failed metadata read (`SLVERR` or timeout) only the waiting read gets an error; a later back-end read and cluster load of another block of the line return their data, and after a code write to a third block and a flush memory holds the old codes and the new one |
+| `sector_ecc` | `+group=sector_ecc` | passes: one whole sector written by a back end into a line of each slice, the line evicted by 20 loads of its set, and a scrubber walk over lines with one written sector give no record, count or interrupt bit |
+| `sector_traffic` | `+group=sector_traffic +sector_ops=150` | passes: sector writes and loads over two sets of each slice with nothing injected give no record; every value and the memory image match the model |
+| `meta_flush_fail` | `+group=meta_flush_fail` | passes: flush all whose metadata write-back fails every retry ends with `MAINT_STATUS` 0x6, one uncorrected source 8 record and the quarantine entry |
+| `reset_pulse` | `+group=reset_pulse +traffic=20` | passes: `rst_n` low at exactly one rising edge, four times in random traffic, with every bound assertion on and the traffic after each reset checked |
 
 CI runs seed 1 of each line. Its random phases are shorter than the
 defaults (4,000, 3,000, 1,500 and 600 requests per cluster), with the same
@@ -107,7 +106,7 @@ Each figure below was printed by the named test, run by `make test`.
 | Compressed against raw fill at the slice, every code of every format, first response beat, seed 1 | at most 12 cycles slower | RAW 6 faster, one-beat codes 2 faster, PX_4X4 and OFS12 1 or 2 faster, OFS16 even, D16 OFS12 1 slower | `l2_slice.depth` |
 | Depth back end's 256-byte read of a compressed block against a plain block at the slice, every code of every format, first response beat from acceptance, memory at 100 cycles, seed 1 | at most 12 cycles slower | worst even, 127 to 134 cycles against 133 or 134 (CLEAR 24) | `l2_slice.block_read` |
 | Compressed against raw fill at the cluster port, every code of every format, first response beat, seed 1 | at most 12 cycles slower | RAW 6 faster, one-beat codes 2 faster, PX_4X4 and OFS12 1 or 2 faster (D16 OFS12 1 slower), OFS16 even; raw fill 167 cycles | `top.depth` |
-| Back end's 256-byte read of a compressed block against the same read of an unmanaged block of its slice, every code of every format, first response beat, memory latency 100 cycles, seed 1 | at most 12 cycles slower | 150 to 157 cycles against 141 or 142, 8 to 16 slower (missed for D16 PX_4X4 and OFS12, D24 P1_4X4, OFS12 and OFS16, D32F OFS12 and OFS16) | `top.depth` |
+| Back end's 256-byte read of a compressed block against the same read of an unmanaged block of its slice, every code of every format, first response beat, memory latency 100 cycles, seed 1 | at most 12 cycles slower | 135 to 142 cycles against 141 or 142, at most 1 slower | `top.depth` |
 | Decompressor and compressor rate per slice at the cluster ports, L2 full and every depth access missing, memory latency 192 cycles, seed 1 | 0.25 blocks a cycle | 0.082 through each (missed) | `top.depth` |
 | Line reads in flight per slice, every read missing at 192 cycles of memory latency | at least 96 | 127.0 on seeds 1 to 3 | `l2_slice.in_flight` |
 | Line read bandwidth per slice, every read missing at 192 cycles of memory latency | 64 bytes a cycle (one 128-byte line every two cycles) | 32.0 on seeds 1 to 3 (missed) | `l2_slice.in_flight` |
@@ -141,8 +140,8 @@ bottom-up: each of its thirteen units once, then the slice's own logic with
 the units as black boxes, timed with their models. `make synth
 SYNTH_UNITS=thb_top` does the same for the full block and takes the slice's
 result. `make synth-stat` counts flop and multiplexer bits per submodule.
-The flow, every unit run and the history of the full-block runs are given in
-`doc/implementation.rst`.
+The flow, every unit run and the history of the full-block runs are given in the
+Implementation and CI Figures document.
 
 The slice's first bottom-up run (`make synth SYNTH_UNITS=thb_l2_slice`) gave
 the figures below (areas in um² after synthesis, one instance of each unit in
@@ -191,7 +190,7 @@ the L1 transit RAMs got their codes and the RAS unit its crossbar event
 input, and have not been taken again since.
 
 The block therefore has no total cell count and no worst slack over every
-path yet. These items are listed in `doc/known_issues.rst`.
+path yet. These items are listed in the Known Issues document.
 
 ## Test command
 
@@ -226,8 +225,8 @@ known failing runs: `test` 11.9 minutes, `lint` 12.5 and `elab` 1.1 minutes
 beside the tests, `mutants` 6.1 minutes for 52 rows, `mutant-proofs` 2.3
 minutes and `formal` 1.2 minutes. Its CPU time, 8,860 s, shared by two cores
 gives about 74 minutes; the two-core time itself was not measured on this
-block. The history and the pieces of each figure are in
-`doc/implementation.rst`.
+block. The history and the pieces of each figure are in the
+Implementation and CI Figures document.
 
 ## Layout
 
