@@ -2044,8 +2044,10 @@ errors, and the bound on a head's wait for its refill, which is proved for
 two queues and packets of two words only.
 
 ``scripts/formal.sh`` runs the proofs ``JOBS`` at a time, each within
-``FORMAL_LIMIT`` seconds (150 by default), and writes one line per proof to
-``build/results/formal.txt``. A proof in prove mode passes only when it
+``FORMAL_LIMIT`` seconds (600 by default), and writes one line per proof to
+``build/results/formal.txt``. The crossbar queue proof with the read port
+held took 136 s alone on an idle eight-core host and ran past 150 s beside
+the other proofs, so the limit leaves room for a slower host. A proof in prove mode passes only when it
 holds in every reachable state. A time-out, an error, a counterexample or an
 undecided proof fails. A proof listed as ``formal NAME`` in
 ``dv/known_failures.txt`` is reported as a known failure.

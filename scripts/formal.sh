@@ -19,7 +19,7 @@ cd "$root"
 export TMPDIR=/tmp
 results=build/results
 work=build/formal
-limit=${FORMAL_LIMIT:-150}
+limit=${FORMAL_LIMIT:-600}
 mkdir -p "$results" "$work"
 : >"$results/formal.txt"
 
