@@ -930,8 +930,11 @@ Weaknesses and Unmeasured Figures
        constants in the tag decide stage, the surface table and the
        maintenance engine, and Verilator and slang lint the whole top level.
    * - The two-core time of ``.ci/run`` is estimated, not measured, on
-       this block
-     - The last eight-core rehearsal used 8,860 s of CPU time, about
+       this block, and its eight-core time is above the 30-minute aim
+     - The last eight-core rehearsal took 37.6 minutes on a host on which
+       the unchanged crossbar proofs ran about twice as long as before. Its
+       CPU time was not recorded. The rehearsal before it used 8,860 s of
+       CPU time, about
        74 minutes on two fully used cores, below the 90-minute aim, after
        the builds began splitting large functions (the crossbar build fell
        from 349 s to under a minute). No run under ``taskset -c 0,1`` was

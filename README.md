@@ -220,13 +220,17 @@ with rumur outside CI, and `make errors-full` the long error-injection run.
 
 `.ci/run` must finish within 90 minutes on two cores. The last rehearsal,
 on a fresh clone of this block on the eight-core host with an empty home
-folder, took 23.2 minutes and ended with `268 passed, 0 failed` and nine
-known failing runs: `test` 11.9 minutes, `lint` 12.5 and `elab` 1.1 minutes
-beside the tests, `mutants` 6.1 minutes for 52 rows, `mutant-proofs` 2.3
-minutes and `formal` 1.2 minutes. Its CPU time, 8,860 s, shared by two cores
-gives about 74 minutes; the two-core time itself was not measured on this
-block. The history and the pieces of each figure are in the
-Implementation and CI Figures document.
+folder, took 37.6 minutes: `test` 16.9 minutes (137 runs passed and nine
+known failing), `lint` 18.0 and `elab` 1.5 minutes beside the tests,
+`mutants` 10.5 minutes for 52 rows, `mutant-proofs` 5.0 minutes and
+`formal` 2.5 minutes. It ended with `283 passed, 1 failed`: the crossbar
+queue proof with the read port held was undecided at the 150 s limit of
+that time. The limit is now 600 s, and `make formal` on the same clone then
+passed all six proofs (113 s), so the summary read `284 passed, 0 failed`.
+The host was slower than in earlier rehearsals (the unchanged crossbar
+proofs took about twice as long), and neither the CPU time nor the two-core
+time of this rehearsal was measured. The history and the pieces of each
+figure are in the Implementation and CI Figures document.
 
 ## Layout
 
