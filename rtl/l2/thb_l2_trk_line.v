@@ -404,6 +404,16 @@ module thb_l2_trk_line #(
           if (cmd_join && (cmd_trk2 == t[TRK_W-1:0]) && (joins_reg[t] != 2'd2)) begin
             joins_reg[t] <= joins_reg[t] + 2'd1;
           end
+
+          // A join that reuses the wait entry of a served part comes from a
+          // new request, because that entry is freed only once its part is
+          // done. Its line operation must read the array.
+          if (cmd_join && (cmd_trk2 == t[TRK_W-1:0]) && (cmd_entry == own_reg[t])) begin
+            served_reg[t] <= 1'b0;
+          end
+          if (cmd_join && (cmd_trk2 == t[TRK_W-1:0]) && (cmd_entry == second_reg[t])) begin
+            second_served_reg[t] <= 1'b0;
+          end
           if (fwd_taken && (s_dec_trk == t[TRK_W-1:0])) begin
             if (dec_own_line) begin
               served_reg[t] <= 1'b1;
