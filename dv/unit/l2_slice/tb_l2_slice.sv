@@ -3943,6 +3943,26 @@ module tb_l2_slice;
   localparam int FILL_TARGET = 12;
   int fill_worst = -1000;
 
+  // First unpoisoned directed block of the surface's format that the
+  // reference codec stores with the given code
+  function automatic bit directed_block(int s, logic [3:0] code, output zblock_t blk);
+    blk = '0;
+    foreach (thb_zcodec_stim_pkg::cases[i]) begin
+      zenc_t enc;
+      if ((thb_zcodec_stim_pkg::cases[i].fmt != surfaces[s].format) ||
+          (thb_zcodec_stim_pkg::cases[i].poison != 0)) begin
+        continue;
+      end
+      enc = encode(thb_zcodec_stim_pkg::cases[i].block, surfaces[s].format, surfaces[s].clear,
+                   8'h00);
+      if (enc.code == code) begin
+        blk = thb_zcodec_stim_pkg::cases[i].block;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic case_fill_latency_codes();
     logic [3:0] codes[8];
     logic [39:0] blocks[$];
@@ -3963,22 +3983,13 @@ module tb_l2_slice;
     // the code line of the blocks
     for (int s = 0; s < 3; s++) begin
       foreach (codes[c]) begin
-        foreach (thb_zcodec_stim_pkg::cases[i]) begin
-          zenc_t enc;
-          if ((thb_zcodec_stim_pkg::cases[i].fmt != surfaces[s].format) ||
-              (thb_zcodec_stim_pkg::cases[i].poison != 0)) begin
-            continue;
-          end
-          enc = encode(thb_zcodec_stim_pkg::cases[i].block, surfaces[s].format, surfaces[s].clear,
-                       8'h00);
-          if (enc.code != codes[c]) continue;
-          a = block_addr(s, 19, 9'(2 * blocks.size() + 1));
-          void'(store_encoded(a, thb_zcodec_stim_pkg::cases[i].block));
-          void'(store_encoded(a - 40'h400, clear_block(s)));
-          blocks.push_back(a);
-          block_codes.push_back(enc.code);
-          break;
-        end
+        zblock_t blk;
+        if (!directed_block(s, codes[c], blk)) continue;
+        a = block_addr(s, 19, 9'(2 * blocks.size() + 1));
+        void'(store_encoded(a, blk));
+        void'(store_encoded(a - 40'h400, clear_block(s)));
+        blocks.push_back(a);
+        block_codes.push_back(codes[c]);
       end
     end
 
@@ -4062,26 +4073,11 @@ module tb_l2_slice;
     for (int s = 0; s < 3; s++) begin
       foreach (codes[c]) begin
         zblock_t blk;
-        bit found;
-        found = 1'b0;
         if (codes[c] == `THB_ZCODE_CLEAR) begin
-          blk   = clear_block(s);
-          found = 1'b1;
+          blk = clear_block(s);
+        end else if (!directed_block(s, codes[c], blk)) begin
+          continue;
         end
-        foreach (thb_zcodec_stim_pkg::cases[i]) begin
-          zenc_t enc;
-          if (found) break;
-          if ((thb_zcodec_stim_pkg::cases[i].fmt != surfaces[s].format) ||
-              (thb_zcodec_stim_pkg::cases[i].poison != 0)) begin
-            continue;
-          end
-          enc = encode(thb_zcodec_stim_pkg::cases[i].block, surfaces[s].format, surfaces[s].clear,
-                       8'h00);
-          if (enc.code != codes[c]) continue;
-          blk   = thb_zcodec_stim_pkg::cases[i].block;
-          found = 1'b1;
-        end
-        if (!found) continue;
         a = block_addr(s, 18, 9'(201 + 2 * blocks.size()));
         if (store_encoded(a, blk) != codes[c]) begin
           $fatal(1, "MISMATCH block %h stored with another code", a);
