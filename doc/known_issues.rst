@@ -222,6 +222,12 @@ Weaknesses and Unmeasured Figures
 
    * - Item
      - Reason
+   * - No test drives a request that joins a pair tracker's list on the wait
+       entry of a part already answered by decoded beats
+     - Such a join clears that part's served flag, so its line operation
+       reads the array. The rule was found by reading and rests on the
+       entry being freed only once its part is done. The slice and
+       top-level runs pass with it, but none was shown to reach it.
    * - A two-bit flip in one 64-bit word of the fill payload staging is not
        detected
      - The staged payload carries parity per 64 bits, which the transit RAM
