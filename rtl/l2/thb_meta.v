@@ -38,6 +38,7 @@ module thb_meta #(
     input  wire                          m_code_ready,
     output wire [   `THB_META_TAG_W-1:0] m_code_tag,
     output wire [      `THB_ZCODE_W-1:0] m_code_value,
+    output wire                          m_code_err,
     // Line reads
     output wire                          m_rd_valid,
     input  wire                          m_rd_ready,
@@ -64,6 +65,10 @@ module thb_meta #(
     input  wire [ `THB_META_MAINT_W-1:0] s_maint_op,
     output wire                          m_maint_done,
     output wire                          m_maint_err,
+    // Lost lines
+    output wire                          m_lost_valid,
+    input  wire                          m_lost_ready,
+    output wire [       `THB_ADDR_W-1:0] m_lost_line,
     // Error events
     output wire                          m_evt_valid,
     output wire [        `THB_EVT_W-1:0] m_evt_data,
@@ -425,12 +430,16 @@ module thb_meta #(
       .count  (data_evt_count)
   );
 
-  assign m_maint_err = m_maint_done && maint_err;
+  assign m_maint_err  = m_maint_done && maint_err;
 
-  assign m_evt_valid = data_head_valid || tag_head_valid;
-  assign m_evt_data  = data_head_valid ? data_head_data : tag_head_data;
+  assign m_code_err   = 1'b0;
+  assign m_lost_valid = 1'b0;
+  assign m_lost_line  = {`THB_ADDR_W{1'b0}};
+
+  assign m_evt_valid  = data_head_valid || tag_head_valid;
+  assign m_evt_data   = data_head_valid ? data_head_data : tag_head_data;
 
   wire unused_ok;
-  assign unused_ok = &{1'b0, tag_evt_ready, data_evt_ready};
+  assign unused_ok = &{1'b0, tag_evt_ready, data_evt_ready, m_lost_ready};
 
 endmodule

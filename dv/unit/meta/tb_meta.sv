@@ -78,6 +78,7 @@ module tb_meta;
   logic                          resp_ready;
   logic [   `THB_META_TAG_W-1:0] resp_tag;
   logic [      `THB_ZCODE_W-1:0] resp_value;
+  logic                          resp_err;
   logic                          rd_valid;
   logic                          rd_ready;
   logic [       `THB_ADDR_W-1:0] rd_addr;
@@ -101,6 +102,9 @@ module tb_meta;
   logic [ `THB_META_MAINT_W-1:0] maint_op;
   logic                          maint_done;
   logic                          maint_err;
+  logic                          lost_valid;
+  logic                          lost_ready;
+  logic [       `THB_ADDR_W-1:0] lost_line;
   logic                          evt_valid;
   logic [        `THB_EVT_W-1:0] evt_data;
   logic                          init_done;
@@ -134,6 +138,7 @@ module tb_meta;
       .m_code_ready    (resp_ready),
       .m_code_tag      (resp_tag),
       .m_code_value    (resp_value),
+      .m_code_err      (resp_err),
       .m_rd_valid      (rd_valid),
       .m_rd_ready      (rd_ready),
       .m_rd_addr       (rd_addr),
@@ -157,6 +162,9 @@ module tb_meta;
       .s_maint_op      (maint_op),
       .m_maint_done    (maint_done),
       .m_maint_err     (maint_err),
+      .m_lost_valid    (lost_valid),
+      .m_lost_ready    (lost_ready),
+      .m_lost_line     (lost_line),
       .m_evt_valid     (evt_valid),
       .m_evt_data      (evt_data),
       .init_done       (init_done)
@@ -1108,6 +1116,7 @@ module tb_meta;
     surf_wr_data = '0;
     maint_valid = 1'b0;
     maint_op = '0;
+    lost_ready = 1'b1;
     fill_valid = 1'b0;
     wb_done_valid = 1'b0;
     wb_done_err = 1'b0;
