@@ -24,6 +24,7 @@ module thb_meta_chk (
     input logic                       m_code_ready,
     input logic [`THB_META_TAG_W-1:0] m_code_tag,
     input logic [   `THB_ZCODE_W-1:0] m_code_value,
+    input logic                       m_code_err,
     input logic                       m_rd_valid,
     input logic                       m_rd_ready,
     input logic [    `THB_ADDR_W-1:0] m_rd_addr,
@@ -35,6 +36,9 @@ module thb_meta_chk (
     input logic [  `THB_POISON_W-1:0] m_wb_poison,
     input logic                       s_maint_ready,
     input logic                       m_maint_done,
+    input logic                       m_lost_valid,
+    input logic                       m_lost_ready,
+    input logic [    `THB_ADDR_W-1:0] m_lost_line,
     input logic                       init_done
 );
 
@@ -92,7 +96,7 @@ module thb_meta_chk (
   assert property (
     @(posedge clk) disable iff (!rst_n)
       (m_code_valid && !m_code_ready) |=> (m_code_valid && $stable(
-      {m_code_tag, m_code_value}
+      {m_code_tag, m_code_value, m_code_err}
   )));
 
   a_rd_stable :
@@ -109,8 +113,18 @@ module thb_meta_chk (
       {m_wb_addr, m_wb_data, m_wb_poison}
   )));
 
+  a_lost_stable :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      (m_lost_valid && !m_lost_ready) |=> (m_lost_valid && $stable(
+      m_lost_line
+  )));
+
   a_rd_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) m_rd_valid |-> (m_rd_addr[5:0] == 6'd0));
+
+  a_lost_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) m_lost_valid |-> (m_lost_line[5:0] == 6'd0));
 
   // ---------------------------------------------------------------------------
   // Responses and order
@@ -122,6 +136,14 @@ module thb_meta_chk (
   a_code_line_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       (m_code_valid && m_code_ready) |-> response_in_order);
+
+  // An unknown code is flagged only on a response and always reads POISON
+  a_code_err_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) m_code_err |-> m_code_valid);
+
+  a_code_err_poison :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_code_err |-> (m_code_value == `THB_ZCODE_POISON));
 
   // ---------------------------------------------------------------------------
   // Init, lookup and maintenance
@@ -161,7 +183,14 @@ module thb_meta_trk_chk #(
     input logic [   `THB_META_TRK_W-1:0] append_trk,
     input logic                          replay_grant,
     input logic [   `THB_META_TRK_W-1:0] replay_pick,
-    input logic [`THB_META_TRACKERS-1:0] retire
+    input logic [`THB_META_TRACKERS-1:0] retire,
+    input logic [   `THB_META_TRK_W-1:0] free_trk,
+    input logic                          m_rd_valid,
+    input logic                          m_rd_ready,
+    input logic [   `THB_META_TRK_W-1:0] m_rd_tag,
+    input logic                          replay_lost,
+    input logic [    `THB_META_OP_W-1:0] replay_op,
+    input logic                          replay_reported
 );
 
   // Tracker pool never over 16
@@ -195,6 +224,27 @@ module thb_meta_trk_chk #(
 
   a_one_retire :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(retire) <= 1);
+
+  // Reads of the line since each allocation
+  int reads_since_alloc[`THB_META_TRACKERS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (reads_since_alloc[i]) reads_since_alloc[i] <= 0;
+    end else begin
+      if (alloc_valid) reads_since_alloc[free_trk] <= 0;
+      if (m_rd_valid && m_rd_ready) reads_since_alloc[m_rd_tag] <= reads_since_alloc[m_rd_tag] + 1;
+    end
+  end
+
+  a_read_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_rd_valid && m_rd_ready) |-> (reads_since_alloc[m_rd_tag] < 2));
+
+  // A code is dropped only after its line was reported lost
+  a_drop_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (replay_grant && replay_lost && (replay_op != `THB_META_OP_READ)) |-> replay_reported);
 
 endmodule
 
@@ -298,5 +348,12 @@ bind thb_meta_trk thb_meta_trk_chk #(
     .append_trk(append_trk),
     .replay_grant(replay_grant),
     .replay_pick(replay_pick),
-    .retire(retire)
+    .retire(retire),
+    .free_trk(free_trk),
+    .m_rd_valid(m_rd_valid),
+    .m_rd_ready(m_rd_ready),
+    .m_rd_tag(m_rd_tag),
+    .replay_lost(replay_lost),
+    .replay_op(replay_op),
+    .replay_reported(state_reg[replay_pick] == S_DROP)
 );

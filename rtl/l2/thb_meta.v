@@ -114,6 +114,12 @@ module thb_meta #(
   wire [             SET_W-1:0] busy_b_set;
   wire                          replay_valid;
   wire                          replay_failed;
+  wire                          replay_lost;
+  wire [             TRK_W-1:0] known_trk;
+  wire [`THB_META_NIBBLE_W-1:0] known_nibble;
+  wire                          known_bit;
+  wire                          lost_accept;
+  wire                          maint_lost;
   wire [             TRK_W-1:0] replay_trk;
   wire [    `THB_META_OP_W-1:0] replay_op;
   wire [`THB_META_NIBBLE_W-1:0] replay_nibble;
@@ -235,6 +241,7 @@ module thb_meta #(
       .busy_b_set     (busy_b_set),
       .replay_valid   (replay_valid),
       .replay_failed  (replay_failed),
+      .replay_lost    (replay_lost),
       .replay_trk     (replay_trk),
       .replay_op      (replay_op),
       .replay_nibble  (replay_nibble),
@@ -243,6 +250,9 @@ module thb_meta #(
       .replay_grant   (replay_grant),
       .fill_grant     (fill_grant),
       .fill_grant_trk (fill_grant_trk),
+      .known_trk      (known_trk),
+      .known_nibble   (known_nibble),
+      .known_bit      (known_bit),
       .fill_valid     (fill_valid),
       .fill_trk       (fill_trk),
       .fill_release   (fill_release),
@@ -254,6 +264,8 @@ module thb_meta #(
       .tag_evt_free   (3'd4 - tag_evt_count),
       .data_evt_free  (3'd4 - data_evt_count),
       .maint_busy     (maint_busy),
+      .lost_accept    (lost_accept),
+      .maint_lost     (maint_lost),
       .d_valid        (d_valid),
       .d_action       (d_action),
       .d_evict        (d_evict),
@@ -298,6 +310,7 @@ module thb_meta #(
       .busy_b_set     (busy_b_set),
       .replay_valid   (replay_valid),
       .replay_failed  (replay_failed),
+      .replay_lost    (replay_lost),
       .replay_trk     (replay_trk),
       .replay_op      (replay_op),
       .replay_nibble  (replay_nibble),
@@ -311,12 +324,19 @@ module thb_meta #(
       .fill_err       (fill_failed),
       .fill_merged    (fill_merged),
       .fill_known     (fill_known),
+      .known_trk      (known_trk),
+      .known_nibble   (known_nibble),
+      .known_bit      (known_bit),
       .pend_valid     (pend_valid),
       .pend_line_flat (pend_line_flat),
       .m_rd_valid     (m_rd_valid),
       .m_rd_ready     (m_rd_ready),
       .m_rd_addr      (m_rd_addr),
-      .m_rd_tag       (m_rd_tag)
+      .m_rd_tag       (m_rd_tag),
+      .m_lost_valid   (m_lost_valid),
+      .m_lost_ready   (m_lost_ready),
+      .m_lost_line    (m_lost_line),
+      .lost_accept    (lost_accept)
   );
 
   // ===========================================================================
@@ -352,6 +372,7 @@ module thb_meta #(
       .m_code_ready  (m_code_ready),
       .m_code_tag    (m_code_tag),
       .m_code_value  (m_code_value),
+      .m_code_err    (m_code_err),
       .resp_free     (resp_free),
       .push_valid    (push_valid),
       .push_line     (push_line),
@@ -430,16 +451,12 @@ module thb_meta #(
       .count  (data_evt_count)
   );
 
-  assign m_maint_err  = m_maint_done && maint_err;
+  assign m_maint_err = m_maint_done && (maint_err || maint_lost);
 
-  assign m_code_err   = 1'b0;
-  assign m_lost_valid = 1'b0;
-  assign m_lost_line  = {`THB_ADDR_W{1'b0}};
-
-  assign m_evt_valid  = data_head_valid || tag_head_valid;
-  assign m_evt_data   = data_head_valid ? data_head_data : tag_head_data;
+  assign m_evt_valid = data_head_valid || tag_head_valid;
+  assign m_evt_data  = data_head_valid ? data_head_data : tag_head_data;
 
   wire unused_ok;
-  assign unused_ok = &{1'b0, tag_evt_ready, data_evt_ready, m_lost_ready};
+  assign unused_ok = &{1'b0, tag_evt_ready, data_evt_ready};
 
 endmodule

@@ -38,6 +38,7 @@ module thb_meta_data (
     input  wire                          m_code_ready,
     output wire [   `THB_META_TAG_W-1:0] m_code_tag,
     output wire [      `THB_ZCODE_W-1:0] m_code_value,
+    output wire                          m_code_err,
     output wire [                   2:0] resp_free,
     // Write-back lines
     output wire                          push_valid,
@@ -67,7 +68,7 @@ module thb_meta_data (
   localparam CODE_W = `THB_ZCODE_W;
   localparam TAG_W = `THB_META_TAG_W;
   localparam TRK_W = `THB_META_TRK_W;
-  localparam RESP_W = TAG_W + CODE_W;
+  localparam RESP_W = TAG_W + CODE_W + 1;
   localparam RESP_DEPTH = 4;
 
   localparam [WORD_W-1:0] CLEAR_WORD = {16{`THB_ZCODE_CLEAR}};
@@ -292,11 +293,17 @@ module thb_meta_data (
   // A READ answers from E when the queue is empty and is queued only when
   // it is not taken then
   wire              resp_now;
+  wire              unknown_now;
+  wire [CODE_W-1:0] value_now;
   wire              resp_valid;
   wire [RESP_W-1:0] resp_head;
 
-  assign resp_now  = e_valid_reg && (e_action_reg == `THB_META_ACT_READ);
+  assign unknown_now = e_valid_reg && (e_action_reg == `THB_META_ACT_UNKNOWN);
+  assign resp_now = (e_valid_reg && (e_action_reg == `THB_META_ACT_READ)) || unknown_now;
   assign resp_push = resp_now && (resp_valid || !m_code_ready);
+
+  // An unknown code reads no RAM and answers POISON
+  assign value_now = unknown_now ? `THB_ZCODE_POISON : read_value;
 
   thb_fifo #(
       .WIDTH(RESP_W),
@@ -306,7 +313,7 @@ module thb_meta_data (
       .rst_n  (rst_n),
       .s_valid(resp_push),
       .s_ready(resp_ready),
-      .s_data ({e_req_tag_reg, read_value}),
+      .s_data ({e_req_tag_reg, value_now, unknown_now}),
       .m_valid(resp_valid),
       .m_ready(m_code_ready),
       .m_data (resp_head),
@@ -314,7 +321,8 @@ module thb_meta_data (
   );
 
   assign m_code_valid = resp_valid || resp_now;
-  assign {m_code_tag, m_code_value} = resp_valid ? resp_head : {e_req_tag_reg, read_value};
+  assign {m_code_tag, m_code_value, m_code_err} = resp_valid ? resp_head :
+      {e_req_tag_reg, value_now, unknown_now};
 
   assign resp_free = 3'd4 - resp_count;
 

@@ -17,6 +17,8 @@ module thb_meta_decide (
     input  wire [             `THB_META_TRACKERS-1:0] t_line_match,
     input  wire [                `THB_META_TRK_W-1:0] t_line_trk,
     input  wire                                       t_failed,
+    input  wire                                       t_lost,
+    input  wire                                       t_known,
     input  wire                                       t_merged,
     // Trackers
     input  wire [             `THB_META_TRACKERS-1:0] trk_active,
@@ -170,7 +172,12 @@ module thb_meta_decide (
           `THB_META_OP_WRITE: action = `THB_META_ACT_WRITE;
           default:            action = `THB_META_ACT_CLEAR;
         endcase
-        own_we = !t_failed && (double[t_way] ||
+        if ((t_op == `THB_META_OP_READ) && (t_lost || (t_failed && !t_known))) begin
+          action = `THB_META_ACT_UNKNOWN;
+        end else if (t_lost) begin
+          action = `THB_META_ACT_NONE;
+        end
+        own_we = !t_failed && !t_lost && (double[t_way] ||
             ((t_op != `THB_META_OP_READ) && !(usable[t_way] && dirty[t_way])));
       end
 

@@ -43,6 +43,7 @@
 `define THB_META_ACT_WRITE    3'd2
 `define THB_META_ACT_CLEAR    3'd3
 `define THB_META_ACT_FILL     3'd4
+`define THB_META_ACT_UNKNOWN  3'd5
 
 // Pipeline source kinds
 `define THB_META_KIND_W       2

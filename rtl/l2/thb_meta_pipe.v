@@ -44,6 +44,7 @@ module thb_meta_pipe (
     output wire [                    `THB_META_SET_W-1:0] busy_b_set,
     input  wire                                           replay_valid,
     input  wire                                           replay_failed,
+    input  wire                                           replay_lost,
     input  wire [                    `THB_META_TRK_W-1:0] replay_trk,
     input  wire [                     `THB_META_OP_W-1:0] replay_op,
     input  wire [                 `THB_META_NIBBLE_W-1:0] replay_nibble,
@@ -52,6 +53,9 @@ module thb_meta_pipe (
     output wire                                           replay_grant,
     output wire                                           fill_grant,
     output wire [                    `THB_META_TRK_W-1:0] fill_grant_trk,
+    output wire [                    `THB_META_TRK_W-1:0] known_trk,
+    output wire [                 `THB_META_NIBBLE_W-1:0] known_nibble,
+    input  wire                                           known_bit,
     // Fill buffer
     input  wire                                           fill_valid,
     input  wire [                    `THB_META_TRK_W-1:0] fill_trk,
@@ -65,6 +69,8 @@ module thb_meta_pipe (
     input  wire [                                    2:0] tag_evt_free,
     input  wire [                                    2:0] data_evt_free,
     input  wire                                           maint_busy,
+    input  wire                                           lost_accept,
+    output wire                                           maint_lost,
     // Data stage command
     output wire                                           d_valid,
     output wire [                    `THB_META_ACT_W-1:0] d_action,
@@ -143,6 +149,7 @@ module thb_meta_pipe (
   reg     [    TRACKERS-1:0] t_line_match_reg;
   reg     [       TRK_W-1:0] t_line_trk_reg;
   reg                        t_failed_reg;
+  reg                        t_lost_reg;
   reg                        t_merged_reg;
 
   // D stage
@@ -318,7 +325,9 @@ module thb_meta_pipe (
       .t_maint      (t_valid_reg && (t_kind_reg == `THB_META_KIND_MAINT)),
       .d_maint      (d_valid_reg && d_maint_reg),
       .e_maint      (e_maint_reg),
-      .maint_busy   (maint_busy)
+      .maint_busy   (maint_busy),
+      .lost_accept  (lost_accept),
+      .maint_lost   (maint_lost)
   );
 
   // ===========================================================================
@@ -393,6 +402,8 @@ module thb_meta_pipe (
       .t_line_match  (t_line_match_reg),
       .t_line_trk    (t_line_trk_reg),
       .t_failed      (t_failed_reg),
+      .t_lost        (t_lost_reg),
+      .t_known       (known_bit),
       .t_merged      (t_merged_reg),
       .trk_active    (trk_active),
       .trk_way_flat  (trk_way_flat),
@@ -444,6 +455,7 @@ module thb_meta_pipe (
       t_set_match_reg  <= {TRACKERS{1'b0}};
       t_line_match_reg <= {TRACKERS{1'b0}};
       t_failed_reg     <= 1'b0;
+      t_lost_reg       <= 1'b0;
       t_merged_reg     <= 1'b0;
       t_line_trk_reg   <= {TRK_W{1'b0}};
       d_valid_reg      <= 1'b0;
@@ -481,6 +493,7 @@ module thb_meta_pipe (
       t_line_match_reg <= a_line_match;
       t_line_trk_reg   <= a_line_trk;
       t_failed_reg     <= (a_kind == `THB_META_KIND_FILL) ? fill_err : replay_failed;
+      t_lost_reg       <= replay_lost;
       t_merged_reg     <= fill_merged;
 
       d_valid_reg      <= t_valid_reg;
@@ -588,6 +601,9 @@ module thb_meta_pipe (
   assign append_value = t_value_reg;
   assign append_tag = t_req_tag_reg;
 
+  assign known_trk = t_trk_reg;
+  assign known_nibble = t_nibble_reg;
+
   assign busy_a_valid = t_valid_reg;
   assign busy_a_set = t_set;
   assign busy_b_valid = d_valid_reg;
@@ -608,6 +624,6 @@ module thb_meta_pipe (
   assign tag_evt_data = d_evt_data_reg;
 
   wire unused_ok;
-  assign unused_ok = &{1'b0, t_trk_reg, evt_entry[`THB_MTE_DIRTY]};
+  assign unused_ok = &{1'b0, evt_entry[`THB_MTE_DIRTY]};
 
 endmodule

@@ -36,6 +36,7 @@ module thb_meta_trk #(
     // Replay of a wait-list head
     output wire                                          replay_valid,
     output wire                                          replay_failed,
+    output wire                                          replay_lost,
     output wire [                   `THB_META_TRK_W-1:0] replay_trk,
     output wire [                    `THB_META_OP_W-1:0] replay_op,
     output wire [                `THB_META_NIBBLE_W-1:0] replay_nibble,
@@ -50,6 +51,10 @@ module thb_meta_trk #(
     input  wire                                          fill_err,
     output wire                                          fill_merged,
     output wire [                   `THB_META_CODES-1:0] fill_known,
+    // Known mask of the replay in T
+    input  wire [                   `THB_META_TRK_W-1:0] known_trk,
+    input  wire [                `THB_META_NIBBLE_W-1:0] known_nibble,
+    output wire                                          known_bit,
     // Write-backs still in flight
     input  wire [                           PENDING-1:0] pend_valid,
     input  wire [           PENDING*(`THB_ADDR_W-6)-1:0] pend_line_flat,
@@ -57,7 +62,12 @@ module thb_meta_trk #(
     output wire                                          m_rd_valid,
     input  wire                                          m_rd_ready,
     output wire [                       `THB_ADDR_W-1:0] m_rd_addr,
-    output wire [                   `THB_META_TRK_W-1:0] m_rd_tag
+    output wire [                   `THB_META_TRK_W-1:0] m_rd_tag,
+    // Lost lines
+    output wire                                          m_lost_valid,
+    input  wire                                          m_lost_ready,
+    output wire [                       `THB_ADDR_W-1:0] m_lost_line,
+    output wire                                          lost_accept
 );
 
   // ===========================================================================
@@ -75,14 +85,18 @@ module thb_meta_trk #(
   localparam ENTRY_W = OP_W + NIBBLE_W + CODE_W + TAG_W;
   localparam CODES = `THB_META_CODES;
 
-  localparam STATE_W = 3;
-  localparam [STATE_W-1:0] S_FREE = 3'd0;
-  localparam [STATE_W-1:0] S_WAITWB = 3'd1;
-  localparam [STATE_W-1:0] S_RDQ = 3'd2;
-  localparam [STATE_W-1:0] S_READ = 3'd3;
-  localparam [STATE_W-1:0] S_FILLQ = 3'd4;
-  localparam [STATE_W-1:0] S_DRAIN = 3'd5;
-  localparam [STATE_W-1:0] S_FAILED = 3'd6;
+  localparam STATE_W = 4;
+  localparam [STATE_W-1:0] S_FREE = 4'd0;
+  localparam [STATE_W-1:0] S_WAITWB = 4'd1;
+  localparam [STATE_W-1:0] S_RDQ = 4'd2;
+  localparam [STATE_W-1:0] S_READ = 4'd3;
+  localparam [STATE_W-1:0] S_FILLQ = 4'd4;
+  localparam [STATE_W-1:0] S_DRAIN = 4'd5;
+  localparam [STATE_W-1:0] S_FAILED = 4'd6;
+  localparam [STATE_W-1:0] S_REFAILED = 4'd7;
+  localparam [STATE_W-1:0] S_LOSTQ = 4'd8;
+  localparam [STATE_W-1:0] S_LOST = 4'd9;
+  localparam [STATE_W-1:0] S_DROP = 4'd10;
 
   localparam [TRK_W:0] ALL_TRACKERS = TRACKERS;
   localparam [WAIT_W:0] ALL_ENTRIES = WAIT_ENTRIES;
@@ -102,6 +116,8 @@ module thb_meta_trk #(
   reg     [        WAIT_W:0] fail_left_reg    [    0:TRACKERS-1];
   reg     [       CODES-1:0] known_reg        [    0:TRACKERS-1];
   reg     [    TRACKERS-1:0] written_reg;
+  reg     [    TRACKERS-1:0] coded_reg;
+  reg     [    TRACKERS-1:0] reread_reg;
   reg     [         TRK_W:0] trk_free_reg;
 
   reg     [     ENTRY_W-1:0] entry_reg        [0:WAIT_ENTRIES-1];
@@ -114,6 +130,8 @@ module thb_meta_trk #(
 
   reg                        rd_valid_reg;
   reg     [       TRK_W-1:0] rd_trk_reg;
+  reg                        lost_valid_reg;
+  reg     [       TRK_W-1:0] lost_trk_reg;
 
   wire    [    TRACKERS-1:0] tracker_free;
   wire    [       TRK_W-1:0] free_trk;
@@ -131,6 +149,12 @@ module thb_meta_trk #(
   wire    [       TRK_W-1:0] append_target;
   wire    [     ENTRY_W-1:0] append_entry;
   wire    [     ENTRY_W-1:0] head_entry;
+  wire    [    TRACKERS-1:0] lost_wanted;
+  wire    [       TRK_W-1:0] lost_trk;
+  wire                       lost_found;
+  wire                       lost_load;
+  wire                       lost_retire;
+  wire    [    TRACKERS-1:0] unknown_state;
   wire    [    TRACKERS-1:0] retire;
   wire    [    TRACKERS-1:0] fail_done;
   wire                       replay_write;
@@ -178,14 +202,18 @@ module thb_meta_trk #(
       assign tracker_free[trk] = (state_reg[trk] == S_FREE);
       assign wb_busy[trk] = |pend_match;
       assign read_wanted[trk] = (state_reg[trk] == S_RDQ);
-      assign replay_ready[trk] = ((state_reg[trk] == S_DRAIN) ||
+      assign lost_wanted[trk] = (state_reg[trk] == S_LOSTQ);
+      assign unknown_state[trk] = (state_reg[trk] == S_REFAILED) || (state_reg[trk] == S_DROP);
+      assign replay_ready[trk] = ((state_reg[trk] == S_DRAIN) || unknown_state[trk] ||
           ((state_reg[trk] == S_FAILED) && (fail_left_reg[trk] != {(WAIT_W + 1) {1'b0}}))) &&
           (count_reg[trk] != {(WAIT_W + 1) {1'b0}}) &&
           !(busy_a_valid && (busy_a_set == trk_set)) &&
           !(busy_b_valid && (busy_b_set == trk_set));
       assign fail_done[trk] = (state_reg[trk] == S_FAILED) &&
           (fail_left_reg[trk] == {(WAIT_W + 1) {1'b0}});
-      assign retire[trk] = ((state_reg[trk] == S_DRAIN) || (fail_done[trk] && !written_reg[trk])) &&
+      assign retire[trk] = ((state_reg[trk] == S_DRAIN) || (state_reg[trk] == S_DROP) ||
+          ((state_reg[trk] == S_REFAILED) && !coded_reg[trk]) ||
+          (fail_done[trk] && !written_reg[trk])) &&
           (count_reg[trk] == {(WAIT_W + 1) {1'b0}}) &&
           !(append_valid && (append_target == trk));
 
@@ -210,6 +238,7 @@ module thb_meta_trk #(
   assign head_entry = entry_reg[head_reg[replay_pick]];
   assign replay_valid = replay_found;
   assign replay_failed = (state_reg[replay_pick] == S_FAILED);
+  assign replay_lost = unknown_state[replay_pick];
   assign replay_trk = replay_pick;
   assign {replay_op, replay_nibble, replay_value, replay_tag} = head_entry;
 
@@ -248,7 +277,15 @@ module thb_meta_trk #(
           end
           S_FILLQ: begin
             if (fill_grant && (fill_grant_trk == index[TRK_W-1:0])) begin
-              state_reg[index] <= fill_err ? S_FAILED : S_DRAIN;
+              if (!fill_err) begin
+                state_reg[index] <= S_DRAIN;
+              end else if (!reread_reg[index]) begin
+                state_reg[index] <= S_FAILED;
+              end else if (coded_reg[index]) begin
+                state_reg[index] <= S_LOSTQ;
+              end else begin
+                state_reg[index] <= S_REFAILED;
+              end
               fail_left_reg[index] <= count_reg[index];
             end
           end
@@ -262,6 +299,31 @@ module thb_meta_trk #(
               state_reg[index] <= S_FREE;
             end else if (fail_done[index]) begin
               state_reg[index] <= S_WAITWB;
+            end
+          end
+
+          // The re-read failed as well. A code that reaches the list from
+          // here on is lost, so the line is reported before it is dropped.
+          S_REFAILED: begin
+            if (retire[index]) begin
+              state_reg[index] <= S_FREE;
+            end else if (coded_reg[index]) begin
+              state_reg[index] <= S_LOSTQ;
+            end
+          end
+          S_LOSTQ: begin
+            if (lost_load && (lost_trk == index[TRK_W-1:0])) begin
+              state_reg[index] <= S_LOST;
+            end
+          end
+          S_LOST: begin
+            if (lost_accept && (lost_trk_reg == index[TRK_W-1:0])) begin
+              state_reg[index] <= lost_retire ? S_FREE : S_DROP;
+            end
+          end
+          S_DROP: begin
+            if (retire[index]) begin
+              state_reg[index] <= S_FREE;
             end
           end
           default: ;
@@ -330,6 +392,38 @@ module thb_meta_trk #(
   assign fill_merged = written_reg[fill_grant_trk];
   assign fill_known  = known_reg[fill_grant_trk];
 
+  // The known bit is looked up from the T registers, off the replay pick path.
+  // No replay of the same tracker is granted while the READ is in T or D.
+  assign known_bit   = known_reg[known_trk][known_nibble];
+
+  // ===========================================================================
+  // Read bound
+  // ===========================================================================
+
+  // A tracker reads its line at most twice. Any WRITE or CLEAR_LINE on its
+  // list since the allocation marks the codes that a second failed read
+  // would lose.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      coded_reg  <= {TRACKERS{1'b0}};
+      reread_reg <= {TRACKERS{1'b0}};
+    end else begin
+      for (index = 0; index < TRACKERS; index = index + 1) begin
+        if ((state_reg[index] == S_FAILED) && fail_done[index] && !retire[index]) begin
+          reread_reg[index] <= 1'b1;
+        end
+      end
+      if (append_valid && (append_op != `THB_META_OP_READ)) begin
+        coded_reg[append_target] <= 1'b1;
+      end else if (alloc_valid) begin
+        coded_reg[free_trk] <= 1'b0;
+      end
+      if (alloc_valid) begin
+        reread_reg[free_trk] <= 1'b0;
+      end
+    end
+  end
+
   // ===========================================================================
   // Wait pool
   // ===========================================================================
@@ -372,7 +466,8 @@ module thb_meta_trk #(
       end
       wait_free_reg <= wait_free_reg - {{WAIT_W{1'b0}}, append_valid} +
           {{WAIT_W{1'b0}}, replay_grant};
-      trk_free_reg <= trk_free_reg - {{TRK_W{1'b0}}, alloc_valid} + {{TRK_W{1'b0}}, |retire};
+      trk_free_reg <= trk_free_reg - {{TRK_W{1'b0}}, alloc_valid} + {{TRK_W{1'b0}}, |retire} +
+          {{TRK_W{1'b0}}, lost_retire};
     end
   end
 
@@ -410,6 +505,43 @@ module thb_meta_trk #(
   assign m_rd_valid = rd_valid_reg;
   assign m_rd_addr  = {line_reg[rd_trk_reg], 6'd0};
   assign m_rd_tag   = rd_trk_reg;
+
+  // ===========================================================================
+  // Lost lines
+  // ===========================================================================
+
+  thb_prio_enc #(
+      .N(TRACKERS)
+  ) u_lost (
+      .in   (lost_wanted),
+      .index(lost_trk),
+      .found(lost_found)
+  );
+
+  assign lost_load = lost_found && !lost_valid_reg;
+  assign lost_accept = lost_valid_reg && m_lost_ready;
+
+  // A tracker whose list is empty at the acceptance frees at once. Every
+  // other retire follows a pop, so at most two trackers free in one cycle.
+  assign lost_retire = lost_accept && (count_reg[lost_trk_reg] == {(WAIT_W + 1) {1'b0}}) &&
+      !(append_valid && (append_target == lost_trk_reg));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lost_valid_reg <= 1'b0;
+      lost_trk_reg   <= {TRK_W{1'b0}};
+    end else begin
+      if (lost_load) begin
+        lost_valid_reg <= 1'b1;
+        lost_trk_reg   <= lost_trk;
+      end else if (lost_accept) begin
+        lost_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign m_lost_valid = lost_valid_reg;
+  assign m_lost_line  = {line_reg[lost_trk_reg], 6'd0};
 
   // The pipeline admits an allocation or an append only while the pools have room
   wire unused_ok;

@@ -30,7 +30,10 @@ module thb_meta_walk (
     input  wire                         t_maint,
     input  wire                         d_maint,
     input  wire                         e_maint,
-    input  wire                         maint_busy
+    input  wire                         maint_busy,
+    // Lines lost since the last walk
+    input  wire                         lost_accept,
+    output wire                         maint_lost
 );
 
   localparam SETS = `THB_META_SETS;
@@ -50,12 +53,14 @@ module thb_meta_walk (
   localparam [SET_W-1:0] LAST_SET = LAST_SET_VALUE[SET_W-1:0];
   localparam [WALK_W-1:0] LAST_WALK = LAST_WALK_VALUE[WALK_W-1:0];
 
-  reg                init_done_reg;
-  reg [   SET_W-1:0] init_set_reg;
-  reg [MSTATE_W-1:0] maint_state_reg;
-  reg [ MAINT_W-1:0] maint_op_reg;
-  reg [  WALK_W-1:0] walk_reg;
-  reg                maint_done_reg;
+  reg                 init_done_reg;
+  reg  [   SET_W-1:0] init_set_reg;
+  reg  [MSTATE_W-1:0] maint_state_reg;
+  reg  [ MAINT_W-1:0] maint_op_reg;
+  reg  [  WALK_W-1:0] walk_reg;
+  reg                 maint_done_reg;
+  reg                 lost_seen_reg;
+  wire                walk_command;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -118,5 +123,22 @@ module thb_meta_walk (
   assign walk_set = walk_reg[WALK_W-1:2];
   assign walk_way = walk_reg[1:0];
   assign walk_op = maint_op_reg;
+
+  // Lost lines
+  // A line lost in the cycle of a done is left for the next walk.
+  assign walk_command = (maint_op_reg == `THB_META_MAINT_FLUSH) ||
+      (maint_op_reg == `THB_META_MAINT_INVAL);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lost_seen_reg <= 1'b0;
+    end else if (lost_accept) begin
+      lost_seen_reg <= 1'b1;
+    end else if (maint_done_reg && walk_command) begin
+      lost_seen_reg <= 1'b0;
+    end
+  end
+
+  assign maint_lost = lost_seen_reg && walk_command;
 
 endmodule

@@ -183,6 +183,8 @@ module tb_meta;
   logic   [           7:0] mem_poison       [line_t];
   image_t                  logical          [line_t];
   logic   [           3:0] exp_value        [  TAGS];
+  bit                      exp_err          [  TAGS];
+  bit                      exp_after_lost   [  TAGS];
   line_t                   exp_line         [  TAGS];
   bit                      tag_busy         [  TAGS];
   longint                  tag_accept       [  TAGS];
@@ -205,6 +207,11 @@ module tb_meta;
   int                      writes_of        [line_t];
   int                      fail_next        [line_t];
   logic   [         127:0] fail_known       [line_t];
+  bit                      lost_mode        [line_t];
+  bit                      lost_expected    [line_t];
+  int                      lost_count       [line_t];
+  longint                  lost_cycle       [line_t];
+  int                      err_responses;
   bit                      wb_fail_next     [line_t];
   bit                      maint_err_seen;
   logic   [           7:0] poison_next      [line_t];
@@ -219,6 +226,24 @@ module tb_meta;
   longint                  reset_cycle;
   longint                  init_cycle;
   bit                      tb_maint_busy;
+
+  // A named check that lets the run go on to its verdict.
+  // dv/known_failures.txt matches the name after CHECK FAILED.
+  string check_errors[$];
+
+  function automatic void check_failed(string name, string text);
+    $display("CHECK FAILED %s: %s", name, text);
+    check_errors.push_back(name);
+  endfunction
+
+  task automatic run_verdict();
+    if (check_errors.size() != 0) begin
+      $display("TEST FAILED %0d checks", check_errors.size());
+      $fatal(1, "%0d checks failed", check_errors.size());
+    end
+    $display("TEST PASSED");
+    $finish;
+  endtask
 
   // First cycle in which init_done is seen after a reset
   always @(posedge clk) begin
@@ -250,16 +275,25 @@ module tb_meta;
   endfunction
 
   // Acceptance updates the model. An operation parked on a read that fails
-  // sees only the codes written since, every other code as POISON.
+  // sees only the codes written since, every other code as unknown. On a
+  // line that is lost every READ is unknown and every write is dropped.
   function automatic void model_accept(op_t o);
     image_t image;
     bit     failing;
+    bit     lost;
     image   = logical_get(o.line);
     failing = fail_known.exists(o.line);
+    lost    = lost_mode.exists(o.line);
+    if (lost && (o.op != OP_READ)) return;
     case (o.op)
       OP_READ: begin
         exp_value[o.tag] = nibble_of(image, int'(o.nibble));
-        if (failing && !fail_known[o.line][o.nibble]) exp_value[o.tag] = POISON;
+        exp_err[o.tag] = 1'b0;
+        exp_after_lost[o.tag] = lost;
+        if (lost || (failing && !fail_known[o.line][o.nibble])) begin
+          exp_value[o.tag] = POISON;
+          exp_err[o.tag]   = 1'b1;
+        end
         exp_line[o.tag] = o.line;
       end
       OP_WRITE: begin
@@ -306,10 +340,23 @@ module tb_meta;
     if (rst_n && resp_valid && resp_ready) begin
       if (cycle - tag_accept[resp_tag] < hit_latency) hit_latency = cycle - tag_accept[resp_tag];
       if (!tag_busy[resp_tag]) $fatal(1, "response for tag %0d, which has no READ open", resp_tag);
-      if (resp_value !== exp_value[resp_tag]) begin
+      // An unknown code is a named check, so that the run goes on
+      if ((resp_err !== exp_err[resp_tag]) ||
+          (exp_err[resp_tag] && (resp_value !== exp_value[resp_tag]))) begin
+        check_failed("code_err", $sformatf("READ tag %0d line %h: got %h error %b, expected %h error %b",
+                                           resp_tag, exp_line[resp_tag], resp_value, resp_err,
+                                           exp_value[resp_tag], exp_err[resp_tag]));
+      end else if (resp_value !== exp_value[resp_tag]) begin
         $fatal(1, "READ tag %0d line %h: got %h, expected %h", resp_tag, exp_line[resp_tag],
                resp_value, exp_value[resp_tag]);
       end
+      if (exp_after_lost[resp_tag] &&
+          !(lost_cycle.exists(exp_line[resp_tag]) && (lost_cycle[exp_line[resp_tag]] < cycle))) begin
+        check_failed("lost_order", $sformatf(
+                     "READ tag %0d line %h answered before the line was reported lost", resp_tag,
+                     exp_line[resp_tag]));
+      end
+      if (resp_err) err_responses++;
       tag_busy[resp_tag] = 1'b0;
       reads_open--;
     end
@@ -317,6 +364,32 @@ module tb_meta;
 
   always @(posedge clk) begin
     if (rst_n && evt_valid) evt_q.push_back(evt_data);
+  end
+
+  // Lost line reports, held with a stable line until taken
+  logic        lost_held;
+  logic [39:0] lost_held_line;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lost_held <= 1'b0;
+    end else begin
+      if (lost_held && (!lost_valid || (lost_line !== lost_held_line))) begin
+        check_failed("lost_stable", $sformatf("lost line %h dropped or changed before ready",
+                                              lost_held_line));
+      end
+      lost_held      <= lost_valid && !lost_ready;
+      lost_held_line <= lost_line;
+      if (lost_valid && lost_ready) begin
+        line_t line;
+        line = lost_line[39:6];
+        lost_count[line] = lost_count.exists(line) ? lost_count[line] + 1 : 1;
+        lost_cycle[line] = cycle;
+        if (!lost_expected.exists(line) || (lost_line[5:0] != 6'd0)) begin
+          check_failed("lost_unexpected", $sformatf("line %h reported lost", lost_line));
+        end
+      end
+    end
   end
 
   // ===========================================================================
@@ -819,24 +892,6 @@ module tb_meta;
     if (reads_of[line] != 2) $fatal(1, "failed fill: %0d reads of the written line", reads_of[line]);
     flush_and_compare("failed fill, parked write");
 
-    // The second read fails too, the third merges
-    line = make_line(46, 460);
-    failed_read(line, 2);
-    issue(OP_WRITE, line, 127, 4'h3);
-    issue(OP_READ, line, 126);
-    issue(OP_WRITE, line, 126, 4'h6);
-    wait_quiet();
-    fail_known.delete(line);
-    issue(OP_READ, line, 125);
-    issue(OP_READ, line, 126);
-    wait_quiet();
-    if (reads_of[line] != 3) $fatal(1, "failed fill: %0d reads after two failures", reads_of[line]);
-    flush_and_compare("failed fill, read failed twice");
-    image = mem_get(line);
-    if ((image[127*4+:4] !== 4'h3) || (image[126*4+:4] !== 4'h6) ||
-        (image[0+:500] !== default_image(line) [0+:500])) begin
-      $fatal(1, "failed fill: memory %h after two failures", image);
-    end
     // A poisoned word from memory
     line = make_line(45, 450);
     poison_next[line] = 8'b0000_0100;
@@ -849,6 +904,179 @@ module tb_meta;
     wait_quiet();
     invalidate_all();
     $display("failed fill: parked READs return POISON, parked WRITEs merged with memory's codes");
+  endtask
+
+  // Waits for a line's reads to reach a count, false after the limit
+  task automatic wait_reads(line_t line, int count, int limit, output bit reached);
+    reached = 1'b0;
+    for (int i = 0; (i < limit) && !reached; i++) begin
+      @(posedge clk);
+      reached = reads_of.exists(line) && (reads_of[line] >= count);
+    end
+  endtask
+
+  // Failed replays answer unknown codes with the error flag. A written
+  // code and a written POISON code are answered as codes.
+  task automatic test_code_unknown();
+    line_t line;
+    int errors;
+    invalidate_all();
+    line = make_line(48, 480);
+    failed_read(line, 1);
+    errors = err_responses;
+    issue(OP_READ, line, 7);
+    issue(OP_WRITE, line, 8, 4'h4);
+    issue(OP_WRITE, line, 9, POISON);
+    issue(OP_READ, line, 8);
+    issue(OP_READ, line, 9);
+    issue(OP_READ, line, 10);
+    wait_quiet();
+    if (err_responses - errors != 2) begin
+      check_failed("code_unknown.count", $sformatf(
+                   "%0d unknown codes answered, expected 2", err_responses - errors));
+    end
+
+    // The re-read merges memory's codes under the written ones
+    fail_known.delete(line);
+    issue(OP_READ, line, 7);
+    issue(OP_READ, line, 8);
+    issue(OP_READ, line, 9);
+    issue(OP_READ, line, 10);
+    wait_quiet();
+    if (reads_of[line] != 2) begin
+      check_failed("code_unknown.reads", $sformatf("%0d reads of the line", reads_of[line]));
+    end
+    flush_and_compare("code unknown");
+    $display("code unknown: failed replays flag unknown codes, written codes answered");
+  endtask
+
+  // Operations that reach the tracker during its re-read are merged when
+  // the re-read succeeds
+  task automatic test_reread_merges();
+    line_t line;
+    bit reached;
+    invalidate_all();
+    line = make_line(49, 490);
+    failed_read(line, 1);
+    issue(OP_WRITE, line, 20, 4'hC);
+    issue(OP_READ, line, 21);
+    wait_reads(line, 2, 3000, reached);
+    if (!reached) check_failed("reread_merges.reread", "the written line was not read again");
+    fail_known.delete(line);
+    issue(OP_READ, line, 20);
+    issue(OP_WRITE, line, 22, 4'h3);
+    issue(OP_READ, line, 21);
+    issue(OP_READ, line, 22);
+    wait_quiet();
+    if (reads_of[line] != 2) begin
+      check_failed("reread_merges.reads", $sformatf("%0d reads of the line", reads_of[line]));
+    end
+    flush_and_compare("re-read merges");
+    $display("re-read merges: the codes written around a failed read reach memory");
+  endtask
+
+  // A re-read made for READs alone that fails answers them as unknown and
+  // loses nothing
+  task automatic test_reread_reads_only();
+    line_t line;
+    invalidate_all();
+    line = make_line(41, 410);
+    failed_read(line, 2);
+    issue(OP_READ, line, 1);
+    issue(OP_READ, line, 2);
+    while (fail_next.exists(line) && (fail_next[line] == 2)) @(posedge clk);
+    gap_max = 0;
+    issue(OP_READ, line, 3);
+    issue(OP_READ, line, 4);
+    wait_quiet();
+    gap_max = 1;
+    if (reads_of[line] > 2) begin
+      check_failed("reread_reads_only.reads", $sformatf("%0d reads of the line", reads_of[line]));
+    end
+    $display("re-read for READs alone: %0d reads, nothing reported lost", reads_of[line]);
+    fail_next.delete(line);
+    fail_known.delete(line);
+  endtask
+
+  // Every read of the line fails while a WRITE waits: two reads, the line
+  // reported lost, the waiting operations completed after the report, and
+  // a FLUSH started meanwhile ends with the error
+  task automatic test_lost_line();
+    line_t line;
+    bit reached;
+    bit stuck;
+    invalidate_all();
+    line = make_line(47, 470);
+    failed_read(line, 1000);
+    lost_expected[line] = 1'b1;
+    stuck = 1'b0;
+
+    // Parked on the first read
+    issue(OP_READ, line, 1);
+    issue(OP_WRITE, line, 2, 4'h9);
+    issue(OP_READ, line, 2);
+    issue(OP_READ, line, 3);
+    wait_reads(line, 2, 3000, reached);
+    if (!reached) check_failed("lost_line.reread", "the written line was not read again");
+
+    // Parked on the re-read, answered after the report
+    @(negedge clk);
+    lost_ready = 1'b0;
+    lost_mode[line] = 1'b1;
+    issue(OP_READ, line, 2);
+    issue(OP_WRITE, line, 4, 4'h1);
+    issue(OP_READ, line, 4);
+    issue(OP_CLEAR, line, 0);
+    issue(OP_READ, line, 5);
+    while ((op_q.size() != 0) || code_valid) @(posedge clk);
+
+    for (int i = 0; (i < 3000) && !lost_valid; i++) @(posedge clk);
+    if (!lost_valid) begin
+      check_failed("lost_line.report", "no lost line reported");
+    end else if (lost_line !== {line, 6'd0}) begin
+      check_failed("lost_line.address", $sformatf("lost line %h, expected %h", lost_line, {
+                   line, 6'd0}));
+    end
+    fork
+      maint(`THB_META_MAINT_FLUSH);
+    join_none
+    repeat (40) @(posedge clk);
+    if (!tb_maint_busy) check_failed("lost_line.flush_waits", "FLUSH ended before the report");
+    @(negedge clk);
+    lost_ready = 1'b1;
+    for (int i = 0; (i < 6000) && tb_maint_busy; i++) @(posedge clk);
+    if (tb_maint_busy) begin
+      check_failed("lost_line.flush_ends", "FLUSH not done 6000 cycles after the report");
+      stuck = 1'b1;
+    end else if (!maint_err_seen) begin
+      check_failed("lost_line.flush_err", "FLUSH done without the error");
+    end
+    if (reads_of[line] > 2) begin
+      check_failed("lost_line.reads", $sformatf("%0d reads of the line", reads_of[line]));
+    end
+    if (stuck) run_verdict();
+
+    wait_quiet();
+    if (reads_of[line] != 2) begin
+      check_failed("lost_line.reads", $sformatf("%0d reads of the line", reads_of[line]));
+    end
+    if (!lost_count.exists(line) || (lost_count[line] != 1)) begin
+      check_failed("lost_line.report", "the line was not reported lost exactly once");
+    end
+    if (writes_of.exists(line)) check_failed("lost_line.no_write", "the lost line was written");
+
+    // Memory answers again and still holds its own codes
+    fail_next.delete(line);
+    fail_known.delete(line);
+    lost_mode.delete(line);
+    lost_expected.delete(line);
+    logical.delete(line);
+    issue(OP_READ, line, 2);
+    issue(OP_READ, line, 4);
+    wait_quiet();
+    flush_and_compare("lost line");
+    if (maint_err_seen) check_failed("lost_line.next_flush", "the next FLUSH kept the error");
+    $display("lost line: two reads, reported, waiting operations completed, FLUSH ended with error");
   endtask
 
   task automatic test_ecc();
@@ -1117,6 +1345,7 @@ module tb_meta;
     maint_valid = 1'b0;
     maint_op = '0;
     lost_ready = 1'b1;
+    err_responses = 0;
     fill_valid = 1'b0;
     wb_done_valid = 1'b0;
     wb_done_err = 1'b0;
@@ -1132,6 +1361,10 @@ module tb_meta;
     test_eviction();
     test_clear_meets_fill();
     test_failed_fill();
+    test_code_unknown();
+    test_reread_merges();
+    test_reread_reads_only();
+    test_lost_line();
     test_ecc();
     test_tag_event_line();
     test_flush_invalidate();
@@ -1139,9 +1372,7 @@ module tb_meta;
     random_phase(RANDOM_OPS / 2, 1'b0);
     test_first_cycle();
     random_phase(RANDOM_OPS / 2, 1'b1);
-
-    $display("TEST PASSED");
-    $finish;
+    run_verdict();
   end
 
 endmodule
