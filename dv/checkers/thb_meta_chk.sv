@@ -188,9 +188,8 @@ module thb_meta_trk_chk #(
     input logic                          m_rd_valid,
     input logic                          m_rd_ready,
     input logic [   `THB_META_TRK_W-1:0] m_rd_tag,
-    input logic                          replay_lost,
-    input logic [    `THB_META_OP_W-1:0] replay_op,
-    input logic                          replay_reported
+    input logic [`THB_META_TRACKERS-1:0] reread_start,
+    input logic [`THB_META_TRACKERS-1:0] written
 );
 
   // Tracker pool never over 16
@@ -241,10 +240,9 @@ module thb_meta_trk_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (m_rd_valid && m_rd_ready) |-> (reads_since_alloc[m_rd_tag] < 2));
 
-  // A code is dropped only after its line was reported lost
-  a_drop_reported :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (replay_grant && replay_lost && (replay_op != `THB_META_OP_READ)) |-> replay_reported);
+  // A failed line is read again only for the codes written meanwhile
+  a_reread_written :
+  assert property (@(posedge clk) disable iff (!rst_n) (reread_start & ~written) == '0);
 
 endmodule
 
@@ -353,7 +351,6 @@ bind thb_meta_trk thb_meta_trk_chk #(
     .m_rd_valid(m_rd_valid),
     .m_rd_ready(m_rd_ready),
     .m_rd_tag(m_rd_tag),
-    .replay_lost(replay_lost),
-    .replay_op(replay_op),
-    .replay_reported(state_reg[replay_pick] == S_DROP)
+    .reread_start(reread_start),
+    .written(written_reg)
 );

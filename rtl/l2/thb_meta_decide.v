@@ -172,6 +172,7 @@ module thb_meta_decide (
           `THB_META_OP_WRITE: action = `THB_META_ACT_WRITE;
           default:            action = `THB_META_ACT_CLEAR;
         endcase
+        // Unknown codes after a failed read, dropped codes of a lost line
         if ((t_op == `THB_META_OP_READ) && (t_lost || (t_failed && !t_known))) begin
           action = `THB_META_ACT_UNKNOWN;
         end else if (t_lost) begin

@@ -93,10 +93,9 @@ module thb_meta_trk #(
   localparam [STATE_W-1:0] S_FILLQ = 4'd4;
   localparam [STATE_W-1:0] S_DRAIN = 4'd5;
   localparam [STATE_W-1:0] S_FAILED = 4'd6;
-  localparam [STATE_W-1:0] S_REFAILED = 4'd7;
-  localparam [STATE_W-1:0] S_LOSTQ = 4'd8;
-  localparam [STATE_W-1:0] S_LOST = 4'd9;
-  localparam [STATE_W-1:0] S_DROP = 4'd10;
+  localparam [STATE_W-1:0] S_LOSTQ = 4'd7;
+  localparam [STATE_W-1:0] S_LOST = 4'd8;
+  localparam [STATE_W-1:0] S_DROP = 4'd9;
 
   localparam [TRK_W:0] ALL_TRACKERS = TRACKERS;
   localparam [WAIT_W:0] ALL_ENTRIES = WAIT_ENTRIES;
@@ -116,7 +115,6 @@ module thb_meta_trk #(
   reg     [        WAIT_W:0] fail_left_reg    [    0:TRACKERS-1];
   reg     [       CODES-1:0] known_reg        [    0:TRACKERS-1];
   reg     [    TRACKERS-1:0] written_reg;
-  reg     [    TRACKERS-1:0] coded_reg;
   reg     [    TRACKERS-1:0] reread_reg;
   reg     [         TRK_W:0] trk_free_reg;
 
@@ -154,7 +152,7 @@ module thb_meta_trk #(
   wire                       lost_found;
   wire                       lost_load;
   wire                       lost_retire;
-  wire    [    TRACKERS-1:0] unknown_state;
+  wire    [    TRACKERS-1:0] reread_start;
   wire    [    TRACKERS-1:0] retire;
   wire    [    TRACKERS-1:0] fail_done;
   wire                       replay_write;
@@ -203,8 +201,7 @@ module thb_meta_trk #(
       assign wb_busy[trk] = |pend_match;
       assign read_wanted[trk] = (state_reg[trk] == S_RDQ);
       assign lost_wanted[trk] = (state_reg[trk] == S_LOSTQ);
-      assign unknown_state[trk] = (state_reg[trk] == S_REFAILED) || (state_reg[trk] == S_DROP);
-      assign replay_ready[trk] = ((state_reg[trk] == S_DRAIN) || unknown_state[trk] ||
+      assign replay_ready[trk] = ((state_reg[trk] == S_DRAIN) || (state_reg[trk] == S_DROP) ||
           ((state_reg[trk] == S_FAILED) && (fail_left_reg[trk] != {(WAIT_W + 1) {1'b0}}))) &&
           (count_reg[trk] != {(WAIT_W + 1) {1'b0}}) &&
           !(busy_a_valid && (busy_a_set == trk_set)) &&
@@ -212,10 +209,10 @@ module thb_meta_trk #(
       assign fail_done[trk] = (state_reg[trk] == S_FAILED) &&
           (fail_left_reg[trk] == {(WAIT_W + 1) {1'b0}});
       assign retire[trk] = ((state_reg[trk] == S_DRAIN) || (state_reg[trk] == S_DROP) ||
-          ((state_reg[trk] == S_REFAILED) && !coded_reg[trk]) ||
           (fail_done[trk] && !written_reg[trk])) &&
           (count_reg[trk] == {(WAIT_W + 1) {1'b0}}) &&
           !(append_valid && (append_target == trk));
+      assign reread_start[trk] = fail_done[trk] && !retire[trk];
 
       assign trk_active[trk] = !tracker_free[trk];
       assign trk_line_flat[trk*LINE_W+:LINE_W] = line_reg[trk];
@@ -238,7 +235,7 @@ module thb_meta_trk #(
   assign head_entry = entry_reg[head_reg[replay_pick]];
   assign replay_valid = replay_found;
   assign replay_failed = (state_reg[replay_pick] == S_FAILED);
-  assign replay_lost = unknown_state[replay_pick];
+  assign replay_lost = (state_reg[replay_pick] == S_DROP);
   assign replay_trk = replay_pick;
   assign {replay_op, replay_nibble, replay_value, replay_tag} = head_entry;
 
@@ -281,10 +278,8 @@ module thb_meta_trk #(
                 state_reg[index] <= S_DRAIN;
               end else if (!reread_reg[index]) begin
                 state_reg[index] <= S_FAILED;
-              end else if (coded_reg[index]) begin
-                state_reg[index] <= S_LOSTQ;
               end else begin
-                state_reg[index] <= S_REFAILED;
+                state_reg[index] <= S_LOSTQ;
               end
               fail_left_reg[index] <= count_reg[index];
             end
@@ -297,20 +292,13 @@ module thb_meta_trk #(
           S_FAILED: begin
             if (retire[index]) begin
               state_reg[index] <= S_FREE;
-            end else if (fail_done[index]) begin
+            end else if (reread_start[index]) begin
               state_reg[index] <= S_WAITWB;
             end
           end
 
-          // The re-read failed as well. A code that reaches the list from
-          // here on is lost, so the line is reported before it is dropped.
-          S_REFAILED: begin
-            if (retire[index]) begin
-              state_reg[index] <= S_FREE;
-            end else if (coded_reg[index]) begin
-              state_reg[index] <= S_LOSTQ;
-            end
-          end
+          // The re-read failed as well and the written codes are lost. The
+          // line is reported before the rest of the list is answered.
           S_LOSTQ: begin
             if (lost_load && (lost_trk == index[TRK_W-1:0])) begin
               state_reg[index] <= S_LOST;
@@ -400,24 +388,14 @@ module thb_meta_trk #(
   // Read bound
   // ===========================================================================
 
-  // A tracker reads its line at most twice. Any WRITE or CLEAR_LINE on its
-  // list since the allocation marks the codes that a second failed read
-  // would lose.
+  // A tracker reads its line at most twice. Nothing can be appended while
+  // the failed operations replay, because a replay wins over a new operation
+  // of its set, so a re-read is made only for written codes.
   always @(posedge clk) begin
     if (!rst_n) begin
-      coded_reg  <= {TRACKERS{1'b0}};
       reread_reg <= {TRACKERS{1'b0}};
     end else begin
-      for (index = 0; index < TRACKERS; index = index + 1) begin
-        if ((state_reg[index] == S_FAILED) && fail_done[index] && !retire[index]) begin
-          reread_reg[index] <= 1'b1;
-        end
-      end
-      if (append_valid && (append_op != `THB_META_OP_READ)) begin
-        coded_reg[append_target] <= 1'b1;
-      end else if (alloc_valid) begin
-        coded_reg[free_trk] <= 1'b0;
-      end
+      reread_reg <= reread_reg | reread_start;
       if (alloc_valid) begin
         reread_reg[free_trk] <= 1'b0;
       end

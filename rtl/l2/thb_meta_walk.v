@@ -124,11 +124,11 @@ module thb_meta_walk (
   assign walk_way = walk_reg[1:0];
   assign walk_op = maint_op_reg;
 
-  // Lost lines
-  // A line lost in the cycle of a done is left for the next walk.
+  // Lines lost since the last walk done
   assign walk_command = (maint_op_reg == `THB_META_MAINT_FLUSH) ||
       (maint_op_reg == `THB_META_MAINT_INVAL);
 
+  // A line accepted in the cycle of a done is reported with the next done
   always @(posedge clk) begin
     if (!rst_n) begin
       lost_seen_reg <= 1'b0;

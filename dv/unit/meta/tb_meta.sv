@@ -975,29 +975,6 @@ module tb_meta;
     $display("re-read merges: the codes written around a failed read reach memory");
   endtask
 
-  // A re-read made for READs alone that fails answers them as unknown and
-  // loses nothing
-  task automatic test_reread_reads_only();
-    line_t line;
-    invalidate_all();
-    line = make_line(41, 410);
-    failed_read(line, 2);
-    issue(OP_READ, line, 1);
-    issue(OP_READ, line, 2);
-    while (fail_next.exists(line) && (fail_next[line] == 2)) @(posedge clk);
-    gap_max = 0;
-    issue(OP_READ, line, 3);
-    issue(OP_READ, line, 4);
-    wait_quiet();
-    gap_max = 1;
-    if (reads_of[line] > 2) begin
-      check_failed("reread_reads_only.reads", $sformatf("%0d reads of the line", reads_of[line]));
-    end
-    $display("re-read for READs alone: %0d reads, nothing reported lost", reads_of[line]);
-    fail_next.delete(line);
-    fail_known.delete(line);
-  endtask
-
   // Every read of the line fails while a WRITE waits: two reads, the line
   // reported lost, the waiting operations completed after the report, and
   // a FLUSH started meanwhile ends with the error
@@ -1363,7 +1340,6 @@ module tb_meta;
     test_failed_fill();
     test_code_unknown();
     test_reread_merges();
-    test_reread_reads_only();
     test_lost_line();
     test_ecc();
     test_tag_event_line();
