@@ -1014,12 +1014,6 @@ Weaknesses and Unmeasured Figures
        registers and is not comparable. The figure and the unit's cell area
        do not yet include the trackers' known masks (2,048 flops) and the
        fill merge in E, which have not been synthesized.
-   * - A metadata line whose read fails after a waiting code write is read
-       again until a read succeeds
-     - The written code exists only in the data RAM under its tracker's
-       known mask, and the tracker keeps its way meanwhile. FLUSH and
-       INVALIDATE of the metadata cache wait for that tracker, and every
-       failed read adds a record of the memory interface.
    * - A block whose fill waited on a failed metadata read is installed in
        the L2 poisoned, so later reads of that block fail until its lines
        leave the L2

@@ -92,10 +92,12 @@ The ports are listed below. Widths without a number come from
      - in
      - 40, 7, 4, 7
      - metadata line, nibble, code to write, requester tag
-   * - ``m_code_valid``, ``m_code_ready``, ``m_code_tag``, ``m_code_value``
-     - out, in, out, out
-     - 1, 1, 7, 4
-     - READ response
+   * - ``m_code_valid``, ``m_code_ready``, ``m_code_tag``, ``m_code_value``,
+       ``m_code_err``
+     - out, in, out, out, out
+     - 1, 1, 7, 4, 1
+     - READ response, code unknown because the line's read failed (the
+       value is then POISON and carries no meaning)
    * - ``m_rd_valid``, ``m_rd_ready``, ``m_rd_addr``, ``m_rd_tag``
      - out, in, out, out
      - 1, 1, 40, 4
@@ -119,6 +121,11 @@ The ports are listed below. Widths without a number come from
      - in, out, in, out, out
      - 1, 1, 2, 1, 1
      - 1 FLUSH, 2 INVALIDATE, done pulse, a write-back of the walk failed
+       or a line was lost (Section 6)
+   * - ``m_lost_valid``, ``m_lost_ready``, ``m_lost_line``
+     - out, in, out
+     - 1, 1, 40
+     - lost metadata line, held with its address until ready
    * - ``m_evt_valid``, ``m_evt_data``
      - out
      - 1, ``THB_EVT_W``
@@ -317,7 +324,11 @@ is empty. Its states are listed below.
    * - DRAIN
      - Line installed, wait list replays in order
    * - FAILED
-     - Fill failed, the operations that waited on it replay
+     - First fill failed, the operations that waited on it replay
+   * - LOSTQ, LOST
+     - Lost line queued for ``m_lost``, then held until ``m_lost_ready``
+   * - DROP
+     - Lost line reported, the rest of the list answered or dropped
 
 The wait list is singly linked through the 32 wait entries. A fill is taken
 into the one-entry fill buffer and installed by a fill operation, which
@@ -341,24 +352,45 @@ A fill with ``s_fill_err`` fails only the operations on the tracker's wait
 list when it is installed. The fill operation writes the tag entry invalid
 and the eight words as POISON codes, and the tracker enters FAILED with the
 length of its list at that moment. That many operations replay on the way
-with the entry left invalid. A READ returns POISON, or the code that a WRITE
-earlier in the list gave the nibble. A WRITE updates its nibble and a
-CLEAR_LINE its line, and the tracker sets the nibble's bit (or all 128) in
-its known mask, a register of 128 bits per tracker that the allocation
-clears.
+with the entry left invalid. A WRITE updates its nibble and a CLEAR_LINE
+its line, and the tracker sets the nibble's bit (or all 128) in its known
+mask, a register of 128 bits per tracker that the allocation clears. A READ
+of a nibble in the known mask returns the code written to it, with
+``m_code_err`` low. A READ of any other nibble takes the action UNKNOWN,
+which reads no RAM and answers POISON with ``m_code_err`` high. The known
+bit is looked up in T from the registered tracker and nibble. No other
+replay of that tracker is granted while the READ is in T or D, so the mask
+cannot change under it.
 
-After the last of them the tracker frees itself when no code was written
-and no operation was appended behind the failed ones, so the line is not
-cached and the next access reads memory. Otherwise it reads the line again
-and keeps the way. The fill of that read merges the two sources nibble by
-nibble: a nibble set in the known mask keeps the code in the data RAM and
-every other nibble takes memory's code. The merged line is installed valid,
-and dirty when the mask is not empty. A write-back therefore carries only
-codes that memory held or that an operation wrote, which the byte strobes of
-a write could not ensure, because two codes share a byte. A read that fails
-again repeats the same steps with the mask kept, so a written code is held
-until memory answers. A fill operation reads the data RAM in D for the
-merge, and checks the words that hold known codes as an access does.
+Nothing is appended to the list while the failed operations replay,
+because a replay is taken ahead of a new operation and both need the same
+set. After the last of them the tracker frees itself when no code was
+written, and the next access reads memory. Otherwise it reads the line once
+more and keeps the way. The fill of that read merges the two sources nibble
+by nibble: a nibble set in the known mask keeps the code in the data RAM
+and every other nibble takes memory's code. The merged line is
+installed valid, and dirty when the mask is not empty. A write-back
+therefore carries only codes that memory held or that an operation wrote,
+which the byte strobes of a write could not ensure, because two codes share
+a byte. A fill operation reads the data RAM in D for the merge, and checks
+the words that hold known codes as an access does.
+
+A tracker reads its line at most twice, so one line costs at most
+2 x (1 + ``MEM_RETRY``) memory reads for one allocation. When the re-read
+fails as well, the fill writes the entry invalid again and the written
+codes cannot be stored. The line is lost and the tracker enters LOSTQ.
+
+A lost line is reported on ``m_lost_valid`` with ``m_lost_line`` (bits 5:0
+zero). One report is open at a time and the lowest waiting tracker goes
+first. The report is held until ``m_lost_ready``, and the tracker replays
+nothing meanwhile. Operations that reach the line are appended to its list.
+After the acceptance the tracker enters DROP: every READ on its list is
+answered UNKNOWN, every WRITE and CLEAR_LINE is dropped, and the tracker
+frees when the list is empty, at once when it is already empty. The entry
+stays invalid, and the next access misses and reads the line with a new
+tracker. The slice enters a reported line in its quarantine table, where
+that read fails before it reaches memory. No block is therefore decoded
+with the code that memory still holds for it.
 
 Errors
 ======
@@ -373,11 +405,16 @@ syndrome of the first erroneous word or entry.
      - Action
      - Event
    * - Failed fill (``s_fill_err``)
-     - Waiting READs return POISON, waiting writes are kept and merged with
-       the next fill (Section 4.6)
+     - Waiting READs of unknown codes answer ``m_code_err``, waiting writes
+       are kept and merged with one re-read (Section 4.6)
      - none (logged by the memory interface)
+   * - Failed re-read with a code on the list
+     - Line reported on ``m_lost``, READs answer ``m_code_err``, writes
+       dropped, ``m_maint_err`` on the next FLUSH or INVALIDATE done
+     - none (each read logged by the memory interface)
    * - Poisoned fill word
-     - The 16 codes of the word installed as POISON
+     - The 16 codes of the word installed as POISON, READs answer POISON
+       with ``m_code_err`` low
      - none
    * - Data single-bit, on an access
      - Every failing word of the line corrected and written back
@@ -424,7 +461,11 @@ clears every way that no tracker owns. A way owned during the walk carries
 traffic accepted after the command and is left to its tracker. ``m_maint_done`` is pulsed when the
 walk has left the pipeline and every write-back the walk caused has its
 ``s_wb_done``. ``m_maint_err`` is asserted with it when any of those
-write-backs had ``s_wb_done_err``. Other codes finish at once.
+write-backs had ``s_wb_done_err``, or when a lost line was accepted on
+``m_lost`` since the previous FLUSH or INVALIDATE done. A line accepted in
+the cycle of a done is reported with the next one. A tracker that is
+waiting for ``m_lost_ready`` holds the walk in its drain, so the walk ends
+once the report is taken. Other codes finish at once.
 
 Verification
 ============
@@ -454,9 +495,21 @@ fill errors, write-back errors and poison. The cases are listed below.
    * - Failed fill
      - Parked READs return POISON or the code a parked WRITE gave them.
        With no WRITE the line is read again by the next access. A parked
-       WRITE is merged with memory's codes after a second read, also when
-       that read fails once more, and memory holds the old codes and the new
-       one after FLUSH
+       WRITE is merged with memory's codes after a second read, and memory
+       holds the old codes and the new one after FLUSH
+   * - Unknown codes
+     - After a failed fill, READs of unwritten nibbles answer
+       ``m_code_err``, a written code and a written POISON code answer with
+       it low (two flagged answers), two reads of the line
+   * - Re-read merges
+     - Operations parked on a re-read that succeeds see the merged line,
+       and memory holds it after FLUSH
+   * - Lost line
+     - Every read fails with a WRITE parked: two reads, one report of the
+       line held for 40 cycles with ``m_lost_ready`` low, the READs parked
+       on the re-read answered flagged after the report, nothing written
+       back, a FLUSH started during the report waits and ends with
+       ``m_maint_err``, the next FLUSH without it
    * - Poisoned fill word
      - READs of the word return POISON
    * - SECDED
@@ -478,12 +531,15 @@ fill errors, write-back errors and poison. The cases are listed below.
      - Two phases of 3,000 operations on 48 lines in six sets, single-bit
        flips, FLUSH during traffic, no uncorrected event allowed
 
-``thb_meta_chk`` checks that held outputs stay stable, that every response
-answers an open READ and follows every older READ of its line, that no
-handshake happens before ``init_done`` and that the lookup answers in one
-cycle. ``thb_meta_trk_chk`` checks the tracker count, that the free wait
-entries and the list lengths add up to 32, and that a pop and an append
-never meet on one list. ``thb_meta_pipe_chk`` checks that a new hold always
+``thb_meta_chk`` checks that held outputs stay stable (``m_lost_line``
+among them), that every response answers an open READ and follows every
+older READ of its line, that ``m_code_err`` comes only with
+``m_code_valid`` and POISON, that no handshake happens before
+``init_done`` and that the lookup answers in one cycle.
+``thb_meta_trk_chk`` checks the tracker count, that the free wait entries
+and the list lengths add up to 32, that a pop and an append never meet on
+one list, that no tracker reads its line more than twice per allocation,
+and that a failed line is read again only for written codes. ``thb_meta_pipe_chk`` checks that a new hold always
 finds a slot and that the owned ways and tracker match carried from A equal
 a compare made in T.
 
@@ -501,13 +557,15 @@ The measured figures are listed below.
    * - Unit test, three seeds, build and run with two jobs
      - about 65 s
    * - Worst setup slack at 2.083 ns after floorplan (``make synth``),
-       without the known masks
+       without the known masks and the lost-line logic
      - +232 ps, D stage to the wait list heads of the trackers
    * - Cell area with the 32 register-file macros (8,810 um\ :sup:`2`),
-       without the known masks
+       without the known masks and the lost-line logic
      - 26,353 um\ :sup:`2`
 
 The timing figures come from ``make synth SYNTH_UNITS=thb_meta``, which runs
 the shared OpenROAD flow through floorplan with an ideal clock, no wire
 parasitics and 20% of the period as input and output delay. The path from
-the data RAMs to ``m_code_value`` is not among the 20 worst endpoints.
+the data RAMs to ``m_code_value`` was not among the 20 worst endpoints. The
+known bit lookup in T, the UNKNOWN select in front of ``m_code_value`` and
+the lost-line port have not been synthesized.
