@@ -13,6 +13,7 @@ dv/checkers/thb_l2_scrub_chk.sv
 dv/checkers/thb_l2_slice_maint_chk.sv
 dv/checkers/thb_l2_maint_hold_chk.sv
 dv/checkers/thb_l2_slice_amo_chk.sv
+dv/checkers/thb_l2_dq_chk.sv
 dv/checkers/thb_l2_data_chk.sv
 dv/checkers/thb_l2_zfill_chk.sv
 dv/checkers/thb_zdecomp_chk.sv

@@ -250,6 +250,7 @@ module thb_l2_dq #(
   wire [POISON_W-1:0] ev_poison;
   wire [  DEST_W-1:0] ev_dest;
   wire [  DEST_W-1:0] rd_dest;
+  wire [         1:0] ev_valid_half;
   wire [         1:0] ev_dirty_half;
   wire [         1:0] ev_pois_half;
   wire [         1:0] rd_pois_half;
@@ -261,6 +262,8 @@ module thb_l2_dq #(
   assign sect = mac[`THB_MAC_SECT_MSB:`THB_MAC_SECT_LSB];
   assign sect_mask = step_half ? {{SECTOR_BYTES{sect[3]}}, {SECTOR_BYTES{sect[2]}}} :
       {{SECTOR_BYTES{sect[1]}}, {SECTOR_BYTES{sect[0]}}};
+  assign ev_valid_half = step_half ? mac[`THB_MAC_EV_VALID_LSB+3:`THB_MAC_EV_VALID_LSB+2] :
+      mac[`THB_MAC_EV_VALID_LSB+1:`THB_MAC_EV_VALID_LSB];
   assign ev_dirty_half = step_half ? mac[`THB_MAC_EV_DIRTY_LSB+3:`THB_MAC_EV_DIRTY_LSB+2] :
       mac[`THB_MAC_EV_DIRTY_LSB+1:`THB_MAC_EV_DIRTY_LSB];
   assign ev_pois_half = step_half ? mac[`THB_MAC_EV_POIS_LSB+3:`THB_MAC_EV_POIS_LSB+2] :
@@ -280,6 +283,7 @@ module thb_l2_dq #(
         if (mac[`THB_MAC_EV_MANAGED]) begin
           evd[`THB_DEST_LINE] = mac[`THB_MAC_EV_WAY_LSB];
         end
+        evd[`THB_DEST_VALID_MSB:`THB_DEST_VALID_LSB] = ev_valid_half;
         evd[`THB_DEST_DIRTY_MSB:`THB_DEST_DIRTY_LSB] = ev_dirty_half;
         evd[`THB_DEST_POIS_MSB:`THB_DEST_POIS_LSB] = ev_pois_half;
         evd[`THB_DEST_ZCOMP] = mac[`THB_MAC_EV_MANAGED];

@@ -7,6 +7,7 @@
 function [`THB_MAC_W-1:0] with_eviction;
   input [`THB_MAC_W-1:0] mac_in;
   input [3:0] way;
+  input [3:0] valid_sectors;
   input [3:0] dirty;
   input [3:0] poison;
   input is_managed;
@@ -17,6 +18,7 @@ function [`THB_MAC_W-1:0] with_eviction;
     with_eviction[`THB_MAC_EV_WAY_MSB:`THB_MAC_EV_WAY_LSB] = way;
     with_eviction[`THB_MAC_EV_HALF_MSB:`THB_MAC_EV_HALF_LSB] = {|dirty[3:2], |dirty[1:0]};
     with_eviction[`THB_MAC_EV_WBB_MSB:`THB_MAC_EV_WBB_LSB] = wbb;
+    with_eviction[`THB_MAC_EV_VALID_MSB:`THB_MAC_EV_VALID_LSB] = valid_sectors;
     with_eviction[`THB_MAC_EV_DIRTY_MSB:`THB_MAC_EV_DIRTY_LSB] = dirty;
     with_eviction[`THB_MAC_EV_POIS_MSB:`THB_MAC_EV_POIS_LSB] = poison;
     with_eviction[`THB_MAC_EV_MANAGED] = is_managed;

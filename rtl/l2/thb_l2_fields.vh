@@ -13,7 +13,7 @@
 `define THB_L2_WAITS          128
 `define THB_L2_WAIT_W         7
 `define THB_L2_NA_ENTRIES     16
-`define THB_L2_DEST_W         16
+`define THB_L2_DEST_W         18
 `define THB_L2_SETWORD_W      23
 `define THB_L2_SETWORD_CHECK  6
 `define THB_L2_LRU_W          15
@@ -85,7 +85,10 @@
 // Read: poisoned sectors among those asked, failing only the beats that hold them
 `define THB_MAC_POIS_LSB      71
 `define THB_MAC_POIS_MSB      74
-`define THB_MAC_W             75
+// Eviction: valid sectors of the victim
+`define THB_MAC_EV_VALID_LSB  75
+`define THB_MAC_EV_VALID_MSB  78
+`define THB_MAC_W             79
 // Macro queue, deep enough for every operation between A and D with slack
 `define THB_L2_MAC_DEPTH      16
 `define THB_L2_MACQ_W         5
@@ -138,6 +141,9 @@
 `define THB_DEST_AENTRY_MSB   3
 `define THB_DEST_AWORD_LSB    4
 `define THB_DEST_AWORD_MSB    6
+// Eviction read: valid sectors of the half
+`define THB_DEST_VALID_LSB    16
+`define THB_DEST_VALID_MSB    17
 
 // =============================================================================
 // Fill write, trackers to data engine

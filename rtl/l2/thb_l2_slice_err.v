@@ -379,6 +379,7 @@ module thb_l2_slice_err (
 
   wire                   data_rsp_beat;
   wire [`THB_ADDR_W-1:0] data_rsp_addr;
+  wire [            7:0] evict_valid_words;
   wire [            7:0] evict_dirty_words;
   wire [            7:0] evict_poison_words;
   wire [            7:0] rsp_asked_words;
@@ -387,6 +388,7 @@ module thb_l2_slice_err (
   wire [            7:0] beat_single;
   wire [            7:0] beat_double;
   wire                   evict_new_double;
+  wire                   evict_dirty_double;
   wire                   evict_logged;
   wire                   data_logged;
   wire                   data_uncorrected;
@@ -413,8 +415,11 @@ module thb_l2_slice_err (
   // Words of the beat that hold written data
   // The array checks every word of a half, and a sector that was never
   // written fails its check with whatever the RAM held. Only the words of
-  // sectors known to be valid are logged: the dirty sectors of an eviction,
+  // sectors known to be valid are logged: the valid sectors of an eviction,
   // the asked sectors of a response, and the sector of an atomic's word.
+  assign evict_valid_words = {
+    {4{rd_dest[`THB_DEST_VALID_LSB+1]}}, {4{rd_dest[`THB_DEST_VALID_LSB]}}
+  };
   assign evict_dirty_words = {
     {4{rd_dest[`THB_DEST_DIRTY_LSB+1]}}, {4{rd_dest[`THB_DEST_DIRTY_LSB]}}
   };
@@ -424,20 +429,22 @@ module thb_l2_slice_err (
   assign rsp_asked_words = (rsp_size != `THB_SIZE_32) ? 8'hFF :
       (rsp_addr[5] ? 8'hF0 : 8'h0F);
   assign atomic_words = rd_dest[`THB_DEST_AWORD_MSB] ? 8'hF0 : 8'h0F;
-  assign beat_words = rd_dest[`THB_DEST_EVICT] ? evict_dirty_words :
+  assign beat_words = rd_dest[`THB_DEST_EVICT] ? evict_valid_words :
       (rd_dest[`THB_DEST_ATOMIC] ? atomic_words : rsp_asked_words);
   assign beat_single = rd_word_single & beat_words;
   assign beat_double = rd_word_double & beat_words;
 
   // A word of a sector that was poisoned before it reached the write-back
   // was logged when its error was found, so only a new uncorrectable word of
-  // an unpoisoned dirty sector is logged again, as uncorrected
+  // an unpoisoned sector is logged again. It is uncorrected in a dirty sector
+  // and corrected in a clean one, which is not written back.
   assign evict_new_double = |(beat_double & ~evict_poison_words);
+  assign evict_dirty_double = |(beat_double & ~evict_poison_words & evict_dirty_words);
   assign evict_logged = (|beat_single) || evict_new_double;
 
   assign data_logged = rd_dest[`THB_DEST_EVICT] ? evict_logged :
       ((|(beat_single | beat_double)) && !rd_dest[`THB_DEST_NODATA]);
-  assign data_uncorrected = rd_dest[`THB_DEST_EVICT] ? evict_new_double :
+  assign data_uncorrected = rd_dest[`THB_DEST_EVICT] ? evict_dirty_double :
       ((|beat_double) && !rd_dropped);
 
   always @(posedge clk) begin

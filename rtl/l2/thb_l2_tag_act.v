@@ -386,8 +386,15 @@ module thb_l2_tag_act (
                 wbb_alloc = 1'b1;
                 alloc_info[`THB_TA_WAIT] = 1'b1;
                 alloc_info[`THB_TA_WBB_MSB:`THB_TA_WBB_LSB] = wbb_alloc_id;
-                mac = with_eviction(mac, hit_way, hit_dirty & hit_valid, hit_poison, 1'b0,
-                                    wbb_alloc_id);
+                mac = with_eviction(
+                  mac,
+                  hit_way,
+                  hit_entry[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB],
+                  hit_dirty & hit_valid,
+                  hit_poison,
+                  1'b0,
+                  wbb_alloc_id
+                );
               end
             end
 
@@ -623,6 +630,7 @@ module thb_l2_tag_act (
       mac = with_eviction(
         mac,
         ev_way0,
+        ev_entry0[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB],
         ev_dirty0,
         ev_entry0[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB],
         way_managed[ev_way0],
@@ -636,6 +644,7 @@ module thb_l2_tag_act (
       mac = with_eviction(
         mac,
         ev_way,
+        ev_entry[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB],
         ev_dirty,
         ev_entry[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB],
         way_managed[ev_way],

@@ -135,6 +135,7 @@ module thb_l2_tag_maint_act (
           mac = with_eviction(
             mac,
             mt_ev_way,
+            mt_ev_entry[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB],
             mt_ev_dirty,
             mt_ev_entry[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB],
             mt_managed,

@@ -5054,6 +5054,8 @@ module tb_l2_slice;
     $display("no records from the never-written sectors");
   endtask
 
+  `include "tb_l2_slice_evict_ce.svh"
+
   // ===========================================================================
   // Verdict
   // ===========================================================================
@@ -5109,6 +5111,12 @@ module tb_l2_slice;
       final_check();
       $display("TEST PASSED");
       $finish;
+    end
+
+    if ($test$plusargs("evict_ce")) begin
+      case_evict_ce();
+      final_check();
+      run_verdict();
     end
 
     // Decompress in place alone

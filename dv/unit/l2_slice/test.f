@@ -1,4 +1,5 @@
 +incdir+dv/common
++incdir+dv/unit/l2_slice
 -f rtl/l2_slice.f
 -f dv/checkers/common.f
 dv/checkers/thb_l2_tag_chk.sv
@@ -19,6 +20,7 @@ dv/checkers/thb_l2_zevict_chk.sv
 dv/checkers/thb_l2_code_chk.sv
 dv/checkers/thb_zdecomp_chk.sv
 dv/checkers/thb_l2_slice_amo_chk.sv
+dv/checkers/thb_l2_dq_chk.sv
 dv/common/thb_axi_mem.sv
 dv/model/thb_zcodec_ref_pkg.sv
 dv/common/thb_zraster_pkg.sv
