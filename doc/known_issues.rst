@@ -713,13 +713,6 @@ Weaknesses and Unmeasured Figures
        only, not in the slice test
      - The slice test has no failing managed write-back and fills at most
        three entries
-   * - A corrected or uncorrectable word in a clean sector of a half read
-       for an eviction is not logged
-     - The eviction carries the dirty sectors of its victim but not the
-       valid ones, and a sector that was never written fails its check, so
-       only dirty sectors are logged. The word is not written back. A valid
-       mask in the eviction fields of the data macro would restore the
-       record.
    * - ``thb_l2_slice.v`` is still 1,624 lines long after the code, compression,
        quarantine and error event units moved to ``thb_l2_slice_zpath`` and
        ``thb_l2_slice_err``

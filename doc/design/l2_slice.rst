@@ -626,7 +626,7 @@ decompressor) go to the data array's side queues without a command, and the
 fourth also sends one block write (``THB_DEST_BLOCK`` on a write), so a block
 takes one command instead of four. Array read data returns with a destination
 tag: a response beat (wait entry, error, error-only) or an eviction beat (WBB
-entry, last, dirty and poisoned sectors of the half).
+entry, last, valid, dirty and poisoned sectors of the half).
 
 A read macro either fails the whole read or names the poisoned sectors among
 those it asks for, and the engine sets the error of each half's beat from
@@ -1195,12 +1195,19 @@ Each error also enters the event queue as one record.
    * - Data error on an error-only read beat
      - Beat answered with an error, as it would be without the data error
      - none
+   * - Data single-bit on an eviction beat, in a valid sector
+     - Word corrected, and written back when its sector is dirty
+     - corrected, line of the WBB entry
    * - Data double-bit on an eviction beat, in a dirty sector without
        poison
      - Word sent with ``WPOISON``
      - uncorrected, line of the WBB entry
+   * - Data double-bit on an eviction beat, in a clean sector without
+       poison
+     - Word not written back, so a later read of the line refetches it
+     - corrected, line of the WBB entry
    * - Data double-bit on an eviction beat, in a sector already poisoned
-     - Word sent with ``WPOISON`` as before
+     - Word sent with ``WPOISON`` when its sector is dirty, as before
      - none
    * - Data error outside the sectors of a beat that are known to be
        written (below)
@@ -1331,11 +1338,17 @@ record.
 
 The data array checks every word of a half, and a sector that was never
 written fails its check with whatever the RAM held. Only words of sectors
-known to be written are logged: the dirty sectors of an eviction beat, the
-asked sectors of a response beat and the sector of an atomic's word. An
-eviction beat carries no valid mask, so an error in a clean sector of an
-evicted half is not logged. That word is not written back, and the scrubber
-checks the valid sectors of every resident line.
+known to be written are logged: the valid sectors of an eviction beat
+(``THB_DEST_VALID``), the asked sectors of a response beat and the sector of
+an atomic's word. The valid sectors of an eviction come from the victim's tag
+entry through the eviction fields of the data macro (``THB_MAC_EV_VALID``),
+and every dirty sector is among them. A word of a clean sector is never
+written back, so its uncorrectable word is logged as corrected. An eviction
+beat with such words gives one record, which is uncorrected when a dirty
+unpoisoned sector holds an uncorrectable word. An eviction reads only the
+halves that hold a dirty sector, so a half with clean sectors only is not
+checked on its way out. The scrubber checks the valid sectors of every
+resident line.
 
 The decompressor keeps a second verdict bit per block, set when the payload
 arrived poisoned or the code is ``POISON``. A block that fails its checks
@@ -1460,9 +1473,6 @@ The ports and hooks below are in place and carry no logic yet.
 * Decompress in place walks its range and writes back the dirty blocks of
   it, but the block operation is answered done without a fetch and the raw
   action bit is ignored, so blocks stay compressed.
-* The data array checks whole halves, so a never-written word next to a
-  valid sector can raise a data error event without any client seeing an
-  error.
 * A clean sector of a managed block with a double-bit data word is not
   refetched. Its reader gets an error response.
 
@@ -1824,6 +1834,16 @@ failed.
        eviction by twenty reads of the set must leave no record, and memory
        must then hold the written sector, its old bytes elsewhere and no
        poison
+   * - Errors in evicted sectors (run ``evict_ce``, alone)
+     - A line is filled whole and clean by a 64-byte read of its second half,
+       a word of sector 1 is given a single-bit error through the data array
+       backdoor, sector 0 is written whole, and twenty reads of the set evict
+       the line. Exactly one corrected record of source 3 at the line must
+       be heard, and memory must hold the line as the model does, without
+       poison. The same sequence with a double-bit word on another line must
+       give the same. A 32-byte write to a line not in the slice, with
+       single-bit and double-bit words in the never-written sector beside it,
+       must leave no record after its eviction
    * - Double-bit words in a dirty managed pair (run ``managed_double``,
        alone, fails)
      - Review finding 9: a D24 block stored as a plane, line 0 written whole
