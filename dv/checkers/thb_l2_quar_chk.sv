@@ -12,6 +12,13 @@ module thb_l2_quar_chk #(
     input logic                       s_wdone_valid,
     input logic                       s_wdone_err,
     input logic                       s_set_valid,
+    input logic                       s_lost_valid,
+    input logic                       s_lost_ready,
+    input logic [               39:0] s_lost_addr,
+    input logic                       lost_valid_reg,
+    input logic [               39:0] lost_addr_reg,
+    input logic                       lost_turn,
+    input logic [               39:0] look_addr,
     input logic                       look_hit,
     input logic [        ENTRIES-1:0] m_quar_valid,
     input logic                       m_quar_whole,
@@ -48,6 +55,47 @@ module thb_l2_quar_chk #(
           (m_quar_entry[e*ENTRY_W+:ENTRY_W] != m_quar_entry[f*ENTRY_W+:ENTRY_W]));
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Lost lines
+  // ---------------------------------------------------------------------------
+
+  function automatic bit table_covers(logic [32:0] line);
+    logic [ENTRY_W-1:0] entry;
+    for (int e = 0; e < ENTRIES; e++) begin
+      entry = m_quar_entry[e*ENTRY_W+:ENTRY_W];
+      if (m_quar_valid[e] && !entry[0] &&
+          (entry[1] ? (entry[ENTRY_W-1:3] == line[32:1]) : (entry[ENTRY_W-1:2] == line))) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A source holds its line until the register takes it
+  a_lost_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_lost_valid && !s_lost_ready) |=> (s_lost_valid && $stable(s_lost_addr)));
+
+  a_lost_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_lost_valid && s_lost_ready) |=> (lost_valid_reg && (lost_addr_reg == $past(s_lost_addr))));
+
+  a_lost_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lost_valid_reg && !lost_turn) |=> (lost_valid_reg && $stable(lost_addr_reg)));
+
+  // A line taken by the register is quarantined without a gap
+  a_lost_looked_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lost_valid_reg && (look_addr[39:7] == lost_addr_reg[39:7])) |-> look_hit);
+
+  a_lost_entered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lost_turn |=> (m_quar_whole || table_covers($past(lost_addr_reg[39:7]))));
+
+  c_lost_entered :
+  cover property (@(posedge clk) disable iff (!rst_n) lost_turn);
 
   // ---------------------------------------------------------------------------
   // Whole state and its event

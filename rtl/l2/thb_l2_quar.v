@@ -23,7 +23,7 @@ module thb_l2_quar #(
     // Set entries from the tag pipeline
     input  wire                       s_set_valid,
     input  wire [    `THB_ADDR_W-1:0] s_set_addr,
-    // Line of an AXI5 atomic that timed out
+    // Line of an AXI5 atomic that timed out or of a lost metadata line
     input  wire                       s_lost_valid,
     output wire                       s_lost_ready,
     input  wire [    `THB_ADDR_W-1:0] s_lost_addr,
@@ -112,8 +112,9 @@ module thb_l2_quar #(
     end
   end
 
-  // A timed-out atomic waits one cycle in a register and takes the line port
-  // in a cycle without a failed write
+  // A lost line waits in a register and takes the line port in a cycle
+  // without a failed write. The lookups match the register as well, so the
+  // line is quarantined from the cycle after it is accepted.
   reg               lost_valid_reg;
   reg  [ADDR_W-1:0] lost_addr_reg;
   wire              write_fail;
@@ -259,7 +260,12 @@ module thb_l2_quar #(
     end
   end
 
-  assign look_hit = whole_reg || (look_match != {ENTRIES{1'b0}});
+  wire lost_look_hit;
+  wire lost_req_hit;
+
+  assign lost_look_hit = lost_valid_reg &&
+      (lost_addr_reg[ADDR_W-1:LINE_LSB] == look_addr[ADDR_W-1:LINE_LSB]);
+  assign look_hit = whole_reg || (look_match != {ENTRIES{1'b0}}) || lost_look_hit;
 
   // Writes and atomics fail on line and block entries only. A set entry
   // stands for lines lost from the cache, which a write may replace.
@@ -270,7 +276,9 @@ module thb_l2_quar #(
     end
   end
 
-  assign look_req_hit = whole_reg || (req_match != {ENTRIES{1'b0}});
+  assign lost_req_hit = lost_valid_reg &&
+      (lost_addr_reg[ADDR_W-1:LINE_LSB] == look_req_addr[ADDR_W-1:LINE_LSB]);
+  assign look_req_hit = whole_reg || (req_match != {ENTRIES{1'b0}}) || lost_req_hit;
 
   // A miss to a quarantined set must not take a way, because a way dropped
   // by the tag error may still belong to a tracker

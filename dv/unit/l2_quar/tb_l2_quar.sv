@@ -28,6 +28,9 @@ module tb_l2_quar;
   logic                       wdone_err;
   logic                       set_valid;
   logic [               39:0] set_addr;
+  logic                       lost_valid;
+  logic                       lost_ready;
+  logic [               39:0] lost_addr;
   logic [               39:0] look_addr;
   logic                       look_hit;
   logic [               39:0] look_req_addr;
@@ -54,9 +57,9 @@ module tb_l2_quar;
       .s_wdone_err     (wdone_err),
       .s_set_valid     (set_valid),
       .s_set_addr      (set_addr),
-      .s_lost_valid    (1'b0),
-      .s_lost_ready    (),
-      .s_lost_addr     ('0),
+      .s_lost_valid    (lost_valid),
+      .s_lost_ready    (lost_ready),
+      .s_lost_addr     (lost_addr),
       .look_addr       (look_addr),
       .look_hit        (look_hit),
       .look_req_addr   (look_req_addr),
@@ -100,6 +103,16 @@ module tb_l2_quar;
   int     req_hits = 0;
   int     req_set_hits = 0;
   int     cycles = 0;
+  int     lost_taken = 0;
+  int     lost_waits = 0;
+  int     lost_early_hits = 0;
+
+  // A lost line is taken when the table has no lost line waiting. It is
+  // quarantined from the next cycle and enters the table as a line entry in
+  // the first cycle without a failed write.
+  bit          model_lost;
+  logic [39:0] model_lost_addr;
+  bit          lost_accepted;
 
   logic [39:0] pool [POOL];
 
@@ -112,6 +125,7 @@ module tb_l2_quar;
   // Writes and atomics fail on line and block entries and in whole mode
   function automatic bit model_req_hit(logic [39:0] a);
     if (model_whole) return 1'b1;
+    if (model_lost && (model_lost_addr[39:7] == a[39:7])) return 1'b1;
     foreach (model_q[i]) if (!model_q[i].is_set && covers(model_q[i], a)) return 1'b1;
     return 1'b0;
   endfunction
@@ -125,6 +139,7 @@ module tb_l2_quar;
 
   function automatic bit model_hit(logic [39:0] a);
     if (model_whole) return 1'b1;
+    if (model_lost && (model_lost_addr[39:7] == a[39:7])) return 1'b1;
     foreach (model_q[i]) if (covers(model_q[i], a)) return 1'b1;
     return 1'b0;
   endfunction
@@ -187,6 +202,25 @@ module tb_l2_quar;
         over = 1'b1;
       end
     end
+    if (model_lost && (wdone_valid && wdone_err)) lost_waits++;
+    if (model_lost && !(wdone_valid && wdone_err)) begin
+      model_lost = 1'b0;
+      if (!line_held(model_lost_addr, 1'b0)) begin
+        e.is_set = 1'b0;
+        e.is_block = 1'b0;
+        e.addr = {model_lost_addr[39:7], 7'd0};
+        if (model_q.size() + taken < ENTRIES) begin
+          add_q.push_back(e);
+          taken++;
+        end else begin
+          over = 1'b1;
+        end
+      end
+    end else if (lost_valid && !model_lost) begin
+      model_lost = 1'b1;
+      model_lost_addr = lost_addr;
+      lost_taken++;
+    end
     if (set_valid && !set_held(set_addr)) begin
       e.is_set = 1'b1;
       e.is_block = 1'b0;
@@ -240,6 +274,14 @@ module tb_l2_quar;
       if (look_req_set_hit && !model_whole) req_set_hits++;
       if (look_hit) hits++;
       else misses++;
+      if (model_lost && (model_lost_addr[39:7] == look_addr[39:7]) && !model_whole) begin
+        lost_early_hits++;
+      end
+      if (lost_ready !== !model_lost) begin
+        errors++;
+        $error("MISMATCH lost line ready %b expected %b", lost_ready, !model_lost);
+      end
+      lost_accepted = lost_valid && lost_ready;
       if (quar_whole !== model_whole) begin
         errors++;
         $error("MISMATCH whole %b expected %b", quar_whole, model_whole);
@@ -290,6 +332,16 @@ module tb_l2_quar;
     clear_whole = 1'b0;
   endtask
 
+  // The lost line source holds its line until it is taken
+  task automatic drive_lost(int lost_pct);
+    if (lost_valid && lost_accepted) lost_valid = 1'b0;
+    lost_accepted = 1'b0;
+    if (!lost_valid && ($urandom_range(0, 99) < lost_pct)) begin
+      lost_valid = 1'b1;
+      lost_addr  = pick_addr();
+    end
+  endtask
+
   function automatic logic [39:0] pick_addr();
     logic [39:0] a;
     a = pool[$urandom_range(0, POOL - 1)];
@@ -307,7 +359,8 @@ module tb_l2_quar;
     for (int n = 0; n < count; n++) begin
       @(negedge clk);
       idle_inputs();
-      look_addr = pick_addr();
+      drive_lost(insert_pct / 2);
+      look_addr = (lost_valid && $urandom_range(0, 3) == 0) ? lost_addr : pick_addr();
       look_req_addr = pick_addr();
       if ($urandom_range(0, 99) < 30) begin
         wbb_wr_valid = 1'b1;
@@ -345,6 +398,9 @@ module tb_l2_quar;
     $display("seed %0d", seed);
     for (int i = 0; i < POOL; i++) pool[i] = {$urandom(), 8'($urandom())};
     idle_inputs();
+    lost_valid = 1'b0;
+    lost_addr = '0;
+    lost_accepted = 1'b0;
     look_addr = '0;
     look_req_addr = '0;
     rst_n = 1'b0;
@@ -371,20 +427,27 @@ module tb_l2_quar;
     join_any
     disable fork;
     idle_inputs();
+    lost_valid = 1'b0;
+    lost_accepted = 1'b0;
     repeat (2) @(negedge clk);
     model_q.delete();
+    model_lost = 1'b0;
     model_whole = 1'b0;
     foreach (model_managed[i]) model_managed[i] = 1'b0;
     model_events = 0;
     dut_events = 0;
     rst_n = 1'b1;
     traffic(2000, 20, 5, 1'b0);
+    @(negedge clk);
+    lost_valid = 1'b0;
     repeat (4) @(negedge clk);
 
     $display("%0d cycles, %0d hits, %0d misses, %0d overflows, %0d kept with a clear", cycles, hits,
              misses, overflows, kept_with_clear);
+    $display("lost lines: %0d taken, %0d cycles behind a failed write, %0d hits before entry",
+             lost_taken, lost_waits, lost_early_hits);
     if (hits == 0 || misses == 0 || overflows == 0 || kept_with_clear == 0 || req_hits == 0 ||
-        req_set_hits == 0) begin
+        req_set_hits == 0 || lost_taken == 0 || lost_waits == 0 || lost_early_hits == 0) begin
       $fatal(1, "FAIL a case did not run");
     end
     if (dut_events != model_events) begin
