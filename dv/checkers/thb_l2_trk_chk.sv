@@ -7,55 +7,62 @@
 `include "l2/thb_l2_fields.vh"
 
 module thb_l2_trk_chk (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic [`THB_L2_TRACKERS-1:0] is_free,
-    input logic [`THB_L2_TRACKERS-1:0] holds_line,
-    input logic [     `THB_L2_TRK_W:0] trk_free_count,
-    input logic [    `THB_L2_WAIT_W:0] wait_free_count,
-    input logic [  `THB_L2_WAIT_W-1:0] wait_free0,
-    input logic [  `THB_L2_WAIT_W-1:0] wait_free1,
-    input logic                        alloc0,
-    input logic                        alloc1,
-    input logic                        cmd_alloc,
-    input logic [       `THB_TA_W-1:0] cmd_alloc_info,
-    input logic [   `THB_L2_TRK_W-1:0] free_trk,
-    input logic                        cmd_join,
-    input logic                        cmd_park,
-    input logic                        cmd_park_pop,
-    input logic                        cmd_park_move,
-    input logic                        cmd_hold,
-    input logic [   `THB_L2_TRK_W-1:0] cmd_trk,
-    input logic [   `THB_L2_TRK_W-1:0] cmd_trk2,
-    input logic [  `THB_L2_WAIT_W-1:0] cmd_entry,
-    input logic                        grant_fill,
-    input logic                        grant_line,
-    input logic [   `THB_L2_TRK_W-1:0] grant_trk,
-    input logic [  `THB_L2_WAIT_W-1:0] fill_cand_entry,
-    input logic                        fill_cand_none,
-    input logic [  `THB_L2_WAIT_W-1:0] line_cand_entry,
-    input logic [  `THB_L2_WAIT_W-1:0] park_cand_entry,
-    input logic [   `THB_L2_TRK_W-1:0] park_cand_trk,
-    input logic                        park_cand_valid,
-    input logic                        m_rd_valid,
-    input logic                        m_rd_ready,
-    input logic [     `THB_ADDR_W-1:0] m_rd_addr,
-    input logic [                 7:0] m_rd_tag,
-    input logic                        s_fill_valid,
-    input logic                        s_fill_ready,
-    input logic                        m_fw_valid,
-    input logic                        m_fw_ready,
-    input logic                        s_dec_valid,
-    input logic                        s_dec_ready,
-    input logic [   `THB_L2_TRK_W-1:0] s_dec_trk,
-    input logic                        fwd_taken,
-    input logic                        m_fwd_second,
-    input logic [  `THB_L2_WAIT_W-1:0] m_fwd_entry,
-    input logic [                 3:0] cmd_clean_poison,
-    input logic                        fill_take,
-    input logic [   `THB_L2_TRK_W-1:0] fill_trk,
-    input logic                        m_na_valid,
-    input logic                        m_na_ready
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic [  `THB_L2_TRACKERS-1:0] is_free,
+    input logic [  `THB_L2_TRACKERS-1:0] holds_line,
+    input logic [       `THB_L2_TRK_W:0] trk_free_count,
+    input logic [      `THB_L2_WAIT_W:0] wait_free_count,
+    input logic [    `THB_L2_WAIT_W-1:0] wait_free0,
+    input logic [    `THB_L2_WAIT_W-1:0] wait_free1,
+    input logic                          alloc0,
+    input logic                          alloc1,
+    input logic                          cmd_alloc,
+    input logic [         `THB_TA_W-1:0] cmd_alloc_info,
+    input logic [     `THB_L2_TRK_W-1:0] free_trk,
+    input logic                          cmd_join,
+    input logic                          cmd_park,
+    input logic                          cmd_park_pop,
+    input logic                          cmd_park_move,
+    input logic                          cmd_hold,
+    input logic [     `THB_L2_TRK_W-1:0] cmd_trk,
+    input logic [     `THB_L2_TRK_W-1:0] cmd_trk2,
+    input logic [    `THB_L2_WAIT_W-1:0] cmd_entry,
+    input logic                          grant_fill,
+    input logic                          grant_line,
+    input logic [     `THB_L2_TRK_W-1:0] grant_trk,
+    input logic [    `THB_L2_WAIT_W-1:0] fill_cand_entry,
+    input logic                          fill_cand_none,
+    input logic [    `THB_L2_WAIT_W-1:0] line_cand_entry,
+    input logic [    `THB_L2_WAIT_W-1:0] park_cand_entry,
+    input logic [     `THB_L2_TRK_W-1:0] park_cand_trk,
+    input logic                          park_cand_valid,
+    input logic                          m_rd_valid,
+    input logic                          m_rd_ready,
+    input logic [       `THB_ADDR_W-1:0] m_rd_addr,
+    input logic [                   7:0] m_rd_tag,
+    input logic                          s_fill_valid,
+    input logic                          s_fill_ready,
+    input logic                          m_fw_valid,
+    input logic                          m_fw_ready,
+    input logic                          s_dec_valid,
+    input logic                          s_dec_ready,
+    input logic [     `THB_L2_TRK_W-1:0] s_dec_trk,
+    input logic                          fwd_taken,
+    input logic                          m_fwd_second,
+    input logic [    `THB_L2_WAIT_W-1:0] m_fwd_entry,
+    input logic [                   3:0] cmd_clean_poison,
+    input logic                          fill_take,
+    input logic [     `THB_L2_TRK_W-1:0] fill_trk,
+    input logic                          m_na_valid,
+    input logic                          m_na_ready,
+    input logic [  `THB_L2_TRACKERS-1:0] code_ok,
+    input logic [  `THB_L2_TRACKERS-1:0] code_err,
+    input logic [  `THB_L2_TRACKERS-1:0] err_reg,
+    input logic [`THB_L2_TRACKERS*4-1:0] state_flat,
+    input logic                          m_block_valid,
+    input logic                          m_block_ready,
+    input logic [         `THB_ZB_W-1:0] m_block_data
 );
 
   localparam int TRKS = `THB_L2_TRACKERS;
@@ -237,6 +244,31 @@ module thb_l2_trk_chk (
   c_clean_poison :
   cover property (@(posedge clk) disable iff (!rst_n) cmd_clean_poison != 4'd0);
 
+  // ===========================================================================
+  // Code lost with its metadata line
+  // ===========================================================================
+
+  `include "l2/thb_l2_trk_states.vh"
+
+  // Such a block is neither read nor decoded, and its fill fails
+  a_lost_code_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_rd_valid && m_rd_ready) |-> !code_err[m_rd_tag[`THB_L2_TRK_W-1:0]]);
+
+  a_lost_code_no_decode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_block_valid && m_block_ready) |->
+      !code_err[m_block_data[`THB_ZB_TRK_MSB:`THB_ZB_TRK_LSB]]);
+
+  for (genvar t = 0; t < TRKS; t++) begin : g_lost_code
+    a_lost_code_fails :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ((state_flat[t*4+:4] == ST_FILLED) && code_ok[t] && code_err[t]) |-> err_reg[t]);
+  end
+
+  c_lost_code :
+  cover property (@(posedge clk) disable iff (!rst_n) |(code_ok & code_err));
+
 endmodule
 
 bind thb_l2_trk thb_l2_trk_chk u_thb_l2_trk_chk (
@@ -288,5 +320,12 @@ bind thb_l2_trk thb_l2_trk_chk u_thb_l2_trk_chk (
     .fill_take       (fill_take),
     .fill_trk        (fill_trk),
     .m_na_valid      (m_na_valid),
-    .m_na_ready      (m_na_ready)
+    .m_na_ready      (m_na_ready),
+    .code_ok         (code_ok),
+    .code_err        (code_err),
+    .err_reg         (err_reg),
+    .state_flat      (state_flat),
+    .m_block_valid   (m_block_valid),
+    .m_block_ready   (m_block_ready),
+    .m_block_data    (m_block_data)
 );

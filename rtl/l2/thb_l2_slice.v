@@ -389,6 +389,13 @@ module thb_l2_slice #(
   wire                          meta_code_valid;
   wire [   `THB_META_TAG_W-1:0] meta_code_tag;
   wire [      `THB_ZCODE_W-1:0] meta_code_value;
+  wire                          meta_code_err;
+  wire                          meta_lost_valid;
+  wire                          meta_lost_ready;
+  wire [       `THB_ADDR_W-1:0] meta_lost_line;
+  wire                          quar_lost_valid;
+  wire                          quar_lost_ready;
+  wire [       `THB_ADDR_W-1:0] quar_lost_addr;
   wire                          meta_rd_valid;
   wire                          meta_rd_ready;
   wire [       `THB_ADDR_W-1:0] meta_rd_addr;
@@ -610,6 +617,7 @@ module thb_l2_slice #(
       .m_code_ready    (1'b1),
       .m_code_tag      (meta_code_tag),
       .m_code_value    (meta_code_value),
+      .m_code_err      (meta_code_err),
       .m_rd_valid      (meta_rd_valid),
       .m_rd_ready      (meta_rd_ready),
       .m_rd_addr       (meta_rd_addr),
@@ -633,6 +641,9 @@ module thb_l2_slice #(
       .s_maint_op      (meta_maint_op),
       .m_maint_done    (meta_maint_done),
       .m_maint_err     (meta_maint_err),
+      .m_lost_valid    (meta_lost_valid),
+      .m_lost_ready    (meta_lost_ready),
+      .m_lost_line     (meta_lost_line),
       .m_evt_valid     (meta_evt_valid),
       .m_evt_data      (meta_evt_data),
       .init_done       (meta_init_done)
@@ -1145,6 +1156,7 @@ module thb_l2_slice #(
       .s_code_valid       (meta_code_valid),
       .s_code_tag         (meta_code_tag),
       .s_code_value       (meta_code_value),
+      .s_code_err         (meta_code_err),
       .m_slot_valid       (slot_valid),
       .slot_grant         (slot_grant),
       .slot_id            (slot_id),
@@ -1470,6 +1482,14 @@ module thb_l2_slice #(
   assign amo_mif_ready = amo_res_ready && (!amo_lost || amo_lost_ready);
   assign amo_lost_valid = amo_mif_valid && amo_mif_ready && amo_lost;
 
+  // A lost metadata line takes the quarantine's lost-line port first,
+  // because the metadata cache holds it and waits, while the atomic's line is
+  // offered only in the cycle its result leaves
+  assign meta_lost_ready = quar_lost_ready;
+  assign amo_lost_ready = quar_lost_ready && !meta_lost_valid;
+  assign quar_lost_valid = meta_lost_valid || amo_lost_valid;
+  assign quar_lost_addr = meta_lost_valid ? meta_lost_line : amo_lost_addr;
+
   // A barrier waits for the atomics already given a tracker
   assign bar_valid = out_bar_valid && amo_mem_idle;
 
@@ -1602,9 +1622,9 @@ module thb_l2_slice #(
       .quar_req_addr(tag_look_addr),
       .quar_req_hit(quar_req_hit),
       .quar_req_set_hit(quar_req_set_hit),
-      .amo_lost_valid(amo_lost_valid),
-      .amo_lost_ready(amo_lost_ready),
-      .amo_lost_addr(amo_lost_addr),
+      .amo_lost_valid(quar_lost_valid),
+      .amo_lost_ready(quar_lost_ready),
+      .amo_lost_addr(quar_lost_addr),
       .rd_req_valid(rd_req_valid),
       .rd_req_ready(rd_req_ready),
       .rd_req_addr(rd_req_addr),

@@ -136,6 +136,7 @@ module thb_l2_trk #(
     input  wire                       s_code_valid,
     input  wire [`THB_META_TAG_W-1:0] s_code_tag,
     input  wire [   `THB_ZCODE_W-1:0] s_code_value,
+    input  wire                       s_code_err,
     // Payload staging and decoded beats
     output wire                       m_slot_valid,
     input  wire                       slot_grant,
@@ -217,6 +218,7 @@ module thb_l2_trk #(
   reg  [  TRKS-1:0] wwait_reg;
   wire [  TRKS-1:0] sib_wait;
   wire [  TRKS-1:0] code_ok;
+  wire [  TRKS-1:0] code_err;
   reg  [  TRKS-1:0] lne_reg;
   reg  [  TRKS-1:0] pne_reg;
   reg  [  TRKS-1:0] pinfl_reg;
@@ -338,7 +340,7 @@ module thb_l2_trk #(
       assign is_sib[g] = (state_reg[g] == ST_SIB);
       assign is_sibr[g] = (state_reg[g] == ST_SIBR);
       assign is_slot[g] = (state_reg[g] == ST_SLOT) ||
-          ((state_reg[g] == ST_CODE) && code_ok[g] && !code_empty[g]);
+          ((state_reg[g] == ST_CODE) && code_ok[g] && !code_empty[g] && !code_err[g]);
       assign is_nodata[g] = (state_reg[g] == ST_NODATA);
       assign can_line[g] = (state_reg[g] == ST_DRAIN) && lne_reg[g] && !hold_reg[g] &&
           (na_reg[g] ? (infl_reg[g] == 3'd0) : (infl_reg[g] < 3'd4));
@@ -470,6 +472,7 @@ module thb_l2_trk #(
       .syscoh_reg         (trk_syscoh),
       .code_empty         (code_empty),
       .zok_reg            (code_ok),
+      .code_err_reg       (code_err),
       .wwait2_reg         (sib_wait),
       .d_trk              (d_trk),
       .d_primary          (d_primary),
@@ -488,6 +491,7 @@ module thb_l2_trk #(
       .s_code_valid       (s_code_valid),
       .s_code_tag         (s_code_tag),
       .s_code_value       (s_code_value),
+      .s_code_err         (s_code_err),
       .slot_grant         (slot_grant),
       .slot_trk           (slot_trk),
       .slot_id            (slot_id),
@@ -581,6 +585,7 @@ module thb_l2_trk #(
       .wwait2         (sib_wait),
       .wbb_done       (wbb_done),
       .zok            (code_ok),
+      .code_err       (code_err),
       .code_empty     (code_empty),
       .start_valid    (start_valid),
       .start_trk      (start_trk),
@@ -737,7 +742,7 @@ module thb_l2_trk #(
           // ---- Line work
           state_reg[t] <= state_next[t*4+:4];
           if (err_load[t]) begin
-            err_reg[t] <= s_fill_err;
+            err_reg[t] <= s_fill_err || code_err[t];
           end
           line_free = line_free || work_done[t];
 

@@ -32,6 +32,7 @@ module thb_l2_trk_line #(
     output reg  [           TRKS-1:0] syscoh_reg,
     output wire [           TRKS-1:0] code_empty,
     output reg  [           TRKS-1:0] zok_reg,
+    output reg  [           TRKS-1:0] code_err_reg,
     output reg  [           TRKS-1:0] wwait2_reg,
     input  wire [  `THB_L2_TRK_W-1:0] d_trk,
     input  wire [ `THB_L2_WAIT_W-1:0] d_primary,
@@ -52,6 +53,7 @@ module thb_l2_trk_line #(
     input  wire                       s_code_valid,
     input  wire [`THB_META_TAG_W-1:0] s_code_tag,
     input  wire [   `THB_ZCODE_W-1:0] s_code_value,
+    input  wire                       s_code_err,
     input  wire                       slot_grant,
     input  wire [  `THB_L2_TRK_W-1:0] slot_trk,
     input  wire [`THB_L2_ZSLOT_W-1:0] slot_id,
@@ -312,14 +314,17 @@ module thb_l2_trk_line #(
     integer t;
 
     if (!rst_n) begin
-      zok_reg    <= {TRKS{1'b0}};
-      wwait2_reg <= {TRKS{1'b0}};
+      zok_reg      <= {TRKS{1'b0}};
+      code_err_reg <= {TRKS{1'b0}};
+      wwait2_reg   <= {TRKS{1'b0}};
     end else begin
       for (t = 0; t < TRKS; t = t + 1) begin
         if (cmd_alloc && (alloc_trk == t[TRK_W-1:0])) begin
-          zok_reg[t] <= 1'b0;
+          zok_reg[t]      <= 1'b0;
+          code_err_reg[t] <= 1'b0;
         end else if (s_code_valid && (s_code_tag == t[TRK_W-1:0])) begin
-          zok_reg[t] <= 1'b1;
+          zok_reg[t]      <= 1'b1;
+          code_err_reg[t] <= s_code_err;
         end
         if (is_sibr[t]) begin
           wwait2_reg[t] <= sib_hit && !(mem_wdone_valid && (mem_wdone_id == sib_id));

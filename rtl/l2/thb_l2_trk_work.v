@@ -18,6 +18,7 @@ module thb_l2_trk_work #(
     input  wire [         TRKS-1:0] wwait2,
     input  wire [         TRKS-1:0] wbb_done,
     input  wire [         TRKS-1:0] zok,
+    input  wire [         TRKS-1:0] code_err,
     input  wire [         TRKS-1:0] code_empty,
     // Events
     input  wire                     start_valid,
@@ -87,7 +88,12 @@ module thb_l2_trk_work #(
           end
         end
         ST_CODE: begin
-          if (zok[t]) begin
+          // A code whose metadata line read failed fails the fill as a failed
+          // payload read does, with no payload read and no decode
+          if (zok[t] && code_err[t]) begin
+            state_next[t*4+:4] = ST_FILLED;
+            err_load[t] = 1'b1;
+          end else if (zok[t]) begin
             state_next[t*4+:4] = code_empty[t] ? ST_NODATA :
                 (slot_grant && (slot_trk == t[TRK_W-1:0])) ? ST_RDQ : ST_SLOT;
           end
