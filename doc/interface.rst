@@ -811,6 +811,20 @@ or reaches the requester as an error response and is logged.
    * - Metadata double-bit
      - Reads of the blocks whose codes were lost get an error response
      - uncorrected
+   * - Metadata line read that fails after the programmed retries, or times
+       out
+     - Every request waiting on the code of a block of the line gets an
+       error response, and nothing of that block is installed or written
+       back. A later read of the block reads its code and data again.
+     - uncorrected, by the memory interface
+   * - Metadata line read that fails again when the line is read to merge a
+       written code
+     - The written codes are dropped and the line is quarantined as after a
+       write that failed, so reads of its blocks get an error response until
+       the entry is cleared. The flush or invalidate command that ends next
+       sets ``MAINT_STATUS`` bit 2. The line is read from memory at most
+       2 x (1 + ``MEM_RETRY``) times before it is quarantined.
+     - uncorrected, each failed read by the memory interface
    * - Dirty managed block with a poisoned sector
      - The block is stored raw with poison; reads of poisoned sectors get an
        error response

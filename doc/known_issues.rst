@@ -1014,12 +1014,14 @@ Weaknesses and Unmeasured Figures
        registers and is not comparable. The figure and the unit's cell area
        do not yet include the trackers' known masks (2,048 flops) and the
        fill merge in E, which have not been synthesized.
-   * - A block whose fill waited on a failed metadata read is installed in
-       the L2 poisoned, so later reads of that block fail until its lines
-       leave the L2
-     - The slice installs a block whose code is POISON as poisoned in all
-       eight sectors. Blocks of the line that no request waited for read
-       memory again and return their data.
+   * - A block whose fill fails on its metadata read while a write waits on
+       it is installed dirty and poisoned in all eight sectors, so its
+       eviction stores it raw with poison over the bytes that memory held
+       intact
+     - The slice handles the fill as a failed payload read with a waiting
+       write (L2 Slice Datasheet, Pair fill). The acknowledged write's bytes
+       are kept and the rest of the block is poisoned. With no waiting write
+       nothing is installed, and the next read returns the block's data.
    * - The metadata cache takes one operation per set every three cycles
      - The set interlock replaces bypasses. A depth stream that needs more
        than one code operation per block on one metadata line is slowed.

@@ -992,7 +992,11 @@ A pair tracker takes its steps in the order below.
    port when the C stage does not use it, and waits for the write responses
    of both lines.
 #. It waits for its code. The payload size comes from the code and the
-   surface format (``thb_zdecomp_code``).
+   surface format (``thb_zdecomp_code``). A code that arrives with
+   ``m_code_err`` set is unknown, because the read of its metadata line
+   failed. The tracker then takes no staging slot, reads no payload and
+   queues nothing for the decoder, and the fill fails at once (see the
+   failed pair fill below).
 #. A code with a payload takes one of the 32 staging slots and reads only the
    payload sectors from the block base. A payload of five or seven sectors
    is read as six or eight, because memory returns an odd count in 32-byte
@@ -1055,9 +1059,14 @@ before the first clear is decided. A raw fill beat is likewise taken before
 its tracker offers ``FILL``. The tracker checker asserts both
 (``a_clean_apart_from_decode`` and ``a_clean_apart_from_fill``).
 
-A failed pair fill installs nothing when no waiting write was merged, and
-otherwise installs both lines valid, dirty and poisoned in all eight
-sectors.
+A pair fill fails when its payload read ends with ``m_fill_err`` or when
+its code arrives with ``m_code_err`` set, and the two are handled alike.
+Every waiting read completes with an error response. With no waiting write
+merged, the fill installs nothing and both tag entries end invalid, so the
+next request to the block reads its code and its payload from memory again.
+Otherwise it installs both lines valid, dirty and poisoned in all eight
+sectors. A code of ``POISON`` with ``m_code_err`` clear is a stored code,
+and its block is decoded and installed poisoned as described above.
 
 Forwarding
 ----------
@@ -1402,7 +1411,8 @@ Quarantine table
 
 ``thb_l2_quar`` holds 16 entries in the layout read by the RAS unit (address
 bits 39:7 in bits 34:2, whole block in bit 1, set in bit 0). Entries are
-written from two ports in one cycle.
+written from two ports in one cycle, the line port and the set port, with the
+causes below.
 
 .. list-table:: Quarantine entries
    :header-rows: 1
@@ -1415,14 +1425,25 @@ written from two ports in one cycle.
      - Line, or whole block when the WBB entry was written by the compressor
        path
      - ``A[39:7]``, or ``A[39:8]`` for a whole block
+   * - Lost line: the line of an AXI5 atomic that timed out
+       (``m_amo_lost``), or a metadata line whose codes could not be stored
+       (``m_lost_valid`` of ``thb_meta``)
+     - Line
+     - ``A[39:7]``
    * - Double-bit tag error (uncorrected tag event)
      - Set, with the address of the event
      - ``A[18:10]``
 
-The write port takes the lowest free entry and the set port the highest. An
+The line port takes the lowest free entry and the set port the highest. An
 entry equal to one held, or a line inside a held block, is not written
-again. When a port finds no free entry the whole slice is quarantined and
-one quarantine event is raised. ``QUAR_CLEAR`` clears the named entries, or
+again. A lost line is taken into a one-entry register and written through
+the line port in the first cycle without a failed write. Both lookups
+compare the register as well, so the line is quarantined from the cycle
+after it is taken. The register takes a metadata line ahead of an atomic's
+line. The metadata cache holds ``m_lost_valid`` and its line until
+``m_lost_ready``, which is the register's ready, and an atomic's result
+waits while its line is not taken. When a port finds no free entry the
+whole slice is quarantined and one quarantine event is raised. ``QUAR_CLEAR`` clears the named entries, or
 every entry and the whole state, at the edge where it arrives. A clear and a
 new entry in the same cycle leave the new entry, and an entry cleared in
 that cycle counts as free, so a full table with a clear does not overflow.
@@ -1713,6 +1734,29 @@ failed.
        made by flush all waits on a metadata read that fails. The read
        waiting with it fails, and memory then holds the stored codes and
        payloads with the evicted block's new code
+   * - Block fill after a failed metadata read (run ``meta_fill_lost``,
+       alone)
+     - A D24 block is stored by the reference codec with the L2 and the
+       metadata cache empty. The read of its metadata line fails once, by
+       ``SLVERR`` on the read and both retries, and in a second pass by a
+       response held past a timeout of three ticks. The block's read fails
+       with exactly one uncorrected record. 2,000 cycles later a 256-byte
+       and a 64-byte read of the block must return its data. A 32-byte
+       write, flush all and invalidate all follow, two reads must return the
+       block with the new sector, and memory must hold the code and payload
+       that the reference codec makes of the model's bytes. No record may
+       follow the failed read. In a third block a 64-byte partial write
+       joins the fill while the metadata read is held, and the read of the
+       block then fails, as after a failed payload read with a waiting write
+   * - Metadata line whose reads keep failing (run ``meta_line_lost``,
+       alone)
+     - Every read of one metadata line gets ``SLVERR`` (odd seeds) or
+       ``DECERR`` (even seeds), with a timeout of four ticks. Two blocks of
+       the line are written whole, then flush all. The flush must end with
+       ``m_maint_err`` within 20,000 cycles, the line must be read at most
+       six times (two reads with two retries each), the line must have an
+       entry in the quarantine table, later reads of both blocks must fail,
+       and memory must still hold the line's old codes
    * - Failed managed fill with a waiting write
      - The block read fails while a partial write waits; the write is
        acknowledged, the read fails, and after memory recovers a read of the
@@ -1893,7 +1937,9 @@ fill handshakes. The atomic unit's own checker stays bound, and
 ``thb_l2_slice_amo_chk`` checks the result queue room and credits, the count
 of atomics on their way to memory, the held atomic request, that the unit's
 write never splits an eviction pair, and that fill beats from the memory
-interface are never held for an atomic result.
+interface are never held for an atomic result. The tracker checker also
+asserts that a tracker whose code arrived with ``m_code_err`` issues no
+memory read, queues no block for the decoder and ends its fill failed.
 
 The event queue and the quarantine table have unit tests of their own.
 ``dv/unit/l2_evq`` drives eight sources with sparse events, which must leave
@@ -1902,10 +1948,12 @@ all leave, and random loads above one event a cycle, checked by counts per
 lane and by the record of each lane. ``dv/unit/l2_quar`` compares lookups,
 entries, the whole state and overflow events with a model of the table
 written from the interface datasheet, under random failed writes, set
-entries, managed WBB entries and clears, with a reset in mid-traffic. The
-checker ``thb_l2_evq_chk`` asserts that events taken equal records sent plus
-the lane counts, and ``thb_l2_quar_chk`` asserts the entry and whole-state
-rules.
+entries, lost lines held until they are taken, managed WBB entries and
+clears, with a reset in mid-traffic. The checker ``thb_l2_evq_chk`` asserts
+that events taken equal records sent plus the lane counts, and
+``thb_l2_quar_chk`` asserts the entry and whole-state rules, and that a lost
+line is held by its source until taken, matches both lookups while it waits
+and then enters the table.
 
 Two fault variants of the decide stage were built and run on seed 1: a miss
 that does not wait for its WBB match, caught by the dirty eviction under a full
