@@ -4391,7 +4391,8 @@ module tb_l2_slice;
     write_block(3, b[3], 2);
     wait_idle();
     u_mem.hold_read(line_b);
-    u_mem.inject_error(line_b, 1'b0, 12, 2'b10);
+    // The read and its two retries fail, so the one re-read merges
+    u_mem.inject_error(line_b, 1'b0, 3, 2'b10);
     error_blocks[b[0]] = 1'b1;
     read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, b[0]);
     wait_cycles(50);
@@ -4446,6 +4447,8 @@ module tb_l2_slice;
     read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a);
     wait_idle();
   endtask
+
+  `include "dv/unit/l2_slice/tb_l2_slice_meta_lost.svh"
 
   // ===========================================================================
   // Random traffic
@@ -5225,6 +5228,24 @@ module tb_l2_slice;
       case_block_grants();
       final_check();
       run_verdict();
+    end
+
+    if ($test$plusargs("meta_fill_lost")) begin
+      setup_surfaces();
+      case_meta_fill_lost(1'b0, 9'd60);
+      case_meta_fill_lost(1'b1, 9'd70);
+      case_meta_fill_lost_write(9'd90);
+      final_check();
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    if ($test$plusargs("meta_line_lost")) begin
+      setup_surfaces();
+      case_meta_line_lost((seed % 2 == 1) ? 2'b10 : 2'b11);
+      final_check();
+      $display("TEST PASSED");
+      $finish;
     end
 
     if ($test$plusargs("in_flight")) begin
