@@ -4448,7 +4448,7 @@ module tb_l2_slice;
     wait_idle();
   endtask
 
-  `include "dv/unit/l2_slice/tb_l2_slice_meta_lost.svh"
+  `include "tb_l2_slice_meta_lost.svh"
 
   // ===========================================================================
   // Random traffic
