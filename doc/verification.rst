@@ -279,8 +279,9 @@ cluster. The lengths are listed in the following table.
    ``reset_pulse``     ``+traffic``              20          150
    ==================  ========================  ==========  ===============
 
-The runs ``targets``, ``regs``, ``scrub``, ``hazards``, ``sector_ecc`` and
-``meta_flush_fail`` have no length plusarg. The groups are listed below.
+The runs ``targets``, ``regs``, ``scrub``, ``hazards``, ``sector_ecc``,
+``meta_flush_fail`` and ``meta_lost`` have no length plusarg. The groups are
+listed below.
 
 .. table:: Phase groups of the top-level test
 
@@ -805,7 +806,7 @@ Metadata Failure Run of the Top-Level Test
 ------------------------------------------
 
 The ``meta_fail`` run checks that a metadata read that fails in transit
-fails only the requests waiting on it (Section 8). Each of its four cases
+fails only the requests waiting on it (Section 8). Each of its six cases
 programs a D24 surface of 16 by 4 blocks with compress enable, in an entry
 of its own, and writes every block whole from the back ends. Most blocks are
 planes, and one block in eight is CLEAR and one RAW. The case then flushes
@@ -836,32 +837,135 @@ followed by its name, with the prefix ``meta_fail``.
                                follow, and every block of the line is read
                                whole by the back ends
    Timeout, B2 rewritten       As above, with the read held
+   ``SLVERR``, B0 again        2,000 cycles after the failed read a back end
+                               reads B0 whole and a cluster loads its third
+                               chunk. A back end then writes one whole sector
+                               of B0 (32 bytes at B0 + 32), flush all and
+                               invalidate all follow, and two back ends read
+                               B0 whole, one after the other
+   Timeout, B0 again           As above, with the read held
    ==========================  ================================================
 
 .. table:: Checks of the metadata failure run
 
-   ================  ==========================================================
-   Check             Rule
-   ================  ==========================================================
-   ``setup``         Every code of the line in memory is the reference
-                     codec's choice for its block
-   ``first_read``    B0's read is answered with an error
-   ``record``        The failed read leaves exactly one uncorrected record,
-                     of source 7 after ``SLVERR`` or source 9 after the
-                     timeout, and nothing more is logged once memory answers
-   ``later_read``    The back-end read and the cluster load of B1 return the
-                     data last written, without an error
-   ``codes``         After the second flush the metadata line in memory holds
-                     the codes it held before the failed read, with B2's
-                     nibble replaced by the reference codec's code for B2's
-                     new data
-   ``line_read``     Every block of the line returns the data last written,
-                     without an error
-   ``model``         The reference model allows every value returned
-   ================  ==========================================================
+   ====================  ========================================================
+   Check                 Rule
+   ====================  ========================================================
+   ``setup``             Every code of the line in memory is the reference
+                         codec's choice for its block
+   ``first_read``        B0's read is answered with an error
+   ``record``            The failed read leaves exactly one uncorrected record,
+                         of source 7 after ``SLVERR`` or source 9 after the
+                         timeout, and nothing more is logged once memory answers
+   ``later_read``        The back-end read and the cluster load of B1 return the
+                         data last written, without an error
+   ``codes``             After the second flush the metadata line in memory holds
+                         the codes it held before the failed read, with B2's
+                         nibble replaced by the reference codec's code for B2's
+                         new data
+   ``line_read``         Every block of the line returns the data last written,
+                         without an error
+   ``model``             The reference model allows every value returned
+   ``b0_read``           The back-end read and the cluster load of B0 after the
+                         failed read return the data last written, without an
+                         error
+   ``b0_sector_write``   The sector write is answered without an error
+   ``b0_memory``         After the flush, no granule of B0 in memory carries
+                         poison, and the reference codec decodes memory's payload
+                         of B0 with B0's code in memory to the block with its new
+                         sector
+   ``b0_sector_read``    Both reads of B0 after the flush return the block with
+                         its new sector, without an error
+   ``b0_record``         Nothing is logged after the record of the failed read
+   ``b0_model``          The reference model allows every value returned in the
+                         B0 cases
+   ====================  ========================================================
 
 Seed 1 takes about 35,000 cycles and 113 s of processor time at ``-O1`` on a
 loaded host.
+
+Lost Metadata Line Run of the Top-Level Test
+--------------------------------------------
+
+The ``meta_lost`` run checks that a metadata line whose every read fails ends
+as a failed write after the programmed retries (Section 8). Each of its six
+cases programs a D24 surface of 16 by 4 blocks with compress enable, in an
+entry of its own, writes every block whole from the back ends as in the
+``meta_fail`` run, and then flushes all and invalidates all. Memory answers
+reads after 60 cycles and writes after 30.
+
+The case then sets ``MEM_TIMEOUT`` to 4 and ``MEM_RETRY`` to the case's
+value, and memory answers every read of the first metadata line of one slice
+with the case's response, while writes are answered normally. Two plane
+blocks of that line are written whole by the back ends, one with a CLEAR
+block and one with a RAW block, so that both codes change. Flush all
+follows. The testbench counts every read burst that covers the line at the
+slice's memory port, retries included. After the flush an invalidate all
+drops the blocks, so the later reads need their codes. The cases are listed
+below.
+
+.. table:: Cases of the lost metadata line run
+
+   ========  ==============  ========================
+   Surface   Response        ``MEM_RETRY``
+   ========  ==============  ========================
+   2         ``DECERR``      0
+   3         ``SLVERR``      0
+   4         ``DECERR``      1
+   5         ``SLVERR``      1
+   6         ``DECERR``      2
+   7         ``SLVERR``      2
+   ========  ==============  ========================
+
+The slice of a case is its surface number modulo 4. The bound of 20,000
+cycles on the flush is about five times the time the same flush took before
+a failed metadata fill kept its written codes. The bound of four quarantine
+hits allows the code write of each written block, when it arrives after the
+line is given up, to meet the quarantine gate on its fill and again on its
+re-read. A check prints ``CHECK FAILED`` followed by its name, with the
+prefix ``meta_lost``. The checks are listed below.
+
+.. table:: Checks of the lost metadata line run
+
+   ======================  ======================================================
+   Check                   Rule
+   ======================  ======================================================
+   ``flush_done``          Flush all is done within 20,000 cycles. When it is
+                           not, memory answers the line again so that the run can
+                           go on, and a flush still not done 100,000 cycles later
+                           stops the run
+   ``flush_status``        Flush all ends with ``MAINT_STATUS`` 0x6 (done, failed
+                           write)
+   ``line_reads``          At most 2 x (1 + ``MEM_RETRY``) reads of the line
+                           reach memory from the first write to the end of the
+                           case
+   ``quiet``               No read of the line reaches memory in the 2,000 cycles
+                           after the flush is done
+   ``record``              Every record names the line (address bits 39:7): one
+                           or two uncorrected source 7 records, at most 2 x
+                           ``MEM_RETRY`` corrected ones of the retried attempts,
+                           and at most four uncorrected quarantine hits (source
+                           11). No record is dropped
+   ``count``               ``CE_COUNT`` and ``UE_COUNT`` equal those records, so
+                           ``UE_COUNT`` is at most 6 and ``CE_COUNT`` at most 2 x
+                           ``MEM_RETRY``
+   ``quarantine``          An entry of the slice's quarantine table names the
+                           line
+   ``invalidate``          The invalidate all that follows ends with
+                           ``MAINT_STATUS`` 0x2 within 20,000 cycles
+   ``other_read``          Every block whose code is held by another slice
+                           returns the data last written, without an error
+   ``later_read``          A read of either written block is answered with an
+                           error. The message tells whether it returned the new
+                           data or other data
+   ``gate``                Those reads send no read of the line to memory
+   ``late_record``         During those reads, only quarantine hits of the line
+                           are logged
+   ``setup_record``,       Nothing is logged while the surface is set up, during
+   ``invalidate_record``,  the invalidate, or while the case restores the
+   ``end_record``          registers
+   ``model``               The reference model allows every value returned
+   ======================  ======================================================
 
 Depth Run of the Top-Level Test
 -------------------------------

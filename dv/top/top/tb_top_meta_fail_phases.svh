@@ -14,8 +14,14 @@ localparam int META_FAIL_TIMEOUT_UNITS = 3;
 localparam int META_FAIL_HOLD = 1500;
 localparam int META_FAIL_SETTLE = 200;
 localparam int META_FAIL_LATER = 2000;
+localparam int META_FAIL_SECTOR = 1;
 localparam logic [31:0] META_FAIL_RETRY_RESET = 32'd3;
 localparam logic [31:0] META_FAIL_TIMEOUT_RESET = 32'h40;
+
+// Request made after the failed read
+localparam int META_FAIL_READ_B1 = 0;
+localparam int META_FAIL_REWRITE_B2 = 1;
+localparam int META_FAIL_AGAIN_B0 = 2;
 
 int meta_fail_failed;
 
@@ -25,7 +31,7 @@ int meta_fail_failed;
 
 function automatic void meta_fail_check(string check, string text);
   /*verilator no_inline_task*/
-  check_fail($sformatf("meta_fail.%s: %s", check, text));
+  check_failed({"meta_fail.", check}, text);
 endfunction
 
 // Mostly planes, with a CLEAR block and a RAW block in every eight, so that
@@ -92,16 +98,122 @@ task automatic meta_fail_read_line(addr_t blocks[$], string label);
   end
 endtask
 
+// Back-end read of a block, one failed check for an error or other data
+task automatic meta_fail_block_read(int c, addr_t block, string check, string label);
+  /*verilator no_inline_task*/
+  int uid;
+  uid = zb_read(c, 3, block);
+  zb_wait(c, uid);
+  if (zb_error(c, uid)) begin
+    meta_fail_check(check, $sformatf("%s: back-end read of %010h answered with an error", label,
+                                     block));
+  end else if (zb_data(c, uid) != depth_expect[block]) begin
+    meta_fail_check(check, $sformatf("%s: back-end read of %010h returned other data", label,
+                                     block));
+  end
+endtask
+
+// B0 read again by a back end and a cluster, then one whole sector of it
+// rewritten, written back and read twice. Memory must then hold B0 with a
+// code that the reference codec decodes to the new data.
+task automatic meta_fail_again(int n, addr_t b0, string label);
+  /*verilator no_inline_task*/
+  record_t found[$];
+  zblock_t data;
+  zblock_t fresh;
+  zblock_t payload;
+  zdec_t decoded;
+  logic [3:0] code;
+  logic [7:0] poison;
+  int poisoned;
+  int uid;
+  int load;
+
+  // Waiting block, memory answering normally
+  uid  = zb_read(1, 3, b0);
+  load = core_load(2, 0, b0 + 40'h80, MTYPE_AGENT);
+  zb_wait(1, uid);
+  core_wait(2, load);
+  if (zb_error(1, uid)) begin
+    meta_fail_check("b0_read", $sformatf("%s: back-end read of %010h answered with an error",
+                                         label, b0));
+  end else if (zb_data(1, uid) != depth_expect[b0]) begin
+    meta_fail_check("b0_read", $sformatf("%s: back-end read of %010h returned other data", label,
+                                         b0));
+  end
+  if (core_err(2, load)) begin
+    meta_fail_check("b0_read", $sformatf("%s: cluster load of %010h answered with an error",
+                                         label, b0 + 40'h80));
+  end else if (core_chunk(2, load) != depth_expect[b0][1024+:512]) begin
+    meta_fail_check("b0_read", $sformatf("%s: cluster load of %010h returned other data", label,
+                                         b0 + 40'h80));
+  end
+  wait_all_idle();
+  meta_fail_records(found);
+  foreach (found[i]) begin
+    meta_fail_check("b0_record", $sformatf(
+                    "%s: record source %0d address %010h for the reads of B0 after memory answered normally",
+                    label, found[i].info[27:24], found[i].addr));
+  end
+
+  // One new sector of B0
+  data = depth_expect[b0];
+  fresh = plane_block(depth_format[n]);
+  while (fresh[256*META_FAIL_SECTOR+:256] == data[256*META_FAIL_SECTOR+:256]) begin
+    fresh = plane_block(depth_format[n]);
+  end
+  data[256*META_FAIL_SECTOR+:256] = fresh[256*META_FAIL_SECTOR+:256];
+  uid = zb_write(3, 0, b0 + addr_t'(32 * META_FAIL_SECTOR), data, '1);
+  zb_wait(3, uid);
+  if (zb_error(3, uid)) begin
+    meta_fail_check("b0_sector_write", $sformatf("%s: sector write at %010h answered with an error",
+                                                 label, b0 + addr_t'(32 * META_FAIL_SECTOR)));
+  end
+  depth_expect[b0] = data;
+  wait_all_idle();
+  flush_drop_all();
+
+  // Memory image of B0 through the reference codec
+  code = code_in_memory(n, b0);
+  payload = memory_block(b0);
+  poison = '0;
+  poisoned = 0;
+  for (int g = 0; g < 32; g++) begin
+    if (mem_poisoned(b0 + addr_t'(8 * g))) begin
+      poison[g/4] = 1'b1;
+      poisoned++;
+    end
+  end
+  decoded = thb_zcodec_ref_pkg::decode(code, depth_format[n], depth_clear[n], payload, poison);
+  if (poisoned != 0) begin
+    meta_fail_check("b0_memory", $sformatf("%s: %0d of 32 granules of %010h poisoned in memory",
+                                           label, poisoned, b0));
+  end
+  if (decoded.fail) begin
+    meta_fail_check("b0_memory", $sformatf(
+                    "%s: code %s of %010h in memory does not decode its payload (items %07b)",
+                    label, thb_zcodec_ref_pkg::code_name(code), b0, decoded.items));
+  end else if (decoded.block != data) begin
+    meta_fail_check("b0_memory", $sformatf(
+                    "%s: code %s of %010h in memory decodes to other data than the block with its new sector",
+                    label, thb_zcodec_ref_pkg::code_name(code), b0));
+  end
+
+  // Two reads after the write-back
+  meta_fail_block_read(4, b0, "b0_sector_read", {label, ", first read"});
+  meta_fail_block_read(5, b0, "b0_sector_read", {label, ", second read"});
+endtask
+
 // =============================================================================
 // One case
 // =============================================================================
 
 // A D24 surface of 16 by 4 blocks, every block written whole, flushed and
 // dropped, so the metadata cache holds none of it. The read of B0's metadata
-// line then gets SLVERR once or is held past the timeout. Afterwards either
-// B1 is read, or B2 is rewritten and the whole line is flushed, dropped and
-// read back.
-task automatic meta_fail_case(int n, bit timeout, bit rewrite);
+// line then gets SLVERR once or is held past the timeout. Afterwards B1 is
+// read, or B2 is rewritten and the whole line is flushed, dropped and read
+// back, or B0 is read again and one sector of it rewritten.
+task automatic meta_fail_case(int n, bit timeout, int follow);
   /*verilator no_inline_task*/
   addr_t line;
   addr_t blocks[$];
@@ -112,6 +224,7 @@ task automatic meta_fail_case(int n, bit timeout, bit rewrite);
   logic [7:0] want_line[64];
   record_t found[$];
   string label;
+  string prefix;
   int uid;
   int load;
   int logged;
@@ -122,8 +235,12 @@ task automatic meta_fail_case(int n, bit timeout, bit rewrite);
   zblock_t data;
   label = "metadata read SLVERR";
   if (timeout) label = "metadata read timed out";
-  if (rewrite) label = {label, ", then B2 rewritten"};
-  else label = {label, ", then B1 read"};
+  case (follow)
+    META_FAIL_READ_B1:    label = {label, ", then B1 read"};
+    META_FAIL_REWRITE_B2: label = {label, ", then B2 rewritten"};
+    default:              label = {label, ", then B0 read and a sector of it rewritten"};
+  endcase
+  prefix = (follow == META_FAIL_AGAIN_B0) ? "b0_" : "";
   phase = {"meta fail ", label};
   mark = check_errors.size();
   model.held_errors.delete();
@@ -200,7 +317,7 @@ task automatic meta_fail_case(int n, bit timeout, bit rewrite);
 
   wait_cycles(META_FAIL_LATER);
   last_progress = cycle;
-  if (!rewrite) begin
+  if (follow == META_FAIL_READ_B1) begin
 
     // Another block of the line, memory answering normally
     uid  = zb_read(1, 3, b1);
@@ -221,7 +338,7 @@ task automatic meta_fail_case(int n, bit timeout, bit rewrite);
       meta_fail_check("later_read", $sformatf("%s: cluster load of %010h returned other data",
                                               label, b1 + 40'h80));
     end
-  end else begin
+  end else if (follow == META_FAIL_REWRITE_B2) begin
 
     // New code for B2, then the line written back and read again
     data = plane_block(depth_format[n]);
@@ -251,17 +368,20 @@ task automatic meta_fail_case(int n, bit timeout, bit rewrite);
                       want_line[first]));
     end
     meta_fail_read_line(blocks, label);
+  end else begin
+    meta_fail_again(n, b0, label);
   end
 
   // Nothing more is logged once memory answers
   wait_all_idle();
   meta_fail_records(found);
   foreach (found[i]) begin
-    meta_fail_check("record", $sformatf("%s: record source %0d address %010h after memory answered normally",
-                                        label, found[i].info[27:24], found[i].addr));
+    meta_fail_check({prefix, "record"}, $sformatf(
+                    "%s: record source %0d address %010h after memory answered normally", label,
+                    found[i].info[27:24], found[i].addr));
   end
   if (model.held_errors.size() != 0) begin
-    meta_fail_check("model", $sformatf("%s: %0d mismatches, first %s", label,
+    meta_fail_check({prefix, "model"}, $sformatf("%s: %0d mismatches, first %s", label,
                                        model.held_errors.size(), model.held_errors[0]));
   end
   model.held_errors.delete();
@@ -275,11 +395,13 @@ task automatic meta_fail_run();
   meta_fail_failed = 0;
   model.hold_errors = 1'b1;
   mem_latency(60, 30, 0);
-  meta_fail_case(META_FAIL_FIRST_SURFACE, 1'b0, 1'b0);
-  meta_fail_case(META_FAIL_FIRST_SURFACE + 1, 1'b1, 1'b0);
-  meta_fail_case(META_FAIL_FIRST_SURFACE + 2, 1'b0, 1'b1);
-  meta_fail_case(META_FAIL_FIRST_SURFACE + 3, 1'b1, 1'b1);
+  meta_fail_case(META_FAIL_FIRST_SURFACE, 1'b0, META_FAIL_READ_B1);
+  meta_fail_case(META_FAIL_FIRST_SURFACE + 1, 1'b1, META_FAIL_READ_B1);
+  meta_fail_case(META_FAIL_FIRST_SURFACE + 2, 1'b0, META_FAIL_REWRITE_B2);
+  meta_fail_case(META_FAIL_FIRST_SURFACE + 3, 1'b1, META_FAIL_REWRITE_B2);
+  meta_fail_case(META_FAIL_FIRST_SURFACE + 4, 1'b0, META_FAIL_AGAIN_B0);
+  meta_fail_case(META_FAIL_FIRST_SURFACE + 5, 1'b1, META_FAIL_AGAIN_B0);
   model.hold_errors = 1'b0;
   mem_latency(192, 96, 8);
-  $display("meta fail cases failed: %0d of 4", meta_fail_failed);
+  $display("meta fail cases failed: %0d of 6", meta_fail_failed);
 endtask
