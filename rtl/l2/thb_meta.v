@@ -38,6 +38,7 @@ module thb_meta #(
     input  wire                          m_code_ready,
     output wire [   `THB_META_TAG_W-1:0] m_code_tag,
     output wire [      `THB_ZCODE_W-1:0] m_code_value,
+    output wire                          m_code_err,
     // Line reads
     output wire                          m_rd_valid,
     input  wire                          m_rd_ready,
@@ -64,6 +65,10 @@ module thb_meta #(
     input  wire [ `THB_META_MAINT_W-1:0] s_maint_op,
     output wire                          m_maint_done,
     output wire                          m_maint_err,
+    // Lost lines
+    output wire                          m_lost_valid,
+    input  wire                          m_lost_ready,
+    output wire [       `THB_ADDR_W-1:0] m_lost_line,
     // Error events
     output wire                          m_evt_valid,
     output wire [        `THB_EVT_W-1:0] m_evt_data,
@@ -109,6 +114,12 @@ module thb_meta #(
   wire [             SET_W-1:0] busy_b_set;
   wire                          replay_valid;
   wire                          replay_failed;
+  wire                          replay_lost;
+  wire [             TRK_W-1:0] known_trk;
+  wire [`THB_META_NIBBLE_W-1:0] known_nibble;
+  wire                          known_bit;
+  wire                          lost_accept;
+  wire                          maint_lost;
   wire [             TRK_W-1:0] replay_trk;
   wire [    `THB_META_OP_W-1:0] replay_op;
   wire [`THB_META_NIBBLE_W-1:0] replay_nibble;
@@ -230,6 +241,7 @@ module thb_meta #(
       .busy_b_set     (busy_b_set),
       .replay_valid   (replay_valid),
       .replay_failed  (replay_failed),
+      .replay_lost    (replay_lost),
       .replay_trk     (replay_trk),
       .replay_op      (replay_op),
       .replay_nibble  (replay_nibble),
@@ -238,6 +250,9 @@ module thb_meta #(
       .replay_grant   (replay_grant),
       .fill_grant     (fill_grant),
       .fill_grant_trk (fill_grant_trk),
+      .known_trk      (known_trk),
+      .known_nibble   (known_nibble),
+      .known_bit      (known_bit),
       .fill_valid     (fill_valid),
       .fill_trk       (fill_trk),
       .fill_release   (fill_release),
@@ -249,6 +264,8 @@ module thb_meta #(
       .tag_evt_free   (3'd4 - tag_evt_count),
       .data_evt_free  (3'd4 - data_evt_count),
       .maint_busy     (maint_busy),
+      .lost_accept    (lost_accept),
+      .maint_lost     (maint_lost),
       .d_valid        (d_valid),
       .d_action       (d_action),
       .d_evict        (d_evict),
@@ -293,6 +310,7 @@ module thb_meta #(
       .busy_b_set     (busy_b_set),
       .replay_valid   (replay_valid),
       .replay_failed  (replay_failed),
+      .replay_lost    (replay_lost),
       .replay_trk     (replay_trk),
       .replay_op      (replay_op),
       .replay_nibble  (replay_nibble),
@@ -306,12 +324,19 @@ module thb_meta #(
       .fill_err       (fill_failed),
       .fill_merged    (fill_merged),
       .fill_known     (fill_known),
+      .known_trk      (known_trk),
+      .known_nibble   (known_nibble),
+      .known_bit      (known_bit),
       .pend_valid     (pend_valid),
       .pend_line_flat (pend_line_flat),
       .m_rd_valid     (m_rd_valid),
       .m_rd_ready     (m_rd_ready),
       .m_rd_addr      (m_rd_addr),
-      .m_rd_tag       (m_rd_tag)
+      .m_rd_tag       (m_rd_tag),
+      .m_lost_valid   (m_lost_valid),
+      .m_lost_ready   (m_lost_ready),
+      .m_lost_line    (m_lost_line),
+      .lost_accept    (lost_accept)
   );
 
   // ===========================================================================
@@ -347,6 +372,7 @@ module thb_meta #(
       .m_code_ready  (m_code_ready),
       .m_code_tag    (m_code_tag),
       .m_code_value  (m_code_value),
+      .m_code_err    (m_code_err),
       .resp_free     (resp_free),
       .push_valid    (push_valid),
       .push_line     (push_line),
@@ -425,7 +451,7 @@ module thb_meta #(
       .count  (data_evt_count)
   );
 
-  assign m_maint_err = m_maint_done && maint_err;
+  assign m_maint_err = m_maint_done && (maint_err || maint_lost);
 
   assign m_evt_valid = data_head_valid || tag_head_valid;
   assign m_evt_data  = data_head_valid ? data_head_data : tag_head_data;
