@@ -881,8 +881,7 @@ followed by its name, with the prefix ``meta_fail``.
                          B0 cases
    ====================  ========================================================
 
-Seed 1 takes about 35,000 cycles and 113 s of processor time at ``-O1`` on a
-loaded host.
+Seed 1 takes about 57,000 cycles.
 
 Lost Metadata Line Run of the Top-Level Test
 --------------------------------------------
@@ -966,6 +965,9 @@ prefix ``meta_lost``. The checks are listed below.
    ``end_record``          registers
    ``model``               The reference model allows every value returned
    ======================  ======================================================
+
+Seed 1 takes about 58,500 cycles. In each of its cases the flush all is done
+1,704 cycles after it is written.
 
 Depth Run of the Top-Level Test
 -------------------------------

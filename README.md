@@ -70,11 +70,12 @@ The top-level test is built once and run once for each line of
 | `fill_order` | `+group=fill_order +fill_rounds=4` | passes: a load then a store of one wavefront with its response port held, and read, read, write from three clusters on one missing line |
 | `park_drain` | `+group=park_drain` | passes: eight variants of a directed burst in which a plain atomic to a system-coherent line waits for the fill and two wavefronts store to one chunk while the park list drains; every atomic's old value and memory's final bytes follow the order the cluster accepted the stores |
 | `park_bursts` | `+group=park_bursts +park_bursts=12` | passes: 12 bursts of 26 loads, stores and atomics from one cluster to a system-coherent line whose plain atomic waits for the fill; every request is answered within 4,000 cycles and in order |
-| `meta_fail` | `+group=meta_fail` | passes: after one failed metadata read (`SLVERR` or timeout) only the waiting read gets an error; a later back-end read and cluster load of another block of the line return their data, and after a code write to a third block and a flush memory holds the old codes and the new one |
+| `meta_fail` | `+group=meta_fail` | passes: after one failed metadata read (`SLVERR` or timeout) only the waiting read gets an error; a later back-end read and cluster load of another block of the line return their data, and after a code write to a third block and a flush memory holds the old codes and the new one; the waiting block itself is read again with its data, and after one of its sectors is rewritten and flushed memory holds a code that decodes it, with nothing logged but the one record |
 | `sector_ecc` | `+group=sector_ecc` | passes: one whole sector written by a back end into a line of each slice, the line evicted by 20 loads of its set, and a scrubber walk over lines with one written sector give no record, count or interrupt bit |
 | `sector_traffic` | `+group=sector_traffic +sector_ops=150` | passes: sector writes and loads over two sets of each slice with nothing injected give no record; every value and the memory image match the model |
 | `meta_flush_fail` | `+group=meta_flush_fail` | passes: flush all whose metadata write-back fails every retry ends with `MAINT_STATUS` 0x6, one uncorrected source 8 record and the quarantine entry |
 | `reset_pulse` | `+group=reset_pulse +traffic=20` | passes: `rst_n` low at exactly one rising edge, four times in random traffic, with every bound assertion on and the traffic after each reset checked |
+| `meta_lost` | `+group=meta_lost` | passes: with every read of one slice's metadata line answered with `DECERR` or `SLVERR` at `MEM_RETRY` 0, 1 and 2, the flush all after two whole-block writes ends in 1,704 cycles with `MAINT_STATUS` 0x6 after 2 x (1 + `MEM_RETRY`) reads of the line, the line is quarantined, later reads of the written blocks fail without reading it, and blocks whose codes other slices hold return their data |
 
 CI runs seed 1 of each line. Its random phases are shorter than the
 defaults (4,000, 3,000, 1,500 and 600 requests per cluster), with the same
