@@ -844,6 +844,7 @@ module tb_top;
   `include "tb_top_order_phases.svh"
   `include "tb_top_meta_fail_phases.svh"
   `include "tb_top_fault_phases.svh"
+  `include "tb_top_evict_ce_phases.svh"
 
   // ===========================================================================
   // Phase groups
@@ -911,6 +912,7 @@ module tb_top;
       "sector_traffic": sector_traffic_run();
       "meta_flush_fail": meta_flush_fail_run();
       "reset_pulse": reset_pulse_run();
+      "evict_ce": evict_ce_run();
       default: $fatal(1, "unknown phase group %s", group);
     endcase
   endtask
