@@ -279,8 +279,8 @@ cluster. The lengths are listed in the following table.
    ``reset_pulse``     ``+traffic``              20          150
    ==================  ========================  ==========  ===============
 
-The runs ``targets``, ``regs``, ``scrub``, ``hazards``, ``sector_ecc`` and
-``meta_flush_fail`` have no length plusarg. The groups are listed below.
+The runs ``targets``, ``regs``, ``scrub``, ``hazards``, ``sector_ecc``,
+``meta_flush_fail`` and ``evict_ce`` have no length plusarg. The groups are listed below.
 
 .. table:: Phase groups of the top-level test
 
@@ -1400,10 +1400,11 @@ log.
 Fault Runs of the Top-Level Test
 --------------------------------
 
-Four runs check, at the block's ports, three rules that the other runs do
-not reach: a sector that was never written logs no error, a flush all whose
-metadata write-back fails reports the failed write, and a reset that is low
-at one rising edge of ``clk`` leaves every bound assertion holding. Every
+Five runs check, at the block's ports, four rules that the other runs do
+not reach: a sector that was never written logs no error, an error in a valid
+clean sector of an evicted half is logged, a flush all whose metadata
+write-back fails reports the failed write, and a reset that is low at one
+rising edge of ``clk`` leaves every bound assertion holding. Every
 check prints ``CHECK FAILED`` with the name given in the tables below, and
 the model's mismatches are reported under the run's ``model`` name, so the
 later checks of the run still run. The sector runs rely on the data array
@@ -1450,9 +1451,20 @@ The runs build the lines of one set by changing ``A[39:19]`` and correcting
                         ``rst_n`` low at exactly one rising edge. Then the
                         register values and random traffic with back-pressure.
                         A flush all and the memory image end the run.
+   ``evict_ce``         In each slice in turn, a line that is not in the L2 is
+                        filled whole by a back-end read of its chunk 1 (size
+                        1), one bit of a word of its sector 1 is flipped in the
+                        data array, a back end writes its sector 0 whole, and
+                        the cluster of the same index loads 20 other lines of
+                        its set (12 more if the line is still held). This is
+                        the variant ``single``. The variant ``double`` flips
+                        two bits of the word, ``unwritten`` writes only sector
+                        0 of a line that is not in the L2 and then flips the
+                        bit, and ``read`` reads chunk 0 of the line in place of
+                        the loads. A flush all ends the run.
    ===================  ========================================================
 
-The named checks are listed below.
+The named checks are listed below (V is a variant of ``evict_ce``).
 
 .. table:: Checks of the fault runs
 
@@ -1500,6 +1512,29 @@ The named checks are listed below.
    ``reset_pulse.model``,               every response and the final memory
    ``reset_pulse.memory``               image against the model, reset at the
                                         low edge
+   ``evict_ce.setup``,                  the line is not in the L2 before its
+   ``evict_ce.evicted``                 first access, holds valid sectors 1111
+                                        and dirty sectors 0000 after its fill
+                                        and 1111 and 0001 after the sector
+                                        write (0001 and 0001 in ``unwritten``),
+                                        and is gone after the loads of its set
+   ``evict_ce.V.record``                exactly one corrected record of source 3
+                                        with the slice as unit and the line's
+                                        address (bits 39:7) and no other record,
+                                        or no record in ``unwritten``
+   ``evict_ce.V.count``,                ``CE_COUNT`` 1, ``UE_COUNT`` 0 and
+   ``evict_ce.V.irq``                   ``IRQ_STATUS`` 0x1, or all zero in
+                                        ``unwritten``
+   ``evict_ce.V.response``,             no error response, and every response
+   ``evict_ce.V.model``                 against the model
+   ``evict_ce.V.memory``                after the eviction, memory holds the
+                                        line as the model has it, without poison
+   ``evict_ce.late_record``             no record arrives between two variants
+   ``evict_ce.flush*``,                 after flush all, ``MAINT_STATUS`` bit 2
+   ``evict_ce.memory``                  clear, the memory image against the
+                                        model, ``UE_COUNT`` 0 and no record but
+                                        at most one corrected source 3 record of
+                                        each line of ``read``
    ===================================  =========================================
 
 A bound assertion that fails stops the simulator with the assertion's name,
