@@ -280,7 +280,8 @@ cluster. The lengths are listed in the following table.
    ==================  ========================  ==========  ===============
 
 The runs ``targets``, ``regs``, ``scrub``, ``hazards``, ``sector_ecc``,
-``meta_flush_fail`` and ``evict_ce`` have no length plusarg. The groups are listed below.
+``meta_flush_fail`` and ``evict_ce`` have no length plusarg. The groups are
+listed below.
 
 .. table:: Phase groups of the top-level test
 

@@ -75,7 +75,7 @@ The top-level test is built once and run once for each line of
 | `sector_traffic` | `+group=sector_traffic +sector_ops=150` | passes: sector writes and loads over two sets of each slice with nothing injected give no record; every value and the memory image match the model |
 | `meta_flush_fail` | `+group=meta_flush_fail` | passes: flush all whose metadata write-back fails every retry ends with `MAINT_STATUS` 0x6, one uncorrected source 8 record and the quarantine entry |
 | `reset_pulse` | `+group=reset_pulse +traffic=20` | passes: `rst_n` low at exactly one rising edge, four times in random traffic, with every bound assertion on and the traffic after each reset checked |
-| `evict_ce` | `+group=evict_ce` | fails: in each slice a line filled whole gets a flip in clean sector 1 and a whole write of sector 0, then is evicted by 20 loads of its set; the one-bit and two-bit flips leave no record (`evict_ce.single.*` and `evict_ce.double.*` record, count and irq), while a flip in an unwritten sector logs nothing and a chunk 0 read in place of the eviction logs the flip, as required |
+| `evict_ce` | `+group=evict_ce` | passes (seeds 1 to 3): in each slice a line filled whole, with a one-bit or two-bit flip in clean sector 1 and a whole write of sector 0, is evicted by 20 loads of its set and leaves one corrected source 3 record of the line; a flip in a sector never written leaves none, and a chunk 0 read in place of the eviction logs the flip |
 
 CI runs seed 1 of each line. Its random phases are shorter than the
 defaults (4,000, 3,000, 1,500 and 600 requests per cluster), with the same
