@@ -845,6 +845,7 @@ module tb_top;
   `include "tb_top_meta_fail_phases.svh"
   `include "tb_top_fault_phases.svh"
   `include "tb_top_meta_lost_phases.svh"
+  `include "tb_top_evict_ce_phases.svh"
 
   // ===========================================================================
   // Phase groups
@@ -913,6 +914,7 @@ module tb_top;
       "meta_flush_fail": meta_flush_fail_run();
       "reset_pulse": reset_pulse_run();
       "meta_lost": meta_lost_run();
+      "evict_ce": evict_ce_run();
       default: $fatal(1, "unknown phase group %s", group);
     endcase
   endtask
