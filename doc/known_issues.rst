@@ -928,29 +928,28 @@ Weaknesses and Unmeasured Figures
      - The slice build elaborates ``SLICE_ID`` 0. The parameter sets only
        constants in the tag decide stage, the surface table and the
        maintenance engine, and Verilator and slang lint the whole top level.
-   * - The two-core time of ``.ci/run`` is estimated, not measured, on
-       this block, and its eight-core time is above the 30-minute aim
-     - The last eight-core rehearsal took 37.6 minutes on a host on which
-       the unchanged crossbar proofs ran about twice as long as before. Its
-       CPU time was not recorded. The rehearsal before it used 8,860 s of
-       CPU time, about
-       74 minutes on two fully used cores, below the 90-minute aim, after
-       the builds began splitting large functions (the crossbar build fell
-       from 349 s to under a minute). No run under ``taskset -c 0,1`` was
-       made on this block, and a two-core run does not use both cores fully
-       while the top-level build waits for its largest files. Earlier, a
-       fresh clone of commit ``b5dc93e`` under ``taskset -c 0,1``, on a
-       host whose other six cores ran builds and simulations and whose
-       memory was nearly full, passed in 125.7 minutes (``test`` 86.8,
-       ``lint`` 78.1 beside the tests, ``elab`` 10.2 and ``mutants``
-       37.4 minutes) with 13,187 s of CPU time. The out-of-line testbench
-       tasks since then take about 1,650 s of CPU time off the top-level
-       build, and the mutant table has grown from 45 to 52 rows. The CPU
-       time of the last eight-core rehearsal, 13,100 s with the mutant proofs,
-       puts the two-core time at about 109 minutes or more. The largest parts are the
-       mutants (the slice rows rebuild most of the slice test with one
-       compile job each), the fourteen top-level runs and the top-level
-       build.
+   * - The two-core time of ``.ci/run`` is above the 90-minute aim, and its
+       eight-core time is above the 30-minute aim
+     - A fresh clone of commit ``36ac341`` ran ``make ci`` with ``JOBS=3``
+       and ``BUILD_JOBS=2`` on the shared eight-core host at a load average
+       near 24, with each build, run, lint pass, elaboration, mutant row and
+       proof timed by ``/usr/bin/time``. It used 12,915 s of CPU time, about
+       108 minutes on two fully used cores: builds 3,290 s (top level
+       1,771 s), runs 4,827 s (the top-level runs 3,064 s, five of them
+       stopped at the 600 s limit by the load, and the slice runs 1,307 s),
+       ``mutants`` 3,777 s (the eleven slice rows 2,835 s, because a changed
+       line renumbers temporaries in the class header that every generated
+       file includes), ``lint`` 278 s, ``elab`` 206 s, ``mutant-proofs``
+       275 s and ``formal`` 234 s. A fresh clone of the same commit under
+       ``taskset -c 0,1``, with other work on the same two cores, finished
+       ``test`` in 90.9 minutes (137 passed, nine known failing) with
+       ``lint`` beside it, and was stopped after 108.4 minutes, six rows into
+       ``mutants``. The last eight-core rehearsal took 37.6 minutes. The
+       wall-clock limits of a run (600 s) and of a mutant build (900 s) do
+       not hold on a loaded two-core host. The slice test built at ``-O1``
+       ran its ``all`` run 5.3 times faster, but its 37 MB testbench file is
+       missed by the build script's rule that keeps files over 8 MB at
+       ``-O0``, so that change is not made.
    * - The top-level build at ``-O1`` takes about 19 minutes more CPU time
        than at ``-O0``, against top-level runs that simulate about 220 to
        280 cycles a second at ``-O1``. The speed of the same runs at
@@ -1098,13 +1097,31 @@ Weaknesses and Unmeasured Figures
      - An L1 line under injection must not be dropped by another wave's
        acquire before its probe. Lighter traffic shortens each injection,
        which is what bounds the length of the full run.
-   * - The full figure of 10,000 injections has not been reached
-     - ``make errors-full`` (seeds 1 to 8, 1,250 injections each, two lanes
-       on each injecting cluster) has not been run. A rate run of 300
-       injections on seed 1 with its settings, at ``-O1`` on a shared host,
-       took 224 s for 137,307 cycles, and its random rounds 302 cycles an
-       injection, which projects 12 to 19 minutes for the eight seeds on
-       eight free cores (test plan, Section State).
+   * - A corrected word found by a merge in the data array (a fill merge or
+       a partial write) is not logged
+     - The merge's check results do not leave the array, which does not
+       know which sectors were written.
+   * - A scrubber record is rated uncorrected when its line has any dirty
+       sector, even if the double-bit word is in a clean sector
+     - Found by reading the scrubber report path; not tested.
+   * - Decompress in place leaves a block compressed, without reporting it,
+       when the block's code or payload read fails
+     - The block's pair fill fails as any failed read does, and the command
+       goes on to the next block.
+   * - The full error run misses records and gives false errors
+     - ``make errors-full`` on commit ``36ac341`` (seeds 1 to 8, 1,250
+       injections each, two lanes on each injecting cluster) checked 10,016
+       injections with 0 silent corruptions and 0 hangs, and failed on every
+       seed with 21 false errors and 43 injections without a record. Of
+       these, the 24 clean managed-block cases (eight seeds, three checks
+       each) are review finding 9, as in the ``errors`` run. The rest are
+       two kinds whose cause has not been found. Every unlogged injection
+       outside those cases (33 checks) is a metadata tag double-bit
+       injection (source 4) with no record. Seven false errors are error
+       responses to loads that no injection explains, for example loads of
+       ``0x0030000740`` at memory type 2 in round 8 of seed 5. Each seed
+       took 5,229 to 5,595 s on the eight-core host at a load average near
+       25. The run was not repeated on the metadata changes made since.
    * - Each lane of the ``errors`` run injects about once every 1,870
        cycles, not every few hundred
      - Measured on seed 2 with one lane on each of four clusters, under
