@@ -249,6 +249,13 @@ stopped after 36 minutes in ABC. With the area script it took 12.9
 minutes. Every unit but the tag pipeline meets 2.083 ns on its
 own, the atomics by the least (+203 ps).
 
+The metadata cache was run again alone (``make synth SYNTH_UNITS=thb_meta``)
+on the RTL with the unknown-code answer, the known masks and the lost-line
+port: 155,445 cells and 32 macros after synthesis (20,591 um² of cells), with
++192 ps of slack after synthesis and after floorplan. The trackers, the data
+queue and the error path have not been synthesized with the changes made
+since the table above.
+
 The slice level fails 2.083 ns by 2,410 ps after synthesis and after
 floorplan. With the models of twelve units linked (all but the tag
 pipeline), its 3,471 failing endpoints fall in the groups below, each named by its start and end and
