@@ -1113,15 +1113,20 @@ Weaknesses and Unmeasured Figures
        injections each, two lanes on each injecting cluster) checked 10,016
        injections with 0 silent corruptions and 0 hangs, and failed on every
        seed with 21 false errors and 43 injections without a record. Of
-       these, the 24 clean managed-block cases (eight seeds, three checks
-       each) are review finding 9, as in the ``errors`` run. The rest are
-       two kinds whose cause has not been found. Every unlogged injection
-       outside those cases (33 checks) is a metadata tag double-bit
-       injection (source 4) with no record. Seven false errors are error
-       responses to loads that no injection explains, for example loads of
-       ``0x0030000740`` at memory type 2 in round 8 of seed 5. Each seed
-       took 5,229 to 5,595 s on the eight-core host at a load average near
-       25. The run was not repeated on the metadata changes made since.
+       these, 16 of each are the clean managed-block cases of review finding
+       9, as in the ``errors`` run. The other 27 unlogged injections are
+       metadata tag double-bit errors whose record was made by another
+       lane's metadata walk, which reaches set 0 first and reports the set
+       only (address 0), while the testbench matches the whole line address.
+       The other 5 false errors follow a write-back buffer injection that
+       holds the slice's write address channel for up to 4,000 cycles, four
+       times the run's 1,024-cycle timeout, so traffic write-backs behind it
+       time out and their lines are quarantined as the interface datasheet
+       requires, which the testbench model does not expect. Both are faults
+       of the testbench, found by reproducing seed 8 (96 injections) and
+       seed 5 (891 injections) with the same settings; neither testbench
+       mend is made. Each seed took 5,229 to 5,595 s on the eight-core host
+       at a load average near 25.
    * - Each lane of the ``errors`` run injects about once every 1,870
        cycles, not every few hundred
      - Measured on seed 2 with one lane on each of four clusters, under

@@ -1886,7 +1886,8 @@ the rate of one block every four cycles are checked as in the default mode.
                          Seed 4 also fails three metadata single-bit checks,
                          where an earlier double-bit of the same slice in the
                          round had left POISON codes in the line (known
-                         issues). The figure of 10,000 has not been reached.
+                         issues). ``make errors-full`` has since checked
+                         10,016 injections (known issues).
    ``tb_top``,           Seed 1 fails its eight bandwidth checks only, which
    run ``misses``        are excused (known failure). Each slice held 110.4
                          to 113.5 reads in flight on average and moved 32.0

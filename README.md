@@ -230,8 +230,9 @@ queue proof with the read port held was undecided at the 150 s limit of
 that time. The limit is now 600 s, and `make formal` on the same clone then
 passed all six proofs (113 s), so the summary read `284 passed, 0 failed`.
 The host was slower than in earlier rehearsals (the unchanged crossbar
-proofs took about twice as long), and neither the CPU time nor the two-core
-time of this rehearsal was measured. The history and the pieces of each
+proofs took about twice as long). A later measurement of the same block
+used 12,915 s of CPU time, about 108 minutes on two fully used cores, so
+the two-core aim is not met (Known Issues). The history and the pieces of each
 figure are in the Implementation and CI Figures document.
 
 ## Layout
