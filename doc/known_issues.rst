@@ -1115,9 +1115,10 @@ Weaknesses and Unmeasured Figures
        seed with 21 false errors and 43 injections without a record. Of
        these, 16 of each are the clean managed-block cases of review finding
        9, as in the ``errors`` run. The other 27 unlogged injections are
-       metadata tag double-bit errors whose record was made by another
-       lane's metadata walk, which reaches set 0 first and reports the set
-       only (address 0), while the testbench matches the whole line address.
+       metadata tag double-bit errors whose record was made first by
+       another lane's metadata walk, which reports only the set of the entry
+       (address 0 for set 0), while the testbench matches the whole line
+       address.
        The other 5 false errors follow a write-back buffer injection that
        holds the slice's write address channel for up to 4,000 cycles, four
        times the run's 1,024-cycle timeout, so traffic write-backs behind it
