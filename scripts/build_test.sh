@@ -28,10 +28,10 @@ esac
 opt=${BUILD_OPT:-$opt}
 
 # Compile jobs
-# The count is bounded by the free memory as well as by the cores. A file
-# of testbench code inlined into one initial block took up to 3.5 GB and a
-# file of design code takes under 0.6 GB, so 2 GB a job (BUILD_JOB_GB)
-# leaves room for both.
+# The count is bounded by the free memory as well as by the cores, at 2 GB a
+# job (BUILD_JOB_GB). A file of design code takes under 0.6 GB. A testbench
+# whose tasks were inlined into its initial block gave one file of 40 MB that
+# took 5.4 GB to compile, so the testbenches keep their tasks out of line.
 job_gb=${BUILD_JOB_GB:-2}
 available_kb=$(awk '/^MemAvailable:/ { print $2 }' /proc/meminfo)
 jobs=$((available_kb / (job_gb * 1024 * 1024)))
@@ -40,10 +40,11 @@ jobs=$((available_kb / (job_gb * 1024 * 1024)))
 jobs=${BUILD_JOBS:-$jobs}
 echo "compile jobs: $jobs"
 
-# Files of more than this many bytes compile at -O0. Such a file holds one
-# huge function of testbench code inlined into an initial block, on which the
-# optimiser spends many minutes for no gain at run time. The top-level
-# testbench keeps its tasks out of line, so none of its files is that large.
+# Files of the root class of more than this many bytes compile at -O0. Such
+# a file holds one huge function of testbench code inlined into an initial
+# block, on which the optimiser spends many minutes for no gain at run time.
+# The top-level and slice testbenches keep their tasks out of line, so none
+# of their files is that large.
 large_file=${BUILD_LARGE_FILE:-8000000}
 
 # Compiler cache
@@ -74,10 +75,13 @@ fast_flags="$opt -DTHB_FAST_PATH"
 # beside the other builds of make test ran the host out of memory.
 #
 # Output grouping is off, because a group that holds one changed file is
-# compiled again as a whole. The top-level testbench keeps its tasks out of
-# line (no_inline_task), and Verilator reports each of them as IMPURE because
-# it reads and writes module variables. The timing scheduler follows these
-# calls from the initial process and its forks, so the warning is waived.
+# compiled again as a whole. The top-level and slice testbenches keep their
+# tasks out of line (no_inline_task), and Verilator reports each of them as
+# IMPURE because it reads and writes module variables. The timing scheduler
+# follows these calls from the initial process and its forks, so the warning
+# is waived. The slice case case_staging_evict_queue stays inline, because
+# its backdoor writes registers of the design with blocking assignments,
+# which Verilator refuses in a task out of line (BLKANDNBLK).
 # A function that an always block calls must stay inline, because the
 # ordering of clocked logic does not see into such calls.
 verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-IMPURE --x-assign unique --x-initial unique \

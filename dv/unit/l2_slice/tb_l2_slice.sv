@@ -1156,6 +1156,7 @@ module tb_l2_slice;
   end
 
   task automatic case_basic();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     $display("case: hits and misses");
     a = make_addr(21'h1234, set_a, 1'b0, 7'd0);
@@ -1169,6 +1170,7 @@ module tb_l2_slice;
   endtask
 
   task automatic case_tag_accesses();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     int read_miss;
     int write_miss;
@@ -1193,6 +1195,7 @@ module tb_l2_slice;
   endtask
 
   task automatic case_sectors();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     $display("case: sector fills and write-allocate");
     a = make_addr(21'h0abc, set_a, 1'b1, 7'd32);
@@ -1207,6 +1210,7 @@ module tb_l2_slice;
   endtask
 
   task automatic case_merge();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     $display("case: merges on a pending line");
     a = make_addr(21'h0bcd, set_b, 1'b0, 7'd0);
@@ -1225,6 +1229,7 @@ module tb_l2_slice;
   endtask
 
   task automatic case_memory_types();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     $display("case: writes and reads at every memory type");
     a = make_addr(21'h0c01, set_a, 1'b0, 7'd0);
@@ -1257,6 +1262,7 @@ module tb_l2_slice;
   endtask
 
   task automatic case_atomics();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     logic [39:0] b;
     logic [39:0] u;
@@ -1389,6 +1395,7 @@ module tb_l2_slice;
   endtask
 
   task automatic case_evictions();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     $display("case: dirty evictions");
     for (int t = 0; t < 20; t++) begin
@@ -1407,6 +1414,7 @@ module tb_l2_slice;
   // Finding 1: a dirty victim under a nearly full WBB, read again at once
   // while the write-back cannot reach memory
   task automatic case_wbb_full();
+    /*verilator no_inline_task*/
     logic [39:0] v;
     logic [39:0] a;
     int room;
@@ -1438,6 +1446,7 @@ module tb_l2_slice;
 
   // Finding 8: seventeen misses to one set while every fill is held
   task automatic case_seventeen();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     $display("case: seventeen misses to one set (finding 8)");
     u_mem.hold_channel("r", 1'b1);
@@ -1460,6 +1469,7 @@ module tb_l2_slice;
 
   // Finding 3: two system acquires with a system-coherent fill in flight
   task automatic case_two_acquires();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     longint done;
     $display("case: two system acquires with a held system-coherent fill (finding 3)");
@@ -1497,6 +1507,7 @@ module tb_l2_slice;
   end
 
   task automatic case_tag_ecc();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     int events_before;
     $display("case: single-bit tag error, correction and replay");
@@ -1574,6 +1585,7 @@ module tb_l2_slice;
   end
 
   task automatic case_atomic_array_port();
+    /*verilator no_inline_task*/
     logic [39:0] lines[8];
     longint held_before;
     bit traffic_done;
@@ -1629,6 +1641,7 @@ module tb_l2_slice;
   // An AXI5 atomic that gets SLVERR fails at once. Memory may have performed
   // it, so it is never sent again.
   task automatic case_atomic_mem_error();
+    /*verilator no_inline_task*/
     logic [39:0] u;
     longint done_before;
     int ue_before;
@@ -1674,6 +1687,7 @@ module tb_l2_slice;
   // value from before it. The fill must then install nothing, and a later
   // hit must not return that value.
   task automatic case_atomic_replay_pending();
+    /*verilator no_inline_task*/
     logic [39:0] u;
     longint stale_before;
     $display("case: atomic replayed from a list while a fill of its line is pending");
@@ -1702,6 +1716,7 @@ module tb_l2_slice;
   // The same replay onto a dirty line while the WBB has no spare entry. The
   // line holds an agent-coherent write, as the case of the dirty copy above.
   task automatic case_atomic_replay_short();
+    /*verilator no_inline_task*/
     logic [39:0] u;
     logic [39:0] a;
     longint short_before;
@@ -1758,6 +1773,7 @@ module tb_l2_slice;
   // the value the fill holds. The atomic must have marked the pending fill
   // stale, or the case never met the hazard.
   task automatic case_hazard_stale_load();
+    /*verilator no_inline_task*/
     logic [39:0] u;
     longint stale_before;
     $display("case: load after an atomic that overtook a held system-coherent fill");
@@ -1788,6 +1804,7 @@ module tb_l2_slice;
   // fill pending and must read the write's bytes, and the cacheable read
   // behind the atomic must read the atomic's result.
   task automatic case_hazard_agent_replay();
+    /*verilator no_inline_task*/
     logic [39:0] v;
     logic [255:0] m;
     $display("case: atomic and cacheable read replayed onto an agent-coherent pending fill");
@@ -1813,6 +1830,7 @@ module tb_l2_slice;
   // for those decided before it started. Slow memory keeps atomics waiting
   // for the memory interface in every cycle of the stream.
   task automatic case_hazard_barrier_stream();
+    /*verilator no_inline_task*/
     int count;
     longint issued_all;
     longint asked;
@@ -1860,6 +1878,7 @@ module tb_l2_slice;
   // performed, so its line is quarantined. A later load, store and atomic
   // fail, reach no memory and raise no data error record.
   task automatic case_hazard_atomic_timeout();
+    /*verilator no_inline_task*/
     logic [39:0] z;
     int entry;
     int ue_before;
@@ -1930,6 +1949,7 @@ module tb_l2_slice;
   // An atomic waits at the memory interface for a timed-out atomic of its
   // line. Atomics to other lines must not wait behind it.
   task automatic case_hazard_line_wait();
+    /*verilator no_inline_task*/
     logic [39:0] x;
     logic [39:0] y;
     bit open;
@@ -1974,6 +1994,7 @@ module tb_l2_slice;
   // A whole-sector write waiting on a fill that returns the sector poisoned
   // clears the poison
   task automatic case_hazard_poison_write();
+    /*verilator no_inline_task*/
     logic [39:0] p;
     $display("case: whole-sector write over a poisoned fill");
     p = make_addr(21'h7D20, 9'd403, 1'b0, 7'd0);
@@ -1993,6 +2014,7 @@ module tb_l2_slice;
   // on the fill and on a later hit, and a read of the clean sector beside it
   // is served
   task automatic case_hazard_poison_chunk();
+    /*verilator no_inline_task*/
     logic [39:0] p;
     $display("case: line read with one poisoned sector");
     p = make_addr(21'h7D60, 9'd406, 1'b0, 7'd0);
@@ -2014,6 +2036,7 @@ module tb_l2_slice;
   // An AXI5 atomic answered OKAY with RPOISON on its word fails, and its
   // record is one of poisoned read data, not of an error response
   task automatic case_hazard_atomic_poison();
+    /*verilator no_inline_task*/
     logic [39:0] p;
     int poison_before;
     int read_before;
@@ -2042,6 +2065,7 @@ module tb_l2_slice;
   endtask
 
   task automatic hazard_cases();
+    /*verilator no_inline_task*/
     string only;
     if (!$value$plusargs("hazard_only=%s", only)) only = "";
     if (only == "" || only == "poison_write") case_hazard_poison_write();
@@ -2097,6 +2121,7 @@ module tb_l2_slice;
   // must still be performed after the older store S1 that waits in the park
   // list, so memory ends with its bytes.
   task automatic case_park_store_order();
+    /*verilator no_inline_task*/
     logic [39:0] x;
     int limit;
     $display("case: new store to a line whose park list drains into a non-allocating list");
@@ -2150,6 +2175,7 @@ module tb_l2_slice;
   // behind an atomic on the line's fill. The non-allocating list fills while
   // the park list still drains, and every request must be answered.
   task automatic case_park_list_progress();
+    /*verilator no_inline_task*/
     logic [39:0] y;
     int pick;
     $display("case: bursts that drain a park list into a non-allocating list");
@@ -2181,6 +2207,7 @@ module tb_l2_slice;
   endtask
 
   task automatic case_quarantine_write();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     logic [39:0] b;
     int entry;
@@ -2262,6 +2289,7 @@ module tb_l2_slice;
   // A write-back whose response comes after the timeout may still land after
   // a younger write, so its line is quarantined as well
   task automatic case_quarantine_timeout();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     logic [39:0] b;
     int entry;
@@ -2339,6 +2367,7 @@ module tb_l2_slice;
   // barrier, a flush and misses on the line complete long before the late
   // response, and every entry and write ID is free once it has come back.
   task automatic case_wb_timeout();
+    /*verilator no_inline_task*/
     localparam int STALL = 4000;
     logic [39:0] a;
     longint start;
@@ -2481,6 +2510,7 @@ module tb_l2_slice;
   // the line, and two flipped bits are a fatal record with the row. The
   // write-back itself never depends on the table.
   task automatic case_staging_line_table(bit two);
+    /*verilator no_inline_task*/
     logic [39:0] d;
     int records;
     $display("case: WBB line table, %0d flipped bits", two ? 2 : 1);
@@ -2583,6 +2613,7 @@ module tb_l2_slice;
   // Fill payload staging: a flipped bit in sector 0 of a staged raw block
   // fails its parity, so the block is poisoned whole and logged once
   task automatic case_staging_fill_payload();
+    /*verilator no_inline_task*/
     logic [39:0] b;
     logic [3:0] code;
     $display("case: fill payload staging, one flipped bit");
@@ -2612,6 +2643,7 @@ module tb_l2_slice;
   // Double-bit data error in a dirty line: every read of the word fails, and
   // the write-back carries the poison
   task automatic case_data_double_dirty();
+    /*verilator no_inline_task*/
     logic [39:0] d;
     logic [39:0] b;
     logic [63:0] word;
@@ -2674,6 +2706,7 @@ module tb_l2_slice;
   // Double-bit data error in a clean line: the reader gets memory's data, the
   // sector is read from memory again into its way, and the event is corrected
   task automatic case_data_double_clean();
+    /*verilator no_inline_task*/
     logic [39:0] d;
     logic [63:0] word;
     logic [71:0] stored;
@@ -2750,6 +2783,7 @@ module tb_l2_slice;
   end
 
   task automatic case_refetch_queue_full();
+    /*verilator no_inline_task*/
     localparam int READERS = 32;
     logic [39:0] d;
     int ue_before;
@@ -2791,6 +2825,7 @@ module tb_l2_slice;
   // word and is decided while the read's beat is in flight, so the sector is
   // dirty with the newer bytes when the read is replayed.
   task automatic case_refetch_younger_write();
+    /*verilator no_inline_task*/
     logic [39:0] d;
     int ue_before;
     int ce_before;
@@ -2826,6 +2861,7 @@ module tb_l2_slice;
   // sector and an uncached read fails on its chunk, while the other chunk of
   // each line is served. A whole-line write clears the cached poison.
   task automatic case_poison_fill();
+    /*verilator no_inline_task*/
     logic [39:0] p;
     logic [39:0] q;
     int events_before;
@@ -2925,6 +2961,7 @@ module tb_l2_slice;
   // back poisoned fails its decode too, but is logged once, as RPOISON, and
   // a block whose code is POISON is not logged again.
   task automatic case_decomp_errors();
+    /*verilator no_inline_task*/
     localparam int BLOCKS = 6;
     logic [39:0] a[BLOCKS];
     logic [39:0] b;
@@ -3018,6 +3055,7 @@ module tb_l2_slice;
   // uncorrected record at the line. A dirty line whose sector came poisoned
   // from memory is written back poisoned with no record of its own.
   task automatic case_wbb_line_records();
+    /*verilator no_inline_task*/
     logic [39:0] d;
     logic [39:0] p;
     logic [255:0] mask;
@@ -3084,6 +3122,7 @@ module tb_l2_slice;
   // line the reader gets an error, and the block is stored raw with the
   // word poisoned.
   task automatic case_managed_double();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     logic [39:0] c;
     zblock_t blk;
@@ -3149,6 +3188,7 @@ module tb_l2_slice;
   // the set is quarantined. A line still in the set is served, the lost dirty
   // line and every other line that must come from memory fail.
   task automatic case_tag_double();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     logic [39:0] b;
     logic [39:0] c;
@@ -3248,6 +3288,7 @@ module tb_l2_slice;
   // drops the entry, so a miss of the quarantined set must not take the way.
   // Set 250 sits in bank 0, row 62.
   task automatic case_tag_double_pending();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     logic [39:0] c;
     logic [39:0] d;
@@ -3320,6 +3361,7 @@ module tb_l2_slice;
   // A double-bit error in the set word quarantines the set as one in an entry
   // does. Set 260 sits in bank 0, row 65.
   task automatic case_tag_double_setword();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     logic [39:0] b;
     logic [39:0] c;
@@ -3417,6 +3459,7 @@ module tb_l2_slice;
   endtask
 
   task automatic case_managed_pairs();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     logic [8:0] set;
     longint reads0;
@@ -3481,6 +3524,7 @@ module tb_l2_slice;
 
   // Finding 8 with pairs: eight pairs pending, the ninth fill parks
   task automatic case_nine_fills();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     logic [ 8:0] set;
     $display("case: nine managed fills to one set (finding 8)");
@@ -3508,6 +3552,7 @@ module tb_l2_slice;
 
   // Dirty pairs evicted by managed and plain misses, read again, codes checked
   task automatic case_managed_evictions();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     logic [39:0] written[$];
     logic [39:0] hold_line;
@@ -3725,6 +3770,7 @@ module tb_l2_slice;
   endfunction
 
   task automatic case_evict_pressure();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     logic [39:0] blocks[$];
     int surface_pick[2] = '{0, 2};
@@ -3847,6 +3893,7 @@ module tb_l2_slice;
 
   // Blocks of every format stored encoded, read back through the decompressor
   task automatic case_compressed_fills();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     logic [3:0] code;
     int count;
@@ -3903,6 +3950,7 @@ module tb_l2_slice;
   // First response beat after a read miss, compressed against raw, with the
   // code line already cached and a fixed memory latency
   task automatic case_fill_latency();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     longint t0;
     int raw_cycles;
@@ -3964,6 +4012,7 @@ module tb_l2_slice;
   endfunction
 
   task automatic case_fill_latency_codes();
+    /*verilator no_inline_task*/
     logic [3:0] codes[8];
     logic [39:0] blocks[$];
     logic [3:0] block_codes[$];
@@ -4052,6 +4101,7 @@ module tb_l2_slice;
   endtask
 
   task automatic case_block_read_latency();
+    /*verilator no_inline_task*/
     logic [3:0] codes[8];
     logic [39:0] blocks[$];
     logic [3:0] block_codes[$];
@@ -4132,6 +4182,7 @@ module tb_l2_slice;
   endfunction
 
   task automatic case_fill_forward();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     logic [3:0] code;
     logic [1:0] sizes[4];
@@ -4222,6 +4273,7 @@ module tb_l2_slice;
   end
 
   task automatic case_codec_rate();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     longint blocks0;
     real cycles_per_block;
@@ -4267,6 +4319,7 @@ module tb_l2_slice;
   end
 
   task automatic case_compressor_rate();
+    /*verilator no_inline_task*/
     logic [39:0] blocks[$];
     real cycles_per_block;
     $display("case: compressor rate on the write-backs of a flush all");
@@ -4301,6 +4354,7 @@ module tb_l2_slice;
 
   // A metadata line read that fails while data trackers wait on its codes
   task automatic case_code_read_fails();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     logic [39:0] code_line;
     $display("case: metadata read failing under waiting fills");
@@ -4321,6 +4375,7 @@ module tb_l2_slice;
 
   // A metadata line read that times out while data trackers wait on its codes
   task automatic case_code_read_timeout();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     logic [39:0] code_line;
     int ue_before;
@@ -4355,6 +4410,7 @@ module tb_l2_slice;
   // A failed metadata read fails only the requests waiting on it. A code
   // written while the line is unknown is merged with the codes in memory.
   task automatic case_code_read_fails_later();
+    /*verilator no_inline_task*/
     logic [39:0] a[4];
     logic [39:0] b[4];
     logic [39:0] line_a;
@@ -4431,6 +4487,7 @@ module tb_l2_slice;
   // A failed block fill under an acknowledged write installs the block dirty
   // and poisoned
   task automatic case_failed_block_fill();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     $display("case: failed managed fill with a waiting write");
     a = block_addr(2, 18, 9'd5);
@@ -4614,6 +4671,7 @@ module tb_l2_slice;
 
   // One cluster withholds its response credits for thousands of cycles
   task automatic case_stalled_cluster();
+    /*verilator no_inline_task*/
     logic [39:0] hot[32];
     logic [39:0] own[4];
     logic [39:0] shared;
@@ -4696,6 +4754,7 @@ module tb_l2_slice;
   // first lines fill and wait in the hold RAM for their second lines, so
   // they alone must not take all of cluster 0's room.
   task automatic case_block_misses();
+    /*verilator no_inline_task*/
     logic [39:0] block[4];
     logic [39:0] own[2];
     $display("case: block reads of one cluster waiting for their second lines");
@@ -4723,6 +4782,7 @@ module tb_l2_slice;
 
   // Every read misses at 192 cycles of memory latency
   task automatic case_reads_in_flight();
+    /*verilator no_inline_task*/
     longint window_start;
     longint window_stop;
     longint open_sum;
@@ -4803,6 +4863,7 @@ module tb_l2_slice;
   // Every grant of the set counts, respins and their replays included. Both
   // misses give up a dirty pair.
   task automatic case_block_grants();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     logic [ 8:0] set;
     int          read_miss;
@@ -4841,6 +4902,7 @@ module tb_l2_slice;
   // Line reads of one missing block from two clusters, with the grant
   // distance measured; distances 1, 2 and 3 must each occur
   task automatic case_grant_spacing();
+    /*verilator no_inline_task*/
     logic   [39:0] a;
     logic   [ 8:0] set;
     longint        distance;
@@ -4891,6 +4953,7 @@ module tb_l2_slice;
   // A fill that finds no response room for a waiting read must not merge the
   // writes behind that read
   task automatic case_fill_room();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     logic [39:0] hot;
     logic [ 8:0] set;
@@ -4979,6 +5042,7 @@ module tb_l2_slice;
   endtask
 
   task automatic case_unwritten_sectors();
+    /*verilator no_inline_task*/
     localparam logic [8:0] SET = 9'd6;
     logic [39:0] a;
     logic [63:0] word;
@@ -5391,6 +5455,7 @@ module tb_l2_slice;
   endtask
 
   task automatic case_cases_from_model();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     logic [39:0] b;
     logic [39:0] c;
@@ -5596,6 +5661,7 @@ module tb_l2_slice;
   endfunction
 
   task automatic case_flush_range();
+    /*verilator no_inline_task*/
     logic [39:0] lo;
     logic [39:0] hi;
     longint reads0;
@@ -5629,6 +5695,7 @@ module tb_l2_slice;
   endtask
 
   task automatic case_invalidate_range();
+    /*verilator no_inline_task*/
     logic [39:0] lo;
     logic [39:0] hi;
     $display("case: invalidate range");
@@ -5654,6 +5721,7 @@ module tb_l2_slice;
   endtask
 
   task automatic case_flush_all();
+    /*verilator no_inline_task*/
     $display("case: flush all");
     for (int n = 0; n < 24; n++) begin
       write_full(n % 8, `THB_MTYPE_AGENT, `THB_SIZE_128, make_addr(21'h16000 + 21'(n), 9'(n * 21),
@@ -5665,6 +5733,7 @@ module tb_l2_slice;
   endtask
 
   task automatic case_invalidate_all();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     $display("case: invalidate all");
     for (int n = 0; n < 8; n++) begin
@@ -5686,6 +5755,7 @@ module tb_l2_slice;
   // by the scrubber. The line is the only one of its empty set, so it sits
   // in way 0: bank 0 holds half 0 at row {set, 3'b000}.
   task automatic case_scrub();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     logic [71:0] original;
     logic [71:0] flipped;
@@ -5754,6 +5824,7 @@ module tb_l2_slice;
   // The scrubber finds a double-bit word in a clean line, which is dropped
   // and refetched, and one in a dirty line, which is poisoned
   task automatic case_scrub_double();
+    /*verilator no_inline_task*/
     logic [39:0] c;
     logic [39:0] d;
     int events_before;
@@ -5846,6 +5917,7 @@ module tb_l2_slice;
   // Review finding 17: a read and a small store during the clear are held
   // until the block is CLEAR
   task automatic case_fast_clear();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     logic [39:0] blocks[$];
     logic [39:0] race;
@@ -5893,6 +5965,7 @@ module tb_l2_slice;
   // A dirty block is evicted while the metadata line of its super-tile is
   // still being fetched, and a fast clear of its surface starts meanwhile
   task automatic case_clear_race();
+    /*verilator no_inline_task*/
     logic [39:0] a;
     logic [39:0] code_line;
     int done_before;
@@ -5949,6 +6022,7 @@ module tb_l2_slice;
   // acknowledged before the command, so the block must end CLEAR, never
   // filled from its old code and dirty after the walk.
   task automatic case_clear_parked();
+    /*verilator no_inline_task*/
     logic [  39:0] a;
     logic [  39:0] word;
     logic [2047:0] data;
@@ -6006,6 +6080,7 @@ module tb_l2_slice;
   // After command 6 every block of the window must be stored raw with code
   // RAW, and the blocks beside the window must keep their codes.
   task automatic case_decompress();
+    /*verilator no_inline_task*/
     logic [39:0] lo;
     logic [39:0] hi;
     logic [39:0] a;

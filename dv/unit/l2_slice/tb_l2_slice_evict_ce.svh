@@ -13,6 +13,7 @@
 // The row of half 0 is found by its words, which must match the model in
 // the first sector or in both, and in exactly one row of banks 0 and 2
 task automatic evict_ce_find(logic [39:0] a, int sectors, output int bank, output int row);
+  /*verilator no_inline_task*/
   logic [63:0] word;
   logic [71:0] stored;
   int          found;
@@ -45,6 +46,7 @@ endtask
 // ===========================================================================
 
 task automatic evict_ce_evict(logic [39:0] a, logic [20:0] tag_base);
+  /*verilator no_inline_task*/
   logic [39:0] other;
   for (int t = 0; t < 20; t++) begin
     other = make_addr(tag_base + 21'(t), a[18:10], 1'b0, 7'd0);
@@ -56,6 +58,7 @@ endtask
 
 // Records heard since the flip, and the line in memory against the model
 task automatic evict_ce_check(string name, logic [39:0] a, int corrected);
+  /*verilator no_inline_task*/
   logic [`THB_EVT_W-1:0] record;
   int                    found;
   int                    bad_bytes;
@@ -108,6 +111,7 @@ endtask
 // eviction reads half 0 for its dirty sector, and the word of the clean
 // sector must give exactly one corrected record at the line.
 task automatic evict_ce_clean(string name, logic [39:0] a, int bits, logic [20:0] tag_base);
+  /*verilator no_inline_task*/
   logic [71:0] stored;
   int          bank;
   int          row;
@@ -139,6 +143,7 @@ endtask
 // beside it given single-bit and double-bit errors. Its eviction must log
 // nothing.
 task automatic evict_ce_unwritten(string name, logic [39:0] a, logic [20:0] tag_base);
+  /*verilator no_inline_task*/
   logic [71:0] good;
   logic [71:0] bad;
   int          bank;
@@ -165,6 +170,7 @@ task automatic evict_ce_unwritten(string name, logic [39:0] a, logic [20:0] tag_
 endtask
 
 task automatic case_evict_ce();
+  /*verilator no_inline_task*/
   evict_ce_clean("evict_ce.single", make_addr(21'h1c000, 9'd41, 1'b0, 7'd0), 1, 21'h1c100);
   evict_ce_clean("evict_ce.double", make_addr(21'h1c200, 9'd42, 1'b0, 7'd0), 2, 21'h1c300);
   evict_ce_unwritten("evict_ce.unwritten", make_addr(21'h1c400, 9'd43, 1'b0, 7'd0), 21'h1c500);

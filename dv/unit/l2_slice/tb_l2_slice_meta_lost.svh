@@ -39,6 +39,7 @@
   // memory later. A sector write, flush and invalidate then leave memory with
   // the block and a code that decodes it.
   task automatic case_meta_fill_lost(bit timeout, logic [8:0] set);
+    /*verilator no_inline_task*/
     logic [39:0] a;
     logic [39:0] code_line;
     int records;
@@ -101,6 +102,7 @@
   // A write waiting on such a fill is kept, so the block is installed dirty
   // and poisoned as after a failed payload read, and its reads fail
   task automatic case_meta_fill_lost_write(logic [8:0] set);
+    /*verilator no_inline_task*/
     logic [39:0] a;
     logic [39:0] code_line;
     $display("case: failed metadata read under a waiting write");
@@ -134,6 +136,7 @@
   // bounded number of times and quarantined, and later reads of the blocks
   // fail.
   task automatic case_meta_line_lost(logic [1:0] resp);
+    /*verilator no_inline_task*/
     logic [39:0] a[2];
     logic [39:0] code_line;
     logic [ 7:0] codes_before[64];
