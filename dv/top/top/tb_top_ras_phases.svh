@@ -1312,9 +1312,10 @@ task automatic inject_one(inject_kind_e kind, int c, int thread = 0);
           end
         end
 
-        // A tag double-bit drops the way, so its line is made dirty first. The
-        // flushed block is one depth value, so it is stored compressed and its
-        // new code is only in the metadata cache.
+        // The block is one depth value, so the flush stores it compressed
+        // under a new code. The flush's metadata walk writes the line back
+        // as well, so the flip lands in a clean line and the refetch after it
+        // reads the new code from memory.
         if (kind == INJ_META_TAG_DOUBLE) begin
           int uid;
           bit done;
@@ -1343,6 +1344,15 @@ task automatic inject_one(inject_kind_e kind, int c, int thread = 0);
         where = meta;
         lsb = 6;
         uncorrected = two;
+
+        // The record of a lost tag carries the line of the access that found
+        // it. A flush from another lane can reach the entry first with its
+        // metadata walk, whose address holds only the set, so A[13:8] is
+        // matched.
+        if (kind == INJ_META_TAG_DOUBLE) begin
+          lsb = 8;
+          msb = 13;
+        end
       end
       lock_give(LOCK_META);
     end
