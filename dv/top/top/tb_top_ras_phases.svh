@@ -167,6 +167,7 @@ longint     round_dropped;
 longint     total_records;
 int         inject_lost;
 int         inject_skipped;
+int         wbb_long_holds;
 bit         lock_held           [LOCKS];
 int         record_generation;
 int         round_claimed;
@@ -1361,6 +1362,7 @@ task automatic inject_one(inject_kind_e kind, int c, int thread = 0);
       int rows[2];
       int target;
       longint begun;
+      bit held_long;
       logic [31:0] data;
 
       // Both lines of a block, so one flush writes both and one of them is
@@ -1385,9 +1387,24 @@ task automatic inject_one(inject_kind_e kind, int c, int thread = 0);
       apb_write(REG_MAINT_CMD, 32'h8000_0001);
       begun = cycle;
       rows = '{-1, -1};
+      held_long = 1'b0;
       while (((rows[0] < 0) || (rows[1] < 0)) && (cycle - begun < WBB_FIND_BUDGET)) begin
         wait_cycles(20);
         for (int k = 0; k < 2; k++) rows[k] = wbb_find_row(slice, pair[k], serial);
+
+        // Traffic write-backs of the slice wait behind the held AW channel
+        // and can time out, which quarantines their lines. The slice is
+        // tainted until the round's reset once the hold has lasted half the
+        // shortest timeout, leaving the other half for the time a write may
+        // have waited before the hold.
+        if (!held_long && (timeout_units > 0) &&
+            (cycle - begun >= longint'((timeout_units - 1) * 32))) begin
+          held_long = 1'b1;
+          model.taint_slice(pair[0]);
+          wbb_long_holds++;
+          $display("[%0d] AW of slice %0d held %0d cycles for injection %0d, slice tainted", cycle,
+                   slice, cycle - begun, serial);
+        end
       end
 
       // A line whose write sits in the AW register has had its rows read
@@ -2201,6 +2218,7 @@ task automatic error_run();
   inject_serial = 0;
   inject_lost = 0;
   inject_skipped = 0;
+  wbb_long_holds = 0;
   foreach (inject_count[k]) begin
     inject_count[k] = 0;
     inject_missing[k] = 0;
@@ -2404,8 +2422,9 @@ task automatic error_run();
     $display("INJECTIONS %-26s %6d, not logged %0d", kind.name(), inject_count[k],
              inject_missing[k]);
   end
-  $display("[%0d] error run: %0d rounds, %0d cycles, %0d serials, %0d skipped for want of a fresh block, %0d records read",
-           cycle, round, cycle - run_begun, inject_serial, inject_skipped, total_records);
+  $display("[%0d] error run: %0d rounds, %0d cycles, %0d serials, %0d skipped for want of a fresh block, %0d records read, %0d long AW holds",
+           cycle, round, cycle - run_begun, inject_serial, inject_skipped, total_records,
+           wbb_long_holds);
   error_figures(0);
 endtask
 
