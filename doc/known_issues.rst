@@ -1085,8 +1085,17 @@ Weaknesses and Unmeasured Figures
    * - The ``errors`` run injects no double-bit L1 parity errors
      - Parity cannot see two flips
    * - Tag error records are matched on the set bits only (L1 ``A[11:7]``,
-       L2 ``A[18:10]``)
-     - The recorded tag may be the corrupted field
+       L2 ``A[18:10]``, metadata ``A[13:8]`` for double-bit errors)
+     - The recorded tag may be the corrupted field. A metadata entry whose
+       tag is lost is logged with the line of the access that finds it,
+       which for the metadata walk of a flush holds only the set.
+   * - The metadata tag double-bit kind of the ``errors`` run always flips
+       a clean line, so the loss of dirty codes is not tested
+     - The kind flushes its block to give it a new code, and the flush's
+       metadata walk writes the line back before the flip. Every command
+       but invalidate range and fast clear runs that walk, so a dirty line
+       at the flip needs the block's code written by an eviction, which the
+       run does not force.
    * - In the failed-half case the whole-block write-back may be one
        256-byte burst, so the fault can hit both halves
      - The memory model fails whole bursts; the outcome required (the whole
@@ -1108,26 +1117,39 @@ Weaknesses and Unmeasured Figures
        when the block's code or payload read fails
      - The block's pair fill fails as any failed read does, and the command
        goes on to the next block.
-   * - The full error run misses records and gives false errors
+   * - The full error run has not been repeated since its testbench faults
+       were mended
      - ``make errors-full`` on commit ``36ac341`` (seeds 1 to 8, 1,250
        injections each, two lanes on each injecting cluster) checked 10,016
        injections with 0 silent corruptions and 0 hangs, and failed on every
        seed with 21 false errors and 43 injections without a record. Of
        these, 16 of each are the clean managed-block cases of review finding
-       9, as in the ``errors`` run. The other 27 unlogged injections are
+       9, as in the ``errors`` run. The other 27 unlogged injections were
        metadata tag double-bit errors whose record was made first by
-       another lane's metadata walk, which reports only the set of the entry
-       (address 0 for set 0), while the testbench matches the whole line
-       address.
-       The other 5 false errors follow a write-back buffer injection that
-       holds the slice's write address channel for up to 4,000 cycles, four
-       times the run's 1,024-cycle timeout, so traffic write-backs behind it
-       time out and their lines are quarantined as the interface datasheet
-       requires, which the testbench model does not expect. Both are faults
-       of the testbench, found by reproducing seed 8 (96 injections) and
-       seed 5 (891 injections) with the same settings; neither testbench
-       mend is made. Each seed took 5,229 to 5,595 s on the eight-core host
-       at a load average near 25.
+       another lane's metadata walk, which reports only the set of the
+       entry, and are now matched on the set. The other 5 false errors
+       were traffic write-backs that timed out behind a write-back buffer
+       injection's hold of the write address channel and were quarantined
+       as the interface datasheet requires, and the slice is now tainted
+       after such a hold. Each seed took 5,229 to 5,595 s on the eight-core
+       host at a load average near 25. With both mends, the ``-O1`` build
+       of ``tb_top`` run with the settings of ``make errors-full`` on seed 8
+       (``+injections=96``) and seed 5 (``+injections=891``) fails only the
+       excused clean-block checks, with 0 silent corruptions, 2 false
+       errors and 2 unlogged on each. The RTL of that commit no longer
+       repeats the earlier run cycle for cycle. On seed 5 one traffic
+       write timed out behind a hold, in a slice already tainted.
+   * - After a write-back buffer injection has held its slice's write
+       address channel for ``(MEM_TIMEOUT - 1) * 32`` cycles (480 at 16
+       units), error responses in that slice are not checked until the
+       round's reset
+     - Traffic write-backs that wait behind the hold can time out and be
+       quarantined, and which of them do depends on their age in the memory
+       interface, which the testbench does not follow. The bound is half
+       the shortest timeout, which leaves the other half for the time a
+       write waited before the hold. Seed 5 with 891 injections held the
+       channel past it on 26 of its 44 write-back buffer injections. Data
+       checks stay on.
    * - Each lane of the ``errors`` run injects about once every 1,870
        cycles, not every few hundred
      - Measured on seed 2 with one lane on each of four clusters, under

@@ -1158,7 +1158,10 @@ a snapshot, during a flush of both lines of a block that is held at the AW
 channel. Every 64-bit word of such a line holds its own address and the
 serial of the injection, so no row of another line can match. The flip goes into a line whose write is not the one waiting in the
 AW register, because the W path has already read the rows of that write
-(memory interface datasheet, Section 4.3). Memory faults come from the memory
+(memory interface datasheet, Section 4.3). Traffic write-backs of the slice
+wait behind the hold and can time out, so once the hold has lasted half the
+shortest timeout the slice is marked in the model until the round's reset
+(known issues). Memory faults come from the memory
 models: ``SLVERR`` and ``DECERR`` on every attempt (``MEM_RETRY`` plus one),
 ``RPOISON`` from stored poison, a stall of three timeouts, and a reserved code
 written into a block's metadata in memory. A fill can also be held at
@@ -1187,10 +1190,14 @@ be silent data. The L2 trackers and the L1 MSHR entries themselves are
 flops.
 
 A metadata tag double-bit error drops the way (metadata cache datasheet,
-Section Errors). The case therefore first writes one block with a single
-depth value and flushes it, so that its compressed code is held only in the
-dirty metadata line, and then reads that block after the flip. The model
-accepts an error for it but fails any value other than the written one.
+Section Errors). The case first writes one block with a single depth value
+and flushes it, so that the block is stored compressed under a new code,
+and then reads that block after the flip. The flush's metadata walk writes
+the metadata line back before the flip, so the line is clean when its tag
+is lost (known issues). The model accepts an error for the block but fails
+any value other than the written one. The record is matched on the unit and
+the set bits ``A[13:8]``, because a metadata walk of another lane's flush
+can find the entry first and logs only its set.
 
 During the error run the model holds its mismatches instead of ending the
 run. Each one is reported as a silent corruption (a value the model does not
@@ -1286,8 +1293,7 @@ The injection kinds and their expected views are listed below.
    L2 data double-bit, clean line   3             nothing          5 %
    L2 data double-bit, dirty line   3             error            5 %
    Metadata tag or data single-bit  4, 5          nothing          7 %
-   Metadata tag double-bit, dirty   4             allowed          2 %
-   line
+   Metadata tag double-bit          4             allowed          2 %
    Metadata data double-bit         5             allowed          3 %
    Write-back buffer single-bit     6             nothing          3 %
    Write-back buffer double-bit     6             allowed          2 %
@@ -1851,7 +1857,12 @@ the rate of one block every four cycles are checked as in the default mode.
                          pass on seeds 2 to 5 (a run of 120 injections on
                          seed 2 stopped after its first round, 30-injection
                          runs of ``make errors-full`` on seeds 3 and 5, and
-                         a 200-injection run on seed 4).
+                         a 200-injection run on seed 4). With the metadata
+                         tag records matched on the set and the slice
+                         tainted after a long write-address hold, seeds 1
+                         to 3 at the CI length end the same way, with only
+                         those six checks failing (53,683 to 55,155 cycles,
+                         212 to 351 s at a load of about 12).
    ``tb_top``,           Seed 1 at the CI length (``-O1``, 303,593 cycles)
    run ``depth``         runs every phase and the wrong memory type case, and
                          fails the 16 codec rate checks only (0.083 to 0.085
@@ -1871,6 +1882,7 @@ the rate of one block every four cycles are checked as in the default mode.
    ``tb_top``,           Run on seed 1 against main, and against main with the
    ``hazards``           slice fixes of the hazard review merged. The state of
                          each case is listed in the known issues.
+   ``tb_top``,           An earlier ``make errors-full`` (seeds 1 to 4, 2,500
    full ``errors``       injections each, four at a time) from the same
                          build, started beside the CI-length run on the
                          loaded host, stopped after 33 minutes, once every
@@ -1887,7 +1899,10 @@ the rate of one block every four cycles are checked as in the default mode.
                          where an earlier double-bit of the same slice in the
                          round had left POISON codes in the line (known
                          issues). ``make errors-full`` has since checked
-                         10,016 injections (known issues).
+                         10,016 injections on an earlier commit. Its two
+                         testbench faults are mended and rerun on the
+                         seeds that found them, but the full run has not
+                         been repeated (known issues).
    ``tb_top``,           Seed 1 fails its eight bandwidth checks only, which
    run ``misses``        are excused (known failure). Each slice held 110.4
                          to 113.5 reads in flight on average and moved 32.0
@@ -1909,7 +1924,7 @@ the rate of one block every four cycles are checked as in the default mode.
                          both reads of the read, read, write case returned the
                          old value, with the write acknowledged during the
                          hold.
-   ``tb_top``,           Not run at full length. Three rate runs on seed 1
+   ``tb_top``,           Before the full run, three rate runs on seed 1
    full ``errors``       with the settings of ``make errors-full`` (300
                          injections, 96 a round, four lane clusters,
                          ``-O1``) were made on a host shared with other
