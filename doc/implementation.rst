@@ -422,8 +422,9 @@ meet 2.083 ns before placement.
 
 The slice is now synthesized bottom-up (see L2 Slice above), and a run of
 ``thb_top`` takes the slice's totals and timing model in place of a flat
-slice run. Neither the full block nor the crossbar's floorplan step has
-been run again since, so the block still has no total.
+slice run. The full block has not been run again since. The crossbar was
+run again on its own with its queue codes (Units below), and its floorplan
+step was stopped again, so the block still has no total.
 
 Units
 -----
@@ -470,7 +471,7 @@ those after synthesis.
      - not run
      - 32.2 min
      - not run
-   * - ``thb_xbar``, hierarchical
+   * - ``thb_xbar``, hierarchical, before the queue codes
      - ``make synth SYNTH_UNITS=thb_xbar``
      - 478,322
      - 140
@@ -478,6 +479,14 @@ those after synthesis.
      - +335 ps
      - 16.9 min
      - 18.6 min
+   * - ``thb_xbar``, hierarchical, with the queue codes
+     - ``make synth SYNTH_UNITS=thb_xbar NUM_CORES=2 SYNTH_LIMIT=75``
+     - 594,180
+     - 160
+     - -560 ps
+     - stopped
+     - 21.3 min
+     - stopped at 21 min
    * - ``thb_l2_tag``
      - ``make synth SYNTH_UNITS=thb_l2_tag THB_LISTS=rtl/l2_slice.f SYNTH_WORK=$PWD/build/synth_thb_l2_tag``
      - 61,077
@@ -580,9 +589,57 @@ The tracker pool counts its idle wait entries from the five entries that can
 free in a cycle, instead of summing the free flags of all 64. Its idle count
 register has +1,146 ps of slack after floorplan (+743 ps with the full sum).
 The crossbar's queues of one port share a one-read one-write RAM, which
-takes it from 800 macros to 140. Its worst path runs from the read flag of
-a response queue through the allocator to the read address of another
-slice's response RAM.
+takes it from 800 macros to 140. Before the queue codes its worst path ran
+from the read flag of a response queue through the allocator to the read
+address of another slice's response RAM.
+
+The crossbar with its queue codes and the write-data read port held for a
+whole write was run on commit ``9fbd931``, alone on the shared host under a
+load average of up to about 15 from other work. After synthesis it has
+79,284 um² of cells and 21,620 um² of macros, and the run's processes peaked
+at 3.2 GB. It misses 2.083 ns by 560 ps after synthesis on 516 endpoints,
+which fall in the groups below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Paths
+     - Worst slack
+   * - a request end's grant queue read pointer
+       (``gen_slice[*].u_req_slice/u_grant_queue.rd_ptr_reg``)
+     - a write-data queue's error row register
+       (``gen_wd_cluster[*].u_wd_queue``, ``ecc_row``)
+     - 1
+     - -560 ps
+   * - a request end's grant queue read pointer
+     - a write-data queue's RAM read address
+       (``gen_wd_cluster[*].u_wd_queue/u_ram``)
+     - 15
+     - -480 ps
+   * - a request queue's read pointer
+       (``gen_slice[*].u_req_slice/gen_cluster[*].u_req_queue/rd_ptr_reg``)
+     - ``m_req_data``
+     - 500
+     - -115 ps
+
+On the worst path the head of slice 1's grant queue selects the cluster
+whose write data is read, and the select leaves the request end at 578 ps
+for cluster 7's write-data queue. There the read address (``ram_rd_addr``)
+passes a 1x inverter that drives 24 loads in 528 ps and ends in a 1x AOI21
+that drives the address pins of the RAM's macros and the error row
+register, 16 loads in 1,153 ps.
+Those two nets take 1,681 ps of the 2,634 ps path, because ABC sizes gates
+without the load of a macro pin and no net is buffered before placement.
+The paths to ``m_req_data`` run through a request head's check (its
+syndrome and correction), the eligibility and the grant into the output
+multiplexer, and end against the output delay of a fifth of the cycle.
+
+The floorplan step was stopped by hand after 21 minutes, to free the host
+for the slice units, while its timing repair was still working through the
+516 endpoints. Its log then showed -107 ps at ``m_req_data``, but a stopped
+step gives no figure, so the crossbar has no slack after floorplan.
 
 The tag pipeline met the clock by 21 ps, on paths from the decide stage's
 operation register ``d_op_reg`` to the allocation fields sent to the trackers

@@ -242,12 +242,17 @@ Weaknesses and Unmeasured Figures
        beat's position in its queue, not the RAM row
      - The queue's first entries bypass the RAM into the FIFO's output
        stage, so a position counter stands in for the row.
-   * - The crossbar has not been synthesized or timed since its queue codes
-       were added
-     - The SECDED checks sit on the write-data RAM read path to
-       ``m_wd_data``, on the response RAM read path to the output stages and
-       in the eligibility path of every request head. The last synthesis,
-       without them, had +335 ps of slack.
+   * - The crossbar with its queue codes misses 2.083 ns by 560 ps after
+       synthesis on 516 endpoints (``make synth SYNTH_UNITS=thb_xbar``), and
+       its floorplan step has no result
+     - The worst paths run from a request end's grant queue through a
+       write-data queue's read address to its RAM and error row register,
+       where two 1x gates drive the macro address pins (1,681 ps of the
+       path). The other 500 run from a request queue's read pointer through
+       the head check to ``m_req_data`` (-115 ps). Without the codes the
+       crossbar had +335 ps. The floorplan step was stopped by hand in its
+       timing repair, and the implementation document gives the groups
+       (Units)
    * - The top-level ``errors`` run does not inject into the crossbar queues
      - The backdoor tasks of ``thb_xbar_backdoor.svh`` are used by the
        crossbar unit test only
@@ -419,10 +424,11 @@ Weaknesses and Unmeasured Figures
        now gives the slice's total (1,625,527 cells and 344 macros) and
        worst slack (-2,410 ps), and writes its timing model for
        ``thb_top``. The L1, the RAS unit and the crossbar were not run
-       again for the block, the crossbar's floorplan step, stopped at the
-       limit in the last block run, has not been repeated, and ``make
-       synth SYNTH_UNITS=thb_top`` has not been run with the slice's
-       result. The runs are made one at a time on the shared host
+       again for the block. The crossbar's floorplan step was stopped at the
+       limit in the last block run and by hand in its own run with the queue
+       codes, and ``make synth SYNTH_UNITS=thb_top`` has not been run with
+       the slice's result. The runs are made one at a time on the shared
+       host
    * - The slice level fails 2.083 ns by up to 2,410 ps after synthesis and
        after floorplan, on 5,104 endpoints, through chains of combinational
        arcs across units in one cycle. The worst runs from the error path's
@@ -773,10 +779,10 @@ Weaknesses and Unmeasured Figures
    * - The crossbar is synthesized with its hierarchy kept
      - Flat, an earlier crossbar with one RAM per queue ran past an hour in
        ABC with the speed script and out of memory with the area script.
-       Kept, no logic is optimized across its 73 modules, and the worst path
-       (+335 ps) ends at the read address of a slice's response RAM, driven
-       across the module boundary by gates that ABC sized without seeing the
-       nine macros they drive.
+       Kept, no logic is optimized across its 73 modules. The worst path
+       (-560 ps) ends at the read address of a cluster's write-data RAM,
+       driven by gates that ABC sized without seeing the macro pins they
+       drive.
    * - A store-release or atomic with release holds the whole cluster's
        request stream until its release drain ends
      - Correct but slow under release-heavy traffic; fence releases do not
