@@ -76,20 +76,28 @@ The units and features below are not in the shipped build yet.
        datasheet). With it, seed 1 of ``top.depth`` gave 0.096 to 0.097
        blocks a cycle per slice through each codec at the cluster ports,
        and the slice's ``depth`` run printed the same 4.38 and 13.37 cycles
-       a block as before, so the macro room was not the main bound. One
-       grant per 256-byte request, one ``FILL`` per pair fill that serves
-       the waiting reads it has room for, and the eviction of a pair in one
-       decide pass (in a miss and in the walk) are checked in the
-       tag-pipeline model (rules 6 and 12 to 15 of its datasheet) but not
-       built, and neither are deeper response queues.
+       a block as before, so the macro room was not the main bound. A miss
+       now gives up a pair with two dirty lines in one decide pass (pair
+       split, slice datasheet, Pair eviction), and seed 1 of ``top.depth``
+       then gave 0.095 to 0.096 blocks a cycle per slice through the
+       decompressor and 0.092 to 0.095 through the compressor at the
+       cluster ports, so the split did not raise the rate. One grant per
+       256-byte request, one ``FILL`` per pair fill that serves the waiting
+       reads it has room for, and the eviction of a pair in one pass in the
+       maintenance walk are checked in the tag-pipeline model (rules 6 and
+       12 to 15 of its datasheet) but not built, and neither are deeper
+       response queues.
    * - Block tag operations (``l2_slice.block_grants``): at most two for a
        managed block read miss and one for a whole-block write, victim pair
        eviction included
-     - Not built. On seed 1 the run counts six operations for a block read miss and four for a whole-block write, each over a dirty victim pair,
-       and fails. A 256-byte request takes one grant per line part, a pair
-       fill a ``FILL`` and a ``LINE`` operation, and a pair with two dirty
-       lines a respin and its replay. The run is listed in
-       ``dv/known_failures.txt``.
+     - Partly built. A miss gives up a pair with two dirty lines in one
+       decide pass, but the split replays the operations behind it in R and
+       C, the second line part of the request among them. A 256-byte
+       request still takes one grant per line part and a pair fill a
+       ``FILL`` and a ``LINE`` operation. On seeds 1 to 3 the run counts
+       five operations for a block read miss and three for a whole-block
+       write, each over a dirty victim pair (six and four with a respin),
+       and fails. The run is listed in ``dv/known_failures.txt``.
    * - Protection of the slice's wait-data RAM (``thb_l2_dq``, transit
        RAM identifier 0x20)
      - The write data of a store waits there unprotected. SECDED per 64
@@ -194,9 +202,9 @@ exceptions listed after the table.
      - ``block_grants.read_miss`` and ``block_grants.block_write``
      - The tag operations of a managed block read miss and of a whole-block
        write over dirty victim pairs exceed their budgets of two and one
-       (Features Not Yet Built, block tag operations). On seed 1 the run
-       counts six operations for the read miss and four for the write, and
-       its final read-back passes.
+       (Features Not Yet Built, block tag operations). On seeds 1 to 3 the
+       run counts five operations for the read miss and three for the write,
+       and its final read-back passes.
    * - ``l2_slice.managed_double``
      - ``stop:MISMATCH_read_of_*_answered_with_error``: the response check
        that stops the run when a read that must succeed gets an error
@@ -785,14 +793,18 @@ Weaknesses and Unmeasured Figures
        three, review finding 11)
      - The second line part looks up the set again before it joins the
        pair tracker. A whole-block write costs three.
-   * - The respin of a pair eviction kills the operation from a decide-stage
+   * - The respin and the pair split kill operations from a decide-stage
        decision, so the decide logic now drives arbitration in the same
        cycle
      - Not synthesized. The raw path's kill came from a register.
-   * - A pair eviction with two dirty lines takes two decide passes and one
-       WBB entry beyond the admission reservation
-     - Bounded by the ``wbb_spare`` condition; the operation spins through
-       the kill replay buffer while the WBB is short
+   * - A pair split takes one WBB entry beyond the admission reservation and
+       replays the operations in R and C. The maintenance walk, and a miss
+       while the WBB or the data macro queue is short, still take two
+       decide passes by a respin
+     - Bounded by the ``wbb_spare`` condition and the macro queue room; the
+       operation spins through the kill replay buffer while either is short.
+       The respin of a miss is not reached by the slice runs: the ``all``
+       and ``block_split`` runs on seeds 1 to 3 printed no respin
    * - The first part of a whole-block write that parks is not known as
        whole when it replays, so it fills the block first
      - Correct but slower; the flag comes from the input queue only
@@ -820,10 +832,11 @@ Weaknesses and Unmeasured Figures
        A decoded block now takes one block write, so the rule matters for
        raw fills only. No figure of raw fill bandwidth has been taken since.
    * - ``thb_l2_zevict`` pairs the head of its line 0 queue with the head
-       of its line 1 queue, line 0 from the respin and line 1 from its
-       replay. The replay can pick another victim, and a line 0 would then
-       be left without its line 1, so the beats of two blocks would be
-       compressed together from then on
+       of its line 1 queue. After a respin, line 0 comes from the respin
+       and line 1 from its replay. The replay can pick another victim, and a
+       line 0 would then be left without its line 1, so the beats of two
+       blocks would be compressed together from then on. A pair split sends
+       both lines back to back and is not exposed
      - Found by reading, not seen by the slice test's beat monitor. Holding
        the block address with each queued line and checking it at the pair
        would catch it.

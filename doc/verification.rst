@@ -1436,7 +1436,7 @@ that leaves the model sound prints a line that begins ``CHECK FAILED
 NAME:``, and the run goes on to its verdict. There it lists each failed
 check name once, prints ``TEST FAILED`` and the count of failed names, and
 stops. The top-level test reports such checks this way, and so does the
-slice test for its block tag operation budget. A model mismatch, a protocol
+slice test for its block tag operations. A model mismatch, a protocol
 fault, a hang and a check written as a ``$fatal``, as most checks of the
 unit tests are, stop the run at once. Such a run has one more failed check,
 named ``stop:`` and the message with each run of spaces replaced by an
@@ -1488,6 +1488,10 @@ code and L a line of the block).
                                                miss (slice test)
    ``block_grants.block_write``                tag operations of a whole-block write
                                                (slice test)
+   ``block_split.plain_victim``                a plain miss that gives up a dirty pair
+                                               in one decide pass (slice test)
+   ``block_split.block_miss``                  a block miss that gives up a dirty pair
+                                               in one decide pass (slice test)
    ==========================================  ==========================================
 
 ``scripts/run_tests.sh`` gives every run one result line. A line of

@@ -98,6 +98,7 @@ rtl/l2/thb_l2_tag_gen.v
 rtl/l2/thb_l2_tag_check.v
 rtl/l2/thb_l2_tag_write.v
 rtl/l2/thb_l2_tag_na.v
+rtl/l2/thb_l2_tag_pair.v
 rtl/l2/thb_l2_tag.v
 rtl/l2/thb_l2_trk_pool.v
 rtl/l2/thb_l2_trk_fill.v

@@ -18,8 +18,8 @@ The slice ``thb_l2_slice`` serves one quarter of the physical address space
    * - ``thb_l2_adm``
      - Admission, response credits, input queue, write-data landing
    * - ``thb_l2_tag``
-     - Tag pipeline: R, C and D stage registers, C-stage lookups, kill and
-       respin
+     - Tag pipeline: R, C and D stage registers, C-stage lookups, kill,
+       respin and pair split
    * - ``thb_l2_tag_arb``
      - A stage: initialization walk, kill replay buffer, source priority and
        grant
@@ -46,6 +46,9 @@ The slice ``thb_l2_slice`` serves one quarter of the physical address space
        eviction step and the issue of the results
    * - ``thb_l2_tag_maint_act``
      - Decide stage: actions of a maintenance operation and of the sweep
+   * - ``thb_l2_tag_pair``
+     - Odd-line eviction of a split pair, issued in the cycle after its
+       decide
    * - ``thb_l2_tag_write``
      - W stage: tag write, write history, RAM write port and tag error
        events, with the C-stage check and the D-stage bypass that read the
@@ -200,13 +203,14 @@ The rules below are the only stalls and bypasses of the pipeline.
 
 #. Arbitration grants nothing when the candidate reads a tag bank that the W
    stage writes in the same cycle.
-#. Arbitration grants nothing in the cycle of a decide-stage kill, and only
-   from the kill replay buffer while it holds an operation.
+#. Arbitration grants nothing in the cycle of a decide-stage kill (a tag
+   error, a respin or a pair split), and only from the kill replay buffer
+   while it holds an operation.
 #. Arbitration grants an operation only while the data macro queue (16
-   entries) has a slot for it and for every operation between A and D or in
-   the kill replay buffer. At most six operations can be ahead, so a grant
-   is refused only while the queue holds ten or more macros that the data
-   array has not taken.
+   entries) has a slot for it, for every operation between A and D or in
+   the kill replay buffer, and for a held odd-line eviction. At most six
+   operations can be ahead, so a grant is refused only while the queue
+   holds ten or more macros that the data array has not taken.
 #. The C stage replaces each entry read from the RAM by the newest write of
    that entry made in the W stage in the same cycle or in the two cycles
    before, when the set matches. The set word is bypassed the same way. A
@@ -824,9 +828,11 @@ of managed blocks that the slice does not meet yet.
    * - 11. Non-allocating read keeps its line visible
      - Table, wait list replay, tracker reuse
    * - 12. A managed block is one operation where the operation covers it
-     - Not met. A 256-byte request takes one grant per line part, a pair
-       fill a ``FILL`` and a ``LINE``, and a pair with two dirty lines a
-       respin
+     - Partly met. A miss gives up a pair with two dirty lines in one
+       decide pass (pair split). A 256-byte request still takes one grant
+       per line part and a pair fill a ``FILL`` and a ``LINE``. The
+       maintenance walk, and a miss short of WBB or macro room, still give
+       up a dirty pair by a respin
    * - 13. Either line pending makes the block join its tracker
      - Met while both lines are pending together, the only case the slice
        has. The refetch of one line is not built
@@ -853,7 +859,11 @@ block operations must keep.
   Slice run ``fill_room`` holds the response credits of one cluster across
   a fill.
 * A request that may give up a pair holds the WBB room of two dirty lines
-  from arbitration to decide, because the pair is given up in one pass.
+  from arbitration to decide, because the pair is given up in one pass. The
+  slice reserves one WBB entry per line part at admission and makes the
+  split only while three entries beyond the reservations are free
+  (``wbb_spare``). Otherwise the operation is respun and decided again, so
+  it never runs out of WBB entries in decide but can take a second pass.
 
 Managed Blocks
 ==============
@@ -893,7 +903,8 @@ barriers and acquires, and in place of the plain miss rows.
      - Park on the tracker of the pseudo-LRU way, or of its partner when the
        pseudo-LRU way is not pending
    * - Miss, the victim pair holds two dirty lines
-     - Respin (below)
+     - Both lines are written back in this pass (pair eviction below), then
+       the matching row below applies
    * - Miss, first part of a 256-byte write whose eight sectors are all full
      - Install both lines valid and dirty and write the first part; no fill
    * - Miss, other request
@@ -912,23 +923,43 @@ write. The second part then hits line 1 as a write hit and writes no entry.
 Pair eviction
 -------------
 
-The decide stage allocates one WBB entry and orders one eviction. When the
-two ways given up both hold dirty lines, the operation is respun: the even
-line is written back and left valid and clean, and the operation and those
-behind it in R and C are replayed through the kill replay buffer without an
-error event. The replay then evicts the odd line alone. The kill replay
+The decide stage allocates one WBB entry and orders one eviction a cycle.
+When the two ways an allocation gives up both hold dirty lines, the pair is
+split. The decide pass writes both tag entries, issues every tracker and list
+command of the operation, and sends an eviction-only macro for the even line
+with its WBB entry. The odd line's eviction, joined to the operation's own
+macro (the no-fill write or the tracker start), is held in
+``thb_l2_tag_pair`` and sent in the next cycle with the WBB entry taken in
+that cycle. The operations in R and C are moved to the kill replay buffer
+without an error event, so the decide stage is empty in that cycle and the
+held macro has the macro and WBB ports to itself. The two evictions therefore
+leave back to back, line 0 first. The compressor side relies on this,
+because it pairs the two lines of a block by their order. The block's code
+write and the pair fill's code read are queued in the decide pass, because
+the read is tagged with the tracker allocated there.
+
+The admission reservation of the operation is released with the second WBB
+entry, one cycle after the decide, so admission never counts that entry as
+free. The split takes one WBB entry outside the reservation and a second
+data macro, so it is made only while the free WBB entries exceed the
+reservations by three (``wbb_spare``) and the data macro queue holds at most
+13 macros. Otherwise the operation is respun: the even line is written back
+and left valid and clean, and the operation and those behind it in R and C
+are replayed through the kill replay buffer, which evicts the odd line alone.
+Without ``wbb_spare`` the operation is replayed unchanged. The kill replay
 buffer is granted ahead of every other source, so no operation is decided
 between the respin and its replay, which sees the same row, pseudo-LRU state
-and surface and therefore gives up the same pair. The compressor side relies
-on this, because it pairs the two lines of a block by their order, and the
-tag checker asserts that the next managed eviction after a respin is line 1
-of the same block (``a_respin_completed``). A respin takes a WBB
-entry outside the admission reservation, so it is made only while the free
-WBB entries exceed the reservations by three (``wbb_spare``), and otherwise
-the operation is replayed unchanged.
+and surface and therefore gives up the same pair.
 
-The fetch of a block by the maintenance engine gives up a way pair in the same
-way, and it takes the eviction and the respin of an allocation from the same
+The tag checker asserts that the next managed eviction after a split or a
+respin is line 1 of the same block (``a_respin_completed``), that the even
+line of a split leaves in its decide cycle (``a_split_even_now``), and that
+the odd line leaves alone in the next cycle with its WBB entry
+(``a_split_odd_next``).
+
+The fetch of a block by the maintenance engine, and the maintenance line
+operation on a dirty block, still give up a dirty pair by a respin. The
+fetch takes the eviction and the respin of an allocation from the same
 eviction step of the decide stage.
 
 Both eviction passes of a managed block mark their macro
@@ -1926,7 +1957,15 @@ failed.
      - Eight whole-block writes make every pair of a set dirty. The grants of
        the set are then counted for a block read miss and for a whole-block
        write, each giving up a dirty pair, against the budget of two and
-       one. The run prints six and four today (Known Issues)
+       one. The run prints five and three today (Known Issues)
+   * - Dirty pairs given up in one pass (run ``block_split``, alone)
+     - Eight whole-block writes make every pair of a set dirty. Four plain
+       line writes and four plain line reads then miss in the set, the
+       blocks are written again, and four block reads and four whole-block
+       writes of new blocks miss. Each group must give up at least one dirty
+       pair in one decide pass (``block_split.plain_victim``,
+       ``block_split.block_miss``), and every written block is then read
+       back through its pair fill
    * - Grant distance of two reads of one block (run ``grant_spacing``,
        alone)
      - Line 0 then line 1 of a missing block, and line 1 then line 0, from
@@ -1946,8 +1985,8 @@ enabled above ``A[39]``, outside the random traffic. The testbench keeps its
 own copy of the surface table, refuses system-coherent and uncached accesses
 to managed blocks in its model, and computes each block's metadata line and
 nibble from the interface rule. It reports the number of pair fills,
-whole-block allocations, respins and code writes, and fails when any is
-zero.
+whole-block allocations, respins, pair splits and code writes, and fails
+when any but the respins is zero.
 
 The bound checkers check tracker and wait-entry conservation, the order of
 every wait and park list against a shadow copy, that a line is owned by at

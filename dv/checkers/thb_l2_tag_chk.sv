@@ -23,6 +23,8 @@ module thb_l2_tag_chk (
     input logic                              m_mac_valid,
     input logic [              `THB_MAC_W-1:0] m_mac_data,
     input logic                              respin_now,
+    input logic                              split_now,
+    input logic                              pair_busy,
     input logic [        `THB_L2_MACQ_W-1:0] mac_count,
     input logic [`THB_L2_WAYS*`THB_TE_W-1:0] d_row,
     input logic                              decided,
@@ -154,8 +156,8 @@ module thb_l2_tag_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (decided && d_read) |-> pairs_ok);
 
   // The compressor side pairs managed eviction beats by their order, so the
-  // line 0 written back by a respin must be followed by line 1 of the same
-  // block before any other managed eviction of the slice
+  // line 0 written back by a respin or a pair split must be followed by line
+  // 1 of the same block before any other managed eviction of the slice
   logic                     managed_ev;
   logic                     half_open_reg;
   logic [`THB_L2_SET_W-1:0] half_set_reg;
@@ -167,7 +169,7 @@ module thb_l2_tag_chk (
     if (!rst_n) begin
       half_open_reg <= 1'b0;
     end else if (managed_ev) begin
-      half_open_reg <= respin_now;
+      half_open_reg <= respin_now || split_now;
       half_set_reg  <= m_mac_data[`THB_MAC_SET_MSB:`THB_MAC_SET_LSB];
       half_pair_reg <= m_mac_data[`THB_MAC_EV_WAY_MSB:`THB_MAC_EV_WAY_LSB+1];
     end
@@ -175,7 +177,21 @@ module thb_l2_tag_chk (
 
   a_respin_line0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (managed_ev && respin_now) |-> !m_mac_data[`THB_MAC_EV_WAY_LSB]);
+      (managed_ev && (respin_now || split_now)) |-> !m_mac_data[`THB_MAC_EV_WAY_LSB]);
+
+  // The odd line of a split leaves alone in the next cycle with its WBB entry
+  a_split_even_now :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      split_now |-> (m_mac_valid && m_mac_data[`THB_MAC_EV] && !m_mac_data[`THB_MAC_EV_WAY_LSB] &&
+                     m_wbb_alloc_valid && kill));
+
+  a_split_odd_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pair_busy |-> (!d_valid_reg && m_mac_valid && m_mac_data[`THB_MAC_EV] &&
+                     m_mac_data[`THB_MAC_EV_WAY_LSB] && m_wbb_alloc_valid));
+
+  c_split :
+  cover property (@(posedge clk) disable iff (!rst_n) split_now);
 
   a_respin_completed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -226,6 +242,8 @@ bind thb_l2_tag thb_l2_tag_chk u_thb_l2_tag_chk (
     .m_mac_valid      (m_mac_valid),
     .m_mac_data       (m_mac_data),
     .respin_now       (respin_now),
+    .split_now        (split_now),
+    .pair_busy        (pair_busy),
     .mac_count        (mac_count),
     .d_row            (d_row),
     .decided          (decided),

@@ -205,6 +205,8 @@ module thb_l2_tag #(
   wire [                3:0] w_bank_busy;
 
   wire                       kill;
+  wire                       split_now;
+  wire                       pair_busy;
   wire [           OP_W-1:0] a_op;
   wire                       a_grant;
   wire                       cur_gen_reg;
@@ -309,6 +311,8 @@ module thb_l2_tag #(
       .sweep_ptr       (sweep_ptr_reg),
       .sweep_grant     (sweep_grant),
       .kill            (kill),
+      .kill_after_d    (split_now),
+      .pair_busy       (pair_busy),
       .r_valid         (r_valid_reg),
       .r_op            (r_op_reg),
       .c_valid         (c_valid_reg),
@@ -475,17 +479,29 @@ module thb_l2_tag #(
 
 
   // Non-allocating read table
-  wire             na_hit;
-  wire [TRK_W-1:0] na_hit_trk;
-  wire [     32:0] d_line;
+  wire                   na_hit;
+  wire [      TRK_W-1:0] na_hit_trk;
+  wire [           32:0] d_line;
 
-  wire [ WAYS-1:0] dec_row_we;
-  wire [ROW_W-1:0] dec_row_new;
-  wire             dec_word_we;
-  wire [ SW_W-1:0] dec_word_new;
-  wire             dec_na_insert;
-  wire             dec_na_remove;
-  wire             dec_respin;
+  wire [       WAYS-1:0] dec_row_we;
+  wire [      ROW_W-1:0] dec_row_new;
+  wire                   dec_word_we;
+  wire [       SW_W-1:0] dec_word_new;
+  wire                   dec_na_insert;
+  wire                   dec_na_remove;
+  wire                   dec_respin;
+  wire                   dec_split;
+  wire [ `THB_MAC_W-1:0] dec_split_mac;
+  wire [`THB_ADDR_W-1:0] dec_split_addr;
+  wire                   dec_mac_valid;
+  wire [ `THB_MAC_W-1:0] dec_mac;
+  wire                   dec_wbb_alloc;
+  wire [`THB_ADDR_W-1:0] dec_wbb_addr;
+  wire                   dec_release;
+  wire                   split_room;
+
+  // A pair split needs the WBB room of a respin and two macro slots
+  assign split_room = wbb_spare && ({1'b0, mac_count} < `THB_L2_MAC_DEPTH - 2);
 
   thb_l2_tag_decide #(
       .SLICE_ID(SLICE_ID)
@@ -522,6 +538,7 @@ module thb_l2_tag #(
       .managed         (d_look_reg && look_managed),
       .blk_full        (d_op_reg[OP_BLK]),
       .wbb_spare       (wbb_spare),
+      .split_room      (split_room),
       .trk_spare       (trk_spare),
       .look_format     (look_format),
       .look_clear      (look_clear),
@@ -539,10 +556,10 @@ module thb_l2_tag #(
       .row_new         (dec_row_new),
       .setword_we      (dec_word_we),
       .setword_new     (dec_word_new),
-      .mac_valid       (m_mac_valid),
-      .mac             (m_mac_data),
-      .wbb_alloc       (m_wbb_alloc_valid),
-      .wbb_addr        (m_wbb_alloc_addr),
+      .mac_valid       (dec_mac_valid),
+      .mac             (dec_mac),
+      .wbb_alloc       (dec_wbb_alloc),
+      .wbb_addr        (dec_wbb_addr),
       .cmd_alloc       (cmd_alloc),
       .cmd_reuse       (cmd_reuse),
       .alloc_info      (cmd_alloc_info),
@@ -573,8 +590,11 @@ module thb_l2_tag #(
       .na_insert       (dec_na_insert),
       .na_remove       (dec_na_remove),
       .line            (d_line),
-      .release_resv    (res_release),
+      .release_resv    (dec_release),
       .respin          (dec_respin),
+      .split           (dec_split),
+      .split_mac       (dec_split_mac),
+      .split_addr      (dec_split_addr),
       .wack_err        (m_wack_err),
       .cmd_hi          (cmd_hi),
       .code_push       (m_code_push),
@@ -584,7 +604,8 @@ module thb_l2_tag #(
   );
 
   // A tag error in a row read from the RAM kills the operation. A respin
-  // replays it the same way after its one eviction.
+  // replays it the same way after its one eviction. A pair split is decided
+  // and kills only the operations behind it.
   wire decided;
   wire kill_err;
   wire respin_now;
@@ -592,8 +613,9 @@ module thb_l2_tag #(
 
   assign kill_err          = d_valid_reg && d_err_reg;
   assign respin_now        = d_valid_reg && !d_err_reg && dec_respin;
-  assign kill              = kill_err || respin_now;
   assign decided           = d_valid_reg && !d_err_reg && !dec_respin;
+  assign split_now         = decided && dec_split;
+  assign kill              = kill_err || respin_now || split_now;
 
   // Barrier epoch of the operation in decide: its own if it was deferred
   assign cmd_epoch         = d_defer_reg ? d_defer_epoch_reg : epoch_reg;
@@ -609,7 +631,28 @@ module thb_l2_tag #(
   assign m_maint_rsp_set   = d_set;
   assign m_maint_entries   = d_row;
   assign m_maint_rsp_wbb   = wbb_alloc_id;
-  assign m_maint_respin    = respin_now && d_maint && m_wbb_alloc_valid;
+  assign m_maint_respin    = respin_now && d_maint && dec_wbb_alloc;
+
+  // Odd-line eviction of a split
+  thb_l2_tag_pair u_pair (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .split_now        (split_now),
+      .split_mac        (dec_split_mac),
+      .split_addr       (dec_split_addr),
+      .dec_mac_valid    (dec_mac_valid),
+      .dec_mac          (dec_mac),
+      .dec_wbb_alloc    (dec_wbb_alloc),
+      .dec_wbb_addr     (dec_wbb_addr),
+      .dec_release      (dec_release),
+      .busy             (pair_busy),
+      .m_mac_valid      (m_mac_valid),
+      .m_mac_data       (m_mac_data),
+      .m_wbb_alloc_valid(m_wbb_alloc_valid),
+      .m_wbb_alloc_addr (m_wbb_alloc_addr),
+      .wbb_alloc_id     (wbb_alloc_id),
+      .res_release      (res_release)
+  );
 
 
   thb_l2_tag_na u_na (
@@ -692,7 +735,7 @@ module thb_l2_tag #(
       ((d_op_reg[OP_KIND_LSB+:3] == KIND_NEW) || (d_op_reg[OP_KIND_LSB+:3] == KIND_PARK) ||
        (d_op_reg[OP_KIND_LSB+:3] == KIND_LINE) ||
        ((d_op_reg[OP_KIND_LSB+:3] == KIND_FILL) && !d_op_reg[OP_NA]));
-  assign d_answers = (m_mac_valid && m_mac_data[`THB_MAC_RD]) ||
+  assign d_answers = (dec_mac_valid && dec_mac[`THB_MAC_RD]) ||
       ((cmd_alloc || cmd_reuse) && cmd_alloc_info[`THB_TA_NA]);
   assign room_release = decided && d_holds_room && !d_answers;
   assign room_cluster = d_desc_reg[`THB_WD_CLUSTER_MSB:`THB_WD_CLUSTER_LSB];

@@ -38,10 +38,14 @@ module thb_l2_tag_act (
     input  wire [        `THB_L2_WAIT_W-1:0] entry,
     input  wire [           `THB_ADDR_W-1:0] ev_addr,
     input  wire [           `THB_ADDR_W-1:0] ev_addr0,
+    input  wire [           `THB_ADDR_W-1:0] ev_addr1,
+    input  wire                              block_dirty,
     input  wire [                       3:0] ev_dirty,
     input  wire [                       3:0] ev_dirty0,
+    input  wire [                       3:0] ev_dirty1,
     input  wire [             `THB_TE_W-1:0] ev_entry,
     input  wire [             `THB_TE_W-1:0] ev_entry0,
+    input  wire [             `THB_TE_W-1:0] ev_entry1,
     input  wire                              ev_hidden,
     input  wire                              ev_pair_mode,
     input  wire [                       3:0] ev_way,
@@ -115,6 +119,8 @@ module thb_l2_tag_act (
     input  wire [                       3:0] write_clean,
     input  wire [                       1:0] write_halves,
     input  wire                              write_wait,
+    input  wire                              split_room,
+    input  wire                              two_evictions,
     output reg                               acq_push,
     output reg  [             `THB_TA_W-1:0] alloc_info,
     output reg                               bar_push,
@@ -149,6 +155,9 @@ module thb_l2_tag_act (
     output reg                               na_remove,
     output reg                               release_resv,
     output reg                               respin,
+    output wire                              split,
+    output reg  [            `THB_MAC_W-1:0] split_mac,
+    output reg  [           `THB_ADDR_W-1:0] split_addr,
     output reg  [`THB_L2_WAYS*`THB_TE_W-1:0] row_new,
     output reg  [          `THB_L2_WAYS-1:0] row_we,
     output reg  [     `THB_L2_SETWORD_W-1:0] setword_new,
@@ -192,6 +201,20 @@ module thb_l2_tag_act (
                                         (decision == D_PAIR_FILL) ||
                                         (decision == D_PAIR_NOFILL))) || maint_evict_alloc;
   assign evict_even = (lookup_kind && (decision == D_RESPIN) && wbb_spare) || maint_evict_even;
+
+  // An allocation that gives up a pair with two dirty lines
+  assign split = lookup_kind && two_evictions && split_room &&
+      ((decision == D_ALLOC_NOFILL) || (decision == D_ALLOC_FILL) ||
+       (decision == D_PAIR_FILL) || (decision == D_PAIR_NOFILL));
+
+  // Eviction-only macro of the even line
+  reg [`THB_MAC_W-1:0] mac_base;
+
+  always @(*) begin
+    mac_base = {`THB_MAC_W{1'b0}};
+    mac_base[`THB_MAC_SET_MSB:`THB_MAC_SET_LSB] = set;
+    mac_base[`THB_MAC_ENTRY_MSB:`THB_MAC_ENTRY_LSB] = entry;
+  end
 
   // WBB entry of a write that goes to memory: taken now unless held already
   wire use_stored_wbb;
@@ -246,6 +269,8 @@ module thb_l2_tag_act (
     na_remove = 1'b0;
     release_resv = (kind == KIND_NEW) || (kind == KIND_PARK);
     respin = 1'b0;
+    split_mac = {`THB_MAC_W{1'b0}};
+    split_addr = ev_addr1;
     wack_err = 1'b0;
     code_push = 1'b0;
     code_raw = 1'b0;
@@ -620,7 +645,10 @@ module thb_l2_tag_act (
 
     // ---- Eviction step
     // The ways an allocation gives up are written back. When two dirty lines
-    // must go, the even one leaves now, clean, and the operation is replayed.
+    // must go, both leave in this pass: the even line in this cycle's macro,
+    // and the odd line with the operation's own macro in the next cycle. The
+    // odd line's WBB entry is taken then. Without room for that, the even
+    // line leaves now, clean, and the operation is replayed.
     if (evict_even) begin
       wbb_alloc = 1'b1;
       wbb_addr = ev_addr0;
@@ -629,6 +657,29 @@ module thb_l2_tag_act (
       mac_valid = 1'b1;
       mac = with_eviction(
         mac,
+        ev_way0,
+        ev_entry0[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB],
+        ev_dirty0,
+        ev_entry0[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB],
+        way_managed[ev_way0],
+        wbb_alloc_id
+      );
+    end else if (split) begin
+      split_mac = with_eviction(
+        mac,
+        ev_way1,
+        ev_entry1[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB],
+        ev_dirty1,
+        ev_entry1[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB],
+        way_managed[ev_way1],
+        {`THB_L2_WBB_W{1'b0}}
+      );
+      wbb_alloc = 1'b1;
+      wbb_addr = ev_addr0;
+      code_push = block_dirty;
+      code_raw = ev_entry0[`THB_TE_RAW];
+      mac = with_eviction(
+        mac_base,
         ev_way0,
         ev_entry0[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB],
         ev_dirty0,
@@ -687,6 +738,6 @@ module thb_l2_tag_act (
   end
 
   wire unused_ok;
-  assign unused_ok = &{1'b0, req_addr, ti, hit_entry, ev_entry, ev_entry0};
+  assign unused_ok = &{1'b0, req_addr, ti, hit_entry, ev_entry, ev_entry0, ev_entry1};
 
 endmodule

@@ -57,6 +57,8 @@ module thb_l2_tag_arb #(
     output wire                      sweep_grant,
     // Operations in the pipeline
     input  wire                      kill,
+    input  wire                      kill_after_d,
+    input  wire                      pair_busy,
     input  wire                      r_valid,
     input  wire [          OP_W-1:0] r_op,
     input  wire                      c_valid,
@@ -137,8 +139,10 @@ module thb_l2_tag_arb #(
     if (kill) begin
       kb_next = {3 * OP_W{1'b0}};
       kb_count_next = 2'd0;
-      kb_next[0+:OP_W] = d_op;
-      kb_count_next = 2'd1;
+      if (!kill_after_d) begin
+        kb_next[0+:OP_W] = d_op;
+        kb_count_next = 2'd1;
+      end
       if (c_valid) begin
         kb_next[kb_count_next*OP_W+:OP_W] = c_op;
         kb_count_next = kb_count_next + 2'd1;
@@ -243,8 +247,10 @@ module thb_l2_tag_arb #(
   // The W stage owns its tag bank this cycle
   assign bank_busy = a_op[OP_RD] && w_bank_busy[bank_of(a_op[OP_SET_LSB+:SET_W])];
 
-  // Every operation between A and D may queue one data macro
-  assign ops_ahead = {4'd0, r_valid} + {4'd0, c_valid} + {4'd0, d_valid} + {3'd0, kb_count_reg};
+  // Every operation between A and D may queue one data macro, and so may
+  // the held eviction of a pair
+  assign ops_ahead = {4'd0, r_valid} + {4'd0, c_valid} + {4'd0, d_valid} + {3'd0, kb_count_reg} +
+      {4'd0, pair_busy};
   assign mac_room = ({1'b0, mac_count} + {1'b0, ops_ahead}) < MAC_DEPTH;
   assign code_room = ({1'b0, code_count} + ops_ahead) < CODE_DEPTH;
 

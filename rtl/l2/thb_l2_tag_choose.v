@@ -21,6 +21,7 @@ module thb_l2_tag_choose (
     input  wire                     na_hit,
     input  wire                     refetch,
     input  wire                     wbb_spare,
+    input  wire                     split_room,
     input  wire [`THB_L2_TRK_W-1:0] free_trk,
     input  wire                     match_hit,
     input  wire [`THB_L2_WBB_W-1:0] match_id,
@@ -265,7 +266,7 @@ module thb_l2_tag_choose (
       if (!have_pair) begin
         decision = park_decision;
         park_target = pair_park_trk;
-      end else if (two_evictions) begin
+      end else if (two_evictions && !split_room) begin
         decision = D_RESPIN;
       end else if (is_write && blk_full && (full == 4'hF) && !req_addr[7]) begin
         decision = D_PAIR_NOFILL;
@@ -277,7 +278,7 @@ module thb_l2_tag_choose (
     end else if (!have_victim) begin
       decision = park_decision;
       park_target = plru_trk;
-    end else if (two_evictions) begin
+    end else if (two_evictions && !split_room) begin
       decision = D_RESPIN;
     end else if (is_write && (touched == full)) begin
       decision = D_ALLOC_NOFILL;

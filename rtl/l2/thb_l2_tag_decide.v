@@ -44,6 +44,7 @@ module thb_l2_tag_decide #(
     input  wire                              managed,
     input  wire                              blk_full,
     input  wire                              wbb_spare,
+    input  wire                              split_room,
     input  wire                              trk_spare,
     input  wire [           `THB_ZFMT_W-1:0] look_format,
     input  wire [                      31:0] look_clear,
@@ -106,6 +107,9 @@ module thb_l2_tag_decide #(
     output wire                              release_resv,
     // Managed blocks
     output wire                              respin,
+    output wire                              split,
+    output wire [            `THB_MAC_W-1:0] split_mac,
+    output wire [           `THB_ADDR_W-1:0] split_addr,
     output wire                              wack_err,
     output wire                              cmd_hi,
     output wire                              code_push,
@@ -158,10 +162,14 @@ module thb_l2_tag_decide #(
   wire                     block_evicted;
   wire [  `THB_ADDR_W-1:0] ev_addr;
   wire [  `THB_ADDR_W-1:0] ev_addr0;
+  wire [  `THB_ADDR_W-1:0] ev_addr1;
+  wire                     block_dirty;
   wire [              3:0] ev_dirty;
   wire [              3:0] ev_dirty0;
+  wire [              3:0] ev_dirty1;
   wire [         TE_W-1:0] ev_entry;
   wire [         TE_W-1:0] ev_entry0;
+  wire [         TE_W-1:0] ev_entry1;
   wire                     ev_hidden;
   wire                     ev_pair_mode;
   wire [              3:0] ev_way;
@@ -234,10 +242,14 @@ module thb_l2_tag_decide #(
       .block_evicted(block_evicted),
       .ev_addr(ev_addr),
       .ev_addr0(ev_addr0),
+      .ev_addr1(ev_addr1),
+      .block_dirty(block_dirty),
       .ev_dirty(ev_dirty),
       .ev_dirty0(ev_dirty0),
+      .ev_dirty1(ev_dirty1),
       .ev_entry(ev_entry),
       .ev_entry0(ev_entry0),
+      .ev_entry1(ev_entry1),
       .ev_hidden(ev_hidden),
       .ev_pair_mode(ev_pair_mode),
       .ev_way(ev_way),
@@ -311,6 +323,7 @@ module thb_l2_tag_decide #(
       .na_hit        (na_hit),
       .refetch       (refetch),
       .wbb_spare     (wbb_spare),
+      .split_room    (split_room),
       .free_trk      (free_trk),
       .match_hit     (match_hit),
       .match_id      (match_id),
@@ -518,10 +531,14 @@ module thb_l2_tag_decide #(
       .entry(entry),
       .ev_addr(ev_addr),
       .ev_addr0(ev_addr0),
+      .ev_addr1(ev_addr1),
+      .block_dirty(block_dirty),
       .ev_dirty(ev_dirty),
       .ev_dirty0(ev_dirty0),
+      .ev_dirty1(ev_dirty1),
       .ev_entry(ev_entry),
       .ev_entry0(ev_entry0),
+      .ev_entry1(ev_entry1),
       .ev_hidden(ev_hidden),
       .ev_pair_mode(ev_pair_mode),
       .ev_way(ev_way),
@@ -629,6 +646,11 @@ module thb_l2_tag_decide #(
       .na_remove(na_remove),
       .release_resv(release_resv),
       .respin(respin),
+      .split(split),
+      .split_mac(split_mac),
+      .split_addr(split_addr),
+      .split_room(split_room),
+      .two_evictions(two_evictions),
       .row_new(row_new),
       .row_we(row_we),
       .setword_new(setword_new),

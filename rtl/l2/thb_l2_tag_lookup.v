@@ -34,10 +34,14 @@ module thb_l2_tag_lookup #(
     output wire                              block_evicted,
     output wire [           `THB_ADDR_W-1:0] ev_addr,
     output wire [           `THB_ADDR_W-1:0] ev_addr0,
+    output wire [           `THB_ADDR_W-1:0] ev_addr1,
+    output wire                              block_dirty,
     output wire [                       3:0] ev_dirty,
     output wire [                       3:0] ev_dirty0,
+    output wire [                       3:0] ev_dirty1,
     output wire [             `THB_TE_W-1:0] ev_entry,
     output wire [             `THB_TE_W-1:0] ev_entry0,
+    output wire [             `THB_TE_W-1:0] ev_entry1,
     output wire                              ev_hidden,
     output wire                              ev_pair_mode,
     output wire [                       3:0] ev_way,
@@ -293,17 +297,14 @@ module thb_l2_tag_lookup #(
       row[{plru_way[3:1], !plru_way[0]}*TE_W+`THB_TE_TRK_LSB+:TRK_W];
 
   // ---- Ways given up by an allocation
-  wire [     2:0] ev_pair;
-  wire [TE_W-1:0] ev_entry1;
-  wire            unused_entry1;
-  wire [     3:0] ev_valid0;
-  wire [     3:0] ev_valid1;
-  wire [     3:0] ev_plain0;
-  wire [     3:0] ev_plain1;
-  wire            block_dirty;
-  wire [     3:0] ev_dirty1;
-  wire            ev_hidden0;
-  wire            ev_hidden1;
+  wire [2:0] ev_pair;
+  wire       unused_entry1;
+  wire [3:0] ev_valid0;
+  wire [3:0] ev_valid1;
+  wire [3:0] ev_plain0;
+  wire [3:0] ev_plain1;
+  wire       ev_hidden0;
+  wire       ev_hidden1;
 
   assign ev_pair = managed ? new_pair : victim[3:1];
   assign partner_way = {victim[3:1], !victim[0]};
@@ -334,6 +335,7 @@ module thb_l2_tag_lookup #(
   assign ev_hidden = !ev_pair_mode ? victim_hidden : (ev_hidden0 || ev_hidden1);
   assign ev_addr = entry_addr(ev_entry[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB], set);
   assign ev_addr0 = entry_addr(ev_entry0[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB], set);
+  assign ev_addr1 = entry_addr(ev_entry1[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB], set);
 
   // ===========================================================================
   // Maintenance line

@@ -3416,6 +3416,7 @@ module tb_l2_slice;
   int pair_fills = 0;
   int pair_writes = 0;
   int respins = 0;
+  int splits = 0;
   int code_writes = 0;
 
   always @(posedge clk) begin
@@ -3427,16 +3428,17 @@ module tb_l2_slice;
         default: ;
       endcase
     end
+    if (rst_n && u_dut.u_tag.split_now) splits++;
     if (rst_n && u_dut.code_valid && u_dut.code_ready && (u_dut.code_op == `THB_META_OP_WRITE)) begin
       code_writes++;
     end
   end
 
   task automatic report_managed();
-    $display("managed decisions: pair fills %0d, whole-block allocations %0d, respins %0d",
-             pair_fills, pair_writes, respins);
+    $display("managed decisions: pair fills %0d, whole-block allocations %0d, respins %0d, one-pass pair evictions %0d",
+             pair_fills, pair_writes, respins, splits);
     $display("code writes %0d, refused accesses %0d", code_writes, managed_errors);
-    if (pair_fills == 0 || pair_writes == 0 || respins == 0 || code_writes == 0) begin
+    if (pair_fills == 0 || pair_writes == 0 || splits == 0 || code_writes == 0) begin
       $fatal(1, "MISMATCH a managed path was never taken");
     end
   endtask
@@ -4899,6 +4901,8 @@ module tb_l2_slice;
     end
   endtask
 
+  `include "tb_l2_slice_block.svh"
+
   // Line reads of one missing block from two clusters, with the grant
   // distance measured; distances 1, 2 and 3 must each occur
   task automatic case_grant_spacing();
@@ -5298,6 +5302,13 @@ module tb_l2_slice;
     if ($test$plusargs("block_grants")) begin
       setup_surfaces();
       case_block_grants();
+      final_check();
+      run_verdict();
+    end
+
+    if ($test$plusargs("block_split")) begin
+      setup_surfaces();
+      case_block_split();
       final_check();
       run_verdict();
     end

@@ -99,8 +99,8 @@ Each figure below was printed by the named test, run by `make test`.
 | L2 data array read latency | 4 cycles (plan) | 4 | `l2_data` |
 | L2 slice hit bandwidth, eight clusters streaming 64-byte reads | 64 bytes a cycle | 64.0 | `l2_slice` |
 | Tag accesses for a line read miss | at most 3 | 3 | `l2_slice` |
-| Tag operations (grants) for a managed block read miss over a dirty victim pair | at most 2 | 6 on seed 1 (missed) | `l2_slice.block_grants` |
-| Tag operations (grants) for a whole-block write over a dirty victim pair | at most 1 | 4 on seed 1 (missed) | `l2_slice.block_grants` |
+| Tag operations (grants) for a managed block read miss over a dirty victim pair | at most 2 | 5 on seeds 1 to 3 (missed) | `l2_slice.block_grants` |
+| Tag operations (grants) for a whole-block write over a dirty victim pair | at most 1 | 3 on seeds 1 to 3 (missed) | `l2_slice.block_grants` |
 | Compressed (P1_8X8, D16) against raw fill at the slice, first response beat | at most 12 cycles slower | 2 faster, 89 against 91 cycles, seed 1 | `l2_slice` |
 | Decompressor rate at the slice, every depth read missing | one block every 4 cycles | 4.00 cycles a block on seed 1 | `l2_slice` |
 | Decompressor rate at the slice, every depth read missing, depth run | one block every 4 cycles | 4.38 cycles a block on seed 1 (missed) | `l2_slice.depth` |
@@ -109,7 +109,7 @@ Each figure below was printed by the named test, run by `make test`.
 | Depth back end's 256-byte read of a compressed block against a plain block at the slice, every code of every format, first response beat from acceptance, memory at 100 cycles, seed 1 | at most 12 cycles slower | worst even, 127 to 134 cycles against 133 or 134 (CLEAR 24) | `l2_slice.block_read` |
 | Compressed against raw fill at the cluster port, every code of every format, first response beat, seed 1 | at most 12 cycles slower | RAW 6 faster, one-beat codes 2 faster, PX_4X4 and OFS12 1 or 2 faster (D16 OFS12 1 slower), OFS16 even; raw fill 167 cycles | `top.depth` |
 | Back end's 256-byte read of a compressed block against the same read of an unmanaged block of its slice, every code of every format, first response beat, memory latency 100 cycles, seed 1 | at most 12 cycles slower | 135 to 142 cycles against 141 or 142, at most 1 slower | `top.depth` |
-| Decompressor and compressor rate per slice at the cluster ports, L2 full and every depth access missing, memory latency 192 cycles, seed 1 | 0.25 blocks a cycle | 0.082 through each (missed) | `top.depth` |
+| Decompressor and compressor rate per slice at the cluster ports, L2 full and every depth access missing, memory latency 192 cycles, seed 1 | 0.25 blocks a cycle | 0.095 to 0.096 through the decompressor, 0.092 to 0.095 through the compressor (missed) | `top.depth` |
 | Line reads in flight per slice, every read missing at 192 cycles of memory latency | at least 96 | 127.0 on seeds 1 to 3 | `l2_slice.in_flight` |
 | Line read bandwidth per slice, every read missing at 192 cycles of memory latency | 64 bytes a cycle (one 128-byte line every two cycles) | 32.0 on seeds 1 to 3 (missed) | `l2_slice.in_flight` |
 | Reset to `init_done`, slice | within 1,024 cycles | 513 | `l2_slice` |
