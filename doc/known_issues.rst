@@ -136,8 +136,17 @@ The units and features below are not in the shipped build yet.
      - Join CI once every unit runs at the top level
    * - Formal proofs of the write-back buffer's same-line write order and of
        the L1 MSHR merge
-     - Not written yet. ``make formal`` covers the credit counter, both
-       FIFOs, the round-robin arbiter and the crossbar queues only.
+     - The write-back buffer proof (``wbb_order``) has not closed. abc pdr
+       was undecided after 900 s, and abc bmc3 found a counterexample at step
+       13 whose trace has not been read, so neither a fault of the buffer nor
+       a missing harness rule is ruled out (verification plan, Formal Proofs).
+       It is kept in ``dv/formal_undecided`` outside ``make formal``, so the
+       same-line write order rests on the memory interface unit test. The
+       MSHR proof (``mshr_merge``) is in ``make formal`` at two MSHRs of two
+       requests with error-free SECDED models. It assumes the decide stage's
+       merge rule instead of proving the choice made in ``thb_l1_pipe``, and
+       it proves that a merged request's MSHR is held until its answer but not
+       that the answer comes.
    * - Protection of the slice response hold RAM and response queue
        (transit RAMs ``THB_TRAM_L2_RSP_HOLD`` and ``THB_TRAM_L2_RSP_QUEUE``)
      - Neither carries a code yet. The interface datasheet's transit RAM

@@ -2204,7 +2204,7 @@ that a word equal to a tagged one leaves only from that position, so a lost,
 duplicated or reordered word fails.
 
 The proofs are listed in the table below with their times from one run of
-``make formal JOBS=2``, which took 84 s.
+``make formal JOBS=2`` on a loaded host, which took 274 s.
 
 .. table:: Formal proofs (``make formal``)
 
@@ -2213,21 +2213,25 @@ The proofs are listed in the table below with their times from one run of
    ===================  ================================  ================  =======  =========  ====
    ``credit_cnt``       count in range, count plus        ``MAX`` 5         abc pdr  unbounded  1 s
                         credits held equals ``MAX``
-   ``fifo``             two tagged words in order, once   ``DEPTH`` 3,      abc pdr  unbounded  4 s
+   ``fifo``             two tagged words in order, once   ``DEPTH`` 3,      abc pdr  unbounded  8 s
                         each, count, no push when full,   4-bit words
                         no pop when empty
-   ``fifo_ram``         as ``fifo``, with the RAM model   ``DEPTH`` 5,      abc pdr  unbounded  25 s
+   ``fifo_ram``         as ``fifo``, with the RAM model   ``DEPTH`` 5,      abc pdr  unbounded  49 s
                                                           4-bit words
    ``rr_arb``           one-hot grant to a requester, a   ``N`` 4           abc pdr  unbounded  1 s
                         held request granted by its
                         ``N``\ th round
-   ``xbar_queue``       per queue, two tagged words in    2 queues of 2,    abc pdr  unbounded  36 s
+   ``xbar_queue``       per queue, two tagged words in    2 queues of 2,    abc pdr  unbounded  86 s
                         order, once each, no code error   one pop a cycle
                         reported
-   ``xbar_queue_hold``  as ``xbar_queue``, and an empty   2 queues of 2,    abc pdr  unbounded  58 s
+   ``xbar_queue_hold``  as ``xbar_queue``, and an empty   2 queues of 2,    abc pdr  unbounded  137 s
                         head of a queue holding words     read port held
                         waits at most two cycles          per packet of
                                                           at most 2 words
+   ``mshr_merge``       compare finds the live MSHRs of   2 MSHRs of 2      abc pdr  unbounded  258 s
+                        the line, two tagged requests     requests, 8-bit
+                        answered once each from their     beats
+                        own line's fill, in merge order
    ===================  ================================  ================  =======  =========  ====
 
 A round of the arbiter is a cycle with ``advance`` and a grant, so with
@@ -2253,6 +2257,78 @@ within two cycles, so a lost word is caught as a wait past the bound or as
 the wrong word at the head. The one-pop proof requires the head to be valid
 whenever the queue holds a word.
 
+The MSHR proof drives ``thb_l1_mshr`` in the place of the decide stage.
+A load merges only into an MSHR that the compare finds for its line and
+that is valid, installable, of the current generation, not filled and not
+full, and otherwise it allocates one. An installable allocation is made only
+while the line has no current MSHR. Every miss receives two beats, one per
+chunk, and an install ends only after it was taken. Two tagged requests enter
+at most once each by an allocation or a merge, the first before the second.
+The harness asserts the properties below.
+
+- The compare finds exactly the valid MSHRs of the line.
+- A tagged request is answered once, and only after it entered.
+- Its MSHR stays allocated until it is answered.
+- Its answer carries the data and error of its own chunk from the complete
+  fill of an MSHR of its line.
+- Of two requests merged into one MSHR, the first is answered first.
+- No error event is reported.
+
+That every tagged request is answered at all is a liveness property and is
+not proved, only that its MSHR is not freed before its answer. The answer
+order, the data of an answer and the held MSHR are stated in the harness
+only. The L1 checker states the merge rules that the harness assumes.
+
+The proof runs at the size set by a formal copy of the size definitions
+(``THB_L1_MSHRS`` 2, ``THB_L1_MERGE`` 2, ``THB_BEAT_W`` 8). Lines differ in
+their two low bits with the other 31 held at zero, beats carry one free data
+bit, and merged requests differ in their chunk and two tag bits with every
+other field zero. The SECDED encoder and decoder are replaced by error-free
+models (``dv/formal/mshr_merge``), because no error is injected. The codes of
+the merged-request RAMs are therefore checked by simulation only. The merge
+choice of the decide stage (``thb_l1_pipe`` and ``thb_l1_hazard``), which uses
+the compare of the previous stage with the previous allocation added, is not
+part of the proof. That no request of another line is merged is proved for
+the compare and assumed for the choice. The script maps memories and gates
+before the engine runs. In one pair of runs on a loaded host this took the
+proof from 333 s to 143 s, but a counterexample then has no trace written,
+although the engine still returns FAIL and the runner reports it.
+
+The write-back buffer proof of same-line write order has not closed and is
+kept in ``dv/formal_undecided/wbb_order``, outside ``make formal``, as an
+open item of the known issues. Its harness chooses an arbitrary line and
+lists the unanswered entries of that line in allocation order. It asserts
+that an entry of the line is issued only as the oldest of them, that entries
+of the line are answered oldest first, and that a match query of the line
+is answered in the next cycle with the youngest unanswered entry (an
+allocation in the query cycle counts, an entry answered in that cycle does
+not). Every W beat must follow AW order and carry the tag, strobes and poison
+written to its half. Proved, these would show that the writes of the line
+reach the W channel in allocation order and that a read which waits for the
+youngest entry finds the younger data in memory. Responses come only for a live attempt whose W beats
+were sent, and retries, timeouts and barriers are free. The size is four
+entries with one for metadata and a 64-bit beat, lines differ in their two
+low bits, data carries a two-bit tag, and the SECDED models are the
+error-free ones of the MSHR proof. The script maps the memories and gates
+before the engine runs, because the non-power-of-two queues and pools of this
+size leave undefined bits that the AIGER writer refuses. The runs are given
+in the table below, each beside other proofs on a loaded host.
+
+.. table:: Undecided proofs
+
+   =============  ==================================  ===================================
+   Proof          Run                                 Result
+   =============  ==================================  ===================================
+   ``wbb_order``  ``abc pdr`` with a 900 s limit      undecided at the limit
+   ``wbb_order``  ``abc bmc3`` to depth 40            counterexample at step 13 after
+                                                      282 s, whose trace could not be
+                                                      written with mapped memories
+   =============  ==================================  ===================================
+
+The counterexample has not been read, so it is not known whether it shows a
+fault of the buffer or a rule missing from the harness, and no property of
+this harness counts as proved.
+
 Each harness was checked once against a deliberately broken copy of its
 unit, outside the repository, and every fault below was found with a
 counterexample. The faults were a credit counter that counts up when a
@@ -2260,7 +2336,9 @@ credit is taken and returned in one cycle, a ``thb_fifo`` read pointer that
 skips an entry at the wrap, a fixed-priority ``thb_rr_arb``, a RAM model that
 flips a bit of one address (``fifo_ram``), and a crossbar bypass that passes
 words stored in the RAM (``xbar_queue_hold`` alone, and ``xbar_queue``
-together with the RAM fault).
+together with the RAM fault). The MSHR harness was also run with
+an answer engine that ends a buffer's answers one slot past the merge count,
+and ``abc bmc3`` found a counterexample at step 8.
 
 Planned Cases for Units Not Yet Built
 =====================================
