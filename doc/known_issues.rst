@@ -1117,8 +1117,8 @@ Weaknesses and Unmeasured Figures
        when the block's code or payload read fails
      - The block's pair fill fails as any failed read does, and the command
        goes on to the next block.
-   * - The full error run has not been repeated since its testbench faults
-       were mended
+   * - The full error run has been repeated only on seeds 1 and 2 since its
+       testbench faults were mended
      - ``make errors-full`` on commit ``36ac341`` (seeds 1 to 8, 1,250
        injections each, two lanes on each injecting cluster) checked 10,016
        injections with 0 silent corruptions and 0 hangs, and failed on every
@@ -1138,7 +1138,12 @@ Weaknesses and Unmeasured Figures
        excused clean-block checks, with 0 silent corruptions, 2 false
        errors and 2 unlogged on each. The RTL of that commit no longer
        repeats the earlier run cycle for cycle. On seed 5 one traffic
-       write timed out behind a hold, in a slice already tainted.
+       write timed out behind a hold, in a slice already tainted. On the
+       same build ``make errors-full`` with ``ERRORS_FULL_SEEDS="1 2"``
+       and ``ERRORS_FULL_JOBS=2`` checked 1,252 injections on each seed
+       with the same counts and 0 hangs, failing only the excused checks
+       (1,985 and 1,847 s at a load average near 12). Seeds 3 to 8 have
+       not been rerun.
    * - After a write-back buffer injection has held its slice's write
        address channel for ``(MEM_TIMEOUT - 1) * 32`` cycles (480 at 16
        units), error responses in that slice are not checked until the
@@ -1147,9 +1152,9 @@ Weaknesses and Unmeasured Figures
        quarantined, and which of them do depends on their age in the memory
        interface, which the testbench does not follow. The bound is half
        the shortest timeout, which leaves the other half for the time a
-       write waited before the hold. Seed 5 with 891 injections held the
-       channel past it on 26 of its 44 write-back buffer injections. Data
-       checks stay on.
+       write waited before the hold. The channel was held past it on 47 of
+       64 write-back buffer injections on seed 1, 37 of 58 on seed 2 and
+       26 of 44 on seed 5 (891 injections). Data checks stay on.
    * - Each lane of the ``errors`` run injects about once every 1,870
        cycles, not every few hundred
      - Measured on seed 2 with one lane on each of four clusters, under

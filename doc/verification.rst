@@ -1901,8 +1901,9 @@ the rate of one block every four cycles are checked as in the default mode.
                          issues). ``make errors-full`` has since checked
                          10,016 injections on an earlier commit. Its two
                          testbench faults are mended and rerun on the
-                         seeds that found them, but the full run has not
-                         been repeated (known issues).
+                         seeds that found them and on seeds 1 and 2 at
+                         full length, but seeds 3 to 8 have not been
+                         rerun (known issues).
    ``tb_top``,           Seed 1 fails its eight bandwidth checks only, which
    run ``misses``        are excused (known failure). Each slice held 110.4
                          to 113.5 reads in flight on average and moved 32.0
