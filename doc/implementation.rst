@@ -252,9 +252,67 @@ own, the atomics by the least (+203 ps).
 The metadata cache was run again alone (``make synth SYNTH_UNITS=thb_meta``)
 on the RTL with the unknown-code answer, the known masks and the lost-line
 port: 155,445 cells and 32 macros after synthesis (20,591 um² of cells), with
-+192 ps of slack after synthesis and after floorplan. The trackers, the data
-queue and the error path have not been synthesized with the changes made
-since the table above.
++192 ps of slack after synthesis and after floorplan.
+
+The data queue, the error path, the trackers and the tag pipeline were run
+again alone on commit ``9fbd931``, one after the other, by ``make synth
+SYNTH_UNITS="thb_l2_dq thb_l2_slice_err thb_l2_trk thb_l2_tag"
+THB_LISTS=rtl/l2_slice.f NUM_CORES=2 SYNTH_LIMIT=30`` on the shared host
+under a load average of about 10 to 15 from other work. The results are
+given in the following table, with areas in square micrometres after
+synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Cell area
+     - Macro area
+     - Slack after synthesis
+     - Slack after floorplan
+     - Synthesis time
+     - Peak memory
+   * - ``thb_l2_dq``
+     - 21,235
+     - 20
+     - 2,844
+     - 5,618
+     - +282 ps
+     - +282 ps
+     - 0.4 min
+     - 0.3 GB
+   * - ``thb_l2_slice_err``
+     - 39,449
+     - 2
+     - 5,469
+     - 562
+     - +747 ps
+     - +747 ps
+     - 1.9 min
+     - 0.4 GB
+   * - ``thb_l2_trk``
+     - stopped
+     - stopped
+     - stopped
+     - stopped
+     - stopped
+     - stopped
+     - stopped at 30 min
+     - 1.8 GB
+
+The data queue's 20 macros, twice the count in the table above, all belong
+to its wait-data RAM (``u_wait_data``). Its worst paths run from that queue's read pointer
+(``u_mac_queue.rd_ptr_reg``) to the ``wdone_entry`` outputs, where a 1x
+NOR2 drives 22 loads in 654 ps. The error path's worst paths run from the
+``wdone_mem_valid`` input to the quarantine's entry registers.
+
+The trackers' run was stopped by its 30-minute limit after about 26 minutes
+in ABC with the stock speed script, where the whole synthesis step took 9.1
+minutes in the slice's first run. The trackers therefore have no figure for
+their present RTL, which has 128 wait entries, round-robin picks and the
+park list order.
 
 The slice level fails 2.083 ns by 2,410 ps after synthesis and after
 floorplan. With the models of twelve units linked (all but the tag

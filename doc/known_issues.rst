@@ -429,6 +429,15 @@ Weaknesses and Unmeasured Figures
        codes, and ``make synth SYNTH_UNITS=thb_top`` has not been run with
        the slice's result. The runs are made one at a time on the shared
        host
+   * - The trackers (``thb_l2_trk``) have no synthesis figure for their
+       present RTL, and the slice's bottom-up figures predate the changes to
+       its admission unit, output stage and maintenance unit
+     - The trackers' run (``make synth SYNTH_UNITS=thb_l2_trk
+       THB_LISTS=rtl/l2_slice.f``) was stopped by a 30-minute limit after
+       about 26 minutes in ABC with the speed script on the loaded host. The
+       data queue (+282 ps) and the error path (+747 ps) were run again and
+       meet 2.083 ns alone. The admission unit, the output stage and the
+       maintenance unit were not run again
    * - The slice level fails 2.083 ns by up to 2,410 ps after synthesis and
        after floorplan, on 5,104 endpoints, through chains of combinational
        arcs across units in one cycle. The worst runs from the error path's
