@@ -293,14 +293,23 @@ synthesis.
      - 1.9 min
      - 0.4 GB
    * - ``thb_l2_trk``
+     - 384,055
+     - 0
+     - 45,616
+     - 0
+     - -89 ps
      - stopped
-     - stopped
-     - stopped
-     - stopped
-     - stopped
-     - stopped
-     - stopped at 30 min
+     - 27.2 min
      - 1.8 GB
+   * - ``thb_l2_tag``
+     - 72,326
+     - 68
+     - 9,618
+     - 24,237
+     - -271 ps
+     - -198 ps
+     - 9.4 min
+     - 4.5 GB
 
 The data queue's 20 macros, twice the count in the table above, all belong
 to its wait-data RAM (``u_wait_data``). Its worst paths run from that queue's read pointer
@@ -308,11 +317,32 @@ to its wait-data RAM (``u_wait_data``). Its worst paths run from that queue's re
 NOR2 drives 22 loads in 654 ps. The error path's worst paths run from the
 ``wdone_mem_valid`` input to the quarantine's entry registers.
 
-The trackers' run was stopped by its 30-minute limit after about 26 minutes
-in ABC with the stock speed script, where the whole synthesis step took 9.1
-minutes in the slice's first run. The trackers therefore have no figure for
-their present RTL, which has 128 wait entries, round-robin picks and the
-park list order.
+The trackers' synthesis step took 27.2 minutes with the stock speed script,
+against 9.1 minutes in the slice's first run, and the 30-minute limit then
+stopped the floorplan step, so they have no figure after floorplan. After
+synthesis they miss 2.083 ns by 89 ps on 6 endpoints, from a tracker's state
+register (``state_flat``) to the room outputs of the pick candidates
+(``fill_cand_room`` -89 ps, ``line_cand_room`` and ``park_cand_room``
+-73 ps).
+
+The tag pipeline, mapped with the area script as before, misses 2.083 ns by
+271 ps after synthesis on 435 endpoints, against -286 ps in the slice's
+first run. Every failing path starts at one of the D stage's bypass selects
+in the write unit (``u_write.d_state_bypass_reg`` or ``u_write.d_bypass_reg``).
+The worst (-271 ps, 13 paths) ends at ``m_wbb_alloc_addr``, and the others
+end at ``m_code_addr`` (-252 ps), ``m_mac_data`` (-219 ps), the
+non-allocating read count ``u_na.na_count_reg`` (-218 ps), ``cmd_alloc_info``
+(-184 ps, 85 paths) and the W stage's row register ``u_write.w_row_reg``
+(-79 ps, 215 paths). The worst path is 48 cells deep and lies within the D
+stage. Read against the RTL, since the flattened netlist keeps no names
+inside it, the state bypass select chooses each way's state from the W
+stage's row or the row read, and the decide logic (``thb_l2_tag_decide``)
+and the action logic (``thb_l2_tag_act``) then form the eviction address
+that leaves as ``m_wbb_alloc_addr`` against the output delay of a fifth of
+the cycle. The floorplan step's timing repair leaves -198 ps on 99
+endpoints, all from ``u_write.d_bypass_reg``, the worst at the
+non-allocating read count and at ``m_wbb_alloc_addr`` (-191 ps). The
+floorplan step took 16.8 minutes.
 
 The slice level fails 2.083 ns by 2,410 ps after synthesis and after
 floorplan. With the models of twelve units linked (all but the tag

@@ -429,12 +429,15 @@ Weaknesses and Unmeasured Figures
        codes, and ``make synth SYNTH_UNITS=thb_top`` has not been run with
        the slice's result. The runs are made one at a time on the shared
        host
-   * - The trackers (``thb_l2_trk``) have no synthesis figure for their
-       present RTL, and the slice's bottom-up figures predate the changes to
-       its admission unit, output stage and maintenance unit
-     - The trackers' run (``make synth SYNTH_UNITS=thb_l2_trk
-       THB_LISTS=rtl/l2_slice.f``) was stopped by a 30-minute limit after
-       about 26 minutes in ABC with the speed script on the loaded host. The
+   * - The trackers (``thb_l2_trk``) miss 2.083 ns by 89 ps after synthesis
+       and have no figure after floorplan, and the slice's bottom-up figures
+       predate the changes to its admission unit, output stage and
+       maintenance unit
+     - In the trackers' run (``make synth SYNTH_UNITS=thb_l2_trk
+       THB_LISTS=rtl/l2_slice.f``) synthesis took 27.2 minutes and a
+       30-minute limit stopped the floorplan step. The 6 failing paths run
+       from a tracker's state register to the pick candidates' room outputs
+       (``fill_cand_room``, ``line_cand_room``, ``park_cand_room``). The
        data queue (+282 ps) and the error path (+747 ps) were run again and
        meet 2.083 ns alone. The admission unit, the output stage and the
        maintenance unit were not run again
@@ -478,20 +481,18 @@ Weaknesses and Unmeasured Figures
        4,096-bit macro threshold of the RAM wrappers. The counts are from
        ``make synth-stat``, and the implementation document gives the
        account (Cell Accounts)
-   * - The tag pipeline (``make synth SYNTH_UNITS=thb_l2_tag`` with
-       ``ABC_AREA=1``) misses 2.083 ns by 260 ps after synthesis
-     - The run with the default speed script was stopped by the 40-minute
-       limit inside ABC on the loaded host, so the area script was used,
-       and its figures are not comparable with the earlier +51 ps of the
-       speed script. With the area script the tree before the registered
-       C-stage selects, bank flags and select copies had -238 ps (72,470
-       cells) and the tree with them -260 ps (70,064 cells). Before them the
-       worst paths ran from an entry's D-stage bypass select through four
-       buffers into the tag compare. Now they run from the set word's
-       select (``d_bypass_reg[16]``) through the pseudo-LRU victim to the
-       non-allocating read table count and to ``m_wbb_alloc_addr`` and
-       ``m_mac_data``. A copy of the set-word select for the LRU bits is the
-       next step. Neither run finished the floorplan stage.
+   * - The tag pipeline (``make synth SYNTH_UNITS=thb_l2_tag
+       THB_LISTS=rtl/l2_slice.f``, area script) misses 2.083 ns by 271 ps
+       after synthesis on 435 endpoints and by 198 ps after floorplan
+     - A run with the default speed script was stopped by a 40-minute limit
+       inside ABC on the loaded host, so the area script is used, and its
+       figures are not comparable with the earlier +51 ps of the speed
+       script. Every failing path starts at a D-stage bypass select of the
+       write unit (``d_state_bypass_reg``, ``d_bypass_reg``) and runs through
+       the D stage to ``m_wbb_alloc_addr`` (-271 ps), ``m_code_addr``,
+       ``m_mac_data``, the non-allocating read count, ``cmd_alloc_info`` or
+       the W stage's row register. The slice's first run had -286 ps after
+       synthesis and -97 ps after floorplan
    * - The L1 meets 2.083 ns by 357 ps after synthesis and by 364 ps after
        floorplan, before placement (``make synth SYNTH_UNITS=thb_l1``,
        hierarchy kept)
