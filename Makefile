@@ -67,7 +67,7 @@ mutants:
 
 # Induction proofs of the equivalent mutants, one after the other
 mutant-proofs:
-	scripts/mutant_proofs.sh
+	JOBS=$(JOBS) scripts/mutant_proofs.sh
 
 # SymbiYosys proofs of the common blocks and crossbar queues at small sizes
 formal:
@@ -76,9 +76,13 @@ formal:
 # Every check of the per-landing CI, then one closing line. Lint and the
 # elaborations run beside the tests at the lowest priority, so they take only
 # the cores that the tests leave idle, and their output follows the tests'.
-# The mutants come last, because their builds reuse the test builds' objects,
-# and the proofs of the rows marked equivalent follow them, then the formal
-# proofs.
+# The mutants come next, then the proofs of the rows marked equivalent beside
+# the formal proofs, each on half the jobs, and their output in that order.
+# Every proof keeps one core, so its time limit means the same as when it
+# runs alone.
+CI_PROOF_JOBS  = $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )))
+CI_FORMAL_JOBS = $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) - $(JOBS) / 2 : 1 )))
+
 ci:
 	@rm -rf build/results build/ci
 	@mkdir -p build/ci
@@ -89,8 +93,11 @@ ci:
 	  wait; \
 	  cat build/ci/background.log; \
 	  scripts/timed.sh mutants $(MAKE) --no-print-directory mutants; \
-	  scripts/timed.sh mutant-proofs $(MAKE) --no-print-directory mutant-proofs; \
-	  scripts/timed.sh formal $(MAKE) --no-print-directory formal; \
+	  scripts/timed.sh mutant-proofs $(MAKE) --no-print-directory mutant-proofs JOBS=$(CI_PROOF_JOBS) \
+	    >build/ci/mutant_proofs.log 2>&1 & \
+	  scripts/timed.sh formal $(MAKE) --no-print-directory formal JOBS=$(CI_FORMAL_JOBS) >build/ci/formal.log 2>&1; \
+	  wait; \
+	  cat build/ci/mutant_proofs.log build/ci/formal.log; \
 	  echo "time ci $$(($$(date +%s) - start)) s"
 	@$(MAKE) --no-print-directory summary
 
