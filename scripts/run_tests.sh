@@ -217,8 +217,13 @@ test_runs() {
 # Builds start largest first, top-level tests ahead of every unit test. The
 # runs of a test start as soon as its own build is done, ahead of any build
 # still waiting, so the long top-level runs never wait behind unit builds.
+# Waiting runs start in the order of their tests' builds, so the top-level
+# runs, which are the longest, go ahead of unit runs that were ready sooner
+# and the short unit runs fill the cores at the end.
 builds=()
+declare -A position=()
 while read -r _ name; do
+  position[$name]=${#builds[@]}
   builds+=("$name")
 done < <(for name in $tests; do
   dir=$(test_dir "$name")
@@ -232,7 +237,7 @@ declare -A running=()
 while [ ${#builds[@]} -gt 0 ] || [ ${#ready[@]} -gt 0 ] || [ ${#running[@]} -gt 0 ]; do
   while [ ${#running[@]} -lt "$jobs" ] && [ $((${#builds[@]} + ${#ready[@]})) -gt 0 ]; do
     if [ ${#ready[@]} -gt 0 ]; then
-      task="run ${ready[0]}"
+      task="run ${ready[0]#* }"
       ready=("${ready[@]:1}")
       # shellcheck disable=SC2086
       run_one ${task#run } >>"$results/test.raw" &
@@ -247,7 +252,10 @@ while [ ${#builds[@]} -gt 0 ] || [ ${#ready[@]} -gt 0 ] || [ ${#running[@]} -gt 
   task=${running[$finished]}
   unset "running[$finished]"
   if [ "${task%% *}" = build ]; then
-    mapfile -t -O ${#ready[@]} ready < <(test_runs "${task#build }")
+    mapfile -t ready < <({
+      printf '%s\n' "${ready[@]}"
+      test_runs "${task#build }" | sed "s/^/${position[${task#build }]} /"
+    } | grep . | sort -s -n -k1,1)
   fi
 done
 
