@@ -8,7 +8,8 @@
 # mutant's copy of it). BUILD_OPT overrides the C++ optimisation of the
 # per-cycle code and BUILD_JOBS sets the compile jobs of one build (default
 # from the cores and the free memory). Construction and initial code is always
-# compiled at -O0.
+# compiled at -O0. Exits with 3 when the verilator or a compiler was killed
+# by a signal.
 set -u
 name=$1
 obj=$2
@@ -28,17 +29,68 @@ esac
 opt=${BUILD_OPT:-$opt}
 
 # Compile jobs
-# The count is bounded by the free memory as well as by the cores, at 2 GB a
-# job (BUILD_JOB_GB). A file of design code takes under 0.6 GB. A testbench
-# whose tasks were inlined into its initial block gave one file of 40 MB that
-# took 5.4 GB to compile, so the testbenches keep their tasks out of line.
-job_gb=${BUILD_JOB_GB:-2}
+# The count is bounded by the free memory as well as by the cores, at 1 GB a
+# job (BUILD_JOB_GB). The largest compile job measured took 0.8 GB. A
+# testbench whose tasks were inlined into its initial block gave one file of
+# 40 MB that took 5.4 GB to compile, so the testbenches keep their tasks out
+# of line.
+job_gb=${BUILD_JOB_GB:-1}
 available_kb=$(awk '/^MemAvailable:/ { print $2 }' /proc/meminfo)
 jobs=$((available_kb / (job_gb * 1024 * 1024)))
 [ "$jobs" -gt "$(nproc)" ] && jobs=$(nproc)
 [ "$jobs" -lt 1 ] && jobs=1
 jobs=${BUILD_JOBS:-$jobs}
+
+# ===========================================================================
+# Memory slots
+# ===========================================================================
+
+# The builds of one clone share a pool of 1 GB slots, counted from MemTotal
+# less BUILD_RESERVE_GB for the runs, lint and elaborations beside them. A
+# build holds one slot a compile job, or as many as its verilation peak where
+# that is more, and waits at the gate until it has them all. The slots are
+# lock files held until the build's last process ends, so a killed build
+# frees them too. The top-level verilation peaks at 3.9 GB and every other
+# at under 1 GB.
+case $name in
+  top) verilate_gb=4 ;;
+  *) verilate_gb=1 ;;
+esac
+reserve_gb=${BUILD_RESERVE_GB:-8}
+total_kb=$(awk '/^MemTotal:/ { print $2 }' /proc/meminfo)
+pool=$((total_kb / (1024 * 1024) - reserve_gb))
+[ "$pool" -lt "$verilate_gb" ] && pool=$verilate_gb
+[ $((jobs * job_gb)) -gt "$pool" ] && jobs=$((pool / job_gb))
+[ "$jobs" -lt 1 ] && jobs=1
+need=$((jobs * job_gb))
+[ "$need" -lt "$verilate_gb" ] && need=$verilate_gb
+[ "$need" -gt "$pool" ] && need=$pool
+
+command -v flock >/dev/null || { echo "build_test: flock is not installed"; exit 1; }
+slots=${BUILD_SLOTS:-$root/build/slots}
+mkdir -p "$slots"
+exec {gate}>"$slots/gate"
+flock "$gate"
+declare -A held=()
+while [ ${#held[@]} -lt "$need" ]; do
+  for ((slot = 0; slot < pool && ${#held[@]} < need; slot++)); do
+    [ -n "${held[$slot]:-}" ] && continue
+    exec {lock}>"$slots/$slot"
+    if flock -n "$lock"; then
+      held[$slot]=$lock
+    else
+      exec {lock}>&-
+    fi
+  done
+  if [ ${#held[@]} -lt "$need" ]; then
+    [ -z "${waiting:-}" ] && echo "waiting for memory slots ($need needed)"
+    waiting=yes
+    sleep 2
+  fi
+done
+exec {gate}>&-
 echo "compile jobs: $jobs"
+echo "memory slots: $need of $pool"
 
 # Files of the root class of more than this many bytes compile at -O0. Such
 # a file holds one huge function of testbench code inlined into an initial
@@ -86,7 +138,13 @@ fast_flags="$opt -DTHB_FAST_PATH"
 # ordering of clocked logic does not see into such calls.
 verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-IMPURE --x-assign unique --x-initial unique \
   +incdir+rtl -f "$dir/test.f" --top-module "tb_$name" -Mdir "$obj" \
-  --output-groups 0 --verilate-jobs "$jobs" ${BUILD_SPLIT:---output-split-cfuncs 2000} || exit 1
+  --output-groups 0 --verilate-jobs "$jobs" ${BUILD_SPLIT:---output-split-cfuncs 2000}
+status=$?
+if [ "$status" -gt 128 ]; then
+  echo "build_test: verilator killed by signal $((status - 128))"
+  exit 3
+fi
+[ "$status" -eq 0 ] || exit 1
 
 # ===========================================================================
 # Compile
@@ -115,5 +173,15 @@ order=$(cd "$obj" && for class in $classes; do echo "$(stat -c %s "$class.cpp") 
   sort -k1,1nr | awk '{ print $2 }' | tr '\n' ' ')
 [ -n "$classes" ] && echo "VK_OBJS := $order" >>"$obj/${prefix}_classes.mk"
 
-exec make -C "$obj" -f "$prefix.mk" -j "$jobs" \
-  OPT_FAST="$fast_flags" OPT_SLOW=-O0 OPT_GLOBAL="$opt" OBJCACHE="$objcache"
+# A compiler killed by a signal, by the out-of-memory killer for example, is
+# named by the compiler driver or by make. Either line marks the build as
+# killed, which a caller must not take for an ordinary compile error.
+make -C "$obj" -f "$prefix.mk" -j "$jobs" \
+  OPT_FAST="$fast_flags" OPT_SLOW=-O0 OPT_GLOBAL="$opt" OBJCACHE="$objcache" 2>&1 | tee "$obj/make.log"
+status=${PIPESTATUS[0]}
+[ "$status" -eq 0 ] && exit 0
+if [ "$status" -gt 128 ] || grep -q -E 'signal terminated program|\*\*\* \[[^]]*\] [A-DF-Z]' "$obj/make.log"; then
+  echo "build_test: a compiler was killed by a signal"
+  exit 3
+fi
+exit "$status"

@@ -33,12 +33,30 @@ run_one() {
 
   # One compile job, since the runner already builds several mutants at once
   # and the cache leaves one or two files to compile
-  if ! applied=$(python3 scripts/mutant_apply.py replace "$dir/$file" "$line" "$old" "$new"); then
+  local note=
+  local applied_ok=no
+  local build_status=0
+  if applied=$(python3 scripts/mutant_apply.py replace "$dir/$file" "$line" "$old" "$new"); then
+    applied_ok=yes
+    (cd "$dir" && BUILD_JOBS=1 timeout "$limit" "$root/scripts/build_test.sh" "$test_name" obj) \
+      >"$dir/build.log" 2>&1
+    build_status=$?
+  fi
+
+  # A build stopped by the time limit or killed by a signal is not a killed
+  # mutant, and it fails the step like any other build that did not finish
+  if [ $applied_ok = no ]; then
     result=line-gone
-  elif ! (cd "$dir" && BUILD_JOBS=1 timeout "$limit" "$root/scripts/build_test.sh" "$test_name" obj) \
-    >"$dir/build.log" 2>&1; then
+  elif [ "$build_status" -eq 124 ]; then
+    result=timeout
+    note=" (build stopped after $limit s)"
+    echo "mutant_run: build stopped by the time limit of $limit s" >>"$dir/build.log"
+  elif [ "$build_status" -eq 3 ] || [ "$build_status" -gt 128 ]; then
     result=no-build
-    grep -q 'Terminated' "$dir/build.log" && result=timeout
+    note=" (compiler killed by a signal)"
+    echo "mutant_run: build killed by a signal" >>"$dir/build.log"
+  elif [ "$build_status" -ne 0 ]; then
+    result=no-build
   else
     (cd "$dir" && timeout "$limit" "obj/Vtb_$test_name" +verilator+rand+reset+2 \
       +verilator+seed+1) >"$dir/run.log" 2>&1
@@ -56,8 +74,8 @@ run_one() {
       result=killed
     fi
   fi
-  echo "$result" >"$dir/result"
-  printf '%-4s %-9s %-14s %s:%s\n' "$id" "$result" "$test_name" "$file" "${applied:-$line}"
+  echo "$result$note" >"$dir/result"
+  printf '%-4s %-9s %-14s %s:%s%s\n' "$id" "$result" "$test_name" "$file" "${applied:-$line}" "$note"
 }
 
 if [ "${1:-}" = "--one" ]; then
@@ -133,6 +151,8 @@ results=build/results
 mkdir -p "$results"
 for id in "${ids[@]}"; do
   verdict=$(cat "$out/$id/result" 2>/dev/null)
+  note=
+  case $verdict in *" ("*) note=" (${verdict#* (}" verdict=${verdict%% (*} ;; esac
   # A survivor listed in the known failures stays in the table and is
   # reported, without failing the run, until a test catches it
   known=no
@@ -140,7 +160,7 @@ for id in "${ids[@]}"; do
   case $verdict in
     killed | waived | equivalent) echo "PASS mutant $id $verdict" ;;
     survived) if [ $known = yes ]; then echo "KNOWN-FAIL mutant $id survived"; else echo "FAIL mutant $id survived"; fi ;;
-    *) echo "FAIL mutant $id ${verdict:-no result}" ;;
+    *) echo "FAIL mutant $id ${verdict:-no result}$note" ;;
   esac >>"$results/mutants.txt"
   [ "$verdict" = survived ] && [ $known = yes ] && verdict=known
   case $verdict in

@@ -146,7 +146,9 @@ list_bytes() {
 # the top-level build takes as many as the cores and memory allow. Unit
 # builds run at a lower priority, so the top-level build, whose runs are the
 # longest, is held up as little as possible. Runs keep the normal priority,
-# because their time limit is in wall-clock time.
+# because their time limit is in wall-clock time. Each build waits in
+# build_test.sh for its memory slots, so the builds that run at once fit in
+# memory beside the runs and lint.
 build_one() {
   local name=$1
   local out=build/unit/$name
@@ -158,11 +160,12 @@ build_one() {
     jobs=${BUILD_JOBS:-2}
   fi
   mkdir -p "$out"
-  if BUILD_JOBS=$jobs nice -n "$priority" scripts/build_test.sh "$name" "$out/obj" >"$out/build.log" 2>&1; then
-    echo "built $name"
-  else
-    echo "BUILD FAILED $name (see $out/build.log)"
-  fi
+  BUILD_JOBS=$jobs nice -n "$priority" scripts/build_test.sh "$name" "$out/obj" >"$out/build.log" 2>&1
+  case $? in
+    0) echo "built $name" ;;
+    3) echo "BUILD FAILED $name (compiler killed by a signal, see $out/build.log)" ;;
+    *) echo "BUILD FAILED $name (see $out/build.log)" ;;
+  esac
   echo "build $name $((SECONDS - start)) s" >>"$results/test_times.txt"
 }
 
