@@ -20,10 +20,11 @@ dir=dv/unit/$name
 # Optimisation per test
 # The crossbar runs ten times faster at -O1, which repays its longer compile
 # several times over. The top level runs about 1.5 times faster, which keeps
-# its raw run inside the run limit. Elsewhere -O1 costs as much compile time
-# as it saves.
+# its raw run inside the run limit. The slice run all took 33 s of CPU time
+# at -O1 against 168 s at -O0, for 280 s more compile time a build, which
+# its 57 runs repay. Elsewhere -O1 costs as much compile time as it saves.
 case $name in
-  xbar | top) opt=-O1 ;;
+  xbar | top | l2_slice) opt=-O1 ;;
   *) opt=-O0 ;;
 esac
 opt=${BUILD_OPT:-$opt}
@@ -92,11 +93,11 @@ exec {gate}>&-
 echo "compile jobs: $jobs"
 echo "memory slots: $need of $pool"
 
-# Files of the root class of more than this many bytes compile at -O0. Such
-# a file holds one huge function of testbench code inlined into an initial
-# block, on which the optimiser spends many minutes for no gain at run time.
-# The top-level and slice testbenches keep their tasks out of line, so none
-# of their files is that large.
+# Generated files of more than this many bytes compile at -O0, whatever
+# class they hold. Such a file holds one huge function of testbench code
+# inlined into an initial block, on which the optimiser spends many minutes
+# for no gain at run time. The top-level and slice testbenches keep their
+# tasks out of line, so none of their files is that large.
 large_file=${BUILD_LARGE_FILE:-8000000}
 
 # Compiler cache
@@ -153,7 +154,7 @@ fi
 # Large files move from the fast list to the slow one, which is built at -O0
 # with its own precompiled header
 prefix=Vtb_$name
-large=$(cd "$obj" && find . -maxdepth 1 -name "${prefix}___024root__*.cpp" ! -name '*__Slow.cpp' \
+large=$(cd "$obj" && find . -maxdepth 1 -name "${prefix}_*.cpp" ! -name '*__Slow.cpp' \
   -size +"${large_file}"c -printf '%f\n' | sed 's/\.cpp$//' | sort | tr '\n' ' ')
 if [ -n "$large" ] && [ "$opt" != -O0 ]; then
   echo "compiled at -O0: $large"

@@ -32,13 +32,17 @@ run_one() {
   cp -r rtl dv "$dir/"
 
   # One compile job, since the runner already builds several mutants at once
-  # and the cache leaves one or two files to compile
+  # and the cache leaves one or two files to compile. A slice mutant builds
+  # at -O0, because its run mostly ends at the first failed check and -O1
+  # would double its compile time.
   local note=
+  local opt=
+  [ "$test_name" = l2_slice ] && opt=-O0
   local applied_ok=no
   local build_status=0
   if applied=$(python3 scripts/mutant_apply.py replace "$dir/$file" "$line" "$old" "$new"); then
     applied_ok=yes
-    (cd "$dir" && BUILD_JOBS=1 timeout "$limit" "$root/scripts/build_test.sh" "$test_name" obj) \
+    (cd "$dir" && BUILD_OPT=${opt:-${BUILD_OPT:-}} BUILD_JOBS=1 timeout "$limit" "$root/scripts/build_test.sh" "$test_name" obj) \
       >"$dir/build.log" 2>&1
     build_status=$?
   fi
