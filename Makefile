@@ -65,7 +65,7 @@ errors-full:
 mutants:
 	scripts/mutant_run.sh -j $(JOBS)
 
-# Induction proofs of the equivalent mutants, one after the other
+# Induction proofs of the equivalent mutants, JOBS rows at a time
 mutant-proofs:
 	JOBS=$(JOBS) scripts/mutant_proofs.sh
 

@@ -2036,10 +2036,12 @@ Proved Rows
 -----------
 
 Every proof command is listed in ``dv/mutants/proofs.tsv``, and
-``make mutant-proofs`` (``scripts/mutant_proofs.sh``) runs them one after the
-other and prints one PASS or FAIL line with its wall time for each. A row
-marked equivalent without a command, or a command that cannot run, fails.
-``make ci`` runs the target after the mutant table. The commands and their
+``make mutant-proofs`` (``scripts/mutant_proofs.sh``) runs ``JOBS`` rows at a
+time (one unless given), the commands of one row in turn because they share
+its folder, and prints one PASS or FAIL line with its wall time for each, in
+the order of the rows. A row marked equivalent without a command, or a
+command that cannot run, fails. ``make ci`` runs the target after the
+mutant table, beside ``make formal``, with half the jobs each. The commands and their
 times, each on one core of a loaded host (``taskset -c 5``, and ``taskset -c
 7`` for row 17), are listed in the table below.
 
@@ -2174,7 +2176,7 @@ Formal Proofs
 =============
 
 ``make formal`` runs the SymbiYosys proofs under ``dv/formal``, which
-``make ci`` calls after the mutant proofs. Each proof is one harness module
+``make ci`` runs beside the mutant proofs. Each proof is one harness module
 that drives its unit at a small size from reset, constrains the inputs by
 the unit's handshake rules and states each property as a one-expression
 assertion. The bound checker of each unit states the same properties as
