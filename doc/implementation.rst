@@ -816,14 +816,49 @@ from the compiler cache. Each step prints its wall time on a line
 
 The test runner starts the largest builds first, the top-level test ahead
 of the unit tests, and starts the runs of each test as soon as its own build
-is done. The top-level build takes one compile job per core, or one per 2 GB
-of free memory where that is fewer. Unit builds keep two jobs each and run
-at a lower priority (``nice -n 10``) than the top-level build and every run,
+is done. Waiting runs start in the order of their tests' builds, so the
+top-level runs, the longest, go ahead of unit runs that were ready sooner.
+The top-level build takes one compile job per core, or one per 1 GB of free
+memory where that is fewer. Unit builds keep two jobs each and run at a
+lower priority (``nice -n 10``) than the top-level build and every run,
 because a run's limit is in wall-clock time. Within a build the largest
-generated files are compiled first. The top-level test and the crossbar test
+generated files are compiled first. The top-level, crossbar and slice tests
 are compiled at ``-O1``, except any generated file of more than 8 MB, which
-stays at ``-O0``. No file of the present top level is that large. Every other
-test is compiled at ``-O0``. One run is stopped after 600 s and then fails.
+stays at ``-O0``. No generated file of the present block is that large.
+Every other test is compiled at ``-O0``, and so are the slice mutants. One
+run is stopped after 600 s and then fails.
+
+Every build of a clone, test or mutant, takes memory slots of 1 GB from a
+pool of the host's total memory less 8 GB (``BUILD_RESERVE_GB``), which is
+left for the runs, lint and the elaborations beside the builds. A build
+takes one slot a compile job, or four for the top-level verilation, and
+waits until it has them all. The figures behind the slots are given in the
+following table. The top-level figures come from a ``make ci`` of a fresh
+clone with every process timed by ``/usr/bin/time``, the slice figures from
+``scripts/build_test.sh l2_slice`` with ``BUILD_JOBS=2`` and the compiler
+cache off, and the last row from the kernel log of the out-of-memory kill.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Process
+     - Peak memory
+   * - Top-level verilation
+     - 3.9 GB
+   * - Slice verilation
+     - 0.93 GB
+   * - Largest compile job, top level at ``-O1``
+     - 0.82 GB
+   * - Largest compile job, slice at ``-O0`` and ``-O1``
+     - 0.67 GB and 0.61 GB
+   * - Slice compile job of the inlined testbench file (40 MB)
+     - 5.4 GB when it was killed
+
+A build whose verilator or compiler is killed by a signal, by the
+out-of-memory killer for example, says so in its log and fails as
+``BUILD FAILED NAME (compiler killed by a signal ...)``. A mutant whose
+build ends that way is a no-build and fails the step, and a mutant build
+stopped at its 900 s limit is reported as a time-out.
 
 The elaboration of ``thb_top`` reads its units (``thb_l1``, ``thb_xbar``,
 ``thb_l2_slice`` and ``thb_ras``) as black boxes, because each of them is a
@@ -1007,6 +1042,64 @@ on the loaded host were four to six times as long and are not compared.
 The runs take about 2% more CPU time with the tasks out of line. The
 longest top-level run of the rehearsal, ``depth`` at 400 s, stays well inside
 the 600 s limit with 2% more.
+
+Slice Build
+-----------
+
+The slice testbench's case tasks were inlined into its one initial block,
+which Verilator emitted as one coroutine of about 596,000 lines in a 40 MB
+file. A changed design line renumbers temporaries in the class header, so
+every slice mutant compiled that file again. Every case task now carries
+``/*verilator no_inline_task*/`` like the top-level tasks, except
+``case_staging_evict_queue``, whose backdoor writes design registers with
+blocking assignments, which Verilator refuses in a task that is not inlined
+(``BLKANDNBLK``). The largest generated file is now 3.6 MB, and the slice
+test is compiled at ``-O1``. The following table gives the builds made with
+``scripts/build_test.sh l2_slice`` and ``BUILD_JOBS=2`` with the compiler
+cache off, on the shared host under a load of about 10, and run ``all``
+with seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``-O0``
+     - ``-O1``
+   * - Verilation, CPU time
+     - 66 s
+     - 69 s
+   * - Compile, CPU time
+     - 320 s
+     - 597 s
+   * - Build, wall time
+     - 315 s
+     - 485 s
+   * - Largest compile job
+     - 0.67 GB
+     - 0.61 GB
+   * - Run ``all`` seed 1, CPU time
+     - 168 s
+     - 33 s
+
+Every run of ``dv/unit/l2_slice/runs`` on seeds 1 to 3 gives the same log
+at both levels apart from Verilator's timing lines, and the same verdict.
+The 60 of those 66 runs that end with Verilator's report took 1,502 s of
+CPU time at ``-O0`` and 328 s at ``-O1`` (the six known failing runs stop
+before it), so ``-O1`` saves far more than the 280 s it adds to the build.
+The slice mutants stay at ``-O0``, because eleven builds would take about
+3,000 s more and their runs mostly end at the first failed check.
+
+Every run of ``dv/unit/l2_slice/runs`` on seeds 1 to 3 was run with the
+tasks inlined and out of line, both at ``-O0``. All 69 verdicts are the
+same, and the logs of the 21 labelled runs match line for line apart from
+the source lines of ``$finish`` and ``$stop``. The three runs of ``all``
+pass with both builds, but their logs differ from the compressed-fill case
+on, in the codes the blocks reached, the decoder rate (4.05 against 4.08
+cycles a block with seed 1, 4.11 against 4.00 with seed 2 and 4.03
+against 4.02 with seed 3, against a target of 4), the fast-clear cycle
+counts and the totals of the random traffic. The same difference appears
+with ``+verilator+rand+reset+0``, so it does not come from random initial
+values. Its cause has not been found.
 
 Measured Times
 --------------

@@ -20,9 +20,9 @@ dir=dv/unit/$name
 # Optimisation per test
 # The crossbar runs ten times faster at -O1, which repays its longer compile
 # several times over. The top level runs about 1.5 times faster, which keeps
-# its raw run inside the run limit. The slice run all took 33 s of CPU time
-# at -O1 against 168 s at -O0, for 280 s more compile time a build, which
-# its 57 runs repay. Elsewhere -O1 costs as much compile time as it saves.
+# its raw run inside the run limit. The slice runs took 328 s of CPU time at
+# -O1 against 1,502 s at -O0, for 280 s more compile time. Elsewhere -O1
+# costs as much compile time as it saves.
 case $name in
   xbar | top | l2_slice) opt=-O1 ;;
   *) opt=-O0 ;;
