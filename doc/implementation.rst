@@ -858,7 +858,11 @@ A build whose verilator or compiler is killed by a signal, by the
 out-of-memory killer for example, says so in its log and fails as
 ``BUILD FAILED NAME (compiler killed by a signal ...)``. A mutant whose
 build ends that way is a no-build and fails the step, and a mutant build
-stopped at its 900 s limit is reported as a time-out.
+stopped at its 900 s limit is reported as a time-out. On a fresh clone
+with an empty compiler cache, ``make mutants JOBS=4`` took 38.7 minutes and
+6,804 s of CPU time on the shared host at a load average of 10 to 17, with
+no process above 0.92 GB and no out-of-memory kill, and ended with ``46
+killed, 0 survived, 0 waived, 6 equivalent, 0 no-build``.
 
 The elaboration of ``thb_top`` reads its units (``thb_l1``, ``thb_xbar``,
 ``thb_l2_slice`` and ``thb_ras``) as black boxes, because each of them is a

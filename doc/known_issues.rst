@@ -946,10 +946,21 @@ Weaknesses and Unmeasured Figures
        ``lint`` beside it, and was stopped after 108.4 minutes, six rows into
        ``mutants``. The last eight-core rehearsal took 37.6 minutes. The
        wall-clock limits of a run (600 s) and of a mutant build (900 s) do
-       not hold on a loaded two-core host. The slice test built at ``-O1``
-       ran its ``all`` run 5.3 times faster, but its 37 MB testbench file is
-       missed by the build script's rule that keeps files over 8 MB at
-       ``-O0``, so that change is not made.
+       not hold on a loaded two-core host. Since that run, the slice
+       testbench keeps its case tasks out of line and is built at ``-O1``.
+       Its 60 runs that report a CPU time took 328 s at ``-O1`` against
+       1,502 s at ``-O0``, for 280 s more compile time, and the slice
+       mutants stay at ``-O0``. No ``make ci`` has been timed since. A
+       ``make mutants JOBS=4`` on a fresh clone with an empty compiler
+       cache, on the shared host at a load average of 10 to 17, took 38.7
+       minutes and 6,804 s of CPU time (``/usr/bin/time``, user and
+       system) and ended with ``46 killed, 0 survived, 0 waived, 6
+       equivalent, 0 no-build``. No process of it took more than 0.92 GB
+       and the kernel logged no out-of-memory kill. The first four slice
+       builds, started together on the empty cache, took 14 minutes of
+       wall time each and the later slice rows about two minutes, so a
+       cold cache costs the step about 2,800 s of CPU time more than the
+       3,777 s measured with the test builds' objects cached.
    * - The top-level build at ``-O1`` takes about 19 minutes more CPU time
        than at ``-O0``, against top-level runs that simulate about 220 to
        280 cycles a second at ``-O1``. The speed of the same runs at

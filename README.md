@@ -232,7 +232,13 @@ passed all six proofs (113 s), so the summary read `284 passed, 0 failed`.
 The host was slower than in earlier rehearsals (the unchanged crossbar
 proofs took about twice as long). A later measurement of the same block
 used 12,915 s of CPU time, about 108 minutes on two fully used cores, so
-the two-core aim is not met (Known Issues). The history and the pieces of each
+the two-core aim is not met (Known Issues). Since then the slice test is
+built at `-O1` with its case tasks out of line, and every build takes 1 GB
+memory slots from a pool of the host's memory less 8 GB, so that parallel
+builds cannot exhaust it. On a fresh clone with an empty compiler cache,
+`make mutants JOBS=4` took 38.7 minutes and 6,804 s of CPU time on the
+shared, loaded host and ended with `46 killed, 0 survived, 0 waived, 6
+equivalent, 0 no-build`, with no out-of-memory kill. The history and the pieces of each
 figure are in the Implementation and CI Figures document.
 
 ## Layout
