@@ -958,9 +958,7 @@ Weaknesses and Unmeasured Figures
        equivalent, 0 no-build``. No process of it took more than 0.92 GB
        and the kernel logged no out-of-memory kill. The first four slice
        builds, started together on the empty cache, took 14 minutes of
-       wall time each and the later slice rows about two minutes, so a
-       cold cache costs the step about 2,800 s of CPU time more than the
-       3,777 s measured with the test builds' objects cached.
+       wall time each and the later slice rows about two minutes.
    * - The top-level build at ``-O1`` takes about 19 minutes more CPU time
        than at ``-O0``, against top-level runs that simulate about 220 to
        280 cycles a second at ``-O1``. The speed of the same runs at
