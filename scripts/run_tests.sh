@@ -146,7 +146,9 @@ list_bytes() {
 # the top-level build takes as many as the cores and memory allow. Unit
 # builds run at a lower priority, so the top-level build, whose runs are the
 # longest, is held up as little as possible. Runs keep the normal priority,
-# because their time limit is in wall-clock time.
+# because their time limit is in wall-clock time. Each build waits in
+# build_test.sh for its memory slots, so the builds that run at once fit in
+# memory beside the runs and lint.
 build_one() {
   local name=$1
   local out=build/unit/$name
@@ -158,11 +160,12 @@ build_one() {
     jobs=${BUILD_JOBS:-2}
   fi
   mkdir -p "$out"
-  if BUILD_JOBS=$jobs nice -n "$priority" scripts/build_test.sh "$name" "$out/obj" >"$out/build.log" 2>&1; then
-    echo "built $name"
-  else
-    echo "BUILD FAILED $name (see $out/build.log)"
-  fi
+  BUILD_JOBS=$jobs nice -n "$priority" scripts/build_test.sh "$name" "$out/obj" >"$out/build.log" 2>&1
+  case $? in
+    0) echo "built $name" ;;
+    3) echo "BUILD FAILED $name (compiler killed by a signal, see $out/build.log)" ;;
+    *) echo "BUILD FAILED $name (see $out/build.log)" ;;
+  esac
   echo "build $name $((SECONDS - start)) s" >>"$results/test_times.txt"
 }
 
@@ -217,8 +220,13 @@ test_runs() {
 # Builds start largest first, top-level tests ahead of every unit test. The
 # runs of a test start as soon as its own build is done, ahead of any build
 # still waiting, so the long top-level runs never wait behind unit builds.
+# Waiting runs start in the order of their tests' builds, so the top-level
+# runs, which are the longest, go ahead of unit runs that were ready sooner
+# and the short unit runs fill the cores at the end.
 builds=()
+declare -A position=()
 while read -r _ name; do
+  position[$name]=${#builds[@]}
   builds+=("$name")
 done < <(for name in $tests; do
   dir=$(test_dir "$name")
@@ -232,7 +240,7 @@ declare -A running=()
 while [ ${#builds[@]} -gt 0 ] || [ ${#ready[@]} -gt 0 ] || [ ${#running[@]} -gt 0 ]; do
   while [ ${#running[@]} -lt "$jobs" ] && [ $((${#builds[@]} + ${#ready[@]})) -gt 0 ]; do
     if [ ${#ready[@]} -gt 0 ]; then
-      task="run ${ready[0]}"
+      task="run ${ready[0]#* }"
       ready=("${ready[@]:1}")
       # shellcheck disable=SC2086
       run_one ${task#run } >>"$results/test.raw" &
@@ -247,7 +255,10 @@ while [ ${#builds[@]} -gt 0 ] || [ ${#ready[@]} -gt 0 ] || [ ${#running[@]} -gt 
   task=${running[$finished]}
   unset "running[$finished]"
   if [ "${task%% *}" = build ]; then
-    mapfile -t -O ${#ready[@]} ready < <(test_runs "${task#build }")
+    mapfile -t ready < <({
+      printf '%s\n' "${ready[@]}"
+      test_runs "${task#build }" | sed "s/^/${position[${task#build }]} /"
+    } | grep . | sort -s -n -k1,1)
   fi
 done
 
