@@ -5058,6 +5058,7 @@ module tb_l2_slice;
   endtask
 
   `include "tb_l2_slice_evict_ce.svh"
+  `include "tb_l2_slice_reach.svh"
 
   // ===========================================================================
   // Verdict
@@ -5277,6 +5278,14 @@ module tb_l2_slice;
       final_check();
       $display("TEST PASSED");
       $finish;
+    end
+
+    if ($test$plusargs("reach")) begin
+      setup_surfaces();
+      case_reach_served_join();
+      case_reach_fill_room();
+      final_check();
+      run_verdict();
     end
 
     if ($test$plusargs("block_read")) begin
