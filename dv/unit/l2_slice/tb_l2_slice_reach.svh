@@ -102,6 +102,32 @@ function automatic bit reach_same_order();
   return 1'b1;
 endfunction
 
+// Rows of the set whose half holds the given 64 bytes, in the banks of that
+// half
+function automatic int reach_rows_holding(logic [39:0] a, logic [511:0] bytes);
+  logic [71:0] stored;
+  int          found;
+  bit          same;
+  found = 0;
+  for (int row = int'(a[18:10]) * 8; row < int'(a[18:10]) * 8 + 8; row++) begin
+    for (int bank = int'(a[6]); bank < 4; bank += 2) begin
+      same = 1'b1;
+      for (int w = 0; w < 8; w++) begin
+        stored = peek(bank, w, row);
+        if (stored[63:0] !== bytes[w*64+:64]) same = 1'b0;
+      end
+      if (same) found++;
+    end
+  end
+  return found;
+endfunction
+
+function automatic logic [511:0] reach_image_chunk(logic [39:0] a);
+  logic [511:0] bytes;
+  for (int i = 0; i < 64; i++) bytes[i*8+:8] = image_read({a[39:6], 6'd0} + 40'(i));
+  return bytes;
+endfunction
+
 function automatic bit reach_open(logic [39:0] a);
   foreach (expect_table[k]) if (expect_table[k].addr == a) return 1'b1;
   return 1'b0;
@@ -115,6 +141,7 @@ endfunction
 // admission takes the given wait entry. The entry a request gets is not
 // visible at the ports, so the pool's next free entry is read instead.
 task automatic reach_steer(int entry, logic [39:0] filler);
+  /*verilator no_inline_task*/
   int n;
   n = 0;
   while ((int'(u_dut.u_trk.wait_free0) != entry) && (n < 2 * `THB_L2_WAITS)) begin
@@ -133,6 +160,7 @@ endtask
 // wait entries of the two parts then join that list. Each must be served
 // from the array when its LINE operation comes.
 task automatic case_reach_served_join();
+  /*verilator no_inline_task*/
   logic [39:0] block;
   logic [39:0] hot;
   logic [39:0] filler;
@@ -181,9 +209,8 @@ task automatic case_reach_served_join();
   u_mem.release_read(block + 40'd128);
   wait_addr_done(block, 3000);
   wait_cycles(20);
-  $display("forwarded beats %0d, first part %s, second part %s", reach_fwd_beats,
-           (reach_served[part_entry[0]] != 0) ? "served" : "not served",
-           (reach_served[part_entry[1]] != 0) ? "served" : "not served");
+  $display("forwarded beats %0d, parts served from them: first %0d, second %0d", reach_fwd_beats,
+           reach_served[part_entry[0]] != 0, reach_served[part_entry[1]] != 0);
   if (!reach_open(held_read)) begin
     check_failed("reach.list_held", "the read of cluster 2 was answered while it had no room");
   end
@@ -249,13 +276,18 @@ endtask
 // the fill finds no room for its read. The list must stop at that read with
 // the write not merged, then replay in arrival order once room returns.
 task automatic reach_fill_room(bit managed, logic [8:0] set);
-  logic   [39:0] line;
-  logic   [39:0] hot;
-  logic   [39:0] held_read;
-  longint        released;
-  int            lines_before_release;
-  $display("case: fill without room for a waiting read, %s",
-           managed ? "managed block" : "plain line");
+  /*verilator no_inline_task*/
+  logic   [ 39:0] line;
+  logic   [ 39:0] hot;
+  logic   [ 39:0] held_read;
+  longint         released;
+  int             lines_before_release;
+  logic   [511:0] old_bytes;
+  logic   [511:0] new_bytes;
+  int             filled_rows;
+  int             written_rows;
+  if (managed) $display("case: fill without room for a waiting read, managed block");
+  else $display("case: fill without room for a waiting read, plain line");
   hot = case_line(13, set);
   read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, hot);
   wait_idle();
@@ -293,6 +325,25 @@ task automatic reach_fill_room(bit managed, logic [8:0] set);
   wait_addr_done(line, 3000);
   wait_cycles(600);
   lines_before_release = reach_line_entry.size();
+
+  // The array holds the filled chunk, not the write, and cluster 0's held
+  // read expects the filled bytes
+  old_bytes = '0;
+  foreach (expect_table[k]) begin
+    if (expect_table[k].addr == held_read && (k / 256 == 0)) begin
+      old_bytes = expect_table[k].data[1023:512];
+    end
+  end
+  new_bytes = reach_image_chunk(held_read);
+  filled_rows = reach_rows_holding(held_read, old_bytes);
+  written_rows = reach_rows_holding(held_read, new_bytes);
+  if (old_bytes == new_bytes) begin
+    check_failed("reach.fill_room_merge", "the write changed no byte of the chunk");
+  end else if (filled_rows != 1 || written_rows != 0) begin
+    check_failed(
+        "reach.fill_room_merge", $sformatf(
+        "rows with the filled chunk %0d, with the written chunk %0d", filled_rows, written_rows));
+  end
   if (lines_before_release != 0) begin
     check_failed("reach.fill_room_stop", $sformatf(
                  "%0d LINE grants while the waiting read had no room, first entry %0d",
@@ -330,6 +381,7 @@ task automatic reach_fill_room(bit managed, logic [8:0] set);
 endtask
 
 task automatic case_reach_fill_room();
+  /*verilator no_inline_task*/
   reach_fill_room(1'b0, 9'd220);
   reach_fill_room(1'b1, 9'd221);
 endtask
