@@ -222,12 +222,15 @@ Weaknesses and Unmeasured Figures
 
    * - Item
      - Reason
-   * - No test drives a request that joins a pair tracker's list on the wait
-       entry of a part already answered by decoded beats
-     - Such a join clears that part's served flag, so its line operation
-       reads the array. The rule was found by reading and rests on the
-       entry being freed only once its part is done. The slice and
-       top-level runs pass with it, but none was shown to reach it.
+   * - A join on the wait entry of a part already answered by decoded beats
+       is reached only with the entries that admission hands out first
+     - Run ``l2_slice.reach`` holds a pair tracker's list open behind a
+       read without response room, and two reads of the block that take the
+       freed entries of both parts join it (seeds 1 to 3). Both are answered
+       from the array with the model's data. The entry a request gets is
+       not chosen by the testbench, which waits for the pool's next free
+       entry to be the one it wants. No fault variant that keeps the served
+       flag across such a join was run.
    * - A two-bit flip in one 64-bit word of the fill payload staging is not
        detected
      - The staged payload carries parity per 64 bits, which the transit RAM
@@ -308,15 +311,16 @@ Weaknesses and Unmeasured Figures
        by the pick assertions, not by a proof or a directed starvation case
      - The slice checker checks that each pick and grant names a tracker
        that offers the operation, not the bound
-   * - ``l2_slice.fill_room`` cannot yet reach a read that its fill does
-       not serve
-     - The run holds the response credits of one cluster across the fill of
-       a line with a waiting load and store, and of a line with two reads
-       and a write from three clusters. Every read admitted today holds its
-       response room from admission, so the fill serves it, and the run
-       checks only that the order holds. It reaches the replay of an
-       unserved read once response room is no longer held across a memory
-       access.
+   * - The rule that a fill stops at a read without response room is met
+       only because ``FILL`` merges no write
+     - Run ``l2_slice.reach`` holds one cluster's credits across the fill
+       of a plain line and of a managed block while its read waits behind
+       the allocating read, with a write and a read of other clusters
+       behind it (seeds 1 to 3). No ``LINE`` grant is made while the read
+       lacks room, the array holds the filled chunk and not the write, and
+       the list replays in arrival order once room returns. A ``FILL``
+       that merges waiting writes is not built, so the run cannot show
+       that such a fill stops at the read.
    * - The tag-pipeline model serves every waiting read with room in one
        ``FILL`` pass
      - The model walks the whole wait list in one decide pass. A slice with
