@@ -105,7 +105,11 @@ The units and features below are not in the shipped build yet.
        then poison the bytes it carries into the data array, and the array
        command has no poison input to mark them, so a later reader would get
        the damaged bytes without an error. The poison path through
-       ``thb_l2_data`` is not built.
+       ``thb_l2_data`` is not built. A trial with the codes and a poison
+       field on the array command, not in the block, corrected single-bit
+       words in its slice cases, but a read of the half written with a
+       double-bit word was answered without an error, for a reason not yet
+       traced.
    * - The acknowledgement of a system barrier does not carry the error of
        a write-back that failed or timed out
      - The memory interface ends such a barrier at the entry's retirement
@@ -123,9 +127,17 @@ The units and features below are not in the shipped build yet.
        By reading, the data engine gives a waiting macro the cycle after
        each fill write, so fill beats enter the array at one every two
        cycles while the response reads of earlier fills wait, and a line
-       read miss takes four engine cycles. This was not traced. Forwarding
-       the first waiting read from a raw fill, as pair fills do, would take
-       the response reads off the engine
+       read miss takes four engine cycles. This was not traced. The data
+       queue (``thb_l2_dq``) sends fill writes and response reads to the
+       array as one command stream of one command a cycle, and a missed
+       line needs four of them (two fill writes and two read halves), which
+       bounds a slice at 32 bytes a cycle although the array could take
+       64. A trial with a separate fill-write port and a fill queue per
+       bank, not in the block, raised ``top.misses`` seed 1 to 39.7 to 40.4
+       bytes a cycle per slice but lowered the reads in flight to 63.1 to
+       72.0, below their target of 96, for a reason not yet traced.
+       Forwarding the first waiting read from a raw fill, as pair fills do,
+       would also take the response reads off the engine
    * - Depth run of the top-level test (``top.depth``) fails
      - Seed 1 in the CI rehearsal of the merged block (372 s at ``-O1``)
        runs every phase to its end and fails only the 16 codec rate checks

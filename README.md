@@ -189,7 +189,12 @@ before the slice was built bottom-up) gave the figures below.
 
 The crossbar, RAS and L1 rows were taken before the crossbar queues and
 the L1 transit RAMs got their codes and the RAS unit its crossbar event
-input, and have not been taken again since.
+input, and have not been taken again in the full block. Run alone on a
+later revision, the crossbar with its queue codes misses 2.083 ns by 560 ps
+after synthesis (594,180 cells, 160 macros), the trackers by 89 ps and the
+tag pipeline by 271 ps (198 ps after floorplan), while the data queue
+(+282 ps) and the error path (+747 ps) meet it. The commands and details
+are in the Implementation and CI Figures document.
 
 The block therefore has no total cell count and no worst slack over every
 path yet. These items are listed in the Known Issues document.
