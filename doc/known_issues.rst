@@ -251,6 +251,13 @@ Weaknesses and Unmeasured Figures
 
    * - Item
      - Reason
+   * - A seed of slice run ``all`` does not name one stimulus across
+       testbench revisions that leave its cases unchanged
+     - Keeping the slice testbench's case tasks out of line changed the
+       stimulus of ``all`` from its compressed-fill case on, with the same
+       verdict on seeds 1 to 3 (seed 1 decoder rate 4.05 cycles a block,
+       4.08 before). The other 21 labelled runs printed the same logs. The
+       cause was not found.
    * - A join on the wait entry of a part already answered by decoded beats
        is reached only with the entries that admission hands out first
      - Run ``l2_slice.reach`` holds a pair tracker's list open behind a
