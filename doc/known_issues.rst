@@ -989,8 +989,9 @@ Weaknesses and Unmeasured Figures
      - The slice build elaborates ``SLICE_ID`` 0. The parameter sets only
        constants in the tag decide stage, the surface table and the
        maintenance engine, and Verilator and slang lint the whole top level.
-   * - The two-core time of ``.ci/run`` is above the 90-minute aim, and its
-       eight-core time is above the 30-minute aim
+   * - The two-core time of ``.ci/run`` is above the 90-minute aim and
+       the 120-minute limit, and its eight-core time is above the 30-minute
+       aim
      - A fresh clone of commit ``36ac341`` ran ``make ci`` with ``JOBS=3``
        and ``BUILD_JOBS=2`` on the shared eight-core host at a load average
        near 24, with each build, run, lint pass, elaboration, mutant row and
@@ -1019,7 +1020,16 @@ Weaknesses and Unmeasured Figures
        equivalent, 0 no-build``. No process of it took more than 0.92 GB
        and the kernel logged no out-of-memory kill. The first four slice
        builds, started together on the empty cache, took 14 minutes of
-       wall time each and the later slice rows about two minutes.
+       wall time each and the later slice rows about two minutes. A CI
+       rehearsal of ``.ci/run`` on a fresh clone with an empty home and
+       compiler cache, on the idle eight-core host, took 38.0 minutes and
+       15,768 s of CPU time (user and system, by ``time``), about 131
+       minutes on two fully used cores: ``test`` 19.6 minutes, ``mutants``
+       14.8 minutes, ``lint`` 13.1 and ``elab`` 6.4 minutes beside the
+       tests. The CPU time of each step was not measured in that run. The
+       slice mutant builds are the likely growth, since with many smaller
+       generated files the cold ``make mutants`` rose from 3,777 s to
+       6,804 s of CPU time, but that was not traced.
    * - The top-level build at ``-O1`` takes about 19 minutes more CPU time
        than at ``-O0``, against top-level runs that simulate about 220 to
        280 cycles a second at ``-O1``. The speed of the same runs at

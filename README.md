@@ -226,24 +226,16 @@ Failures) gives the rules. A proof listed as `formal NAME` is reported as a know
 with rumur outside CI, and `make errors-full` the long error-injection run.
 
 `.ci/run` must finish within 90 minutes on two cores. The last rehearsal,
-on a fresh clone of this block on the eight-core host with an empty home
-folder, took 37.6 minutes: `test` 16.9 minutes (137 runs passed and nine
-known failing), `lint` 18.0 and `elab` 1.5 minutes beside the tests,
-`mutants` 10.5 minutes for 52 rows, `mutant-proofs` 5.0 minutes and
-`formal` 2.5 minutes. It ended with `283 passed, 1 failed`: the crossbar
-queue proof with the read port held was undecided at the 150 s limit of
-that time. The limit is now 600 s, and `make formal` on the same clone then
-passed all six proofs (113 s), so the summary read `284 passed, 0 failed`.
-The host was slower than in earlier rehearsals (the unchanged crossbar
-proofs took about twice as long). A later measurement of the same block
-used 12,915 s of CPU time, about 108 minutes on two fully used cores, so
-the two-core aim is not met (Known Issues). Since then the slice test is
-built at `-O1` with its case tasks out of line, and every build takes 1 GB
-memory slots from a pool of the host's memory less 8 GB, so that parallel
-builds cannot exhaust it. On a fresh clone with an empty compiler cache,
-`make mutants JOBS=4` took 38.7 minutes and 6,804 s of CPU time on the
-shared, loaded host and ended with `46 killed, 0 survived, 0 waived, 6
-equivalent, 0 no-build`, with no out-of-memory kill. The history and the pieces of each
+on a fresh clone of this block on the idle eight-core host with an empty
+home folder and an empty compiler cache, took 38.0 minutes: `test` 19.6
+minutes (154 runs passed and nine known failing), `lint` 13.1 and `elab`
+6.4 minutes beside the tests, `mutants` 14.8 minutes (46 killed, 6
+equivalent, 0 no-build), then `mutant-proofs` (8 of 8, 125 s) beside
+`formal` (7 of 7, 208 s). It ended with `302 passed, 0 failed`. Every build
+takes 1 GB memory slots from a pool of the host's memory less 8 GB, so that
+parallel builds cannot exhaust it. The run used 15,768 s of CPU time (user
+and system, by `time`), about 131 minutes on two fully used cores, so the
+two-core aim is not met (Known Issues). The history and the pieces of each
 figure are in the Implementation and CI Figures document.
 
 ## Layout
