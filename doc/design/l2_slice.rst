@@ -1966,6 +1966,16 @@ failed.
        pair in one decide pass (``block_split.plain_victim``,
        ``block_split.block_miss``), and every written block is then read
        back through its pair fill
+   * - Joins on answered parts and a fill without room (run ``reach``,
+       alone)
+     - A 256-byte read of a coded block is answered from the decoded beats
+       while a read of a cluster without room keeps the pair tracker's list
+       open. Reads that take the freed wait entries of both parts join the
+       list and must be answered from the array. A fill of a plain line and
+       of a managed block meets a waiting read without room, with a write
+       and a read behind it. No ``LINE`` grant may come while the read
+       waits, the array must hold the filled chunk and not the write, and
+       the list must replay in arrival order
    * - Grant distance of two reads of one block (run ``grant_spacing``,
        alone)
      - Line 0 then line 1 of a missing block, and line 1 then line 0, from
