@@ -251,6 +251,20 @@ Weaknesses and Unmeasured Figures
 
    * - Item
      - Reason
+   * - A mutant run that the out-of-memory killer stops counts as killed,
+       and a mutant build's wait for memory slots counts against its 900 s
+       limit
+     - The mutant runner tells a failed build from a killed compiler, but a
+       simulation ended by a signal is not told apart from one stopped by a
+       failed check. On a host with few slots a long wait could also turn a
+       build into a time-out
+   * - Each full-length seed of ``make errors-full`` ends with one
+       quarantine entry that no timeout record explains
+     - Seen on seeds 1 (slice 0) and 2 (slice 2) of the run on this
+       revision. The entry was not traced to its write
+   * - ``thb_l2_tag.v`` and ``thb_l2_tag_act.v`` hold about 750 lines each
+     - Both are past the split point of about 600 lines of logic. The
+       one-pass pair eviction added to them, and the split was not made
    * - A seed of slice run ``all`` does not name one stimulus across
        testbench revisions that leave its cases unchanged
      - Keeping the slice testbench's case tasks out of line changed the
