@@ -263,8 +263,8 @@ Weaknesses and Unmeasured Figures
      - Seen on seeds 1 (slice 0) and 2 (slice 2) of the run on this
        revision. The entry was not traced to its write
    * - ``thb_l2_tag.v`` and ``thb_l2_tag_act.v`` hold about 750 lines each
-     - Both are past the split point of about 600 lines of logic. The
-       one-pass pair eviction added to them, and the split was not made
+     - Both are past the split point of about 600 lines of logic. Both
+       grew with the one-pass pair eviction, and neither has been split
    * - A seed of slice run ``all`` does not name one stimulus across
        testbench revisions that leave its cases unchanged
      - Keeping the slice testbench's case tasks out of line changed the
