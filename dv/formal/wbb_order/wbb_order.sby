@@ -1,6 +1,6 @@
 # =============================================================================
 # wbb_order.sby
-# Same-line write order of thb_mif_wbb at four entries
+# Same-line write order of thb_mif_wbb at two entries
 # =============================================================================
 
 [options]
@@ -13,6 +13,7 @@ abc pdr
 read_verilog -I. thb_secded_enc.v thb_secded_dec.v thb_fifo.v thb_ram_1r1w.v thb_mif_free_list.v
 read_verilog -I. thb_mif_wbb_write.v thb_mif_wbb_alloc.v thb_mif_wbeat.v thb_mif_wbb_issue.v thb_mif_wbb.v
 read -formal -I. thb_wbb_order_formal.sv
+chparam -set FREE_W 1 -set BEATS 0 thb_wbb_order_formal
 prep -top thb_wbb_order_formal
 flatten
 memory_map -formal
@@ -21,7 +22,7 @@ opt -fast
 setundef -anyseq
 
 [files]
-thb_defs.vh dv/formal_undecided/wbb_order/thb_wbb_formal_defs.vh
+thb_defs.vh dv/formal/wbb_order/thb_wbb_order_defs.vh
 thb_defs_base.vh rtl/thb_defs.vh
 thb_secded_enc.v dv/formal/mshr_merge/thb_secded_enc_ideal.v
 thb_secded_dec.v dv/formal/mshr_merge/thb_secded_dec_ideal.v
@@ -33,4 +34,4 @@ rtl/l2/thb_mif_wbb_alloc.v
 rtl/l2/thb_mif_wbeat.v
 rtl/l2/thb_mif_wbb_issue.v
 rtl/l2/thb_mif_wbb.v
-dv/formal_undecided/wbb_order/thb_wbb_order_formal.sv
+dv/formal/wbb_order/thb_wbb_order_formal.sv

@@ -7,7 +7,9 @@
 
 module thb_wbb_order_formal #(
     parameter TAG_W  = 2,
-    parameter FREE_W = 2
+    parameter FREE_W = 2,
+    parameter LINES  = 1,
+    parameter BEATS  = 1
 ) (
     input wire                     clk,
     input wire                     rst_n,
@@ -35,7 +37,8 @@ module thb_wbb_order_formal #(
     input wire [`THB_L2_WBB_W-1:0] s_resp_entry,
     input wire [              1:0] s_resp_code,
     input wire                     evt_ready,
-    input wire                     ecc_evt_room
+    input wire                     ecc_evt_room,
+    input wire                     s_watch
 );
 
   // ===========================================================================
@@ -219,12 +222,15 @@ module thb_wbb_order_formal #(
   // Entry contents as written
   // ===========================================================================
 
-  reg [  ENTRIES-1:0] open_reg;
-  reg [  ENTRIES-1:0] half_written_reg[          0:1];
-  reg [  ENTRIES-1:0] half_used_reg   [          0:1];
-  reg [    TAG_W-1:0] tag_reg         [0:ENTRIES*2-1];
-  reg [          1:0] quarters_reg    [0:ENTRIES*2-1];
+  // A write may come in the allocation cycle of its entry
+  reg [ENTRIES-1:0] open_reg;
+  reg [ENTRIES-1:0] half_written_reg[0:1];
+  reg [ENTRIES-1:0] half_used_reg[0:1];
+  reg [TAG_W-1:0] tag_reg[0:ENTRIES*2-1];
+  reg [1:0] quarters_reg[0:ENTRIES*2-1];
   reg [ENTRIES*2-1:0] poison_reg;
+
+  wire wr_fresh = s_wbb_alloc_valid && (m_wbb_alloc_id == s_wbb_wr_id);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -234,19 +240,19 @@ module thb_wbb_order_formal #(
       half_used_reg[0]    <= {ENTRIES{1'b0}};
       half_used_reg[1]    <= {ENTRIES{1'b0}};
     end else begin
-      if (s_wbb_wr_valid) begin
-        half_written_reg[s_wbb_wr_half][s_wbb_wr_id] <= 1'b1;
-        half_used_reg[s_wbb_wr_half][s_wbb_wr_id] <= (s_wbb_wr_quarters != 2'b00);
-        if (s_wbb_wr_last) begin
-          open_reg[s_wbb_wr_id] <= 1'b0;
-        end
-      end
       if (s_wbb_alloc_valid) begin
         open_reg[m_wbb_alloc_id]            <= 1'b1;
         half_written_reg[0][m_wbb_alloc_id] <= 1'b0;
         half_written_reg[1][m_wbb_alloc_id] <= 1'b0;
         half_used_reg[0][m_wbb_alloc_id]    <= 1'b0;
         half_used_reg[1][m_wbb_alloc_id]    <= 1'b0;
+      end
+      if (s_wbb_wr_valid) begin
+        half_written_reg[s_wbb_wr_half][s_wbb_wr_id] <= 1'b1;
+        half_used_reg[s_wbb_wr_half][s_wbb_wr_id] <= (s_wbb_wr_quarters != 2'b00);
+        if (s_wbb_wr_last) begin
+          open_reg[s_wbb_wr_id] <= 1'b0;
+        end
       end
     end
   end
@@ -260,38 +266,28 @@ module thb_wbb_order_formal #(
   end
 
   // ===========================================================================
-  // Writes in AW order and their responses
+  // W beats owed and one watched write
   // ===========================================================================
 
-  // Each entry has at most one attempt whose W beats are unsent, so the
-  // queue holds at most one write per entry. A write records the contents of
-  // the halves it sends when it is issued.
+  // A timed-out entry is freed once its rows are read, so it can be issued
+  // again while beats of its old attempt still wait for wready. The harness
+  // therefore counts beats, not entries. Beats owed are those of issued
+  // writes not yet taken, and each entry keeps the number of beats to be
+  // taken before its latest attempt has sent its last one.
+  // At most four commands of two beats, four queued beats and one read in
+  // flight, the depths of thb_mif_wbeat
+  localparam OWED_W = 5;
+  localparam [OWED_W-1:0] OWED_MAX = 5'd13;
+
   reg [ENTRIES-1:0] attempt_live_reg;
-  reg [ENTRIES-1:0] w_done_reg;
-  reg [ENTRY_W-1:0] aw_entry_reg[0:ENTRIES-1];
-  reg [ENTRIES-1:0] aw_two_reg;
-  reg [ENTRIES-1:0] aw_upper_reg;
-  reg [ENTRIES-1:0] aw_empty_reg;
-  reg [TAG_W-1:0] aw_tag_reg[0:ENTRIES*2-1];
-  reg [1:0] aw_quarters_reg[0:ENTRIES*2-1];
-  reg [ENTRIES*2-1:0] aw_poison_reg;
-  reg [COUNT_W-1:0] aw_count_reg;
-  reg w_second_reg;
+  reg [OWED_W-1:0] owed_reg;
+  reg [OWED_W-1:0] entry_owed_reg[0:ENTRIES-1];
 
   wire [1:0] issue_used = {half_used_reg[1][m_issue_entry], half_used_reg[0][m_issue_entry]};
+  wire issue_two = (issue_used == 2'b11);
+  wire [OWED_W-1:0] issue_beats = issue_two ? 5'd2 : 5'd1;
   wire w_take = m_axi_wvalid && m_axi_wready;
-  wire w_take_last = w_take && m_axi_wlast;
-  wire [ENTRY_W-1:0] w_entry = aw_entry_reg[0];
-  wire w_half = aw_two_reg[0] ? w_second_reg : aw_upper_reg[0];
-  wire [TAG_W-1:0] w_tag = aw_tag_reg[{1'b0, w_half}];
-  wire [1:0] w_quarters = aw_quarters_reg[{1'b0, w_half}];
-  wire [  MASK_W-1:0] w_strb_expected = aw_empty_reg[0] ? {MASK_W{1'b0}} : {
-    {(MASK_W - QUARTER_W * 2) {w_quarters[1]}}, {(QUARTER_W * 2) {w_quarters[0]}}
-  };
-  wire [POISON_W-1:0] w_poison_expected = aw_empty_reg[0] ? {POISON_W{1'b0}} :
-      aw_poison_reg[{1'b0, w_half}];
-  wire aw_pop = w_take_last;
-  wire [COUNT_W-1:0] aw_slot = aw_count_reg - aw_pop;
+  wire [OWED_W-1:0] owed_left = owed_reg - w_take;
   wire resp_take = s_resp_valid && s_resp_ready;
 
   integer k;
@@ -299,16 +295,11 @@ module thb_wbb_order_formal #(
   always @(posedge clk) begin
     if (!rst_n) begin
       attempt_live_reg <= {ENTRIES{1'b0}};
-      w_done_reg       <= {ENTRIES{1'b0}};
-      aw_count_reg     <= {COUNT_W{1'b0}};
-      w_second_reg     <= 1'b0;
+      owed_reg         <= {OWED_W{1'b0}};
+      for (k = 0; k < ENTRIES; k = k + 1) begin
+        entry_owed_reg[k] <= {OWED_W{1'b0}};
+      end
     end else begin
-      if (w_take) begin
-        w_second_reg <= !m_axi_wlast;
-      end
-      if (w_take_last) begin
-        w_done_reg[w_entry] <= 1'b1;
-      end
       if (resp_take) begin
         attempt_live_reg[s_resp_entry] <= 1'b0;
       end
@@ -317,35 +308,71 @@ module thb_wbb_order_formal #(
       end
       if (m_issue_valid) begin
         attempt_live_reg[m_issue_entry] <= 1'b1;
-        w_done_reg[m_issue_entry]       <= 1'b0;
       end
 
-      // Queue of issued writes
-      if (aw_pop) begin
-        for (k = 0; k < ENTRIES - 1; k = k + 1) begin
-          aw_entry_reg[k]        <= aw_entry_reg[k+1];
-          aw_two_reg[k]          <= aw_two_reg[k+1];
-          aw_upper_reg[k]        <= aw_upper_reg[k+1];
-          aw_empty_reg[k]        <= aw_empty_reg[k+1];
-          aw_tag_reg[2*k]        <= aw_tag_reg[2*k+2];
-          aw_tag_reg[2*k+1]      <= aw_tag_reg[2*k+3];
-          aw_quarters_reg[2*k]   <= aw_quarters_reg[2*k+2];
-          aw_quarters_reg[2*k+1] <= aw_quarters_reg[2*k+3];
-          aw_poison_reg[2*k+:2]  <= aw_poison_reg[2*k+2+:2];
+      owed_reg <= owed_left + (m_issue_valid ? issue_beats : {OWED_W{1'b0}});
+      for (k = 0; k < ENTRIES; k = k + 1) begin
+        if (m_issue_valid && (m_issue_entry == k)) begin
+          entry_owed_reg[k] <= owed_left + issue_beats;
+        end else if (w_take && (entry_owed_reg[k] != {OWED_W{1'b0}})) begin
+          entry_owed_reg[k] <= entry_owed_reg[k] - 1'b1;
         end
       end
-      if (m_issue_valid) begin
-        aw_entry_reg[aw_slot]        <= m_issue_entry;
-        aw_two_reg[aw_slot]          <= (issue_used == 2'b11);
-        aw_upper_reg[aw_slot]        <= (issue_used == 2'b10);
-        aw_empty_reg[aw_slot]        <= (issue_used == 2'b00);
-        aw_tag_reg[2*aw_slot]        <= tag_reg[{m_issue_entry, 1'b0}];
-        aw_tag_reg[2*aw_slot+1]      <= tag_reg[{m_issue_entry, 1'b1}];
-        aw_quarters_reg[2*aw_slot]   <= quarters_reg[{m_issue_entry, 1'b0}];
-        aw_quarters_reg[2*aw_slot+1] <= quarters_reg[{m_issue_entry, 1'b1}];
-        aw_poison_reg[2*aw_slot+:2]  <= poison_reg[{m_issue_entry, 1'b0}+:2];
+    end
+  end
+
+  // The watched write is any one issue chosen by a free input while no
+  // other is watched. It records the halves it sends and the beats ahead of
+  // it, so every write's beats are checked in some trace.
+  reg watch_reg;
+  reg [OWED_W-1:0] watch_ahead_reg;
+  reg watch_two_reg;
+  reg watch_upper_reg;
+  reg watch_empty_reg;
+  reg watch_second_reg;
+  reg [TAG_W-1:0] watch_tag_reg[0:1];
+  reg [1:0] watch_quarters_reg[0:1];
+  reg [1:0] watch_poison_reg;
+
+  wire watch_start = m_issue_valid && s_watch && !watch_reg;
+  wire watch_beat = watch_reg && (watch_ahead_reg == {OWED_W{1'b0}}) && w_take;
+  wire watch_half = watch_two_reg ? watch_second_reg : watch_upper_reg;
+  wire watch_last = !watch_two_reg || watch_second_reg;
+  wire [1:0] watch_quarters = watch_quarters_reg[watch_half];
+  wire [MASK_W-1:0] watch_strb = watch_empty_reg ? {MASK_W{1'b0}} : {
+    {(MASK_W - QUARTER_W * 2) {watch_quarters[1]}}, {(QUARTER_W * 2) {watch_quarters[0]}}
+  };
+  wire [POISON_W-1:0] watch_poison = watch_empty_reg ? {POISON_W{1'b0}} :
+      watch_poison_reg[watch_half];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      watch_reg        <= 1'b0;
+      watch_second_reg <= 1'b0;
+    end else begin
+      if (watch_start) begin
+        watch_reg        <= 1'b1;
+        watch_ahead_reg  <= owed_left;
+        watch_second_reg <= 1'b0;
+      end else if (watch_beat) begin
+        watch_reg        <= !watch_last;
+        watch_second_reg <= 1'b1;
+      end else if (watch_reg && w_take) begin
+        watch_ahead_reg <= watch_ahead_reg - 1'b1;
       end
-      aw_count_reg <= aw_count_reg + m_issue_valid - aw_pop;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (watch_start) begin
+      watch_two_reg         <= issue_two;
+      watch_upper_reg       <= (issue_used == 2'b10);
+      watch_empty_reg       <= (issue_used == 2'b00);
+      watch_tag_reg[0]      <= tag_reg[{m_issue_entry, 1'b0}];
+      watch_tag_reg[1]      <= tag_reg[{m_issue_entry, 1'b1}];
+      watch_quarters_reg[0] <= quarters_reg[{m_issue_entry, 1'b0}];
+      watch_quarters_reg[1] <= quarters_reg[{m_issue_entry, 1'b1}];
+      watch_poison_reg      <= poison_reg[{m_issue_entry, 1'b0}+:2];
     end
   end
 
@@ -386,8 +413,8 @@ module thb_wbb_order_formal #(
   // ===========================================================================
 
   // The slice allocates against the room counts and writes each half of an
-  // open entry once. A response comes only for a live attempt whose W beats
-  // have all been sent.
+  // entry once, from its allocation cycle until its last write. A response
+  // comes only for a live attempt, after its own last W beat.
   always @(*) begin
     if (!started_reg) begin
       assume (!rst_n);
@@ -398,11 +425,11 @@ module thb_wbb_order_formal #(
       end
       if (s_wbb_wr_valid) begin
         assume (s_wbb_wr_id < ENTRIES);
-        assume (open_reg[s_wbb_wr_id] && !half_written_reg[s_wbb_wr_half][s_wbb_wr_id]);
+        assume (wr_fresh || (open_reg[s_wbb_wr_id] && !half_written_reg[s_wbb_wr_half][s_wbb_wr_id]));
       end
       if (s_resp_valid) begin
         assume (s_resp_entry < ENTRIES);
-        assume (attempt_live_reg[s_resp_entry] && w_done_reg[s_resp_entry]);
+        assume (attempt_live_reg[s_resp_entry] && (entry_owed_reg[s_resp_entry] == {OWED_W{1'b0}}));
       end
     end
   end
@@ -411,34 +438,47 @@ module thb_wbb_order_formal #(
   // Properties
   // ===========================================================================
 
-  always @(*) begin
-    if (started_reg && rst_n) begin
-      // The chain lists exactly the unanswered entries of the line
-      a_chain_count : assert (chain_count_reg <= FULL_COUNT);
-      a_alloc_fresh : assert (!s_wbb_alloc_valid || !open_reg[m_wbb_alloc_id]);
+  // The line properties and the beat properties are proved apart
+  generate
+    if (LINES) begin : gen_lines
+      always @(*) begin
+        if (started_reg && rst_n) begin
+          // The chain lists exactly the unanswered entries of the line
+          a_chain_count : assert (chain_count_reg <= FULL_COUNT);
+          a_alloc_fresh : assert (!s_wbb_alloc_valid || !open_reg[m_wbb_alloc_id]);
 
-      // A write of the line is issued only as the oldest unanswered entry
-      a_issue_oldest : assert (!issue_chosen || (!chain_empty && (m_issue_entry == chain_head)));
-      a_issue_line : assert (!issue_chosen || (m_issue_addr[ADDR_W-1:LINE_LSB] == chosen_line));
-      a_issue_complete : assert (!m_issue_valid || !open_reg[m_issue_entry]);
+          // A write of the line is issued only as the oldest unanswered entry
+          a_issue_oldest :
+          assert (!issue_chosen || (!chain_empty && (m_issue_entry == chain_head)));
+          a_issue_line : assert (!issue_chosen || (m_issue_addr[ADDR_W-1:LINE_LSB] == chosen_line));
+          a_issue_complete : assert (!m_issue_valid || !open_reg[m_issue_entry]);
 
-      // Entries of the line are answered oldest first
-      a_done_oldest : assert (!done_chosen || (!chain_empty && (m_wdone_id == chain_head)));
-      a_done_line : assert (!done_chosen || (m_wdone_addr[ADDR_W-1:LINE_LSB] == chosen_line));
+          // Entries of the line are answered oldest first
+          a_done_oldest : assert (!done_chosen || (!chain_empty && (m_wdone_id == chain_head)));
+          a_done_line : assert (!done_chosen || (m_wdone_addr[ADDR_W-1:LINE_LSB] == chosen_line));
 
-      // A match answers with the youngest unanswered entry of the line
-      a_match_hit : assert (!query_reg || (m_match_hit == query_hit_reg));
-      a_match_id : assert (!query_reg || !query_hit_reg || (m_match_id == query_id_reg));
-
-      // W beats follow AW order and carry the halves written to their entry
-      a_aw_room : assert (aw_count_reg < FULL_COUNT || !m_issue_valid || aw_pop);
-      a_w_after_aw : assert (!m_axi_wvalid || (aw_count_reg != {COUNT_W{1'b0}}));
-      a_w_last : assert (!w_take || (m_axi_wlast == (!aw_two_reg[0] || w_second_reg)));
-      a_w_strb : assert (!w_take || (m_axi_wstrb == w_strb_expected));
-      a_w_poison : assert (!w_take || (m_axi_wpoison == w_poison_expected));
-      a_w_data : assert (!w_take || aw_empty_reg[0] || (m_axi_wdata[TAG_W-1:0] == w_tag));
-
+          // A match answers with the youngest unanswered entry of the line
+          a_match_hit : assert (!query_reg || (m_match_hit == query_hit_reg));
+          a_match_id : assert (!query_reg || !query_hit_reg || (m_match_id == query_id_reg));
+        end
+      end
     end
-  end
+
+    if (BEATS) begin : gen_beats
+      always @(*) begin
+        if (started_reg && rst_n) begin
+          // W beats follow AW order and carry the halves written to their entry
+          a_owed_range : assert (owed_reg <= OWED_MAX);
+          a_w_after_aw : assert (!m_axi_wvalid || (owed_reg != {OWED_W{1'b0}}));
+          a_w_last : assert (!watch_beat || (m_axi_wlast == watch_last));
+          a_w_strb : assert (!watch_beat || (m_axi_wstrb == watch_strb));
+          a_w_poison : assert (!watch_beat || (m_axi_wpoison == watch_poison));
+          a_w_data :
+          assert (!watch_beat || watch_empty_reg ||
+                  (m_axi_wdata[TAG_W-1:0] == watch_tag_reg[watch_half]));
+        end
+      end
+    end
+  endgenerate
 
 endmodule

@@ -1,6 +1,6 @@
 // =============================================================================
-// thb_wbb_formal_defs.vh
-// Write-back buffer sizes for its formal proof
+// thb_wbb_beats_defs.vh
+// Write-back buffer sizes for its W beat proof
 // =============================================================================
 
 `include "thb_defs_base.vh"
