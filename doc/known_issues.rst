@@ -156,12 +156,13 @@ The units and features below are not in the shipped build yet.
      - Join CI once every unit runs at the top level
    * - Formal proofs of the write-back buffer's same-line write order and of
        the L1 MSHR merge
-     - The write-back buffer proof (``wbb_order``) has not closed. abc pdr
-       was undecided after 900 s, and abc bmc3 found a counterexample at step
-       13 whose trace has not been read, so neither a fault of the buffer nor
-       a missing harness rule is ruled out (verification plan, Formal Proofs).
-       It is kept in ``dv/formal_undecided`` outside ``make formal``, so the
-       same-line write order rests on the memory interface unit test. The
+     - The write-back buffer's line properties (``wbb_order``) are proved
+       unbounded at two entries only, one for data and one for metadata, so
+       no chain of one line holds two data entries. At three and four entries
+       abc pdr did not close within 900 s. Its beat properties
+       (``wbb_beats``) are proved to 12 steps only at four entries (verification
+       plan, Formal Proofs). The step 13 counterexample of the earlier
+       harness was read and was a harness fault, not a buffer fault. The
        MSHR proof (``mshr_merge``) is in ``make formal`` at two MSHRs of two
        requests with error-free SECDED models. It assumes the decide stage's
        merge rule instead of proving the choice made in ``thb_l1_pipe``, and

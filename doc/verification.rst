@@ -2202,7 +2202,9 @@ the unit's handshake rules and states each property as a one-expression
 assertion. The bound checker of each unit states the same properties as
 concurrent assertions, which run in every Verilator test of the unit. There
 the order checks compare every word with a model queue instead of two
-tagged words. Two crossbar queue properties are stated in the harness only.
+tagged words. The write-back buffer's checker (``thb_mif_wbb_chk``) runs in
+the memory interface unit test. Two crossbar queue properties are stated in
+the harness only.
 These are that no code error is reported, because the unit test injects
 errors, and the bound on a head's wait for its refill, which is proved for
 two queues and packets of two words only.
@@ -2226,7 +2228,7 @@ that a word equal to a tagged one leaves only from that position, so a lost,
 duplicated or reordered word fails.
 
 The proofs are listed in the table below with their times from one run of
-``make formal JOBS=2`` on a loaded host, which took 274 s.
+``make formal JOBS=2`` on a loaded host, which took 255 s.
 
 .. table:: Formal proofs (``make formal``)
 
@@ -2235,25 +2237,31 @@ The proofs are listed in the table below with their times from one run of
    ===================  ================================  ================  =======  =========  ====
    ``credit_cnt``       count in range, count plus        ``MAX`` 5         abc pdr  unbounded  1 s
                         credits held equals ``MAX``
-   ``fifo``             two tagged words in order, once   ``DEPTH`` 3,      abc pdr  unbounded  8 s
+   ``fifo``             two tagged words in order, once   ``DEPTH`` 3,      abc pdr  unbounded  12 s
                         each, count, no push when full,   4-bit words
                         no pop when empty
-   ``fifo_ram``         as ``fifo``, with the RAM model   ``DEPTH`` 5,      abc pdr  unbounded  49 s
+   ``fifo_ram``         as ``fifo``, with the RAM model   ``DEPTH`` 5,      abc pdr  unbounded  72 s
                                                           4-bit words
    ``rr_arb``           one-hot grant to a requester, a   ``N`` 4           abc pdr  unbounded  1 s
                         held request granted by its
                         ``N``\ th round
-   ``xbar_queue``       per queue, two tagged words in    2 queues of 2,    abc pdr  unbounded  86 s
+   ``xbar_queue``       per queue, two tagged words in    2 queues of 2,    abc pdr  unbounded  55 s
                         order, once each, no code error   one pop a cycle
                         reported
-   ``xbar_queue_hold``  as ``xbar_queue``, and an empty   2 queues of 2,    abc pdr  unbounded  137 s
+   ``xbar_queue_hold``  as ``xbar_queue``, and an empty   2 queues of 2,    abc pdr  unbounded  65 s
                         head of a queue holding words     read port held
                         waits at most two cycles          per packet of
                                                           at most 2 words
-   ``mshr_merge``       compare finds the live MSHRs of   2 MSHRs of 2      abc pdr  unbounded  258 s
+   ``mshr_merge``       compare finds the live MSHRs of   2 MSHRs of 2      abc pdr  unbounded  178 s
                         the line, two tagged requests     requests, 8-bit
                         answered once each from their     beats
                         own line's fill, in merge order
+   ``wbb_order``        writes of one line issued and     2 entries, one    abc pdr  unbounded  4 s
+                        answered oldest first, a match    for metadata
+                        names the youngest entry
+   ``wbb_beats``        W beats in AW order, each with    4 entries, one    abc      12 steps   72 s
+                        the last flag, strobes, poison    for metadata,     bmc3
+                        and data written to its half      64-bit beats
    ===================  ================================  ================  =======  =========  ====
 
 A round of the arbiter is a cycle with ``advance`` and a grant, so with
@@ -2316,40 +2324,82 @@ before the engine runs. In one pair of runs on a loaded host this took the
 proof from 333 s to 143 s, but a counterexample then has no trace written,
 although the engine still returns FAIL and the runner reports it.
 
-The write-back buffer proof of same-line write order has not closed and is
-kept in ``dv/formal_undecided/wbb_order``, outside ``make formal``, as an
-open item of the known issues. Its harness chooses an arbitrary line and
-lists the unanswered entries of that line in allocation order. It asserts
-that an entry of the line is issued only as the oldest of them, that entries
-of the line are answered oldest first, and that a match query of the line
-is answered in the next cycle with the youngest unanswered entry (an
-allocation in the query cycle counts, an entry answered in that cycle does
-not). Every W beat must follow AW order and carry the tag, strobes and poison
-written to its half. Proved, these would show that the writes of the line
-reach the W channel in allocation order and that a read which waits for the
-youngest entry finds the younger data in memory. Responses come only for a live attempt whose W beats
-were sent, and retries, timeouts and barriers are free. The size is four
-entries with one for metadata and a 64-bit beat, lines differ in their two
-low bits, data carries a two-bit tag, and the SECDED models are the
-error-free ones of the MSHR proof. The script maps the memories and gates
-before the engine runs, because the non-power-of-two queues and pools of this
-size leave undefined bits that the AIGER writer refuses. The runs are given
-in the table below, each beside other proofs on a loaded host.
+Both write-back buffer proofs use one harness (``dv/formal/wbb_order``),
+with a parameter that selects the line properties or the beat properties.
+The harness chooses an arbitrary line and lists the unanswered entries of
+that line in allocation order. It asserts that an entry of the line is
+issued only as the oldest of them, that entries of the line are answered
+oldest first, and that a match query of the line is answered in the next
+cycle with the youngest unanswered entry (an allocation in the query cycle
+counts, an entry answered in that cycle does not). Proved, these show that
+the writes of the line reach AXI one at a time in allocation order and that
+a read which waits for the youngest entry finds the younger data in memory.
 
-.. table:: Undecided proofs
+The beat properties follow one write at a time. A free input picks any
+issue while no other write is followed, and the harness records the halves
+that write sends and the number of beats of older writes still to be taken
+on W. The beats of the followed write must then carry the last flag,
+strobes, poison and two-bit data tag written to their halves, and no beat
+may leave while no issued write owes one. Beats are counted rather than
+writes, because a timed-out entry is freed once its rows are read and can
+be issued again while beats of its old attempt still wait for ``wready``.
 
-   =============  ==================================  ===================================
-   Proof          Run                                 Result
-   =============  ==================================  ===================================
-   ``wbb_order``  ``abc pdr`` with a 900 s limit      undecided at the limit
-   ``wbb_order``  ``abc bmc3`` to depth 40            counterexample at step 13 after
-                                                      282 s, whose trace could not be
-                                                      written with mapped memories
-   =============  ==================================  ===================================
+The slice allocates only against the room counts and writes each half of
+an entry once, from the allocation cycle to its last write. A response
+comes only for the live attempt of an entry, after the last W beat of that
+attempt, as AXI requires and as the write port delivers it (responses to a
+timed-out attempt are dropped there). Retries, timeouts, barriers, AW and ID
+availability and ``wready`` are free. Lines differ in their low bits (one
+bit at two entries, two at four), and the SECDED models are the error-free
+ones of the MSHR proof. The script maps the memories and gates before the
+engine runs, because the non-power-of-two queues and pools leave undefined
+bits that the AIGER writer refuses. A counterexample then has no trace
+written by the runner, but the engine's witness can be replayed by the
+``sim`` command of Yosys on the design after the same passes, which gives a
+VCD file.
 
-The counterexample has not been read, so it is not known whether it shows a
-fault of the buffer or a rule missing from the harness, and no property of
-this harness counts as proved.
+An earlier form of the harness kept a queue of issued writes, one slot an
+entry, and ``abc bmc3`` found a counterexample at step 13. Replayed, it
+showed metadata entry 3 timed out as issued with ``wready`` held low, its
+row read into the W beat queue, the entry freed, allocated again and issued
+while its old beat still waited, so a fifth write entered the four-slot
+queue. The datasheet allows this (Memory Interface, Section 6), so the
+fault was in the harness, and the same harness let a response follow the
+old attempt's last beat instead of the new attempt's. Both were corrected
+as described above.
+
+The line properties close at two entries only. At that size a chain of one
+line holds one data entry and the metadata entry, so two data entries of
+one line in one ready queue are covered by the unit test and its checker
+only. The beat properties are bounded, and the table of proofs states their
+depth. The line properties caught two planted faults at two entries, an
+allocation that never blocks behind an older entry of its line and a line
+match that ignores an allocation in the query cycle. The beat properties
+caught a W path that reads the first row of a two-beat write twice. In a
+copy of the harness with cover statements, an answer, an issue and a match
+with a younger entry of the line waiting, and a timeout of an issued entry
+of the line, were each reached within four steps. The runs that did not
+close are given in the table below.
+
+.. table:: Write-back buffer runs that did not close
+
+   ==================================  ==================  ===================================
+   Properties and size                 Run                 Result
+   ==================================  ==================  ===================================
+   Line and beat, 4 entries            ``abc pdr``, 900 s  undecided at the limit, earlier
+                                                           harness
+   Line and beat, 4 entries            ``abc pdr``         stopped undecided after 1,150 s
+   Line, 4 entries                     ``abc pdr``         stopped undecided after 980 s
+   Line, 4 entries, one-bit lines      ``abc pdr``         stopped undecided after 360 s
+   Line, 3 entries, one-bit lines      ``abc pdr``, 900 s  undecided at the limit
+   Line and beat, 2 entries            ``abc pdr``         line properties proved, beat
+                                                           properties stopped undecided
+                                                           after 150 s
+   Beat, 2 entries                     ``abc bmc3``,       no counterexample to step 16 at
+                                       1,200 s             the limit
+   ==================================  ==================  ===================================
+
+The times are wall-clock times of runs beside other jobs on a loaded host.
 
 Each harness was checked once against a deliberately broken copy of its
 unit, outside the repository, and every fault below was found with a
