@@ -2332,8 +2332,9 @@ issued only as the oldest of them, that entries of the line are answered
 oldest first, and that a match query of the line is answered in the next
 cycle with the youngest unanswered entry (an allocation in the query cycle
 counts, an entry answered in that cycle does not). Proved, these show that
-the writes of the line reach AXI one at a time in allocation order and that
-a read which waits for the youngest entry finds the younger data in memory.
+the writes of the line reach AXI in allocation order, one at a time unless
+an entry timed out, and that a read which waits for the youngest entry
+finds the younger data in memory.
 
 The beat properties follow one write at a time. A free input picks any
 issue while no other write is followed, and the harness records the halves
@@ -2363,7 +2364,7 @@ entry, and ``abc bmc3`` found a counterexample at step 13. Replayed, it
 showed metadata entry 3 timed out as issued with ``wready`` held low, its
 row read into the W beat queue, the entry freed, allocated again and issued
 while its old beat still waited, so a fifth write entered the four-slot
-queue. The datasheet allows this (Memory Interface, Section 6), so the
+queue. The Memory Interface datasheet allows this (Section 6), so the
 fault was in the harness, and the same harness let a response follow the
 old attempt's last beat instead of the new attempt's. Both were corrected
 as described above.
