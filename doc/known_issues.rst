@@ -262,9 +262,12 @@ Weaknesses and Unmeasured Figures
        quarantine entry that no timeout record explains
      - Seen on seeds 1 (slice 0) and 2 (slice 2) of the run on this
        revision. The entry was not traced to its write
-   * - ``thb_l2_tag.v`` and ``thb_l2_tag_act.v`` hold about 750 lines each
-     - Both are past the split point of about 600 lines of logic. Both
-       grew with the one-pass pair eviction, and neither has been split
+   * - ``thb_l2_tag.v`` holds 661 lines and ``thb_l2_tag_decide.v`` 667
+     - The tag pipeline's top level lost its stage registers, lookups and
+       tag write to ``thb_l2_tag_stage`` and the action logic its request
+       actions to ``thb_l2_tag_req``. The top level is still past 600 lines,
+       160 of them its port list, and the decide stage's connecting module
+       has not been split
    * - A seed of slice run ``all`` does not name one stimulus across
        testbench revisions that leave its cases unchanged
      - Keeping the slice testbench's case tasks out of line changed the

@@ -89,6 +89,7 @@ rtl/l2/thb_l2_zevict.v
 rtl/l2/thb_l2_tag_lookup.v
 rtl/l2/thb_l2_tag_final.v
 rtl/l2/thb_l2_tag_maint_act.v
+rtl/l2/thb_l2_tag_req.v
 rtl/l2/thb_l2_tag_act.v
 rtl/l2/thb_l2_tag_choose.v
 rtl/l2/thb_l2_tag_decide.v
@@ -97,6 +98,7 @@ rtl/l2/thb_l2_tag_ram.v
 rtl/l2/thb_l2_tag_gen.v
 rtl/l2/thb_l2_tag_check.v
 rtl/l2/thb_l2_tag_write.v
+rtl/l2/thb_l2_tag_stage.v
 rtl/l2/thb_l2_tag_na.v
 rtl/l2/thb_l2_tag_pair.v
 rtl/l2/thb_l2_tag.v

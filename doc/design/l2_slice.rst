@@ -18,8 +18,10 @@ The slice ``thb_l2_slice`` serves one quarter of the physical address space
    * - ``thb_l2_adm``
      - Admission, response credits, input queue, write-data landing
    * - ``thb_l2_tag``
-     - Tag pipeline: R, C and D stage registers, C-stage lookups, kill,
-       respin and pair split
+     - Tag pipeline: connects the units below, kill, respin and pair split
+   * - ``thb_l2_tag_stage``
+     - R, C and D stage registers, C-stage lookups of the WBB and the
+       surface table, and the W stage of ``thb_l2_tag_write``
    * - ``thb_l2_tag_arb``
      - A stage: initialization walk, kill replay buffer, source priority and
        grant
@@ -42,8 +44,11 @@ The slice ``thb_l2_slice`` serves one quarter of the physical address space
    * - ``thb_l2_tag_final``
      - Decide stage: final tag entries of a tracker's line
    * - ``thb_l2_tag_act``
-     - Decide stage: tag, data and tracker actions of a decision, the
-       eviction step and the issue of the results
+     - Decide stage: tag, data and tracker actions of fills, line replays
+       and maintenance, the eviction step and the issue of the results
+   * - ``thb_l2_tag_req``
+     - Decide stage: actions of a request that looks up its set (``NEW``,
+       ``PARK`` and the replays of a non-allocating tracker)
    * - ``thb_l2_tag_maint_act``
      - Decide stage: actions of a maintenance operation and of the sweep
    * - ``thb_l2_tag_pair``

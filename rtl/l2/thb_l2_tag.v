@@ -179,53 +179,50 @@ module thb_l2_tag #(
   // Declarations of the stages
   // ===========================================================================
 
-  reg                        r_valid_reg;
-  reg  [           OP_W-1:0] r_op_reg;
-  reg                        c_valid_reg;
-  reg  [           OP_W-1:0] c_op_reg;
-  reg  [   WAYS*CODED_W-1:0] c_row_reg;
-  reg  [SW_W+SW_CHECK_W-1:0] c_word_reg;
-  reg                        d_valid_reg;
-  reg  [           OP_W-1:0] d_op_reg;
-  reg  [          ROW_W-1:0] d_row_reg;
-  reg  [           SW_W-1:0] d_word_reg;
-  reg                        d_err_reg;
-  reg                        d_double_reg;
-  reg  [           WAYS-1:0] d_double_way_reg;
-  reg                        d_word_double_reg;
-  reg  [                7:0] d_syn_reg;
-  reg  [      `THB_WD_W-1:0] d_desc_reg;
-  reg  [                3:0] d_touched_reg;
-  reg                        d_refetch_reg;
-  reg  [                3:0] d_full_reg;
-  reg                        d_wbbv_reg;
-  reg  [  `THB_L2_WBB_W-1:0] d_wbb_reg;
-  reg                        d_defer_reg;
-  reg                        d_defer_epoch_reg;
-  wire [                3:0] w_bank_busy;
+  // The stage registers of thb_l2_tag_stage keep their names here, where the
+  // testbench and the bound checker read them
+  wire                     r_valid_reg;
+  wire [         OP_W-1:0] r_op_reg;
+  wire                     c_valid_reg;
+  wire [         OP_W-1:0] c_op_reg;
+  wire                     d_valid_reg;
+  wire [         OP_W-1:0] d_op_reg;
+  wire                     d_err_reg;
+  wire [    `THB_WD_W-1:0] d_desc_reg;
+  wire [              3:0] d_touched_reg;
+  wire                     d_refetch_reg;
+  wire [              3:0] d_full_reg;
+  wire                     d_wbbv_reg;
+  wire [`THB_L2_WBB_W-1:0] d_wbb_reg;
+  wire                     d_defer_reg;
+  wire                     d_defer_epoch_reg;
+  wire                     d_look_reg;
+  wire                     d_quar_reg;
+  wire                     d_quar_set_reg;
+  wire [              3:0] w_bank_busy;
 
-  wire                       kill;
-  wire                       split_now;
-  wire                       pair_busy;
-  wire [           OP_W-1:0] a_op;
-  wire                       a_grant;
-  wire                       cur_gen_reg;
-  wire [            SET_W:0] init_ptr;
+  wire                     kill;
+  wire                     split_now;
+  wire                     pair_busy;
+  wire [         OP_W-1:0] a_op;
+  wire                     a_grant;
+  wire                     cur_gen_reg;
+  wire [          SET_W:0] init_ptr;
 
   // The replay buffer count keeps its register name here, where the
   // testbench and the bound checker read it
-  wire [         3*OP_W-1:0] kb_reg;
-  wire [                1:0] kb_count_reg;
+  wire [       3*OP_W-1:0] kb_reg;
+  wire [              1:0] kb_count_reg;
 
-  wire                       acq_push;
-  wire                       defer_dec;
-  wire                       defer_inc;
-  wire                       sweep_grant;
-  wire                       epoch_reg;
-  wire                       sweep_active_reg;
-  wire [            SET_W:0] sweep_ptr_reg;
-  wire [               10:0] d_info;
-  wire                       flip;
+  wire                     acq_push;
+  wire                     defer_dec;
+  wire                     defer_inc;
+  wire                     sweep_grant;
+  wire                     epoch_reg;
+  wire                     sweep_active_reg;
+  wire [          SET_W:0] sweep_ptr_reg;
+  wire [             10:0] d_info;
+  wire                     flip;
 
   thb_l2_tag_gen #(
       .OP_W(OP_W)
@@ -361,111 +358,7 @@ module thb_l2_tag #(
       .wr_word   (ram_wr_word)
   );
 
-  // ===========================================================================
-  // R: tag read
-  // ===========================================================================
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      r_valid_reg <= 1'b0;
-      c_valid_reg <= 1'b0;
-    end else begin
-      r_valid_reg <= a_grant;
-      c_valid_reg <= r_valid_reg && !kill;
-    end
-  end
-
-  always @(posedge clk) begin
-    r_op_reg   <= a_op;
-    c_op_reg   <= r_op_reg;
-    c_row_reg  <= ram_rd_row;
-    c_word_reg <= ram_rd_word;
-  end
-
-  // ===========================================================================
-  // C: check and row bypass
-  // ===========================================================================
-
-  wire [SET_W-1:0] c_set;
-  wire             c_rd;
-
-  assign c_set = c_op_reg[OP_SET_LSB+:SET_W];
-  assign c_rd  = c_op_reg[OP_RD];
-
-  wire                   c_double;
-  wire                   c_err;
-  wire [            7:0] c_first_syn;
-  wire [       WAYS-1:0] c_from_ram;
-  wire [      ROW_W-1:0] c_row;
-  wire [       SW_W-1:0] c_word;
-  wire                   c_word_from_ram;
-  wire [       WAYS-1:0] c_double_way;
-  wire                   c_word_double;
-
-  // Lookups of the request and the WBB match of its line. A maintenance
-  // block operation looks up line 0 of its block.
-  wire                   c_lookup;
-  wire                   c_block;
-  reg  [`THB_ADDR_W-1:0] c_block_addr;
-
-  always @(*) begin
-    c_block_addr = {c_op_reg[OP_TAG_LSB+1+:`THB_L2_TAG_W-1], c_set, 10'd0};
-    c_block_addr[9:8] = thb_slice_of(c_block_addr) ^ SLICE_ID[1:0];
-  end
-
-  assign c_entry = c_op_reg[OP_ENTRY_LSB+:WAIT_W];
-  assign c_lookup = (c_op_reg[OP_KIND_LSB+:3] == KIND_NEW) ||
-      (c_op_reg[OP_KIND_LSB+:3] == KIND_PARK) ||
-      ((c_op_reg[OP_KIND_LSB+:3] == KIND_LINE) && c_op_reg[OP_NA]);
-  assign c_block = (c_op_reg[OP_KIND_LSB+:3] == KIND_MAINT) && c_op_reg[OP_BLK];
-  assign m_match_valid = c_valid_reg && (c_lookup || c_block) && c_op_reg[OP_RD];
-  assign m_match_line = c_block ? c_block_addr[`THB_ADDR_W-1:7] :
-      c_desc[`THB_WD_ADDR_MSB:`THB_WD_ADDR_LSB+7];
-
-  // The surface lookup answers in D
-  assign m_look_valid = c_valid_reg && (c_lookup || c_block) && c_op_reg[OP_RD];
-  assign m_look_addr = c_block ? c_block_addr : c_desc[`THB_WD_ADDR_MSB:`THB_WD_ADDR_LSB];
-
-  reg d_look_reg;
-  reg d_quar_reg;
-  reg d_quar_set_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      d_look_reg <= 1'b0;
-    end else begin
-      d_look_reg <= m_look_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      d_valid_reg <= 1'b0;
-    end else begin
-      d_valid_reg <= c_valid_reg && !kill;
-    end
-  end
-
-  always @(posedge clk) begin
-    d_op_reg          <= c_op_reg;
-    d_row_reg         <= c_row;
-    d_word_reg        <= c_word;
-    d_err_reg         <= c_err;
-    d_double_reg      <= c_double;
-    d_double_way_reg  <= c_double_way & c_from_ram;
-    d_word_double_reg <= c_word_double && c_word_from_ram;
-    d_syn_reg         <= c_first_syn;
-    d_desc_reg        <= c_desc;
-    d_quar_reg        <= s_quar_hit;
-    d_quar_set_reg    <= s_quar_set_hit;
-    d_touched_reg     <= c_touched;
-    d_refetch_reg     <= c_refetch;
-    d_full_reg        <= c_full;
-    d_wbbv_reg        <= c_wbb_valid;
-    d_wbb_reg         <= c_wbb_id;
-    d_defer_reg       <= c_deferred;
-    d_defer_epoch_reg <= c_deferred_epoch;
-  end
 
   // ===========================================================================
   // D: decide
@@ -476,7 +369,6 @@ module thb_l2_tag #(
   wire [ SW_W-1:0] d_word;
 
   assign d_set = d_op_reg[OP_SET_LSB+:SET_W];
-
 
   // Non-allocating read table
   wire                   na_hit;
@@ -671,43 +563,18 @@ module thb_l2_tag #(
       .d_line(d_line)
   );
 
-
-  thb_l2_tag_write u_write (
+  // Stage registers, C-stage lookups and tag write
+  thb_l2_tag_stage #(
+      .SLICE_ID(SLICE_ID),
+      .OP_W    (OP_W)
+  ) u_stage (
       .clk              (clk),
       .rst_n            (rst_n),
-      .c_rd             (c_rd),
-      .r_set            (r_op_reg[OP_SET_LSB+:SET_W]),
-      .c_set            (c_set),
-      .c_row_reg        (c_row_reg),
-      .c_word_reg       (c_word_reg),
-      .c_double         (c_double),
-      .c_err            (c_err),
-      .c_first_syn      (c_first_syn),
-      .c_from_ram       (c_from_ram),
-      .c_row            (c_row),
-      .c_word           (c_word),
-      .c_word_from_ram  (c_word_from_ram),
-      .c_double_way     (c_double_way),
-      .c_word_double    (c_word_double),
-      .d_set            (d_set),
-      .d_row_reg        (d_row_reg),
-      .d_word_reg       (d_word_reg),
-      .d_row            (d_row),
-      .d_word           (d_word),
-      .d_double_reg     (d_double_reg),
-      .d_double_way_reg (d_double_way_reg),
-      .d_word_double_reg(d_word_double_reg),
-      .d_syn_reg        (d_syn_reg),
-      .dec_row_new      (dec_row_new),
-      .dec_row_we       (dec_row_we),
-      .dec_word_new     (dec_word_new),
-      .dec_word_we      (dec_word_we),
-      .decided          (decided),
-      .kill_err         (kill_err),
-      .respin_now       (respin_now),
-      .init_done_reg    (init_done),
-      .init_ptr_reg     (init_ptr),
-      .w_bank_busy_reg  (w_bank_busy),
+      .a_grant          (a_grant),
+      .a_op             (a_op),
+      .kill             (kill),
+      .ram_rd_row       (ram_rd_row),
+      .ram_rd_word      (ram_rd_word),
       .ram_wr_row       (ram_wr_row),
       .ram_wr_set       (ram_wr_set),
       .ram_wr_way_en    (ram_wr_way_en),
@@ -715,8 +582,53 @@ module thb_l2_tag #(
       .ram_wr_word_en   (ram_wr_word_en),
       .ram_write_fire   (ram_write_fire),
       .ram_write_set    (ram_write_set),
-      .m_evt_data       (m_evt_data),
-      .m_evt_valid      (m_evt_valid)
+      .init_done        (init_done),
+      .init_ptr         (init_ptr),
+      .w_bank_busy      (w_bank_busy),
+      .c_entry          (c_entry),
+      .c_desc           (c_desc),
+      .c_touched        (c_touched),
+      .c_refetch        (c_refetch),
+      .c_full           (c_full),
+      .c_wbb_valid      (c_wbb_valid),
+      .c_wbb_id         (c_wbb_id),
+      .c_deferred       (c_deferred),
+      .c_deferred_epoch (c_deferred_epoch),
+      .m_match_valid    (m_match_valid),
+      .m_match_line     (m_match_line),
+      .m_look_valid     (m_look_valid),
+      .m_look_addr      (m_look_addr),
+      .s_quar_hit       (s_quar_hit),
+      .s_quar_set_hit   (s_quar_set_hit),
+      .r_valid_reg      (r_valid_reg),
+      .r_op_reg         (r_op_reg),
+      .c_valid_reg      (c_valid_reg),
+      .c_op_reg         (c_op_reg),
+      .d_valid_reg      (d_valid_reg),
+      .d_op_reg         (d_op_reg),
+      .d_row            (d_row),
+      .d_word           (d_word),
+      .d_err_reg        (d_err_reg),
+      .d_desc_reg       (d_desc_reg),
+      .d_touched_reg    (d_touched_reg),
+      .d_refetch_reg    (d_refetch_reg),
+      .d_full_reg       (d_full_reg),
+      .d_wbbv_reg       (d_wbbv_reg),
+      .d_wbb_reg        (d_wbb_reg),
+      .d_defer_reg      (d_defer_reg),
+      .d_defer_epoch_reg(d_defer_epoch_reg),
+      .d_look_reg       (d_look_reg),
+      .d_quar_reg       (d_quar_reg),
+      .d_quar_set_reg   (d_quar_set_reg),
+      .dec_row_we       (dec_row_we),
+      .dec_row_new      (dec_row_new),
+      .dec_word_we      (dec_word_we),
+      .dec_word_new     (dec_word_new),
+      .decided          (decided),
+      .kill_err         (kill_err),
+      .respin_now       (respin_now),
+      .m_evt_valid      (m_evt_valid),
+      .m_evt_data       (m_evt_data)
   );
 
   // ===========================================================================

@@ -168,9 +168,7 @@ module thb_l2_tag_act (
     output reg                               wbb_alloc
 );
 
-  localparam WAYS = `THB_L2_WAYS;
   localparam TE_W = `THB_TE_W;
-  localparam TRK_W = `THB_L2_TRK_W;
 
   `include "l2/thb_l2_tag_codes.vh"
 
@@ -181,18 +179,11 @@ module thb_l2_tag_act (
   // Actions
   // ===========================================================================
 
-  wire parks;
-  wire defers;
   wire lookup_kind;
   wire evict_alloc;
   wire evict_even;
 
   assign lookup_kind = (kind == KIND_NEW) || (kind == KIND_PARK) || (kind == KIND_LINE && na_line);
-  assign parks = (decision == D_PARK_SET) || (decision == D_PARK_ON);
-
-  // A write to memory that waits behind other requests of its line takes its
-  // WBB entry when it replays, so a read reissued ahead of it never waits on it
-  assign defers = parks || (decision == D_JOIN_NA) || (decision == D_HOLD);
 
   // Evictions of an allocation, and of the block fetch of a maintenance
   // operation, which ends in the same pair fill
@@ -216,361 +207,192 @@ module thb_l2_tag_act (
     mac_base[`THB_MAC_ENTRY_MSB:`THB_MAC_ENTRY_LSB] = entry;
   end
 
-  // WBB entry of a write that goes to memory: taken now unless held already
-  wire use_stored_wbb;
-  wire [`THB_L2_WBB_W-1:0] write_wbb;
+  // Requests that look up the set
+  wire                              req_acq_push;
+  wire [             `THB_TA_W-1:0] req_alloc_info;
+  wire                              req_bar_push;
+  wire                              req_cmd_alloc;
+  wire                              req_cmd_defer;
+  wire                              req_cmd_inflight_dec;
+  wire                              req_cmd_join;
+  wire                              req_cmd_line_done;
+  wire                              req_cmd_own_done;
+  wire                              req_cmd_park;
+  wire                              req_cmd_park_move;
+  wire                              req_cmd_hold;
+  wire                              req_cmd_park_pop;
+  wire                              req_cmd_part_done;
+  wire                              req_cmd_reuse;
+  wire                              req_cmd_set_wbb;
+  wire                              req_cmd_stale;
+  wire [         `THB_L2_TRK_W-1:0] req_cmd_trk2;
+  wire                              req_code_read;
+  wire                              req_defer_dec;
+  wire                              req_defer_inc;
+  wire [            `THB_MAC_W-1:0] req_mac;
+  wire                              req_mac_valid;
+  wire                              req_na_insert;
+  wire                              req_na_remove;
+  wire                              req_respin;
+  wire [`THB_L2_WAYS*`THB_TE_W-1:0] req_row_new;
+  wire [          `THB_L2_WAYS-1:0] req_row_we;
+  wire [     `THB_L2_SETWORD_W-1:0] req_setword_new;
+  wire                              req_setword_we;
+  wire                              req_wack;
+  wire                              req_wack_err;
+  wire                              req_wbb_alloc;
 
-  assign use_stored_wbb = wbb_valid;
-  assign write_wbb = use_stored_wbb ? wbb_id : wbb_alloc_id;
+  thb_l2_tag_req u_req (
+      .lookup_kind(lookup_kind),
+      .amo_l2(amo_l2),
+      .amo_mem(amo_mem),
+      .amo_sector(amo_sector),
+      .cur_gen(cur_gen),
+      .decision(decision),
+      .deferred(deferred),
+      .eff_full(eff_full),
+      .empty_write(empty_write),
+      .entry(entry),
+      .ev_pair_mode(ev_pair_mode),
+      .ev_way0(ev_way0),
+      .ev_way1(ev_way1),
+      .final_op(final_op),
+      .first_pass(first_pass),
+      .first_sector(first_sector),
+      .sector_count(sector_count),
+      .fresh_entry(fresh_entry),
+      .pair_entry0(pair_entry0),
+      .pair_entry1(pair_entry1),
+      .free_trk(free_trk),
+      .full(full),
+      .hit(hit),
+      .hit_dirty(hit_dirty),
+      .hit_entry(hit_entry),
+      .hit_partner(hit_partner),
+      .hit_partner_dirty(hit_partner_dirty),
+      .hit_pending(hit_pending),
+      .hit_poison(hit_poison),
+      .hit_trk(hit_trk),
+      .hit_valid(hit_valid),
+      .hit_way(hit_way),
+      .span_first(span_first),
+      .span_last(span_last),
+      .holder(holder),
+      .is_write(is_write),
+      .kind(kind),
+      .left(left),
+      .line(line),
+      .look_clear(look_clear),
+      .look_format(look_format),
+      .lru(lru),
+      .managed(managed),
+      .match_id(match_id),
+      .na_trk(na_trk),
+      .new_pair(new_pair),
+      .nonalloc_write(nonalloc_write),
+      .park_target(park_target),
+      .partner_way(partner_way),
+      .req_addr(req_addr),
+      .req_halves(req_halves),
+      .req_sectors(req_sectors),
+      .reuse_short(reuse_short),
+      .reuse_stale(reuse_stale),
+      .refetch_stale(refetch_stale),
+      .row(row),
+      .set(set),
+      .set_parked(set_parked),
+      .setword(setword),
+      .syscoh(syscoh),
+      .ti(ti),
+      .touched(touched),
+      .trk(trk),
+      .victim(victim),
+      .way_managed(way_managed),
+      .wbb_alloc_id(wbb_alloc_id),
+      .wbb_id(wbb_id),
+      .wbb_valid(wbb_valid),
+      .write_halves(write_halves),
+      .write_wait(write_wait),
+      .acq_push(req_acq_push),
+      .alloc_info(req_alloc_info),
+      .bar_push(req_bar_push),
+      .cmd_alloc(req_cmd_alloc),
+      .cmd_defer(req_cmd_defer),
+      .cmd_inflight_dec(req_cmd_inflight_dec),
+      .cmd_join(req_cmd_join),
+      .cmd_line_done(req_cmd_line_done),
+      .cmd_own_done(req_cmd_own_done),
+      .cmd_park(req_cmd_park),
+      .cmd_park_move(req_cmd_park_move),
+      .cmd_hold(req_cmd_hold),
+      .cmd_park_pop(req_cmd_park_pop),
+      .cmd_part_done(req_cmd_part_done),
+      .cmd_reuse(req_cmd_reuse),
+      .cmd_set_wbb(req_cmd_set_wbb),
+      .cmd_stale(req_cmd_stale),
+      .cmd_trk2(req_cmd_trk2),
+      .code_read(req_code_read),
+      .defer_dec(req_defer_dec),
+      .defer_inc(req_defer_inc),
+      .mac(req_mac),
+      .mac_valid(req_mac_valid),
+      .na_insert(req_na_insert),
+      .na_remove(req_na_remove),
+      .respin(req_respin),
+      .row_new(req_row_new),
+      .row_we(req_row_we),
+      .setword_new(req_setword_new),
+      .setword_we(req_setword_we),
+      .wack(req_wack),
+      .wack_err(req_wack_err),
+      .wbb_alloc(req_wbb_alloc)
+  );
 
   always @(*) begin
-    row_we = {WAYS{1'b0}};
-    row_new = row;
-    setword_we = 1'b0;
-    setword_new = setword;
-    mac_valid = 1'b0;
-    mac = {`THB_MAC_W{1'b0}};
-    mac[`THB_MAC_SET_MSB:`THB_MAC_SET_LSB] = set;
-    mac[`THB_MAC_ENTRY_MSB:`THB_MAC_ENTRY_LSB] = entry;
-    wbb_alloc = 1'b0;
+    row_we = req_row_we;
+    row_new = req_row_new;
+    setword_we = req_setword_we;
+    setword_new = req_setword_new;
+    mac_valid = req_mac_valid;
+    mac = req_mac;
+    wbb_alloc = req_wbb_alloc;
     wbb_addr = {req_addr[`THB_ADDR_W-1:7], 7'd0};
-    cmd_alloc = 1'b0;
-    cmd_reuse = 1'b0;
-    alloc_info = {`THB_TA_W{1'b0}};
-    alloc_info[`THB_TA_LINE_MSB:`THB_TA_LINE_LSB] = line;
-    alloc_info[`THB_TA_GEN] = cur_gen;
-    alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB] = entry;
-    alloc_info[`THB_TA_WAIT] = write_wait;
-    alloc_info[`THB_TA_WBB_MSB:`THB_TA_WBB_LSB] = match_id;
-    cmd_join = 1'b0;
-    cmd_park = 1'b0;
-    cmd_park_pop = 1'b0;
-    cmd_park_move = 1'b0;
-    cmd_hold = 1'b0;
-    cmd_line_done = 1'b0;
-    cmd_inflight_dec = 1'b0;
+    cmd_alloc = req_cmd_alloc;
+    cmd_reuse = req_cmd_reuse;
+    alloc_info = req_alloc_info;
+    cmd_join = req_cmd_join;
+    cmd_park = req_cmd_park;
+    cmd_park_pop = req_cmd_park_pop;
+    cmd_park_move = req_cmd_park_move;
+    cmd_hold = req_cmd_hold;
+    cmd_line_done = req_cmd_line_done;
+    cmd_inflight_dec = req_cmd_inflight_dec;
     cmd_written = 1'b0;
-    cmd_stale = 1'b0;
+    cmd_stale = req_cmd_stale;
     cmd_clean_poison = 4'd0;
     cmd_trk = trk;
-    cmd_trk2 = park_target;
+    cmd_trk2 = req_cmd_trk2;
     cmd_sectors = eff_touched;
-    cmd_set_wbb = 1'b0;
+    cmd_set_wbb = req_cmd_set_wbb;
     cmd_wbb_id = wbb_alloc_id;
-    cmd_defer = 1'b0;
-    cmd_part_done = 1'b0;
-    cmd_own_done = 1'b0;
-    defer_inc = 1'b0;
-    defer_dec = 1'b0;
-    wack = 1'b0;
-    bar_push = 1'b0;
-    acq_push = 1'b0;
-    na_insert = 1'b0;
-    na_remove = 1'b0;
+    cmd_defer = req_cmd_defer;
+    cmd_part_done = req_cmd_part_done;
+    cmd_own_done = req_cmd_own_done;
+    defer_inc = req_defer_inc;
+    defer_dec = req_defer_dec;
+    wack = req_wack;
+    bar_push = req_bar_push;
+    acq_push = req_acq_push;
+    na_insert = req_na_insert;
+    na_remove = req_na_remove;
     release_resv = (kind == KIND_NEW) || (kind == KIND_PARK);
-    respin = 1'b0;
+    respin = req_respin;
     split_mac = {`THB_MAC_W{1'b0}};
     split_addr = ev_addr1;
-    wack_err = 1'b0;
+    wack_err = req_wack_err;
     code_push = 1'b0;
     code_raw = 1'b0;
-    code_read = 1'b0;
-
-    // ---- Requests: first decide and replays that look up the set
-    if (lookup_kind) begin
-
-      // Every write is ordered and acknowledged at its first decide
-      if (first_pass && is_write) begin
-        cmd_part_done = 1'b1;
-        wack = (left == 3'd1);
-      end
-
-      // A write to memory takes its WBB entry unless it parks or is refused
-      if (nonalloc_write && !empty_write && !defers && !use_stored_wbb) begin
-        if (decision != D_MANAGED_ERR) begin
-          wbb_alloc = 1'b1;
-          if (decision != D_UNC_WRITE && decision != D_WT_MISS && decision != D_HIT_WT) begin
-            cmd_set_wbb = 1'b1;
-          end
-        end
-        if (deferred) begin
-          defer_dec = 1'b1;
-        end
-      end
-      if (nonalloc_write && !empty_write && defers && first_pass) begin
-        cmd_defer = 1'b1;
-        defer_inc = 1'b1;
-      end
-
-      // An atomic bound for memory that waits behind its line is counted as
-      // a deferred write until it holds a tracker, so a barrier waits for it
-      if (amo_mem && defers && first_pass) begin
-        cmd_defer = 1'b1;
-        defer_inc = 1'b1;
-      end
-      if (amo_mem && deferred && !defers) begin
-        defer_dec = 1'b1;
-      end
-
-      // A parked replay that does not park again leaves its list
-      if (kind == KIND_PARK && !(decision == D_PARK_ON)) begin
-        cmd_park_pop = 1'b1;
-        if (ti[`THB_TI_PARK_LAST] && set_parked && (holder == trk)) begin
-          setword_we = 1'b1;
-          setword_new[`THB_L2_LRU_W] = 1'b0;
-        end
-      end
-
-      // A replay of a non-allocating tracker's list
-      if (kind == KIND_LINE) begin
-        cmd_inflight_dec = 1'b1;
-        if (decision != D_REUSE_NA && decision != D_HOLD && final_op) begin
-          cmd_line_done = 1'b1;
-          na_remove = 1'b1;
-        end
-      end
-
-      case (decision)
-        D_EMPTY: begin
-          cmd_own_done = 1'b1;
-        end
-        D_MANAGED_ERR: begin
-          if (is_write) begin
-            cmd_own_done = 1'b1;
-            wack_err = 1'b1;
-          end else begin
-            mac_valid = 1'b1;
-            mac[`THB_MAC_RD] = 1'b1;
-            mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = req_halves;
-            mac[`THB_MAC_ERR] = 1'b1;
-          end
-        end
-        D_RESPIN: begin
-          // Only one eviction fits a decide, so the even line is written back
-          // now and left clean, and the operation is replayed
-          respin = 1'b1;
-        end
-        D_HOLD: begin
-          cmd_hold = 1'b1;
-        end
-        D_PAIR_FILL, D_PAIR_NOFILL: begin
-          row_we[ev_way0] = 1'b1;
-          row_we[ev_way1] = 1'b1;
-          row_new[ev_way0*TE_W+:TE_W] = pair_entry0;
-          row_new[ev_way1*TE_W+:TE_W] = pair_entry1;
-          setword_we = 1'b1;
-          setword_new[`THB_L2_LRU_W-1:0] = plru_touch(lru, {new_pair, req_addr[7]});
-          mac_valid = 1'b1;
-          if (decision == D_PAIR_NOFILL) begin
-            mac[`THB_MAC_WR] = 1'b1;
-            mac[`THB_MAC_ARRAY] = 1'b1;
-            mac[`THB_MAC_WAY_MSB:`THB_MAC_WAY_LSB] = {new_pair, req_addr[7]};
-            mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = write_halves;
-            mac[`THB_MAC_SECT_MSB:`THB_MAC_SECT_LSB] = 4'hF;
-          end else begin
-            cmd_alloc = 1'b1;
-            alloc_info[`THB_TA_WAY_MSB:`THB_TA_WAY_LSB] = {new_pair, 1'b0};
-            alloc_info[`THB_TA_FIRST_MSB:`THB_TA_FIRST_LSB] = 2'd0;
-            alloc_info[`THB_TA_COUNT_MSB:`THB_TA_COUNT_LSB] = 3'd4;
-            alloc_info[`THB_TA_PAIR] = 1'b1;
-            alloc_info[`THB_TA_FMT_MSB:`THB_TA_FMT_LSB] = look_format;
-            alloc_info[`THB_TA_CLEAR_MSB:`THB_TA_CLEAR_LSB] = look_clear;
-            code_read = 1'b1;
-            mac[`THB_MAC_START] = 1'b1;
-            mac[`THB_MAC_TRK_MSB:`THB_MAC_TRK_LSB] = free_trk;
-          end
-        end
-        D_JOIN_NA: begin
-          cmd_join = 1'b1;
-          cmd_trk2 = na_trk;
-        end
-        D_ALLOC_NA, D_REUSE_NA: begin
-          // A replay from a list holds no WBB reservation, so a drop that
-          // writes back dirty sectors waits for a spare entry
-          if (reuse_short) begin
-            respin = 1'b1;
-          end else begin
-            cmd_alloc = (decision == D_ALLOC_NA);
-            cmd_reuse = (decision == D_REUSE_NA);
-            alloc_info[`THB_TA_NA] = 1'b1;
-            alloc_info[`THB_TA_FIRST_MSB:`THB_TA_FIRST_LSB] = first_sector;
-            alloc_info[`THB_TA_COUNT_MSB:`THB_TA_COUNT_LSB] = sector_count;
-            // A stale refetch reads memory for itself alone, so no later
-            // request of the cached line joins it
-            na_insert = (decision == D_ALLOC_NA) && !refetch_stale;
-            mac_valid = 1'b1;
-            mac[`THB_MAC_START] = 1'b1;
-            mac[`THB_MAC_TRK_MSB:`THB_MAC_TRK_LSB] = cmd_alloc ? free_trk : trk;
-
-            // An atomic sent to memory drops the cached copy and writes back its
-            // dirty sectors first. The tracker then waits for that write.
-            if (amo_mem && hit && !hit_pending) begin
-              row_we[hit_way] = 1'b1;
-              row_new[hit_way*TE_W+:TE_W] = {TE_W{1'b0}};
-              if ((hit_dirty & hit_valid) != 4'd0) begin
-                wbb_alloc = 1'b1;
-                alloc_info[`THB_TA_WAIT] = 1'b1;
-                alloc_info[`THB_TA_WBB_MSB:`THB_TA_WBB_LSB] = wbb_alloc_id;
-                mac = with_eviction(
-                  mac,
-                  hit_way,
-                  hit_entry[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB],
-                  hit_dirty & hit_valid,
-                  hit_poison,
-                  1'b0,
-                  wbb_alloc_id
-                );
-              end
-            end
-
-            // The cached tracker that still owns the line read it before the
-            // atomic, so its fill installs nothing. Parking here would let
-            // the reads behind the atomic in the list overtake it.
-            if (reuse_stale) begin
-              cmd_stale = 1'b1;
-              cmd_trk2 = hit_trk;
-              // Later accesses park until the fill is done, as for a fill of
-              // an older generation
-              row_we[hit_way] = 1'b1;
-              row_new[hit_way*TE_W+`THB_TE_SYSGEN] = !cur_gen;
-            end
-          end
-        end
-        D_UNC_WRITE, D_WT_MISS: begin
-          mac_valid = 1'b1;
-          mac[`THB_MAC_WR] = 1'b1;
-          mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = write_halves;
-          mac[`THB_MAC_WBB] = 1'b1;
-          mac[`THB_MAC_WBB_MSB:`THB_MAC_WBB_LSB] = write_wbb;
-        end
-        D_PARK_SET: begin
-          cmd_park = 1'b1;
-          cmd_trk2 = holder;
-        end
-        D_PARK_ON: begin
-          if (kind == KIND_PARK) begin
-            cmd_park_move = 1'b1;
-          end else begin
-            cmd_park = 1'b1;
-          end
-          setword_we = 1'b1;
-          setword_new[`THB_L2_LRU_W] = 1'b1;
-          setword_new[`THB_L2_SETWORD_W-1:`THB_L2_LRU_W+1] = park_target;
-        end
-        D_JOIN: begin
-          cmd_join = 1'b1;
-          cmd_trk2 = hit_trk;
-        end
-        D_HIT_READ: begin
-          mac_valid = 1'b1;
-          mac[`THB_MAC_RD] = 1'b1;
-          mac[`THB_MAC_WAY_MSB:`THB_MAC_WAY_LSB] = hit_way;
-          mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = req_halves;
-          mac[`THB_MAC_POIS_MSB:`THB_MAC_POIS_LSB] = hit_poison & req_sectors;
-          mac[`THB_MAC_CLEAN] = !managed && ((hit_dirty & req_sectors) == 4'd0);
-          setword_we = 1'b1;
-          setword_new[`THB_L2_LRU_W-1:0] = plru_touch(lru, hit_way);
-        end
-        D_HIT_WRITE, D_HIT_WT: begin
-          mac_valid = 1'b1;
-          mac[`THB_MAC_WR] = !amo_l2;
-          mac[`THB_MAC_RD] = amo_l2;
-          mac[`THB_MAC_AMO] = amo_l2;
-          mac[`THB_MAC_POIS_MSB:`THB_MAC_POIS_LSB] = amo_l2 ? (hit_poison & amo_sector) : 4'd0;
-          mac[`THB_MAC_ARRAY] = 1'b1;
-          mac[`THB_MAC_WAY_MSB:`THB_MAC_WAY_LSB] = hit_way;
-          mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = amo_l2 ? req_halves : write_halves;
-          mac[`THB_MAC_SECT_MSB:`THB_MAC_SECT_LSB] = (decision == D_HIT_WT) ? hit_valid : 4'hF;
-          mac[`THB_MAC_WBB] = (decision == D_HIT_WT);
-          mac[`THB_MAC_WBB_MSB:`THB_MAC_WBB_LSB] = write_wbb;
-          setword_we = 1'b1;
-          setword_new[`THB_L2_LRU_W-1:0] = plru_touch(lru, hit_way);
-          if (decision == D_HIT_WRITE && way_managed[hit_way]) begin
-            row_new[hit_way*TE_W+`THB_TE_DIRTY_LSB+:4] = 4'hF;
-            row_new[hit_partner*TE_W+`THB_TE_DIRTY_LSB+:4] = 4'hF;
-            row_new[hit_way*TE_W+`THB_TE_POISON_LSB+:4] = hit_poison & ~eff_full;
-            row_we[hit_way] = (hit_dirty != 4'hF) || ((hit_poison & eff_full) != 4'd0);
-            row_we[hit_partner] = (hit_partner_dirty != 4'hF);
-          end else if (decision == D_HIT_WRITE && amo_l2) begin
-            // An atomic on a poisoned word fails and leaves the sector clean
-            row_new[hit_way*TE_W+`THB_TE_DIRTY_LSB+:4] = hit_dirty | (amo_sector & ~hit_poison);
-            row_we[hit_way] = ((amo_sector & ~hit_poison & ~hit_dirty) != 4'd0);
-          end else if (decision == D_HIT_WRITE) begin
-            row_new[hit_way*TE_W+`THB_TE_DIRTY_LSB+:4] = hit_dirty | touched;
-            row_new[hit_way*TE_W+`THB_TE_VALID_LSB+:4] = hit_valid | full;
-            row_new[hit_way*TE_W+`THB_TE_POISON_LSB+:4] = hit_poison & ~full;
-            row_we[hit_way] = ((hit_dirty | touched) != hit_dirty) ||
-                ((hit_valid | full) != hit_valid) || ((hit_poison & full) != 4'd0);
-          end
-        end
-        D_SECTOR_MISS: begin
-          cmd_alloc = 1'b1;
-          alloc_info[`THB_TA_WAY_MSB:`THB_TA_WAY_LSB] = hit_way;
-          alloc_info[`THB_TA_FIRST_MSB:`THB_TA_FIRST_LSB] = span_first;
-          alloc_info[`THB_TA_COUNT_MSB:`THB_TA_COUNT_LSB] =
-              {1'b0, 2'd3 - span_last} - {1'b0, span_first} + 3'd1;
-          alloc_info[`THB_TA_SYSCOH] = hit_entry[`THB_TE_SYSCOH];
-          alloc_info[`THB_TA_VALID_MSB:`THB_TA_VALID_LSB] = hit_valid;
-          alloc_info[`THB_TA_DIRTY_MSB:`THB_TA_DIRTY_LSB] = hit_dirty;
-          alloc_info[`THB_TA_POISON_MSB:`THB_TA_POISON_LSB] = hit_poison;
-          row_new[hit_way*TE_W+`THB_TE_PENDING] = 1'b1;
-          row_new[hit_way*TE_W+`THB_TE_TRK_LSB+:TRK_W] = free_trk;
-          row_we[hit_way] = 1'b1;
-          setword_we = 1'b1;
-          setword_new[`THB_L2_LRU_W-1:0] = plru_touch(lru, hit_way);
-          mac_valid = 1'b1;
-          mac[`THB_MAC_START] = 1'b1;
-          mac[`THB_MAC_TRK_MSB:`THB_MAC_TRK_LSB] = free_trk;
-        end
-        D_ALLOC_NOFILL, D_ALLOC_FILL: begin
-          // A managed victim takes its partner with it
-          if (ev_pair_mode) begin
-            row_we[partner_way] = 1'b1;
-            row_new[partner_way*TE_W+:TE_W] = {TE_W{1'b0}};
-          end
-          row_we[victim] = 1'b1;
-          row_new[victim*TE_W+:TE_W] = fresh_entry;
-          setword_we = 1'b1;
-          setword_new[`THB_L2_LRU_W-1:0] = plru_touch(lru, victim);
-          mac_valid = 1'b1;
-          if (decision == D_ALLOC_NOFILL) begin
-            row_new[victim*TE_W+`THB_TE_VALID_LSB+:4] = full;
-            row_new[victim*TE_W+`THB_TE_DIRTY_LSB+:4] = touched;
-            row_new[victim*TE_W+`THB_TE_SYSCOH] = 1'b0;
-            mac[`THB_MAC_WR] = 1'b1;
-            mac[`THB_MAC_ARRAY] = 1'b1;
-            mac[`THB_MAC_WAY_MSB:`THB_MAC_WAY_LSB] = victim;
-            mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = write_halves;
-            mac[`THB_MAC_SECT_MSB:`THB_MAC_SECT_LSB] = 4'hF;
-          end else begin
-            cmd_alloc = 1'b1;
-            alloc_info[`THB_TA_WAY_MSB:`THB_TA_WAY_LSB] = victim;
-            alloc_info[`THB_TA_FIRST_MSB:`THB_TA_FIRST_LSB] = 2'd0;
-            alloc_info[`THB_TA_COUNT_MSB:`THB_TA_COUNT_LSB] = 3'd4;
-            alloc_info[`THB_TA_SYSCOH] = syscoh;
-            row_new[victim*TE_W+`THB_TE_PENDING] = 1'b1;
-            row_new[victim*TE_W+`THB_TE_TRK_LSB+:TRK_W] = free_trk;
-            mac[`THB_MAC_START] = 1'b1;
-            mac[`THB_MAC_TRK_MSB:`THB_MAC_TRK_LSB] = free_trk;
-          end
-        end
-        D_ATOMIC: begin
-          mac_valid = 1'b1;
-          mac[`THB_MAC_RD] = 1'b1;
-          mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = req_addr[6] ? 2'b10 : 2'b01;
-          mac[`THB_MAC_ERR] = 1'b1;
-        end
-        D_BARRIER: begin
-          bar_push = 1'b1;
-          cmd_own_done = 1'b1;
-        end
-        D_ACQUIRE: begin
-          acq_push = 1'b1;
-          cmd_own_done = 1'b1;
-        end
-        default: ;
-      endcase
-    end
+    code_read = req_code_read;
 
     // ---- Fill completion and line replays of a cached tracker
     if ((kind == KIND_FILL) || (kind == KIND_LINE && !na_line)) begin
@@ -655,52 +477,22 @@ module thb_l2_tag_act (
       row_we[ev_way0] = 1'b1;
       row_new[ev_way0*TE_W+`THB_TE_DIRTY_LSB+:4] = 4'd0;
       mac_valid = 1'b1;
-      mac = with_eviction(
-        mac,
-        ev_way0,
-        ev_entry0[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB],
-        ev_dirty0,
-        ev_entry0[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB],
-        way_managed[ev_way0],
-        wbb_alloc_id
-      );
+      mac = with_eviction(mac, ev_way0, ev_entry0, ev_dirty0, way_managed[ev_way0], wbb_alloc_id);
     end else if (split) begin
-      split_mac = with_eviction(
-        mac,
-        ev_way1,
-        ev_entry1[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB],
-        ev_dirty1,
-        ev_entry1[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB],
-        way_managed[ev_way1],
-        {`THB_L2_WBB_W{1'b0}}
-      );
+      split_mac = with_eviction(mac, ev_way1, ev_entry1, ev_dirty1, way_managed[ev_way1],
+                                {`THB_L2_WBB_W{1'b0}});
       wbb_alloc = 1'b1;
       wbb_addr = ev_addr0;
       code_push = block_dirty;
       code_raw = ev_entry0[`THB_TE_RAW];
-      mac = with_eviction(
-        mac_base,
-        ev_way0,
-        ev_entry0[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB],
-        ev_dirty0,
-        ev_entry0[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB],
-        way_managed[ev_way0],
-        wbb_alloc_id
-      );
+      mac = with_eviction(mac_base, ev_way0, ev_entry0, ev_dirty0, way_managed[ev_way0],
+                          wbb_alloc_id);
     end else if (evict_alloc && ev_hidden) begin
       wbb_alloc = 1'b1;
       wbb_addr = ev_addr;
       code_push = block_evicted;
       code_raw = ev_entry[`THB_TE_RAW];
-      mac = with_eviction(
-        mac,
-        ev_way,
-        ev_entry[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB],
-        ev_dirty,
-        ev_entry[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB],
-        way_managed[ev_way],
-        wbb_alloc_id
-      );
+      mac = with_eviction(mac, ev_way, ev_entry, ev_dirty, way_managed[ev_way], wbb_alloc_id);
     end
 
     // ---- Issue

@@ -132,15 +132,7 @@ module thb_l2_tag_maint_act (
           code_raw = maint_action[ACTION_RAW] || mt_ev_entry[`THB_TE_RAW];
           maint_write = !mt_two;
           mac_valid = 1'b1;
-          mac = with_eviction(
-            mac,
-            mt_ev_way,
-            mt_ev_entry[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB],
-            mt_ev_dirty,
-            mt_ev_entry[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB],
-            mt_managed,
-            wbb_alloc_id
-          );
+          mac = with_eviction(mac, mt_ev_way, mt_ev_entry, mt_ev_dirty, mt_managed, wbb_alloc_id);
         end
 
         // Both lines of a dirty block cannot leave in one decide, so the even
