@@ -97,7 +97,14 @@ The units and features below are not in the shipped build yet.
        ``FILL`` and a ``LINE`` operation. On seeds 1 to 3 the run counts
        five operations for a block read miss and three for a whole-block
        write, each over a dirty victim pair (six and four with a respin),
-       and fails. The run is listed in ``dv/known_failures.txt``.
+       and fails. The run is listed in ``dv/known_failures.txt``. It prints
+       the kind and cycle of each grant. The read miss is ``NEW`` (line part
+       0, which splits the pair), ``NEW`` one cycle later (part 1, killed by
+       the split), ``NEW`` again after four cycles (part 1 from the kill
+       replay buffer, which joins the pair's tracker), ``FILL`` and ``LINE``
+       (part 1). The write is the first three of these. The split kills the
+       operations in R and C because the odd line's macro takes the next
+       cycle's only macro slot.
    * - Protection of the slice's wait-data RAM (``thb_l2_dq``, transit
        RAM identifier 0x20)
      - The write data of a store waits there unprotected. SECDED per 64

@@ -1148,12 +1148,34 @@ module tb_l2_slice;
   // Tag operations (grants) of one set, with the cycle of each
   int set_grants;
   longint set_grant_cycles[$];
+  logic [2:0] set_grant_kinds[$];
   always @(posedge clk) begin
     if (rst_n && u_dut.u_tag.a_grant && (u_dut.u_tag.ram_read_set == count_set)) begin
       set_grants++;
       set_grant_cycles.push_back(cycle);
+      set_grant_kinds.push_back(u_dut.u_tag.a_op[2:0]);
     end
   end
+
+  // Kinds and cycles of the counted grants, for the log
+  function automatic string grant_list();
+    string text;
+    string kind_name;
+    text = "";
+    foreach (set_grant_kinds[n]) begin
+      case (set_grant_kinds[n])
+        3'd0: kind_name = "NEW";
+        3'd1: kind_name = "PARK";
+        3'd2: kind_name = "FILL";
+        3'd3: kind_name = "LINE";
+        3'd4: kind_name = "SWEEP";
+        3'd5: kind_name = "MAINT";
+        default: kind_name = "?";
+      endcase
+      text = {text, $sformatf(" %s@%0d", kind_name, set_grant_cycles[n] - set_grant_cycles[0])};
+    end
+    return text;
+  endfunction
 
   task automatic case_basic();
     /*verilator no_inline_task*/
@@ -4881,15 +4903,21 @@ module tb_l2_slice;
 
     count_set  = set;
     set_grants = 0;
+    set_grant_cycles.delete();
+    set_grant_kinds.delete();
     read(0, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a);
     wait_idle();
-    read_miss  = set_grants;
+    read_miss = set_grants;
+    $display("grants of the block read miss:%s", grant_list());
 
     set_grants = 0;
+    set_grant_cycles.delete();
+    set_grant_kinds.delete();
     write_full(1, `THB_MTYPE_AGENT, `THB_SIZE_256, block_addr(2, 13, set));
     wait_idle();
     write_miss = set_grants;
-    count_set  = 9'h1ff;
+    $display("grants of the whole-block write:%s", grant_list());
+    count_set = 9'h1ff;
 
     $display("tag operations: managed block read miss %0d (at most 2), whole-block write %0d (at most 1)",
              read_miss, write_miss);
