@@ -97,7 +97,14 @@ The units and features below are not in the shipped build yet.
        ``FILL`` and a ``LINE`` operation. On seeds 1 to 3 the run counts
        five operations for a block read miss and three for a whole-block
        write, each over a dirty victim pair (six and four with a respin),
-       and fails. The run is listed in ``dv/known_failures.txt``.
+       and fails. The run is listed in ``dv/known_failures.txt``. It prints
+       the kind and cycle of each grant. The read miss is ``NEW`` (line part
+       0, which splits the pair), ``NEW`` one cycle later (part 1, killed by
+       the split), ``NEW`` again after four cycles (part 1 from the kill
+       replay buffer, which joins the pair's tracker), ``FILL`` and ``LINE``
+       (part 1). The write is the first three of these. The split kills the
+       operations in R and C because the odd line's macro takes the next
+       cycle's only macro slot.
    * - Protection of the slice's wait-data RAM (``thb_l2_dq``, transit
        RAM identifier 0x20)
      - The write data of a store waits there unprotected. SECDED per 64
@@ -263,9 +270,12 @@ Weaknesses and Unmeasured Figures
        quarantine entry that no timeout record explains
      - Seen on seeds 1 (slice 0) and 2 (slice 2) of the run on this
        revision. The entry was not traced to its write
-   * - ``thb_l2_tag.v`` and ``thb_l2_tag_act.v`` hold about 750 lines each
-     - Both are past the split point of about 600 lines of logic. Both
-       grew with the one-pass pair eviction, and neither has been split
+   * - ``thb_l2_tag.v`` holds 661 lines and ``thb_l2_tag_decide.v`` 667
+     - The tag pipeline's top level lost its stage registers, lookups and
+       tag write to ``thb_l2_tag_stage`` and the action logic its request
+       actions to ``thb_l2_tag_req``. The top level is still past 600 lines,
+       160 of them its port list, and the decide stage's connecting module
+       has not been split
    * - A seed of slice run ``all`` does not name one stimulus across
        testbench revisions that leave its cases unchanged
      - Keeping the slice testbench's case tasks out of line changed the
