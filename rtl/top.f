@@ -54,6 +54,7 @@ rtl/l2/thb_mif_wport.v
 rtl/l2/thb_mif_core.v
 rtl/l2/thb_l2_adm.v
 rtl/l2/thb_l2_dq.v
+rtl/l2/thb_l2_out_hold.v
 rtl/l2/thb_l2_out.v
 rtl/l2/thb_meta_surf.v
 rtl/l2/thb_meta_trk.v

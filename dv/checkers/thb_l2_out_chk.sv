@@ -22,6 +22,7 @@ module thb_l2_out_chk #(
     input logic [WAIT_W:0] hold_rd_addr,
     input logic            m_rsp_valid,
     input logic            send_reg,
+    input logic            hold_lost,
     input logic            rsp_valid_reg
 );
 
@@ -57,8 +58,10 @@ module thb_l2_out_chk #(
   a_refetch_room :
   assert property (@(posedge clk) disable iff (!rst_n) refetch_beat |-> refetch_room);
 
+  // A beat whose control field was lost in the hold RAM is not sent
   a_send_pipe :
-  assert property (@(posedge clk) disable iff (!rst_n) item_valid |=> send_reg ##1 rsp_valid_reg);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      item_valid |=> send_reg ##1 (rsp_valid_reg || $past(hold_lost)));
 
   a_rsp_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_rsp_valid));

@@ -80,7 +80,10 @@ module thb_l2_out #(
     output wire [      `THB_XRSP_W-1:0] m_rsp_data,
     output wire                         m_ack_valid,
     output wire [   `THB_CLUSTER_W-1:0] m_ack_cluster,
-    output wire [      `THB_XACK_W-1:0] m_ack_data
+    output wire [      `THB_XACK_W-1:0] m_ack_data,
+    // Hold RAM and response queue records
+    output wire [                  1:0] m_evt_valid,
+    output wire [     2*`THB_EVT_W-1:0] m_evt_data
 );
 
   localparam BEAT_W = `THB_BEAT_W;
@@ -90,14 +93,6 @@ module thb_l2_out #(
   localparam WAIT_W = `THB_L2_WAIT_W;
   localparam INDEX_W = `THB_XRSP_INDEX_MSB - `THB_XRSP_INDEX_LSB + 1;
   localparam CLUSTER_W = `THB_CLUSTER_W;
-
-  // Held beat: data, error, chunk, unit, index, cluster
-  localparam HOLD_ERR = BEAT_W;
-  localparam HOLD_BEAT_LSB = BEAT_W + 1;
-  localparam HOLD_UNIT = BEAT_W + 3;
-  localparam HOLD_INDEX_LSB = BEAT_W + 4;
-  localparam HOLD_CLUSTER_LSB = HOLD_INDEX_LSB + INDEX_W;
-  localparam HOLD_W = HOLD_CLUSTER_LSB + CLUSTER_W;
 
   // Response items: kind, first entry, second entry
   localparam ITEM_W = 2 + 2 * WAIT_W;
@@ -172,7 +167,6 @@ module thb_l2_out #(
   wire                   item_push;
   wire                   item_room;
   wire [     ITEM_W-1:0] item_in;
-  wire [     HOLD_W-1:0] hold_wr_data;
   wire [       WAIT_W:0] hold_wr_addr;
   reg  [      WAITS-1:0] half_seen_reg;
   reg  [      WAITS-1:0] block_seen_reg;
@@ -242,14 +236,6 @@ module thb_l2_out #(
   };
 
   assign hold_wr_addr = {rsp_entry, two_beats && beat_half};
-  assign hold_wr_data = {
-    rsp_desc[`THB_WD_CLUSTER_MSB:`THB_WD_CLUSTER_LSB],
-    rsp_desc[`THB_WD_INDEX_MSB:`THB_WD_INDEX_LSB],
-    rsp_desc[`THB_WD_UNIT],
-    beat_chunk,
-    beat_err,
-    (is_atomic && beat_err) ? {BEAT_W{1'b0}} : kept_data
-  };
 
   integer e;
   always @(posedge clk) begin
@@ -349,42 +335,54 @@ module thb_l2_out #(
   // Hold RAM and response items
   // ===========================================================================
 
-  wire              item_valid;
-  wire              item_pop;
-  wire [ITEM_W-1:0] item;
-  wire [HOLD_W-1:0] hold_rd_data;
-  wire [  WAIT_W:0] hold_rd_addr;
+  wire                 item_valid;
+  wire                 item_pop;
+  wire [   ITEM_W-1:0] item;
+  wire [     WAIT_W:0] hold_rd_addr;
+  wire [   BEAT_W-1:0] hold_data;
+  wire                 hold_err;
+  wire [          1:0] hold_chunk;
+  wire                 hold_unit;
+  wire [  INDEX_W-1:0] hold_index;
+  wire [CLUSTER_W-1:0] hold_cluster;
+  wire                 hold_lost;
 
-  thb_ram_1r1w #(
-      .WIDTH(HOLD_W),
-      .DEPTH(2 * WAITS)
+  thb_l2_out_hold #(
+      .WAIT_W   (WAIT_W),
+      .ITEM_W   (ITEM_W),
+      .BEAT_W   (BEAT_W),
+      .INDEX_W  (INDEX_W),
+      .CLUSTER_W(CLUSTER_W)
   ) u_hold (
-      .clk    (clk),
-      .wr_en  (beat_valid),
-      .wr_addr(hold_wr_addr),
-      .wr_data(hold_wr_data),
-      .rd_en  (item_valid),
-      .rd_addr(hold_rd_addr),
-      .rd_data(hold_rd_data)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_beat_valid  (beat_valid),
+      .s_beat_row    (hold_wr_addr),
+      .s_beat_data   ((is_atomic && beat_err) ? {BEAT_W{1'b0}} : kept_data),
+      .s_beat_err    (beat_err),
+      .s_beat_chunk  (beat_chunk),
+      .s_beat_unit   (rsp_desc[`THB_WD_UNIT]),
+      .s_beat_index  (rsp_desc[`THB_WD_INDEX_MSB:`THB_WD_INDEX_LSB]),
+      .s_beat_cluster(rsp_desc[`THB_WD_CLUSTER_MSB:`THB_WD_CLUSTER_LSB]),
+      .s_beat_line   (rsp_desc[`THB_WD_ADDR_MSB:`THB_WD_ADDR_LSB+`THB_ADDR_LINE_LSB]),
+      .s_item_valid  (item_push),
+      .s_item_ready  (item_room),
+      .s_item_data   (item_in),
+      .m_item_valid  (item_valid),
+      .m_item_ready  (item_pop),
+      .m_item_data   (item),
+      .rd_en         (item_valid),
+      .rd_row        (hold_rd_addr),
+      .rd_data       (hold_data),
+      .rd_err        (hold_err),
+      .rd_chunk      (hold_chunk),
+      .rd_unit       (hold_unit),
+      .rd_index      (hold_index),
+      .rd_cluster    (hold_cluster),
+      .rd_lost       (hold_lost),
+      .m_evt_valid   (m_evt_valid),
+      .m_evt_data    (m_evt_data)
   );
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  // An entry is in at most one item, so the queue never fills
-  thb_fifo #(
-      .WIDTH(ITEM_W),
-      .DEPTH(WAITS)
-  ) u_items (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(item_push),
-      .s_ready(item_room),
-      .s_data (item_in),
-      .m_valid(item_valid),
-      .m_ready(item_pop),
-      .m_data (item),
-      .count  ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // ===========================================================================
   // Response beats
@@ -440,7 +438,7 @@ module thb_l2_out #(
         step_reg <= send_last ? 2'd0 : step_reg + 2'd1;
       end
       send_reg      <= item_valid;
-      rsp_valid_reg <= send_reg;
+      rsp_valid_reg <= send_reg && !hold_lost;
     end
   end
 
@@ -450,14 +448,13 @@ module thb_l2_out #(
   always @(posedge clk) begin
     send_last_reg <= send_last;
     if (send_reg) begin
-      rsp_cluster_reg <= hold_rd_data[HOLD_CLUSTER_LSB+:CLUSTER_W];
-      rsp_data_reg[`THB_XRSP_DATA_MSB:`THB_XRSP_DATA_LSB] <= hold_rd_data[BEAT_W-1:0];
-      rsp_data_reg[`THB_XRSP_ERR] <= hold_rd_data[HOLD_ERR];
+      rsp_cluster_reg <= hold_cluster;
+      rsp_data_reg[`THB_XRSP_DATA_MSB:`THB_XRSP_DATA_LSB] <= hold_data;
+      rsp_data_reg[`THB_XRSP_ERR] <= hold_err;
       rsp_data_reg[`THB_XRSP_LAST] <= send_last_reg;
-      rsp_data_reg[`THB_XRSP_BEAT_MSB:`THB_XRSP_BEAT_LSB] <= hold_rd_data[HOLD_BEAT_LSB+:2];
-      rsp_data_reg[`THB_XRSP_UNIT] <= hold_rd_data[HOLD_UNIT];
-      rsp_data_reg[`THB_XRSP_INDEX_MSB:`THB_XRSP_INDEX_LSB] <=
-          hold_rd_data[HOLD_INDEX_LSB+:INDEX_W];
+      rsp_data_reg[`THB_XRSP_BEAT_MSB:`THB_XRSP_BEAT_LSB] <= hold_chunk;
+      rsp_data_reg[`THB_XRSP_UNIT] <= hold_unit;
+      rsp_data_reg[`THB_XRSP_INDEX_MSB:`THB_XRSP_INDEX_LSB] <= hold_index;
     end
   end
 

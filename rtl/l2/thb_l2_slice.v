@@ -1405,6 +1405,9 @@ module thb_l2_slice #(
   // Responses and acknowledgements
   // ===========================================================================
 
+  wire [             1:0] out_evt_valid;
+  wire [2*`THB_EVT_W-1:0] out_evt_data;
+
   thb_l2_out #(
       .DEST_W(DEST_W)
   ) u_out (
@@ -1469,7 +1472,9 @@ module thb_l2_slice #(
       .m_rsp_data      (m_rsp_data),
       .m_ack_valid     (m_ack_valid),
       .m_ack_cluster   (m_ack_cluster),
-      .m_ack_data      (m_ack_data)
+      .m_ack_data      (m_ack_data),
+      .m_evt_valid     (out_evt_valid),
+      .m_evt_data      (out_evt_data)
   );
 
   // ===========================================================================
@@ -1692,7 +1697,9 @@ module thb_l2_slice #(
       .zev_evt_double(zev_evt_double),
       .zev_evt_fatal(zev_evt_fatal),
       .zev_evt_wbb(zev_evt_wbb),
-      .zev_evt_row(zev_evt_row)
+      .zev_evt_row(zev_evt_row),
+      .out_evt_valid(out_evt_valid),
+      .out_evt_data(out_evt_data)
   );
 
   // ===========================================================================

@@ -92,7 +92,9 @@ module thb_l2_slice_err (
     input  wire                            zev_evt_fatal,
     input  wire [       `THB_L2_WBB_W-1:0] zev_evt_wbb,
     input  wire [                     5:0] zev_evt_row,
-    input  wire                            dec_transit
+    input  wire                            dec_transit,
+    input  wire [                     1:0] out_evt_valid,
+    input  wire [        2*`THB_EVT_W-1:0] out_evt_data
 );
 
   wire [`THB_ADDR_W-1:0] quar_look_addr;
@@ -543,7 +545,7 @@ module thb_l2_slice_err (
   wire evt_overrun;
 
   thb_l2_evq #(
-      .TRANSITS(4)
+      .TRANSITS(6)
   ) u_evq (
       .clk(clk),
       .rst_n(rst_n),
@@ -563,8 +565,12 @@ module thb_l2_slice_err (
       .s_qhit_evt_data(quar_hit_evt_data),
       .s_decomp_evt_valid(decomp_valid_reg),
       .s_decomp_evt_data(decomp_evt_data),
-      .s_transit_evt_valid({copy_record_valid, zfill_valid_reg, zev_record_valid, table_evt_valid}),
-      .s_transit_evt_data({copy_record_data, zfill_evt_data, zev_record_data, table_evt_data}),
+      .s_transit_evt_valid({
+        out_evt_valid, copy_record_valid, zfill_valid_reg, zev_record_valid, table_evt_valid
+      }),
+      .s_transit_evt_data({
+        out_evt_data, copy_record_data, zfill_evt_data, zev_record_data, table_evt_data
+      }),
       .m_evt_valid(m_evt_valid),
       .m_evt_data(m_evt_data),
       .overrun(evt_overrun)
