@@ -5127,6 +5127,7 @@ module tb_l2_slice;
 
   `include "tb_l2_slice_evict_ce.svh"
   `include "tb_l2_slice_reach.svh"
+  `include "tb_l2_slice_rsp_ecc.svh"
 
   // ===========================================================================
   // Verdict
@@ -5282,6 +5283,12 @@ module tb_l2_slice;
       final_check();
       $display("TEST PASSED");
       $finish;
+    end
+
+    if ($test$plusargs("rsp_ecc")) begin
+      case_rsp_ecc();
+      final_check();
+      run_verdict();
     end
 
     if ($test$plusargs("managed_double")) begin
