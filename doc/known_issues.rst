@@ -167,11 +167,6 @@ The units and features below are not in the shipped build yet.
        merge rule instead of proving the choice made in ``thb_l1_pipe``, and
        it proves that a merged request's MSHR is held until its answer but not
        that the answer comes.
-   * - Protection of the slice response hold RAM and response queue
-       (transit RAMs ``THB_TRAM_L2_RSP_HOLD`` and ``THB_TRAM_L2_RSP_QUEUE``)
-     - Neither carries a code yet. The interface datasheet's transit RAM
-       rules (control fields SECDED in their own code words, data SECDED or
-       parity) are not built for them
 
 Failing Tests
 -------------
@@ -1139,13 +1134,17 @@ Weaknesses and Unmeasured Figures
        line's data among the rows written during a flush held at the AW
        channel. Every word of that data holds its address and the injection
        serial, so no other line matches.
-   * - The L2 wait-data RAM, the response hold RAM and the response queue
-       RAM have no parity or ECC, and the ``errors`` run does not inject into
-       them
+   * - The L2 wait-data RAM has no parity or ECC, and the ``errors`` run
+       does not inject into it
      - A flip there is silent data. The acceptance of recovery under
        traffic asks for flips in every SRAM, tracker and MSHR RAMs included,
-       without silent corruption, so these arrays fall short of it. The L2
+       without silent corruption, so this RAM falls short of it. The L2
        trackers are flops.
+   * - The slice response hold RAM and response queue are coded, but the
+       ``errors`` run does not inject into them
+     - Their flips are covered by the slice run ``rsp_ecc`` only. An item
+       written straight into the response queue's head register, which
+       happens whenever the queue is empty, is not checked.
    * - The L1 transit RAMs (MSHR merged requests, WCB data, fill buffers,
        scope acquire data) are coded, but the ``errors`` run does not inject
        into them

@@ -73,8 +73,11 @@ The slice ``thb_l2_slice`` serves one quarter of the physical address space
    * - ``thb_l2_dq``
      - Data command engine and wait-data RAM
    * - ``thb_l2_out``
-     - Response hold RAM and beats (array, forwarded decoded, atomic and
-       non-allocating fill beats), acknowledgements, system barrier queue
+     - Response beats (array, forwarded decoded, atomic and non-allocating
+       fill beats), acknowledgements, system barrier queue
+   * - ``thb_l2_out_hold``
+     - Response hold RAM and response queue with their SECDED codes and
+       records
    * - ``thb_l2_data``
      - Data array, four banks with SECDED
    * - ``thb_l2_atomic``
@@ -659,15 +662,19 @@ array.
 The response port (``thb_l2_out``) takes one beat a cycle: an array read beat
 first, then a forwarded beat of a pair fill, then an atomic result, then a
 fill beat of a non-allocating read. It writes the beat
-into a hold RAM of two rows per wait entry (``thb_ram_1r1w``, 256 rows of 526
-bits) and sends a response only when all of its beats are held, so the beats
+into a hold RAM of two rows per wait entry (``thb_ram_1r1w``, 256 rows of 630
+bits with their codes, Section Staging RAM protection) and sends a response
+only when all of its beats are held, so the beats
 of one response leave back to back. This is needed because the two halves of
 a line read are separate data array commands that can return out of order
 across banks, fill beats of different memory IDs interleave, and the two parts
 of a 256-byte read are served independently. A 256-byte response waits for
 both of its parts, which a pair fill answers together from its decoded beats
 when it can (Section Forwarding). Complete responses queue in a 128-entry FIFO in the order
-in which they were completed and leave at one beat a cycle. A wait entry
+in which they were completed and leave at one beat a cycle. The head of the
+queue is a register that holds the corrected item, and an item that finds
+the head free and the queue empty is written straight into it, so the queue
+adds no cycle. A wait entry
 counts a beat as done when the beat is read from the hold RAM, so the entry
 and its row stay allocated until then. The port adds two cycles to every
 response beat.
@@ -1342,14 +1349,15 @@ every source may report in every cycle.
      - Decompressor: one record per block that fails its consistency check
    * - ``s_transit_evt_*``
      - Staging RAMs, one input each: the WBB line table, the eviction beat
-       queues, the fill payload staging and the copy of the line table
+       queues, the fill payload staging, the copy of the line table, the
+       response hold RAM and the response queue
 
 Each source writes its records into a FIFO of eight entries
 (``thb_fifo``). A round-robin arbiter sends the head of one FIFO a cycle
 from a register, so a record leaves the slice two cycles after its event
 when no other source is waiting, and every record keeps its own address and
-syndrome. Twelve sources reporting in one cycle leave over the next twelve
-cycles.
+syndrome. Fourteen sources reporting in one cycle leave over the next
+fourteen cycles.
 
 An event whose FIFO is full goes to an overflow lane of its source and
 severity instead. A lane holds one record and a count of 8 bits, and it
@@ -1403,9 +1411,9 @@ decompressor every four cycles.
 Staging RAM protection
 ----------------------
 
-Three staging RAMs of the slice carry their check bits in the same
-``thb_ram_1r1w`` rows as their contents, encoded and checked with the
-common SECDED and parity blocks. Each check is made where the row is read,
+Five staging RAMs of the slice carry their check bits in the same rows as
+their contents, encoded and checked with the common SECDED and parity
+blocks. Each check is made where the row is read,
 and its record goes through the event queue with the RAM identifier of the
 interface datasheet in the syndrome field. The actions are listed below.
 
@@ -1433,6 +1441,18 @@ interface datasheet in the syndrome field. The actions are listed below.
      - the whole block is poisoned, one record of source 14 uncorrected at
        the block address
      - two flips in one word are not detected
+   * - Response hold RAM (256 beats, identifier 0x22)
+     - SECDED per 64 data bits, and 7 bits over the 47-bit control field
+     - corrected, source 14 corrected at the beat's line
+     - a data word poisons the beat, which is sent with its error bit set
+       (source 14 uncorrected at the line); a lost control field drops the
+       beat (source 15 with the row in address bits 7:0)
+   * - Response queue (128 items, identifier 0x23)
+     - SECDED, 6 bits over the 16-bit item
+     - corrected, source 14 corrected with the queue row in address bits
+       6:0
+     - the item is dropped, and its wait entries are never read out or
+       freed (source 15 with the queue row)
 
 The line table and the beat queues hold fields that name a write, so they
 use SECDED. The eviction beats are dirty data and cannot be fetched again.
@@ -1447,7 +1467,48 @@ rewrites it.
 
 An eviction beat is checked as it leaves its queue, long after the line
 table was read for it, so a second copy of the table, written with the
-first, gives the line of its record. The wait-data RAM of ``thb_l2_dq`` is
+first, gives the line of its record.
+
+A hold RAM row is checked when the beat is read out, between the RAM and the
+response register, and gives at most one record per beat. The row holds the
+fields below, from bit 0. The line is kept only for the record, because the
+wait entry is not read again when the beat leaves.
+
+.. list-table:: Response hold RAM row
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 511:0
+     - Beat data, eight 64-bit words
+   * - 575:512
+     - Check bits of the data words, 8 per word, word 0 lowest
+   * - 576
+     - Error bit of the beat
+   * - 578:577
+     - Chunk (``THB_XRSP_BEAT``)
+   * - 579
+     - Unit
+   * - 586:580
+     - Index
+   * - 589:587
+     - Cluster
+   * - 622:590
+     - Line address, bits 39:7
+   * - 629:623
+     - Check bits of the control field (bits 622:576)
+
+The row of a hold RAM record is the wait entry in bits 7:1 and the half in
+bit 0. A beat whose control field was lost cannot be routed, so it is not sent,
+and its response credit is not returned until the slice is reset. When it
+was the last beat of a response, the cluster's packet stays open in the
+crossbar. The wait entry is still counted, because the response queue item
+names it. The response queue is checked when an item moves from a queue row
+into the head register, and an item written straight into the head is not
+checked. The row of a queue record is the count of items written to queue
+rows since reset, modulo 128. A queue row holds the item kind in bits 15:14, the first wait
+entry in bits 13:7, the second in bits 6:0 and the check bits in bits
+21:16. The wait-data RAM of ``thb_l2_dq`` is
 not yet protected (known issues).
 
 Quarantine table
@@ -1697,6 +1758,16 @@ failed.
        compressed block's first eviction beat; one bit in sector 0 of a
        staged raw fill. The records, the stored code, payload and poison,
        and the reads that follow are checked, and every command completes
+   * - Response hold RAM and queue errors (run ``rsp_ecc``)
+     - By backdoor: one bit and two bits in a data word, and one bit and two
+       bits in the control field, of the held beat of a 64-byte read; one
+       bit and two bits in an item that waits in a queue row behind other
+       items during reads of every size from every cluster. One bit must
+       leave the response as the model gives it and one corrected record.
+       Two data bits must answer the read with an error and leave one
+       uncorrected record at the line. Two control bits must leave exactly
+       one fatal record with the row and no other, only the damaged read
+       unanswered 2,000 cycles later, and the slice is then reset.
    * - Write-back held past the timeout (run ``wb_timeout``)
      - A dirty line flushed while its write response is held 4,000 cycles
        with ``cfg_timeout`` 4. A system barrier and a read of the line are
