@@ -344,6 +344,46 @@ endpoints, all from ``u_write.d_bypass_reg``, the worst at the
 non-allocating read count and at ``m_wbb_alloc_addr`` (-191 ps). The
 floorplan step took 16.8 minutes.
 
+The output stage was run alone twice by ``make synth SYNTH_UNITS=thb_l2_out
+THB_LISTS=rtl/l2_slice.f NUM_CORES=1 SYNTH_LIMIT=30``, before and after the
+codes of its hold RAM and response queue were added. The results are given
+in the following table, with areas in square micrometres after synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``thb_l2_out``
+     - Cells
+     - Macros
+     - Cell area
+     - Macro area
+     - Slack after synthesis
+     - Slack after floorplan
+     - Synthesis time
+   * - without codes
+     - 38,582
+     - 20
+     - 5,135
+     - 5,618
+     - -28 ps
+     - +4 ps
+     - 1.2 min
+   * - with codes
+     - 50,550
+     - 22
+     - 6,682
+     - 6,180
+     - +341 ps
+     - +341 ps
+     - 2.1 min
+
+Without the codes the worst path ran from the response queue's read pointer
+through its 128-entry select to the ``beat_done_fwd`` output. With the codes
+the queue head is a register, and the worst path runs from the
+``s_fwd_valid`` input to the ``rsp_entry`` output, logic the change left
+alone. The two added macros are the tenth column of the hold RAM in each of
+its two rows.
+
 The slice level fails 2.083 ns by 2,410 ps after synthesis and after
 floorplan. With the models of twelve units linked (all but the tag
 pipeline), its 3,471 failing endpoints fall in the groups below, each named by its start and end and
