@@ -132,12 +132,34 @@ The units and features below are not in the shipped build yet.
        array as one command stream of one command a cycle, and a missed
        line needs four of them (two fill writes and two read halves), which
        bounds a slice at 32 bytes a cycle although the array could take
-       64. A trial with a separate fill-write port and a fill queue per
-       bank, not in the block, raised ``top.misses`` seed 1 to 39.7 to 40.4
-       bytes a cycle per slice but lowered the reads in flight to 63.1 to
-       72.0, below their target of 96, for a reason not yet traced.
-       Forwarding the first waiting read from a raw fill, as pair fills do,
-       would also take the response reads off the engine
+       64. The reads in flight of ``top.misses`` are counted at the memory
+       port from the accepted read address to the last read data beat, so
+       on average they equal the lines a cycle times the cycles each read
+       spends there. At 32 bytes a cycle (0.25 lines a cycle) the 110 reads
+       in flight mean 440 cycles at the port against 192 of latency,
+       because the slice takes fill beats more slowly than memory returns
+       them and holds the read data channel back. A slice that is not the
+       bottleneck holds only latency times rate, so the target of 96 at 192
+       cycles is met only at about 64 bytes a cycle, and the 57.6 bytes a
+       cycle of the bandwidth check give about 86. This is why the trial
+       with a separate fill-write port, not in the block, lowered the reads
+       in flight to 63.1 to 72.0 when it raised ``top.misses`` seed 1 to
+       39.7 to 40.4 bytes a cycle per slice. Forwarding the raw beats of a
+       whole-line fill to the response port for the read that allocated
+       the tracker, as pair fills do, was also tried and is not in the
+       block. It raised ``l2_slice.in_flight`` to 39.2 and 39.1 bytes a
+       cycle (seeds 1 and 2, 123.4 and 123.7 reads open) and ``top.misses``
+       seed 1 to 38.3 to 39.2 bytes a cycle per slice, with 59.8 to 62.1
+       reads in flight at three slices and 110.6 at the slowest. It was
+       left out because it fails those three passing checks, and 12
+       passing ``fill_latency`` checks of ``top.depth`` seed 1, in which a
+       compressed fill ended 13 to 15 cycles behind the forwarded raw line
+       (limit 12). Counts added to the slice run for that build only
+       showed about 40% of the forwarded lines declined for response room
+       and read from the array. By
+       reading, a ``FILL`` operation whose read was forwarded still takes
+       response room at its grant and gives it back in D, which the tag
+       pipeline would have to skip for a forwarded line to free that room.
    * - Depth run of the top-level test (``top.depth``) fails
      - Seed 1 in the CI rehearsal of the merged block (372 s at ``-O1``)
        runs every phase to its end and fails only the 16 codec rate checks
