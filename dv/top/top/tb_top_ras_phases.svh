@@ -33,6 +33,7 @@ localparam int SOURCE_AXI_READ = 7;
 localparam int SOURCE_AXI_WRITE = 8;
 localparam int SOURCE_TIMEOUT = 9;
 localparam int SOURCE_DECOMP = 10;
+localparam int SOURCE_QUARANTINE = 11;
 localparam int SOURCE_POISON = 12;
 localparam int SOURCE_SCRUB = 13;
 localparam int SOURCE_TRANSIT = 14;
@@ -163,6 +164,7 @@ int         silent_count;
 int         false_error_count;
 injection_t round_injections    [$];
 record_t    round_records       [$];
+record_t    matched_records     [$];
 longint     round_dropped;
 longint     total_records;
 int         inject_lost;
@@ -751,6 +753,7 @@ task automatic match_records();
     end
   end
   total_records += longint'(round_records.size());
+  matched_records = round_records;
   round_injections.delete();
   round_records.delete();
   round_dropped = 0;
@@ -800,16 +803,75 @@ task automatic quarantine_take(addr_t addr, bit set_entry, output bit found);
   if (found) apb_write(REG_QUAR_BASE + 16'(int'(slice_of(addr)) * 256) + 16'h04, 32'(1) << index);
 endtask
 
+// Source of an uncorrected record of the slice that explains a quarantine
+// entry, or -1. A set entry needs an L2 tag record of its set, a line or block
+// entry a failed memory response of its line or block, and the whole-slice
+// state a quarantine record.
+function automatic int quarantine_cause(int slice, logic [31:0] low, logic [31:0] high,
+                                        bit whole_slice);
+  /*verilator no_inline_task*/
+  addr_t entry;
+  entry = {high[7:0], low[31:7], 7'd0};
+  foreach (matched_records[j]) begin
+    record_t r;
+    int source;
+    r = matched_records[j];
+    source = int'(r.info[27:24]);
+    if (!r.info[30] || (int'(r.info[19:16]) != slice)) continue;
+    if (whole_slice) begin
+      if (source == SOURCE_QUARANTINE) return source;
+    end else if (low[0]) begin
+      if ((source == SOURCE_L2_TAG) && (r.addr[18:10] == low[18:10])) return source;
+    end else if ((source == SOURCE_AXI_READ) || (source == SOURCE_AXI_WRITE) ||
+                 (source == SOURCE_TIMEOUT) || (source == SOURCE_POISON)) begin
+      if (low[1] && (r.addr[39:8] == entry[39:8])) return source;
+      if (!low[1] && (r.addr[39:7] == entry[39:7])) return source;
+    end
+  end
+  return -1;
+endfunction
+
 // Entries that no injection took are reported and cleared at the end of a
-// round
+// round. Each must be explained by an uncorrected record of the round, and
+// records logged after the match are read first.
 task automatic quarantine_sweep();
+  /*verilator no_inline_task*/
   for (int s = 0; s < 4; s++) begin
     logic [31:0] valid;
-    apb_read(REG_QUAR_BASE + 16'(s * 256), valid);
-    if (valid != 0) begin
-      $display("[%0d] QUARANTINE LEFT slice %0d valid %08h", cycle, s, valid);
-      apb_write(REG_QUAR_BASE + 16'(s * 256) + 16'h04, 32'h8000_FFFF);
+    logic [15:0] base;
+    base = REG_QUAR_BASE + 16'(s * 256);
+    apb_read(base, valid);
+    if (valid == 0) continue;
+    $display("[%0d] QUARANTINE LEFT slice %0d valid %08h", cycle, s, valid);
+    drain_records();
+    foreach (round_records[j]) matched_records.push_back(round_records[j]);
+    total_records += longint'(round_records.size());
+    round_records.delete();
+    round_dropped = 0;
+    for (int i = 0; i < 16; i++) begin
+      logic [31:0] low;
+      logic [31:0] high;
+      int cause;
+      string what;
+      if (!valid[i]) continue;
+      apb_read(base + 16'(16'h80 + 8 * i), low);
+      apb_read(base + 16'(16'h84 + 8 * i), high);
+      what = low[0] ? "set" : (low[1] ? "block" : "line");
+      cause = quarantine_cause(s, low, high, 1'b0);
+      if (cause < 0) begin
+        check_failed("errors.quarantine_unexplained", $sformatf(
+                     "quarantine entry %0d of slice %0d (%s %010h) has no uncorrected record of its %s",
+                     i, s, what, {high[7:0], low[31:7], 7'd0}, what));
+      end else begin
+        $display("[%0d] QUARANTINE LEFT slice %0d entry %0d %s %010h, logged as source %0d", cycle,
+                 s, i, what, {high[7:0], low[31:7], 7'd0}, cause);
+      end
     end
+    if (valid[31] && (quarantine_cause(s, 32'h0, 32'h0, 1'b1) < 0)) begin
+      check_failed("errors.quarantine_unexplained", $sformatf(
+                   "slice %0d quarantined whole without a quarantine record", s));
+    end
+    apb_write(base + 16'h04, 32'h8000_FFFF);
   end
 endtask
 
@@ -1429,6 +1491,10 @@ task automatic inject_one(inject_kind_e kind, int c, int thread = 0);
         end
       end
       mem_hold(slice, "aw", 1'b0);
+      if (errors_verbose) begin
+        $display("[%0d] AW of slice %0d released after %0d cycles for injection %0d", cycle, slice,
+                 cycle - begun, serial);
+      end
       lock_give(LOCK_PORT + slice);
       data = '0;
       while (!data[1] && (cycle - begun < MAINT_BUDGET)) begin
