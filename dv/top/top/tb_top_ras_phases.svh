@@ -1247,6 +1247,15 @@ function automatic void atomic_performed(addr_t addr, int size);
   for (int i = 0; i < (4 << size); i++) host_write(addr + addr_t'(i), mem_read(addr + addr_t'(i)));
 endfunction
 
+// A request accepted before its slice was tainted can wait on a write that
+// then times out behind the held AW channel, so it may fail as well
+function automatic void taint_open_requests(int slice);
+  /*verilator no_inline_task*/
+  foreach (model.open[uid]) begin
+    if (int'(slice_of(model.open[uid].addr)) == slice) model.open[uid].may_err = 1'b1;
+  end
+endfunction
+
 // One injection from cluster c and its back end into a fresh line, then the
 // read that must find it. The expected record is kept for the round's match.
 task automatic inject_one(inject_kind_e kind, int c, int thread = 0);
@@ -1463,6 +1472,7 @@ task automatic inject_one(inject_kind_e kind, int c, int thread = 0);
             (cycle - begun >= longint'((timeout_units - 1) * 32))) begin
           held_long = 1'b1;
           model.taint_slice(pair[0]);
+          taint_open_requests(slice);
           wbb_long_holds++;
           $display("[%0d] AW of slice %0d held %0d cycles for injection %0d, slice tainted", cycle,
                    slice, cycle - begun, serial);
