@@ -283,10 +283,6 @@ Weaknesses and Unmeasured Figures
        simulation ended by a signal is not told apart from one stopped by a
        failed check. On a host with few slots a long wait could also turn a
        build into a time-out
-   * - Each full-length seed of ``make errors-full`` ends with one
-       quarantine entry that no timeout record explains
-     - Seen on seeds 1 (slice 0) and 2 (slice 2) of the run on this
-       revision. The entry was not traced to its write
    * - ``thb_l2_tag.v`` holds 661 lines and ``thb_l2_tag_decide.v`` 667
      - The tag pipeline's top level lost its stage registers, lookups and
        tag write to ``thb_l2_tag_stage`` and the action logic its request
@@ -1243,33 +1239,25 @@ Weaknesses and Unmeasured Figures
        when the block's code or payload read fails
      - The block's pair fill fails as any failed read does, and the command
        goes on to the next block.
-   * - The full error run has been repeated only on seeds 1 and 2 since its
-       testbench faults were mended
-     - ``make errors-full`` on commit ``36ac341`` (seeds 1 to 8, 1,250
-       injections each, two lanes on each injecting cluster) checked 10,016
-       injections with 0 silent corruptions and 0 hangs, and failed on every
-       seed with 21 false errors and 43 injections without a record. Of
-       these, 16 of each are the clean managed-block cases of review finding
-       9, as in the ``errors`` run. The other 27 unlogged injections were
-       metadata tag double-bit errors whose record was made first by
-       another lane's metadata walk, which reports only the set of the
-       entry, and are now matched on the set. The other 5 false errors
-       were traffic write-backs that timed out behind a write-back buffer
-       injection's hold of the write address channel and were quarantined
-       as the interface datasheet requires, and the slice is now tainted
-       after such a hold. Each seed took 5,229 to 5,595 s on the eight-core
-       host at a load average near 25. With both mends, the ``-O1`` build
-       of ``tb_top`` run with the settings of ``make errors-full`` on seed 8
-       (``+injections=96``) and seed 5 (``+injections=891``) fails only the
-       excused clean-block checks, with 0 silent corruptions, 2 false
-       errors and 2 unlogged on each. The RTL of that commit no longer
-       repeats the earlier run cycle for cycle. On seed 5 one traffic
-       write timed out behind a hold, in a slice already tainted. On the
-       same build ``make errors-full`` with ``ERRORS_FULL_SEEDS="1 2"``
-       and ``ERRORS_FULL_JOBS=2`` checked 1,252 injections on each seed
-       with the same counts and 0 hangs, failing only the excused checks
-       (1,985 and 1,847 s at a load average near 12). Seeds 3 to 8 have
-       not been rerun.
+   * - The full error run has not been repeated on all eight seeds since
+       its end-of-round quarantine check and the wider taint were added
+     - ``make errors-full`` on commit ``d8d30a9`` (seeds 1 to 8, 1,250
+       injections each, two lanes on each injecting cluster, four seeds at a
+       time) checked 10,016 injections with 0 silent corruptions, 0 hangs
+       and 0 injections not found. It failed on every seed, with 17 false
+       errors and 16 injections without a record. Of these, 16 of each are
+       the clean managed-block cases of review finding 9, as in the
+       ``errors`` run. The remaining false error, on seed 5, was a traffic
+       load accepted 112 cycles before its slice was tainted, which then
+       waited on a write of its line that timed out behind the hold. The
+       testbench now taints the requests already open in the slice as
+       well. Each seed took 1,414 to 2,014 s, and the eight took 3,546 s on
+       the shared eight-core host. The testbench with the end-of-round
+       quarantine check and the wider taint has been run on seed 1 of the
+       ``errors`` run, on seed 2 at 499 injections and on seed 5 at 989
+       injections only. A seed that leaves a quarantine entry now reads
+       registers at the end of that round, so its later stimulus differs
+       from the run above
    * - After a write-back buffer injection has held its slice's write
        address channel for ``(MEM_TIMEOUT - 1) * 32`` cycles (480 at 16
        units), error responses in that slice are not checked until the
@@ -1280,7 +1268,13 @@ Weaknesses and Unmeasured Figures
        the shortest timeout, which leaves the other half for the time a
        write waited before the hold. The channel was held past it on 47 of
        64 write-back buffer injections on seed 1, 37 of 58 on seed 2 and
-       26 of 44 on seed 5 (891 injections). Data checks stay on.
+       26 of 44 on seed 5 (891 injections). Data checks stay on. Such a
+       write leaves a quarantine entry of its line and an uncorrected
+       record of source 9, which the end-of-round check names and clears.
+       On commit ``d8d30a9`` seeds 1, 2, 3 and 5 of ``make errors-full``
+       left seven such entries, each a line of the system-coherent or
+       uncached traffic pools with its record. A request already open when
+       the slice is tainted can fail in the same way and is allowed to
    * - Each lane of the ``errors`` run injects about once every 1,870
        cycles, not every few hundred
      - Measured on seed 2 with one lane on each of four clusters, under
