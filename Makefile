@@ -79,13 +79,16 @@ formal:
 # The mutants come next, then the proofs of the rows marked equivalent beside
 # the formal proofs, each on half the jobs, and their output in that order.
 # Every proof keeps one core, so its time limit means the same as when it
-# runs alone.
+# runs alone. The free space is printed first and the peak size of build/
+# last, before the closing line.
 CI_PROOF_JOBS  = $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )))
 CI_FORMAL_JOBS = $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) - $(JOBS) / 2 : 1 )))
 
 ci:
 	@rm -rf build/results build/ci
 	@mkdir -p build/ci
+	@scripts/disk_use.sh free
+	@(scripts/disk_use.sh watch build/ci/disk_peak >/dev/null 2>&1 &)
 	@start=$$(date +%s); \
 	  (nice -n 19 scripts/timed.sh lint $(MAKE) --no-print-directory lint; \
 	   nice -n 19 scripts/timed.sh elab $(MAKE) --no-print-directory elab) >build/ci/background.log 2>&1 & \
@@ -98,7 +101,8 @@ ci:
 	  scripts/timed.sh formal $(MAKE) --no-print-directory formal JOBS=$(CI_FORMAL_JOBS) >build/ci/formal.log 2>&1; \
 	  wait; \
 	  cat build/ci/mutant_proofs.log build/ci/formal.log; \
-	  echo "time ci $$(($$(date +%s) - start)) s"
+	  echo "time ci $$(($$(date +%s) - start)) s"; \
+	  scripts/disk_use.sh peak build/ci/disk_peak
 	@$(MAKE) --no-print-directory summary
 
 summary:
