@@ -162,7 +162,14 @@ build_one() {
   mkdir -p "$out"
   BUILD_JOBS=$jobs nice -n "$priority" scripts/build_test.sh "$name" "$out/obj" >"$out/build.log" 2>&1
   case $? in
-    0) echo "built $name" ;;
+    0)
+      echo "built $name"
+      # Only the executable is run, and later builds take their objects
+      # from the compiler cache, so the rest of a finished build goes
+      # unless BUILD_KEEP is set
+      [ -n "${BUILD_KEEP:-}" ] ||
+        find "$out/obj" -mindepth 1 -maxdepth 1 ! -name "Vtb_$name" ! -name make.log -exec rm -rf {} +
+      ;;
     3) echo "BUILD FAILED $name (compiler killed by a signal, see $out/build.log)" ;;
     *) echo "BUILD FAILED $name (see $out/build.log)" ;;
   esac
