@@ -7,7 +7,8 @@
    mutant_apply.py replace FILE LINE OLD NEW   prints the line replaced, exits 3
                                                if OLD is gone or not unique
    mutant_apply.py locate FILE LINE OLD        prints the line of OLD, exits 3
-                                               if OLD is gone or not unique"""
+                                               if OLD is gone or not unique
+   A file that cannot be read or written exits 4 with one line on stderr."""
 
 import re
 import sys
@@ -111,4 +112,8 @@ def main():
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    try:
+        sys.exit(main())
+    except OSError as error:
+        print("mutant_apply: %s: %s" % (error.filename, error.strerror), file=sys.stderr)
+        sys.exit(4)

@@ -27,20 +27,30 @@ run_one() {
   row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$table")
   IFS=$'\t' read -r _ unit file line kind old new test_name waiver <<<"$row"
   dir="$out/$id"
+  local note=
+  local reason
+
+  # Copy of the sources
+  # A folder that cannot be made or filled, on a full disk for example, is a
+  # row that did not run. It is reported with the error and fails the step.
   rm -rf "$dir"
-  mkdir -p "$dir"
-  cp -r rtl dv "$dir/"
+  if ! reason=$(mkdir -p "$dir" 2>&1 && cp -r rtl dv "$dir/" 2>&1); then
+    report_one "$id" no-folder "$test_name" "$file" "$line" " (${reason//$'\n'/ })"
+    return
+  fi
 
   # One compile job, since the runner already builds several mutants at once
   # and the cache leaves one or two files to compile. A slice mutant builds
   # at -O0, because its run mostly ends at the first failed check and -O1
   # would double its compile time.
-  local note=
   local opt=
   [ "$test_name" = l2_slice ] && opt=-O0
   local applied_ok=no
+  local apply_status=0
   local build_status=0
-  if applied=$(python3 scripts/mutant_apply.py replace "$dir/$file" "$line" "$old" "$new"); then
+  applied=$(python3 scripts/mutant_apply.py replace "$dir/$file" "$line" "$old" "$new" 2>"$dir/apply.log")
+  apply_status=$?
+  if [ "$apply_status" -eq 0 ]; then
     applied_ok=yes
     (cd "$dir" && BUILD_OPT=${opt:-${BUILD_OPT:-}} BUILD_JOBS=1 timeout "$limit" "$root/scripts/build_test.sh" "$test_name" obj) \
       >"$dir/build.log" 2>&1
@@ -49,8 +59,11 @@ run_one() {
 
   # A build stopped by the time limit or killed by a signal is not a killed
   # mutant, and it fails the step like any other build that did not finish
-  if [ $applied_ok = no ]; then
+  if [ "$apply_status" -eq 3 ]; then
     result=line-gone
+  elif [ $applied_ok = no ]; then
+    result=not-applied
+    note=" ($(tr '\n' ' ' <"$dir/apply.log" 2>/dev/null | sed 's/ *$//' | cut -c1-200))"
   elif [ "$build_status" -eq 124 ]; then
     result=timeout
     note=" (build stopped after $limit s)"
@@ -78,8 +91,18 @@ run_one() {
       result=killed
     fi
   fi
-  echo "$result$note" >"$dir/result"
-  printf '%-4s %-9s %-14s %s:%s%s\n' "$id" "$result" "$test_name" "$file" "${applied:-$line}" "$note"
+
+  # Build products go once the result is written, and the logs stay
+  if ! echo "$result$note" >"$dir/result"; then
+    note="$note (result not written)"
+  elif [ -z "${MUTANTS_KEEP:-}" ]; then
+    rm -rf "$dir/obj" "$dir/rtl" "$dir/dv"
+  fi
+  report_one "$id" "$result" "$test_name" "$file" "${applied:-$line}" "$note"
+}
+
+report_one() {
+  printf '%-4s %-9s %-14s %s:%s%s\n' "$1" "$2" "$3" "$4" "$5" "$6"
 }
 
 if [ "${1:-}" = "--one" ]; then
@@ -151,6 +174,7 @@ known_survivors=0
 no_build=0
 timed_out=0
 gone=0
+not_run=0
 results=build/results
 mkdir -p "$results"
 for id in "${ids[@]}"; do
@@ -164,7 +188,8 @@ for id in "${ids[@]}"; do
   case $verdict in
     killed | waived | equivalent) echo "PASS mutant $id $verdict" ;;
     survived) if [ $known = yes ]; then echo "KNOWN-FAIL mutant $id survived"; else echo "FAIL mutant $id survived"; fi ;;
-    *) echo "FAIL mutant $id ${verdict:-no result}$note" ;;
+    "") echo "FAIL mutant $id no result (its folder was not made or its result not written)" ;;
+    *) echo "FAIL mutant $id $verdict$note" ;;
   esac >>"$results/mutants.txt"
   [ "$verdict" = survived ] && [ $known = yes ] && verdict=known
   case $verdict in
@@ -176,16 +201,16 @@ for id in "${ids[@]}"; do
     no-build) no_build=$((no_build + 1)) ;;
     timeout) timed_out=$((timed_out + 1)) ;;
     line-gone) gone=$((gone + 1)) ;;
-    *) timed_out=$((timed_out + 1)) ;;
+    *) not_run=$((not_run + 1)) ;;
   esac
 done
 table_waivers=$(awk -F'\t' 'NR > 1 && $9 != "" && $9 !~ /^equivalent:/' "$table" | wc -l)
 
 echo "mutants: $killed killed, $survived survived, $waived waived, $equivalent equivalent, $no_build no-build" \
-  "($timed_out timeout, $gone line-gone, $known_survivors known survivors)"
+  "($timed_out timeout, $gone line-gone, $not_run not run, $known_survivors known survivors)"
 # A row that cannot be applied or built is a check that did not run
 if [ "$survived" -gt 0 ] || [ "$timed_out" -gt 0 ] || [ "$no_build" -gt 0 ] || [ "$gone" -gt 0 ] ||
-  [ "$table_waivers" -gt 2 ]; then
+  [ "$not_run" -gt 0 ] || [ "$table_waivers" -gt 2 ]; then
   exit 1
 fi
 exit 0
