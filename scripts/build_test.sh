@@ -104,12 +104,13 @@ large_file=${BUILD_LARGE_FILE:-8000000}
 # The cache sits in the build folder of the clone that holds this script, so
 # a mutant's copy shares it with the plain test builds. Objects are reused
 # when the preprocessed source matches, whatever folder they were built in.
+# The size bound holds several times what one make ci stores.
 objcache=
 if command -v ccache >/dev/null; then
   export CCACHE_DIR=$root/build/ccache
   export CCACHE_BASEDIR=$PWD
   export CCACHE_NOHASHDIR=1
-  export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-20G}
+  export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-2G}
   objcache=ccache
 fi
 
