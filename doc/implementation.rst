@@ -970,8 +970,12 @@ because a run's limit is in wall-clock time. Within a build the largest
 generated files are compiled first. The top-level, crossbar and slice tests
 are compiled at ``-O1``, except any generated file of more than 8 MB, which
 stays at ``-O0``. No generated file of the present block is that large.
-Every other test is compiled at ``-O0``, and so are the slice mutants. One
-run is stopped after 600 s and then fails.
+Every other test is compiled at ``-O0``. A mutant is built at the level of
+its own test (Mutant Builds). One run is stopped after 600 s and then
+fails. A finished test build keeps only its executable and ``make.log``
+(``BUILD_KEEP=1`` keeps the whole folder), and a mutant folder keeps its
+logs and result once the result is written (``MUTANTS_KEEP=1`` keeps the
+copy and its build).
 
 Every build of a clone, test or mutant, takes memory slots of 1 GB from a
 pool of the host's total memory less 8 GB (``BUILD_RESERVE_GB``), which is
@@ -1235,8 +1239,8 @@ at both levels apart from Verilator's timing lines, and the same verdict.
 The 60 of those 66 runs that end with Verilator's report took 1,502 s of
 CPU time at ``-O0`` and 328 s at ``-O1`` (the six known failing runs stop
 before it), so ``-O1`` saves far more than the 280 s it adds to the build.
-The slice mutants stay at ``-O0``, because eleven builds would take about
-3,000 s more and their runs mostly end at the first failed check.
+The slice mutants were then kept at ``-O0``. They are now built at
+``-O1`` like the slice test (Mutant Builds).
 
 Every run of ``dv/unit/l2_slice/runs`` on seeds 1 to 3 was run with the
 tasks inlined and out of line, both at ``-O0``. All 69 verdicts are the
@@ -1249,6 +1253,125 @@ against 4.02 with seed 3, against a target of 4), the fast-clear cycle
 counts and the totals of the random traffic. The same difference appears
 with ``+verilator+rand+reset+0``, so it does not come from random initial
 values. Its cause has not been found.
+
+Mutant Builds
+-------------
+
+A mutant's copy is verilated again and compiled with the compiler cache,
+so its CPU time depends on how many generated files its line changes. For a
+slice row, verilation takes about 45 to 55 s of CPU time. Every generated
+file of the slice is compiled with the precompiled header, which includes
+the symbol table header and with it the class header of the flattened
+slice. The data-flow optimizer names its temporaries
+(``__VdfgRegularize_...``) by a count over the whole slice, and they are
+members of that class. A line that adds or removes one such temporary
+renumbers the rest, changes the class header and the precompiled header,
+and then every file misses. Other lines change one or a few files. The
+following table gives the cache misses of each slice row (of 143 compiles,
+from ``CCACHE_LOGFILE``), after ``scripts/build_test.sh l2_slice`` at
+``-O1`` had filled an empty cache.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Class header
+     - Misses at ``-O1``
+     - Misses at ``-O0``
+   * - 26, 28, 30, 43, 56
+     - unchanged
+     - 0 to 4
+     - 101 and 102 for rows 26 and 28, which started together, then 1 to 3
+   * - 29, 47, 48, 49, 50, 51
+     - renumbered
+     - 102 to 139
+     - 97 to 140
+
+At ``-O0`` only the files of the slow list, which both levels compile at
+``-O0``, can hit the objects of the slice test. A row whose class header is
+unchanged then hits the objects of an earlier ``-O0`` row only once that
+build has finished, so the first rows that start together miss. The two
+runs shared one cache, so the second build of a row with a renumbered
+header took its slow files from the first. Weighting the misses at ``-O1``
+by the compile times of the Slice Build table (597 s against 320 s), the
+``-O1`` builds would take about 20% more compile time than the ``-O0``
+builds, and the measured CPU time agrees, so the slice mutants stay at
+``-O0``. The following table gives the CPU time of the eleven slice rows (user and system, ``/usr/bin/time``) on
+the shared host.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - CPU time
+     - Rows killed
+   * - ``scripts/mutant_run.sh -j 2`` with the slice rows, ``-O0``
+     - 2,378 s
+     - 10, row 50 stopped at the 900 s build limit
+   * - the same with ``-j 1``, the runner changed to build them at ``-O1``
+     - 2,889 s
+     - 11
+
+A verilation of the slice with ``-fno-dfg`` gives 175 files, and row 29
+then changes two of them and leaves the class header as it was. Slice
+mutants built that way at ``-O0`` would miss about once a row after the
+first builds. That is an estimate, because no mutant has been compiled or
+run with ``-fno-dfg``.
+
+Disk Footprint
+--------------
+
+The following table gives the size (``du``) of each piece of ``make ci``
+that was measured, from an empty ``build/`` and its own compiler cache, with
+``scripts/build_test.sh`` and ``scripts/mutant_run.sh``. The precompiled
+headers (two in each build of more than one file) take most of a build
+folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Whole
+     - Kept once finished
+   * - ``common_fifo`` test build, one generated file
+     - 4.2 MB
+     - 1.0 MB
+   * - Other unit test builds, 15 measured
+     - 3.5 MB (one generated file) to 242 MB (``l1``)
+     - 0.9 MB to 5.9 MB
+   * - Slice test build (``-O1``)
+     - 348 MB: 208 MB precompiled headers, 89 MB C++, 35 MB objects
+     - 11.5 MB
+   * - Top-level test build (``-O1``)
+     - 861 MB: 396 MB precompiled headers, 330 MB C++, 88 MB objects
+     - 29 MB
+   * - Compiler cache after the slice test build
+     - 44 MB
+     - 44 MB
+   * - Compiler cache growth for each unit test build of more than one file
+     - 22 MB to 51 MB
+     - the same
+   * - Mutant copy of ``rtl`` and ``dv``
+     - 4.2 MB
+     - none
+   * - One slice mutant folder
+     - 426 MB at ``-O0``, 352 MB at ``-O1``
+     - its logs and result, under 0.1 MB
+   * - The eleven slice mutant folders
+     - 4.7 GB
+     - under 1 MB
+
+Before the change every mutant folder kept its copy and build, so the 52
+rows held the eleven slice folders and 41 unit folders, most of them about
+150 MB to 250 MB if they match their test builds (the crossbar's was not
+measured), and the test folders kept their builds. Now a finished build
+leaves only its executable, and a mutant folder is emptied once its result
+is written, so the peak is set by the builds in progress (the top-level
+build beside the unit builds, or ``JOBS`` mutant builds of up to 426 MB)
+and by the compiler cache. The cache held 779 MB after every build of these
+measurements, which stored the slice mutants at both levels, and its bound
+is 2 GB (``CCACHE_MAXSIZE``). No ``make ci`` has been run with the change,
+so its printed peak is not known.
 
 Measured Times
 --------------

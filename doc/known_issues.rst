@@ -1043,7 +1043,17 @@ Weaknesses and Unmeasured Figures
        tests. The CPU time of each step was not measured in that run. The
        slice mutant builds are the likely growth, since with many smaller
        generated files the cold ``make mutants`` rose from 3,777 s to
-       6,804 s of CPU time, but that was not traced.
+       6,804 s of CPU time, but that was not traced. After the slice test
+       build had filled the cache, the eleven slice rows alone took 2,378 s
+       of CPU time at ``-O0`` with ``scripts/mutant_run.sh -j 2`` on the
+       shared host, because six of them recompile the whole slice and the
+       two that start first find no ``-O0`` objects (Implementation and CI
+       Figures, Mutant Builds).
+   * - ``make ci`` prints its free space and its peak use of ``build/``,
+       but does not compare them before it starts
+     - The peak depends on ``JOBS`` and on the rows of the mutant table. It
+       is sampled every 15 s, so a shorter peak can be missed. A write that
+       fails still fails the check that made it
    * - The top-level build at ``-O1`` takes about 19 minutes more CPU time
        than at ``-O0``, against top-level runs that simulate about 220 to
        280 cycles a second at ``-O1``. The speed of the same runs at
@@ -1081,7 +1091,14 @@ Weaknesses and Unmeasured Figures
        of slice rows 29, 47, 48 and 49
      - A change in one of their modules recompiles most of the slice
        test's files, with one compile job per mutant, and passed the build
-       limit of 900 s at a load average near 20. Run again with
+       limit of 900 s at a load average near 20. The data-flow optimizer
+       numbers its temporaries over the whole flattened slice, and the line
+       renumbers them in the class header that the precompiled header
+       includes, so every generated file misses the compiler cache. Rows
+       29, 47, 48, 49, 50 and 51 do so, and row 50 timed out again at
+       ``-O0`` on the shared host at a load average near 13. Verilated with
+       ``-fno-dfg``, row 29 changed two of 175 generated files and left the
+       class header as it was. Run again with
        ``MUTANTS_TIMEOUT=2400``, one at a time, all four were killed. A run
        on a quiet host, or a longer ``MUTANTS_TIMEOUT``, is needed for a
        passing table run. The CI rehearsal of the merged block on the quiet

@@ -1966,7 +1966,9 @@ Mutant Equivalence
 
 Every row of ``dv/mutants/mutants.tsv`` is run by ``make mutants``, which
 ``make ci`` calls after the tests, and the run ends with one line that gives
-the number of rows of each result. A mutant that survives its test is
+the number of rows of each result. A row whose folder cannot be made, whose
+file cannot be read or written, or that leaves no result is reported as not
+run with its error, and fails the step like a build that did not finish. A mutant that survives its test is
 killed by a new test, waived with a written reason (two rows at most), or
 marked equivalent. A row is marked equivalent only when a SymbiYosys proof
 covers every reachable state, by k-induction (engine ``smtbmc``) or by

@@ -213,7 +213,11 @@ loops, undriven and multiply driven nets), `mutants` (one-line faults from
 mutant row marked equivalent) and `formal` (SymbiYosys proofs of the credit
 counter, FIFOs, round-robin arbiter and crossbar queues at small sizes, one
 line each in `build/results/formal.txt`), and ends with a line `N passed, N
-failed`.
+failed`. It prints the free space for `build/` at its start and the
+peak size of `build/`, sampled every 15 s, before that line. A finished test
+build keeps only its executable and a mutant only its logs and result, and
+the compiler cache is bounded at 2 GB. The sizes are given in the
+Implementation and CI Figures document (Disk Footprint).
 `.ci/run` installs what it needs (Debian packages, `ccache` among them) and
 runs `make ci`. A line of `dv/known_failures.txt` names a run and the checks
 it excuses, by the names the run prints after `CHECK FAILED`. Such a run is
