@@ -1336,7 +1336,7 @@ folder.
    * - ``common_fifo`` test build, one generated file
      - 4.2 MB
      - 1.0 MB
-   * - Other unit test builds, 15 measured
+   * - Other unit test builds, 16 measured
      - 3.5 MB (one generated file) to 242 MB (``l1``)
      - 0.9 MB to 5.9 MB
    * - Slice test build (``-O1``)
@@ -1363,8 +1363,7 @@ folder.
 
 Before the change every mutant folder kept its copy and build, so the 52
 rows held the eleven slice folders and 41 unit folders, most of them about
-150 MB to 250 MB if they match their test builds (the crossbar's was not
-measured), and the test folders kept their builds. Now a finished build
+150 MB to 250 MB if they match their test builds, and the test folders kept their builds. Now a finished build
 leaves only its executable, and a mutant folder is emptied once its result
 is written, so the peak is set by the builds in progress (the top-level
 build beside the unit builds, or ``JOBS`` mutant builds of up to 426 MB)
