@@ -1336,9 +1336,9 @@ folder.
    * - ``common_fifo`` test build, one generated file
      - 4.2 MB
      - 1.0 MB
-   * - Other unit test builds, 16 measured
+   * - Other unit test builds, 23
      - 3.5 MB (one generated file) to 242 MB (``l1``)
-     - 0.9 MB to 5.9 MB
+     - 0.9 MB to 5.9 MB, 51 MB in all
    * - Slice test build (``-O1``)
      - 348 MB: 208 MB precompiled headers, 89 MB C++, 35 MB objects
      - 11.5 MB
@@ -1357,19 +1357,24 @@ folder.
    * - One slice mutant folder
      - 426 MB at ``-O0``, 352 MB at ``-O1``
      - its logs and result, under 0.1 MB
+   * - Every test build folder
+     - 4.5 GB
+     - 92 MB
    * - The eleven slice mutant folders
      - 4.7 GB
      - under 1 MB
+   * - The 52 mutant folders, estimated from the test build folders
+     - about 12 GB
+     - under 1 MB
 
-Before the change every mutant folder kept its copy and build, so the 52
-rows held the eleven slice folders and 41 unit folders, most of them about
-150 MB to 250 MB if they match their test builds, and the test folders kept their builds. Now a finished build
+Before the change every mutant folder kept its copy and build, and every
+test folder its build, so ``make ci`` left about 17 GB in ``build/``
+besides the cache. Now a finished build
 leaves only its executable, and a mutant folder is emptied once its result
 is written, so the peak is set by the builds in progress (the top-level
 build beside the unit builds, or ``JOBS`` mutant builds of up to 426 MB)
-and by the compiler cache. The cache held 779 MB after every build of these
-measurements, which stored the slice mutants at both levels, and its bound
-is 2 GB (``CCACHE_MAXSIZE``). No ``make ci`` has been run with the change,
+and by the compiler cache. The cache held 946 MB after every test build and both runs of the slice
+mutants above, which stored them at both levels, and its bound is 2 GB (``CCACHE_MAXSIZE``). No ``make ci`` has been run with the change,
 so its printed peak is not known.
 
 Measured Times
