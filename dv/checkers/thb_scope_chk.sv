@@ -8,33 +8,39 @@
 module thb_scope_chk #(
     parameter int WAVES = `THB_WAVES
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       epoch_reg,
-    input logic [5:0] wr_count_reg   [    2],
-    input logic [9:0] ld_count_reg   [    2],
-    input logic [4:0] wave_wr_reg    [WAVES],
-    input logic [9:0] wave_ld_reg    [WAVES],
-    input logic       item_inc_en,
-    input logic       item_inc_epoch,
-    input logic       ld_inc_en,
-    input logic       ld_inc_epoch,
-    input logic [1:0] batch_state_reg,
-    input logic       flip,
-    input logic       flip_allowed,
-    input logic       rsp_valid,
-    input logic       rsp_ready,
-    input logic [5:0] rsp_wave_reg,
-    input logic [2:0] state_reg      [WAVES],
-    input logic       pkt_valid,
-    input logic       pkt_take,
-    input logic       rsp_check_reg,
-    input logic       evt_valid,
-    input logic       evt_room
+    input logic             clk,
+    input logic             rst_n,
+    input logic             epoch_reg,
+    input logic [      5:0] wr_count_reg   [    2],
+    input logic [      9:0] ld_count_reg   [    2],
+    input logic [      4:0] wave_wr_reg    [WAVES],
+    input logic [      9:0] wave_ld_reg    [WAVES],
+    input logic             item_inc_en,
+    input logic             item_inc_epoch,
+    input logic             ld_inc_en,
+    input logic             ld_inc_epoch,
+    input logic [      1:0] batch_state_reg,
+    input logic             flip,
+    input logic             flip_allowed,
+    input logic             rsp_valid,
+    input logic             rsp_ready,
+    input logic [      5:0] rsp_wave_reg,
+    input logic [      2:0] state_reg      [WAVES],
+    input logic             pkt_valid,
+    input logic             pkt_take,
+    input logic             rsp_check_reg,
+    input logic             evt_valid,
+    input logic             evt_room,
+    input logic             start_en,
+    input logic [      1:0] start_kind,
+    input logic [      5:0] start_wave,
+    input logic [WAVES-1:0] rel_done_reg,
+    input logic [WAVES-1:0] rel_err_reg
 );
 
   localparam logic [1:0] B_IDLE = 2'd0;
   localparam logic [2:0] W_RSP = 3'd5;
+  localparam logic [1:0] KIND_FAIL = 2'd3;
 
   // Counters never wrap below zero or past their bounds
   bit wave_bad;
@@ -92,6 +98,11 @@ module thb_scope_chk #(
   a_read_with_room :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_check_reg |-> $past(evt_room));
 
+  // An access is answered as failed only after its own release failed
+  a_fail_after_release_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_en && start_kind == KIND_FAIL |-> rel_done_reg[start_wave] && rel_err_reg[start_wave]);
+
 endmodule
 
 bind thb_scope thb_scope_chk u_thb_scope_chk (
@@ -117,5 +128,10 @@ bind thb_scope thb_scope_chk u_thb_scope_chk (
     .pkt_take       (pkt_take),
     .rsp_check_reg  (rsp_check_reg),
     .evt_valid      (evt_valid),
-    .evt_room       (evt_room)
+    .evt_room       (evt_room),
+    .start_en       (start_en),
+    .start_kind     (start_kind),
+    .start_wave     (start_wave),
+    .rel_done_reg   (rel_done_reg),
+    .rel_err_reg    (rel_err_reg)
 );

@@ -210,6 +210,7 @@ module thb_l1 (
   wire                                      scope_start_acq;
   wire                                      scope_start_acq_sys;
   wire [                         WAVES-1:0] scope_rel_done_vec;
+  wire [                         WAVES-1:0] scope_rel_err_vec;
   wire [                         WAVES-1:0] scope_idle_vec;
   wire                                      scope_rel_clear_en;
   wire                                      item_inc_en;
@@ -398,6 +399,7 @@ module thb_l1 (
       .scope_start_acq        (scope_start_acq),
       .scope_start_acq_sys    (scope_start_acq_sys),
       .scope_rel_done_vec     (scope_rel_done_vec),
+      .scope_rel_err_vec      (scope_rel_err_vec),
       .scope_idle_vec         (scope_idle_vec),
       .scope_rel_clear_en     (scope_rel_clear_en),
       .item_inc_en            (item_inc_en),
@@ -541,6 +543,7 @@ module thb_l1 (
       .scope_start_acq    (scope_start_acq),
       .scope_start_acq_sys(scope_start_acq_sys),
       .scope_rel_done_vec (scope_rel_done_vec),
+      .scope_rel_err_vec  (scope_rel_err_vec),
       .scope_idle_vec     (scope_idle_vec),
       .scope_rel_clear_en (scope_rel_clear_en),
       .item_inc_en        (item_inc_en),

@@ -78,6 +78,7 @@ module thb_l1_back (
     input  wire                           scope_start_acq,
     input  wire                           scope_start_acq_sys,
     output wire [         `THB_WAVES-1:0] scope_rel_done_vec,
+    output wire [         `THB_WAVES-1:0] scope_rel_err_vec,
     output wire [         `THB_WAVES-1:0] scope_idle_vec,
     input  wire                           scope_rel_clear_en,
     input  wire                           item_inc_en,
@@ -183,6 +184,7 @@ module thb_l1_back (
   wire                        slot_ack_epoch;
   wire [     `THB_WAVE_W-1:0] slot_ack_wave;
   wire                        barrier_ack;
+  wire                        barrier_err;
   wire                        acquire_ack;
   wire                        rel_rsp_valid;
   wire                        rel_rsp_ready;
@@ -315,6 +317,7 @@ module thb_l1_back (
       .slot_ack_epoch    (slot_ack_epoch),
       .slot_ack_wave     (slot_ack_wave),
       .barrier_ack       (barrier_ack),
+      .barrier_err       (barrier_err),
       .acquire_ack       (acquire_ack),
       .rel_rsp_valid     (rel_rsp_valid),
       .rel_rsp_ready     (rel_rsp_ready),
@@ -432,6 +435,7 @@ module thb_l1_back (
       .start_acq(scope_start_acq),
       .start_acq_sys(scope_start_acq_sys),
       .rel_done_vec(scope_rel_done_vec),
+      .rel_err_vec(scope_rel_err_vec),
       .idle_vec(scope_idle_vec),
       .rel_clear_en(scope_rel_clear_en),
       .rel_clear_wave(d_wave),
@@ -461,6 +465,7 @@ module thb_l1_back (
       .pkt_slice(scope_pkt_slice),
       .pkt_take(scope_pkt_take),
       .barrier_ack(barrier_ack),
+      .barrier_err(barrier_err),
       .acquire_ack(acquire_ack),
       .rsp_valid(scope_rsp_valid),
       .rsp_ready(scope_rsp_ready),

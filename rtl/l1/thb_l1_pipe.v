@@ -120,6 +120,7 @@ module thb_l1_pipe (
     output wire                                      scope_start_acq,
     output wire                                      scope_start_acq_sys,
     input  wire [                    `THB_WAVES-1:0] scope_rel_done_vec,
+    input  wire [                    `THB_WAVES-1:0] scope_rel_err_vec,
     input  wire [                    `THB_WAVES-1:0] scope_idle_vec,
     output wire                                      scope_rel_clear_en,
     output wire                                      item_inc_en,
@@ -151,6 +152,7 @@ module thb_l1_pipe (
   localparam [1:0] KIND_FENCE = 2'd0;
   localparam [1:0] KIND_RELEASE = 2'd1;
   localparam [1:0] KIND_ACQ_DATA = 2'd2;
+  localparam [1:0] KIND_FAIL = 2'd3;
 
   // The hit way's found flag (hit_any) is not needed
   /* verilator lint_off PINCONNECTEMPTY */
@@ -367,6 +369,7 @@ module thb_l1_pipe (
   wire store_empty = store_plain && (mask == {`THB_MASK_W{1'b0}});
   wire rel_wait = (store_release || is_atomic) && has_rel && scoped;
   wire rel_ready = scope_rel_done_vec[d_wave];
+  wire rel_failed = rel_wait && rel_ready && scope_rel_err_vec[d_wave];
   wire atomic_acq = is_atomic && has_acq && scoped;
   wire access = is_load || is_store || is_atomic;
   wire wcb_full_wait = !wcb_free_found;
@@ -406,14 +409,16 @@ module thb_l1_pipe (
 
   // Parity errors turn the way invalid and the access into a miss
   wire err_inval = go && !store_empty && (tag_err || data_err);
-  wire bypass_inval = go && (store_bypass || is_atomic) && hit_any;
+  wire bypass_inval = go && (store_bypass || is_atomic) && !rel_failed && hit_any;
   wire load_hit = go && is_load && !load_forced && hit_ok;
   wire load_miss = go && is_load && !load_hit;
   wire load_merge = load_miss && !load_forced && mshr_open_found;
   assign load_alloc = load_miss && !load_merge;
   assign store_go   = go && store_plain && !store_empty;
   assign store_hit  = store_go && hit_ok;
-  wire bypass_go = go && (store_bypass || is_atomic);
+  // An access whose system release failed is not performed. It retires, and
+  // the scope unit answers it with the error.
+  wire bypass_go = go && (store_bypass || is_atomic) && !rel_failed;
   wire wcb_ahead = (load_alloc || bypass_go) && wcb_open_found;
 
   // Oldest open entry leaves when a new one is needed and none is in flight
@@ -499,9 +504,11 @@ module thb_l1_pipe (
   wire start_fence = go && is_fence;
   wire start_release = core && rel_wait && !rel_ready && scope_idle_vec[d_wave] && !block_park;
   wire start_acq_data = (go && is_load && load_acq) || (bypass_go && atomic_acq);
+  wire start_fail = go && rel_failed;
 
-  assign scope_start_en = start_fence || start_release || start_acq_data;
-  assign scope_start_kind = start_fence ? KIND_FENCE : start_release ? KIND_RELEASE : KIND_ACQ_DATA;
+  assign scope_start_en = start_fence || start_release || start_acq_data || start_fail;
+  assign scope_start_kind = start_fence ? KIND_FENCE : start_release ? KIND_RELEASE :
+      start_fail ? KIND_FAIL : KIND_ACQ_DATA;
   assign scope_start_rel = has_rel && scoped;
   assign scope_start_rel_sys = sys;
   assign scope_start_acq = has_acq && scoped;

@@ -69,6 +69,7 @@ module thb_l1_port (
     output wire                         slot_ack_epoch,
     output wire [      `THB_WAVE_W-1:0] slot_ack_wave,
     output wire                         barrier_ack,
+    output wire                         barrier_err,
     output wire                         acquire_ack,
     // Store-release responses
     output wire                         rel_rsp_valid,
@@ -482,6 +483,7 @@ module thb_l1_port (
   assign slot_ack_epoch = slot_entry_reg[aq_slot][`THB_MR_EPOCH];
   assign slot_ack_wave = slot_entry_reg[aq_slot][`THB_MR_WAVE_MSB:`THB_MR_WAVE_LSB];
   assign barrier_ack = aq_l1 && (aq_index == SRC_BARRIER);
+  assign barrier_err = aq_head[`THB_XACK_ERR];
   assign acquire_ack = aq_l1 && (aq_index == SRC_ACQUIRE);
 
   // A store-release to a quarantined line is answered with the error of its

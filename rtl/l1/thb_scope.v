@@ -19,6 +19,7 @@ module thb_scope (
     input  wire                       start_acq,
     input  wire                       start_acq_sys,
     output wire [     `THB_WAVES-1:0] rel_done_vec,
+    output wire [     `THB_WAVES-1:0] rel_err_vec,
     output wire [     `THB_WAVES-1:0] idle_vec,
     input  wire                       rel_clear_en,
     input  wire [    `THB_WAVE_W-1:0] rel_clear_wave,
@@ -52,6 +53,7 @@ module thb_scope (
     output wire [   `THB_SLICE_W-1:0] pkt_slice,
     input  wire                       pkt_take,
     input  wire                       barrier_ack,
+    input  wire                       barrier_err,
     input  wire                       acquire_ack,
     // Responses
     output wire                       rsp_valid,
@@ -76,6 +78,7 @@ module thb_scope (
   localparam [1:0] KIND_FENCE = 2'd0;
   localparam [1:0] KIND_RELEASE = 2'd1;
   localparam [1:0] KIND_ACQ_DATA = 2'd2;
+  localparam [1:0] KIND_FAIL = 2'd3;
 
   // Wavefront states
   localparam [2:0] W_IDLE = 3'd0;
@@ -168,6 +171,7 @@ module thb_scope (
   reg  [          WAVES-1:0] store_rel_reg;
   reg  [          WAVES-1:0] has_data_reg;
   reg  [          WAVES-1:0] rel_done_reg;
+  reg  [          WAVES-1:0] rel_err_reg;
   reg  [          WAVES-1:0] in_batch_reg;
   reg  [          WAVES-1:0] in_round_reg;
 
@@ -176,6 +180,7 @@ module thb_scope (
   wire [          WAVES-1:0] flip_vec;
   wire [          WAVES-1:0] rsp_vec;
   wire                       batch_done;
+  reg                        bar_err_reg;
   wire                       round_start;
   wire                       round_done;
   wire                       rsp_pick;
@@ -195,6 +200,7 @@ module thb_scope (
   endgenerate
 
   assign rel_done_vec = rel_done_reg;
+  assign rel_err_vec = rel_err_reg;
   assign flip = flip_allowed && (|flip_vec);
 
   // State after the acquire part is known
@@ -220,7 +226,8 @@ module thb_scope (
         case (start_kind)
           KIND_FENCE: state_reg[w] <= start_rel ? W_REL : after_release(start_acq, start_acq_sys);
           KIND_RELEASE: state_reg[w] <= W_REL;
-          default: state_reg[w] <= W_DATA;
+          KIND_ACQ_DATA: state_reg[w] <= W_DATA;
+          default: state_reg[w] <= W_RSP;
         endcase
       end else begin
         case (state_reg[w])
@@ -259,6 +266,7 @@ module thb_scope (
   always @(posedge clk) begin
     if (!rst_n) begin
       rel_done_reg  <= {WAVES{1'b0}};
+      rel_err_reg   <= {WAVES{1'b0}};
       store_rel_reg <= {WAVES{1'b0}};
       has_data_reg  <= {WAVES{1'b0}};
     end else begin
@@ -269,6 +277,14 @@ module thb_scope (
         end else if (acq_data_en && acq_data_wave == w[WAVE_W-1:0]) begin
           has_data_reg[w] <= 1'b1;
         end
+
+        // A failed access keeps the error of its release for its response
+        if (start_en && start_wave == w[WAVE_W-1:0]) begin
+          rel_err_reg[w] <= (start_kind == KIND_FAIL);
+        end else if (batch_done && in_batch_reg[w] && rel_sys_reg[w] && bar_err_reg) begin
+          rel_err_reg[w] <= 1'b1;
+        end
+
         if (rel_clear_en && rel_clear_wave == w[WAVE_W-1:0]) begin
           rel_done_reg[w] <= 1'b0;
         end else if (batch_done && in_batch_reg[w] && store_rel_reg[w]) begin
@@ -313,9 +329,13 @@ module thb_scope (
       in_batch_reg    <= {WAVES{1'b0}};
       bar_sent_reg    <= 3'd0;
       bar_acks_reg    <= 3'd0;
+      bar_err_reg     <= 1'b0;
     end else begin
       if (barrier_ack) begin
         bar_acks_reg <= bar_acks_reg + 1'b1;
+      end
+      if (barrier_ack && barrier_err) begin
+        bar_err_reg <= 1'b1;
       end
       case (batch_state_reg)
         B_IDLE: begin
@@ -331,6 +351,7 @@ module thb_scope (
               batch_state_reg <= B_SEND;
               bar_sent_reg    <= 3'd0;
               bar_acks_reg    <= 3'd0;
+              bar_err_reg     <= 1'b0;
             end else begin
               batch_state_reg <= B_IDLE;
               in_batch_reg    <= {WAVES{1'b0}};
@@ -470,7 +491,7 @@ module thb_scope (
   assign rsp_take  = rsp_valid && rsp_ready;
   assign rsp_tag   = tag_reg[rsp_wave_reg];
   assign rsp_data  = rsp_has_data ? ram_data : {`THB_BEAT_W{1'b0}};
-  assign rsp_err   = rsp_has_data && (|(ram_poison | ram_double));
+  assign rsp_err   = (rsp_has_data && (|(ram_poison | ram_double))) || rel_err_reg[rsp_wave_reg];
 
   // Error record, once in the cycle after the read
   always @(*) begin

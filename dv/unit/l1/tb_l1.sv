@@ -109,6 +109,11 @@ module tb_l1;
   int     err_ok_wave = -1;
   bit     err_all = 0;
   bit     err_required = 0;
+
+  // A system release of this wavefront must fail, and its access must not be
+  // performed, while the L2 model sets the error bit of barrier acknowledgements
+  int     rel_fail_wave = -1;
+  longint rel_fail_responses = 0;
   longint fatal_cycle = 0;
   longint err_responses = 0;
   longint poisoned_beats = 0;
@@ -296,6 +301,11 @@ module tb_l1;
     return 1;
   endfunction
 
+  function automatic bit sys_release(creq_t r);
+    bit [1:0] s = (r.op == `THB_OP_FENCE && r.sem == 0) ? 2'd3 : r.sem;
+    return r.scope == `THB_SCOPE_SYSTEM && r.op != `THB_OP_LOAD && s[1];
+  endfunction
+
   function automatic int free_tag();
     for (int t = 0; t < TAGS; t++) if (!tag_busy[t]) return t;
     return -1;
@@ -398,6 +408,31 @@ module tb_l1;
     end
   endtask
 
+  // A failed store-release or atomic leaves the model's pending writes
+  task automatic cancel_access(out_t o);
+    longint base = {o.r.addr[39:6], 6'd0};
+    if (o.r.op == `THB_OP_STORE || o.r.op == `THB_OP_ATOMIC) begin
+      for (int b = 0; b < 64; b++) begin
+        longint a = base + b;
+        if (!o.r.mask[b] || !pend.exists(a)) continue;
+        for (int i = pend[a].size() - 1; i >= 0; i--) begin
+          if (pend[a][i].accept == o.accept && pend[a][i].atomic == (o.r.op == `THB_OP_ATOMIC)) begin
+            if (last_wr.exists(a) && last_wr[a] == pend[a][i].id) last_wr.delete(a);
+            pend[a].delete(i);
+          end
+        end
+      end
+    end
+    if (o.r.op == `THB_OP_ATOMIC) begin
+      foreach (atom_pending[o.r.addr][i]) begin
+        if (atom_pending[o.r.addr][i] == o.atom_id) begin
+          atom_pending[o.r.addr].delete(i);
+          break;
+        end
+      end
+    end
+  endtask
+
   // Every cluster write accepted before a release must be in L2 by its response
   task automatic check_release(out_t o, bit cluster_wide);
     foreach (pend[a]) begin
@@ -430,10 +465,18 @@ module tb_l1;
         hit_latency = cycle - o.accept;
         latency_tag = -1;
       end
+      if (o.r.wave == rel_fail_wave && sys_release(o.r) && !s_core_rsp_err)
+        fail($sformatf("system release of wave %0d (tag %0d, op %0d) after a barrier error completed without one",
+                       o.r.wave, t, o.r.op));
       if (s_core_rsp_err) begin
-        if (!err_all && o.r.wave != err_ok_wave)
+        if (!err_all && o.r.wave != err_ok_wave && !(o.r.wave == rel_fail_wave && sys_release(o.r)))
           fail($sformatf("error response for tag %0d", t));
         err_responses++;
+        if (o.r.wave == rel_fail_wave && sys_release(o.r)) begin
+          cancel_access(o);
+          check_release(o, 1);
+          rel_fail_responses++;
+        end
       end else if (err_required && o.accept > fatal_cycle) begin
         fail($sformatf("request with tag %0d accepted after a fatal error completed without one", t));
       end
@@ -553,6 +596,7 @@ module tb_l1;
   int                  wd_credit_owed       [SLICES];
   longint              line_hold            [longint];
   int                  max_delay = 8;
+  bit     [SLICES-1:0] bar_err_slices = '0;
   int                  read_delay_extra = 0;
   int                  rsp_lock = -1;
   longint              perform_seq          [longint];
@@ -692,6 +736,7 @@ module tb_l1;
       end
       default: begin
         r.ack = 1;
+        r.ackd[`THB_XACK_ERR] = (op == `THB_XOP_SYS_BARRIER) && bar_err_slices[s];
         r.ackd[`THB_XACK_UNIT] = unit;
         r.ackd[`THB_XACK_INDEX_MSB:`THB_XACK_INDEX_LSB] = index;
         ack_q[s].push_back(r);
@@ -2160,6 +2205,63 @@ module tb_l1;
     case_random(300, 1, 0);
   endtask
 
+  // The barrier acknowledgement of one slice carries the error bit. Each
+  // system release of the wavefront completes with an error, a store-release
+  // or atomic with release is not performed, and an agent release, of the
+  // wavefront or of another in the same batch, completes without one.
+  function automatic int writes_of(longint line);
+    return line_writes.exists(line >> 7) ? line_writes[line>>7] : 0;
+  endfunction
+
+  task automatic case_barrier_error();
+    int           lines_before;
+    byte unsigned word_before  [16];
+    test_case = "scope_barrier_error: barrier acknowledged with an error";
+    pick_xf(23, 24);
+    store(3, X_LINE, 64'hffff_ffff);
+    drain(test_case);
+    bar_err_slices = 4'b0100;
+    rel_fail_wave = 3;
+    rel_fail_responses = 0;
+    for (int b = 0; b < 16; b++) word_before[b] = mem_read(X_LINE + 32 + longint'(b));
+    lines_before = writes_of(F_LINE);
+
+    store(3, X_LINE, 64'hff00);
+    fence(3, `THB_SCOPE_SYSTEM, `THB_SEM_REL);
+    fence(4, `THB_SCOPE_AGENT, `THB_SEM_REL);
+    drain(test_case);
+    store(3, F_LINE, 64'hff, `THB_SEM_REL, `THB_SCOPE_SYSTEM);
+    drain(test_case);
+    atomic(3, X_LINE + 32, `THB_AMO_ADD, 64'h1, `THB_SEM_REL, `THB_SCOPE_SYSTEM);
+    drain(test_case);
+    atomic(3, X_LINE + 40, `THB_AMO_SWAP, 64'h5, `THB_SEM_ACQ_REL, `THB_SCOPE_SYSTEM,
+           `THB_MTYPE_SYSTEM);
+    drain(test_case);
+    fence(3, `THB_SCOPE_SYSTEM, `THB_SEM_ACQ_REL);
+    fence(3, `THB_SCOPE_AGENT, `THB_SEM_REL);
+    store(3, F_LINE + 64, 64'hff, `THB_SEM_REL, `THB_SCOPE_AGENT);
+    drain(test_case);
+    $display("system releases failed after a barrier error: %0d of 5", rel_fail_responses);
+    if (rel_fail_responses != 5)
+      fail($sformatf("%0d system releases failed, 5 expected", rel_fail_responses));
+    if (writes_of(F_LINE) != lines_before + 1)
+      fail("store-release after a barrier error was performed");
+    for (int b = 0; b < 16; b++) begin
+      if (mem_read(X_LINE + 32 + longint'(b)) != word_before[b])
+        fail($sformatf("atomic with release after a barrier error changed byte %0d", b));
+    end
+
+    // The next barrier without the error bit
+    bar_err_slices = '0;
+    rel_fail_wave = -1;
+    store(3, F_LINE, 64'hff, `THB_SEM_REL, `THB_SCOPE_SYSTEM);
+    atomic(3, X_LINE + 32, `THB_AMO_ADD, 64'h1, `THB_SEM_REL, `THB_SCOPE_SYSTEM);
+    fence(3, `THB_SCOPE_SYSTEM, `THB_SEM_ACQ_REL);
+    drain(test_case);
+    if (writes_of(F_LINE) != lines_before + 2)
+      fail("store-release after the barrier error was cleared was not performed");
+  endtask
+
   task automatic run_cases();
     case_latency();
     case_merge();
@@ -2188,6 +2290,7 @@ module tb_l1;
     max_delay = 8;
     case_random_transit(1500);
     case_reset();
+    case_barrier_error();
   endtask
 
   initial begin
