@@ -325,6 +325,9 @@ package thb_ref_pkg;
     bit             tainted            [   addr_t];
     bit             tainted_sets       [      int];
     bit             tainted_slices     [      int];
+    longint         wfail_from         [      int];
+    longint         wfail_until        [      int];
+    int             wfail_next;
 
     // Results
     int             cover_hits[string];
@@ -369,6 +372,8 @@ package thb_ref_pkg;
       tainted.delete();
       tainted_sets.delete();
       tainted_slices.delete();
+      wfail_from.delete();
+      wfail_until.delete();
       for (int c = 0; c < CLUSTERS; c++) begin
         open_vis[c].delete();
         open_mem[c].delete();
@@ -446,6 +451,31 @@ package thb_ref_pkg;
 
     function void taint_slice(addr_t addr);
       tainted_slices[slice_of(addr)] = 1'b1;
+    endfunction
+
+    // A memory write that may fail after its retries, or time out, from the
+    // time it is armed at memory until its entry is known to have retired. A
+    // system barrier that counts it ends with an error, so a system release
+    // whose time at the block overlaps it may complete with one (interface
+    // datasheet, Errors).
+    function int write_failure_armed(longint now);
+      int id;
+      id = wfail_next++;
+      wfail_from[id]  = now;
+      wfail_until[id] = NEVER;
+      return id;
+    endfunction
+
+    function void write_failure_over(int id, longint now);
+      if (wfail_until.exists(id)) wfail_until[id] = now;
+    endfunction
+
+    function bit release_may_fail(req_t r);
+      if (!is_release(r) || (r.scope != SCOPE_SYSTEM)) return 1'b0;
+      foreach (wfail_from[id]) begin
+        if ((wfail_from[id] <= r.t_rsp) && (wfail_until[id] >= r.t_acc)) return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
     function bit may_fail(addr_t addr);
@@ -976,14 +1006,15 @@ package thb_ref_pkg;
       latest  = now;
 
       // The release action comes first, then the access
+      // A system release that fails has done only its agent part
       if (is_release(r) && !(err && r.kind == R_ATOMIC)) begin
         release_t rel;
         rel.cluster = r.cluster;
         rel.t_acc   = r.t_acc;
         rel.t_rsp   = now;
-        rel.scope   = r.scope;
+        rel.scope   = (err && (r.scope == SCOPE_SYSTEM)) ? SCOPE_AGENT : r.scope;
         add_release(rel);
-        bound_cluster(r.cluster, r.t_acc, now, r.scope == SCOPE_SYSTEM);
+        bound_cluster(r.cluster, r.t_acc, now, rel.scope == SCOPE_SYSTEM);
       end
       if ((r.kind == R_STORE) && (r.wid > 0)) begin
         if (err) writes[r.wid].kind = W_CANCELLED;
@@ -1271,7 +1302,7 @@ package thb_ref_pkg;
       verdict[r.uid] = 0;
 
       // Error responses
-      if (r.err && !r.expect_err && !r.may_err) begin
+      if (r.err && !r.expect_err && !r.may_err && !release_may_fail(r)) begin
         fail(r.uid, {"unexpected error response: ", describe(r)});
         return;
       end
@@ -1281,6 +1312,7 @@ package thb_ref_pkg;
       end
       if (r.err) begin
         hit(r.expect_err ? "error.required" : "error.injected");
+        if (!r.expect_err && !r.may_err) hit("error.release_after_failed_write");
         return;
       end
 

@@ -159,6 +159,7 @@ int         surface_next_block;
 bit         surface_block_used  [int];
 bit         corrupt_line_used   [addr_t];
 bit         traffic_stop;
+bit         traffic_pause;
 int         silent_count;
 int         false_error_count;
 injection_t round_injections    [$];
@@ -1470,11 +1471,14 @@ task automatic inject_one(inject_kind_e kind, int c, int thread = 0);
       bit done;
       bit failed;
       bit found;
+      int write_failure;
       store_line_dirty(c, line, w + 1);
       model.taint_line(line);
+      write_failure = model.write_failure_armed(stamp());
       if (kind == INJ_WRITE_TIMEOUT) mem_stall(line, 1'b1, RETRIES + 1, timeout_cycles(3));
       else mem_error(line, 1'b1, RETRIES + 1, (kind == INJ_AXI_WRITE_SLVERR) ? 2'b10 : 2'b11);
       maint_range(1, line, line + 128, done, failed);
+      if (done) model.write_failure_over(write_failure, stamp());
       if (done && !failed) begin
         check_fail($sformatf("flush of %010h with a failing write (kind %0d) reported no failure",
                              line, kind));
@@ -1729,6 +1733,7 @@ task automatic case_block_half_fails();
   int index;
   bit whole;
   logic [31:0] low;
+  int write_failure;
   phase = "case block half fails";
   block = fresh_block(-1);
   describe_surface(RAS_SURFACE, `THB_ZFMT_D32F, 1'b0, RAS_PITCH, RAS_HEIGHT, -1);
@@ -1736,8 +1741,10 @@ task automatic case_block_half_fails();
   uid = zb_write(INJECTOR, 3, block, random_full_block(), '1);
   zb_wait(INJECTOR, uid);
   taint_block(block);
+  write_failure = model.write_failure_armed(stamp());
   mem_error(block, 1'b1, RETRIES + 1, 2'b10);
   maint_range(1, block, block + 256, done, failed);
+  if (done) model.write_failure_over(write_failure, stamp());
   if (done && !failed) check_fail("flush of a block whose half fails reported no failure");
   probe_chunk(INJECTOR, block, err);
   if (!err) check_fail($sformatf("read of the failed half %010h returned no error", block));
@@ -1766,11 +1773,13 @@ task automatic case_timeout_then_store();
   logic [31:0] data;
   longint begun;
   int younger;
+  int write_failure;
   phase = "case write timeout then store";
   line = inject_line(inject_serial);
   inject_serial++;
   store_line_dirty(INJECTOR, line);
   model.taint_line(line);
+  write_failure = model.write_failure_armed(stamp());
   mem_stall(line, 1'b1, RETRIES + 1, timeout_cycles(3));
   apb_write(REG_MAINT_START_LO, {line[31:7], 7'd0});
   apb_write(REG_MAINT_START_HI, {24'd0, line[39:32]});
@@ -1793,6 +1802,7 @@ task automatic case_timeout_then_store();
   // Random traffic keeps the other clusters busy, so only the store is awaited
   core_wait(INJECTOR - 1, younger);
   wait_cycles(timeout_cycles(3));
+  model.write_failure_over(write_failure, stamp());
   probe_chunk(INJECTOR, line, err);
   quarantine_clear_all();
   expect_record(INJ_TIMEOUT, SOURCE_TIMEOUT, int'(slice_of(line)), line, 7, 39, 1'b1, 1'b1);
@@ -1888,11 +1898,13 @@ task automatic case_timeout_release_flush_miss();
   int miss_uid;
   bit found;
   bit stuck;
+  int write_failure;
   phase = "case write-back timeout, release, flush and miss";
   line = inject_line(inject_serial);
   inject_serial++;
   store_line_dirty(INJECTOR, line);
   model.taint_line(line);
+  write_failure = model.write_failure_armed(stamp());
   mem_stall(line, 1'b1, 1, timeout_cycles(3));
   mem_error(line, 1'b1, 1, 2'b10);
   lock_take(LOCK_MAINT);
@@ -1957,11 +1969,127 @@ task automatic case_timeout_release_flush_miss();
     recover_by_reset();
     return;
   end
+  model.write_failure_over(write_failure, stamp());
   quarantine_take(line, 1'b0, found);
   if (!found) begin
     check_fail($sformatf("no quarantine entry for %010h after its write-back timed out", line));
   end
   expect_record(INJ_WRITE_TIMEOUT, SOURCE_TIMEOUT, int'(slice_of(line)), line, 7, 39, 1'b1, 1'b1);
+endtask
+
+// A write-back answered with SLVERR on every attempt, its first response held
+// for half a timeout, and one system release from another cluster 200 cycles
+// after the flush starts: a release fence, then a store-release, then an
+// atomic with release, each over a write-back of its own. The memory
+// interface takes one barrier at a time, so the cluster traffic pauses and no
+// other barrier can take the failed write first. Each release must complete
+// with an error, and the store and the atomic must change nothing, which the
+// model checks on the loads that follow. A system release after the last
+// flush completes without an error.
+task automatic case_release_after_failed_write();
+  /*verilator no_inline_task*/
+  addr_t line;
+  addr_t target;
+  longint begun;
+  logic [31:0] data;
+  int c;
+  int uid;
+  int load_uid;
+  int write_failure;
+  bit found;
+  bit stuck;
+  string what;
+  phase = "case release after failed write";
+  drain_records();
+  traffic_pause = 1'b1;
+  begun = cycle;
+  for (int k = 0; k < CLUSTERS; k++) begin
+    while (!core_idle(k) && (cycle - begun < RECOVER_BUDGET)) wait_cycles(1);
+  end
+  stuck = 1'b0;
+  for (int kind = 0; (kind < 3) && !stuck; kind++) begin
+    c = INJECTOR - 1 - kind;
+    line = inject_line(inject_serial);
+    target = inject_line(inject_serial + 1);
+    inject_serial += 2;
+    store_line_dirty(INJECTOR, line);
+    model.taint_line(line);
+    write_failure = model.write_failure_armed(stamp());
+    mem_stall(line, 1'b1, 1, timeout_cycles(1) / 2);
+    mem_error(line, 1'b1, RETRIES + 1, 2'b10);
+    lock_take(LOCK_MAINT);
+    maint_start(1, line, line + 128);
+    begun = cycle;
+    wait_cycles(200);
+    case (kind)
+      0: begin
+        what = "release fence";
+        uid  = core_fence(c, 1, SCOPE_SYSTEM, 2);
+      end
+      1: begin
+        what = "store-release";
+        uid  = core_store_word(c, 1, target + 16, 64'h5A5A_0F0F_A5A5_F0F0, 8, MTYPE_AGENT,
+                               SCOPE_SYSTEM, 2);
+      end
+      default: begin
+        what = "atomic with release";
+        target = atomic_target(target, 0);
+        uid = core_atomic(c, 1, target, AMO_ADD, 0, 64'd1, 64'd0, MTYPE_AGENT, SCOPE_SYSTEM, 2);
+      end
+    endcase
+
+    // The flush and the release end at the entry's retirement
+    maint_poll(begun + RECOVER_BUDGET, data);
+    stuck = !data[1];
+    if (stuck) begin
+      check_fail($sformatf("flush of %010h whose write-back failed not done", line));
+    end else if (!data[2]) begin
+      check_fail($sformatf("flush of %010h whose write-back failed reported no failure", line));
+    end
+    apb_write(REG_MAINT_STATUS, 32'h6);
+    apb_write(REG_IRQ_STATUS, 32'h8);
+    lock_give(LOCK_MAINT);
+    while (!core_done(c, uid) && (cycle - begun < RECOVER_BUDGET)) wait_cycles(1);
+    if (!core_done(c, uid)) begin
+      check_fail($sformatf("system %s not done %0d cycles after the write-back of %010h was held",
+                           what, RECOVER_BUDGET, line));
+      stuck = 1'b1;
+    end else if (!core_err(c, uid)) begin
+      check_fail($sformatf("system %s during the failed write-back of %010h completed without an error",
+                           what, line));
+    end
+    if (stuck) break;
+    model.write_failure_over(write_failure, stamp());
+
+    // The store or the atomic was not performed
+    if (kind != 0) begin
+      load_uid = core_load(c, 1, (target >> 6) << 6, MTYPE_AGENT);
+      core_wait(c, load_uid);
+    end
+    quarantine_take(line, 1'b0, found);
+    if (!found) begin
+      check_fail($sformatf("no quarantine entry for %010h after its write-back failed", line));
+    end
+    expect_record(INJ_AXI_WRITE_SLVERR, SOURCE_AXI_WRITE, int'(slice_of(line)), line, 7, 39, 1'b1,
+                  1'b1);
+
+    // Each write-back logs four records, which the queue must not drop
+    drain_records();
+  end
+  if (stuck) begin
+    traffic_pause = 1'b0;
+    check_fail("the failed write-back release case left a request open; reset");
+    recover_by_reset();
+    return;
+  end
+
+  // Nothing fails once the write-backs have retired
+  uid = core_fence(INJECTOR - 1, 1, SCOPE_SYSTEM, 2);
+  core_wait(INJECTOR - 1, uid);
+  if (core_err(INJECTOR - 1, uid)) begin
+    check_fail("system release after the failed write-backs had retired completed with an error");
+  end
+  traffic_pause = 1'b0;
 endtask
 
 // A double-bit tag error on a pending way, then in a set word. Each set holds
@@ -2243,12 +2371,13 @@ task automatic error_run();
       zb_knobs(c, 0, 0, 100);
     end
     traffic_stop = 1'b0;
+    traffic_pause = 1'b0;
     fork
       begin
         while (!traffic_stop) begin
           @(posedge clk);
           for (int c = 0; c < first_lane; c++) begin
-            if (core_queued(c) < depth) random_core_op(c, 1'b0);
+            if (!traffic_pause && (core_queued(c) < depth)) random_core_op(c, 1'b0);
             if ((zb_queued(c) < 2) && ($urandom_range(3) == 0)) random_zb_op(c);
           end
         end
@@ -2262,6 +2391,7 @@ task automatic error_run();
       case_block_half_fails();
       case_timeout_then_store();
       case_timeout_release_flush_miss();
+      case_release_after_failed_write();
       case_tag_double_pending();
       collect_model_errors();
       drain_records();
