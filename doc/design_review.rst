@@ -373,10 +373,10 @@ known-issues list.
        or timeout) in the cycle its line enters the quarantine table, and
        only the AXI ID waits for the late response. A barrier or flush that
        counts the entry ends at that retirement, the flush with an error and
-       the memory interface's barrier with ``m_bar_err``. A miss that finds
-       the entry waits for the retirement and then fails on the quarantine,
-       and a later miss finds the quarantine and no entry. The barrier
-       acknowledgement does not yet carry the error (known issues).
+       the memory interface's barrier with ``m_bar_err``, which the barrier's
+       acknowledgement carries to the system release. A miss that finds the
+       entry waits for the retirement and then fails on the quarantine, and
+       a later miss finds the quarantine and no entry.
      - ``mif`` test, timeout phase (a write held on AW past the timeout with
        a barrier behind it, which ends with ``m_bar_err`` before the late
        response, and the buffer idle after it); ``l2_slice`` run

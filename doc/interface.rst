@@ -497,7 +497,8 @@ write-combining buffer (WCB) form the workgroup's point of coherence.
    * - System release
      - As an agent release, then a system barrier to all four slices, each
        acknowledged once every memory write that slice accepted before it has
-       its AXI response
+       its AXI response. The release completes with an error when one of
+       those writes failed (Section 8)
    * - Agent acquire
      - The L1 is invalidated
    * - System acquire
@@ -507,7 +508,8 @@ write-combining buffer (WCB) form the workgroup's point of coherence.
      - The access is performed at the L2 (or in memory), then the acquire action
    * - Store-release, atomic with release
      - The release action, then the access. A store-release responds once its
-       store is acknowledged by the L2
+       store is acknowledged by the L2. When the release fails, the access is
+       not performed and the request completes with an error
 
 A wavefront must issue nothing younger until each of its fences,
 load-acquires, store-releases and atomics with acquire or release has
@@ -611,7 +613,8 @@ scope, when the byte is on a system-coherent page and one side is the host.
 For an agent-coherent byte an agent acquire and release are enough. After a
 system acquire, a load of a system-coherent byte returns a value no older
 than memory held when every slice acknowledged the acquire. After a system
-release has responded, every write the cluster sent before it is in memory.
+release has responded without an error, every write the cluster sent before
+it is in memory.
 
 A load never returns the value of a store of its own cluster that was
 accepted after it. With an agent or system fence of acquire-release
@@ -850,6 +853,14 @@ or reaches the requester as an error response and is logged.
        write that times out is quarantined as a write that failed after its
        retries.
      - uncorrected
+   * - A memory write that a system barrier waits for fails after the
+       programmed retries, or times out
+     - Every system release whose barrier waited for the write completes with
+       an error, whichever client or command wrote the line. The agent part
+       of the release and the acquire part of an acquire-release fence are
+       still performed. The store of a store-release and the atomic of an
+       atomic with release are not performed. Agent releases are not affected.
+     - already logged, as the failed write
    * - Decompressor consistency failure
      - Every read of the block gets an error response until it is rewritten
      - uncorrected
@@ -979,8 +990,8 @@ and no data depends on it.
 A write from a client always completes: a posted store is never reported
 back to the client, and a store-release or back-end write is acknowledged
 once the L2 has ordered it. A write that later fails in memory is reported
-through the error log and the quarantine. A full-sector write clears the
-sector's poison.
+through the error log and the quarantine, and to every system release whose
+barrier waited for it. A full-sector write clears the sector's poison.
 
 A managed block whose fill fails while it holds acknowledged write bytes is
 installed with all eight sectors dirty and poisoned, so no unwritten memory

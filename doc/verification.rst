@@ -1178,6 +1178,14 @@ checks every value returned without one. A tag double-bit error marks its L2
 set and an overflow its slice, and a metadata double-bit error marks every
 block of its slice.
 
+A memory write armed to fail is marked in the model from the time it is
+armed until the flush that wrote it back is done. The model accepts an error
+response for any system release whose time from acceptance to response
+overlaps such a mark, because the barrier of that release may have waited
+for the write. It then counts the release as an agent release, treats a
+failed store-release or atomic as not performed, and fails any value it
+wrote.
+
 Memory may have performed an atomic that timed out or returned poison, so
 the test then tells the model the atomic's bytes in memory as a write by
 another agent.
@@ -1377,6 +1385,22 @@ The directed cases of the first round are listed below.
                                     then drops it. The free entries are
                                     counted at the end of the round (the WBB
                                     check above).
+   Failed write-back, then system   With the cluster traffic paused and idle,
+   releases                         three flushes whose write-backs are
+                                    answered with ``SLVERR`` on every
+                                    attempt, the first response held for
+                                    half a timeout. 200 cycles after each
+                                    flush starts, another cluster sends one
+                                    system release: a release fence, a
+                                    store-release, then an atomic with
+                                    release. Each must complete with an
+                                    error, and a load of the stored chunk or
+                                    the atomic's word must return a value
+                                    the model allows without the store or
+                                    the atomic. Each line must be
+                                    quarantined with its record, and a
+                                    system release after the last flush must
+                                    complete without an error.
    Tag double-bit on a pending way  A read whose fill is held at memory, with
    and in a set word                ``MEM_TIMEOUT`` off, and a second read
                                     waiting on it. The line is polled until

@@ -494,7 +494,9 @@ actions are listed below.
        are zero
    * - System release
      - After the drain the batch sends ``THB_XOP_SYS_BARRIER`` to the four
-       slices and waits for four acknowledgements
+       slices and waits for four acknowledgements. When any of them carries
+       ``THB_XACK_ERR``, every system release of the batch is marked failed
+       for its wavefront, and its response carries the error
    * - Agent acquire
      - Flip the L1 generation
    * - System acquire
@@ -510,7 +512,9 @@ actions are listed below.
      - The request starts the release and parks (Section 7.3). Once the
        wavefront's release has finished it is sent through a slot. A
        store-release responds on its acknowledgement, with the
-       acknowledgement's error
+       acknowledgement's error. If the release failed, the request retires in
+       D without a slot, a send or an L1 invalidation, and the scope unit
+       answers it with an error
 
 Only one batch drains at a time. Releases that arrive during a batch join
 the next one, which flips the epoch again as soon as the current batch ends.
@@ -872,7 +876,8 @@ for known enables and addresses in range. Their properties are listed below.
      - Epoch and wavefront counters within bounds, nothing counted into the
        epoch being drained, flips only when allowed, responses only from
        finished wavefronts, an acquire data record only in the cycle after
-       its read and a read only with room for its record
+       its read, a read only with room for its record, and a failed access
+       answered only after its own release failed
 
 13.2 Unit test
 --------------
@@ -982,6 +987,16 @@ The cases are listed below, in the order run.
    * - Reset in mid-traffic
      - Reset during random traffic, an access presented during the walk and
        taken in the first cycle after ``init_done``, more random traffic
+   * - ``scope_barrier_error``
+     - The L2 model sets ``THB_XACK_ERR`` on the barrier acknowledgements of
+       one slice. A system release fence, a store-release, an atomic with
+       release on an agent-coherent and on a system-coherent page and an
+       acquire-release fence, all of system scope, must complete with an
+       error, and neither store nor atomic may reach the L2 model. An agent
+       release of another wavefront beside the first fence, and an agent fence
+       and store-release of the same wavefront after them, must complete
+       without one. With the bit clear again, a store-release, an atomic and
+       a fence of system scope complete without an error
 
 The run fails if MSHRs, merged requests or WCB entries never reach their
 limits, or if no store merge in the WCB takes the bypass. Random initial state comes from ``--x-initial unique`` and
@@ -1055,6 +1070,13 @@ seeds 1, 2, 3, 7 and 4242.
   cycle) and the scope unit's check before the response arbiter have not
   been synthesized since the codes were added, so their slack at 2.083 ns is
   not known. The synthesis figures of Section 12 are from before the codes.
+- A system release fails on the error bit of any slice's barrier
+  acknowledgement, so it also fails when the write that failed belongs to
+  another cluster, a back end or a flush.
+- The release error adds a 64-to-1 select by the wavefront in D, beside the
+  release-done select, to the bypass grant, and one by the response
+  wavefront, beside the has-data select, to the scope unit's response error.
+  Neither path has been synthesized.
 - A load whose merged request is lost to a double-bit error never completes.
   The interface datasheet allows this for a fatal error, and software must
   reset the block.

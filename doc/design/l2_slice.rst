@@ -601,8 +601,9 @@ memory interface (``s_bar_*``), which counts every WBB entry, and sends the
 acknowledgement on ``m_bar_done``. Barriers complete in order. A WBB entry
 retires on its final outcome, so a barrier that counts a write that failed
 or timed out ends at that retirement and the memory interface raises
-``m_bar_err`` with its done. The acknowledgement does not yet carry that
-error, and the write is reported through its record and the quarantine.
+``m_bar_err`` with its done. The acknowledgement carries that error in
+``THB_XACK_ERR``, and the write is also reported through its record and the
+quarantine.
 
 A system acquire decided in D enters the acquire queue. The head acquire
 flips the slice generation when no sweep is running and no system-coherent
