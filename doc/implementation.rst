@@ -1279,8 +1279,7 @@ at both levels apart from Verilator's timing lines, and the same verdict.
 The 60 of those 66 runs that end with Verilator's report took 1,502 s of
 CPU time at ``-O0`` and 328 s at ``-O1`` (the six known failing runs stop
 before it), so ``-O1`` saves far more than the 280 s it adds to the build.
-The slice mutants were then kept at ``-O0``. They are now built at
-``-O1`` like the slice test (Mutant Builds).
+The slice mutants stay at ``-O0`` (Mutant Builds).
 
 Every run of ``dv/unit/l2_slice/runs`` on seeds 1 to 3 was run with the
 tasks inlined and out of line, both at ``-O0``. All 69 verdicts are the
