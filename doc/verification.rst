@@ -1252,7 +1252,10 @@ The groups are listed below.
                end of a round every injection must have a record of its
                source, unit and address (the set for tag errors), and
                ``CE_COUNT`` plus ``UE_COUNT`` must equal the records read
-               plus those dropped. Before that match, each round makes two
+               plus those dropped. Each quarantine entry that no injection
+               took is then read, must have an uncorrected record of its
+               set, line or block in its slice, and is cleared. Before that
+               match, each round makes two
                injections that its closing reset crosses, both counted and
                logged: a double-bit error in a dirty line, read once with an
                error and left in the line, and a read held at memory past
@@ -1508,6 +1511,9 @@ code and L a line of the block).
    ``errors.false_error``                      any other error response the model does
                                                not allow
    ``errors.unlogged``                         any other injection without its record
+   ``errors.quarantine_unexplained``           a quarantine entry left at the end of an
+                                               error round without an uncorrected record
+                                               of its set, line or block
    ``misses.reads_in_flight.sliceS``           reads in flight of the slice
    ``misses.memory_bytes_per_cycle.sliceS``    line read bandwidth of the slice at its
                                                memory port
@@ -1927,12 +1933,13 @@ the rate of one block every four cycles are checked as in the default mode.
                          Seed 4 also fails three metadata single-bit checks,
                          where an earlier double-bit of the same slice in the
                          round had left POISON codes in the line (known
-                         issues). ``make errors-full`` has since checked
-                         10,016 injections on an earlier commit. Its two
-                         testbench faults are mended and rerun on the
-                         seeds that found them and on seeds 1 and 2 at
-                         full length, but seeds 3 to 8 have not been
-                         rerun (known issues).
+                         issues). ``make errors-full`` on ``d8d30a9``
+                         checked 10,016 injections on seeds 1 to 8 with 0
+                         silent corruptions and 0 hangs, failing only the
+                         clean block cases and one false error on seed 5
+                         that the testbench now allows. The testbench with
+                         the end-of-round quarantine check has not been
+                         run on all eight seeds (known issues).
    ``tb_top``,           Seed 1 fails its eight bandwidth checks only, which
    run ``misses``        are excused (known failure). Each slice held 110.4
                          to 113.5 reads in flight on average and moved 32.0
