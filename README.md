@@ -211,8 +211,9 @@ assertions on, random initial state), `elab` (Yosys checks for latches,
 loops, undriven and multiply driven nets), `mutants` (one-line faults from
 `dv/mutants/mutants.tsv`), `mutant-proofs` (the induction proof of every
 mutant row marked equivalent) and `formal` (SymbiYosys proofs of the credit
-counter, FIFOs, round-robin arbiter and crossbar queues at small sizes, one
-line each in `build/results/formal.txt`), and ends with a line `N passed, N
+counter, FIFOs, round-robin arbiter, crossbar queues, L1 MSHR merge and
+write-back buffer order and beats at small sizes, one line each in
+`build/results/formal.txt`), and ends with a line `N passed, N
 failed`. It prints the free space for `build/` at its start and the
 peak size of `build/`, sampled every 15 s, before that line. A finished test
 build keeps only its executable and a mutant only its logs and result, and
@@ -227,7 +228,10 @@ stop, a time-out or a crash fails CI, and an excused check that passes is
 printed on a `NOTE` line. The known issues (Failing Tests) list the excused
 checks with their reasons, and the verification plan (Verdicts and Known
 Failures) gives the rules. A proof listed as `formal NAME` is reported as a known failure. `make model` runs the Murphi protocol models
-with rumur outside CI, and `make errors-full` the long error-injection run.
+with rumur outside CI, and `make errors-full` the long error-injection run
+(on `d8d30a9`, 10,016 injections over seeds 1 to 8 with no silent
+corruption and no hang, failing only the clean managed-block cases and one
+false error that the testbench now allows; Known Issues).
 
 `.ci/run` must finish within 90 minutes on two cores. The last rehearsal,
 on a fresh clone of this block on the idle eight-core host with an empty
