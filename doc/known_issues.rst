@@ -1033,52 +1033,23 @@ Weaknesses and Unmeasured Figures
      - The slice build elaborates ``SLICE_ID`` 0. The parameter sets only
        constants in the tag decide stage, the surface table and the
        maintenance engine, and Verilator and slang lint the whole top level.
-   * - The two-core time of ``.ci/run`` is above the 90-minute aim and
-       the 120-minute limit, and its eight-core time is above the 30-minute
-       aim
-     - A fresh clone of commit ``36ac341`` ran ``make ci`` with ``JOBS=3``
-       and ``BUILD_JOBS=2`` on the shared eight-core host at a load average
-       near 24, with each build, run, lint pass, elaboration, mutant row and
-       proof timed by ``/usr/bin/time``. It used 12,915 s of CPU time, about
-       108 minutes on two fully used cores: builds 3,290 s (top level
-       1,771 s), runs 4,827 s (the top-level runs 3,064 s, five of them
-       stopped at the 600 s limit by the load, and the slice runs 1,307 s),
-       ``mutants`` 3,777 s (the eleven slice rows 2,835 s, because a changed
-       line renumbers temporaries in the class header that every generated
-       file includes), ``lint`` 278 s, ``elab`` 206 s, ``mutant-proofs``
-       275 s and ``formal`` 234 s. A fresh clone of the same commit under
-       ``taskset -c 0,1``, with other work on the same two cores, finished
-       ``test`` in 90.9 minutes (137 passed, nine known failing) with
-       ``lint`` beside it, and was stopped after 108.4 minutes, six rows into
-       ``mutants``. The last eight-core rehearsal took 37.6 minutes. The
-       wall-clock limits of a run (600 s) and of a mutant build (900 s) do
-       not hold on a loaded two-core host. Since that run, the slice
-       testbench keeps its case tasks out of line and is built at ``-O1``.
-       Its 60 runs that report a CPU time took 328 s at ``-O1`` against
-       1,502 s at ``-O0``, for 280 s more compile time, and the slice
-       mutants stay at ``-O0``. No ``make ci`` has been timed since. A
-       ``make mutants JOBS=4`` on a fresh clone with an empty compiler
-       cache, on the shared host at a load average of 10 to 17, took 38.7
-       minutes and 6,804 s of CPU time (``/usr/bin/time``, user and
-       system) and ended with ``46 killed, 0 survived, 0 waived, 6
-       equivalent, 0 no-build``. No process of it took more than 0.92 GB
-       and the kernel logged no out-of-memory kill. The first four slice
-       builds, started together on the empty cache, took 14 minutes of
-       wall time each and the later slice rows about two minutes. A CI
-       rehearsal of ``.ci/run`` on a fresh clone with an empty home and
-       compiler cache, on the idle eight-core host, took 38.0 minutes and
-       15,768 s of CPU time (user and system, by ``time``), about 131
-       minutes on two fully used cores: ``test`` 19.6 minutes, ``mutants``
-       14.8 minutes, ``lint`` 13.1 and ``elab`` 6.4 minutes beside the
-       tests. The CPU time of each step was not measured in that run. The
-       slice mutant builds are the likely growth, since with many smaller
-       generated files the cold ``make mutants`` rose from 3,777 s to
-       6,804 s of CPU time, but that was not traced. After the slice test
-       build had filled the cache, the eleven slice rows alone took 2,378 s
-       of CPU time at ``-O0`` with ``scripts/mutant_run.sh -j 2`` on the
-       shared host, because six of them recompile the whole slice and the
-       two that start first find no ``-O0`` objects (Implementation and CI
-       Figures, Mutant Builds).
+   * - The two-core time of ``.ci/run`` is estimated from its CPU time,
+       not measured under ``taskset -c 0,1``
+     - The last rehearsal of ``.ci/run``, on a fresh clone of ``1ff0f40``
+       with an empty home folder and compiler cache on the idle eight-core
+       host, took 23.5 minutes and 9,692 s of CPU time (user and system,
+       ``/usr/bin/time``), about 81 minutes on two fully used cores, below
+       the 90-minute aim. That is an estimate: a two-core machine also
+       waits where one long build or run holds a core (the top-level build
+       took 1,236 s of CPU time in a separate measurement). On a loaded
+       two-core host an earlier block overran the wall-clock limits of a
+       run (600 s) and of a mutant build (900 s).
+       The rehearsal before it, of ``19fb49e``, used 15,768 s on the same
+       host. The difference was not traced to its steps, whose CPU times
+       were not measured in either run. Six of the eleven slice mutant rows
+       recompile the whole slice, because a changed line renumbers
+       temporaries in the class header that every generated file includes
+       (Implementation and CI Figures, Mutant Builds)
    * - ``make ci`` prints its free space and its peak use of ``build/``,
        but does not compare them before it starts
      - The peak depends on ``JOBS`` and on the rows of the mutant table. It
