@@ -48,7 +48,6 @@ module thb_l2_out_hold #(
     output wire [2*`THB_EVT_W-1:0] m_evt_data
 );
 
-  localparam EVT_W = `THB_EVT_W;
   localparam ADDR_W = `THB_ADDR_W;
   localparam ROW_W = WAIT_W + 1;
   localparam SLOTS = 1 << WAIT_W;
@@ -76,19 +75,7 @@ module thb_l2_out_hold #(
   localparam ITEM_CHECK_W = 6;
   localparam ITEM_CODED_W = ITEM_W + ITEM_CHECK_W;
 
-  function [EVT_W-1:0] record_of;
-    input [`THB_TRAM_ID_W-1:0] ram;
-    input uncorrected;
-    input fatal;
-    input [ADDR_W-1:0] addr;
-    begin
-      record_of = {EVT_W{1'b0}};
-      record_of[`THB_EVT_SEV] = uncorrected;
-      record_of[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] = fatal ? `THB_EVT_FATAL : `THB_EVT_TRANSIT;
-      record_of[`THB_EVT_ADDR_MSB:`THB_EVT_ADDR_LSB] = addr;
-      record_of[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] = ram;
-    end
-  endfunction
+  `include "thb_transit_record.vh"
 
   // ===========================================================================
   // Hold RAM
@@ -345,7 +332,7 @@ module thb_l2_out_hold #(
 
   assign m_evt_valid = {item_evt_valid_reg, hold_evt_valid_reg};
   assign m_evt_data = {
-    record_of(
+    thb_transit_record(
         `THB_TRAM_L2_RSP_QUEUE,
         item_evt_double_reg,
         item_evt_double_reg,
@@ -353,7 +340,9 @@ module thb_l2_out_hold #(
           {(ADDR_W - WAIT_W) {1'b0}}, item_evt_slot_reg
         }
     ),
-    record_of(`THB_TRAM_L2_RSP_HOLD, hold_evt_double_reg, hold_evt_fatal_reg, hold_evt_addr_reg)
+    thb_transit_record(
+        `THB_TRAM_L2_RSP_HOLD, hold_evt_double_reg, hold_evt_fatal_reg, hold_evt_addr_reg
+    )
   };
 
 endmodule

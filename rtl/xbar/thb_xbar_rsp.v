@@ -53,17 +53,15 @@ module thb_xbar_rsp #(
   wire [PAIRS*WIDTH-1:0] head_data;
   wire [   CLUSTERS-1:0] room;
 
-  // Error record of a transit RAM
+  `include "thb_transit_record.vh"
+
+  // Error record of a queue row
   function [EVT_W-1:0] record_of;
     input payload;
     input control;
     input [ROW_W-1:0] row;
     begin
-      record_of = {EVT_W{1'b0}};
-      record_of[`THB_EVT_SEV] = payload || control;
-      record_of[`THB_EVT_SRC_MSB:`THB_EVT_SRC_LSB] = control ? `THB_EVT_FATAL : `THB_EVT_TRANSIT;
-      record_of[`THB_EVT_ADDR_LSB+:ADDR_W] = {{(ADDR_W - ROW_W) {1'b0}}, row};
-      record_of[`THB_EVT_SYN_MSB:`THB_EVT_SYN_LSB] = RAM_ID;
+      record_of = thb_transit_record(RAM_ID, payload, control, {{(ADDR_W - ROW_W) {1'b0}}, row});
     end
   endfunction
 
