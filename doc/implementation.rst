@@ -1482,14 +1482,16 @@ each, against 19.3 minutes for the ten runs of ``7a2cc74``. Adding half the
 difference to the 64.1 minutes of ``7a2cc74`` gives about 71 minutes on two
 cores. That is an estimate, because that block was not timed on two cores.
 
-The last rehearsal of ``.ci/run``, on a fresh clone of ``1ff0f40`` on the
+The last rehearsal of ``.ci/run``, on a fresh clone of ``7d080ff`` on the
 idle eight-core host with an empty home folder and compiler cache, took
-23.5 minutes and 9,692 s of CPU time (user and system, ``/usr/bin/time``),
+25.7 minutes and 10,679 s of CPU time (user and system, ``/usr/bin/time``),
 and ended with ``307 passed, 0 failed`` and nine known failing runs.
-``test`` took 713 s, ``lint`` 271 s and ``elab`` 452 s beside it,
-``mutants`` 570 s, ``mutant-proofs`` 79 s and ``formal`` 114 s, and
-``build/`` peaked at 3,669 MB, 997 MB of it the compiler cache. On two
-fully used cores the CPU time gives about 81 minutes, an estimate.
+``test`` took 820 s, ``lint`` 388 s and ``elab`` 442 s beside it,
+``mutants`` 599 s, ``mutant-proofs`` 89 s and ``formal`` 112 s, and
+``build/`` peaked at 3,640 MB, 997 MB of it the compiler cache. On two
+fully used cores the CPU time gives about 89 minutes, an estimate. The
+rehearsal of ``1ff0f40`` before it, whose RTL differs only in how two
+units build their transit error records, took 23.5 minutes and 9,692 s.
 
 An earlier rehearsal of ``.ci/run``, on a fresh clone of an earlier block on
 the eight-core host with no other work and an empty home folder, took 28.5

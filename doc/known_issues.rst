@@ -1035,11 +1035,12 @@ Weaknesses and Unmeasured Figures
        maintenance engine, and Verilator and slang lint the whole top level.
    * - The two-core time of ``.ci/run`` is estimated from its CPU time,
        not measured under ``taskset -c 0,1``
-     - The last rehearsal of ``.ci/run``, on a fresh clone of ``1ff0f40``
+     - The last rehearsal of ``.ci/run``, on a fresh clone of ``7d080ff``
        with an empty home folder and compiler cache on the idle eight-core
-       host, took 23.5 minutes and 9,692 s of CPU time (user and system,
-       ``/usr/bin/time``), about 81 minutes on two fully used cores, below
-       the 90-minute aim. That is an estimate: a two-core machine also
+       host, took 25.7 minutes and 10,679 s of CPU time (user and system,
+       ``/usr/bin/time``), about 89 minutes on two fully used cores, just
+       below the 90-minute aim. A rehearsal of ``1ff0f40`` an hour earlier
+       on the same host used 9,692 s. That is an estimate: a two-core machine also
        waits where one long build or run holds a core (the top-level build
        took 1,236 s of CPU time in a separate measurement). On a loaded
        two-core host an earlier block overran the wall-clock limits of a

@@ -235,15 +235,15 @@ false error that the testbench now allows; Known Issues).
 
 `.ci/run` must finish within 90 minutes on two cores. The last rehearsal,
 on a fresh clone of this block on the idle eight-core host with an empty
-home folder and an empty compiler cache, took 23.5 minutes: `test` 11.9
-minutes (157 runs passed and nine known failing), `lint` 4.5 and `elab`
-7.5 minutes beside the tests, `mutants` 9.5 minutes (46 killed, 6
-equivalent, 0 no-build), then `mutant-proofs` (8 of 8, 79 s) beside
-`formal` (9 of 9, 114 s). It ended with `307 passed, 0 failed`, and
-`build/` peaked at 3.7 GB, 1.0 GB of it the compiler cache. Every build
+home folder and an empty compiler cache, took 25.7 minutes: `test` 13.7
+minutes (157 runs passed and nine known failing), `lint` 6.5 and `elab`
+7.4 minutes beside the tests, `mutants` 10.0 minutes (46 killed, 6
+equivalent, 0 no-build), then `mutant-proofs` (8 of 8, 89 s) beside
+`formal` (9 of 9, 112 s). It ended with `307 passed, 0 failed`, and
+`build/` peaked at 3.6 GB, 1.0 GB of it the compiler cache. Every build
 takes 1 GB memory slots from a pool of the host's memory less 8 GB, so that
-parallel builds cannot exhaust it. The run used 9,692 s of CPU time (user
-and system, by `time`), about 81 minutes on two fully used cores. That is
+parallel builds cannot exhaust it. The run used 10,679 s of CPU time (user
+and system, by `time`), about 89 minutes on two fully used cores. That is
 an estimate, not a two-core run (Known Issues). The history and the pieces
 of each figure are in the Implementation and CI Figures document.
 
