@@ -497,8 +497,8 @@ write-combining buffer (WCB) form the workgroup's point of coherence.
    * - System release
      - As an agent release, then a system barrier to all four slices, each
        acknowledged once every memory write that slice accepted before it has
-       its AXI response. The release completes with an error when one of
-       those writes failed (Section 8)
+       its AXI response. The release completes with an error when a write
+       that its barrier waited for failed (Section 8)
    * - Agent acquire
      - The L1 is invalidated
    * - System acquire
@@ -817,8 +817,10 @@ or reaches the requester as an error response and is logged.
    * - Metadata line read that fails after the programmed retries, or times
        out
      - Every request waiting on the code of a block of the line gets an
-       error response, and nothing of that block is installed or written
-       back. A later read of the block reads its code and data again.
+       error response. Unless the L2 holds written bytes of the block,
+       nothing of that block is installed or written back, and a later read
+       of the block reads its code and data again. A block that holds them
+       is installed as after a failed fill (below).
      - uncorrected, by the memory interface
    * - Metadata line read that fails again when the line is read to merge a
        written code
