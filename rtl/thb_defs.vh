@@ -232,9 +232,11 @@
 `define THB_TE_PENDING        37
 `define THB_TE_TRK_LSB        38
 `define THB_TE_TRK_MSB        44
-`define THB_TE_W              45
+// Line of a managed pair that a client wrote since its block was fetched
+`define THB_TE_WRITTEN        45
+`define THB_TE_W              46
 `define THB_TE_CHECK_W        7
-`define THB_TE_CODED_W        52
+`define THB_TE_CODED_W        53
 
 // SECDED per 64-bit word
 `define THB_ECC64_CHECK_W     8

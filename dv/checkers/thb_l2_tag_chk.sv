@@ -73,7 +73,8 @@ module thb_l2_tag_chk (
   endfunction
 
   // Both lines of a managed block sit in one aligned way pair, line 0 in the
-  // even way, and are pending together on one tracker
+  // even way, and are pending together on one tracker. Only a managed line
+  // carries a written mark.
   function automatic bit pairs_whole(logic [WAYS*TE_W-1:0] row);
     logic [TE_W-1:0] a;
     logic [TE_W-1:0] b;
@@ -85,6 +86,7 @@ module thb_l2_tag_chk (
       ma = a[`THB_TE_MANAGED] && (a[`THB_TE_PENDING] || (|a[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB]));
       mb = b[`THB_TE_MANAGED] && (b[`THB_TE_PENDING] || (|b[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB]));
       if (ma != mb) return 1'b0;
+      if ((a[`THB_TE_WRITTEN] && !ma) || (b[`THB_TE_WRITTEN] && !mb)) return 1'b0;
       if (ma) begin
         if (a[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB+1] != b[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB+1])
           return 1'b0;

@@ -45,6 +45,11 @@ module thb_l2_trk_chk (
     input logic                          s_fill_ready,
     input logic                          m_fw_valid,
     input logic                          m_fw_ready,
+    input logic [         `THB_FW_W-1:0] m_fw_data,
+    input logic                          m_fw_block,
+    input logic [                   1:0] s_dec_index,
+    input logic [                  32:0] dec_line,
+    input logic                          m_fwd_valid,
     input logic                          s_dec_valid,
     input logic                          s_dec_ready,
     input logic [     `THB_L2_TRK_W-1:0] s_dec_trk,
@@ -245,6 +250,26 @@ module thb_l2_trk_chk (
   cover property (@(posedge clk) disable iff (!rst_n) cmd_clean_poison != 4'd0);
 
   // ===========================================================================
+  // Refetch of one line of a pair
+  // ===========================================================================
+
+  // Its decoded beats are written one at a time, and those of the line it
+  // keeps write no byte and answer no request
+  logic dec_kept;
+
+  always_comb dec_kept = s_dec_valid && !m_fw_block && (s_dec_index[1] != dec_line[0]);
+
+  a_refetch_keeps_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dec_kept && m_fw_valid) |-> (m_fw_data[`THB_FW_MASK_MSB:`THB_FW_MASK_LSB] == '0));
+
+  a_refetch_no_second :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_kept |-> !m_fwd_valid);
+
+  c_refetch_one :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_kept && m_fw_valid && m_fw_ready);
+
+  // ===========================================================================
   // Code lost with its metadata line
   // ===========================================================================
 
@@ -310,6 +335,11 @@ bind thb_l2_trk thb_l2_trk_chk u_thb_l2_trk_chk (
     .s_fill_ready    (s_fill_ready),
     .m_fw_valid      (m_fw_valid),
     .m_fw_ready      (m_fw_ready),
+    .m_fw_data       (m_fw_data),
+    .m_fw_block      (m_fw_block),
+    .s_dec_index     (s_dec_index),
+    .dec_line        (dec_line),
+    .m_fwd_valid     (m_fwd_valid),
     .s_dec_valid     (s_dec_valid),
     .s_dec_ready     (s_dec_ready),
     .s_dec_trk       (s_dec_trk),

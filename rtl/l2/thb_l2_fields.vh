@@ -17,7 +17,7 @@
 `define THB_L2_SETWORD_W      23
 `define THB_L2_SETWORD_CHECK  6
 `define THB_L2_LRU_W          15
-`define THB_L2_ROW_W          720
+`define THB_L2_ROW_W          736
 `define THB_L2_WDATA_W        584
 
 // =============================================================================
@@ -196,7 +196,12 @@
 `define THB_TI_POISON_HI_MSB  63
 `define THB_TI_BLOCK          64
 `define THB_TI_SERVED         65
-`define THB_TI_W              66
+// Refetch of one line of a pair: the line the tracker fetches is TI_WAY[0]
+`define THB_TI_ONE            66
+// Written mark and raw mark of the pair before the refetch
+`define THB_TI_KEEP_WRITTEN   67
+`define THB_TI_KEEP_RAW       68
+`define THB_TI_W              69
 
 // =============================================================================
 // Tracker allocation, decide stage to trackers
@@ -230,7 +235,12 @@
 `define THB_TA_CLEAR_LSB      75
 `define THB_TA_CLEAR_MSB      106
 `define THB_TA_BLOCK          107
-`define THB_TA_W              108
+// Refetch of the line named by TA_WAY[0]. POISON then holds the poison of
+// the other line, and KEEP_WRITTEN its written mark.
+`define THB_TA_ONE            108
+`define THB_TA_KEEP_WRITTEN   109
+`define THB_TA_KEEP_RAW       110
+`define THB_TA_W              111
 
 // =============================================================================
 // Block to decode, trackers to the decompressor feeder

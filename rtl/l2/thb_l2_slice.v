@@ -232,6 +232,7 @@ module thb_l2_slice #(
   wire                          fw_valid;
   wire                          fw_ready;
   wire [         `THB_FW_W-1:0] fw_data;
+  wire                          fw_block;
 
   // Output side
   wire                          na_valid;
@@ -1139,6 +1140,7 @@ module thb_l2_slice #(
       .m_fw_valid         (fw_valid),
       .m_fw_ready         (fw_ready),
       .m_fw_data          (fw_data),
+      .m_fw_block         (fw_block),
       .m_rd_valid         (trk_out_rd_valid),
       .m_rd_ready         (trk_out_rd_ready),
       .m_rd_addr          (trk_out_rd_addr),
@@ -1223,7 +1225,7 @@ module thb_l2_slice #(
       .s_fill_valid    (fw_valid),
       .s_fill_ready    (fw_ready),
       .s_fill_data     (fw_data),
-      .s_fill_block    (dec_valid),
+      .s_fill_block    (fw_block),
       .land_valid      (land_valid),
       .land_entry      (land_entry),
       .land_slot       (land_slot),

@@ -198,6 +198,15 @@ module thb_l2_tag_act (
       ((decision == D_ALLOC_NOFILL) || (decision == D_ALLOC_FILL) ||
        (decision == D_PAIR_FILL) || (decision == D_PAIR_NOFILL));
 
+  // Written mark of the line a pair operation reads
+  wire pair_line_written;
+
+  assign pair_line_written = req_addr[7] ?
+      ((ti[`THB_TI_WRITTEN_HI_MSB:`THB_TI_WRITTEN_HI_LSB] != 4'd0) ||
+       (ti[`THB_TI_ONE] && !ti[`THB_TI_WAY_LSB] && ti[`THB_TI_KEEP_WRITTEN])) :
+      ((ti[`THB_TI_WRITTEN_MSB:`THB_TI_WRITTEN_LSB] != 4'd0) ||
+       (ti[`THB_TI_ONE] && ti[`THB_TI_WAY_LSB] && ti[`THB_TI_KEEP_WRITTEN]));
+
   // Eviction-only macro of the even line
   reg [`THB_MAC_W-1:0] mac_base;
 
@@ -413,9 +422,13 @@ module thb_l2_tag_act (
         mac[`THB_MAC_ERR] = ti[`THB_TI_ERR];
         mac[`THB_MAC_POIS_MSB:`THB_MAC_POIS_LSB] = line_poison & req_sectors;
         // Sectors valid before the fill may hold a bad word, which is
-        // refetched as for a hit when none of the asked sectors is dirty
+        // refetched as for a hit when none of the asked sectors is dirty, or
+        // when no client wrote the line of a pair
         mac[`THB_MAC_CLEAN] = !pair_op && (((ti[`THB_TI_DIRTY_MSB:`THB_TI_DIRTY_LSB] |
             ti[`THB_TI_WRITTEN_MSB:`THB_TI_WRITTEN_LSB]) & req_sectors) == 4'd0);
+        if (pair_op) begin
+          mac[`THB_MAC_CLEAN] = !ti[`THB_TI_ERR] && !pair_line_written;
+        end
       end else if (amo_l2) begin
         mac[`THB_MAC_RD] = 1'b1;
         mac[`THB_MAC_AMO] = 1'b1;

@@ -160,13 +160,15 @@ module thb_l2_tag_choose (
   end
 
   // A miss waits for the youngest WBB entry of its line, unless it completes now
-  assign write_wait  = match_hit && !(wdone_valid && (wdone_id == match_id));
+  assign write_wait = match_hit && !(wdone_valid && (wdone_id == match_id));
 
   // ===========================================================================
   // Fresh tag entries
   // ===========================================================================
 
-  assign fresh_entry = {{TRK_W{1'b0}}, 1'b0, 1'b0, cur_gen, syscoh, 4'd0, 4'd0, 4'd0, req_tag};
+  assign fresh_entry = {
+    1'b0, {TRK_W{1'b0}}, 1'b0, 1'b0, cur_gen, syscoh, 4'd0, 4'd0, 4'd0, req_tag
+  };
 
   // Entries of a pair
   function [`THB_TE_W-1:0] pair_fresh;
@@ -174,6 +176,7 @@ module thb_l2_tag_choose (
     input fill;
     begin
       pair_fresh = {
+        !fill,
         fill ? free_trk : {TRK_W{1'b0}},
         fill,
         1'b1,

@@ -53,6 +53,7 @@ module thb_l2_tag_final (
   assign gen_ok = (!ti[`THB_TI_SYSCOH] || (ti[`THB_TI_GEN] == cur_gen)) && !ti_stale;
   assign final_op = !ti[`THB_TI_LNE] && (ti[`THB_TI_INFL_MSB:`THB_TI_INFL_LSB] == 3'd1);
   assign final_entry = !gen_ok ? {TE_W{1'b0}} : {
+    1'b0,
     {TRK_W{1'b0}},
     1'b0,
     1'b0,
@@ -91,33 +92,54 @@ module thb_l2_tag_final (
   assign line_poison = (pair_op && req_addr[7]) ? ti[`THB_TI_POISON_HI_MSB:`THB_TI_POISON_HI_LSB] :
       ti[`THB_TI_POISON_MSB:`THB_TI_POISON_LSB];
 
+  // Refetch of one line, the other line kept as it was
+  wire one;
+  wire fetch_hi;
+  wire mark_lo;
+  wire mark_hi;
+  wire pair_kept;
+  wire pair_dirty;
+  wire pair_raw;
+
+  assign one = ti[`THB_TI_ONE];
+  assign fetch_hi = ti[`THB_TI_WAY_LSB];
+  assign mark_lo = (written_lo != 4'd0) || (one && fetch_hi && ti[`THB_TI_KEEP_WRITTEN]);
+  assign mark_hi = (written_hi != 4'd0) || (one && !fetch_hi && ti[`THB_TI_KEEP_WRITTEN]);
+  assign pair_kept = pair_written || (one && (ti[`THB_TI_DIRTY_MSB:`THB_TI_DIRTY_LSB] != 4'd0));
+  assign pair_dirty = pair_kept || ti[`THB_TI_BLOCK];
+  assign pair_raw = ti[`THB_TI_BLOCK] || (one && ti[`THB_TI_KEEP_RAW]);
+
   // A failed fill under acknowledged writes keeps the block, every sector
   // poisoned. A block that failed its decode comes with every sector poisoned.
-  // A block fetched by maintenance is installed dirty and raw.
+  // A block fetched by maintenance is installed dirty and raw. A failed
+  // refetch of a dirty pair poisons the fetched line only, and one of a clean
+  // pair drops the block.
   function [TE_W-1:0] pair_final;
     input half;
     begin
       if (fill_ok) begin
         pair_final = {
+          half ? mark_hi : mark_lo,
           {TRK_W{1'b0}},
           1'b0,
           1'b1,
-          ti[`THB_TI_BLOCK],
+          pair_raw,
           1'b0,
           half ? pair_poison_hi : pair_poison_lo,
-          (pair_written || ti[`THB_TI_BLOCK]) ? 4'hF : 4'd0,
+          pair_dirty ? 4'hF : 4'd0,
           4'hF,
           ti[`THB_TI_TAG_MSB:`THB_TI_TAG_LSB+1],
           half
         };
-      end else if (pair_written) begin
+      end else if (pair_kept) begin
         pair_final = {
+          half ? mark_hi : mark_lo,
           {TRK_W{1'b0}},
           1'b0,
           1'b1,
-          ti[`THB_TI_BLOCK],
+          pair_raw,
           1'b0,
-          4'hF,
+          (one && (half != fetch_hi)) ? (half ? pair_poison_hi : pair_poison_lo) : 4'hF,
           4'hF,
           4'hF,
           ti[`THB_TI_TAG_MSB:`THB_TI_TAG_LSB+1],

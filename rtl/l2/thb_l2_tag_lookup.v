@@ -106,12 +106,15 @@ module thb_l2_tag_lookup #(
   // Lookup
   // ===========================================================================
 
-  reg     [WAYS-1:0] present;
-  reg     [WAYS-1:0] pending;
-  reg     [WAYS-1:0] match;
-  reg     [TE_W-1:0] way_entry;
-  integer            w;
+  reg     [  WAYS-1:0] present;
+  reg     [  WAYS-1:0] pending;
+  reg     [  WAYS-1:0] match;
+  reg     [  TE_W-1:0] way_entry;
+  reg     [4*WAYS-1:0] way_refetch;
+  integer              w;
 
+  // A refetched read of a plain line fills its clean asked sectors again. A
+  // managed line no client wrote is fetched again whole from its block.
   always @(*) begin
     for (w = 0; w < WAYS; w = w + 1) begin
       way_entry = row[w*TE_W+:TE_W];
@@ -120,6 +123,8 @@ module thb_l2_tag_lookup #(
           (way_entry[`THB_TE_SYSGEN] != cur_gen);
       present[w] = ((|way_entry[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB]) || pending[w]) && !stale[w];
       match[w] = present[w] && (way_entry[`THB_TE_TAG_MSB:`THB_TE_TAG_LSB] == req_tag);
+      way_refetch[w*4+:4] = !managed ? ~way_entry[`THB_TE_DIRTY_MSB:`THB_TE_DIRTY_LSB] :
+          {4{way_entry[`THB_TE_MANAGED] && !way_entry[`THB_TE_WRITTEN]}};
     end
   end
 
@@ -164,9 +169,8 @@ module thb_l2_tag_lookup #(
 
   assign hit_entry = row[hit_way*TE_W+:TE_W];
   // A refetched read finds its clean sectors invalid, so they are filled again
-  assign refetch_sectors = (refetch && is_read && !managed && ((kind == KIND_NEW) ||
-                                                                (kind == KIND_PARK))) ?
-      (req_sectors & ~hit_entry[`THB_TE_DIRTY_MSB:`THB_TE_DIRTY_LSB]) : 4'd0;
+  assign refetch_sectors = (refetch && is_read && ((kind == KIND_NEW) || (kind == KIND_PARK))) ?
+      (req_sectors & way_refetch[hit_way*4+:4]) : 4'd0;
   assign hit_valid = hit_entry[`THB_TE_VALID_MSB:`THB_TE_VALID_LSB] & ~refetch_sectors;
   assign hit_dirty = hit_entry[`THB_TE_DIRTY_MSB:`THB_TE_DIRTY_LSB];
   assign hit_poison = hit_entry[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB];
@@ -319,8 +323,8 @@ module thb_l2_tag_lookup #(
   assign ev_plain0 = ev_entry0[`THB_TE_DIRTY_MSB:`THB_TE_DIRTY_LSB] & ev_valid0;
   assign ev_plain1 = ev_entry1[`THB_TE_DIRTY_MSB:`THB_TE_DIRTY_LSB] & ev_valid1;
 
-  // A written managed block is dirty in all eight sectors, so it is always
-  // written back whole
+  // A written managed block is dirty in all eight sectors of both lines, so
+  // it is always written back whole
   assign block_dirty = way_managed[ev_way0] || way_managed[ev_way1];
   assign ev_dirty0 = ev_plain0;
   assign ev_dirty1 = ev_plain1;

@@ -141,6 +141,7 @@ module thb_l2_tag_maint_act (
           respin = 1'b1;
           row_we[mt_even] = 1'b1;
           row_new[mt_even*TE_W+`THB_TE_DIRTY_LSB+:4] = 4'd0;
+          row_new[mt_even*TE_W+`THB_TE_WRITTEN] = 1'b0;
         end else if (maint_action[ACTION_INVALIDATE]) begin
           row_we[maint_way] = 1'b1;
           row_new[maint_way*TE_W+:TE_W] = {TE_W{1'b0}};
@@ -151,6 +152,7 @@ module thb_l2_tag_maint_act (
         end else if (mt_evict) begin
           row_we[mt_ev_way] = 1'b1;
           row_new[mt_ev_way*TE_W+`THB_TE_DIRTY_LSB+:4] = 4'd0;
+          row_new[mt_ev_way*TE_W+`THB_TE_WRITTEN] = 1'b0;
         end
       end
     end
@@ -194,10 +196,10 @@ module thb_l2_tag_maint_act (
         row_we[ev_way0] = 1'b1;
         row_we[ev_way1] = 1'b1;
         row_new[ev_way0*TE_W+:TE_W] = {
-          free_trk, 1'b1, 1'b1, 2'b00, 12'd0, maint_tag[`THB_L2_TAG_W-1:1], 1'b0
+          1'b0, free_trk, 1'b1, 1'b1, 2'b00, 12'd0, maint_tag[`THB_L2_TAG_W-1:1], 1'b0
         };
         row_new[ev_way1*TE_W+:TE_W] = {
-          free_trk, 1'b1, 1'b1, 2'b00, 12'd0, maint_tag[`THB_L2_TAG_W-1:1], 1'b1
+          1'b0, free_trk, 1'b1, 1'b1, 2'b00, 12'd0, maint_tag[`THB_L2_TAG_W-1:1], 1'b1
         };
         setword_we = 1'b1;
         setword_new[`THB_L2_LRU_W-1:0] = plru_touch(lru, {new_pair, 1'b0});

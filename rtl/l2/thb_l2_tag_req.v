@@ -135,6 +135,11 @@ module thb_l2_tag_req (
   wire [`THB_L2_WBB_W-1:0] write_wbb;
 
   assign use_stored_wbb = wbb_valid;
+
+  // Other line of a hit in a pair
+  wire [TE_W-1:0] partner_entry;
+
+  assign partner_entry = row[hit_partner*TE_W+:TE_W];
   assign write_wbb = use_stored_wbb ? wbb_id : wbb_alloc_id;
 
   always @(*) begin
@@ -363,7 +368,9 @@ module thb_l2_tag_req (
           mac[`THB_MAC_WAY_MSB:`THB_MAC_WAY_LSB] = hit_way;
           mac[`THB_MAC_HALF_MSB:`THB_MAC_HALF_LSB] = req_halves;
           mac[`THB_MAC_POIS_MSB:`THB_MAC_POIS_LSB] = hit_poison & req_sectors;
-          mac[`THB_MAC_CLEAN] = !managed && ((hit_dirty & req_sectors) == 4'd0);
+          mac[`THB_MAC_CLEAN] = managed ?
+              (hit_entry[`THB_TE_MANAGED] && !hit_entry[`THB_TE_WRITTEN]) :
+              ((hit_dirty & req_sectors) == 4'd0);
           setword_we = 1'b1;
           setword_new[`THB_L2_LRU_W-1:0] = plru_touch(lru, hit_way);
         end
@@ -385,7 +392,9 @@ module thb_l2_tag_req (
             row_new[hit_way*TE_W+`THB_TE_DIRTY_LSB+:4] = 4'hF;
             row_new[hit_partner*TE_W+`THB_TE_DIRTY_LSB+:4] = 4'hF;
             row_new[hit_way*TE_W+`THB_TE_POISON_LSB+:4] = hit_poison & ~eff_full;
-            row_we[hit_way] = (hit_dirty != 4'hF) || ((hit_poison & eff_full) != 4'd0);
+            row_new[hit_way*TE_W+`THB_TE_WRITTEN] = 1'b1;
+            row_we[hit_way] = (hit_dirty != 4'hF) || ((hit_poison & eff_full) != 4'd0) ||
+                !hit_entry[`THB_TE_WRITTEN];
             row_we[hit_partner] = (hit_partner_dirty != 4'hF);
           end else if (decision == D_HIT_WRITE && amo_l2) begin
             // An atomic on a poisoned word fails and leaves the sector clean
@@ -417,6 +426,27 @@ module thb_l2_tag_req (
           mac_valid = 1'b1;
           mac[`THB_MAC_START] = 1'b1;
           mac[`THB_MAC_TRK_MSB:`THB_MAC_TRK_LSB] = free_trk;
+
+          // A managed line that no client wrote is fetched again from a
+          // fresh decode of its block, and the other line is kept. Both
+          // entries go pending on the tracker, so every request to the block
+          // joins it and neither way can be a victim.
+          if (managed && hit_entry[`THB_TE_MANAGED]) begin
+            alloc_info[`THB_TA_FIRST_MSB:`THB_TA_FIRST_LSB] = 2'd0;
+            alloc_info[`THB_TA_COUNT_MSB:`THB_TA_COUNT_LSB] = 3'd4;
+            alloc_info[`THB_TA_VALID_MSB:`THB_TA_VALID_LSB] = 4'hF;
+            alloc_info[`THB_TA_POISON_MSB:`THB_TA_POISON_LSB] = partner_entry[`THB_TE_POISON_MSB:`THB_TE_POISON_LSB];
+            alloc_info[`THB_TA_PAIR] = 1'b1;
+            alloc_info[`THB_TA_ONE] = 1'b1;
+            alloc_info[`THB_TA_KEEP_WRITTEN] = partner_entry[`THB_TE_WRITTEN];
+            alloc_info[`THB_TA_KEEP_RAW] = hit_entry[`THB_TE_RAW];
+            alloc_info[`THB_TA_FMT_MSB:`THB_TA_FMT_LSB] = look_format;
+            alloc_info[`THB_TA_CLEAR_MSB:`THB_TA_CLEAR_LSB] = look_clear;
+            row_new[hit_partner*TE_W+`THB_TE_PENDING] = 1'b1;
+            row_new[hit_partner*TE_W+`THB_TE_TRK_LSB+:TRK_W] = free_trk;
+            row_we[hit_partner] = 1'b1;
+            code_read = 1'b1;
+          end
         end
         D_ALLOC_NOFILL, D_ALLOC_FILL: begin
           // A managed victim takes its partner with it
@@ -470,6 +500,6 @@ module thb_l2_tag_req (
   end
 
   wire unused_ok;
-  assign unused_ok = &{1'b0, req_addr, ti};
+  assign unused_ok = &{1'b0, req_addr, ti, partner_entry};
 
 endmodule

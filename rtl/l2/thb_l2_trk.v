@@ -117,6 +117,7 @@ module thb_l2_trk #(
     output wire                       m_fw_valid,
     input  wire                       m_fw_ready,
     output wire [      `THB_FW_W-1:0] m_fw_data,
+    output wire                       m_fw_block,
     // Memory reads
     output wire                       m_rd_valid,
     input  wire                       m_rd_ready,
@@ -520,6 +521,7 @@ module thb_l2_trk #(
       .m_fw_valid         (m_fw_valid),
       .m_fw_ready         (m_fw_ready),
       .m_fw_data          (m_fw_data),
+      .m_fw_block         (m_fw_block),
       .m_free_valid       (m_free_valid),
       .m_free_slot        (m_free_slot),
       .m_zwr_valid        (m_zwr_valid),

@@ -7,7 +7,9 @@
 `include "l2/thb_l2_fields.vh"
 
 module thb_l2_trk_fill (
+    input  wire                       dec_fetch_hi,
     input  wire                       dec_fwd,
+    input  wire                       dec_one,
     input  wire [ `THB_L2_WAIT_W-1:0] dec_own,
     input  wire [                8:0] dec_set,
     input  wire [                2:0] dec_way,
@@ -55,6 +57,7 @@ module thb_l2_trk_fill (
     output wire                       m_block_valid,
     output wire [`THB_L2_ZSLOT_W-1:0] m_free_slot,
     output wire                       m_free_valid,
+    output wire                       m_fw_block,
     output wire [      `THB_FW_W-1:0] m_fw_data,
     output wire                       m_fw_valid,
     output wire [                1:0] m_fwd_chunk,
@@ -105,6 +108,13 @@ module thb_l2_trk_fill (
   wire fill_push;
   wire pair_ready;
   wire dec_go;
+  wire dec_write;
+
+  // A refetch of one line writes its decoded beats one at a time, because
+  // a block write takes all four halves. Those of the other line carry an
+  // empty mask, so the last one still reports the fill.
+  assign dec_write = !dec_one || (s_dec_index[1] == dec_fetch_hi);
+  assign m_fw_block = s_dec_valid && !dec_one;
 
   assign dec_go = s_dec_valid && (!dec_fwd || m_fwd_ready);
   assign m_fwd_valid = s_dec_valid && dec_fwd && m_fw_ready;
@@ -122,7 +132,7 @@ module thb_l2_trk_fill (
     dec_way,
     s_dec_index[1],
     dec_set,
-    {`THB_MASK_W{1'b1}},
+    {`THB_MASK_W{dec_write}},
     s_dec_data
   } : {
     s_fill_last,

@@ -84,6 +84,7 @@ module thb_l2_trk_line #(
     output wire                       m_fw_valid,
     input  wire                       m_fw_ready,
     output wire [      `THB_FW_W-1:0] m_fw_data,
+    output wire                       m_fw_block,
     // Payload staging and decoded beats
     output wire                       m_free_valid,
     output wire [`THB_L2_ZSLOT_W-1:0] m_free_slot,
@@ -152,6 +153,9 @@ module thb_l2_trk_line #(
   reg  [       1:0] need_reg          [0:TRKS-1];
   reg  [       1:0] sent_reg          [0:TRKS-1];
   reg  [  TRKS-1:0] block_reg;
+  reg  [  TRKS-1:0] one_reg;
+  reg  [  TRKS-1:0] keep_mark_reg;
+  reg  [  TRKS-1:0] keep_raw_reg;
   reg  [  TRKS-1:0] fwd_ok_reg;
   reg  [  TRKS-1:0] served_reg;
   reg  [WAIT_W-1:0] second_reg        [0:TRKS-1];
@@ -195,6 +199,9 @@ module thb_l2_trk_line #(
       (second_served_reg[d_trk] && (cmd_entry == second_reg[d_trk]));
 
   assign d_trk_info = {
+    keep_raw_reg[d_trk],
+    keep_mark_reg[d_trk],
+    one_reg[d_trk],
     d_served,
     block_reg[d_trk],
     poison_hi_reg[d_trk],
@@ -236,6 +243,8 @@ module thb_l2_trk_line #(
       .dec_set            (dec_set),
       .dec_way            (way_reg[s_dec_trk][3:1]),
       .dec_fwd            (dec_fwd),
+      .dec_one            (one_reg[s_dec_trk]),
+      .dec_fetch_hi       (way_reg[s_dec_trk][0]),
       .dec_own            (dec_entry),
       .fill_fetch         (~valid_reg[fill_trk]),
       .fill_hi            (fill_hi),
@@ -280,6 +289,7 @@ module thb_l2_trk_line #(
       .m_block_valid      (m_block_valid),
       .m_free_slot        (m_free_slot),
       .m_free_valid       (m_free_valid),
+      .m_fw_block         (m_fw_block),
       .m_fw_data          (m_fw_data),
       .m_fw_valid         (m_fw_valid),
       .m_fwd_chunk        (m_fwd_chunk),
@@ -378,8 +388,10 @@ module thb_l2_trk_line #(
     join_primary_reg <= d_primary;
   end
 
+  // A refetch of one line keeps the other line, so its decoded beats answer
+  // nothing
   assign join_second = join_reg && (joins_reg[join_trk_reg] == 2'd1) &&
-      fwd_ok_reg[join_trk_reg] && !other_started_reg[join_trk_reg] &&
+      fwd_ok_reg[join_trk_reg] && !one_reg[join_trk_reg] && !other_started_reg[join_trk_reg] &&
       !(dec_other_beat && (s_dec_trk == join_trk_reg)) &&
       (join_primary_reg == own_reg[join_trk_reg]) && (join_entry_reg != own_reg[join_trk_reg]);
 
@@ -445,12 +457,22 @@ module thb_l2_trk_line #(
 
   wire [3:0] alloc_valid_copy;
   wire [3:0] alloc_poison_copy;
+  wire       alloc_one;
+  wire       alloc_fetch_hi;
+  wire       dec_keeps;
 
   assign alloc_valid_copy = cmd_alloc_info[`THB_TA_VALID_MSB:`THB_TA_VALID_LSB];
 
   // Poison of a sector that is not valid is stale and would outlive a refetch
   assign alloc_poison_copy = cmd_alloc_info[`THB_TA_POISON_MSB:`THB_TA_POISON_LSB] &
       alloc_valid_copy;
+
+  // A refetched line of a pair starts clean, the other line keeps its poison
+  assign alloc_one = cmd_alloc_info[`THB_TA_ONE];
+  assign alloc_fetch_hi = cmd_alloc_info[`THB_TA_WAY_LSB];
+
+  // Nor does it take poison from the beats of the other line
+  assign dec_keeps = one_reg[s_dec_trk] && (s_dec_index[1] != way_reg[s_dec_trk][0]);
 
   // Poison of each line
   // A whole-sector write reaches the data array after every fill and decoded
@@ -469,10 +491,10 @@ module thb_l2_trk_line #(
       poison_hi_next[t] = poison_hi_reg[t];
 
       // A block that fails its checks is installed poisoned
-      if (s_dec_valid && s_dec_ready && (s_dec_trk == t[TRK_W-1:0])) begin
+      if (s_dec_valid && s_dec_ready && (s_dec_trk == t[TRK_W-1:0]) && !dec_keeps) begin
         if (s_dec_poison) begin
-          poison_next[t]    = 4'hF;
-          poison_hi_next[t] = 4'hF;
+          poison_next[t]    = (one_reg[t] && s_dec_index[1]) ? poison_next[t] : 4'hF;
+          poison_hi_next[t] = (one_reg[t] && !s_dec_index[1]) ? poison_hi_next[t] : 4'hF;
         end else if (s_dec_index[1]) begin
           poison_hi_next[t] = poison_hi_next[t] | dec_poison;
         end else begin
@@ -493,8 +515,8 @@ module thb_l2_trk_line #(
       end
 
       if (cmd_alloc && (alloc_trk == t[TRK_W-1:0])) begin
-        poison_next[t]    = alloc_poison_copy;
-        poison_hi_next[t] = alloc_poison_copy;
+        poison_next[t]    = (alloc_one && !alloc_fetch_hi) ? 4'd0 : alloc_poison_copy;
+        poison_hi_next[t] = (alloc_one && alloc_fetch_hi) ? 4'd0 : alloc_poison_copy;
       end
     end
   end
@@ -522,6 +544,9 @@ module thb_l2_trk_line #(
         written_hi_reg[t] <= 4'd0;
         pair_reg[t]       <= cmd_alloc_info[`THB_TA_PAIR];
         block_reg[t]      <= cmd_alloc_info[`THB_TA_BLOCK];
+        one_reg[t]        <= alloc_one;
+        keep_mark_reg[t]  <= cmd_alloc_info[`THB_TA_KEEP_WRITTEN];
+        keep_raw_reg[t]   <= cmd_alloc_info[`THB_TA_KEEP_RAW];
         zfmt_reg[t]       <= cmd_alloc_info[`THB_TA_FMT_MSB:`THB_TA_FMT_LSB];
         zclear_reg[t]     <= cmd_alloc_info[`THB_TA_CLEAR_MSB:`THB_TA_CLEAR_LSB];
       end
