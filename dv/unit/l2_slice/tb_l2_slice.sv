@@ -3206,6 +3206,103 @@ module tb_l2_slice;
     u_mem.backdoor_set_poison(c, 1'b0);
   endtask
 
+  // A managed block stored as a plane, its line 0 written whole, so the pair
+  // is dirty and line 1 is as memory holds it. The read of line 1 waits for
+  // the pair fill, which the write's acknowledgement does not.
+  task automatic dirty_ramp_pair(logic [39:0] a, int step);
+    zblock_t blk;
+    logic [3:0] code;
+    blk = '0;
+    for (int p = 0; p < pixel_count(surfaces[2].format); p++) begin
+      set_raster(blk, surfaces[2].format, p, 64'(24'h20_0000 + 24'(p * step)));
+    end
+    code = store_encoded(a, blk);
+    if (code == `THB_ZCODE_RAW) $fatal(1, "MISMATCH ramp block %h stored raw", a);
+    write_full(0, `THB_MTYPE_AGENT, `THB_SIZE_128, a);
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, a + 40'd128);
+    wait_idle();
+    wait_cycles(50);
+  endtask
+
+  // Refetch of the clean line of a dirty pair with a write to the dirty line
+  // waiting on it. The fill writes the refetched line only, so the dirty line
+  // keeps the whole-line write and takes the waiting one, and the flushed
+  // block decodes to the model's bytes.
+  task automatic case_refetch_fetched_only();
+    /*verilator no_inline_task*/
+    logic [39:0] a;
+    int ue_before;
+    int ce_before;
+    $display("case: refetch fill writes the refetched line only");
+    a = block_addr(2, 29, 9'd121);
+    dirty_ramp_pair(a, 41);
+    ue_before = data_ue_events;
+    ce_before = data_ce_events;
+    flip_double(a + 40'd192);
+    u_mem.hold_channel("r", 1'b1);
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a + 40'd192);
+    wait_cycles(100);
+    write_partial(2, `THB_MTYPE_AGENT, `THB_SIZE_64, a + 40'd64);
+    wait_cycles(100);
+    u_mem.hold_channel("r", 1'b0);
+    wait_idle();
+    if (data_ue_events != ue_before || data_ce_events != ce_before + 1) begin
+      $fatal(1, "MISMATCH refetched line of %h: %0d uncorrected and %0d corrected records", a,
+             data_ue_events - ue_before, data_ce_events - ce_before);
+    end
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a);
+    wait_idle();
+    maint_run(`THB_MAINT_FLUSH_RANGE, a, a + 40'd256, 0, "flush of the refetched pair");
+    maint_run(`THB_MAINT_INVAL_RANGE, a, a + 40'd256, 0, "invalidate of the refetched pair");
+    read(4, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a);
+    wait_idle();
+  endtask
+
+  // While one line of a pair is refetched, requests to the other line join
+  // the refetch tracker. A write and a read of the dirty line wait for the
+  // fill, and the read returns the write.
+  task automatic case_refetch_pair_join();
+    /*verilator no_inline_task*/
+    logic [39:0] a;
+    longint reads_before;
+    int ue_before;
+    int ce_before;
+    $display("case: the other line of a refetched pair joins the refetch");
+    a = block_addr(2, 30, 9'd122);
+    dirty_ramp_pair(a, 43);
+    ce_before = data_ce_events;
+    flip_double(a + 40'd128);
+    u_mem.hold_channel("r", 1'b1);
+    read(1, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a + 40'd128);
+    wait_cycles(100);
+    reads_before = reads_done[3];
+    write_partial(2, `THB_MTYPE_AGENT, `THB_SIZE_64, a);
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    read(3, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_256, a);
+    wait_cycles(200);
+    if (reads_done[3] != reads_before) begin
+      $fatal(1, "MISMATCH a read of line 0 of %h was answered while line 1 was refetched", a);
+    end
+    u_mem.hold_channel("r", 1'b0);
+    wait_idle();
+    if (data_ce_events != ce_before + 1) begin
+      $fatal(1, "MISMATCH refetched line of %h: %0d corrected records", a,
+             data_ce_events - ce_before);
+    end
+
+    // The dirty line keeps its written mark, so its own double-bit word fails
+    ue_before = data_ue_events;
+    flip_double(a + 40'd8);
+    error_chunks[a[39:6]] = 1'b1;
+    read(4, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, a);
+    wait_idle();
+    error_chunks.delete(a[39:6]);
+    if (data_ue_events != ue_before + 1) begin
+      $fatal(1, "MISMATCH dirty line of %h: %0d uncorrected records, expected 1", a,
+             data_ue_events - ue_before);
+    end
+  endtask
+
   // Double-bit tag error: the entry is dropped, never replayed as decoded, and
   // the set is quarantined. A line still in the set is served, the lost dirty
   // line and every other line that must come from memory fail.
@@ -5322,6 +5419,15 @@ module tb_l2_slice;
     if ($test$plusargs("managed_double")) begin
       setup_surfaces();
       case_managed_double();
+      final_check();
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    if ($test$plusargs("refetch_pair")) begin
+      setup_surfaces();
+      case_refetch_fetched_only();
+      case_refetch_pair_join();
       final_check();
       $display("TEST PASSED");
       $finish;
