@@ -126,7 +126,11 @@ known-issues list.
      - major
      - The pair stays resident, the clean line is marked pending and only that
        line is refetched from a fresh decode.
-     - planned (double-bit actions not built)
+     - ``l2_slice`` runs ``managed_double`` (a bad word in the line no client
+       wrote is read back from a fresh decode, one in the written line fails)
+       and ``refetch_pair`` (the fill writes the refetched line only, and
+       requests to the other line join the refetch); top-level ``errors``
+       run, clean managed-block cases
    * - 10
      - Age counters started at issue, so a request stuck behind a full ID pool
        or a stalled address channel never timed out.
@@ -446,8 +450,9 @@ known-issues list.
      - A ``FILL`` writes only the lines its tracker fetched.
      - ``make model``: the tag-pipeline model with the refetch of one line,
        and a fault variant whose fill writes the other line too (case
-       ``l2tag_fill_fetched_only``). The refetch of one line is not built in
-       the slice (known issues list), so no slice test reaches it
+       ``l2tag_fill_fetched_only``); ``l2_slice`` run ``refetch_pair``, case
+       ``refetch_fetched_only`` (a write to the dirty line waiting on the
+       refetch of the clean one)
    * - 37
      - A plain atomic to system-coherent line X parks on X's pending fill,
        and later requests of X park behind it. When the fill ends, the

@@ -210,8 +210,7 @@ Failing Tests
 The checks below fail today. Each line of ``dv/known_failures.txt`` names a
 run and the checks it excuses, and the runner fails the run on any other
 failed check, a stop, a time-out or a crash (verification plan, Verdicts and
-Known Failures). Every other check of these runs is guarded by CI, with the
-exceptions listed after the table.
+Known Failures). Every other check of these runs is guarded by CI.
 
 .. list-table:: Failing checks
    :header-rows: 1
@@ -228,18 +227,6 @@ exceptions listed after the table.
        0.083 through the decompressor and 0.090 to 0.091 through the
        compressor at the memory ports, against 0.25. Every other check of
        the run passed, the wrong memory type case included.
-   * - ``top.errors``
-     - ``errors.clean_block.*``: the failed read, the false error and the
-       missing record of each of the two clean managed-block cases (6
-       checks)
-     - A double-bit word in a clean line of a managed block gives the
-       reader an error response instead of a refetch (Weaknesses, clean
-       sector of a managed block), which also leaves no corrected record.
-       Seed 1 at the CI length (52,393 cycles) printed 42 injections
-       checked, 0 silent corruptions, 2 false errors, 2 unlogged and 0
-       hangs, and failed these 6 checks only. The silent corruption, false
-       error and record checks of every other injection keep their own
-       names and are guarded, and a hang stops the run.
    * - ``top.misses``
      - ``misses.memory_bytes_per_cycle.*`` and
        ``misses.cluster_bytes_per_cycle.*``: the line read bandwidth of
@@ -257,22 +244,6 @@ exceptions listed after the table.
        (Features Not Yet Built, block tag operations). On seeds 1 to 3 the
        run counts five operations for the read miss and three for the write,
        and its final read-back passes.
-   * - ``l2_slice.managed_double``
-     - ``stop:MISMATCH_read_of_*_answered_with_error``: the response check
-       that stops the run when a read that must succeed gets an error
-     - Review finding 9 is not built: the read of the line of a dirty
-       managed pair that no client wrote, with a double-bit word, gets an
-       error response instead of the data memory holds (Weaknesses). The
-       run stops at that read, which on seed 1 is the first read of the
-       clean line.
-
-The checks below are not guarded by CI today:
-
-* The rest of the slice's ``managed_double`` case after its first read
-  stops the run: the record counts of the clean line, the 256-byte read of
-  the pair, the dirty line's record, the raw write-back with the poisoned
-  word, the bytes of the flushed block, the reads after the flush and the
-  final read-back.
 
 Weaknesses and Unmeasured Figures
 ---------------------------------
@@ -414,11 +385,12 @@ Weaknesses and Unmeasured Figures
        forwarded beats or further passes, and the model does not show which.
        The rule it checks (merge no write behind an unserved read) holds for
        either.
-   * - Two fault variants of the tag-pipeline model have no slice test
-     - The refetch of one line of a pair (``l2tag_fill_fetched_only`` and
-       ``l2tag_pair_pending_join``) is not built in the slice. The five
-       older fault variants of the model were not run again on the model
-       with block operations.
+   * - The five older fault variants of the tag-pipeline model were not run
+       again on the model with block operations
+     - They were run before the block operations were added (model
+       datasheet, Counterexamples). The model's refetch of one line is a
+       choice only for the clean line of a dirty pair, while the slice also
+       refetches a line of a clean pair.
    * - The bypass window with a split decide stage is checked only in the
        model
      - The tag-pipeline model with four stage registers passes with every
@@ -451,20 +423,26 @@ Weaknesses and Unmeasured Figures
        and the hold RAM read). A single-beat response pays only the two.
        Skipping the queue for a line completed while the queue is empty
        would remove one cycle. It is not built.
-   * - A clean sector of a managed block with a double-bit word is not
-       refetched, and its reader gets an error response
-     - A sector refetch would read the compressed block raw. A write to
-       either line of a pair marks all eight sectors of both lines dirty, so
-       a double-bit word in the line no client wrote is treated as dirty:
-       its reader gets an error, and the write-back stores the block raw
-       with the word poisoned, although memory held its value. The plan of
-       the design review (finding 9) keeps the pair resident, marks that
-       line pending and refetches it alone from a fresh decode of the block.
-       It needs a written mark per line in the tag entry, a pair fill that
-       installs one line, and a relaxed whole-pair assertion, and is not
-       built. Slice run ``managed_double`` fails on its first read for it,
-       and so does the directed clean-block double-bit case of the
-       top-level ``errors`` run (seed 1, both lines of a clean block).
+   * - A double-bit word in the unwritten line of a dirty managed pair is
+       written back poisoned when no read finds it first, and the scrubber
+       poisons its sector
+     - Every sector of a written pair is dirty, so the eviction sends the
+       word with ``WPOISON`` and the block is stored raw, although memory
+       held its value, and a scrubber report poisons the dirty sectors that
+       hold a bad word. Only a read refetches the line (Refetch of a managed
+       line, slice datasheet). Found by reading, not tested.
+   * - A refetched read of a managed line that a younger write marked
+       written while its beat was in flight gets an error response, or the
+       younger bytes when the write replaced the bad word
+     - Memory holds the line as the first decide saw it, but a
+       non-allocating read cannot decode a block, so the replay is decided
+       as a hit. Found by reading, not tested.
+   * - A failed refetch of one line of a dirty pair leaves that line
+       poisoned in all four sectors
+     - Every later read of the line fails, and the write-back of the pair
+       stores the block raw with the line poisoned, although memory held
+       its value. The same holds for a refetch whose block fails its
+       consistency checks. Not tested.
    * - A refetched read of a system-coherent line can return the bytes of a
        younger write-through store decided while its beat was in flight
      - A written-through sector stays clean, so the replay refills it from
@@ -1235,14 +1213,15 @@ Weaknesses and Unmeasured Figures
      - The block's pair fill fails as any failed read does, and the command
        goes on to the next block.
    * - The full error run has not been repeated on all eight seeds since
-       its end-of-round quarantine check and the wider taint were added
+       its end-of-round quarantine check and the wider taint were added,
+       nor since the refetch of a managed line was built
      - ``make errors-full`` on commit ``d8d30a9`` (seeds 1 to 8, 1,250
        injections each, two lanes on each injecting cluster, four seeds at a
        time) checked 10,016 injections with 0 silent corruptions, 0 hangs
        and 0 injections not found. It failed on every seed, with 17 false
        errors and 16 injections without a record. Of these, 16 of each are
-       the clean managed-block cases of review finding 9, as in the
-       ``errors`` run. The remaining false error, on seed 5, was a traffic
+       the clean managed-block cases of review finding 9, which was not
+       built then. The remaining false error, on seed 5, was a traffic
        load accepted 112 cycles before its slice was tainted, which then
        waited on a write of its line that timed out behind the hold. The
        testbench now taints the requests already open in the slice as

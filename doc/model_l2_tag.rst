@@ -463,8 +463,8 @@ one constant of the model set against the specification (``BYPASS_WRITES``,
      - ``l2tag_pair_pending_join.txt``
 
 The first three are run in the slice as ``l2_slice`` runs ``grant_spacing``
-and ``fill_room``. The last two need the refetch of one line of a pair,
-which the slice does not have yet, so they have no slice test.
+and ``fill_room``, and the last two as the two cases of run
+``refetch_pair``.
 
 The old decide order of a line between the park list and the uncached list
 was run as a fault variant of the current model (``NEW_PARKS_FIRST`` false,

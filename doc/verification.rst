@@ -1877,27 +1877,19 @@ the rate of one block every four cycles are checked as in the default mode.
                          ``depth`` and ``errors``, which are listed in the
                          known failures with their results in the known
                          issues.
-   ``tb_top``,           Run on seed 1 at the CI length (``-O1``, 160 s
-   run ``errors``        on a host with a load of about 20, 52,862 cycles)
-                         and fails (known failure) on the six checks of the
-                         two clean managed block cases only, which get an
-                         error response instead of a refetch. Both tag double-bit cases find
-                         their pending entry and pass, as do the write-back
-                         timeout case with the release, flush and miss, the
-                         free WBB count at the end of both rounds, and the
-                         four injections across reset. The run prints 42
-                         injections checked, 0 silent corruptions, 2 false
-                         errors and 2 unlogged (the clean block cases), 0
-                         hangs and 0 not injected. The same directed cases
-                         pass on seeds 2 to 5 (a run of 120 injections on
-                         seed 2 stopped after its first round, 30-injection
-                         runs of ``make errors-full`` on seeds 3 and 5, and
-                         a 200-injection run on seed 4). With the metadata
-                         tag records matched on the set and the slice
-                         tainted after a long write-address hold, seeds 1
-                         to 3 at the CI length end the same way, with only
-                         those six checks failing (53,683 to 55,155 cycles,
-                         212 to 351 s at a load of about 12).
+   ``tb_top``,           Run on seed 1 at the CI length (``-O1``, 126 s
+   run ``errors``        on a host with a load of about 11, 64,556 cycles)
+                         and passes. Both clean managed block cases read the
+                         line with the bad word from a fresh decode of the
+                         block and log one corrected record. Both tag
+                         double-bit cases find their pending entry, and the
+                         write-back timeout case, the free WBB count at the
+                         end of both rounds and the four injections across
+                         reset pass. The run prints 42 injections checked,
+                         0 silent corruptions, 0 false errors, 0 unlogged,
+                         0 hangs and 0 not injected. Seeds 2 and later have
+                         not been run since the refetch of a managed line
+                         was built.
    ``tb_top``,           Seed 1 at the CI length (``-O1``, 303,593 cycles)
    run ``depth``         runs every phase and the wrong memory type case, and
                          fails the 16 codec rate checks only (0.083 to 0.085

@@ -275,7 +275,7 @@ Tables and Field Layouts
 Tag entry
 ---------
 
-The tag entry is 45 bits with a 7-bit code (``THB_TE_*``).
+The tag entry is 46 bits with a 7-bit code (``THB_TE_*``).
 
 .. list-table:: Tag entry
    :header-rows: 1
@@ -310,6 +310,9 @@ The tag entry is 45 bits with a 7-bit code (``THB_TE_*``).
    * - 44:38
      - tracker
      - owning tracker when pending
+   * - 45
+     - written
+     - a client wrote this line of a managed pair since the block was fetched
 
 An entry is present when it is pending or has a valid sector. A
 system-coherent entry that is not pending and whose generation differs from
@@ -405,8 +408,9 @@ Each tracker also holds its line address and way, the fetched sector span,
 the generation and page type, a fill error flag, the copy of the pending
 entry's valid, dirty and poison bits, the sectors written by its waiters, the
 head and tail of its wait and park lists, the count of its ``FILL`` and
-``LINE`` operations between A and D, and for a pair fill whether its
-allocating read was answered from the decoded beats.
+``LINE`` operations between A and D, for a pair fill whether its allocating
+read was answered from the decoded beats, and for the refetch of one line of
+a pair which line it fetches and the written and raw marks of the other.
 
 Non-allocating read table
 -------------------------
@@ -808,8 +812,8 @@ Protocol Model Rules
 ====================
 
 The tag-pipeline protocol model states fifteen rules. The table below gives
-where each is met, the two points where the slice is stricter, and the rules
-of managed blocks that the slice does not meet yet.
+where each is met, the three points where the slice is stricter, and the rule
+of managed blocks that the slice meets only in part.
 
 .. list-table:: Model rules in the slice
    :header-rows: 1
@@ -847,14 +851,16 @@ of managed blocks that the slice does not meet yet.
        maintenance walk, and a miss short of WBB or macro room, still give
        up a dirty pair by a respin
    * - 13. Either line pending makes the block join its tracker
-     - Met while both lines are pending together, the only case the slice
-       has. The refetch of one line is not built
+     - Met. Both lines are pending on one tracker in a pair fill and in the
+       refetch of one line, which is stricter than the model, whose refetch
+       marks only the refetched line pending
    * - 14. A ``FILL`` writes only the lines its tracker fetched
-     - The closing operation writes both entries of a pair. Only whole
-       pair fills are built, so both lines are always fetched
+     - The decoded beats of the other line of a refetch carry an empty mask,
+       and the closing operation writes that line's entry from the state the
+       tracker kept
    * - 15. Refetch of one clean line of a dirty pair
-     - Not built (a double-bit word in a clean line of a managed block gets
-       an error response)
+     - Met for every line of a pair with no written mark, in a dirty pair
+       and in a clean one (Section Refetch of a managed line)
 
 The model also fixes the three rules below, which every later change of the
 block operations must keep.
@@ -895,9 +901,14 @@ Way pairs
 
 A managed block is held in an aligned way pair, line 0 (``A[7]`` clear) in
 way ``2k`` and line 1 in way ``2k+1``. Both entries carry the managed bit, and
-both are pending on one tracker while the block is filled. A written managed
-block has all eight sectors dirty, so it is always written back whole. The
-bound tag checker asserts these rules after every decide.
+both are pending on one tracker while the block is filled or one of its lines
+is refetched. A written managed block has all eight sectors dirty, so it is
+always written back whole. The line that the client wrote also takes the
+written mark, which the other line lacks, so the other line still equals a
+decode of the block in memory (Section Refetch of a managed line). A
+write-back by maintenance clears the mark with the dirty bits. The bound tag
+checker asserts these rules after every decide, and that only a managed entry
+carries the mark.
 
 A managed request is decided by the rows below, after the rows for atomics,
 barriers and acquires, and in place of the plain miss rows.
@@ -910,7 +921,12 @@ barriers and acquires, and in place of the plain miss rows.
    * - System-coherent or uncached read or write
      - Read: error beats. Write: acknowledgement with error. Nothing else
        changes and no WBB entry is taken.
-   * - Set parked, line pending, hit
+   * - Set parked, line pending
+     - As for a plain line
+   * - Hit, read replayed for a bad word in a line with no written mark
+     - Both entries pending on a new tracker, which refetches that line
+       alone (Section Refetch of a managed line)
+   * - Hit, other request
      - As for a plain line
    * - Miss, no pair without a pending way
      - Park on the tracker of the pseudo-LRU way, or of its partner when the
@@ -1241,7 +1257,12 @@ Each error also enters the event queue as one record.
      - Read replayed, and its decide fills the clean asked sectors from
        memory into the same way (Section Refetch of a clean sector)
      - corrected, line of the response
-   * - Data double-bit on a read beat, an asked sector dirty
+   * - Data double-bit on a read beat, managed line with no written mark
+     - Read replayed, and its decide refetches the line alone from a fresh
+       decode of its block (Section Refetch of a managed line)
+     - corrected, line of the response
+   * - Data double-bit on a read beat, an asked sector dirty, or a managed
+       line with the written mark
      - Beat answered with an error when the word is in an asked sector,
        eviction sends the word with ``WPOISON``
      - uncorrected, line of the response
@@ -1293,9 +1314,9 @@ Refetch of a clean sector
 
 A read marks its data-array reads clean (``THB_MAC_CLEAN``, then
 ``THB_DEST_CLEAN``) when none of its asked sectors is dirty and the line is
-not managed. This holds for a hit and for a read replayed from the list of
-a line fill, whose asked sectors may include valid ones that the fill did
-not fetch. When such a beat has an uncorrectable word in an asked sector,
+not managed, or when the line is managed and carries no written mark. This
+holds for a hit and for a read replayed from the list of a line fill, whose
+asked sectors may include valid ones that the fill did not fetch. When such a beat has an uncorrectable word in an asked sector,
 ``thb_l2_out`` drops it instead of answering. A two-beat part drops its
 other half as well: a half already held is forgotten, and a half still in
 the data array is skipped when it arrives. The wait entry and its
@@ -1324,6 +1345,56 @@ entered in the table of non-allocating reads, so later requests to the
 line are served from the cache and never wait for it. The bad word stays
 in its clean sector until the line is replaced or the next refetch fills
 it.
+
+Refetch of a managed line
+-------------------------
+
+Memory holds a managed block compressed, so a line of a pair is refetched
+from a fresh decode of the whole block and never by a sector read. At decide
+a marked read of a managed line with no written mark sees its asked sectors
+as invalid, and the sector miss row then allocates a pair tracker for the
+line of the read instead of a sector fill. The pair stays resident. Both
+entries are written pending on the new tracker, so every request to either
+line joins it (protocol model rule 13), neither way can be a victim, and a
+maintenance operation finds the block busy. The tracker keeps the state of
+the other line as it was: its poison bits, its written mark, the dirty bits
+of the pair and the raw mark of the block.
+
+The tracker takes the steps of a pair fill (WBB match of both lines, code,
+payload, decode). The decoded beats of the refetched line are written to
+the data array with a full mask, one command each, because a block write
+would take all four halves. Those of the other line carry an empty mask, and
+the fourth beat still reports the fill. Only the beats of the refetched line
+are forwarded to the response port, to the refetched read, and only they set
+poison in the tracker. The closing operation writes both entries as shown
+below.
+
+.. list-table:: Final entries after the refetch of one line
+   :header-rows: 1
+
+   * - Fill
+     - Refetched line
+     - Other line
+   * - Good
+     - Valid, poison of the decode, dirty when the pair was dirty or a
+       waiting write merged, written when a waiting write touched it
+     - As before the refetch, with the waiting writes merged and their full
+       sectors cleared of poison
+   * - Failed, pair dirty or a write merged
+     - Valid, dirty, poisoned in all four sectors
+     - As before the refetch, with the waiting writes merged
+   * - Failed, pair clean and no write merged
+     - Invalid
+     - Invalid
+
+A read of the other line served by a ``LINE`` operation is also marked clean
+when that line has no written mark, so a second bad word in a clean block is
+refetched in turn once the first refetch closes. A read that finds the line
+written by the time it is replayed (a write decided while the dropped beat
+was in flight) is decided as a hit without the clean mark. Its beat is then
+answered with an error when the bad word is still in the line, and with the
+younger bytes when the write replaced the word, because a non-allocating
+read cannot decode a block.
 
 Event queue
 -----------
@@ -1592,8 +1663,6 @@ The ports and hooks below are in place and carry no logic yet.
 * Decompress in place walks its range and writes back the dirty blocks of
   it, but the block operation is answered done without a fetch and the raw
   action bit is ignored, so blocks stay compressed.
-* A clean sector of a managed block with a double-bit data word is not
-  refetched. Its reader gets an error response.
 
 Budgets and Measured Figures
 ============================
@@ -1997,13 +2066,26 @@ failed.
        single-bit and double-bit words in the never-written sector beside it,
        must leave no record after its eviction
    * - Double-bit words in a dirty managed pair (run ``managed_double``,
-       alone, fails)
+       alone)
      - Review finding 9: a D24 block stored as a plane, line 0 written whole
        and line 1 read. A double-bit word in line 1 must be read back as
        memory holds it with one corrected record, then a double-bit word in
        line 0 must fail its read with one uncorrected record, and the flush
-       must store the block raw with the word poisoned and line 1 intact.
-       The read of line 1 gets an error today (Known Issues)
+       must store the block raw with the word poisoned and line 1 intact
+   * - Refetch of one line of a dirty pair (run ``refetch_pair``, alone)
+     - The two fault variants of the tag-pipeline model that need the refetch
+       of one line. Case ``refetch_fetched_only`` (variant
+       ``l2tag_fill_fetched_only``): while line 1 of a dirty pair is refetched
+       with memory reads held, a partial write of line 0 joins the refetch. A
+       256-byte read must then return the whole-line write and the partial
+       write in line 0 and memory's bytes in line 1, with one corrected
+       record, and after a flush and an invalidate the block must read back
+       the same from memory. Case ``refetch_pair_join`` (variant
+       ``l2tag_pair_pending_join``): a write and two reads of line 0 issued
+       during the refetch of line 1 must not be answered until the refetch
+       has its memory data, the reads must return the write, and a
+       double-bit word in line 0 afterwards must fail its read with one
+       uncorrected record, because the line keeps its written mark
    * - Block reads waiting for their second lines (run ``stalled``)
      - Cluster 1 misses on the second line of four blocks and then uses up
        its room with two 256-byte hits while it withholds its credits.

@@ -36,7 +36,7 @@ document lists every failing run, missed target and feature not yet built.
 | Crossbar `thb_xbar`, with SECDED on every queue word and an error record port | built | unit test with directed error cases, lint, elab, mutants |
 | L2 data array `thb_l2_data`, scrubber `thb_l2_scrub` | built | unit tests, slice test, lint, elab, mutants |
 | L1 data cache `thb_l1` with scope and fence unit `thb_scope`, with SECDED on the MSHR merged requests, the WCB data and the scope acquire data, and byte parity on the fill buffers; a system release whose barrier reports a failed write-back completes with an error | built | unit test with the scope-model cases, lint, elab, mutants |
-| L2 slice: tag pipeline `thb_l2_tag`, trackers `thb_l2_trk`, managed way pairs, compressed fills and evictions, slice `thb_l2_slice` with atomics `thb_l2_slice_amo`, maintenance and scrubber `thb_l2_slice_maint`, quarantine `thb_l2_quar` and `thb_l2_qgate`, error event queue `thb_l2_evq`, double-bit tag actions, poison from raw fills, quarantine checks of writes and atomics, refetch of clean sectors with a double-bit word, decompress in place, response room held only to decide, round-robin tracker picks, 128 wait entries, SECDED or parity on the WBB line table, the eviction beat queues, the fill payload staging, the response hold RAM and the response queue | built | slice test with the tag-model cases, unit tests of the queue and the table, lint, elab, mutants |
+| L2 slice: tag pipeline `thb_l2_tag`, trackers `thb_l2_trk`, managed way pairs, compressed fills and evictions, slice `thb_l2_slice` with atomics `thb_l2_slice_amo`, maintenance and scrubber `thb_l2_slice_maint`, quarantine `thb_l2_quar` and `thb_l2_qgate`, error event queue `thb_l2_evq`, double-bit tag actions, poison from raw fills, quarantine checks of writes and atomics, refetch of clean sectors with a double-bit word and of the unwritten line of a managed pair from a fresh decode, decompress in place, response room held only to decide, round-robin tracker picks, 128 wait entries, SECDED or parity on the WBB line table, the eviction beat queues, the fill payload staging, the response hold RAM and the response queue | built | slice test with the tag-model cases, unit tests of the queue and the table, lint, elab, mutants |
 | Surface table and metadata cache `thb_meta` | built | unit test, slice test, lint, elab, mutants |
 | Memory interface and write-back buffer `thb_mif_core` (retry, timeout and AXI5 atomics included) | built | unit test, formal proofs of the write-back buffer order and beats, lint, elab, mutants |
 | L2 atomic unit `thb_l2_atomic` | built | unit test, lint, elab, mutants |
@@ -58,7 +58,7 @@ The top-level test is built once and run once for each line of
 | `maint` | `+group=maint +traffic=150` | passes |
 | `depth` | `+group=depth +depth_pressure=8192` | known failure: the 16 codec rate checks (`codec_rate.slice*`) miss their figure and are excused; every other check (round trip, codes, corner edges, metadata-miss cases, metadata timeout, surface entry rewrite, compressed fill samples, block reads, wrong memory type) passes |
 | `regs` | `+group=regs` | passes |
-| `errors` | `+group=errors +injections=40 +per_round=16` | known failure: 42 injections from four lanes, across two resets, with no silent corruption and no hang; the two clean managed-block cases get an error response instead of a refetch (review finding 9 not built), so two injections have no record, and only their six checks (`errors.clean_block.*`) are excused |
+| `errors` | `+group=errors +injections=40 +per_round=16` | passes: 42 injections from four lanes, across two resets, with no silent corruption, no false error, no unlogged injection and no hang; the two clean managed-block cases read the line with the bad word from a fresh decode of the block |
 | `scrub` | `+group=scrub` | passes: 16 of 16 injected words corrected, each with its record |
 | `resets` | `+group=resets +traffic=150` | passes |
 | `maint_cmds` | `+group=maint_cmds` | passes: flush and invalidate by range and whole, fast clear and decompress in place during random traffic from every cluster and back end, with the memory image compared after each command |
