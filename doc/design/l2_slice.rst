@@ -2085,7 +2085,10 @@ failed.
        during the refetch of line 1 must not be answered until the refetch
        has its memory data, the reads must return the write, and a
        double-bit word in line 0 afterwards must fail its read with one
-       uncorrected record, because the line keeps its written mark
+       uncorrected record, because the line keeps its written mark. Each
+       fault planted in a copy of the RTL (the fill writing the other line,
+       the other line left not pending), with the assertions that would
+       stop it first switched off, fails its case on seeds 1 to 3
    * - Block reads waiting for their second lines (run ``stalled``)
      - Cluster 1 misses on the second line of four blocks and then uses up
        its room with two 256-byte hits while it withholds its credits.
