@@ -1887,7 +1887,8 @@ the rate of one block every four cycles are checked as in the default mode.
                          end of both rounds and the four injections across
                          reset pass. The run prints 42 injections checked,
                          0 silent corruptions, 0 false errors, 0 unlogged,
-                         0 hangs and 0 not injected. Seeds 2 and later have
+                         0 hangs and 0 not injected. Seed 2 passes the
+                         same way (63,525 cycles). Seeds 3 and later have
                          not been run since the refetch of a managed line
                          was built.
    ``tb_top``,           Seed 1 at the CI length (``-O1``, 303,593 cycles)
