@@ -316,6 +316,10 @@ The groups are listed below.
    ``hazards``          The seven directed hazard cases of the section    Atomic unit,
                         on the hazard run below                           AXI5 atomics,
                                                                           RAS unit
+   ``mtype_merge``      Loads and stores of two memory types to one       Depth
+                        chunk of a managed block or of an agent-coherent  compression
+                        page, in five directed cases and a random phase
+                        (memory type merge run below)
    ===================  ================================================  ==============
 
 The phases are listed below.
@@ -968,6 +972,109 @@ prefix ``meta_lost``. The checks are listed below.
 
 Seed 1 takes about 58,500 cycles. In each of its cases the flush all is done
 1,704 cycles after it is written.
+
+Memory Type Merge Run of the Top-Level Test
+-------------------------------------------
+
+The ``mtype_merge`` run checks that every access acts by its own memory type
+while an access of another type from the same cluster to the same line is
+still open in the L1 (interface datasheet, Memory Types and Scopes and Depth
+Surfaces). A D24 surface of 4 by 2 blocks with compress enable is programmed
+in entry 1, every block is written whole by a back end, and a flush all
+leaves each block compressed in memory, so every block is managed. Cluster
+2 then drives the five directed cases below, each on a chunk of its own.
+The wavefronts of a case take an agent acquire first, so the back-end
+writes bound every load. The requests of a case are queued together, so the
+cluster port takes them in consecutive cycles when the L1 is ready, and the
+run prints the cycle of each. The partial mask is 0x0b0d1e600b27d1f0 and
+store data is random. In these cases a system-coherent store is of system
+scope and an agent-coherent one of agent scope.
+
+.. table:: Cases of the memory type merge run
+
+   ======================  =================================================
+   Case                    Stimulus
+   ======================  =================================================
+   ``system_store_first``  Chunk 1 of block 0: a system-coherent plain store
+                           of all 64 bytes from wave 1, then an
+                           agent-coherent plain store with the partial mask
+                           from wave 2. Then an agent release of every
+                           cluster, a flush all and a back-end read of the
+                           block
+   ``agent_store_first``   Chunk 2 of block 1, from wave 3: the
+                           agent-coherent store with the partial mask, then
+                           the system-coherent store of all 64 bytes. Then
+                           an agent release of wave 3, a back-end read of
+                           the block and a flush all
+   ``system_load_first``   Chunk 3 of block 2, from wave 4: a
+                           system-coherent load of agent scope, then an
+                           agent-coherent load. The block is not cached
+                           after the flush, so the second load arrives while
+                           the first one's miss is open
+   ``agent_load_first``    Chunk 3 of block 3: the same two loads in the
+                           other order
+   ``system_release``      Chunk 1 of a line of an agent-coherent page, from
+                           wave 5: the agent-coherent store with the partial
+                           mask, the system-coherent store of all 64 bytes,
+                           then a system release of wave 5
+   ======================  =================================================
+
+In both store cases the block must end with the agent-coherent store's
+bytes over its written data and nothing of the system-coherent store. In
+both load cases the system-coherent load completes with an error and the
+agent-coherent load returns the block's data without one. In
+``system_release`` memory must hold the system-coherent store's 64 bytes
+when the release responds. Memory is read in the cycle the wait for the
+response returns, at most one cycle after the response is taken.
+
+The random phase that follows sends 300 requests (``+mtype_ops=N``) from
+waves 0 to 5 of cluster 5 to the eight chunks of blocks 4 and 5 and to the
+four chunks of two lines of an agent-coherent page. Half of them are
+stores, a quarter of those with all 64 bytes and the rest with a random
+mask, and half are loads. Half of the requests are agent-coherent, and the
+others are system-coherent or uncached on the managed blocks and
+system-coherent on the plain page. Agent-coherent stores are of workgroup
+or agent scope and the others of system scope. Loads of the plain page are
+of agent scope, because a system-scope load of a system-coherent byte is
+performed in memory, where an agent-coherent store of the same byte need not
+be yet.
+After every 24 requests the phase waits for their answers, an agent release
+of a random wavefront sends every WCB entry of the cluster to the L2, and a
+back end reads both blocks. An agent release of every cluster and a flush
+all end the phase. One cluster is the only writer and its model sends each
+batch in order, so the expected image of a managed block is its written data
+with the agent-coherent stores over it in the order they were queued.
+
+A check prints ``CHECK FAILED`` followed by its name, with the prefix
+``mtype_merge`` and the case name (``random`` for the random phase). The
+checks are listed below.
+
+.. table:: Checks of the memory type merge run
+
+   ======================  ======================================================
+   Check                   Rule
+   ======================  ======================================================
+   ``setup.flush``,        Flush all is done within 400,000 cycles with
+   ``C.flush``             ``MAINT_STATUS`` bit 2 clear
+   ``C.memory``            After the flush, the block's code and payload in
+                           memory decode through the reference codec to the
+                           expected image, and the model allows every byte.
+                           In ``system_release``, memory holds the
+                           system-coherent store when the release responds
+   ``C.backend``           A back-end read of the block returns the expected
+                           image without an error
+   ``C.error``             A system-coherent or uncached load of a managed
+                           block completes with an error, and every other load
+                           without one
+   ``C.data``              An agent-coherent load of a managed block returns
+                           the expected image's chunk
+   ``C.release``           Every release completes without an error
+   ``setup.model``,        The reference model allows every response and memory
+   ``C.model``             byte. The mismatches of a case are reported as one
+                           check with their number and the first of them
+   ======================  ======================================================
+
+Seed 1 takes about 11,200 cycles and 21 s of processor time at ``-O1``.
 
 Depth Run of the Top-Level Test
 -------------------------------
@@ -1961,6 +2068,17 @@ the rate of one block every four cycles are checked as in the default mode.
                          both reads of the read, read, write case returned the
                          old value, with the write acknowledged during the
                          hold.
+   ``tb_top``,           Seed 1 fails all five directed cases and the
+   run ``mtype_merge``   random phase (17 checks, 11,177 cycles). The
+                         agent-coherent store that joins the system-coherent
+                         WCB entry is dropped, the system-coherent store that
+                         joins the agent-coherent entry is performed, the
+                         agent-coherent load that joins the system-coherent
+                         miss gets an error, the system-coherent load that
+                         joins the agent-coherent miss returns data without
+                         one, and memory still holds the chunk's first bytes
+                         when the system release responds. The agent-coherent
+                         page of the random phase has no mismatch.
    ``tb_top``,           Before the full run, three rate runs on seed 1
    full ``errors``       with the settings of ``make errors-full`` (300
                          injections, 96 a round, four lane clusters,
