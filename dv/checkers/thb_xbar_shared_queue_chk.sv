@@ -25,6 +25,7 @@ module thb_xbar_shared_queue_chk #(
     input logic [         QUEUES-1:0] stage_valid_reg,
     input logic [         QUEUES-1:0] fetch_reg,
     input logic [         QUEUES-1:0] read_grant,
+    input logic [         QUEUES-1:0] read_commit,
     input logic [         QUEUES-1:0] bypass,
     input logic [QUEUES*STORED_W-1:0] stored_reg,
     input logic                       ram_wr_en,
@@ -83,7 +84,7 @@ module thb_xbar_shared_queue_chk #(
       if (s_valid) begin
         model[int'(s_queue)].push_back(s_data);
       end
-      if (read_valid) begin
+      if (read_commit != '0) begin
         written[int'(ram_rd_addr)] = 1'b0;
       end
       if (ram_wr_en) begin
@@ -179,6 +180,11 @@ module thb_xbar_shared_queue_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       $onehot0(read_grant) && (read_valid == (read_grant != '0)));
 
+  // A read refills only its own queue's head, and only a free one
+  a_commit_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((read_commit & ~read_grant) == '0) && ((read_commit & head_valid & ~pop) == '0));
+
   a_ports_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
       (ram_wr_en && read_valid) |-> (ram_wr_addr != ram_rd_addr));
@@ -219,6 +225,7 @@ bind thb_xbar_shared_queue thb_xbar_shared_queue_chk #(
     .stage_valid_reg(stage_valid_reg),
     .fetch_reg      (fetch_reg),
     .read_grant     (read_grant),
+    .read_commit    (read_commit),
     .bypass         (bypass),
     .stored_reg     (stored_reg),
     .ram_wr_en      (ram_wr_en),

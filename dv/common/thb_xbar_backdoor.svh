@@ -289,7 +289,9 @@ function automatic int xbar_req_newest(int cluster, int slice);
     end
     default: $fatal(1, "no request queue %0d %0d", cluster, slice);
   endcase
-  return (count != 0) ? (slot + `THB_XREQ_QDEPTH - 1) % `THB_XREQ_QDEPTH : -1;
+  // The oldest request sits in a head register, and the FIFO behind it holds
+  // one entry fewer than the queue
+  return (count != 0) ? (slot + `THB_XREQ_QDEPTH - 2) % (`THB_XREQ_QDEPTH - 1) : -1;
 endfunction
 
 // Acknowledgement queue (slice, cluster), entry slot

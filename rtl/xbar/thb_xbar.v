@@ -139,6 +139,7 @@ module thb_xbar (
   // write, so one slice takes a whole write at one beat a cycle.
   wire [     PAIRS-1:0] req_pop;
   wire [     PAIRS-1:0] wd_pop;
+  wire [     PAIRS-1:0] wd_hint;
   wire [     PAIRS-1:0] wd_head_valid;
   wire [PAIRS*WD_W-1:0] wd_head_data;
 
@@ -146,6 +147,7 @@ module thb_xbar (
     for (c = 0; c < CLUSTERS; c = c + 1) begin : gen_wd_cluster
       localparam [CLUSTER_W-1:0] CLUSTER_INDEX = c;
       wire [     SLICES-1:0] pop;
+      wire [     SLICES-1:0] hint;
       wire [     SLICES-1:0] head_valid;
       wire [SLICES*WD_W-1:0] head_data;
       wire                   corrected;
@@ -173,6 +175,7 @@ module thb_xbar (
           .s_queue      (wd_in_slice_reg[c*SLICE_W+:SLICE_W]),
           .s_data       (wd_in_data_reg[c*WD_W+:WD_W]),
           .pop          (pop),
+          .hint         (hint),
           .head_valid   (head_valid),
           .head_data    (head_data),
           .head_lost    (),
@@ -196,6 +199,7 @@ module thb_xbar (
       // Heads are passed slice-major to the slice ends
       for (s = 0; s < SLICES; s = s + 1) begin : gen_wd_head
         assign pop[s] = wd_pop[s*CLUSTERS+c];
+        assign hint[s] = wd_hint[s*CLUSTERS+c];
         assign wd_head_valid[s*CLUSTERS+c] = head_valid[s];
         assign wd_head_data[(s*CLUSTERS+c)*WD_W+:WD_W] = head_data[s*WD_W+:WD_W];
       end
@@ -236,6 +240,7 @@ module thb_xbar (
           .wd_head_valid(wd_head_valid[s*CLUSTERS+:CLUSTERS]),
           .wd_head_data (wd_head_data[s*CLUSTERS*WD_W+:CLUSTERS*WD_W]),
           .wd_pop       (wd_pop[s*CLUSTERS+:CLUSTERS]),
+          .wd_hint      (wd_hint[s*CLUSTERS+:CLUSTERS]),
           .s_req_admit  (s_req_admit[s*CLUSTERS+:CLUSTERS]),
           .m_req_valid  (m_req_valid[s]),
           .m_req_ready  (m_req_ready[s]),

@@ -99,6 +99,7 @@ module thb_xbar_rsp #(
             .s_queue      (s_cluster[s*CLUSTER_W+:CLUSTER_W]),
             .s_data       (s_data[s*WIDTH+:WIDTH]),
             .pop          (match[s*CLUSTERS+:CLUSTERS]),
+            .hint         ({CLUSTERS{1'b0}}),
             .head_valid   (head_valid[s*CLUSTERS+:CLUSTERS]),
             .head_data    (head_data[s*CLUSTERS*WIDTH+:CLUSTERS*WIDTH]),
             .head_lost    (head_lost[s*CLUSTERS+:CLUSTERS]),

@@ -29,8 +29,12 @@ module thb_xbar_shared_queue #(
     input  wire                    s_valid,
     input  wire [     QUEUE_W-1:0] s_queue,
     input  wire [       WIDTH-1:0] s_data,
-    // Heads
+    // Heads, and the heads expected to leave in the next cycle
     input  wire [      QUEUES-1:0] pop,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Read only when the port is held
+    input  wire [      QUEUES-1:0] hint,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [      QUEUES-1:0] head_valid,
     output wire [QUEUES*WIDTH-1:0] head_data,
     // The control fields of the head were lost
@@ -70,8 +74,8 @@ module thb_xbar_shared_queue #(
   wire [         QUEUES-1:0] head_free;
   wire [         QUEUES-1:0] want_read;
   wire [         QUEUES-1:0] read_grant;
+  wire [         QUEUES-1:0] read_commit;
   wire [         QUEUES-1:0] bypass;
-  wire [        QUEUE_W-1:0] read_queue;
   wire                       read_valid;
   wire                       ram_wr_en;
   wire [         ADDR_W-1:0] ram_wr_addr;
@@ -95,7 +99,6 @@ module thb_xbar_shared_queue #(
       assign stored_empty[q]           = (stored_reg[q*STORED_W+:STORED_W] == {STORED_W{1'b0}});
       assign head_valid[q]             = stage_valid_reg[q] || fetch_reg[q];
       assign head_free[q]              = !head_valid[q] || pop[q];
-      assign want_read[q]              = head_free[q] && !stored_empty[q];
       assign bypass[q]                 = push[q] && stored_empty[q] && head_free[q];
       assign head_data[q*WIDTH+:WIDTH] = fetch_reg[q] ? read_data : stage_reg[q];
       assign head_lost[q]              = fetch_reg[q] ? read_lost : stage_lost_reg[q];
@@ -111,6 +114,7 @@ module thb_xbar_shared_queue #(
   generate
     if (ONE_POP != 0) begin : gen_one_read
       reg [QUEUE_W-1:0] index;
+      wire [QUEUE_W-1:0] read_queue;
       integer k;
 
       always @(*) begin
@@ -120,10 +124,17 @@ module thb_xbar_shared_queue #(
         end
       end
 
-      assign read_grant = want_read;
-      assign read_queue = index;
-      assign read_valid = |want_read;
+      assign want_read   = head_free & ~stored_empty;
+      assign read_grant  = want_read;
+      assign read_commit = read_grant;
+      assign read_queue  = index;
+      assign read_valid  = |want_read;
+      assign ram_rd_addr = {read_queue, rd_slot_reg[read_queue*SLOT_W+:SLOT_W]};
     end else if (HOLD == 0) begin : gen_read_arb
+      wire [QUEUE_W-1:0] read_queue;
+
+      assign want_read = head_free & ~stored_empty;
+
       thb_rr_arb #(
           .N(QUEUES)
       ) u_read_arb (
@@ -135,40 +146,96 @@ module thb_xbar_shared_queue #(
           .grant_index(read_queue),
           .grant_valid(read_valid)
       );
+
+      assign read_commit = read_grant;
+      assign ram_rd_addr = {read_queue, rd_slot_reg[read_queue*SLOT_W+:SLOT_W]};
     end else begin : gen_read_hold
+      // The read is chosen a cycle ahead, so the RAM address comes from a
+      // register and no pop reaches the macros. A read for a held head is
+      // tried when the hint expects the head to leave, and its word is
+      // dropped if the head stays.
+      //
       // The port stays with the queue that read the first word of a packet
       // until it reads the last one, so two heads that drain at once take
-      // turns by packet. The holder only has priority, so a holder with no
-      // word to read never blocks the others.
-      reg  [RAM_DEPTH-1:0] last_reg;
-      reg  [   QUEUES-1:0] hold_reg;
-      wire [   QUEUES-1:0] next_last;
-      wire [   QUEUES-1:0] hold_want;
-      wire [   QUEUES-1:0] arb_req;
-      wire                 read_last;
-      wire                 hold_update;
+      // turns by packet. The holder only has priority, and loses it when its
+      // word is dropped, so a stalled head never blocks the others. Empty
+      // heads go before the hinted reads of other queues.
+      reg     [    RAM_DEPTH-1:0] last_reg;
+      reg     [       QUEUES-1:0] hold_reg;
+      reg                         read_valid_reg;
+      reg     [       QUEUES-1:0] read_grant_reg;
+      reg     [       ADDR_W-1:0] read_addr_reg;
+      reg     [       ADDR_W-1:0] addr_next;
+      reg                         last_next;
+      wire    [       QUEUES-1:0] wasted;
+      wire    [       QUEUES-1:0] hold_live;
+      wire    [       QUEUES-1:0] avail;
+      wire    [       QUEUES-1:0] empty_next;
+      wire    [       QUEUES-1:0] hold_want;
+      wire    [       QUEUES-1:0] empty_want;
+      wire    [       QUEUES-1:0] arb_req;
+      wire    [       QUEUES-1:0] grant_next;
+      wire                        valid_next;
+      wire    [       QUEUES-1:0] next_last;
+      wire    [QUEUES*SLOT_W-1:0] slot_next;
+      wire                        hold_update;
+      integer                     k;
 
-      for (q = 0; q < QUEUES; q = q + 1) begin : gen_next_last
+      assign read_grant  = read_grant_reg;
+      assign read_valid  = read_valid_reg;
+      assign ram_rd_addr = read_addr_reg;
+      assign read_commit = read_grant & head_free;
+      assign wasted      = read_grant & ~head_free;
+      assign hold_live   = hold_reg & ~wasted;
+
+      // Candidates for the next cycle's read
+      for (q = 0; q < QUEUES; q = q + 1) begin : gen_next_read
         localparam [QUEUE_W-1:0] QUEUE_INDEX = q;
-        assign next_last[q] = last_reg[{QUEUE_INDEX, rd_slot_reg[q*SLOT_W+:SLOT_W]}];
+        wire [STORED_W-1:0] stored = stored_reg[q*STORED_W+:STORED_W];
+        wire                written = ram_wr_en && push[q];
+
+        assign slot_next[q*SLOT_W+:SLOT_W] = rd_slot_reg[q*SLOT_W+:SLOT_W] +
+            {{(SLOT_W - 1) {1'b0}}, read_commit[q]};
+        assign avail[q] = (stored > {{(STORED_W - 1) {1'b0}}, read_grant[q]}) || written;
+        assign empty_next[q] = head_free[q] && !read_grant[q];
+        assign want_read[q] = avail[q] && (empty_next[q] || hint[q]);
+
+        // The last flag of a word written in this cycle is not in last_reg yet
+        assign next_last[q] = (written && (wr_slot_reg[q*SLOT_W+:SLOT_W] ==
+            slot_next[q*SLOT_W+:SLOT_W])) ? s_data[LAST_BIT] :
+            last_reg[{QUEUE_INDEX, slot_next[q*SLOT_W+:SLOT_W]}];
       end
 
-      assign hold_want = want_read & hold_reg;
-      assign arb_req = (hold_want != {QUEUES{1'b0}}) ? hold_want : want_read;
-      assign read_last = |(read_grant & next_last);
-      assign hold_update = read_valid && ((hold_reg == {QUEUES{1'b0}}) || (|(read_grant & hold_reg)));
+      assign hold_want = want_read & hold_live;
+      assign empty_want = want_read & empty_next;
+      assign arb_req = (hold_want != {QUEUES{1'b0}}) ? hold_want :
+          ((empty_want != {QUEUES{1'b0}}) ? empty_want : want_read);
+      assign hold_update = valid_next &&
+          ((hold_live == {QUEUES{1'b0}}) || (|(grant_next & hold_live)));
 
+      /* verilator lint_off PINCONNECTEMPTY */
       thb_rr_arb #(
           .N(QUEUES)
       ) u_read_arb (
           .clk        (clk),
           .rst_n      (rst_n),
           .req        (arb_req),
-          .advance    (read_valid),
-          .grant      (read_grant),
-          .grant_index(read_queue),
-          .grant_valid(read_valid)
+          .advance    (valid_next),
+          .grant      (grant_next),
+          .grant_index(),
+          .grant_valid(valid_next)
       );
+      /* verilator lint_on PINCONNECTEMPTY */
+
+      always @(*) begin
+        addr_next = {ADDR_W{1'b0}};
+        last_next = 1'b0;
+        for (k = 0; k < QUEUES; k = k + 1) begin
+          addr_next = addr_next | ({ADDR_W{grant_next[k]}} &
+              {k[QUEUE_W-1:0], slot_next[k*SLOT_W+:SLOT_W]});
+          last_next = last_next | (grant_next[k] && next_last[k]);
+        end
+      end
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -180,15 +247,19 @@ module thb_xbar_shared_queue #(
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          hold_reg <= {QUEUES{1'b0}};
-        end else if (hold_update) begin
-          hold_reg <= read_last ? {QUEUES{1'b0}} : read_grant;
+          hold_reg       <= {QUEUES{1'b0}};
+          read_valid_reg <= 1'b0;
+          read_grant_reg <= {QUEUES{1'b0}};
+          read_addr_reg  <= {ADDR_W{1'b0}};
+        end else begin
+          hold_reg       <= hold_update ? (last_next ? {QUEUES{1'b0}} : grant_next) : hold_live;
+          read_valid_reg <= valid_next;
+          read_grant_reg <= grant_next;
+          read_addr_reg  <= addr_next;
         end
       end
     end
   endgenerate
-
-  assign ram_rd_addr = {read_queue, rd_slot_reg[read_queue*SLOT_W+:SLOT_W]};
 
   // ===========================================================================
   // Write port
@@ -235,8 +306,8 @@ module thb_xbar_shared_queue #(
       fetch_addr_reg  <= {ADDR_W{1'b0}};
     end else begin
       stage_valid_reg <= bypass | (stage_valid_reg & ~pop) | (fetch_reg & ~pop);
-      fetch_reg       <= read_grant;
-      if (read_valid) begin
+      fetch_reg       <= read_commit;
+      if (|read_commit) begin
         fetch_addr_reg <= ram_rd_addr;
       end
     end
@@ -256,12 +327,12 @@ module thb_xbar_shared_queue #(
         if (ram_wr_en && push[i]) begin
           wr_slot_reg[i*SLOT_W+:SLOT_W] <= wr_slot_reg[i*SLOT_W+:SLOT_W] + 1'b1;
         end
-        if (read_grant[i]) begin
+        if (read_commit[i]) begin
           rd_slot_reg[i*SLOT_W+:SLOT_W] <= rd_slot_reg[i*SLOT_W+:SLOT_W] + 1'b1;
         end
-        if (ram_wr_en && push[i] && !read_grant[i]) begin
+        if (ram_wr_en && push[i] && !read_commit[i]) begin
           stored_reg[i*STORED_W+:STORED_W] <= stored_reg[i*STORED_W+:STORED_W] + 1'b1;
-        end else if (read_grant[i] && !(ram_wr_en && push[i])) begin
+        end else if (read_commit[i] && !(ram_wr_en && push[i])) begin
           stored_reg[i*STORED_W+:STORED_W] <= stored_reg[i*STORED_W+:STORED_W] - 1'b1;
         end
       end

@@ -27,7 +27,9 @@ module thb_xbar_queue_formal #(
     input wire               s_valid,
     input wire [QUEUE_W-1:0] s_queue,
     input wire [  WIDTH-1:0] s_data,
-    input wire [ QUEUES-1:0] pop
+    input wire [ QUEUES-1:0] pop,
+    // Any hint, because it only chooses which reads are tried
+    input wire [ QUEUES-1:0] hint
 );
 
   localparam OCC_W = $clog2(DEPTH + 1);
@@ -66,6 +68,7 @@ module thb_xbar_queue_formal #(
       .s_queue      (s_queue),
       .s_data       (s_data),
       .pop          (pop),
+      .hint         (hint),
       .head_valid   (head_valid),
       .head_data    (head_data),
       .head_lost    (head_lost),
