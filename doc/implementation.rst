@@ -608,13 +608,13 @@ those after synthesis.
      - 16.9 min
      - 18.6 min
    * - ``thb_xbar``, hierarchical, with the queue codes
-     - ``make synth SYNTH_UNITS=thb_xbar NUM_CORES=2 SYNTH_LIMIT=75``
-     - 594,180
+     - ``make synth SYNTH_UNITS=thb_xbar THB_LISTS=rtl/xbar.f NUM_CORES=2``
+     - 586,987
      - 160
-     - -560 ps
-     - stopped
-     - 21.3 min
-     - stopped at 21 min
+     - +232 ps
+     - +232 ps
+     - 13.2 min
+     - 2.7 min
    * - ``thb_l2_tag``
      - ``make synth SYNTH_UNITS=thb_l2_tag THB_LISTS=rtl/l2_slice.f SYNTH_WORK=$PWD/build/synth_thb_l2_tag``
      - 61,077
@@ -721,53 +721,53 @@ takes it from 800 macros to 140. Before the queue codes its worst path ran
 from the read flag of a response queue through the allocator to the read
 address of another slice's response RAM.
 
-The crossbar with its queue codes and the write-data read port held for a
-whole write was run on commit ``9fbd931``, alone on the shared host under a
-load average of up to about 15 from other work. After synthesis it has
-79,284 um² of cells and 21,620 um² of macros, and the run's processes peaked
-at 3.2 GB. It misses 2.083 ns by 560 ps after synthesis on 516 endpoints,
-which fall in the groups below.
+The crossbar with its queue codes was synthesized alone on the shared host
+under a load average of about 14 from other work, first on commit
+``fa6486c`` and then with the changes below. Commit ``fa6486c`` has 594,180
+cells and misses 2.083 ns by 560 ps after synthesis on 516 endpoints. Its
+worst paths run from a request end's grant queue through a write-data
+queue's read address to the RAM's macros and error row register. Two 1x
+gates there drive 24 and 16 loads in 1,681 ps of the 2,634 ps path, because
+ABC sizes gates without the load of a macro pin and no net is buffered
+before placement. Its other 500 failing paths run from a request queue's
+read pointer through the head check to ``m_req_data`` (-115 ps).
+
+Each write-data RAM now takes its read address and read enable from
+registers, with each read chosen a cycle ahead from a hint of the slice
+ends, and each request queue checks its oldest request on the way into a
+head register (crossbar datasheet, Section 3.1). After synthesis the
+crossbar has 79,324 um² of cells and 21,620 um² of macros and meets
+2.083 ns by 232 ps, and the run's processes peaked at 1.9 GB. The endpoints
+of the former failing groups have the slack listed below.
 
 .. list-table::
    :header-rows: 1
 
    * - Start
      - End
-     - Paths
      - Worst slack
-   * - a request end's grant queue read pointer
-       (``gen_slice[*].u_req_slice/u_grant_queue.rd_ptr_reg``)
-     - a write-data queue's error row register
-       (``gen_wd_cluster[*].u_wd_queue``, ``ecc_row``)
-     - 1
-     - -560 ps
-   * - a request end's grant queue read pointer
-     - a write-data queue's RAM read address
-       (``gen_wd_cluster[*].u_wd_queue/u_ram``)
-     - 15
-     - -480 ps
-   * - a request queue's read pointer
-       (``gen_slice[*].u_req_slice/gen_cluster[*].u_req_queue/rd_ptr_reg``)
+   * - ``s_req_admit``
      - ``m_req_data``
-     - 500
-     - -115 ps
+     - +589 ps
+   * - ``m_wd_ready``
+     - a write-data RAM's macro pins (write enable)
+     - +819 ps
+   * - ``m_wd_ready``
+     - a write-data queue's read address register
+     - +857 ps
+   * - ``m_wd_ready``
+     - a write-data queue's error row register (``ecc_row``)
+     - +1,303 ps
 
-On the worst path the head of slice 1's grant queue selects the cluster
-whose write data is read, and the select leaves the request end at 578 ps
-for cluster 7's write-data queue. There the read address (``ram_rd_addr``)
-passes a 1x inverter that drives 24 loads in 528 ps and ends in a 1x AOI21
-that drives the address pins of the RAM's macros and the error row
-register, 16 loads in 1,153 ps.
-Those two nets take 1,681 ps of the 2,634 ps path, because ABC sizes gates
-without the load of a macro pin and no net is buffered before placement.
-The paths to ``m_req_data`` run through a request head's check (its
-syndrome and correction), the eligibility and the grant into the output
-multiplexer, and end against the output delay of a fifth of the cycle.
+The worst path now runs from the count of a response output stage through
+the response allocator to the error row register of a response queue,
+where a 1x NAND2 drives the read address to 11 loads in 342 ps.
 
-The floorplan step was stopped by hand after 21 minutes, to free the host
-for the slice units, while its timing repair was still working through the
-516 endpoints. Its log then showed -107 ps at ``m_req_data``, but a stopped
-step gives no figure, so the crossbar has no slack after floorplan.
+Both runs were made by the steps of ``make synth`` (``syn/run_unit.sh``),
+first up to the synthesis result and then, for the changed crossbar, on to
+the floorplan. The floorplan step took 2.7 minutes, 21 s of them in timing
+repair. It leaves 594,076 cells and the same worst slack (+232 ps), and its
+processes peaked at 3.2 GB.
 
 The tag pipeline met the clock by 21 ps, on paths from the decide stage's
 operation register ``d_op_reg`` to the allocation fields sent to the trackers

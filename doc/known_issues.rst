@@ -325,17 +325,6 @@ Weaknesses and Unmeasured Figures
        beat's position in its queue, not the RAM row
      - The queue's first entries bypass the RAM into the FIFO's output
        stage, so a position counter stands in for the row.
-   * - The crossbar with its queue codes misses 2.083 ns by 560 ps after
-       synthesis on 516 endpoints (``make synth SYNTH_UNITS=thb_xbar``), and
-       its floorplan step has no result
-     - The worst paths run from a request end's grant queue through a
-       write-data queue's read address to its RAM and error row register,
-       where two 1x gates drive the macro address pins (1,681 ps of the
-       path). The other 500 run from a request queue's read pointer through
-       the head check to ``m_req_data`` (-115 ps). Without the codes the
-       crossbar had +335 ps. The floorplan step was stopped by hand in its
-       timing repair, and the implementation document gives the groups
-       (Units)
    * - The top-level ``errors`` run does not inject into the crossbar queues
      - The backdoor tasks of ``thb_xbar_backdoor.svh`` are used by the
        crossbar unit test only
@@ -348,7 +337,7 @@ Weaknesses and Unmeasured Figures
    * - The formal proof of a crossbar queue with the read port held per
        packet covers packets of at most two words
      - Longer packets were not tried, and the bound the proof gives on a
-       head's wait for its refill (two cycles) holds for that length only.
+       head's wait for its refill (four cycles) holds for that length only.
    * - The crossbar queue checker has no concurrent form of two formal
        properties, no code error without injection and the bound on a head's
        refill wait
@@ -874,9 +863,9 @@ Weaknesses and Unmeasured Figures
      - Flat, an earlier crossbar with one RAM per queue ran past an hour in
        ABC with the speed script and out of memory with the area script.
        Kept, no logic is optimized across its 73 modules. The worst path
-       (-560 ps) ends at the read address of a cluster's write-data RAM,
-       driven by gates that ABC sized without seeing the macro pins they
-       drive.
+       (+232 ps) runs through the read address of a slice's response RAM,
+       driven by a gate that ABC sized without seeing the macro pins it
+       drives.
    * - A store-release or atomic with release holds the whole cluster's
        request stream until its release drain ends
      - Correct but slow under release-heavy traffic; fence releases do not

@@ -2246,8 +2246,8 @@ two queues and packets of two words only.
 ``scripts/formal.sh`` runs the proofs ``JOBS`` at a time, each within
 ``FORMAL_LIMIT`` seconds (600 by default), and writes one line per proof to
 ``build/results/formal.txt``. The crossbar queue proof with the read port
-held took 136 s alone on an idle eight-core host and ran past 150 s beside
-the other proofs, so the limit leaves room for a slower host. A proof in prove mode passes only when it
+held took 191 s on a loaded host beside a synthesis run, so the limit leaves
+room for a slower host. A proof in prove mode passes only when it
 holds in every reachable state. A time-out, an error, a counterexample or an
 undecided proof fails. A proof listed as ``formal NAME`` in
 ``dv/known_failures.txt`` is reported as a known failure.
@@ -2262,7 +2262,8 @@ that a word equal to a tagged one leaves only from that position, so a lost,
 duplicated or reordered word fails.
 
 The proofs are listed in the table below with their times from one run of
-``make formal JOBS=2`` on a loaded host, which took 255 s.
+``make formal JOBS=2`` on a loaded host, which took 255 s, but for the
+held-port crossbar queue proof, which was run again on its own.
 
 .. table:: Formal proofs (``make formal``)
 
@@ -2282,9 +2283,9 @@ The proofs are listed in the table below with their times from one run of
    ``xbar_queue``       per queue, two tagged words in    2 queues of 2,    abc pdr  unbounded  55 s
                         order, once each, no code error   one pop a cycle
                         reported
-   ``xbar_queue_hold``  as ``xbar_queue``, and an empty   2 queues of 2,    abc pdr  unbounded  65 s
+   ``xbar_queue_hold``  as ``xbar_queue``, and an empty   2 queues of 2,    abc pdr  unbounded  191 s
                         head of a queue holding words     read port held
-                        waits at most two cycles          per packet of
+                        waits at most four cycles         per packet of
                                                           at most 2 words
    ``mshr_merge``       compare finds the live MSHRs of   2 MSHRs of 2      abc pdr  unbounded  178 s
                         the line, two tagged requests     requests, 8-bit
@@ -2317,8 +2318,10 @@ arbitrary words are therefore checked by simulation only.
 With the read port held per packet a head may wait for its refill while
 another queue holds the port. That proof lets every packet end within two
 words and requires an empty head of a queue that holds words to be refilled
-within two cycles, so a lost word is caught as a wait past the bound or as
-the wrong word at the head. The one-pop proof requires the head to be valid
+within four cycles, so a lost word is caught as a wait past the bound or as
+the wrong word at the head. Its reads are chosen a cycle ahead, and the hint
+of the slice ends is a free input, so the proof covers every hint. A bound
+of three cycles does not hold. The one-pop proof requires the head to be valid
 whenever the queue holds a word.
 
 The MSHR proof drives ``thb_l1_mshr`` in the place of the decide stage.

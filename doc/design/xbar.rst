@@ -197,7 +197,7 @@ The queues are listed below.
      - 32
      - 4 packets
      - 125 + 9 check
-     - ``thb_fifo`` (flops)
+     - Head register, and a 3-entry ``thb_fifo`` (flops)
    * - Write data, per (c, s)
      - 32
      - 8 beats
@@ -217,7 +217,7 @@ The queues are listed below.
      - 4
      - 4
      - 5
-     - ``thb_fifo`` (flops)
+     - Head register, and a 3-entry ``thb_fifo`` (flops)
    * - Output stage, per cluster and channel
      - 16
      - 2
@@ -266,27 +266,51 @@ meets a write to the same word. A response queue keeps at most seven words in
 the RAM. A write-data queue can store all eight while it waits for the read
 port.
 
-When a head leaves, or is empty, and its queue has words in the RAM, the
-queue asks for a read. The word comes out of the RAM in the next cycle and
-is offered as the head in that cycle. If it does not leave, it is copied
-into the head register. A queue that is drained every cycle therefore
-offers a new head every cycle.
+When a response head leaves, or is empty, and its queue has words in the
+RAM, the queue asks for a read. The word comes out of the RAM in the next
+cycle and is offered as the head in that cycle. If it does not leave, it is
+copied into the head register. A queue that is drained every cycle therefore
+offers a new head every cycle. The allocator takes at most one beat from a
+slice in a cycle, so at most one response queue of a RAM asks for a read,
+and it is served without arbitration.
 
-The allocator of a response channel takes at most one beat from a slice in
-a cycle, so at most one response queue of a RAM asks for a read, and it is
-served without arbitration. The four slices can take the write-data heads of
-one cluster in the same cycle. Their refills then take turns at the read
-port of the cluster's RAM by write. The port is given under a four-way
-round-robin arbiter, and a queue that reads a word without the last flag
-(``THB_XWD_LAST``) keeps priority at the port until it reads the last word of
-that write. A 32-bit register beside the RAM holds the last flag of every
-word, so the hold is decided without the RAM's read data. A holder with no
-word to read leaves the port to the other queues for that cycle, so a write
-whose beats are still on their way never blocks another slice. A head that
+The write-data RAMs take their read address and read enable from registers,
+so the pops of the slice ends reach no macro pin. Each read is chosen in
+the cycle before it is made, for a queue with a word in the RAM (or one
+being written) whose head will be empty in the next cycle or is expected to
+leave then. The expectation (the hint) comes from the slice end. A slice
+with ``m_wd_ready`` asserted is expected to take a beat from the cluster of
+its oldest grant in the next cycle, or from the cluster of its next grant
+when the last beat of the oldest one leaves now. The word read is taken
+only if the head is free in the cycle of the read, and it is then offered
+as the head in the next cycle. Otherwise it is dropped and read again
+later. A queue that is drained every cycle, as the hint expects, offers a
+new head every cycle. A beat that follows a stall of ``m_wd_ready``, or the
+second beat of a write whose grant entered an empty grant order queue in the
+cycle before, waits one cycle more than it would with a read chosen in its
+own cycle.
+
+The four slices can take the write-data heads of one cluster in the same
+cycle. Their refills then take turns at the read port of the cluster's RAM
+by write. The port is given under a four-way round-robin arbiter, and a
+queue that reads a word without the last flag (``THB_XWD_LAST``) keeps
+priority at the port until it reads the last word of that write. A 32-bit
+register beside the RAM holds the last flag of every word, so the hold is
+decided without the RAM's read data. A holder with no word to read, or whose
+word was dropped, leaves the port to the other queues, so a write whose
+beats are still on their way or a stalled slice never blocks another slice.
+Without a holder, reads for empty heads go before hinted reads. A head that
 waits is offered one or more cycles later.
 
 The acknowledgement queues (4 x 14 bits) and the request queues (4 x 134
 bits) stay in flops, and so do the grant order queues and the output stages.
+The oldest request of each queue is checked and corrected as it moves into
+its head register, from the FIFO or, when the FIFO is empty and the head
+free, straight from the cluster edge register. The head register holds the
+corrected request, its beat count and its check result, so the arbiter and
+``m_req_data`` start at registers. The oldest grant of each slice sits in a
+head register with a one-hot select of its cluster, and the FIFO behind it
+holds the next three.
 
 3.2 Queue protection
 --------------------
@@ -305,8 +329,8 @@ code words of each queue are listed below.
      - Coded and checked
    * - Request
      - The whole packet, 125 bits and 9 check bits
-     - Coded at the cluster port, before the edge register. Checked at the
-       head of each of the 32 queues.
+     - Coded at the cluster port, before the edge register. Checked as it
+       moves into the head register of each of the 32 queues.
    * - Write data
      - Data bits 511:0 as eight 64-bit words (8 check bits each), and bits
        584:512 (byte mask, poison, last) with 8 check bits
@@ -333,8 +357,13 @@ Words that bypass a RAM into a head register are not coded, because they
 never sit in a RAM. A word read from a RAM is checked in the cycle in which
 it is offered as the head, and a word that stays in the head is kept there
 corrected, with its lost flag. The check of a RAM read reports once, in the
-cycle after the read. The check of a request or acknowledgement head reports
-when the entry leaves its queue (taken by the slice or the allocator, or
+cycle after a read whose word is taken. A dropped write-data read is not
+reported, because the word is read and checked again. A request head
+register holds the corrected request with its check result, and is not
+coded either. The slot in the row of a dropped request is the FIFO entry
+(0 to 2) that it was read from, or the FIFO's next entry when it went
+straight into the head. The check of a request or acknowledgement head reports when
+the entry leaves its queue (taken by the slice or the allocator, or
 dropped), so a word that waits at a head is reported once.
 
 Each check has a pending record in ``thb_xbar_err``. A round-robin arbiter
@@ -491,8 +520,9 @@ drain the same cluster.
 ========
 
 All control state (queue pointers and counts, head, lost and read flags,
-arbiter pointers, unclaimed beat counters, packet holds, edge and credit
-registers, pending records and the fatal state) is reset synchronously by
+read addresses, grant selects, arbiter pointers, unclaimed beat counters,
+packet holds, edge and credit registers, pending records and the fatal
+state) is reset synchronously by
 ``rst_n``. Every ``*_valid`` and ``*_credit`` output is
 forced low while ``rst_n`` is low, including the first reset cycle from random
 state, and no input is captured while ``rst_n`` is low. The senders reset their credit
@@ -518,8 +548,9 @@ The paths that cross a port in one cycle are listed below.
      - Request queue pop, arbiter pointer, unclaimed beat counters, grant
        order push
    * - ``m_wd_ready``
-     - Write queue pop, refill arbiter of the cluster's RAM, RAM read
-       address, beat counter, grant order pop
+     - Write queue pop, write enable of the cluster's RAM, hint and choice
+       of the next read (ending at the read address register), beat counter,
+       grant order pop
    * - Write-data RAM read data and head registers
      - SECDED check and correction of the RAM word, 8:1 selection of the
        585-bit ``m_wd_data``, poison of the fatal state
@@ -530,22 +561,22 @@ The paths that cross a port in one cycle are listed below.
 The allocator path (queue head valid, four-way grant, eight-way accept, output
 stage write and queue pop) starts at registers inside the unit and ends at
 registers and at the read address of the slice's response RAM. The check of
-a request head (a 4:1 read of the queue, the syndrome of 134 bits and the
-correction) runs from registers in parallel with ``s_req_admit``, and its
-result feeds the eligibility and the ``m_req_data`` multiplexer. The check of
-an acknowledgement head and its lost flag feed the output stage write.
+a request (the oldest FIFO entry or the edge register, the syndrome of 134
+bits and the correction) ends at the head register, and the eligibility and
+the ``m_req_data`` multiplexer start there. The check of an acknowledgement
+head and its lost flag feed the output stage write.
 
 The unit is synthesized with its hierarchy kept (``make synth
-SYNTH_UNITS=thb_xbar``). The figures below were taken before the queue codes
-were added and have not been taken again since. The codes add a SECDED check
-to the RAM read paths, to the request heads and to the acknowledgement heads,
-and 20 macros. After synthesis it had 478,322 cells and 140 macros
-(36 ``fakeregfile_64x64`` and 104 ``fakeregfile_32x46``), and the worst
-setup slack at the ASAP7 slow corner is +335 ps after synthesis and after
-floorplan, before placement. The worst path runs from the read flag of one
-slice's response queue through the allocator to the read address of another
-slice's response RAM. About a third of it is two gates that drive the read
-address of the nine macros across the module boundary.
+SYNTH_UNITS=thb_xbar``). After synthesis it has 586,987 cells and 160 macros
+(40 ``fakeregfile_64x64`` and 120 ``fakeregfile_32x46``), and the worst setup
+slack at the ASAP7 slow corner is +232 ps, before placement. After floorplan
+it has 594,076 cells and the same worst slack. The
+worst path runs from the count of a response output stage through the
+allocator to the read address and error row register of a slice's response
+RAM, where one 1x gate drives the read address to 11 loads in 342 ps. The
+write-data read address and read enable come from registers, so
+``m_wd_ready`` and the request ends reach a write-data RAM only at its write
+enable (+819 ps).
 
 9. Verification
 ===============
@@ -610,7 +641,8 @@ checks the properties below.
    * - RAM ports
      - A write lands in its queue's partition on a word that holds no live
        entry, a read returns a written word of the queue it refills, reads
-       are one-hot, and a read and a write never meet on one word
+       are one-hot, a read word is taken only into a free head of its own
+       queue, and a read and a write never meet on one word
 
 The head contents are not compared after an uncorrectable RAM word until
 the next reset.
@@ -702,9 +734,9 @@ The seeds of the regression are listed in ``dv/unit/xbar/seeds``.
 --------------------
 
 The figures below were printed by the unit test (``make test TESTS=xbar``,
-or the commands above for one seed), with the queue codes in place. They are
-the same, seed by seed, as before the codes were added, because the checks
-add no cycle. Every seed also passed the twelve error cases of Section 9.2.
+or the commands above for one seed), with the write-data reads chosen a
+cycle ahead and the request heads checked into registers. Every seed also
+passed the twelve error cases of Section 9.2.
 
 .. list-table::
    :header-rows: 1
@@ -721,36 +753,35 @@ add no cycle. Every seed also passed the twelve error cases of Section 9.2.
      - 2 cycles
    * - Response beats per slice and cycle, whole packets
      - at least 90%
-     - 99.85% to 99.92%
+     - 99.87% to 99.93%
    * - Response beats per slice and cycle, interleaved packets
      - at least 90%
-     - 99.89% to 100.00%
+     - 99.80% to 99.98%
    * - Response beats per slice and cycle, requests and write data stalled
      - at least 90%
-     - 99.56% to 99.94%
+     - 99.50% to 99.92%
    * - Acknowledgements per slice and cycle, requests and write data stalled
      - at least 90%
-     - 99.86% to 99.96%
+     - 99.84% to 99.96%
    * - Reads accepted per slice and cycle, responses stalled
      - at least 90%
      - 100.00%
    * - Acknowledgements per slice and cycle, responses stalled
      - at least 90%
-     - 99.88% to 99.98%
+     - 99.88% to 100.00%
    * - Write beats per slice and cycle, 256-byte writes from every cluster
      - none
      - 100.00%
    * - Write beats per slice and cycle, 256-byte writes from two clusters to
        two slices
      - none
-     - 100.00% on seeds 1, 2 and 4242, 99.86% on seed 3, 72.70% to 72.76%
-       on seed 11
+     - 100.00% on seeds 1 and 3, 99.76% to 99.94% on seeds 2, 11 and 4242
    * - Mean request latency under random back-pressure
      - none
-     - 72 to 89 cycles
+     - 69 to 77 cycles
    * - Mean response latency under random back-pressure
      - none
-     - 60 to 77 cycles
+     - 60 to 79 cycles
 
 The mean latencies include the time spent waiting for the random ready and
 admit inputs, and are given for reference only.
@@ -762,14 +793,7 @@ The write-beat figures were also taken with the read port shared by beat
 on all five seeds. Two slices that drained one cluster's RAM at once took
 turns at its read port by beat, two beats in three cycles each. With two
 clusters writing to two slices, the shared port gave 66.66% on seed 1 and
-100.00% on seed 11, and the held port gives 100.00% on seed 1 and 72.70% to
-72.76% on seed 11. A per-cycle trace of the seed 11 window shows the cause.
-The two slices take their writes from the same cluster in step, both from
-cluster 1 and then both from cluster 0, in a cycle of 11 clock cycles. While
-one slice holds the cluster's read port for its write, the other sends its
-head beat and then waits three cycles, so each slice moves eight beats in 11
-cycles. No target is set for write beats, and the arbitration has not been
-changed for it.
+100.00% on seed 11. No target is set for write beats.
 
 Each run takes about 30 seconds on an idle host. Formal proofs have not been
 run on this unit. The error cases inject into one queue of each kind

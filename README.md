@@ -94,7 +94,7 @@ Each figure below was printed by the named test, run by `make test`.
 | Aggregate L2 hit bandwidth, eight clusters streaming reads across the slices | at least 230.4 bytes a cycle (90% of 256) | 244.8 | `top.targets` |
 | L1 hit, acceptance to response, at the cluster port of the L1 | at most 8 cycles | 6 | `l1` |
 | Crossbar latency, request and response, idle | at most 2 cycles each way | 2 and 2 | `xbar` |
-| Response beats per slice per cycle, every queue busy | at least 90% | 99.85% to 99.92% (seeds 1, 2, 3, 11, 4242) | `xbar` |
+| Response beats per slice per cycle, every queue busy | at least 90% | 99.87% to 99.93% (seeds 1, 2, 3, 11, 4242) | `xbar` |
 | L2 data array read bandwidth, hit stream | 64 bytes a cycle | 64.00 | `l2_data` |
 | L2 data array read latency | 4 cycles (plan) | 4 | `l2_data` |
 | L2 slice hit bandwidth, eight clusters streaming 64-byte reads | 64 bytes a cycle | 64.0 | `l2_slice` |
@@ -190,11 +190,12 @@ before the slice was built bottom-up) gave the figures below.
 The crossbar, RAS and L1 rows were taken before the crossbar queues and
 the L1 transit RAMs got their codes and the RAS unit its crossbar event
 input, and have not been taken again in the full block. Run alone on a
-later revision, the crossbar with its queue codes misses 2.083 ns by 560 ps
-after synthesis (594,180 cells, 160 macros), the trackers by 89 ps and the
-tag pipeline by 271 ps (198 ps after floorplan), while the data queue
-(+282 ps) and the error path (+747 ps) meet it. The commands and details
-are in the Implementation and CI Figures document.
+later revision, the crossbar with its queue codes meets 2.083 ns by 232 ps
+after synthesis and after floorplan (586,987 cells after synthesis,
+160 macros), and so do the data queue
+(+282 ps) and the error path (+747 ps), while the trackers miss it by
+89 ps and the tag pipeline by 271 ps (198 ps after floorplan). The commands
+and details are in the Implementation and CI Figures document.
 
 The block therefore has no total cell count and no worst slack over every
 path yet. These items are listed in the Known Issues document.
