@@ -325,6 +325,7 @@ package thb_ref_pkg;
     bit             tainted            [   addr_t];
     bit             tainted_sets       [      int];
     bit             tainted_slices     [      int];
+    bit             lost_sectors       [   addr_t];
     longint         wfail_from         [      int];
     longint         wfail_until        [      int];
     int             wfail_next;
@@ -372,6 +373,7 @@ package thb_ref_pkg;
       tainted.delete();
       tainted_sets.delete();
       tainted_slices.delete();
+      lost_sectors.delete();
       wfail_from.delete();
       wfail_until.delete();
       for (int c = 0; c < CLUSTERS; c++) begin
@@ -476,6 +478,27 @@ package thb_ref_pkg;
         if ((wfail_from[id] <= r.t_rsp) && (wfail_until[id] >= r.t_acc)) return 1'b1;
       end
       return 1'b0;
+    endfunction
+
+    // A sector of a dirty line that holds an uncorrectable word. A back-end
+    // read of it must fail, and a cluster load of its line may, until a write
+    // covers the whole sector (interface datasheet, Errors).
+    function void lose_sector(addr_t addr);
+      lost_sectors[addr>>5] = 1'b1;
+    endfunction
+
+    function bit lost_in(addr_t first, int bytes);
+      for (addr_t a = first >> 5; a <= (first + addr_t'(bytes) - 1) >> 5; a++) begin
+        if (lost_sectors.exists(a)) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Sectors written whole are good again
+    function void rewrite_sectors(addr_t first, logic [255:0] enabled, int bytes);
+      for (int k = 0; k < bytes; k += 32) begin
+        if (enabled[k+:32] == '1) lost_sectors.delete((first + addr_t'(k)) >> 5);
+      end
     endfunction
 
     function bit may_fail(addr_t addr);
@@ -869,6 +892,7 @@ package thb_ref_pkg;
       endcase
       if ((r.kind != R_FENCE) && (mtype != MTYPE_AGENT) && managed(addr)) r.expect_err = 1'b1;
       if ((r.kind == R_ATOMIC) && (amo_op > AMO_CAS)) r.expect_err = 1'b1;
+      if ((r.kind != R_FENCE) && lost_in((addr >> 7) << 7, 128)) r.may_err = 1'b1;
       hit($sformatf("op%0d.scope%0d.mtype%0d", op, scope, (op == OP_FENCE) ? 0 : mtype));
       if (op != OP_FENCE) note_mtype(addr, mtype);
       hit($sformatf("op%0d.sem%0d", op, sem));
@@ -884,6 +908,7 @@ package thb_ref_pkg;
           for (int i = 0; i < 64; i++) begin
             if (mask[i]) void'(add_entry(((addr >> 6) << 6) + addr_t'(i), r.wid, wdata[8*i+:8]));
           end
+          rewrite_sectors((addr >> 6) << 6, 256'(mask), 64);
         end
         if (!has_response(op, sem)) return;
       end
@@ -908,7 +933,7 @@ package thb_ref_pkg;
       r.t_acc = now;
       r.t_rsp = NEVER;
       r.may_err = may_fail(addr);
-      r.expect_err = 1'b0;
+      r.expect_err = !write && lost_in(addr, zb_bytes(size));
       r.wid = -1;
       for (int k = 0; k < zb_bytes(size); k += 64) note_mtype(addr + addr_t'(k), MTYPE_AGENT);
       if (write) begin
@@ -918,6 +943,7 @@ package thb_ref_pkg;
         for (int i = 0; i < 256; i++) begin
           if (strb[i]) void'(add_entry(base + addr_t'(i), r.wid, data[8*i+:8]));
         end
+        rewrite_sectors(base, strb, 256);
         if ((trace_addr >> 8) == (addr >> 8)) begin
           $display("[%0d] back-end write uid %0d size %0d at %010h: strobe %0d data %02h for %010h",
                    now, uid, size, addr, strb[trace_addr[7:0]], data[8*trace_addr[7:0]+:8],
