@@ -846,6 +846,7 @@ module tb_top;
   `include "tb_top_fault_phases.svh"
   `include "tb_top_meta_lost_phases.svh"
   `include "tb_top_evict_ce_phases.svh"
+  `include "tb_top_merge_ce_phases.svh"
 
   // ===========================================================================
   // Phase groups
@@ -915,6 +916,7 @@ module tb_top;
       "reset_pulse": reset_pulse_run();
       "meta_lost": meta_lost_run();
       "evict_ce": evict_ce_run();
+      "merge_ce": merge_ce_run();
       default: $fatal(1, "unknown phase group %s", group);
     endcase
   endtask
