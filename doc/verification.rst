@@ -280,7 +280,8 @@ cluster. The lengths are listed in the following table.
    ==================  ========================  ==========  ===============
 
 The runs ``targets``, ``regs``, ``scrub``, ``hazards``, ``sector_ecc``,
-``meta_flush_fail``, ``meta_lost`` and ``evict_ce`` have no length plusarg.
+``meta_flush_fail``, ``meta_lost``, ``evict_ce`` and ``merge_ce`` have no
+length plusarg.
 The groups are listed below.
 
 .. table:: Phase groups of the top-level test
@@ -1609,9 +1610,26 @@ The runs build the lines of one set by changing ``A[39:19]`` and correcting
                         0 of a line that is not in the L2 and then flips the
                         bit, and ``read`` reads chunk 0 of the line in place of
                         the loads. A flush all ends the run.
+   ``merge_ce``         In each slice in turn, a line that is not in the L2 is
+                        filled whole by a back-end read of its chunk 1 (size
+                        1), one data bit of word 0 of its sector 1 (bytes 32
+                        to 39) is flipped in the data array, the cluster of
+                        the same index stores to bytes 32 to 35 of the line
+                        at agent-coherent memory type and sends an agent
+                        release, and a back end reads chunk 0 of the line.
+                        This is the variant ``partial``. The variant
+                        ``control`` leaves out the store, and ``double``
+                        flips two data bits of the word. In ``fill`` the
+                        store and release go to a line that is not in the
+                        L2 while the memory model holds its read, and the
+                        bit is flipped in the cycle after the fill data of
+                        the word is seen in the array, before the waiting
+                        store is merged into it. The line is then read as in
+                        ``partial``.
    ===================  ========================================================
 
-The named checks are listed below (V is a variant of ``evict_ce``).
+The named checks are listed below (V is a variant of ``evict_ce`` or
+``merge_ce``).
 
 .. table:: Checks of the fault runs
 
@@ -1682,6 +1700,33 @@ The named checks are listed below (V is a variant of ``evict_ce``).
                                         model, ``UE_COUNT`` 0 and no record but
                                         at most one corrected source 3 record of
                                         each line of ``read``
+   ``merge_ce.V.setup``                 the line is not in the L2 before its
+                                        fill, holds valid sectors 1111 and dirty
+                                        sectors 0000 after the chunk 1 read,
+                                        and sector 1 valid and the only dirty
+                                        one after the store. In ``fill`` the
+                                        fill data of the word reaches the array
+                                        within 2,000 cycles of the read's
+                                        release, with no other value before it
+   ``merge_ce.V.merge_record``,         400 cycles after the release, exactly
+   ``merge_ce.V.merge_count``,          one record of source 3 with the slice as
+   ``merge_ce.V.merge_irq``             unit and the line's address (bits 39:7)
+                                        and no other record, corrected with
+                                        ``CE_COUNT`` 1 and ``IRQ_STATUS`` 0x1,
+                                        or uncorrected with ``UE_COUNT`` 1 and
+                                        ``IRQ_STATUS`` 0x2 in ``double``
+   ``merge_ce.V.read_record``,          after the chunk 0 read and a fresh
+   ``merge_ce.V.read_count``,           clear, no record and zero counts, or
+   ``merge_ce.V.read_irq``              one such corrected record in
+                                        ``control`` and one such uncorrected
+                                        record in ``double``
+   ``merge_ce.V.response``,             the release completes without an
+   ``merge_ce.V.model``                 error, the chunk 0 read fails in
+                                        ``double`` and only there, and every
+                                        response against the model, which
+                                        expects the error of a back-end read
+                                        of the sector
+   ``merge_ce.late_record``             no record arrives between two rounds
    ===================================  =========================================
 
 A bound assertion that fails stops the simulator with the assertion's name,
