@@ -847,6 +847,7 @@ module tb_top;
   `include "tb_top_meta_lost_phases.svh"
   `include "tb_top_evict_ce_phases.svh"
   `include "tb_top_mtype_phases.svh"
+  `include "tb_top_merge_ce_phases.svh"
 
   // ===========================================================================
   // Phase groups
@@ -917,6 +918,7 @@ module tb_top;
       "meta_lost": meta_lost_run();
       "evict_ce": evict_ce_run();
       "mtype_merge": mtype_merge_run();
+      "merge_ce": merge_ce_run();
       default: $fatal(1, "unknown phase group %s", group);
     endcase
   endtask
