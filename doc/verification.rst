@@ -2262,7 +2262,7 @@ times, each on one core of a loaded host (``taskset -c 5``, and ``taskset -c
    ====  ==============================================  ==========
    3     ``scripts/mutant_equiv.sh 3 thb_secded_enc      21 s
          --miter DATA_W=64 CHECK_W=8``
-   3     The same with ``DATA_W=45 CHECK_W=7``           20 s
+   3     The same with ``DATA_W=46 CHECK_W=7``           2 s
    17    ``scripts/mutant_child.sh 17 thb_zcomp u_pack   568 s
          thb_zcomp_lane thb_zcomp_stats thb_zcomp_ofs
          f1_info_reg f1_raw_reg f1_ofs12_reg
@@ -2290,7 +2290,8 @@ otherwise idle, the commands of each row passed in 14 s (row 3), 87 s (17),
 by side.
 
 Row 3 changes the guard that stops elaboration at illegal code sizes, and
-is proved with ``--miter`` at the two sizes the design uses.
+is proved with ``--miter`` at the data word size (64 bits) and the tag
+entry size (46 bits).
 
 Row 17 sets the default of the PX_4X4 payload in ``thb_zcomp_pack`` to ones
 instead of zeros. The default survives only in the slots of unused
