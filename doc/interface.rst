@@ -1270,6 +1270,8 @@ checks. A block whose payload arrived with ``RPOISON`` or whose code is
 ``POISON`` fails the same checks but is not logged again under source 10. An
 L2 data record of a write-back carries the line address, and a word of a
 sector that was already poisoned is not logged again when it is written back.
+A write that covers part of a word reads the word first, and an error it finds
+there is logged as source 3 at the written half (bits 5:0 zero).
 
 Every error is also counted in the counters of its source group, listed
 below. Sources 10 and 11 belong to no group and are counted in the totals

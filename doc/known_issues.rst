@@ -1223,10 +1223,18 @@ Weaknesses and Unmeasured Figures
      - An L1 line under injection must not be dropped by another wave's
        acquire before its probe. Lighter traffic shortens each injection,
        which is what bounds the length of the full run.
-   * - A corrected word found by a merge in the data array (a fill merge or
-       a partial write) is not logged
-     - The merge's check results do not leave the array, which does not
-       know which sectors were written.
+   * - A word with an error that a merge in the data array finds in a
+       sector the write does not touch is corrected or kept as it is, but
+       not logged
+     - The data engine knows only the sectors a write touches, which are
+       valid. An untouched sector of the half may never have been written,
+       so its check results are dropped. A later read, eviction or scrub of
+       a valid sector logs a double-bit word there. A single-bit word is
+       corrected by the merge and leaves no record.
+   * - A single-bit word found by a read and by a merge of the same row that
+       issues within two cycles of it is logged twice
+     - The merge cancels the read's write back and corrects the word itself,
+       so both report it. Not tested.
    * - A scrubber record is rated uncorrected when its line has any dirty
        sector, even if the double-bit word is in a clean sector
      - Found by reading the scrubber report path; not tested.

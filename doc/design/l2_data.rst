@@ -162,6 +162,14 @@ The ports are listed below. ``DEST_W`` is a parameter (default 16).
      - out
      - 8
      - Uncorrectable words, bit ``w`` for word ``w``
+   * - ``m_mrg_valid``
+     - out
+     - 1
+     - Merge report, no back-pressure (Section Merge report)
+   * - ``m_mrg_mask``
+     - out
+     - 64
+     - Byte enables of the reported merge
    * - ``busy``
      - out
      - 1
@@ -169,8 +177,8 @@ The ports are listed below. ``DEST_W`` is a parameter (default 16).
 
 ``s_cmd_ready`` depends on the bank of the offered command, because it is
 the ready of that bank's queue. For a block write it is the ready of all
-four queues. It is low while ``rst_n`` is low, and so are ``side_room`` and
-``m_rd_valid``. The issuer must reserve room for every read beat before it
+four queues. It is low while ``rst_n`` is low, and so are ``side_room``,
+``m_rd_valid`` and ``m_mrg_valid``. The issuer must reserve room for every read beat before it
 sends the read.
 
 Operation
@@ -302,8 +310,22 @@ A word with an uncorrectable error sets its bit of ``m_rd_word_double``, and
 its data is not usable. The word is not written back. A
 merge into such a word writes the merged data with two check bits inverted
 (syndrome ``0x03``), so the word keeps reading as uncorrectable. A whole-word
-write replaces the word and clears the error. A merge has no read beat, so an
-uncorrectable word found by a merge is not reported at the ports.
+write replaces the word and clears the error.
+
+Merge report
+------------
+
+A merge has no read beat, so its check results leave on a report of their
+own. In the data-out cycle of a merge ``m_mrg_valid`` is high for one cycle,
+and ``m_rd_dest``, ``m_rd_half``, ``m_rd_word_single`` and
+``m_rd_word_double`` carry the merge's dest and half and the check results of
+its whole row, with the merge's byte enables on ``m_mrg_mask``. A report and a
+read beat both leave the data-out stage, so they never fall in one cycle, and
+the report has no back-pressure. Every word flagged in ``m_rd_word_single`` has
+been corrected and written back by the merge. A word flagged in
+``m_rd_word_double`` stays uncorrectable unless ``m_mrg_mask`` covers it whole.
+The array does not know which words hold data, so the issuer decides which
+flags to log.
 
 Reset
 =====
@@ -445,11 +467,16 @@ The random traffic over all banks includes block writes (one command in
 16), whose halves are written to the side queues from a random first bank
 before the command. A block cut off by a reset is dropped.
 
+The error rounds also check the merge report of a merge over a single-bit
+word and of a merge into a double-bit word (one report, its half, mask and
+flagged word).
+
 The checker asserts one access per bank per cycle, one read issue per cycle,
 no command in a bank during a merge, adjacent issue of pair halves, the
 fixed read latency, per-bank order against a reference queue, a stable held
-command, that every read beat is returned exactly once, and that a block
-write finds its four halves and a side write finds room.
+command, that every read beat is returned exactly once, that every merge is
+reported exactly once and never beside a read beat, and that a block write
+finds its four halves and a side write finds room.
 
 The test is built and run from the repository root as follows.
 

@@ -655,6 +655,16 @@ so the engine marks each managed eviction beat with its line
 (``THB_DEST_LINE``, in place of the last flag) and ``thb_l2_zevict`` puts
 them back in order. Managed evictions issue back to back.
 
+A write from the wait-data RAM that covers part of some word is a merge in
+the data array, whose check results come back on the array's merge report
+without an address. The engine reads the line address from the write's
+descriptor (``look_entry``) as the write enters its issue stage, and keeps it
+in one of 16 merge slots until the report frees it. The write carries the
+slot in its dest (``THB_DEST_MERGE`` and ``THB_DEST_SLOT``). A write from the
+wait-data RAM waits in the issue stage while the next slot is held, which
+needs 16 merges in flight. The descriptor is read before the write's wait
+entry is freed, and the slot keeps the line after the entry is reused.
+
 
 Every engine command enters a two-entry command stage in
 ``thb_l2_slice_amo``, then passes the hazard check of ``thb_l2_atomic``
@@ -1262,6 +1272,16 @@ Each error also enters the event queue as one record.
    * - Data double-bit on an eviction beat, in a sector already poisoned
      - Word sent with ``WPOISON`` when its sector is dirty, as before
      - none
+   * - Data single-bit found by a merge, in a sector the write touches
+     - Word corrected and written back by the merge
+     - corrected, half of the write
+   * - Data double-bit found by a merge, in a sector the write touches
+     - Word kept uncorrectable (a merged word with syndrome ``0x03``), so a
+       later read of the sector is answered with an error
+     - uncorrected, half of the write
+   * - Data error found by a merge in a word the write covers whole
+     - Word replaced by the write
+     - none
    * - Data error outside the sectors of a beat that are known to be
        written (below)
      - None, the word reaches no client and no write-back
@@ -1383,7 +1403,9 @@ An eviction beat carries its WBB entry, and a table of 128 line addresses
 (``thb_ram_1r1w``), written when the decide stage or the metadata cache
 allocates the entry, gives its line. A managed eviction beat takes the block
 from the table and the line from ``THB_DEST_LINE``. Atomic beats carry no
-line and are logged at address zero.
+line and are logged at address zero. A merge report takes the line that the
+data engine kept in the merge's slot and the half of the report. The merge of
+an atomic result carries no slot and is logged at address zero.
 
 An eviction writes only its dirty sectors, with the poison bits of the tag
 entry (``THB_DEST_POIS``) and the uncorrectable words of the beat. A double-bit
@@ -1393,8 +1415,11 @@ record.
 The data array checks every word of a half, and a sector that was never
 written fails its check with whatever the RAM held. Only words of sectors
 known to be written are logged: the valid sectors of an eviction beat
-(``THB_DEST_VALID``), the asked sectors of a response beat and the sector of
-an atomic's word. The valid sectors of an eviction come from the victim's tag
+(``THB_DEST_VALID``), the asked sectors of a response beat, the sector of
+an atomic's word, and the words of the sectors that a merge touches less the
+words it covers whole. A write that covers an invalid sector in part fetches
+it first, so a sector that a merge touches in part is valid. A word covered
+whole may belong to a sector never written, and the write replaces it. The valid sectors of an eviction come from the victim's tag
 entry through the eviction fields of the data macro (``THB_MAC_EV_VALID``),
 and every dirty sector is among them. A word of a clean sector is never
 written back, so its uncorrectable word is logged as corrected. An eviction
@@ -1996,6 +2021,18 @@ failed.
        give the same. A 32-byte write to a line not in the slice, with
        single-bit and double-bit words in the never-written sector beside it,
        must leave no record after its eviction
+   * - Errors found by merges (run ``merge_ce``, alone)
+     - A line is filled whole and clean, a word of sector 1 is given a
+       single-bit error through the data array backdoor, and four bytes of
+       that word are written. The merge must give exactly one corrected
+       record of source 3 at the line, and a 64-byte read of the half then
+       none. With a double-bit word on another line the merge must give one
+       uncorrected record, and the read must fail and give a second one. On
+       a third line, sector 0 is written whole, then a write of part of
+       sectors 0 and 1 fetches the rest while memory holds its read data, an
+       unwritten word of sector 0 is given a single-bit error, and the merge
+       that serves the write after its fill must give exactly one corrected
+       record
    * - Double-bit words in a dirty managed pair (run ``managed_double``,
        alone, fails)
      - Review finding 9: a D24 block stored as a plane, line 0 written whole

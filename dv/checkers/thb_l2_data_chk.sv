@@ -29,6 +29,7 @@ module thb_l2_data_chk #(
     input wire [        BANKS-1:0] side_valid,
     input wire                     block_accept,
     input wire                     m_rd_valid,
+    input wire                     m_mrg_valid,
     input wire                     busy,
     input wire                     cmd_accept,
     input wire [       BANK_W-1:0] cmd_bank,
@@ -212,6 +213,29 @@ module thb_l2_data_chk #(
 
   a_none_lost :
   assert property (@(posedge clk) disable iff (!rst_n) !busy |-> (outstanding_reg == 0));
+
+  // ===========================================================================
+  // Every merge is reported exactly once, never beside a read beat
+  // ===========================================================================
+
+  logic [31:0] merges_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merges_reg <= '0;
+    end else begin
+      merges_reg <= merges_reg + 32'(cmd_accept && cmd_rmw && !s_cmd_block) - 32'(m_mrg_valid);
+    end
+  end
+
+  a_merge_once :
+  assert property (@(posedge clk) disable iff (!rst_n) m_mrg_valid |-> (merges_reg != 0));
+
+  a_merge_none_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> (merges_reg == 0));
+
+  a_merge_no_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) !(m_mrg_valid && m_rd_valid));
 
 endmodule
 

@@ -9,15 +9,20 @@
 module thb_l2_dq_chk #(
     parameter DEST_W = `THB_L2_DEST_W
 ) (
-    input wire                  clk,
-    input wire                  rst_n,
-    input wire                  s_mac_valid,
-    input wire [`THB_MAC_W-1:0] s_mac_data,
-    input wire                  m_cmd_valid,
-    input wire                  m_cmd_write,
-    input wire [    DEST_W-1:0] m_cmd_dest,
-    input wire                  s_rd_valid,
-    input wire [    DEST_W-1:0] s_rd_dest
+    input wire                                         clk,
+    input wire                                         rst_n,
+    input wire                                         s_mac_valid,
+    input wire [                       `THB_MAC_W-1:0] s_mac_data,
+    input wire                                         m_cmd_valid,
+    input wire                                         m_cmd_write,
+    input wire [                           DEST_W-1:0] m_cmd_dest,
+    input wire                                         s_rd_valid,
+    input wire [                           DEST_W-1:0] s_rd_dest,
+    input wire                                         slot_take,
+    input wire                                         slot_free,
+    input wire [`THB_DEST_SLOT_MSB:`THB_DEST_SLOT_LSB] slot_next_reg,
+    input wire [`THB_DEST_SLOT_MSB:`THB_DEST_SLOT_LSB] slot_done,
+    input wire [              `THB_L2_MERGE_SLOTS-1:0] slot_busy_reg
 );
 
   // ===========================================================================
@@ -48,6 +53,18 @@ module thb_l2_dq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) beat_evict |->
       ((s_rd_dest[`THB_DEST_DIRTY_MSB:`THB_DEST_DIRTY_LSB] &
         ~s_rd_dest[`THB_DEST_VALID_MSB:`THB_DEST_VALID_LSB]) == 2'd0));
+
+  // ===========================================================================
+  // Merge table
+  // ===========================================================================
+
+  // A slot is taken only when free, and every merge report of the engine
+  // frees a slot that it holds, so no merge line is overwritten or lost
+  a_slot_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_take |-> !slot_busy_reg[slot_next_reg]);
+
+  a_slot_free_held :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_free |-> slot_busy_reg[slot_done]);
 
 endmodule
 

@@ -36,6 +36,9 @@ module thb_l2_data #(
     output wire                     m_rd_half,
     output wire [`THB_POISON_W-1:0] m_rd_word_single,
     output wire [`THB_POISON_W-1:0] m_rd_word_double,
+    // Merge report, with the dest, half and word flags of the read port
+    output wire                     m_mrg_valid,
+    output wire [  `THB_MASK_W-1:0] m_mrg_mask,
     output wire                     busy
 );
 
@@ -524,6 +527,11 @@ module thb_l2_data #(
   assign m_rd_half = d_half_reg;
   assign m_rd_word_single = d_single_reg;
   assign m_rd_word_double = d_double_reg;
+
+  // A merge has no read beat, so its check results leave on the read port's
+  // fields with their own valid
+  assign m_mrg_valid = rst_n && d_valid_reg && d_rmw_reg;
+  assign m_mrg_mask = d_new_mask;
 
   assign busy = (|head_valid) || i_valid_reg || r_valid_reg || d_valid_reg || (|bank_active);
 

@@ -48,6 +48,13 @@ module thb_l2_dq #(
     input  wire [         DEST_W-1:0] s_rd_dest,
     input  wire                       s_rd_half,
     input  wire [  `THB_POISON_W-1:0] s_rd_word_double,
+    // Descriptor of a write's wait entry, read as the write leaves E1
+    output wire [ `THB_L2_WAIT_W-1:0] look_entry,
+    input  wire [      `THB_WD_W-1:0] look_desc,
+    // Merge reports of the data array, and the line of a merge of this engine
+    input  wire                       s_mrg_valid,
+    input  wire [         DEST_W-1:0] s_mrg_dest,
+    output wire [ `THB_L2_LINE_W-1:0] mrg_line,
     // Write-back buffer data
     output wire                       m_wbb_valid,
     output wire [  `THB_L2_WBB_W-1:0] m_wbb_id,
@@ -74,6 +81,10 @@ module thb_l2_dq #(
   localparam WBB_W = `THB_L2_WBB_W;
   localparam POISON_W = `THB_POISON_W;
   localparam SECTOR_BYTES = `THB_SECTOR_BYTES;
+  localparam LINE_W = `THB_L2_LINE_W;
+  localparam SLOTS = `THB_L2_MERGE_SLOTS;
+  localparam SLOT_W = `THB_DEST_SLOT_MSB - `THB_DEST_SLOT_LSB + 1;
+  localparam WORDS = MASK_W / 8;
 
   // Micro-command steps of one macro
   localparam STEP_EV0 = 0;
@@ -328,6 +339,9 @@ module thb_l2_dq #(
   reg                      e2_fill_last_reg;
   reg                      e2_pair_reg;
   reg  [`THB_L2_TRK_W-1:0] e2_trk_reg;
+  reg  [       LINE_W-1:0] e2_line_reg;
+  wire                     slot_wait;
+  wire [       DEST_W-1:0] merge_dest;
   wire                     evict_beat;
   wire                     arr_done;
   wire                     wbb_done;
@@ -337,7 +351,7 @@ module thb_l2_dq #(
   wire [     POISON_W-1:0] e2_poison;
 
   assign evict_beat = s_rd_valid && s_rd_dest[`THB_DEST_EVICT];
-  assign arr_done = !e2_arr_reg || m_cmd_ready;
+  assign arr_done = !e2_arr_reg || (m_cmd_ready && !slot_wait);
   assign wbb_done = !e2_wbb_reg || !evict_beat;
   assign e2_done = e2_valid_reg && arr_done && wbb_done;
   assign advance = e1_valid && (!e2_valid_reg || e2_done);
@@ -359,7 +373,7 @@ module thb_l2_dq #(
       if (e2_done) begin
         e2_valid_reg <= 1'b0;
       end
-      if (m_cmd_ready) begin
+      if (m_cmd_ready && !slot_wait) begin
         e2_arr_reg <= 1'b0;
       end
       if (!evict_beat) begin
@@ -387,6 +401,7 @@ module thb_l2_dq #(
       e2_fill_last_reg <= e1_from_fill && fill[`THB_FW_LAST];
       e2_pair_reg <= e1_from_mac && (step == STEP_EV0[1:0]) && mac_ev_half[1];
       e2_trk_reg <= fill[`THB_FW_TRK_MSB:`THB_FW_TRK_LSB];
+      e2_line_reg <= look_desc[`THB_WD_ADDR_MSB:`THB_WD_ADDR_LSB+`THB_ADDR_LINE_LSB];
     end
   end
 
@@ -394,14 +409,14 @@ module thb_l2_dq #(
   assign e2_mask = e2_from_ram_reg ? ram_rd_data[BEAT_W+MASK_W-1:BEAT_W] : e2_mask_reg;
   assign e2_poison = ram_rd_data[WDATA_W-1:BEAT_W+MASK_W];
 
-  assign m_cmd_valid = e2_valid_reg && e2_arr_reg;
+  assign m_cmd_valid = e2_valid_reg && e2_arr_reg && !slot_wait;
   assign m_cmd_write = e2_write_reg;
   assign m_cmd_set = e2_set_reg;
   assign m_cmd_way = e2_way_reg;
   assign m_cmd_half = e2_half_reg;
   assign m_cmd_mask = e2_from_ram_reg ? (e2_mask & e2_filter_reg) : e2_mask;
   assign m_cmd_data = e2_data;
-  assign m_cmd_dest = e2_dest_reg;
+  assign m_cmd_dest = e2_from_ram_reg ? merge_dest : e2_dest_reg;
   assign m_cmd_pair = e2_pair_reg;
 
   // Side queue writes
@@ -412,6 +427,73 @@ module thb_l2_dq #(
   // A fill's last beat is reported once it is in the data array's queue
   assign fill_done_valid = e2_done && e2_fill_last_reg;
   assign fill_done_trk = e2_trk_reg;
+
+  // ===========================================================================
+  // Merge table
+  // ===========================================================================
+
+  // A write that covers part of a word is a merge in the data array, whose
+  // check results come back on the merge report without a line address. The
+  // line is kept here in a slot named by the command's dest until the report
+  // frees it. A write from the wait-data RAM waits in E2 while the next slot
+  // is taken, which the register alone decides.
+  reg  [SLOT_W-1:0] slot_next_reg;
+  reg  [ SLOTS-1:0] slot_busy_reg;
+  reg  [LINE_W-1:0] slot_line_reg [0:SLOTS-1];
+  wire [ WORDS-1:0] cmd_word_any;
+  wire [ WORDS-1:0] cmd_word_all;
+  wire              cmd_merge;
+  wire              slot_take;
+  wire              slot_free;
+  wire [SLOT_W-1:0] slot_done;
+
+  genvar word;
+  generate
+    for (word = 0; word < WORDS; word = word + 1) begin : gen_cmd_word
+      assign cmd_word_any[word] = |m_cmd_mask[word*8+:8];
+      assign cmd_word_all[word] = &m_cmd_mask[word*8+:8];
+    end
+  endgenerate
+
+  assign cmd_merge = |(cmd_word_any & ~cmd_word_all);
+  assign slot_wait = e2_from_ram_reg && slot_busy_reg[slot_next_reg];
+  assign slot_take = m_cmd_valid && m_cmd_ready && e2_from_ram_reg && cmd_merge;
+  assign slot_free = s_mrg_valid && s_mrg_dest[`THB_DEST_MERGE];
+  assign slot_done = s_mrg_dest[`THB_DEST_SLOT_MSB:`THB_DEST_SLOT_LSB];
+
+  generate
+    if (1) begin : gen_merge_dest
+      reg [DEST_W-1:0] dest;
+      always @(*) begin
+        dest = {DEST_W{1'b0}};
+        dest[`THB_DEST_MERGE] = cmd_merge;
+        dest[`THB_DEST_SLOT_MSB:`THB_DEST_SLOT_LSB] = slot_next_reg;
+      end
+      assign merge_dest = dest;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_next_reg <= {SLOT_W{1'b0}};
+      slot_busy_reg <= {SLOTS{1'b0}};
+    end else begin
+      if (slot_take) begin
+        slot_next_reg <= slot_next_reg + 1'b1;
+      end
+      slot_busy_reg <= (slot_busy_reg | ({{(SLOTS - 1) {1'b0}}, slot_take} << slot_next_reg)) &
+          ~({{(SLOTS - 1) {1'b0}}, slot_free} << slot_done);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slot_take) begin
+      slot_line_reg[slot_next_reg] <= e2_line_reg;
+    end
+  end
+
+  assign look_entry = mac[`THB_MAC_ENTRY_MSB:`THB_MAC_ENTRY_LSB];
+  assign mrg_line   = slot_line_reg[slot_done];
 
   // ===========================================================================
   // Write-back buffer data
@@ -437,6 +519,6 @@ module thb_l2_dq #(
   assign m_wbb_last = evict_beat ? s_rd_dest[`THB_DEST_LAST] : e2_wbb_last_reg;
 
   wire unused_ok;
-  assign unused_ok = &{1'b0, mac_push_ready, ev_poison, s_rd_dest};
+  assign unused_ok = &{1'b0, mac_push_ready, ev_poison, s_rd_dest, s_mrg_dest, look_desc};
 
 endmodule

@@ -14,6 +14,7 @@
 `define THB_L2_WAIT_W         7
 `define THB_L2_NA_ENTRIES     16
 `define THB_L2_DEST_W         18
+`define THB_L2_LINE_W         33
 `define THB_L2_SETWORD_W      23
 `define THB_L2_SETWORD_CHECK  6
 `define THB_L2_LRU_W          15
@@ -144,6 +145,12 @@
 // Eviction read: valid sectors of the half
 `define THB_DEST_VALID_LSB    16
 `define THB_DEST_VALID_MSB    17
+// Write of the data engine that merges into its row: slot of its line in the
+// engine's merge table, freed by the merge report
+`define THB_DEST_MERGE        14
+`define THB_DEST_SLOT_LSB     0
+`define THB_DEST_SLOT_MSB     3
+`define THB_L2_MERGE_SLOTS    16
 
 // =============================================================================
 // Fill write, trackers to data engine

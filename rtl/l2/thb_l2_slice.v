@@ -284,6 +284,11 @@ module thb_l2_slice #(
   wire                          rd_half;
   wire [     `THB_POISON_W-1:0] rd_word_single;
   wire [     `THB_POISON_W-1:0] rd_word_double;
+  wire                          mrg_valid;
+  wire [       `THB_MASK_W-1:0] mrg_mask;
+  wire [    `THB_L2_LINE_W-1:0] mrg_line;
+  wire [            WAIT_W-1:0] look_entry;
+  wire [            DESC_W-1:0] look_desc;
   wire                          data_busy;
 
   // Memory interface
@@ -1203,6 +1208,8 @@ module thb_l2_slice #(
       .rsp_entry          (rsp_entry),
       .rsp_desc           (rsp_desc),
       .rsp_left           (rsp_left),
+      .look_entry         (look_entry),
+      .look_desc          (look_desc),
       .beat_done_valid    (beat_done_valid),
       .beat_done_entry    (beat_done_entry),
       .beat_done_fwd      (beat_done_fwd)
@@ -1247,6 +1254,11 @@ module thb_l2_slice #(
       .s_rd_dest       (rd_dest),
       .s_rd_half       (rd_half),
       .s_rd_word_double(rd_word_double),
+      .look_entry      (look_entry),
+      .look_desc       (look_desc),
+      .s_mrg_valid     (mrg_valid),
+      .s_mrg_dest      (rd_dest),
+      .mrg_line        (mrg_line),
       .m_wbb_valid     (dq_wbb_valid),
       .m_wbb_id        (dq_wbb_id),
       .m_wbb_half      (dq_wbb_half),
@@ -1398,6 +1410,8 @@ module thb_l2_slice #(
       .m_rd_half       (rd_half),
       .m_rd_word_single(rd_word_single),
       .m_rd_word_double(rd_word_double),
+      .m_mrg_valid     (mrg_valid),
+      .m_mrg_mask      (mrg_mask),
       .busy            (data_busy)
   );
 
@@ -1683,6 +1697,9 @@ module thb_l2_slice #(
       .rd_dropped(drop_beat),
       .rd_dest(rd_dest),
       .rd_half(rd_half),
+      .mrg_valid(mrg_valid),
+      .mrg_mask(mrg_mask),
+      .mrg_line(mrg_line),
       .rsp_addr(rsp_desc[`THB_WD_ADDR_MSB:`THB_WD_ADDR_LSB]),
       .rsp_size(rsp_desc[`THB_WD_SIZE_MSB:`THB_WD_SIZE_LSB]),
       .scrub_evt_valid(scrub_evt_valid),

@@ -78,6 +78,9 @@ module thb_l2_slice_err (
     input  wire                            rd_dropped,
     input  wire [      `THB_L2_DEST_W-1:0] rd_dest,
     input  wire                            rd_half,
+    input  wire                            mrg_valid,
+    input  wire [         `THB_MASK_W-1:0] mrg_mask,
+    input  wire [      `THB_L2_LINE_W-1:0] mrg_line,
     input  wire [         `THB_ADDR_W-1:0] rsp_addr,
     input  wire [         `THB_SIZE_W-1:0] rsp_size,
     input  wire                            scrub_evt_valid,
@@ -394,6 +397,14 @@ module thb_l2_slice_err (
   wire                   evict_logged;
   wire                   data_logged;
   wire                   data_uncorrected;
+  wire [            7:0] merge_sector_words;
+  wire [            7:0] merge_full_words;
+  wire [            7:0] merge_words;
+  wire [            7:0] merge_single;
+  wire [            7:0] merge_double;
+  wire                   merge_logged;
+  wire                   merge_uncorrected;
+  wire [`THB_ADDR_W-1:0] merge_addr;
   reg                    data_valid_reg;
   reg                    data_uncorrected_reg;
   reg                    data_evict_reg;
@@ -449,11 +460,34 @@ module thb_l2_slice_err (
   assign data_uncorrected = rd_dest[`THB_DEST_EVICT] ? evict_dirty_double :
       ((|beat_double) && !rd_dropped);
 
+  // Merge records
+  // A sector that a merge touches without covering it whole is valid,
+  // because such a write into an invalid sector fetches it first. A word the
+  // merge covers whole may be one of a sector never written, and the merge
+  // replaces it, so only the other words of the touched sectors are logged.
+  // A merge of an atomic result carries no line and is logged at address zero.
+  genvar word;
+  generate
+    for (word = 0; word < 8; word = word + 1) begin : gen_merge_word
+      assign merge_full_words[word] = &mrg_mask[word*8+:8];
+    end
+  endgenerate
+
+  assign merge_sector_words = {{4{|mrg_mask[63:32]}}, {4{|mrg_mask[31:0]}}};
+  assign merge_words = merge_sector_words & ~merge_full_words;
+  assign merge_single = rd_word_single & merge_words;
+  assign merge_double = rd_word_double & merge_words;
+  assign merge_logged = |(merge_single | merge_double);
+  assign merge_uncorrected = |merge_double;
+  assign merge_addr = rd_dest[`THB_DEST_MERGE] ? {mrg_line, rd_half, 6'd0} : {`THB_ADDR_W{1'b0}};
+
+  // A merge and a read beat leave the data array's last stage in different
+  // cycles, so their records share one event input
   always @(posedge clk) begin
     if (!rst_n) begin
       data_valid_reg <= 1'b0;
     end else begin
-      data_valid_reg <= rd_client_valid && data_logged;
+      data_valid_reg <= (rd_client_valid && data_logged) || (mrg_valid && merge_logged);
     end
   end
 
@@ -461,12 +495,12 @@ module thb_l2_slice_err (
       {`THB_ADDR_W{1'b0}};
 
   always @(posedge clk) begin
-    if (rd_client_valid) begin
-      data_uncorrected_reg <= data_uncorrected;
-      data_evict_reg       <= rd_dest[`THB_DEST_EVICT];
+    if (rd_client_valid || mrg_valid) begin
+      data_uncorrected_reg <= mrg_valid ? merge_uncorrected : data_uncorrected;
+      data_evict_reg       <= !mrg_valid && rd_dest[`THB_DEST_EVICT];
       data_managed_reg     <= evict_managed;
       data_line_bit_reg    <= rd_dest[`THB_DEST_LINE];
-      data_rsp_addr_reg    <= data_rsp_addr;
+      data_rsp_addr_reg    <= mrg_valid ? merge_addr : data_rsp_addr;
     end
   end
 

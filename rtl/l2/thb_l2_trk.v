@@ -188,6 +188,9 @@ module thb_l2_trk #(
     input  wire [ `THB_L2_WAIT_W-1:0] rsp_entry,
     output wire [      `THB_WD_W-1:0] rsp_desc,
     output wire [                2:0] rsp_left,
+    // Descriptor of the data engine's write
+    input  wire [ `THB_L2_WAIT_W-1:0] look_entry,
+    output wire [      `THB_WD_W-1:0] look_desc,
     input  wire                       beat_done_valid,
     input  wire [ `THB_L2_WAIT_W-1:0] beat_done_entry,
     input  wire                       beat_done_fwd
@@ -275,6 +278,8 @@ module thb_l2_trk #(
       .rsp_entry       (rsp_entry),
       .rsp_desc        (rsp_desc),
       .rsp_left        (rsp_left),
+      .look_entry      (look_entry),
+      .look_desc       (look_desc),
       .block_held      (block_held),
       .fill_room_at    (fill_cand_entry),
       .fill_room_info  (fill_room_info),

@@ -44,6 +44,8 @@ module thb_l2_trk_pool (
     input  wire [`THB_L2_WAIT_W-1:0] rsp_entry,
     output wire [     `THB_WD_W-1:0] rsp_desc,
     output wire [               2:0] rsp_left,
+    input  wire [`THB_L2_WAIT_W-1:0] look_entry,
+    output wire [     `THB_WD_W-1:0] look_desc,
     // Response room of the tracker candidates
     input  wire [ `THB_L2_WAITS-1:0] block_held,
     input  wire [`THB_L2_WAIT_W-1:0] fill_room_at,
@@ -366,6 +368,7 @@ module thb_l2_trk_pool (
   assign d_left           = left_reg[d_primary];
   assign rsp_desc         = desc_reg[rsp_entry];
   assign rsp_left         = left_reg[rsp_desc[`THB_WD_PRIMARY_MSB:`THB_WD_PRIMARY_LSB]];
+  assign look_desc        = desc_reg[look_entry];
   assign next_rd0         = next_reg[next_rd0_at];
   assign next_rd1         = next_reg[next_rd1_at];
 

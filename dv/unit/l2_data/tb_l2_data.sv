@@ -52,6 +52,8 @@ module tb_l2_data;
   logic                     m_rd_half;
   logic [`THB_POISON_W-1:0] m_rd_word_single;
   logic [`THB_POISON_W-1:0] m_rd_word_double;
+  logic                     m_mrg_valid;
+  logic [  `THB_MASK_W-1:0] m_mrg_mask;
   logic                     busy;
 
   thb_l2_data #(
@@ -80,6 +82,8 @@ module tb_l2_data;
       .m_rd_half       (m_rd_half),
       .m_rd_word_single(m_rd_word_single),
       .m_rd_word_double(m_rd_word_double),
+      .m_mrg_valid     (m_mrg_valid),
+      .m_mrg_mask      (m_mrg_mask),
       .busy            (busy)
   );
 
@@ -543,6 +547,44 @@ module tb_l2_data;
   end
 
   // ===========================================================================
+  // Merge monitor
+  // ===========================================================================
+
+  typedef struct {
+    bit        half;
+    bit [7:0]  single;
+    bit [7:0]  uncorrectable;
+    bit [63:0] mask;
+  } merge_t;
+
+  merge_t merges_seen[$];
+
+  always @(posedge clk) begin
+    if ((rst_n === 1'b1) && (m_mrg_valid === 1'b1)) begin
+      merges_seen.push_back('{m_rd_half, m_rd_word_single, m_rd_word_double, m_mrg_mask});
+    end
+  end
+
+  // Exactly one merge report since the list was cleared, of the given row
+  // half and mask, with one flagged word
+  function automatic void expect_merge(int bank, bit [63:0] mask, int word, bit uncorrectable,
+                                       string what);
+    bit [7:0] flagged;
+    flagged = 8'(1 << word);
+    if (merges_seen.size() != 1) begin
+      $fatal(1, "%s: %0d merge reports, expected 1", what, merges_seen.size());
+    end
+    if ((merges_seen[0].half !== 1'(bank)) || (merges_seen[0].mask !== mask) ||
+        (merges_seen[0].single !== (uncorrectable ? 8'h00 : flagged)) ||
+        (merges_seen[0].uncorrectable !== (uncorrectable ? flagged : 8'h00))) begin
+      $fatal(1, "%s: merge report half %0d mask %h single %b double %b, expected word %0d",
+             what, merges_seen[0].half, merges_seen[0].mask, merges_seen[0].single,
+             merges_seen[0].uncorrectable, word);
+    end
+    merges_seen.delete();
+  endfunction
+
+  // ===========================================================================
   // Traffic
   // ===========================================================================
 
@@ -693,7 +735,10 @@ module tb_l2_data;
         wait_idle();
         expect_stored(bank, row, word, corrupted, "double-bit word");
         mask[word*8+$urandom_range(7, 0)] = 1'b1;
+        merges_seen.delete();
         write_row(bank, row, mask, random_beat());
+        wait_idle();
+        expect_merge(bank, mask, word, 1'b1, "merge into a double-bit word");
         read_row(bank, row, 0);
         mask = '0;
         mask[word*8+:8] = 8'hff;
@@ -726,8 +771,10 @@ module tb_l2_data;
       5: begin
         flip(bank, row, word, bit_a);
         mask[(($urandom_range(1, 0)!=0)?word : other)*8+$urandom_range(7, 0)] = 1'b1;
+        merges_seen.delete();
         write_row(bank, row, mask, random_beat());
         wait_idle();
+        expect_merge(bank, mask, word, 1'b0, "merge over a single-bit word");
         read_row(bank, row, 0);
       end
       // Flips in both halves of a line read as a pair

@@ -5154,6 +5154,7 @@ module tb_l2_slice;
   endtask
 
   `include "tb_l2_slice_evict_ce.svh"
+  `include "tb_l2_slice_merge_ce.svh"
   `include "tb_l2_slice_reach.svh"
   `include "tb_l2_slice_rsp_ecc.svh"
 
@@ -5216,6 +5217,12 @@ module tb_l2_slice;
 
     if ($test$plusargs("evict_ce")) begin
       case_evict_ce();
+      final_check();
+      run_verdict();
+    end
+
+    if ($test$plusargs("merge_ce")) begin
+      case_merge_ce();
       final_check();
       run_verdict();
     end
