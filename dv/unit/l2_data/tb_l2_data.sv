@@ -565,6 +565,18 @@ module tb_l2_data;
     end
   end
 
+  // A command accepted in the last cycle of a wait for idle is not yet seen
+  // as busy, so a merge report is awaited on its own
+  task automatic wait_merge();
+    int waited;
+    waited = 0;
+    while ((merges_seen.size() == 0) && (waited < READ_TIMEOUT)) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_idle();
+  endtask
+
   // Exactly one merge report since the list was cleared, of the given row
   // half and mask, with one flagged word
   function automatic void expect_merge(int bank, bit [63:0] mask, int word, bit uncorrectable,
@@ -737,7 +749,7 @@ module tb_l2_data;
         mask[word*8+$urandom_range(7, 0)] = 1'b1;
         merges_seen.delete();
         write_row(bank, row, mask, random_beat());
-        wait_idle();
+        wait_merge();
         expect_merge(bank, mask, word, 1'b1, "merge into a double-bit word");
         read_row(bank, row, 0);
         mask = '0;
@@ -773,7 +785,7 @@ module tb_l2_data;
         mask[(($urandom_range(1, 0)!=0)?word : other)*8+$urandom_range(7, 0)] = 1'b1;
         merges_seen.delete();
         write_row(bank, row, mask, random_beat());
-        wait_idle();
+        wait_merge();
         expect_merge(bank, mask, word, 1'b0, "merge over a single-bit word");
         read_row(bank, row, 0);
       end
