@@ -526,7 +526,7 @@ stream of 2000 read beats of known rows, offered back to back.
      - none
      - 61.72 to 62.29 bytes a cycle
 
-The highest read latency seen over a whole run, with queueing, was 19
+The highest read latency seen over a whole run, with queueing, was 20
 cycles. Each seed runs in about 1.5 seconds after a build of about two
 minutes.
 
