@@ -915,7 +915,8 @@ address bits 15:0. Crossbar records carry unit 4.
    * - 0x13
      - Crossbar acknowledgement queues
    * - 0x20
-     - Slice wait-data RAM
+     - Slice wait-data RAM (write data per 64 bits; its mask and poison
+       are a control field)
    * - 0x21
      - Slice wait-entry control fields
    * - 0x22

@@ -105,18 +105,6 @@ The units and features below are not in the shipped build yet.
        (part 1). The write is the first three of these. The split kills the
        operations in R and C because the odd line's macro takes the next
        cycle's only macro slot.
-   * - Protection of the slice's wait-data RAM (``thb_l2_dq``, transit
-       RAM identifier 0x20)
-     - The write data of a store waits there unprotected. SECDED per 64
-       bits fits the RAM as it does the WBB, but an uncorrectable word must
-       then poison the bytes it carries into the data array, and the array
-       command has no poison input to mark them, so a later reader would get
-       the damaged bytes without an error. The poison path through
-       ``thb_l2_data`` is not built. A trial with the codes and a poison
-       field on the array command, not in the block, corrected single-bit
-       words in its slice cases, but a read of the half written with a
-       double-bit word was answered without an error, for a reason not yet
-       traced.
    * - The error of a failed write on every system release whose barrier
        waited for it
      - Partly built. The memory interface of a slice takes one barrier at a
@@ -1158,12 +1146,11 @@ Weaknesses and Unmeasured Figures
        line's data among the rows written during a flush held at the AW
        channel. Every word of that data holds its address and the injection
        serial, so no other line matches.
-   * - The L2 wait-data RAM has no parity or ECC, and the ``errors`` run
-       does not inject into it
-     - A flip there is silent data. The acceptance of recovery under
-       traffic asks for flips in every SRAM, tracker and MSHR RAMs included,
-       without silent corruption, so this RAM falls short of it. The L2
-       trackers are flops.
+   * - The L2 wait-data RAM is coded, but the ``errors`` run does not
+       inject into it
+     - Its flips are covered by the slice run ``wait_ecc`` only, which
+       flips rows of agent-coherent writes into the array. The poison of a
+       write to memory (the WBB path) is not tested.
    * - The slice response hold RAM and response queue are coded, but the
        ``errors`` run does not inject into them
      - Their flips are covered by the slice run ``rsp_ecc`` only. An item

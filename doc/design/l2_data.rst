@@ -121,6 +121,11 @@ The ports are listed below. ``DEST_W`` is a parameter (default 16).
      - 1
      - On a write, write the four halves of the way pair of ``s_cmd_way``
        from the side queues
+   * - ``s_cmd_poison``
+     - in
+     - 8
+     - On a write, words to write poisoned, bit ``w`` for word ``w``;
+       ignored by a read and a block write
    * - ``s_side_write``
      - in
      - 1
@@ -310,7 +315,10 @@ A word with an uncorrectable error sets its bit of ``m_rd_word_double``, and
 its data is not usable. The word is not written back. A
 merge into such a word writes the merged data with two check bits inverted
 (syndrome ``0x03``), so the word keeps reading as uncorrectable. A whole-word
-write replaces the word and clears the error.
+write replaces the word and clears the error. A word of a write that
+``s_cmd_poison`` names, and that the write covers at least in part, is
+written with the same two check bits inverted, by a whole-word write as by a
+merge.
 
 Merge report
 ------------
@@ -469,7 +477,8 @@ before the command. A block cut off by a reset is dropped.
 
 The error rounds also check the merge report of a merge over a single-bit
 word and of a merge into a double-bit word (one report, its half, mask and
-flagged word).
+flagged word). A poisoned whole-word write and a poisoned merge must read
+back as uncorrectable until a clean whole-word write replaces the words.
 
 The checker asserts one access per bank per cycle, one read issue per cycle,
 no command in a bank during a merge, adjacent issue of pair halves, the

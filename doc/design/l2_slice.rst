@@ -1484,6 +1484,12 @@ interface datasheet in the syndrome field. The actions are listed below.
        6:0
      - the item is dropped, and its wait entries are never read out or
        freed (source 15 with the queue row)
+   * - Wait-data RAM (256 halves, identifier 0x20)
+     - SECDED per 64 data bits, and 8 bits over the 72-bit mask and poison
+     - corrected, source 14 corrected at the half of the write's line
+     - a data word is written poisoned into the data array and the WBB
+       (source 14 uncorrected at the half); a lost mask or poison writes
+       the whole half poisoned (source 15 at the half)
 
 The line table and the beat queues hold fields that name a write, so they
 use SECDED. The eviction beats are dirty data and cannot be fetched again.
@@ -1539,8 +1545,31 @@ into the head register, and an item written straight into the head is not
 checked. The row of a queue record is the count of items written to queue
 rows since reset, modulo 128. A queue row holds the item kind in bits 15:14, the first wait
 entry in bits 13:7, the second in bits 6:0 and the check bits in bits
-21:16. The wait-data RAM of ``thb_l2_dq`` is
-not yet protected (known issues).
+21:16.
+
+A wait-data RAM row holds the fields below. The data engine checks a row
+as it reads it for a write, and the record names the write's line from the
+descriptor it reads at the same time. The array command carries the words
+to poison (``s_cmd_poison``, in ``THB_DEST_WPOIS`` of the write's dest), and
+the data array writes them with two check bits inverted, so every later
+read of the word finds it uncorrectable, and an eviction sends it with
+``WPOISON``.
+
+.. list-table:: Wait-data RAM row
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 511:0
+     - Write data, eight 64-bit words
+   * - 575:512
+     - Byte mask
+   * - 583:576
+     - Poison of the eight words
+   * - 647:584
+     - Check bits of the data words, 8 per word, word 0 lowest
+   * - 655:648
+     - Check bits of the mask and poison
 
 Quarantine table
 ----------------
@@ -1799,6 +1828,16 @@ failed.
        uncorrected record at the line. Two control bits must leave exactly
        one fatal record with the row and no other, only the damaged read
        unanswered 2,000 cycles later, and the slice is then reset.
+   * - Wait-data RAM errors (run ``wait_ecc``)
+     - By backdoor, in the landed row of a write of bytes 0 to 3 and 32 to
+       35 that waits for its line's fill: one bit and two bits in data word
+       0, and one bit and two bits in the byte mask. One bit must leave
+       exactly one corrected record of source 14 at the half, and the read
+       of the half after the fill must return the written bytes with no
+       record. Two data bits must leave one uncorrected record of source 14,
+       and the read must fail with one uncorrected data record. Two mask
+       bits must leave one fatal record at the half, and the read must fail
+       with one uncorrected data record.
    * - Write-back held past the timeout (run ``wb_timeout``)
      - A dirty line flushed while its write response is held 4,000 cycles
        with ``cfg_timeout`` 4. A system barrier and a read of the line are

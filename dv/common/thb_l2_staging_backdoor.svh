@@ -101,3 +101,18 @@ endtask
 
 `undef THB_STG_PAYLOAD
 `undef THB_STG_BEATS
+
+// ===========================================================================
+// Wait-data RAM
+// ===========================================================================
+
+// Waits for the next row landed in the wait-data RAM and flips it once the
+// write edge has passed, before the data engine can read it
+task automatic staging_wait_arm(int bit_a, int bit_b, output int row);
+  @(negedge clk);
+  while (!`THB_STG.u_dq.land_valid) @(negedge clk);
+  row = int'({`THB_STG.u_dq.land_entry, `THB_STG.u_dq.land_slot});
+  @(negedge clk);
+  if (bit_a >= 0) `THB_STG.u_dq.u_wait_data.mem_reg[row][bit_a] ^= 1'b1;
+  if (bit_b >= 0) `THB_STG.u_dq.u_wait_data.mem_reg[row][bit_b] ^= 1'b1;
+endtask

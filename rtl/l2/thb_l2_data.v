@@ -24,6 +24,7 @@ module thb_l2_data #(
     input  wire                     s_cmd_pair,
     input  wire [       DEST_W-1:0] s_cmd_dest,
     input  wire                     s_cmd_block,
+    input  wire [`THB_POISON_W-1:0] s_cmd_poison,
     // Side queues of whole-block fills, one half per bank
     input  wire                     s_side_write,
     input  wire [              1:0] s_side_bank,
@@ -72,9 +73,13 @@ module thb_l2_data #(
   localparam E_MASK_LSB = E_DEST_LSB + DEST_W;
   localparam E_DATA_LSB = E_MASK_LSB + MASK_W;
   localparam E_CHECK_LSB = E_DATA_LSB + DATA_W;
-  localparam ENTRY_W = E_CHECK_LSB + CHECKS_W;
+  localparam E_POISON_LSB = E_CHECK_LSB + CHECKS_W;
+  localparam ENTRY_W = E_POISON_LSB + WORDS;
 
   localparam [WORDS-1:0] ALL_WORDS = {WORDS{1'b1}};
+
+  // Two check bits are inverted on a word written poisoned, as the merge does
+  localparam [CHECK_W-1:0] POISON_FLIP = {{(CHECK_W - 2) {1'b0}}, 2'b11};
 
   // ===========================================================================
   // Declarations
@@ -88,6 +93,7 @@ module thb_l2_data #(
   wire                         cmd_rmw;
   wire                         cmd_pair_first;
   wire [         CHECKS_W-1:0] cmd_check;
+  wire [         CHECKS_W-1:0] cmd_check_poisoned;
   wire [          ENTRY_W-1:0] cmd_entry;
   wire                         cmd_accept;
   wire                         block_accept;
@@ -171,6 +177,7 @@ module thb_l2_data #(
   wire [            BANKS-1:0] rmw_done;
   wire [           MASK_W-1:0] d_new_mask;
   wire [           DATA_W-1:0] d_new_data;
+  wire [            WORDS-1:0] d_new_poison;
   wire [            WORDS-1:0] d_write_words;
   wire [      ROW_CODED_W-1:0] d_write_coded;
 
@@ -202,8 +209,16 @@ module thb_l2_data #(
       .check(cmd_check)
   );
 
+  generate
+    for (word = 0; word < WORDS; word = word + 1) begin : gen_cmd_poison
+      assign cmd_check_poisoned[word*CHECK_W+:CHECK_W] = cmd_check[word*CHECK_W+:CHECK_W] ^
+          (s_cmd_poison[word] ? POISON_FLIP : {CHECK_W{1'b0}});
+    end
+  endgenerate
+
   assign cmd_entry = {
-    cmd_check,
+    s_cmd_poison,
+    cmd_check_poisoned,
     s_cmd_data,
     s_cmd_mask,
     s_cmd_dest,
@@ -284,6 +299,7 @@ module thb_l2_data #(
       /* verilator lint_on PINCONNECTEMPTY */
 
       assign block_entry = {
+        {WORDS{1'b0}},
         side_head[DATA_W+:CHECKS_W],
         side_head[0+:DATA_W],
         {MASK_W{1'b1}},
@@ -496,8 +512,9 @@ module thb_l2_data #(
   // ===========================================================================
 
   // A merge still sits at the head of its bank queue, so its bytes come from there
-  assign d_new_mask = head_entry[d_bank_reg*ENTRY_W+E_MASK_LSB+:MASK_W];
-  assign d_new_data = head_entry[d_bank_reg*ENTRY_W+E_DATA_LSB+:DATA_W];
+  assign d_new_mask   = head_entry[d_bank_reg*ENTRY_W+E_MASK_LSB+:MASK_W];
+  assign d_new_data   = head_entry[d_bank_reg*ENTRY_W+E_DATA_LSB+:DATA_W];
+  assign d_new_poison = head_entry[d_bank_reg*ENTRY_W+E_POISON_LSB+:WORDS];
 
   thb_l2_data_merge #(
       .WORDS  (WORDS),
@@ -513,6 +530,7 @@ module thb_l2_data #(
       .cancel     (d_cancel_reg),
       .new_mask   (d_new_mask),
       .new_data   (d_new_data),
+      .new_poison (d_new_poison),
       .write_words(d_write_words),
       .write_coded(d_write_coded)
   );

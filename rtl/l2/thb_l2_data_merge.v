@@ -17,6 +17,7 @@ module thb_l2_data_merge #(
     input  wire [                WORDS-1:0] cancel,
     input  wire [(WORDS*WORD_W)/BYTE_W-1:0] new_mask,
     input  wire [         WORDS*WORD_W-1:0] new_data,
+    input  wire [                WORDS-1:0] new_poison,
     output wire [                WORDS-1:0] write_words,
     output wire [        WORDS*CODED_W-1:0] write_coded
 );
@@ -24,8 +25,9 @@ module thb_l2_data_merge #(
   localparam WORD_BYTES = WORD_W / BYTE_W;
 
   // Two check bits are inverted on a merged word whose old contents could not
-  // be corrected. The syndrome then has even weight, so the word keeps
-  // reading as uncorrectable instead of carrying silently wrong bytes.
+  // be corrected, or whose new bytes arrived poisoned. The syndrome then has
+  // even weight, so the word keeps reading as uncorrectable instead of
+  // carrying silently wrong bytes.
   localparam [CHECK_W-1:0] POISON_FLIP = {{(CHECK_W - 2) {1'b0}}, 2'b11};
 
   wire [ WORDS*WORD_W-1:0] merged;
@@ -64,7 +66,7 @@ module thb_l2_data_merge #(
       assign word_mask = new_mask[word*WORD_BYTES+:WORD_BYTES];
       assign touched = rmw && (|word_mask);
       assign partial = touched && !(&word_mask);
-      assign poison = partial && read_double[word];
+      assign poison = (partial && read_double[word]) || (touched && new_poison[word]);
 
       assign write_words[word] = rmw ? (touched || read_single[word]) :
           (read_single[word] && !cancel[word]);

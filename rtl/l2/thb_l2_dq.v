@@ -55,6 +55,9 @@ module thb_l2_dq #(
     input  wire                       s_mrg_valid,
     input  wire [         DEST_W-1:0] s_mrg_dest,
     output wire [ `THB_L2_LINE_W-1:0] mrg_line,
+    // Error record of the wait-data RAM
+    output wire                       m_evt_valid,
+    output wire [     `THB_EVT_W-1:0] m_evt_data,
     // Write-back buffer data
     output wire                       m_wbb_valid,
     output wire [  `THB_L2_WBB_W-1:0] m_wbb_id,
@@ -85,6 +88,12 @@ module thb_l2_dq #(
   localparam SLOTS = `THB_L2_MERGE_SLOTS;
   localparam SLOT_W = `THB_DEST_SLOT_MSB - `THB_DEST_SLOT_LSB + 1;
   localparam WORDS = MASK_W / 8;
+  localparam WORD_W = BEAT_W / WORDS;
+  localparam CHECK_W = `THB_ECC64_CHECK_W;
+  localparam CTRL_W = MASK_W + POISON_W;
+  localparam RAM_W = WDATA_W + (WORDS + 1) * CHECK_W;
+
+  `include "thb_transit_record.vh"
 
   // Micro-command steps of one macro
   localparam STEP_EV0 = 0;
@@ -141,22 +150,85 @@ module thb_l2_dq #(
   // Wait-data RAM
   // ===========================================================================
 
-  wire               ram_rd_en;
-  wire [   WAIT_W:0] ram_rd_addr;
-  wire [WDATA_W-1:0] ram_rd_data;
+  // A row holds the data, byte mask and poison of one half, with SECDED
+  // check bits for each data word and one set for the mask and poison
+  wire                         ram_rd_en;
+  wire [             WAIT_W:0] ram_rd_addr;
+  wire [            RAM_W-1:0] ram_rd_data;
+  wire [(WORDS+1)*CHECK_W-1:0] land_check;
+  wire [           BEAT_W-1:0] ram_data;
+  wire [           MASK_W-1:0] ram_mask;
+  wire [         POISON_W-1:0] ram_poison;
+  wire [            WORDS-1:0] ram_word_single;
+  wire [            WORDS-1:0] ram_word_double;
+  wire                         ram_ctrl_single;
+  wire                         ram_ctrl_double;
+
+  genvar word;
+  generate
+    for (word = 0; word < WORDS; word = word + 1) begin : gen_land_word
+      thb_secded_enc #(
+          .DATA_W (WORD_W),
+          .CHECK_W(CHECK_W)
+      ) u_enc (
+          .data (land_data[word*WORD_W+:WORD_W]),
+          .check(land_check[word*CHECK_W+:CHECK_W])
+      );
+    end
+  endgenerate
+
+  thb_secded_enc #(
+      .DATA_W (CTRL_W),
+      .CHECK_W(CHECK_W)
+  ) u_ctrl_enc (
+      .data (land_data[BEAT_W+:CTRL_W]),
+      .check(land_check[WORDS*CHECK_W+:CHECK_W])
+  );
 
   thb_ram_1r1w #(
-      .WIDTH(WDATA_W),
+      .WIDTH(RAM_W),
       .DEPTH(2 * `THB_L2_WAITS)
   ) u_wait_data (
       .clk    (clk),
       .wr_en  (land_valid),
       .wr_addr({land_entry, land_slot}),
-      .wr_data(land_data),
+      .wr_data({land_check, land_data}),
       .rd_en  (ram_rd_en),
       .rd_addr(ram_rd_addr),
       .rd_data(ram_rd_data)
   );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  generate
+    for (word = 0; word < WORDS; word = word + 1) begin : gen_ram_word
+      thb_secded_dec #(
+          .DATA_W (WORD_W),
+          .CHECK_W(CHECK_W)
+      ) u_dec (
+          .data      (ram_rd_data[word*WORD_W+:WORD_W]),
+          .check     (ram_rd_data[WDATA_W+word*CHECK_W+:CHECK_W]),
+          .data_out  (ram_data[word*WORD_W+:WORD_W]),
+          .check_out (),
+          .syndrome  (),
+          .err_single(ram_word_single[word]),
+          .err_double(ram_word_double[word])
+      );
+    end
+  endgenerate
+
+  thb_secded_dec #(
+      .DATA_W (CTRL_W),
+      .CHECK_W(CHECK_W)
+  ) u_ctrl_dec (
+      .data      (ram_rd_data[BEAT_W+:CTRL_W]),
+      .check     (ram_rd_data[WDATA_W+WORDS*CHECK_W+:CHECK_W]),
+      .data_out  ({ram_poison, ram_mask}),
+      .check_out (),
+      .syndrome  (),
+      .err_single(ram_ctrl_single),
+      .err_double(ram_ctrl_double)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ===========================================================================
   // E1: macro expansion
@@ -349,6 +421,7 @@ module thb_l2_dq #(
   wire [       BEAT_W-1:0] e2_data;
   wire [       MASK_W-1:0] e2_mask;
   wire [     POISON_W-1:0] e2_poison;
+  wire [     POISON_W-1:0] e2_lost;
 
   assign evict_beat = s_rd_valid && s_rd_dest[`THB_DEST_EVICT];
   assign arr_done = !e2_arr_reg || (m_cmd_ready && !slot_wait);
@@ -405,9 +478,13 @@ module thb_l2_dq #(
     end
   end
 
-  assign e2_data = e2_from_ram_reg ? ram_rd_data[BEAT_W-1:0] : e2_data_reg;
-  assign e2_mask = e2_from_ram_reg ? ram_rd_data[BEAT_W+MASK_W-1:BEAT_W] : e2_mask_reg;
-  assign e2_poison = ram_rd_data[WDATA_W-1:BEAT_W+MASK_W];
+  // A word lost in the RAM is written poisoned. With its mask lost, every
+  // byte of the half is written poisoned, because the bytes it was meant to
+  // write are not known.
+  assign e2_lost = ram_word_double | {WORDS{ram_ctrl_double}};
+  assign e2_data = e2_from_ram_reg ? ram_data : e2_data_reg;
+  assign e2_mask = e2_from_ram_reg ? (ram_ctrl_double ? {MASK_W{1'b1}} : ram_mask) : e2_mask_reg;
+  assign e2_poison = ram_poison | e2_lost;
 
   assign m_cmd_valid = e2_valid_reg && e2_arr_reg && !slot_wait;
   assign m_cmd_write = e2_write_reg;
@@ -447,7 +524,6 @@ module thb_l2_dq #(
   wire              slot_free;
   wire [SLOT_W-1:0] slot_done;
 
-  genvar word;
   generate
     for (word = 0; word < WORDS; word = word + 1) begin : gen_cmd_word
       assign cmd_word_any[word] = |m_cmd_mask[word*8+:8];
@@ -468,6 +544,7 @@ module thb_l2_dq #(
         dest = {DEST_W{1'b0}};
         dest[`THB_DEST_MERGE] = cmd_merge;
         dest[`THB_DEST_SLOT_MSB:`THB_DEST_SLOT_LSB] = slot_next_reg;
+        dest[`THB_DEST_WPOIS_MSB:`THB_DEST_WPOIS_LSB] = e2_lost;
       end
       assign merge_dest = dest;
     end
@@ -494,6 +571,41 @@ module thb_l2_dq #(
 
   assign look_entry = mac[`THB_MAC_ENTRY_MSB:`THB_MAC_ENTRY_LSB];
   assign mrg_line   = slot_line_reg[slot_done];
+
+  // ===========================================================================
+  // Wait-data RAM records
+  // ===========================================================================
+
+  // One record for each row read with a failing word, in the first cycle of
+  // the write in E2, at the half of the write's line. The mask and poison are
+  // a control field, so their double-bit error is fatal.
+  reg                    e2_first_reg;
+  reg                    ram_evt_valid_reg;
+  reg  [ `THB_EVT_W-1:0] ram_evt_data_reg;
+  wire [`THB_ADDR_W-1:0] ram_evt_addr;
+
+  assign ram_evt_addr = {e2_line_reg, e2_half_reg, {(`THB_ADDR_LINE_LSB - 1) {1'b0}}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      e2_first_reg      <= 1'b0;
+      ram_evt_valid_reg <= 1'b0;
+    end else begin
+      e2_first_reg <= ram_rd_en;
+      ram_evt_valid_reg <= e2_first_reg &&
+          ((|(ram_word_single | ram_word_double)) || ram_ctrl_single || ram_ctrl_double);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (e2_first_reg) begin
+      ram_evt_data_reg <= thb_transit_record(`THB_TRAM_L2_WAIT_DATA, |ram_word_double,
+                                             ram_ctrl_double, ram_evt_addr);
+    end
+  end
+
+  assign m_evt_valid = ram_evt_valid_reg;
+  assign m_evt_data  = ram_evt_data_reg;
 
   // ===========================================================================
   // Write-back buffer data

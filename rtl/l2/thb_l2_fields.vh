@@ -151,6 +151,10 @@
 `define THB_DEST_SLOT_LSB     0
 `define THB_DEST_SLOT_MSB     3
 `define THB_L2_MERGE_SLOTS    16
+// Write of the data engine: words whose bytes left the wait-data RAM with a
+// double-bit error, written poisoned
+`define THB_DEST_WPOIS_LSB    4
+`define THB_DEST_WPOIS_MSB    11
 
 // =============================================================================
 // Fill write, trackers to data engine

@@ -289,6 +289,8 @@ module thb_l2_slice #(
   wire [    `THB_L2_LINE_W-1:0] mrg_line;
   wire [            WAIT_W-1:0] look_entry;
   wire [            DESC_W-1:0] look_desc;
+  wire                          wait_evt_valid;
+  wire [        `THB_EVT_W-1:0] wait_evt_data;
   wire                          data_busy;
 
   // Memory interface
@@ -503,6 +505,7 @@ module thb_l2_slice #(
   wire [       `THB_BEAT_W-1:0] side_data;
   wire                          side_room;
   wire                          arr_cmd_block;
+  wire [     `THB_POISON_W-1:0] arr_cmd_poison;
   wire                          trk_out_rd_valid;
   wire                          trk_out_rd_ready;
   wire [       `THB_ADDR_W-1:0] trk_out_rd_addr;
@@ -1259,6 +1262,8 @@ module thb_l2_slice #(
       .s_mrg_valid     (mrg_valid),
       .s_mrg_dest      (rd_dest),
       .mrg_line        (mrg_line),
+      .m_evt_valid     (wait_evt_valid),
+      .m_evt_data      (wait_evt_data),
       .m_wbb_valid     (dq_wbb_valid),
       .m_wbb_id        (dq_wbb_id),
       .m_wbb_half      (dq_wbb_half),
@@ -1381,8 +1386,11 @@ module thb_l2_slice #(
       .busy               (amo_busy)
   );
 
-  // Only the data engine marks a write as a whole-block fill
+  // Only the data engine marks a write as a whole-block fill or names
+  // poisoned words
   assign arr_cmd_block = arr_cmd_write && arr_cmd_dest[`THB_DEST_BLOCK];
+  assign arr_cmd_poison = arr_cmd_write ? arr_cmd_dest[`THB_DEST_WPOIS_MSB:`THB_DEST_WPOIS_LSB] :
+      {`THB_POISON_W{1'b0}};
 
   thb_l2_data #(
       .DEST_W(DEST_W)
@@ -1400,6 +1408,7 @@ module thb_l2_slice #(
       .s_cmd_pair      (arr_cmd_pair),
       .s_cmd_dest      (arr_cmd_dest),
       .s_cmd_block     (arr_cmd_block),
+      .s_cmd_poison    (arr_cmd_poison),
       .s_side_write    (side_write),
       .s_side_bank     (side_bank),
       .s_side_data     (side_data),
@@ -1700,6 +1709,8 @@ module thb_l2_slice #(
       .mrg_valid(mrg_valid),
       .mrg_mask(mrg_mask),
       .mrg_line(mrg_line),
+      .wait_evt_valid(wait_evt_valid),
+      .wait_evt_data(wait_evt_data),
       .rsp_addr(rsp_desc[`THB_WD_ADDR_MSB:`THB_WD_ADDR_LSB]),
       .rsp_size(rsp_desc[`THB_WD_SIZE_MSB:`THB_WD_SIZE_LSB]),
       .scrub_evt_valid(scrub_evt_valid),

@@ -81,6 +81,8 @@ module thb_l2_slice_err (
     input  wire                            mrg_valid,
     input  wire [         `THB_MASK_W-1:0] mrg_mask,
     input  wire [      `THB_L2_LINE_W-1:0] mrg_line,
+    input  wire                            wait_evt_valid,
+    input  wire [          `THB_EVT_W-1:0] wait_evt_data,
     input  wire [         `THB_ADDR_W-1:0] rsp_addr,
     input  wire [         `THB_SIZE_W-1:0] rsp_size,
     input  wire                            scrub_evt_valid,
@@ -579,7 +581,7 @@ module thb_l2_slice_err (
   wire evt_overrun;
 
   thb_l2_evq #(
-      .TRANSITS(6)
+      .TRANSITS(7)
   ) u_evq (
       .clk(clk),
       .rst_n(rst_n),
@@ -600,10 +602,20 @@ module thb_l2_slice_err (
       .s_decomp_evt_valid(decomp_valid_reg),
       .s_decomp_evt_data(decomp_evt_data),
       .s_transit_evt_valid({
-        out_evt_valid, copy_record_valid, zfill_valid_reg, zev_record_valid, table_evt_valid
+        wait_evt_valid,
+        out_evt_valid,
+        copy_record_valid,
+        zfill_valid_reg,
+        zev_record_valid,
+        table_evt_valid
       }),
       .s_transit_evt_data({
-        out_evt_data, copy_record_data, zfill_evt_data, zev_record_data, table_evt_data
+        wait_evt_data,
+        out_evt_data,
+        copy_record_data,
+        zfill_evt_data,
+        zev_record_data,
+        table_evt_data
       }),
       .m_evt_valid(m_evt_valid),
       .m_evt_data(m_evt_data),

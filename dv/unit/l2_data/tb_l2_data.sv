@@ -24,6 +24,7 @@ module tb_l2_data;
   localparam STREAM_BEATS = 2000;
   localparam ERROR_ROUNDS = 600;
   localparam RESET_ROUNDS = 8;
+  localparam POISON_ROUNDS = 32;
   localparam WATCHDOG_CYCLES = 1000000;
   localparam READ_TIMEOUT = 2000;
   localparam UNLOADED_LATENCY = 4;
@@ -42,6 +43,7 @@ module tb_l2_data;
   logic                     s_cmd_pair;
   logic [       DEST_W-1:0] s_cmd_dest;
   logic                     s_cmd_block;
+  logic [`THB_POISON_W-1:0] s_cmd_poison;
   logic                     s_side_write;
   logic [              1:0] s_side_bank;
   logic [  `THB_BEAT_W-1:0] s_side_data;
@@ -72,6 +74,7 @@ module tb_l2_data;
       .s_cmd_pair      (s_cmd_pair),
       .s_cmd_dest      (s_cmd_dest),
       .s_cmd_block     (s_cmd_block),
+      .s_cmd_poison    (s_cmd_poison),
       .s_side_write    (s_side_write),
       .s_side_bank     (s_side_bank),
       .s_side_data     (s_side_data),
@@ -111,6 +114,7 @@ module tb_l2_data;
     bit [511:0] data;
     bit         pair;
     bit         block;
+    bit [7:0]   poison;
     bit [2047:0] block_data;
     int         single_rule;
     int         gap_before;
@@ -234,6 +238,7 @@ module tb_l2_data;
             if (byte_mask[b]) ref_data[bank][row][w][b*8+:8] = command.data[w*64+b*8+:8];
           end
         end
+        if (command.poison[w]) ref_poison[bank][row][w] = 1'b1;
       end
       recent_writes.push_back(entry);
       while ((recent_writes.size() > 0) &&
@@ -332,6 +337,7 @@ module tb_l2_data;
       s_cmd_data  <= command.data;
       s_cmd_pair  <= command.pair;
       s_cmd_block <= command.block;
+      s_cmd_poison <= command.poison;
       s_cmd_dest  <= DEST_W'(dest);
       forever begin
         @(posedge clk);
@@ -386,6 +392,7 @@ module tb_l2_data;
         data: '0,
         pair: pair,
         block: 1'b0,
+        poison: '0,
         block_data: '0,
         single_rule: single_rule,
         gap_before: $urandom_range(max_gap, 0)
@@ -411,6 +418,7 @@ module tb_l2_data;
         data: data,
         pair: 1'b0,
         block: 1'b0,
+        poison: '0,
         block_data: '0,
         single_rule: 0,
         gap_before: $urandom_range(max_gap, 0)
@@ -430,6 +438,7 @@ module tb_l2_data;
         data: '0,
         pair: 1'b0,
         block: 1'b1,
+        poison: '0,
         block_data: {random_beat(), random_beat(), random_beat(), random_beat()},
         single_rule: 0,
         gap_before: $urandom_range(max_gap, 0)
@@ -444,6 +453,12 @@ module tb_l2_data;
 
   function automatic void write_row(int bank, int row, bit [63:0] mask, bit [511:0] data);
     queue_write(9'(row >> 3), {3'(row), 1'(bank >> 1)}, 1'(bank), mask, data, 0);
+  endfunction
+
+  function automatic void write_row_poisoned(int bank, int row, bit [63:0] mask,
+                                             bit [511:0] data, bit [7:0] poison);
+    queue_write(9'(row >> 3), {3'(row), 1'(bank >> 1)}, 1'(bank), mask, data, 0);
+    cmd_queue[cmd_queue.size()-1].poison = poison;
   endfunction
 
   // Progress is judged by accepted commands, so a long queue is not a hang
@@ -802,6 +817,44 @@ module tb_l2_data;
     wait_idle();
   endtask
 
+  // Poisoned words of a whole-word write and of a merge read as
+  // uncorrectable, and a whole-word write clears them
+  task automatic poison_round();
+    int bank;
+    int row;
+    int word;
+    int other;
+    bit [63:0] mask;
+    bank = $urandom_range(3, 0);
+    row = $urandom_range(ROWS - 1, 0);
+    word = $urandom_range(7, 0);
+    other = (word + $urandom_range(7, 1)) % WORDS;
+    write_row(bank, row, '1, random_beat());
+    wait_idle();
+
+    mask = '0;
+    mask[word*8+:8] = 8'hff;
+    write_row_poisoned(bank, row, mask, random_beat(), 8'(1 << word));
+    read_row(bank, row, 0);
+    wait_idle();
+
+    mask = '0;
+    mask[other*8+$urandom_range(7, 0)] = 1'b1;
+    merges_seen.delete();
+    write_row_poisoned(bank, row, mask, random_beat(), 8'(1 << other));
+    wait_merge();
+    expect_merge(bank, mask, word, 1'b1, "merge beside a poisoned word");
+    read_row(bank, row, 0);
+    wait_idle();
+
+    mask = '0;
+    mask[word*8+:8] = 8'hff;
+    mask[other*8+:8] = 8'hff;
+    write_row(bank, row, mask, random_beat());
+    read_row(bank, row, 0);
+    wait_idle();
+  endtask
+
   // Reset in the middle of random traffic
   task automatic reset_round();
     longint release_cycle;
@@ -864,6 +917,7 @@ module tb_l2_data;
     s_cmd_mask <= '0;
     s_cmd_data <= '0;
     s_cmd_dest <= '0;
+    s_cmd_poison <= '0;
     rst_n <= 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -894,6 +948,9 @@ module tb_l2_data;
 
     for (int i = 0; i < ERROR_ROUNDS; i++) error_round();
     $display("error injection: %0d rounds, %0d bit flips", ERROR_ROUNDS, errors_injected);
+
+    for (int i = 0; i < POISON_ROUNDS; i++) poison_round();
+    $display("poisoned writes: %0d rounds", POISON_ROUNDS);
 
     for (int i = 0; i < RESET_ROUNDS; i++) reset_round();
     $display("reset under traffic: %0d rounds", RESET_ROUNDS);

@@ -111,6 +111,7 @@ module tb_l2_scrub;
       .s_cmd_pair      (!preload && scrub_cmd_pair),
       .s_cmd_dest      ({DEST_W{1'b0}}),
       .s_cmd_block     (1'b0),
+      .s_cmd_poison    ({`THB_POISON_W{1'b0}}),
       .s_side_write    (1'b0),
       .s_side_bank     (2'd0),
       .s_side_data     ({`THB_BEAT_W{1'b0}}),
@@ -121,6 +122,8 @@ module tb_l2_scrub;
       .m_rd_half       (rd_half),
       .m_rd_word_single(rd_word_single),
       .m_rd_word_double(rd_word_double),
+      .m_mrg_valid     (),
+      .m_mrg_mask      (),
       .busy            (data_busy)
   );
 

@@ -5155,6 +5155,7 @@ module tb_l2_slice;
 
   `include "tb_l2_slice_evict_ce.svh"
   `include "tb_l2_slice_merge_ce.svh"
+  `include "tb_l2_slice_wait_ecc.svh"
   `include "tb_l2_slice_reach.svh"
   `include "tb_l2_slice_rsp_ecc.svh"
 
@@ -5223,6 +5224,12 @@ module tb_l2_slice;
 
     if ($test$plusargs("merge_ce")) begin
       case_merge_ce();
+      final_check();
+      run_verdict();
+    end
+
+    if ($test$plusargs("wait_ecc")) begin
+      case_wait_ecc();
       final_check();
       run_verdict();
     end
