@@ -132,7 +132,7 @@ Array                        Wrapper    Words x bits    Macro                 Gr
 L2 data bank word            sp         4096 x 72       fakeram7_2048x39      2 x 2     128
 L2 tag way                   sp         128 x 52        fakeram7_128x64       1 x 1     256
 L2 tag words                 1r1w       512 x 29        fakeregfile_128x64    4 x 1     4
-L2 wait data                 1r1w       128 x 584       fakeregfile_128x64    1 x 10    4
+L2 wait data                 1r1w       256 x 656       fakeregfile_128x64    2 x 11    4
 Write-back buffer data       1r1w       256 x 656       fakeregfile_128x64    2 x 11    4
 L1 data way                  1r1w       64 x 576        fakeregfile_64x64     1 x 9     64
 Scope acquire data           1r1w       64 x 513        fakeregfile_64x64     1 x 9     8

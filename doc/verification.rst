@@ -1192,10 +1192,12 @@ another agent.
 
 The arrays without parity or ECC are not injected: the L1 MSHR
 merged-request RAMs, the L1 write-combining buffer data RAM, the scope
-acquire RAM, the L2 wait-data RAM and the depth fill payload RAM. No
+acquire RAM and the depth fill payload RAM. No
 datasheet claims protection for them, and a flip there would be silent data.
 The slice response hold RAM and response queue are coded, and their flips
-are made by the slice run ``rsp_ecc`` (L2 Slice Datasheet, Verification). The L2 trackers and the L1 MSHR entries themselves are
+are made by the slice run ``rsp_ecc`` (L2 Slice Datasheet, Verification).
+The L2 wait-data RAM is coded as well, and its flips are made by the slice
+run ``wait_ecc`` only. The L2 trackers and the L1 MSHR entries themselves are
 flops.
 
 A metadata tag double-bit error drops the way (metadata cache datasheet,

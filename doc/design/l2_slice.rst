@@ -347,7 +347,8 @@ A wait entry holds one line part of one request from admission until its
 work is done. A request of 256 bytes takes two entries, every other request
 one. The descriptor (67 bits, ``THB_WD_*``) is written at admission and kept
 in flops with the fields below. The write data sits in the wait-data RAM,
-two 584-bit rows per entry (data, byte mask and poison of each 64-byte half).
+two 656-bit rows per entry (data, byte mask and poison of each 64-byte half,
+with their check bits).
 
 .. list-table:: Wait entry fields
    :header-rows: 1

@@ -36,7 +36,7 @@ document lists every failing run, missed target and feature not yet built.
 | Crossbar `thb_xbar`, with SECDED on every queue word and an error record port | built | unit test with directed error cases, lint, elab, mutants |
 | L2 data array `thb_l2_data`, scrubber `thb_l2_scrub` | built | unit tests, slice test, lint, elab, mutants |
 | L1 data cache `thb_l1` with scope and fence unit `thb_scope`, with SECDED on the MSHR merged requests, the WCB data and the scope acquire data, and byte parity on the fill buffers; a system release whose barrier reports a failed write-back completes with an error | built | unit test with the scope-model cases, lint, elab, mutants |
-| L2 slice: tag pipeline `thb_l2_tag`, trackers `thb_l2_trk`, managed way pairs, compressed fills and evictions, slice `thb_l2_slice` with atomics `thb_l2_slice_amo`, maintenance and scrubber `thb_l2_slice_maint`, quarantine `thb_l2_quar` and `thb_l2_qgate`, error event queue `thb_l2_evq`, double-bit tag actions, poison from raw fills, quarantine checks of writes and atomics, refetch of clean sectors with a double-bit word, decompress in place, response room held only to decide, round-robin tracker picks, 128 wait entries, SECDED or parity on the WBB line table, the eviction beat queues, the fill payload staging, the response hold RAM and the response queue | built | slice test with the tag-model cases, unit tests of the queue and the table, lint, elab, mutants |
+| L2 slice: tag pipeline `thb_l2_tag`, trackers `thb_l2_trk`, managed way pairs, compressed fills and evictions, slice `thb_l2_slice` with atomics `thb_l2_slice_amo`, maintenance and scrubber `thb_l2_slice_maint`, quarantine `thb_l2_quar` and `thb_l2_qgate`, error event queue `thb_l2_evq`, double-bit tag actions, poison from raw fills, quarantine checks of writes and atomics, refetch of clean sectors with a double-bit word, decompress in place, response room held only to decide, round-robin tracker picks, 128 wait entries, SECDED or parity on the WBB line table, the eviction beat queues, the fill payload staging, the response hold RAM, the response queue and the wait-data RAM | built | slice test with the tag-model cases, unit tests of the queue and the table, lint, elab, mutants |
 | Surface table and metadata cache `thb_meta` | built | unit test, slice test, lint, elab, mutants |
 | Memory interface and write-back buffer `thb_mif_core` (retry, timeout and AXI5 atomics included) | built | unit test, formal proofs of the write-back buffer order and beats, lint, elab, mutants |
 | L2 atomic unit `thb_l2_atomic` | built | unit test, lint, elab, mutants |
