@@ -917,7 +917,8 @@ address bits 15:0. Crossbar records carry unit 4.
    * - 0x13
      - Crossbar acknowledgement queues
    * - 0x20
-     - Slice wait-data RAM
+     - Slice wait-data RAM (write data per 64 bits; its mask and poison
+       are a control field)
    * - 0x21
      - Slice wait-entry control fields
    * - 0x22
@@ -1272,6 +1273,8 @@ checks. A block whose payload arrived with ``RPOISON`` or whose code is
 ``POISON`` fails the same checks but is not logged again under source 10. An
 L2 data record of a write-back carries the line address, and a word of a
 sector that was already poisoned is not logged again when it is written back.
+A write that covers part of a word reads the word first, and an error it finds
+there is logged as source 3 at the written half (bits 5:0 zero).
 
 Every error is also counted in the counters of its source group, listed
 below. Sources 10 and 11 belong to no group and are counted in the totals

@@ -350,7 +350,8 @@ A wait entry holds one line part of one request from admission until its
 work is done. A request of 256 bytes takes two entries, every other request
 one. The descriptor (67 bits, ``THB_WD_*``) is written at admission and kept
 in flops with the fields below. The write data sits in the wait-data RAM,
-two 584-bit rows per entry (data, byte mask and poison of each 64-byte half).
+two 656-bit rows per entry (data, byte mask and poison of each 64-byte half,
+with their check bits).
 
 .. list-table:: Wait entry fields
    :header-rows: 1
@@ -658,6 +659,16 @@ to different banks. The two lines of a managed block sit in different banks,
 so the engine marks each managed eviction beat with its line
 (``THB_DEST_LINE``, in place of the last flag) and ``thb_l2_zevict`` puts
 them back in order. Managed evictions issue back to back.
+
+A write from the wait-data RAM that covers part of some word is a merge in
+the data array, whose check results come back on the array's merge report
+without an address. The engine reads the line address from the write's
+descriptor (``look_entry``) as the write enters its issue stage, and keeps it
+in one of 16 merge slots until the report frees it. The write carries the
+slot in its dest (``THB_DEST_MERGE`` and ``THB_DEST_SLOT``). A write from the
+wait-data RAM waits in the issue stage while the next slot is held, which
+needs 16 merges in flight. The descriptor is read before the write's wait
+entry is freed, and the slot keeps the line after the entry is reused.
 
 
 Every engine command enters a two-entry command stage in
@@ -1283,6 +1294,16 @@ Each error also enters the event queue as one record.
    * - Data double-bit on an eviction beat, in a sector already poisoned
      - Word sent with ``WPOISON`` when its sector is dirty, as before
      - none
+   * - Data single-bit found by a merge, in a sector the write touches
+     - Word corrected and written back by the merge
+     - corrected, half of the write
+   * - Data double-bit found by a merge, in a sector the write touches
+     - Word kept uncorrectable (a merged word with syndrome ``0x03``), so a
+       later read of the sector is answered with an error
+     - uncorrected, half of the write
+   * - Data error found by a merge in a word the write covers whole
+     - Word replaced by the write
+     - none
    * - Data error outside the sectors of a beat that are known to be
        written (below)
      - None, the word reaches no client and no write-back
@@ -1454,7 +1475,9 @@ An eviction beat carries its WBB entry, and a table of 128 line addresses
 (``thb_ram_1r1w``), written when the decide stage or the metadata cache
 allocates the entry, gives its line. A managed eviction beat takes the block
 from the table and the line from ``THB_DEST_LINE``. Atomic beats carry no
-line and are logged at address zero.
+line and are logged at address zero. A merge report takes the line that the
+data engine kept in the merge's slot and the half of the report. The merge of
+an atomic result carries no slot and is logged at address zero.
 
 An eviction writes only its dirty sectors, with the poison bits of the tag
 entry (``THB_DEST_POIS``) and the uncorrectable words of the beat. A double-bit
@@ -1464,8 +1487,11 @@ record.
 The data array checks every word of a half, and a sector that was never
 written fails its check with whatever the RAM held. Only words of sectors
 known to be written are logged: the valid sectors of an eviction beat
-(``THB_DEST_VALID``), the asked sectors of a response beat and the sector of
-an atomic's word. The valid sectors of an eviction come from the victim's tag
+(``THB_DEST_VALID``), the asked sectors of a response beat, the sector of
+an atomic's word, and the words of the sectors that a merge touches less the
+words it covers whole. A write that covers an invalid sector in part fetches
+it first, so a sector that a merge touches in part is valid. A word covered
+whole may belong to a sector never written, and the write replaces it. The valid sectors of an eviction come from the victim's tag
 entry through the eviction fields of the data macro (``THB_MAC_EV_VALID``),
 and every dirty sector is among them. A word of a clean sector is never
 written back, so its uncorrectable word is logged as corrected. An eviction
@@ -1530,6 +1556,12 @@ interface datasheet in the syndrome field. The actions are listed below.
        6:0
      - the item is dropped, and its wait entries are never read out or
        freed (source 15 with the queue row)
+   * - Wait-data RAM (256 halves, identifier 0x20)
+     - SECDED per 64 data bits, and 8 bits over the 72-bit mask and poison
+     - corrected, source 14 corrected at the half of the write's line
+     - a data word is written poisoned into the data array and the WBB
+       (source 14 uncorrected at the half); a lost mask or poison writes
+       the whole half poisoned (source 15 at the half)
 
 The line table and the beat queues hold fields that name a write, so they
 use SECDED. The eviction beats are dirty data and cannot be fetched again.
@@ -1585,8 +1617,31 @@ into the head register, and an item written straight into the head is not
 checked. The row of a queue record is the count of items written to queue
 rows since reset, modulo 128. A queue row holds the item kind in bits 15:14, the first wait
 entry in bits 13:7, the second in bits 6:0 and the check bits in bits
-21:16. The wait-data RAM of ``thb_l2_dq`` is
-not yet protected (known issues).
+21:16.
+
+A wait-data RAM row holds the fields below. The data engine checks a row
+as it reads it for a write, and the record names the write's line from the
+descriptor it reads at the same time. The array command carries the words
+to poison (``s_cmd_poison``, in ``THB_DEST_WPOIS`` of the write's dest), and
+the data array writes them with two check bits inverted, so every later
+read of the word finds it uncorrectable, and an eviction sends it with
+``WPOISON``.
+
+.. list-table:: Wait-data RAM row
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 511:0
+     - Write data, eight 64-bit words
+   * - 575:512
+     - Byte mask
+   * - 583:576
+     - Poison of the eight words
+   * - 647:584
+     - Check bits of the data words, 8 per word, word 0 lowest
+   * - 655:648
+     - Check bits of the mask and poison
 
 Quarantine table
 ----------------
@@ -1843,6 +1898,16 @@ failed.
        uncorrected record at the line. Two control bits must leave exactly
        one fatal record with the row and no other, only the damaged read
        unanswered 2,000 cycles later, and the slice is then reset.
+   * - Wait-data RAM errors (run ``wait_ecc``)
+     - By backdoor, in the landed row of a write of bytes 0 to 3 and 32 to
+       35 that waits for its line's fill: one bit and two bits in data word
+       0, and one bit and two bits in the byte mask. One bit must leave
+       exactly one corrected record of source 14 at the half, and the read
+       of the half after the fill must return the written bytes with no
+       record. Two data bits must leave one uncorrected record of source 14,
+       and the read must fail with one uncorrected data record. Two mask
+       bits must leave one fatal record at the half, and the read must fail
+       with one uncorrected data record.
    * - Write-back held past the timeout (run ``wb_timeout``)
      - A dirty line flushed while its write response is held 4,000 cycles
        with ``cfg_timeout`` 4. A system barrier and a read of the line are
@@ -2065,6 +2130,18 @@ failed.
        give the same. A 32-byte write to a line not in the slice, with
        single-bit and double-bit words in the never-written sector beside it,
        must leave no record after its eviction
+   * - Errors found by merges (run ``merge_ce``, alone)
+     - A line is filled whole and clean, a word of sector 1 is given a
+       single-bit error through the data array backdoor, and four bytes of
+       that word are written. The merge must give exactly one corrected
+       record of source 3 at the line, and a 64-byte read of the half then
+       none. With a double-bit word on another line the merge must give one
+       uncorrected record, and the read must fail and give a second one. On
+       a third line, sector 0 is written whole, then a write of part of
+       sectors 0 and 1 fetches the rest while memory holds its read data, an
+       unwritten word of sector 0 is given a single-bit error, and the merge
+       that serves the write after its fill must give exactly one corrected
+       record
    * - Double-bit words in a dirty managed pair (run ``managed_double``,
        alone)
      - Review finding 9: a D24 block stored as a plane, line 0 written whole

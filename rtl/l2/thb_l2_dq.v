@@ -48,6 +48,16 @@ module thb_l2_dq #(
     input  wire [         DEST_W-1:0] s_rd_dest,
     input  wire                       s_rd_half,
     input  wire [  `THB_POISON_W-1:0] s_rd_word_double,
+    // Descriptor of a write's wait entry, read as the write leaves E1
+    output wire [ `THB_L2_WAIT_W-1:0] look_entry,
+    input  wire [      `THB_WD_W-1:0] look_desc,
+    // Merge reports of the data array, and the line of a merge of this engine
+    input  wire                       s_mrg_valid,
+    input  wire [         DEST_W-1:0] s_mrg_dest,
+    output wire [ `THB_L2_LINE_W-1:0] mrg_line,
+    // Error record of the wait-data RAM
+    output wire                       m_evt_valid,
+    output wire [     `THB_EVT_W-1:0] m_evt_data,
     // Write-back buffer data
     output wire                       m_wbb_valid,
     output wire [  `THB_L2_WBB_W-1:0] m_wbb_id,
@@ -74,6 +84,16 @@ module thb_l2_dq #(
   localparam WBB_W = `THB_L2_WBB_W;
   localparam POISON_W = `THB_POISON_W;
   localparam SECTOR_BYTES = `THB_SECTOR_BYTES;
+  localparam LINE_W = `THB_L2_LINE_W;
+  localparam SLOTS = `THB_L2_MERGE_SLOTS;
+  localparam SLOT_W = `THB_DEST_SLOT_MSB - `THB_DEST_SLOT_LSB + 1;
+  localparam WORDS = MASK_W / 8;
+  localparam WORD_W = BEAT_W / WORDS;
+  localparam CHECK_W = `THB_ECC64_CHECK_W;
+  localparam CTRL_W = MASK_W + POISON_W;
+  localparam RAM_W = WDATA_W + (WORDS + 1) * CHECK_W;
+
+  `include "thb_transit_record.vh"
 
   // Micro-command steps of one macro
   localparam STEP_EV0 = 0;
@@ -130,22 +150,85 @@ module thb_l2_dq #(
   // Wait-data RAM
   // ===========================================================================
 
-  wire               ram_rd_en;
-  wire [   WAIT_W:0] ram_rd_addr;
-  wire [WDATA_W-1:0] ram_rd_data;
+  // A row holds the data, byte mask and poison of one half, with SECDED
+  // check bits for each data word and one set for the mask and poison
+  wire                         ram_rd_en;
+  wire [             WAIT_W:0] ram_rd_addr;
+  wire [            RAM_W-1:0] ram_rd_data;
+  wire [(WORDS+1)*CHECK_W-1:0] land_check;
+  wire [           BEAT_W-1:0] ram_data;
+  wire [           MASK_W-1:0] ram_mask;
+  wire [         POISON_W-1:0] ram_poison;
+  wire [            WORDS-1:0] ram_word_single;
+  wire [            WORDS-1:0] ram_word_double;
+  wire                         ram_ctrl_single;
+  wire                         ram_ctrl_double;
+
+  genvar word;
+  generate
+    for (word = 0; word < WORDS; word = word + 1) begin : gen_land_word
+      thb_secded_enc #(
+          .DATA_W (WORD_W),
+          .CHECK_W(CHECK_W)
+      ) u_enc (
+          .data (land_data[word*WORD_W+:WORD_W]),
+          .check(land_check[word*CHECK_W+:CHECK_W])
+      );
+    end
+  endgenerate
+
+  thb_secded_enc #(
+      .DATA_W (CTRL_W),
+      .CHECK_W(CHECK_W)
+  ) u_ctrl_enc (
+      .data (land_data[BEAT_W+:CTRL_W]),
+      .check(land_check[WORDS*CHECK_W+:CHECK_W])
+  );
 
   thb_ram_1r1w #(
-      .WIDTH(WDATA_W),
+      .WIDTH(RAM_W),
       .DEPTH(2 * `THB_L2_WAITS)
   ) u_wait_data (
       .clk    (clk),
       .wr_en  (land_valid),
       .wr_addr({land_entry, land_slot}),
-      .wr_data(land_data),
+      .wr_data({land_check, land_data}),
       .rd_en  (ram_rd_en),
       .rd_addr(ram_rd_addr),
       .rd_data(ram_rd_data)
   );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  generate
+    for (word = 0; word < WORDS; word = word + 1) begin : gen_ram_word
+      thb_secded_dec #(
+          .DATA_W (WORD_W),
+          .CHECK_W(CHECK_W)
+      ) u_dec (
+          .data      (ram_rd_data[word*WORD_W+:WORD_W]),
+          .check     (ram_rd_data[WDATA_W+word*CHECK_W+:CHECK_W]),
+          .data_out  (ram_data[word*WORD_W+:WORD_W]),
+          .check_out (),
+          .syndrome  (),
+          .err_single(ram_word_single[word]),
+          .err_double(ram_word_double[word])
+      );
+    end
+  endgenerate
+
+  thb_secded_dec #(
+      .DATA_W (CTRL_W),
+      .CHECK_W(CHECK_W)
+  ) u_ctrl_dec (
+      .data      (ram_rd_data[BEAT_W+:CTRL_W]),
+      .check     (ram_rd_data[WDATA_W+WORDS*CHECK_W+:CHECK_W]),
+      .data_out  ({ram_poison, ram_mask}),
+      .check_out (),
+      .syndrome  (),
+      .err_single(ram_ctrl_single),
+      .err_double(ram_ctrl_double)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ===========================================================================
   // E1: macro expansion
@@ -328,6 +411,9 @@ module thb_l2_dq #(
   reg                      e2_fill_last_reg;
   reg                      e2_pair_reg;
   reg  [`THB_L2_TRK_W-1:0] e2_trk_reg;
+  reg  [       LINE_W-1:0] e2_line_reg;
+  wire                     slot_wait;
+  wire [       DEST_W-1:0] merge_dest;
   wire                     evict_beat;
   wire                     arr_done;
   wire                     wbb_done;
@@ -335,9 +421,10 @@ module thb_l2_dq #(
   wire [       BEAT_W-1:0] e2_data;
   wire [       MASK_W-1:0] e2_mask;
   wire [     POISON_W-1:0] e2_poison;
+  wire [     POISON_W-1:0] e2_lost;
 
   assign evict_beat = s_rd_valid && s_rd_dest[`THB_DEST_EVICT];
-  assign arr_done = !e2_arr_reg || m_cmd_ready;
+  assign arr_done = !e2_arr_reg || (m_cmd_ready && !slot_wait);
   assign wbb_done = !e2_wbb_reg || !evict_beat;
   assign e2_done = e2_valid_reg && arr_done && wbb_done;
   assign advance = e1_valid && (!e2_valid_reg || e2_done);
@@ -359,7 +446,7 @@ module thb_l2_dq #(
       if (e2_done) begin
         e2_valid_reg <= 1'b0;
       end
-      if (m_cmd_ready) begin
+      if (m_cmd_ready && !slot_wait) begin
         e2_arr_reg <= 1'b0;
       end
       if (!evict_beat) begin
@@ -387,21 +474,26 @@ module thb_l2_dq #(
       e2_fill_last_reg <= e1_from_fill && fill[`THB_FW_LAST];
       e2_pair_reg <= e1_from_mac && (step == STEP_EV0[1:0]) && mac_ev_half[1];
       e2_trk_reg <= fill[`THB_FW_TRK_MSB:`THB_FW_TRK_LSB];
+      e2_line_reg <= look_desc[`THB_WD_ADDR_MSB:`THB_WD_ADDR_LSB+`THB_ADDR_LINE_LSB];
     end
   end
 
-  assign e2_data = e2_from_ram_reg ? ram_rd_data[BEAT_W-1:0] : e2_data_reg;
-  assign e2_mask = e2_from_ram_reg ? ram_rd_data[BEAT_W+MASK_W-1:BEAT_W] : e2_mask_reg;
-  assign e2_poison = ram_rd_data[WDATA_W-1:BEAT_W+MASK_W];
+  // A word lost in the RAM is written poisoned. With its mask lost, every
+  // byte of the half is written poisoned, because the bytes it was meant to
+  // write are not known.
+  assign e2_lost = ram_word_double | {WORDS{ram_ctrl_double}};
+  assign e2_data = e2_from_ram_reg ? ram_data : e2_data_reg;
+  assign e2_mask = e2_from_ram_reg ? (ram_ctrl_double ? {MASK_W{1'b1}} : ram_mask) : e2_mask_reg;
+  assign e2_poison = ram_poison | e2_lost;
 
-  assign m_cmd_valid = e2_valid_reg && e2_arr_reg;
+  assign m_cmd_valid = e2_valid_reg && e2_arr_reg && !slot_wait;
   assign m_cmd_write = e2_write_reg;
   assign m_cmd_set = e2_set_reg;
   assign m_cmd_way = e2_way_reg;
   assign m_cmd_half = e2_half_reg;
   assign m_cmd_mask = e2_from_ram_reg ? (e2_mask & e2_filter_reg) : e2_mask;
   assign m_cmd_data = e2_data;
-  assign m_cmd_dest = e2_dest_reg;
+  assign m_cmd_dest = e2_from_ram_reg ? merge_dest : e2_dest_reg;
   assign m_cmd_pair = e2_pair_reg;
 
   // Side queue writes
@@ -412,6 +504,108 @@ module thb_l2_dq #(
   // A fill's last beat is reported once it is in the data array's queue
   assign fill_done_valid = e2_done && e2_fill_last_reg;
   assign fill_done_trk = e2_trk_reg;
+
+  // ===========================================================================
+  // Merge table
+  // ===========================================================================
+
+  // A write that covers part of a word is a merge in the data array, whose
+  // check results come back on the merge report without a line address. The
+  // line is kept here in a slot named by the command's dest until the report
+  // frees it. A write from the wait-data RAM waits in E2 while the next slot
+  // is taken, which the register alone decides.
+  reg  [SLOT_W-1:0] slot_next_reg;
+  reg  [ SLOTS-1:0] slot_busy_reg;
+  reg  [LINE_W-1:0] slot_line_reg [0:SLOTS-1];
+  wire [ WORDS-1:0] cmd_word_any;
+  wire [ WORDS-1:0] cmd_word_all;
+  wire              cmd_merge;
+  wire              slot_take;
+  wire              slot_free;
+  wire [SLOT_W-1:0] slot_done;
+
+  generate
+    for (word = 0; word < WORDS; word = word + 1) begin : gen_cmd_word
+      assign cmd_word_any[word] = |m_cmd_mask[word*8+:8];
+      assign cmd_word_all[word] = &m_cmd_mask[word*8+:8];
+    end
+  endgenerate
+
+  assign cmd_merge = |(cmd_word_any & ~cmd_word_all);
+  assign slot_wait = e2_from_ram_reg && slot_busy_reg[slot_next_reg];
+  assign slot_take = m_cmd_valid && m_cmd_ready && e2_from_ram_reg && cmd_merge;
+  assign slot_free = s_mrg_valid && s_mrg_dest[`THB_DEST_MERGE];
+  assign slot_done = s_mrg_dest[`THB_DEST_SLOT_MSB:`THB_DEST_SLOT_LSB];
+
+  generate
+    if (1) begin : gen_merge_dest
+      reg [DEST_W-1:0] dest;
+      always @(*) begin
+        dest = {DEST_W{1'b0}};
+        dest[`THB_DEST_MERGE] = cmd_merge;
+        dest[`THB_DEST_SLOT_MSB:`THB_DEST_SLOT_LSB] = slot_next_reg;
+        dest[`THB_DEST_WPOIS_MSB:`THB_DEST_WPOIS_LSB] = e2_lost;
+      end
+      assign merge_dest = dest;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_next_reg <= {SLOT_W{1'b0}};
+      slot_busy_reg <= {SLOTS{1'b0}};
+    end else begin
+      if (slot_take) begin
+        slot_next_reg <= slot_next_reg + 1'b1;
+      end
+      slot_busy_reg <= (slot_busy_reg | ({{(SLOTS - 1) {1'b0}}, slot_take} << slot_next_reg)) &
+          ~({{(SLOTS - 1) {1'b0}}, slot_free} << slot_done);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slot_take) begin
+      slot_line_reg[slot_next_reg] <= e2_line_reg;
+    end
+  end
+
+  assign look_entry = mac[`THB_MAC_ENTRY_MSB:`THB_MAC_ENTRY_LSB];
+  assign mrg_line   = slot_line_reg[slot_done];
+
+  // ===========================================================================
+  // Wait-data RAM records
+  // ===========================================================================
+
+  // One record for each row read with a failing word, in the first cycle of
+  // the write in E2, at the half of the write's line. The mask and poison are
+  // a control field, so their double-bit error is fatal.
+  reg                    e2_first_reg;
+  reg                    ram_evt_valid_reg;
+  reg  [ `THB_EVT_W-1:0] ram_evt_data_reg;
+  wire [`THB_ADDR_W-1:0] ram_evt_addr;
+
+  assign ram_evt_addr = {e2_line_reg, e2_half_reg, {(`THB_ADDR_LINE_LSB - 1) {1'b0}}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      e2_first_reg      <= 1'b0;
+      ram_evt_valid_reg <= 1'b0;
+    end else begin
+      e2_first_reg <= ram_rd_en;
+      ram_evt_valid_reg <= e2_first_reg &&
+          ((|(ram_word_single | ram_word_double)) || ram_ctrl_single || ram_ctrl_double);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (e2_first_reg) begin
+      ram_evt_data_reg <= thb_transit_record(`THB_TRAM_L2_WAIT_DATA, |ram_word_double,
+                                             ram_ctrl_double, ram_evt_addr);
+    end
+  end
+
+  assign m_evt_valid = ram_evt_valid_reg;
+  assign m_evt_data  = ram_evt_data_reg;
 
   // ===========================================================================
   // Write-back buffer data
@@ -437,6 +631,6 @@ module thb_l2_dq #(
   assign m_wbb_last = evict_beat ? s_rd_dest[`THB_DEST_LAST] : e2_wbb_last_reg;
 
   wire unused_ok;
-  assign unused_ok = &{1'b0, mac_push_ready, ev_poison, s_rd_dest};
+  assign unused_ok = &{1'b0, mac_push_ready, ev_poison, s_rd_dest, s_mrg_dest, look_desc};
 
 endmodule

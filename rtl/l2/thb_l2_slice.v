@@ -285,6 +285,13 @@ module thb_l2_slice #(
   wire                          rd_half;
   wire [     `THB_POISON_W-1:0] rd_word_single;
   wire [     `THB_POISON_W-1:0] rd_word_double;
+  wire                          mrg_valid;
+  wire [       `THB_MASK_W-1:0] mrg_mask;
+  wire [    `THB_L2_LINE_W-1:0] mrg_line;
+  wire [            WAIT_W-1:0] look_entry;
+  wire [            DESC_W-1:0] look_desc;
+  wire                          wait_evt_valid;
+  wire [        `THB_EVT_W-1:0] wait_evt_data;
   wire                          data_busy;
 
   // Memory interface
@@ -499,6 +506,7 @@ module thb_l2_slice #(
   wire [       `THB_BEAT_W-1:0] side_data;
   wire                          side_room;
   wire                          arr_cmd_block;
+  wire [     `THB_POISON_W-1:0] arr_cmd_poison;
   wire                          trk_out_rd_valid;
   wire                          trk_out_rd_ready;
   wire [       `THB_ADDR_W-1:0] trk_out_rd_addr;
@@ -1205,6 +1213,8 @@ module thb_l2_slice #(
       .rsp_entry          (rsp_entry),
       .rsp_desc           (rsp_desc),
       .rsp_left           (rsp_left),
+      .look_entry         (look_entry),
+      .look_desc          (look_desc),
       .beat_done_valid    (beat_done_valid),
       .beat_done_entry    (beat_done_entry),
       .beat_done_fwd      (beat_done_fwd)
@@ -1249,6 +1259,13 @@ module thb_l2_slice #(
       .s_rd_dest       (rd_dest),
       .s_rd_half       (rd_half),
       .s_rd_word_double(rd_word_double),
+      .look_entry      (look_entry),
+      .look_desc       (look_desc),
+      .s_mrg_valid     (mrg_valid),
+      .s_mrg_dest      (rd_dest),
+      .mrg_line        (mrg_line),
+      .m_evt_valid     (wait_evt_valid),
+      .m_evt_data      (wait_evt_data),
       .m_wbb_valid     (dq_wbb_valid),
       .m_wbb_id        (dq_wbb_id),
       .m_wbb_half      (dq_wbb_half),
@@ -1371,8 +1388,11 @@ module thb_l2_slice #(
       .busy               (amo_busy)
   );
 
-  // Only the data engine marks a write as a whole-block fill
+  // Only the data engine marks a write as a whole-block fill or names
+  // poisoned words
   assign arr_cmd_block = arr_cmd_write && arr_cmd_dest[`THB_DEST_BLOCK];
+  assign arr_cmd_poison = arr_cmd_write ? arr_cmd_dest[`THB_DEST_WPOIS_MSB:`THB_DEST_WPOIS_LSB] :
+      {`THB_POISON_W{1'b0}};
 
   thb_l2_data #(
       .DEST_W(DEST_W)
@@ -1390,6 +1410,7 @@ module thb_l2_slice #(
       .s_cmd_pair      (arr_cmd_pair),
       .s_cmd_dest      (arr_cmd_dest),
       .s_cmd_block     (arr_cmd_block),
+      .s_cmd_poison    (arr_cmd_poison),
       .s_side_write    (side_write),
       .s_side_bank     (side_bank),
       .s_side_data     (side_data),
@@ -1400,6 +1421,8 @@ module thb_l2_slice #(
       .m_rd_half       (rd_half),
       .m_rd_word_single(rd_word_single),
       .m_rd_word_double(rd_word_double),
+      .m_mrg_valid     (mrg_valid),
+      .m_mrg_mask      (mrg_mask),
       .busy            (data_busy)
   );
 
@@ -1685,6 +1708,11 @@ module thb_l2_slice #(
       .rd_dropped(drop_beat),
       .rd_dest(rd_dest),
       .rd_half(rd_half),
+      .mrg_valid(mrg_valid),
+      .mrg_mask(mrg_mask),
+      .mrg_line(mrg_line),
+      .wait_evt_valid(wait_evt_valid),
+      .wait_evt_data(wait_evt_data),
       .rsp_addr(rsp_desc[`THB_WD_ADDR_MSB:`THB_WD_ADDR_LSB]),
       .rsp_size(rsp_desc[`THB_WD_SIZE_MSB:`THB_WD_SIZE_LSB]),
       .scrub_evt_valid(scrub_evt_valid),

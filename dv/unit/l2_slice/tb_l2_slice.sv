@@ -5251,6 +5251,8 @@ module tb_l2_slice;
   endtask
 
   `include "tb_l2_slice_evict_ce.svh"
+  `include "tb_l2_slice_merge_ce.svh"
+  `include "tb_l2_slice_wait_ecc.svh"
   `include "tb_l2_slice_reach.svh"
   `include "tb_l2_slice_rsp_ecc.svh"
 
@@ -5313,6 +5315,18 @@ module tb_l2_slice;
 
     if ($test$plusargs("evict_ce")) begin
       case_evict_ce();
+      final_check();
+      run_verdict();
+    end
+
+    if ($test$plusargs("merge_ce")) begin
+      case_merge_ce();
+      final_check();
+      run_verdict();
+    end
+
+    if ($test$plusargs("wait_ecc")) begin
+      case_wait_ecc();
       final_check();
       run_verdict();
     end
