@@ -189,8 +189,10 @@ module thb_l1_mshr_chk #(
     input logic [ MSHRS-1:0] noinstall_reg,
     input logic [ MSHRS-1:0] gen_reg,
     input logic [LINE_W-1:0] line_reg     [MSHRS],
+    input logic [       1:0] mtype_reg    [MSHRS],
     input logic [       3:0] count_reg    [MSHRS],
     input logic              alloc_en,
+    input logic [       1:0] alloc_mtype,
     input logic              free_found,
     input logic              merge_en,
     input logic [       5:0] merge_index,
@@ -232,6 +234,10 @@ module thb_l1_mshr_chk #(
       merge_en |-> valid_reg[merge_index] && !noinstall_reg[merge_index] &&
       count_reg[merge_index] < `THB_L1_MERGE);
 
+  a_merge_same_type :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_en |-> mtype_reg[merge_index] == alloc_mtype);
+
   a_alloc_or_merge :
   assert property (@(posedge clk) disable iff (!rst_n) !(alloc_en && merge_en));
 
@@ -255,6 +261,7 @@ module thb_l1_wcb_chk #(
     input logic [ENTRIES-1:0] queued_reg,
     input logic [ENTRIES-1:0] epoch_reg,
     input logic [ LINE_W-1:0] line_reg        [ENTRIES],
+    input logic [        1:0] mtype_reg       [ENTRIES],
     input logic               ack_en,
     input logic [        3:0] ack_index,
     input logic               push_en,
@@ -262,6 +269,7 @@ module thb_l1_wcb_chk #(
     input logic               write_en,
     input logic               write_alloc,
     input logic [        3:0] write_index,
+    input logic [        1:0] write_mtype,
     input logic               write_chunk,
     input logic               free_found,
     input logic               merge_read,
@@ -303,6 +311,10 @@ module thb_l1_wcb_chk #(
 
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) write_en && write_alloc |-> free_found);
+
+  a_merge_same_type :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_en && !write_alloc |-> mtype_reg[write_index] == write_mtype);
 
   // Data RAM: one read a cycle, a merge read of the row being written takes
   // the bypass, and a beat is read only from a queued entry whose last write
@@ -649,8 +661,10 @@ bind thb_l1_mshr thb_l1_mshr_chk u_thb_l1_mshr_chk (
     .noinstall_reg(noinstall_reg),
     .gen_reg      (gen_reg),
     .line_reg     (line_reg),
+    .mtype_reg    (mtype_reg),
     .count_reg    (count_reg),
     .alloc_en     (alloc_en),
+    .alloc_mtype  (alloc_mtype),
     .free_found   (free_found),
     .merge_en     (merge_en),
     .merge_index  (merge_index),
@@ -666,6 +680,7 @@ bind thb_l1_wcb thb_l1_wcb_chk u_thb_l1_wcb_chk (
     .queued_reg      (queued_reg),
     .epoch_reg       (epoch_reg),
     .line_reg        (line_reg),
+    .mtype_reg       (mtype_reg),
     .ack_en          (ack_en),
     .ack_index       (ack_index),
     .push_en         (push_en),
@@ -673,6 +688,7 @@ bind thb_l1_wcb thb_l1_wcb_chk u_thb_l1_wcb_chk (
     .write_en        (write_en),
     .write_alloc     (write_alloc),
     .write_index     (write_index),
+    .write_mtype     (write_mtype),
     .write_chunk     (write_chunk),
     .free_found      (free_found),
     .merge_read      (merge_read),

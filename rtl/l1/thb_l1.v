@@ -119,6 +119,7 @@ module thb_l1 (
   wire [                 `THB_L1_MSHRS-1:0] mshr_noinstall_vec;
   wire [                 `THB_L1_MSHRS-1:0] mshr_filled_vec;
   wire [                 `THB_L1_MSHRS-1:0] mshr_gen_vec;
+  wire [                 `THB_L1_MSHRS-1:0] mshr_same_type_vec;
   wire                                      mshr_old_gen_live;
   wire [                `THB_L1_MSHR_W-1:0] mshr_free_index;
   wire                                      mshr_free_found;
@@ -167,6 +168,7 @@ module thb_l1 (
   wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_valid_vec;
   wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_queued_vec;
   wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_epoch_vec;
+  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_same_type_vec;
   wire [                 `THB_L1_WCB_W-1:0] wcb_free_index;
   wire                                      wcb_free_found;
   wire [                 `THB_L1_WCB_W-1:0] wcb_oldest_index;
@@ -328,6 +330,7 @@ module thb_l1 (
       .mshr_noinstall_vec     (mshr_noinstall_vec),
       .mshr_filled_vec        (mshr_filled_vec),
       .mshr_gen_vec           (mshr_gen_vec),
+      .mshr_same_type_vec     (mshr_same_type_vec),
       .mshr_free_index        (mshr_free_index),
       .mshr_free_found        (mshr_free_found),
       .mshr_full_vec          (mshr_full_vec),
@@ -357,6 +360,7 @@ module thb_l1 (
       .wcb_valid_vec          (wcb_valid_vec),
       .wcb_queued_vec         (wcb_queued_vec),
       .wcb_epoch_vec          (wcb_epoch_vec),
+      .wcb_same_type_vec      (wcb_same_type_vec),
       .wcb_free_index         (wcb_free_index),
       .wcb_free_found         (wcb_free_found),
       .wcb_oldest_index       (wcb_oldest_index),
@@ -424,6 +428,7 @@ module thb_l1 (
       .noinstall_vec   (mshr_noinstall_vec),
       .filled_vec      (mshr_filled_vec),
       .gen_vec         (mshr_gen_vec),
+      .same_type_vec   (mshr_same_type_vec),
       .old_gen_live    (mshr_old_gen_live),
       .free_index      (mshr_free_index),
       .free_found      (mshr_free_found),
@@ -485,6 +490,7 @@ module thb_l1 (
       .wcb_valid_vec      (wcb_valid_vec),
       .wcb_queued_vec     (wcb_queued_vec),
       .wcb_epoch_vec      (wcb_epoch_vec),
+      .wcb_same_type_vec  (wcb_same_type_vec),
       .wcb_free_index     (wcb_free_index),
       .wcb_free_found     (wcb_free_found),
       .wcb_oldest_index   (wcb_oldest_index),

@@ -18,6 +18,7 @@ module thb_l1_mshr (
     output wire [                 `THB_L1_MSHRS-1:0] noinstall_vec,
     output wire [                 `THB_L1_MSHRS-1:0] filled_vec,
     output wire [                 `THB_L1_MSHRS-1:0] gen_vec,
+    output wire [                 `THB_L1_MSHRS-1:0] same_type_vec,
     output wire                                      old_gen_live,
     output wire [                `THB_L1_MSHR_W-1:0] free_index,
     output wire                                      free_found,
@@ -126,7 +127,8 @@ module thb_l1_mshr (
   generate
     for (g = 0; g < MSHRS; g = g + 1) begin : gen_cam
       assign cam_match[g] = valid_reg[g] && (line_reg[g] == cam_line);
-      assign full_vec[g]  = (count_reg[g] == FULL_COUNT);
+      assign same_type_vec[g] = (mtype_reg[g] == alloc_mtype);
+      assign full_vec[g] = (count_reg[g] == FULL_COUNT);
     end
   endgenerate
 

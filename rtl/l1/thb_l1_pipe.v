@@ -46,6 +46,7 @@ module thb_l1_pipe (
     input  wire [                 `THB_L1_MSHRS-1:0] mshr_noinstall_vec,
     input  wire [                 `THB_L1_MSHRS-1:0] mshr_filled_vec,
     input  wire [                 `THB_L1_MSHRS-1:0] mshr_gen_vec,
+    input  wire [                 `THB_L1_MSHRS-1:0] mshr_same_type_vec,
     input  wire [                `THB_L1_MSHR_W-1:0] mshr_free_index,
     input  wire                                      mshr_free_found,
     input  wire [                 `THB_L1_MSHRS-1:0] mshr_full_vec,
@@ -76,6 +77,7 @@ module thb_l1_pipe (
     input  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_valid_vec,
     input  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_queued_vec,
     input  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_epoch_vec,
+    input  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_same_type_vec,
     input  wire [                 `THB_L1_WCB_W-1:0] wcb_free_index,
     input  wire                                      wcb_free_found,
     input  wire [                 `THB_L1_WCB_W-1:0] wcb_oldest_index,
@@ -268,7 +270,7 @@ module thb_l1_pipe (
   wire              store_hit;
   wire              load_alloc;
   wire              store_go;
-  wire              wcb_open_found;
+  wire              wcb_merge_found;
   reg  [BEAT_W-1:0] store_merged;
 
   thb_l1_hazard u_hazard (
@@ -293,7 +295,7 @@ module thb_l1_pipe (
       .store_data    (store_merged),
       .mshr_alloc    (load_alloc),
       .mshr_index    (mshr_free_index),
-      .wcb_alloc     (store_go && !wcb_open_found),
+      .wcb_alloc     (store_go && !wcb_merge_found),
       .wcb_index     (wcb_free_index)
   );
 
@@ -312,17 +314,25 @@ module thb_l1_pipe (
   wire tag_err = checked && (|d_tag_err);
   wire hit_ok = hit_any && !data_err;
 
+  // A load merges only into a miss of its own memory type, and a store only
+  // into an entry of its own type. The line's open entry of another type is
+  // queued ahead of the store's new one, and an installable miss of another
+  // type is marked no-install when the load allocates, so accesses of one
+  // line still leave in order.
   wire [MSHRS-1:0] mshr_live = mshr_match & mshr_valid_vec;
   wire [MSHRS-1:0] mshr_current = mshr_live & ~mshr_noinstall_vec &
-      ~(mshr_gen_vec ^ {MSHRS{cur_gen}});
+      ~(mshr_gen_vec ^ {MSHRS{cur_gen}}) & mshr_same_type_vec;
   wire [MSHRS-1:0] mshr_open = mshr_current & ~mshr_filled_vec;
   wire mshr_filled_wait = |(mshr_current & mshr_filled_vec);
   wire [`THB_L1_MSHR_W-1:0] mshr_open_index;
   wire mshr_open_found;
   wire [WCBS-1:0] wcb_unqueued = wcb_match & ~wcb_queued_vec;
   wire [WCBS-1:0] wcb_open = wcb_unqueued & ~(wcb_epoch_vec ^{WCBS{cur_epoch}});
+  wire [WCBS-1:0] wcb_merge = wcb_open & wcb_same_type_vec;
+  wire wcb_other_found = |(wcb_open & ~wcb_same_type_vec);
   wire wcb_stale = |(wcb_unqueued & (wcb_epoch_vec ^{WCBS{cur_epoch}}));
   wire [`THB_L1_WCB_W-1:0] wcb_open_index;
+  wire wcb_open_found;
 
   thb_prio_enc #(
       .N(MSHRS)
@@ -344,6 +354,7 @@ module thb_l1_pipe (
   // AND-OR of the open vector. A select by the encoded index would put the
   // 64-way encoder and a 64-way select on the replay path.
   wire merge_full = |(mshr_open & mshr_full_vec);
+  assign wcb_merge_found = |wcb_merge;
 
   // ===========================================================================
   // Decide
@@ -382,7 +393,7 @@ module thb_l1_pipe (
       mshr_filled_wait ? 1'b1 :
       mshr_open_found ? merge_full : (!mshr_free_found || !sendq_room));
   wire block_store = store_plain && !store_empty &&
-      (!sendq_room || (!wcb_open_found && wcb_full_wait) || wcb_evt_hold);
+      (!sendq_room || (!wcb_merge_found && wcb_full_wait) || wcb_evt_hold);
   wire block_bypass = (store_bypass || is_atomic) && (!slot_free_found || !sendq_room);
 
   // Another release waits for the parked one, because its drain must cover
@@ -425,6 +436,9 @@ module thb_l1_pipe (
   wire wcb_evict = store_plain && !store_empty && !block_hazard && sendq_room && !wcb_open_found &&
       wcb_full_wait && wcb_oldest_found && !(|(wcb_valid_vec & wcb_queued_vec));
 
+  // Open entry of another memory type closes, also when the store replays
+  wire wcb_close = store_plain && !store_empty && !block_hazard && sendq_room && wcb_other_found;
+
   // ===========================================================================
   // Decide outputs
   // ===========================================================================
@@ -442,14 +456,14 @@ module thb_l1_pipe (
   assign mshr_merge_en = load_merge;
   assign mshr_merge_index = mshr_open_index;
   assign mshr_entry = entry;
-  assign mshr_mark_en = store_go || bypass_go;
+  assign mshr_mark_en = store_go || bypass_go || (load_alloc && !load_forced);
   assign mshr_mark_vec = mshr_live;
 
   // WCB
   assign wcb_write_en = store_go;
-  assign wcb_write_alloc = !wcb_open_found;
+  assign wcb_write_alloc = !wcb_merge_found;
   assign wcb_write_index = wcb_open_index;
-  assign wcb_write_select = wcb_open;
+  assign wcb_write_select = wcb_merge;
   assign wcb_write_line = line;
   assign wcb_write_mtype = mtype;
   assign wcb_write_chunk = chunk;
@@ -458,9 +472,9 @@ module thb_l1_pipe (
   assign wcb_write_wave = d_wave;
 
   // The chunk is read for the merge unless the store allocates or covers it
-  assign wcb_merge_read = store_plain && !store_empty && wcb_open_found && !(&mask);
+  assign wcb_merge_read = store_plain && !store_empty && wcb_merge_found && !(&mask);
   wire wcb_send_full = store_go && wcb_write_full;
-  assign wcb_push_en = wcb_ahead || wcb_send_full || wcb_evict;
+  assign wcb_push_en = wcb_ahead || wcb_send_full || wcb_evict || wcb_close;
   assign wcb_push_index = wcb_evict ? wcb_oldest_index : wcb_open_index;
 
   // Send queue: the WCB entry of the line goes first
@@ -516,7 +530,7 @@ module thb_l1_pipe (
   assign scope_rel_clear_en = go && rel_wait;
 
   // Counters
-  assign item_inc_en = (store_go && !wcb_open_found) || bypass_go;
+  assign item_inc_en = (store_go && !wcb_merge_found) || bypass_go;
   assign wave_wr_inc_en = (store_go && wcb_write_wave_new) || bypass_go;
   assign ld_inc_en = load_miss;
 

@@ -18,6 +18,7 @@ module thb_l1_wcb (
     output wire [`THB_L1_WCB_ENTRIES-1:0] valid_vec,
     output wire [`THB_L1_WCB_ENTRIES-1:0] queued_vec,
     output wire [`THB_L1_WCB_ENTRIES-1:0] epoch_vec,
+    output wire [`THB_L1_WCB_ENTRIES-1:0] same_type_vec,
     output wire [      `THB_L1_WCB_W-1:0] free_index,
     output wire                           free_found,
     output wire [      `THB_L1_WCB_W-1:0] oldest_index,
@@ -122,6 +123,7 @@ module thb_l1_wcb (
   generate
     for (g = 0; g < ENTRIES; g = g + 1) begin : gen_cam
       assign cam_match[g] = valid_reg[g] && (line_reg[g] == cam_line);
+      assign same_type_vec[g] = (mtype_reg[g] == write_mtype);
       assign full_if_written[g] = &(byte_mask_reg[g] | write_mask_line);
       assign wave_seen[g] = waves_reg[g][write_wave];
     end
