@@ -141,6 +141,7 @@ module tb_l1;
     bit atomic;
     byte unsigned val;
     longint accept;
+    bit [1:0] mtype;
   } pend_t;
 
   hist_t        hist           [longint] [$];
@@ -171,14 +172,19 @@ module tb_l1;
     return hist[a][hist[a].size()-1].val;
   endfunction
 
-  // A write performed at the L2 model
-  function automatic void mem_write(longint a, byte unsigned v, bit from_cluster, bit atomic);
+  // A write performed at the L2 model. A cluster write of a known memory type
+  // (mtype 0 to 2) retires only stores accepted with that type. A dropped
+  // write changes nothing and still retires the stores it carries.
+  function automatic void mem_write(longint a, byte unsigned v, bit from_cluster, bit atomic,
+                                    int mtype = -1, bit dropped = 0);
     hist_t h;
     int pos;
     touch(a);
-    h.val = v;
-    h.seq = write_seq++;
-    hist[a].push_back(h);
+    if (!dropped) begin
+      h.val = v;
+      h.seq = write_seq++;
+      hist[a].push_back(h);
+    end
     pos = hist[a].size() - 1;
     if (!from_cluster || !pend.exists(a)) return;
     if (atomic) begin
@@ -193,6 +199,13 @@ module tb_l1;
     end else begin
       for (int i = pend[a].size() - 1; i >= 0; i--) begin
         if (!pend[a][i].atomic && pend[a][i].val == v) begin
+          for (int j = 0; j <= i; j++) begin
+            if (mtype >= 0 && !pend[a][j].atomic && pend[a][j].mtype != 2'(mtype)) begin
+              $display("MISMATCH case %s cycle %0d: store to %h accepted with memory type %0d was performed with type %0d",
+                       test_case, cycle, a, pend[a][j].mtype, mtype);
+              $fatal(1, "case %s failed", test_case);
+            end
+          end
           for (int j = 0; j <= i; j++) wr_pos[pend[a][j].id] = pos;
           for (int j = 0; j <= i; j++) void'(pend[a].pop_front());
           return;
@@ -220,11 +233,12 @@ module tb_l1;
   endfunction
 
   // A cluster store or atomic accepted by the L1
-  function automatic int cluster_write(longint a, bit atomic, byte unsigned v);
+  function automatic int cluster_write(longint a, bit atomic, byte unsigned v, bit [1:0] mtype);
     pend_t p;
     p.id = next_wr_id++;
     p.atomic = atomic;
     p.val = v;
+    p.mtype = mtype;
     p.accept = cycle;
     pend[a].push_back(p);
     wr_accept[p.id] = cycle;
@@ -306,6 +320,12 @@ module tb_l1;
     return r.scope == `THB_SCOPE_SYSTEM && r.op != `THB_OP_LOAD && s[1];
   endfunction
 
+  // A system-coherent or uncached load of a managed line completes with an
+  // error at the L2 model
+  function automatic bit wrong_type_load(creq_t r);
+    return r.op == `THB_OP_LOAD && managed_line.exists(r.addr >> 7) && r.mtype != `THB_MTYPE_AGENT;
+  endfunction
+
   function automatic int free_tag();
     for (int t = 0; t < TAGS; t++) if (!tag_busy[t]) return t;
     return -1;
@@ -328,13 +348,13 @@ module tb_l1;
     end
     if (r.op == `THB_OP_STORE) begin
       for (int b = 0; b < 64; b++) begin
-        if (r.mask[b]) void'(cluster_write(base + b, 0, r.wdata[8*b+:8]));
+        if (r.mask[b]) void'(cluster_write(base + b, 0, r.wdata[8*b+:8], r.mtype));
       end
     end
     if (r.op == `THB_OP_ATOMIC) begin
       int n = r.amo_size ? 8 : 4;
       int id = 0;
-      for (int b = 0; b < n; b++) id = cluster_write(r.addr + b, 1, 0);
+      for (int b = 0; b < n; b++) id = cluster_write(r.addr + b, 1, 0, r.mtype);
       o.atom_id = id;
       atom_pending[r.addr].push_back(id);
     end
@@ -468,8 +488,12 @@ module tb_l1;
       if (o.r.wave == rel_fail_wave && sys_release(o.r) && !s_core_rsp_err)
         fail($sformatf("system release of wave %0d (tag %0d, op %0d) after a barrier error completed without one",
                        o.r.wave, t, o.r.op));
+      if (wrong_type_load(o.r) && !s_core_rsp_err)
+        fail($sformatf("load of memory type %0d to managed line %h (tag %0d) completed without an error",
+                       o.r.mtype, o.r.addr, t));
       if (s_core_rsp_err) begin
-        if (!err_all && o.r.wave != err_ok_wave && !(o.r.wave == rel_fail_wave && sys_release(o.r)))
+        if (!err_all && o.r.wave != err_ok_wave && !(o.r.wave == rel_fail_wave && sys_release(o.r)) &&
+            !wrong_type_load(o.r))
           fail($sformatf("error response for tag %0d", t));
         err_responses++;
         if (o.r.wave == rel_fail_wave && sys_release(o.r)) begin
@@ -595,6 +619,7 @@ module tb_l1;
   int                  req_credit_owed      [SLICES];
   int                  wd_credit_owed       [SLICES];
   longint              line_hold            [longint];
+  bit                  managed_line         [longint];
   int                  max_delay = 8;
   bit     [SLICES-1:0] bar_err_slices = '0;
   int                  read_delay_extra = 0;
@@ -647,6 +672,8 @@ module tb_l1;
     int nb = beats_of(p);
     longint delay = $urandom % (max_delay + 1);
     longint line = addr >> 7;
+    logic [1:0] mtype = p[`THB_XREQ_MTYPE_MSB:`THB_XREQ_MTYPE_LSB];
+    bit wrong_type = !unit && managed_line.exists(line) && (mtype != `THB_MTYPE_AGENT);
     l2rsp_t r;
     if (line_hold.exists(line) && line_hold[line] > 0 && op != `THB_XOP_WRITE)
       delay += line_hold[line];
@@ -664,10 +691,12 @@ module tb_l1;
           longint cbase = (size == `THB_SIZE_32) ? {addr[39:6], 6'd0} : base + 64 * k;
           bit [BEAT_W-1:0] d = '0;
           for (int b = 0; b < 64; b++) begin
-            if (size != `THB_SIZE_32 || (b / 32) == addr[5]) d[8*b+:8] = mem_read(cbase + b);
+            if (!wrong_type && (size != `THB_SIZE_32 || (b / 32) == addr[5]))
+              d[8*b+:8] = mem_read(cbase + b);
           end
           r.beat = '0;
           r.beat[`THB_XRSP_DATA_MSB:`THB_XRSP_DATA_LSB] = d;
+          r.beat[`THB_XRSP_ERR] = wrong_type;
           r.beat[`THB_XRSP_LAST] = (k == n - 1);
           r.beat[`THB_XRSP_BEAT_MSB:`THB_XRSP_BEAT_LSB] = 2'(cbase >> 6);
           r.beat[`THB_XRSP_UNIT] = unit;
@@ -684,8 +713,9 @@ module tb_l1;
           if (w[`THB_XWD_POISON_MSB:`THB_XWD_POISON_LSB] != 0) poisoned_beats++;
           for (int b = 0; b < 64; b++) begin
             if (!w[`THB_XWD_MASK_LSB+b]) continue;
-            if (w[`THB_XWD_POISON_LSB+b/8]) mem_write_poisoned(cbase + b, w[8*b+:8]);
-            else mem_write(cbase + b, w[8*b+:8], !unit, 0);
+            if (wrong_type) mem_write(cbase + b, w[8*b+:8], 1, 0, mtype, 1);
+            else if (w[`THB_XWD_POISON_LSB+b/8]) mem_write_poisoned(cbase + b, w[8*b+:8]);
+            else mem_write(cbase + b, w[8*b+:8], !unit, 0, unit ? -1 : int'(mtype));
           end
           perform_seq[cbase>>7] = write_seq;
         end
@@ -694,6 +724,7 @@ module tb_l1;
           line_writes[addr>>7]++;
         end
         r.ack = 1;
+        r.ackd[`THB_XACK_ERR] = wrong_type;
         r.ackd[`THB_XACK_UNIT] = unit;
         r.ackd[`THB_XACK_INDEX_MSB:`THB_XACK_INDEX_LSB] = index;
         ack_q[s].push_back(r);
@@ -1462,6 +1493,111 @@ module tb_l1;
     load(1, a);
     drain(test_case);
     cfg_wcb_idle = 16'd64;
+  endtask
+
+  // ===========================================================================
+  // Two memory types on one line
+  // ===========================================================================
+
+  // Every byte of a chunk at the L2 model against the bytes expected
+  task automatic check_chunk(longint a, byte unsigned expect_bytes[64]);
+    for (int b = 0; b < 64; b++) begin
+      if (mem_read(a + b) != expect_bytes[b])
+        fail($sformatf("byte %0d of %h is %02h at the L2 model, expected %02h", b, a,
+                       mem_read(a + b), expect_bytes[b]));
+    end
+  endtask
+
+  // Bytes of a queued store over the expected chunk
+  function automatic void expect_store(int wave, ref byte unsigned expect_bytes[64]);
+    creq_t r = wave_q[wave][wave_q[wave].size()-1];
+    for (int b = 0; b < 64; b++) if (r.mask[b]) expect_bytes[b] = r.wdata[8*b+:8];
+  endfunction
+
+  // A system-coherent store, then an agent-coherent one of another wavefront
+  // in the next cycle, to one chunk of a managed line. Only the agent store
+  // may change the line.
+  task automatic case_mtype_wcb_agent_second();
+    longint a = line_addr(15, 80) + 64;
+    byte unsigned expect_bytes[64];
+    test_case = "l1_mtype_wcb_agent_second: system-coherent store, then agent-coherent store";
+    cfg_wcb_idle = 16'hffff;
+    managed_line[a>>7] = 1;
+    for (int b = 0; b < 64; b++) expect_bytes[b] = mem_read(a + b);
+    @(negedge clk);
+    rr_wave = 0;
+    store(0, a, '1, `THB_SEM_NONE, `THB_SCOPE_SYSTEM, `THB_MTYPE_SYSTEM);
+    store(1, a, 64'h0b0d1e600b27d1f0);
+    expect_store(1, expect_bytes);
+    fence(0, `THB_SCOPE_AGENT, `THB_SEM_REL);
+    fence(1, `THB_SCOPE_AGENT, `THB_SEM_REL);
+    drain(test_case);
+    check_chunk(a, expect_bytes);
+    cfg_wcb_idle = 16'd64;
+  endtask
+
+  // An agent-coherent store, then a system-coherent one of the same
+  // wavefront, to one chunk of a managed line. The second changes nothing.
+  task automatic case_mtype_wcb_agent_first();
+    longint a = line_addr(16, 81);
+    byte unsigned expect_bytes[64];
+    test_case = "l1_mtype_wcb_agent_first: agent-coherent store, then system-coherent store";
+    cfg_wcb_idle = 16'hffff;
+    managed_line[a>>7] = 1;
+    for (int b = 0; b < 64; b++) expect_bytes[b] = mem_read(a + b);
+    store(2, a, 64'h00ff_00ff_f0f0_0f0f);
+    expect_store(2, expect_bytes);
+    store(2, a, '1, `THB_SEM_NONE, `THB_SCOPE_SYSTEM, `THB_MTYPE_SYSTEM);
+    fence(2, `THB_SCOPE_AGENT, `THB_SEM_REL);
+    drain(test_case);
+    check_chunk(a, expect_bytes);
+    cfg_wcb_idle = 16'd64;
+  endtask
+
+  // An agent-coherent store, a system-coherent store to the same chunk and a
+  // system release of the wavefront. Both stores reach the L2 model with
+  // their own types before the release responds.
+  task automatic case_mtype_wcb_system_release();
+    longint a = line_addr(17, 82);
+    byte unsigned expect_bytes[64];
+    test_case = "l1_mtype_wcb_system_release: system-coherent store after an agent-coherent entry";
+    cfg_wcb_idle = 16'hffff;
+    for (int b = 0; b < 64; b++) expect_bytes[b] = mem_read(a + b);
+    store(3, a, 64'h0000_00ff_ff00_ff00);
+    expect_store(3, expect_bytes);
+    store(3, a, 64'h00ff_ff00_0000_ffff, `THB_SEM_NONE, `THB_SCOPE_SYSTEM, `THB_MTYPE_SYSTEM);
+    expect_store(3, expect_bytes);
+    fence(3, `THB_SCOPE_SYSTEM, `THB_SEM_REL);
+    drain(test_case);
+    check_chunk(a, expect_bytes);
+    cfg_wcb_idle = 16'd64;
+  endtask
+
+  // Two loads of a managed line, one of them system-coherent, the second
+  // accepted while the first one's read is held at the L2 model. The
+  // system-coherent load completes with an error and the agent-coherent load
+  // with the data.
+  task automatic case_mtype_mshr(bit agent_first);
+    longint a = line_addr(agent_first ? 19 : 18, agent_first ? 84 : 83);
+    longint start;
+    bit [1:0] first_type = agent_first ? `THB_MTYPE_AGENT : `THB_MTYPE_SYSTEM;
+    bit [1:0] second_type = agent_first ? `THB_MTYPE_SYSTEM : `THB_MTYPE_AGENT;
+    test_case = agent_first ? "l1_mtype_mshr_agent_first: agent-coherent load, then system-coherent load" :
+        "l1_mtype_mshr_agent_second: system-coherent load, then agent-coherent load";
+    managed_line[a>>7] = 1;
+    fence(0, `THB_SCOPE_AGENT, `THB_SEM_ACQ);
+    drain(test_case);
+    line_hold[a>>7] = -1;
+    load(0, a, `THB_SCOPE_AGENT, `THB_SEM_NONE, first_type);
+    load(0, a, `THB_SCOPE_AGENT, `THB_SEM_NONE, second_type);
+    start = cycle;
+    while (wave_q[0].size() != 0) begin
+      @(posedge clk);
+      if (cycle - start > DRAIN_LIMIT) fail("two loads were not accepted");
+    end
+    wait_cycles(20);
+    line_hold.delete(a >> 7);
+    drain(test_case);
   endtask
 
   task automatic case_parity();
@@ -2272,6 +2408,11 @@ module tb_l1;
     case_wcb_idle_hold();
     case_same_line();
     case_store_atomic();
+    case_mtype_wcb_agent_second();
+    case_mtype_wcb_agent_first();
+    case_mtype_wcb_system_release();
+    case_mtype_mshr(0);
+    case_mtype_mshr(1);
     case_parity();
     case_fence_parity();
     case_acquire_fills();
