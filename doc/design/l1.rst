@@ -173,8 +173,9 @@ Install operations are not cancelled. A request replays in these cases:
   cycles (install, invalidation),
 - its line has a WCB entry of the previous epoch that is not yet queued,
 - a load hit finds the hit FIFO full,
-- a load miss finds an installable MSHR of the line already filled, or an
-  open MSHR with eight merged requests, or no free MSHR,
+- a load miss finds an installable MSHR of the line and of its memory type
+  already filled, or such an open MSHR with eight merged requests, or no
+  free MSHR,
 - a store needs a new WCB entry and none is free,
 - a bypass access finds no free slot,
 - a store-release or atomic with release waits for its release and the
@@ -204,16 +205,18 @@ The action taken in D for each request is listed below.
    * - Load, hit
      - Chunk to the hit FIFO
    * - Load, miss
-     - Merge into the open MSHR of the line, else allocate one. An
-       allocation sends the open WCB entry of the line first
+     - Merge into the open MSHR of the line when it has the load's memory
+       type, else allocate one. An allocation sends the open WCB entry of the
+       line first and marks an installable MSHR of the line no-install
    * - Load-acquire (agent, system), uncached load, system-scope load on a
        system-coherent page
      - Forced miss into a new no-install MSHR, never merged. System scope sets
        the crossbar ``sysscope`` bit
    * - Store (agent-coherent, system-coherent)
-     - Update the L1 on a hit, merge into the open WCB entry of the line or
-       allocate one, mark every MSHR of the line no-install. A full entry is
-       queued at once
+     - Update the L1 on a hit, merge into the open WCB entry of the line when
+       it has the store's memory type, else queue that entry and allocate
+       one, mark every MSHR of the line no-install. A full entry is queued at
+       once
    * - Uncached store, store-release
      - Bypass slot, sent after the open WCB entry of the line. An L1 copy is
        invalidated and MSHRs of the line are marked no-install
@@ -312,7 +315,7 @@ an 18-bit entry and its six SECDED check bits (Section 11).
      - The first response beat has arrived; no further merges
    * - mtype, sysscope
      - 3
-     - Request attributes for the crossbar
+     - Request attributes for the crossbar, from the allocating load
    * - count
      - 4
      - Merged requests, 1 to 8
@@ -321,10 +324,15 @@ an 18-bit entry and its six SECDED check bits (Section 11).
      - Tag, wavefront, chunk, epoch, acquire flag, check bits
 
 A load merges only into an MSHR of its line that is valid, installable, of
-the current generation, not filled and not full. At most one such MSHR
-exists per line. A no-install or older-generation MSHR takes no merges, so a
-later miss allocates a new MSHR, which is queued after the WCB entry of the
-line.
+the current generation, of the load's memory type, not filled and not full.
+A no-install or older-generation MSHR takes no merges, so a later miss
+allocates a new MSHR, which is queued after the WCB entry of the line. A
+load that finds an installable MSHR of another memory type allocates its
+own and marks the other one no-install in the same cycle, whether or not it
+is filled. The other MSHR still answers its own loads with its own response,
+but installs nothing. At most one valid, installable, current MSHR therefore
+exists per line, and every load is sent with the memory type of its own
+page.
 
 Response beats fill one of two fill buffers. A beat joins the buffer that is
 filling for its MSHR, and any other beat opens a free buffer. Slices send the
@@ -353,9 +361,12 @@ chunk of the line failed. Such a line is not installed.
 Each entry holds a line address, memory type, epoch, 128-byte data, a
 128-bit byte mask, a 64-bit wavefront mask, an idle counter and a queued
 flag. The data is kept in a RAM and every other field in flops. An entry is
-open while it is not queued, and only an open entry of the
-current epoch takes stores. Once queued it is closed, and a later store to
-the line opens a new entry. An entry is freed by its acknowledgement.
+open while it is not queued, and only an open entry of the current epoch
+and of the store's memory type takes stores. Once queued it is closed, and
+a later store to the line opens a new entry. A store that finds the open
+entry of its line with another memory type queues that entry in D and
+allocates a new one, so the two are sent in the order of their stores and
+each with its own type. An entry is freed by its acknowledgement.
 
 The conditions that queue an entry are listed below.
 
@@ -369,6 +380,9 @@ The conditions that queue an entry are listed below.
      - The store that fills it, in D
    * - A store needs an entry, none is free and none is in flight
      - The oldest open entry (age matrix), in D, while the store replays
+   * - A store of another memory type to its line
+     - The store, in D, also when the store replays for want of a free
+       entry
    * - Unchanged for ``cfg_wcb_idle`` cycles (0 queues at once)
      - The WCB itself, one entry a cycle
    * - A release flipped the epoch
@@ -625,7 +639,8 @@ The scope protocol model fixes the rules below. Each is implemented as stated.
      - Epoch flip closes all entries, epoch counters include loads, slots
        and atomics
    * - A no-install MSHR takes no merges
-     - Merge only into installable, unfilled, current MSHRs (Section 5)
+     - Merge only into installable, unfilled, current MSHRs of the load's
+       memory type (Section 5)
    * - A fill of an older generation never sets valid
      - Both install operations check the MSHR generation in D
    * - A generation flips again only after the sweep and after every
@@ -859,9 +874,11 @@ for known enables and addresses in range. Their properties are listed below.
        retires on a take and not on a leave
    * - MSHRs
      - At most one installable current MSHR per line, merged count 1 to 8,
-       allocation only of a free entry, merge only into an open entry
+       allocation only of a free entry, merge only into an open entry of the
+       load's memory type
    * - WCB
-     - At most one open entry per line, acknowledgement only of a queued entry
+     - At most one open entry per line, a merge only into an entry of the
+       store's memory type, acknowledgement only of a queued entry
    * - WCB data RAM
      - One read a cycle. A merge read is of the open entry written by the
        store, and a merge read of the row being written in the same cycle
@@ -891,7 +908,13 @@ datasheet (initial value, own and cluster stores, own reads, values at L2 when
 an acquire was accepted, and values at reset). Every release response is
 checked to come after every earlier write of the cluster has been performed at
 the L2 model, and every atomic answer against the model's old value. A second
-agent's writes are applied to the L2 model directly.
+agent's writes are applied to the L2 model directly. Every byte of a cluster
+write packet must retire stores that were accepted with the packet's memory
+type. Lines that a case marks managed follow the rule of the interface
+datasheet for depth surfaces. A system-coherent or uncached read of such a
+line gets error beats and a load of that type must complete with an error.
+A write of that type changes nothing and is acknowledged with the error
+bit.
 
 The cases are listed below, in the order run.
 
@@ -919,6 +942,25 @@ The cases are listed below, in the order run.
      - Load, store, load of one line within one wavefront, first fill delayed
    * - Store then atomic
      - Store, atomics of both sizes, loads of the line
+   * - ``l1_mtype_wcb_agent_second``
+     - On a managed line, a system-coherent store with every byte enabled,
+       then in the next cycle an agent-coherent partial store of another
+       wavefront to the same chunk, then agent releases. Only the agent
+       store's bytes change at the L2 model
+   * - ``l1_mtype_wcb_agent_first``
+     - On a managed line, an agent-coherent partial store, then a
+       system-coherent store of the same wavefront with every byte enabled,
+       then an agent release. Only the agent store's bytes change
+   * - ``l1_mtype_wcb_system_release``
+     - On an agent-coherent line, an agent-coherent partial store, a
+       system-coherent store to the same chunk and a system release of the
+       wavefront. Both stores reach the L2 model with their own types before
+       the release responds
+   * - ``l1_mtype_mshr_agent_second``, ``l1_mtype_mshr_agent_first``
+     - After an agent acquire, loads of a managed line of both memory types
+       in both orders, the second accepted while the first one's read is held.
+       The system-coherent load completes with an error, the agent-coherent
+       load with the data
    * - Parity errors
      - A tag bit, a data bit and a byte parity bit under a store hit flipped
        through the array backdoor. Each gives one corrected event with its
@@ -1042,7 +1084,7 @@ seeds 1, 2, 3, 7 and 4242.
    * - Single-bit flips in the random phase (WCB, MSHR, scope) and their
        corrected records
      - every record corrected, at most one a flip
-     - 32 to 51, 9 to 15 and 61 to 78 flips; 67 to 84 records
+     - 35 to 54, 8 to 17 and 58 to 74 flips; 58 to 79 records
 
 14. Limitations
 ===============
@@ -1082,6 +1124,12 @@ seeds 1, 2, 3, 7 and 4242.
   reset the block.
 - The fatal state is raised only by the merged-request RAM, the only L1 RAM
   with control fields.
+- A load hit does not compare memory types, because the tags hold none. A
+  line installed by a load of one type therefore answers a later load of
+  another type on a hit, also a system-coherent load of a managed block.
+- The memory type compares of the WCB and MSHR merges are made in D beside
+  the line compare of the previous cycle's allocation. They have not been
+  synthesized.
 - The L2 model does not keep the slices' system-coherent generation, so the
   slice side of system acquires and barriers is checked only as four
   acknowledgements.
