@@ -444,7 +444,8 @@ the L2 Atomic Unit Datasheet (Section "Connection to the Slice").
    * - ``NEW`` or ``PARK``, line in the non-allocating read table
      - Append to that tracker's wait list
    * - Read or atomic replayed from a non-allocating tracker's list, unless
-       the atomic finds its line pending on an agent-coherent tracker
+       the atomic finds its line pending on an agent-coherent tracker, or a
+       cacheable read finds its line pending or an asked sector dirty
      - Reuse the tracker for a new memory read
    * - Non-allocating read
      - Allocate a tracker and a table entry, read the part's sectors
@@ -589,7 +590,11 @@ poisoned granule in its valid sectors is sent as an error beat. When the last
 beat has left, the tracker replays its wait list one entry at a time through
 the decide rules above, whether or not the set is parked. A waiting
 non-allocating read or atomic reuses the tracker and issues its own memory
-read, and the replay stops until that read has its response. The table entry
+read, and the replay stops until that read has its response. A waiting
+cacheable read (agent-coherent, or system-coherent at agent scope) does the
+same unless its line is pending or holds a dirty sector that it asks for.
+It then takes the rules for a cached line, because memory does not have
+those bytes yet. The table entry
 and the tracker are freed when the list is empty.
 
 Park

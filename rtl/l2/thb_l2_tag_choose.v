@@ -201,6 +201,11 @@ module thb_l2_tag_choose (
 
   assign reuse_wait = amo_mem && hit && hit_pending && !hit_syscoh;
 
+  // The array holds bytes of the request that memory may not have
+  wire array_newer;
+
+  assign array_newer = hit && (hit_pending || ((hit_dirty & hit_valid & req_sectors) != 4'd0));
+
   // A list access never enters the park list, where younger requests of its
   // line may wait. It keeps its place at the head of the list and is
   // decided again.
@@ -238,9 +243,12 @@ module thb_l2_tag_choose (
       decision = D_PARK_SET;
     end else if ((kind == KIND_NEW || kind == KIND_PARK) && na_hit) begin
       decision = D_JOIN_NA;
-    end else if (kind == KIND_LINE && na_line && (is_read || amo_mem) && !reuse_wait) begin
-      // Every read and atomic of the list stays on the tracker, so none
-      // installs the line ahead of an atomic behind it
+    end else if (kind == KIND_LINE && na_line && ((is_read && (na_read || !array_newer)) || amo_mem) &&
+                 !reuse_wait) begin
+      // Reads and atomics of the list stay on the tracker, so none installs
+      // the line ahead of an atomic behind it. A cacheable read whose line
+      // holds dirty asked sectors or a pending fill takes the rules below
+      // instead, because memory does not have those bytes yet.
       decision = D_REUSE_NA;
     end else if (amo_mem && hit && hit_pending) begin
       decision = park_decision;

@@ -1848,6 +1848,37 @@ module tb_l2_slice;
     wait_idle();
   endtask
 
+  // An agent-coherent write and an agent-coherent read join the list of an
+  // uncached read held in memory. The read, replayed from that list, returns
+  // the write's bytes from the array and not the older bytes in memory.
+  task automatic case_hazard_na_agent_read();
+    /*verilator no_inline_task*/
+    logic [ 39:0] v;
+    logic [255:0] m;
+    int           waited;
+    $display("case: agent-coherent read replayed from an uncached read's list");
+    v = make_addr(21'h7D48, 9'd406, 1'b0, 7'd0);
+    u_mem.inject_stall(v, 1'b0, 1, 300);
+    read(0, `THB_MTYPE_UNCACHED, 1'b0, `THB_SIZE_64, v);
+    waited = 0;
+    while (!na_table_holds(v)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 200) $fatal(1, "MISMATCH uncached read of %h never entered the table", v);
+    end
+    m = '0;
+    m[15:8] = 8'hFF;
+    issue(1, `THB_XOP_WRITE, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, v, random_data(), m);
+    wait_cycles(4);
+    read(2, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_64, v);
+    read(3, `THB_MTYPE_SYSTEM, 1'b0, `THB_SIZE_64, v);
+    wait_idle();
+    u_mem.clear_injections();
+    read(4, `THB_MTYPE_AGENT, 1'b0, `THB_SIZE_128, v);
+    fence(5, `THB_XOP_SYS_BARRIER);
+    wait_idle();
+  endtask
+
   // A barrier behind a steady stream of atomics bound for memory waits only
   // for those decided before it started. Slow memory keeps atomics waiting
   // for the memory interface in every cycle of the stream.
@@ -2094,6 +2125,7 @@ module tb_l2_slice;
     if (only == "" || only == "poison_chunk") case_hazard_poison_chunk();
     if (only == "" || only == "stale_load") case_hazard_stale_load();
     if (only == "" || only == "agent_replay") case_hazard_agent_replay();
+    if (only == "" || only == "na_agent_read") case_hazard_na_agent_read();
     if (only == "" || only == "atomic_timeout") case_hazard_atomic_timeout();
     if (only == "" || only == "line_wait") case_hazard_line_wait();
     if (only == "" || only == "barrier_stream") case_hazard_barrier_stream();
