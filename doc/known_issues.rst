@@ -570,6 +570,13 @@ Weaknesses and Unmeasured Figures
        flops, twice the figure for 64 entries (not synthesized again)
      - The operand is taken when the beat lands, because the memory path
        has no read of the wait-data RAM. A second small RAM would be smaller.
+   * - Memory type 3 has no defined meaning
+     - The Interface Datasheet defines memory types 0 to 2 only. The L1
+       and the slice give type 3 no treatment of their own: in the tag
+       decide stage a write of type 3 counts both as non-allocating and as
+       allocating. No test sends it. The datasheet should either make it
+       reserved with a defined outcome (an error, like the reserved
+       operation codes) or map it onto one of the three types.
    * - An atomic sent to memory whose line is pending on a cached tracker
        parks on that tracker, and every later new request to the set parks
        behind it
