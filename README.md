@@ -77,6 +77,7 @@ The top-level test is built once and run once for each line of
 | `reset_pulse` | `+group=reset_pulse +traffic=20` | passes: `rst_n` low at exactly one rising edge, four times in random traffic, with every bound assertion on and the traffic after each reset checked |
 | `meta_lost` | `+group=meta_lost` | passes: with every read of one slice's metadata line answered with `DECERR` or `SLVERR` at `MEM_RETRY` 0, 1 and 2, the flush all after two whole-block writes ends in 1,704 cycles with `MAINT_STATUS` 0x6 after 2 x (1 + `MEM_RETRY`) reads of the line, the line is quarantined, later reads of the written blocks fail without reading it, and blocks whose codes other slices hold return their data |
 | `evict_ce` | `+group=evict_ce` | passes (seeds 1 to 3): in each slice a line filled whole, with a one-bit or two-bit flip in clean sector 1 and a whole write of sector 0, is evicted by 20 loads of its set and leaves one corrected source 3 record of the line; a flip in a sector never written leaves none, and a chunk 0 read in place of the eviction logs the flip |
+| `mtype_merge` | `+group=mtype_merge` | passes: on one managed surface and one plain page, a system-coherent and an agent-coherent store to one chunk back to back in both orders, loads of both types to one line in both orders while the first misses, a system-coherent store after an agent-coherent one followed by a system release, and 300 random loads and stores of all three types from six wavefronts; each access acts by its own memory type (wrong-type accesses to managed blocks change nothing and loads of them fail) and the memory image, back-end reads and release timing match the model |
 | `merge_ce` | `+group=merge_ce` | passes: in each slice a line filled whole, with a one-bit or two-bit flip in word 0 of sector 1, takes an agent-coherent store to half of that word, and the merge leaves one source 3 record of the line (corrected, or uncorrected with the next read failing); the same holds where the flip lands between the fill and the merge of a waiting store, and with no store the read logs the flip |
 
 CI runs seed 1 of each line. Its random phases are shorter than the
