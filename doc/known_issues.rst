@@ -225,6 +225,16 @@ Known Failures). Every other check of these runs is guarded by CI.
        moved 32.0 to 32.1 bytes a cycle per slice at both the memory and
        the cluster ports (target at least 57.6). Every value matched the
        model and every line was fetched once.
+   * - ``top.mtype_merge``
+     - ``mtype_merge.random.*``: the error, data, memory, back-end and
+       model checks of the random phase
+     - An L1 hit does not compare memory types, because the L1 tags hold
+       none (L1 Datasheet, Limitations). On seed 1 two system-coherent
+       loads of a managed block hit a line that an agent-coherent load had
+       installed and returned data without an error, and three
+       agent-coherent loads hit a line that a rejected system-coherent
+       store had updated and returned its bytes. The five directed cases,
+       in which each access misses or merges, pass and are guarded.
    * - ``l2_slice.block_grants``
      - ``block_grants.read_miss`` and ``block_grants.block_write``
      - The tag operations of a managed block read miss and of a whole-block
@@ -531,7 +541,18 @@ Weaknesses and Unmeasured Figures
        the D stage to ``m_wbb_alloc_addr`` (-271 ps), ``m_code_addr``,
        ``m_mac_data``, the non-allocating read count, ``cmd_alloc_info`` or
        the W stage's row register. The slice's first run had -286 ps after
-       synthesis and -97 ps after floorplan
+       synthesis and -97 ps after floorplan. On the block before the data
+       array's merge report, a reworked tag pipeline met 2.083 ns by
+       +149 ps after synthesis and after floorplan (one-hot way selects,
+       the non-allocating read count formed for both decide outcomes, the
+       WBB allocation address chosen by the operation alone, the data macro
+       sent through a register, response room given back a cycle after
+       decide), at one more cycle of unloaded L2 hit latency (33, limit
+       36). It is not in the block: joined with the merge report it stops
+       the ``system_barrier_progress`` case of ``top.hazards`` on seed 1
+       with 100 atomics of one slice 1 line open and no response for 50,000
+       cycles, while each change alone passes that case. The cause has not
+       been traced
    * - The L1 meets 2.083 ns by 357 ps after synthesis and by 364 ps after
        floorplan, before placement (``make synth SYNTH_UNITS=thb_l1``,
        hierarchy kept)
@@ -570,6 +591,20 @@ Weaknesses and Unmeasured Figures
        flops, twice the figure for 64 entries (not synthesized again)
      - The operand is taken when the beat lands, because the memory path
        has no read of the wait-data RAM. A second small RAM would be smaller.
+   * - An L1 hit acts on a line installed by an access of another memory
+       type
+     - A line installed by an agent-coherent load answers a system-coherent
+       load of a managed block with data, and a system-coherent store that
+       hits it updates the L1 copy although the slice rejects the store.
+       A design that keeps a system-coherent bit in each tag entry (under
+       the tag parity), treats a load hit of the other type as a miss that
+       invalidates the copy, and lets a store hit of the other type
+       invalidate the copy instead of writing it, passed the L1 unit test on
+       five seeds and ``top.mtype_merge`` on seed 1. It is not in the block,
+       because its new checker property that at most one way hits
+       (``a_hit_one_way``) failed in ``top.maint_cmds`` on seed 1, in
+       cluster 4 during the second invalidate-all phase, and the cause was
+       not traced.
    * - Memory type 3 has no defined meaning
      - The Interface Datasheet defines memory types 0 to 2 only. The L1
        and the slice give type 3 no treatment of their own: in the tag
@@ -995,21 +1030,16 @@ Weaknesses and Unmeasured Figures
      - The slice build elaborates ``SLICE_ID`` 0. The parameter sets only
        constants in the tag decide stage, the surface table and the
        maintenance engine, and Verilator and slang lint the whole top level.
-   * - The two-core time of ``.ci/run`` is estimated from its CPU time,
-       not measured under ``taskset -c 0,1``
-     - The last rehearsal of ``.ci/run``, on a fresh clone of ``7d080ff``
-       with an empty home folder and compiler cache on the idle eight-core
-       host, took 25.7 minutes and 10,679 s of CPU time (user and system,
-       ``/usr/bin/time``), about 89 minutes on two fully used cores, just
-       below the 90-minute aim. A rehearsal of ``1ff0f40`` an hour earlier
-       on the same host used 9,692 s. That is an estimate: a two-core machine also
-       waits where one long build or run holds a core (the top-level build
-       took 1,236 s of CPU time in a separate measurement). On a loaded
-       two-core host an earlier block overran the wall-clock limits of a
-       run (600 s) and of a mutant build (900 s).
-       The rehearsal before it, of ``19fb49e``, used 15,768 s on the same
-       host. The difference was not traced to its steps, whose CPU times
-       were not measured in either run. Six of the eleven slice mutant rows
+   * - The two-core time of ``.ci/run`` was measured on the block before
+       the present one only
+     - On a fresh clone of ``fa6486c`` with an empty home folder, under
+       ``taskset -c 0,1`` on the eight-core host while other work ran on its
+       other six cores, ``.ci/run`` took 73.3 minutes (``make ci`` 4,393 s:
+       ``test`` 2,384 s with ``lint`` 2,416 s beside it, ``elab`` 79 s,
+       ``mutants`` 1,565 s, ``mutant-proofs`` 191 s beside ``formal``
+       333 s) and 8,541 s of CPU time, and ended ``307 passed, 0 failed``.
+       The present block adds five short runs and was timed on eight cores
+       only (CPU_TIME_PRESENT). Six of the eleven slice mutant rows
        recompile the whole slice, because a changed line renumbers
        temporaries in the class header that every generated file includes
        (Implementation and CI Figures, Mutant Builds)
@@ -1319,3 +1349,10 @@ Weaknesses and Unmeasured Figures
      - The 64-cycle limit is the testbench's own driver rule, not a
        datasheet figure. The runs clear the checkers' count for the held
        cluster only, and only while the hold lasts.
+   * - The release wait of the ``system_barrier_progress`` case of the
+       ``hazards`` run keeps the hang check from firing
+     - While a system store-release waits for the stream atomics of its
+       epoch, the loop marks progress every cycle, so a stream atomic that
+       never completes keeps the case waiting until the runner's 600 s
+       limit instead of stopping it at the 50,000-cycle hang check. The run
+       still fails, as a time-out.

@@ -2108,8 +2108,17 @@ the rate of one block every four cycles are checked as in the default mode.
                          both reads of the read, read, write case returned the
                          old value, with the write acknowledged during the
                          hold.
-   ``tb_top``,           Seed 1 fails all five directed cases and the
-   run ``mtype_merge``   random phase (17 checks, 11,177 cycles). The
+   ``tb_top``,           Seed 1 passes its five directed cases and fails
+   run ``mtype_merge``   its random phase, whose checks are excused: an L1
+                         hit does not compare memory types, so a
+                         system-coherent load of a managed block that hits
+                         a line installed by an agent-coherent load returns
+                         data without an error, and a rejected
+                         system-coherent store that hit such a line is seen
+                         by later agent-coherent hits (Known Issues). Before
+                         the L1 compared memory types in its merges, seed 1
+                         failed all five directed cases and the random
+                         phase (17 checks, 11,177 cycles). The
                          agent-coherent store that joins the system-coherent
                          WCB entry is dropped, the system-coherent store that
                          joins the agent-coherent entry is performed, the

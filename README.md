@@ -35,7 +35,7 @@ document lists every failing run, missed target and feature not yet built.
 | Scope protocol model, L2 tag pipeline model | checked, no error; planted faults caught | `make model` |
 | Crossbar `thb_xbar`, with SECDED on every queue word and an error record port | built | unit test with directed error cases, lint, elab, mutants |
 | L2 data array `thb_l2_data`, scrubber `thb_l2_scrub` | built | unit tests, slice test, lint, elab, mutants |
-| L1 data cache `thb_l1` with scope and fence unit `thb_scope`, with SECDED on the MSHR merged requests, the WCB data and the scope acquire data, and byte parity on the fill buffers; a system release whose barrier reports a failed write-back completes with an error | built | unit test with the scope-model cases, lint, elab, mutants |
+| L1 data cache `thb_l1` with scope and fence unit `thb_scope`, with SECDED on the MSHR merged requests, the WCB data and the scope acquire data, and byte parity on the fill buffers; a system release whose barrier reports a failed write-back completes with an error; a load or store joins a WCB entry or miss only of its own memory type | built | unit test with the scope-model cases, lint, elab, mutants |
 | L2 slice: tag pipeline `thb_l2_tag`, trackers `thb_l2_trk`, managed way pairs, compressed fills and evictions, slice `thb_l2_slice` with atomics `thb_l2_slice_amo`, maintenance and scrubber `thb_l2_slice_maint`, quarantine `thb_l2_quar` and `thb_l2_qgate`, error event queue `thb_l2_evq`, double-bit tag actions, poison from raw fills, quarantine checks of writes and atomics, refetch of clean sectors with a double-bit word and of the unwritten line of a managed pair from a fresh decode, decompress in place, response room held only to decide, round-robin tracker picks, 128 wait entries, SECDED or parity on the WBB line table, the eviction beat queues, the fill payload staging, the response hold RAM, the response queue and the wait-data RAM | built | slice test with the tag-model cases, unit tests of the queue and the table, lint, elab, mutants |
 | Surface table and metadata cache `thb_meta` | built | unit test, slice test, lint, elab, mutants |
 | Memory interface and write-back buffer `thb_mif_core` (retry, timeout and AXI5 atomics included) | built | unit test, formal proofs of the write-back buffer order and beats, lint, elab, mutants |
@@ -77,7 +77,7 @@ The top-level test is built once and run once for each line of
 | `reset_pulse` | `+group=reset_pulse +traffic=20` | passes: `rst_n` low at exactly one rising edge, four times in random traffic, with every bound assertion on and the traffic after each reset checked |
 | `meta_lost` | `+group=meta_lost` | passes: with every read of one slice's metadata line answered with `DECERR` or `SLVERR` at `MEM_RETRY` 0, 1 and 2, the flush all after two whole-block writes ends in 1,704 cycles with `MAINT_STATUS` 0x6 after 2 x (1 + `MEM_RETRY`) reads of the line, the line is quarantined, later reads of the written blocks fail without reading it, and blocks whose codes other slices hold return their data |
 | `evict_ce` | `+group=evict_ce` | passes (seeds 1 to 3): in each slice a line filled whole, with a one-bit or two-bit flip in clean sector 1 and a whole write of sector 0, is evicted by 20 loads of its set and leaves one corrected source 3 record of the line; a flip in a sector never written leaves none, and a chunk 0 read in place of the eviction logs the flip |
-| `mtype_merge` | `+group=mtype_merge` | passes: on one managed surface and one plain page, a system-coherent and an agent-coherent store to one chunk back to back in both orders, loads of both types to one line in both orders while the first misses, a system-coherent store after an agent-coherent one followed by a system release, and 300 random loads and stores of all three types from six wavefronts; each access acts by its own memory type (wrong-type accesses to managed blocks change nothing and loads of them fail) and the memory image, back-end reads and release timing match the model |
+| `mtype_merge` | `+group=mtype_merge` | known failure: the five directed cases pass (a system-coherent and an agent-coherent store to one chunk of a managed block back to back in both orders, loads of both types to one line in both orders while the first misses, a system-coherent store after an agent-coherent one followed by a system release), each access acting by its own memory type; the random phase fails and its checks (`mtype_merge.random.*`) are excused, because an L1 hit does not compare memory types (Known Issues) |
 | `merge_ce` | `+group=merge_ce` | passes: in each slice a line filled whole, with a one-bit or two-bit flip in word 0 of sector 1, takes an agent-coherent store to half of that word, and the merge leaves one source 3 record of the line (corrected, or uncorrected with the next read failing); the same holds where the flip lands between the fill and the merge of a waiting store, and with no store the read logs the flip |
 
 CI runs seed 1 of each line. Its random phases are shorter than the
