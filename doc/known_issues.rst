@@ -225,6 +225,13 @@ Known Failures). Every other check of these runs is guarded by CI.
        moved 32.0 to 32.1 bytes a cycle per slice at both the memory and
        the cluster ports (target at least 57.6). Every value matched the
        model and every line was fetched once.
+   * - ``mutant 51``
+     - Row 51 of the mutant table (the non-allocating table insert without
+       its ``!refetch_stale`` term, ``thb_l2_tag_req.v``)
+     - Survives the slice test since the cacheable list-read rule of the
+       decide stage and the refetch of a managed line were added; it was
+       killed before. Which slice case killed it, and which change hid it,
+       has not been traced. A test that catches it is owed.
    * - ``top.mtype_merge``
      - ``mtype_merge.random.*``: the error, data, memory, back-end and
        model checks of the random phase
@@ -1039,7 +1046,7 @@ Weaknesses and Unmeasured Figures
        ``mutants`` 1,565 s, ``mutant-proofs`` 191 s beside ``formal``
        333 s) and 8,541 s of CPU time, and ended ``307 passed, 0 failed``.
        The present block adds five short runs and was timed on eight cores
-       only (CPU_TIME_PRESENT). Six of the eleven slice mutant rows
+       only: on a fresh clone of ``3f2beaf`` on the idle host, ``test`` took 688 s, ``lint`` 308 s and ``elab`` 398 s beside it and ``mutants`` 610 s. Six of the eleven slice mutant rows
        recompile the whole slice, because a changed line renumbers
        temporaries in the class header that every generated file includes
        (Implementation and CI Figures, Mutant Builds)
