@@ -237,17 +237,19 @@ corruption and no hang, failing only the clean managed-block cases and one
 false error that the testbench now allows; Known Issues).
 
 `.ci/run` must finish within 90 minutes on two cores. The last rehearsal,
-on a fresh clone of this block on the idle eight-core host with an empty
-home folder and an empty compiler cache, took 25.7 minutes: `test` 13.7
-minutes (157 runs passed and nine known failing), `lint` 6.5 and `elab`
-7.4 minutes beside the tests, `mutants` 10.0 minutes (46 killed, 6
-equivalent, 0 no-build), then `mutant-proofs` (8 of 8, 89 s) beside
-`formal` (9 of 9, 112 s). It ended with `307 passed, 0 failed`, and
-`build/` peaked at 3.6 GB, 1.0 GB of it the compiler cache. Every build
-takes 1 GB memory slots from a pool of the host's memory less 8 GB, so that
-parallel builds cannot exhaust it. The run used 10,679 s of CPU time (user
-and system, by `time`), about 89 minutes on two fully used cores. That is
-an estimate, not a two-core run (Known Issues). The history and the pieces
+on a fresh clone of `3f2beaf` on the idle eight-core host with an empty
+home folder and an empty compiler cache, took 25.5 minutes: `test` 11.5
+minutes (171 runs passed and six known failing), `lint` 5.1 and `elab` 6.6
+minutes beside the tests, `mutants` 10.2 minutes (45 killed, 6 equivalent,
+0 no-build, and row 51 survived), then `mutant-proofs` (8 of 8, 75 s)
+beside `formal` (9 of 9, 209 s). It ended with `320 passed, 1 failed`, the
+failure being mutant row 51, which the next commit lists as a known
+survivor (Known Issues); nothing else changed after it. `build/` peaked at
+3.7 GB, 1.0 GB of it the compiler cache. Every build takes 1 GB memory
+slots from a pool of the host's memory less 8 GB, so that parallel builds
+cannot exhaust it. The run used 9,591 s of CPU time (user and system, by
+`time`). The block before it (`fa6486c`) took 73.3 minutes under `taskset
+-c 0,1` (Known Issues). The history and the pieces
 of each figure are in the Implementation and CI Figures document.
 
 ## Layout
