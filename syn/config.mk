@@ -55,8 +55,15 @@ endif
 # their figures and timing models stand for the instances in the slice
 THB_PARAMS_thb_zcomp   = TAG_WIDTH 1
 THB_PARAMS_thb_zdecomp = TAG_WIDTH 7 WHOLE_VERDICT 1
-ifneq ($(THB_PARAMS_$(THB_UNIT)),)
-export VERILOG_TOP_PARAMS = $(THB_PARAMS_$(THB_UNIT))
+# Layout runs (THB_PNR = 1) add the reduced sizes of syn/pnr_sizes.mk
+THB_PNR ?= 0
+ifeq ($(THB_PNR),1)
+include $(THB_ROOT)/syn/pnr_sizes.mk
+endif
+
+THB_TOP_PARAMS = $(strip $(THB_PARAMS_$(THB_UNIT)) $(THB_PNR_PARAMS_$(THB_UNIT)))
+ifneq ($(THB_TOP_PARAMS),)
+export VERILOG_TOP_PARAMS = $(THB_TOP_PARAMS)
 endif
 
 # Runs of the tag pipeline and the memory interface core with ABC's speed

@@ -1,0 +1,8 @@
+# =============================================================================
+# pnr_sizes.mk
+# Reduced unit sizes for the layout runs
+# =============================================================================
+
+# Each unit past 40,000 cells at full size is laid out with the top
+# parameters below (THB_PNR_PARAMS_<unit>, name and value pairs). A unit
+# without a line is laid out at full size.
