@@ -1,6 +1,6 @@
 # =============================================================================
 # Makefile
-# Lint, test, elab, model, mutants, proofs, ci and synth targets
+# Lint, test, elab, model, mutants, proofs, ci, synth and pnr targets
 # =============================================================================
 
 SHELL      := /bin/bash
@@ -138,6 +138,25 @@ synth:
 
 synth-top:
 	@$(MAKE) --no-print-directory synth SYNTH_UNITS=thb_top
+
+# Layout of every unit to detailed route with the reduced sizes of
+# syn/pnr_sizes.mk, the slice's and the top level's own logic as glue units,
+# then the layout and gate-level checks (syn/pnr.sh)
+PNR_UNITS   ?= $(SYNTH_SLICE_UNITS) thb_l2_slice_glue thb_l1 thb_xbar thb_ras thb_top_glue
+PNR_WORK    ?= $(CURDIR)/build/pnr
+PNR_JOBS    ?= $(shell echo $$(( $$(nproc) / 2 )))
+PNR_LIMIT   ?= 240
+PNR_MAX_RSS ?= 6000000
+PNR_WRAP    ?=
+export PNR_JOBS PNR_LIMIT PNR_MAX_RSS PNR_WRAP SYNTH_TOP_UNITS
+
+.PHONY: pnr pnr-check
+pnr:
+	@syn/pnr.sh $(PNR_WORK) $(PNR_UNITS)
+
+# The checks alone, on units already routed in PNR_WORK
+pnr-check:
+	@syn/pnr_check.sh $(PNR_WORK) $(PNR_UNITS)
 
 # Flop, multiplexer and adder bits per submodule, before technology mapping
 synth-stat:

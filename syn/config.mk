@@ -18,9 +18,16 @@ export PLATFORM        = asap7
 export DESIGN_NAME     = $(THB_UNIT)
 export DESIGN_NICKNAME = $(THB_UNIT)
 
+# A glue unit (syn/glue.sh) starts from its glue netlist, not from the RTL
+THB_GLUE_NETLIST ?=
+ifneq ($(THB_GLUE_NETLIST),)
+export VERILOG_FILES       = $(THB_GLUE_NETLIST)
+export SYNTH_NETLIST_FILES = $(THB_GLUE_NETLIST)
+else
 export VERILOG_FILES = $(addprefix $(THB_ROOT)/,$(shell cd $(THB_ROOT) && \
   awk '/^-f /{while ((getline line < $$2) > 0) if (line !~ /^[-+]/) print line; next} !/^[-+]/' \
   $(THB_LISTS) | awk '!seen[$$0]++'))
+endif
 export VERILOG_INCLUDE_DIRS = $(THB_ROOT)/rtl
 export VERILOG_DEFINES      = -D THB_SYNTH_MACROS
 export SDC_FILE             = $(THB_ROOT)/syn/thb.sdc
@@ -107,6 +114,20 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# Layout runs make the die large enough for the unit's ports
+ifeq ($(THB_PNR),1)
+export PRE_FLOORPLAN_TCL = $(THB_ROOT)/syn/floorplan.tcl
+endif
+
 # The flow's own floorplan metrics take longer than the floorplan itself on
 # the larger units, and syn/report.sh times the result instead.
 export SKIP_REPORT_METRICS = 1
+
+# =============================================================================
+# Per-unit floorplan
+# =============================================================================
+
+# Unit lines, each in a block of its own:
+#   ifeq ($(THB_UNIT),thb_l2_out)
+#   export CORE_UTILIZATION = 30
+#   endif

@@ -4,7 +4,8 @@
 # Cell, macro and slack summary of synthesized units
 # =============================================================================
 # Usage: syn/report.sh WORK_HOME UNIT...
-# Exits non-zero when any unit lacks a figure, which is printed as "missing".
+# Exits non-zero when any unit lacks a figure, which is printed as "missing",
+# or has a negative slack after synthesis or after floorplan.
 set -u
 cd "$(dirname "$0")/.."
 work=$1
@@ -62,6 +63,9 @@ for unit in "$@"; do
   case " $line " in
     *" missing "*) status=1 ;;
   esac
+  for slack in $syn_slack $fp_slack; do
+    case $slack in -*) status=1 ;; esac
+  done
   printf "$format" "$unit" $line
 done
 

@@ -5,7 +5,8 @@
 # =============================================================================
 # Usage: syn/top.sh WORK_HOME PARENT UNIT...
 # Each UNIT (a module somewhere below PARENT) is run once through synthesis
-# and floorplan, unless WORK_HOME already holds its floorplan or the record
+# and floorplan, SYNTH_JOBS runs at a time over every level (syn/slot.sh,
+# each run put behind SYNTH_WRAP when given), unless WORK_HOME already holds its floorplan or the record
 # of a stopped run (UNIT.rss, removed to run it again), or SYNTH_TOP_RUN is 0.
 # A unit that is itself built bottom-up (the L2 slice, from
 # SYNTH_SLICE_UNITS) is run by this script first, and its summary and model
@@ -13,7 +14,8 @@
 # parent is then synthesized with the units as black boxes and timed with
 # the models, a unit without a result being linked as a port-only cell. The
 # summary counts every unit once per instance and gives a total row,
-# which the level above reads. Exits non-zero when a figure is missing.
+# which the level above reads. Exits non-zero when a figure is missing or
+# the worst slack after synthesis or after floorplan is negative.
 set -u
 cd "$(dirname "$0")/.."
 work=$1
@@ -38,32 +40,18 @@ parts() {
 }
 
 # =============================================================================
-# Units, one run each
+# Units, one run each, and their timing models
 # =============================================================================
 
-for unit in $units; do
-  base=$work/results/asap7/$unit/base
-  if [ -n "$(parts "$unit")" ]; then
-    syn/top.sh "$work" "$unit" $(parts "$unit") > "$work/$unit.summary" ||
-      echo "FAIL synth $unit (bottom-up)"
-  elif [ "${SYNTH_TOP_RUN:-1}" = 1 ] && [ ! -f "$base/2_1_floorplan.odb" ] &&
-    [ ! -f "$work/$unit.rss" ]; then
-    unit_lists=$lists
-    grep -q -E " $unit\$" rtl/builds.txt && unit_lists=""
-    syn/run_unit.sh "$work" "$unit" 2_1_floorplan.odb ${unit_lists:+THB_LISTS=$unit_lists} ||
-      echo "FAIL synth $unit"
-  fi
-done
+# Each unit runs in the background, bounded by the slots of syn/slot.sh
+slot() {
+  syn/slot.sh "$work/slots" "${SYNTH_JOBS:-4}" ${SYNTH_WRAP:-} "$@"
+}
 
-# =============================================================================
-# Timing models of the units after synthesis and after floorplan
-# =============================================================================
-
-# A unit built bottom-up has written its own models, and a model newer
-# than its unit result is kept
-for unit in $units; do
-  [ -n "$(parts "$unit")" ] && continue
-  base=$work/results/asap7/$unit/base
+# Models after synthesis and after floorplan. A unit built bottom-up has
+# written its own, and a model newer than its unit result is kept.
+models_of() {
+  local unit=$1 stage model base=$work/results/asap7/$1/base
   for stage in 1_synth 2_1_floorplan; do
     model=$models/${unit}_$stage.lib
     [ -f "$base/$stage.odb" ] && [ "$model" -nt "$base/$stage.odb" ] && continue
@@ -71,16 +59,36 @@ for unit in $units; do
     [ -f "$base/$stage.odb" ] || continue
     THB_LIBS="$libs" THB_ODB="$base/$stage.odb" THB_SDC="$base/1_synth.sdc" \
       THB_MODEL_NAME="${unit}_$stage" THB_MODEL="$model" \
-      openroad -no_init -no_splash -exit syn/model.tcl > "$models/${unit}_$stage.log" 2>&1 ||
+      slot openroad -no_init -no_splash -exit syn/model.tcl > "$models/${unit}_$stage.log" 2>&1 ||
       rm -f "$model"
   done
+}
+
+for unit in $units; do
+  base=$work/results/asap7/$unit/base
+  if [ -n "$(parts "$unit")" ]; then
+    { syn/top.sh "$work" "$unit" $(parts "$unit") > "$work/$unit.summary" ||
+      echo "FAIL synth $unit (bottom-up)"; } &
+    continue
+  fi
+  {
+    if [ "${SYNTH_TOP_RUN:-1}" = 1 ] && [ ! -f "$base/2_1_floorplan.odb" ] &&
+      [ ! -f "$work/$unit.rss" ]; then
+      unit_lists=$lists
+      grep -q -E " $unit\$" rtl/builds.txt && unit_lists=""
+      slot syn/run_unit.sh "$work" "$unit" 2_1_floorplan.odb ${unit_lists:+THB_LISTS=$unit_lists} ||
+        echo "FAIL synth $unit"
+    fi
+    models_of "$unit"
+  } &
 done
+wait
 
 # =============================================================================
 # Parent with the units as black boxes
 # =============================================================================
 
-syn/run_unit.sh "$work" "$parent" 1_2_yosys.v THB_BLACKBOXES="$units" ||
+slot syn/run_unit.sh "$work" "$parent" 1_2_yosys.v THB_BLACKBOXES="$units" ||
   echo "FAIL synth $parent"
 netlist=$work/results/asap7/$parent/base/1_2_yosys.v
 
@@ -203,7 +211,7 @@ printf "$format" unit instances cells macros cell_um2 macro_um2 syn_ps fp_ps
     }
     printf format, "total", "-", total_cells, total_macros, total_area, total_macro_area,
       shown(wsyn), shown(wfp)
-    exit missing
+    exit (missing || wsyn == "" || wfp == "" || wsyn + 0 < 0 || wfp + 0 < 0)
   }' || status=1
 
 echo "$parent_syn" | grep '^THB_\(MODELS\|SHELLS\)'

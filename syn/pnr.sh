@@ -1,0 +1,87 @@
+#!/usr/bin/env bash
+# =============================================================================
+# pnr.sh
+# Layout of units to detailed route, then the checks
+# =============================================================================
+# Usage: syn/pnr.sh WORK_HOME UNIT...
+# Lays out PNR_JOBS units at a time (syn/run_unit.sh, THB_PNR=1, limits
+# PNR_LIMIT minutes and PNR_MAX_RSS kB each), then checks every unit
+# (syn/pnr_check.sh) and runs the gate-level checks (syn/gate.sh). A unit
+# named PARENT_glue is the glue of PARENT (syn/glue.sh). A unit that already
+# has its route result is only checked, unless PNR_RERUN is 1, which deletes
+# the unit's flow folders and runs it again. PNR_WRAP is put
+# in front of each unit's run. Exits non-zero on any failure.
+set -u
+cd "$(dirname "$0")/.."
+work=$1
+shift
+status=0
+
+jobs=${PNR_JOBS:-$(( $(nproc) / 2 ))}
+wrap=${PNR_WRAP:-}
+export SYNTH_LIMIT=${PNR_LIMIT:-240}
+export SYNTH_MAX_RSS=${PNR_MAX_RSS:-6000000}
+mkdir -p "$work"
+
+# Units that are not shipped builds are read from the slice's file lists
+slice_lists=$(awk '$2 == "thb_l2_slice" {print $1}' rtl/builds.txt)
+
+# Units of each glue level
+glue_parts() {
+  case $1 in
+    thb_l2_slice_glue) echo "${SYNTH_SLICE_UNITS:-}" ;;
+    thb_top_glue)      echo "${SYNTH_TOP_UNITS:-}" ;;
+  esac
+}
+
+# =============================================================================
+# Layout
+# =============================================================================
+
+layout() {
+  local unit=$1 parts
+  local args=(THB_PNR=1 NUM_CORES="${NUM_CORES:-2}")
+  parts=$(glue_parts "$unit")
+  if [ "${PNR_RERUN:-0}" = 1 ]; then
+    for folder in results logs reports objects; do
+      rm -rf "$work/$folder/asap7/$unit" "$work/$folder/asap7/${unit%_glue}"
+    done
+  fi
+  if [ "${unit%_glue}" != "$unit" ]; then
+    [ -n "$parts" ] || { echo "FAIL layout $unit: no units given for its level"; return 1; }
+    $wrap syn/glue.sh "$work" "${unit%_glue}" $parts -- "${args[@]}" ||
+      { echo "FAIL glue $unit (see $work/glue)"; return 1; }
+    args+=(THB_GLUE_NETLIST="$work/glue/$unit.v")
+  elif ! grep -q -E " $unit\$" rtl/builds.txt; then
+    args+=(THB_LISTS="$slice_lists")
+  fi
+  $wrap syn/run_unit.sh "$work" "$unit" 5_route.odb "${args[@]}" ||
+    { echo "FAIL layout $unit (see $work/$unit.log)"; return 1; }
+  echo "ROUTED $unit"
+}
+
+for unit in "$@"; do
+  if [ -f "$work/results/asap7/$unit/base/5_route.odb" ] && [ "${PNR_RERUN:-0}" != 1 ]; then
+    echo "KEPT $unit (route result present)"
+    continue
+  fi
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  layout "$unit" &
+done
+wait
+
+# =============================================================================
+# Checks
+# =============================================================================
+
+syn/pnr_check.sh "$work" "$@" || status=1
+
+if [ -x syn/gate.sh ]; then
+  syn/gate.sh "$work" "$@" || { echo "FAIL gate-level checks"; status=1; }
+else
+  echo "FAIL gate-level checks: syn/gate.sh missing"
+  status=1
+fi
+exit $status
