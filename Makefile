@@ -111,8 +111,12 @@ summary:
 # Synthesis and floorplan of each unit with the OpenROAD flow, then the report.
 # The L2 slice and thb_top are run bottom-up by syn/top.sh: each unit they
 # instantiate once, then the parent with the units as black boxes, timed with
-# their models. thb_top takes the slice's own bottom-up result.
-SYNTH_UNITS       ?= thb_l1 thb_xbar thb_l2_slice thb_ras thb_zcomp thb_zdecomp
+# their models. thb_top takes the slice's own bottom-up result, so the default
+# covers the whole block. Units run SYNTH_JOBS at a time (syn/slot.sh), each
+# starting only with SYNTH_START_KB kB of memory available, and SYNTH_WRAP is
+# put in front of every run. The target fails on a missing figure or a
+# negative slack.
+SYNTH_UNITS       ?= thb_top
 SYNTH_TOP_UNITS   ?= thb_l1 thb_xbar thb_l2_slice thb_ras
 SYNTH_SLICE_UNITS ?= thb_l2_adm thb_l2_tag thb_l2_trk thb_l2_dq thb_l2_slice_amo \
                      thb_l2_data thb_l2_out thb_meta thb_mif_core thb_l2_slice_err \
@@ -121,20 +125,31 @@ SYNTH_WORK        ?= $(CURDIR)/build/synth
 SYNTH_LIMIT       ?= 120
 SYNTH_MAX_RSS     ?= 9000000
 SYNTH_TOP_RUN     ?= 1
-export SYNTH_LIMIT SYNTH_MAX_RSS SYNTH_TOP_RUN SYNTH_SLICE_UNITS
+# One job for each two cores and each 6 GB of memory, at least one
+SYNTH_JOBS        ?= $(shell awk -v cores=$$(nproc) '/^MemTotal:/ {jobs = int($$2 / 6000000); \
+                       if (jobs > cores / 2) jobs = int(cores / 2); print (jobs < 1) ? 1 : jobs}' /proc/meminfo)
+SYNTH_START_KB    ?= 5000000
+SYNTH_WRAP        ?=
+export SYNTH_LIMIT SYNTH_MAX_RSS SYNTH_TOP_RUN SYNTH_SLICE_UNITS SYNTH_JOBS SYNTH_START_KB \
+  SYNTH_WRAP
 
 SYNTH_FLAT := $(filter-out thb_top thb_l2_slice,$(SYNTH_UNITS))
 
 .PHONY: synth synth-top synth-stat
 synth:
 	@mkdir -p $(SYNTH_WORK)
-	@for unit in $(SYNTH_FLAT); do \
-	  syn/run_unit.sh $(SYNTH_WORK) $$unit 2_1_floorplan.odb || echo "FAIL synth $$unit"; \
-	done
-	@$(if $(SYNTH_FLAT),syn/report.sh $(SYNTH_WORK) $(SYNTH_FLAT))
-	@$(if $(filter thb_l2_slice,$(SYNTH_UNITS)),set -o pipefail; syn/top.sh $(SYNTH_WORK) \
-	  thb_l2_slice $(SYNTH_SLICE_UNITS) | tee $(SYNTH_WORK)/thb_l2_slice.summary)
-	@$(if $(filter thb_top,$(SYNTH_UNITS)),syn/top.sh $(SYNTH_WORK) thb_top $(SYNTH_TOP_UNITS))
+	@status=0; \
+	  for unit in $(SYNTH_FLAT); do \
+	    syn/slot.sh $(SYNTH_WORK)/slots $(SYNTH_JOBS) $(SYNTH_WRAP) \
+	      syn/run_unit.sh $(SYNTH_WORK) $$unit 2_1_floorplan.odb || echo "FAIL synth $$unit" & \
+	  done; \
+	  wait; \
+	  $(if $(SYNTH_FLAT),syn/report.sh $(SYNTH_WORK) $(SYNTH_FLAT) || status=1;) \
+	  $(if $(filter thb_l2_slice,$(SYNTH_UNITS)),syn/top.sh $(SYNTH_WORK) thb_l2_slice \
+	    $(SYNTH_SLICE_UNITS) > $(SYNTH_WORK)/thb_l2_slice.summary || status=1; \
+	    cat $(SYNTH_WORK)/thb_l2_slice.summary;) \
+	  $(if $(filter thb_top,$(SYNTH_UNITS)),syn/top.sh $(SYNTH_WORK) thb_top $(SYNTH_TOP_UNITS) || status=1;) \
+	  exit $$status
 
 synth-top:
 	@$(MAKE) --no-print-directory synth SYNTH_UNITS=thb_top
@@ -148,7 +163,7 @@ PNR_JOBS    ?= $(shell echo $$(( $$(nproc) / 2 )))
 PNR_LIMIT   ?= 240
 PNR_MAX_RSS ?= 6000000
 PNR_WRAP    ?=
-export PNR_JOBS PNR_LIMIT PNR_MAX_RSS PNR_WRAP SYNTH_TOP_UNITS
+export PNR_JOBS PNR_LIMIT PNR_MAX_RSS PNR_WRAP SYNTH_TOP_UNITS SYNTH_WORK
 
 .PHONY: pnr pnr-check
 pnr:

@@ -40,7 +40,7 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 export TMPDIR             = /tmp
-export NUM_CORES         ?= 3
+export NUM_CORES         ?= 2
 
 # Register arrays (the tracker and wait-entry fields, for example)
 # are kept as flops instead of being inferred as memories. Yosys spends tens of

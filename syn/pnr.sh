@@ -6,7 +6,8 @@
 # Usage: syn/pnr.sh WORK_HOME UNIT...
 # Lays out PNR_JOBS units at a time (syn/run_unit.sh, THB_PNR=1, limits
 # PNR_LIMIT minutes and PNR_MAX_RSS kB each), then checks every unit
-# (syn/pnr_check.sh) and runs the gate-level checks (syn/gate.sh). A unit
+# (syn/pnr_check.sh) and runs the gate-level checks (syn/gate.sh, its
+# top-level run on the netlists of make synth in SYNTH_WORK). A unit
 # named PARENT_glue is the glue of PARENT (syn/glue.sh). A unit that already
 # has its route result is only checked, unless PNR_RERUN is 1, which deletes
 # the unit's flow folders and runs it again. PNR_WRAP is put
@@ -78,8 +79,11 @@ wait
 
 syn/pnr_check.sh "$work" "$@" || status=1
 
+# Reset from X on every unit's netlists, and one top-level run on a
+# full-size netlist from make synth
 if [ -x syn/gate.sh ]; then
-  syn/gate.sh "$work" "$@" || { echo "FAIL gate-level checks"; status=1; }
+  syn/gate.sh reset "$work" "$@" || { echo "FAIL gate-level reset checks"; status=1; }
+  syn/gate.sh top "${SYNTH_WORK:-build/synth}" || { echo "FAIL gate-level top-level run"; status=1; }
 else
   echo "FAIL gate-level checks: syn/gate.sh missing"
   status=1
