@@ -12,7 +12,16 @@ Flow
 
 ``make synth`` runs the stock OpenROAD flow on ASAP7 for each unit in
 ``SYNTH_UNITS``, through synthesis and the first floorplan step, with the
-settings in ``syn/config.mk`` and the constraints in ``syn/thb.sdc``. Each unit
+settings in ``syn/config.mk`` and the constraints in ``syn/thb.sdc``. The
+default, ``thb_top``, is the whole block bottom-up as described below, in
+which every unit is run once. Independent runs go ahead in parallel,
+``SYNTH_JOBS`` at a time over every level (``syn/slot.sh``). The default is
+one job for each two cores and each 6 GB of memory, four on an 8-core host
+with 24 GB, at two cores each (``NUM_CORES``). A run starts only once
+``SYNTH_START_KB`` kB of memory (5,000,000 unless given) is available, and
+the next one waits up to a minute after it, so that two runs never start on
+the same free memory. ``SYNTH_WRAP`` names a command put in front of every
+run, for a host that shares its layout slots. Each unit
 runs under ``syn/run_unit.sh``, which stops it after ``SYNTH_LIMIT`` minutes (120
 unless given) or when the resident memory of its processes passes
 ``SYNTH_MAX_RSS`` kB (9,000,000 unless given), and writes the peak to
@@ -20,8 +29,9 @@ unless given) or when the resident memory of its processes passes
 ``syn/report.sh``, which gives the cell count, the macro count, the area of
 the standard cells and of the macros (after synthesis, from the LEF sizes)
 and the worst setup slack of each unit after synthesis and after floorplan. A
-figure that the flow did not produce is printed as ``missing``, and the report
-then exits with an error. Slack is the worst setup slack at the slow corner
+figure that the flow did not produce is printed as ``missing``. The report,
+and with it ``make synth``, exits with an error on a missing figure or on a
+negative slack of any unit or level after synthesis or after floorplan. Slack is the worst setup slack at the slow corner
 (RVT SS, 0.63 V, 100 C) against the 2083 ps clock. It is taken before
 placement, so the clock is ideal and wires have no parasitics. Paths from
 ``rst_n`` are left out, because the reset net is buffered only at placement.
@@ -985,6 +995,136 @@ wrapper that places small arrays in a register-file macro would take most
 of the 9,360 MSHR and 7,656 tag flops out. The scope unit has 1,403
 comparators for 1,851 flops, a search of every entry in parallel, which its
 function needs.
+
+Layout
+======
+
+Flow
+----
+
+``make pnr`` takes every unit of the block through the stock OpenROAD flow
+on ASAP7 from RTL to detailed route (``5_route.odb``), with the settings in
+``syn/config.mk`` and the constraints in ``syn/thb.sdc``, and then checks
+each layout. It runs ``syn/pnr.sh``, which gives the flow ``THB_PNR=1``, so
+that a unit past 40,000 cells takes the reduced sizes of
+``syn/pnr_sizes.mk`` (``THB_PNR_PARAMS_<unit>``, top parameter names and
+values). Each reduced size keeps the unit's data widths, pipeline stages and
+logic per entry, and cuts entries, ways, sets, lanes or copies. The
+parameters default to the full size, so the RTL's behaviour at full size is
+unchanged. The units laid out by default (``PNR_UNITS``) are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Contents
+   * - the thirteen slice units (``SYNTH_SLICE_UNITS``)
+     - each unit as in its synthesis run
+   * - ``thb_l2_slice_glue``
+     - the slice's own logic and codec path, without its thirteen units
+   * - ``thb_l1``, ``thb_xbar``, ``thb_ras``
+     - each unit as in its synthesis run
+   * - ``thb_top_glue``
+     - the top level's own logic, without its units
+
+Units run ``PNR_JOBS`` at a time (half the cores unless given), at
+``NUM_CORES`` 2 each, under ``syn/run_unit.sh`` with ``PNR_LIMIT`` minutes
+(240 unless given) and ``PNR_MAX_RSS`` kB (6,000,000 unless given). A unit
+stopped at its limit has no route result and fails. ``PNR_WRAP`` names a
+command put in front of every run. The results go to ``PNR_WORK``
+(``build/pnr`` unless given), the flow's work folder. A unit whose route
+result is already there is only checked again, and ``PNR_RERUN=1`` deletes
+its flow folders first and lays it out again. The flow's make does not
+compare its results with ``syn/config.mk``, so a unit must be laid out again
+after a change there. ``make pnr-check`` checks the units in ``PNR_WORK``
+without running the flow.
+
+Floorplan
+---------
+
+Every unit starts from ``CORE_UTILIZATION`` 40 and ``PLACE_DENSITY`` 0.60,
+with a halo of 2 um around each macro, pins on M4 and M5 and routing from M2
+to M7. A unit with a wide interface and little logic needs a longer die
+edge than that utilization gives. The admission unit, for example, has
+1,757 ports and 3,759 cells, and the pin placer found room for 1,532 ports
+on its 38 um die and stopped. Layout runs therefore source
+``syn/floorplan.tcl`` before the floorplan is made. It lowers the
+utilization until the die side holds every port on the pin layers at two
+tracks apart, with a fifth added for the corners, and prints a
+``THB_FLOORPLAN`` line when it does. Floorplan settings of a single unit
+(utilization, density, macro halo, pin layers) go into the per-unit section
+at the end of ``syn/config.mk``.
+
+Glue Units
+----------
+
+The stock flow cannot place a black box, so the logic of the slice and of
+the top level outside their units is laid out as a unit of its own.
+``syn/glue.sh`` synthesizes the parent with its units as black boxes
+(``SYNTH_BLACKBOXES``), then Yosys turns the pins of every unit instance
+into ports of the netlist (``expose -evert``) and splits every port into
+bits. ``syn/glue.py`` then drops each output that a constant or an input
+drives with no glue cell between them, which is a net from a port to a
+unit, between two units or from a unit to a port, and then each input that
+drives nothing. The clock is kept. The module is renamed ``PARENT_glue``,
+and the flow takes the netlist in place of synthesis
+(``SYNTH_NETLIST_FILES``). Outputs that share one net are joined by
+buffers, because the flow reads no assignment between two ports. Each
+remaining port has the input or output delay of every unit port, so every
+path of the glue is timed from a unit register or port to a unit register
+or port, as in the units' own runs. A path that chains the combinational
+arcs of several units is not timed in any layout, only in the bottom-up
+timing of ``make synth``.
+
+The slice's glue at full size (a ``thb_l2_slice`` synthesis with the
+thirteen units as black boxes) has 8,169 ports after the pruning, 3,969
+inputs and 4,200 outputs, of 38,890 port bits before it. The die
+is sized for them as above.
+
+Checks
+------
+
+``syn/pnr_check.sh`` checks each unit's ``5_route.odb`` with its own
+OpenROAD run (``syn/pnr_check.tcl``) and the detailed router's reports. It
+reads ``syn/thb.sdc`` afresh, so nothing that the flow added to the
+constraints counts, and no path is excluded, reset included. The clock is
+propagated, and the parasitics are extracted from the routed wires by
+OpenRCX with the platform's rules, as in the flow's final report. Both
+corners are timed in one run: WC with the RVT SS libraries and BC with the
+RVT FF libraries, the macros with their single library. A unit fails on any
+of the conditions in the following table, and a figure that cannot be read
+is printed as ``missing`` and fails too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Fails when
+   * - routing
+     - a signal net with two or more pins has no wire
+   * - DRC
+     - the last DRC report of the detailed router (``5_route_drc.rpt``) or
+       the router's last violation count in its log is above 0
+   * - setup and hold
+     - the worst setup or hold slack at WC or BC is negative
+   * - port delays
+     - a port other than the clock lacks a minimum or a maximum input or
+       output delay, as written back by the timer (``write_sdc``)
+   * - timing setup
+     - ``check_setup`` reports an unconstrained endpoint, a loop or a
+       register without a clock
+
+It prints one row for each unit: cells (without fill and tap cells),
+macros, cell and macro area in um², the four slacks in ps (rounded down),
+the DRC count, the unrouted nets, the minutes of every flow step, the peak
+memory in GB and the verdict. The worst setup and hold paths go to
+``thb_pnr_setup.txt`` and ``thb_pnr_hold.txt`` in the unit's reports. After
+the checks ``make pnr`` runs the gate-level checks (``syn/gate.sh``): reset
+from X on the netlists of every unit laid out, and one top-level run on a
+full-size netlist from ``make synth`` (verification plan). It exits with an
+error when a unit or a gate-level check fails or the gate-level script is
+missing.
 
 CI Time
 =======

@@ -135,17 +135,20 @@ L2 in which every block read and write misses.
 ## Synthesis
 
 `make synth` runs the stock OpenROAD flow on ASAP7 (`syn/config.mk`,
-`syn/thb.sdc`) through synthesis and the first floorplan step for each unit
-in `SYNTH_UNITS`, under a time and memory limit per unit, and prints the cell
-count, macro count, cell and macro area and worst setup slack at the slow
-corner of each unit before placement, with every failing path grouped by
-start and end. `make synth SYNTH_UNITS=thb_l2_slice` runs the L2 slice
-bottom-up: each of its thirteen units once, then the slice's own logic with
-the units as black boxes, timed with their models. `make synth
-SYNTH_UNITS=thb_top` does the same for the full block and takes the slice's
-result. `make synth-stat` counts flop and multiplexer bits per submodule.
-The flow, every unit run and the history of the full-block runs are given in the
-Implementation and CI Figures document.
+`syn/thb.sdc`) through synthesis and the first floorplan step, and by
+default covers the whole block bottom-up (`SYNTH_UNITS=thb_top`): each
+unit of `thb_top` and of the slice is run once, then the slice's own logic
+and the top level's with the units as black boxes, timed with their
+models. Units run `SYNTH_JOBS` at a time (by default one for each two
+cores and each 6 GB of memory), each under a time and memory limit. The
+summary gives the cell count, macro count, cell and macro area and worst
+setup slack at the slow corner of each unit before placement, with every
+failing path grouped by start and end, and the target fails on a missing
+figure or a negative slack. `make synth SYNTH_UNITS=thb_l2_slice` runs the
+slice alone. `make synth-stat` counts flop and multiplexer bits per
+submodule. The flow, every unit run and the history of the full-block runs
+are given in the Implementation and CI Figures document. The figures below
+were taken one unit at a time, before these targets ran units in parallel.
 
 The slice's first bottom-up run (`make synth SYNTH_UNITS=thb_l2_slice`) gave
 the figures below (areas in um² after synthesis, one instance of each unit in
@@ -202,6 +205,25 @@ and details are in the Implementation and CI Figures document.
 The block therefore has no total cell count and no worst slack over every
 path yet. These items are listed in the Known Issues document.
 
+## Layout
+
+`make pnr` lays out every unit with the stock OpenROAD flow from RTL to
+detailed route, from the same `syn/config.mk` and `syn/thb.sdc`, and then
+checks each layout. The units are the thirteen slice units, the slice's
+own logic (`thb_l2_slice_glue`), `thb_l1`, `thb_xbar`, `thb_ras` and the
+top level's own logic (`thb_top_glue`). A unit past 40,000 cells is laid
+out at the reduced sizes of `syn/pnr_sizes.mk`, which keep its structure
+and every kind of path with fewer entries, ways or copies. The glue units
+are the parent synthesized with its units as black boxes, whose pins become
+ports. A layout passes when every signal net is routed, the router reports
+no DRC violation, every port has a minimum and a maximum delay, and no
+setup or hold slack is negative at the slow (WC) or fast (BC) corner with
+the propagated clock and parasitics extracted from the routed wires. The
+gate-level checks follow. `make pnr PNR_UNITS=thb_l2_adm` lays out one
+unit, and `syn/pnr_check.sh WORK_HOME UNIT...` checks a layout made by
+hand. The Implementation and CI Figures document (Layout) gives the flow,
+the checks and the results.
+
 ## Test command
 
 ```
@@ -252,7 +274,7 @@ cannot exhaust it. The run used 9,591 s of CPU time (user and system, by
 -c 0,1` (Known Issues). The history and the pieces
 of each figure are in the Implementation and CI Figures document.
 
-## Layout
+## Repository Layout
 
 | Folder | Contents |
 |--------|----------|
