@@ -64,6 +64,11 @@ models_of() {
   done
 }
 
+# The parent with the units as black boxes needs no unit result, so it
+# runs beside them
+{ slot syn/run_unit.sh "$work" "$parent" 1_2_yosys.v THB_BLACKBOXES="$units" ||
+  echo "FAIL synth $parent"; } &
+
 for unit in $units; do
   base=$work/results/asap7/$unit/base
   if [ -n "$(parts "$unit")" ]; then
@@ -85,11 +90,9 @@ done
 wait
 
 # =============================================================================
-# Parent with the units as black boxes
+# Parent timed with the unit models
 # =============================================================================
 
-slot syn/run_unit.sh "$work" "$parent" 1_2_yosys.v THB_BLACKBOXES="$units" ||
-  echo "FAIL synth $parent"
 netlist=$work/results/asap7/$parent/base/1_2_yosys.v
 
 # Port-only cells for the units without a model
