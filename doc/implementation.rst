@@ -1069,8 +1069,9 @@ drives with no glue cell between them, which is a net from a port to a
 unit, between two units or from a unit to a port, and then each input that
 drives nothing. The clock is kept. The module is renamed ``PARENT_glue``,
 and the flow takes the netlist in place of synthesis
-(``SYNTH_NETLIST_FILES``). Outputs that share one net are joined by
-buffers, because the flow reads no assignment between two ports. Each
+(``SYNTH_NETLIST_FILES``). Of several outputs on one net only the first
+is kept, because they carry one signal to one output delay, and internal
+names of port nets are purged, so the netlist holds no assignment. Each
 remaining port has the input or output delay of every unit port, so every
 path of the glue is timed from a unit register or port to a unit register
 or port, as in the units' own runs. A path that chains the combinational
@@ -1078,8 +1079,8 @@ arcs of several units is not timed in any layout, only in the bottom-up
 timing of ``make synth``.
 
 The slice's glue at full size (a ``thb_l2_slice`` synthesis with the
-thirteen units as black boxes) has 8,169 ports after the pruning, 3,969
-inputs and 4,200 outputs, of 38,890 port bits before it. The die
+thirteen units as black boxes) has 8,110 ports after the pruning, 3,969
+inputs and 4,141 outputs, of 38,890 port bits before it, and 80,301 cells. The die
 is sized for them as above.
 
 Checks

@@ -8,8 +8,8 @@
 Reads a Yosys JSON netlist whose unit instances were turned into ports (expose
 -evert, then splitnets -ports, so every port is one bit) and drops the ports
 that touch no glue cell: an output driven by a constant or straight by an
-input (a net from port to unit, unit to unit or unit to port), and then every
-input that drives nothing. The clock port is kept. Instance paths in the new
+input (a net from port to unit, unit to unit or unit to port) or that
+repeats another output's net, and then every input that drives nothing. The clock port is kept. Instance paths in the new
 port names have their dots replaced, so that no tool reads them as hierarchy.
 Prints the counts.
 """
@@ -25,14 +25,17 @@ ports = module["ports"]
 input_bits = {port["bits"][0] for name, port in ports.items()
               if port["direction"] == "input"}
 
-# Outputs with no glue cell behind them
+# Outputs with no glue cell behind them, and every output after the first
+# on one net, which carries the same signal to the same output delay
 dropped_outputs = []
+output_bits = set()
 for name, port in ports.items():
     if port["direction"] != "output":
         continue
     bit = port["bits"][0]
-    if isinstance(bit, str) or bit in input_bits:
+    if isinstance(bit, str) or bit in input_bits or bit in output_bits:
         dropped_outputs.append(name)
+    output_bits.add(bit)
 for name in dropped_outputs:
     del ports[name]
 

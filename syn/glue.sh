@@ -47,8 +47,12 @@ yosys -q -l "$out/$glue.expose.log" -p "read_verilog -lib $out/$parent.stubs.v;
 
 syn/glue.py "$out/$glue.full.json" "$out/$glue.json" "$glue" || exit 1
 
-# Ports left on one net are joined by buffers, because the flow reads no
-# assignments between ports
-yosys -q -l "$out/$glue.write.log" -p "read_json $out/$glue.json; opt_clean;
-  insbuf -buf BUFx2_ASAP7_75t_R A Y; write_verilog -noattr $out/$glue.v" >/dev/null || exit 1
+# Internal names of port nets are purged, so that the netlist holds no
+# assignment, as the flow's own synthesis leaves it
+yosys -q -l "$out/$glue.write.log" -p "read_json $out/$glue.json; opt_clean -purge;
+  write_verilog -noattr $out/$glue.v" >/dev/null || exit 1
+if grep -q '^ *assign ' "$out/$glue.v"; then
+  echo "glue.sh: $out/$glue.v holds assignments"
+  exit 1
+fi
 rm -f "$out/$glue.full.json" "$out/$glue.json" "$out/$parent.v"
