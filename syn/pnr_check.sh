@@ -87,6 +87,7 @@ for unit in "$@"; do
   bc_setup=$(value BC_SETUP)
   bc_hold=$(value BC_HOLD)
   unrouted=$(value UNROUTED)
+  routed=$(value ROUTED)
   port_misses=$(value PORT_MISSES)
   warnings=$(value SETUP_WARNINGS)
   drc=$(drc_count "$unit")
@@ -94,13 +95,14 @@ for unit in "$@"; do
 
   misses=""
   [ -f "$base/5_route.odb" ] || misses="$misses,no_route"
-  for figure in cells macros area wc_setup wc_hold bc_setup bc_hold unrouted port_misses \
-    warnings drc minutes peak; do
+  for figure in cells macros area wc_setup wc_hold bc_setup bc_hold unrouted routed \
+    port_misses warnings drc minutes peak; do
     [ "${!figure}" = missing ] && misses="$misses,${figure}_missing"
   done
   for figure in wc_setup wc_hold bc_setup bc_hold; do
     [ "${!figure}" != missing ] && [ "${!figure}" -lt 0 ] && misses="$misses,$figure"
   done
+  [ "$routed" = 0 ] && misses="$misses,not_routed"
   for figure in drc unrouted port_misses warnings; do
     [ "${!figure}" != missing ] && [ "${!figure}" -gt 0 ] && misses="$misses,$figure"
   done

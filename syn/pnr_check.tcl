@@ -65,6 +65,9 @@ foreach net [$block getNets] {
 }
 puts "THB_UNROUTED $unrouted"
 
+# The database's own test, which the flow's router step also applies
+puts "THB_ROUTED [expr {[$block designIsRouted 1] ? 1 : 0}]"
+
 # =============================================================================
 # Port constraints
 # =============================================================================
