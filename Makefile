@@ -157,13 +157,14 @@ synth-top:
 # Layout of every unit to detailed route with the reduced sizes of
 # syn/pnr_sizes.mk, the slice's and the top level's own logic as glue units,
 # then the layout and gate-level checks (syn/pnr.sh)
-PNR_UNITS   ?= $(SYNTH_SLICE_UNITS) thb_l2_slice_glue thb_l1 thb_xbar thb_ras thb_top_glue
-PNR_WORK    ?= $(CURDIR)/build/pnr
-PNR_JOBS    ?= $(shell echo $$(( $$(nproc) / 2 )))
-PNR_LIMIT   ?= 240
-PNR_MAX_RSS ?= 6000000
-PNR_WRAP    ?=
-export PNR_JOBS PNR_LIMIT PNR_MAX_RSS PNR_WRAP SYNTH_TOP_UNITS SYNTH_WORK
+PNR_UNITS    ?= $(SYNTH_SLICE_UNITS) thb_l2_slice_glue thb_l1 thb_xbar thb_ras thb_top_glue
+PNR_WORK     ?= $(CURDIR)/build/pnr
+PNR_JOBS     ?= $(shell echo $$(( $$(nproc) / 2 )))
+PNR_LIMIT    ?= 240
+PNR_MAX_RSS  ?= 6000000
+PNR_START_KB ?= 4000000
+PNR_WRAP     ?=
+export PNR_JOBS PNR_LIMIT PNR_MAX_RSS PNR_START_KB PNR_WRAP SYNTH_TOP_UNITS SYNTH_WORK
 
 .PHONY: pnr pnr-check
 pnr:

@@ -1029,7 +1029,9 @@ following table.
      - the top level's own logic, without its units
 
 Units run ``PNR_JOBS`` at a time (half the cores unless given), at
-``NUM_CORES`` 2 each, under ``syn/run_unit.sh`` with ``PNR_LIMIT`` minutes
+``NUM_CORES`` 2 each, through the slots of ``syn/slot.sh`` as in synthesis,
+each starting once ``PNR_START_KB`` kB of memory (4,000,000 unless given)
+is available, and under ``syn/run_unit.sh`` with ``PNR_LIMIT`` minutes
 (240 unless given) and ``PNR_MAX_RSS`` kB (6,000,000 unless given). A unit
 stopped at its limit has no route result and fails. ``PNR_WRAP`` names a
 command put in front of every run. The results go to ``PNR_WORK``

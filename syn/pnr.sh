@@ -4,7 +4,8 @@
 # Layout of units to detailed route, then the checks
 # =============================================================================
 # Usage: syn/pnr.sh WORK_HOME UNIT...
-# Lays out PNR_JOBS units at a time (syn/run_unit.sh, THB_PNR=1, limits
+# Lays out PNR_JOBS units at a time (syn/slot.sh, each starting with
+# PNR_START_KB kB of memory available, and syn/run_unit.sh, THB_PNR=1, limits
 # PNR_LIMIT minutes and PNR_MAX_RSS kB each), then checks every unit
 # (syn/pnr_check.sh) and runs the gate-level checks (syn/gate.sh, its
 # top-level run on the netlists of make synth in SYNTH_WORK). A unit
@@ -20,6 +21,7 @@ status=0
 
 jobs=${PNR_JOBS:-$(( $(nproc) / 2 ))}
 wrap=${PNR_WRAP:-}
+export SYNTH_START_KB=${PNR_START_KB:-4000000}
 export SYNTH_LIMIT=${PNR_LIMIT:-240}
 export SYNTH_MAX_RSS=${PNR_MAX_RSS:-6000000}
 mkdir -p "$work"
@@ -50,13 +52,13 @@ layout() {
   fi
   if [ "${unit%_glue}" != "$unit" ]; then
     [ -n "$parts" ] || { echo "FAIL layout $unit: no units given for its level"; return 1; }
-    $wrap syn/glue.sh "$work" "${unit%_glue}" $parts -- "${args[@]}" ||
+    syn/slot.sh "$work/slots" "$jobs" $wrap syn/glue.sh "$work" "${unit%_glue}" $parts -- "${args[@]}" ||
       { echo "FAIL glue $unit (see $work/glue)"; return 1; }
     args+=(THB_GLUE_NETLIST="$work/glue/$unit.v")
   elif ! grep -q -E " $unit\$" rtl/builds.txt; then
     args+=(THB_LISTS="$slice_lists")
   fi
-  $wrap syn/run_unit.sh "$work" "$unit" 5_route.odb "${args[@]}" ||
+  syn/slot.sh "$work/slots" "$jobs" $wrap syn/run_unit.sh "$work" "$unit" 5_route.odb "${args[@]}" ||
     { echo "FAIL layout $unit (see $work/$unit.log)"; return 1; }
   echo "ROUTED $unit"
 }
@@ -66,9 +68,6 @@ for unit in "$@"; do
     echo "KEPT $unit (route result present)"
     continue
   fi
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
-    wait -n
-  done
   layout "$unit" &
 done
 wait
