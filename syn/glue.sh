@@ -37,7 +37,7 @@ syn/run_unit.sh "$work" "$parent" 1_2_yosys.v THB_BLACKBOXES="${units# }" "$@" |
 selection=$(for unit in $units; do printf ' =%s' "$unit"; done)
 instances=$(for unit in $units; do printf ' %s/t:%s' "$parent" "$unit"; done)
 yosys -q -l "$out/$glue.stubs.log" -p "read_rtlil $base/1_1_yosys_canonicalize.rtlil;
-  select$selection; write_verilog -blackboxes -selected $out/$parent.stubs.v" >/dev/null || exit 1
+  select$selection; write_verilog -blackboxes -selected $out/$parent.stubs.v" >/dev/null 2>&1 || exit 1
 perl -0pe 's/\s#\((?:[^()]|\([^()]*\))*\)/ /g' "$base/1_2_yosys.v" > "$out/$parent.v" || exit 1
 
 yosys -q -l "$out/$glue.expose.log" -p "read_verilog -lib $out/$parent.stubs.v;
