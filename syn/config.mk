@@ -115,8 +115,10 @@ export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
 
 # Layout runs make the die large enough for the unit's ports
+# (the flow hides the pin placer's own variables from the floorplan step)
 ifeq ($(THB_PNR),1)
 export PRE_FLOORPLAN_TCL = $(THB_ROOT)/syn/floorplan.tcl
+export THB_PIN_LAYERS    = $(IO_PLACER_H) $(IO_PLACER_V)
 endif
 
 # The flow's own floorplan metrics take longer than the floorplan itself on

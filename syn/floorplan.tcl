@@ -24,7 +24,7 @@ foreach inst [$block getInsts] {
 
 # Pin positions per micrometre of die side, over the pin layers
 set per_micron 0.0
-foreach layer_name [concat $::env(IO_PLACER_H) $::env(IO_PLACER_V)] {
+foreach layer_name $::env(THB_PIN_LAYERS) {
   set layer [$tech findLayer $layer_name]
   set pitch [expr {[$layer getPitch] / $dbu}]
   set per_micron [expr {$per_micron + 1.0 / $pitch}]
