@@ -121,6 +121,14 @@ export PRE_FLOORPLAN_TCL = $(THB_ROOT)/syn/floorplan.tcl
 export THB_PIN_LAYERS    = $(IO_PLACER_H) $(IO_PLACER_V)
 endif
 
+# A unit may allow its timing repair more buffers than the flow's 20% of
+# its instances (THB_MAX_BUFFER_PERCENT, syn/repair.tcl)
+ifeq ($(THB_PNR),1)
+export THB_MAX_BUFFER_PERCENT ?=
+export PRE_CTS_TCL          = $(THB_ROOT)/syn/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(THB_ROOT)/syn/repair.tcl
+endif
+
 # The flow's own floorplan metrics take longer than the floorplan itself on
 # the larger units, and syn/report.sh times the result instead.
 export SKIP_REPORT_METRICS = 1
@@ -132,4 +140,5 @@ export SKIP_REPORT_METRICS = 1
 # Unit lines, each in a block of its own:
 #   ifeq ($(THB_UNIT),thb_l2_out)
 #   export CORE_UTILIZATION = 30
+#   THB_MAX_BUFFER_PERCENT = 40
 #   endif
