@@ -6,7 +6,8 @@
 # Usage: syn/pnr_check.sh WORK_HOME UNIT...
 # Checks each unit's 5_route.odb in WORK_HOME with syn/pnr_check.tcl and the
 # detailed router's reports, prints one row per unit and exits non-zero when
-# a unit misses a requirement or lacks a figure.
+# a unit misses a requirement or lacks a figure. The check's own reports go
+# to the unit's reports folder, or below PNR_CHECK_REPORTS when given.
 set -u
 cd "$(dirname "$0")/.."
 work=$1
@@ -65,7 +66,7 @@ format="%-20s %7s %6s %8s %8s %8s %8s %8s %5s %8s %7s %7s  %s\n"
 printf "$format" unit cells macros area_um2 wc_setup wc_hold bc_setup bc_hold drc unrouted minutes peak_gb verdict
 for unit in "$@"; do
   base=$work/results/asap7/$unit/base
-  reports=$work/reports/asap7/$unit/base
+  reports=${PNR_CHECK_REPORTS:-$work/reports/asap7}/$unit/base
   figures=""
   mkdir -p "$reports"
   if [ -f "$base/5_route.odb" ]; then
