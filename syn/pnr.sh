@@ -11,8 +11,9 @@
 # top-level run on the netlists of make synth in SYNTH_WORK). A unit
 # named PARENT_glue is the glue of PARENT (syn/glue.sh). A unit that already
 # has its route result is only checked, unless PNR_RERUN is 1, which deletes
-# the unit's flow folders and runs it again. PNR_WRAP is put
-# in front of each unit's run. Exits non-zero on any failure.
+# the unit's flow folders and runs it again. PNR_WRAP is put in front of each
+# unit's run, which is this script again with THB_PNR_ONE=1, so that a glue
+# unit's netlist and layout share one slot. Exits non-zero on any failure.
 set -u
 cd "$(dirname "$0")/.."
 work=$1
@@ -41,34 +42,36 @@ glue_parts() {
 # Layout
 # =============================================================================
 
-layout() {
-  local unit=$1 parts
-  local args=(THB_PNR=1 NUM_CORES="${NUM_CORES:-2}")
+# One unit, glue netlist included, in one slot (THB_PNR_ONE=1)
+if [ "${THB_PNR_ONE:-0}" = 1 ]; then
+  unit=$1
+  args=(THB_PNR=1 NUM_CORES="${NUM_CORES:-2}")
   parts=$(glue_parts "$unit")
-  if [ "${PNR_RERUN:-0}" = 1 ]; then
-    for folder in results logs reports objects; do
-      rm -rf "$work/$folder/asap7/$unit" "$work/$folder/asap7/${unit%_glue}"
-    done
-  fi
   if [ "${unit%_glue}" != "$unit" ]; then
-    [ -n "$parts" ] || { echo "FAIL layout $unit: no units given for its level"; return 1; }
-    syn/slot.sh "$work/slots" "$jobs" $wrap syn/glue.sh "$work" "${unit%_glue}" $parts -- "${args[@]}" ||
-      { echo "FAIL glue $unit (see $work/glue)"; return 1; }
+    [ -n "$parts" ] || { echo "FAIL layout $unit: no units given for its level"; exit 1; }
+    syn/glue.sh "$work" "${unit%_glue}" $parts -- "${args[@]}" ||
+      { echo "FAIL glue $unit (see $work/glue)"; exit 1; }
     args+=(THB_GLUE_NETLIST="$work/glue/$unit.v")
   elif ! grep -q -E " $unit\$" rtl/builds.txt; then
     args+=(THB_LISTS="$slice_lists")
   fi
-  syn/slot.sh "$work/slots" "$jobs" $wrap syn/run_unit.sh "$work" "$unit" 5_route.odb "${args[@]}" ||
-    { echo "FAIL layout $unit (see $work/$unit.log)"; return 1; }
+  syn/run_unit.sh "$work" "$unit" 5_route.odb "${args[@]}" ||
+    { echo "FAIL layout $unit (see $work/$unit.log)"; exit 1; }
   echo "ROUTED $unit"
-}
+  exit 0
+fi
 
 for unit in "$@"; do
   if [ -f "$work/results/asap7/$unit/base/5_route.odb" ] && [ "${PNR_RERUN:-0}" != 1 ]; then
     echo "KEPT $unit (route result present)"
     continue
   fi
-  layout "$unit" &
+  if [ "${PNR_RERUN:-0}" = 1 ]; then
+    for folder in results logs reports objects; do
+      rm -rf "$work/$folder/asap7/$unit" "$work/$folder/asap7/${unit%_glue}"
+    done
+  fi
+  THB_PNR_ONE=1 syn/slot.sh "$work/slots" "$jobs" $wrap syn/pnr.sh "$work" "$unit" &
 done
 wait
 
