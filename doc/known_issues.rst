@@ -571,8 +571,23 @@ Weaknesses and Unmeasured Figures
        Placement wires will take part of the margin.
    * - Every slack from ``make synth`` is taken before placement, with an
        ideal clock and no wire parasitics
-     - Macro placement, placement and clock tree synthesis have not been
-       run
+     - ``make synth`` stops after the first floorplan step. Placement,
+       clock tree and routing are timed only by ``make pnr``
+       (Implementation and CI Figures, Layout)
+   * - ``make pnr`` has not been run over every unit from one revision
+     - The layout check (``syn/pnr_check.sh``) was tried on one routed
+       unit, the admission unit, and passed it. The glue units have not
+       been laid out to route yet, and the other units' layouts are listed
+       with their own rows
+   * - A path that chains the combinational arcs of several units in one
+       cycle is timed in no layout
+     - Each unit and each glue level is laid out on its own with the port
+       delays of ``syn/thb.sdc``, so such a path is timed only by the
+       bottom-up timing of ``make synth``, before placement
+   * - The time of ``make synth`` with units in parallel has not been
+       measured
+     - The whole block has not been run bottom-up since the units were run
+       in parallel. One unit at a time it took about 3.2 hours
    * - Every macro-mapped RAM holds a copy of its last read data in flops
      - The fake macros define no output between reads, and the RAM wrappers
        promise held read data
