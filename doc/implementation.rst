@@ -1060,16 +1060,15 @@ at the end of ``syn/config.mk``.
 
 The minimum input delay of 5% of the cycle is taken from the clock root,
 while the registers behind an input sit behind the clock tree's insertion
-delay. Every input that
-reaches a register through little logic therefore needs hold buffers, and
-the flow's timing repair stops at 20% of the unit's instances. A full-size
-layout of the data queue by the stock flow (``route`` target, before
-``make pnr`` existed) stopped there in clock tree synthesis with
-4,597 endpoints still failing hold by up to 255 ps after 7,651 buffers. A
-unit may set ``THB_MAX_BUFFER_PERCENT`` in its section, and
+delay. Every input that reaches a register through little logic therefore
+needs hold buffers, and the flow's timing repair stops at 20% of the unit's
+instances. A full-size layout of the data queue by the stock flow (``route``
+target, before ``make pnr`` existed) stopped there in clock tree synthesis
+with 4,597 endpoints still failing hold by up to 255 ps after 7,651 buffers.
+A unit may set ``THB_MAX_BUFFER_PERCENT`` in its section, and
 ``syn/repair.tcl``, sourced before clock tree synthesis and before global
-routing, then passes that allowance to the timing repair. The checks are
-not changed by it.
+routing, then passes that allowance to the timing repair. The checks are not
+changed by it.
 
 Glue Units
 ----------
