@@ -1094,8 +1094,8 @@ timing of ``make synth``.
 
 The slice's glue at full size (a ``thb_l2_slice`` synthesis with the
 thirteen units as black boxes) has 8,110 ports after the pruning, 3,969
-inputs and 4,141 outputs, of 38,890 port bits before it, and 80,301 cells. The die
-is sized for them as above.
+inputs and 4,141 outputs, of 38,890 port bits before it, and 80,301 cells.
+The die is sized for them as above.
 
 Checks
 ------
