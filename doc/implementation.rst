@@ -1058,14 +1058,16 @@ tracks apart, with a fifth added for the corners, and prints a
 (utilization, density, macro halo, pin layers) go into the per-unit section
 at the end of ``syn/config.mk``.
 
-The minimum input delay of 5% of the cycle is taken from the clock root,
-while the registers behind an input sit behind the clock tree's insertion
-delay. Every input that reaches a register through little logic therefore
-needs hold buffers, and the flow's timing repair stops at 20% of the unit's
-instances. A full-size layout of the data queue by the stock flow (``route``
-target, before ``make pnr`` existed) stopped there in clock tree synthesis
-with 4,597 endpoints still failing hold by up to 255 ps after 7,651 buffers.
-A unit may set ``THB_MAX_BUFFER_PERCENT`` in its section, and
+The port delays of ``syn/thb.sdc`` count from the clock at one of the unit's
+own flops (``-reference_pin``), so that port paths see the clock tree's
+insertion delay at each corner as the paths between the unit's own flops do.
+Counted from the clock root, as before, every input that reached a register
+through little logic needed hold buffers for the whole insertion delay. A
+full-size layout of the data queue by the stock flow (``route`` target,
+before ``make pnr`` existed) stopped that way in clock tree synthesis, at
+the timing repair's limit of 20% of the unit's instances (RSZ-0060), with
+4,597 endpoints still failing hold by up to 255 ps after 7,651 buffers. A
+unit may set ``THB_MAX_BUFFER_PERCENT`` in its section, and
 ``syn/repair.tcl``, sourced before clock tree synthesis and before global
 routing, then passes that allowance to the timing repair. The checks are not
 changed by it.

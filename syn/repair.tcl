@@ -4,11 +4,9 @@
 # =============================================================================
 
 # Sourced before clock tree synthesis and global routing, and active when a
-# unit sets THB_MAX_BUFFER_PERCENT. The input minimum delay (5% of the cycle)
-# is taken from the clock root, so every input that reaches a register behind
-# the clock tree's insertion delay needs hold buffers. The timing repair stops
-# at 20% of the instances by default (RSZ-0060), which a unit with wide input
-# buses into flops can reach before its hold is met.
+# unit sets THB_MAX_BUFFER_PERCENT. The timing repair stops at 20% of the
+# instances by default (RSZ-0060), which a unit whose inputs reach many
+# flops through little logic can reach before its hold is met.
 if {$::env(THB_MAX_BUFFER_PERCENT) eq "" || [info procs thb_stock_repair_timing_helper] ne ""} {
   return
 }
