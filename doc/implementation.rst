@@ -1143,6 +1143,16 @@ full-size netlist from ``make synth`` (verification plan). It exits with an
 error when a unit or a gate-level check fails or the gate-level script is
 missing.
 
+Results
+-------
+
+No unit has been laid out by ``make pnr`` on this revision. The checks were
+tried on one routed layout of the admission unit, made with the stock flow
+and the per-unit floorplan line of that unit, and it passed every one of
+them. With a copy of ``syn/thb.sdc`` that lacks the minimum delays, the same
+layout failed the port check on each of its 1,756 data ports. The glue
+netlist of the slice links in OpenROAD but has not been laid out.
+
 CI Time
 =======
 

@@ -221,8 +221,9 @@ setup or hold slack is negative at the slow (WC) or fast (BC) corner with
 the propagated clock and parasitics extracted from the routed wires. The
 gate-level checks follow. `make pnr PNR_UNITS=thb_l2_adm` lays out one
 unit, and `syn/pnr_check.sh WORK_HOME UNIT...` checks a layout made by
-hand. The Implementation and CI Figures document (Layout) gives the flow,
-the checks and the results.
+hand. The Implementation and CI Figures document (Layout) gives the flow
+and the checks. No unit has been laid out by `make pnr` on this revision
+yet (Known Issues).
 
 ## Test command
 
