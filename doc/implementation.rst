@@ -1148,10 +1148,10 @@ Results
 
 No unit has been laid out by ``make pnr`` on this revision. The checks were
 tried on one routed layout of the admission unit, made with the stock flow
-at a core utilization of 20%, and it passed every one of
-them. With a copy of ``syn/thb.sdc`` that lacks the minimum delays, the same
-layout failed the port check on each of its 1,756 data ports. The glue
-netlist of the slice links in OpenROAD but has not been laid out.
+at a core utilization of 20%, and it passed every one of them. With a copy
+of ``syn/thb.sdc`` that lacks the minimum delays, the same layout failed the
+port check on each of its 1,756 data ports. The glue netlist of the slice
+links in OpenROAD but has not been laid out.
 
 CI Time
 =======
