@@ -30,15 +30,23 @@ foreach layer_name $::env(THB_PIN_LAYERS) {
   set per_micron [expr {$per_micron + 1.0 / $pitch}]
 }
 
+# A unit of a few dozen cells (the top level's glue) also needs room for the
+# buffer the flow puts on every port and for the tap cells, so the core is
+# never less than 20 um a side
+set min_core_side 20.0
 set pins      [llength [$block getBTerms]]
 set die_side  [expr {$pin_margin * $pins / $per_micron}]
 set core_side [expr {$die_side - 2.0 * [lindex $::env(CORE_MARGIN) 0]}]
+if {$core_side < $min_core_side} {
+  set core_side $min_core_side
+  set die_side  [expr {$core_side + 2.0 * [lindex $::env(CORE_MARGIN) 0]}]
+}
 
 if {$core_side > 0} {
   set utilization [expr {100.0 * $design_area / ($core_side * $core_side)}]
   if {$utilization < $::env(CORE_UTILIZATION)} {
-    puts [format "THB_FLOORPLAN %d ports need a %.1f um die side, core utilization %.2f%% in place of %s%%" \
-      $pins $die_side $utilization $::env(CORE_UTILIZATION)]
+    puts [format "THB_FLOORPLAN die side %.1f um for %d ports, core utilization %.2f%% in place of %s%%" \
+      $die_side $pins $utilization $::env(CORE_UTILIZATION)]
     set ::env(CORE_UTILIZATION) [format "%.2f" $utilization]
   }
 }
