@@ -1053,8 +1053,11 @@ edge than that utilization gives. The admission unit, for example, has
 on its 38 um die and stopped. Layout runs therefore source
 ``syn/floorplan.tcl`` before the floorplan is made. It lowers the
 utilization until the die side holds every port on the pin layers at two
-tracks apart, with a fifth added for the corners, and prints a
-``THB_FLOORPLAN`` line when it does. Floorplan settings of a single unit
+tracks apart, with a fifth added for the corners, and never leaves the core
+less than 20 um a side. The top level's glue has 63 cells, and on its
+first die of 5.8 um the flow's port buffers took the core past 100% in
+global placement. The script prints a ``THB_FLOORPLAN`` line when it
+lowers the utilization. Floorplan settings of a single unit
 (utilization, density, macro halo, pin layers) go into the per-unit section
 at the end of ``syn/config.mk``.
 
