@@ -1149,12 +1149,15 @@ missing.
 Results
 -------
 
-No unit has been laid out by ``make pnr`` on this revision. The checks were
-tried on one routed layout of the admission unit, made with the stock flow
-at a core utilization of 20%, and it passed every one of them. With a copy
-of ``syn/thb.sdc`` that lacks the minimum delays, the same layout failed the
-port check on each of its 1,756 data ports. The glue netlist of the slice
-links in OpenROAD but has not been laid out.
+No unit has been laid out to route by ``make pnr`` on this revision. The
+checks were tried on one routed layout of the admission unit, made with the
+stock flow at a core utilization of 20%, and it passed every one of them.
+With a copy of ``syn/thb.sdc`` that lacks the minimum delays, the same
+layout failed the port check on each of its 1,756 data ports. The glue
+netlist of the slice links in OpenROAD but has not been laid out. The top
+level's glue (``make pnr PNR_UNITS=thb_top_glue``) stopped in global
+placement on its first die, before the smallest core was set, and has not
+been laid out since.
 
 CI Time
 =======
