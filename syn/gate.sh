@@ -124,12 +124,34 @@ reset_unit() {
   return $status
 }
 
+# The RAM wrappers on the macro models, against an array
+models_check() {
+  local out=$work/gate/models
+  local result
+  rm -rf "$out"
+  mkdir -p "$out"
+  if ! iverilog -g2012 -DTHB_SYNTH_MACROS -o "$out/macros.vvp" -s tb_gate_macros dv/gate/tb_gate_macros.sv \
+    rtl/common/thb_ram_sp.v rtl/common/thb_ram_1r1w.v dv/gate/fake*.v >"$out/compile.log" 2>&1; then
+    echo "GATE models FAIL Icarus compile, see $out/compile.log"
+    return 1
+  fi
+  timeout "$sim_limit" vvp -n "$out/macros.vvp" >"$out/sim.log" 2>&1
+  result=$(grep '^GATE_MACRO_RESULT ' "$out/sim.log")
+  read -r -a fields <<<"$result"
+  if [ "${fields[4]:-}" != 0 ] || [ "${fields[2]:-0}" = 0 ]; then
+    echo "GATE models FAIL see $out/sim.log"
+    return 1
+  fi
+  echo "GATE models PASS reads ${fields[2]}"
+}
+
 # Units side by side, GATE_JOBS at a time, lines in the order given
 reset_all() {
   local unit status=0
   [ $# -gt 0 ] || usage
   command -v iverilog >/dev/null || { echo "GATE reset FAIL iverilog is not installed"; exit 1; }
   mkdir -p "$work/gate"
+  models_check || status=1
   for unit in "$@"; do
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
       wait -n
