@@ -7,8 +7,8 @@
 
 Reads the ports of module UNIT in NETLIST and writes a testbench that holds
 every input at 0, clocks the unit with rst_n low and then high, and reports
-each control output that is not 0 or 1 after reset. Exits 1 when the module,
-its clock or its reset is missing.
+each control output that is not 0 or 1 after reset. Exits 1 when the module
+is missing.
 """
 
 import re
@@ -57,7 +57,11 @@ def read_ports(path, unit):
 
 
 def is_control(name):
-    word = name.lstrip("\\").lower().split("_")[-1]
+    # A bit of a split bus port (m_maint_valid_3_ or m_maint_valid[3]) takes
+    # the bus name
+    plain = re.sub(r"[^a-z0-9_]", "_", name.lstrip("\\").lower())
+    plain = re.sub(r"_+\d+_*$", "", plain)
+    word = plain.split("_")[-1]
     return word in CONTROL_WORDS or word.endswith(CONTROL_ENDINGS)
 
 
@@ -75,11 +79,11 @@ def main():
         print(f"gate_tb: no module {unit} with ports in {netlist}")
         return 1
     names = [name for _, _, name in ports]
-    clocks = [name for direction, _, name in ports if direction == "input" and name == "clk"]
-    resets = [name for direction, _, name in ports if direction == "input" and name == "rst_n"]
-    if not clocks or not resets:
-        print(f"gate_tb: {unit} has no clk or no rst_n input")
-        return 1
+    inputs = [name for direction, _, name in ports if direction == "input"]
+    # A glue netlist keeps rst_n only where its own cells use it
+    for name in ("clk", "rst_n"):
+        if name not in inputs:
+            print(f"gate_tb: {unit} has no input {name}")
 
     excepted = EXCEPTIONS.get(unit, {})
     lines = ["`timescale 1ns / 1ps", "", "module thb_gate_reset_tb;", ""]
