@@ -143,5 +143,21 @@ synth-top:
 synth-stat:
 	@syn/stat.sh $(SYNTH_WORK) $(SYNTH_UNITS)
 
+# Gate-level checks, outside CI: each unit netlist in GATE_WORK from X in
+# Icarus, and one top-level run with the full-size netlist of GATE_TOP_UNIT
+# from make synth in place of its RTL (syn/gate.sh)
+GATE_WORK     ?= $(CURDIR)/build/pnr
+GATE_UNITS    ?= $(SYNTH_SLICE_UNITS) thb_l2_slice_glue thb_l1 thb_xbar thb_ras thb_top_glue
+GATE_TOP_WORK ?= $(SYNTH_WORK)
+GATE_TOP_UNIT ?= thb_ras
+GATE_TOP_RUN  ?= regs
+
+.PHONY: gate
+gate:
+	@status=0; \
+	  syn/gate.sh reset $(GATE_WORK) $(GATE_UNITS) || status=1; \
+	  syn/gate.sh top $(GATE_TOP_WORK) $(GATE_TOP_UNIT) $(GATE_TOP_RUN) || status=1; \
+	  exit $$status
+
 clean:
 	rm -rf build
