@@ -2618,6 +2618,149 @@ together with the RAM fault). The MSHR harness was also run with
 an answer engine that ends a buffer's answers one slot past the merge count,
 and ``abc bmc3`` found a counterexample at step 8.
 
+Gate-Level Checks
+=================
+
+The layout requirement asks that each synthesized netlist leave reset from
+an unknown state with every control output known, and that a synthesized
+netlist pass one top-level run. ``syn/gate.sh`` runs both checks on the
+results of the OpenROAD flow. ``make pnr`` calls it after the layouts, and
+``make gate`` runs it alone, on the units in ``GATE_WORK`` (``build/pnr``
+unless given) and on the ``make synth`` results. Neither check is part of
+``make ci``.
+
+Reset from X
+------------
+
+``syn/gate.sh reset WORK_HOME UNIT...`` simulates the synthesized netlist of
+each unit (``1_2_yosys.v``, or ``1_synth.v`` as earlier flows name it) and,
+when the unit was routed, its final netlist (``6_final.v``) or, before the
+final step, a netlist that OpenROAD writes from ``5_route.odb``. Icarus
+Verilog 13 reads the netlist with the ASAP7 RVT cell models and ``empty.v``,
+taken from the flow installation at run time, and with the macro models of
+``dv/gate``. The timing blocks of the cell models are ignored, so the
+simulation has no delays. Every flop and every macro word starts at X.
+
+``syn/gate_tb.py`` writes the testbench from the ports of the netlist's top
+module. It holds every input at 0, holds ``rst_n`` low for 16 cycles,
+releases it between two rising edges and samples the control outputs at
+each of the next 32 falling edges. A glue unit without an ``rst_n`` port is
+clocked with its inputs idle and checked in the same way. The conditions
+that fail a unit are listed in the following table. Each netlist gives one
+line, and the script exits with 1 when any line fails.
+
+.. list-table:: Failures of the reset check
+   :header-rows: 1
+
+   * - Condition
+     - Line
+   * - A bit of a control output is X or Z at a sample
+     - ``FAIL unknown after reset:`` and the outputs
+   * - No synthesized netlist
+     - ``FAIL no synthesized netlist``
+   * - A routed database from which no netlist is written
+     - ``FAIL no netlist written``
+   * - An Icarus error, unknown module or port warning
+     - ``FAIL Icarus compile`` or ``FAIL Icarus port warning``
+   * - A simulation error, a time-out or no result line
+     - ``FAIL Icarus run`` or ``FAIL no result line``
+   * - The macro models differ from the array
+     - ``GATE models FAIL``
+
+An output is a control output when the last word of its name, split at
+underscores and without the bit index of a split bus, is one of the words
+below, or when it ends in ``valid``, ``ready`` or ``slverr`` (the AXI and
+APB signals such as ``m_axi_awvalid`` and ``s_apb_pslverr``).
+
+.. list-table:: Control words
+   :header-rows: 1
+
+   * - Kind
+     - Words
+   * - Handshake and flow control
+     - ``valid``, ``ready``, ``req``, ``request``, ``ack``, ``grant``, ``admit``, ``credit``
+   * - Completion and state
+     - ``done``, ``busy``, ``idle``, ``full``, ``empty``, ``ok``
+   * - Errors and interrupts
+     - ``err``, ``error``, ``irq``, ``interrupt``
+
+The fields of a channel's payload (``m_ack_cluster``, ``fill_done_trk``)
+are not control outputs. A configuration field whose name ends in a control
+word (``cfg_wcb_idle``) is checked as well, which is harmless because such
+registers are reset. No control output is exempted at present. An exemption
+is an entry of ``EXCEPTIONS`` in ``syn/gate_tb.py`` with its reason, and the
+reason is printed in the testbench log of every run.
+
+The check was run once with a testbench that never asserted ``rst_n``, and
+it reported three unknown control outputs of ``thb_l2_adm``.
+
+Macro Models
+------------
+
+The platform's RAM macros have no simulation models, so ``dv/gate`` holds a
+behavioural model of each macro kind that the RAM wrappers use, with the
+pin names of its LEF and Liberty views. Their behaviour is given in the
+following table.
+
+.. list-table:: Macro models
+   :header-rows: 1
+
+   * - Macros
+     - Pins
+     - Behaviour
+   * - ``fakeram7_2048x39``, ``fakeram7_256x32``, ``fakeram7_128x64``
+     - ``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in``, ``rd_out``
+     - A write stores ``wd_in`` and leaves ``rd_out`` unknown. A read loads
+       ``rd_out``, which holds otherwise.
+   * - ``fakeregfile_128x64``, ``fakeregfile_64x64``, ``fakeregfile_32x46``
+     - ``wclk``, ``wen_in``, ``waddr_in``, ``wdata_in``, ``wmask_in``,
+       ``rclk``, ``ren_in``, ``raddr_in``, ``rdata_out``
+     - A write on ``wclk`` is masked by bit. A read on ``rclk`` loads
+       ``rdata_out``, with the old data on a same-address write, and it
+       holds otherwise.
+
+An unknown enable, or an unknown write address with the enable set, makes
+the read data unknown and, when a write may have happened, every word, so
+an X on a macro's control pins cannot go unseen. Under Verilator these X
+values become random values.
+
+Before the units, ``syn/gate.sh reset`` runs ``dv/gate/tb_gate_macros.sv``
+in Icarus. It drives ``thb_ram_sp`` and ``thb_ram_1r1w`` with
+``THB_SYNTH_MACROS`` defined at six sizes, one for each macro kind and with
+more than one row or column of macros, and compares every read with an
+array. It writes every word, then makes 4,000 cycles of random reads and
+writes, 13,981 reads in all. A copy of each of the six models with its read
+data inverted failed it.
+
+Top-Level Run on a Netlist
+--------------------------
+
+``syn/gate.sh top WORK_HOME [UNIT [RUN]]`` runs one run of the top-level
+test with the full-size synthesized netlist of a unit in place of its RTL.
+The unit is ``thb_ras`` and the run ``regs`` unless given. The RAS unit is
+used because it has one instance, its bound checker (``thb_ras_chk``) reads
+only its ports and so runs on the netlist too, and no backdoor of the
+testbench reaches into it. The ``regs`` run reads and writes its registers,
+the surface table and the error registers over APB. The slice units have
+four instances each, take parameters from the slice and are reached by
+backdoors and parameterized checkers, so their netlists cannot stand in for
+the RTL without changes to the testbench.
+
+Verilator does not take the user-defined primitives of the cell models, so
+Yosys reads the ASAP7 Liberty files of the typical corner for the cell
+functions (``read_liberty -ignore_miss_func``) and the macros as black
+boxes, flattens the netlist into its own gates and writes it as Verilog.
+The netlist then declares the unit's parameters with the values it was
+synthesized with (the RTL defaults and any ``THB_PARAMS`` line of
+``syn/config.mk``) and stops the run when the parent gives other values.
+``scripts/build_test.sh`` builds the testbench in a folder of links to the
+repository, whose file list replaces the unit's top file
+(``rtl/ras/thb_ras.v``) with the netlist and adds the macro models. The other
+files of the unit stay in the list, unused. The run takes seed 1 and the
+plus-arguments of its line in ``dv/top/top/runs``, and its verdict follows
+the runner's rules (Verdicts and Known Failures), except that a known
+failure does not pass.
+
 Planned Cases for Units Not Yet Built
 =====================================
 

@@ -205,10 +205,54 @@ top_run() {
       hierarchy -check -top $unit
       flatten
       opt_clean
-      write_verilog -noattr $out/$unit.v" >/dev/null 2>&1; then
+      write_verilog -noattr $out/$unit.flat.v" >/dev/null 2>&1; then
     echo "$head FAIL yosys flatten, see $out/flatten.log"
     return 1
   fi
+
+  # Parameters
+  # The parent sets the unit's parameters, which a netlist no longer has. The
+  # netlist takes them back with the values it was synthesized with (the RTL
+  # defaults and the unit's THB_PARAMS line of syn/config.mk), and stops the
+  # run when the parent gives other values.
+  rtl_file=$(awk '!/^[-+]/ && NF' rtl/top.f | xargs grep -l -E "^module $unit( |\(|$)")
+  if [ -z "$rtl_file" ]; then
+    echo "$head FAIL no file of rtl/top.f holds module $unit"
+    return 1
+  fi
+  awk -v unit="$unit" -v given="$(awk -v name="THB_PARAMS_$unit" '$1 == name { $1 = $2 = ""; print }' syn/config.mk)" '
+    BEGIN { count = split(given, words, " "); for (i = 1; i < count; i += 2) value[words[i]] = words[i + 1] }
+    $1 == "module" && $2 == unit { header = 1; next }
+    header && /^\) \(/ { exit }
+    header && $1 == "parameter" {
+      line = $0
+      sub(/^[ \t]*parameter[ \t]+/, "", line)
+      sub(/,[ \t]*$/, "", line)
+      name = line
+      sub(/[ \t]*=.*/, "", name)
+      sub(/^[^=]*=[ \t]*/, "", line)
+      print name, (name in value) ? value[name] : line
+    }' "$rtl_file" >"$out/parameters.txt"
+  awk -v unit="$unit" -v parameters="$out/parameters.txt" '
+    BEGIN {
+      while ((getline line < parameters) > 0) {
+        split(line, field, " ")
+        name[++count] = field[1]
+        sub(/^[^ ]+ /, "", line)
+        value[count] = line
+      }
+    }
+    { print }
+    !done && $1 == "module" && index($2, unit "(") == 1 { inside = 1 }
+    !done && inside && /\);[ \t]*$/ {
+      guard = ""
+      for (i = 1; i <= count; i++) {
+        printf "  parameter %s = %s;\n", name[i], value[i]
+        guard = guard (i > 1 ? " || " : "") name[i] " != (" value[i] ")"
+      }
+      if (count > 0) printf "  initial if (%s) $fatal(1, \"netlist synthesized with other parameters\");\n", guard
+      done = 1
+    }' "$out/$unit.flat.v" >"$out/$unit.v"
 
   # Links and file list
   mkdir -p "$tree/dv/top/top"
@@ -220,11 +264,6 @@ top_run() {
   for entry in "$root"/dv/top/top/*; do
     [ "$(basename "$entry")" = test.f ] || ln -s "$entry" "$tree/dv/top/top/$(basename "$entry")"
   done
-  rtl_file=$(awk '!/^[-+]/ && NF' rtl/top.f | xargs grep -l -E "^module $unit( |\(|$)")
-  if [ -z "$rtl_file" ]; then
-    echo "$head FAIL no file of rtl/top.f holds module $unit"
-    return 1
-  fi
   {
     grep -v -x -F "$rtl_file" rtl/top.f
     echo "$out/$unit.v"
@@ -232,7 +271,7 @@ top_run() {
     grep -v -x -F -- "-f rtl/top.f" dv/top/top/test.f
   } >"$tree/dv/top/top/test.f"
 
-  if ! (cd "$tree" && BUILD_OPT=${BUILD_OPT:--O1} "$root/scripts/build_test.sh" top "$out/obj") >"$out/build.log" 2>&1; then
+  if ! (cd "$tree" && BUILD_OPT=${BUILD_OPT:--O1} BUILD_JOBS=${BUILD_JOBS:-4} "$root/scripts/build_test.sh" top "$out/obj") >"$out/build.log" 2>&1; then
     echo "$head FAIL build, see $out/build.log"
     return 1
   fi
@@ -251,8 +290,13 @@ top_run() {
   esac
 }
 
-case $mode in
-  reset) reset_all "$@" ;;
-  top) top_run "$@" ;;
-  *) usage ;;
-esac
+# The whole command is read before it runs, so an edit of this file during a
+# long run cannot change what runs after it
+{
+  case $mode in
+    reset) reset_all "$@" ;;
+    top) top_run "$@" ;;
+    *) usage ;;
+  esac
+  exit $?
+}
