@@ -2685,11 +2685,17 @@ APB signals such as ``m_axi_awvalid`` and ``s_apb_pslverr``).
      - ``err``, ``error``, ``irq``, ``interrupt``
 
 The fields of a channel's payload (``m_ack_cluster``, ``fill_done_trk``)
-are not control outputs. A configuration field whose name ends in a control
-word (``cfg_wcb_idle``) is checked as well, which is harmless because such
-registers are reset. No control output is exempted at present. An exemption
-is an entry of ``EXCEPTIONS`` in ``syn/gate_tb.py`` with its reason, and the
-reason is printed in the testbench log of every run.
+are not control outputs. Nor are the payload flags ``P_err``, ``P_error``
+and ``P_sector_valid`` of a unit that also has the output ``P_valid``
+(``m_fill_err`` and ``m_fill_sector_valid`` beside ``m_fill_valid``),
+because a receiver reads them only with the valid, and a registered output
+stage holds them in unreset data flops. A configuration field whose name
+ends in a control word (``cfg_wcb_idle``) is checked as well, which is
+harmless because such registers are reset. Each payload flag left out is
+named with its valid in the testbench log, and counted on the unit's line.
+No other control output is exempted at present. An exemption is an entry of
+``EXCEPTIONS`` in ``syn/gate_tb.py`` with its reason, and it is printed in
+the testbench log of every run.
 
 The check was run once with a testbench that never asserted ``rst_n``, and
 it reported three unknown control outputs of ``thb_l2_adm``.

@@ -84,7 +84,7 @@ reset_check() {
     echo "$head FAIL unknown after reset:$unknown"
     return 1
   fi
-  echo "$head PASS outputs ${fields[2]} control ${fields[4]} cycles ${fields[6]}$(sed -n 's/^gate_tb: [^ ]* has no input \(.*\)/, no \1/p' "$out/$label.tb.log" | tr -d '\n')"
+  echo "$head PASS outputs ${fields[2]} control ${fields[4]} payload $(grep -c ' left out: ' "$out/$label.tb.log") cycles ${fields[6]}$(sed -n 's/^gate_tb: [^ ]* has no input \(.*\)/, no \1/p' "$out/$label.tb.log" | tr -d '\n')"
 }
 
 # Routed netlist, from the final result or else written from the routed

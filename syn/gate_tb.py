@@ -25,6 +25,10 @@ CONTROL_WORDS = {
 }
 CONTROL_ENDINGS = ("valid", "ready", "slverr")
 
+# Flags of a channel's payload, which mean nothing while the channel's valid
+# is low (m_fill_err and m_fill_sector_valid beside m_fill_valid)
+PAYLOAD_FIELDS = ("_err", "_error", "_sector_valid")
+
 # Control outputs left out of the check, by unit, with the reason
 EXCEPTIONS = {}
 
@@ -56,13 +60,26 @@ def read_ports(path, unit):
     return ports
 
 
-def is_control(name):
+def plain_name(name):
     # A bit of a split bus port (m_maint_valid_3_ or m_maint_valid[3]) takes
     # the bus name
     plain = re.sub(r"[^a-z0-9_]", "_", name.lstrip("\\").lower())
-    plain = re.sub(r"_+\d+_*$", "", plain)
-    word = plain.split("_")[-1]
+    return re.sub(r"_+\d+_*$", "", plain)
+
+
+def is_control(name):
+    word = plain_name(name).split("_")[-1]
     return word in CONTROL_WORDS or word.endswith(CONTROL_ENDINGS)
+
+
+def payload_channel(name, outputs):
+    """The valid output that qualifies a payload flag, or None."""
+    plain = plain_name(name)
+    for field in PAYLOAD_FIELDS:
+        channel = plain[:-len(field)] + "_valid" if plain.endswith(field) else None
+        if channel and channel != plain and channel in outputs:
+            return channel
+    return None
 
 
 def port_ref(name):
@@ -85,7 +102,12 @@ def main():
         if name not in inputs:
             print(f"gate_tb: {unit} has no input {name}")
 
-    excepted = EXCEPTIONS.get(unit, {})
+    excepted = dict(EXCEPTIONS.get(unit, {}))
+    outputs = {plain_name(name) for direction, _, name in ports if direction == "output"}
+    for direction, _, name in ports:
+        channel = payload_channel(name, outputs) if direction == "output" else None
+        if channel and is_control(name):
+            excepted[name] = f"payload flag, read only with {channel}"
     lines = ["`timescale 1ns / 1ps", "", "module thb_gate_reset_tb;", ""]
     lines += [f"  localparam RESET_CYCLES = {RESET_CYCLES};",
               f"  localparam CHECK_CYCLES = {CHECK_CYCLES};", "",
@@ -114,7 +136,7 @@ def main():
                     "        unknown = unknown + 1;",
                     "      end"]
         connections.append(f"      .{port_ref(name)}({signal})")
-    outputs = sum(1 for direction, _, _ in ports if direction == "output")
+    output_count = sum(1 for direction, _, _ in ports if direction == "output")
 
     lines += ["", "  always #1 clk = ~clk;", "", f"  {port_ref(unit)} u_dut ("]
     lines.append(",\n".join(connections))
@@ -127,7 +149,7 @@ def main():
               "      @(negedge clk);"]
     lines += checks
     lines += ["    end",
-              f"    $display(\"GATE_RESULT outputs {outputs} control {control} cycles %0d unknown %0d\","
+              f"    $display(\"GATE_RESULT outputs {output_count} control {control} cycles %0d unknown %0d\","
               " CHECK_CYCLES, unknown);",
               "    $finish;", "  end", "", "endmodule", ""]
     with open(testbench, "w") as out:
@@ -136,7 +158,7 @@ def main():
         if direction == "output" and is_control(name) and name not in excepted:
             print(f"gate_tb: {unit} control output {name.lstrip(chr(92))}")
     for name, reason in excepted.items():
-        print(f"gate_tb: {unit} {name} left out: {reason}")
+        print(f"gate_tb: {unit} {name.lstrip(chr(92))} left out: {reason}")
     if len(set(names)) != len(names):
         print(f"gate_tb: {unit} repeats a port name")
         return 1
