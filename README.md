@@ -230,7 +230,7 @@ verdict and every check that failed is excused. Any other failed check, a
 stop, a time-out or a crash fails CI, and an excused check that passes is
 printed on a `NOTE` line. The known issues (Failing Tests) list the excused
 checks with their reasons, and the verification plan (Verdicts and Known
-Failures) gives the rules. A proof listed as `formal NAME` is reported as a known failure. `make gate` runs the gate-level checks outside CI, which `make pnr` also runs: every unit netlist left from X in Icarus with its control outputs checked after reset, and one top-level run with the RAS unit's synthesized netlist in place of its RTL (verification plan, Gate-Level Checks). `make model` runs the Murphi protocol models
+Failures) gives the rules. A proof listed as `formal NAME` is reported as a known failure. `make gate` runs the gate-level checks outside CI, which `make pnr` also runs: Icarus starts every unit netlist from X and checks its control outputs after reset, and one top-level run takes the RAS unit's synthesized netlist in place of its RTL (verification plan, Gate-Level Checks). `make model` runs the Murphi protocol models
 with rumur outside CI, and `make errors-full` the long error-injection run
 (on `d8d30a9`, 10,016 injections over seeds 1 to 8 with no silent
 corruption and no hang, failing only the clean managed-block cases and one
