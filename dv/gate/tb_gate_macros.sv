@@ -3,8 +3,6 @@
 // RAM wrappers on the macro models against an array
 // =============================================================================
 
-`timescale 1ns / 1ps
-
 module tb_gate_macros;
 
   localparam int CYCLES = 4000;
@@ -33,7 +31,7 @@ module tb_gate_macros;
     logic [ADDR_W-1:0] addr = '0;
     logic [ WIDTH-1:0] wdata = '0;
     logic [ WIDTH-1:0] rdata;
-    logic [ WIDTH-1:0] model      [DEPTH];
+    logic [ WIDTH-1:0] model         [DEPTH];
     logic [ WIDTH-1:0] expected;
     logic              primed = 1'b0;
 
@@ -105,7 +103,7 @@ module tb_gate_macros;
     logic              rd_en = 1'b0;
     logic [ADDR_W-1:0] rd_addr = '0;
     logic [ WIDTH-1:0] rd_data;
-    logic [ WIDTH-1:0] model      [DEPTH];
+    logic [ WIDTH-1:0] model         [DEPTH];
     logic [ WIDTH-1:0] expected;
     logic              primed = 1'b0;
 
@@ -125,16 +123,16 @@ module tb_gate_macros;
     initial begin
       for (int word = 0; word < DEPTH; word++) begin
         @(negedge clk);
-        wr_en = 1'b1;
+        wr_en   = 1'b1;
         wr_addr = ADDR_W'(word);
         wr_data = WIDTH'({$random, $random, $random, $random, $random});
       end
       for (int cycle = 0; cycle < CYCLES; cycle++) begin
         @(negedge clk);
-        wr_en = ($random % 2) == 0;
+        wr_en   = ($random % 2) == 0;
         wr_addr = ADDR_W'($random);
         wr_data = WIDTH'({$random, $random, $random, $random, $random});
-        rd_en = ($random % 3) != 0;
+        rd_en   = ($random % 3) != 0;
         rd_addr = ($random % 4) == 0 ? wr_addr : ADDR_W'($random);
       end
       @(negedge clk);
