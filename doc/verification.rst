@@ -2700,6 +2700,58 @@ the testbench log of every run.
 The check was run once with a testbench that never asserted ``rst_n``, and
 it reported three unknown control outputs of ``thb_l2_adm``.
 
+The check was run on the netlists listed below, each synthesized at full
+size from this RTL by the stock flow. No routed netlist of this RTL was
+available to it. Each line lists the control outputs checked and the
+payload flags left out.
+
+.. list-table:: Reset checks run (``syn/gate.sh reset``)
+   :header-rows: 1
+
+   * - Unit
+     - Netlist
+     - Control outputs
+     - Payload flags
+     - Result
+   * - ``thb_ras``
+     - synthesized, 52,464 cells
+     - 7
+     - 0
+     - pass
+   * - ``thb_l2_adm``
+     - synthesized
+     - 11
+     - 0
+     - pass
+   * - ``thb_l2_dq``
+     - synthesized, 10 macros
+     - 7
+     - 0
+     - pass
+   * - ``thb_l2_out``
+     - synthesized, 11 macros
+     - 9
+     - 0
+     - pass
+   * - ``thb_l2_slice_err``
+     - synthesized, 1 macro
+     - 7
+     - 2
+     - pass
+   * - ``thb_l2_trk``
+     - synthesized
+     - 21
+     - 0
+     - fails: ``in_pair_full``, ``c_full`` and ``s_fill_ready`` are X
+       (Known Issues)
+
+The tracker outputs read fields that are not reset. ``in_pair_full`` and
+``c_full`` read ``full_reg`` of the wait entry that an input names
+(``thb_l2_trk_pool``), and ``s_fill_ready`` selects on ``na_reg`` and
+``pair_reg`` of the tracker that ``s_fill_tag`` names (``thb_l2_trk_line``,
+``thb_l2_trk_fill``), so each is X until that entry is first written. The
+RTL simulations start these flops at random values and cannot show it.
+
 Macro Models
 ------------
 

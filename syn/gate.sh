@@ -9,8 +9,9 @@
 set -u
 cd "$(dirname "$0")/.."
 root=$PWD
-cells_dir=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/verilog/stdcell
-lib_dir=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lib/NLDM
+[ -n "${FLOW_HOME:-}" ] || { echo "GATE FAIL FLOW_HOME is not set"; exit 1; }
+cells_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 jobs=${GATE_JOBS:-4}
 sim_limit=${GATE_SIM_LIMIT:-1800}
 run_limit=${GATE_RUN_LIMIT:-3600}
