@@ -250,6 +250,17 @@ Known Failures). Every other check of these runs is guarded by CI.
        run counts five operations for the read miss and three for the write,
        and its final read-back passes.
 
+   * - ``syn/gate.sh reset`` of ``thb_l2_trk`` (``make pnr``, ``make gate``)
+     - none, the check fails
+     - The trackers leave reset with ``in_pair_full``, ``c_full`` and
+       ``s_fill_ready`` unknown in the gate-level simulation from X with idle
+       inputs, because they read fields that are not reset: ``full_reg`` of
+       the wait entry that an input names, and ``na_reg`` and ``pair_reg``
+       of the tracker that ``s_fill_tag`` names (verification plan,
+       Gate-Level Checks). Resetting these fields, or qualifying the outputs
+       with the entry's valid bit, would mend it. The full-size synthesized
+       netlist was checked. No layout of the trackers was checked.
+
 Weaknesses and Unmeasured Figures
 ---------------------------------
 

@@ -2739,7 +2739,7 @@ payload flags left out.
      - 2
      - pass
    * - ``thb_l2_trk``
-     - synthesized
+     - synthesized, 395,914 cells
      - 21
      - 0
      - fails: ``in_pair_full``, ``c_full`` and ``s_fill_ready`` are X
