@@ -2819,6 +2819,10 @@ plus-arguments of its line in ``dv/top/top/runs``, and its verdict follows
 the runner's rules (Verdicts and Known Failures), except that a known
 failure does not pass.
 
+The netlist of ``thb_ras`` was flattened (25 s, 713 MB) and lints in
+Verilator on its own, but the top-level run on it has not been made yet,
+because its build did not get its memory slots on the shared host.
+
 Planned Cases for Units Not Yet Built
 =====================================
 
