@@ -6,3 +6,6 @@
 # Each unit past 40,000 cells at full size is laid out with the top
 # parameters below (THB_PNR_PARAMS_<unit>, name and value pairs). A unit
 # without a line is laid out at full size.
+
+# RAS unit: 8 of the 32 error record queue entries
+THB_PNR_PARAMS_thb_ras = ERRQ_DEPTH 8

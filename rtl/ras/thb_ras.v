@@ -7,7 +7,8 @@
 
 module thb_ras #(
     parameter QUAR_ENTRIES = 16,
-    parameter QUAR_ENTRY_W = 35
+    parameter QUAR_ENTRY_W = 35,
+    parameter ERRQ_DEPTH   = 32
 ) (
     input  wire                                                        clk,
     input  wire                                                        rst_n,
@@ -510,7 +511,8 @@ module thb_ras #(
   );
 
   thb_ras_err #(
-      .SOURCES(SOURCES)
+      .SOURCES(SOURCES),
+      .DEPTH  (ERRQ_DEPTH)
   ) u_err (
       .clk(clk),
       .rst_n(rst_n),

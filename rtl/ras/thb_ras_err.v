@@ -6,7 +6,8 @@
 `include "thb_defs.vh"
 
 module thb_ras_err #(
-    parameter SOURCES = `THB_NUM_SLICES + `THB_NUM_CLUSTERS + 1
+    parameter SOURCES = `THB_NUM_SLICES + `THB_NUM_CLUSTERS + 1,
+    parameter integer DEPTH = 32
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
@@ -51,14 +52,15 @@ module thb_ras_err #(
   localparam CLUSTERS = `THB_NUM_CLUSTERS;
   localparam CLUSTER_UNIT_BASE = 8;
 
-  localparam DEPTH = 32;
-  localparam PTR_W = 5;
+  // The depth is a power of two from 4 to 32, so the pointers wrap by
+  // themselves and every count fits the six bits of ERRQ_STATUS
+  localparam PTR_W = $clog2(DEPTH);
   localparam COUNT_W = 6;
   localparam DROP_W = 16;
   localparam RANK_W = 4;
   localparam SUM_W = 4;
 
-  localparam [COUNT_W-1:0] FULL_COUNT = DEPTH;
+  localparam [COUNT_W-1:0] FULL_COUNT = DEPTH[COUNT_W-1:0];
 
   // Stored record: syndrome, unit, source, severity, address
   localparam REC_ADDR_LSB = 0;
@@ -104,6 +106,10 @@ module thb_ras_err #(
   reg     [         DEPTH-1:0] slot_write;
   reg     [   DEPTH*REC_W-1:0] slot_data;
   reg     [ SOURCES*PTR_W-1:0] slot_of;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The slot is the sum modulo the depth
+  reg     [       COUNT_W-1:0] slot_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire    [       COUNT_W-1:0] free_slots;
   wire    [       COUNT_W-1:0] accepted;
@@ -245,8 +251,10 @@ module thb_ras_err #(
     slot_write = {DEPTH{1'b0}};
     slot_data = {DEPTH * REC_W{1'b0}};
     slot_of = {SOURCES * PTR_W{1'b0}};
+    slot_sum = {COUNT_W{1'b0}};
     for (source = 0; source < SOURCES; source = source + 1) begin
-      slot_of[source*PTR_W+:PTR_W] = tail_reg + {{PTR_W - RANK_W{1'b0}}, ranks[source*RANK_W+:RANK_W]};
+      slot_sum = {{COUNT_W - PTR_W{1'b0}}, tail_reg} + {{COUNT_W - RANK_W{1'b0}}, ranks[source*RANK_W+:RANK_W]};
+      slot_of[source*PTR_W+:PTR_W] = slot_sum[PTR_W-1:0];
       accept[source] = evt_valid_reg[source] &&
           ({{COUNT_W - RANK_W{1'b0}}, ranks[source*RANK_W+:RANK_W]} < free_slots);
       for (slot = 0; slot < DEPTH; slot = slot + 1) begin
