@@ -9,3 +9,7 @@
 
 # RAS unit: 8 of the 32 error record queue entries
 THB_PNR_PARAMS_thb_ras = ERRQ_DEPTH 8
+
+# Crossbar: 2 of the 8 clusters and 2 of the 4 slices, with every queue at
+# its full width and depth, so the cluster and slice indexes are one bit
+THB_PNR_PARAMS_thb_xbar = CLUSTERS 2 SLICES 2

@@ -5,54 +5,55 @@
 
 `include "thb_defs.vh"
 
-module thb_xbar (
-    input  wire                                         clk,
-    input  wire                                         rst_n,
+module thb_xbar #(
+    parameter CLUSTERS  = `THB_NUM_CLUSTERS,
+    parameter SLICES    = `THB_NUM_SLICES,
+    parameter CLUSTER_W = (CLUSTERS > 1) ? $clog2(CLUSTERS) : 1,
+    parameter SLICE_W   = (SLICES > 1) ? $clog2(SLICES) : 1
+) (
+    input  wire                            clk,
+    input  wire                            rst_n,
     // Cluster side, requests
-    input  wire [                `THB_NUM_CLUSTERS-1:0] s_req_valid,
-    input  wire [   `THB_NUM_CLUSTERS*`THB_SLICE_W-1:0] s_req_slice,
-    input  wire [    `THB_NUM_CLUSTERS*`THB_XREQ_W-1:0] s_req_data,
-    output wire [`THB_NUM_CLUSTERS*`THB_NUM_SLICES-1:0] m_req_credit,
+    input  wire [            CLUSTERS-1:0] s_req_valid,
+    input  wire [    CLUSTERS*SLICE_W-1:0] s_req_slice,
+    input  wire [CLUSTERS*`THB_XREQ_W-1:0] s_req_data,
+    output wire [     CLUSTERS*SLICES-1:0] m_req_credit,
     // Cluster side, write data
-    input  wire [                `THB_NUM_CLUSTERS-1:0] s_wd_valid,
-    input  wire [   `THB_NUM_CLUSTERS*`THB_SLICE_W-1:0] s_wd_slice,
-    input  wire [     `THB_NUM_CLUSTERS*`THB_XWD_W-1:0] s_wd_data,
-    output wire [`THB_NUM_CLUSTERS*`THB_NUM_SLICES-1:0] m_wd_credit,
+    input  wire [            CLUSTERS-1:0] s_wd_valid,
+    input  wire [    CLUSTERS*SLICE_W-1:0] s_wd_slice,
+    input  wire [ CLUSTERS*`THB_XWD_W-1:0] s_wd_data,
+    output wire [     CLUSTERS*SLICES-1:0] m_wd_credit,
     // Cluster side, responses
-    output wire [                `THB_NUM_CLUSTERS-1:0] m_rsp_valid,
-    input  wire [                `THB_NUM_CLUSTERS-1:0] m_rsp_ready,
-    output wire [    `THB_NUM_CLUSTERS*`THB_XRSP_W-1:0] m_rsp_data,
-    output wire [                `THB_NUM_CLUSTERS-1:0] m_ack_valid,
-    input  wire [                `THB_NUM_CLUSTERS-1:0] m_ack_ready,
-    output wire [    `THB_NUM_CLUSTERS*`THB_XACK_W-1:0] m_ack_data,
+    output wire [            CLUSTERS-1:0] m_rsp_valid,
+    input  wire [            CLUSTERS-1:0] m_rsp_ready,
+    output wire [CLUSTERS*`THB_XRSP_W-1:0] m_rsp_data,
+    output wire [            CLUSTERS-1:0] m_ack_valid,
+    input  wire [            CLUSTERS-1:0] m_ack_ready,
+    output wire [CLUSTERS*`THB_XACK_W-1:0] m_ack_data,
     // Slice side, requests
-    output wire [                  `THB_NUM_SLICES-1:0] m_req_valid,
-    input  wire [                  `THB_NUM_SLICES-1:0] m_req_ready,
-    output wire [      `THB_NUM_SLICES*`THB_XREQ_W-1:0] m_req_data,
-    output wire [   `THB_NUM_SLICES*`THB_CLUSTER_W-1:0] m_req_cluster,
-    input  wire [`THB_NUM_SLICES*`THB_NUM_CLUSTERS-1:0] s_req_admit,
+    output wire [              SLICES-1:0] m_req_valid,
+    input  wire [              SLICES-1:0] m_req_ready,
+    output wire [  SLICES*`THB_XREQ_W-1:0] m_req_data,
+    output wire [    SLICES*CLUSTER_W-1:0] m_req_cluster,
+    input  wire [     SLICES*CLUSTERS-1:0] s_req_admit,
     // Slice side, write data
-    output wire [                  `THB_NUM_SLICES-1:0] m_wd_valid,
-    input  wire [                  `THB_NUM_SLICES-1:0] m_wd_ready,
-    output wire [       `THB_NUM_SLICES*`THB_XWD_W-1:0] m_wd_data,
+    output wire [              SLICES-1:0] m_wd_valid,
+    input  wire [              SLICES-1:0] m_wd_ready,
+    output wire [   SLICES*`THB_XWD_W-1:0] m_wd_data,
     // Slice side, responses
-    input  wire [                  `THB_NUM_SLICES-1:0] s_rsp_valid,
-    input  wire [   `THB_NUM_SLICES*`THB_CLUSTER_W-1:0] s_rsp_cluster,
-    input  wire [      `THB_NUM_SLICES*`THB_XRSP_W-1:0] s_rsp_data,
-    output wire [`THB_NUM_SLICES*`THB_NUM_CLUSTERS-1:0] m_rsp_credit,
-    input  wire [                  `THB_NUM_SLICES-1:0] s_ack_valid,
-    input  wire [   `THB_NUM_SLICES*`THB_CLUSTER_W-1:0] s_ack_cluster,
-    input  wire [      `THB_NUM_SLICES*`THB_XACK_W-1:0] s_ack_data,
-    output wire [`THB_NUM_SLICES*`THB_NUM_CLUSTERS-1:0] m_ack_credit,
+    input  wire [              SLICES-1:0] s_rsp_valid,
+    input  wire [    SLICES*CLUSTER_W-1:0] s_rsp_cluster,
+    input  wire [  SLICES*`THB_XRSP_W-1:0] s_rsp_data,
+    output wire [     SLICES*CLUSTERS-1:0] m_rsp_credit,
+    input  wire [              SLICES-1:0] s_ack_valid,
+    input  wire [    SLICES*CLUSTER_W-1:0] s_ack_cluster,
+    input  wire [  SLICES*`THB_XACK_W-1:0] s_ack_data,
+    output wire [     SLICES*CLUSTERS-1:0] m_ack_credit,
     // Error records to the RAS unit
-    output wire                                         m_evt_valid,
-    output wire [                       `THB_EVT_W-1:0] m_evt_data
+    output wire                            m_evt_valid,
+    output wire [          `THB_EVT_W-1:0] m_evt_data
 );
 
-  localparam CLUSTERS = `THB_NUM_CLUSTERS;
-  localparam SLICES = `THB_NUM_SLICES;
-  localparam SLICE_W = `THB_SLICE_W;
-  localparam CLUSTER_W = `THB_CLUSTER_W;
   localparam REQ_W = `THB_XREQ_W;
   localparam WD_W = `THB_XWD_W;
   localparam WD_DEPTH = `THB_XWD_QDEPTH;
@@ -228,8 +229,11 @@ module thb_xbar (
       end
 
       thb_xbar_req_slice #(
-          .SLICE_ID(s),
-          .CHECK_W (REQ_CHECK_W)
+          .CLUSTERS (CLUSTERS),
+          .CLUSTER_W(CLUSTER_W),
+          .SLICE_W  (SLICE_W),
+          .SLICE_ID (s),
+          .CHECK_W  (REQ_CHECK_W)
       ) u_req_slice (
           .clk          (clk),
           .rst_n        (rst_n),
@@ -294,6 +298,10 @@ module thb_xbar (
   // ===========================================================================
 
   thb_xbar_rsp #(
+      .CLUSTERS(CLUSTERS),
+      .SLICES  (SLICES),
+      .CLUSTER_W(CLUSTER_W),
+      .SLICE_W (SLICE_W),
       .WIDTH   (`THB_XRSP_W),
       .DEPTH   (`THB_XRSP_QDEPTH),
       .PACKET  (1),
@@ -321,6 +329,10 @@ module thb_xbar (
 
   // Acknowledgements are single beats, so no packet is ever held open
   thb_xbar_rsp #(
+      .CLUSTERS(CLUSTERS),
+      .SLICES  (SLICES),
+      .CLUSTER_W(CLUSTER_W),
+      .SLICE_W (SLICE_W),
       .WIDTH   (`THB_XACK_W),
       .DEPTH   (`THB_XACK_QDEPTH),
       .PACKET  (0),

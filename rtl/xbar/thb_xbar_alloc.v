@@ -5,18 +5,19 @@
 
 `include "thb_defs.vh"
 
-module thb_xbar_alloc (
-    input  wire                                         clk,
-    input  wire                                         rst_n,
-    input  wire [`THB_NUM_SLICES*`THB_NUM_CLUSTERS-1:0] head_valid,
-    input  wire [`THB_NUM_SLICES*`THB_NUM_CLUSTERS-1:0] head_last,
-    input  wire [                `THB_NUM_CLUSTERS-1:0] room,
-    output wire [`THB_NUM_SLICES*`THB_NUM_CLUSTERS-1:0] match
+module thb_xbar_alloc #(
+    parameter CLUSTERS = `THB_NUM_CLUSTERS,
+    parameter SLICES   = `THB_NUM_SLICES,
+    parameter SLICE_W  = `THB_SLICE_W
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire [SLICES*CLUSTERS-1:0] head_valid,
+    input  wire [SLICES*CLUSTERS-1:0] head_last,
+    input  wire [       CLUSTERS-1:0] room,
+    output wire [SLICES*CLUSTERS-1:0] match
 );
 
-  localparam SLICES = `THB_NUM_SLICES;
-  localparam SLICE_W = `THB_SLICE_W;
-  localparam CLUSTERS = `THB_NUM_CLUSTERS;
   localparam PAIRS = SLICES * CLUSTERS;
 
   // Cluster held by a packet in progress, and the slice that holds it

@@ -6,39 +6,40 @@
 `include "thb_defs.vh"
 
 module thb_xbar_req_slice #(
-    parameter SLICE_ID = 0,
-    parameter CHECK_W  = 9
+    parameter CLUSTERS  = `THB_NUM_CLUSTERS,
+    parameter CLUSTER_W = `THB_CLUSTER_W,
+    parameter SLICE_W   = `THB_SLICE_W,
+    parameter SLICE_ID  = 0,
+    parameter CHECK_W   = 9
 ) (
-    input  wire                                               clk,
-    input  wire                                               rst_n,
+    input  wire                                      clk,
+    input  wire                                      rst_n,
     // Cluster edge, already registered and coded
-    input  wire [                      `THB_NUM_CLUSTERS-1:0] s_req_valid,
-    input  wire [`THB_NUM_CLUSTERS*(`THB_XREQ_W+CHECK_W)-1:0] s_req_data,
-    output wire [                      `THB_NUM_CLUSTERS-1:0] req_pop,
-    input  wire [                      `THB_NUM_CLUSTERS-1:0] s_wd_valid,
+    input  wire [                      CLUSTERS-1:0] s_req_valid,
+    input  wire [CLUSTERS*(`THB_XREQ_W+CHECK_W)-1:0] s_req_data,
+    output wire [                      CLUSTERS-1:0] req_pop,
+    input  wire [                      CLUSTERS-1:0] s_wd_valid,
     // Write-data queue heads, held at the cluster end
-    input  wire [                      `THB_NUM_CLUSTERS-1:0] wd_head_valid,
-    input  wire [           `THB_NUM_CLUSTERS*`THB_XWD_W-1:0] wd_head_data,
-    output wire [                      `THB_NUM_CLUSTERS-1:0] wd_pop,
-    output wire [                      `THB_NUM_CLUSTERS-1:0] wd_hint,
+    input  wire [                      CLUSTERS-1:0] wd_head_valid,
+    input  wire [           CLUSTERS*`THB_XWD_W-1:0] wd_head_data,
+    output wire [                      CLUSTERS-1:0] wd_pop,
+    output wire [                      CLUSTERS-1:0] wd_hint,
     // Slice port
-    input  wire [                      `THB_NUM_CLUSTERS-1:0] s_req_admit,
-    output wire                                               m_req_valid,
-    input  wire                                               m_req_ready,
-    output reg  [                            `THB_XREQ_W-1:0] m_req_data,
-    output wire [                         `THB_CLUSTER_W-1:0] m_req_cluster,
-    output wire                                               m_wd_valid,
-    input  wire                                               m_wd_ready,
-    output reg  [                             `THB_XWD_W-1:0] m_wd_data,
-    output wire [                      `THB_NUM_CLUSTERS-1:0] req_grant,
+    input  wire [                      CLUSTERS-1:0] s_req_admit,
+    output wire                                      m_req_valid,
+    input  wire                                      m_req_ready,
+    output reg  [                   `THB_XREQ_W-1:0] m_req_data,
+    output wire [                     CLUSTER_W-1:0] m_req_cluster,
+    output wire                                      m_wd_valid,
+    input  wire                                      m_wd_ready,
+    output reg  [                    `THB_XWD_W-1:0] m_wd_data,
+    output wire [                      CLUSTERS-1:0] req_grant,
     // Errors: a corrected request taken, and a lost one dropped
-    input  wire                                               fatal,
-    output wire [                                        1:0] m_evt_valid,
-    output wire [                           2*`THB_EVT_W-1:0] m_evt_data
+    input  wire                                      fatal,
+    output wire [                               1:0] m_evt_valid,
+    output wire [                  2*`THB_EVT_W-1:0] m_evt_data
 );
 
-  localparam CLUSTERS = `THB_NUM_CLUSTERS;
-  localparam CLUSTER_W = `THB_CLUSTER_W;
   localparam REQ_W = `THB_XREQ_W;
   localparam WD_W = `THB_XWD_W;
   localparam REQ_DEPTH = `THB_XREQ_QDEPTH;
@@ -55,8 +56,8 @@ module thb_xbar_req_slice #(
   localparam EVT_W = `THB_EVT_W;
   localparam ADDR_W = `THB_ADDR_W;
   localparam LINE_LSB = `THB_ADDR_LINE_LSB;
-  localparam ROW_W = `THB_SLICE_W + CLUSTER_W + SLOT_W;
-  localparam [`THB_SLICE_W-1:0] SLICE_INDEX = SLICE_ID;
+  localparam ROW_W = SLICE_W + CLUSTER_W + SLOT_W;
+  localparam [SLICE_W-1:0] SLICE_INDEX = SLICE_ID;
 
   // ===========================================================================
   // Beats carried by a request

@@ -6,6 +6,10 @@
 `include "thb_defs.vh"
 
 module thb_xbar_rsp #(
+    parameter CLUSTERS        = `THB_NUM_CLUSTERS,
+    parameter SLICES          = `THB_NUM_SLICES,
+    parameter CLUSTER_W       = `THB_CLUSTER_W,
+    parameter SLICE_W         = `THB_SLICE_W,
     parameter WIDTH           = `THB_XRSP_W,
     parameter DEPTH           = `THB_XRSP_QDEPTH,
     parameter PACKET          = 1,
@@ -17,34 +21,31 @@ module thb_xbar_rsp #(
     parameter ERROR_BIT       = `THB_XRSP_ERR,
     parameter RAM_ID          = `THB_TRAM_XBAR_RSP
 ) (
-    input  wire                                         clk,
-    input  wire                                         rst_n,
+    input  wire                         clk,
+    input  wire                         rst_n,
     // Slice side
-    input  wire [                  `THB_NUM_SLICES-1:0] s_valid,
-    input  wire [   `THB_NUM_SLICES*`THB_CLUSTER_W-1:0] s_cluster,
-    input  wire [            `THB_NUM_SLICES*WIDTH-1:0] s_data,
-    output wire [`THB_NUM_SLICES*`THB_NUM_CLUSTERS-1:0] m_credit,
+    input  wire [           SLICES-1:0] s_valid,
+    input  wire [ SLICES*CLUSTER_W-1:0] s_cluster,
+    input  wire [     SLICES*WIDTH-1:0] s_data,
+    output wire [  SLICES*CLUSTERS-1:0] m_credit,
     // Cluster side
-    output wire [                `THB_NUM_CLUSTERS-1:0] m_valid,
-    input  wire [                `THB_NUM_CLUSTERS-1:0] m_ready,
-    output wire [          `THB_NUM_CLUSTERS*WIDTH-1:0] m_data,
+    output wire [         CLUSTERS-1:0] m_valid,
+    input  wire [         CLUSTERS-1:0] m_ready,
+    output wire [   CLUSTERS*WIDTH-1:0] m_data,
     // Allocation, observed by the checker
-    output wire [`THB_NUM_SLICES*`THB_NUM_CLUSTERS-1:0] match,
+    output wire [  SLICES*CLUSTERS-1:0] match,
     // Errors: one record per slice, and every beat marked after a fatal one
-    input  wire                                         fatal,
-    output wire [                  `THB_NUM_SLICES-1:0] m_evt_valid,
-    output wire [       `THB_NUM_SLICES*`THB_EVT_W-1:0] m_evt_data
+    input  wire                         fatal,
+    output wire [           SLICES-1:0] m_evt_valid,
+    output wire [SLICES*`THB_EVT_W-1:0] m_evt_data
 );
 
-  localparam SLICES = `THB_NUM_SLICES;
-  localparam CLUSTERS = `THB_NUM_CLUSTERS;
-  localparam CLUSTER_W = `THB_CLUSTER_W;
   localparam PAIRS = SLICES * CLUSTERS;
   localparam OUT_DEPTH = 2;
   localparam EVT_W = `THB_EVT_W;
   localparam ADDR_W = `THB_ADDR_W;
   localparam SLOT_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam ROW_W = `THB_SLICE_W + CLUSTER_W + SLOT_W;
+  localparam ROW_W = SLICE_W + CLUSTER_W + SLOT_W;
   localparam CODED_W = WIDTH + CONTROL_CHECK_W;
 
   wire [      PAIRS-1:0] head_valid;
@@ -75,7 +76,7 @@ module thb_xbar_rsp #(
   genvar c;
   generate
     for (s = 0; s < SLICES; s = s + 1) begin : gen_voq_slice
-      localparam [`THB_SLICE_W-1:0] SLICE_INDEX = s;
+      localparam [SLICE_W-1:0] SLICE_INDEX = s;
 
       if (USE_RAM != 0) begin : gen_ram
         wire                        corrected;
@@ -222,7 +223,11 @@ module thb_xbar_rsp #(
   // Allocator
   // ===========================================================================
 
-  thb_xbar_alloc u_alloc (
+  thb_xbar_alloc #(
+      .CLUSTERS(CLUSTERS),
+      .SLICES  (SLICES),
+      .SLICE_W (SLICE_W)
+  ) u_alloc (
       .clk       (clk),
       .rst_n     (rst_n),
       .head_valid(head_valid),
