@@ -6,7 +6,11 @@
 `include "thb_defs.vh"
 `include "l1/thb_l1_fields.vh"
 
-module thb_l1 (
+module thb_l1 #(
+    parameter MSHRS       = `THB_L1_MSHRS,
+    parameter WCB_ENTRIES = `THB_L1_WCB_ENTRIES,
+    parameter SLOTS       = `THB_L1_SLOTS
+) (
     input  wire                         clk,
     input  wire                         rst_n,
     // Cluster requests
@@ -114,16 +118,16 @@ module thb_l1 (
 
   // MSHRs
   wire [                `THB_L1_LINE_W-1:0] mshr_cam_line;
-  wire [                 `THB_L1_MSHRS-1:0] mshr_cam_match;
-  wire [                 `THB_L1_MSHRS-1:0] mshr_valid_vec;
-  wire [                 `THB_L1_MSHRS-1:0] mshr_noinstall_vec;
-  wire [                 `THB_L1_MSHRS-1:0] mshr_filled_vec;
-  wire [                 `THB_L1_MSHRS-1:0] mshr_gen_vec;
-  wire [                 `THB_L1_MSHRS-1:0] mshr_same_type_vec;
+  wire [                         MSHRS-1:0] mshr_cam_match;
+  wire [                         MSHRS-1:0] mshr_valid_vec;
+  wire [                         MSHRS-1:0] mshr_noinstall_vec;
+  wire [                         MSHRS-1:0] mshr_filled_vec;
+  wire [                         MSHRS-1:0] mshr_gen_vec;
+  wire [                         MSHRS-1:0] mshr_same_type_vec;
   wire                                      mshr_old_gen_live;
   wire [                `THB_L1_MSHR_W-1:0] mshr_free_index;
   wire                                      mshr_free_found;
-  wire [                 `THB_L1_MSHRS-1:0] mshr_full_vec;
+  wire [                         MSHRS-1:0] mshr_full_vec;
   wire                                      mshr_alloc_en;
   wire [                `THB_L1_LINE_W-1:0] mshr_alloc_line;
   wire [                  `THB_MTYPE_W-1:0] mshr_alloc_mtype;
@@ -133,7 +137,7 @@ module thb_l1 (
   wire [                `THB_L1_MSHR_W-1:0] mshr_merge_index;
   wire [                          MR_W-1:0] mshr_entry;
   wire                                      mshr_mark_en;
-  wire [                 `THB_L1_MSHRS-1:0] mshr_mark_vec;
+  wire [                         MSHRS-1:0] mshr_mark_vec;
   wire [                `THB_L1_MSHR_W-1:0] mshr_send_index;
   wire [                `THB_L1_LINE_W-1:0] mshr_send_line;
   wire [                  `THB_MTYPE_W-1:0] mshr_send_mtype;
@@ -164,11 +168,11 @@ module thb_l1 (
 
   // WCB
   wire [                `THB_L1_LINE_W-1:0] wcb_cam_line;
-  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_cam_match;
-  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_valid_vec;
-  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_queued_vec;
-  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_epoch_vec;
-  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_same_type_vec;
+  wire [                   WCB_ENTRIES-1:0] wcb_cam_match;
+  wire [                   WCB_ENTRIES-1:0] wcb_valid_vec;
+  wire [                   WCB_ENTRIES-1:0] wcb_queued_vec;
+  wire [                   WCB_ENTRIES-1:0] wcb_epoch_vec;
+  wire [                   WCB_ENTRIES-1:0] wcb_same_type_vec;
   wire [                 `THB_L1_WCB_W-1:0] wcb_free_index;
   wire                                      wcb_free_found;
   wire [                 `THB_L1_WCB_W-1:0] wcb_oldest_index;
@@ -176,7 +180,7 @@ module thb_l1 (
   wire                                      wcb_write_en;
   wire                                      wcb_write_alloc;
   wire [                 `THB_L1_WCB_W-1:0] wcb_write_index;
-  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_write_select;
+  wire [                   WCB_ENTRIES-1:0] wcb_write_select;
   wire [                `THB_L1_LINE_W-1:0] wcb_write_line;
   wire [                  `THB_MTYPE_W-1:0] wcb_write_mtype;
   wire                                      wcb_write_chunk;
@@ -293,7 +297,10 @@ module thb_l1 (
     s_core_op
   };
 
-  thb_l1_pipe u_pipe (
+  thb_l1_pipe #(
+      .MSHRS      (MSHRS),
+      .WCB_ENTRIES(WCB_ENTRIES)
+  ) u_pipe (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .init_done              (init_done),
@@ -418,7 +425,9 @@ module thb_l1 (
       .m_evt_data             (pipe_evt_data)
   );
 
-  thb_l1_mshr u_mshr (
+  thb_l1_mshr #(
+      .MSHRS(MSHRS)
+  ) u_mshr (
       .clk             (clk),
       .rst_n           (rst_n),
       .cur_gen         (cur_gen),
@@ -480,7 +489,10 @@ module thb_l1 (
   // Write buffer, crossbar port, scope unit and responses
   // ===========================================================================
 
-  thb_l1_back u_back (
+  thb_l1_back #(
+      .WCB_ENTRIES(WCB_ENTRIES),
+      .SLOTS      (SLOTS)
+  ) u_back (
       .clk                (clk),
       .rst_n              (rst_n),
       .init_done          (init_done),

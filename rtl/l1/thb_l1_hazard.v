@@ -6,39 +6,40 @@
 `include "thb_defs.vh"
 `include "l1/thb_l1_fields.vh"
 
-module thb_l1_hazard (
-    input  wire                           clk,
-    input  wire                           rst_n,
+module thb_l1_hazard #(
+    parameter MSHRS       = `THB_L1_MSHRS,
+    parameter WCB_ENTRIES = `THB_L1_WCB_ENTRIES
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
     // Request in D
-    input  wire [      `THB_L1_SET_W-1:0] set,
-    input  wire                           chunk,
-    input  wire [     `THB_L1_LINE_W-1:0] line,
-    input  wire [      `THB_L1_WAY_W-1:0] hit_way,
-    input  wire [        `THB_BEAT_W-1:0] read_data,
-    input  wire [      `THB_L1_MSHRS-1:0] cam_mshr_match,
-    input  wire [`THB_L1_WCB_ENTRIES-1:0] cam_wcb_match,
-    input  wire [`THB_L1_WCB_ENTRIES-1:0] wcb_valid_vec,
-    output wire                           forwarded,
-    output wire [        `THB_BEAT_W-1:0] sel_data,
-    output wire                           tag_hazard,
-    output wire [      `THB_L1_MSHRS-1:0] mshr_match,
-    output wire [`THB_L1_WCB_ENTRIES-1:0] wcb_match,
+    input  wire [ `THB_L1_SET_W-1:0] set,
+    input  wire                      chunk,
+    input  wire [`THB_L1_LINE_W-1:0] line,
+    input  wire [ `THB_L1_WAY_W-1:0] hit_way,
+    input  wire [   `THB_BEAT_W-1:0] read_data,
+    input  wire [         MSHRS-1:0] cam_mshr_match,
+    input  wire [   WCB_ENTRIES-1:0] cam_wcb_match,
+    input  wire [   WCB_ENTRIES-1:0] wcb_valid_vec,
+    output wire                      forwarded,
+    output wire [   `THB_BEAT_W-1:0] sel_data,
+    output wire                      tag_hazard,
+    output wire [         MSHRS-1:0] mshr_match,
+    output wire [   WCB_ENTRIES-1:0] wcb_match,
     // Updates made in D
-    input  wire                           tag_change,
-    input  wire [      `THB_L1_SET_W-1:0] tag_set,
-    input  wire                           store_hit,
-    input  wire [        `THB_BEAT_W-1:0] store_data,
-    input  wire                           mshr_alloc,
-    input  wire [     `THB_L1_MSHR_W-1:0] mshr_index,
-    input  wire                           wcb_alloc,
-    input  wire [      `THB_L1_WCB_W-1:0] wcb_index
+    input  wire                      tag_change,
+    input  wire [ `THB_L1_SET_W-1:0] tag_set,
+    input  wire                      store_hit,
+    input  wire [   `THB_BEAT_W-1:0] store_data,
+    input  wire                      mshr_alloc,
+    input  wire [`THB_L1_MSHR_W-1:0] mshr_index,
+    input  wire                      wcb_alloc,
+    input  wire [ `THB_L1_WCB_W-1:0] wcb_index
 );
 
   localparam SET_W = `THB_L1_SET_W;
   localparam WAY_W = `THB_L1_WAY_W;
   localparam LINE_W = `THB_L1_LINE_W;
-  localparam MSHRS = `THB_L1_MSHRS;
-  localparam WCBS = `THB_L1_WCB_ENTRIES;
   localparam BEAT_W = `THB_BEAT_W;
 
   // Tag or valid changes of a set: younger operations of that set replay
@@ -74,8 +75,8 @@ module thb_l1_hazard (
       ({MSHRS{prev_mshr_valid_reg && (prev_mshr_line_reg == line)}} &
        ({{(MSHRS - 1) {1'b0}}, 1'b1} << prev_mshr_index_reg));
   assign wcb_match = (cam_wcb_match |
-      ({WCBS{prev_wcb_valid_reg && (prev_wcb_line_reg == line)}} &
-       ({{(WCBS - 1) {1'b0}}, 1'b1} << prev_wcb_index_reg))) & wcb_valid_vec;
+      ({WCB_ENTRIES{prev_wcb_valid_reg && (prev_wcb_line_reg == line)}} &
+       ({{(WCB_ENTRIES - 1) {1'b0}}, 1'b1} << prev_wcb_index_reg))) & wcb_valid_vec;
 
   // ===========================================================================
   // History

@@ -6,7 +6,10 @@
 `include "thb_defs.vh"
 `include "l1/thb_l1_fields.vh"
 
-module thb_l1_issue (
+module thb_l1_issue #(
+    parameter MSHRS       = `THB_L1_MSHRS,
+    parameter WCB_ENTRIES = `THB_L1_WCB_ENTRIES
+) (
     input  wire                                      clk,
     input  wire                                      rst_n,
     input  wire                                      init_done,
@@ -33,8 +36,8 @@ module thb_l1_issue (
     input  wire [                  `THB_L1_WAYS-1:0] arr_cmp_hit,
     input  wire [                  `THB_L1_WAYS-1:0] arr_cmp_tag_err,
     input  wire [               `THB_L1_DATAE_W-1:0] arr_cmp_data,
-    input  wire [                 `THB_L1_MSHRS-1:0] mshr_cam_match,
-    input  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_cam_match,
+    input  wire [                         MSHRS-1:0] mshr_cam_match,
+    input  wire [                   WCB_ENTRIES-1:0] wcb_cam_match,
     // Decide stage
     output reg                                       d_valid,
     output reg                                       d_fill,
@@ -49,8 +52,8 @@ module thb_l1_issue (
     output reg  [                  `THB_L1_WAYS-1:0] d_hit,
     output reg  [                  `THB_L1_WAYS-1:0] d_tag_err,
     output reg  [               `THB_L1_DATAE_W-1:0] d_data,
-    output reg  [                 `THB_L1_MSHRS-1:0] d_mshr_match,
-    output reg  [           `THB_L1_WCB_ENTRIES-1:0] d_wcb_match
+    output reg  [                         MSHRS-1:0] d_mshr_match,
+    output reg  [                   WCB_ENTRIES-1:0] d_wcb_match
 );
 
   localparam CR_W = `THB_CR_W;

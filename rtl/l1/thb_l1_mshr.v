@@ -6,23 +6,25 @@
 `include "thb_defs.vh"
 `include "l1/thb_l1_fields.vh"
 
-module thb_l1_mshr (
+module thb_l1_mshr #(
+    parameter MSHRS = `THB_L1_MSHRS
+) (
     input  wire                                      clk,
     input  wire                                      rst_n,
     input  wire                                      cur_gen,
     // Compare, second stage
     input  wire [                `THB_L1_LINE_W-1:0] cam_line,
-    output wire [                 `THB_L1_MSHRS-1:0] cam_match,
+    output wire [                         MSHRS-1:0] cam_match,
     // State seen by the decide stage
-    output wire [                 `THB_L1_MSHRS-1:0] valid_vec,
-    output wire [                 `THB_L1_MSHRS-1:0] noinstall_vec,
-    output wire [                 `THB_L1_MSHRS-1:0] filled_vec,
-    output wire [                 `THB_L1_MSHRS-1:0] gen_vec,
-    output wire [                 `THB_L1_MSHRS-1:0] same_type_vec,
+    output wire [                         MSHRS-1:0] valid_vec,
+    output wire [                         MSHRS-1:0] noinstall_vec,
+    output wire [                         MSHRS-1:0] filled_vec,
+    output wire [                         MSHRS-1:0] gen_vec,
+    output wire [                         MSHRS-1:0] same_type_vec,
     output wire                                      old_gen_live,
     output wire [                `THB_L1_MSHR_W-1:0] free_index,
     output wire                                      free_found,
-    output wire [                 `THB_L1_MSHRS-1:0] full_vec,
+    output wire [                         MSHRS-1:0] full_vec,
     // Decide stage commands
     input  wire                                      alloc_en,
     input  wire [                `THB_L1_LINE_W-1:0] alloc_line,
@@ -33,7 +35,7 @@ module thb_l1_mshr (
     input  wire [                `THB_L1_MSHR_W-1:0] merge_index,
     input  wire [                     `THB_MR_W-1:0] entry,
     input  wire                                      mark_en,
-    input  wire [                 `THB_L1_MSHRS-1:0] mark_vec,
+    input  wire [                         MSHRS-1:0] mark_vec,
     // Crossbar port lookup
     input  wire [                `THB_L1_MSHR_W-1:0] send_index,
     output wire [                `THB_L1_LINE_W-1:0] send_line,
@@ -72,7 +74,6 @@ module thb_l1_mshr (
     output wire                                      fatal
 );
 
-  localparam MSHRS = `THB_L1_MSHRS;
   localparam MSHR_W = `THB_L1_MSHR_W;
   localparam LINE_W = `THB_L1_LINE_W;
   localparam MERGE = `THB_L1_MERGE;
@@ -133,7 +134,8 @@ module thb_l1_mshr (
   endgenerate
 
   thb_prio_enc #(
-      .N(MSHRS)
+      .N      (MSHRS),
+      .INDEX_W(MSHR_W)
   ) u_free_enc (
       .in   (~valid_reg),
       .index(free_index),

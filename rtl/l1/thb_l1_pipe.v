@@ -6,7 +6,10 @@
 `include "thb_defs.vh"
 `include "l1/thb_l1_fields.vh"
 
-module thb_l1_pipe (
+module thb_l1_pipe #(
+    parameter MSHRS       = `THB_L1_MSHRS,
+    parameter WCB_ENTRIES = `THB_L1_WCB_ENTRIES
+) (
     input  wire                                      clk,
     input  wire                                      rst_n,
     input  wire                                      init_done,
@@ -41,15 +44,15 @@ module thb_l1_pipe (
     output wire [                   `THB_MASK_W-1:0] arr_data_wr_parity,
     // MSHRs
     output wire [                `THB_L1_LINE_W-1:0] mshr_cam_line,
-    input  wire [                 `THB_L1_MSHRS-1:0] mshr_cam_match,
-    input  wire [                 `THB_L1_MSHRS-1:0] mshr_valid_vec,
-    input  wire [                 `THB_L1_MSHRS-1:0] mshr_noinstall_vec,
-    input  wire [                 `THB_L1_MSHRS-1:0] mshr_filled_vec,
-    input  wire [                 `THB_L1_MSHRS-1:0] mshr_gen_vec,
-    input  wire [                 `THB_L1_MSHRS-1:0] mshr_same_type_vec,
+    input  wire [                         MSHRS-1:0] mshr_cam_match,
+    input  wire [                         MSHRS-1:0] mshr_valid_vec,
+    input  wire [                         MSHRS-1:0] mshr_noinstall_vec,
+    input  wire [                         MSHRS-1:0] mshr_filled_vec,
+    input  wire [                         MSHRS-1:0] mshr_gen_vec,
+    input  wire [                         MSHRS-1:0] mshr_same_type_vec,
     input  wire [                `THB_L1_MSHR_W-1:0] mshr_free_index,
     input  wire                                      mshr_free_found,
-    input  wire [                 `THB_L1_MSHRS-1:0] mshr_full_vec,
+    input  wire [                         MSHRS-1:0] mshr_full_vec,
     output wire                                      mshr_alloc_en,
     output wire [                `THB_L1_LINE_W-1:0] mshr_alloc_line,
     output wire [                  `THB_MTYPE_W-1:0] mshr_alloc_mtype,
@@ -59,7 +62,7 @@ module thb_l1_pipe (
     output wire [                `THB_L1_MSHR_W-1:0] mshr_merge_index,
     output wire [                     `THB_MR_W-1:0] mshr_entry,
     output wire                                      mshr_mark_en,
-    output wire [                 `THB_L1_MSHRS-1:0] mshr_mark_vec,
+    output wire [                         MSHRS-1:0] mshr_mark_vec,
     input  wire                                      fill_req_valid,
     input  wire                                      fill_req_buf,
     output wire                                      fill_req_take,
@@ -73,11 +76,11 @@ module thb_l1_pipe (
     output wire                                      fill_done,
     // Write-combining buffer
     output wire [                `THB_L1_LINE_W-1:0] wcb_cam_line,
-    input  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_cam_match,
-    input  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_valid_vec,
-    input  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_queued_vec,
-    input  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_epoch_vec,
-    input  wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_same_type_vec,
+    input  wire [                   WCB_ENTRIES-1:0] wcb_cam_match,
+    input  wire [                   WCB_ENTRIES-1:0] wcb_valid_vec,
+    input  wire [                   WCB_ENTRIES-1:0] wcb_queued_vec,
+    input  wire [                   WCB_ENTRIES-1:0] wcb_epoch_vec,
+    input  wire [                   WCB_ENTRIES-1:0] wcb_same_type_vec,
     input  wire [                 `THB_L1_WCB_W-1:0] wcb_free_index,
     input  wire                                      wcb_free_found,
     input  wire [                 `THB_L1_WCB_W-1:0] wcb_oldest_index,
@@ -85,7 +88,7 @@ module thb_l1_pipe (
     output wire                                      wcb_write_en,
     output wire                                      wcb_write_alloc,
     output wire [                 `THB_L1_WCB_W-1:0] wcb_write_index,
-    output wire [           `THB_L1_WCB_ENTRIES-1:0] wcb_write_select,
+    output wire [                   WCB_ENTRIES-1:0] wcb_write_select,
     output wire [                `THB_L1_LINE_W-1:0] wcb_write_line,
     output wire [                  `THB_MTYPE_W-1:0] wcb_write_mtype,
     output wire                                      wcb_write_chunk,
@@ -145,8 +148,6 @@ module thb_l1_pipe (
   localparam WAY_W = `THB_L1_WAY_W;
   localparam SET_W = `THB_L1_SET_W;
   localparam LINE_W = `THB_L1_LINE_W;
-  localparam MSHRS = `THB_L1_MSHRS;
-  localparam WCBS = `THB_L1_WCB_ENTRIES;
   localparam BEAT_W = `THB_BEAT_W;
   localparam BYTES = `THB_BEAT_BYTES;
 
@@ -182,9 +183,12 @@ module thb_l1_pipe (
   wire [           WAYS-1:0] d_tag_err;
   wire [`THB_L1_DATAE_W-1:0] d_data;
   wire [          MSHRS-1:0] d_mshr_match;
-  wire [           WCBS-1:0] d_wcb_match;
+  wire [    WCB_ENTRIES-1:0] d_wcb_match;
 
-  thb_l1_issue u_issue (
+  thb_l1_issue #(
+      .MSHRS      (MSHRS),
+      .WCB_ENTRIES(WCB_ENTRIES)
+  ) u_issue (
       .clk            (clk),
       .rst_n          (rst_n),
       .init_done      (init_done),
@@ -261,19 +265,22 @@ module thb_l1_pipe (
       .found()
   );
 
-  wire              forwarded;
-  wire [BEAT_W-1:0] sel_data;
-  wire              tag_hazard;
-  wire [ MSHRS-1:0] mshr_match;
-  wire [  WCBS-1:0] wcb_match;
-  wire              tag_change;
-  wire              store_hit;
-  wire              load_alloc;
-  wire              store_go;
-  wire              wcb_merge_found;
-  reg  [BEAT_W-1:0] store_merged;
+  wire                   forwarded;
+  wire [     BEAT_W-1:0] sel_data;
+  wire                   tag_hazard;
+  wire [      MSHRS-1:0] mshr_match;
+  wire [WCB_ENTRIES-1:0] wcb_match;
+  wire                   tag_change;
+  wire                   store_hit;
+  wire                   load_alloc;
+  wire                   store_go;
+  wire                   wcb_merge_found;
+  reg  [     BEAT_W-1:0] store_merged;
 
-  thb_l1_hazard u_hazard (
+  thb_l1_hazard #(
+      .MSHRS      (MSHRS),
+      .WCB_ENTRIES(WCB_ENTRIES)
+  ) u_hazard (
       .clk           (clk),
       .rst_n         (rst_n),
       .set           (set),
@@ -326,16 +333,17 @@ module thb_l1_pipe (
   wire mshr_filled_wait = |(mshr_current & mshr_filled_vec);
   wire [`THB_L1_MSHR_W-1:0] mshr_open_index;
   wire mshr_open_found;
-  wire [WCBS-1:0] wcb_unqueued = wcb_match & ~wcb_queued_vec;
-  wire [WCBS-1:0] wcb_open = wcb_unqueued & ~(wcb_epoch_vec ^{WCBS{cur_epoch}});
-  wire [WCBS-1:0] wcb_merge = wcb_open & wcb_same_type_vec;
+  wire [WCB_ENTRIES-1:0] wcb_unqueued = wcb_match & ~wcb_queued_vec;
+  wire [WCB_ENTRIES-1:0] wcb_open = wcb_unqueued & ~(wcb_epoch_vec ^{WCB_ENTRIES{cur_epoch}});
+  wire [WCB_ENTRIES-1:0] wcb_merge = wcb_open & wcb_same_type_vec;
   wire wcb_other_found = |(wcb_open & ~wcb_same_type_vec);
-  wire wcb_stale = |(wcb_unqueued & (wcb_epoch_vec ^{WCBS{cur_epoch}}));
+  wire wcb_stale = |(wcb_unqueued & (wcb_epoch_vec ^{WCB_ENTRIES{cur_epoch}}));
   wire [`THB_L1_WCB_W-1:0] wcb_open_index;
   wire wcb_open_found;
 
   thb_prio_enc #(
-      .N(MSHRS)
+      .N      (MSHRS),
+      .INDEX_W(`THB_L1_MSHR_W)
   ) u_mshr_open_enc (
       .in   (mshr_open),
       .index(mshr_open_index),
@@ -343,7 +351,8 @@ module thb_l1_pipe (
   );
 
   thb_prio_enc #(
-      .N(WCBS)
+      .N      (WCB_ENTRIES),
+      .INDEX_W(`THB_L1_WCB_W)
   ) u_wcb_open_enc (
       .in   (wcb_open),
       .index(wcb_open_index),

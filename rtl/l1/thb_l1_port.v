@@ -6,7 +6,9 @@
 `include "thb_defs.vh"
 `include "l1/thb_l1_fields.vh"
 
-module thb_l1_port (
+module thb_l1_port #(
+    parameter SLOTS = `THB_L1_SLOTS
+) (
     input  wire                         clk,
     input  wire                         rst_n,
     input  wire                         init_done,
@@ -121,7 +123,6 @@ module thb_l1_port (
   `include "thb_slice_hash.vh"
 
   localparam SLICES = `THB_NUM_SLICES;
-  localparam SLOTS = `THB_L1_SLOTS;
   localparam SLOT_W = `THB_L1_SLOT_W;
   localparam REQ_W = `THB_XREQ_W;
   localparam BEAT_W = `THB_BEAT_W;
@@ -186,7 +187,8 @@ module thb_l1_port (
   reg [`THB_MR_W-1:0] slot_entry_reg[0:SLOTS-1];
 
   thb_prio_enc #(
-      .N(SLOTS)
+      .N      (SLOTS),
+      .INDEX_W(`THB_L1_SLOT_W)
   ) u_slot_enc (
       .in   (~slot_valid_reg),
       .index(slot_free_index),

@@ -6,67 +6,68 @@
 `include "thb_defs.vh"
 `include "l1/thb_l1_fields.vh"
 
-module thb_l1_wcb (
-    input  wire                           clk,
-    input  wire                           rst_n,
-    input  wire                           cur_epoch,
-    input  wire [    `THB_CFG_IDLE_W-1:0] cfg_wcb_idle,
+module thb_l1_wcb #(
+    parameter ENTRIES = `THB_L1_WCB_ENTRIES
+) (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        cur_epoch,
+    input  wire [ `THB_CFG_IDLE_W-1:0] cfg_wcb_idle,
     // Compare, second stage
-    input  wire [     `THB_L1_LINE_W-1:0] cam_line,
-    output wire [`THB_L1_WCB_ENTRIES-1:0] cam_match,
+    input  wire [  `THB_L1_LINE_W-1:0] cam_line,
+    output wire [         ENTRIES-1:0] cam_match,
     // State seen by the decide stage
-    output wire [`THB_L1_WCB_ENTRIES-1:0] valid_vec,
-    output wire [`THB_L1_WCB_ENTRIES-1:0] queued_vec,
-    output wire [`THB_L1_WCB_ENTRIES-1:0] epoch_vec,
-    output wire [`THB_L1_WCB_ENTRIES-1:0] same_type_vec,
-    output wire [      `THB_L1_WCB_W-1:0] free_index,
-    output wire                           free_found,
-    output wire [      `THB_L1_WCB_W-1:0] oldest_index,
-    output wire                           oldest_found,
+    output wire [         ENTRIES-1:0] valid_vec,
+    output wire [         ENTRIES-1:0] queued_vec,
+    output wire [         ENTRIES-1:0] epoch_vec,
+    output wire [         ENTRIES-1:0] same_type_vec,
+    output wire [   `THB_L1_WCB_W-1:0] free_index,
+    output wire                        free_found,
+    output wire [   `THB_L1_WCB_W-1:0] oldest_index,
+    output wire                        oldest_found,
     // Store from the decide stage
-    input  wire                           write_en,
-    input  wire                           write_alloc,
-    input  wire [      `THB_L1_WCB_W-1:0] write_index,
-    input  wire [`THB_L1_WCB_ENTRIES-1:0] write_select,
-    input  wire [     `THB_L1_LINE_W-1:0] write_line,
-    input  wire [       `THB_MTYPE_W-1:0] write_mtype,
-    input  wire                           write_chunk,
-    input  wire [        `THB_MASK_W-1:0] write_mask,
-    input  wire [        `THB_BEAT_W-1:0] write_data,
-    input  wire [        `THB_WAVE_W-1:0] write_wave,
-    input  wire                           merge_read,
-    output wire                           write_full,
-    output wire                           write_wave_new,
+    input  wire                        write_en,
+    input  wire                        write_alloc,
+    input  wire [   `THB_L1_WCB_W-1:0] write_index,
+    input  wire [         ENTRIES-1:0] write_select,
+    input  wire [  `THB_L1_LINE_W-1:0] write_line,
+    input  wire [    `THB_MTYPE_W-1:0] write_mtype,
+    input  wire                        write_chunk,
+    input  wire [     `THB_MASK_W-1:0] write_mask,
+    input  wire [     `THB_BEAT_W-1:0] write_data,
+    input  wire [     `THB_WAVE_W-1:0] write_wave,
+    input  wire                        merge_read,
+    output wire                        write_full,
+    output wire                        write_wave_new,
     // Send from the decide stage
-    input  wire                           push_en,
-    input  wire [      `THB_L1_WCB_W-1:0] push_index,
+    input  wire                        push_en,
+    input  wire [   `THB_L1_WCB_W-1:0] push_index,
     // Send on its own (release, idle time)
-    output wire                           aux_valid,
-    output wire [      `THB_L1_WCB_W-1:0] aux_index,
-    input  wire                           aux_take,
+    output wire                        aux_valid,
+    output wire [   `THB_L1_WCB_W-1:0] aux_index,
+    input  wire                        aux_take,
     // Crossbar port lookup
-    input  wire [      `THB_L1_WCB_W-1:0] send_index,
-    output wire [     `THB_L1_LINE_W-1:0] send_line,
-    output wire [       `THB_MTYPE_W-1:0] send_mtype,
-    output wire                           beat_ready,
-    input  wire                           beat_read,
-    input  wire [      `THB_L1_WCB_W-1:0] beat_index,
-    input  wire                           beat_half,
-    output wire [        `THB_BEAT_W-1:0] beat_data,
-    output wire [   `THB_TB_GRANULES-1:0] beat_poison,
-    output wire [        `THB_MASK_W-1:0] beat_mask,
+    input  wire [   `THB_L1_WCB_W-1:0] send_index,
+    output wire [  `THB_L1_LINE_W-1:0] send_line,
+    output wire [    `THB_MTYPE_W-1:0] send_mtype,
+    output wire                        beat_ready,
+    input  wire                        beat_read,
+    input  wire [   `THB_L1_WCB_W-1:0] beat_index,
+    input  wire                        beat_half,
+    output wire [     `THB_BEAT_W-1:0] beat_data,
+    output wire [`THB_TB_GRANULES-1:0] beat_poison,
+    output wire [     `THB_MASK_W-1:0] beat_mask,
     // Acknowledgement
-    input  wire                           ack_en,
-    input  wire [      `THB_L1_WCB_W-1:0] ack_index,
-    output wire                           ack_epoch,
-    output wire [         `THB_WAVES-1:0] ack_waves,
+    input  wire                        ack_en,
+    input  wire [   `THB_L1_WCB_W-1:0] ack_index,
+    output wire                        ack_epoch,
+    output wire [      `THB_WAVES-1:0] ack_waves,
     // Data RAM errors
-    input  wire                           evt_hold,
-    output reg                            evt_valid,
-    output reg  [         `THB_EVT_W-1:0] evt_data
+    input  wire                        evt_hold,
+    output reg                         evt_valid,
+    output reg  [      `THB_EVT_W-1:0] evt_data
 );
 
-  localparam ENTRIES = `THB_L1_WCB_ENTRIES;
   localparam INDEX_W = `THB_L1_WCB_W;
   localparam LINE_W = `THB_L1_LINE_W;
   localparam BEAT_W = `THB_BEAT_W;
@@ -130,7 +131,8 @@ module thb_l1_wcb (
   endgenerate
 
   thb_prio_enc #(
-      .N(ENTRIES)
+      .N      (ENTRIES),
+      .INDEX_W(INDEX_W)
   ) u_free_enc (
       .in   (~valid_reg),
       .index(free_index),
@@ -146,7 +148,8 @@ module thb_l1_wcb (
   endgenerate
 
   thb_prio_enc #(
-      .N(ENTRIES)
+      .N      (ENTRIES),
+      .INDEX_W(INDEX_W)
   ) u_oldest_enc (
       .in   (oldest_vec),
       .index(oldest_index),
@@ -172,7 +175,8 @@ module thb_l1_wcb (
   endgenerate
 
   thb_prio_enc #(
-      .N(ENTRIES)
+      .N      (ENTRIES),
+      .INDEX_W(INDEX_W)
   ) u_forced_enc (
       .in   (forced_vec),
       .index(forced_index),
@@ -180,7 +184,8 @@ module thb_l1_wcb (
   );
 
   thb_prio_enc #(
-      .N(ENTRIES)
+      .N      (ENTRIES),
+      .INDEX_W(INDEX_W)
   ) u_idle_enc (
       .in   (idle_vec),
       .index(idle_index),
