@@ -569,6 +569,27 @@ Weaknesses and Unmeasured Figures
        net that crosses a kept module boundary is buffered before placement,
        so every array control that drives many RAM pins comes from a flop.
        Placement wires will take part of the margin.
+   * - The L1 has no layout. At its layout size (``THB_PNR_PARAMS_thb_l1``:
+       8 of the 64 MSHRs, 4 of the 16 write-combining buffer entries and 2
+       of the 8 port slots) it has 230,627 cells after synthesis, against
+       316,733 at full size
+     - Most of the cells sit in parts that the entry counts do not set: the
+       tag RAMs of the eight ways in flops (40,312 cells), the issue queue
+       (21,685), the hit FIFO (10,940), the scope unit (10,759) and the
+       two-entry FIFOs of whole beats. Fewer ways or sets are the next cut,
+       and a set count below 32 changes the set and tag widths. Only the
+       synthesis step of that size has been run (``route`` target with
+       ``THB_PNR=1``). The layout size was linted but not simulated. At
+       that size Verilator reports width warnings where MSHR, buffer and
+       slot indexes keep their full widths, while slang reports none.
+   * - The crossbar has no layout. Its layout size
+       (``THB_PNR_PARAMS_thb_xbar``) keeps 2 of the 8 clusters and 2 of the
+       4 slices, with every queue at its full width and depth
+     - That size has been linted but not synthesized, simulated or laid
+       out, so its cell count is not known. The queues of the 32 cluster
+       and slice pairs hold most of the full crossbar's cells
+       (Implementation and CI Figures, Cell Accounts). An eighth of its
+       586,987 cells would be about 73,000.
    * - Every slack from ``make synth`` is taken before placement, with an
        ideal clock and no wire parasitics
      - Macro placement, placement and clock tree synthesis have not been
