@@ -590,6 +590,16 @@ Weaknesses and Unmeasured Figures
        and slice pairs hold most of the full crossbar's cells
        (Implementation and CI Figures, Cell Accounts). An eighth of its
        586,987 cells would be about 73,000.
+   * - The RAS unit has no routed layout. At its layout size
+       (``THB_PNR_PARAMS_thb_ras``: 8 of the 32 error record queue entries)
+       it has 33,724 cells after synthesis, against 50,864 at full size
+     - At a core utilization of 40% global routing ended with 8 tracks of
+       overflow (``GRT-0116``) along the die edge that holds the event
+       inputs, among their pins and hold buffers. Clock tree synthesis
+       found no setup violation there and inserted 5,659 hold buffers for
+       978 endpoints. The unit's section of ``syn/config.mk`` now sets 30%,
+       and that layout has not been routed yet. The layout size was linted
+       but not simulated.
    * - Every slack from ``make synth`` is taken before placement, with an
        ideal clock and no wire parasitics
      - Macro placement, placement and clock tree synthesis have not been
