@@ -593,12 +593,16 @@ Weaknesses and Unmeasured Figures
    * - The RAS unit has no routed layout. At its layout size
        (``THB_PNR_PARAMS_thb_ras``: 8 of the 32 error record queue entries)
        it has 33,724 cells after synthesis, against 50,864 at full size
-     - At a core utilization of 40% global routing ended with 8 tracks of
-       overflow (``GRT-0116``) along the die edge that holds the event
-       inputs, among their pins and hold buffers. Clock tree synthesis
-       found no setup violation there and inserted 5,659 hold buffers for
-       978 endpoints. The unit's section of ``syn/config.mk`` now sets 30%,
-       and that layout has not been routed yet. The layout size was linted
+     - Global routing fails with congestion (``GRT-0116``) along the die
+       edge that holds the event inputs (``s_evt_data``), among their pins,
+       their hold buffers and the first event register. At a core
+       utilization of 40% (107 um die) the overflow was 8 tracks, after
+       5,659 hold buffers for 978 endpoints. At 30% (123 um die, the value
+       now in the unit's section of ``syn/config.mk``, with the floorplan
+       and repair hooks) it was 1,919 tracks in 842 regions, after 7,064
+       hold buffers for 1,199 endpoints. Clock tree synthesis found no
+       setup violation in either run. Spreading the event input pins over
+       more of the die edge is the next step. The layout size was linted
        but not simulated.
    * - Every slack from ``make synth`` is taken before placement, with an
        ideal clock and no wire parasitics
