@@ -597,13 +597,14 @@ Weaknesses and Unmeasured Figures
        edge that holds the event inputs (``s_evt_data``), among their pins,
        their hold buffers and the first event register. At a core
        utilization of 40% (107 um die) the overflow was 8 tracks, after
-       5,659 hold buffers for 978 endpoints. At 30% (123 um die, the value
-       now in the unit's section of ``syn/config.mk``, with the floorplan
-       and repair hooks) it was 1,919 tracks in 842 regions, after 7,064
-       hold buffers for 1,199 endpoints. Clock tree synthesis found no
-       setup violation in either run. Spreading the event input pins over
-       more of the die edge is the next step. The layout size was linted
-       but not simulated.
+       5,659 hold buffers for 978 endpoints. At 30% (123 um die, with the
+       floorplan and repair hooks) it was 1,919 tracks in 842 regions, after
+       7,064 hold buffers for 1,199 endpoints, so the unit is left at the
+       common 40%. Clock tree synthesis found no setup violation in either
+       run. Spreading the event input pins over more of the die edge is the
+       next step. The layout at 40% has not been run again with the
+       floorplan and repair hooks. The layout size was linted but not
+       simulated.
    * - Every slack from ``make synth`` is taken before placement, with an
        ideal clock and no wire parasitics
      - Macro placement, placement and clock tree synthesis have not been

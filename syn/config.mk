@@ -142,9 +142,3 @@ export SKIP_REPORT_METRICS = 1
 #   export CORE_UTILIZATION = 30
 #   THB_MAX_BUFFER_PERCENT = 40
 #   endif
-
-# The RAS unit's event inputs enter along one side, and at 40% the global
-# router overflowed there by eight tracks
-ifeq ($(THB_UNIT),thb_ras)
-export CORE_UTILIZATION = 30
-endif
