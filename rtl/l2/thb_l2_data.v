@@ -8,7 +8,8 @@
 module thb_l2_data #(
     parameter DEST_W      = 16,
     parameter QUEUE_DEPTH = 4,
-    parameter SIDE_DEPTH  = 2
+    parameter SIDE_DEPTH  = 2,
+    parameter SET_W       = `THB_L2_SET_W
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -16,7 +17,7 @@ module thb_l2_data #(
     input  wire                     s_cmd_valid,
     output wire                     s_cmd_ready,
     input  wire                     s_cmd_write,
-    input  wire [`THB_L2_SET_W-1:0] s_cmd_set,
+    input  wire [        SET_W-1:0] s_cmd_set,
     input  wire [`THB_L2_WAY_W-1:0] s_cmd_way,
     input  wire                     s_cmd_half,
     input  wire [  `THB_MASK_W-1:0] s_cmd_mask,
@@ -49,8 +50,8 @@ module thb_l2_data #(
 
   localparam BANKS = `THB_L2_DATA_BANKS;
   localparam BANK_W = 2;
-  localparam ROWS = `THB_L2_BANK_ROWS;
-  localparam ROW_W = `THB_L2_BANK_ROW_W;
+  localparam ROW_W = `THB_L2_BANK_ROW_W - `THB_L2_SET_W + SET_W;
+  localparam ROWS = `THB_L2_BANK_ROWS >> (`THB_L2_SET_W - SET_W);
   localparam WAY_W = `THB_L2_WAY_W;
   localparam DATA_W = `THB_BEAT_W;
   localparam MASK_W = `THB_MASK_W;
