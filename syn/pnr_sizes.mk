@@ -6,3 +6,20 @@
 # Each unit past 40,000 cells at full size is laid out with the top
 # parameters below (THB_PNR_PARAMS_<unit>, name and value pairs). A unit
 # without a line is laid out at full size.
+
+# Data array: two entries in each bank queue, one block in each side queue
+# and 16 sets, so each word RAM has 128 rows (64 macros of 128 x 64 bits
+# instead of 128 of 2,048 x 39). Banks, words, widths and stages are kept.
+THB_PNR_PARAMS_thb_l2_data = QUEUE_DEPTH 2 SIDE_DEPTH 1 SET_W 4
+
+# Metadata cache: 16 sets of four ways (64 data rows, 16 macros instead of
+# 32), four trackers, eight wait entries and four surfaces. The tag grows by
+# the two set bits it loses. Ways, words, codes per tracker, the write-back
+# queue and the stages are kept.
+THB_PNR_PARAMS_thb_meta = SET_W 4 TRACKERS 4 TRK_W 2 WAIT_ENTRIES 8 SURFACES 4 SURF_INDEX_W 2
+
+# Memory interface core: 8 data and 2 metadata read slots, 8 data, 4
+# metadata and 4 atomic IDs in a 16-ID context space, and 16 write-back
+# entries (12 data, 4 metadata, 15 macros of 32 x 46 bits instead of 22 of
+# 128 x 64). Port widths, beats, retry, timeout and atomic logic are kept.
+THB_PNR_PARAMS_thb_mif_core = DATA_SLOTS 8 META_SLOTS 2 DATA_IDS 8 META_IDS 4 ATOMIC_IDS 4 ATOMIC_ENTRY_W 2 ID_SPACE_W 4 WBB_ENTRIES 16 WBB_W 4

@@ -7,13 +7,19 @@
 `include "l2/thb_meta_fields.vh"
 
 module thb_meta #(
-    parameter SLICE_ID = 0
+    parameter SLICE_ID     = 0,
+    parameter SET_W        = `THB_META_SET_W,
+    parameter TRACKERS     = `THB_META_TRACKERS,
+    parameter TRK_W        = `THB_META_TRK_W,
+    parameter WAIT_ENTRIES = `THB_META_WAIT,
+    parameter SURFACES     = `THB_SURFACES,
+    parameter SURF_INDEX_W = `THB_SURF_INDEX_W
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
     // Surface table
     input  wire                          s_surf_wr_valid,
-    input  wire [ `THB_SURF_INDEX_W-1:0] s_surf_wr_index,
+    input  wire [      SURF_INDEX_W-1:0] s_surf_wr_index,
     input  wire [       `THB_SURF_W-1:0] s_surf_wr_data,
     // Surface lookup
     input  wire                          s_look_valid,
@@ -21,7 +27,7 @@ module thb_meta #(
     output wire                          m_look_valid,
     output wire                          m_look_managed,
     output wire                          m_look_compress,
-    output wire [ `THB_SURF_INDEX_W-1:0] m_look_surface,
+    output wire [      SURF_INDEX_W-1:0] m_look_surface,
     output wire [       `THB_ZFMT_W-1:0] m_look_format,
     output wire [                  31:0] m_look_clear,
     output wire [       `THB_ADDR_W-1:0] m_look_meta_line,
@@ -43,11 +49,11 @@ module thb_meta #(
     output wire                          m_rd_valid,
     input  wire                          m_rd_ready,
     output wire [       `THB_ADDR_W-1:0] m_rd_addr,
-    output wire [   `THB_META_TRK_W-1:0] m_rd_tag,
+    output wire [             TRK_W-1:0] m_rd_tag,
     input  wire                          s_fill_valid,
     output wire                          s_fill_ready,
     input  wire [       `THB_BEAT_W-1:0] s_fill_data,
-    input  wire [   `THB_META_TRK_W-1:0] s_fill_tag,
+    input  wire [             TRK_W-1:0] s_fill_tag,
     input  wire                          s_fill_err,
     input  wire [     `THB_POISON_W-1:0] s_fill_poison,
     // Write-backs
@@ -79,11 +85,7 @@ module thb_meta #(
   // Fields
   // ===========================================================================
 
-  localparam TRACKERS = `THB_META_TRACKERS;
-  localparam TRK_W = `THB_META_TRK_W;
   localparam LINE_W = `THB_META_LINE_W;
-  localparam SET_W = `THB_META_SET_W;
-  localparam WAIT_ENTRIES = `THB_META_WAIT;
   localparam PENDING = 8;
   localparam QUEUE_DEPTH = 4;
   localparam EVT_DEPTH = 4;
@@ -156,7 +158,7 @@ module thb_meta #(
   wire [   `THB_META_ACT_W-1:0] d_action;
   wire                          d_evict;
   wire                          d_maint;
-  wire [   `THB_META_ROW_W-1:0] d_row;
+  wire [             SET_W+1:0] d_row;
   wire [            LINE_W-1:0] d_line;
   wire [            LINE_W-1:0] d_victim_line;
   wire [`THB_META_NIBBLE_W-1:0] d_nibble;
@@ -183,7 +185,9 @@ module thb_meta #(
   // ===========================================================================
 
   thb_meta_surf #(
-      .SLICE_ID(SLICE_ID)
+      .SLICE_ID(SLICE_ID),
+      .SURFACES(SURFACES),
+      .INDEX_W (SURF_INDEX_W)
   ) u_surf (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -206,7 +210,12 @@ module thb_meta #(
   // Tag pipeline
   // ===========================================================================
 
-  thb_meta_pipe u_pipe (
+  thb_meta_pipe #(
+      .SET_W       (SET_W),
+      .TRACKERS    (TRACKERS),
+      .TRK_W       (TRK_W),
+      .WAIT_ENTRIES(WAIT_ENTRIES)
+  ) u_pipe (
       .clk            (clk),
       .rst_n          (rst_n),
       .s_code_valid   (s_code_valid),
@@ -285,6 +294,9 @@ module thb_meta #(
   // ===========================================================================
 
   thb_meta_trk #(
+      .SET_W       (SET_W),
+      .TRACKERS    (TRACKERS),
+      .TRK_W       (TRK_W),
       .WAIT_ENTRIES(WAIT_ENTRIES),
       .PENDING     (PENDING)
   ) u_trk (
@@ -343,7 +355,10 @@ module thb_meta #(
   // Data array
   // ===========================================================================
 
-  thb_meta_data u_data (
+  thb_meta_data #(
+      .SET_W(SET_W),
+      .TRK_W(TRK_W)
+  ) u_data (
       .clk           (clk),
       .rst_n         (rst_n),
       .d_valid       (d_valid),

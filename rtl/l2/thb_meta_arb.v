@@ -6,90 +6,92 @@
 `include "thb_defs.vh"
 `include "l2/thb_meta_fields.vh"
 
-module thb_meta_arb (
-    input  wire                                           clk,
-    input  wire                                           rst_n,
-    input  wire                                           init_done,
+module thb_meta_arb #(
+    parameter SET_W        = `THB_META_SET_W,
+    parameter TRACKERS     = `THB_META_TRACKERS,
+    parameter TRK_W        = `THB_META_TRK_W,
+    parameter WAIT_ENTRIES = `THB_META_WAIT
+) (
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    input  wire                                 init_done,
     // Code operations
-    input  wire                                           s_code_valid,
-    output wire                                           s_code_ready,
-    input  wire [                     `THB_META_OP_W-1:0] s_code_op,
-    input  wire [                        `THB_ADDR_W-1:0] s_code_line,
-    input  wire [                 `THB_META_NIBBLE_W-1:0] s_code_nibble,
-    input  wire [                       `THB_ZCODE_W-1:0] s_code_value,
-    input  wire [                    `THB_META_TAG_W-1:0] s_code_tag,
+    input  wire                                 s_code_valid,
+    output wire                                 s_code_ready,
+    input  wire [           `THB_META_OP_W-1:0] s_code_op,
+    input  wire [              `THB_ADDR_W-1:0] s_code_line,
+    input  wire [       `THB_META_NIBBLE_W-1:0] s_code_nibble,
+    input  wire [             `THB_ZCODE_W-1:0] s_code_value,
+    input  wire [          `THB_META_TAG_W-1:0] s_code_tag,
     // Trackers
-    input  wire [                 `THB_META_TRACKERS-1:0] trk_active,
-    input  wire [`THB_META_TRACKERS*`THB_META_LINE_W-1:0] trk_line_flat,
-    input  wire [               `THB_META_TRACKERS*2-1:0] trk_way_flat,
-    input  wire [                      `THB_META_TRK_W:0] trk_free_count,
-    input  wire [               $clog2(`THB_META_WAIT):0] wait_free_count,
-    input  wire                                           replay_valid,
-    input  wire [                    `THB_META_TRK_W-1:0] replay_trk,
-    input  wire [                     `THB_META_OP_W-1:0] replay_op,
-    input  wire [                 `THB_META_NIBBLE_W-1:0] replay_nibble,
-    input  wire [                       `THB_ZCODE_W-1:0] replay_value,
-    input  wire [                    `THB_META_TAG_W-1:0] replay_tag,
-    input  wire                                           fill_valid,
-    input  wire [                    `THB_META_TRK_W-1:0] fill_trk,
-    input  wire                                           fill_release,
+    input  wire [                 TRACKERS-1:0] trk_active,
+    input  wire [TRACKERS*`THB_META_LINE_W-1:0] trk_line_flat,
+    input  wire [               TRACKERS*2-1:0] trk_way_flat,
+    input  wire [                      TRK_W:0] trk_free_count,
+    input  wire [       $clog2(WAIT_ENTRIES):0] wait_free_count,
+    input  wire                                 replay_valid,
+    input  wire [                    TRK_W-1:0] replay_trk,
+    input  wire [           `THB_META_OP_W-1:0] replay_op,
+    input  wire [       `THB_META_NIBBLE_W-1:0] replay_nibble,
+    input  wire [             `THB_ZCODE_W-1:0] replay_value,
+    input  wire [          `THB_META_TAG_W-1:0] replay_tag,
+    input  wire                                 fill_valid,
+    input  wire [                    TRK_W-1:0] fill_trk,
+    input  wire                                 fill_release,
     // Hold slots
-    input  wire [                                    1:0] hold_valid,
-    input  wire [                   2*`THB_META_OP_W-1:0] hold_op_flat,
-    input  wire [                 2*`THB_META_LINE_W-1:0] hold_line_flat,
-    input  wire [               2*`THB_META_NIBBLE_W-1:0] hold_nibble_flat,
-    input  wire [                     2*`THB_ZCODE_W-1:0] hold_value_flat,
-    input  wire [                  2*`THB_META_TAG_W-1:0] hold_tag_flat,
+    input  wire [                          1:0] hold_valid,
+    input  wire [         2*`THB_META_OP_W-1:0] hold_op_flat,
+    input  wire [       2*`THB_META_LINE_W-1:0] hold_line_flat,
+    input  wire [     2*`THB_META_NIBBLE_W-1:0] hold_nibble_flat,
+    input  wire [           2*`THB_ZCODE_W-1:0] hold_value_flat,
+    input  wire [        2*`THB_META_TAG_W-1:0] hold_tag_flat,
     // Maintenance walk
-    input  wire                                           walk_active,
-    input  wire [                    `THB_META_SET_W-1:0] walk_set,
-    input  wire [                                    1:0] walk_way,
-    input  wire [                     `THB_META_OP_W-1:0] walk_op,
-    input  wire                                           drain,
+    input  wire                                 walk_active,
+    input  wire [                    SET_W-1:0] walk_set,
+    input  wire [                          1:0] walk_way,
+    input  wire [           `THB_META_OP_W-1:0] walk_op,
+    input  wire                                 drain,
     // Stages behind arbitration
-    input  wire                                           t_valid,
-    input  wire                                           t_code,
-    input  wire [                    `THB_META_SET_W-1:0] t_set,
-    input  wire                                           d_valid,
-    input  wire [                    `THB_META_SET_W-1:0] d_set,
-    input  wire                                           e_valid,
-    output wire                                           new_idle,
-    input  wire [                                    2:0] resp_free,
-    input  wire [                                    2:0] queue_free,
-    input  wire [                                    3:0] pend_free,
-    input  wire [                                    2:0] tag_evt_free,
-    input  wire [                                    2:0] data_evt_free,
+    input  wire                                 t_valid,
+    input  wire                                 t_code,
+    input  wire [                    SET_W-1:0] t_set,
+    input  wire                                 d_valid,
+    input  wire [                    SET_W-1:0] d_set,
+    input  wire                                 e_valid,
+    output wire                                 new_idle,
+    input  wire [                          2:0] resp_free,
+    input  wire [                          2:0] queue_free,
+    input  wire [                          3:0] pend_free,
+    input  wire [                          2:0] tag_evt_free,
+    input  wire [                          2:0] data_evt_free,
     // Grants
-    output wire                                           grant,
-    output wire                                           grant_hold,
-    output wire                                           grant_walk,
-    output wire                                           hold_pick,
-    output wire                                           replay_grant,
-    output wire                                           fill_grant,
-    output wire [                    `THB_META_TRK_W-1:0] fill_grant_trk,
+    output wire                                 grant,
+    output wire                                 grant_hold,
+    output wire                                 grant_walk,
+    output wire                                 hold_pick,
+    output wire                                 replay_grant,
+    output wire                                 fill_grant,
+    output wire [                    TRK_W-1:0] fill_grant_trk,
     // Granted operation
-    output reg  [                   `THB_META_KIND_W-1:0] a_kind,
-    output reg  [                     `THB_META_OP_W-1:0] a_op,
-    output reg  [                   `THB_META_LINE_W-1:0] a_line,
-    output reg  [                 `THB_META_NIBBLE_W-1:0] a_nibble,
-    output reg  [                       `THB_ZCODE_W-1:0] a_value,
-    output reg  [                    `THB_META_TAG_W-1:0] a_req_tag,
-    output reg  [                    `THB_META_TRK_W-1:0] a_trk,
-    output reg  [                                    1:0] a_way,
-    output reg  [                 `THB_META_TRACKERS-1:0] a_set_match,
-    output reg  [                 `THB_META_TRACKERS-1:0] a_line_match,
-    output reg  [                    `THB_META_TRK_W-1:0] a_line_trk
+    output reg  [         `THB_META_KIND_W-1:0] a_kind,
+    output reg  [           `THB_META_OP_W-1:0] a_op,
+    output reg  [         `THB_META_LINE_W-1:0] a_line,
+    output reg  [       `THB_META_NIBBLE_W-1:0] a_nibble,
+    output reg  [             `THB_ZCODE_W-1:0] a_value,
+    output reg  [          `THB_META_TAG_W-1:0] a_req_tag,
+    output reg  [                    TRK_W-1:0] a_trk,
+    output reg  [                          1:0] a_way,
+    output reg  [                 TRACKERS-1:0] a_set_match,
+    output reg  [                 TRACKERS-1:0] a_line_match,
+    output reg  [                    TRK_W-1:0] a_line_trk
 );
 
-  localparam TRACKERS = `THB_META_TRACKERS;
-  localparam TRK_W = `THB_META_TRK_W;
-  localparam SET_W = `THB_META_SET_W;
   localparam LINE_W = `THB_META_LINE_W;
   localparam OP_W = `THB_META_OP_W;
   localparam NIBBLE_W = `THB_META_NIBBLE_W;
   localparam CODE_W = `THB_ZCODE_W;
   localparam TAG_W = `THB_META_TAG_W;
-  localparam WAIT_W = $clog2(`THB_META_WAIT);
+  localparam WAIT_W = $clog2(WAIT_ENTRIES);
   localparam NEW_W = OP_W + LINE_W + NIBBLE_W + CODE_W + TAG_W;
 
   // Candidate sources, in priority order
@@ -171,7 +173,7 @@ module thb_meta_arb (
   reg              fill_issued_reg;
 
   assign fill_set = trk_line_flat[fill_trk*LINE_W+2+:SET_W];
-  assign new_set = queue_valid ? queue_line[7:2] : port_line[7:2];
+  assign new_set = queue_valid ? queue_line[2+:SET_W] : port_line[2+:SET_W];
 
   // Every operation between A and E may push one response, one write-back
   // and one event of each kind, so a grant needs room for all of them.

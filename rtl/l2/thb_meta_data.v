@@ -6,7 +6,10 @@
 `include "thb_defs.vh"
 `include "l2/thb_meta_fields.vh"
 
-module thb_meta_data (
+module thb_meta_data #(
+    parameter SET_W = `THB_META_SET_W,
+    parameter TRK_W = `THB_META_TRK_W
+) (
     input  wire                          clk,
     input  wire                          rst_n,
     // Command from the decide stage
@@ -14,7 +17,7 @@ module thb_meta_data (
     input  wire [   `THB_META_ACT_W-1:0] d_action,
     input  wire                          d_evict,
     input  wire                          d_maint,
-    input  wire [   `THB_META_ROW_W-1:0] d_row,
+    input  wire [             SET_W+1:0] d_row,
     input  wire [  `THB_META_LINE_W-1:0] d_line,
     input  wire [  `THB_META_LINE_W-1:0] d_victim_line,
     input  wire [`THB_META_NIBBLE_W-1:0] d_nibble,
@@ -24,13 +27,13 @@ module thb_meta_data (
     input  wire                          s_fill_valid,
     output wire                          s_fill_ready,
     input  wire [       `THB_BEAT_W-1:0] s_fill_data,
-    input  wire [   `THB_META_TRK_W-1:0] s_fill_tag,
+    input  wire [             TRK_W-1:0] s_fill_tag,
     input  wire                          s_fill_err,
     input  wire [     `THB_POISON_W-1:0] s_fill_poison,
     input  wire [   `THB_META_CODES-1:0] fill_known,
     output wire                          fill_valid,
     output wire                          fill_failed,
-    output wire [   `THB_META_TRK_W-1:0] fill_trk,
+    output wire [             TRK_W-1:0] fill_trk,
     output wire                          fill_accept,
     output wire                          fill_release,
     // READ responses
@@ -56,8 +59,8 @@ module thb_meta_data (
   // ===========================================================================
 
   localparam WORDS = `THB_META_WORDS;
-  localparam ROWS = `THB_META_SETS * `THB_META_WAYS;
-  localparam ROW_W = `THB_META_ROW_W;
+  localparam ROW_W = SET_W + 2;
+  localparam ROWS = (1 << SET_W) * `THB_META_WAYS;
   localparam LINE_W = `THB_META_LINE_W;
   localparam WORD_W = 64;
   localparam CHECK_W = `THB_ECC64_CHECK_W;
@@ -67,7 +70,6 @@ module thb_meta_data (
   localparam NIBBLE_W = `THB_META_NIBBLE_W;
   localparam CODE_W = `THB_ZCODE_W;
   localparam TAG_W = `THB_META_TAG_W;
-  localparam TRK_W = `THB_META_TRK_W;
   localparam RESP_W = TAG_W + CODE_W + 1;
   localparam RESP_DEPTH = 4;
 

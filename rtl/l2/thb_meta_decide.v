@@ -6,32 +6,37 @@
 `include "thb_defs.vh"
 `include "l2/thb_meta_fields.vh"
 
-module thb_meta_decide (
+module thb_meta_decide #(
+    parameter TRACKERS = `THB_META_TRACKERS,
+    parameter TRK_W    = `THB_META_TRK_W,
+    parameter TE_TAG_W = `THB_MTE_TAG_W,
+    parameter TE_W     = `THB_MTE_W
+) (
     // Operation in T
     input  wire [               `THB_META_KIND_W-1:0] t_kind,
     input  wire [                 `THB_META_OP_W-1:0] t_op,
-    input  wire [                 `THB_MTE_TAG_W-1:0] t_tag,
+    input  wire [                       TE_TAG_W-1:0] t_tag,
     input  wire [                                1:0] t_way,
     input  wire [                                2:0] t_lru,
-    input  wire [             `THB_META_TRACKERS-1:0] t_set_match,
-    input  wire [             `THB_META_TRACKERS-1:0] t_line_match,
-    input  wire [                `THB_META_TRK_W-1:0] t_line_trk,
+    input  wire [                       TRACKERS-1:0] t_set_match,
+    input  wire [                       TRACKERS-1:0] t_line_match,
+    input  wire [                          TRK_W-1:0] t_line_trk,
     input  wire                                       t_failed,
     input  wire                                       t_lost,
     input  wire                                       t_known,
     input  wire                                       t_merged,
     // Trackers
-    input  wire [             `THB_META_TRACKERS-1:0] trk_active,
-    input  wire [           `THB_META_TRACKERS*2-1:0] trk_way_flat,
+    input  wire [                       TRACKERS-1:0] trk_active,
+    input  wire [                     TRACKERS*2-1:0] trk_way_flat,
     // Decoded tag entries of the set
-    input  wire [      `THB_META_WAYS*`THB_MTE_W-1:0] entry_flat,
+    input  wire [            `THB_META_WAYS*TE_W-1:0] entry_flat,
     input  wire [`THB_META_WAYS*`THB_MTE_CHECK_W-1:0] syndrome_flat,
     input  wire [                 `THB_META_WAYS-1:0] single,
     input  wire [                 `THB_META_WAYS-1:0] double,
     // Tracker state of the set
     output reg  [                 `THB_META_WAYS-1:0] pending,
     output reg                                        cam_hit,
-    output reg  [                `THB_META_TRK_W-1:0] cam_trk,
+    output reg  [                          TRK_W-1:0] cam_trk,
     // Decision
     output reg  [                `THB_META_ACT_W-1:0] action,
     output reg  [                                1:0] way_sel,
@@ -42,16 +47,13 @@ module thb_meta_decide (
     output reg                                        touch,
     // Tag writes and error event
     output reg  [                 `THB_META_WAYS-1:0] tag_we,
-    output reg  [      `THB_META_WAYS*`THB_MTE_W-1:0] tag_entry_flat,
+    output reg  [            `THB_META_WAYS*TE_W-1:0] tag_entry_flat,
     output reg                                        evt_valid,
     output reg  [                                1:0] evt_way,
     output reg  [               `THB_MTE_CHECK_W-1:0] evt_syndrome
 );
 
-  localparam TRACKERS = `THB_META_TRACKERS;
   localparam WAYS = `THB_META_WAYS;
-  localparam TE_W = `THB_MTE_W;
-  localparam TE_TAG_W = `THB_MTE_TAG_W;
   localparam CHECK_W = `THB_MTE_CHECK_W;
 
   integer            index;

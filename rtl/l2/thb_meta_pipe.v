@@ -6,85 +6,90 @@
 `include "thb_defs.vh"
 `include "l2/thb_meta_fields.vh"
 
-module thb_meta_pipe (
-    input  wire                                           clk,
-    input  wire                                           rst_n,
+module thb_meta_pipe #(
+    parameter SET_W        = `THB_META_SET_W,
+    parameter TRACKERS     = `THB_META_TRACKERS,
+    parameter TRK_W        = `THB_META_TRK_W,
+    parameter WAIT_ENTRIES = `THB_META_WAIT
+) (
+    input  wire                                 clk,
+    input  wire                                 rst_n,
     // Code operations
-    input  wire                                           s_code_valid,
-    output wire                                           s_code_ready,
-    input  wire [                     `THB_META_OP_W-1:0] s_code_op,
-    input  wire [                        `THB_ADDR_W-1:0] s_code_line,
-    input  wire [                 `THB_META_NIBBLE_W-1:0] s_code_nibble,
-    input  wire [                       `THB_ZCODE_W-1:0] s_code_value,
-    input  wire [                    `THB_META_TAG_W-1:0] s_code_tag,
+    input  wire                                 s_code_valid,
+    output wire                                 s_code_ready,
+    input  wire [           `THB_META_OP_W-1:0] s_code_op,
+    input  wire [              `THB_ADDR_W-1:0] s_code_line,
+    input  wire [       `THB_META_NIBBLE_W-1:0] s_code_nibble,
+    input  wire [             `THB_ZCODE_W-1:0] s_code_value,
+    input  wire [          `THB_META_TAG_W-1:0] s_code_tag,
     // Maintenance
-    input  wire                                           s_maint_valid,
-    output wire                                           s_maint_ready,
-    input  wire [                  `THB_META_MAINT_W-1:0] s_maint_op,
-    output wire                                           m_maint_done,
-    output wire                                           init_done,
+    input  wire                                 s_maint_valid,
+    output wire                                 s_maint_ready,
+    input  wire [        `THB_META_MAINT_W-1:0] s_maint_op,
+    output wire                                 m_maint_done,
+    output wire                                 init_done,
     // Trackers
-    input  wire [                 `THB_META_TRACKERS-1:0] trk_active,
-    input  wire [`THB_META_TRACKERS*`THB_META_LINE_W-1:0] trk_line_flat,
-    input  wire [               `THB_META_TRACKERS*2-1:0] trk_way_flat,
-    input  wire [                      `THB_META_TRK_W:0] trk_free_count,
-    input  wire [               $clog2(`THB_META_WAIT):0] wait_free_count,
-    output wire                                           alloc_valid,
-    output wire [                   `THB_META_LINE_W-1:0] alloc_line,
-    output wire [                                    1:0] alloc_way,
-    output wire                                           append_valid,
-    output wire [                    `THB_META_TRK_W-1:0] append_trk,
-    output wire [                     `THB_META_OP_W-1:0] append_op,
-    output wire [                 `THB_META_NIBBLE_W-1:0] append_nibble,
-    output wire [                       `THB_ZCODE_W-1:0] append_value,
-    output wire [                    `THB_META_TAG_W-1:0] append_tag,
-    output wire                                           busy_a_valid,
-    output wire [                    `THB_META_SET_W-1:0] busy_a_set,
-    output wire                                           busy_b_valid,
-    output wire [                    `THB_META_SET_W-1:0] busy_b_set,
-    input  wire                                           replay_valid,
-    input  wire                                           replay_failed,
-    input  wire                                           replay_lost,
-    input  wire [                    `THB_META_TRK_W-1:0] replay_trk,
-    input  wire [                     `THB_META_OP_W-1:0] replay_op,
-    input  wire [                 `THB_META_NIBBLE_W-1:0] replay_nibble,
-    input  wire [                       `THB_ZCODE_W-1:0] replay_value,
-    input  wire [                    `THB_META_TAG_W-1:0] replay_tag,
-    output wire                                           replay_grant,
-    output wire                                           fill_grant,
-    output wire [                    `THB_META_TRK_W-1:0] fill_grant_trk,
-    output wire [                    `THB_META_TRK_W-1:0] known_trk,
-    output wire [                 `THB_META_NIBBLE_W-1:0] known_nibble,
-    input  wire                                           known_bit,
+    input  wire [                 TRACKERS-1:0] trk_active,
+    input  wire [TRACKERS*`THB_META_LINE_W-1:0] trk_line_flat,
+    input  wire [               TRACKERS*2-1:0] trk_way_flat,
+    input  wire [                      TRK_W:0] trk_free_count,
+    input  wire [       $clog2(WAIT_ENTRIES):0] wait_free_count,
+    output wire                                 alloc_valid,
+    output wire [         `THB_META_LINE_W-1:0] alloc_line,
+    output wire [                          1:0] alloc_way,
+    output wire                                 append_valid,
+    output wire [                    TRK_W-1:0] append_trk,
+    output wire [           `THB_META_OP_W-1:0] append_op,
+    output wire [       `THB_META_NIBBLE_W-1:0] append_nibble,
+    output wire [             `THB_ZCODE_W-1:0] append_value,
+    output wire [          `THB_META_TAG_W-1:0] append_tag,
+    output wire                                 busy_a_valid,
+    output wire [                    SET_W-1:0] busy_a_set,
+    output wire                                 busy_b_valid,
+    output wire [                    SET_W-1:0] busy_b_set,
+    input  wire                                 replay_valid,
+    input  wire                                 replay_failed,
+    input  wire                                 replay_lost,
+    input  wire [                    TRK_W-1:0] replay_trk,
+    input  wire [           `THB_META_OP_W-1:0] replay_op,
+    input  wire [       `THB_META_NIBBLE_W-1:0] replay_nibble,
+    input  wire [             `THB_ZCODE_W-1:0] replay_value,
+    input  wire [          `THB_META_TAG_W-1:0] replay_tag,
+    output wire                                 replay_grant,
+    output wire                                 fill_grant,
+    output wire [                    TRK_W-1:0] fill_grant_trk,
+    output wire [                    TRK_W-1:0] known_trk,
+    output wire [       `THB_META_NIBBLE_W-1:0] known_nibble,
+    input  wire                                 known_bit,
     // Fill buffer
-    input  wire                                           fill_valid,
-    input  wire [                    `THB_META_TRK_W-1:0] fill_trk,
-    input  wire                                           fill_release,
-    input  wire                                           fill_err,
-    input  wire                                           fill_merged,
+    input  wire                                 fill_valid,
+    input  wire [                    TRK_W-1:0] fill_trk,
+    input  wire                                 fill_release,
+    input  wire                                 fill_err,
+    input  wire                                 fill_merged,
     // Room behind the pipeline
-    input  wire [                                    2:0] resp_free,
-    input  wire [                                    2:0] queue_free,
-    input  wire [                                    3:0] pend_free,
-    input  wire [                                    2:0] tag_evt_free,
-    input  wire [                                    2:0] data_evt_free,
-    input  wire                                           maint_busy,
-    input  wire                                           lost_accept,
-    output wire                                           maint_lost,
+    input  wire [                          2:0] resp_free,
+    input  wire [                          2:0] queue_free,
+    input  wire [                          3:0] pend_free,
+    input  wire [                          2:0] tag_evt_free,
+    input  wire [                          2:0] data_evt_free,
+    input  wire                                 maint_busy,
+    input  wire                                 lost_accept,
+    output wire                                 maint_lost,
     // Data stage command
-    output wire                                           d_valid,
-    output wire [                    `THB_META_ACT_W-1:0] d_action,
-    output wire                                           d_evict,
-    output wire                                           d_maint,
-    output wire [                    `THB_META_ROW_W-1:0] d_row,
-    output wire [                   `THB_META_LINE_W-1:0] d_line,
-    output wire [                   `THB_META_LINE_W-1:0] d_victim_line,
-    output wire [                 `THB_META_NIBBLE_W-1:0] d_nibble,
-    output wire [                       `THB_ZCODE_W-1:0] d_value,
-    output wire [                    `THB_META_TAG_W-1:0] d_req_tag,
+    output wire                                 d_valid,
+    output wire [          `THB_META_ACT_W-1:0] d_action,
+    output wire                                 d_evict,
+    output wire                                 d_maint,
+    output wire [                    SET_W+1:0] d_row,
+    output wire [         `THB_META_LINE_W-1:0] d_line,
+    output wire [         `THB_META_LINE_W-1:0] d_victim_line,
+    output wire [       `THB_META_NIBBLE_W-1:0] d_nibble,
+    output wire [             `THB_ZCODE_W-1:0] d_value,
+    output wire [          `THB_META_TAG_W-1:0] d_req_tag,
     // Tag error events
-    output wire                                           tag_evt_valid,
-    output wire [                         `THB_EVT_W-1:0] tag_evt_data
+    output wire                                 tag_evt_valid,
+    output wire [               `THB_EVT_W-1:0] tag_evt_data
 );
 
 
@@ -92,15 +97,14 @@ module thb_meta_pipe (
   // Fields
   // ===========================================================================
 
-  localparam TRACKERS = `THB_META_TRACKERS;
-  localparam TRK_W = `THB_META_TRK_W;
   localparam WAYS = `THB_META_WAYS;
-  localparam SETS = `THB_META_SETS;
-  localparam SET_W = `THB_META_SET_W;
+  localparam SETS = 1 << SET_W;
   localparam LINE_W = `THB_META_LINE_W;
-  localparam TE_W = `THB_MTE_W;
+  localparam TE_TAG_W = LINE_W - SET_W;
+  localparam TE_W = TE_TAG_W + 2;
+  localparam TE_TAG_MSB = TE_W - 1;
   localparam CHECK_W = `THB_MTE_CHECK_W;
-  localparam CODED_W = `THB_MTE_CODED_W;
+  localparam CODED_W = TE_W + CHECK_W;
   localparam OP_W = `THB_META_OP_W;
   localparam NIBBLE_W = `THB_META_NIBBLE_W;
   localparam CODE_W = `THB_ZCODE_W;
@@ -229,7 +233,12 @@ module thb_meta_pipe (
   // Arbitration
   // ===========================================================================
 
-  thb_meta_arb u_arb (
+  thb_meta_arb #(
+      .SET_W       (SET_W),
+      .TRACKERS    (TRACKERS),
+      .TRK_W       (TRK_W),
+      .WAIT_ENTRIES(WAIT_ENTRIES)
+  ) u_arb (
       .clk             (clk),
       .rst_n           (rst_n),
       .init_done       (init_done),
@@ -306,7 +315,9 @@ module thb_meta_pipe (
   assign drained = new_idle && (hold_valid_reg == 2'b00) && (trk_active == {TRACKERS{1'b0}}) &&
       !t_valid_reg && !d_valid_reg && !e_valid_reg;
 
-  thb_meta_walk u_walk (
+  thb_meta_walk #(
+      .SET_W(SET_W)
+  ) u_walk (
       .clk          (clk),
       .rst_n        (rst_n),
       .s_maint_valid(s_maint_valid),
@@ -352,7 +363,7 @@ module thb_meta_pipe (
           .wr_addr(init_done ? d_set_reg : init_set),
           .wr_data(tag_wr_data[way]),
           .rd_en  (grant),
-          .rd_addr(a_line[7:2]),
+          .rd_addr(a_line[2+:SET_W]),
           .rd_data(tag_rd_data[way])
       );
 
@@ -390,12 +401,17 @@ module thb_meta_pipe (
   // Tag check and decide
   // ===========================================================================
 
-  assign t_set = t_line_reg[7:2];
+  assign t_set = t_line_reg[2+:SET_W];
 
-  thb_meta_decide u_decide (
+  thb_meta_decide #(
+      .TRACKERS(TRACKERS),
+      .TRK_W   (TRK_W),
+      .TE_TAG_W(TE_TAG_W),
+      .TE_W    (TE_W)
+  ) u_decide (
       .t_kind        (t_kind_reg),
       .t_op          (t_op_reg),
-      .t_tag         ({t_line_reg[LINE_W-1:8], t_line_reg[1:0]}),
+      .t_tag         ({t_line_reg[LINE_W-1:SET_W+2], t_line_reg[1:0]}),
       .t_way         (t_way_reg),
       .t_lru         (lru_reg[t_set]),
       .t_set_match   (t_set_match_reg),
@@ -434,7 +450,7 @@ module thb_meta_pipe (
   // set). A double-bit entry names nothing, so the accessed line is logged.
   assign evt_entry = entry[evt_way];
   assign evt_line = (single[evt_way] && (double == {WAYS{1'b0}}) && evt_entry[`THB_MTE_VALID]) ? {
-    evt_entry[`THB_MTE_TAG_MSB:`THB_MTE_TAG_LSB+2], t_set, evt_entry[`THB_MTE_TAG_LSB+1:`THB_MTE_TAG_LSB]
+    evt_entry[TE_TAG_MSB:`THB_MTE_TAG_LSB+2], t_set, evt_entry[`THB_MTE_TAG_LSB+1:`THB_MTE_TAG_LSB]
   } : t_line_reg;
 
   // ===========================================================================
@@ -507,7 +523,7 @@ module thb_meta_pipe (
         d_way_reg <= way_sel;
         d_line_reg <= t_line_reg;
         d_victim_reg <= {
-          entry[way_sel][`THB_MTE_TAG_MSB:`THB_MTE_TAG_LSB+2],
+          entry[way_sel][TE_TAG_MSB:`THB_MTE_TAG_LSB+2],
           t_set,
           entry[way_sel][`THB_MTE_TAG_LSB+1:`THB_MTE_TAG_LSB]
         };

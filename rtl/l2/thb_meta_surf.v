@@ -6,13 +6,15 @@
 `include "thb_defs.vh"
 
 module thb_meta_surf #(
-    parameter SLICE_ID = 0
+    parameter SLICE_ID = 0,
+    parameter SURFACES = `THB_SURFACES,
+    parameter INDEX_W  = `THB_SURF_INDEX_W
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
     // Surface entry broadcast
     input  wire                          s_surf_wr_valid,
-    input  wire [ `THB_SURF_INDEX_W-1:0] s_surf_wr_index,
+    input  wire [           INDEX_W-1:0] s_surf_wr_index,
     input  wire [       `THB_SURF_W-1:0] s_surf_wr_data,
     // Lookup
     input  wire                          s_look_valid,
@@ -20,7 +22,7 @@ module thb_meta_surf #(
     output wire                          m_look_valid,
     output wire                          m_look_managed,
     output wire                          m_look_compress,
-    output wire [ `THB_SURF_INDEX_W-1:0] m_look_surface,
+    output wire [           INDEX_W-1:0] m_look_surface,
     output wire [       `THB_ZFMT_W-1:0] m_look_format,
     output wire [                  31:0] m_look_clear,
     output wire [       `THB_ADDR_W-1:0] m_look_meta_line,
@@ -31,8 +33,6 @@ module thb_meta_surf #(
   // Fields
   // ===========================================================================
 
-  localparam SURFACES = `THB_SURFACES;
-  localparam INDEX_W = `THB_SURF_INDEX_W;
   localparam FMT_W = `THB_ZFMT_W;
   localparam BASE_W = `THB_SURF_BASE_MSB - `THB_SURF_BASE_LSB + 1;
   localparam DIM_W = `THB_SURF_DIM_W;

@@ -7,75 +7,76 @@
 `include "l2/thb_meta_fields.vh"
 
 module thb_meta_trk #(
+    parameter SET_W        = `THB_META_SET_W,
+    parameter TRACKERS     = `THB_META_TRACKERS,
+    parameter TRK_W        = `THB_META_TRK_W,
     parameter WAIT_ENTRIES = 32,
     parameter PENDING      = 8
 ) (
-    input  wire                                          clk,
-    input  wire                                          rst_n,
+    input  wire                                clk,
+    input  wire                                rst_n,
     // Tracker view for the tag pipeline
-    output wire [                `THB_META_TRACKERS-1:0] trk_active,
-    output wire [`THB_META_TRACKERS*(`THB_ADDR_W-6)-1:0] trk_line_flat,
-    output wire [              `THB_META_TRACKERS*2-1:0] trk_way_flat,
-    output wire [                     `THB_META_TRK_W:0] trk_free_count,
-    output wire [                $clog2(WAIT_ENTRIES):0] wait_free_count,
+    output wire [                TRACKERS-1:0] trk_active,
+    output wire [TRACKERS*(`THB_ADDR_W-6)-1:0] trk_line_flat,
+    output wire [              TRACKERS*2-1:0] trk_way_flat,
+    output wire [                     TRK_W:0] trk_free_count,
+    output wire [      $clog2(WAIT_ENTRIES):0] wait_free_count,
     // Allocation and append from the decide stage
-    input  wire                                          alloc_valid,
-    input  wire [                       `THB_ADDR_W-7:0] alloc_line,
-    input  wire [                                   1:0] alloc_way,
-    input  wire                                          append_valid,
-    input  wire [                   `THB_META_TRK_W-1:0] append_trk,
-    input  wire [                    `THB_META_OP_W-1:0] append_op,
-    input  wire [                `THB_META_NIBBLE_W-1:0] append_nibble,
-    input  wire [                      `THB_ZCODE_W-1:0] append_value,
-    input  wire [                   `THB_META_TAG_W-1:0] append_tag,
+    input  wire                                alloc_valid,
+    input  wire [             `THB_ADDR_W-7:0] alloc_line,
+    input  wire [                         1:0] alloc_way,
+    input  wire                                append_valid,
+    input  wire [                   TRK_W-1:0] append_trk,
+    input  wire [          `THB_META_OP_W-1:0] append_op,
+    input  wire [      `THB_META_NIBBLE_W-1:0] append_nibble,
+    input  wire [            `THB_ZCODE_W-1:0] append_value,
+    input  wire [         `THB_META_TAG_W-1:0] append_tag,
     // Sets held by the tag pipeline
-    input  wire                                          busy_a_valid,
-    input  wire [                                   5:0] busy_a_set,
-    input  wire                                          busy_b_valid,
-    input  wire [                                   5:0] busy_b_set,
+    input  wire                                busy_a_valid,
+    input  wire [                   SET_W-1:0] busy_a_set,
+    input  wire                                busy_b_valid,
+    input  wire [                   SET_W-1:0] busy_b_set,
     // Replay of a wait-list head
-    output wire                                          replay_valid,
-    output wire                                          replay_failed,
-    output wire                                          replay_lost,
-    output wire [                   `THB_META_TRK_W-1:0] replay_trk,
-    output wire [                    `THB_META_OP_W-1:0] replay_op,
-    output wire [                `THB_META_NIBBLE_W-1:0] replay_nibble,
-    output wire [                      `THB_ZCODE_W-1:0] replay_value,
-    output wire [                   `THB_META_TAG_W-1:0] replay_tag,
-    input  wire                                          replay_grant,
+    output wire                                replay_valid,
+    output wire                                replay_failed,
+    output wire                                replay_lost,
+    output wire [                   TRK_W-1:0] replay_trk,
+    output wire [          `THB_META_OP_W-1:0] replay_op,
+    output wire [      `THB_META_NIBBLE_W-1:0] replay_nibble,
+    output wire [            `THB_ZCODE_W-1:0] replay_value,
+    output wire [         `THB_META_TAG_W-1:0] replay_tag,
+    input  wire                                replay_grant,
     // Fill progress
-    input  wire                                          fill_accept,
-    input  wire [                   `THB_META_TRK_W-1:0] fill_accept_trk,
-    input  wire                                          fill_grant,
-    input  wire [                   `THB_META_TRK_W-1:0] fill_grant_trk,
-    input  wire                                          fill_err,
-    output wire                                          fill_merged,
-    output wire [                   `THB_META_CODES-1:0] fill_known,
+    input  wire                                fill_accept,
+    input  wire [                   TRK_W-1:0] fill_accept_trk,
+    input  wire                                fill_grant,
+    input  wire [                   TRK_W-1:0] fill_grant_trk,
+    input  wire                                fill_err,
+    output wire                                fill_merged,
+    output wire [         `THB_META_CODES-1:0] fill_known,
     // Known mask of the replay in T
-    input  wire [                   `THB_META_TRK_W-1:0] known_trk,
-    input  wire [                `THB_META_NIBBLE_W-1:0] known_nibble,
-    output wire                                          known_bit,
+    input  wire [                   TRK_W-1:0] known_trk,
+    input  wire [      `THB_META_NIBBLE_W-1:0] known_nibble,
+    output wire                                known_bit,
     // Write-backs still in flight
-    input  wire [                           PENDING-1:0] pend_valid,
-    input  wire [           PENDING*(`THB_ADDR_W-6)-1:0] pend_line_flat,
+    input  wire [                 PENDING-1:0] pend_valid,
+    input  wire [ PENDING*(`THB_ADDR_W-6)-1:0] pend_line_flat,
     // Line reads
-    output wire                                          m_rd_valid,
-    input  wire                                          m_rd_ready,
-    output wire [                       `THB_ADDR_W-1:0] m_rd_addr,
-    output wire [                   `THB_META_TRK_W-1:0] m_rd_tag,
+    output wire                                m_rd_valid,
+    input  wire                                m_rd_ready,
+    output wire [             `THB_ADDR_W-1:0] m_rd_addr,
+    output wire [                   TRK_W-1:0] m_rd_tag,
     // Lost lines
-    output wire                                          m_lost_valid,
-    input  wire                                          m_lost_ready,
-    output wire [                       `THB_ADDR_W-1:0] m_lost_line,
-    output wire                                          lost_accept
+    output wire                                m_lost_valid,
+    input  wire                                m_lost_ready,
+    output wire [             `THB_ADDR_W-1:0] m_lost_line,
+    output wire                                lost_accept
 );
 
   // ===========================================================================
   // Fields and states
   // ===========================================================================
 
-  localparam TRACKERS = `THB_META_TRACKERS;
-  localparam TRK_W = `THB_META_TRK_W;
   localparam LINE_W = `THB_ADDR_W - 6;
   localparam WAIT_W = $clog2(WAIT_ENTRIES);
   localparam OP_W = `THB_META_OP_W;
@@ -97,8 +98,10 @@ module thb_meta_trk #(
   localparam [STATE_W-1:0] S_LOST = 4'd8;
   localparam [STATE_W-1:0] S_DROP = 4'd9;
 
-  localparam [TRK_W:0] ALL_TRACKERS = TRACKERS;
-  localparam [WAIT_W:0] ALL_ENTRIES = WAIT_ENTRIES;
+  localparam integer TRACKERS_VALUE = TRACKERS;
+  localparam integer ENTRIES_VALUE = WAIT_ENTRIES;
+  localparam [TRK_W:0] ALL_TRACKERS = TRACKERS_VALUE[TRK_W:0];
+  localparam [WAIT_W:0] ALL_ENTRIES = ENTRIES_VALUE[WAIT_W:0];
 
   // ===========================================================================
   // Declarations
@@ -189,14 +192,14 @@ module thb_meta_trk #(
   generate
     for (trk = 0; trk < TRACKERS; trk = trk + 1) begin : gen_trk
       wire [PENDING-1:0] pend_match;
-      wire [5:0] trk_set;
+      wire [  SET_W-1:0] trk_set;
 
       for (slot = 0; slot < PENDING; slot = slot + 1) begin : gen_slot
         assign pend_match[slot] = pend_valid[slot] &&
             (pend_line_flat[slot*LINE_W+:LINE_W] == line_reg[trk]);
       end
 
-      assign trk_set = line_reg[trk][7:2];
+      assign trk_set = line_reg[trk][2+:SET_W];
       assign tracker_free[trk] = (state_reg[trk] == S_FREE);
       assign wb_busy[trk] = |pend_match;
       assign read_wanted[trk] = (state_reg[trk] == S_RDQ);

@@ -6,7 +6,9 @@
 `include "thb_defs.vh"
 `include "l2/thb_meta_fields.vh"
 
-module thb_meta_walk (
+module thb_meta_walk #(
+    parameter SET_W = `THB_META_SET_W
+) (
     input  wire                         clk,
     input  wire                         rst_n,
     // Maintenance
@@ -16,10 +18,10 @@ module thb_meta_walk (
     output wire                         m_maint_done,
     // Init walk
     output wire                         init_done,
-    output wire [  `THB_META_SET_W-1:0] init_set,
+    output wire [            SET_W-1:0] init_set,
     // Walk position and its grant
     output wire                         walk_active,
-    output wire [  `THB_META_SET_W-1:0] walk_set,
+    output wire [            SET_W-1:0] walk_set,
     output wire [                  1:0] walk_way,
     output wire [`THB_META_MAINT_W-1:0] walk_op,
     input  wire                         grant_walk,
@@ -36,9 +38,8 @@ module thb_meta_walk (
     output wire                         maint_lost
 );
 
-  localparam SETS = `THB_META_SETS;
+  localparam SETS = 1 << SET_W;
   localparam WAYS = `THB_META_WAYS;
-  localparam SET_W = `THB_META_SET_W;
   localparam MAINT_W = `THB_META_MAINT_W;
   localparam WALK_W = SET_W + 2;
 

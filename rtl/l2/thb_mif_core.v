@@ -6,7 +6,16 @@
 `include "thb_defs.vh"
 
 module thb_mif_core #(
-    parameter RD_TAG_W = 8
+    parameter RD_TAG_W       = 8,
+    parameter DATA_SLOTS     = 128,
+    parameter META_SLOTS     = 16,
+    parameter DATA_IDS       = 208,
+    parameter META_IDS       = 32,
+    parameter ATOMIC_IDS     = 16,
+    parameter ATOMIC_ENTRY_W = 4,
+    parameter ID_SPACE_W     = `THB_AXI_ID_W,
+    parameter WBB_ENTRIES    = `THB_L2_WBB_ENTRIES,
+    parameter WBB_W          = `THB_L2_WBB_W
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
@@ -77,12 +86,12 @@ module thb_mif_core #(
     input  wire                          s_wbb_alloc_valid,
     input  wire                          s_wbb_alloc_meta,
     input  wire [       `THB_ADDR_W-1:0] s_wbb_alloc_addr,
-    output wire [     `THB_L2_WBB_W-1:0] m_wbb_alloc_id,
+    output wire [             WBB_W-1:0] m_wbb_alloc_id,
     output wire [                   7:0] m_wbb_room_data,
     output wire [                   2:0] m_wbb_room_meta,
     // Write-back buffer data
     input  wire                          s_wbb_wr_valid,
-    input  wire [     `THB_L2_WBB_W-1:0] s_wbb_wr_id,
+    input  wire [             WBB_W-1:0] s_wbb_wr_id,
     input  wire                          s_wbb_wr_half,
     input  wire [       `THB_BEAT_W-1:0] s_wbb_wr_data,
     input  wire [       `THB_MASK_W-1:0] s_wbb_wr_mask,
@@ -90,14 +99,14 @@ module thb_mif_core #(
     input  wire                          s_wbb_wr_last,
     // Write completion
     output wire                          m_wdone_valid,
-    output wire [     `THB_L2_WBB_W-1:0] m_wdone_id,
+    output wire [             WBB_W-1:0] m_wdone_id,
     output wire [       `THB_ADDR_W-1:0] m_wdone_addr,
     output wire                          m_wdone_err,
     // Line match
     input  wire                          s_match_valid,
     input  wire [                  32:0] s_match_line,
     output wire                          m_match_hit,
-    output wire [     `THB_L2_WBB_W-1:0] m_match_id,
+    output wire [             WBB_W-1:0] m_match_id,
     // AXI5 atomics
     input  wire                          s_amo_valid,
     output wire                          s_amo_ready,
@@ -132,15 +141,11 @@ module thb_mif_core #(
   // Parameters
   // ===========================================================================
 
-  // ID map: data reads and writes, metadata, and the top sixteen IDs kept
-  // free for AXI5 atomics, which use one ID on both channels
-  localparam DATA_IDS = 208;
-  localparam META_IDS = 32;
-  localparam ATOMIC_ID_BASE = 240;
-  localparam ATOMIC_IDS = 16;
-  localparam ATOMIC_ENTRY_W = 4;
-  localparam DATA_SLOTS = 128;
-  localparam META_SLOTS = 16;
+  // ID map: data reads and writes, then metadata, then the IDs kept free for
+  // AXI5 atomics, which use one ID on both channels (the top sixteen at full
+  // size)
+  localparam integer ATOMIC_BASE_VALUE = DATA_IDS + META_IDS;
+  localparam [`THB_AXI_ID_W-1:0] ATOMIC_ID_BASE = ATOMIC_BASE_VALUE[`THB_AXI_ID_W-1:0];
 
   localparam AGE_W = `THB_CFG_TIMEOUT_W;
   localparam PRESCALE = `THB_TIMEOUT_PRESCALE;
@@ -175,16 +180,16 @@ module thb_mif_core #(
   wire                       id_avail_data;
   wire                       id_avail_meta;
   wire                       issue_valid;
-  wire [  `THB_L2_WBB_W-1:0] issue_entry;
+  wire [          WBB_W-1:0] issue_entry;
   wire [    `THB_ADDR_W-1:0] issue_addr;
   wire                       issue_two;
   wire                       issue_meta;
   wire                       resp_valid;
   wire                       resp_ready;
-  wire [  `THB_L2_WBB_W-1:0] resp_entry;
+  wire [          WBB_W-1:0] resp_entry;
   wire [                1:0] resp_code;
   wire                       abandon_valid;
-  wire [  `THB_L2_WBB_W-1:0] abandon_entry;
+  wire [          WBB_W-1:0] abandon_entry;
 
   // Write-back side of the AXI write channels
   wire [    `THB_BEAT_W-1:0] wbb_w_data;
@@ -279,6 +284,7 @@ module thb_mif_core #(
   // ===========================================================================
 
   thb_mif_rd #(
+      .ID_SPACE_W(ID_SPACE_W),
       .RD_TAG_W  (RD_TAG_W),
       .DATA_SLOTS(DATA_SLOTS),
       .META_SLOTS(META_SLOTS),
@@ -334,7 +340,10 @@ module thb_mif_core #(
   // Write-back buffer
   // ===========================================================================
 
-  thb_mif_wbb u_wbb (
+  thb_mif_wbb #(
+      .WBB_ENTRIES(WBB_ENTRIES),
+      .WBB_W      (WBB_W)
+  ) u_wbb (
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg_retry        (cfg_retry),
@@ -399,8 +408,11 @@ module thb_mif_core #(
   // ===========================================================================
 
   thb_mif_wport #(
-      .DATA_IDS(DATA_IDS),
-      .META_IDS(META_IDS)
+      .WBB_ENTRIES(WBB_ENTRIES),
+      .WBB_W      (WBB_W),
+      .ID_SPACE_W (ID_SPACE_W),
+      .DATA_IDS   (DATA_IDS),
+      .META_IDS   (META_IDS)
   ) u_wport (
       .clk(clk),
       .rst_n(rst_n),

@@ -6,6 +6,7 @@
 `include "thb_defs.vh"
 
 module thb_mif_rd #(
+    parameter ID_SPACE_W = `THB_AXI_ID_W,
     parameter RD_TAG_W   = 8,
     parameter DATA_SLOTS = 128,
     parameter META_SLOTS = 16,
@@ -326,6 +327,7 @@ module thb_mif_rd #(
   assign head_sectors = slot_sectors_reg[head_slot];
 
   thb_mif_rd_ar #(
+      .ID_SPACE_W     (ID_SPACE_W),
       .DATA_IDS       (DATA_IDS),
       .META_IDS       (META_IDS),
       .SLOT_W         (SLOT_W),

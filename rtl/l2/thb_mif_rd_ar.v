@@ -6,6 +6,7 @@
 `include "thb_defs.vh"
 
 module thb_mif_rd_ar #(
+    parameter ID_SPACE_W      = `THB_AXI_ID_W,
     parameter DATA_IDS        = 208,
     parameter META_IDS        = 32,
     parameter SLOT_W          = 8,
@@ -62,7 +63,7 @@ module thb_mif_rd_ar #(
 
   localparam ADDR_W = `THB_ADDR_W;
   localparam ID_W = `THB_AXI_ID_W;
-  localparam IDS = 1 << ID_W;
+  localparam IDS = 1 << ID_SPACE_W;
   localparam integer DATA_IDS_VALUE = DATA_IDS;
   localparam [ID_W-1:0] FIRST_META_ID = DATA_IDS_VALUE[ID_W-1:0];
 
@@ -243,7 +244,7 @@ module thb_mif_rd_ar #(
     end
   endgenerate
 
-  assign r_id_state = id_state_reg[r_id_reg];
-  assign r_slot = id_slot_reg[r_id_reg];
+  assign r_id_state = id_state_reg[r_id_reg[ID_SPACE_W-1:0]];
+  assign r_slot = id_slot_reg[r_id_reg[ID_SPACE_W-1:0]];
 
 endmodule

@@ -5,7 +5,10 @@
 
 `include "thb_defs.vh"
 
-module thb_mif_wbb (
+module thb_mif_wbb #(
+    parameter WBB_ENTRIES = `THB_L2_WBB_ENTRIES,
+    parameter WBB_W = `THB_L2_WBB_W
+) (
     input  wire                          clk,
     input  wire                          rst_n,
     input  wire [  `THB_CFG_RETRY_W-1:0] cfg_retry,
@@ -14,24 +17,24 @@ module thb_mif_wbb (
     input  wire                          s_wbb_alloc_valid,
     input  wire                          s_wbb_alloc_meta,
     input  wire [       `THB_ADDR_W-1:0] s_wbb_alloc_addr,
-    output wire [     `THB_L2_WBB_W-1:0] m_wbb_alloc_id,
+    output wire [             WBB_W-1:0] m_wbb_alloc_id,
     output wire [                   7:0] m_wbb_room_data,
     output wire [                   2:0] m_wbb_room_meta,
     input  wire                          s_wbb_wr_valid,
-    input  wire [     `THB_L2_WBB_W-1:0] s_wbb_wr_id,
+    input  wire [             WBB_W-1:0] s_wbb_wr_id,
     input  wire                          s_wbb_wr_half,
     input  wire [       `THB_BEAT_W-1:0] s_wbb_wr_data,
     input  wire [       `THB_MASK_W-1:0] s_wbb_wr_mask,
     input  wire [     `THB_POISON_W-1:0] s_wbb_wr_poison,
     input  wire                          s_wbb_wr_last,
     output wire                          m_wdone_valid,
-    output wire [     `THB_L2_WBB_W-1:0] m_wdone_id,
+    output wire [             WBB_W-1:0] m_wdone_id,
     output wire [       `THB_ADDR_W-1:0] m_wdone_addr,
     output wire                          m_wdone_err,
     input  wire                          s_match_valid,
     input  wire [                  32:0] s_match_line,
     output wire                          m_match_hit,
-    output wire [     `THB_L2_WBB_W-1:0] m_match_id,
+    output wire [             WBB_W-1:0] m_match_id,
     input  wire                          s_bar_valid,
     output wire                          s_bar_ready,
     output wire                          m_bar_done,
@@ -40,7 +43,7 @@ module thb_mif_wbb (
     input  wire                          s_id_avail_data,
     input  wire                          s_id_avail_meta,
     output wire                          m_issue_valid,
-    output wire [     `THB_L2_WBB_W-1:0] m_issue_entry,
+    output wire [             WBB_W-1:0] m_issue_entry,
     output wire [       `THB_ADDR_W-1:0] m_issue_addr,
     output wire                          m_issue_two,
     output wire                          m_issue_meta,
@@ -52,10 +55,10 @@ module thb_mif_wbb (
     input  wire                          m_axi_wready,
     input  wire                          s_resp_valid,
     output wire                          s_resp_ready,
-    input  wire [     `THB_L2_WBB_W-1:0] s_resp_entry,
+    input  wire [             WBB_W-1:0] s_resp_entry,
     input  wire [                   1:0] s_resp_code,
     output wire                          m_abandon_valid,
-    output wire [     `THB_L2_WBB_W-1:0] m_abandon_entry,
+    output wire [             WBB_W-1:0] m_abandon_entry,
     output wire                          evt_valid,
     output wire [        `THB_EVT_W-1:0] evt_data,
     input  wire                          evt_ready,
@@ -72,8 +75,8 @@ module thb_mif_wbb (
   localparam ADDR_W = `THB_ADDR_W;
   localparam LINE_LSB = `THB_ADDR_LINE_LSB;
   localparam LINE_W = ADDR_W - LINE_LSB;
-  localparam ENTRIES = `THB_L2_WBB_ENTRIES;
-  localparam ENTRY_W = `THB_L2_WBB_W;
+  localparam ENTRIES = WBB_ENTRIES;
+  localparam ENTRY_W = WBB_W;
   localparam META_ENTRIES = `THB_L2_WBB_META;
   localparam DATA_ENTRIES = ENTRIES - META_ENTRIES;
   localparam DATA_COUNT_W = $clog2(DATA_ENTRIES + 1);
@@ -208,7 +211,10 @@ module thb_mif_wbb (
   // Allocation
   // ===========================================================================
 
-  thb_mif_wbb_alloc u_alloc (
+  thb_mif_wbb_alloc #(
+      .WBB_ENTRIES(WBB_ENTRIES),
+      .WBB_W      (WBB_W)
+  ) u_alloc (
       .clk(clk),
       .rst_n(rst_n),
       .s_wbb_alloc_valid(s_wbb_alloc_valid),
@@ -252,6 +258,7 @@ module thb_mif_wbb (
   // ===========================================================================
 
   thb_mif_wbb_write #(
+      .WBB_W(WBB_W),
       .ROW_W(ROW_W)
   ) u_write (
       .clk(clk),
@@ -497,7 +504,9 @@ module thb_mif_wbb (
   assign wcmd_line = line_reg[wcmd_entry];
 
   thb_mif_wbb_issue #(
-      .ROW_W(ROW_W)
+      .WBB_ENTRIES(WBB_ENTRIES),
+      .WBB_W      (WBB_W),
+      .ROW_W      (ROW_W)
   ) u_issue (
       .clk(clk),
       .rst_n(rst_n),

@@ -5,34 +5,37 @@
 
 `include "thb_defs.vh"
 
-module thb_mif_wbb_alloc (
+module thb_mif_wbb_alloc #(
+    parameter WBB_ENTRIES = `THB_L2_WBB_ENTRIES,
+    parameter WBB_W = `THB_L2_WBB_W
+) (
     input wire clk,
     input wire rst_n,
     // Allocation
     input wire s_wbb_alloc_valid,
     input wire s_wbb_alloc_meta,
-    output wire [`THB_L2_WBB_W-1:0] m_wbb_alloc_id,
+    output wire [WBB_W-1:0] m_wbb_alloc_id,
     output wire [7:0] m_wbb_room_data,
     output wire [2:0] m_wbb_room_meta,
-    output wire [$clog2(`THB_L2_WBB_ENTRIES-`THB_L2_WBB_META+1)-1:0] data_free_count,
+    output wire [$clog2(WBB_ENTRIES-`THB_L2_WBB_META+1)-1:0] data_free_count,
     output wire [$clog2(`THB_L2_WBB_META+1)-1:0] meta_free_count,
     input wire physical_free,
-    input wire [`THB_L2_WBB_W-1:0] free_entry,
+    input wire [WBB_W-1:0] free_entry,
     // Line match
     input wire [`THB_ADDR_W-`THB_ADDR_LINE_LSB-1:0] alloc_line,
     input wire s_match_valid,
     input wire [32:0] s_match_line,
-    input wire [`THB_L2_WBB_ENTRIES-1:0] query_match,
+    input wire [WBB_ENTRIES-1:0] query_match,
     output wire m_match_hit,
-    output wire [`THB_L2_WBB_W-1:0] m_match_id
+    output wire [WBB_W-1:0] m_match_id
 );
 
   // ===========================================================================
   // Parameters
   // ===========================================================================
 
-  localparam ENTRIES = `THB_L2_WBB_ENTRIES;
-  localparam ENTRY_W = `THB_L2_WBB_W;
+  localparam ENTRIES = WBB_ENTRIES;
+  localparam ENTRY_W = WBB_W;
   localparam META_ENTRIES = `THB_L2_WBB_META;
   localparam DATA_ENTRIES = ENTRIES - META_ENTRIES;
   localparam DATA_COUNT_W = $clog2(DATA_ENTRIES + 1);

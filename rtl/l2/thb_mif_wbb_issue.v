@@ -6,6 +6,8 @@
 `include "thb_defs.vh"
 
 module thb_mif_wbb_issue #(
+    parameter WBB_ENTRIES = `THB_L2_WBB_ENTRIES,
+    parameter WBB_W = `THB_L2_WBB_W,
     parameter ROW_W = 640
 ) (
     input wire clk,
@@ -13,31 +15,31 @@ module thb_mif_wbb_issue #(
     // Queue pushes
     input wire rsp_push,
     input wire rsp_push_meta,
-    input wire [`THB_L2_WBB_W-1:0] rsp_push_entry,
+    input wire [WBB_W-1:0] rsp_push_entry,
     input wire wr_ready,
     input wire wr_entry_meta,
-    input wire [`THB_L2_WBB_W-1:0] wr_entry_reg,
+    input wire [WBB_W-1:0] wr_entry_reg,
     input wire wr_half_reg,
     input wire wr_valid_reg,
-    input wire [`THB_L2_WBB_ENTRIES*3-1:0] entry_state,
+    input wire [WBB_ENTRIES*3-1:0] entry_state,
     // Issue
     input wire s_id_avail_meta,
     input wire s_id_avail_data,
     input wire s_aw_can_load,
     input wire scan_act,
     output wire pop_any,
-    output wire [`THB_L2_WBB_W-1:0] pick_entry,
+    output wire [WBB_W-1:0] pick_entry,
     input wire [1:0] pick_chunks,
     output wire issue_fire,
     // Data reads
     output wire w_read,
     output wire w_read_last,
-    output wire [`THB_L2_WBB_W-1:0] wcmd_entry,
-    output wire [`THB_L2_WBB_W:0] w_row_addr,
+    output wire [WBB_W-1:0] wcmd_entry,
+    output wire [WBB_W:0] w_row_addr,
     input wire [`THB_ADDR_W-`THB_ADDR_LINE_LSB-1:0] wcmd_line,
     input wire [ROW_W-1:0] rd_row,
     output wire fix_valid,
-    output wire [`THB_L2_WBB_W:0] fix_row,
+    output wire [WBB_W:0] fix_row,
     output wire [ROW_W-1:0] fix_data,
     // AXI write data
     output wire [`THB_BEAT_W-1:0] m_axi_wdata,
@@ -56,9 +58,9 @@ module thb_mif_wbb_issue #(
   // Parameters
   // ===========================================================================
 
-  localparam ENTRY_W = `THB_L2_WBB_W;
+  localparam ENTRY_W = WBB_W;
   localparam META_ENTRIES = `THB_L2_WBB_META;
-  localparam DATA_ENTRIES = `THB_L2_WBB_ENTRIES - META_ENTRIES;
+  localparam DATA_ENTRIES = WBB_ENTRIES - META_ENTRIES;
   localparam QUEUES = 4;
 
   // Entry states
@@ -175,6 +177,7 @@ module thb_mif_wbb_issue #(
   // ===========================================================================
 
   thb_mif_wbeat #(
+      .WBB_W(WBB_W),
       .ROW_W(ROW_W)
   ) u_wbeat (
       .clk          (clk),

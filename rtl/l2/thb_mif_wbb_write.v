@@ -6,19 +6,20 @@
 `include "thb_defs.vh"
 
 module thb_mif_wbb_write #(
+    parameter WBB_W = `THB_L2_WBB_W,
     parameter ROW_W = 640
 ) (
     input wire clk,
     input wire rst_n,
     input wire s_wbb_wr_valid,
-    input wire [`THB_L2_WBB_W-1:0] s_wbb_wr_id,
+    input wire [WBB_W-1:0] s_wbb_wr_id,
     input wire s_wbb_wr_half,
     input wire [`THB_BEAT_W-1:0] s_wbb_wr_data,
     input wire [`THB_MASK_W-1:0] s_wbb_wr_mask,
     input wire [`THB_POISON_W-1:0] s_wbb_wr_poison,
     input wire s_wbb_wr_last,
     output reg wr_valid_reg,
-    output reg [`THB_L2_WBB_W-1:0] wr_entry_reg,
+    output reg [WBB_W-1:0] wr_entry_reg,
     output reg wr_half_reg,
     output reg [`THB_MASK_W-1:0] wr_mask_reg,
     output reg wr_last_reg,

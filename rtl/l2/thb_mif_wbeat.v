@@ -6,6 +6,7 @@
 `include "thb_defs.vh"
 
 module thb_mif_wbeat #(
+    parameter WBB_W = `THB_L2_WBB_W,
     parameter ROW_W = 656
 ) (
     input  wire                                      clk,
@@ -13,20 +14,20 @@ module thb_mif_wbeat #(
     // Issued entries, in AW order
     input  wire                                      s_cmd_valid,
     output wire                                      s_cmd_ready,
-    input  wire [                 `THB_L2_WBB_W-1:0] s_cmd_entry,
+    input  wire [                         WBB_W-1:0] s_cmd_entry,
     input  wire [                               1:0] s_cmd_chunks,
     // Row reads of the data RAM
     output wire                                      m_read_valid,
     output wire                                      m_read_last,
-    output wire [                 `THB_L2_WBB_W-1:0] m_read_entry,
-    output wire [                   `THB_L2_WBB_W:0] m_read_row,
+    output wire [                         WBB_W-1:0] m_read_entry,
+    output wire [                           WBB_W:0] m_read_row,
     input  wire [`THB_ADDR_W-`THB_ADDR_LINE_LSB-1:0] s_read_line,
     input  wire [                         ROW_W-1:0] s_row,
     // Corrected rows written back, when the buffer's own write leaves the port free
     input  wire                                      s_wr_valid,
-    input  wire [                   `THB_L2_WBB_W:0] s_wr_row,
+    input  wire [                           WBB_W:0] s_wr_row,
     output wire                                      m_fix_valid,
-    output wire [                   `THB_L2_WBB_W:0] m_fix_row,
+    output wire [                           WBB_W:0] m_fix_row,
     output wire [                         ROW_W-1:0] m_fix_data,
     // AXI write data
     output wire [                   `THB_BEAT_W-1:0] m_axi_wdata,
@@ -48,7 +49,7 @@ module thb_mif_wbeat #(
 
   localparam ADDR_W = `THB_ADDR_W;
   localparam LINE_LSB = `THB_ADDR_LINE_LSB;
-  localparam ENTRY_W = `THB_L2_WBB_W;
+  localparam ENTRY_W = WBB_W;
   localparam BEAT_W = `THB_BEAT_W;
   localparam MASK_W = `THB_MASK_W;
   localparam POISON_W = `THB_POISON_W;

@@ -6,6 +6,9 @@
 `include "thb_defs.vh"
 
 module thb_mif_wport #(
+    parameter WBB_ENTRIES = `THB_L2_WBB_ENTRIES,
+    parameter WBB_W = `THB_L2_WBB_W,
+    parameter ID_SPACE_W = `THB_AXI_ID_W,
     parameter DATA_IDS = 208,
     parameter META_IDS = 32
 ) (
@@ -16,16 +19,16 @@ module thb_mif_wport #(
     output wire id_avail_data,
     output wire id_avail_meta,
     input wire issue_valid,
-    input wire [`THB_L2_WBB_W-1:0] issue_entry,
+    input wire [WBB_W-1:0] issue_entry,
     input wire [`THB_ADDR_W-1:0] issue_addr,
     input wire issue_two,
     input wire issue_meta,
     output wire resp_valid,
     input wire resp_ready,
-    output wire [`THB_L2_WBB_W-1:0] resp_entry,
+    output wire [WBB_W-1:0] resp_entry,
     output wire [1:0] resp_code,
     input wire abandon_valid,
-    input wire [`THB_L2_WBB_W-1:0] abandon_entry,
+    input wire [WBB_W-1:0] abandon_entry,
     input wire wr_b_valid,
     output wire b_ready,
     output wire wr_busy,
@@ -107,8 +110,11 @@ module thb_mif_wport #(
   // ===========================================================================
 
   thb_mif_wr #(
-      .DATA_IDS(DATA_IDS),
-      .META_IDS(META_IDS)
+      .WBB_ENTRIES(WBB_ENTRIES),
+      .WBB_W      (WBB_W),
+      .ID_SPACE_W (ID_SPACE_W),
+      .DATA_IDS   (DATA_IDS),
+      .META_IDS   (META_IDS)
   ) u_wr (
       .clk            (clk),
       .rst_n          (rst_n),

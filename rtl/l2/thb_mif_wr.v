@@ -6,6 +6,9 @@
 `include "thb_defs.vh"
 
 module thb_mif_wr #(
+    parameter WBB_ENTRIES = `THB_L2_WBB_ENTRIES,
+    parameter WBB_W = `THB_L2_WBB_W,
+    parameter ID_SPACE_W = `THB_AXI_ID_W,
     parameter DATA_IDS = 208,
     parameter META_IDS = 32
 ) (
@@ -15,7 +18,7 @@ module thb_mif_wr #(
     output wire                       m_id_avail_data,
     output wire                       m_id_avail_meta,
     input  wire                       s_issue_valid,
-    input  wire [  `THB_L2_WBB_W-1:0] s_issue_entry,
+    input  wire [          WBB_W-1:0] s_issue_entry,
     input  wire [    `THB_ADDR_W-1:0] s_issue_addr,
     input  wire                       s_issue_two,
     input  wire                       s_issue_meta,
@@ -37,10 +40,10 @@ module thb_mif_wr #(
     output wire                       m_axi_bready,
     output wire                       m_resp_valid,
     input  wire                       m_resp_ready,
-    output wire [  `THB_L2_WBB_W-1:0] m_resp_entry,
+    output wire [          WBB_W-1:0] m_resp_entry,
     output wire [                1:0] m_resp_code,
     input  wire                       s_abandon_valid,
-    input  wire [  `THB_L2_WBB_W-1:0] s_abandon_entry,
+    input  wire [          WBB_W-1:0] s_abandon_entry,
     output wire                       busy
 );
 
@@ -50,9 +53,9 @@ module thb_mif_wr #(
 
   localparam ADDR_W = `THB_ADDR_W;
   localparam ID_W = `THB_AXI_ID_W;
-  localparam IDS = 1 << ID_W;
-  localparam ENTRIES = `THB_L2_WBB_ENTRIES;
-  localparam ENTRY_W = `THB_L2_WBB_W;
+  localparam IDS = 1 << ID_SPACE_W;
+  localparam ENTRIES = WBB_ENTRIES;
+  localparam ENTRY_W = WBB_W;
   localparam DATA_ID_COUNT_W = $clog2(DATA_IDS + 1);
   localparam META_ID_COUNT_W = $clog2(META_IDS + 1);
 
@@ -223,7 +226,7 @@ module thb_mif_wr #(
   // B stage
   // ===========================================================================
 
-  assign b_state = id_state_reg[b_id_reg];
+  assign b_state = id_state_reg[b_id_reg[ID_SPACE_W-1:0]];
   assign b_advance = (b_state != ID_BUSY) || m_resp_ready;
   assign b_step = b_valid_reg && b_advance;
   assign m_axi_bready = !b_valid_reg || b_advance;
@@ -245,7 +248,7 @@ module thb_mif_wr #(
 
   // Responses of held IDs are dropped
   assign m_resp_valid = b_valid_reg && (b_state == ID_BUSY);
-  assign m_resp_entry = id_entry_reg[b_id_reg];
+  assign m_resp_entry = id_entry_reg[b_id_reg[ID_SPACE_W-1:0]];
   assign m_resp_code = b_resp_reg;
 
   // ===========================================================================
