@@ -131,3 +131,21 @@ export SKIP_REPORT_METRICS = 1
 #   ifeq ($(THB_UNIT),thb_l2_out)
 #   export CORE_UTILIZATION = 30
 #   endif
+
+# Each word RAM of the data array, the metadata cache and the write-back
+# buffer ends in a macro column whose unused data inputs are tied low, and
+# the flow puts every tie cell at its pin. RTLMP abuts the halos of the
+# macro arrays, so a tie cell deep in an array found no free site within the
+# default displacement (data array, detailed placement). The halos are
+# widened to leave placeable channels between the macros, and the
+# displacement limit is raised for cells that must leave a macro's edge.
+ifneq ($(filter $(THB_UNIT),thb_l2_data thb_meta thb_mif_core),)
+export MACRO_PLACE_HALO      = 5 5
+export MACRO_BLOCKAGE_HALO   = 1
+export DETAIL_PLACEMENT_ARGS = -max_displacement {2000 400}
+endif
+
+# The data array's 64 macros take two thirds of its design area
+ifeq ($(THB_UNIT),thb_l2_data)
+export CORE_UTILIZATION = 30
+endif
