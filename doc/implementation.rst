@@ -1029,7 +1029,9 @@ following table.
      - the top level's own logic, without its units
 
 Units run ``PNR_JOBS`` at a time (half the cores unless given), at
-``NUM_CORES`` 2 each, under ``syn/run_unit.sh`` with ``PNR_LIMIT`` minutes
+``NUM_CORES`` 2 each, through the slots of ``syn/slot.sh`` as in synthesis,
+each starting once ``PNR_START_KB`` kB of memory (4,000,000 unless given)
+is available, and under ``syn/run_unit.sh`` with ``PNR_LIMIT`` minutes
 (240 unless given) and ``PNR_MAX_RSS`` kB (6,000,000 unless given). A unit
 stopped at its limit has no route result and fails. ``PNR_WRAP`` names a
 command put in front of every run. The results go to ``PNR_WORK``
@@ -1056,6 +1058,20 @@ tracks apart, with a fifth added for the corners, and prints a
 (utilization, density, macro halo, pin layers) go into the per-unit section
 at the end of ``syn/config.mk``.
 
+The port delays of ``syn/thb.sdc`` count from the clock at one of the unit's
+own flops (``-reference_pin``), so that port paths see the clock tree's
+insertion delay at each corner as the paths between the unit's own flops do.
+Counted from the clock root, as before, every input that reached a register
+through little logic needed hold buffers for the whole insertion delay. A
+full-size layout of the data queue by the stock flow (``route`` target,
+before ``make pnr`` existed) stopped that way in clock tree synthesis, at
+the timing repair's limit of 20% of the unit's instances (RSZ-0060), with
+4,597 endpoints still failing hold by up to 255 ps after 7,651 buffers. A
+unit may set ``THB_MAX_BUFFER_PERCENT`` in its section, and
+``syn/repair.tcl``, sourced before clock tree synthesis and before global
+routing, then passes that allowance to the timing repair. The checks are not
+changed by it.
+
 Glue Units
 ----------
 
@@ -1069,8 +1085,9 @@ drives with no glue cell between them, which is a net from a port to a
 unit, between two units or from a unit to a port, and then each input that
 drives nothing. The clock is kept. The module is renamed ``PARENT_glue``,
 and the flow takes the netlist in place of synthesis
-(``SYNTH_NETLIST_FILES``). Outputs that share one net are joined by
-buffers, because the flow reads no assignment between two ports. Each
+(``SYNTH_NETLIST_FILES``). Of several outputs on one net only the first
+is kept, because they carry one signal to one output delay, and internal
+names of port nets are purged, so the netlist holds no assignment. Each
 remaining port has the input or output delay of every unit port, so every
 path of the glue is timed from a unit register or port to a unit register
 or port, as in the units' own runs. A path that chains the combinational
@@ -1078,9 +1095,9 @@ arcs of several units is not timed in any layout, only in the bottom-up
 timing of ``make synth``.
 
 The slice's glue at full size (a ``thb_l2_slice`` synthesis with the
-thirteen units as black boxes) has 8,169 ports after the pruning, 3,969
-inputs and 4,200 outputs, of 38,890 port bits before it. The die
-is sized for them as above.
+thirteen units as black boxes) has 8,110 ports after the pruning, 3,969
+inputs and 4,141 outputs, of 38,890 port bits before it, and 80,301 cells.
+The die is sized for them as above.
 
 Checks
 ------

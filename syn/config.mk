@@ -115,8 +115,18 @@ export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
 
 # Layout runs make the die large enough for the unit's ports
+# (the flow hides the pin placer's own variables from the floorplan step)
 ifeq ($(THB_PNR),1)
 export PRE_FLOORPLAN_TCL = $(THB_ROOT)/syn/floorplan.tcl
+export THB_PIN_LAYERS    = $(IO_PLACER_H) $(IO_PLACER_V)
+endif
+
+# A unit may allow its timing repair more buffers than the flow's 20% of
+# its instances (THB_MAX_BUFFER_PERCENT, syn/repair.tcl)
+ifeq ($(THB_PNR),1)
+export THB_MAX_BUFFER_PERCENT ?=
+export PRE_CTS_TCL          = $(THB_ROOT)/syn/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(THB_ROOT)/syn/repair.tcl
 endif
 
 # The flow's own floorplan metrics take longer than the floorplan itself on
@@ -130,6 +140,7 @@ export SKIP_REPORT_METRICS = 1
 # Unit lines, each in a block of its own:
 #   ifeq ($(THB_UNIT),thb_l2_out)
 #   export CORE_UTILIZATION = 30
+#   THB_MAX_BUFFER_PERCENT = 40
 #   endif
 
 # Each word RAM of the data array, the metadata cache and the write-back

@@ -37,7 +37,7 @@ syn/run_unit.sh "$work" "$parent" 1_2_yosys.v THB_BLACKBOXES="${units# }" "$@" |
 selection=$(for unit in $units; do printf ' =%s' "$unit"; done)
 instances=$(for unit in $units; do printf ' %s/t:%s' "$parent" "$unit"; done)
 yosys -q -l "$out/$glue.stubs.log" -p "read_rtlil $base/1_1_yosys_canonicalize.rtlil;
-  select$selection; write_verilog -blackboxes -selected $out/$parent.stubs.v" >/dev/null || exit 1
+  select$selection; write_verilog -blackboxes -selected $out/$parent.stubs.v" >/dev/null 2>&1 || exit 1
 perl -0pe 's/\s#\((?:[^()]|\([^()]*\))*\)/ /g' "$base/1_2_yosys.v" > "$out/$parent.v" || exit 1
 
 yosys -q -l "$out/$glue.expose.log" -p "read_verilog -lib $out/$parent.stubs.v;
@@ -47,8 +47,12 @@ yosys -q -l "$out/$glue.expose.log" -p "read_verilog -lib $out/$parent.stubs.v;
 
 syn/glue.py "$out/$glue.full.json" "$out/$glue.json" "$glue" || exit 1
 
-# Ports left on one net are joined by buffers, because the flow reads no
-# assignments between ports
-yosys -q -l "$out/$glue.write.log" -p "read_json $out/$glue.json; opt_clean;
-  insbuf -buf BUFx2_ASAP7_75t_R A Y; write_verilog -noattr $out/$glue.v" >/dev/null || exit 1
+# Internal names of port nets are purged, so that the netlist holds no
+# assignment, as the flow's own synthesis leaves it
+yosys -q -l "$out/$glue.write.log" -p "read_json $out/$glue.json; opt_clean -purge;
+  write_verilog -noattr $out/$glue.v" >/dev/null || exit 1
+if grep -q '^ *assign ' "$out/$glue.v"; then
+  echo "glue.sh: $out/$glue.v holds assignments"
+  exit 1
+fi
 rm -f "$out/$glue.full.json" "$out/$glue.json" "$out/$parent.v"
