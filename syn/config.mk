@@ -150,10 +150,13 @@ export SKIP_REPORT_METRICS = 1
 # default displacement (data array, detailed placement). The halos are
 # widened to leave placeable channels between the macros, and the
 # displacement limit is raised for cells that must leave a macro's edge.
+# Their wide input buses end in queue flops behind the clock tree, so hold
+# repair may need more buffers than the flow's default allows.
 ifneq ($(filter $(THB_UNIT),thb_l2_data thb_meta thb_mif_core),)
 export MACRO_PLACE_HALO      = 5 5
 export MACRO_BLOCKAGE_HALO   = 1
 export DETAIL_PLACEMENT_ARGS = -max_displacement {2000 400}
+THB_MAX_BUFFER_PERCENT       = 50
 endif
 
 # The data array's 64 macros take two thirds of its design area
