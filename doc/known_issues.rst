@@ -581,17 +581,20 @@ Weaknesses and Unmeasured Figures
        with their own rows
    * - The data array, the metadata cache and the memory interface core
        have not been laid out to route
-     - Each is laid out at the reduced size of ``syn/pnr_sizes.mk``, which
-       is above 40,000 cells for all three: 74,644 cells and 64 macros for
-       the data array, 68,245 cells and 16 macros for the metadata cache
-       after synthesis. The data array's first layout stopped in detailed
+     - Each is laid out at the reduced size of ``syn/pnr_sizes.mk``. The
+       two synthesized at that size are above 40,000 cells: 74,644 cells and
+       64 macros for the data array and 68,245 cells and 16 macros for the
+       metadata cache. The data array's first layout stopped in detailed
        placement, where 31 tie cells of one macro's unused inputs found no
        free site inside an array of abutted macro halos. Its halos and its
-       utilization were changed in ``syn/config.mk`` and its layout started
-       again from the floorplan. The metadata cache stopped in the
-       floorplan on the port hook's pin-layer variable and was started
-       again. The memory interface core has not been synthesized at its
-       reduced size. The reduced sizes have been linted but not simulated
+       utilization were changed in ``syn/config.mk``, and the second layout
+       passed detailed placement and clock tree synthesis, where the timing
+       repair found no setup violation and inserted 8,387 hold buffers. Its
+       routing and its slack after routing have not been checked. The
+       metadata cache stopped in the floorplan on the port hook's pin-layer
+       variable and was started again. The memory interface core has not
+       been synthesized at its reduced size. The reduced sizes have been
+       linted but not simulated
    * - A path that chains the combinational arcs of several units in one
        cycle is timed in no layout
      - Each unit and each glue level is laid out on its own with the port
