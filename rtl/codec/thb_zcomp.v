@@ -6,7 +6,11 @@
 `include "thb_defs.vh"
 
 module thb_zcomp #(
-    parameter TAG_WIDTH = 8
+    parameter TAG_WIDTH   = 8,
+    parameter INPUT_SLOTS = 2,
+    parameter OBUF_DEPTH  = 4,
+    parameter PLANE_LANES = 2,
+    parameter SUBTILES    = 4
 ) (
     input  wire                 clk,
     input  wire                 rst_n,
@@ -34,10 +38,16 @@ module thb_zcomp #(
   localparam LANE1_W = 16;
 
   // Output buffers, one per block between the read stage and the output. Four
-  // cover the 13-cycle loop from taking a credit to returning it, so blocks
-  // still leave every four cycles while m_ready is high.
-  localparam OBUF_DEPTH = 4;
-  localparam OBUF_W = 2;
+  // (OBUF_DEPTH, a power of two) cover the 13-cycle loop from taking a credit
+  // to returning it, so blocks still leave every four cycles while m_ready is
+  // high.
+  localparam OBUF_W = $clog2(OBUF_DEPTH);
+  localparam CREDIT_W = $clog2(OBUF_DEPTH + 1);
+
+  // One input slot (INPUT_SLOTS 1) keeps slot 0 only, and one plane lane
+  // (PLANE_LANES 1) or fewer subtiles per lane (SUBTILES) hand the packer
+  // copies of the built ones in place of the others
+  localparam SLOT_TOGGLE = (INPUT_SLOTS > 1);
 
   // Block facts that travel with the block after its slot is released
   localparam INFO_FORMAT = 0;
@@ -102,7 +112,7 @@ module thb_zcomp #(
         wr_beat_reg <= wr_beat_reg + 2'd1;
       end
       if (accept_last) begin
-        wr_slot_reg <= ~wr_slot_reg;
+        wr_slot_reg <= SLOT_TOGGLE ? ~wr_slot_reg : 1'b0;
       end
       if (accept_first) begin
         slot_busy_reg[wr_slot_reg] <= 1'b1;
@@ -175,7 +185,7 @@ module thb_zcomp #(
         rd_next_beat_reg <= rd_next_beat_reg + 2'd1;
       end
       if (rd_release) begin
-        rd_slot_reg <= ~rd_slot_reg;
+        rd_slot_reg <= SLOT_TOGGLE ? ~rd_slot_reg : 1'b0;
       end
     end
   end
@@ -350,7 +360,8 @@ module thb_zcomp #(
   wire [1023:0] sub_p2_record;
 
   thb_zcomp_lane #(
-      .VAL_W(LANE0_W)
+      .VAL_W   (LANE0_W),
+      .SUBTILES(SUBTILES)
   ) u_lane0 (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -371,28 +382,44 @@ module thb_zcomp #(
       .sub_p2_record (sub_p2_record[0+:512])
   );
 
-  // Lane 1 carries 16-bit values only, its differences are still exact
-  thb_zcomp_lane #(
-      .VAL_W(LANE1_W)
-  ) u_lane1 (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .rd_valid      (rd_valid_reg),
-      .rd_beat       (rd_beat_reg),
-      .rd_rows       (lane1_rows),
-      .rd_prev_row   (lane1_prev),
-      .block_value   (lane1_block),
-      .f1_load       (f1_load),
-      .implied_ones  (1'b0),
-      .tile_p1_ok    (tile_p1_ok[1]),
-      .tile_p1_record(tile_p1_record[127+:127]),
-      .tile_p2_ok    (tile_p2_ok[1]),
-      .tile_p2_record(tile_p2_record[192+:192]),
-      .sub_p1_ok     (sub_p1_ok[7:4]),
-      .sub_p1_record (sub_p1_record[256+:256]),
-      .sub_p2_ok     (sub_p2_ok[7:4]),
-      .sub_p2_record (sub_p2_record[512+:512])
-  );
+  generate
+    if (PLANE_LANES > 1) begin : g_lane1
+      // Lane 1 carries 16-bit values only, its differences are still exact
+      thb_zcomp_lane #(
+          .VAL_W   (LANE1_W),
+          .SUBTILES(SUBTILES)
+      ) u_lane1 (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .rd_valid      (rd_valid_reg),
+          .rd_beat       (rd_beat_reg),
+          .rd_rows       (lane1_rows),
+          .rd_prev_row   (lane1_prev),
+          .block_value   (lane1_block),
+          .f1_load       (f1_load),
+          .implied_ones  (1'b0),
+          .tile_p1_ok    (tile_p1_ok[1]),
+          .tile_p1_record(tile_p1_record[127+:127]),
+          .tile_p2_ok    (tile_p2_ok[1]),
+          .tile_p2_record(tile_p2_record[192+:192]),
+          .sub_p1_ok     (sub_p1_ok[7:4]),
+          .sub_p1_record (sub_p1_record[256+:256]),
+          .sub_p2_ok     (sub_p2_ok[7:4]),
+          .sub_p2_record (sub_p2_record[512+:512])
+      );
+    end else begin : g_lane1_copy
+      wire unused_lane1;
+      assign unused_lane1 = &{1'b0, lane1_rows, lane1_prev, lane1_block};
+      assign tile_p1_ok[1] = tile_p1_ok[0];
+      assign tile_p1_record[127+:127] = tile_p1_record[0+:127];
+      assign tile_p2_ok[1] = tile_p2_ok[0];
+      assign tile_p2_record[192+:192] = tile_p2_record[0+:192];
+      assign sub_p1_ok[7:4] = sub_p1_ok[3:0];
+      assign sub_p1_record[256+:256] = sub_p1_record[0+:256];
+      assign sub_p2_ok[7:4] = sub_p2_ok[3:0];
+      assign sub_p2_record[512+:512] = sub_p2_record[0+:512];
+    end
+  endgenerate
 
   // ===========================================================================
   // Final stage
@@ -519,7 +546,7 @@ module thb_zcomp #(
 
   // Back-pressure is taken only here, at the start of a block in the read
   // stage, so no stage after it ever holds.
-  wire [2:0] unused_credit_count;
+  wire [CREDIT_W-1:0] unused_credit_count;
 
   thb_credit_cnt #(
       .MAX(OBUF_DEPTH)

@@ -4,8 +4,9 @@
 // =============================================================================
 
 module thb_zcomp_lane #(
-    parameter VAL_W  = 24,
-    parameter STEP_W = VAL_W + 1
+    parameter VAL_W    = 24,
+    parameter STEP_W   = VAL_W + 1,
+    parameter SUBTILES = 4
 ) (
     input  wire                clk,
     input  wire                rst_n,
@@ -123,29 +124,37 @@ module thb_zcomp_lane #(
 
   genvar gq;
 
+  // Subtiles past SUBTILES are not built and repeat subtile 0
   generate
     for (gq = 0; gq < 4; gq = gq + 1) begin : g_sub
-      thb_zcomp_region #(
-          .N    (4),
-          .OX   (4 * (gq % 2)),
-          .OY   (4 * (gq / 2)),
-          .VAL_W(VAL_W)
-      ) u_sub (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .anchor_load  (anchor_load),
-          .block_value  (block_value),
-          .step_valid   (step_valid_reg),
-          .step_beat    (step_beat_reg),
-          .step_h       (step_h_reg),
-          .step_v       (step_v_reg),
-          .f1_load      (f1_load),
-          .implied_ones (implied_ones),
-          .p1_ok_reg    (sub_p1_ok[gq]),
-          .p1_record_reg(sub_p1_record[gq*64+:64]),
-          .p2_ok_reg    (sub_p2_ok[gq]),
-          .p2_record_reg(sub_p2_record[gq*128+:128])
-      );
+      if (gq < SUBTILES) begin : g_built
+        thb_zcomp_region #(
+            .N    (4),
+            .OX   (4 * (gq % 2)),
+            .OY   (4 * (gq / 2)),
+            .VAL_W(VAL_W)
+        ) u_sub (
+            .clk          (clk),
+            .rst_n        (rst_n),
+            .anchor_load  (anchor_load),
+            .block_value  (block_value),
+            .step_valid   (step_valid_reg),
+            .step_beat    (step_beat_reg),
+            .step_h       (step_h_reg),
+            .step_v       (step_v_reg),
+            .f1_load      (f1_load),
+            .implied_ones (implied_ones),
+            .p1_ok_reg    (sub_p1_ok[gq]),
+            .p1_record_reg(sub_p1_record[gq*64+:64]),
+            .p2_ok_reg    (sub_p2_ok[gq]),
+            .p2_record_reg(sub_p2_record[gq*128+:128])
+        );
+      end else begin : g_copy
+        assign sub_p1_ok[gq] = sub_p1_ok[0];
+        assign sub_p1_record[gq*64+:64] = sub_p1_record[0+:64];
+        assign sub_p2_ok[gq] = sub_p2_ok[0];
+        assign sub_p2_record[gq*128+:128] = sub_p2_record[0+:128];
+      end
     end
   endgenerate
 

@@ -6,8 +6,9 @@
 `include "thb_defs.vh"
 
 module thb_zdecomp #(
-    parameter TAG_WIDTH     = 8,
-    parameter WHOLE_VERDICT = 0
+    parameter        TAG_WIDTH     = 8,
+    parameter        WHOLE_VERDICT = 0,
+    parameter [15:0] LANE_COLUMNS  = 16'hffff
 ) (
     input  wire                 clk,
     input  wire                 rst_n,
@@ -71,6 +72,37 @@ module thb_zdecomp #(
   localparam VERDICT_W = 2;
   localparam VERDICT_BAD = 0;
   localparam VERDICT_POISONED = 1;
+
+  // ===========================================================================
+  // Built lanes
+  // ===========================================================================
+
+  // LANE_COLUMNS holds one bit per pixel column of a beat. A column without
+  // its bit gets no lanes, and the subtile decoders and beat FIFO slices that
+  // only such lanes read are left out too. Every column is built by default.
+  function [SLOTS-1:0] subtiles_used;
+    input [15:0] columns;
+    integer x;
+    begin
+      subtiles_used = {SLOTS{1'b0}};
+      for (x = 0; x < 16; x = x + 1) begin
+        if (columns[x]) begin
+          subtiles_used[4*(x/8)+(x%8)/4]   = 1'b1;
+          subtiles_used[4*(x/8)+(x%8)/4+2] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function chunk_used;
+    input [15:0] columns;
+    input integer chunk;
+    begin
+      chunk_used = columns[chunk%16] | columns[(chunk%16)/2];
+    end
+  endfunction
+
+  localparam [SLOTS-1:0] SUBTILES = subtiles_used(LANE_COLUMNS);
 
   // ===========================================================================
   // Reset release
@@ -163,7 +195,9 @@ module thb_zdecomp #(
   wire [       WORD_W-1:0] dec_zmax;
   wire [       WORD_W-1:0] dec_span;
 
-  thb_zdecomp_decode u_decode (
+  thb_zdecomp_decode #(
+      .SUBTILES(SUBTILES)
+  ) u_decode (
       .payload   (asm_payload_reg),
       .code      (asm_code_reg),
       .format    (asm_format_reg),
@@ -337,74 +371,95 @@ module thb_zdecomp #(
           .mode       (mode),
           .pack_narrow(lane_narrow[l])
       );
-      wire              narrow = mode[MODE_NARROW];
-      wire              subtiles = mode[MODE_SUBTILES];
-      wire              long_offset = mode[MODE_LONG];
-      wire [WORD_W-1:0] clear_word = narrow ? {2{d_clear_reg[15:0]}} : d_clear_reg;
+      if (LANE_COLUMNS[X]) begin : g_built
+        wire              narrow = mode[MODE_NARROW];
+        wire              subtiles = mode[MODE_SUBTILES];
+        wire              long_offset = mode[MODE_LONG];
+        wire [WORD_W-1:0] clear_word = narrow ? {2{d_clear_reg[15:0]}} : d_clear_reg;
 
-      wire [WORD_W-1:0] raw_word                                                   [0:3];
-      wire [ SUM_W-1:0] counts                                                     [0:3];
-      wire [      15:0] offsets                                                    [0:3];
+        wire [WORD_W-1:0] raw_word                                                   [0:3];
+        wire [ SUM_W-1:0] counts                                                     [0:3];
+        wire [      15:0] offsets                                                    [0:3];
 
-      // Candidates per output beat
-      for (b = 0; b < 4; b = b + 1) begin : g_beat
-        localparam PIXEL = 32 * b + l;
-        localparam NARROW_PIXEL = 32 * b + 16 * R + X;
-        localparam WIDE_PIXEL = 16 * b + 8 * R + X;
+        // Candidates per output beat
+        for (b = 0; b < 4; b = b + 1) begin : g_beat
+          localparam PIXEL = 32 * b + l;
+          localparam NARROW_PIXEL = 32 * b + 16 * R + X;
+          localparam WIDE_PIXEL = 16 * b + 8 * R + X;
 
-        assign counts[b] = d_count_reg[SUM_W*PIXEL+:SUM_W];
+          assign counts[b] = d_count_reg[SUM_W*PIXEL+:SUM_W];
 
-        if (X < 8) begin : g_wide
-          wire [OFFSET_W-1:0] d16_12 = {4'd0, d_payload_reg[32+12*NARROW_PIXEL+:12]};
-          wire [OFFSET_W-1:0] d24_12 = {4'd0, d_payload_reg[48+12*WIDE_PIXEL+:12]};
-          wire [OFFSET_W-1:0] d24_16 = d_payload_reg[48+16*WIDE_PIXEL+:16];
-          wire [OFFSET_W-1:0] d32_12 = {4'd0, d_payload_reg[64+12*WIDE_PIXEL+:12]};
-          wire [OFFSET_W-1:0] d32_16 = d_payload_reg[64+16*WIDE_PIXEL+:16];
+          if (X < 8) begin : g_wide
+            wire [OFFSET_W-1:0] d16_12 = {4'd0, d_payload_reg[32+12*NARROW_PIXEL+:12]};
+            wire [OFFSET_W-1:0] d24_12 = {4'd0, d_payload_reg[48+12*WIDE_PIXEL+:12]};
+            wire [OFFSET_W-1:0] d24_16 = d_payload_reg[48+16*WIDE_PIXEL+:16];
+            wire [OFFSET_W-1:0] d32_12 = {4'd0, d_payload_reg[64+12*WIDE_PIXEL+:12]};
+            wire [OFFSET_W-1:0] d32_16 = d_payload_reg[64+16*WIDE_PIXEL+:16];
 
-          assign raw_word[b] = d_payload_reg[BEAT_W*b+256*R+WORD_W*X+:WORD_W];
-          assign offsets[b] = narrow ? d16_12
-                            : mode[MODE_D24] ? (long_offset ? d24_16 : d24_12)
-                            : (long_offset ? d32_16 : d32_12);
-        end else begin : g_narrow
-          assign raw_word[b] = {WORD_W{1'b0}};
-          assign offsets[b]  = {4'd0, d_payload_reg[32+12*NARROW_PIXEL+:12]};
+            assign raw_word[b] = d_payload_reg[BEAT_W*b+256*R+WORD_W*X+:WORD_W];
+            assign offsets[b] = narrow ? d16_12
+                              : mode[MODE_D24] ? (long_offset ? d24_16 : d24_12)
+                              : (long_offset ? d32_16 : d32_12);
+          end else begin : g_narrow
+            assign raw_word[b] = {WORD_W{1'b0}};
+            assign offsets[b]  = {4'd0, d_payload_reg[32+12*NARROW_PIXEL+:12]};
+          end
         end
+
+        // Lanes of the right half only carry D16 pixels
+        wire       active = (X < 8) | mode[MODE_PACK];
+        wire       upper = ~beat[1];
+        wire [2:0] row = subtiles ? {1'b0, beat[0], R[0]} : {beat, R[0]};
+
+        thb_zdecomp_lane u_lane (
+            .clk(clk),
+            .use_word(mode[MODE_WORD]),
+            .word(mode[MODE_RAW] ? raw_word[beat] : clear_word),
+            .use_plane(mode[MODE_PLANE] & active),
+            .narrow(narrow),
+            .subtiles(subtiles),
+            .plane_b(d_plane_b_reg[32*beat+l]),
+            .diagonal(upper ? d_diagonal_reg[SLOT_UPPER] : d_diagonal_reg[SLOT_LOWER]),
+            .column(subtiles ? COLUMN_SUB : COLUMN_TILE),
+            .row(row),
+            .ref_a      (upper ? d_ref_a_reg[VALUE_W*SLOT_UPPER+:VALUE_W] : d_ref_a_reg[VALUE_W*SLOT_LOWER+:VALUE_W]),
+            .ref_b      (upper ? d_ref_b_reg[VALUE_W*SLOT_UPPER+:VALUE_W] : d_ref_b_reg[VALUE_W*SLOT_LOWER+:VALUE_W]),
+            .dx_a       (upper ? d_dx_a_reg[DIFF_W*SLOT_UPPER+:DIFF_W] : d_dx_a_reg[DIFF_W*SLOT_LOWER+:DIFF_W]),
+            .dy_a       (upper ? d_dy_a_reg[DIFF_W*SLOT_UPPER+:DIFF_W] : d_dy_a_reg[DIFF_W*SLOT_LOWER+:DIFF_W]),
+            .dx_b       (upper ? d_dx_b_reg[DIFF_W*SLOT_UPPER+:DIFF_W] : d_dx_b_reg[DIFF_W*SLOT_LOWER+:DIFF_W]),
+            .dy_b       (upper ? d_dy_b_reg[DIFF_W*SLOT_UPPER+:DIFF_W] : d_dy_b_reg[DIFF_W*SLOT_LOWER+:DIFF_W]),
+            .count(counts[beat]),
+            .use_offset(mode[MODE_OFFSET] & active),
+            .long_offset(long_offset),
+            .offset(offsets[beat]),
+            .zmin(d_zmin_reg),
+            .zmax(d_zmax_reg),
+            .span(d_span_reg),
+            .value(lane_value[WORD_W*l+:WORD_W]),
+            .bad(lane_bad[l])
+        );
+      end else begin : g_absent
+        wire unused_lane;
+        assign unused_lane = &{1'b0, beat, mode};
+        assign lane_value[WORD_W*l+:WORD_W] = {WORD_W{1'b0}};
+        assign lane_bad[l] = 1'b0;
       end
-
-      // Lanes of the right half only carry D16 pixels
-      wire       active = (X < 8) | mode[MODE_PACK];
-      wire       upper = ~beat[1];
-      wire [2:0] row = subtiles ? {1'b0, beat[0], R[0]} : {beat, R[0]};
-
-      thb_zdecomp_lane u_lane (
-          .clk(clk),
-          .use_word(mode[MODE_WORD]),
-          .word(mode[MODE_RAW] ? raw_word[beat] : clear_word),
-          .use_plane(mode[MODE_PLANE] & active),
-          .narrow(narrow),
-          .subtiles(subtiles),
-          .plane_b(d_plane_b_reg[32*beat+l]),
-          .diagonal(upper ? d_diagonal_reg[SLOT_UPPER] : d_diagonal_reg[SLOT_LOWER]),
-          .column(subtiles ? COLUMN_SUB : COLUMN_TILE),
-          .row(row),
-          .ref_a      (upper ? d_ref_a_reg[VALUE_W*SLOT_UPPER+:VALUE_W] : d_ref_a_reg[VALUE_W*SLOT_LOWER+:VALUE_W]),
-          .ref_b      (upper ? d_ref_b_reg[VALUE_W*SLOT_UPPER+:VALUE_W] : d_ref_b_reg[VALUE_W*SLOT_LOWER+:VALUE_W]),
-          .dx_a       (upper ? d_dx_a_reg[DIFF_W*SLOT_UPPER+:DIFF_W] : d_dx_a_reg[DIFF_W*SLOT_LOWER+:DIFF_W]),
-          .dy_a       (upper ? d_dy_a_reg[DIFF_W*SLOT_UPPER+:DIFF_W] : d_dy_a_reg[DIFF_W*SLOT_LOWER+:DIFF_W]),
-          .dx_b       (upper ? d_dx_b_reg[DIFF_W*SLOT_UPPER+:DIFF_W] : d_dx_b_reg[DIFF_W*SLOT_LOWER+:DIFF_W]),
-          .dy_b       (upper ? d_dy_b_reg[DIFF_W*SLOT_UPPER+:DIFF_W] : d_dy_b_reg[DIFF_W*SLOT_LOWER+:DIFF_W]),
-          .count(counts[beat]),
-          .use_offset(mode[MODE_OFFSET] & active),
-          .long_offset(long_offset),
-          .offset(offsets[beat]),
-          .zmin(d_zmin_reg),
-          .zmax(d_zmax_reg),
-          .span(d_span_reg),
-          .value(lane_value[WORD_W*l+:WORD_W]),
-          .bad(lane_bad[l])
-      );
     end
   endgenerate
+
+  // Fields that only the lanes left out by LANE_COLUMNS would read
+  wire unused_fields;
+  assign unused_fields = &{
+    1'b0,
+    d_payload_reg,
+    d_ref_a_reg,
+    d_ref_b_reg,
+    d_dx_a_reg,
+    d_dy_a_reg,
+    d_dx_b_reg,
+    d_dy_b_reg,
+    d_count_reg
+  };
 
   // ===========================================================================
   // Beat tracking
@@ -514,7 +569,11 @@ module thb_zdecomp #(
             .m_data ({out_side, out_data[SLICE_W-1:0]}),
             .count  (out_count)
         );
-      end else begin : g_follow
+      end else if (chunk_used(
+              LANE_COLUMNS, 2 * c
+          ) || chunk_used(
+              LANE_COLUMNS, 2 * c + 1
+          )) begin : g_follow
         // Same state as the lead slice
         /* verilator lint_off UNUSEDSIGNAL */
         wire                   slice_ready;
@@ -536,6 +595,10 @@ module thb_zdecomp #(
             .m_data (out_data[SLICE_W*c+:SLICE_W]),
             .count  (slice_count)
         );
+      end else begin : g_absent
+        wire unused_slice;
+        assign unused_slice = &{1'b0, packed_beat[SLICE_W*c+:SLICE_W]};
+        assign out_data[SLICE_W*c+:SLICE_W] = {SLICE_W{1'b0}};
       end
     end
   endgenerate

@@ -5,7 +5,9 @@
 
 `include "thb_defs.vh"
 
-module thb_zdecomp_decode (
+module thb_zdecomp_decode #(
+    parameter [7:0] SUBTILES = 8'hff
+) (
     // RAW data and the sectors past every layout are read by the top level
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [          2047:0] payload,
@@ -108,23 +110,36 @@ module thb_zdecomp_decode (
   genvar t;
   generate
     for (t = 0; t < SLOTS; t = t + 1) begin : g_subtile
-      wire [127:0] slot = px_4x4 ? payload[128*t+:128] : {64'd0, payload[64*t+:64]};
+      if (SUBTILES[t]) begin : g_built
+        wire [127:0] slot = px_4x4 ? payload[128*t+:128] : {64'd0, payload[64*t+:64]};
 
-      thb_zdecomp_subtile u_subtile (
-          .slot    (slot),
-          .mixed   (px_4x4),
-          .narrow  (narrow),
-          .ref_a   (sub_ref_a[VALUE_W*t+:VALUE_W]),
-          .ref_b   (sub_ref_b[VALUE_W*t+:VALUE_W]),
-          .dx_a    (sub_dx_a[DIFF_W*t+:DIFF_W]),
-          .dy_a    (sub_dy_a[DIFF_W*t+:DIFF_W]),
-          .dx_b    (sub_dx_b[DIFF_W*t+:DIFF_W]),
-          .dy_b    (sub_dy_b[DIFF_W*t+:DIFF_W]),
-          .diagonal(sub_diagonal[t]),
-          .plane_b (sub_plane_b[16*t+:16]),
-          .count   (sub_count[64*t+:64]),
-          .bad     (sub_bad[t])
-      );
+        thb_zdecomp_subtile u_subtile (
+            .slot    (slot),
+            .mixed   (px_4x4),
+            .narrow  (narrow),
+            .ref_a   (sub_ref_a[VALUE_W*t+:VALUE_W]),
+            .ref_b   (sub_ref_b[VALUE_W*t+:VALUE_W]),
+            .dx_a    (sub_dx_a[DIFF_W*t+:DIFF_W]),
+            .dy_a    (sub_dy_a[DIFF_W*t+:DIFF_W]),
+            .dx_b    (sub_dx_b[DIFF_W*t+:DIFF_W]),
+            .dy_b    (sub_dy_b[DIFF_W*t+:DIFF_W]),
+            .diagonal(sub_diagonal[t]),
+            .plane_b (sub_plane_b[16*t+:16]),
+            .count   (sub_count[64*t+:64]),
+            .bad     (sub_bad[t])
+        );
+      end else begin : g_absent
+        assign sub_ref_a[VALUE_W*t+:VALUE_W] = {VALUE_W{1'b0}};
+        assign sub_ref_b[VALUE_W*t+:VALUE_W] = {VALUE_W{1'b0}};
+        assign sub_dx_a[DIFF_W*t+:DIFF_W]    = {DIFF_W{1'b0}};
+        assign sub_dy_a[DIFF_W*t+:DIFF_W]    = {DIFF_W{1'b0}};
+        assign sub_dx_b[DIFF_W*t+:DIFF_W]    = {DIFF_W{1'b0}};
+        assign sub_dy_b[DIFF_W*t+:DIFF_W]    = {DIFF_W{1'b0}};
+        assign sub_diagonal[t]               = 1'b0;
+        assign sub_plane_b[16*t+:16]         = 16'd0;
+        assign sub_count[64*t+:64]           = 64'd0;
+        assign sub_bad[t]                    = 1'b0;
+      end
     end
   endgenerate
 
