@@ -34,6 +34,7 @@ THB_PNR_PARAMS_thb_meta = SET_W 4 TRACKERS 4 TRK_W 2 WAIT_ENTRIES 8 SURFACES 4 S
 # entries (12 data, 4 metadata, 15 macros of 32 x 46 bits instead of 22 of
 # 128 x 64). Port widths, beats, retry, timeout and atomic logic are kept.
 THB_PNR_PARAMS_thb_mif_core = DATA_SLOTS 8 META_SLOTS 2 DATA_IDS 8 META_IDS 4 ATOMIC_IDS 4 ATOMIC_ENTRY_W 2 ID_SPACE_W 4 WBB_ENTRIES 16 WBB_W 4
+
 # Compressor: one input slot of two, two output buffers of four, the 24-bit
 # plane lane without the 16-bit one, and one subtile region of four. The
 # packer takes copies of the built lane and subtile for the others.
