@@ -110,3 +110,13 @@ export MACRO_PLACE_HALO = 2 2
 # The flow's own floorplan metrics take longer than the floorplan itself on
 # the larger units, and syn/report.sh times the result instead.
 export SKIP_REPORT_METRICS = 1
+
+# =============================================================================
+# Per-unit floorplan
+# =============================================================================
+
+# Admission has 1,757 pins on 4,474 cells. At 40% its die perimeter holds
+# 1,532 pin positions on M4 and M5, so the die is sized by the pins.
+ifeq ($(THB_UNIT),thb_l2_adm)
+export CORE_UTILIZATION = 20
+endif

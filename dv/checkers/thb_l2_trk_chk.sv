@@ -37,6 +37,14 @@ module thb_l2_trk_chk (
     input logic [    `THB_L2_WAIT_W-1:0] park_cand_entry,
     input logic [     `THB_L2_TRK_W-1:0] park_cand_trk,
     input logic                          park_cand_valid,
+    input logic                          fill_cand_valid,
+    input logic                          line_cand_valid,
+    input logic [    `THB_L2_WAIT_W-1:0] fill_head_primary,
+    input logic [    `THB_L2_WAIT_W-1:0] line_head_primary,
+    input logic [    `THB_L2_WAIT_W-1:0] park_head_primary,
+    input logic [    `THB_L2_WAIT_W-1:0] fill_desc_primary,
+    input logic [    `THB_L2_WAIT_W-1:0] line_desc_primary,
+    input logic [    `THB_L2_WAIT_W-1:0] park_desc_primary,
     input logic                          m_rd_valid,
     input logic                          m_rd_ready,
     input logic [       `THB_ADDR_W-1:0] m_rd_addr,
@@ -87,6 +95,23 @@ module thb_l2_trk_chk (
   a_wait_alloc_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       (alloc0 |-> wait_free_count != '0) and (alloc1 |-> (wait_free_count > 1 && wait_free1 != wait_free0)));
+
+  // ===========================================================================
+  // Head primaries
+  // ===========================================================================
+
+  // The primary kept beside each list head is the one in the head's descriptor
+  a_fill_head_primary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fill_cand_valid && !fill_cand_none) |-> (fill_head_primary == fill_desc_primary));
+
+  a_line_head_primary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_cand_valid |-> (line_head_primary == line_desc_primary));
+
+  a_park_head_primary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      park_cand_valid |-> (park_head_primary == park_desc_primary));
 
   // ===========================================================================
   // Shadow lists: order, no lost entry, one cached tracker per line
@@ -327,6 +352,14 @@ bind thb_l2_trk thb_l2_trk_chk u_thb_l2_trk_chk (
     .park_cand_entry (park_cand_entry),
     .park_cand_trk   (park_cand_trk),
     .park_cand_valid (park_cand_valid),
+    .fill_cand_valid (fill_cand_valid),
+    .line_cand_valid (line_cand_valid),
+    .fill_head_primary(lhead_primary_reg[fill_cand_trk]),
+    .line_head_primary(lhead_primary_reg[line_cand_trk]),
+    .park_head_primary(phead_primary_reg[park_cand_trk]),
+    .fill_desc_primary(u_pool.fill_room_desc[`THB_WD_PRIMARY_MSB:`THB_WD_PRIMARY_LSB]),
+    .line_desc_primary(u_pool.line_room_desc[`THB_WD_PRIMARY_MSB:`THB_WD_PRIMARY_LSB]),
+    .park_desc_primary(u_pool.park_room_desc[`THB_WD_PRIMARY_MSB:`THB_WD_PRIMARY_LSB]),
     .m_rd_valid      (m_rd_valid),
     .m_rd_ready      (m_rd_ready),
     .m_rd_addr       (m_rd_addr),

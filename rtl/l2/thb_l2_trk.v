@@ -8,6 +8,7 @@
 
 module thb_l2_trk #(
     parameter TRACKERS = `THB_L2_TRACKERS,
+    parameter WAITS    = `THB_L2_WAITS,
     parameter CLUSTERS = `THB_NUM_CLUSTERS
 ) (
     input  wire                       clk,
@@ -52,7 +53,7 @@ module thb_l2_trk #(
     input  wire                       grant_park,
     input  wire [  `THB_L2_TRK_W-1:0] grant_trk,
     // Response room of the candidates
-    input  wire [  `THB_L2_WAITS-1:0] block_held,
+    input  wire [          WAITS-1:0] block_held,
     output wire [      `THB_RI_W-1:0] fill_cand_room,
     output wire [      `THB_RI_W-1:0] line_cand_room,
     output wire [      `THB_RI_W-1:0] park_cand_room,
@@ -197,7 +198,7 @@ module thb_l2_trk #(
     input  wire                       beat_done_fwd
 );
 
-  localparam TRKS = `THB_L2_TRACKERS;
+  localparam TRKS = TRACKERS;
   localparam TRK_W = `THB_L2_TRK_W;
   localparam WAIT_W = `THB_L2_WAIT_W;
   localparam WBB_W = `THB_L2_WBB_W;
@@ -215,6 +216,8 @@ module thb_l2_trk #(
   reg  [WAIT_W-1:0] lhead_reg        [0:TRKS-1];
   reg  [WAIT_W-1:0] ltail_reg        [0:TRKS-1];
   reg  [WAIT_W-1:0] phead_reg        [0:TRKS-1];
+  reg  [WAIT_W-1:0] lhead_primary_reg[0:TRKS-1];
+  reg  [WAIT_W-1:0] phead_primary_reg[0:TRKS-1];
   reg  [WAIT_W-1:0] ptail_reg        [0:TRKS-1];
   reg  [       2:0] infl_reg         [0:TRKS-1];
   reg  [  TRKS-1:0] na_reg;
@@ -239,12 +242,19 @@ module thb_l2_trk #(
   wire              next_we;
   wire [WAIT_W-1:0] next_at;
   wire [WAIT_W-1:0] next_value;
+  wire [WAIT_W-1:0] next_primary;
   wire [WAIT_W-1:0] line_pop_next;
+  wire [WAIT_W-1:0] line_pop_primary;
   wire [WAIT_W-1:0] park_pop_next;
+  wire [WAIT_W-1:0] park_pop_primary;
+  wire [WAIT_W-1:0] cmd_entry_primary;
+  wire [WAIT_W-1:0] alloc_entry_primary;
   wire [  RI_W-1:0] fill_room_info;
   wire              fwd_second_taken;
 
-  thb_l2_trk_pool u_pool (
+  thb_l2_trk_pool #(
+      .WAITS(WAITS)
+  ) u_pool (
       .clk             (clk),
       .rst_n           (rst_n),
       .wait_free0      (wait_free0),
@@ -282,16 +292,22 @@ module thb_l2_trk #(
       .look_entry      (look_entry),
       .look_desc       (look_desc),
       .block_held      (block_held),
-      .fill_room_at    (fill_cand_entry),
-      .fill_room_info  (fill_room_info),
-      .line_room_at    (line_cand_entry),
-      .line_room_info  (line_cand_room),
-      .park_room_at    (park_cand_entry),
-      .park_room_info  (park_cand_room),
+      .fill_room_at     (fill_cand_entry),
+      .fill_room_primary(lhead_primary_reg[fill_cand_trk]),
+      .fill_room_info   (fill_room_info),
+      .line_room_at     (line_cand_entry),
+      .line_room_primary(lhead_primary_reg[line_cand_trk]),
+      .line_room_info   (line_cand_room),
+      .park_room_at     (park_cand_entry),
+      .park_room_primary(phead_primary_reg[park_cand_trk]),
+      .park_room_info   (park_cand_room),
       .set_wbb         (cmd_set_wbb),
       .defer           (cmd_defer),
       .defer_epoch     (defer_epoch),
       .d_entry         (cmd_entry),
+      .d_entry_primary (cmd_entry_primary),
+      .alloc_entry     (cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB]),
+      .alloc_primary   (alloc_entry_primary),
       .set_wbb_id      (cmd_wbb_id),
       .part_done       (cmd_part_done),
       .own_done        (cmd_own_done),
@@ -305,10 +321,13 @@ module thb_l2_trk #(
       .next_we         (next_we),
       .next_at         (next_at),
       .next_value      (next_value),
+      .next_primary    (next_primary),
       .next_rd0_at     (lhead_reg[grant_trk]),
       .next_rd0        (line_pop_next),
+      .next_rd0_primary(line_pop_primary),
       .next_rd1_at     (phead_reg[cmd_trk]),
-      .next_rd1        (park_pop_next)
+      .next_rd1        (park_pop_next),
+      .next_rd1_primary(park_pop_primary)
   );
 
   // One append a cycle, at the tail of a non-empty list, or a held list
@@ -317,6 +336,7 @@ module thb_l2_trk #(
       (cmd_hold && lne_reg[cmd_trk]);
   assign next_at = cmd_hold ? cmd_entry : (cmd_join ? ltail_reg[cmd_trk2] : ptail_reg[cmd_trk2]);
   assign next_value = cmd_hold ? lhead_reg[cmd_trk] : cmd_entry;
+  assign next_primary = cmd_hold ? lhead_primary_reg[cmd_trk] : cmd_entry_primary;
 
   // ===========================================================================
   // Per-tracker flags
@@ -665,6 +685,7 @@ module thb_l2_trk #(
           pinfl_reg[t] <= 1'b0;
           hold_reg[t]  <= 1'b0;
           lhead_reg[t] <= cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB];
+          lhead_primary_reg[t] <= alloc_entry_primary;
           ltail_reg[t] <= cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB];
         end else if (cmd_reuse && (cmd_trk == t[TRK_W-1:0])) begin
           state_reg[t] <= ST_START;
@@ -680,8 +701,10 @@ module thb_l2_trk #(
           if (line_pop && line_app) begin
             if (lhead_reg[t] == ltail_reg[t]) begin
               lhead_reg[t] <= cmd_entry;
+              lhead_primary_reg[t] <= cmd_entry_primary;
             end else begin
               lhead_reg[t] <= line_pop_next;
+              lhead_primary_reg[t] <= line_pop_primary;
             end
             ltail_reg[t] <= cmd_entry;
             lne_reg[t]   <= 1'b1;
@@ -690,15 +713,18 @@ module thb_l2_trk #(
               lne_reg[t] <= 1'b0;
             end else begin
               lhead_reg[t] <= line_pop_next;
+              lhead_primary_reg[t] <= line_pop_primary;
             end
           end else if (line_app) begin
             if (!lne_reg[t]) begin
               lhead_reg[t] <= cmd_entry;
+              lhead_primary_reg[t] <= cmd_entry_primary;
             end
             ltail_reg[t] <= cmd_entry;
             lne_reg[t]   <= 1'b1;
           end else if (line_hold) begin
             lhead_reg[t] <= cmd_entry;
+            lhead_primary_reg[t] <= cmd_entry_primary;
             if (!lne_reg[t]) begin
               ltail_reg[t] <= cmd_entry;
             end
@@ -721,6 +747,7 @@ module thb_l2_trk #(
           // ---- Park list
           if (park_in) begin
             phead_reg[t] <= phead_reg[cmd_trk];
+            phead_primary_reg[t] <= phead_primary_reg[cmd_trk];
             ptail_reg[t] <= ptail_reg[cmd_trk];
             pne_reg[t]   <= 1'b1;
           end else if (park_out) begin
@@ -734,10 +761,12 @@ module thb_l2_trk #(
               line_free = (state_reg[t] == ST_PARKING);
             end else begin
               phead_reg[t] <= park_pop_next;
+              phead_primary_reg[t] <= park_pop_primary;
             end
           end else if (park_app) begin
             if (!pne_reg[t]) begin
               phead_reg[t] <= cmd_entry;
+              phead_primary_reg[t] <= cmd_entry_primary;
             end
             ptail_reg[t] <= cmd_entry;
             pne_reg[t]   <= 1'b1;

@@ -66,7 +66,8 @@ module thb_l2_trk_pick #(
   // ===========================================================================
 
   thb_prio_enc #(
-      .N(TRKS)
+      .N      (TRKS),
+      .INDEX_W(TRK_W)
   ) u_free (
       .in   (is_free),
       .index(free_trk),
@@ -191,7 +192,8 @@ module thb_l2_trk_pick #(
   end
 
   thb_prio_enc #(
-      .N(TRKS)
+      .N      (TRKS),
+      .INDEX_W(TRK_W)
   ) u_fill_high (
       .in   (is_filled & fill_above_reg),
       .index(fill_high),
@@ -199,7 +201,8 @@ module thb_l2_trk_pick #(
   );
 
   thb_prio_enc #(
-      .N(TRKS)
+      .N      (TRKS),
+      .INDEX_W(TRK_W)
   ) u_fill_low (
       .in   (is_filled),
       .index(fill_low),
@@ -209,7 +212,8 @@ module thb_l2_trk_pick #(
   assign fill_trk = fill_high_found ? fill_high : fill_low;
 
   thb_prio_enc #(
-      .N(TRKS)
+      .N      (TRKS),
+      .INDEX_W(TRK_W)
   ) u_line_high (
       .in   (can_line & line_above_reg),
       .index(line_high),
@@ -217,7 +221,8 @@ module thb_l2_trk_pick #(
   );
 
   thb_prio_enc #(
-      .N(TRKS)
+      .N      (TRKS),
+      .INDEX_W(TRK_W)
   ) u_line_low (
       .in   (can_line),
       .index(line_low),
@@ -227,7 +232,8 @@ module thb_l2_trk_pick #(
   assign line_trk = line_high_found ? line_high : line_low;
 
   thb_prio_enc #(
-      .N(TRKS)
+      .N      (TRKS),
+      .INDEX_W(TRK_W)
   ) u_park_high (
       .in   (can_park & park_above_reg),
       .index(park_high),
@@ -235,7 +241,8 @@ module thb_l2_trk_pick #(
   );
 
   thb_prio_enc #(
-      .N(TRKS)
+      .N      (TRKS),
+      .INDEX_W(TRK_W)
   ) u_park_low (
       .in   (can_park),
       .index(park_low),
@@ -314,7 +321,8 @@ module thb_l2_trk_pick #(
 
   // Pair trackers match the other line's write-backs before reading
   thb_prio_enc #(
-      .N(TRKS)
+      .N      (TRKS),
+      .INDEX_W(TRK_W)
   ) u_sib_pick (
       .in   (is_sib),
       .index(sib_trk),
@@ -324,7 +332,8 @@ module thb_l2_trk_pick #(
   // Pair trackers take a staging slot, or go straight to the decoder when the
   // code needs no payload
   thb_prio_enc #(
-      .N(TRKS)
+      .N      (TRKS),
+      .INDEX_W(TRK_W)
   ) u_slot_pick (
       .in   (is_slot),
       .index(slot_trk),
@@ -332,7 +341,8 @@ module thb_l2_trk_pick #(
   );
 
   thb_prio_enc #(
-      .N(TRKS)
+      .N      (TRKS),
+      .INDEX_W(TRK_W)
   ) u_nodata_pick (
       .in   (is_nodata),
       .index(nodata_trk),
@@ -350,7 +360,8 @@ module thb_l2_trk_pick #(
 
   // Atomics of a later barrier epoch wait while earlier ones are still here
   thb_prio_enc #(
-      .N(TRKS)
+      .N      (TRKS),
+      .INDEX_W(TRK_W)
   ) u_rd_pick (
       .in   (is_rdq & ~rd_block),
       .index(rd_pick),

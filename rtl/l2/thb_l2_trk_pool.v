@@ -6,7 +6,9 @@
 `include "thb_defs.vh"
 `include "l2/thb_l2_fields.vh"
 
-module thb_l2_trk_pool (
+module thb_l2_trk_pool #(
+    parameter WAITS = `THB_L2_WAITS
+) (
     input  wire                      clk,
     input  wire                      rst_n,
     // Allocation at admission
@@ -47,18 +49,24 @@ module thb_l2_trk_pool (
     input  wire [`THB_L2_WAIT_W-1:0] look_entry,
     output wire [     `THB_WD_W-1:0] look_desc,
     // Response room of the tracker candidates
-    input  wire [ `THB_L2_WAITS-1:0] block_held,
+    input  wire [         WAITS-1:0] block_held,
     input  wire [`THB_L2_WAIT_W-1:0] fill_room_at,
+    input  wire [`THB_L2_WAIT_W-1:0] fill_room_primary,
     output wire [     `THB_RI_W-1:0] fill_room_info,
     input  wire [`THB_L2_WAIT_W-1:0] line_room_at,
+    input  wire [`THB_L2_WAIT_W-1:0] line_room_primary,
     output wire [     `THB_RI_W-1:0] line_room_info,
     input  wire [`THB_L2_WAIT_W-1:0] park_room_at,
+    input  wire [`THB_L2_WAIT_W-1:0] park_room_primary,
     output wire [     `THB_RI_W-1:0] park_room_info,
     // Updates
     input  wire                      set_wbb,
     input  wire                      defer,
     input  wire                      defer_epoch,
     input  wire [`THB_L2_WAIT_W-1:0] d_entry,
+    output wire [`THB_L2_WAIT_W-1:0] d_entry_primary,
+    input  wire [`THB_L2_WAIT_W-1:0] alloc_entry,
+    output wire [`THB_L2_WAIT_W-1:0] alloc_primary,
     input  wire [ `THB_L2_WBB_W-1:0] set_wbb_id,
     input  wire                      part_done,
     input  wire                      own_done,
@@ -73,13 +81,15 @@ module thb_l2_trk_pool (
     input  wire                      next_we,
     input  wire [`THB_L2_WAIT_W-1:0] next_at,
     input  wire [`THB_L2_WAIT_W-1:0] next_value,
+    input  wire [`THB_L2_WAIT_W-1:0] next_primary,
     input  wire [`THB_L2_WAIT_W-1:0] next_rd0_at,
     output wire [`THB_L2_WAIT_W-1:0] next_rd0,
+    output wire [`THB_L2_WAIT_W-1:0] next_rd0_primary,
     input  wire [`THB_L2_WAIT_W-1:0] next_rd1_at,
-    output wire [`THB_L2_WAIT_W-1:0] next_rd1
+    output wire [`THB_L2_WAIT_W-1:0] next_rd1,
+    output wire [`THB_L2_WAIT_W-1:0] next_rd1_primary
 );
 
-  localparam WAITS = `THB_L2_WAITS;
   localparam WAIT_W = `THB_L2_WAIT_W;
   localparam DESC_W = `THB_WD_W;
   localparam WBB_W = `THB_L2_WBB_W;
@@ -90,6 +100,7 @@ module thb_l2_trk_pool (
 
   reg  [DESC_W-1:0] desc_reg         [0:WAITS-1];
   reg  [WAIT_W-1:0] next_reg         [0:WAITS-1];
+  reg  [WAIT_W-1:0] next_primary_reg [0:WAITS-1];
   reg  [ WBB_W-1:0] wbb_id_reg       [0:WAITS-1];
   reg  [       2:0] left_reg         [0:WAITS-1];
   reg  [       1:0] part_left_reg    [0:WAITS-1];
@@ -118,7 +129,8 @@ module thb_l2_trk_pool (
   assign idle = ~busy_reg;
 
   thb_prio_enc #(
-      .N(WAITS)
+      .N      (WAITS),
+      .INDEX_W(WAIT_W)
   ) u_free0 (
       .in   (idle),
       .index(wait_free0),
@@ -128,7 +140,8 @@ module thb_l2_trk_pool (
   assign idle_but_first = idle & ~({{(WAITS - 1) {1'b0}}, 1'b1} << wait_free0);
 
   thb_prio_enc #(
-      .N(WAITS)
+      .N      (WAITS),
+      .INDEX_W(WAIT_W)
   ) u_free1 (
       .in   (idle_but_first),
       .index(wait_free1),
@@ -346,7 +359,8 @@ module thb_l2_trk_pool (
         epoch_reg[f] <= defer_epoch;
       end
       if (next_we && (next_at == f[WAIT_W-1:0])) begin
-        next_reg[f] <= next_value;
+        next_reg[f]         <= next_value;
+        next_primary_reg[f] <= next_primary;
       end
     end
   end
@@ -370,13 +384,28 @@ module thb_l2_trk_pool (
   assign rsp_left         = left_reg[rsp_desc[`THB_WD_PRIMARY_MSB:`THB_WD_PRIMARY_LSB]];
   assign look_desc        = desc_reg[look_entry];
   assign next_rd0         = next_reg[next_rd0_at];
+  assign next_rd0_primary = next_primary_reg[next_rd0_at];
   assign next_rd1         = next_reg[next_rd1_at];
+  assign next_rd1_primary = next_primary_reg[next_rd1_at];
+
+  wire [DESC_W-1:0] d_entry_desc;
+  wire [DESC_W-1:0] alloc_entry_desc;
+
+  assign d_entry_desc     = desc_reg[d_entry];
+  assign d_entry_primary  = d_entry_desc[`THB_WD_PRIMARY_MSB:`THB_WD_PRIMARY_LSB];
+  assign alloc_entry_desc = desc_reg[alloc_entry];
+  assign alloc_primary    = alloc_entry_desc[`THB_WD_PRIMARY_MSB:`THB_WD_PRIMARY_LSB];
 
   // Response room of a read or atomic part
+  //
+  // The primary of a list head is kept beside the head in the trackers, so
+  // the held flag is looked up in parallel with the head's descriptor rather
+  // than after it.
   /* verilator lint_off UNUSEDSIGNAL */
   function [`THB_RI_W-1:0] room_info;
     input [DESC_W-1:0] desc;
     input [WAITS-1:0] held;
+    input [WAIT_W-1:0] primary;
     reg [`THB_XOP_W-1:0] op;
     reg [`THB_SIZE_W-1:0] size;
     reg is_read;
@@ -388,8 +417,7 @@ module thb_l2_trk_pool (
       room_info[`THB_RI_CLUSTER_MSB:`THB_RI_CLUSTER_LSB] =
           desc[`THB_WD_CLUSTER_MSB:`THB_WD_CLUSTER_LSB];
       room_info[`THB_RI_TWO] = is_read && ((size == `THB_SIZE_128) || (size == `THB_SIZE_256));
-      room_info[`THB_RI_FOUR] = is_read && (size == `THB_SIZE_256) &&
-          !held[desc[`THB_WD_PRIMARY_MSB:`THB_WD_PRIMARY_LSB]];
+      room_info[`THB_RI_FOUR] = is_read && (size == `THB_SIZE_256) && !held[primary];
       room_info[`THB_RI_NEED] = is_read || (op == `THB_XOP_ATOMIC);
     end
   endfunction
@@ -402,11 +430,11 @@ module thb_l2_trk_pool (
   assign fill_room_desc = desc_reg[fill_room_at];
   assign line_room_desc = desc_reg[line_room_at];
   assign park_room_desc = desc_reg[park_room_at];
-  assign fill_room_info = room_info(fill_room_desc, block_held);
-  assign line_room_info = room_info(line_room_desc, block_held);
-  assign park_room_info = room_info(park_room_desc, block_held);
+  assign fill_room_info = room_info(fill_room_desc, block_held, fill_room_primary);
+  assign line_room_info = room_info(line_room_desc, block_held, line_room_primary);
+  assign park_room_info = room_info(park_room_desc, block_held, park_room_primary);
 
   wire unused_ok;
-  assign unused_ok = &{1'b0, found0, found1, beat_desc};
+  assign unused_ok = &{1'b0, found0, found1, beat_desc, d_entry_desc, alloc_entry_desc};
 
 endmodule
