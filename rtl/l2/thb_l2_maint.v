@@ -6,7 +6,8 @@
 `include "thb_defs.vh"
 
 module thb_l2_maint #(
-    parameter SLICE_ID = 0
+    parameter SLICE_ID    = 0,
+    parameter RETRY_DEPTH = 16
 ) (
     input  wire                              clk,
     input  wire                              rst_n,
@@ -130,9 +131,8 @@ module thb_l2_maint #(
   localparam WORK_DEPTH = 4;
   localparam WORK_PTR_W = 2;
   localparam WORK_COUNT_W = 3;
-  localparam RETRY_DEPTH = 16;
-  localparam RETRY_PTR_W = 4;
-  localparam RETRY_COUNT_W = 5;
+  localparam RETRY_PTR_W = $clog2(RETRY_DEPTH);
+  localparam RETRY_COUNT_W = $clog2(RETRY_DEPTH + 1);
   localparam INFLIGHT_MAX = 8;
   localparam INFLIGHT_W = 4;
   localparam GAP_W = 5;
@@ -146,7 +146,8 @@ module thb_l2_maint #(
   // drain, one respin or tag-error replay included, so a park it makes is seen
   localparam [DRAIN_W-1:0] DRAIN_CYCLES = 4'd15;
 
-  localparam [RETRY_COUNT_W-1:0] RETRY_FULL = RETRY_DEPTH;
+  localparam ROOM_W = ((INFLIGHT_W > RETRY_COUNT_W) ? INFLIGHT_W : RETRY_COUNT_W) + 1;
+  localparam [ROOM_W-1:0] RETRY_FULL = RETRY_DEPTH[ROOM_W-1:0];
   localparam [WORK_COUNT_W-1:0] WORK_FULL = WORK_DEPTH;
   localparam [INFLIGHT_W-1:0] INFLIGHT_LIMIT = INFLIGHT_MAX;
 
@@ -432,7 +433,8 @@ module thb_l2_maint #(
       (block_addr[ADDR_W-1:BLOCK_LSB] >= start_block_reg);
 
   // Every operation in flight may push one retry, so room is kept for all
-  assign room = (({2'b00, inflight_reg} + {1'b0, retry_count_reg}) < {1'b0, RETRY_FULL}) &&
+  assign room = (({{(ROOM_W - INFLIGHT_W) {1'b0}}, inflight_reg} +
+      {{(ROOM_W - RETRY_COUNT_W) {1'b0}}, retry_count_reg}) < RETRY_FULL) &&
       (inflight_reg < INFLIGHT_LIMIT);
 
   assign cand_line = (state_reg == S_WALK) && (work_count_reg != {WORK_COUNT_W{1'b0}}) && head_found;

@@ -5,7 +5,9 @@
 
 `include "thb_defs.vh"
 
-module thb_l2_maint_hold (
+module thb_l2_maint_hold #(
+    parameter SURFACES = 1 << `THB_SURF_INDEX_W
+) (
     input  wire                         clk,
     input  wire                         rst_n,
     // Surface table writes
@@ -30,7 +32,6 @@ module thb_l2_maint_hold (
 );
 
   localparam ADDR_W = `THB_ADDR_W;
-  localparam SURFACES = 1 << `THB_SURF_INDEX_W;
   localparam BASE_W = `THB_SURF_BASE_MSB - `THB_SURF_BASE_LSB + 1;
   localparam META_W = `THB_SURF_META_MSB - `THB_SURF_META_LSB + 1;
   localparam DIM_W = `THB_SURF_DIM_W;

@@ -7,8 +7,10 @@
 `include "l2/thb_l2_fields.vh"
 
 module thb_l2_slice_maint #(
-    parameter SLICE_ID = 0,
-    parameter DEST_W   = `THB_L2_DEST_W
+    parameter SLICE_ID    = 0,
+    parameter DEST_W      = `THB_L2_DEST_W,
+    parameter SURFACES    = 1 << `THB_SURF_INDEX_W,
+    parameter RETRY_DEPTH = 16
 ) (
     input  wire                              clk,
     input  wire                              rst_n,
@@ -146,7 +148,9 @@ module thb_l2_slice_maint #(
 
   assign maint_take = s_maint_valid && s_maint_ready;
 
-  thb_l2_maint_hold u_hold (
+  thb_l2_maint_hold #(
+      .SURFACES(SURFACES)
+  ) u_hold (
       .clk            (clk),
       .rst_n          (rst_n),
       .s_surf_wr_valid(s_surf_wr_valid),
@@ -197,7 +201,8 @@ module thb_l2_slice_maint #(
   assign s_maint_ready = eng_ready && init_done;
 
   thb_l2_maint #(
-      .SLICE_ID(SLICE_ID)
+      .SLICE_ID   (SLICE_ID),
+      .RETRY_DEPTH(RETRY_DEPTH)
   ) u_maint (
       .clk               (clk),
       .rst_n             (rst_n),
