@@ -115,8 +115,19 @@ export SKIP_REPORT_METRICS = 1
 # Per-unit floorplan
 # =============================================================================
 
+# Unit lines, each in a block of its own:
+#   ifeq ($(THB_UNIT),thb_l2_out)
+#   export CORE_UTILIZATION = 30
+#   endif
+
 # Admission has 1,757 pins on 4,474 cells. At 40% its die perimeter holds
 # 1,532 pin positions on M4 and M5, so the die is sized by the pins.
 ifeq ($(THB_UNIT),thb_l2_adm)
 export CORE_UTILIZATION = 20
+endif
+
+# The reduced trackers have 3,822 pins on about 25,000 cells, one die side
+# of pins more than fit at 40%
+ifeq ($(THB_UNIT),thb_l2_trk)
+export CORE_UTILIZATION = 30
 endif
