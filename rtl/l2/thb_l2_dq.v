@@ -391,7 +391,7 @@ module thb_l2_dq #(
   assign ev_poison = {POISON_W{1'b0}};
 
   // ===========================================================================
-  // E2: issue to the data array and the WBB
+  // E2: wait-data row read and check
   // ===========================================================================
 
   reg                      e2_valid_reg;
@@ -417,17 +417,23 @@ module thb_l2_dq #(
   wire                     evict_beat;
   wire                     arr_done;
   wire                     wbb_done;
-  wire                     e2_done;
+  wire                     e3_done;
+  wire                     issue;
   wire [       BEAT_W-1:0] e2_data;
   wire [       MASK_W-1:0] e2_mask;
   wire [     POISON_W-1:0] e2_poison;
   wire [     POISON_W-1:0] e2_lost;
 
+  reg e3_valid_reg;
+  reg e3_arr_reg;
+  reg e3_wbb_reg;
+
   assign evict_beat = s_rd_valid && s_rd_dest[`THB_DEST_EVICT];
-  assign arr_done = !e2_arr_reg || (m_cmd_ready && !slot_wait);
-  assign wbb_done = !e2_wbb_reg || !evict_beat;
-  assign e2_done = e2_valid_reg && arr_done && wbb_done;
-  assign advance = e1_valid && (!e2_valid_reg || e2_done);
+  assign arr_done = !e3_arr_reg || (m_cmd_ready && !slot_wait);
+  assign wbb_done = !e3_wbb_reg || !evict_beat;
+  assign e3_done = e3_valid_reg && arr_done && wbb_done;
+  assign issue = e2_valid_reg && (!e3_valid_reg || e3_done);
+  assign advance = e1_valid && (!e2_valid_reg || issue);
 
   // The RAM row is read as the command moves into E2
   assign ram_rd_en = advance && e1_from_mac && !step_ev && mac_wr;
@@ -442,16 +448,8 @@ module thb_l2_dq #(
       e2_valid_reg <= 1'b1;
       e2_arr_reg   <= e1_from_fill || step_ev || mac_rd || mac[`THB_MAC_ARRAY];
       e2_wbb_reg   <= e1_from_mac && !step_ev && mac_wr && mac[`THB_MAC_WBB];
-    end else begin
-      if (e2_done) begin
-        e2_valid_reg <= 1'b0;
-      end
-      if (m_cmd_ready && !slot_wait) begin
-        e2_arr_reg <= 1'b0;
-      end
-      if (!evict_beat) begin
-        e2_wbb_reg <= 1'b0;
-      end
+    end else if (issue) begin
+      e2_valid_reg <= 1'b0;
     end
   end
 
@@ -486,15 +484,83 @@ module thb_l2_dq #(
   assign e2_mask = e2_from_ram_reg ? (ram_ctrl_double ? {MASK_W{1'b1}} : ram_mask) : e2_mask_reg;
   assign e2_poison = ram_poison | e2_lost;
 
-  assign m_cmd_valid = e2_valid_reg && e2_arr_reg && !slot_wait;
-  assign m_cmd_write = e2_write_reg;
-  assign m_cmd_set = e2_set_reg;
-  assign m_cmd_way = e2_way_reg;
-  assign m_cmd_half = e2_half_reg;
-  assign m_cmd_mask = e2_from_ram_reg ? (e2_mask & e2_filter_reg) : e2_mask;
-  assign m_cmd_data = e2_data;
-  assign m_cmd_dest = e2_from_ram_reg ? merge_dest : e2_dest_reg;
-  assign m_cmd_pair = e2_pair_reg;
+  // ===========================================================================
+  // E3: issue to the data array and the WBB
+  // ===========================================================================
+
+  // The checked row is registered before it is issued. Its decode took most
+  // of the cycle, and the merge test and the ports came after it.
+  reg                      e3_write_reg;
+  reg                      e3_from_ram_reg;
+  reg  [`THB_L2_SET_W-1:0] e3_set_reg;
+  reg  [`THB_L2_WAY_W-1:0] e3_way_reg;
+  reg                      e3_half_reg;
+  reg  [       MASK_W-1:0] e3_filter_reg;
+  reg  [       BEAT_W-1:0] e3_data_reg;
+  reg  [       MASK_W-1:0] e3_mask_reg;
+  reg  [     POISON_W-1:0] e3_poison_reg;
+  reg  [     POISON_W-1:0] e3_lost_reg;
+  reg  [       DEST_W-1:0] e3_dest_reg;
+  reg  [        WBB_W-1:0] e3_wbb_id_reg;
+  reg                      e3_wbb_last_reg;
+  reg                      e3_fill_last_reg;
+  reg                      e3_pair_reg;
+  reg  [`THB_L2_TRK_W-1:0] e3_trk_reg;
+  reg  [       LINE_W-1:0] e3_line_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      e3_valid_reg <= 1'b0;
+      e3_arr_reg   <= 1'b0;
+      e3_wbb_reg   <= 1'b0;
+    end else if (issue) begin
+      e3_valid_reg <= 1'b1;
+      e3_arr_reg   <= e2_arr_reg;
+      e3_wbb_reg   <= e2_wbb_reg;
+    end else begin
+      if (e3_done) begin
+        e3_valid_reg <= 1'b0;
+      end
+      if (m_cmd_ready && !slot_wait) begin
+        e3_arr_reg <= 1'b0;
+      end
+      if (!evict_beat) begin
+        e3_wbb_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      e3_write_reg     <= e2_write_reg;
+      e3_from_ram_reg  <= e2_from_ram_reg;
+      e3_set_reg       <= e2_set_reg;
+      e3_way_reg       <= e2_way_reg;
+      e3_half_reg      <= e2_half_reg;
+      e3_filter_reg    <= e2_filter_reg;
+      e3_data_reg      <= e2_data;
+      e3_mask_reg      <= e2_mask;
+      e3_poison_reg    <= e2_poison;
+      e3_lost_reg      <= e2_lost;
+      e3_dest_reg      <= e2_dest_reg;
+      e3_wbb_id_reg    <= e2_wbb_id_reg;
+      e3_wbb_last_reg  <= e2_wbb_last_reg;
+      e3_fill_last_reg <= e2_fill_last_reg;
+      e3_pair_reg      <= e2_pair_reg;
+      e3_trk_reg       <= e2_trk_reg;
+      e3_line_reg      <= e2_line_reg;
+    end
+  end
+
+  assign m_cmd_valid = e3_valid_reg && e3_arr_reg && !slot_wait;
+  assign m_cmd_write = e3_write_reg;
+  assign m_cmd_set = e3_set_reg;
+  assign m_cmd_way = e3_way_reg;
+  assign m_cmd_half = e3_half_reg;
+  assign m_cmd_mask = e3_from_ram_reg ? (e3_mask_reg & e3_filter_reg) : e3_mask_reg;
+  assign m_cmd_data = e3_data_reg;
+  assign m_cmd_dest = e3_from_ram_reg ? merge_dest : e3_dest_reg;
+  assign m_cmd_pair = e3_pair_reg;
 
   // Side queue writes
   assign m_side_write = fill_valid && fill_block && side_room && (side_only || (e1_from_fill && advance));
@@ -502,8 +568,8 @@ module thb_l2_dq #(
   assign m_side_data = fill[`THB_FW_DATA_MSB:`THB_FW_DATA_LSB];
 
   // A fill's last beat is reported once it is in the data array's queue
-  assign fill_done_valid = e2_done && e2_fill_last_reg;
-  assign fill_done_trk = e2_trk_reg;
+  assign fill_done_valid = e3_done && e3_fill_last_reg;
+  assign fill_done_trk = e3_trk_reg;
 
   // ===========================================================================
   // Merge table
@@ -512,7 +578,7 @@ module thb_l2_dq #(
   // A write that covers part of a word is a merge in the data array, whose
   // check results come back on the merge report without a line address. The
   // line is kept here in a slot named by the command's dest until the report
-  // frees it. A write from the wait-data RAM waits in E2 while the next slot
+  // frees it. A write from the wait-data RAM waits in E3 while the next slot
   // is taken, which the register alone decides.
   reg  [SLOT_W-1:0] slot_next_reg;
   reg  [ SLOTS-1:0] slot_busy_reg;
@@ -532,8 +598,8 @@ module thb_l2_dq #(
   endgenerate
 
   assign cmd_merge = |(cmd_word_any & ~cmd_word_all);
-  assign slot_wait = e2_from_ram_reg && slot_busy_reg[slot_next_reg];
-  assign slot_take = m_cmd_valid && m_cmd_ready && e2_from_ram_reg && cmd_merge;
+  assign slot_wait = e3_from_ram_reg && slot_busy_reg[slot_next_reg];
+  assign slot_take = m_cmd_valid && m_cmd_ready && e3_from_ram_reg && cmd_merge;
   assign slot_free = s_mrg_valid && s_mrg_dest[`THB_DEST_MERGE];
   assign slot_done = s_mrg_dest[`THB_DEST_SLOT_MSB:`THB_DEST_SLOT_LSB];
 
@@ -544,7 +610,7 @@ module thb_l2_dq #(
         dest = {DEST_W{1'b0}};
         dest[`THB_DEST_MERGE] = cmd_merge;
         dest[`THB_DEST_SLOT_MSB:`THB_DEST_SLOT_LSB] = slot_next_reg;
-        dest[`THB_DEST_WPOIS_MSB:`THB_DEST_WPOIS_LSB] = e2_lost;
+        dest[`THB_DEST_WPOIS_MSB:`THB_DEST_WPOIS_LSB] = e3_lost_reg;
       end
       assign merge_dest = dest;
     end
@@ -565,7 +631,7 @@ module thb_l2_dq #(
 
   always @(posedge clk) begin
     if (slot_take) begin
-      slot_line_reg[slot_next_reg] <= e2_line_reg;
+      slot_line_reg[slot_next_reg] <= e3_line_reg;
     end
   end
 
@@ -622,13 +688,13 @@ module thb_l2_dq #(
   assign evict_poison = ({{4{evict_pois[1]}}, {4{evict_pois[0]}}} | s_rd_word_double) &
       {{4{evict_dirty[1]}}, {4{evict_dirty[0]}}};
 
-  assign m_wbb_valid = evict_beat || (e2_valid_reg && e2_wbb_reg);
-  assign m_wbb_id = evict_beat ? s_rd_dest[`THB_DEST_WBB_MSB:`THB_DEST_WBB_LSB] : e2_wbb_id_reg;
-  assign m_wbb_half = evict_beat ? s_rd_half : e2_half_reg;
-  assign m_wbb_data = evict_beat ? s_rd_data : e2_data;
-  assign m_wbb_mask = evict_beat ? evict_mask : e2_mask;
-  assign m_wbb_poison = evict_beat ? evict_poison : e2_poison;
-  assign m_wbb_last = evict_beat ? s_rd_dest[`THB_DEST_LAST] : e2_wbb_last_reg;
+  assign m_wbb_valid = evict_beat || (e3_valid_reg && e3_wbb_reg);
+  assign m_wbb_id = evict_beat ? s_rd_dest[`THB_DEST_WBB_MSB:`THB_DEST_WBB_LSB] : e3_wbb_id_reg;
+  assign m_wbb_half = evict_beat ? s_rd_half : e3_half_reg;
+  assign m_wbb_data = evict_beat ? s_rd_data : e3_data_reg;
+  assign m_wbb_mask = evict_beat ? evict_mask : e3_mask_reg;
+  assign m_wbb_poison = evict_beat ? evict_poison : e3_poison_reg;
+  assign m_wbb_last = evict_beat ? s_rd_dest[`THB_DEST_LAST] : e3_wbb_last_reg;
 
   wire unused_ok;
   assign unused_ok = &{1'b0, mac_push_ready, ev_poison, s_rd_dest, s_mrg_dest, look_desc};
