@@ -485,18 +485,19 @@ Weaknesses and Unmeasured Figures
        codes, and ``make synth SYNTH_UNITS=thb_top`` has not been run with
        the slice's result. The runs are made one at a time on the shared
        host
-   * - The trackers (``thb_l2_trk``) miss 2.083 ns by 89 ps after synthesis
-       and have no figure after floorplan, and the slice's bottom-up figures
-       predate the changes to its admission unit, output stage and
-       maintenance unit
-     - In the trackers' run (``make synth SYNTH_UNITS=thb_l2_trk
-       THB_LISTS=rtl/l2_slice.f``) synthesis took 27.2 minutes and a
-       30-minute limit stopped the floorplan step. The 6 failing paths run
-       from a tracker's state register to the pick candidates' room outputs
-       (``fill_cand_room``, ``line_cand_room``, ``park_cand_room``). The
-       data queue (+282 ps) and the error path (+747 ps) were run again and
-       meet 2.083 ns alone. The admission unit, the output stage and the
-       maintenance unit were not run again
+   * - The slice's bottom-up figures predate the changes to its admission
+       unit, trackers, data queue, output stage and maintenance unit
+     - The trackers were run again alone after each list head's primary was
+       kept beside the head (``make synth SYNTH_UNITS=thb_l2_trk
+       THB_LISTS=rtl/l2_slice.f NUM_CORES=2``). They meet 2.083 ns by 85 ps
+       after synthesis and after floorplan, with 423,188 cells, in 29.0 and
+       2.7 minutes. The worst path runs from the ``s_dec_trk`` input to the
+       ``dec_line`` outputs, and the room outputs of the pick candidates,
+       which missed by 89 ps before, now meet it by 88 ps. The data queue
+       (+282 ps) and the error path (+747 ps) were run again before the data
+       queue's issue stage was added and meet 2.083 ns alone. The admission
+       unit, the output stage and the maintenance unit were not run again
+       by ``make synth``
    * - The slice level fails 2.083 ns by up to 2,410 ps after synthesis and
        after floorplan, on 5,104 endpoints, through chains of combinational
        arcs across units in one cycle. The worst runs from the error path's
