@@ -92,8 +92,8 @@ Each figure below was printed by the named test, run by `make test`.
 | Figure | Target | Measured | Test |
 |--------|--------|----------|------|
 | L1 hit, cluster request to response, at the block's ports | at most 8 cycles | 6 | `top.targets` |
-| Unloaded L2 hit, cluster request to first data beat, worst slice | at most 36 cycles | 32 | `top.targets` |
-| Aggregate L2 hit bandwidth, eight clusters streaming reads across the slices | at least 230.4 bytes a cycle (90% of 256) | 244.8 | `top.targets` |
+| Unloaded L2 hit, cluster request to first data beat, worst slice | at most 36 cycles | 33 | `top.targets` |
+| Aggregate L2 hit bandwidth, eight clusters streaming reads across the slices | at least 230.4 bytes a cycle (90% of 256) | 245.9 | `top.targets` |
 | L1 hit, acceptance to response, at the cluster port of the L1 | at most 8 cycles | 6 | `l1` |
 | Crossbar latency, request and response, idle | at most 2 cycles each way | 2 and 2 | `xbar` |
 | Response beats per slice per cycle, every queue busy | at least 90% | 99.87% to 99.93% (seeds 1, 2, 3, 11, 4242) | `xbar` |
