@@ -498,6 +498,24 @@ Weaknesses and Unmeasured Figures
        queue's issue stage was added and meet 2.083 ns alone. The admission
        unit, the output stage and the maintenance unit were not run again
        by ``make synth``
+   * - The data queue (``thb_l2_dq``) has no passing layout
+     - A full-size layout with the stock flow's ``route`` target, on the RTL
+       before the queue's issue stage, stopped in clock tree synthesis when
+       hold repair reached its buffer limit after 7,651 buffers. Hold was
+       still -255 ps on inputs that feed flops directly (the fill and macro
+       queues, the wait-data RAM's write data), and setup about -255 ps on
+       ``m_cmd_dest`` and ``m_wbb_poison``, after the check of the wait-data
+       row. The issue stage (E3) now registers the checked row before those
+       outputs. The data queue has not been laid out again since
+   * - The reduced trackers and maintenance unit have no detailed route
+     - Both were laid out at their sizes in ``syn/pnr_sizes.mk`` (27,620 and
+       30,996 cells after synthesis) through global route. Timed with the
+       parasitics of global routing and the propagated clock, the trackers
+       meet 2.083 ns by 158 ps for setup and 1 ps for hold, and the
+       maintenance unit by 228 ps and 0 ps, both at the slow corner, after
+       2,115 and 3,298 hold buffers. Their detailed route did not finish on
+       the shared host, and the trackers' router passed 7.6 GB in its first
+       pass, above the 6,000,000 kB limit of ``make pnr``
    * - The slice level fails 2.083 ns by up to 2,410 ps after synthesis and
        after floorplan, on 5,104 endpoints, through chains of combinational
        arcs across units in one cycle. The worst runs from the error path's
