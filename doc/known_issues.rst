@@ -503,9 +503,9 @@ Weaknesses and Unmeasured Figures
        before the queue's issue stage, stopped in clock tree synthesis when
        hold repair reached its buffer limit after 7,651 buffers. Hold was
        still -255 ps on inputs that feed flops directly (the fill and macro
-       queues, the wait-data RAM's write data), and setup about -255 ps on
-       ``m_cmd_dest`` and ``m_wbb_poison``, after the check of the wait-data
-       row. The issue stage (E3) now registers the checked row before those
+       queues, the wait-data RAM's write data), and setup -275 ps on 757
+       endpoints, the worst at ``m_cmd_dest`` and ``m_wbb_poison`` after the
+       check of the wait-data row. The issue stage (E3) now registers the checked row before those
        outputs. The data queue has not been laid out again since
    * - The reduced trackers and maintenance unit have no detailed route
      - Both were laid out at their sizes in ``syn/pnr_sizes.mk`` (27,620 and
