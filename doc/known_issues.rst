@@ -513,9 +513,13 @@ Weaknesses and Unmeasured Figures
        parasitics of global routing and the propagated clock, the trackers
        meet 2.083 ns by 158 ps for setup and 1 ps for hold, and the
        maintenance unit by 228 ps and 0 ps, both at the slow corner, after
-       2,115 and 3,298 hold buffers. Their detailed route did not finish on
-       the shared host, and the trackers' router passed 7.6 GB in its first
-       pass, above the 6,000,000 kB limit of ``make pnr``
+       2,115 and 3,298 hold buffers. Neither detailed route finished. The
+       trackers' router was killed by the host's out-of-memory killer at
+       8.4 GB, 60% into its first pass, and the maintenance unit's router was
+       stopped at 7.1 GB, 20% into its first pass, both above the
+       6,000,000 kB limit of ``make pnr``. Both dies are sized by their pins
+       (about 105 um), and the admission unit's router, on a 53 um die, took
+       2.4 GB
    * - The slice level fails 2.083 ns by up to 2,410 ps after synthesis and
        after floorplan, on 5,104 endpoints, through chains of combinational
        arcs across units in one cycle. The worst runs from the error path's
