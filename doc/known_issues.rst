@@ -517,9 +517,9 @@ Weaknesses and Unmeasured Figures
        trackers' router was killed by the host's out-of-memory killer at
        8.4 GB, 60% into its first pass, and the maintenance unit's router was
        stopped at 7.1 GB, 20% into its first pass, both above the
-       6,000,000 kB limit of ``make pnr``. Both dies are sized by their pins
-       (about 105 um), and the admission unit's router, on a 53 um die, took
-       2.4 GB
+       6,000,000 kB limit of ``make pnr``. The trackers' die (105 um) is sized
+       by their pins at 30% and the maintenance unit's (103 um) by its cells
+       at 40%. The admission unit's router, on a 53 um die, took 2.4 GB
    * - The slice level fails 2.083 ns by up to 2,410 ps after synthesis and
        after floorplan, on 5,104 endpoints, through chains of combinational
        arcs across units in one cycle. The worst runs from the error path's
