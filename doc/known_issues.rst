@@ -505,8 +505,11 @@ Weaknesses and Unmeasured Figures
        still -255 ps on inputs that feed flops directly (the fill and macro
        queues, the wait-data RAM's write data), and setup -275 ps on 757
        endpoints, the worst at ``m_cmd_dest`` and ``m_wbb_poison`` after the
-       check of the wait-data row. The issue stage (E3) now registers the checked row before those
-       outputs. The data queue has not been laid out again since
+       check of the wait-data row. The issue stage (E3) now registers the
+       checked row before those outputs. With it, the stock flow's ``place``
+       target gives +291 ps of setup slack at the slow corner with the ideal
+       clock (``m_cmd_dest`` +759 ps, against -38 ps before). The data queue
+       has not been taken through clock tree synthesis or routing since
    * - The reduced trackers and maintenance unit have no detailed route
      - Both were laid out at their sizes in ``syn/pnr_sizes.mk`` (27,620 and
        30,996 cells after synthesis) through global route. Timed with the
