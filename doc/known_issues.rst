@@ -500,7 +500,8 @@ Weaknesses and Unmeasured Figures
        by ``make synth``
    * - The data queue (``thb_l2_dq``) has no passing layout
      - A full-size layout with the stock flow's ``route`` target, on the RTL
-       before the queue's issue stage, stopped in clock tree synthesis when
+       before the queue's issue stage and with port delays counted from the
+       ideal clock at the port, stopped in clock tree synthesis when
        hold repair reached its buffer limit after 7,651 buffers. Hold was
        still -255 ps on inputs that feed flops directly (the fill and macro
        queues, the wait-data RAM's write data), and setup -275 ps on 757
@@ -512,7 +513,8 @@ Weaknesses and Unmeasured Figures
        has not been taken through clock tree synthesis or routing since
    * - The reduced trackers and maintenance unit have no detailed route
      - Both were laid out at their sizes in ``syn/pnr_sizes.mk`` (27,620 and
-       30,996 cells after synthesis) through global route. Timed with the
+       30,996 cells after synthesis) through global route, with port delays
+       counted from the ideal clock at the port. Timed with the
        parasitics of global routing and the propagated clock, the trackers
        meet 2.083 ns by 158 ps for setup and 1 ps for hold, and the
        maintenance unit by 228 ps and 0 ps, both at the slow corner, after
