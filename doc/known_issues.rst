@@ -501,18 +501,46 @@ Weaknesses and Unmeasured Figures
        codes, and ``make synth SYNTH_UNITS=thb_top`` has not been run with
        the slice's result. The runs are made one at a time on the shared
        host
-   * - The trackers (``thb_l2_trk``) miss 2.083 ns by 89 ps after synthesis
-       and have no figure after floorplan, and the slice's bottom-up figures
-       predate the changes to its admission unit, output stage and
-       maintenance unit
-     - In the trackers' run (``make synth SYNTH_UNITS=thb_l2_trk
-       THB_LISTS=rtl/l2_slice.f``) synthesis took 27.2 minutes and a
-       30-minute limit stopped the floorplan step. The 6 failing paths run
-       from a tracker's state register to the pick candidates' room outputs
-       (``fill_cand_room``, ``line_cand_room``, ``park_cand_room``). The
-       data queue (+282 ps) and the error path (+747 ps) were run again and
-       meet 2.083 ns alone. The admission unit, the output stage and the
-       maintenance unit were not run again
+   * - The slice's bottom-up figures predate the changes to its admission
+       unit, trackers, data queue, output stage and maintenance unit
+     - The trackers were run again alone after each list head's primary was
+       kept beside the head (``make synth SYNTH_UNITS=thb_l2_trk
+       THB_LISTS=rtl/l2_slice.f NUM_CORES=2``). They meet 2.083 ns by 85 ps
+       after synthesis and after floorplan, with 423,188 cells, in 29.0 and
+       2.7 minutes. The worst path runs from the ``s_dec_trk`` input to the
+       ``dec_line`` outputs, and the room outputs of the pick candidates,
+       which missed by 89 ps before, now meet it by 88 ps. The data queue
+       (+282 ps) and the error path (+747 ps) were run again before the data
+       queue's issue stage was added and meet 2.083 ns alone. The admission
+       unit, the output stage and the maintenance unit were not run again
+       by ``make synth``
+   * - The data queue (``thb_l2_dq``) has no passing layout
+     - A full-size layout with the stock flow's ``route`` target, on the RTL
+       before the queue's issue stage and with port delays counted from the
+       ideal clock at the port, stopped in clock tree synthesis when
+       hold repair reached its buffer limit after 7,651 buffers. Hold was
+       still -255 ps on inputs that feed flops directly (the fill and macro
+       queues, the wait-data RAM's write data), and setup -275 ps on 757
+       endpoints, the worst at ``m_cmd_dest`` and ``m_wbb_poison`` after the
+       check of the wait-data row. The issue stage (E3) now registers the
+       checked row before those outputs. With it, the stock flow's ``place``
+       target gives +291 ps of setup slack at the slow corner with the ideal
+       clock (``m_cmd_dest`` +759 ps, against -38 ps before). The data queue
+       has not been taken through clock tree synthesis or routing since
+   * - The reduced trackers and maintenance unit have no detailed route
+     - Both were laid out at their sizes in ``syn/pnr_sizes.mk`` (27,620 and
+       30,996 cells after synthesis) through global route, with port delays
+       counted from the ideal clock at the port. Timed with the
+       parasitics of global routing and the propagated clock, the trackers
+       meet 2.083 ns by 158 ps for setup and 1 ps for hold, and the
+       maintenance unit by 228 ps and 0 ps, both at the slow corner, after
+       2,115 and 3,298 hold buffers. Neither detailed route finished. The
+       trackers' router was killed by the host's out-of-memory killer at
+       8.4 GB, 60% into its first pass, and the maintenance unit's router was
+       stopped at 7.1 GB, 20% into its first pass, both above the
+       6,000,000 kB limit of ``make pnr``. The trackers' die (105 um) is sized
+       by their pins at 30% and the maintenance unit's (103 um) by its cells
+       at 40%. The admission unit's router, on a 53 um die, took 2.4 GB
    * - The slice level fails 2.083 ns by up to 2,410 ps after synthesis and
        after floorplan, on 5,104 endpoints, through chains of combinational
        arcs across units in one cycle. The worst runs from the error path's
