@@ -44,6 +44,7 @@ THB_PNR_PARAMS_thb_zcomp = INPUT_SLOTS 1 OBUF_DEPTH 2 PLANE_LANES 1 SUBTILES 1
 # 0x8080), so four of its eight subtile decoders and four of its fifteen
 # following beat FIFO slices. Both tile decoders stay.
 THB_PNR_PARAMS_thb_zdecomp = LANE_COLUMNS 32896
+
 # Trackers: 8 trackers and 8 wait entries of 128 each. Every tracker and
 # entry keeps its fields, lists and picks, and indices keep their 7 bits.
 THB_PNR_PARAMS_thb_l2_trk = TRACKERS 8 WAITS 8
