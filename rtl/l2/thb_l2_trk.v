@@ -210,16 +210,16 @@ module thb_l2_trk #(
   // Tracker state
   // ===========================================================================
 
-  reg  [       3:0] state_reg        [0:TRKS-1];
-  reg  [      32:0] line_reg         [0:TRKS-1];
-  reg  [ WBB_W-1:0] wbb_reg          [0:TRKS-1];
-  reg  [WAIT_W-1:0] lhead_reg        [0:TRKS-1];
-  reg  [WAIT_W-1:0] ltail_reg        [0:TRKS-1];
-  reg  [WAIT_W-1:0] phead_reg        [0:TRKS-1];
-  reg  [WAIT_W-1:0] lhead_primary_reg[0:TRKS-1];
-  reg  [WAIT_W-1:0] phead_primary_reg[0:TRKS-1];
-  reg  [WAIT_W-1:0] ptail_reg        [0:TRKS-1];
-  reg  [       2:0] infl_reg         [0:TRKS-1];
+  reg  [       3:0] state_reg           [0:TRKS-1];
+  reg  [      32:0] line_reg            [0:TRKS-1];
+  reg  [ WBB_W-1:0] wbb_reg             [0:TRKS-1];
+  reg  [WAIT_W-1:0] lhead_reg           [0:TRKS-1];
+  reg  [WAIT_W-1:0] ltail_reg           [0:TRKS-1];
+  reg  [WAIT_W-1:0] phead_reg           [0:TRKS-1];
+  reg  [WAIT_W-1:0] lhead_primary_reg   [0:TRKS-1];
+  reg  [WAIT_W-1:0] phead_primary_reg   [0:TRKS-1];
+  reg  [WAIT_W-1:0] ptail_reg           [0:TRKS-1];
+  reg  [       2:0] infl_reg            [0:TRKS-1];
   reg  [  TRKS-1:0] na_reg;
   reg  [  TRKS-1:0] err_reg;
   reg  [  TRKS-1:0] wwait_reg;
@@ -255,43 +255,43 @@ module thb_l2_trk #(
   thb_l2_trk_pool #(
       .WAITS(WAITS)
   ) u_pool (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .wait_free0      (wait_free0),
-      .wait_free1      (wait_free1),
-      .wait_free_count (wait_free_count),
-      .alloc0          (alloc0),
-      .alloc1          (alloc1),
-      .alloc_desc0     (alloc_desc0),
-      .alloc_desc1     (alloc_desc1),
-      .alloc_left      (alloc_left),
-      .land_valid      (land_valid),
-      .land_entry      (land_entry),
-      .land_slot       (land_slot),
-      .land_touched    (land_touched),
-      .land_full       (land_full),
-      .land_part_last  (land_part_last),
-      .in_entry        (in_entry),
-      .in_entry_ready  (in_entry_ready),
-      .in_pair_entry   (in_pair_entry),
-      .in_pair_ready   (in_pair_ready),
-      .in_pair_full    (in_pair_full),
-      .c_entry         (c_entry),
-      .c_desc          (c_desc),
-      .c_touched       (c_touched),
-      .c_full          (c_full),
-      .c_wbb_valid     (c_wbb_valid),
-      .c_wbb_id        (c_wbb_id),
-      .c_deferred      (c_deferred),
-      .c_deferred_epoch(c_deferred_epoch),
-      .d_primary       (d_primary),
-      .d_left          (d_left),
-      .rsp_entry       (rsp_entry),
-      .rsp_desc        (rsp_desc),
-      .rsp_left        (rsp_left),
-      .look_entry      (look_entry),
-      .look_desc       (look_desc),
-      .block_held      (block_held),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .wait_free0       (wait_free0),
+      .wait_free1       (wait_free1),
+      .wait_free_count  (wait_free_count),
+      .alloc0           (alloc0),
+      .alloc1           (alloc1),
+      .alloc_desc0      (alloc_desc0),
+      .alloc_desc1      (alloc_desc1),
+      .alloc_left       (alloc_left),
+      .land_valid       (land_valid),
+      .land_entry       (land_entry),
+      .land_slot        (land_slot),
+      .land_touched     (land_touched),
+      .land_full        (land_full),
+      .land_part_last   (land_part_last),
+      .in_entry         (in_entry),
+      .in_entry_ready   (in_entry_ready),
+      .in_pair_entry    (in_pair_entry),
+      .in_pair_ready    (in_pair_ready),
+      .in_pair_full     (in_pair_full),
+      .c_entry          (c_entry),
+      .c_desc           (c_desc),
+      .c_touched        (c_touched),
+      .c_full           (c_full),
+      .c_wbb_valid      (c_wbb_valid),
+      .c_wbb_id         (c_wbb_id),
+      .c_deferred       (c_deferred),
+      .c_deferred_epoch (c_deferred_epoch),
+      .d_primary        (d_primary),
+      .d_left           (d_left),
+      .rsp_entry        (rsp_entry),
+      .rsp_desc         (rsp_desc),
+      .rsp_left         (rsp_left),
+      .look_entry       (look_entry),
+      .look_desc        (look_desc),
+      .block_held       (block_held),
       .fill_room_at     (fill_cand_entry),
       .fill_room_primary(lhead_primary_reg[fill_cand_trk]),
       .fill_room_info   (fill_room_info),
@@ -301,33 +301,33 @@ module thb_l2_trk #(
       .park_room_at     (park_cand_entry),
       .park_room_primary(phead_primary_reg[park_cand_trk]),
       .park_room_info   (park_cand_room),
-      .set_wbb         (cmd_set_wbb),
-      .defer           (cmd_defer),
-      .defer_epoch     (defer_epoch),
-      .d_entry         (cmd_entry),
-      .d_entry_primary (cmd_entry_primary),
-      .alloc_entry     (cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB]),
-      .alloc_primary   (alloc_entry_primary),
-      .set_wbb_id      (cmd_wbb_id),
-      .part_done       (cmd_part_done),
-      .own_done        (cmd_own_done),
-      .beat_done       (beat_done_valid),
-      .beat_done_entry (beat_done_entry),
-      .beat_done_fwd   (beat_done_fwd),
-      .fwd_second      (fwd_second_taken),
-      .fwd_second_entry(m_fwd_entry),
-      .wdone           (wdone_valid),
-      .wdone_entry     (wdone_entry),
-      .next_we         (next_we),
-      .next_at         (next_at),
-      .next_value      (next_value),
-      .next_primary    (next_primary),
-      .next_rd0_at     (lhead_reg[grant_trk]),
-      .next_rd0        (line_pop_next),
-      .next_rd0_primary(line_pop_primary),
-      .next_rd1_at     (phead_reg[cmd_trk]),
-      .next_rd1        (park_pop_next),
-      .next_rd1_primary(park_pop_primary)
+      .set_wbb          (cmd_set_wbb),
+      .defer            (cmd_defer),
+      .defer_epoch      (defer_epoch),
+      .d_entry          (cmd_entry),
+      .d_entry_primary  (cmd_entry_primary),
+      .alloc_entry      (cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB]),
+      .alloc_primary    (alloc_entry_primary),
+      .set_wbb_id       (cmd_wbb_id),
+      .part_done        (cmd_part_done),
+      .own_done         (cmd_own_done),
+      .beat_done        (beat_done_valid),
+      .beat_done_entry  (beat_done_entry),
+      .beat_done_fwd    (beat_done_fwd),
+      .fwd_second       (fwd_second_taken),
+      .fwd_second_entry (m_fwd_entry),
+      .wdone            (wdone_valid),
+      .wdone_entry      (wdone_entry),
+      .next_we          (next_we),
+      .next_at          (next_at),
+      .next_value       (next_value),
+      .next_primary     (next_primary),
+      .next_rd0_at      (lhead_reg[grant_trk]),
+      .next_rd0         (line_pop_next),
+      .next_rd0_primary (line_pop_primary),
+      .next_rd1_at      (phead_reg[cmd_trk]),
+      .next_rd1         (park_pop_next),
+      .next_rd1_primary (park_pop_primary)
   );
 
   // One append a cycle, at the tail of a non-empty list, or a held list
@@ -677,13 +677,13 @@ module thb_l2_trk #(
         // ---- Allocation and reuse of a tracker
         if (cmd_alloc && (alloc_trk == t[TRK_W-1:0])) begin
           state_reg[t] <= ST_START;
-          infl_reg[t]  <= 3'd0;
-          err_reg[t]   <= 1'b0;
+          infl_reg[t] <= 3'd0;
+          err_reg[t] <= 1'b0;
           wwait_reg[t] <= cmd_alloc_info[`THB_TA_WAIT];
-          lne_reg[t]   <= !cmd_alloc_info[`THB_TA_NA] && !cmd_alloc_info[`THB_TA_BLOCK];
-          pne_reg[t]   <= 1'b0;
+          lne_reg[t] <= !cmd_alloc_info[`THB_TA_NA] && !cmd_alloc_info[`THB_TA_BLOCK];
+          pne_reg[t] <= 1'b0;
           pinfl_reg[t] <= 1'b0;
-          hold_reg[t]  <= 1'b0;
+          hold_reg[t] <= 1'b0;
           lhead_reg[t] <= cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB];
           lhead_primary_reg[t] <= alloc_entry_primary;
           ltail_reg[t] <= cmd_alloc_info[`THB_TA_ENTRY_MSB:`THB_TA_ENTRY_LSB];
@@ -749,7 +749,7 @@ module thb_l2_trk #(
             phead_reg[t] <= phead_reg[cmd_trk];
             phead_primary_reg[t] <= phead_primary_reg[cmd_trk];
             ptail_reg[t] <= ptail_reg[cmd_trk];
-            pne_reg[t]   <= 1'b1;
+            pne_reg[t] <= 1'b1;
           end else if (park_out) begin
             pne_reg[t]   <= 1'b0;
             pinfl_reg[t] <= 1'b0;
@@ -804,6 +804,19 @@ module thb_l2_trk #(
     end
   end
 
+  // Uncached marks, reset because the fill-ready output reads them
+  always @(posedge clk) begin : tracker_na_marks
+    integer t;
+
+    for (t = 0; t < TRKS; t = t + 1) begin
+      if (!rst_n) begin
+        na_reg[t] <= 1'b0;
+      end else if (cmd_alloc && (alloc_trk == t[TRK_W-1:0])) begin
+        na_reg[t] <= cmd_alloc_info[`THB_TA_NA];
+      end
+    end
+  end
+
   // Fields without reset, written before use
   always @(posedge clk) begin : tracker_fields
     integer t;
@@ -813,7 +826,6 @@ module thb_l2_trk #(
         wbb_reg[t] <= cmd_alloc_info[`THB_TA_WBB_MSB:`THB_TA_WBB_LSB];
       end
       if (cmd_alloc && (alloc_trk == t[TRK_W-1:0])) begin
-        na_reg[t]   <= cmd_alloc_info[`THB_TA_NA];
         line_reg[t] <= cmd_alloc_info[`THB_TA_LINE_MSB:`THB_TA_LINE_LSB];
       end
     end

@@ -521,6 +521,19 @@ module thb_l2_trk_line #(
     end
   end
 
+  // Pair marks, reset because the fill-ready output reads them
+  always @(posedge clk) begin : tracker_pair_marks
+    integer t;
+
+    for (t = 0; t < TRKS; t = t + 1) begin
+      if (!rst_n) begin
+        pair_reg[t] <= 1'b0;
+      end else if (cmd_alloc && (alloc_trk == t[TRK_W-1:0])) begin
+        pair_reg[t] <= cmd_alloc_info[`THB_TA_PAIR];
+      end
+    end
+  end
+
   // Fields without reset, written before use
   always @(posedge clk) begin : tracker_fields
     integer t;
@@ -542,7 +555,6 @@ module thb_l2_trk_line #(
         dirty_reg[t]      <= cmd_alloc_info[`THB_TA_DIRTY_MSB:`THB_TA_DIRTY_LSB];
         written_reg[t]    <= 4'd0;
         written_hi_reg[t] <= 4'd0;
-        pair_reg[t]       <= cmd_alloc_info[`THB_TA_PAIR];
         block_reg[t]      <= cmd_alloc_info[`THB_TA_BLOCK];
         one_reg[t]        <= alloc_one;
         keep_mark_reg[t]  <= cmd_alloc_info[`THB_TA_KEEP_WRITTEN];

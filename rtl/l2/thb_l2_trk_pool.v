@@ -321,6 +321,24 @@ module thb_l2_trk_pool #(
     end
   end
 
+  // Full marks, reset because the pair and candidate outputs read them
+  always @(posedge clk) begin
+    for (f = 0; f < WAITS; f = f + 1) begin
+      if (!rst_n) begin
+        full_reg[f] <= 4'd0;
+      end else if ((alloc0 && (wait_free0 == f[WAIT_W-1:0])) ||
+                   (alloc1 && (wait_free1 == f[WAIT_W-1:0]))) begin
+        full_reg[f] <= 4'd0;
+      end else if (land_valid && (land_entry == f[WAIT_W-1:0])) begin
+        if (land_slot) begin
+          full_reg[f][3:2] <= land_full;
+        end else begin
+          full_reg[f][1:0] <= land_full;
+        end
+      end
+    end
+  end
+
   // Fields without reset, written before use
   always @(posedge clk) begin
     for (f = 0; f < WAITS; f = f + 1) begin
@@ -329,21 +347,17 @@ module thb_l2_trk_pool #(
         left_reg[f]      <= alloc_left;
         part_left_reg[f] <= alloc_part_beats;
         touched_reg[f]   <= 4'd0;
-        full_reg[f]      <= 4'd0;
       end else if (alloc1 && (wait_free1 == f[WAIT_W-1:0])) begin
         desc_reg[f]      <= alloc_desc1;
         left_reg[f]      <= 3'd0;
         part_left_reg[f] <= 2'd2;
         touched_reg[f]   <= 4'd0;
-        full_reg[f]      <= 4'd0;
       end else begin
         if (land_valid && (land_entry == f[WAIT_W-1:0])) begin
           if (land_slot) begin
             touched_reg[f][3:2] <= land_touched;
-            full_reg[f][3:2]    <= land_full;
           end else begin
             touched_reg[f][1:0] <= land_touched;
-            full_reg[f][1:0]    <= land_full;
           end
         end
         if (beat_done && (beat_done_entry == f[WAIT_W-1:0])) begin
