@@ -1149,15 +1149,36 @@ missing.
 Results
 -------
 
-No unit has been laid out to route by ``make pnr`` on this revision. The
-checks were tried on one routed layout of the admission unit, made with the
-stock flow at a core utilization of 20%, and it passed every one of them.
-With a copy of ``syn/thb.sdc`` that lacks the minimum delays, the same
-layout failed the port check on each of its 1,756 data ports. The glue
-netlist of the slice links in OpenROAD but has not been laid out. The top
-level's glue (``make pnr PNR_UNITS=thb_top_glue``) stopped in global
-placement on its first die, before the smallest core was set, and has not
-been laid out since.
+One unit has been laid out to route by ``make pnr`` on this revision, the
+top level's glue (``make pnr PNR_UNITS=thb_top_glue``), and it passed every
+layout check. Its gate-level step failed, because ``syn/gate.sh`` is not in
+this revision. The checks were also tried on one routed layout of the
+admission unit, made with the stock flow at a core utilization of 20%, and
+it passed every one of them. With a copy of ``syn/thb.sdc`` that lacks the
+minimum delays, the same layout failed the port check on each of its 1,756
+data ports. The glue netlist of the slice links in OpenROAD but has not been
+laid out. The figures of the top level's glue are given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``thb_top_glue``
+   * - Cells (port buffers included)
+     - 164
+   * - Ports
+     - 62 inputs, 49 outputs
+   * - Die
+     - 22 um a side, set by the smallest core
+   * - Setup and hold slack at WC
+     - +977 ps and +67 ps
+   * - Setup and hold slack at BC
+     - +1,130 ps and +30 ps
+   * - DRC violations and unrouted nets
+     - 0 and 0
+   * - Flow time and peak memory
+     - 3 minutes, 1.0 GB
 
 CI Time
 =======

@@ -575,10 +575,11 @@ Weaknesses and Unmeasured Figures
        clock tree and routing are timed only by ``make pnr``
        (Implementation and CI Figures, Layout)
    * - ``make pnr`` has not been run over every unit from one revision
-     - The layout check (``syn/pnr_check.sh``) was tried on one routed
-       unit, the admission unit, and passed it. The glue units have not
-       been laid out to route yet, and the other units' layouts are listed
-       with their own rows
+     - Only the top level's glue has been laid out by ``make pnr``, and it
+       passed every layout check. The check was also tried on a stock-flow
+       layout of the admission unit, which passed. The slice's glue has not
+       been laid out, and the other units' layouts are listed with their
+       own rows
    * - A path that chains the combinational arcs of several units in one
        cycle is timed in no layout
      - Each unit and each glue level is laid out on its own with the port

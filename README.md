@@ -222,8 +222,9 @@ the propagated clock and parasitics extracted from the routed wires. The
 gate-level checks follow. `make pnr PNR_UNITS=thb_l2_adm` lays out one
 unit, and `syn/pnr_check.sh WORK_HOME UNIT...` checks a layout made by
 hand. The Implementation and CI Figures document (Layout) gives the flow
-and the checks. No unit has been laid out by `make pnr` on this revision
-yet (Known Issues).
+and the checks. Of the units, only the top level's glue has been laid out
+by `make pnr` on this revision, and it passed every layout check (Known
+Issues).
 
 ## Test command
 
