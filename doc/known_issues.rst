@@ -675,6 +675,11 @@ Weaknesses and Unmeasured Figures
        variable and was started again. The memory interface core has not
        been synthesized at its reduced size. The reduced sizes have been
        linted but not simulated
+     - Only the top level's glue has been laid out by ``make pnr``, and it
+       passed every layout check. The check was also tried on a stock-flow
+       layout of the admission unit, which passed. The slice's glue has not
+       been laid out, and the other units' layouts are listed with their
+       own rows
    * - A path that chains the combinational arcs of several units in one
        cycle is timed in no layout
      - Each unit and each glue level is laid out on its own with the port
