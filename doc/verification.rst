@@ -2819,9 +2819,11 @@ plus-arguments of its line in ``dv/top/top/runs``, and its verdict follows
 the runner's rules (Verdicts and Known Failures), except that a known
 failure does not pass.
 
-The netlist of ``thb_ras`` was flattened (25 s, 713 MB) and lints in
-Verilator on its own, but the top-level run on it has not been made yet,
-because its build did not get its memory slots on the shared host.
+The netlist of ``thb_ras`` was flattened (25 s, 713 MB), and the
+top-level test verilated with it in place of the RTL without an error, but
+the ``regs`` run on it has not given a verdict yet, because its build waited
+for memory slots on the shared host and was still compiling when this was
+written.
 
 Planned Cases for Units Not Yet Built
 =====================================
