@@ -159,9 +159,12 @@ synth-top:
 # then the layout and gate-level checks (syn/pnr.sh)
 PNR_UNITS    ?= $(SYNTH_SLICE_UNITS) thb_l2_slice_glue thb_l1 thb_xbar thb_ras thb_top_glue
 PNR_WORK     ?= $(CURDIR)/build/pnr
-PNR_JOBS     ?= $(shell echo $$(( $$(nproc) / 2 )))
+# The detailed router of a unit of about 30,000 cells peaked at 7 to 9 GB,
+# so one job runs for each two cores and each 10 GB of memory
+PNR_JOBS     ?= $(shell awk -v cores=$$(nproc) '/^MemTotal:/ {jobs = int($$2 / 10000000); \
+                  if (jobs > cores / 2) jobs = int(cores / 2); print (jobs < 1) ? 1 : jobs}' /proc/meminfo)
 PNR_LIMIT    ?= 240
-PNR_MAX_RSS  ?= 6000000
+PNR_MAX_RSS  ?= 10000000
 PNR_START_KB ?= 4000000
 PNR_WRAP     ?=
 export PNR_JOBS PNR_LIMIT PNR_MAX_RSS PNR_START_KB PNR_WRAP SYNTH_TOP_UNITS SYNTH_WORK

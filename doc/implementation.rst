@@ -1028,11 +1028,13 @@ following table.
    * - ``thb_top_glue``
      - the top level's own logic, without its units
 
-Units run ``PNR_JOBS`` at a time (half the cores unless given), at
+Units run ``PNR_JOBS`` at a time (one for each two cores and each 10 GB of
+memory unless given, two on an 8-core host with 24 GB), at
 ``NUM_CORES`` 2 each, through the slots of ``syn/slot.sh`` as in synthesis,
 each starting once ``PNR_START_KB`` kB of memory (4,000,000 unless given)
 is available, and under ``syn/run_unit.sh`` with ``PNR_LIMIT`` minutes
-(240 unless given) and ``PNR_MAX_RSS`` kB (6,000,000 unless given). A unit
+(240 unless given) and ``PNR_MAX_RSS`` kB (10,000,000 unless given). The
+detailed router of a unit of about 30,000 cells peaked at 7 to 9 GB. A unit
 stopped at its limit has no route result and fails. ``PNR_WRAP`` names a
 command put in front of every run. The results go to ``PNR_WORK``
 (``build/pnr`` unless given), the flow's work folder. A unit whose route
