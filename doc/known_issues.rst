@@ -269,12 +269,6 @@ Weaknesses and Unmeasured Figures
 
    * - Item
      - Reason
-   * - The top-level run on a synthesized netlist (``syn/gate.sh top``) has
-       not been made
-     - Its build of the top-level test with the RAS unit's netlist waited
-       for memory slots on the shared host for about 90 minutes. It verilated
-       without an error and was still compiling when this row was written, so
-       no verdict exists yet.
    * - A mutant run that the out-of-memory killer stops counts as killed,
        and a mutant build's wait for memory slots counts against its 900 s
        limit

@@ -2819,11 +2819,9 @@ plus-arguments of its line in ``dv/top/top/runs``, and its verdict follows
 the runner's rules (Verdicts and Known Failures), except that a known
 failure does not pass.
 
-The netlist of ``thb_ras`` was flattened (25 s, 713 MB), and the
-top-level test verilated with it in place of the RTL without an error, but
-the ``regs`` run on it has not given a verdict yet, because its build waited
-for memory slots on the shared host and was still compiling when this was
-written.
+The ``regs`` run on seed 1 passed with the full-size synthesized netlist of
+``thb_ras`` (52,464 cells) in place of its RTL. Flattening took 25 s and
+713 MB, and the build about 30 minutes on the loaded host.
 
 Planned Cases for Units Not Yet Built
 =====================================
