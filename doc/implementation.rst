@@ -1151,36 +1151,108 @@ missing.
 Results
 -------
 
-One unit has been laid out to route by ``make pnr`` on this revision, the
-top level's glue (``make pnr PNR_UNITS=thb_top_glue``), and it passed every
-layout check. Its gate-level step failed, because ``syn/gate.sh`` is not in
-this revision. The checks were also tried on one routed layout of the
-admission unit, made with the stock flow at a core utilization of 20%, and
-it passed every one of them. With a copy of ``syn/thb.sdc`` that lacks the
-minimum delays, the same layout failed the port check on each of its 1,756
-data ports. The glue netlist of the slice links in OpenROAD but has not been
-laid out. The figures of the top level's glue are given in the following
-table.
+On this revision ``make pnr PNR_UNITS="thb_top_glue thb_l2_adm"`` laid out
+two units, and both passed every layout check and the reset check from X
+on their synthesized and routed netlists. The other units were laid out, where
+at all, one by one on working revisions of their own with the stock flow's
+``route`` target and the same configuration, on a host with a load of
+about 20. The following table gives the best figure of each unit
+and the stage it reached. Slacks are the worst at the stage named, with the
+propagated clock, in ps. Rows marked *old constraints* were made with the
+port delays counted from the clock root, before ``syn/thb.sdc`` counted
+them from a unit flop, so their hold figures and buffer counts are not
+those of today's constraints. No row except the first two was made by
+``make pnr``, and none of them has been run again on this revision.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
-     - ``thb_top_glue``
-   * - Cells (port buffers included)
-     - 164
-   * - Ports
-     - 62 inputs, 49 outputs
-   * - Die
-     - 22 um a side, set by the smallest core
-   * - Setup and hold slack at WC
-     - +977 ps and +67 ps
-   * - Setup and hold slack at BC
-     - +1,130 ps and +30 ps
-   * - DRC violations and unrouted nets
-     - 0 and 0
-   * - Flow time and peak memory
-     - 3 minutes, 1.0 GB
+   * - Unit
+     - Size laid out
+     - Cells after synthesis
+     - Stage reached and figures
+   * - ``thb_top_glue``
+     - full
+     - 164 (port buffers included)
+     - passes: WC +977 / +67, BC +1,130 / +30 (setup / hold), 0 DRC, 0
+       unrouted, 2 minutes, 0.9 GB
+   * - ``thb_l2_adm``
+     - full
+     - 4,246
+     - passes: WC +304 / 0, BC +822 / 0, 0 DRC, 0 unrouted, 17 minutes,
+       2.3 GB. The zero hold slack is on the port-to-port paths, whose
+       minimum delays meet exactly
+   * - ``thb_l2_dq``
+     - full
+     - 33,896
+     - *old constraints*, RTL before the issue stage: clock tree repair
+       stopped at its buffer limit, setup -275 ps at ``m_cmd_dest``
+   * - ``thb_l2_trk``
+     - 8 trackers, 8 wait entries
+     - 27,620
+     - *old constraints*: global route WC +158 / +1, router stopped by the
+       out-of-memory killer at 8.4 GB
+   * - ``thb_l2_slice_maint``
+     - 4 surfaces, 4 retry addresses
+     - 30,996
+     - *old constraints*: global route WC +228 / 0, router stopped at 7.1 GB
+   * - ``thb_zdecomp``
+     - lanes of pixel columns 7 and 15
+     - 31,584
+     - global route WC +449 / +66, BC +1,247 / +32. The router's first pass
+       left 1,222 violations, and the out-of-memory killer stopped it at
+       10.5 GB in the second
+   * - ``thb_zcomp``
+     - 1 input slot, 2 output buffers, 1 plane lane, 1 subtile
+     - 148,093
+     - clock tree synthesis: no setup violation, hold met after 9 buffers.
+       Stopped in global route
+   * - ``thb_l2_data``
+     - 2-entry bank queues, 1-block side queues, 16 sets
+     - 74,644
+     - clock tree synthesis: no setup violation, hold met after 8,387
+       buffers. Global route not finished
+   * - ``thb_mif_core``
+     - 8 data and 2 metadata slots, 16 IDs, 16 WBB entries
+     - 75,601
+     - clock tree synthesis: setup met after repair, hold met after 1,107
+       buffers. Global route not finished
+   * - ``thb_meta``
+     - 16 sets, 4 trackers, 8 wait entries, 4 surfaces
+     - 68,245
+     - macro placement ended without a result
+   * - ``thb_ras``
+     - 8 error record queue entries
+     - 33,724
+     - *old constraints* (minimum delays 5% from the clock root): global
+       route overflow of 8 tracks at the event input edge
+   * - ``thb_l2_slice_err``
+     - full
+     - 49,391
+     - *old constraints*: hold met after 8,142 buffers, stopped in global
+       route when the constraints changed
+   * - ``thb_l2_out``
+     - full
+     - 50,356
+     - *old constraints*: stopped in clock tree synthesis with 6,533 hold
+       endpoints when the constraints changed
+   * - ``thb_l2_tag``, ``thb_l2_slice_amo``, ``thb_l2_slice_glue``
+     - full (no layout size)
+     - 77,319, 190,420, 80,301
+     - not laid out. The slice's glue misses by 494 ps before placement
+   * - ``thb_l1``
+     - 8 MSHRs, 4 WCB entries, 2 port slots
+     - 230,627
+     - synthesis only
+   * - ``thb_xbar``
+     - 2 clusters, 2 slices
+     - not synthesized
+     - not laid out
+
+Counting the port delays from a unit flop changed the hold repair most: at
+clock tree synthesis the error path needed 8,142 hold buffers with the old
+constraints, while the compressor needed 9 and the memory interface core
+1,107 with today's.
 
 CI Time
 =======

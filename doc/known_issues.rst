@@ -175,8 +175,9 @@ The units and features below are not in the shipped build yet.
        eviction pressure of 8,192 lines wrote back no surface block on
        seed 1. Seed 1 with the 16-entry data macro queue (435 s) again
        failed only the 16 codec rate checks.
-   * - Coverage and ``make pnr`` and ``make synth`` targets
-     - Join CI once every unit runs at the top level
+   * - Coverage target
+     - Not built. ``make synth`` and ``make pnr`` exist and run outside CI,
+       and both fail on this revision (Weaknesses and Unmeasured Figures)
    * - Formal proofs of the write-back buffer's same-line write order and of
        the L1 MSHR merge
      - The write-back buffer's line properties (``wbb_order``) are proved
@@ -249,17 +250,6 @@ Known Failures). Every other check of these runs is guarded by CI.
        (Features Not Yet Built, block tag operations). On seeds 1 to 3 the
        run counts five operations for the read miss and three for the write,
        and its final read-back passes.
-
-   * - ``syn/gate.sh reset`` of ``thb_l2_trk`` (``make pnr``, ``make gate``)
-     - none, the check fails
-     - The trackers leave reset with ``in_pair_full``, ``c_full`` and
-       ``s_fill_ready`` unknown in the gate-level simulation from X with idle
-       inputs, because they read fields that are not reset: ``full_reg`` of
-       the wait entry that an input names, and ``na_reg`` and ``pair_reg``
-       of the tracker that ``s_fill_tag`` names (verification plan,
-       Gate-Level Checks). Resetting these fields, or qualifying the outputs
-       with the entry's valid bit, would mend it. The full-size synthesized
-       netlist was checked. No layout of the trackers was checked.
 
 Weaknesses and Unmeasured Figures
 ---------------------------------
@@ -485,87 +475,118 @@ Weaknesses and Unmeasured Figures
    * - The slice response port queues finished responses in a 128-deep flop
        FIFO with no assertion that it never fills
      - One item per wait entry bounds it. A RAM FIFO would be smaller.
-   * - The full block has no total cell count and no worst slack over every
-       path
-     - The slice's bottom-up run (``make synth SYNTH_UNITS=thb_l2_slice``)
-       now gives the slice's total (1,625,527 cells and 344 macros) and
-       worst slack (-2,410 ps), and writes its timing model for
-       ``thb_top``. The L1, the RAS unit and the crossbar were not run
-       again for the block. The crossbar's floorplan step was stopped at the
-       limit in the last block run and by hand in its own run with the queue
-       codes, and ``make synth SYNTH_UNITS=thb_top`` has not been run with
-       the slice's result. The runs are made one at a time on the shared
-       host
-   * - The slice's bottom-up figures predate the changes to its admission
-       unit, trackers, data queue, output stage and maintenance unit
-     - The trackers were run again alone after each list head's primary was
-       kept beside the head (``make synth SYNTH_UNITS=thb_l2_trk
-       THB_LISTS=rtl/l2_slice.f NUM_CORES=2``). They meet 2.083 ns by 85 ps
-       after synthesis and after floorplan, with 423,188 cells, in 29.0 and
-       2.7 minutes. The worst path runs from the ``s_dec_trk`` input to the
-       ``dec_line`` outputs, and the room outputs of the pick candidates,
-       which missed by 89 ps before, now meet it by 88 ps. The data queue
-       (+282 ps) and the error path (+747 ps) were run again before the data
-       queue's issue stage was added and meet 2.083 ns alone. The admission
-       unit, the output stage and the maintenance unit were not run again
-       by ``make synth``
-   * - The data queue (``thb_l2_dq``) has no passing layout
-     - A full-size layout with the stock flow's ``route`` target, on the RTL
-       before the queue's issue stage and with port delays counted from the
-       ideal clock at the port, stopped in clock tree synthesis when
-       hold repair reached its buffer limit after 7,651 buffers. Hold was
-       still -255 ps on inputs that feed flops directly (the fill and macro
-       queues, the wait-data RAM's write data), and setup -275 ps on 757
-       endpoints, the worst at ``m_cmd_dest`` and ``m_wbb_poison`` after the
-       check of the wait-data row. The issue stage (E3) now registers the
-       checked row before those outputs. With it, the stock flow's ``place``
-       target gives +291 ps of setup slack at the slow corner with the ideal
-       clock (``m_cmd_dest`` +759 ps, against -38 ps before). The data queue
-       has not been taken through clock tree synthesis or routing since
-   * - The reduced trackers and maintenance unit have no detailed route
-     - Both were laid out at their sizes in ``syn/pnr_sizes.mk`` (27,620 and
-       30,996 cells after synthesis) through global route, with port delays
-       counted from the ideal clock at the port. Timed with the
-       parasitics of global routing and the propagated clock, the trackers
-       meet 2.083 ns by 158 ps for setup and 1 ps for hold, and the
-       maintenance unit by 228 ps and 0 ps, both at the slow corner, after
-       2,115 and 3,298 hold buffers. Neither detailed route finished. The
-       trackers' router was killed by the host's out-of-memory killer at
-       8.4 GB, 60% into its first pass, and the maintenance unit's router was
-       stopped at 7.1 GB, 20% into its first pass, both above the
-       6,000,000 kB limit of ``make pnr``. The trackers' die (105 um) is sized
-       by their pins at 30% and the maintenance unit's (103 um) by its cells
-       at 40%. The admission unit's router, on a 53 um die, took 2.4 GB
-   * - The slice level fails 2.083 ns by up to 2,410 ps after synthesis and
-       after floorplan, on 5,104 endpoints, through chains of combinational
-       arcs across units in one cycle. The worst runs from the error path's
-       ``amo_lost_ready`` through the atomics (``m_fill_tag``), the trackers
-       (``m_na_entry``), the atomics and the output stage (``rsp_entry``)
-       and the trackers again (``rsp_desc``) to the read address of the
-       codec fill path's payload RAMs. Others end in the output stage
-       (-1,595 ps), the error path (-1,482 ps), the trackers (-1,325 ps),
-       the decompressor's inputs (-1,126 ps),
-       the memory interface core (``u_amo`` to ``u_mif`` through the
-       trackers' ``m_rd_tag``, -886 ps) and the maintenance unit
-       (``trk_free_count`` through admission, -315 ps)
-     - Each unit's run gives an arc from an input to an output 60% of the
-       cycle, and four or five of them are chained here. The groups and
-       the worst path are given in the implementation document (L2 Slice).
-       The fix belongs to the units' owners, by registering the lookups
-       that the atomics, the trackers and the output stage answer for each
-       other in the same cycle
-   * - The codec fill path fails 2.083 ns by 233 ps within the slice level
-       on 96 paths from the read pointer of its block queue
-       (``u_zpath.u_zfill.u_blocks.rd_ptr_reg``) to the read address of its
-       eight payload RAMs (``u_payload``, 48 register-file macros), the
-       worst path of a slice-level run with six unit models
-     - The read slot is chosen from the queue head and the issue logic in
-       the cycle of the read, and one gate then drives 48 macro address
-       pins (1,551 ps). ABC does not see the load of a macro pin, and no net
-       is buffered before placement. Placement buffering would likely
-       recover it, but the L1's practice is to drive every address that
-       fans out to many macros from a flop, so the fill path's read slot
-       should be registered or chosen a cycle early
+   * - ``make synth`` fails on this revision: the slice level misses
+       2.083 ns by 4,258 ps after synthesis (4,240 ps after floorplan) and
+       the tag pipeline by 169 ps (77 ps after floorplan)
+     - From the slice's bottom-up run (every unit, then the slice level
+       timed with the unit models, as ``make synth SYNTH_UNITS=thb_l2_slice``
+       runs them) on the block before its layout sizes, the trackers' kept
+       primary entries and reset marks and the data queue's issue stage.
+       Every failing group of the slice level starts in the error path
+       (``u_err``) and chains the combinational arcs of several units in one
+       cycle. The worst ends in admission (-4,240 ps after floorplan),
+       then the maintenance unit, the trackers, the output stage, the tag
+       pipeline, the codec fill path's payload RAMs (-2,785 ps) and the
+       decompressor's inputs (-1,389 ps). The tag pipeline's failing paths
+       start at the write unit's D-stage bypass select (``d_bypass_reg``)
+       and end at the non-allocating read count and the park and fill
+       grants. The full block (``thb_top``) has not been run bottom-up on
+       this revision, so the L1, crossbar and RAS figures of the README are
+       older. The fix is to register the lookups that the error path, the
+       atomics, the trackers and the output stage answer for each other in
+       the same cycle
+   * - Three timing reworks were tried and are not in the block
+     - The atomics, output stage and error path with registered stages
+       between them brought the slice level to -2,204 ps after synthesis
+       (-2,256 ps after floorplan, about 2,818 failing endpoints), but the
+       slice test's ``hazards`` run then hung on seeds 1 to 3 with a system
+       barrier under a stream of memory atomics, and the version that
+       removed the suspected stage was not simulated. A tag pipeline with
+       one-hot way selects, the WBB address chosen by the operation, the
+       non-allocating read count formed for each outcome and an early kill
+       cover was neither synthesized nor run through ``top.hazards`` in its
+       final form, and with its macro output register it stopped
+       ``system_barrier_progress`` as the earlier rework did. A registered
+       read slot of the codec fill path's payload RAMs met that path
+       (+1,540 ps to the macro pins, slice level with port-only units) but
+       slowed the decompressor at the slice from 4.00 to 4.03 cycles a block
+       (target 4), so it was left out
+   * - The output stage and the error path are now past 40,000 cells
+       (50,356 and 49,391 after synthesis) and have no layout size
+     - The response hold RAM codes and the merge report grew them. Both
+       meet 2.083 ns alone (+275 ps and +678 ps). ``make pnr`` lays them
+       out at full size
+   * - ``make pnr`` fails on this revision. Of its 18 units, the admission
+       unit and the top level's glue pass every layout check, and no other
+       unit has been laid out to a finished detailed route
+     - Each unit's best figure is given in the Implementation and CI
+       Figures document (Layout, Results), with the revision and settings it
+       was taken on. The rows below give the causes. ``make pnr`` as a whole
+       has not been run on this revision
+   * - Ten of the units that ``make pnr`` lays out are past 40,000 cells:
+       five at their layout size, and four units and the slice's glue,
+       which have none, at full size
+     - After synthesis at the sizes of ``syn/pnr_sizes.mk``: the L1 230,627
+       cells, the compressor 148,093, the memory interface core 75,601, the
+       data array 74,644 and the metadata cache 68,245. Most of what is left
+       is beat-wide queue, staging and pipeline flops, which a size that
+       keeps the data widths cannot cut, so fewer ways or sets (L1) or a
+       narrower block (compressor) would be next. The atomics (190,420), the
+       tag pipeline (77,319), the output stage (50,356), the error path
+       (49,391) and the slice's glue (80,301) have no layout size on this
+       revision, and ``make pnr`` lays them out at full size. Trial sizes of
+       the atomics (37,451 cells) and the tag pipeline (four ways, 30,544
+       cells) were made on reworks that are not in the block. None of the
+       layout sizes has been simulated. They were linted at both sizes
+   * - The detailed router needs 7 to 10.5 GB for a unit of about 30,000
+       cells, and none of the three such units finished on the shared host
+     - The decompressor at its layout size (31,584 cells) met 2.083 ns
+       after global route, timed with the propagated clock and the global
+       router's parasitics, by +449 ps setup and +66 ps hold at WC and
+       +1,247 ps and +32 ps at BC. Its router ended its first pass with 1,222
+       violations and was stopped by the host's out-of-memory killer at
+       10.5 GB in the second, after 106 minutes. The reduced trackers
+       (27,620 cells, +158 ps setup and +1 ps hold at WC after global route)
+       were stopped the same way at 8.4 GB, and the reduced maintenance unit
+       (30,996 cells, +228 ps and 0 ps) was stopped by hand at 7.1 GB. These
+       three runs were made with the port delays counted from the clock
+       root, before ``syn/thb.sdc`` counted them from a unit flop, and the
+       decompressor's from a configuration without the floorplan port rule.
+       ``make pnr`` now gives each unit 10 GB and runs two at a time on a
+       24 GB host
+   * - The data array, the memory interface core and the compressor stopped
+       before detailed route, and the metadata cache in macro placement
+     - At their layout sizes, after clock tree synthesis and its timing
+       repair: the data array had no setup violation after 8,387 hold
+       buffers, the memory interface core none after 1,107, and the
+       compressor none after 9. Their global routes did not finish in the
+       time left (the data array spent over an hour in pin access), and at
+       about 75,000 cells their routers would need more memory than the
+       host has. The metadata cache's macro placement ended without a result
+       or an error in the log. The cause was not found
+   * - The RAS unit's layout fails global routing
+     - At its layout size (8 of the 32 error record queue entries, 33,724
+       cells) the overflow was 8 tracks at 40% utilization and 1,919 tracks
+       at 30%, along the die edge that holds the event inputs
+       (``s_evt_data``), among their pins, their hold buffers and the first
+       event register. Both runs used minimum port delays of 5% of the cycle
+       counted from the clock root, so the hold buffers there came mostly
+       from the clock tree's insertion delay, which ``syn/thb.sdc`` no
+       longer charges to port paths. It has not been run again
+   * - The crossbar has not been laid out, and its layout size has not been
+       synthesized
+     - Its layout size keeps 2 of the 8 clusters and 2 of the 4 slices, with
+       every queue at its full width and depth. An eighth of its 586,987
+       cells would be about 73,000
+   * - The data queue, the output stage and the error path have no layout
+       with today's constraints
+     - Full-size layouts of the output stage and the error path by the
+       stock flow, with the port delays counted from the clock root, needed
+       thousands of hold buffers on their inputs (the error path met hold
+       after 8,142 and reached global route) and were stopped when the
+       constraints changed. The data queue's stopped in clock tree synthesis
+       at the repair's buffer limit, with setup -275 ps at ``m_cmd_dest``,
+       which its issue stage (E3) now registers (+220 ps after synthesis)
    * - The crossbar keeps a full head register of about 600 bits for each
        of its 32 response cluster queues (19,252 flop bits), and the L1's
        eight MSHR slot RAMs and eight tag RAMs are flops (9,360 and 7,656
@@ -576,29 +597,6 @@ Weaknesses and Unmeasured Figures
        4,096-bit macro threshold of the RAM wrappers. The counts are from
        ``make synth-stat``, and the implementation document gives the
        account (Cell Accounts)
-   * - The tag pipeline (``make synth SYNTH_UNITS=thb_l2_tag
-       THB_LISTS=rtl/l2_slice.f``, area script) misses 2.083 ns by 271 ps
-       after synthesis on 435 endpoints and by 198 ps after floorplan
-     - A run with the default speed script was stopped by a 40-minute limit
-       inside ABC on the loaded host, so the area script is used, and its
-       figures are not comparable with the earlier +51 ps of the speed
-       script. Every failing path starts at a D-stage bypass select of the
-       write unit (``d_state_bypass_reg``, ``d_bypass_reg``) and runs through
-       the D stage to ``m_wbb_alloc_addr`` (-271 ps), ``m_code_addr``,
-       ``m_mac_data``, the non-allocating read count, ``cmd_alloc_info`` or
-       the W stage's row register. The slice's first run had -286 ps after
-       synthesis and -97 ps after floorplan. On the block before the data
-       array's merge report, a reworked tag pipeline met 2.083 ns by
-       +149 ps after synthesis and after floorplan (one-hot way selects,
-       the non-allocating read count formed for both decide outcomes, the
-       WBB allocation address chosen by the operation alone, the data macro
-       sent through a register, response room given back a cycle after
-       decide), at one more cycle of unloaded L2 hit latency (33, limit
-       36). It is not in the block: joined with the merge report it stops
-       the ``system_barrier_progress`` case of ``top.hazards`` on seed 1
-       with 100 atomics of one slice 1 line open and no response for 50,000
-       cycles, while each change alone passes that case. The cause has not
-       been traced
    * - The L1 meets 2.083 ns by 357 ps after synthesis and by 364 ps after
        floorplan, before placement (``make synth SYNTH_UNITS=thb_l1``,
        hierarchy kept)
@@ -608,73 +606,11 @@ Weaknesses and Unmeasured Figures
        net that crosses a kept module boundary is buffered before placement,
        so every array control that drives many RAM pins comes from a flop.
        Placement wires will take part of the margin.
-   * - The L1 has no layout. At its layout size (``THB_PNR_PARAMS_thb_l1``:
-       8 of the 64 MSHRs, 4 of the 16 write-combining buffer entries and 2
-       of the 8 port slots) it has 230,627 cells after synthesis, against
-       316,733 at full size
-     - Most of the cells sit in parts that the entry counts do not set: the
-       tag RAMs of the eight ways in flops (40,312 cells), the issue queue
-       (21,685), the hit FIFO (10,940), the scope unit (10,759) and the
-       two-entry FIFOs of whole beats. Fewer ways or sets are the next cut,
-       and a set count below 32 changes the set and tag widths. Only the
-       synthesis step of that size has been run (``route`` target with
-       ``THB_PNR=1``). The layout size was linted but not simulated. At
-       that size Verilator reports width warnings where MSHR, buffer and
-       slot indexes keep their full widths, while slang reports none.
-   * - The crossbar has no layout. Its layout size
-       (``THB_PNR_PARAMS_thb_xbar``) keeps 2 of the 8 clusters and 2 of the
-       4 slices, with every queue at its full width and depth
-     - That size has been linted but not synthesized, simulated or laid
-       out, so its cell count is not known. The queues of the 32 cluster
-       and slice pairs hold most of the full crossbar's cells
-       (Implementation and CI Figures, Cell Accounts). An eighth of its
-       586,987 cells would be about 73,000.
-   * - The RAS unit has no routed layout. At its layout size
-       (``THB_PNR_PARAMS_thb_ras``: 8 of the 32 error record queue entries)
-       it has 33,724 cells after synthesis, against 50,864 at full size
-     - Global routing fails with congestion (``GRT-0116``) along the die
-       edge that holds the event inputs (``s_evt_data``), among their pins,
-       their hold buffers and the first event register. At a core
-       utilization of 40% (107 um die) the overflow was 8 tracks, after
-       5,659 hold buffers for 978 endpoints. At 30% (123 um die, with the
-       floorplan and repair hooks) it was 1,919 tracks in 842 regions, after
-       7,064 hold buffers for 1,199 endpoints, so the unit is left at the
-       common 40%. Clock tree synthesis found no setup violation in either
-       run. Spreading the event input pins over more of the die edge is the
-       next step. The layout at 40% has not been run again with the
-       floorplan and repair hooks. The layout size was linted but not
-       simulated.
    * - Every slack from ``make synth`` is taken before placement, with an
        ideal clock and no wire parasitics
      - ``make synth`` stops after the first floorplan step. Placement,
        clock tree and routing are timed only by ``make pnr``
        (Implementation and CI Figures, Layout)
-   * - ``make pnr`` has not been run over every unit from one revision
-     - The layout check (``syn/pnr_check.sh``) was tried on one routed
-       unit, the admission unit, and passed it. The glue units have not
-       been laid out to route yet, and the other units' layouts are listed
-       with their own rows
-   * - The data array, the metadata cache and the memory interface core
-       have not been laid out to route
-     - Each is laid out at the reduced size of ``syn/pnr_sizes.mk``. The
-       two synthesized at that size are above 40,000 cells: 74,644 cells and
-       64 macros for the data array and 68,245 cells and 16 macros for the
-       metadata cache. The data array's first layout stopped in detailed
-       placement, where 31 tie cells of one macro's unused inputs found no
-       free site inside an array of abutted macro halos. Its halos and its
-       utilization were changed in ``syn/config.mk``, and the second layout
-       passed detailed placement and clock tree synthesis, where the timing
-       repair found no setup violation and inserted 8,387 hold buffers. Its
-       routing and its slack after routing have not been checked. The
-       metadata cache stopped in the floorplan on the port hook's pin-layer
-       variable and was started again. The memory interface core has not
-       been synthesized at its reduced size. The reduced sizes have been
-       linted but not simulated
-     - Only the top level's glue has been laid out by ``make pnr``, and it
-       passed every layout check. The check was also tried on a stock-flow
-       layout of the admission unit, which passed. The slice's glue has not
-       been laid out, and the other units' layouts are listed with their
-       own rows
    * - A path that chains the combinational arcs of several units in one
        cycle is timed in no layout
      - Each unit and each glue level is laid out on its own with the port

@@ -147,39 +147,43 @@ failing path grouped by start and end, and the target fails on a missing
 figure or a negative slack. `make synth SYNTH_UNITS=thb_l2_slice` runs the
 slice alone. `make synth-stat` counts flop and multiplexer bits per
 submodule. The flow, every unit run and the history of the full-block runs
-are given in the Implementation and CI Figures document. The figures below
-were taken one unit at a time, before these targets ran units in parallel.
+are given in the Implementation and CI Figures document.
 
-The slice's first bottom-up run (`make synth SYNTH_UNITS=thb_l2_slice`) gave
-the figures below (areas in um² after synthesis, one instance of each unit in
-a slice). It was taken before the slice's response room change, its 128 wait
-entries and the codes of its staging RAMs, so those are not in it.
+The slice's last bottom-up run gave the figures below (areas in um² after
+synthesis, one instance of each unit in a slice). It ran every unit and then
+the slice level as `make synth SYNTH_UNITS=thb_l2_slice` does, two units at
+a time, on the block before the layout sizes, the trackers' kept primary
+entries and reset marks and the data queue's issue stage. The trackers and
+the data queue were run again with those changes, and their rows give that
+run.
 
 | Unit | Function | Cells | Macros | Cell area | Macro area | Slack after synthesis | Slack after floorplan |
 |------|----------|------:|-------:|----------:|-----------:|----------------------:|----------------------:|
-| `thb_l2_adm` | admission | 3,759 | 0 | 455 | 0 | +679 ps | +679 ps |
-| `thb_l2_tag` | tag pipeline | 71,047 | 68 | 9,498 | 24,237 | -286 ps | -97 ps |
-| `thb_l2_trk` | trackers | 273,758 | 0 | 32,848 | 0 | +270 ps | +270 ps |
-| `thb_l2_dq` | data queue | 15,579 | 10 | 2,184 | 2,809 | +828 ps | +828 ps |
-| `thb_l2_slice_amo` | atomics | 117,801 | 0 | 15,026 | 0 | +203 ps | +203 ps |
-| `thb_l2_data` | data array | 121,914 | 128 | 17,032 | 433,533 | +963 ps | +963 ps |
-| `thb_l2_out` | output stage | 24,080 | 11 | 3,279 | 2,996 | +390 ps | +390 ps |
-| `thb_meta` | metadata cache | 137,293 | 32 | 18,412 | 8,989 | +274 ps | +274 ps |
-| `thb_mif_core` | memory interface core | 306,774 | 22 | 43,599 | 6,180 | +316 ps | +316 ps |
-| `thb_l2_slice_err` | error path | 30,950 | 1 | 4,245 | 281 | +824 ps | +824 ps |
-| `thb_l2_slice_maint` | maintenance | 40,992 | 0 | 5,271 | 0 | +666 ps | +666 ps |
+| `thb_l2_adm` | admission | 4,474 | 0 | 527 | 0 | +550 ps | +550 ps |
+| `thb_l2_tag` | tag pipeline | 77,319 | 68 | 10,151 | 24,237 | -169 ps | -77 ps |
+| `thb_l2_trk` | trackers (run again) | 420,861 | 0 | 50,250 | 0 | +83 ps | +83 ps |
+| `thb_l2_dq` | data queue (run again) | 33,896 | 22 | 4,668 | 6,180 | +220 ps | +220 ps |
+| `thb_l2_slice_amo` | atomics | 190,420 | 0 | 23,781 | 0 | +244 ps | +244 ps |
+| `thb_l2_data` | data array | 122,599 | 128 | 17,185 | 433,533 | +940 ps | +940 ps |
+| `thb_l2_out` | output stage | 50,356 | 22 | 6,718 | 6,180 | +275 ps | +275 ps |
+| `thb_meta` | metadata cache | 155,445 | 32 | 20,591 | 8,989 | +192 ps | +192 ps |
+| `thb_mif_core` | memory interface core | 306,199 | 22 | 43,539 | 6,180 | +317 ps | +317 ps |
+| `thb_l2_slice_err` | error path | 49,391 | 2 | 6,813 | 562 | +678 ps | +678 ps |
+| `thb_l2_slice_maint` | maintenance | 40,508 | 0 | 5,229 | 0 | +778 ps | +778 ps |
 | `thb_zcomp` | compressor | 281,223 | 0 | 36,688 | 0 | +777 ps | +777 ps |
 | `thb_zdecomp` | decompressor | 136,506 | 0 | 17,005 | 0 | +855 ps | +855 ps |
-| slice level | own logic and codec path, units as black boxes | 63,851 | 72 | 8,269 | 5,934 | -2,410 ps | -2,410 ps |
+| slice level | own logic and codec path, units as black boxes | 80,301 | 74 | 10,455 | 6,099 | -4,258 ps | -4,240 ps |
 
-The thirteen units add up, with the slice level, to 1,625,527 cells and
-344 macros a slice after synthesis (213,811 um² of cells, 484,959 um² of
-macros). Every unit but the tag pipeline meets
-2.083 ns on its own. The tag pipeline misses by 286 ps after synthesis with
-ABC's area script, and the slice level fails by up to 2,410 ps, on paths
-that chain combinational arcs of several units (error path, atomics,
-trackers, output stage) in one cycle. The slice's worst slack over every
-path is therefore -2,410 ps.
+With the first trackers and data queue (395,914 cells at -67 ps and 31,524
+cells at +135 ps) the slice came to 1,922,179 cells and 370 macros after
+synthesis (250,185 um² of cells, 491,960 um² of macros), and its worst slack
+over every path was -4,258 ps. The slice level was not timed again with the
+new trackers and data queue. Every unit but the tag pipeline meets 2.083 ns
+on its own. The tag pipeline misses by 169 ps with ABC's area script, from
+the write unit's D-stage bypass select to the non-allocating read count and
+the grants. Every failing group of the slice level starts in the error path
+and chains the combinational arcs of several units in one cycle, so `make
+synth` fails on this revision (Known Issues).
 
 The last bottom-up run of the full block (`make synth SYNTH_UNITS=thb_top`,
 before the slice was built bottom-up) gave the figures below.
@@ -197,13 +201,9 @@ the L1 transit RAMs got their codes and the RAS unit its crossbar event
 input, and have not been taken again in the full block. Run alone on a
 later revision, the crossbar with its queue codes meets 2.083 ns by 232 ps
 after synthesis and after floorplan (586,987 cells after synthesis,
-160 macros), and so do the data queue
-(+282 ps) and the error path (+747 ps), while the trackers miss it by
-89 ps and the tag pipeline by 271 ps (198 ps after floorplan). The commands
-and details are in the Implementation and CI Figures document.
-
-The block therefore has no total cell count and no worst slack over every
-path yet. These items are listed in the Known Issues document.
+160 macros). The full block has not been run bottom-up with the slice's
+result, so it has no total cell count and no worst slack over every path.
+The commands and details are in the Implementation and CI Figures document.
 
 ## Layout
 
@@ -221,10 +221,19 @@ setup or hold slack is negative at the slow (WC) or fast (BC) corner with
 the propagated clock and parasitics extracted from the routed wires. The
 gate-level checks follow. `make pnr PNR_UNITS=thb_l2_adm` lays out one
 unit, and `syn/pnr_check.sh WORK_HOME UNIT...` checks a layout made by
-hand. The Implementation and CI Figures document (Layout) gives the flow
-and the checks. Of the units, only the top level's glue has been laid out
-by `make pnr` on this revision, and it passed every layout check (Known
-Issues).
+hand. The Implementation and CI Figures document (Layout) gives the flow,
+the checks and each unit's best figure.
+
+`make pnr` fails on this revision. The admission unit and the top level's
+glue pass every layout check and the reset check from X (`make pnr
+PNR_UNITS="thb_top_glue thb_l2_adm"`). No other unit has a finished
+detailed route: five are still past 40,000 cells at their layout size,
+four more and the slice's glue have no layout size and are past it at
+full size, the detailed router of the units near 30,000 cells needed 7 to 10.5 GB and was stopped,
+the RAS unit's global route overflows, and the crossbar was not run. The
+top-level run `regs` passes with the RAS unit's full-size synthesized
+netlist in place of its RTL (`syn/gate.sh top`). These items are listed in
+the Known Issues document.
 
 ## Test command
 
