@@ -91,6 +91,16 @@ from units to the outputs.
 L2 Slice
 --------
 
+The slice's latest bottom-up run, with each unit run by
+``syn/run_unit.sh`` two at a time and then ``syn/top.sh`` as ``make synth
+SYNTH_UNITS=thb_l2_slice`` runs them, was made on commit ``a3bb893``, and its
+figures are in the README (Synthesis). The units took 1.5 hours with two
+running at once on the loaded host, the largest being the memory interface
+core (27.4 minutes of synthesis), the trackers (33.8) and the compressor
+(20.1). The slice came to 1,922,179 cells and failed 2.083 ns by 4,258 ps,
+every failing group starting in the error path. The trackers and the data
+queue were run again on the changes after it. The first run is kept below.
+
 The slice's first bottom-up run (``make synth SYNTH_UNITS=thb_l2_slice
 SYNTH_MAX_RSS=10000000 NUM_CORES=4``) was made on a copy of commit
 ``d72e24e``, one unit at a time, on the shared 8-core host with a load
