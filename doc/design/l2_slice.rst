@@ -639,8 +639,9 @@ optional eviction (array reads of the dirty halves to the victim's WBB entry),
 an optional access (array reads to the response port, array writes from the
 wait-data RAM, WBB writes from the wait-data RAM) and an optional start of a
 tracker's memory read. The engine expands a macro into half-line commands,
-reads the wait-data RAM one cycle ahead, and sends each half to the data array
-and, for a write to memory, to the WBB. Fill beats enter a separate queue and
+reads the wait-data RAM one cycle ahead, checks the row, registers the
+checked half in an issue stage (E3), and sends it from there to the data
+array and, for a write to memory, to the WBB. Fill beats enter a separate queue and
 take priority between macros, but a waiting macro takes the cycle after each
 fill write, and a macro with no command retires at once. Raw fills can write
 every cycle, and the reads that answer them would otherwise wait. The four
