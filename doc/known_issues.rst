@@ -1092,8 +1092,13 @@ Weaknesses and Unmeasured Figures
        ``test`` 2,384 s with ``lint`` 2,416 s beside it, ``elab`` 79 s,
        ``mutants`` 1,565 s, ``mutant-proofs`` 191 s beside ``formal``
        333 s) and 8,541 s of CPU time, and ended ``307 passed, 0 failed``.
-       The present block adds five short runs and was timed on eight cores
-       only: on a fresh clone of ``3f2beaf`` on the idle host, ``test`` took 688 s, ``lint`` 308 s and ``elab`` 398 s beside it and ``mutants`` 610 s. Six of the eleven slice mutant rows
+       The present block was timed on eight cores only. On a fresh clone of
+       ``120bedb`` on the idle host it took 34.7 minutes and 13,016 s of CPU
+       time, against 9,591 s for ``3f2beaf``, so on two fully used cores it
+       would take about 108 minutes, past the 90-minute aim and inside the
+       120-minute limit (an estimate, not a two-core run). ``elab`` took
+       655 s beside the tests (398 s before) and ``mutants`` 881 s (610 s).
+       The growth was not traced to its units. Six of the eleven slice mutant rows
        recompile the whole slice, because a changed line renumbers
        temporaries in the class header that every generated file includes
        (Implementation and CI Figures, Mutant Builds)

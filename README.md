@@ -270,20 +270,22 @@ corruption and no hang, failing only the clean managed-block cases and one
 false error that the testbench now allows; Known Issues).
 
 `.ci/run` must finish within 90 minutes on two cores. The last rehearsal,
-on a fresh clone of `3f2beaf` on the idle eight-core host with an empty
-home folder and an empty compiler cache, took 25.5 minutes: `test` 11.5
-minutes (171 runs passed and six known failing), `lint` 5.1 and `elab` 6.6
-minutes beside the tests, `mutants` 10.2 minutes (45 killed, 6 equivalent,
-0 no-build, and row 51 survived), then `mutant-proofs` (8 of 8, 75 s)
-beside `formal` (9 of 9, 209 s). It ended with `320 passed, 1 failed`, the
-failure being mutant row 51, which the next commit lists as a known
-survivor (Known Issues); nothing else changed after it. `build/` peaked at
-3.7 GB, 1.0 GB of it the compiler cache. Every build takes 1 GB memory
-slots from a pool of the host's memory less 8 GB, so that parallel builds
-cannot exhaust it. The run used 9,591 s of CPU time (user and system, by
-`time`). The block before it (`fa6486c`) took 73.3 minutes under `taskset
--c 0,1` (Known Issues). The history and the pieces
-of each figure are in the Implementation and CI Figures document.
+on a fresh clone of `120bedb` on the idle eight-core host with an empty
+home folder and an empty compiler cache, took 34.7 minutes: `test` 14.1
+minutes (171 runs passed and six known failing), `lint` 4.1 and `elab` 10.9
+minutes beside the tests, `mutants` 14.7 minutes (45 killed, 6 equivalent,
+0 no-build, and the known survivor row 51), then `mutant-proofs` (8 of 8,
+135 s) beside `formal` (9 of 9, 295 s). It ended with `320 passed, 0
+failed`. `build/` peaked at 3.8 GB, 1.0 GB of it the compiler cache. Every
+build takes 1 GB memory slots from a pool of the host's memory less 8 GB,
+so that parallel builds cannot exhaust it. The run used 13,016 s of CPU
+time (user and system, by `time`), which on two fully used cores would be
+about 108 minutes, past the 90-minute aim (Known Issues). The block before
+`3f2beaf` (`fa6486c`) took 73.3 minutes under `taskset -c 0,1`. The history
+and the pieces of each figure are in the Implementation and CI Figures
+document. A rehearsal made while layouts loaded the host (load about 20)
+timed out eight top-level runs at their 600 s limit, and each of them then
+passed, or failed only its excused checks, when run again alone.
 
 ## Repository Layout
 
