@@ -2739,18 +2739,18 @@ payload flags left out.
      - 2
      - pass
    * - ``thb_l2_trk``
-     - synthesized, 395,914 cells
+     - synthesized, 420,861 cells
      - 21
-     - 0
-     - fails: ``in_pair_full``, ``c_full`` and ``s_fill_ready`` are X
-       (Known Issues)
+     - 2
+     - pass
 
-The tracker outputs read fields that are not reset. ``in_pair_full`` and
-``c_full`` read ``full_reg`` of the wait entry that an input names
-(``thb_l2_trk_pool``), and ``s_fill_ready`` selects on ``na_reg`` and
-``pair_reg`` of the tracker that ``s_fill_tag`` names (``thb_l2_trk_line``,
-``thb_l2_trk_fill``), so each is X until that entry is first written. The
-RTL simulations start these flops at random values and cannot show it.
+The trackers' first netlist (395,914 cells) failed the check with
+``in_pair_full``, ``c_full`` and ``s_fill_ready`` unknown, because they read
+fields that were not reset: ``full_reg`` of the wait entry that an input
+names (``thb_l2_trk_pool``), and ``na_reg`` and ``pair_reg`` of the tracker
+that ``s_fill_tag`` names (``thb_l2_trk_line``, ``thb_l2_trk_fill``). The
+RTL simulations start these flops at random values and could not show it.
+The three marks are now reset, and the netlist of that RTL passes.
 
 Macro Models
 ------------
