@@ -2757,8 +2757,9 @@ Macro Models
 
 The platform's RAM macros have no simulation models, so ``dv/gate`` holds a
 behavioural model of each macro kind that the RAM wrappers use, with the
-pin names of its LEF and Liberty views. Their behaviour is given in the
-following table.
+pin names of its LEF and Liberty views. Each fakeram model instantiates
+``thb_gate_ram_sp`` and each fakeregfile model ``thb_gate_regfile`` at its
+width and depth. Their behaviour is given in the following table.
 
 .. list-table:: Macro models
    :header-rows: 1

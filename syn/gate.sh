@@ -132,7 +132,7 @@ models_check() {
   rm -rf "$out"
   mkdir -p "$out"
   if ! iverilog -g2012 -DTHB_SYNTH_MACROS -o "$out/macros.vvp" -s tb_gate_macros dv/gate/tb_gate_macros.sv \
-    rtl/common/thb_ram_sp.v rtl/common/thb_ram_1r1w.v dv/gate/fake*.v >"$out/compile.log" 2>&1; then
+    rtl/common/thb_ram_sp.v rtl/common/thb_ram_1r1w.v dv/gate/*.v >"$out/compile.log" 2>&1; then
     echo "GATE models FAIL Icarus compile, see $out/compile.log"
     return 1
   fi

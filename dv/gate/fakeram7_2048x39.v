@@ -12,34 +12,17 @@ module fakeram7_2048x39 (
     output wire [38:0] rd_out
 );
 
-  localparam WIDTH = 39;
-  localparam DEPTH = 2048;
-
-  reg     [WIDTH-1:0] mem_reg    [0:DEPTH-1];
-  reg     [WIDTH-1:0] rd_reg;
-  integer             word;
-  wire                addr_known;
-
-  assign addr_known = (^addr_in === 1'b0) || (^addr_in === 1'b1);
-
-  assign rd_out = rd_reg;
-
-  // Read data is defined only in the cycle after a read. An unknown enable,
-  // write enable or write address spoils every word it could have written.
-  always @(posedge clk) begin
-    if (ce_in === 1'b1 && we_in === 1'b0) begin
-      rd_reg <= mem_reg[addr_in];
-    end else if (ce_in === 1'b1 && we_in === 1'b1 && addr_known) begin
-      mem_reg[addr_in] <= wd_in;
-      rd_reg <= {WIDTH{1'bx}};
-    end else if (ce_in !== 1'b0) begin
-      rd_reg <= {WIDTH{1'bx}};
-      if (we_in !== 1'b0) begin
-        for (word = 0; word < DEPTH; word = word + 1) begin
-          mem_reg[word] <= {WIDTH{1'bx}};
-        end
-      end
-    end
-  end
+  thb_gate_ram_sp #(
+      .WIDTH (39),
+      .DEPTH (2048),
+      .ADDR_W(11)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
 
 endmodule
