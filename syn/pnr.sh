@@ -20,11 +20,17 @@ work=$1
 shift
 status=0
 
-jobs=${PNR_JOBS:-$(( $(nproc) / 2 ))}
+# The defaults are those of the Makefile: one job for each two cores and
+# each 10 GB of memory
+memory_jobs=$(awk '/^MemTotal:/ {print int($2 / 10000000)}' /proc/meminfo)
+core_jobs=$(( $(nproc) / 2 ))
+default_jobs=$(( memory_jobs < core_jobs ? memory_jobs : core_jobs ))
+[ "$default_jobs" -lt 1 ] && default_jobs=1
+jobs=${PNR_JOBS:-$default_jobs}
 wrap=${PNR_WRAP:-}
 export SYNTH_START_KB=${PNR_START_KB:-4000000}
 export SYNTH_LIMIT=${PNR_LIMIT:-240}
-export SYNTH_MAX_RSS=${PNR_MAX_RSS:-6000000}
+export SYNTH_MAX_RSS=${PNR_MAX_RSS:-10000000}
 mkdir -p "$work"
 
 # Units that are not shipped builds are read from the slice's file lists
